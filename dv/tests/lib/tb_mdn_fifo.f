@@ -1,0 +1,2 @@
+-f dv/tests/lib/lib.f
+dv/tests/lib/tb_mdn_fifo.sv

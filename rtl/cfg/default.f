@@ -1,0 +1,1 @@
+// Default build: the defaults of rtl/pkg/mdn_cfg.svh
