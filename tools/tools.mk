@@ -1,0 +1,26 @@
+# Synthesis and simulation tool commands
+
+# Simulator: one test run, filled in by scripts/run_tests.py
+SIM_TEST_CMD := poppy sim --threads 1 -f rtl/cfg/{build}.f -f {files} --top {top} --seed {seed}
+
+# Simulator: two-state random start of one module
+SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
+
+# Synthesis lint of one build: latches, loops and undriven or multiply driven nets are refused,
+# and a warning fails the step too
+define synth_lint
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "synthesis lint, $(1) build"
+	@gatesyn --no-guess --run-record $(BUILD_DIR)/elab/$(1).json lint --top $(TOP) \
+	  --rules chip --no-latches \
+	  $(foreach macro,$(MACROS),--blackbox $(macro)) \
+	  $(foreach model,$(MACRO_MODELS),--ours $(model)) \
+	  -f rtl/cfg/$(1).f -f $(RTL_LIST) > $(BUILD_DIR)/elab/$(1).log 2>&1; \
+	  status=$$?; cat $(BUILD_DIR)/elab/$(1).log; \
+	  if [ $$status -ne 0 ]; then echo "synthesis lint of $(1) ended with $$status"; exit 1; fi; \
+	  if grep -i -E '^(warning|error)' $(BUILD_DIR)/elab/$(1).log > /dev/null; then \
+	    echo "synthesis lint of $(1) has findings"; exit 1; fi
+endef
+
+# Presence of the tools on PATH
+TOOL_COMMANDS := poppy gatesyn
