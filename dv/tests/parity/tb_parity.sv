@@ -1,0 +1,1213 @@
+// Parity unit test
+
+`include "mdn_assert.svh"
+
+module tb;
+  import mdn_pkg::*;
+
+  localparam int unsigned UnitBeats = 256;
+  localparam int unsigned Quarters = 4;
+  localparam logic [HandleW-1:0] ParityBase = 20'h00100;
+  localparam logic [HandleW-1:0] PadHandle = 20'h00200;
+  localparam logic [HandleW-1:0] DataFirst = 20'h01000;
+  localparam int unsigned DataSpan = 20'h08000;
+  localparam logic [AxiAddrW-1:0] BufferBase = 40'h12_3450_0100;
+  localparam int unsigned TargetCycles = 1200;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and run settings
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cyc = 0;
+  int unsigned errors = 0;
+  int unsigned seed = 1;
+  string mode = "random";
+
+  // Random knobs, all in percent
+  int unsigned ar_ready_pct = 100;
+  int unsigned aw_ready_pct = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned r_gap_pct = 0;
+  int unsigned prog_ready_pct = 100;
+  int unsigned err_ready_pct = 100;
+  int unsigned r_err_per10k = 0;
+  int unsigned b_err_pct = 0;
+  int unsigned rd_lat_min = 64;
+  int unsigned rd_lat_max = 64;
+  int unsigned wr_lat_min = 64;
+  int unsigned wr_lat_max = 64;
+  bit interleave = 1'b0;
+  int unsigned slow_permille = 0;
+  bit lending_on = 1'b0;
+  bit hold_on = 1'b0;
+  bit flush_target = 1'b0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic slot_want;
+  logic slot_valid;
+  logic [SlotW-1:0] slot_out;
+  logic slot_take;
+  logic xor_valid;
+  logic xor_ready;
+  xor_req_t xor_req;
+  logic par_desc_valid;
+  logic par_desc_ready;
+  prog_desc_t par_desc;
+  logic prog_valid;
+  logic prog_ready;
+  prog_desc_t prog;
+  logic slot_free_valid;
+  logic slot_free_ready;
+  slot_free_t slot_free;
+  logic qtr_req_valid;
+  logic qtr_req_ready;
+  quarter_t qtr;
+  logic qtr_ret_valid;
+  quarter_t qtr_ret;
+  logic held_valid;
+  logic [SlotW-1:0] held_slot;
+  logic ar_valid;
+  logic ar_ready;
+  axi_req_t ar;
+  logic r_valid;
+  logic r_ready;
+  axi_r_t r;
+  logic aw_valid;
+  logic aw_ready;
+  axi_req_t aw;
+  logic w_valid;
+  logic w_ready;
+  axi_w_t w;
+  logic b_valid;
+  logic b_ready;
+  axi_b_t b;
+  logic pad_ready;
+  logic idle;
+  logic err_valid;
+  logic err_ready;
+  err_entry_t err;
+
+  mdn_parity u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .slot_want_i      (slot_want),
+    .slot_valid_o     (slot_valid),
+    .slot_o           (slot_out),
+    .slot_take_i      (slot_take),
+    .xor_valid_i      (xor_valid),
+    .xor_ready_o      (xor_ready),
+    .xor_i            (xor_req),
+    .par_desc_valid_i (par_desc_valid),
+    .par_desc_ready_o (par_desc_ready),
+    .par_desc_i       (par_desc),
+    .prog_valid_o     (prog_valid),
+    .prog_ready_i     (prog_ready),
+    .prog_o           (prog),
+    .slot_free_valid_i(slot_free_valid),
+    .slot_free_ready_o(slot_free_ready),
+    .slot_free_i      (slot_free),
+    .qtr_req_valid_i  (qtr_req_valid),
+    .qtr_req_ready_o  (qtr_req_ready),
+    .qtr_o            (qtr),
+    .qtr_ret_valid_i  (qtr_ret_valid),
+    .qtr_ret_i        (qtr_ret),
+    .held_valid_o     (held_valid),
+    .held_slot_o      (held_slot),
+    .ar_valid_o       (ar_valid),
+    .ar_ready_i       (ar_ready),
+    .ar_o             (ar),
+    .r_valid_i        (r_valid),
+    .r_ready_o        (r_ready),
+    .r_i              (r),
+    .aw_valid_o       (aw_valid),
+    .aw_ready_i       (aw_ready),
+    .aw_o             (aw),
+    .w_valid_o        (w_valid),
+    .w_ready_i        (w_ready),
+    .w_o              (w),
+    .b_valid_i        (b_valid),
+    .b_ready_o        (b_ready),
+    .b_i              (b),
+    .pad_ready_o      (pad_ready),
+    .idle_o           (idle),
+    .err_valid_o      (err_valid),
+    .err_ready_i      (err_ready),
+    .err_o            (err)
+  );
+
+  // Outputs the bench holds the unit to while it is in reset
+  `MDN_ASSERT(tb_no_ready_in_reset,
+              !rst_n && cyc > 2 |-> !xor_ready && !par_desc_ready && !slot_free_ready && !qtr_req_ready
+              && !r_ready && !b_ready && !slot_valid, clk, 1'b1)
+  `MDN_ASSERT_HANDSHAKE(tb_xor_in, xor_valid, xor_ready, xor_req, clk, rst_n)
+  `MDN_ASSERT_HANDSHAKE(tb_desc_in, par_desc_valid, par_desc_ready, par_desc, clk, rst_n)
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cyc, what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Buffer model: sparse beats, random latency, ids out of order
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AxiUidW-1:0]  id;
+    logic [AxiAddrW-1:0] addr;
+    int unsigned         len;
+    int unsigned         beat;
+    longint unsigned     ready_at;
+    bit                  error;
+  } burst_t;
+
+  typedef struct {
+    logic [AxiUidW-1:0]  id;
+    logic [1:0]          resp;
+    longint unsigned     ready_at;
+    logic [HandleW-1:0]  handle;
+  } resp_t;
+
+  logic [AxiDataW-1:0] mem[logic [AxiAddrW-5:0]];
+  burst_t rd_q[$];
+  burst_t wr_q[$];
+  resp_t b_q[$];
+  int rd_cur = -1;
+  int unsigned aw_pending = 0;
+  int unsigned w_beat = 0;
+  int unsigned r_err_bursts = 0;
+  int unsigned b_errs = 0;
+  bit err_handle[logic [HandleW-1:0]];
+  bit err_handle_ever[logic [HandleW-1:0]];
+  bit pad_response_seen = 1'b0;
+
+  function automatic logic [AxiAddrW-5:0] beat_key(logic [AxiAddrW-1:0] addr, int unsigned beat);
+    return addr[AxiAddrW-1:4] + (AxiAddrW - 4)'(beat);
+  endfunction
+
+  function automatic logic [AxiAddrW-1:0] handle_addr(logic [HandleW-1:0] handle);
+    return BufferBase + {handle, 12'h000};
+  endfunction
+
+  function automatic logic [AxiDataW-1:0] read_beat(logic [AxiAddrW-1:0] addr, int unsigned beat);
+    logic [AxiAddrW-5:0] key = beat_key(addr, beat);
+    if (mem.exists(key)) begin
+      return mem[key];
+    end
+    return {4{$urandom}};
+  endfunction
+
+  function automatic logic [HandleW-1:0] addr_handle(logic [AxiAddrW-1:0] addr);
+    logic [AxiAddrW-1:0] offset = addr - BufferBase;
+    return offset[HandleW+11:12];
+  endfunction
+
+  // Pick the next read burst to return: the oldest of one id, any id when shuffling
+  function automatic int pick_burst();
+    int candidates[$];
+    bit seen[int];
+    for (int i = 0; i < rd_q.size(); i++) begin
+      if (!seen.exists(int'(rd_q[i].id))) begin
+        seen[int'(rd_q[i].id)] = 1'b1;
+        if (rd_q[i].ready_at <= cyc) begin
+          candidates.push_back(i);
+        end
+      end
+    end
+    if (candidates.size() == 0) begin
+      return -1;
+    end
+    if (!interleave) begin
+      return candidates[0];
+    end
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // Read side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_q.delete();
+      rd_cur <= -1;
+      r_valid <= 1'b0;
+      r <= '0;
+      ar_ready <= 1'b0;
+    end else begin
+      automatic int cur = rd_cur;
+      automatic bit presenting = r_valid;
+      if (ar_valid && ar_ready) begin
+        automatic burst_t bst;
+        bst.id = ar.id;
+        bst.addr = ar.addr;
+        bst.len = int'(ar.len);
+        bst.beat = 0;
+        bst.ready_at = cyc + longint'($urandom_range(rd_lat_max, rd_lat_min));
+        if ($urandom_range(999) < slow_permille) begin
+          bst.ready_at += longint'($urandom_range(900, 300));
+        end
+        bst.error = 1'b0;
+        begin
+          automatic logic [AxiAddrW-1:0] offset = ar.addr - BufferBase;
+          if (offset[3:0] != 4'h0 || 32'(offset[11:4]) + 32'(ar.len) > 255
+              || !(ar.len == 8'd15 || ar.len == 8'd255)) begin
+            fail($sformatf("read burst at %h len %0d leaves its handle", ar.addr, ar.len));
+          end
+        end
+        rd_q.push_back(bst);
+      end
+      if (r_valid && r_ready) begin
+        rd_q[cur].beat++;
+        if (r.resp != AxiRespOkay) begin
+          rd_q[cur].error = 1'b1;
+        end
+        if (r.last) begin
+          if (rd_q[cur].error) begin
+            r_err_bursts++;
+            err_handle[addr_handle(rd_q[cur].addr)] = 1'b1;
+            err_handle_ever[addr_handle(rd_q[cur].addr)] = 1'b1;
+          end
+          rd_q.delete(cur);
+        end
+        presenting = 1'b0;
+        cur = -1;
+      end
+      if (!presenting) begin
+        automatic int next = -1;
+        if ($urandom_range(99) >= r_gap_pct) begin
+          next = pick_burst();
+        end
+        if (next >= 0) begin
+          automatic axi_r_t beat;
+          beat.id = rd_q[next].id;
+          beat.data = read_beat(rd_q[next].addr, rd_q[next].beat);
+          beat.last = (rd_q[next].beat == rd_q[next].len);
+          beat.resp = ($urandom_range(9999) < r_err_per10k) ? AxiRespSlvErr : AxiRespOkay;
+          r <= beat;
+          r_valid <= 1'b1;
+          rd_cur <= next;
+        end else begin
+          r_valid <= 1'b0;
+          rd_cur <= -1;
+        end
+      end
+      ar_ready <= ($urandom_range(99) < ar_ready_pct);
+    end
+  end
+
+  // Write side, data after its address as the buffer arbiter passes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_q.delete();
+      aw_pending = 0;
+      b_q.delete();
+      w_beat = 0;
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      b_valid <= 1'b0;
+      b <= '0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        automatic burst_t bst;
+        bst.id = aw.id;
+        bst.addr = aw.addr;
+        bst.len = int'(aw.len);
+        bst.beat = 0;
+        bst.ready_at = 0;
+        bst.error = 1'b0;
+        if (aw.len != 8'd255 || aw.addr[11:0] != BufferBase[11:0]) begin
+          fail($sformatf("write burst at %h len %0d is not one whole handle", aw.addr, aw.len));
+        end
+        wr_q.push_back(bst);
+        aw_pending++;
+      end
+      if (w_valid && w_ready) begin
+        if (wr_q.size() == 0) begin
+          fail("write data before its address");
+        end else begin
+          if (w.strb != '1) begin
+            fail("write strobes not all set");
+          end
+          if (w.last != (w_beat == wr_q[0].len)) begin
+            fail($sformatf("write last flag wrong at beat %0d", w_beat));
+          end
+          mem[beat_key(wr_q[0].addr, w_beat)] = w.data;
+          w_beat++;
+          if (w.last || w_beat > wr_q[0].len) begin
+            automatic resp_t rsp;
+            rsp.id = wr_q[0].id;
+            rsp.resp = ($urandom_range(99) < b_err_pct) ? AxiRespSlvErr : AxiRespOkay;
+            rsp.ready_at = cyc + longint'($urandom_range(wr_lat_max, wr_lat_min));
+            rsp.handle = addr_handle(wr_q[0].addr);
+            if (rsp.resp != AxiRespOkay) begin
+              b_errs++;
+              err_handle[addr_handle(wr_q[0].addr)] = 1'b1;
+              err_handle_ever[addr_handle(wr_q[0].addr)] = 1'b1;
+            end
+            b_q.push_back(rsp);
+            void'(wr_q.pop_front());
+            aw_pending--;
+            w_beat = 0;
+          end
+        end
+      end
+      if (b_valid && b_ready) begin
+        if (b_q[0].handle == PadHandle) begin
+          pad_response_seen = 1'b1;
+        end
+        void'(b_q.pop_front());
+      end
+      if (!b_valid || b_ready) begin
+        if (b_q.size() != 0 && b_q[0].ready_at <= cyc) begin
+          b <= '{id: b_q[0].id, resp: b_q[0].resp};
+          b_valid <= 1'b1;
+        end else begin
+          b_valid <= 1'b0;
+        end
+      end
+      aw_ready <= ($urandom_range(99) < aw_ready_pct);
+      // Take write data only behind an accepted address, as the buffer arbiter does
+      w_ready <= (aw_pending != 0) && ($urandom_range(99) < w_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator model: stripes on slots, XOR requests, descriptors
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    xor_req_t req;
+  } unit_t;
+
+  typedef struct {
+    bit              open;
+    int unsigned     stream;
+    int unsigned     seq;
+    bit              desc_sent;
+    bit              units_sent;
+    prog_desc_t      desc;
+    longint unsigned last_unit_at;
+    longint unsigned last_data_at;
+    int unsigned     units_left;
+    int unsigned     kind;
+  } stripe_t;
+
+  logic [AxiDataW-1:0] expect_q[NumSlots][Quarters][UnitBeats];
+  stripe_t stripe[NumSlots];
+  logic [HandleW-1:0] stripe_handles[NumSlots][$];
+  unit_t xq[2][$];
+  prog_desc_t desc_q[$];
+  int unsigned order_q[2][$];
+  int unsigned stripes_left[2];
+  int unsigned stripe_seq[2];
+  int unsigned want_pause = 0;
+  bit hold_pending = 1'b0;
+  int unsigned need_slot[$];
+  int unsigned pages_min = 1;
+  int unsigned pages_max = 3;
+  int unsigned pad_pct = 15;
+  int unsigned stripe_pad_pct = 15;
+  int unsigned sparse_pct = 30;
+  int unsigned tight_quarter = 0;
+  bit tight_pad_final = 1'b0;
+  int unsigned flush_pct = 15;
+  int unsigned tight_pct = 20;
+  int unsigned xor_gap_pct = 10;
+  bit [NumSlots-1:0] owned;
+  bit [NumSlots-1:0] held_model;
+  int unsigned stripes_done = 0;
+  int unsigned stripes_opened = 0;
+  logic [HandleW-1:0] next_handle = DataFirst;
+  longint unsigned lat_max[5];
+  int unsigned lat_count[5];
+  int unsigned xor_units = 0;
+  int cur_stream = -1;
+  bit hold_xor = 1'b0;
+
+  // Kinds of stripes the latency is reported for
+  localparam int unsigned KindRandom = 0;
+  localparam int unsigned KindFinalPage = 1;
+  localparam int unsigned KindFlush = 2;
+  localparam int unsigned KindClose = 3;
+  // One data unit per page in one quarter, so each member follows the previous one at once
+  localparam int unsigned KindTight = 4;
+
+  function automatic logic [HandleW-1:0] take_handle();
+    logic [HandleW-1:0] handle = next_handle;
+    next_handle = (next_handle + 1 >= DataFirst + DataSpan) ? DataFirst : next_handle + 1'b1;
+    return handle;
+  endfunction
+
+  // Queue one stripe's units on a stream and fold them into the expected parity
+  task automatic build_stripe(int unsigned stream, int unsigned slot, int unsigned pages,
+                              int unsigned data_pages, int unsigned kind);
+    stripe[slot].open = 1'b1;
+    stripe[slot].stream = stream;
+    stripe[slot].seq = stripe_seq[stream]++;
+    stripe[slot].desc_sent = 1'b0;
+    stripe[slot].units_sent = 1'b0;
+    stripe[slot].units_left = pages * Quarters;
+    stripe[slot].last_unit_at = 0;
+    stripe[slot].last_data_at = 0;
+    stripe[slot].kind = kind;
+    stripe[slot].desc = '0;
+    stripe[slot].desc.kind = PK_PARITY;
+    stripe[slot].desc.stream = stream_e'(stream);
+    stripe[slot].desc.addr = page_addr_t'($urandom);
+    stripe[slot].desc.unit_mask = 4'hF;
+    stripe[slot].desc.tag = {$urandom, $urandom} ^ 64'(slot);
+    stripe[slot].desc.slot = SlotW'(slot);
+    stripe[slot].desc.page_seq = PageSeqW'($urandom);
+    stripe[slot].desc.pool_idx = ProgPoolIdxW'($urandom);
+    stripe[slot].desc.handle = {4{20'hFFFFF}};
+    stripes_opened++;
+    stripe_handles[slot].delete();
+    for (int q = 0; q < Quarters; q++) begin
+      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
+        err_handle.delete(ParityBase + 20'(slot * 4 + q));
+      end
+    end
+    // Some stripes are mostly pads, so a final member follows its quarter's last member closely
+    stripe_pad_pct = ($urandom_range(99) < sparse_pct) ? 60 : pad_pct;
+    tight_quarter = $urandom_range(Quarters - 1);
+    tight_pad_final = ($urandom_range(99) < 40);
+    for (int q = 0; q < Quarters; q++) begin
+      for (int k = 0; k < UnitBeats; k++) begin
+        expect_q[slot][q][k] = '0;
+      end
+    end
+    for (int unsigned page = 0; page < pages; page++) begin
+      for (int unsigned q = 0; q < Quarters; q++) begin
+        automatic unit_t unit;
+        automatic bit pad;
+        if (kind == KindRandom) begin
+          pad = (page >= data_pages) || ($urandom_range(99) < stripe_pad_pct);
+        end else if (kind == KindTight) begin
+          pad = (q != tight_quarter) || (page == pages - 1 && tight_pad_final);
+        end else begin
+          pad = (page >= data_pages);
+        end
+        unit.req.handle = pad ? PadHandle : take_handle();
+        unit.req.slot = SlotW'(slot);
+        unit.req.sector = SectorW'(q);
+        unit.req.first = (page == 0);
+        unit.req.final_member = (page == pages - 1);
+        unit.req.pad = pad;
+        unit.req.stream = stream_e'(stream);
+        if (!pad) begin
+          stripe_handles[slot].push_back(unit.req.handle);
+          if (err_handle.exists(unit.req.handle)) begin
+            err_handle.delete(unit.req.handle);
+          end
+          for (int k = 0; k < UnitBeats; k++) begin
+            automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
+            mem[beat_key(handle_addr(unit.req.handle), k)] = value;
+            expect_q[slot][q][k] ^= value;
+          end
+        end
+        xq[stream].push_back(unit);
+      end
+    end
+  endtask
+
+  // Forget every stripe and queue, as the unit does on reset
+  task automatic clear_model();
+    for (int s = 0; s < NumSlots; s++) begin
+      stripe[s].open = 1'b0;
+    end
+    for (int i = 0; i < 2; i++) begin
+      xq[i].delete();
+      order_q[i].delete();
+    end
+    desc_q.delete();
+    need_slot.delete();
+    owned = '0;
+    held_model = '0;
+    hold_pending = 1'b0;
+    want_pause = 0;
+    cur_stream = -1;
+  endtask
+
+  int unsigned stripes_checked = 0;
+
+  // A stripe whose reads or writes saw an error response has no defined parity
+  function automatic bit stripe_hit_error(int unsigned slot);
+    for (int j = 0; j < stripe_handles[slot].size(); j++) begin
+      if (err_handle.exists(stripe_handles[slot][j])) begin
+        return 1'b1;
+      end
+    end
+    for (int q = 0; q < Quarters; q++) begin
+      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Compare every parity handle of a slot with the XOR the bench computed
+  task automatic check_parity(int unsigned slot);
+    int unsigned bad = 0;
+    for (int q = 0; q < Quarters; q++) begin
+      for (int k = 0; k < UnitBeats; k++) begin
+        automatic logic [AxiAddrW-5:0] key = beat_key(handle_addr(ParityBase + 20'(slot * 4 + q)), k);
+        if (!mem.exists(key) || mem[key] !== expect_q[slot][q][k]) begin
+          if (bad < 4) begin
+            fail($sformatf("slot %0d quarter %0d beat %0d: parity %h, expected %h", slot, q, k,
+                           mem.exists(key) ? mem[key] : 'x, expect_q[slot][q][k]));
+          end
+          bad++;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Allocator-side drivers
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned at;
+    slot_free_t      free;
+  } free_evt_t;
+
+  free_evt_t free_q[$];
+  int unsigned frees_sent = 0;
+  int unsigned host_release = 0;
+  int unsigned host_kind = 0;
+  int unsigned prog_seen = 0;
+  longint unsigned last_progress = 0;
+  bit errors_possible = 1'b0;
+  bit enable_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_want <= 1'b0;
+      slot_take <= 1'b0;
+      xor_valid <= 1'b0;
+      xor_req <= '0;
+      par_desc_valid <= 1'b0;
+      par_desc <= '0;
+      prog_ready <= 1'b0;
+      slot_free_valid <= 1'b0;
+      slot_free <= '0;
+      free_q.delete();
+    end else begin
+      // Check the offer and the held slot against the model
+      if (slot_valid && (owned[slot_out] || held_model[slot_out])) begin
+        fail($sformatf("slot %0d offered while in use", slot_out));
+      end
+      if (held_valid != (held_model != '0)
+          || held_valid && !held_model[held_slot]) begin
+        fail($sformatf("held slot %0d/%0d, expected mask %b", held_valid, held_slot, held_model));
+      end
+
+      // Take the offered slot for the first stream waiting
+      if (slot_take && slot_valid) begin
+        automatic int unsigned stream = need_slot.pop_front();
+        automatic int unsigned pages;
+        automatic int unsigned data_pages;
+        automatic int unsigned kind = KindRandom;
+        owned[slot_out] = 1'b1;
+        if (mode == "measure") begin
+          kind = (stream == 1) ? KindRandom : host_kind;
+          pages = (stream == 1) ? 8 : (kind == KindFlush) ? 15 : 2;
+          data_pages = (kind == KindFlush) ? 1 : pages;
+        end else begin
+          pages = $urandom_range(pages_max, pages_min);
+          data_pages = ($urandom_range(99) < flush_pct) ? $urandom_range(pages - 1, 0) : pages;
+          if ($urandom_range(99) < tight_pct) begin
+            kind = KindTight;
+            pages = $urandom_range(4, 2);
+          end
+        end
+        build_stripe(stream, slot_out, pages, data_pages, kind);
+        order_q[stream].push_back(slot_out);
+      end
+      slot_take <= slot_valid && !slot_take && need_slot.size() != 0 && want_pause == 0
+                   && ($urandom_range(99) < 50);
+
+      // Ask for a slot when a stream has no open stripe queued
+      for (int i = 0; i < 2; i++) begin
+        automatic bit waiting = 1'b0;
+        foreach (need_slot[j]) begin
+          if (need_slot[j] == i) begin
+            waiting = 1'b1;
+          end
+        end
+        if (!waiting && xq[i].size() == 0 && stripes_left[i] != 0
+            && (mode != "measure" || i == 1)) begin
+          need_slot.push_back(i);
+          stripes_left[i]--;
+        end
+      end
+      // Withdraw the want now and then, leaving an offer standing with nobody taking it
+      if (want_pause != 0) begin
+        want_pause--;
+      end else if (lending_on && need_slot.size() != 0 && $urandom_range(999) < 5) begin
+        want_pause = $urandom_range(300, 20);
+      end
+      slot_want <= (need_slot.size() != 0) && want_pause == 0;
+
+      // Send XOR requests, holding each until it is taken
+      if (xor_valid && xor_ready) begin
+        automatic unit_t unit = xq[cur_stream].pop_front();
+        automatic int unsigned slot = unit.req.slot;
+        xor_units++;
+        stripe[slot].units_left--;
+        if (cur_stream == 0 && host_release != 0) begin
+          host_release--;
+        end
+        stripe[slot].last_unit_at = cyc;
+        if (!unit.req.pad) begin
+          stripe[slot].last_data_at = cyc;
+        end
+        if (stripe[slot].units_left == 0) begin
+          stripe[slot].units_sent = 1'b1;
+          desc_q.push_back(stripe[slot].desc);
+        end
+        xor_valid <= 1'b0;
+      end
+      if (!(xor_valid && !xor_ready)) begin
+        automatic int pick = -1;
+        automatic int first_try = (mode == "measure") ? 0 : $urandom_range(1);
+        for (int t = 0; t < 2; t++) begin
+          automatic int i = (first_try + t) % 2;
+          if (pick < 0 && xq[i].size() != 0 && (mode != "measure" || i == 1 || host_release != 0)) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0 && $urandom_range(99) >= xor_gap_pct) begin
+          cur_stream = pick;
+          xor_valid <= 1'b1;
+          xor_req <= xq[pick][0].req;
+        end else begin
+          xor_valid <= 1'b0;
+        end
+      end
+
+      // Send parity descriptors after the final members
+      if (par_desc_valid && par_desc_ready) begin
+        stripe[par_desc.slot].desc_sent = 1'b1;
+        par_desc_valid <= 1'b0;
+      end
+      if (!(par_desc_valid && !par_desc_ready)) begin
+        if (desc_q.size() != 0 && $urandom_range(99) < 60) begin
+          par_desc <= desc_q.pop_front();
+          par_desc_valid <= 1'b1;
+        end else begin
+          par_desc_valid <= 1'b0;
+        end
+      end
+
+      // Check each parity program as the scheduler takes it
+      if (prog_valid && prog_ready) begin
+        automatic int unsigned slot = prog.slot;
+        automatic prog_desc_t want = stripe[slot].desc;
+        automatic longint unsigned lat = cyc - stripe[slot].last_data_at;
+        automatic bit hold_next = hold_on && !hold_pending && $urandom_range(99) < 25;
+        if (hold_next) begin
+          hold_pending = 1'b1;
+        end
+        prog_seen++;
+        last_progress = cyc;
+        for (int q = 0; q < Quarters; q++) begin
+          want.handle[q] = ParityBase + 20'(slot * 4 + q);
+        end
+        if (!stripe[slot].open || !stripe[slot].desc_sent) begin
+          fail($sformatf("parity program for slot %0d before its descriptor", slot));
+        end else begin
+          if (prog !== want) begin
+            fail($sformatf("parity program %p, expected %p", prog, want));
+          end
+          if (order_q[stripe[slot].stream].size() == 0
+              || order_q[stripe[slot].stream][0] != slot) begin
+            fail($sformatf("parity program for slot %0d out of stream order", slot));
+          end else begin
+            void'(order_q[stripe[slot].stream].pop_front());
+          end
+          if (!stripe_hit_error(slot)) begin
+            check_parity(slot);
+            stripes_checked++;
+          end
+          if (lat > lat_max[stripe[slot].kind]) begin
+            lat_max[stripe[slot].kind] = lat;
+          end
+          lat_count[stripe[slot].kind]++;
+          if (mode == "measure") begin
+            $display("cycle %0d: slot %0d kind %0d parity program %0d cycles after its last data unit",
+                     cyc, slot, stripe[slot].kind, lat);
+          end
+        end
+        stripe[slot].open = 1'b0;
+        stripes_done++;
+        free_q.push_back('{at: cyc + longint'($urandom_range(40)),
+                           free: '{slot: SlotW'(slot),
+                                   hold: hold_next}});
+      end
+      prog_ready <= ($urandom_range(99) < prog_ready_pct);
+
+      // Release slots, keeping some held as failed-stripe parity for a while
+      if (slot_free_valid && slot_free_ready) begin
+        frees_sent++;
+        if (slot_free.hold) begin
+          held_model[slot_free.slot] = 1'b1;
+          owned[slot_free.slot] = 1'b0;
+          free_q.push_back('{at: cyc + longint'($urandom_range(3000, 200)),
+                             free: '{slot: slot_free.slot, hold: 1'b0}});
+        end else begin
+          if (held_model[slot_free.slot]) begin
+            hold_pending = 1'b0;
+          end
+          held_model[slot_free.slot] = 1'b0;
+          owned[slot_free.slot] = 1'b0;
+        end
+        slot_free_valid <= 1'b0;
+      end
+      if (!(slot_free_valid && !slot_free_ready)) begin
+        automatic int found = -1;
+        foreach (free_q[j]) begin
+          if (found < 0 && free_q[j].at <= cyc) begin
+            found = j;
+          end
+        end
+        if (found >= 0) begin
+          slot_free <= free_q[found].free;
+          slot_free_valid <= 1'b1;
+          free_q.delete(found);
+        end else begin
+          slot_free_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Degraded-read model borrowing quarters
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned at;
+    quarter_t        qtr;
+  } lend_evt_t;
+
+  lend_evt_t lend_q[$];
+  logic first_cycle = 1'b0;
+  logic rst_seen = 1'b0;
+
+  // Mark the first cycle after each reset, when a borrower asks at once
+  always @(posedge clk) begin
+    rst_seen <= rst_n;
+    first_cycle <= rst_n && !rst_seen;
+  end
+  bit [Quarters-1:0] lent_model;
+  int lent_slot = -1;
+  int unsigned lends = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qtr_req_valid <= 1'b0;
+      qtr_ret_valid <= 1'b0;
+      qtr_ret <= '0;
+      lend_q.delete();
+      lent_model = '0;
+      lent_slot = -1;
+    end else begin
+      if (slot_valid && lent_model != '0 && int'(slot_out) == lent_slot) begin
+        fail($sformatf("slot %0d offered while it lends quarters", slot_out));
+      end
+      if (qtr_req_valid && qtr_req_ready) begin
+        lends++;
+        if (slot_want) begin
+          fail("quarter lent while a stream waits for a slot");
+        end
+        if (owned[qtr.slot] || held_model[qtr.slot]) begin
+          fail($sformatf("quarter lent from slot %0d in use", qtr.slot));
+        end
+        if (lent_model != '0 && int'(qtr.slot) != lent_slot) begin
+          fail($sformatf("quarter lent from slot %0d while slot %0d lends", qtr.slot, lent_slot));
+        end
+        if (lent_model[qtr.quarter]) begin
+          fail($sformatf("quarter %0d of slot %0d lent twice", qtr.quarter, qtr.slot));
+        end
+        lent_slot = qtr.slot;
+        lent_model[qtr.quarter] = 1'b1;
+        lend_q.push_back('{at: cyc + longint'($urandom_range(600, 20)), qtr: qtr});
+        qtr_req_valid <= 1'b0;
+      end else if (lending_on && !qtr_req_valid && (first_cycle || $urandom_range(99) < 3)) begin
+        qtr_req_valid <= 1'b1;
+      end
+      qtr_ret_valid <= 1'b0;
+      if (lend_q.size() != 0 && lend_q[0].at <= cyc) begin
+        automatic lend_evt_t evt = lend_q.pop_front();
+        qtr_ret_valid <= 1'b1;
+        qtr_ret <= evt.qtr;
+        lent_model[evt.qtr.quarter] = 1'b0;
+      end
+    end
+  end
+
+  // Slots the model marks owned never lend
+  always @(posedge clk) begin
+    if (rst_n && slot_take && slot_valid && lent_model != '0 && int'(slot_out) == lent_slot) begin
+      fail($sformatf("slot %0d taken while it lends quarters", slot_out));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log and pad handle
+  // ---------------------------------------------------------------------------
+
+  int unsigned err_logged = 0;
+  int unsigned err_marks = 0;
+  bit err_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_ready <= 1'b0;
+    end else begin
+      if (err_valid && err_ready) begin
+        err_logged++;
+        if (err.info[30]) begin
+          err_marks++;
+        end
+        if (err.src != ERR_SRC_PARITY || err.code != ERR_AXI) begin
+          fail($sformatf("error entry %p", err));
+        end
+        if (!err_handle_ever.exists(err.info[HandleW-1:0])) begin
+          fail($sformatf("error logged for handle %h that saw no error", err.info[HandleW-1:0]));
+        end
+      end
+      err_ready <= !err_hold && ($urandom_range(99) < err_ready_pct);
+    end
+  end
+
+  // The pad handle holds zeros once pad_ready rises
+  logic pad_ready_q = 1'b0;
+
+  always @(posedge clk) begin
+    pad_ready_q <= pad_ready;
+    if (rst_n && pad_ready && !pad_ready_q) begin
+      enable_seen = 1'b1;
+      if (!pad_response_seen) begin
+        fail("pad_ready rose before the write response of the pad handle");
+      end
+      if (!errors_possible) begin
+        for (int k = 0; k < UnitBeats; k++) begin
+          automatic logic [AxiAddrW-5:0] key = beat_key(handle_addr(PadHandle), k);
+          if (!mem.exists(key) || mem[key] !== '0) begin
+            fail($sformatf("pad handle beat %0d not zero", k));
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic garble_pad();
+    for (int k = 0; k < UnitBeats; k++) begin
+      mem[beat_key(handle_addr(PadHandle), k)] = {4{32'hDEAD_BEEF}};
+    end
+  endtask
+
+  task automatic enable_unit();
+    garble_pad();
+    pad_response_seen = 1'b0;
+    cfg.enable = 1'b1;
+    fork
+      begin
+        wait (pad_ready === 1'b1);
+      end
+      begin
+        repeat (3000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    if (pad_ready !== 1'b1) begin
+      fail("pad_ready did not rise after enable");
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_model();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Run until every queued stripe is programmed, or fail on a stall
+  task automatic drain(longint unsigned limit);
+    longint unsigned start = cyc;
+    last_progress = cyc;
+    while (stripes_left[0] + stripes_left[1] != 0 || xq[0].size() + xq[1].size() != 0
+           || order_q[0].size() + order_q[1].size() != 0 || need_slot.size() != 0) begin
+      @(posedge clk);
+      if (cyc - last_progress > 30000 || cyc - start > limit) begin
+        fail($sformatf("no progress: %0d stripes open, queues %0d/%0d", order_q[0].size()
+                       + order_q[1].size(), xq[0].size(), xq[1].size()));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned spins = 0;
+    while ((free_q.size() != 0 || lend_q.size() != 0 || slot_free_valid || !idle) && spins < 20000) begin
+      @(posedge clk);
+      spins++;
+    end
+    repeat (4) @(posedge clk);
+    if (!idle) begin
+      fail("unit not idle after the traffic drained");
+    end
+  endtask
+
+  task automatic random_knobs(bit backpressure);
+    if (backpressure) begin
+      ar_ready_pct = $urandom_range(100, 40);
+      aw_ready_pct = $urandom_range(100, 40);
+      w_ready_pct = $urandom_range(100, 50);
+      r_gap_pct = $urandom_range(40);
+      prog_ready_pct = $urandom_range(100, 20);
+      err_ready_pct = $urandom_range(100, 20);
+      rd_lat_min = $urandom_range(30, 1);
+      rd_lat_max = rd_lat_min + $urandom_range(120);
+      wr_lat_min = $urandom_range(30, 1);
+      wr_lat_max = wr_lat_min + $urandom_range(100);
+      interleave = 1'b1;
+      slow_permille = $urandom_range(40);
+      xor_gap_pct = $urandom_range(50);
+    end else begin
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_gap_pct = 0;
+      prog_ready_pct = 100;
+      err_ready_pct = 100;
+      rd_lat_min = 64;
+      rd_lat_max = 64;
+      wr_lat_min = 64;
+      wr_lat_max = 64;
+      interleave = 1'b0;
+      slow_permille = 0;
+      xor_gap_pct = 0;
+    end
+    $display("knobs: ar %0d aw %0d w %0d r gap %0d prog %0d err %0d read lat %0d-%0d write lat %0d-%0d slow %0d/1000",
+             ar_ready_pct, aw_ready_pct, w_ready_pct, r_gap_pct, prog_ready_pct, err_ready_pct,
+             rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, slow_permille);
+  endtask
+
+  task automatic run_stripes(int unsigned host, int unsigned gc, longint unsigned limit);
+    stripes_left[0] = host;
+    stripes_left[1] = gc;
+    drain(limit);
+  endtask
+
+  // Watchdog over the whole run
+  longint unsigned watchdog_limit = 6_000_000;
+
+  always @(posedge clk) begin
+    if (cyc > watchdog_limit) begin
+      fail("watchdog expired");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      $display("random state seeded with %0d", seed);
+    end
+    void'($value$plusargs("mode=%s", mode));
+    flush_target = $test$plusargs("flush_target");
+    cfg = '0;
+    cfg.buffer_base = BufferBase;
+    cfg.parity_handle_base = ParityBase;
+    cfg.pad_handle = PadHandle;
+    for (int s = 0; s < NumSlots; s++) begin
+      stripe[s].open = 1'b0;
+    end
+    for (int k = 0; k < 5; k++) begin
+      lat_max[k] = 0;
+      lat_count[k] = 0;
+    end
+    stripes_left[0] = 0;
+    stripes_left[1] = 0;
+    stripe_seq[0] = 0;
+    stripe_seq[1] = 0;
+    $display("parity test: mode %s", mode);
+
+    if (mode == "measure") begin
+      random_knobs(1'b0);
+      apply_reset(5);
+      enable_unit();
+      $display("phase: final pages against GC members, then a flush after one page and a 16 KiB close");
+      stripes_left[1] = 1000;
+      repeat (3000) @(posedge clk);
+      for (int seq = 0; seq < 10; seq++) begin
+        host_kind = (seq < 8) ? KindFinalPage : (seq == 8) ? KindFlush : KindClose;
+        if (seq == 8) begin
+          stripes_left[1] = 0;
+          while (xq[1].size() != 0 || order_q[1].size() != 0 || need_slot.size() != 0) begin
+            @(posedge clk);
+          end
+          repeat (200) @(posedge clk);
+        end
+        need_slot.push_back(0);
+        while (order_q[0].size() == 0) begin
+          @(posedge clk);
+        end
+        if (host_kind == KindFlush) begin
+          host_release = xq[0].size();
+        end else begin
+          host_release = 4;
+          while (xq[0].size() > 4) begin
+            @(posedge clk);
+          end
+          repeat (2600 + $urandom_range(400)) @(posedge clk);
+          // Keep the GC stream inside one stripe so only its members compete, never its final page
+          while (host_kind == KindFinalPage && (xq[1].size() < 12 || order_q[1].size() > 1)) begin
+            @(posedge clk);
+          end
+          host_release = 4;
+        end
+        while (order_q[0].size() != 0) begin
+          @(posedge clk);
+          if (cyc > 2_500_000) begin
+            break;
+          end
+        end
+      end
+      stripes_left[1] = 0;
+      drain(400000);
+      wait_idle();
+      $display("MEASURE parity_program_latency_cycles=%0d", lat_max[KindFinalPage]);
+      $display("MEASURE parity_program_latency_flush_cycles=%0d", lat_max[KindFlush]);
+      $display("MEASURE parity_program_latency_close_cycles=%0d", lat_max[KindClose]);
+      if (lat_count[KindFinalPage] == 0 || lat_count[KindFlush] == 0 || lat_count[KindClose] == 0) begin
+        fail("a measured case did not run");
+      end
+      if (lat_max[KindFinalPage] > TargetCycles) begin
+        fail($sformatf("final-page parity program took %0d cycles, target %0d",
+                       lat_max[KindFinalPage], TargetCycles));
+      end
+      if (lat_max[KindClose] > TargetCycles) begin
+        fail($sformatf("16 KiB close parity program took %0d cycles, target %0d",
+                       lat_max[KindClose], TargetCycles));
+      end
+      if (flush_target && lat_max[KindFlush] > TargetCycles) begin
+        fail($sformatf("flush parity program took %0d cycles, target %0d",
+                       lat_max[KindFlush], TargetCycles));
+      end
+    end else begin
+      if ($test$plusargs("errors")) begin
+        r_err_per10k = 4;
+        b_err_pct = 3;
+        errors_possible = 1'b1;
+      end
+      lending_on = 1'b1;
+      hold_on = 1'b1;
+
+      $display("phase 1: directed stripes, no backpressure");
+      random_knobs(1'b0);
+      pages_min = 1;
+      pages_max = 1;
+      apply_reset(5);
+      enable_unit();
+      run_stripes(2, 2, 200000);
+      pages_min = 1;
+      pages_max = 4;
+      run_stripes(3, 3, 400000);
+      wait_idle();
+      $display("phase 1 done: %0d stripes, %0d units", stripes_done, xor_units);
+
+      $display("phase 2: random stripes with backpressure on every port");
+      random_knobs(1'b1);
+      pages_max = 6;
+      run_stripes(25, 25, 2000000);
+      $display("phase 2 done: %0d stripes, %0d units, %0d lends", stripes_done, xor_units, lends);
+
+      $display("phase 3: back-to-back members of one quarter with slow read bursts");
+      tight_pct = 100;
+      slow_permille = 150;
+      run_stripes(15, 15, 2000000);
+      tight_pct = 20;
+      $display("phase 3 done: %0d stripes, %0d units", stripes_done, xor_units);
+
+      $display("phase 4: reset in mid-traffic, then traffic again");
+      stripes_left[0] = 6;
+      stripes_left[1] = 6;
+      repeat ($urandom_range(6000, 1500)) @(posedge clk);
+      apply_reset($urandom_range(6, 1));
+      stripes_left[0] = 0;
+      stripes_left[1] = 0;
+      cfg.enable = 1'b0;
+      @(posedge clk);
+      enable_unit();
+      random_knobs(1'b1);
+      run_stripes(15, 15, 2000000);
+      wait_idle();
+      $display("phase 4 done: %0d stripes, %0d units", stripes_done, xor_units);
+
+      if (errors_possible) begin
+        $display("phase 5: errors while the log port is blocked, then one more");
+        err_hold = 1'b1;
+        r_err_per10k = 300;
+        sparse_pct = 0;
+        pad_pct = 0;
+        flush_pct = 0;
+        tight_pct = 0;
+        run_stripes(1, 1, 400000);
+        err_hold = 1'b0;
+        repeat (50) @(posedge clk);
+        run_stripes(1, 0, 400000);
+        wait_idle();
+        if (err_marks == 0) begin
+          fail("entries lost behind a blocked log port were not flagged");
+        end
+        $display("errors injected: %0d read bursts, %0d write responses, %0d logged",
+                 r_err_bursts, b_errs, err_logged);
+        if (r_err_bursts + b_errs != 0 && err_logged == 0) begin
+          fail("AXI errors were not logged");
+        end
+        if (err_logged > r_err_bursts + b_errs) begin
+          fail("more errors logged than injected");
+        end
+      end else if (err_logged != 0) begin
+        fail("error logged without an injected error");
+      end
+      if (lends == 0) begin
+        fail("no quarter was lent");
+      end
+    end
+
+    $display("stripes %0d opened, %0d programmed, %0d checked, %0d slot frees, %0d lends",
+             stripes_opened, stripes_done, stripes_checked, frees_sent, lends);
+    if (stripes_checked == 0) begin
+      fail("no parity was checked");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+// Synthesizable sources of mdn_ftl in compile order, paths from the repository root
+
++incdir+rtl/pkg
++incdir+rtl/lib
+
+// Package
+rtl/pkg/mdn_pkg.sv
+
+// Library
+rtl/lib/mdn_fifo.sv
+rtl/lib/mdn_rr_arb.sv
+rtl/lib/mdn_rst_sync.sv
+rtl/lib/mdn_ram_sp.sv
+rtl/lib/mdn_ram_2p.sv
+rtl/lib/mdn_axi_rd_arb.sv
+rtl/lib/mdn_axi_wr_arb.sv
+
+// Registers (rtl/regs)
+
+// Front end (rtl/front)
+
+// Map cache (rtl/mapc)
+
+// Allocator (rtl/alloc)
+
+// Parity (rtl/parity)
+-f rtl/parity/mdn_parity.f
+
+// Scheduler (rtl/sched)
+
+// Metadata (rtl/meta)
+
+// Top level (rtl/top)
+rtl/top/mdn_recon_absent.sv
+rtl/top/mdn_ftl.sv

@@ -1,0 +1,865 @@
+// Parity slot pool
+
+`include "mdn_assert.svh"
+
+module mdn_parity
+  import mdn_pkg::*;
+  import mdn_parity_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Slot offer to the streams
+    input  logic             slot_want_i,
+    output logic             slot_valid_o,
+    output logic [SlotW-1:0] slot_o,
+    input  logic             slot_take_i,
+
+    // XOR work and parity descriptors from the allocator
+    input  logic       xor_valid_i,
+    output logic       xor_ready_o,
+    input  xor_req_t   xor_i,
+    input  logic       par_desc_valid_i,
+    output logic       par_desc_ready_o,
+    input  prog_desc_t par_desc_i,
+
+    // Parity programs to the scheduler
+    output logic       prog_valid_o,
+    input  logic       prog_ready_i,
+    output prog_desc_t prog_o,
+
+    // Slot release after the parity program reports
+    input  logic       slot_free_valid_i,
+    output logic       slot_free_ready_o,
+    input  slot_free_t slot_free_i,
+
+    // Quarters lent to degraded reads
+    input  logic     qtr_req_valid_i,
+    output logic     qtr_req_ready_o,
+    output quarter_t qtr_o,
+    input  logic     qtr_ret_valid_i,
+    input  quarter_t qtr_ret_i,
+
+    // Slot held as the parity of a failed stripe
+    output logic             held_valid_o,
+    output logic [SlotW-1:0] held_slot_o,
+
+    // Buffer port
+    output logic     ar_valid_o,
+    input  logic     ar_ready_i,
+    output axi_req_t ar_o,
+    input  logic     r_valid_i,
+    output logic     r_ready_o,
+    input  axi_r_t   r_i,
+    output logic     aw_valid_o,
+    input  logic     aw_ready_i,
+    output axi_req_t aw_o,
+    output logic     w_valid_o,
+    input  logic     w_ready_i,
+    output axi_w_t   w_o,
+    input  logic     b_valid_i,
+    output logic     b_ready_o,
+    input  axi_b_t   b_i,
+
+    // Status and error log
+    output logic       pad_ready_o,
+    output logic       idle_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+  localparam logic [ChunkW-1:0] LastChunk = '1;
+  localparam int unsigned BusyW = 2;
+  localparam int unsigned QueuedW = $clog2(StreamDepth + 1);
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned WtCountW = 3;
+
+  logic active_q;
+
+  // Stream queues
+  logic [NumStreams-1:0] sq_push_ready;
+  logic [NumStreams-1:0] sq_valid;
+  logic [NumStreams-1:0] sq_pop;
+  xor_req_t [NumStreams-1:0] sq_head;
+  logic [ChunkW-1:0] chunk_q[NumStreams];
+  logic [ChunkW-1:0] chunk_d[NumStreams];
+
+  // Slot quarter state
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][BusyW-1:0] busy_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][BusyW-1:0] busy_d;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] zero_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] zero_d;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][QueuedW-1:0] queued_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][QueuedW-1:0] queued_d;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] pad_final_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] pad_final_d;
+  logic [NumQuarters-1:0] pad_final_ready;
+  logic pad_final_found;
+  logic [SlotW-1:0] pad_final_slot;
+  logic [QuarterW-1:0] pad_final_quarter;
+  logic pad_final_go;
+  logic xor_take;
+  logic unit_start;
+  logic unit_issued;
+  logic sel_zero;
+  logic pad_final_zero;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_sel;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_in;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_done;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_pad_final;
+
+  // Dispatch
+  level_e [NumStreams-1:0] level;
+  logic [NumStreams-1:0] head_member;
+  logic [NumStreams-1:0] head_fdata;
+  logic [NumStreams-1:0] head_busy;
+  logic final_first;
+  logic ar_free;
+  logic job_room;
+  logic fill_go;
+  logic pick;
+  logic rr_q;
+  logic go;
+  xor_req_t sel;
+  logic sel_first;
+  logic member_room;
+  logic final_room;
+  logic member_push;
+  logic final_push;
+  logic [BeatW-1:0] ctx_beat;
+
+  // Read address
+  logic ar_valid_q;
+  axi_req_t ar_q;
+  logic ar_load;
+  axi_req_t ar_d;
+
+  // Write-through jobs
+  logic job_push;
+  wr_job_t job_push_data;
+  logic job_push_ready;
+  logic job_valid;
+  wr_job_t job_head;
+  logic job_pop;
+  logic [JobCountW-1:0] job_count;
+  logic aw_push_ready;
+  logic aw_fifo_valid;
+  logic [HandleW-1:0] aw_fifo_handle;
+  logic aw_fifo_pop;
+  logic [JobCountW-1:0] aw_count;
+  logic aw_valid_q;
+  axi_req_t aw_q;
+  logic [JobCountW-1:0] xor_jobs_q;
+  logic [JobCountW-1:0] other_jobs_q;
+  logic bp_push_ready;
+  logic bp_valid;
+  wr_job_t bp_head;
+  logic bp_pop;
+  logic [JobCountW-1:0] bp_count;
+  logic b_take;
+  logic b_error;
+
+  // Fill of the pad handle
+  logic enable_q;
+  logic fill_req_q;
+  logic pad_ready_q;
+
+  // Write-through completion and descriptors
+  logic [WtCountW-1:0] wt_count_q[NumSlots];
+  logic [NumSlots-1:0] desc_valid_q;
+  prog_desc_t desc_q[NumSlots];
+  logic [NumSlots-1:0] slot_ready;
+  prog_desc_t send_desc;
+  logic send_found;
+  logic [SlotW-1:0] send_slot;
+  logic [NumStreams-1:0] order_valid;
+  logic [NumStreams-1:0] order_pop;
+  logic [NumStreams-1:0] order_push_ready;
+  logic [SlotW-1:0] order_slot[NumStreams];
+  logic [NumStreams-1:0] order_ready;
+  logic send_stream;
+  logic prog_valid_q;
+  prog_desc_t prog_q;
+  logic prog_load;
+
+  // Pool and datapath links
+  logic take;
+  logic [SlotW-1:0] take_slot;
+  logic [NumSlots-1:0] taken;
+  logic done_valid;
+  logic [SlotW-1:0] done_slot;
+  logic [QuarterW-1:0] done_quarter;
+  logic rerr_valid;
+  logic [HandleW-1:0] rerr_handle;
+  logic datapath_idle;
+
+  // Error log
+  logic err_valid_q;
+  err_entry_t err_q;
+  logic err_dropped_q;
+  logic err_event;
+  logic err_second;
+  logic [31:0] err_info;
+
+  // Accept nothing until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot pool
+  // ---------------------------------------------------------------------------
+
+  mdn_parity_pool u_pool (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slot_want_i      (slot_want_i),
+      .slot_valid_o     (slot_valid_o),
+      .slot_o           (slot_o),
+      .slot_take_i      (slot_take_i),
+      .slot_free_valid_i(slot_free_valid_i),
+      .slot_free_ready_o(slot_free_ready_o),
+      .slot_free_i      (slot_free_i),
+      .qtr_req_valid_i  (qtr_req_valid_i),
+      .qtr_req_ready_o  (qtr_req_ready_o),
+      .qtr_o            (qtr_o),
+      .qtr_ret_valid_i  (qtr_ret_valid_i),
+      .qtr_ret_i        (qtr_ret_i),
+      .held_valid_o     (held_valid_o),
+      .held_slot_o      (held_slot_o),
+      .take_o           (take),
+      .take_slot_o      (take_slot),
+      .taken_o          (taken)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stream queues
+  // ---------------------------------------------------------------------------
+
+  for (genvar i = 0; i < NumStreams; i++) begin : gen_stream
+    logic [$clog2(StreamDepth+1)-1:0] count;
+
+    mdn_fifo #(
+        .Width($bits(xor_req_t)),
+        .Depth(StreamDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(xor_valid_i && !xor_i.pad && xor_i.stream == stream_e'(i)),
+        .push_ready_o(sq_push_ready[i]),
+        .push_data_i (xor_i),
+        .pop_valid_o (sq_valid[i]),
+        .pop_ready_i (sq_pop[i]),
+        .pop_data_o  (sq_head[i]),
+        .count_o     (count)
+    );
+
+    logic unused_count;
+    assign unused_count   = ^count;
+
+    // Classify the head
+    assign head_member[i] = sq_valid[i] && !sq_head[i].final_member;
+    assign head_fdata[i]  = sq_valid[i] && sq_head[i].final_member;
+  end
+
+  // Accept pads at once, since they only mark their quarter
+  assign xor_ready_o = active_q && (xor_i.pad || sq_push_ready[xor_i.stream]);
+  assign xor_take = xor_valid_i && xor_ready_o;
+
+  // ---------------------------------------------------------------------------
+  // Pad final members
+  // ---------------------------------------------------------------------------
+
+  // Write a padded quarter through once nothing of it is queued or in flight
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        pad_final_ready[s*QuartersPerSlot+q] = pad_final_q[s][q] && (busy_q[s][q] == '0)
+                                               && (queued_q[s][q] == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    pad_final_found = 1'b0;
+    pad_final_slot = '0;
+    pad_final_quarter = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      for (int q = QuartersPerSlot - 1; q >= 0; q--) begin
+        if (pad_final_ready[s*QuartersPerSlot+q]) begin
+          pad_final_found = 1'b1;
+          pad_final_slot = SlotW'(s);
+          pad_final_quarter = QuarterW'(q);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  // Final-page reads go first, so other members wait while one is queued or in flight
+  assign final_first = (head_fdata != '0) || (xor_jobs_q != '0);
+  assign ar_free = !ar_valid_q || ar_ready_i;
+  assign job_room = job_push_ready && aw_push_ready;
+  assign fill_go = active_q && fill_req_q && job_room && (xor_jobs_q == '0);
+  assign pad_final_go = active_q && pad_final_found && job_room && (xor_jobs_q == '0) && !fill_go;
+
+  always_comb begin
+    for (int i = 0; i < NumStreams; i++) begin
+      level[i] = LevelNone;
+      if (active_q) begin
+        if (head_fdata[i] && !head_busy[i] && final_room && ar_free && job_room
+            && other_jobs_q == '0 && !fill_go && !pad_final_go) begin
+          level[i] = LevelFinal;
+        end else if (head_member[i] && member_room && ar_free && !final_first) begin
+          level[i] = LevelMember;
+        end
+      end
+    end
+  end
+
+  // Take the higher level, alternating between equals
+  always_comb begin
+    if (level[0] > level[1]) begin
+      pick = 1'b0;
+    end else if (level[1] > level[0]) begin
+      pick = 1'b1;
+    end else begin
+      pick = rr_q;
+    end
+  end
+
+  assign go = (level[pick] != LevelNone);
+  assign sel = sq_head[pick];
+  assign sel_first = sel.first || sel_zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= 1'b0;
+    end else if (go) begin
+      rr_q <= !pick;
+    end
+  end
+
+  // Advance the chunk of a member unit and pop finished heads
+  always_comb begin
+    sq_pop = '0;
+    for (int i = 0; i < NumStreams; i++) begin
+      chunk_d[i] = chunk_q[i];
+    end
+    if (go) begin
+      if (head_member[pick]) begin
+        chunk_d[pick] = chunk_q[pick] + 1'b1;
+        sq_pop[pick]  = (chunk_q[pick] == LastChunk);
+      end else begin
+        sq_pop[pick] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumStreams; i++) begin
+        chunk_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumStreams; i++) begin
+        chunk_q[i] <= chunk_d[i];
+      end
+    end
+  end
+
+  // Push burst contexts and read addresses
+  assign member_push = go && head_member[pick];
+  assign final_push = go && head_fdata[pick];
+  assign ctx_beat = member_push ? {chunk_q[pick], 4'h0} : '0;
+  assign ar_load = member_push || final_push;
+
+  always_comb begin
+    ar_d.id   = member_push ? MemberId : FinalId;
+    ar_d.addr = cfg_i.buffer_base + AxiAddrW'({sel.handle, ctx_beat, 4'h0});
+    ar_d.len  = member_push ? ChunkLen : UnitLen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_q <= ar_d;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  // Decode the quarters touched this cycle
+  assign unit_start = (member_push && chunk_q[pick] == '0) || final_push;
+  assign unit_issued = (member_push && chunk_q[pick] == LastChunk) || final_push;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        hit_sel[s][q] = (sel.slot == SlotW'(s)) && (sel.sector == QuarterW'(q));
+        hit_in[s][q] = xor_take && (xor_i.slot == SlotW'(s)) && (xor_i.sector == QuarterW'(q));
+        hit_done[s][q] = done_valid && (done_slot == SlotW'(s)) && (done_quarter == QuarterW'(q));
+        hit_pad_final[s][q] = pad_final_go && (pad_final_slot == SlotW'(s))
+                              && (pad_final_quarter == QuarterW'(q));
+      end
+    end
+  end
+
+  // Count units queued and in flight, and mark zero and pad-final quarters
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        busy_d[s][q] = busy_q[s][q] + BusyW'(unit_start && hit_sel[s][q]) - BusyW'(hit_done[s][q]);
+        queued_d[s][q] = queued_q[s][q] + QueuedW'(hit_in[s][q] && !xor_i.pad)
+                         - QueuedW'(sq_pop[pick] && hit_sel[s][q]);
+        zero_d[s][q] = zero_q[s][q];
+        if (hit_in[s][q] && xor_i.pad && xor_i.first) begin
+          zero_d[s][q] = 1'b1;
+        end
+        if ((unit_issued && hit_sel[s][q]) || (take && take_slot == SlotW'(s))) begin
+          zero_d[s][q] = 1'b0;
+        end
+        pad_final_d[s][q] = (pad_final_q[s][q] || (hit_in[s][q] && xor_i.pad && xor_i.final_member))
+                            && !hit_pad_final[s][q];
+      end
+    end
+  end
+
+  // Look up the quarters of the queue heads, the selected unit and the pad final
+  always_comb begin
+    head_busy = '0;
+    sel_zero = 1'b0;
+    pad_final_zero = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        for (int i = 0; i < NumStreams; i++) begin
+          if (sq_head[i].slot == SlotW'(s) && sq_head[i].sector == QuarterW'(q)
+              && busy_q[s][q] != '0) begin
+            head_busy[i] = 1'b1;
+          end
+        end
+        if (hit_sel[s][q] && zero_q[s][q]) begin
+          sel_zero = 1'b1;
+        end
+        if (pad_final_slot == SlotW'(s) && pad_final_quarter == QuarterW'(q) && zero_q[s][q]) begin
+          pad_final_zero = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      zero_q <= '0;
+      queued_q <= '0;
+      pad_final_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      zero_q <= zero_d;
+      queued_q <= queued_d;
+      pad_final_q <= pad_final_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // XOR datapath
+  // ---------------------------------------------------------------------------
+
+  mdn_parity_xor u_xor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .member_push_i  (member_push),
+      .member_room_o  (member_room),
+      .final_push_i   (final_push),
+      .final_room_o   (final_room),
+      .ctx_handle_i   (sel.handle),
+      .ctx_slot_i     (sel.slot),
+      .ctx_quarter_i  (sel.sector),
+      .ctx_beat_i     (ctx_beat),
+      .ctx_first_i    (sel_first),
+      .r_valid_i      (r_valid_i),
+      .r_ready_o      (r_ready_o),
+      .r_i            (r_i),
+      .job_valid_i    (job_valid),
+      .job_readout_i  (job_head.kind == JobReadout),
+      .job_zero_i     (job_head.kind == JobZero),
+      .job_slot_i     (job_head.slot),
+      .job_quarter_i  (job_head.quarter),
+      .job_last_room_i(bp_push_ready),
+      .job_pop_o      (job_pop),
+      .w_valid_o      (w_valid_o),
+      .w_ready_i      (w_ready_i),
+      .w_o            (w_o),
+      .done_valid_o   (done_valid),
+      .done_slot_o    (done_slot),
+      .done_quarter_o (done_quarter),
+      .rerr_valid_o   (rerr_valid),
+      .rerr_handle_o  (rerr_handle),
+      .idle_o         (datapath_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write-through jobs, write addresses and responses
+  // ---------------------------------------------------------------------------
+
+  assign job_push = fill_go || pad_final_go || final_push;
+
+  always_comb begin
+    job_push_data.fill = fill_go;
+    if (pad_final_go) begin
+      job_push_data.slot = pad_final_slot;
+      job_push_data.quarter = pad_final_quarter;
+    end else begin
+      job_push_data.slot = sel.slot;
+      job_push_data.quarter = sel.sector;
+    end
+    if (fill_go) begin
+      job_push_data.kind   = JobZero;
+      job_push_data.handle = cfg_i.pad_handle;
+    end else begin
+      if (pad_final_go) begin
+        job_push_data.kind = pad_final_zero ? JobZero : JobReadout;
+      end else begin
+        job_push_data.kind = JobXor;
+      end
+      job_push_data.handle = cfg_i.parity_handle_base
+                             + HandleW'({job_push_data.slot, job_push_data.quarter});
+    end
+  end
+
+  mdn_fifo #(
+      .Width($bits(wr_job_t)),
+      .Depth(JobDepth),
+      .CheckPushHold(1'b0)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(job_push),
+      .push_ready_o(job_push_ready),
+      .push_data_i (job_push_data),
+      .pop_valid_o (job_valid),
+      .pop_ready_i (job_pop),
+      .pop_data_o  (job_head),
+      .count_o     (job_count)
+  );
+
+  mdn_fifo #(
+      .Width(HandleW),
+      .Depth(JobDepth),
+      .CheckPushHold(1'b0)
+  ) u_aw_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(job_push),
+      .push_ready_o(aw_push_ready),
+      .push_data_i (job_push_data.handle),
+      .pop_valid_o (aw_fifo_valid),
+      .pop_ready_i (aw_fifo_pop),
+      .pop_data_o  (aw_fifo_handle),
+      .count_o     (aw_count)
+  );
+
+  // Count queued jobs of each kind, which never mix
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xor_jobs_q   <= '0;
+      other_jobs_q <= '0;
+    end else begin
+      xor_jobs_q <= xor_jobs_q
+                    + JobCountW'(job_push && job_push_data.kind == JobXor)
+                    - JobCountW'(job_pop && job_head.kind == JobXor);
+      other_jobs_q <= other_jobs_q
+                      + JobCountW'(job_push && job_push_data.kind != JobXor)
+                      - JobCountW'(job_pop && job_head.kind != JobXor);
+    end
+  end
+
+  // Register the write address
+  assign aw_fifo_pop = aw_fifo_valid && (!aw_valid_q || aw_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+    end else if (aw_fifo_pop) begin
+      aw_valid_q <= 1'b1;
+      aw_q.id <= WriteId;
+      aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({aw_fifo_handle, 12'h000});
+      aw_q.len <= UnitLen;
+    end else if (aw_ready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_o = aw_q;
+
+  // Wait for the response of each job sent
+  mdn_fifo #(
+      .Width($bits(wr_job_t)),
+      .Depth(JobDepth),
+      .CheckPushHold(1'b0)
+  ) u_responses (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(job_pop),
+      .push_ready_o(bp_push_ready),
+      .push_data_i (job_head),
+      .pop_valid_o (bp_valid),
+      .pop_ready_i (bp_pop),
+      .pop_data_o  (bp_head),
+      .count_o     (bp_count)
+  );
+
+  assign b_ready_o = active_q;
+  assign b_take = b_valid_i && b_ready_o;
+  assign bp_pop = b_take;
+  assign b_error = b_take && (b_i.resp != AxiRespOkay);
+
+  // ---------------------------------------------------------------------------
+  // Pad handle fill at enable
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      fill_req_q <= 1'b0;
+      pad_ready_q <= 1'b0;
+    end else begin
+      enable_q <= cfg_i.enable;
+      if (!cfg_i.enable) begin
+        fill_req_q  <= 1'b0;
+        pad_ready_q <= 1'b0;
+      end else if (!enable_q) begin
+        fill_req_q <= 1'b1;
+      end else begin
+        if (fill_go) begin
+          fill_req_q <= 1'b0;
+        end
+        if (b_take && bp_head.fill) begin
+          pad_ready_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pad_ready_o = pad_ready_q;
+
+  // ---------------------------------------------------------------------------
+  // Parity descriptors
+  // ---------------------------------------------------------------------------
+
+  assign par_desc_ready_o = order_push_ready[par_desc_i.stream];
+
+  // Send a slot once its four write-throughs are answered and its descriptor is here
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_ready[s] = desc_valid_q[s] && (wt_count_q[s] == WtCountW'(QuartersPerSlot));
+    end
+  end
+
+  // Keep each stream's parity programs in the order of its descriptors
+  for (genvar i = 0; i < NumStreams; i++) begin : gen_order
+    logic [$clog2(NumSlots+1)-1:0] count;
+
+    mdn_fifo #(
+        .Width(SlotW),
+        .Depth(NumSlots)
+    ) u_order (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(par_desc_valid_i && par_desc_i.stream == stream_e'(i)),
+        .push_ready_o(order_push_ready[i]),
+        .push_data_i (par_desc_i.slot),
+        .pop_valid_o (order_valid[i]),
+        .pop_ready_i (order_pop[i]),
+        .pop_data_o  (order_slot[i]),
+        .count_o     (count)
+    );
+
+    logic unused_count;
+    assign unused_count = ^count;
+
+    always_comb begin
+      order_ready[i] = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (order_valid[i] && order_slot[i] == SlotW'(s) && slot_ready[s]) begin
+          order_ready[i] = 1'b1;
+        end
+      end
+    end
+    assign order_pop[i] = prog_load && (send_stream == 1'(i));
+  end
+
+  // Take the host stream first when both are ready
+  assign send_found  = (order_ready != '0);
+  assign send_stream = !order_ready[0];
+  assign send_slot   = order_slot[send_stream];
+
+  always_comb begin
+    send_desc = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (send_slot == SlotW'(s)) begin
+        send_desc = desc_q[s];
+      end
+    end
+  end
+
+  assign prog_load = send_found && (!prog_valid_q || prog_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        wt_count_q[s] <= '0;
+      end
+      desc_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if ((take && take_slot == SlotW'(s)) || (prog_load && send_slot == SlotW'(s))) begin
+          wt_count_q[s]   <= '0;
+          desc_valid_q[s] <= 1'b0;
+        end else begin
+          if (b_take && !bp_head.fill && bp_head.slot == SlotW'(s)) begin
+            wt_count_q[s] <= wt_count_q[s] + 1'b1;
+          end
+          if (par_desc_valid_i && par_desc_ready_o && par_desc_i.slot == SlotW'(s)) begin
+            desc_valid_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (par_desc_valid_i && par_desc_ready_o) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (par_desc_i.slot == SlotW'(s)) begin
+          desc_q[s] <= par_desc_i;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_valid_q <= 1'b0;
+      prog_q <= '0;
+    end else if (prog_load) begin
+      prog_valid_q <= 1'b1;
+      prog_q <= send_desc;
+      prog_q.kind <= PK_PARITY;
+      prog_q.slot <= send_slot;
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        prog_q.handle[q] <= cfg_i.parity_handle_base + HandleW'({send_slot, QuarterW'(q)});
+      end
+    end else if (prog_ready_i) begin
+      prog_valid_q <= 1'b0;
+    end
+  end
+
+  assign prog_valid_o = prog_valid_q;
+  assign prog_o = prog_q;
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  // Keep one entry and flag in the next one that an entry was lost
+  assign err_event = b_error || rerr_valid;
+  assign err_second = b_error && rerr_valid;
+  assign err_info = b_error ? {1'b1, (31 - HandleW)'(0), bp_head.handle}
+                            : {1'b0, (31 - HandleW)'(0), rerr_handle};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_dropped_q <= 1'b0;
+    end else begin
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if (err_event && (!err_valid_q || err_ready_i)) begin
+        err_valid_q <= 1'b1;
+        err_q.src <= ERR_SRC_PARITY;
+        err_q.code <= ERR_AXI;
+        err_q.info <= err_info;
+        err_q.info[30] <= err_dropped_q || err_second;
+        err_dropped_q <= 1'b0;
+      end else if (err_event) begin
+        err_dropped_q <= 1'b1;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  assign idle_o = active_q && (sq_valid == '0) && (pad_final_q == '0) && datapath_idle && !job_valid && !bp_valid
+                  && !ar_valid_q && !aw_valid_q && !prog_valid_q && !fill_req_q
+                  && (desc_valid_q == '0);
+
+  // Fields this unit does not read
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, sel.final_member, sel.pad, sel.first, sel.stream,
+                           bp_head.kind, bp_head.quarter};
+
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_ar, ar_valid_o, ar_ready_i, ar_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, aw_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_prog, prog_valid_o, prog_ready_i, prog_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT(mdn_parity_ar_load_free, ar_load |-> ar_free)
+  `MDN_ASSERT(mdn_parity_job_push_room, job_push |-> job_room)
+  `MDN_ASSERT(mdn_parity_jobs_apart, xor_jobs_q == '0 || other_jobs_q == '0)
+  `MDN_ASSERT(mdn_parity_job_count, JobCountW'(xor_jobs_q + other_jobs_q) == job_count)
+  `MDN_ASSERT(mdn_parity_response_expected, b_valid_i |-> bp_valid && b_i.id == WriteId)
+  `MDN_ASSERT(mdn_parity_response_room, job_pop |-> bp_push_ready)
+  `MDN_ASSERT(mdn_parity_xor_slot_taken,
+              xor_valid_i |-> {1'b0, xor_i.slot} < (SlotW + 1)'(NumSlots) && taken[xor_i.slot])
+  `MDN_ASSERT(mdn_parity_desc_slot_taken,
+              par_desc_valid_i |-> taken[par_desc_i.slot] && !desc_valid_q[par_desc_i.slot])
+  `MDN_ASSERT(
+      mdn_parity_busy_no_wrap,
+      (member_push && chunk_q[pick] == '0) || final_push |-> busy_q[sel.slot][sel.sector] != '1)
+  `MDN_ASSERT(
+      mdn_parity_pad_final_once,
+      xor_take && xor_i.pad && xor_i.final_member |-> !pad_final_q[xor_i.slot][xor_i.sector])
+  `MDN_ASSERT(mdn_parity_queued_no_wrap,
+              xor_take && !xor_i.pad |-> queued_q[xor_i.slot][xor_i.sector] != '1)
+  `MDN_ASSERT(mdn_parity_one_job_source, $onehot0({fill_go, pad_final_go, final_push}))
+  `MDN_ASSERT(mdn_parity_busy_no_underflow, done_valid |-> busy_q[done_slot][done_quarter] != '0)
+  `MDN_ASSERT(mdn_parity_four_write_throughs,
+              b_take && !bp_head.fill |-> wt_count_q[bp_head.slot] < WtCountW'(QuartersPerSlot))
+  `MDN_ASSERT(
+      mdn_parity_free_after_send,
+      slot_free_valid_i |-> !desc_valid_q[slot_free_i.slot] && wt_count_q[slot_free_i.slot] == '0)
+  `MDN_ASSERT(mdn_parity_aw_count,
+              aw_count <= JobCountW'(JobDepth) && bp_count <= JobCountW'(JobDepth))
+  `MDN_ASSERT_KNOWN(mdn_parity_xor_valid_known, xor_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_desc_valid_known, par_desc_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_ar_ready_known, ar_ready_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_aw_ready_known, aw_ready_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_b_valid_known, b_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_prog_ready_known, prog_ready_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_err_ready_known, err_ready_i)
+  `MDN_COVER(mdn_parity_cover_final_waits_member, final_first && head_member != '0)
+  `MDN_COVER(mdn_parity_cover_readout_job, job_push && job_push_data.kind == JobReadout)
+  `MDN_COVER(mdn_parity_cover_dropped_error, err_event && err_valid_q && !err_ready_i)
+
+endmodule

@@ -1,0 +1,83 @@
+// Parity unit definitions
+
+package mdn_parity_pkg;
+
+  import mdn_pkg::*;
+
+  // Read ids keep the final-page bursts in order apart from the other members
+  localparam logic [AxiUidW-1:0] MemberId = 4'd0;
+  localparam logic [AxiUidW-1:0] FinalId = 4'd1;
+  localparam logic [AxiUidW-1:0] WriteId = 4'd2;
+
+  // Short member chunks keep the wait of a final page short
+  localparam int unsigned MemberBursts = 5;
+  localparam int unsigned FinalBursts = 2;
+  localparam int unsigned ChunkBeats = 16;
+  localparam int unsigned ChunkW = 4;
+  localparam logic [AxiLenW-1:0] ChunkLen = AxiLenW'(ChunkBeats - 1);
+  localparam logic [AxiLenW-1:0] UnitLen = 8'd255;
+
+  // Units and slot macros
+  localparam int unsigned QuartersPerSlot = 4;
+  localparam int unsigned NumQuarters = NumSlots * QuartersPerSlot;
+  localparam int unsigned BeatW = 8;
+  localparam int unsigned WordW = 7;
+  localparam int unsigned RamWords = 256;
+  localparam int unsigned RamWidth = 256;
+  localparam int unsigned RamAddrW = 8;
+  localparam int unsigned NumMacros = NumSlots * 2;
+
+  // Queues
+  localparam int unsigned StreamDepth = 8;
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned WordDepth = 4;
+  localparam int unsigned NumStreams = 2;
+
+  typedef enum logic [1:0] {
+    SlotFree  = 2'd0,
+    SlotTaken = 2'd1,
+    SlotHeld  = 2'd2
+  } slot_state_e;
+
+  // Source of the words of one write-through
+  typedef enum logic [1:0] {
+    JobXor     = 2'd0,
+    JobReadout = 2'd1,
+    JobZero    = 2'd2
+  } job_kind_e;
+
+  typedef struct packed {
+    job_kind_e           kind;
+    logic                fill;
+    logic [SlotW-1:0]    slot;
+    logic [QuarterW-1:0] quarter;
+    logic [HandleW-1:0]  handle;
+  } wr_job_t;
+
+  typedef enum logic [1:0] {
+    LevelNone   = 2'd0,
+    LevelMember = 2'd1,
+    LevelFinal  = 2'd2
+  } level_e;
+
+  // Where the beats of one read burst land
+  typedef struct packed {
+    logic [HandleW-1:0]  handle;
+    logic [SlotW-1:0]    slot;
+    logic [QuarterW-1:0] quarter;
+    logic [BeatW-1:0]    beat;
+    logic                first;
+  } burst_ctx_t;
+
+  // One 32-byte word on its way through the read-modify-write
+  typedef struct packed {
+    logic [SlotW-1:0]    slot;
+    logic [QuarterW-1:0] quarter;
+    logic [WordW-1:0]    word;
+    logic [RamWidth-1:0] data;
+    logic                first;
+    logic                final_member;
+    logic                done;
+  } word_op_t;
+
+endpackage

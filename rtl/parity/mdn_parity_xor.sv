@@ -1,0 +1,391 @@
+// Parity XOR datapath and slot macros
+
+`include "mdn_assert.svh"
+
+module mdn_parity_xor
+  import mdn_pkg::*;
+  import mdn_parity_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Burst contexts in read address order
+    input  logic                member_push_i,
+    output logic                member_room_o,
+    input  logic                final_push_i,
+    output logic                final_room_o,
+    input  logic [ HandleW-1:0] ctx_handle_i,
+    input  logic [   SlotW-1:0] ctx_slot_i,
+    input  logic [QuarterW-1:0] ctx_quarter_i,
+    input  logic [   BeatW-1:0] ctx_beat_i,
+    input  logic                ctx_first_i,
+
+    // Buffer read data
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
+    input  axi_r_t r_i,
+
+    // Write-through job at the head of the queue
+    input  logic                job_valid_i,
+    input  logic                job_readout_i,
+    input  logic                job_zero_i,
+    input  logic [   SlotW-1:0] job_slot_i,
+    input  logic [QuarterW-1:0] job_quarter_i,
+    input  logic                job_last_room_i,
+    output logic                job_pop_o,
+
+    // Buffer write data
+    output logic   w_valid_o,
+    input  logic   w_ready_i,
+    output axi_w_t w_o,
+
+    // Unit finished in its slot quarter
+    output logic                done_valid_o,
+    output logic [   SlotW-1:0] done_slot_o,
+    output logic [QuarterW-1:0] done_quarter_o,
+
+    // Read burst that returned an error
+    output logic               rerr_valid_o,
+    output logic [HandleW-1:0] rerr_handle_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned MacroIdxW = $clog2(NumMacros);
+  localparam int unsigned WordCountW = $clog2(WordDepth + 1);
+  localparam int unsigned NumClasses = 2;
+  localparam logic [BeatW-1:0] LastBeat = '1;
+  localparam logic [WordW-1:0] LastWord = '1;
+
+  logic active_q;
+  burst_ctx_t ctx_push;
+  burst_ctx_t [NumClasses-1:0] ctx_head;
+  logic [NumClasses-1:0] ctx_valid;
+  logic [NumClasses-1:0] ctx_pop;
+  logic [$clog2(MemberBursts+1)-1:0] member_count;
+  logic [$clog2(FinalBursts+1)-1:0] final_count;
+
+  logic r_take;
+  logic r_class;
+  logic r_error;
+  burst_ctx_t r_ctx;
+  logic [BeatW-1:0] r_beat;
+  logic [NumClasses-1:0][BeatW-1:0] beat_q;
+  logic [NumClasses-1:0] start_q;
+  logic [NumClasses-1:0] error_q;
+  logic [NumClasses-1:0][AxiDataW-1:0] half_q;
+  logic [NumClasses-1:0] half_full_q;
+  logic pair_stall;
+  logic room_stall;
+
+  logic a_valid_q;
+  word_op_t a_q;
+  logic b_valid_q;
+  word_op_t b_q;
+  logic [RamWidth-1:0] b_result;
+  logic [RamWidth-1:0] rdata_sel;
+  logic [RamWidth-1:0] rdata[NumMacros];
+  logic [MacroIdxW-1:0] rd_sel_q;
+  logic a_reads;
+
+  logic [WordW-1:0] prod_word_q;
+  logic prod_done_q;
+  logic ro_go;
+  logic ro_valid_q;
+  logic zero_go;
+  logic [WordCountW:0] pending;
+  logic prod_room;
+
+  logic wf_push;
+  logic [RamWidth-1:0] wf_push_data;
+  logic wf_push_ready;
+  logic wf_valid;
+  logic wf_pop;
+  logic [RamWidth-1:0] wf_data;
+  logic [WordCountW-1:0] wf_count;
+  logic half_sel_q;
+  logic [BeatW-1:0] w_beat_q;
+  logic w_take;
+
+  // Accept nothing until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Queue burst contexts per read id
+  assign ctx_push = '{
+          handle: ctx_handle_i,
+          slot: ctx_slot_i,
+          quarter: ctx_quarter_i,
+          beat: ctx_beat_i,
+          first: ctx_first_i
+      };
+
+  mdn_fifo #(
+      .Width($bits(burst_ctx_t)),
+      .Depth(MemberBursts),
+      .CheckPushHold(1'b0)
+  ) u_member_ctx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(member_push_i),
+      .push_ready_o(member_room_o),
+      .push_data_i (ctx_push),
+      .pop_valid_o (ctx_valid[0]),
+      .pop_ready_i (ctx_pop[0]),
+      .pop_data_o  (ctx_head[0]),
+      .count_o     (member_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(burst_ctx_t)),
+      .Depth(FinalBursts),
+      .CheckPushHold(1'b0)
+  ) u_final_ctx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(final_push_i),
+      .push_ready_o(final_room_o),
+      .push_data_i (ctx_push),
+      .pop_valid_o (ctx_valid[1]),
+      .pop_ready_i (ctx_pop[1]),
+      .pop_data_o  (ctx_head[1]),
+      .count_o     (final_count)
+  );
+
+  // Hold off a beat that could finish a word while the previous word still writes back
+  assign pair_stall = a_valid_q && (half_full_q != '0);
+  assign pending = (WordCountW + 1)'(wf_count)
+                   + (WordCountW + 1)'(a_valid_q && a_q.final_member)
+                   + (WordCountW + 1)'(b_valid_q && b_q.final_member)
+                   + (WordCountW + 1)'(ro_valid_q);
+  // Only final-page beats make write words, and they never share the queue with read-outs
+  assign room_stall = ctx_valid[1] && (pending >= (WordCountW + 1)'(WordDepth));
+  assign r_ready_o = active_q && !pair_stall && !room_stall;
+  assign r_take = r_valid_i && r_ready_o;
+
+  // Place each beat by its burst context
+  assign r_class = (r_i.id == FinalId);
+  assign r_ctx = ctx_head[r_class];
+  assign r_beat = start_q[r_class] ? r_ctx.beat : beat_q[r_class];
+  assign r_error = (r_i.resp != AxiRespOkay) || error_q[r_class];
+
+  always_comb begin
+    ctx_pop = '0;
+    ctx_pop[r_class] = r_take && r_i.last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      start_q <= '1;
+      error_q <= '0;
+      half_full_q <= '0;
+    end else if (r_take) begin
+      beat_q[r_class] <= r_beat + 1'b1;
+      start_q[r_class] <= r_i.last;
+      error_q[r_class] <= r_error && !r_i.last;
+      half_full_q[r_class] <= !r_beat[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take && !r_beat[0]) begin
+      half_q[r_class] <= r_i.data;
+    end
+  end
+
+  assign rerr_valid_o  = r_take && r_i.last && r_error;
+  assign rerr_handle_o = r_ctx.handle;
+
+  // Build a word op from the second beat of each word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= r_take && r_beat[0];
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take && r_beat[0]) begin
+      a_q.slot <= r_ctx.slot;
+      a_q.quarter <= r_ctx.quarter;
+      a_q.word <= r_beat[BeatW-1:1];
+      a_q.data <= {r_i.data, half_q[r_class]};
+      a_q.first <= r_ctx.first;
+      a_q.final_member <= r_class;
+      a_q.done <= (r_beat == LastBeat);
+    end
+    if (a_valid_q) begin
+      b_q <= a_q;
+    end
+  end
+
+  // Read the old word in stage A, write the new one in stage B
+  assign a_reads = a_valid_q && !a_q.first;
+  assign b_result = b_q.first ? b_q.data : (b_q.data ^ rdata_sel);
+
+  // Read a quarter out for a write-through that has no data of its own
+  assign prod_room = (pending < (WordCountW + 1)'(WordDepth));
+  assign ro_go = active_q && job_valid_i && job_readout_i && !prod_done_q && prod_room
+                 && !a_reads
+                 && !(b_valid_q && b_q.slot == job_slot_i && b_q.quarter[1] == job_quarter_i[1]);
+  assign zero_go = active_q && job_valid_i && job_zero_i && !prod_done_q && prod_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_word_q <= '0;
+      prod_done_q <= 1'b0;
+      ro_valid_q  <= 1'b0;
+    end else begin
+      ro_valid_q <= ro_go;
+      if (job_pop_o) begin
+        prod_word_q <= '0;
+        prod_done_q <= 1'b0;
+      end else if (ro_go || zero_go) begin
+        prod_word_q <= prod_word_q + 1'b1;
+        prod_done_q <= (prod_word_q == LastWord);
+      end
+    end
+  end
+
+  // Slot macros, two per slot, quarters 0 and 1 in the first
+  for (genvar m = 0; m < NumMacros; m++) begin : gen_macro
+    logic rd_a;
+    logic wr_b;
+    logic rd_out;
+    logic req;
+    logic [RamAddrW-1:0] addr;
+
+    assign rd_a = a_reads && ({a_q.slot, a_q.quarter[1]} == (SlotW + 1)'(m));
+    assign wr_b = b_valid_q && ({b_q.slot, b_q.quarter[1]} == (SlotW + 1)'(m));
+    assign rd_out = ro_go && ({job_slot_i, job_quarter_i[1]} == (SlotW + 1)'(m));
+    assign req = rd_a || wr_b || rd_out;
+
+    always_comb begin
+      if (wr_b) begin
+        addr = {b_q.quarter[0], b_q.word};
+      end else if (rd_a) begin
+        addr = {a_q.quarter[0], a_q.word};
+      end else begin
+        addr = {job_quarter_i[0], prod_word_q};
+      end
+    end
+
+    mdn_ram_sp #(
+        .Words(RamWords),
+        .Width(RamWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (wr_b),
+        .addr_i (addr),
+        .wdata_i(b_result),
+        .rdata_o(rdata[m])
+    );
+
+    `MDN_ASSERT(mdn_parity_xor_one_access, $onehot0({rd_a, wr_b, rd_out}))
+  end
+
+  // Remember which macro was read for the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_sel_q <= '0;
+    end else if (a_reads) begin
+      rd_sel_q <= MacroIdxW'({a_q.slot, a_q.quarter[1]});
+    end else if (ro_go) begin
+      rd_sel_q <= MacroIdxW'({job_slot_i, job_quarter_i[1]});
+    end
+  end
+
+  always_comb begin
+    rdata_sel = '0;
+    for (int unsigned m = 0; m < NumMacros; m++) begin
+      if (rd_sel_q == MacroIdxW'(m)) begin
+        rdata_sel = rdata[m];
+      end
+    end
+  end
+
+  assign done_valid_o = b_valid_q && b_q.done;
+  assign done_slot_o = b_q.slot;
+  assign done_quarter_o = b_q.quarter;
+
+  // Collect write-through words
+  assign wf_push = (b_valid_q && b_q.final_member) || ro_valid_q || zero_go;
+
+  always_comb begin
+    if (ro_valid_q) begin
+      wf_push_data = rdata_sel;
+    end else if (zero_go) begin
+      wf_push_data = '0;
+    end else begin
+      wf_push_data = b_result;
+    end
+  end
+
+  mdn_fifo #(
+      .Width(RamWidth),
+      .Depth(WordDepth),
+      .CheckPushHold(1'b0)
+  ) u_words (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wf_push),
+      .push_ready_o(wf_push_ready),
+      .push_data_i (wf_push_data),
+      .pop_valid_o (wf_valid),
+      .pop_ready_i (wf_pop),
+      .pop_data_o  (wf_data),
+      .count_o     (wf_count)
+  );
+
+  // Send each word as two beats and close the job on its last beat
+  assign w_valid_o = wf_valid && job_valid_i && (w_beat_q != LastBeat || job_last_room_i);
+  assign w_o.data = half_sel_q ? wf_data[RamWidth-1:AxiDataW] : wf_data[AxiDataW-1:0];
+  assign w_o.strb = '1;
+  assign w_o.last = (w_beat_q == LastBeat);
+  assign w_take = w_valid_o && w_ready_i;
+  assign wf_pop = w_take && half_sel_q;
+  assign job_pop_o = w_take && w_o.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_sel_q <= 1'b0;
+      w_beat_q   <= '0;
+    end else if (w_take) begin
+      half_sel_q <= !half_sel_q;
+      w_beat_q   <= w_beat_q + 1'b1;
+    end
+  end
+
+  assign idle_o = !a_valid_q && !b_valid_q && !ro_valid_q && !wf_valid && (half_full_q == '0)
+                  && !ctx_valid[0] && !ctx_valid[1];
+
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_xor_w, w_valid_o, w_ready_i, w_o)
+  `MDN_ASSERT(mdn_parity_xor_r_id, r_valid_i |-> r_i.id == MemberId || r_i.id == FinalId)
+  `MDN_ASSERT(mdn_parity_xor_r_expected, r_valid_i |-> ctx_valid[r_class])
+  `MDN_ASSERT(
+      mdn_parity_xor_r_last,
+      r_take |-> r_i.last == (r_beat[3:0] == 4'hF && (r_class == 1'b0 || r_beat == LastBeat)))
+  `MDN_ASSERT(mdn_parity_xor_words_room, wf_push |-> wf_push_ready)
+  `MDN_ASSERT(mdn_parity_xor_one_producer, $onehot0({b_valid_q && b_q.final_member, ro_valid_q,
+                                                     zero_go}))
+  `MDN_ASSERT(mdn_parity_xor_member_push, member_push_i |-> member_room_o)
+  `MDN_ASSERT(mdn_parity_xor_final_push, final_push_i |-> final_room_o)
+  `MDN_ASSERT(mdn_parity_xor_words_with_job, wf_valid |-> job_valid_i)
+  `MDN_ASSERT(mdn_parity_xor_counts, member_count <= ($clog2(MemberBursts + 1)
+              )'(MemberBursts) && final_count <= ($clog2(FinalBursts + 1))'(FinalBursts))
+  `MDN_ASSERT_KNOWN(mdn_parity_xor_r_valid_known, r_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_xor_w_ready_known, w_ready_i)
+  `MDN_COVER(mdn_parity_xor_cover_pair_stall, r_valid_i && pair_stall)
+  `MDN_COVER(mdn_parity_xor_cover_readout, ro_go)
+
+endmodule
