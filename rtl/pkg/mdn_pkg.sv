@@ -80,6 +80,7 @@ package mdn_pkg;
   localparam int unsigned NumSlots = 5;
   localparam int unsigned SlotW = 3;
   localparam int unsigned QuarterW = 2;
+  localparam int unsigned XorSeqW = 8;
 
   // Context fields carried through the map cache and the read path
   localparam int unsigned MapCtxW = 24;
@@ -440,6 +441,7 @@ package mdn_pkg;
     logic               final_member;
     logic               pad;
     stream_e            stream;
+    logic [XorSeqW-1:0] seq;
   } xor_req_t;
 
   typedef struct packed {

@@ -189,6 +189,7 @@ module mdn_ftl
   logic             xor_valid;
   logic             xor_ready;
   xor_req_t         xor_req;
+  logic [1:0][XorSeqW-1:0] xor_retired;
   logic             par_desc_valid;
   logic             par_desc_ready;
   prog_desc_t       par_desc;
@@ -273,6 +274,18 @@ module mdn_ftl
   logic evt_pad_page;
   logic [1:0]             open_valid;
   logic [1:0][BlockW-1:0] open_sb;
+
+  // Outputs that feed units not present in this build
+  logic       gc_unit_ready;
+  logic       close_req_ready;
+  logic       addr_rd_ready;
+  logic       addr_cpl_valid;
+  rd_cpl_t    addr_cpl;
+  logic       erase_ready;
+  logic       erase_cpl_valid;
+  erase_cpl_t erase_cpl;
+  logic       erased_ready;
+  logic       unused_next_stage;
 
   // Error log sources
   logic       err_valid[NumErrSrcs];
@@ -482,7 +495,7 @@ module mdn_ftl
     .wr_done_ready_i   (wr_done_ready),
     .wr_done_o         (wr_done),
     .gc_unit_valid_i   (1'b0),
-    .gc_unit_ready_o   (),
+    .gc_unit_ready_o   (gc_unit_ready),
     .gc_unit_i         ('0),
     .gc_pad_req_i      (1'b0),
     .gc_idle_o         (gc_idle),
@@ -508,12 +521,14 @@ module mdn_ftl
     .xor_valid_o       (xor_valid),
     .xor_ready_i       (xor_ready),
     .xor_o             (xor_req),
+    .xor_retired_i     (xor_retired),
     .par_desc_valid_o  (par_desc_valid),
     .par_desc_ready_i  (par_desc_ready),
     .par_desc_o        (par_desc),
     .slot_free_valid_o (slot_free_valid),
     .slot_free_ready_i (slot_free_ready),
     .slot_free_o       (slot_free),
+    .held_valid_i      (held_valid),
     .p2l_valid_o       (p2l_valid),
     .p2l_ready_i       (p2l_ready),
     .p2l_o             (p2l),
@@ -550,7 +565,7 @@ module mdn_ftl
     .credit_valid_i    (1'b0),
     .credit_i          ('0),
     .close_req_valid_i (1'b0),
-    .close_req_ready_o (),
+    .close_req_ready_o (close_req_ready),
     .close_req_die_i   ('0),
     .open_valid_o      (open_valid),
     .open_sb_o         (open_sb),
@@ -577,6 +592,7 @@ module mdn_ftl
     .xor_valid_i      (xor_valid),
     .xor_ready_o      (xor_ready),
     .xor_i            (xor_req),
+    .xor_retired_o    (xor_retired),
     .par_desc_valid_i (par_desc_valid),
     .par_desc_ready_o (par_desc_ready),
     .par_desc_i       (par_desc),
@@ -630,11 +646,11 @@ module mdn_ftl
     .host_cpl_ready_i   (host_rd_cpl_ready),
     .host_cpl_o         (host_rd_cpl),
     .addr_rd_valid_i    (1'b0),
-    .addr_rd_ready_o    (),
+    .addr_rd_ready_o    (addr_rd_ready),
     .addr_rd_i          ('0),
-    .addr_cpl_valid_o   (),
+    .addr_cpl_valid_o   (addr_cpl_valid),
     .addr_cpl_ready_i   (1'b1),
-    .addr_cpl_o         (),
+    .addr_cpl_o         (addr_cpl),
     .recon_valid_o      (recon_valid),
     .recon_ready_i      (recon_ready),
     .recon_o            (recon),
@@ -651,11 +667,11 @@ module mdn_ftl
     .fail_clear_ready_o (fail_clear_ready),
     .fail_clear_i       (fail_clear),
     .erase_valid_i      (1'b0),
-    .erase_ready_o      (),
+    .erase_ready_o      (erase_ready),
     .erase_i            ('0),
-    .erase_cpl_valid_o  (),
+    .erase_cpl_valid_o  (erase_cpl_valid),
     .erase_cpl_ready_i  (1'b1),
-    .erase_cpl_o        (),
+    .erase_cpl_o        (erase_cpl),
     .gc_fwd_valid_o     (gc_fwd_valid),
     .gc_fwd_handle_o    (gc_fwd_handle),
     .refresh_valid_o    (flag_valid[1]),
@@ -727,7 +743,7 @@ module mdn_ftl
     .flag_ready_o      (flag_ready),
     .flag_i            (flag),
     .erased_valid_i    (1'b0),
-    .erased_ready_o    (),
+    .erased_ready_o    (erased_ready),
     .erased_i          ('0),
     .free_cand_valid_o (free_cand_valid),
     .free_cand_o       (free_cand),
@@ -794,6 +810,34 @@ module mdn_ftl
   // Forwarded GC handles are only returned by the GC unit
   assign host_rel_ready_o = rst_n;
 
+  // Collect what only the GC, reconstruction and rebuild units consume
+  assign unused_next_stage = ^{
+    gc_unit_ready,
+    close_req_ready,
+    addr_rd_ready,
+    addr_cpl_valid,
+    addr_cpl,
+    erase_ready,
+    erase_cpl_valid,
+    erase_cpl,
+    erased_ready,
+    stamp_next,
+    stamp_oldest,
+    scan_valid,
+    scan,
+    qtr_req_ready,
+    qtr,
+    held_slot,
+    open_valid,
+    open_sb,
+    gc_idle,
+    gc_fwd_valid,
+    gc_fwd_handle,
+    die_fail_evt_die,
+    host_rel_valid_i,
+    host_rel_i
+  };
+
   assign claim_valid[1] = 1'b0;
   assign claim[1] = '0;
   assign claim_rsp_ready[1] = 1'b1;
@@ -805,7 +849,7 @@ module mdn_ftl
   assign map_src_req[MSRC_REBUILD] = '0;
   assign map_src_rsp_ready[MSRC_REBUILD] = 1'b1;
 
-  for (genvar port = DRAM_PORT_GC; port <= DRAM_PORT_RECON; port++) begin : g_dram_idle
+  for (genvar port = int'(DRAM_PORT_GC); port <= int'(DRAM_PORT_RECON); port++) begin : g_dram_idle
     assign dram_ar_valid[port] = 1'b0;
     assign dram_ar[port] = '0;
     assign dram_r_ready[port] = 1'b1;
@@ -816,7 +860,7 @@ module mdn_ftl
     assign dram_b_ready[port] = 1'b1;
   end
 
-  for (genvar port = BUF_PORT_RECON; port <= BUF_PORT_SPARE; port++) begin : g_buf_idle
+  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_SPARE); port++) begin : g_buf_idle
     assign buf_ar_valid[port] = 1'b0;
     assign buf_ar[port] = '0;
     assign buf_r_ready[port] = 1'b1;
@@ -827,8 +871,8 @@ module mdn_ftl
     assign buf_b_ready[port] = 1'b1;
   end
 
-  for (genvar source = ERR_SRC_GC; source < NumErrSrcs; source++) begin : g_err_idle
-    if (source != ERR_SRC_RECON) begin : g_idle
+  for (genvar source = int'(ERR_SRC_GC); source < NumErrSrcs; source++) begin : g_err_idle
+    if (source != int'(ERR_SRC_RECON)) begin : g_idle
       assign err_valid[source] = 1'b0;
       assign err[source] = '0;
     end

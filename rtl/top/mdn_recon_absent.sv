@@ -17,6 +17,11 @@ module mdn_recon_absent
 
   logic    held_q;
   rd_cpl_t cpl_q;
+  logic    unused_request;
+
+  // Only the context and sector are needed for the answer
+  assign unused_request = ^{recon_i.addr.die, recon_i.addr.block, recon_i.addr.page, recon_i.handle,
+                            recon_i.die_failed};
 
   // Answer each sector uncorrectable, one at a time
   assign recon_ready_o = !held_q;

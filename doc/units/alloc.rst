@@ -1,0 +1,295 @@
+Allocator
+=========
+
+The allocator (``mdn_alloc``) runs the two write streams, host and GC. Each
+stream owns one open superblock, one open stripe and one page being
+assembled. The streams share one issue stage, which turns a placed page into
+its program descriptor, XOR requests, P2L beat, map updates and, for the last
+data page of a stripe, the parity descriptor. Completions from the scheduler
+come back through one completion stage, and every claim and record access
+goes through one record engine.
+
+========================= ====================================================
+Module                    Job
+========================= ====================================================
+``mdn_alloc``             Port mapping, credits, slot, query and summary port
+                          sharing, error entry holding register
+``mdn_alloc_stream``      Stream state, page buffer, pad triggers, summary
+                          row, rewrite queue, per-superblock program counts
+``mdn_alloc_walk``        Member scan at open and the walk over data positions
+``mdn_alloc_rec``         Claims, record reads and writes, rotation counter
+``mdn_alloc_issue``       Shared issue stage and the map update queue
+``mdn_alloc_cpl``         Program completions, ``wr_done``, slot release,
+                          flags, retired blocks and rewrites
+========================= ====================================================
+
+The unit holds no RAM. All storage is in flops, and no array passes 1 Kbit.
+
+Opening a superblock
+--------------------
+
+A stream opens a superblock when it has a unit in its page buffer or a
+rewrite waiting, and it has none open. The record engine serves one
+operation at a time, with closes first, then retired blocks, then opens (GC
+before host). An open proceeds as follows:
+
+#. Wait for ``free_cand_valid_i``. The host stream also needs
+   ``free_count_i > 2``, the GC stream ``free_count_i > 0``.
+#. Claim ``free_cand_i`` from ``SB_FREE`` to ``SB_OPEN``. A refused claim
+   makes the engine skip that candidate until ``free_cand_i`` changes.
+#. Read the record. The member mask is ``~retired & ~die_excl_mask_i``,
+   sampled when the read response arrives.
+#. Write the record back with the member mask, the retired mask as read, the
+   rotation, ``summary_row = 0`` and ``data_pages = 0``. The rotation counter
+   starts at 0 after reset and advances by one, modulo ``GroupWidth``, at
+   every open of either stream.
+#. The stream's walk module scans the member mask at one die per cycle
+   (``NumDies`` cycles) and stores per group the member count and the parity
+   position: the first member at a group position at or above the rotation,
+   else the lowest member of the group.
+
+A record read that answers ``error=1`` is logged as ``ERR_AXI`` and treated
+as an all-zero record.
+
+Placement
+---------
+
+The walk steps one die per cycle through the current group and stops at the
+next data member (a member that is not the group's parity die). Groups with
+fewer than two members are passed over, and after the last group the walk
+moves to the next row. Every superblock has the same data positions in every
+row, so ``page_seq`` (the running count of data positions placed in the
+superblock) equals ``row * D + k``.
+
+Each cycle a stream whose placement register is empty and whose walk has a
+position ready chooses what goes there, in this order:
+
+#. In the summary row, the next summary page or a pad page.
+#. A failed page whose staged LBAs have arrived (a rewrite).
+#. The page buffer, when it holds four units or has been marked for a page
+   pad.
+#. A ``PK_PAD`` page, while a stripe pad is active, the stripe is open and
+   the page buffer is empty.
+
+The first data position of a stripe needs a parity slot. The stream raises
+``slot_want_o`` and takes the offered slot with ``slot_take_o``. When both
+streams want a slot, the grant alternates. The stripe keeps that slot until
+its last data page has been placed.
+
+The issue stage holds one page at a time and alternates between the streams
+when both offer one. For a page it sends, in parallel:
+
+* the program descriptor (``PK_DATA``, ``PK_PAD`` or ``PK_SUMMARY``),
+* four XOR requests in sector order,
+* the P2L beat (data pages and ``PK_PAD`` pages of data rows).
+
+After the descriptor is accepted it queues one map update per unit (eight
+entries of queue). For the last data page of a stripe it sends ``par_desc``
+after the descriptor and all four XOR requests were accepted.
+
+=============== =============================================================
+Field           Value
+=============== =============================================================
+``first``       The page is the first data page of its stripe
+``final_member`` The page is the last data page of its stripe
+``pad``         Pad unit of a ``PK_DATA`` page, or any unit of a ``PK_PAD``
+                page. Summary units have ``pad = 0``
+``handle``      Unit handle, ``cfg.pad_handle`` for pad units,
+                ``summary_handle_base + stream*8 + (j mod 2)*4 + sector``
+                for summary page ``j``
+``unit_mask``   Real units of a ``PK_DATA`` page, always filled from sector 0.
+                Zero for pad and summary pages
+``tag``         Host tags of the real units, zero elsewhere
+``page_seq``    Data position count for data and pad pages of data rows,
+                ``j`` for pages of the summary row
+=============== =============================================================
+
+Map updates are ``MAP_UPDATE`` with ``ctx`` = window index for host units and
+``MAP_COND_UPDATE`` with ``expect_entry = gc_unit.source`` for GC units. A GC
+unit with ``lost`` set is placed like any unit, but its map update writes
+0xFFFF_FFFE and its P2L sector is all ones. ``win_retire_valid_o`` pulses in
+the cycle the arbiter accepts a host unit's update. Map responses are
+accepted and dropped.
+
+With no backpressure, ``par_desc`` is accepted 13 cycles after the fourth
+unit of a stripe's last page is accepted, and the issue stage places one page
+every six cycles (``MEASURE alloc_last_unit_to_par_desc`` and
+``MEASURE alloc_cycles_per_page`` in the latency test). A stream buffers one
+page of units, so unit intake stalls while that page waits for the issue
+stage.
+
+Pads
+----
+
+A page pad fills the rest of the page buffer with pad units. It starts when
+the page has held a unit for ``cfg.pad_idle`` cycles (counted from the first
+unit of the page), when ``pad_req_i`` is high with a unit in the page, or when
+a stripe pad starts. ``evt_pad_page_o`` pulses when such a page is placed.
+
+A stripe pad pads the page, then places ``PK_PAD`` pages until the stripe's
+last data page has been placed, so the parity follows. It starts on a flush
+marker (host), on a rising edge of ``gc_pad_req_i`` (GC), on an early close,
+and on ``cfg.quiesce``. While a stripe pad, flush or early close is active
+the stream accepts no units.
+
+A flush marker is accepted at once and holds the host stream until the flush
+completes. ``wr_done`` of kind ``WD_FLUSH`` (``tag[0]`` = flush tag) goes out
+when the stripe pad is over and every host program placed so far (data, pad,
+summary and parity) has completed, every ``wr_done`` for earlier units has
+been accepted and no rewrite is pending. A parity program that fails still
+counts as completed here.
+
+While ``cfg.quiesce`` is high, a stream with an open superblock and no unit
+at its input closes the superblock early. Units that arrive afterwards open a
+new superblock.
+
+Summary row and close
+---------------------
+
+A stream enters its summary row at the stripe boundary where the walk reaches
+row ``PagesPerBlock - 1``, or after an early close at the next stripe
+boundary once the stripe pad, the page buffer and the rewrite queue are
+empty. After an early close the summary row is the current row if nothing of
+it was placed yet, else the next row. Entry records ``data_pages`` (the
+current ``page_seq``). The summary row has ``ceil(data_pages / 1024)``
+summary pages at its first data positions and ``PK_PAD`` pages at the rest,
+and its stripes get parity like any other.
+
+Summary page ``j`` is copied by ``sum_req`` (handle base
+``summary_handle_base + stream*8 + (j mod 2)*4``) and programmed after
+``sum_done``. Only one ``sum_req`` is in flight over both streams. The copy
+for page ``j`` waits until the summary program that last used the same handle
+set has completed.
+
+Once the summary row is placed, the superblock moves to one of two closing
+entries of its stream, and the stream is free to open the next one. A
+closing superblock closes when all its programs have completed and none of
+its failed pages still waits for its ``fail_clear``. The close writes the
+record (read, then write with ``summary_row`` and ``data_pages``) and then
+claims ``SB_OPEN`` to ``SB_CLOSED``. ``open_valid_o`` and ``open_sb_o`` show
+the superblock a stream places into, from the open until it moves to a
+closing entry.
+
+A superblock whose member mask has no group of two members has no data
+position. It is closed at once with ``data_pages = 0`` and no summary row.
+
+Failures
+--------
+
+A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
+
+#. The failed descriptor enters its stream's rewrite queue (four entries).
+   A full queue holds ``prog_cpl_ready_o`` low.
+#. The block is retired by a record read and write that sets the die's
+   retired bit. ``SF_FAIL`` is flagged and ``ERR_PROG_FAIL`` logged with the
+   page address in ``info``.
+#. If the page belongs to the superblock the stream is placing into (and the
+   summary row has not started), the superblock is closed early.
+#. At the head of the queue, ``p2l_query`` reads the staged beat. The query
+   waits until no P2L beat is pending in the issue stage, so the failed
+   page's own beat has been accepted first.
+#. The rewrite is placed ahead of new units as a data page with
+   ``rewrite = 1``, the pool index of the completion, the failed page's
+   handles, tags and unit mask, a new ``page_seq``, XOR requests and a P2L
+   beat. Its map updates are ``MAP_COND_UPDATE`` with ``expect_entry`` = the
+   failed address and sector. When the last of them is accepted,
+   ``fail_clear_o`` carries the failed address.
+#. Its units complete (``wr_done``) when the rewrite reports ``PS_OK``.
+
+A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
+``SF_FAIL`` and closes the superblock early if the stream still places into
+it. The first such failure frees the slot with ``hold = 1`` and logs
+``ERR_PARITY_FAIL``. Every later one frees it with ``hold = 0``, flags
+``SF_UNPROTECTED`` after ``SF_FAIL`` and logs ``ERR_UNPROTECTED``. A failed
+``PK_PAD`` or ``PK_SUMMARY`` program needs nothing more.
+
+Completions
+-----------
+
+One completion is handled at a time. For a host data page with ``PS_OK`` and
+a nonzero unit mask, ``wr_done`` (``WD_UNITS``, mask and tags from the
+descriptor) waits until every map update owed by descriptors accepted before
+the completion has been accepted, so the page's window retires always go
+first. ``slot_free`` with ``hold = 0`` follows each ``PS_OK`` of a parity
+program.
+
+Credits, close requests and status
+----------------------------------
+
+While ``free_count_i <= cfg.gc_threshold``, each accepted host data unit
+consumes one credit, and with no credit left ``wr_unit_ready_o`` is low.
+Credits (``credit_i`` on ``credit_valid_i``) add up in a 24-bit counter at
+any time. Flush markers need no credit.
+
+``close_req_ready_o`` is high outside reset. A request closes early each
+stream whose placing superblock has the die in its member mask and has not
+reached its summary row.
+
+``host_idle_o`` and ``gc_idle_o`` are high when the stream has no unit in its
+page buffer, no page waiting for the issue stage, no rewrite queued and no
+program outstanding in its open or closing superblocks, and the shared issue
+stage is empty with no map update owed. The last two conditions cover both
+streams, so one stream's traffic keeps the other from reporting idle. ``evt_stripe_close_o``
+pulses with each accepted ``par_desc``.
+
+Error entries go through a one-entry holding register. An entry that arrives
+while the register is full and not being taken is dropped, and a sticky
+overflow bit is set (covered by an assertion cover point, not visible at the
+ports).
+
+Reset
+-----
+
+Every ready output, ``prog_cpl_ready_o`` included, is gated by a flop that
+reset clears and the first clock edge after reset sets. A transfer presented
+through reset is therefore accepted at the second clock edge after reset
+ends. Work in flight at a reset is lost: the
+record engine, streams and queues restart empty, and the rotation counter
+restarts at 0.
+
+Storage
+-------
+
+=================================== ========================================
+Storage                             Size in the default build
+=================================== ========================================
+Page buffer, per stream             4 units of 93 bits
+Placement register, per stream      one page of 480 bits
+Rewrite queue, per stream           4 entries of 172 bits (688 bits)
+Member mask and group table, per    ``NumDies`` + ``NumGroups`` x 11 bits
+stream                              (216 bits)
+Issue page register                 480 bits
+Map update queue                    8 entries of 127 bits (1,016 bits)
+Record engine                       member and retired masks, 2 x 256 bits
+=================================== ========================================
+
+Rules for verification
+----------------------
+
+* Data positions, parity positions and ``page_seq`` follow the walk above.
+  ``PK_PAD`` pages of data rows take a ``page_seq`` and write a P2L beat of
+  all ones.
+* XOR requests of a page go out in sector order, and pages in the order the
+  issue stage took them. The four XOR requests, the descriptor and the P2L
+  beat of a page may be accepted in any order among themselves.
+* ``par_desc`` comes after the descriptor and the XOR requests of the
+  stripe's last data page.
+* ``wr_done`` goes out in completion order. ``WD_FLUSH`` never overtakes a
+  ``wr_done`` of an earlier unit.
+* Only one ``p2l_query`` and one ``sum_req`` are in flight at a time.
+  ``p2l_answer`` and ``sum_done`` are matched to them by order.
+* A record write has no response. ``rec_rsp`` answers reads only.
+
+Limitations
+-----------
+
+* The unit tracks the held parity slot itself and never learns when stripe
+  repair releases it, so after the first ``hold = 1`` every later parity
+  failure is treated as unprotected until reset.
+* A stream has two closing entries. If both wait for rewrites while the
+  stream finishes a third superblock, the stream stalls until one of them
+  closes.
+* A failed page's staged beat is read back when the rewrite reaches the head
+  of the queue. If the stream has meanwhile written as many data pages into a
+  new superblock, the staging beat has been overwritten.
+* A P2L answer with ``error`` set is used as it is.

@@ -1,0 +1,1651 @@
+// Allocator unit test
+
+`include "mdn_assert.svh"
+
+module tb;
+  import mdn_pkg::*;
+
+  localparam int unsigned Width = GroupWidth;
+  localparam int unsigned Rows = PagesPerBlock;
+  localparam logic [HandleW-1:0] PadHandle = 20'hFFF00;
+  localparam logic [HandleW-1:0] ParityBase = 20'hFFE00;
+  localparam logic [HandleW-1:0] SummaryBase = 20'hFFD00;
+  localparam int unsigned Stride = 1024;
+  localparam int unsigned SlotCount = NumSlots;
+
+  // ---------------------------------------------------------------------------
+  // Test knobs
+  // ---------------------------------------------------------------------------
+
+  string                                       test_name;
+  int unsigned                                 seed;
+  int                                          bp_pct;
+  int                                          host_total;
+  int                                          gc_total;
+  int                                          flush_pct;
+  int                                          data_fail_pct;
+  int                                          fail_list        [$];
+  int                                          parity_fail_list [$];
+  int                                          twofail;
+  int                                          reset_at;
+  int                                          watchdog_limit;
+  int                                          measure;
+  int                                          reserve_test;
+  int                                          credit_test;
+  int                                          pad_req_test;
+  int                                          close_at;
+  int                                          gc_pad_at;
+  int                                          cpl_delay_max;
+  int                                          gap_pct;
+  int                                          lost_pct;
+  int                                          final_flush;
+  int                                          quiesce_test;
+
+  // ---------------------------------------------------------------------------
+  // DUT ports
+  // ---------------------------------------------------------------------------
+
+  logic                                        clk;
+  logic                                        rst_n;
+  cfg_t                                        cfg;
+
+  logic                                        wr_unit_valid;
+  logic                                        wr_unit_ready;
+  wr_unit_t                                    wr_unit;
+  logic                                        pad_req;
+  logic                                        win_retire_valid;
+  logic          [    WinIdxW-1:0]             win_retire_idx;
+  logic                                        wr_done_valid;
+  logic                                        wr_done_ready;
+  wr_done_t                                    wr_done;
+  logic                                        gc_unit_valid;
+  logic                                        gc_unit_ready;
+  gc_unit_t                                    gc_unit;
+  logic                                        gc_pad_req;
+  logic                                        gc_idle;
+  logic                                        map_req_valid;
+  logic                                        map_req_ready;
+  map_req_t                                    map_req;
+  logic                                        map_rsp_valid;
+  logic                                        map_rsp_ready;
+  map_rsp_t                                    map_rsp;
+  logic                                        prog_valid;
+  logic                                        prog_ready;
+  prog_desc_t                                  prog;
+  logic                                        prog_cpl_valid;
+  logic                                        prog_cpl_ready;
+  prog_cpl_t                                   prog_cpl;
+  logic                                        fail_clear_valid;
+  logic                                        fail_clear_ready;
+  page_addr_t                                  fail_clear;
+  logic                                        slot_want;
+  logic                                        slot_valid;
+  logic          [      SlotW-1:0]             slot;
+  logic                                        slot_take;
+  logic                                        xor_valid;
+  logic                                        xor_ready;
+  xor_req_t                                    xor_req;
+  logic                                        par_desc_valid;
+  logic                                        par_desc_ready;
+  prog_desc_t                                  par_desc;
+  logic                                        slot_free_valid;
+  logic                                        slot_free_ready;
+  slot_free_t                                  slot_free;
+  logic                                        p2l_valid;
+  logic                                        p2l_ready;
+  p2l_beat_t                                   p2l;
+  logic                                        p2l_query_valid;
+  logic                                        p2l_query_ready;
+  p2l_query_t                                  p2l_query;
+  logic                                        p2l_answer_valid;
+  logic                                        p2l_answer_ready;
+  p2l_answer_t                                 p2l_answer;
+  logic                                        sum_req_valid;
+  logic                                        sum_req_ready;
+  summary_req_t                                sum_req;
+  logic                                        sum_done_valid;
+  logic                                        sum_done_ready;
+  logic                                        rec_req_valid;
+  logic                                        rec_req_ready;
+  sb_rec_req_t                                 rec_req;
+  logic                                        rec_rsp_valid;
+  logic                                        rec_rsp_ready;
+  sb_rec_rsp_t                                 rec_rsp;
+  logic                                        claim_valid;
+  logic                                        claim_ready;
+  sb_claim_t                                   claim;
+  logic                                        claim_rsp_valid;
+  logic                                        claim_rsp_ready;
+  sb_claim_rsp_t                               claim_rsp;
+  logic                                        flag_valid;
+  logic                                        flag_ready;
+  sb_flag_t                                    flag;
+  logic                                        free_cand_valid;
+  logic          [     BlockW-1:0]             free_cand;
+  logic          [       BlockW:0]             free_count;
+  logic          [    NumDies-1:0]             die_excl_mask;
+  logic                                        credit_valid;
+  logic          [ValidCountW-1:0]             credit;
+  logic                                        close_req_valid;
+  logic                                        close_req_ready;
+  logic          [       DieW-1:0]             close_req_die;
+  logic          [            1:0]             open_valid;
+  logic          [            1:0][BlockW-1:0] open_sb;
+  logic                                        evt_stripe_close;
+  logic                                        evt_pad_page;
+  logic                                        host_idle;
+  logic                                        err_valid;
+  logic                                        err_ready;
+  err_entry_t                                  err;
+
+  mdn_alloc u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .wr_unit_valid_i   (wr_unit_valid),
+      .wr_unit_ready_o   (wr_unit_ready),
+      .wr_unit_i         (wr_unit),
+      .pad_req_i         (pad_req),
+      .win_retire_valid_o(win_retire_valid),
+      .win_retire_idx_o  (win_retire_idx),
+      .wr_done_valid_o   (wr_done_valid),
+      .wr_done_ready_i   (wr_done_ready),
+      .wr_done_o         (wr_done),
+      .gc_unit_valid_i   (gc_unit_valid),
+      .gc_unit_ready_o   (gc_unit_ready),
+      .gc_unit_i         (gc_unit),
+      .gc_pad_req_i      (gc_pad_req),
+      .gc_idle_o         (gc_idle),
+      .map_req_valid_o   (map_req_valid),
+      .map_req_ready_i   (map_req_ready),
+      .map_req_o         (map_req),
+      .map_rsp_valid_i   (map_rsp_valid),
+      .map_rsp_ready_o   (map_rsp_ready),
+      .map_rsp_i         (map_rsp),
+      .prog_valid_o      (prog_valid),
+      .prog_ready_i      (prog_ready),
+      .prog_o            (prog),
+      .prog_cpl_valid_i  (prog_cpl_valid),
+      .prog_cpl_ready_o  (prog_cpl_ready),
+      .prog_cpl_i        (prog_cpl),
+      .fail_clear_valid_o(fail_clear_valid),
+      .fail_clear_ready_i(fail_clear_ready),
+      .fail_clear_o      (fail_clear),
+      .slot_want_o       (slot_want),
+      .slot_valid_i      (slot_valid),
+      .slot_i            (slot),
+      .slot_take_o       (slot_take),
+      .xor_valid_o       (xor_valid),
+      .xor_ready_i       (xor_ready),
+      .xor_o             (xor_req),
+      .par_desc_valid_o  (par_desc_valid),
+      .par_desc_ready_i  (par_desc_ready),
+      .par_desc_o        (par_desc),
+      .slot_free_valid_o (slot_free_valid),
+      .slot_free_ready_i (slot_free_ready),
+      .slot_free_o       (slot_free),
+      .p2l_valid_o       (p2l_valid),
+      .p2l_ready_i       (p2l_ready),
+      .p2l_o             (p2l),
+      .p2l_query_valid_o (p2l_query_valid),
+      .p2l_query_ready_i (p2l_query_ready),
+      .p2l_query_o       (p2l_query),
+      .p2l_answer_valid_i(p2l_answer_valid),
+      .p2l_answer_ready_o(p2l_answer_ready),
+      .p2l_answer_i      (p2l_answer),
+      .sum_req_valid_o   (sum_req_valid),
+      .sum_req_ready_i   (sum_req_ready),
+      .sum_req_o         (sum_req),
+      .sum_done_valid_i  (sum_done_valid),
+      .sum_done_ready_o  (sum_done_ready),
+      .rec_req_valid_o   (rec_req_valid),
+      .rec_req_ready_i   (rec_req_ready),
+      .rec_req_o         (rec_req),
+      .rec_rsp_valid_i   (rec_rsp_valid),
+      .rec_rsp_ready_o   (rec_rsp_ready),
+      .rec_rsp_i         (rec_rsp),
+      .claim_valid_o     (claim_valid),
+      .claim_ready_i     (claim_ready),
+      .claim_o           (claim),
+      .claim_rsp_valid_i (claim_rsp_valid),
+      .claim_rsp_ready_o (claim_rsp_ready),
+      .claim_rsp_i       (claim_rsp),
+      .flag_valid_o      (flag_valid),
+      .flag_ready_i      (flag_ready),
+      .flag_o            (flag),
+      .free_cand_valid_i (free_cand_valid),
+      .free_cand_i       (free_cand),
+      .free_count_i      (free_count),
+      .die_excl_mask_i   (die_excl_mask),
+      .credit_valid_i    (credit_valid),
+      .credit_i          (credit),
+      .close_req_valid_i (close_req_valid),
+      .close_req_ready_o (close_req_ready),
+      .close_req_die_i   (close_req_die),
+      .open_valid_o      (open_valid),
+      .open_sb_o         (open_sb),
+      .evt_stripe_close_o(evt_stripe_close),
+      .evt_pad_page_o    (evt_pad_page),
+      .host_idle_o       (host_idle),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .err_o             (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [LbaW-1:0]    lba;
+    logic [HandleW-1:0] handle;
+    logic [TagW-1:0]    tag;
+    logic [WinIdxW-1:0] win;
+    logic [EntryW-1:0]  source;
+    logic               lost;
+    int                 cycle;
+  } tb_unit_t;
+
+  typedef struct packed {
+    prog_desc_t desc;
+    int         due;
+  } tb_pend_t;
+
+  typedef struct packed {
+    map_op_e            op;
+    logic [LbaW-1:0]    lba;
+    l2p_entry_t         new_entry;
+    l2p_entry_t         expect_entry;
+    logic [MapCtxW-1:0] ctx;
+    logic               retire;
+    logic               clear;
+    int                 page_id;
+  } tb_map_t;
+
+  typedef struct packed {
+    prog_desc_t desc;
+    int         page_id;
+    int         units_cycle;
+    logic       full;
+  } tb_par_t;
+
+  typedef struct packed {
+    prog_desc_t desc;
+    int         cycle;
+  } tb_rx_par_t;
+
+  int cycle;
+  int errors;
+
+  // Stimulus
+  wr_unit_t host_todo[$];
+  gc_unit_t gc_todo[$];
+  tb_unit_t host_acc[$];
+  tb_unit_t gc_acc[$];
+  int host_sent;
+  int gc_sent;
+  int host_units_acc;
+  int host_units_done;
+  int flush_sent;
+  int flush_done;
+  int flush_queued;
+  int flush_units_before[$];
+  logic [TagW-1:0] flush_tags[$];
+  int unit_cycle[int];
+
+  // Superblock model
+  sb_state_e sb_state[NumBlocks];
+  sb_record_t records[NumBlocks];
+  logic [MaxDies-1:0] exp_retired[NumBlocks];
+  bit opening[NumBlocks];
+  int rotation_exp;
+  int tmpl_len[NumBlocks];
+  int tmpl_die[int];
+  bit tmpl_first[int];
+  bit tmpl_last[int];
+  int tmpl_par[int];
+  int sb_out[int];
+  int sb_rw[int];
+  bit sb_sum_placed[int];
+  int sb_sum_row[int];
+  int sb_data_pages[int];
+
+  // Stream position
+  int cur_sb[2];
+  int row[2];
+  int kpos[2];
+  int pseq[2];
+  bit in_sum[2];
+  int sum_row[2];
+  int nsum[2];
+  int sumj[2];
+  int sum_reqs[2];
+  int data_pages[2];
+  int stripe_slot[2];
+  bit boundary[2];
+
+  // Expected and received streams
+  xor_req_t exp_xor[$];
+  xor_req_t rx_xor[$];
+  p2l_beat_t exp_p2l[$];
+  p2l_beat_t rx_p2l[$];
+  tb_par_t exp_par[$];
+  tb_rx_par_t rx_par[$];
+  tb_map_t exp_map[$];
+  wr_done_t exp_wd[$];
+  int exp_wd_page[$];
+  slot_free_t exp_sf[$];
+  sb_flag_t exp_flag[$];
+  page_addr_t exp_clear[$];
+  int map_left[int];
+  prog_desc_t failed[int];
+  logic [SectorsPerPage-1:0][LbaW-1:0] staging[int];
+  int page_count;
+  int data_count;
+  int parity_count;
+  bit held_slot;
+  int twofail_die;
+  int twofail_left;
+  int host_parity_out;
+  int max_latency;
+  int latency_samples;
+
+  // Scheduler, parity and metadata models
+  tb_pend_t pend[$];
+  int next_pool;
+  bit slot_busy[SlotCount];
+  int rsp_delay_q[$];
+  int ans_due;
+  bit ans_pending;
+  logic [SectorsPerPage-1:0][LbaW-1:0] ans_lba;
+  int sum_due;
+  bit sum_pending;
+  int rec_due;
+  bit rec_pending;
+  sb_rec_rsp_t rec_rsp_hold;
+  int claim_due;
+  bit claim_pending;
+  sb_claim_rsp_t claim_rsp_hold;
+  int map_rsp_count;
+  int err_count;
+  err_entry_t exp_err[$];
+  int pad_events;
+  int first_desc_cycle;
+  int last_desc_cycle;
+  int pad_pages;
+  int last_page_of[int];
+  int recycle_at[int];
+  bit sb_fresh[int];
+  int close_count;
+  summary_req_t rx_sum[$];
+  bit rx_sum_done[$];
+  int data_cpl_count;
+  int parity_cpl_count;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic void fail(string msg);
+    $error("[%0d] %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // Build the data positions of one row from the member mask and rotation
+  function automatic void build_template(int sb, logic [MaxDies-1:0] member, int rot);
+    int len;
+    len = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      int base;
+      int size;
+      int members[$];
+      int par;
+      base = g * Width;
+      size = (base + Width <= NumDies) ? Width : NumDies - base;
+      members = {};
+      for (int o = 0; o < size; o++) begin
+        if (member[base+o]) members.push_back(o);
+      end
+      if (members.size() < 2) continue;
+      par = -1;
+      foreach (members[i]) begin
+        if (par < 0 && members[i] >= rot) par = members[i];
+      end
+      if (par < 0) par = members[0];
+      begin
+        int k;
+        int dcount;
+        k = 0;
+        dcount = members.size() - 1;
+        foreach (members[i]) begin
+          if (members[i] == par) continue;
+          tmpl_die[sb*Stride+len]   = base + members[i];
+          tmpl_first[sb*Stride+len] = (k == 0);
+          tmpl_last[sb*Stride+len]  = (k == dcount - 1);
+          tmpl_par[sb*Stride+len]   = base + par;
+          len++;
+          k++;
+        end
+      end
+    end
+    tmpl_len[sb] = len;
+  endfunction
+
+  function automatic l2p_entry_t entry_of(page_addr_t a, int s);
+    l2p_entry_t e;
+    e.die = a.die;
+    e.block = a.block;
+    e.page = a.page;
+    e.sector = SectorW'(s);
+    return e;
+  endfunction
+
+  function automatic int popcount4(logic [SectorsPerPage-1:0] m);
+    int n;
+    n = 0;
+    for (int s = 0; s < SectorsPerPage; s++) n += m[s];
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Descriptor check against the reference walk
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_desc(prog_desc_t d);
+    int s;
+    int sb;
+    int idx;
+    int page_id;
+    bit pad_x[SectorsPerPage];
+    logic [SectorsPerPage-1:0][LbaW-1:0] lbas;
+    tb_unit_t page_units[SectorsPerPage];
+    int nunits;
+    s = int'(d.stream);
+    sb = int'(d.addr.block);
+    page_id = page_count++;
+
+    if (d.kind == PK_PARITY) begin
+      fail("parity kind on the data descriptor port");
+      return;
+    end
+    if (tmpl_len[sb] == 0) begin
+      fail($sformatf("descriptor for superblock %0d with no reference walk", sb));
+      return;
+    end
+
+    // Start of a new superblock for this stream
+    if (sb != cur_sb[s] || sb_fresh[sb]) begin
+      sb_fresh[sb] = 0;
+      cur_sb[s] = sb;
+      row[s] = 0;
+      kpos[s] = 0;
+      pseq[s] = 0;
+      in_sum[s] = 0;
+      sum_reqs[s] = 0;
+      boundary[s] = 1;
+      sb_sum_placed[sb] = 0;
+    end
+
+    // Summary row entry at a stripe boundary
+    if (!in_sum[s] && boundary[s] && (d.kind != PK_DATA || row[s] == Rows - 1)) begin
+      if (kpos[s] != 0 && !d.rewrite) begin
+        row[s]++;
+        kpos[s] = 0;
+      end
+      in_sum[s] = 1;
+      sum_row[s] = row[s];
+      data_pages[s] = pseq[s];
+      nsum[s] = (pseq[s] + 1023) / 1024;
+      sumj[s] = 0;
+      sb_sum_row[sb] = row[s];
+      sb_data_pages[sb] = pseq[s];
+      if (d.kind == PK_DATA) begin
+        fail($sformatf("stream %0d placed data in the summary row %0d", s, row[s]));
+      end
+    end
+
+    idx = sb * Stride + kpos[s];
+    if (int'(d.addr.die) != tmpl_die[idx] || int'(d.addr.page) != row[s]) begin
+      fail($sformatf(
+           "stream %0d page at die %0d row %0d, expected die %0d row %0d",
+           s,
+           d.addr.die,
+           d.addr.page,
+           tmpl_die[idx],
+           row[s]
+           ));
+    end
+    if (tmpl_first[idx]) begin
+      stripe_slot[s] = int'(d.slot);
+      if (!slot_busy[d.slot]) fail($sformatf("stripe opened on slot %0d not taken", d.slot));
+    end else if (int'(d.slot) != stripe_slot[s]) begin
+      fail($sformatf("slot %0d inside a stripe of slot %0d", d.slot, stripe_slot[s]));
+    end
+
+    for (int q = 0; q < SectorsPerPage; q++) pad_x[q] = 0;
+    nunits = 0;
+
+    if (in_sum[s]) begin
+      if (sumj[s] < nsum[s]) begin
+        if (d.kind != PK_SUMMARY || int'(d.page_seq) != sumj[s]) begin
+          fail($sformatf(
+               "expected summary page %0d, got kind %0d seq %0d", sumj[s], d.kind, d.page_seq));
+        end
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          if (d.handle[q] != SummaryBase + HandleW'(s * 8 + (sumj[s] % 2) * 4 + q)) begin
+            fail("summary handle");
+          end
+        end
+        begin
+          int r;
+          r = -1;
+          foreach (rx_sum[i]) if (r < 0 && rx_sum[i].stream == d.stream) r = i;
+          if (r < 0) begin
+            fail("summary page placed with no summary copy");
+          end else begin
+            if (int'(rx_sum[r].sb) != sb || int'(rx_sum[r].data_pages) != data_pages[s] ||
+                int'(rx_sum[r].summary_page) != sumj[s] ||
+                rx_sum[r].handle_base != SummaryBase + HandleW'(s * 8 + (sumj[s] % 2) * 4)) begin
+              fail($sformatf(
+                   "summary request %p, expected page %0d of %0d data pages",
+                   rx_sum[r],
+                   sumj[s],
+                   data_pages[s]
+                   ));
+            end
+            if (!rx_sum_done[r]) fail("summary page placed before its copy finished");
+            rx_sum.delete(r);
+            rx_sum_done.delete(r);
+          end
+        end
+      end else begin
+        if (d.kind != PK_PAD) fail("expected a pad page in the summary row");
+        for (int q = 0; q < SectorsPerPage; q++) pad_x[q] = 1;
+      end
+      sumj[s]++;
+    end else begin
+      if (int'(d.page_seq) != pseq[s]) begin
+        fail($sformatf("page_seq %0d, expected %0d", d.page_seq, pseq[s]));
+      end
+      if (d.kind == PK_PAD) begin
+        if (tmpl_first[idx]) fail("pad page opened a stripe");
+        if (d.unit_mask != '0) fail("pad page with units");
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          pad_x[q] = 1;
+          lbas[q]  = '1;
+          if (d.handle[q] != PadHandle) fail("pad page handle");
+        end
+        exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
+                          });
+      end else if (d.kind == PK_DATA && d.rewrite) begin
+        prog_desc_t f;
+        if (!failed.exists(int'(d.pool_idx))) begin
+          fail($sformatf("rewrite of pool entry %0d that did not fail", d.pool_idx));
+          return;
+        end
+        f = failed[int'(d.pool_idx)];
+        failed.delete(int'(d.pool_idx));
+        if (f.handle != d.handle || f.tag != d.tag || f.unit_mask != d.unit_mask ||
+            f.stream != d.stream) begin
+          fail("rewrite does not carry the failed page's units");
+        end
+        lbas = staging[int'(f.stream)*(1<<22)+int'(f.page_seq)];
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          pad_x[q] = !d.unit_mask[q];
+          if (d.unit_mask[q]) begin
+            exp_map.push_back('{op: MAP_COND_UPDATE, lba: lbas[q],
+                              new_entry: entry_of(d.addr, q), expect_entry: entry_of(f.addr, q),
+                              ctx: '0, retire: 0, clear: (d.unit_mask >> (q + 1)) == '0,
+                              page_id: page_id});
+          end
+        end
+        map_left[page_id] = popcount4(d.unit_mask);
+        exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
+                          });
+      end else if (d.kind == PK_DATA) begin
+        nunits = popcount4(d.unit_mask);
+        if (d.unit_mask != SectorsPerPage'((1 << nunits) - 1) || nunits == 0) begin
+          fail($sformatf("unit mask %b not filled from sector 0", d.unit_mask));
+        end
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          pad_x[q] = !d.unit_mask[q];
+          lbas[q]  = '1;
+          if (d.unit_mask[q]) begin
+            if (s == 0) begin
+              if (host_acc.size() == 0) begin
+                fail("host page with no unit accepted");
+                return;
+              end
+              page_units[q] = host_acc.pop_front();
+            end else begin
+              if (gc_acc.size() == 0) begin
+                fail("GC page with no unit accepted");
+                return;
+              end
+              page_units[q] = gc_acc.pop_front();
+            end
+            if (d.handle[q] != page_units[q].handle || d.tag[q] != page_units[q].tag) begin
+              fail($sformatf(
+                   "stream %0d sector %0d handle %h tag %h, expected %h %h",
+                   s,
+                   q,
+                   d.handle[q],
+                   d.tag[q],
+                   page_units[q].handle,
+                   page_units[q].tag
+                   ));
+            end
+            lbas[q] = page_units[q].lost ? '1 : page_units[q].lba;
+            if (s == 0) begin
+              exp_map.push_back('{op: MAP_UPDATE, lba: page_units[q].lba,
+                                new_entry: entry_of(d.addr, q), expect_entry: '0,
+                                ctx: MapCtxW'(page_units[q].win), retire: 1, clear: 0,
+                                page_id: page_id});
+            end else begin
+              exp_map.push_back(
+                  '{op: MAP_COND_UPDATE, lba: page_units[q].lba,
+                  new_entry: page_units[q].lost ? l2p_entry_t'(L2pLost) : entry_of(d.addr, q),
+                  expect_entry: page_units[q].source, ctx: '0, retire: 0, clear: 0,
+                  page_id: page_id});
+            end
+          end else if (d.handle[q] != PadHandle || d.tag[q] != '0) begin
+            fail("pad unit handle or tag");
+          end
+        end
+        map_left[page_id] = nunits;
+        if (nunits != SectorsPerPage) pad_pages++;
+        exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
+                          });
+      end else begin
+        fail($sformatf("kind %0d outside the summary row", d.kind));
+      end
+      pseq[s]++;
+    end
+
+    // XOR requests of the page
+    for (int q = 0; q < SectorsPerPage; q++) begin
+      xor_req_t x;
+      x.handle = d.handle[q];
+      x.slot = d.slot;
+      x.sector = SectorW'(q);
+      x.first = tmpl_first[idx];
+      x.final_member = tmpl_last[idx];
+      x.pad = pad_x[q];
+      x.stream = d.stream;
+      exp_xor.push_back(x);
+    end
+
+    // Parity descriptor after the stripe's last data page
+    if (tmpl_last[idx]) begin
+      prog_desc_t pd;
+      int ucyc;
+      pd = '0;
+      pd.kind = PK_PARITY;
+      pd.stream = d.stream;
+      pd.addr.die = DieW'(tmpl_par[idx]);
+      pd.addr.block = d.addr.block;
+      pd.addr.page = d.addr.page;
+      pd.slot = d.slot;
+      ucyc = 0;
+      for (int q = 0; q < nunits; q++) if (page_units[q].cycle > ucyc) ucyc = page_units[q].cycle;
+      exp_par.push_back('{desc: pd, page_id: page_id, units_cycle: ucyc,
+                        full: (nunits == SectorsPerPage && !d.rewrite)});
+    end
+
+    boundary[s] = tmpl_last[idx];
+    kpos[s]++;
+    if (kpos[s] == tmpl_len[sb]) begin
+      kpos[s] = 0;
+      if (in_sum[s]) sb_sum_placed[sb] = 1;
+      row[s]++;
+    end
+    if (!sb_out.exists(sb)) sb_out[sb] = 0;
+    sb_out[sb]++;
+    if (d.kind == PK_DATA) data_count++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and configuration
+  // ---------------------------------------------------------------------------
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic clear_model();
+    host_acc = {};
+    gc_acc = {};
+    exp_xor = {};
+    rx_xor = {};
+    exp_p2l = {};
+    rx_p2l = {};
+    exp_par = {};
+    rx_par = {};
+    exp_map = {};
+    exp_wd = {};
+    exp_wd_page = {};
+    exp_sf = {};
+    exp_flag = {};
+    exp_clear = {};
+    map_left.delete();
+    failed.delete();
+    pend = {};
+    flush_units_before = {};
+    flush_tags = {};
+    rx_sum = {};
+    rx_sum_done = {};
+    for (int i = 0; i < SlotCount; i++) slot_busy[i] = 0;
+    for (int i = 0; i < NumBlocks; i++) opening[i] = 0;
+    for (int i = 0; i < 2; i++) begin
+      cur_sb[i] = -1;
+      in_sum[i] = 0;
+    end
+    sb_out.delete();
+    sb_rw.delete();
+    ans_pending = 0;
+    sum_pending = 0;
+    rec_pending = 0;
+    claim_pending = 0;
+    held_slot = 0;
+    host_parity_out = 0;
+    host_units_acc = 0;
+    host_units_done = 0;
+    flush_sent = 0;
+    flush_done = 0;
+    map_rsp_count = 0;
+    exp_err = {};
+    pad_events = 0;
+    pad_pages = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Front and GC drivers
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Keep a unit presented through reset, so the first cycle after it is tried
+      wr_unit_valid <= host_todo.size() > 0;
+      if (host_todo.size() > 0) wr_unit <= host_todo[0];
+      gc_unit_valid <= gc_todo.size() > 0;
+      if (gc_todo.size() > 0) gc_unit <= gc_todo[0];
+    end else begin
+      // Host units and flush markers
+      if (wr_unit_valid && wr_unit_ready) begin
+        if (wr_unit.kind == WU_FLUSH) begin
+          flush_units_before.push_back(host_units_acc);
+          flush_tags.push_back(wr_unit.tag);
+          flush_sent++;
+        end else begin
+          host_acc.push_back('{lba: wr_unit.lba, handle: wr_unit.handle, tag: wr_unit.tag,
+                             win: wr_unit.win, source: '0, lost: 0, cycle: cycle});
+          host_units_acc++;
+        end
+        void'(host_todo.pop_front());
+        wr_unit_valid <= 1'b0;
+        if (host_todo.size() > 0 && !chance(gap_pct)) begin
+          wr_unit_valid <= 1'b1;
+          wr_unit <= host_todo[0];
+        end
+      end else if (!wr_unit_valid && host_todo.size() > 0 && !chance(gap_pct)) begin
+        wr_unit_valid <= 1'b1;
+        wr_unit <= host_todo[0];
+      end
+
+      // Relocated units
+      if (gc_unit_valid && gc_unit_ready) begin
+        gc_acc.push_back('{lba: gc_unit.lba, handle: gc_unit.handle, tag: '0, win: '0,
+                         source: gc_unit.source, lost: gc_unit.lost, cycle: cycle});
+        void'(gc_todo.pop_front());
+        gc_unit_valid <= 1'b0;
+        if (gc_todo.size() > 0 && !chance(gap_pct)) begin
+          gc_unit_valid <= 1'b1;
+          gc_unit <= gc_todo[0];
+        end
+      end else if (!gc_unit_valid && gc_todo.size() > 0 && !chance(gap_pct)) begin
+        gc_unit_valid <= 1'b1;
+        gc_unit <= gc_todo[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checkers and models of the neighbours
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      prog_cpl_valid <= 1'b0;
+      map_rsp_valid <= 1'b0;
+      p2l_answer_valid <= 1'b0;
+      sum_done_valid <= 1'b0;
+      rec_rsp_valid <= 1'b0;
+      claim_rsp_valid <= 1'b0;
+      slot_valid <= 1'b0;
+      credit_valid <= 1'b0;
+      if (wr_unit_ready || gc_unit_ready || prog_cpl_ready || close_req_ready) begin
+        fail("ready asserted during reset");
+      end
+    end else begin
+      // Descriptors
+      if (prog_valid && prog_ready) begin
+        check_desc(prog);
+        if (page_count == 1) first_desc_cycle = cycle;
+        last_desc_cycle = cycle;
+        pend.push_back('{desc: prog, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        if (!prog.rewrite) begin
+          pend[$].desc.pool_idx = ProgPoolIdxW'(next_pool);
+          next_pool++;
+        end
+      end
+
+      // XOR requests
+      if (xor_valid && xor_ready) rx_xor.push_back(xor_req);
+      while (exp_xor.size() > 0 && rx_xor.size() > 0) begin
+        xor_req_t e;
+        xor_req_t r;
+        e = exp_xor.pop_front();
+        r = rx_xor.pop_front();
+        if (e != r) begin
+          fail($sformatf("XOR request %p, expected %p", r, e));
+        end
+      end
+
+      // P2L beats
+      if (p2l_valid && p2l_ready) begin
+        rx_p2l.push_back(p2l);
+        staging[int'(p2l.stream)*(1<<22)+int'(p2l.page_seq)] = p2l.lba;
+      end
+      while (exp_p2l.size() > 0 && rx_p2l.size() > 0) begin
+        p2l_beat_t e;
+        p2l_beat_t r;
+        e = exp_p2l.pop_front();
+        r = rx_p2l.pop_front();
+        if (e != r) fail($sformatf("P2L beat %p, expected %p", r, e));
+      end
+
+      // Parity descriptors become parity programs
+      if (par_desc_valid && par_desc_ready) begin
+        rx_par.push_back('{desc: par_desc, cycle: cycle});
+        pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        if (par_desc.stream == STREAM_HOST) host_parity_out++;
+        sb_out[int'(par_desc.addr.block)]++;
+      end
+      while (exp_par.size() > 0 && rx_par.size() > 0) begin
+        tb_par_t e;
+        tb_rx_par_t r;
+        e = exp_par.pop_front();
+        r = rx_par.pop_front();
+        if (e.desc != r.desc) fail($sformatf("parity descriptor %p, expected %p", r.desc, e.desc));
+        if (e.full && e.units_cycle > 0) begin
+          if (r.cycle - e.units_cycle > max_latency) max_latency = r.cycle - e.units_cycle;
+          latency_samples++;
+        end
+      end
+
+      // Map updates, retires and cleared failures
+      if (map_req_valid && map_req_ready) begin
+        tb_map_t e;
+        if (exp_map.size() == 0) begin
+          fail("map update with no accepted descriptor");
+        end else begin
+          e = exp_map.pop_front();
+          if (map_req.op != e.op || map_req.lba != e.lba || map_req.new_entry != e.new_entry ||
+              (e.op == MAP_COND_UPDATE && map_req.expect_entry != e.expect_entry) ||
+              (e.op == MAP_UPDATE && map_req.ctx != e.ctx)) begin
+            fail($sformatf("map update %p, expected %p", map_req, e));
+          end
+          if (win_retire_valid != e.retire || (e.retire && MapCtxW'(win_retire_idx) != e.ctx)) begin
+            fail("window retire does not match the accepted update");
+          end
+          map_left[e.page_id]--;
+          if (e.clear) exp_clear.push_back(e.expect_entry[EntryW-1:SectorW]);
+        end
+        map_rsp <= '{
+            src: MSRC_ALLOC,
+            ctx: map_req.ctx,
+            op: map_req.op,
+            old_entry: L2pUnmapped,
+            applied: 1'b1,
+            error: 1'b0
+        };
+        map_rsp_count++;
+      end else if (win_retire_valid) begin
+        fail("window retire without a map update");
+      end
+      if (map_rsp_valid && map_rsp_ready) map_rsp_count--;
+      map_rsp_valid <= (map_rsp_count > 0) && chance(70);
+
+      if (fail_clear_valid && fail_clear_ready) begin
+        if (exp_clear.size() == 0 || exp_clear[0] != fail_clear) begin
+          fail($sformatf("fail_clear %p unexpected", fail_clear));
+        end else begin
+          void'(exp_clear.pop_front());
+          sb_rw[int'(fail_clear.block)]--;
+        end
+      end
+
+      // Host completions
+      if (wr_done_valid && wr_done_ready) begin
+        if (wr_done.kind == WD_FLUSH) begin
+          if (flush_tags.size() == 0 || wr_done.tag[0] != flush_tags[0]) begin
+            fail($sformatf("flush completion with tag %h, expected %p", wr_done.tag[0], flush_tags
+                 ));
+          end else begin
+            if (host_units_done != flush_units_before[0]) begin
+              fail($sformatf(
+                   "flush done with %0d of %0d earlier units complete",
+                   host_units_done,
+                   flush_units_before[0]
+                   ));
+            end
+            if (host_parity_out != 0) fail("flush done with host parity outstanding");
+            void'(flush_tags.pop_front());
+            void'(flush_units_before.pop_front());
+            flush_done++;
+          end
+        end else if (exp_wd.size() == 0 || exp_wd[0] != wr_done) begin
+          fail($sformatf("wr_done %p unexpected", wr_done));
+        end else begin
+          if (map_left[exp_wd_page[0]] != 0) fail("wr_done before the page's map updates");
+          host_units_done += popcount4(wr_done.mask);
+          void'(exp_wd.pop_front());
+          void'(exp_wd_page.pop_front());
+        end
+      end
+
+      // Slot frees
+      if (slot_free_valid && slot_free_ready) begin
+        if (exp_sf.size() == 0 || exp_sf[0] != slot_free) begin
+          fail($sformatf("slot_free %p unexpected", slot_free));
+        end else begin
+          void'(exp_sf.pop_front());
+          if (!slot_free.hold) slot_busy[slot_free.slot] = 0;
+        end
+      end
+
+      // Flags
+      if (flag_valid && flag_ready) begin
+        if (exp_flag.size() == 0 || exp_flag[0] != flag) begin
+          fail($sformatf("flag %p unexpected", flag));
+        end else begin
+          void'(exp_flag.pop_front());
+        end
+      end
+
+      // Program completions
+      if (prog_cpl_valid && prog_cpl_ready) begin
+        prog_desc_t d;
+        int sb;
+        d  = prog_cpl.desc;
+        sb = int'(d.addr.block);
+        sb_out[sb]--;
+        if (d.kind == PK_DATA && prog_cpl.status == PS_OK) begin
+          if (d.stream == STREAM_HOST && d.unit_mask != '0) begin
+            exp_wd.push_back('{kind: WD_UNITS, mask: d.unit_mask, tag: d.tag});
+            exp_wd_page.push_back(find_page(d));
+          end
+        end else if (d.kind == PK_DATA) begin
+          failed[int'(d.pool_idx)] = d;
+          exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_PROG_FAIL, info: 32'(d.addr)});
+          exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
+          exp_retired[sb][d.addr.die] = 1'b1;
+          if (!sb_rw.exists(sb)) sb_rw[sb] = 0;
+          sb_rw[sb]++;
+        end else if (d.kind == PK_PARITY) begin
+          if (d.stream == STREAM_HOST) host_parity_out--;
+          if (prog_cpl.status == PS_OK) begin
+            exp_sf.push_back('{slot: d.slot, hold: 1'b0});
+          end else begin
+            exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
+            exp_retired[sb][d.addr.die] = 1'b1;
+            exp_err.push_back('{src: ERR_SRC_ALLOC,
+                              code: held_slot ? ERR_UNPROTECTED : ERR_PARITY_FAIL,
+                              info: 32'(d.addr)});
+            if (held_slot) begin
+              exp_sf.push_back('{slot: d.slot, hold: 1'b0});
+              exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
+            end else begin
+              exp_sf.push_back('{slot: d.slot, hold: 1'b1});
+              held_slot = 1;
+            end
+          end
+        end
+        prog_cpl_valid <= 1'b0;
+      end
+      if (!prog_cpl_valid || prog_cpl_ready) begin
+        int pick;
+        pick = -1;
+        foreach (pend[i]) begin
+          if (pick < 0 && pend[i].due <= cycle && chance(50)) pick = i;
+        end
+        if (pick >= 0) begin
+          prog_cpl_valid <= 1'b1;
+          prog_cpl <= '{desc: pend[pick].desc, status: choose_status(pend[pick].desc)};
+          pend.delete(pick);
+        end
+      end
+
+      // Slot offers
+      slot_valid <= 1'b0;
+      if (slot_take) begin
+        if (!slot_valid) fail("slot taken while none offered");
+        slot_busy[slot] = 1;
+      end
+      for (int i = SlotCount - 1; i >= 0; i--) begin
+        if (!slot_busy[i] && !(slot_take && slot == SlotW'(i))) begin
+          slot_valid <= chance(80);
+          slot <= SlotW'(i);
+        end
+      end
+
+      // P2L queries
+      p2l_answer_valid <= 1'b0;
+      if (p2l_query_valid && p2l_query_ready) begin
+        if (ans_pending) fail("second P2L query in flight");
+        ans_pending = 1;
+        ans_due = cycle + 2 + $urandom_range(6);
+        ans_lba = staging[int'(p2l_query.stream)*(1<<22)+int'(p2l_query.page_seq)];
+      end
+      if (ans_pending && cycle >= ans_due) begin
+        p2l_answer_valid <= 1'b1;
+        p2l_answer <= '{lba: ans_lba, error: 1'b0};
+        ans_pending = 0;
+      end
+
+      // Summary copies, checked when their page is placed
+      sum_done_valid <= 1'b0;
+      if (sum_req_valid && sum_req_ready) begin
+        if (sum_pending) fail("second summary copy in flight");
+        rx_sum.push_back(sum_req);
+        rx_sum_done.push_back(0);
+        sum_pending = 1;
+        sum_due = cycle + 4 + $urandom_range(20);
+      end
+      if (sum_pending && cycle >= sum_due) begin
+        sum_done_valid <= 1'b1;
+        rx_sum_done[rx_sum_done.size()-1] = 1;
+        sum_pending = 0;
+      end
+
+      // Records
+      rec_rsp_valid <= 1'b0;
+      if (rec_req_valid && rec_req_ready) begin
+        int sb;
+        sb = int'(rec_req.sb);
+        if (rec_req.write) begin
+          if (opening[sb]) begin
+            logic [MaxDies-1:0] member;
+            member = ~records[sb].retired & ~MaxDies'(die_excl_mask) & MaxDies'({NumDies{1'b1}});
+            if (rec_req.record.member != member) fail("member mask of the opened superblock");
+            if (int'(rec_req.record.rotation) != rotation_exp) begin
+              fail($sformatf("rotation %0d, expected %0d", rec_req.record.rotation, rotation_exp));
+            end
+            if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
+            build_template(sb, member, rotation_exp);
+            sb_fresh[sb] = 1;
+            rotation_exp = (rotation_exp + 1) % Width;
+            opening[sb]  = 0;
+          end else if (rec_req.record.member != records[sb].member) begin
+            fail("member mask changed after open");
+          end
+          records[sb] = rec_req.record;
+        end else begin
+          if (rec_pending) fail("second record read in flight");
+          rec_pending = 1;
+          rec_due = cycle + 2 + $urandom_range(10);
+          rec_rsp_hold = '{sb: rec_req.sb, record: records[sb], error: 1'b0};
+        end
+      end
+      if (rec_pending && cycle >= rec_due) begin
+        rec_rsp_valid <= 1'b1;
+        rec_rsp <= rec_rsp_hold;
+        rec_pending = 0;
+      end
+
+      // Claims by test and set
+      claim_rsp_valid <= 1'b0;
+      if (claim_valid && claim_ready) begin
+        int sb;
+        bit granted;
+        sb = int'(claim.sb);
+        if (claim_pending) fail("second claim in flight");
+        granted = (sb_state[sb] == claim.from_state);
+        if (claim.from_state == SB_FREE) begin
+          if (reserve_test && free_count <= 2) fail("host stream claimed a reserved superblock");
+          if (granted) opening[sb] = 1;
+        end else if (claim.from_state == SB_OPEN) begin
+          if (tmpl_len[sb] != 0 && (!sb_sum_placed.exists(sb) || !sb_sum_placed[sb])) begin
+            fail($sformatf("superblock %0d closed before its summary row", sb));
+          end
+          if (sb_out.exists(sb) && sb_out[sb] != 0) begin
+            fail($sformatf("superblock %0d closed with %0d programs out", sb, sb_out[sb]));
+          end
+          if (sb_rw.exists(sb) && sb_rw[sb] != 0) fail("superblock closed with a rewrite pending");
+          if (tmpl_len[sb] != 0 && (int'(records[sb].summary_row) != sb_sum_row[sb] ||
+                                    int'(records[sb].data_pages) != sb_data_pages[sb])) begin
+            fail("close record does not hold the summary row");
+          end
+          if ((records[sb].retired & exp_retired[sb]) != exp_retired[sb]) begin
+            fail("retired blocks missing from the record");
+          end
+        end
+        if (granted) sb_state[sb] = claim.to_state;
+        if (granted && claim.to_state == SB_CLOSED) close_count++;
+        if (granted && claim.to_state == SB_CLOSED)
+          recycle_at[sb] = cycle + 50 + $urandom_range(200);
+        claim_pending = 1;
+        claim_due = cycle + 1 + $urandom_range(6);
+        claim_rsp_hold = '{sb: claim.sb, granted: granted};
+      end
+      if (claim_pending && cycle >= claim_due) begin
+        claim_rsp_valid <= 1'b1;
+        claim_rsp <= claim_rsp_hold;
+        claim_pending = 0;
+      end
+
+      // Error entries, of which some may be dropped while the port is busy
+      if (err_valid && err_ready) begin
+        err_count++;
+        while (exp_err.size() > 0 && exp_err[0] != err) void'(exp_err.pop_front());
+        if (exp_err.size() == 0) fail($sformatf("error entry %p unexpected", err));
+        else void'(exp_err.pop_front());
+      end
+
+      // Events
+      if (evt_stripe_close != (par_desc_valid && par_desc_ready)) begin
+        fail("stripe close event does not match the parity descriptor");
+      end
+      if (evt_pad_page) pad_events++;
+
+      // Erase closed superblocks again after a while, as GC would
+      foreach (recycle_at[i]) begin
+        if (recycle_at[i] <= cycle && sb_state[i] == SB_CLOSED) begin
+          sb_state[i]   = SB_FREE;
+          recycle_at[i] = watchdog_limit * 2;
+          // Replace the retired blocks now and then, or small builds run out of live groups
+          if (chance(50)) begin
+            records[i].retired = '0;
+            exp_retired[i] = '0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int find_page(prog_desc_t d);
+    return last_page_of[{d.addr.die, d.addr.block, d.addr.page}];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && prog_valid && prog_ready) begin
+      last_page_of[{prog.addr.die, prog.addr.block, prog.addr.page}] = page_count - 1;
+    end
+  end
+
+  // Inject program failures
+  function automatic prog_status_e choose_status(prog_desc_t d);
+    if (d.kind == PK_DATA) begin
+      int n;
+      n = data_cpl_count++;
+      foreach (fail_list[i]) begin
+        if (fail_list[i] == n) begin
+          if (twofail) twofail_die = int'(d.addr.die);
+          return PS_FAIL;
+        end
+      end
+      if (twofail && twofail_left > 0 && int'(d.addr.die) == twofail_die && n > fail_list[0]) begin
+        twofail_left--;
+        return PS_FAIL;
+      end
+      if (chance(data_fail_pct)) return chance(20) ? PS_DIE_FAIL : PS_FAIL;
+    end else if (d.kind == PK_PARITY) begin
+      int n;
+      n = parity_cpl_count++;
+      foreach (parity_fail_list[i]) if (parity_fail_list[i] == n) return PS_FAIL;
+    end
+    return PS_OK;
+  endfunction
+
+  // Free candidate and count
+  always_comb begin
+    free_cand_valid = 1'b0;
+    free_cand = '0;
+    free_count = '0;
+    for (int i = NumBlocks - 1; i >= 0; i--) begin
+      if (sb_state[i] == SB_FREE) begin
+        free_cand_valid = 1'b1;
+        free_cand = BlockW'(i);
+        free_count++;
+      end
+    end
+  end
+
+  // Random backpressure on every output
+  always @(posedge clk) begin
+    prog_ready <= chance(100 - bp_pct);
+    xor_ready <= chance(100 - bp_pct);
+    par_desc_ready <= chance(100 - bp_pct);
+    p2l_ready <= chance(100 - bp_pct);
+    map_req_ready <= chance(100 - bp_pct);
+    wr_done_ready <= chance(100 - bp_pct);
+    slot_free_ready <= chance(100 - bp_pct);
+    flag_ready <= chance(100 - bp_pct);
+    rec_req_ready <= chance(100 - bp_pct);
+    claim_ready <= chance(100 - bp_pct);
+    sum_req_ready <= chance(100 - bp_pct);
+    p2l_query_ready <= chance(100 - bp_pct);
+    fail_clear_ready <= chance(100 - bp_pct);
+    err_ready <= chance(100 - bp_pct);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic queue_host(int n, int flush_every);
+    for (int i = 0; i < n; i++) begin
+      wr_unit_t u;
+      u.kind = WU_DATA;
+      u.lba = $urandom();
+      u.handle = HandleW'(host_sent + 1);
+      u.tag = TagW'(host_sent);
+      u.win = WinIdxW'(host_sent);
+      host_todo.push_back(u);
+      unit_cycle[host_sent+1] = 0;
+      host_sent++;
+      if (flush_every > 0 && chance(flush_every)) queue_flush();
+    end
+  endtask
+
+  task automatic queue_flush();
+    wr_unit_t u;
+    u = '0;
+    u.kind = WU_FLUSH;
+    u.tag = TagW'(8'h80 + (flush_queued % 128));
+    flush_queued++;
+    host_todo.push_back(u);
+  endtask
+
+  task automatic queue_gc(int n);
+    for (int i = 0; i < n; i++) begin
+      gc_unit_t u;
+      u.lba = $urandom();
+      u.handle = HandleW'(20'h80000 + gc_sent);
+      u.source = $urandom();
+      u.lost = chance(lost_pct);
+      gc_todo.push_back(u);
+      gc_sent++;
+    end
+  endtask
+
+  function automatic bit any_open();
+    for (int i = 0; i < NumBlocks; i++) if (sb_state[i] == SB_OPEN) return 1;
+    return 0;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset(int n);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(n);
+    clear_model();
+    rotation_exp = 0;
+    // Superblocks open at the reset are returned, as a reloaded table would
+    for (int i = 0; i < NumBlocks; i++) begin
+      if (sb_state[i] == SB_OPEN) sb_state[i] = SB_FREE;
+      exp_retired[i] = records[i].retired;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Wait until every queued unit is placed and completed
+  task automatic drain(string what);
+    int start;
+    start = cycle;
+    $display("[%0d] draining %s", cycle, what);
+    while (!(host_todo.size() == 0 && gc_todo.size() == 0 && !wr_unit_valid && !gc_unit_valid &&
+             host_idle && gc_idle && pend.size() == 0 && !prog_cpl_valid &&
+             exp_wd.size() == 0 && flush_tags.size() == 0)) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    $display("[%0d] drained %s in %0d cycles", cycle, what, cycle - start);
+  endtask
+
+  task automatic final_checks();
+    if (host_units_done != host_units_acc) begin
+      fail($sformatf("%0d host units completed of %0d", host_units_done, host_units_acc));
+    end
+    if (flush_done != flush_sent)
+      fail($sformatf("%0d flushes done of %0d", flush_done, flush_sent));
+    if (exp_map.size() != 0) fail($sformatf("%0d map updates never sent", exp_map.size()));
+    if (exp_xor.size() != 0 || rx_xor.size() != 0) fail("XOR requests unmatched");
+    if (exp_p2l.size() != 0 || rx_p2l.size() != 0) fail("P2L beats unmatched");
+    if (exp_par.size() != 0 || rx_par.size() != 0) fail("parity descriptors unmatched");
+    if (exp_sf.size() != 0) fail("slot frees missing");
+    if (exp_flag.size() != 0) fail("flags missing");
+    if (exp_clear.size() != 0) fail("fail_clear missing");
+    if (failed.size() != 0) fail($sformatf("%0d failed pages never rewritten", failed.size()));
+    if (host_acc.size() != 0 || gc_acc.size() != 0) fail("accepted units never placed");
+    if (rx_sum.size() != 0) fail("summary copies never programmed");
+    if (pad_events != pad_pages)
+      fail($sformatf("%0d page pad events for %0d padded pages", pad_events, pad_pages));
+  endtask
+
+  initial begin
+    rst_n = 1'b1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    bp_pct = 30;
+    host_total = 200;
+    gc_total = 0;
+    flush_pct = 0;
+    data_fail_pct = 0;
+    twofail = 0;
+    twofail_left = 0;
+    reset_at = 0;
+    watchdog_limit = 400000;
+    measure = 0;
+    reserve_test = 0;
+    credit_test = 0;
+    pad_req_test = 0;
+    close_at = 0;
+    gc_pad_at = 0;
+    cpl_delay_max = 40;
+    gap_pct = 20;
+    lost_pct = 0;
+    final_flush = 1;
+    quiesce_test = 0;
+    errors = 0;
+    cycle = 0;
+    rotation_exp = 0;
+    next_pool = 0;
+    page_count = 0;
+    data_count = 0;
+    max_latency = 0;
+    latency_samples = 0;
+    err_count = 0;
+    data_cpl_count = 0;
+    parity_cpl_count = 0;
+    host_sent = 0;
+    gc_sent = 0;
+    close_count = 0;
+
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.pad_handle = PadHandle;
+    cfg.parity_handle_base = ParityBase;
+    cfg.summary_handle_base = SummaryBase;
+    cfg.pad_idle = 16'd64;
+    cfg.gc_threshold = '0;
+    pad_req = 1'b0;
+    gc_pad_req = 1'b0;
+    close_req_valid = 1'b0;
+    close_req_die = '0;
+    credit = '0;
+    die_excl_mask = '0;
+    for (int i = 0; i < NumBlocks; i++) begin
+      sb_state[i] = SB_FREE;
+      records[i] = '0;
+      exp_retired[i] = '0;
+      tmpl_len[i] = 0;
+    end
+
+    // Scenario settings
+    case (test_name)
+      "lone": begin
+        host_total = 1;
+        final_flush = 0;
+        bp_pct = 0;
+      end
+      "flush": begin
+        host_total = 40;
+        flush_pct  = 10;
+      end
+      "holes": begin
+        host_total = 300;
+        // Retire one die of group 0 in every superblock and leave group 1 one member
+        for (int i = 0; i < NumBlocks; i++) begin
+          records[i].retired[1] = 1'b1;
+          for (int d = Width + 1; d < 2 * Width && d < NumDies; d++) records[i].retired[d] = 1'b1;
+        end
+        die_excl_mask[NumDies-1] = 1'b1;
+      end
+      "fail": begin
+        host_total = 300;
+        fail_list  = '{3, 10, 25};
+      end
+      "twofail": begin
+        host_total = 300;
+        fail_list = '{2};
+        twofail = 1;
+        twofail_left = 1;
+      end
+      "parfail": begin
+        host_total = 300;
+        parity_fail_list = '{1, 3};
+      end
+      "summary": begin
+        host_total = 4 * (Rows * NumDies) + 50;
+        gc_total = 150;
+        bp_pct = 10;
+        cpl_delay_max = 20;
+        watchdog_limit = 2000000;
+      end
+      "reserve": begin
+        host_total = 8;
+        bp_pct = 0;
+        for (int i = 2; i < NumBlocks; i++) sb_state[i] = SB_CLOSED;
+        reserve_test = 1;
+      end
+      "credit": begin
+        host_total  = 60;
+        credit_test = 1;
+      end
+      "padreq": begin
+        host_total   = 30;
+        pad_req_test = 1;
+        cfg.pad_idle = 16'hFFFF;
+      end
+      "close": begin
+        host_total = 200;
+        gc_total   = 200;
+        close_at   = 300;
+      end
+      "gcpad": begin
+        host_total = 0;
+        gc_total = 30;
+        gc_pad_at = 1;
+        final_flush = 0;
+      end
+      "quiesce": begin
+        host_total = 200;
+        gc_total = 100;
+        quiesce_test = 1;
+      end
+      "latency": begin
+        host_total = 16 * NumDies;
+        bp_pct = 0;
+        gap_pct = 0;
+        measure = 1;
+        final_flush = 0;
+      end
+      "reset": begin
+        host_total = 300;
+        gc_total = 200;
+        reset_at = 700;
+        data_fail_pct = 3;
+      end
+      default: begin
+        host_total = 600;
+        gc_total = 400;
+        flush_pct = 2;
+        data_fail_pct = 3;
+        lost_pct = 5;
+      end
+    endcase
+    void'($value$plusargs("bp=%d", bp_pct));
+    $display("[0] test %s: %0d host units, %0d GC units, backpressure %0d%%", test_name,
+             host_total, gc_total, bp_pct);
+
+    // Drop reset after time zero, so that the asynchronous reset sees an edge
+    clear_model();
+    #1 rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    queue_host(host_total, flush_pct);
+    if (final_flush) queue_flush();
+    queue_gc(gc_total);
+
+    if (reserve_test) begin
+      wait_cycles(2000);
+      if (wr_done_valid || prog_valid) fail("host stream wrote with only two free superblocks");
+      $display("[%0d] host stream held off the reserve, freeing a superblock", cycle);
+      sb_state[2] = SB_FREE;
+    end
+
+    if (credit_test) begin
+      cfg.gc_threshold = (BlockW + 1)'(NumBlocks);
+      wait_cycles(500);
+      if (host_units_acc != 0) fail("host units accepted with no credit");
+      $display("[%0d] host stream stalled with no credit, granting credits", cycle);
+      repeat (host_total) begin
+        @(negedge clk);
+        credit_valid = 1'b1;
+        credit = ValidCountW'(1);
+        @(negedge clk);
+        credit_valid = 1'b0;
+        wait_cycles(3);
+      end
+    end
+
+    if (pad_req_test) begin
+      wait_cycles(200);
+      $display("[%0d] raising pad_req", cycle);
+      pad_req = 1'b1;
+    end
+
+    if (gc_pad_at > 0) begin
+      while (gc_todo.size() > 0) @(posedge clk);
+      wait_cycles(20);
+      $display("[%0d] GC pad request", cycle);
+      gc_pad_req = 1'b1;
+    end
+
+    if (close_at > 0) begin
+      wait_cycles(close_at);
+      @(negedge clk);
+      close_req_valid = 1'b1;
+      close_req_die   = DieW'(tmpl_len[open_sb[0]] > 0 ? tmpl_die[int'(open_sb[0])*Stride] : 0);
+      $display("[%0d] close request for die %0d", cycle, close_req_die);
+      @(negedge clk);
+      close_req_valid = 1'b0;
+    end
+
+    if (reset_at > 0) begin
+      wait_cycles(reset_at);
+      $display("[%0d] reset in mid-traffic", cycle);
+      @(negedge clk);
+      rst_n = 1'b0;
+      host_todo = {};
+      gc_todo = {};
+      queue_host(200, 2);
+      queue_flush();
+      queue_gc(100);
+      do_reset(7);
+      $display("[%0d] traffic again after reset", cycle);
+    end
+
+    if (quiesce_test) begin
+      int waited;
+      drain("before quiesce");
+      cfg.quiesce = 1'b1;
+      $display("[%0d] quiesce set", cycle);
+      waited = 0;
+      while ((open_valid != '0 || !host_idle || !gc_idle || pend.size() != 0 || any_open()) &&
+             waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(50);
+      for (int i = 0; i < NumBlocks; i++) begin
+        if (sb_state[i] == SB_OPEN) fail($sformatf("superblock %0d still open after quiesce", i));
+      end
+      if (open_valid != '0) fail("stream still open after quiesce");
+      $display("[%0d] quiesce closed every open superblock (%0d closes)", cycle, close_count);
+      cfg.quiesce = 1'b0;
+      queue_host(100, 0);
+      queue_flush();
+      queue_gc(50);
+    end
+
+    drain(test_name);
+    final_checks();
+
+    if (test_name == "gcpad" && gc_acc.size() == 0 && data_count == 0)
+      fail("GC stream wrote nothing");
+    if (test_name == "summary") begin
+      int closes;
+      closes = close_count;
+      $display("[%0d] %0d superblocks closed", cycle, closes);
+      if (closes == 0) fail("no superblock reached its close");
+    end
+    if (measure) begin
+      $display("MEASURE alloc_last_unit_to_par_desc=%0d", max_latency);
+      $display("MEASURE alloc_cycles_per_page=%0.2f",
+               real'(last_desc_cycle - first_desc_cycle) / real'(page_count - 1));
+      if (latency_samples == 0) fail("no full final page measured");
+      if (max_latency > 16)
+        fail($sformatf("parity descriptor %0d cycles after the last unit", max_latency));
+    end
+    $display("[%0d] %0d pages, %0d data pages, %0d error entries", cycle, page_count, data_count,
+             err_count);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("  host: todo %0d acc %0d done %0d/%0d flush %0d/%0d idle %0b pend %0d exp_wd %0d",
+               host_todo.size(), host_acc.size(), host_units_done, host_units_acc, flush_done,
+               flush_sent, host_idle, pend.size(), exp_wd.size());
+      $display("  meta: free %0d cand %0d/%0b states %p rec state %0d", free_count, free_cand,
+               free_cand_valid, sb_state, u_dut.u_rec.state_q);
+      $display("  gc: todo %0d acc %0d idle %0b failed %0d exp_map %0d", gc_todo.size(),
+               gc_acc.size(), gc_idle, failed.size(), exp_map.size());
+      $display(
+          "  host stream: state %0d count %0d out %0d rw %0d cls %0b/%0d/%0d sp %0b ce %0b flush %0b sum %0b",
+          u_dut.u_host.state_q, u_dut.u_host.count_q, u_dut.u_host.cur_out_q,
+          u_dut.u_host.cur_rw_q, u_dut.u_host.cls_valid_q, u_dut.u_host.cls_out_q,
+          u_dut.u_host.cls_rw_q, u_dut.u_host.stripe_pad_q, u_dut.u_host.close_early_q,
+          u_dut.u_host.flush_q, u_dut.u_host.sum_mode_q);
+      $display(
+          "  host walk: slot %0b first %0b row %0d exh %0b stripe_slot %0b want %0b busy %p out_valid %0b issue busy %0b",
+          u_dut.u_host.slot_valid, u_dut.u_host.slot_first, u_dut.u_host.slot_row,
+          u_dut.u_host.exhausted, u_dut.u_host.stripe_slot_valid_q, slot_want, slot_busy,
+          u_dut.u_host.out_valid_q, u_dut.u_issue.busy_q);
+      $display(
+          "  gc stream: state %0d count %0d out %0d rw %0d cls %0b/%0d/%0d sp %0b ce %0b sum %0b",
+          u_dut.u_gc.state_q, u_dut.u_gc.count_q, u_dut.u_gc.cur_out_q, u_dut.u_gc.cur_rw_q,
+          u_dut.u_gc.cls_valid_q, u_dut.u_gc.cls_out_q, u_dut.u_gc.cls_rw_q,
+          u_dut.u_gc.stripe_pad_q, u_dut.u_gc.close_early_q, u_dut.u_gc.sum_mode_q);
+      $display("TEST FAILED (watchdog)");
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/alloc/mdn_alloc_pkg.sv
+rtl/alloc/mdn_alloc_walk.sv
+rtl/alloc/mdn_alloc_rec.sv
+rtl/alloc/mdn_alloc_stream.sv
+rtl/alloc/mdn_alloc_issue.sv
+rtl/alloc/mdn_alloc_cpl.sv
+rtl/alloc/mdn_alloc.sv

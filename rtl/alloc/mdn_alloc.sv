@@ -1,0 +1,640 @@
+// Host and GC write streams
+
+`include "mdn_assert.svh"
+
+module mdn_alloc
+  import mdn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Host write units and flush markers
+    input  logic                   wr_unit_valid_i,
+    output logic                   wr_unit_ready_o,
+    input  wr_unit_t               wr_unit_i,
+    input  logic                   pad_req_i,
+    output logic                   win_retire_valid_o,
+    output logic     [WinIdxW-1:0] win_retire_idx_o,
+    output logic                   wr_done_valid_o,
+    input  logic                   wr_done_ready_i,
+    output wr_done_t               wr_done_o,
+
+    // Relocated units for the GC stream
+    input  logic     gc_unit_valid_i,
+    output logic     gc_unit_ready_o,
+    input  gc_unit_t gc_unit_i,
+    input  logic     gc_pad_req_i,
+    output logic     gc_idle_o,
+
+    // Map updates
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    output logic     map_rsp_ready_o,
+    input  map_rsp_t map_rsp_i,
+
+    // Program descriptors and their completions
+    output logic       prog_valid_o,
+    input  logic       prog_ready_i,
+    output prog_desc_t prog_o,
+    input  logic       prog_cpl_valid_i,
+    output logic       prog_cpl_ready_o,
+    input  prog_cpl_t  prog_cpl_i,
+    output logic       fail_clear_valid_o,
+    input  logic       fail_clear_ready_i,
+    output page_addr_t fail_clear_o,
+
+    // Parity slots and XOR requests
+    output logic                   slot_want_o,
+    input  logic                   slot_valid_i,
+    input  logic       [SlotW-1:0] slot_i,
+    output logic                   slot_take_o,
+    output logic                   xor_valid_o,
+    input  logic                   xor_ready_i,
+    output xor_req_t               xor_o,
+    output logic                   par_desc_valid_o,
+    input  logic                   par_desc_ready_i,
+    output prog_desc_t             par_desc_o,
+    output logic                   slot_free_valid_o,
+    input  logic                   slot_free_ready_i,
+    output slot_free_t             slot_free_o,
+
+    // P2L beats, staged LBAs of a failed page and summary copies
+    output logic         p2l_valid_o,
+    input  logic         p2l_ready_i,
+    output p2l_beat_t    p2l_o,
+    output logic         p2l_query_valid_o,
+    input  logic         p2l_query_ready_i,
+    output p2l_query_t   p2l_query_o,
+    input  logic         p2l_answer_valid_i,
+    output logic         p2l_answer_ready_o,
+    input  p2l_answer_t  p2l_answer_i,
+    output logic         sum_req_valid_o,
+    input  logic         sum_req_ready_i,
+    output summary_req_t sum_req_o,
+    input  logic         sum_done_valid_i,
+    output logic         sum_done_ready_o,
+
+    // Superblock records, claims, flags and the free candidate
+    output logic                       rec_req_valid_o,
+    input  logic                       rec_req_ready_i,
+    output sb_rec_req_t                rec_req_o,
+    input  logic                       rec_rsp_valid_i,
+    output logic                       rec_rsp_ready_o,
+    input  sb_rec_rsp_t                rec_rsp_i,
+    output logic                       claim_valid_o,
+    input  logic                       claim_ready_i,
+    output sb_claim_t                  claim_o,
+    input  logic                       claim_rsp_valid_i,
+    output logic                       claim_rsp_ready_o,
+    input  sb_claim_rsp_t              claim_rsp_i,
+    output logic                       flag_valid_o,
+    input  logic                       flag_ready_i,
+    output sb_flag_t                   flag_o,
+    input  logic                       free_cand_valid_i,
+    input  logic          [BlockW-1:0] free_cand_i,
+    input  logic          [  BlockW:0] free_count_i,
+
+    // Dies left out of newly opened superblocks
+    input logic [NumDies-1:0] die_excl_mask_i,
+
+    // Host credits granted by GC victims
+    input logic                   credit_valid_i,
+    input logic [ValidCountW-1:0] credit_i,
+
+    // Early close of superblocks holding a failed die
+    input  logic            close_req_valid_i,
+    output logic            close_req_ready_o,
+    input  logic [DieW-1:0] close_req_die_i,
+
+    // Open superblocks per stream
+    output logic [1:0]             open_valid_o,
+    output logic [1:0][BlockW-1:0] open_sb_o,
+
+    // Events, status and error log
+    output logic       evt_stripe_close_o,
+    output logic       evt_pad_page_o,
+    output logic       host_idle_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+
+  import mdn_alloc_pkg::*;
+
+  localparam int unsigned NumStreams = 2;
+
+  logic active_q;
+
+  // Stream inputs
+  alloc_unit_t host_unit;
+  alloc_unit_t gc_unit;
+  logic host_unit_ready;
+  logic gc_unit_ready;
+  logic host_allow;
+  logic gc_pad_q;
+  logic gc_pad_pulse;
+
+  // Stream to shared stages
+  logic [NumStreams-1:0] open_req;
+  logic [NumStreams-1:0] open_done;
+  logic [BlockW-1:0] rec_open_sb;
+  logic [NumDies-1:0] rec_open_member;
+  logic [GroupPosW-1:0] rec_open_rotation;
+  logic [NumStreams-1:0] close_req;
+  alloc_close_t [NumStreams-1:0] close_info;
+  logic [NumStreams-1:0] close_done;
+  logic [NumStreams-1:0] want_slot;
+  logic [NumStreams-1:0] slot_grant;
+  logic slot_prio_q;
+  logic [NumStreams-1:0] page_valid;
+  logic [NumStreams-1:0] page_ready;
+  alloc_page_t [NumStreams-1:0] page;
+  logic [NumStreams-1:0] rewrite_valid;
+  logic [NumStreams-1:0] rewrite_ready;
+  alloc_rewrite_t rewrite;
+  logic [NumStreams-1:0] query_valid;
+  logic [NumStreams-1:0] query_ready;
+  logic [NumStreams-1:0][PageSeqW-1:0] query_seq;
+  logic [NumStreams-1:0] answer_valid;
+  logic [NumStreams-1:0] sum_valid;
+  logic [NumStreams-1:0] sum_ready;
+  summary_req_t [NumStreams-1:0] sum;
+  logic [NumStreams-1:0] sum_done;
+  logic [NumStreams-1:0] done_valid;
+  logic [NumStreams-1:0] clear_acc;
+  logic [NumStreams-1:0] stream_idle;
+  logic [NumStreams-1:0] unit_waiting;
+  logic [NumStreams-1:0] pad_page_evt;
+
+  // Shared query and summary ports, one request in flight each
+  logic query_lock_q;
+  logic query_wait_q;
+  logic query_sel_q;
+  logic query_sel;
+  logic sum_lock_q;
+  logic sum_wait_q;
+  logic sum_sel_q;
+  logic sum_sel;
+
+  // Completion and issue signals
+  logic done_any;
+  stream_e done_stream;
+  logic [BlockW-1:0] done_sb;
+  prog_kind_e done_kind;
+  logic done_fail;
+  logic done_set;
+  logic clear_any;
+  stream_e clear_stream;
+  logic [BlockW-1:0] clear_sb;
+  logic [MapPendW-1:0] map_pending;
+  logic map_acc;
+  logic p2l_pending;
+  logic issue_busy;
+  logic cpl_ready;
+  logic flush_done_valid;
+  logic flush_done_ready;
+  logic [TagW-1:0] flush_tag;
+  logic retire_valid;
+  logic retire_ready;
+  alloc_retire_t retire;
+
+  // Credits
+  logic throttle;
+  logic [CreditW-1:0] credit_q;
+  logic credit_use;
+
+  // Outputs and inputs with no use here
+  logic unused_gc_flush_valid;
+  logic [TagW-1:0] unused_gc_flush_tag;
+  logic unused_claim_rsp_ready;
+  logic unused_rec_rsp_ready;
+  logic unused_in;
+
+  // Error log
+  logic rec_err_valid;
+  err_entry_t rec_err;
+  logic cpl_err_valid;
+  err_entry_t cpl_err;
+  logic err_valid_q;
+  err_entry_t err_q;
+  logic err_overflow_q;
+
+  // Hold every ready low until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Map the port units onto stream units
+  always_comb begin
+    host_unit = '0;
+    host_unit.lba = wr_unit_i.lba;
+    host_unit.handle = wr_unit_i.handle;
+    host_unit.tag = wr_unit_i.tag;
+    host_unit.aux = EntryW'(wr_unit_i.win);
+    gc_unit = '0;
+    gc_unit.lba = gc_unit_i.lba;
+    gc_unit.handle = gc_unit_i.handle;
+    gc_unit.aux = gc_unit_i.source;
+    gc_unit.lost = gc_unit_i.lost;
+  end
+
+  assign wr_unit_ready_o = active_q && host_unit_ready;
+  assign gc_unit_ready_o = active_q && gc_unit_ready;
+
+  // Consume one credit per host unit while free space is low
+  assign throttle = (free_count_i <= cfg_i.gc_threshold);
+  assign host_allow = !throttle || (credit_q != '0);
+  assign credit_use = throttle && wr_unit_valid_i && wr_unit_ready_o && (wr_unit_i.kind == WU_DATA);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_q + (credit_valid_i ? CreditW'(credit_i) : '0) - CreditW'(credit_use);
+    end
+  end
+
+  // Take the GC pad request on its rising edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_pad_q <= 1'b0;
+    end else begin
+      gc_pad_q <= gc_pad_req_i;
+    end
+  end
+
+  assign gc_pad_pulse = gc_pad_req_i && !gc_pad_q;
+  assign close_req_ready_o = active_q;
+
+  mdn_alloc_stream #(
+      .Stream(STREAM_HOST)
+  ) u_host (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .unit_valid_i      (wr_unit_valid_i && active_q),
+      .unit_ready_o      (host_unit_ready),
+      .unit_i            (host_unit),
+      .unit_flush_i      (wr_unit_i.kind == WU_FLUSH),
+      .unit_allow_i      (host_allow),
+      .pad_req_i         (pad_req_i),
+      .stripe_pad_i      (1'b0),
+      .flush_done_valid_o(flush_done_valid),
+      .flush_done_ready_i(flush_done_ready),
+      .flush_tag_o       (flush_tag),
+      .close_die_valid_i (close_req_valid_i && close_req_ready_o),
+      .close_die_i       (close_req_die_i),
+      .open_req_o        (open_req[STREAM_HOST]),
+      .open_done_i       (open_done[STREAM_HOST]),
+      .open_sb_i         (rec_open_sb),
+      .open_member_i     (rec_open_member),
+      .open_rotation_i   (rec_open_rotation),
+      .close_req_o       (close_req[STREAM_HOST]),
+      .close_o           (close_info[STREAM_HOST]),
+      .close_done_i      (close_done[STREAM_HOST]),
+      .slot_want_o       (want_slot[STREAM_HOST]),
+      .slot_grant_i      (slot_grant[STREAM_HOST]),
+      .slot_i            (slot_i),
+      .page_valid_o      (page_valid[STREAM_HOST]),
+      .page_ready_i      (page_ready[STREAM_HOST]),
+      .page_o            (page[STREAM_HOST]),
+      .rewrite_valid_i   (rewrite_valid[STREAM_HOST]),
+      .rewrite_ready_o   (rewrite_ready[STREAM_HOST]),
+      .rewrite_i         (rewrite),
+      .query_valid_o     (query_valid[STREAM_HOST]),
+      .query_ready_i     (query_ready[STREAM_HOST]),
+      .query_seq_o       (query_seq[STREAM_HOST]),
+      .answer_valid_i    (answer_valid[STREAM_HOST]),
+      .answer_i          (p2l_answer_i),
+      .sum_valid_o       (sum_valid[STREAM_HOST]),
+      .sum_ready_i       (sum_ready[STREAM_HOST]),
+      .sum_o             (sum[STREAM_HOST]),
+      .sum_done_i        (sum_done[STREAM_HOST]),
+      .done_valid_i      (done_valid[STREAM_HOST]),
+      .done_sb_i         (done_sb),
+      .done_kind_i       (done_kind),
+      .done_fail_i       (done_fail),
+      .done_set_i        (done_set),
+      .clear_acc_i       (clear_acc[STREAM_HOST]),
+      .clear_sb_i        (clear_sb),
+      .open_valid_o      (open_valid_o[STREAM_HOST]),
+      .open_sb_o         (open_sb_o[STREAM_HOST]),
+      .idle_o            (stream_idle[STREAM_HOST]),
+      .unit_waiting_o    (unit_waiting[STREAM_HOST]),
+      .evt_pad_page_o    (pad_page_evt[STREAM_HOST])
+  );
+
+  mdn_alloc_stream #(
+      .Stream(STREAM_GC)
+  ) u_gc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .unit_valid_i      (gc_unit_valid_i && active_q),
+      .unit_ready_o      (gc_unit_ready),
+      .unit_i            (gc_unit),
+      .unit_flush_i      (1'b0),
+      .unit_allow_i      (1'b1),
+      .pad_req_i         (1'b0),
+      .stripe_pad_i      (gc_pad_pulse),
+      .flush_done_valid_o(unused_gc_flush_valid),
+      .flush_done_ready_i(1'b0),
+      .flush_tag_o       (unused_gc_flush_tag),
+      .close_die_valid_i (close_req_valid_i && close_req_ready_o),
+      .close_die_i       (close_req_die_i),
+      .open_req_o        (open_req[STREAM_GC]),
+      .open_done_i       (open_done[STREAM_GC]),
+      .open_sb_i         (rec_open_sb),
+      .open_member_i     (rec_open_member),
+      .open_rotation_i   (rec_open_rotation),
+      .close_req_o       (close_req[STREAM_GC]),
+      .close_o           (close_info[STREAM_GC]),
+      .close_done_i      (close_done[STREAM_GC]),
+      .slot_want_o       (want_slot[STREAM_GC]),
+      .slot_grant_i      (slot_grant[STREAM_GC]),
+      .slot_i            (slot_i),
+      .page_valid_o      (page_valid[STREAM_GC]),
+      .page_ready_i      (page_ready[STREAM_GC]),
+      .page_o            (page[STREAM_GC]),
+      .rewrite_valid_i   (rewrite_valid[STREAM_GC]),
+      .rewrite_ready_o   (rewrite_ready[STREAM_GC]),
+      .rewrite_i         (rewrite),
+      .query_valid_o     (query_valid[STREAM_GC]),
+      .query_ready_i     (query_ready[STREAM_GC]),
+      .query_seq_o       (query_seq[STREAM_GC]),
+      .answer_valid_i    (answer_valid[STREAM_GC]),
+      .answer_i          (p2l_answer_i),
+      .sum_valid_o       (sum_valid[STREAM_GC]),
+      .sum_ready_i       (sum_ready[STREAM_GC]),
+      .sum_o             (sum[STREAM_GC]),
+      .sum_done_i        (sum_done[STREAM_GC]),
+      .done_valid_i      (done_valid[STREAM_GC]),
+      .done_sb_i         (done_sb),
+      .done_kind_i       (done_kind),
+      .done_fail_i       (done_fail),
+      .done_set_i        (done_set),
+      .clear_acc_i       (clear_acc[STREAM_GC]),
+      .clear_sb_i        (clear_sb),
+      .open_valid_o      (open_valid_o[STREAM_GC]),
+      .open_sb_o         (open_sb_o[STREAM_GC]),
+      .idle_o            (stream_idle[STREAM_GC]),
+      .unit_waiting_o    (unit_waiting[STREAM_GC]),
+      .evt_pad_page_o    (pad_page_evt[STREAM_GC])
+  );
+
+  // Offer free slots to the streams in turn
+  assign slot_want_o = (want_slot != '0);
+  always_comb begin
+    slot_grant = '0;
+    if (slot_valid_i) begin
+      if (want_slot == 2'b11) begin
+        slot_grant[slot_prio_q] = 1'b1;
+      end else begin
+        slot_grant = want_slot;
+      end
+    end
+  end
+  assign slot_take_o = (slot_grant != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_prio_q <= 1'b0;
+    end else if (slot_take_o) begin
+      slot_prio_q <= !slot_grant[1];
+    end
+  end
+
+  // Share the P2L query port, one query in flight. A new query waits for the beat in the
+  // issue stage, which may belong to the failed page itself.
+  assign query_sel = query_lock_q ? query_sel_q : !query_valid[STREAM_HOST];
+  assign p2l_query_valid_o = !query_wait_q && query_valid[query_sel] &&
+                             (query_lock_q || !p2l_pending);
+  assign p2l_query_o.stream = stream_e'(query_sel);
+  assign p2l_query_o.page_seq = query_seq[query_sel];
+  assign query_ready[STREAM_HOST] = p2l_query_valid_o && p2l_query_ready_i && !query_sel;
+  assign query_ready[STREAM_GC] = p2l_query_valid_o && p2l_query_ready_i && query_sel;
+  assign p2l_answer_ready_o = active_q;
+  assign answer_valid[STREAM_HOST] = p2l_answer_valid_i && active_q && query_wait_q && !query_sel_q;
+  assign answer_valid[STREAM_GC] = p2l_answer_valid_i && active_q && query_wait_q && query_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_lock_q <= 1'b0;
+      query_wait_q <= 1'b0;
+      query_sel_q  <= 1'b0;
+    end else begin
+      if (p2l_query_valid_o) begin
+        query_sel_q  <= query_sel;
+        query_lock_q <= !p2l_query_ready_i;
+        if (p2l_query_ready_i) begin
+          query_wait_q <= 1'b1;
+        end
+      end
+      if (p2l_answer_valid_i && query_wait_q) begin
+        query_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Share the summary port, one copy in flight
+  assign sum_sel = sum_lock_q ? sum_sel_q : !sum_valid[STREAM_HOST];
+  assign sum_req_valid_o = !sum_wait_q && sum_valid[sum_sel];
+  assign sum_req_o = sum[sum_sel];
+  assign sum_ready[STREAM_HOST] = !sum_wait_q && sum_req_ready_i && !sum_sel;
+  assign sum_ready[STREAM_GC] = !sum_wait_q && sum_req_ready_i && sum_sel;
+  assign sum_done_ready_o = active_q;
+  assign sum_done[STREAM_HOST] = sum_done_valid_i && active_q && sum_wait_q && !sum_sel_q;
+  assign sum_done[STREAM_GC] = sum_done_valid_i && active_q && sum_wait_q && sum_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_lock_q <= 1'b0;
+      sum_wait_q <= 1'b0;
+      sum_sel_q  <= 1'b0;
+    end else begin
+      if (sum_req_valid_o) begin
+        sum_sel_q  <= sum_sel;
+        sum_lock_q <= !sum_req_ready_i;
+        if (sum_req_ready_i) begin
+          sum_wait_q <= 1'b1;
+        end
+      end
+      if (sum_done_valid_i && sum_wait_q) begin
+        sum_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  mdn_alloc_rec u_rec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .open_req_i       (open_req),
+      .open_done_o      (open_done),
+      .open_sb_o        (rec_open_sb),
+      .open_member_o    (rec_open_member),
+      .open_rotation_o  (rec_open_rotation),
+      .free_cand_valid_i(free_cand_valid_i),
+      .free_cand_i      (free_cand_i),
+      .free_count_i     (free_count_i),
+      .die_excl_mask_i  (die_excl_mask_i),
+      .retire_valid_i   (retire_valid),
+      .retire_ready_o   (retire_ready),
+      .retire_i         (retire),
+      .close_req_i      (close_req),
+      .close_i          (close_info),
+      .close_done_o     (close_done),
+      .claim_valid_o    (claim_valid_o),
+      .claim_ready_i    (claim_ready_i),
+      .claim_o          (claim_o),
+      .claim_rsp_valid_i(claim_rsp_valid_i && active_q),
+      .claim_rsp_ready_o(unused_claim_rsp_ready),
+      .claim_rsp_i      (claim_rsp_i),
+      .rec_req_valid_o  (rec_req_valid_o),
+      .rec_req_ready_i  (rec_req_ready_i),
+      .rec_req_o        (rec_req_o),
+      .rec_rsp_valid_i  (rec_rsp_valid_i && active_q),
+      .rec_rsp_ready_o  (unused_rec_rsp_ready),
+      .rec_rsp_i        (rec_rsp_i),
+      .err_valid_o      (rec_err_valid),
+      .err_o            (rec_err)
+  );
+
+  assign claim_rsp_ready_o = active_q;
+  assign rec_rsp_ready_o   = active_q;
+
+  mdn_alloc_issue u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .page_valid_i      (page_valid),
+      .page_ready_o      (page_ready),
+      .page_i            (page),
+      .prog_valid_o      (prog_valid_o),
+      .prog_ready_i      (prog_ready_i),
+      .prog_o            (prog_o),
+      .xor_valid_o       (xor_valid_o),
+      .xor_ready_i       (xor_ready_i),
+      .xor_o             (xor_o),
+      .par_desc_valid_o  (par_desc_valid_o),
+      .par_desc_ready_i  (par_desc_ready_i),
+      .par_desc_o        (par_desc_o),
+      .p2l_valid_o       (p2l_valid_o),
+      .p2l_ready_i       (p2l_ready_i),
+      .p2l_o             (p2l_o),
+      .map_req_valid_o   (map_req_valid_o),
+      .map_req_ready_i   (map_req_ready_i),
+      .map_req_o         (map_req_o),
+      .win_retire_valid_o(win_retire_valid_o),
+      .win_retire_idx_o  (win_retire_idx_o),
+      .fail_clear_valid_o(fail_clear_valid_o),
+      .fail_clear_ready_i(fail_clear_ready_i),
+      .fail_clear_o      (fail_clear_o),
+      .clear_acc_o       (clear_any),
+      .clear_stream_o    (clear_stream),
+      .clear_sb_o        (clear_sb),
+      .map_pending_o     (map_pending),
+      .map_acc_o         (map_acc),
+      .p2l_pending_o     (p2l_pending),
+      .busy_o            (issue_busy),
+      .evt_stripe_close_o(evt_stripe_close_o)
+  );
+
+  assign clear_acc[STREAM_HOST] = clear_any && (clear_stream == STREAM_HOST);
+  assign clear_acc[STREAM_GC] = clear_any && (clear_stream == STREAM_GC);
+  assign map_rsp_ready_o = active_q;
+
+  mdn_alloc_cpl u_cpl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .prog_cpl_valid_i  (prog_cpl_valid_i && active_q),
+      .prog_cpl_ready_o  (cpl_ready),
+      .prog_cpl_i        (prog_cpl_i),
+      .map_pending_i     (map_pending),
+      .map_acc_i         (map_acc),
+      .wr_done_valid_o   (wr_done_valid_o),
+      .wr_done_ready_i   (wr_done_ready_i),
+      .wr_done_o         (wr_done_o),
+      .flush_done_valid_i(flush_done_valid),
+      .flush_done_ready_o(flush_done_ready),
+      .flush_tag_i       (flush_tag),
+      .slot_free_valid_o (slot_free_valid_o),
+      .slot_free_ready_i (slot_free_ready_i),
+      .slot_free_o       (slot_free_o),
+      .flag_valid_o      (flag_valid_o),
+      .flag_ready_i      (flag_ready_i),
+      .flag_o            (flag_o),
+      .retire_valid_o    (retire_valid),
+      .retire_ready_i    (retire_ready),
+      .retire_o          (retire),
+      .rewrite_valid_o   (rewrite_valid),
+      .rewrite_ready_i   (rewrite_ready),
+      .rewrite_o         (rewrite),
+      .done_valid_o      (done_any),
+      .done_stream_o     (done_stream),
+      .done_sb_o         (done_sb),
+      .done_kind_o       (done_kind),
+      .done_fail_o       (done_fail),
+      .done_set_o        (done_set),
+      .err_valid_o       (cpl_err_valid),
+      .err_o             (cpl_err)
+  );
+
+  assign prog_cpl_ready_o = active_q && cpl_ready;
+  assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
+  assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
+
+  // Keep one error entry and count what is dropped behind it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_overflow_q <= 1'b0;
+    end else begin
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if ((rec_err_valid || cpl_err_valid) && (!err_valid_q || err_ready_i)) begin
+        err_valid_q <= 1'b1;
+        err_q <= cpl_err_valid ? cpl_err : rec_err;
+      end
+      if ((rec_err_valid && cpl_err_valid) ||
+          ((rec_err_valid || cpl_err_valid) && err_valid_q && !err_ready_i)) begin
+        err_overflow_q <= 1'b1;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Map responses carry nothing the streams need, so they are taken and dropped
+  assign unused_in = ^{unused_gc_flush_valid, unused_gc_flush_tag, unused_claim_rsp_ready,
+                       unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i, unit_waiting};
+
+  // Status and events
+  // Idle also waits for the shared issue stage, which may still owe a finished page's requests
+  assign host_idle_o = stream_idle[STREAM_HOST] && !issue_busy && (map_pending == '0);
+  assign gc_idle_o = stream_idle[STREAM_GC] && !issue_busy && (map_pending == '0);
+  assign evt_pad_page_o = (pad_page_evt != '0);
+
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_query, p2l_query_valid_o, p2l_query_ready_i, p2l_query_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_sum, sum_req_valid_o, sum_req_ready_i, sum_req_o)
+  `MDN_ASSERT(mdn_alloc_slot_take_offered, slot_take_o |-> slot_valid_i)
+  `MDN_ASSERT(mdn_alloc_answer_expected, p2l_answer_valid_i |-> query_wait_q)
+  `MDN_ASSERT(mdn_alloc_sum_done_expected, sum_done_valid_i |-> sum_wait_q)
+  `MDN_ASSERT(mdn_alloc_open_distinct, open_valid_o == 2'b11 |-> open_sb_o[0] != open_sb_o[1])
+  `MDN_ASSERT(mdn_alloc_no_ready_in_reset_unit, !active_q |-> !wr_unit_ready_o && !gc_unit_ready_o)
+  `MDN_COVER(mdn_alloc_cover_err_overflow, err_overflow_q)
+  `MDN_ASSERT_KNOWN(mdn_alloc_wr_unit_valid_known, wr_unit_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_alloc_gc_unit_valid_known, gc_unit_valid_i)
+
+endmodule

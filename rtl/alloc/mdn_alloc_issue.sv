@@ -1,0 +1,316 @@
+// Shared page issue stage
+
+`include "mdn_assert.svh"
+
+module mdn_alloc_issue
+  import mdn_pkg::*;
+  import mdn_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Placed pages from the two streams
+    input  logic        [1:0] page_valid_i,
+    output logic        [1:0] page_ready_o,
+    input  alloc_page_t [1:0] page_i,
+
+    // Descriptors, XOR requests and P2L beats
+    output logic       prog_valid_o,
+    input  logic       prog_ready_i,
+    output prog_desc_t prog_o,
+    output logic       xor_valid_o,
+    input  logic       xor_ready_i,
+    output xor_req_t   xor_o,
+    output logic       par_desc_valid_o,
+    input  logic       par_desc_ready_i,
+    output prog_desc_t par_desc_o,
+    output logic       p2l_valid_o,
+    input  logic       p2l_ready_i,
+    output p2l_beat_t  p2l_o,
+
+    // Map updates, window retires and cleared failures
+    output logic                     map_req_valid_o,
+    input  logic                     map_req_ready_i,
+    output map_req_t                 map_req_o,
+    output logic                     win_retire_valid_o,
+    output logic       [WinIdxW-1:0] win_retire_idx_o,
+    output logic                     fail_clear_valid_o,
+    input  logic                     fail_clear_ready_i,
+    output page_addr_t               fail_clear_o,
+
+    // Cleared failures and map updates still owed
+    output logic                   clear_acc_o,
+    output stream_e                clear_stream_o,
+    output logic    [  BlockW-1:0] clear_sb_o,
+    output logic    [MapPendW-1:0] map_pending_o,
+    output logic                   map_acc_o,
+    output logic                   p2l_pending_o,
+    output logic                   busy_o,
+    output logic                   evt_stripe_close_o
+);
+
+  alloc_page_t page_q;
+  logic busy_q;
+  logic desc_done_q;
+  logic p2l_done_q;
+  logic par_done_q;
+  logic [2:0] xor_count_q;
+  logic [2:0] map_count_q;
+  logic last_pick_q;
+  logic clear_valid_q;
+  page_addr_t clear_addr_q;
+  stream_e clear_stream_q;
+  logic [MapPendW-1:0] map_pending_q;
+
+  logic [$clog2(MapQueueDepth+1)-1:0] unused_map_count;
+  logic pick_gc;
+  logic load;
+  logic done;
+  logic [SectorW-1:0] xor_sector;
+  logic [SectorW-1:0] map_sector;
+  logic map_unit_real;
+  logic map_push_valid;
+  logic map_push_ready;
+  alloc_map_entry_t map_push;
+  logic map_pop_valid;
+  logic map_pop_ready;
+  alloc_map_entry_t map_pop;
+  logic map_accept;
+  logic [SectorsPerPage-1:0] pad_mask;
+  logic [2:0] real_count;
+  l2p_entry_t new_entry;
+
+  // Alternate between streams when both have a page
+  always_comb begin
+    if (page_valid_i == 2'b11) begin
+      pick_gc = !last_pick_q;
+    end else begin
+      pick_gc = page_valid_i[STREAM_GC];
+    end
+  end
+
+  assign done = busy_q && desc_done_q && (p2l_done_q || !page_q.p2l_en) &&
+                (xor_count_q == 3'd4) && (map_count_q == 3'd4) &&
+                (par_done_q || !page_q.final_page);
+  assign load = (page_valid_i != 2'b00) && (!busy_q || done);
+  assign page_ready_o[STREAM_HOST] = load && !pick_gc;
+  assign page_ready_o[STREAM_GC] = load && pick_gc;
+
+  always_comb begin
+    real_count = '0;
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      real_count = real_count + 3'(page_q.unit_mask[s]);
+    end
+  end
+
+  // Hold one page while its work goes out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q <= '0;
+      busy_q <= 1'b0;
+      desc_done_q <= 1'b0;
+      p2l_done_q <= 1'b0;
+      par_done_q <= 1'b0;
+      xor_count_q <= '0;
+      map_count_q <= '0;
+      last_pick_q <= 1'b0;
+    end else begin
+      if (load) begin
+        page_q <= page_i[pick_gc];
+        busy_q <= 1'b1;
+        desc_done_q <= 1'b0;
+        p2l_done_q <= 1'b0;
+        par_done_q <= 1'b0;
+        xor_count_q <= '0;
+        map_count_q <= '0;
+        last_pick_q <= pick_gc;
+      end else begin
+        if (done) begin
+          busy_q <= 1'b0;
+        end
+        if (prog_valid_o && prog_ready_i) begin
+          desc_done_q <= 1'b1;
+        end
+        if (p2l_valid_o && p2l_ready_i) begin
+          p2l_done_q <= 1'b1;
+        end
+        if (par_desc_valid_o && par_desc_ready_i) begin
+          par_done_q <= 1'b1;
+        end
+        if (xor_valid_o && xor_ready_i) begin
+          xor_count_q <= xor_count_q + 1'b1;
+        end
+        if (busy_q && desc_done_q && map_count_q != 3'd4 &&
+            (!map_unit_real || map_push_ready)) begin
+          map_count_q <= map_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Program descriptor
+  always_comb begin
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      pad_mask[s] = (page_q.kind == PK_PAD) || (page_q.kind == PK_DATA && !page_q.unit_mask[s]);
+    end
+  end
+
+  assign prog_valid_o = busy_q && !desc_done_q;
+  always_comb begin
+    prog_o = '0;
+    prog_o.kind = page_q.kind;
+    prog_o.stream = page_q.stream;
+    prog_o.addr = page_q.addr;
+    prog_o.handle = page_q.handle;
+    prog_o.unit_mask = page_q.unit_mask;
+    prog_o.tag = page_q.tag;
+    prog_o.slot = page_q.slot;
+    prog_o.page_seq = page_q.page_seq;
+    prog_o.rewrite = page_q.rewrite;
+    prog_o.pool_idx = page_q.pool_idx;
+  end
+
+  // XOR requests in sector order
+  assign xor_sector = xor_count_q[SectorW-1:0];
+  assign xor_valid_o = busy_q && (xor_count_q != 3'd4);
+  assign xor_o.handle = page_q.handle[xor_sector];
+  assign xor_o.slot = page_q.slot;
+  assign xor_o.sector = xor_sector;
+  assign xor_o.first = page_q.first;
+  assign xor_o.final_member = page_q.final_page;
+  assign xor_o.pad = pad_mask[xor_sector];
+  assign xor_o.stream = page_q.stream;
+
+  // Parity descriptor after the final page's descriptor and XOR requests
+  assign par_desc_valid_o = busy_q && page_q.final_page && desc_done_q && (xor_count_q == 3'd4) &&
+                            !par_done_q;
+  always_comb begin
+    par_desc_o = '0;
+    par_desc_o.kind = PK_PARITY;
+    par_desc_o.stream = page_q.stream;
+    par_desc_o.addr.die = page_q.parity_die;
+    par_desc_o.addr.block = page_q.addr.block;
+    par_desc_o.addr.page = page_q.addr.page;
+    par_desc_o.slot = page_q.slot;
+  end
+
+  // P2L beat, with all ones for pad sectors
+  assign p2l_valid_o = busy_q && page_q.p2l_en && !p2l_done_q;
+  always_comb begin
+    p2l_o.stream = page_q.stream;
+    p2l_o.sb = page_q.addr.block;
+    p2l_o.page_seq = page_q.page_seq;
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      p2l_o.lba[s] = (page_q.unit_mask[s] && !page_q.lost[s]) ? page_q.lba[s] : '1;
+    end
+  end
+
+  // Map updates, one per real unit, after the descriptor
+  assign map_sector = map_count_q[SectorW-1:0];
+  assign map_unit_real = page_q.unit_mask[map_sector];
+  assign map_push_valid = busy_q && desc_done_q && (map_count_q != 3'd4) && map_unit_real;
+  assign new_entry = {page_q.addr.die, page_q.addr.block, page_q.addr.page, map_sector};
+
+  always_comb begin
+    map_push = '0;
+    map_push.req.lba = page_q.lba[map_sector];
+    map_push.req.src = MSRC_ALLOC;
+    map_push.stream = page_q.stream;
+    map_push.req.new_entry = page_q.lost[map_sector] ? l2p_entry_t'(L2pLost) : new_entry;
+    if (page_q.rewrite) begin
+      map_push.req.op = MAP_COND_UPDATE;
+      map_push.req.expect_entry = {
+        page_q.fail_addr.die, page_q.fail_addr.block, page_q.fail_addr.page, map_sector
+      };
+      map_push.clear = (page_q.unit_mask >> (3'(map_sector) + 3'd1)) == '0;
+    end else if (page_q.stream == STREAM_GC) begin
+      map_push.req.op = MAP_COND_UPDATE;
+      map_push.req.expect_entry = page_q.aux[map_sector];
+    end else begin
+      map_push.req.op  = MAP_UPDATE;
+      map_push.req.ctx = MapCtxW'(page_q.aux[map_sector][WinIdxW-1:0]);
+      map_push.retire  = 1'b1;
+    end
+  end
+
+  mdn_fifo #(
+      .Width($bits(alloc_map_entry_t)),
+      .Depth(MapQueueDepth)
+  ) u_map_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(map_push_valid),
+      .push_ready_o(map_push_ready),
+      .push_data_i (map_push),
+      .pop_valid_o (map_pop_valid),
+      .pop_ready_i (map_pop_ready),
+      .pop_data_o  (map_pop),
+      .count_o     (unused_map_count)
+  );
+
+  // Hold a cleared failure until the scheduler takes it
+  assign map_req_valid_o = map_pop_valid && !(map_pop.clear && clear_valid_q);
+  assign map_req_o = map_pop.req;
+  assign map_pop_ready = map_req_ready_i && !(map_pop.clear && clear_valid_q);
+  assign map_accept = map_req_valid_o && map_req_ready_i;
+  assign win_retire_valid_o = map_accept && map_pop.retire;
+  assign win_retire_idx_o = map_pop.req.ctx[WinIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_valid_q  <= 1'b0;
+      clear_addr_q   <= '0;
+      clear_stream_q <= STREAM_HOST;
+    end else begin
+      if (fail_clear_valid_o && fail_clear_ready_i) begin
+        clear_valid_q <= 1'b0;
+      end
+      if (map_accept && map_pop.clear) begin
+        clear_valid_q  <= 1'b1;
+        clear_addr_q   <= map_pop.req.expect_entry[EntryW-1:SectorW];
+        clear_stream_q <= map_pop.stream;
+      end
+    end
+  end
+
+  assign fail_clear_valid_o = clear_valid_q;
+  assign fail_clear_o = clear_addr_q;
+
+  // Count map updates owed by accepted descriptors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_pending_q <= '0;
+    end else begin
+      map_pending_q <= map_pending_q
+                       + ((prog_valid_o && prog_ready_i) ? MapPendW'(real_count) : '0)
+                       - MapPendW'(map_accept);
+    end
+  end
+
+  assign map_pending_o = map_pending_q;
+  assign map_acc_o = map_accept;
+  assign p2l_pending_o = p2l_valid_o;
+  assign busy_o = busy_q;
+
+  // Report cleared failures
+  assign clear_acc_o = fail_clear_valid_o && fail_clear_ready_i;
+  assign clear_stream_o = clear_stream_q;
+  assign clear_sb_o = clear_addr_q.block;
+  assign evt_stripe_close_o = par_desc_valid_o && par_desc_ready_i;
+
+  logic unused_in;
+  assign unused_in = ^unused_map_count;
+
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_prog, prog_valid_o, prog_ready_i, prog_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_xor, xor_valid_o, xor_ready_i, xor_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_par, par_desc_valid_o, par_desc_ready_i, par_desc_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_p2l, p2l_valid_o, p2l_ready_i, p2l_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_map, map_req_valid_o, map_req_ready_i, map_req_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_clear, fail_clear_valid_o, fail_clear_ready_i, fail_clear_o)
+  `MDN_ASSERT(mdn_alloc_issue_map_after_desc, map_push_valid |-> desc_done_q)
+  `MDN_ASSERT(mdn_alloc_issue_par_after_xor, par_desc_valid_o |-> xor_count_q == 3'd4)
+  `MDN_ASSERT(mdn_alloc_issue_par_after_desc, par_desc_valid_o |-> desc_done_q)
+  `MDN_ASSERT(mdn_alloc_issue_pending_range,
+              map_pending_q <= MapPendW'(MapQueueDepth * SectorsPerPage))
+
+endmodule

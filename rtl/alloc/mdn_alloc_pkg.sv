@@ -1,0 +1,85 @@
+// Allocator internal types
+
+package mdn_alloc_pkg;
+
+  import mdn_pkg::*;
+
+  localparam int unsigned LastRow = PagesPerBlock - 1;
+  localparam int unsigned RowCountW = RowIdxW + 1;
+  localparam int unsigned OutCountW = 8;
+  localparam int unsigned RewriteQueueDepth = 4;
+  localparam int unsigned ClosingSlots = 2;
+  localparam int unsigned SummaryShift = 10;
+  localparam int unsigned SummarySetHandles = 8;
+  localparam int unsigned CreditW = 24;
+  localparam int unsigned MapQueueDepth = 8;
+  localparam int unsigned MapPendW = $clog2(MapQueueDepth * SectorsPerPage + 1);
+
+  // One unit waiting in a stream's open page
+  typedef struct packed {
+    logic [LbaW-1:0]    lba;
+    logic [HandleW-1:0] handle;
+    logic [TagW-1:0]    tag;
+    logic [EntryW-1:0]  aux;
+    logic               lost;
+  } alloc_unit_t;
+
+  // Placed page handed from a stream to the issue stage
+  typedef struct packed {
+    prog_kind_e                             kind;
+    stream_e                                stream;
+    logic                                   rewrite;
+    logic [ProgPoolIdxW-1:0]                pool_idx;
+    page_addr_t                             addr;
+    page_addr_t                             fail_addr;
+    logic [SlotW-1:0]                       slot;
+    logic [PageSeqW-1:0]                    page_seq;
+    logic                                   first;
+    logic                                   final_page;
+    logic [DieW-1:0]                        parity_die;
+    logic                                   p2l_en;
+    logic [SectorsPerPage-1:0]              unit_mask;
+    logic [SectorsPerPage-1:0]              lost;
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+    logic [SectorsPerPage-1:0][TagW-1:0]    tag;
+    logic [SectorsPerPage-1:0][LbaW-1:0]    lba;
+    logic [SectorsPerPage-1:0][EntryW-1:0]  aux;
+  } alloc_page_t;
+
+  // Failed data page waiting to be placed again
+  typedef struct packed {
+    logic [ProgPoolIdxW-1:0]                pool_idx;
+    page_addr_t                             addr;
+    logic [PageSeqW-1:0]                    page_seq;
+    logic [SectorsPerPage-1:0]              unit_mask;
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+    logic [SectorsPerPage-1:0][TagW-1:0]    tag;
+  } alloc_rewrite_t;
+
+  // Map update queued behind an accepted descriptor
+  typedef struct packed {
+    map_req_t req;
+    stream_e  stream;
+    logic     retire;
+    logic     clear;
+  } alloc_map_entry_t;
+
+  // Record and claim operations
+  typedef enum logic [1:0] {
+    ROP_OPEN   = 2'd0,
+    ROP_RETIRE = 2'd1,
+    ROP_CLOSE  = 2'd2
+  } alloc_rec_op_e;
+
+  typedef struct packed {
+    logic [BlockW-1:0] sb;
+    logic [DieW-1:0]   die;
+  } alloc_retire_t;
+
+  typedef struct packed {
+    logic [BlockW-1:0]   sb;
+    logic [PageW-1:0]    summary_row;
+    logic [PageSeqW-1:0] data_pages;
+  } alloc_close_t;
+
+endpackage

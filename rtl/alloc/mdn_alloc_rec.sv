@@ -1,0 +1,263 @@
+// Superblock claims and records
+
+`include "mdn_assert.svh"
+
+module mdn_alloc_rec
+  import mdn_pkg::*;
+  import mdn_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Opens requested by the streams
+    input  logic [          1:0] open_req_i,
+    output logic [          1:0] open_done_o,
+    output logic [   BlockW-1:0] open_sb_o,
+    output logic [  NumDies-1:0] open_member_o,
+    output logic [GroupPosW-1:0] open_rotation_o,
+    input  logic                 free_cand_valid_i,
+    input  logic [   BlockW-1:0] free_cand_i,
+    input  logic [     BlockW:0] free_count_i,
+    input  logic [  NumDies-1:0] die_excl_mask_i,
+
+    // Retired blocks and closes
+    input  logic                retire_valid_i,
+    output logic                retire_ready_o,
+    input  alloc_retire_t       retire_i,
+    input  logic          [1:0] close_req_i,
+    input  alloc_close_t  [1:0] close_i,
+    output logic          [1:0] close_done_o,
+
+    // Metadata ports
+    output logic          claim_valid_o,
+    input  logic          claim_ready_i,
+    output sb_claim_t     claim_o,
+    input  logic          claim_rsp_valid_i,
+    output logic          claim_rsp_ready_o,
+    input  sb_claim_rsp_t claim_rsp_i,
+    output logic          rec_req_valid_o,
+    input  logic          rec_req_ready_i,
+    output sb_rec_req_t   rec_req_o,
+    input  logic          rec_rsp_valid_i,
+    output logic          rec_rsp_ready_o,
+    input  sb_rec_rsp_t   rec_rsp_i,
+
+    // Record read errors
+    output logic       err_valid_o,
+    output err_entry_t err_o
+);
+
+  typedef enum logic [2:0] {
+    RecIdle      = 3'd0,
+    RecClaimReq  = 3'd1,
+    RecClaimWait = 3'd2,
+    RecReadReq   = 3'd3,
+    RecReadWait  = 3'd4,
+    RecWriteReq  = 3'd5,
+    RecDone      = 3'd6
+  } rec_state_e;
+
+  localparam int unsigned HostReserve = 2;
+  localparam logic [GroupPosW-1:0] LastRotation = GroupPosW'(GroupWidth - 1);
+
+  rec_state_e state_q;
+  alloc_rec_op_e op_q;
+  logic stream_q;
+  logic [BlockW-1:0] sb_q;
+  logic [DieW-1:0] die_q;
+  alloc_close_t close_q;
+  logic [MaxDies-1:0] member_q;
+  logic [MaxDies-1:0] retired_q;
+  logic [GroupPosW-1:0] rec_rotation_q;
+  logic [PageW-1:0] summary_row_q;
+  logic [PageSeqW-1:0] data_pages_q;
+  logic [7:0] flags_q;
+  logic [GroupPosW-1:0] rotation_q;
+  logic refused_valid_q;
+  logic [BlockW-1:0] refused_sb_q;
+  logic err_valid_q;
+  err_entry_t err_q;
+
+  logic cand_usable;
+  logic host_open_ok;
+  logic gc_open_ok;
+  logic [MaxDies-1:0] excl_wide;
+  sb_record_t rsp_record;
+
+  assign cand_usable = free_cand_valid_i && !(refused_valid_q && refused_sb_q == free_cand_i);
+  assign host_open_ok = open_req_i[STREAM_HOST] && cand_usable &&
+                        (free_count_i > (BlockW + 1)'(HostReserve));
+  assign gc_open_ok = open_req_i[STREAM_GC] && cand_usable && (free_count_i != '0);
+  assign excl_wide = MaxDies'(die_excl_mask_i);
+  assign rsp_record = rec_rsp_i.error ? '0 : rec_rsp_i.record;
+
+  // Run one claim or record operation at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RecIdle;
+      op_q <= ROP_OPEN;
+      stream_q <= 1'b0;
+      sb_q <= '0;
+      die_q <= '0;
+      close_q <= '0;
+      member_q <= '0;
+      retired_q <= '0;
+      rec_rotation_q <= '0;
+      summary_row_q <= '0;
+      data_pages_q <= '0;
+      flags_q <= '0;
+      rotation_q <= '0;
+      refused_valid_q <= 1'b0;
+      refused_sb_q <= '0;
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= 1'b0;
+      if (refused_valid_q && free_cand_i != refused_sb_q) begin
+        refused_valid_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        RecIdle: begin
+          if (close_req_i[0] || close_req_i[1]) begin
+            op_q <= ROP_CLOSE;
+            stream_q <= !close_req_i[0];
+            close_q <= close_req_i[0] ? close_i[0] : close_i[1];
+            sb_q <= close_req_i[0] ? close_i[0].sb : close_i[1].sb;
+            state_q <= RecReadReq;
+          end else if (retire_valid_i) begin
+            op_q <= ROP_RETIRE;
+            sb_q <= retire_i.sb;
+            die_q <= retire_i.die;
+            state_q <= RecReadReq;
+          end else if (gc_open_ok || host_open_ok) begin
+            op_q <= ROP_OPEN;
+            stream_q <= gc_open_ok;
+            sb_q <= free_cand_i;
+            state_q <= RecClaimReq;
+          end
+        end
+
+        RecClaimReq: begin
+          if (claim_ready_i) begin
+            state_q <= RecClaimWait;
+          end
+        end
+
+        RecClaimWait: begin
+          if (claim_rsp_valid_i) begin
+            if (op_q == ROP_CLOSE) begin
+              state_q <= RecDone;
+            end else if (claim_rsp_i.granted) begin
+              state_q <= RecReadReq;
+            end else begin
+              refused_valid_q <= 1'b1;
+              refused_sb_q <= sb_q;
+              state_q <= RecIdle;
+            end
+          end
+        end
+
+        RecReadReq: begin
+          if (rec_req_ready_i) begin
+            state_q <= RecReadWait;
+          end
+        end
+
+        RecReadWait: begin
+          if (rec_rsp_valid_i) begin
+            retired_q <= rsp_record.retired;
+            member_q <= rsp_record.member;
+            rec_rotation_q <= rsp_record.rotation;
+            summary_row_q <= rsp_record.summary_row;
+            data_pages_q <= rsp_record.data_pages;
+            flags_q <= rsp_record.flags;
+            unique case (op_q)
+              ROP_OPEN: begin
+                member_q <= ~rsp_record.retired & ~excl_wide & MaxDies'({NumDies{1'b1}});
+                rec_rotation_q <= rotation_q;
+                summary_row_q <= '0;
+                data_pages_q <= '0;
+                rotation_q <= (rotation_q == LastRotation) ? '0 : rotation_q + 1'b1;
+              end
+              ROP_RETIRE: begin
+                retired_q <= rsp_record.retired | (MaxDies'(1) << die_q);
+              end
+              default: begin
+                summary_row_q <= close_q.summary_row;
+                data_pages_q  <= close_q.data_pages;
+              end
+            endcase
+            if (rec_rsp_i.error) begin
+              err_valid_q <= 1'b1;
+              err_q.src   <= ERR_SRC_ALLOC;
+              err_q.code  <= ERR_AXI;
+              err_q.info  <= 32'(sb_q);
+            end
+            state_q <= RecWriteReq;
+          end
+        end
+
+        RecWriteReq: begin
+          if (rec_req_ready_i) begin
+            unique case (op_q)
+              ROP_OPEN: state_q <= RecDone;
+              ROP_RETIRE: state_q <= RecIdle;
+              default: state_q <= RecClaimReq;
+            endcase
+          end
+        end
+
+        default: begin
+          state_q <= RecIdle;
+        end
+      endcase
+    end
+  end
+
+  // Claim and record requests
+  assign claim_valid_o = (state_q == RecClaimReq);
+  assign claim_o.sb = sb_q;
+  assign claim_o.from_state = (op_q == ROP_CLOSE) ? SB_OPEN : SB_FREE;
+  assign claim_o.to_state = (op_q == ROP_CLOSE) ? SB_CLOSED : SB_OPEN;
+  assign claim_rsp_ready_o = 1'b1;
+
+  assign rec_req_valid_o = (state_q == RecReadReq) || (state_q == RecWriteReq);
+  assign rec_req_o.sb = sb_q;
+  assign rec_req_o.write = (state_q == RecWriteReq);
+  always_comb begin
+    rec_req_o.record = '0;
+    rec_req_o.record.member = member_q;
+    rec_req_o.record.retired = retired_q;
+    rec_req_o.record.rotation = rec_rotation_q;
+    rec_req_o.record.summary_row = summary_row_q;
+    rec_req_o.record.data_pages = data_pages_q;
+    rec_req_o.record.flags = flags_q;
+  end
+  assign rec_rsp_ready_o = 1'b1;
+
+  // Results to the streams
+  assign open_done_o[0] = (state_q == RecDone) && (op_q == ROP_OPEN) && !stream_q;
+  assign open_done_o[1] = (state_q == RecDone) && (op_q == ROP_OPEN) && stream_q;
+  assign close_done_o[0] = (state_q == RecDone) && (op_q == ROP_CLOSE) && !stream_q;
+  assign close_done_o[1] = (state_q == RecDone) && (op_q == ROP_CLOSE) && stream_q;
+  assign open_sb_o = sb_q;
+  assign open_member_o = member_q[NumDies-1:0];
+  assign open_rotation_o = rec_rotation_q;
+  assign retire_ready_o = (state_q == RecIdle) && !(close_req_i[0] || close_req_i[1]);
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  logic unused_in;
+  assign unused_in = ^{claim_rsp_i.sb, rec_rsp_i.sb, rsp_record.spare, close_q.sb};
+
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_rec_claim, claim_valid_o, claim_ready_i, claim_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_rec_req, rec_req_valid_o, rec_req_ready_i, rec_req_o)
+  `MDN_ASSERT(mdn_alloc_rec_rsp_expected, rec_rsp_valid_i |-> state_q == RecReadWait)
+  `MDN_ASSERT(mdn_alloc_rec_claim_expected, claim_rsp_valid_i |-> state_q == RecClaimWait)
+  `MDN_ASSERT(mdn_alloc_rec_close_granted,
+              claim_rsp_valid_i && op_q == ROP_CLOSE |-> claim_rsp_i.granted)
+  `MDN_ASSERT_KNOWN(mdn_alloc_rec_claim_valid_known, claim_valid_o)
+
+endmodule
