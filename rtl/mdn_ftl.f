@@ -22,11 +22,13 @@ rtl/lib/mdn_axi_wr_arb.sv
 // Map cache (rtl/mapc)
 
 // Allocator (rtl/alloc)
+-f rtl/alloc/mdn_alloc.f
 
 // Parity (rtl/parity)
 -f rtl/parity/mdn_parity.f
 
 // Scheduler (rtl/sched)
+-f rtl/sched/sched.f
 
 // Metadata (rtl/meta)
 

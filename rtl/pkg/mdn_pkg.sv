@@ -642,7 +642,9 @@ package mdn_pkg;
     ERR_DIE_FAILED   = 4'd8,
     ERR_UNPROTECTED  = 4'd9,
     ERR_LOST         = 4'd10,
-    ERR_PARITY_FAIL  = 4'd11
+    ERR_PARITY_FAIL  = 4'd11,
+    ERR_SPURIOUS_CPL = 4'd12,
+    ERR_REWRITE_FULL = 4'd13
   } err_code_e;
 
   typedef struct packed {

@@ -1,0 +1,438 @@
+Medan-FTL interface
+===================
+
+Medan-FTL is a flash translation layer for an NVMe SSD controller. It takes
+host commands on 4 KiB units, translates them through an L2P table held in
+DRAM, places writes into superblock stripes protected by die-level XOR parity
+and drives up to sixteen NAND channel sequencers. This document describes what
+you see at the ports and registers. It is written so that you can build a
+transaction-level model of the block and a testbench from it without reading
+the RTL.
+
+The block runs on one clock (``clk_i``, 533 MHz target) and has one active-low
+asynchronous reset (``rst_ni``). All handshakes are valid/ready: a transfer
+happens on a rising edge where both are high. A sender keeps valid high and
+the payload stable until the transfer. The block's own valid outputs never
+depend combinationally on the matching ready input.
+
+Build parameters
+----------------
+
+The geometry is fixed when the design is built. The package ``mdn_pkg``
+holds the values, and the file lists under ``rtl/cfg`` select them.
+
+==================== ========= ============= ============ ==========
+Parameter            Default   Proof build   Wide build   Range
+==================== ========= ============= ============ ==========
+Channels             16        2             16           2 to 16
+Dies per channel     8         2             16           1 to 16
+Group width W        16        4             32           4 to 32
+Superblocks          4,096     8             4,096        8 to 4,096
+Pages per block      1,024     8             64           8, 64 to 1,024
+Map cache lines      512       64            64           64 to 512
+==================== ========= ============= ============ ==========
+
+Die ``d`` sits on channel ``d mod channels`` at way ``d div channels``. A
+superblock ``b`` is block ``b`` of every die, and a row is one page index of a
+superblock. Groups are ``W`` consecutive die numbers, and the last group
+takes what remains.
+
+The L2P entry is 32 bits: ``{die[7:0], block[11:0], page[9:0], sector[1:0]}``.
+The value ``0xFFFF_FFFF`` means unmapped and ``0xFFFF_FFFE`` means lost. A
+16 KiB NAND page holds four 4 KiB sectors.
+
+Ports
+-----
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========= ====== =================================================
+Port      Dir    Meaning
+========= ====== =================================================
+clk_i     in     Clock
+rst_ni    in     Asynchronous reset, active low, released inside
+                 through a two-flop synchronizer
+irq_o     out    Level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+========= ====== =================================================
+
+Host command port
+~~~~~~~~~~~~~~~~~
+
+``host_cmd_valid_i``, ``host_cmd_ready_o`` and ``host_cmd_i`` of type
+``host_cmd_t``:
+
+======= ====== =========================================================
+Field   Bits   Meaning
+======= ====== =========================================================
+op      3      0 read, 1 write, 2 trim, 3 flush; other codes are errors
+tag     8      Host tag, 256 in flight at most
+lba     32     First 4 KiB unit
+count   16     Number of units (ignored for flush)
+handle  20     Buffer handle of the first unit; unit ``i`` uses
+               ``handle + i``
+======= ====== =========================================================
+
+The port accepts at most one command every second cycle. It is not ready
+while reset is asserted, while ``CTRL.ENABLE`` is clear, or before the
+superblock table has been initialized or loaded. When the write window is
+full, a write or trim at the port waits. Commands are taken in order, so a
+read behind such a write waits too, but reads already accepted continue.
+
+Host completion port
+~~~~~~~~~~~~~~~~~~~~
+
+``host_cpl_valid_o``, ``host_cpl_ready_i`` and ``host_cpl_o`` of type
+``host_cpl_t``:
+
+======= ====== ==========================================================
+Field   Bits   Meaning
+======= ====== ==========================================================
+kind    1      0 unit completion (reads only), 1 command completion
+tag     8      Command tag
+status  3      Command status (command completions): 0 ok,
+               1 uncorrectable, 2 range, 3 zero count, 4 tag busy,
+               5 bad op
+unit    16     Unit index within the command (unit completions)
+loc     3      Where the unit's data is (unit completions): 0 own handle,
+               1 forwarded write handle, 2 forwarded GC handle,
+               3 unmapped, 4 uncorrectable
+handle  20     The handle that holds the data for loc 0, 1 and 2
+======= ====== ==========================================================
+
+A read of ``n`` units produces ``n`` unit completions, in any order, and
+then one command completion. Its status is uncorrectable if any unit was
+uncorrectable and ok otherwise. Writes, trims, flushes and rejected commands
+produce one command completion only. Completions of different commands can
+interleave.
+
+For loc 0 the data has been written into the read's own handle
+(``handle + unit``). For loc 1 it is in the write handle named in the
+completion, whose content you must keep until that write completes. For
+loc 2 it is in a GC buffer handle, which you must release on the release
+port once you have fetched it. For loc 3 the unit has never been written or
+was trimmed, and for loc 4 it cannot be read.
+
+Release port
+~~~~~~~~~~~~
+
+``host_rel_valid_i``, ``host_rel_ready_o`` and ``host_rel_i.handle`` return
+a GC handle that a unit completion with loc 2 named. Send exactly one
+release for each such completion. The GC unit, which relocates data, is not
+part of this build, so loc 2 does not occur yet and the port accepts and
+discards releases.
+
+DRAM and buffer AXI4 masters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both masters are AXI4 with 128-bit data, 40-bit addresses and 6-bit IDs.
+Every burst is INCR with 16-byte beats (``size`` 4). Signals are named
+``dram_`` or ``buf_`` followed by the AXI name (``dram_arvalid_o``,
+``buf_bresp_i`` and so on). There are no lock, cache, protection, QoS or user
+signals. IDs carry the requesting unit in bits [5:4]. Responses with
+different IDs can return in any order. Responses with the same ID must return
+in request order, and writes with the same ID must take effect in order.
+``SLVERR`` and ``DECERR`` are reported and logged, never used as data.
+
+DRAM holds the L2P table, the superblock records, the P2L staging areas and
+the superblock table image (see `DRAM layout`_). The buffer is addressed by
+handle: handle ``h`` is the 4 KiB at ``BUFFER_BASE + h * 4096``.
+
+NAND channel ports
+~~~~~~~~~~~~~~~~~~
+
+Each channel ``c`` has ``chan_cmd_valid_o[c]``, ``chan_cmd_ready_i[c]`` and
+``chan_cmd_o[c]`` of type ``chan_cmd_t``, and ``chan_cpl_valid_i[c]``,
+``chan_cpl_ready_o[c]`` and ``chan_cpl_i[c]`` of type ``chan_cpl_t``.
+
+============ ====== ======================================================
+Field        Bits   Meaning
+============ ====== ======================================================
+op           2      0 read, 1 program, 2 erase
+way          4      Die on this channel
+block        12     Block
+page         10     Page (read and program)
+sector_mask  4      Sectors to read; all ones for a program
+handle       4x20   Handle of each sector: a read writes sector ``s`` into
+                    ``handle[s]``, a program takes sector ``s`` from it
+============ ====== ======================================================
+
+The completion carries ``way``, ``status`` (0 ok, 1 corrected with a high
+error count, 2 uncorrectable, 3 program fail, 4 erase fail) and
+``uncorr_mask``, the sectors of a read that could not be corrected. The block
+has at most one command outstanding per die, so a completion is matched by
+its way. The sequencer must complete every command it accepts, also on a dead
+die (with a failure status). A read completes only after its sectors are in
+the buffer.
+
+APB
+~~~
+
+``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_paddr_i[11:0]``,
+``apb_pwdata_i[31:0]``, ``apb_prdata_o[31:0]``, ``apb_pready_o`` and
+``apb_pslverr_o``. Every access completes without wait states. The register
+map is in `Registers`_.
+
+Host commands
+-------------
+
+Read
+~~~~
+
+Each unit of a read is answered from the newest of these, in this order:
+
+1. A write or trim of the same LBA accepted earlier whose map update has not
+   yet been applied (the write window). A write answers with loc 1 and its
+   handle. A trim answers unmapped.
+2. A data page whose program has been issued but has not reported. The read
+   completes with loc 1 (host data) or loc 2 (GC data) and that program's
+   handle for the sector, without a NAND read.
+3. A page whose program failed and whose rewrite has not yet been mapped.
+   The read is forwarded to the rewrite's handle in the same way.
+4. The L2P entry. Unmapped answers loc 3, lost answers loc 4, and a mapped
+   entry is read from NAND into the unit's own handle (loc 0). A read that
+   fails on NAND (uncorrectable sector, or a die that has been declared
+   failed) is passed to reconstruction. Reconstruction is not part of this
+   build, so such a unit completes with loc 4.
+
+A corrected read with a high error count completes normally and flags its
+superblock for refresh.
+
+Write
+~~~~~
+
+The block reads the write's data from its handles (for parity) and the
+channel sequencer reads it again to program the page, so you must keep a
+write handle's content until the write's command completion. A write
+completes when every unit's page has reported a successful program and every
+read accepted before that moment has completed. The second condition makes
+sure that no read that was forwarded to the write's handle is still
+outstanding when you free the handle.
+
+A write whose page fails to program is placed again on another page and
+completes when that program succeeds. The failed block is retired.
+
+Trim
+~~~~
+
+Each unit's L2P entry becomes unmapped. The trim completes once the map
+cache has accepted every unit's update. Later reads of those units return
+unmapped.
+
+Flush
+~~~~~
+
+A flush completes when every write accepted before it has completed and the
+stripe that holds the last of them has been padded and its parity page
+programmed. The host stream's open page and stripe are filled with pad units
+(the pad handle, which the block zeroes when it is enabled).
+
+A lone write with nothing behind it still completes: the host stream pads
+its open page after ``PAD_IDLE`` cycles without a new unit.
+
+Rejected commands
+~~~~~~~~~~~~~~~~~
+
+========================================= ============ ====================
+Condition                                 Status       Logged code
+========================================= ============ ====================
+``lba + count`` past ``CAPACITY``         range        ``HOST_RANGE``
+``count`` zero (read, write, trim)        zero count   ``HOST_COUNT``
+tag already in flight                     tag busy     ``HOST_TAG``
+op code 4 to 7                            bad op       ``HOST_OP``
+========================================= ============ ====================
+
+A rejected command changes nothing. A rejected command whose tag is in
+flight does not disturb the command already holding the tag.
+
+Ordering
+--------
+
+This section gives the outcome wherever requests meet on one resource.
+
+Same LBA
+  Host commands take effect in acceptance order. A read returns the data of
+  the newest write or trim of that LBA accepted before it. A write or trim
+  accepted after the read does not change what the read returns. Two writes
+  to one LBA leave the data of the later one.
+
+Same command
+  The units of one command complete in any order. The command completion
+  comes after all of them.
+
+Different commands
+  Commands to different LBAs complete in any order. Only a flush orders
+  itself behind the writes accepted before it.
+
+Same map-cache line
+  Requests to one line are applied in the order the map cache accepted them.
+  This is not visible at the ports except through the rule for the same
+  LBA.
+
+Same superblock
+  A superblock is open in at most one stream. It is closed only after its
+  summary row has programmed, and is never closed while a rewrite of one of
+  its pages is pending.
+
+Same die
+  At most one command is outstanding on a die. Parity programs go ahead of
+  everything else queued on the die, then reads go first, but a waiting
+  program or erase goes after at most ``READ_BURST`` reads.
+
+Same parity slot
+  A slot belongs to one open stripe. It is held until the stripe's parity
+  program reports success. After a parity program failure, one slot stays
+  held as that stripe's parity. If one is already held, the stripe is logged
+  as unprotected and its slot is freed.
+
+Placement
+---------
+
+You need these rules only to check the NAND contents and summary rows.
+
+A stream opens the free superblock with the lowest erase count (lowest index
+on a tie). The host stream never takes one of the last two free superblocks.
+At open, the superblock's member mask is set to every die whose block is not
+retired in the superblock record and whose die is neither failed nor
+excluded after a program failure. Its rotation ``r`` is a counter advanced by
+one at each open, modulo ``W``.
+
+A stream fills its superblock row by row and each row group by group. A
+group with fewer than two members is skipped. In each remaining group, the
+parity page goes to group position ``r``, or to the next member above it
+cyclically if that position is a hole. The data members are written in
+ascending die order, then the parity page. Every die keeps its role for the
+whole superblock, so the row holds ``D`` data pages in all.
+
+A data page holds four units in sector order. The parity page's sector ``q``
+is the XOR of sector ``q`` of every data page of its stripe. Pad units are
+zeros.
+
+The summary row is the last row of the superblock, or the row after the
+last written row when the superblock is closed early (after a program
+failure, a flush at the end of the superblock, or quiesce). Its data pages
+hold the P2L summary. Summary page ``j`` holds 1,024 beats of 16 bytes; beat
+``i`` describes data page ``page_seq = j * 1024 + i`` of the superblock, in
+placement order, as four 32-bit LBAs (sector 0 in bits [31:0]). A pad sector
+and a beat past the last data page read as all ones.
+
+Reset
+-----
+
+While ``rst_ni`` is low, no port accepts a transfer and no valid output is
+high. Reset clears all control state. The contents of the on-chip SRAMs
+(map cache, superblock table, parity slots) are not kept.
+
+After reset the block is disabled. APB works from the first cycle after
+``rst_ni`` rises. The command port stays not ready until firmware has
+configured the block, initialized or loaded the superblock table, and set
+``CTRL.ENABLE``.
+
+Work in flight at a reset is lost. The channel sequencers, the DRAM and the
+buffer must be reset together with the block, and none of them may return a
+response after the reset to a request issued before it. A late completion on
+a way with no command outstanding is logged and dropped, and the block's
+assertions report it. A late AXI response would be taken as the answer to a
+new request, so the interconnect must drop it.
+
+Start-up sequence
+-----------------
+
+1. Write the DRAM and buffer base addresses, the handle ranges, ``CAPACITY``
+   and the thresholds.
+2. Fill the L2P table in DRAM with ``0xFFFF_FFFF`` (or keep a saved one) and
+   clear the retired masks in the superblock records of a new drive.
+3. Write ``COMMAND.TABLE_INIT`` (or ``TABLE_LOAD``) and wait for
+   ``STATUS.TABLE_READY``.
+4. Set ``CTRL.ENABLE``. The block zeroes the pad handle and then
+   ``STATUS.PAD_READY`` rises. The command port opens.
+
+To stop cleanly, set ``CTRL.QUIESCE``, stop sending commands, wait for
+``STATUS.IDLE``, write ``COMMAND.MAP_CLEAN`` and wait for
+``STATUS.CLEAN_BUSY`` to clear, then ``COMMAND.TABLE_SAVE``.
+
+DRAM layout
+-----------
+
+================= ======================================= ==================
+Region            Address                                 Content
+================= ======================================= ==================
+L2P table         ``L2P_BASE + lba * 4``                  32-bit entry,
+                                                          little endian
+Superblock record ``RECORD_BASE + sb * 128``              ``sb_record_t``
+P2L staging       ``STAGING_BASE + stream * 2^22 +        four LBAs per data
+                  page_seq * 16``                         page
+Table image       ``TABLE_BASE + word * 32``              six 42-bit table
+                                                          entries per word
+================= ======================================= ==================
+
+A superblock record is the packed ``sb_record_t``: member mask (256 bits),
+retired mask (256 bits), rotation, summary row, data page count and flags.
+Bits [127:0] of the struct are at the lowest address. Stream 0 is the host
+stream and stream 1 the GC stream.
+
+Buffer use
+----------
+
+=============== ==================== ======================================
+Range           Handles              Use
+=============== ==================== ======================================
+PARITY_HANDLE   20                   Parity of each slot, four per slot
+PAD_HANDLE      1                    Zeros, written by the block at enable
+SUMMARY_HANDLE  16                   Summary pages, eight per stream
+GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation (GC unit, not in this build)
+RECON_HANDLE    4                    Reconstruction (not in this build)
+=============== ==================== ======================================
+
+The parity-program target below holds while the buffer's read latency plus
+its write-response latency stays within 128 cycles.
+
+Performance
+-----------
+
+==================================================== =====================
+Figure                                               Target
+==================================================== =====================
+Translation rate, every lookup missing, 120-cycle    one per 8 cycles
+DRAM
+Command intake                                       one command per two
+                                                     cycles, one unit per
+                                                     cycle
+Parity program issued after the last data unit of    within 1,200 cycles
+its stripe is accepted
+==================================================== =====================
+
+The measured figures and the make targets that measured them are in the
+README.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Error log
+---------
+
+Each entry has a source, a code and 32 bits of information.
+
+===== ===========
+Code  Meaning
+===== ===========
+0     Host command past capacity (info: tag)
+1     Host command with zero count (info: tag)
+2     Host tag already in flight (info: tag)
+3     Unknown host op (info: tag)
+4     AXI error response (info: unit-specific address bits)
+5     Program failure (info: die, block, page)
+6     Erase failure (info: die, block)
+7     Uncorrectable read (info: die, block, page)
+8     Die declared failed (info: die)
+9     Stripe left without parity (info: superblock, row)
+10    Unit mapped to lost (info: LBA)
+11    Parity program failure (info: die, block, page)
+12    Channel completion with no command outstanding (info: channel, way)
+13    Rewrite queue full (info: die, block, page)
+===== ===========
+
+Sources are 0 front end, 1 map cache, 2 allocator, 3 parity, 4 scheduler,
+5 metadata, 6 GC, 7 reconstruction and 8 rebuild.

@@ -1,0 +1,297 @@
+Scheduler
+=========
+
+The scheduler (``mdn_sched``) keeps a read queue and a program queue for
+every die, dispatches commands to the channel ports with at most one command
+outstanding per die, and turns channel completions into read, program and
+erase completions. It also holds a pending-program record for every accepted
+program, forwards host reads that hit one, counts consecutive failures per die
+and drains the queues of a failed die.
+
+Every request, dispatch and completion is one operation in a three-stage
+pipeline that owns the die state. One operation enters per cycle.
+
+======================= ======================================================
+Module                  Job
+======================= ======================================================
+``mdn_sched``           Input queues (two entries per port) and wiring
+``mdn_sched_issue``     Chooses the operation of the cycle and checks room
+``mdn_sched_pick``      Round-robin die choice per channel, channel choice,
+                        completing channel choice
+``mdn_sched_core``      Die state, record and descriptor RAMs, state stage
+``mdn_sched_pools``     Pool bookkeeping, queue links, rewrite queue, parked
+                        address reads
+``mdn_sched_out``       Builds the outputs and holds the output queues
+``mdn_sched_pkg``       Internal types
+======================= ======================================================
+
+Pipeline
+--------
+
+Issue
+   One operation is chosen per cycle in this order: channel completion,
+   dispatch, ``fail_clear``, parked address read, parity program, host read,
+   address read, program or rewrite, erase. A cycle with none of these reads
+   the die selected by ``die_sel_i``. The issue stage takes the request from
+   its input queue, allocates its pool entry, writes a read descriptor, and
+   reads the die state word. It issues an operation only when every output
+   queue it may push has room for it and for the operations already in the
+   pipeline, so the later stages never stall.
+
+State
+   The die state word arrives, with a bypass of the word written in the
+   previous cycle, because the register file returns the old word on a
+   read of the address being written. The stage updates the queue heads and
+   tails, the records and the failure count, writes the word back, and reads
+   the descriptor that the output stage needs.
+
+Output
+   The output stage builds the channel command or completion from the
+   descriptor words and pushes it into its output queue.
+
+A die is chosen for dispatch in two registered steps. Each channel picks one
+ready way round-robin, and one of the channels with a candidate is then picked
+round-robin. A die is ready when it has work, is not busy and its channel
+queue has room (or, for a failed die, when the drain outputs have room).
+
+Storage
+-------
+
+=========================== ========== ====================================
+Array                       Size       Implementation (default build)
+=========================== ========== ====================================
+Die state                   128 x 64   1 ``fakeregfile_128x64``
+Record addresses            128 x 44   4 ``fakeregfile_32x46``
+Read descriptors            128 x 64   1 ``fakeregfile_128x64``
+Read handles                128 x 80   8 ``fakeregfile_32x46``
+Program and erase pool      64 x 256   1 ``fakeram7_64x256``
+Read queue links            128 x 7    flops (896 bits)
+Program queue links         64 x 6     flops (384 bits)
+Per-die flags               7 bits     flops (busy, failed, excluded, read
+                            per die    and program queue non-empty, two
+                                       record valid bits, state written)
+Rewrite queue               8 x 36     flops
+Parked address reads        4 x 22     flops
+=========================== ========== ====================================
+
+The die state and record arrays have one entry per die rounded up to a power
+of two (256 with more than 128 dies, 4 in the proof build, where the RAM
+wrapper keeps them in flops). The die state word holds the read and program
+queue heads and tails, the read-burst counter, the consecutive-failure count,
+the pool indices of the two records and the pool index of the outstanding
+command. A word not written since reset reads as zero, because the RAM keeps
+no reset. A read descriptor (source, context, block, page and sector mask)
+does not fit in 64 bits with its four handles, so the handles sit in a second
+array. The unit holds about 6.2 KiB of SRAM, which is 2.2 KiB more than the
+4 KiB the budget gives it.
+
+Pool limits
+-----------
+
+======================================= =====================================
+Limit                                   Value
+======================================= =====================================
+Read pool                               128 entries
+Address reads in the read pool          32 (parked ones included)
+Program pool                            64 entries
+Program pool entries kept for parity    5, so other programs, erases and held
+                                        entries use at most 59
+Erases in the program pool              16
+Records per die                         2
+Parked address reads                    4
+Rewrite queue                           8
+======================================= =====================================
+
+A request that finds its limit reached waits at the head of its input queue,
+and the requests behind it on the same port wait too. In particular, a
+program, parity program or rewrite for a die whose two records are in use
+waits until one of that die's programs completes. Programs for other dies on
+the same port wait behind it.
+
+Dispatch rules
+--------------
+
+* A parity program is placed at the head of its die's program queue, ahead
+  of older parity programs too, and is dispatched before any read or other
+  program of that die.
+* Otherwise the die's read queue goes first. Every read dispatched while the
+  program queue holds a command counts one in the die's burst counter. When
+  the counter has reached ``cfg.read_burst``, the next dispatch is the head of
+  the program queue. A program or erase dispatch clears the counter, and so
+  does a read dispatched while the program queue is empty. With
+  ``read_burst = 0`` programs go ahead of reads.
+* Each queue is served in order. Erases share the program queue.
+* A program command carries ``sector_mask = 4'b1111`` and the four handles of
+  its descriptor. An erase command carries the block, page 0, an empty mask
+  and zero handles.
+* ``evt_read_o``, ``evt_program_o`` and ``evt_erase_o`` pulse when the
+  command enters its channel queue.
+
+Records and forwarding
+----------------------
+
+Every program (data, parity, pad, summary and rewrite) takes one of its die's
+two records when its descriptor leaves the input queue, and frees it when its
+completion is processed, whatever the status. The record holds the block and
+page. Host and address reads compare their page against the die's records in
+the state stage, so a read sees a record from the cycle after the program's
+own state stage.
+
+* A host read that matches a record completes on ``host_cpl_o`` with
+  ``RD_FORWARD``, ``fwd_handle`` = the program's handle for the read's sector
+  and ``fwd_gc`` = the program's stream is GC. A GC forward also pulses
+  ``gc_fwd_valid_o`` with the same handle.
+* A host read that matches no record but a rewrite queue entry completes the
+  same way with the handles of that entry's pool word.
+* An address read that matches a record is parked until that program's
+  completion is processed, and then joins the tail of the die's read queue.
+  Address reads ignore the rewrite queue.
+
+Failed pages and rewrites
+-------------------------
+
+A ``PK_DATA`` program that completes with ``PS_FAIL``, or is drained from a
+failed die with ``PS_DIE_FAIL``, keeps its pool entry and enters the rewrite
+queue with its address. If the queue is full the entry is still kept, the
+error ``13`` is logged and reads of the page are not forwarded. Other kinds
+free their entry at completion.
+
+A rewrite descriptor (``rewrite = 1``) re-queues its pool entry at the new
+address with a new record. It takes ``kind``, ``stream``, ``addr``, ``slot``
+and ``page_seq`` from the descriptor and keeps the handles, tags and unit mask
+of the pool word. A ``fail_clear`` removes every rewrite queue entry with its
+address. The pool entry is freed when its rewrite has completed ``PS_OK`` and
+no rewrite queue entry refers to it, in either order, so a ``fail_clear`` may
+overtake its rewrite in the input queues.
+
+Every ``prog_cpl_o`` carries the stored descriptor: ``pool_idx`` is the
+entry's index, ``rewrite`` is 1 for a rewrite and 0 otherwise.
+
+Completions
+-----------
+
+The channel completion of a die is matched to its outstanding command.
+
+=================== ========================= =================================
+Command             Status                    Outputs
+=================== ========================= =================================
+Host read           ok                        ``host_cpl_o`` ``RD_OK``
+Host read           corrected high            ``host_cpl_o`` ``RD_OK`` and
+                                              ``refresh_o`` (``SF_REFRESH``,
+                                              ``sb`` = block)
+Host read           uncorrectable             one ``recon_o`` for its sector,
+                                              no ``host_cpl_o``, error 7
+Address read        ok or corrected high      ``addr_cpl_o`` ``RD_OK``, mask 0,
+                                              ``refresh_o`` if corrected high
+Address read        uncorrectable             ``addr_cpl_o`` ``RD_UNCORR`` with
+                                              ``uncorr_mask`` = failed sectors,
+                                              one ``recon_o`` per failed
+                                              sector unless the source is
+                                              ``RSRC_RECON``, error 7
+Program             ok                        ``prog_cpl_o`` ``PS_OK``
+Program             program fail              ``prog_cpl_o`` ``PS_FAIL``,
+                                              error 5
+Erase               ok or erase fail          ``erase_cpl_o``, ``ok`` = status
+                                              ok, error 6 on failure
+=================== ========================= =================================
+
+The failed sectors of a read are ``uncorr_mask`` and the read's sector mask.
+An uncorrectable status whose mask covers none of the read's sectors gives
+the ok outputs. A program or erase failure status on a read counts as all its
+sectors uncorrectable. On a program or erase, corrected high counts as ok and
+uncorrectable as a failure. Reconstruction requests carry the read's source
+and context, the sector's address and handle, and ``die_failed = 0``.
+
+A completion on a way with no command outstanding (or a way past the build)
+is taken, logged as error 12 with ``{channel, way}`` in ``info``, and dropped.
+The assertion ``mdn_sched_issue_no_spurious_cpl`` fires for it.
+
+Failure counting and failed dies
+--------------------------------
+
+A completion with an uncorrectable, program-failure or erase-failure status
+adds one to the die's failure count, which saturates at 255, whatever the
+sectors in its mask. Any other completion clears it.
+Drained commands do not count. When the count reaches ``cfg.fail_threshold``
+the die becomes failed: ``die_failed_mask_o`` sets, ``die_fail_evt_o``
+pulses once with ``die_fail_evt_die_o``, and error 8 is logged. A threshold of
+0 never fails a die. ``die_declare_valid_i`` fails a die at once without an
+event. A failed die stays failed until reset.
+
+``die_excl_mask_o`` is the failed mask together with the dies whose latest
+program completion failed. A program that completes ok clears the die's bit,
+and so do ``die_clear_valid_i`` and ``die_declare_valid_i``. Erases leave it
+alone, and ``die_clear_valid_i`` does not clear a failed die.
+
+A failed die gets no new commands. A dispatch chosen before the die failed
+still goes to the channel, and its completion is processed as usual. Queued
+and later commands are drained one per operation:
+
+=================== ===========================================================
+Command             Drain output
+=================== ===========================================================
+Host read           one ``recon_o`` with ``die_failed = 1``
+Address read        ``addr_cpl_o`` ``RD_UNCORR`` with ``uncorr_mask`` = its
+                    sectors, and one ``recon_o`` per sector with
+                    ``die_failed = 1`` unless the source is ``RSRC_RECON``
+Program             ``prog_cpl_o`` ``PS_DIE_FAIL``, record freed
+Erase               ``erase_cpl_o`` with ``ok = 0``
+=================== ===========================================================
+
+A host read of a failed die that matches a record or rewrite entry is still
+forwarded.
+
+``die_fail_count_o`` shows the failure count of ``die_sel_i``. It is updated
+whenever an operation touches that die, and in every cycle with no other
+operation.
+
+Error log
+---------
+
+Errors go to a four-entry queue in front of ``err_o``. A completion that needs
+two entries (a failure that also fails the die) keeps the second in a holding
+register. When the queue is full an entry is dropped and counted in an
+internal counter. Codes 12 (completion with no command outstanding) and 13
+(rewrite queue full) are not yet in the package's ``err_code_e``.
+
+Rates
+-----
+
+The pipeline runs one operation per cycle, and a read costs three: its
+intake, its dispatch and its completion. The unit test loads four host reads
+on every die with a 40-cycle channel latency, no backpressure and no other
+traffic, and measures 0.33 dispatches per cycle across all channels in the
+default build. The architecture's figure of one dispatch and one completion
+per cycle is not reached, because the die state has one read port and both
+descriptor pools one read port each. At NAND latencies of tens of
+microseconds the queues need far less than this.
+
+``idle_o`` is high when the input queues, pools, parked reads, outputs and
+channel queues are empty and no die has a command outstanding. Entries held
+for a rewrite do not keep it low.
+
+Reset
+-----
+
+Every control flop is reset. Queued and outstanding work is lost, and the
+RAM contents are ignored until written. The input queues are not ready
+during reset or in the first cycle after it.
+
+Verification
+------------
+
+The unit testbench (``dv/tests/sched``) drives every port with random gaps,
+applies random backpressure to every output and to the channel command ports,
+and models the channel sequencers with random latency, one command per die
+and injected uncorrectable, corrected-high, program-failure, erase-failure and
+whole-die faults. Its reference model checks that every request is
+dispatched or answered exactly once, the dispatch order rules above per die,
+forwarding and parking against the records' lifetimes, completion routing,
+failure counting, the masks and ``idle_o``. The run has directed cases, random
+traffic, a reset in mid-traffic with requests waiting in the first cycle
+after it, a phase with long NAND latency that fills every pool limit, and the
+dispatch-rate measurement. The bench watches the pops of the input queues
+inside the unit, because the queue rules apply from the cycle a request
+leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
+default, proof and wide builds, some from a random start state. The rewrite
+queue never filled in these runs, so the path of error 13 is not covered.

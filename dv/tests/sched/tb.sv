@@ -1,0 +1,1797 @@
+// Scheduler unit testbench
+
+module tb;
+  import mdn_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam int NumPorts = 6;
+  localparam int PortHost = 0;
+  localparam int PortAddr = 1;
+  localparam int PortProg = 2;
+  localparam int PortPar = 3;
+  localparam int PortErase = 4;
+  localparam int PortClear = 5;
+  localparam int Never = 1000000000;
+  localparam int RewriteSlots = 8;
+
+  typedef enum int {
+    K_HOST,
+    K_ADDR,
+    K_PROG,
+    K_PAR,
+    K_ERASE,
+    K_CLEAR
+  } kind_e;
+  typedef enum int {
+    S_SEND,
+    S_ACCEPTED,
+    S_QUEUED,
+    S_OUT,
+    S_CHAN_DONE,
+    S_DONE,
+    S_LOST
+  } state_e;
+
+  typedef struct {
+    kind_e                   kind;
+    int                      die;
+    int                      block;
+    int                      page;
+    rd_src_e                 src;
+    logic [3:0]              mask;
+    logic [3:0][HandleW-1:0] handle;
+    prog_desc_t              desc;
+    int                      t_pop;
+    int                      t_cpl;
+    int                      t_clear;
+    state_e                  state;
+    int                      pending;
+    int                      orig;
+    bit                      rw_entry;
+    bit                      failed_data;
+    bit                      forwarded;
+  } req_t;
+
+  typedef struct {
+    rd_status_e status;
+    logic [3:0] mask;
+  } exp_rd_t;
+
+  typedef struct {
+    rd_src_e            src;
+    int                 die;
+    int                 block;
+    int                 page;
+    logic [HandleW-1:0] handle;
+    bit                 die_failed;
+  } exp_recon_t;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   seed;
+  int   watchdog_limit;
+
+  // Traffic knobs
+  int   bp_out;
+  int   bp_chan;
+  int   lat_min;
+  int   lat_max;
+  int   p_uncorr;
+  int   p_corr;
+  int   p_pfail;
+  int   p_efail;
+  int   gap;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic host_rd_valid, host_rd_ready;
+  rd_req_t host_rd;
+  logic host_cpl_valid, host_cpl_ready;
+  rd_cpl_t host_cpl;
+  logic addr_rd_valid, addr_rd_ready;
+  rd_req_t addr_rd;
+  logic addr_cpl_valid, addr_cpl_ready;
+  rd_cpl_t addr_cpl;
+  logic recon_valid, recon_ready;
+  recon_req_t recon;
+  logic prog_valid, prog_ready;
+  prog_desc_t prog;
+  logic par_valid, par_ready;
+  prog_desc_t par;
+  logic prog_cpl_valid, prog_cpl_ready;
+  prog_cpl_t prog_cpl;
+  logic clear_valid, clear_ready;
+  page_addr_t clear;
+  logic erase_valid, erase_ready;
+  erase_req_t erase;
+  logic erase_cpl_valid, erase_cpl_ready;
+  erase_cpl_t erase_cpl;
+  logic gc_fwd_valid;
+  logic [HandleW-1:0] gc_fwd_handle;
+  logic refresh_valid, refresh_ready;
+  sb_flag_t refresh;
+  logic [NumChannels-1:0] chan_cmd_valid, chan_cmd_ready;
+  chan_cmd_t [NumChannels-1:0] chan_cmd;
+  logic [NumChannels-1:0] chan_cpl_valid, chan_cpl_ready;
+  chan_cpl_t [NumChannels-1:0] chan_cpl;
+  logic die_declare_valid;
+  logic [DieW-1:0] die_declare;
+  logic die_clear_valid;
+  logic [DieW-1:0] die_clear;
+  logic [NumDies-1:0] die_failed_mask, die_excl_mask;
+  logic die_fail_evt;
+  logic [DieW-1:0] die_fail_evt_die;
+  logic [DieW-1:0] die_sel;
+  logic [7:0] die_fail_count;
+  logic evt_read, evt_program, evt_erase, idle;
+  logic err_valid, err_ready;
+  err_entry_t err;
+
+  mdn_sched dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .host_rd_valid_i    (host_rd_valid),
+      .host_rd_ready_o    (host_rd_ready),
+      .host_rd_i          (host_rd),
+      .host_cpl_valid_o   (host_cpl_valid),
+      .host_cpl_ready_i   (host_cpl_ready),
+      .host_cpl_o         (host_cpl),
+      .addr_rd_valid_i    (addr_rd_valid),
+      .addr_rd_ready_o    (addr_rd_ready),
+      .addr_rd_i          (addr_rd),
+      .addr_cpl_valid_o   (addr_cpl_valid),
+      .addr_cpl_ready_i   (addr_cpl_ready),
+      .addr_cpl_o         (addr_cpl),
+      .recon_valid_o      (recon_valid),
+      .recon_ready_i      (recon_ready),
+      .recon_o            (recon),
+      .prog_valid_i       (prog_valid),
+      .prog_ready_o       (prog_ready),
+      .prog_i             (prog),
+      .par_prog_valid_i   (par_valid),
+      .par_prog_ready_o   (par_ready),
+      .par_prog_i         (par),
+      .prog_cpl_valid_o   (prog_cpl_valid),
+      .prog_cpl_ready_i   (prog_cpl_ready),
+      .prog_cpl_o         (prog_cpl),
+      .fail_clear_valid_i (clear_valid),
+      .fail_clear_ready_o (clear_ready),
+      .fail_clear_i       (clear),
+      .erase_valid_i      (erase_valid),
+      .erase_ready_o      (erase_ready),
+      .erase_i            (erase),
+      .erase_cpl_valid_o  (erase_cpl_valid),
+      .erase_cpl_ready_i  (erase_cpl_ready),
+      .erase_cpl_o        (erase_cpl),
+      .gc_fwd_valid_o     (gc_fwd_valid),
+      .gc_fwd_handle_o    (gc_fwd_handle),
+      .refresh_valid_o    (refresh_valid),
+      .refresh_ready_i    (refresh_ready),
+      .refresh_o          (refresh),
+      .chan_cmd_valid_o   (chan_cmd_valid),
+      .chan_cmd_ready_i   (chan_cmd_ready),
+      .chan_cmd_o         (chan_cmd),
+      .chan_cpl_valid_i   (chan_cpl_valid),
+      .chan_cpl_ready_o   (chan_cpl_ready),
+      .chan_cpl_i         (chan_cpl),
+      .die_declare_valid_i(die_declare_valid),
+      .die_declare_i      (die_declare),
+      .die_clear_valid_i  (die_clear_valid),
+      .die_clear_i        (die_clear),
+      .die_failed_mask_o  (die_failed_mask),
+      .die_excl_mask_o    (die_excl_mask),
+      .die_fail_evt_o     (die_fail_evt),
+      .die_fail_evt_die_o (die_fail_evt_die),
+      .die_sel_i          (die_sel),
+      .die_fail_count_o   (die_fail_count),
+      .evt_read_o         (evt_read),
+      .evt_program_o      (evt_program),
+      .evt_erase_o        (evt_erase),
+      .idle_o             (idle),
+      .err_valid_o        (err_valid),
+      .err_ready_i        (err_ready),
+      .err_o              (err)
+  );
+
+  // The queue rules apply from the cycle a request leaves its input queue, so
+  // the bench watches those pops; every expected value still comes from the model.
+  logic [NumPorts-1:0] pop;
+  assign pop = {
+    dut.u_core.clear_pop_o,
+    dut.u_core.erase_pop_o,
+    dut.u_core.par_pop_o,
+    dut.u_core.prog_pop_o,
+    dut.u_core.ard_pop_o,
+    dut.u_core.hrd_pop_o
+  };
+
+  // Start the clock after reset has fallen, so the flops reset before the first edge
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  req_t               req              [int];
+  int                 next_id;
+  int                 send_q           [   NumPorts] [$];
+  int                 acc_q            [   NumPorts] [$];
+  int                 gap_left         [   NumPorts];
+  int                 die_q            [    NumDies] [$];
+  exp_rd_t            exp_host         [int];
+  exp_rd_t            exp_addr         [int];
+  exp_recon_t         exp_recon        [int];
+  prog_cpl_t          exp_prog         [int];
+  bit                 exp_erase        [int];
+  int                 exp_refresh      [int];
+  int                 exp_evt          [          $];
+  int                 ctx_id           [int];
+  int                 seq_id           [int];
+  int                 erase_id         [int];
+  int                 addr_users       [int];
+  int                 progs_at         [int]         [$];
+  int                 rw_live;
+  int                 rewrite_q        [          $];
+  int                 clear_at         [          $];
+  int                 clear_id         [          $];
+
+  // Channel and die model
+  int                 out_id           [    NumDies];
+  int                 out_due          [    NumDies];
+  chan_status_e       out_status       [    NumDies];
+  logic         [3:0] out_umask        [    NumDies];
+  int                 win_start        [    NumDies];
+  int                 burst_lo         [    NumDies];
+  int                 burst_hi         [    NumDies];
+  int                 fail_cnt         [    NumDies];
+  bit                 m_failed         [    NumDies];
+  int                 m_failed_at      [    NumDies];
+  bit                 m_excl           [    NumDies];
+  int                 m_change_at      [    NumDies];
+  bit                 dead             [    NumDies];
+  int                 presenting       [NumChannels];
+  int                 trace_die;
+  string              trace            [          $];
+
+  // Counters
+  int                 n_dispatch;
+  int                 n_forward;
+  int                 n_forward_rw;
+  int                 n_gc_fwd;
+  int                 n_recon;
+  int                 n_drain;
+  int                 n_refresh;
+  int                 n_die_fail;
+  int                 n_err;
+  int                 n_done;
+  int                 in_dut;
+  int                 spurious_ch = -1;
+  int                 spurious_way;
+  bit                 spurious_done;
+  err_entry_t         last_err;
+  int                 measure_on;
+  int                 measure_cycles;
+  int                 measure_dispatch;
+  int                 measure_first;
+  int                 measure_last;
+
+  function automatic int die_of(int way, int ch);
+    return way * NumChannels + ch;
+  endfunction
+
+  function automatic int addr_key(int die, int block, int page);
+    return (die * NumBlocks + block) * PagesPerBlock + page;
+  endfunction
+
+  function automatic int rnd(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request builders
+  // ---------------------------------------------------------------------------
+
+  function automatic int new_id();
+    next_id++;
+    return next_id;
+  endfunction
+
+  function automatic logic [3:0][HandleW-1:0] handles_for(int id);
+    logic [3:0][HandleW-1:0] h;
+    for (int i = 0; i < 4; i++) h[i] = HandleW'(id * 4 + i);
+    return h;
+  endfunction
+
+  function automatic int add_host(int die, int block, int page, int sector);
+    int   id = new_id();
+    req_t r;
+    r.kind = K_HOST;
+    r.die = die;
+    r.block = block;
+    r.page = page;
+    r.src = RSRC_HOST;
+    r.mask = 4'b1 << sector;
+    r.handle = '0;
+    r.handle[sector] = HandleW'(id);
+    r.state = S_SEND;
+    r.t_pop = Never;
+    r.t_cpl = Never;
+    r.t_clear = Never;
+    r.orig = -1;
+    req[id] = r;
+    ctx_id[id] = id;
+    send_q[PortHost].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int add_addr(int die, int block, int page, rd_src_e src, logic [3:0] mask);
+    int   id = new_id();
+    req_t r;
+    r.kind = K_ADDR;
+    r.die = die;
+    r.block = block;
+    r.page = page;
+    r.src = src;
+    r.mask = mask;
+    r.handle = handles_for(id);
+    r.state = S_SEND;
+    r.t_pop = Never;
+    r.t_cpl = Never;
+    r.t_clear = Never;
+    r.orig = -1;
+    req[id] = r;
+    ctx_id[id] = id;
+    send_q[PortAddr].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int add_prog(int die, int block, int page, prog_kind_e kind, stream_e stream);
+    int   id = new_id();
+    req_t r;
+    r.kind = (kind == PK_PARITY) ? K_PAR : K_PROG;
+    r.die = die;
+    r.block = block;
+    r.page = page;
+    r.mask = 4'hf;
+    r.handle = handles_for(id);
+    r.desc = '0;
+    r.desc.kind = kind;
+    r.desc.stream = stream;
+    r.desc.addr = '{die: DieW'(die), block: BlockW'(block), page: PageW'(page)};
+    r.desc.handle = r.handle;
+    r.desc.unit_mask = 4'($urandom);
+    for (int i = 0; i < 4; i++) r.desc.tag[i] = TagW'($urandom);
+    r.desc.slot = SlotW'($urandom % NumSlots);
+    r.desc.page_seq = PageSeqW'(id);
+    r.desc.rewrite = 1'b0;
+    r.desc.pool_idx = ProgPoolIdxW'($urandom);
+    r.state = S_SEND;
+    r.t_pop = Never;
+    r.t_cpl = Never;
+    r.t_clear = Never;
+    r.orig = -1;
+    req[id] = r;
+    seq_id[id] = id;
+    addr_users[addr_key(die, block, page)]++;
+    progs_at[addr_key(die, block, page)].push_back(id);
+    send_q[(kind==PK_PARITY)?PortPar : PortProg].push_back(id);
+    return id;
+  endfunction
+
+  // Rewrite of a failed data page at a new address, reusing its pool entry
+  function automatic int add_rewrite(int orig, int die, int block, int page, int pool_idx);
+    int   id = new_id();
+    req_t r;
+    r = req[orig];
+    r.kind = K_PROG;
+    r.die = die;
+    r.block = block;
+    r.page = page;
+    r.desc.addr = '{die: DieW'(die), block: BlockW'(block), page: PageW'(page)};
+    r.desc.page_seq = PageSeqW'(id);
+    r.desc.slot = SlotW'($urandom % NumSlots);
+    r.desc.rewrite = 1'b1;
+    r.desc.pool_idx = ProgPoolIdxW'(pool_idx);
+    r.state = S_SEND;
+    r.t_pop = Never;
+    r.t_cpl = Never;
+    r.t_clear = Never;
+    r.orig = orig;
+    r.rw_entry = 0;
+    r.failed_data = 0;
+    r.forwarded = 0;
+    req[id] = r;
+    seq_id[id] = id;
+    addr_users[addr_key(die, block, page)]++;
+    progs_at[addr_key(die, block, page)].push_back(id);
+    send_q[PortProg].push_back(id);
+    return id;
+  endfunction
+
+  function automatic int add_erase(int die, int block);
+    int   id = new_id();
+    req_t r;
+    r.kind = K_ERASE;
+    r.die = die;
+    r.block = block;
+    r.page = 0;
+    r.state = S_SEND;
+    r.t_pop = Never;
+    r.t_cpl = Never;
+    r.t_clear = Never;
+    r.orig = -1;
+    req[id] = r;
+    erase_id[die*NumBlocks+block] = id;
+    send_q[PortErase].push_back(id);
+    return id;
+  endfunction
+
+  function automatic void add_clear(int orig);
+    int   id = new_id();
+    req_t r;
+    r = req[orig];
+    r.kind = K_CLEAR;
+    r.state = S_SEND;
+    r.orig = orig;
+    req[id] = r;
+    send_q[PortClear].push_back(id);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queue rule checks at dispatch
+  // ---------------------------------------------------------------------------
+
+  function automatic bit is_prog_kind(int id);
+    return req[id].kind == K_PROG || req[id].kind == K_PAR || req[id].kind == K_ERASE;
+  endfunction
+
+  // Match a channel command against the die queue and check the order rules
+  function automatic void on_dispatch(int ch, chan_cmd_t cmd);
+    int die = die_of(int'(cmd.way), ch);
+    int found = -1;
+    int lower;
+    bit elig_prog = 0;
+    bit any_prog = 0;
+    bit elig_read = 0;
+    bit elig_parity = 0;
+    if (die >= NumDies) begin
+      fail($sformatf("command on channel %0d for way %0d past the build", ch, cmd.way));
+      return;
+    end
+    if (out_id[die] >= 0) begin
+      fail($sformatf("second command outstanding on die %0d", die));
+    end
+    for (int i = die_q[die].size() - 1; i >= 0; i--) begin
+      if (req[die_q[die][i]].state != S_QUEUED) die_q[die].delete(i);
+    end
+    for (int i = 0; i < die_q[die].size(); i++) begin
+      int   id = die_q[die][i];
+      req_t r = req[id];
+      bit   same;
+      if (r.state != S_QUEUED) continue;
+      unique case (r.kind)
+        K_HOST, K_ADDR:
+        same = cmd.op == CH_READ && int'(cmd.block) == r.block
+            && int'(cmd.page) == r.page && cmd.sector_mask == r.mask && cmd.handle == r.handle;
+        K_PROG, K_PAR:
+        same = cmd.op == CH_PROGRAM && int'(cmd.block) == r.block
+            && int'(cmd.page) == r.page && cmd.sector_mask == 4'hf && cmd.handle == r.handle;
+        default: same = cmd.op == CH_ERASE && int'(cmd.block) == r.block;
+      endcase
+      if (same) begin
+        found = id;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "channel %0d way %0d command op %0d block %0d page %0d mask %b handles %h matches no queued request",
+           ch,
+           cmd.way,
+           cmd.op,
+           cmd.block,
+           cmd.page,
+           cmd.sector_mask,
+           cmd.handle
+           ));
+      for (int i = 0; i < die_q[die].size(); i++) begin
+        $display("  queued %0d kind %0d block %0d page %0d mask %b handles %h", die_q[die][i],
+                 req[die_q[die][i]].kind, req[die_q[die][i]].block, req[die_q[die][i]].page,
+                 req[die_q[die][i]].mask, req[die_q[die][i]].handle);
+      end
+      return;
+    end
+    // Earliest cycle the scheduler could have chosen this die
+    lower = (win_start[die] > req[found].t_pop) ? win_start[die] + 2 : req[found].t_pop + 2;
+
+    // Gather what was surely queued when the die was chosen
+    for (int i = 0; i < die_q[die].size(); i++) begin
+      int   id = die_q[die][i];
+      req_t r = req[id];
+      if (id == found || r.state != S_QUEUED) continue;
+      if (r.kind == K_PAR && r.t_pop < lower) elig_parity = 1;
+      if ((r.kind == K_PROG || r.kind == K_ERASE) && r.t_pop < lower) elig_prog = 1;
+      if ((r.kind == K_PROG || r.kind == K_ERASE || r.kind == K_PAR) && r.t_pop < cycle)
+        any_prog = 1;
+      if (((r.kind == K_HOST && !maybe_forwarded(
+              id
+          )) || (r.kind == K_ADDR && !was_parked(
+              id
+          ))) && r.t_pop < lower) begin
+        elig_read = 1;
+      end
+    end
+
+    if (m_failed[die] && m_failed_at[die] + 1 <= lower) begin
+      fail($sformatf("command dispatched to failed die %0d", die));
+    end
+    if (req[found].kind != K_PAR && elig_parity) begin
+      fail($sformatf("die %0d: parity program waiting but another command went first", die));
+    end
+    if (req[found].kind == K_HOST || req[found].kind == K_ADDR) begin
+      if (elig_prog && burst_lo[die] >= int'(cfg.read_burst)) begin
+        fail($sformatf(
+             "die %0d: read dispatched after %0d reads while a program waited", die, burst_lo[die]
+             ));
+      end
+      burst_lo[die] = elig_prog ? burst_lo[die] + 1 : 0;
+      burst_hi[die] = any_prog ? burst_hi[die] + 1 : 0;
+      check_no_forward_missed(found);
+      check_no_wait_missed(found);
+    end else if (req[found].kind != K_PAR) begin
+      if (elig_read && burst_hi[die] < int'(cfg.read_burst)) begin
+        fail($sformatf(
+             "die %0d: program dispatched ahead of a waiting read (burst %0d)", die, burst_hi[die]
+             ));
+      end
+      burst_lo[die] = 0;
+      burst_hi[die] = 0;
+    end else begin
+      burst_lo[die] = 0;
+      burst_hi[die] = 0;
+    end
+    if (die == trace_die) begin
+      trace.push_back(
+          req[found].kind == K_PAR ? "X" :
+                      (req[found].kind == K_HOST || req[found].kind == K_ADDR) ? "R" : "P");
+    end
+    req[found].state = S_OUT;
+    out_id[die] = found;
+    out_due[die] = cycle + rnd(lat_min, lat_max);
+    pick_status(die, found);
+    n_dispatch++;
+    if (measure_on != 0) begin
+      if (measure_dispatch == 0) measure_first = cycle;
+      measure_last = cycle;
+      measure_dispatch++;
+    end
+  endfunction
+
+  // An address read that met a pending program of its page waits outside the queue
+  function automatic bit was_parked(int id);
+    req_t r = req[id];
+    int   key = addr_key(r.die, r.block, r.page);
+    if (!progs_at.exists(key)) return 0;
+    for (int i = 0; i < progs_at[key].size(); i++) begin
+      req_t p = req[progs_at[key][i]];
+      if (p.t_pop != Never && p.t_pop <= r.t_pop && r.t_pop <= p.t_cpl + 1) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A host read that may have been answered from a record never joins the queue
+  function automatic bit maybe_forwarded(int id);
+    req_t r = req[id];
+    int   key = addr_key(r.die, r.block, r.page);
+    if (!progs_at.exists(key)) return 0;
+    for (int i = 0; i < progs_at[key].size(); i++) begin
+      req_t p = req[progs_at[key][i]];
+      if (p.t_pop == Never) continue;
+      if (p.t_pop <= r.t_pop + 1 && r.t_pop <= p.t_cpl + 1) return 1;
+      if (p.failed_data && r.t_pop + 1 >= p.t_cpl && r.t_pop <= p.t_clear + 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A host read sent to NAND must not have had a live record or rewrite entry
+  function automatic void check_no_forward_missed(int id);
+    req_t r = req[id];
+    int   key = addr_key(r.die, r.block, r.page);
+    if (r.kind != K_HOST) return;
+    if (!progs_at.exists(key)) return;
+    for (int i = 0; i < progs_at[key].size(); i++) begin
+      int   pid = progs_at[key][i];
+      req_t p = req[pid];
+      if (p.t_pop == Never) continue;
+      if (p.t_pop + 1 < r.t_pop && r.t_pop + 1 < p.t_cpl) begin
+        fail($sformatf(
+             "host read %0d went to NAND while program %0d of its page was pending", id, pid));
+      end
+      if (p.rw_entry && p.t_cpl + 2 < r.t_pop && r.t_pop + 2 < p.t_clear) begin
+        fail($sformatf("host read %0d went to NAND while page of %0d awaited rewrite", id, pid));
+      end
+    end
+  endfunction
+
+  // An address read must not reach NAND before a pending program of its page reports
+  function automatic void check_no_wait_missed(int id);
+    req_t r = req[id];
+    int   key = addr_key(r.die, r.block, r.page);
+    if (r.kind != K_ADDR) return;
+    if (!progs_at.exists(key)) return;
+    for (int i = 0; i < progs_at[key].size(); i++) begin
+      int   pid = progs_at[key][i];
+      req_t p = req[pid];
+      if (p.t_pop == Never) continue;
+      if (p.t_pop < r.t_pop && r.t_pop <= p.t_cpl && p.t_cpl > cycle) begin
+        fail($sformatf("address read %0d reached NAND before program %0d reported", id, pid));
+      end
+    end
+  endfunction
+
+  // Status the channel model returns for a command
+  function automatic void pick_status(int die, int id);
+    int roll = rnd(0, 99);
+    out_umask[die] = 4'b0;
+    if (req[id].kind == K_HOST || req[id].kind == K_ADDR) begin
+      if (dead[die] || roll < p_uncorr) begin
+        out_status[die] = CST_UNCORR;
+        out_umask[die]  = 4'hf;
+        if (!dead[die]) begin
+          do out_umask[die] = req[id].mask & 4'($urandom); while (out_umask[die] == 0);
+        end
+      end else if (roll < p_uncorr + p_corr) begin
+        out_status[die] = CST_CORR_HIGH;
+      end else begin
+        out_status[die] = CST_OK;
+      end
+    end else if (req[id].kind == K_ERASE) begin
+      out_status[die] = (dead[die] || roll < p_efail) ? CST_ERASE_FAIL : CST_OK;
+    end else begin
+      out_status[die] = (dead[die] || roll < p_pfail) ? CST_PROG_FAIL : CST_OK;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Completion model
+  // ---------------------------------------------------------------------------
+
+  function automatic void set_mask_change(int die);
+    m_change_at[die] = cycle;
+  endfunction
+
+  function automatic void on_completion(int die, chan_cpl_t cpl);
+    int   id = out_id[die];
+    req_t r;
+    bit   failure;
+    if (id < 0) begin
+      fail($sformatf("completion on die %0d with nothing outstanding (way %0d)", die, cpl.way));
+      return;
+    end
+    r = req[id];
+    out_id[die] = -1;
+    win_start[die] = cycle;
+    req[id].t_cpl = cycle;
+    req[id].state = S_CHAN_DONE;
+    failure = cpl.status == CST_UNCORR || cpl.status == CST_PROG_FAIL
+        || cpl.status == CST_ERASE_FAIL;
+
+    // Count consecutive failures
+    fail_cnt[die] = failure ? ((fail_cnt[die] == 255) ? 255 : fail_cnt[die] + 1) : 0;
+    if (failure && cfg.fail_threshold != 0 && fail_cnt[die] >= int'(cfg.fail_threshold)
+        && !m_failed[die]) begin
+      m_failed[die] = 1;
+      m_failed_at[die] = cycle + 1;
+      set_mask_change(die);
+      exp_evt.push_back(die);
+    end
+
+    unique case (r.kind)
+      K_HOST, K_ADDR: begin
+        logic [3:0] bad = (cpl.status == CST_UNCORR) ? (cpl.uncorr_mask & r.mask) : 4'b0;
+        req[id].pending = 0;
+        if (bad != 0) begin
+          if (r.kind == K_ADDR) begin
+            exp_addr[id] = '{status: RD_UNCORR, mask: bad};
+            req[id].pending++;
+          end
+          if (r.src != RSRC_RECON) begin
+            for (int s = 0; s < 4; s++) begin
+              if (bad[s]) begin
+                exp_recon[id*4+s] = '{
+                    src: r.src,
+                    die: die,
+                    block: r.block,
+                    page: r.page,
+                    handle: r.handle[s],
+                    die_failed: 0
+                };
+                req[id].pending++;
+              end
+            end
+          end
+        end else begin
+          if (r.kind == K_HOST) exp_host[id] = '{status: RD_OK, mask: 4'b0};
+          else exp_addr[id] = '{status: RD_OK, mask: 4'b0};
+          req[id].pending = 1;
+          if (cpl.status == CST_CORR_HIGH) exp_refresh[r.block]++;
+        end
+      end
+      K_PROG, K_PAR: begin
+        prog_cpl_t e;
+        e.desc = r.desc;
+        e.status = (cpl.status == CST_OK) ? PS_OK : PS_FAIL;
+        exp_prog[id] = e;
+        req[id].pending = 1;
+        m_excl[die] = (cpl.status != CST_OK);
+        set_mask_change(die);
+        if (cpl.status != CST_OK && r.desc.kind == PK_DATA) begin
+          req[id].failed_data = 1;
+          req[id].rw_entry = (rw_live < RewriteSlots / 2);
+          rw_live++;
+        end
+      end
+      default: begin
+        exp_erase[id]   = (cpl.status == CST_OK);
+        req[id].pending = 1;
+      end
+    endcase
+  endfunction
+
+  function automatic void finish_output(int id);
+    req[id].pending--;
+    if (req[id].pending <= 0) begin
+      req[id].state = S_DONE;
+      in_dut--;
+      n_done++;
+      if (req[id].kind == K_PROG || req[id].kind == K_PAR) begin
+        addr_users[addr_key(req[id].die, req[id].block, req[id].page)]--;
+      end
+    end
+  endfunction
+
+  // A queued read of a failed die produces its drain outputs
+  function automatic bit drain_read(int id);
+    req_t r = req[id];
+    if (r.state != S_QUEUED || !m_failed[r.die]) return 0;
+    req[id].state   = S_CHAN_DONE;
+    req[id].pending = 0;
+    n_drain++;
+    if (r.kind == K_ADDR) begin
+      exp_addr[id] = '{status: RD_UNCORR, mask: r.mask};
+      req[id].pending++;
+    end
+    if (r.src != RSRC_RECON) begin
+      for (int s = 0; s < 4; s++) begin
+        if (r.mask[s]) begin
+          exp_recon[id*4+s] = '{
+              src: r.src,
+              die: r.die,
+              block: r.block,
+              page: r.page,
+              handle: r.handle[s],
+              die_failed: 1
+          };
+          req[id].pending++;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // A host read answered from a program record or a rewrite entry
+  function automatic void check_forward(int id, rd_cpl_t c);
+    req_t r = req[id];
+    bit   ok = 0;
+    int   sector = 0;
+    int   key = addr_key(r.die, r.block, r.page);
+    for (int s = 0; s < 4; s++) if (r.mask[s]) sector = s;
+    if (progs_at.exists(key))
+      for (int i = 0; i < progs_at[key].size(); i++) begin
+        int   pid = progs_at[key][i];
+        req_t p = req[pid];
+        bit   live;
+        if (p.t_pop == Never) continue;
+        live = (p.t_pop <= r.t_pop + 1 && r.t_pop <= p.t_cpl + 1);
+        if (p.failed_data && r.t_pop >= p.t_cpl && r.t_pop <= p.t_clear + 2) begin
+          live = 1;
+          if (r.t_pop > p.t_cpl + 1) n_forward_rw++;
+        end
+        if (live && c.fwd_handle == p.handle[sector]
+          && c.fwd_gc == (p.desc.stream == STREAM_GC)) begin
+          ok = 1;
+          if (c.fwd_gc) begin
+            if (!gc_fwd_seen(c.fwd_handle)) fail($sformatf("no gc_fwd pulse for read %0d", id));
+          end
+        end
+      end
+    if (!ok)
+      fail($sformatf(
+           "host read %0d forwarded to handle %0h with no matching program", id, c.fwd_handle));
+    n_forward++;
+  endfunction
+
+  int gc_fwd_log[$];
+  function automatic bit gc_fwd_seen(logic [HandleW-1:0] h);
+    foreach (gc_fwd_log[i]) begin
+      if (gc_fwd_log[i] == int'(h)) begin
+        gc_fwd_log.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output observers
+  // ---------------------------------------------------------------------------
+
+  function automatic void on_host_cpl(rd_cpl_t c);
+    int id = int'(c.ctx);
+    if (!req.exists(id) || req[id].kind != K_HOST) begin
+      fail($sformatf("host completion with unknown ctx %0h", c.ctx));
+      return;
+    end
+    if (c.src != RSRC_HOST) fail("host completion with another source");
+    if (c.status == RD_FORWARD) begin
+      if (req[id].state != S_QUEUED) fail($sformatf("forward of read %0d already handled", id));
+      check_forward(id, c);
+      req[id].state = S_DONE;
+      req[id].forwarded = 1;
+      in_dut--;
+      n_done++;
+      return;
+    end
+    if (!exp_host.exists(id)) begin
+      fail($sformatf("unexpected host completion for read %0d status %0d", id, c.status));
+      return;
+    end
+    if (c.status != exp_host[id].status) fail($sformatf("host read %0d status %0d", id, c.status));
+    exp_host.delete(id);
+    finish_output(id);
+  endfunction
+
+  function automatic void on_addr_cpl(rd_cpl_t c);
+    int id = int'(c.ctx);
+    if (!req.exists(id) || req[id].kind != K_ADDR) begin
+      fail($sformatf("address completion with unknown ctx %0h", c.ctx));
+      return;
+    end
+    if (!exp_addr.exists(id)) void'(drain_read(id));
+    if (!exp_addr.exists(id)) begin
+      fail($sformatf("unexpected address completion for read %0d", id));
+      return;
+    end
+    if (c.src != req[id].src || c.status != exp_addr[id].status
+        || c.uncorr_mask != exp_addr[id].mask) begin
+      fail($sformatf(
+           "address read %0d: status %0d mask %b, expected %0d %b",
+           id,
+           c.status,
+           c.uncorr_mask,
+           exp_addr[id].status,
+           exp_addr[id].mask
+           ));
+    end
+    exp_addr.delete(id);
+    finish_output(id);
+  endfunction
+
+  function automatic void on_recon(recon_req_t c);
+    int id = int'(c.ctx);
+    int key = id * 4 + int'(c.addr.sector);
+    exp_recon_t e;
+    if (!req.exists(id)) begin
+      fail($sformatf("reconstruction request with unknown ctx %0h", c.ctx));
+      return;
+    end
+    if (!exp_recon.exists(key)) void'(drain_read(id));
+    if (!exp_recon.exists(key)) begin
+      fail($sformatf("unexpected reconstruction for read %0d sector %0d", id, c.addr.sector));
+      return;
+    end
+    e = exp_recon[key];
+    if (c.src != e.src || int'(c.addr.die) != e.die || int'(c.addr.block) != e.block
+        || int'(c.addr.page) != e.page || c.handle != e.handle || c.die_failed != e.die_failed) begin
+      fail($sformatf("reconstruction for read %0d sector %0d has wrong fields", id, c.addr.sector));
+    end
+    n_recon++;
+    exp_recon.delete(key);
+    finish_output(id);
+  endfunction
+
+  function automatic void on_prog_cpl(prog_cpl_t c);
+    int id = int'(c.desc.page_seq);
+    prog_desc_t want;
+    if (!req.exists(id) || !(req[id].kind == K_PROG || req[id].kind == K_PAR)) begin
+      fail($sformatf("program completion with unknown page_seq %0d", id));
+      return;
+    end
+    want = req[id].desc;
+    if (c.status == PS_DIE_FAIL) begin
+      if (req[id].state != S_QUEUED || !m_failed[req[id].die]) begin
+        fail($sformatf(
+             "program %0d completed as die failure but die %0d is not failed or it ran",
+             id,
+             req[id].die
+             ));
+      end
+      n_drain++;
+      req[id].t_cpl = m_failed_at[req[id].die];
+      if (want.kind == PK_DATA) begin
+        req[id].failed_data = 1;
+        req[id].rw_entry = 0;
+        rw_live++;
+      end
+    end else if (!exp_prog.exists(id)) begin
+      fail($sformatf("unexpected program completion %0d", id));
+      return;
+    end else begin
+      if (c.status != exp_prog[id].status) begin
+        fail($sformatf("program %0d status %0d expected %0d", id, c.status, exp_prog[id].status));
+      end
+      exp_prog.delete(id);
+    end
+    // The pool index is the scheduler's own choice, except for a rewrite
+    if (req[id].orig < 0) want.pool_idx = c.desc.pool_idx;
+    if (c.desc != want) fail($sformatf("program %0d descriptor differs", id));
+    req[id].desc.pool_idx = c.desc.pool_idx;
+    if (req[id].failed_data) rewrite_q.push_back(id);
+    req[id].state = S_DONE;
+    in_dut--;
+    n_done++;
+    addr_users[addr_key(req[id].die, req[id].block, req[id].page)]--;
+  endfunction
+
+  function automatic void on_erase_cpl(erase_cpl_t c);
+    int key = int'(c.die) * NumBlocks + int'(c.block);
+    int id;
+    if (!erase_id.exists(key)) begin
+      fail($sformatf("erase completion for unknown die %0d block %0d", c.die, c.block));
+      return;
+    end
+    id = erase_id[key];
+    if (!exp_erase.exists(id)) begin
+      if (req[id].state == S_QUEUED && m_failed[req[id].die] && !c.ok) begin
+        n_drain++;
+      end else begin
+        fail($sformatf("unexpected erase completion %0d", id));
+      end
+    end else begin
+      if (c.ok != exp_erase[id]) fail($sformatf("erase %0d ok %0d", id, c.ok));
+      exp_erase.delete(id);
+    end
+    erase_id.delete(key);
+    req[id].state = S_DONE;
+    in_dut--;
+    n_done++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocked bench: sample handshakes, update the model, drive the next cycle
+  // ---------------------------------------------------------------------------
+
+  logic [NumPorts-1:0] in_valid;
+  logic [NumPorts-1:0] in_ready;
+  assign in_valid = {clear_valid, erase_valid, par_valid, prog_valid, addr_rd_valid, host_rd_valid};
+  assign in_ready = {clear_ready, erase_ready, par_ready, prog_ready, addr_rd_ready, host_rd_ready};
+
+  function automatic void drive_port(int port, int id);
+    req_t r = req[id];
+    unique case (port)
+      PortHost:
+      host_rd <= '{
+          src: RSRC_HOST,
+          ctx: RdCtxW'(id),
+          addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
+          sector_mask: r.mask,
+          handle: r.handle
+      };
+      PortAddr:
+      addr_rd <= '{
+          src: r.src,
+          ctx: RdCtxW'(id),
+          addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
+          sector_mask: r.mask,
+          handle: r.handle
+      };
+      PortProg: begin
+        prog_desc_t d = r.desc;
+        // A rewrite carries unrelated handles and tags, which the pool entry overrides
+        if (d.rewrite) begin
+          d.handle = {4{HandleW'($urandom)}};
+          d.tag = {4{TagW'($urandom)}};
+          d.unit_mask = 4'($urandom);
+        end
+        prog <= d;
+      end
+      PortPar: par <= r.desc;
+      PortErase: erase <= '{die: DieW'(r.die), block: BlockW'(r.block)};
+      default: clear <= '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)};
+    endcase
+  endfunction
+
+  task automatic set_valid(int port, logic value);
+    unique case (port)
+      PortHost:  host_rd_valid <= value;
+      PortAddr:  addr_rd_valid <= value;
+      PortProg:  prog_valid <= value;
+      PortPar:   par_valid <= value;
+      PortErase: erase_valid <= value;
+      default:   clear_valid <= value;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && idle && in_dut > 0) fail($sformatf("idle with %0d requests inside", in_dut));
+    if (!rst_n) begin
+      // Nothing may be accepted in reset
+      if (in_ready != '0) fail("input ready during reset");
+      if (host_cpl_valid || prog_cpl_valid || chan_cmd_valid != '0) fail("output valid in reset");
+    end else begin
+
+      // Inputs taken by the scheduler and popped into its queues
+      for (int port = 0; port < NumPorts; port++) begin
+        if (pop[port]) begin
+          automatic int id;
+          if (acc_q[port].size() == 0) begin
+            fail($sformatf("pop on port %0d with nothing accepted", port));
+          end else begin
+            id = acc_q[port].pop_front();
+            req[id].t_pop = cycle;
+            if (req[id].kind == K_CLEAR) begin
+              req[req[id].orig].t_clear = cycle;
+              rw_live--;
+              req[id].state = S_DONE;
+            end else begin
+              req[id].state = S_QUEUED;
+              die_q[req[id].die].push_back(id);
+            end
+          end
+        end
+        if (in_valid[port] && in_ready[port]) begin
+          automatic int id = send_q[port].pop_front();
+          req[id].state = S_ACCEPTED;
+          if (req[id].kind != K_CLEAR) in_dut++;
+          acc_q[port].push_back(id);
+          if (req[id].orig >= 0 && req[id].kind == K_PROG) begin
+            // Clear the failed address a while after its rewrite is taken
+            clear_at.push_back(cycle + rnd(20, 200));
+            clear_id.push_back(req[id].orig);
+          end
+        end
+      end
+
+      // Channel commands
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        if (chan_cmd_valid[ch] && chan_cmd_ready[ch]) on_dispatch(ch, chan_cmd[ch]);
+      end
+
+      // Channel completions
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        if (chan_cpl_valid[ch] && chan_cpl_ready[ch] && ch != spurious_ch) begin
+          automatic int die = die_of(int'(chan_cpl[ch].way), ch);
+          on_completion(die, chan_cpl[ch]);
+          presenting[ch] = -1;
+        end
+      end
+
+      // Outputs
+      if (gc_fwd_valid) begin
+        gc_fwd_log.push_back(int'(gc_fwd_handle));
+        n_gc_fwd++;
+      end
+      if (host_cpl_valid && host_cpl_ready) on_host_cpl(host_cpl);
+      if (addr_cpl_valid && addr_cpl_ready) on_addr_cpl(addr_cpl);
+      if (recon_valid && recon_ready) on_recon(recon);
+      if (prog_cpl_valid && prog_cpl_ready) on_prog_cpl(prog_cpl);
+      if (erase_cpl_valid && erase_cpl_ready) on_erase_cpl(erase_cpl);
+      if (refresh_valid && refresh_ready) begin
+        if (refresh.flag != SF_REFRESH || !exp_refresh.exists(
+                int'(refresh.sb)
+            ) || exp_refresh[int'(refresh.sb)] == 0) begin
+          fail($sformatf("unexpected refresh flag for block %0d", refresh.sb));
+        end else begin
+          exp_refresh[int'(refresh.sb)]--;
+        end
+        n_refresh++;
+      end
+      if (die_fail_evt) begin
+        if (exp_evt.size() == 0 || exp_evt[0] != int'(die_fail_evt_die)) begin
+          fail($sformatf("unexpected die failure event for die %0d", die_fail_evt_die));
+        end else begin
+          void'(exp_evt.pop_front());
+        end
+        n_die_fail++;
+      end
+      if (err_valid && err_ready) begin
+        if (err.src != ERR_SRC_SCHED) fail("error entry with another source");
+        last_err = err;
+        n_err++;
+      end
+
+      // Failure and exclusion masks once they have settled
+      for (int die = 0; die < NumDies; die++) begin
+        if (cycle > m_change_at[die] + 3) begin
+          if (die_failed_mask[die] != m_failed[die]) begin
+            fail($sformatf(
+                 "die %0d failed flag %0d, model %0d", die, die_failed_mask[die], m_failed[die]));
+            m_change_at[die] = cycle;
+          end
+          if (die_excl_mask[die] != (m_failed[die] || m_excl[die])) begin
+            fail($sformatf(
+                 "die %0d exclusion flag %0d, model %0d",
+                 die,
+                 die_excl_mask[die],
+                 m_failed[die] || m_excl[die]
+                 ));
+            m_change_at[die] = cycle;
+          end
+        end
+      end
+      if (exp_evt.size() != 0 && cycle > m_change_at[exp_evt[0]] + 6) begin
+        fail($sformatf("die failure event for die %0d missing", exp_evt[0]));
+        void'(exp_evt.pop_front());
+      end
+    end
+
+    // Allocator model: rewrite failed data pages, then clear them
+    if (rst_n && rewrite_q.size() != 0 && ($urandom % 8) == 0) begin
+      automatic int orig = rewrite_q.pop_front();
+      automatic int die;
+      automatic int block;
+      automatic int page;
+      pick_free_addr(die, block, page);
+      void'(add_rewrite(orig, die, block, page, int'(req[orig].desc.pool_idx)));
+    end
+    if (rst_n && clear_at.size() != 0 && cycle >= clear_at[0]) begin
+      void'(clear_at.pop_front());
+      add_clear(clear_id.pop_front());
+    end
+
+    // Drive inputs
+    for (int port = 0; port < NumPorts; port++) begin
+      automatic bit taken = rst_n && in_valid[port] && in_ready[port];
+      if (!rst_n) begin
+        set_valid(port, 1'b0);
+      end else if (in_valid[port] && !taken) begin
+        set_valid(port, 1'b1);
+      end else if (gap_left[port] > 0) begin
+        gap_left[port]--;
+        set_valid(port, 1'b0);
+      end else if (send_q[port].size() != 0) begin
+        drive_port(port, send_q[port][0]);
+        set_valid(port, 1'b1);
+        gap_left[port] = rnd(0, gap);
+      end else begin
+        set_valid(port, 1'b0);
+      end
+    end
+
+    // Drive channel models and output readiness
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      automatic bit keep = rst_n && chan_cpl_valid[ch] && !chan_cpl_ready[ch];
+      if (ch == spurious_ch) begin
+        if (chan_cpl_valid[ch] && chan_cpl_ready[ch]) begin
+          chan_cpl_valid[ch] <= 1'b0;
+          spurious_ch   = -1;
+          spurious_done = 1;
+        end else begin
+          chan_cpl_valid[ch] <= 1'b1;
+          chan_cpl[ch] <= '{way: WayW'(spurious_way), status: CST_OK, uncorr_mask: 4'b0};
+        end
+        continue;
+      end
+      chan_cmd_ready[ch] <= rnd(0, 99) >= bp_chan;
+      if (keep) begin
+        chan_cpl_valid[ch] <= 1'b1;
+      end else begin
+        automatic int best = -1;
+        chan_cpl_valid[ch] <= 1'b0;
+        if (rst_n && rnd(0, 99) >= bp_chan) begin
+          for (int way = 0; way < WaysPerChannel; way++) begin
+            automatic int die = die_of(way, ch);
+            if (out_id[die] >= 0 && out_due[die] <= cycle && die != presenting[ch]
+                && (best < 0 || out_due[die] < out_due[best])) begin
+              best = die;
+            end
+          end
+        end
+        if (best >= 0 && !(chan_cpl_valid[ch] && chan_cpl_ready[ch] && presenting[ch] == best)) begin
+          chan_cpl_valid[ch] <= 1'b1;
+          chan_cpl[ch] <= '{
+              way: WayW'(best / NumChannels),
+              status: out_status[best],
+              uncorr_mask: out_umask[best]
+          };
+          presenting[ch] = best;
+        end
+      end
+    end
+    host_cpl_ready <= rnd(0, 99) >= bp_out;
+    addr_cpl_ready <= rnd(0, 99) >= bp_out;
+    recon_ready <= rnd(0, 99) >= bp_out;
+    prog_cpl_ready <= rnd(0, 99) >= bp_out;
+    erase_cpl_ready <= rnd(0, 99) >= bp_out;
+    refresh_ready <= rnd(0, 99) >= bp_out;
+    err_ready <= rnd(0, 99) >= bp_out;
+
+    // Watchdog
+    if (cycle > watchdog_limit) begin
+      fail("watchdog expired");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Fill levels reached, read from inside the scheduler for the coverage report only
+  int max_rd_count;
+  int max_addr_count;
+  int max_np_count;
+  int max_er_count;
+  int max_park;
+  int max_rw;
+  always @(posedge clk) begin
+    if (int'(dut.u_core.rd_count) > max_rd_count) max_rd_count = int'(dut.u_core.rd_count);
+    if (int'(dut.u_core.rd_addr_count) > max_addr_count)
+      max_addr_count = int'(dut.u_core.rd_addr_count);
+    if (int'(dut.u_core.pg_np_count) > max_np_count) max_np_count = int'(dut.u_core.pg_np_count);
+    if (int'(dut.u_core.pg_er_count) > max_er_count) max_er_count = int'(dut.u_core.pg_er_count);
+    if (int'($countones(dut.u_core.u_pools.park_valid_q)) > max_park) begin
+      max_park = $countones(dut.u_core.u_pools.park_valid_q);
+    end
+    if (int'($countones(dut.u_core.u_pools.rw_valid_q)) > max_rw) begin
+      max_rw = $countones(dut.u_core.u_pools.rw_valid_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address choice
+  // ---------------------------------------------------------------------------
+
+  function automatic bit die_usable(int die);
+    return !m_failed[die] && !dead[die];
+  endfunction
+
+  function automatic void pick_free_addr(output int die, output int block, output int page);
+    for (int tries = 0; tries < 1000; tries++) begin
+      die   = rnd(0, NumDies - 1);
+      block = rnd(0, NumBlocks - 1);
+      page  = rnd(0, PagesPerBlock - 1);
+      if (die_usable(die) && !addr_in_use(die, block, page)) return;
+    end
+  endfunction
+
+  function automatic bit addr_in_use(int die, int block, int page);
+    int key = addr_key(die, block, page);
+    if (addr_users.exists(key) && addr_users[key] > 0) return 1;
+    if (progs_at.exists(key))
+      for (int i = 0; i < progs_at[key].size(); i++) begin
+        if (req[progs_at[key][i]].failed_data && req[progs_at[key][i]].t_clear >= cycle) return 1;
+      end
+    return 0;
+  endfunction
+
+  // Read target: often the page of a recent program, to meet its record
+  function automatic void pick_read_addr(output int die, output int block, output int page);
+    if (($urandom % 100) < 35 && next_id > 0) begin
+      for (int tries = 0; tries < 20; tries++) begin
+        int pid = rnd(next_id > 64 ? next_id - 64 : 1, next_id);
+        if (req.exists(pid) && (req[pid].kind == K_PROG || req[pid].kind == K_PAR)) begin
+          die   = req[pid].die;
+          block = req[pid].block;
+          page  = req[pid].page;
+          return;
+        end
+      end
+    end
+    die   = rnd(0, NumDies - 1);
+    block = rnd(0, NumBlocks - 1);
+    page  = rnd(0, PagesPerBlock - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic int open_requests();
+    int count = 0;
+    foreach (req[id]) begin
+      if (req[id].state != S_DONE && req[id].state != S_LOST) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic drain(string name);
+    int start = cycle;
+    while ((open_requests() != 0 || rewrite_q.size() != 0 || clear_at.size() != 0 || !idle)
+           && cycle < start + 20000) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    if (open_requests() != 0) begin
+      fail($sformatf("%s: %0d requests never finished", name, open_requests()));
+      foreach (req[id]) begin
+        if (req[id].state != S_DONE && req[id].state != S_LOST) begin
+          $display("  open request %0d kind %0d state %0d die %0d", id, req[id].kind,
+                   req[id].state, req[id].die);
+          break;
+        end
+      end
+    end
+    if (!idle) fail($sformatf("%s: scheduler not idle after drain", name));
+    if (exp_host.size() + exp_addr.size() + exp_recon.size() + exp_prog.size()
+        + exp_erase.size() != 0) begin
+      fail($sformatf("%s: expected outputs never seen", name));
+    end
+    foreach (exp_refresh[b]) begin
+      if (exp_refresh[b] != 0) fail($sformatf("%s: refresh for block %0d missing", name, b));
+    end
+    $display(
+        "[%0d] %s drained: dispatch %0d forward %0d (rewrite %0d) recon %0d drain %0d refresh %0d errors logged %0d",
+        cycle, name, n_dispatch, n_forward, n_forward_rw, n_recon, n_drain, n_refresh, n_err);
+  endtask
+
+  task automatic random_traffic(int count);
+    for (int op = 0; op < count; op++) begin
+      int roll = rnd(0, 99);
+      int die;
+      int block;
+      int page;
+      while (send_q[PortHost].size() + send_q[PortAddr].size() + send_q[PortProg].size() > 12) begin
+        @(posedge clk);
+      end
+      if (roll < 45) begin
+        pick_read_addr(die, block, page);
+        void'(add_host(die, block, page, rnd(0, 3)));
+      end else if (roll < 60) begin
+        rd_src_e src = rd_src_e'(rnd(1, 3));
+        pick_read_addr(die, block, page);
+        void'(add_addr(die, block, page, src, 4'(rnd(1, 15))));
+      end else if (roll < 88) begin
+        pick_free_addr(die, block, page);
+        if (die_usable(die)) begin
+          void'(add_prog(
+              die,
+              block,
+              page,
+              prog_kind_e'(($urandom % 4 == 1) ? 0 : $urandom % 4),
+              stream_e'($urandom % 2)
+          ));
+        end
+      end else if (roll < 94) begin
+        pick_free_addr(die, block, page);
+        if (die_usable(die)) void'(add_prog(die, block, page, PK_PARITY, STREAM_HOST));
+      end else begin
+        die   = rnd(0, NumDies - 1);
+        block = rnd(0, NumBlocks - 1);
+        if (!erase_id.exists(die * NumBlocks + block)) void'(add_erase(die, block));
+      end
+      if (($urandom % 4) == 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic reset_model();
+    foreach (req[id]) begin
+      if (req[id].state != S_DONE) req[id].state = S_LOST;
+      if (req[id].t_cpl == Never) req[id].t_cpl = cycle;
+      if (req[id].t_clear == Never || req[id].t_clear > cycle) req[id].t_clear = cycle;
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      send_q[port].delete();
+      acc_q[port].delete();
+    end
+    for (int die = 0; die < NumDies; die++) begin
+      die_q[die].delete();
+      out_id[die] = -1;
+      win_start[die] = cycle;
+      burst_lo[die] = 0;
+      burst_hi[die] = 0;
+      fail_cnt[die] = 0;
+      m_failed[die] = 0;
+      m_excl[die] = 0;
+      m_change_at[die] = cycle + 4;
+      dead[die] = 0;
+    end
+    for (int ch = 0; ch < NumChannels; ch++) presenting[ch] = -1;
+    exp_host.delete();
+    exp_addr.delete();
+    exp_recon.delete();
+    exp_prog.delete();
+    exp_erase.delete();
+    exp_refresh.delete();
+    exp_evt.delete();
+    erase_id.delete();
+    addr_users.delete();
+    rewrite_q.delete();
+    clear_at.delete();
+    clear_id.delete();
+    gc_fwd_log.delete();
+    rw_live = 0;
+    in_dut  = 0;
+  endtask
+
+  // Reset, with requests already waiting so that they meet the first cycle after it
+  task automatic apply_reset(int length);
+    int die;
+    int block;
+    int page;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_model();
+    wait_cycles(length);
+    for (int i = 0; i < 4; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_host(die, block, page, i));
+      pick_free_addr(die, block, page);
+      void'(add_prog(die, block, page, PK_DATA, STREAM_HOST));
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic pulse_declare(int die);
+    die_declare <= DieW'(die);
+    die_declare_valid <= 1'b1;
+    @(posedge clk);
+    die_declare_valid <= 1'b0;
+    m_failed[die] = 1;
+    m_failed_at[die] = cycle + 1;
+    m_change_at[die] = cycle;
+  endtask
+
+  task automatic pulse_clear(int die);
+    die_clear <= DieW'(die);
+    die_clear_valid <= 1'b1;
+    @(posedge clk);
+    die_clear_valid <= 1'b0;
+    m_excl[die] = 0;
+    m_change_at[die] = cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  task automatic check_trace(string want);
+    string got = "";
+    foreach (trace[i]) got = {got, trace[i]};
+    if (got != want)
+      fail($sformatf("directed order on die %0d: %s, expected %s", trace_die, got, want));
+  endtask
+
+  task automatic directed();
+    int id;
+    int fwd_before;
+    int die_a = 0;
+    int die_b = (NumDies > 1) ? 1 : 0;
+    int die_c = (NumDies > 2) ? 2 : 0;
+    int die_d = (NumDies > 3) ? 3 : 0;
+
+    $display("[%0d] directed: forward from a pending record", cycle);
+    lat_min = 300;
+    lat_max = 300;
+    void'(add_host(die_a, 0, 0, 0));
+    wait_cycles(20);
+    void'(add_prog(die_a, 1, 1, PK_DATA, STREAM_HOST));
+    void'(add_prog(die_a, 1, 2, PK_DATA, STREAM_GC));
+    wait_cycles(20);
+    fwd_before = n_forward;
+    void'(add_host(die_a, 1, 1, 2));
+    void'(add_host(die_a, 1, 2, 3));
+    wait_cycles(40);
+    if (n_forward != fwd_before + 2) fail("directed forward: expected two forwarded reads");
+    if (n_gc_fwd == 0) fail("directed forward: no gc_fwd pulse for the GC program");
+    drain("forward");
+
+    $display("[%0d] directed: address read waits for the program of its page", cycle);
+    void'(add_host(die_b, 0, 3, 0));
+    wait_cycles(20);
+    void'(add_prog(die_b, 2, 5, PK_DATA, STREAM_HOST));
+    wait_cycles(10);
+    id = add_addr(die_b, 2, 5, RSRC_GC, 4'b0110);
+    wait_cycles(20);
+    if (dut.u_core.u_pools.park_valid_q == '0) fail("directed wait: address read was not held");
+    drain("wait");
+    if (req[id].t_cpl <= req[id-1].t_cpl) fail("directed wait: read ran before the program");
+
+    $display("[%0d] directed: read burst and parity first", cycle);
+    cfg.read_burst = 2;
+    trace_die = die_c;
+    lat_min = 30;
+    lat_max = 30;
+    trace.delete();
+    void'(add_host(die_c, 0, 0, 1));
+    wait_cycles(8);
+    for (int i = 0; i < 2; i++) void'(add_prog(die_c, 3, i, PK_DATA, STREAM_HOST));
+    wait_cycles(8);
+    for (int i = 0; i < 6; i++) void'(add_host(die_c, 4, i, 0));
+    drain("burst");
+    check_trace("RRRPRRPRR");
+    trace.delete();
+    void'(add_host(die_c, 0, 0, 1));
+    wait_cycles(8);
+    void'(add_prog(die_c, 3, 4, PK_DATA, STREAM_HOST));
+    wait_cycles(8);
+    for (int i = 0; i < 6; i++) void'(add_host(die_c, 4, i, 0));
+    wait_cycles(8);
+    void'(add_prog(die_c, 3, 7, PK_PARITY, STREAM_HOST));
+    drain("parity");
+    check_trace("RXRRPRRRR");
+    trace_die = -1;
+    cfg.read_burst = 4;
+
+    $display("[%0d] directed: program failure, rewrite and forwarding", cycle);
+    lat_min = 100;
+    lat_max = 100;
+    p_pfail = 100;
+    id = add_prog(die_d, 5, 5, PK_DATA, STREAM_HOST);
+    while (req[id].t_cpl == Never) @(posedge clk);
+    p_pfail = 0;
+    wait_cycles(5);
+    fwd_before = n_forward_rw;
+    void'(add_host(die_d, 5, 5, 1));
+    void'(add_host(die_d, 5, 5, 2));
+    drain("rewrite");
+    if (n_forward_rw < fwd_before + 2)
+      fail("directed rewrite: reads of the failed page not forwarded");
+    if (!req[id].failed_data) fail("directed rewrite: program did not fail");
+
+    $display("[%0d] directed: read errors, refresh and erase failure", cycle);
+    lat_min  = 5;
+    lat_max  = 20;
+    p_uncorr = 100;
+    void'(add_host(die_a, 6, 1, 2));
+    void'(add_addr(die_a, 6, 2, RSRC_GC, 4'b1111));
+    void'(add_addr(die_b, 6, 3, RSRC_RECON, 4'b0011));
+    void'(add_addr(die_c, 6, 4, RSRC_REBUILD, 4'b1000));
+    drain("uncorrectable");
+    p_uncorr = 0;
+    p_corr   = 100;
+    void'(add_host(die_a, 7, 1, 0));
+    void'(add_addr(die_b, 7, 2, RSRC_GC, 4'b0101));
+    drain("corrected");
+    p_corr  = 0;
+    p_efail = 100;
+    void'(add_erase(die_c, 1));
+    drain("erase fail");
+    p_efail = 0;
+    void'(add_erase(die_c, 2));
+    drain("erase ok");
+
+    $display("[%0d] directed: die failure by threshold", cycle);
+    cfg.fail_threshold = 3;
+    dead[die_b] = 1;
+    lat_min = 50;
+    lat_max = 50;
+    for (int i = 0; i < 3; i++) void'(add_host(die_b, 1, i, 0));
+    wait_cycles(10);
+    void'(add_prog(die_b, 4, 4, PK_DATA, STREAM_GC));
+    void'(add_addr(die_b, 1, 6, RSRC_GC, 4'b0011));
+    void'(add_addr(die_b, 1, 7, RSRC_RECON, 4'b0001));
+    void'(add_erase(die_b, 3));
+    for (int i = 0; i < 3; i++) void'(add_host(die_b, 2, i, 1));
+    die_sel <= DieW'(die_b);
+    drain("threshold");
+    $display("[%0d] die %0d failure count %0d", cycle, die_b, die_fail_count);
+    if (int'(die_fail_count) != fail_cnt[die_b]) begin
+      fail($sformatf("die %0d failure count %0d, model %0d", die_b, die_fail_count, fail_cnt[die_b]
+           ));
+    end
+    if (!m_failed[die_b]) fail("directed threshold: die not failed in the model");
+    if (n_die_fail == 0) fail("directed threshold: no die failure event");
+    dead[die_b] = 0;
+    void'(add_host(die_b, 2, 7, 3));
+    drain("failed die read");
+
+    $display("[%0d] directed: declare and clear", cycle);
+    cfg.fail_threshold = 0;
+    if (NumDies > 2) begin
+      pulse_declare(die_c);
+      void'(add_host(die_c, 0, 1, 0));
+      void'(add_prog(die_c, 0, 2, PK_PAD, STREAM_HOST));
+      drain("declared die");
+      p_pfail = 100;
+      void'(add_prog(die_d, 6, 6, PK_PAD, STREAM_HOST));
+      drain("exclusion");
+      p_pfail = 0;
+      if (!die_excl_mask[die_d]) fail("directed clear: die not excluded after a failed program");
+      pulse_clear(die_d);
+      wait_cycles(5);
+      if (die_excl_mask[die_d] != m_failed[die_d]) fail("directed clear: exclusion not cleared");
+    end
+    cfg.fail_threshold = 0;
+    lat_min = 5;
+    lat_max = 60;
+
+    $display("[%0d] directed: completion with nothing outstanding", cycle);
+    // The assertion guards a rule of the interface, so it is silenced for this case only
+    $assertoff(0, tb.dut.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+    spurious_cpl(die_a);
+    drain("spurious");
+    $asserton(0, tb.dut.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+  endtask
+
+  // Present one completion on an idle way and expect only an error entry
+  task automatic spurious_cpl(int die);
+    int errs = n_err;
+    int ch = die % NumChannels;
+    spurious_way  = die / NumChannels;
+    spurious_done = 0;
+    spurious_ch   = ch;
+    while (!spurious_done) @(posedge clk);
+    wait_cycles(30);
+    if (n_err != errs + 1 || last_err.code != err_code_e'(4'd12)) begin
+      fail("spurious completion: no error entry of its own code");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int ops;
+    int skip_directed;
+    // Reseed only on request, else the simulator seed stands
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    else seed = -1;
+    if (!$value$plusargs("bp_out=%d", bp_out)) bp_out = 20;
+    if (!$value$plusargs("bp_chan=%d", bp_chan)) bp_chan = 20;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    if (!$value$plusargs("skip_directed=%d", skip_directed)) skip_directed = 0;
+    watchdog_limit = 2000000;
+    cycle = 0;
+    errors = 0;
+    next_id = 0;
+    trace_die = -1;
+    measure_on = 0;
+    lat_min = 5;
+    lat_max = 60;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    gap = 2;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.read_burst = 4;
+    cfg.fail_threshold = 0;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    host_rd_valid = 0;
+    addr_rd_valid = 0;
+    prog_valid = 0;
+    par_valid = 0;
+    erase_valid = 0;
+    clear_valid = 0;
+    host_rd = '0;
+    addr_rd = '0;
+    prog = '0;
+    par = '0;
+    erase = '0;
+    clear = '0;
+    chan_cmd_ready = '0;
+    chan_cpl_valid = '0;
+    chan_cpl = '0;
+    die_declare_valid = 0;
+    die_declare = '0;
+    die_clear_valid = 0;
+    die_clear = '0;
+    die_sel = '0;
+    host_cpl_ready = 0;
+    addr_cpl_ready = 0;
+    recon_ready = 0;
+    prog_cpl_ready = 0;
+    erase_cpl_ready = 0;
+    refresh_ready = 0;
+    err_ready = 0;
+    for (int port = 0; port < NumPorts; port++) gap_left[port] = 0;
+    reset_model();
+    $display("sched tb: %0d channels x %0d ways, seed %0d, %0d random operations", NumChannels,
+             WaysPerChannel, seed, ops);
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_model();
+
+    if (skip_directed == 0) directed();
+
+    $display("[%0d] random traffic with errors and backpressure", cycle);
+    p_uncorr = 5;
+    p_corr   = 5;
+    p_pfail  = 3;
+    p_efail  = 10;
+    random_traffic(ops);
+    drain("random");
+
+    $display("[%0d] reset in mid-traffic", cycle);
+    random_traffic(ops / 4);
+    wait_cycles(rnd(5, 50));
+    apply_reset(rnd(1, 8));
+    // Traffic right after reset
+    random_traffic(ops / 2);
+    drain("after reset");
+
+    $display("[%0d] failure threshold under random traffic", cycle);
+    cfg.fail_threshold = 4;
+    dead[NumDies-1] = 1;
+    random_traffic(ops / 4);
+    drain("random with a dying die");
+    cfg.fail_threshold = 0;
+
+    $display("[%0d] long NAND latency to fill the pools", cycle);
+    lat_min = 300;
+    lat_max = 900;
+    gap = 0;
+    p_pfail = 10;
+    random_traffic(ops / 3);
+    for (int i = 0; i < 40; i++) begin
+      automatic int die = rnd(0, NumDies - 1);
+      automatic int block = rnd(0, NumBlocks - 1);
+      if (!erase_id.exists(die * NumBlocks + block)) void'(add_erase(die, block));
+    end
+    drain("pool stress");
+    $display(
+        "fill levels: read pool %0d, address reads %0d, programs %0d, erases %0d, parked %0d, rewrite queue %0d",
+        max_rd_count, max_addr_count, max_np_count, max_er_count, max_park, max_rw);
+
+    $display("[%0d] dispatch rate with every die loaded", cycle);
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    bp_out = 0;
+    bp_chan = 0;
+    lat_min = 40;
+    lat_max = 40;
+    gap = 0;
+    apply_reset(2);
+    measure_on = 1;
+    measure_dispatch = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int die = 0; die < NumDies; die++) void'(add_host(die, round, 0, 0));
+    end
+    drain("measure");
+    measure_on = 0;
+    measure_cycles = measure_last - measure_first + 1;
+    $display("MEASURE sched_dispatch_per_cycle=%0.3f (%0d dispatches in %0d cycles)",
+             real'(measure_dispatch) / real'(measure_cycles), measure_dispatch, measure_cycles);
+
+    $display(
+        "summary: %0d requests, %0d dispatches, %0d forwards, %0d die failure events, %0d drains",
+        next_id, n_dispatch, n_forward, n_die_fail, n_drain);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,365 @@
+// NAND scheduler
+
+`include "mdn_assert.svh"
+
+module mdn_sched
+  import mdn_pkg::*;
+  import mdn_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Host reads
+    input  logic    host_rd_valid_i,
+    output logic    host_rd_ready_o,
+    input  rd_req_t host_rd_i,
+    output logic    host_cpl_valid_o,
+    input  logic    host_cpl_ready_i,
+    output rd_cpl_t host_cpl_o,
+
+    // Reads by address (GC, reconstruction, rebuild)
+    input  logic    addr_rd_valid_i,
+    output logic    addr_rd_ready_o,
+    input  rd_req_t addr_rd_i,
+    output logic    addr_cpl_valid_o,
+    input  logic    addr_cpl_ready_i,
+    output rd_cpl_t addr_cpl_o,
+
+    // Sectors for reconstruction
+    output logic       recon_valid_o,
+    input  logic       recon_ready_i,
+    output recon_req_t recon_o,
+
+    // Programs from the streams and from the parity pool
+    input  logic       prog_valid_i,
+    output logic       prog_ready_o,
+    input  prog_desc_t prog_i,
+    input  logic       par_prog_valid_i,
+    output logic       par_prog_ready_o,
+    input  prog_desc_t par_prog_i,
+    output logic       prog_cpl_valid_o,
+    input  logic       prog_cpl_ready_i,
+    output prog_cpl_t  prog_cpl_o,
+    input  logic       fail_clear_valid_i,
+    output logic       fail_clear_ready_o,
+    input  page_addr_t fail_clear_i,
+
+    // Erases
+    input  logic       erase_valid_i,
+    output logic       erase_ready_o,
+    input  erase_req_t erase_i,
+    output logic       erase_cpl_valid_o,
+    input  logic       erase_cpl_ready_i,
+    output erase_cpl_t erase_cpl_o,
+
+    // GC handles given to host reads
+    output logic               gc_fwd_valid_o,
+    output logic [HandleW-1:0] gc_fwd_handle_o,
+
+    // Refresh flags
+    output logic     refresh_valid_o,
+    input  logic     refresh_ready_i,
+    output sb_flag_t refresh_o,
+
+    // Channel ports
+    output logic      [NumChannels-1:0] chan_cmd_valid_o,
+    input  logic      [NumChannels-1:0] chan_cmd_ready_i,
+    output chan_cmd_t [NumChannels-1:0] chan_cmd_o,
+    input  logic      [NumChannels-1:0] chan_cpl_valid_i,
+    output logic      [NumChannels-1:0] chan_cpl_ready_o,
+    input  chan_cpl_t [NumChannels-1:0] chan_cpl_i,
+
+    // Die failure control and status
+    input  logic               die_declare_valid_i,
+    input  logic [   DieW-1:0] die_declare_i,
+    input  logic               die_clear_valid_i,
+    input  logic [   DieW-1:0] die_clear_i,
+    output logic [NumDies-1:0] die_failed_mask_o,
+    output logic [NumDies-1:0] die_excl_mask_o,
+    output logic               die_fail_evt_o,
+    output logic [   DieW-1:0] die_fail_evt_die_o,
+    input  logic [   DieW-1:0] die_sel_i,
+    output logic [        7:0] die_fail_count_o,
+
+    // Events, status and error log
+    output logic       evt_read_o,
+    output logic       evt_program_o,
+    output logic       evt_erase_o,
+    output logic       idle_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+  logic                         hrd_valid;
+  rd_req_t                      hrd;
+  logic                         hrd_pop;
+  logic                         ard_valid;
+  rd_req_t                      ard;
+  logic                         ard_pop;
+  logic                         prog_valid;
+  prog_desc_t                   prog;
+  logic                         prog_pop;
+  logic                         par_valid;
+  prog_desc_t                   par;
+  logic                         par_pop;
+  logic                         erase_valid;
+  erase_req_t                   erase;
+  logic                         erase_pop;
+  logic                         clear_valid;
+  page_addr_t                   clear;
+  logic                         clear_pop;
+  logic       [            1:0] hrd_count;
+  logic       [            1:0] ard_count;
+  logic       [            1:0] prog_count;
+  logic       [            1:0] par_count;
+  logic       [            1:0] erase_count;
+  logic       [            1:0] clear_count;
+
+  out_use_t                     b_use;
+  logic       [   ChanIdxW-1:0] b_chan;
+  out_use_t                     c_use;
+  logic       [   ChanIdxW-1:0] c_chan;
+  out_use_t                     space;
+  logic       [NumChannels-1:0] chan_space;
+  logic                         c_valid;
+  out_info_t                    c_info;
+  rd_desc_t                     c_rd_desc;
+  handles_t                     c_rd_handle;
+  prog_desc_t                   c_pg_desc;
+  logic                         core_idle;
+  logic                         out_idle;
+
+  // ---------------------------------------------------------------------------
+  // Input queues
+  // ---------------------------------------------------------------------------
+
+  mdn_fifo #(
+      .Width($bits(rd_req_t)),
+      .Depth(2)
+  ) u_host_rd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(host_rd_valid_i),
+      .push_ready_o(host_rd_ready_o),
+      .push_data_i (host_rd_i),
+      .pop_valid_o (hrd_valid),
+      .pop_ready_i (hrd_pop),
+      .pop_data_o  (hrd),
+      .count_o     (hrd_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(rd_req_t)),
+      .Depth(2)
+  ) u_addr_rd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(addr_rd_valid_i),
+      .push_ready_o(addr_rd_ready_o),
+      .push_data_i (addr_rd_i),
+      .pop_valid_o (ard_valid),
+      .pop_ready_i (ard_pop),
+      .pop_data_o  (ard),
+      .count_o     (ard_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(prog_desc_t)),
+      .Depth(2)
+  ) u_prog_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(prog_valid_i),
+      .push_ready_o(prog_ready_o),
+      .push_data_i (prog_i),
+      .pop_valid_o (prog_valid),
+      .pop_ready_i (prog_pop),
+      .pop_data_o  (prog),
+      .count_o     (prog_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(prog_desc_t)),
+      .Depth(2)
+  ) u_par_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(par_prog_valid_i),
+      .push_ready_o(par_prog_ready_o),
+      .push_data_i (par_prog_i),
+      .pop_valid_o (par_valid),
+      .pop_ready_i (par_pop),
+      .pop_data_o  (par),
+      .count_o     (par_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(erase_req_t)),
+      .Depth(2)
+  ) u_erase_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(erase_valid_i),
+      .push_ready_o(erase_ready_o),
+      .push_data_i (erase_i),
+      .pop_valid_o (erase_valid),
+      .pop_ready_i (erase_pop),
+      .pop_data_o  (erase),
+      .count_o     (erase_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(page_addr_t)),
+      .Depth(2)
+  ) u_clear_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(fail_clear_valid_i),
+      .push_ready_o(fail_clear_ready_o),
+      .push_data_i (fail_clear_i),
+      .pop_valid_o (clear_valid),
+      .pop_ready_i (clear_pop),
+      .pop_data_o  (clear),
+      .count_o     (clear_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Die state pipeline
+  // ---------------------------------------------------------------------------
+
+  mdn_sched_core u_core (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_burst_i       (cfg_i.read_burst),
+      .fail_threshold_i   (cfg_i.fail_threshold),
+      .hrd_valid_i        (hrd_valid),
+      .hrd_i              (hrd),
+      .hrd_pop_o          (hrd_pop),
+      .ard_valid_i        (ard_valid),
+      .ard_i              (ard),
+      .ard_pop_o          (ard_pop),
+      .prog_valid_i       (prog_valid),
+      .prog_i             (prog),
+      .prog_pop_o         (prog_pop),
+      .par_valid_i        (par_valid),
+      .par_i              (par),
+      .par_pop_o          (par_pop),
+      .erase_valid_i      (erase_valid),
+      .erase_i            (erase),
+      .erase_pop_o        (erase_pop),
+      .clear_valid_i      (clear_valid),
+      .clear_i            (clear),
+      .clear_pop_o        (clear_pop),
+      .chan_cpl_valid_i   (chan_cpl_valid_i),
+      .chan_cpl_ready_o   (chan_cpl_ready_o),
+      .chan_cpl_i         (chan_cpl_i),
+      .b_use_o            (b_use),
+      .b_chan_o           (b_chan),
+      .c_use_o            (c_use),
+      .c_chan_o           (c_chan),
+      .space_i            (space),
+      .chan_space_i       (chan_space),
+      .c_valid_o          (c_valid),
+      .c_info_o           (c_info),
+      .c_rd_desc_o        (c_rd_desc),
+      .c_rd_handle_o      (c_rd_handle),
+      .c_pg_desc_o        (c_pg_desc),
+      .die_declare_valid_i(die_declare_valid_i),
+      .die_declare_i      (die_declare_i),
+      .die_clear_valid_i  (die_clear_valid_i),
+      .die_clear_i        (die_clear_i),
+      .die_failed_mask_o  (die_failed_mask_o),
+      .die_excl_mask_o    (die_excl_mask_o),
+      .die_sel_i          (die_sel_i),
+      .die_fail_count_o   (die_fail_count_o),
+      .idle_o             (core_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output queues
+  // ---------------------------------------------------------------------------
+
+  mdn_sched_out u_out (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .b_use_i           (b_use),
+      .b_chan_i          (b_chan),
+      .c_use_i           (c_use),
+      .c_chan_i          (c_chan),
+      .space_o           (space),
+      .chan_space_o      (chan_space),
+      .c_valid_i         (c_valid),
+      .c_info_i          (c_info),
+      .c_rd_desc_i       (c_rd_desc),
+      .c_rd_handle_i     (c_rd_handle),
+      .c_pg_desc_i       (c_pg_desc),
+      .host_cpl_valid_o  (host_cpl_valid_o),
+      .host_cpl_ready_i  (host_cpl_ready_i),
+      .host_cpl_o        (host_cpl_o),
+      .addr_cpl_valid_o  (addr_cpl_valid_o),
+      .addr_cpl_ready_i  (addr_cpl_ready_i),
+      .addr_cpl_o        (addr_cpl_o),
+      .recon_valid_o     (recon_valid_o),
+      .recon_ready_i     (recon_ready_i),
+      .recon_o           (recon_o),
+      .prog_cpl_valid_o  (prog_cpl_valid_o),
+      .prog_cpl_ready_i  (prog_cpl_ready_i),
+      .prog_cpl_o        (prog_cpl_o),
+      .erase_cpl_valid_o (erase_cpl_valid_o),
+      .erase_cpl_ready_i (erase_cpl_ready_i),
+      .erase_cpl_o       (erase_cpl_o),
+      .refresh_valid_o   (refresh_valid_o),
+      .refresh_ready_i   (refresh_ready_i),
+      .refresh_o         (refresh_o),
+      .chan_cmd_valid_o  (chan_cmd_valid_o),
+      .chan_cmd_ready_i  (chan_cmd_ready_i),
+      .chan_cmd_o        (chan_cmd_o),
+      .gc_fwd_valid_o    (gc_fwd_valid_o),
+      .gc_fwd_handle_o   (gc_fwd_handle_o),
+      .die_fail_evt_o    (die_fail_evt_o),
+      .die_fail_evt_die_o(die_fail_evt_die_o),
+      .evt_read_o        (evt_read_o),
+      .evt_program_o     (evt_program_o),
+      .evt_erase_o       (evt_erase_o),
+      .err_valid_o       (err_valid_o),
+      .err_ready_i       (err_ready_i),
+      .err_o             (err_o),
+      .idle_o            (out_idle)
+  );
+
+  // Only the dispatch and failure settings are used here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.quiesce, cfg_i.capacity, cfg_i.l2p_base,
+                        cfg_i.record_base, cfg_i.staging_base, cfg_i.table_base,
+                        cfg_i.buffer_base, cfg_i.parity_handle_base, cfg_i.pad_handle,
+                        cfg_i.summary_handle_base, cfg_i.gc_handle_base, cfg_i.gc_handle_count,
+                        cfg_i.recon_handle_base, cfg_i.pad_idle, cfg_i.gc_threshold,
+                        cfg_i.wl_threshold};
+
+  assign idle_o = core_idle && out_idle && (hrd_count == '0) && (ard_count == '0)
+      && (prog_count == '0) && (par_count == '0) && (erase_count == '0) && (clear_count == '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : gen_chan_check
+    `MDN_ASSERT_HANDSHAKE(mdn_sched_chan_cmd, chan_cmd_valid_o[ch], chan_cmd_ready_i[ch],
+                          chan_cmd_o[ch])
+  end
+
+  `MDN_ASSERT(mdn_sched_host_die, host_rd_valid_i |-> 32'(host_rd_i.addr.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_host_one_sector, host_rd_valid_i |-> $onehot(host_rd_i.sector_mask))
+  `MDN_ASSERT(mdn_sched_addr_die, addr_rd_valid_i |-> 32'(addr_rd_i.addr.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_addr_sectors, addr_rd_valid_i |-> addr_rd_i.sector_mask != '0)
+  `MDN_ASSERT(mdn_sched_prog_die, prog_valid_i |-> 32'(prog_i.addr.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_par_die, par_prog_valid_i |-> 32'(par_prog_i.addr.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_par_kind, par_prog_valid_i |-> par_prog_i.kind == PK_PARITY)
+  `MDN_ASSERT(mdn_sched_erase_die, erase_valid_i |-> 32'(erase_i.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_no_ready_in_reset, !rst_ni |-> !host_rd_ready_o && !prog_ready_o, clk_i,
+              1'b1)
+  `MDN_ASSERT_KNOWN(mdn_sched_idle_known, idle_o)
+
+endmodule

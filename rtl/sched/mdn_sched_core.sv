@@ -1,0 +1,942 @@
+// Scheduler die state pipeline
+
+`include "mdn_assert.svh"
+
+module mdn_sched_core
+  import mdn_pkg::*;
+  import mdn_sched_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [    BurstW-1:0] read_burst_i,
+    input logic [FailCountW-1:0] fail_threshold_i,
+
+    // Requests, taken from the head of their input queues
+    input  logic       hrd_valid_i,
+    input  rd_req_t    hrd_i,
+    output logic       hrd_pop_o,
+    input  logic       ard_valid_i,
+    input  rd_req_t    ard_i,
+    output logic       ard_pop_o,
+    input  logic       prog_valid_i,
+    input  prog_desc_t prog_i,
+    output logic       prog_pop_o,
+    input  logic       par_valid_i,
+    input  prog_desc_t par_i,
+    output logic       par_pop_o,
+    input  logic       erase_valid_i,
+    input  erase_req_t erase_i,
+    output logic       erase_pop_o,
+    input  logic       clear_valid_i,
+    input  page_addr_t clear_i,
+    output logic       clear_pop_o,
+
+    // Channel completions
+    input  logic      [NumChannels-1:0] chan_cpl_valid_i,
+    output logic      [NumChannels-1:0] chan_cpl_ready_o,
+    input  chan_cpl_t [NumChannels-1:0] chan_cpl_i,
+
+    // Room in the output queues
+    output out_use_t                   b_use_o,
+    output logic     [   ChanIdxW-1:0] b_chan_o,
+    output out_use_t                   c_use_o,
+    output logic     [   ChanIdxW-1:0] c_chan_o,
+    input  out_use_t                   space_i,
+    input  logic     [NumChannels-1:0] chan_space_i,
+
+    // Operation for the output stage with the descriptor words read for it
+    output logic       c_valid_o,
+    output out_info_t  c_info_o,
+    output rd_desc_t   c_rd_desc_o,
+    output handles_t   c_rd_handle_o,
+    output prog_desc_t c_pg_desc_o,
+
+    // Die failure control and status
+    input  logic               die_declare_valid_i,
+    input  logic [   DieW-1:0] die_declare_i,
+    input  logic               die_clear_valid_i,
+    input  logic [   DieW-1:0] die_clear_i,
+    output logic [NumDies-1:0] die_failed_mask_o,
+    output logic [NumDies-1:0] die_excl_mask_o,
+    input  logic [   DieW-1:0] die_sel_i,
+    output logic [        7:0] die_fail_count_o,
+    output logic               idle_o
+);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  logic       [      NumDies-1:0]                    busy_q;
+  logic       [      NumDies-1:0]                    failed_q;
+  logic       [      NumDies-1:0]                    excl_q;
+  logic       [      NumDies-1:0]                    rd_nonempty_q;
+  logic       [      NumDies-1:0]                    pg_nonempty_q;
+  logic       [      NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
+  logic       [      NumDies-1:0]                    state_init_q;
+
+  // Pool state
+  logic                                              rd_free_valid;
+  logic       [ ReadPoolIdxW-1:0]                    rd_free_idx;
+  logic       [   ReadPoolIdxW:0]                    rd_count;
+  logic       [   ReadPoolIdxW:0]                    rd_addr_count;
+  logic                                              pg_free_valid;
+  logic       [ ProgPoolIdxW-1:0]                    pg_free_idx;
+  logic       [   ProgPoolIdxW:0]                    pg_np_count;
+  logic       [   ProgPoolIdxW:0]                    pg_er_count;
+  logic       [ProgPoolDepth-1:0]                    pg_used;
+  logic       [ProgPoolDepth-1:0]                    pg_parity;
+  logic       [ProgPoolDepth-1:0]                    pg_erase;
+  logic       [ProgPoolDepth-1:0]                    pg_data;
+  logic       [ProgPoolDepth-1:0]                    pg_live;
+  logic       [ProgPoolDepth-1:0]                    pg_await;
+  logic       [ ReadPoolIdxW-1:0]                    rd_next;
+  logic       [ ProgPoolIdxW-1:0]                    pg_next;
+  logic                                              rw_hit;
+  logic       [ ProgPoolIdxW-1:0]                    rw_pool;
+  logic                                              rw_ref;
+  logic                                              rw_room;
+  logic                                              rw_clear_hit;
+  logic       [ ProgPoolIdxW-1:0]                    rw_clear_idx;
+  logic                                              rw_ref_other;
+  logic                                              park_pick_valid;
+  logic       [ ReadPoolIdxW-1:0]                    park_pick_rd;
+  logic       [      DieIdxW-1:0]                    park_pick_die;
+  logic       [       ParkIdxW:0]                    park_free_count;
+  logic                                              park_pop;
+
+  logic                                              active_q;
+  logic                                              b_valid_q;
+  op_t                                               b_q;
+  logic                                              c_valid_q;
+  out_info_t                                         c_info_q;
+  logic                                              c_rewrite_q;
+  logic       [ ProgPoolIdxW-1:0]                    c_rewrite_idx_q;
+  prog_desc_t                                        c_rewrite_desc_q;
+
+  logic                                              wr_valid_q;
+  logic       [      DieIdxW-1:0]                    wr_die_q;
+  die_state_t                                        wr_state_q;
+  rec_addr_t                                         wr_rec_q;
+  logic       [              7:0]                    fail_count_q;
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+
+  op_t                                               a_op;
+  logic                                              a_valid;
+  logic                                              take_cpl;
+  logic                                              take_dispatch;
+
+  mdn_sched_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (active_q),
+      .hrd_valid_i      (hrd_valid_i),
+      .hrd_i            (hrd_i),
+      .hrd_pop_o        (hrd_pop_o),
+      .ard_valid_i      (ard_valid_i),
+      .ard_i            (ard_i),
+      .ard_pop_o        (ard_pop_o),
+      .prog_valid_i     (prog_valid_i),
+      .prog_i           (prog_i),
+      .prog_pop_o       (prog_pop_o),
+      .par_valid_i      (par_valid_i),
+      .par_i            (par_i),
+      .par_pop_o        (par_pop_o),
+      .erase_valid_i    (erase_valid_i),
+      .erase_i          (erase_i),
+      .erase_pop_o      (erase_pop_o),
+      .clear_valid_i    (clear_valid_i),
+      .clear_i          (clear_i),
+      .clear_pop_o      (clear_pop_o),
+      .chan_cpl_valid_i (chan_cpl_valid_i),
+      .chan_cpl_ready_o (chan_cpl_ready_o),
+      .chan_cpl_i       (chan_cpl_i),
+      .busy_i           (busy_q),
+      .failed_i         (failed_q),
+      .rd_nonempty_i    (rd_nonempty_q),
+      .pg_nonempty_i    (pg_nonempty_q),
+      .rec_valid_i      (rec_valid_q),
+      .b_valid_i        (b_valid_q),
+      .b_op_i           (b_q.op),
+      .b_die_i          (b_q.die),
+      .rd_free_valid_i  (rd_free_valid),
+      .rd_free_idx_i    (rd_free_idx),
+      .rd_addr_count_i  (rd_addr_count),
+      .pg_free_valid_i  (pg_free_valid),
+      .pg_free_idx_i    (pg_free_idx),
+      .pg_np_count_i    (pg_np_count),
+      .pg_er_count_i    (pg_er_count),
+      .park_pick_valid_i(park_pick_valid),
+      .park_pick_rd_i   (park_pick_rd),
+      .park_pick_die_i  (park_pick_die),
+      .park_free_count_i(park_free_count),
+      .space_i          (space_i),
+      .chan_space_i     (chan_space_i),
+      .sample_die_i     (DieIdxW'(die_sel_i)),
+      .a_valid_o        (a_valid),
+      .a_op_o           (a_op),
+      .take_cpl_o       (take_cpl),
+      .take_dispatch_o  (take_dispatch),
+      .park_pop_o       (park_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  logic                          state_rd_en;
+  die_state_t                    state_rdata;
+  logic                          state_we;
+  die_state_t                    state_wdata;
+  rec_addr_t                     rec_rdata;
+  rec_addr_t                     rec_wdata;
+  logic                          rd_desc_we;
+  rd_desc_t                      rd_desc_wdata;
+  logic                          rd_desc_re;
+  logic       [ReadPoolIdxW-1:0] rd_desc_raddr;
+  rd_desc_t                      rd_desc_rdata;
+  handles_t                      rd_handle_rdata;
+  logic                          pg_req;
+  logic                          pg_we;
+  logic       [ProgPoolIdxW-1:0] pg_addr;
+  logic       [     PgWordW-1:0] pg_wdata;
+  logic       [     PgWordW-1:0] pg_rdata;
+
+  assign state_rd_en = a_valid;
+
+  mdn_ram_2p #(
+      .Words(DieWords),
+      .Width(DieStateW)
+  ) u_state_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (state_we),
+      .wr_addr_i($clog2(DieWords)'(b_q.die)),
+      .wr_data_i(state_wdata),
+      .rd_en_i  (state_rd_en),
+      .rd_addr_i($clog2(DieWords)'(a_op.die)),
+      .rd_data_o(state_rdata)
+  );
+
+  mdn_ram_2p #(
+      .Words(DieWords),
+      .Width($bits(rec_addr_t))
+  ) u_rec_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (state_we),
+      .wr_addr_i($clog2(DieWords)'(b_q.die)),
+      .wr_data_i(rec_wdata),
+      .rd_en_i  (state_rd_en),
+      .rd_addr_i($clog2(DieWords)'(a_op.die)),
+      .rd_data_o(rec_rdata)
+  );
+
+  // Write read descriptors as they are taken
+  assign rd_desc_we = hrd_pop_o || ard_pop_o;
+  always_comb begin
+    rd_desc_wdata = '0;
+    rd_desc_wdata.src = a_op.rd.src;
+    rd_desc_wdata.ctx = a_op.rd.ctx;
+    rd_desc_wdata.block = a_op.rd.addr.block;
+    rd_desc_wdata.page = a_op.rd.addr.page;
+    rd_desc_wdata.sector_mask = a_op.rd.sector_mask;
+  end
+
+  mdn_ram_2p #(
+      .Words(ReadPoolDepth),
+      .Width($bits(rd_desc_t))
+  ) u_rd_desc_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (rd_desc_we),
+      .wr_addr_i(rd_free_idx),
+      .wr_data_i(rd_desc_wdata),
+      .rd_en_i  (rd_desc_re),
+      .rd_addr_i(rd_desc_raddr),
+      .rd_data_o(rd_desc_rdata)
+  );
+
+  mdn_ram_2p #(
+      .Words(ReadPoolDepth),
+      .Width($bits(handles_t))
+  ) u_rd_handle_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (rd_desc_we),
+      .wr_addr_i(rd_free_idx),
+      .wr_data_i(a_op.rd.handle),
+      .rd_en_i  (rd_desc_re),
+      .rd_addr_i(rd_desc_raddr),
+      .rd_data_o(rd_handle_rdata)
+  );
+
+  mdn_ram_sp #(
+      .Words(ProgPoolDepth),
+      .Width(PgWordW)
+  ) u_pg_ram (
+      .clk_i  (clk_i),
+      .req_i  (pg_req),
+      .we_i   (pg_we),
+      .addr_i (pg_addr),
+      .wdata_i(pg_wdata),
+      .rdata_o(pg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // State stage
+  // ---------------------------------------------------------------------------
+
+  die_state_t                     st;
+  rec_addr_t                      ra;
+  logic       [RecordsPerDie-1:0] b_rec_valid;
+  logic       [     RecAddrW-1:0] b_rd_addr;
+  logic       [RecordsPerDie-1:0] rec_match;
+  logic                           b_rd_ne;
+  logic                           b_pg_ne;
+  logic                           head_parity;
+  logic                           choose_prog;
+  logic                           b_empty;
+  logic       [ ProgPoolIdxW-1:0] b_pg_idx;
+  logic       [ ReadPoolIdxW-1:0] b_rd_idx;
+  logic                           rec_found;
+  logic       [RecordsPerDie-1:0] rec_free_mask;
+  page_addr_t                     rec_page;
+  logic       [       BurstW-1:0] burst_next;
+  logic       [   FailCountW-1:0] fail_next;
+  logic                           failure;
+  logic                           success;
+  logic                           threshold_hit;
+
+  // Set and clear requests from the state stage
+  logic                           set_rd_ne;
+  logic                           clr_rd_ne;
+  logic                           set_pg_ne;
+  logic                           clr_pg_ne;
+  logic                           clr_busy_b;
+  logic                           set_failed_b;
+  logic                           set_excl_b;
+  logic                           clr_excl_b;
+  logic       [RecordsPerDie-1:0] rec_set;
+  logic       [RecordsPerDie-1:0] rec_clr;
+  logic                           rd_next_we;
+  logic       [ ReadPoolIdxW-1:0] rd_next_addr;
+  logic                           pg_next_we;
+  logic       [ ProgPoolIdxW-1:0] pg_next_addr;
+  logic       [ ProgPoolIdxW-1:0] pg_next_data;
+  logic                           rd_free_b;
+  logic       [ ReadPoolIdxW-1:0] rd_free_b_idx;
+  logic                           pg_free_b;
+  logic       [ ProgPoolIdxW-1:0] pg_free_b_idx;
+  logic                           pg_live_set;
+  logic                           pg_live_clr;
+  logic                           pg_await_set;
+  logic                           rw_push;
+  page_addr_t                     rw_push_addr;
+  logic                           park_push;
+  logic                           park_wake;
+  logic       [ ProgPoolIdxW-1:0] park_wake_idx;
+  out_info_t                      c_info_d;
+  logic                           c_valid_d;
+
+  // Take the state written last cycle, which the register file read missed. A word
+  // not written since reset reads as zero, because the register file keeps no reset.
+  always_comb begin
+    if (!state_init_q[b_q.die]) begin
+      st = '0;
+    end else if (wr_valid_q && wr_die_q == b_q.die) begin
+      st = wr_state_q;
+    end else begin
+      st = state_rdata;
+    end
+  end
+
+  assign ra = (wr_valid_q && wr_die_q == b_q.die) ? wr_rec_q : rec_rdata;
+
+  assign b_rec_valid = rec_valid_q[b_q.die];
+  assign b_rd_addr = {b_q.rd.addr.block, b_q.rd.addr.page};
+  assign b_rd_ne = rd_nonempty_q[b_q.die];
+  assign b_pg_ne = pg_nonempty_q[b_q.die];
+  assign head_parity = b_pg_ne && pg_parity[st.pg_head];
+  assign choose_prog = b_pg_ne && (head_parity || !b_rd_ne || st.burst >= read_burst_i);
+  assign b_empty = !b_rd_ne && !b_pg_ne;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
+      rec_match[slot] = b_rec_valid[slot] && (ra[slot] == b_rd_addr);
+    end
+  end
+
+  // Record of the program that completes or drains
+  always_comb begin
+    rec_found = 1'b0;
+    rec_free_mask = '0;
+    rec_page = '0;
+    for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
+      if (b_rec_valid[slot] && st.rec_idx[slot] == b_pg_idx && !rec_found) begin
+        rec_found = 1'b1;
+        rec_free_mask[slot] = 1'b1;
+        rec_page = {DieW'(b_q.die), ra[slot]};
+      end
+    end
+  end
+
+  assign failure = (b_q.status == CST_UNCORR) || (b_q.status == CST_PROG_FAIL)
+      || (b_q.status == CST_ERASE_FAIL);
+  assign success = !failure;
+  assign fail_next = failure ? ((st.fail_count == '1) ? st.fail_count : st.fail_count + 1'b1) : '0;
+  assign threshold_hit = failure && (fail_threshold_i != '0)
+      && (fail_next >= fail_threshold_i) && !failed_q[b_q.die];
+  assign burst_next = (st.burst == '1) ? st.burst : st.burst + 1'b1;
+
+  // Pool entry the state stage works on
+  always_comb begin
+    b_pg_idx = b_q.pg_idx;
+    b_rd_idx = b_q.rd_idx;
+    if (b_q.op == OP_DISPATCH) begin
+      b_pg_idx = st.pg_head;
+      b_rd_idx = st.rd_head;
+    end else if (b_q.op == OP_COMPLETE) begin
+      b_pg_idx = ProgPoolIdxW'(st.out_idx);
+      b_rd_idx = st.out_idx;
+    end
+  end
+
+  // Apply the operation to the die state
+  always_comb begin
+    state_wdata = st;
+    rec_wdata = ra;
+    state_we = 1'b0;
+    set_rd_ne = 1'b0;
+    clr_rd_ne = 1'b0;
+    set_pg_ne = 1'b0;
+    clr_pg_ne = 1'b0;
+    clr_busy_b = 1'b0;
+    set_failed_b = 1'b0;
+    set_excl_b = 1'b0;
+    clr_excl_b = 1'b0;
+    rec_set = '0;
+    rec_clr = '0;
+    rd_next_we = 1'b0;
+    rd_next_addr = st.rd_tail;
+    pg_next_we = 1'b0;
+    pg_next_addr = st.pg_tail;
+    pg_next_data = b_q.pg_idx;
+    rd_free_b = 1'b0;
+    rd_free_b_idx = b_rd_idx;
+    pg_free_b = 1'b0;
+    pg_free_b_idx = b_pg_idx;
+    pg_live_set = 1'b0;
+    pg_live_clr = 1'b0;
+    pg_await_set = 1'b0;
+    rw_push = 1'b0;
+    rw_push_addr = rec_page;
+    park_push = 1'b0;
+    park_wake = 1'b0;
+    park_wake_idx = b_pg_idx;
+    rd_desc_re = 1'b0;
+    rd_desc_raddr = b_rd_idx;
+    pg_req = 1'b0;
+    pg_we = 1'b0;
+    pg_addr = b_pg_idx;
+    pg_wdata = '0;
+    c_valid_d = 1'b0;
+    c_info_d = '0;
+    c_info_d.kind = OUT_NONE;
+    c_info_d.die = DieW'(b_q.die);
+    c_info_d.chan = b_q.chan;
+    c_info_d.way = b_q.way;
+    c_info_d.status = b_q.status;
+    c_info_d.uncorr_mask = b_q.uncorr_mask;
+    c_info_d.fwd_sector = sector_of(b_q.rd.sector_mask);
+    c_info_d.fwd_ctx = b_q.rd.ctx;
+
+    if (b_valid_q) begin
+      unique case (b_q.op)
+        OP_HOST_RD, OP_ADDR_RD, OP_REQUEUE: begin
+          if (b_q.op == OP_HOST_RD && (rec_match != '0 || rw_hit)) begin
+            // Forward to the program's handle without a NAND read
+            rd_free_b = 1'b1;
+            pg_req = 1'b1;
+            pg_addr = rec_match[0] ? st.rec_idx[0] : rec_match[1] ? st.rec_idx[1] : rw_pool;
+            c_valid_d = 1'b1;
+            c_info_d.kind = OUT_FORWARD;
+          end else if (b_q.op == OP_ADDR_RD && rec_match != '0) begin
+            // Wait for the program of this page to report
+            park_push = 1'b1;
+          end else begin
+            state_we = 1'b1;
+            set_rd_ne = 1'b1;
+            state_wdata.rd_tail = b_q.rd_idx;
+            if (!b_rd_ne) begin
+              state_wdata.rd_head = b_q.rd_idx;
+            end else begin
+              rd_next_we = 1'b1;
+            end
+          end
+        end
+
+        OP_PARITY, OP_PROGRAM, OP_ERASE: begin
+          state_we = 1'b1;
+          set_pg_ne = 1'b1;
+          pg_live_set = 1'b1;
+          pg_req = 1'b1;
+          pg_we = 1'b1;
+          pg_wdata = PgWordW'(stored_desc(b_q.prog, b_q.pg_idx));
+          if (b_q.op != OP_ERASE) begin
+            rec_set = b_rec_valid[0] ? 2'b10 : 2'b01;
+            if (!b_rec_valid[0]) begin
+              state_wdata.rec_idx[0] = b_q.pg_idx;
+              rec_wdata[0] = {b_q.prog.addr.block, b_q.prog.addr.page};
+            end else begin
+              state_wdata.rec_idx[1] = b_q.pg_idx;
+              rec_wdata[1] = {b_q.prog.addr.block, b_q.prog.addr.page};
+            end
+          end
+          if (b_q.op == OP_PARITY) begin
+            // Parity goes to the head of the die queue
+            state_wdata.pg_head = b_q.pg_idx;
+            if (!b_pg_ne) begin
+              state_wdata.pg_tail = b_q.pg_idx;
+            end else begin
+              pg_next_we   = 1'b1;
+              pg_next_addr = b_q.pg_idx;
+              pg_next_data = st.pg_head;
+            end
+          end else begin
+            state_wdata.pg_tail = b_q.pg_idx;
+            if (!b_pg_ne) begin
+              state_wdata.pg_head = b_q.pg_idx;
+            end else begin
+              pg_next_we = 1'b1;
+            end
+          end
+        end
+
+        OP_REWRITE: begin
+          state_we = 1'b1;
+          set_pg_ne = 1'b1;
+          pg_live_set = 1'b1;
+          pg_req = 1'b1;
+          c_valid_d = 1'b1;
+          c_info_d.kind = OUT_REWRITE;
+          rec_set = b_rec_valid[0] ? 2'b10 : 2'b01;
+          if (!b_rec_valid[0]) begin
+            state_wdata.rec_idx[0] = b_q.pg_idx;
+            rec_wdata[0] = {b_q.prog.addr.block, b_q.prog.addr.page};
+          end else begin
+            state_wdata.rec_idx[1] = b_q.pg_idx;
+            rec_wdata[1] = {b_q.prog.addr.block, b_q.prog.addr.page};
+          end
+          state_wdata.pg_tail = b_q.pg_idx;
+          if (!b_pg_ne) begin
+            state_wdata.pg_head = b_q.pg_idx;
+          end else begin
+            pg_next_we = 1'b1;
+          end
+        end
+
+        OP_DISPATCH: begin
+          state_we  = 1'b1;
+          c_valid_d = !b_empty;
+          if (b_q.drain || b_empty) begin
+            clr_busy_b = 1'b1;
+          end
+          if (choose_prog) begin
+            // Pop the program queue
+            state_wdata.pg_head = pg_next;
+            state_wdata.burst   = '0;
+            if (st.pg_head == st.pg_tail) begin
+              clr_pg_ne = 1'b1;
+            end
+            pg_req = 1'b1;
+            state_wdata.out_prog = 1'b1;
+            state_wdata.out_idx = ReadPoolIdxW'(st.pg_head);
+            if (b_q.drain) begin
+              pg_live_clr   = 1'b1;
+              c_info_d.kind = pg_erase[b_pg_idx] ? OUT_ER_DRAIN : OUT_PG_DRAIN;
+              if (!pg_erase[b_pg_idx]) begin
+                rec_clr   = rec_free_mask;
+                park_wake = 1'b1;
+              end
+              pg_await_set = pg_data[b_pg_idx] && !pg_erase[b_pg_idx];
+              if (pg_data[b_pg_idx] && !pg_erase[b_pg_idx] && rw_room) begin
+                rw_push = 1'b1;
+              end else if (pg_data[b_pg_idx] && !pg_erase[b_pg_idx]) begin
+                c_info_d.rewrite_full = 1'b1;
+              end else if (!rw_ref) begin
+                pg_free_b = 1'b1;
+              end
+            end else begin
+              c_info_d.kind = pg_erase[b_pg_idx] ? OUT_CHAN_ER : OUT_CHAN_PG;
+            end
+          end else if (b_rd_ne) begin
+            // Pop the read queue
+            state_wdata.rd_head = rd_next;
+            state_wdata.burst   = b_pg_ne ? burst_next : '0;
+            if (st.rd_head == st.rd_tail) begin
+              clr_rd_ne = 1'b1;
+            end
+            rd_desc_re = 1'b1;
+            state_wdata.out_prog = 1'b0;
+            state_wdata.out_idx = st.rd_head;
+            if (b_q.drain) begin
+              rd_free_b = 1'b1;
+              c_info_d.kind = OUT_RD_DRAIN;
+            end else begin
+              c_info_d.kind = OUT_CHAN_RD;
+            end
+          end
+        end
+
+        OP_COMPLETE: begin
+          state_we = 1'b1;
+          c_valid_d = 1'b1;
+          state_wdata.fail_count = fail_next;
+          set_failed_b = threshold_hit;
+          c_info_d.die_fail_evt = threshold_hit;
+          if (st.out_prog) begin
+            pg_req = 1'b1;
+            pg_live_clr = 1'b1;
+            if (pg_erase[b_pg_idx]) begin
+              c_info_d.kind = OUT_ER_DONE;
+              pg_free_b = 1'b1;
+            end else begin
+              c_info_d.kind = OUT_PG_DONE;
+              rec_clr = rec_free_mask;
+              park_wake = 1'b1;
+              set_excl_b = failure;
+              clr_excl_b = success;
+              pg_await_set = failure && pg_data[b_pg_idx];
+              if (failure && pg_data[b_pg_idx] && rw_room) begin
+                rw_push = 1'b1;
+              end else if (failure && pg_data[b_pg_idx]) begin
+                c_info_d.rewrite_full = 1'b1;
+              end else if (!rw_ref) begin
+                pg_free_b = 1'b1;
+              end
+            end
+          end else begin
+            rd_desc_re = 1'b1;
+            rd_free_b = 1'b1;
+            c_info_d.kind = OUT_RD_DONE;
+          end
+        end
+
+        OP_SPURIOUS: begin
+          c_valid_d = 1'b1;
+          c_info_d.kind = OUT_SPURIOUS;
+        end
+
+        OP_FAIL_CLEAR: begin
+          // Free only after the rewrite has run, because a fail_clear may overtake a
+          // rewrite still waiting in the program input queue
+          if (rw_clear_hit && !rw_ref_other && !pg_live[rw_clear_idx]
+              && !pg_await[rw_clear_idx]) begin
+            pg_free_b = 1'b1;
+            pg_free_b_idx = rw_clear_idx;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+
+    // The rewrite write-back owns the port in its output cycle
+    if (c_rewrite_q) begin
+      pg_req = 1'b1;
+      pg_we = 1'b1;
+      pg_addr = c_rewrite_idx_q;
+      pg_wdata = PgWordW'(merge_rewrite(prog_desc_t'(pg_rdata[$bits(prog_desc_t)-1:0]),
+                                        c_rewrite_desc_q, c_rewrite_idx_q));
+    end
+  end
+
+  // Keep the stored copy's pool index, so a rewrite can refer to it
+  function automatic prog_desc_t stored_desc(prog_desc_t desc, logic [ProgPoolIdxW-1:0] idx);
+    prog_desc_t result;
+    result = desc;
+    result.pool_idx = idx;
+    result.rewrite = 1'b0;
+    return result;
+  endfunction
+
+  // A rewrite keeps the handles, units and tags of the failed page
+  function automatic prog_desc_t merge_rewrite(prog_desc_t stored, prog_desc_t fresh,
+                                               logic [ProgPoolIdxW-1:0] idx);
+    prog_desc_t result;
+    logic unused_fields;
+    result = stored;
+    result.kind = fresh.kind;
+    result.stream = fresh.stream;
+    result.addr = fresh.addr;
+    result.slot = fresh.slot;
+    result.page_seq = fresh.page_seq;
+    result.rewrite = 1'b1;
+    result.pool_idx = idx;
+    unused_fields = ^{fresh.handle, fresh.unit_mask, fresh.tag, fresh.pool_idx, fresh.rewrite};
+    return result;
+  endfunction
+
+  function automatic logic [SectorW-1:0] sector_of(logic [SectorsPerPage-1:0] mask);
+    logic [SectorW-1:0] sector;
+    sector = '0;
+    for (int sec = SectorsPerPage - 1; sec >= 0; sec--) begin
+      if (mask[sec]) begin
+        sector = SectorW'(sec);
+      end
+    end
+    return sector;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic [NumDies-1:0] busy_set_a;
+  logic [NumDies-1:0] busy_clr_a;
+  logic [NumDies-1:0] declare_mask;
+  logic [NumDies-1:0] clear_mask;
+  logic               rd_alloc;
+  logic               pg_alloc;
+  logic               pg_kind_we;
+
+  always_comb begin
+    busy_set_a   = '0;
+    busy_clr_a   = '0;
+    declare_mask = '0;
+    clear_mask   = '0;
+    if (take_dispatch) begin
+      busy_set_a[a_op.die] = 1'b1;
+    end
+    if (take_cpl && a_op.op == OP_COMPLETE) begin
+      busy_clr_a[a_op.die] = 1'b1;
+    end
+    if (die_declare_valid_i && 32'(die_declare_i) < NumDies) begin
+      declare_mask[DieIdxW'(die_declare_i)] = 1'b1;
+    end
+    if (die_clear_valid_i && 32'(die_clear_i) < NumDies) begin
+      clear_mask[DieIdxW'(die_clear_i)] = 1'b1;
+    end
+  end
+
+  assign rd_alloc = hrd_pop_o || ard_pop_o;
+  assign pg_kind_we = b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY
+                                    || b_q.op == OP_ERASE || b_q.op == OP_REWRITE);
+  assign pg_alloc = par_pop_o || erase_pop_o || (prog_pop_o && !prog_i.rewrite);
+
+  // Die flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      busy_q <= '0;
+      failed_q <= '0;
+      excl_q <= '0;
+      rd_nonempty_q <= '0;
+      pg_nonempty_q <= '0;
+      rec_valid_q <= '0;
+      state_init_q <= '0;
+    end else begin
+      active_q <= 1'b1;
+      if (state_we) begin
+        state_init_q[b_q.die] <= 1'b1;
+      end
+      busy_q <= (busy_q | busy_set_a) & ~busy_clr_a;
+      if (clr_busy_b) begin
+        busy_q[b_q.die] <= 1'b0;
+      end
+      failed_q <= failed_q | declare_mask;
+      if (set_failed_b) begin
+        failed_q[b_q.die] <= 1'b1;
+      end
+      excl_q <= excl_q & ~clear_mask & ~declare_mask;
+      if (set_excl_b && !clear_mask[b_q.die] && !declare_mask[b_q.die]) begin
+        excl_q[b_q.die] <= 1'b1;
+      end else if (clr_excl_b) begin
+        excl_q[b_q.die] <= 1'b0;
+      end
+      if (set_rd_ne) begin
+        rd_nonempty_q[b_q.die] <= 1'b1;
+      end else if (clr_rd_ne) begin
+        rd_nonempty_q[b_q.die] <= 1'b0;
+      end
+      if (set_pg_ne) begin
+        pg_nonempty_q[b_q.die] <= 1'b1;
+      end else if (clr_pg_ne) begin
+        pg_nonempty_q[b_q.die] <= 1'b0;
+      end
+      rec_valid_q[b_q.die] <= (rec_valid_q[b_q.die] | rec_set) & ~rec_clr;
+    end
+  end
+
+  // Pools, queue links, rewrite queue and parked reads
+  mdn_sched_pools u_pools (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rd_alloc_i        (rd_alloc),
+      .rd_alloc_addr_i   (ard_pop_o),
+      .rd_free_i         (rd_free_b),
+      .rd_free_idx_i     (rd_free_b_idx),
+      .rd_free_valid_o   (rd_free_valid),
+      .rd_free_idx_o     (rd_free_idx),
+      .rd_count_o        (rd_count),
+      .rd_addr_count_o   (rd_addr_count),
+      .pg_alloc_i        (pg_alloc),
+      .pg_alloc_parity_i (par_pop_o),
+      .pg_alloc_erase_i  (erase_pop_o),
+      .pg_free_i         (pg_free_b),
+      .pg_free_idx_i     (pg_free_b_idx),
+      .pg_kind_we_i      (pg_kind_we),
+      .pg_kind_idx_i     (b_q.pg_idx),
+      .pg_kind_data_i    ((b_q.op != OP_ERASE) && (b_q.prog.kind == PK_DATA)),
+      .pg_live_set_i     (pg_live_set),
+      .pg_live_set_idx_i (b_q.pg_idx),
+      .pg_live_clr_i     (pg_live_clr),
+      .pg_live_clr_idx_i (b_pg_idx),
+      .pg_await_set_i    (pg_await_set),
+      .pg_await_set_idx_i(b_pg_idx),
+      .pg_await_clr_i    (b_valid_q && b_q.op == OP_REWRITE),
+      .pg_await_clr_idx_i(b_q.pg_idx),
+      .pg_free_valid_o   (pg_free_valid),
+      .pg_free_idx_o     (pg_free_idx),
+      .pg_np_count_o     (pg_np_count),
+      .pg_er_count_o     (pg_er_count),
+      .pg_used_o         (pg_used),
+      .pg_parity_o       (pg_parity),
+      .pg_erase_o        (pg_erase),
+      .pg_data_o         (pg_data),
+      .pg_live_o         (pg_live),
+      .pg_await_o        (pg_await),
+      .rd_next_we_i      (rd_next_we),
+      .rd_next_addr_i    (rd_next_addr),
+      .rd_next_data_i    (b_q.rd_idx),
+      .rd_next_query_i   (st.rd_head),
+      .rd_next_o         (rd_next),
+      .pg_next_we_i      (pg_next_we),
+      .pg_next_addr_i    (pg_next_addr),
+      .pg_next_data_i    (pg_next_data),
+      .pg_next_query_i   (st.pg_head),
+      .pg_next_o         (pg_next),
+      .rw_push_i         (rw_push),
+      .rw_push_addr_i    (rw_push_addr),
+      .rw_push_idx_i     (b_pg_idx),
+      .rw_clear_i        (b_valid_q && b_q.op == OP_FAIL_CLEAR),
+      .rw_clear_addr_i   (b_q.prog.addr),
+      .rw_match_addr_i   (b_q.rd.addr),
+      .rw_ref_idx_i      (b_pg_idx),
+      .rw_hit_o          (rw_hit),
+      .rw_pool_o         (rw_pool),
+      .rw_ref_o          (rw_ref),
+      .rw_room_o         (rw_room),
+      .rw_clear_hit_o    (rw_clear_hit),
+      .rw_clear_idx_o    (rw_clear_idx),
+      .rw_ref_other_o    (rw_ref_other),
+      .park_push_i       (park_push),
+      .park_push_rd_i    (b_q.rd_idx),
+      .park_push_die_i   (b_q.die),
+      .park_push_wait_i  (rec_match[0] ? st.rec_idx[0] : st.rec_idx[1]),
+      .park_pop_i        (park_pop),
+      .park_wake_i       (park_wake),
+      .park_wake_idx_i   (park_wake_idx),
+      .park_pick_valid_o (park_pick_valid),
+      .park_pick_rd_o    (park_pick_rd),
+      .park_pick_die_o   (park_pick_die),
+      .park_free_count_o (park_free_count)
+  );
+
+  // Pipeline registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_q <= '0;
+      c_valid_q <= 1'b0;
+      c_info_q <= '0;
+      c_rewrite_q <= 1'b0;
+      c_rewrite_idx_q <= '0;
+      c_rewrite_desc_q <= '0;
+      wr_valid_q <= 1'b0;
+      wr_die_q <= '0;
+      wr_state_q <= '0;
+      wr_rec_q <= '0;
+      fail_count_q <= '0;
+    end else begin
+      b_valid_q <= a_valid;
+      b_q <= a_op;
+      c_valid_q <= c_valid_d && (c_info_d.kind != OUT_REWRITE);
+      c_info_q <= c_info_d;
+      c_rewrite_q <= b_valid_q && (b_q.op == OP_REWRITE);
+      c_rewrite_idx_q <= b_q.pg_idx;
+      c_rewrite_desc_q <= b_q.prog;
+      wr_valid_q <= state_we;
+      wr_die_q <= b_q.die;
+      wr_state_q <= state_wdata;
+      wr_rec_q <= rec_wdata;
+      if (b_valid_q && 32'(b_q.die) == 32'(die_sel_i)) begin
+        fail_count_q <= state_we ? state_wdata.fail_count : st.fail_count;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign b_use_o  = b_valid_q ? b_q.use_out : '0;
+  assign b_chan_o = b_q.chan;
+  assign c_chan_o = c_info_q.chan;
+
+  // Queues the output stage may still push this cycle
+  always_comb begin
+    c_use_o = '0;
+    if (c_valid_q) begin
+      c_use_o.host = (c_info_q.kind == OUT_FORWARD) || (c_info_q.kind == OUT_RD_DONE);
+      c_use_o.addr = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN);
+      c_use_o.recon = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN);
+      c_use_o.prog = (c_info_q.kind == OUT_PG_DONE) || (c_info_q.kind == OUT_PG_DRAIN);
+      c_use_o.erase = (c_info_q.kind == OUT_ER_DONE) || (c_info_q.kind == OUT_ER_DRAIN);
+      c_use_o.refresh = (c_info_q.kind == OUT_RD_DONE);
+      c_use_o.chan = (c_info_q.kind == OUT_CHAN_RD) || (c_info_q.kind == OUT_CHAN_PG)
+          || (c_info_q.kind == OUT_CHAN_ER);
+    end
+  end
+
+  assign c_valid_o = c_valid_q;
+  assign c_info_o = c_info_q;
+  assign c_rd_desc_o = rd_desc_rdata;
+  assign c_rd_handle_o = rd_handle_rdata;
+  assign c_pg_desc_o = prog_desc_t'(pg_rdata[$bits(prog_desc_t)-1:0]);
+
+  // Pool words are wider than a descriptor
+  logic unused_pg_rdata;
+  assign unused_pg_rdata = ^pg_rdata[PgWordW-1:$bits(prog_desc_t)];
+
+  assign die_failed_mask_o = failed_q;
+  assign die_excl_mask_o = failed_q | excl_q;
+  assign die_fail_count_o = fail_count_q;
+  assign idle_o = (rd_count == '0) && (pg_live == '0) && (busy_q == '0) && !c_valid_q
+      && !c_rewrite_q && (!b_valid_q || b_q.op == OP_SAMPLE);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MDN_ASSERT_INIT(mdn_sched_core_state_fits, $bits(die_state_t) == DieStateW)
+  `MDN_ASSERT_INIT(mdn_sched_core_desc_fits, $bits(rd_desc_t) == 64)
+  `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) <= PgWordW)
+
+  `MDN_ASSERT(
+      mdn_sched_core_record_found,
+      b_valid_q && b_q.op == OP_COMPLETE && st.out_prog && !pg_erase[b_pg_idx] |-> rec_found)
+  `MDN_ASSERT(
+      mdn_sched_core_record_room,
+      b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY || b_q.op == OP_REWRITE) |-> !(&b_rec_valid))
+  `MDN_ASSERT(mdn_sched_core_dispatch_work, b_valid_q && b_q.op == OP_DISPATCH |-> !b_empty)
+  `MDN_ASSERT(
+      mdn_sched_core_rewrite_held,
+      b_valid_q && b_q.op == OP_REWRITE |-> pg_used[b_q.pg_idx] && !pg_live[b_q.pg_idx] && pg_await[b_q.pg_idx])
+  `MDN_ASSERT_KNOWN(mdn_sched_core_a_valid_known, a_valid)
+  `MDN_COVER(mdn_sched_core_cover_forward, c_valid_q && c_info_q.kind == OUT_FORWARD)
+  `MDN_COVER(mdn_sched_core_cover_park, park_push)
+  `MDN_COVER(mdn_sched_core_cover_bypass, b_valid_q && wr_valid_q && wr_die_q == b_q.die)
+
+endmodule

@@ -1,0 +1,297 @@
+// Scheduler operation issue
+
+`include "mdn_assert.svh"
+
+module mdn_sched_issue
+  import mdn_pkg::*;
+  import mdn_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic active_i,
+
+    // Requests at the head of their input queues
+    input  logic       hrd_valid_i,
+    input  rd_req_t    hrd_i,
+    output logic       hrd_pop_o,
+    input  logic       ard_valid_i,
+    input  rd_req_t    ard_i,
+    output logic       ard_pop_o,
+    input  logic       prog_valid_i,
+    input  prog_desc_t prog_i,
+    output logic       prog_pop_o,
+    input  logic       par_valid_i,
+    input  prog_desc_t par_i,
+    output logic       par_pop_o,
+    input  logic       erase_valid_i,
+    input  erase_req_t erase_i,
+    output logic       erase_pop_o,
+    input  logic       clear_valid_i,
+    input  page_addr_t clear_i,
+    output logic       clear_pop_o,
+
+    // Channel completions
+    input  logic      [NumChannels-1:0] chan_cpl_valid_i,
+    output logic      [NumChannels-1:0] chan_cpl_ready_o,
+    input  chan_cpl_t [NumChannels-1:0] chan_cpl_i,
+
+    // Die flags and the operation in the state stage
+    input logic      [NumDies-1:0]                    busy_i,
+    input logic      [NumDies-1:0]                    failed_i,
+    input logic      [NumDies-1:0]                    rd_nonempty_i,
+    input logic      [NumDies-1:0]                    pg_nonempty_i,
+    input logic      [NumDies-1:0][RecordsPerDie-1:0] rec_valid_i,
+    input logic                                       b_valid_i,
+    input sched_op_e                                  b_op_i,
+    input logic      [DieIdxW-1:0]                    b_die_i,
+
+    // Pool room
+    input logic                    rd_free_valid_i,
+    input logic [ReadPoolIdxW-1:0] rd_free_idx_i,
+    input logic [  ReadPoolIdxW:0] rd_addr_count_i,
+    input logic                    pg_free_valid_i,
+    input logic [ProgPoolIdxW-1:0] pg_free_idx_i,
+    input logic [  ProgPoolIdxW:0] pg_np_count_i,
+    input logic [  ProgPoolIdxW:0] pg_er_count_i,
+    input logic                    park_pick_valid_i,
+    input logic [ReadPoolIdxW-1:0] park_pick_rd_i,
+    input logic [     DieIdxW-1:0] park_pick_die_i,
+    input logic [      ParkIdxW:0] park_free_count_i,
+
+    // Output queue room
+    input out_use_t                   space_i,
+    input logic     [NumChannels-1:0] chan_space_i,
+
+    input logic [DieIdxW-1:0] sample_die_i,
+
+    // Issued operation
+    output logic a_valid_o,
+    output op_t  a_op_o,
+    output logic take_cpl_o,
+    output logic take_dispatch_o,
+    output logic park_pop_o
+);
+
+  localparam out_use_t CplUse = '{
+      host: 1'b1,
+      addr: 1'b1,
+      recon: 1'b1,
+      prog: 1'b1,
+      erase: 1'b1,
+      refresh: 1'b1,
+      chan: 1'b0
+  };
+  localparam out_use_t DrainUse = '{
+      host: 1'b0,
+      addr: 1'b1,
+      recon: 1'b1,
+      prog: 1'b1,
+      erase: 1'b1,
+      refresh: 1'b0,
+      chan: 1'b0
+  };
+  localparam out_use_t HostUse = '{
+      host: 1'b1,
+      addr: 1'b0,
+      recon: 1'b0,
+      prog: 1'b0,
+      erase: 1'b0,
+      refresh: 1'b0,
+      chan: 1'b0
+  };
+  localparam out_use_t ChanUse = '{
+      host: 1'b0,
+      addr: 1'b0,
+      recon: 1'b0,
+      prog: 1'b0,
+      erase: 1'b0,
+      refresh: 1'b0,
+      chan: 1'b1
+  };
+
+  logic                pick_valid;
+  logic [ DieIdxW-1:0] pick_die;
+  logic [ChanIdxW-1:0] pick_chan;
+  logic [ WayIdxW-1:0] pick_way;
+  logic                cpl_pick_valid;
+  logic [ChanIdxW-1:0] cpl_pick_chan;
+  logic [ NumDies-1:0] die_ready;
+  logic                drain_space;
+  logic                cpl_way_ok;
+  logic [ DieIdxW-1:0] cpl_die;
+  logic                b_parks;
+  logic                b_takes;
+  logic                par_room;
+  logic                prog_room;
+  logic [ DieIdxW-1:0] par_die;
+  logic [ DieIdxW-1:0] prog_die;
+  logic                bubble;
+
+  assign drain_space = space_i.addr && space_i.recon && space_i.prog && space_i.erase;
+
+  // Dies with work that are neither busy nor blocked by their output queue
+  always_comb begin
+    for (int unsigned die = 0; die < NumDies; die++) begin
+      die_ready[die] = active_i && (rd_nonempty_i[die] || pg_nonempty_i[die]) && !busy_i[die]
+          && (failed_i[die] ? drain_space : chan_space_i[die%NumChannels]);
+    end
+  end
+
+  mdn_sched_pick u_pick (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_i         (die_ready),
+      .issue_i         (take_dispatch_o),
+      .pick_valid_o    (pick_valid),
+      .pick_die_o      (pick_die),
+      .pick_chan_o     (pick_chan),
+      .pick_way_o      (pick_way),
+      .cpl_valid_i     (chan_cpl_valid_i & {NumChannels{active_i}}),
+      .cpl_take_i      (take_cpl_o),
+      .cpl_pick_valid_o(cpl_pick_valid),
+      .cpl_pick_chan_o (cpl_pick_chan)
+  );
+
+  assign b_parks = b_valid_i && (b_op_i == OP_ADDR_RD);
+
+  // The rewrite writes its pool word back in the next cycle, which needs the port
+  assign bubble  = b_valid_i && (b_op_i == OP_REWRITE);
+
+  // Free record slots of a die, less the one the state stage may be taking
+  function automatic logic rec_room(logic [RecordsPerDie-1:0] rec_valid, logic b_takes_here);
+    return !(&rec_valid) && !(b_takes_here && (|rec_valid));
+  endfunction
+
+  assign b_takes = b_valid_i && (b_op_i == OP_PARITY || b_op_i == OP_PROGRAM
+                                 || b_op_i == OP_REWRITE);
+  assign par_room = rec_room(rec_valid_i[par_die], b_takes && (b_die_i == par_die));
+  assign prog_room = rec_room(rec_valid_i[prog_die], b_takes && (b_die_i == prog_die));
+  assign par_die = DieIdxW'(par_i.addr.die);
+  assign prog_die = DieIdxW'(prog_i.addr.die);
+
+  assign cpl_die = DieIdxW'(32'(chan_cpl_i[cpl_pick_chan].way) * NumChannels + 32'(cpl_pick_chan));
+  assign cpl_way_ok = (32'(chan_cpl_i[cpl_pick_chan].way) < WaysPerChannel);
+
+  // Choose one operation, completions first
+  always_comb begin
+    a_op_o = '0;
+    a_valid_o = 1'b0;
+    take_cpl_o = 1'b0;
+    take_dispatch_o = 1'b0;
+    park_pop_o = 1'b0;
+    hrd_pop_o = 1'b0;
+    ard_pop_o = 1'b0;
+    prog_pop_o = 1'b0;
+    par_pop_o = 1'b0;
+    erase_pop_o = 1'b0;
+    clear_pop_o = 1'b0;
+    a_op_o.op = OP_NONE;
+    a_op_o.rd = hrd_i;
+    a_op_o.prog = prog_i;
+
+    if (!active_i || bubble) begin
+      a_valid_o = 1'b0;
+    end else if (cpl_pick_valid && (!cpl_way_ok || !busy_i[cpl_die])) begin
+      a_valid_o   = 1'b1;
+      take_cpl_o  = 1'b1;
+      a_op_o.op   = OP_SPURIOUS;
+      a_op_o.chan = cpl_pick_chan;
+      a_op_o.way  = chan_cpl_i[cpl_pick_chan].way;
+      a_op_o.die  = cpl_die;
+    end else if (cpl_pick_valid && ((space_i & CplUse) == CplUse)) begin
+      a_valid_o = 1'b1;
+      take_cpl_o = 1'b1;
+      a_op_o.op = OP_COMPLETE;
+      a_op_o.chan = cpl_pick_chan;
+      a_op_o.way = chan_cpl_i[cpl_pick_chan].way;
+      a_op_o.die = cpl_die;
+      a_op_o.status = chan_cpl_i[cpl_pick_chan].status;
+      a_op_o.uncorr_mask = chan_cpl_i[cpl_pick_chan].uncorr_mask;
+      a_op_o.use_out = CplUse;
+    end else if (pick_valid) begin
+      a_valid_o = 1'b1;
+      take_dispatch_o = 1'b1;
+      a_op_o.op = OP_DISPATCH;
+      a_op_o.die = pick_die;
+      a_op_o.chan = pick_chan;
+      a_op_o.way = WayW'(pick_way);
+      a_op_o.drain = failed_i[pick_die];
+      a_op_o.use_out = failed_i[pick_die] ? DrainUse : ChanUse;
+    end else if (clear_valid_i) begin
+      a_valid_o = 1'b1;
+      clear_pop_o = 1'b1;
+      a_op_o.op = OP_FAIL_CLEAR;
+      a_op_o.prog.addr = clear_i;
+    end else if (park_pick_valid_i) begin
+      a_valid_o = 1'b1;
+      park_pop_o = 1'b1;
+      a_op_o.op = OP_REQUEUE;
+      a_op_o.die = park_pick_die_i;
+      a_op_o.rd_idx = park_pick_rd_i;
+    end else if (par_valid_i && pg_free_valid_i && par_room) begin
+      a_valid_o = 1'b1;
+      par_pop_o = 1'b1;
+      a_op_o.op = OP_PARITY;
+      a_op_o.die = DieIdxW'(par_i.addr.die);
+      a_op_o.pg_idx = pg_free_idx_i;
+      a_op_o.prog = par_i;
+    end else if (hrd_valid_i && rd_free_valid_i && space_i.host) begin
+      a_valid_o = 1'b1;
+      hrd_pop_o = 1'b1;
+      a_op_o.op = OP_HOST_RD;
+      a_op_o.die = DieIdxW'(hrd_i.addr.die);
+      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.use_out = HostUse;
+    end else if (ard_valid_i && rd_free_valid_i
+                 && (rd_addr_count_i < (ReadPoolIdxW + 1)'(ReadPoolAddrLimit))
+                 && (park_free_count_i > (b_parks ? 1 : 0))) begin
+      a_valid_o = 1'b1;
+      ard_pop_o = 1'b1;
+      a_op_o.op = OP_ADDR_RD;
+      a_op_o.die = DieIdxW'(ard_i.addr.die);
+      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.rd = ard_i;
+    end else if (prog_valid_i && prog_i.rewrite && prog_room) begin
+      a_valid_o = 1'b1;
+      prog_pop_o = 1'b1;
+      a_op_o.op = OP_REWRITE;
+      a_op_o.die = DieIdxW'(prog_i.addr.die);
+      a_op_o.pg_idx = prog_i.pool_idx;
+    end else if (prog_valid_i && !prog_i.rewrite && pg_free_valid_i
+                 && (pg_np_count_i < (ProgPoolIdxW + 1)'(ProgNonParityMax))
+                 && prog_room) begin
+      a_valid_o = 1'b1;
+      prog_pop_o = 1'b1;
+      a_op_o.op = OP_PROGRAM;
+      a_op_o.die = DieIdxW'(prog_i.addr.die);
+      a_op_o.pg_idx = pg_free_idx_i;
+    end else if (erase_valid_i && pg_free_valid_i
+                 && (pg_np_count_i < (ProgPoolIdxW + 1)'(ProgNonParityMax))
+                 && (pg_er_count_i < (ProgPoolIdxW + 1)'(ProgPoolEraseLimit))) begin
+      a_valid_o = 1'b1;
+      erase_pop_o = 1'b1;
+      a_op_o.op = OP_ERASE;
+      a_op_o.die = DieIdxW'(erase_i.die);
+      a_op_o.pg_idx = pg_free_idx_i;
+      a_op_o.prog.addr.die = erase_i.die;
+      a_op_o.prog.addr.block = erase_i.block;
+    end else begin
+      // Refresh the selected die's failure count in an idle slot
+      a_valid_o  = 1'b1;
+      a_op_o.op  = OP_SAMPLE;
+      a_op_o.die = sample_die_i;
+    end
+  end
+
+  assign chan_cpl_ready_o = take_cpl_o ? (NumChannels'(1) << cpl_pick_chan) : '0;
+
+  `MDN_ASSERT(mdn_sched_issue_no_spurious_cpl, !(a_valid_o && a_op_o.op == OP_SPURIOUS))
+  `MDN_ASSERT(mdn_sched_issue_one_outstanding, take_dispatch_o |-> !busy_i[pick_die])
+  `MDN_ASSERT(mdn_sched_issue_die_in_range,
+              a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, prog_pop_o, par_pop_o,
+                                                 erase_pop_o, clear_pop_o, park_pop_o, take_cpl_o,
+                                                 take_dispatch_o}))
+  `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
+
+endmodule

@@ -1,0 +1,153 @@
+// Scheduler die and channel pick
+
+`include "mdn_assert.svh"
+
+module mdn_sched_pick
+  import mdn_pkg::*;
+  import mdn_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dies that may take a dispatch or drain operation
+    input  logic [ NumDies-1:0] ready_i,
+    input  logic                issue_i,
+    output logic                pick_valid_o,
+    output logic [ DieIdxW-1:0] pick_die_o,
+    output logic [ChanIdxW-1:0] pick_chan_o,
+    output logic [ WayIdxW-1:0] pick_way_o,
+
+    // Channel completions
+    input  logic [NumChannels-1:0] cpl_valid_i,
+    input  logic                   cpl_take_i,
+    output logic                   cpl_pick_valid_o,
+    output logic [   ChanIdxW-1:0] cpl_pick_chan_o
+);
+
+  logic [NumChannels-1:0][WaysPerChannel-1:0] way_ready;
+  logic [NumChannels-1:0][WaysPerChannel-1:0] way_gnt;
+  logic [NumChannels-1:0]                     cand_valid_q;
+  logic [NumChannels-1:0][       WayIdxW-1:0] cand_way_q;
+  logic [NumChannels-1:0]                     chan_req;
+  logic [NumChannels-1:0]                     chan_gnt;
+  logic [NumChannels-1:0]                     way_advance;
+  logic [NumChannels-1:0]                     cpl_req;
+  logic [NumChannels-1:0]                     cpl_gnt;
+  logic                                       cpl_sel_valid_q;
+  logic [   ChanIdxW-1:0]                     cpl_sel_chan_q;
+  logic                                       cpl_advance;
+
+  // Regroup the ready dies by channel
+  always_comb begin
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      for (int unsigned way = 0; way < WaysPerChannel; way++) begin
+        way_ready[ch][way] = ready_i[way*NumChannels+ch];
+      end
+    end
+  end
+
+  // Pick one way per channel and register it
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : gen_chan
+    mdn_rr_arb #(
+        .N(WaysPerChannel)
+    ) u_way_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (way_ready[ch]),
+        .gnt_o    (way_gnt[ch]),
+        .advance_i(way_advance[ch])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_valid_q[ch] <= 1'b0;
+        cand_way_q[ch]   <= '0;
+      end else begin
+        cand_valid_q[ch] <= (way_gnt[ch] != '0) && !way_advance[ch];
+        cand_way_q[ch]   <= onehot_index_way(way_gnt[ch]);
+      end
+    end
+
+    // Check the registered way is still ready
+    assign chan_req[ch] = cand_valid_q[ch] && ready_i[32'(cand_way_q[ch])*NumChannels+ch];
+    assign way_advance[ch] = issue_i && chan_gnt[ch];
+  end
+
+  // Pick one channel among the registered candidates
+  mdn_rr_arb #(
+      .N(NumChannels)
+  ) u_chan_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (chan_req),
+      .gnt_o    (chan_gnt),
+      .advance_i(issue_i)
+  );
+
+  assign pick_valid_o = (chan_req != '0);
+  assign pick_chan_o = onehot_index_chan(chan_gnt);
+  assign pick_way_o = cand_way_q[pick_chan_o];
+  assign pick_die_o = DieIdxW'(32'(pick_way_o) * NumChannels + 32'(pick_chan_o));
+
+  // Pick a completing channel a cycle ahead, skipping the one taken now
+  assign cpl_req = cpl_valid_i & ~(cpl_take_i ? chan_onehot(cpl_sel_chan_q) : '0);
+  assign cpl_advance = (cpl_req != '0) && (!cpl_sel_valid_q || cpl_take_i);
+
+  mdn_rr_arb #(
+      .N(NumChannels)
+  ) u_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cpl_req),
+      .gnt_o    (cpl_gnt),
+      .advance_i(cpl_advance)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_sel_valid_q <= 1'b0;
+      cpl_sel_chan_q  <= '0;
+    end else if (!cpl_sel_valid_q || cpl_take_i) begin
+      cpl_sel_valid_q <= (cpl_req != '0);
+      cpl_sel_chan_q  <= onehot_index_chan(cpl_gnt);
+    end
+  end
+
+  assign cpl_pick_valid_o = cpl_sel_valid_q && cpl_valid_i[cpl_sel_chan_q];
+  assign cpl_pick_chan_o  = cpl_sel_chan_q;
+
+  function automatic logic [WayIdxW-1:0] onehot_index_way(logic [WaysPerChannel-1:0] onehot);
+    logic [WayIdxW-1:0] index;
+    index = '0;
+    for (int unsigned bit_idx = 0; bit_idx < WaysPerChannel; bit_idx++) begin
+      if (onehot[bit_idx]) begin
+        index = index | WayIdxW'(bit_idx);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [ChanIdxW-1:0] onehot_index_chan(logic [NumChannels-1:0] onehot);
+    logic [ChanIdxW-1:0] index;
+    index = '0;
+    for (int unsigned bit_idx = 0; bit_idx < NumChannels; bit_idx++) begin
+      if (onehot[bit_idx]) begin
+        index = index | ChanIdxW'(bit_idx);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NumChannels-1:0] chan_onehot(logic [ChanIdxW-1:0] index);
+    logic [NumChannels-1:0] onehot;
+    onehot = '0;
+    onehot[index] = 1'b1;
+    return onehot;
+  endfunction
+
+  `MDN_ASSERT(mdn_sched_pick_ready, pick_valid_o |-> ready_i[pick_die_o])
+  `MDN_ASSERT(mdn_sched_pick_issue, issue_i |-> pick_valid_o)
+  `MDN_ASSERT(mdn_sched_pick_cpl_take, cpl_take_i |-> cpl_pick_valid_o)
+  `MDN_ASSERT_KNOWN(mdn_sched_pick_ready_known, ready_i)
+
+endmodule

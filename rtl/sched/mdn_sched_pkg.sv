@@ -1,0 +1,144 @@
+// Scheduler internal types
+
+package mdn_sched_pkg;
+
+  import mdn_pkg::*;
+
+  // Die state word, one per die in the two-port register file
+  localparam int unsigned DieStateW = 64;
+  localparam int unsigned RecordsPerDie = 2;
+  localparam int unsigned RecAddrW = BlockW + PageW;
+  localparam int unsigned BurstW = 8;
+  localparam int unsigned FailCountW = 8;
+  localparam int unsigned DieWords = (NumDies > 1) ? (1 << DieIdxW) : 2;
+
+  // Parked address reads and output queue depths
+  localparam int unsigned ParkDepth = 4;
+  localparam int unsigned ParkIdxW = $clog2(ParkDepth);
+  localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
+  localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
+  localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;
+
+  // Error code for a completion with no command outstanding on its way
+  localparam err_code_e ErrSpuriousCpl = ERR_SPURIOUS_CPL;
+  // Error code for a failed data page that found the rewrite queue full
+  localparam err_code_e ErrRewriteFull = ERR_REWRITE_FULL;
+
+  typedef struct packed {
+    logic [ReadPoolIdxW-1:0] rd_head;
+    logic [ReadPoolIdxW-1:0] rd_tail;
+    logic [ProgPoolIdxW-1:0] pg_head;
+    logic [ProgPoolIdxW-1:0] pg_tail;
+    logic [BurstW-1:0] burst;
+    logic [FailCountW-1:0] fail_count;
+    logic [RecordsPerDie-1:0][ProgPoolIdxW-1:0] rec_idx;
+    logic out_prog;
+    logic [ReadPoolIdxW-1:0] out_idx;
+    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-BurstW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
+  } die_state_t;
+
+  // Record addresses of one die, block and page of each record slot
+  typedef logic [RecordsPerDie-1:0][RecAddrW-1:0] rec_addr_t;
+
+  // Read descriptor word, handles are kept in a second array
+  typedef struct packed {
+    rd_src_e                                            src;
+    logic [RdCtxW-1:0]                                  ctx;
+    logic [BlockW-1:0]                                  block;
+    logic [PageW-1:0]                                   page;
+    logic [SectorsPerPage-1:0]                          sector_mask;
+    logic [64-2-RdCtxW-BlockW-PageW-SectorsPerPage-1:0] spare;
+  } rd_desc_t;
+
+  typedef logic [SectorsPerPage-1:0][HandleW-1:0] handles_t;
+
+  // Program pool word
+  localparam int unsigned PgWordW = 256;
+
+  typedef enum logic [3:0] {
+    OP_NONE       = 4'd0,
+    OP_COMPLETE   = 4'd1,
+    OP_SPURIOUS   = 4'd2,
+    OP_DISPATCH   = 4'd3,
+    OP_FAIL_CLEAR = 4'd4,
+    OP_REQUEUE    = 4'd5,
+    OP_PARITY     = 4'd6,
+    OP_HOST_RD    = 4'd7,
+    OP_ADDR_RD    = 4'd8,
+    OP_PROGRAM    = 4'd9,
+    OP_REWRITE    = 4'd10,
+    OP_ERASE      = 4'd11,
+    OP_SAMPLE     = 4'd12
+  } sched_op_e;
+
+  // What the output stage does with the descriptor it reads
+  typedef enum logic [3:0] {
+    OUT_NONE     = 4'd0,
+    OUT_CHAN_RD  = 4'd1,
+    OUT_CHAN_PG  = 4'd2,
+    OUT_FORWARD  = 4'd3,
+    OUT_RD_DONE  = 4'd4,
+    OUT_PG_DONE  = 4'd5,
+    OUT_ER_DONE  = 4'd6,
+    OUT_RD_DRAIN = 4'd7,
+    OUT_PG_DRAIN = 4'd8,
+    OUT_REWRITE  = 4'd9,
+    OUT_SPURIOUS = 4'd10,
+    OUT_CHAN_ER  = 4'd11,
+    OUT_ER_DRAIN = 4'd12
+  } out_kind_e;
+
+  // Operation leaving the state stage for the output stage
+  typedef struct packed {
+    out_kind_e                 kind;
+    logic [DieW-1:0]           die;
+    logic [ChanIdxW-1:0]       chan;
+    logic [WayW-1:0]           way;
+    chan_status_e              status;
+    logic [SectorsPerPage-1:0] uncorr_mask;
+    logic [SectorW-1:0]        fwd_sector;
+    logic [RdCtxW-1:0]         fwd_ctx;
+    logic                      die_fail_evt;
+    logic                      rewrite_full;
+  } out_info_t;
+
+  // Output queues an operation may push
+  typedef struct packed {
+    logic host;
+    logic addr;
+    logic recon;
+    logic prog;
+    logic erase;
+    logic refresh;
+    logic chan;
+  } out_use_t;
+
+  // Operation passed from the issue stage to the state stage
+  typedef struct packed {
+    sched_op_e                 op;
+    logic [DieIdxW-1:0]        die;
+    logic [ChanIdxW-1:0]       chan;
+    logic [WayW-1:0]           way;
+    logic                      drain;
+    logic [ReadPoolIdxW-1:0]   rd_idx;
+    logic [ProgPoolIdxW-1:0]   pg_idx;
+    chan_status_e              status;
+    logic [SectorsPerPage-1:0] uncorr_mask;
+    rd_req_t                   rd;
+    prog_desc_t                prog;
+    out_use_t                  use_out;
+  } op_t;
+
+  // Read that failed or could not be read, expanded per sector for reconstruction
+  typedef struct packed {
+    rd_src_e                   src;
+    logic [RdCtxW-1:0]         ctx;
+    logic [DieW-1:0]           die;
+    logic [BlockW-1:0]         block;
+    logic [PageW-1:0]          page;
+    logic [SectorsPerPage-1:0] mask;
+    handles_t                  handle;
+    logic                      die_failed;
+  } recon_rec_t;
+
+endpackage

@@ -1,0 +1,374 @@
+// Scheduler descriptor pools and side queues
+
+`include "mdn_assert.svh"
+
+module mdn_sched_pools
+  import mdn_pkg::*;
+  import mdn_sched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Read pool
+    input  logic                    rd_alloc_i,
+    input  logic                    rd_alloc_addr_i,
+    input  logic                    rd_free_i,
+    input  logic [ReadPoolIdxW-1:0] rd_free_idx_i,
+    output logic                    rd_free_valid_o,
+    output logic [ReadPoolIdxW-1:0] rd_free_idx_o,
+    output logic [  ReadPoolIdxW:0] rd_count_o,
+    output logic [  ReadPoolIdxW:0] rd_addr_count_o,
+
+    // Program pool
+    input  logic                     pg_alloc_i,
+    input  logic                     pg_alloc_parity_i,
+    input  logic                     pg_alloc_erase_i,
+    input  logic                     pg_free_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_free_idx_i,
+    input  logic                     pg_kind_we_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_kind_idx_i,
+    input  logic                     pg_kind_data_i,
+    input  logic                     pg_live_set_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_live_set_idx_i,
+    input  logic                     pg_live_clr_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_live_clr_idx_i,
+    input  logic                     pg_await_set_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_await_set_idx_i,
+    input  logic                     pg_await_clr_i,
+    input  logic [ ProgPoolIdxW-1:0] pg_await_clr_idx_i,
+    output logic                     pg_free_valid_o,
+    output logic [ ProgPoolIdxW-1:0] pg_free_idx_o,
+    output logic [   ProgPoolIdxW:0] pg_np_count_o,
+    output logic [   ProgPoolIdxW:0] pg_er_count_o,
+    output logic [ProgPoolDepth-1:0] pg_used_o,
+    output logic [ProgPoolDepth-1:0] pg_parity_o,
+    output logic [ProgPoolDepth-1:0] pg_erase_o,
+    output logic [ProgPoolDepth-1:0] pg_data_o,
+    output logic [ProgPoolDepth-1:0] pg_live_o,
+    output logic [ProgPoolDepth-1:0] pg_await_o,
+
+    // Queue links
+    input  logic                    rd_next_we_i,
+    input  logic [ReadPoolIdxW-1:0] rd_next_addr_i,
+    input  logic [ReadPoolIdxW-1:0] rd_next_data_i,
+    input  logic [ReadPoolIdxW-1:0] rd_next_query_i,
+    output logic [ReadPoolIdxW-1:0] rd_next_o,
+    input  logic                    pg_next_we_i,
+    input  logic [ProgPoolIdxW-1:0] pg_next_addr_i,
+    input  logic [ProgPoolIdxW-1:0] pg_next_data_i,
+    input  logic [ProgPoolIdxW-1:0] pg_next_query_i,
+    output logic [ProgPoolIdxW-1:0] pg_next_o,
+
+    // Rewrite queue
+    input  logic                          rw_push_i,
+    input  page_addr_t                    rw_push_addr_i,
+    input  logic       [ProgPoolIdxW-1:0] rw_push_idx_i,
+    input  logic                          rw_clear_i,
+    input  page_addr_t                    rw_clear_addr_i,
+    input  page_addr_t                    rw_match_addr_i,
+    input  logic       [ProgPoolIdxW-1:0] rw_ref_idx_i,
+    output logic                          rw_hit_o,
+    output logic       [ProgPoolIdxW-1:0] rw_pool_o,
+    output logic                          rw_ref_o,
+    output logic                          rw_room_o,
+    output logic                          rw_clear_hit_o,
+    output logic       [ProgPoolIdxW-1:0] rw_clear_idx_o,
+    output logic                          rw_ref_other_o,
+
+    // Parked address reads
+    input  logic                    park_push_i,
+    input  logic [ReadPoolIdxW-1:0] park_push_rd_i,
+    input  logic [     DieIdxW-1:0] park_push_die_i,
+    input  logic [ProgPoolIdxW-1:0] park_push_wait_i,
+    input  logic                    park_pop_i,
+    input  logic                    park_wake_i,
+    input  logic [ProgPoolIdxW-1:0] park_wake_idx_i,
+    output logic                    park_pick_valid_o,
+    output logic [ReadPoolIdxW-1:0] park_pick_rd_o,
+    output logic [     DieIdxW-1:0] park_pick_die_o,
+    output logic [      ParkIdxW:0] park_free_count_o
+);
+
+  localparam int unsigned RdCountW = ReadPoolIdxW + 1;
+  localparam int unsigned PgCountW = ProgPoolIdxW + 1;
+
+  logic       [ReadPoolDepth-1:0] rd_used_q;
+  logic       [ReadPoolDepth-1:0] rd_is_addr_q;
+  logic       [     RdCountW-1:0] rd_count_q;
+  logic       [     RdCountW-1:0] rd_addr_count_q;
+  logic       [ ReadPoolIdxW-1:0] rd_next_q       [ReadPoolDepth];
+
+  logic       [ProgPoolDepth-1:0] pg_used_q;
+  logic       [ProgPoolDepth-1:0] pg_parity_q;
+  logic       [ProgPoolDepth-1:0] pg_erase_q;
+  logic       [ProgPoolDepth-1:0] pg_data_q;
+  logic       [ProgPoolDepth-1:0] pg_live_q;
+  logic       [ProgPoolDepth-1:0] pg_await_q;
+  logic       [     PgCountW-1:0] pg_np_count_q;
+  logic       [     PgCountW-1:0] pg_er_count_q;
+  logic       [ ProgPoolIdxW-1:0] pg_next_q       [ProgPoolDepth];
+
+  logic       [ RewriteDepth-1:0] rw_valid_q;
+  page_addr_t                     rw_addr_q       [ RewriteDepth];
+  logic       [ ProgPoolIdxW-1:0] rw_idx_q        [ RewriteDepth];
+  logic       [ RewriteDepth-1:0] rw_clear_mask;
+  logic       [  RewriteIdxW-1:0] rw_slot;
+
+  logic       [    ParkDepth-1:0] park_valid_q;
+  logic       [    ParkDepth-1:0] park_ready_q;
+  logic       [ ReadPoolIdxW-1:0] park_rd_q       [    ParkDepth];
+  logic       [      DieIdxW-1:0] park_die_q      [    ParkDepth];
+  logic       [ ProgPoolIdxW-1:0] park_wait_q     [    ParkDepth];
+  logic       [     ParkIdxW-1:0] park_pick;
+  logic       [     ParkIdxW-1:0] park_slot;
+
+  // ---------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------
+
+  // Find free pool entries, lowest index first
+  always_comb begin
+    rd_free_valid_o = 1'b0;
+    rd_free_idx_o   = '0;
+    for (int idx = ReadPoolDepth - 1; idx >= 0; idx--) begin
+      if (!rd_used_q[idx]) begin
+        rd_free_valid_o = 1'b1;
+        rd_free_idx_o   = ReadPoolIdxW'(idx);
+      end
+    end
+    pg_free_valid_o = 1'b0;
+    pg_free_idx_o   = '0;
+    for (int idx = ProgPoolDepth - 1; idx >= 0; idx--) begin
+      if (!pg_used_q[idx]) begin
+        pg_free_valid_o = 1'b1;
+        pg_free_idx_o   = ProgPoolIdxW'(idx);
+      end
+    end
+  end
+
+  // Match a host read against the failed pages awaiting rewrite
+  always_comb begin
+    rw_hit_o  = 1'b0;
+    rw_pool_o = '0;
+    for (int unsigned entry = 0; entry < RewriteDepth; entry++) begin
+      if (rw_valid_q[entry] && rw_addr_q[entry] == rw_match_addr_i) begin
+        rw_hit_o  = 1'b1;
+        rw_pool_o = rw_idx_q[entry];
+      end
+    end
+  end
+
+  // Rewrite entries that refer to a pool entry, and a free slot
+  always_comb begin
+    rw_ref_o  = 1'b0;
+    rw_room_o = 1'b0;
+    rw_slot   = '0;
+    for (int entry = RewriteDepth - 1; entry >= 0; entry--) begin
+      if (rw_valid_q[entry] && rw_idx_q[entry] == rw_ref_idx_i) begin
+        rw_ref_o = 1'b1;
+      end
+      if (!rw_valid_q[entry]) begin
+        rw_room_o = 1'b1;
+        rw_slot   = RewriteIdxW'(entry);
+      end
+    end
+  end
+
+  // Entries released by a fail_clear
+  always_comb begin
+    rw_clear_mask  = '0;
+    rw_clear_idx_o = '0;
+    rw_clear_hit_o = 1'b0;
+    rw_ref_other_o = 1'b0;
+    for (int unsigned entry = 0; entry < RewriteDepth; entry++) begin
+      if (rw_valid_q[entry] && rw_addr_q[entry] == rw_clear_addr_i) begin
+        rw_clear_mask[entry] = 1'b1;
+        rw_clear_idx_o = rw_idx_q[entry];
+        rw_clear_hit_o = 1'b1;
+      end
+    end
+    for (int unsigned entry = 0; entry < RewriteDepth; entry++) begin
+      if (rw_valid_q[entry] && !rw_clear_mask[entry] && rw_idx_q[entry] == rw_clear_idx_o) begin
+        rw_ref_other_o = 1'b1;
+      end
+    end
+  end
+
+  // Find a parked read whose program has reported, a free slot, and the free count
+  always_comb begin
+    park_pick_valid_o = 1'b0;
+    park_pick = '0;
+    park_slot = '0;
+    park_free_count_o = '0;
+    for (int entry = ParkDepth - 1; entry >= 0; entry--) begin
+      if (park_valid_q[entry] && park_ready_q[entry]) begin
+        park_pick_valid_o = 1'b1;
+        park_pick = ParkIdxW'(entry);
+      end
+      if (!park_valid_q[entry]) begin
+        park_slot = ParkIdxW'(entry);
+        park_free_count_o = park_free_count_o + 1'b1;
+      end
+    end
+  end
+
+  assign park_pick_rd_o = park_rd_q[park_pick];
+  assign park_pick_die_o = park_die_q[park_pick];
+  assign rd_next_o = rd_next_q[rd_next_query_i];
+  assign pg_next_o = pg_next_q[pg_next_query_i];
+  assign rd_count_o = rd_count_q;
+  assign rd_addr_count_o = rd_addr_count_q;
+  assign pg_np_count_o = pg_np_count_q;
+  assign pg_er_count_o = pg_er_count_q;
+  assign pg_used_o = pg_used_q;
+  assign pg_parity_o = pg_parity_q;
+  assign pg_erase_o = pg_erase_q;
+  assign pg_data_o = pg_data_q;
+  assign pg_live_o = pg_live_q;
+  assign pg_await_o = pg_await_q;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  // Read pool
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_used_q <= '0;
+      rd_is_addr_q <= '0;
+      rd_count_q <= '0;
+      rd_addr_count_q <= '0;
+    end else begin
+      if (rd_alloc_i) begin
+        rd_used_q[rd_free_idx_o] <= 1'b1;
+        rd_is_addr_q[rd_free_idx_o] <= rd_alloc_addr_i;
+      end
+      if (rd_free_i) begin
+        rd_used_q[rd_free_idx_i] <= 1'b0;
+      end
+      rd_count_q <= rd_count_q + RdCountW'(rd_alloc_i) - RdCountW'(rd_free_i);
+      rd_addr_count_q <= rd_addr_count_q + RdCountW'(rd_alloc_i && rd_alloc_addr_i)
+          - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i]);
+    end
+  end
+
+  // Queue links are only read behind a valid head, so they need no reset
+  always_ff @(posedge clk_i) begin
+    if (rd_next_we_i) begin
+      rd_next_q[rd_next_addr_i] <= rd_next_data_i;
+    end
+    if (pg_next_we_i) begin
+      pg_next_q[pg_next_addr_i] <= pg_next_data_i;
+    end
+  end
+
+  // Program pool
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pg_used_q <= '0;
+      pg_parity_q <= '0;
+      pg_erase_q <= '0;
+      pg_data_q <= '0;
+      pg_live_q <= '0;
+      pg_await_q <= '0;
+      pg_np_count_q <= '0;
+      pg_er_count_q <= '0;
+    end else begin
+      if (pg_alloc_i) begin
+        pg_used_q[pg_free_idx_o]   <= 1'b1;
+        pg_parity_q[pg_free_idx_o] <= pg_alloc_parity_i;
+        pg_erase_q[pg_free_idx_o]  <= pg_alloc_erase_i;
+      end
+      if (pg_free_i) begin
+        pg_used_q[pg_free_idx_i] <= 1'b0;
+      end
+      if (pg_kind_we_i) begin
+        pg_data_q[pg_kind_idx_i] <= pg_kind_data_i;
+      end
+      if (pg_await_set_i) begin
+        pg_await_q[pg_await_set_idx_i] <= 1'b1;
+      end else if (pg_await_clr_i) begin
+        pg_await_q[pg_await_clr_idx_i] <= 1'b0;
+      end
+      if (pg_live_set_i) begin
+        pg_live_q[pg_live_set_idx_i] <= 1'b1;
+      end else if (pg_live_clr_i) begin
+        pg_live_q[pg_live_clr_idx_i] <= 1'b0;
+      end
+      pg_np_count_q <= pg_np_count_q + PgCountW'(pg_alloc_i && !pg_alloc_parity_i)
+          - PgCountW'(pg_free_i && !pg_parity_q[pg_free_idx_i]);
+      pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
+          - PgCountW'(pg_free_i && pg_erase_q[pg_free_idx_i]);
+    end
+  end
+
+  // Rewrite queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rw_valid_q <= '0;
+      for (int unsigned entry = 0; entry < RewriteDepth; entry++) begin
+        rw_addr_q[entry] <= '0;
+        rw_idx_q[entry]  <= '0;
+      end
+    end else begin
+      if (rw_clear_i) begin
+        rw_valid_q <= rw_valid_q & ~rw_clear_mask;
+      end
+      if (rw_push_i) begin
+        rw_valid_q[rw_slot] <= 1'b1;
+        rw_addr_q[rw_slot]  <= rw_push_addr_i;
+        rw_idx_q[rw_slot]   <= rw_push_idx_i;
+      end
+    end
+  end
+
+  // Parked address reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+      park_ready_q <= '0;
+      for (int unsigned entry = 0; entry < ParkDepth; entry++) begin
+        park_rd_q[entry]   <= '0;
+        park_die_q[entry]  <= '0;
+        park_wait_q[entry] <= '0;
+      end
+    end else begin
+      if (park_pop_i) begin
+        park_valid_q[park_pick] <= 1'b0;
+      end
+      for (int unsigned entry = 0; entry < ParkDepth; entry++) begin
+        if (park_wake_i && park_valid_q[entry] && park_wait_q[entry] == park_wake_idx_i) begin
+          park_ready_q[entry] <= 1'b1;
+        end
+      end
+      if (park_push_i) begin
+        park_valid_q[park_slot] <= 1'b1;
+        park_ready_q[park_slot] <= 1'b0;
+        park_rd_q[park_slot] <= park_push_rd_i;
+        park_die_q[park_slot] <= park_push_die_i;
+        park_wait_q[park_slot] <= park_push_wait_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MDN_ASSERT(mdn_sched_pools_rd_count, 32'(rd_count_q) <= ReadPoolDepth)
+  `MDN_ASSERT(mdn_sched_pools_rd_addr_limit, 32'(rd_addr_count_q) <= ReadPoolAddrLimit)
+  `MDN_ASSERT(mdn_sched_pools_pg_np_limit, 32'(pg_np_count_q) <= ProgNonParityMax)
+  `MDN_ASSERT(mdn_sched_pools_pg_erase_limit, 32'(pg_er_count_q) <= ProgPoolEraseLimit)
+  `MDN_ASSERT(mdn_sched_pools_rd_alloc_free, rd_alloc_i |-> rd_free_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_pg_alloc_free, pg_alloc_i |-> pg_free_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_rd_free_used, rd_free_i |-> rd_used_q[rd_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_pg_free_used, pg_free_i |-> pg_used_q[pg_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_pg_free_idle,
+              pg_free_i |-> !pg_live_q[pg_free_idx_i] || pg_live_clr_i)
+  `MDN_ASSERT(mdn_sched_pools_rw_push_room, rw_push_i |-> rw_room_o)
+  `MDN_ASSERT(mdn_sched_pools_park_push_room, park_push_i |-> park_free_count_o != '0)
+  `MDN_ASSERT(mdn_sched_pools_park_pop_ready, park_pop_i |-> park_pick_valid_o)
+  `MDN_COVER(mdn_sched_pools_cover_rw_full, rw_valid_q == '1)
+  `MDN_COVER(mdn_sched_pools_cover_park_full, park_valid_q == '1)
+
+endmodule
