@@ -251,10 +251,13 @@ Ordering
 This section gives the outcome wherever requests meet on one resource.
 
 Same LBA
-  Host commands take effect in acceptance order. A read returns the data of
-  the newest write or trim of that LBA accepted before it. A write or trim
-  accepted after the read does not change what the read returns. Two writes
-  to one LBA leave the data of the later one.
+  Writes and trims take effect in acceptance order, so two writes to one LBA
+  leave the data of the later one. A read returns the data of the newest
+  write or trim of that LBA accepted before it, or the data of a write
+  accepted after it while the read was still in flight. The order of a read
+  and a later write that overlap in time is free, as it is between
+  outstanding NVMe commands. A trim accepted after a read never changes what
+  the read returns.
 
 Same command
   The units of one command complete in any order. The command completion

@@ -18,6 +18,7 @@ rtl/lib/mdn_axi_wr_arb.sv
 // Registers (rtl/regs)
 
 // Front end (rtl/front)
+-f rtl/front/front.f
 
 // Map cache (rtl/mapc)
 

@@ -1,0 +1,259 @@
+Front end
+=========
+
+The front end (``mdn_front``) takes host commands, checks them, splits them
+into 4 KiB units and sends each unit on its way: reads to the map cache and
+then the scheduler, writes and flush markers to the allocator, and trims to
+the map cache as updates to unmapped. It keeps the write window, counts the
+units of every command, orders the completion port and publishes the read
+stamps that the erase and handle fences compare against.
+
+The unit is built from these files, in compile order:
+
+========================= =================================================
+File                      Contents
+========================= =================================================
+``mdn_front_pkg``         Internal types, queue depths and limits
+``mdn_front_stamps``      Read stamps, oldest open stamp
+``mdn_front_intake``      Command port, checks, tags in flight, command queue
+``mdn_front_window``      Write window CAM, age order, waits and pad request
+``mdn_front_slots``       Unit counters of multi-unit commands
+``mdn_front_lookups``     Lookups in flight, answers, host reads
+``mdn_front_tagpipe``     Tag table and read unit completions
+``mdn_front_cpl``         Write fence, completion queues and the port
+``mdn_front``             Splitter, window search, routing, write completions
+========================= =================================================
+
+Operation
+---------
+
+Intake
+~~~~~~
+
+The command port takes at most one command every second cycle. A command
+spends one cycle in stage A, where ``lba + count`` is formed, and one cycle
+in stage B, where it is checked. A command that passes is marked in flight
+by its tag and enters a two-entry command queue. A read also writes its tag
+table word (first handle and stamp) in that cycle. A command that fails
+completes at once with an error status and is logged. The checks run in this
+order, and the first that fails sets the status:
+
+================================= ==================== ====================
+Check                             Status               Log code
+================================= ==================== ====================
+op code 4 to 7                    ``HST_BAD_OP``       ``ERR_HOST_OP``
+tag in flight                     ``HST_TAG_BUSY``     ``ERR_HOST_TAG``
+count zero (read, write, trim)    ``HST_ZERO_COUNT``   ``ERR_HOST_COUNT``
+``lba + count`` above capacity    ``HST_RANGE``        ``ERR_HOST_RANGE``
+================================= ==================== ====================
+
+Flush skips the last two checks. A rejected command does not mark its tag,
+so it never disturbs a command that holds the tag. Every read command takes
+the next read stamp in stage B, rejected ones included, and holds it until
+the host takes its command completion.
+
+Splitter and window search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The splitter emits one unit per cycle from the head of the command queue
+(unit ``i`` has LBA ``lba + i`` and handle ``handle + i``), and a flush as a
+single marker. A write or trim unit takes a window entry as it leaves the
+splitter. When the window has no free entry, the splitter stops on that
+unit, the command queue fills and the command port stops taking commands.
+Reads already past the splitter go on.
+
+The window has 32 entries in flops, each with LBA, kind (write or trim),
+handle, tag and a wait state. An age matrix records, for every entry, which
+entries were taken before it. A unit is searched in two stages:
+
+===== =====================================================================
+Stage Work
+===== =====================================================================
+S     Compare the unit's LBA with every live entry except its own, and
+      register the match vector.
+C     Drop matches that have retired since, pick the youngest of the rest
+      through the age matrix, and route the unit.
+===== =====================================================================
+
+In stage C a read that hits a write completes with ``LOC_WRITE`` and the
+write's handle, and a read that hits a trim completes with ``LOC_UNMAPPED``.
+A read that misses takes a lookup entry and sends ``MAP_LOOKUP``. A write
+goes to the allocator queue. It waits at the head of that queue while it
+follows an older trim of its LBA. A trim that hits any older entry waits in
+the window, and otherwise goes to the map queue at once. A waiting trim is
+released when the entry it waits on retires, and then enters the map queue
+ahead of new units from stage C. A write entry retires on ``win_retire``, a
+trim entry when the map cache accepts its update. ``pad_req_o`` is high, one
+cycle after the fact, while any trim waits on a write.
+
+Reads and completions
+~~~~~~~~~~~~~~~~~~~~~
+
+Up to 16 lookups are in flight. Each holds an entry with its tag, unit and
+own handle from stage C until its answer is used, so every answer finds
+room and ``map_rsp_ready_o`` is high whenever the unit is out of reset. A
+mapped answer becomes a host read to the scheduler with ``sector_mask``
+set for the entry's sector, the own handle in that sector's handle field and
+zero in the others. An unmapped answer completes the unit with
+``LOC_UNMAPPED``, and a lost or failed one with ``LOC_UNCORR``. A failed
+lookup is logged with ``ERR_AXI``.
+
+Every unit answer (window hit, lookup, scheduler, reconstruction) goes
+through the tag pipeline, which reads the tag table for the first handle and
+the stamp, adds the unit index for ``LOC_OWN``, counts the unit against its
+command and queues the unit completion. The last unit of a command carries
+the command status. The port then sends the unit completion and, for the
+last unit, the command completion of the read after it.
+
+Writes, trims and flushes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wr_done`` is taken into a one-entry register and its sectors are counted
+one per cycle. When the last unit of a write is counted, the write enters the
+fence queue with a fence stamp: the next stamp plus the reads in stages A and
+B. It completes once ``stamp_oldest`` is no longer below that stamp. A trim
+completes when the map cache has taken the update of its last unit. A flush
+enters the fence queue when ``WD_FLUSH`` arrives for it, behind every write
+that was counted before it.
+
+Pipeline and queues
+-------------------
+
+========================= ======== ===========================================
+Queue                     Depth    Between
+========================= ======== ===========================================
+Command queue             2        Stage B and the splitter
+Map queue                 4        Stage C and ``map_req``
+Lookup entries            16       Stage C and the lookup answer
+Answer queue              16       ``map_rsp`` and the lookup head
+Host read queue           2        Lookup head and ``rd_req``
+Unanswered lookups        4        Lookup head and the tag pipeline
+Window hit queue          4        Stage C and the tag pipeline
+Allocator queue           4        Stage C and ``wr_unit``
+Read completion queue     4        Tag pipeline and the port
+Fence queue               32       Write completions and the port
+Trim completion queue     4        Map port and the port
+Rejected command queue    2        Stage B and the port
+========================= ======== ===========================================
+
+The tag pipeline reads the table in the cycle it takes a unit and registers
+the word in the next, so the first-handle add starts from a flop. It takes a
+unit only while the read completion queue has room for it and everything
+already in the pipeline, so it never stalls inside.
+
+Storage
+-------
+
+The tag table is one ``mdn_ram_sp`` of 256 words of 32 bits, which maps to
+one ``fakeram7_256x32``. A word holds the read's first handle (20 bits) and
+the low 8 bits of its stamp. Only reads write it, so a single-unit read uses
+the port twice, once at intake and once for its completion.
+
+Everything else is in flops. No array is larger than 1 Kbit:
+
+============================== ============== ==========
+Array                          Size           Bits
+============================== ============== ==========
+Window LBAs                    32 x 32        1,024
+Window age matrix              32 x 32        1,024
+Window handles                 32 x 20        640
+Window tags                    32 x 8         256
+Tags in flight                 256 x 1        256
+Open read stamps               256 x 1        256
+Unit counters                  32 x 27        864
+Lookup entries                 16 x 44        704
+Answer queue                   16 x 57        912
+Fence queue                    32 x 24        768
+============================== ============== ==========
+
+Synthesis of the default build with the slow-corner cells and a 1,876 ps
+clock gave 36,500 cells, of which 9,430 are registers, and 5,640 square
+microns including the macro. By the synthesis estimate of the layout the clock
+is met. The unit has not been placed and routed on its own.
+
+Rates
+-----
+
+The unit test measures the rates in clock cycles with no backpressure:
+
+=================================== ============ ==========
+Measurement                         Result       Target
+=================================== ============ ==========
+Intake of single-unit reads         2.00 cycles  2 cycles
+Split of a 32-unit write            1.00 cycle   1 cycle
+Split of a 32-unit read             1.00 cycle   1 cycle
+=================================== ============ ==========
+
+The tag table is the limit for sustained reads. A single-unit read uses it
+twice, so completions keep up with intake at one read every two cycles and
+no faster. Window hits complete at up to one unit per cycle between intake
+writes.
+
+Rules for verification
+----------------------
+
+These rules fill in what the interface description leaves to the unit.
+
+- Units of one read may complete in any order. A read's command completion
+  comes after all of its unit completions. Completions of different commands
+  interleave freely, also between a read's last unit completion and its
+  command completion. Backpressure on the port never drops or reorders the
+  completions of one command.
+- A tag is free again, and a read's stamp is released, in the cycle the host
+  takes the command completion. A rejected read releases its stamp the same
+  way.
+- ``stamp_oldest_o`` moves forward by at most one stamp per cycle, so after a
+  slow read completes it can take up to 250 cycles to catch up. It never
+  passes an open read. ``idle_o`` waits until it has caught up.
+- A read waits in stage B once the stamps in flight span 250, so the span
+  never reaches 256.
+- A command of more than one unit needs one of 32 unit counters. When none is
+  free it waits in stage B.
+- A write completes after all its units were reported by ``wr_done`` and
+  every read accepted before the cycle in which its last unit was counted has
+  completed.
+- ``wr_done`` with ``WD_FLUSH`` must carry the flush's tag in ``tag[0]``. Its
+  mask is not used.
+- At most 32 writes and flushes wait for the fence. When the fence queue is
+  full, ``wr_done_ready_o`` stays low.
+- A trim update is sent with ``ctx = {tag, 11'b0, window index}`` and
+  ``new_entry`` all ones. The answers to trim updates are taken and dropped.
+- A trim accepted after a read never changes what the read returns, because
+  the trim's update follows the read's lookup through the map queue or waits
+  in the window. A write accepted after a read can still be seen by it when
+  the allocator's map update reaches the map cache before the read's lookup,
+  which the front end cannot prevent.
+- Log entries carry ``info = {dropped, 4'b0, op, tag, count}`` for rejected
+  commands and ``info = {dropped, tag, 7'b0, unit}`` for failed lookups.
+  The unit keeps one entry. When the log port is busy, a new entry is dropped
+  and ``dropped`` is set in the next entry that is logged.
+- ``idle_o`` is high, one cycle late, when no tag is in flight and every
+  queue, stage and counter of the unit is empty.
+
+Tests
+-----
+
+The testbench ``dv/tests/front/tb_front.sv`` drives models of the map cache
+(an L2P table with random answer latency and failed lookups), the allocator
+(pages of up to four units, idle and requested pads, retire and report after
+random delays, flush after all earlier pages), the scheduler and
+reconstruction (random latency and answers). Its reference model keeps the
+history of every LBA and checks each completion, the order of map updates per
+LBA, the order of units at the allocator, the write fence, the log and
+``idle_o``. The manifest ``dv/tests/front/manifest.txt`` runs it as follows:
+
+================== ==========================================================
+Test               Content
+================== ==========================================================
+``front_directed`` Basic commands, errors, tag reuse, a busy tag, a trim
+                   waiting on a lone write, a write waiting on a trim, the
+                   fence, and a full window
+``front_random``   Random traffic with backpressure on every output, from a
+                   random start state
+``front_stress``   Commands longer than the window, full unit counters, a
+                   full stamp span and a busy log port
+``front_reset``    Resets in mid-traffic, then traffic again
+``front_measure``  The rates above
+``front_proof``    All of these in the proof build
+``front_wide``     All of these in the wide build
+================== ==========================================================

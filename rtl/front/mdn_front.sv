@@ -1,0 +1,778 @@
+// Host command front end
+
+`include "mdn_assert.svh"
+
+module mdn_front
+  import mdn_pkg::*;
+  import mdn_front_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Host command port
+    input  logic      host_cmd_valid_i,
+    output logic      host_cmd_ready_o,
+    input  host_cmd_t host_cmd_i,
+
+    // Host completion port
+    output logic      host_cpl_valid_o,
+    input  logic      host_cpl_ready_i,
+    output host_cpl_t host_cpl_o,
+
+    // Lookups and trims to the map cache
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    output logic     map_rsp_ready_o,
+    input  map_rsp_t map_rsp_i,
+
+    // Write units and flush markers to the allocator
+    output logic     wr_unit_valid_o,
+    input  logic     wr_unit_ready_i,
+    output wr_unit_t wr_unit_o,
+    output logic     pad_req_o,
+
+    // Window entries whose map update the map cache has accepted
+    input logic               win_retire_valid_i,
+    input logic [WinIdxW-1:0] win_retire_idx_i,
+
+    // Write units on NAND and finished flushes
+    input  logic     wr_done_valid_i,
+    output logic     wr_done_ready_o,
+    input  wr_done_t wr_done_i,
+
+    // Host reads to the scheduler
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_cpl_valid_i,
+    output logic    rd_cpl_ready_o,
+    input  rd_cpl_t rd_cpl_i,
+
+    // Host reads finished by reconstruction
+    input  logic    recon_cpl_valid_i,
+    output logic    recon_cpl_ready_o,
+    input  rd_cpl_t recon_cpl_i,
+
+    // Read sequence stamps for the erase and handle fences
+    output logic [StampW-1:0] stamp_next_o,
+    output logic [StampW-1:0] stamp_oldest_o,
+
+    // Status and error log
+    output logic       idle_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+  localparam int unsigned MapCountW = $clog2(MapQueueDepth + 1);
+  localparam int unsigned WrCountW = $clog2(WrQueueDepth + 1);
+  localparam int unsigned HitCountW = $clog2(HitQueueDepth + 1);
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------
+
+  logic cmd_valid;
+  logic cmd_pop;
+  host_cmd_t cmd_head;
+  logic slot_free;
+  logic slot_alloc;
+  logic [CountW-1:0] slot_count;
+  logic table_hold;
+  logic table_we;
+  logic [TagW-1:0] table_tag;
+  tag_word_t table_word;
+  logic intake_log;
+  logic err_cpl_ready;
+  err_cpl_t err_cpl;
+  err_code_e intake_code;
+  logic [31:0] intake_info;
+  logic tag_free;
+  logic [TagW-1:0] tag_free_tag;
+  logic stamp_free;
+  logic [StampIdxW-1:0] stamp_free_idx;
+  logic [StampW-1:0] fence_stamp;
+  logic intake_empty;
+
+  mdn_front_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable),
+      .capacity_i      (cfg_i.capacity),
+      .host_cmd_valid_i(host_cmd_valid_i),
+      .host_cmd_ready_o(host_cmd_ready_o),
+      .host_cmd_i      (host_cmd_i),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_pop_i       (cmd_pop),
+      .cmd_o           (cmd_head),
+      .slot_free_i     (slot_free),
+      .slot_alloc_o    (slot_alloc),
+      .slot_count_o    (slot_count),
+      .table_hold_o    (table_hold),
+      .table_we_o      (table_we),
+      .table_tag_o     (table_tag),
+      .table_word_o    (table_word),
+      .err_push_o      (intake_log),
+      .err_ready_i     (err_cpl_ready),
+      .err_cpl_o       (err_cpl),
+      .err_code_o      (intake_code),
+      .err_info_o      (intake_info),
+      .tag_free_i      (tag_free),
+      .tag_free_tag_i  (tag_free_tag),
+      .stamp_free_i    (stamp_free),
+      .stamp_free_idx_i(stamp_free_idx),
+      .stamp_next_o    (stamp_next_o),
+      .stamp_oldest_o  (stamp_oldest_o),
+      .fence_stamp_o   (fence_stamp),
+      .empty_o         (intake_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Splitter
+  // ---------------------------------------------------------------------------
+
+  logic split_active_q;
+  unit_kind_e split_kind_q;
+  logic [TagW-1:0] split_tag_q;
+  logic [LbaW-1:0] split_lba_q;
+  logic [HandleW-1:0] split_handle_q;
+  logic [CountW-1:0] split_unit_q;
+  logic [CountW-1:0] split_left_q;
+
+  logic split_needs_win;
+  logic split_out_valid;
+  logic split_fire;
+  logic split_last;
+  logic split_load;
+  split_unit_t split_unit;
+  logic win_free_valid;
+  logic [WinIdxW-1:0] win_free_idx;
+  logic s_valid_q;
+  split_unit_t s_q;
+  logic s_load;
+  logic s_move;
+
+  assign split_needs_win = (split_kind_q == UK_WRITE) || (split_kind_q == UK_TRIM);
+  assign split_out_valid = split_active_q && (!split_needs_win || win_free_valid);
+  assign split_fire = split_out_valid && s_load;
+  assign split_last = (split_kind_q == UK_FLUSH) || (split_left_q == CountW'(1));
+  assign split_load = cmd_valid && (!split_active_q || (split_fire && split_last));
+  assign cmd_pop = split_load;
+
+  always_comb begin
+    split_unit.kind = split_kind_q;
+    split_unit.tag = split_tag_q;
+    split_unit.unit = split_unit_q;
+    split_unit.lba = split_lba_q;
+    split_unit.handle = split_handle_q;
+    split_unit.win = win_free_idx;
+  end
+
+  // Step through the units of the head command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_active_q <= 1'b0;
+      split_kind_q <= UK_READ;
+      split_tag_q <= '0;
+      split_lba_q <= '0;
+      split_handle_q <= '0;
+      split_unit_q <= '0;
+      split_left_q <= '0;
+    end else begin
+      if (split_load) begin
+        split_active_q <= 1'b1;
+        split_kind_q <= unit_kind_e'(cmd_head.op[1:0]);
+        split_tag_q <= cmd_head.tag;
+        split_lba_q <= cmd_head.lba;
+        split_handle_q <= cmd_head.handle;
+        split_unit_q <= '0;
+        split_left_q <= cmd_head.count;
+      end else if (split_fire) begin
+        if (split_last) begin
+          split_active_q <= 1'b0;
+        end
+        split_lba_q <= split_lba_q + 1'b1;
+        split_handle_q <= split_handle_q + 1'b1;
+        split_unit_q <= split_unit_q + 1'b1;
+        split_left_q <= split_left_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window search: compare stage S, pick stage C
+  // ---------------------------------------------------------------------------
+
+  logic c_valid_q;
+  split_unit_t c_q;
+  logic c_fire;
+  logic c_is_wt;
+  logic win_hit;
+  logic win_hit_trim;
+  logic [HandleW-1:0] win_hit_handle;
+  logic win_blocked;
+  logic win_wait;
+  logic park_valid;
+  logic [WinIdxW-1:0] park_idx;
+  logic [LbaW-1:0] park_lba;
+  logic [TagW-1:0] park_tag;
+  logic park_take;
+  logic win_empty;
+  logic trim_accept;
+  logic [WinIdxW-1:0] trim_accept_idx;
+  wr_unit_t wr_queue_head;
+  logic wr_queue_valid;
+
+  assign s_load = !s_valid_q || s_move;
+  assign s_move = s_valid_q && (!c_valid_q || c_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_valid_q <= 1'b0;
+      s_q <= '0;
+      c_valid_q <= 1'b0;
+      c_q <= '0;
+    end else begin
+      if (split_fire) begin
+        s_valid_q <= 1'b1;
+        s_q <= split_unit;
+      end else if (s_move) begin
+        s_valid_q <= 1'b0;
+      end
+      if (s_move) begin
+        c_valid_q <= 1'b1;
+        c_q <= s_q;
+      end else if (c_fire) begin
+        c_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign c_is_wt = (c_q.kind == UK_WRITE) || (c_q.kind == UK_TRIM);
+
+  mdn_front_window u_window (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .free_valid_o       (win_free_valid),
+      .free_idx_o         (win_free_idx),
+      .alloc_i            (split_fire && split_needs_win),
+      .alloc_trim_i       (split_kind_q == UK_TRIM),
+      .alloc_lba_i        (split_lba_q),
+      .alloc_handle_i     (split_handle_q),
+      .alloc_tag_i        (split_tag_q),
+      .search_load_i      (s_move),
+      .search_lba_i       (s_q.lba),
+      .search_self_valid_i((s_q.kind == UK_WRITE) || (s_q.kind == UK_TRIM)),
+      .search_self_idx_i  (s_q.win),
+      .hit_o              (win_hit),
+      .hit_trim_o         (win_hit_trim),
+      .hit_handle_o       (win_hit_handle),
+      .commit_i           (c_fire && c_is_wt),
+      .commit_trim_i      (c_q.kind == UK_TRIM),
+      .commit_idx_i       (c_q.win),
+      .commit_blocked_o   (win_blocked),
+      .retire_write_i     (win_retire_valid_i),
+      .retire_write_idx_i (win_retire_idx_i),
+      .retire_trim_i      (trim_accept),
+      .retire_trim_idx_i  (trim_accept_idx),
+      .wait_idx_i         (wr_queue_head.win),
+      .wait_o             (win_wait),
+      .park_valid_o       (park_valid),
+      .park_idx_o         (park_idx),
+      .park_lba_o         (park_lba),
+      .park_tag_o         (park_tag),
+      .park_take_i        (park_take),
+      .pad_req_o          (pad_req_o),
+      .empty_o            (win_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Routing of searched units
+  // ---------------------------------------------------------------------------
+
+  logic hit_queue_push;
+  logic hit_queue_ready;
+  rd_event_t hit_event;
+  logic map_queue_push;
+  logic map_queue_ready;
+  map_entry_t map_queue_entry;
+  logic c_map_ok;
+  map_entry_t c_map_entry;
+  logic wr_queue_push;
+  logic wr_queue_ready;
+  wr_unit_t wr_queue_entry;
+  logic c_wants_hit;
+  logic c_wants_map;
+  logic c_wants_wr;
+  logic c_lookup;
+  logic c_room;
+  logic lookup_free;
+
+  assign c_wants_hit = (c_q.kind == UK_READ) && win_hit;
+  assign c_lookup = (c_q.kind == UK_READ) && !win_hit;
+  assign c_wants_map = c_lookup || ((c_q.kind == UK_TRIM) && !win_blocked);
+  assign c_wants_wr = (c_q.kind == UK_WRITE) || (c_q.kind == UK_FLUSH);
+
+  // Released trims take the map queue ahead of the search stage
+  assign park_take = park_valid && map_queue_ready;
+  assign c_map_ok = map_queue_ready && !park_valid;
+
+  // Decide on the unit kind alone, so the window pick stays off the stall path
+  always_comb begin
+    case (c_q.kind)
+      UK_READ: c_room = hit_queue_ready && c_map_ok && lookup_free;
+      UK_TRIM: c_room = c_map_ok;
+      default: c_room = wr_queue_ready;
+    endcase
+  end
+
+  assign c_fire = c_valid_q && c_room;
+
+  always_comb begin
+    hit_event = '0;
+    hit_event.tag = c_q.tag;
+    hit_event.unit = c_q.unit;
+    hit_event.loc = win_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
+    hit_event.handle = win_hit_trim ? '0 : win_hit_handle;
+  end
+
+  always_comb begin
+    c_map_entry.trim = (c_q.kind == UK_TRIM);
+    c_map_entry.lba  = c_q.lba;
+    if (c_q.kind == UK_TRIM) begin
+      c_map_entry.ctx = {c_q.tag, TrimCtxPadW'(0), c_q.win};
+    end else begin
+      c_map_entry.ctx = {c_q.tag, c_q.unit};
+    end
+  end
+
+  always_comb begin
+    map_queue_entry = c_map_entry;
+    if (park_take) begin
+      map_queue_entry.trim = 1'b1;
+      map_queue_entry.lba  = park_lba;
+      map_queue_entry.ctx  = {park_tag, TrimCtxPadW'(0), park_idx};
+    end
+  end
+
+  assign map_queue_push = park_take || (c_fire && c_wants_map);
+  assign hit_queue_push = c_fire && c_wants_hit;
+
+  always_comb begin
+    wr_queue_entry = '0;
+    wr_queue_entry.tag = c_q.tag;
+    if (c_q.kind == UK_FLUSH) begin
+      wr_queue_entry.kind = WU_FLUSH;
+    end else begin
+      wr_queue_entry.kind = WU_DATA;
+      wr_queue_entry.lba = c_q.lba;
+      wr_queue_entry.handle = c_q.handle;
+      wr_queue_entry.win = c_q.win;
+    end
+  end
+
+  assign wr_queue_push = c_fire && c_wants_wr;
+
+  // ---------------------------------------------------------------------------
+  // Map cache requests and answers
+  // ---------------------------------------------------------------------------
+
+  logic map_queue_valid;
+  map_entry_t map_queue_head;
+  logic [MapCountW-1:0] map_queue_count_unused;
+  logic map_accept;
+  logic trim_cpl_ready;
+  logic trim_cpl_push;
+  logic lookup_cpl_valid;
+  logic lookup_cpl_ready;
+  rd_event_t lookup_cpl;
+  logic lookup_log;
+  logic [30:0] lookup_info;
+  logic lookups_empty;
+
+  mdn_fifo #(
+      .Width($bits(map_entry_t)),
+      .Depth(MapQueueDepth)
+  ) u_map_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(map_queue_push),
+      .push_ready_o(map_queue_ready),
+      .push_data_i (map_queue_entry),
+      .pop_valid_o (map_queue_valid),
+      .pop_ready_i (map_accept),
+      .pop_data_o  (map_queue_head),
+      .count_o     (map_queue_count_unused)
+  );
+
+  // A trim is offered only while its completion has room
+  assign map_req_valid_o = map_queue_valid && (!map_queue_head.trim || trim_cpl_ready);
+
+  always_comb begin
+    map_req_o = '0;
+    map_req_o.op = map_queue_head.trim ? MAP_UPDATE : MAP_LOOKUP;
+    map_req_o.src = MSRC_FRONT;
+    map_req_o.ctx = map_queue_head.ctx;
+    map_req_o.lba = map_queue_head.lba;
+    map_req_o.new_entry = map_queue_head.trim ? L2pUnmapped : '0;
+  end
+  assign map_accept = map_req_valid_o && map_req_ready_i;
+
+  // A trim unit leaves the window when its update is accepted
+  assign trim_accept = map_accept && map_queue_head.trim;
+  assign trim_accept_idx = map_queue_head.ctx[WinIdxW-1:0];
+
+  // Every lookup holds an entry until its answer is used, so answers are always taken
+  assign map_rsp_ready_o = active_q;
+
+  mdn_front_lookups u_lookups (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .free_valid_o  (lookup_free),
+      .alloc_i       (c_fire && c_lookup),
+      .alloc_tag_i   (c_q.tag),
+      .alloc_unit_i  (c_q.unit),
+      .alloc_handle_i(c_q.handle),
+      .rsp_valid_i   (map_rsp_valid_i && map_rsp_ready_o),
+      .rsp_i         (map_rsp_i),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .cpl_valid_o   (lookup_cpl_valid),
+      .cpl_ready_i   (lookup_cpl_ready),
+      .cpl_o         (lookup_cpl),
+      .log_busy_i    (intake_log),
+      .log_o         (lookup_log),
+      .log_info_o    (lookup_info),
+      .empty_o       (lookups_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read unit completions and unit counters
+  // ---------------------------------------------------------------------------
+
+  logic hit_queue_valid;
+  logic hit_queue_pop;
+  rd_event_t hit_queue_head;
+  logic [HitCountW-1:0] hit_queue_count_unused;
+  logic rd_valid;
+  logic rd_pop;
+  rd_cpl_entry_t rd_head;
+  logic tagpipe_empty;
+  logic [NumSlotPorts-1:0] slot_done;
+  logic [NumSlotPorts-1:0][TagW-1:0] slot_tag;
+  logic [NumSlotPorts-1:0] slot_uncorr;
+  logic [NumSlotPorts-1:0] slot_found;
+  logic [NumSlotPorts-1:0] slot_last;
+  logic [NumSlotPorts-1:0] slot_prev_uncorr;
+  logic slots_empty;
+  logic slot_unused_uncorr;
+
+  mdn_fifo #(
+      .Width($bits(rd_event_t)),
+      .Depth(HitQueueDepth)
+  ) u_hit_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(hit_queue_push),
+      .push_ready_o(hit_queue_ready),
+      .push_data_i (hit_event),
+      .pop_valid_o (hit_queue_valid),
+      .pop_ready_i (hit_queue_pop),
+      .pop_data_o  (hit_queue_head),
+      .count_o     (hit_queue_count_unused)
+  );
+
+  mdn_front_tagpipe u_tagpipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .table_hold_i     (table_hold),
+      .table_we_i       (table_we),
+      .table_tag_i      (table_tag),
+      .table_word_i     (table_word),
+      .hit_valid_i      (hit_queue_valid),
+      .hit_ready_o      (hit_queue_pop),
+      .hit_i            (hit_queue_head),
+      .lookup_valid_i   (lookup_cpl_valid),
+      .lookup_ready_o   (lookup_cpl_ready),
+      .lookup_i         (lookup_cpl),
+      .rd_cpl_valid_i   (rd_cpl_valid_i),
+      .rd_cpl_ready_o   (rd_cpl_ready_o),
+      .rd_cpl_i         (rd_cpl_i),
+      .recon_cpl_valid_i(recon_cpl_valid_i),
+      .recon_cpl_ready_o(recon_cpl_ready_o),
+      .recon_cpl_i      (recon_cpl_i),
+      .cpl_valid_o      (rd_valid),
+      .cpl_pop_i        (rd_pop),
+      .cpl_o            (rd_head),
+      .slot_done_o      (slot_done[SlotPortRead]),
+      .slot_tag_o       (slot_tag[SlotPortRead]),
+      .slot_uncorr_o    (slot_uncorr[SlotPortRead]),
+      .slot_found_i     (slot_found[SlotPortRead]),
+      .slot_last_i      (slot_last[SlotPortRead]),
+      .slot_uncorr_i    (slot_prev_uncorr[SlotPortRead]),
+      .empty_o          (tagpipe_empty)
+  );
+
+  // Trim units count when the map cache takes their update
+  assign slot_done[SlotPortTrim] = trim_accept;
+  assign slot_tag[SlotPortTrim] = map_queue_head.ctx[MapCtxW-1-:TagW];
+  assign slot_uncorr[SlotPortTrim] = 1'b0;
+  assign trim_cpl_push = trim_accept && (!slot_found[SlotPortTrim] || slot_last[SlotPortTrim]);
+  assign slot_unused_uncorr = slot_prev_uncorr[SlotPortTrim] | slot_prev_uncorr[SlotPortWrite];
+
+  mdn_front_slots u_slots (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_valid_o (slot_free),
+      .alloc_i      (slot_alloc),
+      .alloc_tag_i  (table_tag),
+      .alloc_count_i(slot_count),
+      .done_i       (slot_done),
+      .done_tag_i   (slot_tag),
+      .done_uncorr_i(slot_uncorr),
+      .found_o      (slot_found),
+      .last_o       (slot_last),
+      .uncorr_o     (slot_prev_uncorr),
+      .empty_o      (slots_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write units to the allocator
+  // ---------------------------------------------------------------------------
+
+  logic [WrCountW-1:0] wr_queue_count_unused;
+
+  mdn_fifo #(
+      .Width($bits(wr_unit_t)),
+      .Depth(WrQueueDepth)
+  ) u_wr_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wr_queue_push),
+      .push_ready_o(wr_queue_ready),
+      .push_data_i (wr_queue_entry),
+      .pop_valid_o (wr_queue_valid),
+      .pop_ready_i (wr_unit_valid_o && wr_unit_ready_i),
+      .pop_data_o  (wr_queue_head),
+      .count_o     (wr_queue_count_unused)
+  );
+
+  // A write that follows an older trim of its LBA waits for the trim to leave
+  assign wr_unit_valid_o = wr_queue_valid && ((wr_queue_head.kind == WU_FLUSH) || !win_wait);
+  assign wr_unit_o = wr_queue_head;
+
+  // ---------------------------------------------------------------------------
+  // Write completions
+  // ---------------------------------------------------------------------------
+
+  logic done_valid_q;
+  wr_done_kind_e done_kind_q;
+  logic [SectorsPerPage-1:0][TagW-1:0] done_tags_q;
+  logic [SectorsPerPage-1:0] done_left_q;
+  logic [SectorsPerPage-1:0] done_left_next;
+  logic [SectorW-1:0] done_sector;
+  logic [SectorsPerPage-1:0] done_sector_vec;
+  logic [TagW-1:0] done_tag;
+  logic done_is_flush;
+  logic done_cmd_done;
+  logic done_fire;
+  logic fence_ready;
+
+  assign wr_done_ready_o = active_q && !done_valid_q;
+
+  // Take the sectors of a page one per cycle
+  always_comb begin
+    done_sector = '0;
+    for (int s = SectorsPerPage - 1; s >= 0; s--) begin
+      if (done_left_q[s]) begin
+        done_sector = SectorW'(s);
+      end
+    end
+    done_sector_vec = '0;
+    done_sector_vec[done_sector] = 1'b1;
+  end
+
+  assign done_left_next = done_left_q & ~done_sector_vec;
+  assign done_is_flush = (done_kind_q == WD_FLUSH);
+  assign done_tag = done_tags_q[done_sector];
+  assign done_cmd_done = done_is_flush || !slot_found[SlotPortWrite] || slot_last[SlotPortWrite];
+  assign done_fire = done_valid_q && (!done_cmd_done || fence_ready);
+
+  // A flush marker comes back with its tag in sector 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_kind_q  <= WD_UNITS;
+      done_tags_q  <= '0;
+      done_left_q  <= '0;
+    end else begin
+      if (wr_done_valid_i && wr_done_ready_o) begin
+        done_kind_q <= wr_done_i.kind;
+        done_tags_q <= wr_done_i.tag;
+        if (wr_done_i.kind == WD_FLUSH) begin
+          done_valid_q <= 1'b1;
+          done_left_q  <= SectorsPerPage'(1);
+        end else begin
+          done_valid_q <= (wr_done_i.mask != '0);
+          done_left_q  <= wr_done_i.mask;
+        end
+      end else if (done_fire) begin
+        done_left_q <= done_left_next;
+        if (done_left_next == '0) begin
+          done_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign slot_done[SlotPortWrite] = done_fire && !done_is_flush;
+  assign slot_tag[SlotPortWrite] = done_tag;
+  assign slot_uncorr[SlotPortWrite] = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Completion port
+  // ---------------------------------------------------------------------------
+
+  logic cpl_empty;
+
+  mdn_front_cpl u_cpl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rd_valid_i      (rd_valid),
+      .rd_pop_o        (rd_pop),
+      .rd_i            (rd_head),
+      .fence_push_i    (done_fire && done_cmd_done),
+      .fence_ready_o   (fence_ready),
+      .fence_tag_i     (done_tag),
+      .fence_stamp_i   (fence_stamp),
+      .stamp_oldest_i  (stamp_oldest_o),
+      .trim_push_i     (trim_cpl_push),
+      .trim_ready_o    (trim_cpl_ready),
+      .trim_tag_i      (map_queue_head.ctx[MapCtxW-1-:TagW]),
+      .err_push_i      (intake_log),
+      .err_ready_o     (err_cpl_ready),
+      .err_i           (err_cpl),
+      .host_cpl_valid_o(host_cpl_valid_o),
+      .host_cpl_ready_i(host_cpl_ready_i),
+      .host_cpl_o      (host_cpl_o),
+      .tag_free_o      (tag_free),
+      .tag_free_tag_o  (tag_free_tag),
+      .stamp_free_o    (stamp_free),
+      .stamp_free_idx_o(stamp_free_idx),
+      .empty_o         (cpl_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  logic err_valid_q;
+  err_entry_t err_q;
+  logic err_dropped_q;
+  logic log_new;
+  logic log_take;
+  err_entry_t log_entry;
+
+  // Intake and lookups never log in the same cycle
+  always_comb begin
+    log_entry = '0;
+    log_entry.src = ERR_SRC_FRONT;
+    if (intake_log) begin
+      log_entry.code = intake_code;
+      log_entry.info = {err_dropped_q, intake_info[30:0]};
+    end else begin
+      log_entry.code = ERR_AXI;
+      log_entry.info = {err_dropped_q, lookup_info};
+    end
+  end
+
+  assign log_new  = intake_log || lookup_log;
+  assign log_take = !err_valid_q || err_ready_i;
+
+  // Hold one entry, and flag the next one after a drop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_dropped_q <= 1'b0;
+    end else begin
+      if (log_new && log_take) begin
+        err_valid_q <= 1'b1;
+        err_q <= log_entry;
+        err_dropped_q <= 1'b0;
+      end else begin
+        if (err_ready_i) begin
+          err_valid_q <= 1'b0;
+        end
+        if (log_new) begin
+          err_dropped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+
+  logic idle_q;
+  logic idle_d;
+
+  assign idle_d = intake_empty && !split_active_q && !s_valid_q && !c_valid_q && win_empty &&
+      !map_queue_valid && lookups_empty && !wr_queue_valid && !hit_queue_valid && tagpipe_empty && cpl_empty &&
+      !done_valid_q && slots_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle_d;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+  // Configuration fields that other units use
+  logic cfg_unused;
+  assign cfg_unused = ^{cfg_i.quiesce, cfg_i.l2p_base, cfg_i.record_base, cfg_i.staging_base,
+                        cfg_i.table_base, cfg_i.buffer_base, cfg_i.parity_handle_base,
+                        cfg_i.pad_handle, cfg_i.summary_handle_base, cfg_i.gc_handle_base,
+                        cfg_i.gc_handle_count, cfg_i.recon_handle_base, cfg_i.pad_idle,
+                        cfg_i.read_burst, cfg_i.fail_threshold, cfg_i.gc_threshold,
+                        cfg_i.wl_threshold, intake_info[31], slot_unused_uncorr};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MDN_ASSERT_HANDSHAKE(mdn_front_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_front_wr_unit, wr_unit_valid_o, wr_unit_ready_i, wr_unit_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_front_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT_KNOWN(mdn_front_map_rsp_valid_known, map_rsp_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
+  `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
+  `MDN_ASSERT(mdn_front_split_count,
+              split_active_q && (split_kind_q != UK_FLUSH) |-> split_left_q != '0)
+  `MDN_COVER(mdn_front_window_stall, split_active_q && split_needs_win && !win_free_valid)
+  `MDN_COVER(mdn_front_trim_parked, park_take)
+  `MDN_COVER(mdn_front_log_drop, log_new && !log_take)
+
+endmodule

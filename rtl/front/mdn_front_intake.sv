@@ -1,0 +1,244 @@
+// Front end command intake
+
+`include "mdn_assert.svh"
+
+module mdn_front_intake
+  import mdn_pkg::*;
+  import mdn_front_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            enable_i,
+    input logic [LbaW-1:0] capacity_i,
+
+    // Host command port
+    input  logic      host_cmd_valid_i,
+    output logic      host_cmd_ready_o,
+    input  host_cmd_t host_cmd_i,
+
+    // Checked commands toward the splitter
+    output logic      cmd_valid_o,
+    input  logic      cmd_pop_i,
+    output host_cmd_t cmd_o,
+
+    // Unit counter of a multi-unit command
+    input  logic              slot_free_i,
+    output logic              slot_alloc_o,
+    output logic [CountW-1:0] slot_count_o,
+
+    // Tag table word of a read
+    output logic                 table_hold_o,
+    output logic                 table_we_o,
+    output logic      [TagW-1:0] table_tag_o,
+    output tag_word_t            table_word_o,
+
+    // Rejected commands
+    output logic             err_push_o,
+    input  logic             err_ready_i,
+    output err_cpl_t         err_cpl_o,
+    output err_code_e        err_code_o,
+    output logic      [31:0] err_info_o,
+
+    // Command completions taken by the host
+    input logic                 tag_free_i,
+    input logic [     TagW-1:0] tag_free_tag_i,
+    input logic                 stamp_free_i,
+    input logic [StampIdxW-1:0] stamp_free_idx_i,
+
+    // Read stamps
+    output logic [StampW-1:0] stamp_next_o,
+    output logic [StampW-1:0] stamp_oldest_o,
+    output logic [StampW-1:0] fence_stamp_o,
+
+    output logic empty_o
+);
+
+  localparam int unsigned SumW = LbaW + 1;
+  localparam int unsigned InflightW = $clog2(NumTags + 1);
+  localparam int unsigned CmdCountW = $clog2(CmdQueueDepth + 1);
+  localparam logic [2:0] LastOp = 3'(HOST_FLUSH);
+
+  logic active_q;
+  logic a_valid_q;
+  host_cmd_t a_cmd_q;
+  logic b_valid_q;
+  host_cmd_t b_cmd_q;
+  logic [SumW-1:0] b_sum_q;
+  logic [NumTags-1:0] inflight_q;
+  logic [InflightW-1:0] inflight_count_q;
+
+  logic cmd_accept;
+  logic a_move;
+  logic b_fire;
+  logic b_accept;
+  logic b_error;
+  logic b_read;
+  logic b_units;
+  logic b_need_slot;
+  host_status_e b_status;
+  logic cmdq_ready;
+  logic span_full;
+  logic settled;
+  logic [StampIdxW-1:0] stamp_take;
+  logic [CmdCountW-1:0] cmdq_count_unused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Take at most one command every second cycle
+  assign host_cmd_ready_o = active_q && enable_i && !a_valid_q;
+  assign cmd_accept = host_cmd_valid_i && host_cmd_ready_o;
+  assign a_move = a_valid_q && (!b_valid_q || b_fire);
+
+  // Add the count in A, check in B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_cmd_q   <= '0;
+      b_valid_q <= 1'b0;
+      b_cmd_q   <= '0;
+      b_sum_q   <= '0;
+    end else begin
+      if (cmd_accept) begin
+        a_valid_q <= 1'b1;
+        a_cmd_q   <= host_cmd_i;
+      end else if (a_move) begin
+        a_valid_q <= 1'b0;
+      end
+      if (a_move) begin
+        b_valid_q <= 1'b1;
+        b_cmd_q   <= a_cmd_q;
+        b_sum_q   <= SumW'(a_cmd_q.lba) + SumW'(a_cmd_q.count);
+      end else if (b_fire) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Check in priority order: op, tag, count, range
+  assign b_units = (b_cmd_q.op == HOST_READ) || (b_cmd_q.op == HOST_WRITE) ||
+      (b_cmd_q.op == HOST_TRIM);
+  assign b_read = (b_cmd_q.op == HOST_READ);
+  assign b_need_slot = b_units && (b_cmd_q.count > CountW'(1));
+
+  always_comb begin
+    if (3'(b_cmd_q.op) > LastOp) begin
+      b_status = HST_BAD_OP;
+    end else if (inflight_q[b_cmd_q.tag]) begin
+      b_status = HST_TAG_BUSY;
+    end else if (b_units && (b_cmd_q.count == '0)) begin
+      b_status = HST_ZERO_COUNT;
+    end else if (b_units && (b_sum_q > SumW'(capacity_i))) begin
+      b_status = HST_RANGE;
+    end else begin
+      b_status = HST_OK;
+    end
+  end
+
+  // Every read takes a stamp, also a rejected one, and holds it until its completion
+  assign b_error = (b_status != HST_OK);
+  assign b_fire = b_valid_q && (!b_read || !span_full) &&
+      (b_error ? err_ready_i : (cmdq_ready && (!b_need_slot || slot_free_i)));
+  assign b_accept = b_fire && !b_error;
+
+  assign slot_alloc_o = b_accept && b_need_slot;
+  assign slot_count_o = b_cmd_q.count;
+
+  // Hold the table port for a read in B that has room to go, before its checks settle.
+  // A read that cannot go must not hold it, or it would wait on the completions behind it.
+  assign table_hold_o = b_valid_q && b_read && !span_full && cmdq_ready &&
+      (!b_need_slot || slot_free_i);
+  assign table_we_o = b_accept && b_read;
+  assign table_tag_o = b_cmd_q.tag;
+
+  always_comb begin
+    table_word_o = '0;
+    table_word_o.stamp = stamp_take;
+    table_word_o.handle = b_cmd_q.handle;
+  end
+
+  assign err_push_o = b_fire && b_error;
+  assign err_cpl_o  = '{tag: b_cmd_q.tag, status: b_status, read: b_read, stamp: stamp_take};
+
+  always_comb begin
+    case (b_status)
+      HST_RANGE: err_code_o = ERR_HOST_RANGE;
+      HST_ZERO_COUNT: err_code_o = ERR_HOST_COUNT;
+      HST_TAG_BUSY: err_code_o = ERR_HOST_TAG;
+      default: err_code_o = ERR_HOST_OP;
+    endcase
+  end
+
+  assign err_info_o = {5'h00, 3'(b_cmd_q.op), b_cmd_q.tag, b_cmd_q.count};
+
+  mdn_fifo #(
+      .Width($bits(host_cmd_t)),
+      .Depth(CmdQueueDepth)
+  ) u_cmd_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(b_accept),
+      .push_ready_o(cmdq_ready),
+      .push_data_i (b_cmd_q),
+      .pop_valid_o (cmd_valid_o),
+      .pop_ready_i (cmd_pop_i),
+      .pop_data_o  (cmd_o),
+      .count_o     (cmdq_count_unused)
+  );
+
+  // Tags in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+      inflight_count_q <= '0;
+    end else begin
+      for (int i = 0; i < NumTags; i++) begin
+        if (b_accept && (b_cmd_q.tag == TagW'(i))) begin
+          inflight_q[i] <= 1'b1;
+        end else if (tag_free_i && (tag_free_tag_i == TagW'(i))) begin
+          inflight_q[i] <= 1'b0;
+        end
+      end
+      if (b_accept && !tag_free_i) begin
+        inflight_count_q <= inflight_count_q + 1'b1;
+      end else if (!b_accept && tag_free_i) begin
+        inflight_count_q <= inflight_count_q - 1'b1;
+      end
+    end
+  end
+
+  mdn_front_stamps u_stamps (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (b_fire && b_read),
+      .stamp_o       (stamp_take),
+      .span_full_o   (span_full),
+      .clear_i       (stamp_free_i),
+      .clear_idx_i   (stamp_free_idx_i),
+      .stamp_next_o  (stamp_next_o),
+      .stamp_oldest_o(stamp_oldest_o),
+      .settled_o     (settled)
+  );
+
+  // Reads already accepted but not yet stamped take the next stamps
+  assign fence_stamp_o = stamp_next_o + StampW'(a_valid_q && (a_cmd_q.op == HOST_READ)) +
+      StampW'(b_valid_q && b_read);
+
+  assign empty_o = !cmd_accept && !a_valid_q && !b_valid_q && !cmd_valid_o &&
+      (inflight_count_q == '0) && settled;
+
+  `MDN_ASSERT_HANDSHAKE(mdn_front_intake_cmd, host_cmd_valid_i, host_cmd_ready_o, host_cmd_i)
+  `MDN_ASSERT_KNOWN(mdn_front_intake_valid_known, host_cmd_valid_i)
+  `MDN_ASSERT(mdn_front_intake_rate, cmd_accept |=> !host_cmd_ready_o)
+  `MDN_ASSERT(mdn_front_intake_tag_free, tag_free_i |-> inflight_q[tag_free_tag_i])
+  `MDN_ASSERT(mdn_front_intake_count, inflight_count_q <= InflightW'(NumTags))
+  `MDN_ASSERT(mdn_front_intake_free_other, tag_free_i && b_accept |-> tag_free_tag_i != b_cmd_q.tag)
+  `MDN_COVER(mdn_front_intake_span_full, b_valid_q && b_read && span_full)
+  `MDN_COVER(mdn_front_intake_reject, err_push_o)
+
+endmodule

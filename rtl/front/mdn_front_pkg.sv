@@ -1,0 +1,112 @@
+// Front end internal types
+
+package mdn_front_pkg;
+
+  import mdn_pkg::*;
+
+  // Queue depths and limits
+  localparam int unsigned CmdQueueDepth = 2;
+  localparam int unsigned MapQueueDepth = 4;
+  localparam int unsigned LookupSlots = 16;
+  localparam int unsigned LookupIdxW = $clog2(LookupSlots);
+  localparam int unsigned WrQueueDepth = 4;
+  localparam int unsigned HitQueueDepth = 4;
+  localparam int unsigned RdCplQueueDepth = 4;
+  localparam int unsigned RdReqQueueDepth = 2;
+  localparam int unsigned LookupCplDepth = 4;
+  localparam int unsigned FenceDepth = 32;
+  localparam int unsigned TrimCplDepth = 4;
+  localparam int unsigned ErrCplDepth = 2;
+
+  // Counters of multi-unit commands
+  localparam int unsigned CmdSlots = 32;
+  localparam int unsigned SlotIdxW = $clog2(CmdSlots);
+  localparam int unsigned NumSlotPorts = 3;
+  localparam int unsigned SlotPortRead = 0;
+  localparam int unsigned SlotPortTrim = 1;
+  localparam int unsigned SlotPortWrite = 2;
+
+  // Read stamps in flight are kept within one bitmap of 256
+  localparam int unsigned StampIdxW = 8;
+  localparam int unsigned StampSlots = 1 << StampIdxW;
+  localparam int unsigned StampSpanLimit = 250;
+
+  // Tag table word
+  localparam int unsigned TagWordW = 32;
+  localparam int unsigned TagWordSpareW = TagWordW - StampIdxW - HandleW;
+
+  typedef struct packed {
+    logic [TagWordSpareW-1:0] spare;
+    logic [StampIdxW-1:0]     stamp;
+    logic [HandleW-1:0]       handle;
+  } tag_word_t;
+
+  // Unit kinds leaving the splitter
+  typedef enum logic [1:0] {
+    UK_READ  = 2'd0,
+    UK_WRITE = 2'd1,
+    UK_TRIM  = 2'd2,
+    UK_FLUSH = 2'd3
+  } unit_kind_e;
+
+  typedef struct packed {
+    unit_kind_e         kind;
+    logic [TagW-1:0]    tag;
+    logic [CountW-1:0]  unit;
+    logic [LbaW-1:0]    lba;
+    logic [HandleW-1:0] handle;
+    logic [WinIdxW-1:0] win;
+  } split_unit_t;
+
+  // Read unit answer entering the tag pipeline
+  typedef struct packed {
+    logic [TagW-1:0]    tag;
+    logic [CountW-1:0]  unit;
+    unit_loc_e          loc;
+    logic [HandleW-1:0] handle;
+  } rd_event_t;
+
+  // Read unit completion waiting for the port
+  typedef struct packed {
+    logic [TagW-1:0]      tag;
+    logic [CountW-1:0]    unit;
+    unit_loc_e            loc;
+    logic [HandleW-1:0]   handle;
+    logic                 last;
+    logic                 uncorr;
+    logic [StampIdxW-1:0] stamp;
+  } rd_cpl_entry_t;
+
+  // Lookup answer kept until the tag pipeline takes it
+  typedef struct packed {
+    logic [TagW-1:0]   tag;
+    logic [CountW-1:0] unit;
+    l2p_entry_t        entry;
+    logic              error;
+  } lookup_rsp_t;
+
+
+  // Map request as queued
+  typedef struct packed {
+    logic               trim;
+    logic [LbaW-1:0]    lba;
+    logic [MapCtxW-1:0] ctx;
+  } map_entry_t;
+
+  // Write or flush waiting for the read fence
+  typedef struct packed {
+    logic [TagW-1:0]   tag;
+    logic [StampW-1:0] stamp;
+  } fence_entry_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]      tag;
+    host_status_e         status;
+    logic                 read;
+    logic [StampIdxW-1:0] stamp;
+  } err_cpl_t;
+
+  // Map request context of a trim update
+  localparam int unsigned TrimCtxPadW = MapCtxW - TagW - WinIdxW;
+
+endpackage

@@ -1,0 +1,125 @@
+// Front end unit counters of multi-unit commands
+
+`include "mdn_assert.svh"
+
+module mdn_front_slots
+  import mdn_pkg::*;
+  import mdn_front_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Counter allocation at intake
+    output logic              free_valid_o,
+    input  logic              alloc_i,
+    input  logic [  TagW-1:0] alloc_tag_i,
+    input  logic [CountW-1:0] alloc_count_i,
+
+    // Unit done ports, looked up by tag
+    input  logic [NumSlotPorts-1:0]           done_i,
+    input  logic [NumSlotPorts-1:0][TagW-1:0] done_tag_i,
+    input  logic [NumSlotPorts-1:0]           done_uncorr_i,
+    output logic [NumSlotPorts-1:0]           found_o,
+    output logic [NumSlotPorts-1:0]           last_o,
+    output logic [NumSlotPorts-1:0]           uncorr_o,
+
+    output logic empty_o
+);
+
+  logic [CmdSlots-1:0] valid_q;
+  logic [CmdSlots-1:0] uncorr_q;
+  logic [CmdSlots-1:0] one_left_q;
+  logic [TagW-1:0] tag_q[CmdSlots];
+  logic [CountW-1:0] left_q[CmdSlots];
+
+  logic [CmdSlots-1:0] alloc_vec;
+  logic [NumSlotPorts-1:0][CmdSlots-1:0] hit;
+  logic [CmdSlots-1:0] dec_vec;
+  logic [CmdSlots-1:0] dec_uncorr;
+  logic [SlotIdxW-1:0] free_idx;
+  logic free_found;
+
+  // Find the lowest free counter
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int i = CmdSlots - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_found = 1'b1;
+        free_idx   = SlotIdxW'(i);
+      end
+    end
+    alloc_vec = '0;
+    if (alloc_i) begin
+      alloc_vec[free_idx] = 1'b1;
+    end
+  end
+
+  assign free_valid_o = free_found;
+
+  // Look up each port's tag
+  always_comb begin
+    dec_vec = '0;
+    dec_uncorr = '0;
+    for (int p = 0; p < NumSlotPorts; p++) begin
+      for (int i = 0; i < CmdSlots; i++) begin
+        hit[p][i] = valid_q[i] && (tag_q[i] == done_tag_i[p]);
+      end
+      found_o[p]  = |hit[p];
+      last_o[p]   = |(hit[p] & one_left_q);
+      uncorr_o[p] = |(hit[p] & uncorr_q);
+      if (done_i[p]) begin
+        dec_vec = dec_vec | hit[p];
+        if (done_uncorr_i[p]) begin
+          dec_uncorr = dec_uncorr | hit[p];
+        end
+      end
+    end
+  end
+
+  // Count down, free at the last unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      uncorr_q <= '0;
+      one_left_q <= '0;
+      for (int i = 0; i < CmdSlots; i++) begin
+        tag_q[i]  <= '0;
+        left_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < CmdSlots; i++) begin
+        if (alloc_vec[i]) begin
+          valid_q[i] <= 1'b1;
+          uncorr_q[i] <= 1'b0;
+          tag_q[i] <= alloc_tag_i;
+          left_q[i] <= alloc_count_i;
+          one_left_q[i] <= (alloc_count_i == CountW'(1));
+        end else if (dec_vec[i]) begin
+          left_q[i] <= left_q[i] - 1'b1;
+          one_left_q[i] <= (left_q[i] == CountW'(2));
+          uncorr_q[i] <= uncorr_q[i] | dec_uncorr[i];
+          if (one_left_q[i]) begin
+            valid_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign empty_o = (valid_q == '0);
+
+  `MDN_ASSERT(mdn_front_slots_alloc_free, alloc_i |-> free_found)
+  `MDN_ASSERT(mdn_front_slots_alloc_many, alloc_i |-> alloc_count_i > CountW'(1))
+  `MDN_ASSERT(mdn_front_slots_onehot_0, $onehot0(hit[0]))
+  `MDN_ASSERT(mdn_front_slots_onehot_1, $onehot0(hit[1]))
+  `MDN_ASSERT(mdn_front_slots_onehot_2, $onehot0(hit[2]))
+  `MDN_ASSERT(mdn_front_slots_ports_01,
+              done_i[0] && done_i[1] && found_o[0] && found_o[1] |-> done_tag_i[0] != done_tag_i[1])
+  `MDN_ASSERT(mdn_front_slots_ports_02,
+              done_i[0] && done_i[2] && found_o[0] && found_o[2] |-> done_tag_i[0] != done_tag_i[2])
+  `MDN_ASSERT(mdn_front_slots_ports_12,
+              done_i[1] && done_i[2] && found_o[1] && found_o[2] |-> done_tag_i[1] != done_tag_i[2])
+  `MDN_COVER(mdn_front_slots_full, valid_q == '1)
+
+endmodule

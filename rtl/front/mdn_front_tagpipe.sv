@@ -1,0 +1,245 @@
+// Front end tag table and read unit completions
+
+`include "mdn_assert.svh"
+
+module mdn_front_tagpipe
+  import mdn_pkg::*;
+  import mdn_front_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tag table write at intake
+    input logic                 table_hold_i,
+    input logic                 table_we_i,
+    input logic      [TagW-1:0] table_tag_i,
+    input tag_word_t            table_word_i,
+
+    // Units answered from the window
+    input  logic      hit_valid_i,
+    output logic      hit_ready_o,
+    input  rd_event_t hit_i,
+
+    // Units answered by their lookup
+    input  logic      lookup_valid_i,
+    output logic      lookup_ready_o,
+    input  rd_event_t lookup_i,
+
+    // Scheduler and reconstruction answers
+    input  logic    rd_cpl_valid_i,
+    output logic    rd_cpl_ready_o,
+    input  rd_cpl_t rd_cpl_i,
+    input  logic    recon_cpl_valid_i,
+    output logic    recon_cpl_ready_o,
+    input  rd_cpl_t recon_cpl_i,
+
+    // Read unit completions toward the port
+    output logic          cpl_valid_o,
+    input  logic          cpl_pop_i,
+    output rd_cpl_entry_t cpl_o,
+
+    // Unit counter of multi-unit reads
+    output logic            slot_done_o,
+    output logic [TagW-1:0] slot_tag_o,
+    output logic            slot_uncorr_o,
+    input  logic            slot_found_i,
+    input  logic            slot_last_i,
+    input  logic            slot_uncorr_i,
+
+    output logic empty_o
+);
+
+  localparam int unsigned NumSources = 4;
+  localparam int unsigned SrcHit = 0;
+  localparam int unsigned SrcLookup = 1;
+  localparam int unsigned SrcRdCpl = 2;
+  localparam int unsigned SrcRecon = 3;
+  localparam int unsigned CplCountW = $clog2(RdCplQueueDepth + 1);
+
+  logic active_q;
+  logic t1_valid_q;
+  rd_event_t t1_q;
+  logic t2_valid_q;
+  rd_event_t t2_q;
+  logic [StampIdxW-1:0] t2_stamp_q;
+  logic [HandleW-1:0] t2_handle_q;
+
+  rd_event_t rd_cpl_event;
+  rd_event_t recon_event;
+  rd_event_t issue_event;
+  logic [NumSources-1:0] src_req;
+  logic [NumSources-1:0] src_gnt;
+  logic issue;
+  logic issue_ok;
+  logic [CplCountW-1:0] cpl_count;
+  logic [2:0] cpl_pending;
+  logic [TagWordW-1:0] table_rdata;
+  tag_word_t table_word;
+  logic [TagWordSpareW-1:0] table_spare_unused;
+  logic answer_mask_unused;
+  logic [HandleW-1:0] own_handle;
+  rd_cpl_entry_t cpl_entry;
+  logic cpl_push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Map scheduler and reconstruction answers to a unit location
+  function automatic rd_event_t read_answer(logic [RdCtxW-1:0] ctx, rd_status_e status,
+                                            logic [HandleW-1:0] fwd_handle, logic fwd_gc);
+    rd_event_t event_out;
+    event_out = '0;
+    event_out.tag = ctx[RdCtxW-1-:TagW];
+    event_out.unit = ctx[CountW-1:0];
+    case (status)
+      RD_OK:   event_out.loc = LOC_OWN;
+      RD_FORWARD: begin
+        event_out.loc = fwd_gc ? LOC_GC : LOC_WRITE;
+        event_out.handle = fwd_handle;
+      end
+      default: event_out.loc = LOC_UNCORR;
+    endcase
+    return event_out;
+  endfunction
+
+  assign rd_cpl_event = read_answer(
+      rd_cpl_i.ctx, rd_cpl_i.status, rd_cpl_i.fwd_handle, rd_cpl_i.fwd_gc
+  );
+  assign recon_event = read_answer(
+      recon_cpl_i.ctx, recon_cpl_i.status, recon_cpl_i.fwd_handle, recon_cpl_i.fwd_gc
+  );
+
+  // Sector masks of a one-sector read repeat the status
+  assign answer_mask_unused = ^{rd_cpl_i.uncorr_mask, recon_cpl_i.uncorr_mask};
+
+  // Reserve room in the completion queue for every unit in the pipeline
+  assign cpl_pending = 3'(cpl_count) + 3'(t1_valid_q) + 3'(t2_valid_q);
+
+  // Intake writes own the table port in their cycle
+  assign issue_ok = active_q && !table_hold_i && (cpl_pending < 3'(RdCplQueueDepth));
+
+  assign src_req[SrcHit] = issue_ok && hit_valid_i;
+  assign src_req[SrcLookup] = issue_ok && lookup_valid_i;
+  assign src_req[SrcRdCpl] = issue_ok && rd_cpl_valid_i;
+  assign src_req[SrcRecon] = issue_ok && recon_cpl_valid_i;
+
+  mdn_rr_arb #(
+      .N(NumSources)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (src_req),
+      .gnt_o    (src_gnt),
+      .advance_i(issue)
+  );
+
+  assign issue = |src_gnt;
+  assign hit_ready_o = src_gnt[SrcHit];
+  assign lookup_ready_o = src_gnt[SrcLookup];
+  assign rd_cpl_ready_o = src_gnt[SrcRdCpl];
+  assign recon_cpl_ready_o = src_gnt[SrcRecon];
+
+  always_comb begin
+    issue_event = hit_i;
+    if (src_gnt[SrcLookup]) begin
+      issue_event = lookup_i;
+    end else if (src_gnt[SrcRdCpl]) begin
+      issue_event = rd_cpl_event;
+    end else if (src_gnt[SrcRecon]) begin
+      issue_event = recon_event;
+    end
+  end
+
+  // Tag table
+  mdn_ram_sp #(
+      .Words(NumTags),
+      .Width(TagWordW)
+  ) u_table (
+      .clk_i  (clk_i),
+      .req_i  (issue || table_we_i),
+      .we_i   (table_we_i),
+      .addr_i (table_we_i ? table_tag_i : issue_event.tag),
+      .wdata_i(table_word_i),
+      .rdata_o(table_rdata)
+  );
+
+  assign table_word = table_rdata;
+  assign table_spare_unused = table_word.spare;
+
+  // Carry the unit while the table reads, then register the word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+      t1_q <= '0;
+      t2_valid_q <= 1'b0;
+      t2_q <= '0;
+      t2_stamp_q <= '0;
+      t2_handle_q <= '0;
+    end else begin
+      t1_valid_q <= issue;
+      if (issue) begin
+        t1_q <= issue_event;
+      end
+      t2_valid_q <= t1_valid_q;
+      if (t1_valid_q) begin
+        t2_q <= t1_q;
+        t2_stamp_q <= table_word.stamp;
+        t2_handle_q <= table_word.handle;
+      end
+    end
+  end
+
+  assign own_handle = t2_handle_q + HandleW'(t2_q.unit);
+
+  // Count the unit against its command
+  assign slot_done_o = t2_valid_q;
+  assign slot_tag_o = t2_q.tag;
+  assign slot_uncorr_o = (t2_q.loc == LOC_UNCORR);
+
+  always_comb begin
+    cpl_entry = '0;
+    cpl_entry.tag = t2_q.tag;
+    cpl_entry.unit = t2_q.unit;
+    cpl_entry.loc = t2_q.loc;
+    cpl_entry.stamp = t2_stamp_q;
+    cpl_entry.last = !slot_found_i || slot_last_i;
+    cpl_entry.uncorr = (t2_q.loc == LOC_UNCORR) || (slot_found_i && slot_uncorr_i);
+    case (t2_q.loc)
+      LOC_OWN: cpl_entry.handle = own_handle;
+      LOC_WRITE, LOC_GC: cpl_entry.handle = t2_q.handle;
+      default: cpl_entry.handle = '0;
+    endcase
+  end
+
+  mdn_fifo #(
+      .Width($bits(rd_cpl_entry_t)),
+      .Depth(RdCplQueueDepth)
+  ) u_cpl_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(t2_valid_q),
+      .push_ready_o(cpl_push_ready),
+      .push_data_i (cpl_entry),
+      .pop_valid_o (cpl_valid_o),
+      .pop_ready_i (cpl_pop_i),
+      .pop_data_o  (cpl_o),
+      .count_o     (cpl_count)
+  );
+
+  assign empty_o = !t1_valid_q && !t2_valid_q && !cpl_valid_o;
+
+  `MDN_ASSERT(mdn_front_tagpipe_hold, table_we_i |-> table_hold_i)
+  `MDN_ASSERT(mdn_front_tagpipe_cpl_room, t2_valid_q |-> cpl_push_ready)
+  `MDN_ASSERT(mdn_front_tagpipe_grant_onehot, $onehot0(src_gnt))
+  `MDN_ASSERT(mdn_front_tagpipe_rd_src, rd_cpl_valid_i |-> rd_cpl_i.src == RSRC_HOST)
+  `MDN_ASSERT(mdn_front_tagpipe_recon_src, recon_cpl_valid_i |-> recon_cpl_i.src == RSRC_HOST)
+  `MDN_ASSERT_KNOWN(mdn_front_tagpipe_rd_cpl_valid_known, rd_cpl_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_front_tagpipe_recon_valid_known, recon_cpl_valid_i)
+  `MDN_COVER(mdn_front_tagpipe_write_blocks_read, table_we_i && (hit_valid_i || rd_cpl_valid_i))
+
+endmodule
