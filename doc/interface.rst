@@ -132,7 +132,11 @@ Every burst is INCR with 16-byte beats (``size`` 4). Signals are named
 signals. IDs carry the requesting unit in bits [5:4]. Responses with
 different IDs can return in any order. Responses with the same ID must return
 in request order, and writes with the same ID must take effect in order.
-``SLVERR`` and ``DECERR`` are reported and logged, never used as data.
+The beats of one read burst must not be interleaved with beats of another
+burst. ``SLVERR`` and ``DECERR`` are logged and never used as data. The map
+cache issues a failed L2P read or write again until it succeeds, because an
+update it has already accepted must not be lost, so a DRAM that keeps failing
+stalls translation.
 
 DRAM holds the L2P table, the superblock records, the P2L staging areas and
 the superblock table image (see `DRAM layout`_). The buffer is addressed by

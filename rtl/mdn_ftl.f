@@ -21,6 +21,7 @@ rtl/lib/mdn_axi_wr_arb.sv
 -f rtl/front/front.f
 
 // Map cache (rtl/mapc)
+-f rtl/mapc/mdn_mapc.f
 
 // Allocator (rtl/alloc)
 -f rtl/alloc/mdn_alloc.f

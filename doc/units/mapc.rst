@@ -1,0 +1,264 @@
+Map cache
+=========
+
+The map cache (``mdn_mapc``) keeps recently used lines of the L2P table on
+chip and serves lookups, updates and conditional updates for the front end,
+the allocator, garbage collection and rebuild. The four requesters reach it
+through ``mdn_map_arb``, which grants one request per cycle round robin,
+writes the port index into ``req.src`` and routes each response back by
+``rsp.src``. The order in which the arbiter grants requests is the order in
+which the map cache applies them to a line.
+
+A line is 32 bytes and holds the entries of eight consecutive LBAs. The cache
+has ``CacheLines`` lines in four ways, so ``CacheLines / 4`` sets. The set of
+an LBA is ``lba[SetIdxW+2:3]`` and its tag is the rest of ``lba[31:3]``.
+Replacement is a three-bit pseudo-LRU tree per set. The cache is write-back.
+An update marks its line dirty, and a dirty line reaches DRAM only when it is
+evicted or cleaned.
+
+Operation
+---------
+
+Every request enters a seven-stage pipeline. Fills, replays and clean steps
+use the same pipeline, so one array access schedule covers all of them.
+
+===== ===================================================================
+Stage Work
+===== ===================================================================
+S0    Choose one operation, read the tag word of its set, and for a fill or
+      a replay read the head of its replay list.
+S1    Register the tag word. Compare the line with the 16 MSHR lines and
+      the two write-back lines. Add the line offset to ``L2P_BASE``.
+S2    Compare the four tags. Decide hit, merge, new miss, fill victim or
+      clean way. Allocate an MSHR and push the DRAM read. Update the
+      pseudo-LRU bits.
+S3    Write the tag word (new line, dirty bit set or cleared). Read the data
+      word of the hit way or of a dirty victim.
+S4    Register the data word, or the fill data. Move a dirty victim or a
+      cleaned line into the write-back buffer.
+S5    Select the entry, compare it with the expected value, build the new
+      line, and push the response and the valid-count change.
+S6    Write the data word.
+===== ===================================================================
+
+The issue stage takes, in this order of priority, a fill from DRAM, a fill
+from the write-back buffer, a replay, a new request and a clean step.
+
+A lookup or update whose line is in the cache (and has no MSHR) completes in
+the pipeline. A request whose line has an MSHR is appended to that MSHR's
+replay list, even when the line has already been installed, so that replays
+always go before newer requests to the line. A request that finds neither
+takes a free MSHR and one entry of the replay queue, and a two-beat read of
+``L2P_BASE + line * 32`` is issued with the MSHR index as AXI ID. A miss to a
+line that sits in the write-back buffer takes an MSHR as well, but its fill
+copies the line from the buffer and no DRAM read is issued.
+
+When the line arrives, the fill operation picks a victim way (an invalid way,
+else the pseudo-LRU way, else any way not held by a line that still replays),
+installs the line and applies the first request of the list in the same
+pass. If that was the only request, the MSHR is released as the fill issues.
+Otherwise the MSHR keeps the way locked and the remaining requests follow as
+replay operations, one per issue, and the last one releases the MSHR.
+
+When every MSHR is busy, a new miss waits in a one-entry park register with
+its decision and its replay entry already made, and it takes the first MSHR
+that is released, in the same cycle as the release. The request input stalls
+while the park register is full and the MSHRs are all in use.
+
+Write-back buffer
+-----------------
+
+Two entries hold evicted or cleaned lines until DRAM has acknowledged their
+write. All writes use AXI ID 0 and the block sends one burst (address and
+two data beats, full strobes) at a time. A line has at most one entry. When a
+line that was refilled from its entry is evicted again before the write
+response, the new data replaces the entry's data and the line is written
+once more after the response, so two writes of one line are never
+outstanding together. An entry is released on a good write response unless a
+miss is still being filled from it.
+
+Storage
+-------
+
+=============== ============ ===============================
+Array           Bits         Default build
+=============== ============ ===============================
+Data            lines x 256  2 x ``fakeram7_256x256``
+Tags            sets x 96    2 x ``fakeram7_128x64``
+Replay records  32 x 90      2 x ``fakeregfile_32x46``
+=============== ============ ===============================
+
+A tag word holds ``{valid, dirty, tag}`` for each of the four ways, way 0 in
+the low bits. The default build uses six macros (18.4 KiB). The proof build (64 lines)
+uses one ``fakeram7_64x256`` for the data, one ``fakeram7_64x256`` for the
+16 x 108 tag words and the same two register files.
+
+A replay record holds the source, context, new entry and expected entry
+(90 bits). The operation code and the entry index within the line stay in
+flops beside the list links, which is what lets the record fit two
+``fakeregfile_32x46``. Everything else is flops: the MSHR table, the list
+heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
+buffer (2 x 256 bits), the fill queue (2 lines), and the response
+(8 x 62 bits), valid-count (8 x 64 bits) and read-address (4 x 52 bits)
+queues. No flop array exceeds 1 Kbit.
+
+A trial synthesis of the default build at the slow corner, before layout,
+gives about 27,500 cells, 5,900 of them flops, and meets a 1,600 ps clock by
+the synthesis estimate of wires and clock tree. The macros are not counted.
+
+Rates
+-----
+
+============================================== =============================
+Traffic                                        Rate
+============================================== =============================
+Lookups hitting different sets                 one per cycle
+Updates hitting different sets                 one per two cycles
+Requests to one set                            one per four cycles
+Lookups missing, 120-cycle DRAM, no stalls     one per 7.69 cycles (measured)
+============================================== =============================
+
+An operation that writes the tag or data array blocks the issue slot three
+cycles after its own, because its tag write and data write fall on the tag
+read and data read of the operation in that slot. An operation of the same
+set issues at the earliest four cycles after the one before it, which lets it
+see that operation's tag write, data write and list changes without a
+bypass.
+
+The miss rate is bounded by the MSHR loop, shared by 16 MSHRs. It takes
+123 cycles from one read address handshake of an MSHR to the next: 120 to the
+first beat, one for the second beat, one in the fill queue, and one for the
+read address that the parked miss pushes when the fill issue releases the
+MSHR to it.
+
+Stalls
+------
+
+Nothing is lost when a resource runs out. These are the cases in which the
+request input stalls, from the most to the least common.
+
+* All 16 MSHRs are busy and a miss is already parked.
+* The 32-entry replay queue cannot take every request that might still miss
+  in S1 and S2.
+* The response queue or, for an update, the valid-count queue cannot take
+  the answers of the operations already in flight. Fills and replays stop as
+  well, so backpressure on ``rsp`` or ``vc`` backs up the DRAM read data.
+* Another operation of the same set is in S1 to S3, or the operation in S3
+  writes an array.
+* The four-entry read-address queue cannot take the addresses that the
+  misses in S1 and S2 and the parked miss might push, which happens only
+  while DRAM holds ``arready`` low.
+* A fill cannot issue while both write-back entries are busy (it might evict
+  a dirty line), or while all four ways of its set are locked by lines that
+  still replay.
+
+After reset the tag array is cleared one set per cycle, so ``req_ready_o``
+stays low for ``CacheLines / 4`` cycles (128 in the default build).
+
+Rules for verification
+----------------------
+
+These rules complete the interface specification for this unit.
+
+* Requests to one line are applied, and answered, in acceptance order.
+  Answers to different lines can pass each other, and a hit can pass an
+  older miss.
+* A valid-count change is pushed in the same order as the response of its
+  update. An update that writes the value already held sends none.
+* When a line read returns ``SLVERR`` or ``DECERR`` on either beat, the data
+  is dropped, the error is logged and the same MSHR reads the line again.
+  The requests on its replay list keep waiting and are answered from the
+  data of the first good read, so ``rsp.error`` is never set. A DRAM that
+  keeps failing therefore stalls the requests of that line, and later the
+  whole map cache. *Map cache ordering protocol*, section Design rules
+  (``RULE_READ_ERROR_RETRY``), gives the reason: an update has been retired
+  by its requester when it is accepted, so answering it with an error would
+  lose it.
+* A failed write is logged and written again until DRAM accepts it. The
+  entry keeps serving misses to its line meanwhile, and ``clean_busy_o``
+  stays high.
+* Each failed read or write burst produces one error log entry with
+  source 1 (map cache), code 4 (AXI) and ``info[28:0]`` set to the line
+  number (``lba[31:3]``). ``info[31]`` is 1 for a write and 0 for a read. If
+  the port is still busy with the previous entry, the new one is dropped
+  and a sticky drop flag is set.
+* DRAM must not interleave the beats of two read bursts. The block checks
+  this with an assertion.
+* ``clean_i`` is a one-cycle pulse and is ignored while ``clean_busy_o`` is
+  high. The clean walk visits every set once and writes back every line that
+  is dirty when the walk reaches it. Stop map traffic and wait for every
+  response before you pulse ``clean_i``, because a line made dirty behind
+  the walk stays dirty. ``clean_busy_o`` falls when the walk has finished and every
+  write has been acknowledged.
+* ``evt_lookup_o`` pulses once for every accepted request (of any kind) and
+  ``evt_miss_o`` once for every accepted request that did not find its line
+  in the cache.
+* A reset drops everything in flight. The DRAM must drop its outstanding
+  responses with it.
+
+Testbench
+---------
+
+The unit testbench (``dv/tests/mapc``) drives the arbiter and the map cache
+together. Four requesters send random lookups, updates and conditional
+updates on a few hot sets (same-line and same-set collisions, evictions) and
+on a wide range, with random idle cycles. The DRAM model answers reads out of
+order across IDs with random latency, delays write responses, applies random
+backpressure on every channel and injects read and write errors. It flags a
+read of a line whose write is outstanding and two outstanding writes of one
+line.
+
+The reference is a flat L2P model. Requests are recorded at acceptance, and
+each answer is checked when every older request to its line has been
+answered, against the model value in acceptance order. Any error answer is a
+failure, and every failed line read must be followed by a good one.
+Valid-count changes are matched as a multiset. After every phase the test
+stops traffic, pulses ``clean_i`` and compares the DRAM image with the
+model.
+
+The directed test contains each counterexample of *Map cache ordering
+protocol*, section Directed tests, that concerns this unit. T11 and T12 need
+the front end and are top-level tests.
+
+===== ===================================================================
+Case  How the testbench builds it
+===== ===================================================================
+T1    Lookup and update of an entry sent 0 to 7 cycles after the DRAM
+      returned the line that a single update missed on
+T2    Two misses into a full set, one with three requests on its list
+T3    A lookup and an update of two lines of one set, filled back to back
+T4    Lookups sent 0 to 9 cycles after the DRAM returned a line with two
+      updates waiting
+T5    18 misses in a row with 300-cycle reads
+T6    Four dirty lines of one set evicted with write responses held for
+      600 cycles
+T7    A line cleaned, updated again and evicted while its first write waits
+      400 cycles for its response
+T8    A lookup of an evicted dirty line sent at 24 different delays around
+      its write response
+T9    Four requests on a line whose first read fails
+T10   An evicted dirty line whose first write fails
+===== ===================================================================
+
+========================= ===================================================
+Test                      Content
+========================= ===================================================
+``mapc_directed``         Protocol cases T1 to T10, miss then hit,
+                          back-to-back updates of one entry and one line,
+                          merged misses, a thrashed set with dirty victims,
+                          every way held by replays, full MSHRs and replay
+                          queue, replays ahead of a newer request, a line
+                          evicted again while its write is in flight, clean,
+                          reset with an access right after it
+``mapc_random``           Three phases of random traffic with 2 % read and
+                          write errors (hot sets, a reset in mid-traffic,
+                          then a wide range), started from random flop and
+                          RAM contents
+``mapc_measure``          Uniform random lookups over the 32-bit LBA range
+                          with fixed 120-cycle reads and no backpressure. It
+                          prints ``MEASURE translation_cycles_per_lookup``
+                          over 4,096 lookups after a warm-up of 256 and fails
+                          above 8. A read of 120 cycles means that the first
+                          beat is taken 120 clock edges after the address.
+``mapc_proof_*``          The directed and random tests in the proof build
+========================= ===================================================

@@ -1,0 +1,1373 @@
+// Map cache unit testbench
+
+module tb;
+
+  import mdn_pkg::*;
+
+  localparam int unsigned SetBits = $clog2(CacheLines / 4);
+  localparam logic [AxiAddrW-1:0] L2pBase = 40'h12_3400_0000;
+  localparam int unsigned RecMax = 1 << 20;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and run control
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int unsigned errors;
+  string mode;
+  int unsigned seed;
+  longint unsigned max_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $error("watchdog: %0d cycles without finishing", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic src_req_valid[NumMapSrcs];
+  logic src_req_ready[NumMapSrcs];
+  map_req_t src_req[NumMapSrcs];
+  logic src_rsp_valid[NumMapSrcs];
+  logic src_rsp_ready[NumMapSrcs];
+  map_rsp_t src_rsp[NumMapSrcs];
+  logic req_valid;
+  logic req_ready;
+  map_req_t req;
+  logic rsp_valid;
+  logic rsp_ready;
+  map_rsp_t rsp;
+  logic vc_valid;
+  logic vc_ready;
+  vc_change_t vc;
+  logic clean;
+  logic clean_busy;
+  logic ar_valid;
+  logic ar_ready;
+  axi_req_t ar;
+  logic r_valid;
+  logic r_ready;
+  axi_r_t r;
+  logic aw_valid;
+  logic aw_ready;
+  axi_req_t aw;
+  logic w_valid;
+  logic w_ready;
+  axi_w_t w;
+  logic b_valid;
+  logic b_ready;
+  axi_b_t b;
+  logic evt_lookup;
+  logic evt_miss;
+  logic err_valid;
+  logic err_ready;
+  err_entry_t err;
+
+  mdn_map_arb u_arb (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .src_req_valid_i(src_req_valid),
+      .src_req_ready_o(src_req_ready),
+      .src_req_i      (src_req),
+      .src_rsp_valid_o(src_rsp_valid),
+      .src_rsp_ready_i(src_rsp_ready),
+      .src_rsp_o      (src_rsp),
+      .req_valid_o    (req_valid),
+      .req_ready_i    (req_ready),
+      .req_o          (req),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_ready_o    (rsp_ready),
+      .rsp_i          (rsp)
+  );
+
+  mdn_mapc u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (cfg),
+      .req_valid_i (req_valid),
+      .req_ready_o (req_ready),
+      .req_i       (req),
+      .rsp_valid_o (rsp_valid),
+      .rsp_ready_i (rsp_ready),
+      .rsp_o       (rsp),
+      .vc_valid_o  (vc_valid),
+      .vc_ready_i  (vc_ready),
+      .vc_o        (vc),
+      .clean_i     (clean),
+      .clean_busy_o(clean_busy),
+      .ar_valid_o  (ar_valid),
+      .ar_ready_i  (ar_ready),
+      .ar_o        (ar),
+      .r_valid_i   (r_valid),
+      .r_ready_o   (r_ready),
+      .r_i         (r),
+      .aw_valid_o  (aw_valid),
+      .aw_ready_i  (aw_ready),
+      .aw_o        (aw),
+      .w_valid_o   (w_valid),
+      .w_ready_i   (w_ready),
+      .w_o         (w),
+      .b_valid_i   (b_valid),
+      .b_ready_o   (b_ready),
+      .b_i         (b),
+      .evt_lookup_o(evt_lookup),
+      .evt_miss_o  (evt_miss),
+      .err_valid_o (err_valid),
+      .err_ready_i (err_ready),
+      .err_o       (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned wlat_min;
+  int unsigned wlat_max;
+  int unsigned rd_err_pct;
+  int unsigned wr_err_pct;
+  int unsigned bp_pct;
+  int unsigned src_idle_pct;
+  logic src_enable[NumMapSrcs];
+  logic traffic_on;
+  int unsigned hot_sets;
+  int unsigned hot_tags;
+  int unsigned far_pct;
+
+  function automatic logic chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DRAM model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AxiUidW-1:0] id;
+    longint unsigned    line;
+    logic [255:0]       data;
+    longint unsigned    due;
+    logic               error;
+    logic               err_beat;
+  } rd_job_t;
+
+  typedef struct {
+    longint unsigned line;
+    logic [255:0]    data;
+    longint unsigned due;
+    logic            error;
+  } wr_job_t;
+
+  logic [255:0] mem[longint unsigned];
+  int unsigned wr_pending[longint unsigned];
+  int unsigned rd_pending[longint unsigned];
+  int unsigned err_reads[longint unsigned];
+  logic retry_due[longint unsigned];
+  int unsigned line_reads[longint unsigned];
+  int unsigned err_lines[longint unsigned];
+  logic force_err[longint unsigned];
+  logic force_werr[longint unsigned];
+  longint unsigned fill_seen[longint unsigned];
+  rd_job_t rd_jobs[$];
+  wr_job_t wr_jobs[$];
+  logic [AxiAddrW-1:0] aw_queue[$];
+  logic [127:0] w_beats[$];
+  logic rd_sending;
+  rd_job_t rd_cur;
+  logic rd_beat;
+  logic [15:0] id_busy;
+  int unsigned n_reads;
+  int unsigned n_writes;
+  int unsigned n_rd_err;
+  int unsigned n_wr_err;
+
+  // Initial L2P content: a spread of mapped values with some unmapped ones
+  function automatic logic [31:0] init_entry(longint unsigned lba);
+    logic [31:0] value;
+    value = 32'(lba) * 32'h9E37_79B1 ^ 32'h5A5A_0000;
+    if (lba % 7 == 3) begin
+      value = L2pUnmapped;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [255:0] dram_line(longint unsigned line);
+    logic [255:0] data;
+    if (mem.exists(line)) begin
+      return mem[line];
+    end
+    for (int entry = 0; entry < 8; entry++) begin
+      data[entry*32+:32] = init_entry(line * 8 + longint'(entry));
+    end
+    return data;
+  endfunction
+
+  function automatic logic [31:0] dram_entry(longint unsigned lba);
+    logic [255:0] data;
+    data = dram_line(lba / 8);
+    return data[(lba%8)*32+:32];
+  endfunction
+
+  function automatic longint unsigned addr_line(logic [AxiAddrW-1:0] addr);
+    return longint'(addr - L2pBase) >> 5;
+  endfunction
+
+  // Read channel: jobs finish out of order across IDs, bursts never interleave
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_jobs.delete();
+      retry_due.delete();
+      rd_pending.delete();
+      rd_sending <= 1'b0;
+      r_valid <= 1'b0;
+      r <= '0;
+      ar_ready <= 1'b0;
+      id_busy = '0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        rd_job_t job;
+        if (ar.len != 8'd1 || ar.addr[4:0] != '0 || ar.addr < L2pBase) begin
+          $error("bad read burst addr=%h len=%0d", ar.addr, ar.len);
+          errors++;
+        end
+        job.id   = ar.id;
+        job.line = addr_line(ar.addr);
+        if (id_busy[ar.id]) begin
+          $error("read id %0d reused while busy", ar.id);
+          errors++;
+        end
+        if (wr_pending.exists(job.line) && wr_pending[job.line] != 0) begin
+          $error("read of line %0h overtakes its write", job.line);
+          errors++;
+        end
+        if (rd_pending.exists(job.line) && rd_pending[job.line] != 0) begin
+          $error("second read of line %0h while one is in flight", job.line);
+          errors++;
+        end
+        rd_pending[job.line] = 1;
+        id_busy[ar.id] = 1'b1;
+        job.data = dram_line(job.line);
+        // The first beat is taken lat clock edges after the address
+        job.due = cycle + lat_min - 1
+                + ((lat_max > lat_min) ? longint'($urandom % (lat_max - lat_min + 1)) : 0);
+        job.error = chance(rd_err_pct) || (force_err.exists(job.line) && force_err[job.line]);
+        if (force_err.exists(job.line)) begin
+          force_err.delete(job.line);
+        end
+        job.err_beat = $urandom % 2;
+        if (job.error) begin
+          job.data = {
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          };
+        end
+        rd_jobs.push_back(job);
+        n_reads++;
+      end
+      ar_ready <= !chance(bp_pct);
+
+      if (r_valid && r_ready) begin
+        if (!rd_beat) begin
+          rd_beat = 1'b1;
+          r_valid <= !chance(bp_pct);
+          r.data  <= rd_cur.data[255:128];
+          r.resp  <= (rd_cur.error && rd_cur.err_beat) ? AxiRespSlvErr : AxiRespOkay;
+          r.last  <= 1'b1;
+        end else begin
+          rd_sending <= 1'b0;
+          r_valid <= 1'b0;
+          rd_pending[rd_cur.line] = 0;
+          id_busy[rd_cur.id] = 1'b0;
+          if (!line_reads.exists(rd_cur.line)) begin
+            line_reads[rd_cur.line] = 0;
+          end
+          line_reads[rd_cur.line]++;
+          retry_due[rd_cur.line] = rd_cur.error;
+          fill_seen[rd_cur.line] = cycle;
+          if (rd_cur.error) begin
+            if (!err_reads.exists(rd_cur.line)) begin
+              err_reads[rd_cur.line] = 0;
+            end
+            err_reads[rd_cur.line]++;
+            err_lines[rd_cur.line] = 1;
+            n_rd_err++;
+          end
+        end
+      end else if (rd_sending && !r_valid) begin
+        r_valid <= !chance(bp_pct);
+      end else if (!rd_sending) begin
+        int pick;
+        int count;
+        pick  = -1;
+        count = 0;
+        foreach (rd_jobs[job_idx]) begin
+          if (rd_jobs[job_idx].due <= cycle) begin
+            count++;
+            if ($urandom % count == 0) begin
+              pick = job_idx;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          rd_cur = rd_jobs[pick];
+          rd_jobs.delete(pick);
+          rd_sending <= 1'b1;
+          rd_beat = 1'b0;
+          r_valid <= 1'b1;
+          r.id <= rd_cur.id;
+          r.data <= rd_cur.data[127:0];
+          r.resp <= (rd_cur.error && !rd_cur.err_beat) ? AxiRespDecErr : AxiRespOkay;
+          r.last <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write channels: one ID, so responses in order; the write lands with its response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_jobs.delete();
+      wr_pending.delete();
+      aw_queue.delete();
+      w_beats.delete();
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      b_valid <= 1'b0;
+      b <= '0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        if (aw.len != 8'd1 || aw.addr[4:0] != '0 || aw.addr < L2pBase || aw.id != '0) begin
+          $error("bad write burst addr=%h len=%0d id=%0d", aw.addr, aw.len, aw.id);
+          errors++;
+        end
+        aw_queue.push_back(aw.addr);
+      end
+      if (w_valid && w_ready) begin
+        if (w.strb != '1 || w.last != (w_beats.size() % 2 == 1)) begin
+          $error("bad write beat strb=%h last=%0d", w.strb, w.last);
+          errors++;
+        end
+        w_beats.push_back(w.data);
+      end
+      if (aw_queue.size() > 0 && w_beats.size() >= 2) begin
+        wr_job_t job;
+        job.line = addr_line(aw_queue.pop_front());
+        job.data[127:0] = w_beats.pop_front();
+        job.data[255:128] = w_beats.pop_front();
+        job.due = cycle + wlat_min
+                + ((wlat_max > wlat_min) ? longint'($urandom % (wlat_max - wlat_min + 1)) : 0);
+        job.error = chance(wr_err_pct) || (force_werr.exists(job.line) && force_werr[job.line]);
+        if (force_werr.exists(job.line)) begin
+          force_werr.delete(job.line);
+        end
+        if (wr_pending.exists(job.line) && wr_pending[job.line] != 0) begin
+          $error("two writes of line %0h outstanding", job.line);
+          errors++;
+        end
+        wr_pending[job.line] = 1;
+        wr_jobs.push_back(job);
+        n_writes++;
+      end
+      aw_ready <= !chance(bp_pct);
+      w_ready  <= !chance(bp_pct);
+
+      if (b_valid && b_ready) begin
+        wr_job_t job;
+        job = wr_jobs.pop_front();
+        wr_pending[job.line] = 0;
+        if (!job.error) begin
+          mem[job.line] = job.data;
+        end else begin
+          err_lines[job.line] = 1;
+          n_wr_err++;
+        end
+        b_valid <= 1'b0;
+      end else if (!b_valid && wr_jobs.size() > 0 && wr_jobs[0].due <= cycle && !chance(
+              bp_pct
+          )) begin
+        b_valid <= 1'b1;
+        b.id <= '0;
+        b.resp <= wr_jobs[0].error ? AxiRespSlvErr : AxiRespOkay;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flat L2P reference model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    map_src_e        src;
+    logic [23:0]     ctx;
+    map_op_e         op;
+    longint unsigned lba;
+    logic [31:0]     new_entry;
+    logic [31:0]     expect_entry;
+    logic            has_rsp;
+    map_rsp_t        rsp;
+  } rec_t;
+
+  logic [31:0] ref_map[longint unsigned];
+  rec_t pending[$];
+  int unsigned vc_expected[longint unsigned];
+  int unsigned vc_seen[longint unsigned];
+  int unsigned n_accepted;
+  int unsigned n_rsp;
+  int unsigned n_err_rsp;
+  int unsigned n_applied;
+  int unsigned n_vc;
+  int unsigned n_err_log;
+  int unsigned n_lookup_evt;
+  int unsigned n_lost;
+  logic [21:0] sent_count[NumMapSrcs];
+  logic [21:0] accept_count[NumMapSrcs];
+
+  function automatic logic [31:0] model_get(longint unsigned lba);
+    if (ref_map.exists(lba)) begin
+      return ref_map[lba];
+    end
+    return dram_entry(lba);
+  endfunction
+
+  function automatic void vc_expect(logic [63:0] key);
+    if (vc_seen.exists(key) && vc_seen[key] > 0) begin
+      vc_seen[key]--;
+    end else begin
+      if (!vc_expected.exists(key)) begin
+        vc_expected[key] = 0;
+      end
+      vc_expected[key]++;
+    end
+  endfunction
+
+  function automatic void vc_observe(logic [63:0] key);
+    if (vc_expected.exists(key) && vc_expected[key] > 0) begin
+      vc_expected[key]--;
+    end else begin
+      if (!vc_seen.exists(key)) begin
+        vc_seen[key] = 0;
+      end
+      vc_seen[key]++;
+    end
+  endfunction
+
+  // Check one request against the model in acceptance order of its line
+  function automatic void evaluate(rec_t rec);
+    logic [31:0] current;
+    logic applied;
+    longint unsigned line;
+    line = rec.lba / 8;
+    if (rec.rsp.op != rec.op || rec.rsp.src != rec.src) begin
+      $error("response op/src mismatch ctx=%h", rec.ctx);
+      errors++;
+    end
+    // A failed line read is read again, so no answer carries the error
+    if (rec.rsp.error) begin
+      n_err_rsp++;
+      $error("error answer for lba %0h; the line read should have been retried", rec.lba);
+      errors++;
+      return;
+    end
+    current = model_get(rec.lba);
+    applied = (rec.op == MAP_UPDATE) || (rec.op == MAP_COND_UPDATE && current == rec.expect_entry);
+    if (rec.rsp.old_entry != current || rec.rsp.applied != applied) begin
+      $error("lba %0h op %0d: old %h applied %0d, expected old %h applied %0d", rec.lba, rec.op,
+             rec.rsp.old_entry, rec.rsp.applied, current, applied);
+      errors++;
+    end
+    if (applied) begin
+      n_applied++;
+      ref_map[rec.lba] = rec.new_entry;
+      if (current != rec.new_entry) begin
+        vc_expect({current, rec.new_entry});
+      end
+    end
+  endfunction
+
+  // Retire answered requests whose line has no older request waiting
+  function automatic void drain_pending();
+    logic blocked[longint unsigned];
+    int   idx;
+    idx = 0;
+    while (idx < pending.size()) begin
+      longint unsigned line;
+      line = pending[idx].lba / 8;
+      if (pending[idx].has_rsp && !blocked.exists(line)) begin
+        evaluate(pending[idx]);
+        pending.delete(idx);
+      end else begin
+        blocked[line] = 1'b1;
+        idx++;
+      end
+    end
+  endfunction
+
+  function automatic void model_reset();
+    n_lost += pending.size();
+    pending.delete();
+    ref_map.delete();
+    vc_expected.delete();
+    vc_seen.delete();
+  endfunction
+
+  // Monitors at the map cache ports
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_valid && req_ready) begin
+        rec_t rec;
+        int   src_idx;
+        src_idx = int'(req.ctx[23:22]);
+        if (req.src != map_src_e'(src_idx)) begin
+          $error("arbiter left src %0d on a request of port %0d", req.src, src_idx);
+          errors++;
+        end
+        if (req.ctx[21:0] != accept_count[src_idx]) begin
+          $error("port %0d requests out of order: %0d after %0d", src_idx, req.ctx[21:0],
+                 accept_count[src_idx]);
+          errors++;
+        end
+        accept_count[src_idx] = req.ctx[21:0] + 1;
+        rec.src = req.src;
+        rec.ctx = req.ctx;
+        rec.op = req.op;
+        rec.lba = longint'(req.lba);
+        rec.new_entry = req.new_entry;
+        rec.expect_entry = req.expect_entry;
+        rec.has_rsp = 1'b0;
+        rec.rsp = '0;
+        pending.push_back(rec);
+        n_accepted++;
+      end
+      if (rsp_valid && rsp_ready) begin
+        logic found;
+        found = 1'b0;
+        foreach (pending[idx]) begin
+          if (!found && pending[idx].ctx == rsp.ctx && !pending[idx].has_rsp) begin
+            pending[idx].has_rsp = 1'b1;
+            pending[idx].rsp = rsp;
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          $error("response for unknown ctx %h", rsp.ctx);
+          errors++;
+        end
+        n_rsp++;
+        drain_pending();
+        if (n_rsp % 2000 == 0) begin
+          $display("[%0d] %0d responses, %0d errors flagged, %0d applied, %0d reads, %0d writes",
+                   cycle, n_rsp, n_err_rsp, n_applied, n_reads, n_writes);
+        end
+      end
+      if (vc_valid && vc_ready) begin
+        vc_observe({vc.old_entry, vc.new_entry});
+        n_vc++;
+      end
+      if (err_valid && err_ready) begin
+        longint unsigned line;
+        line = longint'(err.info[28:0]);
+        if (err.src != ERR_SRC_MAPC || err.code != ERR_AXI || !err_lines.exists(line)) begin
+          $error("unexpected error log entry src %0d code %0d info %h", err.src, err.code,
+                 err.info);
+          errors++;
+        end
+        n_err_log++;
+      end
+      if (evt_lookup) begin
+        n_lookup_evt++;
+      end
+      for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+        if (src_rsp_valid[src_idx] != (rsp_valid && rsp.src == map_src_e'(src_idx))) begin
+          $error("response routed to the wrong port %0d", src_idx);
+          errors++;
+        end
+      end
+    end else begin
+      // Work in flight is lost; the model restarts from the DRAM image
+      model_reset();
+      for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+        accept_count[src_idx] = sent_count[src_idx];
+        if (src_req_valid[src_idx] && src_req_ready[src_idx]) begin
+          $error("request accepted in reset");
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Corner cases reached, read from the design for the report only
+  int unsigned hits_park;
+  int unsigned hits_merge;
+  int unsigned hits_wb_serve;
+  int unsigned hits_dirty_victim;
+  int unsigned hits_wb_reuse;
+  int unsigned hits_drain;
+  int unsigned hits_lock;
+  int unsigned hits_wb_merge;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits_park += int'(u_dut.s2_park);
+      hits_merge += int'(u_dut.s2_merge);
+      hits_wb_serve += int'(u_dut.s2_need_mshr && u_dut.s2_wb_hit);
+      hits_dirty_victim += int'(u_dut.s2_act == 3'd2 && u_dut.s2_dirty_vec[u_dut.s2_victim]);
+      hits_wb_reuse += int'(u_dut.wb_push && u_dut.s4_q.wb_reuse);
+      hits_drain += int'(u_dut.rd_error);
+      hits_lock += int'(u_dut.s2_act == 3'd2 && u_dut.u_tag.lock_vec != '0);
+      hits_wb_merge += int'(u_dut.u_wb.push_valid_i && u_dut.u_wb.push_merge);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requesters
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    map_op_e         op;
+    longint unsigned lba;
+    logic [31:0]     new_entry;
+    logic [31:0]     expect_entry;
+    logic            expect_current;
+  } script_t;
+
+  script_t script[NumMapSrcs][$];
+
+  function automatic longint unsigned pick_lba();
+    longint unsigned set;
+    longint unsigned tag;
+    if (chance(far_pct)) begin
+      return longint'($urandom);
+    end
+    set = longint'($urandom % hot_sets) * 5 % (CacheLines / 4);
+    tag = longint'($urandom % hot_tags) * 37 + 1;
+    return (tag << (3 + SetBits)) | (set << 3) | longint'($urandom % 8);
+  endfunction
+
+  function automatic logic [31:0] pick_value();
+    int unsigned roll;
+    roll = $urandom % 100;
+    if (roll < 10) begin
+      return L2pUnmapped;
+    end else if (roll < 13) begin
+      return L2pLost;
+    end
+    return $urandom;
+  endfunction
+
+  function automatic map_req_t make_req(int src_idx, script_t item);
+    map_req_t value;
+    value.op = item.op;
+    value.src = map_src_e'($urandom % 4);
+    value.ctx = {2'(src_idx), sent_count[src_idx]};
+    value.lba = 32'(item.lba);
+    value.new_entry = item.new_entry;
+    value.expect_entry = item.expect_current ? model_get(item.lba) : item.expect_entry;
+    return value;
+  endfunction
+
+  function automatic script_t random_item(logic lookups_only);
+    script_t item;
+    int unsigned roll;
+    roll = $urandom % 100;
+    item.op = lookups_only ? MAP_LOOKUP : (roll < 45) ? MAP_LOOKUP : (roll < 80) ? MAP_UPDATE :
+        MAP_COND_UPDATE;
+    item.lba = pick_lba();
+    item.new_entry = pick_value();
+    item.expect_entry = pick_value();
+    item.expect_current = chance(60);
+    return item;
+  endfunction
+
+  logic lookups_only;
+  logic vc_hold;
+  logic err_hold;
+
+  // A request held up by reset stays up, so the reset check sees it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+        src_rsp_ready[src_idx] <= 1'b0;
+        src_req_valid[src_idx] <= (src_req_valid[src_idx] === 1'b1);
+        if (src_req_valid[src_idx] !== 1'b1) begin
+          src_req[src_idx] <= '0;
+        end
+      end
+      vc_ready  <= 1'b0;
+      err_ready <= 1'b0;
+    end else begin
+      for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+        logic busy;
+        busy = src_req_valid[src_idx] && !src_req_ready[src_idx];
+        if (src_req_valid[src_idx] && src_req_ready[src_idx]) begin
+          sent_count[src_idx] = sent_count[src_idx] + 1;
+        end
+        if (!busy) begin
+          if (script[src_idx].size() > 0) begin
+            src_req_valid[src_idx] <= 1'b1;
+            src_req[src_idx] <= make_req(src_idx, script[src_idx].pop_front());
+          end else if (traffic_on && src_enable[src_idx] && !chance(src_idle_pct)) begin
+            src_req_valid[src_idx] <= 1'b1;
+            src_req[src_idx] <= make_req(src_idx, random_item(lookups_only));
+          end else begin
+            src_req_valid[src_idx] <= 1'b0;
+          end
+        end
+        src_rsp_ready[src_idx] <= !chance(bp_pct);
+      end
+      vc_ready  <= !vc_hold && !chance(bp_pct);
+      err_ready <= !err_hold && !chance(bp_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic logic requesters_idle();
+    for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+      if (src_req_valid[src_idx] || script[src_idx].size() > 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Stop traffic and wait until every request has its answer
+  task automatic quiesce(string what);
+    int quiet;
+    traffic_on = 1'b0;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (requesters_idle() && pending.size() == 0 && !vc_valid && !rsp_valid && !req_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    foreach (vc_expected[key]) begin
+      if (vc_expected[key] != 0) begin
+        $error("%s: valid-count change %h never sent", what, key);
+        errors++;
+      end
+    end
+    foreach (vc_seen[key]) begin
+      if (vc_seen[key] != 0) begin
+        $error("%s: unexpected valid-count change %h", what, key);
+        errors++;
+      end
+    end
+    vc_expected.delete();
+    vc_seen.delete();
+    $display("[%0d] %s: quiet after %0d requests (%0d responses, %0d error responses)", cycle,
+             what, n_accepted, n_rsp, n_err_rsp);
+  endtask
+
+  // Write back everything and compare the DRAM image with the model
+  task automatic clean_and_check(string what);
+    int mismatches;
+    quiesce(what);
+    @(posedge clk);
+    clean <= 1'b1;
+    @(posedge clk);
+    clean <= 1'b0;
+    @(posedge clk);
+    if (!clean_busy) begin
+      $error("%s: clean_busy did not rise", what);
+      errors++;
+    end
+    while (clean_busy) begin
+      @(posedge clk);
+    end
+    if (wr_jobs.size() != 0) begin
+      $error("%s: clean finished with %0d writes unanswered", what, wr_jobs.size());
+      errors++;
+    end
+    mismatches = 0;
+    foreach (ref_map[lba]) begin
+      if (dram_entry(lba) != ref_map[lba]) begin
+        if (mismatches < 10) begin
+          $error("%s: DRAM lba %0h holds %h, model %h", what, lba, dram_entry(lba), ref_map[lba]);
+        end
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+    $display("[%0d] %s: clean done, %0d model entries compared, %0d mismatches", cycle, what,
+             ref_map.size(), mismatches);
+  endtask
+
+  task automatic pulse_reset(int length);
+    rst_n <= 1'b0;
+    wait_cycles(length);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic send(int src_idx, map_op_e op, longint unsigned lba, logic [31:0] value,
+                      logic [31:0] expect_value = '0, logic expect_current = 1'b0);
+    script_t item;
+    item.op = op;
+    item.lba = lba;
+    item.new_entry = value;
+    item.expect_entry = expect_value;
+    item.expect_current = expect_current;
+    script[src_idx].push_back(item);
+  endtask
+
+  function automatic longint unsigned lba_of(longint unsigned tag, longint unsigned set,
+                                             longint unsigned entry);
+    return (tag << (3 + SetBits)) | ((set % (CacheLines / 4)) << 3) | entry;
+  endfunction
+
+  task automatic set_quiet_dram(int unsigned latency);
+    lat_min = latency;
+    lat_max = latency;
+    wlat_min = latency;
+    wlat_max = latency;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    bp_pct = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counterexamples of the ordering protocol models
+  // ---------------------------------------------------------------------------
+
+  // Wait until DRAM has returned a read of the line
+  task automatic wait_fill(longint unsigned line, longint unsigned after);
+    while (!(fill_seen.exists(
+        line
+    ) && fill_seen[line] >= after)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_protocol_cases();
+    longint unsigned lba;
+    longint unsigned start;
+
+    $display("[%0d] directed T1: lookup right after the fill, update behind it", cycle);
+    for (int delay = 0; delay < 8; delay++) begin
+      set_quiet_dram(30);
+      lba   = lba_of(300 + delay, 24, 0);
+      start = cycle;
+      send(0, MAP_UPDATE, lba, 32'h7100_0000 + delay);
+      wait_fill(lba / 8, start);
+      wait_cycles(delay);
+      send(0, MAP_LOOKUP, lba, '0);
+      send(0, MAP_UPDATE, lba, 32'h7180_0000 + delay);
+      quiesce("T1");
+    end
+
+    $display("[%0d] directed T2: two fills in a full set while a list waits", cycle);
+    set_quiet_dram(20);
+    for (int tag = 0; tag < 4; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(310 + tag, 25, 0), '0);
+    end
+    quiesce("T2 warm-up");
+    set_quiet_dram(50);
+    send(0, MAP_LOOKUP, lba_of(315, 25, 0), '0);
+    send(0, MAP_UPDATE, lba_of(315, 25, 1), 32'h7200_0001);
+    send(0, MAP_UPDATE, lba_of(315, 25, 2), 32'h7200_0002);
+    send(1, MAP_LOOKUP, lba_of(316, 25, 0), '0);
+    send(1, MAP_UPDATE, lba_of(316, 25, 3), 32'h7200_0003);
+    quiesce("T2");
+
+    $display("[%0d] directed T3: back-to-back fills in one set", cycle);
+    set_quiet_dram(40);
+    send(0, MAP_LOOKUP, lba_of(320, 26, 0), '0);
+    send(0, MAP_UPDATE, lba_of(321, 26, 0), 32'h7300_0001);
+    send(1, MAP_LOOKUP, lba_of(320, 26, 1), '0);
+    quiesce("T3");
+
+    $display("[%0d] directed T4: request meets the last replay of its line", cycle);
+    for (int delay = 0; delay < 10; delay++) begin
+      set_quiet_dram(30);
+      lba   = lba_of(330 + delay, 27, 1);
+      start = cycle;
+      send(0, MAP_UPDATE, lba, 32'h7400_0000 + delay);
+      send(0, MAP_UPDATE, lba + 1, 32'h7440_0000 + delay);
+      wait_fill(lba / 8, start);
+      wait_cycles(delay);
+      send(1, MAP_LOOKUP, lba, '0);
+      send(1, MAP_LOOKUP, lba + 1, '0);
+      quiesce("T4");
+    end
+
+    $display("[%0d] directed T5: consecutive misses with DRAM held", cycle);
+    set_quiet_dram(300);
+    for (int line = 0; line < 18; line++) begin
+      send(0, MAP_LOOKUP, lba_of(350 + line, 28 + line, 2), '0);
+    end
+    quiesce("T5");
+
+    $display("[%0d] directed T6: dirty victims with every write response held", cycle);
+    set_quiet_dram(20);
+    for (int tag = 0; tag < 4; tag++) begin
+      send(0, MAP_UPDATE, lba_of(370 + tag, 29, 0), 32'h7600_0000 + tag);
+    end
+    quiesce("T6 warm-up");
+    wlat_min = 600;
+    wlat_max = 600;
+    for (int tag = 4; tag < 8; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(370 + tag, 29, 0), '0);
+    end
+    send(1, MAP_LOOKUP, lba_of(370, 29, 0), '0);
+    quiesce("T6");
+    clean_and_check("T6");
+
+    $display("[%0d] directed T7: line cleaned, updated and evicted while its write is held", cycle);
+    set_quiet_dram(20);
+    lba = lba_of(380, 30, 0);
+    send(0, MAP_UPDATE, lba, 32'h7700_0001);
+    quiesce("T7 first update");
+    wlat_min = 400;
+    wlat_max = 400;
+    clean <= 1'b1;
+    @(posedge clk);
+    clean <= 1'b0;
+    while (!(wr_pending.exists(
+        lba / 8
+    ) && wr_pending[lba/8] != 0)) begin
+      @(posedge clk);
+    end
+    send(0, MAP_UPDATE, lba, 32'h7700_0002);
+    for (int tag = 1; tag < 6; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(380 + tag, 30, 0), '0);
+    end
+    quiesce("T7 traffic");
+    while (clean_busy) begin
+      @(posedge clk);
+    end
+    clean_and_check("T7");
+
+    $display("[%0d] directed T10: write error on an evicted line", cycle);
+    set_quiet_dram(20);
+    lba = lba_of(390, 31, 0);
+    force_werr[lba/8] = 1'b1;
+    send(0, MAP_UPDATE, lba, 32'h7a00_0001);
+    for (int tag = 1; tag < 6; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(390 + tag, 31, 0), '0);
+    end
+    quiesce("T10 eviction");
+    wait_cycles(100);
+    send(1, MAP_LOOKUP, lba, '0);
+    quiesce("T10");
+    if (force_werr.exists(lba / 8)) begin
+      $error("T10: the line was never written back");
+      errors++;
+    end
+    clean_and_check("T10");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  task automatic run_directed();
+    longint unsigned lba;
+    int unsigned err_base;
+
+    set_quiet_dram(20);
+
+    $display("[%0d] directed: miss then hit", cycle);
+    lba = lba_of(3, 1, 2);
+    send(0, MAP_LOOKUP, lba, '0);
+    send(0, MAP_LOOKUP, lba, '0);
+    quiesce("miss then hit");
+
+    $display("[%0d] directed: back-to-back updates of one entry", cycle);
+    lba = lba_of(4, 2, 5);
+    send(0, MAP_UPDATE, lba, 32'h0101_0101);
+    send(0, MAP_LOOKUP, lba, '0);
+    send(0, MAP_UPDATE, lba, 32'h0202_0202);
+    send(0, MAP_COND_UPDATE, lba, 32'h0303_0303, 32'h0202_0202);
+    send(0, MAP_COND_UPDATE, lba, 32'h0404_0404, 32'h0202_0202);
+    send(0, MAP_LOOKUP, lba, '0);
+    wait_cycles(200);
+    send(1, MAP_UPDATE, lba, 32'h0505_0505);
+    send(1, MAP_COND_UPDATE, lba, 32'h0606_0606, 32'h0505_0505);
+    send(2, MAP_LOOKUP, lba, '0);
+    quiesce("one entry");
+
+    $display("[%0d] directed: every entry of one line", cycle);
+    for (int entry = 0; entry < 8; entry++) begin
+      send(entry % 4, MAP_UPDATE, lba_of(5, 3, entry), 32'h1000_0000 + entry);
+    end
+    for (int entry = 0; entry < 8; entry++) begin
+      send(0, MAP_LOOKUP, lba_of(5, 3, entry), '0);
+    end
+    quiesce("one line");
+
+    $display("[%0d] directed: merged misses with a slow DRAM", cycle);
+    set_quiet_dram(150);
+    lba = lba_of(6, 4, 0);
+    send(0, MAP_LOOKUP, lba, '0);
+    send(1, MAP_UPDATE, lba, 32'h2000_0001);
+    send(2, MAP_COND_UPDATE, lba, 32'h2000_0002, 32'h2000_0001);
+    send(3, MAP_LOOKUP, lba + 1, '0);
+    send(0, MAP_UPDATE, lba + 1, 32'h2000_0003);
+    send(1, MAP_LOOKUP, lba, '0);
+    quiesce("merged misses");
+
+    $display("[%0d] directed: one set thrashed with dirty lines", cycle);
+    set_quiet_dram(30);
+    wlat_min = 200;
+    wlat_max = 200;
+    for (int tag = 0; tag < 9; tag++) begin
+      send(tag % 4, MAP_UPDATE, lba_of(10 + tag, 6, tag % 8), 32'h3000_0000 + tag);
+    end
+    for (int tag = 0; tag < 9; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(10 + tag, 6, tag % 8), '0);
+      send(1, MAP_UPDATE, lba_of(10 + tag, 6, (tag + 1) % 8), 32'h3100_0000 + tag);
+    end
+    quiesce("set thrash");
+    set_quiet_dram(30);
+
+    $display("[%0d] directed: ways held by replays", cycle);
+    set_quiet_dram(100);
+    for (int tag = 0; tag < 6; tag++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        send(copy, MAP_UPDATE, lba_of(30 + tag, 7, copy), 32'h4000_0000 + tag * 16 + copy);
+      end
+    end
+    quiesce("ways held");
+
+    $display("[%0d] directed: every way held by a line that still replays", cycle);
+    set_quiet_dram(20);
+    for (int tag = 0; tag < 8; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(140, 20 + tag, 0), '0);
+    end
+    quiesce("held ways warm-up");
+    vc_hold = 1'b1;
+    lat_min = 80;
+    lat_max = 80;
+    for (int tag = 0; tag < 6; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(150 + tag, 16, 1), '0);
+      send(0, MAP_UPDATE, lba_of(150 + tag, 16, 1), 32'h4500_0000 + tag);
+    end
+    wait_cycles(30);
+    for (int tag = 0; tag < 8; tag++) begin
+      send(1, MAP_UPDATE, lba_of(140, 20 + tag, 0), 32'h4400_0000 + tag);
+    end
+    wait_cycles(400);
+    vc_hold  = 1'b0;
+    err_hold = 1'b0;
+    quiesce("held ways");
+
+    $display("[%0d] directed: all MSHRs busy", cycle);
+    set_quiet_dram(120);
+    for (int line = 0; line < 24; line++) begin
+      send(line % 4, MAP_LOOKUP, lba_of(50 + line, line % 16, 1), '0);
+    end
+    quiesce("full MSHRs");
+
+    $display("[%0d] directed: replay queue full", cycle);
+    set_quiet_dram(300);
+    for (int line = 0; line < 3; line++) begin
+      send(0, MAP_LOOKUP, lba_of(90 + line, 8 + line, 0), '0);
+    end
+    for (int copy = 0; copy < 40; copy++) begin
+      send(0, MAP_UPDATE, lba_of(90 + copy % 3, 8 + copy % 3, copy % 8), 32'h5000_0000 + copy);
+    end
+    quiesce("full replay queue");
+
+    $display("[%0d] directed T8: write response while a miss matches the entry", cycle);
+    for (int delay = 0; delay < 24; delay++) begin
+      longint unsigned line;
+      set_quiet_dram(8);
+      wlat_min = 40;
+      wlat_max = 40;
+      lba = lba_of(160 + delay, 17 + delay % 4, 2);
+      line = lba / 8;
+      send(0, MAP_UPDATE, lba, 32'h5800_0000 + delay);
+      for (int tag = 1; tag < 7; tag++) begin
+        send(0, MAP_LOOKUP, lba_of(200 + delay * 8 + tag, 17 + delay % 4, 2), '0);
+      end
+      while (!(wr_pending.exists(
+          line
+      ) && wr_pending[line] != 0)) begin
+        @(posedge clk);
+      end
+      wait_cycles(30 + delay);
+      send(1, MAP_LOOKUP, lba, '0);
+      quiesce("write response race");
+    end
+    clean_and_check("write response race");
+
+    run_protocol_cases();
+
+    $display("[%0d] directed: replays go before a newer request to the line", cycle);
+    set_quiet_dram(20);
+    for (int tag = 0; tag < 8; tag++) begin
+      send(0, MAP_LOOKUP, lba_of(110 + tag, 12 + tag % 2, 0), '0);
+    end
+    quiesce("replay order warm-up");
+    lat_min = 100;
+    lat_max = 100;
+    vc_hold = 1'b1;
+    lba = lba_of(120, 13, 4);
+    send(0, MAP_LOOKUP, lba, '0);
+    send(0, MAP_UPDATE, lba, 32'h5555_0001);
+    send(0, MAP_UPDATE, lba + 1, 32'h5555_0002);
+    for (int tag = 0; tag < 8; tag++) begin
+      send(1, MAP_UPDATE, lba_of(110 + tag, 12 + tag % 2, 0), 32'h5656_0000 + tag);
+    end
+    wait_cycles(200);
+    send(2, MAP_LOOKUP, lba, '0);
+    send(2, MAP_LOOKUP, lba + 1, '0);
+    wait_cycles(50);
+    vc_hold = 1'b0;
+    quiesce("replay order");
+
+    $display("[%0d] directed: line evicted again while its write is in flight", cycle);
+    set_quiet_dram(20);
+    wlat_min = 400;
+    wlat_max = 400;
+    for (int round = 0; round < 4; round++) begin
+      send(0, MAP_UPDATE, lba_of(130, 14, round), 32'h5700_0000 + round);
+      for (int tag = 1; tag < 6; tag++) begin
+        send(0, MAP_LOOKUP, lba_of(130 + tag, 14, round), '0);
+      end
+    end
+    clean_and_check("write-back merge");
+
+    $display("[%0d] directed T9: read error on a line with waiting requests", cycle);
+    set_quiet_dram(60);
+    lba = lba_of(7, 9, 0);
+    force_err[lba/8] = 1'b1;
+    err_base = n_err_log;
+    send(0, MAP_UPDATE, lba, 32'h6000_0000);
+    send(1, MAP_UPDATE, lba + 1, 32'h6000_0001);
+    send(2, MAP_COND_UPDATE, lba + 2, 32'h6000_0002, '0, 1'b1);
+    send(3, MAP_LOOKUP, lba + 3, '0);
+    quiesce("read error");
+    send(0, MAP_LOOKUP, lba, '0);
+    quiesce("after read error");
+    if (!line_reads.exists(lba / 8) || line_reads[lba/8] != 2 || err_reads[lba/8] != 1) begin
+      $error("T9: line read %0d times, expected a failed read and one retry", line_reads.exists(
+             lba / 8) ? line_reads[lba/8] : 0);
+      errors++;
+    end
+    if (n_err_log - err_base != 1) begin
+      $error("T9: %0d error log entries, expected 1", n_err_log - err_base);
+      errors++;
+    end
+
+    $display("[%0d] directed: error log held while two reads fail", cycle);
+    set_quiet_dram(30);
+    err_hold = 1'b1;
+    err_base = n_err_log;
+    force_err[lba_of(8, 12, 0)/8] = 1'b1;
+    force_err[lba_of(9, 13, 0)/8] = 1'b1;
+    send(0, MAP_LOOKUP, lba_of(8, 12, 0), '0);
+    send(1, MAP_LOOKUP, lba_of(9, 13, 0), '0);
+    quiesce("held error log");
+    err_hold = 1'b0;
+    wait_cycles(10);
+    if (n_err_log - err_base != 1) begin
+      $error("held error log: %0d entries, expected the first one only", n_err_log - err_base);
+      errors++;
+    end
+
+    $display("[%0d] directed: write error is written again", cycle);
+    wr_err_pct = 100;
+    lba = lba_of(8, 10, 0);
+    send(0, MAP_UPDATE, lba, 32'h7000_0001);
+    quiesce("write error");
+    clean <= 1'b1;
+    @(posedge clk);
+    clean <= 1'b0;
+    wait_cycles(300);
+    wr_err_pct = 0;
+    clean_and_check("write error");
+
+    $display("[%0d] directed: clean after dirty traffic", cycle);
+    set_quiet_dram(25);
+    for (int tag = 0; tag < 12; tag++) begin
+      send(tag % 4, MAP_UPDATE, lba_of(70 + tag, tag % 3, tag % 8), 32'h8000_0000 + tag);
+    end
+    clean_and_check("clean");
+
+    $display("[%0d] directed: reset then access in the first cycle", cycle);
+    send(0, MAP_UPDATE, lba_of(9, 11, 0), 32'h9000_0001);
+    wait_cycles(30);
+    pulse_reset(3);
+    send(0, MAP_LOOKUP, lba_of(9, 11, 0), '0);
+    send(1, MAP_UPDATE, lba_of(9, 11, 1), 32'h9000_0002);
+    clean_and_check("after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+
+  task automatic run_random(int unsigned length);
+    lat_min  = 5;
+    lat_max  = 160;
+    wlat_min = 5;
+    wlat_max = 120;
+    void'($value$plusargs("rd_err_pct=%d", rd_err_pct));
+    void'($value$plusargs("wr_err_pct=%d", wr_err_pct));
+    bp_pct = 25;
+    src_idle_pct = 30;
+    hot_sets = 6;
+    hot_tags = 10;
+    far_pct = 10;
+
+    $display("[%0d] random: hot sets with collisions", cycle);
+    traffic_on = 1'b1;
+    wait_cycles(length);
+    clean_and_check("hot sets");
+
+    $display("[%0d] random: reset in the middle of traffic", cycle);
+    traffic_on = 1'b1;
+    wait_cycles(length / 4 + $urandom % 500);
+    pulse_reset(2 + $urandom % 5);
+    wait_cycles(length / 2);
+    clean_and_check("after reset");
+
+    $display("[%0d] random: wide range, mostly misses", cycle);
+    far_pct = 70;
+    src_idle_pct = 10;
+    traffic_on = 1'b1;
+    wait_cycles(length / 2);
+    clean_and_check("wide range");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Translation rate
+  // ---------------------------------------------------------------------------
+
+  task automatic run_measure();
+    int unsigned warmup;
+    int unsigned window;
+    longint unsigned start_cycle;
+    real rate;
+    warmup = 256;
+    window = 4096;
+    set_quiet_dram(120);
+    src_idle_pct = 0;
+    far_pct = 100;
+    lookups_only = 1'b1;
+    for (int src_idx = 1; src_idx < NumMapSrcs; src_idx++) begin
+      src_enable[src_idx] = 1'b0;
+    end
+    traffic_on = 1'b1;
+    while (n_rsp < warmup) begin
+      @(posedge clk);
+    end
+    start_cycle = cycle;
+    while (n_rsp < warmup + window) begin
+      @(posedge clk);
+    end
+    rate = real'(cycle - start_cycle) / real'(window);
+    $display("MEASURE translation_cycles_per_lookup=%0.3f", rate);
+    $display("[%0d] measure: %0d reads issued, %0d lookups counted by the event", cycle, n_reads,
+             n_lookup_evt);
+    if (rate > 8.0) begin
+      $error("translation rate %0.3f cycles per lookup is above 8", rate);
+      errors++;
+    end
+    quiesce("measure");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned length;
+    errors = 0;
+    cycle = 0;
+    max_cycles = 400000;
+    length = 20000;
+    mode = "random";
+    void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("cycles=%d", length));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.l2p_base = L2pBase;
+    clean = 1'b0;
+    traffic_on = 1'b0;
+    lookups_only = 1'b0;
+    vc_hold = 1'b0;
+    lat_min = 20;
+    lat_max = 20;
+    wlat_min = 20;
+    wlat_max = 20;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    bp_pct = 0;
+    src_idle_pct = 0;
+    hot_sets = 4;
+    hot_tags = 8;
+    far_pct = 0;
+    n_lost = 0;
+    for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+      src_enable[src_idx]   = 1'b1;
+      sent_count[src_idx]   = '0;
+      accept_count[src_idx] = '0;
+    end
+    $display("mapc test: mode %s, %0d cache lines", mode, CacheLines);
+    wait_cycles(4);
+    rst_n <= 1'b1;
+
+    case (mode)
+      "directed": run_directed();
+      "measure": run_measure();
+      default: run_random(length);
+    endcase
+
+    $display("[%0d] totals: %0d requests, %0d responses, %0d errors, %0d applied, %0d vc", cycle,
+             n_accepted, n_rsp, n_err_rsp, n_applied, n_vc);
+    $display("[%0d] DRAM: %0d reads (%0d failed), %0d writes (%0d failed), %0d log entries", cycle,
+             n_reads, n_rd_err, n_writes, n_wr_err, n_err_log);
+    $display("[%0d] corners: %0d parked, %0d merged, %0d served from write-back", cycle, hits_park,
+             hits_merge, hits_wb_serve);
+    $display("[%0d] corners: %0d dirty victims, %0d entry reuses, %0d reads retried", cycle,
+             hits_dirty_victim, hits_wb_reuse, hits_drain);
+    $display("[%0d] corners: %0d fills beside held ways, %0d write-back merges", cycle, hits_lock,
+             hits_wb_merge);
+    foreach (retry_due[line]) begin
+      if (retry_due[line]) begin
+        $error("failed read of line %0h was never read again", line);
+        errors++;
+      end
+    end
+    if (n_accepted != n_rsp + n_lost + pending.size()) begin
+      $error("requests and responses do not match");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

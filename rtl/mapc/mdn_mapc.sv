@@ -1,0 +1,855 @@
+// L2P map cache
+
+`include "mdn_assert.svh"
+
+module mdn_mapc
+  import mdn_pkg::*;
+  import mdn_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Requests in acceptance order
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    input  map_req_t req_i,
+
+    // Responses, one per request
+    output logic     rsp_valid_o,
+    input  logic     rsp_ready_i,
+    output map_rsp_t rsp_o,
+
+    // Valid-count changes of applied updates
+    output logic       vc_valid_o,
+    input  logic       vc_ready_i,
+    output vc_change_t vc_o,
+
+    // Clean command
+    input  logic clean_i,
+    output logic clean_busy_o,
+
+    // DRAM port
+    output logic     ar_valid_o,
+    input  logic     ar_ready_i,
+    output axi_req_t ar_o,
+    input  logic     r_valid_i,
+    output logic     r_ready_o,
+    input  axi_r_t   r_i,
+    output logic     aw_valid_o,
+    input  logic     aw_ready_i,
+    output axi_req_t aw_o,
+    output logic     w_valid_o,
+    input  logic     w_ready_i,
+    output axi_w_t   w_o,
+    input  logic     b_valid_i,
+    output logic     b_ready_o,
+    input  axi_b_t   b_i,
+
+    // Events and error log
+    output logic       evt_lookup_o,
+    output logic       evt_miss_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+  localparam int unsigned TagWordW = $bits(tag_word_t);
+  localparam int unsigned RspW = $bits(map_rsp_t);
+  localparam int unsigned VcW = $bits(vc_change_t);
+  localparam int unsigned ArW = $bits(axi_req_t);
+  localparam logic [SetIdxW-1:0] LastSet = SetIdxW'(NumSets - 1);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+
+  logic init_q;
+  logic [SetIdxW-1:0] init_set_q;
+
+  // Stage registers
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  logic s5_valid_q;
+  op_t s1_q;
+  op_t s2_q;
+  op_t s3_q;
+  op_t s4_q;
+  op_t s5_q;
+  replay_rec_t s1_rec_q;
+  replay_rec_t s2_rec_q;
+  replay_rec_t s3_rec_q;
+  replay_rec_t s4_rec_q;
+  replay_rec_t s5_rec_q;
+  tag_word_t s2_tags_q;
+  logic [NumMshrs-1:0] s2_mshr_match_q;
+  logic [NumWb-1:0] s2_wb_match_q;
+  logic [AxiAddrW-1:0] s2_addr_q;
+  act_e s3_act_q;
+  act_e s4_act_q;
+  act_e s5_act_q;
+  logic [WayIdxW-1:0] s3_way_q;
+  logic [WayIdxW-1:0] s4_way_q;
+  logic [WayIdxW-1:0] s5_way_q;
+  logic s3_tag_we_q;
+  tag_word_t s3_tag_wdata_q;
+  logic s3_data_re_q;
+  logic s3_data_wr_q;
+  logic s3_push_q;
+  logic s4_push_q;
+  logic [LineAddrW-1:0] s3_victim_q;
+  logic [LineAddrW-1:0] s4_victim_q;
+  logic [LineW-1:0] s5_line_q;
+  logic s6_data_we_q;
+  logic [DataAddrW-1:0] s6_data_addr_q;
+  logic [LineW-1:0] s6_data_wdata_q;
+
+  // Issue
+  op_t issue_op;
+  logic issue_valid;
+  logic issue_req;
+  logic issue_fill;
+  logic issue_replay;
+  logic [MshrIdxW-1:0] issue_mshr;
+  logic issue_pop;
+  logic [4:0] stage_valid;
+  op_t [4:0] stage_ops;
+
+  // Submodule views
+  logic [NumMshrs-1:0] mshr_match;
+  logic mshr_alloc_valid;
+  logic [LineAddrW-1:0] mshr_alloc_line;
+  logic mshr_alloc_from_wb;
+  logic [WbIdxW-1:0] mshr_alloc_wb_idx;
+  logic [MshrIdxW-1:0] mshr_alloc_idx;
+  logic [MshrIdxW-1:0] mshr_free_idx;
+  logic mshr_handoff;
+  logic mshr_avail;
+  logic [MshrIdxW:0] mshr_free_count;
+  logic mshr_install_valid;
+  logic wbfill_valid;
+  logic [MshrIdxW-1:0] wbfill_mshr;
+  logic [WbIdxW-1:0] wbfill_wb_idx;
+  logic replay_valid;
+  logic [MshrIdxW-1:0] replay_mshr;
+  logic [LineAddrW-1:0] mshr_line[NumMshrs];
+  logic [WayIdxW-1:0] mshr_way[NumMshrs];
+  mshr_state_e mshr_state[NumMshrs];
+
+  logic rq_alloc_valid;
+  logic [ReplayIdxW-1:0] rq_alloc_idx;
+  logic [ReplayIdxW:0] rq_free_count;
+  logic rq_append_valid;
+  logic rq_start_valid;
+  logic [MshrIdxW-1:0] rq_start_mshr;
+  logic [ReplayIdxW-1:0] rq_start_idx;
+  replay_rec_t rq_pop_rec;
+  logic [ReplayCountW-1:0] rq_count[NumMshrs];
+  replay_key_t rq_head_key[NumMshrs];
+
+  logic [NumWb-1:0] wb_match;
+  logic [NumWb-1:0] wb_hold;
+  logic wb_push;
+  logic [LineW-1:0] wb_rd_data;
+  logic [WbCountW-1:0] wb_free_count;
+  logic [NumWb-1:0] wb_done;
+  logic wb_busy;
+  logic wb_pin_set;
+  logic wb_error;
+  logic [LineAddrW-1:0] wb_error_line;
+
+  logic fill_valid;
+  fill_t fill_head;
+  logic fill_pop;
+
+  // Tag and data arrays
+  logic tag_req;
+  logic tag_we;
+  logic [SetIdxW-1:0] tag_addr;
+  tag_word_t tag_wdata;
+  logic [TagWordW-1:0] tag_rdata;
+  logic data_req;
+  logic [DataAddrW-1:0] data_addr;
+  logic [LineW-1:0] data_rdata;
+
+  // Tag stage decisions
+  logic s2_hit;
+  logic [WayIdxW-1:0] s2_hit_way;
+  logic [NumWays-1:0] s2_dirty_vec;
+  logic [MshrIdxW-1:0] s2_mshr_idx;
+  logic s2_wb_hit;
+  logic [WbIdxW-1:0] s2_wb_idx;
+  logic [WayIdxW-1:0] s2_victim;
+  logic s2_more_dirty;
+  act_e s2_act;
+  logic [WayIdxW-1:0] s2_way;
+  logic s2_merge;
+  logic s2_need_mshr;
+  logic s2_alloc;
+  logic s2_park;
+  op_t s3_d;
+
+  // Parked miss
+  logic park_valid_q;
+  park_t park_q;
+  logic park_alloc;
+
+  // Output queues
+  logic ar_push;
+  axi_req_t ar_push_data;
+  logic ar_push_ready;
+  logic [ArW-1:0] ar_pop_data;
+  logic [$clog2(ArDepth + 1)-1:0] ar_count;
+  logic rsp_push;
+  map_rsp_t rsp_push_data;
+  logic rsp_push_ready;
+  logic [RspW-1:0] rsp_pop_data;
+  logic [$clog2(RspDepth + 1)-1:0] rsp_count;
+  logic vc_push;
+  vc_change_t vc_push_data;
+  logic vc_push_ready;
+  logic [VcW-1:0] vc_pop_data;
+  logic [$clog2(VcDepth + 1)-1:0] vc_count;
+
+  // Data stage
+  l2p_entry_t s5_old;
+  logic s5_applied;
+  logic [LineW-1:0] s5_new_line;
+
+  // Clean walk
+  logic clean_active_q;
+  logic clean_walk_q;
+  logic [SetIdxW-1:0] clean_set_q;
+  logic clean_in_pipe;
+
+  // Error log
+  logic err_valid_q;
+  err_entry_t err_q;
+  logic err_dropped_q;
+  logic rd_error;
+
+  logic evt_lookup_q;
+  logic evt_miss_q;
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.quiesce, cfg_i.capacity, cfg_i.record_base,
+                        cfg_i.staging_base, cfg_i.table_base, cfg_i.buffer_base,
+                        cfg_i.parity_handle_base, cfg_i.pad_handle, cfg_i.summary_handle_base,
+                        cfg_i.gc_handle_base, cfg_i.gc_handle_count, cfg_i.recon_handle_base,
+                        cfg_i.pad_idle, cfg_i.read_burst, cfg_i.fail_threshold,
+                        cfg_i.gc_threshold, cfg_i.wl_threshold};
+
+  // The last stage needs only the request fields of its token
+  logic unused_token;
+
+  assign unused_token = ^{s5_q.kind, s5_q.mshr, s5_q.last, s5_q.error, s5_q.fill_wb, s5_q.wb_idx,
+                          s5_q.wb_reuse, s5_q.wb_resv};
+
+  // ---------------------------------------------------------------------------
+  // Tag initialization after reset
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      init_set_q <= '0;
+    end else if (init_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LastSet) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+
+  // Pick one operation per cycle
+  assign stage_valid = {s5_valid_q, s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
+  assign stage_ops   = {s5_q, s4_q, s3_q, s2_q, s1_q};
+
+  mdn_mapc_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_i           (init_q),
+      .req_valid_i      (req_valid_i),
+      .req_op_i         (req_i.op),
+      .req_lba_i        (req_i.lba),
+      .stage_valid_i    (stage_valid),
+      .stage_i          (stage_ops),
+      .s3_writer_i      (s3_tag_we_q || s3_data_wr_q),
+      .park_valid_i     (park_valid_q),
+      .park_line_i      (park_q.line),
+      .fill_valid_i     (fill_valid),
+      .fill_mshr_i      (fill_head.mshr),
+      .fill_error_i     (fill_head.error),
+      .wbfill_valid_i   (wbfill_valid),
+      .wbfill_mshr_i    (wbfill_mshr),
+      .wbfill_wb_idx_i  (wbfill_wb_idx),
+      .replay_valid_i   (replay_valid),
+      .replay_mshr_i    (replay_mshr),
+      .clean_walk_i     (clean_walk_q),
+      .clean_set_i      (clean_set_q),
+      .mshr_line_i      (mshr_line),
+      .mshr_way_i       (mshr_way),
+      .mshr_state_i     (mshr_state),
+      .mshr_free_count_i(mshr_free_count),
+      .rq_count_i       (rq_count),
+      .head_key_i       (rq_head_key),
+      .rq_free_count_i  (rq_free_count),
+      .wb_free_count_i  (wb_free_count),
+      .wb_done_i        (wb_done),
+      .rsp_count_i      (rsp_count),
+      .vc_count_i       (vc_count),
+      .ar_count_i       (ar_count),
+      .issue_valid_o    (issue_valid),
+      .issue_fill_o     (issue_fill),
+      .issue_replay_o   (issue_replay),
+      .issue_req_o      (issue_req),
+      .issue_mshr_o     (issue_mshr),
+      .issue_op_o       (issue_op)
+  );
+
+  assign issue_pop   = issue_fill || issue_replay;
+  assign req_ready_o = issue_req;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      s4_q <= '0;
+      s5_q <= '0;
+      s3_act_q <= ACT_NONE;
+      s4_act_q <= ACT_NONE;
+      s5_act_q <= ACT_NONE;
+      s3_tag_we_q <= 1'b0;
+      s3_data_re_q <= 1'b0;
+      s3_data_wr_q <= 1'b0;
+      s3_push_q <= 1'b0;
+      s4_push_q <= 1'b0;
+      s6_data_we_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+      s1_q <= issue_op;
+      s2_q <= s1_q;
+      s3_q <= s3_d;
+      s4_q <= s3_q;
+      s5_q <= s4_q;
+      s3_act_q <= s2_valid_q ? s2_act : ACT_NONE;
+      s4_act_q <= s3_valid_q ? s3_act_q : ACT_NONE;
+      s5_act_q <= s4_valid_q ? s4_act_q : ACT_NONE;
+      s3_tag_we_q <= s2_valid_q && (s2_act == ACT_INSTALL || s2_act == ACT_CLEAN
+                  || (s2_act == ACT_HIT && s2_q.op != MAP_LOOKUP && !s2_tags_q[s2_way].dirty));
+      s3_data_re_q <= s2_valid_q && (s2_act == ACT_HIT || s2_act == ACT_CLEAN
+                   || (s2_act == ACT_INSTALL && s2_dirty_vec[s2_way]));
+      s3_data_wr_q <= s2_valid_q && (s2_act == ACT_INSTALL
+                   || (s2_act == ACT_HIT && s2_q.op != MAP_LOOKUP));
+      s3_push_q <= s2_valid_q && (s2_act == ACT_CLEAN
+                || (s2_act == ACT_INSTALL && s2_dirty_vec[s2_way]));
+      s4_push_q <= s3_valid_q && s3_push_q;
+      s6_data_we_q <= s5_valid_q && ((s5_act_q == ACT_HIT && s5_applied)
+                   || s5_act_q == ACT_INSTALL);
+    end
+  end
+
+  // Payload registers
+  always_ff @(posedge clk_i) begin
+    if (issue_req) begin
+      s1_rec_q.src <= req_i.src;
+      s1_rec_q.ctx <= req_i.ctx;
+      s1_rec_q.new_entry <= req_i.new_entry;
+      s1_rec_q.expect_entry <= req_i.expect_entry;
+    end
+    s2_rec_q <= (s1_q.kind == OPK_REQ) ? s1_rec_q : rq_pop_rec;
+    s2_tags_q <= tag_word_t'(tag_rdata);
+    s2_mshr_match_q <= mshr_match;
+    s2_wb_match_q <= wb_match;
+    s2_addr_q <= cfg_i.l2p_base + AxiAddrW'({s1_q.line, L2pLineShift'(0)});
+    s3_rec_q <= s2_rec_q;
+    s4_rec_q <= s3_rec_q;
+    s5_rec_q <= s4_rec_q;
+    s3_way_q <= s2_way;
+    s4_way_q <= s3_way_q;
+    s5_way_q <= s4_way_q;
+    s3_tag_wdata_q <= s2_tags_q;
+    if (s2_act == ACT_INSTALL) begin
+      s3_tag_wdata_q[s2_way] <= '{
+          valid: 1'b1,
+          dirty: s2_q.op != MAP_LOOKUP,
+          tag: tag_of(s2_q.line)
+      };
+    end else if (s2_act == ACT_CLEAN) begin
+      s3_tag_wdata_q[s2_way].dirty <= 1'b0;
+    end else begin
+      s3_tag_wdata_q[s2_way].dirty <= 1'b1;
+    end
+    s3_victim_q <= {s2_tags_q[s2_way].tag, set_of(s2_q.line)};
+    s4_victim_q <= s3_victim_q;
+    s5_line_q <= (s4_act_q == ACT_INSTALL)
+               ? (s4_q.fill_wb ? wb_rd_data : fill_head.data) : data_rdata;
+    s6_data_addr_q <= {set_of(s5_q.line), s5_way_q};
+    s6_data_wdata_q <= s5_new_line;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag stage
+  // ---------------------------------------------------------------------------
+
+  mdn_mapc_tag u_tag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s2_valid_q),
+      .kind_i      (s2_q.kind),
+      .error_i     (s2_q.error),
+      .line_i      (s2_q.line),
+      .tags_i      (s2_tags_q),
+      .mshr_match_i(s2_mshr_match_q),
+      .wb_match_i  (s2_wb_match_q),
+      .mshr_state_i(mshr_state),
+      .mshr_line_i (mshr_line),
+      .mshr_way_i  (mshr_way),
+      .act_o       (s2_act),
+      .way_o       (s2_way),
+      .hit_o       (s2_hit),
+      .hit_way_o   (s2_hit_way),
+      .dirty_vec_o (s2_dirty_vec),
+      .victim_o    (s2_victim),
+      .more_dirty_o(s2_more_dirty),
+      .merge_o     (s2_merge),
+      .mshr_idx_o  (s2_mshr_idx),
+      .need_mshr_o (s2_need_mshr),
+      .wb_hit_o    (s2_wb_hit),
+      .wb_idx_o    (s2_wb_idx)
+  );
+
+  // A new miss takes a free MSHR unless the parked one goes first. The entry that
+  // this cycle's fill or replay releases counts as free, which saves a cycle per miss.
+  assign mshr_handoff = (issue_fill || issue_replay) && issue_op.last;
+  assign mshr_avail = (mshr_free_count != '0) || mshr_handoff;
+  assign mshr_alloc_idx = (mshr_free_count != '0) ? mshr_free_idx : issue_mshr;
+  assign park_alloc = park_valid_q && mshr_avail && !rd_error;
+  assign s2_alloc = s2_need_mshr && !park_valid_q && mshr_avail;
+  assign s2_park = s2_need_mshr && !s2_alloc;
+
+  // Token for the data stages
+  always_comb begin
+    s3_d = s2_q;
+    if (s2_merge || s2_need_mshr) begin
+      s3_d.rsp = 1'b0;
+      s3_d.vc  = 1'b0;
+    end
+    if (s2_act == ACT_INSTALL && !s2_dirty_vec[s2_victim]) begin
+      s3_d.wb_resv = 1'b0;
+    end
+    if (s2_q.kind == OPK_CLEAN && s2_act == ACT_NONE) begin
+      s3_d.wb_resv = 1'b0;
+    end
+  end
+
+  // Park a miss that found no MSHR
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_q <= '0;
+    end else begin
+      if (park_alloc) begin
+        park_valid_q <= 1'b0;
+      end
+      if (s2_park) begin
+        park_valid_q <= 1'b1;
+        park_q.line <= s2_q.line;
+        park_q.slot <= rq_alloc_idx;
+        park_q.from_wb <= s2_wb_hit;
+        park_q.wb_idx <= s2_wb_idx;
+        park_q.addr <= s2_addr_q;
+      end
+    end
+  end
+
+  // MSHR, replay list and read request of a new miss
+  assign mshr_alloc_valid = park_alloc || s2_alloc;
+  assign mshr_alloc_line = park_alloc ? park_q.line : s2_q.line;
+  assign mshr_alloc_from_wb = park_alloc ? park_q.from_wb : s2_wb_hit;
+  assign mshr_alloc_wb_idx = park_alloc ? park_q.wb_idx : s2_wb_idx;
+  assign mshr_install_valid = (s2_act == ACT_INSTALL) && !s2_q.last;
+
+  assign rq_alloc_valid = s2_merge || s2_need_mshr;
+  assign rq_append_valid = s2_merge;
+  assign rq_start_valid = mshr_alloc_valid;
+  assign rq_start_mshr = mshr_alloc_idx;
+  assign rq_start_idx = park_alloc ? park_q.slot : rq_alloc_idx;
+
+  // Send a failed line read again. The parked miss waits a cycle for the queue.
+  assign ar_push = (mshr_alloc_valid && !mshr_alloc_from_wb) || rd_error;
+  assign ar_push_data.id = AxiUidW'(rd_error ? s2_q.mshr : mshr_alloc_idx);
+  assign ar_push_data.addr = park_alloc ? park_q.addr : s2_addr_q;
+  assign ar_push_data.len = AxiLenW'(1);
+
+  assign wb_pin_set = s2_need_mshr && s2_wb_hit;
+
+  // Keep write-back entries that the tag stage still relies on
+  assign wb_hold = ((s1_valid_q && s1_q.kind == OPK_REQ) ? wb_match : '0)
+                 | ((s2_valid_q && s2_q.kind == OPK_REQ) ? s2_wb_match_q : '0);
+
+  // ---------------------------------------------------------------------------
+  // Data stages
+  // ---------------------------------------------------------------------------
+
+  assign fill_pop = s4_valid_q && s4_q.kind == OPK_FILL && !s4_q.fill_wb;
+  assign wb_push = s4_push_q;
+
+  // Apply the request to its entry
+  always_comb begin
+    s5_old = l2p_entry_t'(s5_line_q[s5_q.entry_idx*EntryW+:EntryW]);
+    s5_applied = 1'b0;
+    if (s5_act_q == ACT_HIT || s5_act_q == ACT_INSTALL) begin
+      s5_applied = (s5_q.op == MAP_UPDATE)
+                || (s5_q.op == MAP_COND_UPDATE && s5_old == s5_rec_q.expect_entry);
+    end
+    s5_new_line = s5_line_q;
+    if (s5_applied) begin
+      s5_new_line[s5_q.entry_idx*EntryW+:EntryW] = s5_rec_q.new_entry;
+    end
+  end
+
+  assign rsp_push = s5_valid_q && s5_q.rsp;
+  assign rsp_push_data.src = s5_rec_q.src;
+  assign rsp_push_data.ctx = s5_rec_q.ctx;
+  assign rsp_push_data.op = s5_q.op;
+  assign rsp_push_data.old_entry = s5_old;
+  assign rsp_push_data.applied = s5_applied;
+  assign rsp_push_data.error = 1'b0;
+
+  assign vc_push = s5_valid_q && s5_applied && (s5_old != s5_rec_q.new_entry);
+  assign vc_push_data.old_entry = s5_old;
+  assign vc_push_data.new_entry = s5_rec_q.new_entry;
+
+  // ---------------------------------------------------------------------------
+  // Arrays
+  // ---------------------------------------------------------------------------
+
+  // Tag port: initialization, the write three stages ahead, or the issue read
+  assign tag_req = init_q || (s3_valid_q && s3_tag_we_q) || issue_valid;
+  assign tag_we = init_q || (s3_valid_q && s3_tag_we_q);
+  assign tag_addr = init_q ? init_set_q : (tag_we ? set_of(s3_q.line) : set_of(issue_op.line));
+  assign tag_wdata = init_q ? '0 : s3_tag_wdata_q;
+
+  mdn_ram_sp #(
+      .Words(NumSets),
+      .Width(TagWordW)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .req_i  (tag_req),
+      .we_i   (tag_we),
+      .addr_i (tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_rdata)
+  );
+
+  // Data port: the write of the last stage, or the read of the third
+  assign data_req  = s6_data_we_q || (s3_valid_q && s3_data_re_q);
+  assign data_addr = s6_data_we_q ? s6_data_addr_q : {set_of(s3_q.line), s3_way_q};
+
+  mdn_ram_sp #(
+      .Words(CacheLines),
+      .Width(LineW)
+  ) u_data (
+      .clk_i  (clk_i),
+      .req_i  (data_req),
+      .we_i   (s6_data_we_q),
+      .addr_i (data_addr),
+      .wdata_i(s6_data_wdata_q),
+      .rdata_o(data_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Submodules
+  // ---------------------------------------------------------------------------
+
+  mdn_mapc_mshr u_mshr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmp_line_i     (s1_q.line),
+      .cmp_match_o    (mshr_match),
+      .alloc_valid_i  (mshr_alloc_valid),
+      .alloc_idx_i    (mshr_alloc_idx),
+      .alloc_line_i   (mshr_alloc_line),
+      .alloc_from_wb_i(mshr_alloc_from_wb),
+      .alloc_wb_idx_i (mshr_alloc_wb_idx),
+      .free_idx_o     (mshr_free_idx),
+      .free_count_o   (mshr_free_count),
+      .fill_valid_i   (issue_fill),
+      .fill_mshr_i    (issue_mshr),
+      .fill_last_i    (issue_op.last),
+      .install_valid_i(mshr_install_valid),
+      .install_mshr_i (s2_q.mshr),
+      .install_way_i  (s2_victim),
+      .replay_valid_i (issue_replay),
+      .replay_mshr_i  (issue_mshr),
+      .replay_last_i  (issue_op.last),
+      .wbfill_valid_o (wbfill_valid),
+      .wbfill_mshr_o  (wbfill_mshr),
+      .wbfill_wb_idx_o(wbfill_wb_idx),
+      .replay_valid_o (replay_valid),
+      .replay_mshr_o  (replay_mshr),
+      .line_o         (mshr_line),
+      .way_o          (mshr_way),
+      .state_o        (mshr_state)
+  );
+
+  mdn_mapc_replay u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (rq_alloc_valid),
+      .alloc_key_i   ('{op: s2_q.op, entry_idx: s2_q.entry_idx}),
+      .alloc_rec_i   (s2_rec_q),
+      .alloc_idx_o   (rq_alloc_idx),
+      .free_count_o  (rq_free_count),
+      .append_valid_i(rq_append_valid),
+      .append_mshr_i (s2_mshr_idx),
+      .append_idx_i  (rq_alloc_idx),
+      .start_valid_i (rq_start_valid),
+      .start_mshr_i  (rq_start_mshr),
+      .start_idx_i   (rq_start_idx),
+      .pop_valid_i   (issue_pop),
+      .pop_mshr_i    (issue_mshr),
+      .pop_rec_o     (rq_pop_rec),
+      .count_o       (rq_count),
+      .head_key_o    (rq_head_key)
+  );
+
+  mdn_mapc_wb u_wb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .l2p_base_i      (cfg_i.l2p_base),
+      .cmp_line_i      (s1_q.line),
+      .cmp_match_o     (wb_match),
+      .hold_i          (wb_hold),
+      .push_valid_i    (wb_push),
+      .push_line_i     (s4_victim_q),
+      .push_data_i     (data_rdata),
+      .push_reuse_i    (s4_q.wb_reuse),
+      .push_reuse_idx_i(s4_q.wb_idx),
+      .pin_set_i       (wb_pin_set),
+      .pin_set_idx_i   (s2_wb_idx),
+      .pin_clr_i       (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb),
+      .pin_clr_idx_i   (s4_q.wb_idx),
+      .rd_idx_i        (s4_q.wb_idx),
+      .rd_data_o       (wb_rd_data),
+      .free_count_o    (wb_free_count),
+      .done_o          (wb_done),
+      .busy_o          (wb_busy),
+      .aw_valid_o      (aw_valid_o),
+      .aw_ready_i      (aw_ready_i),
+      .aw_o            (aw_o),
+      .w_valid_o       (w_valid_o),
+      .w_ready_i       (w_ready_i),
+      .w_o             (w_o),
+      .b_valid_i       (b_valid_i),
+      .b_ready_o       (b_ready_o),
+      .b_i             (b_i),
+      .wr_error_o      (wb_error),
+      .wr_error_line_o (wb_error_line)
+  );
+
+  mdn_mapc_fill u_fill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .r_valid_i   (r_valid_i),
+      .r_ready_o   (r_ready_o),
+      .r_i         (r_i),
+      .head_valid_o(fill_valid),
+      .head_o      (fill_head),
+      .pop_i       (fill_pop)
+  );
+
+  mdn_fifo #(
+      .Width(ArW),
+      .Depth(ArDepth)
+  ) u_ar_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ar_push),
+      .push_ready_o(ar_push_ready),
+      .push_data_i (ar_push_data),
+      .pop_valid_o (ar_valid_o),
+      .pop_ready_i (ar_ready_i),
+      .pop_data_o  (ar_pop_data),
+      .count_o     (ar_count)
+  );
+
+  assign ar_o = axi_req_t'(ar_pop_data);
+
+  mdn_fifo #(
+      .Width(RspW),
+      .Depth(RspDepth)
+  ) u_rsp_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rsp_push),
+      .push_ready_o(rsp_push_ready),
+      .push_data_i (rsp_push_data),
+      .pop_valid_o (rsp_valid_o),
+      .pop_ready_i (rsp_ready_i),
+      .pop_data_o  (rsp_pop_data),
+      .count_o     (rsp_count)
+  );
+
+  assign rsp_o = map_rsp_t'(rsp_pop_data);
+
+  mdn_fifo #(
+      .Width(VcW),
+      .Depth(VcDepth)
+  ) u_vc_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(vc_push),
+      .push_ready_o(vc_push_ready),
+      .push_data_i (vc_push_data),
+      .pop_valid_o (vc_valid_o),
+      .pop_ready_i (vc_ready_i),
+      .pop_data_o  (vc_pop_data),
+      .count_o     (vc_count)
+  );
+
+  assign vc_o = vc_change_t'(vc_pop_data);
+
+  // ---------------------------------------------------------------------------
+  // Clean walk
+  // ---------------------------------------------------------------------------
+
+  assign clean_in_pipe = (s1_valid_q && s1_q.kind == OPK_CLEAN)
+                      || (s2_valid_q && s2_q.kind == OPK_CLEAN)
+                      || (s3_valid_q && s3_q.kind == OPK_CLEAN)
+                      || (s4_valid_q && s4_q.kind == OPK_CLEAN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_active_q <= 1'b0;
+      clean_walk_q <= 1'b0;
+      clean_set_q <= '0;
+    end else begin
+      if (clean_i && !clean_active_q) begin
+        clean_active_q <= 1'b1;
+        clean_walk_q <= 1'b1;
+        clean_set_q <= '0;
+      end
+
+      // Stay on a set until its last dirty way has left
+      if (s2_valid_q && s2_q.kind == OPK_CLEAN && !s2_more_dirty) begin
+        if (clean_set_q == LastSet) begin
+          clean_walk_q <= 1'b0;
+        end else begin
+          clean_set_q <= clean_set_q + 1'b1;
+        end
+      end
+
+      if (clean_active_q && !clean_walk_q && !clean_in_pipe && !wb_busy) begin
+        clean_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign clean_busy_o = clean_active_q;
+
+  // ---------------------------------------------------------------------------
+  // Error log and events
+  // ---------------------------------------------------------------------------
+
+  assign rd_error = (s2_act == ACT_RETRY);
+
+  // Keep one entry and flag what the port could not take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_dropped_q <= 1'b0;
+    end else begin
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if (rd_error || wb_error) begin
+        if (!err_valid_q || err_ready_i) begin
+          err_valid_q <= 1'b1;
+          err_q.src   <= ERR_SRC_MAPC;
+          err_q.code  <= ERR_AXI;
+          err_q.info  <= rd_error ? {3'b000, s2_q.line} : {3'b100, wb_error_line};
+        end else begin
+          err_dropped_q <= 1'b1;
+        end
+        if (rd_error && wb_error) begin
+          err_dropped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The sticky drop flag has no port of its own yet
+  logic unused_dropped;
+
+  assign unused_dropped = err_dropped_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_lookup_q <= 1'b0;
+      evt_miss_q   <= 1'b0;
+    end else begin
+      evt_lookup_q <= s2_valid_q && s2_q.kind == OPK_REQ;
+      evt_miss_q   <= s2_merge || s2_need_mshr;
+    end
+  end
+
+  assign evt_lookup_o = evt_lookup_q;
+  assign evt_miss_o   = evt_miss_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MDN_ASSERT_INIT(mdn_mapc_lines_check, CacheLines >= MinCacheLines && CacheLines <= MaxCacheLines)
+  `MDN_ASSERT_INIT(mdn_mapc_replay_fit, $bits(replay_rec_t) <= 92)
+
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_vc, vc_valid_o, vc_ready_i, vc_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_ar, ar_valid_o, ar_ready_i, ar_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT(mdn_mapc_no_ready_in_init, init_q |-> !req_ready_o)
+  `MDN_ASSERT(mdn_mapc_tag_port, !(s3_valid_q && s3_tag_we_q && issue_valid))
+  `MDN_ASSERT(mdn_mapc_data_port, !(s6_data_we_q && s3_valid_q && s3_data_re_q))
+  `MDN_ASSERT(mdn_mapc_rsp_room, rsp_push |-> rsp_push_ready)
+  `MDN_ASSERT(mdn_mapc_vc_room, vc_push |-> vc_push_ready)
+  `MDN_ASSERT(mdn_mapc_ar_room, ar_push |-> ar_push_ready)
+  `MDN_ASSERT(mdn_mapc_park_room, s2_park |-> !park_valid_q || park_alloc)
+  `MDN_ASSERT(mdn_mapc_replay_room, rq_alloc_valid |-> rq_free_count != '0)
+  `MDN_ASSERT(mdn_mapc_replay_hits, s2_act == ACT_HIT && s2_q.kind == OPK_REPLAY |-> s2_hit)
+  `MDN_ASSERT(mdn_mapc_replay_way,
+              s2_act == ACT_HIT && s2_q.kind == OPK_REPLAY |-> s2_hit_way == mshr_way[s2_q.mshr])
+  `MDN_ASSERT_KNOWN(mdn_mapc_valid_known, {req_ready_o, rsp_valid_o, vc_valid_o, ar_valid_o,
+                                           aw_valid_o, w_valid_o, err_valid_o, clean_busy_o})
+  `MDN_COVER(mdn_mapc_cover_park, s2_park)
+  `MDN_COVER(mdn_mapc_cover_merge, s2_merge)
+  `MDN_COVER(mdn_mapc_cover_wb_serve, s2_need_mshr && s2_wb_hit)
+  `MDN_COVER(mdn_mapc_cover_dirty_victim, s2_act == ACT_INSTALL && s2_dirty_vec[s2_victim])
+  `MDN_COVER(mdn_mapc_cover_err_drop, rd_error && err_valid_q && !err_ready_i)
+
+endmodule

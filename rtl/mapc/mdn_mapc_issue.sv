@@ -1,0 +1,300 @@
+// Map cache issue stage
+
+`include "mdn_assert.svh"
+
+module mdn_mapc_issue
+  import mdn_pkg::*;
+  import mdn_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+
+    // New request
+    input logic               req_valid_i,
+    input map_op_e            req_op_i,
+    input logic    [LbaW-1:0] req_lba_i,
+
+    // Operations between issue and the array writes, oldest last
+    input logic [          4:0] stage_valid_i,
+    input op_t  [          4:0] stage_i,
+    input logic                 s3_writer_i,
+    input logic                 park_valid_i,
+    input logic [LineAddrW-1:0] park_line_i,
+
+    // Candidates
+    input logic                fill_valid_i,
+    input logic [MshrIdxW-1:0] fill_mshr_i,
+    input logic                fill_error_i,
+    input logic                wbfill_valid_i,
+    input logic [MshrIdxW-1:0] wbfill_mshr_i,
+    input logic [  WbIdxW-1:0] wbfill_wb_idx_i,
+    input logic                replay_valid_i,
+    input logic [MshrIdxW-1:0] replay_mshr_i,
+    input logic                clean_walk_i,
+    input logic [ SetIdxW-1:0] clean_set_i,
+
+    // Resources
+    input logic        [           LineAddrW-1:0] mshr_line_i      [NumMshrs],
+    input logic        [             WayIdxW-1:0] mshr_way_i       [NumMshrs],
+    input mshr_state_e                            mshr_state_i     [NumMshrs],
+    input logic        [              MshrIdxW:0] mshr_free_count_i,
+    input logic        [        ReplayCountW-1:0] rq_count_i       [NumMshrs],
+    input replay_key_t                            head_key_i       [NumMshrs],
+    input logic        [            ReplayIdxW:0] rq_free_count_i,
+    input logic        [            WbCountW-1:0] wb_free_count_i,
+    input logic        [               NumWb-1:0] wb_done_i,
+    input logic        [$clog2(RspDepth + 1)-1:0] rsp_count_i,
+    input logic        [ $clog2(VcDepth + 1)-1:0] vc_count_i,
+    input logic        [ $clog2(ArDepth + 1)-1:0] ar_count_i,
+
+    // Chosen operation
+    output logic                issue_valid_o,
+    output logic                issue_fill_o,
+    output logic                issue_replay_o,
+    output logic                issue_req_o,
+    output logic [MshrIdxW-1:0] issue_mshr_o,
+    output op_t                 issue_op_o
+);
+
+  // A set may have one operation between issue and the array writes
+  function automatic logic set_busy(logic [SetIdxW-1:0] set, logic [2:0] valid,
+                                    logic [2:0][SetIdxW-1:0] busy_sets);
+    logic busy;
+    busy = 1'b0;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (valid[stage] && busy_sets[stage] == set) begin
+        busy = 1'b1;
+      end
+    end
+    return busy;
+  endfunction
+
+  function automatic logic [2:0] count_flags(logic [4:0] flags);
+    logic [2:0] total;
+    total = '0;
+    for (int bit_idx = 0; bit_idx < 5; bit_idx++) begin
+      total = total + 3'(flags[bit_idx]);
+    end
+    return total;
+  endfunction
+
+  logic issue_allowed;
+  logic [2:0][SetIdxW-1:0] busy_sets;
+  logic park_blocks_req;
+  logic fill_busy;
+  logic wbfill_busy;
+  logic replay_busy;
+  logic req_busy;
+  logic clean_set_busy;
+  logic [2:0] rsp_inflight;
+  logic [2:0] vc_inflight;
+  logic [2:0] resv_inflight;
+  logic [1:0] req_inflight;
+  logic [2:0] ar_inflight;
+  logic ar_room;
+  logic fill_room;
+  logic req_room;
+  logic rsp_room;
+  logic vc_room;
+  logic wb_room;
+  logic fifo_fill_busy;
+  logic clean_busy_pipe;
+  logic [LineAddrW-1:0] fill_line;
+  logic [LineAddrW-1:0] wbfill_line;
+  logic [LineAddrW-1:0] replay_line;
+  logic [LineAddrW-1:0] req_line;
+  replay_key_t fill_key;
+  replay_key_t wbfill_key;
+  replay_key_t replay_key;
+  logic fill_ok;
+  logic wbfill_ok;
+  logic replay_ok;
+  logic req_ok;
+  logic clean_ok;
+  logic wbfill_reuse;
+  logic [NumWays-1:0] fill_lock;
+  logic [NumWays-1:0] wbfill_lock;
+  logic issue_fill;
+  logic issue_wbfill;
+  logic issue_replay;
+  logic issue_req;
+  logic issue_clean;
+  logic [MshrIdxW-1:0] issue_mshr;
+  op_t issue_op;
+
+  assign rsp_inflight = count_flags(
+      {
+        stage_valid_i[0] && stage_i[0].rsp,
+        stage_valid_i[1] && stage_i[1].rsp,
+        stage_valid_i[2] && stage_i[2].rsp,
+        stage_valid_i[3] && stage_i[3].rsp,
+        stage_valid_i[4] && stage_i[4].rsp
+      }
+  );
+  assign vc_inflight = count_flags(
+      {
+        stage_valid_i[0] && stage_i[0].vc,
+        stage_valid_i[1] && stage_i[1].vc,
+        stage_valid_i[2] && stage_i[2].vc,
+        stage_valid_i[3] && stage_i[3].vc,
+        stage_valid_i[4] && stage_i[4].vc
+      }
+  );
+  assign resv_inflight = count_flags(
+      {
+        stage_valid_i[0] && stage_i[0].wb_resv,
+        stage_valid_i[1] && stage_i[1].wb_resv,
+        stage_valid_i[2] && stage_i[2].wb_resv,
+        stage_valid_i[3] && stage_i[3].wb_resv,
+        1'b0
+      }
+  );
+  assign req_inflight = 2'(stage_valid_i[0] && stage_i[0].kind == OPK_REQ)
+                      + 2'(stage_valid_i[1] && stage_i[1].kind == OPK_REQ);
+
+  assign rsp_room = (4'(rsp_count_i) + 4'(rsp_inflight)) < 4'(RspDepth);
+  assign vc_room = (4'(vc_count_i) + 4'(vc_inflight)) < 4'(VcDepth);
+
+  // Misses and failed fills in S1 and S2, and the parked miss, may each push a read address
+  assign ar_inflight = 3'(stage_valid_i[0] && (stage_i[0].kind == OPK_REQ || stage_i[0].error))
+                     + 3'(stage_valid_i[1] && (stage_i[1].kind == OPK_REQ || stage_i[1].error))
+                     + 3'(park_valid_i);
+  assign ar_room = (3'(ar_count_i) + ar_inflight) < 3'(ArDepth);
+  assign wb_room = 3'(wb_free_count_i) > resv_inflight;
+
+  assign fifo_fill_busy = (stage_valid_i[0] && stage_i[0].kind == OPK_FILL && !stage_i[0].fill_wb)
+                       || (stage_valid_i[1] && stage_i[1].kind == OPK_FILL && !stage_i[1].fill_wb)
+                       || (stage_valid_i[2] && stage_i[2].kind == OPK_FILL && !stage_i[2].fill_wb)
+                       || (stage_valid_i[3] && stage_i[3].kind == OPK_FILL && !stage_i[3].fill_wb);
+  assign clean_busy_pipe = (stage_valid_i[0] && stage_i[0].kind == OPK_CLEAN)
+                        || (stage_valid_i[1] && stage_i[1].kind == OPK_CLEAN)
+                        || (stage_valid_i[2] && stage_i[2].kind == OPK_CLEAN);
+
+  // Nothing issues over an array write of the operation three stages ahead
+  assign issue_allowed = !init_i && !(stage_valid_i[2] && s3_writer_i);
+
+  for (genvar stage = 0; stage < 3; stage++) begin : gen_busy
+    assign busy_sets[stage] = set_of(stage_i[stage].line);
+  end
+
+  assign park_blocks_req = park_valid_i && set_of(park_line_i) == set_of(req_line);
+
+  assign fill_line = mshr_line_i[fill_mshr_i];
+  assign fill_key = head_key_i[fill_mshr_i];
+  assign wbfill_line = mshr_line_i[wbfill_mshr_i];
+  assign wbfill_key = head_key_i[wbfill_mshr_i];
+  assign replay_line = mshr_line_i[replay_mshr_i];
+  assign replay_key = head_key_i[replay_mshr_i];
+  assign req_line = req_lba_i[LbaW-1:EntryIdxW];
+  assign wbfill_reuse = wb_done_i[wbfill_wb_idx_i];
+  assign fill_lock = locked_ways(set_of(fill_line), mshr_state_i, mshr_line_i, mshr_way_i);
+  assign wbfill_lock = locked_ways(set_of(wbfill_line), mshr_state_i, mshr_line_i, mshr_way_i);
+
+  assign fill_busy = set_busy(set_of(fill_line), stage_valid_i[2:0], busy_sets);
+  assign wbfill_busy = set_busy(set_of(wbfill_line), stage_valid_i[2:0], busy_sets);
+  assign replay_busy = set_busy(set_of(replay_line), stage_valid_i[2:0], busy_sets);
+  assign req_busy = set_busy(set_of(req_line), stage_valid_i[2:0], busy_sets) || park_blocks_req;
+  assign clean_set_busy = set_busy(clean_set_i, stage_valid_i[2:0], busy_sets);
+
+  // A failed line read only goes back to DRAM, so it needs a read address slot alone
+  assign fill_room = fill_error_i ? ar_room : (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) &&
+                                               wb_room && fill_lock != '1);
+  assign fill_ok = fill_valid_i && !fifo_fill_busy && !fill_busy && fill_room;
+  assign wbfill_ok = wbfill_valid_i && !wbfill_busy && rsp_room &&
+      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || wb_room) &&
+      wbfill_lock != '1;
+  assign replay_ok = replay_valid_i && !replay_busy && rsp_room &&
+      (replay_key.op == MAP_LOOKUP || vc_room);
+  assign req_room = rsp_room && ar_room && (req_op_i == MAP_LOOKUP || vc_room) &&
+      ((MshrIdxW + 1)'(req_inflight) < mshr_free_count_i + (MshrIdxW + 1)'(!park_valid_i)) &&
+      ((ReplayIdxW + 1)'(req_inflight) < rq_free_count_i);
+  assign req_ok = req_valid_i && !req_busy && req_room;
+  assign clean_ok = clean_walk_i && !clean_busy_pipe && !clean_set_busy && wb_room;
+
+  // Fills first, then replays, then new requests, then the clean walk
+  always_comb begin
+    issue_fill = 1'b0;
+    issue_wbfill = 1'b0;
+    issue_replay = 1'b0;
+    issue_req = 1'b0;
+    issue_clean = 1'b0;
+    if (issue_allowed) begin
+      if (fill_ok) begin
+        issue_fill = 1'b1;
+      end else if (wbfill_ok) begin
+        issue_wbfill = 1'b1;
+      end else if (replay_ok) begin
+        issue_replay = 1'b1;
+      end else if (req_ok) begin
+        issue_req = 1'b1;
+      end else if (clean_ok) begin
+        issue_clean = 1'b1;
+      end
+    end
+  end
+
+  assign issue_valid_o = issue_fill || issue_wbfill || issue_replay || issue_req || issue_clean;
+  assign issue_fill_o = (issue_fill && !fill_error_i) || issue_wbfill;
+  assign issue_replay_o = issue_replay;
+  assign issue_req_o = issue_req;
+  assign issue_mshr_o = issue_mshr;
+  assign issue_op_o = issue_op;
+
+  // Build the token
+  always_comb begin
+    issue_op   = '0;
+    issue_mshr = '0;
+    if (issue_fill) begin
+      issue_mshr = fill_mshr_i;
+      issue_op.kind = OPK_FILL;
+      issue_op.op = fill_key.op;
+      issue_op.line = fill_line;
+      issue_op.entry_idx = fill_key.entry_idx;
+      issue_op.error = fill_error_i;
+      issue_op.wb_resv = !fill_error_i;
+      issue_op.rsp = !fill_error_i;
+    end else if (issue_wbfill) begin
+      issue_mshr = wbfill_mshr_i;
+      issue_op.kind = OPK_FILL;
+      issue_op.op = wbfill_key.op;
+      issue_op.line = wbfill_line;
+      issue_op.entry_idx = wbfill_key.entry_idx;
+      issue_op.fill_wb = 1'b1;
+      issue_op.wb_idx = wbfill_wb_idx_i;
+      issue_op.wb_reuse = wbfill_reuse;
+      issue_op.wb_resv = !wbfill_reuse;
+      issue_op.rsp = 1'b1;
+    end else if (issue_replay) begin
+      issue_mshr = replay_mshr_i;
+      issue_op.kind = OPK_REPLAY;
+      issue_op.op = replay_key.op;
+      issue_op.line = replay_line;
+      issue_op.entry_idx = replay_key.entry_idx;
+      issue_op.rsp = 1'b1;
+    end else if (issue_req) begin
+      issue_op.kind = OPK_REQ;
+      issue_op.op = req_op_i;
+      issue_op.line = req_line;
+      issue_op.entry_idx = req_lba_i[EntryIdxW-1:0];
+      issue_op.rsp = 1'b1;
+    end else begin
+      issue_op.kind = OPK_CLEAN;
+      issue_op.op = MAP_LOOKUP;
+      issue_op.line = LineAddrW'(clean_set_i);
+      issue_op.wb_resv = 1'b1;
+    end
+    issue_op.mshr = issue_mshr;
+    issue_op.last = (rq_count_i[issue_mshr] == ReplayCountW'(1));
+    issue_op.vc   = issue_op.rsp && (issue_op.op != MAP_LOOKUP);
+  end
+
+  // ---------------------------------------------------------------------------
+
+  `MDN_ASSERT(mdn_mapc_issue_one, $onehot0({issue_fill, issue_wbfill, issue_replay, issue_req,
+                                            issue_clean}))
+  `MDN_ASSERT(mdn_mapc_issue_not_in_init, init_i |-> !issue_valid_o)
+  `MDN_ASSERT(mdn_mapc_issue_retry_quiet, issue_op.error |-> !issue_op.rsp && !issue_op.wb_resv)
+  `MDN_ASSERT_KNOWN(mdn_mapc_issue_known, {issue_valid_o, issue_req_o})
+
+endmodule

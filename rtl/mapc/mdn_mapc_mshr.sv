@@ -1,0 +1,193 @@
+// Map cache miss status registers
+
+`include "mdn_assert.svh"
+
+module mdn_mapc_mshr
+  import mdn_pkg::*;
+  import mdn_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Line compare of the tag stage
+    input  logic [LineAddrW-1:0] cmp_line_i,
+    output logic [ NumMshrs-1:0] cmp_match_o,
+
+    // Allocation of a new miss
+    input  logic                 alloc_valid_i,
+    input  logic [ MshrIdxW-1:0] alloc_idx_i,
+    input  logic [LineAddrW-1:0] alloc_line_i,
+    input  logic                 alloc_from_wb_i,
+    input  logic [   WbIdxW-1:0] alloc_wb_idx_i,
+    output logic [ MshrIdxW-1:0] free_idx_o,
+    output logic [   MshrIdxW:0] free_count_o,
+
+    // Fill issued: the MSHR is freed with its last request, else waits for the way
+    input logic                fill_valid_i,
+    input logic [MshrIdxW-1:0] fill_mshr_i,
+    input logic                fill_last_i,
+
+    // Line installed with requests left to replay
+    input logic                install_valid_i,
+    input logic [MshrIdxW-1:0] install_mshr_i,
+    input logic [ WayIdxW-1:0] install_way_i,
+
+    // Replay issued
+    input logic                replay_valid_i,
+    input logic [MshrIdxW-1:0] replay_mshr_i,
+    input logic                replay_last_i,
+
+    // Candidates for the issue stage
+    output logic                wbfill_valid_o,
+    output logic [MshrIdxW-1:0] wbfill_mshr_o,
+    output logic [  WbIdxW-1:0] wbfill_wb_idx_o,
+    output logic                replay_valid_o,
+    output logic [MshrIdxW-1:0] replay_mshr_o,
+
+    // Table contents
+    output logic        [LineAddrW-1:0] line_o [NumMshrs],
+    output logic        [  WayIdxW-1:0] way_o  [NumMshrs],
+    output mshr_state_e                 state_o[NumMshrs]
+);
+
+  mshr_state_e state_q[NumMshrs];
+  logic [LineAddrW-1:0] line_q[NumMshrs];
+  logic [WayIdxW-1:0] way_q[NumMshrs];
+  logic [WbIdxW-1:0] wb_idx_q[NumMshrs];
+  logic [MshrIdxW:0] free_count_q;
+  logic [MshrIdxW-1:0] free_idx;
+  logic freed;
+  logic wbfill_found;
+  logic [MshrIdxW-1:0] wbfill_pick;
+  logic replay_found;
+  logic [MshrIdxW-1:0] replay_pick;
+  logic wbfill_cand_q;
+  logic [MshrIdxW-1:0] wbfill_idx_q;
+  logic replay_cand_q;
+  logic [MshrIdxW-1:0] replay_idx_q;
+  logic [MshrIdxW-1:0] freed_idx;
+
+  // Find the lowest free entry
+  always_comb begin
+    free_idx = '0;
+    for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
+      if (state_q[mshr] == MSHR_FREE) begin
+        free_idx = MshrIdxW'(mshr);
+      end
+    end
+  end
+
+  assign free_idx_o   = free_idx;
+  assign free_count_o = free_count_q;
+
+  // Compare the line with every busy entry
+  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_cmp
+    assign cmp_match_o[mshr] = (state_q[mshr] != MSHR_FREE) && (line_q[mshr] == cmp_line_i);
+    assign line_o[mshr] = line_q[mshr];
+    assign way_o[mshr] = way_q[mshr];
+    assign state_o[mshr] = state_q[mshr];
+
+    `MDN_ASSERT(mdn_mapc_mshr_alloc_unique,
+                alloc_valid_i && state_q[mshr] != MSHR_FREE &&
+                !(freed && freed_idx == MshrIdxW'(mshr)) |-> line_q[mshr] != alloc_line_i)
+  end
+
+  // Pick the lowest entries waiting for a fill from the write-back buffer and for replay.
+  // The choice is registered to keep the search out of the issue path, and the issue
+  // stage checks that the entry is still in that state.
+  always_comb begin
+    wbfill_found = 1'b0;
+    wbfill_pick  = '0;
+    replay_found = 1'b0;
+    replay_pick  = '0;
+    for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
+      if (state_q[mshr] == MSHR_WB_DATA) begin
+        wbfill_found = 1'b1;
+        wbfill_pick  = MshrIdxW'(mshr);
+      end
+      if (state_q[mshr] == MSHR_REPLAY) begin
+        replay_found = 1'b1;
+        replay_pick  = MshrIdxW'(mshr);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbfill_cand_q <= 1'b0;
+      wbfill_idx_q  <= '0;
+      replay_cand_q <= 1'b0;
+      replay_idx_q  <= '0;
+    end else begin
+      wbfill_cand_q <= wbfill_found;
+      wbfill_idx_q  <= wbfill_pick;
+      replay_cand_q <= replay_found;
+      replay_idx_q  <= replay_pick;
+    end
+  end
+
+  assign wbfill_valid_o = wbfill_cand_q && state_q[wbfill_idx_q] == MSHR_WB_DATA;
+  assign wbfill_mshr_o = wbfill_idx_q;
+  assign wbfill_wb_idx_o = wb_idx_q[wbfill_idx_q];
+  assign replay_valid_o = replay_cand_q && state_q[replay_idx_q] == MSHR_REPLAY;
+  assign replay_mshr_o = replay_idx_q;
+
+  assign freed = (fill_valid_i && fill_last_i) || (replay_valid_i && replay_last_i);
+  assign freed_idx = fill_valid_i ? fill_mshr_i : replay_mshr_i;
+
+  // Step the state of each entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int mshr = 0; mshr < NumMshrs; mshr++) begin
+        state_q[mshr] <= MSHR_FREE;
+        line_q[mshr] <= '0;
+        way_q[mshr] <= '0;
+        wb_idx_q[mshr] <= '0;
+      end
+      free_count_q <= (MshrIdxW + 1)'(NumMshrs);
+    end else begin
+      if (fill_valid_i) begin
+        if (fill_last_i) begin
+          state_q[fill_mshr_i] <= MSHR_FREE;
+        end else begin
+          state_q[fill_mshr_i] <= MSHR_FILLING;
+        end
+      end
+      if (install_valid_i) begin
+        state_q[install_mshr_i] <= MSHR_REPLAY;
+        way_q[install_mshr_i]   <= install_way_i;
+      end
+      if (replay_valid_i && replay_last_i) begin
+        state_q[replay_mshr_i] <= MSHR_FREE;
+      end
+
+      // An entry freed by this cycle's issue may be taken again at once
+      if (alloc_valid_i) begin
+        state_q[alloc_idx_i]  <= alloc_from_wb_i ? MSHR_WB_DATA : MSHR_READ;
+        line_q[alloc_idx_i]   <= alloc_line_i;
+        wb_idx_q[alloc_idx_i] <= alloc_wb_idx_i;
+      end
+      if (alloc_valid_i && !freed) begin
+        free_count_q <= free_count_q - 1'b1;
+      end else if (freed && !alloc_valid_i) begin
+        free_count_q <= free_count_q + 1'b1;
+      end
+    end
+  end
+
+  `MDN_ASSERT(
+      mdn_mapc_mshr_alloc_free,
+      alloc_valid_i |-> state_q[alloc_idx_i] == MSHR_FREE || (freed && freed_idx == alloc_idx_i))
+  `MDN_ASSERT(
+      mdn_mapc_mshr_fill_state,
+      fill_valid_i |-> (state_q[fill_mshr_i] == MSHR_READ || state_q[fill_mshr_i] == MSHR_WB_DATA))
+  `MDN_ASSERT(mdn_mapc_mshr_install_state,
+              install_valid_i |-> state_q[install_mshr_i] == MSHR_FILLING)
+  `MDN_ASSERT(mdn_mapc_mshr_replay_state, replay_valid_i |-> state_q[replay_mshr_i] == MSHR_REPLAY)
+  `MDN_ASSERT(mdn_mapc_mshr_one_free,
+              !(fill_valid_i && fill_last_i && replay_valid_i && replay_last_i))
+  `MDN_ASSERT(mdn_mapc_mshr_count_range, free_count_q <= (MshrIdxW + 1)'(NumMshrs))
+  `MDN_ASSERT_KNOWN(mdn_mapc_mshr_ctrl_known, {alloc_valid_i, fill_valid_i, install_valid_i,
+                                               replay_valid_i})
+
+endmodule

@@ -1,0 +1,295 @@
+// Map cache write-back buffer
+
+`include "mdn_assert.svh"
+
+module mdn_mapc_wb
+  import mdn_pkg::*;
+  import mdn_mapc_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [AxiAddrW-1:0] l2p_base_i,
+
+    // Line compare of the tag stage, and entries it still relies on
+    input  logic [LineAddrW-1:0] cmp_line_i,
+    output logic [    NumWb-1:0] cmp_match_o,
+    input  logic [    NumWb-1:0] hold_i,
+
+    // Dirty line leaving the cache
+    input logic                 push_valid_i,
+    input logic [LineAddrW-1:0] push_line_i,
+    input logic [    LineW-1:0] push_data_i,
+    input logic                 push_reuse_i,
+    input logic [   WbIdxW-1:0] push_reuse_idx_i,
+
+    // Entries serving a miss
+    input  logic              pin_set_i,
+    input  logic [WbIdxW-1:0] pin_set_idx_i,
+    input  logic              pin_clr_i,
+    input  logic [WbIdxW-1:0] pin_clr_idx_i,
+    input  logic [WbIdxW-1:0] rd_idx_i,
+    output logic [ LineW-1:0] rd_data_o,
+
+    // Occupancy
+    output logic [WbCountW-1:0] free_count_o,
+    output logic [   NumWb-1:0] done_o,
+    output logic                busy_o,
+
+    // DRAM write port
+    output logic     aw_valid_o,
+    input  logic     aw_ready_i,
+    output axi_req_t aw_o,
+    output logic     w_valid_o,
+    input  logic     w_ready_i,
+    output axi_w_t   w_o,
+    input  logic     b_valid_i,
+    output logic     b_ready_o,
+    input  axi_b_t   b_i,
+
+    // Failed write, written again
+    output logic                 wr_error_o,
+    output logic [LineAddrW-1:0] wr_error_line_o
+);
+
+  localparam int unsigned HalfW = LineW / 2;
+
+  wb_state_e state_q[NumWb];
+  logic [LineAddrW-1:0] line_q[NumWb];
+  logic [LineW-1:0] data_q[NumWb];
+  logic again_q[NumWb];
+  logic pinned_q[NumWb];
+
+  logic active_q;
+  logic [NumWb-1:0] push_match;
+  logic [WbIdxW-1:0] push_idx;
+  logic push_merge;
+  logic [NumWb-1:0] free_vec;
+  logic [NumWb-1:0] send_vec;
+  logic [WbIdxW-1:0] first_free;
+  logic [WbIdxW-1:0] first_send;
+
+  logic eng_busy_q;
+  logic [WbIdxW-1:0] eng_idx_q;
+  logic aw_valid_q;
+  axi_req_t aw_q;
+  logic w_valid_q;
+  axi_w_t w_q;
+  logic w_beat_q;
+  logic eng_start;
+  logic eng_finish;
+  logic aw_fire;
+  logic w_fire;
+
+  logic border_push_ready;
+  logic border_pop_valid;
+  logic [WbIdxW-1:0] border_idx;
+  logic [$clog2(NumWb + 1)-1:0] border_count;
+  logic b_fire;
+  logic b_error;
+
+  // Hold ready low until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Compare lines and summarize states
+  for (genvar entry = 0; entry < NumWb; entry++) begin : gen_entry
+    assign cmp_match_o[entry] = (state_q[entry] != WB_FREE) && (line_q[entry] == cmp_line_i);
+    assign push_match[entry] = (state_q[entry] != WB_FREE) && (line_q[entry] == push_line_i);
+    assign free_vec[entry] = (state_q[entry] == WB_FREE);
+    assign send_vec[entry] = (state_q[entry] == WB_SEND);
+    assign done_o[entry] = (state_q[entry] == WB_DONE);
+  end
+
+  always_comb begin
+    first_free = '0;
+    first_send = '0;
+    push_idx = '0;
+    push_merge = 1'b0;
+    free_count_o = '0;
+    busy_o = 1'b0;
+    for (int entry = NumWb - 1; entry >= 0; entry--) begin
+      if (free_vec[entry]) begin
+        first_free = WbIdxW'(entry);
+      end
+      if (send_vec[entry]) begin
+        first_send = WbIdxW'(entry);
+      end
+      if (push_match[entry]) begin
+        push_idx   = WbIdxW'(entry);
+        push_merge = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < NumWb; entry++) begin
+      free_count_o = free_count_o + WbCountW'(free_vec[entry]);
+      if (state_q[entry] != WB_FREE && state_q[entry] != WB_DONE) begin
+        busy_o = 1'b1;
+      end
+    end
+    if (!push_merge) begin
+      push_idx = push_reuse_i ? push_reuse_idx_i : first_free;
+    end
+  end
+
+  assign rd_data_o = data_q[rd_idx_i];
+
+  // Write engine handshakes
+  assign aw_fire = aw_valid_q && aw_ready_i;
+  assign w_fire = w_valid_q && w_ready_i;
+  assign eng_start = active_q && !eng_busy_q && (send_vec != '0) && border_push_ready;
+  assign eng_finish = eng_busy_q && (!aw_valid_q || aw_ready_i) &&
+      (!w_valid_q || (w_ready_i && w_beat_q));
+
+  // Drive one two-beat burst at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_busy_q <= 1'b0;
+      eng_idx_q <= '0;
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+      w_valid_q <= 1'b0;
+      w_q <= '0;
+      w_beat_q <= 1'b0;
+    end else begin
+      if (eng_start) begin
+        eng_busy_q <= 1'b1;
+        eng_idx_q <= first_send;
+        aw_valid_q <= 1'b1;
+        aw_q.id <= WriteId;
+        aw_q.addr <= l2p_base_i + AxiAddrW'({line_q[first_send], L2pLineShift'(0)});
+        aw_q.len <= AxiLenW'(1);
+        w_valid_q <= 1'b1;
+        w_q.data <= data_q[first_send][HalfW-1:0];
+        w_q.strb <= '1;
+        w_q.last <= 1'b0;
+        w_beat_q <= 1'b0;
+      end else begin
+        if (aw_fire) begin
+          aw_valid_q <= 1'b0;
+        end
+        if (w_fire && !w_beat_q) begin
+          w_q.data <= data_q[eng_idx_q][LineW-1:HalfW];
+          w_q.last <= 1'b1;
+          w_beat_q <= 1'b1;
+        end else if (w_fire) begin
+          w_valid_q <= 1'b0;
+        end
+        if (eng_finish) begin
+          eng_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_o = aw_q;
+  assign w_valid_o = w_valid_q;
+  assign w_o = w_q;
+
+  // Same-ID write responses return in issue order
+  mdn_fifo #(
+      .Width(WbIdxW),
+      .Depth(NumWb)
+  ) u_border (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(eng_finish),
+      .push_ready_o(border_push_ready),
+      .push_data_i (eng_idx_q),
+      .pop_valid_o (border_pop_valid),
+      .pop_ready_i (b_fire),
+      .pop_data_o  (border_idx),
+      .count_o     (border_count)
+  );
+
+  assign b_ready_o = active_q;
+  assign b_fire = b_valid_i && b_ready_o;
+  assign b_error = (b_i.resp == AxiRespSlvErr) || (b_i.resp == AxiRespDecErr);
+  assign wr_error_o = b_fire && b_error;
+  assign wr_error_line_o = line_q[border_idx];
+
+  // Step the entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        state_q[entry]  <= WB_FREE;
+        line_q[entry]   <= '0;
+        again_q[entry]  <= 1'b0;
+        pinned_q[entry] <= 1'b0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        if (state_q[entry] == WB_DONE && !pinned_q[entry] && !hold_i[entry]) begin
+          state_q[entry] <= WB_FREE;
+        end
+      end
+
+      if (eng_start) begin
+        state_q[first_send] <= WB_WRITING;
+      end
+      if (eng_finish) begin
+        state_q[eng_idx_q] <= WB_WAIT_B;
+      end
+
+      // Write a failed or overtaken burst again, else the entry is done
+      if (b_fire) begin
+        if (b_error || again_q[border_idx]) begin
+          state_q[border_idx] <= WB_SEND;
+          again_q[border_idx] <= 1'b0;
+        end else begin
+          state_q[border_idx] <= WB_DONE;
+        end
+      end
+
+      if (pin_set_i) begin
+        pinned_q[pin_set_idx_i] <= 1'b1;
+      end
+      if (pin_clr_i) begin
+        pinned_q[pin_clr_idx_i] <= 1'b0;
+      end
+
+      // Merge into the entry of the same line, or take a free one
+      if (push_valid_i) begin
+        line_q[push_idx] <= push_line_i;
+        if (!push_merge) begin
+          state_q[push_idx] <= WB_SEND;
+          again_q[push_idx] <= 1'b0;
+        end else if (state_q[push_idx] == WB_DONE) begin
+          state_q[push_idx] <= WB_SEND;
+        end else if (b_fire && border_idx == push_idx) begin
+          state_q[push_idx] <= WB_SEND;
+          again_q[push_idx] <= 1'b0;
+        end else if (state_q[push_idx] != WB_SEND || (eng_start && first_send == push_idx)) begin
+          // The burst in flight may carry older data, so send the line once more
+          again_q[push_idx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Line data
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) begin
+      data_q[push_idx] <= push_data_i;
+    end
+  end
+
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_wb_aw, aw_valid_o, aw_ready_i, aw_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_wb_w, w_valid_o, w_ready_i, w_o)
+  `MDN_ASSERT(mdn_mapc_wb_b_expected, b_valid_i |-> border_pop_valid)
+  `MDN_ASSERT(mdn_mapc_wb_border_range, 32'(border_count) <= NumWb)
+  `MDN_ASSERT(mdn_mapc_wb_b_id, b_valid_i |-> b_i.id == WriteId)
+  `MDN_ASSERT(mdn_mapc_wb_push_room,
+              push_valid_i && !push_merge && !push_reuse_i |-> free_vec != '0)
+  `MDN_ASSERT(mdn_mapc_wb_reuse_done,
+              push_valid_i && !push_merge && push_reuse_i |-> state_q[push_reuse_idx_i] == WB_DONE)
+  `MDN_ASSERT(mdn_mapc_wb_pin_busy, pin_set_i |-> state_q[pin_set_idx_i] != WB_FREE)
+  `MDN_ASSERT(mdn_mapc_wb_one_line,
+              !(state_q[0] != WB_FREE && state_q[1] != WB_FREE && line_q[0] == line_q[1]))
+  `MDN_ASSERT_KNOWN(mdn_mapc_wb_valid_known, {aw_valid_o, w_valid_o, b_ready_o})
+
+endmodule
