@@ -1,3 +1,4 @@
+rtl/macro/mdn_macro_tally_pkg.sv
 rtl/macro/mdn_macro_sram.sv
 rtl/macro/mdn_macro_regfile.sv
 rtl/macro/fakeram7_256x256.sv

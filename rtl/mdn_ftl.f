@@ -16,6 +16,7 @@ rtl/lib/mdn_axi_rd_arb.sv
 rtl/lib/mdn_axi_wr_arb.sv
 
 // Registers (rtl/regs)
+-f rtl/regs/regs.f
 
 // Front end (rtl/front)
 -f rtl/front/front.f
@@ -33,6 +34,7 @@ rtl/lib/mdn_axi_wr_arb.sv
 -f rtl/sched/sched.f
 
 // Metadata (rtl/meta)
+-f rtl/meta/meta.f
 
 // Top level (rtl/top)
 rtl/top/mdn_recon_absent.sv

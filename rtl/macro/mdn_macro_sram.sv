@@ -16,8 +16,9 @@ module mdn_macro_sram #(
 
   logic [Width-1:0] storage[Words];
 
-  // Fill with random words on request, else leave unknown
+  // Count this macro, then fill it with random words on request, else leave it unknown
   initial begin
+    mdn_macro_tally_pkg::add(Words, Width);
     if ($test$plusargs("mdn_ram_random")) begin
       for (int unsigned word = 0; word < Words; word++) begin
         logic [Width-1:0] value;

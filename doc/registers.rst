@@ -1,0 +1,188 @@
+The registers are 32 bits wide and sit at word-aligned offsets of the 12-bit
+APB address. Every access completes in its first access cycle (``pready`` is
+high whenever the block is out of reset). An access to an offset that is not
+listed here, or to an offset that is not a multiple of four, reads as zero and
+is answered with ``pslverr``. Bits that a table does not list read as zero and
+ignore writes. A write to a read-only register is ignored and answered
+without an error, and a write-only register reads as zero. The C header
+``sw/mdn_regs.h`` holds the offsets and field masks under the same names with
+the prefix ``MDN_``.
+
+The configuration registers (``CAPACITY`` up to ``WL_THRESHOLD``) can be
+written only while ``CTRL.ENABLE`` is 0. A write to one of them while
+``CTRL.ENABLE`` is 1 is ignored and answered with ``pslverr``. ``CTRL``,
+``COMMAND``, ``INT_STATUS``, ``INT_ENABLE``, ``ERR_LOG_POP`` and the ``DIE_*``
+registers can be written at any time. The units see ``enable`` as
+``CTRL.ENABLE`` and ``STATUS.TABLE_READY`` together, so the command port stays
+closed until the superblock table has been initialized or loaded.
+
+Access types: RO read-only, RW read and write, WO write-only, RW1C read, and
+write 1 to clear.
+
+Identification and geometry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== =========== ====== ============== ========= ========================================
+Offset Register    Access Reset          Bits      Meaning
+====== =========== ====== ============== ========= ========================================
+0x000  ID          RO     0x4D44_4E46    31:0      Block identifier ("MDNF")
+0x004  GEOMETRY    RO     build          7:0       Channels
+                                         15:8      Dies (ways) per channel
+                                         23:16     Parity group width
+                                         31:24     log2 of the map-cache lines
+0x008  GEOMETRY2   RO     build          15:0      Blocks per die (superblocks)
+                                         31:16     Pages per block
+====== =========== ====== ============== ========= ========================================
+
+The geometry registers read the constants of the build. The default build
+reads 0x0910_0810 and 0x0400_1000.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+====== =========== ====== ===== ===== ============= ==============================================
+Offset Register    Access Reset Bits  Field         Meaning
+====== =========== ====== ===== ===== ============= ==============================================
+0x010  CTRL        RW     0     0     ENABLE        Opens the command port once the table is ready
+                                1     QUIESCE       Stops host intake and drains the block
+0x014  STATUS      RO     0     0     ENABLED       ``CTRL.ENABLE`` and ``TABLE_READY``
+                                1     TABLE_READY   The table has been initialized or loaded
+                                2     TABLE_BUSY    A table command is running
+                                3     CLEAN_BUSY    A map-cache clean is running
+                                4     IDLE          No work is in flight in the block
+                                5     PAD_READY     The pad handle has been zeroed
+0x018  COMMAND     WO     \-    0     TABLE_INIT    Writing 1 initializes the superblock table
+                                1     TABLE_LOAD    Writing 1 loads the table image from DRAM
+                                2     TABLE_SAVE    Writing 1 saves the table image to DRAM
+                                3     MAP_CLEAN     Writing 1 writes back every dirty map line
+====== =========== ====== ===== ===== ============= ==============================================
+
+A table command is ignored while ``STATUS.TABLE_BUSY`` is set, and
+``MAP_CLEAN`` is ignored while ``STATUS.CLEAN_BUSY`` is set. When a write sets
+more than one table bit, only the lowest one runs. ``TABLE_INIT`` and
+``TABLE_LOAD`` clear ``TABLE_READY`` when they start, and set it again when
+they finish without an error. The end of each table command sets
+``INT_STATUS.TABLE_DONE``, and the end of a clean sets
+``INT_STATUS.CLEAN_DONE``.
+
+Configuration
+~~~~~~~~~~~~~
+
+====== ==================== ====== ===== ====== =============================================
+Offset Register             Access Reset Bits   Meaning
+====== ==================== ====== ===== ====== =============================================
+0x020  CAPACITY             RW     0     31:0   LBAs the host may address
+0x028  L2P_BASE_LO          RW     0     31:0   DRAM byte address of the L2P table, bits 31:0
+0x02C  L2P_BASE_HI          RW     0     7:0    The same, bits 39:32
+0x030  RECORD_BASE_LO       RW     0     31:0   DRAM address of the superblock records
+0x034  RECORD_BASE_HI       RW     0     7:0    The same, bits 39:32
+0x038  STAGING_BASE_LO      RW     0     31:0   DRAM address of the summary staging areas
+0x03C  STAGING_BASE_HI      RW     0     7:0    The same, bits 39:32
+0x040  TABLE_BASE_LO        RW     0     31:0   DRAM address of the superblock table image
+0x044  TABLE_BASE_HI        RW     0     7:0    The same, bits 39:32
+0x048  BUFFER_BASE_LO       RW     0     31:0   Buffer byte address of handle 0
+0x04C  BUFFER_BASE_HI       RW     0     7:0    The same, bits 39:32
+0x050  PARITY_HANDLE        RW     0     19:0   First of the 20 parity handles
+0x054  PAD_HANDLE           RW     0     19:0   Handle of the zero page used for padding
+0x058  SUMMARY_HANDLE       RW     0     19:0   First of the 16 summary handles
+0x05C  GC_HANDLE            RW     0     19:0   First GC handle
+0x060  GC_HANDLE_COUNT      RW     0     19:0   Number of GC handles
+0x064  RECON_HANDLE         RW     0     19:0   First of the 4 reconstruction handles
+0x068  PAD_IDLE             RW     1024  15:0   Cycles a partly filled host page waits before
+                                                it is padded
+0x06C  READ_BURST           RW     8     7:0    Reads a die serves before a waiting program
+                                                or erase
+0x070  FAIL_THRESHOLD       RW     4     7:0    Consecutive failures that declare a die failed
+0x074  GC_THRESHOLD         RW     4     12:0   Free superblocks at which host writes start
+                                                to spend credits
+0x078  WL_THRESHOLD         RW     1000  13:0   Erase-count spread that starts wear leveling
+====== ==================== ====== ===== ====== =============================================
+
+Read-only status
+~~~~~~~~~~~~~~~~
+
+====== =========== ====== ===== ===== ==========================================
+Offset Register    Access Reset Bits  Meaning
+====== =========== ====== ===== ===== ==========================================
+0x080  FREE_COUNT  RO     0     12:0  Superblocks in the free state
+====== =========== ====== ===== ===== ==========================================
+
+Interrupts
+~~~~~~~~~~
+
+====== =========== ====== ===== ===== ============== ==========================================
+Offset Register    Access Reset Bits  Field          Set by
+====== =========== ====== ===== ===== ============== ==========================================
+0x084  INT_STATUS  RW1C   0     0     ERROR_LOGGED   An entry entering the error log
+                                1     DIE_FAILED     A die being declared failed
+                                2     TABLE_DONE     The end of a table command
+                                3     CLEAN_DONE     The end of a map-cache clean
+                                4     LOG_OVERFLOW   An entry dropped because the log was full
+0x088  INT_ENABLE  RW     0     4:0   (as above)     Enables the matching status bit
+====== =========== ====== ===== ===== ============== ==========================================
+
+The interrupt output is a level, high while any bit is set in both
+``INT_STATUS`` and ``INT_ENABLE``. A cause that arrives in the same cycle as a
+write that clears its bit leaves the bit set.
+
+Error log
+~~~~~~~~~
+
+====== ============== ====== ===== ====== ===========================================
+Offset Register       Access Reset Bits   Meaning
+====== ============== ====== ===== ====== ===========================================
+0x090  ERR_LOG_HEAD   RO     0     31     VALID, the log holds at least one entry
+                                   7:4    Source of the oldest entry
+                                   3:0    Code of the oldest entry
+0x094  ERR_LOG_INFO   RO     0     31:0   Information word of the oldest entry
+0x098  ERR_LOG_POP    WO     \-    31:0   Any write drops the oldest entry
+0x09C  ERR_LOG_COUNT  RO     0     7:0    Entries in the log (0 to 16)
+                                   31:16  Entries dropped because the log was full
+====== ============== ====== ===== ====== ===========================================
+
+The log holds 16 entries. The units offer entries on their own error ports,
+and the block takes one entry a cycle, choosing round-robin among the ports
+with an entry, starting from the port after the last one taken. An entry that
+arrives while the log holds 16 entries is dropped, counted in
+``ERR_LOG_COUNT[31:16]`` (which stops at 0xFFFF) and sets
+``INT_STATUS.LOG_OVERFLOW``. ``ERR_LOG_HEAD`` and ``ERR_LOG_INFO`` read zero
+while the log is empty, and ``ERR_LOG_POP`` does nothing then. Sources and
+codes are listed in `Error log`_.
+
+Dies
+~~~~
+
+====== ============ ====== ===== ====== ==================== ====================================
+Offset Register     Access Reset Bits   Field                Meaning
+====== ============ ====== ===== ====== ==================== ====================================
+0x0A0  DIE_SELECT   RW     0     7:0                         Die that DIE_STATUS and DIE_COMMAND
+                                                             act on
+0x0A4  DIE_STATUS   RO     0     0      FAILED               The die has been declared failed
+                                 1      EXCLUDED             New superblocks leave the die out
+                                 15:8   FAIL_COUNT           Consecutive failures of the die
+0x0A8  DIE_COMMAND  WO     \-    0      DECLARE_FAILED       Writing 1 declares the die failed
+                                 1      CLEAR_EXCLUSION      Writing 1 lets new superblocks use
+                                                             the die again
+====== ============ ====== ===== ====== ==================== ====================================
+
+``DIE_STATUS`` reads zero when ``DIE_SELECT`` names a die that the build does
+not have.
+
+Event counters
+~~~~~~~~~~~~~~
+
+====== =============== ====== ===== =========================================
+Offset Register        Access Reset Counts
+====== =============== ====== ===== =========================================
+0x0C0  HOST_COMMANDS   RO     0     Host commands accepted
+0x0C4  MAP_LOOKUPS     RO     0     Map-cache lookups
+0x0C8  MAP_MISSES      RO     0     Map-cache misses
+0x0CC  NAND_READS      RO     0     NAND reads issued
+0x0D0  NAND_PROGRAMS   RO     0     NAND programs issued
+0x0D4  NAND_ERASES     RO     0     NAND erases issued
+0x0D8  STRIPES_CLOSED  RO     0     Stripes whose parity has been programmed
+0x0DC  PAD_PAGES       RO     0     Pad pages written
+====== =============== ====== ===== =========================================
+
+Each counter is 32 bits wide, counts at most one event a cycle and wraps
+from 0xFFFF_FFFF to zero. Reset clears the counters.

@@ -1,0 +1,273 @@
+Metadata unit (mdn_meta)
+========================
+
+``mdn_meta`` keeps the superblock table, applies the valid-count changes of
+the map cache, grants superblock claims, streams the table to GC, and moves
+superblock records, P2L staging beats, summary pages and the table image
+between DRAM, the buffer and the table. It is built from six modules:
+
+=================== ==========================================================
+Module              Job
+=================== ==========================================================
+``mdn_meta``        Wiring, error collection and the error port
+``mdn_meta_vc_buf`` Combining buffer for valid-count changes
+``mdn_meta_table``  Table RAM, read-modify-write pipeline, scan pointer, free
+                    count, table commands
+``mdn_meta_scan``   Scan output and the minimum tree of the free candidate
+``mdn_meta_dram``   DRAM port: P2L beats and queries, records, retired bits
+                    and the table image
+``mdn_meta_copy``   Summary copy from staging to the buffer
+=================== ==========================================================
+
+Superblock table
+----------------
+
+Each superblock has one 41-bit ``sb_entry_t``. Six entries share a 256-bit
+word, with superblock ``6w + j`` in bits ``[41j+40:41j]`` of word ``w`` and
+bits 255:246 unused. The table sits in one ``mdn_ram_sp``. Above 1 Kbit its
+depth is rounded up to whole 256-word macros (768 words in the default build),
+because the wrapper would otherwise build 683 words from eleven 64-word macros
+at about twice the area.
+
+=========== ====================== ========================================
+Build       Superblocks, words     Storage
+=========== ====================== ========================================
+default     4,096, 683             3 x fakeram7_256x256 (24 KiB)
+wide        4,096, 683             3 x fakeram7_256x256
+proof       8, 2                   512 bits of flops
+=========== ====================== ========================================
+
+Every change to an entry is a read-modify-write of its word on the single
+port. An operation passes four registered stages:
+
+1. Accept: a round-robin arbiter picks one of claim 0, claim 1, erase result,
+   flag 0, flag 1 and the head of the change buffer.
+2. Locate: the word index is ``(sb x 2731) >> 14``, which equals ``sb / 6``
+   for every index below 4,096, so no divider is built.
+3. Read: the word is read. The slot (``sb - 6w``) is registered beside it.
+4. Modify and write: the entry is updated and the whole word is written back
+   in the same cycle.
+
+The port gives priority to the write of stage 4. A free cycle then goes to an
+operation read or to the scan, in turn. Because the scan always takes the
+cycle after an operation read, two operations never overlap, and no forwarding
+is needed. With operations waiting all the time, the port runs
+read, scan, write, so an operation completes every three cycles and the scan
+streams one word in three (two superblocks a cycle). With no operations the
+scan streams one word, six superblocks, every cycle.
+
+The operations change an entry as follows:
+
+================ ===============================================================
+Operation        Effect
+================ ===============================================================
+Valid count      ``valid_count`` += combined delta, modulo 2^20
+Claim            Granted if ``state == from_state``, then ``state = to_state``
+Flag             Sets ``refresh``, ``fail_flag`` or ``unprotected``
+                 (flag value 3 changes nothing)
+Erase ok         ``erase_count`` + 1 (it stops at 16,383), ``state`` free, the
+                 three flags cleared. ``valid_count`` is left as it is.
+Erase failed     ``state`` retired. The die's bit of the record's retired mask
+                 is set in DRAM and ``ERR_ERASE_FAIL`` is logged with info
+                 ``{12'b0, die, block}``.
+================ ===============================================================
+
+GC must send one erase result per superblock when the erase succeeded, and
+one result per failing die when it did not. The unit does not check that the
+valid count is zero.
+
+A claim port takes its next claim only after its response has been taken, so
+each port has at most one claim in flight. Claims are applied in the order of
+the accept stage, and each response appears the cycle after its claim is
+applied. When both ports claim the same superblock from the same state, the
+one accepted first is granted and the other is refused.
+
+Valid-count changes
+-------------------
+
+A change ``(old, new)`` becomes a decrement of ``old.block`` when ``old`` is
+mapped and an increment of ``new.block`` when ``new`` is mapped. Unmapped
+(``0xFFFF_FFFF``) and lost (``0xFFFF_FFFE``) entries count nothing, and a change
+within one superblock is dropped. The buffer has eight entries, each a
+superblock and a signed 21-bit delta, and a change that hits an entry is added
+to it. The buffer drains one entry at a time, round-robin, into the accept
+stage. ``vc_ready_o`` is low only while the buffer holds seven or eight
+entries (and in the first cycle after reset), so an accepted change always
+finds room for two new superblocks. The
+deltas of one superblock are applied in order, so the table count always
+equals a running sum of the accepted changes.
+
+Changes are accepted before the table is ready, and they wait in the buffer
+until an initialization or load has finished. They are then applied to the
+new table.
+
+Free superblocks and the scan
+-----------------------------
+
+``free_count_o`` counts the free entries. An initialization sets it to the
+number of superblocks, a load counts the free entries of the image, and every
+operation that moves an entry into or out of the free state adjusts it in the
+cycle its word is written.
+
+The scan reads words 0 to ``SbWords - 1`` in order and wraps. It runs only
+while the table is ready and no table command is running, and restarts at
+word 0 after every table command. Each word read appears on ``scan_o`` two
+cycles after its read, with ``scan_valid_o`` high for one cycle. Entries past
+the last superblock of the build appear retired with zero counts.
+
+A three-stage minimum tree finds, in each scanned word, the free entry with
+the lowest erase count (lowest index on ties). A fourth stage keeps the
+minimum over the pass, and at the end of each pass ``free_cand_o`` takes the
+result. ``free_cand_valid_o`` is low when the pass saw no free entry. The
+candidate is therefore at most one pass old. It is dropped as soon as an
+operation moves that superblock out of the free state, and it is dropped at
+the start of every table command. The allocator must claim the candidate from
+free, so a stale candidate is simply refused.
+
+Table commands
+--------------
+
+``table_busy_o`` rises in the cycle after the command pulse and falls in the
+cycle in which ``table_done_o`` pulses. A command that arrives while
+``table_busy_o`` is high is ignored. The command first waits for the
+operations and scan reads in flight to finish. Operations that arrive
+meanwhile wait in the accept stages.
+
+============ ==================================================================
+Command      Action
+============ ==================================================================
+TBL_INIT     Writes zero (free, zero counts, no flags) to every word, one word a
+             cycle, then sets ``table_ready_o``
+TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
+             writes each word, counts the free entries, then sets
+             ``table_ready_o`` unless a read returned an error
+TBL_SAVE     Reads each word and writes it to the image in bursts of eight
+             beats. Done follows the last write response.
+============ ==================================================================
+
+Beat 0 of an image word holds bits 127:0. The last burst is shorter when
+``2 x SbWords`` is not a multiple of eight. ``TBL_INIT`` and ``TBL_LOAD`` clear
+``table_ready_o`` when they start. A command with value 3 only pulses
+``table_done_o``. Reset clears ``table_ready_o``, and the RAM contents are
+never trusted after a reset.
+
+DRAM traffic
+------------
+
+The unit uses these read and write ids on its DRAM port. Reads of different
+ids may complete in any order. Beats of one id must return in order.
+
+==== ===================================== ======================================
+Id   Read                                  Write
+==== ===================================== ======================================
+0    P2L query (one beat)                  P2L beat of the host stream (one beat)
+1    Record (eight beats) or retired-mask  P2L beat of the GC stream (one beat)
+     beat (one beat)
+2    Summary staging (up to eight beats)   Record (eight beats) or retired-mask
+                                           beat (one beat)
+3    Table image (eight beats)             Table image (eight beats)
+==== ===================================== ======================================
+
+Every read has room reserved for its data before its address is sent, so
+``dram_r_ready_o`` and ``dram_b_ready_o`` stay high. Every write carries full
+strobes and sends its data only after its address has been accepted.
+
+P2L staging
+~~~~~~~~~~~
+
+A P2L beat of stream ``s`` and sequence ``q`` is written to
+``staging_base + s x 2^22 + q x 16`` with the four LBAs (``lba[0]`` in bits
+31:0). ``q`` must be below 2^18. The unit counts, per stream, the beats that
+have been accepted but whose write response has not arrived.
+
+A query is accepted only when no beat is offered in the same cycle, or when
+that beat is accepted with it, so such a beat is ordered ahead of the query.
+The query's read is sent only after every accepted beat of its stream has its
+write response, and new beats of that stream wait until the read is sent. The
+answer is therefore the newest beat accepted before the query. One query is
+handled at a time. An error response gives ``error = 1``.
+
+Records
+~~~~~~~
+
+The record of superblock ``b`` is the eight beats at ``record_base + b x 128``,
+beat 0 holding bits 127:0. Record requests are handled one at a time, in
+order. A write is accepted (``rec_req_ready_o``) with its last data beat. A read
+is accepted when its address is sent, which waits until every record write has
+its response, and is answered with ``rec_rsp_o`` (``error = 1`` if any beat
+returned an error). An erase failure reads the one beat holding the die's
+retired bit (bit ``512 + die`` of the record), sets the bit and writes the beat
+back. These read-modify-writes go ahead of waiting record requests.
+
+Summary copy
+~~~~~~~~~~~~
+
+A summary request copies page ``j`` of stream ``s``: staging beats
+``1024j + i`` for ``i`` in 0 to 1023 go to buffer address
+``buffer_base + (handle_base + i / 256) x 4096 + (i mod 256) x 16``. Beats at or
+past ``data_pages`` are written as all ones without being read. ``j`` must be
+below 256.
+
+The copy waits until every accepted P2L beat of stream ``s`` has its write
+response, and holds new beats of that stream until ``sum_done_valid_o``. A beat
+accepted in the same cycle as the request is included in the copy. The copy
+reads staging in bursts of up to eight beats into an eight-beat buffer, and
+writes the buffer in 128 bursts of eight beats, each sent only when its data
+beats are already buffered. ``sum_done_valid_o`` follows the last write
+response. One copy runs at a time.
+
+The eight-beat buffer limits a copy to one eight-beat read per DRAM round
+trip, so with a 120-cycle DRAM a full page needs 128 round trips (about
+16,000 cycles). A page that is all ones needs no reads and is written in
+about 1,200 cycles.
+
+Timing and area
+---------------
+
+A synthesis run of the default build at the slow corner with a 1,876 ps clock
+met the period by its own estimate of the layout, with 18,100 cells (4,760 of
+them flops) and 10,900 um2 including the three table macros. The longest path
+runs from the pipeline valid through the source arbiter into a delta of the
+change buffer. The largest flop groups are the record response (1,037 bits),
+the eight-beat copy buffer (1,024 bits) and the registered table words.
+
+Errors
+------
+
+Errors go through a four-entry queue to ``err_o``. When two errors arise in one
+cycle, or the queue is full, the extra entries are dropped and counted in an
+internal 16-bit counter.
+
+================ ========================================================
+Code             Info
+================ ========================================================
+ERR_ERASE_FAIL   ``{12'b0, die[7:0], block[11:0]}``
+ERR_AXI          bits 1:0 response, bit 2 set for a write, bits 7:4 id,
+                 bit 8 set for the buffer port
+================ ========================================================
+
+A read burst that returns an error is logged once, on its last beat. Each
+write response with an error is logged. A write that failed is not retried.
+
+Reset
+-----
+
+Reset clears every control register, drops all work in flight and closes every
+ready output until the cycle after reset ends. The buffer port never reads, so
+``buf_ar_valid_o`` is always low.
+
+Verification
+------------
+
+The unit test (``dv/tests/meta``) runs the unit against two AXI slave models
+(sparse memory, random latency, ids completing out of order, random
+backpressure, injected error responses). A slave applies a write to its
+memory only when it sends the write response and takes read data when it
+accepts the address, so a read sent ahead of a write's response returns the
+old data. The testbench keeps its own table, records and staging contents and
+checks claims as they are answered, every record read, every query answer and
+every summary page. After each phase of random traffic it compares a whole
+scan pass, the free count and candidate, the records in DRAM and the error
+log, and at times a saved image. It also runs the directed cases, a load of a
+random image, a reset in the middle of traffic and error responses on every
+path.

@@ -1,0 +1,1 @@
+rtl/regs/mdn_regs.sv
