@@ -321,7 +321,10 @@ failure, a flush at the end of the superblock, or quiesce). Its data pages
 hold the P2L summary. Summary page ``j`` holds 1,024 beats of 16 bytes; beat
 ``i`` describes data page ``page_seq = j * 1024 + i`` of the superblock, in
 placement order, as four 32-bit LBAs (sector 0 in bits [31:0]). A pad sector
-and a beat past the last data page read as all ones.
+and a beat past the last data page inside a summary page read as all ones.
+Only the first ``ceil(data pages / 1024)`` data pages of the summary row hold
+summary pages. The data pages after them are pad pages of zeros, and the
+superblock record's data page count tells how many beats are valid.
 
 Reset
 -----

@@ -15,12 +15,14 @@ Module                    Job
 ``mdn_alloc``             Port mapping, credits, slot, query and summary port
                           sharing, error entry holding register
 ``mdn_alloc_stream``      Stream state, page buffer, pad triggers, summary
-                          row, rewrite queue, per-superblock program counts
+                          row, rewrite queue with staged LBAs,
+                          per-superblock program counts
 ``mdn_alloc_walk``        Member scan at open and the walk over data positions
 ``mdn_alloc_rec``         Claims, record reads and writes, rotation counter
-``mdn_alloc_issue``       Shared issue stage and the map update queue
-``mdn_alloc_cpl``         Program completions, ``wr_done``, slot release,
-                          flags, retired blocks and rewrites
+``mdn_alloc_issue``       Shared issue stage, XOR sequence numbers and the
+                          map update queue
+``mdn_alloc_cpl``         Program completions, the ``wr_done`` queue, slot
+                          release, flags, retired blocks and rewrites
 ========================= ====================================================
 
 The unit holds no RAM. All storage is in flops, and no array passes 1 Kbit.
@@ -80,29 +82,32 @@ The issue stage holds one page at a time and alternates between the streams
 when both offer one. For a page it sends, in parallel:
 
 * the program descriptor (``PK_DATA``, ``PK_PAD`` or ``PK_SUMMARY``),
-* four XOR requests in sector order,
+* four XOR requests in sector order, numbered per stream,
 * the P2L beat (data pages and ``PK_PAD`` pages of data rows).
 
 After the descriptor is accepted it queues one map update per unit (eight
 entries of queue). For the last data page of a stripe it sends ``par_desc``
 after the descriptor and all four XOR requests were accepted.
 
-=============== =============================================================
-Field           Value
-=============== =============================================================
-``first``       The page is the first data page of its stripe
+================ ============================================================
+Field            Value
+================ ============================================================
+``first``        The page is the first data page of its stripe
 ``final_member`` The page is the last data page of its stripe
-``pad``         Pad unit of a ``PK_DATA`` page, or any unit of a ``PK_PAD``
-                page. Summary units have ``pad = 0``
-``handle``      Unit handle, ``cfg.pad_handle`` for pad units,
-                ``summary_handle_base + stream*8 + (j mod 2)*4 + sector``
-                for summary page ``j``
-``unit_mask``   Real units of a ``PK_DATA`` page, always filled from sector 0.
-                Zero for pad and summary pages
-``tag``         Host tags of the real units, zero elsewhere
-``page_seq``    Data position count for data and pad pages of data rows,
-                ``j`` for pages of the summary row
-=============== =============================================================
+``pad``          Pad unit of a ``PK_DATA`` page, or any unit of a ``PK_PAD``
+                 page. Summary units have ``pad = 0``
+``handle``       Unit handle, ``cfg.pad_handle`` for pad units,
+                 ``summary_handle_base + stream*8 + (j mod 2)*4 + sector``
+                 for summary page ``j``
+``unit_mask``    Real units of a ``PK_DATA`` page, always filled from sector 0.
+                 Zero for pad and summary pages
+``tag``          Host tags of the real units, zero elsewhere
+``page_seq``     Data position count for data and pad pages of data rows,
+                 ``j`` for pages of the summary row
+``seq``          XOR request number within the stream, counting from 0 after
+                 reset in the order the requests are accepted and wrapping at
+                 256. Pad units are numbered too
+================ ============================================================
 
 Map updates are ``MAP_UPDATE`` with ``ctx`` = window index for host units and
 ``MAP_COND_UPDATE`` with ``expect_entry = gc_unit.source`` for GC units. A GC
@@ -132,12 +137,12 @@ marker (host), on a rising edge of ``gc_pad_req_i`` (GC), on an early close,
 and on ``cfg.quiesce``. While a stripe pad, flush or early close is active
 the stream accepts no units.
 
-A flush marker is accepted at once and holds the host stream until the flush
-completes. ``wr_done`` of kind ``WD_FLUSH`` (``tag[0]`` = flush tag) goes out
-when the stripe pad is over and every host program placed so far (data, pad,
-summary and parity) has completed, every ``wr_done`` for earlier units has
-been accepted and no rewrite is pending. A parity program that fails still
-counts as completed here.
+A flush marker is accepted at once and holds the host stream until its
+``wr_done`` has been accepted. The flush is queued behind the ``wr_done`` of
+earlier units (see Completions) when the stripe pad is over, every host
+program placed so far (data, pad, summary and parity) has completed and no
+rewrite is pending. A parity program that fails still counts as completed
+here. ``wr_done`` of kind ``WD_FLUSH`` carries the flush tag in ``tag[0]``.
 
 While ``cfg.quiesce`` is high, a stream with an open superblock and no unit
 at its input closes the superblock early. Units that arrive afterwards open a
@@ -162,7 +167,12 @@ for page ``j`` waits until the summary program that last used the same handle
 set has completed.
 
 Once the summary row is placed, the superblock moves to one of two closing
-entries of its stream, and the stream is free to open the next one. A
+entries of its stream, and the stream is free to open the next one.
+Staging is one area per stream indexed by ``page_seq``, so the pages of the
+new superblock would overwrite the staged beats of the old one. The stream
+therefore places no data, pad or rewrite page while a closing superblock
+still has a program outstanding or a queued rewrite has not read back its
+beat. Summary pages are not held back, because they write no beat. A
 closing superblock closes when all its programs have completed and none of
 its failed pages still waits for its ``fail_clear``. The close writes the
 record (read, then write with ``summary_row`` and ``data_pages``) and then
@@ -185,10 +195,11 @@ A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
    page address in ``info``.
 #. If the page belongs to the superblock the stream is placing into (and the
    summary row has not started), the superblock is closed early.
-#. At the head of the queue, ``p2l_query`` reads the staged beat. The query
-   waits until no P2L beat is pending in the issue stage, so the failed
-   page's own beat has been accepted first.
-#. The rewrite is placed ahead of new units as a data page with
+#. Each queue entry reads its staged beat with ``p2l_query`` as soon as it
+   arrives, in queue order, and keeps the four LBAs. The query waits until no
+   P2L beat is pending in the issue stage, so the failed page's own beat has
+   been accepted first.
+#. The head of the queue is placed ahead of new units as a data page with
    ``rewrite = 1``, the pool index of the completion, the failed page's
    handles, tags and unit mask, a new ``page_seq``, XOR requests and a P2L
    beat. Its map updates are ``MAP_COND_UPDATE`` with ``expect_entry`` = the
@@ -198,20 +209,67 @@ A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
 
 A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
 ``SF_FAIL`` and closes the superblock early if the stream still places into
-it. The first such failure frees the slot with ``hold = 1`` and logs
-``ERR_PARITY_FAIL``. Every later one frees it with ``hold = 0``, flags
-``SF_UNPROTECTED`` after ``SF_FAIL`` and logs ``ERR_UNPROTECTED``. A failed
-``PK_PAD`` or ``PK_SUMMARY`` program needs nothing more.
+it. What happens to the slot depends on ``held_valid_i`` in the cycle the
+completion is accepted:
+
+* Low (no slot is held in the parity unit): the slot is freed with
+  ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
+* High: the slot is freed with ``hold = 0``, ``SF_UNPROTECTED`` is flagged
+  after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged.
+
+The parity unit raises ``held_valid_i`` in the cycle after it accepts a
+``slot_free`` with ``hold = 1``, and the completion stage takes its next
+completion two cycles after that ``slot_free`` at the earliest, so it never
+sends a second hold. Once stripe repair releases the held slot, the next
+parity failure holds its slot again. A failed ``PK_PAD`` or ``PK_SUMMARY``
+program needs nothing more.
 
 Completions
 -----------
 
-One completion is handled at a time. For a host data page with ``PS_OK`` and
-a nonzero unit mask, ``wr_done`` (``WD_UNITS``, mask and tags from the
-descriptor) waits until every map update owed by descriptors accepted before
-the completion has been accepted, so the page's window retires always go
-first. ``slot_free`` with ``hold = 0`` follows each ``PS_OK`` of a parity
-program.
+One completion is handled at a time. A host data page with ``PS_OK`` and a
+nonzero unit mask enters the ``wr_done`` queue (four entries) in the cycle
+its completion is accepted, with ``WD_UNITS`` and the mask and tags of the
+descriptor. While the queue is full, ``prog_cpl_ready_o`` is low for such a
+completion only. Other completions go on meanwhile. ``slot_free`` with
+``hold = 0`` follows each ``PS_OK`` of a parity program.
+
+The host frees a unit's buffer handle when its write completes, and the
+parity unit may still be reading that handle for an XOR request. The head of
+the queue therefore leaves as ``wr_done`` only when both of these hold:
+
+* Every map update owed by descriptors accepted before the completion has
+  been accepted, so the page's window retires go first.
+* Every host XOR request that the issue stage owed when the entry was queued
+  has retired. This covers all four requests of the page, also when the
+  program completes before they have been sent.
+
+The parity unit reports retirement on ``xor_retired_i``:
+
+=========================== ===================================================
+Input                       Meaning
+=========================== ===================================================
+``xor_retired_i[stream]``   ``seq`` of the oldest XOR request of the stream
+                            that the parity unit has not finished reading, or
+                            the next ``seq`` it expects when none is pending.
+                            At most 64 requests of a stream are outstanding
+``held_valid_i``            A slot is held as the parity of a failed stripe
+=========================== ===================================================
+
+A request with sequence number ``s`` has retired when ``s`` comes before
+``xor_retired_i`` in modular order. The queue keeps for each entry the
+sequence number that follows the last request owed, ``e``, and marks the
+entry retired in the first cycle in which ``xor_retired_i - e`` (8 bits)
+has its top bit clear. Because at most 64 requests are outstanding and the
+issue stage owes at most four more, ``e`` is never more than 68 ahead of
+``xor_retired_i``, and the pointer moves at most 64 past it in one cycle.
+The mark is kept from then on, so a long wait at ``wr_done_ready_i`` cannot
+wrap the compare.
+
+A finished flush enters the same queue as ``WD_FLUSH`` and leaves after the
+host XOR requests owed when it was queued have retired. It needs no map
+wait, because the units ahead of it waited already. ``wr_done`` therefore
+leaves in queue order and ``WD_FLUSH`` never overtakes an earlier unit.
 
 Credits, close requests and status
 ----------------------------------
@@ -225,12 +283,24 @@ any time. Flush markers need no credit.
 stream whose placing superblock has the die in its member mask and has not
 reached its summary row.
 
-``host_idle_o`` and ``gc_idle_o`` are high when the stream has no unit in its
-page buffer, no page waiting for the issue stage, no rewrite queued and no
-program outstanding in its open or closing superblocks, and the shared issue
-stage is empty with no map update owed. The last two conditions cover both
-streams, so one stream's traffic keeps the other from reporting idle. ``evt_stripe_close_o``
-pulses with each accepted ``par_desc``.
+``host_idle_o`` and ``gc_idle_o`` are high when all of these hold for the
+stream:
+
+* The page buffer is empty, no page waits for the issue stage and no rewrite
+  is queued.
+* No program is outstanding in its open or closing superblocks, and no
+  closing superblock waits for its close.
+* No flush, stripe pad, early close or summary row is in progress.
+* Every XOR request of the stream has retired (``xor_retired_i`` equals the
+  number of requests owed).
+* The shared issue stage is empty with no map update owed. This covers both
+  streams, so one stream's traffic keeps the other from reporting idle.
+
+``host_idle_o`` also needs the completion stage to be free with an empty
+``wr_done`` queue. ``evt_stripe_close_o`` pulses with each accepted
+``par_desc``. ``evt_pad_page_o`` pulses once per page pad. When both streams
+place a page pad in the same cycle, the second pulse follows in the next
+cycle.
 
 Error entries go through a one-entry holding register. An entry that arrives
 while the register is full and not being taken is dropped, and a sticky
@@ -243,9 +313,9 @@ Reset
 Every ready output, ``prog_cpl_ready_o`` included, is gated by a flop that
 reset clears and the first clock edge after reset sets. A transfer presented
 through reset is therefore accepted at the second clock edge after reset
-ends. Work in flight at a reset is lost: the
-record engine, streams and queues restart empty, and the rotation counter
-restarts at 0.
+ends. Work in flight at a reset is lost. The record engine, streams and
+queues restart empty, and the rotation counter and both XOR sequence numbers
+restart at 0, so the parity unit must be reset with the allocator.
 
 Storage
 -------
@@ -256,6 +326,10 @@ Storage                             Size in the default build
 Page buffer, per stream             4 units of 93 bits
 Placement register, per stream      one page of 480 bits
 Rewrite queue, per stream           4 entries of 172 bits (688 bits)
+Staged LBAs of the rewrite queue,   4 entries of 128 bits (512 bits)
+per stream
+``wr_done`` queue                   4 entries of 52 bits (208 bits)
+XOR sequence counters               4 x 8 bits
 Member mask and group table, per    ``NumDies`` + ``NumGroups`` x 11 bits
 stream                              (216 bits)
 Issue page register                 480 bits
@@ -272,6 +346,14 @@ Rules for verification
 * XOR requests of a page go out in sector order, and pages in the order the
   issue stage took them. The four XOR requests, the descriptor and the P2L
   beat of a page may be accepted in any order among themselves.
+* ``seq`` counts the accepted XOR requests of each stream from 0 after reset,
+  modulo 256, with no gap.
+* When ``wr_done`` (``WD_UNITS``) is accepted, every XOR request of the
+  page's units has retired. When ``WD_FLUSH`` is accepted, every host XOR
+  request of the data rows placed before the flush has retired.
+* ``slot_free`` has ``hold = 1`` only for a failed parity program whose
+  completion was accepted while ``held_valid_i`` was low.
+* A rewrite carries the LBAs with which the failed page was written.
 * ``par_desc`` comes after the descriptor and the XOR requests of the
   stripe's last data page.
 * ``wr_done`` goes out in completion order. ``WD_FLUSH`` never overtakes a
@@ -283,13 +365,7 @@ Rules for verification
 Limitations
 -----------
 
-* The unit tracks the held parity slot itself and never learns when stripe
-  repair releases it, so after the first ``hold = 1`` every later parity
-  failure is treated as unprotected until reset.
 * A stream has two closing entries. If both wait for rewrites while the
   stream finishes a third superblock, the stream stalls until one of them
   closes.
-* A failed page's staged beat is read back when the rewrite reaches the head
-  of the queue. If the stream has meanwhile written as many data pages into a
-  new superblock, the staging beat has been overwritten.
 * A P2L answer with ``error`` set is used as it is.

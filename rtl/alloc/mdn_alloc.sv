@@ -47,19 +47,21 @@ module mdn_alloc
     output page_addr_t fail_clear_o,
 
     // Parity slots and XOR requests
-    output logic                   slot_want_o,
-    input  logic                   slot_valid_i,
-    input  logic       [SlotW-1:0] slot_i,
-    output logic                   slot_take_o,
-    output logic                   xor_valid_o,
-    input  logic                   xor_ready_i,
-    output xor_req_t               xor_o,
-    output logic                   par_desc_valid_o,
-    input  logic                   par_desc_ready_i,
-    output prog_desc_t             par_desc_o,
-    output logic                   slot_free_valid_o,
-    input  logic                   slot_free_ready_i,
-    output slot_free_t             slot_free_o,
+    output logic                                slot_want_o,
+    input  logic                                slot_valid_i,
+    input  logic       [SlotW-1:0]              slot_i,
+    output logic                                slot_take_o,
+    output logic                                xor_valid_o,
+    input  logic                                xor_ready_i,
+    output xor_req_t                            xor_o,
+    input  logic       [      1:0][XorSeqW-1:0] xor_retired_i,
+    output logic                                par_desc_valid_o,
+    input  logic                                par_desc_ready_i,
+    output prog_desc_t                          par_desc_o,
+    output logic                                slot_free_valid_o,
+    input  logic                                slot_free_ready_i,
+    output slot_free_t                          slot_free_o,
+    input  logic                                held_valid_i,
 
     // P2L beats, staged LBAs of a failed page and summary copies
     output logic         p2l_valid_o,
@@ -126,6 +128,7 @@ module mdn_alloc
   import mdn_alloc_pkg::*;
 
   localparam int unsigned NumStreams = 2;
+  localparam logic [XorSeqW-1:0] XorWindow = XorSeqW'(XorOutstandingMax + SectorsPerPage);
 
   logic active_q;
 
@@ -169,6 +172,7 @@ module mdn_alloc
   logic [NumStreams-1:0] stream_idle;
   logic [NumStreams-1:0] unit_waiting;
   logic [NumStreams-1:0] pad_page_evt;
+  logic pad_evt_extra_q;
 
   // Shared query and summary ports, one request in flight each
   logic query_lock_q;
@@ -194,7 +198,11 @@ module mdn_alloc
   logic map_acc;
   logic p2l_pending;
   logic issue_busy;
+  logic [NumStreams-1:0][XorSeqW-1:0] xor_end;
+  logic [NumStreams-1:0] xor_drained;
+  logic [NumStreams-1:0][XorSeqW-1:0] xor_ahead;
   logic cpl_ready;
+  logic cpl_idle;
   logic flush_done_valid;
   logic flush_done_ready;
   logic [TagW-1:0] flush_tag;
@@ -522,6 +530,7 @@ module mdn_alloc
       .xor_valid_o       (xor_valid_o),
       .xor_ready_i       (xor_ready_i),
       .xor_o             (xor_o),
+      .xor_end_o         (xor_end),
       .par_desc_valid_o  (par_desc_valid_o),
       .par_desc_ready_i  (par_desc_ready_i),
       .par_desc_o        (par_desc_o),
@@ -559,12 +568,15 @@ module mdn_alloc
       .prog_cpl_i        (prog_cpl_i),
       .map_pending_i     (map_pending),
       .map_acc_i         (map_acc),
+      .xor_end_i         (xor_end[STREAM_HOST]),
+      .xor_retired_i     (xor_retired_i[STREAM_HOST]),
       .wr_done_valid_o   (wr_done_valid_o),
       .wr_done_ready_i   (wr_done_ready_i),
       .wr_done_o         (wr_done_o),
       .flush_done_valid_i(flush_done_valid),
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
+      .held_valid_i      (held_valid_i),
       .slot_free_valid_o (slot_free_valid_o),
       .slot_free_ready_i (slot_free_ready_i),
       .slot_free_o       (slot_free_o),
@@ -584,7 +596,8 @@ module mdn_alloc
       .done_fail_o       (done_fail),
       .done_set_o        (done_set),
       .err_valid_o       (cpl_err_valid),
-      .err_o             (cpl_err)
+      .err_o             (cpl_err),
+      .idle_o            (cpl_idle)
   );
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
@@ -620,10 +633,29 @@ module mdn_alloc
                        unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i, unit_waiting};
 
   // Status and events
-  // Idle also waits for the shared issue stage, which may still owe a finished page's requests
-  assign host_idle_o = stream_idle[STREAM_HOST] && !issue_busy && (map_pending == '0);
-  assign gc_idle_o = stream_idle[STREAM_GC] && !issue_busy && (map_pending == '0);
-  assign evt_pad_page_o = (pad_page_evt != '0);
+  assign xor_drained[STREAM_HOST] = (xor_retired_i[STREAM_HOST] == xor_end[STREAM_HOST]);
+  assign xor_drained[STREAM_GC] = (xor_retired_i[STREAM_GC] == xor_end[STREAM_GC]);
+  assign xor_ahead[STREAM_HOST] = xor_end[STREAM_HOST] - xor_retired_i[STREAM_HOST];
+  assign xor_ahead[STREAM_GC] = xor_end[STREAM_GC] - xor_retired_i[STREAM_GC];
+
+  // Idle also waits for the shared issue stage, which may still owe a finished page's requests,
+  // and for the parity unit to finish reading the stream's handles
+  assign host_idle_o = stream_idle[STREAM_HOST] && !issue_busy && (map_pending == '0) &&
+                       cpl_idle && xor_drained[STREAM_HOST];
+  assign gc_idle_o = stream_idle[STREAM_GC] && !issue_busy && (map_pending == '0) &&
+                     xor_drained[STREAM_GC];
+
+  // Carry the second of two same-cycle pad events to the next cycle, because the event port
+  // counts one per cycle. A stream places at most every second cycle, so one extra is enough.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_evt_extra_q <= 1'b0;
+    end else begin
+      pad_evt_extra_q <= (pad_page_evt == 2'b11) || (pad_evt_extra_q && pad_page_evt != '0);
+    end
+  end
+
+  assign evt_pad_page_o = (pad_page_evt != '0) || pad_evt_extra_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_err, err_valid_o, err_ready_i, err_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_query, p2l_query_valid_o, p2l_query_ready_i, p2l_query_o)
@@ -633,7 +665,11 @@ module mdn_alloc
   `MDN_ASSERT(mdn_alloc_sum_done_expected, sum_done_valid_i |-> sum_wait_q)
   `MDN_ASSERT(mdn_alloc_open_distinct, open_valid_o == 2'b11 |-> open_sb_o[0] != open_sb_o[1])
   `MDN_ASSERT(mdn_alloc_no_ready_in_reset_unit, !active_q |-> !wr_unit_ready_o && !gc_unit_ready_o)
+  `MDN_ASSERT(mdn_alloc_xor_window_host, xor_ahead[STREAM_HOST] <= XorWindow)
+  `MDN_ASSERT(mdn_alloc_xor_window_gc, xor_ahead[STREAM_GC] <= XorWindow)
+  `MDN_ASSERT(mdn_alloc_pad_evt_room, !(pad_evt_extra_q && pad_page_evt == 2'b11))
   `MDN_COVER(mdn_alloc_cover_err_overflow, err_overflow_q)
+  `MDN_COVER(mdn_alloc_cover_pad_evt_both, pad_page_evt == 2'b11)
   `MDN_ASSERT_KNOWN(mdn_alloc_wr_unit_valid_known, wr_unit_valid_i)
   `MDN_ASSERT_KNOWN(mdn_alloc_gc_unit_valid_known, gc_unit_valid_i)
 

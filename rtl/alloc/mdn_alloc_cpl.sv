@@ -19,6 +19,10 @@ module mdn_alloc_cpl
     input logic [MapPendW-1:0] map_pending_i,
     input logic                map_acc_i,
 
+    // Host XOR requests owed by the pages taken so far, and the oldest one not retired
+    input logic [XorSeqW-1:0] xor_end_i,
+    input logic [XorSeqW-1:0] xor_retired_i,
+
     // Host completions and flushes
     output logic                wr_done_valid_o,
     input  logic                wr_done_ready_i,
@@ -28,6 +32,7 @@ module mdn_alloc_cpl
     input  logic     [TagW-1:0] flush_tag_i,
 
     // Slots, flags and retired blocks
+    input  logic          held_valid_i,
     output logic          slot_free_valid_o,
     input  logic          slot_free_ready_i,
     output slot_free_t    slot_free_o,
@@ -51,59 +56,72 @@ module mdn_alloc_cpl
     output logic                    done_fail_o,
     output logic                    done_set_o,
 
-    // Error entries
+    // Error entries and status
     output logic       err_valid_o,
-    output err_entry_t err_o
+    output err_entry_t err_o,
+    output logic       idle_o
 );
 
   prog_cpl_t cpl_q;
   logic busy_q;
-  logic wait_q;
-  logic [MapPendW-1:0] wait_count_q;
-  logic wr_done_q;
   logic slot_free_q;
   logic slot_hold_q;
   logic flag_q;
   logic flag_unprot_q;
   logic retire_q;
   logic rewrite_q;
-  logic held_q;
-  logic flush_sel_q;
   logic err_valid_q;
   err_entry_t err_q;
+
+  // Host completions waiting for their map updates and XOR reads
+  wr_done_t [DoneQueueDepth-1:0] wd_entry_q;
+  logic [DoneQueueDepth-1:0][MapPendW-1:0] wd_map_left_q;
+  logic [DoneQueueDepth-1:0][XorSeqW-1:0] wd_xor_end_q;
+  logic [DoneQueueDepth-1:0] wd_xor_ok_q;
+  logic [DoneIdxW-1:0] wd_head_q;
+  logic [DoneIdxW-1:0] wd_tail_q;
+  logic [DoneCountW-1:0] wd_count_q;
+  logic flush_queued_q;
 
   logic take;
   logic fail;
   logic is_data;
   logic is_parity;
   logic all_done;
-  logic cpl_wr_done;
+  logic needs_done;
   logic [HandleW-1:0] summary_offset;
+  logic wd_space;
+  logic wd_push_units;
+  logic wd_push_flush;
+  logic wd_push;
+  logic wd_pop;
+  wr_done_t wd_push_entry;
+  logic [MapPendW-1:0] wd_push_map_left;
+  logic [DoneQueueDepth-1:0][XorSeqW-1:0] wd_xor_lead;
 
   assign take = prog_cpl_valid_i && prog_cpl_ready_o;
   assign fail = (prog_cpl_i.status != PS_OK);
   assign is_data = (prog_cpl_i.desc.kind == PK_DATA);
   assign is_parity = (prog_cpl_i.desc.kind == PK_PARITY);
-  assign all_done = busy_q && !wait_q && !wr_done_q && !slot_free_q && !flag_q &&
-                    !flag_unprot_q && !retire_q && !rewrite_q;
-  assign prog_cpl_ready_o = !busy_q;
-  assign cpl_wr_done = wr_done_q && !wait_q && !flush_sel_q;
+  assign all_done = busy_q && !slot_free_q && !flag_q && !flag_unprot_q && !retire_q && !rewrite_q;
+  assign needs_done = prog_cpl_valid_i && is_data && !fail &&
+                      (prog_cpl_i.desc.stream == STREAM_HOST) && (prog_cpl_i.desc.unit_mask != '0);
+
+  // A host page that completes needs room in the wr_done queue
+  assign wd_space = (wd_count_q != DoneCountW'(DoneQueueDepth));
+  assign prog_cpl_ready_o = !busy_q && (wd_space || !needs_done);
 
   // Take one completion and work out what it owes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_q <= '0;
       busy_q <= 1'b0;
-      wait_q <= 1'b0;
-      wait_count_q <= '0;
-      wr_done_q <= 1'b0;
       slot_free_q <= 1'b0;
       slot_hold_q <= 1'b0;
       flag_q <= 1'b0;
       flag_unprot_q <= 1'b0;
       retire_q <= 1'b0;
       rewrite_q <= 1'b0;
-      held_q <= 1'b0;
       err_valid_q <= 1'b0;
       err_q <= '0;
     end else begin
@@ -111,8 +129,6 @@ module mdn_alloc_cpl
       if (take) begin
         cpl_q <= prog_cpl_i;
         busy_q <= 1'b1;
-        wait_q <= 1'b0;
-        wr_done_q <= 1'b0;
         slot_free_q <= 1'b0;
         slot_hold_q <= 1'b0;
         flag_q <= 1'b0;
@@ -122,14 +138,8 @@ module mdn_alloc_cpl
         err_q.src <= ERR_SRC_ALLOC;
         err_q.info <= 32'(prog_cpl_i.desc.addr);
 
-        // Data page: complete it, or send it back for a rewrite
-        if (is_data && !fail) begin
-          if (prog_cpl_i.desc.stream == STREAM_HOST && prog_cpl_i.desc.unit_mask != '0) begin
-            wait_count_q <= map_pending_i - MapPendW'(map_acc_i);
-            wait_q <= (map_pending_i - MapPendW'(map_acc_i)) != '0;
-            wr_done_q <= 1'b1;
-          end
-        end else if (is_data) begin
+        // Data page that failed goes back for a rewrite
+        if (is_data && fail) begin
           rewrite_q <= 1'b1;
           retire_q <= 1'b1;
           flag_q <= 1'b1;
@@ -137,14 +147,16 @@ module mdn_alloc_cpl
           err_q.code <= ERR_PROG_FAIL;
         end
 
-        // Parity page: free the slot, or hold it as the stripe's parity
+        // Parity page: free the slot, or hold it as the stripe's parity if no slot is held now.
+        // The parity unit shows a hold from the cycle after its slot_free, and the next
+        // completion cannot be taken before then.
         if (is_parity) begin
           slot_free_q <= 1'b1;
           if (fail) begin
             retire_q <= 1'b1;
             flag_q <= 1'b1;
             err_valid_q <= 1'b1;
-            if (held_q) begin
+            if (held_valid_i) begin
               flag_unprot_q <= 1'b1;
               err_q.code <= ERR_UNPROTECTED;
             end else begin
@@ -154,22 +166,8 @@ module mdn_alloc_cpl
           end
         end
       end else begin
-        if (wait_q) begin
-          if (map_acc_i) begin
-            wait_count_q <= wait_count_q - 1'b1;
-            if (wait_count_q == MapPendW'(1)) begin
-              wait_q <= 1'b0;
-            end
-          end
-        end
-        if (cpl_wr_done && wr_done_ready_i) begin
-          wr_done_q <= 1'b0;
-        end
         if (slot_free_valid_o && slot_free_ready_i) begin
           slot_free_q <= 1'b0;
-          if (slot_hold_q) begin
-            held_q <= 1'b1;
-          end
         end
         if (flag_valid_o && flag_ready_i) begin
           if (flag_q) begin
@@ -191,35 +189,84 @@ module mdn_alloc_cpl
     end
   end
 
-  // Completed host units, or a finished flush
+  // Queue completed host units and finished flushes in order
+  assign wd_push_units = take && needs_done;
+  assign wd_push_flush = flush_done_valid_i && !flush_queued_q && !take && wd_space;
+  assign wd_push = wd_push_units || wd_push_flush;
+
+  always_comb begin
+    wd_push_entry = '0;
+    if (wd_push_units) begin
+      wd_push_entry.kind = WD_UNITS;
+      wd_push_entry.mask = prog_cpl_i.desc.unit_mask;
+      wd_push_entry.tag  = prog_cpl_i.desc.tag;
+    end else begin
+      wd_push_entry.kind   = WD_FLUSH;
+      wd_push_entry.tag[0] = flush_tag_i;
+    end
+  end
+
+  // A flush entry needs no map wait, because the units queued ahead of it waited already
+  assign wd_push_map_left = wd_push_units ? map_pending_i - MapPendW'(map_acc_i) : '0;
+
+  // An entry's XOR requests are retired once the oldest unretired one is at or past its end.
+  // Check every entry each cycle and keep the result, because the modular compare is only
+  // valid while the retired pointer stays within half the sequence range of the entry.
+  always_comb begin
+    for (int e = 0; e < DoneQueueDepth; e++) begin
+      wd_xor_lead[e] = xor_retired_i - wd_xor_end_q[e];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_sel_q <= 1'b0;
-    end else if (flush_sel_q) begin
-      if (wr_done_ready_i) begin
-        flush_sel_q <= 1'b0;
+      wd_entry_q <= '0;
+      wd_map_left_q <= '0;
+      wd_xor_end_q <= '0;
+      wd_xor_ok_q <= '0;
+      wd_head_q <= '0;
+      wd_tail_q <= '0;
+      wd_count_q <= '0;
+      flush_queued_q <= 1'b0;
+    end else begin
+      for (int e = 0; e < DoneQueueDepth; e++) begin
+        if (map_acc_i && wd_map_left_q[e] != '0) begin
+          wd_map_left_q[e] <= wd_map_left_q[e] - 1'b1;
+        end
+        if (!wd_xor_lead[e][XorSeqW-1]) begin
+          wd_xor_ok_q[e] <= 1'b1;
+        end
       end
-    end else if (flush_done_valid_i && !cpl_wr_done) begin
-      flush_sel_q <= 1'b1;
+      if (wd_push) begin
+        wd_entry_q[wd_tail_q] <= wd_push_entry;
+        wd_map_left_q[wd_tail_q] <= wd_push_map_left;
+        wd_xor_end_q[wd_tail_q] <= xor_end_i;
+        wd_xor_ok_q[wd_tail_q] <= 1'b0;
+        wd_tail_q <= wd_tail_q + 1'b1;
+      end
+      if (wd_pop) begin
+        wd_head_q <= wd_head_q + 1'b1;
+      end
+      wd_count_q <= wd_count_q + DoneCountW'(wd_push) - DoneCountW'(wd_pop);
+      if (wd_push_flush) begin
+        flush_queued_q <= 1'b1;
+      end
+      if (flush_done_ready_o) begin
+        flush_queued_q <= 1'b0;
+      end
     end
   end
 
-  assign wr_done_valid_o = cpl_wr_done || flush_sel_q;
-  always_comb begin
-    wr_done_o = '0;
-    if (flush_sel_q) begin
-      wr_done_o.kind   = WD_FLUSH;
-      wr_done_o.tag[0] = flush_tag_i;
-    end else begin
-      wr_done_o.kind = WD_UNITS;
-      wr_done_o.mask = cpl_q.desc.unit_mask;
-      wr_done_o.tag  = cpl_q.desc.tag;
-    end
-  end
-  assign flush_done_ready_o = flush_sel_q && wr_done_ready_i;
+  assign wr_done_valid_o = (wd_count_q != '0) && (wd_map_left_q[wd_head_q] == '0) &&
+                           wd_xor_ok_q[wd_head_q];
+  assign wr_done_o = wd_entry_q[wd_head_q];
+  assign wd_pop = wr_done_valid_o && wr_done_ready_i;
+
+  // Hold the host stream until WD_FLUSH has left, so no unit overtakes the flush
+  assign flush_done_ready_o = wd_pop && (wr_done_o.kind == WD_FLUSH);
 
   // Slot release and flags
-  assign slot_free_valid_o = slot_free_q && !wait_q;
+  assign slot_free_valid_o = slot_free_q;
   assign slot_free_o.slot = cpl_q.desc.slot;
   assign slot_free_o.hold = slot_hold_q;
 
@@ -252,6 +299,7 @@ module mdn_alloc_cpl
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+  assign idle_o = !busy_q && (wd_count_q == '0);
 
   logic unused_in;
   assign unused_in = ^{cfg_i, summary_offset};
@@ -261,11 +309,21 @@ module mdn_alloc_cpl
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_flag, flag_valid_o, flag_ready_i, flag_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_retire, retire_valid_o, retire_ready_i, retire_o)
   `MDN_ASSERT(mdn_alloc_cpl_one_rewrite, $onehot0(rewrite_valid_o))
-  `MDN_ASSERT(mdn_alloc_cpl_one_held, slot_free_valid_o && slot_hold_q |-> !held_q)
+  `MDN_ASSERT(mdn_alloc_cpl_one_held, slot_free_valid_o && slot_hold_q |-> !held_valid_i)
   `MDN_ASSERT_KNOWN(mdn_alloc_cpl_valid_known, prog_cpl_valid_i)
+  `MDN_ASSERT(mdn_alloc_cpl_wd_room, wd_push |-> wd_space)
+  `MDN_ASSERT(mdn_alloc_cpl_wd_one_push, !(wd_push_units && wd_push_flush))
+  `MDN_ASSERT(mdn_alloc_cpl_wd_pointers, DoneIdxW'(wd_tail_q - wd_head_q) == DoneIdxW'(wd_count_q))
+  `MDN_ASSERT(mdn_alloc_cpl_wd_count_range, wd_count_q <= DoneCountW'(DoneQueueDepth))
+  `MDN_ASSERT(mdn_alloc_cpl_flush_queued, flush_done_ready_o |-> flush_queued_q)
 
   `MDN_COVER(mdn_alloc_cpl_cover_hold, slot_free_valid_o && slot_free_ready_i && slot_hold_q)
   `MDN_COVER(mdn_alloc_cpl_cover_unprotected, flag_valid_o && flag_ready_i && !flag_q)
-  `MDN_COVER(mdn_alloc_cpl_cover_wait, wait_q && wr_done_q)
+  `MDN_COVER(mdn_alloc_cpl_cover_map_wait, wd_count_q != '0 && wd_map_left_q[wd_head_q] != '0)
+  `MDN_COVER(mdn_alloc_cpl_cover_xor_wait,
+             wd_count_q != '0 && wd_map_left_q[wd_head_q] == '0 && !wd_xor_ok_q[wd_head_q])
+  `MDN_COVER(mdn_alloc_cpl_cover_wd_full, !wd_space && prog_cpl_valid_i && needs_done)
+  `MDN_COVER(mdn_alloc_cpl_cover_flush_wait,
+             wd_count_q != '0 && wr_done_o.kind == WD_FLUSH && !wd_xor_ok_q[wd_head_q])
 
 endmodule

@@ -15,18 +15,19 @@ module mdn_alloc_issue
     input  alloc_page_t [1:0] page_i,
 
     // Descriptors, XOR requests and P2L beats
-    output logic       prog_valid_o,
-    input  logic       prog_ready_i,
-    output prog_desc_t prog_o,
-    output logic       xor_valid_o,
-    input  logic       xor_ready_i,
-    output xor_req_t   xor_o,
-    output logic       par_desc_valid_o,
-    input  logic       par_desc_ready_i,
-    output prog_desc_t par_desc_o,
-    output logic       p2l_valid_o,
-    input  logic       p2l_ready_i,
-    output p2l_beat_t  p2l_o,
+    output logic                          prog_valid_o,
+    input  logic                          prog_ready_i,
+    output prog_desc_t                    prog_o,
+    output logic                          xor_valid_o,
+    input  logic                          xor_ready_i,
+    output xor_req_t                      xor_o,
+    output logic       [1:0][XorSeqW-1:0] xor_end_o,
+    output logic                          par_desc_valid_o,
+    input  logic                          par_desc_ready_i,
+    output prog_desc_t                    par_desc_o,
+    output logic                          p2l_valid_o,
+    input  logic                          p2l_ready_i,
+    output p2l_beat_t                     p2l_o,
 
     // Map updates, window retires and cleared failures
     output logic                     map_req_valid_o,
@@ -61,6 +62,8 @@ module mdn_alloc_issue
   page_addr_t clear_addr_q;
   stream_e clear_stream_q;
   logic [MapPendW-1:0] map_pending_q;
+  logic [1:0][XorSeqW-1:0] xor_seq_q;
+  logic [1:0][XorSeqW-1:0] xor_end_q;
 
   logic [$clog2(MapQueueDepth+1)-1:0] unused_map_count;
   logic pick_gc;
@@ -180,6 +183,24 @@ module mdn_alloc_issue
   assign xor_o.final_member = page_q.final_page;
   assign xor_o.pad = pad_mask[xor_sector];
   assign xor_o.stream = page_q.stream;
+  assign xor_o.seq = xor_seq_q[page_q.stream];
+
+  // Number XOR requests per stream, and count those owed by every page taken so far
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xor_seq_q <= '0;
+      xor_end_q <= '0;
+    end else begin
+      if (xor_valid_o && xor_ready_i) begin
+        xor_seq_q[page_q.stream] <= xor_seq_q[page_q.stream] + 1'b1;
+      end
+      if (load) begin
+        xor_end_q[pick_gc] <= xor_end_q[pick_gc] + XorSeqW'(SectorsPerPage);
+      end
+    end
+  end
+
+  assign xor_end_o = xor_end_q;
 
   // Parity descriptor after the final page's descriptor and XOR requests
   assign par_desc_valid_o = busy_q && page_q.final_page && desc_done_q && (xor_count_q == 3'd4) &&
@@ -312,5 +333,11 @@ module mdn_alloc_issue
   `MDN_ASSERT(mdn_alloc_issue_par_after_desc, par_desc_valid_o |-> desc_done_q)
   `MDN_ASSERT(mdn_alloc_issue_pending_range,
               map_pending_q <= MapPendW'(MapQueueDepth * SectorsPerPage))
+  `MDN_ASSERT(mdn_alloc_issue_xor_end_host,
+              XorSeqW'(xor_end_q[STREAM_HOST] - xor_seq_q[STREAM_HOST]) <= XorSeqW'(SectorsPerPage))
+  `MDN_ASSERT(mdn_alloc_issue_xor_end_gc,
+              XorSeqW'(xor_end_q[STREAM_GC] - xor_seq_q[STREAM_GC]) <= XorSeqW'(SectorsPerPage))
+  `MDN_ASSERT(mdn_alloc_issue_xor_owed, xor_valid_o |-> xor_o.seq != xor_end_q[page_q.stream])
+  `MDN_ASSERT(mdn_alloc_issue_load_stream, load |-> page_i[pick_gc].stream == stream_e'(pick_gc))
 
 endmodule

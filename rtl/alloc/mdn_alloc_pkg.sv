@@ -14,6 +14,12 @@ package mdn_alloc_pkg;
   localparam int unsigned CreditW = 24;
   localparam int unsigned MapQueueDepth = 8;
   localparam int unsigned MapPendW = $clog2(MapQueueDepth * SectorsPerPage + 1);
+  localparam int unsigned DoneQueueDepth = 4;
+  localparam int unsigned DoneIdxW = $clog2(DoneQueueDepth);
+  localparam int unsigned DoneCountW = $clog2(DoneQueueDepth + 1);
+
+  // XOR requests of one stream that the parity unit may hold unretired
+  localparam int unsigned XorOutstandingMax = 64;
 
   // One unit waiting in a stream's open page
   typedef struct packed {

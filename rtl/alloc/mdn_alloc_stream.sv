@@ -90,6 +90,8 @@ module mdn_alloc_stream
   localparam logic [PageW-1:0] LastRowIdx = PageW'(LastRow);
   localparam logic [HandleW-1:0] StreamHandleOffset = HandleW'(Stream * SummarySetHandles);
   localparam int unsigned FillW = 3;
+  localparam int unsigned RewriteIdxW = $clog2(RewriteQueueDepth);
+  localparam int unsigned RewriteCountW = $clog2(RewriteQueueDepth + 1);
 
   stream_state_e state_q;
   logic [BlockW-1:0] sb_q;
@@ -135,10 +137,14 @@ module mdn_alloc_stream
   logic close_active_q;
   logic close_sel_q;
 
-  // Rewrite head
+  // Rewrite queue with the staged LBAs of its entries
+  alloc_rewrite_t [RewriteQueueDepth-1:0] rw_entry_q;
+  logic [RewriteQueueDepth-1:0][SectorsPerPage-1:0][LbaW-1:0] rw_lba_q;
+  logic [RewriteIdxW-1:0] rw_head_q;
+  logic [RewriteIdxW-1:0] rw_tail_q;
+  logic [RewriteCountW-1:0] rw_count_q;
+  logic [RewriteCountW-1:0] rw_fetched_q;
   logic query_sent_q;
-  logic rw_lba_valid_q;
-  logic [SectorsPerPage-1:0][LbaW-1:0] rw_lba_q;
 
   logic walk_ready;
   logic [NumDies-1:0] walk_member;
@@ -153,12 +159,14 @@ module mdn_alloc_stream
   logic walk_take;
   logic walk_jump;
 
-  logic [$clog2(RewriteQueueDepth+1)-1:0] unused_rw_count;
   logic unused_in;
   logic rw_valid;
+  logic rw_lba_valid;
   logic rw_pop;
-  alloc_rewrite_t rw_head;
+  logic [RewriteIdxW-1:0] rw_fetch_idx;
   logic rw_push;
+  logic cls_programs;
+  logic staging_busy;
 
   logic cur_active;
   logic hold;
@@ -225,23 +233,61 @@ module mdn_alloc_stream
       .jump_i       (walk_jump)
   );
 
-  mdn_fifo #(
-      .Width($bits(alloc_rewrite_t)),
-      .Depth(RewriteQueueDepth)
-  ) u_rewrite_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rewrite_valid_i),
-      .push_ready_o(rewrite_ready_o),
-      .push_data_i (rewrite_i),
-      .pop_valid_o (rw_valid),
-      .pop_ready_i (rw_pop),
-      .pop_data_o  (rw_head),
-      .count_o     (unused_rw_count)
-  );
-
+  // Queue failed pages in order. Entries from the head up to the fetch index have their LBAs.
+  assign rewrite_ready_o = (rw_count_q != RewriteCountW'(RewriteQueueDepth));
   assign rw_push = rewrite_valid_i && rewrite_ready_o;
-  assign rw_any = rw_valid || rw_lba_valid_q;
+  assign rw_valid = (rw_count_q != '0);
+  assign rw_lba_valid = (rw_fetched_q != '0);
+  assign rw_fetch_idx = rw_head_q + RewriteIdxW'(rw_fetched_q);
+  assign rw_any = rw_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rw_entry_q <= '0;
+      rw_lba_q <= '0;
+      rw_head_q <= '0;
+      rw_tail_q <= '0;
+      rw_count_q <= '0;
+      rw_fetched_q <= '0;
+      query_sent_q <= 1'b0;
+    end else begin
+      if (rw_push) begin
+        rw_entry_q[rw_tail_q] <= rewrite_i;
+        rw_tail_q <= rw_tail_q + 1'b1;
+      end
+      if (rw_pop) begin
+        rw_head_q <= rw_head_q + 1'b1;
+      end
+      rw_count_q <= rw_count_q + RewriteCountW'(rw_push) - RewriteCountW'(rw_pop);
+
+      // Fetch the staged LBAs of each entry as soon as it arrives
+      if (query_valid_o && query_ready_i) begin
+        query_sent_q <= 1'b1;
+      end
+      if (answer_valid_i) begin
+        query_sent_q <= 1'b0;
+        rw_lba_q[rw_fetch_idx] <= answer_i.lba;
+      end
+      rw_fetched_q <= rw_fetched_q + RewriteCountW'(answer_valid_i) - RewriteCountW'(rw_pop);
+    end
+  end
+
+  assign query_valid_o = (rw_fetched_q != rw_count_q) && !query_sent_q;
+  assign query_seq_o   = rw_entry_q[rw_fetch_idx].page_seq;
+
+  // Staging is one area per stream indexed by page_seq, so a new superblock would overwrite
+  // the beats of an older one. Place no page that writes a beat while an older superblock
+  // still has programs that may fail, or a queued rewrite has not read its beat back.
+  always_comb begin
+    cls_programs = 1'b0;
+    for (int c = 0; c < ClosingSlots; c++) begin
+      if (cls_valid_q[c] && cls_out_q[c] != '0) begin
+        cls_programs = 1'b1;
+      end
+    end
+  end
+
+  assign staging_busy = cls_programs || (rw_fetched_q != rw_count_q);
   assign cur_active = (state_q == StScan) || (state_q == StRun) || (state_q == StHandoff);
 
   // Accept units while no pad or flush holds the stream
@@ -258,10 +304,10 @@ module mdn_alloc_stream
   assign in_sum_row = sum_mode_q && (slot_row == sum_row_q);
   assign sum_page = (sum_idx_q < sum_count_q);
   assign cand_summary = in_sum_row && (!sum_page || sum_have_q);
-  assign cand_rewrite = !sum_mode_q && rw_lba_valid_q;
+  assign cand_rewrite = !sum_mode_q && rw_lba_valid;
   assign cand_data = !sum_mode_q && (page_full || (pad_fill_q && count_q != '0));
   assign cand_pad = !sum_mode_q && stripe_pad_q && !slot_first && count_q == '0 && !rw_any;
-  assign cand_any = cand_summary || cand_rewrite || cand_data || cand_pad;
+  assign cand_any = cand_summary || (!staging_busy && (cand_rewrite || cand_data || cand_pad));
   assign place = run_free && cand_any && (!slot_first || stripe_slot_valid_q) && !entering;
   assign slot_want_o = run_free && cand_any && slot_first && !stripe_slot_valid_q && !entering;
   assign walk_take = place;
@@ -314,13 +360,13 @@ module mdn_alloc_stream
     end else if (cand_rewrite) begin
       page_next.kind = PK_DATA;
       page_next.rewrite = 1'b1;
-      page_next.pool_idx = rw_head.pool_idx;
-      page_next.fail_addr = rw_head.addr;
+      page_next.pool_idx = rw_entry_q[rw_head_q].pool_idx;
+      page_next.fail_addr = rw_entry_q[rw_head_q].addr;
       page_next.p2l_en = 1'b1;
-      page_next.unit_mask = rw_head.unit_mask;
-      page_next.handle = rw_head.handle;
-      page_next.tag = rw_head.tag;
-      page_next.lba = rw_lba_q;
+      page_next.unit_mask = rw_entry_q[rw_head_q].unit_mask;
+      page_next.handle = rw_entry_q[rw_head_q].handle;
+      page_next.tag = rw_entry_q[rw_head_q].tag;
+      page_next.lba = rw_lba_q[rw_head_q];
     end else if (cand_data) begin
       page_next.kind = PK_DATA;
       page_next.p2l_en = 1'b1;
@@ -512,30 +558,6 @@ module mdn_alloc_stream
   assign flush_done_valid_o = flush_done_q;
   assign flush_tag_o = flush_tag_q;
 
-  // Fetch the staged LBAs of the rewrite at the head
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_sent_q <= 1'b0;
-      rw_lba_valid_q <= 1'b0;
-      rw_lba_q <= '0;
-    end else begin
-      if (query_valid_o && query_ready_i) begin
-        query_sent_q <= 1'b1;
-      end
-      if (answer_valid_i) begin
-        query_sent_q <= 1'b0;
-        rw_lba_valid_q <= 1'b1;
-        rw_lba_q <= answer_i.lba;
-      end
-      if (rw_pop) begin
-        rw_lba_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign query_valid_o = rw_valid && !rw_lba_valid_q && !query_sent_q;
-  assign query_seq_o   = rw_head.page_seq;
-
   // Summary copies, one at a time, alternating between two handle sets
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -646,10 +668,12 @@ module mdn_alloc_stream
   assign open_sb_o = sb_q;
   assign unit_waiting_o = (count_q != '0);
   assign idle_o = (count_q == '0) && !rw_any && !out_valid_q && cur_out_q == '0 &&
-                  cur_rw_q == '0 && cls_out_q == '0 && cls_rw_q == '0 && !flush_q;
+                  cur_rw_q == '0 && cls_out_q == '0 && cls_rw_q == '0 && !flush_q &&
+                  !stripe_pad_q && !close_early_q && !sum_mode_q && (state_q != StHandoff) &&
+                  (cls_valid_q == '0);
   assign evt_pad_page_o = place && cand_data && !cand_summary && !cand_rewrite && !page_full;
 
-  assign unused_in = ^{cfg_i, close_die_i, answer_i.error, unused_rw_count};
+  assign unused_in = ^{cfg_i, close_die_i, answer_i.error};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_page, page_valid_o, page_ready_i, page_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_sum, sum_valid_o, sum_ready_i, sum_o)
@@ -662,6 +686,11 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_grant_wanted, slot_grant_i |-> slot_want_o)
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
   `MDN_ASSERT(mdn_alloc_stream_answer_expected, answer_valid_i |-> query_sent_q)
+  `MDN_ASSERT(mdn_alloc_stream_rewrite_fetched, rw_pop |-> rw_lba_valid)
+  `MDN_ASSERT(mdn_alloc_stream_fetch_range, rw_fetched_q <= rw_count_q)
+  `MDN_ASSERT(mdn_alloc_stream_rewrite_pointers,
+              RewriteIdxW'(rw_tail_q - rw_head_q) == RewriteIdxW'(rw_count_q))
+  `MDN_ASSERT(mdn_alloc_stream_staging_kept, place && !cand_summary |-> !staging_busy)
   `MDN_ASSERT(mdn_alloc_stream_sum_fits, place && in_sum_row && sum_page |-> sum_have_q)
 
   `MDN_COVER(mdn_alloc_stream_cover_rewrite, place && cand_rewrite && !cand_summary)
@@ -670,5 +699,7 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_sum_early, enter_sum_early && row_touched)
   `MDN_COVER(mdn_alloc_stream_cover_two_closing, cls_valid_q == '1)
   `MDN_COVER(mdn_alloc_stream_cover_dead_end, dead_end)
+  `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
+  `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
 
 endmodule

@@ -13,6 +13,8 @@ module tb;
   localparam int unsigned Stride = 1024;
   localparam int unsigned SlotCount = NumSlots;
 
+  typedef logic [1:0][XorSeqW-1:0] xor_seq_pair_t;
+
   // ---------------------------------------------------------------------------
   // Test knobs
   // ---------------------------------------------------------------------------
@@ -40,6 +42,10 @@ module tb;
   int                                          lost_pct;
   int                                          final_flush;
   int                                          quiesce_test;
+  int                                          xor_lat_max;
+  int                                          parity_fail_pct;
+  int                                          release_after;
+  int                                          release_delay;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -138,6 +144,10 @@ module tb;
   logic                                        err_ready;
   err_entry_t                                  err;
 
+  // Parity unit status
+  xor_seq_pair_t                               xor_retired;
+  logic                                        held_valid;
+
   mdn_alloc u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -178,12 +188,14 @@ module tb;
       .xor_valid_o       (xor_valid),
       .xor_ready_i       (xor_ready),
       .xor_o             (xor_req),
+      .xor_retired_i     (xor_retired),
       .par_desc_valid_o  (par_desc_valid),
       .par_desc_ready_i  (par_desc_ready),
       .par_desc_o        (par_desc),
       .slot_free_valid_o (slot_free_valid),
       .slot_free_ready_i (slot_free_ready),
       .slot_free_o       (slot_free),
+      .held_valid_i      (held_valid),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -267,6 +279,7 @@ module tb;
     int         page_id;
     int         units_cycle;
     logic       full;
+    logic       data_row;
   } tb_par_t;
 
   typedef struct packed {
@@ -326,7 +339,10 @@ module tb;
 
   // Expected and received streams
   xor_req_t exp_xor[$];
+  int exp_xor_page[$];
+  bit exp_xor_data_row[$];
   xor_req_t rx_xor[$];
+  int rx_xor_seq[$];
   p2l_beat_t exp_p2l[$];
   p2l_beat_t rx_p2l[$];
   tb_par_t exp_par[$];
@@ -340,15 +356,37 @@ module tb;
   int map_left[int];
   prog_desc_t failed[int];
   logic [SectorsPerPage-1:0][LbaW-1:0] staging[int];
+  logic [SectorsPerPage-1:0][LbaW-1:0] page_lba[int];
   int page_count;
   int data_count;
   int parity_count;
-  bit held_slot;
+  // Held slot of the parity model, released later as a stripe repair would
+  int held_idx;
+  int release_at;
+  int release_count;
+  int parity_acc;
+  int hold_count;
+  int unprot_count;
   int twofail_die;
   int twofail_left;
+  // Host parity programs of data rows, which a flush must wait for. Summary-row stripes may
+  // start behind a flush after an early close.
   int host_parity_out;
+  bit par_data_row[int];
   int max_latency;
   int latency_samples;
+
+  // Parity model: XOR requests finish out of order, and the retired pointer names the oldest
+  // one not finished. Sequence numbers here count from reset without wrapping.
+  int xor_sent[2];
+  int xor_ptr[2];
+  int xor_due[2][$];
+  logic [1:0] xor_room;
+  logic xor_ready_rand;
+  int xor_seq_of[int];
+  int host_row_xor_end;
+  int xor_full_cycles;
+  int early_cpl_count;
 
   // Scheduler, parity and metadata models
   tb_pend_t pend[$];
@@ -467,6 +505,7 @@ module tb;
     s = int'(d.stream);
     sb = int'(d.addr.block);
     page_id = page_count++;
+    last_page_of[{d.addr.die, d.addr.block, d.addr.page}] = page_id;
 
     if (d.kind == PK_PARITY) begin
       fail("parity kind on the data descriptor port");
@@ -593,7 +632,9 @@ module tb;
             f.stream != d.stream) begin
           fail("rewrite does not carry the failed page's units");
         end
-        lbas = staging[int'(f.stream)*(1<<22)+int'(f.page_seq)];
+        // A rewrite must carry the LBAs the failed page was written with
+        lbas = page_lba[{f.addr.die, f.addr.block, f.addr.page}];
+        page_lba[{d.addr.die, d.addr.block, d.addr.page}] = lbas;
         for (int q = 0; q < SectorsPerPage; q++) begin
           pad_x[q] = !d.unit_mask[q];
           if (d.unit_mask[q]) begin
@@ -657,6 +698,7 @@ module tb;
           end
         end
         map_left[page_id] = nunits;
+        page_lba[{d.addr.die, d.addr.block, d.addr.page}] = lbas;
         if (nunits != SectorsPerPage) pad_pages++;
         exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
                           });
@@ -676,7 +718,10 @@ module tb;
       x.final_member = tmpl_last[idx];
       x.pad = pad_x[q];
       x.stream = d.stream;
+      x.seq = '0;
       exp_xor.push_back(x);
+      exp_xor_page.push_back(page_id);
+      exp_xor_data_row.push_back(!in_sum[s]);
     end
 
     // Parity descriptor after the stripe's last data page
@@ -693,7 +738,7 @@ module tb;
       ucyc = 0;
       for (int q = 0; q < nunits; q++) if (page_units[q].cycle > ucyc) ucyc = page_units[q].cycle;
       exp_par.push_back('{desc: pd, page_id: page_id, units_cycle: ucyc,
-                        full: (nunits == SectorsPerPage && !d.rewrite)});
+                        full: (nunits == SectorsPerPage && !d.rewrite), data_row: !in_sum[s]});
     end
 
     boundary[s] = tmpl_last[idx];
@@ -719,7 +764,17 @@ module tb;
     host_acc = {};
     gc_acc = {};
     exp_xor = {};
+    exp_xor_page = {};
+    exp_xor_data_row = {};
     rx_xor = {};
+    rx_xor_seq = {};
+    for (int i = 0; i < 2; i++) begin
+      xor_sent[i] = 0;
+      xor_ptr[i]  = 0;
+      xor_due[i]  = {};
+      xor_room[i] <= 1'b1;
+    end
+    host_row_xor_end = 0;
     exp_p2l = {};
     rx_p2l = {};
     exp_par = {};
@@ -749,7 +804,8 @@ module tb;
     sum_pending = 0;
     rec_pending = 0;
     claim_pending = 0;
-    held_slot = 0;
+    release_at = -1;
+    release_count = -1;
     host_parity_out = 0;
     host_units_acc = 0;
     host_units_done = 0;
@@ -827,6 +883,8 @@ module tb;
       claim_rsp_valid <= 1'b0;
       slot_valid <= 1'b0;
       credit_valid <= 1'b0;
+      xor_retired <= '0;
+      held_valid <= 1'b0;
       if (wr_unit_ready || gc_unit_ready || prog_cpl_ready || close_req_ready) begin
         fail("ready asserted during reset");
       end
@@ -843,16 +901,36 @@ module tb;
         end
       end
 
-      // XOR requests
-      if (xor_valid && xor_ready) rx_xor.push_back(xor_req);
+      // XOR requests, numbered per stream, finish after a random time
+      if (xor_valid && xor_ready) begin
+        int st;
+        st = int'(xor_req.stream);
+        rx_xor.push_back(xor_req);
+        rx_xor_seq.push_back(xor_sent[st]);
+        if (xor_req.seq != XorSeqW'(xor_sent[st])) begin
+          fail($sformatf(
+               "stream %0d XOR seq %0d, expected %0d", st, xor_req.seq, XorSeqW'(xor_sent[st])));
+        end
+        xor_due[st].push_back(cycle + $urandom_range(xor_lat_max));
+        xor_sent[st]++;
+      end
       while (exp_xor.size() > 0 && rx_xor.size() > 0) begin
         xor_req_t e;
         xor_req_t r;
+        int page_id;
+        int seq_full;
+        bit data_row;
         e = exp_xor.pop_front();
         r = rx_xor.pop_front();
+        page_id = exp_xor_page.pop_front();
+        data_row = exp_xor_data_row.pop_front();
+        seq_full = rx_xor_seq.pop_front();
+        e.seq = r.seq;
         if (e != r) begin
           fail($sformatf("XOR request %p, expected %p", r, e));
         end
+        xor_seq_of[page_id*SectorsPerPage+int'(r.sector)] = seq_full;
+        if (r.stream == STREAM_HOST && data_row) host_row_xor_end = seq_full + 1;
       end
 
       // P2L beats
@@ -872,7 +950,12 @@ module tb;
       if (par_desc_valid && par_desc_ready) begin
         rx_par.push_back('{desc: par_desc, cycle: cycle});
         pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
-        if (par_desc.stream == STREAM_HOST) host_parity_out++;
+        par_data_row[{
+          par_desc.addr.die, par_desc.addr.block, par_desc.addr.page
+        }] = (exp_par.size() == 0) || exp_par[0].data_row;
+        if (par_desc.stream == STREAM_HOST && (exp_par.size() == 0 || exp_par[0].data_row)) begin
+          host_parity_out++;
+        end
         sb_out[int'(par_desc.addr.block)]++;
       end
       while (exp_par.size() > 0 && rx_par.size() > 0) begin
@@ -943,7 +1026,20 @@ module tb;
                    flush_units_before[0]
                    ));
             end
-            if (host_parity_out != 0) fail("flush done with host parity outstanding");
+            if (host_parity_out != 0) fail("flush done with host data-row parity outstanding");
+            foreach (exp_xor[i]) begin
+              if (exp_xor[i].stream == STREAM_HOST && exp_xor_data_row[i]) begin
+                fail("flush done before a host XOR request of a data row was sent");
+                break;
+              end
+            end
+            if (host_row_xor_end > xor_ptr[STREAM_HOST]) begin
+              fail($sformatf(
+                   "flush done with host XOR request %0d not retired (pointer %0d)",
+                   host_row_xor_end - 1,
+                   xor_ptr[STREAM_HOST]
+                   ));
+            end
             void'(flush_tags.pop_front());
             void'(flush_units_before.pop_front());
             flush_done++;
@@ -952,13 +1048,14 @@ module tb;
           fail($sformatf("wr_done %p unexpected", wr_done));
         end else begin
           if (map_left[exp_wd_page[0]] != 0) fail("wr_done before the page's map updates");
+          check_retired(exp_wd_page[0], wr_done.mask);
           host_units_done += popcount4(wr_done.mask);
           void'(exp_wd.pop_front());
           void'(exp_wd_page.pop_front());
         end
       end
 
-      // Slot frees
+      // Slot frees, and the held slot of the parity model
       if (slot_free_valid && slot_free_ready) begin
         if (exp_sf.size() == 0 || exp_sf[0] != slot_free) begin
           fail($sformatf("slot_free %p unexpected", slot_free));
@@ -966,6 +1063,22 @@ module tb;
           void'(exp_sf.pop_front());
           if (!slot_free.hold) slot_busy[slot_free.slot] = 0;
         end
+        if (slot_free.hold) begin
+          if (held_valid) fail("slot held while another slot is held");
+          held_valid <= 1'b1;
+          held_idx = int'(slot_free.slot);
+          hold_count++;
+          release_at = (release_delay > 0) ? cycle + 1 + $urandom_range(release_delay) : -1;
+          release_count = (release_after > 0) ? parity_acc + release_after : -1;
+        end
+      end
+      if (held_valid && ((release_at >= 0 && cycle >= release_at) ||
+                         (release_count >= 0 && parity_acc >= release_count))) begin
+        $display("[%0d] parity model releases held slot %0d", cycle, held_idx);
+        held_valid <= 1'b0;
+        slot_busy[held_idx] = 0;
+        release_at = -1;
+        release_count = -1;
       end
 
       // Flags
@@ -988,6 +1101,7 @@ module tb;
           if (d.stream == STREAM_HOST && d.unit_mask != '0) begin
             exp_wd.push_back('{kind: WD_UNITS, mask: d.unit_mask, tag: d.tag});
             exp_wd_page.push_back(find_page(d));
+            if (!page_retired(find_page(d), d.unit_mask)) early_cpl_count++;
           end
         end else if (d.kind == PK_DATA) begin
           failed[int'(d.pool_idx)] = d;
@@ -997,21 +1111,25 @@ module tb;
           if (!sb_rw.exists(sb)) sb_rw[sb] = 0;
           sb_rw[sb]++;
         end else if (d.kind == PK_PARITY) begin
-          if (d.stream == STREAM_HOST) host_parity_out--;
+          if (d.stream == STREAM_HOST && par_data_row[{d.addr.die, d.addr.block, d.addr.page}]) begin
+            host_parity_out--;
+          end
+          parity_acc++;
           if (prog_cpl.status == PS_OK) begin
             exp_sf.push_back('{slot: d.slot, hold: 1'b0});
           end else begin
             exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
             exp_retired[sb][d.addr.die] = 1'b1;
+            // The rule follows the parity unit's held slot as the DUT sees it in this cycle
             exp_err.push_back('{src: ERR_SRC_ALLOC,
-                              code: held_slot ? ERR_UNPROTECTED : ERR_PARITY_FAIL,
+                              code: held_valid ? ERR_UNPROTECTED : ERR_PARITY_FAIL,
                               info: 32'(d.addr)});
-            if (held_slot) begin
+            if (held_valid) begin
               exp_sf.push_back('{slot: d.slot, hold: 1'b0});
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
+              unprot_count++;
             end else begin
               exp_sf.push_back('{slot: d.slot, hold: 1'b1});
-              held_slot = 1;
             end
           end
         end
@@ -1174,18 +1292,50 @@ module tb;
           end
         end
       end
+
+      // Retire finished XOR requests in order and allow at most 64 outstanding per stream
+      for (int st = 0; st < 2; st++) begin
+        while (xor_due[st].size() > 0 && xor_due[st][0] <= cycle) begin
+          void'(xor_due[st].pop_front());
+          xor_ptr[st]++;
+        end
+        xor_room[st] <= (xor_sent[st] - xor_ptr[st]) < 64;
+        if ((xor_sent[st] - xor_ptr[st]) >= 64) xor_full_cycles++;
+        xor_retired[st] <= XorSeqW'(xor_ptr[st]);
+      end
     end
   end
+
+  assign xor_ready = xor_ready_rand && xor_room[int'(xor_req.stream)];
+
+  function automatic bit page_retired(int page_id, logic [SectorsPerPage-1:0] mask);
+    for (int q = 0; q < SectorsPerPage; q++) begin
+      if (!mask[q]) continue;
+      if (!xor_seq_of.exists(page_id * SectorsPerPage + q)) return 0;
+      if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[STREAM_HOST]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Every XOR request of the page's units must be retired when its wr_done is accepted
+  function automatic void check_retired(int page_id, logic [SectorsPerPage-1:0] mask);
+    for (int q = 0; q < SectorsPerPage; q++) begin
+      if (!mask[q]) continue;
+      if (!xor_seq_of.exists(page_id * SectorsPerPage + q)) begin
+        fail($sformatf("wr_done before the XOR request of sector %0d was sent", q));
+      end else if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[STREAM_HOST]) begin
+        fail($sformatf(
+             "wr_done with XOR request %0d not retired (pointer %0d)",
+             xor_seq_of[page_id*SectorsPerPage+q],
+             xor_ptr[STREAM_HOST]
+             ));
+      end
+    end
+  endfunction
 
   function automatic int find_page(prog_desc_t d);
     return last_page_of[{d.addr.die, d.addr.block, d.addr.page}];
   endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && prog_valid && prog_ready) begin
-      last_page_of[{prog.addr.die, prog.addr.block, prog.addr.page}] = page_count - 1;
-    end
-  end
 
   // Inject program failures
   function automatic prog_status_e choose_status(prog_desc_t d);
@@ -1207,6 +1357,7 @@ module tb;
       int n;
       n = parity_cpl_count++;
       foreach (parity_fail_list[i]) if (parity_fail_list[i] == n) return PS_FAIL;
+      if (chance(parity_fail_pct)) return PS_FAIL;
     end
     return PS_OK;
   endfunction
@@ -1228,7 +1379,7 @@ module tb;
   // Random backpressure on every output
   always @(posedge clk) begin
     prog_ready <= chance(100 - bp_pct);
-    xor_ready <= chance(100 - bp_pct);
+    xor_ready_rand <= chance(100 - bp_pct);
     par_desc_ready <= chance(100 - bp_pct);
     p2l_ready <= chance(100 - bp_pct);
     map_req_ready <= chance(100 - bp_pct);
@@ -1328,7 +1479,12 @@ module tb;
     if (flush_done != flush_sent)
       fail($sformatf("%0d flushes done of %0d", flush_done, flush_sent));
     if (exp_map.size() != 0) fail($sformatf("%0d map updates never sent", exp_map.size()));
-    if (exp_xor.size() != 0 || rx_xor.size() != 0) fail("XOR requests unmatched");
+    if (exp_xor.size() != 0 || rx_xor.size() != 0) begin
+      fail($sformatf(
+           "XOR requests unmatched: %0d expected, %0d received", exp_xor.size(), rx_xor.size()));
+      foreach (exp_xor[i]) $display("  expected %p page %0d", exp_xor[i], exp_xor_page[i]);
+      foreach (rx_xor[i]) $display("  received %p", rx_xor[i]);
+    end
     if (exp_p2l.size() != 0 || rx_p2l.size() != 0) fail("P2L beats unmatched");
     if (exp_par.size() != 0 || rx_par.size() != 0) fail("parity descriptors unmatched");
     if (exp_sf.size() != 0) fail("slot frees missing");
@@ -1365,6 +1521,9 @@ module tb;
     lost_pct = 0;
     final_flush = 1;
     quiesce_test = 0;
+    xor_lat_max = 250;
+    early_cpl_count = 0;
+    xor_full_cycles = 0;
     errors = 0;
     cycle = 0;
     rotation_exp = 0;
@@ -1376,6 +1535,12 @@ module tb;
     err_count = 0;
     data_cpl_count = 0;
     parity_cpl_count = 0;
+    parity_fail_pct = 0;
+    release_after = 0;
+    release_delay = 0;
+    parity_acc = 0;
+    hold_count = 0;
+    unprot_count = 0;
     host_sent = 0;
     gc_sent = 0;
     close_count = 0;
@@ -1434,12 +1599,19 @@ module tb;
         host_total = 300;
         parity_fail_list = '{1, 3};
       end
+      "parrelease": begin
+        host_total = 400;
+        parity_fail_list = '{1, 2, 5, 9, 10};
+        release_after = 2;
+      end
       "summary": begin
         host_total = 4 * (Rows * NumDies) + 50;
         gc_total = 150;
         bp_pct = 10;
         cpl_delay_max = 20;
         watchdog_limit = 2000000;
+        // Keep the parity model fast enough for a full superblock in the cycle budget
+        xor_lat_max = 40;
       end
       "reserve": begin
         host_total = 8;
@@ -1478,6 +1650,7 @@ module tb;
         gap_pct = 0;
         measure = 1;
         final_flush = 0;
+        xor_lat_max = 20;
       end
       "reset": begin
         host_total = 300;
@@ -1491,9 +1664,12 @@ module tb;
         flush_pct = 2;
         data_fail_pct = 3;
         lost_pct = 5;
+        parity_fail_pct = 3;
+        release_delay = 800;
       end
     endcase
     void'($value$plusargs("bp=%d", bp_pct));
+    void'($value$plusargs("xor_lat=%d", xor_lat_max));
     $display("[0] test %s: %0d host units, %0d GC units, backpressure %0d%%", test_name,
              host_total, gc_total, bp_pct);
 
@@ -1611,6 +1787,17 @@ module tb;
     end
     $display("[%0d] %0d pages, %0d data pages, %0d error entries", cycle, page_count, data_count,
              err_count);
+    $display("[%0d] %0d host pages completed before their XOR requests retired", cycle,
+             early_cpl_count);
+    $display("[%0d] %0d stream cycles at the XOR request limit", cycle, xor_full_cycles);
+    $display("[%0d] %0d parity slots held, %0d parity failures unprotected", cycle, hold_count,
+             unprot_count);
+    if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
+      fail("the held slot was not both released and found held at a later failure");
+    end
+    if (test_name == "random" && early_cpl_count == 0) begin
+      fail("no host page completed ahead of its XOR requests, so the wait went unchecked");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

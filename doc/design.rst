@@ -1,0 +1,83 @@
+Medan-FTL design
+================
+
+Medan-FTL is one synchronous block on one clock with one active-low
+asynchronous reset, which is released inside through ``mdn_rst_sync``. The
+units below pass every request as a valid/ready transfer of a packed struct
+from ``mdn_pkg``. No unit relies on a same-cycle answer from another, so each
+unit can be read, tested and timed on its own. The interface seen at the
+ports is in the interface guide, and each unit has its own guide under
+``doc/units``.
+
+Units
+-----
+
+=============== ============================================================
+Unit            Job
+=============== ============================================================
+``mdn_front``   Command intake, split into units, per-tag accounting, write
+                window, read stamps, completions (``units/front.rst``)
+``mdn_mapc``    L2P map cache with MSHR merging, replay and write-back, and
+                the arbiter in front of it (``units/mapc.rst``)
+``mdn_alloc``   Host and GC write streams, superblock open and close, page
+                assembly, pads, summary row, rewrites and credits
+                (``units/alloc.rst``)
+``mdn_parity``  Five parity slots, XOR datapath, parity write-out, slot hold
+                and quarter lending (``units/parity.rst``)
+``mdn_sched``   Per-die queues, pending-program records, channel dispatch and
+                completion, failure counting (``units/sched.rst``)
+``mdn_meta``    Superblock table, valid counts, claims, free candidate,
+                records, P2L staging and summary copy (``units/meta.rst``)
+``mdn_regs``    APB registers, error log, counters and interrupt
+                (``units/regs.rst``)
+=============== ============================================================
+
+Garbage collection, reconstruction and rebuild are not part of this build.
+The top level answers a host read that needs reconstruction as
+uncorrectable, which never returns wrong data.
+
+Library
+-------
+
+The library in ``rtl/lib`` holds the FIFO, the single-port and two-port RAM
+wrappers, the round-robin arbiter, the reset synchronizer, the AXI read and
+write arbiters of the two masters, and the assertion macros. A RAM of up to
+1,024 bits is kept in flops. A larger one is built from the ASAP7 platform
+macros (fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32,
+fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46), choosing the
+macro that leaves the fewest bits unused. ``rtl/macro`` holds the project's
+own simulation models of these macros.
+
+SRAM
+----
+
+======================= ==================================== ===========
+Array                   Macros                               KiB
+======================= ==================================== ===========
+Parity slots            10 x fakeram7_256x256                80
+Map cache data          2 x fakeram7_256x256                 16
+Map cache tags          2 x fakeram7_128x64                  2
+Map cache replay        2 x fakeregfile_32x46                0.36
+Superblock table        2 x fakeram7_256x256,                22
+                        3 x fakeram7_64x256
+Tag table               1 x fakeram7_256x32                  1
+Die state               1 x fakeregfile_128x64               1
+Read descriptors        1 x fakeregfile_128x64               1
+Read handles            8 x fakeregfile_32x46                1.44
+Record addresses        4 x fakeregfile_32x46                0.72
+Program descriptors     1 x fakeram7_64x256                  2
+Total                   37 macros                            127.52
+======================= ==================================== ===========
+
+The total is measured by ``make test TESTS=top_sram_budget``, which counts
+the macros that elaborate in the default build and fails above the limit of
+128 KiB.
+
+Build configurations
+--------------------
+
+The geometry is set by defines, and ``rtl/cfg`` holds three builds: the
+default build, the proof build (2 channels of 2 dies, group width 4,
+8 superblocks of 8 pages, 64 cache lines) and the wide build (16 channels of
+16 dies, group width 32, 64 pages, 64 cache lines). Lint, synthesis lint and
+tests run on all three.
