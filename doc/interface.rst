@@ -74,8 +74,8 @@ handle  20     Buffer handle of the first unit; unit ``i`` uses
 ======= ====== =========================================================
 
 The port accepts at most one command every second cycle. It is not ready
-while reset is asserted, while ``CTRL.ENABLE`` is clear, or before the
-superblock table has been initialized or loaded. When the write window is
+while reset is asserted, while ``CTRL.ENABLE`` is clear or ``CTRL.QUIESCE``
+is set, or before the superblock table has been initialized or loaded. When the write window is
 full, a write or trim at the port waits. Commands are taken in order, so a
 read behind such a write waits too, but reads already accepted continue.
 
@@ -174,7 +174,10 @@ APB
 
 ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_paddr_i[11:0]``,
 ``apb_pwdata_i[31:0]``, ``apb_prdata_o[31:0]``, ``apb_pready_o`` and
-``apb_pslverr_o``. Every access completes without wait states. The register
+``apb_pslverr_o``. Every access completes without wait states, except that
+``apb_pready_o`` stays low until the internal reset has been released, two
+cycles after ``rst_ni`` rises, so an access in the first cycle after reset
+waits up to two cycles. The register
 map is in `Registers`_.
 
 Host commands
@@ -333,8 +336,9 @@ While ``rst_ni`` is low, no port accepts a transfer and no valid output is
 high. Reset clears all control state. The contents of the on-chip SRAMs
 (map cache, superblock table, parity slots) are not kept.
 
-After reset the block is disabled. APB works from the first cycle after
-``rst_ni`` rises. The command port stays not ready until firmware has
+After reset the block is disabled. An APB access can start in the first
+cycle after ``rst_ni`` rises and completes once the internal reset is
+released (see `APB`_). The command port stays not ready until firmware has
 configured the block, initialized or loaded the superblock table, and set
 ``CTRL.ENABLE``.
 

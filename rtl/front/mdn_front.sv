@@ -110,7 +110,7 @@ module mdn_front
   mdn_front_intake u_intake (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (cfg_i.enable),
+      .enable_i        (cfg_i.enable && !cfg_i.quiesce),
       .capacity_i      (cfg_i.capacity),
       .host_cmd_valid_i(host_cmd_valid_i),
       .host_cmd_ready_o(host_cmd_ready_o),
@@ -751,7 +751,7 @@ module mdn_front
 
   // Configuration fields that other units use
   logic cfg_unused;
-  assign cfg_unused = ^{cfg_i.quiesce, cfg_i.l2p_base, cfg_i.record_base, cfg_i.staging_base,
+  assign cfg_unused = ^{cfg_i.l2p_base, cfg_i.record_base, cfg_i.staging_base,
                         cfg_i.table_base, cfg_i.buffer_base, cfg_i.parity_handle_base,
                         cfg_i.pad_handle, cfg_i.summary_handle_base, cfg_i.gc_handle_base,
                         cfg_i.gc_handle_count, cfg_i.recon_handle_base, cfg_i.pad_idle,
