@@ -9,20 +9,19 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-====================== ==========================================================
-test                   reason
-====================== ==========================================================
-parity_latency_flush   A flush after one data page programs the parity 1,439
-                       cycles after the last unit instead of 1,200. Every quarter
-                       must be read back out of the slot and written through once
-                       the data page has been XORed in.
-====================== ==========================================================
+No test fails at present.
 
 Targets not met
 ---------------
 
-- Parity program after a flush that follows a single data page: 1,439 cycles
-  against the target of 1,200 (``make test TESTS=parity_latency_flush``).
+- Parity program after a flush that follows a single data page, at the edge
+  of the stated buffer latency bound: with a read latency under 10 cycles and
+  read plus write-response latency at 128 cycles, the parity program comes
+  1,202 to 1,208 cycles after the last unit, against 1,200. The allocator
+  sends the flush's pad units one per cycle, so the last pad unit reaches the
+  parity unit 56 cycles after the data. At 64 plus 64 cycles the same case
+  takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
+  were tried for this target.
 
 Features not built
 ------------------
@@ -35,6 +34,11 @@ Features not built
 Weaknesses
 ----------
 
-- Parity reads of units that are not on a stripe's final page are issued as
-  16-beat bursts with five in flight. The XOR datapath keeps its full rate only
-  while the buffer's read latency stays under about 60 cycles.
+- The scheduler runs every intake, dispatch and completion through one
+  pipeline that owns the die state's single read port, so it handles one
+  operation per cycle in all (measured 0.33 dispatches per cycle under load
+  by ``make test TESTS=sched_default``), not one dispatch and one completion
+  per cycle as the plan set out. A host read needs three of these operations.
+- The allocator places no page of a new superblock while an older superblock
+  of the same stream still has programs outstanding, which costs about one
+  program time at each superblock change.

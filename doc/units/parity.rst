@@ -11,44 +11,59 @@ parity page's descriptor after the final page, and frees the slot when the
 parity program has reported. Degraded reads borrow single quarters of a free
 slot.
 
-The unit is built from four files: ``mdn_parity_pkg`` (internal types),
-``mdn_parity_pool`` (slot states, offer and lending), ``mdn_parity_xor``
-(read data, slot macros and write data) and ``mdn_parity`` (queues, dispatch,
-write jobs and descriptors).
+======================== ==================================================
+Module                   Job
+======================== ==================================================
+``mdn_parity``           Stream queues, quarter state, read dispatch,
+                         write-through jobs, write addresses and responses,
+                         descriptors, error log
+``mdn_parity_xor``       Burst contexts, read data, slot macros and the
+                         words of each write-through
+``mdn_parity_retire``    Retire ring of one stream
+``mdn_parity_pool``      Slot states, offer and lending
+``mdn_parity_pkg``       Internal types and sizes
+======================== ==================================================
 
 Operation
 ---------
 
-XOR requests enter two queues of eight entries, one per stream. Pad units
-never enter a queue. A pad that is neither first nor final is accepted and
-dropped. A first pad marks its quarter as zero, which costs no macro write,
-and a data unit that later lands on a zero quarter is written as it is
-instead of being XORed. A final pad marks its quarter for a write-through.
-A data unit that is first, or that lands on a zero quarter, is written as it
-is. Every other data unit is XORed into the quarter.
+Data units enter two queues of eight entries, one per stream. Pad units never
+enter a queue. A first pad marks its quarter as zero, which costs no macro
+write, and a data unit that later lands on a zero quarter is written as it is
+instead of being XORed. A data unit that is first is also written as it is.
+Every other data unit is XORed into the quarter.
+
+Every final member, data or pad, closes its quarter and queues a
+write-through job for it as it is accepted. For each quarter the unit counts
+the data units accepted and not yet through the slot (pending) and the units
+whose reads have been issued and are not yet through (in flight).
 
 A dispatcher looks at the two queue heads each cycle and issues at most one
 read burst.
 
-- A data unit that is not on the final page is read as 16 bursts of 16 beats
-  with read ID 0. Up to five such bursts are in flight. The unit stays at its
-  queue head until its last burst is issued, and the two streams alternate
-  burst by burst.
-- A data unit of the final page is read as one 256-beat burst with read ID 1.
-  Up to two are in flight. It waits until no earlier unit of its quarter is
-  still in flight, and it creates a write job for its parity handle when it
-  issues, so its XOR result goes to the buffer as it is made.
-- While a final-page unit sits at a queue head or any final-page write job is
-  open, no new non-final burst is issued.
-- A final pad creates its write job once nothing of its quarter is queued or
-  in flight. The job reads the quarter back from the slot, or sends zeros
-  when the quarter is still marked zero.
+- A final member is a final-page unit. It is read as one 256-beat burst with
+  read ID 1, and up to two are in flight. A final-page unit waits until no
+  earlier unit of its quarter is in flight.
+- Every other data unit is read as 16 bursts of 16 beats with read ID 0, and
+  up to ten are in flight. The unit stays at its queue head until its last
+  burst is issued.
+- A unit of a closed quarter is urgent. This is the case for the last data
+  page before the pad pages of a flush. It keeps read ID 0, so that it cannot
+  overtake the units read before it, but it goes ahead of the other members.
+- No 16-beat burst is issued while a final-page unit sits at a queue head or
+  two final-page bursts are in flight, and no other member burst while an
+  urgent unit sits at a queue head.
+- Between two final-page units the stream of the oldest write-through job
+  wins. Between two units of the same class the streams alternate burst by
+  burst.
 
-Non-final units always go out in 16-beat bursts, not only while a final page
-waits. A 256-beat burst already issued when the final page arrives would hold
-the read channel for up to 512 cycles, which the 1,200-cycle target cannot
-absorb. Five bursts of 16 beats keep the read channel busy for read latencies
-up to about 60 cycles.
+The 16-beat bursts are paced by a credit of up to 16 beats. The credit rises
+by one in each cycle in which the read channel is idle or takes a beat of ID
+0, and each burst costs 16. Member reads therefore run at the datapath's rate
+and keep about one read latency of beats outstanding, whatever that latency
+is. A final page that arrives behind them waits for at most about 16 beats
+more than the latency. Final-page beats earn no credit, because bursts
+issued behind them would only wait and delay the next final page.
 
 Read data pipeline
 ------------------
@@ -58,30 +73,48 @@ Stage Work
 ===== =====================================================================
 R     Accept a beat. The ID selects the oldest burst context of its class,
       which gives slot, quarter and beat index. An even beat is kept as the
-      low half of a word. An odd beat completes the word.
+      low half of a word. An odd beat completes the word. The last beat of
+      a unit marks its request as read.
 A     Read the old word from the slot macro, unless the word is written as
       it is.
-B     XOR the word with the macro output, write it back, and for a final
-      unit push it to the write-word queue. The last word of a unit marks
-      its quarter idle.
+B     XOR the word with the macro output and write it back. The last word of
+      a unit ends it in its quarter.
 ===== =====================================================================
 
 A macro is read in stage A and written in stage B of the next cycle, so one
-word every two cycles reaches each macro, which is 16 bytes a cycle. When
-beats of the two read IDs interleave, ``r_ready_o`` drops for one cycle
-rather than let two words meet on one macro. ``r_ready_o`` also drops while
-final-page bursts are in flight and the write-word queue could overflow.
+word every two cycles reaches each macro, which is 16 bytes a cycle.
+``r_ready_o`` drops for one cycle when beats of the two read IDs interleave,
+rather than let two words meet on one macro. It also drops when the
+write-through has waited two cycles for a macro that stages A and B keep
+busy.
 
 Write-through
 -------------
 
-A write job is created for every final member and for the pad-handle fill.
-Its address (``BUFFER_BASE + handle * 4096``, 256 beats, write ID 2) is
-queued at once, and its 256 data beats follow in job order, so the write
-responses come back in job order too. Jobs that take their words from the XOR
-pipeline and jobs that read a quarter back or send zeros never wait in the
-job queue together. A read-back uses a macro only in cycles when stage A
-does not read and stage B does not write that macro.
+Jobs wait in a queue of eight entries and are worked in order. A job writes
+its quarter to the handle ``PARITY_HANDLE_BASE + slot * 4 + quarter`` as one
+256-beat burst with write ID 2. The job makes the quarter's words in order,
+one at a time, each from one of three sources.
+
+- Zeros, when the quarter is marked zero and no unit is pending, and for the
+  pad-handle fill.
+- Stage B, when exactly one unit of the quarter is pending and stage B
+  writes the next word of it.
+- The slot macro, for a word that the quarter's last unit has already
+  written, or for any word once no unit is pending. The macro is read in a
+  cycle in which stage A reads no macro and stage B does not write the
+  job's macro.
+
+A job waits while two or more units of its quarter are pending. The
+write-through of a quarter therefore overlaps the XOR of its last unit,
+whether that unit is on the final page or comes before the pad pages of a
+flush. The words pass through a queue of four words to ``w_o``, two beats a
+word. When that queue is full, a word from stage B is skipped and read back
+from the macro later.
+
+The write address of a job is sent, and its response awaited in order, when
+the job's first word is made rather than when the job is queued, so that a
+queued job does not hold the buffer's write channel.
 
 A slot's parity descriptor leaves on ``prog_o`` when its descriptor has
 arrived on ``par_desc_i`` and all four write responses of the slot have
@@ -94,6 +127,23 @@ ready, the host stream goes first.
 When ``cfg_i.enable`` rises, the unit writes 4 KiB of zeros to the pad
 handle. ``pad_ready_o`` rises after its write response and falls when
 ``cfg_i.enable`` falls.
+
+Retired requests
+----------------
+
+The allocator numbers the XOR requests of each stream in ``xor_i.seq``,
+counting from 0 after reset and wrapping at 256. ``xor_retired_o[stream]``
+is the number of the oldest request of that stream whose buffer read has not
+finished, or the next number expected when none is outstanding. A data
+unit's read finishes with the last beat of its last burst. A pad finishes as
+it is accepted. You can release a unit's buffer handle once
+``xor_retired_o`` of its stream has passed the unit's number.
+
+Each stream has a ring of 64 entries. A request takes the next entry when
+it is accepted, entries are marked finished in any order, and the head
+steps over one finished entry per cycle. The retired number moves forward
+only. A stream with 64 requests outstanding gets no ``xor_ready_o`` until its
+head moves.
 
 Slots and quarters
 ------------------
@@ -119,11 +169,16 @@ Interface rules
 ================================ =========================================
 Signal                           Rule
 ================================ =========================================
-``xor_ready_o``                  Depends on ``xor_i.pad`` and
-                                 ``xor_i.stream``. A pad is always
-                                 accepted from the second cycle after
-                                 reset on, a data unit when its stream
-                                 queue has room.
+``xor_ready_o``                  Depends on ``xor_i.stream``, ``xor_i.pad``
+                                 and ``xor_i.final_member``. From the
+                                 second cycle after reset on, a request is
+                                 accepted when its stream has fewer than
+                                 64 requests outstanding, a data unit also
+                                 needs room in its stream queue, and a
+                                 final member also needs room in the job
+                                 queue and no pad-handle fill waiting.
+``xor_retired_o``                One number per stream, reset to 0. See
+                                 Retired requests.
 ``par_desc_ready_o``             Depends on ``par_desc_i.stream``. Each
                                  stream can hold five descriptors.
 ``slot_free_ready_o``,           High from the second cycle after reset
@@ -135,13 +190,16 @@ Signal                           Rule
 ``w_o``                          Full strobes. Beats of one burst are
                                  consecutive, bursts follow address order.
 ``idle_o``                       High when no unit, burst, write job,
-                                 write response or descriptor is pending.
+                                 write response, descriptor or unretired
+                                 request is pending.
 ================================ =========================================
 
 The allocator must send a stripe's units in order within its stream, with
-every unit of a quarter before that quarter's final member, and
-``par_desc_i`` after the stripe's final members. At most one slot may be
-held at a time (the unit asserts this).
+every unit of a quarter before that quarter's final member, number each
+stream's requests consecutively, and send ``par_desc_i`` after the stripe's
+final members. At most one slot may be held at a time. The unit asserts that
+no unit arrives for a closed quarter, that the numbers follow each other and
+that at most one slot is held.
 
 Errors
 ------
@@ -173,13 +231,16 @@ Slots                               5 x 16 KiB       10 x ``fakeram7_256x256``
 Write-word queue                    4 x 256 bits     flops
 Parity descriptors                  5 x 179 bits     flops
 Low halves of the read classes      2 x 128 bits     flops
-Stream queues                       2 x 8 x 29 bits  flops
-Burst contexts                      7 x 34 bits      flops
+Stream queues                       2 x 8 x 37 bits  flops
+Burst contexts                      12 x 44 bits     flops
+Write-through jobs and responses    12 x 27 bits     flops
+Retire rings                        2 x 64 bits      flops
+Quarter state and progress          20 x 16 bits     flops
 =================================== ================ =======================
 
 The slot storage is 80 KiB in every build. Per quarter the unit keeps a zero
-mark, a pad-final mark, a count of queued data units and a count of units in
-flight. No flop array exceeds 1 Kbit.
+mark, a closed mark, the pending and in-flight counts, and the last word
+written by the unit now passing through. No flop array exceeds 1 Kbit.
 
 Rates and measured latency
 --------------------------
@@ -187,23 +248,40 @@ Rates and measured latency
 The XOR datapath takes 16 bytes a cycle. A stripe's parity program latency
 is counted from the cycle in which the last data unit is accepted on the XOR
 port to the cycle in which the scheduler accepts the descriptor. The unit
-test ``parity_latency`` measures it with a buffer of 64-cycle read latency
-and 64-cycle write-response latency and no backpressure.
+tests ``parity_latency`` and ``parity_latency_flush`` measure it with a
+buffer of 64-cycle read latency and 64-cycle write-response latency and no
+backpressure. ``parity_latency_flush`` also holds both flush cases to the
+target. ``parity_xor_rate`` measures the XOR rate while both streams
+fill 15-page stripes, with 100-cycle read latency and 28-cycle
+write-response latency, over the time from the first data unit accepted to
+the last read beat.
 
 =============================================== ============ ============
 Case                                            Measured     Target
 =============================================== ============ ============
-Final page of four units arriving together,     1,171        1,200
+Final page of four units arriving together,     1,172        1,200
 other stream's members in flight
-16 KiB write closing a stripe, buffer idle      1,158        1,200
-Flush after one page (pad pages fill the        1,439        1,200
+16 KiB write closing a stripe, buffer idle      1,159        1,200
+Flush after one page (pad pages fill the        1,159        1,200
 stripe)
+The same flush while the other stream's         1,188        1,200
+members stream
+XOR rate at 100-cycle read latency              15.89 B      16 B
+                                                a cycle      a cycle
 =============================================== ============ ============
 
-The flush case misses the target. After one data page, all four quarters are
-written through by read-back, and the last read-back can start only after
-the last data unit has been XORed in, so the flush takes about one read
-latency, 1,024 read beats, 256 write beats and one write-response latency.
+Ten bursts of 16 beats keep the full rate up to about 140 cycles of read
+latency. At 150 cycles the rate falls to 15.2 bytes a cycle.
+
+When the 128 cycles are split differently between read and write-response
+latency, the figures do not change for read latencies from 40 to 120
+cycles. With less read latency the flush is bounded by the pad units
+instead. The allocator sends them one a cycle, so with 14 pad pages after
+the data page the last final pad arrives 56 cycles after the last data
+unit, and a quarter's write-through cannot start before its final pad. The
+flush takes 1,190 cycles at 20 cycles of read latency, 1,200 at 10 and
+1,202 at 8, so it meets the target only down to 10 cycles.
+
 The 1,200-cycle figure also assumes that no other final page is ahead of the
 stripe's own. Final pages of the two streams share the 16-byte datapath, so
 a final page queued behind the other stream's can wait up to 1,024 more
@@ -212,8 +290,8 @@ cycles.
 Reset
 -----
 
-Reset clears every queue, count and mark, frees every slot and drops the
-work in flight. Slot contents are not trusted after reset and need no
-clearing, because every quarter of a new stripe starts with a first member.
-The pad handle is written again when ``cfg_i.enable`` is seen high after
-reset.
+Reset clears every queue, count, mark and retire ring, frees every slot and
+drops the work in flight. Slot contents are not trusted after reset and need
+no clearing, because every quarter of a new stripe starts with a first
+member. The pad handle is written again when ``cfg_i.enable`` is seen high
+after reset.

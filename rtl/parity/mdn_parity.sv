@@ -17,12 +17,13 @@ module mdn_parity
     input  logic             slot_take_i,
 
     // XOR work and parity descriptors from the allocator
-    input  logic       xor_valid_i,
-    output logic       xor_ready_o,
-    input  xor_req_t   xor_i,
-    input  logic       par_desc_valid_i,
-    output logic       par_desc_ready_o,
-    input  prog_desc_t par_desc_i,
+    input  logic                          xor_valid_i,
+    output logic                          xor_ready_o,
+    input  xor_req_t                      xor_i,
+    output logic       [1:0][XorSeqW-1:0] xor_retired_o,
+    input  logic                          par_desc_valid_i,
+    output logic                          par_desc_ready_o,
+    input  prog_desc_t                    par_desc_i,
 
     // Parity programs to the scheduler
     output logic       prog_valid_o,
@@ -71,55 +72,52 @@ module mdn_parity
 );
 
   localparam logic [ChunkW-1:0] LastChunk = '1;
-  localparam int unsigned BusyW = 2;
-  localparam int unsigned QueuedW = $clog2(StreamDepth + 1);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned ResponseCountW = $clog2(ResponseDepth + 1);
   localparam int unsigned WtCountW = 3;
 
   logic active_q;
 
-  // Stream queues
+  // Stream queues and retire rings
   logic [NumStreams-1:0] sq_push_ready;
   logic [NumStreams-1:0] sq_valid;
   logic [NumStreams-1:0] sq_pop;
   xor_req_t [NumStreams-1:0] sq_head;
   logic [ChunkW-1:0] chunk_q[NumStreams];
   logic [ChunkW-1:0] chunk_d[NumStreams];
+  logic [NumStreams-1:0] ring_room;
+  logic [NumStreams-1:0] ring_empty;
+  logic xor_take;
+  logic job_accept_ready;
 
   // Slot quarter state
   logic [NumSlots-1:0][QuartersPerSlot-1:0][BusyW-1:0] busy_q;
   logic [NumSlots-1:0][QuartersPerSlot-1:0][BusyW-1:0] busy_d;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][PendingW-1:0] pending_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][PendingW-1:0] pending_d;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] zero_q;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] zero_d;
-  logic [NumSlots-1:0][QuartersPerSlot-1:0][QueuedW-1:0] queued_q;
-  logic [NumSlots-1:0][QuartersPerSlot-1:0][QueuedW-1:0] queued_d;
-  logic [NumSlots-1:0][QuartersPerSlot-1:0] pad_final_q;
-  logic [NumSlots-1:0][QuartersPerSlot-1:0] pad_final_d;
-  logic [NumQuarters-1:0] pad_final_ready;
-  logic pad_final_found;
-  logic [SlotW-1:0] pad_final_slot;
-  logic [QuarterW-1:0] pad_final_quarter;
-  logic pad_final_go;
-  logic xor_take;
-  logic unit_start;
-  logic unit_issued;
-  logic sel_zero;
-  logic pad_final_zero;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] closed_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] closed_d;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_sel;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_in;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_done;
-  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_pad_final;
+  logic unit_start;
+  logic unit_issued;
+  logic sel_zero;
 
   // Dispatch
   level_e [NumStreams-1:0] level;
   logic [NumStreams-1:0] head_member;
   logic [NumStreams-1:0] head_fdata;
   logic [NumStreams-1:0] head_busy;
+  logic [NumStreams-1:0] head_closed;
+  logic [NumStreams-1:0] head_urgent;
   logic final_first;
+  logic urgent_first;
   logic ar_free;
-  logic job_room;
-  logic fill_go;
   logic pick;
+  logic tie_pick;
   logic rr_q;
   logic go;
   xor_req_t sel;
@@ -129,6 +127,11 @@ module mdn_parity
   logic member_push;
   logic final_push;
   logic [BeatW-1:0] ctx_beat;
+  burst_ctx_t ctx_push;
+  logic [CreditW-1:0] credit_q;
+  logic [CreditW-1:0] credit_up;
+  logic credit_ok;
+  logic credit_earn;
 
   // Read address
   logic ar_valid_q;
@@ -136,34 +139,33 @@ module mdn_parity
   logic ar_load;
   axi_req_t ar_d;
 
-  // Write-through jobs
+  // Write-through jobs, write addresses and responses
   logic job_push;
   wr_job_t job_push_data;
   logic job_push_ready;
   logic job_valid;
   wr_job_t job_head;
   logic job_pop;
+  logic job_start;
   logic [JobCountW-1:0] job_count;
-  logic aw_push_ready;
-  logic aw_fifo_valid;
-  logic [HandleW-1:0] aw_fifo_handle;
-  logic aw_fifo_pop;
-  logic [JobCountW-1:0] aw_count;
+  logic job_none;
+  logic job_last;
+  logic job_zero;
+  logic start_ok;
   logic aw_valid_q;
   axi_req_t aw_q;
-  logic [JobCountW-1:0] xor_jobs_q;
-  logic [JobCountW-1:0] other_jobs_q;
   logic bp_push_ready;
   logic bp_valid;
   wr_job_t bp_head;
   logic bp_pop;
-  logic [JobCountW-1:0] bp_count;
+  logic [ResponseCountW-1:0] bp_count;
   logic b_take;
   logic b_error;
 
   // Fill of the pad handle
   logic enable_q;
   logic fill_req_q;
+  logic fill_go;
   logic pad_ready_q;
 
   // Write-through completion and descriptors
@@ -191,6 +193,9 @@ module mdn_parity
   logic done_valid;
   logic [SlotW-1:0] done_slot;
   logic [QuarterW-1:0] done_quarter;
+  logic retire_valid;
+  stream_e retire_stream;
+  logic [XorSeqW-1:0] retire_seq;
   logic rerr_valid;
   logic [HandleW-1:0] rerr_handle;
   logic datapath_idle;
@@ -239,11 +244,14 @@ module mdn_parity
   );
 
   // ---------------------------------------------------------------------------
-  // Stream queues
+  // Stream queues and retire rings
   // ---------------------------------------------------------------------------
 
   for (genvar i = 0; i < NumStreams; i++) begin : gen_stream
     logic [$clog2(StreamDepth+1)-1:0] count;
+    logic accept;
+
+    assign accept = xor_take && xor_i.stream == stream_e'(i);
 
     mdn_fifo #(
         .Width($bits(xor_req_t)),
@@ -251,7 +259,7 @@ module mdn_parity
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(xor_valid_i && !xor_i.pad && xor_i.stream == stream_e'(i)),
+        .push_valid_i(accept && !xor_i.pad),
         .push_ready_o(sq_push_ready[i]),
         .push_data_i (xor_i),
         .pop_valid_o (sq_valid[i]),
@@ -261,41 +269,106 @@ module mdn_parity
     );
 
     logic unused_count;
-    assign unused_count   = ^count;
+    assign unused_count = ^count;
 
-    // Classify the head
-    assign head_member[i] = sq_valid[i] && !sq_head[i].final_member;
-    assign head_fdata[i]  = sq_valid[i] && sq_head[i].final_member;
+    // Pads need no buffer read, so they retire as they arrive
+    mdn_parity_retire u_retire (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(accept),
+        .push_done_i (xor_i.pad),
+        .push_seq_i  (xor_i.seq),
+        .room_o      (ring_room[i]),
+        .mark_valid_i(retire_valid && retire_stream == stream_e'(i)),
+        .mark_seq_i  (retire_seq),
+        .retired_o   (xor_retired_o[i]),
+        .empty_o     (ring_empty[i])
+    );
   end
 
-  // Accept pads at once, since they only mark their quarter
-  assign xor_ready_o = active_q && (xor_i.pad || sq_push_ready[xor_i.stream]);
+  // Take a request when its ring, queue and job entry have room
+  assign job_accept_ready = job_push_ready && !fill_req_q;
+  assign xor_ready_o = active_q && ring_room[xor_i.stream]
+                       && (xor_i.pad || sq_push_ready[xor_i.stream])
+                       && (!xor_i.final_member || job_accept_ready);
   assign xor_take = xor_valid_i && xor_ready_o;
 
   // ---------------------------------------------------------------------------
-  // Pad final members
+  // Slot quarter state
   // ---------------------------------------------------------------------------
 
-  // Write a padded quarter through once nothing of it is queued or in flight
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       for (int q = 0; q < QuartersPerSlot; q++) begin
-        pad_final_ready[s*QuartersPerSlot+q] = pad_final_q[s][q] && (busy_q[s][q] == '0)
-                                               && (queued_q[s][q] == '0);
+        hit_sel[s][q]  = (sel.slot == SlotW'(s)) && (sel.sector == QuarterW'(q));
+        hit_in[s][q]   = xor_take && (xor_i.slot == SlotW'(s)) && (xor_i.sector == QuarterW'(q));
+        hit_done[s][q] = done_valid && (done_slot == SlotW'(s)) && (done_quarter == QuarterW'(q));
       end
     end
   end
 
+  // Count units and mark zero and closed quarters
   always_comb begin
-    pad_final_found = 1'b0;
-    pad_final_slot = '0;
-    pad_final_quarter = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      for (int q = QuartersPerSlot - 1; q >= 0; q--) begin
-        if (pad_final_ready[s*QuartersPerSlot+q]) begin
-          pad_final_found = 1'b1;
-          pad_final_slot = SlotW'(s);
-          pad_final_quarter = QuarterW'(q);
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        busy_d[s][q] = busy_q[s][q] + BusyW'(unit_start && hit_sel[s][q]) - BusyW'(hit_done[s][q]);
+        pending_d[s][q] = pending_q[s][q] + PendingW'(hit_in[s][q] && !xor_i.pad)
+                          - PendingW'(hit_done[s][q]);
+        zero_d[s][q] = zero_q[s][q];
+        closed_d[s][q] = closed_q[s][q];
+        if (hit_in[s][q] && xor_i.pad && xor_i.first) begin
+          zero_d[s][q] = 1'b1;
+        end
+        if (hit_in[s][q] && xor_i.final_member) begin
+          closed_d[s][q] = 1'b1;
+        end
+        if ((unit_issued && hit_sel[s][q]) || (take && take_slot == SlotW'(s))) begin
+          zero_d[s][q] = 1'b0;
+        end
+        if (take && take_slot == SlotW'(s)) begin
+          closed_d[s][q] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      pending_q <= '0;
+      zero_q <= '0;
+      closed_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      pending_q <= pending_d;
+      zero_q <= zero_d;
+      closed_q <= closed_d;
+    end
+  end
+
+  // Look up the quarters of the queue heads, the selected unit and the job head
+  always_comb begin
+    head_busy = '0;
+    head_closed = '0;
+    sel_zero = 1'b0;
+    job_none = 1'b0;
+    job_last = 1'b0;
+    job_zero = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        for (int i = 0; i < NumStreams; i++) begin
+          if (sq_head[i].slot == SlotW'(s) && sq_head[i].sector == QuarterW'(q)) begin
+            head_busy[i]   = (busy_q[s][q] != '0);
+            head_closed[i] = closed_q[s][q];
+          end
+        end
+        if (hit_sel[s][q] && zero_q[s][q]) begin
+          sel_zero = 1'b1;
+        end
+        if (job_head.slot == SlotW'(s) && job_head.quarter == QuarterW'(q)) begin
+          job_none = (pending_q[s][q] == '0);
+          job_last = (pending_q[s][q] == PendingW'(1));
+          job_zero = zero_q[s][q];
         end
       end
     end
@@ -305,35 +378,48 @@ module mdn_parity
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  // Final-page reads go first, so other members wait while one is queued or in flight
-  assign final_first = (head_fdata != '0) || (xor_jobs_q != '0);
+  // A member of a closed quarter keeps its read id, so it cannot overtake the units before it,
+  // and goes ahead of the other members because a write-through waits for it.
+  for (genvar i = 0; i < NumStreams; i++) begin : gen_head
+    assign head_fdata[i]  = sq_valid[i] && sq_head[i].final_member;
+    assign head_member[i] = sq_valid[i] && !sq_head[i].final_member;
+    assign head_urgent[i] = head_member[i] && head_closed[i];
+  end
+
+  // Hold member bursts while a final-page unit waits or both final bursts are out, and other
+  // members while a member of a closed quarter waits
+  assign final_first = (head_fdata != '0) || !final_room;
+  assign urgent_first = (head_urgent != '0);
   assign ar_free = !ar_valid_q || ar_ready_i;
-  assign job_room = job_push_ready && aw_push_ready;
-  assign fill_go = active_q && fill_req_q && job_room && (xor_jobs_q == '0);
-  assign pad_final_go = active_q && pad_final_found && job_room && (xor_jobs_q == '0) && !fill_go;
+  assign credit_ok = (credit_q >= CreditW'(ChunkBeats));
 
   always_comb begin
     for (int i = 0; i < NumStreams; i++) begin
       level[i] = LevelNone;
       if (active_q) begin
-        if (head_fdata[i] && !head_busy[i] && final_room && ar_free && job_room
-            && other_jobs_q == '0 && !fill_go && !pad_final_go) begin
+        if (head_fdata[i] && !head_busy[i] && final_room && ar_free) begin
           level[i] = LevelFinal;
-        end else if (head_member[i] && member_room && ar_free && !final_first) begin
-          level[i] = LevelMember;
+        end else if (head_member[i] && member_room && ar_free && !final_first && credit_ok) begin
+          if (head_urgent[i]) begin
+            level[i] = LevelUrgent;
+          end else if (!urgent_first) begin
+            level[i] = LevelMember;
+          end
         end
       end
     end
   end
 
-  // Take the higher level, alternating between equals
+  // Take the higher level. Between final units follow the oldest write-through, else alternate.
+  assign tie_pick = (level[0] == LevelFinal && job_valid && !job_head.fill) ? job_head.stream : rr_q;
+
   always_comb begin
     if (level[0] > level[1]) begin
       pick = 1'b0;
     end else if (level[1] > level[0]) begin
       pick = 1'b1;
     end else begin
-      pick = rr_q;
+      pick = tie_pick;
     end
   end
 
@@ -377,11 +463,38 @@ module mdn_parity
     end
   end
 
+  // Pace member bursts at one beat for each cycle that the read channel idles or takes a member
+  // beat, so that no more are queued than the latency needs. Final-page beats earn nothing, since
+  // member bursts issued behind them would only wait and delay the next final page.
+  assign credit_earn = !r_valid_i || (r_ready_o && r_i.id != FinalId);
+  assign credit_up   = credit_q + CreditW'(credit_earn);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditW'(CreditMax);
+    end else if (member_push) begin
+      credit_q <= credit_up - CreditW'(ChunkBeats);
+    end else if (credit_q != CreditW'(CreditMax)) begin
+      credit_q <= credit_up;
+    end
+  end
+
   // Push burst contexts and read addresses
   assign member_push = go && head_member[pick];
   assign final_push = go && head_fdata[pick];
   assign ctx_beat = member_push ? {chunk_q[pick], 4'h0} : '0;
   assign ar_load = member_push || final_push;
+
+  always_comb begin
+    ctx_push.handle = sel.handle;
+    ctx_push.slot = sel.slot;
+    ctx_push.quarter = sel.sector;
+    ctx_push.beat = ctx_beat;
+    ctx_push.first = sel_first;
+    ctx_push.stream = sel.stream;
+    ctx_push.seq = sel.seq;
+    ctx_push.unit_last = final_push || (chunk_q[pick] == LastChunk);
+  end
 
   always_comb begin
     ar_d.id   = member_push ? MemberId : FinalId;
@@ -404,78 +517,8 @@ module mdn_parity
   assign ar_valid_o = ar_valid_q;
   assign ar_o = ar_q;
 
-  // Decode the quarters touched this cycle
   assign unit_start = (member_push && chunk_q[pick] == '0) || final_push;
   assign unit_issued = (member_push && chunk_q[pick] == LastChunk) || final_push;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      for (int q = 0; q < QuartersPerSlot; q++) begin
-        hit_sel[s][q] = (sel.slot == SlotW'(s)) && (sel.sector == QuarterW'(q));
-        hit_in[s][q] = xor_take && (xor_i.slot == SlotW'(s)) && (xor_i.sector == QuarterW'(q));
-        hit_done[s][q] = done_valid && (done_slot == SlotW'(s)) && (done_quarter == QuarterW'(q));
-        hit_pad_final[s][q] = pad_final_go && (pad_final_slot == SlotW'(s))
-                              && (pad_final_quarter == QuarterW'(q));
-      end
-    end
-  end
-
-  // Count units queued and in flight, and mark zero and pad-final quarters
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      for (int q = 0; q < QuartersPerSlot; q++) begin
-        busy_d[s][q] = busy_q[s][q] + BusyW'(unit_start && hit_sel[s][q]) - BusyW'(hit_done[s][q]);
-        queued_d[s][q] = queued_q[s][q] + QueuedW'(hit_in[s][q] && !xor_i.pad)
-                         - QueuedW'(sq_pop[pick] && hit_sel[s][q]);
-        zero_d[s][q] = zero_q[s][q];
-        if (hit_in[s][q] && xor_i.pad && xor_i.first) begin
-          zero_d[s][q] = 1'b1;
-        end
-        if ((unit_issued && hit_sel[s][q]) || (take && take_slot == SlotW'(s))) begin
-          zero_d[s][q] = 1'b0;
-        end
-        pad_final_d[s][q] = (pad_final_q[s][q] || (hit_in[s][q] && xor_i.pad && xor_i.final_member))
-                            && !hit_pad_final[s][q];
-      end
-    end
-  end
-
-  // Look up the quarters of the queue heads, the selected unit and the pad final
-  always_comb begin
-    head_busy = '0;
-    sel_zero = 1'b0;
-    pad_final_zero = 1'b0;
-    for (int s = 0; s < NumSlots; s++) begin
-      for (int q = 0; q < QuartersPerSlot; q++) begin
-        for (int i = 0; i < NumStreams; i++) begin
-          if (sq_head[i].slot == SlotW'(s) && sq_head[i].sector == QuarterW'(q)
-              && busy_q[s][q] != '0) begin
-            head_busy[i] = 1'b1;
-          end
-        end
-        if (hit_sel[s][q] && zero_q[s][q]) begin
-          sel_zero = 1'b1;
-        end
-        if (pad_final_slot == SlotW'(s) && pad_final_quarter == QuarterW'(q) && zero_q[s][q]) begin
-          pad_final_zero = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-      zero_q <= '0;
-      queued_q <= '0;
-      pad_final_q <= '0;
-    end else begin
-      busy_q <= busy_d;
-      zero_q <= zero_d;
-      queued_q <= queued_d;
-      pad_final_q <= pad_final_d;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // XOR datapath
@@ -488,20 +531,19 @@ module mdn_parity
       .member_room_o  (member_room),
       .final_push_i   (final_push),
       .final_room_o   (final_room),
-      .ctx_handle_i   (sel.handle),
-      .ctx_slot_i     (sel.slot),
-      .ctx_quarter_i  (sel.sector),
-      .ctx_beat_i     (ctx_beat),
-      .ctx_first_i    (sel_first),
+      .ctx_i          (ctx_push),
       .r_valid_i      (r_valid_i),
       .r_ready_o      (r_ready_o),
       .r_i            (r_i),
       .job_valid_i    (job_valid),
-      .job_readout_i  (job_head.kind == JobReadout),
-      .job_zero_i     (job_head.kind == JobZero),
+      .job_fill_i     (job_head.fill),
       .job_slot_i     (job_head.slot),
       .job_quarter_i  (job_head.quarter),
-      .job_last_room_i(bp_push_ready),
+      .job_none_i     (job_none),
+      .job_last_i     (job_last),
+      .job_zero_i     (job_zero),
+      .start_ok_i     (start_ok),
+      .job_start_o    (job_start),
       .job_pop_o      (job_pop),
       .w_valid_o      (w_valid_o),
       .w_ready_i      (w_ready_i),
@@ -509,6 +551,9 @@ module mdn_parity
       .done_valid_o   (done_valid),
       .done_slot_o    (done_slot),
       .done_quarter_o (done_quarter),
+      .retire_valid_o (retire_valid),
+      .retire_stream_o(retire_stream),
+      .retire_seq_o   (retire_seq),
       .rerr_valid_o   (rerr_valid),
       .rerr_handle_o  (rerr_handle),
       .idle_o         (datapath_idle)
@@ -518,28 +563,22 @@ module mdn_parity
   // Write-through jobs, write addresses and responses
   // ---------------------------------------------------------------------------
 
-  assign job_push = fill_go || pad_final_go || final_push;
+  // Queue a job as each final member arrives, and the pad-handle fill at enable
+  assign fill_go  = active_q && fill_req_q && job_push_ready;
+  assign job_push = fill_go || (xor_take && xor_i.final_member);
 
   always_comb begin
     job_push_data.fill = fill_go;
-    if (pad_final_go) begin
-      job_push_data.slot = pad_final_slot;
-      job_push_data.quarter = pad_final_quarter;
-    end else begin
-      job_push_data.slot = sel.slot;
-      job_push_data.quarter = sel.sector;
-    end
     if (fill_go) begin
-      job_push_data.kind   = JobZero;
+      job_push_data.stream = STREAM_HOST;
+      job_push_data.slot = '0;
+      job_push_data.quarter = '0;
       job_push_data.handle = cfg_i.pad_handle;
     end else begin
-      if (pad_final_go) begin
-        job_push_data.kind = pad_final_zero ? JobZero : JobReadout;
-      end else begin
-        job_push_data.kind = JobXor;
-      end
-      job_push_data.handle = cfg_i.parity_handle_base
-                             + HandleW'({job_push_data.slot, job_push_data.quarter});
+      job_push_data.stream = xor_i.stream;
+      job_push_data.slot = xor_i.slot;
+      job_push_data.quarter = xor_i.sector;
+      job_push_data.handle = cfg_i.parity_handle_base + HandleW'({xor_i.slot, xor_i.sector});
     end
   end
 
@@ -559,48 +598,17 @@ module mdn_parity
       .count_o     (job_count)
   );
 
-  mdn_fifo #(
-      .Width(HandleW),
-      .Depth(JobDepth),
-      .CheckPushHold(1'b0)
-  ) u_aw_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(job_push),
-      .push_ready_o(aw_push_ready),
-      .push_data_i (job_push_data.handle),
-      .pop_valid_o (aw_fifo_valid),
-      .pop_ready_i (aw_fifo_pop),
-      .pop_data_o  (aw_fifo_handle),
-      .count_o     (aw_count)
-  );
-
-  // Count queued jobs of each kind, which never mix
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xor_jobs_q   <= '0;
-      other_jobs_q <= '0;
-    end else begin
-      xor_jobs_q <= xor_jobs_q
-                    + JobCountW'(job_push && job_push_data.kind == JobXor)
-                    - JobCountW'(job_pop && job_head.kind == JobXor);
-      other_jobs_q <= other_jobs_q
-                      + JobCountW'(job_push && job_push_data.kind != JobXor)
-                      - JobCountW'(job_pop && job_head.kind != JobXor);
-    end
-  end
-
-  // Register the write address
-  assign aw_fifo_pop = aw_fifo_valid && (!aw_valid_q || aw_ready_i);
+  // Send the write address as the first word of a job is made
+  assign start_ok = !aw_valid_q && bp_push_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-    end else if (aw_fifo_pop) begin
+    end else if (job_start) begin
       aw_valid_q <= 1'b1;
       aw_q.id <= WriteId;
-      aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({aw_fifo_handle, 12'h000});
+      aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({job_head.handle, 12'h000});
       aw_q.len <= UnitLen;
     end else if (aw_ready_i) begin
       aw_valid_q <= 1'b0;
@@ -610,15 +618,15 @@ module mdn_parity
   assign aw_valid_o = aw_valid_q;
   assign aw_o = aw_q;
 
-  // Wait for the response of each job sent
+  // Wait for the response of each job started
   mdn_fifo #(
       .Width($bits(wr_job_t)),
-      .Depth(JobDepth),
+      .Depth(ResponseDepth),
       .CheckPushHold(1'b0)
   ) u_responses (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(job_pop),
+      .push_valid_i(job_start),
       .push_ready_o(bp_push_ready),
       .push_data_i (job_head),
       .pop_valid_o (bp_valid),
@@ -811,46 +819,42 @@ module mdn_parity
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
-  assign idle_o = active_q && (sq_valid == '0) && (pad_final_q == '0) && datapath_idle && !job_valid && !bp_valid
+  assign idle_o = active_q && (sq_valid == '0) && datapath_idle && !job_valid && !bp_valid
                   && !ar_valid_q && !aw_valid_q && !prog_valid_q && !fill_req_q
-                  && (desc_valid_q == '0);
+                  && (desc_valid_q == '0) && (ring_empty == '1);
 
   // Fields this unit does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, sel.final_member, sel.pad, sel.first, sel.stream,
-                           bp_head.kind, bp_head.quarter};
+  assign unused_fields = ^{cfg_i, sel.final_member, sel.pad, sel.first, bp_head.stream,
+                           bp_head.quarter, job_count, bp_count};
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_ar, ar_valid_o, ar_ready_i, ar_o)
   `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, aw_o)
   `MDN_ASSERT_HANDSHAKE(mdn_parity_prog, prog_valid_o, prog_ready_i, prog_o)
   `MDN_ASSERT_HANDSHAKE(mdn_parity_err, err_valid_o, err_ready_i, err_o)
   `MDN_ASSERT(mdn_parity_ar_load_free, ar_load |-> ar_free)
-  `MDN_ASSERT(mdn_parity_job_push_room, job_push |-> job_room)
-  `MDN_ASSERT(mdn_parity_jobs_apart, xor_jobs_q == '0 || other_jobs_q == '0)
-  `MDN_ASSERT(mdn_parity_job_count, JobCountW'(xor_jobs_q + other_jobs_q) == job_count)
+  `MDN_ASSERT(mdn_parity_job_push_room, job_push |-> job_push_ready)
+  `MDN_ASSERT(mdn_parity_job_start_room, job_start |-> start_ok)
+  `MDN_ASSERT(mdn_parity_job_slot_taken, job_valid && !job_head.fill |-> taken[job_head.slot])
   `MDN_ASSERT(mdn_parity_response_expected, b_valid_i |-> bp_valid && b_i.id == WriteId)
-  `MDN_ASSERT(mdn_parity_response_room, job_pop |-> bp_push_ready)
   `MDN_ASSERT(mdn_parity_xor_slot_taken,
               xor_valid_i |-> {1'b0, xor_i.slot} < (SlotW + 1)'(NumSlots) && taken[xor_i.slot])
+  `MDN_ASSERT(mdn_parity_xor_quarter_open, xor_valid_i |-> !closed_q[xor_i.slot][xor_i.sector])
   `MDN_ASSERT(mdn_parity_desc_slot_taken,
               par_desc_valid_i |-> taken[par_desc_i.slot] && !desc_valid_q[par_desc_i.slot])
+  `MDN_ASSERT(mdn_parity_busy_no_wrap, unit_start |-> busy_q[sel.slot][sel.sector] != '1)
+  `MDN_ASSERT(mdn_parity_pending_no_wrap,
+              xor_take && !xor_i.pad |-> pending_q[xor_i.slot][xor_i.sector] != '1)
+  `MDN_ASSERT(mdn_parity_one_job_source, !(fill_go && xor_take && xor_i.final_member))
   `MDN_ASSERT(
-      mdn_parity_busy_no_wrap,
-      (member_push && chunk_q[pick] == '0) || final_push |-> busy_q[sel.slot][sel.sector] != '1)
-  `MDN_ASSERT(
-      mdn_parity_pad_final_once,
-      xor_take && xor_i.pad && xor_i.final_member |-> !pad_final_q[xor_i.slot][xor_i.sector])
-  `MDN_ASSERT(mdn_parity_queued_no_wrap,
-              xor_take && !xor_i.pad |-> queued_q[xor_i.slot][xor_i.sector] != '1)
-  `MDN_ASSERT(mdn_parity_one_job_source, $onehot0({fill_go, pad_final_go, final_push}))
-  `MDN_ASSERT(mdn_parity_busy_no_underflow, done_valid |-> busy_q[done_slot][done_quarter] != '0)
+      mdn_parity_done_counted,
+      done_valid |-> busy_q[done_slot][done_quarter] != '0 && pending_q[done_slot][done_quarter] != '0)
   `MDN_ASSERT(mdn_parity_four_write_throughs,
               b_take && !bp_head.fill |-> wt_count_q[bp_head.slot] < WtCountW'(QuartersPerSlot))
   `MDN_ASSERT(
       mdn_parity_free_after_send,
       slot_free_valid_i |-> !desc_valid_q[slot_free_i.slot] && wt_count_q[slot_free_i.slot] == '0)
-  `MDN_ASSERT(mdn_parity_aw_count,
-              aw_count <= JobCountW'(JobDepth) && bp_count <= JobCountW'(JobDepth))
+  `MDN_ASSERT(mdn_parity_credit_range, credit_q <= CreditW'(CreditMax))
   `MDN_ASSERT_KNOWN(mdn_parity_xor_valid_known, xor_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_desc_valid_known, par_desc_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_ar_ready_known, ar_ready_i)
@@ -859,7 +863,15 @@ module mdn_parity
   `MDN_ASSERT_KNOWN(mdn_parity_prog_ready_known, prog_ready_i)
   `MDN_ASSERT_KNOWN(mdn_parity_err_ready_known, err_ready_i)
   `MDN_COVER(mdn_parity_cover_final_waits_member, final_first && head_member != '0)
-  `MDN_COVER(mdn_parity_cover_readout_job, job_push && job_push_data.kind == JobReadout)
+  `MDN_COVER(mdn_parity_cover_urgent, member_push && head_urgent[pick])
+  `MDN_COVER(mdn_parity_cover_both_final, level[0] == LevelFinal && level[1] == LevelFinal)
   `MDN_COVER(mdn_parity_cover_dropped_error, err_event && err_valid_q && !err_ready_i)
+
+  // Check that units in flight are also pending
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_check_slot
+    for (genvar q = 0; q < QuartersPerSlot; q++) begin : gen_check_quarter
+      `MDN_ASSERT(mdn_parity_busy_within_pending, PendingW'(busy_q[s][q]) <= pending_q[s][q])
+    end
+  end
 
 endmodule

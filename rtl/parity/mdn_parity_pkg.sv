@@ -9,17 +9,20 @@ package mdn_parity_pkg;
   localparam logic [AxiUidW-1:0] FinalId = 4'd1;
   localparam logic [AxiUidW-1:0] WriteId = 4'd2;
 
-  // Short member chunks keep the wait of a final page short
-  localparam int unsigned MemberBursts = 5;
+  // Member chunks and the bursts in flight of each read class
+  localparam int unsigned MemberBursts = 10;
   localparam int unsigned FinalBursts = 2;
   localparam int unsigned ChunkBeats = 16;
   localparam int unsigned ChunkW = 4;
   localparam logic [AxiLenW-1:0] ChunkLen = AxiLenW'(ChunkBeats - 1);
   localparam logic [AxiLenW-1:0] UnitLen = 8'd255;
 
+  // Member reads are paced at one beat a cycle, with this much saved up
+  localparam int unsigned CreditMax = 16;
+  localparam int unsigned CreditW = $clog2(CreditMax + 1);
+
   // Units and slot macros
   localparam int unsigned QuartersPerSlot = 4;
-  localparam int unsigned NumQuarters = NumSlots * QuartersPerSlot;
   localparam int unsigned BeatW = 8;
   localparam int unsigned WordW = 7;
   localparam int unsigned RamWords = 256;
@@ -29,9 +32,18 @@ package mdn_parity_pkg;
 
   // Queues
   localparam int unsigned StreamDepth = 8;
-  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobDepth = 8;
+  localparam int unsigned ResponseDepth = 4;
   localparam int unsigned WordDepth = 4;
   localparam int unsigned NumStreams = 2;
+
+  // Units of one quarter accepted and not yet through the slot
+  localparam int unsigned PendingW = 4;
+  localparam int unsigned BusyW = 2;
+
+  // Retire ring of each stream
+  localparam int unsigned RetireDepth = 64;
+  localparam int unsigned RetireIdxW = 6;
 
   typedef enum logic [1:0] {
     SlotFree  = 2'd0,
@@ -39,34 +51,33 @@ package mdn_parity_pkg;
     SlotHeld  = 2'd2
   } slot_state_e;
 
-  // Source of the words of one write-through
-  typedef enum logic [1:0] {
-    JobXor     = 2'd0,
-    JobReadout = 2'd1,
-    JobZero    = 2'd2
-  } job_kind_e;
-
+  // One quarter write-through, or the pad-handle fill
   typedef struct packed {
-    job_kind_e           kind;
     logic                fill;
+    stream_e             stream;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;
     logic [HandleW-1:0]  handle;
   } wr_job_t;
 
+  // Read classes in rising priority
   typedef enum logic [1:0] {
     LevelNone   = 2'd0,
     LevelMember = 2'd1,
-    LevelFinal  = 2'd2
+    LevelUrgent = 2'd2,
+    LevelFinal  = 2'd3
   } level_e;
 
-  // Where the beats of one read burst land
+  // Where the beats of one read burst land, and the request it finishes
   typedef struct packed {
     logic [HandleW-1:0]  handle;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;
     logic [BeatW-1:0]    beat;
     logic                first;
+    stream_e             stream;
+    logic [XorSeqW-1:0]  seq;
+    logic                unit_last;
   } burst_ctx_t;
 
   // One 32-byte word on its way through the read-modify-write
@@ -76,7 +87,6 @@ package mdn_parity_pkg;
     logic [WordW-1:0]    word;
     logic [RamWidth-1:0] data;
     logic                first;
-    logic                final_member;
     logic                done;
   } word_op_t;
 

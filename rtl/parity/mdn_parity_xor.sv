@@ -10,28 +10,27 @@ module mdn_parity_xor
     input logic rst_ni,
 
     // Burst contexts in read address order
-    input  logic                member_push_i,
-    output logic                member_room_o,
-    input  logic                final_push_i,
-    output logic                final_room_o,
-    input  logic [ HandleW-1:0] ctx_handle_i,
-    input  logic [   SlotW-1:0] ctx_slot_i,
-    input  logic [QuarterW-1:0] ctx_quarter_i,
-    input  logic [   BeatW-1:0] ctx_beat_i,
-    input  logic                ctx_first_i,
+    input  logic       member_push_i,
+    output logic       member_room_o,
+    input  logic       final_push_i,
+    output logic       final_room_o,
+    input  burst_ctx_t ctx_i,
 
     // Buffer read data
     input  logic   r_valid_i,
     output logic   r_ready_o,
     input  axi_r_t r_i,
 
-    // Write-through job at the head of the queue
+    // Write-through job at the head of the queue and its quarter
     input  logic                job_valid_i,
-    input  logic                job_readout_i,
-    input  logic                job_zero_i,
+    input  logic                job_fill_i,
     input  logic [   SlotW-1:0] job_slot_i,
     input  logic [QuarterW-1:0] job_quarter_i,
-    input  logic                job_last_room_i,
+    input  logic                job_none_i,
+    input  logic                job_last_i,
+    input  logic                job_zero_i,
+    input  logic                start_ok_i,
+    output logic                job_start_o,
     output logic                job_pop_o,
 
     // Buffer write data
@@ -43,6 +42,11 @@ module mdn_parity_xor
     output logic                done_valid_o,
     output logic [   SlotW-1:0] done_slot_o,
     output logic [QuarterW-1:0] done_quarter_o,
+
+    // Request whose buffer read has finished
+    output logic                  retire_valid_o,
+    output stream_e               retire_stream_o,
+    output logic    [XorSeqW-1:0] retire_seq_o,
 
     // Read burst that returned an error
     output logic               rerr_valid_o,
@@ -58,13 +62,13 @@ module mdn_parity_xor
   localparam logic [WordW-1:0] LastWord = '1;
 
   logic active_q;
-  burst_ctx_t ctx_push;
   burst_ctx_t [NumClasses-1:0] ctx_head;
   logic [NumClasses-1:0] ctx_valid;
   logic [NumClasses-1:0] ctx_pop;
   logic [$clog2(MemberBursts+1)-1:0] member_count;
   logic [$clog2(FinalBursts+1)-1:0] final_count;
 
+  // Read beats
   logic r_take;
   logic r_class;
   logic r_error;
@@ -76,8 +80,9 @@ module mdn_parity_xor
   logic [NumClasses-1:0][AxiDataW-1:0] half_q;
   logic [NumClasses-1:0] half_full_q;
   logic pair_stall;
-  logic room_stall;
+  logic [1:0] starve_q;
 
+  // Read-modify-write stages
   logic a_valid_q;
   word_op_t a_q;
   logic b_valid_q;
@@ -88,13 +93,26 @@ module mdn_parity_xor
   logic [MacroIdxW-1:0] rd_sel_q;
   logic a_reads;
 
+  // Progress of the unit now passing through each quarter
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] open_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0][WordW-1:0] last_word_q;
+  logic job_open;
+  logic [WordW-1:0] job_last_word;
+
+  // Write-through words
   logic [WordW-1:0] prod_word_q;
-  logic prod_done_q;
+  logic zero_mode;
+  logic slot_word_ready;
+  logic tap_hit;
+  logic job_macro_busy;
+  logic gate;
+  logic zero_go;
+  logic tap_go;
+  logic ro_want;
   logic ro_go;
   logic ro_valid_q;
-  logic zero_go;
+  logic produce;
   logic [WordCountW:0] pending;
-  logic prod_room;
 
   logic wf_push;
   logic [RamWidth-1:0] wf_push_data;
@@ -116,14 +134,9 @@ module mdn_parity_xor
     end
   end
 
-  // Queue burst contexts per read id
-  assign ctx_push = '{
-          handle: ctx_handle_i,
-          slot: ctx_slot_i,
-          quarter: ctx_quarter_i,
-          beat: ctx_beat_i,
-          first: ctx_first_i
-      };
+  // ---------------------------------------------------------------------------
+  // Burst contexts, one queue per read id
+  // ---------------------------------------------------------------------------
 
   mdn_fifo #(
       .Width($bits(burst_ctx_t)),
@@ -134,7 +147,7 @@ module mdn_parity_xor
       .rst_ni      (rst_ni),
       .push_valid_i(member_push_i),
       .push_ready_o(member_room_o),
-      .push_data_i (ctx_push),
+      .push_data_i (ctx_i),
       .pop_valid_o (ctx_valid[0]),
       .pop_ready_i (ctx_pop[0]),
       .pop_data_o  (ctx_head[0]),
@@ -150,22 +163,22 @@ module mdn_parity_xor
       .rst_ni      (rst_ni),
       .push_valid_i(final_push_i),
       .push_ready_o(final_room_o),
-      .push_data_i (ctx_push),
+      .push_data_i (ctx_i),
       .pop_valid_o (ctx_valid[1]),
       .pop_ready_i (ctx_pop[1]),
       .pop_data_o  (ctx_head[1]),
       .count_o     (final_count)
   );
 
+  // ---------------------------------------------------------------------------
+  // Read beats
+  // ---------------------------------------------------------------------------
+
   // Hold off a beat that could finish a word while the previous word still writes back
   assign pair_stall = a_valid_q && (half_full_q != '0);
-  assign pending = (WordCountW + 1)'(wf_count)
-                   + (WordCountW + 1)'(a_valid_q && a_q.final_member)
-                   + (WordCountW + 1)'(b_valid_q && b_q.final_member)
-                   + (WordCountW + 1)'(ro_valid_q);
-  // Only final-page beats make write words, and they never share the queue with read-outs
-  assign room_stall = ctx_valid[1] && (pending >= (WordCountW + 1)'(WordDepth));
-  assign r_ready_o = active_q && !pair_stall && !room_stall;
+
+  // A read-back starved of its macro for two cycles stops the read beats until it gets one
+  assign r_ready_o = active_q && !pair_stall && (starve_q != 2'b11);
   assign r_take = r_valid_i && r_ready_o;
 
   // Place each beat by its burst context
@@ -199,8 +212,17 @@ module mdn_parity_xor
     end
   end
 
-  assign rerr_valid_o  = r_take && r_i.last && r_error;
+  assign rerr_valid_o = r_take && r_i.last && r_error;
   assign rerr_handle_o = r_ctx.handle;
+
+  // Retire the request once the last beat of its unit is in
+  assign retire_valid_o = r_take && r_i.last && r_ctx.unit_last;
+  assign retire_stream_o = r_ctx.stream;
+  assign retire_seq_o = r_ctx.seq;
+
+  // ---------------------------------------------------------------------------
+  // Read-modify-write of the slot
+  // ---------------------------------------------------------------------------
 
   // Build a word op from the second beat of each word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,7 +242,6 @@ module mdn_parity_xor
       a_q.word <= r_beat[BeatW-1:1];
       a_q.data <= {r_i.data, half_q[r_class]};
       a_q.first <= r_ctx.first;
-      a_q.final_member <= r_class;
       a_q.done <= (r_beat == LastBeat);
     end
     if (a_valid_q) begin
@@ -229,32 +250,8 @@ module mdn_parity_xor
   end
 
   // Read the old word in stage A, write the new one in stage B
-  assign a_reads = a_valid_q && !a_q.first;
+  assign a_reads  = a_valid_q && !a_q.first;
   assign b_result = b_q.first ? b_q.data : (b_q.data ^ rdata_sel);
-
-  // Read a quarter out for a write-through that has no data of its own
-  assign prod_room = (pending < (WordCountW + 1)'(WordDepth));
-  assign ro_go = active_q && job_valid_i && job_readout_i && !prod_done_q && prod_room
-                 && !a_reads
-                 && !(b_valid_q && b_q.slot == job_slot_i && b_q.quarter[1] == job_quarter_i[1]);
-  assign zero_go = active_q && job_valid_i && job_zero_i && !prod_done_q && prod_room;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_word_q <= '0;
-      prod_done_q <= 1'b0;
-      ro_valid_q  <= 1'b0;
-    end else begin
-      ro_valid_q <= ro_go;
-      if (job_pop_o) begin
-        prod_word_q <= '0;
-        prod_done_q <= 1'b0;
-      end else if (ro_go || zero_go) begin
-        prod_word_q <= prod_word_q + 1'b1;
-        prod_done_q <= (prod_word_q == LastWord);
-      end
-    end
-  end
 
   // Slot macros, two per slot, quarters 0 and 1 in the first
   for (genvar m = 0; m < NumMacros; m++) begin : gen_macro
@@ -318,8 +315,75 @@ module mdn_parity_xor
   assign done_slot_o = b_q.slot;
   assign done_quarter_o = b_q.quarter;
 
-  // Collect write-through words
-  assign wf_push = (b_valid_q && b_q.final_member) || ro_valid_q || zero_go;
+  // Track the last word written by the unit in each quarter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      last_word_q <= '0;
+    end else if (b_valid_q) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int q = 0; q < QuartersPerSlot; q++) begin
+          if (b_q.slot == SlotW'(s) && b_q.quarter == QuarterW'(q)) begin
+            open_q[s][q] <= !b_q.done;
+            last_word_q[s][q] <= b_q.word;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    job_open = 1'b0;
+    job_last_word = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (job_slot_i == SlotW'(s) && job_quarter_i == QuarterW'(q)) begin
+          job_open = open_q[s][q];
+          job_last_word = last_word_q[s][q];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-through words
+  // ---------------------------------------------------------------------------
+
+  // Take each word of the quarter in order: from stage B as the last unit writes it,
+  // else from the macro once written, or zeros for a quarter that only had pads
+  assign zero_mode = job_fill_i || (job_zero_i && job_none_i);
+  assign slot_word_ready = job_none_i || (job_last_i && job_open && prod_word_q <= job_last_word);
+  assign tap_hit = b_valid_q && job_last_i && b_q.slot == job_slot_i
+                   && b_q.quarter == job_quarter_i && b_q.word == prod_word_q;
+  assign job_macro_busy = a_reads
+                          || (b_valid_q && b_q.slot == job_slot_i && b_q.quarter[1] == job_quarter_i[1]);
+
+  assign pending = (WordCountW + 1)'(wf_count) + (WordCountW + 1)'(ro_valid_q);
+  assign gate = active_q && job_valid_i && (pending < (WordCountW + 1)'(WordDepth))
+                && (prod_word_q != '0 || start_ok_i);
+  assign zero_go = gate && zero_mode && !ro_valid_q;
+  assign tap_go = gate && !zero_mode && tap_hit && !ro_valid_q;
+  assign ro_want = gate && !zero_mode && slot_word_ready;
+  assign ro_go = ro_want && !job_macro_busy;
+  assign produce = zero_go || tap_go || ro_go;
+  assign job_start_o = produce && (prod_word_q == '0);
+  assign job_pop_o = produce && (prod_word_q == LastWord);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_word_q <= '0;
+      ro_valid_q <= 1'b0;
+      starve_q <= '0;
+    end else begin
+      ro_valid_q <= ro_go;
+      starve_q   <= {starve_q[0], ro_want && !ro_go};
+      if (produce) begin
+        prod_word_q <= prod_word_q + 1'b1;
+      end
+    end
+  end
+
+  assign wf_push = tap_go || ro_valid_q || zero_go;
 
   always_comb begin
     if (ro_valid_q) begin
@@ -347,14 +411,13 @@ module mdn_parity_xor
       .count_o     (wf_count)
   );
 
-  // Send each word as two beats and close the job on its last beat
-  assign w_valid_o = wf_valid && job_valid_i && (w_beat_q != LastBeat || job_last_room_i);
+  // Send each word as two beats, 256 beats a burst
+  assign w_valid_o = wf_valid;
   assign w_o.data = half_sel_q ? wf_data[RamWidth-1:AxiDataW] : wf_data[AxiDataW-1:0];
   assign w_o.strb = '1;
   assign w_o.last = (w_beat_q == LastBeat);
   assign w_take = w_valid_o && w_ready_i;
   assign wf_pop = w_take && half_sel_q;
-  assign job_pop_o = w_take && w_o.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,16 +439,17 @@ module mdn_parity_xor
       mdn_parity_xor_r_last,
       r_take |-> r_i.last == (r_beat[3:0] == 4'hF && (r_class == 1'b0 || r_beat == LastBeat)))
   `MDN_ASSERT(mdn_parity_xor_words_room, wf_push |-> wf_push_ready)
-  `MDN_ASSERT(mdn_parity_xor_one_producer, $onehot0({b_valid_q && b_q.final_member, ro_valid_q,
-                                                     zero_go}))
+  `MDN_ASSERT(mdn_parity_xor_one_producer, $onehot0({tap_go, ro_valid_q, zero_go}))
+  `MDN_ASSERT(mdn_parity_xor_one_source, $onehot0({tap_go, ro_go, zero_go}))
   `MDN_ASSERT(mdn_parity_xor_member_push, member_push_i |-> member_room_o)
   `MDN_ASSERT(mdn_parity_xor_final_push, final_push_i |-> final_room_o)
-  `MDN_ASSERT(mdn_parity_xor_words_with_job, wf_valid |-> job_valid_i)
   `MDN_ASSERT(mdn_parity_xor_counts, member_count <= ($clog2(MemberBursts + 1)
               )'(MemberBursts) && final_count <= ($clog2(FinalBursts + 1))'(FinalBursts))
   `MDN_ASSERT_KNOWN(mdn_parity_xor_r_valid_known, r_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_xor_w_ready_known, w_ready_i)
   `MDN_COVER(mdn_parity_xor_cover_pair_stall, r_valid_i && pair_stall)
-  `MDN_COVER(mdn_parity_xor_cover_readout, ro_go)
+  `MDN_COVER(mdn_parity_xor_cover_tap, tap_go)
+  `MDN_COVER(mdn_parity_xor_cover_readout_chase, ro_go && !job_none_i)
+  `MDN_COVER(mdn_parity_xor_cover_starve_stall, r_valid_i && starve_q == 2'b11)
 
 endmodule

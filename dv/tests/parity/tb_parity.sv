@@ -13,6 +13,8 @@ module tb;
   localparam int unsigned DataSpan = 20'h08000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h12_3450_0100;
   localparam int unsigned TargetCycles = 1200;
+  // Full XOR rate less the cost of starting up and of each stripe's final page
+  localparam real RateTarget = 15.5;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and run settings
@@ -43,6 +45,7 @@ module tb;
   bit lending_on = 1'b0;
   bit hold_on = 1'b0;
   bit flush_target = 1'b0;
+  int unsigned member_extra_lat = 0;
 
   always #1 clk = !clk;
 
@@ -61,6 +64,7 @@ module tb;
   logic slot_take;
   logic xor_valid;
   logic xor_ready;
+  logic [1:0][XorSeqW-1:0] xor_retired;
   xor_req_t xor_req;
   logic par_desc_valid;
   logic par_desc_ready;
@@ -110,6 +114,7 @@ module tb;
     .xor_valid_i      (xor_valid),
     .xor_ready_o      (xor_ready),
     .xor_i            (xor_req),
+    .xor_retired_o    (xor_retired),
     .par_desc_valid_i (par_desc_valid),
     .par_desc_ready_o (par_desc_ready),
     .par_desc_i       (par_desc),
@@ -193,6 +198,65 @@ module tb;
   bit err_handle_ever[logic [HandleW-1:0]];
   bit pad_response_seen = 1'b0;
 
+  // Requests of each stream from the retired pointer on, in acceptance order
+  typedef struct {
+    bit                 data;
+    bit                 read_done;
+    logic [HandleW-1:0] handle;
+  } ret_entry_t;
+
+  ret_entry_t ret_q[2][$];
+  longint unsigned ret_abs[2] = '{0, 0};
+  int unsigned read_beats[logic [HandleW-1:0]];
+  int unsigned out_of_order_done = 0;
+  int unsigned out_of_order_reads = 0;
+  longint unsigned rate_units = 0;
+  longint unsigned rate_first = 0;
+  longint unsigned rate_last = 0;
+
+  // Count the data requests of a stream still waiting for their reads
+  function automatic int unsigned unread(int unsigned stream);
+    int unsigned count = 0;
+    for (int k = 0; k < ret_q[stream].size(); k++) begin
+      if (!ret_q[stream][k].read_done) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Mark a data request read once all beats of its handle have been returned
+  function automatic void count_read_beat(logic [HandleW-1:0] handle);
+    if (!read_beats.exists(handle)) begin
+      read_beats[handle] = 0;
+    end
+    read_beats[handle]++;
+    if (read_beats[handle] == UnitBeats) begin
+      automatic bit found = 1'b0;
+      read_beats.delete(handle);
+      rate_last = cyc;
+      for (int s = 0; s < 2; s++) begin
+        automatic bit older_unread = 1'b0;
+        for (int k = 0; k < ret_q[s].size(); k++) begin
+          if (!found && ret_q[s][k].data && !ret_q[s][k].read_done && ret_q[s][k].handle == handle) begin
+            ret_q[s][k].read_done = 1'b1;
+            found = 1'b1;
+            if (older_unread) begin
+              out_of_order_done++;
+              out_of_order_reads++;
+            end
+          end
+          if (ret_q[s][k].data && !ret_q[s][k].read_done) begin
+            older_unread = 1'b1;
+          end
+        end
+      end
+      if (!found) begin
+        fail($sformatf("handle %h read with no request waiting for it", handle));
+      end
+    end
+  endfunction
+
   function automatic logic [AxiAddrW-5:0] beat_key(logic [AxiAddrW-1:0] addr, int unsigned beat);
     return addr[AxiAddrW-1:4] + (AxiAddrW - 4)'(beat);
   endfunction
@@ -256,6 +320,9 @@ module tb;
         if ($urandom_range(999) < slow_permille) begin
           bst.ready_at += longint'($urandom_range(900, 300));
         end
+        if (ar.id == 0) begin
+          bst.ready_at += longint'(member_extra_lat);
+        end
         bst.error = 1'b0;
         begin
           automatic logic [AxiAddrW-1:0] offset = ar.addr - BufferBase;
@@ -268,6 +335,7 @@ module tb;
       end
       if (r_valid && r_ready) begin
         rd_q[cur].beat++;
+        count_read_beat(addr_handle(rd_q[cur].addr));
         if (r.resp != AxiRespOkay) begin
           rd_q[cur].error = 1'b1;
         end
@@ -422,14 +490,15 @@ module tb;
   bit tight_pad_final = 1'b0;
   int unsigned flush_pct = 15;
   int unsigned tight_pct = 20;
+  bit long_flush = 1'b0;
   int unsigned xor_gap_pct = 10;
   bit [NumSlots-1:0] owned;
   bit [NumSlots-1:0] held_model;
   int unsigned stripes_done = 0;
   int unsigned stripes_opened = 0;
   logic [HandleW-1:0] next_handle = DataFirst;
-  longint unsigned lat_max[5];
-  int unsigned lat_count[5];
+  longint unsigned lat_max[6];
+  int unsigned lat_count[6];
   int unsigned xor_units = 0;
   int cur_stream = -1;
   bit hold_xor = 1'b0;
@@ -441,6 +510,7 @@ module tb;
   localparam int unsigned KindClose = 3;
   // One data unit per page in one quarter, so each member follows the previous one at once
   localparam int unsigned KindTight = 4;
+  localparam int unsigned KindFlushBusy = 5;
 
   function automatic logic [HandleW-1:0] take_handle();
     logic [HandleW-1:0] handle = next_handle;
@@ -536,6 +606,11 @@ module tb;
     hold_pending = 1'b0;
     want_pause = 0;
     cur_stream = -1;
+    for (int i = 0; i < 2; i++) begin
+      ret_q[i].delete();
+      ret_abs[i] = 0;
+    end
+    read_beats.delete();
   endtask
 
   int unsigned stripes_checked = 0;
@@ -621,11 +696,14 @@ module tb;
         owned[slot_out] = 1'b1;
         if (mode == "measure") begin
           kind = (stream == 1) ? KindRandom : host_kind;
-          pages = (stream == 1) ? 8 : (kind == KindFlush) ? 15 : 2;
-          data_pages = (kind == KindFlush) ? 1 : pages;
+          pages = (stream == 1) ? 8 : (kind == KindFlush || kind == KindFlushBusy) ? 15 : 2;
+          data_pages = (kind == KindFlush || kind == KindFlushBusy) ? 1 : pages;
         end else begin
           pages = $urandom_range(pages_max, pages_min);
           data_pages = ($urandom_range(99) < flush_pct) ? $urandom_range(pages - 1, 0) : pages;
+          if (long_flush) begin
+            data_pages = $urandom_range(2, 1);
+          end
           if ($urandom_range(99) < tight_pct) begin
             kind = KindTight;
             pages = $urandom_range(4, 2);
@@ -664,6 +742,25 @@ module tb;
         automatic unit_t unit = xq[cur_stream].pop_front();
         automatic int unsigned slot = unit.req.slot;
         xor_units++;
+        if (xor_req.seq != XorSeqW'(ret_abs[cur_stream] + ret_q[cur_stream].size())) begin
+          fail($sformatf("bench sent seq %0d out of order", xor_req.seq));
+        end
+        if (unit.req.pad) begin
+          for (int k = 0; k < ret_q[cur_stream].size(); k++) begin
+            if (!ret_q[cur_stream][k].read_done) begin
+              out_of_order_done++;
+              break;
+            end
+          end
+        end
+        ret_q[cur_stream].push_back('{data: !unit.req.pad, read_done: unit.req.pad,
+                                      handle: unit.req.handle});
+        if (!unit.req.pad) begin
+          if (rate_units == 0) begin
+            rate_first = cyc;
+          end
+          rate_units++;
+        end
         stripe[slot].units_left--;
         if (cur_stream == 0 && host_release != 0) begin
           host_release--;
@@ -691,6 +788,7 @@ module tb;
           cur_stream = pick;
           xor_valid <= 1'b1;
           xor_req <= xq[pick][0].req;
+          xor_req.seq <= XorSeqW'(ret_abs[pick] + ret_q[pick].size());
         end else begin
           xor_valid <= 1'b0;
         end
@@ -787,6 +885,71 @@ module tb;
           free_q.delete(found);
         end else begin
           slot_free_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retired pointers against the reads the buffer returned
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RetireLimit = 64;
+  int unsigned ring_peak = 0;
+  bit catch_armed[2] = '{1'b0, 1'b0};
+  longint unsigned catch_target[2];
+  longint unsigned catch_deadline[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 2; i++) begin
+        catch_armed[i] = 1'b0;
+      end
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        automatic int unsigned step = int'(XorSeqW'(xor_retired[i] - XorSeqW'(ret_abs[i])));
+        automatic int unsigned oldest;
+        // Follow the pointer, which may only pass requests whose reads are complete
+        if (step > ret_q[i].size()) begin
+          fail($sformatf("stream %0d retired pointer %0d moved back or past its last request %0d",
+                         i, xor_retired[i], XorSeqW'(ret_abs[i] + ret_q[i].size())));
+          catch_armed[i] = 1'b0;
+        end else begin
+          for (int k = 0; k < int'(step); k++) begin
+            automatic ret_entry_t entry = ret_q[i].pop_front();
+            if (!entry.read_done) begin
+              fail($sformatf("stream %0d retired seq %0d before its buffer read completed", i,
+                             XorSeqW'(ret_abs[i])));
+            end
+            ret_abs[i]++;
+            last_progress = cyc;
+          end
+        end
+        if (ret_q[i].size() > RetireLimit) begin
+          fail($sformatf("stream %0d has %0d requests outstanding", i, ret_q[i].size()));
+        end
+        if (ret_q[i].size() > ring_peak) begin
+          ring_peak = ret_q[i].size();
+        end
+        // The pointer must reach the oldest unread request within a cycle per request
+        oldest = ret_q[i].size();
+        for (int k = 0; k < ret_q[i].size(); k++) begin
+          if (oldest == ret_q[i].size() && !ret_q[i][k].read_done) begin
+            oldest = k;
+          end
+        end
+        if (catch_armed[i] && ret_abs[i] >= catch_target[i]) begin
+          catch_armed[i] = 1'b0;
+        end
+        if (catch_armed[i] && cyc > catch_deadline[i]) begin
+          fail($sformatf("stream %0d retired pointer stuck at %0d behind finished reads", i,
+                         xor_retired[i]));
+          catch_armed[i] = 1'b0;
+        end
+        if (!catch_armed[i] && oldest != 0) begin
+          catch_armed[i] = 1'b1;
+          catch_target[i] = ret_abs[i] + oldest;
+          catch_deadline[i] = cyc + oldest + 4;
         end
       end
     end
@@ -975,7 +1138,17 @@ module tb;
     if (!idle) begin
       fail("unit not idle after the traffic drained");
     end
+    for (int i = 0; i < 2; i++) begin
+      if (ret_q[i].size() != 0) begin
+        fail($sformatf("stream %0d retired pointer %0d idle short of its tail %0d", i,
+                       xor_retired[i], XorSeqW'(ret_abs[i] + ret_q[i].size())));
+      end
+    end
   endtask
+
+  // Fixed latencies of the runs without backpressure
+  int unsigned steady_rd_lat = 64;
+  int unsigned steady_wr_lat = 64;
 
   task automatic random_knobs(bit backpressure);
     if (backpressure) begin
@@ -999,10 +1172,10 @@ module tb;
       r_gap_pct = 0;
       prog_ready_pct = 100;
       err_ready_pct = 100;
-      rd_lat_min = 64;
-      rd_lat_max = 64;
-      wr_lat_min = 64;
-      wr_lat_max = 64;
+      rd_lat_min = steady_rd_lat;
+      rd_lat_max = steady_rd_lat;
+      wr_lat_min = steady_wr_lat;
+      wr_lat_max = steady_wr_lat;
       interleave = 1'b0;
       slow_permille = 0;
       xor_gap_pct = 0;
@@ -1036,6 +1209,10 @@ module tb;
     end
     void'($value$plusargs("mode=%s", mode));
     flush_target = $test$plusargs("flush_target");
+    // A read latency given here leaves 128 cycles in all for the write response
+    if ($value$plusargs("rd_lat=%d", steady_rd_lat)) begin
+      steady_wr_lat = (steady_rd_lat < 120) ? 128 - steady_rd_lat : 8;
+    end
     cfg = '0;
     cfg.buffer_base = BufferBase;
     cfg.parity_handle_base = ParityBase;
@@ -1043,7 +1220,7 @@ module tb;
     for (int s = 0; s < NumSlots; s++) begin
       stripe[s].open = 1'b0;
     end
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < 6; k++) begin
       lat_max[k] = 0;
       lat_count[k] = 0;
     end
@@ -1057,12 +1234,13 @@ module tb;
       random_knobs(1'b0);
       apply_reset(5);
       enable_unit();
-      $display("phase: final pages against GC members, then a flush after one page and a 16 KiB close");
+      $display("phase: final pages and a flush against GC members, then a flush after one page and a 16 KiB close");
       stripes_left[1] = 1000;
       repeat (3000) @(posedge clk);
-      for (int seq = 0; seq < 10; seq++) begin
-        host_kind = (seq < 8) ? KindFinalPage : (seq == 8) ? KindFlush : KindClose;
-        if (seq == 8) begin
+      for (int seq = 0; seq < 11; seq++) begin
+        host_kind = (seq < 8) ? KindFinalPage : (seq == 8) ? KindFlushBusy
+                  : (seq == 9) ? KindFlush : KindClose;
+        if (seq == 9) begin
           stripes_left[1] = 0;
           while (xq[1].size() != 0 || order_q[1].size() != 0 || need_slot.size() != 0) begin
             @(posedge clk);
@@ -1075,14 +1253,22 @@ module tb;
         end
         if (host_kind == KindFlush) begin
           host_release = xq[0].size();
+        end else if (host_kind == KindFlushBusy) begin
+          // Flush while GC members stream, with the GC final page still far off
+          while (xq[1].size() < 12 || order_q[1].size() > 1) begin
+            @(posedge clk);
+          end
+          host_release = xq[0].size();
         end else begin
           host_release = 4;
           while (xq[0].size() > 4) begin
             @(posedge clk);
           end
           repeat (2600 + $urandom_range(400)) @(posedge clk);
-          // Keep the GC stream inside one stripe so only its members compete, never its final page
-          while (host_kind == KindFinalPage && (xq[1].size() < 12 || order_q[1].size() > 1)) begin
+          // Keep the GC stream inside one stripe so only its members compete, never its final page,
+          // and let the host's own earlier page finish, which the final page could not overtake
+          while (host_kind == KindFinalPage && (xq[1].size() < 12 || order_q[1].size() > 1
+                                                || unread(0) != 0)) begin
             @(posedge clk);
           end
           host_release = 4;
@@ -1099,8 +1285,10 @@ module tb;
       wait_idle();
       $display("MEASURE parity_program_latency_cycles=%0d", lat_max[KindFinalPage]);
       $display("MEASURE parity_program_latency_flush_cycles=%0d", lat_max[KindFlush]);
+      $display("MEASURE parity_program_latency_flush_busy_cycles=%0d", lat_max[KindFlushBusy]);
       $display("MEASURE parity_program_latency_close_cycles=%0d", lat_max[KindClose]);
-      if (lat_count[KindFinalPage] == 0 || lat_count[KindFlush] == 0 || lat_count[KindClose] == 0) begin
+      if (lat_count[KindFinalPage] == 0 || lat_count[KindFlush] == 0 || lat_count[KindClose] == 0
+          || lat_count[KindFlushBusy] == 0) begin
         fail("a measured case did not run");
       end
       if (lat_max[KindFinalPage] > TargetCycles) begin
@@ -1114,6 +1302,36 @@ module tb;
       if (flush_target && lat_max[KindFlush] > TargetCycles) begin
         fail($sformatf("flush parity program took %0d cycles, target %0d",
                        lat_max[KindFlush], TargetCycles));
+      end
+      if (flush_target && lat_max[KindFlushBusy] > TargetCycles) begin
+        fail($sformatf("flush parity program against GC members took %0d cycles, target %0d",
+                       lat_max[KindFlushBusy], TargetCycles));
+      end
+    end else if (mode == "rate") begin
+      if (!$value$plusargs("rd_lat=%d", steady_rd_lat)) begin
+        steady_rd_lat = 100;
+        steady_wr_lat = 28;
+      end
+      random_knobs(1'b0);
+      pages_min = 15;
+      pages_max = 15;
+      pad_pct = 0;
+      sparse_pct = 0;
+      flush_pct = 0;
+      tight_pct = 0;
+      $display("phase: full stripes on both streams");
+      apply_reset(5);
+      enable_unit();
+      rate_units = 0;
+      run_stripes(4, 4, 1000000);
+      wait_idle();
+      begin
+        automatic real rate = real'(rate_units * UnitBeats * AxiStrbW) / real'(rate_last - rate_first);
+        $display("%0d data units read and XORed in %0d cycles", rate_units, rate_last - rate_first);
+        $display("MEASURE parity_xor_bytes_per_cycle=%.2f", rate);
+        if (rate < RateTarget) begin
+          fail($sformatf("XOR rate %.2f bytes a cycle, target %.2f", rate, RateTarget));
+        end
       end
     end else begin
       if ($test$plusargs("errors")) begin
@@ -1165,8 +1383,48 @@ module tb;
       wait_idle();
       $display("phase 4 done: %0d stripes, %0d units", stripes_done, xor_units);
 
+      $display("phase 5: slow member reads, so final pages finish first");
+      random_knobs(1'b0);
+      member_extra_lat = 1000;
+      pages_min = 2;
+      pages_max = 3;
+      run_stripes(3, 3, 2000000);
+      member_extra_lat = 0;
+      if (out_of_order_reads == 0) begin
+        fail("no read finished ahead of an older one of its stream");
+      end
+      $display("phase 5 done: %0d stripes, %0d reads finished ahead of an older one", stripes_done,
+               out_of_order_reads);
+
+      $display("phase 6: flushes of long stripes with slow reads, so the retire rings fill");
+      random_knobs(1'b1);
+      begin
+        automatic int unsigned saved_pad_pct = pad_pct;
+        automatic int unsigned saved_sparse_pct = sparse_pct;
+        long_flush = 1'b1;
+        pages_min = 20;
+        pages_max = 20;
+        pad_pct = 0;
+        sparse_pct = 0;
+        tight_pct = 0;
+        rd_lat_min = 150;
+        rd_lat_max = 250;
+        run_stripes(3, 3, 2000000);
+        wait_idle();
+        long_flush = 1'b0;
+        pages_min = 1;
+        pages_max = 6;
+        pad_pct = saved_pad_pct;
+        sparse_pct = saved_sparse_pct;
+        tight_pct = 20;
+      end
+      if (ring_peak < RetireLimit) begin
+        fail($sformatf("retire ring peaked at %0d requests, never full", ring_peak));
+      end
+      $display("phase 6 done: %0d stripes, retire ring peak %0d", stripes_done, ring_peak);
+
       if (errors_possible) begin
-        $display("phase 5: errors while the log port is blocked, then one more");
+        $display("phase 7: errors while the log port is blocked, then one more");
         err_hold = 1'b1;
         r_err_per10k = 300;
         sparse_pct = 0;
@@ -1194,6 +1452,11 @@ module tb;
       end
       if (lends == 0) begin
         fail("no quarter was lent");
+      end
+      $display("retired pointers: %0d requests finished ahead of an older one, %0d of them reads",
+               out_of_order_done, out_of_order_reads);
+      if (out_of_order_reads == 0 || out_of_order_done == out_of_order_reads) begin
+        fail("reads and pads did not both finish out of order, so the retire ring was not exercised");
       end
     end
 
