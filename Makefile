@@ -16,7 +16,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: all lint elab test model clean check-tools
+.PHONY: all lint elab test mutants model clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -42,6 +42,10 @@ test:
 	$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --known $(KNOWN_ISSUES) \
 	  --build-dir $(BUILD_DIR)/test --command '$(SIM_TEST_CMD)' \
 	  --random-state '$(SIM_RANDOM_STATE)' $(if $(TESTS),--filter '$(TESTS)')
+
+# Mutants of the units whose own tests pass (deliberate test bugs on a copy)
+mutants:
+	$(PYTHON) scripts/mutants.py run --command '$(SIM_TEST_CMD)' --elab-command '$(SIM_ELAB_CMD)'
 
 # Protocol models, outside CI
 model:

@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs) against the unit tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+UNITS = ("front", "mapc", "alloc", "parity", "sched", "meta", "regs")
+TABLE_FIELDS = ("id", "unit", "kind", "file", "line", "old", "new", "test", "waiver")
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = (
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("'1", "'0"),
+    ("'0", "'1"),
+    ("!", ""),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+)
+
+SKIP = re.compile(
+    r"^\s*(//|`|logic\b|localparam\b|parameter\b|typedef\b|input\b|output\b|import\b|"
+    r"module\b|endmodule\b|end\b|begin\b|else\s*begin\b|default\s*:\s*begin|\.|\)|\(|genvar\b|"
+    r"function\b|endfunction\b|return\b|case\b|endcase\b|unique\b|for\b|initial\b|"
+    r"always|assert|cover|\$)"
+)
+CONTROL = re.compile(
+    r"\bif\s*\(|valid|ready|state|busy|full|empty|grant|gnt|\breq|take|want|done|stall|"
+    r"hold|fire|pending|_en\b|enable"
+)
+
+
+def code_part(line):
+    return line.split("//", 1)[0]
+
+
+def mutate(line):
+    code = code_part(line)
+    for old, new in OPERATORS:
+        if old == "!" and "!=" in code:
+            position = next((i for i, char in enumerate(code)
+                             if char == "!" and code[i:i + 2] != "!="), -1)
+        else:
+            position = code.find(old)
+        if position < 0:
+            continue
+        return line[:position] + new + line[position + len(old):]
+    return None
+
+
+def candidates(path):
+    rows = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        code = code_part(raw).rstrip()
+        if not code.strip() or SKIP.match(code):
+            continue
+        if "MDN_" in code or "$error" in code or "$fatal" in code:
+            continue
+        mutated = mutate(raw)
+        if mutated is None or mutated == raw:
+            continue
+        kind = "control" if CONTROL.search(code) else "data"
+        rows.append((number, raw, mutated, kind))
+    return rows
+
+
+def unit_tests(unit):
+    manifest = Path("dv/tests/manifest.txt")
+    names = []
+    for raw in manifest.read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if len(words) >= 5 and words[0].startswith(unit + "_"):
+            names.append(words[0])
+    return names
+
+
+def read_table(path):
+    if not Path(path).exists():
+        return []
+    lines = [line for line in Path(path).read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(path, rows):
+    header = ("# One-line RTL mutants. These are deliberate test bugs, applied only to a copy of\n"
+              "# the tree by scripts/mutants.py; the design itself never contains them.\n")
+    with open(path, "w", newline="") as handle:
+        handle.write(header)
+        writer = csv.DictWriter(handle, fieldnames=TABLE_FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    per_unit = {}
+    for unit in args.units:
+        files = sorted(Path("rtl", unit).glob("*.sv"))
+        control, data = [], []
+        for path in files:
+            for number, old, new, kind in candidates(path):
+                if (str(path), str(number)) in taken:
+                    continue
+                entry = (str(path), number, old, new, kind)
+                (control if kind == "control" else data).append(entry)
+        # Shuffle with shuf and a fixed random source so the draw can be repeated
+        per_unit[unit] = {kind: shuffled(entries, args.seed, unit + kind)
+                          for kind, entries in (("control", control), ("data", data))}
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    added = []
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        picked = 0
+        while picked < count and any(per_unit[unit][kind] for unit in args.units):
+            for unit in args.units:
+                if picked == count:
+                    break
+                if not per_unit[unit][kind]:
+                    continue
+                path, number, old, new, _ = per_unit[unit][kind].pop(0)
+                tests = unit_tests(unit)
+                added.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
+                              "line": str(number), "old": old.strip(), "new": new.strip(),
+                              "test": tests[0] if tests else "", "waiver": ""})
+                next_id += 1
+                picked += 1
+    write_table(args.table, rows + added)
+    print(f"drew {len(added)} mutants into {args.table}")
+
+
+def shuffled(entries, seed, salt):
+    if not entries:
+        return []
+    text = "\n".join(f"{index}" for index in range(len(entries))) + "\n"
+    source = Path("build/mutants")
+    source.mkdir(parents=True, exist_ok=True)
+    random_file = source / f"random_{salt}"
+    generator = random.Random(f"{seed}-{salt}")
+    random_file.write_bytes(bytes(generator.getrandbits(8) for _ in range(65536)))
+    result = subprocess.run(["shuf", f"--random-source={random_file}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return [entries[int(index)] for index in result.stdout.split()]
+
+
+def manifest_line(test):
+    for raw in Path("dv/tests/manifest.txt").read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if words and words[0] == test:
+            return words
+    return None
+
+
+def run_row(row, args):
+    work = Path(args.build_dir, f"m{int(row['id']):03d}").resolve()
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(item, work / item)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "gone", "line no longer matches the table"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    words = manifest_line(row["test"])
+    if words is None:
+        return row, "no-test", f"test {row['test']} is not in the manifest"
+    _, build, file_list, top, seeds = words[:5]
+    plusargs = [word for word in words[5:] if word.startswith("+")]
+    values = {"build": build, "files": file_list, "top": top}
+    elab = shlex.split(args.elab_command.format(**values))
+    result = subprocess.run(elab, cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        return row, "no-build", result.stdout[-400:] + result.stderr[-400:]
+    for seed in seeds.split(","):
+        command = shlex.split(args.command.format(seed=seed, **values)) + plusargs
+        try:
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                    timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return row, "timeout", f"seed {seed} ran past {args.timeout} s"
+        log = result.stdout + result.stderr
+        passed = re.search(r"^\s*TEST PASSED\b", log, re.MULTILINE)
+        failed = re.search(r"TEST FAILED|\$error|assertion .* failed", log)
+        if result.returncode != 0 or failed or not passed:
+            return row, "killed", f"seed {seed}"
+    return row, "survived", "every seed passed"
+
+
+def run(args):
+    rows = read_table(args.table)
+    enabled = [line.split("#", 1)[0].strip() for line in Path(args.units_file).read_text()
+               .splitlines()]
+    enabled = [unit for unit in enabled if unit]
+    selected = [row for row in rows if row["unit"] in enabled]
+    print(f"running {len(selected)} mutants of units: {' '.join(enabled) or 'none'}")
+    bad = 0
+    waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, detail in pool.map(lambda row: run_row(row, args), selected):
+            waiver = row.get("waiver", "").strip()
+            ok = verdict == "killed" or (verdict == "survived" and waiver)
+            if verdict == "survived" and waiver:
+                waived += 1
+            if not ok:
+                bad += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} "
+                  f"{verdict} ({row['test']}) {detail.splitlines()[0] if detail else ''}",
+                  flush=True)
+    if waived > 2:
+        print(f"{waived} survivors are waived, at most two may be")
+        bad += 1
+    print(f"{len(selected) - bad} killed, {bad} not killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="action", required=True)
+    draw_parser = sub.add_parser("draw", help="add rows to the mutant table")
+    draw_parser.add_argument("--table", default="dv/mutants/table.tsv")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="medan")
+    draw_parser.add_argument("--units", nargs="+", default=list(UNITS))
+    run_parser = sub.add_parser("run", help="run the mutants of the enabled units")
+    run_parser.add_argument("--table", default="dv/mutants/table.tsv")
+    run_parser.add_argument("--units-file", default="dv/mutants/units.txt")
+    run_parser.add_argument("--build-dir", default="build/mutants")
+    run_parser.add_argument("--command", required=True)
+    run_parser.add_argument("--elab-command", required=True)
+    run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
