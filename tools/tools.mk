@@ -24,3 +24,6 @@ endef
 
 # Presence of the tools on PATH
 TOOL_COMMANDS := poppy gatesyn
+
+# Simulator: compile and elaborate one test without running it
+SIM_ELAB_CMD := poppy elab -f rtl/cfg/{build}.f -f {files} --top {top}
