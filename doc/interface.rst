@@ -376,7 +376,7 @@ L2P table         ``L2P_BASE + lba * 4``                  32-bit entry,
 Superblock record ``RECORD_BASE + sb * 128``              ``sb_record_t``
 P2L staging       ``STAGING_BASE + stream * 2^22 +        four LBAs per data
                   page_seq * 16``                         page
-Table image       ``TABLE_BASE + word * 32``              six 42-bit table
+Table image       ``TABLE_BASE + word * 32``              six 41-bit table
                                                           entries per word
 ================= ======================================= ==================
 
@@ -432,10 +432,10 @@ Each entry has a source, a code and 32 bits of information.
 ===== ===========
 Code  Meaning
 ===== ===========
-0     Host command past capacity (info: tag)
-1     Host command with zero count (info: tag)
-2     Host tag already in flight (info: tag)
-3     Unknown host op (info: tag)
+0     Host command past capacity (info: see below)
+1     Host command with zero count (info: see below)
+2     Host tag already in flight (info: see below)
+3     Unknown host op (info: see below)
 4     AXI error response (info: unit-specific address bits)
 5     Program failure (info: die, block, page)
 6     Erase failure (info: die, block)
@@ -447,6 +447,11 @@ Code  Meaning
 12    Channel completion with no command outstanding (info: channel, way)
 13    Rewrite queue full (info: die, block, page)
 ===== ===========
+
+For the host codes 0 to 3 the information word holds the op in bits
+[26:24], the tag in bits [23:16] and the count in bits [15:0], and bit 31
+is set when the front end had to drop an earlier entry because the log was
+busy. The unit guides give the information word of the other codes.
 
 Sources are 0 front end, 1 map cache, 2 allocator, 3 parity, 4 scheduler,
 5 metadata, 6 GC, 7 reconstruction and 8 rebuild.

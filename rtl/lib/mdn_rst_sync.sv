@@ -22,7 +22,9 @@ module mdn_rst_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  // Gate with the raw reset as well, so the output falls in the same instant as the input even
+  // when the flops already hold zero and no clear edge reaches them
+  assign rst_no = sync_q && rst_ni;
 
   `MDN_ASSERT(mdn_rst_sync_order, sync_q |-> meta_q)
   `MDN_COVER(mdn_rst_sync_release, $rose(sync_q))
