@@ -208,13 +208,16 @@ A summary request copies page ``j`` of stream ``s``: staging beats
 past ``data_pages`` are written as all ones without being read. ``j`` must be
 below 256.
 
-The copy waits until every accepted P2L beat of stream ``s`` has its write
-response, and holds new beats of that stream until ``sum_done_valid_o``. A beat
-accepted in the same cycle as the request is included in the copy. The copy
-reads staging in bursts of up to eight beats into an eight-beat buffer, and
-writes the buffer in 128 bursts of eight beats, each sent only when its data
-beats are already buffered. ``sum_done_valid_o`` follows the last write
-response. One copy runs at a time.
+A request is not accepted while a P2L beat of either stream is offered and not
+accepted, so a beat offered before or with the request is always in the copy.
+Without this rule the last beat of a page, held back behind a staging write,
+would be blocked by the copy and staged only after the copy had read its old
+contents. The copy waits until every accepted P2L beat of stream ``s`` has its
+write response, and holds new beats of that stream until ``sum_done_valid_o``.
+The copy reads staging in bursts of up to eight beats into an eight-beat
+buffer, and writes the buffer in 128 bursts of eight beats, each sent only
+when its data beats are already buffered. ``sum_done_valid_o`` follows the
+last write response. One copy runs at a time.
 
 The eight-beat buffer limits a copy to one eight-beat read per DRAM round
 trip, so with a 120-cycle DRAM a full page needs 128 round trips (about
@@ -270,4 +273,8 @@ every summary page. After each phase of random traffic it compares a whole
 scan pass, the free count and candidate, the records in DRAM and the error
 log, and at times a saved image. It also runs the directed cases, a load of a
 random image, a reset in the middle of traffic and error responses on every
-path.
+path. One directed case stalls the DRAM, so that the last beat of a page waits
+behind the staging write before it, and offers the summary request of that
+page in the same cycle. The testbench orders every beat offered when a request
+is accepted ahead of the copy, whether or not the beat is taken in that
+cycle.

@@ -146,6 +146,7 @@ module mdn_meta
   logic                            copy_active;
   stream_e                         copy_stream;
   logic         [             1:0] staged_idle;
+  logic                            p2l_waiting;
 
   // Error events
   logic         [NumErrEvents-1:0] event_valid;
@@ -281,6 +282,9 @@ module mdn_meta
       .err_b_o           (event_entry[2])
   );
 
+  // Flag a P2L beat left waiting, so no copy is ordered ahead of it
+  assign p2l_waiting = p2l_valid_i && !p2l_ready_o;
+
   // Summary copy from staging to the buffer
   mdn_meta_copy u_copy (
       .clk_i           (clk_i),
@@ -297,6 +301,7 @@ module mdn_meta
       .rd_valid_i      (sum_r_valid),
       .rd_data_i       (sum_r_data),
       .staged_idle_i   (staged_idle),
+      .p2l_waiting_i   (p2l_waiting),
       .active_o        (copy_active),
       .stream_o        (copy_stream),
       .buf_aw_valid_o  (buf_aw_valid_o),
@@ -366,6 +371,9 @@ module mdn_meta
                                            sum_req_ready_o, erased_ready_o})
   `MDN_ASSERT_KNOWN(mdn_meta_valid_known, {p2l_answer_valid_o, rec_rsp_valid_o, sum_done_valid_o,
                                            err_valid_o, free_cand_valid_o, scan_valid_o})
+  `MDN_ASSERT(mdn_meta_sum_behind_beat, sum_req_valid_i && sum_req_ready_o |-> !p2l_waiting)
+  `MDN_ASSERT(mdn_meta_query_behind_beat, p2l_query_valid_i && p2l_query_ready_o |-> !p2l_waiting)
   `MDN_COVER(mdn_meta_cover_err_drop, (event_valid & ~event_pick) != '0)
+  `MDN_COVER(mdn_meta_cover_sum_beat_wait, sum_req_valid_i && p2l_waiting)
 
 endmodule

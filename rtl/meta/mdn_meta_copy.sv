@@ -24,6 +24,7 @@ module mdn_meta_copy
     input  logic                    rd_valid_i,
     input  logic     [AxiDataW-1:0] rd_data_i,
     input  logic     [         1:0] staged_idle_i,
+    input  logic                    p2l_waiting_i,
     output logic                    active_o,
     output stream_e                 stream_o,
 
@@ -116,9 +117,11 @@ module mdn_meta_copy
   assign wr_data_beats = (wr_left_q >= SummaryBeatW'(ChunkBeats)) ? ChunkBeatW'(ChunkBeats) :
                                                                      ChunkBeatW'(wr_left_q);
 
-  // Sequence one copy
-  assign sum_req_ready_o = active_q && (cstate_q == C_IDLE);
+  // Hold a request back while a P2L beat waits. The copy blocks the beats of its
+  // stream, so a beat left waiting would be staged only after the copy read it.
+  assign sum_req_ready_o = active_q && (cstate_q == C_IDLE) && !p2l_waiting_i;
 
+  // Sequence one copy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cstate_q <= C_IDLE;

@@ -290,6 +290,7 @@ module tb;
   int copies_checked;
   int queries_checked;
   int records_checked;
+  int copy_waits_seen;
 
   function automatic logic [AxiAddrW-1:0] record_addr(int sb, int beat);
     return cfg.record_base + AxiAddrW'(sb) * 128 + AxiAddrW'(beat) * 16;
@@ -600,15 +601,17 @@ module tb;
     if (!rst_n) begin
       sum_valid <= 1'b0;
     end else begin
+      if (sum_valid && p2l_valid && !p2l_ready && (p2l.stream == sum.stream)) begin
+        copy_waits_seen++;
+      end
       if (sum_valid && sum_ready) begin
         sum_exp.push_back(sum);
         for (int beat = 0; beat < 1024; beat++) begin
           int seq;
           seq = int'(sum.summary_page) * 1024 + beat;
           if (seq < int'(sum.data_pages)) begin
-            // A beat taken in the same cycle is ordered ahead of the copy
-            if (p2l_valid && p2l_ready && (p2l.stream == sum.stream) && (int'(p2l.page_seq) == seq))
-            begin
+            // A beat offered in the same cycle is ordered ahead of the copy, taken or not
+            if (p2l_valid && (p2l.stream == sum.stream) && (int'(p2l.page_seq) == seq)) begin
               sum_snap.push_back(p2l.lba);
             end else begin
               sum_snap.push_back(get_ref_stage(int'(sum.stream), seq));
@@ -1378,6 +1381,47 @@ module tb;
     check_all("directed staging");
   endtask
 
+  // Request a copy while the last beat of its page waits behind a stalled staging write
+  task automatic directed_copy_order();
+    p2l_op_t item;
+    longint unsigned start;
+    int copies_before;
+    int waits_before;
+    $display("[%0d] directed: summary request offered with a waiting beat of its page", cycle);
+    in_rate = 100;
+    u_dram.ready_pct = 0;
+    copies_before = copies_checked;
+    waits_before = copy_waits_seen;
+
+    // Queue two beats, the second one stays offered while the first is held
+    item = '0;
+    item.beat.stream = STREAM_HOST;
+    item.beat.page_seq = 20'd19;
+    item.beat.lba = {32'h57, 32'h56, 32'h55, 32'h54};
+    p2l_jobs.push_back(item);
+    item.beat.page_seq = 20'd20;
+    item.beat.lba = {32'h5B, 32'h5A, 32'h59, 32'h58};
+    p2l_jobs.push_back(item);
+
+    start = cycle;
+    while (!(p2l_valid && !p2l_ready && (p2l.page_seq == 20'd20))) begin
+      @(posedge clk);
+      if (cycle - start > 1000) begin
+        fail("copy order: the second beat was never held back");
+        return;
+      end
+    end
+
+    // Offer the copy of page 0 while that beat still waits
+    sum_jobs.push_back('{stream: STREAM_HOST, sb: 1, data_pages: 20'd21, summary_page: 10'd0,
+                       handle_base: 20'd440});
+    wait_cycles(40);
+    u_dram.ready_pct = 70;
+    drain("copy order");
+    if (copies_checked != copies_before + 1) fail("copy order: the copy was not checked");
+    if (copy_waits_seen == waits_before) fail("copy order: the request never met a waiting beat");
+  endtask
+
   task automatic directed_errors();
     p2l_op_t item;
     err_entry_t axi_err;
@@ -1457,6 +1501,7 @@ module tb;
     copies_checked = 0;
     queries_checked = 0;
     records_checked = 0;
+    copy_waits_seen = 0;
     test_done = 1'b0;
     in_rate = 70;
     out_ready_pct = 70;
@@ -1489,6 +1534,7 @@ module tb;
 
     directed_claims();
     directed_staging();
+    directed_copy_order();
 
     $display("[%0d] directed: a table command with no meaning", cycle);
     table_command(table_cmd_e'(2'd3));
