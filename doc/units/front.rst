@@ -89,14 +89,24 @@ cycle after the fact, while any trim waits on a write.
 Reads and completions
 ~~~~~~~~~~~~~~~~~~~~~
 
-Up to 16 lookups are in flight. Each holds an entry with its tag, unit and
+Up to 24 lookups are in flight. Each holds an entry with its tag, unit and
 own handle from stage C until its answer is used, so every answer finds
-room and ``map_rsp_ready_o`` is high whenever the unit is out of reset. A
-mapped answer becomes a host read to the scheduler with ``sector_mask``
-set for the entry's sector, the own handle in that sector's handle field and
-zero in the others. An unmapped answer completes the unit with
-``LOC_UNMAPPED``, and a lost or failed one with ``LOC_UNCORR``. A failed
-lookup is logged with ``ERR_AXI``.
+room and ``map_rsp_ready_o`` is high whenever the unit is out of reset. An
+answer is matched to its entry by tag and unit in the cycle it arrives. The
+entry stores the L2P entry and the error flag, and its index joins the ready
+queue, so answers are used in the order in which they arrived. A mapped
+answer becomes a host read to the scheduler with ``sector_mask`` set for the
+entry's sector, the own handle in that sector's handle field and zero in the
+others. An unmapped answer completes the unit with ``LOC_UNMAPPED``, and a
+lost or failed one with ``LOC_UNCORR``. A failed lookup is logged with
+``ERR_AXI``.
+
+The map cache keeps 16 misses in flight, but a lookup holds its entry here
+for longer than its miss holds an MSHR there. With a 120-cycle DRAM the map
+cache holds an MSHR for about 124 cycles, and a lookup holds its entry for
+about 135 cycles. With 16 entries the front end
+would then issue one lookup per 8.5 cycles. With 24 it keeps every MSHR
+busy, so the map cache alone sets the rate of missing reads.
 
 Every unit answer (window hit, lookup, scheduler, reconstruction) goes
 through the tag pipeline, which reads the tag table for the first handle and
@@ -124,8 +134,8 @@ Queue                     Depth    Between
 ========================= ======== ===========================================
 Command queue             2        Stage B and the splitter
 Map queue                 4        Stage C and ``map_req``
-Lookup entries            16       Stage C and the lookup answer
-Answer queue              16       ``map_rsp`` and the lookup head
+Lookup entries            24       Stage C and the lookup head
+Ready queue               24       ``map_rsp`` and the lookup head
 Host read queue           2        Lookup head and ``rd_req``
 Unanswered lookups        4        Lookup head and the tag pipeline
 Window hit queue          4        Stage C and the tag pipeline
@@ -161,13 +171,15 @@ Window tags                    32 x 8         256
 Tags in flight                 256 x 1        256
 Open read stamps               256 x 1        256
 Unit counters                  32 x 27        864
-Lookup entries                 16 x 44        704
-Answer queue                   16 x 57        912
+Lookup tags and units          24 x 24        576
+Lookup handles                 24 x 20        480
+Lookup answers                 24 x 33        792
+Ready queue                    24 x 5         120
 Fence queue                    32 x 24        768
 ============================== ============== ==========
 
 Synthesis of the default build with the slow-corner cells and a 1,876 ps
-clock gave 36,500 cells, of which 9,430 are registers, and 5,640 square
+clock gave 38,300 cells, of which 9,810 are registers, and 5,860 square
 microns including the macro. By the synthesis estimate of the layout the clock
 is met. The unit has not been placed and routed on its own.
 
@@ -176,18 +188,26 @@ Rates
 
 The unit test measures the rates in clock cycles with no backpressure:
 
-=================================== ============ ==========
-Measurement                         Result       Target
-=================================== ============ ==========
-Intake of single-unit reads         2.00 cycles  2 cycles
-Split of a 32-unit write            1.00 cycle   1 cycle
-Split of a 32-unit read             1.00 cycle   1 cycle
-=================================== ============ ==========
+======================================== ============ ==========
+Measurement                              Result       Target
+======================================== ============ ==========
+Intake of single-unit reads              2.00 cycles  2 cycles
+Split of a 32-unit write                 1.00 cycle   1 cycle
+Split of a 32-unit read                  1.00 cycle   1 cycle
+Single-unit reads whose lookups all miss 7.75 cycles  8 cycles
+======================================== ============ ==========
 
-The tag table is the limit for sustained reads. A single-unit read uses it
-twice, so completions keep up with intake at one read every two cycles and
-no faster. Window hits complete at up to one unit per cycle between intake
-writes.
+The tag table is the front end's own limit for sustained reads. A
+single-unit read uses it twice, so completions keep up with intake at one
+read every two cycles and no faster. Window hits complete at up to one unit
+per cycle between intake writes.
+
+For reads whose lookups all miss, the testbench models the map cache with 16
+MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
+5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
+if the reads are slower than 8 cycles each or more than 3% slower than the
+model allows. At the top level, with a 120-cycle DRAM, uniform random reads
+run at 7.73 cycles each, and the map cache then has all 16 MSHRs busy.
 
 Rules for verification
 ----------------------
@@ -234,9 +254,10 @@ Tests
 -----
 
 The testbench ``dv/tests/front/tb_front.sv`` drives models of the map cache
-(an L2P table with random answer latency and failed lookups), the allocator
-(pages of up to four units, idle and requested pads, retire and report after
-random delays, flush after all earlier pages), the scheduler and
+(an L2P table with random answer latency and failed lookups, or with 16
+MSHRs held for a fixed time when the rate of missing reads is measured), the
+allocator (pages of up to four units, idle and requested pads, retire and
+report after random delays, flush after all earlier pages), the scheduler and
 reconstruction (random latency and answers). Its reference model keeps the
 history of every LBA and checks each completion, the order of map updates per
 LBA, the order of units at the allocator, the write fence, the log and

@@ -38,25 +38,36 @@ module mdn_front_lookups
     output logic empty_o
 );
 
-  localparam int unsigned CountBits = $clog2(LookupSlots + 1);
+  localparam int unsigned ReadyCountW = $clog2(LookupSlots + 1);
   localparam int unsigned ReqCountBits = $clog2(RdReqQueueDepth + 1);
   localparam int unsigned CplCountBits = $clog2(LookupCplDepth + 1);
 
   logic [LookupSlots-1:0] valid_q;
-  logic [TagW-1:0] tag_q[LookupSlots];
-  logic [CountW-1:0] unit_q[LookupSlots];
+  logic [LookupSlots-1:0] waiting_q;
+  lookup_key_t key_q[LookupSlots];
   logic [HandleW-1:0] handle_q[LookupSlots];
+  lookup_answer_t answer_q[LookupSlots];
 
   logic [LookupSlots-1:0] alloc_vec;
-  logic [LookupSlots-1:0] head_hit;
   logic [LookupIdxW-1:0] free_idx;
   logic free_found;
-  logic push;
-  logic push_ready;
-  lookup_rsp_t push_entry;
+  lookup_key_t alloc_key;
+  logic answer;
+  lookup_key_t answer_key;
+  lookup_answer_t answer_word;
+  logic [LookupSlots-1:0] answer_hit;
+  logic [LookupSlots-1:0] answer_vec;
+  logic [LookupIdxW-1:0] answer_idx;
+  logic ready_push_ready;
+  logic [ReadyCountW-1:0] ready_count;
   logic head_valid;
-  lookup_rsp_t head;
+  logic [LookupIdxW-1:0] head_idx;
+  logic [LookupSlots-1:0] head_sel;
+  logic [LookupSlots-1:0] free_vec;
+  logic [LookupSlots-1:0] answered;
+  lookup_key_t head_key;
   logic [HandleW-1:0] head_handle;
+  lookup_answer_t head_answer;
   logic head_mapped;
   logic head_pop;
   logic req_push;
@@ -66,7 +77,6 @@ module mdn_front_lookups
   logic cpl_push_ready;
   rd_event_t cpl_entry;
   logic applied_unused;
-  logic [CountBits-1:0] queue_count_unused;
   logic [ReqCountBits-1:0] req_count_unused;
   logic [CplCountBits-1:0] cpl_count_unused;
 
@@ -87,72 +97,92 @@ module mdn_front_lookups
   end
 
   assign free_valid_o = free_found;
+  assign alloc_key = '{tag: alloc_tag_i, unit: alloc_unit_i};
 
   // Lookups never apply anything
   assign applied_unused = rsp_i.applied;
 
-  // Queue answers, which always have room because each lookup holds an entry
-  assign push = rsp_valid_i && (rsp_i.op == MAP_LOOKUP);
-  assign push_entry = '{
-          tag: rsp_i.ctx[MapCtxW-1-:TagW],
-          unit: rsp_i.ctx[CountW-1:0],
-          entry: rsp_i.old_entry,
-          error: rsp_i.error
-      };
+  // Match the answer with the entry of its unit, which always waits for it
+  assign answer = rsp_valid_i && (rsp_i.op == MAP_LOOKUP);
+  assign answer_key = '{tag: rsp_i.ctx[MapCtxW-1-:TagW], unit: rsp_i.ctx[CountW-1:0]};
+  assign answer_word = '{error: rsp_i.error, entry: rsp_i.old_entry};
 
+  always_comb begin
+    answer_idx = '0;
+    for (int i = 0; i < LookupSlots; i++) begin
+      answer_hit[i] = waiting_q[i] && (key_q[i] == answer_key);
+      if (answer_hit[i]) begin
+        answer_idx = answer_idx | LookupIdxW'(i);
+      end
+    end
+    answer_vec = answer ? answer_hit : '0;
+  end
+
+  // Queue answered entries in arrival order
   mdn_fifo #(
-      .Width($bits(lookup_rsp_t)),
+      .Width(LookupIdxW),
       .Depth(LookupSlots)
-  ) u_rsp_queue (
+  ) u_ready_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(push),
-      .push_ready_o(push_ready),
-      .push_data_i (push_entry),
+      .push_valid_i(answer),
+      .push_ready_o(ready_push_ready),
+      .push_data_i (answer_idx),
       .pop_valid_o (head_valid),
       .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (queue_count_unused)
+      .pop_data_o  (head_idx),
+      .count_o     (ready_count)
   );
 
-  // Find the handle of the answered unit
+  // Entries whose answer waits in the ready queue
+  assign answered = valid_q & ~waiting_q;
+
+  // Read the head entry
   always_comb begin
+    head_key = '0;
     head_handle = '0;
+    head_answer = '0;
     for (int i = 0; i < LookupSlots; i++) begin
-      head_hit[i] = valid_q[i] && (tag_q[i] == head.tag) && (unit_q[i] == head.unit);
-      if (head_hit[i]) begin
-        head_handle = head_handle | handle_q[i];
+      head_sel[i] = (head_idx == LookupIdxW'(i));
+      if (head_sel[i]) begin
+        head_key = key_q[i];
+        head_handle = handle_q[i];
+        head_answer = answer_q[i];
       end
     end
   end
 
   // A mapped entry becomes a read of one sector into the unit's own handle
-  assign head_mapped = !head.error && (head.entry != L2pLost) && (head.entry != L2pUnmapped);
+  assign head_mapped = !head_answer.error && (head_answer.entry != L2pLost) &&
+      (head_answer.entry != L2pUnmapped);
 
   always_comb begin
     req_entry = '0;
     req_entry.src = RSRC_HOST;
-    req_entry.ctx = {head.tag, head.unit};
-    req_entry.addr.die = head.entry.die;
-    req_entry.addr.block = head.entry.block;
-    req_entry.addr.page = head.entry.page;
-    req_entry.sector_mask[head.entry.sector] = 1'b1;
-    req_entry.handle[head.entry.sector] = head_handle;
+    req_entry.ctx = {head_key.tag, head_key.unit};
+    req_entry.addr.die = head_answer.entry.die;
+    req_entry.addr.block = head_answer.entry.block;
+    req_entry.addr.page = head_answer.entry.page;
+    req_entry.sector_mask[head_answer.entry.sector] = 1'b1;
+    req_entry.handle[head_answer.entry.sector] = head_handle;
   end
 
   always_comb begin
     cpl_entry = '0;
-    cpl_entry.tag = head.tag;
-    cpl_entry.unit = head.unit;
-    cpl_entry.loc = (head.error || (head.entry == L2pLost)) ? LOC_UNCORR : LOC_UNMAPPED;
+    cpl_entry.tag = head_key.tag;
+    cpl_entry.unit = head_key.unit;
+    cpl_entry.loc = (head_answer.error || (head_answer.entry == L2pLost)) ? LOC_UNCORR :
+        LOC_UNMAPPED;
   end
 
   assign req_push = head_valid && head_mapped && req_ready;
-  assign cpl_push = head_valid && !head_mapped && cpl_push_ready && !(head.error && log_busy_i);
+  assign cpl_push = head_valid && !head_mapped && cpl_push_ready &&
+      !(head_answer.error && log_busy_i);
   assign head_pop = req_push || cpl_push;
+  assign free_vec = head_pop ? head_sel : '0;
 
-  assign log_o = cpl_push && head.error;
-  assign log_info_o = {head.tag, 7'h00, head.unit};
+  assign log_o = cpl_push && head_answer.error;
+  assign log_info_o = {head_key.tag, 7'h00, head_key.unit};
 
   mdn_fifo #(
       .Width($bits(rd_req_t)),
@@ -184,20 +214,25 @@ module mdn_front_lookups
       .count_o     (cpl_count_unused)
   );
 
+  // Take an entry at stage C, stop waiting at the answer, free it at the head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      waiting_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~(head_pop ? head_hit : '0)) | alloc_vec;
+      valid_q   <= (valid_q & ~free_vec) | alloc_vec;
+      waiting_q <= (waiting_q & ~answer_vec) | alloc_vec;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < LookupSlots; i++) begin
       if (alloc_vec[i]) begin
-        tag_q[i] <= alloc_tag_i;
-        unit_q[i] <= alloc_unit_i;
+        key_q[i] <= alloc_key;
         handle_q[i] <= alloc_handle_i;
+      end
+      if (answer_vec[i]) begin
+        answer_q[i] <= answer_word;
       end
     end
   end
@@ -205,12 +240,15 @@ module mdn_front_lookups
   assign empty_o = (valid_q == '0) && !rd_req_valid_o && !cpl_valid_o;
 
   `MDN_ASSERT(mdn_front_lookups_alloc_free, alloc_i |-> free_found)
-  `MDN_ASSERT(mdn_front_lookups_room, push |-> push_ready)
-  `MDN_ASSERT(mdn_front_lookups_head_match, head_valid |-> $onehot(head_hit))
+  `MDN_ASSERT(mdn_front_lookups_answer_match, answer |-> $onehot(answer_hit))
+  `MDN_ASSERT(mdn_front_lookups_room, answer |-> ready_push_ready)
+  `MDN_ASSERT(mdn_front_lookups_head_answered, head_valid |-> (head_sel & answered) != '0)
+  `MDN_ASSERT(mdn_front_lookups_ready_count, ready_count == ReadyCountW'($countones(answered)))
+  `MDN_ASSERT(mdn_front_lookups_waiting, (waiting_q & ~valid_q) == '0)
   `MDN_ASSERT(mdn_front_lookups_src, rsp_valid_i |-> rsp_i.src == MSRC_FRONT)
-  `MDN_ASSERT(mdn_front_lookups_answer, push |-> valid_q != '0)
   `MDN_ASSERT_HANDSHAKE(mdn_front_lookups_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `MDN_ASSERT_KNOWN(mdn_front_lookups_rsp_known, rsp_valid_i)
   `MDN_COVER(mdn_front_lookups_full, valid_q == '1)
+  `MDN_COVER(mdn_front_lookups_out_of_order, answer && (answer_idx != head_idx) && head_valid)
 
 endmodule

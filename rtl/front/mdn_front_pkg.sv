@@ -7,7 +7,9 @@ package mdn_front_pkg;
   // Queue depths and limits
   localparam int unsigned CmdQueueDepth = 2;
   localparam int unsigned MapQueueDepth = 4;
-  localparam int unsigned LookupSlots = 16;
+  // An entry is held for the whole loop through the map cache, longer than a miss holds
+  // an MSHR there, so the front end keeps more lookups in flight than the map cache has MSHRs
+  localparam int unsigned LookupSlots = 24;
   localparam int unsigned LookupIdxW = $clog2(LookupSlots);
   localparam int unsigned WrQueueDepth = 4;
   localparam int unsigned HitQueueDepth = 4;
@@ -77,13 +79,17 @@ package mdn_front_pkg;
     logic [StampIdxW-1:0] stamp;
   } rd_cpl_entry_t;
 
-  // Lookup answer kept until the tag pipeline takes it
+  // Unit of a lookup entry, matched against the answer context
   typedef struct packed {
     logic [TagW-1:0]   tag;
     logic [CountW-1:0] unit;
-    l2p_entry_t        entry;
-    logic              error;
-  } lookup_rsp_t;
+  } lookup_key_t;
+
+  // Lookup answer kept in its entry until the head takes it
+  typedef struct packed {
+    logic       error;
+    l2p_entry_t entry;
+  } lookup_answer_t;
 
 
   // Map request as queued

@@ -9,6 +9,7 @@ module tb;
   localparam int PadIdle = 300;
   localparam longint WatchdogCycles = 400000;
   localparam int unsigned GcHandleBase = 32'h000F_0000;
+  localparam real ReadRateTarget = 8.0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -49,6 +50,13 @@ module tb;
   bit reads_only = 1'b0;
   int slow_read_pct = 0;
   int slow_read_lat = 3000;
+
+  // Map cache model in which every lookup misses and holds one of a few miss entries.
+  // The times are those of the map cache with a 120-cycle DRAM, 133 cycles from request to answer.
+  int map_miss_entries = 0;
+  int map_miss_before = 4;
+  int map_miss_hold = 124;
+  int map_miss_after = 5;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -470,6 +478,22 @@ module tb;
     map_rsp_t rsp;
   } map_wait_t;
   map_wait_t map_wait[$];
+  longint miss_free_at[$];
+
+  // Give a lookup the miss entry that frees first and answer after it
+  function automatic longint miss_due();
+    int pick;
+    longint start;
+    while (miss_free_at.size() < map_miss_entries) miss_free_at.push_back(0);
+    pick = 0;
+    for (int i = 1; i < map_miss_entries; i++) begin
+      if (miss_free_at[i] < miss_free_at[pick]) pick = i;
+    end
+    start = cyc + longint'(map_miss_before);
+    if (miss_free_at[pick] > start) start = miss_free_at[pick];
+    miss_free_at[pick] = start + longint'(map_miss_hold);
+    return start + longint'(map_miss_hold + map_miss_after);
+  endfunction
 
   task automatic on_map_req(map_req_t r);
     int tag;
@@ -477,6 +501,7 @@ module tb;
     cmd_c cmd;
     map_wait_t p;
     p.due = cyc + longint'(rnd(map_lat_min, map_lat_max));
+    if (map_miss_entries != 0 && r.op == MAP_LOOKUP) p.due = miss_due();
     p.rsp = '0;
     p.rsp.src = MSRC_FRONT;
     p.rsp.ctx = r.ctx;
@@ -781,6 +806,7 @@ module tb;
     map_wait.delete();
     rd_wait.delete();
     recon_wait.delete();
+    miss_free_at.delete();
     open_units.delete();
     pages.delete();
     retire_q.delete();
@@ -1504,6 +1530,42 @@ module tb;
     accepted_count = accepted_count + first;
   endtask
 
+  // Random single-unit reads against a map cache that misses on every lookup
+  task automatic phase_lookup_rate();
+    int  n;
+    int  warm;
+    int  first;
+    real rate;
+    real bound;
+    $display("[%0d] measure reads whose lookups all miss the map cache", cyc);
+    set_quiet();
+    map_miss_entries = 16;
+    n = 2000;
+    warm = 400;
+    first = accepted_count;
+    for (int i = 0; i < n; i++) begin
+      send(HOST_READ, (i + 40) % 256, rnd(0, LbaSpan - 1), 1);
+    end
+    accepted_count = 0;
+    while (accepted_count < warm && cyc < WatchdogCycles) @(negedge clk);
+    accepted_count = 0;
+    while (accepted_count < n - warm && cyc < WatchdogCycles) @(negedge clk);
+    rate  = real'(last_accept_cycle - first_accept_cycle) / real'(n - warm - 1);
+    bound = real'(map_miss_hold) / real'(map_miss_entries);
+    $display("MEASURE front_cycles_per_missing_read=%0.2f", rate);
+    $display("[%0d] the map cache model alone allows %0.2f cycles per lookup", cyc, bound);
+    if (rate > ReadRateTarget) begin
+      fail($sformatf("%0.2f cycles per read, target %0.1f", rate, ReadRateTarget));
+    end
+    if (rate > bound * 1.03) begin
+      fail($sformatf(
+           "the front end holds lookups to %0.2f cycles, the map cache allows %0.2f", rate, bound));
+    end
+    drain("measure missing reads", 20000);
+    map_miss_entries = 0;
+    accepted_count   = accepted_count + first;
+  endtask
+
   initial begin
     int unsigned dummy;
     if ($value$plusargs("test=%s", test_name)) begin
@@ -1541,7 +1603,10 @@ module tb;
     end
     if (test_name == "stress" || test_name == "all") phase_stress();
     if (test_name == "reset" || test_name == "all") phase_reset();
-    if (test_name == "measure" || test_name == "all") phase_measure();
+    if (test_name == "measure" || test_name == "all") begin
+      phase_measure();
+      phase_lookup_rate();
+    end
     $display("[%0d] done: %0d commands, %0d read units", cyc, cmds_done, units_done_total);
     $display("cycles with pad request %0d, window full %0d, counters full %0d, stamps full %0d",
              pad_req_cycles, window_full_cycles, slots_full_cycles, span_full_cycles);
