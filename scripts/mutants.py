@@ -182,7 +182,11 @@ def run_row(row, args):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "gone", "line no longer matches the table"
+        # Follow a line that edits above it have moved, if it is still there exactly once
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer matches the table"
+        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -211,6 +215,12 @@ def run_row(row, args):
     return row, "survived", "every seed passed"
 
 
+def proof_exists(waiver):
+    """An equivalence waiver names its proof script, which must be in the tree."""
+    paths = re.findall(r"dv/mutants/equiv/\S+\.eqy", waiver)
+    return bool(paths) and all(Path(path).is_file() for path in paths)
+
+
 def run(args):
     rows = read_table(args.table)
     enabled = [line.split("#", 1)[0].strip() for line in Path(args.units_file).read_text()
@@ -223,9 +233,13 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, detail in pool.map(lambda row: run_row(row, args), selected):
             waiver = row.get("waiver", "").strip()
-            ok = verdict == "killed" or (verdict == "survived" and waiver)
-            if verdict == "survived" and waiver:
+            proved = waiver.startswith("equivalent:") and proof_exists(waiver)
+            ok = verdict == "killed" or (verdict == "survived" and bool(waiver))
+            if verdict == "survived" and waiver and not proved:
                 waived += 1
+            if verdict == "survived" and waiver.startswith("equivalent:") and not proved:
+                ok = False
+                detail = "the equivalence proof named in the waiver is missing"
             if not ok:
                 bad += 1
             print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} "
