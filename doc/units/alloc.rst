@@ -169,12 +169,15 @@ set has completed.
 Once the summary row is placed, the superblock moves to one of two closing
 entries of its stream, and the stream is free to open the next one.
 Staging is one area per stream indexed by ``page_seq``, so the pages of the
-new superblock would overwrite the staged beats of the old one. The stream
-therefore places no data, pad or rewrite page while a closing superblock
-still has a program outstanding or a queued rewrite has not read back its
-beat. Summary pages are not held back, because they write no beat. A
-closing superblock closes when all its programs have completed and none of
-its failed pages still waits for its ``fail_clear``. The close writes the
+new superblock would overwrite the staged beats of the old one. Only a data
+page that fails reads its beat back (for its rewrite), so the stream places
+no data, pad or rewrite page while a closing superblock still has a
+``PK_DATA`` program outstanding or a queued rewrite has not read back its
+beat. The summary, pad and parity programs of the summary row are not waited
+for, and the first stripe of the next superblock fills while they program.
+Summary pages are never held back, because they write no beat. A closing
+superblock closes when all its programs have completed and none of its
+failed pages still waits for its ``fail_clear``. The close writes the
 record (read, then write with ``summary_row`` and ``data_pages``) and then
 claims ``SB_OPEN`` to ``SB_CLOSED``. ``open_valid_o`` and ``open_sb_o`` show
 the superblock a stream places into, from the open until it moves to a
@@ -354,6 +357,10 @@ Rules for verification
 * ``slot_free`` has ``hold = 1`` only for a failed parity program whose
   completion was accepted while ``held_valid_i`` was low.
 * A rewrite carries the LBAs with which the failed page was written.
+* No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
+  superblock of that stream is outstanding.
+* The summary, pad and parity programs of a superblock's summary row never
+  hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the
   stripe's last data page.
 * ``wr_done`` goes out in completion order. ``WD_FLUSH`` never overtakes a

@@ -129,6 +129,8 @@ module mdn_alloc_stream
 
   // Outstanding work of the open and the closing superblock
   logic [OutCountW-1:0] cur_out_q;
+  logic [OutCountW-1:0] cur_data_q;
+  logic [OutCountW-1:0] old_data_q;
   logic [OutCountW-1:0] cur_rw_q;
   logic [ClosingSlots-1:0] cls_valid_q;
   alloc_close_t [ClosingSlots-1:0] cls_q;
@@ -165,7 +167,6 @@ module mdn_alloc_stream
   logic rw_pop;
   logic [RewriteIdxW-1:0] rw_fetch_idx;
   logic rw_push;
-  logic cls_programs;
   logic staging_busy;
 
   logic cur_active;
@@ -196,6 +197,8 @@ module mdn_alloc_stream
   alloc_page_t page_next;
   logic [1:0] cur_inc;
   logic cur_dec;
+  logic data_inc;
+  logic data_dec;
   logic [ClosingSlots-1:0] cls_dec;
   logic [ClosingSlots-1:0] cls_ready;
   logic cls_free;
@@ -205,6 +208,7 @@ module mdn_alloc_stream
   logic cur_rw_dec;
   logic [ClosingSlots-1:0] cls_rw_dec;
   logic [OutCountW-1:0] cur_out_next;
+  logic [OutCountW-1:0] cur_data_next;
   logic [OutCountW-1:0] cur_rw_next;
   logic [ClosingSlots-1:0][OutCountW-1:0] cls_out_next;
   logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw_next;
@@ -273,21 +277,14 @@ module mdn_alloc_stream
   end
 
   assign query_valid_o = (rw_fetched_q != rw_count_q) && !query_sent_q;
-  assign query_seq_o   = rw_entry_q[rw_fetch_idx].page_seq;
+  assign query_seq_o = rw_entry_q[rw_fetch_idx].page_seq;
 
   // Staging is one area per stream indexed by page_seq, so a new superblock would overwrite
   // the beats of an older one. Place no page that writes a beat while an older superblock
-  // still has programs that may fail, or a queued rewrite has not read its beat back.
-  always_comb begin
-    cls_programs = 1'b0;
-    for (int c = 0; c < ClosingSlots; c++) begin
-      if (cls_valid_q[c] && cls_out_q[c] != '0) begin
-        cls_programs = 1'b1;
-      end
-    end
-  end
-
-  assign staging_busy = cls_programs || (rw_fetched_q != rw_count_q);
+  // still has a data program that may fail, or a queued rewrite has not read its beat back.
+  // Summary, pad and parity programs are not waited for, because no failure of theirs reads
+  // staging.
+  assign staging_busy = (old_data_q != '0) || (rw_fetched_q != rw_count_q);
   assign cur_active = (state_q == StScan) || (state_q == StRun) || (state_q == StHandoff);
 
   // Accept units while no pad or flush holds the stream
@@ -591,12 +588,15 @@ module mdn_alloc_stream
   assign sum_o.handle_base = cfg_i.summary_handle_base + StreamHandleOffset +
                              HandleW'({sum_idx_q[0], 2'b00});
 
-  // Count programs and rewrites per superblock
+  // Count programs and rewrites per superblock, and the data programs of older ones
   assign cur_inc = (page_valid_o && page_ready_i) ? 2'd1 + 2'(out_q.final_page) : 2'd0;
   assign cur_dec = done_valid_i && cur_active && done_sb_i == sb_q;
+  assign data_inc = page_valid_o && page_ready_i && (out_q.kind == PK_DATA);
+  assign data_dec = done_valid_i && (done_kind_i == PK_DATA);
   assign cur_rw_inc = rw_push && cur_active && rewrite_i.addr.block == sb_q;
   assign cur_rw_dec = clear_acc_i && cur_active && clear_sb_i == sb_q;
   assign cur_out_next = cur_out_q + OutCountW'(cur_inc) - OutCountW'(cur_dec);
+  assign cur_data_next = cur_data_q + OutCountW'(data_inc) - OutCountW'(data_dec && cur_dec);
   assign cur_rw_next = cur_rw_q + OutCountW'(cur_rw_inc) - OutCountW'(cur_rw_dec);
 
   always_comb begin
@@ -623,6 +623,8 @@ module mdn_alloc_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_out_q <= '0;
+      cur_data_q <= '0;
+      old_data_q <= '0;
       cur_rw_q <= '0;
       cls_valid_q <= '0;
       cls_q <= '0;
@@ -631,10 +633,12 @@ module mdn_alloc_stream
       close_active_q <= 1'b0;
       close_sel_q <= 1'b0;
     end else begin
-      cur_out_q <= cur_out_next;
-      cur_rw_q  <= cur_rw_next;
-      cls_out_q <= cls_out_next;
-      cls_rw_q  <= cls_rw_next;
+      cur_out_q  <= cur_out_next;
+      cur_data_q <= cur_data_next;
+      old_data_q <= old_data_q - OutCountW'(data_dec && !cur_dec);
+      cur_rw_q   <= cur_rw_next;
+      cls_out_q  <= cls_out_next;
+      cls_rw_q   <= cls_rw_next;
       if (handoff) begin
         cls_valid_q[cls_free_idx] <= 1'b1;
         cls_q[cls_free_idx].sb <= sb_q;
@@ -643,6 +647,8 @@ module mdn_alloc_stream
         cls_out_q[cls_free_idx] <= cur_out_next;
         cls_rw_q[cls_free_idx] <= cur_rw_next;
         cur_out_q <= '0;
+        cur_data_q <= '0;
+        old_data_q <= old_data_q + cur_data_next - OutCountW'(data_dec && !cur_dec);
         cur_rw_q <= '0;
       end
       if (close_active_q) begin
@@ -683,6 +689,9 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_rewrite_matches, rw_push |-> cur_rw_inc || cls_rw_inc != '0)
   `MDN_ASSERT(mdn_alloc_stream_one_closing_match, $onehot0(cls_dec) && $onehot0(cls_rw_dec))
   `MDN_ASSERT(mdn_alloc_stream_no_underflow, !(cur_dec && cur_out_q == '0 && cur_inc == '0))
+  `MDN_ASSERT(mdn_alloc_stream_data_within, cur_data_q <= cur_out_q)
+  `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(data_dec && !cur_dec && old_data_q == '0))
+  `MDN_ASSERT(mdn_alloc_stream_old_data_closing, old_data_q != '0 |-> cls_valid_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_grant_wanted, slot_grant_i |-> slot_want_o)
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
   `MDN_ASSERT(mdn_alloc_stream_answer_expected, answer_valid_i |-> query_sent_q)
@@ -700,6 +709,7 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_two_closing, cls_valid_q == '1)
   `MDN_COVER(mdn_alloc_stream_cover_dead_end, dead_end)
   `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
+  `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out_q != '0)
   `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
 
 endmodule

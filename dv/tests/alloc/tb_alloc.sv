@@ -36,6 +36,7 @@ module tb;
   int                                          credit_test;
   int                                          pad_req_test;
   int                                          close_at;
+  int                                          early_close_test;
   int                                          gc_pad_at;
   int                                          cpl_delay_max;
   int                                          gap_pct;
@@ -46,6 +47,8 @@ module tb;
   int                                          parity_fail_pct;
   int                                          release_after;
   int                                          release_delay;
+  int                                          handoff_test;
+  int                                          sum_hold;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -415,10 +418,27 @@ module tb;
   int recycle_at[int];
   bit sb_fresh[int];
   int close_count;
+  // Early closes by close request: cycle of the request per superblock, and the member masks
+  // the model computed at open
+  int closed_at[int];
+  logic [MaxDies-1:0] sb_member[int];
+  int early_hits;
+  int last_close_cycle;
+  int units_after_close;
   summary_req_t rx_sum[$];
   bit rx_sum_done[$];
   int data_cpl_count;
   int parity_cpl_count;
+  // Superblock handoff: the superblock a stream placed into next, the cycle of each
+  // superblock's first page and of the first completion in its summary row, and one data page
+  // held back and failed after its superblock was handed off
+  int next_sb[int];
+  int first_page_at[int];
+  int sum_cpl_at[int];
+  bit late_armed;
+  bit late_released;
+  bit late_failed;
+  page_addr_t late_addr;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -518,6 +538,8 @@ module tb;
 
     // Start of a new superblock for this stream
     if (sb != cur_sb[s] || sb_fresh[sb]) begin
+      if (cur_sb[s] >= 0 && cur_sb[s] != sb) next_sb[cur_sb[s]] = sb;
+      first_page_at[sb] = cycle;
       sb_fresh[sb] = 0;
       cur_sb[s] = sb;
       row[s] = 0;
@@ -669,6 +691,16 @@ module tb;
               end
               page_units[q] = gc_acc.pop_front();
             end
+            // A unit accepted after the early close of this superblock belongs to a new one
+            if (closed_at.exists(sb) && page_units[q].cycle > closed_at[sb] + 1) begin
+              fail($sformatf(
+                   "stream %0d unit accepted at %0d placed into superblock %0d, closed at %0d",
+                   s,
+                   page_units[q].cycle,
+                   sb,
+                   closed_at[sb]
+                   ));
+            end
             if (d.handle[q] != page_units[q].handle || d.tag[q] != page_units[q].tag) begin
               fail($sformatf(
                    "stream %0d sector %0d handle %h tag %h, expected %h %h",
@@ -800,6 +832,7 @@ module tb;
     end
     sb_out.delete();
     sb_rw.delete();
+    closed_at.delete();
     ans_pending = 0;
     sum_pending = 0;
     rec_pending = 0;
@@ -839,6 +872,7 @@ module tb;
           host_acc.push_back('{lba: wr_unit.lba, handle: wr_unit.handle, tag: wr_unit.tag,
                              win: wr_unit.win, source: '0, lost: 0, cycle: cycle});
           host_units_acc++;
+          if (last_close_cycle >= 0 && cycle > last_close_cycle + 1) units_after_close++;
         end
         void'(host_todo.pop_front());
         wr_unit_valid <= 1'b0;
@@ -855,6 +889,7 @@ module tb;
       if (gc_unit_valid && gc_unit_ready) begin
         gc_acc.push_back('{lba: gc_unit.lba, handle: gc_unit.handle, tag: '0, win: '0,
                          source: gc_unit.source, lost: gc_unit.lost, cycle: cycle});
+        if (last_close_cycle >= 0 && cycle > last_close_cycle + 1) units_after_close++;
         void'(gc_todo.pop_front());
         gc_unit_valid <= 1'b0;
         if (gc_todo.size() > 0 && !chance(gap_pct)) begin
@@ -889,6 +924,22 @@ module tb;
         fail("ready asserted during reset");
       end
     end else begin
+      // Close requests close each placing superblock that has the die as a member
+      if (close_req_valid && close_req_ready) begin
+        last_close_cycle = cycle;
+        for (int st = 0; st < 2; st++) begin
+          int sb;
+          sb = int'(open_sb[st]);
+          if (open_valid[st] && sb_member.exists(sb) && sb_member[sb][close_req_die]) begin
+            if (sb_state[sb] != SB_OPEN) fail($sformatf("placing superblock %0d not open", sb));
+            $display("[%0d] close request for die %0d closes superblock %0d of stream %0d", cycle,
+                     close_req_die, sb, st);
+            if (!closed_at.exists(sb)) closed_at[sb] = cycle;
+            early_hits++;
+          end
+        end
+      end
+
       // Descriptors
       if (prog_valid && prog_ready) begin
         check_desc(prog);
@@ -898,6 +949,13 @@ module tb;
         if (!prog.rewrite) begin
           pend[$].desc.pool_idx = ProgPoolIdxW'(next_pool);
           next_pool++;
+        end
+        // Hold the summary row's programs, and hold the first data page until released
+        if (sum_hold > 0 && in_sum[int'(prog.stream)]) pend[$].due = cycle + sum_hold;
+        if (handoff_test && !late_armed && prog.kind == PK_DATA && !prog.rewrite) begin
+          late_armed  = 1;
+          late_addr   = prog.addr;
+          pend[$].due = watchdog_limit;
         end
       end
 
@@ -937,6 +995,32 @@ module tb;
       if (p2l_valid && p2l_ready) begin
         rx_p2l.push_back(p2l);
         staging[int'(p2l.stream)*(1<<22)+int'(p2l.page_seq)] = p2l.lba;
+        // A data page of an older superblock may still fail and read its beat back
+        foreach (pend[i]) begin
+          if (pend[i].desc.kind == PK_DATA && pend[i].desc.stream == p2l.stream &&
+              pend[i].desc.addr.block != p2l.sb) begin
+            fail($sformatf(
+                 "P2L beat %0d of superblock %0d while data page %p is outstanding",
+                 p2l.page_seq,
+                 p2l.sb,
+                 pend[i].desc.addr
+                 ));
+            break;
+          end
+        end
+      end
+
+      // Release the held data page once its superblock has placed the summary row
+      if (late_armed && !late_released && sb_sum_placed.exists(int'(late_addr.block))) begin
+        if (sb_sum_placed[int'(late_addr.block)]) begin
+          foreach (pend[i]) begin
+            if (pend[i].desc.kind == PK_DATA && pend[i].desc.addr == late_addr) begin
+              pend[i].due = cycle + 300;
+            end
+          end
+          late_released = 1;
+          $display("[%0d] held data page %p released, to fail", cycle, late_addr);
+        end
       end
       while (exp_p2l.size() > 0 && rx_p2l.size() > 0) begin
         p2l_beat_t e;
@@ -953,6 +1037,9 @@ module tb;
         par_data_row[{
           par_desc.addr.die, par_desc.addr.block, par_desc.addr.page
         }] = (exp_par.size() == 0) || exp_par[0].data_row;
+        if (sum_hold > 0 && exp_par.size() > 0 && !exp_par[0].data_row) begin
+          pend[$].due = cycle + sum_hold;
+        end
         if (par_desc.stream == STREAM_HOST && (exp_par.size() == 0 || exp_par[0].data_row)) begin
           host_parity_out++;
         end
@@ -1097,6 +1184,9 @@ module tb;
         d  = prog_cpl.desc;
         sb = int'(d.addr.block);
         sb_out[sb]--;
+        if (d.kind != PK_DATA && sb_sum_row.exists(sb) && !sum_cpl_at.exists(sb)) begin
+          if (int'(d.addr.page) == sb_sum_row[sb]) sum_cpl_at[sb] = cycle;
+        end
         if (d.kind == PK_DATA && prog_cpl.status == PS_OK) begin
           if (d.stream == STREAM_HOST && d.unit_mask != '0) begin
             exp_wd.push_back('{kind: WD_UNITS, mask: d.unit_mask, tag: d.tag});
@@ -1206,6 +1296,8 @@ module tb;
             if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
             build_template(sb, member, rotation_exp);
             sb_fresh[sb] = 1;
+            sb_member[sb] = member;
+            closed_at.delete(sb);
             rotation_exp = (rotation_exp + 1) % Width;
             opening[sb]  = 0;
           end else if (rec_req.record.member != records[sb].member) begin
@@ -1342,6 +1434,10 @@ module tb;
     if (d.kind == PK_DATA) begin
       int n;
       n = data_cpl_count++;
+      if (late_armed && !late_failed && d.addr == late_addr) begin
+        late_failed = 1;
+        return PS_FAIL;
+      end
       foreach (fail_list[i]) begin
         if (fail_list[i] == n) begin
           if (twofail) twofail_die = int'(d.addr.die);
@@ -1515,6 +1611,10 @@ module tb;
     credit_test = 0;
     pad_req_test = 0;
     close_at = 0;
+    early_close_test = 0;
+    early_hits = 0;
+    last_close_cycle = -1;
+    units_after_close = 0;
     gc_pad_at = 0;
     cpl_delay_max = 40;
     gap_pct = 20;
@@ -1538,6 +1638,11 @@ module tb;
     parity_fail_pct = 0;
     release_after = 0;
     release_delay = 0;
+    handoff_test = 0;
+    sum_hold = 0;
+    late_armed = 0;
+    late_released = 0;
+    late_failed = 0;
     parity_acc = 0;
     hold_count = 0;
     unprot_count = 0;
@@ -1633,6 +1738,11 @@ module tb;
         gc_total   = 200;
         close_at   = 300;
       end
+      "earlyclose": begin
+        host_total = 400;
+        gc_total = 400;
+        early_close_test = 1;
+      end
       "gcpad": begin
         host_total = 0;
         gc_total = 30;
@@ -1643,6 +1753,16 @@ module tb;
         host_total = 200;
         gc_total = 100;
         quiesce_test = 1;
+      end
+      "handoff": begin
+        // One full superblock and two stripes of the next, with the summary row's programs
+        // completing late
+        host_total = (Rows - 1) * NumGroups * (Width - 1) * SectorsPerPage +
+                     2 * (Width - 1) * SectorsPerPage;
+        bp_pct = 0;
+        gap_pct = 0;
+        sum_hold = 3000;
+        handoff_test = 1;
       end
       "latency": begin
         host_total = 16 * NumDies;
@@ -1729,6 +1849,36 @@ module tb;
       close_req_valid = 1'b0;
     end
 
+    // Close a member die of each stream's placing superblock in turn, with traffic behind it
+    if (early_close_test) begin
+      for (int k = 0; k < 4; k++) begin
+        int st;
+        int sb;
+        int waited;
+        int dies[$];
+        st = k % 2;
+        wait_cycles(200 + $urandom_range(200));
+        waited = 0;
+        while (!open_valid[st] && waited < 5000) begin
+          @(posedge clk);
+          waited++;
+        end
+        @(negedge clk);
+        sb = int'(open_sb[st]);
+        if (!open_valid[st] || !sb_member.exists(sb)) begin
+          $display("[%0d] stream %0d places into no superblock, no close request", cycle, st);
+          continue;
+        end
+        dies = {};
+        for (int d = 0; d < NumDies; d++) if (sb_member[sb][d]) dies.push_back(d);
+        close_req_valid = 1'b1;
+        close_req_die   = DieW'(dies[$urandom_range(dies.size() - 1)]);
+        $display("[%0d] close request for die %0d of superblock %0d", cycle, close_req_die, sb);
+        @(negedge clk);
+        close_req_valid = 1'b0;
+      end
+    end
+
     if (reset_at > 0) begin
       wait_cycles(reset_at);
       $display("[%0d] reset in mid-traffic", cycle);
@@ -1769,6 +1919,35 @@ module tb;
     drain(test_name);
     final_checks();
 
+    if (early_close_test) begin
+      $display("[%0d] %0d early closes by request, %0d units accepted after a close", cycle,
+               early_hits, units_after_close);
+      if (early_hits < 2) fail("close requests closed fewer than two superblocks");
+      if (units_after_close == 0) fail("no unit arrived after a close request");
+    end
+    // The next superblock starts while the summary row of the one before is still programming
+    if (handoff_test) begin
+      int pairs;
+      int done_at;
+      pairs = 0;
+      if (!late_failed) fail("the held data page was never failed");
+      foreach (next_sb[a]) begin
+        pairs++;
+        done_at = sum_cpl_at.exists(a) ? sum_cpl_at[a] : -1;
+        $display("[%0d] superblock %0d starts at %0d, summary row of %0d first completes at %0d",
+                 cycle, next_sb[a], first_page_at[next_sb[a]], a, done_at);
+        if (!sum_cpl_at.exists(a)) begin
+          fail($sformatf("no summary-row program of superblock %0d completed", a));
+        end else if (first_page_at[next_sb[a]] >= sum_cpl_at[a]) begin
+          fail($sformatf(
+               "superblock %0d placed its first page only after the summary row of %0d completed",
+               next_sb[a],
+               a
+               ));
+        end
+      end
+      if (pairs == 0) fail("no superblock followed another");
+    end
     if (test_name == "gcpad" && gc_acc.size() == 0 && data_count == 0)
       fail("GC stream wrote nothing");
     if (test_name == "summary") begin
