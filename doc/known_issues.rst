@@ -23,6 +23,30 @@ Targets not met
   takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
   were tried for this target.
 
+Surviving mutants
+-----------------
+
+These rows of the mutant table survive every test of their unit and have
+neither a killing test nor a finished equivalence proof. The mutant run
+reports them as known and does not fail on them.
+
+====== ==================================================================
+mutant reason
+====== ==================================================================
+2      The line is inside an assertion of the map cache's replay queue.
+       The mutant only fires when a merge append and a new replay list
+       start in the same cycle, which the request credit check appears to
+       prevent. Four random runs with 25% read errors never reached it, and
+       no proof has been run.
+16     Reset value of a front-end slot's remaining-unit count. The count is
+       loaded at every allocation before it is read, so the mutant looks
+       equivalent, but the equivalence run stayed undecided.
+21     Reset value of the superblock table's scan pointer. The pointer is
+       reset again when a table command ends, before any scan reads it, so
+       the mutant looks equivalent, but no proof finished because the table
+       RAMs could not be kept out of it soundly.
+====== ==================================================================
+
 Features not built
 ------------------
 

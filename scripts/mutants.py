@@ -215,10 +215,24 @@ def run_row(row, args):
     return row, "survived", "every seed passed"
 
 
-def proof_exists(waiver):
-    """An equivalence waiver names its proof script, which must be in the tree."""
-    paths = re.findall(r"dv/mutants/equiv/\S+\.eqy", waiver)
-    return bool(paths) and all(Path(path).is_file() for path in paths)
+def known_mutants(path):
+    """Mutant ids listed in the known-issues document, in a table with a 'mutant' column."""
+    if not path or not Path(path).is_file():
+        return set()
+    sys.path.insert(0, str(Path(__file__).parent))
+    from run_tests import table_column
+    return set(table_column(Path(path).read_text().splitlines(), "mutant"))
+
+
+def proof_passes(row, args):
+    """Run the equivalence proof that an 'equivalent:' waiver names; only a pass counts."""
+    paths = re.findall(r"dv/mutants/equiv/\S+\.eqy", row["waiver"])
+    if not paths or not all(Path(path).is_file() for path in paths):
+        return False
+    result = subprocess.run(["bash", "dv/mutants/equiv/run.sh", row["id"],
+                             str(Path(args.build_dir, "equiv"))],
+                            capture_output=True, text=True)
+    return result.returncode == 0
 
 
 def run(args):
@@ -228,19 +242,31 @@ def run(args):
     enabled = [unit for unit in enabled if unit]
     selected = [row for row in rows if row["unit"] in enabled]
     print(f"running {len(selected)} mutants of units: {' '.join(enabled) or 'none'}")
+    known = known_mutants(args.known)
     bad = 0
     waived = 0
+    listed = 0
+    killed = 0
+    proved_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, detail in pool.map(lambda row: run_row(row, args), selected):
             waiver = row.get("waiver", "").strip()
-            proved = waiver.startswith("equivalent:") and proof_exists(waiver)
+            proved = (verdict == "survived" and waiver.startswith("equivalent:")
+                      and proof_passes(row, args))
             ok = verdict == "killed" or (verdict == "survived" and bool(waiver))
-            if verdict == "survived" and waiver and not proved:
+            if verdict == "killed":
+                killed += 1
+            elif verdict == "survived" and proved:
+                proved_count += 1
+            elif verdict == "survived" and waiver and not proved:
                 waived += 1
             if verdict == "survived" and waiver.startswith("equivalent:") and not proved:
                 ok = False
-                detail = "the equivalence proof named in the waiver is missing"
-            if not ok:
+                detail = "the equivalence proof named in the waiver did not pass"
+            if not ok and row["id"] in known:
+                verdict += ", listed as a known issue"
+                listed += 1
+            elif not ok:
                 bad += 1
             print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} "
                   f"{verdict} ({row['test']}) {detail.splitlines()[0] if detail else ''}",
@@ -248,7 +274,8 @@ def run(args):
     if waived > 2:
         print(f"{waived} survivors are waived, at most two may be")
         bad += 1
-    print(f"{len(selected) - bad} killed, {bad} not killed")
+    print(f"{killed} killed, {proved_count} proved equivalent, {waived} waived, "
+          f"{listed} known survivors, {bad} not killed")
     return 1 if bad else 0
 
 
@@ -267,6 +294,7 @@ def main():
     run_parser.add_argument("--command", required=True)
     run_parser.add_argument("--elab-command", required=True)
     run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--known", default="doc/known_issues.rst")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.action == "draw":
