@@ -1,0 +1,188 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by reviewers who had
+no part in it and were given only the requirements and the plan. They worked
+concrete cases through it (operations meeting on the same state, full queues,
+errors and resets in mid-operation) and recomputed its budgets. A second
+review of the plan added six cases. Each finding below states the failing
+case, its severity, the fix that the design carries, and the test or run
+that shows it. Where the test needs a unit that is not part of this build
+(garbage collection, reconstruction or rebuild), the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A single write at queue depth 1 sits in the open page with no pad
+       trigger and never completes. Trims queued behind it fill the window
+       and stall the next write.
+     - Hang
+     - The host stream pads its open page after ``PAD_IDLE`` idle cycles.
+       Trims go straight to the map cache, and only a trim that hits a window
+       entry waits, requesting a page pad.
+     - ``tr_lone_write``, ``tr_trims_behind_write`` (top level),
+       ``alloc_lone``, ``alloc_padreq`` (unit)
+   * - 2
+     - A read translated to a victim superblock waits on a busy die while GC
+       empties the victim, and the erase overtakes the read. The read then
+       returns another LBA's data.
+     - Data corruption
+     - Reads are stamped at acceptance. A victim is erased only after every
+       read stamped before its valid count reached zero has completed.
+     - Read stamps and the write fence: ``front_directed`` (unit). The
+       erase side needs the GC unit, which is not built.
+   * - 3
+     - A read forwarded to a write or GC handle completes after the
+       program reports, and the handle has already been freed and reused.
+     - Data corruption
+     - A write completes only after every read accepted before its last
+       unit reported has completed. GC handles are returned only after
+       their program has reported and the host has released every forward
+       (second review, case 1).
+     - ``front_directed`` (unit), ``tr_fwd_handle`` (top level). The GC
+       handle side needs the GC unit.
+   * - 4
+     - Address reads (degraded reads, GC summary reads) overtake queued
+       programs of the same page and read erased pages.
+     - Data corruption
+     - Every program has a pending record. An address read that matches one
+       waits until the program reports. A superblock closes only after its
+       summary row has programmed.
+     - ``sched_default`` (unit, directed case of an address read waiting
+       for its page's program). The top-level case needs reconstruction or
+       GC, which are not built.
+   * - 5
+     - A stale scan result lets both streams open the same free superblock.
+     - Data corruption
+     - Superblock state changes are claims made by test and set in the
+       metadata unit. A stale pick is refused.
+     - ``meta_default`` (unit, two ports claiming one superblock)
+   * - 6
+     - With a failed die and many degraded reads, freed parity slots are
+       lent out by quarters and never become whole, so the GC stream stops.
+     - Hang
+     - Quarters are lent from one slot at a time, and no new quarter is lent
+       while a stream waits for a slot.
+     - ``parity_random`` (unit, lending rules). The rebuild case needs the
+       rebuild unit.
+   * - 7
+     - Two failed programs on one die hold both of its pending records, and
+       the rewrite needs a record on the same die.
+     - Hang
+     - A record is freed at every completion. The failed descriptor waits on
+       a rewrite queue and is reused.
+     - ``sched_default``, ``alloc_twofail`` (unit), ``tr_two_fails`` (top
+       level)
+   * - 8
+     - The parity program misses 1,200 cycles when other work, reconstruction
+       and a flush's pad units compete with the final page's XOR.
+     - Target miss
+     - Pad units skip read and XOR. Final-page units go first and other
+       bursts are cut to 16 beats. The descriptor goes out on the last write
+       response. The buffer latency bound (128 cycles read plus write
+       response) is stated in the interface.
+     - ``parity_latency``, ``parity_latency_flush`` (unit),
+       ``top_parity_latency``, ``tr_parity_latency`` (top level)
+   * - 9
+     - Held programs or a victim's erases fill the program pool and the
+       parity descriptor waits for a completion.
+     - Target miss
+     - Five pool entries are kept for parity programs and at most 16 may be
+       erases. Parity programs go first on their die.
+     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level)
+   * - 10
+     - Five slots cap sequential write below 6 GB/s at TLC program times.
+     - Throughput
+     - No plan change reaches 6 GB/s at 1 ms program times. The bound is
+       (S - 1) x 240 KiB per program time. Parity programs go first on their
+       die.
+     - ``tr_slot_bound`` (top level) measures sequential write at two
+       program times against the bound. The 6 GB/s figure itself is not
+       measured.
+   * - 11
+     - Single-port macros cannot serve one-per-cycle rates for die state,
+       tag table and superblock table.
+     - Minor
+     - Die state in a two-port register file, command intake every second
+       cycle with in-flight flags in flops, valid-count changes combined
+       before the read-modify-write.
+     - ``mapc_measure`` (unit), ``top_read_rate``, ``tr_translation_rate``
+       (top level)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A host read forwarded to a GC handle completes, the program then
+       reports, and the handle returns to the GC pool while the host is
+       still fetching from it.
+     - Data corruption
+     - The completion names a GC handle with its own location code, and the
+       host releases it on the release port. The GC unit returns a handle
+       only after its program has reported and every forward is released.
+     - Port and rule in place. Needs the GC unit, which is not built.
+   * - S2
+     - Two data pages of one stripe fail in the last rows while the host
+       stream may not take a new superblock. Reads of those LBAs find no
+       pending record and return uncorrectable, and GC later maps them to
+       lost while the host writes complete successfully.
+     - Data corruption
+     - The scheduler keeps a forwarding entry for each failed page until
+       its rewrite has been mapped, so host reads get the write's handle.
+       A superblock is not closed while a rewrite of one of its pages is
+       pending.
+     - ``sched_default`` (unit, failed-page forwarding until the clear),
+       ``alloc_fail`` (unit)
+   * - S3
+     - After a reset, a late channel completion or AXI response from before
+       the reset is taken as the answer to a new request.
+     - Data corruption
+     - The interface requires the sequencers, DRAM and buffer to be reset
+       with the block. A completion on a way with no command outstanding is
+       logged, dropped and flagged by an assertion.
+     - ``sched_default`` (unit, completion with nothing outstanding),
+       ``top_reset_traffic`` (top level)
+   * - S4
+     - A die that fails every program but reads well uses up the GC reserve,
+       because each new superblock still includes it and closes early.
+     - Hang
+     - A die whose latest program failed is left out of newly opened
+       superblocks until a program on it succeeds, firmware clears it or
+       firmware declares it failed.
+     - ``sched_default`` (unit, declare and clear), ``top_prog_fail`` (top
+       level)
+   * - S5
+     - The last relocated sectors stay in the GC stream's open page, so a
+       rebuild never commits them and never finishes.
+     - Hang
+     - The GC unit asks the allocator to pad and commit the GC stream's
+       open stripe when it has nothing more to send and a job waits for
+       its data to commit.
+     - ``alloc_gcpad`` (unit). The rebuild case needs the GC and rebuild
+       units.
+   * - S6
+     - Wear leveling replaces normal GC while host writes need credits, so
+       no credits are granted for minutes.
+     - Hang
+     - Wear leveling takes at most one victim after every N normal victims,
+       and normal victims are chosen whenever host writes wait for credits.
+     - Rule stated for the GC unit, which is not built.
