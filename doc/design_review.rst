@@ -165,9 +165,11 @@ Second review
      - A die that fails every program but reads well uses up the GC reserve,
        because each new superblock still includes it and closes early.
      - Hang
-     - A die whose latest program failed is left out of newly opened
-       superblocks until a program on it succeeds, firmware clears it or
-       firmware declares it failed.
+     - A die on which a program has failed is left out of newly opened
+       superblocks until firmware clears the exclusion or declares the die
+       failed. Later successful programs do not lift it, because the
+       rewrite and pad pages of the failing superblock succeed on the same
+       die.
      - ``sched_default`` (unit, declare and clear), ``top_prog_fail`` (top
        level)
    * - S5

@@ -304,7 +304,12 @@ A stream opens the free superblock with the lowest erase count (lowest index
 on a tie). The host stream never takes one of the last two free superblocks.
 At open, the superblock's member mask is set to every die whose block is not
 retired in the superblock record and whose die is neither failed nor
-excluded after a program failure. Its rotation ``r`` is a counter advanced by
+excluded. A program failure of any kind excludes its die from superblocks
+opened afterwards, until firmware writes ``DIE_COMMAND.CLEAR_EXCLUSION`` for
+the die, declares it failed, or resets the block. Programs that later succeed
+on the die do not lift the exclusion. The member mask is fixed at open, so a
+failure reported after a superblock has opened leaves that superblock
+unchanged. Its rotation ``r`` is a counter advanced by
 one at each open, modulo ``W``.
 
 A stream fills its superblock row by row and each row group by group. A

@@ -43,6 +43,13 @@ DIE_COMMAND[1]  ``die_clear_valid_o``                     Always
 
 ``die_declare_o``, ``die_clear_o`` and ``die_sel_o`` carry ``DIE_SELECT``.
 
+``DIE_STATUS`` is decoded without a register from ``die_failed_mask_i`` and
+``die_excl_mask_i`` at the selected die and from ``die_fail_count_i``. The
+scheduler answers a change of ``die_sel_o`` with that die's count in the next
+cycle, so a read that directly follows a ``DIE_SELECT`` write sees the new
+die. ``EXCLUDED`` stays set after a program failure until ``CLEAR_EXCLUSION``
+is written for the die, and a failed die reads as excluded too.
+
 Error log
 ---------
 

@@ -29,10 +29,11 @@ Pipeline
 --------
 
 Issue
-   One operation is chosen per cycle in this order: channel completion,
-   dispatch, ``fail_clear``, parked address read, parity program, host read,
-   address read, program or rewrite, erase. A cycle with none of these reads
-   the die selected by ``die_sel_i``. The issue stage takes the request from
+   One operation is chosen per cycle in this order: a new ``die_sel_i``,
+   channel completion, dispatch, ``fail_clear``, parked address read, parity
+   program, host read, address read, program or rewrite, erase. In the cycle
+   that ``die_sel_i`` changes to a die of the build, the stage reads that
+   die's state word and nothing else. The issue stage takes the request from
    its input queue, allocates its pool entry, writes a read descriptor, and
    reads the die state word. It issues an operation only when every output
    queue it may push has room for it and for the operations already in the
@@ -218,10 +219,14 @@ pulses once with ``die_fail_evt_die_o``, and error 8 is logged. A threshold of
 0 never fails a die. ``die_declare_valid_i`` fails a die at once without an
 event. A failed die stays failed until reset.
 
-``die_excl_mask_o`` is the failed mask together with the dies whose latest
-program completion failed. A program that completes ok clears the die's bit,
-and so do ``die_clear_valid_i`` and ``die_declare_valid_i``. Erases leave it
-alone, and ``die_clear_valid_i`` does not clear a failed die.
+``die_excl_mask_o`` is the failed mask together with the excluded dies. A
+failed program of any kind excludes its die from the cycle after its state
+stage, before its ``prog_cpl_o`` leaves. Only ``die_clear_valid_i`` and
+``die_declare_valid_i`` lift the exclusion, and a failure in the same cycle as
+a clear wins. Programs that complete ok leave it set, because the rewrite, pad
+and summary pages of the superblock that saw the failure often land on the
+same die before the next superblock opens. Erases do not touch it, and
+``die_clear_valid_i`` does not clear a failed die.
 
 A failed die gets no new commands. A dispatch chosen before the die failed
 still goes to the channel, and its completion is processed as usual. Queued
@@ -241,9 +246,13 @@ Erase               ``erase_cpl_o`` with ``ok = 0``
 A host read of a failed die that matches a record or rewrite entry is still
 forwarded.
 
-``die_fail_count_o`` shows the failure count of ``die_sel_i``. It is updated
-whenever an operation touches that die, and in every cycle with no other
-operation.
+``die_fail_count_o`` shows the failure count of the die that ``die_sel_i``
+named in the previous cycle, so a register read in the access phase after a
+``DIE_SELECT`` write sees the new die. A change of ``die_sel_i`` takes the issue
+slot of its cycle, and the output comes from the state stage in the next
+cycle and from a register after that. The register follows every operation on
+the selected die, two cycles after its channel completion is taken. A
+selection past the build's dies is not read.
 
 Error log
 ---------
@@ -287,10 +296,15 @@ and injected uncorrectable, corrected-high, program-failure, erase-failure and
 whole-die faults. Its reference model checks that every request is
 dispatched or answered exactly once, the dispatch order rules above per die,
 forwarding and parking against the records' lifetimes, completion routing,
-failure counting, the masks and ``idle_o``. The run has directed cases, random
+failure counting, the masks, ``idle_o`` and, in every cycle, the failure count
+of the die selected in the cycle before. The run has directed cases, random
 traffic, a reset in mid-traffic with requests waiting in the first cycle
 after it, a phase with long NAND latency that fills every pool limit, and the
-dispatch-rate measurement. The bench watches the pops of the input queues
+dispatch-rate measurement. One directed case fails a pad program, checks that
+a good program on the same die leaves the die excluded, fails two more and
+then switches ``die_sel_i`` between that die and another 40 times while reads
+keep the other dies busy, reading the count in the cycle after each switch.
+The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
 leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
 default, proof and wide builds, some from a random start state. The rewrite

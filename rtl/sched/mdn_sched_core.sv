@@ -119,6 +119,9 @@ module mdn_sched_core
   die_state_t                                        wr_state_q;
   rec_addr_t                                         wr_rec_q;
   logic       [              7:0]                    fail_count_q;
+  logic       [         DieW-1:0]                    die_sel_q;
+  logic                                              sample_b_q;
+  logic                                              sample_valid;
 
   // ---------------------------------------------------------------------------
   // Issue stage
@@ -128,6 +131,9 @@ module mdn_sched_core
   logic                                              a_valid;
   logic                                              take_cpl;
   logic                                              take_dispatch;
+
+  // Read the failure count of a newly selected die
+  assign sample_valid = (die_sel_i != die_sel_q) && (32'(die_sel_i) < NumDies);
 
   mdn_sched_issue u_issue (
       .clk_i            (clk_i),
@@ -175,6 +181,7 @@ module mdn_sched_core
       .park_free_count_i(park_free_count),
       .space_i          (space_i),
       .chan_space_i     (chan_space_i),
+      .sample_valid_i   (sample_valid),
       .sample_die_i     (DieIdxW'(die_sel_i)),
       .a_valid_o        (a_valid),
       .a_op_o           (a_op),
@@ -304,7 +311,6 @@ module mdn_sched_core
   logic       [       BurstW-1:0] burst_next;
   logic       [   FailCountW-1:0] fail_next;
   logic                           failure;
-  logic                           success;
   logic                           threshold_hit;
 
   // Set and clear requests from the state stage
@@ -315,7 +321,6 @@ module mdn_sched_core
   logic                           clr_busy_b;
   logic                           set_failed_b;
   logic                           set_excl_b;
-  logic                           clr_excl_b;
   logic       [RecordsPerDie-1:0] rec_set;
   logic       [RecordsPerDie-1:0] rec_clr;
   logic                           rd_next_we;
@@ -382,7 +387,6 @@ module mdn_sched_core
 
   assign failure = (b_q.status == CST_UNCORR) || (b_q.status == CST_PROG_FAIL)
       || (b_q.status == CST_ERASE_FAIL);
-  assign success = !failure;
   assign fail_next = failure ? ((st.fail_count == '1) ? st.fail_count : st.fail_count + 1'b1) : '0;
   assign threshold_hit = failure && (fail_threshold_i != '0)
       && (fail_next >= fail_threshold_i) && !failed_q[b_q.die];
@@ -413,7 +417,6 @@ module mdn_sched_core
     clr_busy_b = 1'b0;
     set_failed_b = 1'b0;
     set_excl_b = 1'b0;
-    clr_excl_b = 1'b0;
     rec_set = '0;
     rec_clr = '0;
     rd_next_we = 1'b0;
@@ -605,7 +608,6 @@ module mdn_sched_core
               rec_clr = rec_free_mask;
               park_wake = 1'b1;
               set_excl_b = failure;
-              clr_excl_b = success;
               pg_await_set = failure && pg_data[b_pg_idx];
               if (failure && pg_data[b_pg_idx] && rw_room) begin
                 rw_push = 1'b1;
@@ -749,11 +751,11 @@ module mdn_sched_core
       if (set_failed_b) begin
         failed_q[b_q.die] <= 1'b1;
       end
+      // Keep a die excluded until firmware lifts it, and let a failure win over a
+      // clear in the same cycle, because the failure is the newer event
       excl_q <= excl_q & ~clear_mask & ~declare_mask;
-      if (set_excl_b && !clear_mask[b_q.die] && !declare_mask[b_q.die]) begin
+      if (set_excl_b) begin
         excl_q[b_q.die] <= 1'b1;
-      end else if (clr_excl_b) begin
-        excl_q[b_q.die] <= 1'b0;
       end
       if (set_rd_ne) begin
         rd_nonempty_q[b_q.die] <= 1'b1;
@@ -859,6 +861,8 @@ module mdn_sched_core
       wr_state_q <= '0;
       wr_rec_q <= '0;
       fail_count_q <= '0;
+      die_sel_q <= '0;
+      sample_b_q <= 1'b0;
     end else begin
       b_valid_q <= a_valid;
       b_q <= a_op;
@@ -874,6 +878,8 @@ module mdn_sched_core
       if (b_valid_q && 32'(b_q.die) == 32'(die_sel_i)) begin
         fail_count_q <= state_we ? state_wdata.fail_count : st.fail_count;
       end
+      die_sel_q  <= die_sel_i;
+      sample_b_q <= sample_valid;
     end
   end
 
@@ -912,7 +918,9 @@ module mdn_sched_core
 
   assign die_failed_mask_o = failed_q;
   assign die_excl_mask_o = failed_q | excl_q;
-  assign die_fail_count_o = fail_count_q;
+  // Show the count read for a new selection in its state stage, a cycle before
+  // the register has it
+  assign die_fail_count_o = sample_b_q ? st.fail_count : fail_count_q;
   assign idle_o = (rd_count == '0) && (pg_live == '0) && (busy_q == '0) && !c_valid_q
       && !c_rewrite_q && (!b_valid_q || b_q.op == OP_SAMPLE);
 
@@ -934,6 +942,8 @@ module mdn_sched_core
   `MDN_ASSERT(
       mdn_sched_core_rewrite_held,
       b_valid_q && b_q.op == OP_REWRITE |-> pg_used[b_q.pg_idx] && !pg_live[b_q.pg_idx] && pg_await[b_q.pg_idx])
+  `MDN_ASSERT(mdn_sched_core_sample_next,
+              sample_valid |=> sample_b_q && b_valid_q && b_q.op == OP_SAMPLE)
   `MDN_ASSERT_KNOWN(mdn_sched_core_a_valid_known, a_valid)
   `MDN_COVER(mdn_sched_core_cover_forward, c_valid_q && c_info_q.kind == OUT_FORWARD)
   `MDN_COVER(mdn_sched_core_cover_park, park_push)

@@ -62,6 +62,8 @@ module mdn_sched_issue
     input out_use_t                   space_i,
     input logic     [NumChannels-1:0] chan_space_i,
 
+    // Die whose failure count is read for the registers
+    input logic               sample_valid_i,
     input logic [DieIdxW-1:0] sample_die_i,
 
     // Issued operation
@@ -189,7 +191,13 @@ module mdn_sched_issue
     a_op_o.rd = hrd_i;
     a_op_o.prog = prog_i;
 
-    if (!active_i || bubble) begin
+    if (sample_valid_i) begin
+      // A new selection reads its die at once, because the register read may
+      // follow in the next cycle
+      a_valid_o  = 1'b1;
+      a_op_o.op  = OP_SAMPLE;
+      a_op_o.die = sample_die_i;
+    end else if (!active_i || bubble) begin
       a_valid_o = 1'b0;
     end else if (cpl_pick_valid && (!cpl_way_ok || !busy_i[cpl_die])) begin
       a_valid_o   = 1'b1;
@@ -275,11 +283,6 @@ module mdn_sched_issue
       a_op_o.pg_idx = pg_free_idx_i;
       a_op_o.prog.addr.die = erase_i.die;
       a_op_o.prog.addr.block = erase_i.block;
-    end else begin
-      // Refresh the selected die's failure count in an idle slot
-      a_valid_o  = 1'b1;
-      a_op_o.op  = OP_SAMPLE;
-      a_op_o.die = sample_die_i;
     end
   end
 

@@ -261,6 +261,8 @@ module tb;
   int                 m_failed_at      [    NumDies];
   bit                 m_excl           [    NumDies];
   int                 m_change_at      [    NumDies];
+  int                 m_count_at       [    NumDies];
+  int                 sel_prev;
   bit                 dead             [    NumDies];
   int                 presenting       [NumChannels];
   int                 trace_die;
@@ -697,6 +699,7 @@ module tb;
 
     // Count consecutive failures
     fail_cnt[die] = failure ? ((fail_cnt[die] == 255) ? 255 : fail_cnt[die] + 1) : 0;
+    m_count_at[die] = cycle;
     if (failure && cfg.fail_threshold != 0 && fail_cnt[die] >= int'(cfg.fail_threshold)
         && !m_failed[die]) begin
       m_failed[die] = 1;
@@ -742,7 +745,8 @@ module tb;
         e.status = (cpl.status == CST_OK) ? PS_OK : PS_FAIL;
         exp_prog[id] = e;
         req[id].pending = 1;
-        m_excl[die] = (cpl.status != CST_OK);
+        // Only firmware lifts an exclusion, so a later good program leaves it set
+        if (cpl.status != CST_OK) m_excl[die] = 1;
         set_mask_change(die);
         if (cpl.status != CST_OK && r.desc.kind == PK_DATA) begin
           req[id].failed_data = 1;
@@ -1153,6 +1157,19 @@ module tb;
         fail($sformatf("die failure event for die %0d missing", exp_evt[0]));
         void'(exp_evt.pop_front());
       end
+
+      // Failure count of the die selected in the previous cycle, as a register read
+      // in the access phase after a DIE_SELECT write sees it
+      if (sel_prev < NumDies && cycle >= m_count_at[sel_prev] + 2
+          && int'(die_fail_count) != fail_cnt[sel_prev]) begin
+        fail($sformatf(
+             "die %0d selected: failure count %0d, model %0d",
+             sel_prev,
+             die_fail_count,
+             fail_cnt[sel_prev]
+             ));
+        m_count_at[sel_prev] = cycle;
+      end
     end
 
     // Allocator model: rewrite failed data pages, then clear them
@@ -1235,6 +1252,8 @@ module tb;
     erase_cpl_ready <= rnd(0, 99) >= bp_out;
     refresh_ready <= rnd(0, 99) >= bp_out;
     err_ready <= rnd(0, 99) >= bp_out;
+
+    sel_prev = int'(die_sel);
 
     // Watchdog
     if (cycle > watchdog_limit) begin
@@ -1415,6 +1434,7 @@ module tb;
       m_failed[die] = 0;
       m_excl[die] = 0;
       m_change_at[die] = cycle + 4;
+      m_count_at[die] = cycle + 4;
       dead[die] = 0;
     end
     for (int ch = 0; ch < NumChannels; ch++) presenting[ch] = -1;
@@ -1624,6 +1644,33 @@ module tb;
       wait_cycles(5);
       if (die_excl_mask[die_d] != m_failed[die_d]) fail("directed clear: exclusion not cleared");
     end
+
+    $display("[%0d] directed: exclusion and failure count after later programs", cycle);
+    if (NumDies > 3) begin
+      lat_min = 20;
+      lat_max = 20;
+      run_failed_program(die_d, NumBlocks - 1, 0);
+      if (!m_excl[die_d] || !die_excl_mask[die_d]) begin
+        fail("directed exclusion: die not excluded after a failed program");
+      end
+      void'(add_prog(die_d, NumBlocks - 1, 1, PK_PAD, STREAM_HOST));
+      drain("good program after a failure");
+      if (die_excl_mask[die_d] != m_excl[die_d]) begin
+        fail($sformatf(
+             "directed exclusion: flag %0d after a good program, model %0d",
+             die_excl_mask[die_d],
+             m_excl[die_d]
+             ));
+      end
+      run_failed_program(die_d, NumBlocks - 1, 2);
+      run_failed_program(die_d, NumBlocks - 1, 3);
+      $display("[%0d] die %0d has failed %0d programs in a row", cycle, die_d, fail_cnt[die_d]);
+      select_under_load(die_d, die_a);
+      pulse_clear(die_d);
+      wait_cycles(5);
+      if (die_excl_mask[die_d] != m_failed[die_d])
+        fail("directed exclusion: clear did not lift it");
+    end
     cfg.fail_threshold = 0;
     lat_min = 5;
     lat_max = 60;
@@ -1634,6 +1681,50 @@ module tb;
     spurious_cpl(die_a);
     drain("spurious");
     $asserton(0, tb.dut.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+  endtask
+
+  // One pad program that fails, completed and drained
+  task automatic run_failed_program(int die, int block, int page);
+    int id;
+    p_pfail = 100;
+    id = add_prog(die, block, page, PK_PAD, STREAM_HOST);
+    while (req[id].t_cpl == Never) @(posedge clk);
+    p_pfail = 0;
+    drain("failed program");
+  endtask
+
+  // Switch the selection between two dies while reads keep the other dies busy,
+  // and read the count in the cycle after each switch
+  task automatic select_under_load(int die, int other);
+    int loaded = 0;
+    gap = 0;
+    lat_min = 5;
+    lat_max = 15;
+    for (int round = 0; round < 6; round++) begin
+      for (int target = 0; target < NumDies; target++) begin
+        if (target != die && target != other) begin
+          void'(add_host(target, NumBlocks - 1, round % PagesPerBlock, round % 4));
+        end
+      end
+    end
+    for (int step = 0; step < 40; step++) begin
+      int chosen = (step % 2 == 0) ? die : other;
+      die_sel <= DieW'(chosen);
+      wait_cycles(2);
+      if (in_dut > 0) loaded++;
+      if (int'(die_fail_count) != fail_cnt[chosen]) begin
+        fail($sformatf(
+             "die %0d selected: failure count %0d in the next cycle, model %0d",
+             chosen,
+             die_fail_count,
+             fail_cnt[chosen]
+             ));
+      end
+      wait_cycles(rnd(0, 2));
+    end
+    $display("[%0d] selection switched 40 times, %0d times with reads in flight", cycle, loaded);
+    drain("selection under load");
+    gap = 2;
   endtask
 
   // Present one completion on an idle way and expect only an error entry
