@@ -337,8 +337,11 @@ superblock record's data page count tells how many beats are valid.
 Reset
 -----
 
-While ``rst_ni`` is low, no port accepts a transfer and no valid output is
-high. Reset clears all control state. The contents of the on-chip SRAMs
+While ``rst_ni`` is low, no port accepts a transfer and no valid or ready
+output is high. In silicon the outputs fall as soon as ``rst_ni`` falls. In
+a simulation that starts every flop from a random value, a flop whose reset
+net is already low takes its reset value only at the first rising clock edge
+of the reset, so check the outputs from that edge on. Reset clears all control state. The contents of the on-chip SRAMs
 (map cache, superblock table, parity slots) are not kept.
 
 After reset the block is disabled. An APB access can start in the first

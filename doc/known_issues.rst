@@ -9,7 +9,13 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-No test fails at present.
+====================== ==========================================================
+test                   reason
+====================== ==========================================================
+tr_pool_full           With the program pool full of slow data programs, a parity
+                       program comes up to 3,507 cycles after the stripe's last
+                       write instead of within 1,200.
+====================== ==========================================================
 
 Targets not met
 ---------------

@@ -1,0 +1,197 @@
+// Transaction-level model of the host commands
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+class mdn_ref_model;
+
+  typedef struct {
+    bit              trimmed;
+    logic [63:0]     seed;
+    int unsigned     handle;
+    longint unsigned serial;
+  } lba_state_t;
+
+  longint unsigned capacity;
+
+  // Newest write or trim of each LBA in acceptance order; absent is unmapped
+  lba_state_t      lbas[int unsigned];
+
+  // LBAs that a test has made unreadable (lost data, failed die, read fault)
+  bit              unreadable[int unsigned];
+
+  // LBA and acceptance serial of every write unit, by seed
+  int unsigned     seed_lba[logic                      [63:0]];
+  longint unsigned seed_serial[logic                   [63:0]];
+
+  // LBAs below this count hold premapped data unless written or trimmed since
+  longint unsigned premapped;
+
+  // Commands holding their tag
+  mdn_ref_cmd      in_flight[int unsigned];
+
+  // Accepted write commands in acceptance order, for flush and commit checks
+  mdn_ref_cmd      writes                         [$];
+
+  // Acceptance cycle of every command, and the flushes in acceptance order
+  longint unsigned serial_cycle[longint unsigned];
+  longint unsigned flush_serials                  [$];
+
+  longint unsigned accepted;
+  longint unsigned host_units_written;
+  longint unsigned host_units_read;
+  longint unsigned rejected;
+
+  function new(longint unsigned capacity);
+    this.capacity = capacity;
+  endfunction
+
+  function void reset();
+    lbas.delete();
+    unreadable.delete();
+    in_flight.delete();
+    writes.delete();
+  endfunction
+
+  // Status codes the port may answer with; where several rejections apply the
+  // specification gives no priority, so any of them is taken
+  function logic [7:0] check_command(mdn_pkg::host_cmd_t cmd);
+    logic [ 7:0] statuses;
+    logic [32:0] end_lba;
+    statuses = '0;
+    if (cmd.op > mdn_pkg::HOST_FLUSH) begin
+      statuses[mdn_pkg::HST_BAD_OP] = 1'b1;
+    end
+    if (in_flight.exists(cmd.tag)) begin
+      statuses[mdn_pkg::HST_TAG_BUSY] = 1'b1;
+    end
+    if (cmd.op inside {mdn_pkg::HOST_READ, mdn_pkg::HOST_WRITE, mdn_pkg::HOST_TRIM}) begin
+      end_lba = 33'(cmd.lba) + 33'(cmd.count);
+      if (cmd.count == 0) begin
+        statuses[mdn_pkg::HST_ZERO_COUNT] = 1'b1;
+      end
+      if (end_lba > 33'(capacity)) begin
+        statuses[mdn_pkg::HST_RANGE] = 1'b1;
+      end
+    end
+    return statuses;
+  endfunction
+
+  function void unit_expect(int unsigned lba, output mdn_ref_cmd::unit_expect_t expected);
+    expected.uncorr_allowed = unreadable.exists(lba);
+    expected.seed = '0;
+    expected.write_handle = 0;
+    expected.write_serial = 0;
+    if (!lbas.exists(lba) && lba < premapped) begin
+      expected.kind = mdn_ref_cmd::EXPECT_DATA;
+      expected.seed = premapped_seed(lba);
+    end else if (!lbas.exists(lba) || lbas[lba].trimmed) begin
+      expected.kind = mdn_ref_cmd::EXPECT_UNMAPPED;
+    end else begin
+      expected.kind = mdn_ref_cmd::EXPECT_DATA;
+      expected.seed = lbas[lba].seed;
+      expected.write_handle = lbas[lba].handle;
+      expected.write_serial = lbas[lba].serial;
+    end
+  endfunction
+
+  // Take a command in acceptance order and apply its effect
+  function mdn_ref_cmd accept(mdn_pkg::host_cmd_t cmd, logic [63:0] seeds[],
+                              longint unsigned cycle);
+    mdn_ref_cmd entry;
+    entry = new();
+    entry.cmd = cmd;
+    entry.serial = ++accepted;
+    entry.accept_cycle = cycle;
+    entry.seeds = seeds;
+    entry.statuses = check_command(cmd);
+    serial_cycle[entry.serial] = cycle;
+    entry.rejected = entry.statuses != '0;
+    if (entry.rejected) begin
+      rejected++;
+      return entry;
+    end
+    entry.statuses[mdn_pkg::HST_OK] = 1'b1;
+    in_flight[cmd.tag] = entry;
+    case (cmd.op)
+      mdn_pkg::HOST_READ: begin
+        entry.unit_expects = new[cmd.count];
+        entry.unit_done = new[cmd.count];
+        for (int unsigned unit = 0; unit < cmd.count; unit++) begin
+          unit_expect(cmd.lba + unit, entry.unit_expects[unit]);
+          if (entry.unit_expects[unit].uncorr_allowed) begin
+            entry.statuses[mdn_pkg::HST_UNCORRECTABLE] = 1'b1;
+          end
+        end
+        host_units_read += cmd.count;
+      end
+      mdn_pkg::HOST_WRITE: begin
+        if (seeds.size() != cmd.count) begin
+          $error("ref: write %s carries %0d seeds", entry.describe(), seeds.size());
+        end
+        for (int unsigned unit = 0; unit < cmd.count; unit++) begin
+          lbas[cmd.lba+unit] = '{
+              trimmed: 1'b0,
+              seed: seeds[unit],
+              handle: cmd.handle + unit,
+              serial: entry.serial
+          };
+          seed_lba[seeds[unit]] = cmd.lba + unit;
+          seed_serial[seeds[unit]] = entry.serial;
+          unreadable.delete(cmd.lba + unit);
+        end
+        host_units_written += cmd.count;
+        writes.push_back(entry);
+      end
+      mdn_pkg::HOST_FLUSH: begin
+        flush_serials.push_back(entry.serial);
+      end
+      mdn_pkg::HOST_TRIM: begin
+        for (int unsigned unit = 0; unit < cmd.count; unit++) begin
+          lbas[cmd.lba+unit] = '{trimmed: 1'b1, seed: '0, handle: 0, serial: entry.serial};
+          unreadable.delete(cmd.lba + unit);
+        end
+      end
+      default: begin
+      end
+    endcase
+    return entry;
+  endfunction
+
+  function void complete(mdn_ref_cmd entry);
+    if (in_flight.exists(entry.cmd.tag) && in_flight[entry.cmd.tag] == entry) begin
+      in_flight.delete(entry.cmd.tag);
+    end
+  endfunction
+
+  // Expected content of an LBA now: 0 unmapped, 1 data (seed), 2 unreadable
+  function int unsigned expect_lba(int unsigned lba, output logic [63:0] seed);
+    seed = '0;
+    if (unreadable.exists(lba)) begin
+      return 2;
+    end
+    if (!lbas.exists(lba) && lba < premapped) begin
+      seed = premapped_seed(lba);
+      return 1;
+    end
+    if (!lbas.exists(lba) || lbas[lba].trimmed) begin
+      return 0;
+    end
+    seed = lbas[lba].seed;
+    return 1;
+  endfunction
+
+  // Data of a premapped LBA, as the drive's earlier writer left it
+  function logic [63:0] premapped_seed(longint unsigned lba);
+    mdn_pkg::l2p_entry_t where;
+    logic [63:0] value;
+    where = mdn_tb_mem::premapped_entry(lba);
+    return mdn_tb_nand::premapped_seed(where.die, where.block, where.page, where.sector);
+  endfunction
+
+  function void mark_unreadable(int unsigned lba);
+    unreadable[lba] = 1'b1;
+  endfunction
+
+endclass

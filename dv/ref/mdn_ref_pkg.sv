@@ -1,0 +1,15 @@
+// Reference model of the host-visible behaviour
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+package mdn_ref_pkg;
+
+  import mdn_tb_pkg::*;
+
+  `include "mdn_ref_cmd.svh"
+  `include "mdn_ref_model.svh"
+  `include "mdn_ref_layout.svh"
+
+endpackage

@@ -1,0 +1,414 @@
+// Top-level testbench of the block
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+module tb;
+
+  import mdn_pkg::*;
+  import mdn_tb_pkg::*;
+  import mdn_ref_pkg::*;
+  import mdn_tb_regs_pkg::*;
+  import mdn_tb_check_pkg::*;
+
+  // Clock and reset; reset starts high so that a random start state sees an edge
+  logic clk = 1'b1;
+  logic rst_n = 1'b1;
+  bit   enable_allowed;
+  bit   quiesced;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    mdn_tb_pkg::cycle <= mdn_tb_pkg::cycle + 1;
+  end
+
+  // Ports of the block
+  logic                            host_cmd_valid;
+  logic                            host_cmd_ready;
+  host_cmd_t                       host_cmd;
+  logic                            host_cpl_valid;
+  logic                            host_cpl_ready;
+  host_cpl_t                       host_cpl;
+  logic                            host_rel_valid;
+  logic                            host_rel_ready;
+  host_release_t                   host_rel;
+
+  logic                            dram_arvalid;
+  logic                            dram_arready;
+  logic          [     AxiIdW-1:0] dram_arid;
+  logic          [   AxiAddrW-1:0] dram_araddr;
+  logic          [            7:0] dram_arlen;
+  logic          [            2:0] dram_arsize;
+  logic          [            1:0] dram_arburst;
+  logic                            dram_rvalid;
+  logic                            dram_rready;
+  logic          [     AxiIdW-1:0] dram_rid;
+  logic          [   AxiDataW-1:0] dram_rdata;
+  logic          [            1:0] dram_rresp;
+  logic                            dram_rlast;
+  logic                            dram_awvalid;
+  logic                            dram_awready;
+  logic          [     AxiIdW-1:0] dram_awid;
+  logic          [   AxiAddrW-1:0] dram_awaddr;
+  logic          [            7:0] dram_awlen;
+  logic          [            2:0] dram_awsize;
+  logic          [            1:0] dram_awburst;
+  logic                            dram_wvalid;
+  logic                            dram_wready;
+  logic          [   AxiDataW-1:0] dram_wdata;
+  logic          [   AxiStrbW-1:0] dram_wstrb;
+  logic                            dram_wlast;
+  logic                            dram_bvalid;
+  logic                            dram_bready;
+  logic          [     AxiIdW-1:0] dram_bid;
+  logic          [            1:0] dram_bresp;
+
+  logic                            buf_arvalid;
+  logic                            buf_arready;
+  logic          [     AxiIdW-1:0] buf_arid;
+  logic          [   AxiAddrW-1:0] buf_araddr;
+  logic          [            7:0] buf_arlen;
+  logic          [            2:0] buf_arsize;
+  logic          [            1:0] buf_arburst;
+  logic                            buf_rvalid;
+  logic                            buf_rready;
+  logic          [     AxiIdW-1:0] buf_rid;
+  logic          [   AxiDataW-1:0] buf_rdata;
+  logic          [            1:0] buf_rresp;
+  logic                            buf_rlast;
+  logic                            buf_awvalid;
+  logic                            buf_awready;
+  logic          [     AxiIdW-1:0] buf_awid;
+  logic          [   AxiAddrW-1:0] buf_awaddr;
+  logic          [            7:0] buf_awlen;
+  logic          [            2:0] buf_awsize;
+  logic          [            1:0] buf_awburst;
+  logic                            buf_wvalid;
+  logic                            buf_wready;
+  logic          [   AxiDataW-1:0] buf_wdata;
+  logic          [   AxiStrbW-1:0] buf_wstrb;
+  logic                            buf_wlast;
+  logic                            buf_bvalid;
+  logic                            buf_bready;
+  logic          [     AxiIdW-1:0] buf_bid;
+  logic          [            1:0] buf_bresp;
+
+  logic          [NumChannels-1:0] chan_cmd_valid;
+  logic          [NumChannels-1:0] chan_cmd_ready;
+  chan_cmd_t     [NumChannels-1:0] chan_cmd;
+  logic          [NumChannels-1:0] chan_cpl_valid;
+  logic          [NumChannels-1:0] chan_cpl_ready;
+  chan_cpl_t     [NumChannels-1:0] chan_cpl;
+
+  logic                            apb_psel;
+  logic                            apb_penable;
+  logic                            apb_pwrite;
+  logic          [   ApbAddrW-1:0] apb_paddr;
+  logic          [   ApbDataW-1:0] apb_pwdata;
+  logic          [   ApbDataW-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            irq;
+
+  mdn_ftl u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .host_cmd_valid_i(host_cmd_valid),
+      .host_cmd_ready_o(host_cmd_ready),
+      .host_cmd_i      (host_cmd),
+      .host_cpl_valid_o(host_cpl_valid),
+      .host_cpl_ready_i(host_cpl_ready),
+      .host_cpl_o      (host_cpl),
+      .host_rel_valid_i(host_rel_valid),
+      .host_rel_ready_o(host_rel_ready),
+      .host_rel_i      (host_rel),
+      .dram_arvalid_o  (dram_arvalid),
+      .dram_arready_i  (dram_arready),
+      .dram_arid_o     (dram_arid),
+      .dram_araddr_o   (dram_araddr),
+      .dram_arlen_o    (dram_arlen),
+      .dram_arsize_o   (dram_arsize),
+      .dram_arburst_o  (dram_arburst),
+      .dram_rvalid_i   (dram_rvalid),
+      .dram_rready_o   (dram_rready),
+      .dram_rid_i      (dram_rid),
+      .dram_rdata_i    (dram_rdata),
+      .dram_rresp_i    (dram_rresp),
+      .dram_rlast_i    (dram_rlast),
+      .dram_awvalid_o  (dram_awvalid),
+      .dram_awready_i  (dram_awready),
+      .dram_awid_o     (dram_awid),
+      .dram_awaddr_o   (dram_awaddr),
+      .dram_awlen_o    (dram_awlen),
+      .dram_awsize_o   (dram_awsize),
+      .dram_awburst_o  (dram_awburst),
+      .dram_wvalid_o   (dram_wvalid),
+      .dram_wready_i   (dram_wready),
+      .dram_wdata_o    (dram_wdata),
+      .dram_wstrb_o    (dram_wstrb),
+      .dram_wlast_o    (dram_wlast),
+      .dram_bvalid_i   (dram_bvalid),
+      .dram_bready_o   (dram_bready),
+      .dram_bid_i      (dram_bid),
+      .dram_bresp_i    (dram_bresp),
+      .buf_arvalid_o   (buf_arvalid),
+      .buf_arready_i   (buf_arready),
+      .buf_arid_o      (buf_arid),
+      .buf_araddr_o    (buf_araddr),
+      .buf_arlen_o     (buf_arlen),
+      .buf_arsize_o    (buf_arsize),
+      .buf_arburst_o   (buf_arburst),
+      .buf_rvalid_i    (buf_rvalid),
+      .buf_rready_o    (buf_rready),
+      .buf_rid_i       (buf_rid),
+      .buf_rdata_i     (buf_rdata),
+      .buf_rresp_i     (buf_rresp),
+      .buf_rlast_i     (buf_rlast),
+      .buf_awvalid_o   (buf_awvalid),
+      .buf_awready_i   (buf_awready),
+      .buf_awid_o      (buf_awid),
+      .buf_awaddr_o    (buf_awaddr),
+      .buf_awlen_o     (buf_awlen),
+      .buf_awsize_o    (buf_awsize),
+      .buf_awburst_o   (buf_awburst),
+      .buf_wvalid_o    (buf_wvalid),
+      .buf_wready_i    (buf_wready),
+      .buf_wdata_o     (buf_wdata),
+      .buf_wstrb_o     (buf_wstrb),
+      .buf_wlast_o     (buf_wlast),
+      .buf_bvalid_i    (buf_bvalid),
+      .buf_bready_o    (buf_bready),
+      .buf_bid_i       (buf_bid),
+      .buf_bresp_i     (buf_bresp),
+      .chan_cmd_valid_o(chan_cmd_valid),
+      .chan_cmd_ready_i(chan_cmd_ready),
+      .chan_cmd_o      (chan_cmd),
+      .chan_cpl_valid_i(chan_cpl_valid),
+      .chan_cpl_ready_o(chan_cpl_ready),
+      .chan_cpl_i      (chan_cpl),
+      .apb_psel_i      (apb_psel),
+      .apb_penable_i   (apb_penable),
+      .apb_pwrite_i    (apb_pwrite),
+      .apb_paddr_i     (apb_paddr),
+      .apb_pwdata_i    (apb_pwdata),
+      .apb_prdata_o    (apb_prdata),
+      .apb_pready_o    (apb_pready),
+      .apb_pslverr_o   (apb_pslverr),
+      .irq_o           (irq)
+  );
+
+  // Outside world
+  mdn_tb_host u_host (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cmd_valid_o(host_cmd_valid),
+      .cmd_ready_i(host_cmd_ready),
+      .cmd_o      (host_cmd),
+      .cpl_valid_i(host_cpl_valid),
+      .cpl_ready_o(host_cpl_ready),
+      .cpl_i      (host_cpl),
+      .rel_valid_o(host_rel_valid),
+      .rel_ready_i(host_rel_ready),
+      .rel_o      (host_rel)
+  );
+
+  mdn_tb_fw u_fw (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_o   (apb_psel),
+      .penable_o(apb_penable),
+      .pwrite_o (apb_pwrite),
+      .paddr_o  (apb_paddr),
+      .pwdata_o (apb_pwdata),
+      .prdata_i (apb_prdata),
+      .pready_i (apb_pready),
+      .pslverr_i(apb_pslverr)
+  );
+
+  mdn_tb_axi_slave #(
+      .IsBuffer(1'b0),
+      .Name    ("dram")
+  ) u_dram (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .arvalid_i(dram_arvalid),
+      .arready_o(dram_arready),
+      .arid_i   (dram_arid),
+      .araddr_i (dram_araddr),
+      .arlen_i  (dram_arlen),
+      .arsize_i (dram_arsize),
+      .arburst_i(dram_arburst),
+      .rvalid_o (dram_rvalid),
+      .rready_i (dram_rready),
+      .rid_o    (dram_rid),
+      .rdata_o  (dram_rdata),
+      .rresp_o  (dram_rresp),
+      .rlast_o  (dram_rlast),
+      .awvalid_i(dram_awvalid),
+      .awready_o(dram_awready),
+      .awid_i   (dram_awid),
+      .awaddr_i (dram_awaddr),
+      .awlen_i  (dram_awlen),
+      .awsize_i (dram_awsize),
+      .awburst_i(dram_awburst),
+      .wvalid_i (dram_wvalid),
+      .wready_o (dram_wready),
+      .wdata_i  (dram_wdata),
+      .wstrb_i  (dram_wstrb),
+      .wlast_i  (dram_wlast),
+      .bvalid_o (dram_bvalid),
+      .bready_i (dram_bready),
+      .bid_o    (dram_bid),
+      .bresp_o  (dram_bresp)
+  );
+
+  mdn_tb_axi_slave #(
+      .IsBuffer(1'b1),
+      .Name    ("buffer")
+  ) u_buf (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .arvalid_i(buf_arvalid),
+      .arready_o(buf_arready),
+      .arid_i   (buf_arid),
+      .araddr_i (buf_araddr),
+      .arlen_i  (buf_arlen),
+      .arsize_i (buf_arsize),
+      .arburst_i(buf_arburst),
+      .rvalid_o (buf_rvalid),
+      .rready_i (buf_rready),
+      .rid_o    (buf_rid),
+      .rdata_o  (buf_rdata),
+      .rresp_o  (buf_rresp),
+      .rlast_o  (buf_rlast),
+      .awvalid_i(buf_awvalid),
+      .awready_o(buf_awready),
+      .awid_i   (buf_awid),
+      .awaddr_i (buf_awaddr),
+      .awlen_i  (buf_awlen),
+      .awsize_i (buf_awsize),
+      .awburst_i(buf_awburst),
+      .wvalid_i (buf_wvalid),
+      .wready_o (buf_wready),
+      .wdata_i  (buf_wdata),
+      .wstrb_i  (buf_wstrb),
+      .wlast_i  (buf_wlast),
+      .bvalid_o (buf_bvalid),
+      .bready_i (buf_bready),
+      .bid_o    (buf_bid),
+      .bresp_o  (buf_bresp)
+  );
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_chan
+    mdn_tb_chan_seq #(
+        .Channel(channel)
+    ) u_seq (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .cmd_valid_i(chan_cmd_valid[channel]),
+        .cmd_ready_o(chan_cmd_ready[channel]),
+        .cmd_i      (chan_cmd[channel]),
+        .cpl_valid_o(chan_cpl_valid[channel]),
+        .cpl_ready_i(chan_cpl_ready[channel]),
+        .cpl_o      (chan_cpl[channel])
+    );
+  end
+
+  mdn_tb_port_checks u_checks (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enable_allowed_i(enable_allowed),
+      .quiesced_i      (quiesced),
+      .host_cmd_valid_i(host_cmd_valid),
+      .host_cmd_ready_i(host_cmd_ready),
+      .host_cpl_valid_i(host_cpl_valid),
+      .host_cpl_ready_i(host_cpl_ready),
+      .host_cpl_i      (host_cpl),
+      .host_rel_ready_i(host_rel_ready),
+      .dram_arvalid_i  (dram_arvalid),
+      .dram_arready_i  (dram_arready),
+      .dram_ar_i       ({dram_arid, dram_araddr, dram_arlen, dram_arsize, dram_arburst}),
+      .dram_rready_i   (dram_rready),
+      .dram_awvalid_i  (dram_awvalid),
+      .dram_awready_i  (dram_awready),
+      .dram_aw_i       ({dram_awid, dram_awaddr, dram_awlen, dram_awsize, dram_awburst}),
+      .dram_wvalid_i   (dram_wvalid),
+      .dram_wready_i   (dram_wready),
+      .dram_w_i        ({dram_wdata, dram_wstrb, dram_wlast}),
+      .dram_bready_i   (dram_bready),
+      .buf_arvalid_i   (buf_arvalid),
+      .buf_arready_i   (buf_arready),
+      .buf_ar_i        ({buf_arid, buf_araddr, buf_arlen, buf_arsize, buf_arburst}),
+      .buf_rready_i    (buf_rready),
+      .buf_awvalid_i   (buf_awvalid),
+      .buf_awready_i   (buf_awready),
+      .buf_aw_i        ({buf_awid, buf_awaddr, buf_awlen, buf_awsize, buf_awburst}),
+      .buf_wvalid_i    (buf_wvalid),
+      .buf_wready_i    (buf_wready),
+      .buf_w_i         ({buf_wdata, buf_wstrb, buf_wlast}),
+      .buf_bready_i    (buf_bready),
+      .chan_cmd_valid_i(chan_cmd_valid),
+      .chan_cmd_ready_i(chan_cmd_ready),
+      .chan_cmd_i      (chan_cmd),
+      .chan_cpl_ready_i(chan_cpl_ready),
+      .apb_psel_i      (apb_psel),
+      .apb_penable_i   (apb_penable),
+      .apb_pready_i    (apb_pready),
+      .irq_i           (irq)
+  );
+
+  `include "tb_env.svh"
+  `include "tb_tests_basic.svh"
+  `include "tb_tests_faults.svh"
+  `include "tb_tests_perf.svh"
+  `include "tb_tests_review.svh"
+
+  // Pick the test named by +test=
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "smoke";
+    end
+    test_name = name;
+    start_watchdog();
+    $display("tb: test %s, build of %0d channels x %0d ways, W %0d, %0d superblocks of %0d pages",
+             name, NumChannels, WaysPerChannel, GroupWidth, NumBlocks, PagesPerBlock);
+    case (name)
+      "smoke": test_smoke();
+      "registers": test_registers();
+      "port_held_off": test_port_held_off();
+      "seq_write_read": test_seq_write_read();
+      "rand_rw": test_rand_rw();
+      "overwrite": test_overwrite();
+      "trim": test_trim();
+      "flush_pad": test_flush_pad();
+      "holes": test_holes();
+      "rejects": test_rejects();
+      "forward": test_forward();
+      "interrupt": test_interrupt();
+      "prog_fail": test_prog_fail();
+      "read_fault": test_read_fault();
+      "axi_error": test_axi_error();
+      "backpressure": test_backpressure();
+      "staging_order": test_staging_order();
+      "die_fail": test_die_fail();
+      "reset_alone": test_reset_alone();
+      "reset_traffic": test_reset_traffic();
+      "parity_latency": test_parity_latency();
+      "read_rate": test_read_rate();
+      "tr_lone_write": test_tr_lone_write();
+      "tr_trims_behind_write": test_tr_trims_behind_write();
+      "tr_fwd_handle": test_tr_fwd_handle();
+      "tr_two_fails": test_tr_two_fails();
+      "tr_pool_full": test_tr_pool_full();
+      "tr_slot_bound": test_tr_slot_bound();
+      default: begin
+        report_error($sformatf("tb: no test named %s", name));
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

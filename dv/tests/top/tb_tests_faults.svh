@@ -1,0 +1,288 @@
+// Fault, error and reset tests, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+task automatic read_die_status(int unsigned die, output logic [31:0] value);
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.read_reg(RegDieStatus, value);
+endtask
+
+function automatic int unsigned data_die_of_first_superblock(int unsigned skip);
+  mdn_ref_layout layout;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  return layout.data_dies[skip%layout.data_dies.size()];
+endfunction
+
+// Expect at least one error-log entry with this code
+task automatic expect_logged(logic [3:0] code, string what);
+  u_fw.read_log();
+  if (u_fw.count_log(code) == 0) begin
+    report_error($sformatf("tb: no error-log entry with code %0d (%s)", code, what));
+  end
+endtask
+
+// A data page fails to program; its units are placed again and complete
+task automatic test_prog_fail();
+  int unsigned die;
+  logic [31:0] value;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  die = data_die_of_first_superblock(1);
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, 0)] = 1'b1;
+  $display("tb: the program of die %0d block 0 page 0 will fail", die);
+  for (int unsigned lba = 0; lba < 64; lba += 4) begin
+    u_host.write(lba, 4);
+    u_host.read(lba, 4);
+  end
+  u_host.flush();
+  drain();
+  if (flash.program_failures != 1) begin
+    report_error($sformatf(
+                 "tb: %0d program failures, expected the one injected", flash.program_failures));
+  end
+  read_all(64);
+  expect_logged(ERR_PROG_FAIL, "program failure");
+  read_die_status(die, value);
+  if (!(value & DieStatusExcluded) || (value & DieStatusFailed)) begin
+    report_error($sformatf("tb: DIE_STATUS of die %0d is %08h after one program failure", die, value
+                 ));
+  end
+  u_host.write(100, 12);
+  u_host.flush();
+  drain();
+  read_all(112);
+  checkpoint(cfg.capacity);
+endtask
+
+// A read that NAND cannot correct completes as uncorrectable, and a read
+// with a high error count completes normally
+task automatic test_read_fault();
+  logic [63:0] seed;
+  mdn_tb_nand::location_t where;
+  new_world(small_capacity());
+  bring_up();
+  u_host.write(0, 16);
+  u_host.flush();
+  drain();
+  void'(model.expect_lba(5, seed));
+  if (flash.find_seed(seed, where) == 0) begin
+    report_error("tb: lba 5 is on no programmed page");
+    return;
+  end
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
+  model.mark_unreadable(5);
+  u_host.read(4, 3);
+  drain();
+  if (u_host.loc_count[LOC_UNCORR] == 0) begin
+    report_error("tb: the read of lba 5 did not complete as uncorrectable");
+  end
+  expect_logged(ERR_UNCORR, "uncorrectable read");
+  void'(model.expect_lba(9, seed));
+  void'(flash.find_seed(seed, where));
+  flash.read_corr_high_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 1'b1;
+  u_host.read(8, 4);
+  drain();
+  flash.read_uncorr_at.delete();
+  model.unreadable.delete();
+  checkpoint(cfg.capacity);
+  if (!bench_check.read_table_entry(where.block).refresh) begin
+    report_error($sformatf(
+                 "tb: superblock %0d is not flagged for refresh after a corrected read with a high error count",
+                 where.block
+                 ));
+  end
+endtask
+
+// An L2P line fetch answered with an error is logged and never used as data
+task automatic test_axi_error();
+  logic [39:0] line;
+  new_world(small_capacity());
+  bring_up();
+  u_host.write(0, 32);
+  u_host.flush();
+  drain();
+  quiesce_and_save();
+  bring_up_again_keeping_drive();
+
+  // The map cache issues a failed L2P read again, so the data comes back right
+  line = (cfg.l2p_base + 40'(20 * 4)) & ~40'h1F;
+  dram_knobs.read_error_at[line] = 1'b1;
+  dram_knobs.read_error_at[line+16] = 1'b1;
+  u_host.read(20, 1);
+  drain();
+  expect_logged(ERR_AXI, "DRAM read error");
+  u_host.read(16, 8);
+  drain();
+  dram_knobs.read_error_ppm = 20_000;
+  for (int unsigned round = 0; round < 4; round++) begin
+    read_all(32);
+  end
+  dram_knobs.read_error_ppm = 0;
+
+  // A failed write-back of an L2P line is issued again, so the map survives
+  line = (cfg.l2p_base + 40'(40 * 4)) & ~40'h1F;
+  dram_knobs.write_error_at[line] = 1'b1;
+  dram_knobs.write_error_at[line+16] = 1'b1;
+  u_host.write(40, 4);
+  u_host.flush();
+  drain();
+  checkpoint(cfg.capacity);
+  if (dram_knobs.write_error_at.exists(line) && dram_knobs.write_error_at.exists(line + 16)) begin
+    report_error("tb: the L2P line of lba 40 was never written back, so no write error was seen");
+  end
+endtask
+
+// Reset and start again over the same drive, as after a clean stop
+task automatic bring_up_again_keeping_drive();
+  reset_dut();
+  step();
+  u_fw.configure();
+  u_fw.table_load();
+  enable_allowed = 1'b1;
+  u_fw.enable();
+endtask
+
+// Random backpressure on every port
+task automatic test_backpressure();
+  new_world(small_capacity());
+  dram_knobs.random_backpressure(40);
+  buf_knobs.random_backpressure(40);
+  dram_knobs.latency(2, 60, 1, 40);
+  buf_knobs.latency(2, 60, 1, 40);
+  chan_knobs.cmd_ready_pct = 30;
+  chan_knobs.cpl_delay_max = 8;
+  u_host.cpl_ready_pct = 35;
+  u_host.cmd_gap_pct = 30;
+  bring_up();
+  random_traffic(NumBlocks > 8 ? 500 : 300, NumBlocks > 8 ? 1024 : 96, 8,
+                 NumBlocks > 8 ? 400 : 220);
+  drain(400_000);
+  read_all(NumBlocks > 8 ? 1024 : 96);
+  checkpoint(cfg.capacity);
+endtask
+
+// Reset with nothing in flight, and an APB access in the first cycle after
+task automatic test_reset_alone();
+  logic [31:0] value;
+  new_world(small_capacity());
+  bring_up();
+  u_host.write(0, 8);
+  u_host.flush();
+  drain();
+  reset_dut();
+  u_fw.write_reg(RegCapacity, 32'h55);
+  u_fw.read_reg(RegCapacity, value);
+  expect_reg("CAPACITY written in the first cycle after reset", value, 32'h55);
+  u_fw.read_reg(RegStatus, value);
+  expect_reg("STATUS after reset, IDLE aside", value & ~StatusIdle, 32'h0);
+  u_fw.read_reg(RegHostCommands, value);
+  expect_reg("HOST_COMMANDS after reset", value, 32'h0);
+  new_world(small_capacity());
+  start_drive();
+  u_host.write(0, 8);
+  u_host.read(0, 16);
+  drain();
+  checkpoint(cfg.capacity);
+endtask
+
+// Reset in the middle of traffic; nothing from before it may come back
+task automatic test_reset_traffic();
+  bit stop;
+  new_world(small_capacity());
+  chan_knobs.latency(40, 400, 200, 900);
+  bring_up();
+  stop = 1'b0;
+  fork
+    begin
+      for (int unsigned index = 0; index < 400 && !stop; index++) begin
+        int unsigned lba;
+        lba = $urandom_range(60);
+        if ($urandom_range(1)) begin
+          u_host.write(lba, $urandom_range(4, 1));
+        end else begin
+          u_host.read(lba, $urandom_range(4, 1));
+        end
+      end
+    end
+    begin
+      repeat (NumBlocks > 8 ? 3000 : 1500) step();
+      stop = 1'b1;
+      $display("tb: cycle %0d, reset with %0d commands in flight", mdn_tb_pkg::cycle,
+               u_host.outstanding());
+      u_host.abort();
+      reset_dut(20);
+    end
+  join
+  u_host.resume();
+  new_world(small_capacity());
+  start_drive();
+  random_traffic(200, 64, 4, 150);
+  drain();
+  read_all(64);
+  checkpoint(cfg.capacity);
+endtask
+
+// Slow DRAM write responses and fast reads: the summary copy must read the
+// staging beats only after their writes have been answered
+task automatic test_staging_order();
+  new_world(small_capacity());
+  dram_knobs.latency(2, 6, 2000, 4000);
+  bring_up();
+  u_host.write(0, 6);
+  u_host.flush();
+  drain();
+  u_host.write(6, 3);
+  drain();
+
+  // Fill the rest of the first superblock so that it closes at its end
+  for (int unsigned lba = 9; lba < (NumBlocks > 8 ? 200 : 100); lba += 7) begin
+    u_host.write(lba, 7);
+  end
+  drain();
+  read_all(NumBlocks > 8 ? 200 : 100);
+  checkpoint(cfg.capacity);
+endtask
+
+// A whole die fails: its programs fail until it is declared failed, and
+// every write still completes on the other dies
+task automatic test_die_fail();
+  int unsigned die;
+  logic [31:0] value;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  die = data_die_of_first_superblock(1);
+  flash.die_dead[die] = 1'b1;
+  $display("tb: die %0d is dead from the start", die);
+  for (int unsigned lba = 0; lba < 96; lba += 4) begin
+    u_host.write(lba, 4);
+  end
+  u_host.flush();
+  drain(200_000);
+  read_all(96);
+  read_die_status(die, value);
+  $display("tb: DIE_STATUS of die %0d is %08h after %0d program failures", die, value,
+           flash.program_failures);
+  if (flash.program_failures >= cfg.fail_threshold) begin
+    if (!(value & DieStatusFailed)) begin
+      report_error($sformatf(
+                   "tb: die %0d failed %0d programs in a row but is not declared failed",
+                   die,
+                   flash.program_failures
+                   ));
+    end
+    expect_logged(ERR_DIE_FAILED, "die declared failed");
+  end else if (value[15:8] != flash.program_failures) begin
+    report_error($sformatf(
+                 "tb: DIE_STATUS of die %0d counts %0d failures, %0d programs failed in a row",
+                 die,
+                 value[15:8],
+                 flash.program_failures
+                 ));
+  end
+  checkpoint(cfg.capacity);
+endtask

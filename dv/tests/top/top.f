@@ -1,0 +1,16 @@
+-f rtl/mdn_ftl.f
+-f rtl/macro_models.f
++incdir+dv/models
++incdir+dv/ref
++incdir+dv/tb
++incdir+dv/tests/top
+dv/models/mdn_tb_pkg.sv
+dv/ref/mdn_ref_pkg.sv
+dv/tb/mdn_tb_regs_pkg.sv
+dv/tb/mdn_tb_check_pkg.sv
+dv/models/mdn_tb_axi_slave.sv
+dv/models/mdn_tb_chan_seq.sv
+dv/models/mdn_tb_host.sv
+dv/models/mdn_tb_fw.sv
+dv/tb/mdn_tb_port_checks.sv
+dv/tests/top/tb.sv
