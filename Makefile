@@ -53,7 +53,7 @@ model:
 	bash model/run.sh
 
 check-tools:
-	@for tool in verilator slang $(TOOL_COMMANDS); do \
+	@for tool in verilator slang eqy yosys $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	  echo "found $$(command -v $$tool)"; \
 	done

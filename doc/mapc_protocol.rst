@@ -261,6 +261,13 @@ stated, DRAM answers in issue order.
      - The write waits in the window until the trim retires. LBA 1 ends at
        the write's address.
 
+Cases T1 to T10 are directed cases of the map cache's unit test
+(``mapc_directed``). The front end's unit test (``front_random``) checks the
+rules behind T11 and T12 on every read and write under random traffic with
+delayed retire notices: a read that hits the window gets the youngest
+write's handle, and a write never passes an older trim of its LBA. No
+directed case forces T11 or T12 at the top level.
+
 Running the models
 ------------------
 
