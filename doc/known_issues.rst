@@ -76,6 +76,25 @@ Weaknesses
   and a write keeps its slot until its pages have programmed. With 16 KiB
   writes and a 160 us page program time this caps sequential write near
   3.3 GB/s, below the 6 GB/s figure. Larger commands are not limited this way.
-- The allocator places no page of a new superblock while an older superblock
-  of the same stream still has programs outstanding, which costs about one
-  program time at each superblock change.
+- The allocator places no page of a new superblock while a data page of an
+  older superblock of the same stream still has its program outstanding,
+  because a failed data page reads its LBAs back from the staging area that
+  the new superblock reuses. This costs up to one program time at each
+  superblock change.
+- A program for a die whose two pending-program records are both in use
+  waits at the scheduler's program input, and the programs behind it on that
+  input wait too.
+- The allocator keeps two closing superblocks per stream. If both wait on
+  rewrites while the stream fills a third superblock, the stream stalls
+  until one closes. A staged P2L beat read back with an AXI error is used as
+  it is.
+- A parity unit that gets an AXI error while reading a member or writing the
+  parity logs it and still sends the parity program, so that nothing hangs.
+  That stripe's parity is then wrong.
+- The map cache's clean command writes back the lines that are dirty when
+  its walk reaches them, so map traffic must be stopped first, as the
+  quiesce sequence in the interface guide does. A DRAM that keeps failing
+  stalls translation, because failed L2P reads and writes are issued again.
+- Timing has not been checked on the whole block. Some units were
+  synthesized on their own at the slow corner, and their estimates before
+  layout met the clock. No layout run has been made.
