@@ -1,0 +1,85 @@
+Test plan
+=========
+
+Every test runs from ``make test`` on fixed seeds with assertions on. The
+manifest ``dv/tests/manifest.txt`` lists each test with its build, file list
+and seeds. Unit tests check a unit against a model written in its own
+testbench. The top-level tests drive the block through its ports with models
+of the NAND dies, channel sequencers, DRAM, buffer, host and firmware, and
+predict every result with the transaction-level reference model in
+``dv/ref``, which was written from the interface guide alone.
+
+Unit tests
+----------
+
+=========== ==============================================================
+Tests       What they cover
+=========== ==============================================================
+``lib_*``   FIFO, RAM wrappers and AXI arbiters against models, with
+            backpressure and reset in mid-traffic
+``front_*`` Intake rate, split, write window, trims that wait, read stamps
+            and the write fence, completions, errors, reset
+``mapc_*``  Lookups and updates against a flat L2P model, protocol cases T1
+            to T10, out-of-order DRAM, errors, clean, translation rate
+``alloc_*`` Placement against a model of the walk, holes, pads, flush,
+            summary row, failures and rewrites, credits, early close, XOR
+            retirement before completion
+``parity_*`` XOR contents against a model, slot hold and lending, retire
+            pointer, latency and XOR-rate measurements
+``sched_*`` Dispatch order, records and forwarding, address reads that
+            wait, failures, exclusion, pool limits, dispatch rate
+``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
+            summary copy order, table image
+``regs_*``  Every register's reset value and access, error log, interrupt
+=========== ==============================================================
+
+Top-level tests
+---------------
+
+============================== =============================================
+Tests                          What they cover
+============================== =============================================
+``top_smoke*``,                Start-up, an APB access in the first cycle
+``top_registers``,             after reset, registers, interrupt, the port
+``top_interrupt``,             held off until enable, random initial state,
+``top_port_held_off``,         rejected commands
+``top_random_init*``,
+``top_rejects*``
+``top_seq_write_read*``,       Write and read back through the NAND models,
+``top_rand_rw*``,              overwrite, trim, flush with pad pages, holes
+``top_overwrite*``,            from retired blocks, reads answered from the
+``top_trim*``,                 window and from pending programs. Each ends
+``top_flush_pad*``,            with a checkpoint that compares the L2P image,
+``top_holes*``,                the summary rows, the table image and every
+``top_forward*``               parity page with the reference model
+``top_backpressure*``,         Backpressure on every port, AXI errors,
+``top_axi_error*``,            program and read faults, a failed die, reset
+``top_prog_fail*``,            alone and in mid-traffic
+``top_read_fault``,
+``top_die_fail*``,
+``top_reset_*``
+``top_parity_latency``,        Measured figures
+``top_read_rate``,
+``top_sram_budget``
+``tr_*``                       One test for each design-review finding the
+                               main path can show
+============================== =============================================
+
+Cases for units not yet built
+-----------------------------
+
+These cases wait for the GC, reconstruction and rebuild units. Each is stated
+as a rule in the interface or design-review documents.
+
+- A host read forwarded to a GC handle, released late by the host, while
+  GC wants the handle back: the handle stays out of the pool until the
+  release.
+- A read held on a busy die while its victim is emptied and becomes
+  eligible for erase: the erase waits for the read.
+- The last relocated sectors of a rebuild job in the GC stream's open page:
+  the GC stream pads and commits them, and the rebuild finishes.
+- Wear leveling while host writes wait for credits: normal victims are
+  chosen, and host writes get credits within a stated bound.
+- A degraded read of an open stripe, a second die failure during rebuild,
+  reset in mid-rebuild and resume from the checkpoint, and a trim or
+  overwrite of an LBA whose relocation is in flight.
