@@ -75,8 +75,11 @@ handle  20     Buffer handle of the first unit; unit ``i`` uses
 
 The port accepts at most one command every second cycle. It is not ready
 while reset is asserted, while ``CTRL.ENABLE`` is clear or ``CTRL.QUIESCE``
-is set, or before the superblock table has been initialized or loaded. When the write window is
-full, a write or trim at the port waits. Commands are taken in order, so a
+is set, or before the superblock table has been initialized or loaded. At most 32 reads, writes and trims of more than one unit are in flight.
+While 32 are in flight, the port holds a further command of more than one
+unit until one of them is done, and still accepts commands of one unit and
+flushes, so ``host_cmd_ready_o`` depends on the op and count of the offered
+command. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
 read behind such a write waits too, but reads already accepted continue.
 
 Host completion port

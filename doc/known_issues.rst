@@ -9,16 +9,7 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-====================== ==========================================================
-test                   reason
-====================== ==========================================================
-tr_pool_full           With data programs of 90,000 cycles, the front end's 32
-                       unit counters are all held by writes waiting for their
-                       programs, and the write that completes a stripe is
-                       accepted at the port but waits for a counter, so its
-                       parity program comes 3,507 cycles after it instead of
-                       within 1,200.
-====================== ==========================================================
+No test fails at present.
 
 Targets not met
 ---------------
@@ -73,7 +64,7 @@ Weaknesses
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
 - The front end holds at most 32 commands of more than one unit in flight,
-  and a write keeps its slot until its pages have programmed. With 16 KiB
+  and a write keeps its counter until its pages have programmed. With 16 KiB
   writes and a 160 us page program time this caps sequential write near
   3.3 GB/s, below the 6 GB/s figure. Larger commands are not limited this way.
 - The allocator places no page of a new superblock while a data page of an

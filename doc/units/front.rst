@@ -52,6 +52,18 @@ so it never disturbs a command that holds the tag. Every read command takes
 the next read stamp in stage B, rejected ones included, and holds it until
 the host takes its command completion.
 
+A read, write or trim of more than one unit takes one of 32 unit counters in
+stage B and holds it until its last unit is done. For a write that is the
+last ``wr_done`` of its units, which can be a full program time later. At
+most 32 such commands are in flight. The port holds a command that needs a
+counter unless a counter will still be free when it reaches stage B, which
+means at least one free counter, or two while the command in stage B also
+needs one. Commands of one unit, flushes and commands with an invalid op
+code need no counter and are taken as usual while every counter is held.
+Because of this, ``host_cmd_ready_o`` depends on the op and count of the
+offered command. The free counters are kept in a register, so the path from
+``host_cmd_i`` to ``host_cmd_ready_o`` is a short decode and an AND gate.
+
 Splitter and window search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -227,8 +239,11 @@ These rules fill in what the interface description leaves to the unit.
   passes an open read. ``idle_o`` waits until it has caught up.
 - A read waits in stage B once the stamps in flight span 250, so the span
   never reaches 256.
-- A command of more than one unit needs one of 32 unit counters. When none is
-  free it waits in stage B.
+- At most 32 reads, writes and trims of more than one unit are in flight. A
+  33rd waits at the port, not ready, until a counter is free, and a command of
+  one unit or a flush offered while all 32 are held is accepted. A command
+  accepted at the port never waits for a counter. The port decides by op and
+  count alone, so a multi-unit command that its checks will reject also waits.
 - A write completes after all its units were reported by ``wr_done`` and
   every read accepted before the cycle in which its last unit was counted has
   completed.
@@ -268,7 +283,9 @@ Test               Content
 ================== ==========================================================
 ``front_directed`` Basic commands, errors, tag reuse, a busy tag, a trim
                    waiting on a lone write, a write waiting on a trim, the
-                   fence, and a full window
+                   fence, a full window, and 32 writes holding every unit
+                   counter while single-unit commands pass and a multi-unit
+                   write waits at the port
 ``front_random``   Random traffic with backpressure on every output, from a
                    random start state
 ``front_stress``   Commands longer than the window, full unit counters, a

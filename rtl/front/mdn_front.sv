@@ -88,7 +88,7 @@ module mdn_front
   logic cmd_valid;
   logic cmd_pop;
   host_cmd_t cmd_head;
-  logic slot_free;
+  logic [SlotCountW-1:0] slot_free_count;
   logic slot_alloc;
   logic [CountW-1:0] slot_count;
   logic table_hold;
@@ -108,36 +108,36 @@ module mdn_front
   logic intake_empty;
 
   mdn_front_intake u_intake (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enable_i        (cfg_i.enable && !cfg_i.quiesce),
-      .capacity_i      (cfg_i.capacity),
-      .host_cmd_valid_i(host_cmd_valid_i),
-      .host_cmd_ready_o(host_cmd_ready_o),
-      .host_cmd_i      (host_cmd_i),
-      .cmd_valid_o     (cmd_valid),
-      .cmd_pop_i       (cmd_pop),
-      .cmd_o           (cmd_head),
-      .slot_free_i     (slot_free),
-      .slot_alloc_o    (slot_alloc),
-      .slot_count_o    (slot_count),
-      .table_hold_o    (table_hold),
-      .table_we_o      (table_we),
-      .table_tag_o     (table_tag),
-      .table_word_o    (table_word),
-      .err_push_o      (intake_log),
-      .err_ready_i     (err_cpl_ready),
-      .err_cpl_o       (err_cpl),
-      .err_code_o      (intake_code),
-      .err_info_o      (intake_info),
-      .tag_free_i      (tag_free),
-      .tag_free_tag_i  (tag_free_tag),
-      .stamp_free_i    (stamp_free),
-      .stamp_free_idx_i(stamp_free_idx),
-      .stamp_next_o    (stamp_next_o),
-      .stamp_oldest_o  (stamp_oldest_o),
-      .fence_stamp_o   (fence_stamp),
-      .empty_o         (intake_empty)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (cfg_i.enable && !cfg_i.quiesce),
+      .capacity_i       (cfg_i.capacity),
+      .host_cmd_valid_i (host_cmd_valid_i),
+      .host_cmd_ready_o (host_cmd_ready_o),
+      .host_cmd_i       (host_cmd_i),
+      .cmd_valid_o      (cmd_valid),
+      .cmd_pop_i        (cmd_pop),
+      .cmd_o            (cmd_head),
+      .slot_free_count_i(slot_free_count),
+      .slot_alloc_o     (slot_alloc),
+      .slot_count_o     (slot_count),
+      .table_hold_o     (table_hold),
+      .table_we_o       (table_we),
+      .table_tag_o      (table_tag),
+      .table_word_o     (table_word),
+      .err_push_o       (intake_log),
+      .err_ready_i      (err_cpl_ready),
+      .err_cpl_o        (err_cpl),
+      .err_code_o       (intake_code),
+      .err_info_o       (intake_info),
+      .tag_free_i       (tag_free),
+      .tag_free_tag_i   (tag_free_tag),
+      .stamp_free_i     (stamp_free),
+      .stamp_free_idx_i (stamp_free_idx),
+      .stamp_next_o     (stamp_next_o),
+      .stamp_oldest_o   (stamp_oldest_o),
+      .fence_stamp_o    (fence_stamp),
+      .empty_o          (intake_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -537,7 +537,7 @@ module mdn_front
   mdn_front_slots u_slots (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .free_valid_o (slot_free),
+      .free_count_o (slot_free_count),
       .alloc_i      (slot_alloc),
       .alloc_tag_i  (table_tag),
       .alloc_count_i(slot_count),

@@ -22,9 +22,9 @@ module mdn_front_intake
     output host_cmd_t cmd_o,
 
     // Unit counter of a multi-unit command
-    input  logic              slot_free_i,
-    output logic              slot_alloc_o,
-    output logic [CountW-1:0] slot_count_o,
+    input  logic [SlotCountW-1:0] slot_free_count_i,
+    output logic                  slot_alloc_o,
+    output logic [    CountW-1:0] slot_count_o,
 
     // Tag table word of a read
     output logic                 table_hold_o,
@@ -75,6 +75,8 @@ module mdn_front_intake
   logic b_read;
   logic b_units;
   logic b_need_slot;
+  logic offer_need_slot;
+  logic slot_room;
   host_status_e b_status;
   logic cmdq_ready;
   logic span_full;
@@ -90,8 +92,13 @@ module mdn_front_intake
     end
   end
 
+  // Hold a command at the port that would find no free counter in stage B.
+  // The command in B may still take a counter, so it counts against the free ones.
+  assign offer_need_slot = needs_counter(host_cmd_i.op, host_cmd_i.count);
+  assign slot_room = slot_free_count_i > SlotCountW'(b_valid_q && b_need_slot);
+
   // Take at most one command every second cycle
-  assign host_cmd_ready_o = active_q && enable_i && !a_valid_q;
+  assign host_cmd_ready_o = active_q && enable_i && !a_valid_q && (!offer_need_slot || slot_room);
   assign cmd_accept = host_cmd_valid_i && host_cmd_ready_o;
   assign a_move = a_valid_q && (!b_valid_q || b_fire);
 
@@ -124,7 +131,7 @@ module mdn_front_intake
   assign b_units = (b_cmd_q.op == HOST_READ) || (b_cmd_q.op == HOST_WRITE) ||
       (b_cmd_q.op == HOST_TRIM);
   assign b_read = (b_cmd_q.op == HOST_READ);
-  assign b_need_slot = b_units && (b_cmd_q.count > CountW'(1));
+  assign b_need_slot = needs_counter(b_cmd_q.op, b_cmd_q.count);
 
   always_comb begin
     if (3'(b_cmd_q.op) > LastOp) begin
@@ -142,8 +149,7 @@ module mdn_front_intake
 
   // Every read takes a stamp, also a rejected one, and holds it until its completion
   assign b_error = (b_status != HST_OK);
-  assign b_fire = b_valid_q && (!b_read || !span_full) &&
-      (b_error ? err_ready_i : (cmdq_ready && (!b_need_slot || slot_free_i)));
+  assign b_fire = b_valid_q && (!b_read || !span_full) && (b_error ? err_ready_i : cmdq_ready);
   assign b_accept = b_fire && !b_error;
 
   assign slot_alloc_o = b_accept && b_need_slot;
@@ -151,8 +157,7 @@ module mdn_front_intake
 
   // Hold the table port for a read in B that has room to go, before its checks settle.
   // A read that cannot go must not hold it, or it would wait on the completions behind it.
-  assign table_hold_o = b_valid_q && b_read && !span_full && cmdq_ready &&
-      (!b_need_slot || slot_free_i);
+  assign table_hold_o = b_valid_q && b_read && !span_full && cmdq_ready;
   assign table_we_o = b_accept && b_read;
   assign table_tag_o = b_cmd_q.tag;
 
@@ -238,6 +243,10 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_tag_free, tag_free_i |-> inflight_q[tag_free_tag_i])
   `MDN_ASSERT(mdn_front_intake_count, inflight_count_q <= InflightW'(NumTags))
   `MDN_ASSERT(mdn_front_intake_free_other, tag_free_i && b_accept |-> tag_free_tag_i != b_cmd_q.tag)
+  `MDN_ASSERT(mdn_front_intake_slot_ready, b_valid_q && b_need_slot |-> slot_free_count_i != '0)
+  `MDN_COVER(mdn_front_intake_slot_held, host_cmd_valid_i && offer_need_slot && !slot_room)
+  `MDN_COVER(mdn_front_intake_slot_bypass,
+             cmd_accept && !offer_need_slot && (slot_free_count_i == '0))
   `MDN_COVER(mdn_front_intake_span_full, b_valid_q && b_read && span_full)
   `MDN_COVER(mdn_front_intake_reject, err_push_o)
 

@@ -23,10 +23,18 @@ package mdn_front_pkg;
   // Counters of multi-unit commands
   localparam int unsigned CmdSlots = 32;
   localparam int unsigned SlotIdxW = $clog2(CmdSlots);
+  localparam int unsigned SlotCountW = $clog2(CmdSlots + 1);
   localparam int unsigned NumSlotPorts = 3;
   localparam int unsigned SlotPortRead = 0;
   localparam int unsigned SlotPortTrim = 1;
   localparam int unsigned SlotPortWrite = 2;
+
+  // Tell whether a command takes a unit counter
+  function automatic logic needs_counter(host_op_e op, logic [CountW-1:0] count);
+    logic has_units;
+    has_units = (op == HOST_READ) || (op == HOST_WRITE) || (op == HOST_TRIM);
+    return has_units && (count > CountW'(1));
+  endfunction
 
   // Read stamps in flight are kept within one bitmap of 256
   localparam int unsigned StampIdxW = 8;

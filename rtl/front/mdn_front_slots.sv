@@ -10,10 +10,10 @@ module mdn_front_slots
     input logic rst_ni,
 
     // Counter allocation at intake
-    output logic              free_valid_o,
-    input  logic              alloc_i,
-    input  logic [  TagW-1:0] alloc_tag_i,
-    input  logic [CountW-1:0] alloc_count_i,
+    output logic [SlotCountW-1:0] free_count_o,
+    input  logic                  alloc_i,
+    input  logic [      TagW-1:0] alloc_tag_i,
+    input  logic [    CountW-1:0] alloc_count_i,
 
     // Unit done ports, looked up by tag
     input  logic [NumSlotPorts-1:0]           done_i,
@@ -27,6 +27,7 @@ module mdn_front_slots
 );
 
   logic [CmdSlots-1:0] valid_q;
+  logic [SlotCountW-1:0] free_count_q;
   logic [CmdSlots-1:0] uncorr_q;
   logic [CmdSlots-1:0] one_left_q;
   logic [TagW-1:0] tag_q[CmdSlots];
@@ -38,6 +39,8 @@ module mdn_front_slots
   logic [CmdSlots-1:0] dec_uncorr;
   logic [SlotIdxW-1:0] free_idx;
   logic free_found;
+  logic [NumSlotPorts-1:0] release_vec;
+  logic [SlotCountW-1:0] release_count;
 
   // Find the lowest free counter
   always_comb begin
@@ -54,8 +57,6 @@ module mdn_front_slots
       alloc_vec[free_idx] = 1'b1;
     end
   end
-
-  assign free_valid_o = free_found;
 
   // Look up each port's tag
   always_comb begin
@@ -107,6 +108,24 @@ module mdn_front_slots
     end
   end
 
+  // Count the free counters
+  always_comb begin
+    release_count = '0;
+    for (int p = 0; p < NumSlotPorts; p++) begin
+      release_vec[p] = done_i[p] && last_o[p];
+      release_count  = release_count + SlotCountW'(release_vec[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= SlotCountW'(CmdSlots);
+    end else begin
+      free_count_q <= free_count_q + release_count - SlotCountW'(alloc_i);
+    end
+  end
+
+  assign free_count_o = free_count_q;
   assign empty_o = (valid_q == '0);
 
   `MDN_ASSERT(mdn_front_slots_alloc_free, alloc_i |-> free_found)
@@ -120,6 +139,7 @@ module mdn_front_slots
               done_i[0] && done_i[2] && found_o[0] && found_o[2] |-> done_tag_i[0] != done_tag_i[2])
   `MDN_ASSERT(mdn_front_slots_ports_12,
               done_i[1] && done_i[2] && found_o[1] && found_o[2] |-> done_tag_i[1] != done_tag_i[2])
+  `MDN_ASSERT(mdn_front_slots_free_count, $countones(valid_q) == CmdSlots - 32'(free_count_q))
   `MDN_COVER(mdn_front_slots_full, valid_q == '1)
 
 endmodule

@@ -10,6 +10,7 @@ module tb;
   localparam longint WatchdogCycles = 400000;
   localparam int unsigned GcHandleBase = 32'h000F_0000;
   localparam real ReadRateTarget = 8.0;
+  localparam int UnitCounters = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -42,6 +43,7 @@ module tb;
   bit alloc_block = 1'b0;
   bit alloc_no_idle = 1'b0;
   bit alloc_no_retire = 1'b0;
+  bit alloc_hold_done = 1'b0;
   bit random_cmds = 1'b0;
   int tag_pool = 64;
   int min_count = 1;
@@ -791,6 +793,21 @@ module tb;
     return 1'b0;
   endfunction
 
+  // Commands of more than one unit whose units are not all done
+  function automatic int counters_held();
+    int n;
+    n = 0;
+    foreach (inflight[k]) begin
+      cmd_c c;
+      c = inflight[k];
+      if (c.op == HOST_FLUSH || c.count < 2) continue;
+      if (c.op == HOST_READ && c.units_done < c.count) n++;
+      if (c.op == HOST_WRITE && c.wd_units < c.count) n++;
+      if (c.op == HOST_TRIM && c.trims_accepted < c.count) n++;
+    end
+    return n;
+  endfunction
+
   function automatic bit model_busy();
     return inflight.size() != 0 || err_expect.size() != 0;
   endfunction
@@ -913,7 +930,7 @@ module tb;
     if (!wd_out_valid) begin
       foreach (pages[i]) begin
         bit ok;
-        ok = pages[i].done_due <= cyc && pct(40);
+        ok = pages[i].done_due <= cyc && pct(40) && !alloc_hold_done;
         if (pages[i].flush) begin
           // A flush reports after every earlier page
           for (int j = 0; j < i; j++) ok = 1'b0;
@@ -1170,7 +1187,7 @@ module tb;
     pad_cause_hist = {pad_cause_hist[1:0], pad_cause()};
     if (pad_req && pad_cause_hist == 3'b000) fail("pad request with no trim waiting on a write");
     if (!dut.u_window.free_valid_o) window_full_cycles++;
-    if (!dut.u_slots.free_valid_o) slots_full_cycles++;
+    if (&dut.u_slots.valid_q) slots_full_cycles++;
     if (dut.u_intake.span_full) span_full_cycles++;
     if (host_cpl_valid && !host_cpl_ready) cpl_stall_cycles++;
     // An entry can only be dropped once the log port has stalled since reset
@@ -1279,6 +1296,7 @@ module tb;
     alloc_block = 1'b0;
     alloc_no_idle = 1'b0;
     alloc_no_retire = 1'b0;
+    alloc_hold_done = 1'b0;
     random_cmds = 1'b0;
   endtask
 
@@ -1388,6 +1406,69 @@ module tb;
     alloc_no_retire = 1'b0;
     drain("directed window full", 20000);
     set_quiet();
+    phase_counters_full();
+  endtask
+
+  // Every unit counter held by a write whose pages are not reported
+  task automatic phase_counters_full();
+    int n;
+    $display("[%0d] directed: full unit counters hold multi-unit commands at the port", cyc);
+    set_quiet();
+    alloc_hold_done = 1'b1;
+    for (int i = 0; i < UnitCounters; i++) send(HOST_WRITE, 100 + i, 2 * i, 2);
+    n = 0;
+    while (gen_q.size() != 0 && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    wait_cycles(50);
+    if (counters_held() != UnitCounters) begin
+      fail($sformatf("%0d of %0d counters held after the writes", counters_held(), UnitCounters));
+    end
+
+    // Check that commands without a counter still pass
+    send(HOST_READ, 140, 70, 1);
+    send(HOST_WRITE, 141, 80, 1);
+    send(HOST_TRIM, 142, 90, 1);
+    send(HOST_FLUSH, 143, 0, 0);
+    send(HOST_READ, 144, 75, 1);
+    n = 0;
+    while (gen_q.size() != 0 && n < 100) begin
+      @(negedge clk);
+      n++;
+    end
+    if (gen_q.size() != 0) begin
+      fail($sformatf("%0d single-unit commands held with the counters full", gen_q.size()));
+    end
+    wait_cycles(200);
+    if (inflight.exists(140) || inflight.exists(144) || inflight.exists(142)) begin
+      fail("a single-unit read or trim did not complete with the counters full");
+    end
+
+    // Check that a multi-unit write waits at the port
+    send(HOST_WRITE, 150, 70, 3);
+    n = 0;
+    while (n < 300) begin
+      @(negedge clk);
+      n++;
+      if (gen_q.size() == 0) begin
+        if (counters_held() >= UnitCounters) begin
+          fail("a multi-unit write was accepted with every counter held");
+        end
+        break;
+      end
+    end
+    if (gen_q.size() != 0) begin
+      $display("[%0d] directed: multi-unit write held at the port for %0d cycles", cyc, n);
+    end
+    alloc_hold_done = 1'b0;
+    n = 0;
+    while (gen_q.size() != 0 && n < 3000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (gen_q.size() != 0) fail("the multi-unit write was not taken after the counters freed");
+    drain("directed counters full", 20000);
   endtask
 
   // Random traffic with backpressure everywhere
