@@ -33,11 +33,6 @@ reports them as known and does not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-2      The line is inside an assertion of the map cache's replay queue.
-       The mutant only fires when a merge append and a new replay list
-       start in the same cycle, which the request credit check appears to
-       prevent. Four random runs with 25% read errors never reached it, and
-       no proof has been run.
 16     Reset value of a front-end slot's remaining-unit count. The count is
        loaded at every allocation before it is read, so the mutant looks
        equivalent, but the equivalence run stayed undecided.
