@@ -519,7 +519,7 @@ module mdn_meta_table
     logic [SbWordW-1:0] bulk_rdata;
     logic [SbWordW-1:0] tail_rdata;
 
-    assign in_tail = (ram_addr >= BulkLimit);
+    assign in_tail   = (ram_addr >= BulkLimit);
     assign tail_addr = TailAddrW'(ram_addr - BulkLimit);
 
     // Remember which part answered the last read

@@ -144,11 +144,11 @@ package mdn_pkg;
   } host_op_e;
 
   typedef struct packed {
-    host_op_e             op;
-    logic [TagW-1:0]      tag;
-    logic [LbaW-1:0]      lba;
-    logic [CountW-1:0]    count;
-    logic [HandleW-1:0]   handle;
+    host_op_e           op;
+    logic [TagW-1:0]    tag;
+    logic [LbaW-1:0]    lba;
+    logic [CountW-1:0]  count;
+    logic [HandleW-1:0] handle;
   } host_cmd_t;
 
   typedef enum logic [2:0] {
@@ -166,25 +166,23 @@ package mdn_pkg;
   } host_cpl_kind_e;
 
   typedef enum logic [2:0] {
-    LOC_OWN       = 3'd0,
-    LOC_WRITE     = 3'd1,
-    LOC_GC        = 3'd2,
-    LOC_UNMAPPED  = 3'd3,
-    LOC_UNCORR    = 3'd4
+    LOC_OWN      = 3'd0,
+    LOC_WRITE    = 3'd1,
+    LOC_GC       = 3'd2,
+    LOC_UNMAPPED = 3'd3,
+    LOC_UNCORR   = 3'd4
   } unit_loc_e;
 
   typedef struct packed {
-    host_cpl_kind_e       kind;
-    logic [TagW-1:0]      tag;
-    host_status_e         status;
-    logic [CountW-1:0]    unit;
-    unit_loc_e            loc;
-    logic [HandleW-1:0]   handle;
+    host_cpl_kind_e     kind;
+    logic [TagW-1:0]    tag;
+    host_status_e       status;
+    logic [CountW-1:0]  unit;
+    unit_loc_e          loc;
+    logic [HandleW-1:0] handle;
   } host_cpl_t;
 
-  typedef struct packed {
-    logic [HandleW-1:0] handle;
-  } host_release_t;
+  typedef struct packed {logic [HandleW-1:0] handle;} host_release_t;
 
   // ---------------------------------------------------------------------------
   // Channel ports
@@ -197,11 +195,11 @@ package mdn_pkg;
   } chan_op_e;
 
   typedef struct packed {
-    chan_op_e                             op;
-    logic [WayW-1:0]                      way;
-    logic [BlockW-1:0]                    block;
-    logic [PageW-1:0]                     page;
-    logic [SectorsPerPage-1:0]            sector_mask;
+    chan_op_e                               op;
+    logic [WayW-1:0]                        way;
+    logic [BlockW-1:0]                      block;
+    logic [PageW-1:0]                       page;
+    logic [SectorsPerPage-1:0]              sector_mask;
     logic [SectorsPerPage-1:0][HandleW-1:0] handle;
   } chan_cmd_t;
 
@@ -284,21 +282,21 @@ package mdn_pkg;
   localparam int unsigned NumMapSrcs = 4;
 
   typedef struct packed {
-    map_op_e              op;
-    map_src_e             src;
-    logic [MapCtxW-1:0]   ctx;
-    logic [LbaW-1:0]      lba;
-    l2p_entry_t           new_entry;
-    l2p_entry_t           expect_entry;
+    map_op_e            op;
+    map_src_e           src;
+    logic [MapCtxW-1:0] ctx;
+    logic [LbaW-1:0]    lba;
+    l2p_entry_t         new_entry;
+    l2p_entry_t         expect_entry;
   } map_req_t;
 
   typedef struct packed {
-    map_src_e             src;
-    logic [MapCtxW-1:0]   ctx;
-    map_op_e              op;
-    l2p_entry_t           old_entry;
-    logic                 applied;
-    logic                 error;
+    map_src_e           src;
+    logic [MapCtxW-1:0] ctx;
+    map_op_e            op;
+    l2p_entry_t         old_entry;
+    logic               applied;
+    logic               error;
   } map_rsp_t;
 
   // Valid-count change of one applied update
@@ -317,11 +315,11 @@ package mdn_pkg;
   } wr_unit_kind_e;
 
   typedef struct packed {
-    wr_unit_kind_e        kind;
-    logic [LbaW-1:0]      lba;
-    logic [HandleW-1:0]   handle;
-    logic [TagW-1:0]      tag;
-    logic [WinIdxW-1:0]   win;
+    wr_unit_kind_e      kind;
+    logic [LbaW-1:0]    lba;
+    logic [HandleW-1:0] handle;
+    logic [TagW-1:0]    tag;
+    logic [WinIdxW-1:0] win;
   } wr_unit_t;
 
   typedef enum logic {
@@ -408,9 +406,9 @@ package mdn_pkg;
   } prog_desc_t;
 
   typedef enum logic [1:0] {
-    PS_OK        = 2'd0,
-    PS_FAIL      = 2'd1,
-    PS_DIE_FAIL  = 2'd2
+    PS_OK       = 2'd0,
+    PS_FAIL     = 2'd1,
+    PS_DIE_FAIL = 2'd2
   } prog_status_e;
 
   typedef struct packed {
@@ -484,12 +482,12 @@ package mdn_pkg;
 
   // Superblock record in DRAM, 128 bytes
   typedef struct packed {
-    logic [MaxDies-1:0]   member;
-    logic [MaxDies-1:0]   retired;
-    logic [GroupPosW-1:0] rotation;
-    logic [PageW-1:0]     summary_row;
-    logic [PageSeqW-1:0]  data_pages;
-    logic [7:0]           flags;
+    logic [MaxDies-1:0]                                              member;
+    logic [MaxDies-1:0]                                              retired;
+    logic [GroupPosW-1:0]                                            rotation;
+    logic [PageW-1:0]                                                summary_row;
+    logic [PageSeqW-1:0]                                             data_pages;
+    logic [7:0]                                                      flags;
     logic [SbRecordBytes*8-2*MaxDies-GroupPosW-PageW-PageSeqW-8-1:0] spare;
   } sb_record_t;
 
@@ -516,9 +514,9 @@ package mdn_pkg;
   } sb_flag_t;
 
   typedef struct packed {
-    stream_e              stream;
-    logic [BlockW-1:0]    sb;
-    logic [PageSeqW-1:0]  page_seq;
+    stream_e                             stream;
+    logic [BlockW-1:0]                   sb;
+    logic [PageSeqW-1:0]                 page_seq;
     logic [SectorsPerPage-1:0][LbaW-1:0] lba;
   } p2l_beat_t;
 
@@ -555,8 +553,8 @@ package mdn_pkg;
   } sb_rec_rsp_t;
 
   typedef struct packed {
-    logic [$clog2(SbWords)-1:0]           word;
-    logic [SbPerWord-1:0][SbEntryW-1:0]   entry;
+    logic [$clog2(SbWords)-1:0]         word;
+    logic [SbPerWord-1:0][SbEntryW-1:0] entry;
   } sb_scan_beat_t;
 
   typedef enum logic [1:0] {
@@ -597,36 +595,36 @@ package mdn_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                enable;
-    logic                quiesce;
-    logic [LbaW-1:0]     capacity;
-    logic [AxiAddrW-1:0] l2p_base;
-    logic [AxiAddrW-1:0] record_base;
-    logic [AxiAddrW-1:0] staging_base;
-    logic [AxiAddrW-1:0] table_base;
-    logic [AxiAddrW-1:0] buffer_base;
-    logic [HandleW-1:0]  parity_handle_base;
-    logic [HandleW-1:0]  pad_handle;
-    logic [HandleW-1:0]  summary_handle_base;
-    logic [HandleW-1:0]  gc_handle_base;
-    logic [HandleW-1:0]  gc_handle_count;
-    logic [HandleW-1:0]  recon_handle_base;
-    logic [15:0]         pad_idle;
-    logic [7:0]          read_burst;
-    logic [7:0]          fail_threshold;
-    logic [BlockW:0]     gc_threshold;
+    logic                   enable;
+    logic                   quiesce;
+    logic [LbaW-1:0]        capacity;
+    logic [AxiAddrW-1:0]    l2p_base;
+    logic [AxiAddrW-1:0]    record_base;
+    logic [AxiAddrW-1:0]    staging_base;
+    logic [AxiAddrW-1:0]    table_base;
+    logic [AxiAddrW-1:0]    buffer_base;
+    logic [HandleW-1:0]     parity_handle_base;
+    logic [HandleW-1:0]     pad_handle;
+    logic [HandleW-1:0]     summary_handle_base;
+    logic [HandleW-1:0]     gc_handle_base;
+    logic [HandleW-1:0]     gc_handle_count;
+    logic [HandleW-1:0]     recon_handle_base;
+    logic [15:0]            pad_idle;
+    logic [7:0]             read_burst;
+    logic [7:0]             fail_threshold;
+    logic [BlockW:0]        gc_threshold;
     logic [EraseCountW-1:0] wl_threshold;
   } cfg_t;
 
   typedef enum logic [3:0] {
-    ERR_SRC_FRONT  = 4'd0,
-    ERR_SRC_MAPC   = 4'd1,
-    ERR_SRC_ALLOC  = 4'd2,
-    ERR_SRC_PARITY = 4'd3,
-    ERR_SRC_SCHED  = 4'd4,
-    ERR_SRC_META   = 4'd5,
-    ERR_SRC_GC     = 4'd6,
-    ERR_SRC_RECON  = 4'd7,
+    ERR_SRC_FRONT   = 4'd0,
+    ERR_SRC_MAPC    = 4'd1,
+    ERR_SRC_ALLOC   = 4'd2,
+    ERR_SRC_PARITY  = 4'd3,
+    ERR_SRC_SCHED   = 4'd4,
+    ERR_SRC_META    = 4'd5,
+    ERR_SRC_GC      = 4'd6,
+    ERR_SRC_RECON   = 4'd7,
     ERR_SRC_REBUILD = 4'd8
   } err_src_e;
 

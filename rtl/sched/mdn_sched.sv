@@ -359,8 +359,8 @@ module mdn_sched
   `MDN_ASSERT(mdn_sched_par_kind, par_prog_valid_i |-> par_prog_i.kind == PK_PARITY)
   `MDN_ASSERT(mdn_sched_erase_die, erase_valid_i |-> 32'(erase_i.die) < NumDies)
   // From the second edge of a reset, when every flop has seen it even after a random start
-  `MDN_ASSERT(mdn_sched_no_ready_in_reset, !rst_ni ##1 !rst_ni |-> !host_rd_ready_o &&
-              !prog_ready_o, clk_i, 1'b1)
+  `MDN_ASSERT(mdn_sched_no_ready_in_reset,
+              !rst_ni ##1 !rst_ni |-> !host_rd_ready_o && !prog_ready_o, clk_i, 1'b1)
   `MDN_ASSERT_KNOWN(mdn_sched_idle_known, idle_o)
 
 endmodule

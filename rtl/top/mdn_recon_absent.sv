@@ -5,14 +5,14 @@
 module mdn_recon_absent
   import mdn_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       recon_valid_i,
-  output logic       recon_ready_o,
-  input  recon_req_t recon_i,
-  output logic       recon_cpl_valid_o,
-  input  logic       recon_cpl_ready_i,
-  output rd_cpl_t    recon_cpl_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       recon_valid_i,
+    output logic       recon_ready_o,
+    input  recon_req_t recon_i,
+    output logic       recon_cpl_valid_o,
+    input  logic       recon_cpl_ready_i,
+    output rd_cpl_t    recon_cpl_o
 );
 
   logic    held_q;
@@ -31,7 +31,7 @@ module mdn_recon_absent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
-      cpl_q <= '0;
+      cpl_q  <= '0;
     end else if (recon_valid_i && recon_ready_o) begin
       held_q <= 1'b1;
       cpl_q.src <= recon_i.src;
