@@ -252,7 +252,8 @@ tag already in flight                     tag busy     ``HOST_TAG``
 op code 4 to 7                            bad op       ``HOST_OP``
 ========================================= ============ ====================
 
-A rejected command changes nothing. A rejected command whose tag is in
+When several conditions apply, the status is the first of bad op, tag busy,
+zero count and range. A rejected command changes nothing. A rejected command whose tag is in
 flight does not disturb the command already holding the tag.
 
 Ordering
@@ -410,7 +411,11 @@ RECON_HANDLE    4                    Reconstruction (not in this build)
 =============== ==================== ======================================
 
 The parity-program target below holds while the buffer's read latency plus
-its write-response latency stays within 128 cycles.
+its write-response latency stays within 128 cycles and host writes arrive no
+faster than the XOR datapath takes them, one unit every 256 cycles (about
+8.5 GB/s at 533 MHz, above the 6 GB/s sequential-write figure). Writes sent
+faster queue in front of the XOR datapath, and that queueing adds to the
+figure.
 
 Performance
 -----------
@@ -438,7 +443,10 @@ Registers
 Error log
 ---------
 
-Each entry has a source, a code and 32 bits of information.
+Each entry has a source, a code and 32 bits of information. A program
+failure is logged twice, once by the scheduler, which saw the channel
+status, and once by the allocator, which rewrites the page or holds the
+parity slot.
 
 ===== ===========
 Code  Meaning

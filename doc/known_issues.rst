@@ -9,7 +9,16 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-No test fails at present.
+====================== ==========================================================
+test                   reason
+====================== ==========================================================
+top_parity_edge        With a buffer read latency of 4 to 8 cycles and a write
+                       response of 120 to 124 (read plus write response within
+                       the 128-cycle bound), a flush after one 16 KiB write
+                       programs its parity 1,252 cycles after the flush in the
+                       default build, against 1,200.
+top_parity_edge_proof  The same case in the proof build: 1,207 cycles.
+====================== ==========================================================
 
 Targets not met
 ---------------
@@ -17,7 +26,9 @@ Targets not met
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound: with a read latency under 10 cycles and
   read plus write-response latency at 128 cycles, the parity program comes
-  1,202 to 1,208 cycles after the last unit, against 1,200. The allocator
+  1,202 to 1,208 cycles after the last unit at the parity unit, and 1,252
+  cycles after the flush at the ports (``make test TESTS=top_parity_edge``),
+  against 1,200. The allocator
   sends the flush's pad units one per cycle, so the last pad unit reaches the
   parity unit 56 cycles after the data. At 64 plus 64 cycles the same case
   takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs

@@ -45,7 +45,7 @@ Offset Register    Access Reset Bits  Field         Meaning
 ====== =========== ====== ===== ===== ============= ==============================================
 0x010  CTRL        RW     0     0     ENABLE        Opens the command port once the table is ready
                                 1     QUIESCE       Stops host intake and drains the block
-0x014  STATUS      RO     0     0     ENABLED       ``CTRL.ENABLE`` and ``TABLE_READY``
+0x014  STATUS      RO     0x10  0     ENABLED       ``CTRL.ENABLE`` and ``TABLE_READY``
                                 1     TABLE_READY   The table has been initialized or loaded
                                 2     TABLE_BUSY    A table command is running
                                 3     CLEAN_BUSY    A map-cache clean is running
@@ -94,7 +94,9 @@ Offset Register             Access Reset Bits   Meaning
                                                 or erase
 0x070  FAIL_THRESHOLD       RW     4     7:0    Consecutive failures that declare a die failed
 0x074  GC_THRESHOLD         RW     4     12:0   Free superblocks at which host writes start
-                                                to spend credits
+                                                to spend credits. Write 0 while the block
+                                                has no GC unit, because nothing grants
+                                                credits then
 0x078  WL_THRESHOLD         RW     1000  13:0   Erase-count spread that starts wear leveling
 ====== ==================== ====== ===== ====== =============================================
 

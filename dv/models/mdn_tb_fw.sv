@@ -24,22 +24,15 @@ module mdn_tb_fw
 
   localparam int unsigned PollLimit = 2_000_000;
 
-  int unsigned accesses;
-  int unsigned errors;
-  log_entry_t  log_entries[$];
+  int unsigned        accesses;
+  int unsigned        errors;
+  log_entry_t         log_entries[$];
 
-  initial begin
-    psel_o = 1'b0;
-    penable_o = 1'b0;
-    pwrite_o = 1'b0;
-    paddr_o = '0;
-    pwdata_o = '0;
-  end
 
   // Completed accesses, sampled at the edge
-  bit          done_q;
-  logic [31:0] rdata_q;
-  bit          slverr_q;
+  bit                 done_q;
+  logic        [31:0] rdata_q;
+  bit                 slverr_q;
 
   always @(posedge clk_i) begin
     done_q   <= psel_o && penable_o && pready_i === 1'b1;
@@ -54,36 +47,81 @@ module mdn_tb_fw
     #1;
   endtask
 
-  // One APB transfer: setup phase, then access phases until ready
+  // One APB transfer, run by the server below. Every caller shares the one
+  // server process, so that the transfer is written out once.
+  typedef struct {
+    int unsigned id;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+  } request_t;
+
+  request_t           requests       [$];
+  int unsigned        request_serial;
+  logic        [31:0] answer_rdata   [int unsigned];
+  bit                 answer_slverr  [int unsigned];
+  event               request_posted;
+  event               request_done;
+
   task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                          output logic [31:0] rdata, output bit slverr);
-    int unsigned waits;
-    psel_o = 1'b1;
-    penable_o = 1'b0;
-    pwrite_o = write;
-    paddr_o = addr;
-    pwdata_o = wdata;
-    step();
-    penable_o = 1'b1;
-    waits = 0;
-    do begin
-      step();
-      waits++;
-      if (waits > 64) begin
-        report_error($sformatf("fw: APB access at %03h never completed", addr));
-        break;
-      end
-    end while (!done_q);
-    if (waits > 1) begin
-      $display("fw: cycle %0d APB access at %03h waited %0d cycles for pready", cycle, addr,
-               waits - 1);
+    int unsigned id;
+    id = ++request_serial;
+    requests.push_back('{id: id, write: write, addr: addr, wdata: wdata});
+    ->request_posted;
+    while (!answer_rdata.exists(
+        id
+    )) begin
+      @(request_done);
     end
-    rdata = rdata_q;
-    slverr = slverr_q;
+    rdata  = answer_rdata[id];
+    slverr = answer_slverr[id];
+    answer_rdata.delete(id);
+    answer_slverr.delete(id);
+  endtask
+
+  // Setup phase at once, then access phases until ready
+  initial begin : server
     psel_o = 1'b0;
     penable_o = 1'b0;
-    accesses++;
-  endtask
+    pwrite_o = 1'b0;
+    paddr_o = '0;
+    pwdata_o = '0;
+    forever begin
+      request_t request;
+      int unsigned waits;
+      while (requests.size() == 0) begin
+        @(request_posted);
+      end
+      request = requests.pop_front();
+      psel_o = 1'b1;
+      penable_o = 1'b0;
+      pwrite_o = request.write;
+      paddr_o = request.addr;
+      pwdata_o = request.wdata;
+      step();
+      penable_o = 1'b1;
+      waits = 0;
+      do begin
+        step();
+        waits++;
+        if (waits > 64) begin
+          report_error($sformatf("fw: APB access at %03h never completed", request.addr));
+          break;
+        end
+      end while (!done_q);
+      if (waits > 1) begin
+        $display("fw: cycle %0d APB access at %03h waited %0d cycles for pready", cycle,
+                 request.addr, waits - 1);
+      end
+      answer_rdata[request.id] = rdata_q;
+      answer_slverr[request.id] = slverr_q;
+      psel_o = 1'b0;
+      penable_o = 1'b0;
+      accesses++;
+      ->request_done;
+    end
+  end
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] unused;

@@ -157,11 +157,6 @@ module mdn_tb_host
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
-  initial begin
-    cmd_valid_o = 1'b0;
-    cmd_o = '0;
-  end
-
   // Withdraw a command that reset has overtaken
   task automatic abort();
     aborting = 1'b1;
@@ -213,9 +208,9 @@ module mdn_tb_host
 
   // Send a command with the data, tag and handles it needs. A forced tag or
   // handle leaves allocation to the test, for commands that must be refused.
-  task automatic issue(input host_op_e op, input int unsigned lba, input int unsigned count,
-                       output mdn_ref_cmd entry, input int forced_tag = -1,
-                       input int forced_handle = -1);
+  task automatic perform_issue(input host_op_e op, input int unsigned lba, input int unsigned count,
+                               output mdn_ref_cmd entry, input int forced_tag,
+                               input int forced_handle);
     host_cmd_t cmd;
     int tag;
     int unsigned first;
@@ -290,6 +285,60 @@ module mdn_tb_host
     end
   endtask
 
+  // Requests to send a command, served by one process so that the sending is
+  // written out once
+  typedef struct {
+    int unsigned id;
+    host_op_e    op;
+    int unsigned lba;
+    int unsigned count;
+    int          forced_tag;
+    int          forced_handle;
+  } request_t;
+
+  request_t    requests       [$];
+  int unsigned request_serial;
+  mdn_ref_cmd  answers        [int unsigned];
+  bit          answered       [int unsigned];
+  event        request_posted;
+  event        request_done;
+
+  task automatic issue(input host_op_e op, input int unsigned lba, input int unsigned count,
+                       output mdn_ref_cmd entry, input int forced_tag = -1,
+                       input int forced_handle = -1);
+    int unsigned id;
+    id = ++request_serial;
+    requests.push_back('{id: id, op: op, lba: lba, count: count, forced_tag: forced_tag,
+                       forced_handle: forced_handle});
+    ->request_posted;
+    while (!answered.exists(
+        id
+    )) begin
+      @(request_done);
+    end
+    entry = answers[id];
+    answers.delete(id);
+    answered.delete(id);
+  endtask
+
+  initial begin : server
+    cmd_valid_o = 1'b0;
+    cmd_o = '0;
+    forever begin
+      request_t   request;
+      mdn_ref_cmd entry;
+      while (requests.size() == 0) begin
+        @(request_posted);
+      end
+      request = requests.pop_front();
+      perform_issue(request.op, request.lba, request.count, entry, request.forced_tag,
+                    request.forced_handle);
+      answers[request.id]  = entry;
+      answered[request.id] = 1'b1;
+      ->request_done;
+    end
+  end
+
   task automatic write(input int unsigned lba, input int unsigned count);
     mdn_ref_cmd entry;
     issue(HOST_WRITE, lba, count, entry);
@@ -314,23 +363,29 @@ module mdn_tb_host
   task automatic drain(input longint unsigned limit, output bit ok);
     longint unsigned start;
     start = cycle;
-    ok = 1'b1;
-    while (active.num() != 0 || pending_rejections() != 0) begin
-      if (cycle - start > limit) begin
-        ok = 1'b0;
-        foreach (active[tag]) begin
-          fail($sformatf(
-               "%s never completed (%0d of %0d units)",
-               active[tag].describe(),
-               active[tag].units_done,
-               active[tag].unit_expects.size()
-               ));
-        end
-        return;
-      end
+    while (busy() && cycle - start <= limit) begin
       step();
     end
+    ok = !busy();
+    if (!ok) begin
+      report_stuck();
+    end
   endtask
+
+  function automatic bit busy();
+    return active.num() != 0 || pending_rejections() != 0;
+  endfunction
+
+  function automatic void report_stuck();
+    foreach (active[tag]) begin
+      fail($sformatf(
+           "%s never completed (%0d of %0d units)",
+           active[tag].describe(),
+           active[tag].units_done,
+           active[tag].unit_expects.size()
+           ));
+    end
+  endfunction
 
   function automatic int unsigned pending_rejections();
     int unsigned total;
@@ -348,8 +403,9 @@ module mdn_tb_host
     case (cpl.loc)
       LOC_OWN: begin
         seen = buffer.get_unit(entry.cmd.handle + cpl.unit);
-        return seen.is_pattern && model.seed_lba.exists(seen.seed) &&
-            model.seed_lba[seen.seed] == lba && model.seed_serial[seen.seed] > entry.serial;
+        return seen.is_pattern && model.seed_lba.exists(
+            seen.seed
+        ) && model.seed_lba[seen.seed] == lba && model.seed_serial[seen.seed] > entry.serial;
       end
       LOC_WRITE: begin
         if (!write_of_handle.exists(cpl.handle)) begin
@@ -359,7 +415,9 @@ module mdn_tb_host
         offset = lba - writer.cmd.lba;
         if (writer.serial < entry.serial || lba < writer.cmd.lba || offset >= writer.cmd.count ||
             cpl.handle != writer.cmd.handle + offset ||
-            !buffer.holds_seed(cpl.handle, writer.seeds[offset])) begin
+            !buffer.holds_seed(
+                cpl.handle, writer.seeds[offset]
+            )) begin
           return 1'b0;
         end
         forwarded_reads[writer.serial].push_back(entry);

@@ -167,11 +167,20 @@ class mdn_tb_checker;
               retired[sb][NumDies-1:0]
               ));
       end
-      if (expect_rotation_from_zero &&
-          record.rotation != GroupPosW'(opens_since_reset(order) % GroupWidth)) begin
-        error($sformatf("superblock %0d, opened as number %0d since reset, has rotation %0d, expected %0d",
-                        sb, opens_since_reset(order), record.rotation,
-                        opens_since_reset(order) % GroupWidth));
+      if (expect_rotation_from_zero && record.rotation != GroupPosW'(opens_since_reset(
+              order
+          ) % GroupWidth)) begin
+        error($sformatf(
+              "superblock %0d, opened as number %0d since reset, has rotation %0d, expected %0d",
+              sb,
+              opens_since_reset(
+                  order
+              ),
+              record.rotation,
+              opens_since_reset(
+                  order
+              ) % GroupWidth
+              ));
       end
       layout = new();
       layout.build(record.member, record.rotation);
@@ -424,8 +433,13 @@ class mdn_tb_checker;
       logic [127:0] first_seen;
       logic [127:0] first_expected;
       if (page_sector(layout.data_dies[index], sb, summary_row, 0) == null) begin
-        error($sformatf("superblock %0d: data page %0d of summary row %0d (die %0d) was never programmed",
-                        sb, index, summary_row, layout.data_dies[index]));
+        error($sformatf(
+              "superblock %0d: data page %0d of summary row %0d (die %0d) was never programmed",
+              sb,
+              index,
+              summary_row,
+              layout.data_dies[index]
+              ));
         continue;
       end
       expected_programs++;

@@ -164,9 +164,9 @@ module mdn_tb_port_checks
     end
   end
 
-  `MDN_TB_CHECK(a_apb_ready,
-                @(posedge clk_i) disable iff (!rst_ni)
-                apb_psel_i && apb_penable_i && cycles_out_of_reset >= 2 |-> apb_pready_i)
+  `MDN_TB_CHECK(
+      a_apb_ready,
+      @(posedge clk_i) disable iff (!rst_ni) apb_psel_i && apb_penable_i && cycles_out_of_reset >= 2 |-> apb_pready_i)
   `MDN_TB_CHECK(a_irq_known, @(posedge clk_i) disable iff (!rst_ni) !$isunknown(irq_i))
 
 endmodule

@@ -435,8 +435,11 @@ task automatic test_rejects();
       end
     end
     if (!matched) begin
-      report_error($sformatf("tb: host error entry code %0d has information %08h, no rejected command's op, tag and count",
-                             u_fw.log_entries[index].code, u_fw.log_entries[index].info));
+      report_error($sformatf(
+                   "tb: host error entry code %0d has information %08h, no rejected command's op, tag and count",
+                   u_fw.log_entries[index].code,
+                   u_fw.log_entries[index].info
+                   ));
     end
   end
 

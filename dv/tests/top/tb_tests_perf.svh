@@ -10,10 +10,14 @@ localparam real ReadRateTarget = 8.0;
 // 6 GB/s at 533 MHz is one 4 KiB unit every 364 cycles
 localparam int unsigned CyclesPerUnitAtTarget = 364;
 
-// Buffer latencies inside the bound of the parity target
+// Buffer latencies inside the bound of the parity target. With +parity_edge
+// the read latency is short and read plus write response sits at the bound.
 function automatic void parity_conditions();
   buf_knobs.no_backpressure();
   buf_knobs.latency(8, 64, 4, 48);
+  if ($test$plusargs("parity_edge")) begin
+    buf_knobs.latency(4, 8, 120, 124);
+  end
   dram_knobs.latency(8, 40, 4, 30);
   chan_knobs.cmd_ready_pct = 100;
   chan_knobs.latency(20, 60, 150, 400);

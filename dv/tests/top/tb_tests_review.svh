@@ -228,13 +228,18 @@ task automatic test_tr_slot_bound();
     bring_up();
     u_host.quiet = 1'b1;
     stripe_units = (GroupWidth - 1) * SectorsPerPage;
-    unit_count = NumBlocks > 8 ? 8 * stripe_units : 6 * stripe_units;
-    start = mdn_tb_pkg::cycle;
+    unit_count = 12 * stripe_units;
+    u_host.record_accepts = 1'b1;
+    u_host.accept_cycles.delete();
     for (int unsigned lba = 0; lba < unit_count; lba += 4) begin
       u_host.write(lba, 4);
     end
-    drain(600_000);
-    measured = real'(unit_count) / real'(mdn_tb_pkg::cycle - start);
+    drain(1_000_000);
+
+    // Rate at which intake goes on once the first four stripes hold the
+    // slots, from the first unit of stripe 4 to the last unit of stripe 11
+    start = u_host.accept_cycles[4*stripe_units/4];
+    measured = real'(8 * stripe_units - 4) / real'(u_host.accept_cycles[unit_count/4-1] - start);
     bound = real'((NumSlots - 1) * stripe_units) / real'(program_times[pass]);
     $display("MEASURE top_seq_write_units_per_kcycle_prog%0d=%0.3f", program_times[pass],
              measured * 1000.0);
