@@ -485,21 +485,9 @@ module mdn_meta_table
 
   // Whole 256-word macros for the bulk of the table, and the macro that wastes the fewest bits
   // for the rest (683 words: two 256x256 and three 64x256, 22 KiB instead of 24)
-  if (BulkWords == 0) begin : gen_one_ram
+  if (BulkWords == 0 || TailWords == 0) begin : gen_one_ram
     mdn_ram_sp #(
         .Words(SbWords),
-        .Width(SbWordW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
-        .rdata_o(ram_rdata)
-    );
-  end else if (TailWords == 0) begin : gen_bulk_ram
-    mdn_ram_sp #(
-        .Words(BulkWords),
         .Width(SbWordW)
     ) u_ram (
         .clk_i  (clk_i),
