@@ -2,7 +2,9 @@
 
 `include "mdn_assert.svh"
 
-module mdn_ram_2p #(
+module mdn_ram_2p
+  import mdn_ram_pkg::*;
+#(
     parameter int unsigned Words = 128,
     parameter int unsigned Width = 64,
     // Largest array kept in flops
@@ -21,36 +23,13 @@ module mdn_ram_2p #(
   localparam int unsigned NumMacros = 3;
 
   // Platform macros: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
-  localparam int unsigned MacroWordsTable[NumMacros] = '{128, 64, 32};
-  localparam int unsigned MacroWidthTable[NumMacros] = '{64, 64, 46};
-
-  function automatic int unsigned tiles(int unsigned macro_words, int unsigned macro_width);
-    return ((Words + macro_words - 1) / macro_words) * ((Width + macro_width - 1) / macro_width);
-  endfunction
-
-  function automatic longint unsigned tile_bits(int unsigned macro_words, int unsigned macro_width);
-    return longint'(tiles(macro_words, macro_width)) * macro_words * macro_width;
-  endfunction
-
-  // Choose the macro that leaves the fewest bits unused, then the fewest tiles
-  function automatic int unsigned pick_macro();
-    int unsigned best = 0;
-    longint unsigned best_bits = tile_bits(MacroWordsTable[0], MacroWidthTable[0]);
-    int unsigned best_tiles = tiles(MacroWordsTable[0], MacroWidthTable[0]);
-    for (int unsigned kind = 1; kind < NumMacros; kind++) begin
-      longint unsigned bits = tile_bits(MacroWordsTable[kind], MacroWidthTable[kind]);
-      int unsigned count = tiles(MacroWordsTable[kind], MacroWidthTable[kind]);
-      if (bits < best_bits || (bits == best_bits && count < best_tiles)) begin
-        best = kind;
-        best_bits = bits;
-        best_tiles = count;
-      end
-    end
-    return best;
-  endfunction
+  localparam macro_dims_t MacroWordsTable = {32'd0, 32'd32, 32'd64, 32'd128};
+  localparam macro_dims_t MacroWidthTable = {32'd0, 32'd46, 32'd64, 32'd64};
 
   localparam bit UseFlops = (Words * Width <= FlopBitsMax);
-  localparam int unsigned MacroKind = pick_macro();
+  localparam int unsigned MacroKind = pick_macro(
+      Words, Width, NumMacros, MacroWordsTable, MacroWidthTable
+  );
   localparam int unsigned MacroWords = MacroWordsTable[MacroKind];
   localparam int unsigned MacroWidth = MacroWidthTable[MacroKind];
   localparam int unsigned MacroAddrW = $clog2(MacroWords);

@@ -3,6 +3,7 @@
 rtl/pkg/mdn_pkg.sv
 rtl/lib/mdn_fifo.sv
 rtl/lib/mdn_rr_arb.sv
+rtl/lib/mdn_ram_pkg.sv
 rtl/lib/mdn_ram_sp.sv
 -f rtl/macro_models.f
 rtl/meta/mdn_meta_pkg.sv
