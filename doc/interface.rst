@@ -407,7 +407,8 @@ PARITY_HANDLE   20                   Parity of each slot, four per slot
 PAD_HANDLE      1                    Zeros, written by the block at enable
 SUMMARY_HANDLE  16                   Summary pages, eight per stream
 GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation (GC unit, not in this build)
-RECON_HANDLE    4                    Reconstruction (not in this build)
+RECON_HANDLE    128                  Reconstruction, 32 for each of four
+                                     reconstructions in flight
 =============== ==================== ======================================
 
 The parity-program target below holds while the buffer's read latency plus

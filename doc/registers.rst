@@ -8,7 +8,7 @@ without an error, and a write-only register reads as zero. The C header
 ``sw/mdn_regs.h`` holds the offsets and field masks under the same names with
 the prefix ``MDN_``.
 
-The configuration registers (``CAPACITY`` up to ``WL_THRESHOLD``) can be
+The configuration registers (``CAPACITY`` up to ``GC_START``, and ``WL_RATIO``) can be
 written only while ``CTRL.ENABLE`` is 0. A write to one of them while
 ``CTRL.ENABLE`` is 1 is ignored and answered with ``pslverr``. ``CTRL``,
 ``COMMAND``, ``INT_STATUS``, ``INT_ENABLE``, ``ERR_LOG_POP`` and the ``DIE_*``
@@ -98,6 +98,9 @@ Offset Register             Access Reset Bits   Meaning
                                                 has no GC unit, because nothing grants
                                                 credits then
 0x078  WL_THRESHOLD         RW     1000  13:0   Erase-count spread that starts wear leveling
+0x07C  GC_START             RW     8     12:0   Free superblocks at which GC picks victims
+0x08C  WL_RATIO             RW     4     7:0    Normal victims between two wear-leveling
+                                                victims
 ====== ==================== ====== ===== ====== =============================================
 
 Read-only status

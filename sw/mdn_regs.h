@@ -32,9 +32,11 @@
 #define MDN_FAIL_THRESHOLD_OFFSET   0x070u
 #define MDN_GC_THRESHOLD_OFFSET     0x074u
 #define MDN_WL_THRESHOLD_OFFSET     0x078u
+#define MDN_GC_START_OFFSET         0x07Cu
 #define MDN_FREE_COUNT_OFFSET       0x080u
 #define MDN_INT_STATUS_OFFSET       0x084u
 #define MDN_INT_ENABLE_OFFSET       0x088u
+#define MDN_WL_RATIO_OFFSET         0x08Cu
 #define MDN_ERR_LOG_HEAD_OFFSET     0x090u
 #define MDN_ERR_LOG_INFO_OFFSET     0x094u
 #define MDN_ERR_LOG_POP_OFFSET      0x098u
@@ -96,6 +98,8 @@
 #define MDN_FAIL_THRESHOLD_MASK         0x000000FFu
 #define MDN_GC_THRESHOLD_MASK           0x00001FFFu
 #define MDN_WL_THRESHOLD_MASK           0x00003FFFu
+#define MDN_GC_START_MASK               0x00001FFFu
+#define MDN_WL_RATIO_MASK               0x000000FFu
 #define MDN_FREE_COUNT_MASK             0x00001FFFu
 
 /* Reset values */
@@ -104,6 +108,8 @@
 #define MDN_FAIL_THRESHOLD_RESET        4u
 #define MDN_GC_THRESHOLD_RESET          4u
 #define MDN_WL_THRESHOLD_RESET          1000u
+#define MDN_GC_START_RESET              8u
+#define MDN_WL_RATIO_RESET              4u
 
 /* INT_STATUS and INT_ENABLE */
 #define MDN_INT_ERROR_LOGGED            0x00000001u

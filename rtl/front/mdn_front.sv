@@ -756,7 +756,7 @@ module mdn_front
                         cfg_i.pad_handle, cfg_i.summary_handle_base, cfg_i.gc_handle_base,
                         cfg_i.gc_handle_count, cfg_i.recon_handle_base, cfg_i.pad_idle,
                         cfg_i.read_burst, cfg_i.fail_threshold, cfg_i.gc_threshold,
-                        cfg_i.wl_threshold, intake_info[31], slot_unused_uncorr};
+                        cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio, intake_info[31], slot_unused_uncorr};
 
   // ---------------------------------------------------------------------------
   // Assertions

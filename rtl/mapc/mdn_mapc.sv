@@ -240,7 +240,7 @@ module mdn_mapc
                         cfg_i.parity_handle_base, cfg_i.pad_handle, cfg_i.summary_handle_base,
                         cfg_i.gc_handle_base, cfg_i.gc_handle_count, cfg_i.recon_handle_base,
                         cfg_i.pad_idle, cfg_i.read_burst, cfg_i.fail_threshold,
-                        cfg_i.gc_threshold, cfg_i.wl_threshold};
+                        cfg_i.gc_threshold, cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio};
 
   // The last stage needs only the request fields of its token
   logic unused_token;

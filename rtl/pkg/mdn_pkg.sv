@@ -82,6 +82,15 @@ package mdn_pkg;
   localparam int unsigned QuarterW = 2;
   localparam int unsigned XorSeqW = 8;
 
+  // GC handles, relocation and reconstruction
+  localparam int unsigned GcHandleMax = 128;
+  localparam int unsigned GcHandleIdxW = $clog2(GcHandleMax);
+  localparam int unsigned GcUnitSeqW = 16;
+  localparam int unsigned GcPagesInFlight = 32;
+  localparam int unsigned ReconInFlight = 4;
+  localparam int unsigned ReconHandlesPer = MaxGroupWidth;
+  localparam int unsigned ReconHandles = ReconInFlight * ReconHandlesPer;
+
   // Context fields carried through the map cache and the read path
   localparam int unsigned MapCtxW = 24;
   localparam int unsigned RdCtxW = 24;
@@ -259,7 +268,7 @@ package mdn_pkg;
     BUF_PORT_PARITY = 2'd0,
     BUF_PORT_META   = 2'd1,
     BUF_PORT_RECON  = 2'd2,
-    BUF_PORT_SPARE  = 2'd3
+    BUF_PORT_GC     = 2'd3
   } buf_port_e;
 
   // ---------------------------------------------------------------------------
@@ -491,6 +500,9 @@ package mdn_pkg;
     logic [SbRecordBytes*8-2*MaxDies-GroupPosW-PageW-PageSeqW-8-1:0] spare;
   } sb_record_t;
 
+  // Bits of the superblock record's flags
+  localparam int unsigned RecFlagUnprotected = 0;
+
   typedef struct packed {
     logic [BlockW-1:0] sb;
     sb_state_e         from_state;
@@ -582,6 +594,23 @@ package mdn_pkg;
     logic [DieW-1:0]   die_filter;
   } reloc_job_t;
 
+  // Stripe that owns a parity slot, from the slot's take until its release
+  typedef struct packed {
+    logic              valid;
+    logic              held;
+    stream_e           stream;
+    logic [BlockW-1:0] sb;
+    logic [PageW-1:0]  row;
+    logic [DieW-1:0]   group_base;
+  } slot_stripe_t;
+
+  // End of a relocation job: every unit it handed over has committed
+  typedef struct packed {
+    reloc_kind_e       kind;
+    logic [BlockW-1:0] sb;
+    logic              lost;
+  } reloc_done_t;
+
   // One relocated unit handed to the GC stream
   typedef struct packed {
     logic [LbaW-1:0]    lba;
@@ -589,6 +618,21 @@ package mdn_pkg;
     l2p_entry_t         source;
     logic               lost;
   } gc_unit_t;
+
+  // XOR of one buffer handle into a lent quarter, for reconstruction
+  typedef struct packed {
+    quarter_t           qtr;
+    logic [HandleW-1:0] handle;
+    logic               first;
+    logic               last;
+    logic [HandleW-1:0] dest_handle;
+  } recon_xor_t;
+
+  // Quarter written out to its destination handle, or failed on the buffer
+  typedef struct packed {
+    quarter_t qtr;
+    logic     error;
+  } recon_xor_done_t;
 
   // ---------------------------------------------------------------------------
   // Registers, configuration and error log
@@ -614,6 +658,8 @@ package mdn_pkg;
     logic [7:0]             fail_threshold;
     logic [BlockW:0]        gc_threshold;
     logic [EraseCountW-1:0] wl_threshold;
+    logic [BlockW:0]        gc_start;
+    logic [7:0]             wl_ratio;
   } cfg_t;
 
   typedef enum logic [3:0] {
@@ -642,7 +688,9 @@ package mdn_pkg;
     ERR_LOST         = 4'd10,
     ERR_PARITY_FAIL  = 4'd11,
     ERR_SPURIOUS_CPL = 4'd12,
-    ERR_REWRITE_FULL = 4'd13
+    ERR_REWRITE_FULL = 4'd13,
+    ERR_GC_PINNED    = 4'd14,
+    ERR_NOT_EMPTY    = 4'd15
   } err_code_e;
 
   typedef struct packed {

@@ -94,6 +94,8 @@ module mdn_regs
   localparam logic [ApbAddrW-1:0] AddrFailThreshold = 12'h070;
   localparam logic [ApbAddrW-1:0] AddrGcThreshold = 12'h074;
   localparam logic [ApbAddrW-1:0] AddrWlThreshold = 12'h078;
+  localparam logic [ApbAddrW-1:0] AddrGcStart = 12'h07C;
+  localparam logic [ApbAddrW-1:0] AddrWlRatio = 12'h08C;
   localparam logic [ApbAddrW-1:0] AddrFreeCount = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrIntStatus = 12'h084;
   localparam logic [ApbAddrW-1:0] AddrIntEnable = 12'h088;
@@ -114,6 +116,8 @@ module mdn_regs
   localparam logic [7:0] FailThresholdReset = 8'd4;
   localparam logic [BlockW:0] GcThresholdReset = (BlockW + 1)'(4);
   localparam logic [EraseCountW-1:0] WlThresholdReset = EraseCountW'(1000);
+  localparam logic [BlockW:0] GcStartReset = (BlockW + 1)'(8);
+  localparam logic [7:0] WlRatioReset = 8'd4;
 
   // Interrupt bits
   localparam int unsigned IntErrorLogged = 0;
@@ -158,6 +162,8 @@ module mdn_regs
   logic [7:0] fail_threshold_q;
   logic [BlockW:0] gc_threshold_q;
   logic [EraseCountW-1:0] wl_threshold_q;
+  logic [BlockW:0] gc_start_q;
+  logic [7:0] wl_ratio_q;
 
   // Commands
   logic table_cmd_valid_q;
@@ -210,7 +216,8 @@ module mdn_regs
       AddrStagingBaseLo, AddrStagingBaseHi, AddrTableBaseLo, AddrTableBaseHi,
       AddrBufferBaseLo, AddrBufferBaseHi, AddrParityHandle, AddrPadHandle,
       AddrSummaryHandle, AddrGcHandle, AddrGcHandleCount, AddrReconHandle, AddrPadIdle,
-      AddrReadBurst, AddrFailThreshold, AddrGcThreshold, AddrWlThreshold:
+      AddrReadBurst, AddrFailThreshold, AddrGcThreshold, AddrWlThreshold, AddrGcStart,
+      AddrWlRatio:
       cfg_reg = 1'b1;
       AddrFreeCount, AddrIntStatus, AddrIntEnable, AddrErrLogHead, AddrErrLogInfo,
       AddrErrLogPop, AddrErrLogCount, AddrDieSelect, AddrDieStatus, AddrDieCommand:
@@ -250,6 +257,8 @@ module mdn_regs
       fail_threshold_q <= FailThresholdReset;
       gc_threshold_q <= GcThresholdReset;
       wl_threshold_q <= WlThresholdReset;
+      gc_start_q <= GcStartReset;
+      wl_ratio_q <= WlRatioReset;
       int_enable_q <= '0;
       die_select_q <= '0;
     end else if (wr_ok) begin
@@ -280,6 +289,8 @@ module mdn_regs
         AddrFailThreshold: fail_threshold_q <= pwdata_i[7:0];
         AddrGcThreshold: gc_threshold_q <= pwdata_i[BlockW:0];
         AddrWlThreshold: wl_threshold_q <= pwdata_i[EraseCountW-1:0];
+        AddrGcStart: gc_start_q <= pwdata_i[BlockW:0];
+        AddrWlRatio: wl_ratio_q <= pwdata_i[7:0];
         AddrIntEnable: int_enable_q <= pwdata_i[NumInts-1:0];
         AddrDieSelect: die_select_q <= pwdata_i[DieW-1:0];
         default: ;
@@ -307,7 +318,9 @@ module mdn_regs
           read_burst: read_burst_q,
           fail_threshold: fail_threshold_q,
           gc_threshold: gc_threshold_q,
-          wl_threshold: wl_threshold_q
+          wl_threshold: wl_threshold_q,
+          gc_start: gc_start_q,
+          wl_ratio: wl_ratio_q
       };
 
   // Start table and clean commands, ignoring them while one is running
@@ -500,6 +513,8 @@ module mdn_regs
       AddrFailThreshold: rdata = ApbDataW'(fail_threshold_q);
       AddrGcThreshold: rdata = ApbDataW'(gc_threshold_q);
       AddrWlThreshold: rdata = ApbDataW'(wl_threshold_q);
+      AddrGcStart: rdata = ApbDataW'(gc_start_q);
+      AddrWlRatio: rdata = ApbDataW'(wl_ratio_q);
       AddrFreeCount: rdata = ApbDataW'(free_count_i);
       AddrIntStatus: rdata = ApbDataW'(int_status_q);
       AddrIntEnable: rdata = ApbDataW'(int_enable_q);

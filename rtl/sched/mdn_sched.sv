@@ -336,7 +336,7 @@ module mdn_sched
                         cfg_i.buffer_base, cfg_i.parity_handle_base, cfg_i.pad_handle,
                         cfg_i.summary_handle_base, cfg_i.gc_handle_base, cfg_i.gc_handle_count,
                         cfg_i.recon_handle_base, cfg_i.pad_idle, cfg_i.gc_threshold,
-                        cfg_i.wl_threshold};
+                        cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio};
 
   assign idle_o = core_idle && out_idle && (hrd_count == '0) && (ard_count == '0)
       && (prog_count == '0) && (par_count == '0) && (erase_count == '0) && (clear_count == '0);

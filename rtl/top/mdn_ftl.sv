@@ -860,7 +860,7 @@ module mdn_ftl
     assign dram_b_ready[port] = 1'b1;
   end
 
-  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_SPARE); port++) begin : g_buf_idle
+  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_GC); port++) begin : g_buf_idle
     assign buf_ar_valid[port] = 1'b0;
     assign buf_ar[port] = '0;
     assign buf_r_ready[port] = 1'b1;
