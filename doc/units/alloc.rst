@@ -23,6 +23,8 @@ Module                    Job
                           map update queue
 ``mdn_alloc_cpl``         Program completions, the ``wr_done`` queue, slot
                           release, flags, retired blocks and rewrites
+``mdn_alloc_commit``      Pages owed per slot, slot release, stripe of each
+                          slot, GC commit count
 ========================= ====================================================
 
 The unit holds no RAM. All storage is in flops, and no array passes 1 Kbit.
@@ -273,6 +275,35 @@ A finished flush enters the same queue as ``WD_FLUSH`` and leaves after the
 host XOR requests owed when it was queued have retired. It needs no map
 wait, because the units ahead of it waited already. ``wr_done`` therefore
 leaves in queue order and ``WD_FLUSH`` never overtakes an earlier unit.
+
+Stripe commits and slot release
+-------------------------------
+
+``mdn_alloc_commit`` counts, for each parity slot, the pages of its stripe
+(data, pad and summary pages) that have gone to the scheduler and not yet
+reported. When the parity program of a stripe reports, the completion stage
+owes the slot's release, and the release goes to the parity unit only once
+every page of the stripe has reported too. A released slot is therefore a
+stripe that is fully on NAND. A hold owed but not yet shown by the parity
+unit counts as held, so at most one slot is held.
+
+``slot_stripe_o[s]`` shows the stripe that owns slot ``s`` (its stream,
+superblock, row and group base) from its first page until the release, and
+the held flag after a release with hold. The reconstruction unit uses it to
+tell a stripe whose parity is not on NAND yet.
+
+The GC stream's stripes are kept in the order they took their slots, each
+with the number of GC units placed up to its last data page. GC units are
+counted from reset in the order the port accepts them. When the oldest
+stripe has been released, ``gc_committed_o`` takes its end count, so the
+output is the number of GC units whose stripes are all on NAND. A failed GC
+data page moves its units to a later stripe, so after one the count stops
+until the GC stream has drained (idle with no stripe open), and then jumps
+to the number of units accepted.
+
+``stripe_pad_req_i[stream]`` starts a stripe pad of that stream on its rising
+edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
+a host data unit waits at the port for want of credits.
 
 Credits, close requests and status
 ----------------------------------

@@ -4,4 +4,5 @@ rtl/alloc/mdn_alloc_rec.sv
 rtl/alloc/mdn_alloc_stream.sv
 rtl/alloc/mdn_alloc_issue.sv
 rtl/alloc/mdn_alloc_cpl.sv
+rtl/alloc/mdn_alloc_commit.sv
 rtl/alloc/mdn_alloc.sv

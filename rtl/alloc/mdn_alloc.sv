@@ -26,6 +26,10 @@ module mdn_alloc
     input  gc_unit_t gc_unit_i,
     input  logic     gc_pad_req_i,
     output logic     gc_idle_o,
+    output logic [GcUnitSeqW-1:0] gc_committed_o,
+
+    // Stripe pads asked for by reconstruction, per stream
+    input logic [1:0] stripe_pad_req_i,
 
     // Map updates
     output logic     map_req_valid_o,
@@ -62,6 +66,7 @@ module mdn_alloc
     input  logic                                slot_free_ready_i,
     output slot_free_t                          slot_free_o,
     input  logic                                held_valid_i,
+    output slot_stripe_t [NumSlots-1:0]         slot_stripe_o,
 
     // P2L beats, staged LBAs of a failed page and summary copies
     output logic         p2l_valid_o,
@@ -103,8 +108,9 @@ module mdn_alloc
     input logic [NumDies-1:0] die_excl_mask_i,
 
     // Host credits granted by GC victims
-    input logic                   credit_valid_i,
-    input logic [ValidCountW-1:0] credit_i,
+    input  logic                   credit_valid_i,
+    input  logic [ValidCountW-1:0] credit_i,
+    output logic                   credit_wait_o,
 
     // Early close of superblocks holding a failed die
     input  logic            close_req_valid_i,
@@ -140,6 +146,15 @@ module mdn_alloc
   logic host_allow;
   logic gc_pad_q;
   logic gc_pad_pulse;
+  logic [1:0] stripe_pad_q;
+  logic [1:0] stripe_pad_pulse;
+
+  // Slot release through commit tracking
+  logic cpl_free_valid;
+  logic cpl_free_ready;
+  slot_free_t cpl_free;
+  logic hold_pending;
+  logic gc_drained;
 
   // Stream to shared stages
   logic [NumStreams-1:0] open_req;
@@ -270,16 +285,23 @@ module mdn_alloc
     end
   end
 
-  // Take the GC pad request on its rising edge
+  // Report host units held back for want of credits
+  assign credit_wait_o = active_q && throttle && (credit_q == '0) && wr_unit_valid_i &&
+                         (wr_unit_i.kind == WU_DATA);
+
+  // Take the pad requests on their rising edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_pad_q <= 1'b0;
+      stripe_pad_q <= '0;
     end else begin
       gc_pad_q <= gc_pad_req_i;
+      stripe_pad_q <= stripe_pad_req_i;
     end
   end
 
   assign gc_pad_pulse = gc_pad_req_i && !gc_pad_q;
+  assign stripe_pad_pulse = stripe_pad_req_i & ~stripe_pad_q;
   assign close_req_ready_o = active_q;
 
   mdn_alloc_stream #(
@@ -294,7 +316,7 @@ module mdn_alloc
       .unit_flush_i      (wr_unit_i.kind == WU_FLUSH),
       .unit_allow_i      (host_allow),
       .pad_req_i         (pad_req_i),
-      .stripe_pad_i      (1'b0),
+      .stripe_pad_i      (stripe_pad_pulse[STREAM_HOST]),
       .flush_done_valid_o(flush_done_valid),
       .flush_done_ready_i(flush_done_ready),
       .flush_tag_o       (flush_tag),
@@ -352,7 +374,7 @@ module mdn_alloc
       .unit_flush_i      (1'b0),
       .unit_allow_i      (1'b1),
       .pad_req_i         (1'b0),
-      .stripe_pad_i      (gc_pad_pulse),
+      .stripe_pad_i      (gc_pad_pulse || stripe_pad_pulse[STREAM_GC]),
       .flush_done_valid_o(unused_gc_flush_valid),
       .flush_done_ready_i(1'b0),
       .flush_tag_o       (unused_gc_flush_tag),
@@ -576,10 +598,10 @@ module mdn_alloc
       .flush_done_valid_i(flush_done_valid),
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
-      .held_valid_i      (held_valid_i),
-      .slot_free_valid_o (slot_free_valid_o),
-      .slot_free_ready_i (slot_free_ready_i),
-      .slot_free_o       (slot_free_o),
+      .held_valid_i      (held_valid_i || hold_pending),
+      .slot_free_valid_o (cpl_free_valid),
+      .slot_free_ready_i (cpl_free_ready),
+      .slot_free_o       (cpl_free),
       .flag_valid_o      (flag_valid_o),
       .flag_ready_i      (flag_ready_i),
       .flag_o            (flag_o),
@@ -601,6 +623,32 @@ module mdn_alloc
   );
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
+
+  // Release a slot only after every page of its stripe has reported
+  assign gc_drained = gc_idle_o && !gc_unit_valid_i;
+
+  mdn_alloc_commit u_commit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (slot_take_o),
+      .take_stream_i (slot_grant[STREAM_GC] ? STREAM_GC : STREAM_HOST),
+      .take_slot_i   (slot_i),
+      .issue_i       (prog_valid_o && prog_ready_i),
+      .issue_desc_i  (prog_o),
+      .cpl_i         (prog_cpl_valid_i && prog_cpl_ready_o),
+      .cpl_desc_i    (prog_cpl_i),
+      .free_valid_i  (cpl_free_valid),
+      .free_ready_o  (cpl_free_ready),
+      .free_i        (cpl_free),
+      .free_valid_o  (slot_free_valid_o),
+      .free_ready_i  (slot_free_ready_i),
+      .free_o        (slot_free_o),
+      .hold_pending_o(hold_pending),
+      .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
+      .gc_drained_i  (gc_drained),
+      .slot_stripe_o (slot_stripe_o),
+      .gc_committed_o(gc_committed_o)
+  );
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
 

@@ -265,6 +265,10 @@ module mdn_ftl
   logic                                     parity_idle;
   logic                                     host_idle;
   logic                                     gc_idle;
+  logic          [GcUnitSeqW-1:0]           gc_committed;
+  logic          [           1:0]           stripe_pad_req;
+  slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
+  logic                                     credit_wait;
   logic                                     evt_lookup;
   logic                                     evt_miss;
   logic                                     evt_read;
@@ -499,6 +503,8 @@ module mdn_ftl
       .gc_unit_i         ('0),
       .gc_pad_req_i      (1'b0),
       .gc_idle_o         (gc_idle),
+      .gc_committed_o    (gc_committed),
+      .stripe_pad_req_i  (stripe_pad_req),
       .map_req_valid_o   (map_src_req_valid[MSRC_ALLOC]),
       .map_req_ready_i   (map_src_req_ready[MSRC_ALLOC]),
       .map_req_o         (map_src_req[MSRC_ALLOC]),
@@ -529,6 +535,7 @@ module mdn_ftl
       .slot_free_ready_i (slot_free_ready),
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
+      .slot_stripe_o     (slot_stripe),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -564,6 +571,7 @@ module mdn_ftl
       .die_excl_mask_i   (die_excl_mask),
       .credit_valid_i    (1'b0),
       .credit_i          ('0),
+      .credit_wait_o     (credit_wait),
       .close_req_valid_i (1'b0),
       .close_req_ready_o (close_req_ready),
       .close_req_die_i   ('0),
@@ -831,6 +839,9 @@ module mdn_ftl
     open_valid,
     open_sb,
     gc_idle,
+    gc_committed,
+    slot_stripe,
+    credit_wait,
     gc_fwd_valid,
     gc_fwd_handle,
     die_fail_evt_die,
@@ -838,6 +849,7 @@ module mdn_ftl
     host_rel_i
   };
 
+  assign stripe_pad_req = '0;
   assign claim_valid[1] = 1'b0;
   assign claim[1] = '0;
   assign claim_rsp_ready[1] = 1'b1;

@@ -72,6 +72,9 @@ module tb;
   gc_unit_t                                    gc_unit;
   logic                                        gc_pad_req;
   logic                                        gc_idle;
+  logic [GcUnitSeqW-1:0]                       gc_committed;
+  slot_stripe_t [NumSlots-1:0]                 slot_stripe;
+  logic                                        credit_wait;
   logic                                        map_req_valid;
   logic                                        map_req_ready;
   map_req_t                                    map_req;
@@ -169,6 +172,8 @@ module tb;
       .gc_unit_i         (gc_unit),
       .gc_pad_req_i      (gc_pad_req),
       .gc_idle_o         (gc_idle),
+      .gc_committed_o    (gc_committed),
+      .stripe_pad_req_i  ('0),
       .map_req_valid_o   (map_req_valid),
       .map_req_ready_i   (map_req_ready),
       .map_req_o         (map_req),
@@ -199,6 +204,7 @@ module tb;
       .slot_free_ready_i (slot_free_ready),
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
+      .slot_stripe_o     (slot_stripe),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -234,6 +240,7 @@ module tb;
       .die_excl_mask_i   (die_excl_mask),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
+      .credit_wait_o     (credit_wait),
       .close_req_valid_i (close_req_valid),
       .close_req_ready_o (close_req_ready),
       .close_req_die_i   (close_req_die),
@@ -354,6 +361,12 @@ module tb;
   wr_done_t exp_wd[$];
   int exp_wd_page[$];
   slot_free_t exp_sf[$];
+  // Slot releases owed after a parity report, and the pages of each slot's stripe still out
+  bit sf_owed[NumSlots];
+  bit sf_owed_hold[NumSlots];
+  int slot_pages[NumSlots];
+  bit hold_sent;
+  bit hold_pend_now;
   sb_flag_t exp_flag[$];
   page_addr_t exp_clear[$];
   int map_left[int];
@@ -815,6 +828,12 @@ module tb;
     exp_wd = {};
     exp_wd_page = {};
     exp_sf = {};
+    foreach (sf_owed[i]) begin
+      sf_owed[i] = 0;
+      sf_owed_hold[i] = 0;
+      slot_pages[i] = 0;
+    end
+    hold_sent = 0;
     exp_flag = {};
     exp_clear = {};
     map_left.delete();
@@ -943,6 +962,7 @@ module tb;
       // Descriptors
       if (prog_valid && prog_ready) begin
         check_desc(prog);
+        if (prog.kind != PK_PARITY) slot_pages[prog.slot]++;
         if (page_count == 1) first_desc_cycle = cycle;
         last_desc_cycle = cycle;
         pend.push_back('{desc: prog, due: cycle + 1 + $urandom_range(cpl_delay_max)});
@@ -1142,14 +1162,21 @@ module tb;
         end
       end
 
-      // Slot frees, and the held slot of the parity model
+      // Slot frees, each once its parity and every page of its stripe have reported, and the
+      // held slot of the parity model. A hold owed or sent last cycle counts as held.
+      hold_pend_now = hold_sent;
+      foreach (sf_owed[i]) if (sf_owed[i] && sf_owed_hold[i]) hold_pend_now = 1;
+      hold_sent = 0;
       if (slot_free_valid && slot_free_ready) begin
-        if (exp_sf.size() == 0 || exp_sf[0] != slot_free) begin
-          fail($sformatf("slot_free %p unexpected", slot_free));
+        if (!sf_owed[slot_free.slot] || sf_owed_hold[slot_free.slot] != slot_free.hold ||
+            slot_pages[slot_free.slot] != 0) begin
+          fail($sformatf("slot_free %p unexpected (owed %0d, pages out %0d)", slot_free,
+                         sf_owed[slot_free.slot], slot_pages[slot_free.slot]));
         end else begin
-          void'(exp_sf.pop_front());
+          sf_owed[slot_free.slot] = 0;
           if (!slot_free.hold) slot_busy[slot_free.slot] = 0;
         end
+        hold_sent = slot_free.hold;
         if (slot_free.hold) begin
           if (held_valid) fail("slot held while another slot is held");
           held_valid <= 1'b1;
@@ -1184,6 +1211,7 @@ module tb;
         d  = prog_cpl.desc;
         sb = int'(d.addr.block);
         sb_out[sb]--;
+        if (d.kind != PK_PARITY) slot_pages[d.slot]--;
         if (d.kind != PK_DATA && sb_sum_row.exists(sb) && !sum_cpl_at.exists(sb)) begin
           if (int'(d.addr.page) == sb_sum_row[sb]) sum_cpl_at[sb] = cycle;
         end
@@ -1205,21 +1233,21 @@ module tb;
             host_parity_out--;
           end
           parity_acc++;
-          if (prog_cpl.status == PS_OK) begin
-            exp_sf.push_back('{slot: d.slot, hold: 1'b0});
-          end else begin
+          sf_owed[d.slot] = 1;
+          sf_owed_hold[d.slot] = 0;
+          if (prog_cpl.status != PS_OK) begin
             exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
             exp_retired[sb][d.addr.die] = 1'b1;
-            // The rule follows the parity unit's held slot as the DUT sees it in this cycle
+            // The rule follows the held slot as the DUT sees it in this cycle
             exp_err.push_back('{src: ERR_SRC_ALLOC,
-                              code: held_valid ? ERR_UNPROTECTED : ERR_PARITY_FAIL,
+                              code: (held_valid || hold_pend_now) ? ERR_UNPROTECTED
+                                                                  : ERR_PARITY_FAIL,
                               info: 32'(d.addr)});
-            if (held_valid) begin
-              exp_sf.push_back('{slot: d.slot, hold: 1'b0});
+            if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
               unprot_count++;
             end else begin
-              exp_sf.push_back('{slot: d.slot, hold: 1'b1});
+              sf_owed_hold[d.slot] = 1;
             end
           end
         end
@@ -1583,7 +1611,7 @@ module tb;
     end
     if (exp_p2l.size() != 0 || rx_p2l.size() != 0) fail("P2L beats unmatched");
     if (exp_par.size() != 0 || rx_par.size() != 0) fail("parity descriptors unmatched");
-    if (exp_sf.size() != 0) fail("slot frees missing");
+    foreach (sf_owed[i]) if (sf_owed[i]) fail($sformatf("slot %0d free missing", i));
     if (exp_flag.size() != 0) fail("flags missing");
     if (exp_clear.size() != 0) fail("fail_clear missing");
     if (failed.size() != 0) fail($sformatf("%0d failed pages never rewritten", failed.size()));

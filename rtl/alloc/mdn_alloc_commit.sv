@@ -1,0 +1,285 @@
+// Stripe commit tracking and slot release
+
+`include "mdn_assert.svh"
+
+module mdn_alloc_commit
+  import mdn_pkg::*;
+  import mdn_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slot takes
+    input logic             take_i,
+    input stream_e          take_stream_i,
+    input logic [SlotW-1:0] take_slot_i,
+
+    // Pages sent to the scheduler and their completions
+    input logic       issue_i,
+    input prog_desc_t issue_desc_i,
+    input logic       cpl_i,
+    input prog_cpl_t  cpl_desc_i,
+
+    // Slot release owed after a parity program report
+    input  logic       free_valid_i,
+    output logic       free_ready_o,
+    input  slot_free_t free_i,
+
+    // Slot release to the parity unit
+    output logic       free_valid_o,
+    input  logic       free_ready_i,
+    output slot_free_t free_o,
+    output logic       hold_pending_o,
+
+    // GC units accepted and the GC stream drained
+    input logic gc_accept_i,
+    input logic gc_drained_i,
+
+    // Stripe of each slot and GC commit count
+    output slot_stripe_t [  NumSlots-1:0] slot_stripe_o,
+    output logic         [GcUnitSeqW-1:0] gc_committed_o
+);
+
+  localparam int unsigned PagesOutW = 8;
+  localparam int unsigned OrderIdxW = $clog2(NumSlots + 1);
+
+  typedef struct packed {
+    logic              taken;
+    logic              known;
+    logic              held;
+    logic              free_owed;
+    logic              hold_owed;
+    stream_e           stream;
+    logic [BlockW-1:0] sb;
+    logic [PageW-1:0]  row;
+    logic [DieW-1:0]   group_base;
+    logic [PagesOutW-1:0] pages_out;
+  } slot_state_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0]      slot;
+    logic [GcUnitSeqW-1:0] end_seq;
+    logic                  released;
+  } gc_stripe_t;
+
+  slot_state_t [NumSlots-1:0] state_q;
+  gc_stripe_t [NumSlots-1:0] order_q;
+  logic [OrderIdxW-1:0] order_count_q;
+  logic [GcUnitSeqW-1:0] accepted_q;
+  logic [GcUnitSeqW-1:0] issued_q;
+  logic [GcUnitSeqW-1:0] committed_q;
+  logic frozen_q;
+  logic hold_sent_q;
+  logic lock_q;
+  logic [SlotW-1:0] lock_slot_q;
+
+  logic issue_counts;
+  logic issue_gc_units;
+  logic [2:0] issue_units;
+  logic cpl_counts;
+  logic cpl_gc_fail;
+  logic [DieW-1:0] issue_group_base;
+  logic [SlotW-1:0] release_slot;
+  logic release_any;
+  logic release_fire;
+  logic pop;
+
+  // Find the group base of the issued page's die
+  always_comb begin
+    issue_group_base = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (32'(issue_desc_i.addr.die) >= g * GroupWidth) begin
+        issue_group_base = DieW'(g * GroupWidth);
+      end
+    end
+  end
+
+  assign issue_counts = issue_i && (issue_desc_i.kind != PK_PARITY);
+  assign issue_gc_units = issue_i && (issue_desc_i.kind == PK_DATA) &&
+                          (issue_desc_i.stream == STREAM_GC) && !issue_desc_i.rewrite;
+  assign issue_units = 3'($countones(issue_desc_i.unit_mask));
+  assign cpl_counts = cpl_i && (cpl_desc_i.desc.kind != PK_PARITY);
+  assign cpl_gc_fail = cpl_i && (cpl_desc_i.desc.kind == PK_DATA) &&
+                       (cpl_desc_i.desc.stream == STREAM_GC) && (cpl_desc_i.status != PS_OK);
+
+  // Release the lowest slot whose parity has reported and whose pages have all reported, and
+  // keep offering it until it is taken
+  always_comb begin
+    release_any  = 1'b0;
+    release_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (state_q[s].free_owed && state_q[s].pages_out == '0) begin
+        release_any  = 1'b1;
+        release_slot = SlotW'(s);
+      end
+    end
+    if (lock_q) begin
+      release_any  = 1'b1;
+      release_slot = lock_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      lock_slot_q <= '0;
+    end else begin
+      lock_q <= free_valid_o && !free_ready_i;
+      lock_slot_q <= release_slot;
+    end
+  end
+
+  assign free_valid_o = release_any;
+  assign free_o.slot = release_slot;
+  assign free_o.hold = state_q[release_slot].hold_owed;
+  assign release_fire = free_valid_o && free_ready_i;
+  assign free_ready_o = 1'b1;
+
+  // A hold owed, or one sent last cycle, counts as held until the parity unit shows it
+  always_comb begin
+    hold_pending_o = hold_sent_q;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (state_q[s].free_owed && state_q[s].hold_owed) begin
+        hold_pending_o = 1'b1;
+      end
+    end
+  end
+
+  // Track each slot's stripe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+      hold_sent_q <= 1'b0;
+    end else begin
+      hold_sent_q <= release_fire && free_o.hold;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (take_i && take_slot_i == SlotW'(s)) begin
+          state_q[s].taken <= 1'b1;
+          state_q[s].known <= 1'b0;
+          state_q[s].held <= 1'b0;
+          state_q[s].stream <= take_stream_i;
+          state_q[s].pages_out <= '0;
+        end else begin
+          if (issue_counts && issue_desc_i.slot == SlotW'(s)) begin
+            if (!state_q[s].known) begin
+              state_q[s].known <= 1'b1;
+              state_q[s].sb <= issue_desc_i.addr.block;
+              state_q[s].row <= issue_desc_i.addr.page;
+              state_q[s].group_base <= issue_group_base;
+            end
+          end
+          state_q[s].pages_out <= state_q[s].pages_out +
+              PagesOutW'(issue_counts && issue_desc_i.slot == SlotW'(s)) -
+              PagesOutW'(cpl_counts && cpl_desc_i.desc.slot == SlotW'(s));
+        end
+        if (free_valid_i && free_i.slot == SlotW'(s)) begin
+          state_q[s].free_owed <= 1'b1;
+          state_q[s].hold_owed <= free_i.hold;
+        end
+        if (release_fire && release_slot == SlotW'(s)) begin
+          state_q[s].free_owed <= 1'b0;
+          state_q[s].hold_owed <= 1'b0;
+          state_q[s].held <= free_o.hold;
+          state_q[s].taken <= free_o.hold;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_stripe_o[s].valid = state_q[s].taken && state_q[s].known;
+      slot_stripe_o[s].held = state_q[s].held;
+      slot_stripe_o[s].stream = state_q[s].stream;
+      slot_stripe_o[s].sb = state_q[s].sb;
+      slot_stripe_o[s].row = state_q[s].row;
+      slot_stripe_o[s].group_base = state_q[s].group_base;
+    end
+  end
+
+  // Keep the GC stream's stripes in open order and commit them from the oldest
+  assign pop = (order_count_q != '0) && order_q[0].released;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+      order_count_q <= '0;
+      accepted_q <= '0;
+      issued_q <= '0;
+      committed_q <= '0;
+      frozen_q <= 1'b0;
+    end else begin
+      accepted_q <= accepted_q + GcUnitSeqW'(gc_accept_i);
+      if (issue_gc_units) begin
+        issued_q <= issued_q + GcUnitSeqW'(issue_units);
+      end
+
+      // Mark end points and releases in place
+      for (int e = 0; e < NumSlots; e++) begin
+        if (issue_gc_units && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
+            order_q[e].slot == issue_desc_i.slot) begin
+          order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
+        end
+        if (release_fire && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
+            order_q[e].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+          order_q[e].released <= 1'b1;
+        end
+      end
+
+      // Shift out the oldest committed stripe, append a newly opened one
+      if (pop) begin
+        for (int e = 0; e < NumSlots - 1; e++) begin
+          order_q[e] <= order_q[e+1];
+          if (issue_gc_units && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
+              order_q[e+1].slot == issue_desc_i.slot) begin
+            order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
+          end
+          if (release_fire && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
+              order_q[e+1].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+            order_q[e].released <= 1'b1;
+          end
+        end
+        if (!frozen_q) begin
+          committed_q <= order_q[0].end_seq;
+        end
+      end
+      if (take_i && take_stream_i == STREAM_GC) begin
+        order_q[pop ? order_count_q - 1'b1 : order_count_q].slot <= take_slot_i;
+        order_q[pop ? order_count_q - 1'b1 : order_count_q].end_seq <= issued_q;
+        order_q[pop ? order_count_q - 1'b1 : order_count_q].released <= 1'b0;
+      end
+      order_count_q <= order_count_q + OrderIdxW'(take_i && take_stream_i == STREAM_GC) -
+                       OrderIdxW'(pop);
+
+      // A failed GC page moves its units to a later stripe, so commits wait for a drain
+      if (cpl_gc_fail) begin
+        frozen_q <= 1'b1;
+      end else if (gc_drained_i && order_count_q == '0 && !gc_accept_i) begin
+        frozen_q <= 1'b0;
+        committed_q <= accepted_q;
+      end
+    end
+  end
+
+  assign gc_committed_o = committed_q;
+
+  logic unused_desc;
+  assign unused_desc = ^{issue_desc_i, cpl_desc_i};
+
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_commit_free, free_valid_o, free_ready_i, free_o)
+  `MDN_ASSERT(mdn_alloc_commit_order_room,
+              take_i && take_stream_i == STREAM_GC |-> order_count_q < OrderIdxW'(NumSlots) || pop)
+  `MDN_ASSERT(mdn_alloc_commit_lock_owed,
+              lock_q |-> state_q[lock_slot_q].free_owed && state_q[lock_slot_q].pages_out == '0)
+  `MDN_ASSERT(mdn_alloc_commit_take_free,
+              take_i |-> !state_q[take_slot_i].taken || state_q[take_slot_i].held)
+  `MDN_ASSERT(mdn_alloc_commit_owed_once, free_valid_i |-> !state_q[free_i.slot].free_owed)
+  `MDN_ASSERT(mdn_alloc_commit_cpl_taken,
+              cpl_counts |-> state_q[cpl_desc_i.desc.slot].pages_out != '0)
+  `MDN_ASSERT(mdn_alloc_commit_commit_behind,
+              GcUnitSeqW'(accepted_q - committed_q) <= GcUnitSeqW'(1 << (GcUnitSeqW - 1)))
+  `MDN_COVER(mdn_alloc_commit_cover_late_page,
+             free_valid_o == 1'b0 && state_q[0].free_owed && state_q[0].pages_out != '0)
+  `MDN_COVER(mdn_alloc_commit_cover_freeze, frozen_q)
+
+endmodule
