@@ -1,0 +1,761 @@
+// Relocation engine
+
+`include "mdn_assert.svh"
+
+module mdn_gc_reloc
+  import mdn_pkg::*;
+  import mdn_gc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Data pages and job slots from the fetch stage
+    input  logic                       page_valid_i,
+    output logic                       page_ready_o,
+    input  gc_page_t                   page_i,
+    output logic                       job_room_o,
+    output logic         [JobIdxW-1:0] job_slot_o,
+    input  logic                       job_open_valid_i,
+    input  gc_job_open_t               job_open_i,
+
+    // Lookups
+    output logic     map_req_valid_o,
+    input  logic     map_req_ready_i,
+    output map_req_t map_req_o,
+    input  logic     map_rsp_valid_i,
+    output logic     map_rsp_ready_o,
+    input  map_rsp_t map_rsp_i,
+
+    // Source reads and their reconstruction
+    output logic    rd_valid_o,
+    input  logic    rd_ready_i,
+    output rd_req_t rd_o,
+    input  logic    rd_cpl_valid_i,
+    output logic    rd_cpl_ready_o,
+    input  rd_cpl_t rd_cpl_i,
+    input  logic    recon_cpl_valid_i,
+    output logic    recon_cpl_ready_o,
+    input  rd_cpl_t recon_cpl_i,
+
+    // Handle pool
+    input  logic                  pop_valid_i,
+    output logic                  pop_ready_o,
+    input  logic [HandleIdxW-1:0] pop_i,
+    output logic                  free_valid_o,
+    input  logic                  free_ready_i,
+    output logic [HandleIdxW-1:0] free_o,
+    output logic                  commit_valid_o,
+    input  logic                  commit_ready_i,
+    output logic [HandleIdxW-1:0] commit_o,
+
+    // GC stream of the allocator
+    output logic                      gc_unit_valid_o,
+    input  logic                      gc_unit_ready_i,
+    output gc_unit_t                  gc_unit_o,
+    output logic                      gc_pad_req_o,
+    input  logic     [GcUnitSeqW-1:0] gc_committed_i,
+
+    // Finished jobs
+    output logic        victim_valid_o,
+    input  logic        victim_ready_i,
+    output gc_victim_t  victim_o,
+    output logic        job_done_valid_o,
+    input  logic        job_done_ready_i,
+    output reloc_done_t job_done_o,
+
+    output logic    err_valid_o,
+    output gc_err_t err_o,
+    output logic    evt_reloc_o,
+    output logic    idle_o
+);
+
+  localparam int unsigned NumCtx = GcPagesInFlight;
+  localparam int unsigned CommitW = HandleIdxW + 1;
+  localparam int unsigned CommitDepth = GcHandleMax;
+  localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
+  localparam int unsigned PadDelayW = 5;
+  localparam int unsigned OutCountW = CtxIdxW + 3;
+
+  // Context arrays
+  logic [LbaW-1:0] ctx_lba_q[SectorsPerPage][NumCtx];
+  logic [HandleIdxW-1:0] ctx_handle_q[SectorsPerPage][NumCtx];
+  logic [DieIdxW-1:0] ctx_die_q[NumCtx];
+  logic [PageW-1:0] ctx_row_q[NumCtx];
+  logic [JobIdxW-1:0] ctx_job_q[NumCtx];
+  logic [SectorsPerPage-1:0] ctx_mapped_q[NumCtx];
+  logic [2:0] ctx_pend_q[NumCtx];
+  logic [SectorsPerPage-1:0] ctx_valid_q[NumCtx];
+  logic [SectorsPerPage-1:0] ctx_wait_q[NumCtx];
+  logic [SectorsPerPage-1:0] ctx_lost_q[NumCtx];
+
+  // Job ring
+  logic job_used_q[NumJobs];
+  reloc_kind_e job_kind_q[NumJobs];
+  logic [BlockW-1:0] job_sb_q[NumJobs];
+  logic [NumDies-1:0] job_mask_q[NumJobs];
+  logic job_streamed_q[NumJobs];
+  logic [JobPagesW-1:0] job_pages_q[NumJobs];
+  logic job_lost_q[NumJobs];
+  logic [JobIdxW-1:0] job_head_q;
+  logic [JobIdxW-1:0] job_tail_q;
+  logic head_end_known_q;
+  logic head_committed_q;
+  logic [GcUnitSeqW-1:0] head_end_seq_q;
+
+  // Context free list fill
+  logic [CtxIdxW:0] ctx_fill_q;
+  logic ctx_filling;
+  logic ctx_push_ready;
+  logic head_reached;
+  logic [GcUnitSeqW-1:0] head_gap;
+  logic free_push_valid;
+  logic [CtxIdxW-1:0] free_push_idx;
+  logic ctx_avail;
+  logic [CtxIdxW-1:0] ctx_new;
+  logic ctx_take;
+  logic [$clog2(NumCtx+1)-1:0] ctx_free_count;
+
+  // Lookup issue
+  logic lk_q_valid;
+  logic [CtxIdxW-1:0] lk_q_idx;
+  logic lk_q_pop;
+  logic lk_busy_q;
+  logic [CtxIdxW-1:0] lk_idx_q;
+  logic [SectorsPerPage-1:0] lk_mask_q;
+  logic [1:0] lk_sector;
+  logic [OutCountW-1:0] lk_out_q;
+
+  // Lookup answers
+  logic r1_valid_q;
+  logic [CtxIdxW-1:0] r1_idx_q;
+  logic [1:0] r1_sector_q;
+  l2p_entry_t r1_entry_q;
+  l2p_entry_t r1_expect_q;
+  logic r1_error_q;
+  logic r1_hit;
+  logic [SectorsPerPage-1:0] r1_valid_next;
+  logic rq_push;
+
+  // Read issue
+  logic rq_valid;
+  logic [CtxIdxW-1:0] rq_idx;
+  logic rq_pop;
+  logic ri_busy_q;
+  logic [CtxIdxW-1:0] ri_idx_q;
+  logic [SectorsPerPage-1:0] ri_need_q;
+  logic [1:0] ri_sector;
+  logic ri_pop;
+  logic rd_valid_q;
+  rd_req_t rd_q;
+  logic [OutCountW-1:0] rd_out_q;
+  logic ri_empty;
+
+  // Read results
+  logic cpl_take;
+  logic recon_take;
+  logic [CtxIdxW-1:0] cpl_idx;
+  logic [CtxIdxW-1:0] recon_idx;
+  logic [SectorsPerPage-1:0] cpl_wait;
+  logic [SectorsPerPage-1:0] recon_wait;
+  logic hq_push;
+  logic [CtxIdxW-1:0] hq_push_idx;
+
+  // Hand-over
+  logic hq_valid;
+  logic [CtxIdxW-1:0] hq_idx;
+  logic hq_pop;
+  logic hv_busy_q;
+  logic [CtxIdxW-1:0] hv_idx_q;
+  logic [SectorsPerPage-1:0] hv_mask_q;
+  logic [1:0] hv_sector;
+  logic hv_lost;
+  logic hv_load;
+  logic hv_empty_free;
+  logic gu_valid_q;
+  gc_unit_t gu_q;
+  logic gu_last_q;
+  logic [JobIdxW-1:0] gu_job_q;
+  logic gu_take;
+  logic [GcUnitSeqW-1:0] hand_count_q;
+  logic commit_room;
+  logic [CommitCountW-1:0] commit_count;
+  logic lost_free_valid_q;
+  logic [HandleIdxW-1:0] lost_free_q;
+  logic err_valid_q;
+  gc_err_t err_q;
+
+  // Commit
+  logic cm_valid;
+  logic [CommitW-1:0] cm_head;
+  logic cm_pop;
+  logic [GcUnitSeqW-1:0] done_count_q;
+
+  // Pad request
+  logic stall;
+  logic [PadDelayW-1:0] stall_count_q;
+  logic pad_req_q;
+
+  logic unused_lookup_ready;
+  logic unused_read_ready;
+  logic unused_handover_ready;
+  logic unused_commit_ready;
+  logic [$clog2(NumCtx+1)-1:0] unused_lookup_count;
+  logic [$clog2(NumCtx+1)-1:0] unused_read_count;
+  logic [$clog2(NumCtx+1)-1:0] unused_handover_count;
+  logic unused_in;
+
+  function automatic logic [1:0] low_sector(input logic [SectorsPerPage-1:0] mask);
+    low_sector = 2'd0;
+    for (int sector = SectorsPerPage - 1; sector >= 0; sector--) begin
+      if (mask[sector]) begin
+        low_sector = 2'(sector);
+      end
+    end
+  endfunction
+
+  function automatic logic [2:0] mask_count(input logic [SectorsPerPage-1:0] mask);
+    mask_count = 3'(mask[0]) + 3'(mask[1]) + 3'(mask[2]) + 3'(mask[3]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Context free list and page intake
+  // ---------------------------------------------------------------------------
+
+  assign ctx_filling = (ctx_fill_q < (CtxIdxW + 1)'(NumCtx));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_fill_q <= '0;
+    end else if (ctx_filling && ctx_push_ready && !free_push_valid) begin
+      ctx_fill_q <= ctx_fill_q + 1'b1;
+    end
+  end
+
+  mdn_fifo #(
+      .Width        (CtxIdxW),
+      .Depth        (NumCtx),
+      .CheckPushHold(1'b0)
+  ) u_ctx_free (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(free_push_valid || ctx_filling),
+      .push_ready_o(ctx_push_ready),
+      .push_data_i (free_push_valid ? free_push_idx : CtxIdxW'(ctx_fill_q)),
+      .pop_valid_o (ctx_avail),
+      .pop_ready_i (ctx_take),
+      .pop_data_o  (ctx_new),
+      .count_o     (ctx_free_count)
+  );
+
+  assign page_ready_o = page_i.marker || (ctx_avail && !ctx_filling);
+  assign ctx_take = page_valid_i && !page_i.marker && ctx_avail && !ctx_filling;
+
+  mdn_fifo #(
+      .Width(CtxIdxW),
+      .Depth(NumCtx)
+  ) u_lookup_queue (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(ctx_take),
+      .push_ready_o(unused_lookup_ready),
+      .push_data_i (ctx_new),
+      .pop_valid_o (lk_q_valid),
+      .pop_ready_i (lk_q_pop),
+      .pop_data_o  (lk_q_idx),
+      .count_o     (unused_lookup_count)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_take) begin
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        ctx_lba_q[sector][ctx_new] <= page_i.lba[sector];
+      end
+      ctx_die_q[ctx_new] <= page_i.die;
+      ctx_row_q[ctx_new] <= page_i.row;
+      ctx_job_q[ctx_new] <= page_i.job;
+    end
+    if (ri_pop) begin
+      ctx_handle_q[ri_sector][ri_idx_q] <= pop_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------
+
+  assign lk_q_pop = lk_q_valid && !lk_busy_q;
+  assign lk_sector = low_sector(lk_mask_q);
+  assign map_req_valid_o = lk_busy_q;
+  assign map_req_o = '{
+          op: MAP_LOOKUP,
+          src: MSRC_GC,
+          ctx: MapCtxW'({lk_idx_q, lk_sector}),
+          lba: ctx_lba_q[lk_sector][lk_idx_q],
+          new_entry: '0,
+          expect_entry: '0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_busy_q <= 1'b0;
+      lk_idx_q  <= '0;
+      lk_mask_q <= '0;
+    end else begin
+      if (lk_q_pop) begin
+        lk_busy_q <= 1'b1;
+        lk_idx_q  <= lk_q_idx;
+        lk_mask_q <= ctx_mapped_q[lk_q_idx];
+      end else if (map_req_valid_o && map_req_ready_i) begin
+        lk_mask_q[lk_sector] <= 1'b0;
+        if ((lk_mask_q & ~(SectorsPerPage'(1) << lk_sector)) == '0) begin
+          lk_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Register the answer beside the address it must still hold
+  assign map_rsp_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= map_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (map_rsp_valid_i) begin
+      logic [CtxIdxW-1:0] idx;
+      idx = map_rsp_i.ctx[SectorW+:CtxIdxW];
+      r1_idx_q <= idx;
+      r1_sector_q <= map_rsp_i.ctx[SectorW-1:0];
+      r1_entry_q <= map_rsp_i.old_entry;
+      r1_error_q <= map_rsp_i.error;
+      r1_expect_q <= '{
+          die: DieW'(ctx_die_q[idx]),
+          block: job_sb_q[ctx_job_q[idx]],
+          page: ctx_row_q[idx],
+          sector: map_rsp_i.ctx[SectorW-1:0]
+      };
+    end
+  end
+
+  assign r1_hit = !r1_error_q && (r1_entry_q == r1_expect_q);
+  assign r1_valid_next = ctx_valid_q[r1_idx_q] | (SectorsPerPage'(r1_hit) << r1_sector_q);
+  assign rq_push = r1_valid_q && (ctx_pend_q[r1_idx_q] == 3'd1);
+
+  mdn_fifo #(
+      .Width(CtxIdxW),
+      .Depth(NumCtx)
+  ) u_read_queue (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(rq_push),
+      .push_ready_o(unused_read_ready),
+      .push_data_i (r1_idx_q),
+      .pop_valid_o (rq_valid),
+      .pop_ready_i (rq_pop),
+      .pop_data_o  (rq_idx),
+      .count_o     (unused_read_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Source reads
+  // ---------------------------------------------------------------------------
+
+  assign rq_pop = rq_valid && !ri_busy_q && !rd_valid_q;
+  assign ri_sector = low_sector(ri_need_q);
+  assign ri_pop = ri_busy_q && (ri_need_q != '0) && pop_valid_i;
+  assign pop_ready_o = ri_busy_q && (ri_need_q != '0);
+  assign ri_empty = ri_busy_q && (ctx_valid_q[ri_idx_q] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ri_busy_q  <= 1'b0;
+      ri_idx_q   <= '0;
+      ri_need_q  <= '0;
+      rd_valid_q <= 1'b0;
+      rd_q       <= '0;
+    end else begin
+      if (rq_pop) begin
+        ri_busy_q <= 1'b1;
+        ri_idx_q  <= rq_idx;
+        ri_need_q <= ctx_valid_q[rq_idx];
+      end else if (ri_empty) begin
+        if (!cpl_take && !recon_take) begin
+          ri_busy_q <= 1'b0;
+        end
+      end else if (ri_busy_q && (ri_need_q == '0)) begin
+        ri_busy_q <= 1'b0;
+        rd_valid_q <= 1'b1;
+        rd_q.src <= RSRC_GC;
+        rd_q.ctx <= RdCtxW'(ri_idx_q);
+        rd_q.addr <= '{
+            die: DieW'(ctx_die_q[ri_idx_q]),
+            block: job_sb_q[ctx_job_q[ri_idx_q]],
+            page: ctx_row_q[ri_idx_q]
+        };
+        rd_q.sector_mask <= ctx_valid_q[ri_idx_q];
+      end
+      if (ri_pop) begin
+        ri_need_q[ri_sector]   <= 1'b0;
+        rd_q.handle[ri_sector] <= cfg_i.gc_handle_base + HandleW'(pop_i);
+      end
+      if (rd_valid_q && rd_ready_i) begin
+        rd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_o = rd_q;
+
+  // Take one result a cycle; reconstruction results first
+  assign recon_cpl_ready_o = 1'b1;
+  assign recon_take = recon_cpl_valid_i;
+  assign rd_cpl_ready_o = !recon_cpl_valid_i;
+  assign cpl_take = rd_cpl_valid_i && rd_cpl_ready_o;
+  assign cpl_idx = rd_cpl_i.ctx[CtxIdxW-1:0];
+  assign recon_idx = recon_cpl_i.ctx[CtxIdxW-1:0];
+  assign cpl_wait = (rd_cpl_i.status == RD_UNCORR) ? (rd_cpl_i.uncorr_mask & ctx_valid_q[cpl_idx]) :
+      '0;
+  assign recon_wait = ctx_wait_q[recon_idx] & ~recon_cpl_i.uncorr_mask;
+
+  always_comb begin
+    hq_push = 1'b0;
+    hq_push_idx = ri_idx_q;
+    if (recon_take) begin
+      hq_push = (recon_wait == '0);
+      hq_push_idx = recon_idx;
+    end else if (cpl_take) begin
+      hq_push = (cpl_wait == '0);
+      hq_push_idx = cpl_idx;
+    end else if (ri_empty) begin
+      hq_push = 1'b1;
+    end
+  end
+
+  mdn_fifo #(
+      .Width(CtxIdxW),
+      .Depth(NumCtx)
+  ) u_handover_queue (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(hq_push),
+      .push_ready_o(unused_handover_ready),
+      .push_data_i (hq_push_idx),
+      .pop_valid_o (hq_valid),
+      .pop_ready_i (hq_pop),
+      .pop_data_o  (hq_idx),
+      .count_o     (unused_handover_count)
+  );
+
+  // Context control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned idx = 0; idx < NumCtx; idx++) begin
+        ctx_mapped_q[idx] <= '0;
+        ctx_pend_q[idx]   <= '0;
+        ctx_valid_q[idx]  <= '0;
+        ctx_wait_q[idx]   <= '0;
+        ctx_lost_q[idx]   <= '0;
+      end
+    end else begin
+      if (ctx_take) begin
+        logic [SectorsPerPage-1:0] mapped;
+        for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+          mapped[sector] = (page_i.lba[sector] != L2pUnmapped);
+        end
+        ctx_mapped_q[ctx_new] <= mapped;
+        ctx_pend_q[ctx_new]   <= mask_count(mapped);
+        ctx_valid_q[ctx_new]  <= '0;
+        ctx_wait_q[ctx_new]   <= '0;
+        ctx_lost_q[ctx_new]   <= '0;
+      end
+      if (r1_valid_q) begin
+        ctx_pend_q[r1_idx_q]  <= ctx_pend_q[r1_idx_q] - 1'b1;
+        ctx_valid_q[r1_idx_q] <= r1_valid_next;
+      end
+      if (cpl_take) begin
+        ctx_wait_q[cpl_idx] <= cpl_wait;
+      end
+      if (recon_take) begin
+        ctx_wait_q[recon_idx] <= recon_wait;
+        if (recon_cpl_i.status != RD_OK) begin
+          ctx_lost_q[recon_idx] <= ctx_lost_q[recon_idx] | recon_cpl_i.uncorr_mask;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hand-over to the GC stream
+  // ---------------------------------------------------------------------------
+
+  assign commit_room = (commit_count < CommitCountW'(CommitDepth - 1));
+  assign hq_pop = hq_valid && !hv_busy_q;
+  assign hv_sector = low_sector(hv_mask_q);
+  assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
+  assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room &&
+      !lost_free_valid_q && !err_valid_q;
+  assign hv_empty_free = hv_busy_q && (hv_mask_q == '0);
+  assign gu_take = gu_valid_q && gc_unit_ready_i;
+  assign free_push_valid = hv_empty_free ||
+      (hv_load && ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0));
+  assign free_push_idx = hv_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hv_busy_q <= 1'b0;
+      hv_idx_q <= '0;
+      hv_mask_q <= '0;
+      gu_valid_q <= 1'b0;
+      gu_q <= '0;
+      gu_last_q <= 1'b0;
+      gu_job_q <= '0;
+      hand_count_q <= '0;
+      lost_free_valid_q <= 1'b0;
+      lost_free_q <= '0;
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= 1'b0;
+      if (hq_pop) begin
+        hv_busy_q <= 1'b1;
+        hv_idx_q  <= hq_idx;
+        hv_mask_q <= ctx_valid_q[hq_idx];
+      end else if (hv_empty_free) begin
+        hv_busy_q <= 1'b0;
+      end
+      if (gu_take) begin
+        gu_valid_q   <= 1'b0;
+        hand_count_q <= hand_count_q + 1'b1;
+      end
+      if (hv_load) begin
+        hv_mask_q[hv_sector] <= 1'b0;
+        gu_valid_q <= 1'b1;
+        gu_last_q <= ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0);
+        gu_job_q <= ctx_job_q[hv_idx_q];
+        gu_q <= '{
+            lba: ctx_lba_q[hv_sector][hv_idx_q],
+            handle:
+            hv_lost
+            ?
+            cfg_i.pad_handle
+            :
+            cfg_i.gc_handle_base
+            +
+            HandleW
+            '(
+            ctx_handle_q[hv_sector][hv_idx_q]
+            ),
+            source: '{
+                die: DieW'(ctx_die_q[hv_idx_q]),
+                block: job_sb_q[ctx_job_q[hv_idx_q]],
+                page: ctx_row_q[hv_idx_q],
+                sector: hv_sector
+            },
+            lost: hv_lost
+        };
+        if (hv_lost) begin
+          lost_free_valid_q <= 1'b1;
+          lost_free_q <= ctx_handle_q[hv_sector][hv_idx_q];
+          err_valid_q <= 1'b1;
+          err_q <= '{code: ERR_LOST, info: ctx_lba_q[hv_sector][hv_idx_q]};
+        end
+        if ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0) begin
+          hv_busy_q <= 1'b0;
+        end
+      end
+      if (lost_free_valid_q && free_ready_i) begin
+        lost_free_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign gc_unit_valid_o = gu_valid_q;
+  assign gc_unit_o = gu_q;
+  assign free_valid_o = lost_free_valid_q;
+  assign free_o = lost_free_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+  assign evt_reloc_o = gu_take;
+
+  // ---------------------------------------------------------------------------
+  // Commit order: one entry per unit handed over
+  // ---------------------------------------------------------------------------
+
+  mdn_fifo #(
+      .Width(CommitW),
+      .Depth(CommitDepth)
+  ) u_commit_queue (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(gu_take),
+      .push_ready_o(unused_commit_ready),
+      .push_data_i ({gu_q.lost, HandleIdxW'(gu_q.handle - cfg_i.gc_handle_base)}),
+      .pop_valid_o (cm_valid),
+      .pop_ready_i (cm_pop),
+      .pop_data_o  (cm_head),
+      .count_o     (commit_count)
+  );
+
+  assign commit_valid_o = cm_valid && (gc_committed_i != done_count_q) && !cm_head[HandleIdxW];
+  assign commit_o = cm_head[HandleIdxW-1:0];
+  assign cm_pop = cm_valid && (gc_committed_i != done_count_q) &&
+      (cm_head[HandleIdxW] || commit_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_count_q <= '0;
+    end else if (cm_pop) begin
+      done_count_q <= done_count_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+
+  assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling;
+  assign job_slot_o = job_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_head_q <= '0;
+      job_tail_q <= '0;
+      head_end_known_q <= 1'b0;
+      head_committed_q <= 1'b0;
+      head_end_seq_q <= '0;
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        job_used_q[job] <= 1'b0;
+        job_kind_q[job] <= JOB_VICTIM;
+        job_sb_q[job] <= '0;
+        job_mask_q[job] <= '0;
+        job_streamed_q[job] <= 1'b0;
+        job_pages_q[job] <= '0;
+        job_lost_q[job] <= 1'b0;
+      end
+    end else begin
+      if (job_open_valid_i) begin
+        job_used_q[job_tail_q] <= 1'b1;
+        job_kind_q[job_tail_q] <= job_open_i.kind;
+        job_sb_q[job_tail_q] <= job_open_i.sb;
+        job_mask_q[job_tail_q] <= job_open_i.erase_mask;
+        job_streamed_q[job_tail_q] <= 1'b0;
+        job_lost_q[job_tail_q] <= 1'b0;
+        job_tail_q <= job_tail_q + 1'b1;
+      end
+      if (page_valid_i && page_ready_o && page_i.marker) begin
+        job_streamed_q[page_i.job] <= 1'b1;
+      end
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        logic up;
+        logic down_unit;
+        logic down_empty;
+        up = ctx_take && (page_i.job == JobIdxW'(job));
+        down_unit = gu_take && gu_last_q && (gu_job_q == JobIdxW'(job));
+        down_empty = hv_empty_free && (ctx_job_q[hv_idx_q] == JobIdxW'(job));
+        job_pages_q[job] <= job_pages_q[job] + JobPagesW'(up) - JobPagesW'(down_unit) -
+            JobPagesW'(down_empty);
+      end
+      if (hv_load && hv_lost) begin
+        job_lost_q[ctx_job_q[hv_idx_q]] <= 1'b1;
+      end
+
+      // Note where the head job ends, then wait for its commit
+      if (job_used_q[job_head_q] && job_streamed_q[job_head_q] &&
+          (job_pages_q[job_head_q] == '0) && !head_end_known_q) begin
+        head_end_known_q <= 1'b1;
+        head_end_seq_q   <= hand_count_q;
+      end
+      if (head_end_known_q && !head_committed_q && head_reached) begin
+        head_committed_q <= 1'b1;
+      end
+      if ((victim_valid_o && victim_ready_i) || (job_done_valid_o && job_done_ready_i)) begin
+        job_used_q[job_head_q] <= 1'b0;
+        job_head_q <= job_head_q + 1'b1;
+        head_end_known_q <= 1'b0;
+        head_committed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Commit count at or past the end, in modular order
+  assign head_reached = !head_gap[GcUnitSeqW-1];
+  assign head_gap = gc_committed_i - head_end_seq_q;
+
+  assign victim_valid_o = head_committed_q && (job_kind_q[job_head_q] == JOB_VICTIM);
+  assign victim_o = '{sb: job_sb_q[job_head_q], erase_mask: job_mask_q[job_head_q]};
+  assign job_done_valid_o = head_committed_q && (job_kind_q[job_head_q] != JOB_VICTIM);
+  assign job_done_o = '{
+          kind: job_kind_q[job_head_q],
+          sb: job_sb_q[job_head_q],
+          lost: job_lost_q[job_head_q]
+      };
+
+  // ---------------------------------------------------------------------------
+  // Pad request: units wait for commit and nothing else moves
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_out_q <= '0;
+      rd_out_q <= '0;
+    end else begin
+      lk_out_q <= lk_out_q + OutCountW'(map_req_valid_o && map_req_ready_i) - OutCountW'(r1_valid_q);
+      rd_out_q <= rd_out_q + OutCountW'(rd_valid_q && rd_ready_i) - OutCountW'(cpl_take);
+    end
+  end
+
+  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q && !hv_busy_q && !hq_valid &&
+      (lk_out_q == '0) && !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_count_q <= '0;
+      pad_req_q <= 1'b0;
+    end else begin
+      if (!stall) begin
+        stall_count_q <= '0;
+        pad_req_q <= 1'b0;
+      end else if (stall_count_q != '1) begin
+        stall_count_q <= stall_count_q + 1'b1;
+      end else begin
+        pad_req_q <= 1'b1;
+      end
+    end
+  end
+
+  assign gc_pad_req_o = pad_req_q;
+
+  assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
+                       unused_lookup_ready, unused_read_ready, unused_handover_ready,
+                       unused_commit_ready, unused_lookup_count, unused_read_count,
+                       unused_handover_count};
+
+  assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
+      NumCtx + 1
+  ))'(NumCtx)) && !cm_valid && !gu_valid_q && !lost_free_valid_q;
+
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_rd, rd_valid_o, rd_ready_i, rd_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_unit, gc_unit_valid_o, gc_unit_ready_i, gc_unit_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_free, free_valid_o, free_ready_i, free_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_commit, commit_valid_o, commit_ready_i, commit_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_victim, victim_valid_o, victim_ready_i, victim_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
+  `MDN_ASSERT(mdn_gc_reloc_rsp_pending,
+              map_rsp_valid_i |-> ctx_pend_q[map_rsp_i.ctx[SectorW+:CtxIdxW]] != '0)
+  `MDN_ASSERT(mdn_gc_reloc_rsp_source, map_rsp_valid_i |-> map_rsp_i.src == MSRC_GC)
+  `MDN_ASSERT(mdn_gc_reloc_recon_waited,
+              recon_cpl_valid_i |-> (ctx_wait_q[recon_idx] & recon_cpl_i.uncorr_mask) != '0)
+  `MDN_ASSERT(mdn_gc_reloc_open_room, job_open_valid_i |-> job_room_o)
+  `MDN_ASSERT(mdn_gc_reloc_commit_order,
+              GcUnitSeqW'(hand_count_q - gc_committed_i) <= GcUnitSeqW'(CommitDepth))
+  `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
+
+endmodule
