@@ -220,6 +220,19 @@ module mdn_gc
   logic rd_locked_q;
   logic rd_pick_reloc;
 
+  // Transfers in only from the cycle after reset
+  logic active_q;
+  logic job_in_valid;
+  logic claim_rsp_valid;
+  logic map_rsp_valid;
+  logic rd_cpl_valid;
+  logic recon_cpl_valid;
+  logic dram_r_valid;
+  logic buf_r_valid;
+  logic map_rsp_ready;
+  logic fetch_dram_r_ready;
+  logic fetch_buf_r_ready;
+
   // Errors
   logic [NumErrSources-1:0] err_hold_q;
   gc_err_t err_entry_q[NumErrSources];
@@ -231,6 +244,29 @@ module mdn_gc
   logic [15:0] err_dropped_q;
   logic [$clog2(ErrDepth+1)-1:0] unused_err_count;
   logic unused_pass;
+
+  // ---------------------------------------------------------------------------
+  // Reset gate of the inputs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign job_in_valid = job_valid_i && active_q;
+  assign claim_rsp_valid = claim_rsp_valid_i && active_q;
+  assign map_rsp_valid = map_rsp_valid_i && active_q;
+  assign rd_cpl_valid = rd_cpl_valid_i && active_q;
+  assign recon_cpl_valid = recon_cpl_valid_i && active_q;
+  assign dram_r_valid = dram_r_valid_i && active_q;
+  assign buf_r_valid = buf_r_valid_i && active_q;
+  assign map_rsp_ready_o = map_rsp_ready && active_q;
+  assign dram_r_ready_o = fetch_dram_r_ready && active_q;
+  assign buf_r_ready_o = fetch_buf_r_ready && active_q;
 
   // ---------------------------------------------------------------------------
   // Scan and policy
@@ -287,8 +323,8 @@ module mdn_gc
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
-  assign claim_rsp_ready_o = 1'b1;
-  assign granted = claim_rsp_valid_i && claim_rsp_i.granted;
+  assign claim_rsp_ready_o = active_q;
+  assign granted = claim_rsp_valid && claim_rsp_i.granted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,7 +357,7 @@ module mdn_gc
       end
 
       // A refused claim is dropped; the next pass decides again
-      if (claim_rsp_valid_i) begin
+      if (claim_rsp_valid) begin
         claim_wait_q <= 1'b0;
         if (claim_rsp_i.granted) begin
           vjob_valid_q <= 1'b1;
@@ -354,9 +390,9 @@ module mdn_gc
   assign evt_victim_o = evt_victim_q;
 
   // Victims go ahead of rebuild jobs
-  assign fetch_job_valid = vjob_valid_q || job_valid_i;
+  assign fetch_job_valid = vjob_valid_q || job_in_valid;
   assign fetch_job = vjob_valid_q ? vjob_q : '{job: job_i, valid_count: '0};
-  assign job_ready_o = fetch_job_ready && !vjob_valid_q;
+  assign job_ready_o = fetch_job_ready && !vjob_valid_q && active_q;
 
   // ---------------------------------------------------------------------------
   // Fetch, relocation, pool and erase
@@ -396,14 +432,14 @@ module mdn_gc
       .dram_ar_valid_o,
       .dram_ar_ready_i,
       .dram_ar_o,
-      .dram_r_valid_i,
-      .dram_r_ready_o,
+      .dram_r_valid_i   (dram_r_valid),
+      .dram_r_ready_o   (fetch_dram_r_ready),
       .dram_r_i,
       .buf_ar_valid_o,
       .buf_ar_ready_i,
       .buf_ar_o,
-      .buf_r_valid_i,
-      .buf_r_ready_o,
+      .buf_r_valid_i    (buf_r_valid),
+      .buf_r_ready_o    (fetch_buf_r_ready),
       .buf_r_i,
       .err_valid_o      (fetch_err_valid),
       .err_o            (fetch_err),
@@ -424,8 +460,8 @@ module mdn_gc
       .map_req_valid_o,
       .map_req_ready_i,
       .map_req_o,
-      .map_rsp_valid_i,
-      .map_rsp_ready_o,
+      .map_rsp_valid_i  (map_rsp_valid),
+      .map_rsp_ready_o  (map_rsp_ready),
       .map_rsp_i,
       .rd_valid_o       (reloc_rd_valid),
       .rd_ready_i       (reloc_rd_ready),
@@ -547,13 +583,14 @@ module mdn_gc
   end
 
   // Results go by the summary bit of the context
-  assign fetch_cpl_valid = rd_cpl_valid_i && rd_cpl_i.ctx[RdCtxSummaryBit];
-  assign reloc_cpl_valid = rd_cpl_valid_i && !rd_cpl_i.ctx[RdCtxSummaryBit];
-  assign rd_cpl_ready_o = rd_cpl_i.ctx[RdCtxSummaryBit] ? fetch_cpl_ready : reloc_cpl_ready;
-  assign fetch_recon_valid = recon_cpl_valid_i && recon_cpl_i.ctx[RdCtxSummaryBit];
-  assign reloc_recon_valid = recon_cpl_valid_i && !recon_cpl_i.ctx[RdCtxSummaryBit];
-  assign recon_cpl_ready_o = recon_cpl_i.ctx[RdCtxSummaryBit] ? fetch_recon_ready :
-      reloc_recon_ready;
+  assign fetch_cpl_valid = rd_cpl_valid && rd_cpl_i.ctx[RdCtxSummaryBit];
+  assign reloc_cpl_valid = rd_cpl_valid && !rd_cpl_i.ctx[RdCtxSummaryBit];
+  assign rd_cpl_ready_o = active_q &&
+      (rd_cpl_i.ctx[RdCtxSummaryBit] ? fetch_cpl_ready : reloc_cpl_ready);
+  assign fetch_recon_valid = recon_cpl_valid && recon_cpl_i.ctx[RdCtxSummaryBit];
+  assign reloc_recon_valid = recon_cpl_valid && !recon_cpl_i.ctx[RdCtxSummaryBit];
+  assign recon_cpl_ready_o = active_q &&
+      (recon_cpl_i.ctx[RdCtxSummaryBit] ? fetch_recon_ready : reloc_recon_ready);
 
   // ---------------------------------------------------------------------------
   // Error log

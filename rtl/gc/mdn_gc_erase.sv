@@ -46,6 +46,7 @@ module mdn_gc_erase
   localparam int unsigned IssueW = DieIdxW + 1;
   localparam int unsigned ErasedDepth = 4;
   localparam logic [DieIdxW-1:0] LastDie = DieIdxW'(NumDies - 1);
+  localparam int unsigned PassTriesW = 2;
 
   typedef enum logic [2:0] {
     ES_FREE,
@@ -61,6 +62,7 @@ module mdn_gc_erase
   logic [NumDies-1:0] mask_q[NumEraseSlots];
   logic seen_q[NumEraseSlots];
   logic zero_q[NumEraseSlots];
+  logic [PassTriesW-1:0] tries_q[NumEraseSlots];
   logic [StampW-1:0] stamp_q[NumEraseSlots];
   logic [IssueW-1:0] issued_q[NumEraseSlots];
   logic [IssueW-1:0] completed_q[NumEraseSlots];
@@ -150,7 +152,7 @@ module mdn_gc_erase
     drop_next_valid = 1'b0;
     drop_next = '0;
     for (int slot = NumEraseSlots - 1; slot >= 0; slot--) begin
-      if ((state_q[slot] == ES_PASS) && e1_last_q &&
+      if ((state_q[slot] == ES_PASS) && e1_last_q && (tries_q[slot] == '1) &&
           !((seen_q[slot] && zero_q[slot]) || (slot_hit[slot] && slot_zero[slot]))) begin
         drop_next_valid = 1'b1;
         drop_next = EraseIdxW'(slot);
@@ -246,6 +248,7 @@ module mdn_gc_erase
         mask_q[slot] <= '0;
         seen_q[slot] <= 1'b0;
         zero_q[slot] <= 1'b0;
+        tries_q[slot] <= '0;
         stamp_q[slot] <= '0;
         issued_q[slot] <= '0;
         completed_q[slot] <= '0;
@@ -257,6 +260,7 @@ module mdn_gc_erase
         mask_q[free_slot] <= victim_i.erase_mask;
         issued_q[free_slot] <= '0;
         completed_q[free_slot] <= '0;
+        tries_q[free_slot] <= '0;
       end
 
       // Follow the scan pass that starts after the commit
@@ -285,11 +289,14 @@ module mdn_gc_erase
           if (seen && zero) begin
             state_q[slot] <= ES_FENCE;
             stamp_q[slot] <= stamp_next_i;
-          end else if (drop_slot == EraseIdxW'(slot)) begin
+          end else if (drop_valid && (drop_slot == EraseIdxW'(slot))) begin
             state_q[slot] <= ES_FREE;
           end else begin
-            // Another victim is reported this pass; this one tries the next pass
+            // Valid-count changes can still be on their way to the table, so try another pass
             state_q[slot] <= ES_PASS;
+            if (tries_q[slot] != '1) begin
+              tries_q[slot] <= tries_q[slot] + 1'b1;
+            end
           end
         end
         if (state_q[slot] == ES_FENCE) begin

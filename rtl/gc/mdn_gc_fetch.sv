@@ -507,6 +507,7 @@ module mdn_gc_fetch
     end else begin
       if (state_q == FJ_OPEN) begin
         issue_beat_q <= '0;
+        issue_next_q <= 1'b0;
       end
 
       // Pick the burst and add the handle base
