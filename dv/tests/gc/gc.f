@@ -1,0 +1,7 @@
++incdir+rtl/pkg
++incdir+rtl/lib
+rtl/pkg/mdn_pkg.sv
+rtl/lib/mdn_fifo.sv
+rtl/lib/mdn_rr_arb.sv
+-f rtl/gc/mdn_gc.f
+dv/tests/gc/tb_gc.sv

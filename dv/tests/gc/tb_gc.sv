@@ -1,0 +1,1339 @@
+// GC unit testbench
+
+module tb;
+  import mdn_pkg::*;
+
+  localparam logic [AxiAddrW-1:0] RecordBase = 40'h01_0000_0000;
+  localparam logic [AxiAddrW-1:0] BufferBase = 40'h04_0000_0000;
+  localparam logic [HandleW-1:0] GcBase = 20'h00100;
+  localparam logic [HandleW-1:0] PadHandle = 20'h00050;
+  localparam int unsigned DestSb = NumBlocks - 1;
+  localparam int unsigned CommitLag = 30;
+  localparam int unsigned ClaimDelay = 8;
+  localparam int unsigned ScanLead = 4;
+  localparam sb_entry_t PastEntry = '{
+      valid_count: '0,
+      erase_count: '0,
+      state: SB_RETIRED,
+      refresh: 1'b0,
+      fail_flag: 1'b0,
+      unprotected: 1'b0,
+      spare: 1'b0
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and knobs
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+  int victims_target;
+  int victims_done;
+  int bp;
+  int err_pct;
+  int uncorr_pct;
+  int lost_pct;
+  int erase_fail_pct;
+  int fwd_pct;
+  bit do_reset;
+  bit measure;
+  bit directed;
+  longint unsigned limit;
+
+  initial begin
+    rst_n = 1'b1;
+    clk   = 1'b0;
+    #1 rst_n = 1'b0;
+    #3;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > limit) begin
+      $error("watchdog: %0d of %0d victims after %0d cycles", victims_done, victims_target, cycle);
+      $display("alloc %0d uncommitted, pad %0d, committed %0d, idle %0d", alloc_q.size(), pad_req,
+               committed, idle);
+      $display("fetch %0d sum %0d %0d burst %0d %0d ctx free %0d pool %0d rd %0d reads %0d recon %0d",
+               dut.u_fetch.state_q, dut.u_fetch.sum_state_q[0], dut.u_fetch.sum_state_q[1],
+               dut.u_fetch.burst_state_q[0], dut.u_fetch.burst_state_q[1],
+               dut.u_reloc.ctx_free_count, dut.u_pool.list_count, rd_valid, read_q.size(),
+               recon_q.size());
+      for (int sb = 0; sb < NumBlocks; sb++) begin
+        $display("sb %0d state %0d valid %0d victim %0d open units %0d pages %0d", sb,
+                 table_q[sb].state, table_q[sb].valid_count, sb_victim[sb], sb_open_units[sb],
+                 rec_pages[sb]);
+      end
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    chance = ($urandom % 100) < pct;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic scan_valid;
+  sb_scan_beat_t scan;
+  logic [BlockW:0] free_count;
+  logic claim_valid;
+  logic claim_ready;
+  sb_claim_t claim;
+  logic claim_rsp_valid;
+  logic claim_rsp_ready;
+  sb_claim_rsp_t claim_rsp;
+  logic credit_valid;
+  logic [ValidCountW-1:0] credit;
+  logic credit_wait;
+  logic job_valid;
+  logic job_ready;
+  reloc_job_t job;
+  logic job_done_valid;
+  logic job_done_ready;
+  reloc_done_t job_done;
+  logic map_req_valid;
+  logic map_req_ready;
+  map_req_t map_req;
+  logic map_rsp_valid;
+  logic map_rsp_ready;
+  map_rsp_t map_rsp;
+  logic rd_valid;
+  logic rd_ready;
+  rd_req_t rd;
+  logic rd_cpl_valid;
+  logic rd_cpl_ready;
+  rd_cpl_t rd_cpl;
+  logic recon_valid;
+  logic recon_ready;
+  rd_cpl_t recon;
+  logic unit_valid;
+  logic unit_ready;
+  gc_unit_t unit;
+  logic pad_req;
+  logic [GcUnitSeqW-1:0] committed;
+  logic erase_valid;
+  logic erase_ready;
+  erase_req_t erase;
+  logic ecpl_valid;
+  logic ecpl_ready;
+  erase_cpl_t ecpl;
+  logic erased_valid;
+  logic erased_ready;
+  erase_cpl_t erased;
+  logic fwd_valid;
+  logic [HandleW-1:0] fwd_handle;
+  logic rel_valid;
+  logic rel_ready;
+  host_release_t rel;
+  logic [StampW-1:0] stamp_next;
+  logic [StampW-1:0] stamp_oldest;
+  logic dram_ar_valid;
+  logic dram_ar_ready;
+  axi_req_t dram_ar;
+  logic dram_r_valid;
+  logic dram_r_ready;
+  axi_r_t dram_r;
+  logic buf_ar_valid;
+  logic buf_ar_ready;
+  axi_req_t buf_ar;
+  logic buf_r_valid;
+  logic buf_r_ready;
+  axi_r_t buf_r;
+  logic idle;
+  logic evt_victim;
+  logic evt_reloc;
+  logic evt_erase;
+  logic err_valid;
+  logic err_ready;
+  err_entry_t err;
+
+  mdn_gc dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .free_count_i     (free_count),
+      .claim_valid_o    (claim_valid),
+      .claim_ready_i    (claim_ready),
+      .claim_o          (claim),
+      .claim_rsp_valid_i(claim_rsp_valid),
+      .claim_rsp_ready_o(claim_rsp_ready),
+      .claim_rsp_i      (claim_rsp),
+      .credit_valid_o   (credit_valid),
+      .credit_o         (credit),
+      .credit_wait_i    (credit_wait),
+      .job_valid_i      (job_valid),
+      .job_ready_o      (job_ready),
+      .job_i            (job),
+      .job_done_valid_o (job_done_valid),
+      .job_done_ready_i (job_done_ready),
+      .job_done_o       (job_done),
+      .map_req_valid_o  (map_req_valid),
+      .map_req_ready_i  (map_req_ready),
+      .map_req_o        (map_req),
+      .map_rsp_valid_i  (map_rsp_valid),
+      .map_rsp_ready_o  (map_rsp_ready),
+      .map_rsp_i        (map_rsp),
+      .rd_valid_o       (rd_valid),
+      .rd_ready_i       (rd_ready),
+      .rd_o             (rd),
+      .rd_cpl_valid_i   (rd_cpl_valid),
+      .rd_cpl_ready_o   (rd_cpl_ready),
+      .rd_cpl_i         (rd_cpl),
+      .recon_cpl_valid_i(recon_valid),
+      .recon_cpl_ready_o(recon_ready),
+      .recon_cpl_i      (recon),
+      .gc_unit_valid_o  (unit_valid),
+      .gc_unit_ready_i  (unit_ready),
+      .gc_unit_o        (unit),
+      .gc_pad_req_o     (pad_req),
+      .gc_committed_i   (committed),
+      .erase_valid_o    (erase_valid),
+      .erase_ready_i    (erase_ready),
+      .erase_o          (erase),
+      .erase_cpl_valid_i(ecpl_valid),
+      .erase_cpl_ready_o(ecpl_ready),
+      .erase_cpl_i      (ecpl),
+      .erased_valid_o   (erased_valid),
+      .erased_ready_i   (erased_ready),
+      .erased_o         (erased),
+      .gc_fwd_valid_i   (fwd_valid),
+      .gc_fwd_handle_i  (fwd_handle),
+      .rel_valid_i      (rel_valid),
+      .rel_ready_o      (rel_ready),
+      .rel_i            (rel),
+      .stamp_next_i     (stamp_next),
+      .stamp_oldest_i   (stamp_oldest),
+      .dram_ar_valid_o  (dram_ar_valid),
+      .dram_ar_ready_i  (dram_ar_ready),
+      .dram_ar_o        (dram_ar),
+      .dram_r_valid_i   (dram_r_valid),
+      .dram_r_ready_o   (dram_r_ready),
+      .dram_r_i         (dram_r),
+      .buf_ar_valid_o   (buf_ar_valid),
+      .buf_ar_ready_i   (buf_ar_ready),
+      .buf_ar_o         (buf_ar),
+      .buf_r_valid_i    (buf_r_valid),
+      .buf_r_ready_o    (buf_r_ready),
+      .buf_r_i          (buf_r),
+      .idle_o           (idle),
+      .evt_victim_o     (evt_victim),
+      .evt_reloc_o      (evt_reloc),
+      .evt_erase_o      (evt_erase),
+      .err_valid_o      (err_valid),
+      .err_ready_i      (err_ready),
+      .err_o            (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scenario: records, placement, summaries, L2P table and superblock table
+  // ---------------------------------------------------------------------------
+
+  sb_entry_t table_q[NumBlocks];
+  bit [NumDies-1:0] rec_member[NumBlocks];
+  bit [NumDies-1:0] rec_retired[NumBlocks];
+  int rec_rot[NumBlocks];
+  int rec_sum_row[NumBlocks];
+  int rec_pages[NumBlocks];
+  int pos_count[NumBlocks];
+  int pos_die[NumBlocks][$];
+  logic [LbaW-1:0] p2l[longint unsigned];
+  logic [EntryW-1:0] l2p[int unsigned];
+  int unsigned next_lba;
+  int populated;
+
+  // Units handed over and not yet seen committed, per superblock
+  int sb_open_units[NumBlocks];
+  longint unsigned sb_clean_cycle[NumBlocks];
+  bit sb_victim[NumBlocks];
+  bit sb_fenced[NumBlocks];
+  logic [StampW-1:0] sb_fence[NumBlocks];
+  int unsigned src_handle[logic [EntryW-1:0]];
+  bit relocated[logic [EntryW-1:0]];
+  bit lost_source[logic [EntryW-1:0]];
+  int lost_expected;
+  int lost_logged;
+  int units_total;
+
+  function automatic longint unsigned p2l_key(input int sb, input int seq, input int sector);
+    p2l_key = (longint'(sb) << 24) | (longint'(seq) << 2) | longint'(sector);
+  endfunction
+
+  // Data dies of one row in placement order
+  function automatic void place(input int sb);
+    pos_die[sb].delete();
+    for (int base = 0; base < NumDies; base += GroupWidth) begin
+      int members[$];
+      int parity;
+      for (int pos = 0; pos < GroupWidth && base + pos < NumDies; pos++) begin
+        if (rec_member[sb][base+pos]) members.push_back(pos);
+      end
+      if (members.size() < 2) continue;
+      parity = -1;
+      foreach (members[m]) if (parity < 0 && members[m] >= rec_rot[sb]) parity = members[m];
+      if (parity < 0) parity = members[0];
+      foreach (members[m]) if (members[m] != parity) pos_die[sb].push_back(base + members[m]);
+    end
+    pos_count[sb] = pos_die[sb].size();
+  endfunction
+
+  function automatic logic [EntryW-1:0] source_of(input int sb, input int seq, input int sector);
+    l2p_entry_t entry;
+    entry.die = DieW'(pos_die[sb][seq%pos_count[sb]]);
+    entry.block = BlockW'(sb);
+    entry.page = PageW'(seq / pos_count[sb]);
+    entry.sector = SectorW'(sector);
+    source_of = entry;
+  endfunction
+
+  // Fill one superblock as a closed one with fresh LBAs
+  function automatic void populate(input int sb);
+    int rows;
+    int valid;
+    do begin
+      rec_member[sb] = '0;
+      for (int die = 0; die < NumDies; die++) rec_member[sb][die] = chance(85);
+      rec_rot[sb] = $urandom % GroupWidth;
+      place(sb);
+    end while (pos_count[sb] == 0);
+    rec_retired[sb] = '0;
+    for (int die = 0; die < NumDies; die++) rec_retired[sb][die] = rec_member[sb][die] && chance(5);
+    rows = 1 + ($urandom % ((PagesPerBlock > 8) ? 3 : PagesPerBlock - 1));
+    rec_pages[sb] = (rows - 1) * pos_count[sb] + 1 + ($urandom % pos_count[sb]);
+    if (measure) rec_pages[sb] = rows * pos_count[sb];
+    rec_sum_row[sb] = (rec_pages[sb] + pos_count[sb] - 1) / pos_count[sb];
+    valid = 0;
+    for (int seq = 0; seq < rec_pages[sb]; seq++) begin
+      for (int sector = 0; sector < SectorsPerPage; sector++) begin
+        if (chance(measure ? 100 : 85)) begin
+          int unsigned lba;
+          lba = next_lba++;
+          p2l[p2l_key(sb, seq, sector)] = lba;
+          if (chance(measure ? 100 : 70)) begin
+            l2p[lba] = source_of(sb, seq, sector);
+            valid++;
+          end else if (chance(50)) begin
+            l2p[lba] = L2pUnmapped;
+          end
+        end else begin
+          p2l[p2l_key(sb, seq, sector)] = L2pUnmapped;
+        end
+      end
+    end
+    table_q[sb].state = SB_CLOSED;
+    table_q[sb].valid_count = ValidCountW'(valid);
+    table_q[sb].refresh = chance(5);
+    table_q[sb].fail_flag = 1'b0;
+    table_q[sb].unprotected = 1'b0;
+    sb_open_units[sb] = 0;
+    sb_clean_cycle[sb] = 0;
+    sb_victim[sb] = 1'b0;
+    sb_fenced[sb] = 1'b0;
+    foreach (relocated[src]) begin
+      if (l2p_entry_t'(src).block == BlockW'(sb)) relocated.delete(src);
+    end
+    foreach (lost_source[src]) begin
+      if (l2p_entry_t'(src).block == BlockW'(sb)) lost_source.delete(src);
+    end
+    populated++;
+  endfunction
+
+  function automatic void scenario();
+    next_lba = 16;
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      table_q[sb] = '0;
+      table_q[sb].erase_count = EraseCountW'($urandom % 40);
+      table_q[sb].state = SB_FREE;
+      rec_member[sb] = '0;
+      rec_retired[sb] = '0;
+      rec_pages[sb] = 0;
+      sb_open_units[sb] = 0;
+      sb_victim[sb] = 1'b0;
+    end
+    table_q[DestSb].state = SB_OPEN;
+    for (int sb = 0; sb < NumBlocks - 1 && sb < 8; sb++) begin
+      if (chance(70) || sb < 2) populate(sb);
+    end
+  endfunction
+
+  function automatic int count_free();
+    count_free = 0;
+    for (int sb = 0; sb < NumBlocks; sb++) count_free += (table_q[sb].state == SB_FREE);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table scan, victim choice model and claims
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned end_cycle;
+    longint unsigned start_cycle;
+    logic [StampW-1:0] stamp;
+    int normal;
+    bit normal_flagged;
+    int normal_count;
+    int wl;
+    int wl_count;
+    int spread;
+    bit wear_valid;
+    int free_count;
+    bit credit_wait;
+    bit stable;
+  } pass_t;
+
+  pass_t passes[$];
+  pass_t pass_now;
+  int word;
+  sb_entry_t snap[NumBlocks];
+  int normals;
+  longint unsigned knob_cycle;
+  int claim_delay;
+  bit claim_seen;
+  int credit_expect[$];
+  int passes_seen;
+
+  function automatic bit norm_less(input sb_entry_t b, input int bi, input sb_entry_t a, input int ai);
+    bit bf;
+    bit af;
+    bf = b.refresh || b.fail_flag || b.unprotected;
+    af = a.refresh || a.fail_flag || a.unprotected;
+    if (bf != af) return bf;
+    if (b.valid_count != a.valid_count) return b.valid_count < a.valid_count;
+    if (b.erase_count != a.erase_count) return b.erase_count < a.erase_count;
+    return bi < ai;
+  endfunction
+
+  // Plain search over the snapshot of one pass
+  function automatic void judge(ref pass_t p);
+    int emax;
+    int emin;
+    p.normal = -1;
+    p.wl = -1;
+    emax = -1;
+    emin = 1 << 20;
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (snap[sb].state == SB_CLOSED) begin
+        if (p.normal < 0 || norm_less(snap[sb], sb, snap[p.normal], p.normal)) p.normal = sb;
+        if (p.wl < 0 || snap[sb].erase_count < snap[p.wl].erase_count) p.wl = sb;
+      end
+      if (snap[sb].state != SB_RETIRED) begin
+        if (int'(snap[sb].erase_count) > emax) emax = snap[sb].erase_count;
+        if (int'(snap[sb].erase_count) < emin) emin = snap[sb].erase_count;
+      end
+    end
+    p.wear_valid = (emax >= 0);
+    p.spread = emax - emin;
+    if (p.normal >= 0) begin
+      p.normal_flagged = snap[p.normal].refresh || snap[p.normal].fail_flag ||
+          snap[p.normal].unprotected;
+      p.normal_count = snap[p.normal].valid_count;
+    end
+    if (p.wl >= 0) p.wl_count = snap[p.wl].valid_count;
+  endfunction
+
+  // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick
+  function automatic int expect_pick(input pass_t p, output bit wl);
+    wl = 1'b0;
+    if (p.normal >= 0 && p.normal_flagged) return p.normal;
+    if (p.free_count > int'(cfg.gc_start)) return -1;
+    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) &&
+        normals >= int'(cfg.wl_ratio) && !p.credit_wait) begin
+      wl = 1'b1;
+      return p.wl;
+    end
+    return p.normal;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+      claim_ready <= 1'b0;
+      claim_rsp_valid <= 1'b0;
+      word = 0;
+      claim_delay = 0;
+      claim_seen = 1'b0;
+      passes.delete();
+    end else begin
+      // Change the free count and credit wait only now and then
+      if (cycle >= knob_cycle) begin
+        knob_cycle = cycle + 300 + ($urandom % 300);
+        free_count <= (BlockW + 1)'(count_free());
+        credit_wait <= chance(30);
+      end
+
+      // Stream one word, with gaps
+      if (scan_valid) begin
+        for (int slot = 0; slot < SbPerWord; slot++) begin
+          int sb;
+          sb = scan.word * SbPerWord + slot;
+          if (sb < NumBlocks) snap[sb] = scan.entry[slot];
+        end
+        if (scan.word == 0) pass_now.start_cycle = cycle;
+        if (scan.word == SbWords - 1) begin
+          pass_now.end_cycle = cycle;
+          pass_now.stamp = stamp_next;
+          pass_now.free_count = free_count;
+          pass_now.credit_wait = credit_wait;
+          pass_now.stable = (cycle + 20 < knob_cycle) && (cycle > knob_cycle - 200);
+          judge(pass_now);
+          for (int sb = 0; sb < NumBlocks; sb++) begin
+            if (sb_victim[sb] && !sb_fenced[sb] && sb_open_units[sb] == 0 &&
+                sb_clean_cycle[sb] != 0 && pass_now.start_cycle + ScanLead > sb_clean_cycle[sb]) begin
+              sb_fenced[sb] = 1'b1;
+              sb_fence[sb]  = stamp_next;
+            end
+          end
+          passes.push_back(pass_now);
+          if (passes.size() > 64) void'(passes.pop_front());
+          passes_seen++;
+        end
+      end
+      scan_valid <= 1'b0;
+      if (measure || chance(90)) begin
+        scan_valid <= 1'b1;
+        scan.word <= ($clog2(SbWords))'(word);
+        for (int slot = 0; slot < SbPerWord; slot++) begin
+          int sb;
+          sb = word * SbPerWord + slot;
+          scan.entry[slot] <= (sb < NumBlocks) ? table_q[sb] : PastEntry;
+        end
+        word = (word == SbWords - 1) ? 0 : word + 1;
+      end
+
+      // Check each claim against the pass that it follows
+      if (claim_valid && !claim_seen) begin
+        bit found;
+        claim_seen = 1'b1;
+        found = 1'b0;
+        foreach (passes[i]) begin
+          if (passes[i].end_cycle + ClaimDelay == cycle) begin
+            bit wl;
+            int pick;
+            found = 1'b1;
+            pick = expect_pick(passes[i], wl);
+            if (passes[i].stable && pick != int'(claim.sb)) begin
+              fail($sformatf("claim of %0d, the pass picks %0d (wl %0d normal %0d flagged %0d)",
+                             claim.sb, pick, passes[i].wl, passes[i].normal,
+                             passes[i].normal_flagged));
+            end
+            credit_expect.push_back(
+                4 * rec_pages[claim.sb] - (wl ? passes[i].wl_count : passes[i].normal_count));
+            if (pick == int'(claim.sb)) begin
+              if (wl) normals = 0;
+              else if (normals < 255) normals++;
+            end
+          end
+        end
+        if (!found) fail($sformatf("claim of %0d follows no pass end", claim.sb));
+        if (claim.from_state != SB_CLOSED || claim.to_state != SB_RELOCATING) begin
+          fail("claim with the wrong states");
+        end
+      end
+
+      // Test and set
+      if (claim_rsp_valid && claim_rsp_ready) claim_rsp_valid <= 1'b0;
+      if (claim_valid && claim_ready) begin
+        claim_ready <= 1'b0;
+        claim_seen = 1'b0;
+        claim_delay = 1 + $urandom % 3;
+        claim_rsp.sb <= claim.sb;
+        claim_rsp.granted <= (table_q[claim.sb].state == SB_CLOSED);
+        if (table_q[claim.sb].state == SB_CLOSED) begin
+          table_q[claim.sb].state = SB_RELOCATING;
+          sb_victim[claim.sb] = 1'b1;
+        end else begin
+          void'(credit_expect.pop_back());
+        end
+      end else begin
+        claim_ready <= claim_valid && chance(100 - bp);
+      end
+      if (claim_delay > 0) begin
+        claim_delay--;
+        if (claim_delay == 0) claim_rsp_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Credits follow the granted victims in order
+  always @(posedge clk) begin
+    if (rst_n && credit_valid) begin
+      if (credit_expect.size() == 0) fail("credit without a victim");
+      else begin
+        int want;
+        want = credit_expect.pop_front();
+        if (credit != ValidCountW'(want)) fail($sformatf("credit %0d, expected %0d", credit, want));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAM: superblock records
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    axi_req_t req;
+  } burst_t;
+
+  burst_t dram_q[$];
+  int dram_beat;
+  bit dram_err;
+
+  function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat);
+    sb_record_t record;
+    logic [SbRecordBytes*8-1:0] bits;
+    record = '0;
+    record.member = MaxDies'(rec_member[sb]);
+    record.retired = MaxDies'(rec_retired[sb]);
+    record.rotation = GroupPosW'(rec_rot[sb]);
+    record.summary_row = PageW'(rec_sum_row[sb]);
+    record.data_pages = PageSeqW'(rec_pages[sb]);
+    bits = record;
+    record_beat = bits[beat*AxiDataW+:AxiDataW];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dram_ar_ready <= 1'b0;
+      dram_r_valid <= 1'b0;
+      dram_q.delete();
+      dram_beat = 0;
+    end else begin
+      if (dram_ar_valid && dram_ar_ready) begin
+        int sb;
+        sb = (dram_ar.addr - RecordBase) >> SbRecordShift;
+        if (dram_ar.addr != RecordBase + (AxiAddrW'(sb) << SbRecordShift) || dram_ar.len != 7 ||
+            sb >= NumBlocks) begin
+          fail($sformatf("record read at %h", dram_ar.addr));
+        end
+        dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
+      end
+      dram_ar_ready <= chance(100 - bp);
+      if (dram_r_valid && dram_r_ready) dram_r_valid <= 1'b0;
+      if ((!dram_r_valid || dram_r_ready) && dram_q.size() > 0 && dram_q[0].due <= cycle &&
+          (measure || chance(100 - bp))) begin
+        int sb;
+        sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
+        dram_r_valid <= 1'b1;
+        dram_r.id <= dram_q[0].req.id;
+        dram_r.data <= record_beat(sb, dram_beat);
+        dram_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
+        dram_r.last <= (dram_beat == 7);
+        if (dram_beat == 7) begin
+          dram_beat = 0;
+          void'(dram_q.pop_front());
+        end else dram_beat++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer: what each GC handle holds
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    BK_NONE,
+    BK_SUMMARY,
+    BK_DATA
+  } buf_kind_e;
+
+  buf_kind_e buf_kind[int unsigned];
+  logic [EntryW-1:0] buf_tag[int unsigned];
+  int buf_sb[int unsigned];
+  int buf_page[int unsigned];
+  int buf_sector[int unsigned];
+  burst_t buf_q[$];
+  int buf_beat;
+  int buf_pick;
+
+  function automatic logic [AxiDataW-1:0] summary_beat(input int unsigned handle, input int beat);
+    int sb;
+    int seq;
+    sb = buf_sb[handle];
+    seq = buf_page[handle] * 1024 + buf_sector[handle] * 256 + beat;
+    for (int sector = 0; sector < SectorsPerPage; sector++) begin
+      summary_beat[sector*LbaW+:LbaW] = (seq < rec_pages[sb]) ? p2l[p2l_key(sb, seq, sector)] :
+          L2pUnmapped;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ar_ready <= 1'b0;
+      buf_r_valid <= 1'b0;
+      buf_q.delete();
+      buf_beat = 0;
+      buf_pick = -1;
+    end else begin
+      if (buf_ar_valid && buf_ar_ready) begin
+        int unsigned handle;
+        handle = (buf_ar.addr - BufferBase) >> UnitShift;
+        if (buf_ar.len != 15 || buf_ar.addr[7:0] != 0) fail("buffer burst not 16 aligned beats");
+        if (!buf_kind.exists(handle) || buf_kind[handle] != BK_SUMMARY) begin
+          fail($sformatf("buffer read of handle %0h that holds no summary", handle));
+        end
+        buf_q.push_back('{due: cycle + 3 + $urandom % 40, req: buf_ar});
+      end
+      buf_ar_ready <= measure || chance(100 - bp);
+      if (buf_r_valid && buf_r_ready) buf_r_valid <= 1'b0;
+
+      // Bursts of different ids may overtake each other
+      if (buf_pick < 0 && buf_q.size() > 0) begin
+        buf_pick = 0;
+        if (buf_q.size() > 1 && buf_q[1].req.id != buf_q[0].req.id && chance(50)) buf_pick = 1;
+        if (buf_q[buf_pick].due > cycle) buf_pick = -1;
+      end
+      if ((!buf_r_valid || buf_r_ready) && buf_pick >= 0 && (measure || chance(100 - bp))) begin
+        int unsigned handle;
+        int offset;
+        handle = (buf_q[buf_pick].req.addr - BufferBase) >> UnitShift;
+        offset = ((buf_q[buf_pick].req.addr - BufferBase) & 12'hfff) >> 4;
+        buf_r_valid <= 1'b1;
+        buf_r.id <= buf_q[buf_pick].req.id;
+        buf_r.data <= summary_beat(handle, offset + buf_beat);
+        buf_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
+        buf_r.last <= (buf_beat == 15);
+        if (buf_beat == 15) begin
+          buf_beat = 0;
+          buf_q.delete(buf_pick);
+          buf_pick = -1;
+        end else buf_beat++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Map arbiter: lookups answered from the L2P table
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    map_req_t req;
+  } map_item_t;
+
+  map_item_t map_q[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_req_ready <= 1'b0;
+      map_rsp_valid <= 1'b0;
+      map_q.delete();
+    end else begin
+      if (map_req_valid && map_req_ready) begin
+        if (map_req.op != MAP_LOOKUP || map_req.src != MSRC_GC) fail("map request not a GC lookup");
+        if (map_req.lba == L2pUnmapped) fail("lookup of an unmapped summary entry");
+        map_q.push_back('{due: cycle + 2 + $urandom % (measure ? 4 : 60), req: map_req});
+      end
+      map_req_ready <= measure || chance(100 - bp);
+      if (map_rsp_valid && map_rsp_ready) map_rsp_valid <= 1'b0;
+      if (!map_rsp_valid || map_rsp_ready) begin
+        foreach (map_q[i]) begin
+          if (map_q[i].due <= cycle) begin
+            map_rsp_valid <= 1'b1;
+            map_rsp.src <= MSRC_GC;
+            map_rsp.ctx <= map_q[i].req.ctx;
+            map_rsp.op <= MAP_LOOKUP;
+            map_rsp.old_entry <= l2p.exists(map_q[i].req.lba) ? l2p[map_q[i].req.lba] : L2pUnmapped;
+            map_rsp.applied <= 1'b0;
+            map_rsp.error <= 1'b0;
+            map_q.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scheduler address reads and reconstruction
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    rd_req_t req;
+    logic [SectorsPerPage-1:0] bad;
+  } read_t;
+
+  typedef struct {
+    longint unsigned due;
+    rd_req_t req;
+    int sector;
+    bit ok;
+  } recon_t;
+
+  read_t read_q[$];
+  recon_t recon_q[$];
+
+  // Handles busy from their read until the unit commits and every forward is released
+  bit h_busy[int unsigned];
+  bit h_committed[int unsigned];
+  int h_fwd[int unsigned];
+  bit h_summary[int unsigned];
+
+  function automatic void fill_sector(input rd_req_t req, input int sector);
+    int unsigned handle;
+    handle = req.handle[sector];
+    if (req.ctx[RdCtxW-1]) begin
+      buf_kind[handle] = BK_SUMMARY;
+      buf_sb[handle] = req.addr.block;
+      buf_sector[handle] = sector;
+      buf_page[handle] = -1;
+      for (int j = 0; j < pos_count[req.addr.block]; j++) begin
+        if (pos_die[req.addr.block][j] == int'(req.addr.die)) buf_page[handle] = j;
+      end
+    end else begin
+      buf_kind[handle] = BK_DATA;
+      buf_tag[handle] = {req.addr.die, req.addr.block, req.addr.page, SectorW'(sector)};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ready <= 1'b0;
+      rd_cpl_valid <= 1'b0;
+      recon_valid <= 1'b0;
+      read_q.delete();
+      recon_q.delete();
+    end else begin
+      if (rd_valid && rd_ready) begin
+        read_t item;
+        int sb;
+        sb = rd.addr.block;
+        if (rd.src != RSRC_GC) fail("address read not from GC");
+        if (!sb_victim[sb]) fail($sformatf("address read of superblock %0d, not a victim", sb));
+        if (rd.ctx[RdCtxW-1]) begin
+          if (rd.addr.page != PageW'(rec_sum_row[sb]) || rd.sector_mask != 4'hf) begin
+            fail($sformatf("summary read at row %0d of %0d", rd.addr.page, sb));
+          end
+        end else if (int'(rd.addr.page) >= rec_sum_row[sb]) begin
+          fail("source read past the data rows");
+        end
+        for (int sector = 0; sector < SectorsPerPage; sector++) begin
+          if (rd.sector_mask[sector]) begin
+            int unsigned handle;
+            handle = rd.handle[sector];
+            if (handle < GcBase || handle >= GcBase + cfg.gc_handle_count) begin
+              fail($sformatf("handle %0h outside the GC range", handle));
+            end
+            if (h_busy.exists(handle) && h_busy[handle]) begin
+              fail($sformatf("handle %0h taken while still in use", handle));
+            end
+            h_busy[handle] = !rd.ctx[RdCtxW-1];
+            if (!rd.ctx[RdCtxW-1]) src_handle[{rd.addr.die, rd.addr.block, rd.addr.page, SectorW'(sector)}] = handle;
+            h_summary[handle] = rd.ctx[RdCtxW-1];
+            h_committed[handle] = 1'b0;
+            buf_kind[handle] = BK_NONE;
+          end
+        end
+        item.due = cycle + 4 + $urandom % (measure ? 8 : 80);
+        item.req = rd;
+        item.bad = '0;
+        if (chance(uncorr_pct)) item.bad = rd.sector_mask & SectorsPerPage'($urandom);
+        read_q.push_back(item);
+      end
+      rd_ready <= measure || chance(100 - bp);
+
+      if (rd_cpl_valid && rd_cpl_ready) rd_cpl_valid <= 1'b0;
+      if (!rd_cpl_valid || rd_cpl_ready) begin
+        foreach (read_q[i]) begin
+          if (read_q[i].due <= cycle) begin
+            read_t item;
+            item = read_q[i];
+            read_q.delete(i);
+            for (int sector = 0; sector < SectorsPerPage; sector++) begin
+              if (item.req.sector_mask[sector] && !item.bad[sector]) fill_sector(item.req, sector);
+              if (item.bad[sector]) begin
+                recon_q.push_back('{due: cycle + 10 + $urandom % 100, req: item.req, sector: sector,
+                                    ok: item.req.ctx[RdCtxW-1] || !chance(lost_pct)});
+              end
+            end
+            rd_cpl_valid <= 1'b1;
+            rd_cpl.src <= RSRC_GC;
+            rd_cpl.ctx <= item.req.ctx;
+            rd_cpl.status <= (item.bad != '0) ? RD_UNCORR : RD_OK;
+            rd_cpl.uncorr_mask <= item.bad;
+            rd_cpl.fwd_handle <= '0;
+            rd_cpl.fwd_gc <= 1'b0;
+            break;
+          end
+        end
+      end
+
+      if (recon_valid && recon_ready) recon_valid <= 1'b0;
+      if (!recon_valid || recon_ready) begin
+        foreach (recon_q[i]) begin
+          if (recon_q[i].due <= cycle) begin
+            recon_t item;
+            item = recon_q[i];
+            recon_q.delete(i);
+            if (item.ok) fill_sector(item.req, item.sector);
+            else begin
+              logic [EntryW-1:0] src;
+              src = {item.req.addr.die, item.req.addr.block, item.req.addr.page, SectorW'(item.sector)};
+              lost_source[src] = 1'b1;
+            end
+            recon_valid <= 1'b1;
+            recon.src <= RSRC_GC;
+            recon.ctx <= item.req.ctx;
+            recon.status <= item.ok ? RD_OK : RD_UNCORR;
+            recon.uncorr_mask <= SectorsPerPage'(1) << item.sector;
+            recon.fwd_handle <= '0;
+            recon.fwd_gc <= 1'b0;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator: GC units, commit after delays, forwards and releases
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    gc_unit_t unit;
+    longint unsigned taken;
+  } taken_t;
+
+  taken_t alloc_q[$];
+  int unsigned commit_count;
+  bit pad_seen;
+  bit pad_last;
+  logic [HandleW-1:0] fwd_q[$];
+  typedef struct {
+    longint unsigned due;
+    logic [HandleW-1:0] handle;
+  } release_t;
+  release_t rel_q[$];
+  int pad_count;
+
+  function automatic void commit_unit(input gc_unit_t u);
+    int sb;
+    sb = u.source.block;
+    if (l2p.exists(u.lba) && l2p[u.lba] == u.source) begin
+      l2p[u.lba] = u.lost ? L2pLost : {DieW'(0), BlockW'(DestSb), PageW'(0), SectorW'(0)};
+      table_q[sb].valid_count = table_q[sb].valid_count - 1'b1;
+    end
+    sb_open_units[sb]--;
+    if (sb_open_units[sb] == 0) sb_clean_cycle[sb] = cycle;
+    if (!u.lost) h_committed[u.handle] = 1'b1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_ready <= 1'b0;
+      committed <= '0;
+      commit_count = 0;
+      alloc_q.delete();
+      fwd_q.delete();
+      fwd_valid <= 1'b0;
+      rel_valid <= 1'b0;
+      pad_last = 1'b0;
+      pad_seen = 1'b0;
+    end else begin
+      if (unit_valid && unit_ready) begin
+        int sb;
+        sb = unit.source.block;
+        units_total++;
+        if (!sb_victim[sb]) fail($sformatf("unit from superblock %0d, not a victim", sb));
+        if (relocated.exists(unit.source)) fail($sformatf("source %h relocated twice", unit.source));
+        relocated[unit.source] = 1'b1;
+        if (!l2p.exists(unit.lba) || l2p[unit.lba] != unit.source) begin
+          fail($sformatf("unit of LBA %0d from %h, which the map does not hold", unit.lba, unit.source));
+        end
+        if (unit.lost) begin
+          lost_expected++;
+          if (!lost_source.exists(unit.source)) fail("unit marked lost without a failed rebuild");
+          if (unit.handle != PadHandle) fail("lost unit without the pad handle");
+          if (src_handle.exists(unit.source)) h_busy[src_handle[unit.source]] = 1'b0;
+        end else begin
+          if (lost_source.exists(unit.source)) fail("unit not marked lost after a failed rebuild");
+          if (!buf_kind.exists(unit.handle) || buf_kind[unit.handle] != BK_DATA ||
+              buf_tag[unit.handle] != unit.source) begin
+            fail($sformatf("handle %0h of LBA %0d does not hold the data of %h", unit.handle,
+                           unit.lba, unit.source));
+          end
+          if (chance(fwd_pct)) begin
+            int reads;
+            reads = 1 + $urandom % 3;
+            repeat (reads) fwd_q.push_back(unit.handle);
+          end
+        end
+        sb_open_units[sb]++;
+        alloc_q.push_back('{unit: unit, taken: cycle});
+      end
+      unit_ready <= measure || chance(100 - bp);
+
+      // Forward host reads to handles of units not yet committed
+      fwd_valid <= 1'b0;
+      if (fwd_q.size() > 0 && chance(50)) begin
+        logic [HandleW-1:0] handle;
+        handle = fwd_q.pop_front();
+        fwd_valid <= 1'b1;
+        fwd_handle <= handle;
+        h_fwd[handle] = h_fwd.exists(handle) ? h_fwd[handle] + 1 : 1;
+        rel_q.push_back('{due: cycle + 20 + $urandom % 3000, handle: handle});
+      end
+
+      // Commit whole groups, or everything after a pad request
+      if (pad_req && !pad_last) begin
+        pad_seen = 1'b1;
+        pad_count++;
+      end
+      pad_last = pad_req;
+      if (fwd_q.size() == 0 && alloc_q.size() > 0 && alloc_q[0].taken + CommitLag <= cycle &&
+          (alloc_q.size() >= 8 || pad_seen) && (measure || chance(30))) begin
+        int n;
+        n = (alloc_q.size() >= 8) ? 8 : alloc_q.size();
+        for (int i = 0; i < n; i++) commit_unit(alloc_q.pop_front().unit);
+        commit_count += n;
+        committed <= GcUnitSeqW'(commit_count);
+        if (alloc_q.size() == 0) pad_seen = 1'b0;
+      end
+
+      // Releases come in any order, often long after the commit
+      if (rel_valid && rel_ready) begin
+        h_fwd[rel.handle]--;
+        rel_valid <= 1'b0;
+      end
+      if (!rel_valid || rel_ready) begin
+        foreach (rel_q[i]) begin
+          if (rel_q[i].due <= cycle && chance(60)) begin
+            rel_valid <= 1'b1;
+            rel.handle <= rel_q[i].handle;
+            rel_q.delete(i);
+            break;
+          end
+        end
+      end
+
+      // A handle is free once committed and released
+      foreach (h_busy[handle]) begin
+        if (h_busy[handle] && h_committed[handle] && (!h_fwd.exists(handle) || h_fwd[handle] == 0) &&
+            !(rel_valid && rel.handle == handle)) begin
+          h_busy[handle] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Erases, erase results and the read stamps
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    erase_req_t req;
+    bit ok;
+  } erase_item_t;
+
+  erase_item_t erase_q[$];
+  bit [NumDies-1:0] erase_sent[NumBlocks];
+  bit [NumDies-1:0] erase_failed[NumBlocks];
+  int erase_open[NumBlocks];
+  longint unsigned stamp_hold;
+
+  // The pass that starts after the commit must end before reads stamped ahead of it finish
+  function automatic void check_fence(input int sb);
+    bit found;
+    found = 1'b0;
+    if (sb_open_units[sb] != 0) fail($sformatf("erase of %0d before its units committed", sb));
+    if (table_q[sb].valid_count != 0) fail($sformatf("erase of %0d with valid count %0d", sb,
+                                                     table_q[sb].valid_count));
+    if (sb_fenced[sb]) begin
+      logic [StampW-1:0] gap;
+      found = 1'b1;
+      gap = stamp_oldest - sb_fence[sb];
+      if (gap[StampW-1]) fail($sformatf("erase of %0d before the read stamp fence", sb));
+    end
+    if (!found) fail($sformatf("erase of %0d without a full pass after its commit", sb));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase_ready <= 1'b0;
+      ecpl_valid <= 1'b0;
+      erased_ready <= 1'b0;
+      erase_q.delete();
+    end else begin
+      if (erase_valid && erase_ready) begin
+        int sb;
+        sb = erase.block;
+        if (!sb_victim[sb] || table_q[sb].state != SB_RELOCATING) fail("erase of a superblock not relocating");
+        if (erase_sent[sb] == '0 && erase_open[sb] == 0) check_fence(sb);
+        if (!rec_member[sb][erase.die] || rec_retired[sb][erase.die]) fail("erase of a die not in use");
+        if (erase_sent[sb][erase.die]) fail("die erased twice");
+        erase_sent[sb][erase.die] = 1'b1;
+        erase_open[sb]++;
+        erase_q.push_back('{due: cycle + 5 + $urandom % 50, req: erase, ok: !chance(erase_fail_pct)});
+      end
+      erase_ready <= chance(100 - bp);
+      if (ecpl_valid && ecpl_ready) ecpl_valid <= 1'b0;
+      if ((!ecpl_valid || ecpl_ready) && erase_q.size() > 0 && erase_q[0].due <= cycle) begin
+        erase_item_t item;
+        item = erase_q.pop_front();
+        ecpl_valid <= 1'b1;
+        ecpl <= '{die: item.req.die, block: item.req.block, ok: item.ok};
+        if (!item.ok) erase_failed[item.req.block][item.req.die] = 1'b1;
+        erase_open[item.req.block]--;
+      end
+
+      // Erase results as the metadata unit applies them
+      if (erased_valid && erased_ready) begin
+        int sb;
+        sb = erased.block;
+        if (!erased.ok) begin
+          if (!erase_failed[sb][erased.die]) fail("erase failure result for a die that did not fail");
+          erase_failed[sb][erased.die] = 1'b0;
+          rec_retired[sb][erased.die] = 1'b1;
+          table_q[sb].state = SB_RETIRED;
+        end else begin
+          bit [NumDies-1:0] want;
+          want = rec_member[sb] & ~rec_retired[sb];
+          if (erase_failed[sb] != '0 || erase_open[sb] != 0) fail("erase ok before every result");
+          for (int die = 0; die < NumDies; die++) begin
+            if (want[die] && !erase_sent[sb][die]) fail($sformatf("die %0d of %0d not erased", die, sb));
+          end
+          for (int die = 0; die < NumDies; die++) begin
+            if (rec_member[sb][die] && !rec_retired[sb][die] && !erase_sent[sb][die]) begin
+              fail("member die left unerased");
+            end
+          end
+          for (int unsigned lba = 0; lba < next_lba; lba++) begin
+            if (l2p.exists(lba) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+                l2p_entry_t'(l2p[lba]).block == BlockW'(sb)) begin
+              fail($sformatf("LBA %0d still maps into erased superblock %0d", lba, sb));
+            end
+          end
+          table_q[sb].state = SB_FREE;
+          table_q[sb].valid_count = '0;
+          if (table_q[sb].erase_count != '1) table_q[sb].erase_count++;
+          table_q[sb].refresh = 1'b0;
+          erase_sent[sb] = '0;
+          sb_victim[sb] = 1'b0;
+          victims_done++;
+          if (populated < victims_target + 8 && chance(80)) populate(sb);
+        end
+      end
+      erased_ready <= chance(100 - bp);
+    end
+  end
+
+  // Stamps run ahead while reads are slow to finish
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_next <= '0;
+      stamp_oldest <= '0;
+    end else begin
+      if (chance(20)) stamp_next <= stamp_next + 1'b1;
+      if (cycle >= stamp_hold && stamp_oldest != stamp_next) begin
+        stamp_oldest <= stamp_oldest + 1'b1;
+        if (chance(1)) stamp_hold = cycle + 200 + $urandom % 800;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ready <= 1'b0;
+    end else begin
+      if (err_valid && err_ready) begin
+        if (err.src != ERR_SRC_GC) fail("error entry from another source");
+        if (err.code == ERR_LOST) lost_logged++;
+        else if (err.code != ERR_AXI) begin
+          fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
+          if (err.code == ERR_NOT_EMPTY) begin
+            for (int unsigned lba = 0; lba < next_lba; lba++) begin
+              if (l2p.exists(lba) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+                  l2p_entry_t'(l2p[lba]).block == BlockW'(err.info)) begin
+                $display("  LBA %0d still at %h", lba, l2p[lba]);
+              end
+            end
+            $display("  table count %0d open units %0d", table_q[err.info].valid_count,
+                     sb_open_units[err.info]);
+          end
+        end
+      end
+      err_ready <= chance(100 - bp);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs in reset
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (claim_valid || rd_valid || unit_valid || erase_valid || erased_valid || map_req_valid ||
+          dram_ar_valid || buf_ar_valid || err_valid || job_ready || rel_ready || credit_valid ||
+          claim_rsp_ready || map_rsp_ready || rd_cpl_ready || recon_ready || ecpl_ready ||
+          dram_r_ready || buf_r_ready || job_done_valid) begin
+        fail("an output is active in reset");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Measurements
+  // ---------------------------------------------------------------------------
+
+  longint unsigned units_at;
+  longint unsigned first_unit;
+  longint unsigned last_unit;
+  int units_measured;
+  int dut_passes;
+
+  // Passes the unit completed, read at the scan module's result port
+  always @(posedge clk) begin
+    if (rst_n && dut.pass_valid) dut_passes++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && unit_valid && unit_ready) begin
+      if (units_measured == 0) first_unit = cycle;
+      last_unit = cycle;
+      units_measured++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic configure();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.record_base = RecordBase;
+    cfg.buffer_base = BufferBase;
+    cfg.pad_handle = PadHandle;
+    cfg.gc_handle_base = GcBase;
+    cfg.gc_handle_count = measure ? HandleW'(GcHandleMax) : HandleW'(16 + $urandom % 113);
+    cfg.gc_threshold = 2;
+    cfg.gc_start = (BlockW + 1)'(NumBlocks);
+    cfg.wl_threshold = EraseCountW'(10 + $urandom % 20);
+    cfg.wl_ratio = 8'($urandom % 4);
+  endtask
+
+  task automatic reset_models();
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (table_q[sb].state == SB_RELOCATING) begin
+        table_q[sb].state = SB_CLOSED;
+        sb_victim[sb] = 1'b0;
+      end
+      sb_open_units[sb] = 0;
+      erase_sent[sb] = '0;
+      erase_failed[sb] = '0;
+      erase_open[sb] = 0;
+    end
+    relocated.delete();
+    h_busy.delete();
+    h_fwd.delete();
+    rel_q.delete();
+    credit_expect.delete();
+    normals = 0;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    victims_done = 0;
+    populated = 0;
+    normals = 0;
+    lost_expected = 0;
+    lost_logged = 0;
+    units_total = 0;
+    units_measured = 0;
+    pad_count = 0;
+    passes_seen = 0;
+    dut_passes = 0;
+    knob_cycle = 0;
+    stamp_hold = 0;
+    if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
+    if (!$value$plusargs("bp=%d", bp)) bp = 30;
+    if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 2;
+    if (!$value$plusargs("uncorr_pct=%d", uncorr_pct)) uncorr_pct = 8;
+    if (!$value$plusargs("lost_pct=%d", lost_pct)) lost_pct = 30;
+    if (!$value$plusargs("erase_fail_pct=%d", erase_fail_pct)) erase_fail_pct = 10;
+    if (!$value$plusargs("fwd_pct=%d", fwd_pct)) fwd_pct = 30;
+    do_reset = $test$plusargs("reset");
+    measure = $test$plusargs("measure");
+    if (measure) begin
+      bp = 0;
+      err_pct = 0;
+      uncorr_pct = 0;
+      erase_fail_pct = 0;
+      fwd_pct = 0;
+      victims_target = 4;
+    end
+    if (!$value$plusargs("limit=%d", limit)) limit = 400000 + 40000 * victims_target;
+    configure();
+    scenario();
+    job_valid = 1'b0;
+    job = '0;
+    job_done_ready = 1'b1;
+    free_count = (BlockW + 1)'(count_free());
+    credit_wait = 1'b0;
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      erase_sent[sb] = '0;
+      erase_failed[sb] = '0;
+      erase_open[sb] = 0;
+    end
+    $display("gc test: %0d superblocks, %0d dies, %0d handles, target %0d victims", NumBlocks,
+             NumDies, cfg.gc_handle_count, victims_target);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Reset in the middle of traffic, then go on
+    if (do_reset) begin
+      wait (units_total > 40);
+      repeat ($urandom % 50) @(posedge clk);
+      $display("reset under traffic at cycle %0d", cycle);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (4) @(posedge clk);
+      reset_models();
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+
+    wait (victims_done >= victims_target);
+    $display("%0d victims erased, %0d units relocated, %0d lost, %0d pad requests", victims_done,
+             units_total, lost_expected, pad_count);
+
+    // Let the outstanding work drain, then check the end state
+    repeat (200) @(posedge clk);
+    cfg.gc_start = '0;
+    wait (idle || cycle > limit);
+    repeat (3000) @(posedge clk);
+    if (lost_logged != lost_expected && !do_reset) begin
+      fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
+    end
+    if (measure) begin
+      $display("MEASURE gc_scan_superblocks_per_cycle %0.2f",
+               real'(dut_passes) * SbWords * SbPerWord / real'(cycle));
+      $display("MEASURE gc_reloc_units_per_cycle %0.3f",
+               real'(units_measured) / real'(last_unit - first_unit + 1));
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
