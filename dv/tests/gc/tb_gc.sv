@@ -554,6 +554,7 @@ module tb;
         if (table_q[claim.sb].state == SB_CLOSED) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
+          sb_clean_cycle[claim.sb] = cycle;
         end else begin
           void'(credit_expect.pop_back());
         end
@@ -1072,7 +1073,9 @@ module tb;
       if (erase_valid && erase_ready) begin
         int sb;
         sb = erase.block;
-        if (!sb_victim[sb] || table_q[sb].state != SB_RELOCATING) fail("erase of a superblock not relocating");
+        if (!sb_victim[sb] || !(table_q[sb].state inside {SB_RELOCATING, SB_RETIRED})) begin
+          fail("erase of a superblock not relocating");
+        end
         if (erase_sent[sb] == '0 && erase_open[sb] == 0) check_fence(sb);
         if (!rec_member[sb][erase.die] || rec_retired[sb][erase.die]) fail("erase of a die not in use");
         if (erase_sent[sb][erase.die]) fail("die erased twice");
@@ -1125,7 +1128,7 @@ module tb;
           erase_sent[sb] = '0;
           sb_victim[sb] = 1'b0;
           victims_done++;
-          if (populated < victims_target + 8 && chance(80)) populate(sb);
+          if (populated < victims_target + 4) populate(sb);
         end
       end
       erased_ready <= chance(100 - bp);
@@ -1238,6 +1241,8 @@ module tb;
         sb_victim[sb] = 1'b0;
       end
       sb_open_units[sb] = 0;
+      sb_fenced[sb] = 1'b0;
+      sb_clean_cycle[sb] = 0;
       erase_sent[sb] = '0;
       erase_failed[sb] = '0;
       erase_open[sb] = 0;
