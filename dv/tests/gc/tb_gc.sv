@@ -529,8 +529,13 @@ module tb;
                              claim.sb, pick, passes[i].wl, passes[i].normal,
                              passes[i].normal_flagged));
             end
-            credit_expect.push_back(
-                4 * rec_pages[claim.sb] - (wl ? passes[i].wl_count : passes[i].normal_count));
+            if (pick == int'(claim.sb)) begin
+              credit_expect.push_back(
+                  4 * rec_pages[claim.sb] - (wl ? passes[i].wl_count : passes[i].normal_count));
+            end else begin
+              credit_expect.push_back(4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
+                                      passes[i].normal_count : passes[i].wl_count));
+            end
             if (pick == int'(claim.sb)) begin
               if (wl) normals = 0;
               else if (normals < 255) normals++;
