@@ -11,8 +11,12 @@ Module                       Job
 ============================ ===================================================
 ``mdn_gc``                   Port mapping, policy, claims, credits and status
 ``mdn_gc_scan``              Minimum trees over the table scan
-``mdn_gc_reloc``             Relocation engine: record, summary, lookups and
-                             source reads
+``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
+                             the pairing of summary beats with data positions
+``mdn_gc_walk``              Walk over data positions, one die a cycle (two
+                             instances, summary row and data rows)
+``mdn_gc_reloc``             Relocation engine: page contexts, lookups, source
+                             reads, hand-over, commit order and jobs
 ``mdn_gc_pool``              GC handle pool and forward counts
 ``mdn_gc_erase``             Erase fence, erases and erase results
 ============================ ===================================================
@@ -147,10 +151,12 @@ with the LBA as information.
 
 A job ends when every unit it handed over has committed (see below). The
 engine then reports the job on ``job_done_o`` to the rebuild unit, or
-passes a victim to the erase stage. When the engine has handed over the
-last unit of a job and waits only for commits, it raises
-``gc_pad_req_o`` so the allocator pads and commits the GC stream's open
-page and stripe. Without this the last units of a victim would wait for
+passes a victim to the erase stage. When units wait for their commit and
+nothing else moves in the engine (no lookup or source read outstanding and
+no unit waiting for hand-over) for 32 cycles, it raises ``gc_pad_req_o`` so
+the allocator pads and commits the GC stream's open page and stripe. This
+covers the end of a job and an engine that waits for handles held by
+uncommitted units. Without this the last units of a victim would wait for
 later relocations that may never come.
 
 Commit
@@ -166,7 +172,10 @@ reaches it.
 GC handle pool
 --------------
 
-The pool holds ``GC_HANDLE_COUNT`` handles from ``GC_HANDLE`` (at most 128).
+The pool holds ``GC_HANDLE_COUNT`` handles from ``GC_HANDLE`` (at most 128,
+and at least 16, because two summary pages can hold eight handles while a
+page waits for its source read handles). The free list is a 128-entry FIFO
+of handle indices.
 It fills its free list after enable. A handle leaves the free list for a
 summary page or a source read, and returns when:
 
@@ -192,14 +201,21 @@ A victim is erased when all of these hold:
   (``stamp_oldest_i`` has passed the value of ``stamp_next_i`` noted at the
   end of the pass).
 
+Valid-count changes reach the table through the combining buffer of the
+metadata unit, so a count read in the first pass after the commit can still
+be stale. A victim whose count is not zero at the end of a pass therefore
+tries the next pass, up to four passes in all, and the stamp is noted at the
+end of the pass that sees zero.
+
 The erase stage holds up to four victims. It sends one erase per member die
 of the victim's record whose block is not retired, and counts their
 completions. For each failed erase it sends an erase result with ``ok = 0``
 for that die to the metadata unit, which retires the block in the record.
 When every erase has completed, it sends one result with ``ok = 1``, which
 sets the superblock free and raises its erase count. A victim whose valid
-count is not zero a full pass after its commit is left relocating, and
-error 15 (victim not empty) is logged with the superblock.
+count is not zero in any of its four passes is left relocating, and error 15
+(victim not empty) is logged with the superblock. When two victims fail in
+the same pass, the second is reported one pass later.
 
 Error log
 ---------
@@ -212,3 +228,120 @@ Code Meaning               Information word
 14   GC handle pinned      Handle
 15   Victim not empty      Superblock
 ==== ===================== =================================================
+
+Port list
+---------
+
+============================ ====== ========================= ==========================
+Port                         Dir    Type                      Connects to
+============================ ====== ========================= ==========================
+``clk_i``, ``rst_ni``        in     ``logic``                 clock, reset
+``cfg_i``                    in     ``cfg_t``                 registers
+``scan_valid_i``             in     ``logic``                 metadata ``scan_valid_o``
+``scan_i``                   in     ``sb_scan_beat_t``        metadata ``scan_o``
+``free_count_i``             in     ``logic [BlockW:0]``      metadata ``free_count_o``
+``claim_valid_o``            out    ``logic``                 metadata claim port 1
+``claim_ready_i``            in     ``logic``
+``claim_o``                  out    ``sb_claim_t``
+``claim_rsp_valid_i``        in     ``logic``
+``claim_rsp_ready_o``        out    ``logic``
+``claim_rsp_i``              in     ``sb_claim_rsp_t``
+``credit_valid_o``           out    ``logic``                 allocator ``credit_valid_i``
+``credit_o``                 out    ``logic [ValidCountW-1:0]`` allocator ``credit_i``
+``credit_wait_i``            in     ``logic``                 allocator ``credit_wait_o``
+``job_valid_i``              in     ``logic``                 rebuild unit
+``job_ready_o``              out    ``logic``
+``job_i``                    in     ``reloc_job_t``
+``job_done_valid_o``         out    ``logic``                 rebuild unit
+``job_done_ready_i``         in     ``logic``
+``job_done_o``               out    ``reloc_done_t``
+``map_req_valid_o``          out    ``logic``                 map arbiter, ``MSRC_GC``
+``map_req_ready_i``          in     ``logic``
+``map_req_o``                out    ``map_req_t``
+``map_rsp_valid_i``          in     ``logic``
+``map_rsp_ready_o``          out    ``logic``
+``map_rsp_i``                in     ``map_rsp_t``
+``rd_valid_o``               out    ``logic``                 scheduler ``addr_rd_*``
+``rd_ready_i``               in     ``logic``
+``rd_o``                     out    ``rd_req_t``
+``rd_cpl_valid_i``           in     ``logic``                 scheduler ``addr_cpl_*``
+``rd_cpl_ready_o``           out    ``logic``                 (source ``RSRC_GC``)
+``rd_cpl_i``                 in     ``rd_cpl_t``
+``recon_cpl_valid_i``        in     ``logic``                 reconstruction completions
+``recon_cpl_ready_o``        out    ``logic``                 (source ``RSRC_GC``)
+``recon_cpl_i``              in     ``rd_cpl_t``
+``gc_unit_valid_o``          out    ``logic``                 allocator ``gc_unit_*``
+``gc_unit_ready_i``          in     ``logic``
+``gc_unit_o``                out    ``gc_unit_t``
+``gc_pad_req_o``             out    ``logic``                 allocator ``gc_pad_req_i``
+``gc_committed_i``           in     ``logic [GcUnitSeqW-1:0]`` allocator ``gc_committed_o``
+``erase_valid_o``            out    ``logic``                 scheduler ``erase_*``
+``erase_ready_i``            in     ``logic``
+``erase_o``                  out    ``erase_req_t``
+``erase_cpl_valid_i``        in     ``logic``                 scheduler ``erase_cpl_*``
+``erase_cpl_ready_o``        out    ``logic``
+``erase_cpl_i``              in     ``erase_cpl_t``
+``erased_valid_o``           out    ``logic``                 metadata ``erased_*``
+``erased_ready_i``           in     ``logic``
+``erased_o``                 out    ``erase_cpl_t``
+``gc_fwd_valid_i``           in     ``logic``                 scheduler ``gc_fwd_valid_o``
+``gc_fwd_handle_i``          in     ``logic [HandleW-1:0]``   scheduler ``gc_fwd_handle_o``
+``rel_valid_i``              in     ``logic``                 host release port
+``rel_ready_o``              out    ``logic``
+``rel_i``                    in     ``host_release_t``
+``stamp_next_i``             in     ``logic [StampW-1:0]``    front end ``stamp_next_o``
+``stamp_oldest_i``           in     ``logic [StampW-1:0]``    front end ``stamp_oldest_o``
+``dram_ar_valid_o``          out    ``logic``                 DRAM read arbiter port
+``dram_ar_ready_i``          in     ``logic``                 ``DRAM_PORT_GC``
+``dram_ar_o``                out    ``axi_req_t``
+``dram_r_valid_i``           in     ``logic``
+``dram_r_ready_o``           out    ``logic``
+``dram_r_i``                 in     ``axi_r_t``
+``buf_ar_valid_o``           out    ``logic``                 buffer read arbiter port
+``buf_ar_ready_i``           in     ``logic``                 ``BUF_PORT_GC``
+``buf_ar_o``                 out    ``axi_req_t``
+``buf_r_valid_i``            in     ``logic``
+``buf_r_ready_o``            out    ``logic``
+``buf_r_i``                  in     ``axi_r_t``
+``idle_o``                   out    ``logic``                 status
+``evt_victim_o``             out    ``logic``                 event counters
+``evt_reloc_o``              out    ``logic``
+``evt_erase_o``              out    ``logic``
+``err_valid_o``              out    ``logic``                 error log
+``err_ready_i``              in     ``logic``
+``err_o``                    out    ``err_entry_t``
+============================ ====== ========================= ==========================
+
+The unit has no write channels. It reads records with id 0 on the DRAM port
+and summary bursts with ids 0 and 1 on the buffer port, keeps
+``dram_r_ready_o`` and ``buf_r_ready_o`` high outside reset, and sends a
+record read or a burst again after an error response. Every ready output is
+low in reset and in the first cycle after it.
+
+Verification
+------------
+
+The testbench (``dv/tests/gc/tb_gc.sv``) models the metadata table (scan
+beats with gaps, claims by test and set, erase results), the map arbiter
+(lookups answered from an L2P table), the scheduler (address reads after
+random delays, some uncorrectable, reconstruction results of which some
+fail, erases of which some fail), the allocator (units taken under
+backpressure and committed in groups of eight, or all after a pad request),
+host forwards and releases up to 3,000 cycles after the commit, and DRAM
+and buffer slaves with error responses. It checks each claim against a
+plain minimum search over the snapshot of the pass it follows, the credit
+of each victim, that every valid sector is handed over exactly once with
+its LBA and a handle that holds its data, that a handle is never taken
+while a unit or a forwarded read still uses it, the erase fence, and the
+erase results. The tests in the manifest are ``gc_random``, ``gc_reset``,
+``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.
+
+========================================== ======== ===============
+Measurement (``make test TESTS=gc_measure``) Result   Target
+========================================== ======== ===============
+Scan, superblocks per cycle                5.95     4
+Relocation, units per cycle, no            0.395
+backpressure and short latencies
+========================================== ======== ===============
+
+Rebuild jobs (``job_*``) are built but not yet driven by the testbench.
