@@ -232,85 +232,85 @@ Code Meaning               Information word
 Port list
 ---------
 
-============================ ====== ========================= ==========================
-Port                         Dir    Type                      Connects to
-============================ ====== ========================= ==========================
-``clk_i``, ``rst_ni``        in     ``logic``                 clock, reset
-``cfg_i``                    in     ``cfg_t``                 registers
-``scan_valid_i``             in     ``logic``                 metadata ``scan_valid_o``
-``scan_i``                   in     ``sb_scan_beat_t``        metadata ``scan_o``
-``free_count_i``             in     ``logic [BlockW:0]``      metadata ``free_count_o``
-``claim_valid_o``            out    ``logic``                 metadata claim port 1
+============================ ====== ============================ ==========================
+Port                         Dir    Type                         Connects to
+============================ ====== ============================ ==========================
+``clk_i``, ``rst_ni``        in     ``logic``                    clock, reset
+``cfg_i``                    in     ``cfg_t``                    registers
+``scan_valid_i``             in     ``logic``                    metadata ``scan_valid_o``
+``scan_i``                   in     ``sb_scan_beat_t``           metadata ``scan_o``
+``free_count_i``             in     ``logic [BlockW:0]``         metadata ``free_count_o``
+``claim_valid_o``            out    ``logic``                    metadata claim port 1
 ``claim_ready_i``            in     ``logic``
 ``claim_o``                  out    ``sb_claim_t``
 ``claim_rsp_valid_i``        in     ``logic``
 ``claim_rsp_ready_o``        out    ``logic``
 ``claim_rsp_i``              in     ``sb_claim_rsp_t``
-``credit_valid_o``           out    ``logic``                 allocator ``credit_valid_i``
-``credit_o``                 out    ``logic [ValidCountW-1:0]`` allocator ``credit_i``
-``credit_wait_i``            in     ``logic``                 allocator ``credit_wait_o``
-``job_valid_i``              in     ``logic``                 rebuild unit
+``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
+``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
+``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``job_valid_i``              in     ``logic``                    rebuild unit
 ``job_ready_o``              out    ``logic``
 ``job_i``                    in     ``reloc_job_t``
-``job_done_valid_o``         out    ``logic``                 rebuild unit
+``job_done_valid_o``         out    ``logic``                    rebuild unit
 ``job_done_ready_i``         in     ``logic``
 ``job_done_o``               out    ``reloc_done_t``
-``map_req_valid_o``          out    ``logic``                 map arbiter, ``MSRC_GC``
+``map_req_valid_o``          out    ``logic``                    map arbiter, ``MSRC_GC``
 ``map_req_ready_i``          in     ``logic``
 ``map_req_o``                out    ``map_req_t``
 ``map_rsp_valid_i``          in     ``logic``
 ``map_rsp_ready_o``          out    ``logic``
 ``map_rsp_i``                in     ``map_rsp_t``
-``rd_valid_o``               out    ``logic``                 scheduler ``addr_rd_*``
+``rd_valid_o``               out    ``logic``                    scheduler ``addr_rd_*``
 ``rd_ready_i``               in     ``logic``
 ``rd_o``                     out    ``rd_req_t``
-``rd_cpl_valid_i``           in     ``logic``                 scheduler ``addr_cpl_*``
-``rd_cpl_ready_o``           out    ``logic``                 (source ``RSRC_GC``)
+``rd_cpl_valid_i``           in     ``logic``                    scheduler ``addr_cpl_*``
+``rd_cpl_ready_o``           out    ``logic``                    (source ``RSRC_GC``)
 ``rd_cpl_i``                 in     ``rd_cpl_t``
-``recon_cpl_valid_i``        in     ``logic``                 reconstruction completions
-``recon_cpl_ready_o``        out    ``logic``                 (source ``RSRC_GC``)
+``recon_cpl_valid_i``        in     ``logic``                    reconstruction completions
+``recon_cpl_ready_o``        out    ``logic``                    (source ``RSRC_GC``)
 ``recon_cpl_i``              in     ``rd_cpl_t``
-``gc_unit_valid_o``          out    ``logic``                 allocator ``gc_unit_*``
+``gc_unit_valid_o``          out    ``logic``                    allocator ``gc_unit_*``
 ``gc_unit_ready_i``          in     ``logic``
 ``gc_unit_o``                out    ``gc_unit_t``
-``gc_pad_req_o``             out    ``logic``                 allocator ``gc_pad_req_i``
-``gc_committed_i``           in     ``logic [GcUnitSeqW-1:0]`` allocator ``gc_committed_o``
-``erase_valid_o``            out    ``logic``                 scheduler ``erase_*``
+``gc_pad_req_o``             out    ``logic``                    allocator ``gc_pad_req_i``
+``gc_committed_i``           in     ``logic [GcUnitSeqW-1:0]``   allocator ``gc_committed_o``
+``erase_valid_o``            out    ``logic``                    scheduler ``erase_*``
 ``erase_ready_i``            in     ``logic``
 ``erase_o``                  out    ``erase_req_t``
-``erase_cpl_valid_i``        in     ``logic``                 scheduler ``erase_cpl_*``
+``erase_cpl_valid_i``        in     ``logic``                    scheduler ``erase_cpl_*``
 ``erase_cpl_ready_o``        out    ``logic``
 ``erase_cpl_i``              in     ``erase_cpl_t``
-``erased_valid_o``           out    ``logic``                 metadata ``erased_*``
+``erased_valid_o``           out    ``logic``                    metadata ``erased_*``
 ``erased_ready_i``           in     ``logic``
 ``erased_o``                 out    ``erase_cpl_t``
-``gc_fwd_valid_i``           in     ``logic``                 scheduler ``gc_fwd_valid_o``
-``gc_fwd_handle_i``          in     ``logic [HandleW-1:0]``   scheduler ``gc_fwd_handle_o``
-``rel_valid_i``              in     ``logic``                 host release port
+``gc_fwd_valid_i``           in     ``logic``                    scheduler ``gc_fwd_valid_o``
+``gc_fwd_handle_i``          in     ``logic [HandleW-1:0]``      scheduler ``gc_fwd_handle_o``
+``rel_valid_i``              in     ``logic``                    host release port
 ``rel_ready_o``              out    ``logic``
 ``rel_i``                    in     ``host_release_t``
-``stamp_next_i``             in     ``logic [StampW-1:0]``    front end ``stamp_next_o``
-``stamp_oldest_i``           in     ``logic [StampW-1:0]``    front end ``stamp_oldest_o``
-``dram_ar_valid_o``          out    ``logic``                 DRAM read arbiter port
-``dram_ar_ready_i``          in     ``logic``                 ``DRAM_PORT_GC``
+``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_next_o``
+``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
+``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
+``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``
 ``dram_ar_o``                out    ``axi_req_t``
 ``dram_r_valid_i``           in     ``logic``
 ``dram_r_ready_o``           out    ``logic``
 ``dram_r_i``                 in     ``axi_r_t``
-``buf_ar_valid_o``           out    ``logic``                 buffer read arbiter port
-``buf_ar_ready_i``           in     ``logic``                 ``BUF_PORT_GC``
+``buf_ar_valid_o``           out    ``logic``                    buffer read arbiter port
+``buf_ar_ready_i``           in     ``logic``                    ``BUF_PORT_GC``
 ``buf_ar_o``                 out    ``axi_req_t``
 ``buf_r_valid_i``            in     ``logic``
 ``buf_r_ready_o``            out    ``logic``
 ``buf_r_i``                  in     ``axi_r_t``
-``idle_o``                   out    ``logic``                 status
-``evt_victim_o``             out    ``logic``                 event counters
+``idle_o``                   out    ``logic``                    status
+``evt_victim_o``             out    ``logic``                    event counters
 ``evt_reloc_o``              out    ``logic``
 ``evt_erase_o``              out    ``logic``
-``err_valid_o``              out    ``logic``                 error log
+``err_valid_o``              out    ``logic``                    error log
 ``err_ready_i``              in     ``logic``
 ``err_o``                    out    ``err_entry_t``
-============================ ====== ========================= ==========================
+============================ ====== ============================ ==========================
 
 The unit has no write channels. It reads records with id 0 on the DRAM port
 and summary bursts with ids 0 and 1 on the buffer port, keeps
@@ -337,7 +337,7 @@ erase results. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.
 
 ========================================== ======== ===============
-Measurement (``make test TESTS=gc_measure``) Result   Target
+Measurement (gc_measure)                   Result   Target
 ========================================== ======== ===============
 Scan, superblocks per cycle                5.95     4
 Relocation, units per cycle, no            0.395
