@@ -56,11 +56,11 @@ module tb;
       $error("watchdog: %0d of %0d victims after %0d cycles", victims_done, victims_target, cycle);
       $display("alloc %0d uncommitted, pad %0d, committed %0d, idle %0d", alloc_q.size(), pad_req,
                committed, idle);
-      $display("fetch %0d sum %0d %0d burst %0d %0d ctx free %0d pool %0d rd %0d reads %0d recon %0d",
-               dut.u_fetch.state_q, dut.u_fetch.sum_state_q[0], dut.u_fetch.sum_state_q[1],
-               dut.u_fetch.burst_state_q[0], dut.u_fetch.burst_state_q[1],
-               dut.u_reloc.ctx_free_count, dut.u_pool.list_count, rd_valid, read_q.size(),
-               recon_q.size());
+      $display(
+          "fetch %0d sum %0d %0d burst %0d %0d ctx free %0d pool %0d rd %0d reads %0d recon %0d",
+          dut.u_fetch.state_q, dut.u_fetch.sum_state_q[0], dut.u_fetch.sum_state_q[1],
+          dut.u_fetch.burst_state_q[0], dut.u_fetch.burst_state_q[1], dut.u_reloc.ctx_free_count,
+          dut.u_pool.list_count, rd_valid, read_q.size(), recon_q.size());
       for (int sb = 0; sb < NumBlocks; sb++) begin
         $display("sb %0d state %0d valid %0d victim %0d open units %0d pages %0d", sb,
                  table_q[sb].state, table_q[sb].valid_count, sb_victim[sb], sb_open_units[sb],
@@ -343,10 +343,10 @@ module tb;
     sb_victim[sb] = 1'b0;
     sb_fenced[sb] = 1'b0;
     foreach (relocated[src]) begin
-      if (l2p_entry_t'(src).block == BlockW'(sb)) relocated.delete(src);
+      if (src[PageW+SectorW+:BlockW] == BlockW'(sb)) relocated.delete(src);
     end
     foreach (lost_source[src]) begin
-      if (l2p_entry_t'(src).block == BlockW'(sb)) lost_source.delete(src);
+      if (src[PageW+SectorW+:BlockW] == BlockW'(sb)) lost_source.delete(src);
     end
     populated++;
   endfunction
@@ -405,7 +405,8 @@ module tb;
   int credit_expect[$];
   int passes_seen;
 
-  function automatic bit norm_less(input sb_entry_t b, input int bi, input sb_entry_t a, input int ai);
+  function automatic bit norm_less(input sb_entry_t b, input int bi, input sb_entry_t a,
+                                   input int ai);
     bit bf;
     bit af;
     bf = b.refresh || b.fail_flag || b.unprotected;
@@ -470,7 +471,7 @@ module tb;
       // Change the free count and credit wait only now and then
       if (cycle >= knob_cycle) begin
         knob_cycle = cycle + 300 + ($urandom % 300);
-        free_count <= (BlockW + 1)'(count_free());
+        free_count  <= (BlockW + 1)'(count_free());
         credit_wait <= chance(30);
       end
 
@@ -504,7 +505,7 @@ module tb;
       scan_valid <= 1'b0;
       if (measure || chance(90)) begin
         scan_valid <= 1'b1;
-        scan.word <= ($clog2(SbWords))'(word);
+        scan.word  <= ($clog2(SbWords))'(word);
         for (int slot = 0; slot < SbPerWord; slot++) begin
           int sb;
           sb = word * SbPerWord + slot;
@@ -523,17 +524,23 @@ module tb;
             bit wl;
             int pick;
             found = 1'b1;
-            pick = expect_pick(passes[i], wl);
+            pick  = expect_pick(passes[i], wl);
             if (passes[i].stable && pick != int'(claim.sb)) begin
-              fail($sformatf("claim of %0d, the pass picks %0d (wl %0d normal %0d flagged %0d)",
-                             claim.sb, pick, passes[i].wl, passes[i].normal,
-                             passes[i].normal_flagged));
+              fail($sformatf(
+                   "claim of %0d, the pass picks %0d (wl %0d normal %0d flagged %0d)",
+                   claim.sb,
+                   pick,
+                   passes[i].wl,
+                   passes[i].normal,
+                   passes[i].normal_flagged
+                   ));
             end
             if (pick == int'(claim.sb)) begin
               credit_expect.push_back(
                   4 * rec_pages[claim.sb] - (wl ? passes[i].wl_count : passes[i].normal_count));
             end else begin
-              credit_expect.push_back(4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
+              credit_expect.push_back(
+                  4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
                                       passes[i].normal_count : passes[i].wl_count));
             end
             if (pick == int'(claim.sb)) begin
@@ -552,7 +559,7 @@ module tb;
       if (claim_rsp_valid && claim_rsp_ready) claim_rsp_valid <= 1'b0;
       if (claim_valid && claim_ready) begin
         claim_ready <= 1'b0;
-        claim_seen = 1'b0;
+        claim_seen  = 1'b0;
         claim_delay = 1 + $urandom % 3;
         claim_rsp.sb <= claim.sb;
         claim_rsp.granted <= (table_q[claim.sb].state == SB_CLOSED);
@@ -614,7 +621,7 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dram_ar_ready <= 1'b0;
-      dram_r_valid <= 1'b0;
+      dram_r_valid  <= 1'b0;
       dram_q.delete();
       dram_beat = 0;
     end else begin
@@ -630,7 +637,9 @@ module tb;
       dram_ar_ready <= chance(100 - bp);
       if (dram_r_valid && dram_r_ready) dram_r_valid <= 1'b0;
       if ((!dram_r_valid || dram_r_ready) && dram_q.size() > 0 && dram_q[0].due <= cycle &&
-          (measure || chance(100 - bp))) begin
+          (measure || chance(
+              100 - bp
+          ))) begin
         int sb;
         sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
         dram_r_valid <= 1'b1;
@@ -668,7 +677,7 @@ module tb;
   function automatic logic [AxiDataW-1:0] summary_beat(input int unsigned handle, input int beat);
     int sb;
     int seq;
-    sb = buf_sb[handle];
+    sb  = buf_sb[handle];
     seq = buf_page[handle] * 1024 + buf_sector[handle] * 256 + beat;
     for (int sector = 0; sector < SectorsPerPage; sector++) begin
       summary_beat[sector*LbaW+:LbaW] = (seq < rec_pages[sb]) ? p2l[p2l_key(sb, seq, sector)] :
@@ -679,7 +688,7 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_ar_ready <= 1'b0;
-      buf_r_valid <= 1'b0;
+      buf_r_valid  <= 1'b0;
       buf_q.delete();
       buf_beat = 0;
       buf_pick = -1;
@@ -802,7 +811,7 @@ module tb;
       end
     end else begin
       buf_kind[handle] = BK_DATA;
-      buf_tag[handle] = {req.addr.die, req.addr.block, req.addr.page, SectorW'(sector)};
+      buf_tag[handle]  = {req.addr.die, req.addr.block, req.addr.page, SectorW'(sector)};
     end
   endfunction
 
@@ -838,7 +847,8 @@ module tb;
               fail($sformatf("handle %0h taken while still in use", handle));
             end
             h_busy[handle] = !rd.ctx[RdCtxW-1];
-            if (!rd.ctx[RdCtxW-1]) src_handle[{rd.addr.die, rd.addr.block, rd.addr.page, SectorW'(sector)}] = handle;
+            if (!rd.ctx[RdCtxW-1])
+              src_handle[{rd.addr.die, rd.addr.block, rd.addr.page, SectorW'(sector)}] = handle;
             h_summary[handle] = rd.ctx[RdCtxW-1];
             h_committed[handle] = 1'b0;
             buf_kind[handle] = BK_NONE;
@@ -862,8 +872,9 @@ module tb;
             for (int sector = 0; sector < SectorsPerPage; sector++) begin
               if (item.req.sector_mask[sector] && !item.bad[sector]) fill_sector(item.req, sector);
               if (item.bad[sector]) begin
-                recon_q.push_back('{due: cycle + 10 + $urandom % 100, req: item.req, sector: sector,
-                                    ok: item.req.ctx[RdCtxW-1] || !chance(lost_pct)});
+                recon_q.push_back('{due: cycle + 10 + $urandom % 100, req: item.req,
+                                  sector: sector, ok: item.req.ctx[RdCtxW-1] || !chance(lost_pct)
+                                  });
               end
             end
             rd_cpl_valid <= 1'b1;
@@ -888,7 +899,9 @@ module tb;
             if (item.ok) fill_sector(item.req, item.sector);
             else begin
               logic [EntryW-1:0] src;
-              src = {item.req.addr.die, item.req.addr.block, item.req.addr.page, SectorW'(item.sector)};
+              src = {
+                item.req.addr.die, item.req.addr.block, item.req.addr.page, SectorW'(item.sector)
+              };
               lost_source[src] = 1'b1;
             end
             recon_valid <= 1'b1;
@@ -941,7 +954,7 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_ready <= 1'b0;
-      committed <= '0;
+      committed  <= '0;
       commit_count = 0;
       alloc_q.delete();
       fwd_q.delete();
@@ -955,10 +968,12 @@ module tb;
         sb = unit.source.block;
         units_total++;
         if (!sb_victim[sb]) fail($sformatf("unit from superblock %0d, not a victim", sb));
-        if (relocated.exists(unit.source)) fail($sformatf("source %h relocated twice", unit.source));
+        if (relocated.exists(unit.source))
+          fail($sformatf("source %h relocated twice", unit.source));
         relocated[unit.source] = 1'b1;
         if (!l2p.exists(unit.lba) || l2p[unit.lba] != unit.source) begin
-          fail($sformatf("unit of LBA %0d from %h, which the map does not hold", unit.lba, unit.source));
+          fail($sformatf(
+               "unit of LBA %0d from %h, which the map does not hold", unit.lba, unit.source));
         end
         if (unit.lost) begin
           lost_expected++;
@@ -967,10 +982,15 @@ module tb;
           if (src_handle.exists(unit.source)) h_busy[src_handle[unit.source]] = 1'b0;
         end else begin
           if (lost_source.exists(unit.source)) fail("unit not marked lost after a failed rebuild");
-          if (!buf_kind.exists(unit.handle) || buf_kind[unit.handle] != BK_DATA ||
-              buf_tag[unit.handle] != unit.source) begin
-            fail($sformatf("handle %0h of LBA %0d does not hold the data of %h", unit.handle,
-                           unit.lba, unit.source));
+          if (!buf_kind.exists(
+                  unit.handle
+              ) || buf_kind[unit.handle] != BK_DATA || buf_tag[unit.handle] != unit.source) begin
+            fail($sformatf(
+                 "handle %0h of LBA %0d does not hold the data of %h",
+                 unit.handle,
+                 unit.lba,
+                 unit.source
+                 ));
           end
           if (chance(fwd_pct)) begin
             int reads;
@@ -984,11 +1004,11 @@ module tb;
       unit_ready <= measure || chance(100 - bp);
 
       // Forward host reads to handles of units not yet committed
-      fwd_valid <= 1'b0;
+      fwd_valid  <= 1'b0;
       if (fwd_q.size() > 0 && chance(50)) begin
         logic [HandleW-1:0] handle;
         handle = fwd_q.pop_front();
-        fwd_valid <= 1'b1;
+        fwd_valid  <= 1'b1;
         fwd_handle <= handle;
         h_fwd[handle] = h_fwd.exists(handle) ? h_fwd[handle] + 1 : 1;
         rel_q.push_back('{due: cycle + 20 + $urandom % 3000, handle: handle});
@@ -1001,7 +1021,9 @@ module tb;
       end
       pad_last = pad_req;
       if (fwd_q.size() == 0 && alloc_q.size() > 0 && alloc_q[0].taken + CommitLag <= cycle &&
-          (alloc_q.size() >= 8 || pad_seen) && (measure || chance(30))) begin
+          (alloc_q.size() >= 8 || pad_seen) && (measure || chance(
+              30
+          ))) begin
         int n;
         n = (alloc_q.size() >= 8) ? 8 : alloc_q.size();
         for (int i = 0; i < n; i++) commit_unit(alloc_q.pop_front().unit);
@@ -1018,7 +1040,7 @@ module tb;
       if (!rel_valid || rel_ready) begin
         foreach (rel_q[i]) begin
           if (rel_q[i].due <= cycle && chance(60)) begin
-            rel_valid <= 1'b1;
+            rel_valid  <= 1'b1;
             rel.handle <= rel_q[i].handle;
             rel_q.delete(i);
             break;
@@ -1028,8 +1050,9 @@ module tb;
 
       // A handle is free once committed and released
       foreach (h_busy[handle]) begin
-        if (h_busy[handle] && h_committed[handle] && (!h_fwd.exists(handle) || h_fwd[handle] == 0) &&
-            !(rel_valid && rel.handle == handle)) begin
+        if (h_busy[handle] && h_committed[handle] && (!h_fwd.exists(
+                handle
+            ) || h_fwd[handle] == 0) && !(rel_valid && rel.handle == handle)) begin
           h_busy[handle] = 1'b0;
         end
       end
@@ -1057,12 +1080,12 @@ module tb;
     bit found;
     found = 1'b0;
     if (sb_open_units[sb] != 0) fail($sformatf("erase of %0d before its units committed", sb));
-    if (table_q[sb].valid_count != 0) fail($sformatf("erase of %0d with valid count %0d", sb,
-                                                     table_q[sb].valid_count));
+    if (table_q[sb].valid_count != 0)
+      fail($sformatf("erase of %0d with valid count %0d", sb, table_q[sb].valid_count));
     if (sb_fenced[sb]) begin
       logic [StampW-1:0] gap;
       found = 1'b1;
-      gap = stamp_oldest - sb_fence[sb];
+      gap   = stamp_oldest - sb_fence[sb];
       if (gap[StampW-1]) fail($sformatf("erase of %0d before the read stamp fence", sb));
     end
     if (!found) fail($sformatf("erase of %0d without a full pass after its commit", sb));
@@ -1070,8 +1093,8 @@ module tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      erase_ready <= 1'b0;
-      ecpl_valid <= 1'b0;
+      erase_ready  <= 1'b0;
+      ecpl_valid   <= 1'b0;
       erased_ready <= 1'b0;
       erase_q.delete();
     end else begin
@@ -1082,11 +1105,13 @@ module tb;
           fail("erase of a superblock not relocating");
         end
         if (erase_sent[sb] == '0 && erase_open[sb] == 0) check_fence(sb);
-        if (!rec_member[sb][erase.die] || rec_retired[sb][erase.die]) fail("erase of a die not in use");
+        if (!rec_member[sb][erase.die] || rec_retired[sb][erase.die])
+          fail("erase of a die not in use");
         if (erase_sent[sb][erase.die]) fail("die erased twice");
         erase_sent[sb][erase.die] = 1'b1;
         erase_open[sb]++;
-        erase_q.push_back('{due: cycle + 5 + $urandom % 50, req: erase, ok: !chance(erase_fail_pct)});
+        erase_q.push_back('{due: cycle + 5 + $urandom % 50, req: erase,
+                          ok: !chance(erase_fail_pct)});
       end
       erase_ready <= chance(100 - bp);
       if (ecpl_valid && ecpl_ready) ecpl_valid <= 1'b0;
@@ -1104,7 +1129,8 @@ module tb;
         int sb;
         sb = erased.block;
         if (!erased.ok) begin
-          if (!erase_failed[sb][erased.die]) fail("erase failure result for a die that did not fail");
+          if (!erase_failed[sb][erased.die])
+            fail("erase failure result for a die that did not fail");
           erase_failed[sb][erased.die] = 1'b0;
           rec_retired[sb][erased.die] = 1'b1;
           table_q[sb].state = SB_RETIRED;
@@ -1113,7 +1139,8 @@ module tb;
           want = rec_member[sb] & ~rec_retired[sb];
           if (erase_failed[sb] != '0 || erase_open[sb] != 0) fail("erase ok before every result");
           for (int die = 0; die < NumDies; die++) begin
-            if (want[die] && !erase_sent[sb][die]) fail($sformatf("die %0d of %0d not erased", die, sb));
+            if (want[die] && !erase_sent[sb][die])
+              fail($sformatf("die %0d of %0d not erased", die, sb));
           end
           for (int die = 0; die < NumDies; die++) begin
             if (rec_member[sb][die] && !rec_retired[sb][die] && !erase_sent[sb][die]) begin
@@ -1121,8 +1148,10 @@ module tb;
             end
           end
           for (int unsigned lba = 0; lba < next_lba; lba++) begin
-            if (l2p.exists(lba) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
-                l2p_entry_t'(l2p[lba]).block == BlockW'(sb)) begin
+            if (l2p.exists(
+                    lba
+                ) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+                    l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
               fail($sformatf("LBA %0d still maps into erased superblock %0d", lba, sb));
             end
           end
@@ -1143,7 +1172,7 @@ module tb;
   // Stamps run ahead while reads are slow to finish
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_next <= '0;
+      stamp_next   <= '0;
       stamp_oldest <= '0;
     end else begin
       if (chance(20)) stamp_next <= stamp_next + 1'b1;
@@ -1169,8 +1198,10 @@ module tb;
           fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
           if (err.code == ERR_NOT_EMPTY) begin
             for (int unsigned lba = 0; lba < next_lba; lba++) begin
-              if (l2p.exists(lba) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
-                  l2p_entry_t'(l2p[lba]).block == BlockW'(err.info)) begin
+              if (l2p.exists(
+                      lba
+                  ) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+                      l2p[lba][PageW+SectorW+:BlockW] == BlockW'(err.info)) begin
                 $display("  LBA %0d still at %h", lba, l2p[lba]);
               end
             end
@@ -1283,7 +1314,7 @@ module tb;
     if (!$value$plusargs("erase_fail_pct=%d", erase_fail_pct)) erase_fail_pct = 10;
     if (!$value$plusargs("fwd_pct=%d", fwd_pct)) fwd_pct = 30;
     do_reset = $test$plusargs("reset");
-    measure = $test$plusargs("measure");
+    measure  = $test$plusargs("measure");
     if (measure) begin
       bp = 0;
       err_pct = 0;
@@ -1301,9 +1332,9 @@ module tb;
     free_count = (BlockW + 1)'(count_free());
     credit_wait = 1'b0;
     for (int sb = 0; sb < NumBlocks; sb++) begin
-      erase_sent[sb] = '0;
+      erase_sent[sb]   = '0;
       erase_failed[sb] = '0;
-      erase_open[sb] = 0;
+      erase_open[sb]   = 0;
     end
     $display("gc test: %0d superblocks, %0d dies, %0d handles, target %0d victims", NumBlocks,
              NumDies, cfg.gc_handle_count, victims_target);
