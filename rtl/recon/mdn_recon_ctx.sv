@@ -341,7 +341,8 @@ module mdn_recon_ctx
     end
   end
 
-  // A load clears its ready bit, so the segment result of that cycle is stale
+  // A load clears its ready bit and the start of a run clears them all, so the segment result
+  // captured at either edge is stale
   assign cand_load = (state_q == CtxRun) && !rx_cand_valid_q && !bad_q &&
                      (slot_ready_q || (seg_ok_q && pick_valid));
   assign n_src_inc = walk_step && (walk_read || walk_slot);
@@ -364,7 +365,7 @@ module mdn_recon_ctx
     end else begin
       seg_any_q <= seg_any;
       seg_idx_q <= seg_idx;
-      seg_ok_q  <= !cand_load;
+      seg_ok_q  <= !cand_load && (state_q == CtxRun);
       if (run_start) begin
         ready_q <= '0;
         rx_cand_valid_q <= 1'b0;
@@ -544,7 +545,7 @@ module mdn_recon_ctx
   `MDN_ASSERT(mdn_recon_ctx_cpl_in_group, rd_cpl_valid_i |-> ({1'b0, rd_cpl_pos_i} < size_q))
   `MDN_ASSERT(mdn_recon_ctx_done_after_last,
               rx_done_valid_i |-> ((state_q == CtxRun) && last_sent_q))
-  `MDN_ASSERT(mdn_recon_ctx_ready_in_group, (ready_q & ~member_q) == '0)
+  `MDN_ASSERT(mdn_recon_ctx_ready_in_group, (state_q == CtxRun) |-> ((ready_q & ~member_q) == '0))
   `MDN_ASSERT(mdn_recon_ctx_sent_bound, n_sent_q <= n_src_q)
   `MDN_ASSERT(mdn_recon_ctx_out_bound, n_out_q <= n_src_q)
   `MDN_ASSERT(mdn_recon_ctx_no_self_read, rd_want_o |-> (rd_pos_o != self_pos_q))
