@@ -722,6 +722,8 @@ module tb;
       return;
     end
     if (!is_member(sb, die)) fail($sformatf("read of die %0d, not a member of sb %0d", die, sb));
+    if (die_failed[die])
+      fail($sformatf("read of failed die %0d, which the unit should answer", die));
     par = parity_die(sb, group);
     item.answer = '0;
     item.answer.src = RSRC_RECON;
