@@ -121,9 +121,12 @@ Release port
 
 ``host_rel_valid_i``, ``host_rel_ready_o`` and ``host_rel_i.handle`` return
 a GC handle that a unit completion with loc 2 named. Send exactly one
-release for each such completion. The GC unit, which relocates data, is not
-part of this build, so loc 2 does not occur yet and the port accepts and
-discards releases.
+release for each such completion, after you have fetched the data. The GC
+unit keeps the handle out of its pool until the relocated page has been
+programmed and every release has arrived, however late. At most 255
+releases of one handle may be outstanding. Past that the handle is kept out
+of the pool for good and error 14 is logged, which never corrupts data.
+The port is not ready during reset and in the first cycle after it.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,6 +421,47 @@ faster than the XOR datapath takes them, one unit every 256 cycles (about
 faster queue in front of the XOR datapath, and that queueing adds to the
 figure.
 
+Garbage collection
+------------------
+
+The block collects garbage on its own. Firmware sets ``GC_START``,
+``GC_THRESHOLD``, ``WL_THRESHOLD``, ``WL_RATIO``, ``GC_HANDLE`` and
+``GC_HANDLE_COUNT`` (16 to 128 handles) before enable.
+
+A victim is a closed superblock. The block looks at the superblock table in
+passes and picks at most one victim per pass, claimed only if it is still
+closed. Among closed superblocks the victim is the first in this order:
+flagged ones first (refresh after a read with a high error count, a failed
+program, a stripe without parity), then the lowest valid count, then the
+lowest erase count, then the lowest index. A flagged superblock is picked
+whatever the free count. Otherwise a victim is picked only while the free
+count is at or below ``GC_START``. When the spread between the highest and
+lowest erase counts of superblocks that are not retired is greater than
+``WL_THRESHOLD``, every ``WL_RATIO + 1``-th victim is instead the closed
+superblock with the lowest erase count (wear leveling), except while host
+writes wait for credits. Because the table may change between a pass and
+the pick, a prediction of the victim holds within the window of one pass.
+
+Every still-valid sector of a victim is read and written again through the
+GC stream, which fills its own superblock (the host stream never takes one
+of the last two free superblocks). Its new L2P entry is written only if the
+entry still holds the old address, so a host write or trim of the same LBA
+always wins, in whichever order the two meet. A sector that cannot be read
+or reconstructed becomes lost (reads return uncorrectable) and error 10 is
+logged. A victim is erased once its data is on NAND in stripes whose parity
+is programmed, its valid count is zero, and every host read accepted before
+that point has completed. A failed erase retires that die's block in the
+superblock record, and the superblock is opened later without it.
+
+While the free count is at or below ``GC_THRESHOLD``, each host write unit
+spends one credit, and a write waits at the port while no credit is left.
+Each victim grants ``4 * data_pages - valid_count`` credits, the units it
+frees. Set ``GC_START`` above ``GC_THRESHOLD`` so collection runs before
+writes are throttled.
+
+Write amplification is the number of data units programmed, host and
+relocated, per host data unit.
+
 Performance
 -----------
 
@@ -466,6 +510,8 @@ Code  Meaning
 11    Parity program failure (info: die, block, page)
 12    Channel completion with no command outstanding (info: channel, way)
 13    Rewrite queue full (info: die, block, page)
+14    GC handle kept out of the pool (info: handle)
+15    Victim not empty after its relocation (info: superblock)
 ===== ===========
 
 For the host codes 0 to 3 the information word holds the op in bits

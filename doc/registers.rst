@@ -86,7 +86,7 @@ Offset Register             Access Reset Bits   Meaning
 0x054  PAD_HANDLE           RW     0     19:0   Handle of the zero page used for padding
 0x058  SUMMARY_HANDLE       RW     0     19:0   First of the 16 summary handles
 0x05C  GC_HANDLE            RW     0     19:0   First GC handle
-0x060  GC_HANDLE_COUNT      RW     0     19:0   Number of GC handles
+0x060  GC_HANDLE_COUNT      RW     0     19:0   Number of GC handles (16 to 128)
 0x064  RECON_HANDLE         RW     0     19:0   First of the 128 reconstruction handles
 0x068  PAD_IDLE             RW     1024  15:0   Cycles a partly filled host page waits before
                                                 it is padded
@@ -94,9 +94,7 @@ Offset Register             Access Reset Bits   Meaning
                                                 or erase
 0x070  FAIL_THRESHOLD       RW     4     7:0    Consecutive failures that declare a die failed
 0x074  GC_THRESHOLD         RW     4     12:0   Free superblocks at which host writes start
-                                                to spend credits. Write 0 while the block
-                                                has no GC unit, because nothing grants
-                                                credits then
+                                                to spend credits
 0x078  WL_THRESHOLD         RW     1000  13:0   Erase-count spread that starts wear leveling
 0x07C  GC_START             RW     8     12:0   Free superblocks at which GC picks victims
 0x08C  WL_RATIO             RW     4     7:0    Normal victims between two wear-leveling

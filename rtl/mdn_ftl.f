@@ -37,6 +37,10 @@ rtl/lib/mdn_axi_wr_arb.sv
 // Metadata (rtl/meta)
 -f rtl/meta/meta.f
 
+// GC (rtl/gc)
+-f rtl/gc/mdn_gc.f
+
 // Top level (rtl/top)
 rtl/top/mdn_recon_absent.sv
+rtl/top/mdn_rd_route.sv
 rtl/top/mdn_ftl.sv

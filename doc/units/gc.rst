@@ -80,7 +80,8 @@ policy, and the next pass starts from empty. The free superblock with the
 lowest erase count for the next open is kept by the same scan inside the
 metadata unit (see the metadata unit guide).
 
-The policy picks at most one victim per pass, only while the relocation
+The policy picks at most one victim per pass, and none while ``cfg.quiesce``
+is set, only while the relocation
 engine can take a job and the erase stage has room for the victim:
 
 #. A flagged closed superblock is picked whatever the free count.

@@ -34,6 +34,8 @@ package mdn_tb_regs_pkg;
   localparam logic [11:0] RegFailThreshold = 12'h070;
   localparam logic [11:0] RegGcThreshold = 12'h074;
   localparam logic [11:0] RegWlThreshold = 12'h078;
+  localparam logic [11:0] RegGcStart = 12'h07C;
+  localparam logic [11:0] RegWlRatio = 12'h08C;
   localparam logic [11:0] RegFreeCount = 12'h080;
   localparam logic [11:0] RegIntStatus = 12'h084;
   localparam logic [11:0] RegIntEnable = 12'h088;

@@ -82,6 +82,7 @@ module mdn_alloc_commit
   logic [SlotW-1:0] release_slot;
   logic release_any;
   logic release_fire;
+  logic release_gc;
   logic pop;
 
   // Find the group base of the issued page's die
@@ -131,7 +132,16 @@ module mdn_alloc_commit
 
   assign free_valid_o = release_any;
   assign free_o.slot = release_slot;
-  assign free_o.hold = state_q[release_slot].hold_owed;
+  always_comb begin
+    free_o.hold = 1'b0;
+    release_gc  = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (release_slot == SlotW'(s)) begin
+        free_o.hold = state_q[s].hold_owed;
+        release_gc  = (state_q[s].stream == STREAM_GC);
+      end
+    end
+  end
   assign release_fire = free_valid_o && free_ready_i;
   assign free_ready_o = 1'b1;
 
@@ -221,7 +231,7 @@ module mdn_alloc_commit
           order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
         end
         if (release_fire && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
-            order_q[e].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+            order_q[e].slot == release_slot && release_gc) begin
           order_q[e].released <= 1'b1;
         end
       end
@@ -235,7 +245,7 @@ module mdn_alloc_commit
             order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
           end
           if (release_fire && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
-              order_q[e+1].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+              order_q[e+1].slot == release_slot && release_gc) begin
             order_q[e].released <= 1'b1;
           end
         end

@@ -314,9 +314,10 @@ module mdn_gc
   end
 
   // Pick at most one victim per pass
-  assign can_pick = cfg_i.enable && p2_valid_q && !claim_valid_q && !claim_wait_q &&
+  assign can_pick = cfg_i.enable && !cfg_i.quiesce && p2_valid_q && !claim_valid_q && !claim_wait_q &&
       !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots);
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
+      p2_below_start_q &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
       (p2_pass_q.normal_flagged || (p2_below_start_q && !pick_wl));

@@ -143,7 +143,12 @@ module mdn_gc_erase
   always_comb begin
     for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
       slot_hit[slot]  = e1_valid_q && (e1_diff_q[slot] < BlockW'(SbPerWord));
-      slot_zero[slot] = (e1_count_q[e1_diff_q[slot][2:0]] == '0);
+      slot_zero[slot] = 1'b0;
+      for (int unsigned entry = 0; entry < SbPerWord; entry++) begin
+        if (e1_diff_q[slot][2:0] == 3'(entry)) begin
+          slot_zero[slot] = (e1_count_q[entry] == '0);
+        end
+      end
     end
   end
 

@@ -52,6 +52,8 @@ module mdn_gc_walk
   // Group table
   logic [MemberCountW-1:0] group_count_q[NumGroups];
   logic [GroupPosW-1:0] group_parity_q[NumGroups];
+  logic [MemberCountW-1:0] cur_count;
+  logic [GroupPosW-1:0] cur_parity;
 
   // Setup accumulators of the current group
   logic [MemberCountW-1:0] acc_count_q;
@@ -96,9 +98,20 @@ module mdn_gc_walk
     end
   end
 
+  // Select the current group's count and parity position
+  always_comb begin
+    cur_count  = '0;
+    cur_parity = '0;
+    for (int group = 0; group < NumGroups; group++) begin
+      if (group_q == GroupIdxW'(group)) begin
+        cur_count  = group_count_q[group];
+        cur_parity = group_parity_q[group];
+      end
+    end
+  end
+
   // Data member of a usable group, not its parity die
-  assign is_data = die_member && (group_count_q[group_q] >= MemberCountW'(2)) &&
-      (group_pos_q != group_parity_q[group_q]);
+  assign is_data = die_member && (cur_count >= MemberCountW'(2)) && (group_pos_q != cur_parity);
 
   assign pos_valid_o = (state_q == WK_WALK) && is_data;
   assign pos_o = '{die: die_q, row: row_q, last: (remain_q == PageSeqW'(1))};

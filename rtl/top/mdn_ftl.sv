@@ -279,16 +279,58 @@ module mdn_ftl
   logic          [        1:0]              open_valid;
   logic          [        1:0][ BlockW-1:0] open_sb;
 
-  // Outputs that feed units not present in this build
+  // GC unit
+  logic                                     gc_unit_valid;
   logic                                     gc_unit_ready;
-  logic                                     close_req_ready;
-  logic                                     addr_rd_ready;
-  logic                                     addr_cpl_valid;
-  rd_cpl_t                                  addr_cpl;
+  gc_unit_t                                 gc_unit;
+  logic                                     gc_pad_req;
+  logic                                     credit_valid;
+  logic          [ValidCountW-1:0]          credit;
+  logic                                     erase_valid;
   logic                                     erase_ready;
+  erase_req_t                               erase;
   logic                                     erase_cpl_valid;
+  logic                                     erase_cpl_ready;
   erase_cpl_t                               erase_cpl;
+  logic                                     erased_valid;
   logic                                     erased_ready;
+  erase_cpl_t                               erased;
+  logic                                     gc_busy_idle;
+  logic                                     job_ready;
+  logic                                     job_done_valid;
+  reloc_done_t                              job_done;
+  logic                                     evt_victim;
+  logic                                     evt_reloc;
+  logic                                     evt_gc_erase;
+
+  // Address reads and their routing
+  logic                                     addr_rd_valid;
+  logic                                     addr_rd_ready;
+  rd_req_t                                  addr_rd;
+  logic                                     addr_cpl_valid;
+  logic                                     addr_cpl_ready;
+  rd_cpl_t                                  addr_cpl;
+  logic                                     gc_rd_valid;
+  logic                                     gc_rd_ready;
+  rd_req_t                                  gc_rd;
+  logic                                     gc_rd_cpl_valid;
+  logic                                     gc_rd_cpl_ready;
+  rd_cpl_t                                  gc_rd_cpl;
+  logic                                     recon_rd_valid;
+  logic                                     recon_rd_ready;
+  rd_req_t                                  recon_rd;
+  logic                                     recon_rd_cpl_valid;
+  logic                                     recon_rd_cpl_ready;
+  rd_cpl_t                                  recon_rd_cpl;
+  logic                                     result_valid;
+  logic                                     result_ready;
+  rd_cpl_t                                  result;
+  logic                                     gc_result_valid;
+  logic                                     gc_result_ready;
+  rd_cpl_t                                  gc_result;
+
+  // Outputs that feed units not present in this build
+  logic                                     close_req_ready;
   logic                                     unused_next_stage;
 
   // Error log sources
@@ -362,7 +404,8 @@ module mdn_ftl
       .die_fail_evt_i     (die_fail_evt),
       .free_count_i       (free_count),
       .pad_ready_i        (pad_ready),
-      .idle_i             (front_idle && sched_idle && parity_idle && host_idle),
+      .idle_i             (front_idle && sched_idle && parity_idle && host_idle && gc_idle &&
+                           gc_busy_idle),
       .evt_host_cmd_i     (host_cmd_valid_i && host_cmd_ready_o),
       .evt_map_lookup_i   (evt_lookup),
       .evt_map_miss_i     (evt_miss),
@@ -498,10 +541,10 @@ module mdn_ftl
       .wr_done_valid_o   (wr_done_valid),
       .wr_done_ready_i   (wr_done_ready),
       .wr_done_o         (wr_done),
-      .gc_unit_valid_i   (1'b0),
+      .gc_unit_valid_i   (gc_unit_valid),
       .gc_unit_ready_o   (gc_unit_ready),
-      .gc_unit_i         ('0),
-      .gc_pad_req_i      (1'b0),
+      .gc_unit_i         (gc_unit),
+      .gc_pad_req_i      (gc_pad_req),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
       .stripe_pad_req_i  (stripe_pad_req),
@@ -569,8 +612,8 @@ module mdn_ftl
       .free_cand_i       (free_cand),
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
-      .credit_valid_i    (1'b0),
-      .credit_i          ('0),
+      .credit_valid_i    (credit_valid),
+      .credit_i          (credit),
       .credit_wait_o     (credit_wait),
       .close_req_valid_i (1'b0),
       .close_req_ready_o (close_req_ready),
@@ -653,11 +696,11 @@ module mdn_ftl
       .host_cpl_valid_o   (host_rd_cpl_valid),
       .host_cpl_ready_i   (host_rd_cpl_ready),
       .host_cpl_o         (host_rd_cpl),
-      .addr_rd_valid_i    (1'b0),
+      .addr_rd_valid_i    (addr_rd_valid),
       .addr_rd_ready_o    (addr_rd_ready),
-      .addr_rd_i          ('0),
+      .addr_rd_i          (addr_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
-      .addr_cpl_ready_i   (1'b1),
+      .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
       .recon_valid_o      (recon_valid),
       .recon_ready_i      (recon_ready),
@@ -674,11 +717,11 @@ module mdn_ftl
       .fail_clear_valid_i (fail_clear_valid),
       .fail_clear_ready_o (fail_clear_ready),
       .fail_clear_i       (fail_clear),
-      .erase_valid_i      (1'b0),
+      .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
-      .erase_i            ('0),
+      .erase_i            (erase),
       .erase_cpl_valid_o  (erase_cpl_valid),
-      .erase_cpl_ready_i  (1'b1),
+      .erase_cpl_ready_i  (erase_cpl_ready),
       .erase_cpl_o        (erase_cpl),
       .gc_fwd_valid_o     (gc_fwd_valid),
       .gc_fwd_handle_o    (gc_fwd_handle),
@@ -750,9 +793,9 @@ module mdn_ftl
       .flag_valid_i      (flag_valid),
       .flag_ready_o      (flag_ready),
       .flag_i            (flag),
-      .erased_valid_i    (1'b0),
+      .erased_valid_i    (erased_valid),
       .erased_ready_o    (erased_ready),
-      .erased_i          ('0),
+      .erased_i          (erased),
       .free_cand_valid_o (free_cand_valid),
       .free_cand_o       (free_cand),
       .free_count_o      (free_count),
@@ -810,58 +853,174 @@ module mdn_ftl
       .recon_valid_i    (recon_valid),
       .recon_ready_o    (recon_ready),
       .recon_i          (recon),
-      .recon_cpl_valid_o(recon_cpl_valid),
-      .recon_cpl_ready_i(recon_cpl_ready),
-      .recon_cpl_o      (recon_cpl)
+      .recon_cpl_valid_o(result_valid),
+      .recon_cpl_ready_i(result_ready),
+      .recon_cpl_o      (result)
   );
 
-  // Forwarded GC handles are only returned by the GC unit
-  assign host_rel_ready_o = rst_n;
+  // ---------------------------------------------------------------------------
+  // Read routing
+  // ---------------------------------------------------------------------------
+
+  mdn_rd_route u_rd_route (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .gc_rd_valid_i      (gc_rd_valid),
+      .gc_rd_ready_o      (gc_rd_ready),
+      .gc_rd_i            (gc_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
+      .sched_rd_valid_o   (addr_rd_valid),
+      .sched_rd_ready_i   (addr_rd_ready),
+      .sched_rd_o         (addr_rd),
+      .sched_cpl_valid_i  (addr_cpl_valid),
+      .sched_cpl_ready_o  (addr_cpl_ready),
+      .sched_cpl_i        (addr_cpl),
+      .gc_cpl_valid_o     (gc_rd_cpl_valid),
+      .gc_cpl_ready_i     (gc_rd_cpl_ready),
+      .gc_cpl_o           (gc_rd_cpl),
+      .recon_cpl_valid_o  (recon_rd_cpl_valid),
+      .recon_cpl_ready_i  (recon_rd_cpl_ready),
+      .recon_cpl_o        (recon_rd_cpl),
+      .result_valid_i     (result_valid),
+      .result_ready_o     (result_ready),
+      .result_i           (result),
+      .host_result_valid_o(recon_cpl_valid),
+      .host_result_ready_i(recon_cpl_ready),
+      .host_result_o      (recon_cpl),
+      .gc_result_valid_o  (gc_result_valid),
+      .gc_result_ready_i  (gc_result_ready),
+      .gc_result_o        (gc_result)
+  );
+
+  // The reconstruction stand-in reads nothing by address
+  assign recon_rd_valid = 1'b0;
+  assign recon_rd = '0;
+  assign recon_rd_cpl_ready = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Garbage collection
+  // ---------------------------------------------------------------------------
+
+  mdn_gc u_gc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .free_count_i     (free_count),
+      .claim_valid_o    (claim_valid[1]),
+      .claim_ready_i    (claim_ready[1]),
+      .claim_o          (claim[1]),
+      .claim_rsp_valid_i(claim_rsp_valid[1]),
+      .claim_rsp_ready_o(claim_rsp_ready[1]),
+      .claim_rsp_i      (claim_rsp[1]),
+      .credit_valid_o   (credit_valid),
+      .credit_o         (credit),
+      .credit_wait_i    (credit_wait),
+      .job_valid_i      (1'b0),
+      .job_ready_o      (job_ready),
+      .job_i            ('0),
+      .job_done_valid_o (job_done_valid),
+      .job_done_ready_i (1'b1),
+      .job_done_o       (job_done),
+      .map_req_valid_o  (map_src_req_valid[MSRC_GC]),
+      .map_req_ready_i  (map_src_req_ready[MSRC_GC]),
+      .map_req_o        (map_src_req[MSRC_GC]),
+      .map_rsp_valid_i  (map_src_rsp_valid[MSRC_GC]),
+      .map_rsp_ready_o  (map_src_rsp_ready[MSRC_GC]),
+      .map_rsp_i        (map_src_rsp[MSRC_GC]),
+      .rd_valid_o       (gc_rd_valid),
+      .rd_ready_i       (gc_rd_ready),
+      .rd_o             (gc_rd),
+      .rd_cpl_valid_i   (gc_rd_cpl_valid),
+      .rd_cpl_ready_o   (gc_rd_cpl_ready),
+      .rd_cpl_i         (gc_rd_cpl),
+      .recon_cpl_valid_i(gc_result_valid),
+      .recon_cpl_ready_o(gc_result_ready),
+      .recon_cpl_i      (gc_result),
+      .gc_unit_valid_o  (gc_unit_valid),
+      .gc_unit_ready_i  (gc_unit_ready),
+      .gc_unit_o        (gc_unit),
+      .gc_pad_req_o     (gc_pad_req),
+      .gc_committed_i   (gc_committed),
+      .erase_valid_o    (erase_valid),
+      .erase_ready_i    (erase_ready),
+      .erase_o          (erase),
+      .erase_cpl_valid_i(erase_cpl_valid),
+      .erase_cpl_ready_o(erase_cpl_ready),
+      .erase_cpl_i      (erase_cpl),
+      .erased_valid_o   (erased_valid),
+      .erased_ready_i   (erased_ready),
+      .erased_o         (erased),
+      .gc_fwd_valid_i   (gc_fwd_valid),
+      .gc_fwd_handle_i  (gc_fwd_handle),
+      .rel_valid_i      (host_rel_valid_i),
+      .rel_ready_o      (host_rel_ready_o),
+      .rel_i            (host_rel_i),
+      .stamp_next_i     (stamp_next),
+      .stamp_oldest_i   (stamp_oldest),
+      .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
+      .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),
+      .dram_ar_o        (dram_ar[DRAM_PORT_GC]),
+      .dram_r_valid_i   (dram_r_valid[DRAM_PORT_GC]),
+      .dram_r_ready_o   (dram_r_ready[DRAM_PORT_GC]),
+      .dram_r_i         (dram_r[DRAM_PORT_GC]),
+      .buf_ar_valid_o   (buf_ar_valid[BUF_PORT_GC]),
+      .buf_ar_ready_i   (buf_ar_ready[BUF_PORT_GC]),
+      .buf_ar_o         (buf_ar[BUF_PORT_GC]),
+      .buf_r_valid_i    (buf_r_valid[BUF_PORT_GC]),
+      .buf_r_ready_o    (buf_r_ready[BUF_PORT_GC]),
+      .buf_r_i          (buf_r[BUF_PORT_GC]),
+      .idle_o           (gc_busy_idle),
+      .evt_victim_o     (evt_victim),
+      .evt_reloc_o      (evt_reloc),
+      .evt_erase_o      (evt_gc_erase),
+      .err_valid_o      (err_valid[ERR_SRC_GC]),
+      .err_ready_i      (err_ready[ERR_SRC_GC]),
+      .err_o            (err[ERR_SRC_GC])
+  );
+
+  // The GC unit only reads
+  assign dram_aw_valid[DRAM_PORT_GC] = 1'b0;
+  assign dram_aw[DRAM_PORT_GC] = '0;
+  assign dram_w_valid[DRAM_PORT_GC] = 1'b0;
+  assign dram_w[DRAM_PORT_GC] = '0;
+  assign dram_b_ready[DRAM_PORT_GC] = 1'b1;
+  assign buf_aw_valid[BUF_PORT_GC] = 1'b0;
+  assign buf_aw[BUF_PORT_GC] = '0;
+  assign buf_w_valid[BUF_PORT_GC] = 1'b0;
+  assign buf_w[BUF_PORT_GC] = '0;
+  assign buf_b_ready[BUF_PORT_GC] = 1'b1;
 
   // Collect what only the GC, reconstruction and rebuild units consume
   assign unused_next_stage = ^{
-    gc_unit_ready,
+    recon_rd_ready,
+    recon_rd_cpl_valid,
+    recon_rd_cpl,
     close_req_ready,
-    addr_rd_ready,
-    addr_cpl_valid,
-    addr_cpl,
-    erase_ready,
-    erase_cpl_valid,
-    erase_cpl,
-    erased_ready,
-    stamp_next,
-    stamp_oldest,
-    scan_valid,
-    scan,
+    job_ready,
+    job_done_valid,
+    job_done,
+    evt_victim,
+    evt_reloc,
+    evt_gc_erase,
     qtr_req_ready,
     qtr,
     held_slot,
     open_valid,
     open_sb,
-    gc_idle,
-    gc_committed,
     slot_stripe,
-    credit_wait,
-    gc_fwd_valid,
-    gc_fwd_handle,
-    die_fail_evt_die,
-    host_rel_valid_i,
-    host_rel_i
+    die_fail_evt_die
   };
 
   assign stripe_pad_req = '0;
-  assign claim_valid[1] = 1'b0;
-  assign claim[1] = '0;
-  assign claim_rsp_ready[1] = 1'b1;
-
-  assign map_src_req_valid[MSRC_GC] = 1'b0;
-  assign map_src_req[MSRC_GC] = '0;
-  assign map_src_rsp_ready[MSRC_GC] = 1'b1;
   assign map_src_req_valid[MSRC_REBUILD] = 1'b0;
   assign map_src_req[MSRC_REBUILD] = '0;
   assign map_src_rsp_ready[MSRC_REBUILD] = 1'b1;
 
-  for (genvar port = int'(DRAM_PORT_GC); port <= int'(DRAM_PORT_RECON); port++) begin : g_dram_idle
+  for (genvar port = int'(DRAM_PORT_RECON); port <= int'(DRAM_PORT_RECON); port++) begin : g_dram_idle
     assign dram_ar_valid[port] = 1'b0;
     assign dram_ar[port] = '0;
     assign dram_r_ready[port] = 1'b1;
@@ -872,7 +1031,7 @@ module mdn_ftl
     assign dram_b_ready[port] = 1'b1;
   end
 
-  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_GC); port++) begin : g_buf_idle
+  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_RECON); port++) begin : g_buf_idle
     assign buf_ar_valid[port] = 1'b0;
     assign buf_ar[port] = '0;
     assign buf_r_ready[port] = 1'b1;
@@ -883,12 +1042,8 @@ module mdn_ftl
     assign buf_b_ready[port] = 1'b1;
   end
 
-  for (genvar source = int'(ERR_SRC_GC); source < NumErrSrcs; source++) begin : g_err_idle
-    if (source != int'(ERR_SRC_RECON)) begin : g_idle
-      assign err_valid[source] = 1'b0;
-      assign err[source] = '0;
-    end
-  end
+  assign err_valid[ERR_SRC_REBUILD] = 1'b0;
+  assign err[ERR_SRC_REBUILD] = '0;
 
   assign err_valid[ERR_SRC_RECON] = 1'b0;
   assign err[ERR_SRC_RECON] = '0;
