@@ -17,9 +17,9 @@ File                      Contents
 ``mdn_front_stamps``      Read stamps, oldest open stamp
 ``mdn_front_intake``      Command port, checks, tags in flight, command queue
 ``mdn_front_window``      Write window CAM, age order, waits and pad request
-``mdn_front_slots``       Unit counters of multi-unit commands
+``mdn_front_slots``       Unit counters of multi-unit reads and trims
 ``mdn_front_lookups``     Lookups in flight, answers, host reads
-``mdn_front_tagpipe``     Tag table and read unit completions
+``mdn_front_tagpipe``     Tag table, read unit completions, write counts
 ``mdn_front_cpl``         Write fence, completion queues and the port
 ``mdn_front``             Splitter, window search, routing, write completions
 ========================= =================================================
@@ -33,8 +33,9 @@ Intake
 The command port takes at most one command every second cycle. A command
 spends one cycle in stage A, where ``lba + count`` is formed, and one cycle
 in stage B, where it is checked. A command that passes is marked in flight
-by its tag and enters a two-entry command queue. A read also writes its tag
-table word (first handle and stamp) in that cycle. A command that fails
+by its tag and enters a two-entry command queue. A read or a write also
+writes its tag table word in that cycle: the first handle and stamp of a
+read, or the unit count of a write. A command that fails
 completes at once with an error status and is logged. The checks run in this
 order, and the first that fails sets the status:
 
@@ -52,14 +53,15 @@ so it never disturbs a command that holds the tag. Every read command takes
 the next read stamp in stage B, rejected ones included, and holds it until
 the host takes its command completion.
 
-A read, write or trim of more than one unit takes one of 32 unit counters in
-stage B and holds it until its last unit is done. For a write that is the
-last ``wr_done`` of its units, which can be a full program time later. At
-most 32 such commands are in flight. The port holds a command that needs a
-counter unless a counter will still be free when it reaches stage B, which
-means at least one free counter, or two while the command in stage B also
-needs one. Commands of one unit, flushes and commands with an invalid op
-code need no counter and are taken as usual while every counter is held.
+A read or trim of more than one unit takes one of 32 unit counters in
+stage B and holds it until its last unit is done. At most 32 such commands
+are in flight. The port holds a command that needs a counter unless a
+counter will still be free when it reaches stage B, which means at least one
+free counter, or two while the command in stage B also needs one. Writes,
+commands of one unit, flushes and commands with an invalid op code need no
+counter and are taken as usual while every counter is held. A write counts
+its units in the tag table instead, so the number of writes in flight is
+limited only by the tags and the write window.
 Because of this, ``host_cmd_ready_o`` depends on the op and count of the
 offered command. The free counters are kept in a register, so the path from
 ``host_cmd_i`` to ``host_cmd_ready_o`` is a short decode and an AND gate.
@@ -130,13 +132,24 @@ last unit, the command completion of the read after it.
 Writes, trims and flushes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``wr_done`` is taken into a one-entry register and its sectors are counted
-one per cycle. When the last unit of a write is counted, the write enters the
-fence queue with a fence stamp: the next stamp plus the reads in stages A and
-B. It completes once ``stamp_oldest`` is no longer below that stamp. A trim
+``wr_done`` is taken into a one-entry register. The sectors of the page that
+share a tag are counted together, as one write event in the tag pipeline,
+starting from the lowest sector, so a page of one write takes one event and
+a page of four writes takes four. The event reads the write's remaining
+count from the tag table, subtracts its units two cycles later and writes
+the count back in that cycle. A count write-back owns the table port, so the
+tag pipeline issues nothing and a read or write in stage B waits for that
+cycle. An event whose tag matches the event one cycle ahead of it waits one
+cycle, so that it reads the count after the write-back.
+
+When the count of a write reaches zero, the write enters the fence queue with
+a fence stamp: the next stamp plus the reads in stages A and B. It completes
+once ``stamp_oldest`` is no longer below that stamp. A trim
 completes when the map cache has taken the update of its last unit. A flush
-enters the fence queue when ``WD_FLUSH`` arrives for it, behind every write
-that was counted before it.
+passes through the tag pipeline as an event without a table access and
+enters the fence queue behind every write that was counted before it. The
+tag pipeline issues a write event only while the fence queue has room for it
+and for the events ahead of it.
 
 Pipeline and queues
 -------------------
@@ -167,9 +180,11 @@ Storage
 -------
 
 The tag table is one ``mdn_ram_sp`` of 256 words of 32 bits, which maps to
-one ``fakeram7_256x32``. A word holds the read's first handle (20 bits) and
-the low 8 bits of its stamp. Only reads write it, so a single-unit read uses
-the port twice, once at intake and once for its completion.
+one ``fakeram7_256x32``. The word of a read holds its first handle (20 bits)
+and the low 10 bits of its stamp. The word of a write holds the number of its
+units that ``wr_done`` has not yet reported (16 bits). A single-unit read uses
+the port twice, once at intake and once for its completion. A write uses it
+once at intake and twice for every write event.
 
 Everything else is in flops. No array is larger than 1 Kbit:
 
@@ -181,7 +196,7 @@ Window age matrix              32 x 32        1,024
 Window handles                 32 x 20        640
 Window tags                    32 x 8         256
 Tags in flight                 256 x 1        256
-Open read stamps               256 x 1        256
+Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
 Lookup tags and units          24 x 24        576
 Lookup handles                 24 x 20        480
@@ -235,15 +250,18 @@ These rules fill in what the interface description leaves to the unit.
   takes the command completion. A rejected read releases its stamp the same
   way.
 - ``stamp_oldest_o`` moves forward by at most one stamp per cycle, so after a
-  slow read completes it can take up to 250 cycles to catch up. It never
+  slow read completes it can take up to 1,018 cycles to catch up. It never
   passes an open read. ``idle_o`` waits until it has caught up.
-- A read waits in stage B once the stamps in flight span 250, so the span
-  never reaches 256.
-- At most 32 reads, writes and trims of more than one unit are in flight. A
-  33rd waits at the port, not ready, until a counter is free, and a command of
-  one unit or a flush offered while all 32 are held is accepted. A command
-  accepted at the port never waits for a counter. The port decides by op and
-  count alone, so a multi-unit command that its checks will reject also waits.
+- A read waits in stage B once the stamps in flight span 1,018, so the span
+  never reaches 1,024. The span is far wider than the 256 tags because a read
+  queued behind others on a busy die holds the oldest stamp while hundreds of
+  reads on other dies complete.
+- At most 32 reads and trims of more than one unit are in flight. A 33rd
+  waits at the port, not ready, until a counter is free, and a write of any
+  size, a command of one unit or a flush offered while all 32 are held is
+  accepted. A command accepted at the port never waits for a counter. The
+  port decides by op and count alone, so a multi-unit read or trim that its
+  checks will reject also waits.
 - A write completes after all its units were reported by ``wr_done`` and
   every read accepted before the cycle in which its last unit was counted has
   completed.
@@ -283,9 +301,9 @@ Test               Content
 ================== ==========================================================
 ``front_directed`` Basic commands, errors, tag reuse, a busy tag, a trim
                    waiting on a lone write, a write waiting on a trim, the
-                   fence, a full window, and 32 writes holding every unit
-                   counter while single-unit commands pass and a multi-unit
-                   write waits at the port
+                   fence, a full window, and 32 slow reads holding every
+                   unit counter while multi-unit writes and single-unit
+                   commands pass and a multi-unit read waits at the port
 ``front_random``   Random traffic with backpressure on every output, from a
                    random start state
 ``front_stress``   Commands longer than the window, full unit counters, a

@@ -91,10 +91,11 @@ module mdn_front
   logic [SlotCountW-1:0] slot_free_count;
   logic slot_alloc;
   logic [CountW-1:0] slot_count;
+  logic table_busy;
   logic table_hold;
   logic table_we;
   logic [TagW-1:0] table_tag;
-  tag_word_t table_word;
+  logic [TagWordW-1:0] table_wdata;
   logic intake_log;
   logic err_cpl_ready;
   err_cpl_t err_cpl;
@@ -121,10 +122,11 @@ module mdn_front
       .slot_free_count_i(slot_free_count),
       .slot_alloc_o     (slot_alloc),
       .slot_count_o     (slot_count),
+      .table_busy_i     (table_busy),
       .table_hold_o     (table_hold),
       .table_we_o       (table_we),
       .table_tag_o      (table_tag),
-      .table_word_o     (table_word),
+      .table_wdata_o    (table_wdata),
       .err_push_o       (intake_log),
       .err_ready_i      (err_cpl_ready),
       .err_cpl_o        (err_cpl),
@@ -480,6 +482,12 @@ module mdn_front
   logic [NumSlotPorts-1:0] slot_prev_uncorr;
   logic slots_empty;
   logic slot_unused_uncorr;
+  logic wr_event_valid;
+  logic wr_event_ready;
+  wr_event_t wr_event;
+  logic [FenceCountW-1:0] fence_count;
+  logic fence_push;
+  logic [TagW-1:0] fence_tag;
 
   mdn_fifo #(
       .Width($bits(rd_event_t)),
@@ -502,7 +510,8 @@ module mdn_front
       .table_hold_i     (table_hold),
       .table_we_i       (table_we),
       .table_tag_i      (table_tag),
-      .table_word_i     (table_word),
+      .table_wdata_i    (table_wdata),
+      .table_busy_o     (table_busy),
       .hit_valid_i      (hit_queue_valid),
       .hit_ready_o      (hit_queue_pop),
       .hit_i            (hit_queue_head),
@@ -515,6 +524,12 @@ module mdn_front
       .recon_cpl_valid_i(recon_cpl_valid_i),
       .recon_cpl_ready_o(recon_cpl_ready_o),
       .recon_cpl_i      (recon_cpl_i),
+      .wr_valid_i       (wr_event_valid),
+      .wr_ready_o       (wr_event_ready),
+      .wr_i             (wr_event),
+      .fence_count_i    (fence_count),
+      .fence_push_o     (fence_push),
+      .fence_tag_o      (fence_tag),
       .cpl_valid_o      (rd_valid),
       .cpl_pop_i        (rd_pop),
       .cpl_o            (rd_head),
@@ -532,7 +547,7 @@ module mdn_front
   assign slot_tag[SlotPortTrim] = map_queue_head.ctx[MapCtxW-1-:TagW];
   assign slot_uncorr[SlotPortTrim] = 1'b0;
   assign trim_cpl_push = trim_accept && (!slot_found[SlotPortTrim] || slot_last[SlotPortTrim]);
-  assign slot_unused_uncorr = slot_prev_uncorr[SlotPortTrim] | slot_prev_uncorr[SlotPortWrite];
+  assign slot_unused_uncorr = slot_prev_uncorr[SlotPortTrim];
 
   mdn_front_slots u_slots (
       .clk_i        (clk_i),
@@ -585,16 +600,14 @@ module mdn_front
   logic [SectorsPerPage-1:0] done_left_q;
   logic [SectorsPerPage-1:0] done_left_next;
   logic [SectorW-1:0] done_sector;
-  logic [SectorsPerPage-1:0] done_sector_vec;
+  logic [SectorsPerPage-1:0] done_group;
+  logic [PageUnitsW-1:0] done_units;
   logic [TagW-1:0] done_tag;
-  logic done_is_flush;
-  logic done_cmd_done;
   logic done_fire;
-  logic fence_ready;
 
   assign wr_done_ready_o = active_q && !done_valid_q;
 
-  // Take the sectors of a page one per cycle
+  // Find the lowest sector not yet counted
   always_comb begin
     done_sector = '0;
     for (int s = SectorsPerPage - 1; s >= 0; s--) begin
@@ -602,15 +615,26 @@ module mdn_front
         done_sector = SectorW'(s);
       end
     end
-    done_sector_vec = '0;
-    done_sector_vec[done_sector] = 1'b1;
   end
 
-  assign done_left_next = done_left_q & ~done_sector_vec;
-  assign done_is_flush = (done_kind_q == WD_FLUSH);
+  // Count every sector of its tag in one event
   assign done_tag = done_tags_q[done_sector];
-  assign done_cmd_done = done_is_flush || !slot_found[SlotPortWrite] || slot_last[SlotPortWrite];
-  assign done_fire = done_valid_q && (!done_cmd_done || fence_ready);
+
+  always_comb begin
+    done_units = '0;
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      done_group[s] = done_left_q[s] && (done_tags_q[s] == done_tag);
+      done_units = done_units + PageUnitsW'(done_group[s]);
+    end
+  end
+
+  assign done_left_next = done_left_q & ~done_group;
+  assign done_fire = done_valid_q && wr_event_ready;
+
+  assign wr_event_valid = done_valid_q;
+  assign wr_event.flush = (done_kind_q == WD_FLUSH);
+  assign wr_event.tag = done_tag;
+  assign wr_event.unit_count = done_units;
 
   // A flush marker comes back with its tag in sector 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,15 +663,12 @@ module mdn_front
     end
   end
 
-  assign slot_done[SlotPortWrite] = done_fire && !done_is_flush;
-  assign slot_tag[SlotPortWrite] = done_tag;
-  assign slot_uncorr[SlotPortWrite] = 1'b0;
-
   // ---------------------------------------------------------------------------
   // Completion port
   // ---------------------------------------------------------------------------
 
   logic cpl_empty;
+  logic fence_ready;
 
   mdn_front_cpl u_cpl (
       .clk_i           (clk_i),
@@ -655,9 +676,10 @@ module mdn_front
       .rd_valid_i      (rd_valid),
       .rd_pop_o        (rd_pop),
       .rd_i            (rd_head),
-      .fence_push_i    (done_fire && done_cmd_done),
+      .fence_push_i    (fence_push),
       .fence_ready_o   (fence_ready),
-      .fence_tag_i     (done_tag),
+      .fence_count_o   (fence_count),
+      .fence_tag_i     (fence_tag),
       .fence_stamp_i   (fence_stamp),
       .stamp_oldest_i  (stamp_oldest_o),
       .trim_push_i     (trim_cpl_push),
@@ -769,10 +791,12 @@ module mdn_front
   `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
+  `MDN_ASSERT(mdn_front_fence_room, fence_push |-> fence_ready)
   `MDN_ASSERT(mdn_front_split_count,
               split_active_q && (split_kind_q != UK_FLUSH) |-> split_left_q != '0)
   `MDN_COVER(mdn_front_window_stall, split_active_q && split_needs_win && !win_free_valid)
   `MDN_COVER(mdn_front_trim_parked, park_take)
   `MDN_COVER(mdn_front_log_drop, log_new && !log_take)
+  `MDN_COVER(mdn_front_page_one_tag, done_fire && (done_units == PageUnitsW'(SectorsPerPage)))
 
 endmodule

@@ -15,11 +15,12 @@ module mdn_front_cpl
     input  rd_cpl_entry_t rd_i,
 
     // Writes and flushes waiting for the read fence
-    input  logic              fence_push_i,
-    output logic              fence_ready_o,
-    input  logic [  TagW-1:0] fence_tag_i,
-    input  logic [StampW-1:0] fence_stamp_i,
-    input  logic [StampW-1:0] stamp_oldest_i,
+    input  logic                   fence_push_i,
+    output logic                   fence_ready_o,
+    output logic [FenceCountW-1:0] fence_count_o,
+    input  logic [       TagW-1:0] fence_tag_i,
+    input  logic [     StampW-1:0] fence_stamp_i,
+    input  logic [     StampW-1:0] stamp_oldest_i,
 
     // Trim completions
     input  logic            trim_push_i,
@@ -78,7 +79,6 @@ module mdn_front_cpl
   logic next_stamp_valid;
   logic [StampIdxW-1:0] next_stamp;
 
-  logic [$clog2(FenceDepth+1)-1:0] fence_count_unused;
   logic [$clog2(TrimCplDepth+1)-1:0] trim_count_unused;
   logic [$clog2(ErrCplDepth+1)-1:0] err_count_unused;
 
@@ -97,7 +97,7 @@ module mdn_front_cpl
       .pop_valid_o (fence_valid),
       .pop_ready_i (fence_pop),
       .pop_data_o  (fence_head),
-      .count_o     (fence_count_unused)
+      .count_o     (fence_count_o)
   );
 
   mdn_fifo #(

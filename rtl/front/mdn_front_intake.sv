@@ -26,11 +26,12 @@ module mdn_front_intake
     output logic                  slot_alloc_o,
     output logic [    CountW-1:0] slot_count_o,
 
-    // Tag table word of a read
-    output logic                 table_hold_o,
-    output logic                 table_we_o,
-    output logic      [TagW-1:0] table_tag_o,
-    output tag_word_t            table_word_o,
+    // Tag table word of a read or a write
+    input  logic                table_busy_i,
+    output logic                table_hold_o,
+    output logic                table_we_o,
+    output logic [    TagW-1:0] table_tag_o,
+    output logic [TagWordW-1:0] table_wdata_o,
 
     // Rejected commands
     output logic             err_push_o,
@@ -72,7 +73,11 @@ module mdn_front_intake
   logic b_fire;
   logic b_accept;
   logic b_error;
+  tag_word_t read_word;
+  tag_left_t write_word;
   logic b_read;
+  logic b_write;
+  logic b_table;
   logic b_units;
   logic b_need_slot;
   logic offer_need_slot;
@@ -131,6 +136,8 @@ module mdn_front_intake
   assign b_units = (b_cmd_q.op == HOST_READ) || (b_cmd_q.op == HOST_WRITE) ||
       (b_cmd_q.op == HOST_TRIM);
   assign b_read = (b_cmd_q.op == HOST_READ);
+  assign b_write = (b_cmd_q.op == HOST_WRITE);
+  assign b_table = b_read || b_write;
   assign b_need_slot = needs_counter(b_cmd_q.op, b_cmd_q.count);
 
   always_comb begin
@@ -147,24 +154,31 @@ module mdn_front_intake
     end
   end
 
-  // Every read takes a stamp, also a rejected one, and holds it until its completion
+  // Every read takes a stamp, also a rejected one, and holds it until its completion.
+  // A read or write waits while the tag pipeline writes a count back to the table.
   assign b_error = (b_status != HST_OK);
-  assign b_fire = b_valid_q && (!b_read || !span_full) && (b_error ? err_ready_i : cmdq_ready);
+  assign b_fire = b_valid_q && (!b_read || !span_full) && !(b_table && table_busy_i) &&
+      (b_error ? err_ready_i : cmdq_ready);
   assign b_accept = b_fire && !b_error;
 
   assign slot_alloc_o = b_accept && b_need_slot;
   assign slot_count_o = b_cmd_q.count;
 
-  // Hold the table port for a read in B that has room to go, before its checks settle.
-  // A read that cannot go must not hold it, or it would wait on the completions behind it.
-  assign table_hold_o = b_valid_q && b_read && !span_full && cmdq_ready;
-  assign table_we_o = b_accept && b_read;
+  // Hold the table port for a read or write in B that has room to go, before its checks
+  // settle. A read that cannot go must not hold it, or it would wait on the completions
+  // behind it.
+  assign table_hold_o = b_valid_q && b_table && (!b_read || !span_full) && cmdq_ready;
+  assign table_we_o = b_accept && b_table;
   assign table_tag_o = b_cmd_q.tag;
 
+  // Store the first handle and stamp of a read, the unit count of a write
   always_comb begin
-    table_word_o = '0;
-    table_word_o.stamp = stamp_take;
-    table_word_o.handle = b_cmd_q.handle;
+    read_word = '0;
+    read_word.stamp = stamp_take;
+    read_word.handle = b_cmd_q.handle;
+    write_word = '0;
+    write_word.left = b_cmd_q.count;
+    table_wdata_o = b_read ? read_word : write_word;
   end
 
   assign err_push_o = b_fire && b_error;
@@ -244,10 +258,12 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_count, inflight_count_q <= InflightW'(NumTags))
   `MDN_ASSERT(mdn_front_intake_free_other, tag_free_i && b_accept |-> tag_free_tag_i != b_cmd_q.tag)
   `MDN_ASSERT(mdn_front_intake_slot_ready, b_valid_q && b_need_slot |-> slot_free_count_i != '0)
+  `MDN_ASSERT(mdn_front_intake_table_free, table_we_o |-> !table_busy_i)
   `MDN_COVER(mdn_front_intake_slot_held, host_cmd_valid_i && offer_need_slot && !slot_room)
   `MDN_COVER(mdn_front_intake_slot_bypass,
              cmd_accept && !offer_need_slot && (slot_free_count_i == '0))
   `MDN_COVER(mdn_front_intake_span_full, b_valid_q && b_read && span_full)
   `MDN_COVER(mdn_front_intake_reject, err_push_o)
+  `MDN_COVER(mdn_front_intake_table_busy, b_valid_q && b_table && table_busy_i)
 
 endmodule

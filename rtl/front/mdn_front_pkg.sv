@@ -17,29 +17,31 @@ package mdn_front_pkg;
   localparam int unsigned RdReqQueueDepth = 2;
   localparam int unsigned LookupCplDepth = 4;
   localparam int unsigned FenceDepth = 32;
+  localparam int unsigned FenceCountW = $clog2(FenceDepth + 1);
   localparam int unsigned TrimCplDepth = 4;
   localparam int unsigned ErrCplDepth = 2;
 
-  // Counters of multi-unit commands
+  // Counters of multi-unit reads and trims. Writes count in the tag table.
   localparam int unsigned CmdSlots = 32;
   localparam int unsigned SlotIdxW = $clog2(CmdSlots);
   localparam int unsigned SlotCountW = $clog2(CmdSlots + 1);
-  localparam int unsigned NumSlotPorts = 3;
+  localparam int unsigned NumSlotPorts = 2;
   localparam int unsigned SlotPortRead = 0;
   localparam int unsigned SlotPortTrim = 1;
-  localparam int unsigned SlotPortWrite = 2;
 
   // Tell whether a command takes a unit counter
   function automatic logic needs_counter(host_op_e op, logic [CountW-1:0] count);
     logic has_units;
-    has_units = (op == HOST_READ) || (op == HOST_WRITE) || (op == HOST_TRIM);
+    has_units = (op == HOST_READ) || (op == HOST_TRIM);
     return has_units && (count > CountW'(1));
   endfunction
 
-  // Read stamps in flight are kept within one bitmap of 256
-  localparam int unsigned StampIdxW = 8;
+  // Read stamps in flight are kept within one bitmap of 1,024. A slow read holds the
+  // oldest stamp while the reads of every other die go on, so the span is set well
+  // above the 256 tags.
+  localparam int unsigned StampIdxW = 10;
   localparam int unsigned StampSlots = 1 << StampIdxW;
-  localparam int unsigned StampSpanLimit = 250;
+  localparam int unsigned StampSpanLimit = StampSlots - 6;
 
   // Tag table word
   localparam int unsigned TagWordW = 32;
@@ -50,6 +52,23 @@ package mdn_front_pkg;
     logic [StampIdxW-1:0]     stamp;
     logic [HandleW-1:0]       handle;
   } tag_word_t;
+
+  // Tag table word of a write: units not yet reported by wr_done
+  localparam int unsigned TagLeftSpareW = TagWordW - CountW;
+
+  typedef struct packed {
+    logic [TagLeftSpareW-1:0] spare;
+    logic [CountW-1:0]        left;
+  } tag_left_t;
+
+  // Sectors of one page that share a write tag, or a flush marker
+  localparam int unsigned PageUnitsW = $clog2(SectorsPerPage + 1);
+
+  typedef struct packed {
+    logic                  flush;
+    logic [TagW-1:0]       tag;
+    logic [PageUnitsW-1:0] unit_count;
+  } wr_event_t;
 
   // Unit kinds leaving the splitter
   typedef enum logic [1:0] {

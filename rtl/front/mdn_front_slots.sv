@@ -1,4 +1,4 @@
-// Front end unit counters of multi-unit commands
+// Front end unit counters of multi-unit reads and trims
 
 `include "mdn_assert.svh"
 
@@ -132,13 +132,8 @@ module mdn_front_slots
   `MDN_ASSERT(mdn_front_slots_alloc_many, alloc_i |-> alloc_count_i > CountW'(1))
   `MDN_ASSERT(mdn_front_slots_onehot_0, $onehot0(hit[0]))
   `MDN_ASSERT(mdn_front_slots_onehot_1, $onehot0(hit[1]))
-  `MDN_ASSERT(mdn_front_slots_onehot_2, $onehot0(hit[2]))
   `MDN_ASSERT(mdn_front_slots_ports_01,
               done_i[0] && done_i[1] && found_o[0] && found_o[1] |-> done_tag_i[0] != done_tag_i[1])
-  `MDN_ASSERT(mdn_front_slots_ports_02,
-              done_i[0] && done_i[2] && found_o[0] && found_o[2] |-> done_tag_i[0] != done_tag_i[2])
-  `MDN_ASSERT(mdn_front_slots_ports_12,
-              done_i[1] && done_i[2] && found_o[1] && found_o[2] |-> done_tag_i[1] != done_tag_i[2])
   `MDN_ASSERT(mdn_front_slots_free_count, $countones(valid_q) == CmdSlots - 32'(free_count_q))
   `MDN_COVER(mdn_front_slots_full, valid_q == '1)
 

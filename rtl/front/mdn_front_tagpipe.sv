@@ -10,10 +10,11 @@ module mdn_front_tagpipe
     input logic rst_ni,
 
     // Tag table write at intake
-    input logic                 table_hold_i,
-    input logic                 table_we_i,
-    input logic      [TagW-1:0] table_tag_i,
-    input tag_word_t            table_word_i,
+    input  logic                table_hold_i,
+    input  logic                table_we_i,
+    input  logic [    TagW-1:0] table_tag_i,
+    input  logic [TagWordW-1:0] table_wdata_i,
+    output logic                table_busy_o,
 
     // Units answered from the window
     input  logic      hit_valid_i,
@@ -33,6 +34,16 @@ module mdn_front_tagpipe
     output logic    recon_cpl_ready_o,
     input  rd_cpl_t recon_cpl_i,
 
+    // Write units on NAND and flush markers
+    input  logic      wr_valid_i,
+    output logic      wr_ready_o,
+    input  wr_event_t wr_i,
+
+    // Writes and flushes whose last unit was counted
+    input  logic [FenceCountW-1:0] fence_count_i,
+    output logic                   fence_push_o,
+    output logic [       TagW-1:0] fence_tag_o,
+
     // Read unit completions toward the port
     output logic          cpl_valid_o,
     input  logic          cpl_pop_i,
@@ -49,20 +60,24 @@ module mdn_front_tagpipe
     output logic empty_o
 );
 
-  localparam int unsigned NumSources = 4;
+  localparam int unsigned NumSources = 5;
   localparam int unsigned SrcHit = 0;
   localparam int unsigned SrcLookup = 1;
   localparam int unsigned SrcRdCpl = 2;
   localparam int unsigned SrcRecon = 3;
+  localparam int unsigned SrcWrite = 4;
   localparam int unsigned CplCountW = $clog2(RdCplQueueDepth + 1);
 
   logic active_q;
   logic t1_valid_q;
+  logic t1_write_q;
   rd_event_t t1_q;
+  wr_event_t t1_wr_q;
   logic t2_valid_q;
+  logic t2_write_q;
   rd_event_t t2_q;
-  logic [StampIdxW-1:0] t2_stamp_q;
-  logic [HandleW-1:0] t2_handle_q;
+  wr_event_t t2_wr_q;
+  logic [TagWordW-1:0] t2_word_q;
 
   rd_event_t rd_cpl_event;
   rd_event_t recon_event;
@@ -70,12 +85,23 @@ module mdn_front_tagpipe
   logic [NumSources-1:0] src_req;
   logic [NumSources-1:0] src_gnt;
   logic issue;
+  logic issue_write;
   logic issue_ok;
+  logic write_ok;
+  logic write_hazard;
   logic [CplCountW-1:0] cpl_count;
   logic [2:0] cpl_pending;
+  logic [FenceCountW:0] fence_pending;
   logic [TagWordW-1:0] table_rdata;
-  tag_word_t table_word;
+  logic [TagWordW-1:0] table_wdata;
+  logic [TagW-1:0] table_addr;
+  tag_word_t t2_word;
+  tag_left_t t2_left_word;
+  logic [CountW-1:0] left_next;
+  logic write_back;
+  logic t2_read;
   logic [TagWordSpareW-1:0] table_spare_unused;
+  logic [TagLeftSpareW-1:0] left_spare_unused;
   logic answer_mask_unused;
   logic [HandleW-1:0] own_handle;
   rd_cpl_entry_t cpl_entry;
@@ -117,16 +143,29 @@ module mdn_front_tagpipe
   // Sector masks of a one-sector read repeat the status
   assign answer_mask_unused = ^{rd_cpl_i.uncorr_mask, recon_cpl_i.uncorr_mask};
 
-  // Reserve room in the completion queue for every unit in the pipeline
-  assign cpl_pending = 3'(cpl_count) + 3'(t1_valid_q) + 3'(t2_valid_q);
+  // Reserve room in the completion queue for every read unit in the pipeline
+  assign cpl_pending = 3'(cpl_count) + 3'(t1_valid_q && !t1_write_q) +
+      3'(t2_valid_q && !t2_write_q);
 
-  // Intake writes own the table port in their cycle
-  assign issue_ok = active_q && !table_hold_i && (cpl_pending < 3'(RdCplQueueDepth));
+  // Reserve room in the fence queue for every write event in the pipeline
+  assign fence_pending = (FenceCountW + 1)'(fence_count_i) +
+      (FenceCountW + 1)'(t1_valid_q && t1_write_q) + (FenceCountW + 1)'(t2_valid_q && t2_write_q);
+
+  // A count read in the cycle after its tag was read would miss the write-back, so a
+  // write event for the tag in T1 holds the next one back for a cycle
+  assign write_hazard = t1_valid_q && t1_write_q && !t1_wr_q.flush && !wr_i.flush &&
+      (t1_wr_q.tag == wr_i.tag);
+
+  // Intake writes and count write-backs own the table port in their cycle
+  assign issue_ok = active_q && !table_hold_i && !write_back && (cpl_pending < 3'(RdCplQueueDepth));
+  assign write_ok = active_q && !table_hold_i && !write_back && !write_hazard &&
+      (fence_pending < (FenceCountW + 1)'(FenceDepth));
 
   assign src_req[SrcHit] = issue_ok && hit_valid_i;
   assign src_req[SrcLookup] = issue_ok && lookup_valid_i;
   assign src_req[SrcRdCpl] = issue_ok && rd_cpl_valid_i;
   assign src_req[SrcRecon] = issue_ok && recon_cpl_valid_i;
+  assign src_req[SrcWrite] = write_ok && wr_valid_i;
 
   mdn_rr_arb #(
       .N(NumSources)
@@ -143,6 +182,8 @@ module mdn_front_tagpipe
   assign lookup_ready_o = src_gnt[SrcLookup];
   assign rd_cpl_ready_o = src_gnt[SrcRdCpl];
   assign recon_cpl_ready_o = src_gnt[SrcRecon];
+  assign wr_ready_o = src_gnt[SrcWrite];
+  assign issue_write = src_gnt[SrcWrite];
 
   always_comb begin
     issue_event = hit_i;
@@ -155,49 +196,84 @@ module mdn_front_tagpipe
     end
   end
 
+  // Pick the table access of the cycle
+  always_comb begin
+    if (write_back) begin
+      table_addr  = t2_wr_q.tag;
+      table_wdata = t2_left_word;
+    end else if (table_we_i) begin
+      table_addr  = table_tag_i;
+      table_wdata = table_wdata_i;
+    end else begin
+      table_addr  = issue_write ? wr_i.tag : issue_event.tag;
+      table_wdata = table_wdata_i;
+    end
+  end
+
   // Tag table
   mdn_ram_sp #(
       .Words(NumTags),
       .Width(TagWordW)
   ) u_table (
       .clk_i  (clk_i),
-      .req_i  (issue || table_we_i),
-      .we_i   (table_we_i),
-      .addr_i (table_we_i ? table_tag_i : issue_event.tag),
-      .wdata_i(table_word_i),
+      .req_i  (issue || table_we_i || write_back),
+      .we_i   (table_we_i || write_back),
+      .addr_i (table_addr),
+      .wdata_i(table_wdata),
       .rdata_o(table_rdata)
   );
-
-  assign table_word = table_rdata;
-  assign table_spare_unused = table_word.spare;
 
   // Carry the unit while the table reads, then register the word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t1_valid_q <= 1'b0;
+      t1_write_q <= 1'b0;
       t1_q <= '0;
+      t1_wr_q <= '0;
       t2_valid_q <= 1'b0;
+      t2_write_q <= 1'b0;
       t2_q <= '0;
-      t2_stamp_q <= '0;
-      t2_handle_q <= '0;
+      t2_wr_q <= '0;
+      t2_word_q <= '0;
     end else begin
       t1_valid_q <= issue;
       if (issue) begin
+        t1_write_q <= issue_write;
         t1_q <= issue_event;
+        t1_wr_q <= wr_i;
       end
       t2_valid_q <= t1_valid_q;
       if (t1_valid_q) begin
+        t2_write_q <= t1_write_q;
         t2_q <= t1_q;
-        t2_stamp_q <= table_word.stamp;
-        t2_handle_q <= table_word.handle;
+        t2_wr_q <= t1_wr_q;
+        t2_word_q <= table_rdata;
       end
     end
   end
 
-  assign own_handle = t2_handle_q + HandleW'(t2_q.unit);
+  assign t2_word = t2_word_q;
+  assign t2_read = t2_valid_q && !t2_write_q;
+  assign table_spare_unused = t2_word.spare;
+  assign own_handle = t2_word.handle + HandleW'(t2_q.unit);
+
+  // Count write units down and write the count back
+  always_comb begin
+    t2_left_word = t2_word_q;
+    left_next = t2_left_word.left - CountW'(t2_wr_q.unit_count);
+    t2_left_word.left = left_next;
+  end
+
+  assign left_spare_unused = t2_left_word.spare;
+  assign write_back = t2_valid_q && t2_write_q && !t2_wr_q.flush;
+  assign table_busy_o = write_back;
+
+  // Send a write whose count reached zero, or a flush, to the fence
+  assign fence_push_o = t2_valid_q && t2_write_q && (t2_wr_q.flush || (left_next == '0));
+  assign fence_tag_o = t2_wr_q.tag;
 
   // Count the unit against its command
-  assign slot_done_o = t2_valid_q;
+  assign slot_done_o = t2_read;
   assign slot_tag_o = t2_q.tag;
   assign slot_uncorr_o = (t2_q.loc == LOC_UNCORR);
 
@@ -206,7 +282,7 @@ module mdn_front_tagpipe
     cpl_entry.tag = t2_q.tag;
     cpl_entry.unit = t2_q.unit;
     cpl_entry.loc = t2_q.loc;
-    cpl_entry.stamp = t2_stamp_q;
+    cpl_entry.stamp = t2_word.stamp;
     cpl_entry.last = !slot_found_i || slot_last_i;
     cpl_entry.uncorr = (t2_q.loc == LOC_UNCORR) || (slot_found_i && slot_uncorr_i);
     case (t2_q.loc)
@@ -222,7 +298,7 @@ module mdn_front_tagpipe
   ) u_cpl_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(t2_valid_q),
+      .push_valid_i(t2_read),
       .push_ready_o(cpl_push_ready),
       .push_data_i (cpl_entry),
       .pop_valid_o (cpl_valid_o),
@@ -234,12 +310,22 @@ module mdn_front_tagpipe
   assign empty_o = !t1_valid_q && !t2_valid_q && !cpl_valid_o;
 
   `MDN_ASSERT(mdn_front_tagpipe_hold, table_we_i |-> table_hold_i)
-  `MDN_ASSERT(mdn_front_tagpipe_cpl_room, t2_valid_q |-> cpl_push_ready)
+  `MDN_ASSERT(mdn_front_tagpipe_port, $onehot0({issue, table_we_i, write_back}))
+  `MDN_ASSERT(mdn_front_tagpipe_cpl_room, t2_read |-> cpl_push_ready)
+  `MDN_ASSERT(mdn_front_tagpipe_fence_room,
+              t1_valid_q && t1_write_q |-> fence_pending <= (FenceCountW + 1)'(FenceDepth))
+  `MDN_ASSERT(
+      mdn_front_tagpipe_units,
+      wr_valid_i && !wr_i.flush |-> (wr_i.unit_count != '0) && (wr_i.unit_count <= PageUnitsW'(SectorsPerPage)))
+  `MDN_ASSERT(mdn_front_tagpipe_left,
+              write_back |-> t2_word_q[CountW-1:0] >= CountW'(t2_wr_q.unit_count))
   `MDN_ASSERT(mdn_front_tagpipe_grant_onehot, $onehot0(src_gnt))
   `MDN_ASSERT(mdn_front_tagpipe_rd_src, rd_cpl_valid_i |-> rd_cpl_i.src == RSRC_HOST)
   `MDN_ASSERT(mdn_front_tagpipe_recon_src, recon_cpl_valid_i |-> recon_cpl_i.src == RSRC_HOST)
   `MDN_ASSERT_KNOWN(mdn_front_tagpipe_rd_cpl_valid_known, rd_cpl_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_tagpipe_recon_valid_known, recon_cpl_valid_i)
   `MDN_COVER(mdn_front_tagpipe_write_blocks_read, table_we_i && (hit_valid_i || rd_cpl_valid_i))
+  `MDN_COVER(mdn_front_tagpipe_write_hazard, wr_valid_i && write_hazard)
+  `MDN_COVER(mdn_front_tagpipe_write_back_blocks, write_back && (hit_valid_i || lookup_valid_i))
 
 endmodule

@@ -11,6 +11,7 @@ module tb;
   localparam int unsigned GcHandleBase = 32'h000F_0000;
   localparam real ReadRateTarget = 8.0;
   localparam int UnitCounters = 32;
+  localparam int StampSpan = 1024;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -793,7 +794,7 @@ module tb;
     return 1'b0;
   endfunction
 
-  // Commands of more than one unit whose units are not all done
+  // Reads and trims of more than one unit whose units are not all done
   function automatic int counters_held();
     int n;
     n = 0;
@@ -802,7 +803,6 @@ module tb;
       c = inflight[k];
       if (c.op == HOST_FLUSH || c.count < 2) continue;
       if (c.op == HOST_READ && c.units_done < c.count) n++;
-      if (c.op == HOST_WRITE && c.wd_units < c.count) n++;
       if (c.op == HOST_TRIM && c.trims_accepted < c.count) n++;
     end
     return n;
@@ -1200,7 +1200,7 @@ module tb;
     // Idle and stamps
     if (busy_prev && model_busy() && idle) fail("idle while commands are in flight");
     busy_prev = model_busy();
-    if (StampW'(stamp_next - stamp_oldest) >= StampW'(256)) fail("stamp span too wide");
+    if (StampW'(stamp_next - stamp_oldest) >= StampW'(StampSpan)) fail("stamp span too wide");
     if (StampW'(stamp_oldest - oldest_prev) >= StampW'(16'h8000)) fail("oldest stamp went back");
     oldest_prev = stamp_oldest;
   endtask
@@ -1409,21 +1409,44 @@ module tb;
     phase_counters_full();
   endtask
 
-  // Every unit counter held by a write whose pages are not reported
+  // Every unit counter held by a slow multi-unit read, while writes of any size
+  // still pass with their pages unreported
   task automatic phase_counters_full();
     int n;
-    $display("[%0d] directed: full unit counters hold multi-unit commands at the port", cyc);
+    $display("[%0d] directed: full unit counters hold multi-unit reads at the port", cyc);
     set_quiet();
-    alloc_hold_done = 1'b1;
-    for (int i = 0; i < UnitCounters; i++) send(HOST_WRITE, 100 + i, 2 * i, 2);
+    send(HOST_WRITE, 98, 0, 32);
+    send(HOST_WRITE, 99, 32, 32);
+    drain("directed counters setup", 20000);
+
+    // Fill the counters with reads that the scheduler holds
+    $display("[%0d] directed: %0d two-unit reads held by the scheduler", cyc, UnitCounters);
+    rd_lat_min = 4000;
+    rd_lat_max = 4000;
+    for (int i = 0; i < UnitCounters; i++) send(HOST_READ, 100 + i, 2 * i, 2);
     n = 0;
     while (gen_q.size() != 0 && n < 2000) begin
       @(negedge clk);
       n++;
     end
-    wait_cycles(50);
+    wait_cycles(100);
+    rd_lat_min = 2;
+    rd_lat_max = 8;
     if (counters_held() != UnitCounters) begin
-      fail($sformatf("%0d of %0d counters held after the writes", counters_held(), UnitCounters));
+      fail($sformatf("%0d of %0d counters held after the reads", counters_held(), UnitCounters));
+    end
+
+    // Check that writes of several units pass and stay open
+    $display("[%0d] directed: multi-unit writes with every counter held", cyc);
+    alloc_hold_done = 1'b1;
+    for (int i = 0; i < 4; i++) send(HOST_WRITE, 150 + i, 64 + 4 * i, 4);
+    n = 0;
+    while (gen_q.size() != 0 && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    if (gen_q.size() != 0) begin
+      fail($sformatf("%0d multi-unit writes held with the counters full", gen_q.size()));
     end
 
     // Check that commands without a counter still pass
@@ -1444,30 +1467,35 @@ module tb;
     if (inflight.exists(140) || inflight.exists(144) || inflight.exists(142)) begin
       fail("a single-unit read or trim did not complete with the counters full");
     end
+    for (int i = 0; i < 4; i++) begin
+      if (!inflight.exists(150 + i)) fail("a write completed before its pages were reported");
+    end
 
-    // Check that a multi-unit write waits at the port
-    send(HOST_WRITE, 150, 70, 3);
+    // Check that a multi-unit read waits at the port
+    send(HOST_READ, 160, 84, 3);
     n = 0;
     while (n < 300) begin
       @(negedge clk);
       n++;
       if (gen_q.size() == 0) begin
-        if (counters_held() >= UnitCounters) begin
-          fail("a multi-unit write was accepted with every counter held");
+        if (counters_held() > UnitCounters) begin
+          fail("a multi-unit read was accepted with every counter held");
         end
         break;
       end
     end
     if (gen_q.size() != 0) begin
-      $display("[%0d] directed: multi-unit write held at the port for %0d cycles", cyc, n);
+      $display("[%0d] directed: multi-unit read held at the port for %0d cycles", cyc, n);
+    end else begin
+      fail("the multi-unit read was not held at the port");
     end
     alloc_hold_done = 1'b0;
     n = 0;
-    while (gen_q.size() != 0 && n < 3000) begin
+    while (gen_q.size() != 0 && n < 6000) begin
       @(negedge clk);
       n++;
     end
-    if (gen_q.size() != 0) fail("the multi-unit write was not taken after the counters freed");
+    if (gen_q.size() != 0) fail("the multi-unit read was not taken after the counters freed");
     drain("directed counters full", 20000);
   endtask
 
