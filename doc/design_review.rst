@@ -107,8 +107,9 @@ First review
        (S - 1) x 240 KiB per program time. Parity programs go first on their
        die.
      - ``tr_slot_bound`` (top level) measures sequential write at two
-       program times against the bound. The 6 GB/s figure itself is not
-       measured.
+       program times against the bound. ``top_seq_write_16k`` and
+       ``top_seq_write_128k`` measure the 6 GB/s figure at a 120 us
+       program time.
    * - 11
      - Single-port macros cannot serve one-per-cycle rates for die state,
        tag table and superblock table.

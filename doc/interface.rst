@@ -75,11 +75,13 @@ handle  20     Buffer handle of the first unit; unit ``i`` uses
 
 The port accepts at most one command every second cycle. It is not ready
 while reset is asserted, while ``CTRL.ENABLE`` is clear or ``CTRL.QUIESCE``
-is set, or before the superblock table has been initialized or loaded. At most 32 reads, writes and trims of more than one unit are in flight.
-While 32 are in flight, the port holds a further command of more than one
-unit until one of them is done, and still accepts commands of one unit and
-flushes, so ``host_cmd_ready_o`` depends on the op and count of the offered
-command. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
+is set, or before the superblock table has been initialized or loaded. At
+most 32 reads and trims of more than one unit are in flight. While 32 are in
+flight, the port holds a further read or trim of more than one unit until
+one of them is done, and still accepts writes of any size, commands of one
+unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
+offered command. Writes are limited only by the 256 tags and the write
+window. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
 read behind such a write waits too, but reads already accepted continue.
 
 Host completion port
@@ -415,7 +417,9 @@ its write-response latency stays within 128 cycles and host writes arrive no
 faster than the XOR datapath takes them, one unit every 256 cycles (about
 8.5 GB/s at 533 MHz, above the 6 GB/s sequential-write figure). Writes sent
 faster queue in front of the XOR datapath, and that queueing adds to the
-figure.
+figure. Writes must also stay within the program-pool bound under
+Performance, because a data page that waits for a pool entry waits at the
+allocator, and that wait adds to the figure too.
 
 Performance
 -----------
@@ -430,7 +434,33 @@ Command intake                                       one command per two
                                                      cycle
 Parity program issued after the last data unit of    within 1,200 cycles
 its stripe is accepted
+Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
+queue depth 256                                      per cycle)
+Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
+missing the map cache                                (one per 266.5 cycles)
 ==================================================== =====================
+
+Both throughput figures depend on the NAND timing, and they hold only under
+the bounds below. The figures are measured with the channel sequencers
+completing every program 64,000 cycles (120 us) and every read 24,000 cycles
+(45 us) after the command is taken, with no channel backpressure.
+
+A parity slot is held from the open of its stripe until its parity program
+reports, and one of the five slots is always filling. Sequential write is
+therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
+the default build, which reaches 6 GB/s only with a program time of about
+160 us or less. The scheduler's program pool gives the same limit: it holds
+every data page from its descriptor until its program reports, and 59 of its
+64 entries are open to data pages, which at 6 GB/s allows a program time of
+at most about 86,000 cycles (161 us).
+
+A die serves one read at a time, so random reads are bounded by the dies kept
+busy divided by the read time. With reads spread at random, some dies queue
+several reads while others are idle. With 128 dies and 256 reads queued at
+the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
+needs a read time of about 49 us or less. The scheduler queues at most 128
+host reads, so about 59 % of the dies are busy, and the figure needs a read
+time of about 37 us or less.
 
 The measured figures and the make targets that measured them are in the
 README.

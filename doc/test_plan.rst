@@ -58,9 +58,12 @@ Tests                          What they cover
 ``top_read_fault``,
 ``top_die_fail*``,
 ``top_reset_*``
-``top_parity_latency``,        Measured figures
-``top_read_rate``,
-``top_sram_budget``
+``top_parity_latency``,        Measured figures. The throughput tests use
+``top_read_rate``,             the NAND timing stated under Performance in
+``top_seq_write_16k``,         the interface guide, time intake in clock
+``top_seq_write_128k``,        cycles after the first quarter of their
+``top_random_read_iops``,      commands, and check every unit read against
+``top_sram_budget``            the reference model
 ``tr_*``                       One test for each design-review finding the
                                main path can show
 ============================== =============================================

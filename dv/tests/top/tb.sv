@@ -398,6 +398,8 @@ module tb;
       "reset_traffic": test_reset_traffic();
       "parity_latency": test_parity_latency();
       "read_rate": test_read_rate();
+      "seq_write_rate": test_seq_write_rate();
+      "random_read_iops": test_random_read_iops();
       "tr_lone_write": test_tr_lone_write();
       "tr_trims_behind_write": test_tr_trims_behind_write();
       "tr_fwd_handle": test_tr_fwd_handle();

@@ -9,6 +9,14 @@ localparam real ReadRateTarget = 8.0;
 
 // 6 GB/s at 533 MHz is one 4 KiB unit every 364 cycles
 localparam int unsigned CyclesPerUnitAtTarget = 364;
+localparam real WriteBytesPerCycleTarget = 6.0e9 / 533.0e6;
+localparam real ReadsPerSecondTarget = 2.0e6;
+localparam real ClockHz = 533.0e6;
+
+// NAND timing of the throughput tests, in cycles at 533 MHz: programs of
+// 120 us (inside the slot bound) and reads of 45 us
+localparam int unsigned ThroughputProgramCycles = 64_000;
+localparam int unsigned ThroughputReadCycles = 24_000;
 
 // Buffer latencies inside the bound of the parity target. With +parity_edge
 // the read latency is short and read plus write response sits at the bound.
@@ -136,5 +144,108 @@ task automatic test_read_rate();
   $display("MEASURE top_cycles_per_random_read=%0.2f", rate);
   if (rate > ReadRateTarget) begin
     report_error($sformatf("tb: %0.2f cycles per random read, target %0.1f", rate, ReadRateTarget));
+  end
+endtask
+
+// Sequential writes of +write_units units per command at queue depth 256,
+// with the program time inside the slot bound, then every unit read back
+task automatic test_seq_write_rate();
+  int unsigned units;
+  int unsigned commands;
+  int unsigned first;
+  longint unsigned span;
+  real bytes_per_cycle;
+  if (!$value$plusargs("write_units=%d", units)) begin
+    units = 4;
+  end
+  commands = (NumBlocks > 8 ? 1440 : 192) / units;
+  new_world(small_capacity());
+  parity_conditions();
+  chan_knobs.latency(20, 60, ThroughputProgramCycles, ThroughputProgramCycles);
+  cfg.pad_idle = 16'hFFFF;
+  bring_up();
+  u_host.quiet = 1'b1;
+  u_host.record_accepts = 1'b1;
+  u_host.accept_cycles.delete();
+
+  // Write, and time intake once the slots are cycling
+  $display("tb: %0d sequential writes of %0d units, program time %0d cycles", commands, units,
+           ThroughputProgramCycles);
+  for (int unsigned index = 0; index < commands; index++) begin
+    u_host.write(index * units, units);
+  end
+  drain(2_000_000);
+  first = commands / 4;
+  span = u_host.accept_cycles[commands-1] - u_host.accept_cycles[first];
+  bytes_per_cycle = real'((commands - 1 - first) * units * 4096) / real'(span);
+  $display("tb: %0d commands in %0d cycles, %0.2f bytes per cycle, %0.2f GB/s", commands - 1 - first,
+           span, bytes_per_cycle, bytes_per_cycle * ClockHz / 1.0e9);
+  $display("MEASURE top_seq_write_%0dk_bytes_per_cycle=%0.2f", units * 4, bytes_per_cycle);
+  $display("MEASURE top_seq_write_%0dk_gbps=%0.2f", units * 4, bytes_per_cycle * ClockHz / 1.0e9);
+
+  // Read every unit back against the model
+  $display("tb: reading back %0d units", commands * units);
+  u_host.flush();
+  drain();
+  read_all(commands * units);
+  if (bytes_per_cycle < WriteBytesPerCycleTarget) begin
+    report_error($sformatf("tb: sequential write %0.2f bytes per cycle, target %0.2f",
+                           bytes_per_cycle, WriteBytesPerCycleTarget));
+  end
+endtask
+
+// Random 4 KiB reads at queue depth 256, each in its own L2P line so that
+// every lookup misses, with a fixed NAND read time
+task automatic test_random_read_iops();
+  int unsigned reads;
+  int unsigned first;
+  longint unsigned lbas;
+  longint unsigned span;
+  bit line_used[int unsigned];
+  real reads_per_second;
+  lbas = NumBlocks > 8 ? (1 << 20) : 240;
+  new_world(lbas);
+  dram.l2p_base = cfg.l2p_base;
+  dram.premapped = lbas;
+  flash.premapped_from = NumBlocks / 2;
+  model.premapped = lbas;
+  dram_knobs.no_backpressure();
+  dram_knobs.latency(120, 120, 4, 20);
+  dram_knobs.max_reads = 256;
+  buf_knobs.no_backpressure();
+  chan_knobs.cmd_ready_pct = 100;
+  chan_knobs.latency(ThroughputReadCycles, ThroughputReadCycles, 150, 400);
+  bring_up();
+  u_host.quiet = 1'b1;
+  u_host.record_accepts = 1'b1;
+  u_host.accept_cycles.delete();
+  reads = NumBlocks > 8 ? 2000 : 400;
+  $display("tb: %0d random reads, read time %0d cycles", reads, ThroughputReadCycles);
+  for (int unsigned index = 0; index < reads; index++) begin
+    int unsigned line;
+    line = $urandom_range(lbas / 8 - 1);
+    while (line_used.exists(line) && NumBlocks > 8) begin
+      line = $urandom_range(lbas / 8 - 1);
+    end
+    line_used[line] = 1'b1;
+    u_host.read(line * 8 + $urandom_range(7), 1);
+  end
+  drain(2_000_000);
+
+  // Time intake once the queue depth is reached
+  first = reads / 4;
+  span = u_host.accept_cycles[reads-1] - u_host.accept_cycles[first];
+  reads_per_second = real'(reads - 1 - first) * ClockHz / real'(span);
+  $display("tb: %0d map lines fetched for %0d reads", u_dram.read_bursts, reads);
+  $display("tb: %0d reads in %0d cycles, %0.1f cycles per read", reads - 1 - first, span,
+           real'(span) / real'(reads - 1 - first));
+  $display("MEASURE top_random_read_iops=%0.0f", reads_per_second);
+  if (NumBlocks > 8 && u_dram.read_bursts < reads) begin
+    report_error($sformatf("tb: %0d of %0d lookups missed the map cache", u_dram.read_bursts,
+                           reads));
+  end
+  if (reads_per_second < ReadsPerSecondTarget) begin
+    report_error($sformatf("tb: %0.0f random reads per second, target %0.0f", reads_per_second,
+                           ReadsPerSecondTarget));
   end
 endtask
