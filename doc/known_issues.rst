@@ -18,6 +18,17 @@ top_parity_edge        With a buffer read latency of 4 to 8 cycles and a write
                        programs its parity 1,252 cycles after the flush in the
                        default build, against 1,200.
 top_parity_edge_proof  The same case in the proof build: 1,207 cycles.
+top_random_read_iops   1,749,742 random 4 KiB reads per second with a 45 us read
+                       time, against 2,000,000 (see below).
+tr_pool_full           With program times of 90,000 to 100,000 cycles, 16 KiB
+                       writes at 6 GB/s keep more data pages in flight than the
+                       59 program-pool entries open to them, so pages wait at
+                       the allocator. The parity program then comes up to
+                       4,015 cycles after the stripe's last write was accepted,
+                       against 1,200. The write rate is past the pool bound in
+                       the interface guide (Performance). While the front end
+                       held writes of more than one unit to 32 in flight, the
+                       pool never filled in this test.
 ====================== ==========================================================
 
 Targets not met
@@ -33,6 +44,18 @@ Targets not met
   parity unit 56 cycles after the data. At 64 plus 64 cycles the same case
   takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
   were tried for this target.
+
+- Random 4 KiB reads at queue depth 256 with every lookup missing reach
+  1,749,742 per second with a 45 us read time
+  (``make test TESTS=top_random_read_iops``), against 2,000,000. The
+  scheduler's read pool holds at most 128 host reads, so at most 128 reads
+  wait at the 128 dies. Spread at random they keep about 59 % of the dies
+  busy, which allows about 1.7 million reads per second at 45 us. The figure
+  needs about 200 reads queued at the dies (a larger read pool, which the SRAM
+  budget does not leave room for) or a read time of about 37 us. Two designs
+  were measured: 1,209,305 reads per second while the front end's read stamps
+  spanned 256, which stopped intake whenever one read waited behind others on
+  a busy die, and the figure above with a span of 1,024.
 
 Surviving mutants
 -----------------
@@ -69,10 +92,6 @@ Weaknesses
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
-- The front end holds at most 32 commands of more than one unit in flight,
-  and a write keeps its counter until its pages have programmed. With 16 KiB
-  writes and a 160 us page program time this caps sequential write near
-  3.3 GB/s, below the 6 GB/s figure. Larger commands are not limited this way.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
