@@ -60,6 +60,8 @@ package mdn_pkg;
   // Build-dependent index widths
   localparam int unsigned ChanIdxW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned DieIdxW = (NumDies > 1) ? $clog2(NumDies) : 1;
+  localparam int unsigned ChanSpan = 1 << ChanIdxW;
+  localparam int unsigned DieSpan = 1 << DieIdxW;
   localparam int unsigned SbIdxW = $clog2(NumBlocks);
   localparam int unsigned RowIdxW = $clog2(PagesPerBlock);
   localparam int unsigned SetIdxW = $clog2(CacheLines / 4);

@@ -18,6 +18,7 @@ package mdn_sched_pkg;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
   localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;
+  localparam int unsigned WaySpan = 1 << WayIdxW;
 
   // Error code for a completion with no command outstanding on its way
   localparam err_code_e ErrSpuriousCpl = ERR_SPURIOUS_CPL;
