@@ -193,6 +193,8 @@ module mdn_regs
   // Die status
   logic die_in_range;
   logic [DieIdxW-1:0] die_index;
+  logic [DieSpan-1:0] die_excl_span;
+  logic [DieSpan-1:0] die_failed_span;
 
   logic [ApbDataW-1:0] rdata;
 
@@ -457,6 +459,10 @@ module mdn_regs
   assign die_in_range = ({1'b0, die_select_q} < (DieW + 1)'(NumDies));
   assign die_index = DieIdxW'(die_select_q);
 
+  // Pad the die masks to a power of two, so that no index passes their end
+  assign die_excl_span = DieSpan'(die_excl_mask_i);
+  assign die_failed_span = DieSpan'(die_failed_mask_i);
+
   // Read mux
   always_comb begin
     rdata = '0;
@@ -510,7 +516,7 @@ module mdn_regs
       AddrDieStatus: begin
         if (die_in_range) begin
           rdata = {
-            16'd0, die_fail_count_i, 6'd0, die_excl_mask_i[die_index], die_failed_mask_i[die_index]
+            16'd0, die_fail_count_i, 6'd0, die_excl_span[die_index], die_failed_span[die_index]
           };
         end
       end
