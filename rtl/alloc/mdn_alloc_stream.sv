@@ -150,6 +150,7 @@ module mdn_alloc_stream
 
   logic walk_ready;
   logic [NumDies-1:0] walk_member;
+  logic [DieSpan-1:0] walk_member_span;
   logic slot_valid;
   logic [DieW-1:0] slot_die;
   logic [PageW-1:0] slot_row;
@@ -496,8 +497,9 @@ module mdn_alloc_stream
   end
 
   // Stripe pad, early close and flush
+  assign walk_member_span = DieSpan'(walk_member);
   assign close_hit = close_die_valid_i && cur_active && !sum_mode_q &&
-                     walk_member[close_die_i[DieIdxW-1:0]];
+                     walk_member_span[close_die_i[DieIdxW-1:0]];
   assign fail_hit = done_valid_i && done_fail_i && cur_active && !sum_mode_q && (done_sb_i == sb_q);
   assign quiesce_hit = cfg_i.quiesce && (state_q == StRun) && !sum_mode_q && !close_early_q &&
                        !unit_valid_i;

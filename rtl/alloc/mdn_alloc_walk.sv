@@ -47,6 +47,7 @@ module mdn_alloc_walk
 
   walk_state_e state_q;
   logic [NumDies-1:0] member_q;
+  logic [DieSpan-1:0] member_span;
   logic [GroupPosW-1:0] rotation_q;
   logic [GroupSlots-1:0][GroupPosW-1:0] parity_off_q;
   logic [GroupSlots-1:0][MemberCountW-1:0] count_q;
@@ -87,7 +88,8 @@ module mdn_alloc_walk
 
   assign scan_group_size = (scan_group_q == LastGroup) ? (GroupPosW + 1)'(LastGroupSize) :
                                                          (GroupPosW + 1)'(GroupWidth);
-  assign scan_member = member_q[scan_die_q[DieIdxW-1:0]];
+  assign member_span = DieSpan'(member_q);
+  assign scan_member = member_span[scan_die_q[DieIdxW-1:0]];
   assign scan_group_end = ({1'b0, scan_off_q} == scan_group_size - 1'b1);
   assign scan_count_next = scan_count_q + MemberCountW'(scan_member);
 
@@ -109,7 +111,7 @@ module mdn_alloc_walk
   assign cur_die = DieIdxW'(base_q + (DieIdxW + 1)'(off_q));
   assign group_live = (count_q[group_q] >= MemberCountW'(2));
   assign group_done = !group_live || (off_q >= group_size);
-  assign cur_data = member_q[cur_die] && (off_q[GroupPosW-1:0] != parity_off_q[group_q]);
+  assign cur_data = member_span[cur_die] && (off_q[GroupPosW-1:0] != parity_off_q[group_q]);
   assign row_next = row_q + 1'b1;
 
   // Scan the dies one per cycle at open
