@@ -293,60 +293,72 @@ module mdn_sched_core
   // State stage
   // ---------------------------------------------------------------------------
 
-  die_state_t                     st;
-  rec_addr_t                      ra;
-  logic       [RecordsPerDie-1:0] b_rec_valid;
-  logic       [     RecAddrW-1:0] b_rd_addr;
-  logic       [RecordsPerDie-1:0] rec_match;
-  logic                           b_rd_ne;
-  logic                           b_pg_ne;
-  logic                           head_parity;
-  logic                           choose_prog;
-  logic                           b_empty;
-  logic       [ ProgPoolIdxW-1:0] b_pg_idx;
-  logic       [ ReadPoolIdxW-1:0] b_rd_idx;
-  logic                           rec_found;
-  logic       [RecordsPerDie-1:0] rec_free_mask;
-  page_addr_t                     rec_page;
-  logic       [       BurstW-1:0] burst_next;
-  logic       [   FailCountW-1:0] fail_next;
-  logic                           failure;
-  logic                           threshold_hit;
+  die_state_t                                        st;
+  rec_addr_t                                         ra;
+  logic       [RecordsPerDie-1:0]                    b_rec_valid;
+  logic       [     RecAddrW-1:0]                    b_rd_addr;
+  logic       [RecordsPerDie-1:0]                    rec_match;
+  logic                                              b_rd_ne;
+  logic                                              b_pg_ne;
+  logic                                              head_parity;
+  logic                                              choose_prog;
+  logic                                              b_empty;
+  logic       [ ProgPoolIdxW-1:0]                    b_pg_idx;
+  logic       [ ReadPoolIdxW-1:0]                    b_rd_idx;
+  logic                                              rec_found;
+  logic       [RecordsPerDie-1:0]                    rec_free_mask;
+  page_addr_t                                        rec_page;
+  logic       [       BurstW-1:0]                    burst_next;
+  logic       [   FailCountW-1:0]                    fail_next;
+  logic                                              failure;
+  logic                                              threshold_hit;
 
   // Set and clear requests from the state stage
-  logic                           set_rd_ne;
-  logic                           clr_rd_ne;
-  logic                           set_pg_ne;
-  logic                           clr_pg_ne;
-  logic                           clr_busy_b;
-  logic                           set_failed_b;
-  logic                           set_excl_b;
-  logic       [RecordsPerDie-1:0] rec_set;
-  logic       [RecordsPerDie-1:0] rec_clr;
-  logic                           rd_next_we;
-  logic       [ ReadPoolIdxW-1:0] rd_next_addr;
-  logic                           pg_next_we;
-  logic       [ ProgPoolIdxW-1:0] pg_next_addr;
-  logic       [ ProgPoolIdxW-1:0] pg_next_data;
-  logic                           rd_free_b;
-  logic       [ ReadPoolIdxW-1:0] rd_free_b_idx;
-  logic                           pg_free_b;
-  logic       [ ProgPoolIdxW-1:0] pg_free_b_idx;
-  logic                           pg_live_set;
-  logic                           pg_live_clr;
-  logic                           pg_await_set;
-  logic                           rw_push;
-  page_addr_t                     rw_push_addr;
-  logic                           park_push;
-  logic                           park_wake;
-  logic       [ ProgPoolIdxW-1:0] park_wake_idx;
-  out_info_t                      c_info_d;
-  logic                           c_valid_d;
+  logic                                              set_rd_ne;
+  logic                                              clr_rd_ne;
+  logic                                              set_pg_ne;
+  logic                                              clr_pg_ne;
+  logic                                              clr_busy_b;
+  logic                                              set_failed_b;
+  logic                                              set_excl_b;
+  logic       [RecordsPerDie-1:0]                    rec_set;
+  logic       [RecordsPerDie-1:0]                    rec_clr;
+  logic                                              rd_next_we;
+  logic       [ ReadPoolIdxW-1:0]                    rd_next_addr;
+  logic                                              pg_next_we;
+  logic       [ ProgPoolIdxW-1:0]                    pg_next_addr;
+  logic       [ ProgPoolIdxW-1:0]                    pg_next_data;
+  logic                                              rd_free_b;
+  logic       [ ReadPoolIdxW-1:0]                    rd_free_b_idx;
+  logic                                              pg_free_b;
+  logic       [ ProgPoolIdxW-1:0]                    pg_free_b_idx;
+  logic                                              pg_live_set;
+  logic                                              pg_live_clr;
+  logic                                              pg_await_set;
+  logic                                              rw_push;
+  page_addr_t                                        rw_push_addr;
+  logic                                              park_push;
+  logic                                              park_wake;
+  logic       [ ProgPoolIdxW-1:0]                    park_wake_idx;
+  out_info_t                                         c_info_d;
+  logic                                              c_valid_d;
+  logic       [      DieSpan-1:0]                    state_init_span;
+  logic       [      DieSpan-1:0]                    failed_span;
+  logic       [      DieSpan-1:0]                    rd_nonempty_span;
+  logic       [      DieSpan-1:0]                    pg_nonempty_span;
+  logic       [      DieSpan-1:0][RecordsPerDie-1:0] rec_valid_span;
+
+  // Pad the per-die flags to a power of two, so that no index passes their end
+  assign state_init_span = DieSpan'(state_init_q);
+  assign failed_span = DieSpan'(failed_q);
+  assign rd_nonempty_span = DieSpan'(rd_nonempty_q);
+  assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
+  assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
 
   // Take the state written last cycle, which the register file read missed. A word
   // not written since reset reads as zero, because the register file keeps no reset.
   always_comb begin
-    if (!state_init_q[b_q.die]) begin
+    if (!state_init_span[b_q.die]) begin
       st = '0;
     end else if (wr_valid_q && wr_die_q == b_q.die) begin
       st = wr_state_q;
@@ -357,10 +369,10 @@ module mdn_sched_core
 
   assign ra = (wr_valid_q && wr_die_q == b_q.die) ? wr_rec_q : rec_rdata;
 
-  assign b_rec_valid = rec_valid_q[b_q.die];
+  assign b_rec_valid = rec_valid_span[b_q.die];
   assign b_rd_addr = {b_q.rd.addr.block, b_q.rd.addr.page};
-  assign b_rd_ne = rd_nonempty_q[b_q.die];
-  assign b_pg_ne = pg_nonempty_q[b_q.die];
+  assign b_rd_ne = rd_nonempty_span[b_q.die];
+  assign b_pg_ne = pg_nonempty_span[b_q.die];
   assign head_parity = b_pg_ne && pg_parity[st.pg_head];
   assign choose_prog = b_pg_ne && (head_parity || !b_rd_ne || st.burst >= read_burst_i);
   assign b_empty = !b_rd_ne && !b_pg_ne;
@@ -389,7 +401,7 @@ module mdn_sched_core
       || (b_q.status == CST_ERASE_FAIL);
   assign fail_next = failure ? ((st.fail_count == '1) ? st.fail_count : st.fail_count + 1'b1) : '0;
   assign threshold_hit = failure && (fail_threshold_i != '0)
-      && (fail_next >= fail_threshold_i) && !failed_q[b_q.die];
+      && (fail_next >= fail_threshold_i) && !failed_span[b_q.die];
   assign burst_next = (st.burst == '1) ? st.burst : st.burst + 1'b1;
 
   // Pool entry the state stage works on
@@ -767,7 +779,7 @@ module mdn_sched_core
       end else if (clr_pg_ne) begin
         pg_nonempty_q[b_q.die] <= 1'b0;
       end
-      rec_valid_q[b_q.die] <= (rec_valid_q[b_q.die] | rec_set) & ~rec_clr;
+      rec_valid_q[b_q.die] <= (rec_valid_span[b_q.die] | rec_set) & ~rec_clr;
     end
   end
 

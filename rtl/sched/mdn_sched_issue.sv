@@ -111,23 +111,28 @@ module mdn_sched_issue
       chan: 1'b1
   };
 
-  logic                pick_valid;
-  logic [ DieIdxW-1:0] pick_die;
-  logic [ChanIdxW-1:0] pick_chan;
-  logic [ WayIdxW-1:0] pick_way;
-  logic                cpl_pick_valid;
-  logic [ChanIdxW-1:0] cpl_pick_chan;
-  logic [ NumDies-1:0] die_ready;
-  logic                drain_space;
-  logic                cpl_way_ok;
-  logic [ DieIdxW-1:0] cpl_die;
-  logic                b_parks;
-  logic                b_takes;
-  logic                par_room;
-  logic                prog_room;
-  logic [ DieIdxW-1:0] par_die;
-  logic [ DieIdxW-1:0] prog_die;
-  logic                bubble;
+  logic                                        pick_valid;
+  logic      [ DieIdxW-1:0]                    pick_die;
+  logic      [ChanIdxW-1:0]                    pick_chan;
+  logic      [ WayIdxW-1:0]                    pick_way;
+  logic                                        cpl_pick_valid;
+  logic      [ChanIdxW-1:0]                    cpl_pick_chan;
+  logic      [ NumDies-1:0]                    die_ready;
+  logic                                        drain_space;
+  logic                                        cpl_way_ok;
+  logic      [ DieIdxW-1:0]                    cpl_die;
+  logic                                        b_parks;
+  logic                                        b_takes;
+  logic                                        par_room;
+  logic                                        prog_room;
+  logic      [ DieIdxW-1:0]                    par_die;
+  logic      [ DieIdxW-1:0]                    prog_die;
+  logic                                        bubble;
+  chan_cpl_t [ChanSpan-1:0]                    cpl_span;
+  chan_cpl_t                                   cpl_pick;
+  logic      [ DieSpan-1:0]                    busy_span;
+  logic      [ DieSpan-1:0]                    failed_span;
+  logic      [ DieSpan-1:0][RecordsPerDie-1:0] rec_valid_span;
 
   assign drain_space = space_i.addr && space_i.recon && space_i.prog && space_i.erase;
 
@@ -166,13 +171,21 @@ module mdn_sched_issue
 
   assign b_takes = b_valid_i && (b_op_i == OP_PARITY || b_op_i == OP_PROGRAM
                                  || b_op_i == OP_REWRITE);
-  assign par_room = rec_room(rec_valid_i[par_die], b_takes && (b_die_i == par_die));
-  assign prog_room = rec_room(rec_valid_i[prog_die], b_takes && (b_die_i == prog_die));
+
+  // Pad the per-die and per-channel vectors to a power of two, so that no index passes their end
+  assign busy_span = DieSpan'(busy_i);
+  assign failed_span = DieSpan'(failed_i);
+  assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_i);
+  assign cpl_span = (ChanSpan * $bits(chan_cpl_t))'(chan_cpl_i);
+  assign cpl_pick = cpl_span[cpl_pick_chan];
+
+  assign par_room = rec_room(rec_valid_span[par_die], b_takes && (b_die_i == par_die));
+  assign prog_room = rec_room(rec_valid_span[prog_die], b_takes && (b_die_i == prog_die));
   assign par_die = DieIdxW'(par_i.addr.die);
   assign prog_die = DieIdxW'(prog_i.addr.die);
 
-  assign cpl_die = DieIdxW'(32'(chan_cpl_i[cpl_pick_chan].way) * NumChannels + 32'(cpl_pick_chan));
-  assign cpl_way_ok = (32'(chan_cpl_i[cpl_pick_chan].way) < WaysPerChannel);
+  assign cpl_die = DieIdxW'(32'(cpl_pick.way) * NumChannels + 32'(cpl_pick_chan));
+  assign cpl_way_ok = (32'(cpl_pick.way) < WaysPerChannel);
 
   // Choose one operation, completions first
   always_comb begin
@@ -199,22 +212,22 @@ module mdn_sched_issue
       a_op_o.die = sample_die_i;
     end else if (!active_i || bubble) begin
       a_valid_o = 1'b0;
-    end else if (cpl_pick_valid && (!cpl_way_ok || !busy_i[cpl_die])) begin
+    end else if (cpl_pick_valid && (!cpl_way_ok || !busy_span[cpl_die])) begin
       a_valid_o   = 1'b1;
       take_cpl_o  = 1'b1;
       a_op_o.op   = OP_SPURIOUS;
       a_op_o.chan = cpl_pick_chan;
-      a_op_o.way  = chan_cpl_i[cpl_pick_chan].way;
+      a_op_o.way  = cpl_pick.way;
       a_op_o.die  = cpl_die;
     end else if (cpl_pick_valid && ((space_i & CplUse) == CplUse)) begin
       a_valid_o = 1'b1;
       take_cpl_o = 1'b1;
       a_op_o.op = OP_COMPLETE;
       a_op_o.chan = cpl_pick_chan;
-      a_op_o.way = chan_cpl_i[cpl_pick_chan].way;
+      a_op_o.way = cpl_pick.way;
       a_op_o.die = cpl_die;
-      a_op_o.status = chan_cpl_i[cpl_pick_chan].status;
-      a_op_o.uncorr_mask = chan_cpl_i[cpl_pick_chan].uncorr_mask;
+      a_op_o.status = cpl_pick.status;
+      a_op_o.uncorr_mask = cpl_pick.uncorr_mask;
       a_op_o.use_out = CplUse;
     end else if (pick_valid) begin
       a_valid_o = 1'b1;
@@ -223,8 +236,8 @@ module mdn_sched_issue
       a_op_o.die = pick_die;
       a_op_o.chan = pick_chan;
       a_op_o.way = WayW'(pick_way);
-      a_op_o.drain = failed_i[pick_die];
-      a_op_o.use_out = failed_i[pick_die] ? DrainUse : ChanUse;
+      a_op_o.drain = failed_span[pick_die];
+      a_op_o.use_out = failed_span[pick_die] ? DrainUse : ChanUse;
     end else if (clear_valid_i) begin
       a_valid_o = 1'b1;
       clear_pop_o = 1'b1;

@@ -25,6 +25,7 @@ module mdn_sched_pick
 );
 
   logic [NumChannels-1:0][WaysPerChannel-1:0] way_ready;
+  logic [NumChannels-1:0][       WaySpan-1:0] way_ready_span;
   logic [NumChannels-1:0][WaysPerChannel-1:0] way_gnt;
   logic [NumChannels-1:0]                     cand_valid_q;
   logic [NumChannels-1:0][       WayIdxW-1:0] cand_way_q;
@@ -36,6 +37,8 @@ module mdn_sched_pick
   logic                                       cpl_sel_valid_q;
   logic [   ChanIdxW-1:0]                     cpl_sel_chan_q;
   logic                                       cpl_advance;
+  logic [   ChanSpan-1:0][       WayIdxW-1:0] cand_way_span;
+  logic [   ChanSpan-1:0]                     cpl_valid_span;
 
   // Regroup the ready dies by channel
   always_comb begin
@@ -45,6 +48,16 @@ module mdn_sched_pick
       end
     end
   end
+
+  // Pad the per-channel vectors to a power of two, so that no index passes their end
+  always_comb begin
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      way_ready_span[ch] = WaySpan'(way_ready[ch]);
+    end
+  end
+
+  assign cand_way_span  = (ChanSpan * WayIdxW)'(cand_way_q);
+  assign cpl_valid_span = ChanSpan'(cpl_valid_i);
 
   // Pick one way per channel and register it
   for (genvar ch = 0; ch < NumChannels; ch++) begin : gen_chan
@@ -69,7 +82,7 @@ module mdn_sched_pick
     end
 
     // Check the registered way is still ready
-    assign chan_req[ch] = cand_valid_q[ch] && ready_i[32'(cand_way_q[ch])*NumChannels+ch];
+    assign chan_req[ch] = cand_valid_q[ch] && way_ready_span[ch][cand_way_q[ch]];
     assign way_advance[ch] = issue_i && chan_gnt[ch];
   end
 
@@ -86,7 +99,7 @@ module mdn_sched_pick
 
   assign pick_valid_o = (chan_req != '0);
   assign pick_chan_o = onehot_index_chan(chan_gnt);
-  assign pick_way_o = cand_way_q[pick_chan_o];
+  assign pick_way_o = cand_way_span[pick_chan_o];
   assign pick_die_o = DieIdxW'(32'(pick_way_o) * NumChannels + 32'(pick_chan_o));
 
   // Pick a completing channel a cycle ahead, skipping the one taken now
@@ -113,7 +126,7 @@ module mdn_sched_pick
     end
   end
 
-  assign cpl_pick_valid_o = cpl_sel_valid_q && cpl_valid_i[cpl_sel_chan_q];
+  assign cpl_pick_valid_o = cpl_sel_valid_q && cpl_valid_span[cpl_sel_chan_q];
   assign cpl_pick_chan_o  = cpl_sel_chan_q;
 
   function automatic logic [WayIdxW-1:0] onehot_index_way(logic [WaysPerChannel-1:0] onehot);
