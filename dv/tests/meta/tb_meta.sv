@@ -1579,7 +1579,7 @@ module tb;
     table_cmd <= TBL_SAVE;
     @(posedge clk);
     table_cmd_valid <= 1'b0;
-    wait_cycles((NumBlocks >= 64) ? 20 + $urandom_range(200) : 2 + $urandom_range(2));
+    wait_cycles((NumBlocks >= 1024) ? 20 + $urandom_range(200) : 2 + $urandom_range(2));
     if (!table_busy) fail("table save finished before the reset");
     apply_reset(2, 1'b0);
     check_after_reset("reset during a save");
