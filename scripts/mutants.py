@@ -67,11 +67,62 @@ def mutate(line):
     return None
 
 
+# Starts of assertion statements, whose lines a draw never takes
+ASSERTION = re.compile(
+    r"^\s*(`MDN_(ASSERT|ASSUME|COVER)\w*\b|(\w+\s*:\s*)?(assert|assume|cover)\b|"
+    r"property\b|sequence\b)"
+)
+DECLARATION = re.compile(
+    r"^\s*(wire|bit|int|integer|byte|shortint|longint)\b|"
+    r"^\s*(\w+::)?\w+_(t|e)\s*(\[[^]]*\]\s*)*\w+\s*(\[[^]]*\]\s*)*[;,]\s*$"
+)
+
+
+def assertion_lines(lines):
+    """Line numbers that belong to an assertion, cover or property, continuations included."""
+    inside = set()
+    depth = 0
+    kind = None
+    for number, raw in enumerate(lines, start=1):
+        code = code_part(raw)
+        if kind is None:
+            match = ASSERTION.match(code)
+            if not match:
+                continue
+            word = match.group(1).strip()
+            kind = ("macro" if word.startswith("`") else
+                    "block" if word in ("property", "sequence") else "statement")
+            depth = 0
+        inside.add(number)
+        depth += code.count("(") - code.count(")")
+        stripped = code.strip()
+        if kind == "macro" and depth <= 0 and "(" in "".join(
+                code_part(text) for text in lines[min(inside) - 1:number]):
+            kind = None
+        elif kind == "statement" and depth <= 0 and stripped.endswith(";"):
+            kind = None
+        elif kind == "block" and re.match(r"^(endproperty|endsequence)\b", stripped):
+            kind = None
+    return inside
+
+
 def candidates(path):
+    """Lines of logic that an operator of the fixed list changes."""
     rows = []
-    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+    lines = Path(path).read_text().splitlines()
+    in_assertion = assertion_lines(lines)
+    in_comment = False
+    for number, raw in enumerate(lines, start=1):
         code = code_part(raw).rstrip()
-        if not code.strip() or SKIP.match(code):
+        if in_comment:
+            in_comment = "*/" not in code
+            continue
+        if code.strip().startswith("/*"):
+            in_comment = "*/" not in code
+            continue
+        if number in in_assertion or not code.strip() or SKIP.match(code):
+            continue
+        if DECLARATION.match(code):
             continue
         if "MDN_" in code or "$error" in code or "$fatal" in code:
             continue
