@@ -18,7 +18,10 @@ Module                  Job
 ``mdn_sched_issue``     Chooses the operation of the cycle and checks room
 ``mdn_sched_pick``      Round-robin die choice per channel, channel choice,
                         completing channel choice
-``mdn_sched_core``      Die state, record and descriptor RAMs, state stage
+``mdn_sched_core``      Die flags, die state, record and descriptor RAMs,
+                        pipeline registers
+``mdn_sched_state``     State stage: applies an operation to its die's state
+                        word and chooses the pool and output changes
 ``mdn_sched_pools``     Pool bookkeeping, queue links, rewrite queue, parked
                         address reads
 ``mdn_sched_out``       Builds the outputs and holds the output queues

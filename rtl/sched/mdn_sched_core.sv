@@ -293,27 +293,11 @@ module mdn_sched_core
   // State stage
   // ---------------------------------------------------------------------------
 
-  die_state_t                                        st;
-  rec_addr_t                                         ra;
-  logic       [RecordsPerDie-1:0]                    b_rec_valid;
-  logic       [     RecAddrW-1:0]                    b_rd_addr;
-  logic       [RecordsPerDie-1:0]                    rec_match;
-  logic                                              b_rd_ne;
-  logic                                              b_pg_ne;
-  logic                                              head_parity;
-  logic                                              choose_prog;
-  logic                                              b_empty;
+  logic       [ ReadPoolIdxW-1:0]                    st_rd_head;
+  logic       [ ProgPoolIdxW-1:0]                    st_pg_head;
+  logic       [   FailCountW-1:0]                    st_fail_count;
+  logic       [ ProgPoolIdxW-1:0]                    park_wait_idx;
   logic       [ ProgPoolIdxW-1:0]                    b_pg_idx;
-  logic       [ ReadPoolIdxW-1:0]                    b_rd_idx;
-  logic                                              rec_found;
-  logic       [RecordsPerDie-1:0]                    rec_free_mask;
-  page_addr_t                                        rec_page;
-  logic       [       BurstW-1:0]                    burst_next;
-  logic       [   FailCountW-1:0]                    fail_next;
-  logic                                              failure;
-  logic                                              threshold_hit;
-
-  // Set and clear requests from the state stage
   logic                                              set_rd_ne;
   logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
@@ -355,353 +339,85 @@ module mdn_sched_core
   assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
 
-  // Take the state written last cycle, which the register file read missed. A word
-  // not written since reset reads as zero, because the register file keeps no reset.
-  always_comb begin
-    if (!state_init_span[b_q.die]) begin
-      st = '0;
-    end else if (wr_valid_q && wr_die_q == b_q.die) begin
-      st = wr_state_q;
-    end else begin
-      st = state_rdata;
-    end
-  end
+  mdn_sched_state u_state (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .read_burst_i    (read_burst_i),
+      .fail_threshold_i(fail_threshold_i),
+      .b_valid_i       (b_valid_q),
+      .b_i             (b_q),
+      .b_state_init_i  (state_init_span[b_q.die]),
+      .b_rec_valid_i   (rec_valid_span[b_q.die]),
+      .b_rd_ne_i       (rd_nonempty_span[b_q.die]),
+      .b_pg_ne_i       (pg_nonempty_span[b_q.die]),
+      .b_failed_i      (failed_span[b_q.die]),
+      .state_rdata_i   (state_rdata),
+      .rec_rdata_i     (rec_rdata),
+      .wr_hit_i        (wr_valid_q && wr_die_q == b_q.die),
+      .wr_state_i      (wr_state_q),
+      .wr_rec_i        (wr_rec_q),
+      .pg_parity_i     (pg_parity),
+      .pg_erase_i      (pg_erase),
+      .pg_data_i       (pg_data),
+      .pg_live_i       (pg_live),
+      .pg_await_i      (pg_await),
+      .rd_next_i       (rd_next),
+      .pg_next_i       (pg_next),
+      .rw_hit_i        (rw_hit),
+      .rw_pool_i       (rw_pool),
+      .rw_ref_i        (rw_ref),
+      .rw_room_i       (rw_room),
+      .rw_clear_hit_i  (rw_clear_hit),
+      .rw_clear_idx_i  (rw_clear_idx),
+      .rw_ref_other_i  (rw_ref_other),
+      .c_rewrite_i     (c_rewrite_q),
+      .c_rewrite_idx_i (c_rewrite_idx_q),
+      .c_rewrite_desc_i(c_rewrite_desc_q),
+      .pg_desc_i       (c_pg_desc_o),
+      .rd_head_o       (st_rd_head),
+      .pg_head_o       (st_pg_head),
+      .fail_count_o    (st_fail_count),
+      .state_we_o      (state_we),
+      .state_wdata_o   (state_wdata),
+      .rec_wdata_o     (rec_wdata),
+      .park_wait_idx_o (park_wait_idx),
+      .b_pg_idx_o      (b_pg_idx),
+      .set_rd_ne_o     (set_rd_ne),
+      .clr_rd_ne_o     (clr_rd_ne),
+      .set_pg_ne_o     (set_pg_ne),
+      .clr_pg_ne_o     (clr_pg_ne),
+      .clr_busy_o      (clr_busy_b),
+      .set_failed_o    (set_failed_b),
+      .set_excl_o      (set_excl_b),
+      .rec_set_o       (rec_set),
+      .rec_clr_o       (rec_clr),
+      .rd_next_we_o    (rd_next_we),
+      .rd_next_addr_o  (rd_next_addr),
+      .pg_next_we_o    (pg_next_we),
+      .pg_next_addr_o  (pg_next_addr),
+      .pg_next_data_o  (pg_next_data),
+      .rd_free_o       (rd_free_b),
+      .rd_free_idx_o   (rd_free_b_idx),
+      .pg_free_o       (pg_free_b),
+      .pg_free_idx_o   (pg_free_b_idx),
+      .pg_live_set_o   (pg_live_set),
+      .pg_live_clr_o   (pg_live_clr),
+      .pg_await_set_o  (pg_await_set),
+      .rw_push_o       (rw_push),
+      .rw_push_addr_o  (rw_push_addr),
+      .park_push_o     (park_push),
+      .park_wake_o     (park_wake),
+      .park_wake_idx_o (park_wake_idx),
+      .rd_desc_re_o    (rd_desc_re),
+      .rd_desc_raddr_o (rd_desc_raddr),
+      .pg_req_o        (pg_req),
+      .pg_we_o         (pg_we),
+      .pg_addr_o       (pg_addr),
+      .pg_wdata_o      (pg_wdata),
+      .c_valid_o       (c_valid_d),
+      .c_info_o        (c_info_d)
+  );
 
-  assign ra = (wr_valid_q && wr_die_q == b_q.die) ? wr_rec_q : rec_rdata;
-
-  assign b_rec_valid = rec_valid_span[b_q.die];
-  assign b_rd_addr = {b_q.rd.addr.block, b_q.rd.addr.page};
-  assign b_rd_ne = rd_nonempty_span[b_q.die];
-  assign b_pg_ne = pg_nonempty_span[b_q.die];
-  assign head_parity = b_pg_ne && pg_parity[st.pg_head];
-  assign choose_prog = b_pg_ne && (head_parity || !b_rd_ne || st.burst >= read_burst_i);
-  assign b_empty = !b_rd_ne && !b_pg_ne;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
-      rec_match[slot] = b_rec_valid[slot] && (ra[slot] == b_rd_addr);
-    end
-  end
-
-  // Record of the program that completes or drains
-  always_comb begin
-    rec_found = 1'b0;
-    rec_free_mask = '0;
-    rec_page = '0;
-    for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
-      if (b_rec_valid[slot] && st.rec_idx[slot] == b_pg_idx && !rec_found) begin
-        rec_found = 1'b1;
-        rec_free_mask[slot] = 1'b1;
-        rec_page = {DieW'(b_q.die), ra[slot]};
-      end
-    end
-  end
-
-  assign failure = (b_q.status == CST_UNCORR) || (b_q.status == CST_PROG_FAIL)
-      || (b_q.status == CST_ERASE_FAIL);
-  assign fail_next = failure ? ((st.fail_count == '1) ? st.fail_count : st.fail_count + 1'b1) : '0;
-  assign threshold_hit = failure && (fail_threshold_i != '0)
-      && (fail_next >= fail_threshold_i) && !failed_span[b_q.die];
-  assign burst_next = (st.burst == '1) ? st.burst : st.burst + 1'b1;
-
-  // Pool entry the state stage works on
-  always_comb begin
-    b_pg_idx = b_q.pg_idx;
-    b_rd_idx = b_q.rd_idx;
-    if (b_q.op == OP_DISPATCH) begin
-      b_pg_idx = st.pg_head;
-      b_rd_idx = st.rd_head;
-    end else if (b_q.op == OP_COMPLETE) begin
-      b_pg_idx = ProgPoolIdxW'(st.out_idx);
-      b_rd_idx = st.out_idx;
-    end
-  end
-
-  // Apply the operation to the die state
-  always_comb begin
-    state_wdata = st;
-    rec_wdata = ra;
-    state_we = 1'b0;
-    set_rd_ne = 1'b0;
-    clr_rd_ne = 1'b0;
-    set_pg_ne = 1'b0;
-    clr_pg_ne = 1'b0;
-    clr_busy_b = 1'b0;
-    set_failed_b = 1'b0;
-    set_excl_b = 1'b0;
-    rec_set = '0;
-    rec_clr = '0;
-    rd_next_we = 1'b0;
-    rd_next_addr = st.rd_tail;
-    pg_next_we = 1'b0;
-    pg_next_addr = st.pg_tail;
-    pg_next_data = b_q.pg_idx;
-    rd_free_b = 1'b0;
-    rd_free_b_idx = b_rd_idx;
-    pg_free_b = 1'b0;
-    pg_free_b_idx = b_pg_idx;
-    pg_live_set = 1'b0;
-    pg_live_clr = 1'b0;
-    pg_await_set = 1'b0;
-    rw_push = 1'b0;
-    rw_push_addr = rec_page;
-    park_push = 1'b0;
-    park_wake = 1'b0;
-    park_wake_idx = b_pg_idx;
-    rd_desc_re = 1'b0;
-    rd_desc_raddr = b_rd_idx;
-    pg_req = 1'b0;
-    pg_we = 1'b0;
-    pg_addr = b_pg_idx;
-    pg_wdata = '0;
-    c_valid_d = 1'b0;
-    c_info_d = '0;
-    c_info_d.kind = OUT_NONE;
-    c_info_d.die = DieW'(b_q.die);
-    c_info_d.chan = b_q.chan;
-    c_info_d.way = b_q.way;
-    c_info_d.status = b_q.status;
-    c_info_d.uncorr_mask = b_q.uncorr_mask;
-    c_info_d.fwd_sector = sector_of(b_q.rd.sector_mask);
-    c_info_d.fwd_ctx = b_q.rd.ctx;
-
-    if (b_valid_q) begin
-      unique case (b_q.op)
-        OP_HOST_RD, OP_ADDR_RD, OP_REQUEUE: begin
-          if (b_q.op == OP_HOST_RD && (rec_match != '0 || rw_hit)) begin
-            // Forward to the program's handle without a NAND read
-            rd_free_b = 1'b1;
-            pg_req = 1'b1;
-            pg_addr = rec_match[0] ? st.rec_idx[0] : rec_match[1] ? st.rec_idx[1] : rw_pool;
-            c_valid_d = 1'b1;
-            c_info_d.kind = OUT_FORWARD;
-          end else if (b_q.op == OP_ADDR_RD && rec_match != '0) begin
-            // Wait for the program of this page to report
-            park_push = 1'b1;
-          end else begin
-            state_we = 1'b1;
-            set_rd_ne = 1'b1;
-            state_wdata.rd_tail = b_q.rd_idx;
-            if (!b_rd_ne) begin
-              state_wdata.rd_head = b_q.rd_idx;
-            end else begin
-              rd_next_we = 1'b1;
-            end
-          end
-        end
-
-        OP_PARITY, OP_PROGRAM, OP_ERASE: begin
-          state_we = 1'b1;
-          set_pg_ne = 1'b1;
-          pg_live_set = 1'b1;
-          pg_req = 1'b1;
-          pg_we = 1'b1;
-          pg_wdata = PgWordW'(stored_desc(b_q.prog, b_q.pg_idx));
-          if (b_q.op != OP_ERASE) begin
-            rec_set = b_rec_valid[0] ? 2'b10 : 2'b01;
-            if (!b_rec_valid[0]) begin
-              state_wdata.rec_idx[0] = b_q.pg_idx;
-              rec_wdata[0] = {b_q.prog.addr.block, b_q.prog.addr.page};
-            end else begin
-              state_wdata.rec_idx[1] = b_q.pg_idx;
-              rec_wdata[1] = {b_q.prog.addr.block, b_q.prog.addr.page};
-            end
-          end
-          if (b_q.op == OP_PARITY) begin
-            // Parity goes to the head of the die queue
-            state_wdata.pg_head = b_q.pg_idx;
-            if (!b_pg_ne) begin
-              state_wdata.pg_tail = b_q.pg_idx;
-            end else begin
-              pg_next_we   = 1'b1;
-              pg_next_addr = b_q.pg_idx;
-              pg_next_data = st.pg_head;
-            end
-          end else begin
-            state_wdata.pg_tail = b_q.pg_idx;
-            if (!b_pg_ne) begin
-              state_wdata.pg_head = b_q.pg_idx;
-            end else begin
-              pg_next_we = 1'b1;
-            end
-          end
-        end
-
-        OP_REWRITE: begin
-          state_we = 1'b1;
-          set_pg_ne = 1'b1;
-          pg_live_set = 1'b1;
-          pg_req = 1'b1;
-          c_valid_d = 1'b1;
-          c_info_d.kind = OUT_REWRITE;
-          rec_set = b_rec_valid[0] ? 2'b10 : 2'b01;
-          if (!b_rec_valid[0]) begin
-            state_wdata.rec_idx[0] = b_q.pg_idx;
-            rec_wdata[0] = {b_q.prog.addr.block, b_q.prog.addr.page};
-          end else begin
-            state_wdata.rec_idx[1] = b_q.pg_idx;
-            rec_wdata[1] = {b_q.prog.addr.block, b_q.prog.addr.page};
-          end
-          state_wdata.pg_tail = b_q.pg_idx;
-          if (!b_pg_ne) begin
-            state_wdata.pg_head = b_q.pg_idx;
-          end else begin
-            pg_next_we = 1'b1;
-          end
-        end
-
-        OP_DISPATCH: begin
-          state_we  = 1'b1;
-          c_valid_d = !b_empty;
-          if (b_q.drain || b_empty) begin
-            clr_busy_b = 1'b1;
-          end
-          if (choose_prog) begin
-            // Pop the program queue
-            state_wdata.pg_head = pg_next;
-            state_wdata.burst   = '0;
-            if (st.pg_head == st.pg_tail) begin
-              clr_pg_ne = 1'b1;
-            end
-            pg_req = 1'b1;
-            state_wdata.out_prog = 1'b1;
-            state_wdata.out_idx = ReadPoolIdxW'(st.pg_head);
-            if (b_q.drain) begin
-              pg_live_clr   = 1'b1;
-              c_info_d.kind = pg_erase[b_pg_idx] ? OUT_ER_DRAIN : OUT_PG_DRAIN;
-              if (!pg_erase[b_pg_idx]) begin
-                rec_clr   = rec_free_mask;
-                park_wake = 1'b1;
-              end
-              pg_await_set = pg_data[b_pg_idx] && !pg_erase[b_pg_idx];
-              if (pg_data[b_pg_idx] && !pg_erase[b_pg_idx] && rw_room) begin
-                rw_push = 1'b1;
-              end else if (pg_data[b_pg_idx] && !pg_erase[b_pg_idx]) begin
-                c_info_d.rewrite_full = 1'b1;
-              end else if (!rw_ref) begin
-                pg_free_b = 1'b1;
-              end
-            end else begin
-              c_info_d.kind = pg_erase[b_pg_idx] ? OUT_CHAN_ER : OUT_CHAN_PG;
-            end
-          end else if (b_rd_ne) begin
-            // Pop the read queue
-            state_wdata.rd_head = rd_next;
-            state_wdata.burst   = b_pg_ne ? burst_next : '0;
-            if (st.rd_head == st.rd_tail) begin
-              clr_rd_ne = 1'b1;
-            end
-            rd_desc_re = 1'b1;
-            state_wdata.out_prog = 1'b0;
-            state_wdata.out_idx = st.rd_head;
-            if (b_q.drain) begin
-              rd_free_b = 1'b1;
-              c_info_d.kind = OUT_RD_DRAIN;
-            end else begin
-              c_info_d.kind = OUT_CHAN_RD;
-            end
-          end
-        end
-
-        OP_COMPLETE: begin
-          state_we = 1'b1;
-          c_valid_d = 1'b1;
-          state_wdata.fail_count = fail_next;
-          set_failed_b = threshold_hit;
-          c_info_d.die_fail_evt = threshold_hit;
-          if (st.out_prog) begin
-            pg_req = 1'b1;
-            pg_live_clr = 1'b1;
-            if (pg_erase[b_pg_idx]) begin
-              c_info_d.kind = OUT_ER_DONE;
-              pg_free_b = 1'b1;
-            end else begin
-              c_info_d.kind = OUT_PG_DONE;
-              rec_clr = rec_free_mask;
-              park_wake = 1'b1;
-              set_excl_b = failure;
-              pg_await_set = failure && pg_data[b_pg_idx];
-              if (failure && pg_data[b_pg_idx] && rw_room) begin
-                rw_push = 1'b1;
-              end else if (failure && pg_data[b_pg_idx]) begin
-                c_info_d.rewrite_full = 1'b1;
-              end else if (!rw_ref) begin
-                pg_free_b = 1'b1;
-              end
-            end
-          end else begin
-            rd_desc_re = 1'b1;
-            rd_free_b = 1'b1;
-            c_info_d.kind = OUT_RD_DONE;
-          end
-        end
-
-        OP_SPURIOUS: begin
-          c_valid_d = 1'b1;
-          c_info_d.kind = OUT_SPURIOUS;
-        end
-
-        OP_FAIL_CLEAR: begin
-          // Free only after the rewrite has run, because a fail_clear may overtake a
-          // rewrite still waiting in the program input queue
-          if (rw_clear_hit && !rw_ref_other && !pg_live[rw_clear_idx]
-              && !pg_await[rw_clear_idx]) begin
-            pg_free_b = 1'b1;
-            pg_free_b_idx = rw_clear_idx;
-          end
-        end
-
-        default: begin
-        end
-      endcase
-    end
-
-    // The rewrite write-back owns the port in its output cycle
-    if (c_rewrite_q) begin
-      pg_req = 1'b1;
-      pg_we = 1'b1;
-      pg_addr = c_rewrite_idx_q;
-      pg_wdata = PgWordW'(merge_rewrite(prog_desc_t'(pg_rdata[$bits(prog_desc_t)-1:0]),
-                                        c_rewrite_desc_q, c_rewrite_idx_q));
-    end
-  end
-
-  // Keep the stored copy's pool index, so a rewrite can refer to it
-  function automatic prog_desc_t stored_desc(prog_desc_t desc, logic [ProgPoolIdxW-1:0] idx);
-    prog_desc_t result;
-    result = desc;
-    result.pool_idx = idx;
-    result.rewrite = 1'b0;
-    return result;
-  endfunction
-
-  // A rewrite keeps the handles, units and tags of the failed page
-  function automatic prog_desc_t merge_rewrite(prog_desc_t stored, prog_desc_t fresh,
-                                               logic [ProgPoolIdxW-1:0] idx);
-    prog_desc_t result;
-    logic unused_fields;
-    result = stored;
-    result.kind = fresh.kind;
-    result.stream = fresh.stream;
-    result.addr = fresh.addr;
-    result.slot = fresh.slot;
-    result.page_seq = fresh.page_seq;
-    result.rewrite = 1'b1;
-    result.pool_idx = idx;
-    unused_fields = ^{fresh.handle, fresh.unit_mask, fresh.tag, fresh.pool_idx, fresh.rewrite};
-    return result;
-  endfunction
-
-  function automatic logic [SectorW-1:0] sector_of(logic [SectorsPerPage-1:0] mask);
-    logic [SectorW-1:0] sector;
-    sector = '0;
-    for (int sec = SectorsPerPage - 1; sec >= 0; sec--) begin
-      if (mask[sec]) begin
-        sector = SectorW'(sec);
-      end
-    end
-    return sector;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -824,12 +540,12 @@ module mdn_sched_core
       .rd_next_we_i      (rd_next_we),
       .rd_next_addr_i    (rd_next_addr),
       .rd_next_data_i    (b_q.rd_idx),
-      .rd_next_query_i   (st.rd_head),
+      .rd_next_query_i   (st_rd_head),
       .rd_next_o         (rd_next),
       .pg_next_we_i      (pg_next_we),
       .pg_next_addr_i    (pg_next_addr),
       .pg_next_data_i    (pg_next_data),
-      .pg_next_query_i   (st.pg_head),
+      .pg_next_query_i   (st_pg_head),
       .pg_next_o         (pg_next),
       .rw_push_i         (rw_push),
       .rw_push_addr_i    (rw_push_addr),
@@ -848,7 +564,7 @@ module mdn_sched_core
       .park_push_i       (park_push),
       .park_push_rd_i    (b_q.rd_idx),
       .park_push_die_i   (b_q.die),
-      .park_push_wait_i  (rec_match[0] ? st.rec_idx[0] : st.rec_idx[1]),
+      .park_push_wait_i  (park_wait_idx),
       .park_pop_i        (park_pop),
       .park_wake_i       (park_wake),
       .park_wake_idx_i   (park_wake_idx),
@@ -888,7 +604,7 @@ module mdn_sched_core
       wr_state_q <= state_wdata;
       wr_rec_q <= rec_wdata;
       if (b_valid_q && 32'(b_q.die) == 32'(die_sel_i)) begin
-        fail_count_q <= state_we ? state_wdata.fail_count : st.fail_count;
+        fail_count_q <= state_we ? state_wdata.fail_count : st_fail_count;
       end
       die_sel_q  <= die_sel_i;
       sample_b_q <= sample_valid;
@@ -932,7 +648,7 @@ module mdn_sched_core
   assign die_excl_mask_o = failed_q | excl_q;
   // Show the count read for a new selection in its state stage, a cycle before
   // the register has it
-  assign die_fail_count_o = sample_b_q ? st.fail_count : fail_count_q;
+  assign die_fail_count_o = sample_b_q ? st_fail_count : fail_count_q;
   assign idle_o = (rd_count == '0) && (pg_live == '0) && (busy_q == '0) && !c_valid_q
       && !c_rewrite_q && (!b_valid_q || b_q.op == OP_SAMPLE);
 
@@ -944,13 +660,6 @@ module mdn_sched_core
   `MDN_ASSERT_INIT(mdn_sched_core_desc_fits, $bits(rd_desc_t) == 64)
   `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) <= PgWordW)
 
-  `MDN_ASSERT(
-      mdn_sched_core_record_found,
-      b_valid_q && b_q.op == OP_COMPLETE && st.out_prog && !pg_erase[b_pg_idx] |-> rec_found)
-  `MDN_ASSERT(
-      mdn_sched_core_record_room,
-      b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY || b_q.op == OP_REWRITE) |-> !(&b_rec_valid))
-  `MDN_ASSERT(mdn_sched_core_dispatch_work, b_valid_q && b_q.op == OP_DISPATCH |-> !b_empty)
   `MDN_ASSERT(
       mdn_sched_core_rewrite_held,
       b_valid_q && b_q.op == OP_REWRITE |-> pg_used[b_q.pg_idx] && !pg_live[b_q.pg_idx] && pg_await[b_q.pg_idx])
