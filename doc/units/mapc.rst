@@ -16,6 +16,25 @@ Replacement is a three-bit pseudo-LRU tree per set. The cache is write-back.
 An update marks its line dirty, and a dirty line reaches DRAM only when it is
 evicted or cleaned.
 
+==================== =========================================================
+Module               Job
+==================== =========================================================
+``mdn_map_arb``      Round-robin arbiter of the four requesters
+``mdn_mapc``         Pipeline registers, tag and data arrays, miss parking
+                     and the DRAM read queue
+``mdn_mapc_issue``   Chooses the operation of the cycle
+``mdn_mapc_tag``     Tag compare, victim choice and the action of the tag
+                     stage
+``mdn_mapc_mshr``    Miss status registers
+``mdn_mapc_replay``  Replay lists of the requests waiting on a miss
+``mdn_mapc_wb``      Write-back buffer and DRAM writes
+``mdn_mapc_fill``    DRAM read data into fill lines
+``mdn_mapc_out``     Entry update of the last stage, response and valid-count
+                     queues
+``mdn_mapc_status``  Clean walk, error log and lookup and miss events
+``mdn_mapc_pkg``     Internal types
+==================== =========================================================
+
 Operation
 ---------
 

@@ -55,8 +55,6 @@ module mdn_mapc
 );
 
   localparam int unsigned TagWordW = $bits(tag_word_t);
-  localparam int unsigned RspW = $bits(map_rsp_t);
-  localparam int unsigned VcW = $bits(vc_change_t);
   localparam int unsigned ArW = $bits(axi_req_t);
   localparam logic [SetIdxW-1:0] LastSet = SetIdxW'(NumSets - 1);
 
@@ -202,37 +200,18 @@ module mdn_mapc
   logic ar_push_ready;
   logic [ArW-1:0] ar_pop_data;
   logic [$clog2(ArDepth + 1)-1:0] ar_count;
-  logic rsp_push;
-  map_rsp_t rsp_push_data;
-  logic rsp_push_ready;
-  logic [RspW-1:0] rsp_pop_data;
   logic [$clog2(RspDepth + 1)-1:0] rsp_count;
-  logic vc_push;
-  vc_change_t vc_push_data;
-  logic vc_push_ready;
-  logic [VcW-1:0] vc_pop_data;
   logic [$clog2(VcDepth + 1)-1:0] vc_count;
 
   // Data stage
-  l2p_entry_t s5_old;
   logic s5_applied;
   logic [LineW-1:0] s5_new_line;
 
-  // Clean walk
-  logic clean_active_q;
-  logic clean_walk_q;
-  logic [SetIdxW-1:0] clean_set_q;
-  logic clean_in_pipe;
+  // Clean walk and errors
+  logic clean_walk;
+  logic [SetIdxW-1:0] clean_set;
 
-  // Error log
-  logic err_valid_q;
-  err_entry_t err_q;
-  logic err_dropped_q;
   logic rd_error;
-
-  logic evt_lookup_q;
-  logic evt_miss_q;
-
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.enable, cfg_i.quiesce, cfg_i.capacity, cfg_i.record_base,
@@ -292,8 +271,8 @@ module mdn_mapc
       .wbfill_wb_idx_i  (wbfill_wb_idx),
       .replay_valid_i   (replay_valid),
       .replay_mshr_i    (replay_mshr),
-      .clean_walk_i     (clean_walk_q),
-      .clean_set_i      (clean_set_q),
+      .clean_walk_i     (clean_walk),
+      .clean_set_i      (clean_set),
       .mshr_line_i      (mshr_line),
       .mshr_way_i       (mshr_way),
       .mshr_state_i     (mshr_state),
@@ -516,31 +495,27 @@ module mdn_mapc
   assign fill_pop = s4_valid_q && s4_q.kind == OPK_FILL && !s4_q.fill_wb;
   assign wb_push = s4_push_q;
 
-  // Apply the request to its entry
-  always_comb begin
-    s5_old = l2p_entry_t'(s5_line_q[s5_q.entry_idx*EntryW+:EntryW]);
-    s5_applied = 1'b0;
-    if (s5_act_q == ACT_HIT || s5_act_q == ACT_INSTALL) begin
-      s5_applied = (s5_q.op == MAP_UPDATE)
-                || (s5_q.op == MAP_COND_UPDATE && s5_old == s5_rec_q.expect_entry);
-    end
-    s5_new_line = s5_line_q;
-    if (s5_applied) begin
-      s5_new_line[s5_q.entry_idx*EntryW+:EntryW] = s5_rec_q.new_entry;
-    end
-  end
-
-  assign rsp_push = s5_valid_q && s5_q.rsp;
-  assign rsp_push_data.src = s5_rec_q.src;
-  assign rsp_push_data.ctx = s5_rec_q.ctx;
-  assign rsp_push_data.op = s5_q.op;
-  assign rsp_push_data.old_entry = s5_old;
-  assign rsp_push_data.applied = s5_applied;
-  assign rsp_push_data.error = 1'b0;
-
-  assign vc_push = s5_valid_q && s5_applied && (s5_old != s5_rec_q.new_entry);
-  assign vc_push_data.old_entry = s5_old;
-  assign vc_push_data.new_entry = s5_rec_q.new_entry;
+  mdn_mapc_out u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s5_valid_i    (s5_valid_q),
+      .s5_act_i      (s5_act_q),
+      .s5_op_i       (s5_q.op),
+      .s5_entry_idx_i(s5_q.entry_idx),
+      .s5_rsp_i      (s5_q.rsp),
+      .s5_rec_i      (s5_rec_q),
+      .s5_line_i     (s5_line_q),
+      .s5_applied_o  (s5_applied),
+      .s5_new_line_o (s5_new_line),
+      .rsp_valid_o   (rsp_valid_o),
+      .rsp_ready_i   (rsp_ready_i),
+      .rsp_o         (rsp_o),
+      .rsp_count_o   (rsp_count),
+      .vc_valid_o    (vc_valid_o),
+      .vc_ready_i    (vc_ready_i),
+      .vc_o          (vc_o),
+      .vc_count_o    (vc_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Arrays
@@ -698,129 +673,40 @@ module mdn_mapc
 
   assign ar_o = axi_req_t'(ar_pop_data);
 
-  mdn_fifo #(
-      .Width(RspW),
-      .Depth(RspDepth)
-  ) u_rsp_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rsp_push),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i (rsp_push_data),
-      .pop_valid_o (rsp_valid_o),
-      .pop_ready_i (rsp_ready_i),
-      .pop_data_o  (rsp_pop_data),
-      .count_o     (rsp_count)
-  );
-
-  assign rsp_o = map_rsp_t'(rsp_pop_data);
-
-  mdn_fifo #(
-      .Width(VcW),
-      .Depth(VcDepth)
-  ) u_vc_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(vc_push),
-      .push_ready_o(vc_push_ready),
-      .push_data_i (vc_push_data),
-      .pop_valid_o (vc_valid_o),
-      .pop_ready_i (vc_ready_i),
-      .pop_data_o  (vc_pop_data),
-      .count_o     (vc_count)
-  );
-
-  assign vc_o = vc_change_t'(vc_pop_data);
-
   // ---------------------------------------------------------------------------
-  // Clean walk
-  // ---------------------------------------------------------------------------
-
-  assign clean_in_pipe = (s1_valid_q && s1_q.kind == OPK_CLEAN)
-                      || (s2_valid_q && s2_q.kind == OPK_CLEAN)
-                      || (s3_valid_q && s3_q.kind == OPK_CLEAN)
-                      || (s4_valid_q && s4_q.kind == OPK_CLEAN);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clean_active_q <= 1'b0;
-      clean_walk_q <= 1'b0;
-      clean_set_q <= '0;
-    end else begin
-      if (clean_i && !clean_active_q) begin
-        clean_active_q <= 1'b1;
-        clean_walk_q <= 1'b1;
-        clean_set_q <= '0;
-      end
-
-      // Stay on a set until its last dirty way has left
-      if (s2_valid_q && s2_q.kind == OPK_CLEAN && !s2_more_dirty) begin
-        if (clean_set_q == LastSet) begin
-          clean_walk_q <= 1'b0;
-        end else begin
-          clean_set_q <= clean_set_q + 1'b1;
-        end
-      end
-
-      if (clean_active_q && !clean_walk_q && !clean_in_pipe && !wb_busy) begin
-        clean_active_q <= 1'b0;
-      end
-    end
-  end
-
-  assign clean_busy_o = clean_active_q;
-
-  // ---------------------------------------------------------------------------
-  // Error log and events
+  // Clean walk, error log and events
   // ---------------------------------------------------------------------------
 
   assign rd_error = (s2_act == ACT_RETRY);
 
-  // Keep one entry and flag what the port could not take
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q <= '0;
-      err_dropped_q <= 1'b0;
-    end else begin
-      if (err_valid_q && err_ready_i) begin
-        err_valid_q <= 1'b0;
-      end
-      if (rd_error || wb_error) begin
-        if (!err_valid_q || err_ready_i) begin
-          err_valid_q <= 1'b1;
-          err_q.src   <= ERR_SRC_MAPC;
-          err_q.code  <= ERR_AXI;
-          err_q.info  <= rd_error ? {3'b000, s2_q.line} : {3'b100, wb_error_line};
-        end else begin
-          err_dropped_q <= 1'b1;
-        end
-        if (rd_error && wb_error) begin
-          err_dropped_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // The sticky drop flag has no port of its own yet
-  logic unused_dropped;
-
-  assign unused_dropped = err_dropped_q;
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_lookup_q <= 1'b0;
-      evt_miss_q   <= 1'b0;
-    end else begin
-      evt_lookup_q <= s2_valid_q && s2_q.kind == OPK_REQ;
-      evt_miss_q   <= s2_merge || s2_need_mshr;
-    end
-  end
-
-  assign evt_lookup_o = evt_lookup_q;
-  assign evt_miss_o   = evt_miss_q;
+  mdn_mapc_status u_status (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clean_i        (clean_i),
+      .clean_busy_o   (clean_busy_o),
+      .clean_walk_o   (clean_walk),
+      .clean_set_o    (clean_set),
+      .s1_valid_i     (s1_valid_q),
+      .s1_kind_i      (s1_q.kind),
+      .s2_valid_i     (s2_valid_q),
+      .s2_kind_i      (s2_q.kind),
+      .s2_line_i      (s2_q.line),
+      .s2_more_dirty_i(s2_more_dirty),
+      .s2_miss_i      (s2_merge || s2_need_mshr),
+      .s3_valid_i     (s3_valid_q),
+      .s3_kind_i      (s3_q.kind),
+      .s4_valid_i     (s4_valid_q),
+      .s4_kind_i      (s4_q.kind),
+      .wb_busy_i      (wb_busy),
+      .rd_error_i     (rd_error),
+      .wb_error_i     (wb_error),
+      .wb_error_line_i(wb_error_line),
+      .evt_lookup_o   (evt_lookup_o),
+      .evt_miss_o     (evt_miss_o),
+      .err_valid_o    (err_valid_o),
+      .err_ready_i    (err_ready_i),
+      .err_o          (err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -829,15 +715,10 @@ module mdn_mapc
   `MDN_ASSERT_INIT(mdn_mapc_lines_check, CacheLines >= MinCacheLines && CacheLines <= MaxCacheLines)
   `MDN_ASSERT_INIT(mdn_mapc_replay_fit, $bits(replay_rec_t) <= 92)
 
-  `MDN_ASSERT_HANDSHAKE(mdn_mapc_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_mapc_vc, vc_valid_o, vc_ready_i, vc_o)
   `MDN_ASSERT_HANDSHAKE(mdn_mapc_ar, ar_valid_o, ar_ready_i, ar_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_mapc_err, err_valid_o, err_ready_i, err_o)
   `MDN_ASSERT(mdn_mapc_no_ready_in_init, init_q |-> !req_ready_o)
   `MDN_ASSERT(mdn_mapc_tag_port, !(s3_valid_q && s3_tag_we_q && issue_valid))
   `MDN_ASSERT(mdn_mapc_data_port, !(s6_data_we_q && s3_valid_q && s3_data_re_q))
-  `MDN_ASSERT(mdn_mapc_rsp_room, rsp_push |-> rsp_push_ready)
-  `MDN_ASSERT(mdn_mapc_vc_room, vc_push |-> vc_push_ready)
   `MDN_ASSERT(mdn_mapc_ar_room, ar_push |-> ar_push_ready)
   `MDN_ASSERT(mdn_mapc_park_room, s2_park |-> !park_valid_q || park_alloc)
   `MDN_ASSERT(mdn_mapc_replay_room, rq_alloc_valid |-> rq_free_count != '0)
@@ -850,6 +731,5 @@ module mdn_mapc
   `MDN_COVER(mdn_mapc_cover_merge, s2_merge)
   `MDN_COVER(mdn_mapc_cover_wb_serve, s2_need_mshr && s2_wb_hit)
   `MDN_COVER(mdn_mapc_cover_dirty_victim, s2_act == ACT_INSTALL && s2_dirty_vec[s2_victim])
-  `MDN_COVER(mdn_mapc_cover_err_drop, rd_error && err_valid_q && !err_ready_i)
 
 endmodule

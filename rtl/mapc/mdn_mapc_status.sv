@@ -1,0 +1,145 @@
+// Map cache clean walk, error log and events
+
+`include "mdn_assert.svh"
+
+module mdn_mapc_status
+  import mdn_pkg::*;
+  import mdn_mapc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Clean command
+    input  logic               clean_i,
+    output logic               clean_busy_o,
+    output logic               clean_walk_o,
+    output logic [SetIdxW-1:0] clean_set_o,
+
+    // Pipeline view
+    input logic                     s1_valid_i,
+    input op_kind_e                 s1_kind_i,
+    input logic                     s2_valid_i,
+    input op_kind_e                 s2_kind_i,
+    input logic     [LineAddrW-1:0] s2_line_i,
+    input logic                     s2_more_dirty_i,
+    input logic                     s2_miss_i,
+    input logic                     s3_valid_i,
+    input op_kind_e                 s3_kind_i,
+    input logic                     s4_valid_i,
+    input op_kind_e                 s4_kind_i,
+    input logic                     wb_busy_i,
+
+    // DRAM errors
+    input logic                 rd_error_i,
+    input logic                 wb_error_i,
+    input logic [LineAddrW-1:0] wb_error_line_i,
+
+    // Events and error log
+    output logic       evt_lookup_o,
+    output logic       evt_miss_o,
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_entry_t err_o
+);
+
+  localparam logic [SetIdxW-1:0] LastSet = SetIdxW'(NumSets - 1);
+
+  logic clean_active_q;
+  logic clean_walk_q;
+  logic [SetIdxW-1:0] clean_set_q;
+  logic clean_in_pipe;
+  logic err_valid_q;
+  err_entry_t err_q;
+  logic err_dropped_q;
+  logic evt_lookup_q;
+  logic evt_miss_q;
+
+  // Clean walk
+  assign clean_in_pipe = (s1_valid_i && s1_kind_i == OPK_CLEAN)
+                      || (s2_valid_i && s2_kind_i == OPK_CLEAN)
+                      || (s3_valid_i && s3_kind_i == OPK_CLEAN)
+                      || (s4_valid_i && s4_kind_i == OPK_CLEAN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_active_q <= 1'b0;
+      clean_walk_q <= 1'b0;
+      clean_set_q <= '0;
+    end else begin
+      if (clean_i && !clean_active_q) begin
+        clean_active_q <= 1'b1;
+        clean_walk_q <= 1'b1;
+        clean_set_q <= '0;
+      end
+
+      // Stay on a set until its last dirty way has left
+      if (s2_valid_i && s2_kind_i == OPK_CLEAN && !s2_more_dirty_i) begin
+        if (clean_set_q == LastSet) begin
+          clean_walk_q <= 1'b0;
+        end else begin
+          clean_set_q <= clean_set_q + 1'b1;
+        end
+      end
+
+      if (clean_active_q && !clean_walk_q && !clean_in_pipe && !wb_busy_i) begin
+        clean_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign clean_busy_o = clean_active_q;
+  assign clean_walk_o = clean_walk_q;
+  assign clean_set_o  = clean_set_q;
+
+  // Keep one entry and flag what the port could not take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      err_dropped_q <= 1'b0;
+    end else begin
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if (rd_error_i || wb_error_i) begin
+        if (!err_valid_q || err_ready_i) begin
+          err_valid_q <= 1'b1;
+          err_q.src   <= ERR_SRC_MAPC;
+          err_q.code  <= ERR_AXI;
+          err_q.info  <= rd_error_i ? {3'b000, s2_line_i} : {3'b100, wb_error_line_i};
+        end else begin
+          err_dropped_q <= 1'b1;
+        end
+        if (rd_error_i && wb_error_i) begin
+          err_dropped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The sticky drop flag has no port of its own yet
+  logic unused_dropped;
+
+  assign unused_dropped = err_dropped_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Count lookups and misses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_lookup_q <= 1'b0;
+      evt_miss_q   <= 1'b0;
+    end else begin
+      evt_lookup_q <= s2_valid_i && s2_kind_i == OPK_REQ;
+      evt_miss_q   <= s2_miss_i;
+    end
+  end
+
+  assign evt_lookup_o = evt_lookup_q;
+  assign evt_miss_o   = evt_miss_q;
+
+  // Assertions
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_status_err, err_valid_o, err_ready_i, err_o)
+  `MDN_COVER(mdn_mapc_status_cover_err_drop, rd_error_i && err_valid_q && !err_ready_i)
+
+endmodule
