@@ -1,7 +1,7 @@
 # Medan-FTL build
 
 TOP := mdn_ftl
-BUILDS := default proof wide
+BUILDS := default proof wide narrow deep
 RTL_LIST := rtl/mdn_ftl.f
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(shell grep -v '^//' $(MACRO_LIST))

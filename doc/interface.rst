@@ -21,16 +21,20 @@ Build parameters
 The geometry is fixed when the design is built. The package ``mdn_pkg``
 holds the values, and the file lists under ``rtl/cfg`` select them.
 
-==================== ========= ============= ============ ==========
-Parameter            Default   Proof build   Wide build   Range
-==================== ========= ============= ============ ==========
-Channels             16        2             16           2 to 16
-Dies per channel     8         2             16           1 to 16
-Group width W        16        4             32           4 to 32
-Superblocks          4,096     8             4,096        8 to 4,096
-Pages per block      1,024     8             64           8, 64 to 1,024
-Map cache lines      512       64            64           64 to 512
-==================== ========= ============= ============ ==========
+==================== ======= ===== ===== ====== ===== ==============
+Parameter            Default Proof Wide  Narrow Deep  Range
+==================== ======= ===== ===== ====== ===== ==============
+Channels             16      2     16    6      8     2 to 16
+Dies per channel     8       2     16    1      8     1 to 16
+Group width W        16      4     32    4      32    4 to 32
+Superblocks          4,096   8     4,096 64     1,024 8 to 4,096
+Pages per block      1,024   8     64    64     1,024 8, 64 to 1,024
+Map cache lines      512     64    64    64     512   64 to 512
+==================== ======= ===== ===== ====== ===== ==============
+
+Each column is a file list under ``rtl/cfg``. The narrow build has a channel
+count that is not a power of two and a last group of two dies, and the deep
+build has two groups of 32 dies.
 
 Die ``d`` sits on channel ``d mod channels`` at way ``d div channels``. A
 superblock ``b`` is block ``b`` of every die, and a row is one page index of a
@@ -322,6 +326,14 @@ parity page goes to group position ``r``, or to the next member above it
 cyclically if that position is a hole. The data members are written in
 ascending die order, then the parity page. Every die keeps its role for the
 whole superblock, so the row holds ``D`` data pages in all.
+
+When ``W`` does not divide the die count, the last group is shorter than
+``W``. Its positions past the last die count as holes, so the search for the
+parity position still runs over all ``W`` positions and wraps to the lowest
+member. The same rules then apply to its members. For example, with six dies
+and ``W`` of 4, the last group holds dies 4 and 5. For every rotation other
+than 1, die 4 holds the parity and die 5 the data. A retired block or an
+excluded die on either die leaves one member, so the group is skipped.
 
 A data page holds four units in sector order. The parity page's sector ``q``
 is the XOR of sector ``q`` of every data page of its stripe. Pad units are

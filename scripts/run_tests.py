@@ -15,7 +15,7 @@ from pathlib import Path
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 FAIL_TEXT = re.compile(r"TEST FAILED|\$error|^\s*%?(Error|ERROR|Fatal|FATAL)\b", re.MULTILINE)
-BUILDS = ("default", "proof", "wide")
+BUILDS = ("default", "proof", "wide", "narrow", "deep")
 
 
 class Test:
