@@ -394,6 +394,7 @@ module tb;
       "backpressure": test_backpressure();
       "staging_order": test_staging_order();
       "die_fail": test_die_fail();
+      "short_group": test_short_group();
       "reset_alone": test_reset_alone();
       "reset_traffic": test_reset_traffic();
       "parity_latency": test_parity_latency();

@@ -286,3 +286,76 @@ task automatic test_die_fail();
   end
   checkpoint(cfg.capacity);
 endtask
+
+// Parity of the last group of one superblock, by the reference layout
+function automatic void expect_last_group(int unsigned sb, int parity_die, int data_die, string what);
+  mdn_ref_layout layout;
+  int unsigned group;
+  int unsigned dies[$];
+  if (!bench_check.layouts.exists(sb)) begin
+    report_error($sformatf("tb: superblock %0d was never opened (%s)", sb, what));
+    return;
+  end
+  layout = bench_check.layouts[sb];
+  group = layout.num_groups() - 1;
+  layout.stripe_dies(group, dies);
+  $display("tb: superblock %0d rotation %0d, last group parity %0d and %0d data dies (%s)", sb,
+           layout.rotation, layout.parity_of_group[group], dies.size(), what);
+  if (layout.parity_of_group[group] != parity_die || (data_die < 0 && dies.size() != 0) ||
+      (data_die >= 0 && (dies.size() != 1 || dies[0] != data_die))) begin
+    report_error($sformatf(
+                 "tb: superblock %0d, last group not as the test set it up (%s): parity %0d, %0d data dies",
+                 sb,
+                 what,
+                 layout.parity_of_group[group],
+                 dies.size()
+                 ));
+  end
+endfunction
+
+// A last group of two dies runs as one data and one parity page, and as
+// nothing once a retired block or an excluded die leaves it one member
+task automatic test_short_group();
+  int unsigned first;
+  int unsigned units;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  if (NumDies % GroupWidth != 2) begin
+    report_error($sformatf("tb: short_group needs a last group of two dies, this build has %0d",
+                           NumDies % GroupWidth));
+    return;
+  end
+  first = NumDies - 2;
+
+  // Set up a retired block in superblocks 1 and 2, and a failure in superblock 2
+  retired[1] = '0;
+  retired[1][first+1] = 1'b1;
+  retired[2] = '0;
+  retired[2][1] = 1'b1;
+  flash.program_fail_at[mdn_tb_nand::key(first+1, 2, 4)] = 1'b1;
+  bring_up();
+
+  // Fill superblocks 0 and 1, then part of 2 and 3
+  units = 0;
+  while (units < 2400) begin
+    u_host.write(units % 4096, 16);
+    units += 16;
+    if (units % 800 == 0) begin
+      drain();
+      $display("tb: cycle %0d, %0d units written", mdn_tb_pkg::cycle, units);
+    end
+  end
+  u_host.flush();
+  drain();
+  for (int unsigned lba = 0; lba < 2400; lba += 160) begin
+    u_host.read(lba, 16);
+  end
+  drain();
+  checkpoint(cfg.capacity);
+
+  // Check that each superblock holds the case it was set up for
+  expect_last_group(0, first, first + 1, "two members, rotation 0");
+  expect_last_group(1, -1, -1, "one member left by a retired block");
+  expect_last_group(2, first, first + 1, "two members, rotation 2 wraps");
+  expect_last_group(3, -1, -1, "one member left by an excluded die");
+endtask
