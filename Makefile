@@ -16,6 +16,14 @@ TESTS ?=
 
 include tools/tools.mk
 
+# Verilator model of one testbench, built once and shared by the tests of its file list.
+# Two-state values start random, so a random start needs only the reset option at run time.
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j 0 -f rtl/cfg/{build}.f -f {files} --top-module {top} \
+  -Mdir {dir} -o sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
+VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
+
 .PHONY: all lint elab test mutants model clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -41,7 +49,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --known $(KNOWN_ISSUES) \
 	  --build-dir $(BUILD_DIR)/test --command '$(SIM_TEST_CMD)' \
-	  --random-state '$(SIM_RANDOM_STATE)' $(if $(TESTS),--filter '$(TESTS)')
+	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_BUILD)' \
+	  --verilator-run '$(VERILATOR_RUN)' --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
+	  $(if $(TESTS),--filter '$(TESTS)')
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:

@@ -61,9 +61,35 @@ Tests                          What they cover
 ``top_parity_latency``,        Measured figures
 ``top_read_rate``,
 ``top_sram_budget``
+``top_short_group_narrow``     A last group of two dies in the narrow
+                               build: one data and one parity page at
+                               rotations 0 and 2, then skipped in a
+                               superblock with a retired block and in one
+                               opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
+``vl_*``                       Each unit bench and some top-level tests in
+                               Verilator, which also measures coverage
 ============================== =============================================
+
+Builds
+------
+
+A test name ends in the build it runs in, where that is not the default:
+``_proof``, ``_wide``, ``_narrow`` or ``_deep``. The narrow and deep builds
+cover the rest of the parameter range (see Build parameters in the interface
+guide). Each of them runs the smoke test, sequential and random reads and
+writes, and the scheduler's own bench runs in the narrow build.
+
+Simulators
+----------
+
+A manifest line runs in the simulator unless it has the option
+``sim=verilator``. Verilator then builds the bench once for each build, file
+list and top, and every test of that model shares the build. The builds start
+first, so they overlap the simulator's tests. A random start
+(``random=MODULE``) in Verilator starts every flop and variable of the model
+from a random value, not only those of the named module.
 
 Cases for units not yet built
 -----------------------------

@@ -18,8 +18,12 @@ FAIL_TEXT = re.compile(r"TEST FAILED|\$error|^\s*%?(Error|ERROR|Fatal|FATAL)\b",
 BUILDS = ("default", "proof", "wide", "narrow", "deep")
 
 
+SIMULATORS = ("default", "verilator")
+
+
 class Test:
-    def __init__(self, name, build, file_list, top, seed, plusargs, random_module, timeout, line):
+    def __init__(self, name, build, file_list, top, seed, plusargs, random_module, timeout, line,
+                 simulator="default"):
         self.name = name
         self.build = build
         self.file_list = file_list
@@ -29,10 +33,16 @@ class Test:
         self.random_module = random_module
         self.timeout = timeout
         self.line = line
+        self.simulator = simulator
 
     @property
     def run_name(self):
         return f"{self.name}_{self.seed}"
+
+    @property
+    def shared_build(self):
+        """Key of the Verilator build that every test of one file list, build and top shares."""
+        return (self.build, self.file_list, self.top)
 
 
 def parse_manifest(path):
@@ -52,6 +62,7 @@ def parse_manifest(path):
         plusargs = []
         random_module = None
         timeout = None
+        simulator = "default"
         for option in words[5:]:
             if option.startswith("+"):
                 plusargs.append(option)
@@ -59,13 +70,15 @@ def parse_manifest(path):
                 random_module = option.split("=", 1)[1]
             elif option.startswith("timeout=") and option.split("=", 1)[1].isdigit():
                 timeout = int(option.split("=", 1)[1])
+            elif option.startswith("sim=") and option.split("=", 1)[1] in SIMULATORS:
+                simulator = option.split("=", 1)[1]
             else:
                 sys.exit(f"{path}:{number}: unknown option '{option}'")
         for seed in seeds.split(","):
             if not seed.isdigit():
                 sys.exit(f"{path}:{number}: seed '{seed}' is not a number")
             tests.append(Test(name, build, file_list, top, int(seed), plusargs, random_module,
-                              timeout, number))
+                              timeout, number, simulator))
     return tests
 
 
@@ -123,21 +136,9 @@ def fill(template, **values):
     return [word.format(**values) for word in shlex.split(template)]
 
 
-def run_one(test, args, root):
-    folder = Path(args.build_dir) / test.run_name
-    folder.mkdir(parents=True, exist_ok=True)
-    log_path = folder / "sim.log"
-    values = dict(build=test.build, files=test.file_list, top=test.top, seed=test.seed,
-                  module=test.random_module or "")
-    command = fill(args.command, **values)
-    if test.random_module:
-        command += fill(args.random_state, **values) + ["+mdn_ram_random"]
-    command += test.plusargs
-    (folder / "command.txt").write_text(shlex.join(command) + "\n")
-
+def run_command(command, root, folder, log_path, timeout):
+    """Run one command into its log; return the exit code and the reason it did not finish."""
     environment = dict(os.environ, TMPDIR=str(folder.resolve()))
-    timeout = test.timeout or args.timeout
-    start = time.monotonic()
     reason = None
     code = None
     with open(log_path, "w") as log:
@@ -155,6 +156,58 @@ def run_one(test, args, root):
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
                 reason = f"timed out after {timeout} s"
+    return code, reason
+
+
+def build_folder(args, key):
+    build, file_list, top = key
+    return Path(args.build_dir) / "verilator" / f"{build}_{Path(file_list).stem}_{top}"
+
+
+def verilator_build(key, args, root):
+    """Build one Verilator model; return None when it built, else the reason it did not."""
+    folder = build_folder(args, key).resolve()
+    folder.mkdir(parents=True, exist_ok=True)
+    build, file_list, top = key
+    command = fill(args.verilator_build, build=build, files=file_list, top=top, dir=str(folder))
+    (folder / "command.txt").write_text(shlex.join(command) + "\n")
+    print(f"BUILD {build} {file_list} {top} with Verilator", flush=True)
+    start = time.monotonic()
+    code, reason = run_command(command, root, folder, folder / "build.log", args.build_timeout)
+    if reason is None and code != 0:
+        reason = f"Verilator build ended with {code} ({folder / 'build.log'})"
+    elif reason is None and not (folder / "sim").is_file():
+        reason = f"Verilator build left no model ({folder / 'build.log'})"
+    print(f"BUILT {build} {file_list} {top} in {time.monotonic() - start:.1f} s"
+          + (f": {reason}" if reason else ""), flush=True)
+    return reason
+
+
+def run_one(test, args, root, builds):
+    folder = Path(args.build_dir) / test.run_name
+    folder.mkdir(parents=True, exist_ok=True)
+    log_path = folder / "sim.log"
+    values = dict(build=test.build, files=test.file_list, top=test.top, seed=test.seed,
+                  module=test.random_module or "")
+    start = time.monotonic()
+    if test.simulator == "verilator":
+        # Wait for the shared model; its build was queued ahead of every test
+        build_reason = builds[test.shared_build].result()
+        if build_reason:
+            return test, build_reason, time.monotonic() - start, log_path
+        values["dir"] = str(build_folder(args, test.shared_build).resolve())
+        command = fill(args.verilator_run, **values)
+        if test.random_module:
+            command += fill(args.verilator_random_state, **values) + ["+mdn_ram_random"]
+    else:
+        command = fill(args.command, **values)
+        if test.random_module:
+            command += fill(args.random_state, **values) + ["+mdn_ram_random"]
+    command += test.plusargs
+    (folder / "command.txt").write_text(shlex.join(command) + "\n")
+
+    timeout = test.timeout or args.timeout
+    code, reason = run_command(command, root, folder, log_path, timeout)
     elapsed = time.monotonic() - start
 
     text = log_path.read_text(errors="replace")
@@ -177,6 +230,13 @@ def main():
                         help="simulator command with {build} {files} {top} {seed}")
     parser.add_argument("--random-state", required=True,
                         help="options for a random start of {module} with {seed}")
+    parser.add_argument("--verilator-build", default="",
+                        help="Verilator build command with {build} {files} {top} {dir}")
+    parser.add_argument("--verilator-run", default="{dir}/sim",
+                        help="Verilator model run with {dir} {seed}")
+    parser.add_argument("--verilator-random-state", default="",
+                        help="Verilator run options for a random start")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per model build")
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -193,11 +253,21 @@ def main():
         return 1
     known = known_tests(args.known)
 
-    print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
+    shared = sorted({test.shared_build for test in tests if test.simulator == "verilator"})
+    if shared and not args.verilator_build:
+        sys.exit("a test asks for Verilator, but no --verilator-build command was given")
+
+    print(f"running {len(tests)} tests on {args.jobs} jobs, {len(shared)} Verilator builds",
+          flush=True)
     passed = failed = known_failed = known_passed = 0
     lock = threading.Lock()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, args, root) for test in tests]
+        # Queue the slow model builds first and their tests last, so that the builds overlap
+        # the other tests and no worker waits on a build that has not started
+        builds = {key: pool.submit(verilator_build, key, args, root) for key in shared}
+        ordered = ([test for test in tests if test.simulator != "verilator"]
+                   + [test for test in tests if test.simulator == "verilator"])
+        futures = [pool.submit(run_one, test, args, root, builds) for test in ordered]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed, log_path = future.result()
             is_known = test.name in known or test.run_name in known
