@@ -1,0 +1,347 @@
+GC unit
+=======
+
+The GC unit (``mdn_gc``) picks victim superblocks, relocates their valid
+sectors through the GC stream of the allocator, and erases a victim once
+nothing can still read it. It also takes relocation jobs from the rebuild
+unit. It owns the GC handle pool and the host credits granted by victims.
+
+============================ ===================================================
+Module                       Job
+============================ ===================================================
+``mdn_gc``                   Port mapping, policy, claims, credits and status
+``mdn_gc_scan``              Minimum trees over the table scan
+``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
+                             the pairing of summary beats with data positions
+``mdn_gc_walk``              Walk over data positions, one die a cycle (two
+                             instances, summary row and data rows)
+``mdn_gc_reloc``             Relocation engine: page contexts, lookups, source
+                             reads, hand-over, commit order and jobs
+``mdn_gc_pool``              GC handle pool and forward counts
+``mdn_gc_erase``             Erase fence, erases and erase results
+============================ ===================================================
+
+Ports
+-----
+
+Every transfer is valid/ready unless the table says otherwise.
+
+============================================ ======================================
+Port group                                   Connects to
+============================================ ======================================
+``scan_valid_i``, ``scan_i``,                metadata scan (valid only) and free
+``free_count_i``                             count
+``claim_*`` (``sb_claim_t``,                 second claim port of the metadata
+``sb_claim_rsp_t``)                          unit
+``credit_valid_o``, ``credit_o``             allocator credits (valid only)
+``credit_wait_i``                            allocator: host units wait for credits
+``job_*`` (``reloc_job_t``),                 rebuild unit
+``job_done_*`` (``reloc_done_t``)
+``map_req_*``, ``map_rsp_*``                 map arbiter, source ``MSRC_GC``
+``rd_*`` (``rd_req_t``),                     scheduler address reads, source
+``rd_cpl_*`` (``rd_cpl_t``)                  ``RSRC_GC``
+``recon_cpl_*`` (``rd_cpl_t``)               reconstruction results for GC reads
+``gc_unit_*`` (``gc_unit_t``),               allocator GC stream
+``gc_pad_req_o``, ``gc_committed_i``
+``erase_*`` (``erase_req_t``),               scheduler erases
+``erase_cpl_*`` (``erase_cpl_t``)
+``erased_*`` (``erase_cpl_t``)               metadata erase results
+``gc_fwd_valid_i``, ``gc_fwd_handle_i``      scheduler forwards (valid only)
+``rel_*`` (``host_release_t``)               host release port of the block
+``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
+``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
+``buf_ar_*``, ``buf_r_*``                    buffer read port ``BUF_PORT_GC``
+``idle_o``, ``evt_victim_o``,                status and event counters
+``evt_reloc_o``, ``evt_erase_o``
+``err_*``                                    error log
+============================================ ======================================
+
+Victim selection
+----------------
+
+The metadata unit streams the superblock table on its scan output, one word
+of six entries per cycle, so a pass over the default build's 4,096
+superblocks takes 683 cycles. The scan module reads each entry once, as it
+passes, and keeps over the pass:
+
+* the normal victim, the closed superblock that is lowest in the order
+  (flagged first, then lowest valid count, then lowest erase count, then
+  lowest index), where flagged means ``refresh``, ``fail_flag`` or
+  ``unprotected`` is set;
+* the wear-leveling victim, the closed superblock with the lowest erase count
+  (lowest index on ties);
+* the highest and the lowest erase count over every superblock that is not
+  retired.
+
+A six-input minimum tree of three stages reduces each word, and a fourth
+stage folds the word's result into the pass result. Each stage holds one
+compare of at most 32 bits. At the end of a pass the results move to the
+policy, and the next pass starts from empty. The free superblock with the
+lowest erase count for the next open is kept by the same scan inside the
+metadata unit (see the metadata unit guide).
+
+The policy picks at most one victim per pass, only while the relocation
+engine can take a job and the erase stage has room for the victim:
+
+#. A flagged closed superblock is picked whatever the free count.
+#. Otherwise, while ``free_count <= cfg.gc_start``, a victim is picked.
+   It is the wear-leveling victim when the spread (highest minus lowest
+   erase count) is greater than ``cfg.wl_threshold``, at least
+   ``cfg.wl_ratio`` normal victims have been picked since the last
+   wear-leveling victim, and the allocator is not holding host units for
+   want of credits (``credit_wait_i`` low). In every other case it is the
+   normal victim.
+
+The pick is claimed from closed to relocating on the second claim port of
+the metadata unit. A refused claim is dropped and the next pass decides
+again. A granted victim becomes a job for the relocation engine.
+
+Credits
+-------
+
+While the free count is at or below ``GC_THRESHOLD``, each host data unit
+spends one credit in the allocator. A victim grants
+``4 * data_pages - valid_count`` credits, where ``data_pages`` is the data
+page count of its superblock record and ``valid_count`` the count seen by
+the pass that picked it. The grant is sent when the engine has read the
+record. A wear-leveling victim is never picked while the allocator waits
+for credits, so every victim picked then grants the space it frees. Because
+``GC_START`` is at or above ``GC_THRESHOLD`` in any useful setting, GC runs
+before host writes start to spend credits, and a drive held at its
+threshold keeps writing at the rate at which victims free space.
+
+Relocation engine
+-----------------
+
+A job is a superblock, a first and last row and an optional die filter.
+A victim's job covers rows 0 to the row before the summary row with no
+filter. The engine works through the job in these steps, each of which
+keeps many requests in flight:
+
+#. Read the superblock record from DRAM (eight beats at
+   ``RECORD_BASE + sb * 128``) for the member mask, the retired mask, the
+   rotation, the summary row and the data page count.
+#. Read each summary page of the summary row from NAND into four GC
+   handles, and stream it from the buffer in 16-beat bursts. Beat ``i`` of
+   summary page ``j`` holds the four LBAs of data page
+   ``page_seq = j * 1024 + i``.
+#. Walk the data positions of the superblock in ``page_seq`` order, one die
+   a cycle, in the order the allocator filled them (row by row, group by
+   group, data members in ascending die order, skipping each group's parity
+   die), so every beat gets its die and row without a divide. Beats past the
+   record's data page count, and beats of pages outside the job's rows or
+   die filter, are dropped.
+#. Look up each LBA that is not unmapped (``MAP_LOOKUP`` on the GC map
+   source). A sector is valid when the entry equals its own address
+   ``{die, sb, row, sector}``.
+#. Read the valid sectors of a page with one address read
+   (``RSRC_GC``), each sector into its own GC handle.
+#. Hand each read sector to the allocator's GC stream as a ``gc_unit_t``
+   with its LBA, handle and source address. The allocator maps it with a
+   conditional update that applies only if the entry still holds the
+   source.
+
+The engine keeps up to 32 pages between lookup and hand-over. A sector whose
+source read is uncorrectable is reconstructed (the scheduler sends the
+request, and the result comes back on the reconstruction completion with
+source ``RSRC_GC``). A sector that cannot be reconstructed is handed over
+with ``lost`` set and the pad handle, so its entry becomes lost
+(0xFFFF_FFFE) if it still holds the source, and error 10 (lost) is logged
+with the LBA as information.
+
+A job ends when every unit it handed over has committed (see below). The
+engine then reports the job on ``job_done_o`` to the rebuild unit, or
+passes a victim to the erase stage. When units wait for their commit and
+nothing else moves in the engine (no lookup or source read outstanding and
+no unit waiting for hand-over) for 32 cycles, it raises ``gc_pad_req_o`` so
+the allocator pads and commits the GC stream's open page and stripe. This
+covers the end of a job and an engine that waits for handles held by
+uncommitted units. Without this the last units of a victim would wait for
+later relocations that may never come.
+
+Commit
+------
+
+The allocator counts GC units in the order it accepts them. Its output
+``gc_committed_i`` is the number of accepted GC units (modulo 2^16) whose
+stripes have all had their parity programmed ok and whose conditional map
+updates have been answered. The engine notes the count at which each job
+handed its last unit, and the job has committed when ``gc_committed_i``
+reaches it.
+
+GC handle pool
+--------------
+
+The pool holds ``GC_HANDLE_COUNT`` handles from ``GC_HANDLE`` (at most 128,
+and at least 16, because two summary pages can hold eight handles while a
+page waits for its source read handles). The free list is a 128-entry FIFO
+of handle indices.
+It fills its free list after enable. A handle leaves the free list for a
+summary page or a source read, and returns when:
+
+* a summary handle has been streamed, or
+* a relocated unit has committed and every host read forwarded to it has
+  been released on the release port.
+
+The scheduler pulses ``gc_fwd_valid_i`` for every host read unit it
+completes with a GC handle (location 2), and the host sends one release per
+such completion. The pool keeps an 8-bit count of forwards not yet released
+for each handle. A count that would pass 255 stays at 255, and the handle is
+then kept out of the pool for good and error 14 (GC handle pinned) is logged,
+because a lost handle is safe and a reused one is not.
+
+Erase
+-----
+
+A victim is erased when all of these hold:
+
+* its job has committed,
+* a scan pass after the commit has seen its valid count at zero, and
+* every host read stamped before that pass ended has completed
+  (``stamp_oldest_i`` has passed the value of ``stamp_next_i`` noted at the
+  end of the pass).
+
+Valid-count changes reach the table through the combining buffer of the
+metadata unit, so a count read in the first pass after the commit can still
+be stale. A victim whose count is not zero at the end of a pass therefore
+tries the next pass, up to four passes in all, and the stamp is noted at the
+end of the pass that sees zero.
+
+The erase stage holds up to four victims. It sends one erase per member die
+of the victim's record whose block is not retired, and counts their
+completions. For each failed erase it sends an erase result with ``ok = 0``
+for that die to the metadata unit, which retires the block in the record.
+When every erase has completed, it sends one result with ``ok = 1``, which
+sets the superblock free and raises its erase count. A victim whose valid
+count is not zero in any of its four passes is left relocating, and error 15
+(victim not empty) is logged with the superblock. When two victims fail in
+the same pass, the second is reported one pass later.
+
+Error log
+---------
+
+==== ===================== =================================================
+Code Meaning               Information word
+==== ===================== =================================================
+4    AXI error             ``{port, id, resp}``, the access is retried
+10   Lost sector           LBA
+14   GC handle pinned      Handle
+15   Victim not empty      Superblock
+==== ===================== =================================================
+
+Port list
+---------
+
+============================ ====== ============================ ==========================
+Port                         Dir    Type                         Connects to
+============================ ====== ============================ ==========================
+``clk_i``, ``rst_ni``        in     ``logic``                    clock, reset
+``cfg_i``                    in     ``cfg_t``                    registers
+``scan_valid_i``             in     ``logic``                    metadata ``scan_valid_o``
+``scan_i``                   in     ``sb_scan_beat_t``           metadata ``scan_o``
+``free_count_i``             in     ``logic [BlockW:0]``         metadata ``free_count_o``
+``claim_valid_o``            out    ``logic``                    metadata claim port 1
+``claim_ready_i``            in     ``logic``
+``claim_o``                  out    ``sb_claim_t``
+``claim_rsp_valid_i``        in     ``logic``
+``claim_rsp_ready_o``        out    ``logic``
+``claim_rsp_i``              in     ``sb_claim_rsp_t``
+``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
+``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
+``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``job_valid_i``              in     ``logic``                    rebuild unit
+``job_ready_o``              out    ``logic``
+``job_i``                    in     ``reloc_job_t``
+``job_done_valid_o``         out    ``logic``                    rebuild unit
+``job_done_ready_i``         in     ``logic``
+``job_done_o``               out    ``reloc_done_t``
+``map_req_valid_o``          out    ``logic``                    map arbiter, ``MSRC_GC``
+``map_req_ready_i``          in     ``logic``
+``map_req_o``                out    ``map_req_t``
+``map_rsp_valid_i``          in     ``logic``
+``map_rsp_ready_o``          out    ``logic``
+``map_rsp_i``                in     ``map_rsp_t``
+``rd_valid_o``               out    ``logic``                    scheduler ``addr_rd_*``
+``rd_ready_i``               in     ``logic``
+``rd_o``                     out    ``rd_req_t``
+``rd_cpl_valid_i``           in     ``logic``                    scheduler ``addr_cpl_*``
+``rd_cpl_ready_o``           out    ``logic``                    (source ``RSRC_GC``)
+``rd_cpl_i``                 in     ``rd_cpl_t``
+``recon_cpl_valid_i``        in     ``logic``                    reconstruction completions
+``recon_cpl_ready_o``        out    ``logic``                    (source ``RSRC_GC``)
+``recon_cpl_i``              in     ``rd_cpl_t``
+``gc_unit_valid_o``          out    ``logic``                    allocator ``gc_unit_*``
+``gc_unit_ready_i``          in     ``logic``
+``gc_unit_o``                out    ``gc_unit_t``
+``gc_pad_req_o``             out    ``logic``                    allocator ``gc_pad_req_i``
+``gc_committed_i``           in     ``logic [GcUnitSeqW-1:0]``   allocator ``gc_committed_o``
+``erase_valid_o``            out    ``logic``                    scheduler ``erase_*``
+``erase_ready_i``            in     ``logic``
+``erase_o``                  out    ``erase_req_t``
+``erase_cpl_valid_i``        in     ``logic``                    scheduler ``erase_cpl_*``
+``erase_cpl_ready_o``        out    ``logic``
+``erase_cpl_i``              in     ``erase_cpl_t``
+``erased_valid_o``           out    ``logic``                    metadata ``erased_*``
+``erased_ready_i``           in     ``logic``
+``erased_o``                 out    ``erase_cpl_t``
+``gc_fwd_valid_i``           in     ``logic``                    scheduler ``gc_fwd_valid_o``
+``gc_fwd_handle_i``          in     ``logic [HandleW-1:0]``      scheduler ``gc_fwd_handle_o``
+``rel_valid_i``              in     ``logic``                    host release port
+``rel_ready_o``              out    ``logic``
+``rel_i``                    in     ``host_release_t``
+``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_next_o``
+``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
+``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
+``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``
+``dram_ar_o``                out    ``axi_req_t``
+``dram_r_valid_i``           in     ``logic``
+``dram_r_ready_o``           out    ``logic``
+``dram_r_i``                 in     ``axi_r_t``
+``buf_ar_valid_o``           out    ``logic``                    buffer read arbiter port
+``buf_ar_ready_i``           in     ``logic``                    ``BUF_PORT_GC``
+``buf_ar_o``                 out    ``axi_req_t``
+``buf_r_valid_i``            in     ``logic``
+``buf_r_ready_o``            out    ``logic``
+``buf_r_i``                  in     ``axi_r_t``
+``idle_o``                   out    ``logic``                    status
+``evt_victim_o``             out    ``logic``                    event counters
+``evt_reloc_o``              out    ``logic``
+``evt_erase_o``              out    ``logic``
+``err_valid_o``              out    ``logic``                    error log
+``err_ready_i``              in     ``logic``
+``err_o``                    out    ``err_entry_t``
+============================ ====== ============================ ==========================
+
+The unit has no write channels. It reads records with id 0 on the DRAM port
+and summary bursts with ids 0 and 1 on the buffer port, keeps
+``dram_r_ready_o`` and ``buf_r_ready_o`` high outside reset, and sends a
+record read or a burst again after an error response. Every ready output is
+low in reset and in the first cycle after it.
+
+Verification
+------------
+
+The testbench (``dv/tests/gc/tb_gc.sv``) models the metadata table (scan
+beats with gaps, claims by test and set, erase results), the map arbiter
+(lookups answered from an L2P table), the scheduler (address reads after
+random delays, some uncorrectable, reconstruction results of which some
+fail, erases of which some fail), the allocator (units taken under
+backpressure and committed in groups of eight, or all after a pad request),
+host forwards and releases up to 3,000 cycles after the commit, and DRAM
+and buffer slaves with error responses. It checks each claim against a
+plain minimum search over the snapshot of the pass it follows, the credit
+of each victim, that every valid sector is handed over exactly once with
+its LBA and a handle that holds its data, that a handle is never taken
+while a unit or a forwarded read still uses it, the erase fence, and the
+erase results. The tests in the manifest are ``gc_random``, ``gc_reset``,
+``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.
+
+========================================== ======== ===============
+Measurement (gc_measure)                   Result   Target
+========================================== ======== ===============
+Scan, superblocks per cycle                5.95     4
+Relocation, units per cycle, no            0.395
+backpressure and short latencies
+========================================== ======== ===============
+
+Rebuild jobs (``job_*``) are built but not yet driven by the testbench.
