@@ -63,6 +63,7 @@ module mdn_alloc_commit
   } gc_stripe_t;
 
   slot_state_t [NumSlots-1:0] state_q;
+  slot_state_t [(1 << SlotW)-1:0] state_span;
   gc_stripe_t [NumSlots-1:0] order_q;
   logic [OrderIdxW-1:0] order_count_q;
   logic [GcUnitSeqW-1:0] accepted_q;
@@ -131,7 +132,9 @@ module mdn_alloc_commit
 
   assign free_valid_o = release_any;
   assign free_o.slot = release_slot;
-  assign free_o.hold = state_q[release_slot].hold_owed;
+  // Pad the slot states to a power of two, so that no slot index passes their end
+  assign state_span = ((1 << SlotW) * $bits(slot_state_t))'(state_q);
+  assign free_o.hold = state_span[release_slot].hold_owed;
   assign release_fire = free_valid_o && free_ready_i;
   assign free_ready_o = 1'b1;
 
@@ -221,7 +224,7 @@ module mdn_alloc_commit
           order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
         end
         if (release_fire && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
-            order_q[e].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+            order_q[e].slot == release_slot && state_span[release_slot].stream == STREAM_GC) begin
           order_q[e].released <= 1'b1;
         end
       end
@@ -235,7 +238,7 @@ module mdn_alloc_commit
             order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
           end
           if (release_fire && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
-              order_q[e+1].slot == release_slot && state_q[release_slot].stream == STREAM_GC) begin
+              order_q[e+1].slot == release_slot && state_span[release_slot].stream == STREAM_GC) begin
             order_q[e].released <= 1'b1;
           end
         end
