@@ -95,6 +95,19 @@ class mdn_tb_checker;
     return 1'b0;
   endfunction
 
+  // Dies whose program in one superblock failed, so that their block is retired
+  function logic [MaxDies-1:0] failed_blocks(int unsigned sb);
+    logic [MaxDies-1:0] dies;
+    dies = '0;
+    foreach (chan_events[index]) begin
+      if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].cmd.block == sb &&
+          chan_events[index].done && chan_events[index].status == CST_PROG_FAIL) begin
+        dies[chan_events[index].die] = 1'b1;
+      end
+    end
+    return dies;
+  endfunction
+
   function longint unsigned first_program_cycle(int unsigned sb);
     foreach (chan_events[index]) begin
       if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].cmd.block == sb) begin
@@ -159,12 +172,13 @@ class mdn_tb_checker;
               may[NumDies-1:0] & ~must[NumDies-1:0]
               ));
       end
-      if (retired.exists(sb) && record.retired != retired[sb]) begin
+      if (retired.exists(sb) && record.retired != (retired[sb] | failed_blocks(sb))) begin
         error($sformatf(
-              "superblock %0d retired mask %h, firmware wrote %h",
+              "superblock %0d retired mask %h, firmware wrote %h and programs failed on %h",
               sb,
               record.retired[NumDies-1:0],
-              retired[sb][NumDies-1:0]
+              retired[sb][NumDies-1:0],
+              failed_blocks(sb)
               ));
       end
       if (expect_rotation_from_zero && record.rotation != GroupPosW'(opens_since_reset(
