@@ -9,7 +9,8 @@ the second, so a quarter is 128 words of 32 bytes. The allocator takes a
 slot when it opens a stripe, sends one XOR request per placed unit and the
 parity page's descriptor after the final page, and frees the slot when the
 parity program has reported. Degraded reads borrow single quarters of a free
-slot.
+slot, and the reconstruction unit XORs the surviving members of a stripe into
+such a quarter through the unit's reconstruction XOR port.
 
 ======================== ==================================================
 Module                   Job
@@ -128,6 +129,34 @@ When ``cfg_i.enable`` rises, the unit writes 4 KiB of zeros to the pad
 handle. ``pad_ready_o`` rises after its write response and falls when
 ``cfg_i.enable`` falls.
 
+Reconstruction XORs
+-------------------
+
+The reconstruction unit sends ``recon_xor_t`` requests on ``rx_i``. Each
+request names a lent quarter (``qtr``) and a 4 KiB buffer handle. The unit
+reads the handle and XORs it into the quarter, or writes it as it is when
+``first`` is set. After the request with ``last`` set, the unit writes the
+quarter to ``dest_handle`` and answers on ``rx_done_o`` with the quarter once
+the last write response has returned. ``error`` is set when any read or write
+of that quarter returned an error response.
+
+The requests wait in a queue of four entries and are read as a third source
+beside the two streams, ranked with the ordinary members. They are read in
+16-beat bursts with read ID 0, and the bursts of the three sources rotate
+when they compete. A final-page unit or an urgent member therefore always goes
+first. The write-out waits until every XOR of its quarter has passed the
+slot, then reads the quarter from the macro and writes it in 16 bursts of
+16 beats with write ID 2. A write-out burst starts only between write-through
+jobs and only while no write-through job is queued, and at most four of its
+bursts wait for responses. A write-through job that arrives meanwhile
+therefore waits for at most one 16-beat burst.
+
+The requests of one quarter must arrive in order, starting with ``first``
+and ending with ``last``, and the quarter must stay lent until its answer
+has been taken. Requests of different quarters can interleave. At most four
+write-outs are in flight, one per lent quarter, so the answer queue of four
+entries never overflows.
+
 Retired requests
 ----------------
 
@@ -181,16 +210,24 @@ Signal                           Rule
                                  Retired requests.
 ``par_desc_ready_o``             Depends on ``par_desc_i.stream``. Each
                                  stream can hold five descriptors.
+``rx_ready_o``                   Depends on ``rx_i.last``. High from the
+                                 second cycle after reset while the recon
+                                 queue has room, and for a last request
+                                 also the write-out queue.
+``rx_done_valid_o``              Answers in the order the write-outs
+                                 finish.
 ``slot_free_ready_o``,           High from the second cycle after reset
 ``b_ready_o``                    on.
 ``ar_o``, ``aw_o``               Registered. Read bursts are 16 beats
                                  (ID 0) or 256 beats (ID 1) inside one
                                  handle. Write bursts are 256 beats (ID 2)
-                                 at a handle's start.
+                                 at a handle's start, or 16 beats inside
+                                 a recon destination handle.
 ``w_o``                          Full strobes. Beats of one burst are
                                  consecutive, bursts follow address order.
-``idle_o``                       High when no unit, burst, write job,
-                                 write response, descriptor or unretired
+``idle_o``                       High when no unit, recon request,
+                                 burst, write job, write response,
+                                 descriptor, recon answer or unretired
                                  request is pending.
 ================================ =========================================
 
@@ -232,8 +269,10 @@ Write-word queue                    4 x 256 bits     flops
 Parity descriptors                  5 x 179 bits     flops
 Low halves of the read classes      2 x 128 bits     flops
 Stream queues                       2 x 8 x 37 bits  flops
-Burst contexts                      12 x 44 bits     flops
-Write-through jobs and responses    12 x 27 bits     flops
+Recon queue and write-outs          4 x 63 bits,     flops
+                                    4 x 29 bits
+Burst contexts                      12 x 45 bits     flops
+Write-through jobs and responses    16 x 29 bits     flops
 Retire rings                        2 x 64 bits      flops
 Quarter state and progress          20 x 16 bits     flops
 =================================== ================ =======================

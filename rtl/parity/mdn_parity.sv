@@ -46,6 +46,14 @@ module mdn_parity
     output logic             held_valid_o,
     output logic [SlotW-1:0] held_slot_o,
 
+    // Reconstruction XORs into lent quarters and their write-outs
+    input  logic            rx_valid_i,
+    output logic            rx_ready_o,
+    input  recon_xor_t      rx_i,
+    output logic            rx_done_valid_o,
+    input  logic            rx_done_ready_i,
+    output recon_xor_done_t rx_done_o,
+
     // Buffer port
     output logic     ar_valid_o,
     input  logic     ar_ready_i,
@@ -75,20 +83,56 @@ module mdn_parity
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned ResponseCountW = $clog2(ResponseDepth + 1);
   localparam int unsigned WtCountW = 3;
+  localparam int unsigned ReconCountW = $clog2(ReconResponses + 1);
+  localparam logic [WordW-1:0] RjobLastChunk = WordW'((1 << WordW) - ChunkBeats / 2);
+
+  // Source index a given number of places after another, wrapping
+  function automatic logic [SourceW-1:0] rotate(logic [SourceW-1:0] base,
+                                                logic [SourceW-1:0] offset);
+    logic [SourceW:0] sum;
+    sum = (SourceW + 1)'(base) + (SourceW + 1)'(offset);
+    if (sum >= (SourceW + 1)'(NumSources)) begin
+      sum = sum - (SourceW + 1)'(NumSources);
+    end
+    return sum[SourceW-1:0];
+  endfunction
 
   logic active_q;
 
   // Stream queues and retire rings
   logic [NumStreams-1:0] sq_push_ready;
-  logic [NumStreams-1:0] sq_valid;
-  logic [NumStreams-1:0] sq_pop;
-  xor_req_t [NumStreams-1:0] sq_head;
-  logic [ChunkW-1:0] chunk_q[NumStreams];
-  logic [ChunkW-1:0] chunk_d[NumStreams];
+  logic [NumSources-1:0] sq_valid;
+  logic [NumSources-1:0] sq_pop;
+  xor_req_t [NumSources-1:0] sq_head;
+  logic [ChunkW-1:0] chunk_q[NumSources];
+  logic [ChunkW-1:0] chunk_d[NumSources];
   logic [NumStreams-1:0] ring_room;
   logic [NumStreams-1:0] ring_empty;
   logic xor_take;
   logic job_accept_ready;
+
+  // Reconstruction XORs
+  logic rx_take;
+  logic rx_push_ready;
+  recon_xor_t rx_head;
+  logic [$clog2(ReconDepth+1)-1:0] rx_count;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] rx_error_q;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_rx;
+  logic rjob_push_ready;
+  logic rjob_valid;
+  wr_job_t rjob_head;
+  logic rjob_pop;
+  logic rjob_start;
+  logic [WordW-1:0] rjob_word;
+  logic rjob_ready;
+  logic rstart_ok;
+  logic [$clog2(ReconJobDepth+1)-1:0] rjob_count;
+  logic [ReconCountW-1:0] rx_resp_q;
+  logic rx_werr_q;
+  logic rx_done_push;
+  recon_xor_done_t rx_done_push_data;
+  logic rx_done_push_ready;
+  logic [$clog2(ReconJobDepth+1)-1:0] rx_done_count;
 
   // Slot quarter state
   logic [NumSlots-1:0][QuartersPerSlot-1:0][BusyW-1:0] busy_q;
@@ -107,18 +151,20 @@ module mdn_parity
   logic sel_zero;
 
   // Dispatch
-  level_e [NumStreams-1:0] level;
-  logic [NumStreams-1:0] head_member;
-  logic [NumStreams-1:0] head_fdata;
-  logic [NumStreams-1:0] head_busy;
-  logic [NumStreams-1:0] head_closed;
-  logic [NumStreams-1:0] head_urgent;
+  level_e [NumSources-1:0] level;
+  logic [NumSources-1:0] head_member;
+  logic [NumSources-1:0] head_fdata;
+  logic [NumSources-1:0] head_busy;
+  logic [NumSources-1:0] head_closed;
+  logic [NumSources-1:0] head_urgent;
   logic final_first;
   logic urgent_first;
   logic ar_free;
-  logic pick;
-  logic tie_pick;
-  logic rr_q;
+  level_e top_level;
+  logic [NumSources-1:0] candidate;
+  logic [SourceW-1:0] pick;
+  logic [SourceW-1:0] rr_q;
+  logic [SourceW-1:0] rr_next;
   logic go;
   xor_req_t sel;
   logic sel_first;
@@ -143,6 +189,8 @@ module mdn_parity
   logic job_push;
   wr_job_t job_push_data;
   logic job_push_ready;
+  wr_job_t rjob_push_data;
+  wr_job_t bp_push_data;
   logic job_valid;
   wr_job_t job_head;
   logic job_pop;
@@ -198,6 +246,9 @@ module mdn_parity
   logic [XorSeqW-1:0] retire_seq;
   logic rerr_valid;
   logic [HandleW-1:0] rerr_handle;
+  logic rerr_recon;
+  logic [SlotW-1:0] rerr_slot;
+  logic [QuarterW-1:0] rerr_quarter;
   logic datapath_idle;
 
   // Error log
@@ -294,6 +345,38 @@ module mdn_parity
   assign xor_take = xor_valid_i && xor_ready_o;
 
   // ---------------------------------------------------------------------------
+  // Reconstruction XOR queue
+  // ---------------------------------------------------------------------------
+
+  // A last XOR also needs room for its write-out job
+  assign rx_ready_o = active_q && rx_push_ready && (!rx_i.last || rjob_push_ready);
+  assign rx_take = rx_valid_i && rx_ready_o;
+
+  mdn_fifo #(
+      .Width($bits(recon_xor_t)),
+      .Depth(ReconDepth)
+  ) u_recon_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rx_take),
+      .push_ready_o(rx_push_ready),
+      .push_data_i (rx_i),
+      .pop_valid_o (sq_valid[ReconSource]),
+      .pop_ready_i (sq_pop[ReconSource]),
+      .pop_data_o  (rx_head),
+      .count_o     (rx_count)
+  );
+
+  // Present the recon head as a member unit of the third source
+  always_comb begin
+    sq_head[ReconSource] = '0;
+    sq_head[ReconSource].handle = rx_head.handle;
+    sq_head[ReconSource].slot = rx_head.qtr.slot;
+    sq_head[ReconSource].sector = rx_head.qtr.quarter;
+    sq_head[ReconSource].first = rx_head.first;
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot quarter state
   // ---------------------------------------------------------------------------
 
@@ -303,6 +386,7 @@ module mdn_parity
         hit_sel[s][q]  = (sel.slot == SlotW'(s)) && (sel.sector == QuarterW'(q));
         hit_in[s][q]   = xor_take && (xor_i.slot == SlotW'(s)) && (xor_i.sector == QuarterW'(q));
         hit_done[s][q] = done_valid && (done_slot == SlotW'(s)) && (done_quarter == QuarterW'(q));
+        hit_rx[s][q]   = rx_take && (rx_i.qtr.slot == SlotW'(s)) && (rx_i.qtr.quarter == QuarterW'(q));
       end
     end
   end
@@ -313,7 +397,7 @@ module mdn_parity
       for (int q = 0; q < QuartersPerSlot; q++) begin
         busy_d[s][q] = busy_q[s][q] + BusyW'(unit_start && hit_sel[s][q]) - BusyW'(hit_done[s][q]);
         pending_d[s][q] = pending_q[s][q] + PendingW'(hit_in[s][q] && !xor_i.pad)
-                          - PendingW'(hit_done[s][q]);
+                          + PendingW'(hit_rx[s][q]) - PendingW'(hit_done[s][q]);
         zero_d[s][q] = zero_q[s][q];
         closed_d[s][q] = closed_q[s][q];
         if (hit_in[s][q] && xor_i.pad && xor_i.first) begin
@@ -354,9 +438,10 @@ module mdn_parity
     job_none = 1'b0;
     job_last = 1'b0;
     job_zero = 1'b0;
+    rjob_ready = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int q = 0; q < QuartersPerSlot; q++) begin
-        for (int i = 0; i < NumStreams; i++) begin
+        for (int i = 0; i < NumSources; i++) begin
           if (sq_head[i].slot == SlotW'(s) && sq_head[i].sector == QuarterW'(q)) begin
             head_busy[i]   = (busy_q[s][q] != '0);
             head_closed[i] = closed_q[s][q];
@@ -369,6 +454,9 @@ module mdn_parity
           job_none = (pending_q[s][q] == '0);
           job_last = (pending_q[s][q] == PendingW'(1));
           job_zero = zero_q[s][q];
+        end
+        if (rjob_head.slot == SlotW'(s) && rjob_head.quarter == QuarterW'(q)) begin
+          rjob_ready = (pending_q[s][q] == '0);
         end
       end
     end
@@ -386,6 +474,11 @@ module mdn_parity
     assign head_urgent[i] = head_member[i] && head_closed[i];
   end
 
+  // Reconstruction XORs rank with the ordinary members
+  assign head_fdata[ReconSource]  = 1'b0;
+  assign head_member[ReconSource] = sq_valid[ReconSource];
+  assign head_urgent[ReconSource] = 1'b0;
+
   // Hold member bursts while a final-page unit waits or both final bursts are out, and other
   // members while a member of a closed quarter waits
   assign final_first = (head_fdata != '0) || !final_room;
@@ -394,7 +487,7 @@ module mdn_parity
   assign credit_ok = (credit_q >= CreditW'(ChunkBeats));
 
   always_comb begin
-    for (int i = 0; i < NumStreams; i++) begin
+    for (int i = 0; i < NumSources; i++) begin
       level[i] = LevelNone;
       if (active_q) begin
         if (head_fdata[i] && !head_busy[i] && final_room && ar_free) begin
@@ -410,35 +503,49 @@ module mdn_parity
     end
   end
 
-  // Take the higher level. Between final units follow the oldest write-through, else alternate.
-  assign tie_pick = (level[0] == LevelFinal && job_valid && !job_head.fill) ? job_head.stream : rr_q;
-
+  // Find the sources at the highest level
   always_comb begin
-    if (level[0] > level[1]) begin
-      pick = 1'b0;
-    end else if (level[1] > level[0]) begin
-      pick = 1'b1;
-    end else begin
-      pick = tie_pick;
+    top_level = LevelNone;
+    for (int i = 0; i < NumSources; i++) begin
+      if (level[i] > top_level) begin
+        top_level = level[i];
+      end
+    end
+    for (int i = 0; i < NumSources; i++) begin
+      candidate[i] = (top_level != LevelNone) && (level[i] == top_level);
     end
   end
 
-  assign go = (level[pick] != LevelNone);
+  // Between two final units follow the oldest write-through, else rotate from rr_q
+  always_comb begin
+    pick = rr_q;
+    for (int k = NumSources - 1; k >= 0; k--) begin
+      if (candidate[rotate(rr_q, SourceW'(k))]) begin
+        pick = rotate(rr_q, SourceW'(k));
+      end
+    end
+    if (top_level == LevelFinal && candidate[0] && candidate[1] && job_valid && !job_head.fill) begin
+      pick = SourceW'(job_head.stream);
+    end
+  end
+
+  assign go = (top_level != LevelNone);
   assign sel = sq_head[pick];
-  assign sel_first = sel.first || sel_zero;
+  assign sel_first = sel.first || (sel_zero && pick != SourceW'(ReconSource));
+  assign rr_next = rotate(pick, SourceW'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= 1'b0;
+      rr_q <= '0;
     end else if (go) begin
-      rr_q <= !pick;
+      rr_q <= rr_next;
     end
   end
 
   // Advance the chunk of a member unit and pop finished heads
   always_comb begin
     sq_pop = '0;
-    for (int i = 0; i < NumStreams; i++) begin
+    for (int i = 0; i < NumSources; i++) begin
       chunk_d[i] = chunk_q[i];
     end
     if (go) begin
@@ -453,11 +560,11 @@ module mdn_parity
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumStreams; i++) begin
+      for (int i = 0; i < NumSources; i++) begin
         chunk_q[i] <= '0;
       end
     end else begin
-      for (int i = 0; i < NumStreams; i++) begin
+      for (int i = 0; i < NumSources; i++) begin
         chunk_q[i] <= chunk_d[i];
       end
     end
@@ -491,6 +598,7 @@ module mdn_parity
     ctx_push.quarter = sel.sector;
     ctx_push.beat = ctx_beat;
     ctx_push.first = sel_first;
+    ctx_push.recon = (pick == SourceW'(ReconSource));
     ctx_push.stream = sel.stream;
     ctx_push.seq = sel.seq;
     ctx_push.unit_last = final_push || (chunk_q[pick] == LastChunk);
@@ -545,6 +653,14 @@ module mdn_parity
       .start_ok_i     (start_ok),
       .job_start_o    (job_start),
       .job_pop_o      (job_pop),
+      .rjob_valid_i   (rjob_valid),
+      .rjob_slot_i    (rjob_head.slot),
+      .rjob_quarter_i (rjob_head.quarter),
+      .rjob_ready_i   (rjob_ready),
+      .rstart_ok_i    (rstart_ok),
+      .rjob_start_o   (rjob_start),
+      .rjob_word_o    (rjob_word),
+      .rjob_pop_o     (rjob_pop),
       .w_valid_o      (w_valid_o),
       .w_ready_i      (w_ready_i),
       .w_o            (w_o),
@@ -556,6 +672,9 @@ module mdn_parity
       .retire_seq_o   (retire_seq),
       .rerr_valid_o   (rerr_valid),
       .rerr_handle_o  (rerr_handle),
+      .rerr_recon_o   (rerr_recon),
+      .rerr_slot_o    (rerr_slot),
+      .rerr_quarter_o (rerr_quarter),
       .idle_o         (datapath_idle)
   );
 
@@ -569,6 +688,8 @@ module mdn_parity
 
   always_comb begin
     job_push_data.fill = fill_go;
+    job_push_data.recon = 1'b0;
+    job_push_data.last = 1'b1;
     if (fill_go) begin
       job_push_data.stream = STREAM_HOST;
       job_push_data.slot = '0;
@@ -598,8 +719,42 @@ module mdn_parity
       .count_o     (job_count)
   );
 
-  // Send the write address as the first word of a job is made
-  assign start_ok = !aw_valid_q && bp_push_ready;
+  // Queue a recon write-out as its last XOR arrives
+  always_comb begin
+    rjob_push_data = '0;
+    rjob_push_data.recon = 1'b1;
+    rjob_push_data.slot = rx_i.qtr.slot;
+    rjob_push_data.quarter = rx_i.qtr.quarter;
+    rjob_push_data.handle = rx_i.dest_handle;
+  end
+
+  mdn_fifo #(
+      .Width($bits(wr_job_t)),
+      .Depth(ReconJobDepth)
+  ) u_recon_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rx_take && rx_i.last),
+      .push_ready_o(rjob_push_ready),
+      .push_data_i (rjob_push_data),
+      .pop_valid_o (rjob_valid),
+      .pop_ready_i (rjob_pop),
+      .pop_data_o  (rjob_head),
+      .count_o     (rjob_count)
+  );
+
+  // Send the write address as the first word of a job or recon chunk is made. Recon chunks keep
+  // their own share of the response queue, so a stream job always finds room.
+  assign start_ok  = !aw_valid_q && bp_push_ready;
+  assign rstart_ok = !aw_valid_q && bp_push_ready && (rx_resp_q != ReconCountW'(ReconResponses));
+
+  always_comb begin
+    bp_push_data = job_head;
+    if (rjob_start) begin
+      bp_push_data = rjob_head;
+      bp_push_data.last = (rjob_word == RjobLastChunk);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -610,6 +765,11 @@ module mdn_parity
       aw_q.id <= WriteId;
       aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({job_head.handle, 12'h000});
       aw_q.len <= UnitLen;
+    end else if (rjob_start) begin
+      aw_valid_q <= 1'b1;
+      aw_q.id <= WriteId;
+      aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({rjob_head.handle, rjob_word, 5'h00});
+      aw_q.len <= ReconWriteLen;
     end else if (aw_ready_i) begin
       aw_valid_q <= 1'b0;
     end
@@ -626,19 +786,75 @@ module mdn_parity
   ) u_responses (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(job_start),
+      .push_valid_i(job_start || rjob_start),
       .push_ready_o(bp_push_ready),
-      .push_data_i (job_head),
+      .push_data_i (bp_push_data),
       .pop_valid_o (bp_valid),
       .pop_ready_i (bp_pop),
       .pop_data_o  (bp_head),
       .count_o     (bp_count)
   );
 
-  assign b_ready_o = active_q;
+  assign b_ready_o = active_q && rx_done_push_ready;
   assign b_take = b_valid_i && b_ready_o;
   assign bp_pop = b_take;
   assign b_error = b_take && (b_i.resp != AxiRespOkay);
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction answers
+  // ---------------------------------------------------------------------------
+
+  // Mark a lent quarter whose reads failed, from its first XOR on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_error_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int q = 0; q < QuartersPerSlot; q++) begin
+          if (hit_rx[s][q] && rx_i.first) begin
+            rx_error_q[s][q] <= 1'b0;
+          end else if (rerr_valid && rerr_recon && rerr_slot == SlotW'(s)
+                       && rerr_quarter == QuarterW'(q)) begin
+            rx_error_q[s][q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the recon chunks waiting for responses and gather their errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_resp_q <= '0;
+      rx_werr_q <= 1'b0;
+    end else begin
+      rx_resp_q <= rx_resp_q + ReconCountW'(rjob_start) - ReconCountW'(b_take && bp_head.recon);
+      if (b_take && bp_head.recon) begin
+        rx_werr_q <= !bp_head.last && (rx_werr_q || b_error);
+      end
+    end
+  end
+
+  // Answer after the response of the last chunk
+  assign rx_done_push = b_take && bp_head.recon && bp_head.last;
+  assign rx_done_push_data.qtr.slot = bp_head.slot;
+  assign rx_done_push_data.qtr.quarter = bp_head.quarter;
+  assign rx_done_push_data.error = rx_werr_q || b_error || rx_error_q[bp_head.slot][bp_head.quarter];
+
+  mdn_fifo #(
+      .Width($bits(recon_xor_done_t)),
+      .Depth(ReconJobDepth)
+  ) u_recon_done (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rx_done_push),
+      .push_ready_o(rx_done_push_ready),
+      .push_data_i (rx_done_push_data),
+      .pop_valid_o (rx_done_valid_o),
+      .pop_ready_i (rx_done_ready_i),
+      .pop_data_o  (rx_done_o),
+      .count_o     (rx_done_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Pad handle fill at enable
@@ -743,7 +959,7 @@ module mdn_parity
           wt_count_q[s]   <= '0;
           desc_valid_q[s] <= 1'b0;
         end else begin
-          if (b_take && !bp_head.fill && bp_head.slot == SlotW'(s)) begin
+          if (b_take && !bp_head.fill && !bp_head.recon && bp_head.slot == SlotW'(s)) begin
             wt_count_q[s] <= wt_count_q[s] + 1'b1;
           end
           if (par_desc_valid_i && par_desc_ready_o && par_desc_i.slot == SlotW'(s)) begin
@@ -821,12 +1037,16 @@ module mdn_parity
 
   assign idle_o = active_q && (sq_valid == '0) && datapath_idle && !job_valid && !bp_valid
                   && !ar_valid_q && !aw_valid_q && !prog_valid_q && !fill_req_q
-                  && (desc_valid_q == '0) && (ring_empty == '1);
+                  && (desc_valid_q == '0) && (ring_empty == '1) && !rjob_valid
+                  && !rx_done_valid_o;
 
   // Fields this unit does not read
   logic unused_fields;
   assign unused_fields = ^{cfg_i, sel.final_member, sel.pad, sel.first, bp_head.stream,
-                           bp_head.quarter, job_count, bp_count};
+                           job_count, bp_count, rx_count, rjob_count, rx_done_count,
+                           rjob_head.fill, rjob_head.recon, rjob_head.last, rjob_head.stream,
+                           job_head.recon, job_head.last, rx_head.qtr, rx_head.last,
+                           rx_head.dest_handle, head_closed[ReconSource]};
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_ar, ar_valid_o, ar_ready_i, ar_o)
   `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, aw_o)
@@ -855,6 +1075,14 @@ module mdn_parity
       mdn_parity_free_after_send,
       slot_free_valid_i |-> !desc_valid_q[slot_free_i.slot] && wt_count_q[slot_free_i.slot] == '0)
   `MDN_ASSERT(mdn_parity_credit_range, credit_q <= CreditW'(CreditMax))
+  `MDN_ASSERT(mdn_parity_rx_quarter_free, rx_valid_i |-> !taken[rx_i.qtr.slot])
+  `MDN_ASSERT(mdn_parity_rx_done_room, rx_done_push |-> rx_done_push_ready)
+  `MDN_ASSERT(mdn_parity_rx_responses, rx_resp_q <= ReconCountW'(ReconResponses))
+  `MDN_ASSERT(mdn_parity_rx_write_waits, rjob_start |-> rjob_ready)
+  `MDN_ASSERT_KNOWN(mdn_parity_rx_valid_known, rx_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_rx_done_ready_known, rx_done_ready_i)
+  `MDN_COVER(mdn_parity_cover_recon_member, member_push && pick == SourceW'(ReconSource)
+             && head_member[0])
   `MDN_ASSERT_KNOWN(mdn_parity_xor_valid_known, xor_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_desc_valid_known, par_desc_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_ar_ready_known, ar_ready_i)

@@ -33,9 +33,20 @@ package mdn_parity_pkg;
   // Queues
   localparam int unsigned StreamDepth = 8;
   localparam int unsigned JobDepth = 8;
-  localparam int unsigned ResponseDepth = 4;
+  localparam int unsigned ResponseDepth = 8;
   localparam int unsigned WordDepth = 4;
   localparam int unsigned NumStreams = 2;
+
+  // Reconstruction XORs are a third read source after the two streams
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceW = 2;
+  localparam int unsigned ReconSource = 2;
+  localparam int unsigned ReconDepth = 4;
+  localparam int unsigned ReconJobDepth = 4;
+
+  // Recon write-outs go in bursts of 16 beats, and keep at most this many responses waiting
+  localparam int unsigned ReconResponses = 4;
+  localparam logic [AxiLenW-1:0] ReconWriteLen = AxiLenW'(ChunkBeats - 1);
 
   // Units of one quarter accepted and not yet through the slot
   localparam int unsigned PendingW = 4;
@@ -51,9 +62,11 @@ package mdn_parity_pkg;
     SlotHeld  = 2'd2
   } slot_state_e;
 
-  // One quarter write-through, or the pad-handle fill
+  // One quarter write-through, the pad-handle fill or a reconstruction write-out
   typedef struct packed {
     logic                fill;
+    logic                recon;
+    logic                last;
     stream_e             stream;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;
@@ -75,6 +88,7 @@ package mdn_parity_pkg;
     logic [QuarterW-1:0] quarter;
     logic [BeatW-1:0]    beat;
     logic                first;
+    logic                recon;
     stream_e             stream;
     logic [XorSeqW-1:0]  seq;
     logic                unit_last;

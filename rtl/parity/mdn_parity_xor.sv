@@ -33,6 +33,16 @@ module mdn_parity_xor
     output logic                job_start_o,
     output logic                job_pop_o,
 
+    // Reconstruction write-out at the head of its queue, made in 16-beat chunks
+    input  logic                rjob_valid_i,
+    input  logic [   SlotW-1:0] rjob_slot_i,
+    input  logic [QuarterW-1:0] rjob_quarter_i,
+    input  logic                rjob_ready_i,
+    input  logic                rstart_ok_i,
+    output logic                rjob_start_o,
+    output logic [   WordW-1:0] rjob_word_o,
+    output logic                rjob_pop_o,
+
     // Buffer write data
     output logic   w_valid_o,
     input  logic   w_ready_i,
@@ -49,8 +59,11 @@ module mdn_parity_xor
     output logic    [XorSeqW-1:0] retire_seq_o,
 
     // Read burst that returned an error
-    output logic               rerr_valid_o,
-    output logic [HandleW-1:0] rerr_handle_o,
+    output logic                rerr_valid_o,
+    output logic [ HandleW-1:0] rerr_handle_o,
+    output logic                rerr_recon_o,
+    output logic [   SlotW-1:0] rerr_slot_o,
+    output logic [QuarterW-1:0] rerr_quarter_o,
 
     output logic idle_o
 );
@@ -60,6 +73,8 @@ module mdn_parity_xor
   localparam int unsigned NumClasses = 2;
   localparam logic [BeatW-1:0] LastBeat = '1;
   localparam logic [WordW-1:0] LastWord = '1;
+  localparam int unsigned ChunkWordW = 3;
+  localparam logic [ChunkWordW-1:0] ChunkLastWord = '1;
 
   logic active_q;
   burst_ctx_t [NumClasses-1:0] ctx_head;
@@ -101,6 +116,17 @@ module mdn_parity_xor
 
   // Write-through words
   logic [WordW-1:0] prod_word_q;
+  logic [WordW-1:0] rprod_word_q;
+  logic rx_mode_q;
+  logic rx_sel;
+  logic cur_valid;
+  logic [SlotW-1:0] cur_slot;
+  logic [QuarterW-1:0] cur_quarter;
+  logic [WordW-1:0] cur_word;
+  logic cur_burst_first;
+  logic cur_burst_end;
+  logic cur_start_ok;
+  logic ro_end_q;
   logic zero_mode;
   logic slot_word_ready;
   logic tap_hit;
@@ -116,13 +142,17 @@ module mdn_parity_xor
 
   logic wf_push;
   logic [RamWidth-1:0] wf_push_data;
+  logic wf_push_end;
   logic wf_push_ready;
   logic wf_valid;
   logic wf_pop;
   logic [RamWidth-1:0] wf_data;
   logic [WordCountW-1:0] wf_count;
+  logic wf_end_ready;
+  logic wf_end_valid;
+  logic wf_end;
+  logic [WordCountW-1:0] wf_end_count;
   logic half_sel_q;
-  logic [BeatW-1:0] w_beat_q;
   logic w_take;
 
   // Accept nothing until the cycle after reset
@@ -214,9 +244,12 @@ module mdn_parity_xor
 
   assign rerr_valid_o = r_take && r_i.last && r_error;
   assign rerr_handle_o = r_ctx.handle;
+  assign rerr_recon_o = r_ctx.recon;
+  assign rerr_slot_o = r_ctx.slot;
+  assign rerr_quarter_o = r_ctx.quarter;
 
-  // Retire the request once the last beat of its unit is in
-  assign retire_valid_o = r_take && r_i.last && r_ctx.unit_last;
+  // Retire a stream request once the last beat of its unit is in
+  assign retire_valid_o = r_take && r_i.last && r_ctx.unit_last && !r_ctx.recon;
   assign retire_stream_o = r_ctx.stream;
   assign retire_seq_o = r_ctx.seq;
 
@@ -263,7 +296,7 @@ module mdn_parity_xor
 
     assign rd_a = a_reads && ({a_q.slot, a_q.quarter[1]} == (SlotW + 1)'(m));
     assign wr_b = b_valid_q && ({b_q.slot, b_q.quarter[1]} == (SlotW + 1)'(m));
-    assign rd_out = ro_go && ({job_slot_i, job_quarter_i[1]} == (SlotW + 1)'(m));
+    assign rd_out = ro_go && ({cur_slot, cur_quarter[1]} == (SlotW + 1)'(m));
     assign req = rd_a || wr_b || rd_out;
 
     always_comb begin
@@ -272,7 +305,7 @@ module mdn_parity_xor
       end else if (rd_a) begin
         addr = {a_q.quarter[0], a_q.word};
       end else begin
-        addr = {job_quarter_i[0], prod_word_q};
+        addr = {cur_quarter[0], cur_word};
       end
     end
 
@@ -298,7 +331,7 @@ module mdn_parity_xor
     end else if (a_reads) begin
       rd_sel_q <= MacroIdxW'({a_q.slot, a_q.quarter[1]});
     end else if (ro_go) begin
-      rd_sel_q <= MacroIdxW'({job_slot_i, job_quarter_i[1]});
+      rd_sel_q <= MacroIdxW'({cur_slot, cur_quarter[1]});
     end
   end
 
@@ -349,41 +382,67 @@ module mdn_parity_xor
   // Write-through words
   // ---------------------------------------------------------------------------
 
+  // Work a stream job burst whole. Recon chunks go only between stream jobs and start only while
+  // no stream job waits, so a final page's write-through waits for at most one 16-beat chunk.
+  assign rx_sel = rx_mode_q || (prod_word_q == '0 && !job_valid_i && rjob_valid_i);
+  assign cur_valid = rx_sel ? rjob_valid_i : job_valid_i;
+  assign cur_slot = rx_sel ? rjob_slot_i : job_slot_i;
+  assign cur_quarter = rx_sel ? rjob_quarter_i : job_quarter_i;
+  assign cur_word = rx_sel ? rprod_word_q : prod_word_q;
+  assign cur_start_ok = rx_sel ? rstart_ok_i : start_ok_i;
+  assign cur_burst_first = rx_sel ? (rprod_word_q[ChunkWordW-1:0] == '0) : (prod_word_q == '0);
+  assign cur_burst_end = rx_sel ? (rprod_word_q[ChunkWordW-1:0] == ChunkLastWord)
+                                : (prod_word_q == LastWord);
+
   // Take each word of the quarter in order: from stage B as the last unit writes it,
   // else from the macro once written, or zeros for a quarter that only had pads
-  assign zero_mode = job_fill_i || (job_zero_i && job_none_i);
-  assign slot_word_ready = job_none_i || (job_last_i && job_open && prod_word_q <= job_last_word);
-  assign tap_hit = b_valid_q && job_last_i && b_q.slot == job_slot_i
+  assign zero_mode = !rx_sel && (job_fill_i || (job_zero_i && job_none_i));
+  assign slot_word_ready = rx_sel ? rjob_ready_i
+                         : (job_none_i || (job_last_i && job_open && prod_word_q <= job_last_word));
+  assign tap_hit = !rx_sel && b_valid_q && job_last_i && b_q.slot == job_slot_i
                    && b_q.quarter == job_quarter_i && b_q.word == prod_word_q;
   assign job_macro_busy = a_reads
-                          || (b_valid_q && b_q.slot == job_slot_i && b_q.quarter[1] == job_quarter_i[1]);
+                          || (b_valid_q && b_q.slot == cur_slot && b_q.quarter[1] == cur_quarter[1]);
 
   assign pending = (WordCountW + 1)'(wf_count) + (WordCountW + 1)'(ro_valid_q);
-  assign gate = active_q && job_valid_i && (pending < (WordCountW + 1)'(WordDepth))
-                && (prod_word_q != '0 || start_ok_i);
+  assign gate = active_q && cur_valid && (pending < (WordCountW + 1)'(WordDepth))
+                && (!cur_burst_first || cur_start_ok);
   assign zero_go = gate && zero_mode && !ro_valid_q;
   assign tap_go = gate && !zero_mode && tap_hit && !ro_valid_q;
   assign ro_want = gate && !zero_mode && slot_word_ready;
   assign ro_go = ro_want && !job_macro_busy;
   assign produce = zero_go || tap_go || ro_go;
-  assign job_start_o = produce && (prod_word_q == '0);
-  assign job_pop_o = produce && (prod_word_q == LastWord);
+  assign job_start_o = produce && !rx_sel && (prod_word_q == '0);
+  assign job_pop_o = produce && !rx_sel && (prod_word_q == LastWord);
+  assign rjob_start_o = produce && rx_sel && cur_burst_first;
+  assign rjob_word_o = rprod_word_q;
+  assign rjob_pop_o = produce && rx_sel && (rprod_word_q == LastWord);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_word_q <= '0;
+      rprod_word_q <= '0;
+      rx_mode_q <= 1'b0;
       ro_valid_q <= 1'b0;
+      ro_end_q <= 1'b0;
       starve_q <= '0;
     end else begin
       ro_valid_q <= ro_go;
+      ro_end_q   <= ro_go && cur_burst_end;
       starve_q   <= {starve_q[0], ro_want && !ro_go};
-      if (produce) begin
+      if (produce && !rx_sel) begin
         prod_word_q <= prod_word_q + 1'b1;
+      end
+      if (produce && rx_sel) begin
+        rprod_word_q <= rprod_word_q + 1'b1;
+        rx_mode_q <= !cur_burst_end;
       end
     end
   end
 
+  // Mark the last word of each burst for the write channel
   assign wf_push = tap_go || ro_valid_q || zero_go;
+  assign wf_push_end = ro_valid_q ? ro_end_q : cur_burst_end;
 
   always_comb begin
     if (ro_valid_q) begin
@@ -411,26 +470,41 @@ module mdn_parity_xor
       .count_o     (wf_count)
   );
 
-  // Send each word as two beats, 256 beats a burst
+  // Keep the burst ends beside the words, apart to stay within the flop array limit
+  mdn_fifo #(
+      .Width(1),
+      .Depth(WordDepth),
+      .CheckPushHold(1'b0)
+  ) u_word_ends (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wf_push),
+      .push_ready_o(wf_end_ready),
+      .push_data_i (wf_push_end),
+      .pop_valid_o (wf_end_valid),
+      .pop_ready_i (wf_pop),
+      .pop_data_o  (wf_end),
+      .count_o     (wf_end_count)
+  );
+
+  // Send each word as two beats
   assign w_valid_o = wf_valid;
   assign w_o.data = half_sel_q ? wf_data[RamWidth-1:AxiDataW] : wf_data[AxiDataW-1:0];
   assign w_o.strb = '1;
-  assign w_o.last = (w_beat_q == LastBeat);
+  assign w_o.last = half_sel_q && wf_end;
   assign w_take = w_valid_o && w_ready_i;
   assign wf_pop = w_take && half_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_sel_q <= 1'b0;
-      w_beat_q   <= '0;
     end else if (w_take) begin
       half_sel_q <= !half_sel_q;
-      w_beat_q   <= w_beat_q + 1'b1;
     end
   end
 
   assign idle_o = !a_valid_q && !b_valid_q && !ro_valid_q && !wf_valid && (half_full_q == '0)
-                  && !ctx_valid[0] && !ctx_valid[1];
+                  && !ctx_valid[0] && !ctx_valid[1] && !rx_mode_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_xor_w, w_valid_o, w_ready_i, w_o)
   `MDN_ASSERT(mdn_parity_xor_r_id, r_valid_i |-> r_i.id == MemberId || r_i.id == FinalId)
@@ -451,5 +525,10 @@ module mdn_parity_xor
   `MDN_COVER(mdn_parity_xor_cover_tap, tap_go)
   `MDN_COVER(mdn_parity_xor_cover_readout_chase, ro_go && !job_none_i)
   `MDN_COVER(mdn_parity_xor_cover_starve_stall, r_valid_i && starve_q == 2'b11)
+  `MDN_COVER(mdn_parity_xor_cover_recon_chunk, rjob_start_o && rprod_word_q != '0)
+  `MDN_ASSERT(mdn_parity_xor_word_ends, wf_end_valid == wf_valid && wf_end_ready == wf_push_ready
+              && wf_end_count == wf_count)
+  `MDN_ASSERT(mdn_parity_xor_stream_burst_whole, prod_word_q != '0 |-> !rx_mode_q)
+  `MDN_ASSERT(mdn_parity_xor_recon_no_zero, rx_sel |-> !zero_go && !tap_go)
 
 endmodule

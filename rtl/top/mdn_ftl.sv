@@ -200,6 +200,9 @@ module mdn_ftl
   logic          [  SlotW-1:0]              held_slot;
   quarter_t                                 qtr;
   logic                                     qtr_req_ready;
+  logic                                     rx_ready;
+  logic                                     rx_done_valid;
+  recon_xor_done_t                          rx_done;
   logic                                     pad_ready;
 
   // Metadata
@@ -609,6 +612,12 @@ module mdn_ftl
       .qtr_ret_i        ('0),
       .held_valid_o     (held_valid),
       .held_slot_o      (held_slot),
+      .rx_valid_i       (1'b0),
+      .rx_ready_o       (rx_ready),
+      .rx_i             ('0),
+      .rx_done_valid_o  (rx_done_valid),
+      .rx_done_ready_i  (1'b1),
+      .rx_done_o        (rx_done),
       .ar_valid_o       (buf_ar_valid[BUF_PORT_PARITY]),
       .ar_ready_i       (buf_ar_ready[BUF_PORT_PARITY]),
       .ar_o             (buf_ar[BUF_PORT_PARITY]),
@@ -827,6 +836,9 @@ module mdn_ftl
     scan,
     qtr_req_ready,
     qtr,
+    rx_ready,
+    rx_done_valid,
+    rx_done,
     held_slot,
     open_valid,
     open_sb,

@@ -11,6 +11,11 @@ module tb;
   localparam logic [HandleW-1:0] PadHandle = 20'h00200;
   localparam logic [HandleW-1:0] DataFirst = 20'h01000;
   localparam int unsigned DataSpan = 20'h08000;
+  // Reconstruction sources and destinations, apart from the stream handles
+  localparam logic [HandleW-1:0] ReconFirst = 20'h20000;
+  localparam int unsigned ReconSpan = 20'h04000;
+  localparam logic [HandleW-1:0] ReconDestFirst = 20'h30000;
+  localparam int unsigned ReconDestSpan = 20'h01000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h12_3450_0100;
   localparam int unsigned TargetCycles = 1200;
   // Full XOR rate less the cost of starting up and of each stripe's final page
@@ -43,6 +48,10 @@ module tb;
   bit interleave = 1'b0;
   int unsigned slow_permille = 0;
   bit lending_on = 1'b0;
+  bit recon_on = 1'b0;
+  bit lend_pause = 1'b0;
+  int unsigned rx_gap_pct = 0;
+  int unsigned rx_done_ready_pct = 100;
   bit hold_on = 1'b0;
   bit flush_target = 1'b0;
   int unsigned member_extra_lat = 0;
@@ -82,6 +91,12 @@ module tb;
   quarter_t qtr_ret;
   logic held_valid;
   logic [SlotW-1:0] held_slot;
+  logic rx_valid;
+  logic rx_ready;
+  recon_xor_t rx_req;
+  logic rx_done_valid;
+  logic rx_done_ready;
+  recon_xor_done_t rx_done;
   logic ar_valid;
   logic ar_ready;
   axi_req_t ar;
@@ -131,6 +146,12 @@ module tb;
     .qtr_ret_i        (qtr_ret),
     .held_valid_o     (held_valid),
     .held_slot_o      (held_slot),
+    .rx_valid_i       (rx_valid),
+    .rx_ready_o       (rx_ready),
+    .rx_i             (rx_req),
+    .rx_done_valid_o  (rx_done_valid),
+    .rx_done_ready_i  (rx_done_ready),
+    .rx_done_o        (rx_done),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
     .ar_o             (ar),
@@ -159,6 +180,16 @@ module tb;
               && !r_ready && !b_ready && !slot_valid, clk, 1'b1)
   `MDN_ASSERT_HANDSHAKE(tb_xor_in, xor_valid, xor_ready, xor_req, clk, rst_n)
   `MDN_ASSERT_HANDSHAKE(tb_desc_in, par_desc_valid, par_desc_ready, par_desc, clk, rst_n)
+  `MDN_ASSERT_HANDSHAKE(tb_rx_in, rx_valid, rx_ready, rx_req, clk, rst_n)
+  `MDN_ASSERT(tb_no_rx_ready_in_reset, !rst_n && cyc > 2 |-> !rx_ready && !rx_done_valid, clk, 1'b1)
+
+  function automatic bit is_recon_handle(logic [HandleW-1:0] handle);
+    return handle >= ReconFirst && handle < ReconFirst + ReconSpan;
+  endfunction
+
+  function automatic bit is_recon_dest(logic [HandleW-1:0] handle);
+    return handle >= ReconDestFirst && handle < ReconDestFirst + ReconDestSpan;
+  endfunction
 
   function automatic void fail(string what);
     errors++;
@@ -335,7 +366,9 @@ module tb;
       end
       if (r_valid && r_ready) begin
         rd_q[cur].beat++;
-        count_read_beat(addr_handle(rd_q[cur].addr));
+        if (!is_recon_handle(addr_handle(rd_q[cur].addr))) begin
+          count_read_beat(addr_handle(rd_q[cur].addr));
+        end
         if (r.resp != AxiRespOkay) begin
           rd_q[cur].error = 1'b1;
         end
@@ -393,7 +426,13 @@ module tb;
         bst.beat = 0;
         bst.ready_at = 0;
         bst.error = 1'b0;
-        if (aw.len != 8'd255 || aw.addr[11:0] != BufferBase[11:0]) begin
+        if (is_recon_dest(addr_handle(aw.addr))) begin
+          automatic logic [AxiAddrW-1:0] offset = aw.addr - BufferBase;
+          if (aw.len != 8'd15 || offset[7:0] != 8'h00) begin
+            fail($sformatf("recon write burst at %h len %0d is not one 16-beat chunk", aw.addr,
+                           aw.len));
+          end
+        end else if (aw.len != 8'd255 || aw.addr[11:0] != BufferBase[11:0]) begin
           fail($sformatf("write burst at %h len %0d is not one whole handle", aw.addr, aw.len));
         end
         wr_q.push_back(bst);
@@ -1005,9 +1044,14 @@ module tb;
         end
         lent_slot = qtr.slot;
         lent_model[qtr.quarter] = 1'b1;
-        lend_q.push_back('{at: cyc + longint'($urandom_range(600, 20)), qtr: qtr});
+        if (recon_on) begin
+          start_recon(qtr);
+        end else begin
+          lend_q.push_back('{at: cyc + longint'($urandom_range(600, 20)), qtr: qtr});
+        end
         qtr_req_valid <= 1'b0;
-      end else if (lending_on && !qtr_req_valid && (first_cycle || $urandom_range(99) < 3)) begin
+      end else if (lending_on && !lend_pause && !qtr_req_valid
+                   && (first_cycle || $urandom_range(99) < 3)) begin
         qtr_req_valid <= 1'b1;
       end
       qtr_ret_valid <= 1'b0;
@@ -1017,6 +1061,150 @@ module tb;
         qtr_ret <= evt.qtr;
         lent_model[evt.qtr.quarter] = 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction model: XOR of random handles into a lent quarter
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    quarter_t           qtr;
+    logic [HandleW-1:0] handles[$];
+    logic [HandleW-1:0] dest;
+    int unsigned        sent;
+    logic [AxiDataW-1:0] expect_data[UnitBeats];
+  } recon_job_t;
+
+  recon_job_t rjobs[$];
+  logic [HandleW-1:0] next_recon = ReconFirst;
+  logic [HandleW-1:0] next_dest = ReconDestFirst;
+  int unsigned recon_done = 0;
+  int unsigned recon_checked = 0;
+  int unsigned recon_errors = 0;
+  int rx_cur = -1;
+
+  function automatic logic [HandleW-1:0] take_recon_handle();
+    logic [HandleW-1:0] handle = next_recon;
+    next_recon = (next_recon + 1 >= ReconFirst + ReconSpan) ? ReconFirst : next_recon + 1'b1;
+    return handle;
+  endfunction
+
+  // Fill one to five source handles and work out the quarter the unit must write
+  function automatic void start_recon(quarter_t lent);
+    recon_job_t job;
+    int unsigned count = $urandom_range(5, 1);
+    job.qtr = lent;
+    job.sent = 0;
+    job.dest = next_dest;
+    next_dest = (next_dest + 1 >= ReconDestFirst + ReconDestSpan) ? ReconDestFirst : next_dest + 1'b1;
+    if (err_handle.exists(job.dest)) begin
+      err_handle.delete(job.dest);
+    end
+    for (int k = 0; k < UnitBeats; k++) begin
+      job.expect_data[k] = '0;
+    end
+    for (int unsigned j = 0; j < count; j++) begin
+      automatic logic [HandleW-1:0] handle = take_recon_handle();
+      job.handles.push_back(handle);
+      if (err_handle.exists(handle)) begin
+        err_handle.delete(handle);
+      end
+      for (int k = 0; k < UnitBeats; k++) begin
+        automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
+        mem[beat_key(handle_addr(handle), k)] = value;
+        job.expect_data[k] ^= value;
+      end
+    end
+    rjobs.push_back(job);
+  endfunction
+
+  function automatic int find_recon(quarter_t which);
+    for (int j = 0; j < rjobs.size(); j++) begin
+      if (rjobs[j].qtr == which) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send the XORs of each job in order, jobs interleaved at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+      rx_req <= '0;
+      rx_done_ready <= 1'b0;
+      rjobs.delete();
+      rx_cur = -1;
+    end else begin
+      if (rx_valid && rx_ready) begin
+        rjobs[rx_cur].sent++;
+        rx_valid <= 1'b0;
+      end
+      if (!(rx_valid && !rx_ready)) begin
+        automatic int ready_jobs[$];
+        foreach (rjobs[j]) begin
+          if (rjobs[j].sent < rjobs[j].handles.size()) begin
+            ready_jobs.push_back(j);
+          end
+        end
+        if (ready_jobs.size() != 0 && $urandom_range(99) >= rx_gap_pct) begin
+          automatic int j = ready_jobs[$urandom_range(ready_jobs.size() - 1)];
+          automatic int unsigned n = rjobs[j].sent;
+          rx_cur = j;
+          rx_valid <= 1'b1;
+          rx_req.qtr <= rjobs[j].qtr;
+          rx_req.handle <= rjobs[j].handles[n];
+          rx_req.first <= (n == 0);
+          rx_req.last <= (n == rjobs[j].handles.size() - 1);
+          rx_req.dest_handle <= rjobs[j].dest;
+        end else begin
+          rx_valid <= 1'b0;
+        end
+      end
+
+      // Check each answer against the XOR the model made, then return the quarter
+      if (rx_done_valid && rx_done_ready) begin
+        automatic int j = find_recon(rx_done.qtr);
+        recon_done++;
+        if (j < 0) begin
+          fail($sformatf("recon answer for quarter %p with no job", rx_done.qtr));
+        end else if (rjobs[j].sent != rjobs[j].handles.size()) begin
+          fail($sformatf("recon answer for quarter %p before its last XOR", rx_done.qtr));
+        end else begin
+          automatic bit saw_error = err_handle.exists(rjobs[j].dest);
+          foreach (rjobs[j].handles[k]) begin
+            if (err_handle.exists(rjobs[j].handles[k])) begin
+              saw_error = 1'b1;
+            end
+          end
+          if (rx_done.error) begin
+            recon_errors++;
+          end
+          if (rx_done.error != saw_error) begin
+            fail($sformatf("recon answer error %0d, expected %0d", rx_done.error, saw_error));
+          end else if (!saw_error) begin
+            automatic int unsigned bad = 0;
+            for (int k = 0; k < UnitBeats; k++) begin
+              automatic logic [AxiAddrW-5:0] key = beat_key(handle_addr(rjobs[j].dest), k);
+              if (!mem.exists(key) || mem[key] !== rjobs[j].expect_data[k]) begin
+                if (bad < 4) begin
+                  fail($sformatf("recon quarter %p beat %0d: %h, expected %h", rx_done.qtr, k,
+                                 mem.exists(key) ? mem[key] : 'x, rjobs[j].expect_data[k]));
+                end
+                bad++;
+              end
+            end
+            recon_checked++;
+          end
+          lend_q.push_back('{at: cyc + longint'($urandom_range(40)), qtr: rjobs[j].qtr});
+          rjobs.delete(j);
+          if (rx_cur > j) begin
+            rx_cur--;
+          end
+        end
+      end
+      rx_done_ready <= ($urandom_range(99) < rx_done_ready_pct);
     end
   end
 
@@ -1130,7 +1318,10 @@ module tb;
 
   task automatic wait_idle();
     int unsigned spins = 0;
-    while ((free_q.size() != 0 || lend_q.size() != 0 || slot_free_valid || !idle) && spins < 20000) begin
+    // Stop lending so the reconstructions in flight can finish
+    lend_pause = 1'b1;
+    while ((free_q.size() != 0 || lend_q.size() != 0 || rjobs.size() != 0 || slot_free_valid || !idle)
+           && spins < 20000) begin
       @(posedge clk);
       spins++;
     end
@@ -1138,6 +1329,7 @@ module tb;
     if (!idle) begin
       fail("unit not idle after the traffic drained");
     end
+    lend_pause = 1'b0;
     for (int i = 0; i < 2; i++) begin
       if (ret_q[i].size() != 0) begin
         fail($sformatf("stream %0d retired pointer %0d idle short of its tail %0d", i,
@@ -1165,6 +1357,8 @@ module tb;
       interleave = 1'b1;
       slow_permille = $urandom_range(40);
       xor_gap_pct = $urandom_range(50);
+      rx_gap_pct = $urandom_range(60);
+      rx_done_ready_pct = $urandom_range(100, 20);
     end else begin
       ar_ready_pct = 100;
       aw_ready_pct = 100;
@@ -1179,6 +1373,8 @@ module tb;
       interleave = 1'b0;
       slow_permille = 0;
       xor_gap_pct = 0;
+      rx_gap_pct = 0;
+      rx_done_ready_pct = 100;
     end
     $display("knobs: ar %0d aw %0d w %0d r gap %0d prog %0d err %0d read lat %0d-%0d write lat %0d-%0d slow %0d/1000",
              ar_ready_pct, aw_ready_pct, w_ready_pct, r_gap_pct, prog_ready_pct, err_ready_pct,
@@ -1341,6 +1537,7 @@ module tb;
       end
       lending_on = 1'b1;
       hold_on = 1'b1;
+      recon_on = 1'b1;
 
       $display("phase 1: directed stripes, no backpressure");
       random_knobs(1'b0);
@@ -1452,6 +1649,11 @@ module tb;
       end
       if (lends == 0) begin
         fail("no quarter was lent");
+      end
+      $display("reconstructions: %0d answered, %0d checked, %0d with errors", recon_done,
+               recon_checked, recon_errors);
+      if (recon_checked == 0) begin
+        fail("no reconstruction was checked");
       end
       $display("retired pointers: %0d requests finished ahead of an older one, %0d of them reads",
                out_of_order_done, out_of_order_reads);
