@@ -12,27 +12,28 @@ Failing tests
 ====================== ==========================================================
 test                   reason
 ====================== ==========================================================
-top_parity_edge        With a buffer read latency of 4 to 8 cycles and a write
+top_parity_edge_proof  With a buffer read latency of 4 to 8 cycles and a write
                        response of 120 to 124 (read plus write response within
                        the 128-cycle bound), a flush after one 16 KiB write
-                       programs its parity 1,252 cycles after the flush in the
-                       default build, against 1,200.
-top_parity_edge_proof  The same case in the proof build: 1,207 cycles.
+                       programs its parity 1,207 cycles after the flush in the
+                       proof build, against 1,200.
 ====================== ==========================================================
 
 Targets not met
 ---------------
 
 - Parity program after a flush that follows a single data page, at the edge
-  of the stated buffer latency bound: with a read latency under 10 cycles and
-  read plus write-response latency at 128 cycles, the parity program comes
-  1,202 to 1,208 cycles after the last unit at the parity unit, and 1,252
-  cycles after the flush at the ports (``make test TESTS=top_parity_edge``),
-  against 1,200. The allocator
-  sends the flush's pad units one per cycle, so the last pad unit reaches the
-  parity unit 56 cycles after the data. At 64 plus 64 cycles the same case
-  takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
-  were tried for this target.
+  of the stated buffer latency bound, in the proof build: 1,207 cycles after
+  the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
+  1,200. The allocator now seals a padded stripe at its last page with real
+  units, so the pad pages after it send no XOR requests, and the default
+  build meets the target (1,183 cycles, ``make test TESTS=top_parity_edge``).
+  In the proof build the data page has already gone to the parity unit as
+  ordinary members when the flush arrives, and the stripe is sealed by the
+  first pad page. The four write-throughs (16 KiB at 16 bytes a cycle) can
+  start only then, so the figure is the flush path plus 1,024 cycles of write
+  data plus the write response. One design was tried in this round, after
+  two earlier ones.
 
 Surviving mutants
 -----------------

@@ -93,7 +93,8 @@ after the descriptor and all four XOR requests were accepted.
 Field            Value
 ================ ============================================================
 ``first``        The page is the first data page of its stripe
-``final_member`` The page is the last data page of its stripe
+``final_member`` The page is the last data page of its stripe, or the page
+                 that seals a padded stripe (see Pads)
 ``pad``          Pad unit of a ``PK_DATA`` page, or any unit of a ``PK_PAD``
                  page. Summary units have ``pad = 0``
 ``handle``       Unit handle, ``cfg.pad_handle`` for pad units,
@@ -136,6 +137,14 @@ last data page has been placed, so the parity follows. It starts on a flush
 marker (host), on a rising edge of ``gc_pad_req_i`` (GC), on an early close,
 and on ``cfg.quiesce``. While a stripe pad, flush or early close is active
 the stream accepts no units.
+
+A stripe pad seals the stripe at the first page it places with no rewrite
+queued, which is the page of pad-filled units or else the first ``PK_PAD``
+page. The four XOR requests of that page carry ``final_member``, so the
+parity unit closes every quarter and starts the write-throughs at once. The
+``PK_PAD`` pages after it send no XOR requests and take no ``seq``, and
+``par_desc`` still follows the stripe's last data position. A rewrite queued
+after the seal waits for the next stripe.
 
 A flush marker is accepted at once and holds the host stream until its
 ``wr_done`` has been accepted. The flush is queued behind the ``wr_done`` of
@@ -363,6 +372,8 @@ Rules for verification
   hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the
   stripe's last data page.
+* A stripe sealed by a stripe pad gets only ``PK_PAD`` pages after the
+  sealing page, and none of them sends an XOR request.
 * ``wr_done`` goes out in completion order. ``WD_FLUSH`` never overtakes a
   ``wr_done`` of an earlier unit.
 * Only one ``p2l_query`` and one ``sum_req`` are in flight at a time.

@@ -314,12 +314,12 @@ latency. At 150 cycles the rate falls to 15.2 bytes a cycle.
 
 When the 128 cycles are split differently between read and write-response
 latency, the figures do not change for read latencies from 40 to 120
-cycles. With less read latency the flush is bounded by the pad units
-instead. The allocator sends them one a cycle, so with 14 pad pages after
-the data page the last final pad arrives 56 cycles after the last data
-unit, and a quarter's write-through cannot start before its final pad. The
-flush takes 1,190 cycles at 20 cycles of read latency, 1,200 at 10 and
-1,202 at 8, so it meets the target only down to 10 cycles.
+cycles. With less read latency the flush in this unit test is bounded by the
+pad units, which the test sends one a cycle, so that the last final pad
+arrives 56 cycles after the last data unit. The allocator does not send them
+(it seals a padded stripe at its last page with real units, see the
+allocator guide), and at the ports the flush meets the target at 4 cycles of
+read latency in the default build (``make test TESTS=top_parity_edge``).
 
 The 1,200-cycle figure also assumes that no other final page is ahead of the
 stripe's own. Final pages of the two streams share the 16-byte datapath, so

@@ -124,7 +124,7 @@ module mdn_alloc_issue
         desc_done_q <= 1'b0;
         p2l_done_q <= 1'b0;
         par_done_q <= 1'b0;
-        xor_count_q <= '0;
+        xor_count_q <= page_i[pick_gc].xor_en ? 3'd0 : 3'd4;
         map_count_q <= '0;
         last_pick_q <= pick_gc;
       end else begin
@@ -180,7 +180,7 @@ module mdn_alloc_issue
   assign xor_o.slot = page_q.slot;
   assign xor_o.sector = xor_sector;
   assign xor_o.first = page_q.first;
-  assign xor_o.final_member = page_q.final_page;
+  assign xor_o.final_member = page_q.xor_final;
   assign xor_o.pad = pad_mask[xor_sector];
   assign xor_o.stream = page_q.stream;
   assign xor_o.seq = xor_seq_q[page_q.stream];
@@ -194,7 +194,7 @@ module mdn_alloc_issue
       if (xor_valid_o && xor_ready_i) begin
         xor_seq_q[page_q.stream] <= xor_seq_q[page_q.stream] + 1'b1;
       end
-      if (load) begin
+      if (load && page_i[pick_gc].xor_en) begin
         xor_end_q[pick_gc] <= xor_end_q[pick_gc] + XorSeqW'(SectorsPerPage);
       end
     end
@@ -320,7 +320,7 @@ module mdn_alloc_issue
   assign evt_stripe_close_o = par_desc_valid_o && par_desc_ready_i;
 
   logic unused_in;
-  assign unused_in = ^unused_map_count;
+  assign unused_in = ^{unused_map_count, page_q.xor_en};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_prog, prog_valid_o, prog_ready_i, prog_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_issue_xor, xor_valid_o, xor_ready_i, xor_o)

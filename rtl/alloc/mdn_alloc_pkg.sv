@@ -42,6 +42,8 @@ package mdn_alloc_pkg;
     logic [PageSeqW-1:0]                    page_seq;
     logic                                   first;
     logic                                   final_page;
+    logic                                   xor_en;
+    logic                                   xor_final;
     logic [DieW-1:0]                        parity_die;
     logic                                   p2l_en;
     logic [SectorsPerPage-1:0]              unit_mask;

@@ -107,6 +107,8 @@ module mdn_alloc_stream
   logic stripe_slot_valid_q;
   logic [SlotW-1:0] stripe_slot_q;
   logic stripe_pad_q;
+  logic sealed_q;
+  logic seal;
   logic close_early_q;
   logic flush_q;
   logic flush_done_q;
@@ -301,9 +303,16 @@ module mdn_alloc_stream
   assign in_sum_row = sum_mode_q && (slot_row == sum_row_q);
   assign sum_page = (sum_idx_q < sum_count_q);
   assign cand_summary = in_sum_row && (!sum_page || sum_have_q);
-  assign cand_rewrite = !sum_mode_q && rw_lba_valid;
+  assign cand_rewrite = !sum_mode_q && rw_lba_valid && !sealed_q;
   assign cand_data = !sum_mode_q && (page_full || (pad_fill_q && count_q != '0));
-  assign cand_pad = !sum_mode_q && stripe_pad_q && !slot_first && count_q == '0 && !rw_any;
+  assign cand_pad = !sum_mode_q && stripe_pad_q && !slot_first && count_q == '0 &&
+                    (!rw_any || sealed_q);
+
+  // Seal a padded stripe at its last page with real units: that page closes every quarter at the
+  // parity unit, and the pad pages after it send no XOR requests. A rewrite that arrives later
+  // waits for the next stripe.
+  assign seal = stripe_pad_q && !sealed_q && !sum_mode_q && !rw_any && !cand_summary &&
+                !cand_rewrite;
   assign cand_any = cand_summary || (!staging_busy && (cand_rewrite || cand_data || cand_pad));
   assign place = run_free && cand_any && (!slot_first || stripe_slot_valid_q) && !entering;
   assign slot_want_o = run_free && cand_any && slot_first && !stripe_slot_valid_q && !entering;
@@ -339,6 +348,8 @@ module mdn_alloc_stream
     page_next.page_seq = page_seq_q;
     page_next.first = slot_first;
     page_next.final_page = slot_last;
+    page_next.xor_en = !sealed_q || sum_mode_q;
+    page_next.xor_final = slot_last || seal;
     page_next.parity_die = parity_die;
     if (cand_summary) begin
       page_next.page_seq = sum_idx_q;
@@ -396,6 +407,7 @@ module mdn_alloc_stream
       out_q <= '0;
       stripe_slot_valid_q <= 1'b0;
       stripe_slot_q <= '0;
+      sealed_q <= 1'b0;
       sum_mode_q <= 1'b0;
       sum_row_q <= '0;
       data_pages_q <= '0;
@@ -452,6 +464,13 @@ module mdn_alloc_stream
         if (slot_last) begin
           stripe_slot_valid_q <= 1'b0;
         end
+      end
+
+      // Keep the seal until the stripe's last position is placed
+      if (place && slot_last) begin
+        sealed_q <= 1'b0;
+      end else if (place && seal) begin
+        sealed_q <= 1'b1;
       end
       if (slot_grant_i) begin
         stripe_slot_valid_q <= 1'b1;
@@ -711,5 +730,8 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
   `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out_q != '0)
   `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
+
+  `MDN_ASSERT(mdn_alloc_stream_sealed_pads, place && sealed_q |-> cand_pad && !cand_data)
+  `MDN_ASSERT(mdn_alloc_stream_sealed_in_pad, sealed_q |-> stripe_pad_q && !sum_mode_q)
 
 endmodule

@@ -339,6 +339,10 @@ module tb;
   int data_pages[2];
   int stripe_slot[2];
   bit boundary[2];
+  // Stripe sealed by a stripe pad, and the page that sealed it
+  bit sealed[2];
+  int seal_page[2];
+  int seals = 0;
 
   // Expected and received streams
   xor_req_t exp_xor[$];
@@ -548,6 +552,8 @@ module tb;
       in_sum[s] = 0;
       sum_reqs[s] = 0;
       boundary[s] = 1;
+      if (sealed[s]) fail($sformatf("stream %0d left a sealed stripe before its end", s));
+      sealed[s] = 0;
       sb_sum_placed[sb] = 0;
     end
 
@@ -740,8 +746,12 @@ module tb;
       pseq[s]++;
     end
 
-    // XOR requests of the page
-    for (int q = 0; q < SectorsPerPage; q++) begin
+    // XOR requests of the page. The pad pages after a seal send none.
+    if (sealed[s]) begin
+      if (d.kind != PK_PAD || in_sum[s]) begin
+        fail($sformatf("stream %0d placed kind %0d in a sealed stripe", s, d.kind));
+      end
+    end else for (int q = 0; q < SectorsPerPage; q++) begin
       xor_req_t x;
       x.handle = d.handle[q];
       x.slot = d.slot;
@@ -774,6 +784,7 @@ module tb;
     end
 
     boundary[s] = tmpl_last[idx];
+    if (tmpl_last[idx]) sealed[s] = 0;
     kpos[s]++;
     if (kpos[s] == tmpl_len[sb]) begin
       kpos[s] = 0;
@@ -829,6 +840,8 @@ module tb;
     for (int i = 0; i < 2; i++) begin
       cur_sb[i] = -1;
       in_sum[i] = 0;
+      sealed[i] = 0;
+      seal_page[i] = -1;
     end
     sb_out.delete();
     sb_rw.delete();
@@ -984,6 +997,18 @@ module tb;
         data_row = exp_xor_data_row.pop_front();
         seq_full = rx_xor_seq.pop_front();
         e.seq = r.seq;
+        // A stripe pad may seal its stripe at this page: all four requests are final, and the
+        // stripe's later pages must be pad pages
+        if (data_row && !e.final_member && r.final_member &&
+            ((r.sector == '0 && !sealed[int'(r.stream)]) ||
+             (sealed[int'(r.stream)] && seal_page[int'(r.stream)] == page_id))) begin
+          e.final_member = 1'b1;
+          if (r.sector == '0) seals++;
+          sealed[int'(r.stream)] = 1;
+          seal_page[int'(r.stream)] = page_id;
+        end else if (sealed[int'(r.stream)] && seal_page[int'(r.stream)] == page_id) begin
+          fail("sealing page with a request that is not final");
+        end
         if (e != r) begin
           fail($sformatf("XOR request %p, expected %p", r, e));
         end
@@ -1976,6 +2001,10 @@ module tb;
     end
     if (test_name == "random" && early_cpl_count == 0) begin
       fail("no host page completed ahead of its XOR requests, so the wait went unchecked");
+    end
+    $display("[%0d] %0d stripes sealed by a stripe pad", cycle, seals);
+    if (test_name == "flush" && seals == 0) begin
+      fail("no flush sealed its stripe");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
