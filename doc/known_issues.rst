@@ -88,7 +88,9 @@ Weaknesses
   it is.
 - A parity unit that gets an AXI error while reading a member or writing the
   parity logs it and still sends the parity program, so that nothing hangs.
-  That stripe's parity is then wrong.
+  That stripe's parity is then wrong, and nothing marks the stripe
+  unprotected. Failed transfers are not retried, and a reconstruction whose
+  buffer transfer fails is answered with ``error`` set.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -15,11 +15,15 @@ such a quarter through the unit's reconstruction XOR port.
 ======================== ==================================================
 Module                   Job
 ======================== ==================================================
-``mdn_parity``           Stream queues, quarter state, read dispatch,
-                         write-through jobs, write addresses and responses,
-                         descriptors, error log
+``mdn_parity``           Quarter state, lookups and the wiring of the parts
+``mdn_parity_dispatch``  Stream queues, recon queue, retire rings, read
+                         dispatch, member credit and the read address
 ``mdn_parity_xor``       Burst contexts, read data, slot macros and the
-                         words of each write-through
+                         words of each write-through and recon write-out
+``mdn_parity_write``     Write-through jobs, recon write-outs, write
+                         addresses, responses, recon answers and the
+                         pad-handle fill
+``mdn_parity_desc``      Parity descriptors and the error log
 ``mdn_parity_retire``    Retire ring of one stream
 ``mdn_parity_pool``      Slot states, offer and lending
 ``mdn_parity_pkg``       Internal types and sizes
@@ -257,6 +261,9 @@ Bits  Error entry ``info``
 
 The unit holds one entry. An error that finds the holding register full is
 dropped and flagged in bit 30 of the next entry.
+
+A recon read or write-out that returns an error is logged the same way and
+sets ``error`` in the answer of its quarter. Nothing is retried yet.
 
 Storage
 -------

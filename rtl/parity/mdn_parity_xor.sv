@@ -526,8 +526,8 @@ module mdn_parity_xor
   `MDN_COVER(mdn_parity_xor_cover_readout_chase, ro_go && !job_none_i)
   `MDN_COVER(mdn_parity_xor_cover_starve_stall, r_valid_i && starve_q == 2'b11)
   `MDN_COVER(mdn_parity_xor_cover_recon_chunk, rjob_start_o && rprod_word_q != '0)
-  `MDN_ASSERT(mdn_parity_xor_word_ends, wf_end_valid == wf_valid && wf_end_ready == wf_push_ready
-              && wf_end_count == wf_count)
+  `MDN_ASSERT(mdn_parity_xor_word_ends,
+              wf_end_valid == wf_valid && wf_end_ready == wf_push_ready && wf_end_count == wf_count)
   `MDN_ASSERT(mdn_parity_xor_stream_burst_whole, prod_word_q != '0 |-> !rx_mode_q)
   `MDN_ASSERT(mdn_parity_xor_recon_no_zero, rx_sel |-> !zero_go && !tap_go)
 

@@ -1,0 +1,404 @@
+// Parity read dispatch
+
+`include "mdn_assert.svh"
+
+module mdn_parity_dispatch
+  import mdn_pkg::*;
+  import mdn_parity_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // XOR requests and reconstruction XORs
+    input  logic                          xor_valid_i,
+    output logic                          xor_ready_o,
+    input  xor_req_t                      xor_i,
+    output logic                          xor_take_o,
+    output logic       [1:0][XorSeqW-1:0] xor_retired_o,
+    input  logic                          rx_valid_i,
+    output logic                          rx_ready_o,
+    input  recon_xor_t                    rx_i,
+    output logic                          rx_take_o,
+    input  logic                          job_accept_ready_i,
+    input  logic                          rjob_push_ready_i,
+
+    // Queue heads and the quarters they land in
+    output logic     [NumSources-1:0] head_valid_o,
+    output xor_req_t [NumSources-1:0] head_o,
+    input  logic     [NumSources-1:0] head_busy_i,
+    input  logic     [NumSources-1:0] head_closed_i,
+    output xor_req_t                  sel_o,
+    input  logic                      sel_zero_i,
+    output logic                      unit_start_o,
+    output logic                      unit_issued_o,
+
+    // Oldest write-through job, which orders two final units
+    input logic    job_valid_i,
+    input logic    job_fill_i,
+    input stream_e job_stream_i,
+
+    // Burst contexts and read beats of the datapath
+    input  logic                     member_room_i,
+    input  logic                     final_room_i,
+    output logic                     member_push_o,
+    output logic                     final_push_o,
+    output burst_ctx_t               ctx_o,
+    input  logic                     r_valid_i,
+    input  logic                     r_ready_i,
+    input  logic       [AxiUidW-1:0] r_id_i,
+    input  logic                     retire_valid_i,
+    input  stream_e                  retire_stream_i,
+    input  logic       [XorSeqW-1:0] retire_seq_i,
+
+    // Buffer read address
+    output logic     ar_valid_o,
+    input  logic     ar_ready_i,
+    output axi_req_t ar_o,
+
+    output logic idle_o
+);
+
+  localparam logic [ChunkW-1:0] LastChunk = '1;
+
+  // Source index a given number of places after another, wrapping
+  function automatic logic [SourceW-1:0] rotate(logic [SourceW-1:0] base,
+                                                logic [SourceW-1:0] offset);
+    logic [SourceW:0] sum;
+    sum = (SourceW + 1)'(base) + (SourceW + 1)'(offset);
+    if (sum >= (SourceW + 1)'(NumSources)) begin
+      sum = sum - (SourceW + 1)'(NumSources);
+    end
+    return sum[SourceW-1:0];
+  endfunction
+
+  logic active_q;
+
+  // Stream queues, recon queue and retire rings
+  logic [NumStreams-1:0] sq_push_ready;
+  logic [NumSources-1:0] sq_valid;
+  logic [NumSources-1:0] sq_pop;
+  xor_req_t [NumSources-1:0] sq_head;
+  logic [ChunkW-1:0] chunk_q[NumSources];
+  logic [ChunkW-1:0] chunk_d[NumSources];
+  logic [NumStreams-1:0] ring_room;
+  logic [NumStreams-1:0] ring_empty;
+  logic xor_take;
+  logic rx_take;
+  logic rx_push_ready;
+  recon_xor_t rx_head;
+  logic [$clog2(ReconDepth+1)-1:0] rx_count;
+
+  // Dispatch
+  level_e [NumSources-1:0] level;
+  logic [NumSources-1:0] head_member;
+  logic [NumSources-1:0] head_fdata;
+  logic [NumSources-1:0] head_urgent;
+  logic final_first;
+  logic urgent_first;
+  logic ar_free;
+  level_e top_level;
+  logic [NumSources-1:0] candidate;
+  logic [SourceW-1:0] pick;
+  logic [SourceW-1:0] rr_q;
+  logic [SourceW-1:0] rr_next;
+  logic go;
+  xor_req_t sel;
+  logic sel_first;
+  logic member_push;
+  logic final_push;
+  logic [BeatW-1:0] ctx_beat;
+  burst_ctx_t ctx_push;
+  logic [CreditW-1:0] credit_q;
+  logic [CreditW-1:0] credit_up;
+  logic credit_ok;
+  logic credit_earn;
+  logic unit_start;
+  logic unit_issued;
+
+  // Read address
+  logic ar_valid_q;
+  axi_req_t ar_q;
+  logic ar_load;
+  axi_req_t ar_d;
+
+  // Accept nothing until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < NumStreams; i++) begin : gen_stream
+    logic [$clog2(StreamDepth+1)-1:0] count;
+    logic accept;
+
+    assign accept = xor_take && xor_i.stream == stream_e'(i);
+
+    mdn_fifo #(
+        .Width($bits(xor_req_t)),
+        .Depth(StreamDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(accept && !xor_i.pad),
+        .push_ready_o(sq_push_ready[i]),
+        .push_data_i (xor_i),
+        .pop_valid_o (sq_valid[i]),
+        .pop_ready_i (sq_pop[i]),
+        .pop_data_o  (sq_head[i]),
+        .count_o     (count)
+    );
+
+    logic unused_count;
+    assign unused_count = ^count;
+
+    // Pads need no buffer read, so they retire as they arrive
+    mdn_parity_retire u_retire (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(accept),
+        .push_done_i (xor_i.pad),
+        .push_seq_i  (xor_i.seq),
+        .room_o      (ring_room[i]),
+        .mark_valid_i(retire_valid_i && retire_stream_i == stream_e'(i)),
+        .mark_seq_i  (retire_seq_i),
+        .retired_o   (xor_retired_o[i]),
+        .empty_o     (ring_empty[i])
+    );
+  end
+
+  // Take a request when its ring, queue and job entry have room
+  assign xor_ready_o = active_q && ring_room[xor_i.stream]
+                       && (xor_i.pad || sq_push_ready[xor_i.stream])
+                       && (!xor_i.final_member || job_accept_ready_i);
+  assign xor_take = xor_valid_i && xor_ready_o;
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction XOR queue
+  // ---------------------------------------------------------------------------
+
+  // A last XOR also needs room for its write-out job
+  assign rx_ready_o = active_q && rx_push_ready && (!rx_i.last || rjob_push_ready_i);
+  assign rx_take = rx_valid_i && rx_ready_o;
+
+  mdn_fifo #(
+      .Width($bits(recon_xor_t)),
+      .Depth(ReconDepth)
+  ) u_recon_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rx_take),
+      .push_ready_o(rx_push_ready),
+      .push_data_i (rx_i),
+      .pop_valid_o (sq_valid[ReconSource]),
+      .pop_ready_i (sq_pop[ReconSource]),
+      .pop_data_o  (rx_head),
+      .count_o     (rx_count)
+  );
+
+  // Present the recon head as a member unit of the third source
+  always_comb begin
+    sq_head[ReconSource] = '0;
+    sq_head[ReconSource].handle = rx_head.handle;
+    sq_head[ReconSource].slot = rx_head.qtr.slot;
+    sq_head[ReconSource].sector = rx_head.qtr.quarter;
+    sq_head[ReconSource].first = rx_head.first;
+  end
+
+
+  // A member of a closed quarter keeps its read id, so it cannot overtake the units before it,
+  // and goes ahead of the other members because a write-through waits for it.
+  for (genvar i = 0; i < NumStreams; i++) begin : gen_head
+    assign head_fdata[i]  = sq_valid[i] && sq_head[i].final_member;
+    assign head_member[i] = sq_valid[i] && !sq_head[i].final_member;
+    assign head_urgent[i] = head_member[i] && head_closed_i[i];
+  end
+
+  // Reconstruction XORs rank with the ordinary members
+  assign head_fdata[ReconSource] = 1'b0;
+  assign head_member[ReconSource] = sq_valid[ReconSource];
+  assign head_urgent[ReconSource] = 1'b0;
+
+  // Hold member bursts while a final-page unit waits or both final bursts are out, and other
+  // members while a member of a closed quarter waits
+  assign final_first = (head_fdata != '0) || !final_room_i;
+  assign urgent_first = (head_urgent != '0);
+  assign ar_free = !ar_valid_q || ar_ready_i;
+  assign credit_ok = (credit_q >= CreditW'(ChunkBeats));
+
+  always_comb begin
+    for (int i = 0; i < NumSources; i++) begin
+      level[i] = LevelNone;
+      if (active_q) begin
+        if (head_fdata[i] && !head_busy_i[i] && final_room_i && ar_free) begin
+          level[i] = LevelFinal;
+        end else if (head_member[i] && member_room_i && ar_free && !final_first && credit_ok) begin
+          if (head_urgent[i]) begin
+            level[i] = LevelUrgent;
+          end else if (!urgent_first) begin
+            level[i] = LevelMember;
+          end
+        end
+      end
+    end
+  end
+
+  // Find the sources at the highest level
+  always_comb begin
+    top_level = LevelNone;
+    for (int i = 0; i < NumSources; i++) begin
+      if (level[i] > top_level) begin
+        top_level = level[i];
+      end
+    end
+    for (int i = 0; i < NumSources; i++) begin
+      candidate[i] = (top_level != LevelNone) && (level[i] == top_level);
+    end
+  end
+
+  // Between two final units follow the oldest write-through, else rotate from rr_q
+  always_comb begin
+    pick = rr_q;
+    for (int k = NumSources - 1; k >= 0; k--) begin
+      if (candidate[rotate(rr_q, SourceW'(k))]) begin
+        pick = rotate(rr_q, SourceW'(k));
+      end
+    end
+    if (top_level == LevelFinal && candidate[0] && candidate[1] && job_valid_i && !job_fill_i) begin
+      pick = SourceW'(job_stream_i);
+    end
+  end
+
+  assign go = (top_level != LevelNone);
+  assign sel = sq_head[pick];
+  assign sel_first = sel.first || (sel_zero_i && pick != SourceW'(ReconSource));
+  assign rr_next = rotate(pick, SourceW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (go) begin
+      rr_q <= rr_next;
+    end
+  end
+
+  // Advance the chunk of a member unit and pop finished heads
+  always_comb begin
+    sq_pop = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      chunk_d[i] = chunk_q[i];
+    end
+    if (go) begin
+      if (head_member[pick]) begin
+        chunk_d[pick] = chunk_q[pick] + 1'b1;
+        sq_pop[pick]  = (chunk_q[pick] == LastChunk);
+      end else begin
+        sq_pop[pick] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumSources; i++) begin
+        chunk_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumSources; i++) begin
+        chunk_q[i] <= chunk_d[i];
+      end
+    end
+  end
+
+  // Pace member bursts at one beat for each cycle that the read channel idles or takes a member
+  // beat, so that no more are queued than the latency needs. Final-page beats earn nothing, since
+  // member bursts issued behind them would only wait and delay the next final page.
+  assign credit_earn = !r_valid_i || (r_ready_i && r_id_i != FinalId);
+  assign credit_up   = credit_q + CreditW'(credit_earn);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditW'(CreditMax);
+    end else if (member_push) begin
+      credit_q <= credit_up - CreditW'(ChunkBeats);
+    end else if (credit_q != CreditW'(CreditMax)) begin
+      credit_q <= credit_up;
+    end
+  end
+
+  // Push burst contexts and read addresses
+  assign member_push = go && head_member[pick];
+  assign final_push = go && head_fdata[pick];
+  assign ctx_beat = member_push ? {chunk_q[pick], 4'h0} : '0;
+  assign ar_load = member_push || final_push;
+
+  always_comb begin
+    ctx_push.handle = sel.handle;
+    ctx_push.slot = sel.slot;
+    ctx_push.quarter = sel.sector;
+    ctx_push.beat = ctx_beat;
+    ctx_push.first = sel_first;
+    ctx_push.recon = (pick == SourceW'(ReconSource));
+    ctx_push.stream = sel.stream;
+    ctx_push.seq = sel.seq;
+    ctx_push.unit_last = final_push || (chunk_q[pick] == LastChunk);
+  end
+
+  always_comb begin
+    ar_d.id   = member_push ? MemberId : FinalId;
+    ar_d.addr = cfg_i.buffer_base + AxiAddrW'({sel.handle, ctx_beat, 4'h0});
+    ar_d.len  = member_push ? ChunkLen : UnitLen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_q <= ar_d;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  assign unit_start = (member_push && chunk_q[pick] == '0) || final_push;
+  assign unit_issued = (member_push && chunk_q[pick] == LastChunk) || final_push;
+
+
+  assign xor_take_o = xor_take;
+  assign rx_take_o = rx_take;
+  assign head_valid_o = sq_valid;
+  assign head_o = sq_head;
+  assign sel_o = sel;
+  assign unit_start_o = unit_start;
+  assign unit_issued_o = unit_issued;
+  assign member_push_o = member_push;
+  assign final_push_o = final_push;
+  assign ctx_o = ctx_push;
+  assign idle_o = (sq_valid == '0) && !ar_valid_q && (ring_empty == '1);
+
+  // Fields this module does not read
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, rx_count, rx_head.qtr, rx_head.last, rx_head.dest_handle,
+                           head_closed_i[ReconSource], head_busy_i[ReconSource]};
+
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_ar, ar_valid_o, ar_ready_i, ar_o)
+  `MDN_ASSERT(mdn_parity_ar_load_free, ar_load |-> ar_free)
+  `MDN_ASSERT(mdn_parity_credit_range, credit_q <= CreditW'(CreditMax))
+  `MDN_ASSERT_KNOWN(mdn_parity_xor_valid_known, xor_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_rx_valid_known, rx_valid_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_ar_ready_known, ar_ready_i)
+  `MDN_COVER(mdn_parity_cover_final_waits_member, final_first && head_member != '0)
+  `MDN_COVER(mdn_parity_cover_urgent, member_push && head_urgent[pick])
+  `MDN_COVER(mdn_parity_cover_both_final, level[0] == LevelFinal && level[1] == LevelFinal)
+  `MDN_COVER(mdn_parity_cover_recon_member,
+             member_push && pick == SourceW'(ReconSource) && head_member[0])
+
+endmodule
