@@ -12,12 +12,11 @@ Failing tests
 ====================== ==========================================================
 test                   reason
 ====================== ==========================================================
-top_parity_edge        With a buffer read latency of 4 to 8 cycles and a write
+top_parity_edge_proof  With a buffer read latency of 4 to 8 cycles and a write
                        response of 120 to 124 (read plus write response within
                        the 128-cycle bound), a flush after one 16 KiB write
-                       programs its parity 1,252 cycles after the flush in the
-                       default build, against 1,200.
-top_parity_edge_proof  The same case in the proof build: 1,207 cycles.
+                       programs its parity 1,207 cycles after the flush in the
+                       proof build, against 1,200.
 top_random_read_iops   1,749,742 random 4 KiB reads per second with a 45 us read
                        time, against 2,000,000 (see below).
 tr_pool_full           With program times of 90,000 to 100,000 cycles, 16 KiB
@@ -35,15 +34,17 @@ Targets not met
 ---------------
 
 - Parity program after a flush that follows a single data page, at the edge
-  of the stated buffer latency bound: with a read latency under 10 cycles and
-  read plus write-response latency at 128 cycles, the parity program comes
-  1,202 to 1,208 cycles after the last unit at the parity unit, and 1,252
-  cycles after the flush at the ports (``make test TESTS=top_parity_edge``),
-  against 1,200. The allocator
-  sends the flush's pad units one per cycle, so the last pad unit reaches the
-  parity unit 56 cycles after the data. At 64 plus 64 cycles the same case
-  takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
-  were tried for this target.
+  of the stated buffer latency bound, in the proof build: 1,207 cycles after
+  the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
+  1,200. The allocator now seals a padded stripe at its last page with real
+  units, so the pad pages after it send no XOR requests, and the default
+  build meets the target (1,183 cycles, ``make test TESTS=top_parity_edge``).
+  In the proof build the data page has already gone to the parity unit as
+  ordinary members when the flush arrives, and the stripe is sealed by the
+  first pad page. The four write-throughs (16 KiB at 16 bytes a cycle) can
+  start only then, so the figure is the flush path plus 1,024 cycles of write
+  data plus the write response. One design was tried in this round, after
+  two earlier ones.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
   1,749,742 per second with a 45 us read time
@@ -106,7 +107,9 @@ Weaknesses
   it is.
 - A parity unit that gets an AXI error while reading a member or writing the
   parity logs it and still sends the parity program, so that nothing hangs.
-  That stripe's parity is then wrong.
+  That stripe's parity is then wrong, and nothing marks the stripe
+  unprotected. Failed transfers are not retried, and a reconstruction whose
+  buffer transfer fails is answered with ``error`` set.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
