@@ -105,6 +105,7 @@ class mdn_tb_buffer;
       return;
     end
     key = addr >> 4;
+    check_not_held(handle, "AXI write");
     merged = read_beat(addr);
     for (int unsigned lane = 0; lane < 16; lane++) begin
       if (strb[lane]) begin

@@ -13,6 +13,7 @@ class mdn_tb_chan_event;
     KIND_PAD,
     KIND_PARITY,
     KIND_SUMMARY,
+    KIND_GC_DATA,
     KIND_OTHER
   } kind_e;
 

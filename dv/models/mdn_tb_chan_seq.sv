@@ -74,6 +74,9 @@ module mdn_tb_chan_seq
         );
         cpl.uncorr_mask = uncorr;
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+          if (event_entry.cmd.sector_mask[sector]) begin
+            check_not_held(event_entry.cmd.handle[sector], "NAND read");
+          end
           if (event_entry.cmd.sector_mask[sector] && data[sector] != null) begin
             buffer.set_unit(event_entry.cmd.handle[sector], data[sector]);
           end

@@ -171,6 +171,8 @@ module mdn_tb_fw
     write_reg(RegFailThreshold, 32'(cfg.fail_threshold));
     write_reg(RegGcThreshold, 32'(cfg.gc_threshold));
     write_reg(RegWlThreshold, 32'(cfg.wl_threshold));
+    write_reg(RegGcStart, 32'(cfg.gc_start));
+    write_reg(RegWlRatio, 32'(cfg.wl_ratio));
   endtask
 
   // L2P table of a new drive and cleared superblock records

@@ -40,6 +40,19 @@ module mdn_tb_host
   mdn_ref_cmd      forwarded_reads     [longint unsigned][$];
   int unsigned     releases            [$ ];
 
+  // GC handles of loc 2 completions, released once due, and the data each
+  // held when its read completed
+  typedef struct {
+    int unsigned     handle;
+    logic [63:0]     seed;
+    longint unsigned due;
+  } release_t;
+
+  release_t        release_waits       [$ ];
+  logic [63:0]     held_seed           [int unsigned];
+  int unsigned     release_delay;
+  int unsigned     gc_forwards;
+
   // Settings
   int unsigned     cpl_ready_pct = 100;
   int unsigned     cmd_gap_pct = 0;
@@ -524,13 +537,35 @@ module mdn_tb_host
         end
       end
       LOC_GC: begin
-        fail($sformatf(
-             "lba %0d of %s: loc GC handle %05h, but this build has no GC",
-             lba,
-             entry.describe(),
-             cpl.handle
-             ));
-        releases.push_back(cpl.handle);
+        gc_forwards++;
+        if (!in_range(cpl.handle, cfg.gc_handle_base, cfg.gc_handle_count)) begin
+          fail($sformatf(
+               "lba %0d of %s: loc GC handle %05h outside the GC handles",
+               lba,
+               entry.describe(),
+               cpl.handle
+               ));
+        end
+        if (expected.kind != mdn_ref_cmd::EXPECT_DATA) begin
+          fail($sformatf(
+               "lba %0d of %s: forwarded to GC handle %05h, expected unmapped",
+               lba,
+               entry.describe(),
+               cpl.handle
+               ));
+        end else if (!buffer.holds_seed(cpl.handle, expected.seed)) begin
+          mdn_tb_unit_data seen;
+          seen = buffer.get_unit(cpl.handle);
+          fail($sformatf(
+               "lba %0d of %s: GC handle %05h holds %s, expected pattern %016h",
+               lba,
+               entry.describe(),
+               cpl.handle,
+               seen.describe(),
+               expected.seed
+               ));
+        end
+        hold_gc_handle(cpl.handle, expected.seed);
       end
       LOC_UNMAPPED: begin
         if (expected.kind != mdn_ref_cmd::EXPECT_UNMAPPED) begin
@@ -559,6 +594,35 @@ module mdn_tb_host
         fail($sformatf("lba %0d of %s: unknown loc %0d", lba, entry.describe(), cpl.loc));
       end
     endcase
+  endfunction
+
+  // Keep a GC handle until its release is due; a second forward to the same
+  // handle must find the same data
+  function automatic void hold_gc_handle(int unsigned handle, logic [63:0] seed);
+    if (!held_handles.exists(handle)) begin
+      held_handles[handle] = 0;
+    end
+    held_handles[handle]++;
+    held_seed[handle] = seed;
+    release_waits.push_back('{handle: handle, seed: seed, due: cycle + release_delay});
+  endfunction
+
+  // At the release the handle must still hold what the read was given
+  function automatic void release_sent(int unsigned handle);
+    if (!held_handles.exists(handle) || held_handles[handle] == 0) begin
+      return;
+    end
+    if (!buffer.holds_seed(handle, held_seed[handle])) begin
+      mdn_tb_unit_data seen;
+      seen = buffer.get_unit(handle);
+      fail($sformatf(
+           "GC handle %05h holds %s at its release, the read was given pattern %016h",
+           handle,
+           seen.describe(),
+           held_seed[handle]
+           ));
+    end
+    held_handles[handle]--;
   endfunction
 
   // Check a command completion against the model
@@ -680,6 +744,8 @@ module mdn_tb_host
       write_of_handle.delete();
       forwarded_reads.delete();
       releases.delete();
+      release_waits.delete();
+      held_handles.delete();
       foreach (handle_used[index]) begin
         handle_used[index] = 1'b0;
       end
@@ -705,7 +771,10 @@ module mdn_tb_host
       rel_o <= '0;
     end else begin
       if (rel_valid_o && rel_ready_i) begin
-        void'(releases.pop_front());
+        release_sent(releases.pop_front());
+      end
+      while (release_waits.size() != 0 && release_waits[0].due <= cycle) begin
+        releases.push_back(release_waits.pop_front().handle);
       end
       if (releases.size() != 0 && !(rel_valid_o && !rel_ready_i)) begin
         rel_valid_o  <= 1'b1;

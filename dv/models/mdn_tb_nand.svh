@@ -15,6 +15,7 @@ class mdn_tb_nand;
 
   // Contents, keyed by die, block and page
   mdn_tb_nand_page       pages[longint unsigned];
+  bit                    block_pages[int unsigned][longint unsigned];
   location_t             seed_where[logic                     [63:0]][$];
   bit                    die_dead[int unsigned];
 
@@ -113,6 +114,7 @@ class mdn_tb_nand;
       entry.sector[sector] = data[sector];
     end
     pages[page_key] = entry;
+    block_pages[block][page_key] = 1'b1;
     if (fail) begin
       program_failures++;
       return mdn_pkg::CST_PROG_FAIL;
@@ -197,6 +199,9 @@ class mdn_tb_nand;
           end
         end
         pages.delete(page_key);
+        if (block_pages.exists(block)) begin
+          block_pages[block].delete(page_key);
+        end
       end
     end
     block_key = key(die, block, 0);
@@ -222,6 +227,26 @@ class mdn_tb_nand;
         index--;
       end
     end
+  endfunction
+
+  // Programmed pages of one block over every die
+  function void pages_in_block(int unsigned block, ref longint unsigned keys[$]);
+    longint unsigned page_key;
+    keys.delete();
+    if (!block_pages.exists(block) || !block_pages[block].first(page_key)) begin
+      return;
+    end
+    do begin
+      keys.push_back(page_key);
+    end while (block_pages[block].next(page_key));
+  endfunction
+
+  static function int unsigned die_of_key(longint unsigned page_key);
+    return int'(page_key >> 32);
+  endfunction
+
+  static function int unsigned page_of_key(longint unsigned page_key);
+    return int'(page_key & 64'hFFF);
   endfunction
 
   // Store a page directly, to prepare a drive that was written before

@@ -23,6 +23,20 @@ package mdn_tb_pkg;
     $error("%s", text);
   endfunction
 
+  // GC handles named by loc 2 completions whose release the host has not
+  // sent yet, with the count of such completions
+  int unsigned held_handles[int unsigned];
+  int unsigned held_handle_writes;
+
+  // Report a block write into a GC handle that a host read still holds
+  function automatic void check_not_held(int unsigned handle, string what);
+    if (held_handles.exists(handle) && held_handles[handle] != 0) begin
+      held_handle_writes++;
+      report_error($sformatf(
+                   "buffer: %s into GC handle %05h before the host released it", what, handle));
+    end
+  endfunction
+
   `include "mdn_tb_pattern.svh"
   `include "mdn_tb_unit_data.svh"
   `include "mdn_tb_mem.svh"
@@ -61,6 +75,8 @@ package mdn_tb_pkg;
     chan_knobs = new();
     chan_events.delete();
     chan_serial = 0;
+    held_handles.delete();
+    held_handle_writes = 0;
   endfunction
 
   function automatic bit in_range(logic [HandleW-1:0] handle, logic [HandleW-1:0] base,
@@ -85,6 +101,11 @@ package mdn_tb_pkg;
     end
     if (in_range(cmd.handle[0], cfg.summary_handle_base, 16)) begin
       return mdn_tb_chan_event::KIND_SUMMARY;
+    end
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      if (in_range(cmd.handle[sector], cfg.gc_handle_base, cfg.gc_handle_count)) begin
+        return mdn_tb_chan_event::KIND_GC_DATA;
+      end
     end
     return mdn_tb_chan_event::KIND_DATA;
   endfunction

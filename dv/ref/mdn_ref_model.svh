@@ -18,6 +18,19 @@ class mdn_ref_model;
   // Newest write or trim of each LBA in acceptance order; absent is unmapped
   lba_state_t      lbas[int unsigned];
 
+  // Every write and trim of each LBA in acceptance order, with its cycle
+  typedef struct {
+    bit              trimmed;
+    logic [63:0]     seed;
+    longint unsigned serial;
+    longint unsigned cycle;
+  } lba_event_t;
+
+  lba_event_t      history[int unsigned][$];
+
+  // Accepted writes and trims by serial, for their completion cycles
+  mdn_ref_cmd      by_serial[longint unsigned];
+
   // LBAs that a test has made unreadable (lost data, failed die, read fault)
   bit              unreadable[int unsigned];
 
@@ -49,6 +62,8 @@ class mdn_ref_model;
 
   function void reset();
     lbas.delete();
+    history.delete();
+    by_serial.delete();
     unreadable.delete();
     in_flight.delete();
     writes.delete();
@@ -139,8 +154,15 @@ class mdn_ref_model;
           };
           seed_lba[seeds[unit]] = cmd.lba + unit;
           seed_serial[seeds[unit]] = entry.serial;
+          history[cmd.lba+unit].push_back('{
+              trimmed: 1'b0,
+              seed: seeds[unit],
+              serial: entry.serial,
+              cycle: cycle
+          });
           unreadable.delete(cmd.lba + unit);
         end
+        by_serial[entry.serial] = entry;
         host_units_written += cmd.count;
         writes.push_back(entry);
       end
@@ -150,8 +172,15 @@ class mdn_ref_model;
       mdn_pkg::HOST_TRIM: begin
         for (int unsigned unit = 0; unit < cmd.count; unit++) begin
           lbas[cmd.lba+unit] = '{trimmed: 1'b1, seed: '0, handle: 0, serial: entry.serial};
+          history[cmd.lba+unit].push_back('{
+              trimmed: 1'b1,
+              seed: '0,
+              serial: entry.serial,
+              cycle: cycle
+          });
           unreadable.delete(cmd.lba + unit);
         end
+        by_serial[entry.serial] = entry;
       end
       default: begin
       end
@@ -192,6 +221,56 @@ class mdn_ref_model;
 
   function void mark_unreadable(int unsigned lba);
     unreadable[lba] = 1'b1;
+  endfunction
+
+  // Cycle at which a write or trim completed, or the largest value while it
+  // is in flight
+  function longint unsigned done_cycle(longint unsigned serial);
+    if (!by_serial.exists(serial) || !by_serial[serial].completed) begin
+      return '1;
+    end
+    return by_serial[serial].complete_cycle;
+  endfunction
+
+  // The seed is the LBA's data from before first to after last: its write
+  // completed before first and nothing replaced it until last
+  function bit seed_settled(int unsigned lba, logic [63:0] seed, longint unsigned first,
+                            longint unsigned last);
+    if (!history.exists(lba)) begin
+      return 1'b0;
+    end
+    for (int index = history[lba].size() - 1; index >= 0; index--) begin
+      if (history[lba][index].cycle > last) begin
+        continue;
+      end
+      return !history[lba][index].trimmed && history[lba][index].seed == seed &&
+          done_cycle(history[lba][index].serial) < first;
+    end
+    return 1'b0;
+  endfunction
+
+  // The seed may have been the LBA's mapped data at some time between first
+  // and last: it was written by then and not replaced by a command that
+  // completed before first
+  function bit seed_live(int unsigned lba, logic [63:0] seed, longint unsigned first,
+                         longint unsigned last);
+    bit found;
+    if (!history.exists(lba)) begin
+      return 1'b0;
+    end
+    found = 1'b0;
+    for (int index = 0; index < history[lba].size(); index++) begin
+      if (history[lba][index].cycle > last) begin
+        break;
+      end
+      if (found && done_cycle(history[lba][index].serial) < first) begin
+        found = 1'b0;
+      end
+      if (!history[lba][index].trimmed && history[lba][index].seed == seed) begin
+        found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
 endclass

@@ -6,10 +6,12 @@
 
 package mdn_ref_pkg;
 
+  import mdn_pkg::*;
   import mdn_tb_pkg::*;
 
   `include "mdn_ref_cmd.svh"
   `include "mdn_ref_model.svh"
   `include "mdn_ref_layout.svh"
+  `include "mdn_ref_gc.svh"
 
 endpackage

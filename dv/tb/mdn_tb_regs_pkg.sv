@@ -34,9 +34,11 @@ package mdn_tb_regs_pkg;
   localparam logic [11:0] RegFailThreshold = 12'h070;
   localparam logic [11:0] RegGcThreshold = 12'h074;
   localparam logic [11:0] RegWlThreshold = 12'h078;
+  localparam logic [11:0] RegGcStart = 12'h07C;
   localparam logic [11:0] RegFreeCount = 12'h080;
   localparam logic [11:0] RegIntStatus = 12'h084;
   localparam logic [11:0] RegIntEnable = 12'h088;
+  localparam logic [11:0] RegWlRatio = 12'h08C;
   localparam logic [11:0] RegErrLogHead = 12'h090;
   localparam logic [11:0] RegErrLogInfo = 12'h094;
   localparam logic [11:0] RegErrLogPop = 12'h098;
@@ -89,6 +91,8 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] FailThresholdReset = 32'd4;
   localparam logic [31:0] GcThresholdReset = 32'd4;
   localparam logic [31:0] WlThresholdReset = 32'd1000;
+  localparam logic [31:0] GcStartReset = 32'd8;
+  localparam logic [31:0] WlRatioReset = 32'd4;
 
   // One entry of the error log as firmware reads it
   typedef struct packed {

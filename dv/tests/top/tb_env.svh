@@ -57,6 +57,11 @@ function automatic void default_config(int unsigned capacity);
   cfg.fail_threshold = 8'd4;
   cfg.gc_threshold = '0;
   cfg.wl_threshold = 14'd1000;
+
+  // Keep GC to flagged superblocks unless a test asks for more, so that the
+  // main-path checks see the placement they predict
+  cfg.gc_start = '0;
+  cfg.wl_ratio = 8'd4;
   host_handle_base = 'h1000;
   host_handle_count = 'h4000;
 endfunction
