@@ -19,6 +19,9 @@ class mdn_tb_chan_knobs;
   // pool without holding the parity slots
   int unsigned parity_program_latency;
 
+  // Programs of GC data pages still to fail
+  int unsigned gc_program_fails;
+
   // Slower reads on chosen dies
   int unsigned die_read_latency[int unsigned];
 

@@ -86,6 +86,12 @@ module mdn_tb_chan_seq
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
           data[sector] = captured[way][sector];
         end
+        if (event_entry.kind == mdn_tb_chan_event::KIND_GC_DATA && chan_knobs.gc_program_fails != 0) begin
+          chan_knobs.gc_program_fails--;
+          flash.program_fail_at[mdn_tb_nand::key(
+              event_entry.die, event_entry.cmd.block, event_entry.cmd.page
+          )] = 1'b1;
+        end
         cpl.status = flash.program_page(event_entry.die, event_entry.cmd.block,
                                         event_entry.cmd.page, data, cycle);
       end

@@ -11,5 +11,6 @@ package mdn_tb_check_pkg;
   import mdn_ref_pkg::*;
 
   `include "mdn_tb_checker.svh"
+  `include "mdn_tb_stripe_check.svh"
 
 endpackage

@@ -28,6 +28,12 @@ class mdn_tb_checker;
   bit                            ordered_units                                           = 1'b1;
   bit                            expect_rotation_from_zero                               = 1'b1;
 
+  // Superblocks a loaded table image keeps out of use
+  bit                            image_retired[int unsigned];
+
+  // Superblocks that GC erased or filled; their pages are checked as they go
+  bit                            gc_touched[int unsigned];
+
   // Results
   int unsigned                   checks;
   int unsigned                   errors;
@@ -73,7 +79,20 @@ class mdn_tb_checker;
   function void find_used();
     bit seen[int unsigned];
     used_superblocks.delete();
+    gc_touched.delete();
     foreach (chan_events[index]) begin
+      if (chan_events[index].cmd.op == CH_ERASE ||
+          chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+        gc_touched[chan_events[index].cmd.block] = 1'b1;
+      end
+    end
+    if (gc_touched.num() != 0) begin
+      expect_rotation_from_zero = 1'b0;
+    end
+    foreach (chan_events[index]) begin
+      if (gc_touched.exists(chan_events[index].cmd.block)) begin
+        continue;
+      end
       if (chan_events[index].cmd.op == CH_PROGRAM && !seen.exists(
               chan_events[index].cmd.block
           )) begin
@@ -615,12 +634,16 @@ class mdn_tb_checker;
               expected
               ));
       end
-      if (used.exists(sb) && entry.state != SB_CLOSED) begin
+      if (used.exists(sb) && entry.state != SB_CLOSED &&
+          !(gc_touched.num() != 0 && entry.state == SB_RELOCATING)) begin
         error($sformatf(
               "table image: superblock %0d is %s after quiesce, expected closed",
               sb,
               entry.state.name()
               ));
+      end
+      if (gc_touched.exists(sb) || image_retired.exists(sb)) begin
+        continue;
       end
       if (!used.exists(sb) && entry.state != SB_FREE) begin
         error($sformatf(
@@ -644,10 +667,10 @@ class mdn_tb_checker;
       if (event_entry.cmd.op != CH_PROGRAM) begin
         continue;
       end
-      seen_programs++;
       if (!layouts.exists(event_entry.cmd.block)) begin
         continue;
       end
+      seen_programs++;
       layout = layouts[event_entry.cmd.block];
       checks++;
       case (event_entry.kind)
@@ -781,7 +804,13 @@ class mdn_tb_checker;
       check_superblock(used_superblocks[index], last_serial);
     end
     check_programs();
-    failures = flash.program_failures;
+    failures = 0;
+    foreach (chan_events[index]) begin
+      if (chan_events[index].cmd.op == CH_PROGRAM && layouts.exists(chan_events[index].cmd.block) &&
+          chan_events[index].status == CST_PROG_FAIL) begin
+        failures++;
+      end
+    end
     checks++;
     if (seen_programs != expected_programs) begin
       error($sformatf(

@@ -364,6 +364,8 @@ module tb;
   `include "tb_tests_faults.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
+  `include "tb_gc_env.svh"
+  `include "tb_tests_gc.svh"
 
   // Pick the test named by +test=
   initial begin
@@ -404,6 +406,16 @@ module tb;
       "tr_two_fails": test_tr_two_fails();
       "tr_pool_full": test_tr_pool_full();
       "tr_slot_bound": test_tr_slot_bound();
+      "gc_fill": test_gc_fill();
+      "gc_race": test_gc_race();
+      "gc_erase_fence": test_gc_erase_fence();
+      "gc_early_close": test_gc_early_close();
+      "gc_late_release": test_gc_late_release();
+      "gc_lone_sector": test_gc_lone_sector();
+      "gc_wear_credit": test_gc_wear_credit();
+      "gc_prog_fail": test_gc_prog_fail();
+      "gc_erase_fail": test_gc_erase_fail();
+      "gc_uncorr_source": test_gc_uncorr_source();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end
