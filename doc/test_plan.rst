@@ -65,6 +65,39 @@ Tests                          What they cover
                                main path can show
 ============================== =============================================
 
+GC tests
+--------
+
+These tests wait for the GC unit and are listed in
+``dv/tests/top/manifest_gc.txt`` until it is part of the block. The reference
+model checks every victim against the victim order within one scan pass, the
+credits and the units each victim relocates. The bench compares the parity
+page of every stripe with the XOR of its stripe in the die models as soon as
+the stripe is whole, and refuses an erase that would destroy the only copy of
+an LBA's data.
+
+============================== =============================================
+Tests                          What they cover
+============================== =============================================
+``top_gc_fill*``               Fill to the GC threshold, random overwrites
+                               for several drive writes, every read checked,
+                               write amplification and relocation rate
+``top_gc_race``                A host write racing relocation of its LBA in
+                               both orders, and trims of LBAs in relocation
+``top_gc_erase_fence``         A read held on a busy die while GC empties its
+                               victim
+``top_gc_early_close``         A superblock closed early after a program
+                               failure and picked at once
+``top_gc_late_release``        A read answered from a GC handle whose release
+                               comes long after the program reports
+``top_gc_lone_sector``         One relocated sector alone in the GC page
+``top_gc_wear_credit*``        Wear leveling held off while host writes wait
+                               for credits
+``top_gc_prog_fail``,          A GC program failure, a victim's erase
+``top_gc_erase_fail``,         failure and an uncorrectable source read
+``top_gc_uncorr_source``
+============================== =============================================
+
 Cases for units not yet built
 -----------------------------
 

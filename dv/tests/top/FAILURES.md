@@ -36,3 +36,23 @@ These cases failed in earlier runs and pass now.
 | Host rejection entries not carrying the bare tag | The specification now gives op, tag and count in the information word. |
 | Outputs high until the first clock edge of a reset, from a random start | The reset now clears the outputs at once. |
 | Parity program 3,507 cycles late while long data programs fill the pool (`tr_pool_full`) | Now 1,136 at most. |
+
+## Open questions
+
+The GC tests in `manifest_gc.txt` predict what the specification leaves open
+as follows. Each answer is an assumption until the specification states it.
+
+| Question | Assumption in the bench |
+|---|---|
+| When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
+| What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
+| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 3,000 cycles is taken as waiting for credits, and no victim outside the normal order may be picked then. |
+| What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
+| Does `STATUS.IDLE` wait for GC, and may GC pick a victim during quiesce? | IDLE is taken to include GC. A superblock may still be relocating after quiesce, so the checkpoint accepts `SB_RELOCATING` once GC has run. |
+| What happens to an uncorrectable GC source read without a reconstruction unit? | The interface guide says reconstruction is not in the build, and the GC guide sends the sector to reconstruction. The test expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable), and expects it rebuilt with `+recon`. |
+| Does a victim whose erase failed on one die still gain an erase count and come back free? | Yes, from the single result with `ok = 1` after all erases. The die is retired in the record and left out when the superblock opens again. |
+| Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
+| Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
+| What does write amplification count? | Data pages programmed (host and GC, pad pages excluded) per host data page, where a host data page is four host units. |
+| How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
+
