@@ -7,11 +7,13 @@
 mdn_ref_gc gc_model;
 mdn_tb_stripe_check stripes;
 
-// A write waiting this long at the command port is taken as waiting for
-// credits, which the ports do not show otherwise
-localparam int unsigned CreditWaitCycles = 3000;
+// A write waiting this long at the command port with the free count at the
+// GC threshold is taken as waiting for credits, which the ports do not show
+localparam int unsigned CreditWaitCycles = 10000;
 
 longint unsigned write_wait_cycles;
+int lowest_free;
+int free_now;
 longint unsigned longest_write_wait;
 bit gc_recon_present;
 
@@ -38,7 +40,13 @@ always @(posedge clk) begin
     if (write_wait_cycles > longest_write_wait) begin
       longest_write_wait = write_wait_cycles;
     end
-    gc_model.credit_wait = write_wait_cycles > CreditWaitCycles;
+    if (mdn_tb_pkg::cycle % 64 == 0) begin
+      free_now = gc_model.free_low(mdn_tb_pkg::cycle) + 2;
+      if (free_now < lowest_free) begin
+        lowest_free = free_now;
+      end
+    end
+    gc_model.credit_wait = write_wait_cycles > CreditWaitCycles && free_now <= int'(cfg.gc_threshold);
   end
 end
 
@@ -54,6 +62,8 @@ function automatic void gc_world(int unsigned capacity, int unsigned threshold, 
   stripes = new();
   write_wait_cycles = 0;
   longest_write_wait = 0;
+  lowest_free = NumBlocks;
+  free_now = NumBlocks;
   gc_recon_present = $test$plusargs("recon");
 endfunction
 
@@ -260,6 +270,19 @@ task automatic gc_report(string label, longint unsigned phase_cycles, longint un
              1000.0 * real'(phase_relocated) / real'(phase_cycles));
   end
 endtask
+
+// The drive must have reached its GC threshold for a test to mean anything
+function automatic void expect_threshold_reached();
+  $display("tb: lowest free count %0d, GC_THRESHOLD %0d, GC_START %0d", lowest_free,
+           cfg.gc_threshold, cfg.gc_start);
+  if (lowest_free > int'(cfg.gc_threshold)) begin
+    report_error($sformatf("tb: the free count never fell below %0d, GC_THRESHOLD is %0d",
+                           lowest_free, cfg.gc_threshold));
+  end
+  if (gc_model.picks.size() == 0) begin
+    report_error("tb: no victim was picked");
+  end
+endfunction
 
 // Every victim erased, every stripe checked, and the drive's map and table
 // against the model

@@ -79,9 +79,7 @@ task automatic test_gc_fill();
     end
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
-  if (gc_model.picks.size() == 0) begin
-    report_error("tb: no victim was picked");
-  end
+  expect_threshold_reached();
   gc_report(NumBlocks > 8 ? "gc_fill_def" : "gc_fill_proof", mdn_tb_pkg::cycle - start_cycle,
             model.host_units_written - start_units,
             gc_model.host_data_programs + gc_model.gc_data_programs - start_pages,
@@ -338,11 +336,11 @@ task automatic test_gc_wear_credit();
   gc_world(cold + hot, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
-  for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 6 : NumBlocks); sb++) begin
+  for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
     erase_counts[sb] = sb < (NumBlocks > 8 ? 1 : 2) ? 0 : 20;
   end
   if (NumBlocks > 8) begin
-    bring_up_scaled(6, erase_counts);
+    bring_up_scaled(5, erase_counts);
   end else begin
     gc_bring_up(erase_counts);
   end
@@ -357,7 +355,7 @@ task automatic test_gc_wear_credit();
   longest_gap = 0;
   last_done = mdn_tb_pkg::cycle;
   completed_before = u_host.completed;
-  for (int unsigned round = 0; round < (NumBlocks > 8 ? 12 : 20); round++) begin
+  for (int unsigned round = 0; round < (NumBlocks > 8 ? 24 : 20); round++) begin
     for (int unsigned lba = cold; lba < cold + hot; lba += 4) begin
       u_host.write(lba, 4);
       if (u_host.completed != completed_before) begin
@@ -373,6 +371,7 @@ task automatic test_gc_wear_credit();
              longest_write_wait);
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
+  expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
   if (longest_gap > bound) begin
     report_error($sformatf("tb: host writes made no progress for %0d cycles, bound %0d",
