@@ -74,6 +74,9 @@ module mdn_tb_chan_seq
         );
         cpl.uncorr_mask = uncorr;
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+          if (event_entry.cmd.sector_mask[sector]) begin
+            check_not_held(event_entry.cmd.handle[sector], "NAND read");
+          end
           if (event_entry.cmd.sector_mask[sector] && data[sector] != null) begin
             buffer.set_unit(event_entry.cmd.handle[sector], data[sector]);
           end
@@ -82,6 +85,12 @@ module mdn_tb_chan_seq
       CH_PROGRAM: begin
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
           data[sector] = captured[way][sector];
+        end
+        if (event_entry.kind == mdn_tb_chan_event::KIND_GC_DATA && chan_knobs.gc_program_fails != 0) begin
+          chan_knobs.gc_program_fails--;
+          flash.program_fail_at[mdn_tb_nand::key(
+              event_entry.die, event_entry.cmd.block, event_entry.cmd.page
+          )] = 1'b1;
         end
         cpl.status = flash.program_page(event_entry.die, event_entry.cmd.block,
                                         event_entry.cmd.page, data, cycle);
