@@ -40,3 +40,6 @@ rtl/lib/mdn_axi_wr_arb.sv
 // Top level (rtl/top)
 rtl/top/mdn_recon_absent.sv
 rtl/top/mdn_ftl.sv
+
+// Rebuild (rtl/rebuild)
+-f rtl/rebuild/mdn_rebuild.f

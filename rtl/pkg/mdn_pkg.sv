@@ -611,6 +611,18 @@ package mdn_pkg;
     logic              lost;
   } reloc_done_t;
 
+  // Rebuild queue, jobs in flight and status
+  localparam int unsigned RebuildJobs = 2;
+  localparam int unsigned RebuildQueueDepth = 4;
+  localparam int unsigned RebuildQueueW = $clog2(RebuildQueueDepth + 1);
+
+  typedef struct packed {
+    logic                     busy;
+    logic [DieW-1:0]          die;
+    logic [RebuildQueueW-1:0] queued;
+    logic [7:0]               done_count;
+  } rebuild_status_t;
+
   // One relocated unit handed to the GC stream
   typedef struct packed {
     logic [LbaW-1:0]    lba;
