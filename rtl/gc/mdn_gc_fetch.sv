@@ -116,6 +116,7 @@ module mdn_gc_fetch
   logic credit_valid_q;
   logic [ValidCountW-1:0] credit_q;
   logic walk_started_q;
+  logic filter_miss_q;
 
   // Summary slots
   sum_state_e sum_state_q[NumSumSlots];
@@ -168,6 +169,7 @@ module mdn_gc_fetch
   gc_pos_t data_pos;
   logic walk_setup;
   logic walk_cmd;
+  logic filter_member;
 
   logic rec_beat_take;
   logic rec_beat_error;
@@ -219,9 +221,19 @@ module mdn_gc_fetch
   assign rec_beat_error = dram_r_i.resp[1];
   assign axi_err_dram = rec_beat_take && dram_r_i.last && (rec_err_q || rec_beat_error);
 
+  // Look up the filtered die in the member mask
+  always_comb begin
+    filter_member = 1'b0;
+    for (int die = 0; die < NumDies; die++) begin
+      if (job_q.job.die_filter == DieW'(die)) begin
+        filter_member = member_q[die];
+      end
+    end
+  end
+
   assign walk_setup = (state_q == FJ_OPEN) && job_room_i;
   assign walk_cmd = (state_q == FJ_SETUP) && !walk_started_q && sum_walk_done && data_walk_done &&
-      !data_walk_no_data && (data_pages_q != '0);
+      !data_walk_no_data && (data_pages_q != '0) && !filter_miss_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +252,7 @@ module mdn_gc_fetch
       credit_valid_q <= 1'b0;
       credit_q <= '0;
       walk_started_q <= 1'b0;
+      filter_miss_q <= 1'b0;
     end else begin
       credit_valid_q <= 1'b0;
       unique case (state_q)
@@ -288,6 +301,8 @@ module mdn_gc_fetch
 
         FJ_OPEN: begin
           sum_pages_q <= (data_pages_q + PageSeqW'(BeatsPerSummary - 1)) >> $clog2(BeatsPerSummary);
+          // A job whose filtered die is not a member reads no summary page
+          filter_miss_q <= job_q.job.die_filter_en && !filter_member;
           if (job_room_i) begin
             state_q <= FJ_SETUP;
             slot_q <= job_slot_i;
@@ -302,7 +317,7 @@ module mdn_gc_fetch
             walk_started_q <= 1'b1;
             state_q <= FJ_STREAM;
           end else if (sum_walk_done && data_walk_done &&
-                       (data_walk_no_data || (data_pages_q == '0))) begin
+                       (data_walk_no_data || (data_pages_q == '0) || filter_miss_q)) begin
             state_q <= FJ_END;
           end
         end

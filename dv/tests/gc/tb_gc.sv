@@ -268,6 +268,14 @@ module tb;
   int lost_logged;
   int units_total;
 
+  // Rebuild job under way in the rebuild phase
+  bit rb_active;
+  int rb_sb;
+  int rb_die;
+  int rd_seen;
+  int buf_seen;
+  int map_seen;
+
   function automatic longint unsigned p2l_key(input int sb, input int seq, input int sector);
     p2l_key = (longint'(sb) << 24) | (longint'(seq) << 2) | longint'(sector);
   endfunction
@@ -695,6 +703,7 @@ module tb;
     end else begin
       if (buf_ar_valid && buf_ar_ready) begin
         int unsigned handle;
+        buf_seen++;
         handle = (buf_ar.addr - BufferBase) >> UnitShift;
         if (buf_ar.len != 15 || buf_ar.addr[7:0] != 0) fail("buffer burst not 16 aligned beats");
         if (!buf_kind.exists(handle) || buf_kind[handle] != BK_SUMMARY) begin
@@ -748,6 +757,7 @@ module tb;
       map_q.delete();
     end else begin
       if (map_req_valid && map_req_ready) begin
+        map_seen++;
         if (map_req.op != MAP_LOOKUP || map_req.src != MSRC_GC) fail("map request not a GC lookup");
         if (map_req.lba == L2pUnmapped) fail("lookup of an unmapped summary entry");
         map_q.push_back('{due: cycle + 2 + $urandom % (measure ? 4 : 60), req: map_req});
@@ -828,7 +838,14 @@ module tb;
         int sb;
         sb = rd.addr.block;
         if (rd.src != RSRC_GC) fail("address read not from GC");
-        if (!sb_victim[sb]) fail($sformatf("address read of superblock %0d, not a victim", sb));
+        rd_seen++;
+        if (rb_active && sb == rb_sb) begin
+          if (!rd.ctx[RdCtxW-1] && int'(rd.addr.die) != rb_die) begin
+            fail($sformatf("rebuild read of die %0d, the filter is %0d", rd.addr.die, rb_die));
+          end
+        end else if (!sb_victim[sb]) begin
+          fail($sformatf("address read of superblock %0d, not a victim", sb));
+        end
         if (rd.ctx[RdCtxW-1]) begin
           if (rd.addr.page != PageW'(rec_sum_row[sb]) || rd.sector_mask != 4'hf) begin
             fail($sformatf("summary read at row %0d of %0d", rd.addr.page, sb));
@@ -967,7 +984,11 @@ module tb;
         int sb;
         sb = unit.source.block;
         units_total++;
-        if (!sb_victim[sb]) fail($sformatf("unit from superblock %0d, not a victim", sb));
+        if (rb_active && sb == rb_sb) begin
+          if (int'(unit.source.die) != rb_die) fail("rebuild unit from another die");
+        end else if (!sb_victim[sb]) begin
+          fail($sformatf("unit from superblock %0d, not a victim", sb));
+        end
         if (relocated.exists(unit.source))
           fail($sformatf("source %h relocated twice", unit.source));
         relocated[unit.source] = 1'b1;
@@ -1214,6 +1235,10 @@ module tb;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && job_done_valid && job_done_ready && !rb_active) fail("job end without a job");
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs in reset
   // ---------------------------------------------------------------------------
@@ -1291,6 +1316,111 @@ module tb;
     normals = 0;
   endtask
 
+  // Closed superblock that no victim pass will take, filled afresh
+  function automatic int rebuild_target();
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (table_q[sb].state == SB_CLOSED && !sb_victim[sb]) return sb;
+    end
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (table_q[sb].state == SB_FREE) begin
+        populate(sb);
+        table_q[sb].refresh = 1'b0;
+        return sb;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send one rebuild job and wait for its end; a die outside the member mask reads nothing
+  task automatic rebuild_job(input int sb, input int die);
+    bit member;
+    int reads;
+    int bursts;
+    int lookups;
+    longint unsigned start;
+    logic [EntryW-1:0] expect_src[$];
+    member = (die < NumDies) && rec_member[sb][die];
+    for (int seq = 0; seq < rec_pages[sb]; seq++) begin
+      if (pos_die[sb][seq%pos_count[sb]] == die) begin
+        for (int sector = 0; sector < SectorsPerPage; sector++) begin
+          logic [  LbaW-1:0] lba;
+          logic [EntryW-1:0] src;
+          lba = p2l[p2l_key(sb, seq, sector)];
+          src = source_of(sb, seq, sector);
+          if (lba != L2pUnmapped && l2p.exists(lba) && l2p[lba] == src) expect_src.push_back(src);
+        end
+      end
+    end
+    $display("rebuild job: superblock %0d die %0d, member %0d, %0d valid sectors", sb, die, member,
+             expect_src.size());
+    rb_active = 1'b1;
+    rb_sb = sb;
+    rb_die = die;
+    reads = rd_seen;
+    bursts = buf_seen;
+    lookups = map_seen;
+    start = cycle;
+    @(negedge clk);
+    job_valid = 1'b1;
+    job = '{
+        kind: JOB_REBUILD,
+        sb: BlockW'(sb),
+        row_first: '0,
+        row_last: PageW'(PagesPerBlock - 1),
+        die_filter_en: 1'b1,
+        die_filter: DieW'(die)
+    };
+    do @(posedge clk); while (!job_ready);
+    @(negedge clk);
+    job_valid = 1'b0;
+    while (!(job_done_valid && job_done_ready) && cycle < start + 200000) @(posedge clk);
+    if (!job_done_valid) fail($sformatf("rebuild job of %0d never ended", sb));
+    else if (job_done.kind != JOB_REBUILD || int'(job_done.sb) != sb) begin
+      fail($sformatf("job end for superblock %0d kind %0d", job_done.sb, job_done.kind));
+    end
+    if (!member) begin
+      if (rd_seen != reads || buf_seen != bursts || map_seen != lookups) begin
+        fail($sformatf(
+             "job for a die outside the members read %0d pages, %0d bursts, %0d lookups",
+             rd_seen - reads,
+             buf_seen - bursts,
+             map_seen - lookups
+             ));
+      end
+      if (cycle - start > 400)
+        fail($sformatf("job for a die outside the members took %0d cycles", cycle - start));
+    end
+    foreach (expect_src[i]) begin
+      if (!relocated.exists(expect_src[i])) fail($sformatf("source %h not rebuilt", expect_src[i]));
+    end
+    @(negedge clk);
+    rb_active = 1'b0;
+    $display("rebuild job ended after %0d cycles", cycle - start);
+  endtask
+
+  task automatic rebuild_phase();
+    for (int sb = 0; sb < NumBlocks; sb++) table_q[sb].refresh = 1'b0;
+    repeat (4) begin
+      int sb;
+      int die;
+      bit [NumDies-1:0] outside;
+      sb = rebuild_target();
+      if (sb < 0) begin
+        fail("no closed superblock for the rebuild phase");
+        return;
+      end
+      outside = ~rec_member[sb];
+      die = -1;
+      if (NumDies < 256) die = NumDies + $urandom % (256 - NumDies);
+      if (outside != '0 && (die < 0 || chance(70))) begin
+        do die = $urandom % NumDies; while (!outside[die]);
+      end
+      if (die >= 0) rebuild_job(sb, die);
+      do die = $urandom % NumDies; while (!rec_member[sb][die]);
+      rebuild_job(sb, die);
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1363,6 +1493,7 @@ module tb;
     cfg.gc_start = '0;
     wait (idle || cycle > limit);
     repeat (3000) @(posedge clk);
+    if ($test$plusargs("rebuild")) rebuild_phase();
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
     end
