@@ -11,8 +11,8 @@ the prefix ``MDN_``.
 The configuration registers (``CAPACITY`` up to ``GC_START``, and ``WL_RATIO``) can be
 written only while ``CTRL.ENABLE`` is 0. A write to one of them while
 ``CTRL.ENABLE`` is 1 is ignored and answered with ``pslverr``. ``CTRL``,
-``COMMAND``, ``INT_STATUS``, ``INT_ENABLE``, ``ERR_LOG_POP`` and the ``DIE_*``
-registers can be written at any time. The units see ``enable`` as
+``COMMAND``, ``INT_STATUS``, ``INT_ENABLE``, ``ERR_LOG_POP``, the ``DIE_*``
+registers and ``REBUILD_CHECKPOINT`` can be written at any time. The units see ``enable`` as
 ``CTRL.ENABLE`` and ``STATUS.TABLE_READY`` together, so the command port stays
 closed until the superblock table has been initialized or loaded.
 
@@ -123,7 +123,10 @@ Offset Register    Access Reset Bits  Field          Set by
                                 2     TABLE_DONE     The end of a table command
                                 3     CLEAN_DONE     The end of a map-cache clean
                                 4     LOG_OVERFLOW   An entry dropped because the log was full
-0x088  INT_ENABLE  RW     0     4:0   (as above)     Enables the matching status bit
+                                5     REBUILD_DONE   The end of a die's rebuild
+                                6     SECOND_FAILURE A failed die entering the rebuild queue
+                                                     while another die is rebuilt or queued
+0x088  INT_ENABLE  RW     0     6:0   (as above)     Enables the matching status bit
 ====== =========== ====== ===== ===== ============== ==========================================
 
 The interrupt output is a level, high while any bit is set in both
@@ -172,6 +175,30 @@ Offset Register     Access Reset Bits   Field                Meaning
 
 ``DIE_STATUS`` reads zero when ``DIE_SELECT`` names a die that the build does
 not have.
+
+Rebuild
+~~~~~~~
+
+====== ================== ====== ===== ====== ============ ==========================================
+Offset Register           Access Reset Bits   Field        Meaning
+====== ================== ====== ===== ====== ============ ==========================================
+0x0B0  REBUILD_STATUS     RO     0     0      BUSY         A die is being rebuilt
+                                       15:8   DIE          Die being rebuilt, or the last one
+                                       18:16  QUEUED       Failed dies waiting in the queue (0 to 4)
+                                       31:24  DONE_COUNT   Dies rebuilt since reset, wrapping
+0x0B4  REBUILD_CHECKPOINT RW     0     12:0                First superblock whose rebuild job has not
+                                                           finished (see below)
+0x0B8  REBUILD_PROGRESS   RO     0     12:0                Superblock the walk is at
+====== ================== ====== ===== ====== ============ ==========================================
+
+``REBUILD_CHECKPOINT`` reads the rebuild unit's checkpoint. While
+``REBUILD_STATUS.BUSY`` is 0 a write sets the superblock at which the next
+rebuild starts its walk. A write while ``BUSY`` is 1 is ignored, and the
+register is answered without an error either way. The checkpoint returns to
+zero when a die's rebuild ends, so the next die starts from superblock 0.
+To resume a rebuild after a reset, declare the die failed again and write
+the saved checkpoint before you set ``CTRL.ENABLE``. ``REBUILD_PROGRESS``
+reads the number of superblocks once a walk has passed the last one.
 
 Event counters
 ~~~~~~~~~~~~~~

@@ -46,6 +46,15 @@ module mdn_regs
     input logic            pad_ready_i,
     input logic            idle_i,
 
+    // Rebuild
+    input  rebuild_status_t            rebuild_status_i,
+    input  logic            [BlockW:0] rebuild_ckpt_i,
+    input  logic            [BlockW:0] rebuild_progress_i,
+    output logic                       rebuild_ckpt_wr_valid_o,
+    output logic            [BlockW:0] rebuild_ckpt_wr_o,
+    input  logic                       rebuild_done_evt_i,
+    input  logic                       rebuild_second_evt_i,
+
     // Event counters
     input logic evt_host_cmd_i,
     input logic evt_map_lookup_i,
@@ -106,6 +115,9 @@ module mdn_regs
   localparam logic [ApbAddrW-1:0] AddrDieSelect = 12'h0A0;
   localparam logic [ApbAddrW-1:0] AddrDieStatus = 12'h0A4;
   localparam logic [ApbAddrW-1:0] AddrDieCommand = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] AddrRebuildStatus = 12'h0B0;
+  localparam logic [ApbAddrW-1:0] AddrRebuildCheckpoint = 12'h0B4;
+  localparam logic [ApbAddrW-1:0] AddrRebuildProgress = 12'h0B8;
   localparam logic [ApbAddrW-1:0] AddrCounterFirst = 12'h0C0;
   localparam logic [ApbAddrW-1:0] AddrCounterLast = 12'h0DC;
 
@@ -125,7 +137,9 @@ module mdn_regs
   localparam int unsigned IntTableDone = 2;
   localparam int unsigned IntCleanDone = 3;
   localparam int unsigned IntLogOverflow = 4;
-  localparam int unsigned NumInts = 5;
+  localparam int unsigned IntRebuildDone = 5;
+  localparam int unsigned IntSecondFailure = 6;
+  localparam int unsigned NumInts = 7;
 
   localparam int unsigned NumCounters = 8;
   localparam int unsigned LogDepth = 16;
@@ -173,6 +187,8 @@ module mdn_regs
   logic die_declare_valid_q;
   logic die_clear_valid_q;
   logic [DieW-1:0] die_select_q;
+  logic ckpt_wr_valid_q;
+  logic [BlockW:0] ckpt_wr_q;
 
   // Interrupts
   logic [NumInts-1:0] int_status_q;
@@ -220,7 +236,8 @@ module mdn_regs
       AddrWlRatio:
       cfg_reg = 1'b1;
       AddrFreeCount, AddrIntStatus, AddrIntEnable, AddrErrLogHead, AddrErrLogInfo,
-      AddrErrLogPop, AddrErrLogCount, AddrDieSelect, AddrDieStatus, AddrDieCommand:
+      AddrErrLogPop, AddrErrLogCount, AddrDieSelect, AddrDieStatus, AddrDieCommand,
+      AddrRebuildStatus, AddrRebuildCheckpoint, AddrRebuildProgress:
       ;
       default: begin
         mapped = (addr >= AddrCounterFirst) && (addr <= AddrCounterLast) && (addr[1:0] == 2'b00);
@@ -331,11 +348,14 @@ module mdn_regs
       clean_q <= 1'b0;
       die_declare_valid_q <= 1'b0;
       die_clear_valid_q <= 1'b0;
+      ckpt_wr_valid_q <= 1'b0;
+      ckpt_wr_q <= '0;
     end else begin
       table_cmd_valid_q <= 1'b0;
       clean_q <= 1'b0;
       die_declare_valid_q <= 1'b0;
       die_clear_valid_q <= 1'b0;
+      ckpt_wr_valid_q <= 1'b0;
       if (wr_ok && (addr == AddrCommand)) begin
         if ((pwdata_i[2:0] != '0) && !table_busy_i && !table_cmd_valid_q) begin
           table_cmd_valid_q <= 1'b1;
@@ -349,6 +369,10 @@ module mdn_regs
         die_declare_valid_q <= pwdata_i[0];
         die_clear_valid_q   <= pwdata_i[1];
       end
+      if (wr_ok && (addr == AddrRebuildCheckpoint)) begin
+        ckpt_wr_valid_q <= 1'b1;
+        ckpt_wr_q <= pwdata_i[BlockW:0];
+      end
     end
   end
 
@@ -360,6 +384,8 @@ module mdn_regs
   assign die_clear_valid_o = die_clear_valid_q;
   assign die_clear_o = die_select_q;
   assign die_sel_o = die_select_q;
+  assign rebuild_ckpt_wr_valid_o = ckpt_wr_valid_q;
+  assign rebuild_ckpt_wr_o = ckpt_wr_q;
 
   // Pick one error source a cycle round-robin
   for (genvar src = 0; src < NumErrSrcs; src++) begin : gen_err_req
@@ -425,10 +451,12 @@ module mdn_regs
   end
 
   assign int_set[IntErrorLogged] = err_take && log_push_ready;
-  assign int_set[IntDieFailed]   = die_fail_evt_i;
-  assign int_set[IntTableDone]   = table_done_i;
-  assign int_set[IntCleanDone]   = clean_busy_q && !clean_busy_i;
+  assign int_set[IntDieFailed] = die_fail_evt_i;
+  assign int_set[IntTableDone] = table_done_i;
+  assign int_set[IntCleanDone] = clean_busy_q && !clean_busy_i;
   assign int_set[IntLogOverflow] = log_overflow;
+  assign int_set[IntRebuildDone] = rebuild_done_evt_i;
+  assign int_set[IntSecondFailure] = rebuild_second_evt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,6 +557,18 @@ module mdn_regs
           };
         end
       end
+      AddrRebuildStatus: begin
+        rdata = {
+          rebuild_status_i.done_count,
+          5'd0,
+          rebuild_status_i.queued,
+          rebuild_status_i.die,
+          7'd0,
+          rebuild_status_i.busy
+        };
+      end
+      AddrRebuildCheckpoint: rdata = ApbDataW'(rebuild_ckpt_i);
+      AddrRebuildProgress: rdata = ApbDataW'(rebuild_progress_i);
       AddrCommand, AddrErrLogPop, AddrDieCommand: rdata = '0;
       default: begin
         if (mapped) begin

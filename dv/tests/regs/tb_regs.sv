@@ -70,8 +70,8 @@ module tb;
     add("WL_THRESHOLD", 'h078, ACC_RW, 1000, 32'h3FFF, 1);
     add("GC_START", 'h07C, ACC_RW, 8, 32'h1FFF, 1);
     add("FREE_COUNT", 'h080, ACC_RO, 0, '0, 0);
-    add("INT_STATUS", 'h084, ACC_W1C, 0, 32'h1F, 0);
-    add("INT_ENABLE", 'h088, ACC_RW, 0, 32'h1F, 0);
+    add("INT_STATUS", 'h084, ACC_W1C, 0, 32'h7F, 0);
+    add("INT_ENABLE", 'h088, ACC_RW, 0, 32'h7F, 0);
     add("WL_RATIO", 'h08C, ACC_RW, 4, 32'hFF, 1);
     add("ERR_LOG_HEAD", 'h090, ACC_RO, 0, '0, 0);
     add("ERR_LOG_INFO", 'h094, ACC_RO, 0, '0, 0);
@@ -80,6 +80,9 @@ module tb;
     add("DIE_SELECT", 'h0A0, ACC_RW, 0, 32'hFF, 0);
     add("DIE_STATUS", 'h0A4, ACC_RO, 0, '0, 0);
     add("DIE_COMMAND", 'h0A8, ACC_WO, 0, '0, 0);
+    add("REBUILD_STATUS", 'h0B0, ACC_RO, 0, '0, 0);
+    add("REBUILD_CHECKPOINT", 'h0B4, ACC_RW, 0, 32'h1FFF, 0);
+    add("REBUILD_PROGRESS", 'h0B8, ACC_RO, 0, '0, 0);
     add("HOST_COMMANDS", 'h0C0, ACC_RO, 0, '0, 0);
     add("MAP_LOOKUPS", 'h0C4, ACC_RO, 0, '0, 0);
     add("MAP_MISSES", 'h0C8, ACC_RO, 0, '0, 0);
@@ -134,83 +137,97 @@ module tb;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic       [ApbAddrW-1:0] paddr;
-  logic       [ApbDataW-1:0] pwdata;
-  logic       [ApbDataW-1:0] prdata;
-  logic                      pready;
-  logic                      pslverr;
-  cfg_t                      cfg;
-  logic                      table_cmd_valid;
-  table_cmd_e                table_cmd;
-  logic                      table_busy;
-  logic                      table_ready;
-  logic                      table_done;
-  logic                      clean;
-  logic                      clean_busy;
-  logic                      die_declare_valid;
-  logic       [    DieW-1:0] die_declare;
-  logic                      die_clear_valid;
-  logic       [    DieW-1:0] die_clear;
-  logic       [    DieW-1:0] die_sel;
-  logic       [ NumDies-1:0] die_failed_mask;
-  logic       [ NumDies-1:0] die_excl_mask;
-  logic       [         7:0] die_fail_count;
-  logic                      die_fail_evt;
-  logic       [    BlockW:0] free_count;
-  logic                      pad_ready;
-  logic                      idle;
-  logic       [         7:0] evt;
-  logic                      err_valid         [NumErrSrcs];
-  logic                      err_ready         [NumErrSrcs];
-  err_entry_t                err               [NumErrSrcs];
-  logic                      irq;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic            [ApbAddrW-1:0] paddr;
+  logic            [ApbDataW-1:0] pwdata;
+  logic            [ApbDataW-1:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+  cfg_t                           cfg;
+  logic                           table_cmd_valid;
+  table_cmd_e                     table_cmd;
+  logic                           table_busy;
+  logic                           table_ready;
+  logic                           table_done;
+  logic                           clean;
+  logic                           clean_busy;
+  logic                           die_declare_valid;
+  logic            [    DieW-1:0] die_declare;
+  logic                           die_clear_valid;
+  logic            [    DieW-1:0] die_clear;
+  logic            [    DieW-1:0] die_sel;
+  logic            [ NumDies-1:0] die_failed_mask;
+  logic            [ NumDies-1:0] die_excl_mask;
+  logic            [         7:0] die_fail_count;
+  logic                           die_fail_evt;
+  logic            [    BlockW:0] free_count;
+  logic                           pad_ready;
+  logic                           idle;
+  logic            [         7:0] evt;
+  rebuild_status_t                rebuild_status;
+  logic            [    BlockW:0] rebuild_ckpt;
+  logic            [    BlockW:0] rebuild_progress;
+  logic                           rebuild_ckpt_wr_valid;
+  logic            [    BlockW:0] rebuild_ckpt_wr;
+  logic                           rebuild_done_evt;
+  logic                           rebuild_second_evt;
+  logic                           err_valid             [NumErrSrcs];
+  logic                           err_ready             [NumErrSrcs];
+  err_entry_t                     err                   [NumErrSrcs];
+  logic                           irq;
 
   mdn_regs dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .prdata_o           (prdata),
-      .pready_o           (pready),
-      .pslverr_o          (pslverr),
-      .cfg_o              (cfg),
-      .table_cmd_valid_o  (table_cmd_valid),
-      .table_cmd_o        (table_cmd),
-      .table_busy_i       (table_busy),
-      .table_ready_i      (table_ready),
-      .table_done_i       (table_done),
-      .clean_o            (clean),
-      .clean_busy_i       (clean_busy),
-      .die_declare_valid_o(die_declare_valid),
-      .die_declare_o      (die_declare),
-      .die_clear_valid_o  (die_clear_valid),
-      .die_clear_o        (die_clear),
-      .die_sel_o          (die_sel),
-      .die_failed_mask_i  (die_failed_mask),
-      .die_excl_mask_i    (die_excl_mask),
-      .die_fail_count_i   (die_fail_count),
-      .die_fail_evt_i     (die_fail_evt),
-      .free_count_i       (free_count),
-      .pad_ready_i        (pad_ready),
-      .idle_i             (idle),
-      .evt_host_cmd_i     (evt[0]),
-      .evt_map_lookup_i   (evt[1]),
-      .evt_map_miss_i     (evt[2]),
-      .evt_nand_read_i    (evt[3]),
-      .evt_nand_program_i (evt[4]),
-      .evt_nand_erase_i   (evt[5]),
-      .evt_stripe_close_i (evt[6]),
-      .evt_pad_page_i     (evt[7]),
-      .err_valid_i        (err_valid),
-      .err_ready_o        (err_ready),
-      .err_i              (err),
-      .irq_o              (irq)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .psel_i                 (psel),
+      .penable_i              (penable),
+      .pwrite_i               (pwrite),
+      .paddr_i                (paddr),
+      .pwdata_i               (pwdata),
+      .prdata_o               (prdata),
+      .pready_o               (pready),
+      .pslverr_o              (pslverr),
+      .cfg_o                  (cfg),
+      .table_cmd_valid_o      (table_cmd_valid),
+      .table_cmd_o            (table_cmd),
+      .table_busy_i           (table_busy),
+      .table_ready_i          (table_ready),
+      .table_done_i           (table_done),
+      .clean_o                (clean),
+      .clean_busy_i           (clean_busy),
+      .die_declare_valid_o    (die_declare_valid),
+      .die_declare_o          (die_declare),
+      .die_clear_valid_o      (die_clear_valid),
+      .die_clear_o            (die_clear),
+      .die_sel_o              (die_sel),
+      .die_failed_mask_i      (die_failed_mask),
+      .die_excl_mask_i        (die_excl_mask),
+      .die_fail_count_i       (die_fail_count),
+      .die_fail_evt_i         (die_fail_evt),
+      .free_count_i           (free_count),
+      .pad_ready_i            (pad_ready),
+      .idle_i                 (idle),
+      .rebuild_status_i       (rebuild_status),
+      .rebuild_ckpt_i         (rebuild_ckpt),
+      .rebuild_progress_i     (rebuild_progress),
+      .rebuild_ckpt_wr_valid_o(rebuild_ckpt_wr_valid),
+      .rebuild_ckpt_wr_o      (rebuild_ckpt_wr),
+      .rebuild_done_evt_i     (rebuild_done_evt),
+      .rebuild_second_evt_i   (rebuild_second_evt),
+      .evt_host_cmd_i         (evt[0]),
+      .evt_map_lookup_i       (evt[1]),
+      .evt_map_miss_i         (evt[2]),
+      .evt_nand_read_i        (evt[3]),
+      .evt_nand_program_i     (evt[4]),
+      .evt_nand_erase_i       (evt[5]),
+      .evt_stripe_close_i     (evt[6]),
+      .evt_pad_page_i         (evt[7]),
+      .err_valid_i            (err_valid),
+      .err_ready_o            (err_ready),
+      .err_i                  (err),
+      .irq_o                  (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -218,7 +235,7 @@ module tb;
   // ---------------------------------------------------------------------------
 
   logic [31:0] model_value[int];
-  logic [4:0] model_int_status;
+  logic [6:0] model_int_status;
   logic [31:0] model_counter[8];
   err_entry_t model_log[$];
   int model_overflow;
@@ -227,6 +244,8 @@ module tb;
   int clean_seen;
   int declare_seen;
   int clear_seen;
+  int ckpt_seen;
+  logic [BlockW:0] last_ckpt;
   table_cmd_e last_cmd;
   logic [DieW-1:0] last_declare;
   logic [DieW-1:0] last_clear;
@@ -265,6 +284,15 @@ module tb;
       };
       'h018, 'h098, 'h0A8: value = '0;
       'h080: value = 32'(free_count);
+      'h0B0: begin
+        value = '0;
+        value[0] = rebuild_status.busy;
+        value[15:8] = rebuild_status.die;
+        value[18:16] = rebuild_status.queued;
+        value[31:24] = rebuild_status.done_count;
+      end
+      'h0B4: value = 32'(rebuild_ckpt);
+      'h0B8: value = 32'(rebuild_progress);
       'h084: value = 32'(model_int_status);
       'h090:
       value = (model_log.size() > 0) ? {1'b1, 23'd0, model_log[0].src, model_log[0].code} : '0;
@@ -392,6 +420,8 @@ module tb;
     if (!rst_n) begin
       for (int src = 0; src < NumErrSrcs; src++) err_valid[src] <= 1'b0;
       evt <= '0;
+      rebuild_done_evt <= 1'b0;
+      rebuild_second_evt <= 1'b0;
       die_fail_evt <= 1'b0;
       table_done <= 1'b0;
       clean_prev = 1'b0;
@@ -399,7 +429,7 @@ module tb;
       int grant;
       int held;
       bit apb_wr;
-      logic [4:0] set;
+      logic [6:0] set;
       apb_wr = psel && penable && pwrite;
       grant  = expected_grant();
       for (int src = 0; src < NumErrSrcs; src++) begin
@@ -424,9 +454,11 @@ module tb;
       set[1] = die_fail_evt;
       set[2] = table_done;
       set[3] = clean_prev && !clean_busy;
+      set[5] = rebuild_done_evt;
+      set[6] = rebuild_second_evt;
       clean_prev = clean_busy;
       if (apb_wr && (paddr == 'h084)) begin
-        model_int_status = (model_int_status & ~pwdata[4:0]) | set;
+        model_int_status = (model_int_status & ~pwdata[6:0]) | set;
       end else begin
         model_int_status = model_int_status | set;
       end
@@ -445,6 +477,8 @@ module tb;
         end
       end
       evt <= events_on ? 8'($urandom) : '0;
+      rebuild_done_evt <= events_on && ($urandom_range(19) == 0);
+      rebuild_second_evt <= events_on && ($urandom_range(19) == 0);
       die_fail_evt <= (events_on && ($urandom_range(99) == 0)) || hold_die_evt;
       table_done <= events_on && ($urandom_range(99) == 0);
     end
@@ -466,13 +500,17 @@ module tb;
         clear_seen++;
         last_clear = die_clear;
       end
+      if (rebuild_ckpt_wr_valid) begin
+        ckpt_seen++;
+        last_ckpt = rebuild_ckpt_wr;
+      end
     end
   end
 
   task automatic check_irq(input string what);
     logic expect_irq;
     @(negedge clk);
-    expect_irq = |(model_int_status & model_value['h088][4:0]);
+    expect_irq = |(model_int_status & model_value['h088][6:0]);
     if (irq !== expect_irq) fail($sformatf("%s: irq %0d, expected %0d", what, irq, expect_irq));
   endtask
 
@@ -532,6 +570,9 @@ module tb;
     free_count <= (BlockW + 1)'($urandom_range(NumBlocks));
     pad_ready <= 1'($urandom);
     idle <= 1'($urandom);
+    rebuild_status <= rebuild_status_t'($urandom);
+    rebuild_ckpt <= (BlockW + 1)'($urandom);
+    rebuild_progress <= (BlockW + 1)'($urandom);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -551,6 +592,7 @@ module tb;
     clean_seen = 0;
     declare_seen = 0;
     clear_seen = 0;
+    ckpt_seen = 0;
     events_on = 1'b0;
     hold_die_evt = 1'b0;
     err_rate = 0;
@@ -570,6 +612,9 @@ module tb;
     free_count = '0;
     pad_ready = 1'b0;
     idle = 1'b0;
+    rebuild_status = '0;
+    rebuild_ckpt = '0;
+    rebuild_progress = '0;
     $display("regs test: %0d registers, first draw %0d", regs.size(), $urandom_range(9999));
 
     // Read ID with its access phase in the first cycle after reset ends
@@ -680,16 +725,40 @@ module tb;
     end
     if ((declare_seen != 8) || (clear_seen != 8)) fail("die command pulses missing");
 
+    $display("[%0d] rebuild checkpoint writes reach the unit", cycle);
+    begin
+      int pulses_before;
+      pulses_before = ckpt_seen;
+      for (int index = 0; index < 6; index++) begin
+        logic [31:0] value;
+        value = $urandom;
+        write_check('h0B4, value);
+        repeat (2) @(posedge clk);
+        if ((ckpt_seen != pulses_before + index + 1) || (last_ckpt !== value[BlockW:0])) begin
+          fail($sformatf(
+               "checkpoint write %08h: %0d pulses, value %0h",
+               value,
+               ckpt_seen - pulses_before,
+               last_ckpt
+               ));
+        end
+      end
+      write_check('h0B0, $urandom);
+      write_check('h0B8, $urandom);
+      repeat (2) @(posedge clk);
+      if (ckpt_seen != pulses_before + 6) fail("checkpoint pulse from another register");
+    end
+
     $display("[%0d] a cause in the same cycle as its clear", cycle);
-    write_check('h088, 32'h1F);
-    write_check('h084, 32'h1F);
+    write_check('h088, 32'h7F);
+    write_check('h084, 32'h7F);
     // Raise DIE_FAILED exactly at the edge that clears it
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b1;
     paddr = 'h084;
-    pwdata = 32'h1F;
+    pwdata = 32'h7F;
     hold_die_evt = 1'b1;
     @(negedge clk);
     penable = 1'b1;
@@ -697,12 +766,12 @@ module tb;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    if (model_int_status != 5'b00010) begin
+    if (model_int_status != 7'b0000010) begin
       fail($sformatf("model INT_STATUS %05b after a clear that met a cause", model_int_status));
     end
     read_check('h084);
     check_irq("cause met by a clear");
-    write_check('h084, 32'h1F);
+    write_check('h084, 32'h7F);
     read_check('h084);
     check_irq("cleared");
 
