@@ -92,7 +92,7 @@ module mdn_rebuild_queue
       end
       pend_q <= (pend_q | PendW'(rise)) & ~take_mask;
       group_q <= (group_q == LastGroup) ? '0 : group_q + 1'b1;
-      evt_second_q <= push && (busy_i || (count_o != '0));
+      evt_second_q <= (rise != '0) && (busy_i || (count_o != '0) || (pend_q != '0));
     end
   end
 
