@@ -1,0 +1,552 @@
+// Rebuild unit testbench
+
+module tb;
+  import mdn_pkg::*;
+
+  localparam int unsigned Spread = 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and knobs
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned limit;
+  int errors;
+  int bp;
+  int job_delay;
+  int rounds;
+  bit mode_reset;
+  bit test_done;
+
+  initial begin
+    rst_n = 1'b1;
+    clk   = 1'b0;
+    #1 rst_n = 1'b0;
+    #3;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    chance = ($urandom % 100) < pct;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic [NumDies-1:0] failed_mask;
+  logic close_valid;
+  logic close_ready;
+  logic [DieW-1:0] close_die;
+  logic scan_valid;
+  sb_scan_beat_t scan;
+  logic job_valid;
+  logic job_ready;
+  reloc_job_t job;
+  logic done_valid;
+  logic done_ready;
+  reloc_done_t done;
+  logic ckpt_wr_valid;
+  logic [BlockW:0] ckpt_wr;
+  logic [BlockW:0] ckpt;
+  logic [BlockW:0] progress;
+  rebuild_status_t status;
+  logic idle;
+  logic evt_done;
+  logic evt_second;
+
+  mdn_rebuild dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .die_failed_mask_i(failed_mask),
+      .close_req_valid_o(close_valid),
+      .close_req_ready_i(close_ready),
+      .close_req_die_o  (close_die),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .job_valid_o      (job_valid),
+      .job_ready_i      (job_ready),
+      .job_o            (job),
+      .job_done_valid_i (done_valid),
+      .job_done_ready_o (done_ready),
+      .job_done_i       (done),
+      .ckpt_wr_valid_i  (ckpt_wr_valid),
+      .ckpt_wr_i        (ckpt_wr),
+      .ckpt_o           (ckpt),
+      .progress_o       (progress),
+      .status_o         (status),
+      .idle_o           (idle),
+      .evt_done_o       (evt_done),
+      .evt_second_o     (evt_second)
+  );
+
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > limit) begin
+      $error("watchdog after %0d cycles: progress %0d checkpoint %0d busy %0d", cycle, progress,
+             ckpt, status.busy);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock table and its scan
+  // ---------------------------------------------------------------------------
+
+  sb_state_e st[NumBlocks];
+  int word;
+  int changes;
+  int closes_at_walk;
+
+  function automatic sb_state_e random_state();
+    int pick;
+    pick = $urandom % 100;
+    if (pick < 50) return SB_CLOSED;
+    if (pick < 65) return SB_FREE;
+    if (pick < 72) return SB_OPEN;
+    if (pick < 84) return SB_RELOCATING;
+    if (pick < 92) return SB_ERASING;
+    return SB_RETIRED;
+  endfunction
+
+  // Next state of a superblock as the other units would move it
+  function automatic sb_state_e next_state(input sb_state_e now);
+    unique case (now)
+      SB_FREE: return SB_OPEN;
+      SB_OPEN: return SB_CLOSED;
+      SB_CLOSED: return SB_RELOCATING;
+      SB_RELOCATING: return SB_ERASING;
+      SB_ERASING: return SB_FREE;
+      default: return SB_RETIRED;
+    endcase
+  endfunction
+
+  // A superblock the walk may still reach in a word it has not taken yet
+  function automatic bit far_ahead(input int sb);
+    if (!status.busy && !evt_done) return 1'b1;
+    return (sb / SbPerWord) >= (int'(progress) / SbPerWord) + Spread;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+      word = 0;
+    end else begin
+      // Move superblocks ahead of the walk, and close the one it waits at
+      if (chance(10)) begin
+        int sb;
+        sb = $urandom % NumBlocks;
+        if (far_ahead(sb)) begin
+          st[sb] = next_state(st[sb]);
+          changes++;
+        end
+      end
+      if (status.busy && int'(progress) < NumBlocks && st[progress] == SB_OPEN && chance(3)) begin
+        st[progress] = SB_CLOSED;
+        closes_at_walk++;
+      end
+
+      // Stream one word a cycle, with gaps
+      scan_valid <= 1'b0;
+      if (chance(85)) begin
+        scan_valid <= 1'b1;
+        scan.word  <= ($clog2(SbWords))'(word);
+        for (int slot = 0; slot < SbPerWord; slot++) begin
+          sb_entry_t entry;
+          int sb;
+          sb = word * SbPerWord + slot;
+          entry = sb_entry_t'({$urandom, $urandom});
+          entry.state = (sb < NumBlocks) ? st[sb] : SB_RETIRED;
+          scan.entry[slot] <= entry;
+        end
+        word = (word == SbWords - 1) ? 0 : word + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator close requests and the GC relocation engine
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int sb;
+    longint unsigned due;
+  } gc_job_t;
+
+  gc_job_t gc_q[$];
+  int in_flight[$];
+  int accepted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_ready <= 1'b0;
+      job_ready <= 1'b0;
+      done_valid <= 1'b0;
+      done <= '0;
+      gc_q.delete();
+    end else begin
+      close_ready <= chance(100 - bp);
+      job_ready   <= chance(100 - bp);
+
+      // Take jobs and end them in order after a random time
+      if (job_valid && job_ready) begin
+        gc_q.push_back('{sb: int'(job.sb), due: cycle + 2 + $urandom % job_delay});
+        accepted++;
+      end
+      if (done_valid && done_ready) done_valid <= 1'b0;
+      if ((!done_valid || done_ready) && gc_q.size() > 0 && gc_q[0].due <= cycle && chance(
+              80
+          )) begin
+        gc_job_t item;
+        item = gc_q.pop_front();
+        done_valid <= 1'b1;
+        done <= '{kind: JOB_REBUILD, sb: BlockW'(item.sb), lost: chance(10)};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference walk and checks
+  // ---------------------------------------------------------------------------
+
+  int dies_raised[$];
+  int dies_started;
+  int dies_done;
+  int cur_die;
+  int walk_start;
+  int last_job;
+  int model_ckpt;
+  bit closed_seen;
+  bit done_sb[int];
+  int jobs_total;
+  int jobs_die;
+  int second_expected;
+  int second_seen;
+  int lost_jobs;
+  logic job_valid_q;
+  logic job_taken_q;
+  logic quiesce_q;
+  logic [BlockW:0] ckpt_prev;
+  bit ckpt_prev_ok;
+
+  // Superblocks that the walk must give a job to, or wait at
+  function automatic bit needs_job(input int sb);
+    return (st[sb] == SB_CLOSED) || (st[sb] == SB_OPEN);
+  endfunction
+
+  function automatic void check_skipped(input int first, input int last, input string what);
+    for (int sb = first; sb <= last && sb < NumBlocks; sb++) begin
+      if (needs_job(sb)) begin
+        fail($sformatf("%s: superblock %0d in state %0d was passed without a job", what, sb, st[sb]
+             ));
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q  <= 1'b0;
+      job_taken_q  <= 1'b0;
+      quiesce_q    <= 1'b0;
+      ckpt_prev_ok <= 1'b0;
+    end else begin
+      job_valid_q <= job_valid;
+      job_taken_q <= job_valid && job_ready;
+      quiesce_q   <= cfg.quiesce;
+
+      // Close request at the start of each die, in the order the dies failed
+      if (close_valid && close_ready) begin
+        if (dies_started >= dies_raised.size()) fail("close request with no failed die");
+        else if (int'(close_die) != dies_raised[dies_started]) begin
+          fail($sformatf(
+               "close request for die %0d, expected %0d", close_die, dies_raised[dies_started]));
+        end
+        cur_die = close_die;
+        walk_start = model_ckpt;
+        last_job = walk_start - 1;
+        closed_seen = 1'b1;
+        jobs_die = 0;
+        dies_started++;
+        if (int'(ckpt) != model_ckpt) begin
+          fail($sformatf("walk starts with checkpoint %0d, expected %0d", ckpt, model_ckpt));
+        end
+        $display("[%0d] die %0d starts at superblock %0d", cycle, close_die, walk_start);
+      end
+
+      // Each new job is the next superblock that needs one
+      if (job_valid && (!job_valid_q || job_taken_q)) begin
+        int sb;
+        sb = job.sb;
+        jobs_total++;
+        jobs_die++;
+        if (!closed_seen) fail("job before the close request of its die");
+        if (quiesce_q) fail("job issued while quiescing");
+        if (job.kind != JOB_REBUILD || !job.die_filter_en || int'(job.die_filter) != cur_die ||
+            job.row_first != '0 || job.row_last != PageW'(PagesPerBlock - 1)) begin
+          fail($sformatf(
+               "job fields: kind %0d filter %0d/%0d rows %0d to %0d",
+               job.kind,
+               job.die_filter_en,
+               job.die_filter,
+               job.row_first,
+               job.row_last
+               ));
+        end
+        if (sb <= last_job) fail($sformatf("job for %0d after %0d", sb, last_job));
+        if (sb < walk_start) fail($sformatf("job for %0d below the start %0d", sb, walk_start));
+        if (st[sb] != SB_CLOSED) fail($sformatf("job for %0d in state %0d", sb, st[sb]));
+        check_skipped(last_job + 1, sb - 1, "walk");
+        last_job = sb;
+        in_flight.push_back(sb);
+        if (in_flight.size() > RebuildJobs) fail("more than two jobs in flight");
+      end
+
+      // Job ends retire the oldest job
+      if (done_valid && done_ready) begin
+        if (in_flight.size() == 0) fail("job end taken with no job in flight");
+        else begin
+          done_sb[in_flight.pop_front()] = 1'b1;
+          if (done.lost) lost_jobs++;
+        end
+      end
+
+      // The checkpoint never passes a job that has not ended, and only rises
+      if (status.busy) begin
+        foreach (in_flight[i]) begin
+          if (int'(ckpt) > in_flight[i]) begin
+            fail($sformatf("checkpoint %0d passes the unfinished job of %0d", ckpt, in_flight[i]));
+          end
+        end
+        if (int'(ckpt) < walk_start && closed_seen) begin
+          fail($sformatf("checkpoint %0d below the start %0d", ckpt, walk_start));
+        end
+        if (ckpt > progress)
+          fail($sformatf("checkpoint %0d ahead of the walk %0d", ckpt, progress));
+        if (ckpt_prev_ok && ckpt < ckpt_prev) fail("checkpoint went down during a rebuild");
+        ckpt_prev <= ckpt;
+        ckpt_prev_ok <= 1'b1;
+      end else begin
+        ckpt_prev_ok <= 1'b0;
+      end
+
+      // A die is done once its walk passed the last superblock and every job ended
+      if (evt_done) begin
+        dies_done++;
+        if (in_flight.size() != 0) fail("die done with jobs in flight");
+        check_skipped(last_job + 1, NumBlocks - 1, "end of walk");
+        if (int'(status.done_count) != dies_done % 256) begin
+          fail($sformatf("done count %0d, expected %0d", status.done_count, dies_done));
+        end
+        $display("[%0d] die %0d done, %0d jobs", cycle, cur_die, jobs_die);
+        model_ckpt  = 0;
+        closed_seen = 1'b0;
+      end
+      if (evt_second) second_seen++;
+    end
+  end
+
+  // Ready outputs stay low in reset and in the first cycle after it
+  logic rst_q;
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (!rst_n && (close_valid || job_valid || done_ready)) fail("an output is active in reset");
+    if (rst_n && !rst_q && done_ready) fail("job end ready in the first cycle after reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  task automatic raise_die(input int die);
+    @(negedge clk);
+    if (status.busy || status.queued != 0) second_expected++;
+    failed_mask[die] = 1'b1;
+    dies_raised.push_back(die);
+    $display("[%0d] die %0d fails", cycle, die);
+  endtask
+
+  task automatic write_ckpt(input int value);
+    @(negedge clk);
+    ckpt_wr_valid = 1'b1;
+    ckpt_wr = (BlockW + 1)'(value);
+    @(negedge clk);
+    ckpt_wr_valid = 1'b0;
+    model_ckpt = value;
+  endtask
+
+  function automatic int other_die(input int avoid_a, input int avoid_b);
+    int die;
+    do die = $urandom % NumDies; while (die == avoid_a || die == avoid_b || failed_mask[die]);
+    return die;
+  endfunction
+
+  task automatic wait_done(input int count);
+    while (dies_done < count) begin
+      @(posedge clk);
+      // Quiesce now and then; no job may start meanwhile
+      if (chance(1) && !cfg.quiesce) begin
+        @(negedge clk);
+        cfg.quiesce = 1'b1;
+        repeat (20 + $urandom % 200) @(posedge clk);
+        @(negedge clk);
+        cfg.quiesce = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic random_run();
+    int first;
+    int second;
+    int third;
+    first  = $urandom % NumDies;
+    second = other_die(first, first);
+    third  = other_die(first, second);
+
+    // Start the first die from a written checkpoint
+    write_ckpt($urandom % NumBlocks);
+    raise_die(first);
+    wait (status.busy);
+    repeat ($urandom % 50) @(posedge clk);
+    raise_die(second);
+    repeat (10 + $urandom % 30) @(posedge clk);
+    raise_die(third);
+    wait_done(3);
+    if (second_seen != second_expected) begin
+      fail($sformatf("%0d second-failure events, expected %0d", second_seen, second_expected));
+    end
+  endtask
+
+  task automatic reset_run();
+    int die;
+    int saved;
+    int target;
+    die = $urandom % NumDies;
+    raise_die(die);
+    wait (status.busy);
+
+    // Reset once some jobs have ended, keeping the checkpoint read just before
+    target = 1 + $urandom % (NumBlocks / 4);
+    while (done_sb.size() < target && dies_done == 0) @(posedge clk);
+    repeat ($urandom % 40) @(posedge clk);
+    @(negedge clk);
+    saved = ckpt;
+    $display("[%0d] reset at checkpoint %0d, walk at %0d", cycle, saved, progress);
+    for (int sb = walk_start; sb < saved; sb++) begin
+      if (st[sb] == SB_CLOSED && !done_sb.exists(sb)) begin
+        fail($sformatf("checkpoint %0d is past %0d, whose job never ended", saved, sb));
+      end
+    end
+    rst_n = 1'b0;
+    failed_mask = '0;
+    cfg.enable = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_flight.delete();
+    dies_raised.delete();
+    dies_started = 0;
+    dies_done = 0;
+    closed_seen = 1'b0;
+    model_ckpt = 0;
+
+    // Declare the die again and restore the checkpoint before enabling
+    repeat (5) @(posedge clk);
+    raise_die(die);
+    write_ckpt(saved);
+    repeat (5) @(posedge clk);
+    if (status.busy) fail("rebuild started before enable");
+    if (int'(ckpt) != saved)
+      fail($sformatf("checkpoint reads %0d after the write of %0d", ckpt, saved));
+    @(negedge clk);
+    cfg.enable = 1'b1;
+    wait_done(1);
+  endtask
+
+  // Start a round from a clean reset and a fresh table
+  task automatic new_round();
+    @(negedge clk);
+    rst_n = 1'b0;
+    failed_mask = '0;
+    cfg.enable = 1'b1;
+    cfg.quiesce = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
+    in_flight.delete();
+    dies_raised.delete();
+    done_sb.delete();
+    dies_started = 0;
+    dies_done = 0;
+    second_expected = 0;
+    second_seen = 0;
+    closed_seen = 1'b0;
+    model_ckpt = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    changes = 0;
+    closes_at_walk = 0;
+    dies_started = 0;
+    dies_done = 0;
+    jobs_total = 0;
+    accepted = 0;
+    second_expected = 0;
+    second_seen = 0;
+    lost_jobs = 0;
+    closed_seen = 1'b0;
+    model_ckpt = 0;
+    test_done = 1'b0;
+    if (!$value$plusargs("bp=%d", bp)) bp = 30;
+    if (!$value$plusargs("job_delay=%d", job_delay)) job_delay = 200;
+    mode_reset = $test$plusargs("reset");
+    if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = (NumBlocks > 64) ? 1 : 30;
+    for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    failed_mask = '0;
+    ckpt_wr_valid = 1'b0;
+    ckpt_wr = '0;
+    $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s", NumBlocks, SbWords,
+             NumDies, mode_reset ? "reset" : "random");
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int round = 0; round < rounds; round++) begin
+      if (round > 0) new_round();
+      $display("[%0d] round %0d", cycle, round);
+      if (mode_reset) reset_run();
+      else random_run();
+      repeat (20) @(posedge clk);
+      if (!idle || status.busy) fail("unit not idle at the end");
+      if (int'(ckpt) != 0) fail($sformatf("checkpoint %0d after the last die, expected 0", ckpt));
+    end
+    $display("%0d jobs, %0d table changes, %0d closes at the walk, %0d second failures",
+             jobs_total, changes, closes_at_walk, second_seen);
+    test_done = 1'b1;
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  final begin
+    if (!test_done) $display("TEST FAILED");
+  end
+
+endmodule
