@@ -18,6 +18,11 @@ top_parity_edge        With a buffer read latency of 4 to 8 cycles and a write
                        programs its parity 1,252 cycles after the flush in the
                        default build, against 1,200.
 top_parity_edge_proof  The same case in the proof build: 1,207 cycles.
+gc_wide                Seed 2 reports a GC handle taken for a source read
+                       while the testbench still counts it in use (handle
+                       10b at cycle 24,713). The testbench without its
+                       rebuild phase fails the same way with seed 4, so the
+                       fault predates the rebuild jobs and is not yet found.
 ====================== ==========================================================
 
 Targets not met
@@ -63,6 +68,12 @@ Features not built
 
 Weaknesses
 ----------
+
+- The rebuild walk waits at every open superblock, also one opened after the
+  die failed, which cannot hold the die. If the walk reaches the GC stream's
+  open superblock after its last job and no victim relocation fills it, the
+  rebuild waits until other traffic closes that superblock (see the rebuild
+  unit guide, Limitations).
 
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one

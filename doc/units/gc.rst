@@ -120,7 +120,9 @@ keeps many requests in flight:
 
 #. Read the superblock record from DRAM (eight beats at
    ``RECORD_BASE + sb * 128``) for the member mask, the retired mask, the
-   rotation, the summary row and the data page count.
+   rotation, the summary row and the data page count. A job with a die
+   filter whose die is not in the member mask ends here, without any
+   summary read, and is reported once the jobs ahead of it have ended.
 #. Read each summary page of the summary row from NAND into four GC
    handles, and stream it from the buffer in 16-beat bursts. Beat ``i`` of
    summary page ``j`` holds the four LBAs of data page
@@ -344,4 +346,8 @@ Relocation, units per cycle, no            0.395
 backpressure and short latencies
 ========================================== ======== ===============
 
-Rebuild jobs (``job_*``) are built but not yet driven by the testbench.
+With ``+rebuild`` (``gc_rebuild``, ``gc_rebuild_wide``) the testbench
+then sends rebuild jobs for closed superblocks, alternating a die outside
+the member mask, which must end within 400 cycles with no summary read,
+buffer burst or lookup, and a member die, whose valid sectors must all be
+handed over and no sector of another die.

@@ -12,53 +12,91 @@ stream with a conditional map update.
 Ports
 -----
 
-============================================ ======================================
-Port group                                   Connects to
-============================================ ======================================
-``die_failed_mask_i``                        scheduler: failed dies
-``close_req_*``                              allocator: early close of the
-                                             superblocks holding a die
-``scan_valid_i``, ``scan_i``                 metadata scan (superblock states)
-``job_*`` (``reloc_job_t``),                 GC unit relocation engine
-``job_done_*`` (``reloc_done_t``)
-``ckpt_*``                                   registers: checkpoint write and value
-``status_o``                                 registers: rebuild status
-``evt_done_o``, ``evt_second_o``            interrupts
-``err_*``                                    error log
-============================================ ======================================
+============================ ====== ============================ ===================================
+Port                         Dir    Type                         Connects to
+============================ ====== ============================ ===================================
+``clk_i``, ``rst_ni``        in     ``logic``                    clock, reset
+``cfg_i``                    in     ``cfg_t``                    registers (``enable``, ``quiesce``)
+``die_failed_mask_i``        in     ``logic [NumDies-1:0]``      scheduler ``die_failed_mask_o``
+``close_req_valid_o``        out    ``logic``                    allocator ``close_req_valid_i``
+``close_req_ready_i``        in     ``logic``                    allocator ``close_req_ready_o``
+``close_req_die_o``          out    ``logic [DieW-1:0]``         allocator ``close_req_die_i``
+``scan_valid_i``             in     ``logic``                    metadata ``scan_valid_o``
+``scan_i``                   in     ``sb_scan_beat_t``           metadata ``scan_o``
+``job_valid_o``              out    ``logic``                    GC ``job_valid_i``
+``job_ready_i``              in     ``logic``                    GC ``job_ready_o``
+``job_o``                    out    ``reloc_job_t``              GC ``job_i``
+``job_done_valid_i``         in     ``logic``                    GC ``job_done_valid_o``
+``job_done_ready_o``         out    ``logic``                    GC ``job_done_ready_i``
+``job_done_i``               in     ``reloc_done_t``             GC ``job_done_o``
+``ckpt_wr_valid_i``          in     ``logic``                    registers ``rebuild_ckpt_wr_valid_o``
+``ckpt_wr_i``                in     ``logic [BlockW:0]``         registers ``rebuild_ckpt_wr_o``
+``ckpt_o``                   out    ``logic [BlockW:0]``         registers ``rebuild_ckpt_i``
+``progress_o``               out    ``logic [BlockW:0]``         registers ``rebuild_progress_i``
+``status_o``                 out    ``rebuild_status_t``         registers ``rebuild_status_i``
+``idle_o``                   out    ``logic``                    block status
+``evt_done_o``               out    ``logic``                    registers ``rebuild_done_evt_i``
+``evt_second_o``             out    ``logic``                    registers ``rebuild_second_evt_i``
+============================ ====== ============================ ===================================
+
+``job_valid_o`` and ``close_req_valid_o`` come from registers and hold their
+payload until accepted. ``job_done_ready_o`` is low in reset and in the first
+cycle after it, and high at every other time. The unit logs no errors of its
+own: the sectors that a rebuild loses are logged by the GC unit.
+
+========================= ====================================================
+Module                    Job
+========================= ====================================================
+``mdn_rebuild``           Start of each die, close request, walk, jobs,
+                          checkpoint and status
+``mdn_rebuild_queue``     Rising failed-die bits, the queue of four dies and
+                          the second-failure event
+========================= ====================================================
 
 Operation
 ---------
 
 #. A die enters the rebuild queue when its bit rises in the failed-die mask
    (declared by firmware through ``DIE_COMMAND.DECLARE_FAILED`` or by the
-   scheduler's failure threshold). The queue holds up to four dies and
-   serves them in order. A die that fails while another is being rebuilt
-   raises the second-failure interrupt and waits in the queue.
-#. When it starts a die, the unit asks the allocator to close early each
-   stream's superblock that holds the die (one close request with the die),
-   so no open superblock keeps the die as a member.
-#. It walks the superblocks from the checkpoint (``REBUILD_CHECKPOINT``,
-   zero unless firmware wrote it) to the last one, taking each one's state
-   from the table scan. For each superblock in the closed state it issues a
-   job ``{JOB_REBUILD, sb, all rows, die filter = die}``. The relocation
-   engine reads the superblock record first and ends the job at once when
-   the member mask does not hold the die. Superblocks in any other state are skipped:
-   free and erasing ones hold no data, a relocating one is already being
-   emptied by GC (its reads of the die are reconstructed in the same way),
-   and open ones were closed in step 2 and are rebuilt when the walk
-   reaches them after they close. A superblock that is still open when the
-   walk reaches it is waited for.
+   scheduler's failure threshold). Rising bits are held in a pending mask
+   and moved into the queue one die a cycle, visiting the dies in groups of
+   32, so dies that fail within a few cycles of each other can enter in
+   either order. The queue holds four dies and serves them in order. A fifth
+   die stays pending until there is room.
+#. A die starts when the unit is idle, ``cfg.enable`` is high and
+   ``cfg.quiesce`` is low. The unit then sends one close request with the
+   die, so the allocator closes early each stream superblock that holds the
+   die, and starts its walk when the request has been accepted.
+#. The walk starts at ``REBUILD_CHECKPOINT`` and follows the table scan word
+   by word, taking each superblock's state from the scan beat. A word
+   without a closed or open superblock at or past the walk position is
+   passed in the cycle its beat arrives. Superblocks below the start are
+   passed in the same way, so no divide is needed to find the start word.
+   For each closed superblock the unit issues a job
+   ``{JOB_REBUILD, sb, rows 0 to PagesPerBlock - 1, die filter = die}``.
+   The relocation engine reads the superblock record first and ends the job
+   at once when the member mask does not hold the die. Superblocks in the
+   free, relocating, erasing and retired states are skipped: free and
+   erasing ones hold no data, and a relocating one is already being emptied
+   by GC, whose reads of the die are reconstructed in the same way. A
+   superblock that is open when the walk reaches it is waited for, and the
+   next beat of its word is read again, one scan pass later.
 #. Jobs finish in order. ``REBUILD_CHECKPOINT`` holds the first superblock
-   whose job has not finished, so every relocation below it has committed.
-   When the walk has passed the last superblock and every job has finished,
-   the die is done: the done interrupt is raised and the next queued die
-   starts from superblock 0.
+   whose job has not finished, or the walk position when no job is in
+   flight, so every relocation below it has committed. When the walk has
+   passed the last superblock and every job has finished, the die is done:
+   the done event pulses, the done count rises, the checkpoint returns to 0
+   and the next queued die starts.
 
-Up to ``REBUILD_JOBS`` jobs (two) are in flight. Pacing comes from the GC
-unit, which takes one job at a time and whose address reads are limited by
-the scheduler to 32 of the 128 read descriptors, so host reads keep the
-rest.
+Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
+is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
+so a quiesce lets the checkpoint settle. Pacing comes from the GC unit,
+which takes one job at a time and whose address reads are limited by the
+scheduler to 32 of the 128 read descriptors, so host reads keep the rest.
+
+``evt_second_o`` pulses in the cycle after a failed-die bit rises while a
+die is being rebuilt, waits in the queue or is pending. Dies whose bits rise
+in the same cycle while the unit has nothing else under way raise no event.
 
 When two failed dies share a parity group, the sectors that lost two members
 of their stripe come back uncorrectable from reconstruction, and the GC unit
@@ -71,9 +109,54 @@ Reset and resume
 A reset loses the rebuild state, the queue and the failed-die mask. To
 resume, firmware declares the die failed again and writes the checkpoint it
 saved before the reset to ``REBUILD_CHECKPOINT`` before it sets
-``CTRL.ENABLE``. The walk then starts there. Superblocks below the
-checkpoint were rebuilt before the reset, and their relocations had all
-committed. A quiesce before the reset (``CTRL.QUIESCE`` until
-``STATUS.IDLE``) makes the saved checkpoint the last one; without it the
-checkpoint read at the time of the reset is still safe, because it only
-ever names work that committed.
+``CTRL.ENABLE``. A checkpoint write is taken only while no die is being
+rebuilt, and a write in the cycle a die starts is the one its walk uses.
+The walk then starts there. Superblocks below the checkpoint were rebuilt
+before the reset, and their relocations had all committed. A quiesce before
+the reset (``CTRL.QUIESCE`` until ``STATUS.IDLE``) makes the saved
+checkpoint the last one. Without it the checkpoint read at the time of the
+reset is still safe, because it only ever names work that committed.
+
+Limitations
+-----------
+
+The walk waits at every open superblock, including one that a stream opened
+after the die failed and that therefore cannot hold the die. Such a
+superblock closes only when its stream fills it. If the walk reaches the GC
+stream's open superblock after the last rebuild job, and no victim
+relocation fills it, the rebuild waits until host or GC traffic closes it.
+A fix needs the membership of open superblocks, for example the allocator
+naming its placing superblocks at the close request.
+
+Verification
+------------
+
+The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
+gaps from a table model whose superblocks move through their states ahead
+of the walk, closes the open superblock the walk waits at after a random
+time, accepts close requests and jobs under backpressure, ends jobs in order
+after random delays, toggles quiesce and raises failed-die bits. It checks
+against its own walk that every closed superblock from the start on gets
+exactly one job per die, in order, with the die filter, that no closed or
+open superblock is passed, that the checkpoint never passes an unfinished
+job and only rises, that the dies are served in the order they failed with
+one close request each, the done and second-failure events, and the outputs
+in and after reset. The reset tests reset the unit in mid-rebuild, check
+that every closed superblock below the checkpoint read then had its job
+finished, and resume from that checkpoint written before enable.
+
+======================== ======= ========================================
+Test                     Build   Case
+======================== ======= ========================================
+``rebuild_random``       proof   Three dies from a written checkpoint,
+                                 30 rounds, random start state
+``rebuild_reset``        proof   Reset in mid-rebuild and resume,
+                                 30 rounds, random start state
+``rebuild_backpressure`` proof   80 % backpressure, long jobs
+``rebuild_default``      default Three dies over 4,096 superblocks
+``rebuild_reset_default`` default Reset and resume over 4,096 superblocks
+``rebuild_wide``         wide    Three dies over 256 dies
+======================== ======= ========================================
+
+The GC test ``gc_rebuild`` (see the GC unit guide) checks that a job for a
+die outside the member mask ends without a summary, source or map read.
