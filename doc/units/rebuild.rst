@@ -145,18 +145,18 @@ in and after reset. The reset tests reset the unit in mid-rebuild, check
 that every closed superblock below the checkpoint read then had its job
 finished, and resume from that checkpoint written before enable.
 
-======================== ======= ========================================
-Test                     Build   Case
-======================== ======= ========================================
-``rebuild_random``       proof   Three dies from a written checkpoint,
-                                 30 rounds, random start state
-``rebuild_reset``        proof   Reset in mid-rebuild and resume,
-                                 30 rounds, random start state
-``rebuild_backpressure`` proof   80 % backpressure, long jobs
-``rebuild_default``      default Three dies over 4,096 superblocks
+========================= ======= ========================================
+Test                      Build   Case
+========================= ======= ========================================
+``rebuild_random``        proof   Three dies from a written checkpoint,
+                                  30 rounds, random start state
+``rebuild_reset``         proof   Reset in mid-rebuild and resume,
+                                  30 rounds, random start state
+``rebuild_backpressure``  proof   80 % backpressure, long jobs
+``rebuild_default``       default Three dies over 4,096 superblocks
 ``rebuild_reset_default`` default Reset and resume over 4,096 superblocks
-``rebuild_wide``         wide    Three dies over 256 dies
-======================== ======= ========================================
+``rebuild_wide``          wide    Three dies over 256 dies
+========================= ======= ========================================
 
 The GC test ``gc_rebuild`` (see the GC unit guide) checks that a job for a
 die outside the member mask ends without a summary, source or map read.
