@@ -44,3 +44,6 @@ rtl/lib/mdn_axi_wr_arb.sv
 rtl/top/mdn_recon_absent.sv
 rtl/top/mdn_rd_route.sv
 rtl/top/mdn_ftl.sv
+
+// Rebuild (rtl/rebuild)
+-f rtl/rebuild/mdn_rebuild.f
