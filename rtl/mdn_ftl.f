@@ -40,10 +40,12 @@ rtl/lib/mdn_axi_wr_arb.sv
 // GC (rtl/gc)
 -f rtl/gc/mdn_gc.f
 
-// Top level (rtl/top)
-rtl/top/mdn_recon_absent.sv
-rtl/top/mdn_rd_route.sv
-rtl/top/mdn_ftl.sv
+// Reconstruction (rtl/recon)
+-f rtl/recon/mdn_recon.f
 
 // Rebuild (rtl/rebuild)
 -f rtl/rebuild/mdn_rebuild.f
+
+// Top level (rtl/top)
+rtl/top/mdn_rd_route.sv
+rtl/top/mdn_ftl.sv

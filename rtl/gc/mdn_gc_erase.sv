@@ -60,6 +60,7 @@ module mdn_gc_erase
   erase_state_e state_q[NumEraseSlots];
   logic [BlockW-1:0] sb_q[NumEraseSlots];
   logic [NumDies-1:0] mask_q[NumEraseSlots];
+  logic [DieSpan-1:0] er_mask_span;
   logic seen_q[NumEraseSlots];
   logic zero_q[NumEraseSlots];
   logic [PassTriesW-1:0] tries_q[NumEraseSlots];
@@ -119,6 +120,8 @@ module mdn_gc_erase
   assign victim_take = victim_valid_i && victim_ready_o;
 
   // Offset of each victim in the beat
+  assign er_mask_span = DieSpan'(mask_q[er_slot_q]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= 1'b0;
@@ -323,7 +326,7 @@ module mdn_gc_erase
         erase_valid_q <= 1'b0;
       end
       if (er_step) begin
-        if (mask_q[er_slot_q][er_die_q]) begin
+        if (er_mask_span[er_die_q]) begin
           erase_valid_q <= 1'b1;
           erase_q <= '{die: DieW'(er_die_q), block: sb_q[er_slot_q]};
           issued_q[er_slot_q] <= issued_q[er_slot_q] + 1'b1;

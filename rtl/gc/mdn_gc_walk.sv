@@ -41,6 +41,7 @@ module mdn_gc_walk
 
   walk_state_e state_q;
   logic [NumDies-1:0] member_q;
+  logic [DieSpan-1:0] member_span;
   logic [GroupPosW-1:0] rotation_q;
   logic [DieIdxW-1:0] die_q;
   logic [GroupPosW-1:0] group_pos_q;
@@ -74,7 +75,8 @@ module mdn_gc_walk
   logic step;
   logic row_end;
 
-  assign die_member = member_q[die_q];
+  assign die_member = member_span[die_q];
+  assign member_span = DieSpan'(member_q);
   assign group_end = (group_pos_q == LastGroupPos) || (die_q == LastDie);
   assign row_end = (die_q == LastDie);
 

@@ -99,6 +99,9 @@ module mdn_parity_dispatch
   logic ar_free;
   level_e top_level;
   logic [NumSources-1:0] candidate;
+  logic pick_member;
+  logic pick_fdata;
+  logic [ChunkW-1:0] pick_chunk;
   logic [SourceW-1:0] pick;
   logic [SourceW-1:0] rr_q;
   logic [SourceW-1:0] rr_next;
@@ -263,8 +266,10 @@ module mdn_parity_dispatch
   always_comb begin
     pick = rr_q;
     for (int k = NumSources - 1; k >= 0; k--) begin
-      if (candidate[rotate(rr_q, SourceW'(k))]) begin
-        pick = rotate(rr_q, SourceW'(k));
+      for (int i = 0; i < NumSources; i++) begin
+        if (rotate(rr_q, SourceW'(k)) == SourceW'(i) && candidate[i]) begin
+          pick = SourceW'(i);
+        end
       end
     end
     if (top_level == LevelFinal && candidate[0] && candidate[1] && job_valid_i && !job_fill_i) begin
@@ -273,7 +278,21 @@ module mdn_parity_dispatch
   end
 
   assign go = (top_level != LevelNone);
-  assign sel = sq_head[pick];
+  // Select the picked source's head without indexing past the sources
+  always_comb begin
+    sel = '0;
+    pick_member = 1'b0;
+    pick_fdata = 1'b0;
+    pick_chunk = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      if (pick == SourceW'(i)) begin
+        sel = sq_head[i];
+        pick_member = head_member[i];
+        pick_fdata = head_fdata[i];
+        pick_chunk = chunk_q[i];
+      end
+    end
+  end
   assign sel_first = sel.first || (sel_zero_i && pick != SourceW'(ReconSource));
   assign rr_next = rotate(pick, SourceW'(1));
 
@@ -292,11 +311,15 @@ module mdn_parity_dispatch
       chunk_d[i] = chunk_q[i];
     end
     if (go) begin
-      if (head_member[pick]) begin
-        chunk_d[pick] = chunk_q[pick] + 1'b1;
-        sq_pop[pick]  = (chunk_q[pick] == LastChunk);
-      end else begin
-        sq_pop[pick] = 1'b1;
+      for (int i = 0; i < NumSources; i++) begin
+        if (pick == SourceW'(i)) begin
+          if (pick_member) begin
+            chunk_d[i] = pick_chunk + 1'b1;
+            sq_pop[i]  = (pick_chunk == LastChunk);
+          end else begin
+            sq_pop[i] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -330,9 +353,9 @@ module mdn_parity_dispatch
   end
 
   // Push burst contexts and read addresses
-  assign member_push = go && head_member[pick];
-  assign final_push = go && head_fdata[pick];
-  assign ctx_beat = member_push ? {chunk_q[pick], 4'h0} : '0;
+  assign member_push = go && pick_member;
+  assign final_push = go && pick_fdata;
+  assign ctx_beat = member_push ? {pick_chunk, 4'h0} : '0;
   assign ar_load = member_push || final_push;
 
   always_comb begin
@@ -344,7 +367,7 @@ module mdn_parity_dispatch
     ctx_push.recon = (pick == SourceW'(ReconSource));
     ctx_push.stream = sel.stream;
     ctx_push.seq = sel.seq;
-    ctx_push.unit_last = final_push || (chunk_q[pick] == LastChunk);
+    ctx_push.unit_last = final_push || (pick_chunk == LastChunk);
   end
 
   always_comb begin
@@ -368,8 +391,8 @@ module mdn_parity_dispatch
   assign ar_valid_o = ar_valid_q;
   assign ar_o = ar_q;
 
-  assign unit_start = (member_push && chunk_q[pick] == '0) || final_push;
-  assign unit_issued = (member_push && chunk_q[pick] == LastChunk) || final_push;
+  assign unit_start = (member_push && pick_chunk == '0) || final_push;
+  assign unit_issued = (member_push && pick_chunk == LastChunk) || final_push;
 
 
   assign xor_take_o = xor_take;

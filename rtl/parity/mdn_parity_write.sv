@@ -99,6 +99,7 @@ module mdn_parity_write
   logic rstart_ok;
   logic [$clog2(ReconJobDepth+1)-1:0] rjob_count;
   logic [NumSlots-1:0][QuartersPerSlot-1:0] rx_error_q;
+  logic bp_rx_error;
   logic [ReconCountW-1:0] rx_resp_q;
   logic rx_werr_q;
   logic rx_done_push;
@@ -299,7 +300,16 @@ module mdn_parity_write
   assign rx_done_push = b_take && bp_head.recon && bp_head.last;
   assign rx_done_push_data.qtr.slot = bp_head.slot;
   assign rx_done_push_data.qtr.quarter = bp_head.quarter;
-  assign rx_done_push_data.error = rx_werr_q || b_error || rx_error_q[bp_head.slot][bp_head.quarter];
+  always_comb begin
+    bp_rx_error = 1'b0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (bp_head.slot == SlotW'(slot)) begin
+        bp_rx_error = rx_error_q[slot][bp_head.quarter];
+      end
+    end
+  end
+
+  assign rx_done_push_data.error = rx_werr_q || b_error || bp_rx_error;
 
   mdn_fifo #(
       .Width($bits(recon_xor_done_t)),

@@ -332,8 +332,30 @@ module mdn_ftl
   logic                                     gc_result_ready;
   rd_cpl_t                                  gc_result;
 
-  // Outputs that feed units not present in this build
+  // Reconstruction and rebuild
+  logic                                     qtr_req_valid;
+  logic                                     qtr_ret_valid;
+  quarter_t                                 qtr_ret;
+  logic                                     rx_valid;
+  recon_xor_t                               rx;
+  logic                                     rx_done_ready;
+  slot_stripe_t                             slot_stripe_unpacked[NumSlots];
+  logic                                     recon_idle;
+  logic                                     evt_recon;
+  logic                                     close_req_valid;
   logic                                     close_req_ready;
+  logic          [DieW-1:0]                 close_req_die;
+  logic                                     job_valid;
+  reloc_job_t                               job;
+  logic                                     job_done_ready;
+  rebuild_status_t                          rebuild_status;
+  logic          [BlockW:0]                 rebuild_ckpt;
+  logic          [BlockW:0]                 rebuild_progress;
+  logic                                     rebuild_ckpt_wr_valid;
+  logic          [BlockW:0]                 rebuild_ckpt_wr;
+  logic                                     rebuild_idle;
+  logic                                     rebuild_done_evt;
+  logic                                     rebuild_second_evt;
   logic                                     unused_next_stage;
 
   // Error log sources
@@ -408,7 +430,7 @@ module mdn_ftl
       .free_count_i       (free_count),
       .pad_ready_i        (pad_ready),
       .idle_i             (front_idle && sched_idle && parity_idle && host_idle && gc_idle &&
-                           gc_busy_idle),
+                           gc_busy_idle && recon_idle && rebuild_idle),
       .evt_host_cmd_i     (host_cmd_valid_i && host_cmd_ready_o),
       .evt_map_lookup_i   (evt_lookup),
       .evt_map_miss_i     (evt_miss),
@@ -417,6 +439,13 @@ module mdn_ftl
       .evt_nand_erase_i   (evt_erase),
       .evt_stripe_close_i (evt_stripe_close),
       .evt_pad_page_i     (evt_pad_page),
+      .rebuild_status_i        (rebuild_status),
+      .rebuild_ckpt_i          (rebuild_ckpt),
+      .rebuild_progress_i      (rebuild_progress),
+      .rebuild_ckpt_wr_valid_o (rebuild_ckpt_wr_valid),
+      .rebuild_ckpt_wr_o       (rebuild_ckpt_wr),
+      .rebuild_done_evt_i      (rebuild_done_evt),
+      .rebuild_second_evt_i    (rebuild_second_evt),
       .err_valid_i        (err_valid),
       .err_ready_o        (err_ready),
       .err_i              (err),
@@ -618,9 +647,9 @@ module mdn_ftl
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
-      .close_req_valid_i (1'b0),
+      .close_req_valid_i (close_req_valid),
       .close_req_ready_o (close_req_ready),
-      .close_req_die_i   ('0),
+      .close_req_die_i   (close_req_die),
       .open_valid_o      (open_valid),
       .open_sb_o         (open_sb),
       .evt_stripe_close_o(evt_stripe_close),
@@ -656,18 +685,18 @@ module mdn_ftl
       .slot_free_valid_i(slot_free_valid),
       .slot_free_ready_o(slot_free_ready),
       .slot_free_i      (slot_free),
-      .qtr_req_valid_i  (1'b0),
+      .qtr_req_valid_i  (qtr_req_valid),
       .qtr_req_ready_o  (qtr_req_ready),
       .qtr_o            (qtr),
-      .qtr_ret_valid_i  (1'b0),
-      .qtr_ret_i        ('0),
+      .qtr_ret_valid_i  (qtr_ret_valid),
+      .qtr_ret_i        (qtr_ret),
       .held_valid_o     (held_valid),
       .held_slot_o      (held_slot),
-      .rx_valid_i       (1'b0),
+      .rx_valid_i       (rx_valid),
       .rx_ready_o       (rx_ready),
-      .rx_i             ('0),
+      .rx_i             (rx),
       .rx_done_valid_o  (rx_done_valid),
-      .rx_done_ready_i  (1'b1),
+      .rx_done_ready_i  (rx_done_ready),
       .rx_done_o        (rx_done),
       .ar_valid_o       (buf_ar_valid[BUF_PORT_PARITY]),
       .ar_ready_i       (buf_ar_ready[BUF_PORT_PARITY]),
@@ -851,20 +880,99 @@ module mdn_ftl
   );
 
   // ---------------------------------------------------------------------------
-  // Units not present in this build
+  // Reconstruction
   // ---------------------------------------------------------------------------
 
-  // Reconstruction is not present, so a host read sent to it completes
-  // uncorrectable. The read never returns wrong data this way.
-  mdn_recon_absent u_recon_absent (
+  mdn_recon u_recon (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .recon_valid_i    (recon_valid),
-      .recon_ready_o    (recon_ready),
-      .recon_i          (recon),
-      .recon_cpl_valid_o(result_valid),
-      .recon_cpl_ready_i(result_ready),
-      .recon_cpl_o      (result)
+      .cfg_i            (cfg),
+      .req_valid_i      (recon_valid),
+      .req_ready_o      (recon_ready),
+      .req_i            (recon),
+      .cpl_valid_o      (result_valid),
+      .cpl_ready_i      (result_ready),
+      .cpl_o            (result),
+      .rd_valid_o       (recon_rd_valid),
+      .rd_ready_i       (recon_rd_ready),
+      .rd_o             (recon_rd),
+      .rd_cpl_valid_i   (recon_rd_cpl_valid),
+      .rd_cpl_ready_o   (recon_rd_cpl_ready),
+      .rd_cpl_i         (recon_rd_cpl),
+      .qtr_req_valid_o  (qtr_req_valid),
+      .qtr_req_ready_i  (qtr_req_ready),
+      .qtr_i            (qtr),
+      .qtr_ret_valid_o  (qtr_ret_valid),
+      .qtr_ret_o        (qtr_ret),
+      .rx_valid_o       (rx_valid),
+      .rx_ready_i       (rx_ready),
+      .rx_o             (rx),
+      .rx_done_valid_i  (rx_done_valid),
+      .rx_done_ready_o  (rx_done_ready),
+      .rx_done_i        (rx_done),
+      .slot_stripe_i    (slot_stripe_unpacked),
+      .stripe_pad_o     (stripe_pad_req),
+      .die_failed_mask_i(die_failed_mask),
+      .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_RECON]),
+      .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_RECON]),
+      .dram_ar_o        (dram_ar[DRAM_PORT_RECON]),
+      .dram_r_valid_i   (dram_r_valid[DRAM_PORT_RECON]),
+      .dram_r_ready_o   (dram_r_ready[DRAM_PORT_RECON]),
+      .dram_r_i         (dram_r[DRAM_PORT_RECON]),
+      .idle_o           (recon_idle),
+      .evt_recon_o      (evt_recon),
+      .err_valid_o      (err_valid[ERR_SRC_RECON]),
+      .err_ready_i      (err_ready[ERR_SRC_RECON]),
+      .err_o            (err[ERR_SRC_RECON])
+  );
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stripe
+    assign slot_stripe_unpacked[s] = slot_stripe[s];
+  end
+
+  // Reconstruction only reads DRAM and reaches the buffer through the parity unit
+  assign dram_aw_valid[DRAM_PORT_RECON] = 1'b0;
+  assign dram_aw[DRAM_PORT_RECON] = '0;
+  assign dram_w_valid[DRAM_PORT_RECON] = 1'b0;
+  assign dram_w[DRAM_PORT_RECON] = '0;
+  assign dram_b_ready[DRAM_PORT_RECON] = 1'b1;
+  assign buf_ar_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_ar[BUF_PORT_RECON] = '0;
+  assign buf_r_ready[BUF_PORT_RECON] = 1'b1;
+  assign buf_aw_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_aw[BUF_PORT_RECON] = '0;
+  assign buf_w_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_w[BUF_PORT_RECON] = '0;
+  assign buf_b_ready[BUF_PORT_RECON] = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+
+  mdn_rebuild u_rebuild (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .die_failed_mask_i(die_failed_mask),
+      .close_req_valid_o(close_req_valid),
+      .close_req_ready_i(close_req_ready),
+      .close_req_die_o  (close_req_die),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .job_valid_o      (job_valid),
+      .job_ready_i      (job_ready),
+      .job_o            (job),
+      .job_done_valid_i (job_done_valid),
+      .job_done_ready_o (job_done_ready),
+      .job_done_i       (job_done),
+      .ckpt_wr_valid_i  (rebuild_ckpt_wr_valid),
+      .ckpt_wr_i        (rebuild_ckpt_wr),
+      .ckpt_o           (rebuild_ckpt),
+      .progress_o       (rebuild_progress),
+      .status_o         (rebuild_status),
+      .idle_o           (rebuild_idle),
+      .evt_done_o       (rebuild_done_evt),
+      .evt_second_o     (rebuild_second_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -903,10 +1011,6 @@ module mdn_ftl
       .gc_result_o        (gc_result)
   );
 
-  // The reconstruction stand-in reads nothing by address
-  assign recon_rd_valid = 1'b0;
-  assign recon_rd = '0;
-  assign recon_rd_cpl_ready = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Garbage collection
@@ -928,11 +1032,11 @@ module mdn_ftl
       .credit_valid_o   (credit_valid),
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
-      .job_valid_i      (1'b0),
+      .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
-      .job_i            ('0),
+      .job_i            (job),
       .job_done_valid_o (job_done_valid),
-      .job_done_ready_i (1'b1),
+      .job_done_ready_i (job_done_ready),
       .job_done_o       (job_done),
       .map_req_valid_o  (map_src_req_valid[MSRC_GC]),
       .map_req_ready_i  (map_src_req_ready[MSRC_GC]),
@@ -1005,60 +1109,23 @@ module mdn_ftl
 
   // Collect what only the GC, reconstruction and rebuild units consume
   assign unused_next_stage = ^{
-    recon_rd_ready,
-    recon_rd_cpl_valid,
-    recon_rd_cpl,
-    close_req_ready,
-    job_ready,
-    job_done_valid,
-    job_done,
     evt_victim,
     evt_reloc,
     evt_gc_erase,
-    qtr_req_ready,
-    qtr,
-    rx_ready,
-    rx_done_valid,
-    rx_done,
+    evt_recon,
     held_slot,
     open_valid,
     open_sb,
-    slot_stripe,
     die_fail_evt_die
   };
 
-  assign stripe_pad_req = '0;
   assign map_src_req_valid[MSRC_REBUILD] = 1'b0;
   assign map_src_req[MSRC_REBUILD] = '0;
   assign map_src_rsp_ready[MSRC_REBUILD] = 1'b1;
 
-  for (genvar port = int'(DRAM_PORT_RECON); port <= int'(DRAM_PORT_RECON); port++) begin : g_dram_idle
-    assign dram_ar_valid[port] = 1'b0;
-    assign dram_ar[port] = '0;
-    assign dram_r_ready[port] = 1'b1;
-    assign dram_aw_valid[port] = 1'b0;
-    assign dram_aw[port] = '0;
-    assign dram_w_valid[port] = 1'b0;
-    assign dram_w[port] = '0;
-    assign dram_b_ready[port] = 1'b1;
-  end
-
-  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_RECON); port++) begin : g_buf_idle
-    assign buf_ar_valid[port] = 1'b0;
-    assign buf_ar[port] = '0;
-    assign buf_r_ready[port] = 1'b1;
-    assign buf_aw_valid[port] = 1'b0;
-    assign buf_aw[port] = '0;
-    assign buf_w_valid[port] = 1'b0;
-    assign buf_w[port] = '0;
-    assign buf_b_ready[port] = 1'b1;
-  end
-
   assign err_valid[ERR_SRC_REBUILD] = 1'b0;
   assign err[ERR_SRC_REBUILD] = '0;
 
-  assign err_valid[ERR_SRC_RECON] = 1'b0;
-  assign err[ERR_SRC_RECON] = '0;
 
   // ---------------------------------------------------------------------------
   // AXI masters
