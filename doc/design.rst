@@ -28,13 +28,19 @@ Unit            Job
                 completion, failure counting (``units/sched.rst``)
 ``mdn_meta``    Superblock table, valid counts, claims, free candidate,
                 records, P2L staging and summary copy (``units/meta.rst``)
+``mdn_gc``      Victim scan, wear leveling, credits, relocation engine,
+                GC handle pool and erase fence (``units/gc.rst``)
+``mdn_recon``   Degraded reads of one sector from the other members of its
+                stripe (``units/recon.rst``)
+``mdn_rebuild`` Failed-die queue, superblock walk and checkpoint
+                (``units/rebuild.rst``)
 ``mdn_regs``    APB registers, error log, counters and interrupt
                 (``units/regs.rst``)
 =============== ============================================================
 
-Garbage collection, reconstruction and rebuild are not part of this build.
-The top level answers a host read that needs reconstruction as
-uncorrectable, which never returns wrong data.
+The top level also holds ``mdn_rd_route``, which shares the scheduler's
+address-read port between the GC and reconstruction units and returns each
+completion and each reconstruction result to the unit that asked for it.
 
 Library
 -------
@@ -76,8 +82,11 @@ the macros that elaborate in the default build and fails above the limit of
 Build configurations
 --------------------
 
-The geometry is set by defines, and ``rtl/cfg`` holds three builds: the
+The geometry is set by defines, and ``rtl/cfg`` holds five builds: the
 default build, the proof build (2 channels of 2 dies, group width 4,
-8 superblocks of 8 pages, 64 cache lines) and the wide build (16 channels of
-16 dies, group width 32, 64 pages, 64 cache lines). Lint, synthesis lint and
-tests run on all three.
+8 superblocks of 8 pages, 64 cache lines), the wide build (16 channels of
+16 dies, group width 32, 64 pages, 64 cache lines), the narrow build
+(6 channels of 1 die, group width 4, 64 blocks of 64 pages, 64 cache lines)
+and the deep build (8 channels of 8 dies, group width 32, 1,024 blocks of
+1,024 pages, 512 cache lines). Lint, synthesis lint and tests run on all
+five.

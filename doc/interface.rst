@@ -467,13 +467,20 @@ or reconstructed becomes lost (reads return uncorrectable) and error 10 is
 logged. A victim is erased once its data is on NAND in stripes whose parity
 is programmed, its valid count is zero, and every host read accepted before
 that point has completed. A failed erase retires that die's block in the
-superblock record, and the superblock is opened later without it.
+superblock record. The superblock still becomes free with its erase count
+raised by one, and it is opened later without that die.
+
+While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
+already picked are finished. ``STATUS.IDLE`` waits for the GC,
+reconstruction and rebuild units as well as the host path, and for every GC
+handle named in a loc 2 completion to be released.
 
 While the free count is at or below ``GC_THRESHOLD``, each host write unit
 spends one credit, and a write waits at the port while no credit is left.
 Each victim grants ``4 * data_pages - valid_count`` credits, the units it
-frees. Set ``GC_START`` above ``GC_THRESHOLD`` so collection runs before
-writes are throttled.
+frees. The credit count starts at zero after reset and adds up every grant,
+also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
+``GC_THRESHOLD`` so collection runs before writes are throttled.
 
 Write amplification is the number of data units programmed, host and
 relocated, per host data unit.

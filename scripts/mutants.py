@@ -13,7 +13,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-UNITS = ("front", "mapc", "alloc", "parity", "sched", "meta", "regs")
+UNITS = ("front", "mapc", "alloc", "parity", "sched", "meta", "regs", "gc", "recon", "rebuild")
 TABLE_FIELDS = ("id", "unit", "kind", "file", "line", "old", "new", "test", "waiver")
 
 # Fixed operator list, tried in this order on each drawn line
