@@ -34,6 +34,9 @@ class mdn_ref_model;
   // LBAs that a test has made unreadable (lost data, failed die, read fault)
   bit              unreadable[int unsigned];
 
+  // LBAs that must read uncorrectable (lost data)
+  bit              lost[int unsigned];
+
   // LBA and acceptance serial of every write unit, by seed
   int unsigned     seed_lba[logic                      [63:0]];
   longint unsigned seed_serial[logic                   [63:0]];
@@ -65,6 +68,7 @@ class mdn_ref_model;
     history.delete();
     by_serial.delete();
     unreadable.delete();
+    lost.delete();
     in_flight.delete();
     writes.delete();
   endfunction
@@ -108,6 +112,10 @@ class mdn_ref_model;
       expected.seed = lbas[lba].seed;
       expected.write_handle = lbas[lba].handle;
       expected.write_serial = lbas[lba].serial;
+    end
+    if (lost.exists(lba)) begin
+      expected.kind = mdn_ref_cmd::EXPECT_UNCORR;
+      expected.uncorr_allowed = 1'b1;
     end
   endfunction
 
@@ -161,6 +169,7 @@ class mdn_ref_model;
               cycle: cycle
           });
           unreadable.delete(cmd.lba + unit);
+          lost.delete(cmd.lba + unit);
         end
         by_serial[entry.serial] = entry;
         host_units_written += cmd.count;
@@ -179,6 +188,7 @@ class mdn_ref_model;
               cycle: cycle
           });
           unreadable.delete(cmd.lba + unit);
+          lost.delete(cmd.lba + unit);
         end
         by_serial[entry.serial] = entry;
       end
@@ -197,7 +207,7 @@ class mdn_ref_model;
   // Expected content of an LBA now: 0 unmapped, 1 data (seed), 2 unreadable
   function int unsigned expect_lba(int unsigned lba, output logic [63:0] seed);
     seed = '0;
-    if (unreadable.exists(lba)) begin
+    if (unreadable.exists(lba) || lost.exists(lba)) begin
       return 2;
     end
     if (!lbas.exists(lba) && lba < premapped) begin

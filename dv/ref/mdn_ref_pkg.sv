@@ -13,5 +13,6 @@ package mdn_ref_pkg;
   `include "mdn_ref_model.svh"
   `include "mdn_ref_layout.svh"
   `include "mdn_ref_gc.svh"
+  `include "mdn_ref_recon.svh"
 
 endpackage

@@ -46,6 +46,9 @@ package mdn_tb_regs_pkg;
   localparam logic [11:0] RegDieSelect = 12'h0A0;
   localparam logic [11:0] RegDieStatus = 12'h0A4;
   localparam logic [11:0] RegDieCommand = 12'h0A8;
+  localparam logic [11:0] RegRebuildStatus = 12'h0B0;
+  localparam logic [11:0] RegRebuildCheckpoint = 12'h0B4;
+  localparam logic [11:0] RegRebuildProgress = 12'h0B8;
   localparam logic [11:0] RegHostCommands = 12'h0C0;
   localparam logic [11:0] RegMapLookups = 12'h0C4;
   localparam logic [11:0] RegMapMisses = 12'h0C8;
@@ -77,6 +80,8 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] IntTableDone = 32'h04;
   localparam logic [31:0] IntCleanDone = 32'h08;
   localparam logic [31:0] IntLogOverflow = 32'h10;
+  localparam logic [31:0] IntRebuildDone = 32'h20;
+  localparam logic [31:0] IntSecondFailure = 32'h40;
 
   localparam logic [31:0] ErrLogValid = 32'h8000_0000;
 

@@ -366,6 +366,7 @@ module tb;
   `include "tb_tests_review.svh"
   `include "tb_gc_env.svh"
   `include "tb_tests_gc.svh"
+  `include "tb_tests_rebuild.svh"
 
   // Pick the test named by +test=
   initial begin
@@ -419,6 +420,16 @@ module tb;
       "gc_prog_fail": test_gc_prog_fail();
       "gc_erase_fail": test_gc_erase_fail();
       "gc_uncorr_source": test_gc_uncorr_source();
+      "rb_degraded_read": test_rb_degraded_read();
+      "rb_slot_pressure": test_rb_slot_pressure();
+      "rb_rebuild": test_rb_rebuild();
+      "rb_prog_fail_last": test_rb_prog_fail_last();
+      "rb_parity_held": test_rb_parity_held();
+      "rb_parity_second": test_rb_parity_second();
+      "rb_reloc_race": test_rb_reloc_race();
+      "rb_second_failure": test_rb_second_failure();
+      "rb_reset_resume": test_rb_reset_resume();
+      "rb_read_throughput": test_rb_read_throughput();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

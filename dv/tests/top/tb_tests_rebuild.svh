@@ -1,0 +1,946 @@
+// Degraded-read and rebuild tests, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// NAND read time of the throughput test, the same in both phases
+localparam int unsigned ThroughputTestRead = 4000;
+
+mdn_ref_recon recon_model;
+mdn_ref_cmd rebuild_commands[$];
+longint unsigned first_failure_cycle;
+int unsigned stripes_checked;
+int unsigned gc_stripes_checked;
+int unsigned stripes_skipped;
+
+// Superblock records read by the GC unit, which marks each relocation job
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     sb;
+} record_read_t;
+
+record_read_t rebuild_record_reads[$];
+
+always @(posedge clk) begin
+  if (rst_n && dram_arvalid && dram_arready && dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_GC &&
+      dram_araddr >= cfg.record_base &&
+      dram_araddr < cfg.record_base + 40'(NumBlocks * SbRecordBytes) &&
+      ((dram_araddr - cfg.record_base) & 40'(SbRecordBytes - 1)) == 0) begin
+    rebuild_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                     sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+  end
+end
+
+// Cycles a rebuild may take in these tests before it counts as stalled
+function automatic longint unsigned rebuild_limit();
+  return NumBlocks > 8 ? 3_000_000 : 600_000;
+endfunction
+
+function automatic int unsigned rebuild_lbas();
+  return NumDies >= 64 ? 960 : 200;
+endfunction
+
+function automatic void rebuild_world(int unsigned capacity);
+  new_world(capacity);
+  recon_model = new(model);
+  rebuild_commands.delete();
+  bench_check.ordered_units = 1'b0;
+  first_failure_cycle = 0;
+  stripes_checked = 0;
+  gc_stripes_checked = 0;
+  stripes_skipped = 0;
+endfunction
+
+// Issue one command and keep it for the completion-time figure
+task automatic rebuild_issue(host_op_e op, int unsigned lba, int unsigned count);
+  mdn_ref_cmd entry;
+  u_host.issue(op, lba, count, entry);
+  if (entry != null) begin
+    rebuild_commands.push_back(entry);
+  end
+endtask
+
+task automatic write_lbas(int unsigned first, int unsigned count);
+  for (int unsigned lba = first; lba < first + count; lba += 4) begin
+    rebuild_issue(HOST_WRITE, lba, first + count - lba < 4 ? first + count - lba : 4);
+  end
+endtask
+
+// Worst accept-to-completion time of the commands accepted since a cycle
+function automatic longint unsigned worst_completion(longint unsigned since,
+                                                     output int unsigned counted);
+  longint unsigned worst;
+  worst   = 0;
+  counted = 0;
+  foreach (rebuild_commands[index]) begin
+    mdn_ref_cmd entry;
+    entry = rebuild_commands[index];
+    if (entry.accept_cycle < since || !entry.completed) begin
+      continue;
+    end
+    counted++;
+    if (entry.complete_cycle - entry.accept_cycle > worst) begin
+      worst = entry.complete_cycle - entry.accept_cycle;
+    end
+  end
+  return worst;
+endfunction
+
+function automatic void report_completion_bound(string label);
+  longint unsigned worst;
+  int unsigned counted;
+  worst = worst_completion(first_failure_cycle, counted);
+  $display("tb: %0d commands completed with a failed die, worst %0d cycles", counted, worst);
+  $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
+  if (counted == 0) begin
+    report_error("tb: no command ran with a failed die");
+  end
+endfunction
+
+// Channel commands since the first failure, with their reports, for a
+// failing run
+function automatic void dump_channels(int unsigned most);
+  int unsigned shown;
+  shown = 0;
+  $display("tb: cycle %0d, channel completions valid %b ready %b, commands valid %b ready %b",
+           mdn_tb_pkg::cycle, chan_cpl_valid, chan_cpl_ready, chan_cmd_valid, chan_cmd_ready);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle < first_failure_cycle || shown >= most) begin
+      continue;
+    end
+    shown++;
+    $display("tb: %s, %s", chan_events[index].describe(), chan_events[index].done ? $sformatf(
+             "status %0d at cycle %0d", chan_events[index].status, chan_events[index].done_cycle) :
+             "no report");
+  end
+endfunction
+
+// The die stops answering and firmware declares it failed
+task automatic declare_failed(int unsigned die);
+  $display("tb: cycle %0d, die %0d fails and is declared failed", mdn_tb_pkg::cycle, die);
+  if (first_failure_cycle == 0) begin
+    first_failure_cycle = mdn_tb_pkg::cycle;
+  end
+  flash.die_dead[die] = 1'b1;
+  recon_model.die_failed(die, mdn_tb_pkg::cycle);
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.write_reg(RegDieCommand, DieCommandDeclareFailed);
+endtask
+
+// Expectations of reads from now on
+function automatic void predict_reads(int unsigned lba_count, bit settled);
+  int unsigned data;
+  int unsigned lost;
+  int unsigned open;
+  recon_model.apply(lba_count, settled, data, lost, open);
+  $display("tb: cycle %0d, model over %0d LBAs: %0d readable, %0d lost, %0d open%s",
+           mdn_tb_pkg::cycle, lba_count, data, lost, open, settled ? " (settled)" : "");
+endfunction
+
+// Largest number of reconstructions whose member reads overlap on the channels
+function automatic int unsigned recon_overlap(longint unsigned since);
+  int unsigned best;
+  best = 0;
+  foreach (chan_events[index]) begin
+    bit contexts[int unsigned];
+    mdn_tb_chan_event current;
+    current = chan_events[index];
+    if (current.issue_cycle < since || current.cmd.op != CH_READ) begin
+      continue;
+    end
+    for (int other = index; other >= 0; other--) begin
+      mdn_tb_chan_event earlier;
+      earlier = chan_events[other];
+      if (earlier.issue_cycle < since) begin
+        break;
+      end
+      if (earlier.cmd.op != CH_READ || (earlier.done && earlier.done_cycle <= current.issue_cycle)) begin
+        continue;
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        if (earlier.cmd.sector_mask[sector] &&
+            in_range(earlier.cmd.handle[sector], cfg.recon_handle_base, 128)) begin
+          contexts[(earlier.cmd.handle[sector] - cfg.recon_handle_base) / 32] = 1'b1;
+        end
+      end
+    end
+    if (contexts.num() > best) begin
+      best = contexts.num();
+    end
+  end
+  return best;
+endfunction
+
+task automatic read_rebuild(output logic [31:0] status, output logic [31:0] checkpoint_value,
+                            output logic [31:0] progress);
+  u_fw.read_reg(RegRebuildStatus, status);
+  u_fw.read_reg(RegRebuildCheckpoint, checkpoint_value);
+  u_fw.read_reg(RegRebuildProgress, progress);
+endtask
+
+// Poll the rebuild registers until DONE_COUNT reaches a value, checking that
+// the checkpoint and the walk only move forward and that the checkpoint never
+// passes the walk
+task automatic wait_rebuilds(int unsigned done_target, longint unsigned limit, output bit ok);
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  logic [31:0] last_checkpoint;
+  logic [31:0] last_progress;
+  int last_die;
+  longint unsigned start;
+  longint unsigned next_report;
+  start = mdn_tb_pkg::cycle;
+  next_report = start;
+  last_die = -1;
+  ok = 1'b0;
+  while (mdn_tb_pkg::cycle - start < limit) begin
+    read_rebuild(status, checkpoint_value, progress);
+    if (status[31:24] >= done_target && !status[0] && status[18:16] == 0) begin
+      ok = 1'b1;
+      $display("tb: cycle %0d, %0d rebuilds done, status %08h", mdn_tb_pkg::cycle, status[31:24],
+               status);
+      return;
+    end
+    if (status[0]) begin
+      if (int'(status[15:8]) == last_die) begin
+        if (checkpoint_value < last_checkpoint || progress < last_progress) begin
+          report_error($sformatf(
+                       "tb: rebuild of die %0d moved back: checkpoint %0d after %0d, walk %0d after %0d",
+                       last_die, checkpoint_value, last_checkpoint, progress, last_progress));
+        end
+      end
+      if (checkpoint_value > progress) begin
+        report_error($sformatf("tb: REBUILD_CHECKPOINT %0d is past REBUILD_PROGRESS %0d",
+                               checkpoint_value, progress));
+      end
+      last_die = status[15:8];
+      last_checkpoint = checkpoint_value;
+      last_progress = progress;
+    end
+    if (mdn_tb_pkg::cycle >= next_report) begin
+      $display("tb: cycle %0d, rebuild status %08h checkpoint %0d walk %0d", mdn_tb_pkg::cycle,
+               status, checkpoint_value, progress);
+      next_report += limit / 10;
+    end
+    repeat (64) step();
+  end
+  report_error($sformatf(
+               "tb: %0d rebuilds not done after %0d cycles: status %08h, checkpoint %0d, walk at superblock %0d",
+               done_target, limit, status, checkpoint_value, progress));
+endtask
+
+// Parity of every stripe programmed ok whose pages are still in place. A
+// stripe with a member never programmed on a failed die cannot be summed and
+// is counted apart.
+function automatic void check_stripes();
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event parity;
+    mdn_tb_nand_page parity_page;
+    sb_record_t record;
+    mdn_ref_layout layout;
+    int unsigned dies[$];
+    bit gc_stripe;
+    bit skip;
+    parity = chan_events[index];
+    if (parity.kind != mdn_tb_chan_event::KIND_PARITY || !parity.done || parity.status != CST_OK) begin
+      continue;
+    end
+    parity_page = flash.get_page(parity.die, parity.cmd.block, parity.cmd.page);
+    if (parity_page == null || parity_page.program_cycle < parity.issue_cycle ||
+        parity_page.program_cycle > parity.done_cycle) begin
+      continue;
+    end
+    record = recon_model.read_record(parity.cmd.block);
+    layout = new();
+    layout.build(record.member, record.rotation);
+    if (layout.role[parity.die] != mdn_ref_layout::Parity) begin
+      report_error($sformatf("tb: parity program on a die that is no parity member: %s",
+                             parity.describe()));
+      continue;
+    end
+    layout.stripe_dies(layout.group_of_die[parity.die], dies);
+    gc_stripe = 1'b0;
+    skip = 1'b0;
+    foreach (dies[position]) begin
+      mdn_tb_nand_page page;
+      page = flash.get_page(dies[position], parity.cmd.block, parity.cmd.page);
+      if (page == null) begin
+        if (recon_model.failed_dies.exists(dies[position])) begin
+          skip = 1'b1;
+        end else begin
+          report_error($sformatf("tb: stripe of %s is missing data die %0d", parity.describe(),
+                                 dies[position]));
+          skip = 1'b1;
+        end
+        continue;
+      end
+    end
+    foreach (chan_events[other]) begin
+      if (chan_events[other].kind == mdn_tb_chan_event::KIND_GC_DATA &&
+          chan_events[other].cmd.block == parity.cmd.block &&
+          chan_events[other].cmd.page == parity.cmd.page &&
+          layout.group_of_die[chan_events[other].die] == layout.group_of_die[parity.die]) begin
+        gc_stripe = 1'b1;
+      end
+    end
+    if (skip) begin
+      stripes_skipped++;
+      continue;
+    end
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      mdn_tb_unit_data sum;
+      sum = mdn_tb_unit_data::zeros();
+      foreach (dies[position]) begin
+        sum = sum.xor_with(flash.get_page(dies[position], parity.cmd.block, parity.cmd.page).sector[sector]);
+      end
+      if (!parity_page.sector[sector].equals(sum)) begin
+        report_error($sformatf(
+                     "tb: %s stripe of superblock %0d row %0d: parity sector %0d on die %0d holds %s, XOR of the stripe is %s",
+                     gc_stripe ? "GC" : "host", parity.cmd.block, parity.cmd.page, sector,
+                     parity.die, parity_page.sector[sector].describe(), sum.describe()));
+      end
+    end
+    stripes_checked++;
+    if (gc_stripe) begin
+      gc_stripes_checked++;
+    end
+  end
+  $display("tb: %0d stripes checked against parity, %0d of them GC stripes, %0d with a member never programmed on a failed die",
+           stripes_checked, gc_stripes_checked, stripes_skipped);
+endfunction
+
+// After every rebuild: each LBA reads back its data or uncorrectable as the
+// model predicts, its L2P entry is off the failed dies or lost, each lost LBA
+// is logged, and every stripe matches its parity
+task automatic rebuild_final_check(int unsigned lba_count, bit rebuilt);
+  int unsigned lost_lbas[$];
+  drain();
+  predict_reads(lba_count, 1'b1);
+  read_all(lba_count);
+  u_fw.read_log();
+  quiesce_and_save();
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    logic [31:0] entry;
+    logic [63:0] seed;
+    l2p_entry_t where;
+    mdn_tb_unit_data unit;
+    entry = bench_check.l2p_entry(lba);
+    if (model.lost.exists(lba)) begin
+      lost_lbas.push_back(lba);
+      if (rebuilt && entry != L2pLost) begin
+        report_error($sformatf("tb: lba %0d cannot be rebuilt but its L2P entry is %08h, not lost",
+                               lba, entry));
+      end
+      continue;
+    end
+    if (!model.lbas.exists(lba) || model.lbas[lba].trimmed) begin
+      if (entry != L2pUnmapped) begin
+        report_error($sformatf("tb: L2P of lba %0d is %08h, expected unmapped", lba, entry));
+      end
+      continue;
+    end
+    seed = model.lbas[lba].seed;
+    if (entry == L2pUnmapped || entry == L2pLost) begin
+      report_error($sformatf("tb: L2P of lba %0d is %08h, expected pattern %016h", lba, entry, seed));
+      continue;
+    end
+    where = l2p_entry_t'(entry);
+    if (rebuilt && recon_model.failed_dies.exists(where.die)) begin
+      report_error($sformatf("tb: lba %0d is still mapped to failed die %0d (block %0d page %0d)",
+                             lba, where.die, where.block, where.page));
+    end
+    unit = bench_check.page_sector(where.die, where.block, where.page, where.sector);
+    if (unit == null || !unit.is_seed(seed)) begin
+      report_error($sformatf("tb: L2P of lba %0d points to die %0d block %0d page %0d sector %0d holding %s, expected %016h",
+                             lba, where.die, where.block, where.page, where.sector,
+                             unit == null ? "nothing" : unit.describe(), seed));
+    end
+  end
+  foreach (lost_lbas[index]) begin
+    bit found;
+    found = 1'b0;
+    foreach (u_fw.log_entries[position]) begin
+      if (u_fw.log_entries[position].code == ERR_LOST &&
+          u_fw.log_entries[position].info == lost_lbas[index]) begin
+        found = 1'b1;
+      end
+    end
+    if (rebuilt && !found) begin
+      report_error($sformatf("tb: lost lba %0d has no error-log entry of code 10", lost_lbas[index]));
+    end
+  end
+  check_stripes();
+endtask
+
+// Light host traffic until told to stop
+task automatic light_traffic(int unsigned lba_count, int unsigned gap, ref bit stop);
+  int unsigned sent;
+  sent = 0;
+  while (!stop) begin
+    int unsigned lba;
+    int unsigned count;
+    count = $urandom_range(4, 1);
+    lba = $urandom_range(lba_count - count);
+    case ($urandom_range(9))
+      0, 1: rebuild_issue(HOST_WRITE, lba, count);
+      2: rebuild_issue(HOST_TRIM, lba, 1);
+      default: rebuild_issue(HOST_READ, lba, count);
+    endcase
+    sent++;
+    repeat ($urandom_range(2 * gap, 1)) step();
+  end
+  $display("tb: cycle %0d, light traffic stopped after %0d commands", mdn_tb_pkg::cycle, sent);
+endtask
+
+// A data die of superblock 0 with data on it, written and on NAND
+task automatic fill_and_pick_die(output int unsigned die);
+  bring_up();
+  write_lbas(0, rebuild_lbas());
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  die = data_die_of_first_superblock(1);
+endtask
+
+// Reads of a failed die, one at a time, many at once and mixed with others
+task automatic test_rb_degraded_read();
+  int unsigned die;
+  int unsigned on_die[$];
+  int unsigned overlap;
+  logic [31:0] value;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
+  $display("tb: %0d LBAs have their data on die %0d", on_die.size(), die);
+  if (on_die.size() < 8) begin
+    report_error($sformatf("tb: only %0d LBAs on die %0d", on_die.size(), die));
+    return;
+  end
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  read_die_status(die, value);
+  if (!(value & DieStatusFailed)) begin
+    report_error($sformatf("tb: DIE_STATUS of die %0d is %08h after DECLARE_FAILED", die, value));
+  end
+
+  // One at a time
+  for (int unsigned index = 0; index < 4; index++) begin
+    rebuild_issue(HOST_READ, on_die[index], 1);
+    drain(NumBlocks > 8 ? 200_000 : 50_000);
+    if (u_host.outstanding() != 0) begin
+      dump_channels(60);
+      return;
+    end
+  end
+
+  // Many at once, then reads that span the failed die and others
+  for (int unsigned index = 0; index < 32; index++) begin
+    rebuild_issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1);
+  end
+  for (int unsigned index = 0; index < (NumBlocks > 8 ? 120 : 60); index++) begin
+    int unsigned count;
+    count = $urandom_range(8, 1);
+    rebuild_issue(HOST_READ, $urandom_range(rebuild_lbas() - count), count);
+  end
+  drain(400_000);
+  if (u_host.outstanding() != 0) begin
+    dump_channels(60);
+  end
+  overlap = recon_overlap(first_failure_cycle);
+  $display("tb: up to %0d reconstructions had member reads outstanding at once", overlap);
+  if (overlap < 2) begin
+    report_error("tb: reconstructions never overlapped");
+  end
+  expect_logged(ERR_DIE_FAILED, "die declared failed");
+  report_completion_bound("top_degraded_read");
+  rebuild_final_check(rebuild_lbas(), 1'b0);
+endtask
+
+// Degraded reads while every slot is held by slow parity programs must not
+// starve the host write stream
+task automatic test_rb_slot_pressure();
+  int unsigned die;
+  int unsigned on_die[$];
+  longint unsigned deadline;
+  longint unsigned write_start;
+  mdn_ref_cmd writes[$];
+  bit writes_done;
+  int unsigned reads;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  chan_knobs.parity_program_latency = NumBlocks > 8 ? 40_000 : 20_000;
+  deadline = mdn_tb_pkg::cycle + (NumBlocks > 8 ? 2_000_000 : 800_000);
+  writes_done = 1'b0;
+  reads = 0;
+  write_start = mdn_tb_pkg::cycle;
+  fork
+    begin
+      for (int unsigned index = 0; index < (NumBlocks > 8 ? 60 : 40); index++) begin
+        mdn_ref_cmd entry;
+        u_host.issue(HOST_WRITE, $urandom_range(rebuild_lbas() - 4), 4, entry);
+        writes.push_back(entry);
+        rebuild_commands.push_back(entry);
+      end
+      u_host.flush();
+      while (!writes_done && mdn_tb_pkg::cycle < deadline) begin
+        writes_done = 1'b1;
+        foreach (writes[index]) begin
+          if (!writes[index].completed) begin
+            writes_done = 1'b0;
+          end
+        end
+        step();
+      end
+    end
+    begin
+      while (!writes_done && mdn_tb_pkg::cycle < deadline) begin
+        if (u_host.outstanding() < 24) begin
+          rebuild_issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1);
+          reads++;
+        end else begin
+          step();
+        end
+      end
+    end
+  join
+  $display("tb: cycle %0d, %0d degraded reads sent while %0d writes ran", mdn_tb_pkg::cycle, reads,
+           writes.size());
+  if (!writes_done) begin
+    report_error($sformatf("tb: host writes starved: not all %0d completed within %0d cycles of degraded reads",
+                           writes.size(), deadline - write_start));
+  end
+  chan_knobs.parity_program_latency = 0;
+  drain(400_000);
+  report_completion_bound("top_slot_pressure");
+  rebuild_final_check(rebuild_lbas(), 1'b0);
+endtask
+
+// A rebuild under light host traffic, watched through its registers and
+// interrupt, then every LBA and every stripe
+task automatic test_rb_rebuild();
+  int unsigned die;
+  logic [31:0] value;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  bit stop;
+  bit ok;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  u_fw.write_reg(RegIntEnable, IntRebuildDone | IntSecondFailure);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  repeat (200) step();
+  read_rebuild(value, checkpoint_value, progress);
+  if (!value[0] || value[15:8] != die) begin
+    report_error($sformatf("tb: REBUILD_STATUS %08h after die %0d failed, expected busy with it",
+                           value, die));
+  end
+  stop = 1'b0;
+  fork
+    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, stop);
+    begin
+      wait_rebuilds(1, rebuild_limit(), ok);
+      stop = 1'b1;
+    end
+  join
+  drain();
+  predict_reads(rebuild_lbas(), 1'b0);
+  report_completion_bound("top_rebuild");
+  u_fw.read_reg(RegIntStatus, value);
+  if (ok && (!(value & IntRebuildDone) || irq !== 1'b1)) begin
+    report_error($sformatf("tb: INT_STATUS %08h and irq %b after the rebuild, expected REBUILD_DONE",
+                           value, irq));
+  end
+  if (value & IntSecondFailure) begin
+    report_error("tb: SECOND_FAILURE set with one failed die");
+  end
+  u_fw.write_reg(RegIntStatus, IntRebuildDone);
+  step();
+  if (irq !== 1'b0) begin
+    report_error("tb: irq still high after REBUILD_DONE was cleared");
+  end
+  read_rebuild(value, checkpoint_value, progress);
+  if (ok && (value[0] || value[15:8] != die || value[31:24] != 1 || checkpoint_value != 0 ||
+             progress != NumBlocks)) begin
+    report_error($sformatf("tb: after the rebuild status %08h checkpoint %0d walk %0d",
+                           value, checkpoint_value, progress));
+  end
+  rebuild_final_check(rebuild_lbas(), ok);
+  if (gc_stripes_checked == 0) begin
+    report_error("tb: no rebuilt stripe was checked against its parity");
+  end
+endtask
+
+// The last data page of a stripe fails to program, and later another member
+// of that stripe fails, which leaves its sectors in the stripe lost
+task automatic test_rb_prog_fail_last();
+  mdn_ref_layout layout;
+  int unsigned last_die;
+  int unsigned other_die;
+  bit ok;
+  rebuild_world(small_capacity());
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  last_die = layout.data_dies[GroupWidth - 2];
+  other_die = layout.data_dies[0];
+  flash.program_fail_at[mdn_tb_nand::key(last_die, 0, 1)] = 1'b1;
+  $display("tb: the program of die %0d page 1, the last data page of its stripe, will fail",
+           last_die);
+  bring_up();
+  for (int unsigned lba = 0; lba < rebuild_lbas(); lba += 4) begin
+    rebuild_issue(HOST_WRITE, lba, 4);
+    rebuild_issue(HOST_READ, lba >= 8 ? lba - 8 : lba, 4);
+  end
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  if (flash.program_failures != 1) begin
+    report_error($sformatf("tb: %0d program failures, expected the one injected",
+                           flash.program_failures));
+  end
+  expect_logged(ERR_PROG_FAIL, "program failure");
+  read_all(rebuild_lbas());
+  declare_failed(other_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  read_all(rebuild_lbas());
+  wait_rebuilds(1, rebuild_limit(), ok);
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// A parity program fails and its slot is held as the stripe's parity; a data
+// die of the stripe then fails, and its reads are rebuilt from the held slot
+task automatic test_rb_parity_held();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  int unsigned data_die;
+  int unsigned on_die[$];
+  bit ok;
+  rebuild_world(small_capacity());
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  data_die = layout.data_dies[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  bring_up();
+
+  // Slow reads keep the stripe repair, and so the hold, long
+  chan_knobs.latency(20_000, 20_000, 60, 200);
+  write_lbas(0, rebuild_lbas());
+  while (flash.program_failures == 0) begin
+    step();
+  end
+  $display("tb: cycle %0d, the parity program of row 0 failed", mdn_tb_pkg::cycle);
+  declare_failed(data_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  recon_model.lbas_on_die(data_die, rebuild_lbas(), on_die);
+
+  // The held slot stands in for the parity page, so these must read back
+  foreach (on_die[index]) begin
+    model.unreadable.delete(on_die[index]);
+  end
+  for (int unsigned index = 0; index < 8 && index < on_die.size(); index++) begin
+    rebuild_issue(HOST_READ, on_die[index], 1);
+  end
+  drain(400_000);
+  chan_knobs.latency(20, 60, 60, 200);
+  expect_logged(ERR_PARITY_FAIL, "parity program failure");
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  wait_rebuilds(1, rebuild_limit(), ok);
+  report_completion_bound("top_parity_held");
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// A second parity program fails while a slot is already held: that stripe is
+// logged as unprotected, and every LBA still reads back
+task automatic test_rb_parity_second();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  int unsigned found;
+  rebuild_world(small_capacity());
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 1)] = 1'b1;
+  bring_up();
+  chan_knobs.latency(20_000, 20_000, 60, 200);
+  write_lbas(0, rebuild_lbas());
+  while (flash.program_failures < 2) begin
+    step();
+  end
+  $display("tb: cycle %0d, both parity programs failed", mdn_tb_pkg::cycle);
+  chan_knobs.latency(20, 60, 60, 200);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain(400_000);
+  u_fw.read_log();
+  found = u_fw.count_log(ERR_PARITY_FAIL);
+  if (found < 2) begin
+    report_error($sformatf("tb: %0d parity-failure entries, expected 2", found));
+  end
+  if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
+    report_error("tb: no stripe was logged as unprotected after a second parity failure while a slot was held");
+  end
+  rebuild_final_check(rebuild_lbas(), 1'b0);
+endtask
+
+// Overwrites and trims of LBAs on the failed die while the rebuild relocates
+// them; the host must win every race
+task automatic test_rb_reloc_race();
+  int unsigned die;
+  int unsigned on_die[$];
+  int unsigned races;
+  bit stop;
+  bit ok;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  stop = 1'b0;
+  fork
+    begin
+      int unsigned index;
+      index = 0;
+      while (!stop) begin
+        int unsigned lba;
+        lba = on_die[$urandom_range(on_die.size() - 1)];
+        if ($urandom_range(3) == 0) begin
+          rebuild_issue(HOST_TRIM, lba, 1);
+        end else begin
+          rebuild_issue(HOST_WRITE, lba, 1);
+        end
+        rebuild_issue(HOST_READ, lba, 1);
+        repeat ($urandom_range(NumBlocks > 8 ? 3000 : 400, 50)) step();
+        index++;
+      end
+    end
+    begin
+      wait_rebuilds(1, rebuild_limit(), ok);
+      stop = 1'b1;
+    end
+  join
+
+  // Relocated copies of data the host had already replaced
+  races = 0;
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event event_entry;
+    mdn_tb_nand_page page;
+    event_entry = chan_events[index];
+    if (event_entry.kind != mdn_tb_chan_event::KIND_GC_DATA) begin
+      continue;
+    end
+    page = flash.get_page(event_entry.die, event_entry.cmd.block, event_entry.cmd.page);
+    if (page == null) begin
+      continue;
+    end
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      int unsigned lba;
+      if (page.sector[sector] == null || !page.sector[sector].is_pattern ||
+          !model.seed_lba.exists(page.sector[sector].seed)) begin
+        continue;
+      end
+      lba = model.seed_lba[page.sector[sector].seed];
+      for (int position = 0; position + 1 < model.history[lba].size(); position++) begin
+        if (model.history[lba][position].seed == page.sector[sector].seed &&
+            model.history[lba][position+1].cycle < event_entry.issue_cycle) begin
+          races++;
+        end
+      end
+    end
+  end
+  $display("tb: %0d relocated sectors carried data the host had replaced before their program",
+           races);
+  if (races == 0) begin
+    report_error("tb: no relocation met a host write or trim of its LBA");
+  end
+  report_completion_bound("top_reloc_race");
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// A second die fails while the first is rebuilt. In the same group its
+// sectors that share a stripe with the first die are lost and never wrong;
+// in another group it waits in the queue and both are rebuilt.
+task automatic test_rb_second_failure();
+  int unsigned first_die;
+  int unsigned second_die;
+  bit same_group;
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  logic [31:0] value;
+  bit ok;
+  same_group = !$test$plusargs("other_group");
+  rebuild_world(small_capacity());
+  fill_and_pick_die(first_die);
+  if (same_group) begin
+    second_die = data_die_of_first_superblock(2);
+  end else begin
+    second_die = NumDies - 1;
+    if (second_die / GroupWidth == first_die / GroupWidth) begin
+      report_error($sformatf("tb: this build has one group, so dies %0d and %0d share it",
+                             first_die, second_die));
+      return;
+    end
+  end
+  u_fw.write_reg(RegIntEnable, IntRebuildDone | IntSecondFailure);
+  declare_failed(first_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  read_all(rebuild_lbas());
+
+  // The second failure, with the first rebuild under way
+  repeat (NumBlocks > 8 ? 20_000 : 3000) step();
+  read_rebuild(status, checkpoint_value, progress);
+  $display("tb: rebuild status %08h checkpoint %0d walk %0d before the second failure", status,
+           checkpoint_value, progress);
+  if (!status[0]) begin
+    report_error("tb: the first rebuild ended before the second failure, so the case is not reached");
+  end
+  for (int unsigned lba = 0; lba < rebuild_lbas(); lba++) begin
+    model.unreadable[lba] = 1'b1;
+  end
+  declare_failed(second_die);
+  repeat (100) step();
+  read_rebuild(status, checkpoint_value, progress);
+  u_fw.read_reg(RegIntStatus, value);
+  if (!(value & IntSecondFailure) || irq !== 1'b1) begin
+    report_error($sformatf("tb: INT_STATUS %08h irq %b after a second failure during a rebuild",
+                           value, irq));
+  end
+  if (status[0] && status[15:8] == first_die && status[18:16] != 1) begin
+    report_error($sformatf("tb: REBUILD_STATUS %08h shows %0d queued dies, expected 1", status,
+                           status[18:16]));
+  end
+  read_all(rebuild_lbas());
+  wait_rebuilds(2, rebuild_limit(), ok);
+  predict_reads(rebuild_lbas(), 1'b1);
+  if (same_group && model.lost.num() == 0) begin
+    report_error("tb: no LBA lost two members of its stripe, so the case is not reached");
+  end
+  if (!same_group && model.lost.num() != 0) begin
+    report_error($sformatf("tb: %0d LBAs lost with the two failed dies in different groups",
+                           model.lost.num()));
+  end
+  report_completion_bound(same_group ? "top_second_same_group" : "top_second_other_group");
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// Reset in mid-rebuild and resume from the saved checkpoint. With +abrupt
+// the block is not quiesced before the reset.
+task automatic test_rb_reset_resume();
+  int unsigned die;
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  logic [31:0] saved;
+  longint unsigned resumed;
+  bit abrupt;
+  bit ok;
+  abrupt = $test$plusargs("abrupt");
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+
+  // Wait until the first job has finished
+  checkpoint_value = 0;
+  for (int unsigned poll = 0; poll < 20_000 && checkpoint_value == 0; poll++) begin
+    read_rebuild(status, checkpoint_value, progress);
+    repeat (16) step();
+  end
+  $display("tb: cycle %0d, rebuild status %08h checkpoint %0d walk %0d", mdn_tb_pkg::cycle, status,
+           checkpoint_value, progress);
+  if (checkpoint_value == 0 || !status[0]) begin
+    report_error("tb: no rebuild with a finished job to reset in");
+  end
+  if (abrupt) begin
+    u_fw.read_reg(RegRebuildCheckpoint, saved);
+    u_fw.map_clean();
+    u_fw.table_save();
+  end else begin
+    quiesce_and_save();
+    u_fw.read_reg(RegRebuildCheckpoint, saved);
+  end
+  $display("tb: cycle %0d, checkpoint %0d saved, reset", mdn_tb_pkg::cycle, saved);
+  reset_dut(20);
+  quiesced = 1'b0;
+  step();
+  u_fw.configure();
+  u_fw.table_load();
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.write_reg(RegDieCommand, DieCommandDeclareFailed);
+  u_fw.write_reg(RegRebuildCheckpoint, saved);
+  resumed = mdn_tb_pkg::cycle;
+  enable_allowed = 1'b1;
+  u_fw.enable();
+  wait_rebuilds(1, rebuild_limit(), ok);
+
+  // The resumed walk issues no job below the checkpoint
+  foreach (rebuild_record_reads[index]) begin
+    if (rebuild_record_reads[index].cycle > resumed && rebuild_record_reads[index].sb < saved) begin
+      report_error($sformatf("tb: after the resume the GC unit read the record of superblock %0d, below checkpoint %0d",
+                             rebuild_record_reads[index].sb, saved));
+      break;
+    end
+  end
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// Random reads with no fault, then with a die failed and its rebuild running
+task automatic test_rb_read_throughput();
+  int unsigned die;
+  int unsigned lbas;
+  int unsigned reads;
+  real fault_free;
+  real degraded;
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  if (!$value$plusargs("reads=%d", reads)) begin
+    reads = NumBlocks > 8 ? 1200 : 300;
+  end
+  lbas = rebuild_lbas();
+  rebuild_world(small_capacity());
+  chan_knobs.latency(ThroughputTestRead, ThroughputTestRead, 150, 400);
+  fill_and_pick_die(die);
+  u_host.quiet = 1'b1;
+  random_read_rate(lbas, reads, fault_free);
+  declare_failed(die);
+  predict_reads(lbas, 1'b0);
+  random_read_rate(lbas, reads, degraded);
+  read_rebuild(status, checkpoint_value, progress);
+  $display("tb: rebuild status %08h checkpoint %0d walk %0d at the end of the degraded reads",
+           status, checkpoint_value, progress);
+  if (!status[0]) begin
+    report_error("tb: the rebuild was not running through the degraded reads");
+  end
+  $display("MEASURE top_random_reads_per_mcycle_fault_free=%0.1f", fault_free);
+  $display("MEASURE top_random_reads_per_mcycle_rebuild=%0.1f", degraded);
+  $display("MEASURE top_rebuild_read_ratio=%0.3f", degraded / fault_free);
+  if (degraded < fault_free / 2.0) begin
+    report_error($sformatf("tb: %0.1f reads per million cycles during the rebuild, below half of %0.1f",
+                           degraded, fault_free));
+  end
+  report_completion_bound("top_read_throughput");
+endtask
+
+// Reads per million cycles over a burst of single-unit random reads
+task automatic random_read_rate(int unsigned lbas, int unsigned reads, output real rate);
+  longint unsigned first_accept;
+  longint unsigned start;
+  int unsigned counted;
+  u_host.accept_cycles.delete();
+  u_host.record_accepts = 1'b1;
+  start = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < reads; index++) begin
+    rebuild_issue(HOST_READ, $urandom_range(lbas - 1), 1);
+  end
+  drain(2_000_000);
+  u_host.record_accepts = 1'b0;
+  first_accept = u_host.accept_cycles[reads / 4];
+  counted = reads - 1 - reads / 4;
+  rate = 1.0e6 * real'(counted) / real'(u_host.accept_cycles[reads - 1] - first_accept);
+  $display("tb: %0d reads in %0d cycles", counted, u_host.accept_cycles[reads - 1] - first_accept);
+endtask
