@@ -12,6 +12,22 @@ Failing tests
 ====================== ==========================================================
 test                   reason
 ====================== ==========================================================
+top_rb_degraded_read   After a die is declared failed, the block stops taking
+                       channel completions once a rebuild job's summary read and
+                       a reconstruction's member reads are outstanding together,
+                       so degraded reads and the rebuild hang.
+top_rb_rebuild         The rebuild never finishes: the completion path stops as
+                       in ``top_rb_degraded_read`` and the checkpoint stays 0.
+top_rb_slot_pressure   Degraded reads under slot pressure hang, which looks like
+                       ``top_rb_degraded_read`` (not reduced).
+top_rb_prog_fail_last  Reads after the die is declared failed never complete,
+                       which looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_parity_held     Reads and writes after the die is declared failed never
+                       complete, which looks like ``top_rb_degraded_read``
+                       (not reduced).
+top_rb_parity_second   A second parity failure while a slot is held logs no
+                       error 9, and stripes of the superblock miss their data
+                       pages. Not yet reduced.
 top_parity_edge_proof  With a buffer read latency of 4 to 8 cycles and a write
                        response of 120 to 124 (read plus write response within
                        the 128-cycle bound), a flush after one 16 KiB write

@@ -58,7 +58,7 @@ task automatic test_prog_fail();
   checkpoint(cfg.capacity);
 endtask
 
-// A read that NAND cannot correct completes as uncorrectable, and a read
+// A read that NAND cannot correct is rebuilt from its stripe, and a read
 // with a high error count completes normally
 task automatic test_read_fault();
   logic [63:0] seed;
@@ -74,11 +74,10 @@ task automatic test_read_fault();
     return;
   end
   flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
-  model.mark_unreadable(5);
   u_host.read(4, 3);
   drain();
-  if (u_host.loc_count[LOC_UNCORR] == 0) begin
-    report_error("tb: the read of lba 5 did not complete as uncorrectable");
+  if (u_host.loc_count[LOC_UNCORR] != 0) begin
+    report_error("tb: the read of lba 5 was not rebuilt from its stripe");
   end
   expect_logged(ERR_UNCORR, "uncorrectable read");
   void'(model.expect_lba(9, seed));

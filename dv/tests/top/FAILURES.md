@@ -19,6 +19,30 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
+### 2. Channel completions stop once a rebuild job and a reconstruction meet
+
+Tests `top_rb_degraded_read` and `top_rb_rebuild` (proof build, seeds 1
+and 2). `top_rb_slot_pressure`, `top_rb_prog_fail_last` and
+`top_rb_parity_held` (proof build, seed 1) hang after the declaration too and
+are likely the same fault, but were not reduced.
+
+| | |
+|---|---|
+| Stimulus | 200 LBAs written in 4-unit commands and flushed (superblocks 0 to 2). Die 2 is made dead in the NAND model and declared failed with `DIE_COMMAND.DECLARE_FAILED` at cycle 54,116. One host read of LBA 4 (on die 2), then one of LBA 5. No channel backpressure, reads of 20 to 60 cycles. |
+| Expected | Every read of die 2 rebuilt from its stripe and completed (Reconstruction unit guide, Operation), the rebuild jobs of superblocks 0 to 2 finished and `REBUILD_DONE` raised (Rebuild unit guide, Operation). The sequencer's completions are taken. |
+| Seen | The read of LBA 4 completes with the right data at cycle 55,447. From cycle 54,350 on, `chan_cpl_ready_o` stays low on both channels while each presents a completion: the GC summary read of superblock 1 on die 0 and the member reads of a second reconstruction (handles `0x321`, `0x323`) are never answered. No command reaches a channel afterwards, the read of LBA 5 never completes, and `REBUILD_STATUS` stays `0x0000_0201` with `REBUILD_CHECKPOINT` 0 and the walk at superblock 2. |
+
+### 3. A second parity failure while a slot is held is not seen
+
+Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
+bench's part is not ruled out.
+
+| | |
+|---|---|
+| Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
+| Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
+| Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
+
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -55,4 +79,7 @@ as follows. Each answer is an assumption until the specification states it.
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
 | What does write amplification count? | Data pages programmed (host and GC, pad pages excluded) per host data page, where a host data page is four host units. |
 | How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
-
+| With a failed die, what bound must every command complete within? | The requirements ask for a stated bound and the specification gives none. The degraded-read and rebuild tests print the worst accept-to-completion time with a failed die as `MEASURE ..._worst_completion_cycles` and fail only on a command that never completes. A bound of the form `READ_BURST` x read time + 4 reconstructions of `(W - 1)` x 256 XOR cycles plus one read time, per command unit queued ahead on the die, is proposed for the specification. |
+| Which sectors does a second failure in the same group lose? | Every sector whose only copies sit in stripes that hold both failed dies (or another erasure), decided when the rebuilds have settled. While the second failure is new, reads of the group may return the data or uncorrectable, and data is always checked. |
+| Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
+| What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
