@@ -25,6 +25,15 @@ top_rb_prog_fail_last  Reads after the die is declared failed never complete,
 top_rb_parity_held     Reads and writes after the die is declared failed never
                        complete, which looks like ``top_rb_degraded_read``
                        (not reduced).
+top_rb_degraded_read_def In the default build the GC unit's assertion
+                       ``mdn_gc_reloc_recon_waited`` fails during the degraded
+                       reads.
+top_rb_reloc_race      The rebuild never finishes, as in ``top_rb_rebuild``.
+top_rb_second_same     Reads after the first declaration never complete, which
+                       looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_second_other    The same in the narrow build.
+top_rb_reset_quiesce   No rebuild job finishes before the reset, so the case is
+                       not reached, and the run hangs.
 top_rb_parity_second   A second parity failure while a slot is held logs no
                        error 9, and stripes of the superblock miss their data
                        pages. Not yet reduced.
