@@ -32,7 +32,7 @@ are likely the same fault, but were not reduced.
 | Expected | Every read of die 2 rebuilt from its stripe and completed (Reconstruction unit guide, Operation), the rebuild jobs of superblocks 0 to 2 finished and `REBUILD_DONE` raised (Rebuild unit guide, Operation). The sequencer's completions are taken. |
 | Seen | The read of LBA 4 completes with the right data at cycle 55,447. From cycle 54,350 on, `chan_cpl_ready_o` stays low on both channels while each presents a completion: the GC summary read of superblock 1 on die 0 and the member reads of a second reconstruction (handles `0x321`, `0x323`) are never answered. No command reaches a channel afterwards, the read of LBA 5 never completes, and `REBUILD_STATUS` stays `0x0000_0201` with `REBUILD_CHECKPOINT` 0 and the walk at superblock 2. |
 
-### 4. GC assertion during degraded reads in the default build
+### 3. GC assertion during degraded reads in the default build
 
 Test `top_rb_degraded_read_def` (default build, seed 1).
 
@@ -42,7 +42,7 @@ Test `top_rb_degraded_read_def` (default build, seed 1).
 | Expected | Every read completes with its data, and no assertion of the block fails. |
 | Seen | The assertion `mdn_gc_reloc_recon_waited` of the GC unit fails repeatedly once the rebuild has started. |
 
-### 3. A second parity failure while a slot is held is not seen
+### 4. A second parity failure while a slot is held is not seen
 
 Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
 bench's part is not ruled out.
