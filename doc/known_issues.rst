@@ -34,6 +34,14 @@ top_rb_second_same     Reads after the first declaration never complete, which
 top_rb_second_other    The same in the narrow build.
 top_rb_reset_quiesce   No rebuild job finishes before the reset, so the case is
                        not reached, and the run hangs.
+top_rb_reset_abrupt    Commands after the declaration never complete, which
+                       looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_rebuild_def     The GC assertion of ``top_rb_degraded_read_def`` fails
+                       once the rebuild starts.
+top_rb_read_throughput The fault-free phase reads 17,298 reads per million
+                       cycles; the phase with a failed die had not completed
+                       when this list was written, which looks like
+                       ``top_rb_degraded_read``.
 top_rb_parity_second   A second parity failure while a slot is held logs no
                        error 9, and stripes of the superblock miss their data
                        pages. Not yet reduced.
