@@ -12,6 +12,39 @@ Failing tests
 ====================== ==========================================================
 test                   reason
 ====================== ==========================================================
+top_rb_degraded_read   After a die is declared failed, the block stops taking
+                       channel completions once a rebuild job's summary read and
+                       a reconstruction's member reads are outstanding together,
+                       so degraded reads and the rebuild hang.
+top_rb_rebuild         The rebuild never finishes: the completion path stops as
+                       in ``top_rb_degraded_read`` and the checkpoint stays 0.
+top_rb_slot_pressure   Degraded reads under slot pressure hang, which looks like
+                       ``top_rb_degraded_read`` (not reduced).
+top_rb_prog_fail_last  Reads after the die is declared failed never complete,
+                       which looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_parity_held     Reads and writes after the die is declared failed never
+                       complete, which looks like ``top_rb_degraded_read``
+                       (not reduced).
+top_rb_degraded_read_def In the default build the GC unit's assertion
+                       ``mdn_gc_reloc_recon_waited`` fails during the degraded
+                       reads.
+top_rb_reloc_race      The rebuild never finishes, as in ``top_rb_rebuild``.
+top_rb_second_same     Reads after the first declaration never complete, which
+                       looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_second_other    The same in the narrow build.
+top_rb_reset_quiesce   No rebuild job finishes before the reset, so the case is
+                       not reached, and the run hangs.
+top_rb_reset_abrupt    Commands after the declaration never complete, which
+                       looks like ``top_rb_degraded_read`` (not reduced).
+top_rb_rebuild_def     The GC assertion of ``top_rb_degraded_read_def`` fails
+                       once the rebuild starts.
+top_rb_read_throughput The fault-free phase reads 17,298 reads per million
+                       cycles; the phase with a failed die had not completed
+                       when this list was written, which looks like
+                       ``top_rb_degraded_read``.
+top_rb_parity_second   A second parity failure while a slot is held logs no
+                       error 9, and stripes of the superblock miss their data
+                       pages. Not yet reduced.
 top_parity_edge_proof  With a buffer read latency of 4 to 8 cycles and a write
                        response of 120 to 124 (read plus write response within
                        the 128-cycle bound), a flush after one 16 KiB write
