@@ -155,9 +155,9 @@ Completions
 
 A completion carries the request's source and context, ``fwd_handle`` = 0
 and ``fwd_gc`` = 0. ``status`` is ``RD_OK`` when the sector was rebuilt
-into the requester's handle, and then ``uncorr_mask`` is zero. Otherwise
-``status`` is ``RD_UNCORR`` and ``uncorr_mask`` is the one-hot sector of the
-request. Completions leave in the order the reconstructions finish, and
+into the requester's handle and ``RD_UNCORR`` otherwise. In both cases
+``uncorr_mask`` is the one-hot sector of the request, because the GC unit
+keeps several sectors of one page waiting and tells them apart by it. Completions leave in the order the reconstructions finish, and
 contexts that finish in the same cycle take turns.
 
 Interface rules

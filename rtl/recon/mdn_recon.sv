@@ -520,8 +520,7 @@ module mdn_recon
         cpl_q.src <= ctx_req[cpl_pick].src;
         cpl_q.ctx <= ctx_req[cpl_pick].ctx;
         cpl_q.status <= ctx_ok[cpl_pick] ? RD_OK : RD_UNCORR;
-        cpl_q.uncorr_mask <= ctx_ok[cpl_pick] ? '0 :
-            SectorsPerPage'(1) << ctx_req[cpl_pick].addr.sector;
+        cpl_q.uncorr_mask <= SectorsPerPage'(1) << ctx_req[cpl_pick].addr.sector;
         cpl_q.fwd_handle <= '0;
         cpl_q.fwd_gc <= 1'b0;
         qtr_ret_q <= ctx_qtr[cpl_pick];

@@ -460,8 +460,8 @@ module tb;
             "request %0d: handle holds %h, expected %h", id, buffer_read(item.request.handle), value
             ));
       end
-      if (answer.uncorr_mask != '0) begin
-        fail($sformatf("request %0d: ok with uncorrectable mask %b", id, answer.uncorr_mask));
+      if (answer.uncorr_mask != SectorsPerPage'(1 << item.request.addr.sector)) begin
+        fail($sformatf("request %0d: ok with sector mask %b", id, answer.uncorr_mask));
       end
       n_ok++;
       if (held_slot_of(stripe_key(item.sb, item.page, item.group)) >= 0) n_ok_held++;
