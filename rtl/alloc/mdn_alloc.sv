@@ -67,6 +67,9 @@ module mdn_alloc
     output slot_free_t                          slot_free_o,
     input  logic                                held_valid_i,
     output slot_stripe_t [NumSlots-1:0]         slot_stripe_o,
+    input  logic                                unprot_valid_i,
+    output logic                                unprot_ready_o,
+    input  logic         [        SlotW-1:0]    unprot_slot_i,
 
     // P2L beats, staged LBAs of a failed page and summary copies
     output logic         p2l_valid_o,
@@ -221,6 +224,8 @@ module mdn_alloc
   logic flush_done_valid;
   logic flush_done_ready;
   logic [TagW-1:0] flush_tag;
+  logic unprot_ready;
+  slot_stripe_t unprot_stripe;
   logic retire_valid;
   logic retire_ready;
   alloc_retire_t retire;
@@ -599,6 +604,9 @@ module mdn_alloc
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
       .held_valid_i      (held_valid_i || hold_pending),
+      .unprot_valid_i    (unprot_valid_i && active_q),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_stripe_i   (unprot_stripe),
       .slot_free_valid_o (cpl_free_valid),
       .slot_free_ready_i (cpl_free_ready),
       .slot_free_o       (cpl_free),
@@ -623,6 +631,17 @@ module mdn_alloc
   );
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
+  assign unprot_ready_o = active_q && unprot_ready;
+
+  // Look up the stripe of an unprotected slot without indexing past the slots
+  always_comb begin
+    unprot_stripe = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (unprot_slot_i == SlotW'(s)) begin
+        unprot_stripe = slot_stripe_o[s];
+      end
+    end
+  end
 
   // Release a slot only after every page of its stripe has reported
   assign gc_drained = gc_idle_o && !gc_unit_valid_i;

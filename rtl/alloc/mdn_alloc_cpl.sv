@@ -33,6 +33,11 @@ module mdn_alloc_cpl
 
     // Slots, flags and retired blocks
     input  logic          held_valid_i,
+
+    // Stripes whose parity the parity unit could not make
+    input  logic         unprot_valid_i,
+    output logic         unprot_ready_o,
+    input  slot_stripe_t unprot_stripe_i,
     output logic          slot_free_valid_o,
     input  logic          slot_free_ready_i,
     output slot_free_t    slot_free_o,
@@ -69,6 +74,11 @@ module mdn_alloc_cpl
   logic flag_q;
   logic flag_unprot_q;
   logic retire_q;
+  logic retire_block_q;
+  logic retire_unprot_q;
+  logic notice_q;
+  logic notice_take;
+  page_addr_t notice_addr;
   logic rewrite_q;
   logic err_valid_q;
   err_entry_t err_q;
@@ -111,6 +121,17 @@ module mdn_alloc_cpl
   assign wd_space = (wd_count_q != DoneCountW'(DoneQueueDepth));
   assign prog_cpl_ready_o = !busy_q && (wd_space || !needs_done);
 
+  // Take an unprotected stripe when no completion is offered
+  assign unprot_ready_o = !busy_q && !prog_cpl_valid_i;
+  assign notice_take = unprot_valid_i && unprot_ready_o;
+
+  always_comb begin
+    notice_addr = '0;
+    notice_addr.die = unprot_stripe_i.group_base;
+    notice_addr.block = unprot_stripe_i.sb;
+    notice_addr.page = unprot_stripe_i.row;
+  end
+
   // Take one completion and work out what it owes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,12 +142,37 @@ module mdn_alloc_cpl
       flag_q <= 1'b0;
       flag_unprot_q <= 1'b0;
       retire_q <= 1'b0;
+      retire_block_q <= 1'b0;
+      retire_unprot_q <= 1'b0;
+      notice_q <= 1'b0;
       rewrite_q <= 1'b0;
       err_valid_q <= 1'b0;
       err_q <= '0;
     end else begin
       err_valid_q <= 1'b0;
-      if (take) begin
+      if (notice_take) begin
+        cpl_q <= '0;
+        cpl_q.desc.kind <= PK_PARITY;
+        cpl_q.desc.stream <= unprot_stripe_i.stream;
+        cpl_q.desc.addr <= notice_addr;
+        busy_q <= 1'b1;
+        notice_q <= 1'b1;
+        slot_free_q <= 1'b0;
+        slot_hold_q <= 1'b0;
+        flag_q <= 1'b0;
+        flag_unprot_q <= 1'b1;
+        retire_q <= 1'b1;
+        retire_block_q <= 1'b0;
+        retire_unprot_q <= 1'b1;
+        rewrite_q <= 1'b0;
+        err_valid_q <= 1'b1;
+        err_q.src <= ERR_SRC_ALLOC;
+        err_q.code <= ERR_UNPROTECTED;
+        err_q.info <= 32'(notice_addr);
+      end else if (take) begin
+        notice_q <= 1'b0;
+        retire_block_q <= 1'b1;
+        retire_unprot_q <= 1'b0;
         cpl_q <= prog_cpl_i;
         busy_q <= 1'b1;
         slot_free_q <= 1'b0;
@@ -158,6 +204,7 @@ module mdn_alloc_cpl
             err_valid_q <= 1'b1;
             if (held_valid_i) begin
               flag_unprot_q <= 1'b1;
+              retire_unprot_q <= 1'b1;
               err_q.code <= ERR_UNPROTECTED;
             end else begin
               slot_hold_q <= 1'b1;
@@ -277,6 +324,8 @@ module mdn_alloc_cpl
   assign retire_valid_o = retire_q;
   assign retire_o.sb = cpl_q.desc.addr.block;
   assign retire_o.die = cpl_q.desc.addr.die;
+  assign retire_o.block_fail = retire_block_q;
+  assign retire_o.unprotect = retire_unprot_q;
 
   assign rewrite_valid_o[STREAM_HOST] = rewrite_q && (cpl_q.desc.stream == STREAM_HOST);
   assign rewrite_valid_o[STREAM_GC] = rewrite_q && (cpl_q.desc.stream == STREAM_GC);
@@ -288,7 +337,7 @@ module mdn_alloc_cpl
   assign rewrite_o.tag = cpl_q.desc.tag;
 
   // Report the completion once everything it owes has gone out
-  assign done_valid_o = all_done;
+  assign done_valid_o = all_done && !notice_q;
   assign done_stream_o = cpl_q.desc.stream;
   assign done_sb_o = cpl_q.desc.addr.block;
   assign done_kind_o = cpl_q.desc.kind;
@@ -302,7 +351,7 @@ module mdn_alloc_cpl
   assign idle_o = !busy_q && (wd_count_q == '0);
 
   logic unused_in;
-  assign unused_in = ^{cfg_i, summary_offset};
+  assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_wr_done, wr_done_valid_o, wr_done_ready_i, wr_done_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_slot_free, slot_free_valid_o, slot_free_ready_i, slot_free_o)
@@ -317,6 +366,9 @@ module mdn_alloc_cpl
   `MDN_ASSERT(mdn_alloc_cpl_wd_count_range, wd_count_q <= DoneCountW'(DoneQueueDepth))
   `MDN_ASSERT(mdn_alloc_cpl_flush_queued, flush_done_ready_o |-> flush_queued_q)
 
+  `MDN_ASSERT(mdn_alloc_cpl_one_take, !(take && notice_take))
+  `MDN_ASSERT(mdn_alloc_cpl_notice_stripe, unprot_valid_i |-> unprot_stripe_i.valid)
+  `MDN_COVER(mdn_alloc_cpl_cover_notice, notice_take)
   `MDN_COVER(mdn_alloc_cpl_cover_hold, slot_free_valid_o && slot_free_ready_i && slot_hold_q)
   `MDN_COVER(mdn_alloc_cpl_cover_unprotected, flag_valid_o && flag_ready_i && !flag_q)
   `MDN_COVER(mdn_alloc_cpl_cover_map_wait, wd_count_q != '0 && wd_map_left_q[wd_head_q] != '0)

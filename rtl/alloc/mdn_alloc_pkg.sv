@@ -79,9 +79,12 @@ package mdn_alloc_pkg;
     ROP_CLOSE  = 2'd2
   } alloc_rec_op_e;
 
+  // Record update: retire a block, mark the superblock unprotected, or both
   typedef struct packed {
     logic [BlockW-1:0] sb;
     logic [DieW-1:0]   die;
+    logic              block_fail;
+    logic              unprotect;
   } alloc_retire_t;
 
   typedef struct packed {

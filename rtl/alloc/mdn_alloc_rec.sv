@@ -65,6 +65,8 @@ module mdn_alloc_rec
   logic stream_q;
   logic [BlockW-1:0] sb_q;
   logic [DieW-1:0] die_q;
+  logic block_fail_q;
+  logic unprotect_q;
   alloc_close_t close_q;
   logic [MaxDies-1:0] member_q;
   logic [MaxDies-1:0] retired_q;
@@ -99,6 +101,8 @@ module mdn_alloc_rec
       stream_q <= 1'b0;
       sb_q <= '0;
       die_q <= '0;
+      block_fail_q <= 1'b0;
+      unprotect_q <= 1'b0;
       close_q <= '0;
       member_q <= '0;
       retired_q <= '0;
@@ -129,6 +133,8 @@ module mdn_alloc_rec
             op_q <= ROP_RETIRE;
             sb_q <= retire_i.sb;
             die_q <= retire_i.die;
+            block_fail_q <= retire_i.block_fail;
+            unprotect_q <= retire_i.unprotect;
             state_q <= RecReadReq;
           end else if (gc_open_ok || host_open_ok) begin
             op_q <= ROP_OPEN;
@@ -178,10 +184,12 @@ module mdn_alloc_rec
                 rec_rotation_q <= rotation_q;
                 summary_row_q <= '0;
                 data_pages_q <= '0;
+                flags_q <= rsp_record.flags & ~(8'(1) << RecFlagUnprotected);
                 rotation_q <= (rotation_q == LastRotation) ? '0 : rotation_q + 1'b1;
               end
               ROP_RETIRE: begin
-                retired_q <= rsp_record.retired | (MaxDies'(1) << die_q);
+                retired_q <= rsp_record.retired | (MaxDies'(block_fail_q) << die_q);
+                flags_q <= rsp_record.flags | (8'(unprotect_q) << RecFlagUnprotected);
               end
               default: begin
                 summary_row_q <= close_q.summary_row;

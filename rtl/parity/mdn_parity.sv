@@ -30,6 +30,11 @@ module mdn_parity
     input  logic       prog_ready_i,
     output prog_desc_t prog_o,
 
+    // Stripes left unprotected, each reported before its parity program
+    output logic             unprot_valid_o,
+    input  logic             unprot_ready_i,
+    output logic [SlotW-1:0] unprot_slot_o,
+
     // Slot release after the parity program reports
     input  logic       slot_free_valid_i,
     output logic       slot_free_ready_o,
@@ -112,6 +117,19 @@ module mdn_parity
   // Datapath links
   logic member_room;
   logic final_room;
+  logic [$clog2(MemberBursts+1)-1:0] member_count;
+  logic [$clog2(FinalBursts+1)-1:0] final_count;
+  logic retry_valid;
+  burst_ctx_t retry;
+  logic again_valid;
+  logic [SlotW-1:0] again_slot;
+  logic [QuarterW-1:0] again_quarter;
+  logic hold_valid;
+  stream_e hold_stream;
+  logic [XorSeqW-1:0] hold_seq;
+  logic rerr_final;
+  logic wt_unprot;
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] hit_again;
   logic member_push;
   logic final_push;
   burst_ctx_t ctx_push;
@@ -204,6 +222,8 @@ module mdn_parity
         hit_in[s][q] = xor_take && (xor_i.slot == SlotW'(s)) && (xor_i.sector == QuarterW'(q));
         hit_done[s][q] = done_valid && (done_slot == SlotW'(s)) && (done_quarter == QuarterW'(q));
         hit_rx[s][q]   = rx_take && (rx_i.qtr.slot == SlotW'(s)) && (rx_i.qtr.quarter == QuarterW'(q));
+        hit_again[s][q] = again_valid && (again_slot == SlotW'(s))
+                          && (again_quarter == QuarterW'(q));
       end
     end
   end
@@ -214,7 +234,8 @@ module mdn_parity
       for (int q = 0; q < QuartersPerSlot; q++) begin
         busy_d[s][q] = busy_q[s][q] + BusyW'(unit_start && hit_sel[s][q]) - BusyW'(hit_done[s][q]);
         pending_d[s][q] = pending_q[s][q] + PendingW'(hit_in[s][q] && !xor_i.pad)
-                          + PendingW'(hit_rx[s][q]) - PendingW'(hit_done[s][q]);
+                          + PendingW'(hit_rx[s][q]) + PendingW'(hit_again[s][q])
+                          - PendingW'(hit_done[s][q]);
         zero_d[s][q] = zero_q[s][q];
         closed_d[s][q] = closed_q[s][q];
         if (hit_in[s][q] && xor_i.pad && xor_i.first) begin
@@ -311,17 +332,22 @@ module mdn_parity
       .job_valid_i       (job_valid),
       .job_fill_i        (job_head.fill),
       .job_stream_i      (job_head.stream),
-      .member_room_i     (member_room),
-      .final_room_i      (final_room),
+      .member_count_i    (member_count),
+      .final_count_i     (final_count),
       .member_push_o     (member_push),
       .final_push_o      (final_push),
       .ctx_o             (ctx_push),
+      .retry_valid_i     (retry_valid),
+      .retry_i           (retry),
       .r_valid_i         (r_valid_i),
       .r_ready_i         (r_ready_o),
       .r_id_i            (r_i.id),
       .retire_valid_i    (retire_valid),
       .retire_stream_i   (retire_stream),
       .retire_seq_i      (retire_seq),
+      .hold_valid_i      (hold_valid),
+      .hold_stream_i     (hold_stream),
+      .hold_seq_i        (hold_seq),
       .ar_valid_o        (ar_valid_o),
       .ar_ready_i        (ar_ready_i),
       .ar_o              (ar_o),
@@ -340,6 +366,8 @@ module mdn_parity
       .final_push_i   (final_push),
       .final_room_o   (final_room),
       .ctx_i          (ctx_push),
+      .member_count_o (member_count),
+      .final_count_o  (final_count),
       .r_valid_i      (r_valid_i),
       .r_ready_o      (r_ready_o),
       .r_i            (r_i),
@@ -371,10 +399,19 @@ module mdn_parity
       .retire_stream_o(retire_stream),
       .retire_seq_o   (retire_seq),
       .rerr_valid_o   (rerr_valid),
+      .rerr_final_o   (rerr_final),
       .rerr_handle_o  (rerr_handle),
       .rerr_recon_o   (rerr_recon),
       .rerr_slot_o    (rerr_slot),
       .rerr_quarter_o (rerr_quarter),
+      .retry_valid_o  (retry_valid),
+      .retry_o        (retry),
+      .again_valid_o  (again_valid),
+      .again_slot_o   (again_slot),
+      .again_quarter_o(again_quarter),
+      .hold_valid_o   (hold_valid),
+      .hold_stream_o  (hold_stream),
+      .hold_seq_o     (hold_seq),
       .idle_o         (datapath_idle)
   );
 
@@ -405,6 +442,7 @@ module mdn_parity
       .rjob_pop_i        (rjob_pop),
       .rstart_ok_o       (rstart_ok),
       .rerr_valid_i      (rerr_valid),
+      .rerr_final_i      (rerr_final),
       .rerr_recon_i      (rerr_recon),
       .rerr_slot_i       (rerr_slot),
       .rerr_quarter_i    (rerr_quarter),
@@ -421,6 +459,7 @@ module mdn_parity
       .wt_slot_o         (wt_slot),
       .b_error_o         (b_error),
       .b_handle_o        (b_handle),
+      .wt_unprot_o       (wt_unprot),
       .pad_ready_o       (pad_ready_o),
       .idle_o            (write_idle)
   );
@@ -439,6 +478,9 @@ module mdn_parity
       .prog_valid_o     (prog_valid_o),
       .prog_ready_i     (prog_ready_i),
       .prog_o           (prog_o),
+      .unprot_valid_o   (unprot_valid_o),
+      .unprot_ready_i   (unprot_ready_i),
+      .unprot_slot_o    (unprot_slot_o),
       .take_i           (take),
       .take_slot_i      (take_slot),
       .taken_i          (taken),
@@ -449,7 +491,11 @@ module mdn_parity
       .b_error_i        (b_error),
       .b_handle_i       (b_handle),
       .rerr_valid_i     (rerr_valid),
+      .rerr_final_i     (rerr_final),
+      .rerr_recon_i     (rerr_recon),
+      .rerr_slot_i      (rerr_slot),
       .rerr_handle_i    (rerr_handle),
+      .wt_unprot_i      (wt_unprot),
       .err_valid_o      (err_valid_o),
       .err_ready_i      (err_ready_i),
       .err_o            (err_o),
@@ -460,8 +506,8 @@ module mdn_parity
 
   // Fields this module does not read
   logic unused_fields;
-  assign unused_fields = ^{sq_valid, sel.final_member, sel.pad, sel.first, sel.handle, sel.stream, sel.seq,
-                           rjob_head.fill, rjob_head.recon, rjob_head.last, rjob_head.stream,
+  assign unused_fields = ^{sq_valid, member_room, final_room, sel.final_member, sel.pad, sel.first, sel.handle, sel.stream, sel.seq,
+                           rjob_head.fill, rjob_head.recon, rjob_head.tries, job_head.tries, rjob_head.last, rjob_head.stream,
                            rjob_head.handle, job_head.recon, job_head.last, job_head.handle};
 
   `MDN_ASSERT(mdn_parity_job_slot_taken, job_valid && !job_head.fill |-> taken[job_head.slot])
@@ -471,6 +517,8 @@ module mdn_parity
   `MDN_ASSERT(mdn_parity_busy_no_wrap, unit_start |-> busy_q[sel.slot][sel.sector] != '1)
   `MDN_ASSERT(mdn_parity_pending_no_wrap,
               xor_take && !xor_i.pad |-> pending_q[xor_i.slot][xor_i.sector] != '1)
+  `MDN_ASSERT(mdn_parity_again_no_wrap,
+              again_valid |-> pending_q[again_slot][again_quarter] < PendingW'((1 << PendingW) - 2))
   `MDN_ASSERT(
       mdn_parity_done_counted,
       done_valid |-> busy_q[done_slot][done_quarter] != '0 && pending_q[done_slot][done_quarter] != '0)

@@ -20,6 +20,11 @@ module mdn_parity_desc
     input  logic       prog_ready_i,
     output prog_desc_t prog_o,
 
+    // Stripes whose parity could not be made, ahead of their parity programs
+    output logic             unprot_valid_o,
+    input  logic             unprot_ready_i,
+    output logic [SlotW-1:0] unprot_slot_o,
+
     // Slot events and write-through responses
     input logic                      take_i,
     input logic       [   SlotW-1:0] take_slot_i,
@@ -32,8 +37,12 @@ module mdn_parity_desc
     // Errors of the buffer port
     input logic               b_error_i,
     input logic [HandleW-1:0] b_handle_i,
-    input logic               rerr_valid_i,
-    input logic [HandleW-1:0] rerr_handle_i,
+    input logic                rerr_valid_i,
+    input logic                rerr_final_i,
+    input logic                rerr_recon_i,
+    input logic [   SlotW-1:0] rerr_slot_i,
+    input logic [HandleW-1:0]  rerr_handle_i,
+    input logic                wt_unprot_i,
 
     output logic       err_valid_o,
     input  logic       err_ready_i,
@@ -62,6 +71,15 @@ module mdn_parity_desc
   prog_desc_t prog_q;
   logic prog_load;
 
+  // Unprotected stripes
+  logic [NumSlots-1:0] unprot_q;
+  logic [NumSlots-1:0] noticed_q;
+  logic [NumSlots-1:0] notice_due;
+  logic notice_found;
+  logic [SlotW-1:0] notice_slot;
+  logic notice_valid_q;
+  logic [SlotW-1:0] notice_slot_q;
+
   // Error log
   logic err_valid_q;
   err_entry_t err_q;
@@ -75,7 +93,60 @@ module mdn_parity_desc
   // Send a slot once its four write-throughs are answered and its descriptor is here
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_ready[s] = desc_valid_q[s] && (wt_count_q[s] == WtCountW'(QuartersPerSlot));
+      notice_due[s] = desc_valid_q[s] && (wt_count_q[s] == WtCountW'(QuartersPerSlot))
+                      && unprot_q[s] && !noticed_q[s];
+      slot_ready[s] = desc_valid_q[s] && (wt_count_q[s] == WtCountW'(QuartersPerSlot))
+                      && (!unprot_q[s] || noticed_q[s]);
+    end
+  end
+
+  // Report an unprotected stripe before its parity program, lowest slot first
+  always_comb begin
+    notice_found = 1'b0;
+    notice_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (notice_due[s]) begin
+        notice_found = 1'b1;
+        notice_slot = SlotW'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= 1'b0;
+      notice_slot_q  <= '0;
+    end else if (!notice_valid_q) begin
+      notice_valid_q <= notice_found;
+      notice_slot_q  <= notice_slot;
+    end else if (unprot_ready_i) begin
+      notice_valid_q <= 1'b0;
+    end
+  end
+
+  assign unprot_valid_o = notice_valid_q;
+  assign unprot_slot_o = notice_slot_q;
+
+  // Mark a slot whose reads or write-throughs were given up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unprot_q  <= '0;
+      noticed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if ((take_i && take_slot_i == SlotW'(s)) || (prog_load && send_slot == SlotW'(s))) begin
+          unprot_q[s]  <= 1'b0;
+          noticed_q[s] <= 1'b0;
+        end else begin
+          if ((rerr_valid_i && rerr_final_i && !rerr_recon_i && rerr_slot_i == SlotW'(s))
+              || (wt_unprot_i && wt_slot_i == SlotW'(s))) begin
+            unprot_q[s] <= 1'b1;
+          end
+          if (unprot_valid_o && unprot_ready_i && notice_slot_q == SlotW'(s)) begin
+            noticed_q[s] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -216,7 +287,7 @@ module mdn_parity_desc
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
-  assign idle_o = !prog_valid_q && (desc_valid_q == '0);
+  assign idle_o = !prog_valid_q && (desc_valid_q == '0) && !notice_valid_q;
 
   // Fields this module does not read
   logic unused_fields;
@@ -235,5 +306,9 @@ module mdn_parity_desc
   `MDN_ASSERT_KNOWN(mdn_parity_prog_ready_known, prog_ready_i)
   `MDN_ASSERT_KNOWN(mdn_parity_err_ready_known, err_ready_i)
   `MDN_COVER(mdn_parity_cover_dropped_error, err_event && err_valid_q && !err_ready_i)
+  `MDN_ASSERT_KNOWN(mdn_parity_unprot_ready_known, unprot_ready_i)
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_unprot, unprot_valid_o, unprot_ready_i, unprot_slot_o)
+  `MDN_ASSERT(mdn_parity_unprot_taken_slot, unprot_valid_o |-> taken_i[unprot_slot_o])
+  `MDN_COVER(mdn_parity_cover_unprotected, unprot_valid_o && unprot_ready_i)
 
 endmodule

@@ -39,17 +39,24 @@ module mdn_parity_dispatch
     input stream_e job_stream_i,
 
     // Burst contexts and read beats of the datapath
-    input  logic                     member_room_i,
-    input  logic                     final_room_i,
-    output logic                     member_push_o,
-    output logic                     final_push_o,
-    output burst_ctx_t               ctx_o,
+    input  logic [$clog2(MemberBursts+1)-1:0] member_count_i,
+    input  logic [ $clog2(FinalBursts+1)-1:0] final_count_i,
+    output logic                              member_push_o,
+    output logic                              final_push_o,
+    output burst_ctx_t                        ctx_o,
+
+    // Failed bursts to read again
+    input logic       retry_valid_i,
+    input burst_ctx_t retry_i,
     input  logic                     r_valid_i,
     input  logic                     r_ready_i,
     input  logic       [AxiUidW-1:0] r_id_i,
     input  logic                     retire_valid_i,
     input  stream_e                  retire_stream_i,
     input  logic       [XorSeqW-1:0] retire_seq_i,
+    input  logic                     hold_valid_i,
+    input  stream_e                  hold_stream_i,
+    input  logic       [XorSeqW-1:0] hold_seq_i,
 
     // Buffer read address
     output logic     ar_valid_o,
@@ -119,6 +126,21 @@ module mdn_parity_dispatch
   logic unit_start;
   logic unit_issued;
 
+  // Retries, each with a burst context kept free for it
+  logic retry_push_ready;
+  logic retry_valid;
+  burst_ctx_t retry_head;
+  logic retry_go;
+  logic [$clog2(RetryDepth+1)-1:0] retry_count;
+  logic [$clog2(RetryDepth+1)-1:0] retry_final_q;
+  logic [$clog2(MemberBursts+1):0] member_used;
+  logic [$clog2(FinalBursts+1):0] final_used;
+  logic member_room;
+  logic final_room;
+  burst_ctx_t ctx_normal;
+  axi_req_t ar_normal;
+  axi_req_t ar_retry;
+
   // Read address
   logic ar_valid_q;
   axi_req_t ar_q;
@@ -168,6 +190,8 @@ module mdn_parity_dispatch
         .room_o      (ring_room[i]),
         .mark_valid_i(retire_valid_i && retire_stream_i == stream_e'(i)),
         .mark_seq_i  (retire_seq_i),
+        .hold_valid_i(hold_valid_i && hold_stream_i == stream_e'(i)),
+        .hold_seq_i  (hold_seq_i),
         .retired_o   (xor_retired_o[i]),
         .empty_o     (ring_empty[i])
     );
@@ -225,9 +249,50 @@ module mdn_parity_dispatch
   assign head_member[ReconSource] = sq_valid[ReconSource];
   assign head_urgent[ReconSource] = 1'b0;
 
+  // ---------------------------------------------------------------------------
+  // Retries
+  // ---------------------------------------------------------------------------
+
+  mdn_fifo #(
+      .Width($bits(burst_ctx_t)),
+      .Depth(RetryDepth),
+      .CheckPushHold(1'b0)
+  ) u_retries (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(retry_valid_i),
+      .push_ready_o(retry_push_ready),
+      .push_data_i (retry_i),
+      .pop_valid_o (retry_valid),
+      .pop_ready_i (retry_go),
+      .pop_data_o  (retry_head),
+      .count_o     (retry_count)
+  );
+
+  // A retry takes the context that its failed burst gave up, so new bursts count the waiting
+  // retries as used. A retry then never waits for a context, and the read data never stalls for
+  // lack of one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_final_q <= '0;
+    end else begin
+      retry_final_q <= retry_final_q + $bits(retry_final_q)'(retry_valid_i && retry_i.final_class)
+                       - $bits(retry_final_q)'(retry_go && retry_head.final_class);
+    end
+  end
+
+  assign final_used = $bits(final_used)'(final_count_i) + $bits(final_used)'(retry_final_q);
+  assign member_used = $bits(member_used)'(member_count_i)
+                       + $bits(member_used)'(retry_count - retry_final_q);
+  assign final_room = (final_used < $bits(final_used)'(FinalBursts));
+  assign member_room = (member_used < $bits(member_used)'(MemberBursts));
+
+  // Send a waiting retry ahead of every other burst
+  assign retry_go = active_q && retry_valid && ar_free;
+
   // Hold member bursts while a final-page unit waits or both final bursts are out, and other
   // members while a member of a closed quarter waits
-  assign final_first = (head_fdata != '0) || !final_room_i;
+  assign final_first = (head_fdata != '0) || !final_room;
   assign urgent_first = (head_urgent != '0);
   assign ar_free = !ar_valid_q || ar_ready_i;
   assign credit_ok = (credit_q >= CreditW'(ChunkBeats));
@@ -235,10 +300,10 @@ module mdn_parity_dispatch
   always_comb begin
     for (int i = 0; i < NumSources; i++) begin
       level[i] = LevelNone;
-      if (active_q) begin
-        if (head_fdata[i] && !head_busy_i[i] && final_room_i && ar_free) begin
+      if (active_q && !retry_valid) begin
+        if (head_fdata[i] && !head_busy_i[i] && final_room && ar_free) begin
           level[i] = LevelFinal;
-        end else if (head_member[i] && member_room_i && ar_free && !final_first && credit_ok) begin
+        end else if (head_member[i] && member_room && ar_free && !final_first && credit_ok) begin
           if (head_urgent[i]) begin
             level[i] = LevelUrgent;
           end else if (!urgent_first) begin
@@ -356,9 +421,11 @@ module mdn_parity_dispatch
   assign member_push = go && pick_member;
   assign final_push = go && pick_fdata;
   assign ctx_beat = member_push ? {pick_chunk, 4'h0} : '0;
-  assign ar_load = member_push || final_push;
+  assign ar_load = member_push || final_push || retry_go;
 
   always_comb begin
+    ctx_push.tries = '0;
+    ctx_push.final_class = final_push;
     ctx_push.handle = sel.handle;
     ctx_push.slot = sel.slot;
     ctx_push.quarter = sel.sector;
@@ -371,10 +438,24 @@ module mdn_parity_dispatch
   end
 
   always_comb begin
-    ar_d.id   = member_push ? MemberId : FinalId;
-    ar_d.addr = cfg_i.buffer_base + AxiAddrW'({sel.handle, ctx_beat, 4'h0});
-    ar_d.len  = member_push ? ChunkLen : UnitLen;
+    ar_normal.id   = member_push ? MemberId : FinalId;
+    ar_normal.addr = cfg_i.buffer_base + AxiAddrW'({sel.handle, ctx_beat, 4'h0});
+    ar_normal.len  = member_push ? ChunkLen : UnitLen;
   end
+
+  // Read a retry from its first failed word to the end of the burst it repeats
+  always_comb begin
+    ar_retry.id = retry_head.final_class ? FinalId : MemberId;
+    ar_retry.addr = cfg_i.buffer_base + AxiAddrW'({retry_head.handle, retry_head.beat, 4'h0});
+    if (retry_head.final_class) begin
+      ar_retry.len = UnitLen - AxiLenW'(retry_head.beat);
+    end else begin
+      ar_retry.len = ChunkLen - AxiLenW'(retry_head.beat[ChunkW-1:0]);
+    end
+  end
+
+  assign ar_d = retry_go ? ar_retry : ar_normal;
+  assign ctx_normal = ctx_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -391,7 +472,7 @@ module mdn_parity_dispatch
   assign ar_valid_o = ar_valid_q;
   assign ar_o = ar_q;
 
-  assign unit_start = (member_push && pick_chunk == '0) || final_push;
+  assign unit_start = (member_push && pick_chunk == '0) || final_push || retry_go;
   assign unit_issued = (member_push && pick_chunk == LastChunk) || final_push;
 
 
@@ -399,13 +480,21 @@ module mdn_parity_dispatch
   assign rx_take_o = rx_take;
   assign head_valid_o = sq_valid;
   assign head_o = sq_head;
-  assign sel_o = sel;
+  // Show the quarter of a retry as the selected unit, so that it counts as in flight
+  always_comb begin
+    sel_o = sel;
+    if (retry_go) begin
+      sel_o.slot = retry_head.slot;
+      sel_o.sector = retry_head.quarter;
+    end
+  end
+
   assign unit_start_o = unit_start;
   assign unit_issued_o = unit_issued;
-  assign member_push_o = member_push;
-  assign final_push_o = final_push;
-  assign ctx_o = ctx_push;
-  assign idle_o = (sq_valid == '0) && !ar_valid_q && (ring_empty == '1);
+  assign member_push_o = member_push || (retry_go && !retry_head.final_class);
+  assign final_push_o = final_push || (retry_go && retry_head.final_class);
+  assign ctx_o = retry_go ? retry_head : ctx_normal;
+  assign idle_o = (sq_valid == '0) && !ar_valid_q && (ring_empty == '1) && !retry_valid;
 
   // Fields this module does not read
   logic unused_fields;
@@ -414,6 +503,12 @@ module mdn_parity_dispatch
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_ar, ar_valid_o, ar_ready_i, ar_o)
   `MDN_ASSERT(mdn_parity_ar_load_free, ar_load |-> ar_free)
+  `MDN_ASSERT(mdn_parity_retry_room, retry_valid_i |-> retry_push_ready)
+  `MDN_ASSERT(mdn_parity_retry_alone, retry_go |-> !go)
+  `MDN_ASSERT(mdn_parity_contexts_reserved,
+              member_used <= $bits(member_used)'(MemberBursts)
+              && final_used <= $bits(final_used)'(FinalBursts))
+  `MDN_COVER(mdn_parity_cover_retry, retry_go)
   `MDN_ASSERT(mdn_parity_credit_range, credit_q <= CreditW'(CreditMax))
   `MDN_ASSERT_KNOWN(mdn_parity_xor_valid_known, xor_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_rx_valid_known, rx_valid_i)

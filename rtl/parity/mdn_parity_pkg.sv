@@ -48,9 +48,17 @@ package mdn_parity_pkg;
   localparam int unsigned ReconResponses = 4;
   localparam logic [AxiLenW-1:0] ReconWriteLen = AxiLenW'(ChunkBeats - 1);
 
-  // Units of one quarter accepted and not yet through the slot
-  localparam int unsigned PendingW = 4;
-  localparam int unsigned BusyW = 2;
+  // Units and retry passes of one quarter accepted and not yet through the slot
+  localparam int unsigned PendingW = 5;
+  localparam int unsigned BusyW = 4;
+
+  // Buffer transfers that fail are sent again at most this many times
+  localparam int unsigned MaxRetries = 3;
+  localparam int unsigned TriesW = 2;
+  localparam int unsigned RetryDepth = MemberBursts + FinalBursts;
+
+  // Parts of a request still to read: its own pass and one for each failed burst
+  localparam int unsigned PartsW = 5;
 
   // Retire ring of each stream
   localparam int unsigned RetireDepth = 64;
@@ -64,6 +72,7 @@ package mdn_parity_pkg;
 
   // One quarter write-through, the pad-handle fill or a reconstruction write-out
   typedef struct packed {
+    logic [TriesW-1:0]   tries;
     logic                fill;
     logic                recon;
     logic                last;
@@ -83,6 +92,8 @@ package mdn_parity_pkg;
 
   // Where the beats of one read burst land, and the request it finishes
   typedef struct packed {
+    logic [TriesW-1:0]   tries;
+    logic                final_class;
     logic [HandleW-1:0]  handle;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;

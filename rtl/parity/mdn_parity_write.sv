@@ -31,8 +31,9 @@ module mdn_parity_write
     input  logic                rjob_pop_i,
     output logic                rstart_ok_o,
 
-    // Recon read errors
+    // Recon reads given up
     input logic                rerr_valid_i,
+    input logic                rerr_final_i,
     input logic                rerr_recon_i,
     input logic [   SlotW-1:0] rerr_slot_i,
     input logic [QuarterW-1:0] rerr_quarter_i,
@@ -55,6 +56,7 @@ module mdn_parity_write
     output logic [  SlotW-1:0] wt_slot_o,
     output logic               b_error_o,
     output logic [HandleW-1:0] b_handle_o,
+    output logic               wt_unprot_o,
 
     output logic pad_ready_o,
     output logic idle_o
@@ -68,6 +70,27 @@ module mdn_parity_write
   logic active_q;
 
   // Write-through jobs, write addresses and responses
+  logic job_fifo_valid;
+  wr_job_t job_fifo_head;
+  logic job_fifo_pop;
+  logic in_job_q;
+  logic from_retry_q;
+  logic use_retry;
+  logic wretry_push;
+  wr_job_t wretry_push_data;
+  logic wretry_push_ready;
+  logic wretry_valid;
+  wr_job_t wretry_head;
+  logic wretry_pop;
+  logic [ResponseCountW-1:0] wretry_count;
+  logic b_retry;
+  logic b_give_up;
+  logic rjob_again;
+  logic rjob_again_q;
+  wr_job_t rjob_again_data_q;
+  logic rx_werr_all;
+  logic rjob_push;
+  wr_job_t rjob_push_entry;
   logic job_push;
   wr_job_t job_push_data;
   logic job_push_ready;
@@ -135,7 +158,7 @@ module mdn_parity_write
 
   // Give the pad-handle fill the job queue ahead of a final member
   assign job_accept_ready_o = job_push_ready && !fill_req_q;
-  assign rjob_push_ready_o = rjob_push_ready;
+  assign rjob_push_ready_o = rjob_push_ready && !rjob_again_q;
   assign job_valid_o = job_valid;
   assign job_head_o = job_head;
   assign start_ok_o = start_ok;
@@ -148,6 +171,7 @@ module mdn_parity_write
   assign job_push = fill_go || (xor_take && xor_i.final_member);
 
   always_comb begin
+    job_push_data.tries = '0;
     job_push_data.fill  = fill_go;
     job_push_data.recon = 1'b0;
     job_push_data.last  = 1'b1;
@@ -174,11 +198,48 @@ module mdn_parity_write
       .push_valid_i(job_push),
       .push_ready_o(job_push_ready),
       .push_data_i (job_push_data),
-      .pop_valid_o (job_valid),
-      .pop_ready_i (job_pop),
-      .pop_data_o  (job_head),
+      .pop_valid_o (job_fifo_valid),
+      .pop_ready_i (job_fifo_pop),
+      .pop_data_o  (job_fifo_head),
       .count_o     (job_count)
   );
+
+  // Send a failed write-through again ahead of the queued jobs, once the job in progress has
+  // made its last word. The quarter is still in the slot, because its descriptor waits for
+  // the write.
+  mdn_fifo #(
+      .Width($bits(wr_job_t)),
+      .Depth(ResponseDepth),
+      .CheckPushHold(1'b0)
+  ) u_write_retries (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wretry_push),
+      .push_ready_o(wretry_push_ready),
+      .push_data_i (wretry_push_data),
+      .pop_valid_o (wretry_valid),
+      .pop_ready_i (wretry_pop),
+      .pop_data_o  (wretry_head),
+      .count_o     (wretry_count)
+  );
+
+  assign use_retry = in_job_q ? from_retry_q : wretry_valid;
+  assign job_valid = use_retry || job_fifo_valid;
+  assign job_head = use_retry ? wretry_head : job_fifo_head;
+  assign wretry_pop = job_pop && use_retry;
+  assign job_fifo_pop = job_pop && !use_retry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_job_q <= 1'b0;
+      from_retry_q <= 1'b0;
+    end else if (job_pop) begin
+      in_job_q <= 1'b0;
+    end else if (job_start) begin
+      in_job_q <= 1'b1;
+      from_retry_q <= use_retry;
+    end
+  end
 
   // Queue a recon write-out as its last XOR arrives
   always_comb begin
@@ -195,9 +256,9 @@ module mdn_parity_write
   ) u_recon_jobs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(rx_take && rx_i.last),
+      .push_valid_i(rjob_push),
       .push_ready_o(rjob_push_ready),
-      .push_data_i (rjob_push_data),
+      .push_data_i (rjob_push_entry),
       .pop_valid_o (rjob_valid),
       .pop_ready_i (rjob_pop),
       .pop_data_o  (rjob_head),
@@ -260,12 +321,21 @@ module mdn_parity_write
   assign b_take = b_valid_i && b_ready_o;
   assign bp_pop = b_take;
   assign b_error = b_take && (b_i.resp != AxiRespOkay);
+  assign b_retry = (bp_head.tries != TriesW'(MaxRetries));
+  assign b_give_up = b_error && !b_retry;
+
+  // Queue a failed write-through or pad-handle fill again
+  assign wretry_push = b_error && b_retry && !bp_head.recon;
+  always_comb begin
+    wretry_push_data = bp_head;
+    wretry_push_data.tries = bp_head.tries + 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Reconstruction answers
   // ---------------------------------------------------------------------------
 
-  // Mark a lent quarter whose reads failed, from its first XOR on
+  // Mark a lent quarter whose reads were given up, from its first XOR on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_error_q <= '0;
@@ -274,7 +344,7 @@ module mdn_parity_write
         for (int q = 0; q < QuartersPerSlot; q++) begin
           if (rx_take && rx_i.first && rx_i.qtr.slot == SlotW'(s) && rx_i.qtr.quarter == QuarterW'(q)) begin
             rx_error_q[s][q] <= 1'b0;
-          end else if (rerr_valid_i && rerr_recon_i && rerr_slot_i == SlotW'(s)
+          end else if (rerr_valid_i && rerr_final_i && rerr_recon_i && rerr_slot_i == SlotW'(s)
                        && rerr_quarter_i == QuarterW'(q)) begin
             rx_error_q[s][q] <= 1'b1;
           end
@@ -296,8 +366,29 @@ module mdn_parity_write
     end
   end
 
-  // Answer after the response of the last chunk
-  assign rx_done_push = b_take && bp_head.recon && bp_head.last;
+  // Write the whole quarter out again when a chunk failed, else answer after the last chunk
+  assign rx_werr_all = rx_werr_q || b_error;
+  assign rjob_again = b_take && bp_head.recon && bp_head.last && rx_werr_all && b_retry;
+  assign rx_done_push = b_take && bp_head.recon && bp_head.last && !rjob_again;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rjob_again_q <= 1'b0;
+      rjob_again_data_q <= '0;
+    end else begin
+      rjob_again_q <= rjob_again;
+      if (rjob_again) begin
+        rjob_again_data_q <= bp_head;
+        rjob_again_data_q.last <= 1'b0;
+        rjob_again_data_q.tries <= bp_head.tries + 1'b1;
+      end
+    end
+  end
+
+  // The quarter's write-out left the queue, so a repeat always finds room. Recon requests are
+  // held off in that cycle to free the push.
+  assign rjob_push = rjob_again_q || (rx_take && rx_i.last);
+  assign rjob_push_entry = rjob_again_q ? rjob_again_data_q : rjob_push_data;
   assign rx_done_push_data.qtr.slot = bp_head.slot;
   assign rx_done_push_data.qtr.quarter = bp_head.quarter;
   always_comb begin
@@ -309,7 +400,7 @@ module mdn_parity_write
     end
   end
 
-  assign rx_done_push_data.error = rx_werr_q || b_error || bp_rx_error;
+  assign rx_done_push_data.error = rx_werr_all || bp_rx_error;
 
   mdn_fifo #(
       .Width($bits(recon_xor_done_t)),
@@ -344,7 +435,7 @@ module mdn_parity_write
         if (fill_go) begin
           fill_req_q <= 1'b0;
         end
-        if (b_take && bp_head.fill) begin
+        if (b_take && bp_head.fill && !(b_error && b_retry)) begin
           pad_ready_q <= 1'b1;
         end
       end
@@ -355,18 +446,19 @@ module mdn_parity_write
 
 
   // Count write-through responses toward the slot's descriptor
-  assign wt_done_o = b_take && !bp_head.fill && !bp_head.recon;
+  assign wt_done_o = b_take && !bp_head.fill && !bp_head.recon && !(b_error && b_retry);
+  assign wt_unprot_o = b_give_up && !bp_head.fill && !bp_head.recon;
   assign wt_slot_o = bp_head.slot;
   assign b_error_o = b_error;
   assign b_handle_o = bp_head.handle;
 
   assign idle_o = !job_valid && !bp_valid && !aw_valid_q && !fill_req_q && !rjob_valid
-                  && !rx_done_valid_o;
+                  && !rx_done_valid_o && !rjob_again_q;
 
   // Fields this module does not read
   logic unused_fields;
   assign unused_fields = ^{cfg_i, xor_i, job_count, bp_count, rjob_count, rx_done_count,
-                           bp_head.stream, rx_i.handle};
+                           bp_head.stream, rx_i.handle, wretry_count};
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, aw_o)
   `MDN_ASSERT(mdn_parity_job_push_room, job_push |-> job_push_ready)
@@ -376,6 +468,13 @@ module mdn_parity_write
   `MDN_ASSERT(mdn_parity_rx_done_room, rx_done_push |-> rx_done_push_ready)
   `MDN_ASSERT(mdn_parity_rx_responses, rx_resp_q <= ReconCountW'(ReconResponses))
   `MDN_ASSERT(mdn_parity_rx_start_room, rjob_start |-> rstart_ok)
+  `MDN_ASSERT(mdn_parity_write_retry_room, wretry_push |-> wretry_push_ready)
+  `MDN_ASSERT(mdn_parity_write_retries_bounded,
+              (ResponseCountW + 1)'(bp_count) + (ResponseCountW + 1)'(wretry_count)
+              <= (ResponseCountW + 1)'(ResponseDepth))
+  `MDN_ASSERT(mdn_parity_rx_again_room, rjob_again_q |-> rjob_push_ready && !(rx_take && rx_i.last))
+  `MDN_COVER(mdn_parity_cover_write_retry, wretry_push)
+  `MDN_COVER(mdn_parity_cover_recon_write_again, rjob_again)
   `MDN_ASSERT_KNOWN(mdn_parity_aw_ready_known, aw_ready_i)
   `MDN_ASSERT_KNOWN(mdn_parity_b_valid_known, b_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_rx_done_ready_known, rx_done_ready_i)

@@ -15,6 +15,8 @@ module mdn_parity_xor
     input  logic       final_push_i,
     output logic       final_room_o,
     input  burst_ctx_t ctx_i,
+    output logic [$clog2(MemberBursts+1)-1:0] member_count_o,
+    output logic [ $clog2(FinalBursts+1)-1:0] final_count_o,
 
     // Buffer read data
     input  logic   r_valid_i,
@@ -58,12 +60,23 @@ module mdn_parity_xor
     output stream_e               retire_stream_o,
     output logic    [XorSeqW-1:0] retire_seq_o,
 
-    // Read burst that returned an error
+    // Read burst that returned an error, and whether it is given up
     output logic                rerr_valid_o,
+    output logic                rerr_final_o,
     output logic [ HandleW-1:0] rerr_handle_o,
     output logic                rerr_recon_o,
     output logic [   SlotW-1:0] rerr_slot_o,
     output logic [QuarterW-1:0] rerr_quarter_o,
+
+    // Retry of the failed words of a burst, and the pass it adds to its quarter and request
+    output logic                  retry_valid_o,
+    output burst_ctx_t            retry_o,
+    output logic                  again_valid_o,
+    output logic [   SlotW-1:0]   again_slot_o,
+    output logic [QuarterW-1:0]   again_quarter_o,
+    output logic                  hold_valid_o,
+    output stream_e               hold_stream_o,
+    output logic    [XorSeqW-1:0] hold_seq_o,
 
     output logic idle_o
 );
@@ -87,6 +100,11 @@ module mdn_parity_xor
   logic r_take;
   logic r_class;
   logic r_error;
+  logic r_bad;
+  logic r_first_bad;
+  logic r_retry;
+  logic [BeatW-1:0] r_word_beat;
+  logic [NumClasses-1:0][BeatW-1:0] bad_beat_q;
   burst_ctx_t r_ctx;
   logic [BeatW-1:0] r_beat;
   logic [NumClasses-1:0][BeatW-1:0] beat_q;
@@ -215,7 +233,11 @@ module mdn_parity_xor
   assign r_class = (r_i.id == FinalId);
   assign r_ctx = ctx_head[r_class];
   assign r_beat = start_q[r_class] ? r_ctx.beat : beat_q[r_class];
-  assign r_error = (r_i.resp != AxiRespOkay) || error_q[r_class];
+  assign r_bad = (r_i.resp != AxiRespOkay);
+  assign r_error = r_bad || error_q[r_class];
+  assign r_first_bad = r_take && r_bad && !error_q[r_class];
+  assign r_word_beat = {r_beat[BeatW-1:1], 1'b0};
+  assign r_retry = (r_ctx.tries != TriesW'(MaxRetries));
 
   always_comb begin
     ctx_pop = '0;
@@ -228,7 +250,11 @@ module mdn_parity_xor
       start_q <= '1;
       error_q <= '0;
       half_full_q <= '0;
+      bad_beat_q <= '0;
     end else if (r_take) begin
+      if (r_first_bad) begin
+        bad_beat_q[r_class] <= r_word_beat;
+      end
       beat_q[r_class] <= r_beat + 1'b1;
       start_q[r_class] <= r_i.last;
       error_q[r_class] <= r_error && !r_i.last;
@@ -243,15 +269,43 @@ module mdn_parity_xor
   end
 
   assign rerr_valid_o = r_take && r_i.last && r_error;
+  assign rerr_final_o = !r_retry;
   assign rerr_handle_o = r_ctx.handle;
   assign rerr_recon_o = r_ctx.recon;
   assign rerr_slot_o = r_ctx.slot;
   assign rerr_quarter_o = r_ctx.quarter;
 
-  // Retire a stream request once the last beat of its unit is in
-  assign retire_valid_o = r_take && r_i.last && r_ctx.unit_last && !r_ctx.recon;
+  // Read the words of a failed burst again, from its first failed word to its end. Every word
+  // from there on adds zeros to the slot in this pass, so the retry adds each word exactly once
+  // and needs no undo. A retry is never first, because a later unit may already have XORed the
+  // zeros that the first pass wrote.
+  assign retry_valid_o = rerr_valid_o && r_retry;
+  always_comb begin
+    retry_o = r_ctx;
+    retry_o.tries = r_ctx.tries + 1'b1;
+    retry_o.beat = error_q[r_class] ? bad_beat_q[r_class] : r_word_beat;
+    retry_o.first = 1'b0;
+    retry_o.unit_last = 1'b1;
+  end
+
+  // Count the retry as one more pass through its quarter from the first failed beat on, so
+  // that no write-through reads the words it still owes
+  assign again_valid_o = r_first_bad && r_retry;
+  assign again_slot_o = r_ctx.slot;
+  assign again_quarter_o = r_ctx.quarter;
+
+  // Keep the request of a failed burst unretired until its retry has finished
+  assign hold_valid_o = retry_valid_o && !r_ctx.recon && !r_ctx.unit_last;
+  assign hold_stream_o = r_ctx.stream;
+  assign hold_seq_o = r_ctx.seq;
+
+  // Retire a stream request once the last pass of its unit is in
+  assign retire_valid_o = r_take && r_i.last && r_ctx.unit_last && !r_ctx.recon
+                          && !retry_valid_o;
   assign retire_stream_o = r_ctx.stream;
   assign retire_seq_o = r_ctx.seq;
+  assign member_count_o = member_count;
+  assign final_count_o = final_count;
 
   // ---------------------------------------------------------------------------
   // Read-modify-write of the slot
@@ -273,9 +327,9 @@ module mdn_parity_xor
       a_q.slot <= r_ctx.slot;
       a_q.quarter <= r_ctx.quarter;
       a_q.word <= r_beat[BeatW-1:1];
-      a_q.data <= {r_i.data, half_q[r_class]};
+      a_q.data <= r_error ? '0 : {r_i.data, half_q[r_class]};
       a_q.first <= r_ctx.first;
-      a_q.done <= (r_beat == LastBeat);
+      a_q.done <= (r_ctx.tries != '0) ? r_i.last : (r_beat == LastBeat);
     end
     if (a_valid_q) begin
       b_q <= a_q;
@@ -507,6 +561,10 @@ module mdn_parity_xor
                   && !ctx_valid[0] && !ctx_valid[1] && !rx_mode_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_parity_xor_w, w_valid_o, w_ready_i, w_o)
+  `MDN_ASSERT(mdn_parity_xor_ctx_class, ctx_valid[1] |-> ctx_head[1].final_class)
+  `MDN_ASSERT(mdn_parity_xor_retry_after_again, retry_valid_o |-> error_q[r_class] || again_valid_o)
+  `MDN_COVER(mdn_parity_xor_cover_retry_final, retry_valid_o && r_class)
+  `MDN_COVER(mdn_parity_xor_cover_give_up, rerr_valid_o && !r_retry)
   `MDN_ASSERT(mdn_parity_xor_r_id, r_valid_i |-> r_i.id == MemberId || r_i.id == FinalId)
   `MDN_ASSERT(mdn_parity_xor_r_expected, r_valid_i |-> ctx_valid[r_class])
   `MDN_ASSERT(

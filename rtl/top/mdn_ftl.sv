@@ -197,6 +197,9 @@ module mdn_ftl
   logic                                     slot_free_ready;
   slot_free_t                               slot_free;
   logic                                     held_valid;
+  logic                                     unprot_valid;
+  logic                                     unprot_ready;
+  logic [SlotW-1:0]                         unprot_slot;
   logic          [  SlotW-1:0]              held_slot;
   quarter_t                                 qtr;
   logic                                     qtr_req_ready;
@@ -611,6 +614,9 @@ module mdn_ftl
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
       .slot_stripe_o     (slot_stripe),
+      .unprot_valid_i    (unprot_valid),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_slot_i     (unprot_slot),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -682,6 +688,9 @@ module mdn_ftl
       .prog_valid_o     (par_prog_valid),
       .prog_ready_i     (par_prog_ready),
       .prog_o           (par_prog),
+      .unprot_valid_o   (unprot_valid),
+      .unprot_ready_i   (unprot_ready),
+      .unprot_slot_o    (unprot_slot),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_ready_o(slot_free_ready),
       .slot_free_i      (slot_free),

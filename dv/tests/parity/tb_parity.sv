@@ -136,6 +136,9 @@ module tb;
     .prog_valid_o     (prog_valid),
     .prog_ready_i     (prog_ready),
     .prog_o           (prog),
+    .unprot_valid_o   (unprot_valid),
+    .unprot_ready_i   (unprot_ready),
+    .unprot_slot_o    (unprot_slot),
     .slot_free_valid_i(slot_free_valid),
     .slot_free_ready_o(slot_free_ready),
     .slot_free_i      (slot_free),
@@ -207,6 +210,7 @@ module tb;
     int unsigned         beat;
     longint unsigned     ready_at;
     bit                  error;
+    int                  first_bad;
   } burst_t;
 
   typedef struct {
@@ -227,6 +231,50 @@ module tb;
   int unsigned b_errs = 0;
   bit err_handle[logic [HandleW-1:0]];
   bit err_handle_ever[logic [HandleW-1:0]];
+
+  // A transfer is sent at most four times, so the fourth failure in a row gives it up
+  localparam int unsigned Attempts = 4;
+  int unsigned fail_run[string];
+  bit gave_up[logic [HandleW-1:0]];
+  int unsigned give_ups = 0;
+  int unsigned retried_ok = 0;
+  int unsigned dest_chunks[logic [HandleW-1:0]];
+  bit dest_pass_error[logic [HandleW-1:0]];
+
+  // Count one attempt of a transfer and report whether it was the last one
+  function automatic bit attempt(string key, logic [HandleW-1:0] handle, bit failed);
+    if (!failed) begin
+      if (fail_run.exists(key)) begin
+        retried_ok++;
+        fail_run.delete(key);
+      end
+      return 1'b1;
+    end
+    if (!fail_run.exists(key)) begin
+      fail_run[key] = 0;
+    end
+    fail_run[key]++;
+    if (fail_run[key] == Attempts) begin
+      fail_run.delete(key);
+      gave_up[handle] = 1'b1;
+      give_ups++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void forget_handle(logic [HandleW-1:0] handle);
+    if (err_handle.exists(handle)) begin
+      err_handle.delete(handle);
+    end
+    if (gave_up.exists(handle)) begin
+      gave_up.delete(handle);
+    end
+  endfunction
+  logic unprot_valid;
+  logic unprot_ready;
+  logic [SlotW-1:0] unprot_slot;
+  int unsigned unprot_seen = 0;
   bit pad_response_seen = 1'b0;
 
   // Requests of each stream from the retired pointer on, in acceptance order
@@ -355,24 +403,40 @@ module tb;
           bst.ready_at += longint'(member_extra_lat);
         end
         bst.error = 1'b0;
+        bst.first_bad = -1;
         begin
           automatic logic [AxiAddrW-1:0] offset = ar.addr - BufferBase;
-          if (offset[3:0] != 4'h0 || 32'(offset[11:4]) + 32'(ar.len) > 255
-              || !(ar.len == 8'd15 || ar.len == 8'd255)) begin
+          automatic int unsigned end_beat = 32'(offset[11:4]) + 32'(ar.len);
+          // A retry starts at a failed word and ends where its burst ended
+          if (offset[4:0] != 5'h0 || end_beat > 255 || end_beat % 16 != 15
+              || !(ar.len == 8'd255 || end_beat == 255 || 32'(offset[11:8]) == end_beat / 16)) begin
             fail($sformatf("read burst at %h len %0d leaves its handle", ar.addr, ar.len));
           end
         end
         rd_q.push_back(bst);
       end
       if (r_valid && r_ready) begin
-        rd_q[cur].beat++;
-        if (!is_recon_handle(addr_handle(rd_q[cur].addr))) begin
-          count_read_beat(addr_handle(rd_q[cur].addr));
+        if (r.resp != AxiRespOkay && !rd_q[cur].error) begin
+          rd_q[cur].first_bad = int'(rd_q[cur].beat);
         end
+        rd_q[cur].beat++;
         if (r.resp != AxiRespOkay) begin
           rd_q[cur].error = 1'b1;
         end
         if (r.last) begin
+          automatic logic [AxiAddrW-1:0] offset = rd_q[cur].addr - BufferBase;
+          automatic logic [HandleW-1:0] handle = addr_handle(rd_q[cur].addr);
+          automatic bit last_try = attempt($sformatf("r%h/%0d", handle,
+                                                     32'(offset[11:4]) + rd_q[cur].len),
+                                           handle, rd_q[cur].error);
+          // The beats before the first failed word are in, and all of them once given up
+          if (!is_recon_handle(handle)) begin
+            automatic int unsigned applied = last_try ? rd_q[cur].len + 1
+                                                      : 32'(rd_q[cur].first_bad) & ~32'd1;
+            for (int unsigned k = 0; k < applied; k++) begin
+              count_read_beat(handle);
+            end
+          end
           if (rd_q[cur].error) begin
             r_err_bursts++;
             err_handle[addr_handle(rd_q[cur].addr)] = 1'b1;
@@ -426,6 +490,7 @@ module tb;
         bst.beat = 0;
         bst.ready_at = 0;
         bst.error = 1'b0;
+        bst.first_bad = -1;
         if (is_recon_dest(addr_handle(aw.addr))) begin
           automatic logic [AxiAddrW-1:0] offset = aw.addr - BufferBase;
           if (aw.len != 8'd15 || offset[7:0] != 8'h00) begin
@@ -456,6 +521,22 @@ module tb;
             rsp.resp = ($urandom_range(99) < b_err_pct) ? AxiRespSlvErr : AxiRespOkay;
             rsp.ready_at = cyc + longint'($urandom_range(wr_lat_max, wr_lat_min));
             rsp.handle = addr_handle(wr_q[0].addr);
+            // A recon write-out is sent again whole when any of its 16 chunks failed
+            if (is_recon_dest(rsp.handle)) begin
+              if (!dest_chunks.exists(rsp.handle)) begin
+                dest_chunks[rsp.handle] = 0;
+                dest_pass_error[rsp.handle] = 1'b0;
+              end
+              dest_chunks[rsp.handle]++;
+              dest_pass_error[rsp.handle] |= (rsp.resp != AxiRespOkay);
+              if (dest_chunks[rsp.handle] == 16) begin
+                void'(attempt($sformatf("w%h", rsp.handle), rsp.handle,
+                              dest_pass_error[rsp.handle]));
+                dest_chunks.delete(rsp.handle);
+              end
+            end else begin
+              void'(attempt($sformatf("w%h", rsp.handle), rsp.handle, rsp.resp != AxiRespOkay));
+            end
             if (rsp.resp != AxiRespOkay) begin
               b_errs++;
               err_handle[addr_handle(wr_q[0].addr)] = 1'b1;
@@ -512,6 +593,7 @@ module tb;
   logic [AxiDataW-1:0] expect_q[NumSlots][Quarters][UnitBeats];
   stripe_t stripe[NumSlots];
   logic [HandleW-1:0] stripe_handles[NumSlots][$];
+  bit stripe_noticed[NumSlots];
   unit_t xq[2][$];
   prog_desc_t desc_q[$];
   int unsigned order_q[2][$];
@@ -581,10 +663,9 @@ module tb;
     stripe[slot].desc.handle = {4{20'hFFFFF}};
     stripes_opened++;
     stripe_handles[slot].delete();
+    stripe_noticed[slot] = 1'b0;
     for (int q = 0; q < Quarters; q++) begin
-      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
-        err_handle.delete(ParityBase + 20'(slot * 4 + q));
-      end
+      forget_handle(ParityBase + 20'(slot * 4 + q));
     end
     // Some stripes are mostly pads, so a final member follows its quarter's last member closely
     stripe_pad_pct = ($urandom_range(99) < sparse_pct) ? 60 : pad_pct;
@@ -615,9 +696,7 @@ module tb;
         unit.req.stream = stream_e'(stream);
         if (!pad) begin
           stripe_handles[slot].push_back(unit.req.handle);
-          if (err_handle.exists(unit.req.handle)) begin
-            err_handle.delete(unit.req.handle);
-          end
+          forget_handle(unit.req.handle);
           for (int k = 0; k < UnitBeats; k++) begin
             automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
             mem[beat_key(handle_addr(unit.req.handle), k)] = value;
@@ -654,15 +733,33 @@ module tb;
 
   int unsigned stripes_checked = 0;
 
-  // A stripe whose reads or writes saw an error response has no defined parity
-  function automatic bit stripe_hit_error(int unsigned slot);
+  // Take unprotected-stripe reports, each before its stripe's parity program
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unprot_ready <= 1'b0;
+    end else begin
+      if (unprot_valid && unprot_ready) begin
+        automatic int unsigned slot = unprot_slot;
+        unprot_seen++;
+        $display("cycle %0d: slot %0d reported unprotected", cyc, slot);
+        if (!stripe[slot].open || !stripe[slot].desc_sent || stripe_noticed[slot]) begin
+          fail($sformatf("unprotected report for slot %0d out of turn", slot));
+        end
+        stripe_noticed[slot] = 1'b1;
+      end
+      unprot_ready <= ($urandom_range(99) < 70);
+    end
+  end
+
+  // A stripe with a transfer given up has no defined parity and must be reported unprotected
+  function automatic bit stripe_gave_up(int unsigned slot);
     for (int j = 0; j < stripe_handles[slot].size(); j++) begin
-      if (err_handle.exists(stripe_handles[slot][j])) begin
+      if (gave_up.exists(stripe_handles[slot][j])) begin
         return 1'b1;
       end
     end
     for (int q = 0; q < Quarters; q++) begin
-      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
+      if (gave_up.exists(ParityBase + 20'(slot * 4 + q))) begin
         return 1'b1;
       end
     end
@@ -873,7 +970,10 @@ module tb;
           end else begin
             void'(order_q[stripe[slot].stream].pop_front());
           end
-          if (!stripe_hit_error(slot)) begin
+          if (stripe_gave_up(slot) != stripe_noticed[slot]) begin
+            fail($sformatf("slot %0d reported unprotected %0d, expected %0d", slot,
+                           stripe_noticed[slot], stripe_gave_up(slot)));
+          end else if (!stripe_noticed[slot]) begin
             check_parity(slot);
             stripes_checked++;
           end
@@ -1098,18 +1198,14 @@ module tb;
     job.sent = 0;
     job.dest = next_dest;
     next_dest = (next_dest + 1 >= ReconDestFirst + ReconDestSpan) ? ReconDestFirst : next_dest + 1'b1;
-    if (err_handle.exists(job.dest)) begin
-      err_handle.delete(job.dest);
-    end
+    forget_handle(job.dest);
     for (int k = 0; k < UnitBeats; k++) begin
       job.expect_data[k] = '0;
     end
     for (int unsigned j = 0; j < count; j++) begin
       automatic logic [HandleW-1:0] handle = take_recon_handle();
       job.handles.push_back(handle);
-      if (err_handle.exists(handle)) begin
-        err_handle.delete(handle);
-      end
+      forget_handle(handle);
       for (int k = 0; k < UnitBeats; k++) begin
         automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
         mem[beat_key(handle_addr(handle), k)] = value;
@@ -1172,9 +1268,9 @@ module tb;
         end else if (rjobs[j].sent != rjobs[j].handles.size()) begin
           fail($sformatf("recon answer for quarter %p before its last XOR", rx_done.qtr));
         end else begin
-          automatic bit saw_error = err_handle.exists(rjobs[j].dest);
+          automatic bit saw_error = gave_up.exists(rjobs[j].dest);
           foreach (rjobs[j].handles[k]) begin
-            if (err_handle.exists(rjobs[j].handles[k])) begin
+            if (gave_up.exists(rjobs[j].handles[k])) begin
               saw_error = 1'b1;
             end
           end
@@ -1633,6 +1729,24 @@ module tb;
         repeat (50) @(posedge clk);
         run_stripes(1, 0, 400000);
         wait_idle();
+
+        $display("phase 8: write responses that fail more often than not");
+        begin
+          automatic int unsigned unprot_before = unprot_seen;
+          r_err_per10k = 0;
+          b_err_pct = 60;
+          run_stripes(8, 8, 800000);
+          wait_idle();
+          b_err_pct = 3;
+          if (unprot_seen == unprot_before) begin
+            fail("no stripe was reported unprotected after its write-throughs failed");
+          end
+        end
+        $display("transfers: %0d given up, %0d passed after a retry, %0d stripes unprotected",
+                 give_ups, retried_ok, unprot_seen);
+        if (give_ups == 0 || retried_ok == 0 || unprot_seen == 0) begin
+          fail("retries and give-ups were not both exercised");
+        end
         if (err_marks == 0) begin
           fail("entries lost behind a blocked log port were not flagged");
         end
