@@ -127,7 +127,6 @@ module mdn_alloc_cpl
 
   always_comb begin
     notice_addr = '0;
-    notice_addr.die = unprot_stripe_i.group_base;
     notice_addr.block = unprot_stripe_i.sb;
     notice_addr.page = unprot_stripe_i.row;
   end
@@ -351,7 +350,8 @@ module mdn_alloc_cpl
   assign idle_o = !busy_q && (wd_count_q == '0);
 
   logic unused_in;
-  assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held};
+  assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held,
+                       unprot_stripe_i.group_base};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_wr_done, wr_done_valid_o, wr_done_ready_i, wr_done_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_slot_free, slot_free_valid_o, slot_free_ready_i, slot_free_o)

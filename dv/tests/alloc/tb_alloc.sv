@@ -205,6 +205,9 @@ module tb;
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
       .slot_stripe_o     (slot_stripe),
+      .unprot_valid_i    (unprot_valid),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_slot_i     (unprot_slot),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -387,6 +390,15 @@ module tb;
   int parity_acc;
   int hold_count;
   int unprot_count;
+
+  // Stripes the parity unit reports unprotected before their parity programs
+  logic unprot_valid;
+  logic unprot_ready;
+  logic [SlotW-1:0] unprot_slot;
+  int unsigned unprot_pct;
+  int unsigned notices_sent;
+  prog_desc_t notice_desc[$];
+  bit exp_rec_unprot[int];
   int twofail_die;
   int twofail_left;
   // Host parity programs of data rows, which a flush must wait for. Summary-row stripes may
@@ -952,6 +964,8 @@ module tb;
       credit_valid <= 1'b0;
       xor_retired <= '0;
       held_valid <= 1'b0;
+      unprot_valid <= 1'b0;
+      unprot_slot <= '0;
       if (wr_unit_ready || gc_unit_ready || prog_cpl_ready || close_req_ready) begin
         fail("ready asserted during reset");
       end
@@ -1076,9 +1090,31 @@ module tb;
       end
 
       // Parity descriptors become parity programs
+      if (unprot_valid && unprot_ready) begin
+        automatic prog_desc_t nd = notice_desc.pop_front();
+        automatic page_addr_t where = '0;
+        where.block = nd.addr.block;
+        where.page = nd.addr.page;
+        notices_sent++;
+        exp_flag.push_back('{sb: nd.addr.block, flag: SF_UNPROTECTED});
+        exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: 32'(where)});
+        exp_rec_unprot[int'(nd.addr.block)] = 1'b1;
+        pend.push_back('{desc: nd, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        unprot_valid <= 1'b0;
+      end
+      if (!unprot_valid && notice_desc.size() != 0 && chance(50)) begin
+        unprot_valid <= 1'b1;
+        unprot_slot <= notice_desc[0].slot;
+      end
+
       if (par_desc_valid && par_desc_ready) begin
         rx_par.push_back('{desc: par_desc, cycle: cycle});
-        pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        // The parity unit reports a stripe it could not protect before its parity program
+        if (unprot_pct != 0 && chance(unprot_pct)) begin
+          notice_desc.push_back(par_desc);
+        end else begin
+          pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        end
         par_data_row[{
           par_desc.addr.die, par_desc.addr.block, par_desc.addr.page
         }] = (exp_par.size() == 0) || exp_par[0].data_row;
@@ -1270,6 +1306,7 @@ module tb;
                               info: 32'(d.addr)});
             if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
+              exp_rec_unprot[int'(d.addr.block)] = 1'b1;
               unprot_count++;
             end else begin
               sf_owed_hold[d.slot] = 1;
@@ -1347,6 +1384,7 @@ module tb;
               fail($sformatf("rotation %0d, expected %0d", rec_req.record.rotation, rotation_exp));
             end
             if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
+            if (rec_req.record.flags[RecFlagUnprotected]) fail("unprotected flag kept at open");
             build_template(sb, member, rotation_exp);
             sb_fresh[sb] = 1;
             sb_member[sb] = member;
@@ -1357,6 +1395,9 @@ module tb;
             fail("member mask changed after open");
           end
           records[sb] = rec_req.record;
+          if (rec_req.record.flags[RecFlagUnprotected] && exp_rec_unprot.exists(sb)) begin
+            exp_rec_unprot.delete(sb);
+          end
         end else begin
           if (rec_pending) fail("second record read in flight");
           rec_pending = 1;
@@ -1638,6 +1679,11 @@ module tb;
     if (exp_par.size() != 0 || rx_par.size() != 0) fail("parity descriptors unmatched");
     foreach (sf_owed[i]) if (sf_owed[i]) fail($sformatf("slot %0d free missing", i));
     if (exp_flag.size() != 0) fail("flags missing");
+    if (exp_rec_unprot.size() != 0) begin
+      fail($sformatf("%0d superblocks never had the unprotected flag written to their records",
+                     exp_rec_unprot.size()));
+    end
+    if (notice_desc.size() != 0) fail("unprotected reports never taken");
     if (exp_clear.size() != 0) fail("fail_clear missing");
     if (failed.size() != 0) fail($sformatf("%0d failed pages never rewritten", failed.size()));
     if (host_acc.size() != 0 || gc_acc.size() != 0) fail("accepted units never placed");
@@ -1650,6 +1696,9 @@ module tb;
     rst_n = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    unprot_pct = 0;
+    notices_sent = 0;
+    void'($value$plusargs("unprot=%d", unprot_pct));
     bp_pct = 30;
     host_total = 200;
     gc_total = 0;
@@ -2024,6 +2073,10 @@ module tb;
     $display("[%0d] %0d stream cycles at the XOR request limit", cycle, xor_full_cycles);
     $display("[%0d] %0d parity slots held, %0d parity failures unprotected", cycle, hold_count,
              unprot_count);
+    if (unprot_pct != 0) begin
+      $display("[%0d] %0d stripes reported unprotected by the parity unit", cycle, notices_sent);
+      if (notices_sent == 0) fail("no unprotected stripe was reported");
+    end
     if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
       fail("the held slot was not both released and found held at a later failure");
     end
