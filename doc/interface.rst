@@ -150,6 +150,15 @@ cache issues a failed L2P read or write again until it succeeds, because an
 update it has already accepted must not be lost, so a DRAM that keeps failing
 stalls translation.
 
+On the buffer master, the parity unit sends a failed parity read or write
+again up to three times. A read is repeated from its first failed 32-byte
+word to the end of its burst, a write as the whole burst or write-out. A
+stripe whose transfer fails four times is still programmed, but its
+superblock is flagged ``SF_UNPROTECTED``, bit 0 of the record's ``flags`` is
+set, and ``ERR_UNPROTECTED`` (code 9) is logged by the allocator. A read of
+such a superblock that needs reconstruction completes as uncorrectable. A
+reconstruction whose transfer fails four times completes as uncorrectable.
+
 DRAM holds the L2P table, the superblock records, the P2L staging areas and
 the superblock table image (see `DRAM layout`_). The buffer is addressed by
 handle: handle ``h`` is the 4 KiB at ``BUFFER_BASE + h * 4096``.
@@ -305,8 +314,9 @@ Same die
 Same parity slot
   A slot belongs to one open stripe. It is held until the stripe's parity
   program reports success. After a parity program failure, one slot stays
-  held as that stripe's parity. If one is already held, the stripe is logged
-  as unprotected and its slot is freed.
+  held as that stripe's parity. If one is already held, the stripe is
+  marked unprotected as for a buffer transfer given up (see `DRAM and buffer
+  AXI4 masters`_) and its slot is freed.
 
 Placement
 ---------

@@ -116,11 +116,14 @@ Weaknesses
   rewrites while the stream fills a third superblock, the stream stalls
   until one closes. A staged P2L beat read back with an AXI error is used as
   it is.
-- A parity unit that gets an AXI error while reading a member or writing the
-  parity logs it and still sends the parity program, so that nothing hangs.
-  That stripe's parity is then wrong, and nothing marks the stripe
-  unprotected. Failed transfers are not retried, and a reconstruction whose
-  buffer transfer fails is answered with ``error`` set.
+- A stripe whose parity transfer fails four times is marked unprotected but
+  keeps its data. Nothing relocates it at once. It waits until GC picks it,
+  which flagged superblocks are first for, and until then a second loss in
+  that stripe cannot be reconstructed.
+- No top-level test injects buffer errors on the parity path yet. The
+  parity retries and the unprotected report are tested in the parity and
+  allocator unit benches (``parity_errors``, ``parity_proof_random``,
+  ``alloc_unprot``, ``alloc_unprot_parfail``).
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -231,6 +231,20 @@ completion is accepted:
 * High: the slot is freed with ``hold = 0``, ``SF_UNPROTECTED`` is flagged
   after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged.
 
+In the second case the record is also read and written back with bit
+``RecFlagUnprotected`` of ``flags`` set, in the same operation that retires
+the block.
+
+The parity unit reports a stripe whose parity it could not make on
+``unprot_slot_i``, before that stripe's parity program. The completion stage
+takes the report when it is free and no completion is offered. It flags
+``SF_UNPROTECTED`` for the superblock that owns the slot (``slot_stripe_o``),
+logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
+row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
+in the record by a read and write. The slot is freed as usual after its
+parity program reports. An open clears ``RecFlagUnprotected`` in the record
+it writes.
+
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a
 ``slot_free`` with ``hold = 1``, and the completion stage takes its next
 completion two cycles after that ``slot_free`` at the earliest, so it never

@@ -224,15 +224,20 @@ Signal                           Rule
 ``b_ready_o``                    on.
 ``ar_o``, ``aw_o``               Registered. Read bursts are 16 beats
                                  (ID 0) or 256 beats (ID 1) inside one
-                                 handle. Write bursts are 256 beats (ID 2)
+                                 handle, and a retry reads from an even
+                                 beat to the end of the burst it
+                                 repeats. Write bursts are 256 beats (ID 2)
                                  at a handle's start, or 16 beats inside
                                  a recon destination handle.
 ``w_o``                          Full strobes. Beats of one burst are
                                  consecutive, bursts follow address order.
+``unprot_valid_o``               Registered. One report per unprotected
+                                 stripe, before its parity program.
 ``idle_o``                       High when no unit, recon request,
-                                 burst, write job, write response,
-                                 descriptor, recon answer or unretired
-                                 request is pending.
+                                 burst, retry, write job, write
+                                 response, descriptor, report, recon
+                                 answer or unretired request is
+                                 pending.
 ================================ =========================================
 
 The allocator must send a stripe's units in order within its stream, with
@@ -242,14 +247,57 @@ final members. At most one slot may be held at a time. The unit asserts that
 no unit arrives for a closed quarter, that the numbers follow each other and
 that at most one slot is held.
 
-Errors
-------
+Errors and retries
+------------------
 
-A read burst with any error beat, or a write response with an error, pushes
-one ``ERR_AXI`` entry with source ``ERR_SRC_PARITY``. The work goes on with
-whatever data came back, so the slot's parity is wrong, and the descriptor is
-still sent so that nothing waits forever. The log entry is the only sign
-that the stripe's parity cannot be trusted.
+A failed buffer transfer is sent again up to three times, so a transfer has
+at most four attempts. This holds for member read bursts of either read ID,
+recon reads, write-throughs, the pad-handle fill and recon write-outs.
+
+A read burst is checked beat by beat. From the first beat with an error
+response to the end of the burst, every word adds zeros to the slot: a word
+that is XORed keeps its old value, and a word that would be written as it is
+becomes zero. The words before it are XORed as usual. The burst is then read
+again from the first failed word (an even beat) to the end of the original
+burst, with the same read ID, and the retry XORs each of those words into
+the slot. A retry is never written as it is, even for the first unit of a
+quarter, because a later unit may already have XORed into the zeros. Each
+word of the unit therefore reaches the slot exactly once, whatever the order
+of the passes, and nothing has to be undone.
+
+Each retry counts as one more unit pending in its quarter from the first
+failed beat on, and as one more unit in flight once its read address is
+sent. A write-through or recon write-out therefore waits for every retry of
+its quarter, and never reads a word that a retry still owes. The retry
+queue holds twelve entries, one per burst context, and a new burst is sent
+only while the contexts in use and the retries waiting leave one free, so a
+retry never waits for a context and the read data never stalls for one.
+Retries go ahead of every other read burst.
+
+A request whose burst failed stays unretired until the last pass of that
+burst has finished, so ``xor_retired_o`` does not pass a handle that a retry
+still reads. Each entry of the retire ring counts the passes still owed.
+
+A write-through or pad-handle fill with an error response is queued again
+and sent whole, ahead of the queued jobs, once the job in progress has made
+its last word. The quarter is still in the slot, because the descriptor waits
+for its response. A recon write-out with an error on any of its 16 chunks is
+sent again whole after the last chunk's response.
+
+A transfer that fails its fourth attempt is given up. Its data stays as
+zeros in the slot and the work goes on.
+
+- A member read or write-through given up marks the slot unprotected. When
+  the slot's descriptor and write responses are in, the unit reports the
+  slot on ``unprot_slot_o`` and sends the parity program only after
+  ``unprot_ready_i`` has taken the report. The parity page is still
+  programmed, so that the block's pages stay in order.
+- A recon read or write-out given up sets ``error`` in the answer of its
+  quarter.
+- A pad-handle fill given up still raises ``pad_ready_o``.
+
+Every failed attempt of a read burst, and every write response with an
+error, pushes one ``ERR_AXI`` entry with source ``ERR_SRC_PARITY``.
 
 ===== ====================================================================
 Bits  Error entry ``info``
@@ -261,9 +309,6 @@ Bits  Error entry ``info``
 
 The unit holds one entry. An error that finds the holding register full is
 dropped and flagged in bit 30 of the next entry.
-
-A recon read or write-out that returns an error is logged the same way and
-sets ``error`` in the answer of its quarter. Nothing is retried yet.
 
 Storage
 -------
@@ -278,10 +323,11 @@ Low halves of the read classes      2 x 128 bits     flops
 Stream queues                       2 x 8 x 37 bits  flops
 Recon queue and write-outs          4 x 63 bits,     flops
                                     4 x 29 bits
-Burst contexts                      12 x 45 bits     flops
-Write-through jobs and responses    16 x 29 bits     flops
-Retire rings                        2 x 64 bits      flops
-Quarter state and progress          20 x 16 bits     flops
+Burst contexts and read retries     24 x 48 bits     flops
+Write-through jobs, responses and   24 x 31 bits     flops
+write retries
+Retire rings                        2 x 64 x 5 bits  flops
+Quarter state and progress          20 x 22 bits     flops
 =================================== ================ =======================
 
 The slot storage is 80 KiB in every build. Per quarter the unit keeps a zero
@@ -336,7 +382,7 @@ cycles.
 Reset
 -----
 
-Reset clears every queue, count, mark and retire ring, frees every slot and
+Reset clears every queue, count, mark, retry and retire ring, frees every slot and
 drops the work in flight. Slot contents are not trusted after reset and need
 no clearing, because every quarter of a new stripe starts with a first
 member. The pad handle is written again when ``cfg_i.enable`` is seen high
