@@ -28,11 +28,6 @@ tr_pool_full           With program times of 90,000 to 100,000 cycles, 16 KiB
                        the interface guide (Performance). While the front end
                        held writes of more than one unit to 32 in flight, the
                        pool never filled in this test.
-gc_wide                Seed 2 reports a GC handle taken for a source read
-                       while the testbench still counts it in use (handle
-                       10b at cycle 24,713). The testbench without its
-                       rebuild phase fails the same way with seed 4, so the
-                       fault predates the rebuild jobs and is not yet found.
 ====================== ==========================================================
 
 Targets not met

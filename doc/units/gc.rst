@@ -182,9 +182,13 @@ of handle indices.
 It fills its free list after enable. A handle leaves the free list for a
 summary page or a source read, and returns when:
 
-* a summary handle has been streamed, or
+* a summary handle has been streamed,
 * a relocated unit has committed and every host read forwarded to it has
-  been released on the release port.
+  been released on the release port, or
+* its sector could not be reconstructed. The handle returns when the lost
+  unit is loaded for hand-over, before the allocator takes it, because a
+  lost unit carries the pad handle and nothing reads the sector's own handle
+  after the failed reconstruction result.
 
 The scheduler pulses ``gc_fwd_valid_i`` for every host read unit it
 completes with a GC handle (location 2), and the host sends one release per
@@ -336,7 +340,10 @@ plain minimum search over the snapshot of the pass it follows, the credit
 of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken
 while a unit or a forwarded read still uses it, the erase fence, and the
-erase results. The tests in the manifest are ``gc_random``, ``gc_reset``,
+erase results. The handle of a lost sector counts as free once the unit has
+taken its failed reconstruction result. Inside the pool, an assertion keeps
+one bit per handle and fails when a handle leaves the free list while it is
+out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.
 
 ========================================== ======== ===============

@@ -210,6 +210,34 @@ module mdn_gc_pool
 
   assign unused_in = ^cfg_i;
 
+`ifdef MDN_ASSERTIONS_ON
+  // Track handles out of the free list
+  logic [GcHandleMax-1:0] out_q;
+  logic pop_take;
+  logic back;
+
+  assign pop_take = pop_valid_o && pop_ready_i;
+  assign back = rel_return || commit_return || free_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      if (back) begin
+        out_q[push_data] <= 1'b0;
+      end
+      if (pop_take) begin
+        out_q[pop_o] <= 1'b1;
+      end
+    end
+  end
+
+  `MDN_ASSERT(mdn_gc_pool_pop_once, pop_take |-> !out_q[pop_o])
+  `MDN_ASSERT(mdn_gc_pool_return_once, back |-> out_q[push_data])
+  `MDN_ASSERT(mdn_gc_pool_fill_fresh, (push_valid && !back) |-> !out_q[push_data])
+  `MDN_ASSERT(mdn_gc_pool_commit_out, commit_take |-> out_q[commit_i])
+`endif
+
   `MDN_ASSERT(mdn_gc_pool_push_room, push_valid |-> push_ready)
   `MDN_ASSERT(mdn_gc_pool_commit_unparked, commit_take |-> !parked_q[commit_i])
   `MDN_ASSERT(mdn_gc_pool_free_unparked, free_take |-> !parked_q[free_i])

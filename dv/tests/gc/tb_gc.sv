@@ -261,7 +261,6 @@ module tb;
   bit sb_victim[NumBlocks];
   bit sb_fenced[NumBlocks];
   logic [StampW-1:0] sb_fence[NumBlocks];
-  int unsigned src_handle[logic [EntryW-1:0]];
   bit relocated[logic [EntryW-1:0]];
   bit lost_source[logic [EntryW-1:0]];
   int lost_expected;
@@ -808,6 +807,10 @@ module tb;
   int h_fwd[int unsigned];
   bit h_summary[int unsigned];
 
+  // A failed reconstruction frees its handle once the unit has taken the result
+  bit recon_lost_pending;
+  int unsigned recon_lost_handle;
+
   function automatic void fill_sector(input rd_req_t req, input int sector);
     int unsigned handle;
     handle = req.handle[sector];
@@ -830,6 +833,7 @@ module tb;
       rd_ready <= 1'b0;
       rd_cpl_valid <= 1'b0;
       recon_valid <= 1'b0;
+      recon_lost_pending = 1'b0;
       read_q.delete();
       recon_q.delete();
     end else begin
@@ -864,8 +868,6 @@ module tb;
               fail($sformatf("handle %0h taken while still in use", handle));
             end
             h_busy[handle] = !rd.ctx[RdCtxW-1];
-            if (!rd.ctx[RdCtxW-1])
-              src_handle[{rd.addr.die, rd.addr.block, rd.addr.page, SectorW'(sector)}] = handle;
             h_summary[handle] = rd.ctx[RdCtxW-1];
             h_committed[handle] = 1'b0;
             buf_kind[handle] = BK_NONE;
@@ -906,7 +908,11 @@ module tb;
         end
       end
 
-      if (recon_valid && recon_ready) recon_valid <= 1'b0;
+      if (recon_valid && recon_ready) begin
+        recon_valid <= 1'b0;
+        if (recon_lost_pending) h_busy[recon_lost_handle] = 1'b0;
+        recon_lost_pending = 1'b0;
+      end
       if (!recon_valid || recon_ready) begin
         foreach (recon_q[i]) begin
           if (recon_q[i].due <= cycle) begin
@@ -915,6 +921,8 @@ module tb;
             recon_q.delete(i);
             if (item.ok) fill_sector(item.req, item.sector);
             else begin
+              recon_lost_pending = !item.req.ctx[RdCtxW-1];
+              recon_lost_handle  = item.req.handle[item.sector];
               logic [EntryW-1:0] src;
               src = {
                 item.req.addr.die, item.req.addr.block, item.req.addr.page, SectorW'(item.sector)
@@ -1000,7 +1008,6 @@ module tb;
           lost_expected++;
           if (!lost_source.exists(unit.source)) fail("unit marked lost without a failed rebuild");
           if (unit.handle != PadHandle) fail("lost unit without the pad handle");
-          if (src_handle.exists(unit.source)) h_busy[src_handle[unit.source]] = 1'b0;
         end else begin
           if (lost_source.exists(unit.source)) fail("unit not marked lost after a failed rebuild");
           if (!buf_kind.exists(
