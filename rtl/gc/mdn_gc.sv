@@ -206,6 +206,8 @@ module mdn_gc
   logic pool_free_valid;
   logic pool_free_ready;
   logic [HandleIdxW-1:0] pool_free;
+  logic free_pick_reloc;
+  logic free_keep_fetch_q;
   logic pinned_valid;
   logic [HandleIdxW-1:0] pinned;
   logic pool_full;
@@ -504,11 +506,21 @@ module mdn_gc
   assign fetch_pop_valid = pool_pop_valid;
   assign reloc_pop_valid = pool_pop_valid && !fetch_pop_ready;
 
-  // Lost handles return ahead of summary handles
+  // Lost handles return ahead of summary handles. A summary handle already offered stays on
+  // the port until the pool takes it, so the pool input holds its payload.
+  assign free_pick_reloc = reloc_free_valid && !free_keep_fetch_q;
   assign pool_free_valid = reloc_free_valid || fetch_free_valid;
-  assign pool_free = reloc_free_valid ? reloc_free : fetch_free;
-  assign reloc_free_ready = pool_free_ready;
-  assign fetch_free_ready = pool_free_ready && !reloc_free_valid;
+  assign pool_free = free_pick_reloc ? reloc_free : fetch_free;
+  assign reloc_free_ready = pool_free_ready && !free_keep_fetch_q;
+  assign fetch_free_ready = pool_free_ready && !free_pick_reloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_keep_fetch_q <= 1'b0;
+    end else begin
+      free_keep_fetch_q <= fetch_free_valid && !free_pick_reloc && !pool_free_ready;
+    end
+  end
 
   mdn_gc_pool u_pool (
       .clk_i,
