@@ -88,11 +88,15 @@ Features not built
 Weaknesses
 ----------
 
-- The rebuild walk waits at every open superblock, also one opened after the
-  die failed, which cannot hold the die. If the walk reaches the GC stream's
-  open superblock after its last job and no victim relocation fills it, the
-  rebuild waits until other traffic closes that superblock (see the rebuild
-  unit guide, Limitations).
+- The rebuild walk still waits at a stream's placing superblock when the
+  stream was opening it as the die failed, because its record may have been
+  read before the failure. If the walk reaches it after the last job, the
+  rebuild waits until traffic fills it (see the rebuild unit guide).
+- GC seeds outside the manifest fail in two ways not yet found: the claim
+  differs from the testbench's wear-leveling or normal pick (``gc_random``
+  seed 12, ``gc_default`` seed 29, ``gc_wide`` seed 6, ``gc_rebuild_wide``
+  seeds 22 and 29), and a unit is not marked lost after a failed
+  reconstruction (``gc_reset`` seed 25).
 
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one

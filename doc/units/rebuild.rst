@@ -21,6 +21,10 @@ Port                         Dir    Type                         Connects to
 ``close_req_valid_o``        out    ``logic``                    allocator ``close_req_valid_i``
 ``close_req_ready_i``        in     ``logic``                    allocator ``close_req_ready_o``
 ``close_req_die_o``          out    ``logic [DieW-1:0]``         allocator ``close_req_die_i``
+``open_valid_i``             in     ``logic [1:0]``              allocator ``open_valid_o``
+``open_sb_i``                in     ``logic [1:0][BlockW-1:0]``  allocator ``open_sb_o``
+``stream_idle_i``            in     ``logic [1:0]``              allocator ``gc_idle_o``,
+                                                                 ``host_idle_o`` (GC high)
 ``scan_valid_i``             in     ``logic``                    metadata ``scan_valid_o``
 ``scan_i``                   in     ``sb_scan_beat_t``           metadata ``scan_o``
 ``job_valid_o``              out    ``logic``                    GC ``job_valid_i``
@@ -80,13 +84,41 @@ Operation
    erasing ones hold no data, and a relocating one is already being emptied
    by GC, whose reads of the die are reconstructed in the same way. A
    superblock that is open when the walk reaches it is waited for, and the
-   next beat of its word is read again, one scan pass later.
+   next beat of its word is read again, one scan pass later, unless it was
+   opened after the die failed (see below).
 #. Jobs finish in order. ``REBUILD_CHECKPOINT`` holds the first superblock
    whose job has not finished, or the walk position when no job is in
    flight, so every relocation below it has committed. When the walk has
    passed the last superblock and every job has finished, the die is done:
    the done event pulses, the done count rises, the checkpoint returns to 0
    and the next queued die starts.
+
+Open superblocks opened after a failure
+---------------------------------------
+
+A superblock opened after the die failed cannot hold the die, because the
+allocator takes the member mask from the record read with the failed dies
+left out. The walk passes such a superblock without a job when it is the
+placing superblock of a stream (``open_valid_i``, ``open_sb_i``) in the
+cycle before its word is taken. Without this, the GC stream's superblock
+that takes the last rebuild units could hold the walk until other traffic
+fills it.
+
+The unit cannot see when a stream read its record, so it proves the order
+from the stream's state instead. Each time a bit of the failed-die mask
+rises, for any die, every stream is disarmed. A stream is armed again once
+it has been seen, after that rise, either idle with no superblock placing
+(``stream_idle_i`` high and ``open_valid_i`` low) or leaving a superblock
+that it was placing. Its next open then reads the record after the failure.
+Only the placing superblock of an armed stream is passed.
+
+A stream that is opening a superblock when the die fails is never armed by
+that superblock, because its record may have been read just before the
+failure, and the close request misses a stream that is still opening. The
+walk waits at that superblock, and at every closing superblock, as before.
+A closing superblock closes on its own once its programs complete. Counting
+from the latest failure of any die, not from the die being rebuilt, keeps
+the rule safe for dies that waited in the queue.
 
 Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
 is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
@@ -120,13 +152,11 @@ reset is still safe, because it only ever names work that committed.
 Limitations
 -----------
 
-The walk waits at every open superblock, including one that a stream opened
-after the die failed and that therefore cannot hold the die. Such a
-superblock closes only when its stream fills it. If the walk reaches the GC
-stream's open superblock after the last rebuild job, and no victim
-relocation fills it, the rebuild waits until host or GC traffic closes it.
-A fix needs the membership of open superblocks, for example the allocator
-naming its placing superblocks at the close request.
+A stream that was opening a superblock when the die failed, and whose
+record was in fact read after the failure, is still waited for while it
+places into that superblock. If the walk reaches it after the last rebuild
+job, the rebuild waits until traffic fills it. Every later superblock of
+that stream is passed.
 
 Verification
 ------------
@@ -134,16 +164,23 @@ Verification
 The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
 gaps from a table model whose superblocks move through their states ahead
 of the walk, closes the open superblock the walk waits at after a random
-time, accepts close requests and jobs under backpressure, ends jobs in order
+time, models the two allocator streams (opening, placing, idle, early close
+at the close request and filling up, with some superblocks opened after the
+latest failure kept open for good), accepts close requests and jobs under
+backpressure, ends jobs in order
 after random delays, toggles quiesce and raises failed-die bits. It checks
 against its own walk that every closed superblock from the start on gets
-exactly one job per die, in order, with the die filter, that no closed or
-open superblock is passed, that the checkpoint never passes an unfinished
+exactly one job per die, in order, with the die filter, that no closed
+superblock and no open superblock that may hold the die is passed, that the checkpoint never passes an unfinished
 job and only rises, that the dies are served in the order they failed with
 one close request each, the done and second-failure events, and the outputs
 in and after reset. The reset tests reset the unit in mid-rebuild, check
 that every closed superblock below the checkpoint read then had its job
-finished, and resume from that checkpoint written before enable.
+finished, and resume from that checkpoint written before enable. A run
+that keeps a superblock open for good would end at the watchdog if the
+walk waited at it. The proof-build random runs must wait at least once at
+a superblock that held the die at the close request, and the default and
+wide runs must pass at least one open superblock that cannot hold the die.
 
 ========================= ======= ========================================
 Test                      Build   Case

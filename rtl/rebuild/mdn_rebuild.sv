@@ -17,6 +17,11 @@ module mdn_rebuild
     input  logic            close_req_ready_i,
     output logic [DieW-1:0] close_req_die_o,
 
+    // Placing superblocks and idle streams of the allocator
+    input logic [1:0]             open_valid_i,
+    input logic [1:0][BlockW-1:0] open_sb_i,
+    input logic [1:0]             stream_idle_i,
+
     // Table scan
     input logic          scan_valid_i,
     input sb_scan_beat_t scan_i,
@@ -49,6 +54,7 @@ module mdn_rebuild
   localparam logic [PosW-1:0] WordStep = PosW'(SbPerWord);
   localparam logic [PosW-1:0] WalkEnd = PosW'(NumBlocks);
   localparam logic [PageW-1:0] LastRow = PageW'(PagesPerBlock - 1);
+  localparam int unsigned NumStreams = 2;
 
   typedef enum logic [1:0] {
     RB_IDLE,
@@ -96,6 +102,15 @@ module mdn_rebuild
   logic [DieW-1:0] queue_die;
   logic [RebuildQueueW-1:0] queue_count;
   logic queue_second;
+  logic fail_rise;
+
+  // Streams whose placing superblock was opened after the last failure
+  logic [NumStreams-1:0] placed_q;
+  logic [NumStreams-1:0] armed_q;
+  logic [NumStreams-1:0] fresh_valid_q;
+  logic [BlockW-1:0] fresh_sb_q[NumStreams];
+  logic [PosW-1:0] fresh_offset[NumStreams];
+  logic [SbPerWord-1:0] beat_fresh;
 
   logic start;
   logic [PosW-1:0] start_pos;
@@ -143,7 +158,8 @@ module mdn_rebuild
       .die_ready_i      (queue_ready),
       .die_o            (queue_die),
       .count_o          (queue_count),
-      .evt_second_o     (queue_second)
+      .evt_second_o     (queue_second),
+      .fail_rise_o      (fail_rise)
   );
 
   // Start the next die once the block is enabled and not quiescing
@@ -175,6 +191,51 @@ module mdn_rebuild
         for (int slot = 0; slot < SbPerWord; slot++) begin
           scan_closed_q[slot] <= (scan_entry[slot].state == SB_CLOSED);
           scan_open_q[slot]   <= (scan_entry[slot].state == SB_OPEN);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblocks opened after the last failure
+  // ---------------------------------------------------------------------------
+
+  // A stream is armed once it has been seen idle with nothing placing, or has left a superblock
+  // that it was placing, after the last failure of any die. Its next open then reads the record
+  // after the failure, so the member mask leaves the die out. A stream that is opening a
+  // superblock shows neither, because its record may have been read before the failure.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= '0;
+      armed_q <= '0;
+      fresh_valid_q <= '0;
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        fresh_sb_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        if (fail_rise) begin
+          placed_q[stream] <= open_valid_i[stream];
+          armed_q[stream]  <= !open_valid_i[stream] && stream_idle_i[stream];
+        end else if (open_valid_i[stream]) begin
+          placed_q[stream] <= 1'b1;
+        end else if (placed_q[stream] || stream_idle_i[stream]) begin
+          armed_q[stream] <= 1'b1;
+        end
+        fresh_valid_q[stream] <= !fail_rise && armed_q[stream] && open_valid_i[stream];
+        fresh_sb_q[stream] <= open_sb_i[stream];
+      end
+    end
+  end
+
+  // Mark the slots of the walk word that hold such a superblock
+  always_comb begin
+    beat_fresh = '0;
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      fresh_offset[stream] = PosW'(fresh_sb_q[stream]) - walk_base_q;
+      for (int slot = 0; slot < SbPerWord; slot++) begin
+        if (fresh_valid_q[stream] && (fresh_offset[stream] == PosW'(slot))) begin
+          beat_fresh[slot] = 1'b1;
         end
       end
     end
@@ -260,10 +321,11 @@ module mdn_rebuild
 
         RB_WALK: begin
           // Take the word when it holds work for the walk
+          // Pass an open superblock that cannot hold the die
           if (beat_capture) begin
             hold_valid_q  <= 1'b1;
             hold_closed_q <= beat_closed;
-            hold_open_q   <= beat_open;
+            hold_open_q   <= beat_open & ~beat_fresh;
           end
 
           // Issue a job for a closed superblock
@@ -428,5 +490,6 @@ module mdn_rebuild
                                             evt_done_o, evt_second_o})
   `MDN_COVER(mdn_rebuild_cover_two_jobs, flight_count_q == FlightW'(RebuildJobs))
   `MDN_COVER(mdn_rebuild_cover_wait_open, wait_open)
+  `MDN_COVER(mdn_rebuild_cover_pass_fresh, beat_capture && ((beat_open & beat_fresh) != '0))
 
 endmodule

@@ -957,6 +957,9 @@ module mdn_ftl
       .close_req_valid_o(close_req_valid),
       .close_req_ready_i(close_req_ready),
       .close_req_die_o  (close_req_die),
+      .open_valid_i     (open_valid),
+      .open_sb_i        (open_sb),
+      .stream_idle_i    ({gc_idle, host_idle}),
       .scan_valid_i     (scan_valid),
       .scan_i           (scan),
       .job_valid_o      (job_valid),
@@ -1114,8 +1117,6 @@ module mdn_ftl
     evt_gc_erase,
     evt_recon,
     held_slot,
-    open_valid,
-    open_sb,
     die_fail_evt_die
   };
 

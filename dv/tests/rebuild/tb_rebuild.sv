@@ -62,6 +62,9 @@ module tb;
   logic idle;
   logic evt_done;
   logic evt_second;
+  logic [1:0] open_valid;
+  logic [1:0][BlockW-1:0] open_sb;
+  logic [1:0] stream_idle;
 
   mdn_rebuild dut (
       .clk_i            (clk),
@@ -71,6 +74,9 @@ module tb;
       .close_req_valid_o(close_valid),
       .close_req_ready_i(close_ready),
       .close_req_die_o  (close_die),
+      .open_valid_i     (open_valid),
+      .open_sb_i        (open_sb),
+      .stream_idle_i    (stream_idle),
       .scan_valid_i     (scan_valid),
       .scan_i           (scan),
       .job_valid_o      (job_valid),
@@ -108,6 +114,9 @@ module tb;
   int word;
   int changes;
   int closes_at_walk;
+  int dies_raised[$];
+  int dies_started;
+  int model_ckpt;
 
   function automatic sb_state_e random_state();
     int pick;
@@ -134,7 +143,8 @@ module tb;
 
   // A superblock the walk may still reach in a word it has not taken yet
   function automatic bit far_ahead(input int sb);
-    if (!status.busy && !evt_done) return 1'b1;
+    // A die can start at any time, and its walk takes beats sent before the start
+    if (!status.busy && !evt_done) return dies_started == dies_raised.size();
     return (sb / SbPerWord) >= (int'(progress) / SbPerWord) + Spread;
   endfunction
 
@@ -147,12 +157,14 @@ module tb;
       if (chance(10)) begin
         int sb;
         sb = $urandom % NumBlocks;
-        if (far_ahead(sb)) begin
+        if (far_ahead(sb) && !owned.exists(sb)) begin
           st[sb] = next_state(st[sb]);
+          if (st[sb] == SB_OPEN) sb_excl[sb] = '0;
           changes++;
         end
       end
-      if (status.busy && int'(progress) < NumBlocks && st[progress] == SB_OPEN && chance(3)) begin
+      if (status.busy && int'(progress) < NumBlocks && st[progress] == SB_OPEN &&
+          !owned.exists(int'(progress)) && chance(3)) begin
         st[progress] = SB_CLOSED;
         closes_at_walk++;
       end
@@ -171,6 +183,83 @@ module tb;
           scan.entry[slot] <= entry;
         end
         word = (word == SbWords - 1) ? 0 : word + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator streams
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    ST_IDLE,
+    ST_OPENING,
+    ST_PLACING
+  } stream_state_e;
+
+  stream_state_e str_state[2];
+  int str_sb[2];
+  longint unsigned str_claim[2];
+  bit str_sticky[2];
+  longint unsigned str_sample_due[2];
+  longint unsigned str_place_due[2];
+  longint unsigned str_full_due[2];
+  bit owned[int];
+  logic [NumDies-1:0] sb_excl[int];
+  longint unsigned last_fail;
+
+  // A superblock claimed two cycles after the last failure read its record after it
+  function automatic bit claimed_late(input int stream);
+    return str_claim[stream] >= last_fail + 2;
+  endfunction
+
+  function automatic void leave(input int stream);
+    owned.delete(str_sb[stream]);
+    str_state[stream] = ST_IDLE;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid  <= '0;
+      open_sb     <= '0;
+      stream_idle <= '0;
+    end else begin
+      for (int stream = 0; stream < 2; stream++) begin
+        unique case (str_state[stream])
+          ST_IDLE: begin
+            // Open a free superblock ahead of the walk
+            if (chance(5)) begin
+              int sb;
+              sb = $urandom % NumBlocks;
+              if (st[sb] == SB_FREE && far_ahead(sb) && !owned.exists(sb)) begin
+                st[sb] = SB_OPEN;
+                owned[sb] = 1'b1;
+                sb_excl[sb] = '0;
+                str_sb[stream] = sb;
+                str_claim[stream] = cycle;
+                str_sticky[stream] = chance(50);
+                str_full_due[stream] = cycle + 100 + $urandom % 3000;
+                str_sample_due[stream] = cycle + 1 + $urandom % 20;
+                str_place_due[stream] = str_sample_due[stream] + 1 + $urandom % 20;
+                str_state[stream] = ST_OPENING;
+              end
+            end
+          end
+          ST_OPENING: begin
+            // Take the member mask when the record arrives
+            if (cycle == str_sample_due[stream]) sb_excl[str_sb[stream]] = failed_mask;
+            if (cycle >= str_place_due[stream]) str_state[stream] = ST_PLACING;
+          end
+          default: begin
+            // Fill up now and then, but keep some superblocks opened after the last failure for good
+            if (!(claimed_late(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
+              leave(stream);
+            end
+          end
+        endcase
+        open_valid[stream] <= (str_state[stream] == ST_PLACING);
+        open_sb[stream] <= BlockW'(str_sb[stream]);
+        stream_idle[stream] <= (str_state[stream] == ST_IDLE) && chance(70);
       end
     end
   end
@@ -220,13 +309,10 @@ module tb;
   // Reference walk and checks
   // ---------------------------------------------------------------------------
 
-  int dies_raised[$];
-  int dies_started;
   int dies_done;
   int cur_die;
   int walk_start;
   int last_job;
-  int model_ckpt;
   bit closed_seen;
   bit done_sb[int];
   int jobs_total;
@@ -234,19 +320,28 @@ module tb;
   int second_expected;
   int second_seen;
   int lost_jobs;
+  int passed_fresh;
+  int waited_held;
+  bit held_at_close[int];
   logic job_valid_q;
   logic job_taken_q;
   logic quiesce_q;
   logic [BlockW:0] ckpt_prev;
   bit ckpt_prev_ok;
 
+  // An open superblock whose member mask was taken after the die failed cannot hold it
+  function automatic bit cannot_hold(input int sb);
+    return (st[sb] == SB_OPEN) && sb_excl.exists(sb) && sb_excl[sb][cur_die];
+  endfunction
+
   // Superblocks that the walk must give a job to, or wait at
   function automatic bit needs_job(input int sb);
-    return (st[sb] == SB_CLOSED) || (st[sb] == SB_OPEN);
+    return (st[sb] == SB_CLOSED) || ((st[sb] == SB_OPEN) && !cannot_hold(sb));
   endfunction
 
   function automatic void check_skipped(input int first, input int last, input string what);
     for (int sb = first; sb <= last && sb < NumBlocks; sb++) begin
+      if (cannot_hold(sb) && owned.exists(sb)) passed_fresh++;
       if (needs_job(sb)) begin
         fail($sformatf("%s: superblock %0d in state %0d was passed without a job", what, sb, st[sb]
              ));
@@ -273,6 +368,13 @@ module tb;
                "close request for die %0d, expected %0d", close_die, dies_raised[dies_started]));
         end
         cur_die = close_die;
+        held_at_close.delete();
+        for (int stream = 0; stream < 2; stream++) begin
+          if (str_state[stream] == ST_PLACING && !sb_excl[str_sb[stream]][cur_die]) begin
+            held_at_close[str_sb[stream]] = 1'b1;
+            leave(stream);
+          end
+        end
         walk_start = model_ckpt;
         last_job = walk_start - 1;
         closed_seen = 1'b1;
@@ -306,10 +408,21 @@ module tb;
         if (sb <= last_job) fail($sformatf("job for %0d after %0d", sb, last_job));
         if (sb < walk_start) fail($sformatf("job for %0d below the start %0d", sb, walk_start));
         if (st[sb] != SB_CLOSED) fail($sformatf("job for %0d in state %0d", sb, st[sb]));
+        if (held_at_close.exists(sb)) begin
+          waited_held++;
+          held_at_close.delete(sb);
+        end
         check_skipped(last_job + 1, sb - 1, "walk");
         last_job = sb;
         in_flight.push_back(sb);
         if (in_flight.size() > RebuildJobs) fail("more than two jobs in flight");
+      end
+
+      // Note a wait at a superblock that holds the die and was placing at the close
+      if (status.busy && int'(progress) < NumBlocks && held_at_close.exists(int'(progress)) &&
+          st[progress] == SB_OPEN) begin
+        waited_held++;
+        held_at_close.delete(int'(progress));
       end
 
       // Job ends retire the oldest job
@@ -373,6 +486,7 @@ module tb;
     @(negedge clk);
     if (status.busy || status.queued != 0) second_expected++;
     failed_mask[die] = 1'b1;
+    last_fail = cycle;
     dies_raised.push_back(die);
     $display("[%0d] die %0d fails", cycle, die);
   endtask
@@ -414,7 +528,8 @@ module tb;
     second = other_die(first, first);
     third  = other_die(first, second);
 
-    // Start the first die from a written checkpoint
+    // Let the streams open superblocks, then start the first die from a written checkpoint
+    repeat (100 + $urandom % 200) @(posedge clk);
     write_ckpt($urandom % NumBlocks);
     raise_die(first);
     wait (status.busy);
@@ -483,6 +598,10 @@ module tb;
     cfg.quiesce = 1'b0;
     repeat (2) @(posedge clk);
     for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
+    str_state[0] = ST_IDLE;
+    str_state[1] = ST_IDLE;
+    owned.delete();
+    sb_excl.delete();
     in_flight.delete();
     dies_raised.delete();
     done_sb.delete();
@@ -508,6 +627,11 @@ module tb;
     second_expected = 0;
     second_seen = 0;
     lost_jobs = 0;
+    passed_fresh = 0;
+    waited_held = 0;
+    last_fail = 0;
+    str_state[0] = ST_IDLE;
+    str_state[1] = ST_IDLE;
     closed_seen = 1'b0;
     model_ckpt = 0;
     test_done = 1'b0;
@@ -539,6 +663,15 @@ module tb;
     end
     $display("%0d jobs, %0d table changes, %0d closes at the walk, %0d second failures",
              jobs_total, changes, closes_at_walk, second_seen);
+    $display("%0d open superblocks passed that cannot hold the die, %0d held at the close waited for",
+             passed_fresh, waited_held);
+    // Small tables exercise the waits, large ones the passes
+    if (!mode_reset && rounds >= 10 && waited_held == 0) begin
+      fail("no wait at a superblock that held the die at the close");
+    end
+    if (!mode_reset && NumBlocks > 64 && passed_fresh == 0) begin
+      fail("no open superblock that cannot hold the die was passed");
+    end
     test_done = 1'b1;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
