@@ -1,0 +1,83 @@
+# Synthesis and timing of one build
+#
+# Run as: gatesyn tools/synth.tcl TOP OUT_DIR SDC "LIBERTY FILES" "LEF FILES" "FILE LISTS"
+#   "DONT USE PATTERNS" "KEPT MODULES"
+# The standard-cell libraries come first, because the first one sets the units, and the macro
+# libraries last. The kept modules are the units, so that the estimate names each one's paths.
+
+lassign $argv top out_dir sdc_file liberty_files lef_files file_lists dont_use kept_modules
+
+file mkdir $out_dir
+
+# Expand a file list into sources and include folders
+proc expand_list {list_file sources_var includes_var} {
+  upvar $sources_var sources
+  upvar $includes_var includes
+  set channel [open $list_file r]
+  set text [read $channel]
+  close $channel
+  foreach line [split $text "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^\+incdir\+(.*)$} $line -> folders]} {
+      foreach folder [split [string trimright $folders +] +] {
+        lappend includes $folder
+      }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      expand_list $nested sources includes
+    } else {
+      lappend sources $line
+    }
+  }
+}
+
+# Read the libraries
+puts "synthesis: reading [llength $liberty_files] libraries"
+read_liberty -dont_use $dont_use $liberty_files
+read_lef $lef_files
+
+# Name the sources
+set sources {}
+set includes {}
+foreach list_file $file_lists {
+  expand_list $list_file sources includes
+}
+puts "synthesis: [llength $sources] sources"
+set read_options [list -top $top]
+foreach folder [lsort -unique $includes] {
+  lappend read_options -include $folder
+}
+read_rtl {*}$read_options $sources
+
+# Keep register polarity, so that register names match the source in reports and proofs
+set_design_rules -same_polarity
+set_thread_count 2
+set_keep_hierarchy $kept_modules
+
+# Build the buffer trees of wide register nets here, so that the path reports see them
+set_layout_estimate -figures {pin_trees 4}
+
+# Constrain and build
+puts "synthesis: reading constraints $sdc_file"
+read_sdc $sdc_file
+puts "synthesis: building $top"
+synthesize -stages $out_dir/stages
+
+# Write the netlist and its records
+write_netlist -flat -paths $out_dir/$top.v
+write_register_record -flat $out_dir/registers.tsv
+puts "synthesis: netlist written to $out_dir/$top.v"
+
+# Report results
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_wns -as_given > $out_dir/wns.rpt
+report_tns -as_given > $out_dir/tns.rpt
+report_checks -as_given -path_count 2000 -format end > $out_dir/endpoints.rpt
+report_checks -as_given -path_count 200 -digits 1 > $out_dir/paths.rpt
+puts "synthesis: reports written to $out_dir"
