@@ -14,6 +14,22 @@ BUILD_DIR := build
 PYTHON ?= python3
 TESTS ?=
 
+# Synthesis at the ASAP7 slow corner, with the platform of the flow (FLOW_HOME)
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC := syn/mdn_ftl.sdc
+SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_sched mdn_meta \
+  mdn_gc mdn_recon mdn_rebuild mdn_rd_route
+SYNTH_DIR := $(BUILD_DIR)/synth
+
 include tools/tools.mk
 
 # Verilator model of one testbench, built once and shared by the tests of its file list.
@@ -24,7 +40,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
 VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
 
-.PHONY: all lint elab test mutants model clean check-tools
+.PHONY: all lint elab test mutants model synth clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -61,6 +77,16 @@ mutants:
 model:
 	@test -f model/run.sh || { echo "model/run.sh is missing"; exit 1; }
 	bash model/run.sh
+
+# Synthesize and time the default build at the slow corner, outside CI
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for file in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(SYNTH_LEFS); do \
+	  test -f $$file || { echo "$$file is missing, set FLOW_HOME"; exit 1; }; \
+	done
+	$(call synth_run,$(SYNTH_DIR))
+	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
+	  --macros $(MACROS) --out $(SYNTH_DIR)/summary.txt
 
 check-tools:
 	@for tool in verilator slang eqy yosys $(TOOL_COMMANDS); do \
