@@ -136,6 +136,8 @@ module mdn_meta_dram
   // Address channels
   logic ar_valid_q;
   axi_req_t ar_q;
+  axi_req_t ar_next;
+  logic ar_want;
   logic ar_free;
   logic ar_img;
   logic ar_rec;
@@ -432,50 +434,60 @@ module mdn_meta_dram
                   sum_ar_valid_i;
   assign sum_ar_ready_o = ar_sum;
 
+  // Pick the next request without the ready, which then only loads the register, to keep the
+  // port's ready off the address sums
+  assign ar_want = active_q && (img_ar_want || rec_ar_want || query_ar_want || sum_ar_valid_i);
+
+  always_comb begin
+    if (img_ar_want) begin
+      ar_next = '{
+          id: RidImage,
+          addr: cfg_i.table_base + AxiAddrW'({img_burst_q, 7'd0}),
+          len: (img_burst_q == ImageBurstCount - 1'b1) ? ImageLastLen : ImageLen
+      };
+    end else if (rec_ar_want && (rstate_q == R_RET_WAIT)) begin
+      ar_next = '{
+          id: RidRecord,
+          addr:
+          cfg_i.record_base
+          +
+          AxiAddrW
+          '(
+          {retire_q.sb, retire_idx[RetireIdxW-1:BeatBitW], 4'd0}
+          ),
+          len: '0
+      };
+    end else if (rec_ar_want) begin
+      ar_next = '{
+          id: RidRecord,
+          addr: cfg_i.record_base + AxiAddrW'({rec_req_i.sb, 7'd0}),
+          len: RecordLen
+      };
+    end else if (query_ar_want) begin
+      ar_next = '{
+          id: RidP2l,
+          addr:
+          cfg_i.staging_base
+          +
+          AxiAddrW
+          '(
+          {query_q.stream, query_q.page_seq[StagingSeqW-1:0], 4'd0}
+          ),
+          len: '0
+      };
+    end else begin
+      ar_next = '{id: RidSummary, addr: sum_ar_i.addr, len: sum_ar_i.len};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q <= '0;
     end else if (ar_free) begin
-      ar_valid_q <= ar_img || ar_rec || ar_query || ar_sum;
-      if (ar_img) begin
-        ar_q <= '{
-            id: RidImage,
-            addr: cfg_i.table_base + AxiAddrW'({img_burst_q, 7'd0}),
-            len: (img_burst_q == ImageBurstCount - 1'b1) ? ImageLastLen : ImageLen
-        };
-      end else if (ar_rec && (rstate_q == R_RET_WAIT)) begin
-        ar_q <= '{
-            id: RidRecord,
-            addr:
-            cfg_i.record_base
-            +
-            AxiAddrW
-            '(
-            {retire_q.sb, retire_idx[RetireIdxW-1:BeatBitW], 4'd0}
-            ),
-            len: '0
-        };
-      end else if (ar_rec) begin
-        ar_q <= '{
-            id: RidRecord,
-            addr: cfg_i.record_base + AxiAddrW'({rec_req_i.sb, 7'd0}),
-            len: RecordLen
-        };
-      end else if (ar_query) begin
-        ar_q <= '{
-            id: RidP2l,
-            addr:
-            cfg_i.staging_base
-            +
-            AxiAddrW
-            '(
-            {query_q.stream, query_q.page_seq[StagingSeqW-1:0], 4'd0}
-            ),
-            len: '0
-        };
-      end else if (ar_sum) begin
-        ar_q <= '{id: RidSummary, addr: sum_ar_i.addr, len: sum_ar_i.len};
+      ar_valid_q <= ar_want;
+      if (ar_want) begin
+        ar_q <= ar_next;
       end
     end
   end
