@@ -91,6 +91,10 @@ module mdn_sched_pools
 
   localparam int unsigned RdCountW = ReadPoolIdxW + 1;
   localparam int unsigned PgCountW = ProgPoolIdxW + 1;
+  localparam int unsigned FreeGroupW = 16;
+  localparam int unsigned FreeGroupIdxW = $clog2(FreeGroupW);
+  localparam int unsigned RdFreeGroups = (ReadPoolDepth + FreeGroupW - 1) / FreeGroupW;
+  localparam int unsigned PgFreeGroups = (ProgPoolDepth + FreeGroupW - 1) / FreeGroupW;
 
   logic       [ReadPoolDepth-1:0] rd_used_q;
   logic       [ReadPoolDepth-1:0] rd_is_addr_q;
@@ -98,7 +102,12 @@ module mdn_sched_pools
   logic       [     RdCountW-1:0] rd_addr_count_q;
   logic       [ ReadPoolIdxW-1:0] rd_next_q       [ReadPoolDepth];
 
+  logic       [ RdFreeGroups-1:0] rd_group_free;
+  logic       [FreeGroupIdxW-1:0] rd_group_idx    [ RdFreeGroups];
+
   logic       [ProgPoolDepth-1:0] pg_used_q;
+  logic       [ PgFreeGroups-1:0] pg_group_free;
+  logic       [FreeGroupIdxW-1:0] pg_group_idx    [ PgFreeGroups];
   logic       [ProgPoolDepth-1:0] pg_parity_q;
   logic       [ProgPoolDepth-1:0] pg_erase_q;
   logic       [ProgPoolDepth-1:0] pg_data_q;
@@ -126,22 +135,46 @@ module mdn_sched_pools
   // Lookups
   // ---------------------------------------------------------------------------
 
-  // Find free pool entries, lowest index first
+  // Find free pool entries, lowest index first. The search runs per group of FreeGroupW entries
+  // and then over the groups, because one chain over the read pool is too deep for the clock.
   always_comb begin
+    rd_group_free = '0;
+    rd_group_idx  = '{default: '0};
+    for (int group = 0; group < RdFreeGroups; group++) begin
+      for (int idx = FreeGroupW - 1; idx >= 0; idx--) begin
+        if (group * FreeGroupW + idx < ReadPoolDepth && !rd_used_q[group*FreeGroupW+idx]) begin
+          rd_group_free[group] = 1'b1;
+          rd_group_idx[group]  = FreeGroupIdxW'(idx);
+        end
+      end
+    end
     rd_free_valid_o = 1'b0;
     rd_free_idx_o   = '0;
-    for (int idx = ReadPoolDepth - 1; idx >= 0; idx--) begin
-      if (!rd_used_q[idx]) begin
+    for (int group = RdFreeGroups - 1; group >= 0; group--) begin
+      if (rd_group_free[group]) begin
         rd_free_valid_o = 1'b1;
-        rd_free_idx_o   = ReadPoolIdxW'(idx);
+        rd_free_idx_o   = ReadPoolIdxW'(group * FreeGroupW + int'(rd_group_idx[group]));
+      end
+    end
+  end
+
+  always_comb begin
+    pg_group_free = '0;
+    pg_group_idx  = '{default: '0};
+    for (int group = 0; group < PgFreeGroups; group++) begin
+      for (int idx = FreeGroupW - 1; idx >= 0; idx--) begin
+        if (group * FreeGroupW + idx < ProgPoolDepth && !pg_used_q[group*FreeGroupW+idx]) begin
+          pg_group_free[group] = 1'b1;
+          pg_group_idx[group]  = FreeGroupIdxW'(idx);
+        end
       end
     end
     pg_free_valid_o = 1'b0;
     pg_free_idx_o   = '0;
-    for (int idx = ProgPoolDepth - 1; idx >= 0; idx--) begin
-      if (!pg_used_q[idx]) begin
+    for (int group = PgFreeGroups - 1; group >= 0; group--) begin
+      if (pg_group_free[group]) begin
         pg_free_valid_o = 1'b1;
-        pg_free_idx_o   = ProgPoolIdxW'(idx);
+        pg_free_idx_o   = ProgPoolIdxW'(group * FreeGroupW + int'(pg_group_idx[group]));
       end
     end
   end
