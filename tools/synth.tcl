@@ -3,7 +3,7 @@
 # Run as: gatesyn tools/synth.tcl TOP OUT_DIR SDC "LIBERTY FILES" "LEF FILES" "FILE LISTS"
 #   "DONT USE PATTERNS" "KEPT MODULES"
 # The standard-cell libraries come first, because the first one sets the units, and the macro
-# libraries last. The kept modules are the units, so that the estimate names each one's paths.
+# libraries last. The kept modules are the units, so that netlist names tell the units apart.
 
 lassign $argv top out_dir sdc_file liberty_files lef_files file_lists dont_use kept_modules
 
@@ -78,6 +78,51 @@ report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_wns -as_given > $out_dir/wns.rpt
 report_tns -as_given > $out_dir/tns.rpt
-report_checks -as_given -path_count 2000 -format end > $out_dir/endpoints.rpt
+report_checks -as_given -path_count 1000000 -format end > $out_dir/endpoints.rpt
 report_checks -as_given -path_count 200 -digits 1 > $out_dir/paths.rpt
+
+# Pick the worst endpoint of each unit, by the instance that the name begins with
+set channel [open $out_dir/endpoints.rpt r]
+array set worst {}
+while {[gets $channel line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
+    continue
+  }
+  set unit top
+  if {[regexp {^(u_[a-z_]+)/} $end -> instance] && $instance ne "u_rst_sync"} {
+    set unit $instance
+  }
+  if {![info exists worst($unit)] || $slack < [lindex $worst($unit) 0]} {
+    set worst($unit) [list $slack $start $end]
+  }
+}
+close $channel
+
+# Report the full path of each, and count its cells
+set unit_report $out_dir/unit_paths.rpt
+set table [open $out_dir/units.tsv w]
+puts $table "unit\tstart\tend\tslack_ps\tdepth"
+file delete $unit_report
+foreach unit [lsort [array names worst]] {
+  lassign $worst($unit) slack start end
+  if {[string first / $end] >= 0} {
+    set end_object [get_pins $end]
+  } else {
+    set end_object [get_ports $end]
+  }
+  report_checks -as_given -to $end_object -digits 1 > $out_dir/unit_path.tmp
+  set channel [open $out_dir/unit_path.tmp r]
+  set text [read $channel]
+  close $channel
+  set depth [regexp -all -line {^\s+\S+\s+\S+ [v^]\s+\d+\s+\S+\s+\S+\s+\S+/\S+ -> \S+ \(} $text]
+  if {[string match */CLK $start] && $depth > 0} {
+    incr depth -1
+  }
+  set report [open $unit_report a]
+  puts -nonewline $report $text
+  close $report
+  puts $table "$unit\t$start\t$end\t[format %.0f $slack]\t$depth"
+}
+file delete $out_dir/unit_path.tmp
+close $table
 puts "synthesis: reports written to $out_dir"
