@@ -167,6 +167,22 @@ Weaknesses
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
-- Timing has not been checked on the whole block. Some units were
-  synthesized on their own at the slow corner, and their estimates before
-  layout met the clock. No layout run has been made.
+- The whole block meets the clock at the slow corner by the synthesis
+  estimate of the layout (+39 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 963 endpoints below zero. The worst
+  of them have real depth and are not shortened yet:
+
+  - the map cache's fill queue to the replay counts (``u_mapc``, control in
+    ``mdn_mapc.sv``): -159 ps, 38 cells deep;
+  - the channel completion port to the completion arbiter's mask
+    (``u_sched``, the take decision in ``mdn_sched_core.sv``): -155 ps, 29
+    cells;
+  - the map cache's change queue to the valid-count buffer (``u_meta``):
+    -78 ps, 29 cells;
+  - the front end's window valid bits to its wait bits (``u_front``): -50 ps,
+    17 cells.
+
+  A two-entry input stage in front of the valid-count buffer
+  was tried and removed, because the port's ready must follow the buffer's
+  own fill level (the metadata unit test checks this). No layout run has been
+  made.
