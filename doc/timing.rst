@@ -83,7 +83,7 @@ the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[4]``                           ``apb_prdata_o[1]``                          215         7        
+top level   ``apb_paddr_i[4]``                           ``apb_prdata_o[1]``                          215         7
 u_regs      ``apb_paddr_i[2]``                           ``u_regs/staging_base_q[0]``                 169         12
 u_front     ``u_front/u_window.valid_q[28]``             ``u_front/u_window.wait_q[11]``              -50         17
 u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             411         27
