@@ -18,8 +18,8 @@ You run synthesis with the flow's platform files, found through
 
    make synth
 
-The target runs outside CI. It takes four to eight minutes on a shared
-machine and writes everything to ``build/synth``. The tool, its script and
+The target runs outside CI and writes everything to ``build/synth``. Runs
+of 4 to 17 minutes were seen on a busy machine. The tool, its script and
 the report files are described in ``tools/README.rst``. After synthesis,
 ``scripts/netlist_summary.py`` counts the macros and the register bits of the
 flat netlist into ``build/synth/summary.txt``. The target fails if the macros
@@ -54,7 +54,7 @@ wires, the clock tree, the port buffers and the resizing and buffering that
 placement will do, and it is the figure that synthesis builds for. The path
 reports time the netlist as it is written, with ideal clocks and wires by
 fan-out, before any of that repair. Because synthesis gives back spare time as
-area, the path reports show paths that the estimate meets.
+area, the path reports show slack below zero on paths that the estimate meets.
 
 ============================================  =================================
 Result                                        Value
