@@ -9,6 +9,7 @@ MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MANIFEST := dv/tests/manifest.txt
+LONG_MANIFEST := dv/tests/manifest_long.txt
 KNOWN_ISSUES := doc/known_issues.rst
 BUILD_DIR := build
 PYTHON ?= python3
@@ -24,7 +25,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
 VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
 
-.PHONY: all lint elab test mutants model clean check-tools
+.PHONY: all lint elab test test-long mutants model clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -52,6 +53,10 @@ test:
 	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_BUILD)' \
 	  --verilator-run '$(VERILATOR_RUN)' --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
 	  $(if $(TESTS),--filter '$(TESTS)')
+
+# Run the long tests, which stay out of CI
+test-long:
+	$(MAKE) test MANIFEST=$(LONG_MANIFEST)
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:

@@ -97,9 +97,7 @@ from a random value, not only those of the named module.
 GC tests
 --------
 
-These tests wait for the GC unit and are listed in
-``dv/tests/top/manifest_gc.txt`` until it is part of the block. The reference
-model checks every victim against the victim order within one scan pass, the
+The GC tests run in the proof build in the manifest. The reference model checks every victim against the victim order within one scan pass, the
 credits and the units each victim relocates. The bench compares the parity
 page of every stripe with the XOR of its stripe in the die models as soon as
 the stripe is whole, and refuses an erase that would destroy the only copy of
@@ -126,6 +124,15 @@ Tests                          What they cover
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``
 ============================== =============================================
+
+The runs in the default build (``top_gc_fill_def`` and
+``top_gc_wear_credit_def``) fill superblocks of 1,023 rows, and their
+manifest lines allow an hour each. They are kept out of CI in
+``dv/tests/manifest_long.txt``, and you run them with ``make test-long``.
+
+``top_gc_uncorr_source`` runs with ``+recon``, because the block now holds
+the reconstruction unit, and expects the sector rebuilt from its stripe.
+Without ``+recon`` it expects the sector lost.
 
 Cases for units not yet built
 -----------------------------

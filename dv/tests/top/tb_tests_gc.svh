@@ -46,7 +46,11 @@ task automatic test_gc_fill();
     drive_writes = NumBlocks > 8 ? 3 : 5;
   end
   capacity = gc_capacity();
-  gc_world(capacity, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
+
+  // Keep GC_START below the free count of the compacted proof drive. Its 160
+  // LBAs fill two closed superblocks, and with both streams open that leaves
+  // four free, so a GC_START of 4 would relocate full victims for ever.
+  gc_world(capacity, 2, 3);
   gc_bring_up(empty);
   u_host.quiet = 1'b1;
 
