@@ -74,6 +74,7 @@ class mdn_ref_gc;
 
   // Write amplification counts
   longint unsigned host_data_programs;
+  longint unsigned host_units_programmed;
   longint unsigned gc_data_programs;
   longint unsigned relocated_units;
   longint unsigned stale_relocations;
@@ -187,6 +188,15 @@ class mdn_ref_gc;
         end
         if (event_entry.kind == mdn_tb_chan_event::KIND_GC_DATA && event_entry.status == CST_OK) begin
           gc_program_reported(event_entry);
+        end
+
+        // Count host units programmed, leaving out pad units
+        if (event_entry.kind == mdn_tb_chan_event::KIND_DATA && event_entry.status == CST_OK) begin
+          for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+            if (event_entry.cmd.handle[sector] != cfg.pad_handle) begin
+              host_units_programmed++;
+            end
+          end
         end
       end
       CH_READ: begin

@@ -234,10 +234,12 @@ task automatic flag_by_read(int unsigned lba);
   u_host.read(lba, 1);
 endtask
 
-// Relocation checks of a GC run: write amplification against the model,
-// the stripes of the GC stream and the final state of every victim
+// Relocation checks of a GC run: relocated units against the model, the
+// stripes of the GC stream and the final state of every victim. Write
+// amplification counts host and relocated units programmed, pad units left
+// out, per host unit written.
 task automatic gc_report(string label, longint unsigned phase_cycles, longint unsigned phase_units,
-                         longint unsigned phase_pages, longint unsigned phase_relocated);
+                         longint unsigned phase_programmed, longint unsigned phase_relocated);
   mdn_ref_gc::bounds_t expected;
   longint unsigned gc_pages;
   longint unsigned least;
@@ -264,7 +266,7 @@ task automatic gc_report(string label, longint unsigned phase_cycles, longint un
                            most));
   end
   if (phase_units != 0 && phase_cycles != 0) begin
-    amplification = real'(phase_pages) / (real'(phase_units) / SectorsPerPage);
+    amplification = real'(phase_programmed) / real'(phase_units);
     $display("MEASURE %s_write_amplification=%0.3f", label, amplification);
     $display("MEASURE %s_relocations_per_kcycle=%0.3f", label,
              1000.0 * real'(phase_relocated) / real'(phase_cycles));

@@ -40,7 +40,7 @@ task automatic test_gc_fill();
   int unsigned empty[int unsigned];
   longint unsigned start_cycle;
   longint unsigned start_units;
-  longint unsigned start_pages;
+  longint unsigned start_programmed;
   longint unsigned start_relocated;
   if (!$value$plusargs("drive_writes=%d", drive_writes)) begin
     drive_writes = NumBlocks > 8 ? 3 : 5;
@@ -63,7 +63,7 @@ task automatic test_gc_fill();
   // Overwrite at random, reading as we go
   start_cycle = mdn_tb_pkg::cycle;
   start_units = model.host_units_written;
-  start_pages = gc_model.host_data_programs + gc_model.gc_data_programs;
+  start_programmed = gc_model.host_units_programmed + gc_model.relocated_units;
   start_relocated = gc_model.relocated_units;
   written = 0;
   while (written < drive_writes * capacity) begin
@@ -86,7 +86,7 @@ task automatic test_gc_fill();
   expect_threshold_reached();
   gc_report(NumBlocks > 8 ? "gc_fill_def" : "gc_fill_proof", mdn_tb_pkg::cycle - start_cycle,
             model.host_units_written - start_units,
-            gc_model.host_data_programs + gc_model.gc_data_programs - start_pages,
+            gc_model.host_units_programmed + gc_model.relocated_units - start_programmed,
             gc_model.relocated_units - start_relocated);
   if (stripes.gc_checked == 0) begin
     report_error("tb: no stripe of the GC stream was checked against its parity");
