@@ -419,6 +419,7 @@ module tb;
       "gc_prog_fail": test_gc_prog_fail();
       "gc_erase_fail": test_gc_erase_fail();
       "gc_uncorr_source": test_gc_uncorr_source();
+      "gc_quiesce": test_gc_quiesce();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

@@ -512,3 +512,58 @@ task automatic test_gc_uncorr_source();
     report_error($sformatf("tb: L2P of lba 13 is %08h, expected the rebuilt sector", entry));
   end
 endtask
+
+// Quiesce while a victim is relocating: the stop sequence must still reach
+// STATUS.IDLE, and the saved map and table must match the model
+task automatic test_gc_quiesce();
+  int unsigned keep[$];
+  int unsigned opened[int unsigned];
+  logic [31:0] status;
+  longint unsigned start;
+  longint unsigned quiesce_cycle;
+  bit ok;
+  bit idle;
+  gc_world(256, 0, 0);
+  bring_up();
+  for (int unsigned lba = 0; lba < 40; lba++) begin
+    keep.push_back(lba * 2);
+  end
+  victim_with(keep);
+
+  // Slow source reads keep the relocation in flight at the quiesce
+  chan_knobs.latency(1500, 2500, 200, 400);
+  start = mdn_tb_pkg::cycle;
+  flag_by_read(0);
+  wait_pick(0, start, 100_000, ok);
+  drain();
+  quiesce_cycle = mdn_tb_pkg::cycle;
+  $display("tb: quiesce at cycle %0d, %0d units relocated so far", quiesce_cycle,
+           gc_model.relocated_units);
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+
+  // Wait for IDLE, then list the superblocks programmed since the quiesce
+  idle = 1'b0;
+  while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < 300_000) begin
+    u_fw.read_reg(RegStatus, status);
+    idle = (status & StatusIdle) != 0;
+    repeat (8) step();
+  end
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].issue_cycle > quiesce_cycle) begin
+      opened[chan_events[index].cmd.block] = 1'b1;
+    end
+  end
+  $display("tb: %0d superblocks programmed after the quiesce, %0d victims erased",
+           opened.num(), gc_model.victims_erased());
+  if (!idle) begin
+    report_error($sformatf("tb: STATUS.IDLE not set %0d cycles after CTRL.QUIESCE (STATUS %08h)",
+                           mdn_tb_pkg::cycle - quiesce_cycle, status));
+    return;
+  end
+  $display("tb: idle %0d cycles after the quiesce", mdn_tb_pkg::cycle - quiesce_cycle);
+  u_fw.map_clean();
+  u_fw.table_save();
+  bench_check.check_checkpoint(84);
+endtask

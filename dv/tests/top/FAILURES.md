@@ -19,6 +19,20 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
+### 2. Quiesce while a victim relocates: every GC row takes a superblock, and IDLE never comes
+
+Test `top_gc_quiesce` (proof build, seed 1).
+
+| | |
+|---|---|
+| Stimulus | Superblock 0 full (84 units) with 40 LBAs still valid in it, flagged by a read with a high error count. Source reads of 1,500 to 2,500 cycles. `CTRL.QUIESCE` written at cycle 36,370, the cycle after the GC unit read the victim's record and before any unit was relocated. No host command after that. |
+| Expected | The stop sequence of the interface guide (Start-up sequence) ends: `STATUS.IDLE` rises once the work in flight is done. The guide closes a stream's superblock early at quiesce, so at most one early close of the GC stream's superblock is expected. |
+| Seen | The GC stream opens a new superblock for each GC data row and closes it at once with its summary at row 1: superblocks 2 to 7 between cycles 40,370 and 68,529, 11 GC data pages in all. With no free superblock left, the relocation stops, the victim is never erased, and `STATUS` stays `0x0000_0023` (no IDLE) 300,000 cycles after the quiesce. |
+
+The same hang ended the earlier `top_gc_fill` runs, whose checkpoint quiesced
+while GC was still relocating (superblocks 0 to 6 each took one GC row after
+the quiesce at cycle 866,676 of seed 1).
+
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -39,20 +53,27 @@ These cases failed in earlier runs and pass now.
 
 ## Open questions
 
-The GC tests in `manifest_gc.txt` predict what the specification leaves open
-as follows. Each answer is an assumption until the specification states it.
+The GC tests predict what the specification leaves open as follows. Each
+answer is an assumption until the specification states it.
 
 | Question | Assumption in the bench |
 |---|---|
 | When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
 | What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
-| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 3,000 cycles is taken as waiting for credits, and no victim outside the normal order may be picked then. |
+| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
-| Does `STATUS.IDLE` wait for GC, and may GC pick a victim during quiesce? | IDLE is taken to include GC. A superblock may still be relocating after quiesce, so the checkpoint accepts `SB_RELOCATING` once GC has run. |
-| What happens to an uncorrectable GC source read without a reconstruction unit? | The interface guide says reconstruction is not in the build, and the GC guide sends the sector to reconstruction. The test expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable), and expects it rebuilt with `+recon`. |
-| Does a victim whose erase failed on one die still gain an erase count and come back free? | Yes, from the single result with `ok = 1` after all erases. The die is retired in the record and left out when the superblock opens again. |
+| Does `STATUS.IDLE` wait for GC, and what becomes of a victim in relocation at quiesce? | IDLE is taken to include GC. The GC guide picks no victim during quiesce but does not say whether a started relocation finishes. A superblock may still be relocating after quiesce, so the checkpoint accepts `SB_RELOCATING` once GC has run. |
+| Is reconstruction part of the block? | The interface guide (Read) still says it is not, while the reconstruction unit guide takes GC source reads and the block now holds the unit. `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
-| What does write amplification count? | Data pages programmed (host and GC, pad pages excluded) per host data page, where a host data page is four host units. |
+| Is a victim picked that frees nothing? | The guides pick a victim while the free count is at or below `GC_START`, also one whose every unit is valid. A drive whose valid data leaves exactly `GC_START` superblocks free then relocates full victims for ever while idle (seen in `top_gc_fill` with 160 LBAs, 8 superblocks and `GC_START` 4). The fill now uses `GC_START` 3 and `GC_THRESHOLD` 2, which its compacted drive stays above. |
 | How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
 
+
+These questions are now answered by the specification, and the bench follows
+the answers.
+
+| Question | Answer |
+|---|---|
+| Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
+| What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
