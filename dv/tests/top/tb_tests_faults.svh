@@ -58,7 +58,7 @@ task automatic test_prog_fail();
   checkpoint(cfg.capacity);
 endtask
 
-// A read that NAND cannot correct completes as uncorrectable, and a read
+// A sector that NAND cannot correct is rebuilt from its stripe, and a read
 // with a high error count completes normally
 task automatic test_read_fault();
   logic [63:0] seed;
@@ -74,11 +74,12 @@ task automatic test_read_fault();
     return;
   end
   flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
-  model.mark_unreadable(5);
+
+  // Expect the sector rebuilt from the other members of its stripe
   u_host.read(4, 3);
   drain();
-  if (u_host.loc_count[LOC_UNCORR] == 0) begin
-    report_error("tb: the read of lba 5 did not complete as uncorrectable");
+  if (u_host.loc_count[LOC_UNCORR] != 0) begin
+    report_error("tb: the read of lba 5 completed uncorrectable, though its stripe can rebuild it");
   end
   expect_logged(ERR_UNCORR, "uncorrectable read");
   void'(model.expect_lba(9, seed));
@@ -288,12 +289,51 @@ task automatic test_die_fail();
 endtask
 
 // Parity of the last group of one superblock, by the reference layout
+// The roles of the last group's dies from the programs a superblock got
+// before its first erase. GC picks a superblock flagged by a failed program
+// at once, so it can be erased before the checkpoint reads its record.
+function automatic void expect_last_group_programs(int unsigned sb, int parity_die, int data_die,
+                                                   string what);
+  int unsigned base;
+  bit parity_dies[int unsigned];
+  bit data_dies[int unsigned];
+  base = NumDies - NumDies % GroupWidth;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.block != sb) begin
+      continue;
+    end
+    if (chan_events[index].cmd.op == CH_ERASE) begin
+      break;
+    end
+    if (chan_events[index].cmd.op != CH_PROGRAM || chan_events[index].die < base) begin
+      continue;
+    end
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY) begin
+      parity_dies[chan_events[index].die] = 1'b1;
+    end else begin
+      data_dies[chan_events[index].die] = 1'b1;
+    end
+  end
+  if (parity_dies.num() == 0 && data_dies.num() == 0) begin
+    report_error($sformatf("tb: superblock %0d was never opened (%s)", sb, what));
+    return;
+  end
+  $display("tb: superblock %0d erased before the checkpoint, last group parity dies %p, data dies %p (%s)",
+           sb, parity_dies, data_dies, what);
+  if (parity_dies.num() != (parity_die < 0 ? 0 : 1) ||
+      (parity_die >= 0 && !parity_dies.exists(parity_die)) ||
+      data_dies.num() != (data_die < 0 ? 0 : 1) || (data_die >= 0 && !data_dies.exists(data_die))) begin
+    report_error($sformatf("tb: superblock %0d, last group not as the test set it up (%s)", sb,
+                           what));
+  end
+endfunction
+
 function automatic void expect_last_group(int unsigned sb, int parity_die, int data_die, string what);
   mdn_ref_layout layout;
   int unsigned group;
   int unsigned dies[$];
   if (!bench_check.layouts.exists(sb)) begin
-    report_error($sformatf("tb: superblock %0d was never opened (%s)", sb, what));
+    expect_last_group_programs(sb, parity_die, data_die, what);
     return;
   end
   layout = bench_check.layouts[sb];

@@ -335,7 +335,9 @@ task automatic test_gc_wear_credit();
   longint unsigned longest_gap;
   longint unsigned bound;
   int unsigned completed_before;
-  cold = NumBlocks > 8 ? 4092 : 168;
+  // One cold superblock in the proof build, so that the compacted drive
+  // stays above GC_START and GC comes to rest
+  cold = NumBlocks > 8 ? 4092 : 84;
   hot = NumBlocks > 8 ? 512 : 32;
   gc_world(cold + hot, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
   cfg.wl_threshold = 14'd10;
@@ -422,7 +424,8 @@ task automatic test_gc_erase_fail();
   sb_record_t record;
   bit reopened;
   bit ok;
-  gc_world(256, 0, 0);
+  // The writes below fill more than the drive, so GC must free space
+  gc_world(256, 2, 3);
   bring_up();
   keep = '{3, 50};
   victim_with(keep);
@@ -431,12 +434,20 @@ task automatic test_gc_erase_fail();
   start = mdn_tb_pkg::cycle;
   flag_by_read(3);
   wait_erased(0, start, 200_000, ok);
-  expect_logged(ERR_ERASE_FAIL, "erase failure");
   erased_at = mdn_tb_pkg::cycle;
+
+  // Give the erase result time to reach the log and the record
   record = bench_check.read_record(0);
+  while (!record.retired[die] && mdn_tb_pkg::cycle - erased_at < 20_000) begin
+    repeat (100) step();
+    record = bench_check.read_record(0);
+  end
+  $display("tb: record of superblock 0 read %0d cycles after its last erase reported",
+           mdn_tb_pkg::cycle - erased_at);
   if (!record.retired[die]) begin
     report_error($sformatf("tb: die %0d is not retired in the record of superblock 0", die));
   end
+  expect_logged(ERR_ERASE_FAIL, "erase failure");
 
   // Write on until superblock 0 opens again
   reopened = 1'b0;
