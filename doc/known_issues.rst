@@ -33,6 +33,15 @@ gc_wide                Seed 2 reports a GC handle taken for a source read
                        10b at cycle 24,713). The testbench without its
                        rebuild phase fails the same way with seed 4, so the
                        fault predates the rebuild jobs and is not yet found.
+top_gc_quiesce         A quiesce while a victim relocates makes the GC stream
+                       close a new superblock after every GC data row, until
+                       no superblock is free. The relocation then stops, the
+                       victim is never erased and ``STATUS.IDLE`` never rises,
+                       against the interface guide (Garbage collection).
+top_gc_uncorr_source   An uncorrectable GC source read in a stripe with its
+                       parity on NAND fails the GC unit's assertion
+                       ``mdn_gc_reloc_recon_waited``, and the victim is never
+                       erased.
 ====================== ==========================================================
 
 Targets not met

@@ -26,12 +26,22 @@ Test `top_gc_quiesce` (proof build, seed 1).
 | | |
 |---|---|
 | Stimulus | Superblock 0 full (84 units) with 40 LBAs still valid in it, flagged by a read with a high error count. Source reads of 1,500 to 2,500 cycles. `CTRL.QUIESCE` written at cycle 36,370, the cycle after the GC unit read the victim's record and before any unit was relocated. No host command after that. |
-| Expected | The stop sequence of the interface guide (Start-up sequence) ends: `STATUS.IDLE` rises once the work in flight is done. The guide closes a stream's superblock early at quiesce, so at most one early close of the GC stream's superblock is expected. |
+| Expected | The interface guide (Garbage collection) finishes the victims already picked while `CTRL.QUIESCE` is set, and `STATUS.IDLE` then rises. Victim 0 is erased, and the stop sequence ends. |
 | Seen | The GC stream opens a new superblock for each GC data row and closes it at once with its summary at row 1: superblocks 2 to 7 between cycles 40,370 and 68,529, 11 GC data pages in all. With no free superblock left, the relocation stops, the victim is never erased, and `STATUS` stays `0x0000_0023` (no IDLE) 300,000 cycles after the quiesce. |
 
 The same hang ended the earlier `top_gc_fill` runs, whose checkpoint quiesced
 while GC was still relocating (superblocks 0 to 6 each took one GC row after
 the quiesce at cycle 866,676 of seed 1).
+
+### 3. Uncorrectable GC source read: the GC unit's assertion fires and the victim is never erased
+
+Test `top_gc_uncorr_source` (proof build, seed 1, `+recon`).
+
+| | |
+|---|---|
+| Stimulus | Superblock 0 full and flushed, so every stripe has its parity on NAND, with LBAs 12, 13 and 45 still valid in it. LBA 13 (die 1, block 0, page 1) reads uncorrectable in its sector. A read of LBA 45 with a high error count flags superblock 0. |
+| Expected | The GC source read of LBA 13 goes to reconstruction, which rebuilds the sector from the other members of its stripe. The three units are relocated, error 7 is logged, and victim 0 is erased. |
+| Seen | The victim's record is read at cycle 45,965. Error 7 is logged for die 1, block 0, page 1, and at cycle 47,769 the design's assertion `mdn_gc_reloc_recon_waited` fails. Victim 0 is not erased within 200,000 cycles, and `STATUS.IDLE` never rises after the quiesce. |
 
 ## Resolved
 
@@ -62,7 +72,6 @@ answer is an assumption until the specification states it.
 | What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
 | How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
-| Does `STATUS.IDLE` wait for GC, and what becomes of a victim in relocation at quiesce? | IDLE is taken to include GC. The GC guide picks no victim during quiesce but does not say whether a started relocation finishes. A superblock may still be relocating after quiesce, so the checkpoint accepts `SB_RELOCATING` once GC has run. |
 | Is reconstruction part of the block? | The interface guide (Read) still says it is not, while the reconstruction unit guide takes GC source reads and the block now holds the unit. `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
@@ -77,3 +86,4 @@ the answers.
 |---|---|
 | Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
 | What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
+| Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
