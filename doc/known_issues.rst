@@ -91,14 +91,6 @@ mutant reason
        RAMs could not be kept out of it soundly.
 ====== ==================================================================
 
-Features not built
-------------------
-
-- Garbage collection (``mdn_gc``), reconstruction (``mdn_recon``) and rebuild
-  (``mdn_rebuild``). A host read that needs reconstruction completes as
-  uncorrectable, the release port for forwarded GC handles accepts and
-  discards releases, and no superblock is ever erased or relocated.
-
 Weaknesses
 ----------
 
