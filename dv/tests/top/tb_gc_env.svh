@@ -15,6 +15,7 @@ longint unsigned write_wait_cycles;
 int lowest_free;
 int free_now;
 longint unsigned longest_write_wait;
+longint unsigned credit_wait_cycles;
 bit gc_recon_present;
 
 // Record reads on the GC DRAM port mark each victim; every channel command
@@ -47,6 +48,9 @@ always @(posedge clk) begin
       end
     end
     gc_model.credit_wait = write_wait_cycles > CreditWaitCycles && free_now <= int'(cfg.gc_threshold);
+    if (gc_model.credit_wait) begin
+      credit_wait_cycles++;
+    end
   end
 end
 
@@ -62,6 +66,7 @@ function automatic void gc_world(int unsigned capacity, int unsigned threshold, 
   stripes = new();
   write_wait_cycles = 0;
   longest_write_wait = 0;
+  credit_wait_cycles = 0;
   lowest_free = NumBlocks;
   free_now = NumBlocks;
   gc_recon_present = $test$plusargs("recon");

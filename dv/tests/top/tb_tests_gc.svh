@@ -335,11 +335,12 @@ task automatic test_gc_wear_credit();
   longint unsigned longest_gap;
   longint unsigned bound;
   int unsigned completed_before;
-  // One cold superblock in the proof build, so that the compacted drive
-  // stays above GC_START and GC comes to rest
+  // One cold superblock and a hot set larger than a superblock in the proof
+  // build, so that writes outrun GC but the compacted drive stays above
+  // GC_START and GC comes to rest
   cold = NumBlocks > 8 ? 4092 : 84;
-  hot = NumBlocks > 8 ? 512 : 32;
-  gc_world(cold + hot, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
+  hot = NumBlocks > 8 ? 512 : 100;
+  gc_world(cold + hot, 2, 3);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -379,6 +380,10 @@ task automatic test_gc_wear_credit();
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
   expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
+  $display("tb: %0d cycles with host writes waiting for credits", credit_wait_cycles);
+  if (credit_wait_cycles == 0) begin
+    report_error("tb: host writes never waited for credits, so the test shows nothing");
+  end
   if (longest_gap > bound) begin
     report_error($sformatf("tb: host writes made no progress for %0d cycles, bound %0d",
                            longest_gap, bound));
