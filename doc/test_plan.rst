@@ -118,6 +118,8 @@ Tests                          What they cover
 ``top_gc_late_release``        A read answered from a GC handle whose release
                                comes long after the program reports
 ``top_gc_lone_sector``         One relocated sector alone in the GC page
+``top_gc_quiesce``             A quiesce while a victim relocates, which
+                               must still reach ``STATUS.IDLE``
 ``top_gc_wear_credit*``        Wear leveling held off while host writes wait
                                for credits
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
@@ -129,6 +131,15 @@ The runs in the default build (``top_gc_fill_def`` and
 ``top_gc_wear_credit_def``) fill superblocks of 1,023 rows, and their
 manifest lines allow an hour each. They are kept out of CI in
 ``dv/tests/manifest_long.txt``, and you run them with ``make test-long``.
+
+The proof-build fill and wear tests use a ``GC_START`` of 3 and a
+``GC_THRESHOLD`` of 2, and the wear test keeps one cold superblock. Their
+valid data then fits in two closed superblocks beside the two open ones,
+so the compacted drive keeps four superblocks free, above ``GC_START``.
+GC picks a victim at or below ``GC_START`` even when every unit of it is
+valid, so a drive that compacts to ``GC_START`` free superblocks relocates
+for ever and never comes to rest. The wear test fails when no host write
+waited for credits.
 
 ``top_gc_uncorr_source`` runs with ``+recon``, because the block now holds
 the reconstruction unit, and expects the sector rebuilt from its stripe.
