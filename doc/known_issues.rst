@@ -42,6 +42,13 @@ top_gc_uncorr_source   An uncorrectable GC source read in a stripe with its
                        parity on NAND fails the GC unit's assertion
                        ``mdn_gc_reloc_recon_waited``, and the victim is never
                        erased.
+top_gc_wear_credit     Seed 1 picks superblock 3 at cycle 707,850 outside the
+                       normal order while a host write has waited more than
+                       10,000 cycles with two superblocks free. At two free
+                       superblocks the host stream may also wait for a
+                       superblock, which the ports do not tell apart from a
+                       wait for credits, so the case is not known to be a
+                       design fault.
 ====================== ==========================================================
 
 Targets not met

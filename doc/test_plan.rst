@@ -133,9 +133,10 @@ manifest lines allow an hour each. They are kept out of CI in
 ``dv/tests/manifest_long.txt``, and you run them with ``make test-long``.
 
 The proof-build fill and wear tests use a ``GC_START`` of 3 and a
-``GC_THRESHOLD`` of 2, and the wear test keeps one cold superblock. Their
-valid data then fits in two closed superblocks beside the two open ones,
-so the compacted drive keeps four superblocks free, above ``GC_START``.
+``GC_THRESHOLD`` of 2, and the wear test keeps one cold superblock and 100
+hot LBAs. Their valid data then fits in two closed superblocks beside the
+two open ones, so the compacted drive keeps four superblocks free, above
+``GC_START``.
 GC picks a victim at or below ``GC_START`` even when every unit of it is
 valid, so a drive that compacts to ``GC_START`` free superblocks relocates
 for ever and never comes to rest. The wear test fails when no host write

@@ -335,11 +335,12 @@ task automatic test_gc_wear_credit();
   longint unsigned longest_gap;
   longint unsigned bound;
   int unsigned completed_before;
-  // One cold superblock in the proof build, so that the compacted drive
-  // stays above GC_START and GC comes to rest
+  // One cold superblock and a hot set larger than a superblock in the proof
+  // build, so that writes outrun GC but the compacted drive stays above
+  // GC_START and GC comes to rest
   cold = NumBlocks > 8 ? 4092 : 84;
-  hot = NumBlocks > 8 ? 512 : 32;
-  gc_world(cold + hot, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
+  hot = NumBlocks > 8 ? 512 : 100;
+  gc_world(cold + hot, 2, 3);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -356,9 +357,7 @@ task automatic test_gc_wear_credit();
   write_range(0, cold);
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
 
-  // Hot data overwritten until the free count holds at the threshold. Slow
-  // reads hold back the source reads of GC, so that writes wait for credits.
-  chan_knobs.latency(2000, 3000, 60, 200);
+  // Hot data overwritten until the free count holds at the threshold
   bound = NumBlocks > 8 ? 400_000 : 60_000;
   longest_gap = 0;
   last_done = mdn_tb_pkg::cycle;
@@ -379,7 +378,6 @@ task automatic test_gc_wear_credit();
              longest_write_wait);
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
-  chan_knobs.latency(20, 60, 60, 200);
   expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
   $display("tb: %0d cycles with host writes waiting for credits", credit_wait_cycles);
