@@ -73,7 +73,7 @@ answer is an assumption until the specification states it.
 | How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
 | Can a test tell a write waiting for credits from one waiting for a superblock? | No. At two free superblocks the host stream may not open another, so a long wait there can have either cause, and a wear-leveling victim is then allowed or not. With `GC_THRESHOLD` 2 the wear test saw one such victim (seed 1, superblock 3 at cycle 707,850). With `GC_THRESHOLD` 3 and a drive that comes to rest, no write waited long enough to count, even with source reads of 2,000 to 3,000 cycles. The wear test keeps `GC_THRESHOLD` 2, fails when no write waited, and is listed as known until the ports show a credit wait. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
-| Is reconstruction part of the block? | The interface guide (Read) still says it is not, while the reconstruction unit guide takes GC source reads and the block now holds the unit. `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
+| Is reconstruction part of the block? | The interface guide (Read) still says it is not and answers such a host read with loc 4, while the design guide lists the reconstruction unit and its guide takes host and GC reads. `top_read_fault` now expects the host read rebuilt from its stripe (loc 0, error 7 logged), and `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
 | Is a victim picked that frees nothing? | The guides pick a victim while the free count is at or below `GC_START`, also one whose every unit is valid. A drive whose valid data leaves exactly `GC_START` superblocks free then relocates full victims for ever while idle (seen in `top_gc_fill` with 160 LBAs, 8 superblocks and `GC_START` 4). The fill now uses `GC_START` 3 and `GC_THRESHOLD` 2, which its compacted drive stays above. |
