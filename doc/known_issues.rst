@@ -61,13 +61,22 @@ tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 Ki
                            interface guide (Performance). While the front end held
                            writes of more than one unit to 32 in flight, the pool
                            never filled in this test.
-top_short_group_narrow     The test sets a program failure in superblock 2 to exclude
-                           a die for superblock 3. The failure flags superblock 2, so
-                           GC relocates and erases it as the interface guide says,
-                           and the test's check of superblock 2's last group, made
-                           after the run, finds no superblock 2. The check predates
-                           GC and must take the superblock's layout before GC erases
-                           it.
+top_gc_quiesce             A quiesce while a victim relocates makes the GC stream
+                           close a new superblock after every GC data row, until no
+                           superblock is free. The relocation then stops, the victim
+                           is never erased and ``STATUS.IDLE`` never rises, against
+                           the interface guide (Garbage collection).
+top_gc_uncorr_source       An uncorrectable GC source read in a stripe with its
+                           parity on NAND fails the GC unit's assertion
+                           ``mdn_gc_reloc_recon_waited``, and the victim is never
+                           erased.
+top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
+                           normal order while a host write has waited more than
+                           10,000 cycles with two superblocks free. At two free
+                           superblocks the host stream may also wait for a
+                           superblock, which the ports do not tell apart from a wait
+                           for credits, so the case is not known to be a design
+                           fault.
 ========================== ==========================================================
 
 Targets not met
@@ -116,14 +125,6 @@ mutant reason
        the mutant looks equivalent, but no proof finished because the table
        RAMs could not be kept out of it soundly.
 ====== ==================================================================
-
-Features not built
-------------------
-
-- Garbage collection (``mdn_gc``), reconstruction (``mdn_recon``) and rebuild
-  (``mdn_rebuild``). A host read that needs reconstruction completes as
-  uncorrectable, the release port for forwarded GC handles accepts and
-  discards releases, and no superblock is ever erased or relocated.
 
 Weaknesses
 ----------

@@ -430,6 +430,7 @@ module tb;
       "rb_second_failure": test_rb_second_failure();
       "rb_reset_resume": test_rb_reset_resume();
       "rb_read_throughput": test_rb_read_throughput();
+      "gc_quiesce": test_gc_quiesce();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

@@ -15,6 +15,7 @@ longint unsigned write_wait_cycles;
 int lowest_free;
 int free_now;
 longint unsigned longest_write_wait;
+longint unsigned credit_wait_cycles;
 bit gc_recon_present;
 
 // Record reads on the GC DRAM port mark each victim; every channel command
@@ -47,6 +48,9 @@ always @(posedge clk) begin
       end
     end
     gc_model.credit_wait = write_wait_cycles > CreditWaitCycles && free_now <= int'(cfg.gc_threshold);
+    if (gc_model.credit_wait) begin
+      credit_wait_cycles++;
+    end
   end
 end
 
@@ -62,6 +66,7 @@ function automatic void gc_world(int unsigned capacity, int unsigned threshold, 
   stripes = new();
   write_wait_cycles = 0;
   longest_write_wait = 0;
+  credit_wait_cycles = 0;
   lowest_free = NumBlocks;
   free_now = NumBlocks;
   gc_recon_present = $test$plusargs("recon");
@@ -234,10 +239,12 @@ task automatic flag_by_read(int unsigned lba);
   u_host.read(lba, 1);
 endtask
 
-// Relocation checks of a GC run: write amplification against the model,
-// the stripes of the GC stream and the final state of every victim
+// Relocation checks of a GC run: relocated units against the model, the
+// stripes of the GC stream and the final state of every victim. Write
+// amplification counts host and relocated units programmed, pad units left
+// out, per host unit written.
 task automatic gc_report(string label, longint unsigned phase_cycles, longint unsigned phase_units,
-                         longint unsigned phase_pages, longint unsigned phase_relocated);
+                         longint unsigned phase_programmed, longint unsigned phase_relocated);
   mdn_ref_gc::bounds_t expected;
   longint unsigned gc_pages;
   longint unsigned least;
@@ -264,7 +271,7 @@ task automatic gc_report(string label, longint unsigned phase_cycles, longint un
                            most));
   end
   if (phase_units != 0 && phase_cycles != 0) begin
-    amplification = real'(phase_pages) / (real'(phase_units) / SectorsPerPage);
+    amplification = real'(phase_programmed) / real'(phase_units);
     $display("MEASURE %s_write_amplification=%0.3f", label, amplification);
     $display("MEASURE %s_relocations_per_kcycle=%0.3f", label,
              1000.0 * real'(phase_relocated) / real'(phase_cycles));

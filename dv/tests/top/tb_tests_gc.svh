@@ -40,13 +40,17 @@ task automatic test_gc_fill();
   int unsigned empty[int unsigned];
   longint unsigned start_cycle;
   longint unsigned start_units;
-  longint unsigned start_pages;
+  longint unsigned start_programmed;
   longint unsigned start_relocated;
   if (!$value$plusargs("drive_writes=%d", drive_writes)) begin
     drive_writes = NumBlocks > 8 ? 3 : 5;
   end
   capacity = gc_capacity();
-  gc_world(capacity, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
+
+  // Keep GC_START below the free count of the compacted proof drive. Its 160
+  // LBAs fill two closed superblocks, and with both streams open that leaves
+  // four free, so a GC_START of 4 would relocate full victims for ever.
+  gc_world(capacity, 2, 3);
   gc_bring_up(empty);
   u_host.quiet = 1'b1;
 
@@ -59,7 +63,7 @@ task automatic test_gc_fill();
   // Overwrite at random, reading as we go
   start_cycle = mdn_tb_pkg::cycle;
   start_units = model.host_units_written;
-  start_pages = gc_model.host_data_programs + gc_model.gc_data_programs;
+  start_programmed = gc_model.host_units_programmed + gc_model.relocated_units;
   start_relocated = gc_model.relocated_units;
   written = 0;
   while (written < drive_writes * capacity) begin
@@ -82,7 +86,7 @@ task automatic test_gc_fill();
   expect_threshold_reached();
   gc_report(NumBlocks > 8 ? "gc_fill_def" : "gc_fill_proof", mdn_tb_pkg::cycle - start_cycle,
             model.host_units_written - start_units,
-            gc_model.host_data_programs + gc_model.gc_data_programs - start_pages,
+            gc_model.host_units_programmed + gc_model.relocated_units - start_programmed,
             gc_model.relocated_units - start_relocated);
   if (stripes.gc_checked == 0) begin
     report_error("tb: no stripe of the GC stream was checked against its parity");
@@ -331,9 +335,12 @@ task automatic test_gc_wear_credit();
   longint unsigned longest_gap;
   longint unsigned bound;
   int unsigned completed_before;
-  cold = NumBlocks > 8 ? 4092 : 168;
-  hot = NumBlocks > 8 ? 512 : 32;
-  gc_world(cold + hot, NumBlocks > 8 ? 2 : 3, NumBlocks > 8 ? 3 : 4);
+  // One cold superblock and a hot set larger than a superblock in the proof
+  // build, so that writes outrun GC but the compacted drive stays above
+  // GC_START and GC comes to rest
+  cold = NumBlocks > 8 ? 4092 : 84;
+  hot = NumBlocks > 8 ? 512 : 100;
+  gc_world(cold + hot, 2, 3);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -373,6 +380,10 @@ task automatic test_gc_wear_credit();
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
   expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
+  $display("tb: %0d cycles with host writes waiting for credits", credit_wait_cycles);
+  if (credit_wait_cycles == 0) begin
+    report_error("tb: host writes never waited for credits, so the test shows nothing");
+  end
   if (longest_gap > bound) begin
     report_error($sformatf("tb: host writes made no progress for %0d cycles, bound %0d",
                            longest_gap, bound));
@@ -418,7 +429,8 @@ task automatic test_gc_erase_fail();
   sb_record_t record;
   bit reopened;
   bit ok;
-  gc_world(256, 0, 0);
+  // The writes below fill more than the drive, so GC must free space
+  gc_world(256, 2, 3);
   bring_up();
   keep = '{3, 50};
   victim_with(keep);
@@ -427,12 +439,20 @@ task automatic test_gc_erase_fail();
   start = mdn_tb_pkg::cycle;
   flag_by_read(3);
   wait_erased(0, start, 200_000, ok);
-  expect_logged(ERR_ERASE_FAIL, "erase failure");
   erased_at = mdn_tb_pkg::cycle;
+
+  // Give the erase result time to reach the log and the record
   record = bench_check.read_record(0);
+  while (!record.retired[die] && mdn_tb_pkg::cycle - erased_at < 20_000) begin
+    repeat (100) step();
+    record = bench_check.read_record(0);
+  end
+  $display("tb: record of superblock 0 read %0d cycles after its last erase reported",
+           mdn_tb_pkg::cycle - erased_at);
   if (!record.retired[die]) begin
     report_error($sformatf("tb: die %0d is not retired in the record of superblock 0", die));
   end
+  expect_logged(ERR_ERASE_FAIL, "erase failure");
 
   // Write on until superblock 0 opens again
   reopened = 1'b0;
@@ -507,4 +527,59 @@ task automatic test_gc_uncorr_source();
   if (gc_recon_present && (entry == L2pLost || entry == L2pUnmapped)) begin
     report_error($sformatf("tb: L2P of lba 13 is %08h, expected the rebuilt sector", entry));
   end
+endtask
+
+// Quiesce while a victim is relocating: the stop sequence must still reach
+// STATUS.IDLE, and the saved map and table must match the model
+task automatic test_gc_quiesce();
+  int unsigned keep[$];
+  int unsigned opened[int unsigned];
+  logic [31:0] status;
+  longint unsigned start;
+  longint unsigned quiesce_cycle;
+  bit ok;
+  bit idle;
+  gc_world(256, 0, 0);
+  bring_up();
+  for (int unsigned lba = 0; lba < 40; lba++) begin
+    keep.push_back(lba * 2);
+  end
+  victim_with(keep);
+
+  // Slow source reads keep the relocation in flight at the quiesce
+  chan_knobs.latency(1500, 2500, 200, 400);
+  start = mdn_tb_pkg::cycle;
+  flag_by_read(0);
+  wait_pick(0, start, 100_000, ok);
+  drain();
+  quiesce_cycle = mdn_tb_pkg::cycle;
+  $display("tb: quiesce at cycle %0d, %0d units relocated so far", quiesce_cycle,
+           gc_model.relocated_units);
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+
+  // Wait for IDLE, then list the superblocks programmed since the quiesce
+  idle = 1'b0;
+  while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < 300_000) begin
+    u_fw.read_reg(RegStatus, status);
+    idle = (status & StatusIdle) != 0;
+    repeat (8) step();
+  end
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].issue_cycle > quiesce_cycle) begin
+      opened[chan_events[index].cmd.block] = 1'b1;
+    end
+  end
+  $display("tb: %0d superblocks programmed after the quiesce, %0d victims erased",
+           opened.num(), gc_model.victims_erased());
+  if (!idle) begin
+    report_error($sformatf("tb: STATUS.IDLE not set %0d cycles after CTRL.QUIESCE (STATUS %08h)",
+                           mdn_tb_pkg::cycle - quiesce_cycle, status));
+    return;
+  end
+  $display("tb: idle %0d cycles after the quiesce", mdn_tb_pkg::cycle - quiesce_cycle);
+  u_fw.map_clean();
+  u_fw.table_save();
+  bench_check.check_checkpoint(84);
 endtask

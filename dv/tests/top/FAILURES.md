@@ -52,6 +52,29 @@ bench's part is not ruled out.
 | Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
 | Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
 | Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
+### 5. Quiesce while a victim relocates: every GC row takes a superblock, and IDLE never comes
+
+Test `top_gc_quiesce` (proof build, seed 1).
+
+| | |
+|---|---|
+| Stimulus | Superblock 0 full (84 units) with 40 LBAs still valid in it, flagged by a read with a high error count. Source reads of 1,500 to 2,500 cycles. `CTRL.QUIESCE` written at cycle 36,370, the cycle after the GC unit read the victim's record and before any unit was relocated. No host command after that. |
+| Expected | The interface guide (Garbage collection) finishes the victims already picked while `CTRL.QUIESCE` is set, and `STATUS.IDLE` then rises. Victim 0 is erased, and the stop sequence ends. |
+| Seen | The GC stream opens a new superblock for each GC data row and closes it at once with its summary at row 1: superblocks 2 to 7 between cycles 40,370 and 68,529, 11 GC data pages in all. With no free superblock left, the relocation stops, the victim is never erased, and `STATUS` stays `0x0000_0023` (no IDLE) 300,000 cycles after the quiesce. |
+
+The same hang ended the earlier `top_gc_fill` runs, whose checkpoint quiesced
+while GC was still relocating (superblocks 0 to 6 each took one GC row after
+the quiesce at cycle 866,676 of seed 1).
+
+### 6. Uncorrectable GC source read: the GC unit's assertion fires and the victim is never erased
+
+Test `top_gc_uncorr_source` (proof build, seed 1, `+recon`).
+
+| | |
+|---|---|
+| Stimulus | Superblock 0 full and flushed, so every stripe has its parity on NAND, with LBAs 12, 13 and 45 still valid in it. LBA 13 (die 1, block 0, page 1) reads uncorrectable in its sector. A read of LBA 45 with a high error count flags superblock 0. |
+| Expected | The GC source read of LBA 13 goes to reconstruction, which rebuilds the sector from the other members of its stripe. The three units are relocated, error 7 is logged, and victim 0 is erased. |
+| Seen | The victim's record is read at cycle 45,965. Error 7 is logged for die 1, block 0, page 1, and at cycle 47,769 the design's assertion `mdn_gc_reloc_recon_waited` fails. Victim 0 is not erased within 200,000 cycles, and `STATUS.IDLE` never rises after the quiesce. |
 
 ## Resolved
 
@@ -73,23 +96,32 @@ These cases failed in earlier runs and pass now.
 
 ## Open questions
 
-The GC tests in `manifest_gc.txt` predict what the specification leaves open
-as follows. Each answer is an assumption until the specification states it.
+The GC tests predict what the specification leaves open as follows. Each
+answer is an assumption until the specification states it.
 
 | Question | Assumption in the bench |
 |---|---|
 | When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
 | What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
-| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 3,000 cycles is taken as waiting for credits, and no victim outside the normal order may be picked then. |
+| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
+| Can a test tell a write waiting for credits from one waiting for a superblock? | No. At two free superblocks the host stream may not open another, so a long wait there can have either cause, and a wear-leveling victim is then allowed or not. With `GC_THRESHOLD` 2 the wear test saw one such victim (seed 1, superblock 3 at cycle 707,850). With `GC_THRESHOLD` 3 and a drive that comes to rest, no write waited long enough to count, even with source reads of 2,000 to 3,000 cycles. The wear test keeps `GC_THRESHOLD` 2, fails when no write waited, and is listed as known until the ports show a credit wait. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
-| Does `STATUS.IDLE` wait for GC, and may GC pick a victim during quiesce? | IDLE is taken to include GC. A superblock may still be relocating after quiesce, so the checkpoint accepts `SB_RELOCATING` once GC has run. |
-| What happens to an uncorrectable GC source read without a reconstruction unit? | The interface guide says reconstruction is not in the build, and the GC guide sends the sector to reconstruction. The test expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable), and expects it rebuilt with `+recon`. |
-| Does a victim whose erase failed on one die still gain an erase count and come back free? | Yes, from the single result with `ok = 1` after all erases. The die is retired in the record and left out when the superblock opens again. |
+| Is reconstruction part of the block? | The interface guide (Read) still says it is not and answers such a host read with loc 4, while the design guide lists the reconstruction unit and its guide takes host and GC reads. `top_read_fault` now expects the host read rebuilt from its stripe (loc 0, error 7 logged), and `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
-| What does write amplification count? | Data pages programmed (host and GC, pad pages excluded) per host data page, where a host data page is four host units. |
+| Is a victim picked that frees nothing? | The guides pick a victim while the free count is at or below `GC_START`, also one whose every unit is valid. A drive whose valid data leaves exactly `GC_START` superblocks free then relocates full victims for ever while idle (seen in `top_gc_fill` with 160 LBAs, 8 superblocks and `GC_START` 4). The fill now uses `GC_START` 3 and `GC_THRESHOLD` 2, which its compacted drive stays above. |
 | How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
 | With a failed die, what bound must every command complete within? | The requirements ask for a stated bound and the specification gives none. The degraded-read and rebuild tests print the worst accept-to-completion time with a failed die as `MEASURE ..._worst_completion_cycles` and fail only on a command that never completes. A bound of the form `READ_BURST` x read time + 4 reconstructions of `(W - 1)` x 256 XOR cycles plus one read time, per command unit queued ahead on the die, is proposed for the specification. |
 | Which sectors does a second failure in the same group lose? | Every sector whose only copies sit in stripes that hold both failed dies (or another erasure), decided when the rebuilds have settled. While the second failure is new, reads of the group may return the data or uncorrectable, and data is always checked. |
 | Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
 | What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
+
+
+These questions are now answered by the specification, and the bench follows
+the answers.
+
+| Question | Answer |
+|---|---|
+| Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
+| What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
+| Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
