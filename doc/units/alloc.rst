@@ -137,7 +137,8 @@ a stripe pad starts. ``evt_pad_page_o`` pulses when such a page is placed.
 A stripe pad pads the page, then places ``PK_PAD`` pages until the stripe's
 last data page has been placed, so the parity follows. It starts on a flush
 marker (host), on a rising edge of ``gc_pad_req_i`` (GC), on an early close,
-and on ``cfg.quiesce``. While a stripe pad, flush or early close is active
+and on ``cfg.quiesce`` (for the GC stream only once the GC unit shows that
+it has nothing more to place, ``gc_feed_idle_i``). While a stripe pad, flush or early close is active
 the stream accepts no units.
 
 A stripe pad seals the stripe at the first page it places with no rewrite

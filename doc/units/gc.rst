@@ -311,6 +311,7 @@ Port                         Dir    Type                         Connects to
 ``buf_r_ready_o``            out    ``logic``
 ``buf_r_i``                  in     ``axi_r_t``
 ``idle_o``                   out    ``logic``                    status
+``feed_idle_o``              out    ``logic``                    allocator: nothing more to place, so the GC stream may close on quiesce
 ``evt_victim_o``             out    ``logic``                    event counters
 ``evt_reloc_o``              out    ``logic``
 ``evt_erase_o``              out    ``logic``

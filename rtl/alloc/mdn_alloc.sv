@@ -25,6 +25,7 @@ module mdn_alloc
     output logic     gc_unit_ready_o,
     input  gc_unit_t gc_unit_i,
     input  logic     gc_pad_req_i,
+    input  logic     gc_feed_idle_i,
     output logic     gc_idle_o,
     output logic [GcUnitSeqW-1:0] gc_committed_o,
 
@@ -322,6 +323,7 @@ module mdn_alloc
       .unit_allow_i      (host_allow),
       .pad_req_i         (pad_req_i),
       .stripe_pad_i      (stripe_pad_pulse[STREAM_HOST]),
+      .quiesce_hold_i    (1'b0),
       .flush_done_valid_o(flush_done_valid),
       .flush_done_ready_i(flush_done_ready),
       .flush_tag_o       (flush_tag),
@@ -380,6 +382,7 @@ module mdn_alloc
       .unit_allow_i      (1'b1),
       .pad_req_i         (1'b0),
       .stripe_pad_i      (gc_pad_pulse || stripe_pad_pulse[STREAM_GC]),
+      .quiesce_hold_i    (!gc_feed_idle_i),
       .flush_done_valid_o(unused_gc_flush_valid),
       .flush_done_ready_i(1'b0),
       .flush_tag_o       (unused_gc_flush_tag),

@@ -20,6 +20,7 @@ module mdn_alloc_stream
     input  logic                   unit_allow_i,
     input  logic                   pad_req_i,
     input  logic                   stripe_pad_i,
+    input  logic                   quiesce_hold_i,
     output logic                   flush_done_valid_o,
     input  logic                   flush_done_ready_i,
     output logic        [TagW-1:0] flush_tag_o,
@@ -520,8 +521,9 @@ module mdn_alloc_stream
   assign close_hit = close_die_valid_i && cur_active && !sum_mode_q &&
                      walk_member_span[close_die_i[DieIdxW-1:0]];
   assign fail_hit = done_valid_i && done_fail_i && cur_active && !sum_mode_q && (done_sb_i == sb_q);
+  // The GC stream closes on quiesce only once the GC unit has nothing more to place
   assign quiesce_hit = cfg_i.quiesce && (state_q == StRun) && !sum_mode_q && !close_early_q &&
-                       !unit_valid_i;
+                       !unit_valid_i && !quiesce_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

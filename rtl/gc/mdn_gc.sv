@@ -102,6 +102,7 @@ module mdn_gc
 
     // Status, events and error log
     output logic       idle_o,
+    output logic       feed_idle_o,
     output logic       evt_victim_o,
     output logic       evt_reloc_o,
     output logic       evt_erase_o,
@@ -673,6 +674,10 @@ module mdn_gc
   // ---------------------------------------------------------------------------
 
   assign unused_pass = ^{p2_pass_q, unused_err_count, err_dropped_q};
+
+  // Nothing left to hand to the GC stream, so it may close on quiesce
+  assign feed_idle_o = fetch_idle && reloc_idle && !claim_valid_q && !claim_wait_q && !vjob_valid_q &&
+      !job_valid_i;
 
   assign idle_o = fetch_idle && reloc_idle && erase_idle && pool_full && !claim_valid_q &&
       !claim_wait_q &&

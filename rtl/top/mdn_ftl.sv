@@ -302,6 +302,7 @@ module mdn_ftl
   logic                                     erased_ready;
   erase_cpl_t                               erased;
   logic                                     gc_busy_idle;
+  logic                                     gc_feed_idle;
   logic                                     job_ready;
   logic                                     job_done_valid;
   reloc_done_t                              job_done;
@@ -580,6 +581,7 @@ module mdn_ftl
       .gc_unit_ready_o   (gc_unit_ready),
       .gc_unit_i         (gc_unit),
       .gc_pad_req_i      (gc_pad_req),
+      .gc_feed_idle_i    (gc_feed_idle),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
       .stripe_pad_req_i  (stripe_pad_req),
@@ -1099,6 +1101,7 @@ module mdn_ftl
       .buf_r_ready_o    (buf_r_ready[BUF_PORT_GC]),
       .buf_r_i          (buf_r[BUF_PORT_GC]),
       .idle_o           (gc_busy_idle),
+      .feed_idle_o      (gc_feed_idle),
       .evt_victim_o     (evt_victim),
       .evt_reloc_o      (evt_reloc),
       .evt_erase_o      (evt_gc_erase),

@@ -171,6 +171,7 @@ module tb;
       .gc_unit_ready_o   (gc_unit_ready),
       .gc_unit_i         (gc_unit),
       .gc_pad_req_i      (gc_pad_req),
+      .gc_feed_idle_i    (1'b1),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
       .stripe_pad_req_i  ('0),

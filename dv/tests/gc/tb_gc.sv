@@ -230,6 +230,7 @@ module tb;
       .buf_r_ready_o    (buf_r_ready),
       .buf_r_i          (buf_r),
       .idle_o           (idle),
+      .feed_idle_o      (),
       .evt_victim_o     (evt_victim),
       .evt_reloc_o      (evt_reloc),
       .evt_erase_o      (evt_erase),
