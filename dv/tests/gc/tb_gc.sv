@@ -151,6 +151,7 @@ module tb;
   logic buf_r_valid;
   logic buf_r_ready;
   axi_r_t buf_r;
+  axi_r_t buf_r_dut;
   logic idle;
   logic evt_victim;
   logic evt_reloc;
@@ -228,7 +229,7 @@ module tb;
       .buf_ar_o         (buf_ar),
       .buf_r_valid_i    (buf_r_valid),
       .buf_r_ready_o    (buf_r_ready),
-      .buf_r_i          (buf_r),
+      .buf_r_i          (buf_r_dut),
       .idle_o           (idle),
       .evt_victim_o     (evt_victim),
       .evt_reloc_o      (evt_reloc),
@@ -737,6 +738,18 @@ module tb;
         end else buf_beat++;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer: data of error beats
+  // ---------------------------------------------------------------------------
+
+  // Invert the data of every beat answered with an error, because such a beat
+  // carries no valid data. The inversion draws no random numbers, so the seeds
+  // keep their scenarios.
+  always_comb begin
+    buf_r_dut = buf_r;
+    if (buf_r.resp != AxiRespOkay) buf_r_dut.data = ~buf_r.data;
   end
 
   // ---------------------------------------------------------------------------
