@@ -1059,6 +1059,123 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Error log under backpressure
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AxiUidW-1:0] id;
+    logic [1:0] resp;
+  } failed_burst_t;
+
+  failed_burst_t failed_bursts[$];
+  err_entry_t log_taken[$];
+  bit burst_failed = 1'b0;
+
+  // Note each record burst with an error beat as its last beat is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_failed = 1'b0;
+    end else if (dram_r_valid && dram_r_ready) begin
+      burst_failed = burst_failed || (dram_r.resp != AxiRespOkay);
+      if (dram_r.last) begin
+        if (burst_failed) failed_bursts.push_back('{id: dram_r.id, resp: dram_r.resp});
+        burst_failed = 1'b0;
+      end
+    end
+  end
+
+  // Keep every entry the log hands over
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err_ready) log_taken.push_back(err);
+  end
+
+  task automatic wait_failed(int unsigned count);
+    longint unsigned start = cyc;
+    while (failed_bursts.size() < count && cyc - start < 50000) @(posedge clk);
+    if (failed_bursts.size() < count) begin
+      fail($sformatf("%0d failed record bursts, waited for %0d", failed_bursts.size(), count));
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic void check_axi_entry(err_entry_t entry, bit flag, string what);
+    if (entry.code != ERR_AXI) begin
+      fail($sformatf("%s: entry with code %0d, expected an AXI error", what, entry.code));
+    end else if (entry.info[30] != flag) begin
+      fail($sformatf("%s: lost flag %0d, expected %0d", what, entry.info[30], flag));
+    end
+  endfunction
+
+  // Fail every record beat of one reconstruction while the log is held, taken
+  // once and then drained every cycle, and check each entry against the rule
+  // that a failed burst finding the entry full is dropped and flagged in the next
+  task automatic phase_error_log();
+    int unsigned taken;
+    $display("phase: error log held, taken and drained while record reads fail");
+    bad_pct = 0;
+    slot_pct = 0;
+    rx_err_pct = 0;
+    hole_req_pct = 0;
+    max_outstanding = 1;
+    err_ready_pct = 0;
+    r_err_per1k = 1000;
+    failed_bursts.delete();
+    log_taken.delete();
+    generate_left = 1;
+
+    // Check that the first failed burst after reset fills the empty entry
+    wait_failed(3);
+    if (!err_valid) begin
+      fail("no entry for a failed burst that found the log empty");
+    end else begin
+      check_axi_entry(err, 1'b0, "first entry after reset");
+      if (err.info[7:4] != 4'(failed_bursts[0].id) || err.info[1:0] != failed_bursts[0].resp) begin
+        fail($sformatf("first entry holds ID %0d response %0d, the burst had ID %0d response %0d",
+                       err.info[7:4], err.info[1:0], failed_bursts[0].id, failed_bursts[0].resp));
+      end
+    end
+
+    // Take it, hold the log again and check that the next entry is flagged
+    err_ready_pct = 100;
+    while (log_taken.size() == 0) @(posedge clk);
+    err_ready_pct = 0;
+    repeat (2) @(posedge clk);
+    taken = log_taken.size();
+    wait_failed(failed_bursts.size() + 2);
+    if (log_taken.size() > taken) begin
+      check_axi_entry(log_taken[taken], 1'b1, "entry after the drops");
+    end else if (!err_valid) begin
+      fail("no entry for a failed burst after the log was taken");
+    end else begin
+      check_axi_entry(err, 1'b1, "entry after the drops");
+    end
+
+    // Drain the log every cycle. The entry after the held one carries the flag
+    // of the bursts dropped behind it, and no later burst is dropped.
+    if (!err_valid) fail("no entry held before the log drains");
+    taken = log_taken.size() + 1;
+    err_ready_pct = 100;
+    wait_failed(failed_bursts.size() + 6);
+    if (log_taken.size() < taken + 5) begin
+      fail($sformatf("%0d entries for 6 failed bursts while the log drained",
+                     log_taken.size() - taken));
+    end else begin
+      check_axi_entry(log_taken[taken], 1'b1, "first entry after the held one");
+      for (int unsigned entry = taken + 1; entry < log_taken.size(); entry++) begin
+        check_axi_entry(log_taken[entry], 1'b0, "entry while the log drains");
+      end
+    end
+
+    // Let the record read pass and the reconstruction finish
+    r_err_per1k = 0;
+    run_requests(0, 100000);
+    end_phase();
+    $display("  %0d failed record bursts, %0d entries taken", failed_bursts.size(),
+             log_taken.size());
+    set_random_knobs();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset checks
   // ---------------------------------------------------------------------------
 
@@ -1268,6 +1385,8 @@ module tb;
 
     if (mode == "measure") begin
       measure();
+    end else if (mode == "errlog") begin
+      phase_error_log();
     end else if (mode == "reset") begin
       phase_basic();
       phase_reset();
