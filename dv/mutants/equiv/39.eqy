@@ -5,7 +5,9 @@
 #
 # group_pos_q differs at reset by design, and state_q decides when it is
 # read, so both stay inside their partitions, where PDR proves the matched
-# registers and outputs equal in every reachable state.
+# registers and outputs equal in every reachable state. The setup terms and
+# is_data read group_pos_q in every state and are used only in the setup and
+# walk states, so they are left unmatched as well.
 # Run from the folder that dv/mutants/equiv/run.sh prepares.
 
 [gold]
@@ -19,6 +21,10 @@ prep -top mdn_gc_walk
 [match mdn_gc_walk]
 gold-nomatch group_pos_q
 gold-nomatch state_q
+gold-nomatch is_data
+gold-nomatch above_next
+gold-nomatch above_pos_next
+gold-nomatch low_pos_next
 
 [strategy pdr]
 use sby

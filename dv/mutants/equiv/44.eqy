@@ -5,7 +5,9 @@
 #
 # walk_word_q differs at reset by design, and state_q decides when it is
 # read, so both stay inside their partitions, where PDR proves the matched
-# registers and outputs equal in every reachable state.
+# registers and outputs equal in every reachable state. walk_last reads the
+# word in every state and is used only in the walk, so it is left unmatched
+# as well.
 # Run from the folder that dv/mutants/equiv/run.sh prepares.
 
 [gold]
@@ -19,6 +21,7 @@ prep -top mdn_rebuild
 [match mdn_rebuild]
 gold-nomatch walk_word_q
 gold-nomatch state_q
+gold-nomatch walk_last
 
 [strategy pdr]
 use sby
