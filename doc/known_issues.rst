@@ -28,6 +28,12 @@ tr_pool_full           With program times of 90,000 to 100,000 cycles, 16 KiB
                        the interface guide (Performance). While the front end
                        held writes of more than one unit to 32 in flight, the
                        pool never filled in this test.
+recon_proof_reset      Seed 4 reads the parity page of an open stripe
+                       (superblock 6, page 0) at cycle 24,439 in the reset
+                       mode from a random start. The seed passed until the
+                       error-log monitors were added to the testbench, which
+                       changed the order in which its processes draw random
+                       numbers. The cause is not yet found.
 gc_wide                Seed 2 reports a GC handle taken for a source read
                        while the testbench still counts it in use (handle
                        10b at cycle 24,713). The testbench without its
