@@ -77,6 +77,12 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
+recon_proof_reset          Seed 4 reads the parity page of an open stripe (superblock
+                           6, page 0) at cycle 24,439 in the reset mode from a random
+                           start. The seed passed until the error-log monitors were
+                           added to the testbench, which changed the order in which
+                           its processes draw random numbers. The cause is not yet
+                           found.
 ========================== ==========================================================
 
 Targets not met
@@ -124,6 +130,21 @@ mutant reason
        reset again when a table command ends, before any scan reads it, so
        the mutant looks equivalent, but no proof finished because the table
        RAMs could not be kept out of it soundly.
+35     Reset value of the rebuild unit's registered scan-beat valid. The
+       flag is written on every cycle after reset before it is read, so
+       the mutant looks equivalent, but its equivalence run did not
+       finish.
+39     Reset value of the GC walk's group position. It is loaded when a
+       walk starts, before it is read, so the mutant looks equivalent,
+       but the equivalence run did not finish.
+41     The rebuild walk's whole-word skip compare (>= against >). It only
+       changes how many steps a skip of exactly one word takes, which no
+       test distinguishes, and the equivalence run did not finish.
+43     Reset value of a reconstruction context's source count, loaded
+       when a context starts. The equivalence run on the whole unit did
+       not finish.
+44     Reset value of the rebuild walk's word pointer, loaded when a die
+       starts. The equivalence run did not finish.
 ====== ==================================================================
 
 Weaknesses
