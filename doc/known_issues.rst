@@ -61,15 +61,6 @@ tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 Ki
                            interface guide (Performance). While the front end held
                            writes of more than one unit to 32 in flight, the pool
                            never filled in this test.
-top_gc_quiesce             A quiesce while a victim relocates makes the GC stream
-                           close a new superblock after every GC data row, until no
-                           superblock is free. The relocation then stops, the victim
-                           is never erased and ``STATUS.IDLE`` never rises, against
-                           the interface guide (Garbage collection).
-top_gc_uncorr_source       An uncorrectable GC source read in a stripe with its
-                           parity on NAND fails the GC unit's assertion
-                           ``mdn_gc_reloc_recon_waited``, and the victim is never
-                           erased.
 top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
                            normal order while a host write has waited more than
                            10,000 cycles with two superblocks free. At two free

@@ -52,30 +52,6 @@ bench's part is not ruled out.
 | Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
 | Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
 | Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
-### 5. Quiesce while a victim relocates: every GC row takes a superblock, and IDLE never comes
-
-Test `top_gc_quiesce` (proof build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | Superblock 0 full (84 units) with 40 LBAs still valid in it, flagged by a read with a high error count. Source reads of 1,500 to 2,500 cycles. `CTRL.QUIESCE` written at cycle 36,370, the cycle after the GC unit read the victim's record and before any unit was relocated. No host command after that. |
-| Expected | The interface guide (Garbage collection) finishes the victims already picked while `CTRL.QUIESCE` is set, and `STATUS.IDLE` then rises. Victim 0 is erased, and the stop sequence ends. |
-| Seen | The GC stream opens a new superblock for each GC data row and closes it at once with its summary at row 1: superblocks 2 to 7 between cycles 40,370 and 68,529, 11 GC data pages in all. With no free superblock left, the relocation stops, the victim is never erased, and `STATUS` stays `0x0000_0023` (no IDLE) 300,000 cycles after the quiesce. |
-
-The same hang ended the earlier `top_gc_fill` runs, whose checkpoint quiesced
-while GC was still relocating (superblocks 0 to 6 each took one GC row after
-the quiesce at cycle 866,676 of seed 1).
-
-### 6. Uncorrectable GC source read: the GC unit's assertion fires and the victim is never erased
-
-Test `top_gc_uncorr_source` (proof build, seed 1, `+recon`).
-
-| | |
-|---|---|
-| Stimulus | Superblock 0 full and flushed, so every stripe has its parity on NAND, with LBAs 12, 13 and 45 still valid in it. LBA 13 (die 1, block 0, page 1) reads uncorrectable in its sector. A read of LBA 45 with a high error count flags superblock 0. |
-| Expected | The GC source read of LBA 13 goes to reconstruction, which rebuilds the sector from the other members of its stripe. The three units are relocated, error 7 is logged, and victim 0 is erased. |
-| Seen | The victim's record is read at cycle 45,965. Error 7 is logged for die 1, block 0, page 1, and at cycle 47,769 the design's assertion `mdn_gc_reloc_recon_waited` fails. Victim 0 is not erased within 200,000 cycles, and `STATUS.IDLE` never rises after the quiesce. |
-
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -93,6 +69,8 @@ These cases failed in earlier runs and pass now.
 | Host rejection entries not carrying the bare tag | The specification now gives op, tag and count in the information word. |
 | Outputs high until the first clock edge of a reset, from a random start | The reset now clears the outputs at once. |
 | Parity program 3,507 cycles late while long data programs fill the pool (`tr_pool_full`) | Now 1,136 at most. |
+| Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
+| Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
 
 ## Open questions
 
