@@ -7,8 +7,8 @@ concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
 review of the plan added six cases. Each finding below states the failing
 case, its severity, the fix that the design carries, and the test or run
-that shows it. Where the test needs a unit that is not part of this build
-(garbage collection, reconstruction or rebuild), the row says so.
+that shows it. Where that test is on the known-issues list, the row says
+so.
 
 First review
 ------------
@@ -40,7 +40,8 @@ First review
      - Reads are stamped at acceptance. A victim is erased only after every
        read stamped before its valid count reached zero has completed.
      - Read stamps and the write fence: ``front_directed`` (unit). The
-       erase side needs the GC unit, which is not built.
+       erase fence: ``gc_random`` (unit), ``top_gc_erase_fence`` (top
+       level).
    * - 3
      - A read forwarded to a write or GC handle completes after the
        program reports, and the handle has already been freed and reused.
@@ -49,8 +50,8 @@ First review
        unit reported has completed. GC handles are returned only after
        their program has reported and the host has released every forward
        (second review, case 1).
-     - ``front_directed`` (unit), ``tr_fwd_handle`` (top level). The GC
-       handle side needs the GC unit.
+     - ``front_directed`` (unit), ``tr_fwd_handle`` (top level). GC
+       handles: ``gc_random`` (unit), ``top_gc_late_release`` (top level).
    * - 4
      - Address reads (degraded reads, GC summary reads) overtake queued
        programs of the same page and read erased pages.
@@ -59,8 +60,9 @@ First review
        waits until the program reports. A superblock closes only after its
        summary row has programmed.
      - ``sched_default`` (unit, directed case of an address read waiting
-       for its page's program). The top-level case needs reconstruction or
-       GC, which are not built.
+       for its page's program), ``top_gc_early_close`` (top level, GC picks
+       an early-closed superblock at once, every NAND read of an erased page
+       fails the test)
    * - 5
      - A stale scan result lets both streams open the same free superblock.
      - Data corruption
@@ -73,8 +75,8 @@ First review
      - Hang
      - Quarters are lent from one slot at a time, and no new quarter is lent
        while a stream waits for a slot.
-     - ``parity_random`` (unit, lending rules). The rebuild case needs the
-       rebuild unit.
+     - ``parity_random`` (unit, lending rules). The rebuild case,
+       ``top_rb_slot_pressure``, is on the known-issues list.
    * - 7
      - Two failed programs on one die hold both of its pending records, and
        the rewrite needs a record on the same die.
@@ -99,7 +101,9 @@ First review
      - Target miss
      - Five pool entries are kept for parity programs and at most 16 may be
        erases. Parity programs go first on their die.
-     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level)
+     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level,
+       on the known-issues list since writes of more than one unit are no
+       longer held at the port)
    * - 10
      - Five slots cap sequential write below 6 GB/s at TLC program times.
      - Throughput
@@ -140,7 +144,8 @@ Second review
      - The completion names a GC handle with its own location code, and the
        host releases it on the release port. The GC unit returns a handle
        only after its program has reported and every forward is released.
-     - Port and rule in place. Needs the GC unit, which is not built.
+     - ``gc_random`` (unit, releases up to 3,000 cycles after commit),
+       ``top_gc_late_release`` (top level)
    * - S2
      - Two data pages of one stripe fail in the last rows while the host
        stream may not take a new superblock. Reads of those LBAs find no
@@ -180,12 +185,15 @@ Second review
      - The GC unit asks the allocator to pad and commit the GC stream's
        open stripe when it has nothing more to send and a job waits for
        its data to commit.
-     - ``alloc_gcpad`` (unit). The rebuild case needs the GC and rebuild
-       units.
+     - ``alloc_gcpad``, ``gc_random`` (unit), ``top_gc_lone_sector`` (top
+       level). The rebuild case, ``top_rb_rebuild``, is on the known-issues
+       list.
    * - S6
      - Wear leveling replaces normal GC while host writes need credits, so
        no credits are granted for minutes.
      - Hang
      - Wear leveling takes at most one victim after every N normal victims,
        and normal victims are chosen whenever host writes wait for credits.
-     - Rule stated for the GC unit, which is not built.
+     - ``gc_random`` (unit, wear-leveling picks against an independent
+       search), ``top_gc_wear_credit`` (top level; seed 1 is on the
+       known-issues list)
