@@ -107,6 +107,7 @@ module mdn_meta_dram
   query_state_e qstate_q;
   p2l_query_t query_q;
   p2l_answer_t answer_q;
+  logic [QueryTryW-1:0] query_try_q;
   logic query_ar_want;
 
   // Records
@@ -227,16 +228,20 @@ module mdn_meta_dram
   assign p2l_query_ready_o = active_q && (qstate_q == Q_IDLE) && (!p2l_valid_i || p2l_ready_o);
   assign query_ar_want = (qstate_q == Q_WAIT) && (pend_q[query_q.stream] == '0);
 
+  // Read a failed beat again. Its stream stays blocked in Q_WAIT, so the beat cannot change
+  // between attempts. Data of a failed read never reaches the answer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qstate_q <= Q_IDLE;
-      query_q  <= '0;
+      query_q <= '0;
       answer_q <= '0;
+      query_try_q <= '0;
     end else begin
       unique case (qstate_q)
         Q_IDLE: begin
           if (p2l_query_valid_i && p2l_query_ready_o) begin
-            query_q  <= p2l_query_i;
+            query_q <= p2l_query_i;
+            query_try_q <= '0;
             qstate_q <= Q_WAIT;
           end
         end
@@ -247,8 +252,13 @@ module mdn_meta_dram
         end
         Q_DATA: begin
           if (r_fire && (dram_r_i.id == RidP2l)) begin
-            answer_q <= '{lba: dram_r_i.data, error: r_error};
-            qstate_q <= Q_ANSWER;
+            if (r_error && (query_try_q != QueryTryW'(QueryTries - 1))) begin
+              query_try_q <= query_try_q + 1'b1;
+              qstate_q <= Q_WAIT;
+            end else begin
+              answer_q <= '{lba: r_error ? '0 : dram_r_i.data, error: r_error};
+              qstate_q <= Q_ANSWER;
+            end
           end
         end
         Q_ANSWER: begin
@@ -669,6 +679,8 @@ module mdn_meta_dram
       mdn_meta_r_expected,
       r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && (img_mode_q == I_LOAD)))
   `MDN_ASSERT(mdn_meta_rec_out_range, !(b_fire && (dram_b_i.id == WidRecord)) || (rec_out_q != '0))
+  `MDN_ASSERT(mdn_meta_answer_clean, p2l_answer_valid_o && p2l_answer_o.error |-> p2l_answer_o.lba == '0)
+  `MDN_COVER(mdn_meta_cover_query_retry, (qstate_q == Q_WAIT) && (query_try_q != '0))
   `MDN_ASSERT(mdn_meta_retire_last,
               (rstate_q == R_RET_DATA) && r_fire && (dram_r_i.id == RidRecord) |-> dram_r_i.last)
 

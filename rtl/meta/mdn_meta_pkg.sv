@@ -20,6 +20,10 @@ package mdn_meta_pkg;
   // Staging addresses: 2^18 beats of 16 bytes for each stream
   localparam int unsigned StagingSeqW = 18;
 
+  // Read attempts of a P2L query before it answers with an error
+  localparam int unsigned QueryTries = 4;
+  localparam int unsigned QueryTryW = $clog2(QueryTries);
+
   // Table image in DRAM: two beats a word, bursts of eight beats
   localparam int unsigned ImageBeats = SbWords * 2;
   localparam int unsigned ImageBurstBeats = 8;

@@ -60,6 +60,9 @@ module tb_axi_slave
   int unsigned wr_err_pct = 0;
   int unsigned max_outstanding = 64;
 
+  // Failures still to give at an address, on top of the random ones
+  int unsigned rd_fail_next[logic [AxiAddrW-1:0]];
+
   // Contents and bookkeeping
   logic [AxiDataW-1:0] mem[longint unsigned];
   rbeat_t rq[$];
@@ -72,6 +75,7 @@ module tb_axi_slave
   int unsigned rd_errors;
   int unsigned wr_errors;
   logic [AxiAddrW-1:0] rd_err_addr[$];
+  logic [AxiUidW-1:0] rd_err_id[$];
   logic [AxiAddrW-1:0] wr_err_addr[$];
   int unsigned rd_bursts;
   int unsigned wr_bursts;
@@ -103,6 +107,16 @@ module tb_axi_slave
       if (rd_err_addr[index] == addr) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Count the failed reads of one id at an address
+  function automatic int unsigned rd_err_count(logic [AxiAddrW-1:0] addr, logic [AxiUidW-1:0] id);
+    int unsigned count;
+    count = 0;
+    foreach (rd_err_addr[index]) begin
+      if ((rd_err_addr[index] == addr) && (rd_err_id[index] == id)) count++;
+    end
+    return count;
   endfunction
 
   function automatic int unsigned latency();
@@ -187,11 +201,16 @@ module tb_axi_slave
         logic err;
         longint unsigned due;
         err = ($urandom_range(99) < rd_err_pct);
+        if (rd_fail_next.exists(ar_i.addr) && (rd_fail_next[ar_i.addr] != 0)) begin
+          rd_fail_next[ar_i.addr]--;
+          err = 1'b1;
+        end
         due = now + latency();
         rd_bursts++;
         if (err) begin
           rd_errors++;
           rd_err_addr.push_back(ar_i.addr);
+          rd_err_id.push_back(ar_i.id);
         end
         for (int beat = 0; beat <= int'(ar_i.len); beat++) begin
           rbeat_t item;

@@ -272,7 +272,12 @@ module tb;
   typedef struct packed {
     logic [AxiDataW-1:0] lba;
     logic [AxiAddrW-1:0] addr;
+    int unsigned         errors_before;
   } query_expect_t;
+
+  // Read attempts of one P2L query (metadata guide, P2L staging)
+  localparam int unsigned QueryAttempts = 4;
+  localparam logic [AxiUidW-1:0] QueryReadId = 4'd0;
 
   sb_claim_t claim_acc0[$];
   sb_claim_t claim_acc1[$];
@@ -289,6 +294,7 @@ module tb;
   int races_seen;
   int copies_checked;
   int queries_checked;
+  int query_retries_seen;
   int records_checked;
   int copy_waits_seen;
 
@@ -542,8 +548,12 @@ module tb;
         if (p2l_cur.gate) sum_gate--;
       end
       if (query_valid && query_ready) begin
-        query_exp.push_back('{lba: get_ref_stage(int'(query.stream), int'(query.page_seq)),
-                            addr: stage_addr(int'(query.stream), int'(query.page_seq))});
+        query_exp.push_back('{
+            lba: get_ref_stage(int'(query.stream), int'(query.page_seq)),
+            addr: stage_addr(int'(query.stream), int'(query.page_seq)),
+            errors_before: u_dram.rd_err_count(stage_addr(int'(query.stream),
+                                                          int'(query.page_seq)), QueryReadId)
+        });
         query_valid <= 1'b0;
         query_busy = 1'b0;
       end
@@ -693,15 +703,27 @@ module tb;
           fail("P2L answer without a query");
         end else begin
           query_expect_t expect_answer;
-          bit injected;
+          int unsigned failed_reads;
+          bit gave_up;
           expect_answer = query_exp.pop_front();
-          injected = u_dram.rd_err_at(expect_answer.addr);
-          if (answer.error != injected) begin
-            fail($sformatf("P2L answer error %0d, expected %0d", answer.error, injected));
+          failed_reads = u_dram.rd_err_count(expect_answer.addr, QueryReadId) -
+                         expect_answer.errors_before;
+          gave_up = (failed_reads >= QueryAttempts);
+          if (failed_reads > QueryAttempts) begin
+            fail($sformatf("P2L query read %0d times with an error, at most %0d expected",
+                           failed_reads, QueryAttempts));
           end
-          if (!injected && (answer.lba != expect_answer.lba)) begin
+          if (answer.error != gave_up) begin
+            fail($sformatf("P2L answer error %0d after %0d failed reads", answer.error,
+                           failed_reads));
+          end
+          if (gave_up && (answer.lba != '0)) begin
+            fail($sformatf("P2L answer with error carries data %h", answer.lba));
+          end
+          if (!gave_up && (answer.lba != expect_answer.lba)) begin
             fail($sformatf("P2L answer %h, expected %h", answer.lba, expect_answer.lba));
           end
+          if (failed_reads != 0) query_retries_seen++;
           queries_checked++;
         end
         query_wait_answer = 1'b0;
@@ -1256,6 +1278,7 @@ module tb;
     ref_stage.delete();
     ref_reset_table();
     u_dram.rd_err_addr.delete();
+    u_dram.rd_err_id.delete();
     // Offer work on every input port in the first cycle after reset ends
     if (first_cycle_traffic) begin
       p2l_op_t item;
@@ -1422,6 +1445,39 @@ module tb;
     if (copy_waits_seen == waits_before) fail("copy order: the request never met a waiting beat");
   endtask
 
+  // Fail a query's read a few times, short of giving up, and once past it
+  task automatic directed_query_retry();
+    p2l_op_t item;
+    err_entry_t axi_err;
+    int retries_before;
+    $display("[%0d] directed: P2L query reads that fail and are read again", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    retries_before = query_retries_seen;
+    for (int fails = 1; fails <= QueryAttempts; fails++) begin
+      item = '0;
+      item.beat.stream = STREAM_HOST;
+      item.beat.page_seq = 20'(40 + fails);
+      item.beat.lba = {32'(fails), 32'h0C0C_0000, 32'h0B0B_0000, 32'h0A0A_0000};
+      p2l_jobs.push_back(item);
+      drain("query retry beat");
+      u_dram.rd_fail_next[stage_addr(int'(STREAM_HOST), 40 + fails)] = fails;
+      for (int index = 0; index < fails; index++) err_exp.push_back(axi_err);
+      item.is_query = 1'b1;
+      item.query.stream = STREAM_HOST;
+      item.query.page_seq = 20'(40 + fails);
+      p2l_jobs.push_back(item);
+      drain($sformatf("query with %0d failed reads", fails));
+    end
+    if (query_retries_seen != retries_before + int'(QueryAttempts)) begin
+      fail("query retry: not every query met its failures");
+    end
+    check_errors("query retries");
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+    u_dram.rd_fail_next.delete();
+  endtask
+
   task automatic directed_errors();
     p2l_op_t item;
     err_entry_t axi_err;
@@ -1436,7 +1492,7 @@ module tb;
     item.is_query = 1'b1;
     item.query.stream = STREAM_HOST;
     item.query.page_seq = 20'd3;
-    err_exp.push_back(axi_err);
+    for (int index = 0; index < QueryAttempts; index++) err_exp.push_back(axi_err);
     p2l_jobs.push_back(item);
     drain("query error");
     for (int index = 0; index < ImageBurstsTb; index++) err_exp.push_back(axi_err);
@@ -1471,6 +1527,7 @@ module tb;
     err_skipped = 0;
     drop_base   = int'(dut.drop_count_q);
     u_dram.rd_err_addr.delete();
+    u_dram.rd_err_id.delete();
     table_command(TBL_INIT);
     ref_reset_table();
   endtask
@@ -1500,6 +1557,7 @@ module tb;
     races_seen = 0;
     copies_checked = 0;
     queries_checked = 0;
+    query_retries_seen = 0;
     records_checked = 0;
     copy_waits_seen = 0;
     test_done = 1'b0;
@@ -1586,6 +1644,7 @@ module tb;
     table_command(TBL_INIT);
     check_all("after a reset during a save");
 
+    directed_query_retry();
     directed_errors();
     random_phase("after errors", ops / 2);
     check_all("after errors");
