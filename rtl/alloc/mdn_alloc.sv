@@ -247,6 +247,9 @@ module mdn_alloc
   err_entry_t rec_err;
   logic cpl_err_valid;
   err_entry_t cpl_err;
+  logic lost_err_valid;
+  logic lost_err_ready;
+  logic [31:0] lost_err_info;
   logic err_valid_q;
   err_entry_t err_q;
   logic err_overflow_q;
@@ -579,7 +582,10 @@ module mdn_alloc
       .map_acc_o         (map_acc),
       .p2l_pending_o     (p2l_pending),
       .busy_o            (issue_busy),
-      .evt_stripe_close_o(evt_stripe_close_o)
+      .evt_stripe_close_o(evt_stripe_close_o),
+      .lost_valid_o      (lost_err_valid),
+      .lost_ready_i      (lost_err_ready),
+      .lost_info_o       (lost_err_info)
   );
 
   assign clear_acc[STREAM_HOST] = clear_any && (clear_stream == STREAM_HOST);
@@ -671,6 +677,9 @@ module mdn_alloc
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
 
+  // Take a lost rewrite only in a cycle that nothing else logs, because its source waits
+  assign lost_err_ready = !rec_err_valid && !cpl_err_valid && (!err_valid_q || err_ready_i);
+
   // Keep one error entry and count what is dropped behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -684,6 +693,9 @@ module mdn_alloc
       if ((rec_err_valid || cpl_err_valid) && (!err_valid_q || err_ready_i)) begin
         err_valid_q <= 1'b1;
         err_q <= cpl_err_valid ? cpl_err : rec_err;
+      end else if (lost_err_valid && lost_err_ready) begin
+        err_valid_q <= 1'b1;
+        err_q <= '{src: ERR_SRC_ALLOC, code: ERR_LOST, info: lost_err_info};
       end
       if ((rec_err_valid && cpl_err_valid) ||
           ((rec_err_valid || cpl_err_valid) && err_valid_q && !err_ready_i)) begin

@@ -47,7 +47,12 @@ module mdn_alloc_issue
     output logic                   map_acc_o,
     output logic                   p2l_pending_o,
     output logic                   busy_o,
-    output logic                   evt_stripe_close_o
+    output logic                   evt_stripe_close_o,
+
+    // Rewrite left unmapped for want of its LBAs
+    output logic                   lost_valid_o,
+    input  logic                   lost_ready_i,
+    output logic    [        31:0] lost_info_o
 );
 
   alloc_page_t page_q;
@@ -79,6 +84,8 @@ module mdn_alloc_issue
   logic map_pop_ready;
   alloc_map_entry_t map_pop;
   logic map_accept;
+  logic map_taken;
+  logic map_push_go;
   logic [SectorsPerPage-1:0] pad_mask;
   logic [2:0] real_count;
   l2p_entry_t new_entry;
@@ -102,7 +109,7 @@ module mdn_alloc_issue
   always_comb begin
     real_count = '0;
     for (int s = 0; s < SectorsPerPage; s++) begin
-      real_count = real_count + 3'(page_q.unit_mask[s]);
+      real_count = real_count + 3'(page_q.unit_mask[s] && !page_q.unmapped);
     end
   end
 
@@ -143,8 +150,7 @@ module mdn_alloc_issue
         if (xor_valid_o && xor_ready_i) begin
           xor_count_q <= xor_count_q + 1'b1;
         end
-        if (busy_q && desc_done_q && map_count_q != 3'd4 &&
-            (!map_unit_real || map_push_ready)) begin
+        if (busy_q && desc_done_q && map_count_q != 3'd4 && (!map_unit_real || map_push_go)) begin
           map_count_q <= map_count_q + 1'b1;
         end
       end
@@ -222,14 +228,22 @@ module mdn_alloc_issue
     p2l_o.sb = page_q.addr.block;
     p2l_o.page_seq = page_q.page_seq;
     for (int s = 0; s < SectorsPerPage; s++) begin
-      p2l_o.lba[s] = (page_q.unit_mask[s] && !page_q.lost[s]) ? page_q.lba[s] : '1;
+      p2l_o.lba[s] = (page_q.unit_mask[s] && !page_q.lost[s] && !page_q.unmapped) ?
+          page_q.lba[s] : '1;
     end
   end
 
-  // Map updates, one per real unit, after the descriptor
+  // Map updates, one per real unit, after the descriptor. A rewrite whose LBAs are unknown
+  // queues one entry that only clears the failure, and it waits for the error log to take its
+  // entry, so the loss is never dropped from the log.
   assign map_sector = map_count_q[SectorW-1:0];
-  assign map_unit_real = page_q.unit_mask[map_sector];
-  assign map_push_valid = busy_q && desc_done_q && (map_count_q != 3'd4) && map_unit_real;
+  assign map_unit_real = page_q.unmapped ? (map_sector == '0) : page_q.unit_mask[map_sector];
+  assign map_push_go = map_push_ready && (!page_q.unmapped || lost_ready_i);
+  assign map_push_valid = busy_q && desc_done_q && (map_count_q != 3'd4) && map_unit_real &&
+                          (!page_q.unmapped || lost_ready_i);
+  assign lost_valid_o = busy_q && desc_done_q && (map_count_q != 3'd4) && map_unit_real &&
+                        page_q.unmapped && map_push_ready;
+  assign lost_info_o = 32'(page_q.fail_addr);
   assign new_entry = {page_q.addr.die, page_q.addr.block, page_q.addr.page, map_sector};
 
   always_comb begin
@@ -243,7 +257,8 @@ module mdn_alloc_issue
       map_push.req.expect_entry = {
         page_q.fail_addr.die, page_q.fail_addr.block, page_q.fail_addr.page, map_sector
       };
-      map_push.clear = (page_q.unit_mask >> (3'(map_sector) + 3'd1)) == '0;
+      map_push.clear = page_q.unmapped || ((page_q.unit_mask >> (3'(map_sector) + 3'd1)) == '0);
+      map_push.skip = page_q.unmapped;
     end else if (page_q.stream == STREAM_GC) begin
       map_push.req.op = MAP_COND_UPDATE;
       map_push.req.expect_entry = page_q.aux[map_sector];
@@ -270,10 +285,12 @@ module mdn_alloc_issue
   );
 
   // Hold a cleared failure until the scheduler takes it
-  assign map_req_valid_o = map_pop_valid && !(map_pop.clear && clear_valid_q);
+  assign map_req_valid_o = map_pop_valid && !map_pop.skip && !(map_pop.clear && clear_valid_q);
   assign map_req_o = map_pop.req;
-  assign map_pop_ready = map_req_ready_i && !(map_pop.clear && clear_valid_q);
+  assign map_pop_ready = (map_req_ready_i || (map_pop_valid && map_pop.skip)) &&
+                         !(map_pop.clear && clear_valid_q);
   assign map_accept = map_req_valid_o && map_req_ready_i;
+  assign map_taken = map_pop_valid && map_pop_ready;
   assign win_retire_valid_o = map_accept && map_pop.retire;
   assign win_retire_idx_o = map_pop.req.ctx[WinIdxW-1:0];
 
@@ -286,7 +303,7 @@ module mdn_alloc_issue
       if (fail_clear_valid_o && fail_clear_ready_i) begin
         clear_valid_q <= 1'b0;
       end
-      if (map_accept && map_pop.clear) begin
+      if (map_taken && map_pop.clear) begin
         clear_valid_q  <= 1'b1;
         clear_addr_q   <= map_pop.req.expect_entry[EntryW-1:SectorW];
         clear_stream_q <= map_pop.stream;
@@ -338,6 +355,8 @@ module mdn_alloc_issue
   `MDN_ASSERT(mdn_alloc_issue_xor_end_gc,
               XorSeqW'(xor_end_q[STREAM_GC] - xor_seq_q[STREAM_GC]) <= XorSeqW'(SectorsPerPage))
   `MDN_ASSERT(mdn_alloc_issue_xor_owed, xor_valid_o |-> xor_o.seq != xor_end_q[page_q.stream])
+  `MDN_ASSERT(mdn_alloc_issue_skip_clears, map_pop_valid && map_pop.skip |-> map_pop.clear)
+  `MDN_ASSERT(mdn_alloc_issue_unmapped_rewrite, busy_q && page_q.unmapped |-> page_q.rewrite)
   `MDN_ASSERT(mdn_alloc_issue_load_stream, load |-> page_i[pick_gc].stream == stream_e'(pick_gc))
 
 endmodule

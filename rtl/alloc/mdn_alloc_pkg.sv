@@ -35,6 +35,7 @@ package mdn_alloc_pkg;
     prog_kind_e                             kind;
     stream_e                                stream;
     logic                                   rewrite;
+    logic                                   unmapped;
     logic [ProgPoolIdxW-1:0]                pool_idx;
     page_addr_t                             addr;
     page_addr_t                             fail_addr;
@@ -70,6 +71,7 @@ package mdn_alloc_pkg;
     stream_e  stream;
     logic     retire;
     logic     clear;
+    logic     skip;
   } alloc_map_entry_t;
 
   // Record and claim operations

@@ -144,6 +144,8 @@ module mdn_alloc_stream
   // Rewrite queue with the staged LBAs of its entries
   alloc_rewrite_t [RewriteQueueDepth-1:0] rw_entry_q;
   logic [RewriteQueueDepth-1:0][SectorsPerPage-1:0][LbaW-1:0] rw_lba_q;
+  logic [RewriteQueueDepth-1:0] rw_unknown_q;
+  logic answer_blank;
   logic [RewriteIdxW-1:0] rw_head_q;
   logic [RewriteIdxW-1:0] rw_tail_q;
   logic [RewriteCountW-1:0] rw_count_q;
@@ -252,6 +254,7 @@ module mdn_alloc_stream
     if (!rst_ni) begin
       rw_entry_q <= '0;
       rw_lba_q <= '0;
+      rw_unknown_q <= '0;
       rw_head_q <= '0;
       rw_tail_q <= '0;
       rw_count_q <= '0;
@@ -271,11 +274,24 @@ module mdn_alloc_stream
       if (query_valid_o && query_ready_i) begin
         query_sent_q <= 1'b1;
       end
+      // Keep no LBA of a beat that could not be read, so nothing maps a wrong one
       if (answer_valid_i) begin
         query_sent_q <= 1'b0;
-        rw_lba_q[rw_fetch_idx] <= answer_i.lba;
+        rw_lba_q[rw_fetch_idx] <= answer_i.error ? '1 : answer_i.lba;
+        rw_unknown_q[rw_fetch_idx] <= answer_i.error || answer_blank;
       end
       rw_fetched_q <= rw_fetched_q + RewriteCountW'(answer_valid_i) - RewriteCountW'(rw_pop);
+    end
+  end
+
+  // Treat a real unit staged as all ones as unknown. Only an unmapped rewrite stages one, and
+  // it may fail again.
+  always_comb begin
+    answer_blank = 1'b0;
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      if (rw_entry_q[rw_fetch_idx].unit_mask[s] && (answer_i.lba[s] == '1)) begin
+        answer_blank = 1'b1;
+      end
     end
   end
 
@@ -369,6 +385,7 @@ module mdn_alloc_stream
     end else if (cand_rewrite) begin
       page_next.kind = PK_DATA;
       page_next.rewrite = 1'b1;
+      page_next.unmapped = rw_unknown_q[rw_head_q];
       page_next.pool_idx = rw_entry_q[rw_head_q].pool_idx;
       page_next.fail_addr = rw_entry_q[rw_head_q].addr;
       page_next.p2l_en = 1'b1;
@@ -700,7 +717,7 @@ module mdn_alloc_stream
                   (cls_valid_q == '0);
   assign evt_pad_page_o = place && cand_data && !cand_summary && !cand_rewrite && !page_full;
 
-  assign unused_in = ^{cfg_i, close_die_i, answer_i.error};
+  assign unused_in = ^{cfg_i, close_die_i};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_page, page_valid_o, page_ready_i, page_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_sum, sum_valid_o, sum_ready_i, sum_o)
@@ -731,6 +748,8 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_dead_end, dead_end)
   `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
   `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out_q != '0)
+  `MDN_COVER(mdn_alloc_stream_cover_unmapped_rewrite,
+             place && cand_rewrite && !cand_summary && rw_unknown_q[rw_head_q])
   `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
 
   `MDN_ASSERT(mdn_alloc_stream_sealed_pads, place && sealed_q |-> cand_pad && !cand_data)

@@ -428,6 +428,7 @@ module tb;
   int ans_due;
   bit ans_pending;
   logic [SectorsPerPage-1:0][LbaW-1:0] ans_lba;
+  logic ans_error;
   int sum_due;
   bit sum_pending;
   int rec_due;
@@ -439,6 +440,15 @@ module tb;
   int map_rsp_count;
   int err_count;
   err_entry_t exp_err[$];
+
+  // P2L answers with an error and the rewrites left unmapped for them
+  int p2l_err_every;
+  int p2l_queries;
+  bit lost_query[longint];
+  bit [31:0] exp_lost[$];
+  page_addr_t exp_clear_unmapped[$];
+  int lost_rewrites;
+  int mapped_rewrites;
   int pad_events;
   int first_desc_cycle;
   int last_desc_cycle;
@@ -679,6 +689,8 @@ module tb;
           fail($sformatf("rewrite of pool entry %0d that did not fail", d.pool_idx));
           return;
         end
+        bit unmapped;
+        longint query_key;
         f = failed[int'(d.pool_idx)];
         failed.delete(int'(d.pool_idx));
         if (f.handle != d.handle || f.tag != d.tag || f.unit_mask != d.unit_mask ||
@@ -687,17 +699,33 @@ module tb;
         end
         // A rewrite must carry the LBAs the failed page was written with
         lbas = page_lba[{f.addr.die, f.addr.block, f.addr.page}];
+        // Without its LBAs (an answer with error, or a unit staged as all ones) a rewrite maps
+        // nothing, stages all ones, clears the failure and logs the failed page as lost
+        query_key = longint'(f.stream) * (1 << 22) + longint'(f.page_seq);
+        unmapped = lost_query.exists(query_key);
+        if (unmapped) lost_query.delete(query_key);
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          if (d.unit_mask[q] && lbas[q] == '1) unmapped = 1'b1;
+        end
+        if (unmapped) begin
+          for (int q = 0; q < SectorsPerPage; q++) lbas[q] = '1;
+          exp_clear_unmapped.push_back(f.addr);
+          exp_lost.push_back(32'(f.addr));
+          lost_rewrites++;
+        end else begin
+          mapped_rewrites++;
+        end
         page_lba[{d.addr.die, d.addr.block, d.addr.page}] = lbas;
         for (int q = 0; q < SectorsPerPage; q++) begin
           pad_x[q] = !d.unit_mask[q];
-          if (d.unit_mask[q]) begin
+          if (d.unit_mask[q] && !unmapped) begin
             exp_map.push_back('{op: MAP_COND_UPDATE, lba: lbas[q],
                               new_entry: entry_of(d.addr, q), expect_entry: entry_of(f.addr, q),
                               ctx: '0, retire: 0, clear: (d.unit_mask >> (q + 1)) == '0,
                               page_id: page_id});
           end
         end
-        map_left[page_id] = popcount4(d.unit_mask);
+        map_left[page_id] = unmapped ? 0 : popcount4(d.unit_mask);
         exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
                           });
       end else if (d.kind == PK_DATA) begin
@@ -1172,7 +1200,15 @@ module tb;
       map_rsp_valid <= (map_rsp_count > 0) && chance(70);
 
       if (fail_clear_valid && fail_clear_ready) begin
-        if (exp_clear.size() == 0 || exp_clear[0] != fail_clear) begin
+        int unmapped_at;
+        unmapped_at = -1;
+        foreach (exp_clear_unmapped[i]) begin
+          if (unmapped_at < 0 && exp_clear_unmapped[i] == fail_clear) unmapped_at = i;
+        end
+        if (unmapped_at >= 0) begin
+          exp_clear_unmapped.delete(unmapped_at);
+          sb_rw[int'(fail_clear.block)]--;
+        end else if (exp_clear.size() == 0 || exp_clear[0] != fail_clear) begin
           fail($sformatf("fail_clear %p unexpected", fail_clear));
         end else begin
           void'(exp_clear.pop_front());
@@ -1348,10 +1384,18 @@ module tb;
         ans_pending = 1;
         ans_due = cycle + 2 + $urandom_range(6);
         ans_lba = staging[int'(p2l_query.stream)*(1<<22)+int'(p2l_query.page_seq)];
+        ans_error = 1'b0;
+        p2l_queries++;
+        // Answer every few queries with an error and LBAs that must not be used
+        if (p2l_err_every != 0 && (p2l_queries % p2l_err_every) == 0) begin
+          ans_error = 1'b1;
+          for (int q = 0; q < SectorsPerPage; q++) ans_lba[q] = $urandom();
+          lost_query[longint'(p2l_query.stream)*(1<<22)+longint'(p2l_query.page_seq)] = 1'b1;
+        end
       end
       if (ans_pending && cycle >= ans_due) begin
         p2l_answer_valid <= 1'b1;
-        p2l_answer <= '{lba: ans_lba, error: 1'b0};
+        p2l_answer <= '{lba: ans_lba, error: ans_error};
         ans_pending = 0;
       end
 
@@ -1453,7 +1497,19 @@ module tb;
       end
 
       // Error entries, of which some may be dropped while the port is busy
-      if (err_valid && err_ready) begin
+      if (err_valid && err_ready && err.code == ERR_LOST) begin
+        err_count++;
+        int lost_at;
+        lost_at = -1;
+        foreach (exp_lost[i]) begin
+          if (lost_at < 0 && exp_lost[i] == err.info) lost_at = i;
+        end
+        if (err.src != ERR_SRC_ALLOC || lost_at < 0) begin
+          fail($sformatf("lost rewrite entry %p unexpected", err));
+        end else begin
+          exp_lost.delete(lost_at);
+        end
+      end else if (err_valid && err_ready) begin
         err_count++;
         while (exp_err.size() > 0 && exp_err[0] != err) void'(exp_err.pop_front());
         if (exp_err.size() == 0) fail($sformatf("error entry %p unexpected", err));
@@ -1685,6 +1741,8 @@ module tb;
     end
     if (notice_desc.size() != 0) fail("unprotected reports never taken");
     if (exp_clear.size() != 0) fail("fail_clear missing");
+    if (exp_clear_unmapped.size() != 0) fail("fail_clear of an unmapped rewrite missing");
+    if (exp_lost.size() != 0) fail($sformatf("%0d lost rewrites never logged", exp_lost.size()));
     if (failed.size() != 0) fail($sformatf("%0d failed pages never rewritten", failed.size()));
     if (host_acc.size() != 0 || gc_acc.size() != 0) fail("accepted units never placed");
     if (rx_sum.size() != 0) fail("summary copies never programmed");
@@ -1698,6 +1756,10 @@ module tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     unprot_pct = 0;
     notices_sent = 0;
+    p2l_err_every = 0;
+    p2l_queries = 0;
+    lost_rewrites = 0;
+    mapped_rewrites = 0;
     void'($value$plusargs("unprot=%d", unprot_pct));
     bp_pct = 30;
     host_total = 200;
@@ -1795,6 +1857,11 @@ module tb;
       "fail": begin
         host_total = 300;
         fail_list  = '{3, 10, 25};
+      end
+      "p2lerr": begin
+        host_total = 300;
+        fail_list = '{3, 10, 25, 40};
+        p2l_err_every = 2;
       end
       "twofail": begin
         host_total = 300;
@@ -2084,6 +2151,11 @@ module tb;
       fail("no host page completed ahead of its XOR requests, so the wait went unchecked");
     end
     $display("[%0d] %0d stripes sealed by a stripe pad", cycle, seals);
+    if (test_name == "p2lerr") begin
+      $display("[%0d] rewrites mapped %0d, left unmapped %0d", cycle, mapped_rewrites,
+               lost_rewrites);
+      if (lost_rewrites == 0 || mapped_rewrites == 0) fail("p2lerr: both kinds of rewrite needed");
+    end
     if (test_name == "flush" && seals == 0) begin
       fail("no flush sealed its stripe");
     end
