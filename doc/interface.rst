@@ -238,7 +238,12 @@ sure that no read that was forwarded to the write's handle is still
 outstanding when you free the handle.
 
 A write whose page fails to program is placed again on another page and
-completes when that program succeeds. The failed block is retired.
+completes when that program succeeds. The failed block is retired. The
+rewrite takes the units' LBAs from the P2L staging area, and the metadata
+unit reads a failed staging beat up to four times. When every attempt fails,
+the rewrite is still programmed but its units are not mapped to it. They
+stay mapped to the failed page, whose reads are rebuilt from its stripe, and
+error 10 is logged with the failed page's address.
 
 Trim
 ~~~~
@@ -565,7 +570,8 @@ Code  Meaning
 7     Uncorrectable read (info: die, block, page)
 8     Die declared failed (info: die)
 9     Stripe left without parity (info: superblock, row)
-10    Unit mapped to lost (info: LBA)
+10    Unit mapped to lost (info: LBA), or a rewrite left unmapped
+      (info: die, block, page of the failed page)
 11    Parity program failure (info: die, block, page)
 12    Channel completion with no command outstanding (info: channel, way)
 13    Rewrite queue full (info: die, block, page)

@@ -221,6 +221,26 @@ A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
    ``fail_clear_o`` carries the failed address.
 #. Its units complete (``wr_done``) when the rewrite reports ``PS_OK``.
 
+The LBAs of a failed page are known only from its staged beat. When the
+answer to the query has ``error`` set, or a real unit of the beat reads as
+all ones, the queue entry is marked unmapped and its LBAs are dropped. The
+metadata unit has already tried the read four times. An unmapped rewrite is
+still placed and programmed, so its host units complete, but:
+
+* its P2L beat is all ones, like a pad page, and no summary names an LBA
+  for it,
+* it sends no map update, and ``fail_clear_o`` follows as soon as its one
+  internal entry leaves the map update queue,
+* ``ERR_LOST`` is logged with the failed page's address in ``info``
+  (the format of ``ERR_PROG_FAIL``), because no LBA is known.
+
+The units keep their L2P entries at the failed page. Reads of them fail on
+NAND and are rebuilt from the failed page's stripe. The failed block's
+superblock is flagged ``SF_FAIL``, so GC picks it first. The issue stage
+holds the entry until the error log has room, so this entry is never
+dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
+back, so it is unmapped too.
+
 A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
 ``SF_FAIL`` and closes the superblock early if the stream still places into
 it. What happens to the slot depends on ``held_valid_i`` in the cycle the
@@ -382,7 +402,7 @@ Storage                             Size in the default build
 =================================== ========================================
 Page buffer, per stream             4 units of 93 bits
 Placement register, per stream      one page of 480 bits
-Rewrite queue, per stream           4 entries of 172 bits (688 bits)
+Rewrite queue, per stream           4 entries of 173 bits (692 bits)
 Staged LBAs of the rewrite queue,   4 entries of 128 bits (512 bits)
 per stream
 ``wr_done`` queue                   4 entries of 52 bits (208 bits)
@@ -410,7 +430,10 @@ Rules for verification
   request of the data rows placed before the flush has retired.
 * ``slot_free`` has ``hold = 1`` only for a failed parity program whose
   completion was accepted while ``held_valid_i`` was low.
-* A rewrite carries the LBAs with which the failed page was written.
+* A rewrite carries the LBAs with which the failed page was written,
+  unless it is unmapped (see Failures).
+* An unmapped rewrite sends no map update, stages all ones, clears its
+  failure and logs ``ERR_LOST`` with the failed page's address.
 * No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
   superblock of that stream is outstanding.
 * The summary, pad and parity programs of a superblock's summary row never
@@ -431,4 +454,6 @@ Limitations
 * A stream has two closing entries. If both wait for rewrites while the
   stream finishes a third superblock, the stream stalls until one of them
   closes.
-* A P2L answer with ``error`` set is used as it is.
+* An unmapped rewrite cannot map its units to lost, because the L2P table is
+  indexed by LBA. Its units stay readable only while the failed page's
+  stripe can be rebuilt.

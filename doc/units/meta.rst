@@ -185,7 +185,14 @@ that beat is accepted with it, so such a beat is ordered ahead of the query.
 The query's read is sent only after every accepted beat of its stream has its
 write response, and new beats of that stream wait until the read is sent. The
 answer is therefore the newest beat accepted before the query. One query is
-handled at a time. An error response gives ``error = 1``.
+handled at a time.
+
+A query read that returns an error response is sent again, up to three more
+times, so a query makes at most four attempts. New beats of the stream keep
+waiting until the last attempt has been sent. The answer carries the data of
+the first attempt that succeeds. When all four fail, the answer has
+``error = 1`` and all LBAs zero, because the data of a failed read is never
+passed on. Each failed attempt is logged as ``ERR_AXI``.
 
 Records
 ~~~~~~~
@@ -250,7 +257,8 @@ ERR_AXI          bits 1:0 response, bit 2 set for a write, bits 7:4 id,
 ================ ========================================================
 
 A read burst that returns an error is logged once, on its last beat. Each
-write response with an error is logged. A write that failed is not retried.
+write response with an error is logged. Only P2L query reads are retried (see
+P2L staging). A write that failed is not retried.
 
 Reset
 -----
@@ -273,7 +281,9 @@ every summary page. After each phase of random traffic it compares a whole
 scan pass, the free count and candidate, the records in DRAM and the error
 log, and at times a saved image. It also runs the directed cases, a load of a
 random image, a reset in the middle of traffic and error responses on every
-path. One directed case stalls the DRAM, so that the last beat of a page waits
+path. Another fails the read of a query one to four times and checks that
+the answer carries the staged beat until the fourth failure, and zeros with
+``error = 1`` after it. One directed case stalls the DRAM, so that the last beat of a page waits
 behind the staging write before it, and offers the summary request of that
 page in the same cycle. The testbench orders every beat offered when a request
 is accepted ahead of the copy, whether or not the beat is taken in that
