@@ -394,6 +394,7 @@ module tb;
       "prog_fail": test_prog_fail();
       "read_fault": test_read_fault();
       "axi_error": test_axi_error();
+      "parity_buf_retry": test_parity_buf_retry();
       "backpressure": test_backpressure();
       "staging_order": test_staging_order();
       "die_fail": test_die_fail();

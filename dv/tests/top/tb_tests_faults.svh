@@ -135,6 +135,34 @@ task automatic test_axi_error();
   end
 endtask
 
+// Buffer reads of parity members fail now and then and succeed when read
+// again, so every parity page still equals the XOR of its stripe
+task automatic test_parity_buf_retry();
+  int unsigned errors_before;
+  new_world(small_capacity());
+  bring_up();
+  errors_before = u_buf.read_errors;
+  buf_knobs.read_error_ppm = 30_000;
+  $display("tb: buffer reads fail at %0d ppm of bursts while the host writes",
+           buf_knobs.read_error_ppm);
+  for (int unsigned lba = 0; lba < 96; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+  drain();
+  buf_knobs.read_error_ppm = 0;
+  $display("tb: %0d buffer read bursts failed", u_buf.read_errors - errors_before);
+  if (u_buf.read_errors == errors_before) begin
+    report_error("tb: no buffer read failed, so no parity read was retried");
+  end
+  read_all(96);
+  expect_logged(ERR_AXI, "buffer read error");
+  if (u_fw.count_log(ERR_UNPROTECTED) != 0) begin
+    report_error("tb: a stripe was reported unprotected, though every read succeeded on retry");
+  end
+  checkpoint(cfg.capacity);
+endtask
+
 // Reset and start again over the same drive, as after a clean stop
 task automatic bring_up_again_keeping_drive();
   reset_dut();
