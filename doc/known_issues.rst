@@ -147,16 +147,23 @@ Weaknesses
   input wait too.
 - The allocator keeps two closing superblocks per stream. If both wait on
   rewrites while the stream fills a third superblock, the stream stalls
-  until one closes. A staged P2L beat read back with an AXI error is used as
-  it is.
+  until one closes.
+- A failed page whose staged P2L beat cannot be read in four attempts is
+  rewritten but left unmapped, because no LBA is known for its units and
+  the L2P table is indexed by LBA. Its units are not mapped to lost. They
+  stay at the failed page and read correctly only while that page's stripe
+  can be rebuilt, and when GC relocates the superblock it finds them only if
+  the summary copy read the beat. No top-level test covers this case yet
+  (the allocator bench ``alloc_p2lerr`` does).
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Nothing relocates it at once. It waits until GC picks it,
   which flagged superblocks are first for, and until then a second loss in
   that stripe cannot be reconstructed.
-- No top-level test injects buffer errors on the parity path yet. The
-  parity retries and the unprotected report are tested in the parity and
-  allocator unit benches (``parity_errors``, ``parity_proof_random``,
-  ``alloc_unprot``, ``alloc_unprot_parfail``).
+- At the top level only buffer read errors that succeed on retry are
+  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
+  reported unprotected, is tested in the parity and allocator unit benches
+  only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
+  ``alloc_unprot_parfail``).
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
