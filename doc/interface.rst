@@ -220,8 +220,11 @@ Each unit of a read is answered from the newest of these, in this order:
 4. The L2P entry. Unmapped answers loc 3, lost answers loc 4, and a mapped
    entry is read from NAND into the unit's own handle (loc 0). A read that
    fails on NAND (uncorrectable sector, or a die that has been declared
-   failed) is passed to reconstruction. Reconstruction is not part of this
-   build, so such a unit completes with loc 4.
+   failed) is passed to reconstruction, which rebuilds the sector from the
+   other members of its stripe into the unit's own handle (loc 0). When
+   the stripe cannot rebuild it (a second failed or uncorrectable member, a
+   stripe without parity), the unit completes with loc 4. A read never
+   returns wrong data.
 
 A corrected read with a high error count completes normally and flags its
 superblock for refresh.
@@ -438,7 +441,7 @@ Range           Handles              Use
 PARITY_HANDLE   20                   Parity of each slot, four per slot
 PAD_HANDLE      1                    Zeros, written by the block at enable
 SUMMARY_HANDLE  16                   Summary pages, eight per stream
-GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation (GC unit, not in this build)
+GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation, summary pages
 RECON_HANDLE    128                  Reconstruction, 32 for each of four
                                      reconstructions in flight
 =============== ==================== ======================================
