@@ -92,44 +92,49 @@ module mdn_sched
     output err_entry_t err_o
 );
 
-  logic                         hrd_valid;
-  rd_req_t                      hrd;
-  logic                         hrd_pop;
-  logic                         ard_valid;
-  rd_req_t                      ard;
-  logic                         ard_pop;
-  logic                         prog_valid;
-  prog_desc_t                   prog;
-  logic                         prog_pop;
-  logic                         par_valid;
-  prog_desc_t                   par;
-  logic                         par_pop;
-  logic                         erase_valid;
-  erase_req_t                   erase;
-  logic                         erase_pop;
-  logic                         clear_valid;
-  page_addr_t                   clear;
-  logic                         clear_pop;
-  logic       [            1:0] hrd_count;
-  logic       [            1:0] ard_count;
-  logic       [            1:0] prog_count;
-  logic       [            1:0] par_count;
-  logic       [            1:0] erase_count;
-  logic       [            1:0] clear_count;
+  logic                            hrd_valid;
+  rd_req_t                         hrd;
+  logic                            hrd_pop;
+  logic                            ard_valid;
+  rd_req_t                         ard;
+  logic                            ard_pop;
+  logic                            prog_valid;
+  prog_desc_t                      prog;
+  logic                            prog_pop;
+  logic                            par_valid;
+  prog_desc_t                      par;
+  logic                            par_pop;
+  logic                            erase_valid;
+  erase_req_t                      erase;
+  logic                            erase_pop;
+  logic                            clear_valid;
+  page_addr_t                      clear;
+  logic                            clear_pop;
+  logic       [               1:0] hrd_count;
+  logic       [               1:0] ard_count;
+  logic       [               1:0] prog_count;
+  logic       [               1:0] par_count;
+  logic       [               1:0] erase_count;
+  logic       [               1:0] clear_count;
 
-  out_use_t                     b_use;
-  logic       [   ChanIdxW-1:0] b_chan;
-  out_use_t                     c_use;
-  logic       [   ChanIdxW-1:0] c_chan;
-  out_use_t                     space;
-  logic       [NumChannels-1:0] chan_space;
-  logic                         c_valid;
-  out_info_t                    c_info;
-  rd_desc_t                     c_rd_desc;
-  handles_t                     c_rd_handle;
-  prog_desc_t                   c_pg_desc;
-  logic                         core_idle;
-  logic                         out_idle;
+  out_use_t                        b_use;
+  logic       [      ChanIdxW-1:0] b_chan;
+  out_use_t                        c_use;
+  logic       [      ChanIdxW-1:0] c_chan;
+  out_use_t                        space;
+  logic       [   NumChannels-1:0] chan_space;
+  logic                            c_valid;
+  out_info_t                       c_info;
+  rd_desc_t                        c_rd_desc;
+  handles_t                        c_rd_handle;
+  prog_desc_t                      c_pg_desc;
+  logic                            core_idle;
+  logic                            rd_late_free;
+  logic                            hold_push;
+  logic       [SectorsPerPage-1:0] hold_push_mask;
+  logic                            hold_push_failed;
+  logic                            hold_valid;
+  logic                            out_idle;
 
   // ---------------------------------------------------------------------------
   // Input queues
@@ -266,6 +271,11 @@ module mdn_sched
       .c_rd_desc_o        (c_rd_desc),
       .c_rd_handle_o      (c_rd_handle),
       .c_pg_desc_o        (c_pg_desc),
+      .rd_late_free_i     (rd_late_free),
+      .hold_push_i        (hold_push),
+      .hold_push_mask_i   (hold_push_mask),
+      .hold_push_failed_i (hold_push_failed),
+      .hold_valid_o       (hold_valid),
       .die_declare_valid_i(die_declare_valid_i),
       .die_declare_i      (die_declare_i),
       .die_clear_valid_i  (die_clear_valid_i),
@@ -295,6 +305,11 @@ module mdn_sched
       .c_rd_desc_i       (c_rd_desc),
       .c_rd_handle_i     (c_rd_handle),
       .c_pg_desc_i       (c_pg_desc),
+      .hold_valid_i      (hold_valid),
+      .rd_late_free_o    (rd_late_free),
+      .hold_push_o       (hold_push),
+      .hold_push_mask_o  (hold_push_mask),
+      .hold_push_failed_o(hold_push_failed),
       .host_cpl_valid_o  (host_cpl_valid_o),
       .host_cpl_ready_i  (host_cpl_ready_i),
       .host_cpl_o        (host_cpl_o),

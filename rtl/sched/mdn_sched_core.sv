@@ -51,6 +51,13 @@ module mdn_sched_core
     output handles_t   c_rd_handle_o,
     output prog_desc_t c_pg_desc_o,
 
+    // Reads the output stage frees or holds for reconstruction
+    input  logic                      rd_late_free_i,
+    input  logic                      hold_push_i,
+    input  logic [SectorsPerPage-1:0] hold_push_mask_i,
+    input  logic                      hold_push_failed_i,
+    output logic                      hold_valid_o,
+
     // Die failure control and status
     input  logic               die_declare_valid_i,
     input  logic [   DieW-1:0] die_declare_i,
@@ -67,70 +74,75 @@ module mdn_sched_core
   // State
   // ---------------------------------------------------------------------------
 
-  logic       [      NumDies-1:0]                    busy_q;
-  logic       [      NumDies-1:0]                    failed_q;
-  logic       [      NumDies-1:0]                    excl_q;
-  logic       [      NumDies-1:0]                    rd_nonempty_q;
-  logic       [      NumDies-1:0]                    pg_nonempty_q;
-  logic       [      NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
-  logic       [      NumDies-1:0]                    state_init_q;
+  logic       [       NumDies-1:0]                    busy_q;
+  logic       [       NumDies-1:0]                    failed_q;
+  logic       [       NumDies-1:0]                    excl_q;
+  logic       [       NumDies-1:0]                    rd_nonempty_q;
+  logic       [       NumDies-1:0]                    pg_nonempty_q;
+  logic       [       NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
+  logic       [       NumDies-1:0]                    state_init_q;
 
   // Pool state
-  logic                                              rd_free_valid;
-  logic       [ ReadPoolIdxW-1:0]                    rd_free_idx;
-  logic       [   ReadPoolIdxW:0]                    rd_count;
-  logic       [   ReadPoolIdxW:0]                    rd_addr_count;
-  logic                                              pg_free_valid;
-  logic       [ ProgPoolIdxW-1:0]                    pg_free_idx;
-  logic       [   ProgPoolIdxW:0]                    pg_np_count;
-  logic       [   ProgPoolIdxW:0]                    pg_er_count;
-  logic       [ProgPoolDepth-1:0]                    pg_used;
-  logic       [ProgPoolDepth-1:0]                    pg_parity;
-  logic       [ProgPoolDepth-1:0]                    pg_erase;
-  logic       [ProgPoolDepth-1:0]                    pg_data;
-  logic       [ProgPoolDepth-1:0]                    pg_live;
-  logic       [ProgPoolDepth-1:0]                    pg_await;
-  logic       [ ReadPoolIdxW-1:0]                    rd_next;
-  logic       [ ProgPoolIdxW-1:0]                    pg_next;
-  logic                                              rw_hit;
-  logic       [ ProgPoolIdxW-1:0]                    rw_pool;
-  logic                                              rw_ref;
-  logic                                              rw_room;
-  logic                                              rw_clear_hit;
-  logic       [ ProgPoolIdxW-1:0]                    rw_clear_idx;
-  logic                                              rw_ref_other;
-  logic                                              park_pick_valid;
-  logic       [ ReadPoolIdxW-1:0]                    park_pick_rd;
-  logic       [      DieIdxW-1:0]                    park_pick_die;
-  logic       [       ParkIdxW:0]                    park_free_count;
-  logic                                              park_pop;
+  logic                                               rd_free_valid;
+  logic       [  ReadPoolIdxW-1:0]                    rd_free_idx;
+  logic       [    ReadPoolIdxW:0]                    rd_count;
+  logic       [    ReadPoolIdxW:0]                    rd_addr_count;
+  logic                                               pg_free_valid;
+  logic       [  ProgPoolIdxW-1:0]                    pg_free_idx;
+  logic       [    ProgPoolIdxW:0]                    pg_np_count;
+  logic       [    ProgPoolIdxW:0]                    pg_er_count;
+  logic       [ ProgPoolDepth-1:0]                    pg_used;
+  logic       [ ProgPoolDepth-1:0]                    pg_parity;
+  logic       [ ProgPoolDepth-1:0]                    pg_erase;
+  logic       [ ProgPoolDepth-1:0]                    pg_data;
+  logic       [ ProgPoolDepth-1:0]                    pg_live;
+  logic       [ ProgPoolDepth-1:0]                    pg_await;
+  logic       [  ReadPoolIdxW-1:0]                    rd_next;
+  logic       [  ProgPoolIdxW-1:0]                    pg_next;
+  logic                                               rw_hit;
+  logic       [  ProgPoolIdxW-1:0]                    rw_pool;
+  logic                                               rw_ref;
+  logic                                               rw_room;
+  logic                                               rw_clear_hit;
+  logic       [  ProgPoolIdxW-1:0]                    rw_clear_idx;
+  logic                                               rw_ref_other;
+  logic                                               park_pick_valid;
+  logic       [  ReadPoolIdxW-1:0]                    park_pick_rd;
+  logic       [       DieIdxW-1:0]                    park_pick_die;
+  logic       [        ParkIdxW:0]                    park_free_count;
+  logic                                               park_pop;
+  logic                                               hold_valid;
+  logic       [  ReadPoolIdxW-1:0]                    hold_rd;
+  logic       [SectorsPerPage-1:0]                    hold_mask;
+  logic                                               hold_failed;
+  logic                                               hold_pop;
 
-  logic                                              active_q;
-  logic                                              b_valid_q;
-  op_t                                               b_q;
-  logic                                              c_valid_q;
-  out_info_t                                         c_info_q;
-  logic                                              c_rewrite_q;
-  logic       [ ProgPoolIdxW-1:0]                    c_rewrite_idx_q;
-  prog_desc_t                                        c_rewrite_desc_q;
+  logic                                               active_q;
+  logic                                               b_valid_q;
+  op_t                                                b_q;
+  logic                                               c_valid_q;
+  out_info_t                                          c_info_q;
+  logic                                               c_rewrite_q;
+  logic       [  ProgPoolIdxW-1:0]                    c_rewrite_idx_q;
+  prog_desc_t                                         c_rewrite_desc_q;
 
-  logic                                              wr_valid_q;
-  logic       [      DieIdxW-1:0]                    wr_die_q;
-  die_state_t                                        wr_state_q;
-  rec_addr_t                                         wr_rec_q;
-  logic       [              7:0]                    fail_count_q;
-  logic       [         DieW-1:0]                    die_sel_q;
-  logic                                              sample_b_q;
-  logic                                              sample_valid;
+  logic                                               wr_valid_q;
+  logic       [       DieIdxW-1:0]                    wr_die_q;
+  die_state_t                                         wr_state_q;
+  rec_addr_t                                          wr_rec_q;
+  logic       [               7:0]                    fail_count_q;
+  logic       [          DieW-1:0]                    die_sel_q;
+  logic                                               sample_b_q;
+  logic                                               sample_valid;
 
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
 
-  op_t                                               a_op;
-  logic                                              a_valid;
-  logic                                              take_cpl;
-  logic                                              take_dispatch;
+  op_t                                                a_op;
+  logic                                               a_valid;
+  logic                                               take_cpl;
+  logic                                               take_dispatch;
 
   // Read the failure count of a newly selected die
   assign sample_valid = (die_sel_i != die_sel_q) && (32'(die_sel_i) < NumDies);
@@ -179,6 +191,11 @@ module mdn_sched_core
       .park_pick_rd_i   (park_pick_rd),
       .park_pick_die_i  (park_pick_die),
       .park_free_count_i(park_free_count),
+      .rd_count_i       (rd_count),
+      .hold_valid_i     (hold_valid),
+      .hold_rd_i        (hold_rd),
+      .hold_mask_i      (hold_mask),
+      .hold_failed_i    (hold_failed),
       .space_i          (space_i),
       .chan_space_i     (chan_space_i),
       .sample_valid_i   (sample_valid),
@@ -187,7 +204,8 @@ module mdn_sched_core
       .a_op_o           (a_op),
       .take_cpl_o       (take_cpl),
       .take_dispatch_o  (take_dispatch),
-      .park_pop_o       (park_pop)
+      .park_pop_o       (park_pop),
+      .hold_pop_o       (hold_pop)
   );
 
   // ---------------------------------------------------------------------------
@@ -246,6 +264,7 @@ module mdn_sched_core
     rd_desc_wdata = '0;
     rd_desc_wdata.src = a_op.rd.src;
     rd_desc_wdata.ctx = a_op.rd.ctx;
+    rd_desc_wdata.die = a_op.rd.addr.die;
     rd_desc_wdata.block = a_op.rd.addr.block;
     rd_desc_wdata.page = a_op.rd.addr.page;
     rd_desc_wdata.sector_mask = a_op.rd.sector_mask;
@@ -507,6 +526,8 @@ module mdn_sched_core
       .rd_alloc_addr_i   (ard_pop_o),
       .rd_free_i         (rd_free_b),
       .rd_free_idx_i     (rd_free_b_idx),
+      .rd_late_free_i    (rd_late_free_i),
+      .rd_late_free_idx_i(c_info_q.rd_idx),
       .rd_free_valid_o   (rd_free_valid),
       .rd_free_idx_o     (rd_free_idx),
       .rd_count_o        (rd_count),
@@ -571,7 +592,16 @@ module mdn_sched_core
       .park_pick_valid_o (park_pick_valid),
       .park_pick_rd_o    (park_pick_rd),
       .park_pick_die_o   (park_pick_die),
-      .park_free_count_o (park_free_count)
+      .park_free_count_o (park_free_count),
+      .hold_push_i       (hold_push_i),
+      .hold_push_rd_i    (c_info_q.rd_idx),
+      .hold_push_mask_i  (hold_push_mask_i),
+      .hold_push_failed_i(hold_push_failed_i),
+      .hold_pop_i        (hold_pop),
+      .hold_valid_o      (hold_valid),
+      .hold_rd_o         (hold_rd),
+      .hold_mask_o       (hold_mask),
+      .hold_failed_o     (hold_failed)
   );
 
   // Pipeline registers
@@ -625,7 +655,8 @@ module mdn_sched_core
     if (c_valid_q) begin
       c_use_o.host = (c_info_q.kind == OUT_FORWARD) || (c_info_q.kind == OUT_RD_DONE);
       c_use_o.addr = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN);
-      c_use_o.recon = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN);
+      c_use_o.recon = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN)
+          || (c_info_q.kind == OUT_RECON);
       c_use_o.prog = (c_info_q.kind == OUT_PG_DONE) || (c_info_q.kind == OUT_PG_DRAIN);
       c_use_o.erase = (c_info_q.kind == OUT_ER_DONE) || (c_info_q.kind == OUT_ER_DRAIN);
       c_use_o.refresh = (c_info_q.kind == OUT_RD_DONE);
@@ -634,6 +665,7 @@ module mdn_sched_core
     end
   end
 
+  assign hold_valid_o = hold_valid;
   assign c_valid_o = c_valid_q;
   assign c_info_o = c_info_q;
   assign c_rd_desc_o = rd_desc_rdata;

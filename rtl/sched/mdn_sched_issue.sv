@@ -57,6 +57,13 @@ module mdn_sched_issue
     input logic [ReadPoolIdxW-1:0] park_pick_rd_i,
     input logic [     DieIdxW-1:0] park_pick_die_i,
     input logic [      ParkIdxW:0] park_free_count_i,
+    input logic [  ReadPoolIdxW:0] rd_count_i,
+
+    // Head of the reads held for reconstruction
+    input logic                      hold_valid_i,
+    input logic [  ReadPoolIdxW-1:0] hold_rd_i,
+    input logic [SectorsPerPage-1:0] hold_mask_i,
+    input logic                      hold_failed_i,
 
     // Output queue room
     input out_use_t                   space_i,
@@ -71,13 +78,25 @@ module mdn_sched_issue
     output op_t  a_op_o,
     output logic take_cpl_o,
     output logic take_dispatch_o,
-    output logic park_pop_o
+    output logic park_pop_o,
+    output logic hold_pop_o
 );
 
   localparam out_use_t CplUse = '{
       host: 1'b1,
       addr: 1'b1,
       recon: 1'b1,
+      prog: 1'b1,
+      erase: 1'b1,
+      refresh: 1'b1,
+      chan: 1'b0
+  };
+  // A completion reserves a reconstruction slot but never waits for one,
+  // because a read that finds the queue full is held instead
+  localparam out_use_t CplNeed = '{
+      host: 1'b1,
+      addr: 1'b1,
+      recon: 1'b0,
       prog: 1'b1,
       erase: 1'b1,
       refresh: 1'b1,
@@ -101,6 +120,15 @@ module mdn_sched_issue
       refresh: 1'b0,
       chan: 1'b0
   };
+  localparam out_use_t ReconUse = '{
+      host: 1'b0,
+      addr: 1'b0,
+      recon: 1'b1,
+      prog: 1'b0,
+      erase: 1'b0,
+      refresh: 1'b0,
+      chan: 1'b0
+  };
   localparam out_use_t ChanUse = '{
       host: 1'b0,
       addr: 1'b0,
@@ -119,6 +147,7 @@ module mdn_sched_issue
   logic      [ChanIdxW-1:0]                    cpl_pick_chan;
   logic      [ NumDies-1:0]                    die_ready;
   logic                                        drain_space;
+  logic                                        host_room;
   logic                                        cpl_way_ok;
   logic      [ DieIdxW-1:0]                    cpl_die;
   logic                                        b_parks;
@@ -134,7 +163,11 @@ module mdn_sched_issue
   logic      [ DieSpan-1:0]                    failed_span;
   logic      [ DieSpan-1:0][RecordsPerDie-1:0] rec_valid_span;
 
-  assign drain_space = space_i.addr && space_i.recon && space_i.prog && space_i.erase;
+  assign drain_space = space_i.addr && space_i.prog && space_i.erase;
+
+  // Keep room for address reads while reads wait for reconstruction
+  assign host_room = rd_free_valid_i
+      && (!hold_valid_i || (rd_count_i < (ReadPoolIdxW + 1)'(HeldHostLimit)));
 
   // Dies with work that are neither busy nor blocked by their output queue
   always_comb begin
@@ -194,6 +227,7 @@ module mdn_sched_issue
     take_cpl_o = 1'b0;
     take_dispatch_o = 1'b0;
     park_pop_o = 1'b0;
+    hold_pop_o = 1'b0;
     hrd_pop_o = 1'b0;
     ard_pop_o = 1'b0;
     prog_pop_o = 1'b0;
@@ -219,7 +253,7 @@ module mdn_sched_issue
       a_op_o.chan = cpl_pick_chan;
       a_op_o.way  = cpl_pick.way;
       a_op_o.die  = cpl_die;
-    end else if (cpl_pick_valid && ((space_i & CplUse) == CplUse)) begin
+    end else if (cpl_pick_valid && ((space_i & CplNeed) == CplNeed)) begin
       a_valid_o = 1'b1;
       take_cpl_o = 1'b1;
       a_op_o.op = OP_COMPLETE;
@@ -249,6 +283,14 @@ module mdn_sched_issue
       a_op_o.op = OP_REQUEUE;
       a_op_o.die = park_pick_die_i;
       a_op_o.rd_idx = park_pick_rd_i;
+    end else if (hold_valid_i && space_i.recon) begin
+      a_valid_o = 1'b1;
+      hold_pop_o = 1'b1;
+      a_op_o.op = OP_RECON;
+      a_op_o.rd_idx = hold_rd_i;
+      a_op_o.uncorr_mask = hold_mask_i;
+      a_op_o.drain = hold_failed_i;
+      a_op_o.use_out = ReconUse;
     end else if (par_valid_i && pg_free_valid_i && par_room) begin
       a_valid_o = 1'b1;
       par_pop_o = 1'b1;
@@ -256,7 +298,7 @@ module mdn_sched_issue
       a_op_o.die = DieIdxW'(par_i.addr.die);
       a_op_o.pg_idx = pg_free_idx_i;
       a_op_o.prog = par_i;
-    end else if (hrd_valid_i && rd_free_valid_i && space_i.host) begin
+    end else if (hrd_valid_i && host_room && space_i.host) begin
       a_valid_o = 1'b1;
       hrd_pop_o = 1'b1;
       a_op_o.op = OP_HOST_RD;
@@ -306,8 +348,8 @@ module mdn_sched_issue
   `MDN_ASSERT(mdn_sched_issue_die_in_range,
               a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
   `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, prog_pop_o, par_pop_o,
-                                                 erase_pop_o, clear_pop_o, park_pop_o, take_cpl_o,
-                                                 take_dispatch_o}))
+                                                 erase_pop_o, clear_pop_o, park_pop_o, hold_pop_o,
+                                                 take_cpl_o, take_dispatch_o}))
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
 
 endmodule

@@ -24,6 +24,13 @@ module mdn_sched_out
     input handles_t   c_rd_handle_i,
     input prog_desc_t c_pg_desc_i,
 
+    // Reads freed here or held until the reconstruction queue has room
+    input  logic                      hold_valid_i,
+    output logic                      rd_late_free_o,
+    output logic                      hold_push_o,
+    output logic [SectorsPerPage-1:0] hold_push_mask_o,
+    output logic                      hold_push_failed_o,
+
     // Ports
     output logic                         host_cpl_valid_o,
     input  logic                         host_cpl_ready_i,
@@ -145,10 +152,24 @@ module mdn_sched_out
   logic       [SectorsPerPage-1:0] bad_mask;
   logic                            status_ok;
   page_addr_t                      rd_page;
+  logic                            rd_end;
+  logic                            recon_need;
+  logic                            recon_direct;
 
-  assign rd_mask   = c_rd_desc_i.sector_mask;
+  assign rd_mask = c_rd_desc_i.sector_mask;
   assign status_ok = (c_info_i.status == CST_OK) || (c_info_i.status == CST_CORR_HIGH);
-  assign rd_page   = '{die: c_info_i.die, block: c_rd_desc_i.block, page: c_rd_desc_i.page};
+  assign rd_page = '{die: c_info_i.die, block: c_rd_desc_i.block, page: c_rd_desc_i.page};
+
+  // Send failed sectors straight to the queue only behind every held read, so
+  // that no held read waits forever
+  assign rd_end = c_valid_i && (c_info_i.kind == OUT_RD_DONE || c_info_i.kind == OUT_RD_DRAIN);
+  assign recon_need = rd_end && (bad_mask != '0) && (c_rd_desc_i.src != RSRC_RECON);
+  assign recon_direct = recon_need && !hold_valid_i && recon_push_ready;
+
+  assign hold_push_o = recon_need && !recon_direct;
+  assign hold_push_mask_o = bad_mask;
+  assign hold_push_failed_o = (c_info_i.kind == OUT_RD_DRAIN);
+  assign rd_late_free_o = rd_end && c_info_i.rd_late_free && !hold_push_o;
 
   always_comb begin
     unique case (c_info_i.status)
@@ -194,7 +215,7 @@ module mdn_sched_out
     addr_data.uncorr_mask = bad_mask;
     recon_data.src = c_rd_desc_i.src;
     recon_data.ctx = c_rd_desc_i.ctx;
-    recon_data.die = c_info_i.die;
+    recon_data.die = c_rd_desc_i.die;
     recon_data.block = c_rd_desc_i.block;
     recon_data.page = c_rd_desc_i.page;
     recon_data.mask = bad_mask;
@@ -248,7 +269,7 @@ module mdn_sched_out
         OUT_RD_DONE, OUT_RD_DRAIN: begin
           if (bad_mask != '0) begin
             // Failed sectors go to reconstruction, except the reconstruction's own reads
-            recon_push = (c_rd_desc_i.src != RSRC_RECON);
+            recon_push = recon_direct;
             addr_push = (c_rd_desc_i.src != RSRC_HOST);
             err_primary = (c_info_i.kind == OUT_RD_DONE);
             err_primary_data = '{src: ERR_SRC_SCHED, code: ERR_UNCORR, info: 32'(rd_page)};
@@ -258,6 +279,12 @@ module mdn_sched_out
             refresh_push = (c_info_i.status == CST_CORR_HIGH);
             refresh_data = '{sb: c_rd_desc_i.block, flag: SF_REFRESH};
           end
+        end
+
+        OUT_RECON: begin
+          recon_push = 1'b1;
+          recon_data.mask = c_info_i.uncorr_mask;
+          recon_data.die_failed = c_info_i.recon_failed;
         end
 
         OUT_PG_DONE: begin
@@ -526,7 +553,7 @@ module mdn_sched_out
   );
 
   logic unused_out;
-  assign unused_out = ^{c_rd_desc_i.spare, err_count};
+  assign unused_out = ^{c_rd_desc_i.spare, c_info_i.rd_idx, err_count};
 
   assign idle_o = !host_cpl_valid_o && !addr_cpl_valid_o && !prog_cpl_valid_o
       && !erase_cpl_valid_o && !refresh_valid_o && !recon_head_valid && (chan_cmd_valid_o == '0);
@@ -542,6 +569,8 @@ module mdn_sched_out
   `MDN_ASSERT(mdn_sched_out_refresh_room, refresh_push |-> refresh_push_ready)
   `MDN_ASSERT(mdn_sched_out_recon_room, recon_push |-> recon_push_ready)
   `MDN_ASSERT(mdn_sched_out_recon_mask, recon_push |-> recon_data.mask != '0)
+  `MDN_ASSERT(mdn_sched_out_hold_mask, hold_push_o |-> hold_push_mask_o != '0)
+  `MDN_ASSERT(mdn_sched_out_hold_kept, hold_push_o |-> c_info_i.rd_late_free)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_recon, recon_valid_o, recon_ready_i, recon_o)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_host, host_cpl_valid_o, host_cpl_ready_i, host_cpl_o)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_addr, addr_cpl_valid_o, addr_cpl_ready_i, addr_cpl_o)

@@ -15,6 +15,9 @@ package mdn_sched_pkg;
   // Parked address reads and output queue depths
   localparam int unsigned ParkDepth = 4;
   localparam int unsigned ParkIdxW = $clog2(ParkDepth);
+
+  // Read pool entries a host read may leave in use while reads wait for reconstruction
+  localparam int unsigned HeldHostLimit = ReadPoolDepth - ReadPoolAddrLimit;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
   localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;
@@ -43,12 +46,13 @@ package mdn_sched_pkg;
 
   // Read descriptor word, handles are kept in a second array
   typedef struct packed {
-    rd_src_e                                            src;
-    logic [RdCtxW-1:0]                                  ctx;
-    logic [BlockW-1:0]                                  block;
-    logic [PageW-1:0]                                   page;
-    logic [SectorsPerPage-1:0]                          sector_mask;
-    logic [64-2-RdCtxW-BlockW-PageW-SectorsPerPage-1:0] spare;
+    rd_src_e                                                 src;
+    logic [RdCtxW-1:0]                                       ctx;
+    logic [DieW-1:0]                                         die;
+    logic [BlockW-1:0]                                       block;
+    logic [PageW-1:0]                                        page;
+    logic [SectorsPerPage-1:0]                               sector_mask;
+    logic [64-2-RdCtxW-DieW-BlockW-PageW-SectorsPerPage-1:0] spare;
   } rd_desc_t;
 
   typedef logic [SectorsPerPage-1:0][HandleW-1:0] handles_t;
@@ -69,7 +73,8 @@ package mdn_sched_pkg;
     OP_PROGRAM    = 4'd9,
     OP_REWRITE    = 4'd10,
     OP_ERASE      = 4'd11,
-    OP_SAMPLE     = 4'd12
+    OP_SAMPLE     = 4'd12,
+    OP_RECON      = 4'd13
   } sched_op_e;
 
   // What the output stage does with the descriptor it reads
@@ -86,7 +91,8 @@ package mdn_sched_pkg;
     OUT_REWRITE  = 4'd9,
     OUT_SPURIOUS = 4'd10,
     OUT_CHAN_ER  = 4'd11,
-    OUT_ER_DRAIN = 4'd12
+    OUT_ER_DRAIN = 4'd12,
+    OUT_RECON    = 4'd13
   } out_kind_e;
 
   // Operation leaving the state stage for the output stage
@@ -101,6 +107,9 @@ package mdn_sched_pkg;
     logic [RdCtxW-1:0]         fwd_ctx;
     logic                      die_fail_evt;
     logic                      rewrite_full;
+    logic [ReadPoolIdxW-1:0]   rd_idx;
+    logic                      rd_late_free;
+    logic                      recon_failed;
   } out_info_t;
 
   // Output queues an operation may push

@@ -14,6 +14,8 @@ module mdn_sched_pools
     input  logic                    rd_alloc_addr_i,
     input  logic                    rd_free_i,
     input  logic [ReadPoolIdxW-1:0] rd_free_idx_i,
+    input  logic                    rd_late_free_i,
+    input  logic [ReadPoolIdxW-1:0] rd_late_free_idx_i,
     output logic                    rd_free_valid_o,
     output logic [ReadPoolIdxW-1:0] rd_free_idx_o,
     output logic [  ReadPoolIdxW:0] rd_count_o,
@@ -86,7 +88,18 @@ module mdn_sched_pools
     output logic                    park_pick_valid_o,
     output logic [ReadPoolIdxW-1:0] park_pick_rd_o,
     output logic [     DieIdxW-1:0] park_pick_die_o,
-    output logic [      ParkIdxW:0] park_free_count_o
+    output logic [      ParkIdxW:0] park_free_count_o,
+
+    // Reads held for reconstruction
+    input  logic                      hold_push_i,
+    input  logic [  ReadPoolIdxW-1:0] hold_push_rd_i,
+    input  logic [SectorsPerPage-1:0] hold_push_mask_i,
+    input  logic                      hold_push_failed_i,
+    input  logic                      hold_pop_i,
+    output logic                      hold_valid_o,
+    output logic [  ReadPoolIdxW-1:0] hold_rd_o,
+    output logic [SectorsPerPage-1:0] hold_mask_o,
+    output logic                      hold_failed_o
 );
 
   localparam int unsigned RdCountW = ReadPoolIdxW + 1;
@@ -121,6 +134,17 @@ module mdn_sched_pools
   logic       [ ProgPoolIdxW-1:0] park_wait_q     [    ParkDepth];
   logic       [     ParkIdxW-1:0] park_pick;
   logic       [     ParkIdxW-1:0] park_slot;
+
+  typedef struct packed {
+    logic [SectorsPerPage-1:0] mask;
+    logic                      failed;
+  } hold_mark_t;
+
+  logic       [    RdCountW-1:0] hold_count_q;
+  logic       [ReadPoolIdxW-1:0] hold_head_q;
+  logic       [ReadPoolIdxW-1:0] hold_tail_q;
+  hold_mark_t                    hold_mark_q  [ReadPoolDepth];
+  logic                          hold_last;
 
   // ---------------------------------------------------------------------------
   // Lookups
@@ -212,6 +236,12 @@ module mdn_sched_pools
     end
   end
 
+  assign hold_valid_o = (hold_count_q != '0);
+  assign hold_rd_o = hold_head_q;
+  assign hold_mask_o = hold_mark_q[hold_head_q].mask;
+  assign hold_failed_o = hold_mark_q[hold_head_q].failed;
+  assign hold_last = (hold_count_q == RdCountW'(1));
+
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
   assign rd_next_o = rd_next_q[rd_next_query_i];
@@ -246,16 +276,52 @@ module mdn_sched_pools
       if (rd_free_i) begin
         rd_used_q[rd_free_idx_i] <= 1'b0;
       end
-      rd_count_q <= rd_count_q + RdCountW'(rd_alloc_i) - RdCountW'(rd_free_i);
+      if (rd_late_free_i) begin
+        rd_used_q[rd_late_free_idx_i] <= 1'b0;
+      end
+      // Drop a held address read from the address-read count, because the
+      // reconstruction reads it waits for need that room
+      if (hold_push_i) begin
+        rd_is_addr_q[hold_push_rd_i] <= 1'b0;
+      end
+      rd_count_q <= rd_count_q + RdCountW'(rd_alloc_i) - RdCountW'(rd_free_i)
+          - RdCountW'(rd_late_free_i);
       rd_addr_count_q <= rd_addr_count_q + RdCountW'(rd_alloc_i && rd_alloc_addr_i)
-          - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i]);
+          - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i])
+          - RdCountW'(rd_late_free_i && rd_is_addr_q[rd_late_free_idx_i])
+          - RdCountW'(hold_push_i && rd_is_addr_q[hold_push_rd_i]);
     end
   end
 
-  // Queue links are only read behind a valid head, so they need no reset
+  // Held reads, linked through the read queue links of their own entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+      hold_head_q  <= '0;
+      hold_tail_q  <= '0;
+    end else begin
+      hold_count_q <= hold_count_q + RdCountW'(hold_push_i) - RdCountW'(hold_pop_i);
+      if (hold_push_i) begin
+        hold_tail_q <= hold_push_rd_i;
+      end
+      if (hold_push_i && (!hold_valid_o || (hold_pop_i && hold_last))) begin
+        hold_head_q <= hold_push_rd_i;
+      end else if (hold_pop_i) begin
+        hold_head_q <= rd_next_q[hold_head_q];
+      end
+    end
+  end
+
+  // Queue links and marks are only read behind a valid head, so they need no reset
   always_ff @(posedge clk_i) begin
     if (rd_next_we_i) begin
       rd_next_q[rd_next_addr_i] <= rd_next_data_i;
+    end
+    if (hold_push_i && hold_valid_o && !(hold_pop_i && hold_last)) begin
+      rd_next_q[hold_tail_q] <= hold_push_rd_i;
+    end
+    if (hold_push_i) begin
+      hold_mark_q[hold_push_rd_i] <= '{mask: hold_push_mask_i, failed: hold_push_failed_i};
     end
     if (pg_next_we_i) begin
       pg_next_q[pg_next_addr_i] <= pg_next_data_i;
@@ -368,6 +434,15 @@ module mdn_sched_pools
   `MDN_ASSERT(mdn_sched_pools_rw_push_room, rw_push_i |-> rw_room_o)
   `MDN_ASSERT(mdn_sched_pools_park_push_room, park_push_i |-> park_free_count_o != '0)
   `MDN_ASSERT(mdn_sched_pools_park_pop_ready, park_pop_i |-> park_pick_valid_o)
+  `MDN_ASSERT(
+      mdn_sched_pools_rd_late_free_used,
+      rd_late_free_i |-> rd_used_q[rd_late_free_idx_i] && !(rd_free_i && rd_free_idx_i == rd_late_free_idx_i))
+  `MDN_ASSERT(mdn_sched_pools_hold_push_used, hold_push_i |-> rd_used_q[hold_push_rd_i])
+  `MDN_ASSERT(mdn_sched_pools_hold_pop_valid, hold_pop_i |-> hold_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_hold_count, 32'(hold_count_q) <= 32'(rd_count_q))
+  `MDN_ASSERT(mdn_sched_pools_link_ports,
+              rd_next_we_i && hold_push_i && hold_valid_o |-> rd_next_addr_i != hold_tail_q)
+  `MDN_COVER(mdn_sched_pools_cover_hold_many, 32'(hold_count_q) > 16)
   `MDN_COVER(mdn_sched_pools_cover_rw_full, rw_valid_q == '1)
   `MDN_COVER(mdn_sched_pools_cover_park_full, park_valid_q == '1)
 

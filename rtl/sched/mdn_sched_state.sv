@@ -118,6 +118,7 @@ module mdn_sched_state
   logic       [   FailCountW-1:0] fail_next;
   logic                           failure;
   logic                           threshold_hit;
+  logic                           read_failed;
 
   die_state_t                     state_wdata;
   rec_addr_t                      rec_wdata;
@@ -201,6 +202,7 @@ module mdn_sched_state
   assign fail_next = failure ? ((st.fail_count == '1) ? st.fail_count : st.fail_count + 1'b1) : '0;
   assign threshold_hit = failure && (fail_threshold_i != '0)
       && (fail_next >= fail_threshold_i) && !b_failed_i;
+  assign read_failed = (b_i.status != CST_OK) && (b_i.status != CST_CORR_HIGH);
   assign burst_next = (st.burst == '1) ? st.burst : st.burst + 1'b1;
 
   // Pool entry the state stage works on
@@ -263,6 +265,7 @@ module mdn_sched_state
     c_info_d.uncorr_mask = b_i.uncorr_mask;
     c_info_d.fwd_sector = sector_of(b_i.rd.sector_mask);
     c_info_d.fwd_ctx = b_i.rd.ctx;
+    c_info_d.rd_idx = b_rd_idx;
 
     if (b_valid_i) begin
       unique case (b_i.op)
@@ -394,7 +397,8 @@ module mdn_sched_state
             state_wdata.out_prog = 1'b0;
             state_wdata.out_idx = st.rd_head;
             if (b_i.drain) begin
-              rd_free_b = 1'b1;
+              // The output stage frees the entry or holds it for reconstruction
+              c_info_d.rd_late_free = 1'b1;
               c_info_d.kind = OUT_RD_DRAIN;
             end else begin
               c_info_d.kind = OUT_CHAN_RD;
@@ -430,9 +434,18 @@ module mdn_sched_state
             end
           end else begin
             rd_desc_re = 1'b1;
-            rd_free_b = 1'b1;
+            rd_free_b = !read_failed;
+            c_info_d.rd_late_free = read_failed;
             c_info_d.kind = OUT_RD_DONE;
           end
+        end
+
+        OP_RECON: begin
+          rd_desc_re = 1'b1;
+          rd_free_b = 1'b1;
+          c_valid_d = 1'b1;
+          c_info_d.kind = OUT_RECON;
+          c_info_d.recon_failed = b_i.drain;
         end
 
         OP_SPURIOUS: begin

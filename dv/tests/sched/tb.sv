@@ -279,6 +279,9 @@ module tb;
   int                 n_die_fail;
   int                 n_err;
   int                 n_done;
+  int                 n_recon_rd_cpl;
+  int                 n_ok_cpl;
+  bit                 recon_hold;
   int                 in_dut;
   int                 spurious_ch = -1;
   int                 spurious_way;
@@ -870,6 +873,7 @@ module tb;
       return;
     end
     if (c.status != exp_host[id].status) fail($sformatf("host read %0d status %0d", id, c.status));
+    if (c.status == RD_OK) n_ok_cpl++;
     exp_host.delete(id);
     finish_output(id);
   endfunction
@@ -896,6 +900,8 @@ module tb;
            exp_addr[id].mask
            ));
     end
+    if (c.src == RSRC_RECON) n_recon_rd_cpl++;
+    else if (c.status == RD_OK) n_ok_cpl++;
     exp_addr.delete(id);
     finish_output(id);
   endfunction
@@ -1247,7 +1253,7 @@ module tb;
     end
     host_cpl_ready <= rnd(0, 99) >= bp_out;
     addr_cpl_ready <= rnd(0, 99) >= bp_out;
-    recon_ready <= rnd(0, 99) >= bp_out;
+    recon_ready <= !recon_hold && (rnd(0, 99) >= bp_out);
     prog_cpl_ready <= rnd(0, 99) >= bp_out;
     erase_cpl_ready <= rnd(0, 99) >= bp_out;
     refresh_ready <= rnd(0, 99) >= bp_out;
@@ -1336,6 +1342,24 @@ module tb;
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
+
+  // A read whose only open output is a reconstruction request, or a queued
+  // host read of a failed die, which has no other output
+  function automatic bit waits_for_recon(int id);
+    req_t r = req[id];
+    if (r.kind != K_HOST && r.kind != K_ADDR) return 0;
+    if (r.src == RSRC_RECON) return 0;
+    if (r.state == S_CHAN_DONE) return !exp_host.exists(id) && !exp_addr.exists(id);
+    return r.state == S_QUEUED && r.kind == K_HOST && m_failed[r.die];
+  endfunction
+
+  function automatic int recon_waiting();
+    int count = 0;
+    foreach (req[id]) begin
+      if (req[id].state != S_DONE && req[id].state != S_LOST && waits_for_recon(id)) count++;
+    end
+    return count;
+  endfunction
 
   function automatic int open_requests();
     int count = 0;
@@ -1741,6 +1765,86 @@ module tb;
     end
   endtask
 
+  // Hold recon_ready low while uncorrectable reads, drains of a failed die and
+  // reconstruction reads arrive. Everything but the reconstruction requests
+  // must still finish, and each request must come out once after the release.
+  task automatic recon_held(int failed_die);
+    int start;
+    int recon_start;
+    int ok_start;
+    int die;
+    int block;
+    int page;
+    $display("[%0d] reconstruction port held, die %0d failed", cycle, failed_die);
+    recon_hold = 1;
+    p_uncorr = 40;
+    p_corr = 5;
+    p_pfail = 0;
+    p_efail = 0;
+    lat_min = 5;
+    lat_max = 60;
+
+    // Fill the reconstruction queue with failed sectors of live dies
+    for (int i = 0; i < 24; i++) begin
+      pick_read_addr(die, block, page);
+      if (m_failed[die]) die = (failed_die + 1) % NumDies;
+      void'(add_host(die, block, page, rnd(0, 3)));
+      if (i % 3 == 0) begin
+        pick_read_addr(die, block, page);
+        void'(add_addr(die, block, page, RSRC_GC, 4'(rnd(1, 15))));
+      end
+    end
+    wait_cycles(600);
+    $display("[%0d] %0d reads wait for reconstruction", cycle, recon_waiting());
+    if (recon_waiting() <= 2) fail("reconstruction queue not filled before the drains");
+
+    // Drain reads of a newly failed die behind the full queue
+    pulse_declare(failed_die);
+    for (int i = 0; i < 12; i++) begin
+      block = rnd(0, NumBlocks - 1);
+      page  = rnd(0, PagesPerBlock - 1);
+      void'(add_host(failed_die, block, page, rnd(0, 3)));
+      if (i % 2 == 0) void'(add_addr(failed_die, block, page, RSRC_REBUILD, 4'(rnd(1, 15))));
+    end
+
+    // Reconstruction reads, good reads and programs must still complete
+    recon_start = n_recon_rd_cpl;
+    ok_start = n_ok_cpl;
+    for (int i = 0; i < 40; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_addr(die, block, page, RSRC_RECON, 4'(rnd(1, 15))));
+      pick_read_addr(die, block, page);
+      if (!m_failed[die]) void'(add_host(die, block, page, rnd(0, 3)));
+      pick_free_addr(die, block, page);
+      if (die_usable(die) && (i % 2 == 0)) begin
+        void'(add_prog(die, block, page, PK_DATA, STREAM_HOST));
+      end
+      if (i % 4 == 0) wait_cycles(rnd(10, 60));
+    end
+
+    start = cycle;
+    while (open_requests() != recon_waiting() && cycle < start + 30000) @(posedge clk);
+    $display(
+        "[%0d] port held: %0d reads wait for reconstruction, %0d reconstruction reads and %0d good reads completed",
+        cycle, recon_waiting(), n_recon_rd_cpl - recon_start, n_ok_cpl - ok_start);
+    if (open_requests() != recon_waiting()) begin
+      fail($sformatf(
+           "%0d requests stopped behind the held reconstruction port",
+           open_requests() - recon_waiting()
+           ));
+    end
+    if (n_recon_rd_cpl == recon_start)
+      fail("no reconstruction read completed while the port was held");
+    if (n_ok_cpl == ok_start) fail("no good read completed while the port was held");
+    if (recon_waiting() <= 2) fail("too few reads waited for reconstruction");
+
+    // Release the port, each request must come out once with its sectors
+    recon_hold = 0;
+    drain("reconstruction held");
+    p_uncorr = 0;
+    p_corr   = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1798,6 +1902,7 @@ module tb;
     host_cpl_ready = 0;
     addr_cpl_ready = 0;
     recon_ready = 0;
+    recon_hold = 0;
     prog_cpl_ready = 0;
     erase_cpl_ready = 0;
     refresh_ready = 0;
@@ -1851,6 +1956,8 @@ module tb;
     $display(
         "fill levels: read pool %0d, address reads %0d, programs %0d, erases %0d, parked %0d, rewrite queue %0d",
         max_rd_count, max_addr_count, max_np_count, max_er_count, max_park, max_rw);
+
+    recon_held(0);
 
     $display("[%0d] dispatch rate with every die loaded", cycle);
     p_uncorr = 0;
