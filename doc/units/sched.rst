@@ -33,14 +33,16 @@ Pipeline
 
 Issue
    One operation is chosen per cycle in this order: a new ``die_sel_i``,
-   channel completion, dispatch, ``fail_clear``, parked address read, parity
-   program, host read, address read, program or rewrite, erase. In the cycle
+   channel completion, dispatch, ``fail_clear``, parked address read, held
+   read, parity program, host read, address read, program or rewrite, erase. In the cycle
    that ``die_sel_i`` changes to a die of the build, the stage reads that
    die's state word and nothing else. The issue stage takes the request from
    its input queue, allocates its pool entry, writes a read descriptor, and
    reads the die state word. It issues an operation only when every output
    queue it may push has room for it and for the operations already in the
-   pipeline, so the later stages never stall.
+   pipeline, so the later stages never stall. The reconstruction queue is
+   the exception: a completion or a drain does not wait for it (see Reads
+   held for reconstruction).
 
 State
    The die state word arrives, with a bypass of the word written in the
@@ -69,7 +71,9 @@ Record addresses            128 x 44   4 ``fakeregfile_32x46``
 Read descriptors            128 x 64   1 ``fakeregfile_128x64``
 Read handles                128 x 80   8 ``fakeregfile_32x46``
 Program and erase pool      64 x 256   1 ``fakeram7_64x256``
-Read queue links            128 x 7    flops (896 bits)
+Read queue links            128 x 7    flops (896 bits), also link the
+                                       held reads
+Held read marks             128 x 5    flops (640 bits)
 Program queue links         64 x 6     flops (384 bits)
 Per-die flags               7 bits     flops (busy, failed, excluded, read
                             per die    and program queue non-empty, two
@@ -84,9 +88,9 @@ wrapper keeps them in flops). The die state word holds the read and program
 queue heads and tails, the read-burst counter, the consecutive-failure count,
 the pool indices of the two records and the pool index of the outstanding
 command. A word not written since reset reads as zero, because the RAM keeps
-no reset. A read descriptor (source, context, block, page and sector mask)
-does not fit in 64 bits with its four handles, so the handles sit in a second
-array. The unit holds about 6.2 KiB of SRAM, which is 2.2 KiB more than the
+no reset. A read descriptor (source, context, die, block, page and sector mask)
+and the die does not fit in 64 bits with its four handles, so the handles sit
+in a second array. The unit holds about 6.2 KiB of SRAM, which is 2.2 KiB more than the
 4 KiB the budget gives it.
 
 Pool limits
@@ -96,7 +100,10 @@ Pool limits
 Limit                                   Value
 ======================================= =====================================
 Read pool                               128 entries
-Address reads in the read pool          32 (parked ones included)
+Address reads in the read pool          32 (parked ones included, held
+                                        ones not)
+Read pool entries in use for a host     96 while any read is held for
+read to be taken                        reconstruction, else 128
 Program pool                            64 entries
 Program pool entries kept for parity    5, so other programs, erases and held
                                         entries use at most 59
@@ -249,6 +256,42 @@ Erase               ``erase_cpl_o`` with ``ok = 0``
 A host read of a failed die that matches a record or rewrite entry is still
 forwarded.
 
+Reads held for reconstruction
+-----------------------------
+
+The reconstruction unit takes a request only while one of its contexts is
+free, and a context is freed only when the member reads it sent through this
+unit complete. A completion or drain that waited for room in the two-entry
+reconstruction queue would therefore block those member reads. Instead, no
+operation waits for that queue.
+
+When the output stage has failed sectors to send and the queue is full, or
+other reads are already held, the read keeps its read-pool entry and joins
+the tail of the held list with its failed sectors and a flag for a drained
+read. The list is linked through the read queue links, because a held read
+sits on no die queue. The other outputs of the completion or drain (the
+address completion and the error entry) leave at once.
+
+While the list is not empty and the queue has room for the operations in
+flight, the issue stage takes the head of the list as an operation of its
+own. It reads the descriptor, sends one request per failed sector with the
+same fields the read would have sent at once (``die_failed`` = 1 for a
+drained read), and frees the entry. Reads join the list whenever it is not
+empty, so the requests leave in completion order and no held read waits
+behind later ones.
+
+A held read stays in the read pool, so the pool limits the held reads. To
+keep room for the member reads of a reconstruction, which arrive on the
+address port:
+
+* A held address read no longer counts against the 32 address reads.
+* While any read is held, a host read is taken only while fewer than 96
+  entries are in use.
+
+The unit can still stop if held GC and rebuild reads take the entries that
+host reads leave free, so that the member reads find none. This needs more
+than 32 held address reads at once.
+
 ``die_fail_count_o`` shows the failure count of the die that ``die_sel_i``
 named in the previous cycle, so a register read in the access phase after a
 ``DIE_SELECT`` write sees the new die. A change of ``die_sel_i`` takes the issue
@@ -278,8 +321,8 @@ per cycle is not reached, because the die state has one read port and both
 descriptor pools one read port each. At NAND latencies of tens of
 microseconds the queues need far less than this.
 
-``idle_o`` is high when the input queues, pools, parked reads, outputs and
-channel queues are empty and no die has a command outstanding. Entries held
+``idle_o`` is high when the input queues, pools, parked and held reads,
+outputs and channel queues are empty and no die has a command outstanding. Entries held
 for a rewrite do not keep it low.
 
 Reset
@@ -307,6 +350,15 @@ dispatch-rate measurement. One directed case fails a pad program, checks that
 a good program on the same die leaves the die excluded, fails two more and
 then switches ``die_sel_i`` between that die and another 40 times while reads
 keep the other dies busy, reading the count in the cycle after each switch.
+Another directed case holds ``recon_ready_i`` low while uncorrectable reads
+fill the reconstruction queue, then declares a die failed with host and
+rebuild reads queued on it, and sends reconstruction reads, host reads and
+programs. It checks that every request finishes except those whose only
+output left is a reconstruction request, and that reconstruction reads and
+good reads completed meanwhile. After ``recon_ready_i`` is released every
+request must come out exactly once with its fields. In the default build
+with seed 1, 49 reads waited for reconstruction at the end of the held phase
+(``make test TESTS=sched_default``).
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
 leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
