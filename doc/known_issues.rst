@@ -9,64 +9,75 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-====================== ==========================================================
-test                   reason
-====================== ==========================================================
-top_rb_degraded_read   After a die is declared failed, the block stops taking
-                       channel completions once a rebuild job's summary read and
-                       a reconstruction's member reads are outstanding together,
-                       so degraded reads and the rebuild hang.
-top_rb_rebuild         The rebuild never finishes: the completion path stops as
-                       in ``top_rb_degraded_read`` and the checkpoint stays 0.
-top_rb_slot_pressure   Degraded reads under slot pressure hang, which looks like
-                       ``top_rb_degraded_read`` (not reduced).
-top_rb_prog_fail_last  Reads after the die is declared failed never complete,
-                       which looks like ``top_rb_degraded_read`` (not reduced).
-top_rb_parity_held     Reads and writes after the die is declared failed never
-                       complete, which looks like ``top_rb_degraded_read``
-                       (not reduced).
+======================== ==========================================================
+test                     reason
+======================== ==========================================================
+top_rb_degraded_read     The GC unit's assertion ``mdn_gc_reloc_recon_waited``
+                         fails on each reconstruction result for a GC read of the
+                         failed die (Top-level test failures, case 2). All 160
+                         commands complete, but the run ends at the watchdog after
+                         quiesce, and no error 8 is logged for the declaration.
+top_rb_rebuild           The GC unit's assertion ``mdn_gc_reloc_recon_waited``
+                         fails on each reconstruction result for a GC read of the
+                         failed die (Top-level test failures, case 2), and the
+                         checkpoint stays 0 with the walk at superblock 2. With the
+                         GC assertion's cause worked around on a copy, the
+                         scheduler drained every read and the walk waited at
+                         superblock 3 with checkpoint 1.
+top_rb_slot_pressure     Host writes are starved during the degraded reads (not all
+                         40 complete within 800,000 cycles), and the GC assertion
+                         of ``top_rb_degraded_read`` fails (not reduced).
+top_rb_prog_fail_last    Every command completes, but the rebuild stops at
+                         superblock 4 with checkpoint 2, and the GC assertion of
+                         ``top_rb_degraded_read`` fails (not reduced).
+top_rb_parity_held       Every command completes, but the rebuild stops at
+                         superblock 5 with checkpoint 2 (not reduced).
 top_rb_degraded_read_def In the default build the GC unit's assertion
-                       ``mdn_gc_reloc_recon_waited`` fails during the degraded
-                       reads.
-top_rb_reloc_race      The rebuild never finishes, as in ``top_rb_rebuild``.
-top_rb_second_same     Reads after the first declaration never complete, which
-                       looks like ``top_rb_degraded_read`` (not reduced).
-top_rb_second_other    The same in the narrow build.
-top_rb_reset_quiesce   No rebuild job finishes before the reset, so the case is
-                       not reached, and the run hangs.
-top_rb_reset_abrupt    Commands after the declaration never complete, which
-                       looks like ``top_rb_degraded_read`` (not reduced).
-top_rb_rebuild_def     The GC assertion of ``top_rb_degraded_read_def`` fails
-                       once the rebuild starts.
-top_rb_read_throughput The fault-free phase reads 17,298 reads per million
-                       cycles; the phase with a failed die had not completed
-                       when this list was written, which looks like
-                       ``top_rb_degraded_read``.
-top_rb_parity_second   A second parity failure while a slot is held logs no
-                       error 9, and stripes of the superblock miss their data
-                       pages. Not yet reduced.
-top_parity_edge_proof  With a buffer read latency of 4 to 8 cycles and a write
-                       response of 120 to 124 (read plus write response within
-                       the 128-cycle bound), a flush after one 16 KiB write
-                       programs its parity 1,207 cycles after the flush in the
-                       proof build, against 1,200.
-top_random_read_iops   1,749,742 random 4 KiB reads per second with a 45 us read
-                       time, against 2,000,000 (see below).
-tr_pool_full           With program times of 90,000 to 100,000 cycles, 16 KiB
-                       writes at 6 GB/s keep more data pages in flight than the
-                       59 program-pool entries open to them, so pages wait at
-                       the allocator. The parity program then comes up to
-                       4,015 cycles after the stripe's last write was accepted,
-                       against 1,200. The write rate is past the pool bound in
-                       the interface guide (Performance). While the front end
-                       held writes of more than one unit to 32 in flight, the
-                       pool never filled in this test.
-gc_wide                Seed 2 reports a GC handle taken for a source read
-                       while the testbench still counts it in use (handle
-                       10b at cycle 24,713). The testbench without its
-                       rebuild phase fails the same way with seed 4, so the
-                       fault predates the rebuild jobs and is not yet found.
-====================== ==========================================================
+                         ``mdn_gc_reloc_recon_waited`` fails during the degraded
+                         reads (Top-level test failures, case 2).
+top_rb_reloc_race        The rebuild never finishes and the GC assertion fails, as
+                         in ``top_rb_rebuild``.
+top_rb_second_same       Neither rebuild finishes (walk at superblock 2) and the GC
+                         assertion of ``top_rb_degraded_read`` fails (not reduced).
+top_rb_second_other      The GC assertion of ``top_rb_degraded_read`` fails and the
+                         run ends at the watchdog, in the narrow build (not
+                         reduced).
+top_rb_reset_quiesce     No rebuild job finishes before the reset, so the case is
+                         not reached, and the run hangs. The GC assertion of
+                         ``top_rb_degraded_read`` fails.
+top_rb_reset_abrupt      No rebuild job finishes before the reset, and the GC
+                         assertion of ``top_rb_degraded_read`` fails (not reduced).
+top_rb_rebuild_def       The GC assertion of ``top_rb_degraded_read_def`` fails
+                         once the rebuild starts.
+top_rb_read_throughput   The fault-free phase reads 17,298 reads per million
+                         cycles; the phase with a failed die had not completed when
+                         this list was written, which looks like
+                         ``top_rb_degraded_read``.
+top_rb_parity_second     A second parity failure while a slot is held logs no error
+                         9, and stripes of the superblock miss their data pages.
+                         Not yet reduced.
+top_parity_edge_proof    With a buffer read latency of 4 to 8 cycles and a write
+                         response of 120 to 124 (read plus write response within
+                         the 128-cycle bound), a flush after one 16 KiB write
+                         programs its parity 1,207 cycles after the flush in the
+                         proof build, against 1,200.
+top_random_read_iops     1,749,742 random 4 KiB reads per second with a 45 us read
+                         time, against 2,000,000 (see below).
+tr_pool_full             With program times of 90,000 to 100,000 cycles, 16 KiB
+                         writes at 6 GB/s keep more data pages in flight than the
+                         59 program-pool entries open to them, so pages wait at the
+                         allocator. The parity program then comes up to 4,015
+                         cycles after the stripe's last write was accepted, against
+                         1,200. The write rate is past the pool bound in the
+                         interface guide (Performance). While the front end held
+                         writes of more than one unit to 32 in flight, the pool
+                         never filled in this test.
+gc_wide                  Seed 2 reports a GC handle taken for a source read while
+                         the testbench still counts it in use (handle 10b at cycle
+                         24,713). The testbench without its rebuild phase fails the
+                         same way with seed 4, so the fault predates the rebuild
+                         jobs and is not yet found.
+======================== ==========================================================
 
 Targets not met
 ---------------
@@ -137,6 +148,11 @@ Weaknesses
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
+- The scheduler keeps a read that waits for reconstruction in its read pool.
+  Host reads leave 32 entries free while such reads are held, but if more
+  than 32 GC and rebuild reads wait for reconstruction at once, the
+  reconstruction's own member reads can find no free entry and the block
+  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that

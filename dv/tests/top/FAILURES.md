@@ -19,30 +19,18 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
-### 2. Channel completions stop once a rebuild job and a reconstruction meet
+### 2. GC assertion when a GC read is reconstructed
 
-Tests `top_rb_degraded_read` and `top_rb_rebuild` (proof build, seeds 1
-and 2). `top_rb_slot_pressure`, `top_rb_prog_fail_last` and
-`top_rb_parity_held` (proof build, seed 1) hang after the declaration too and
-are likely the same fault, but were not reduced.
+Tests `top_rb_degraded_read_def` (default build, seed 1),
+`top_rb_degraded_read` and `top_rb_rebuild` (proof build, seeds 1 and 2).
 
 | | |
 |---|---|
-| Stimulus | 200 LBAs written in 4-unit commands and flushed (superblocks 0 to 2). Die 2 is made dead in the NAND model and declared failed with `DIE_COMMAND.DECLARE_FAILED` at cycle 54,116. One host read of LBA 4 (on die 2), then one of LBA 5. No channel backpressure, reads of 20 to 60 cycles. |
-| Expected | Every read of die 2 rebuilt from its stripe and completed (Reconstruction unit guide, Operation), the rebuild jobs of superblocks 0 to 2 finished and `REBUILD_DONE` raised (Rebuild unit guide, Operation). The sequencer's completions are taken. |
-| Seen | The read of LBA 4 completes with the right data at cycle 55,447. From cycle 54,350 on, `chan_cpl_ready_o` stays low on both channels while each presents a completion: the GC summary read of superblock 1 on die 0 and the member reads of a second reconstruction (handles `0x321`, `0x323`) are never answered. No command reaches a channel afterwards, the read of LBA 5 never completes, and `REBUILD_STATUS` stays `0x0000_0201` with `REBUILD_CHECKPOINT` 0 and the walk at superblock 2. |
+| Stimulus | As in `top_rb_degraded_read`: 200 LBAs written and flushed, die 2 declared failed at cycle 54,116. GC reads the 4 sectors of superblock 0, page 0 on die 2 (context `0x000000`, mask `1111`), which the scheduler drains: address completion `RD_UNCORR` with mask `1111`, then 4 reconstruction requests with the same context. |
+| Expected | Each sector rebuilt and handed to the GC stream (GC unit guide, Relocation engine). The reconstruction completion carries the request's context, `RD_OK` and `uncorr_mask` 0 (Reconstruction unit guide, Completions). |
+| Seen | The first completion arrives at cycle 57,699 with context `0x000000`, `RD_OK` and mask `0000`. The GC context clears its waiting sectors with the completion's `uncorr_mask`, so none clears, and `mdn_gc_reloc_recon_waited` fails on this and every later completion. The GC context never finishes, and the proof-build run ends at the watchdog after quiesce. The GC read's context holds no sector, so the GC unit cannot tell the sectors apart. |
 
-### 3. GC assertion during degraded reads in the default build
-
-Test `top_rb_degraded_read_def` (default build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | 960 LBAs written and flushed (two rows of superblock 0), a data die of superblock 0 declared failed, then reads of its LBAs one at a time, 32 at once and mixed multi-unit reads. |
-| Expected | Every read completes with its data, and no assertion of the block fails. |
-| Seen | The assertion `mdn_gc_reloc_recon_waited` of the GC unit fails repeatedly once the rebuild has started. |
-
-### 4. A second parity failure while a slot is held is not seen
+### 3. A second parity failure while a slot is held is not seen
 
 Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
 bench's part is not ruled out.
@@ -70,6 +58,7 @@ These cases failed in earlier runs and pass now.
 | Host rejection entries not carrying the bare tag | The specification now gives op, tag and count in the information word. |
 | Outputs high until the first clock edge of a reset, from a random start | The reset now clears the outputs at once. |
 | Parity program 3,507 cycles late while long data programs fill the pool (`tr_pool_full`) | Now 1,136 at most. |
+| Channel completions stop once a rebuild job and a reconstruction meet (`top_rb_degraded_read`, `top_rb_rebuild`, proof build) | A read whose reconstruction requests find the scheduler's queue full is now held with its pool entry and sends them later, so completions never wait for the reconstruction port. All 160 commands of `top_rb_degraded_read` seed 1 now complete. |
 
 ## Open questions
 
