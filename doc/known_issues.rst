@@ -141,6 +141,11 @@ mutant reason
 Weaknesses
 ----------
 
+- The scheduler holds reads that wait for reconstruction, but a held GC or
+  rebuild read still counts toward the 32 address reads until it is held. If
+  more than 32 GC and rebuild reads wait for reconstruction at once, the
+  reconstruction's member reads find no address-read entry and the block can
+  stop (see the scheduler guide).
 - The rebuild walk still waits at a stream's placing superblock when the
   stream was opening it as the die failed, because its record may have been
   read before the failure. If the walk reaches it after the last job, the
@@ -156,6 +161,11 @@ Weaknesses
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
+- The scheduler keeps a read that waits for reconstruction in its read pool.
+  Host reads leave 32 entries free while such reads are held, but if more
+  than 32 GC and rebuild reads wait for reconstruction at once, the
+  reconstruction's own member reads can find no free entry and the block
+  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
