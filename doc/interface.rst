@@ -571,7 +571,8 @@ Code  Meaning
 5     Program failure (info: die, block, page)
 6     Erase failure (info: die, block)
 7     Uncorrectable read (info: die, block, page)
-8     Die declared failed (info: die)
+8     Die failed by its consecutive-failure threshold (info: die). A die
+      that firmware declares failed logs nothing
 9     Stripe left without parity (info: superblock, row)
 10    Unit mapped to lost (info: LBA), or a rewrite left unmapped
       (info: die, block, page of the failed page)

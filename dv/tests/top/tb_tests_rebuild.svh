@@ -452,7 +452,6 @@ task automatic test_rb_degraded_read();
   if (overlap < 2) begin
     report_error("tb: reconstructions never overlapped");
   end
-  expect_logged(ERR_DIE_FAILED, "die declared failed");
   report_completion_bound("top_degraded_read");
   rebuild_final_check(rebuild_lbas(), 1'b0);
 endtask
