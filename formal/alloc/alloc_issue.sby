@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/alloc/files.f --top mdn_fv_alloc_issue
+prep -top mdn_fv_alloc_issue
+
+[files]
+rtl/pkg rtl/pkg
+rtl/lib rtl/lib
+rtl/alloc rtl/alloc
+formal/alloc formal/alloc

@@ -1,0 +1,334 @@
+// Page issue proof harness
+
+module mdn_fv_alloc_issue
+  import mdn_pkg::*;
+  import mdn_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Solver choices, new in every cycle
+    input logic        [1:0] page_load_i,
+    input alloc_page_t [1:0] page_i,
+    input logic              prog_ready_i,
+    input logic              xor_ready_i,
+    input logic              par_desc_ready_i,
+    input logic              p2l_ready_i,
+    input logic              map_req_ready_i,
+    input logic              fail_clear_ready_i
+);
+
+  localparam int unsigned NumStreams = 2;
+  localparam int unsigned HitW = 2;
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  // Pick the tracked page address once
+  page_addr_t watch_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_q <= watch_q;
+  end
+
+  always_comb begin
+    assume (watch_q.die < NumDies);
+    assume (watch_q.block < NumBlocks);
+    assume (watch_q.page < PagesPerBlock);
+  end
+
+  // Name a unit's handle by its page address and sector, and a data page's sequence number by
+  // its address, so that both identify the page
+  function automatic logic [HandleW-1:0] handle_of(page_addr_t addr, int unsigned sector);
+    return HandleW'({addr.die[1:0], addr.block[2:0], addr.page[2:0], 2'(sector)});
+  endfunction
+
+  function automatic logic [PageSeqW-1:0] seq_of(page_addr_t addr);
+    return PageSeqW'({addr.page[2:0], addr.die[1:0]});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Streams: pages held until taken, stripes opened and closed in order
+  // ---------------------------------------------------------------------------
+
+  logic [NumStreams-1:0] page_ready;
+  logic [NumStreams-1:0] page_valid_q;
+  alloc_page_t [NumStreams-1:0] page_q;
+  logic [NumStreams-1:0] load;
+  logic [NumStreams-1:0] stripe_open_q;
+  logic [NumStreams-1:0][SlotW-1:0] stripe_slot_q;
+  logic [(1<<SlotW)-1:0] slot_busy_q;
+  logic watch_seen_q;
+  logic par_fire;
+  logic prog_valid;
+  prog_desc_t prog;
+  logic xor_valid;
+  xor_req_t xor_req;
+  logic [1:0][XorSeqW-1:0] xor_end;
+  logic par_desc_valid;
+  prog_desc_t par_desc;
+  logic p2l_valid;
+  p2l_beat_t p2l;
+  logic map_req_valid;
+  map_req_t map_req;
+  logic win_retire_valid;
+  logic [WinIdxW-1:0] win_retire_idx;
+  logic fail_clear_valid;
+  page_addr_t fail_clear;
+  logic clear_acc;
+  stream_e clear_stream;
+  logic [BlockW-1:0] clear_sb;
+  logic [MapPendW-1:0] map_pending;
+  logic map_acc;
+  logic p2l_pending;
+  logic busy;
+  logic evt_stripe_close;
+
+  assign load = page_valid_q & page_ready;
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_stream
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        page_valid_q[stream] <= 1'b0;
+        page_q[stream] <= '0;
+      end else if (!page_valid_q[stream] || page_ready[stream]) begin
+        page_valid_q[stream] <= page_load_i[stream];
+        page_q[stream] <= page_i[stream];
+      end
+    end
+
+    // Keep to the proof geometry and the streams' placement rules
+    always_comb begin
+      assume (page_i[stream].stream == stream_e'(stream));
+      assume (page_i[stream].kind != PK_PARITY);
+      assume (page_i[stream].addr.die < NumDies);
+      assume (page_i[stream].addr.block < NumBlocks);
+      assume (page_i[stream].addr.page < PagesPerBlock);
+      assume (page_i[stream].slot < NumSlots);
+      assume (page_i[stream].page_seq == seq_of(page_i[stream].addr));
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        assume (page_i[stream].handle[sector] == handle_of(page_i[stream].addr, sector));
+        assume (page_i[stream].lba[sector] < 32);
+      end
+      if (page_i[stream].kind != PK_DATA) begin
+        assume (page_i[stream].unit_mask == '0);
+      end
+    end
+
+    // A stripe starts with a first page on a free slot and ends with its final page
+    always_comb begin
+      if (page_valid_q[stream]) begin
+        if (stripe_open_q[stream]) begin
+          assume (!page_q[stream].first);
+          assume (page_q[stream].slot == stripe_slot_q[stream]);
+        end else begin
+          assume (page_q[stream].first);
+          assume (!slot_busy_q[page_q[stream].slot]);
+          assume (!(load[1-stream] && page_q[1-stream].first
+              && page_q[1-stream].slot == page_q[stream].slot));
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stripe_open_q[stream] <= 1'b0;
+        stripe_slot_q[stream] <= '0;
+      end else if (load[stream]) begin
+        stripe_open_q[stream] <= !page_q[stream].final_page;
+        stripe_slot_q[stream] <= page_q[stream].slot;
+      end
+    end
+
+    // Every address is placed at most once
+    always_comb begin
+      if (load[stream] && watch_seen_q) begin
+        assume (page_q[stream].addr != watch_q);
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!(load == 2'b11 && page_q[0].addr == page_q[1].addr));
+  end
+
+  // A slot is busy from its stripe's first page until the parity descriptor leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < (1 << SlotW); slot++) begin
+        if (par_fire && par_desc.slot == SlotW'(slot)) begin
+          slot_busy_q[slot] <= 1'b0;
+        end
+        for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+          if (load[stream] && page_q[stream].first && page_q[stream].slot == SlotW'(slot)) begin
+            slot_busy_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+
+
+  mdn_alloc_issue u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .page_valid_i      (page_valid_q),
+      .page_ready_o      (page_ready),
+      .page_i            (page_q),
+      .prog_valid_o      (prog_valid),
+      .prog_ready_i      (prog_ready_i),
+      .prog_o            (prog),
+      .xor_valid_o       (xor_valid),
+      .xor_ready_i       (xor_ready_i),
+      .xor_o             (xor_req),
+      .xor_end_o         (xor_end),
+      .par_desc_valid_o  (par_desc_valid),
+      .par_desc_ready_i  (par_desc_ready_i),
+      .par_desc_o        (par_desc),
+      .p2l_valid_o       (p2l_valid),
+      .p2l_ready_i       (p2l_ready_i),
+      .p2l_o             (p2l),
+      .map_req_valid_o   (map_req_valid),
+      .map_req_ready_i   (map_req_ready_i),
+      .map_req_o         (map_req),
+      .win_retire_valid_o(win_retire_valid),
+      .win_retire_idx_o  (win_retire_idx),
+      .fail_clear_valid_o(fail_clear_valid),
+      .fail_clear_ready_i(fail_clear_ready_i),
+      .fail_clear_o      (fail_clear),
+      .clear_acc_o       (clear_acc),
+      .clear_stream_o    (clear_stream),
+      .clear_sb_o        (clear_sb),
+      .map_pending_o     (map_pending),
+      .map_acc_o         (map_acc),
+      .p2l_pending_o     (p2l_pending),
+      .busy_o            (busy),
+      .evt_stripe_close_o(evt_stripe_close)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tracked page: its XOR requests, P2L beat and map updates
+  // ---------------------------------------------------------------------------
+
+  alloc_page_t watch_page_q;
+  logic watch_par_q;
+  logic [SectorsPerPage-1:0][HitW-1:0] xor_hits_q;
+  logic [SectorsPerPage-1:0][HitW-1:0] map_hits_q;
+  logic [HitW-1:0] p2l_hits_q;
+  logic xor_fire;
+  logic map_fire;
+  logic p2l_fire;
+  logic [SectorsPerPage-1:0] xor_hit;
+  logic [SectorsPerPage-1:0] map_hit;
+  logic p2l_hit;
+  logic par_hit;
+
+  assign xor_fire = xor_valid && xor_ready_i;
+  assign map_fire = map_req_valid && map_req_ready_i;
+  assign p2l_fire = p2l_valid && p2l_ready_i;
+  assign par_fire = par_desc_valid && par_desc_ready_i;
+
+  for (genvar sector = 0; sector < SectorsPerPage; sector++) begin : gen_hit
+    assign xor_hit[sector] = xor_fire && xor_req.handle == handle_of(watch_q, sector);
+    assign map_hit[sector] = map_fire && map_req.new_entry == {watch_q, 2'(sector)};
+  end
+
+  assign p2l_hit = p2l_fire && p2l.sb == watch_q.block && p2l.page_seq == seq_of(watch_q)
+      && p2l.stream == watch_page_q.stream;
+  assign par_hit = par_fire && watch_seen_q && !watch_par_q && par_desc.slot == watch_page_q.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_seen_q <= 1'b0;
+      watch_page_q <= '0;
+      watch_par_q <= 1'b0;
+      xor_hits_q <= '0;
+      map_hits_q <= '0;
+      p2l_hits_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (load[stream] && page_q[stream].addr == watch_q) begin
+          watch_seen_q <= 1'b1;
+          watch_page_q <= page_q[stream];
+        end
+      end
+      if (par_hit) begin
+        watch_par_q <= 1'b1;
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        if (xor_hit[sector] && xor_hits_q[sector] != '1) begin
+          xor_hits_q[sector] <= xor_hits_q[sector] + 1'b1;
+        end
+        if (map_hit[sector] && map_hits_q[sector] != '1) begin
+          map_hits_q[sector] <= map_hits_q[sector] + 1'b1;
+        end
+      end
+      if (p2l_hit && p2l_hits_q != '1) begin
+        p2l_hits_q <= p2l_hits_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (!first_q) begin
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        // Each unit enters its slot once, in its own quarter, after its page is taken
+        assert (xor_hits_q[sector] <= 2'd1);
+        if (xor_hit[sector]) begin
+          assert (watch_seen_q && !watch_par_q);
+          assert (xor_req.slot == watch_page_q.slot);
+          assert (xor_req.sector == SectorW'(sector));
+          assert (xor_req.first == watch_page_q.first);
+          assert (xor_req.final_member == watch_page_q.final_page);
+          assert (xor_req.stream == watch_page_q.stream);
+          assert (xor_req.pad == (watch_page_q.kind == PK_PAD
+              || (watch_page_q.kind == PK_DATA && !watch_page_q.unit_mask[sector])));
+        end
+
+        // Every unit of the page is in the slot before the parity descriptor
+        if (par_hit) begin
+          assert (xor_hits_q[sector] == 2'd1);
+        end
+
+        // A real unit is mapped once to its own address and LBA
+        assert (map_hits_q[sector] <= 2'd1);
+        if (map_hit[sector]) begin
+          assert (watch_seen_q && watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]);
+          assert (map_req.lba == watch_page_q.lba[sector]);
+        end
+      end
+
+      // The P2L beat names the LBA of every real unit and all ones elsewhere
+      assert (p2l_hits_q <= 2'd1);
+      if (p2l_hit) begin
+        assert (watch_seen_q && watch_page_q.p2l_en);
+        for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+          if (watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]) begin
+            assert (p2l.lba[sector] == watch_page_q.lba[sector]);
+          end else begin
+            assert (p2l.lba[sector] == '1);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
