@@ -16,7 +16,7 @@ TESTS ?=
 
 include tools/tools.mk
 
-.PHONY: all lint elab test mutants model clean check-tools
+.PHONY: all lint elab test mutants model formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -51,6 +51,13 @@ mutants:
 model:
 	@test -f model/run.sh || { echo "model/run.sh is missing"; exit 1; }
 	bash model/run.sh
+
+# Proofs at the proof size, outside CI
+FORMAL_PROOFS ?=
+
+formal:
+	@command -v sby > /dev/null || { echo "sby is not on PATH"; exit 1; }
+	bash formal/run.sh $(FORMAL_PROOFS)
 
 check-tools:
 	@for tool in verilator slang eqy yosys $(TOOL_COMMANDS); do \

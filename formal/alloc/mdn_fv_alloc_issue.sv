@@ -45,14 +45,35 @@ module mdn_fv_alloc_issue
     assume (watch_q.page < PagesPerBlock);
   end
 
-  // Name a unit's handle by its page address and sector, and a data page's sequence number by
-  // its address, so that both identify the page
+  // Name a unit's handle and LBA by its page address and sector, and a data page's sequence
+  // number by its address, so that each identifies the page. Fields that the properties do not
+  // read are held at zero to keep the state small.
   function automatic logic [HandleW-1:0] handle_of(page_addr_t addr, int unsigned sector);
     return HandleW'({addr.die[1:0], addr.block[2:0], addr.page[2:0], 2'(sector)});
   endfunction
 
+  function automatic logic [LbaW-1:0] lba_of(page_addr_t addr, int unsigned sector);
+    return LbaW'({addr.die[1:0], addr.block[2:0], addr.page[2:0], 2'(sector)});
+  endfunction
+
   function automatic logic [PageSeqW-1:0] seq_of(page_addr_t addr);
     return PageSeqW'({addr.page[2:0], addr.die[1:0]});
+  endfunction
+
+  // A page as the streams build it, in the proof geometry
+  function automatic logic page_shaped(alloc_page_t page);
+    logic shaped;
+    shaped = (page.kind != PK_PARITY) && (page.addr.die < NumDies)
+        && (page.addr.block < NumBlocks) && (page.addr.page < PagesPerBlock)
+        && (page.slot < NumSlots) && (page.page_seq == seq_of(page.addr))
+        && (page.fail_addr == '0) && (page.parity_die == '0) && (page.pool_idx == '0)
+        && (page.kind == PK_DATA || page.unit_mask == '0);
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      shaped = shaped && (page.handle[sector] == handle_of(page.addr, sector))
+          && (page.lba[sector] == lba_of(page.addr, sector)) && (page.tag[sector] == '0)
+          && (page.aux[sector] == '0);
+    end
+    return shaped;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -107,19 +128,9 @@ module mdn_fv_alloc_issue
 
     // Keep to the proof geometry and the streams' placement rules
     always_comb begin
-      assume (page_i[stream].stream == stream_e'(stream));
-      assume (page_i[stream].kind != PK_PARITY);
-      assume (page_i[stream].addr.die < NumDies);
-      assume (page_i[stream].addr.block < NumBlocks);
-      assume (page_i[stream].addr.page < PagesPerBlock);
-      assume (page_i[stream].slot < NumSlots);
-      assume (page_i[stream].page_seq == seq_of(page_i[stream].addr));
-      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-        assume (page_i[stream].handle[sector] == handle_of(page_i[stream].addr, sector));
-        assume (page_i[stream].lba[sector] < 32);
-      end
-      if (page_i[stream].kind != PK_DATA) begin
-        assume (page_i[stream].unit_mask == '0);
+      if (page_valid_q[stream]) begin
+        assume (page_q[stream].stream == stream_e'(stream));
+        assume (page_shaped(page_q[stream]));
       end
     end
 
@@ -224,7 +235,18 @@ module mdn_fv_alloc_issue
   // Tracked page: its XOR requests, P2L beat and map updates
   // ---------------------------------------------------------------------------
 
-  alloc_page_t watch_page_q;
+  typedef struct packed {
+    prog_kind_e                kind;
+    stream_e                   stream;
+    logic [SlotW-1:0]          slot;
+    logic                      first;
+    logic                      final_page;
+    logic                      p2l_en;
+    logic [SectorsPerPage-1:0] unit_mask;
+    logic [SectorsPerPage-1:0] lost;
+  } watch_page_t;
+
+  watch_page_t watch_page_q;
   logic watch_par_q;
   logic [SectorsPerPage-1:0][HitW-1:0] xor_hits_q;
   logic [SectorsPerPage-1:0][HitW-1:0] map_hits_q;
@@ -263,7 +285,16 @@ module mdn_fv_alloc_issue
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         if (load[stream] && page_q[stream].addr == watch_q) begin
           watch_seen_q <= 1'b1;
-          watch_page_q <= page_q[stream];
+          watch_page_q <= '{
+              kind: page_q[stream].kind,
+              stream: page_q[stream].stream,
+              slot: page_q[stream].slot,
+              first: page_q[stream].first,
+              final_page: page_q[stream].final_page,
+              p2l_en: page_q[stream].p2l_en,
+              unit_mask: page_q[stream].unit_mask,
+              lost: page_q[stream].lost
+          };
         end
       end
       if (par_hit) begin
@@ -312,7 +343,7 @@ module mdn_fv_alloc_issue
         assert (map_hits_q[sector] <= 2'd1);
         if (map_hit[sector]) begin
           assert (watch_seen_q && watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]);
-          assert (map_req.lba == watch_page_q.lba[sector]);
+          assert (map_req.lba == lba_of(watch_q, sector));
         end
       end
 
@@ -322,12 +353,97 @@ module mdn_fv_alloc_issue
         assert (watch_seen_q && watch_page_q.p2l_en);
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
           if (watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]) begin
-            assert (p2l.lba[sector] == watch_page_q.lba[sector]);
+            assert (p2l.lba[sector] == lba_of(watch_q, sector));
           end else begin
             assert (p2l.lba[sector] == '1);
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Supporting invariants, which make the properties inductive
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MapQueueIdxW = $clog2(MapQueueDepth);
+
+  logic in_stage;
+  logic [2:0] stage_xor_count;
+  logic [2:0] stage_map_count;
+  logic [SectorsPerPage-1:0] watch_real;
+  logic [SectorsPerPage-1:0][3:0] queued;
+  logic queue_shaped;
+
+  assign in_stage = u_issue.busy_q && (u_issue.page_q.addr == watch_q);
+  assign stage_xor_count = u_issue.xor_count_q;
+  assign stage_map_count = u_issue.map_count_q;
+
+  for (genvar sector = 0; sector < SectorsPerPage; sector++) begin : gen_real
+    assign watch_real[sector] = watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector];
+  end
+
+  // Count the queued map updates of the tracked page, and check the LBA of every queued update
+  always_comb begin
+    queued = '0;
+    queue_shaped = 1'b1;
+    for (int unsigned entry = 0; entry < MapQueueDepth; entry++) begin
+      automatic alloc_map_entry_t queue_entry = alloc_map_entry_t'(
+          u_issue.u_map_queue.storage_q[entry]);
+      automatic logic [MapQueueIdxW-1:0] age = MapQueueIdxW'(MapQueueIdxW'(entry)
+          - u_issue.u_map_queue.rd_ptr_q);
+      if (4'(age) < u_issue.u_map_queue.count_q) begin
+        if (queue_entry.req.new_entry != l2p_entry_t'(L2pLost)) begin
+          queue_shaped = queue_shaped && (queue_entry.req.lba == lba_of(
+              page_addr_t'(queue_entry.req.new_entry[EntryW-1:SectorW]),
+              queue_entry.req.new_entry.sector));
+        end
+        for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+          if (queue_entry.req.new_entry == {watch_q, 2'(sector)}) begin
+            queued[sector] = queued[sector] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assert (stage_xor_count <= 3'd4);
+      assert (stage_map_count <= 3'd4);
+      assert (u_issue.u_map_queue.count_q <= 4'(MapQueueDepth));
+      assert (queue_shaped);
+      assert (!watch_par_q || watch_seen_q);
+      assert (u_issue.u_map_queue.wr_ptr_q == MapQueueIdxW'(u_issue.u_map_queue.rd_ptr_q
+          + MapQueueIdxW'(u_issue.u_map_queue.count_q)));
+      if (u_issue.busy_q) begin
+        assert (page_shaped(u_issue.page_q));
+      end
+      if (in_stage) begin
+        assert (watch_seen_q);
+        assert (watch_page_q.kind == u_issue.page_q.kind);
+        assert (watch_page_q.stream == u_issue.page_q.stream);
+        assert (watch_page_q.slot == u_issue.page_q.slot);
+        assert (watch_page_q.first == u_issue.page_q.first);
+        assert (watch_page_q.final_page == u_issue.page_q.final_page);
+        assert (watch_page_q.p2l_en == u_issue.page_q.p2l_en);
+        assert (watch_page_q.unit_mask == u_issue.page_q.unit_mask);
+        assert (watch_page_q.lost == u_issue.page_q.lost);
+        if (stage_xor_count != 3'd4) begin
+          assert (!watch_par_q);
+        end
+        if (!u_issue.desc_done_q) begin
+          assert (stage_map_count == 3'd0);
+        end
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        assert (xor_hits_q[sector] == HitW'(watch_seen_q && !(in_stage
+            && stage_xor_count <= 3'(sector))));
+        assert (4'(map_hits_q[sector]) + queued[sector] == 4'(watch_seen_q && watch_real[sector]
+            && !(in_stage && stage_map_count <= 3'(sector))));
+      end
+      assert (p2l_hits_q == HitW'(watch_seen_q && watch_page_q.p2l_en && !(in_stage
+          && !u_issue.p2l_done_q)));
     end
   end
 

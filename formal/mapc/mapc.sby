@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 32
+depth 40
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/mapc/files.f --top mdn_fv_mapc

@@ -78,7 +78,16 @@ module mdn_fv_meta
     assume (change_code_i <= CodeLost);
   end
 
-  assign change.old_entry = entry_of(l2p_q[change_lba_q], old_fields_q[change_lba_q]);
+  // Read the changed LBA's entry through a mux, so no index can fall outside the array
+  always_comb begin
+    change.old_entry = '0;
+    for (int unsigned lba = 0; lba < ProofLbas; lba++) begin
+      if (change_lba_q == 5'(lba)) begin
+        change.old_entry = entry_of(l2p_q[lba], old_fields_q[lba]);
+      end
+    end
+  end
+
   assign change.new_entry = entry_of(change_code_q, change_fields_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,18 +1,13 @@
 [options]
-mode prove
+mode bmc
+depth 20
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/meta/files.f --top mdn_fv_meta
 prep -top mdn_fv_meta
-flatten
-memory_map
-opt -fast
-techmap
-opt -fast
-setundef -anyseq
 
 [files]
 rtl/pkg rtl/pkg
