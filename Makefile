@@ -52,7 +52,7 @@ model:
 	@test -f model/run.sh || { echo "model/run.sh is missing"; exit 1; }
 	bash model/run.sh
 
-# Proofs at the proof size, outside CI
+# Proofs at the proof size
 FORMAL_PROOFS ?=
 
 formal:
@@ -60,7 +60,7 @@ formal:
 	bash formal/run.sh $(FORMAL_PROOFS)
 
 check-tools:
-	@for tool in verilator slang eqy yosys $(TOOL_COMMANDS); do \
+	@for tool in verilator slang eqy yosys sby bitwuzla $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	  echo "found $$(command -v $$tool)"; \
 	done

@@ -34,6 +34,14 @@ Targets not met
   takes 1,159 cycles (``make test TESTS=parity_latency_flush``). Two designs
   were tried for this target.
 
+- The map cache proof of the formal proofs (``make formal
+  FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
+  stalls at 31 cycles, before the first miss can be answered. The rule runs
+  only in simulation (``mdn_chk_map_order``).
+- The valid-count proof is bounded at 10 cycles, and it did not catch a
+  planted fault in the change buffer's combining path, which the simulation
+  checker catches. Induction and PDR did not finish in ten minutes.
+
 Surviving mutants
 -----------------
 

@@ -1,0 +1,253 @@
+Formal proofs
+=============
+
+The proofs run SymbiYosys on the proof build (2 channels of 2 dies, group
+width 4, 8 superblocks of 8 pages, 64 cache lines) with 32 LBAs. The whole
+block is far too large for a solver at that size, because the map cache
+alone holds 16 Kbit of line data and a stripe's XOR reads take thousands of
+cycles. Each property is therefore proved on the unit that owns it, inside a
+harness in ``formal/`` that models the unit's neighbours. Where a neighbour
+has a rule, the harness assumes it, and this guide lists each assumption.
+Every proved property also runs as a concurrent assertion in the top-level
+tests, where it checks the same rule at full size.
+
+Running the proofs
+------------------
+
+.. code-block:: sh
+
+   make formal                                # the proofs of the results table
+   make formal FORMAL_PROOFS="mapc/mapc"      # one proof by its folder and file
+
+``make formal`` prints one line per proof with its status and run time and
+exits with 1 unless every proof ends as PASS. A counterexample, an
+undecided induction, a time-out or a missing tool is a failure. The logs and
+traces are written to ``build/formal/NAME``. The default proofs took
+2 minutes 9 seconds in all, so CI (``.ci/run``) runs ``make formal`` as a
+separate step after the tests.
+
+Harness rules
+-------------
+
+Every harness follows the same rules.
+
+- Reset is asserted in the first cycle and never again.
+- Inputs from the neighbours are chosen freely by the solver in every cycle.
+  A requester loads a new request only when the last one has been taken, so
+  valid and payload are held as the handshake requires.
+- A tracked value (an LBA, a superblock, a page address) is chosen once by
+  the solver and held, so a proof for that value holds for every value.
+- The RAM wrappers ``mdn_ram_sp`` and ``mdn_ram_2p`` are used as they are.
+  The macros behind them are replaced by the models in ``formal/lib``, whose
+  contents start unconstrained, as after power-up.
+- ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
+  The properties are immediate assertions over registered harness state.
+- A harness reads internal signals of the unit by hierarchical name only
+  for its supporting invariants and to decide that the valid-count pipeline
+  has settled.
+
+Results
+-------
+
+The run times were measured by ``make formal`` on a shared two-core machine,
+so take them as a guide only.
+
+=============== ============================ ========================== ============ ==========
+Proof           Unit                         Method                     Result       Run time
+=============== ============================ ========================== ============ ==========
+``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       38 s
+                                             bitwuzla
+``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded,     91 s
+                ``mdn_meta_table``                                      10
+                                                                        cycles
+``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
+                ``mdn_mapc``                                                         ``make
+                                                                                     formal``
+=============== ============================ ========================== ============ ==========
+
+L2P, P2L and valid counts
+-------------------------
+
+The rule that L2P and P2L agree and that each superblock's valid count
+equals the number of LBAs mapped into it is split along the path that an
+update takes. The allocator's issue stage builds the map update and the
+P2L beat of every unit from the same page. The map cache applies the updates
+of one LBA in order and sends one valid-count change per applied update that
+changes the entry. The metadata unit turns the changes into counts. If each
+of the three steps holds, the count of a superblock is the running sum of
+the changes into and out of it, which is the number of LBAs whose entry
+points into it.
+
+Page issue (``alloc_issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a tracked page address, the proof shows that every real unit of the page
+(in the unit mask and not lost) gets exactly one map update, whose new entry
+is the page address with the unit's sector and whose LBA is the unit's LBA,
+that no other unit gets an update to that address, and that the page's one
+P2L beat names the LBA of every real unit and all ones in every other
+sector. It is proved by induction, so it holds at any depth.
+
+The harness drives both streams with pages that follow the allocator's
+placement rules:
+
+- every address is placed at most once, and the two streams never take the
+  same address in one cycle;
+- a stripe opens with a first page on a slot that is not busy, its pages keep
+  that slot, and its final page closes it (a slot is busy from the first page
+  until its parity descriptor leaves);
+- a unit's handle and LBA, and a data page's sequence number, are functions
+  of its page address, so each names one page (the issue stage only copies
+  them, so this hides no behaviour of the stage);
+- fields that no property reads (tags, window indices, the failed address
+  of a rewrite, the parity die, the pool index) are zero.
+
+Program descriptors, map requests, XOR requests, P2L beats and cleared
+failures are taken whenever the solver chooses. Rewrites and pages of both
+streams are allowed. Supporting invariants (the page held by the stage has
+the streams' shape, the map queue's pointers and contents, and the counts of
+the tracked page's requests against the stage's counters) make the
+properties inductive. They are proved along with them.
+
+The proof leaves out what happens after the beat and the updates leave the
+stage: the P2L staging and summary copy in ``mdn_meta_dram`` and
+``mdn_meta_copy``, and the staging read-back that gives a rewrite its LBAs.
+
+Map cache (``mapc``)
+~~~~~~~~~~~~~~~~~~~~
+
+The harness drives the front-end and allocator ports of ``mdn_map_arb``
+with any lookups, updates and conditional updates of the 32 LBAs, and keeps
+the garbage-collection and rebuild ports idle. Between the arbiter and the
+map cache it writes the acceptance number of each request of the tracked LBA
+into the context field, which the cache returns unchanged. The entries are
+drawn from 1,024 coded values, because the cache never reads an entry except
+to compare it. The DRAM model takes two reads at a time, answers them in
+either order with any read errors, takes one write burst at a time and
+applies it on a good response, and returns the tracked entry from its own
+copy.
+
+The harness asserts that the answers of the tracked LBA come in acceptance
+order, that each holds the entry left by the request before it (the DRAM
+entry for the first), that a conditional update is applied exactly when the
+entry matches, that no answer has its error flag set, that the n-th
+valid-count change equals the old and new entry of the n-th answer that
+changes an entry, and that no line is read while its write is outstanding.
+
+No answer of the map cache is reached. The first answer can leave only after
+the 16-cycle tag clear, the arbiter queue, a miss, the DRAM read, the fill
+queue and the seven pipeline stages. BMC with bitwuzla checked 31 cycles in
+about five minutes and did not finish the 32nd in twelve more, and yices and
+boolector were slower. The harness is kept so that you can run it with
+``FORMAL_PROOFS``, and the simulation checker below covers this step.
+
+Valid counts (``meta``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness models the map cache as a flat L2P of the 32 LBAs, which starts
+unmapped. Each change it sends holds the LBA's current entry as the old
+entry and any entry (unmapped, lost or one of the 8 superblocks) as the new
+one, and the model applies it when the change is taken. Both claim ports and
+both flag ports send random requests, which share the table port with the
+changes. The table is initialized once after reset. For a tracked
+superblock, the proof shows that once the change buffer is empty and the
+read-modify-write stages are idle, the count in the table equals the number
+of LBAs whose entry lies in the superblock.
+
+Erase results are tied off, because only garbage collection sends them, and
+no table load or save runs. A reset in mid-traffic is not covered, because
+the table and the L2P are expected to disagree after it until firmware loads
+the table. A PDR run of this harness did not finish in ten minutes, and
+bounded runs slow down sharply past 11 cycles, so the result is bounded at
+10 cycles. That depth covers the initialization and a few changes through
+the read-modify-write stages, but it missed a planted fault in the
+buffer's combining path (see Planted faults).
+
+Parity slot entry
+-----------------
+
+The rule that each data page enters its parity slot exactly once before the
+parity program is proved on the issue stage (``alloc_issue``), which sends
+every XOR request and the parity descriptor. For a tracked page, every one
+of its four units (data, pad or summary) is sent as exactly one XOR request,
+in its own sector's quarter, with the page's slot, stream, first and final
+flags, and a pad flag that is set exactly for pad sectors. All four requests
+are taken before the parity descriptor of the page's slot leaves, and none
+is sent after it. The harness and its assumptions are those of the page
+issue proof above.
+
+The parity unit's share is assumed and not proved: ``mdn_parity`` must XOR
+each accepted request into its quarter once, and send the parity program
+only after the descriptor has arrived and the slot's four write-throughs
+have been answered. Its unit tests and the top-level check of every parity
+page against the XOR of its stripe cover that part.
+
+Simulation checkers
+-------------------
+
+Each property is also written as concurrent assertions in ``dv/formal``.
+The checkers are bound into the units by ``bind``, and
+``dv/tests/top/top.f`` lists them, so every top-level test in every build
+runs them.
+
+========================= ====================== ===============================================
+Checker                   Bound into             Assertions
+========================= ====================== ===============================================
+``mdn_chk_map_order``     ``mdn_mapc``           Answers of one LBA in acceptance order, each
+                                                 holding the entry of the last applied update;
+                                                 valid-count changes in the order of their
+                                                 answers
+``mdn_chk_valid_count``   ``mdn_ftl``            Every scanned count equals the LBAs mapped by
+                                                 the applied updates since the first table
+                                                 initialization, once nothing has changed for
+                                                 eight cycles
+``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
+                                                 pages and as many at the parity descriptor; map
+                                                 update and P2L beat of a unit name one LBA
+========================= ====================== ===============================================
+
+The valid-count checker learns an LBA's entry from the first answer that
+touches it, so it relies on the L2P being unmapped when the table is first
+initialized, as in the top-level testbench. It stops checking at a later
+reset or table load.
+
+Planted faults
+--------------
+
+Each fault below was applied to a copy of the RTL to show that the checks
+can fail.
+
+=============================================== ===================== =============================
+Fault                                           Proof                 Simulation (``seq_write_read``
+                                                                      or ``rand_rw``, proof build)
+=============================================== ===================== =============================
+Parity descriptor after three XOR requests      ``alloc_issue`` not   ``mdn_chk_stripe_xor`` fails
+(``mdn_alloc_issue``)                           proved (induction
+                                                fails)
+P2L beat sectors reversed (``mdn_alloc_issue``) ``alloc_issue`` not   not run
+                                                proved
+Valid-count change carries the old entry as     not run               ``mdn_chk_map_order`` fails
+new (``mdn_mapc``)
+Combined increment of 2 in the change buffer    ``meta`` passes (not  ``mdn_chk_valid_count`` fails
+(``mdn_meta_vc_buf``)                           caught within 10
+                                                cycles)
+=============================================== ===================== =============================
+
+Properties still to add
+-----------------------
+
+Two properties of the specification need the garbage collection and rebuild
+units, which are not built yet:
+
+- no superblock is erased while it holds valid data, and a host write racing
+  relocation of the same LBA ends at the host's address;
+- with a failed die, every command completes within a stated bound.
+
+To add one, put its harness and ``.sby`` file in a folder under ``formal``,
+add the folder and file to the default list in ``formal/run.sh``, write the
+same rule as a checker in ``dv/formal`` and list it in
+``dv/tests/top/top.f``, and add a row to the results table. The erase rule
+fits a harness of the GC unit with the table of the ``meta`` proof, and the
+race fits the ``mapc`` harness with conditional updates from the GC port.
+The bound is a liveness property, so it needs a harness counter that fails
+when a command has waited longer than the stated bound.
