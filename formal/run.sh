@@ -9,6 +9,9 @@ if [ "$#" -eq 0 ]; then
   set -- meta/meta alloc/alloc_issue
 fi
 
+# Stop a proof that runs past its limit, which counts as a failure
+limit="${FORMAL_TIMEOUT:-900}"
+
 mkdir -p build/formal
 failed=0
 for proof in "$@"; do
@@ -24,8 +27,11 @@ for proof in "$@"; do
   # Run one proof, keeping its log beside its work folder
   echo "$name: running $file"
   start=$(date +%s)
-  sby -f -d "$work" "$file" > "build/formal/$name.log" 2>&1
+  timeout "$limit" sby -f -d "$work" "$file" > "build/formal/$name.log" 2>&1
   code=$?
+  if [ "$code" -eq 124 ]; then
+    echo "$name: stopped after $limit s"
+  fi
   seconds=$(( $(date +%s) - start ))
   status="$(head -n 1 "$work/status" 2>/dev/null | cut -d ' ' -f 1)"
   if [ "$code" -ne 0 ] || [ "$status" != "PASS" ]; then

@@ -36,15 +36,15 @@ module mdn_chk_map_order
 
   // Look up the reference for the answer in stage 5
   assign rsp_lba = {s5_op_i.line, s5_op_i.entry_idx};
-  assign change = rsp_data_i.applied && (rsp_data_i.old_entry != new_entry_i);
+  assign change  = rsp_data_i.applied && (rsp_data_i.old_entry != new_entry_i);
 
   always_comb begin
-    model_known = model.exists(rsp_lba);
-    model_entry = model_known ? model[rsp_lba] : rsp_data_i.old_entry;
-    order_known = accepted.exists(rsp_lba) && (accepted[rsp_lba].size() != 0);
-    order_head = order_known ? accepted[rsp_lba][0] : '0;
+    model_known  = model.exists(rsp_lba);
+    model_entry  = model_known ? model[rsp_lba] : rsp_data_i.old_entry;
+    order_known  = accepted.exists(rsp_lba) && (accepted[rsp_lba].size() != 0);
+    order_head   = order_known ? accepted[rsp_lba][0] : '0;
     change_known = (changes.size() != 0);
-    change_head = change_known ? changes[0] : '0;
+    change_head  = change_known ? changes[0] : '0;
   end
 
   // Apply requests in acceptance order, dropping everything at reset
@@ -82,8 +82,13 @@ module mdn_chk_map_order
   mdn_chk_map_order_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_push_i |-> rsp_data_i.old_entry == model_entry)
-  else $error("mdn map order: LBA %0h answered %08h, expected %08h", rsp_lba,
-              rsp_data_i.old_entry, model_entry);
+  else
+    $error(
+        "mdn map order: LBA %0h answered %08h, expected %08h",
+        rsp_lba,
+        rsp_data_i.old_entry,
+        model_entry
+    );
 
   // Valid-count changes leave in the order of their answers, once each
   mdn_chk_map_order_change :

@@ -4,19 +4,19 @@ module mdn_chk_stripe_xor
   import mdn_pkg::*;
   import mdn_alloc_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         load_i,
-    input alloc_page_t                  page_i,
-    input logic                         xor_fire_i,
-    input xor_req_t                     xor_i,
-    input logic                         par_fire_i,
-    input prog_desc_t                   par_desc_i,
-    input logic                         p2l_fire_i,
-    input p2l_beat_t                    p2l_i,
-    input logic                         map_push_i,
-    input alloc_page_t                  held_page_i,
-    input logic        [SectorW-1:0]    map_sector_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      load_i,
+    input alloc_page_t               page_i,
+    input logic                      xor_fire_i,
+    input xor_req_t                  xor_i,
+    input logic                      par_fire_i,
+    input prog_desc_t                par_desc_i,
+    input logic                      p2l_fire_i,
+    input p2l_beat_t                 p2l_i,
+    input logic                      map_push_i,
+    input alloc_page_t               held_page_i,
+    input logic        [SectorW-1:0] map_sector_i
 );
 
   localparam int unsigned NumSlotCodes = 1 << SlotW;
@@ -24,7 +24,7 @@ module mdn_chk_stripe_xor
   typedef logic [1+BlockW+PageSeqW-1:0] page_key_t;
 
   int pages[NumSlotCodes];
-  int units[NumSlotCodes][SectorsPerPage];
+  int unit_count[NumSlotCodes][SectorsPerPage];
   logic [LbaW-1:0] p2l_lba[page_key_t][SectorsPerPage];
   logic p2l_seen[page_key_t];
   logic [SectorsPerPage-1:0] held_real;
@@ -47,7 +47,7 @@ module mdn_chk_stripe_xor
       for (int slot = 0; slot < NumSlotCodes; slot++) begin
         pages[slot] = 0;
         for (int sector = 0; sector < SectorsPerPage; sector++) begin
-          units[slot][sector] = 0;
+          unit_count[slot][sector] = 0;
         end
       end
       p2l_lba.delete();
@@ -56,20 +56,20 @@ module mdn_chk_stripe_xor
       if (par_fire_i) begin
         pages[par_desc_i.slot] = 0;
         for (int sector = 0; sector < SectorsPerPage; sector++) begin
-          units[par_desc_i.slot][sector] = 0;
+          unit_count[par_desc_i.slot][sector] = 0;
         end
       end
       if (load_i) begin
         if (page_i.first) begin
           pages[page_i.slot] = 0;
           for (int sector = 0; sector < SectorsPerPage; sector++) begin
-            units[page_i.slot][sector] = 0;
+            unit_count[page_i.slot][sector] = 0;
           end
         end
         pages[page_i.slot] = pages[page_i.slot] + 1;
       end
       if (xor_fire_i) begin
-        units[xor_i.slot][xor_i.sector] = units[xor_i.slot][xor_i.sector] + 1;
+        unit_count[xor_i.slot][xor_i.sector] = unit_count[xor_i.slot][xor_i.sector] + 1;
       end
       if (p2l_fire_i) begin
         p2l_seen[beat_key] = 1'b1;
@@ -81,14 +81,14 @@ module mdn_chk_stripe_xor
   end
 
   always_comb begin
-    xor_over = 1'b0;
+    xor_over  = 1'b0;
     par_short = 1'b0;
     if (xor_fire_i) begin
-      xor_over = (units[xor_i.slot][xor_i.sector] >= pages[xor_i.slot]);
+      xor_over = (unit_count[xor_i.slot][xor_i.sector] >= pages[xor_i.slot]);
     end
     if (par_fire_i) begin
       for (int sector = 0; sector < SectorsPerPage; sector++) begin
-        if (units[par_desc_i.slot][sector] != pages[par_desc_i.slot]) begin
+        if (unit_count[par_desc_i.slot][sector] != pages[par_desc_i.slot]) begin
           par_short = 1'b1;
         end
       end
@@ -107,8 +107,10 @@ module mdn_chk_stripe_xor
   // Each page's unit enters its slot once, and all have entered before the parity descriptor
   mdn_chk_stripe_xor_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xor_fire_i |-> !xor_over)
-  else $error("mdn stripe XOR: slot %0d sector %0d took more units than pages", xor_i.slot,
-              xor_i.sector);
+  else
+    $error(
+        "mdn stripe XOR: slot %0d sector %0d took more units than pages", xor_i.slot, xor_i.sector
+    );
 
   mdn_chk_stripe_xor_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) par_fire_i |-> !par_short)

@@ -3,18 +3,18 @@
 module mdn_chk_valid_count
   import mdn_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          rsp_push_i,
-    input logic [LbaW-1:0] rsp_lba_i,
-    input map_rsp_t      rsp_data_i,
-    input l2p_entry_t    new_entry_i,
-    input logic          busy_i,
-    input logic          table_cmd_valid_i,
-    input table_cmd_e    table_cmd_i,
-    input logic          table_done_i,
-    input logic          scan_valid_i,
-    input sb_scan_beat_t scan_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     rsp_push_i,
+    input logic          [LbaW-1:0] rsp_lba_i,
+    input map_rsp_t                 rsp_data_i,
+    input l2p_entry_t               new_entry_i,
+    input logic                     busy_i,
+    input logic                     table_cmd_valid_i,
+    input table_cmd_e               table_cmd_i,
+    input logic                     table_done_i,
+    input logic                     scan_valid_i,
+    input sb_scan_beat_t            scan_i
 );
 
   localparam int unsigned QuietCycles = 8;
@@ -87,24 +87,26 @@ module mdn_chk_valid_count
   mdn_chk_valid_count_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scan_valid_i && armed_q && quiet_q >= QuietCycles |-> entry_bad == '0)
-  else $error("mdn valid count: word %0d differs from the mapped LBAs (slots %b)", scan_i.word,
-              entry_bad);
+  else
+    $error(
+        "mdn valid count: word %0d differs from the mapped LBAs (slots %b)", scan_i.word, entry_bad
+    );
 
 endmodule
 
 bind mdn_ftl mdn_chk_valid_count u_chk_valid_count (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .rsp_push_i       (u_mapc.rsp_push),
-    .rsp_lba_i        ({u_mapc.s5_q.line, u_mapc.s5_q.entry_idx}),
-    .rsp_data_i       (u_mapc.rsp_push_data),
-    .new_entry_i      (u_mapc.s5_rec_q.new_entry),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .rsp_push_i(u_mapc.rsp_push),
+    .rsp_lba_i({u_mapc.s5_q.line, u_mapc.s5_q.entry_idx}),
+    .rsp_data_i(u_mapc.rsp_push_data),
+    .new_entry_i(u_mapc.s5_rec_q.new_entry),
     .busy_i           (u_mapc.s5_valid_q || vc_valid || u_meta.u_vc_buf.pop_valid_o
         || u_meta.u_table.a_valid_q || u_meta.u_table.l_valid_q || u_meta.u_table.p1_valid_q
         || u_meta.u_table.p2_valid_q),
     .table_cmd_valid_i(table_cmd_valid),
-    .table_cmd_i      (table_cmd),
-    .table_done_i     (u_meta.table_done_o),
-    .scan_valid_i     (scan_valid),
-    .scan_i           (scan)
+    .table_cmd_i(table_cmd),
+    .table_done_i(u_meta.table_done_o),
+    .scan_valid_i(scan_valid),
+    .scan_i(scan)
 );

@@ -65,13 +65,13 @@ module mdn_fv_alloc_issue
     logic shaped;
     shaped = (page.kind != PK_PARITY) && (page.addr.die < NumDies)
         && (page.addr.block < NumBlocks) && (page.addr.page < PagesPerBlock)
-        && (page.slot < NumSlots) && (page.page_seq == seq_of(page.addr))
-        && (page.fail_addr == '0) && (page.parity_die == '0) && (page.pool_idx == '0)
-        && (page.kind == PK_DATA || page.unit_mask == '0);
+        && (page.slot < NumSlots) && (page.page_seq == seq_of(page.addr)) &&
+        (page.fail_addr == '0) && (page.parity_die == '0) && (page.pool_idx == '0) &&
+        (page.kind == PK_DATA || page.unit_mask == '0);
     for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-      shaped = shaped && (page.handle[sector] == handle_of(page.addr, sector))
-          && (page.lba[sector] == lba_of(page.addr, sector)) && (page.tag[sector] == '0)
-          && (page.aux[sector] == '0);
+      shaped = shaped && (page.handle[sector] == handle_of(page.addr, sector)) &&
+          (page.lba[sector] == lba_of(page.addr, sector)) && (page.tag[sector] == '0) &&
+          (page.aux[sector] == '0);
     end
     return shaped;
   endfunction
@@ -269,18 +269,19 @@ module mdn_fv_alloc_issue
     assign map_hit[sector] = map_fire && map_req.new_entry == {watch_q, 2'(sector)};
   end
 
-  assign p2l_hit = p2l_fire && p2l.sb == watch_q.block && p2l.page_seq == seq_of(watch_q)
-      && p2l.stream == watch_page_q.stream;
+  assign p2l_hit = p2l_fire && p2l.sb == watch_q.block && p2l.page_seq == seq_of(
+      watch_q
+  ) && p2l.stream == watch_page_q.stream;
   assign par_hit = par_fire && watch_seen_q && !watch_par_q && par_desc.slot == watch_page_q.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_seen_q <= 1'b0;
       watch_page_q <= '0;
-      watch_par_q <= 1'b0;
-      xor_hits_q <= '0;
-      map_hits_q <= '0;
-      p2l_hits_q <= '0;
+      watch_par_q  <= 1'b0;
+      xor_hits_q   <= '0;
+      map_hits_q   <= '0;
+      p2l_hits_q   <= '0;
     end else begin
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         if (load[stream] && page_q[stream].addr == watch_q) begin
@@ -388,15 +389,18 @@ module mdn_fv_alloc_issue
     queued = '0;
     queue_shaped = 1'b1;
     for (int unsigned entry = 0; entry < MapQueueDepth; entry++) begin
-      automatic alloc_map_entry_t queue_entry = alloc_map_entry_t'(
-          u_issue.u_map_queue.storage_q[entry]);
-      automatic logic [MapQueueIdxW-1:0] age = MapQueueIdxW'(MapQueueIdxW'(entry)
-          - u_issue.u_map_queue.rd_ptr_q);
+      automatic
+      alloc_map_entry_t
+      queue_entry = alloc_map_entry_t'(u_issue.u_map_queue.storage_q[entry]);
+      automatic
+      logic [MapQueueIdxW-1:0]
+      age = MapQueueIdxW'(MapQueueIdxW'(entry) - u_issue.u_map_queue.rd_ptr_q);
       if (4'(age) < u_issue.u_map_queue.count_q) begin
         if (queue_entry.req.new_entry != l2p_entry_t'(L2pLost)) begin
           queue_shaped = queue_shaped && (queue_entry.req.lba == lba_of(
-              page_addr_t'(queue_entry.req.new_entry[EntryW-1:SectorW]),
-              queue_entry.req.new_entry.sector));
+            page_addr_t'(queue_entry.req.new_entry[EntryW-1:SectorW]),
+            queue_entry.req.new_entry.sector
+          ));
         end
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
           if (queue_entry.req.new_entry == {watch_q, 2'(sector)}) begin

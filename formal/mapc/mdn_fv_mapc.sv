@@ -7,21 +7,21 @@ module mdn_fv_mapc
     input logic rst_ni,
 
     // Solver choices, new in every cycle
-    input logic     [1:0]               port_load_i,
-    input map_req_t [1:0]               port_req_i,
-    input logic     [1:0]               port_rsp_ready_i,
-    input logic                         vc_ready_i,
-    input logic                         clean_i,
-    input logic                         err_ready_i,
-    input logic                         ar_ready_i,
-    input logic                         r_valid_i,
-    input logic                         r_pick_i,
-    input logic     [AxiDataW-1:0]      r_data_i,
-    input logic     [             1:0]  r_resp_i,
-    input logic                         aw_ready_i,
-    input logic                         w_ready_i,
-    input logic                         b_valid_i,
-    input logic     [             1:0]  b_resp_i
+    input logic     [         1:0] port_load_i,
+    input map_req_t [         1:0] port_req_i,
+    input logic     [         1:0] port_rsp_ready_i,
+    input logic                    vc_ready_i,
+    input logic                    clean_i,
+    input logic                    err_ready_i,
+    input logic                    ar_ready_i,
+    input logic                    r_valid_i,
+    input logic                    r_pick_i,
+    input logic     [AxiDataW-1:0] r_data_i,
+    input logic     [         1:0] r_resp_i,
+    input logic                    aw_ready_i,
+    input logic                    w_ready_i,
+    input logic                    b_valid_i,
+    input logic     [         1:0] b_resp_i
 );
 
   localparam int unsigned ProofLbas = 32;
@@ -89,10 +89,10 @@ module mdn_fv_mapc
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         port_valid_q[port] <= 1'b0;
-        port_req_q[port] <= '0;
+        port_req_q[port]   <= '0;
       end else if (!port_valid_q[port] || src_req_ready[port]) begin
         port_valid_q[port] <= port_load_i[port];
-        port_req_q[port] <= port_req_i[port];
+        port_req_q[port]   <= port_req_i[port];
       end
     end
 
@@ -101,9 +101,7 @@ module mdn_fv_mapc
       assume (port_req_i[port].lba < ProofLbas);
       assume (port_req_i[port].op != 2'd3);
       assume (port_req_i[port].new_entry == decode(port_req_i[port].ctx[CtxNewLsb+:CodeW]));
-      assume (port_req_i[port].expect_entry == decode(
-          port_req_i[port].ctx[CtxExpectLsb+:CodeW]
-      ));
+      assume (port_req_i[port].expect_entry == decode(port_req_i[port].ctx[CtxExpectLsb+:CodeW]));
     end
 
     assign src_req_valid[port] = port_valid_q[port];
@@ -301,7 +299,7 @@ module mdn_fv_mapc
       if (aw_valid && aw_ready) begin
         aw_busy_q <= 1'b1;
         aw_line_q <= aw.addr[5+:LineW];
-        w_beat_q <= 1'b0;
+        w_beat_q  <= 1'b0;
       end
       if (w_valid && w_ready) begin
         w_beat_q <= !w_beat_q;
@@ -313,7 +311,7 @@ module mdn_fv_mapc
         end
       end
       if (b_valid && b_ready) begin
-        aw_busy_q <= 1'b0;
+        aw_busy_q   <= 1'b0;
         b_pending_q <= 1'b0;
       end
     end
@@ -351,7 +349,9 @@ module mdn_fv_mapc
   assign rsp_new_code = cache_rsp.ctx[CtxNewLsb+:CodeW];
   assign rsp_expect_code = cache_rsp.ctx[CtxExpectLsb+:CodeW];
   assign rsp_change = (cache_rsp.op == MAP_UPDATE || (cache_rsp.op == MAP_COND_UPDATE
-      && cache_rsp.applied)) && (cache_rsp.old_entry != decode(rsp_new_code));
+      && cache_rsp.applied)) && (cache_rsp.old_entry != decode(
+      rsp_new_code
+  ));
 
   // Count accepted and answered requests of the tracked LBA
   always_ff @(posedge clk_i or negedge rst_ni) begin

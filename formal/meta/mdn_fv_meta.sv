@@ -8,15 +8,15 @@ module mdn_fv_meta
     input logic rst_ni,
 
     // Solver choices, new in every cycle
-    input logic                        change_load_i,
-    input logic        [          4:0] change_lba_i,
-    input logic        [          3:0] change_code_i,
-    input l2p_entry_t                  change_entry_i,
-    input logic        [          1:0] claim_load_i,
-    input sb_claim_t   [          1:0] claim_i,
-    input logic        [          1:0] claim_rsp_ready_i,
-    input logic        [          1:0] flag_load_i,
-    input sb_flag_t    [          1:0] flag_i
+    input logic             change_load_i,
+    input logic       [4:0] change_lba_i,
+    input logic       [3:0] change_code_i,
+    input l2p_entry_t       change_entry_i,
+    input logic       [1:0] claim_load_i,
+    input sb_claim_t  [1:0] claim_i,
+    input logic       [1:0] claim_rsp_ready_i,
+    input logic       [1:0] flag_load_i,
+    input sb_flag_t   [1:0] flag_i
 );
 
   localparam int unsigned ProofLbas = 32;
@@ -276,7 +276,7 @@ module mdn_fv_meta
     end
   end
 
-  assign table_word = u_table.gen_one_ram.u_ram.gen_flops.storage_q[watch_sb_q >= BlockW'(SbPerWord)];
+  assign table_word = u_table.gen_one_ram.u_ram.gen_flops.storage_q[watch_sb_q>=BlockW'(SbPerWord)];
   assign table_entry = sb_entry_t'(table_word[SbEntryW*(
       (watch_sb_q >= BlockW'(SbPerWord)) ? watch_sb_q - BlockW'(SbPerWord) : watch_sb_q
   )+:SbEntryW]);
