@@ -23,8 +23,8 @@ Running the proofs
 exits with 1 unless every proof ends as PASS. A counterexample, an
 undecided induction, a time-out or a missing tool is a failure. The logs and
 traces are written to ``build/formal/NAME``. The default proofs took
-2 minutes 9 seconds in all, so CI (``.ci/run``) runs ``make formal`` as a
-separate step after the tests.
+2 minutes 9 seconds and 2 minutes 39 seconds in all in two runs, so CI
+(``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -49,21 +49,20 @@ Every harness follows the same rules.
 Results
 -------
 
-The run times were measured by ``make formal`` on a shared two-core machine,
-so take them as a guide only.
+The run times were measured by ``make formal`` in two runs on a shared
+two-core machine, so take them as a guide only.
 
-=============== ============================ ========================== ============ ==========
+=============== ============================ ========================== ============ ============
 Proof           Unit                         Method                     Result       Run time
-=============== ============================ ========================== ============ ==========
-``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       38 s
+=============== ============================ ========================== ============ ============
+``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       34 to 38 s
                                              bitwuzla
-``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded,     91 s
-                ``mdn_meta_table``                                      10
-                                                                        cycles
+``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   91 to 124 s
+                ``mdn_meta_table``                                      10 cycles
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
                                                                                      formal``
-=============== ============================ ========================== ============ ==========
+=============== ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
 -------------------------
