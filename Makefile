@@ -1,7 +1,7 @@
 # Medan-FTL build
 
 TOP := mdn_ftl
-BUILDS := default proof wide
+BUILDS := default proof wide narrow deep
 RTL_LIST := rtl/mdn_ftl.f
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(shell grep -v '^//' $(MACRO_LIST))
@@ -9,14 +9,39 @@ MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MANIFEST := dv/tests/manifest.txt
+LONG_MANIFEST := dv/tests/manifest_long.txt
 KNOWN_ISSUES := doc/known_issues.rst
 BUILD_DIR := build
 PYTHON ?= python3
 TESTS ?=
 
+# Synthesis at the ASAP7 slow corner, with the platform of the flow (FLOW_HOME)
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC := syn/mdn_ftl.sdc
+SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_sched mdn_meta \
+  mdn_gc mdn_recon mdn_rebuild mdn_rd_route
+SYNTH_DIR := $(BUILD_DIR)/synth
+
 include tools/tools.mk
 
-.PHONY: all lint elab test mutants model formal clean check-tools
+# Verilator model of one testbench, built once and shared by the tests of its file list.
+# Two-state values start random, so a random start needs only the reset option at run time.
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j 0 -f rtl/cfg/{build}.f -f {files} --top-module {top} \
+  -Mdir {dir} -o sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
+VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
+
+.PHONY: all lint elab test test-long mutants model synth formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -41,7 +66,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --known $(KNOWN_ISSUES) \
 	  --build-dir $(BUILD_DIR)/test --command '$(SIM_TEST_CMD)' \
-	  --random-state '$(SIM_RANDOM_STATE)' $(if $(TESTS),--filter '$(TESTS)')
+	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_BUILD)' \
+	  --verilator-run '$(VERILATOR_RUN)' --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
+	  $(if $(TESTS),--filter '$(TESTS)')
+
+# Run the long tests, which stay out of CI
+test-long:
+	$(MAKE) test MANIFEST=$(LONG_MANIFEST)
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:
@@ -51,6 +82,16 @@ mutants:
 model:
 	@test -f model/run.sh || { echo "model/run.sh is missing"; exit 1; }
 	bash model/run.sh
+
+# Synthesize and time the default build at the slow corner, outside CI
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for file in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(SYNTH_LEFS); do \
+	  test -f $$file || { echo "$$file is missing, set FLOW_HOME"; exit 1; }; \
+	done
+	$(call synth_run,$(SYNTH_DIR))
+	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
+	  --macros $(MACROS) --out $(SYNTH_DIR)/summary.txt
 
 # Proofs at the proof size
 FORMAL_PROOFS ?=

@@ -21,16 +21,20 @@ Build parameters
 The geometry is fixed when the design is built. The package ``mdn_pkg``
 holds the values, and the file lists under ``rtl/cfg`` select them.
 
-==================== ========= ============= ============ ==========
-Parameter            Default   Proof build   Wide build   Range
-==================== ========= ============= ============ ==========
-Channels             16        2             16           2 to 16
-Dies per channel     8         2             16           1 to 16
-Group width W        16        4             32           4 to 32
-Superblocks          4,096     8             4,096        8 to 4,096
-Pages per block      1,024     8             64           8, 64 to 1,024
-Map cache lines      512       64            64           64 to 512
-==================== ========= ============= ============ ==========
+==================== ======= ===== ===== ====== ===== ==============
+Parameter            Default Proof Wide  Narrow Deep  Range
+==================== ======= ===== ===== ====== ===== ==============
+Channels             16      2     16    6      8     2 to 16
+Dies per channel     8       2     16    1      8     1 to 16
+Group width W        16      4     32    4      32    4 to 32
+Superblocks          4,096   8     4,096 64     1,024 8 to 4,096
+Pages per block      1,024   8     64    64     1,024 8, 64 to 1,024
+Map cache lines      512     64    64    64     512   64 to 512
+==================== ======= ===== ===== ====== ===== ==============
+
+Each column is a file list under ``rtl/cfg``. The narrow build has a channel
+count that is not a power of two and a last group of two dies, and the deep
+build has two groups of 32 dies.
 
 Die ``d`` sits on channel ``d mod channels`` at way ``d div channels``. A
 superblock ``b`` is block ``b`` of every die, and a row is one page index of a
@@ -75,11 +79,13 @@ handle  20     Buffer handle of the first unit; unit ``i`` uses
 
 The port accepts at most one command every second cycle. It is not ready
 while reset is asserted, while ``CTRL.ENABLE`` is clear or ``CTRL.QUIESCE``
-is set, or before the superblock table has been initialized or loaded. At most 32 reads, writes and trims of more than one unit are in flight.
-While 32 are in flight, the port holds a further command of more than one
-unit until one of them is done, and still accepts commands of one unit and
-flushes, so ``host_cmd_ready_o`` depends on the op and count of the offered
-command. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
+is set, or before the superblock table has been initialized or loaded. At
+most 32 reads and trims of more than one unit are in flight. While 32 are in
+flight, the port holds a further read or trim of more than one unit until
+one of them is done, and still accepts writes of any size, commands of one
+unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
+offered command. Writes are limited only by the 256 tags and the write
+window. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
 read behind such a write waits too, but reads already accepted continue.
 
 Host completion port
@@ -121,9 +127,12 @@ Release port
 
 ``host_rel_valid_i``, ``host_rel_ready_o`` and ``host_rel_i.handle`` return
 a GC handle that a unit completion with loc 2 named. Send exactly one
-release for each such completion. The GC unit, which relocates data, is not
-part of this build, so loc 2 does not occur yet and the port accepts and
-discards releases.
+release for each such completion, after you have fetched the data. The GC
+unit keeps the handle out of its pool until the relocated page has been
+programmed and every release has arrived, however late. At most 255
+releases of one handle may be outstanding. Past that the handle is kept out
+of the pool for good and error 14 is logged, which never corrupts data.
+The port is not ready during reset and in the first cycle after it.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -140,6 +149,15 @@ burst. ``SLVERR`` and ``DECERR`` are logged and never used as data. The map
 cache issues a failed L2P read or write again until it succeeds, because an
 update it has already accepted must not be lost, so a DRAM that keeps failing
 stalls translation.
+
+On the buffer master, the parity unit sends a failed parity read or write
+again up to three times. A read is repeated from its first failed 32-byte
+word to the end of its burst, a write as the whole burst or write-out. A
+stripe whose transfer fails four times is still programmed, but its
+superblock is flagged ``SF_UNPROTECTED``, bit 0 of the record's ``flags`` is
+set, and ``ERR_UNPROTECTED`` (code 9) is logged by the allocator. A read of
+such a superblock that needs reconstruction completes as uncorrectable. A
+reconstruction whose transfer fails four times completes as uncorrectable.
 
 DRAM holds the L2P table, the superblock records, the P2L staging areas and
 the superblock table image (see `DRAM layout`_). The buffer is addressed by
@@ -202,8 +220,11 @@ Each unit of a read is answered from the newest of these, in this order:
 4. The L2P entry. Unmapped answers loc 3, lost answers loc 4, and a mapped
    entry is read from NAND into the unit's own handle (loc 0). A read that
    fails on NAND (uncorrectable sector, or a die that has been declared
-   failed) is passed to reconstruction. Reconstruction is not part of this
-   build, so such a unit completes with loc 4.
+   failed) is passed to reconstruction, which rebuilds the sector from the
+   other members of its stripe into the unit's own handle (loc 0). When
+   the stripe cannot rebuild it (a second failed or uncorrectable member, a
+   stripe without parity), the unit completes with loc 4. A read never
+   returns wrong data.
 
 A corrected read with a high error count completes normally and flags its
 superblock for refresh.
@@ -220,7 +241,12 @@ sure that no read that was forwarded to the write's handle is still
 outstanding when you free the handle.
 
 A write whose page fails to program is placed again on another page and
-completes when that program succeeds. The failed block is retired.
+completes when that program succeeds. The failed block is retired. The
+rewrite takes the units' LBAs from the P2L staging area, and the metadata
+unit reads a failed staging beat up to four times. When every attempt fails,
+the rewrite is still programmed but its units are not mapped to it. They
+stay mapped to the failed page, whose reads are rebuilt from its stripe, and
+error 10 is logged with the failed page's address.
 
 Trim
 ~~~~
@@ -296,8 +322,9 @@ Same die
 Same parity slot
   A slot belongs to one open stripe. It is held until the stripe's parity
   program reports success. After a parity program failure, one slot stays
-  held as that stripe's parity. If one is already held, the stripe is logged
-  as unprotected and its slot is freed.
+  held as that stripe's parity. If one is already held, the stripe is
+  marked unprotected as for a buffer transfer given up (see `DRAM and buffer
+  AXI4 masters`_) and its slot is freed.
 
 Placement
 ---------
@@ -322,6 +349,14 @@ parity page goes to group position ``r``, or to the next member above it
 cyclically if that position is a hole. The data members are written in
 ascending die order, then the parity page. Every die keeps its role for the
 whole superblock, so the row holds ``D`` data pages in all.
+
+When ``W`` does not divide the die count, the last group is shorter than
+``W``. Its positions past the last die count as holes, so the search for the
+parity position still runs over all ``W`` positions and wraps to the lowest
+member. The same rules then apply to its members. For example, with six dies
+and ``W`` of 4, the last group holds dies 4 and 5. For every rotation other
+than 1, die 4 holds the parity and die 5 the data. A retired block or an
+excluded die on either die leaves one member, so the group is skipped.
 
 A data page holds four units in sector order. The parity page's sector ``q``
 is the XOR of sector ``q`` of every data page of its stripe. Pad units are
@@ -406,8 +441,9 @@ Range           Handles              Use
 PARITY_HANDLE   20                   Parity of each slot, four per slot
 PAD_HANDLE      1                    Zeros, written by the block at enable
 SUMMARY_HANDLE  16                   Summary pages, eight per stream
-GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation (GC unit, not in this build)
-RECON_HANDLE    4                    Reconstruction (not in this build)
+GC_HANDLE       ``GC_HANDLE_COUNT``  Relocation, summary pages
+RECON_HANDLE    128                  Reconstruction, 32 for each of four
+                                     reconstructions in flight
 =============== ==================== ======================================
 
 The parity-program target below holds while the buffer's read latency plus
@@ -415,7 +451,57 @@ its write-response latency stays within 128 cycles and host writes arrive no
 faster than the XOR datapath takes them, one unit every 256 cycles (about
 8.5 GB/s at 533 MHz, above the 6 GB/s sequential-write figure). Writes sent
 faster queue in front of the XOR datapath, and that queueing adds to the
-figure.
+figure. Writes must also stay within the program-pool bound under
+Performance, because a data page that waits for a pool entry waits at the
+allocator, and that wait adds to the figure too.
+
+Garbage collection
+------------------
+
+The block collects garbage on its own. Firmware sets ``GC_START``,
+``GC_THRESHOLD``, ``WL_THRESHOLD``, ``WL_RATIO``, ``GC_HANDLE`` and
+``GC_HANDLE_COUNT`` (16 to 128 handles) before enable.
+
+A victim is a closed superblock. The block looks at the superblock table in
+passes and picks at most one victim per pass, claimed only if it is still
+closed. Among closed superblocks the victim is the first in this order:
+flagged ones first (refresh after a read with a high error count, a failed
+program, a stripe without parity), then the lowest valid count, then the
+lowest erase count, then the lowest index. A flagged superblock is picked
+whatever the free count. Otherwise a victim is picked only while the free
+count is at or below ``GC_START``. When the spread between the highest and
+lowest erase counts of superblocks that are not retired is greater than
+``WL_THRESHOLD``, every ``WL_RATIO + 1``-th victim is instead the closed
+superblock with the lowest erase count (wear leveling), except while host
+writes wait for credits. Because the table may change between a pass and
+the pick, a prediction of the victim holds within the window of one pass.
+
+Every still-valid sector of a victim is read and written again through the
+GC stream, which fills its own superblock (the host stream never takes one
+of the last two free superblocks). Its new L2P entry is written only if the
+entry still holds the old address, so a host write or trim of the same LBA
+always wins, in whichever order the two meet. A sector that cannot be read
+or reconstructed becomes lost (reads return uncorrectable) and error 10 is
+logged. A victim is erased once its data is on NAND in stripes whose parity
+is programmed, its valid count is zero, and every host read accepted before
+that point has completed. A failed erase retires that die's block in the
+superblock record. The superblock still becomes free with its erase count
+raised by one, and it is opened later without that die.
+
+While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
+already picked are finished. ``STATUS.IDLE`` waits for the GC,
+reconstruction and rebuild units as well as the host path, and for every GC
+handle named in a loc 2 completion to be released.
+
+While the free count is at or below ``GC_THRESHOLD``, each host write unit
+spends one credit, and a write waits at the port while no credit is left.
+Each victim grants ``4 * data_pages - valid_count`` credits, the units it
+frees. The credit count starts at zero after reset and adds up every grant,
+also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
+``GC_THRESHOLD`` so collection runs before writes are throttled.
+
+Write amplification is the number of data units programmed, host and
+relocated, per host data unit.
 
 Performance
 -----------
@@ -430,7 +516,33 @@ Command intake                                       one command per two
                                                      cycle
 Parity program issued after the last data unit of    within 1,200 cycles
 its stripe is accepted
+Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
+queue depth 256                                      per cycle)
+Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
+missing the map cache                                (one per 266.5 cycles)
 ==================================================== =====================
+
+Both throughput figures depend on the NAND timing, and they hold only under
+the bounds below. The figures are measured with the channel sequencers
+completing every program 64,000 cycles (120 us) and every read 24,000 cycles
+(45 us) after the command is taken, with no channel backpressure.
+
+A parity slot is held from the open of its stripe until its parity program
+reports, and one of the five slots is always filling. Sequential write is
+therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
+the default build, which reaches 6 GB/s only with a program time of about
+160 us or less. The scheduler's program pool gives the same limit: it holds
+every data page from its descriptor until its program reports, and 59 of its
+64 entries are open to data pages, which at 6 GB/s allows a program time of
+at most about 86,000 cycles (161 us).
+
+A die serves one read at a time, so random reads are bounded by the dies kept
+busy divided by the read time. With reads spread at random, some dies queue
+several reads while others are idle. With 128 dies and 256 reads queued at
+the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
+needs a read time of about 49 us or less. The scheduler queues at most 128
+host reads, so about 59 % of the dies are busy, and the figure needs a read
+time of about 37 us or less.
 
 The measured figures and the make targets that measured them are in the
 README.
@@ -461,10 +573,13 @@ Code  Meaning
 7     Uncorrectable read (info: die, block, page)
 8     Die declared failed (info: die)
 9     Stripe left without parity (info: superblock, row)
-10    Unit mapped to lost (info: LBA)
+10    Unit mapped to lost (info: LBA), or a rewrite left unmapped
+      (info: die, block, page of the failed page)
 11    Parity program failure (info: die, block, page)
 12    Channel completion with no command outstanding (info: channel, way)
 13    Rewrite queue full (info: die, block, page)
+14    GC handle kept out of the pool (info: handle)
+15    Victim not empty after its relocation (info: superblock)
 ===== ===========
 
 For the host codes 0 to 3 the information word holds the op in bits

@@ -58,12 +58,93 @@ Tests                          What they cover
 ``top_read_fault``,
 ``top_die_fail*``,
 ``top_reset_*``
-``top_parity_latency``,        Measured figures
-``top_read_rate``,
-``top_sram_budget``
+``top_parity_latency``,        Measured figures. The throughput tests use
+``top_read_rate``,             the NAND timing stated under Performance in
+``top_seq_write_16k``,         the interface guide, time intake in clock
+``top_seq_write_128k``,        cycles after the first quarter of their
+``top_random_read_iops``,      commands, and check every unit read against
+``top_sram_budget``            the reference model
+``top_short_group_narrow``     A last group of two dies in the narrow
+                               build: one data and one parity page at
+                               rotations 0 and 2, then skipped in a
+                               superblock with a retired block and in one
+                               opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
+``vl_*``                       Each unit bench and some top-level tests in
+                               Verilator, which also measures coverage
 ============================== =============================================
+
+Builds
+------
+
+A test name ends in the build it runs in, where that is not the default:
+``_proof``, ``_wide``, ``_narrow`` or ``_deep``. The narrow and deep builds
+cover the rest of the parameter range (see Build parameters in the interface
+guide). Each of them runs the smoke test, sequential and random reads and
+writes, and the scheduler's own bench runs in the narrow build.
+
+Simulators
+----------
+
+A manifest line runs in the simulator unless it has the option
+``sim=verilator``. Verilator then builds the bench once for each build, file
+list and top, and every test of that model shares the build. The builds start
+first, so they overlap the simulator's tests. A random start
+(``random=MODULE``) in Verilator starts every flop and variable of the model
+from a random value, not only those of the named module.
+
+GC tests
+--------
+
+The GC tests run in the proof build in the manifest. The reference model checks every victim against the victim order within one scan pass, the
+credits and the units each victim relocates. The bench compares the parity
+page of every stripe with the XOR of its stripe in the die models as soon as
+the stripe is whole, and refuses an erase that would destroy the only copy of
+an LBA's data.
+
+============================== =============================================
+Tests                          What they cover
+============================== =============================================
+``top_gc_fill*``               Fill to the GC threshold, random overwrites
+                               for several drive writes, every read checked,
+                               write amplification and relocation rate
+``top_gc_race``                A host write racing relocation of its LBA in
+                               both orders, and trims of LBAs in relocation
+``top_gc_erase_fence``         A read held on a busy die while GC empties its
+                               victim
+``top_gc_early_close``         A superblock closed early after a program
+                               failure and picked at once
+``top_gc_late_release``        A read answered from a GC handle whose release
+                               comes long after the program reports
+``top_gc_lone_sector``         One relocated sector alone in the GC page
+``top_gc_quiesce``             A quiesce while a victim relocates, which
+                               must still reach ``STATUS.IDLE``
+``top_gc_wear_credit*``        Wear leveling held off while host writes wait
+                               for credits
+``top_gc_prog_fail``,          A GC program failure, a victim's erase
+``top_gc_erase_fail``,         failure and an uncorrectable source read
+``top_gc_uncorr_source``
+============================== =============================================
+
+The runs in the default build (``top_gc_fill_def`` and
+``top_gc_wear_credit_def``) fill superblocks of 1,023 rows, and their
+manifest lines allow an hour each. They are kept out of CI in
+``dv/tests/manifest_long.txt``, and you run them with ``make test-long``.
+
+The proof-build fill and wear tests use a ``GC_START`` of 3 and a
+``GC_THRESHOLD`` of 2, and the wear test keeps one cold superblock and 100
+hot LBAs. Their valid data then fits in two closed superblocks beside the
+two open ones, so the compacted drive keeps four superblocks free, above
+``GC_START``.
+GC picks a victim at or below ``GC_START`` even when every unit of it is
+valid, so a drive that compacts to ``GC_START`` free superblocks relocates
+for ever and never comes to rest. The wear test fails when no host write
+waited for credits.
+
+``top_gc_uncorr_source`` runs with ``+recon``, because the block now holds
+the reconstruction unit, and expects the sector rebuilt from its stripe.
+Without ``+recon`` it expects the sector lost.
 
 Cases for units not yet built
 -----------------------------

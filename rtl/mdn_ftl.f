@@ -37,6 +37,15 @@ rtl/lib/mdn_axi_wr_arb.sv
 // Metadata (rtl/meta)
 -f rtl/meta/meta.f
 
+// GC (rtl/gc)
+-f rtl/gc/mdn_gc.f
+
+// Reconstruction (rtl/recon)
+-f rtl/recon/mdn_recon.f
+
+// Rebuild (rtl/rebuild)
+-f rtl/rebuild/mdn_rebuild.f
+
 // Top level (rtl/top)
-rtl/top/mdn_recon_absent.sv
+rtl/top/mdn_rd_route.sv
 rtl/top/mdn_ftl.sv

@@ -23,6 +23,8 @@ Module                    Job
                           map update queue
 ``mdn_alloc_cpl``         Program completions, the ``wr_done`` queue, slot
                           release, flags, retired blocks and rewrites
+``mdn_alloc_commit``      Pages owed per slot, slot release, stripe of each
+                          slot, GC commit count
 ========================= ====================================================
 
 The unit holds no RAM. All storage is in flops, and no array passes 1 Kbit.
@@ -93,7 +95,8 @@ after the descriptor and all four XOR requests were accepted.
 Field            Value
 ================ ============================================================
 ``first``        The page is the first data page of its stripe
-``final_member`` The page is the last data page of its stripe
+``final_member`` The page is the last data page of its stripe, or the page
+                 that seals a padded stripe (see Pads)
 ``pad``          Pad unit of a ``PK_DATA`` page, or any unit of a ``PK_PAD``
                  page. Summary units have ``pad = 0``
 ``handle``       Unit handle, ``cfg.pad_handle`` for pad units,
@@ -134,8 +137,17 @@ a stripe pad starts. ``evt_pad_page_o`` pulses when such a page is placed.
 A stripe pad pads the page, then places ``PK_PAD`` pages until the stripe's
 last data page has been placed, so the parity follows. It starts on a flush
 marker (host), on a rising edge of ``gc_pad_req_i`` (GC), on an early close,
-and on ``cfg.quiesce``. While a stripe pad, flush or early close is active
+and on ``cfg.quiesce`` (for the GC stream only once the GC unit shows that
+it has nothing more to place, ``gc_feed_idle_i``). While a stripe pad, flush or early close is active
 the stream accepts no units.
+
+A stripe pad seals the stripe at the first page it places with no rewrite
+queued, which is the page of pad-filled units or else the first ``PK_PAD``
+page. The four XOR requests of that page carry ``final_member``, so the
+parity unit closes every quarter and starts the write-throughs at once. The
+``PK_PAD`` pages after it send no XOR requests and take no ``seq``, and
+``par_desc`` still follows the stripe's last data position. A rewrite queued
+after the seal waits for the next stripe.
 
 A flush marker is accepted at once and holds the host stream until its
 ``wr_done`` has been accepted. The flush is queued behind the ``wr_done`` of
@@ -210,6 +222,26 @@ A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
    ``fail_clear_o`` carries the failed address.
 #. Its units complete (``wr_done``) when the rewrite reports ``PS_OK``.
 
+The LBAs of a failed page are known only from its staged beat. When the
+answer to the query has ``error`` set, or a real unit of the beat reads as
+all ones, the queue entry is marked unmapped and its LBAs are dropped. The
+metadata unit has already tried the read four times. An unmapped rewrite is
+still placed and programmed, so its host units complete, but:
+
+* its P2L beat is all ones, like a pad page, and no summary names an LBA
+  for it,
+* it sends no map update, and ``fail_clear_o`` follows as soon as its one
+  internal entry leaves the map update queue,
+* ``ERR_LOST`` is logged with the failed page's address in ``info``
+  (the format of ``ERR_PROG_FAIL``), because no LBA is known.
+
+The units keep their L2P entries at the failed page. Reads of them fail on
+NAND and are rebuilt from the failed page's stripe. The failed block's
+superblock is flagged ``SF_FAIL``, so GC picks it first. The issue stage
+holds the entry until the error log has room, so this entry is never
+dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
+back, so it is unmapped too.
+
 A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
 ``SF_FAIL`` and closes the superblock early if the stream still places into
 it. What happens to the slot depends on ``held_valid_i`` in the cycle the
@@ -219,6 +251,20 @@ completion is accepted:
   ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
 * High: the slot is freed with ``hold = 0``, ``SF_UNPROTECTED`` is flagged
   after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged.
+
+In the second case the record is also read and written back with bit
+``RecFlagUnprotected`` of ``flags`` set, in the same operation that retires
+the block.
+
+The parity unit reports a stripe whose parity it could not make on
+``unprot_slot_i``, before that stripe's parity program. The completion stage
+takes the report when it is free and no completion is offered. It flags
+``SF_UNPROTECTED`` for the superblock that owns the slot (``slot_stripe_o``),
+logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
+row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
+in the record by a read and write. The slot is freed as usual after its
+parity program reports. An open clears ``RecFlagUnprotected`` in the record
+it writes.
 
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a
 ``slot_free`` with ``hold = 1``, and the completion stage takes its next
@@ -274,6 +320,35 @@ host XOR requests owed when it was queued have retired. It needs no map
 wait, because the units ahead of it waited already. ``wr_done`` therefore
 leaves in queue order and ``WD_FLUSH`` never overtakes an earlier unit.
 
+Stripe commits and slot release
+-------------------------------
+
+``mdn_alloc_commit`` counts, for each parity slot, the pages of its stripe
+(data, pad and summary pages) that have gone to the scheduler and not yet
+reported. When the parity program of a stripe reports, the completion stage
+owes the slot's release, and the release goes to the parity unit only once
+every page of the stripe has reported too. A released slot is therefore a
+stripe that is fully on NAND. A hold owed but not yet shown by the parity
+unit counts as held, so at most one slot is held.
+
+``slot_stripe_o[s]`` shows the stripe that owns slot ``s`` (its stream,
+superblock, row and group base) from its first page until the release, and
+the held flag after a release with hold. The reconstruction unit uses it to
+tell a stripe whose parity is not on NAND yet.
+
+The GC stream's stripes are kept in the order they took their slots, each
+with the number of GC units placed up to its last data page. GC units are
+counted from reset in the order the port accepts them. When the oldest
+stripe has been released, ``gc_committed_o`` takes its end count, so the
+output is the number of GC units whose stripes are all on NAND. A failed GC
+data page moves its units to a later stripe, so after one the count stops
+until the GC stream has drained (idle with no stripe open), and then jumps
+to the number of units accepted.
+
+``stripe_pad_req_i[stream]`` starts a stripe pad of that stream on its rising
+edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
+a host data unit waits at the port for want of credits.
+
 Credits, close requests and status
 ----------------------------------
 
@@ -328,7 +403,7 @@ Storage                             Size in the default build
 =================================== ========================================
 Page buffer, per stream             4 units of 93 bits
 Placement register, per stream      one page of 480 bits
-Rewrite queue, per stream           4 entries of 172 bits (688 bits)
+Rewrite queue, per stream           4 entries of 173 bits (692 bits)
 Staged LBAs of the rewrite queue,   4 entries of 128 bits (512 bits)
 per stream
 ``wr_done`` queue                   4 entries of 52 bits (208 bits)
@@ -356,13 +431,18 @@ Rules for verification
   request of the data rows placed before the flush has retired.
 * ``slot_free`` has ``hold = 1`` only for a failed parity program whose
   completion was accepted while ``held_valid_i`` was low.
-* A rewrite carries the LBAs with which the failed page was written.
+* A rewrite carries the LBAs with which the failed page was written,
+  unless it is unmapped (see Failures).
+* An unmapped rewrite sends no map update, stages all ones, clears its
+  failure and logs ``ERR_LOST`` with the failed page's address.
 * No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
   superblock of that stream is outstanding.
 * The summary, pad and parity programs of a superblock's summary row never
   hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the
   stripe's last data page.
+* A stripe sealed by a stripe pad gets only ``PK_PAD`` pages after the
+  sealing page, and none of them sends an XOR request.
 * ``wr_done`` goes out in completion order. ``WD_FLUSH`` never overtakes a
   ``wr_done`` of an earlier unit.
 * Only one ``p2l_query`` and one ``sum_req`` are in flight at a time.
@@ -375,4 +455,6 @@ Limitations
 * A stream has two closing entries. If both wait for rewrites while the
   stream finishes a third superblock, the stream stalls until one of them
   closes.
-* A P2L answer with ``error`` set is used as it is.
+* An unmapped rewrite cannot map its units to lost, because the L2P table is
+  indexed by LBA. Its units stay readable only while the failed page's
+  stripe can be rebuilt.

@@ -9,16 +9,21 @@ the second, so a quarter is 128 words of 32 bytes. The allocator takes a
 slot when it opens a stripe, sends one XOR request per placed unit and the
 parity page's descriptor after the final page, and frees the slot when the
 parity program has reported. Degraded reads borrow single quarters of a free
-slot.
+slot, and the reconstruction unit XORs the surviving members of a stripe into
+such a quarter through the unit's reconstruction XOR port.
 
 ======================== ==================================================
 Module                   Job
 ======================== ==================================================
-``mdn_parity``           Stream queues, quarter state, read dispatch,
-                         write-through jobs, write addresses and responses,
-                         descriptors, error log
+``mdn_parity``           Quarter state, lookups and the wiring of the parts
+``mdn_parity_dispatch``  Stream queues, recon queue, retire rings, read
+                         dispatch, member credit and the read address
 ``mdn_parity_xor``       Burst contexts, read data, slot macros and the
-                         words of each write-through
+                         words of each write-through and recon write-out
+``mdn_parity_write``     Write-through jobs, recon write-outs, write
+                         addresses, responses, recon answers and the
+                         pad-handle fill
+``mdn_parity_desc``      Parity descriptors and the error log
 ``mdn_parity_retire``    Retire ring of one stream
 ``mdn_parity_pool``      Slot states, offer and lending
 ``mdn_parity_pkg``       Internal types and sizes
@@ -128,6 +133,34 @@ When ``cfg_i.enable`` rises, the unit writes 4 KiB of zeros to the pad
 handle. ``pad_ready_o`` rises after its write response and falls when
 ``cfg_i.enable`` falls.
 
+Reconstruction XORs
+-------------------
+
+The reconstruction unit sends ``recon_xor_t`` requests on ``rx_i``. Each
+request names a lent quarter (``qtr``) and a 4 KiB buffer handle. The unit
+reads the handle and XORs it into the quarter, or writes it as it is when
+``first`` is set. After the request with ``last`` set, the unit writes the
+quarter to ``dest_handle`` and answers on ``rx_done_o`` with the quarter once
+the last write response has returned. ``error`` is set when any read or write
+of that quarter returned an error response.
+
+The requests wait in a queue of four entries and are read as a third source
+beside the two streams, ranked with the ordinary members. They are read in
+16-beat bursts with read ID 0, and the bursts of the three sources rotate
+when they compete. A final-page unit or an urgent member therefore always goes
+first. The write-out waits until every XOR of its quarter has passed the
+slot, then reads the quarter from the macro and writes it in 16 bursts of
+16 beats with write ID 2. A write-out burst starts only between write-through
+jobs and only while no write-through job is queued, and at most four of its
+bursts wait for responses. A write-through job that arrives meanwhile
+therefore waits for at most one 16-beat burst.
+
+The requests of one quarter must arrive in order, starting with ``first``
+and ending with ``last``, and the quarter must stay lent until its answer
+has been taken. Requests of different quarters can interleave. At most four
+write-outs are in flight, one per lent quarter, so the answer queue of four
+entries never overflows.
+
 Retired requests
 ----------------
 
@@ -181,17 +214,30 @@ Signal                           Rule
                                  Retired requests.
 ``par_desc_ready_o``             Depends on ``par_desc_i.stream``. Each
                                  stream can hold five descriptors.
+``rx_ready_o``                   Depends on ``rx_i.last``. High from the
+                                 second cycle after reset while the recon
+                                 queue has room, and for a last request
+                                 also the write-out queue.
+``rx_done_valid_o``              Answers in the order the write-outs
+                                 finish.
 ``slot_free_ready_o``,           High from the second cycle after reset
 ``b_ready_o``                    on.
 ``ar_o``, ``aw_o``               Registered. Read bursts are 16 beats
                                  (ID 0) or 256 beats (ID 1) inside one
-                                 handle. Write bursts are 256 beats (ID 2)
-                                 at a handle's start.
+                                 handle, and a retry reads from an even
+                                 beat to the end of the burst it
+                                 repeats. Write bursts are 256 beats (ID 2)
+                                 at a handle's start, or 16 beats inside
+                                 a recon destination handle.
 ``w_o``                          Full strobes. Beats of one burst are
                                  consecutive, bursts follow address order.
-``idle_o``                       High when no unit, burst, write job,
-                                 write response, descriptor or unretired
-                                 request is pending.
+``unprot_valid_o``               Registered. One report per unprotected
+                                 stripe, before its parity program.
+``idle_o``                       High when no unit, recon request,
+                                 burst, retry, write job, write
+                                 response, descriptor, report, recon
+                                 answer or unretired request is
+                                 pending.
 ================================ =========================================
 
 The allocator must send a stripe's units in order within its stream, with
@@ -201,14 +247,57 @@ final members. At most one slot may be held at a time. The unit asserts that
 no unit arrives for a closed quarter, that the numbers follow each other and
 that at most one slot is held.
 
-Errors
-------
+Errors and retries
+------------------
 
-A read burst with any error beat, or a write response with an error, pushes
-one ``ERR_AXI`` entry with source ``ERR_SRC_PARITY``. The work goes on with
-whatever data came back, so the slot's parity is wrong, and the descriptor is
-still sent so that nothing waits forever. The log entry is the only sign
-that the stripe's parity cannot be trusted.
+A failed buffer transfer is sent again up to three times, so a transfer has
+at most four attempts. This holds for member read bursts of either read ID,
+recon reads, write-throughs, the pad-handle fill and recon write-outs.
+
+A read burst is checked beat by beat. From the first beat with an error
+response to the end of the burst, every word adds zeros to the slot: a word
+that is XORed keeps its old value, and a word that would be written as it is
+becomes zero. The words before it are XORed as usual. The burst is then read
+again from the first failed word (an even beat) to the end of the original
+burst, with the same read ID, and the retry XORs each of those words into
+the slot. A retry is never written as it is, even for the first unit of a
+quarter, because a later unit may already have XORed into the zeros. Each
+word of the unit therefore reaches the slot exactly once, whatever the order
+of the passes, and nothing has to be undone.
+
+Each retry counts as one more unit pending in its quarter from the first
+failed beat on, and as one more unit in flight once its read address is
+sent. A write-through or recon write-out therefore waits for every retry of
+its quarter, and never reads a word that a retry still owes. The retry
+queue holds twelve entries, one per burst context, and a new burst is sent
+only while the contexts in use and the retries waiting leave one free, so a
+retry never waits for a context and the read data never stalls for one.
+Retries go ahead of every other read burst.
+
+A request whose burst failed stays unretired until the last pass of that
+burst has finished, so ``xor_retired_o`` does not pass a handle that a retry
+still reads. Each entry of the retire ring counts the passes still owed.
+
+A write-through or pad-handle fill with an error response is queued again
+and sent whole, ahead of the queued jobs, once the job in progress has made
+its last word. The quarter is still in the slot, because the descriptor waits
+for its response. A recon write-out with an error on any of its 16 chunks is
+sent again whole after the last chunk's response.
+
+A transfer that fails its fourth attempt is given up. Its data stays as
+zeros in the slot and the work goes on.
+
+- A member read or write-through given up marks the slot unprotected. When
+  the slot's descriptor and write responses are in, the unit reports the
+  slot on ``unprot_slot_o`` and sends the parity program only after
+  ``unprot_ready_i`` has taken the report. The parity page is still
+  programmed, so that the block's pages stay in order.
+- A recon read or write-out given up sets ``error`` in the answer of its
+  quarter.
+- A pad-handle fill given up still raises ``pad_ready_o``.
+
+Every failed attempt of a read burst, and every write response with an
+error, pushes one ``ERR_AXI`` entry with source ``ERR_SRC_PARITY``.
 
 ===== ====================================================================
 Bits  Error entry ``info``
@@ -232,10 +321,13 @@ Write-word queue                    4 x 256 bits     flops
 Parity descriptors                  5 x 179 bits     flops
 Low halves of the read classes      2 x 128 bits     flops
 Stream queues                       2 x 8 x 37 bits  flops
-Burst contexts                      12 x 44 bits     flops
-Write-through jobs and responses    12 x 27 bits     flops
-Retire rings                        2 x 64 bits      flops
-Quarter state and progress          20 x 16 bits     flops
+Recon queue and write-outs          4 x 63 bits,     flops
+                                    4 x 29 bits
+Burst contexts and read retries     24 x 48 bits     flops
+Write-through jobs, responses and   24 x 31 bits     flops
+write retries
+Retire rings                        2 x 64 x 5 bits  flops
+Quarter state and progress          20 x 22 bits     flops
 =================================== ================ =======================
 
 The slot storage is 80 KiB in every build. Per quarter the unit keeps a zero
@@ -275,12 +367,12 @@ latency. At 150 cycles the rate falls to 15.2 bytes a cycle.
 
 When the 128 cycles are split differently between read and write-response
 latency, the figures do not change for read latencies from 40 to 120
-cycles. With less read latency the flush is bounded by the pad units
-instead. The allocator sends them one a cycle, so with 14 pad pages after
-the data page the last final pad arrives 56 cycles after the last data
-unit, and a quarter's write-through cannot start before its final pad. The
-flush takes 1,190 cycles at 20 cycles of read latency, 1,200 at 10 and
-1,202 at 8, so it meets the target only down to 10 cycles.
+cycles. With less read latency the flush in this unit test is bounded by the
+pad units, which the test sends one a cycle, so that the last final pad
+arrives 56 cycles after the last data unit. The allocator does not send them
+(it seals a padded stripe at its last page with real units, see the
+allocator guide), and at the ports the flush meets the target at 4 cycles of
+read latency in the default build (``make test TESTS=top_parity_edge``).
 
 The 1,200-cycle figure also assumes that no other final page is ahead of the
 stripe's own. Final pages of the two streams share the 16-byte datapath, so
@@ -290,7 +382,7 @@ cycles.
 Reset
 -----
 
-Reset clears every queue, count, mark and retire ring, frees every slot and
+Reset clears every queue, count, mark, retry and retire ring, frees every slot and
 drops the work in flight. Slot contents are not trusted after reset and need
 no clearing, because every quarter of a new stripe starts with a first
 member. The pad handle is written again when ``cfg_i.enable`` is seen high

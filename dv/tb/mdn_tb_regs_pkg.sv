@@ -34,9 +34,11 @@ package mdn_tb_regs_pkg;
   localparam logic [11:0] RegFailThreshold = 12'h070;
   localparam logic [11:0] RegGcThreshold = 12'h074;
   localparam logic [11:0] RegWlThreshold = 12'h078;
+  localparam logic [11:0] RegGcStart = 12'h07C;
   localparam logic [11:0] RegFreeCount = 12'h080;
   localparam logic [11:0] RegIntStatus = 12'h084;
   localparam logic [11:0] RegIntEnable = 12'h088;
+  localparam logic [11:0] RegWlRatio = 12'h08C;
   localparam logic [11:0] RegErrLogHead = 12'h090;
   localparam logic [11:0] RegErrLogInfo = 12'h094;
   localparam logic [11:0] RegErrLogPop = 12'h098;
@@ -44,6 +46,9 @@ package mdn_tb_regs_pkg;
   localparam logic [11:0] RegDieSelect = 12'h0A0;
   localparam logic [11:0] RegDieStatus = 12'h0A4;
   localparam logic [11:0] RegDieCommand = 12'h0A8;
+  localparam logic [11:0] RegRebuildStatus = 12'h0B0;
+  localparam logic [11:0] RegRebuildCheckpoint = 12'h0B4;
+  localparam logic [11:0] RegRebuildProgress = 12'h0B8;
   localparam logic [11:0] RegHostCommands = 12'h0C0;
   localparam logic [11:0] RegMapLookups = 12'h0C4;
   localparam logic [11:0] RegMapMisses = 12'h0C8;
@@ -75,6 +80,8 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] IntTableDone = 32'h04;
   localparam logic [31:0] IntCleanDone = 32'h08;
   localparam logic [31:0] IntLogOverflow = 32'h10;
+  localparam logic [31:0] IntRebuildDone = 32'h20;
+  localparam logic [31:0] IntSecondFailure = 32'h40;
 
   localparam logic [31:0] ErrLogValid = 32'h8000_0000;
 
@@ -89,6 +96,8 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] FailThresholdReset = 32'd4;
   localparam logic [31:0] GcThresholdReset = 32'd4;
   localparam logic [31:0] WlThresholdReset = 32'd1000;
+  localparam logic [31:0] GcStartReset = 32'd8;
+  localparam logic [31:0] WlRatioReset = 32'd4;
 
   // One entry of the error log as firmware reads it
   typedef struct packed {

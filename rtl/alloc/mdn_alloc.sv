@@ -25,7 +25,12 @@ module mdn_alloc
     output logic     gc_unit_ready_o,
     input  gc_unit_t gc_unit_i,
     input  logic     gc_pad_req_i,
+    input  logic     gc_feed_idle_i,
     output logic     gc_idle_o,
+    output logic [GcUnitSeqW-1:0] gc_committed_o,
+
+    // Stripe pads asked for by reconstruction, per stream
+    input logic [1:0] stripe_pad_req_i,
 
     // Map updates
     output logic     map_req_valid_o,
@@ -62,6 +67,10 @@ module mdn_alloc
     input  logic                                slot_free_ready_i,
     output slot_free_t                          slot_free_o,
     input  logic                                held_valid_i,
+    output slot_stripe_t [NumSlots-1:0]         slot_stripe_o,
+    input  logic                                unprot_valid_i,
+    output logic                                unprot_ready_o,
+    input  logic         [        SlotW-1:0]    unprot_slot_i,
 
     // P2L beats, staged LBAs of a failed page and summary copies
     output logic         p2l_valid_o,
@@ -103,8 +112,9 @@ module mdn_alloc
     input logic [NumDies-1:0] die_excl_mask_i,
 
     // Host credits granted by GC victims
-    input logic                   credit_valid_i,
-    input logic [ValidCountW-1:0] credit_i,
+    input  logic                   credit_valid_i,
+    input  logic [ValidCountW-1:0] credit_i,
+    output logic                   credit_wait_o,
 
     // Early close of superblocks holding a failed die
     input  logic            close_req_valid_i,
@@ -140,6 +150,15 @@ module mdn_alloc
   logic host_allow;
   logic gc_pad_q;
   logic gc_pad_pulse;
+  logic [1:0] stripe_pad_q;
+  logic [1:0] stripe_pad_pulse;
+
+  // Slot release through commit tracking
+  logic cpl_free_valid;
+  logic cpl_free_ready;
+  slot_free_t cpl_free;
+  logic hold_pending;
+  logic gc_drained;
 
   // Stream to shared stages
   logic [NumStreams-1:0] open_req;
@@ -206,6 +225,8 @@ module mdn_alloc
   logic flush_done_valid;
   logic flush_done_ready;
   logic [TagW-1:0] flush_tag;
+  logic unprot_ready;
+  slot_stripe_t unprot_stripe;
   logic retire_valid;
   logic retire_ready;
   alloc_retire_t retire;
@@ -227,6 +248,9 @@ module mdn_alloc
   err_entry_t rec_err;
   logic cpl_err_valid;
   err_entry_t cpl_err;
+  logic lost_err_valid;
+  logic lost_err_ready;
+  logic [31:0] lost_err_info;
   logic err_valid_q;
   err_entry_t err_q;
   logic err_overflow_q;
@@ -270,16 +294,23 @@ module mdn_alloc
     end
   end
 
-  // Take the GC pad request on its rising edge
+  // Report host units held back for want of credits
+  assign credit_wait_o = active_q && throttle && (credit_q == '0) && wr_unit_valid_i &&
+                         (wr_unit_i.kind == WU_DATA);
+
+  // Take the pad requests on their rising edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_pad_q <= 1'b0;
+      stripe_pad_q <= '0;
     end else begin
       gc_pad_q <= gc_pad_req_i;
+      stripe_pad_q <= stripe_pad_req_i;
     end
   end
 
   assign gc_pad_pulse = gc_pad_req_i && !gc_pad_q;
+  assign stripe_pad_pulse = stripe_pad_req_i & ~stripe_pad_q;
   assign close_req_ready_o = active_q;
 
   mdn_alloc_stream #(
@@ -294,7 +325,8 @@ module mdn_alloc
       .unit_flush_i      (wr_unit_i.kind == WU_FLUSH),
       .unit_allow_i      (host_allow),
       .pad_req_i         (pad_req_i),
-      .stripe_pad_i      (1'b0),
+      .stripe_pad_i      (stripe_pad_pulse[STREAM_HOST]),
+      .quiesce_hold_i    (1'b0),
       .flush_done_valid_o(flush_done_valid),
       .flush_done_ready_i(flush_done_ready),
       .flush_tag_o       (flush_tag),
@@ -352,7 +384,8 @@ module mdn_alloc
       .unit_flush_i      (1'b0),
       .unit_allow_i      (1'b1),
       .pad_req_i         (1'b0),
-      .stripe_pad_i      (gc_pad_pulse),
+      .stripe_pad_i      (gc_pad_pulse || stripe_pad_pulse[STREAM_GC]),
+      .quiesce_hold_i    (!gc_feed_idle_i),
       .flush_done_valid_o(unused_gc_flush_valid),
       .flush_done_ready_i(1'b0),
       .flush_tag_o       (unused_gc_flush_tag),
@@ -552,7 +585,10 @@ module mdn_alloc
       .map_acc_o         (map_acc),
       .p2l_pending_o     (p2l_pending),
       .busy_o            (issue_busy),
-      .evt_stripe_close_o(evt_stripe_close_o)
+      .evt_stripe_close_o(evt_stripe_close_o),
+      .lost_valid_o      (lost_err_valid),
+      .lost_ready_i      (lost_err_ready),
+      .lost_info_o       (lost_err_info)
   );
 
   assign clear_acc[STREAM_HOST] = clear_any && (clear_stream == STREAM_HOST);
@@ -576,10 +612,13 @@ module mdn_alloc
       .flush_done_valid_i(flush_done_valid),
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
-      .held_valid_i      (held_valid_i),
-      .slot_free_valid_o (slot_free_valid_o),
-      .slot_free_ready_i (slot_free_ready_i),
-      .slot_free_o       (slot_free_o),
+      .held_valid_i      (held_valid_i || hold_pending),
+      .unprot_valid_i    (unprot_valid_i && active_q),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_stripe_i   (unprot_stripe),
+      .slot_free_valid_o (cpl_free_valid),
+      .slot_free_ready_i (cpl_free_ready),
+      .slot_free_o       (cpl_free),
       .flag_valid_o      (flag_valid_o),
       .flag_ready_i      (flag_ready_i),
       .flag_o            (flag_o),
@@ -601,8 +640,48 @@ module mdn_alloc
   );
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
+  assign unprot_ready_o = active_q && unprot_ready;
+
+  // Look up the stripe of an unprotected slot without indexing past the slots
+  always_comb begin
+    unprot_stripe = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (unprot_slot_i == SlotW'(s)) begin
+        unprot_stripe = slot_stripe_o[s];
+      end
+    end
+  end
+
+  // Release a slot only after every page of its stripe has reported
+  assign gc_drained = gc_idle_o && !gc_unit_valid_i;
+
+  mdn_alloc_commit u_commit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (slot_take_o),
+      .take_stream_i (slot_grant[STREAM_GC] ? STREAM_GC : STREAM_HOST),
+      .take_slot_i   (slot_i),
+      .issue_i       (prog_valid_o && prog_ready_i),
+      .issue_desc_i  (prog_o),
+      .cpl_i         (prog_cpl_valid_i && prog_cpl_ready_o),
+      .cpl_desc_i    (prog_cpl_i),
+      .free_valid_i  (cpl_free_valid),
+      .free_ready_o  (cpl_free_ready),
+      .free_i        (cpl_free),
+      .free_valid_o  (slot_free_valid_o),
+      .free_ready_i  (slot_free_ready_i),
+      .free_o        (slot_free_o),
+      .hold_pending_o(hold_pending),
+      .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
+      .gc_drained_i  (gc_drained),
+      .slot_stripe_o (slot_stripe_o),
+      .gc_committed_o(gc_committed_o)
+  );
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
+
+  // Take a lost rewrite only in a cycle that nothing else logs, because its source waits
+  assign lost_err_ready = !rec_err_valid && !cpl_err_valid && (!err_valid_q || err_ready_i);
 
   // Keep one error entry and count what is dropped behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -617,6 +696,9 @@ module mdn_alloc
       if ((rec_err_valid || cpl_err_valid) && (!err_valid_q || err_ready_i)) begin
         err_valid_q <= 1'b1;
         err_q <= cpl_err_valid ? cpl_err : rec_err;
+      end else if (lost_err_valid && lost_err_ready) begin
+        err_valid_q <= 1'b1;
+        err_q <= '{src: ERR_SRC_ALLOC, code: ERR_LOST, info: lost_err_info};
       end
       if ((rec_err_valid && cpl_err_valid) ||
           ((rec_err_valid || cpl_err_valid) && err_valid_q && !err_ready_i)) begin

@@ -35,6 +35,7 @@ package mdn_alloc_pkg;
     prog_kind_e                             kind;
     stream_e                                stream;
     logic                                   rewrite;
+    logic                                   unmapped;
     logic [ProgPoolIdxW-1:0]                pool_idx;
     page_addr_t                             addr;
     page_addr_t                             fail_addr;
@@ -42,6 +43,8 @@ package mdn_alloc_pkg;
     logic [PageSeqW-1:0]                    page_seq;
     logic                                   first;
     logic                                   final_page;
+    logic                                   xor_en;
+    logic                                   xor_final;
     logic [DieW-1:0]                        parity_die;
     logic                                   p2l_en;
     logic [SectorsPerPage-1:0]              unit_mask;
@@ -68,6 +71,7 @@ package mdn_alloc_pkg;
     stream_e  stream;
     logic     retire;
     logic     clear;
+    logic     skip;
   } alloc_map_entry_t;
 
   // Record and claim operations
@@ -77,9 +81,12 @@ package mdn_alloc_pkg;
     ROP_CLOSE  = 2'd2
   } alloc_rec_op_e;
 
+  // Record update: retire a block, mark the superblock unprotected, or both
   typedef struct packed {
     logic [BlockW-1:0] sb;
     logic [DieW-1:0]   die;
+    logic              block_fail;
+    logic              unprotect;
   } alloc_retire_t;
 
   typedef struct packed {

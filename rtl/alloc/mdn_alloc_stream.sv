@@ -20,6 +20,7 @@ module mdn_alloc_stream
     input  logic                   unit_allow_i,
     input  logic                   pad_req_i,
     input  logic                   stripe_pad_i,
+    input  logic                   quiesce_hold_i,
     output logic                   flush_done_valid_o,
     input  logic                   flush_done_ready_i,
     output logic        [TagW-1:0] flush_tag_o,
@@ -107,6 +108,8 @@ module mdn_alloc_stream
   logic stripe_slot_valid_q;
   logic [SlotW-1:0] stripe_slot_q;
   logic stripe_pad_q;
+  logic sealed_q;
+  logic seal;
   logic close_early_q;
   logic flush_q;
   logic flush_done_q;
@@ -142,6 +145,8 @@ module mdn_alloc_stream
   // Rewrite queue with the staged LBAs of its entries
   alloc_rewrite_t [RewriteQueueDepth-1:0] rw_entry_q;
   logic [RewriteQueueDepth-1:0][SectorsPerPage-1:0][LbaW-1:0] rw_lba_q;
+  logic [RewriteQueueDepth-1:0] rw_unknown_q;
+  logic answer_blank;
   logic [RewriteIdxW-1:0] rw_head_q;
   logic [RewriteIdxW-1:0] rw_tail_q;
   logic [RewriteCountW-1:0] rw_count_q;
@@ -150,6 +155,7 @@ module mdn_alloc_stream
 
   logic walk_ready;
   logic [NumDies-1:0] walk_member;
+  logic [DieSpan-1:0] walk_member_span;
   logic slot_valid;
   logic [DieW-1:0] slot_die;
   logic [PageW-1:0] slot_row;
@@ -249,6 +255,7 @@ module mdn_alloc_stream
     if (!rst_ni) begin
       rw_entry_q <= '0;
       rw_lba_q <= '0;
+      rw_unknown_q <= '0;
       rw_head_q <= '0;
       rw_tail_q <= '0;
       rw_count_q <= '0;
@@ -268,11 +275,24 @@ module mdn_alloc_stream
       if (query_valid_o && query_ready_i) begin
         query_sent_q <= 1'b1;
       end
+      // Keep no LBA of a beat that could not be read, so nothing maps a wrong one
       if (answer_valid_i) begin
         query_sent_q <= 1'b0;
-        rw_lba_q[rw_fetch_idx] <= answer_i.lba;
+        rw_lba_q[rw_fetch_idx] <= answer_i.error ? '1 : answer_i.lba;
+        rw_unknown_q[rw_fetch_idx] <= answer_i.error || answer_blank;
       end
       rw_fetched_q <= rw_fetched_q + RewriteCountW'(answer_valid_i) - RewriteCountW'(rw_pop);
+    end
+  end
+
+  // Treat a real unit staged as all ones as unknown. Only an unmapped rewrite stages one, and
+  // it may fail again.
+  always_comb begin
+    answer_blank = 1'b0;
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      if (rw_entry_q[rw_fetch_idx].unit_mask[s] && (answer_i.lba[s] == '1)) begin
+        answer_blank = 1'b1;
+      end
     end
   end
 
@@ -301,9 +321,16 @@ module mdn_alloc_stream
   assign in_sum_row = sum_mode_q && (slot_row == sum_row_q);
   assign sum_page = (sum_idx_q < sum_count_q);
   assign cand_summary = in_sum_row && (!sum_page || sum_have_q);
-  assign cand_rewrite = !sum_mode_q && rw_lba_valid;
+  assign cand_rewrite = !sum_mode_q && rw_lba_valid && !sealed_q;
   assign cand_data = !sum_mode_q && (page_full || (pad_fill_q && count_q != '0));
-  assign cand_pad = !sum_mode_q && stripe_pad_q && !slot_first && count_q == '0 && !rw_any;
+  assign cand_pad = !sum_mode_q && stripe_pad_q && !slot_first && count_q == '0 &&
+                    (!rw_any || sealed_q);
+
+  // Seal a padded stripe at its last page with real units: that page closes every quarter at the
+  // parity unit, and the pad pages after it send no XOR requests. A rewrite that arrives later
+  // waits for the next stripe.
+  assign seal = stripe_pad_q && !sealed_q && !sum_mode_q && !rw_any && !cand_summary &&
+                !cand_rewrite;
   assign cand_any = cand_summary || (!staging_busy && (cand_rewrite || cand_data || cand_pad));
   assign place = run_free && cand_any && (!slot_first || stripe_slot_valid_q) && !entering;
   assign slot_want_o = run_free && cand_any && slot_first && !stripe_slot_valid_q && !entering;
@@ -339,6 +366,8 @@ module mdn_alloc_stream
     page_next.page_seq = page_seq_q;
     page_next.first = slot_first;
     page_next.final_page = slot_last;
+    page_next.xor_en = !sealed_q || sum_mode_q;
+    page_next.xor_final = slot_last || seal;
     page_next.parity_die = parity_die;
     if (cand_summary) begin
       page_next.page_seq = sum_idx_q;
@@ -357,6 +386,7 @@ module mdn_alloc_stream
     end else if (cand_rewrite) begin
       page_next.kind = PK_DATA;
       page_next.rewrite = 1'b1;
+      page_next.unmapped = rw_unknown_q[rw_head_q];
       page_next.pool_idx = rw_entry_q[rw_head_q].pool_idx;
       page_next.fail_addr = rw_entry_q[rw_head_q].addr;
       page_next.p2l_en = 1'b1;
@@ -396,6 +426,7 @@ module mdn_alloc_stream
       out_q <= '0;
       stripe_slot_valid_q <= 1'b0;
       stripe_slot_q <= '0;
+      sealed_q <= 1'b0;
       sum_mode_q <= 1'b0;
       sum_row_q <= '0;
       data_pages_q <= '0;
@@ -453,6 +484,13 @@ module mdn_alloc_stream
           stripe_slot_valid_q <= 1'b0;
         end
       end
+
+      // Keep the seal until the stripe's last position is placed
+      if (place && slot_last) begin
+        sealed_q <= 1'b0;
+      end else if (place && seal) begin
+        sealed_q <= 1'b1;
+      end
       if (slot_grant_i) begin
         stripe_slot_valid_q <= 1'b1;
         stripe_slot_q <= slot_i;
@@ -496,11 +534,13 @@ module mdn_alloc_stream
   end
 
   // Stripe pad, early close and flush
+  assign walk_member_span = DieSpan'(walk_member);
   assign close_hit = close_die_valid_i && cur_active && !sum_mode_q &&
-                     walk_member[close_die_i[DieIdxW-1:0]];
+                     walk_member_span[close_die_i[DieIdxW-1:0]];
   assign fail_hit = done_valid_i && done_fail_i && cur_active && !sum_mode_q && (done_sb_i == sb_q);
+  // The GC stream closes on quiesce only once the GC unit has nothing more to place
   assign quiesce_hit = cfg_i.quiesce && (state_q == StRun) && !sum_mode_q && !close_early_q &&
-                       !unit_valid_i;
+                       !unit_valid_i && !quiesce_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -679,7 +719,7 @@ module mdn_alloc_stream
                   (cls_valid_q == '0);
   assign evt_pad_page_o = place && cand_data && !cand_summary && !cand_rewrite && !page_full;
 
-  assign unused_in = ^{cfg_i, close_die_i, answer_i.error};
+  assign unused_in = ^{cfg_i, close_die_i};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_page, page_valid_o, page_ready_i, page_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_sum, sum_valid_o, sum_ready_i, sum_o)
@@ -710,6 +750,11 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_dead_end, dead_end)
   `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
   `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out_q != '0)
+  `MDN_COVER(mdn_alloc_stream_cover_unmapped_rewrite,
+             place && cand_rewrite && !cand_summary && rw_unknown_q[rw_head_q])
   `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
+
+  `MDN_ASSERT(mdn_alloc_stream_sealed_pads, place && sealed_q |-> cand_pad && !cand_data)
+  `MDN_ASSERT(mdn_alloc_stream_sealed_in_pad, sealed_q |-> stripe_pad_q && !sum_mode_q)
 
 endmodule

@@ -33,13 +33,32 @@ package mdn_parity_pkg;
   // Queues
   localparam int unsigned StreamDepth = 8;
   localparam int unsigned JobDepth = 8;
-  localparam int unsigned ResponseDepth = 4;
+  localparam int unsigned ResponseDepth = 8;
   localparam int unsigned WordDepth = 4;
   localparam int unsigned NumStreams = 2;
 
-  // Units of one quarter accepted and not yet through the slot
-  localparam int unsigned PendingW = 4;
-  localparam int unsigned BusyW = 2;
+  // Reconstruction XORs are a third read source after the two streams
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceW = 2;
+  localparam int unsigned ReconSource = 2;
+  localparam int unsigned ReconDepth = 4;
+  localparam int unsigned ReconJobDepth = 4;
+
+  // Recon write-outs go in bursts of 16 beats, and keep at most this many responses waiting
+  localparam int unsigned ReconResponses = 4;
+  localparam logic [AxiLenW-1:0] ReconWriteLen = AxiLenW'(ChunkBeats - 1);
+
+  // Units and retry passes of one quarter accepted and not yet through the slot
+  localparam int unsigned PendingW = 5;
+  localparam int unsigned BusyW = 4;
+
+  // Buffer transfers that fail are sent again at most this many times
+  localparam int unsigned MaxRetries = 3;
+  localparam int unsigned TriesW = 2;
+  localparam int unsigned RetryDepth = MemberBursts + FinalBursts;
+
+  // Parts of a request still to read: its own pass and one for each failed burst
+  localparam int unsigned PartsW = 5;
 
   // Retire ring of each stream
   localparam int unsigned RetireDepth = 64;
@@ -51,9 +70,12 @@ package mdn_parity_pkg;
     SlotHeld  = 2'd2
   } slot_state_e;
 
-  // One quarter write-through, or the pad-handle fill
+  // One quarter write-through, the pad-handle fill or a reconstruction write-out
   typedef struct packed {
+    logic [TriesW-1:0]   tries;
     logic                fill;
+    logic                recon;
+    logic                last;
     stream_e             stream;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;
@@ -70,11 +92,14 @@ package mdn_parity_pkg;
 
   // Where the beats of one read burst land, and the request it finishes
   typedef struct packed {
+    logic [TriesW-1:0]   tries;
+    logic                final_class;
     logic [HandleW-1:0]  handle;
     logic [SlotW-1:0]    slot;
     logic [QuarterW-1:0] quarter;
     logic [BeatW-1:0]    beat;
     logic                first;
+    logic                recon;
     stream_e             stream;
     logic [XorSeqW-1:0]  seq;
     logic                unit_last;

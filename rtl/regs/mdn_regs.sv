@@ -46,6 +46,15 @@ module mdn_regs
     input logic            pad_ready_i,
     input logic            idle_i,
 
+    // Rebuild
+    input  rebuild_status_t            rebuild_status_i,
+    input  logic            [BlockW:0] rebuild_ckpt_i,
+    input  logic            [BlockW:0] rebuild_progress_i,
+    output logic                       rebuild_ckpt_wr_valid_o,
+    output logic            [BlockW:0] rebuild_ckpt_wr_o,
+    input  logic                       rebuild_done_evt_i,
+    input  logic                       rebuild_second_evt_i,
+
     // Event counters
     input logic evt_host_cmd_i,
     input logic evt_map_lookup_i,
@@ -94,6 +103,8 @@ module mdn_regs
   localparam logic [ApbAddrW-1:0] AddrFailThreshold = 12'h070;
   localparam logic [ApbAddrW-1:0] AddrGcThreshold = 12'h074;
   localparam logic [ApbAddrW-1:0] AddrWlThreshold = 12'h078;
+  localparam logic [ApbAddrW-1:0] AddrGcStart = 12'h07C;
+  localparam logic [ApbAddrW-1:0] AddrWlRatio = 12'h08C;
   localparam logic [ApbAddrW-1:0] AddrFreeCount = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrIntStatus = 12'h084;
   localparam logic [ApbAddrW-1:0] AddrIntEnable = 12'h088;
@@ -104,6 +115,9 @@ module mdn_regs
   localparam logic [ApbAddrW-1:0] AddrDieSelect = 12'h0A0;
   localparam logic [ApbAddrW-1:0] AddrDieStatus = 12'h0A4;
   localparam logic [ApbAddrW-1:0] AddrDieCommand = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] AddrRebuildStatus = 12'h0B0;
+  localparam logic [ApbAddrW-1:0] AddrRebuildCheckpoint = 12'h0B4;
+  localparam logic [ApbAddrW-1:0] AddrRebuildProgress = 12'h0B8;
   localparam logic [ApbAddrW-1:0] AddrCounterFirst = 12'h0C0;
   localparam logic [ApbAddrW-1:0] AddrCounterLast = 12'h0DC;
 
@@ -114,6 +128,8 @@ module mdn_regs
   localparam logic [7:0] FailThresholdReset = 8'd4;
   localparam logic [BlockW:0] GcThresholdReset = (BlockW + 1)'(4);
   localparam logic [EraseCountW-1:0] WlThresholdReset = EraseCountW'(1000);
+  localparam logic [BlockW:0] GcStartReset = (BlockW + 1)'(8);
+  localparam logic [7:0] WlRatioReset = 8'd4;
 
   // Interrupt bits
   localparam int unsigned IntErrorLogged = 0;
@@ -121,7 +137,9 @@ module mdn_regs
   localparam int unsigned IntTableDone = 2;
   localparam int unsigned IntCleanDone = 3;
   localparam int unsigned IntLogOverflow = 4;
-  localparam int unsigned NumInts = 5;
+  localparam int unsigned IntRebuildDone = 5;
+  localparam int unsigned IntSecondFailure = 6;
+  localparam int unsigned NumInts = 7;
 
   localparam int unsigned NumCounters = 8;
   localparam int unsigned LogDepth = 16;
@@ -158,6 +176,8 @@ module mdn_regs
   logic [7:0] fail_threshold_q;
   logic [BlockW:0] gc_threshold_q;
   logic [EraseCountW-1:0] wl_threshold_q;
+  logic [BlockW:0] gc_start_q;
+  logic [7:0] wl_ratio_q;
 
   // Commands
   logic table_cmd_valid_q;
@@ -167,6 +187,8 @@ module mdn_regs
   logic die_declare_valid_q;
   logic die_clear_valid_q;
   logic [DieW-1:0] die_select_q;
+  logic ckpt_wr_valid_q;
+  logic [BlockW:0] ckpt_wr_q;
 
   // Interrupts
   logic [NumInts-1:0] int_status_q;
@@ -193,6 +215,8 @@ module mdn_regs
   // Die status
   logic die_in_range;
   logic [DieIdxW-1:0] die_index;
+  logic [DieSpan-1:0] die_excl_span;
+  logic [DieSpan-1:0] die_failed_span;
 
   logic [ApbDataW-1:0] rdata;
 
@@ -210,10 +234,12 @@ module mdn_regs
       AddrStagingBaseLo, AddrStagingBaseHi, AddrTableBaseLo, AddrTableBaseHi,
       AddrBufferBaseLo, AddrBufferBaseHi, AddrParityHandle, AddrPadHandle,
       AddrSummaryHandle, AddrGcHandle, AddrGcHandleCount, AddrReconHandle, AddrPadIdle,
-      AddrReadBurst, AddrFailThreshold, AddrGcThreshold, AddrWlThreshold:
+      AddrReadBurst, AddrFailThreshold, AddrGcThreshold, AddrWlThreshold, AddrGcStart,
+      AddrWlRatio:
       cfg_reg = 1'b1;
       AddrFreeCount, AddrIntStatus, AddrIntEnable, AddrErrLogHead, AddrErrLogInfo,
-      AddrErrLogPop, AddrErrLogCount, AddrDieSelect, AddrDieStatus, AddrDieCommand:
+      AddrErrLogPop, AddrErrLogCount, AddrDieSelect, AddrDieStatus, AddrDieCommand,
+      AddrRebuildStatus, AddrRebuildCheckpoint, AddrRebuildProgress:
       ;
       default: begin
         mapped = (addr >= AddrCounterFirst) && (addr <= AddrCounterLast) && (addr[1:0] == 2'b00);
@@ -250,6 +276,8 @@ module mdn_regs
       fail_threshold_q <= FailThresholdReset;
       gc_threshold_q <= GcThresholdReset;
       wl_threshold_q <= WlThresholdReset;
+      gc_start_q <= GcStartReset;
+      wl_ratio_q <= WlRatioReset;
       int_enable_q <= '0;
       die_select_q <= '0;
     end else if (wr_ok) begin
@@ -280,6 +308,8 @@ module mdn_regs
         AddrFailThreshold: fail_threshold_q <= pwdata_i[7:0];
         AddrGcThreshold: gc_threshold_q <= pwdata_i[BlockW:0];
         AddrWlThreshold: wl_threshold_q <= pwdata_i[EraseCountW-1:0];
+        AddrGcStart: gc_start_q <= pwdata_i[BlockW:0];
+        AddrWlRatio: wl_ratio_q <= pwdata_i[7:0];
         AddrIntEnable: int_enable_q <= pwdata_i[NumInts-1:0];
         AddrDieSelect: die_select_q <= pwdata_i[DieW-1:0];
         default: ;
@@ -307,7 +337,9 @@ module mdn_regs
           read_burst: read_burst_q,
           fail_threshold: fail_threshold_q,
           gc_threshold: gc_threshold_q,
-          wl_threshold: wl_threshold_q
+          wl_threshold: wl_threshold_q,
+          gc_start: gc_start_q,
+          wl_ratio: wl_ratio_q
       };
 
   // Start table and clean commands, ignoring them while one is running
@@ -318,11 +350,14 @@ module mdn_regs
       clean_q <= 1'b0;
       die_declare_valid_q <= 1'b0;
       die_clear_valid_q <= 1'b0;
+      ckpt_wr_valid_q <= 1'b0;
+      ckpt_wr_q <= '0;
     end else begin
       table_cmd_valid_q <= 1'b0;
       clean_q <= 1'b0;
       die_declare_valid_q <= 1'b0;
       die_clear_valid_q <= 1'b0;
+      ckpt_wr_valid_q <= 1'b0;
       if (wr_ok && (addr == AddrCommand)) begin
         if ((pwdata_i[2:0] != '0) && !table_busy_i && !table_cmd_valid_q) begin
           table_cmd_valid_q <= 1'b1;
@@ -336,6 +371,10 @@ module mdn_regs
         die_declare_valid_q <= pwdata_i[0];
         die_clear_valid_q   <= pwdata_i[1];
       end
+      if (wr_ok && (addr == AddrRebuildCheckpoint)) begin
+        ckpt_wr_valid_q <= 1'b1;
+        ckpt_wr_q <= pwdata_i[BlockW:0];
+      end
     end
   end
 
@@ -347,6 +386,8 @@ module mdn_regs
   assign die_clear_valid_o = die_clear_valid_q;
   assign die_clear_o = die_select_q;
   assign die_sel_o = die_select_q;
+  assign rebuild_ckpt_wr_valid_o = ckpt_wr_valid_q;
+  assign rebuild_ckpt_wr_o = ckpt_wr_q;
 
   // Pick one error source a cycle round-robin
   for (genvar src = 0; src < NumErrSrcs; src++) begin : gen_err_req
@@ -412,10 +453,12 @@ module mdn_regs
   end
 
   assign int_set[IntErrorLogged] = err_take && log_push_ready;
-  assign int_set[IntDieFailed]   = die_fail_evt_i;
-  assign int_set[IntTableDone]   = table_done_i;
-  assign int_set[IntCleanDone]   = clean_busy_q && !clean_busy_i;
+  assign int_set[IntDieFailed] = die_fail_evt_i;
+  assign int_set[IntTableDone] = table_done_i;
+  assign int_set[IntCleanDone] = clean_busy_q && !clean_busy_i;
   assign int_set[IntLogOverflow] = log_overflow;
+  assign int_set[IntRebuildDone] = rebuild_done_evt_i;
+  assign int_set[IntSecondFailure] = rebuild_second_evt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,6 +499,10 @@ module mdn_regs
   // Select the die for DIE_STATUS
   assign die_in_range = ({1'b0, die_select_q} < (DieW + 1)'(NumDies));
   assign die_index = DieIdxW'(die_select_q);
+
+  // Pad the die masks to a power of two, so that no index passes their end
+  assign die_excl_span = DieSpan'(die_excl_mask_i);
+  assign die_failed_span = DieSpan'(die_failed_mask_i);
 
   // Read mux
   always_comb begin
@@ -500,6 +547,8 @@ module mdn_regs
       AddrFailThreshold: rdata = ApbDataW'(fail_threshold_q);
       AddrGcThreshold: rdata = ApbDataW'(gc_threshold_q);
       AddrWlThreshold: rdata = ApbDataW'(wl_threshold_q);
+      AddrGcStart: rdata = ApbDataW'(gc_start_q);
+      AddrWlRatio: rdata = ApbDataW'(wl_ratio_q);
       AddrFreeCount: rdata = ApbDataW'(free_count_i);
       AddrIntStatus: rdata = ApbDataW'(int_status_q);
       AddrIntEnable: rdata = ApbDataW'(int_enable_q);
@@ -510,10 +559,22 @@ module mdn_regs
       AddrDieStatus: begin
         if (die_in_range) begin
           rdata = {
-            16'd0, die_fail_count_i, 6'd0, die_excl_mask_i[die_index], die_failed_mask_i[die_index]
+            16'd0, die_fail_count_i, 6'd0, die_excl_span[die_index], die_failed_span[die_index]
           };
         end
       end
+      AddrRebuildStatus: begin
+        rdata = {
+          rebuild_status_i.done_count,
+          5'd0,
+          rebuild_status_i.queued,
+          rebuild_status_i.die,
+          7'd0,
+          rebuild_status_i.busy
+        };
+      end
+      AddrRebuildCheckpoint: rdata = ApbDataW'(rebuild_ckpt_i);
+      AddrRebuildProgress: rdata = ApbDataW'(rebuild_progress_i);
       AddrCommand, AddrErrLogPop, AddrDieCommand: rdata = '0;
       default: begin
         if (mapped) begin

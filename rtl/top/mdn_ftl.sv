@@ -197,9 +197,15 @@ module mdn_ftl
   logic                                     slot_free_ready;
   slot_free_t                               slot_free;
   logic                                     held_valid;
+  logic                                     unprot_valid;
+  logic                                     unprot_ready;
+  logic [SlotW-1:0]                         unprot_slot;
   logic          [  SlotW-1:0]              held_slot;
   quarter_t                                 qtr;
   logic                                     qtr_req_ready;
+  logic                                     rx_ready;
+  logic                                     rx_done_valid;
+  recon_xor_done_t                          rx_done;
   logic                                     pad_ready;
 
   // Metadata
@@ -265,6 +271,10 @@ module mdn_ftl
   logic                                     parity_idle;
   logic                                     host_idle;
   logic                                     gc_idle;
+  logic          [GcUnitSeqW-1:0]           gc_committed;
+  logic          [           1:0]           stripe_pad_req;
+  slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
+  logic                                     credit_wait;
   logic                                     evt_lookup;
   logic                                     evt_miss;
   logic                                     evt_read;
@@ -275,16 +285,81 @@ module mdn_ftl
   logic          [        1:0]              open_valid;
   logic          [        1:0][ BlockW-1:0] open_sb;
 
-  // Outputs that feed units not present in this build
+  // GC unit
+  logic                                     gc_unit_valid;
   logic                                     gc_unit_ready;
-  logic                                     close_req_ready;
-  logic                                     addr_rd_ready;
-  logic                                     addr_cpl_valid;
-  rd_cpl_t                                  addr_cpl;
+  gc_unit_t                                 gc_unit;
+  logic                                     gc_pad_req;
+  logic                                     credit_valid;
+  logic          [ValidCountW-1:0]          credit;
+  logic                                     erase_valid;
   logic                                     erase_ready;
+  erase_req_t                               erase;
   logic                                     erase_cpl_valid;
+  logic                                     erase_cpl_ready;
   erase_cpl_t                               erase_cpl;
+  logic                                     erased_valid;
   logic                                     erased_ready;
+  erase_cpl_t                               erased;
+  logic                                     gc_busy_idle;
+  logic                                     gc_feed_idle;
+  logic                                     job_ready;
+  logic                                     job_done_valid;
+  reloc_done_t                              job_done;
+  logic                                     evt_victim;
+  logic                                     evt_reloc;
+  logic                                     evt_gc_erase;
+
+  // Address reads and their routing
+  logic                                     addr_rd_valid;
+  logic                                     addr_rd_ready;
+  rd_req_t                                  addr_rd;
+  logic                                     addr_cpl_valid;
+  logic                                     addr_cpl_ready;
+  rd_cpl_t                                  addr_cpl;
+  logic                                     gc_rd_valid;
+  logic                                     gc_rd_ready;
+  rd_req_t                                  gc_rd;
+  logic                                     gc_rd_cpl_valid;
+  logic                                     gc_rd_cpl_ready;
+  rd_cpl_t                                  gc_rd_cpl;
+  logic                                     recon_rd_valid;
+  logic                                     recon_rd_ready;
+  rd_req_t                                  recon_rd;
+  logic                                     recon_rd_cpl_valid;
+  logic                                     recon_rd_cpl_ready;
+  rd_cpl_t                                  recon_rd_cpl;
+  logic                                     result_valid;
+  logic                                     result_ready;
+  rd_cpl_t                                  result;
+  logic                                     gc_result_valid;
+  logic                                     gc_result_ready;
+  rd_cpl_t                                  gc_result;
+
+  // Reconstruction and rebuild
+  logic                                     qtr_req_valid;
+  logic                                     qtr_ret_valid;
+  quarter_t                                 qtr_ret;
+  logic                                     rx_valid;
+  recon_xor_t                               rx;
+  logic                                     rx_done_ready;
+  slot_stripe_t                             slot_stripe_unpacked[NumSlots];
+  logic                                     recon_idle;
+  logic                                     evt_recon;
+  logic                                     close_req_valid;
+  logic                                     close_req_ready;
+  logic          [DieW-1:0]                 close_req_die;
+  logic                                     job_valid;
+  reloc_job_t                               job;
+  logic                                     job_done_ready;
+  rebuild_status_t                          rebuild_status;
+  logic          [BlockW:0]                 rebuild_ckpt;
+  logic          [BlockW:0]                 rebuild_progress;
+  logic                                     rebuild_ckpt_wr_valid;
+  logic          [BlockW:0]                 rebuild_ckpt_wr;
+  logic                                     rebuild_idle;
+  logic                                     rebuild_done_evt;
+  logic                                     rebuild_second_evt;
   logic                                     unused_next_stage;
 
   // Error log sources
@@ -358,7 +433,8 @@ module mdn_ftl
       .die_fail_evt_i     (die_fail_evt),
       .free_count_i       (free_count),
       .pad_ready_i        (pad_ready),
-      .idle_i             (front_idle && sched_idle && parity_idle && host_idle),
+      .idle_i             (front_idle && sched_idle && parity_idle && host_idle && gc_idle &&
+                           gc_busy_idle && recon_idle && rebuild_idle),
       .evt_host_cmd_i     (host_cmd_valid_i && host_cmd_ready_o),
       .evt_map_lookup_i   (evt_lookup),
       .evt_map_miss_i     (evt_miss),
@@ -367,6 +443,13 @@ module mdn_ftl
       .evt_nand_erase_i   (evt_erase),
       .evt_stripe_close_i (evt_stripe_close),
       .evt_pad_page_i     (evt_pad_page),
+      .rebuild_status_i        (rebuild_status),
+      .rebuild_ckpt_i          (rebuild_ckpt),
+      .rebuild_progress_i      (rebuild_progress),
+      .rebuild_ckpt_wr_valid_o (rebuild_ckpt_wr_valid),
+      .rebuild_ckpt_wr_o       (rebuild_ckpt_wr),
+      .rebuild_done_evt_i      (rebuild_done_evt),
+      .rebuild_second_evt_i    (rebuild_second_evt),
       .err_valid_i        (err_valid),
       .err_ready_o        (err_ready),
       .err_i              (err),
@@ -494,11 +577,14 @@ module mdn_ftl
       .wr_done_valid_o   (wr_done_valid),
       .wr_done_ready_i   (wr_done_ready),
       .wr_done_o         (wr_done),
-      .gc_unit_valid_i   (1'b0),
+      .gc_unit_valid_i   (gc_unit_valid),
       .gc_unit_ready_o   (gc_unit_ready),
-      .gc_unit_i         ('0),
-      .gc_pad_req_i      (1'b0),
+      .gc_unit_i         (gc_unit),
+      .gc_pad_req_i      (gc_pad_req),
+      .gc_feed_idle_i    (gc_feed_idle),
       .gc_idle_o         (gc_idle),
+      .gc_committed_o    (gc_committed),
+      .stripe_pad_req_i  (stripe_pad_req),
       .map_req_valid_o   (map_src_req_valid[MSRC_ALLOC]),
       .map_req_ready_i   (map_src_req_ready[MSRC_ALLOC]),
       .map_req_o         (map_src_req[MSRC_ALLOC]),
@@ -529,6 +615,10 @@ module mdn_ftl
       .slot_free_ready_i (slot_free_ready),
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
+      .slot_stripe_o     (slot_stripe),
+      .unprot_valid_i    (unprot_valid),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_slot_i     (unprot_slot),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -562,11 +652,12 @@ module mdn_ftl
       .free_cand_i       (free_cand),
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
-      .credit_valid_i    (1'b0),
-      .credit_i          ('0),
-      .close_req_valid_i (1'b0),
+      .credit_valid_i    (credit_valid),
+      .credit_i          (credit),
+      .credit_wait_o     (credit_wait),
+      .close_req_valid_i (close_req_valid),
       .close_req_ready_o (close_req_ready),
-      .close_req_die_i   ('0),
+      .close_req_die_i   (close_req_die),
       .open_valid_o      (open_valid),
       .open_sb_o         (open_sb),
       .evt_stripe_close_o(evt_stripe_close),
@@ -599,16 +690,25 @@ module mdn_ftl
       .prog_valid_o     (par_prog_valid),
       .prog_ready_i     (par_prog_ready),
       .prog_o           (par_prog),
+      .unprot_valid_o   (unprot_valid),
+      .unprot_ready_i   (unprot_ready),
+      .unprot_slot_o    (unprot_slot),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_ready_o(slot_free_ready),
       .slot_free_i      (slot_free),
-      .qtr_req_valid_i  (1'b0),
+      .qtr_req_valid_i  (qtr_req_valid),
       .qtr_req_ready_o  (qtr_req_ready),
       .qtr_o            (qtr),
-      .qtr_ret_valid_i  (1'b0),
-      .qtr_ret_i        ('0),
+      .qtr_ret_valid_i  (qtr_ret_valid),
+      .qtr_ret_i        (qtr_ret),
       .held_valid_o     (held_valid),
       .held_slot_o      (held_slot),
+      .rx_valid_i       (rx_valid),
+      .rx_ready_o       (rx_ready),
+      .rx_i             (rx),
+      .rx_done_valid_o  (rx_done_valid),
+      .rx_done_ready_i  (rx_done_ready),
+      .rx_done_o        (rx_done),
       .ar_valid_o       (buf_ar_valid[BUF_PORT_PARITY]),
       .ar_ready_i       (buf_ar_ready[BUF_PORT_PARITY]),
       .ar_o             (buf_ar[BUF_PORT_PARITY]),
@@ -645,11 +745,11 @@ module mdn_ftl
       .host_cpl_valid_o   (host_rd_cpl_valid),
       .host_cpl_ready_i   (host_rd_cpl_ready),
       .host_cpl_o         (host_rd_cpl),
-      .addr_rd_valid_i    (1'b0),
+      .addr_rd_valid_i    (addr_rd_valid),
       .addr_rd_ready_o    (addr_rd_ready),
-      .addr_rd_i          ('0),
+      .addr_rd_i          (addr_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
-      .addr_cpl_ready_i   (1'b1),
+      .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
       .recon_valid_o      (recon_valid),
       .recon_ready_i      (recon_ready),
@@ -666,11 +766,11 @@ module mdn_ftl
       .fail_clear_valid_i (fail_clear_valid),
       .fail_clear_ready_o (fail_clear_ready),
       .fail_clear_i       (fail_clear),
-      .erase_valid_i      (1'b0),
+      .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
-      .erase_i            ('0),
+      .erase_i            (erase),
       .erase_cpl_valid_o  (erase_cpl_valid),
-      .erase_cpl_ready_i  (1'b1),
+      .erase_cpl_ready_i  (erase_cpl_ready),
       .erase_cpl_o        (erase_cpl),
       .gc_fwd_valid_o     (gc_fwd_valid),
       .gc_fwd_handle_o    (gc_fwd_handle),
@@ -742,9 +842,9 @@ module mdn_ftl
       .flag_valid_i      (flag_valid),
       .flag_ready_o      (flag_ready),
       .flag_i            (flag),
-      .erased_valid_i    (1'b0),
+      .erased_valid_i    (erased_valid),
       .erased_ready_o    (erased_ready),
-      .erased_i          ('0),
+      .erased_i          (erased),
       .free_cand_valid_o (free_cand_valid),
       .free_cand_o       (free_cand),
       .free_count_o      (free_count),
@@ -791,95 +891,254 @@ module mdn_ftl
   );
 
   // ---------------------------------------------------------------------------
-  // Units not present in this build
+  // Reconstruction
   // ---------------------------------------------------------------------------
 
-  // Reconstruction is not present, so a host read sent to it completes
-  // uncorrectable. The read never returns wrong data this way.
-  mdn_recon_absent u_recon_absent (
+  mdn_recon u_recon (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .recon_valid_i    (recon_valid),
-      .recon_ready_o    (recon_ready),
-      .recon_i          (recon),
-      .recon_cpl_valid_o(recon_cpl_valid),
-      .recon_cpl_ready_i(recon_cpl_ready),
-      .recon_cpl_o      (recon_cpl)
+      .cfg_i            (cfg),
+      .req_valid_i      (recon_valid),
+      .req_ready_o      (recon_ready),
+      .req_i            (recon),
+      .cpl_valid_o      (result_valid),
+      .cpl_ready_i      (result_ready),
+      .cpl_o            (result),
+      .rd_valid_o       (recon_rd_valid),
+      .rd_ready_i       (recon_rd_ready),
+      .rd_o             (recon_rd),
+      .rd_cpl_valid_i   (recon_rd_cpl_valid),
+      .rd_cpl_ready_o   (recon_rd_cpl_ready),
+      .rd_cpl_i         (recon_rd_cpl),
+      .qtr_req_valid_o  (qtr_req_valid),
+      .qtr_req_ready_i  (qtr_req_ready),
+      .qtr_i            (qtr),
+      .qtr_ret_valid_o  (qtr_ret_valid),
+      .qtr_ret_o        (qtr_ret),
+      .rx_valid_o       (rx_valid),
+      .rx_ready_i       (rx_ready),
+      .rx_o             (rx),
+      .rx_done_valid_i  (rx_done_valid),
+      .rx_done_ready_o  (rx_done_ready),
+      .rx_done_i        (rx_done),
+      .slot_stripe_i    (slot_stripe_unpacked),
+      .stripe_pad_o     (stripe_pad_req),
+      .die_failed_mask_i(die_failed_mask),
+      .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_RECON]),
+      .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_RECON]),
+      .dram_ar_o        (dram_ar[DRAM_PORT_RECON]),
+      .dram_r_valid_i   (dram_r_valid[DRAM_PORT_RECON]),
+      .dram_r_ready_o   (dram_r_ready[DRAM_PORT_RECON]),
+      .dram_r_i         (dram_r[DRAM_PORT_RECON]),
+      .idle_o           (recon_idle),
+      .evt_recon_o      (evt_recon),
+      .err_valid_o      (err_valid[ERR_SRC_RECON]),
+      .err_ready_i      (err_ready[ERR_SRC_RECON]),
+      .err_o            (err[ERR_SRC_RECON])
   );
 
-  // Forwarded GC handles are only returned by the GC unit
-  assign host_rel_ready_o = rst_n;
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stripe
+    assign slot_stripe_unpacked[s] = slot_stripe[s];
+  end
+
+  // Reconstruction only reads DRAM and reaches the buffer through the parity unit
+  assign dram_aw_valid[DRAM_PORT_RECON] = 1'b0;
+  assign dram_aw[DRAM_PORT_RECON] = '0;
+  assign dram_w_valid[DRAM_PORT_RECON] = 1'b0;
+  assign dram_w[DRAM_PORT_RECON] = '0;
+  assign dram_b_ready[DRAM_PORT_RECON] = 1'b1;
+  assign buf_ar_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_ar[BUF_PORT_RECON] = '0;
+  assign buf_r_ready[BUF_PORT_RECON] = 1'b1;
+  assign buf_aw_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_aw[BUF_PORT_RECON] = '0;
+  assign buf_w_valid[BUF_PORT_RECON] = 1'b0;
+  assign buf_w[BUF_PORT_RECON] = '0;
+  assign buf_b_ready[BUF_PORT_RECON] = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+
+  mdn_rebuild u_rebuild (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .die_failed_mask_i(die_failed_mask),
+      .close_req_valid_o(close_req_valid),
+      .close_req_ready_i(close_req_ready),
+      .close_req_die_o  (close_req_die),
+      .open_valid_i     (open_valid),
+      .open_sb_i        (open_sb),
+      .stream_idle_i    ({gc_idle, host_idle}),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .job_valid_o      (job_valid),
+      .job_ready_i      (job_ready),
+      .job_o            (job),
+      .job_done_valid_i (job_done_valid),
+      .job_done_ready_o (job_done_ready),
+      .job_done_i       (job_done),
+      .ckpt_wr_valid_i  (rebuild_ckpt_wr_valid),
+      .ckpt_wr_i        (rebuild_ckpt_wr),
+      .ckpt_o           (rebuild_ckpt),
+      .progress_o       (rebuild_progress),
+      .status_o         (rebuild_status),
+      .idle_o           (rebuild_idle),
+      .evt_done_o       (rebuild_done_evt),
+      .evt_second_o     (rebuild_second_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read routing
+  // ---------------------------------------------------------------------------
+
+  mdn_rd_route u_rd_route (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .gc_rd_valid_i      (gc_rd_valid),
+      .gc_rd_ready_o      (gc_rd_ready),
+      .gc_rd_i            (gc_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
+      .sched_rd_valid_o   (addr_rd_valid),
+      .sched_rd_ready_i   (addr_rd_ready),
+      .sched_rd_o         (addr_rd),
+      .sched_cpl_valid_i  (addr_cpl_valid),
+      .sched_cpl_ready_o  (addr_cpl_ready),
+      .sched_cpl_i        (addr_cpl),
+      .gc_cpl_valid_o     (gc_rd_cpl_valid),
+      .gc_cpl_ready_i     (gc_rd_cpl_ready),
+      .gc_cpl_o           (gc_rd_cpl),
+      .recon_cpl_valid_o  (recon_rd_cpl_valid),
+      .recon_cpl_ready_i  (recon_rd_cpl_ready),
+      .recon_cpl_o        (recon_rd_cpl),
+      .result_valid_i     (result_valid),
+      .result_ready_o     (result_ready),
+      .result_i           (result),
+      .host_result_valid_o(recon_cpl_valid),
+      .host_result_ready_i(recon_cpl_ready),
+      .host_result_o      (recon_cpl),
+      .gc_result_valid_o  (gc_result_valid),
+      .gc_result_ready_i  (gc_result_ready),
+      .gc_result_o        (gc_result)
+  );
+
+
+  // ---------------------------------------------------------------------------
+  // Garbage collection
+  // ---------------------------------------------------------------------------
+
+  mdn_gc u_gc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .scan_valid_i     (scan_valid),
+      .scan_i           (scan),
+      .free_count_i     (free_count),
+      .claim_valid_o    (claim_valid[1]),
+      .claim_ready_i    (claim_ready[1]),
+      .claim_o          (claim[1]),
+      .claim_rsp_valid_i(claim_rsp_valid[1]),
+      .claim_rsp_ready_o(claim_rsp_ready[1]),
+      .claim_rsp_i      (claim_rsp[1]),
+      .credit_valid_o   (credit_valid),
+      .credit_o         (credit),
+      .credit_wait_i    (credit_wait),
+      .job_valid_i      (job_valid),
+      .job_ready_o      (job_ready),
+      .job_i            (job),
+      .job_done_valid_o (job_done_valid),
+      .job_done_ready_i (job_done_ready),
+      .job_done_o       (job_done),
+      .map_req_valid_o  (map_src_req_valid[MSRC_GC]),
+      .map_req_ready_i  (map_src_req_ready[MSRC_GC]),
+      .map_req_o        (map_src_req[MSRC_GC]),
+      .map_rsp_valid_i  (map_src_rsp_valid[MSRC_GC]),
+      .map_rsp_ready_o  (map_src_rsp_ready[MSRC_GC]),
+      .map_rsp_i        (map_src_rsp[MSRC_GC]),
+      .rd_valid_o       (gc_rd_valid),
+      .rd_ready_i       (gc_rd_ready),
+      .rd_o             (gc_rd),
+      .rd_cpl_valid_i   (gc_rd_cpl_valid),
+      .rd_cpl_ready_o   (gc_rd_cpl_ready),
+      .rd_cpl_i         (gc_rd_cpl),
+      .recon_cpl_valid_i(gc_result_valid),
+      .recon_cpl_ready_o(gc_result_ready),
+      .recon_cpl_i      (gc_result),
+      .gc_unit_valid_o  (gc_unit_valid),
+      .gc_unit_ready_i  (gc_unit_ready),
+      .gc_unit_o        (gc_unit),
+      .gc_pad_req_o     (gc_pad_req),
+      .gc_committed_i   (gc_committed),
+      .erase_valid_o    (erase_valid),
+      .erase_ready_i    (erase_ready),
+      .erase_o          (erase),
+      .erase_cpl_valid_i(erase_cpl_valid),
+      .erase_cpl_ready_o(erase_cpl_ready),
+      .erase_cpl_i      (erase_cpl),
+      .erased_valid_o   (erased_valid),
+      .erased_ready_i   (erased_ready),
+      .erased_o         (erased),
+      .gc_fwd_valid_i   (gc_fwd_valid),
+      .gc_fwd_handle_i  (gc_fwd_handle),
+      .rel_valid_i      (host_rel_valid_i),
+      .rel_ready_o      (host_rel_ready_o),
+      .rel_i            (host_rel_i),
+      .stamp_next_i     (stamp_next),
+      .stamp_oldest_i   (stamp_oldest),
+      .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
+      .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),
+      .dram_ar_o        (dram_ar[DRAM_PORT_GC]),
+      .dram_r_valid_i   (dram_r_valid[DRAM_PORT_GC]),
+      .dram_r_ready_o   (dram_r_ready[DRAM_PORT_GC]),
+      .dram_r_i         (dram_r[DRAM_PORT_GC]),
+      .buf_ar_valid_o   (buf_ar_valid[BUF_PORT_GC]),
+      .buf_ar_ready_i   (buf_ar_ready[BUF_PORT_GC]),
+      .buf_ar_o         (buf_ar[BUF_PORT_GC]),
+      .buf_r_valid_i    (buf_r_valid[BUF_PORT_GC]),
+      .buf_r_ready_o    (buf_r_ready[BUF_PORT_GC]),
+      .buf_r_i          (buf_r[BUF_PORT_GC]),
+      .idle_o           (gc_busy_idle),
+      .feed_idle_o      (gc_feed_idle),
+      .evt_victim_o     (evt_victim),
+      .evt_reloc_o      (evt_reloc),
+      .evt_erase_o      (evt_gc_erase),
+      .err_valid_o      (err_valid[ERR_SRC_GC]),
+      .err_ready_i      (err_ready[ERR_SRC_GC]),
+      .err_o            (err[ERR_SRC_GC])
+  );
+
+  // The GC unit only reads
+  assign dram_aw_valid[DRAM_PORT_GC] = 1'b0;
+  assign dram_aw[DRAM_PORT_GC] = '0;
+  assign dram_w_valid[DRAM_PORT_GC] = 1'b0;
+  assign dram_w[DRAM_PORT_GC] = '0;
+  assign dram_b_ready[DRAM_PORT_GC] = 1'b1;
+  assign buf_aw_valid[BUF_PORT_GC] = 1'b0;
+  assign buf_aw[BUF_PORT_GC] = '0;
+  assign buf_w_valid[BUF_PORT_GC] = 1'b0;
+  assign buf_w[BUF_PORT_GC] = '0;
+  assign buf_b_ready[BUF_PORT_GC] = 1'b1;
 
   // Collect what only the GC, reconstruction and rebuild units consume
   assign unused_next_stage = ^{
-    gc_unit_ready,
-    close_req_ready,
-    addr_rd_ready,
-    addr_cpl_valid,
-    addr_cpl,
-    erase_ready,
-    erase_cpl_valid,
-    erase_cpl,
-    erased_ready,
-    stamp_next,
-    stamp_oldest,
-    scan_valid,
-    scan,
-    qtr_req_ready,
-    qtr,
+    evt_victim,
+    evt_reloc,
+    evt_gc_erase,
+    evt_recon,
     held_slot,
-    open_valid,
-    open_sb,
-    gc_idle,
-    gc_fwd_valid,
-    gc_fwd_handle,
-    die_fail_evt_die,
-    host_rel_valid_i,
-    host_rel_i
+    die_fail_evt_die
   };
 
-  assign claim_valid[1] = 1'b0;
-  assign claim[1] = '0;
-  assign claim_rsp_ready[1] = 1'b1;
-
-  assign map_src_req_valid[MSRC_GC] = 1'b0;
-  assign map_src_req[MSRC_GC] = '0;
-  assign map_src_rsp_ready[MSRC_GC] = 1'b1;
   assign map_src_req_valid[MSRC_REBUILD] = 1'b0;
   assign map_src_req[MSRC_REBUILD] = '0;
   assign map_src_rsp_ready[MSRC_REBUILD] = 1'b1;
 
-  for (genvar port = int'(DRAM_PORT_GC); port <= int'(DRAM_PORT_RECON); port++) begin : g_dram_idle
-    assign dram_ar_valid[port] = 1'b0;
-    assign dram_ar[port] = '0;
-    assign dram_r_ready[port] = 1'b1;
-    assign dram_aw_valid[port] = 1'b0;
-    assign dram_aw[port] = '0;
-    assign dram_w_valid[port] = 1'b0;
-    assign dram_w[port] = '0;
-    assign dram_b_ready[port] = 1'b1;
-  end
+  assign err_valid[ERR_SRC_REBUILD] = 1'b0;
+  assign err[ERR_SRC_REBUILD] = '0;
 
-  for (genvar port = int'(BUF_PORT_RECON); port <= int'(BUF_PORT_SPARE); port++) begin : g_buf_idle
-    assign buf_ar_valid[port] = 1'b0;
-    assign buf_ar[port] = '0;
-    assign buf_r_ready[port] = 1'b1;
-    assign buf_aw_valid[port] = 1'b0;
-    assign buf_aw[port] = '0;
-    assign buf_w_valid[port] = 1'b0;
-    assign buf_w[port] = '0;
-    assign buf_b_ready[port] = 1'b1;
-  end
-
-  for (genvar source = int'(ERR_SRC_GC); source < NumErrSrcs; source++) begin : g_err_idle
-    if (source != int'(ERR_SRC_RECON)) begin : g_idle
-      assign err_valid[source] = 1'b0;
-      assign err[source] = '0;
-    end
-  end
-
-  assign err_valid[ERR_SRC_RECON] = 1'b0;
-  assign err[ERR_SRC_RECON] = '0;
 
   // ---------------------------------------------------------------------------
   // AXI masters

@@ -72,6 +72,9 @@ module tb;
   gc_unit_t                                    gc_unit;
   logic                                        gc_pad_req;
   logic                                        gc_idle;
+  logic [GcUnitSeqW-1:0]                       gc_committed;
+  slot_stripe_t [NumSlots-1:0]                 slot_stripe;
+  logic                                        credit_wait;
   logic                                        map_req_valid;
   logic                                        map_req_ready;
   map_req_t                                    map_req;
@@ -168,7 +171,10 @@ module tb;
       .gc_unit_ready_o   (gc_unit_ready),
       .gc_unit_i         (gc_unit),
       .gc_pad_req_i      (gc_pad_req),
+      .gc_feed_idle_i    (1'b1),
       .gc_idle_o         (gc_idle),
+      .gc_committed_o    (gc_committed),
+      .stripe_pad_req_i  ('0),
       .map_req_valid_o   (map_req_valid),
       .map_req_ready_i   (map_req_ready),
       .map_req_o         (map_req),
@@ -199,6 +205,10 @@ module tb;
       .slot_free_ready_i (slot_free_ready),
       .slot_free_o       (slot_free),
       .held_valid_i      (held_valid),
+      .slot_stripe_o     (slot_stripe),
+      .unprot_valid_i    (unprot_valid),
+      .unprot_ready_o    (unprot_ready),
+      .unprot_slot_i     (unprot_slot),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -234,6 +244,7 @@ module tb;
       .die_excl_mask_i   (die_excl_mask),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
+      .credit_wait_o     (credit_wait),
       .close_req_valid_i (close_req_valid),
       .close_req_ready_o (close_req_ready),
       .close_req_die_i   (close_req_die),
@@ -339,6 +350,10 @@ module tb;
   int data_pages[2];
   int stripe_slot[2];
   bit boundary[2];
+  // Stripe sealed by a stripe pad, and the page that sealed it
+  bit sealed[2];
+  int seal_page[2];
+  int seals = 0;
 
   // Expected and received streams
   xor_req_t exp_xor[$];
@@ -354,6 +369,12 @@ module tb;
   wr_done_t exp_wd[$];
   int exp_wd_page[$];
   slot_free_t exp_sf[$];
+  // Slot releases owed after a parity report, and the pages of each slot's stripe still out
+  bit sf_owed[NumSlots];
+  bit sf_owed_hold[NumSlots];
+  int slot_pages[NumSlots];
+  bit hold_sent;
+  bit hold_pend_now;
   sb_flag_t exp_flag[$];
   page_addr_t exp_clear[$];
   int map_left[int];
@@ -370,6 +391,15 @@ module tb;
   int parity_acc;
   int hold_count;
   int unprot_count;
+
+  // Stripes the parity unit reports unprotected before their parity programs
+  logic unprot_valid;
+  logic unprot_ready;
+  logic [SlotW-1:0] unprot_slot;
+  int unsigned unprot_pct;
+  int unsigned notices_sent;
+  prog_desc_t notice_desc[$];
+  bit exp_rec_unprot[int];
   int twofail_die;
   int twofail_left;
   // Host parity programs of data rows, which a flush must wait for. Summary-row stripes may
@@ -399,6 +429,7 @@ module tb;
   int ans_due;
   bit ans_pending;
   logic [SectorsPerPage-1:0][LbaW-1:0] ans_lba;
+  logic ans_error;
   int sum_due;
   bit sum_pending;
   int rec_due;
@@ -410,6 +441,15 @@ module tb;
   int map_rsp_count;
   int err_count;
   err_entry_t exp_err[$];
+
+  // P2L answers with an error and the rewrites left unmapped for them
+  int p2l_err_every;
+  int p2l_queries;
+  bit lost_query[longint];
+  bit [31:0] exp_lost[$];
+  page_addr_t exp_clear_unmapped[$];
+  int lost_rewrites;
+  int mapped_rewrites;
   int pad_events;
   int first_desc_cycle;
   int last_desc_cycle;
@@ -548,6 +588,8 @@ module tb;
       in_sum[s] = 0;
       sum_reqs[s] = 0;
       boundary[s] = 1;
+      if (sealed[s]) fail($sformatf("stream %0d left a sealed stripe before its end", s));
+      sealed[s] = 0;
       sb_sum_placed[sb] = 0;
     end
 
@@ -648,6 +690,8 @@ module tb;
           fail($sformatf("rewrite of pool entry %0d that did not fail", d.pool_idx));
           return;
         end
+        bit unmapped;
+        longint query_key;
         f = failed[int'(d.pool_idx)];
         failed.delete(int'(d.pool_idx));
         if (f.handle != d.handle || f.tag != d.tag || f.unit_mask != d.unit_mask ||
@@ -656,17 +700,33 @@ module tb;
         end
         // A rewrite must carry the LBAs the failed page was written with
         lbas = page_lba[{f.addr.die, f.addr.block, f.addr.page}];
+        // Without its LBAs (an answer with error, or a unit staged as all ones) a rewrite maps
+        // nothing, stages all ones, clears the failure and logs the failed page as lost
+        query_key = longint'(f.stream) * (1 << 22) + longint'(f.page_seq);
+        unmapped = lost_query.exists(query_key);
+        if (unmapped) lost_query.delete(query_key);
+        for (int q = 0; q < SectorsPerPage; q++) begin
+          if (d.unit_mask[q] && lbas[q] == '1) unmapped = 1'b1;
+        end
+        if (unmapped) begin
+          for (int q = 0; q < SectorsPerPage; q++) lbas[q] = '1;
+          exp_clear_unmapped.push_back(f.addr);
+          exp_lost.push_back(32'(f.addr));
+          lost_rewrites++;
+        end else begin
+          mapped_rewrites++;
+        end
         page_lba[{d.addr.die, d.addr.block, d.addr.page}] = lbas;
         for (int q = 0; q < SectorsPerPage; q++) begin
           pad_x[q] = !d.unit_mask[q];
-          if (d.unit_mask[q]) begin
+          if (d.unit_mask[q] && !unmapped) begin
             exp_map.push_back('{op: MAP_COND_UPDATE, lba: lbas[q],
                               new_entry: entry_of(d.addr, q), expect_entry: entry_of(f.addr, q),
                               ctx: '0, retire: 0, clear: (d.unit_mask >> (q + 1)) == '0,
                               page_id: page_id});
           end
         end
-        map_left[page_id] = popcount4(d.unit_mask);
+        map_left[page_id] = unmapped ? 0 : popcount4(d.unit_mask);
         exp_p2l.push_back('{stream: d.stream, sb: d.addr.block, page_seq: d.page_seq, lba: lbas
                           });
       end else if (d.kind == PK_DATA) begin
@@ -740,8 +800,12 @@ module tb;
       pseq[s]++;
     end
 
-    // XOR requests of the page
-    for (int q = 0; q < SectorsPerPage; q++) begin
+    // XOR requests of the page. The pad pages after a seal send none.
+    if (sealed[s]) begin
+      if (d.kind != PK_PAD || in_sum[s]) begin
+        fail($sformatf("stream %0d placed kind %0d in a sealed stripe", s, d.kind));
+      end
+    end else for (int q = 0; q < SectorsPerPage; q++) begin
       xor_req_t x;
       x.handle = d.handle[q];
       x.slot = d.slot;
@@ -774,6 +838,7 @@ module tb;
     end
 
     boundary[s] = tmpl_last[idx];
+    if (tmpl_last[idx]) sealed[s] = 0;
     kpos[s]++;
     if (kpos[s] == tmpl_len[sb]) begin
       kpos[s] = 0;
@@ -815,6 +880,12 @@ module tb;
     exp_wd = {};
     exp_wd_page = {};
     exp_sf = {};
+    foreach (sf_owed[i]) begin
+      sf_owed[i] = 0;
+      sf_owed_hold[i] = 0;
+      slot_pages[i] = 0;
+    end
+    hold_sent = 0;
     exp_flag = {};
     exp_clear = {};
     map_left.delete();
@@ -829,6 +900,8 @@ module tb;
     for (int i = 0; i < 2; i++) begin
       cur_sb[i] = -1;
       in_sum[i] = 0;
+      sealed[i] = 0;
+      seal_page[i] = -1;
     end
     sb_out.delete();
     sb_rw.delete();
@@ -920,6 +993,8 @@ module tb;
       credit_valid <= 1'b0;
       xor_retired <= '0;
       held_valid <= 1'b0;
+      unprot_valid <= 1'b0;
+      unprot_slot <= '0;
       if (wr_unit_ready || gc_unit_ready || prog_cpl_ready || close_req_ready) begin
         fail("ready asserted during reset");
       end
@@ -943,6 +1018,7 @@ module tb;
       // Descriptors
       if (prog_valid && prog_ready) begin
         check_desc(prog);
+        if (prog.kind != PK_PARITY) slot_pages[prog.slot]++;
         if (page_count == 1) first_desc_cycle = cycle;
         last_desc_cycle = cycle;
         pend.push_back('{desc: prog, due: cycle + 1 + $urandom_range(cpl_delay_max)});
@@ -984,6 +1060,18 @@ module tb;
         data_row = exp_xor_data_row.pop_front();
         seq_full = rx_xor_seq.pop_front();
         e.seq = r.seq;
+        // A stripe pad may seal its stripe at this page: all four requests are final, and the
+        // stripe's later pages must be pad pages
+        if (data_row && !e.final_member && r.final_member &&
+            ((r.sector == '0 && !sealed[int'(r.stream)]) ||
+             (sealed[int'(r.stream)] && seal_page[int'(r.stream)] == page_id))) begin
+          e.final_member = 1'b1;
+          if (r.sector == '0) seals++;
+          sealed[int'(r.stream)] = 1;
+          seal_page[int'(r.stream)] = page_id;
+        end else if (sealed[int'(r.stream)] && seal_page[int'(r.stream)] == page_id) begin
+          fail("sealing page with a request that is not final");
+        end
         if (e != r) begin
           fail($sformatf("XOR request %p, expected %p", r, e));
         end
@@ -1031,9 +1119,31 @@ module tb;
       end
 
       // Parity descriptors become parity programs
+      if (unprot_valid && unprot_ready) begin
+        automatic prog_desc_t nd = notice_desc.pop_front();
+        automatic page_addr_t where = '0;
+        where.block = nd.addr.block;
+        where.page = nd.addr.page;
+        notices_sent++;
+        exp_flag.push_back('{sb: nd.addr.block, flag: SF_UNPROTECTED});
+        exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: 32'(where)});
+        exp_rec_unprot[int'(nd.addr.block)] = 1'b1;
+        pend.push_back('{desc: nd, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        unprot_valid <= 1'b0;
+      end
+      if (!unprot_valid && notice_desc.size() != 0 && chance(50)) begin
+        unprot_valid <= 1'b1;
+        unprot_slot <= notice_desc[0].slot;
+      end
+
       if (par_desc_valid && par_desc_ready) begin
         rx_par.push_back('{desc: par_desc, cycle: cycle});
-        pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        // The parity unit reports a stripe it could not protect before its parity program
+        if (unprot_pct != 0 && chance(unprot_pct)) begin
+          notice_desc.push_back(par_desc);
+        end else begin
+          pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
+        end
         par_data_row[{
           par_desc.addr.die, par_desc.addr.block, par_desc.addr.page
         }] = (exp_par.size() == 0) || exp_par[0].data_row;
@@ -1091,7 +1201,15 @@ module tb;
       map_rsp_valid <= (map_rsp_count > 0) && chance(70);
 
       if (fail_clear_valid && fail_clear_ready) begin
-        if (exp_clear.size() == 0 || exp_clear[0] != fail_clear) begin
+        int unmapped_at;
+        unmapped_at = -1;
+        foreach (exp_clear_unmapped[i]) begin
+          if (unmapped_at < 0 && exp_clear_unmapped[i] == fail_clear) unmapped_at = i;
+        end
+        if (unmapped_at >= 0) begin
+          exp_clear_unmapped.delete(unmapped_at);
+          sb_rw[int'(fail_clear.block)]--;
+        end else if (exp_clear.size() == 0 || exp_clear[0] != fail_clear) begin
           fail($sformatf("fail_clear %p unexpected", fail_clear));
         end else begin
           void'(exp_clear.pop_front());
@@ -1142,14 +1260,21 @@ module tb;
         end
       end
 
-      // Slot frees, and the held slot of the parity model
+      // Slot frees, each once its parity and every page of its stripe have reported, and the
+      // held slot of the parity model. A hold owed or sent last cycle counts as held.
+      hold_pend_now = hold_sent;
+      foreach (sf_owed[i]) if (sf_owed[i] && sf_owed_hold[i]) hold_pend_now = 1;
+      hold_sent = 0;
       if (slot_free_valid && slot_free_ready) begin
-        if (exp_sf.size() == 0 || exp_sf[0] != slot_free) begin
-          fail($sformatf("slot_free %p unexpected", slot_free));
+        if (!sf_owed[slot_free.slot] || sf_owed_hold[slot_free.slot] != slot_free.hold ||
+            slot_pages[slot_free.slot] != 0) begin
+          fail($sformatf("slot_free %p unexpected (owed %0d, pages out %0d)", slot_free,
+                         sf_owed[slot_free.slot], slot_pages[slot_free.slot]));
         end else begin
-          void'(exp_sf.pop_front());
+          sf_owed[slot_free.slot] = 0;
           if (!slot_free.hold) slot_busy[slot_free.slot] = 0;
         end
+        hold_sent = slot_free.hold;
         if (slot_free.hold) begin
           if (held_valid) fail("slot held while another slot is held");
           held_valid <= 1'b1;
@@ -1184,6 +1309,7 @@ module tb;
         d  = prog_cpl.desc;
         sb = int'(d.addr.block);
         sb_out[sb]--;
+        if (d.kind != PK_PARITY) slot_pages[d.slot]--;
         if (d.kind != PK_DATA && sb_sum_row.exists(sb) && !sum_cpl_at.exists(sb)) begin
           if (int'(d.addr.page) == sb_sum_row[sb]) sum_cpl_at[sb] = cycle;
         end
@@ -1205,21 +1331,22 @@ module tb;
             host_parity_out--;
           end
           parity_acc++;
-          if (prog_cpl.status == PS_OK) begin
-            exp_sf.push_back('{slot: d.slot, hold: 1'b0});
-          end else begin
+          sf_owed[d.slot] = 1;
+          sf_owed_hold[d.slot] = 0;
+          if (prog_cpl.status != PS_OK) begin
             exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
             exp_retired[sb][d.addr.die] = 1'b1;
-            // The rule follows the parity unit's held slot as the DUT sees it in this cycle
+            // The rule follows the held slot as the DUT sees it in this cycle
             exp_err.push_back('{src: ERR_SRC_ALLOC,
-                              code: held_valid ? ERR_UNPROTECTED : ERR_PARITY_FAIL,
+                              code: (held_valid || hold_pend_now) ? ERR_UNPROTECTED
+                                                                  : ERR_PARITY_FAIL,
                               info: 32'(d.addr)});
-            if (held_valid) begin
-              exp_sf.push_back('{slot: d.slot, hold: 1'b0});
+            if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
+              exp_rec_unprot[int'(d.addr.block)] = 1'b1;
               unprot_count++;
             end else begin
-              exp_sf.push_back('{slot: d.slot, hold: 1'b1});
+              sf_owed_hold[d.slot] = 1;
             end
           end
         end
@@ -1258,10 +1385,18 @@ module tb;
         ans_pending = 1;
         ans_due = cycle + 2 + $urandom_range(6);
         ans_lba = staging[int'(p2l_query.stream)*(1<<22)+int'(p2l_query.page_seq)];
+        ans_error = 1'b0;
+        p2l_queries++;
+        // Answer every few queries with an error and LBAs that must not be used
+        if (p2l_err_every != 0 && (p2l_queries % p2l_err_every) == 0) begin
+          ans_error = 1'b1;
+          for (int q = 0; q < SectorsPerPage; q++) ans_lba[q] = $urandom();
+          lost_query[longint'(p2l_query.stream)*(1<<22)+longint'(p2l_query.page_seq)] = 1'b1;
+        end
       end
       if (ans_pending && cycle >= ans_due) begin
         p2l_answer_valid <= 1'b1;
-        p2l_answer <= '{lba: ans_lba, error: 1'b0};
+        p2l_answer <= '{lba: ans_lba, error: ans_error};
         ans_pending = 0;
       end
 
@@ -1294,6 +1429,7 @@ module tb;
               fail($sformatf("rotation %0d, expected %0d", rec_req.record.rotation, rotation_exp));
             end
             if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
+            if (rec_req.record.flags[RecFlagUnprotected]) fail("unprotected flag kept at open");
             build_template(sb, member, rotation_exp);
             sb_fresh[sb] = 1;
             sb_member[sb] = member;
@@ -1304,6 +1440,9 @@ module tb;
             fail("member mask changed after open");
           end
           records[sb] = rec_req.record;
+          if (rec_req.record.flags[RecFlagUnprotected] && exp_rec_unprot.exists(sb)) begin
+            exp_rec_unprot.delete(sb);
+          end
         end else begin
           if (rec_pending) fail("second record read in flight");
           rec_pending = 1;
@@ -1359,7 +1498,19 @@ module tb;
       end
 
       // Error entries, of which some may be dropped while the port is busy
-      if (err_valid && err_ready) begin
+      if (err_valid && err_ready && err.code == ERR_LOST) begin
+        err_count++;
+        int lost_at;
+        lost_at = -1;
+        foreach (exp_lost[i]) begin
+          if (lost_at < 0 && exp_lost[i] == err.info) lost_at = i;
+        end
+        if (err.src != ERR_SRC_ALLOC || lost_at < 0) begin
+          fail($sformatf("lost rewrite entry %p unexpected", err));
+        end else begin
+          exp_lost.delete(lost_at);
+        end
+      end else if (err_valid && err_ready) begin
         err_count++;
         while (exp_err.size() > 0 && exp_err[0] != err) void'(exp_err.pop_front());
         if (exp_err.size() == 0) fail($sformatf("error entry %p unexpected", err));
@@ -1583,9 +1734,16 @@ module tb;
     end
     if (exp_p2l.size() != 0 || rx_p2l.size() != 0) fail("P2L beats unmatched");
     if (exp_par.size() != 0 || rx_par.size() != 0) fail("parity descriptors unmatched");
-    if (exp_sf.size() != 0) fail("slot frees missing");
+    foreach (sf_owed[i]) if (sf_owed[i]) fail($sformatf("slot %0d free missing", i));
     if (exp_flag.size() != 0) fail("flags missing");
+    if (exp_rec_unprot.size() != 0) begin
+      fail($sformatf("%0d superblocks never had the unprotected flag written to their records",
+                     exp_rec_unprot.size()));
+    end
+    if (notice_desc.size() != 0) fail("unprotected reports never taken");
     if (exp_clear.size() != 0) fail("fail_clear missing");
+    if (exp_clear_unmapped.size() != 0) fail("fail_clear of an unmapped rewrite missing");
+    if (exp_lost.size() != 0) fail($sformatf("%0d lost rewrites never logged", exp_lost.size()));
     if (failed.size() != 0) fail($sformatf("%0d failed pages never rewritten", failed.size()));
     if (host_acc.size() != 0 || gc_acc.size() != 0) fail("accepted units never placed");
     if (rx_sum.size() != 0) fail("summary copies never programmed");
@@ -1597,6 +1755,13 @@ module tb;
     rst_n = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    unprot_pct = 0;
+    notices_sent = 0;
+    p2l_err_every = 0;
+    p2l_queries = 0;
+    lost_rewrites = 0;
+    mapped_rewrites = 0;
+    void'($value$plusargs("unprot=%d", unprot_pct));
     bp_pct = 30;
     host_total = 200;
     gc_total = 0;
@@ -1693,6 +1858,11 @@ module tb;
       "fail": begin
         host_total = 300;
         fail_list  = '{3, 10, 25};
+      end
+      "p2lerr": begin
+        host_total = 300;
+        fail_list = '{3, 10, 25, 40};
+        p2l_err_every = 2;
       end
       "twofail": begin
         host_total = 300;
@@ -1971,11 +2141,24 @@ module tb;
     $display("[%0d] %0d stream cycles at the XOR request limit", cycle, xor_full_cycles);
     $display("[%0d] %0d parity slots held, %0d parity failures unprotected", cycle, hold_count,
              unprot_count);
+    if (unprot_pct != 0) begin
+      $display("[%0d] %0d stripes reported unprotected by the parity unit", cycle, notices_sent);
+      if (notices_sent == 0) fail("no unprotected stripe was reported");
+    end
     if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
       fail("the held slot was not both released and found held at a later failure");
     end
     if (test_name == "random" && early_cpl_count == 0) begin
       fail("no host page completed ahead of its XOR requests, so the wait went unchecked");
+    end
+    $display("[%0d] %0d stripes sealed by a stripe pad", cycle, seals);
+    if (test_name == "p2lerr") begin
+      $display("[%0d] rewrites mapped %0d, left unmapped %0d", cycle, mapped_rewrites,
+               lost_rewrites);
+      if (lost_rewrites == 0 || mapped_rewrites == 0) fail("p2lerr: both kinds of rewrite needed");
+    end
+    if (test_name == "flush" && seals == 0) begin
+      fail("no flush sealed its stripe");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);

@@ -11,6 +11,11 @@ module tb;
   localparam logic [HandleW-1:0] PadHandle = 20'h00200;
   localparam logic [HandleW-1:0] DataFirst = 20'h01000;
   localparam int unsigned DataSpan = 20'h08000;
+  // Reconstruction sources and destinations, apart from the stream handles
+  localparam logic [HandleW-1:0] ReconFirst = 20'h20000;
+  localparam int unsigned ReconSpan = 20'h04000;
+  localparam logic [HandleW-1:0] ReconDestFirst = 20'h30000;
+  localparam int unsigned ReconDestSpan = 20'h01000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h12_3450_0100;
   localparam int unsigned TargetCycles = 1200;
   // Full XOR rate less the cost of starting up and of each stripe's final page
@@ -43,6 +48,10 @@ module tb;
   bit interleave = 1'b0;
   int unsigned slow_permille = 0;
   bit lending_on = 1'b0;
+  bit recon_on = 1'b0;
+  bit lend_pause = 1'b0;
+  int unsigned rx_gap_pct = 0;
+  int unsigned rx_done_ready_pct = 100;
   bit hold_on = 1'b0;
   bit flush_target = 1'b0;
   int unsigned member_extra_lat = 0;
@@ -82,6 +91,12 @@ module tb;
   quarter_t qtr_ret;
   logic held_valid;
   logic [SlotW-1:0] held_slot;
+  logic rx_valid;
+  logic rx_ready;
+  recon_xor_t rx_req;
+  logic rx_done_valid;
+  logic rx_done_ready;
+  recon_xor_done_t rx_done;
   logic ar_valid;
   logic ar_ready;
   axi_req_t ar;
@@ -121,6 +136,9 @@ module tb;
     .prog_valid_o     (prog_valid),
     .prog_ready_i     (prog_ready),
     .prog_o           (prog),
+    .unprot_valid_o   (unprot_valid),
+    .unprot_ready_i   (unprot_ready),
+    .unprot_slot_o    (unprot_slot),
     .slot_free_valid_i(slot_free_valid),
     .slot_free_ready_o(slot_free_ready),
     .slot_free_i      (slot_free),
@@ -131,6 +149,12 @@ module tb;
     .qtr_ret_i        (qtr_ret),
     .held_valid_o     (held_valid),
     .held_slot_o      (held_slot),
+    .rx_valid_i       (rx_valid),
+    .rx_ready_o       (rx_ready),
+    .rx_i             (rx_req),
+    .rx_done_valid_o  (rx_done_valid),
+    .rx_done_ready_i  (rx_done_ready),
+    .rx_done_o        (rx_done),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
     .ar_o             (ar),
@@ -159,6 +183,16 @@ module tb;
               && !r_ready && !b_ready && !slot_valid, clk, 1'b1)
   `MDN_ASSERT_HANDSHAKE(tb_xor_in, xor_valid, xor_ready, xor_req, clk, rst_n)
   `MDN_ASSERT_HANDSHAKE(tb_desc_in, par_desc_valid, par_desc_ready, par_desc, clk, rst_n)
+  `MDN_ASSERT_HANDSHAKE(tb_rx_in, rx_valid, rx_ready, rx_req, clk, rst_n)
+  `MDN_ASSERT(tb_no_rx_ready_in_reset, !rst_n && cyc > 2 |-> !rx_ready && !rx_done_valid, clk, 1'b1)
+
+  function automatic bit is_recon_handle(logic [HandleW-1:0] handle);
+    return handle >= ReconFirst && handle < ReconFirst + ReconSpan;
+  endfunction
+
+  function automatic bit is_recon_dest(logic [HandleW-1:0] handle);
+    return handle >= ReconDestFirst && handle < ReconDestFirst + ReconDestSpan;
+  endfunction
 
   function automatic void fail(string what);
     errors++;
@@ -176,6 +210,7 @@ module tb;
     int unsigned         beat;
     longint unsigned     ready_at;
     bit                  error;
+    int                  first_bad;
   } burst_t;
 
   typedef struct {
@@ -196,6 +231,50 @@ module tb;
   int unsigned b_errs = 0;
   bit err_handle[logic [HandleW-1:0]];
   bit err_handle_ever[logic [HandleW-1:0]];
+
+  // A transfer is sent at most four times, so the fourth failure in a row gives it up
+  localparam int unsigned Attempts = 4;
+  int unsigned fail_run[string];
+  bit gave_up[logic [HandleW-1:0]];
+  int unsigned give_ups = 0;
+  int unsigned retried_ok = 0;
+  int unsigned dest_chunks[logic [HandleW-1:0]];
+  bit dest_pass_error[logic [HandleW-1:0]];
+
+  // Count one attempt of a transfer and report whether it was the last one
+  function automatic bit attempt(string key, logic [HandleW-1:0] handle, bit failed);
+    if (!failed) begin
+      if (fail_run.exists(key)) begin
+        retried_ok++;
+        fail_run.delete(key);
+      end
+      return 1'b1;
+    end
+    if (!fail_run.exists(key)) begin
+      fail_run[key] = 0;
+    end
+    fail_run[key]++;
+    if (fail_run[key] == Attempts) begin
+      fail_run.delete(key);
+      gave_up[handle] = 1'b1;
+      give_ups++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void forget_handle(logic [HandleW-1:0] handle);
+    if (err_handle.exists(handle)) begin
+      err_handle.delete(handle);
+    end
+    if (gave_up.exists(handle)) begin
+      gave_up.delete(handle);
+    end
+  endfunction
+  logic unprot_valid;
+  logic unprot_ready;
+  logic [SlotW-1:0] unprot_slot;
+  int unsigned unprot_seen = 0;
   bit pad_response_seen = 1'b0;
 
   // Requests of each stream from the retired pointer on, in acceptance order
@@ -324,22 +403,40 @@ module tb;
           bst.ready_at += longint'(member_extra_lat);
         end
         bst.error = 1'b0;
+        bst.first_bad = -1;
         begin
           automatic logic [AxiAddrW-1:0] offset = ar.addr - BufferBase;
-          if (offset[3:0] != 4'h0 || 32'(offset[11:4]) + 32'(ar.len) > 255
-              || !(ar.len == 8'd15 || ar.len == 8'd255)) begin
+          automatic int unsigned end_beat = 32'(offset[11:4]) + 32'(ar.len);
+          // A retry starts at a failed word and ends where its burst ended
+          if (offset[4:0] != 5'h0 || end_beat > 255 || end_beat % 16 != 15
+              || !(ar.len == 8'd255 || end_beat == 255 || 32'(offset[11:8]) == end_beat / 16)) begin
             fail($sformatf("read burst at %h len %0d leaves its handle", ar.addr, ar.len));
           end
         end
         rd_q.push_back(bst);
       end
       if (r_valid && r_ready) begin
+        if (r.resp != AxiRespOkay && !rd_q[cur].error) begin
+          rd_q[cur].first_bad = int'(rd_q[cur].beat);
+        end
         rd_q[cur].beat++;
-        count_read_beat(addr_handle(rd_q[cur].addr));
         if (r.resp != AxiRespOkay) begin
           rd_q[cur].error = 1'b1;
         end
         if (r.last) begin
+          automatic logic [AxiAddrW-1:0] offset = rd_q[cur].addr - BufferBase;
+          automatic logic [HandleW-1:0] handle = addr_handle(rd_q[cur].addr);
+          automatic bit last_try = attempt($sformatf("r%h/%0d", handle,
+                                                     32'(offset[11:4]) + rd_q[cur].len),
+                                           handle, rd_q[cur].error);
+          // The beats before the first failed word are in, and all of them once given up
+          if (!is_recon_handle(handle)) begin
+            automatic int unsigned applied = last_try ? rd_q[cur].len + 1
+                                                      : 32'(rd_q[cur].first_bad) & ~32'd1;
+            for (int unsigned k = 0; k < applied; k++) begin
+              count_read_beat(handle);
+            end
+          end
           if (rd_q[cur].error) begin
             r_err_bursts++;
             err_handle[addr_handle(rd_q[cur].addr)] = 1'b1;
@@ -393,7 +490,14 @@ module tb;
         bst.beat = 0;
         bst.ready_at = 0;
         bst.error = 1'b0;
-        if (aw.len != 8'd255 || aw.addr[11:0] != BufferBase[11:0]) begin
+        bst.first_bad = -1;
+        if (is_recon_dest(addr_handle(aw.addr))) begin
+          automatic logic [AxiAddrW-1:0] offset = aw.addr - BufferBase;
+          if (aw.len != 8'd15 || offset[7:0] != 8'h00) begin
+            fail($sformatf("recon write burst at %h len %0d is not one 16-beat chunk", aw.addr,
+                           aw.len));
+          end
+        end else if (aw.len != 8'd255 || aw.addr[11:0] != BufferBase[11:0]) begin
           fail($sformatf("write burst at %h len %0d is not one whole handle", aw.addr, aw.len));
         end
         wr_q.push_back(bst);
@@ -417,6 +521,22 @@ module tb;
             rsp.resp = ($urandom_range(99) < b_err_pct) ? AxiRespSlvErr : AxiRespOkay;
             rsp.ready_at = cyc + longint'($urandom_range(wr_lat_max, wr_lat_min));
             rsp.handle = addr_handle(wr_q[0].addr);
+            // A recon write-out is sent again whole when any of its 16 chunks failed
+            if (is_recon_dest(rsp.handle)) begin
+              if (!dest_chunks.exists(rsp.handle)) begin
+                dest_chunks[rsp.handle] = 0;
+                dest_pass_error[rsp.handle] = 1'b0;
+              end
+              dest_chunks[rsp.handle]++;
+              dest_pass_error[rsp.handle] |= (rsp.resp != AxiRespOkay);
+              if (dest_chunks[rsp.handle] == 16) begin
+                void'(attempt($sformatf("w%h", rsp.handle), rsp.handle,
+                              dest_pass_error[rsp.handle]));
+                dest_chunks.delete(rsp.handle);
+              end
+            end else begin
+              void'(attempt($sformatf("w%h", rsp.handle), rsp.handle, rsp.resp != AxiRespOkay));
+            end
             if (rsp.resp != AxiRespOkay) begin
               b_errs++;
               err_handle[addr_handle(wr_q[0].addr)] = 1'b1;
@@ -473,6 +593,7 @@ module tb;
   logic [AxiDataW-1:0] expect_q[NumSlots][Quarters][UnitBeats];
   stripe_t stripe[NumSlots];
   logic [HandleW-1:0] stripe_handles[NumSlots][$];
+  bit stripe_noticed[NumSlots];
   unit_t xq[2][$];
   prog_desc_t desc_q[$];
   int unsigned order_q[2][$];
@@ -542,10 +663,9 @@ module tb;
     stripe[slot].desc.handle = {4{20'hFFFFF}};
     stripes_opened++;
     stripe_handles[slot].delete();
+    stripe_noticed[slot] = 1'b0;
     for (int q = 0; q < Quarters; q++) begin
-      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
-        err_handle.delete(ParityBase + 20'(slot * 4 + q));
-      end
+      forget_handle(ParityBase + 20'(slot * 4 + q));
     end
     // Some stripes are mostly pads, so a final member follows its quarter's last member closely
     stripe_pad_pct = ($urandom_range(99) < sparse_pct) ? 60 : pad_pct;
@@ -576,9 +696,7 @@ module tb;
         unit.req.stream = stream_e'(stream);
         if (!pad) begin
           stripe_handles[slot].push_back(unit.req.handle);
-          if (err_handle.exists(unit.req.handle)) begin
-            err_handle.delete(unit.req.handle);
-          end
+          forget_handle(unit.req.handle);
           for (int k = 0; k < UnitBeats; k++) begin
             automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
             mem[beat_key(handle_addr(unit.req.handle), k)] = value;
@@ -615,15 +733,33 @@ module tb;
 
   int unsigned stripes_checked = 0;
 
-  // A stripe whose reads or writes saw an error response has no defined parity
-  function automatic bit stripe_hit_error(int unsigned slot);
+  // Take unprotected-stripe reports, each before its stripe's parity program
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unprot_ready <= 1'b0;
+    end else begin
+      if (unprot_valid && unprot_ready) begin
+        automatic int unsigned slot = unprot_slot;
+        unprot_seen++;
+        $display("cycle %0d: slot %0d reported unprotected", cyc, slot);
+        if (!stripe[slot].open || !stripe[slot].desc_sent || stripe_noticed[slot]) begin
+          fail($sformatf("unprotected report for slot %0d out of turn", slot));
+        end
+        stripe_noticed[slot] = 1'b1;
+      end
+      unprot_ready <= ($urandom_range(99) < 70);
+    end
+  end
+
+  // A stripe with a transfer given up has no defined parity and must be reported unprotected
+  function automatic bit stripe_gave_up(int unsigned slot);
     for (int j = 0; j < stripe_handles[slot].size(); j++) begin
-      if (err_handle.exists(stripe_handles[slot][j])) begin
+      if (gave_up.exists(stripe_handles[slot][j])) begin
         return 1'b1;
       end
     end
     for (int q = 0; q < Quarters; q++) begin
-      if (err_handle.exists(ParityBase + 20'(slot * 4 + q))) begin
+      if (gave_up.exists(ParityBase + 20'(slot * 4 + q))) begin
         return 1'b1;
       end
     end
@@ -834,7 +970,10 @@ module tb;
           end else begin
             void'(order_q[stripe[slot].stream].pop_front());
           end
-          if (!stripe_hit_error(slot)) begin
+          if (stripe_gave_up(slot) != stripe_noticed[slot]) begin
+            fail($sformatf("slot %0d reported unprotected %0d, expected %0d", slot,
+                           stripe_noticed[slot], stripe_gave_up(slot)));
+          end else if (!stripe_noticed[slot]) begin
             check_parity(slot);
             stripes_checked++;
           end
@@ -1005,9 +1144,14 @@ module tb;
         end
         lent_slot = qtr.slot;
         lent_model[qtr.quarter] = 1'b1;
-        lend_q.push_back('{at: cyc + longint'($urandom_range(600, 20)), qtr: qtr});
+        if (recon_on) begin
+          start_recon(qtr);
+        end else begin
+          lend_q.push_back('{at: cyc + longint'($urandom_range(600, 20)), qtr: qtr});
+        end
         qtr_req_valid <= 1'b0;
-      end else if (lending_on && !qtr_req_valid && (first_cycle || $urandom_range(99) < 3)) begin
+      end else if (lending_on && !lend_pause && !qtr_req_valid
+                   && (first_cycle || $urandom_range(99) < 3)) begin
         qtr_req_valid <= 1'b1;
       end
       qtr_ret_valid <= 1'b0;
@@ -1017,6 +1161,146 @@ module tb;
         qtr_ret <= evt.qtr;
         lent_model[evt.qtr.quarter] = 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction model: XOR of random handles into a lent quarter
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    quarter_t           qtr;
+    logic [HandleW-1:0] handles[$];
+    logic [HandleW-1:0] dest;
+    int unsigned        sent;
+    logic [AxiDataW-1:0] expect_data[UnitBeats];
+  } recon_job_t;
+
+  recon_job_t rjobs[$];
+  logic [HandleW-1:0] next_recon = ReconFirst;
+  logic [HandleW-1:0] next_dest = ReconDestFirst;
+  int unsigned recon_done = 0;
+  int unsigned recon_checked = 0;
+  int unsigned recon_errors = 0;
+  int rx_cur = -1;
+
+  function automatic logic [HandleW-1:0] take_recon_handle();
+    logic [HandleW-1:0] handle = next_recon;
+    next_recon = (next_recon + 1 >= ReconFirst + ReconSpan) ? ReconFirst : next_recon + 1'b1;
+    return handle;
+  endfunction
+
+  // Fill one to five source handles and work out the quarter the unit must write
+  function automatic void start_recon(quarter_t lent);
+    recon_job_t job;
+    int unsigned count = $urandom_range(5, 1);
+    job.qtr = lent;
+    job.sent = 0;
+    job.dest = next_dest;
+    next_dest = (next_dest + 1 >= ReconDestFirst + ReconDestSpan) ? ReconDestFirst : next_dest + 1'b1;
+    forget_handle(job.dest);
+    for (int k = 0; k < UnitBeats; k++) begin
+      job.expect_data[k] = '0;
+    end
+    for (int unsigned j = 0; j < count; j++) begin
+      automatic logic [HandleW-1:0] handle = take_recon_handle();
+      job.handles.push_back(handle);
+      forget_handle(handle);
+      for (int k = 0; k < UnitBeats; k++) begin
+        automatic logic [AxiDataW-1:0] value = {$urandom, $urandom, $urandom, $urandom};
+        mem[beat_key(handle_addr(handle), k)] = value;
+        job.expect_data[k] ^= value;
+      end
+    end
+    rjobs.push_back(job);
+  endfunction
+
+  function automatic int find_recon(quarter_t which);
+    for (int j = 0; j < rjobs.size(); j++) begin
+      if (rjobs[j].qtr == which) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send the XORs of each job in order, jobs interleaved at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+      rx_req <= '0;
+      rx_done_ready <= 1'b0;
+      rjobs.delete();
+      rx_cur = -1;
+    end else begin
+      if (rx_valid && rx_ready) begin
+        rjobs[rx_cur].sent++;
+        rx_valid <= 1'b0;
+      end
+      if (!(rx_valid && !rx_ready)) begin
+        automatic int ready_jobs[$];
+        foreach (rjobs[j]) begin
+          if (rjobs[j].sent < rjobs[j].handles.size()) begin
+            ready_jobs.push_back(j);
+          end
+        end
+        if (ready_jobs.size() != 0 && $urandom_range(99) >= rx_gap_pct) begin
+          automatic int j = ready_jobs[$urandom_range(ready_jobs.size() - 1)];
+          automatic int unsigned n = rjobs[j].sent;
+          rx_cur = j;
+          rx_valid <= 1'b1;
+          rx_req.qtr <= rjobs[j].qtr;
+          rx_req.handle <= rjobs[j].handles[n];
+          rx_req.first <= (n == 0);
+          rx_req.last <= (n == rjobs[j].handles.size() - 1);
+          rx_req.dest_handle <= rjobs[j].dest;
+        end else begin
+          rx_valid <= 1'b0;
+        end
+      end
+
+      // Check each answer against the XOR the model made, then return the quarter
+      if (rx_done_valid && rx_done_ready) begin
+        automatic int j = find_recon(rx_done.qtr);
+        recon_done++;
+        if (j < 0) begin
+          fail($sformatf("recon answer for quarter %p with no job", rx_done.qtr));
+        end else if (rjobs[j].sent != rjobs[j].handles.size()) begin
+          fail($sformatf("recon answer for quarter %p before its last XOR", rx_done.qtr));
+        end else begin
+          automatic bit saw_error = gave_up.exists(rjobs[j].dest);
+          foreach (rjobs[j].handles[k]) begin
+            if (gave_up.exists(rjobs[j].handles[k])) begin
+              saw_error = 1'b1;
+            end
+          end
+          if (rx_done.error) begin
+            recon_errors++;
+          end
+          if (rx_done.error != saw_error) begin
+            fail($sformatf("recon answer error %0d, expected %0d", rx_done.error, saw_error));
+          end else if (!saw_error) begin
+            automatic int unsigned bad = 0;
+            for (int k = 0; k < UnitBeats; k++) begin
+              automatic logic [AxiAddrW-5:0] key = beat_key(handle_addr(rjobs[j].dest), k);
+              if (!mem.exists(key) || mem[key] !== rjobs[j].expect_data[k]) begin
+                if (bad < 4) begin
+                  fail($sformatf("recon quarter %p beat %0d: %h, expected %h", rx_done.qtr, k,
+                                 mem.exists(key) ? mem[key] : 'x, rjobs[j].expect_data[k]));
+                end
+                bad++;
+              end
+            end
+            recon_checked++;
+          end
+          lend_q.push_back('{at: cyc + longint'($urandom_range(40)), qtr: rjobs[j].qtr});
+          rjobs.delete(j);
+          if (rx_cur > j) begin
+            rx_cur--;
+          end
+        end
+      end
+      rx_done_ready <= ($urandom_range(99) < rx_done_ready_pct);
     end
   end
 
@@ -1130,7 +1414,10 @@ module tb;
 
   task automatic wait_idle();
     int unsigned spins = 0;
-    while ((free_q.size() != 0 || lend_q.size() != 0 || slot_free_valid || !idle) && spins < 20000) begin
+    // Stop lending so the reconstructions in flight can finish
+    lend_pause = 1'b1;
+    while ((free_q.size() != 0 || lend_q.size() != 0 || rjobs.size() != 0 || slot_free_valid || !idle)
+           && spins < 20000) begin
       @(posedge clk);
       spins++;
     end
@@ -1138,6 +1425,7 @@ module tb;
     if (!idle) begin
       fail("unit not idle after the traffic drained");
     end
+    lend_pause = 1'b0;
     for (int i = 0; i < 2; i++) begin
       if (ret_q[i].size() != 0) begin
         fail($sformatf("stream %0d retired pointer %0d idle short of its tail %0d", i,
@@ -1165,6 +1453,8 @@ module tb;
       interleave = 1'b1;
       slow_permille = $urandom_range(40);
       xor_gap_pct = $urandom_range(50);
+      rx_gap_pct = $urandom_range(60);
+      rx_done_ready_pct = $urandom_range(100, 20);
     end else begin
       ar_ready_pct = 100;
       aw_ready_pct = 100;
@@ -1179,6 +1469,8 @@ module tb;
       interleave = 1'b0;
       slow_permille = 0;
       xor_gap_pct = 0;
+      rx_gap_pct = 0;
+      rx_done_ready_pct = 100;
     end
     $display("knobs: ar %0d aw %0d w %0d r gap %0d prog %0d err %0d read lat %0d-%0d write lat %0d-%0d slow %0d/1000",
              ar_ready_pct, aw_ready_pct, w_ready_pct, r_gap_pct, prog_ready_pct, err_ready_pct,
@@ -1341,6 +1633,7 @@ module tb;
       end
       lending_on = 1'b1;
       hold_on = 1'b1;
+      recon_on = 1'b1;
 
       $display("phase 1: directed stripes, no backpressure");
       random_knobs(1'b0);
@@ -1436,6 +1729,24 @@ module tb;
         repeat (50) @(posedge clk);
         run_stripes(1, 0, 400000);
         wait_idle();
+
+        $display("phase 8: write responses that fail more often than not");
+        begin
+          automatic int unsigned unprot_before = unprot_seen;
+          r_err_per10k = 0;
+          b_err_pct = 60;
+          run_stripes(8, 8, 800000);
+          wait_idle();
+          b_err_pct = 3;
+          if (unprot_seen == unprot_before) begin
+            fail("no stripe was reported unprotected after its write-throughs failed");
+          end
+        end
+        $display("transfers: %0d given up, %0d passed after a retry, %0d stripes unprotected",
+                 give_ups, retried_ok, unprot_seen);
+        if (give_ups == 0 || retried_ok == 0 || unprot_seen == 0) begin
+          fail("retries and give-ups were not both exercised");
+        end
         if (err_marks == 0) begin
           fail("entries lost behind a blocked log port were not flagged");
         end
@@ -1452,6 +1763,11 @@ module tb;
       end
       if (lends == 0) begin
         fail("no quarter was lent");
+      end
+      $display("reconstructions: %0d answered, %0d checked, %0d with errors", recon_done,
+               recon_checked, recon_errors);
+      if (recon_checked == 0) begin
+        fail("no reconstruction was checked");
       end
       $display("retired pointers: %0d requests finished ahead of an older one, %0d of them reads",
                out_of_order_done, out_of_order_reads);

@@ -364,6 +364,9 @@ module tb;
   `include "tb_tests_faults.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_review.svh"
+  `include "tb_gc_env.svh"
+  `include "tb_tests_gc.svh"
+  `include "tb_tests_rebuild.svh"
 
   // Pick the test named by +test=
   initial begin
@@ -391,19 +394,44 @@ module tb;
       "prog_fail": test_prog_fail();
       "read_fault": test_read_fault();
       "axi_error": test_axi_error();
+      "parity_buf_retry": test_parity_buf_retry();
       "backpressure": test_backpressure();
       "staging_order": test_staging_order();
       "die_fail": test_die_fail();
+      "short_group": test_short_group();
       "reset_alone": test_reset_alone();
       "reset_traffic": test_reset_traffic();
       "parity_latency": test_parity_latency();
       "read_rate": test_read_rate();
+      "seq_write_rate": test_seq_write_rate();
+      "random_read_iops": test_random_read_iops();
       "tr_lone_write": test_tr_lone_write();
       "tr_trims_behind_write": test_tr_trims_behind_write();
       "tr_fwd_handle": test_tr_fwd_handle();
       "tr_two_fails": test_tr_two_fails();
       "tr_pool_full": test_tr_pool_full();
       "tr_slot_bound": test_tr_slot_bound();
+      "gc_fill": test_gc_fill();
+      "gc_race": test_gc_race();
+      "gc_erase_fence": test_gc_erase_fence();
+      "gc_early_close": test_gc_early_close();
+      "gc_late_release": test_gc_late_release();
+      "gc_lone_sector": test_gc_lone_sector();
+      "gc_wear_credit": test_gc_wear_credit();
+      "gc_prog_fail": test_gc_prog_fail();
+      "gc_erase_fail": test_gc_erase_fail();
+      "gc_uncorr_source": test_gc_uncorr_source();
+      "rb_degraded_read": test_rb_degraded_read();
+      "rb_slot_pressure": test_rb_slot_pressure();
+      "rb_rebuild": test_rb_rebuild();
+      "rb_prog_fail_last": test_rb_prog_fail_last();
+      "rb_parity_held": test_rb_parity_held();
+      "rb_parity_second": test_rb_parity_second();
+      "rb_reloc_race": test_rb_reloc_race();
+      "rb_second_failure": test_rb_second_failure();
+      "rb_reset_resume": test_rb_reset_resume();
+      "rb_read_throughput": test_rb_read_throughput();
+      "gc_quiesce": test_gc_quiesce();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

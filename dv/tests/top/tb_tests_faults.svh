@@ -58,7 +58,7 @@ task automatic test_prog_fail();
   checkpoint(cfg.capacity);
 endtask
 
-// A read that NAND cannot correct completes as uncorrectable, and a read
+// A sector that NAND cannot correct is rebuilt from its stripe, and a read
 // with a high error count completes normally
 task automatic test_read_fault();
   logic [63:0] seed;
@@ -74,11 +74,12 @@ task automatic test_read_fault();
     return;
   end
   flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
-  model.mark_unreadable(5);
+
+  // Expect the sector rebuilt from the other members of its stripe
   u_host.read(4, 3);
   drain();
-  if (u_host.loc_count[LOC_UNCORR] == 0) begin
-    report_error("tb: the read of lba 5 did not complete as uncorrectable");
+  if (u_host.loc_count[LOC_UNCORR] != 0) begin
+    report_error("tb: the read of lba 5 completed uncorrectable, though its stripe can rebuild it");
   end
   expect_logged(ERR_UNCORR, "uncorrectable read");
   void'(model.expect_lba(9, seed));
@@ -134,6 +135,34 @@ task automatic test_axi_error();
   if (dram_knobs.write_error_at.exists(line) && dram_knobs.write_error_at.exists(line + 16)) begin
     report_error("tb: the L2P line of lba 40 was never written back, so no write error was seen");
   end
+endtask
+
+// Buffer reads of parity members fail now and then and succeed when read
+// again, so every parity page still equals the XOR of its stripe
+task automatic test_parity_buf_retry();
+  int unsigned errors_before;
+  new_world(small_capacity());
+  bring_up();
+  errors_before = u_buf.read_errors;
+  buf_knobs.read_error_ppm = 30_000;
+  $display("tb: buffer reads fail at %0d ppm of bursts while the host writes",
+           buf_knobs.read_error_ppm);
+  for (int unsigned lba = 0; lba < 96; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+  drain();
+  buf_knobs.read_error_ppm = 0;
+  $display("tb: %0d buffer read bursts failed", u_buf.read_errors - errors_before);
+  if (u_buf.read_errors == errors_before) begin
+    report_error("tb: no buffer read failed, so no parity read was retried");
+  end
+  read_all(96);
+  expect_logged(ERR_AXI, "buffer read error");
+  if (u_fw.count_log(ERR_UNPROTECTED) != 0) begin
+    report_error("tb: a stripe was reported unprotected, though every read succeeded on retry");
+  end
+  checkpoint(cfg.capacity);
 endtask
 
 // Reset and start again over the same drive, as after a clean stop
@@ -285,4 +314,116 @@ task automatic test_die_fail();
                  ));
   end
   checkpoint(cfg.capacity);
+endtask
+
+// Parity of the last group of one superblock, by the reference layout
+// The roles of the last group's dies from the programs a superblock got
+// before its first erase. GC picks a superblock flagged by a failed program
+// at once, so it can be erased before the checkpoint reads its record.
+function automatic void expect_last_group_programs(int unsigned sb, int parity_die, int data_die,
+                                                   string what);
+  int unsigned base;
+  bit parity_dies[int unsigned];
+  bit data_dies[int unsigned];
+  base = NumDies - NumDies % GroupWidth;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.block != sb) begin
+      continue;
+    end
+    if (chan_events[index].cmd.op == CH_ERASE) begin
+      break;
+    end
+    if (chan_events[index].cmd.op != CH_PROGRAM || chan_events[index].die < base) begin
+      continue;
+    end
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY) begin
+      parity_dies[chan_events[index].die] = 1'b1;
+    end else begin
+      data_dies[chan_events[index].die] = 1'b1;
+    end
+  end
+  if (parity_dies.num() == 0 && data_dies.num() == 0) begin
+    report_error($sformatf("tb: superblock %0d was never opened (%s)", sb, what));
+    return;
+  end
+  $display("tb: superblock %0d erased before the checkpoint, last group parity dies %p, data dies %p (%s)",
+           sb, parity_dies, data_dies, what);
+  if (parity_dies.num() != (parity_die < 0 ? 0 : 1) ||
+      (parity_die >= 0 && !parity_dies.exists(parity_die)) ||
+      data_dies.num() != (data_die < 0 ? 0 : 1) || (data_die >= 0 && !data_dies.exists(data_die))) begin
+    report_error($sformatf("tb: superblock %0d, last group not as the test set it up (%s)", sb,
+                           what));
+  end
+endfunction
+
+function automatic void expect_last_group(int unsigned sb, int parity_die, int data_die, string what);
+  mdn_ref_layout layout;
+  int unsigned group;
+  int unsigned dies[$];
+  if (!bench_check.layouts.exists(sb)) begin
+    expect_last_group_programs(sb, parity_die, data_die, what);
+    return;
+  end
+  layout = bench_check.layouts[sb];
+  group = layout.num_groups() - 1;
+  layout.stripe_dies(group, dies);
+  $display("tb: superblock %0d rotation %0d, last group parity %0d and %0d data dies (%s)", sb,
+           layout.rotation, layout.parity_of_group[group], dies.size(), what);
+  if (layout.parity_of_group[group] != parity_die || (data_die < 0 && dies.size() != 0) ||
+      (data_die >= 0 && (dies.size() != 1 || dies[0] != data_die))) begin
+    report_error($sformatf(
+                 "tb: superblock %0d, last group not as the test set it up (%s): parity %0d, %0d data dies",
+                 sb,
+                 what,
+                 layout.parity_of_group[group],
+                 dies.size()
+                 ));
+  end
+endfunction
+
+// A last group of two dies runs as one data and one parity page, and as
+// nothing once a retired block or an excluded die leaves it one member
+task automatic test_short_group();
+  int unsigned first;
+  int unsigned units;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  if (NumDies % GroupWidth != 2) begin
+    report_error($sformatf("tb: short_group needs a last group of two dies, this build has %0d",
+                           NumDies % GroupWidth));
+    return;
+  end
+  first = NumDies - 2;
+
+  // Set up a retired block in superblocks 1 and 2, and a failure in superblock 2
+  retired[1] = '0;
+  retired[1][first+1] = 1'b1;
+  retired[2] = '0;
+  retired[2][1] = 1'b1;
+  flash.program_fail_at[mdn_tb_nand::key(first+1, 2, 4)] = 1'b1;
+  bring_up();
+
+  // Fill superblocks 0 and 1, then part of 2 and 3
+  units = 0;
+  while (units < 2400) begin
+    u_host.write(units % 4096, 16);
+    units += 16;
+    if (units % 800 == 0) begin
+      drain();
+      $display("tb: cycle %0d, %0d units written", mdn_tb_pkg::cycle, units);
+    end
+  end
+  u_host.flush();
+  drain();
+  for (int unsigned lba = 0; lba < 2400; lba += 160) begin
+    u_host.read(lba, 16);
+  end
+  drain();
+  checkpoint(cfg.capacity);
+
+  // Check that each superblock holds the case it was set up for
+  expect_last_group(0, first, first + 1, "two members, rotation 0");
+  expect_last_group(1, -1, -1, "one member left by a retired block");
+  expect_last_group(2, first, first + 1, "two members, rotation 2 wraps");
+  expect_last_group(3, -1, -1, "one member left by an excluded die");
 endtask

@@ -19,6 +19,27 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
+### 2. GC assertion when a GC read is reconstructed
+
+Tests `top_rb_degraded_read_def` (default build, seed 1),
+`top_rb_degraded_read` and `top_rb_rebuild` (proof build, seeds 1 and 2).
+
+| | |
+|---|---|
+| Stimulus | As in `top_rb_degraded_read`: 200 LBAs written and flushed, die 2 declared failed at cycle 54,116. GC reads the 4 sectors of superblock 0, page 0 on die 2 (context `0x000000`, mask `1111`), which the scheduler drains: address completion `RD_UNCORR` with mask `1111`, then 4 reconstruction requests with the same context. |
+| Expected | Each sector rebuilt and handed to the GC stream (GC unit guide, Relocation engine). The reconstruction completion carries the request's context, `RD_OK` and `uncorr_mask` 0 (Reconstruction unit guide, Completions). |
+| Seen | The first completion arrives at cycle 57,699 with context `0x000000`, `RD_OK` and mask `0000`. The GC context clears its waiting sectors with the completion's `uncorr_mask`, so none clears, and `mdn_gc_reloc_recon_waited` fails on this and every later completion. The GC context never finishes, and the proof-build run ends at the watchdog after quiesce. The GC read's context holds no sector, so the GC unit cannot tell the sectors apart. |
+
+### 3. A second parity failure while a slot is held is not seen
+
+Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
+bench's part is not ruled out.
+
+| | |
+|---|---|
+| Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
+| Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
+| Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -36,3 +57,38 @@ These cases failed in earlier runs and pass now.
 | Host rejection entries not carrying the bare tag | The specification now gives op, tag and count in the information word. |
 | Outputs high until the first clock edge of a reset, from a random start | The reset now clears the outputs at once. |
 | Parity program 3,507 cycles late while long data programs fill the pool (`tr_pool_full`) | Now 1,136 at most. |
+| Channel completions stop once a rebuild job and a reconstruction meet (`top_rb_degraded_read`, `top_rb_rebuild`, proof build) | A read whose reconstruction requests find the scheduler's queue full is now held with its pool entry and sends them later, so completions never wait for the reconstruction port. All 160 commands of `top_rb_degraded_read` seed 1 now complete. |
+| Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
+| Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
+
+## Open questions
+
+The GC tests predict what the specification leaves open as follows. Each
+answer is an assumption until the specification states it.
+
+| Question | Assumption in the bench |
+|---|---|
+| When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
+| What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
+| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
+| Can a test tell a write waiting for credits from one waiting for a superblock? | No. At two free superblocks the host stream may not open another, so a long wait there can have either cause, and a wear-leveling victim is then allowed or not. With `GC_THRESHOLD` 2 the wear test saw one such victim (seed 1, superblock 3 at cycle 707,850). With `GC_THRESHOLD` 3 and a drive that comes to rest, no write waited long enough to count, even with source reads of 2,000 to 3,000 cycles. The wear test keeps `GC_THRESHOLD` 2, fails when no write waited, and is listed as known until the ports show a credit wait. |
+| What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
+| Is reconstruction part of the block? | The interface guide (Read) still says it is not and answers such a host read with loc 4, while the design guide lists the reconstruction unit and its guide takes host and GC reads. `top_read_fault` now expects the host read rebuilt from its stripe (loc 0, error 7 logged), and `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
+| Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
+| Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
+| Is a victim picked that frees nothing? | The guides pick a victim while the free count is at or below `GC_START`, also one whose every unit is valid. A drive whose valid data leaves exactly `GC_START` superblocks free then relocates full victims for ever while idle (seen in `top_gc_fill` with 160 LBAs, 8 superblocks and `GC_START` 4). The fill now uses `GC_START` 3 and `GC_THRESHOLD` 2, which its compacted drive stays above. |
+| How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
+| With a failed die, what bound must every command complete within? | The requirements ask for a stated bound and the specification gives none. The degraded-read and rebuild tests print the worst accept-to-completion time with a failed die as `MEASURE ..._worst_completion_cycles` and fail only on a command that never completes. A bound of the form `READ_BURST` x read time + 4 reconstructions of `(W - 1)` x 256 XOR cycles plus one read time, per command unit queued ahead on the die, is proposed for the specification. |
+| Which sectors does a second failure in the same group lose? | Every sector whose only copies sit in stripes that hold both failed dies (or another erasure), decided when the rebuilds have settled. While the second failure is new, reads of the group may return the data or uncorrectable, and data is always checked. |
+| Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
+| What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
+
+
+These questions are now answered by the specification, and the bench follows
+the answers.
+
+| Question | Answer |
+|---|---|
+| Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
+| What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
+| Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
