@@ -23,7 +23,7 @@ Running the proofs
 exits with 1 unless every proof ends as PASS. A counterexample, an
 undecided induction, a time-out or a missing tool is a failure. The logs and
 traces are written to ``build/formal/NAME``. The default proofs took
-2 minutes 9 seconds and 2 minutes 39 seconds in all in two runs, so CI
+between 46 seconds and 2 minutes 39 seconds in all over three runs, so CI
 (``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
@@ -49,15 +49,15 @@ Every harness follows the same rules.
 Results
 -------
 
-The run times were measured by ``make formal`` in two runs on a shared
+The run times were measured by ``make formal`` in three runs on a shared
 two-core machine, so take them as a guide only.
 
 =============== ============================ ========================== ============ ============
 Proof           Unit                         Method                     Result       Run time
 =============== ============================ ========================== ============ ============
-``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       34 to 38 s
+``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
                                              bitwuzla
-``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   91 to 124 s
+``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
                 ``mdn_meta_table``                                      10 cycles
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
@@ -81,7 +81,8 @@ Page issue (``alloc_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 For a tracked page address, the proof shows that every real unit of the page
-(in the unit mask and not lost) gets exactly one map update, whose new entry
+(in the unit mask, not lost, and not in a rewrite left unmapped for want of
+its LBAs) gets exactly one map update, whose new entry
 is the page address with the unit's sector and whose LBA is the unit's LBA,
 that no other unit gets an update to that address, and that the page's one
 P2L beat names the LBA of every real unit and all ones in every other
@@ -167,12 +168,14 @@ Parity slot entry
 
 The rule that each data page enters its parity slot exactly once before the
 parity program is proved on the issue stage (``alloc_issue``), which sends
-every XOR request and the parity descriptor. For a tracked page, every one
-of its four units (data, pad or summary) is sent as exactly one XOR request,
-in its own sector's quarter, with the page's slot, stream, first and final
-flags, and a pad flag that is set exactly for pad sectors. All four requests
-are taken before the parity descriptor of the page's slot leaves, and none
-is sent after it. The harness and its assumptions are those of the page
+every XOR request and the parity descriptor. For a tracked page that sends
+XOR requests, every one of its four units (data, pad or summary) is sent as
+exactly one XOR request, in its own sector's quarter, with the page's slot,
+stream, first flag and final-member flag, and a pad flag that is set exactly
+for pad sectors. All four requests are taken before the parity descriptor
+of the page's slot leaves, and none is sent after it. A pad page placed
+after its stripe has been sealed sends none, because its zeros leave the
+parity as it is, and the harness allows that only for pad pages. The harness and its assumptions are those of the page
 issue proof above.
 
 The parity unit's share is assumed and not proved: ``mdn_parity`` must XOR
@@ -235,8 +238,8 @@ Combined increment of 2 in the change buffer    ``meta`` passes (not  ``mdn_chk_
 Properties still to add
 -----------------------
 
-Two properties of the specification need the garbage collection and rebuild
-units, which are not built yet:
+Two properties of the specification concern garbage collection and rebuild,
+and no proof covers them yet:
 
 - no superblock is erased while it holds valid data, and a host write racing
   relocation of the same LBA ends at the host's address;

@@ -103,9 +103,9 @@ bind mdn_mapc mdn_chk_map_order u_chk_map_order (
     .rst_ni     (rst_ni),
     .req_fire_i (req_valid_i && req_ready_o),
     .req_i      (req_i),
-    .rsp_push_i (rsp_push),
+    .rsp_push_i (u_out.rsp_push),
     .s5_op_i    (s5_q),
-    .rsp_data_i (rsp_push_data),
+    .rsp_data_i (u_out.rsp_push_data),
     .new_entry_i(s5_rec_q.new_entry),
     .vc_fire_i  (vc_valid_o && vc_ready_i),
     .vc_i       (vc_o)

@@ -66,7 +66,9 @@ module mdn_chk_stripe_xor
             unit_count[page_i.slot][sector] = 0;
           end
         end
-        pages[page_i.slot] = pages[page_i.slot] + 1;
+        if (page_i.xor_en) begin
+          pages[page_i.slot] = pages[page_i.slot] + 1;
+        end
       end
       if (xor_fire_i) begin
         unit_count[xor_i.slot][xor_i.sector] = unit_count[xor_i.slot][xor_i.sector] + 1;

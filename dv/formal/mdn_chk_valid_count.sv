@@ -97,9 +97,9 @@ endmodule
 bind mdn_ftl mdn_chk_valid_count u_chk_valid_count (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .rsp_push_i(u_mapc.rsp_push),
+    .rsp_push_i(u_mapc.u_out.rsp_push),
     .rsp_lba_i({u_mapc.s5_q.line, u_mapc.s5_q.entry_idx}),
-    .rsp_data_i(u_mapc.rsp_push_data),
+    .rsp_data_i(u_mapc.u_out.rsp_push_data),
     .new_entry_i(u_mapc.s5_rec_q.new_entry),
     .busy_i           (u_mapc.s5_valid_q || vc_valid || u_meta.u_vc_buf.pop_valid_o
         || u_meta.u_table.a_valid_q || u_meta.u_table.l_valid_q || u_meta.u_table.p1_valid_q

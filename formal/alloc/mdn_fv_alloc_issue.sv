@@ -15,7 +15,8 @@ module mdn_fv_alloc_issue
     input logic              par_desc_ready_i,
     input logic              p2l_ready_i,
     input logic              map_req_ready_i,
-    input logic              fail_clear_ready_i
+    input logic              fail_clear_ready_i,
+    input logic              lost_ready_i
 );
 
   localparam int unsigned NumStreams = 2;
@@ -67,7 +68,8 @@ module mdn_fv_alloc_issue
         && (page.addr.block < NumBlocks) && (page.addr.page < PagesPerBlock)
         && (page.slot < NumSlots) && (page.page_seq == seq_of(page.addr)) &&
         (page.fail_addr == '0) && (page.parity_die == '0) && (page.pool_idx == '0) &&
-        (page.kind == PK_DATA || page.unit_mask == '0);
+        (page.kind == PK_DATA || page.unit_mask == '0) && (!page.unmapped || page.rewrite) &&
+        (page.xor_en || page.kind == PK_PAD);
     for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
       shaped = shaped && (page.handle[sector] == handle_of(page.addr, sector)) &&
           (page.lba[sector] == lba_of(page.addr, sector)) && (page.tag[sector] == '0) &&
@@ -112,6 +114,8 @@ module mdn_fv_alloc_issue
   logic p2l_pending;
   logic busy;
   logic evt_stripe_close;
+  logic lost_valid;
+  logic [31:0] lost_info;
 
   assign load = page_valid_q & page_ready;
 
@@ -228,7 +232,10 @@ module mdn_fv_alloc_issue
       .map_acc_o         (map_acc),
       .p2l_pending_o     (p2l_pending),
       .busy_o            (busy),
-      .evt_stripe_close_o(evt_stripe_close)
+      .evt_stripe_close_o(evt_stripe_close),
+      .lost_valid_o      (lost_valid),
+      .lost_ready_i      (lost_ready_i),
+      .lost_info_o       (lost_info)
   );
 
   // ---------------------------------------------------------------------------
@@ -241,12 +248,16 @@ module mdn_fv_alloc_issue
     logic [SlotW-1:0]          slot;
     logic                      first;
     logic                      final_page;
+    logic                      xor_en;
+    logic                      xor_final;
+    logic                      unmapped;
     logic                      p2l_en;
     logic [SectorsPerPage-1:0] unit_mask;
     logic [SectorsPerPage-1:0] lost;
   } watch_page_t;
 
   watch_page_t watch_page_q;
+  logic [SectorsPerPage-1:0] watch_real;
   logic watch_par_q;
   logic [SectorsPerPage-1:0][HitW-1:0] xor_hits_q;
   logic [SectorsPerPage-1:0][HitW-1:0] map_hits_q;
@@ -292,6 +303,9 @@ module mdn_fv_alloc_issue
               slot: page_q[stream].slot,
               first: page_q[stream].first,
               final_page: page_q[stream].final_page,
+              xor_en: page_q[stream].xor_en,
+              xor_final: page_q[stream].xor_final,
+              unmapped: page_q[stream].unmapped,
               p2l_en: page_q[stream].p2l_en,
               unit_mask: page_q[stream].unit_mask,
               lost: page_q[stream].lost
@@ -329,7 +343,7 @@ module mdn_fv_alloc_issue
           assert (xor_req.slot == watch_page_q.slot);
           assert (xor_req.sector == SectorW'(sector));
           assert (xor_req.first == watch_page_q.first);
-          assert (xor_req.final_member == watch_page_q.final_page);
+          assert (xor_req.final_member == watch_page_q.xor_final);
           assert (xor_req.stream == watch_page_q.stream);
           assert (xor_req.pad == (watch_page_q.kind == PK_PAD
               || (watch_page_q.kind == PK_DATA && !watch_page_q.unit_mask[sector])));
@@ -337,13 +351,13 @@ module mdn_fv_alloc_issue
 
         // Every unit of the page is in the slot before the parity descriptor
         if (par_hit) begin
-          assert (xor_hits_q[sector] == 2'd1);
+          assert (xor_hits_q[sector] == HitW'(watch_page_q.xor_en));
         end
 
         // A real unit is mapped once to its own address and LBA
         assert (map_hits_q[sector] <= 2'd1);
         if (map_hit[sector]) begin
-          assert (watch_seen_q && watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]);
+          assert (watch_seen_q && watch_real[sector]);
           assert (map_req.lba == lba_of(watch_q, sector));
         end
       end
@@ -353,7 +367,7 @@ module mdn_fv_alloc_issue
       if (p2l_hit) begin
         assert (watch_seen_q && watch_page_q.p2l_en);
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-          if (watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector]) begin
+          if (watch_real[sector]) begin
             assert (p2l.lba[sector] == lba_of(watch_q, sector));
           end else begin
             assert (p2l.lba[sector] == '1);
@@ -372,7 +386,6 @@ module mdn_fv_alloc_issue
   logic in_stage;
   logic [2:0] stage_xor_count;
   logic [2:0] stage_map_count;
-  logic [SectorsPerPage-1:0] watch_real;
   logic [SectorsPerPage-1:0][3:0] queued;
   logic queue_shaped;
 
@@ -381,7 +394,8 @@ module mdn_fv_alloc_issue
   assign stage_map_count = u_issue.map_count_q;
 
   for (genvar sector = 0; sector < SectorsPerPage; sector++) begin : gen_real
-    assign watch_real[sector] = watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector];
+    assign watch_real[sector] = watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector] &&
+        !watch_page_q.unmapped;
   end
 
   // Count the queued map updates of the tracked page, and check the LBA of every queued update
@@ -396,14 +410,14 @@ module mdn_fv_alloc_issue
       logic [MapQueueIdxW-1:0]
       age = MapQueueIdxW'(MapQueueIdxW'(entry) - u_issue.u_map_queue.rd_ptr_q);
       if (4'(age) < u_issue.u_map_queue.count_q) begin
-        if (queue_entry.req.new_entry != l2p_entry_t'(L2pLost)) begin
+        if (!queue_entry.skip && queue_entry.req.new_entry != l2p_entry_t'(L2pLost)) begin
           queue_shaped = queue_shaped && (queue_entry.req.lba == lba_of(
             page_addr_t'(queue_entry.req.new_entry[EntryW-1:SectorW]),
             queue_entry.req.new_entry.sector
           ));
         end
         for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-          if (queue_entry.req.new_entry == {watch_q, 2'(sector)}) begin
+          if (!queue_entry.skip && queue_entry.req.new_entry == {watch_q, 2'(sector)}) begin
             queued[sector] = queued[sector] + 1'b1;
           end
         end
@@ -422,6 +436,9 @@ module mdn_fv_alloc_issue
           + MapQueueIdxW'(u_issue.u_map_queue.count_q)));
       if (u_issue.busy_q) begin
         assert (page_shaped(u_issue.page_q));
+        if (!u_issue.page_q.xor_en) begin
+          assert (stage_xor_count == 3'd4);
+        end
       end
       if (in_stage) begin
         assert (watch_seen_q);
@@ -430,6 +447,9 @@ module mdn_fv_alloc_issue
         assert (watch_page_q.slot == u_issue.page_q.slot);
         assert (watch_page_q.first == u_issue.page_q.first);
         assert (watch_page_q.final_page == u_issue.page_q.final_page);
+        assert (watch_page_q.xor_en == u_issue.page_q.xor_en);
+        assert (watch_page_q.xor_final == u_issue.page_q.xor_final);
+        assert (watch_page_q.unmapped == u_issue.page_q.unmapped);
         assert (watch_page_q.p2l_en == u_issue.page_q.p2l_en);
         assert (watch_page_q.unit_mask == u_issue.page_q.unit_mask);
         assert (watch_page_q.lost == u_issue.page_q.lost);
@@ -441,7 +461,7 @@ module mdn_fv_alloc_issue
         end
       end
       for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-        assert (xor_hits_q[sector] == HitW'(watch_seen_q && !(in_stage
+        assert (xor_hits_q[sector] == HitW'(watch_seen_q && watch_page_q.xor_en && !(in_stage
             && stage_xor_count <= 3'(sector))));
         assert (4'(map_hits_q[sector]) + queued[sector] == 4'(watch_seen_q && watch_real[sector]
             && !(in_stage && stage_map_count <= 3'(sector))));
