@@ -41,7 +41,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
 VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
 
-.PHONY: all lint elab test test-long mutants model synth clean check-tools
+.PHONY: all lint elab test test-long mutants model synth formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -93,8 +93,15 @@ synth:
 	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
 	  --macros $(MACROS) --out $(SYNTH_DIR)/summary.txt
 
+# Proofs at the proof size
+FORMAL_PROOFS ?=
+
+formal:
+	@command -v sby > /dev/null || { echo "sby is not on PATH"; exit 1; }
+	bash formal/run.sh $(FORMAL_PROOFS)
+
 check-tools:
-	@for tool in verilator slang eqy yosys $(TOOL_COMMANDS); do \
+	@for tool in verilator slang eqy yosys sby bitwuzla $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	  echo "found $$(command -v $$tool)"; \
 	done

@@ -104,6 +104,14 @@ Targets not met
   spanned 256, which stopped intake whenever one read waited behind others on
   a busy die, and the figure above with a span of 1,024.
 
+- The map cache proof of the formal proofs (``make formal
+  FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
+  stalls at 31 cycles, before the first miss can be answered. The rule runs
+  only in simulation (``mdn_chk_map_order``).
+- The valid-count proof is bounded at 10 cycles, and it did not catch a
+  planted fault in the change buffer's combining path, which the simulation
+  checker catches. Induction and PDR did not finish in ten minutes.
+
 Surviving mutants
 -----------------
 
