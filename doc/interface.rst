@@ -520,6 +520,11 @@ Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
 queue depth 256                                      per cycle)
 Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
 missing the map cache                                (one per 266.5 cycles)
+Host random-read throughput during the rebuild of a  at least half the
+failed die                                           fault-free figure
+Completion of any command with one failed die, with  within 150,000 cycles
+NAND reads of 4,000 cycles and 256 commands of 1 to
+8 units in flight
 ==================================================== =====================
 
 Both throughput figures depend on the NAND timing, and they hold only under

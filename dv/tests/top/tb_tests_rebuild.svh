@@ -87,6 +87,9 @@ function automatic longint unsigned worst_completion(longint unsigned since,
   return worst;
 endfunction
 
+// Completion bound with one failed die, from the interface guide (Performance)
+localparam longint unsigned FailedDieCompletionBound = 150_000;
+
 function automatic void report_completion_bound(string label);
   longint unsigned worst;
   int unsigned counted;
@@ -95,6 +98,10 @@ function automatic void report_completion_bound(string label);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
+  end
+  if (worst > FailedDieCompletionBound) begin
+    report_error($sformatf("tb: a command took %0d cycles with a failed die, bound %0d", worst,
+                           FailedDieCompletionBound));
   end
 endfunction
 
