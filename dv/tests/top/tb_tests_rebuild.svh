@@ -13,6 +13,7 @@ longint unsigned first_failure_cycle;
 int unsigned stripes_checked;
 int unsigned gc_stripes_checked;
 int unsigned stripes_skipped;
+int unsigned stripes_erased;
 
 // Superblock records read by the GC unit, which marks each relocation job
 typedef struct {
@@ -50,6 +51,7 @@ function automatic void rebuild_world(int unsigned capacity);
   stripes_checked = 0;
   gc_stripes_checked = 0;
   stripes_skipped = 0;
+  stripes_erased = 0;
 endfunction
 
 // Issue one command and keep it for the completion-time figure
@@ -252,6 +254,13 @@ function automatic void check_stripes();
         parity_page.program_cycle > parity.done_cycle) begin
       continue;
     end
+
+    // Skip a stripe whose superblock was erased after its parity program. A retired block is
+    // not erased, so its parity page stays on NAND after the other members are gone.
+    if (erased_since(parity.cmd.block, parity.issue_cycle)) begin
+      stripes_erased++;
+      continue;
+    end
     record = recon_model.read_record(parity.cmd.block);
     layout = new();
     layout.build(record.member, record.rotation);
@@ -307,8 +316,19 @@ function automatic void check_stripes();
       gc_stripes_checked++;
     end
   end
-  $display("tb: %0d stripes checked against parity, %0d of them GC stripes, %0d with a member never programmed on a failed die",
-           stripes_checked, gc_stripes_checked, stripes_skipped);
+  $display("tb: %0d stripes checked against parity, %0d of them GC stripes, %0d with a member never programmed on a failed die, %0d in superblocks erased since",
+           stripes_checked, gc_stripes_checked, stripes_skipped, stripes_erased);
+endfunction
+
+// An erase of the block on any die issued after a cycle
+function automatic bit erased_since(int unsigned block, longint unsigned since);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_ERASE &&
+        chan_events[index].cmd.block == block && chan_events[index].issue_cycle > since) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
 endfunction
 
 // After every rebuild: each LBA reads back its data or uncorrectable as the
@@ -653,12 +673,16 @@ task automatic test_rb_parity_held();
   rebuild_final_check(rebuild_lbas(), ok);
 endtask
 
-// A second parity program fails while a slot is already held: that stripe is
-// logged as unprotected, and every LBA still reads back
+// A second parity program fails while a slot is already held: the first stripe
+// holds its slot and logs error 11, the second is logged as unprotected with
+// error 9, and every LBA still reads back
 task automatic test_rb_parity_second();
   mdn_ref_layout layout;
   int unsigned parity_die;
-  int unsigned found;
+  page_addr_t where;
+  int unsigned holds;
+  int unsigned unprotected;
+  int unsigned failures;
   rebuild_world(small_capacity());
   layout = new();
   layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
@@ -675,13 +699,45 @@ task automatic test_rb_parity_second();
   chan_knobs.latency(20, 60, 60, 200);
   rebuild_issue(HOST_FLUSH, 0, 0);
   drain(400_000);
+
+  // Check each failure logged by the scheduler, one hold and one unprotected stripe
   u_fw.read_log();
-  found = u_fw.count_log(ERR_PARITY_FAIL);
-  if (found < 2) begin
-    report_error($sformatf("tb: %0d parity-failure entries, expected 2", found));
+  holds = 0;
+  unprotected = 0;
+  failures = 0;
+  foreach (u_fw.log_entries[index]) begin
+    where = page_addr_t'(u_fw.log_entries[index].info[$bits(page_addr_t)-1:0]);
+    case (u_fw.log_entries[index].code)
+      ERR_PROG_FAIL: failures++;
+      ERR_PARITY_FAIL: begin
+        holds++;
+        if (where.die != parity_die || where.block != 0 || where.page != 0) begin
+          report_error($sformatf("tb: error 11 names die %0d block %0d page %0d, expected die %0d block 0 page 0",
+                                 where.die, where.block, where.page, parity_die));
+        end
+      end
+      ERR_UNPROTECTED: begin
+        unprotected++;
+        if (where.block != 0 || where.page != 1) begin
+          report_error($sformatf("tb: error 9 names superblock %0d row %0d, expected superblock 0 row 1",
+                                 where.block, where.page));
+        end
+      end
+      default: ;
+    endcase
   end
-  if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
-    report_error("tb: no stripe was logged as unprotected after a second parity failure while a slot was held");
+  $display("tb: %0d program failures, %0d parity holds and %0d unprotected stripes logged",
+           failures, holds, unprotected);
+  if (failures != 2) begin
+    report_error($sformatf("tb: %0d program-failure entries, expected 2 from the scheduler",
+                           failures));
+  end
+  if (holds != 1) begin
+    report_error($sformatf("tb: %0d parity-failure entries, expected 1 for the held slot", holds));
+  end
+  if (unprotected != 1) begin
+    report_error($sformatf("tb: %0d unprotected-stripe entries, expected 1 for the second failure",
+                           unprotected));
   end
   rebuild_final_check(rebuild_lbas(), 1'b0);
 endtask
