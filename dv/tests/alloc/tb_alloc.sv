@@ -49,6 +49,7 @@ module tb;
   int                                          release_delay;
   int                                          handoff_test;
   int                                          sum_hold;
+  int                                          second_test;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -479,6 +480,13 @@ module tb;
   bit late_released;
   bit late_failed;
   page_addr_t late_addr;
+  // Held-slot windows: a data page of the first failing stripe is held back so that its hold
+  // stays owed while a second parity program fails, and a third fails once the hold is shown
+  int second_step;
+  page_addr_t second_page;
+  logic [SlotW-1:0] second_slot;
+  int owed_hits;
+  int shown_hits;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -1033,6 +1041,14 @@ module tb;
           late_addr   = prog.addr;
           pend[$].due = watchdog_limit;
         end
+        if (second_test && second_step == 0 && prog.kind == PK_DATA && !prog.rewrite &&
+            prog.stream == STREAM_HOST) begin
+          second_page = prog.addr;
+          second_slot = prog.slot;
+          pend[$].due = watchdog_limit;
+          second_step = 1;
+          $display("[%0d] data page %p of slot %0d held back", cycle, prog.addr, prog.slot);
+        end
       end
 
       // XOR requests, numbered per stream, finish after a random time
@@ -1149,6 +1165,20 @@ module tb;
         }] = (exp_par.size() == 0) || exp_par[0].data_row;
         if (sum_hold > 0 && exp_par.size() > 0 && !exp_par[0].data_row) begin
           pend[$].due = cycle + sum_hold;
+        end
+
+        // Hold the first stripe's parity program until a later stripe's is queued behind it
+        if (second_test && second_step == 1 && par_desc.slot == second_slot) begin
+          pend[$].due = watchdog_limit;
+          second_step = 2;
+        end else if (second_test && second_step == 2 && par_desc.slot != second_slot) begin
+          foreach (pend[i]) begin
+            if (pend[i].desc.kind == PK_PARITY && pend[i].desc.slot == second_slot) begin
+              pend[i].due = cycle;
+            end
+          end
+          pend[$].due = cycle + 200;
+          second_step = 3;
         end
         if (par_desc.stream == STREAM_HOST && (exp_par.size() == 0 || exp_par[0].data_row)) begin
           host_parity_out++;
@@ -1347,6 +1377,33 @@ module tb;
               unprot_count++;
             end else begin
               sf_owed_hold[d.slot] = 1;
+            end
+
+            // The second failure must meet the hold owed and not yet sent, the third the hold
+            // shown by the parity unit
+            if (second_test && second_step == 5) begin
+              if (held_valid || !sf_owed[second_slot] || !sf_owed_hold[second_slot]) begin
+                fail("second parity failure outside the window of the owed hold");
+              end else begin
+                owed_hits++;
+              end
+              foreach (pend[i]) begin
+                if (pend[i].desc.kind == PK_DATA && pend[i].desc.addr == second_page) begin
+                  pend[i].due = cycle + 50;
+                end
+              end
+              second_step = 6;
+              $display("[%0d] parity failure of slot %0d while the hold of slot %0d is owed",
+                       cycle, d.slot, second_slot);
+            end else if (second_test && second_step == 7) begin
+              if (!held_valid) begin
+                fail("third parity failure while no slot is shown held");
+              end else begin
+                shown_hits++;
+              end
+              second_step = 8;
+              $display("[%0d] parity failure of slot %0d while slot %0d is held", cycle, d.slot,
+                       held_idx);
             end
           end
         end
@@ -1604,6 +1661,20 @@ module tb;
       int n;
       n = parity_cpl_count++;
       foreach (parity_fail_list[i]) if (parity_fail_list[i] == n) return PS_FAIL;
+      if (second_test) begin
+        if (second_step == 3 && d.slot == second_slot) begin
+          second_step = 4;
+          return PS_FAIL;
+        end
+        if (second_step == 4 && d.slot != second_slot) begin
+          second_step = 5;
+          return PS_FAIL;
+        end
+        if (second_step == 6 && held_valid) begin
+          second_step = 7;
+          return PS_FAIL;
+        end
+      end
       if (chance(parity_fail_pct)) return PS_FAIL;
     end
     return PS_OK;
@@ -1804,6 +1875,10 @@ module tb;
     release_after = 0;
     release_delay = 0;
     handoff_test = 0;
+    second_test = 0;
+    second_step = 0;
+    owed_hits = 0;
+    shown_hits = 0;
     sum_hold = 0;
     late_armed = 0;
     late_released = 0;
@@ -1873,6 +1948,10 @@ module tb;
       "parfail": begin
         host_total = 300;
         parity_fail_list = '{1, 3};
+      end
+      "parsecond": begin
+        host_total = 600;
+        second_test = 1;
       end
       "parrelease": begin
         host_total = 400;
@@ -2144,6 +2223,13 @@ module tb;
     if (unprot_pct != 0) begin
       $display("[%0d] %0d stripes reported unprotected by the parity unit", cycle, notices_sent);
       if (notices_sent == 0) fail("no unprotected stripe was reported");
+    end
+    if (second_test) begin
+      $display("[%0d] parity failures with the hold owed %0d, with the hold shown %0d", cycle,
+               owed_hits, shown_hits);
+      if (owed_hits != 1 || shown_hits != 1 || hold_count != 1 || unprot_count != 2) begin
+        fail("parsecond: expected one hold, then one failure in each held-slot window");
+      end
     end
     if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
       fail("the held slot was not both released and found held at a later failure");
