@@ -321,7 +321,9 @@ Same parity slot
   program reports success. After a parity program failure, one slot stays
   held as that stripe's parity. If one is already held, the stripe is
   marked unprotected as for a buffer transfer given up (see `DRAM and buffer
-  AXI4 masters`_) and its slot is freed.
+  AXI4 masters`_) and its slot is freed. The allocator then logs error 9 for
+  that stripe in place of error 11, with the parity page's address as the
+  information word.
 
 Placement
 ---------

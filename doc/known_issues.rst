@@ -42,9 +42,6 @@ top_rb_read_throughput     The fault-free phase reads 17,298 reads per million
                            cycles; the phase with a failed die had not completed when
                            this list was written, which looks like
                            ``top_rb_degraded_read``.
-top_rb_parity_second       A second parity failure while a slot is held logs no error
-                           9, and stripes of the superblock miss their data pages.
-                           Not yet reduced.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -174,6 +171,15 @@ Weaknesses
   can be rebuilt, and when GC relocates the superblock it finds them only if
   the summary copy read the beat. No top-level test covers this case yet
   (the allocator bench ``alloc_p2lerr`` does).
+- A slot held after a parity program failure is never released, because no
+  stripe-repair job is built. After GC has relocated and erased the
+  superblock, the slot still shows the old stripe, so the block runs on four
+  slots from then on and every later parity failure is logged unprotected.
+  When the superblock opens again, the reconstruction unit can take the held
+  slot as the parity of the new stripe in the same row and group, which
+  rebuilds wrong data once a die of that stripe fails. Found by reasoning and
+  seen in ``top_rb_parity_second``, whose held slot takes no later stripe. No
+  test reads a reopened superblock through a held slot yet.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Nothing relocates it at once. It waits until GC picks it,
   which flagged superblocks are first for, and until then a second loss in

@@ -250,7 +250,8 @@ completion is accepted:
 * Low (no slot is held in the parity unit): the slot is freed with
   ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
 * High: the slot is freed with ``hold = 0``, ``SF_UNPROTECTED`` is flagged
-  after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged.
+  after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged with the parity page's
+  address in ``info``.
 
 In the second case the record is also read and written back with bit
 ``RecFlagUnprotected`` of ``flags`` set, in the same operation that retires
@@ -335,6 +336,11 @@ unit counts as held, so at most one slot is held.
 superblock, row and group base) from its first page until the release, and
 the held flag after a release with hold. The reconstruction unit uses it to
 tell a stripe whose parity is not on NAND yet.
+
+``alloc_parsecond`` holds back a data page of the first failing stripe, so
+that the second parity failure is accepted while the hold is owed and not
+yet sent, and fails a third parity program once the parity unit shows the
+hold. Both must be logged unprotected.
 
 The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are

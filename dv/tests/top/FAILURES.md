@@ -42,16 +42,6 @@ Test `top_rb_degraded_read_def` (default build, seed 1).
 | Expected | Every read completes with its data, and no assertion of the block fails. |
 | Seen | The assertion `mdn_gc_reloc_recon_waited` of the GC unit fails repeatedly once the rebuild has started. |
 
-### 4. A second parity failure while a slot is held is not seen
-
-Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
-bench's part is not ruled out.
-
-| | |
-|---|---|
-| Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
-| Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
-| Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -71,6 +61,7 @@ These cases failed in earlier runs and pass now.
 | Parity program 3,507 cycles late while long data programs fill the pool (`tr_pool_full`) | Now 1,136 at most. |
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
+| A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
 
 ## Open questions
 
