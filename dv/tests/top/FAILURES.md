@@ -30,16 +30,16 @@ Tests `top_rb_degraded_read_def` (default build, seed 1),
 | Expected | Each sector rebuilt and handed to the GC stream (GC unit guide, Relocation engine). The reconstruction completion carries the request's context, `RD_OK` and `uncorr_mask` 0 (Reconstruction unit guide, Completions). |
 | Seen | The first completion arrives at cycle 57,699 with context `0x000000`, `RD_OK` and mask `0000`. The GC context clears its waiting sectors with the completion's `uncorr_mask`, so none clears, and `mdn_gc_reloc_recon_waited` fails on this and every later completion. The GC context never finishes, and the proof-build run ends at the watchdog after quiesce. The GC read's context holds no sector, so the GC unit cannot tell the sectors apart. |
 
-### 3. A second parity failure while a slot is held is not seen
+### 3. GC assertion during degraded reads in the default build
 
-Test `top_rb_parity_second` (proof build, seed 1). Not yet reduced, and the
-bench's part is not ruled out.
+Test `top_rb_degraded_read_def` (default build, seed 1).
 
 | | |
 |---|---|
-| Stimulus | The parity programs of superblock 0 rows 0 and 1 (die 0) fail. Reads take 20,000 cycles while the rows are written, so that the stripe repair keeps the first slot held. |
-| Expected | Error 11 twice, and error 9 for the second stripe, whose slot is freed (Interface guide, Ordering, same parity slot). Every stripe that is still in place matches its parity. |
-| Seen | One error 11 and no error 9. The parity pages of superblock 0 rows 2 and 3 are on NAND while the data pages of dies 1 to 3 in those rows are not. |
+| Stimulus | 960 LBAs written and flushed (two rows of superblock 0), a data die of superblock 0 declared failed, then reads of its LBAs one at a time, 32 at once and mixed multi-unit reads. |
+| Expected | Every read completes with its data, and no assertion of the block fails. |
+| Seen | The assertion `mdn_gc_reloc_recon_waited` of the GC unit fails repeatedly once the rebuild has started. |
+
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -60,6 +60,7 @@ These cases failed in earlier runs and pass now.
 | Channel completions stop once a rebuild job and a reconstruction meet (`top_rb_degraded_read`, `top_rb_rebuild`, proof build) | A read whose reconstruction requests find the scheduler's queue full is now held with its pool entry and sends them later, so completions never wait for the reconstruction port. All 160 commands of `top_rb_degraded_read` seed 1 now complete. |
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
+| A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
 
 ## Open questions
 
