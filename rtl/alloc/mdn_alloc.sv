@@ -72,6 +72,10 @@ module mdn_alloc
     output logic                                unprot_ready_o,
     input  logic         [        SlotW-1:0]    unprot_slot_i,
 
+    // Erase results taken by the metadata unit
+    input logic       erased_valid_i,
+    input erase_cpl_t erased_i,
+
     // P2L beats, staged LBAs of a failed page and summary copies
     output logic         p2l_valid_o,
     input  logic         p2l_ready_i,
@@ -229,6 +233,8 @@ module mdn_alloc
   slot_stripe_t unprot_stripe;
   logic retire_valid;
   logic retire_ready;
+  logic unprot_done;
+  logic [BlockW-1:0] unprot_done_sb;
   alloc_retire_t retire;
 
   // Credits
@@ -532,6 +538,8 @@ module mdn_alloc
       .close_req_i      (close_req),
       .close_i          (close_info),
       .close_done_o     (close_done),
+      .unprot_done_o    (unprot_done),
+      .unprot_done_sb_o (unprot_done_sb),
       .claim_valid_o    (claim_valid_o),
       .claim_ready_i    (claim_ready_i),
       .claim_o          (claim_o),
@@ -672,6 +680,13 @@ module mdn_alloc
       .free_ready_i  (slot_free_ready_i),
       .free_o        (slot_free_o),
       .hold_pending_o(hold_pending),
+      .held_valid_i  (held_valid_i),
+      .unprot_i      (unprot_valid_i && unprot_ready_o),
+      .unprot_slot_i (unprot_slot_i),
+      .unprot_done_i (unprot_done),
+      .unprot_done_sb_i(unprot_done_sb),
+      .erased_i      (erased_valid_i),
+      .erased_sb_i   (erased_i.block),
       .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
       .gc_drained_i  (gc_drained),
       .slot_stripe_o (slot_stripe_o),
@@ -712,7 +727,8 @@ module mdn_alloc
 
   // Map responses carry nothing the streams need, so they are taken and dropped
   assign unused_in = ^{unused_gc_flush_valid, unused_gc_flush_tag, unused_claim_rsp_ready,
-                       unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i, unit_waiting};
+                       unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i, unit_waiting,
+                       erased_i.die, erased_i.ok};
 
   // Status and events
   assign xor_drained[STREAM_HOST] = (xor_retired_i[STREAM_HOST] == xor_end[STREAM_HOST]);

@@ -30,6 +30,17 @@ module mdn_alloc_commit
     input  logic       free_ready_i,
     output slot_free_t free_o,
     output logic       hold_pending_o,
+    input  logic       held_valid_i,
+
+    // Unprotected stripes and their record flag writes
+    input logic             unprot_i,
+    input logic [SlotW-1:0] unprot_slot_i,
+    input logic             unprot_done_i,
+    input logic [BlockW-1:0] unprot_done_sb_i,
+
+    // Erase results taken by the metadata unit
+    input logic              erased_i,
+    input logic [BlockW-1:0] erased_sb_i,
 
     // GC units accepted and the GC stream drained
     input logic gc_accept_i,
@@ -49,6 +60,8 @@ module mdn_alloc_commit
     logic              held;
     logic              free_owed;
     logic              hold_owed;
+    logic              unprot;
+    logic              flag_owed;
     stream_e           stream;
     logic [BlockW-1:0] sb;
     logic [PageW-1:0]  row;
@@ -78,12 +91,14 @@ module mdn_alloc_commit
   logic [2:0] issue_units;
   logic cpl_counts;
   logic cpl_gc_fail;
+  logic cpl_unprot;
   logic [DieW-1:0] issue_group_base;
   logic [SlotW-1:0] release_slot;
   logic release_any;
   logic release_fire;
   logic release_gc;
   logic pop;
+  logic unprot_slot_open;
 
   // Find the group base of the issued page's die
   always_comb begin
@@ -103,13 +118,19 @@ module mdn_alloc_commit
   assign cpl_gc_fail = cpl_i && (cpl_desc_i.desc.kind == PK_DATA) &&
                        (cpl_desc_i.desc.stream == STREAM_GC) && (cpl_desc_i.status != PS_OK);
 
+  // Flag a failed parity page as unprotected when a slot is already held, as the completion
+  // stage does in the same cycle
+  assign cpl_unprot = cpl_i && (cpl_desc_i.desc.kind == PK_PARITY) &&
+                      (cpl_desc_i.status != PS_OK) && (held_valid_i || hold_pending_o);
+
   // Release the lowest slot whose parity has reported and whose pages have all reported, and
-  // keep offering it until it is taken
+  // keep offering it until it is taken. An unprotected stripe also waits for its record flag,
+  // because reconstruction reads the record on its own DRAM port once the slot is gone.
   always_comb begin
     release_any  = 1'b0;
     release_slot = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (state_q[s].free_owed && state_q[s].pages_out == '0) begin
+      if (state_q[s].free_owed && state_q[s].pages_out == '0 && !state_q[s].flag_owed) begin
         release_any  = 1'b1;
         release_slot = SlotW'(s);
       end
@@ -155,6 +176,16 @@ module mdn_alloc_commit
     end
   end
 
+  // Check that an unprotected report names an open slot
+  always_comb begin
+    unprot_slot_open = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (unprot_slot_i == SlotW'(s)) begin
+        unprot_slot_open = state_q[s].taken && !state_q[s].held;
+      end
+    end
+  end
+
   // Track each slot's stripe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,6 +198,8 @@ module mdn_alloc_commit
           state_q[s].taken <= 1'b1;
           state_q[s].known <= 1'b0;
           state_q[s].held <= 1'b0;
+          state_q[s].unprot <= 1'b0;
+          state_q[s].flag_owed <= 1'b0;
           state_q[s].stream <= take_stream_i;
           state_q[s].pages_out <= '0;
         end else begin
@@ -186,11 +219,32 @@ module mdn_alloc_commit
           state_q[s].free_owed <= 1'b1;
           state_q[s].hold_owed <= free_i.hold;
         end
+
+        // Mark an unprotected stripe until its release
+        if ((unprot_i && unprot_slot_i == SlotW'(s)) ||
+            (cpl_unprot && cpl_desc_i.desc.slot == SlotW'(s))) begin
+          state_q[s].unprot <= 1'b1;
+          state_q[s].flag_owed <= 1'b1;
+        end
+
+        // Clear the flag wait once any unprotected write of the superblock has been answered
+        if (unprot_done_i && state_q[s].taken && state_q[s].sb == unprot_done_sb_i) begin
+          state_q[s].flag_owed <= 1'b0;
+        end
+
+        // Free a held slot once its superblock has been relocated and erased
+        if (erased_i && state_q[s].held && state_q[s].taken && state_q[s].sb == erased_sb_i) begin
+          state_q[s].free_owed <= 1'b1;
+          state_q[s].hold_owed <= 1'b0;
+        end
+
         if (release_fire && release_slot == SlotW'(s)) begin
           state_q[s].free_owed <= 1'b0;
           state_q[s].hold_owed <= 1'b0;
           state_q[s].held <= free_o.hold;
           state_q[s].taken <= free_o.hold;
+          state_q[s].unprot <= 1'b0;
+          state_q[s].flag_owed <= 1'b0;
         end
       end
     end
@@ -200,6 +254,7 @@ module mdn_alloc_commit
     for (int s = 0; s < NumSlots; s++) begin
       slot_stripe_o[s].valid = state_q[s].taken && state_q[s].known;
       slot_stripe_o[s].held = state_q[s].held;
+      slot_stripe_o[s].unprotected = state_q[s].unprot;
       slot_stripe_o[s].stream = state_q[s].stream;
       slot_stripe_o[s].sb = state_q[s].sb;
       slot_stripe_o[s].row = state_q[s].row;
@@ -288,6 +343,11 @@ module mdn_alloc_commit
               cpl_counts |-> state_q[cpl_desc_i.desc.slot].pages_out != '0)
   `MDN_ASSERT(mdn_alloc_commit_commit_behind,
               GcUnitSeqW'(accepted_q - committed_q) <= GcUnitSeqW'(1 << (GcUnitSeqW - 1)))
+  `MDN_ASSERT(mdn_alloc_commit_unprot_open, unprot_i |-> unprot_slot_open)
+  `MDN_COVER(mdn_alloc_commit_cover_flag_wait,
+             state_q[0].free_owed && state_q[0].pages_out == '0 && state_q[0].flag_owed)
+  `MDN_COVER(mdn_alloc_commit_cover_held_erased,
+             erased_i && state_q[0].held && state_q[0].sb == erased_sb_i)
   `MDN_COVER(mdn_alloc_commit_cover_late_page,
              free_valid_o == 1'b0 && state_q[0].free_owed && state_q[0].pages_out != '0)
   `MDN_COVER(mdn_alloc_commit_cover_freeze, frozen_q)

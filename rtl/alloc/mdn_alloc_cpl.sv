@@ -351,6 +351,7 @@ module mdn_alloc_cpl
 
   logic unused_in;
   assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held,
+                       unprot_stripe_i.unprotected,
                        unprot_stripe_i.group_base};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_wr_done, wr_done_valid_o, wr_done_ready_i, wr_done_o)

@@ -27,6 +27,8 @@ module mdn_alloc_rec
     input  logic          [1:0] close_req_i,
     input  alloc_close_t  [1:0] close_i,
     output logic          [1:0] close_done_o,
+    output logic                unprot_done_o,
+    output logic   [BlockW-1:0] unprot_done_sb_o,
 
     // Metadata ports
     output logic          claim_valid_o,
@@ -67,6 +69,7 @@ module mdn_alloc_rec
   logic [DieW-1:0] die_q;
   logic block_fail_q;
   logic unprotect_q;
+  logic check_q;
   alloc_close_t close_q;
   logic [MaxDies-1:0] member_q;
   logic [MaxDies-1:0] retired_q;
@@ -103,6 +106,7 @@ module mdn_alloc_rec
       die_q <= '0;
       block_fail_q <= 1'b0;
       unprotect_q <= 1'b0;
+      check_q <= 1'b0;
       close_q <= '0;
       member_q <= '0;
       retired_q <= '0;
@@ -171,7 +175,16 @@ module mdn_alloc_rec
         end
 
         RecReadWait: begin
-          if (rec_rsp_valid_i) begin
+          if (rec_rsp_valid_i && check_q) begin
+            check_q <= 1'b0;
+            if (rec_rsp_i.error) begin
+              err_valid_q <= 1'b1;
+              err_q.src   <= ERR_SRC_ALLOC;
+              err_q.code  <= ERR_AXI;
+              err_q.info  <= 32'(sb_q);
+            end
+            state_q <= RecIdle;
+          end else if (rec_rsp_valid_i) begin
             retired_q <= rsp_record.retired;
             member_q <= rsp_record.member;
             rec_rotation_q <= rsp_record.rotation;
@@ -210,7 +223,12 @@ module mdn_alloc_rec
           if (rec_req_ready_i) begin
             unique case (op_q)
               ROP_OPEN: state_q <= RecDone;
-              ROP_RETIRE: state_q <= RecIdle;
+              ROP_RETIRE: begin
+                // Read an unprotected record back, because a read is answered only after every
+                // earlier record write has its response
+                check_q <= unprotect_q;
+                state_q <= unprotect_q ? RecReadReq : RecIdle;
+              end
               default: state_q <= RecClaimReq;
             endcase
           end
@@ -252,6 +270,8 @@ module mdn_alloc_rec
   assign open_sb_o = sb_q;
   assign open_member_o = member_q[NumDies-1:0];
   assign open_rotation_o = rec_rotation_q;
+  assign unprot_done_o = (state_q == RecReadWait) && check_q && rec_rsp_valid_i;
+  assign unprot_done_sb_o = sb_q;
   assign retire_ready_o = (state_q == RecIdle) && !(close_req_i[0] || close_req_i[1]);
 
   assign err_valid_o = err_valid_q;

@@ -600,6 +600,7 @@ package mdn_pkg;
   typedef struct packed {
     logic              valid;
     logic              held;
+    logic              unprotected;
     stream_e           stream;
     logic [BlockW-1:0] sb;
     logic [PageW-1:0]  row;

@@ -83,9 +83,11 @@ module mdn_recon_ctx
   // Slot of the stripe
   logic [NumSlots-1:0] match_q;
   logic [NumSlots-1:0] held_q;
+  logic [NumSlots-1:0] unprot_q;
   logic [NumSlots-1:0] slot_stream_q;
   logic [NumSlots-1:0] open_hit;
   logic [NumSlots-1:0] held_hit;
+  logic [NumSlots-1:0] unprot_hit;
   logic [SlotW-1:0] held_pick;
   logic [1:0] pad_stream;
   logic pad_sent_q;
@@ -213,6 +215,7 @@ module mdn_recon_ctx
     if (!rst_ni) begin
       match_q <= '0;
       held_q <= '0;
+      unprot_q <= '0;
       slot_stream_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
@@ -220,6 +223,7 @@ module mdn_recon_ctx
                       (slot_stripe_i[s].row == req_q.addr.page) &&
                       (slot_stripe_i[s].group_base == base_q);
         held_q[s] <= slot_stripe_i[s].held;
+        unprot_q[s] <= slot_stripe_i[s].unprotected;
         slot_stream_q[s] <= (slot_stripe_i[s].stream == STREAM_GC);
       end
     end
@@ -227,6 +231,7 @@ module mdn_recon_ctx
 
   assign open_hit = match_q & ~held_q;
   assign held_hit = match_q & held_q;
+  assign unprot_hit = match_q & unprot_q;
 
   always_comb begin
     held_pick  = '0;
@@ -256,7 +261,7 @@ module mdn_recon_ctx
   assign walk_read = walk_member && !walk_self && !walk_slot;
   assign walk_step = walk_active_q && !bad_q && (!walk_read || !rd_cand_valid_q || rd_gnt_i);
   assign walk_pos_next = ({1'b0, walk_pos_q} == size_q - 1'b1) ? '0 : walk_pos_q + 1'b1;
-  assign run_start = (state_q == CtxSlot) && (open_hit == '0);
+  assign run_start = (state_q == CtxCheck) && !check_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,7 +453,7 @@ module mdn_recon_ctx
       unique case (state_q)
         CtxFree: begin
           if (start_i) begin
-            state_q <= CtxRecAddr;
+            state_q <= CtxStart;
             req_q <= start_req_i;
             qtr_q <= start_qtr_i;
             group_q <= start_group_i;
@@ -458,6 +463,29 @@ module mdn_recon_ctx
             bad_q <= 1'b0;
             pad_sent_q <= 1'b0;
             use_slot_q <= 1'b0;
+          end
+        end
+        CtxStart: begin
+          // Wait one cycle, because the slot compare is registered from the request
+          state_q <= CtxSlot;
+        end
+        CtxSlot: begin
+          // Give up on a stripe its slot shows unprotected, whatever the record says. Pad an open
+          // stripe once, then wait until its slot is released or held, and only then read the
+          // record, because a release follows the record's unprotected flag.
+          if (unprot_hit != '0) begin
+            bad_q   <= 1'b1;
+            state_q <= CtxDone;
+          end else if (open_hit != '0) begin
+            if (!pad_sent_q) begin
+              pad_q <= pad_stream;
+              pad_sent_q <= 1'b1;
+            end
+          end else begin
+            state_q <= CtxRecAddr;
+            use_slot_q <= (held_hit != '0);
+            slot_q <= held_pick;
+            slot_sel_q <= held_hit;
           end
         end
         CtxRecAddr: begin
@@ -477,21 +505,7 @@ module mdn_recon_ctx
             bad_q   <= 1'b1;
             state_q <= CtxDone;
           end else begin
-            state_q <= CtxSlot;
-          end
-        end
-        CtxSlot: begin
-          // Pad an open stripe once, then wait until its slot is released or held
-          if (open_hit != '0) begin
-            if (!pad_sent_q) begin
-              pad_q <= pad_stream;
-              pad_sent_q <= 1'b1;
-            end
-          end else begin
             state_q <= CtxRun;
-            use_slot_q <= (held_hit != '0);
-            slot_q <= held_pick;
-            slot_sel_q <= held_hit;
           end
         end
         CtxRun: begin

@@ -37,7 +37,8 @@ package mdn_recon_pkg;
     CtxCheck   = 3'd3,
     CtxSlot    = 3'd4,
     CtxRun     = 3'd5,
-    CtxDone    = 3'd6
+    CtxDone    = 3'd6,
+    CtxStart   = 3'd7
   } ctx_state_e;
 
   // One XOR a context offers to the rx port

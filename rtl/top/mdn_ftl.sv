@@ -619,6 +619,8 @@ module mdn_ftl
       .unprot_valid_i    (unprot_valid),
       .unprot_ready_o    (unprot_ready),
       .unprot_slot_i     (unprot_slot),
+      .erased_valid_i    (erased_valid && erased_ready),
+      .erased_i          (erased),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),

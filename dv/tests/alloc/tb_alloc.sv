@@ -153,6 +153,8 @@ module tb;
   // Parity unit status
   xor_seq_pair_t                               xor_retired;
   logic                                        held_valid;
+  logic                                        erased_valid;
+  erase_cpl_t                                  erased;
 
   mdn_alloc u_dut (
       .clk_i             (clk),
@@ -209,6 +211,8 @@ module tb;
       .unprot_valid_i    (unprot_valid),
       .unprot_ready_o    (unprot_ready),
       .unprot_slot_i     (unprot_slot),
+      .erased_valid_i    (erased_valid),
+      .erased_i          (erased),
       .p2l_valid_o       (p2l_valid),
       .p2l_ready_i       (p2l_ready),
       .p2l_o             (p2l),
@@ -391,6 +395,18 @@ module tb;
   int parity_acc;
   int hold_count;
   int unprot_count;
+
+  // Unprotected slots, their record flag answers and held slots freed by an erase
+  bit exp_unprot[NumSlots];
+  int unprot_sb[NumSlots];
+  int hold_sb[NumSlots];
+  bit rec_unprot_answered[int];
+  int unprot_marked;
+  int unprot_released;
+  bit erase_test;
+  int erase_at = -1;
+  int held_sb;
+  int held_erased;
 
   // Stripes the parity unit reports unprotected before their parity programs
   logic unprot_valid;
@@ -883,6 +899,7 @@ module tb;
     foreach (sf_owed[i]) begin
       sf_owed[i] = 0;
       sf_owed_hold[i] = 0;
+      exp_unprot[i] = 0;
       slot_pages[i] = 0;
     end
     hold_sent = 0;
@@ -994,6 +1011,8 @@ module tb;
       xor_retired <= '0;
       held_valid <= 1'b0;
       unprot_valid <= 1'b0;
+      erased_valid <= 1'b0;
+      erase_at = -1;
       unprot_slot <= '0;
       if (wr_unit_ready || gc_unit_ready || prog_cpl_ready || close_req_ready) begin
         fail("ready asserted during reset");
@@ -1118,6 +1137,37 @@ module tb;
         if (e != r) fail($sformatf("P2L beat %p, expected %p", r, e));
       end
 
+      // Check the unprotected bit of every slot
+      for (int s = 0; s < NumSlots; s++) begin
+        if (slot_stripe[s].unprotected !== exp_unprot[s]) begin
+          fail($sformatf("slot %0d unprotected bit %b, expected %b", s,
+                         slot_stripe[s].unprotected, exp_unprot[s]));
+        end
+      end
+
+      // Free the held slot when its superblock's erase result is taken
+      if (erased_valid && held_valid && int'(erased.block) == held_sb) begin
+        $display("[%0d] erase of superblock %0d frees held slot %0d", cycle, held_sb, held_idx);
+        sf_owed[held_idx] = 1;
+        sf_owed_hold[held_idx] = 0;
+        held_erased++;
+      end
+
+      // Send an erase result of another superblock, then of the held slot's own
+      erased_valid <= 1'b0;
+      if (erase_test && held_valid) begin
+        if (erase_at < 0) begin
+          erase_at = cycle + 20 + $urandom_range(200);
+        end else if (cycle == erase_at) begin
+          erased_valid <= 1'b1;
+          erased <= '{die: '0, block: BlockW'(held_sb ^ 1), ok: 1'b1};
+        end else if (cycle == erase_at + 2) begin
+          erased_valid <= 1'b1;
+          erased <= '{die: '0, block: BlockW'(held_sb), ok: 1'b1};
+          erase_at = -1;
+        end
+      end
+
       // Parity descriptors become parity programs
       if (unprot_valid && unprot_ready) begin
         automatic prog_desc_t nd = notice_desc.pop_front();
@@ -1128,6 +1178,9 @@ module tb;
         exp_flag.push_back('{sb: nd.addr.block, flag: SF_UNPROTECTED});
         exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: 32'(where)});
         exp_rec_unprot[int'(nd.addr.block)] = 1'b1;
+        exp_unprot[nd.slot] = 1;
+        unprot_sb[nd.slot] = int'(nd.addr.block);
+        unprot_marked++;
         pend.push_back('{desc: nd, due: cycle + 1 + $urandom_range(cpl_delay_max)});
         unprot_valid <= 1'b0;
       end
@@ -1273,12 +1326,25 @@ module tb;
         end else begin
           sf_owed[slot_free.slot] = 0;
           if (!slot_free.hold) slot_busy[slot_free.slot] = 0;
+          if (exp_unprot[slot_free.slot]) begin
+            if (!rec_unprot_answered.exists(unprot_sb[slot_free.slot])) begin
+              fail($sformatf("slot %0d released before the unprotected flag of superblock %0d",
+                             slot_free.slot, unprot_sb[slot_free.slot]));
+            end
+            exp_unprot[slot_free.slot] = 0;
+            unprot_released++;
+          end
+          if (!slot_free.hold && held_valid && held_idx == int'(slot_free.slot)) begin
+            held_valid <= 1'b0;
+            erase_at = -1;
+          end
         end
         hold_sent = slot_free.hold;
         if (slot_free.hold) begin
           if (held_valid) fail("slot held while another slot is held");
           held_valid <= 1'b1;
           held_idx = int'(slot_free.slot);
+          held_sb = hold_sb[slot_free.slot];
           hold_count++;
           release_at = (release_delay > 0) ? cycle + 1 + $urandom_range(release_delay) : -1;
           release_count = (release_after > 0) ? parity_acc + release_after : -1;
@@ -1344,9 +1410,13 @@ module tb;
             if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
               exp_rec_unprot[int'(d.addr.block)] = 1'b1;
+              exp_unprot[d.slot] = 1;
+              unprot_sb[d.slot] = sb;
+              unprot_marked++;
               unprot_count++;
             end else begin
               sf_owed_hold[d.slot] = 1;
+              hold_sb[d.slot] = sb;
             end
           end
         end
@@ -1415,7 +1485,10 @@ module tb;
         sum_pending = 0;
       end
 
-      // Records
+      // Records. A read is answered only after every earlier write, as in the metadata unit.
+      if (rec_rsp_valid && rec_rsp.record.flags[RecFlagUnprotected]) begin
+        rec_unprot_answered[int'(rec_rsp.sb)] = 1;
+      end
       rec_rsp_valid <= 1'b0;
       if (rec_req_valid && rec_req_ready) begin
         int sb;
@@ -1431,6 +1504,7 @@ module tb;
             if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
             if (rec_req.record.flags[RecFlagUnprotected]) fail("unprotected flag kept at open");
             build_template(sb, member, rotation_exp);
+            rec_unprot_answered.delete(sb);
             sb_fresh[sb] = 1;
             sb_member[sb] = member;
             closed_at.delete(sb);
@@ -1874,6 +1948,11 @@ module tb;
         host_total = 300;
         parity_fail_list = '{1, 3};
       end
+      "helderase": begin
+        host_total = 500;
+        parity_fail_list = '{1, 6, 12};
+        erase_test = 1;
+      end
       "parrelease": begin
         host_total = 400;
         parity_fail_list = '{1, 2, 5, 9, 10};
@@ -2144,6 +2223,14 @@ module tb;
     if (unprot_pct != 0) begin
       $display("[%0d] %0d stripes reported unprotected by the parity unit", cycle, notices_sent);
       if (notices_sent == 0) fail("no unprotected stripe was reported");
+    end
+    $display("[%0d] %0d slots marked unprotected, %0d released after their record flag", cycle,
+             unprot_marked, unprot_released);
+    if ((unprot_pct != 0 || unprot_count != 0) && unprot_released == 0) begin
+      fail("no unprotected slot was released, so the flag order went unchecked");
+    end
+    if (test_name == "helderase" && held_erased == 0) begin
+      fail("no held slot was freed by an erase result");
     end
     if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
       fail("the held slot was not both released and found held at a later failure");

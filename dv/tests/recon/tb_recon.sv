@@ -323,6 +323,7 @@ module tb;
     slot_stripe_t word;
     word.valid = 1'b1;
     word.held = held;
+    word.unprotected = 1'b0;
     word.stream = stream;
     word.sb = BlockW'(sb);
     word.row = PageW'(page);
@@ -518,7 +519,8 @@ module tb;
     item.request.die_failed = die_failed[die];
     item.accepted = 0;
     item.sent = 1'b0;
-    if (chance(bad_pct)) begin
+    // Mark a bad sector only in a stripe no other request reads, whose result would change
+    if (chance(bad_pct) && !stripe_in_use(stripe_key(item.sb, item.page, item.group))) begin
       int unsigned victim = item.group * GroupWidth + $urandom_range(group_size(item.group) - 1);
       bad_sector[sector_key(victim, item.sb, item.page, item.request.addr.sector)] = 1'b1;
     end
@@ -538,10 +540,14 @@ module tb;
     request_t item;
     longint unsigned key;
     stream_e stream;
+    bit reopen_ok;
     item = draw_request(next_id);
     key = stripe_key(item.sb, item.page, item.group);
+    // Open a stripe only while no earlier request reads it, because the unit reads the record
+    // between its slot wait and its walk
+    reopen_ok = !stripe_in_use(key);
     requests[next_id] = item;
-    if (chance(slot_pct) && open_slot_of(key) < 0 && held_slot_of(key) < 0) begin
+    if (chance(slot_pct) && reopen_ok && open_slot_of(key) < 0 && held_slot_of(key) < 0) begin
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_kind[s] == SlotNone || slot_kind[s] == SlotDecoy) begin
           stream = stream_e'($urandom_range(1));
