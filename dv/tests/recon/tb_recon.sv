@@ -284,7 +284,8 @@ module tb;
     SlotNone,
     SlotDecoy,
     SlotOpen,
-    SlotHeld
+    SlotHeld,
+    SlotUnprot
   } slot_kind_e;
 
   slot_kind_e slot_kind[NumSlots];
@@ -295,7 +296,36 @@ module tb;
   int unsigned opens_released = 0;
   int unsigned opens_held = 0;
   int unsigned held_freed = 0;
+  int unsigned opens_unprot = 0;
+  bit gave_up[longint unsigned];
   longint unsigned last_open[2] = '{0, 0};
+
+  function automatic bit unprot_slot_of(longint unsigned key);
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_kind[s] == SlotUnprot && slot_key[s] == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A stripe given up whose record flag has not landed, in the superblock but not the stripe
+  function automatic bit unprot_other_in_sb(int unsigned sb, longint unsigned key);
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_kind[s] == SlotUnprot && slot_stripe[s].sb == BlockW'(sb) && slot_key[s] != key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit sb_read_elsewhere(int unsigned sb, longint unsigned key);
+    foreach (requests[id]) begin
+      if (requests[id].sb == sb && stripe_key(requests[id].sb, requests[id].page,
+                                              requests[id].group) != key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic int open_slot_of(longint unsigned key);
     for (int s = 0; s < NumSlots; s++) begin
@@ -370,6 +400,7 @@ module tb;
   int unsigned n_ok_held = 0;
   int unsigned n_ok_waited = 0;
   int unsigned n_unprotected = 0;
+  int unsigned n_gave_up = 0;
   int unsigned n_single = 0;
   int unsigned n_hole = 0;
   int unsigned n_failed_member = 0;
@@ -390,7 +421,7 @@ module tb;
     int par = parity_die(item.sb, item.group);
     bit held = (held_slot_of(key) >= 0);
     value = 0;
-    if (rec_unprotected[item.sb]) return 1;
+    if (rec_unprotected[item.sb] || gave_up.exists(key)) return 1;
     if (!is_member(item.sb, die)) return 3;
     for (int unsigned p = 0; p < group_size(item.group); p++) begin
       int unsigned member = item.group * GroupWidth + p;
@@ -481,7 +512,10 @@ module tb;
       end
       uncorr_expected[info] = uncorr_expected.exists(info) ? uncorr_expected[info] + 1 : 1;
       case (outcome)
-        1: n_unprotected++;
+        1: begin
+          n_unprotected++;
+          if (gave_up.exists(stripe_key(item.sb, item.page, item.group))) n_gave_up++;
+        end
         2: n_single++;
         3: n_hole++;
         4: n_failed_member++;
@@ -543,11 +577,14 @@ module tb;
     bit reopen_ok;
     item = draw_request(next_id);
     key = stripe_key(item.sb, item.page, item.group);
+    // Skip a request whose record could be read before or after a pending flag lands
+    if (unprot_other_in_sb(item.sb, key)) return;
     // Open a stripe only while no earlier request reads it, because the unit reads the record
     // between its slot wait and its walk
     reopen_ok = !stripe_in_use(key);
     requests[next_id] = item;
-    if (chance(slot_pct) && reopen_ok && open_slot_of(key) < 0 && held_slot_of(key) < 0) begin
+    if (chance(slot_pct) && reopen_ok && open_slot_of(key) < 0 && held_slot_of(key) < 0 &&
+        !unprot_slot_of(key)) begin
       for (int s = 0; s < NumSlots; s++) begin
         if (slot_kind[s] == SlotNone || slot_kind[s] == SlotDecoy) begin
           stream = stream_e'($urandom_range(1));
@@ -584,7 +621,15 @@ module tb;
     sb = slot_stripe[s].sb;
     page = slot_stripe[s].row;
     group = slot_stripe[s].group_base / GroupWidth;
-    if (chance(50) && !any_held()) begin
+    if (sb % 8 == 3 && chance(50) && !sb_read_elsewhere(sb, slot_key[s])) begin
+      // Give the stripe up, in superblocks kept for it so the other cases stay reachable. Its
+      // record flag lands only at the release, sometimes a cycle later.
+      slot_kind[s] = SlotUnprot;
+      slot_stripe[s].unprotected <= 1'b1;
+      gave_up[slot_key[s]] = 1'b1;
+      slot_resolve_at[s] = cyc + (chance(30) ? between(1, 2) : between(20, 300));
+      opens_unprot++;
+    end else if (chance(50) && !any_held()) begin
       slot_kind[s] = SlotHeld;
       fill_parity_handles(s, sb, page, group);
       slot_stripe[s].held <= 1'b1;
@@ -621,6 +666,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n || clear_slots) begin
       for (int s = 0; s < NumSlots; s++) begin
+        if (slot_kind[s] == SlotUnprot) rec_unprotected[slot_stripe[s].sb] = 1'b1;
         slot_kind[s] = SlotNone;
         slot_stripe[s] <= '0;
       end
@@ -656,6 +702,11 @@ module tb;
           end else if (slot_resolve_at[s] != 0 && cyc >= slot_resolve_at[s]) begin
             resolve_slot(s);
           end
+        end else if (slot_kind[s] == SlotUnprot && cyc >= slot_resolve_at[s]) begin
+          // Land the record flag, then release the slot
+          rec_unprotected[slot_stripe[s].sb] = 1'b1;
+          slot_kind[s] = SlotNone;
+          slot_stripe[s] <= '0;
         end else if (slot_kind[s] == SlotHeld && chance(1) && !stripe_in_use(slot_key[s])) begin
           // Free a held slot only while no request reads its stripe
           slot_kind[s] = SlotNone;
@@ -1358,6 +1409,7 @@ module tb;
       rec_member[sb] = '1;
       rec_unprotected[sb] = 1'b0;
     end
+    gave_up.delete();
     $display("phase: measure, NAND read 500 cycles, DRAM 100, 256 cycles a XOR, write-out 64");
     max_outstanding = 1;
     latency_sum = 0;
@@ -1428,15 +1480,17 @@ module tb;
              completed, n_ok, n_ok_held, n_ok_waited);
     $display("uncorrectable: %0d unprotected, %0d single member, %0d hole, %0d failed member,",
              n_unprotected, n_single, n_hole, n_failed_member);
-    $display("  %0d bad member, %0d buffer error", n_bad_member, n_rx_error);
+    $display("  %0d bad member, %0d buffer error, %0d of a stripe given up", n_bad_member,
+             n_rx_error, n_gave_up);
     $display("reads %0d, XORs %0d, lends %0d, at most %0d lent, records %0d", reads_issued, xors,
              lends, lent_max, records_read);
-    $display("open stripes released %0d, held %0d, held slots freed %0d", opens_released,
-             opens_held, held_freed);
+    $display("open stripes released %0d, held %0d, given up %0d, held slots freed %0d",
+             opens_released, opens_held, opens_unprot, held_freed);
     $display("AXI errors %0d injected, %0d logged, %0d entries flagged a lost one", axi_injected,
              axi_logged, lost_flags);
     if (mode == "random") begin
       if (n_ok == 0 || n_ok_held == 0 || n_ok_waited == 0) fail("an ok case was not reached");
+      if (n_gave_up == 0) fail("no request of a stripe given up was answered");
       if (n_unprotected == 0 || n_single == 0 || n_hole == 0 || n_failed_member == 0 ||
           n_bad_member == 0 || n_rx_error == 0) begin
         fail("a second-erasure case was not reached");
