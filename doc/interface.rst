@@ -324,7 +324,10 @@ Same parity slot
   program reports success. After a parity program failure, one slot stays
   held as that stripe's parity. If one is already held, the stripe is
   marked unprotected as for a buffer transfer given up (see `DRAM and buffer
-  AXI4 masters`_) and its slot is freed.
+  AXI4 masters`_) and its slot is freed. The slot of an unprotected stripe
+  is freed only after the record's unprotected flag is in DRAM. A held slot
+  is freed when GC's erase result for its superblock is taken, because
+  every sector of that superblock has been relocated by then.
 
 Placement
 ---------

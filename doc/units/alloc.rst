@@ -254,7 +254,9 @@ completion is accepted:
 
 In the second case the record is also read and written back with bit
 ``RecFlagUnprotected`` of ``flags`` set, in the same operation that retires
-the block.
+the block. The record engine then reads the record once more. The metadata
+unit answers a read only after every earlier record write has its response,
+so this answer tells the allocator that the flag is in DRAM.
 
 The parity unit reports a stripe whose parity it could not make on
 ``unprot_slot_i``, before that stripe's parity program. The completion stage
@@ -262,15 +264,19 @@ takes the report when it is free and no completion is offered. It flags
 ``SF_UNPROTECTED`` for the superblock that owns the slot (``slot_stripe_o``),
 logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
 row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
-in the record by a read and write. The slot is freed as usual after its
-parity program reports. An open clears ``RecFlagUnprotected`` in the record
+in the record by a read, a write and the same read back. The slot is freed
+after its parity program reports, as usual, but not before that read back
+has been answered. An open clears ``RecFlagUnprotected`` in the record
 it writes.
 
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a
 ``slot_free`` with ``hold = 1``, and the completion stage takes its next
 completion two cycles after that ``slot_free`` at the earliest, so it never
-sends a second hold. Once stripe repair releases the held slot, the next
-parity failure holds its slot again. A failed ``PK_PAD`` or ``PK_SUMMARY``
+sends a second hold. The held slot is freed, with ``hold = 0``, when the
+metadata unit takes an erase result of the held stripe's superblock
+(``erased_valid_i``). Every sector of that superblock has been relocated by
+then, so nothing reads the held parity again. The next parity failure then
+holds its slot again. A failed ``PK_PAD`` or ``PK_SUMMARY``
 program needs nothing more.
 
 Completions
@@ -335,6 +341,21 @@ unit counts as held, so at most one slot is held.
 superblock, row and group base) from its first page until the release, and
 the held flag after a release with hold. The reconstruction unit uses it to
 tell a stripe whose parity is not on NAND yet.
+
+The ``unprotected`` flag of ``slot_stripe_o[s]`` is set in the cycle after
+an unprotected report of slot ``s`` is taken, or after a failed parity
+program of the slot is taken while a slot is held. It stays set until the
+slot's release. Such a slot is released only after the record engine has
+read back a record of the superblock with ``RecFlagUnprotected`` set. The
+reconstruction unit reads records on its own DRAM port, so this order
+makes sure that once the slot is gone, every record read it sends sees the
+flag.
+
+A held slot stays taken, with the held flag, until the metadata unit takes
+an erase result (``erased_valid_i``, ``erased_i``) whose ``block`` is the
+held stripe's superblock. The slot is then released with ``hold = 0``,
+whatever the result's die and status. A hold counts as the stripe's release
+for ``gc_committed_o``.
 
 The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are
@@ -431,6 +452,10 @@ Rules for verification
   request of the data rows placed before the flush has retired.
 * ``slot_free`` has ``hold = 1`` only for a failed parity program whose
   completion was accepted while ``held_valid_i`` was low.
+* ``slot_free`` of a slot that shows ``unprotected`` comes after a record
+  read response of its superblock with ``RecFlagUnprotected`` set.
+* ``slot_free`` of a held slot has ``hold = 0`` and follows an erase result
+  of its superblock taken by the metadata unit.
 * A rewrite carries the LBAs with which the failed page was written,
   unless it is unmapped (see Failures).
 * An unmapped rewrite sends no map update, stages all ones, clears its

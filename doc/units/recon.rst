@@ -86,21 +86,27 @@ at most one request every second cycle. For each request the unit:
    request waits while none is lent, which happens while a stream waits for
    a slot, so a stream waits for at most the reconstructions already
    running.
-#. Reads the superblock record of ``addr.block`` (eight beats at
-   ``RECORD_BASE + block * 128``, AXI ID = context number) for the member
-   bits of the group, the rotation and the unprotected flag. A burst with
-   any error beat is logged and read again, without limit.
 #. Finds the stripe. The group of ``addr.die`` is found by comparing the
    die against the build's constant group bases, and the group position of
    the die is ``die - group_base``.
-#. Checks the second-erasure conditions listed below that need no read. If
-   one holds, the unit answers uncorrectable without any member read or XOR.
 #. Checks whether the stripe ``{sb = block, row = page, group_base}`` still
-   owns a parity slot (``slot_stripe_i``, whatever its stream). If a slot
+   owns a parity slot (``slot_stripe_i``, whatever its stream), one cycle
+   after the start because the compare is registered. If the matching slot
+   shows ``unprotected``, the unit answers uncorrectable at once. If a slot
    matches and is not held, the stripe's parity is not on NAND yet. The
    context pulses ``stripe_pad_o`` of that slot's stream for one cycle, once,
-   and waits until no slot matches or the matching slot is held. This keeps
-   a member read from finding an erased page.
+   and waits until no slot matches or the matching slot is held. The
+   unprotected check goes on during the wait. This keeps a member read from
+   finding an erased page.
+#. Reads the superblock record of ``addr.block`` (eight beats at
+   ``RECORD_BASE + block * 128``, AXI ID = context number) for the member
+   bits of the group, the rotation and the unprotected flag. A burst with
+   any error beat is logged and read again, without limit. The read is sent
+   only after the slot wait has ended. The allocator releases an
+   unprotected stripe's slot only after the record flag is in DRAM, so the
+   record read then sees it.
+#. Checks the second-erasure conditions listed below that need no read. If
+   one holds, the unit answers uncorrectable without any member read or XOR.
 #. Walks the group positions one per cycle, starting at the rotation ``r``
    (at position 0 if ``r`` is past the group's last position) and wrapping.
    The first member met is the parity member. The walk issues one address
@@ -130,6 +136,7 @@ Second erasure
 The result is uncorrectable, and error 7 is logged with the sector's
 address, when any of these holds:
 
+* the stripe's slot shows ``unprotected`` during the slot wait,
 * the record's ``RecFlagUnprotected`` flag is set,
 * ``addr.die`` is not in the record's member mask,
 * no other die of the group is a member,
@@ -140,8 +147,8 @@ address, when any of these holds:
   before the write-out is answered, because a freed slot can be reused,
 * ``rx_done`` reports an error.
 
-The first four are decided before any read. For the others, the context
-stops its walk, lets the reads already issued complete, because their
+The first five are decided before any member read. For the others, the
+context stops its walk, lets the reads already issued complete, because their
 handles are written by the channel, and sends no further member XOR. If an
 XOR of the chain has already gone to the parity unit, the context closes
 the chain with one XOR of its scratch handle (the handle of its own
@@ -224,8 +231,11 @@ XOR) with random latency, random completion order and uncorrectable
 sectors, the parity unit's quarter lending (with periods in which a stream
 waits) and XOR port against a bench quarter and buffer, with backpressure
 and injected write-out errors, DRAM records with error beats, the slots
-(open stripes released or held after the pad pulse, held slots, decoy
-slots of other stripes) and failed dies. Its reference model predicts
+(open stripes released, held or given up after the pad pulse, held slots,
+decoy slots of other stripes) and failed dies. A given-up stripe shows
+``unprotected`` in its slot, and its record flag is set only at the
+release, in some cases one or two cycles after the slot shows the flag.
+Every request of that stripe must then be answered uncorrectable. Its reference model predicts
 every result from the stored stripes and checks the data, the status, the
 mask and the error log. It also fails a read of a non-member, of a failed
 member, of an open stripe's parity page or of a held slot's parity page,
