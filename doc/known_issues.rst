@@ -68,12 +68,6 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
-recon_proof_reset          Seed 4 reads the parity page of an open stripe (superblock
-                           6, page 0) at cycle 24,439 in the reset mode from a random
-                           start. The seed passed until the error-log monitors were
-                           added to the testbench, which changed the order in which
-                           its processes draw random numbers. The cause is not yet
-                           found.
 ========================== ==========================================================
 
 Targets not met
@@ -193,6 +187,9 @@ Weaknesses
   reported unprotected, is tested in the parity and allocator unit benches
   only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
   ``alloc_unprot_parfail``).
+- The release of a held slot at its superblock's erase result is tested in
+  the allocator bench only (``alloc_helderase``). No top-level test fails a
+  parity program and then relocates and erases that superblock.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
