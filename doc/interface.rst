@@ -326,7 +326,10 @@ Same parity slot
   marked unprotected as for a buffer transfer given up (see `DRAM and buffer
   AXI4 masters`_) and its slot is freed. The allocator then logs error 9 for
   that stripe in place of error 11, with the parity page's address as the
-  information word.
+  information word. The slot of an unprotected stripe
+  is freed only after the record's unprotected flag is in DRAM. A held slot
+  is freed when GC's erase result for its superblock is taken, because
+  every sector of that superblock has been relocated by then.
 
 Placement
 ---------
