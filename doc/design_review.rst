@@ -5,7 +5,8 @@ The architecture was reviewed before design work began, by reviewers who had
 no part in it and were given only the requirements and the plan. They worked
 concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
-review of the plan added six cases. Each finding below states the failing
+review of the plan added six cases, and a third review, of the garbage
+collection, reconstruction and rebuild additions, added ten. Each finding below states the failing
 case, its severity, the fix that the design carries, and the test or run
 that shows it. Where that test is on the known-issues list, the row says
 so.
@@ -197,3 +198,92 @@ Second review
      - ``gc_random`` (unit, wear-leveling picks against an independent
        search), ``top_gc_wear_credit`` (top level; seed 1 is on the
        known-issues list)
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A degraded read of a stripe whose parity transfer was given up reads
+       the superblock record before the unprotected flag lands in DRAM and
+       rebuilds the sector from a wrong parity.
+     - Data corruption
+     - The allocator's slot view shows the stripe unprotected until its
+       slot's release, and the slot is released only after the record flag
+       reads back. Reconstruction reads the record after any open-stripe
+       wait and answers uncorrectable for an unprotected stripe.
+     - ``alloc_random``, ``recon_random`` (unit)
+   * - R2
+     - A slot held after a parity failure is never freed, and when its
+       superblock is erased and reopened, a degraded read of the same
+       stripe position takes the stale held parity.
+     - Data corruption
+     - The held slot is freed when the GC unit's erase result for its
+       superblock is taken.
+     - ``alloc_helderase`` (unit). No top-level test yet.
+   * - R3
+     - Handles named in loc 1 or loc 2 completions before a reset are
+       fetched or released after it.
+     - Data corruption
+     - The interface states that a reset voids those handles and that no
+       release may follow. A release of a handle with no forward outstanding
+       is logged and ignored.
+     - Rule in the interface guide (release port)
+   * - R4
+     - Rebuild jobs back to back keep the relocation engine busy, so no
+       victim is picked and the free count falls to zero.
+     - Hang
+     - Victims go ahead of rebuild jobs while the free count is at or below
+       ``GC_START``.
+     - ``gc_rebuild`` (unit)
+   * - R5
+     - Under quiesce the GC stream closes its superblock at every gap in
+       the relocation, until no superblock is free.
+     - Hang
+     - The GC stream closes on quiesce only once the GC unit has nothing
+       more to place.
+     - ``top_gc_quiesce`` (top level)
+   * - R6
+     - Handles return to the pool only when their stripe commits, so with a
+       wide group or few handles the GC stream pads most of each stripe and
+       frees less space than it uses.
+     - Hang
+     - Not fixed. The GC handle count must cover two stripes of the GC
+       stream (listed in the known issues).
+     - None
+   * - R7
+     - The rebuild walk waits for good at an open superblock that a stream
+       opened without the failed die.
+     - Hang
+     - The allocator shows per stream whether its superblock holds a failed
+       die, and the walk passes an open superblock that does not.
+     - ``rebuild_random`` (unit)
+   * - R8
+     - A rebuild job for a superblock that was just picked as a victim
+       reads it after its erase.
+     - Hang
+     - Not fixed (listed in the known issues).
+     - None
+   * - R9
+     - ``STATUS.IDLE`` cannot rise while a die is being rebuilt, so the
+       quiesce before a saved checkpoint never ends.
+     - Hang
+     - The rebuild unit counts as idle with no job in flight or offered and
+       no close request pending.
+     - ``rebuild_random`` (unit)
+   * - R10
+     - After a reset, a checkpoint restored with two dies declared in the
+       wrong order is applied to the wrong die, and a checkpoint taken
+       without quiesce may name relocations whose map updates were lost.
+     - Minor
+     - The rebuild guide's resume procedure declares the checkpointed die
+       first and requires a map clean and table save after the checkpoint.
+     - Procedure in the rebuild unit guide
