@@ -193,7 +193,9 @@ failed pages still waits for its ``fail_clear``. The close writes the
 record (read, then write with ``summary_row`` and ``data_pages``) and then
 claims ``SB_OPEN`` to ``SB_CLOSED``. ``open_valid_o`` and ``open_sb_o`` show
 the superblock a stream places into, from the open until it moves to a
-closing entry.
+closing entry. ``open_failed_o`` is high for a stream whose placing
+superblock has a member in ``die_failed_mask_i``, and the rebuild unit
+passes an open superblock only while that bit is low.
 
 A superblock whose member mask has no group of two members has no data
 position. It is closed at once with ``data_pages = 0`` and no summary row.

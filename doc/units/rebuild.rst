@@ -23,8 +23,7 @@ Port                         Dir    Type                         Connects to
 ``close_req_die_o``          out    ``logic [DieW-1:0]``         allocator ``close_req_die_i``
 ``open_valid_i``             in     ``logic [1:0]``              allocator ``open_valid_o``
 ``open_sb_i``                in     ``logic [1:0][BlockW-1:0]``  allocator ``open_sb_o``
-``stream_idle_i``            in     ``logic [1:0]``              allocator ``gc_idle_o``,
-                                                                 ``host_idle_o`` (GC high)
+``open_failed_i``            in     ``logic [1:0]``              allocator ``open_failed_o``
 ``scan_valid_i``             in     ``logic``                    metadata ``scan_valid_o``
 ``scan_i``                   in     ``sb_scan_beat_t``           metadata ``scan_o``
 ``job_valid_o``              out    ``logic``                    GC ``job_valid_i``
@@ -93,32 +92,25 @@ Operation
    the done event pulses, the done count rises, the checkpoint returns to 0
    and the next queued die starts.
 
-Open superblocks opened after a failure
----------------------------------------
+Open superblocks without a failed die
+-------------------------------------
 
-A superblock opened after the die failed cannot hold the die, because the
-allocator takes the member mask from the record read with the failed dies
-left out. The walk passes such a superblock without a job when it is the
-placing superblock of a stream (``open_valid_i``, ``open_sb_i``) in the
-cycle before its word is taken. Without this, the GC stream's superblock
-that takes the last rebuild units could hold the walk until other traffic
-fills it.
+The allocator flags, per stream, whether the member mask of the superblock
+it is placing into holds any die of the failed-die mask
+(``open_failed_i``, bit 0 host, bit 1 GC). The walk passes without a job an
+open superblock that was the placing superblock of a stream with its flag
+low (``open_valid_i``, ``open_sb_i``) in the cycle before its word is
+taken. Such a superblock cannot hold the die, whenever it was opened,
+because a member mask never gains a die while the superblock is open.
+Without this, the GC stream's superblock that takes the last rebuild units,
+or a host superblock opened after the die was excluded but before it
+failed, could hold the walk until other traffic fills it.
 
-The unit cannot see when a stream read its record, so it proves the order
-from the stream's state instead. Each time a bit of the failed-die mask
-rises, for any die, every stream is disarmed. A stream is armed again once
-it has been seen, after that rise, either idle with no superblock placing
-(``stream_idle_i`` high and ``open_valid_i`` low) or leaving a superblock
-that it was placing. Its next open then reads the record after the failure.
-Only the placing superblock of an armed stream is passed.
-
-A stream that is opening a superblock when the die fails is never armed by
-that superblock, because its record may have been read just before the
-failure, and the close request misses a stream that is still opening. The
-walk waits at that superblock, and at every closing superblock, as before.
-A closing superblock closes on its own once its programs complete. Counting
-from the latest failure of any die, not from the die being rebuilt, keeps
-the rule safe for dies that waited in the queue.
+The flag is taken from the failed-die mask as it is now, so every die that
+has failed counts, not only the one being rebuilt. A stream that is still
+opening a superblock is not placing, so the walk waits at that superblock
+until its member mask is known. The walk also waits at every closing
+superblock, which closes on its own once its programs complete.
 
 Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
 is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
@@ -152,11 +144,10 @@ reset is still safe, because it only ever names work that committed.
 Limitations
 -----------
 
-A stream that was opening a superblock when the die failed, and whose
-record was in fact read after the failure, is still waited for while it
-places into that superblock. If the walk reaches it after the last rebuild
-job, the rebuild waits until traffic fills it. Every later superblock of
-that stream is passed.
+An open superblock whose members hold another failed die, for example one
+queued behind the die being rebuilt, is waited for even when it does not
+hold this die. Its close request is sent only when the queued die starts,
+so until then the wait ends only when traffic fills the superblock.
 
 Verification
 ------------
@@ -165,8 +156,8 @@ The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
 gaps from a table model whose superblocks move through their states ahead
 of the walk, closes the open superblock the walk waits at after a random
 time, models the two allocator streams (opening, placing, idle, early close
-at the close request and filling up, with some superblocks opened after the
-latest failure kept open for good), accepts close requests and jobs under
+at the close request and filling up, with some superblocks whose members hold no failed die kept open for
+good), accepts close requests and jobs under
 backpressure, ends jobs in order
 after random delays, toggles quiesce and raises failed-die bits. It checks
 against its own walk that every closed superblock from the start on gets
@@ -178,7 +169,8 @@ in and after reset. The reset tests reset the unit in mid-rebuild, check
 that every closed superblock below the checkpoint read then had its job
 finished, and resume from that checkpoint written before enable. A run
 that keeps a superblock open for good would end at the watchdog if the
-walk waited at it. The proof-build random runs must wait at least once at
+walk waited at it. The excluded runs must pass at least one such
+superblock opened before the failure. The proof-build random runs must wait at least once at
 a superblock that held the die at the close request, and the default and
 wide runs must pass at least one open superblock that cannot hold the die.
 
@@ -190,6 +182,8 @@ Test                      Build   Case
 ``rebuild_reset``         proof   Reset in mid-rebuild and resume,
                                   30 rounds, random start state
 ``rebuild_backpressure``  proof   80 % backpressure, long jobs
+``rebuild_excluded``      proof   Die left out of new superblocks before
+                                  it fails, 30 rounds
 ``rebuild_default``       default Three dies over 4,096 superblocks
 ``rebuild_reset_default`` default Reset and resume over 4,096 superblocks
 ``rebuild_wide``          wide    Three dies over 256 dies

@@ -108,8 +108,9 @@ module mdn_alloc
     input  logic          [BlockW-1:0] free_cand_i,
     input  logic          [  BlockW:0] free_count_i,
 
-    // Dies left out of newly opened superblocks
+    // Dies left out of newly opened superblocks, and failed dies
     input logic [NumDies-1:0] die_excl_mask_i,
+    input logic [NumDies-1:0] die_failed_mask_i,
 
     // Host credits granted by GC victims
     input  logic                   credit_valid_i,
@@ -121,9 +122,10 @@ module mdn_alloc
     output logic            close_req_ready_o,
     input  logic [DieW-1:0] close_req_die_i,
 
-    // Open superblocks per stream
+    // Open superblocks per stream, and whether their members hold a failed die
     output logic [1:0]             open_valid_o,
     output logic [1:0][BlockW-1:0] open_sb_o,
+    output logic [1:0]             open_failed_o,
 
     // Events, status and error log
     output logic       evt_stripe_close_o,
@@ -165,6 +167,7 @@ module mdn_alloc
   logic [NumStreams-1:0] open_done;
   logic [BlockW-1:0] rec_open_sb;
   logic [NumDies-1:0] rec_open_member;
+  logic [1:0][NumDies-1:0] open_member;
   logic [GroupPosW-1:0] rec_open_rotation;
   logic [NumStreams-1:0] close_req;
   alloc_close_t [NumStreams-1:0] close_info;
@@ -367,6 +370,7 @@ module mdn_alloc
       .clear_sb_i        (clear_sb),
       .open_valid_o      (open_valid_o[STREAM_HOST]),
       .open_sb_o         (open_sb_o[STREAM_HOST]),
+      .open_member_o     (open_member[STREAM_HOST]),
       .idle_o            (stream_idle[STREAM_HOST]),
       .unit_waiting_o    (unit_waiting[STREAM_HOST]),
       .evt_pad_page_o    (pad_page_evt[STREAM_HOST])
@@ -426,6 +430,7 @@ module mdn_alloc
       .clear_sb_i        (clear_sb),
       .open_valid_o      (open_valid_o[STREAM_GC]),
       .open_sb_o         (open_sb_o[STREAM_GC]),
+      .open_member_o     (open_member[STREAM_GC]),
       .idle_o            (stream_idle[STREAM_GC]),
       .unit_waiting_o    (unit_waiting[STREAM_GC]),
       .evt_pad_page_o    (pad_page_evt[STREAM_GC])
@@ -726,6 +731,10 @@ module mdn_alloc
                        cpl_idle && xor_drained[STREAM_HOST];
   assign gc_idle_o = stream_idle[STREAM_GC] && !issue_busy && (map_pending == '0) &&
                      xor_drained[STREAM_GC];
+
+  // Flag placing superblocks whose members hold a failed die
+  assign open_failed_o[STREAM_HOST] = (open_member[STREAM_HOST] & die_failed_mask_i) != '0;
+  assign open_failed_o[STREAM_GC] = (open_member[STREAM_GC] & die_failed_mask_i) != '0;
 
   // Carry the second of two same-cycle pad events to the next cycle, because the event port
   // counts one per cycle. A stream places at most every second cycle, so one extra is enough.

@@ -73,8 +73,9 @@ module mdn_alloc_stream
     input logic       [BlockW-1:0] clear_sb_i,
 
     // Status
-    output logic              open_valid_o,
-    output logic [BlockW-1:0] open_sb_o,
+    output logic               open_valid_o,
+    output logic [ BlockW-1:0] open_sb_o,
+    output logic [NumDies-1:0] open_member_o,
     output logic              idle_o,
     output logic              unit_waiting_o,
     output logic              evt_pad_page_o
@@ -712,6 +713,7 @@ module mdn_alloc_stream
   assign page_o = out_q;
   assign open_valid_o = cur_active;
   assign open_sb_o = sb_q;
+  assign open_member_o = walk_member;
   assign unit_waiting_o = (count_q != '0);
   assign idle_o = (count_q == '0) && !rw_any && !out_valid_q && cur_out_q == '0 &&
                   cur_rw_q == '0 && cls_out_q == '0 && cls_rw_q == '0 && !flush_q &&

@@ -17,10 +17,10 @@ module mdn_rebuild
     input  logic            close_req_ready_i,
     output logic [DieW-1:0] close_req_die_o,
 
-    // Placing superblocks and idle streams of the allocator
+    // Placing superblocks of the allocator and whether they hold a failed die
     input logic [1:0]             open_valid_i,
     input logic [1:0][BlockW-1:0] open_sb_i,
-    input logic [1:0]             stream_idle_i,
+    input logic [1:0]             open_failed_i,
 
     // Table scan
     input logic          scan_valid_i,
@@ -102,11 +102,8 @@ module mdn_rebuild
   logic [DieW-1:0] queue_die;
   logic [RebuildQueueW-1:0] queue_count;
   logic queue_second;
-  logic fail_rise;
 
-  // Streams whose placing superblock was opened after the last failure
-  logic [NumStreams-1:0] placed_q;
-  logic [NumStreams-1:0] armed_q;
+  // Placing superblocks without a failed die
   logic [NumStreams-1:0] fresh_valid_q;
   logic [BlockW-1:0] fresh_sb_q[NumStreams];
   logic [PosW-1:0] fresh_offset[NumStreams];
@@ -158,8 +155,7 @@ module mdn_rebuild
       .die_ready_i      (queue_ready),
       .die_o            (queue_die),
       .count_o          (queue_count),
-      .evt_second_o     (queue_second),
-      .fail_rise_o      (fail_rise)
+      .evt_second_o     (queue_second)
   );
 
   // Start the next die once the block is enabled and not quiescing
@@ -197,32 +193,20 @@ module mdn_rebuild
   end
 
   // ---------------------------------------------------------------------------
-  // Superblocks opened after the last failure
+  // Placing superblocks without a failed die
   // ---------------------------------------------------------------------------
 
-  // A stream is armed once it has been seen idle with nothing placing, or has left a superblock
-  // that it was placing, after the last failure of any die. Its next open then reads the record
-  // after the failure, so the member mask leaves the die out. A stream that is opening a
-  // superblock shows neither, because its record may have been read before the failure.
+  // Take the allocator's flag with the superblock in the same cycle. A member mask without any
+  // failed die cannot hold the die being rebuilt, whatever state the superblock has moved to since.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      placed_q <= '0;
-      armed_q <= '0;
       fresh_valid_q <= '0;
       for (int stream = 0; stream < NumStreams; stream++) begin
         fresh_sb_q[stream] <= '0;
       end
     end else begin
       for (int stream = 0; stream < NumStreams; stream++) begin
-        if (fail_rise) begin
-          placed_q[stream] <= open_valid_i[stream];
-          armed_q[stream]  <= !open_valid_i[stream] && stream_idle_i[stream];
-        end else if (open_valid_i[stream]) begin
-          placed_q[stream] <= 1'b1;
-        end else if (placed_q[stream] || stream_idle_i[stream]) begin
-          armed_q[stream] <= 1'b1;
-        end
-        fresh_valid_q[stream] <= !fail_rise && armed_q[stream] && open_valid_i[stream];
+        fresh_valid_q[stream] <= open_valid_i[stream] && !open_failed_i[stream];
         fresh_sb_q[stream] <= open_sb_i[stream];
       end
     end

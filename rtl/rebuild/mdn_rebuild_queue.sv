@@ -15,8 +15,7 @@ module mdn_rebuild_queue
     input  logic                     die_ready_i,
     output logic [         DieW-1:0] die_o,
     output logic [RebuildQueueW-1:0] count_o,
-    output logic                     evt_second_o,
-    output logic                     fail_rise_o
+    output logic                     evt_second_o
 );
 
   localparam int unsigned RiseGroupW = 32;
@@ -114,7 +113,6 @@ module mdn_rebuild_queue
   );
 
   assign evt_second_o = evt_second_q;
-  assign fail_rise_o  = (rise != '0);
 
   `MDN_ASSERT_INIT(mdn_rebuild_queue_die_width, PendW <= (1 << DieW))
   `MDN_ASSERT(mdn_rebuild_queue_push_pending, push |-> (pend_q & take_mask) != '0)

@@ -284,6 +284,7 @@ module mdn_ftl
   logic                                     evt_pad_page;
   logic          [        1:0]              open_valid;
   logic          [        1:0][ BlockW-1:0] open_sb;
+  logic          [        1:0]              open_failed;
 
   // GC unit
   logic                                     gc_unit_valid;
@@ -652,6 +653,7 @@ module mdn_ftl
       .free_cand_i       (free_cand),
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
+      .die_failed_mask_i (die_failed_mask),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
@@ -660,6 +662,7 @@ module mdn_ftl
       .close_req_die_i   (close_req_die),
       .open_valid_o      (open_valid),
       .open_sb_o         (open_sb),
+      .open_failed_o     (open_failed),
       .evt_stripe_close_o(evt_stripe_close),
       .evt_pad_page_o    (evt_pad_page),
       .host_idle_o       (host_idle),
@@ -970,7 +973,7 @@ module mdn_ftl
       .close_req_die_o  (close_req_die),
       .open_valid_i     (open_valid),
       .open_sb_i        (open_sb),
-      .stream_idle_i    ({gc_idle, host_idle}),
+      .open_failed_i    (open_failed),
       .scan_valid_i     (scan_valid),
       .scan_i           (scan),
       .job_valid_o      (job_valid),

@@ -143,6 +143,7 @@ module tb;
   logic          [       DieW-1:0]             close_req_die;
   logic          [            1:0]             open_valid;
   logic          [            1:0][BlockW-1:0] open_sb;
+  logic [1:0] open_failed;
   logic                                        evt_stripe_close;
   logic                                        evt_pad_page;
   logic                                        host_idle;
@@ -242,6 +243,7 @@ module tb;
       .free_cand_i       (free_cand),
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
+      .die_failed_mask_i (die_excl_mask),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
@@ -250,6 +252,7 @@ module tb;
       .close_req_die_i   (close_req_die),
       .open_valid_o      (open_valid),
       .open_sb_o         (open_sb),
+      .open_failed_o     (open_failed),
       .evt_stripe_close_o(evt_stripe_close),
       .evt_pad_page_o    (evt_pad_page),
       .host_idle_o       (host_idle),

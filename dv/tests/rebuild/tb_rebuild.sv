@@ -18,6 +18,7 @@ module tb;
   int job_delay;
   int rounds;
   bit mode_reset;
+  bit mode_excluded;
   bit test_done;
 
   initial begin
@@ -64,7 +65,7 @@ module tb;
   logic evt_second;
   logic [1:0] open_valid;
   logic [1:0][BlockW-1:0] open_sb;
-  logic [1:0] stream_idle;
+  logic [1:0] open_failed;
 
   mdn_rebuild dut (
       .clk_i            (clk),
@@ -76,7 +77,7 @@ module tb;
       .close_req_die_o  (close_die),
       .open_valid_i     (open_valid),
       .open_sb_i        (open_sb),
-      .stream_idle_i    (stream_idle),
+      .open_failed_i    (open_failed),
       .scan_valid_i     (scan_valid),
       .scan_i           (scan),
       .job_valid_o      (job_valid),
@@ -207,10 +208,11 @@ module tb;
   bit owned[int];
   logic [NumDies-1:0] sb_excl[int];
   longint unsigned last_fail;
+  logic [NumDies-1:0] excl_ahead;
 
-  // A superblock claimed two cycles after the last failure read its record after it
-  function automatic bit claimed_late(input int stream);
-    return str_claim[stream] >= last_fail + 2;
+  // A placing superblock whose members hold no failed die
+  function automatic bit holds_none(input int stream);
+    return (~sb_excl[str_sb[stream]] & failed_mask) == '0;
   endfunction
 
   function automatic void leave(input int stream);
@@ -222,7 +224,7 @@ module tb;
     if (!rst_n) begin
       open_valid  <= '0;
       open_sb     <= '0;
-      stream_idle <= '0;
+      open_failed <= '0;
     end else begin
       for (int stream = 0; stream < 2; stream++) begin
         unique case (str_state[stream])
@@ -247,19 +249,23 @@ module tb;
           end
           ST_OPENING: begin
             // Take the member mask when the record arrives
-            if (cycle == str_sample_due[stream]) sb_excl[str_sb[stream]] = failed_mask;
+            if (cycle == str_sample_due[stream]) begin
+              sb_excl[str_sb[stream]] = failed_mask | excl_ahead;
+            end
             if (cycle >= str_place_due[stream]) str_state[stream] = ST_PLACING;
           end
           default: begin
-            // Fill up now and then, but keep some superblocks opened after the last failure for good
-            if (!(claimed_late(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
+            // Fill up now and then, but keep some superblocks without a failed die open for good
+            if (!(holds_none(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
               leave(stream);
             end
           end
         endcase
         open_valid[stream] <= (str_state[stream] == ST_PLACING);
         open_sb[stream] <= BlockW'(str_sb[stream]);
-        stream_idle[stream] <= (str_state[stream] == ST_IDLE) && chance(70);
+        // The member mask leaves out the dies that had failed when the record was read
+        open_failed[stream] <= (str_state[stream] != ST_PLACING) ||
+            ((~sb_excl[str_sb[stream]] & failed_mask) != '0);
       end
     end
   end
@@ -543,6 +549,18 @@ module tb;
     end
   endtask
 
+  // Exclude the die from new superblocks well before it fails
+  task automatic excluded_run();
+    int die;
+    die = $urandom % NumDies;
+    @(negedge clk);
+    excl_ahead[die] = 1'b1;
+    $display("[%0d] die %0d left out of new superblocks", cycle, die);
+    repeat (300 + $urandom % 600) @(posedge clk);
+    raise_die(die);
+    wait_done(1);
+  endtask
+
   task automatic reset_run();
     int die;
     int saved;
@@ -594,6 +612,7 @@ module tb;
     @(negedge clk);
     rst_n = 1'b0;
     failed_mask = '0;
+    excl_ahead = '0;
     cfg.enable = 1'b1;
     cfg.quiesce = 1'b0;
     repeat (2) @(posedge clk);
@@ -638,16 +657,18 @@ module tb;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
     if (!$value$plusargs("job_delay=%d", job_delay)) job_delay = 200;
     mode_reset = $test$plusargs("reset");
+    mode_excluded = $test$plusargs("excluded");
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = (NumBlocks > 64) ? 1 : 30;
     for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
     cfg = '0;
     cfg.enable = 1'b1;
     failed_mask = '0;
+    excl_ahead = '0;
     ckpt_wr_valid = 1'b0;
     ckpt_wr = '0;
     $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s", NumBlocks, SbWords,
-             NumDies, mode_reset ? "reset" : "random");
+             NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" : "random"));
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -656,6 +677,7 @@ module tb;
       if (round > 0) new_round();
       $display("[%0d] round %0d", cycle, round);
       if (mode_reset) reset_run();
+      else if (mode_excluded) excluded_run();
       else random_run();
       repeat (20) @(posedge clk);
       if (!idle || status.busy) fail("unit not idle at the end");
@@ -666,10 +688,10 @@ module tb;
     $display("%0d open superblocks passed that cannot hold the die, %0d held at the close waited for",
              passed_fresh, waited_held);
     // Small tables exercise the waits, large ones the passes
-    if (!mode_reset && rounds >= 10 && waited_held == 0) begin
+    if (!mode_reset && !mode_excluded && rounds >= 10 && waited_held == 0) begin
       fail("no wait at a superblock that held the die at the close");
     end
-    if (!mode_reset && NumBlocks > 64 && passed_fresh == 0) begin
+    if (!mode_reset && (NumBlocks > 64 || mode_excluded) && passed_fresh == 0) begin
       fail("no open superblock that cannot hold the die was passed");
     end
     test_done = 1'b1;
