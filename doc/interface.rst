@@ -491,7 +491,12 @@ raised by one, and it is opened later without that die.
 While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
 already picked are finished. ``STATUS.IDLE`` waits for the GC,
 reconstruction and rebuild units as well as the host path, and for every GC
-handle named in a loc 2 completion to be released.
+handle named in a loc 2 completion to be released. A die being rebuilt does not
+hold ``STATUS.IDLE`` low. The rebuild unit counts as idle once it has no
+relocation job in flight or offered and no early-close request pending, and
+it issues no job while ``CTRL.QUIESCE`` is set, so ``STATUS.IDLE`` rises in
+mid-rebuild and ``REBUILD_STATUS.BUSY`` stays high. The rebuild resumes when
+``CTRL.QUIESCE`` is cleared.
 
 While the free count is at or below ``GC_THRESHOLD``, each host write unit
 spends one credit, and a write waits at the port while no credit is left.

@@ -43,7 +43,10 @@ Port                         Dir    Type                         Connects to
 ============================ ====== ============================ ===================================
 
 ``job_valid_o`` and ``close_req_valid_o`` come from registers and hold their
-payload until accepted. ``job_done_ready_o`` is low in reset and in the first
+payload until accepted. ``idle_o`` is high while no job is in flight or
+offered on ``job_o`` and no close request is pending. A die can still be
+under way (``status_o.busy``) while ``idle_o`` is high, so a quiesce in
+mid-rebuild reaches ``STATUS.IDLE`` once the jobs in flight have finished. ``job_done_ready_o`` is low in reset and in the first
 cycle after it, and high at every other time. The unit logs no errors of its
 own: the sectors that a rebuild loses are logged by the GC unit.
 
@@ -66,7 +69,7 @@ Operation
    32, so dies that fail within a few cycles of each other can enter in
    either order. The queue holds four dies and serves them in order. A fifth
    die stays pending until there is room.
-#. A die starts when the unit is idle, ``cfg.enable`` is high and
+#. A die starts when no die is under way, ``cfg.enable`` is high and
    ``cfg.quiesce`` is low. The unit then sends one close request with the
    die, so the allocator closes early each stream superblock that holds the
    die, and starts its walk when the request has been accepted.
@@ -159,18 +162,21 @@ time, models the two allocator streams (opening, placing, idle, early close
 at the close request and filling up, with some superblocks whose members hold no failed die kept open for
 good), accepts close requests and jobs under
 backpressure, ends jobs in order
-after random delays, toggles quiesce and raises failed-die bits. It checks
+after random delays, toggles quiesce until ``idle_o`` rises and raises
+failed-die bits. It checks
 against its own walk that every closed superblock from the start on gets
 exactly one job per die, in order, with the die filter, that no closed
 superblock and no open superblock that may hold the die is passed, that the checkpoint never passes an unfinished
 job and only rises, that the dies are served in the order they failed with
-one close request each, the done and second-failure events, and the outputs
-in and after reset. The reset tests reset the unit in mid-rebuild, check
+one close request each, the done and second-failure events, ``idle_o`` in
+every cycle against its own count of jobs and close requests, and the
+outputs in and after reset. The reset tests reset the unit in mid-rebuild, check
 that every closed superblock below the checkpoint read then had its job
 finished, and resume from that checkpoint written before enable. A run
 that keeps a superblock open for good would end at the watchdog if the
 walk waited at it. The excluded runs must pass at least one such
-superblock opened before the failure. The proof-build random runs must wait at least once at
+superblock opened before the failure. The proof-build random runs must reach ``idle_o`` under quiesce with a die
+under way at least once, and must wait at least once at
 a superblock that held the die at the close request, and the default and
 wide runs must pass at least one open superblock that cannot hold the die.
 

@@ -327,6 +327,7 @@ module tb;
   int second_seen;
   int lost_jobs;
   int passed_fresh;
+  int idle_mid_rebuild;
   int waited_held;
   bit held_at_close[int];
   logic job_valid_q;
@@ -431,6 +432,12 @@ module tb;
         held_at_close.delete(int'(progress));
       end
 
+      // Check idle against the jobs in flight or offered and the close request
+      if (idle != (in_flight.size() == 0 && !job_valid && !close_valid)) begin
+        fail($sformatf("idle %0d with %0d jobs in flight, job offered %0d, close pending %0d",
+                       idle, in_flight.size(), job_valid, close_valid));
+      end
+
       // Job ends retire the oldest job
       if (done_valid && done_ready) begin
         if (in_flight.size() == 0) fail("job end taken with no job in flight");
@@ -520,6 +527,16 @@ module tb;
         @(negedge clk);
         cfg.quiesce = 1'b1;
         repeat (20 + $urandom % 200) @(posedge clk);
+
+        // Wait for idle, which must rise with the die still under way
+        for (int wait_cycles = 0; !idle; wait_cycles++) begin
+          if (wait_cycles > 4 * job_delay + 2000) begin
+            fail("idle did not rise under quiesce");
+            break;
+          end
+          @(posedge clk);
+        end
+        if (idle && status.busy) idle_mid_rebuild++;
         @(negedge clk);
         cfg.quiesce = 1'b0;
       end
@@ -647,6 +664,7 @@ module tb;
     second_seen = 0;
     lost_jobs = 0;
     passed_fresh = 0;
+    idle_mid_rebuild = 0;
     waited_held = 0;
     last_fail = 0;
     str_state[0] = ST_IDLE;
@@ -687,6 +705,10 @@ module tb;
              jobs_total, changes, closes_at_walk, second_seen);
     $display("%0d open superblocks passed that cannot hold the die, %0d held at the close waited for",
              passed_fresh, waited_held);
+    $display("%0d quiesces reached idle in mid-rebuild", idle_mid_rebuild);
+    if (!mode_reset && rounds >= 10 && idle_mid_rebuild == 0) begin
+      fail("no quiesce reached idle in mid-rebuild");
+    end
     // Small tables exercise the waits, large ones the passes
     if (!mode_reset && !mode_excluded && rounds >= 10 && waited_held == 0) begin
       fail("no wait at a superblock that held the die at the close");
