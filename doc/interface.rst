@@ -476,6 +476,12 @@ superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
 
+The relocation engine also runs the rebuild's jobs, one job at a time with
+the victims. While the free count is at or below ``GC_START`` a victim pick
+goes ahead of a waiting rebuild job, and at a free count of 2 or less no
+rebuild job starts, so the rebuild slows down until victims have freed
+space.
+
 Every still-valid sector of a victim is read and written again through the
 GC stream, which fills its own superblock (the host stream never takes one
 of the last two free superblocks). Its new L2P entry is written only if the

@@ -97,6 +97,26 @@ The pick is claimed from closed to relocating on the second claim port of
 the metadata unit. A refused claim is dropped and the next pass decides
 again. A granted victim becomes a job for the relocation engine.
 
+Victims and rebuild jobs
+------------------------
+
+The engine takes one job at a time, and a granted victim goes ahead of a
+rebuild job that waits at the same time. While ``free_count <=
+cfg.gc_start`` (and the unit is enabled and not quiescing), a victim pick
+also goes ahead of rebuild jobs that have not yet entered the engine. A
+rebuild job is held from the cycle the free count falls to the start level
+until a pass end at which the policy could pick, that is with the engine
+free, no claim outstanding and room in the erase stage. If that pass picks a
+victim, rebuild jobs stay held until its claim is answered. If it finds
+none, a waiting rebuild job can enter in the cycle after that pass end.
+Below the start level the engine therefore alternates between a victim and
+at most one rebuild job per pass.
+
+A rebuild job is held whatever the other settings while the free count is
+2 or less, because the GC stream keeps the last two free superblocks for
+its own opens and a victim must be able to finish in them. Both free-count
+compares are registered, so they act one cycle late.
+
 Credits
 -------
 
@@ -359,4 +379,8 @@ With ``+rebuild`` (``gc_rebuild``, ``gc_rebuild_wide``) the testbench
 then sends rebuild jobs for closed superblocks, alternating a die outside
 the member mask, which must end within 400 cycles with no summary read,
 buffer burst or lookup, and a member die, whose valid sectors must all be
-handed over and no sector of another die.
+handed over and no sector of another die. With ``+rebuild_hold`` (``gc_rebuild_hold``) the
+free count is held at 2 for 2,000 cycles while a rebuild job is offered,
+and the job must not be taken before the count rises. In every test a
+rebuild job taken at a free count of 2 or less, or below the start level
+while a victim claim is outstanding, fails.

@@ -115,6 +115,7 @@ module mdn_gc
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
+  localparam logic [BlockW:0] FreeKeep = 2;
 
   // Scan
   logic view_valid;
@@ -133,6 +134,10 @@ module mdn_gc
   gc_pass_t p2_pass_q;
   logic p2_spread_over_q;
   logic p2_below_start_q;
+  logic below_start_q;
+  logic free_low_q;
+  logic victim_due_q;
+  logic rebuild_hold;
   logic p2_ratio_met_q;
   logic [7:0] normals_q;
   logic can_pick;
@@ -393,10 +398,29 @@ module mdn_gc
 
   assign evt_victim_o = evt_victim_q;
 
+  // Owe a victim pick while at or below the start level
+  // A pass end that could pick clears the debt for one cycle, so a rebuild job can enter only
+  // where no victim was found. The free count of two or less is kept for the GC stream's own
+  // superblocks, so rebuild jobs wait there until victims have freed more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_start_q <= 1'b0;
+      free_low_q <= 1'b0;
+      victim_due_q <= 1'b0;
+    end else begin
+      below_start_q <= cfg_i.enable && !cfg_i.quiesce && (free_count_i <= cfg_i.gc_start);
+      free_low_q <= (free_count_i <= FreeKeep);
+      victim_due_q <= below_start_q && !(p2_valid_q && can_pick);
+    end
+  end
+
+  assign rebuild_hold = free_low_q ||
+      (below_start_q && (victim_due_q || claim_valid_q || claim_wait_q));
+
   // Victims go ahead of rebuild jobs
-  assign fetch_job_valid = vjob_valid_q || job_in_valid;
+  assign fetch_job_valid = vjob_valid_q || (job_in_valid && !rebuild_hold);
   assign fetch_job = vjob_valid_q ? vjob_q : '{job: job_i, valid_count: '0};
-  assign job_ready_o = fetch_job_ready && !vjob_valid_q && active_q;
+  assign job_ready_o = fetch_job_ready && !vjob_valid_q && !rebuild_hold && active_q;
 
   // ---------------------------------------------------------------------------
   // Fetch, relocation, pool and erase

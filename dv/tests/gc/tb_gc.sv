@@ -409,6 +409,10 @@ module tb;
   sb_entry_t snap[NumBlocks];
   int normals;
   longint unsigned knob_cycle;
+  int free_force;
+  int holds_seen;
+  bit hold_phase;
+  longint unsigned job_take_cycle;
   int claim_delay;
   bit claim_seen;
   int credit_expect[$];
@@ -480,7 +484,7 @@ module tb;
       // Change the free count and credit wait only now and then
       if (cycle >= knob_cycle) begin
         knob_cycle = cycle + 300 + ($urandom % 300);
-        free_count  <= (BlockW + 1)'(count_free());
+        free_count  <= (BlockW + 1)'((free_force >= 0) ? free_force : count_free());
         credit_wait <= chance(30);
       end
 
@@ -1299,6 +1303,33 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild job admission
+  // ---------------------------------------------------------------------------
+
+  logic [BlockW:0] free_prev;
+  logic below_prev;
+  bit claim_out;
+
+  // Rebuild jobs wait at two free superblocks or less, and behind a victim claim below the start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_prev  <= '0;
+      below_prev <= 1'b0;
+      claim_out = 1'b0;
+    end else begin
+      if (job_valid && job_ready) begin
+        job_take_cycle = cycle;
+        if (free_prev <= 2) fail($sformatf("rebuild job taken at a free count of %0d", free_prev));
+        if (below_prev && (claim_valid || claim_out)) fail("rebuild job taken ahead of a victim claim");
+      end
+      if (claim_valid && claim_ready) claim_out = 1'b1;
+      if (claim_rsp_valid && claim_rsp_ready) claim_out = 1'b0;
+      free_prev  <= free_count;
+      below_prev <= cfg.enable && !cfg.quiesce && (free_count <= cfg.gc_start);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1438,7 +1469,29 @@ module tb;
       end
       if (die >= 0) rebuild_job(sb, die);
       do die = $urandom % NumDies; while (!rec_member[sb][die]);
-      rebuild_job(sb, die);
+
+      // Hold the free count at two for a while; the job must wait for it to rise
+      if (hold_phase) begin
+        longint unsigned release_cycle;
+        free_force = 2;
+        knob_cycle = cycle;
+        repeat (4) @(posedge clk);
+        release_cycle = cycle + 2000;
+        fork
+          begin
+            while (cycle < release_cycle) @(posedge clk);
+            free_force = 3 + $urandom % 4;
+            knob_cycle = cycle;
+          end
+        join_none
+        rebuild_job(sb, die);
+        if (job_take_cycle <= release_cycle) fail("rebuild job taken while the free count was two");
+        free_force = -1;
+        knob_cycle = cycle;
+        holds_seen++;
+      end else begin
+        rebuild_job(sb, die);
+      end
     end
   endtask
 
@@ -1456,6 +1509,10 @@ module tb;
     passes_seen = 0;
     dut_passes = 0;
     knob_cycle = 0;
+    free_force = -1;
+    job_take_cycle = 0;
+    holds_seen = 0;
+    hold_phase = $test$plusargs("rebuild_hold");
     stamp_hold = 0;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
@@ -1515,6 +1572,7 @@ module tb;
     wait (idle || cycle > limit);
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
+    if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
     end
