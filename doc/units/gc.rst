@@ -112,6 +112,20 @@ none, a waiting rebuild job can enter in the cycle after that pass end.
 Below the start level the engine therefore alternates between a victim and
 at most one rebuild job per pass.
 
+A rebuild job is taken into a one-job buffer and its superblock is claimed
+from closed to relocating on the second claim port before the engine reads
+its record, so that no victim pick can relocate and erase the superblock
+under the job. When the job has committed, the superblock is claimed back
+from relocating to closed, and only then is the job reported on
+``job_done_o``. The claim port serves the claim back first, then a victim
+pick, then the claim of a new rebuild job, one claim at a time.
+
+A refused claim means that the superblock has already been picked as a
+victim. The job then goes through the engine without any summary, source or
+map read, like a job whose die is not a member, and ends in order with the
+jobs ahead of it. The victim's relocation reads the failed die's sectors
+through reconstruction, so the rebuild counts the superblock as handled.
+
 A rebuild job is held whatever the other settings while the free count is
 2 or less, because the GC stream keeps the last two free superblocks for
 its own opens and a victim must be able to finish in them. Both free-count
@@ -381,6 +395,10 @@ the member mask, which must end within 400 cycles with no summary read,
 buffer burst or lookup, and a member die, whose valid sectors must all be
 handed over and no sector of another die. With ``+rebuild_hold`` (``gc_rebuild_hold``) the
 free count is held at 2 for 2,000 cycles while a rebuild job is offered,
-and the job must not be taken before the count rises. In every test a
+and the job must not be taken before the count rises. Each rebuild job
+must have its superblock claimed to relocating before its record read and
+claimed back to closed before its end, and one job per round is sent for a
+superblock that is erasing, whose claim must be refused and whose job must
+end without a read (``gc_rebuild``). In every test a
 rebuild job taken at a free count of 2 or less, or below the start level
 while a victim claim is outstanding, fails.

@@ -80,8 +80,14 @@ Operation
    passed in the same way, so no divide is needed to find the start word.
    For each closed superblock the unit issues a job
    ``{JOB_REBUILD, sb, rows 0 to PagesPerBlock - 1, die filter = die}``.
-   The relocation engine reads the superblock record first and ends the job
-   at once when the member mask does not hold the die. Superblocks in the
+   The GC unit first claims the superblock from closed to relocating, so no
+   victim pick can erase it under the job, and claims it back to closed
+   before it reports the job's end. It then reads the superblock record and
+   ends the job at once when the member mask does not hold the die. A
+   refused claim also ends the job at once: the superblock was picked as a
+   victim after the walk read it as closed, and the victim's relocation
+   reads the die's sectors through reconstruction, so the walk counts it as
+   handled and does not come back to it. Superblocks in the
    free, relocating, erasing and retired states are skipped: free and
    erasing ones hold no data, and a relocating one is already being emptied
    by GC, whose reads of the die are reconstructed in the same way. A

@@ -116,6 +116,9 @@ module mdn_gc
   localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
   localparam logic [BlockW:0] FreeKeep = 2;
+  localparam int unsigned RebuildSlots = 4;
+  localparam int unsigned RebuildSlotW = $clog2(RebuildSlots + 1);
+  localparam int unsigned RebuildIdxW = $clog2(RebuildSlots);
 
   // Scan
   logic view_valid;
@@ -154,6 +157,25 @@ module mdn_gc
   logic [VictimCountW-1:0] erase_free_slots;
   logic granted;
   logic evt_victim_q;
+  gc_claim_kind_e claim_kind_q;
+
+  // Rebuild job and its claim
+  logic rjob_valid_q;
+  reloc_job_t rjob_q;
+  logic rjob_claimed_q;
+  logic rjob_refused_q;
+  logic rjob_enter;
+  logic take_load;
+  logic return_load;
+  logic return_sent_q;
+  logic return_done_q;
+  logic [RebuildSlots-1:0] held_q;
+  logic [RebuildSlotW-1:0] held_count_q;
+  logic held_push;
+  logic held_pop;
+  logic engine_done_valid;
+  logic engine_done_ready;
+  reloc_done_t engine_done;
 
   // Fetch
   logic fetch_job_valid;
@@ -323,6 +345,7 @@ module mdn_gc
 
   // Pick at most one victim per pass
   assign can_pick = cfg_i.enable && !cfg_i.quiesce && p2_valid_q && !claim_valid_q && !claim_wait_q &&
+      !return_load &&
       !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots);
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
       p2_below_start_q &&
@@ -333,7 +356,13 @@ module mdn_gc
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
   assign claim_rsp_ready_o = active_q;
-  assign granted = claim_rsp_valid && claim_rsp_i.granted;
+  assign granted = claim_rsp_valid && claim_rsp_i.granted && (claim_kind_q == CLAIM_VICTIM);
+
+  // Return a finished rebuild job's superblock first, then pick, then take a rebuild job
+  assign return_load = !claim_valid_q && !claim_wait_q && engine_done_valid && held_q[0] &&
+      !return_sent_q;
+  assign take_load = !claim_valid_q && !claim_wait_q && !return_load && !(can_pick && (pick_wl ||
+      pick_normal)) && rjob_valid_q && !rjob_claimed_q && !rjob_refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,6 +371,7 @@ module mdn_gc
       claim_wl_q <= 1'b0;
       claim_count_q <= '0;
       claim_wait_q <= 1'b0;
+      claim_kind_q <= CLAIM_VICTIM;
       vjob_valid_q <= 1'b0;
       vjob_q <= '0;
       normals_q <= '0;
@@ -349,12 +379,22 @@ module mdn_gc
       evt_victim_q <= 1'b0;
     end else begin
       evt_victim_q <= 1'b0;
-      if (can_pick && p2_below_start_q && pick_wl) begin
+      if (return_load) begin
+        claim_valid_q <= 1'b1;
+        claim_q <= '{sb: engine_done.sb, from_state: SB_RELOCATING, to_state: SB_CLOSED};
+        claim_kind_q <= CLAIM_RETURN;
+      end else if (take_load) begin
+        claim_valid_q <= 1'b1;
+        claim_q <= '{sb: rjob_q.sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
+        claim_kind_q <= CLAIM_TAKE;
+      end else if (can_pick && p2_below_start_q && pick_wl) begin
+        claim_kind_q <= CLAIM_VICTIM;
         claim_valid_q <= 1'b1;
         claim_q <= '{sb: p2_pass_q.wl_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
         claim_wl_q <= 1'b1;
         claim_count_q <= p2_pass_q.wl_count;
       end else if (can_pick && pick_normal) begin
+        claim_kind_q <= CLAIM_VICTIM;
         claim_valid_q <= 1'b1;
         claim_q <= '{sb: p2_pass_q.normal_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
         claim_wl_q <= 1'b0;
@@ -368,7 +408,7 @@ module mdn_gc
       // A refused claim is dropped; the next pass decides again
       if (claim_rsp_valid) begin
         claim_wait_q <= 1'b0;
-        if (claim_rsp_i.granted) begin
+        if (claim_rsp_i.granted && (claim_kind_q == CLAIM_VICTIM)) begin
           vjob_valid_q <= 1'b1;
           vjob_q <= '{
               job: '{
@@ -379,7 +419,8 @@ module mdn_gc
                   die_filter_en: 1'b0,
                   die_filter: '0
               },
-              valid_count: claim_count_q
+              valid_count: claim_count_q,
+              refused: 1'b0
           };
           evt_victim_q <= 1'b1;
           if (claim_wl_q) begin
@@ -417,10 +458,76 @@ module mdn_gc
   assign rebuild_hold = free_low_q ||
       (below_start_q && (victim_due_q || claim_valid_q || claim_wait_q));
 
+  // Take a rebuild job and claim its superblock from closed to relocating
+  // The claim keeps the superblock from being picked and erased under the job. A refused claim
+  // means that a victim job owns the superblock, and the job still passes through the engine,
+  // reading no summary page, so that it ends in order with the rebuild jobs ahead of it.
+  assign job_ready_o = !rjob_valid_q && !rebuild_hold && active_q;
+  assign rjob_enter = rjob_valid_q && (rjob_claimed_q || rjob_refused_q) && !vjob_valid_q &&
+      !rebuild_hold && fetch_job_ready && (held_count_q < RebuildSlotW'(RebuildSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rjob_valid_q <= 1'b0;
+      rjob_q <= '0;
+      rjob_claimed_q <= 1'b0;
+      rjob_refused_q <= 1'b0;
+    end else begin
+      if (job_in_valid && job_ready_o) begin
+        rjob_valid_q <= 1'b1;
+        rjob_q <= job_i;
+        rjob_claimed_q <= 1'b0;
+        rjob_refused_q <= 1'b0;
+      end
+      if (claim_rsp_valid && (claim_kind_q == CLAIM_TAKE)) begin
+        rjob_claimed_q <= claim_rsp_i.granted;
+        rjob_refused_q <= !claim_rsp_i.granted;
+      end
+      if (rjob_enter) begin
+        rjob_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // Victims go ahead of rebuild jobs
-  assign fetch_job_valid = vjob_valid_q || (job_in_valid && !rebuild_hold);
-  assign fetch_job = vjob_valid_q ? vjob_q : '{job: job_i, valid_count: '0};
-  assign job_ready_o = fetch_job_ready && !vjob_valid_q && !rebuild_hold && active_q;
+  assign fetch_job_valid = vjob_valid_q || rjob_enter;
+  assign fetch_job = vjob_valid_q ? vjob_q : '{job: rjob_q, valid_count: '0, refused: rjob_refused_q};
+
+  // Note in job order which rebuild jobs hold their superblock
+  assign held_push = rjob_enter;
+  assign held_pop = engine_done_valid && engine_done_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      held_count_q <= '0;
+      return_sent_q <= 1'b0;
+      return_done_q <= 1'b0;
+    end else begin
+      if (held_pop) begin
+        held_q <= held_q >> 1;
+      end
+      if (held_push) begin
+        held_q[RebuildIdxW'(held_count_q - RebuildSlotW'(held_pop))] <= rjob_claimed_q;
+      end
+      held_count_q <= held_count_q + RebuildSlotW'(held_push) - RebuildSlotW'(held_pop);
+      if (return_load) begin
+        return_sent_q <= 1'b1;
+      end
+      if (claim_rsp_valid && (claim_kind_q == CLAIM_RETURN)) begin
+        return_done_q <= 1'b1;
+      end
+      if (held_pop) begin
+        return_sent_q <= 1'b0;
+        return_done_q <= 1'b0;
+      end
+    end
+  end
+
+  // Report a rebuild job once its superblock is closed again
+  assign job_done_valid_o = engine_done_valid && (!held_q[0] || return_done_q);
+  assign job_done_o = engine_done;
+  assign engine_done_ready = job_done_ready_i && (!held_q[0] || return_done_q);
 
   // ---------------------------------------------------------------------------
   // Fetch, relocation, pool and erase
@@ -517,9 +624,9 @@ module mdn_gc
       .victim_valid_o   (victim_valid),
       .victim_ready_i   (victim_ready),
       .victim_o         (victim),
-      .job_done_valid_o,
-      .job_done_ready_i,
-      .job_done_o,
+      .job_done_valid_o (engine_done_valid),
+      .job_done_ready_i (engine_done_ready),
+      .job_done_o       (engine_done),
       .err_valid_o      (reloc_err_valid),
       .err_o            (reloc_err),
       .evt_reloc_o,
@@ -701,11 +808,11 @@ module mdn_gc
 
   // Nothing left to hand to the GC stream, so it may close on quiesce
   assign feed_idle_o = fetch_idle && reloc_idle && !claim_valid_q && !claim_wait_q && !vjob_valid_q &&
-      !job_valid_i;
+      !job_valid_i && !rjob_valid_q;
 
   assign idle_o = fetch_idle && reloc_idle && erase_idle && pool_full && !claim_valid_q &&
       !claim_wait_q &&
-      !vjob_valid_q && !err_valid_o && (err_hold_q == '0);
+      !vjob_valid_q && !rjob_valid_q && (held_count_q == '0) && !err_valid_o && (err_hold_q == '0);
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_claim, claim_valid_o, claim_ready_i, claim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd, rd_valid_o, rd_ready_i, rd_o)
@@ -717,5 +824,9 @@ module mdn_gc
   `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
   `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
   `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
+  `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
+  `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)
+  `MDN_ASSERT(mdn_gc_return_granted,
+              claim_rsp_valid_i && (claim_kind_q == CLAIM_RETURN) |-> claim_rsp_i.granted)
 
 endmodule

@@ -302,7 +302,8 @@ module mdn_gc_fetch
         FJ_OPEN: begin
           sum_pages_q <= (data_pages_q + PageSeqW'(BeatsPerSummary - 1)) >> $clog2(BeatsPerSummary);
           // A job whose filtered die is not a member reads no summary page
-          filter_miss_q <= job_q.job.die_filter_en && !filter_member;
+          // A rebuild job whose claim was refused reads nothing either
+          filter_miss_q <= job_q.refused || (job_q.job.die_filter_en && !filter_member);
           if (job_room_i) begin
             state_q <= FJ_SETUP;
             slot_q <= job_slot_i;

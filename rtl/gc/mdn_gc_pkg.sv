@@ -61,7 +61,15 @@ package mdn_gc_pkg;
   typedef struct packed {
     reloc_job_t             job;
     logic [ValidCountW-1:0] valid_count;
+    logic                   refused;
   } gc_job_t;
+
+  // Owner of the claim port
+  typedef enum logic [1:0] {
+    CLAIM_VICTIM,
+    CLAIM_TAKE,
+    CLAIM_RETURN
+  } gc_claim_kind_e;
 
   // Job opened by the fetch stage
   typedef struct packed {

@@ -272,6 +272,9 @@ module tb;
   // Rebuild job under way in the rebuild phase
   bit rb_active;
   int rb_sb;
+  bit rb_taken;
+  bit rb_returned;
+  bit rb_refused;
   int rb_die;
   int rd_seen;
   int buf_seen;
@@ -411,6 +414,7 @@ module tb;
   longint unsigned knob_cycle;
   int free_force;
   int holds_seen;
+  int refusals_seen;
   bit hold_phase;
   longint unsigned job_take_cycle;
   int claim_delay;
@@ -527,6 +531,17 @@ module tb;
         word = (word == SbWords - 1) ? 0 : word + 1;
       end
 
+      // A rebuild job claims its superblock to relocating and back to closed
+      if (claim_valid && !claim_seen && rb_active && int'(claim.sb) == rb_sb &&
+          !sb_victim[rb_sb]) begin
+        claim_seen = 1'b1;
+        if (!((claim.from_state == SB_CLOSED && claim.to_state == SB_RELOCATING && !rb_taken) ||
+              (claim.from_state == SB_RELOCATING && claim.to_state == SB_CLOSED && rb_taken))) begin
+          fail($sformatf("rebuild claim from %0d to %0d, taken %0d", claim.from_state,
+                         claim.to_state, rb_taken));
+        end
+      end
+
       // Check each claim against the pass that it follows
       if (claim_valid && !claim_seen) begin
         bit found;
@@ -575,8 +590,17 @@ module tb;
         claim_seen  = 1'b0;
         claim_delay = 1 + $urandom % 3;
         claim_rsp.sb <= claim.sb;
-        claim_rsp.granted <= (table_q[claim.sb].state == SB_CLOSED);
-        if (table_q[claim.sb].state == SB_CLOSED) begin
+        claim_rsp.granted <= (table_q[claim.sb].state == claim.from_state);
+        if (rb_active && int'(claim.sb) == rb_sb && !sb_victim[rb_sb]) begin
+          // Rebuild claims move the state both ways and leave the victim models alone
+          if (table_q[claim.sb].state == claim.from_state) begin
+            table_q[claim.sb].state = claim.to_state;
+            if (claim.to_state == SB_RELOCATING) rb_taken = 1'b1;
+            else rb_returned = 1'b1;
+          end else begin
+            rb_refused = 1'b1;
+          end
+        end else if (table_q[claim.sb].state == SB_CLOSED) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
@@ -644,6 +668,9 @@ module tb;
         if (dram_ar.addr != RecordBase + (AxiAddrW'(sb) << SbRecordShift) || dram_ar.len != 7 ||
             sb >= NumBlocks) begin
           fail($sformatf("record read at %h", dram_ar.addr));
+        end
+        if (rb_active && sb == rb_sb && !rb_taken && !rb_refused) begin
+          fail("rebuild record read before the claim of its superblock was answered");
         end
         dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
       end
@@ -1384,14 +1411,14 @@ module tb;
   endfunction
 
   // Send one rebuild job and wait for its end; a die outside the member mask reads nothing
-  task automatic rebuild_job(input int sb, input int die);
+  task automatic rebuild_job(input int sb, input int die, input bit refuse = 1'b0);
     bit member;
     int reads;
     int bursts;
     int lookups;
     longint unsigned start;
     logic [EntryW-1:0] expect_src[$];
-    member = (die < NumDies) && rec_member[sb][die];
+    member = (die < NumDies) && rec_member[sb][die] && !refuse;
     for (int seq = 0; seq < rec_pages[sb]; seq++) begin
       if (pos_die[sb][seq%pos_count[sb]] == die) begin
         for (int sector = 0; sector < SectorsPerPage; sector++) begin
@@ -1405,6 +1432,11 @@ module tb;
     end
     $display("rebuild job: superblock %0d die %0d, member %0d, %0d valid sectors", sb, die, member,
              expect_src.size());
+    rb_taken = 1'b0;
+    rb_returned = 1'b0;
+    rb_refused = 1'b0;
+    // Move the superblock on as a victim claim would, so the job's claim is refused
+    if (refuse) table_q[sb].state = SB_ERASING;
     rb_active = 1'b1;
     rb_sb = sb;
     rb_die = die;
@@ -1442,8 +1474,18 @@ module tb;
       if (cycle - start > 400)
         fail($sformatf("job for a die outside the members took %0d cycles", cycle - start));
     end
-    foreach (expect_src[i]) begin
-      if (!relocated.exists(expect_src[i])) fail($sformatf("source %h not rebuilt", expect_src[i]));
+    if (refuse) begin
+      if (!rb_refused || rb_taken) fail("rebuild claim of an erasing superblock was not refused");
+      table_q[sb].state = SB_CLOSED;
+      refusals_seen++;
+    end else begin
+      foreach (expect_src[i]) begin
+        if (!relocated.exists(expect_src[i])) fail($sformatf("source %h not rebuilt", expect_src[i]));
+      end
+      if (!rb_taken || !rb_returned || table_q[sb].state != SB_CLOSED) begin
+        fail($sformatf("rebuild job of %0d ended with taken %0d returned %0d state %0d", sb,
+                       rb_taken, rb_returned, table_q[sb].state));
+      end
     end
     @(negedge clk);
     rb_active = 1'b0;
@@ -1469,6 +1511,9 @@ module tb;
       end
       if (die >= 0) rebuild_job(sb, die);
       do die = $urandom % NumDies; while (!rec_member[sb][die]);
+
+      // A job whose superblock has been taken by a victim ends at once
+      rebuild_job(sb, die, 1'b1);
 
       // Hold the free count at two for a while; the job must wait for it to rise
       if (hold_phase) begin
@@ -1512,6 +1557,7 @@ module tb;
     free_force = -1;
     job_take_cycle = 0;
     holds_seen = 0;
+    refusals_seen = 0;
     hold_phase = $test$plusargs("rebuild_hold");
     stamp_hold = 0;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
@@ -1573,6 +1619,7 @@ module tb;
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
+    if ($test$plusargs("rebuild") && refusals_seen == 0) fail("no rebuild claim was refused");
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
     end
