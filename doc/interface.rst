@@ -132,7 +132,9 @@ unit keeps the handle out of its pool until the relocated page has been
 programmed and every release has arrived, however late. At most 255
 releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
-The port is not ready during reset and in the first cycle after it.
+A release of a handle with no loc 2 completion outstanding is ignored and
+logged as error 14 with that handle. The port is not ready during reset and
+in the first cycle after it.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -388,6 +390,11 @@ cycle after ``rst_ni`` rises and completes once the internal reset is
 released (see `APB`_). The command port stays not ready until firmware has
 configured the block, initialized or loaded the superblock table, and set
 ``CTRL.ENABLE``.
+
+A reset voids every handle named in a loc 1 or loc 2 completion before it.
+Do not fetch from such a handle after the reset, and send no release for
+it, because after the reset the block can write that handle again (a GC
+read into a GC handle, for example) while you would still be reading it.
 
 Work in flight at a reset is lost. The channel sequencers, the DRAM and the
 buffer must be reset together with the block, and none of them may return a

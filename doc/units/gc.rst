@@ -231,6 +231,14 @@ for each handle. A count that would pass 255 stays at 255, and the handle is
 then kept out of the pool for good and error 14 (GC handle pinned) is logged,
 because a lost handle is safe and a reused one is not.
 
+A release of a handle whose count is zero is ignored and logged as error 14
+with the released handle as information. It names no completion of the
+block, for example one made before a reset, and counting it down would let
+the handle be reused while a later forward is still being fetched. A
+release of a kept handle is ignored without a log. The pinned and stray
+logs use separate hold slots, so the error log has five sources inside the
+unit.
+
 Erase
 -----
 
@@ -266,7 +274,8 @@ Code Meaning               Information word
 ==== ===================== =================================================
 4    AXI error             ``{port, id, resp}``, the access is retried
 10   Lost sector           LBA
-14   GC handle pinned      Handle
+14   GC handle pinned      Handle (pool index when kept for good,
+                           released handle for a stray release)
 15   Victim not empty      Superblock
 ==== ===================== =================================================
 
@@ -399,6 +408,9 @@ and the job must not be taken before the count rises. Each rebuild job
 must have its superblock claimed to relocating before its record read and
 claimed back to closed before its end, and one job per round is sent for a
 superblock that is erasing, whose claim must be refused and whose job must
-end without a read (``gc_rebuild``). In every test a
+end without a read (``gc_rebuild``). With ``+stray`` (``gc_stray``) the
+testbench sends, now and then, a release of a handle with no forward
+outstanding, and each must be logged as error 14 with its handle and leave
+the handle counts unchanged. In every test a
 rebuild job taken at a free count of 2 or less, or below the start level
 while a victim claim is outstanding, fails.

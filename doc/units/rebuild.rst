@@ -162,29 +162,29 @@ Verification
 ------------
 
 The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
-gaps from a table model whose superblocks move through their states ahead
-of the walk, closes the open superblock the walk waits at after a random
-time, models the two allocator streams (opening, placing, idle, early close
-at the close request and filling up, with some superblocks whose members hold no failed die kept open for
-good), accepts close requests and jobs under
-backpressure, ends jobs in order
-after random delays, toggles quiesce until ``idle_o`` rises and raises
-failed-die bits. It checks
-against its own walk that every closed superblock from the start on gets
-exactly one job per die, in order, with the die filter, that no closed
-superblock and no open superblock that may hold the die is passed, that the checkpoint never passes an unfinished
-job and only rises, that the dies are served in the order they failed with
-one close request each, the done and second-failure events, ``idle_o`` in
-every cycle against its own count of jobs and close requests, and the
-outputs in and after reset. The reset tests reset the unit in mid-rebuild, check
-that every closed superblock below the checkpoint read then had its job
-finished, and resume from that checkpoint written before enable. A run
-that keeps a superblock open for good would end at the watchdog if the
-walk waited at it. The excluded runs must pass at least one such
-superblock opened before the failure. The proof-build random runs must reach ``idle_o`` under quiesce with a die
-under way at least once, and must wait at least once at
-a superblock that held the die at the close request, and the default and
-wide runs must pass at least one open superblock that cannot hold the die.
+gaps from a table model whose superblocks move through their states ahead of
+the walk, closes the open superblock the walk waits at after a random time,
+models the two allocator streams (opening, placing, idle, early close at the
+close request and filling up, with some superblocks whose members hold no
+failed die kept open for good), accepts close requests and jobs under
+backpressure, ends jobs in order after random delays, toggles quiesce until
+``idle_o`` rises and raises failed-die bits. It checks against its own walk
+that every closed superblock from the start on gets exactly one job per die,
+in order, with the die filter, that no closed superblock and no open
+superblock that may hold the die is passed, that the checkpoint never passes
+an unfinished job and only rises, that the dies are served in the order they
+failed with one close request each, the done and second-failure events,
+``idle_o`` in every cycle against its own count of jobs and close requests,
+and the outputs in and after reset. The reset tests reset the unit in
+mid-rebuild, check that every closed superblock below the checkpoint read
+then had its job finished, and resume from that checkpoint written before
+enable. A run that keeps a superblock open for good would end at the
+watchdog if the walk waited at it. The excluded runs must pass at least one
+such superblock opened before the failure. The proof-build random runs must
+reach ``idle_o`` under quiesce with a die under way at least once, and must
+wait at least once at a superblock that held the die at the close request,
+and the default and wide runs must pass at least one open superblock that
+cannot hold the die.
 
 ========================= ======= ========================================
 Test                      Build   Case

@@ -111,8 +111,10 @@ module mdn_gc
     output err_entry_t err_o
 );
 
-  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrDepth = 4;
+  localparam int unsigned ErrSelW = $clog2(NumErrSources);
+  localparam int unsigned ErrSlots = 1 << ErrSelW;
   localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
   localparam logic [BlockW:0] FreeKeep = 2;
@@ -238,6 +240,8 @@ module mdn_gc
   logic free_keep_fetch_q;
   logic pinned_valid;
   logic [HandleIdxW-1:0] pinned;
+  logic stray_valid;
+  logic [HandleW-1:0] stray;
   logic pool_full;
 
   // Erase
@@ -265,7 +269,7 @@ module mdn_gc
 
   // Errors
   logic [NumErrSources-1:0] err_hold_q;
-  gc_err_t err_entry_q[NumErrSources];
+  gc_err_t err_entry_q[ErrSlots];
   logic [NumErrSources-1:0] err_in_valid;
   gc_err_t err_in[NumErrSources];
   logic err_push;
@@ -674,6 +678,8 @@ module mdn_gc
       .rel_i,
       .pinned_valid_o(pinned_valid),
       .pinned_o      (pinned),
+      .stray_valid_o (stray_valid),
+      .stray_o       (stray),
       .full_o        (pool_full)
   );
 
@@ -741,11 +747,12 @@ module mdn_gc
   // Error log
   // ---------------------------------------------------------------------------
 
-  assign err_in_valid = {erase_err_valid, pinned_valid, reloc_err_valid, fetch_err_valid};
+  assign err_in_valid = {stray_valid, erase_err_valid, pinned_valid, reloc_err_valid, fetch_err_valid};
   assign err_in[0] = fetch_err;
   assign err_in[1] = reloc_err;
   assign err_in[2] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
   assign err_in[3] = erase_err;
+  assign err_in[4] = '{code: ERR_GC_PINNED, info: 32'(stray)};
 
   always_comb begin
     err_push = 1'b0;
@@ -753,7 +760,7 @@ module mdn_gc
     for (int source = NumErrSources - 1; source >= 0; source--) begin
       if (err_hold_q[source]) begin
         err_push = 1'b1;
-        err_sel  = ($clog2(NumErrSources))'(source);
+        err_sel  = ErrSelW'(source);
       end
     end
   end
@@ -763,7 +770,8 @@ module mdn_gc
     if (!rst_ni) begin
       err_hold_q <= '0;
       err_dropped_q <= '0;
-      for (int unsigned source = 0; source < NumErrSources; source++) begin
+      // Reset the spare slots too, so the read below stays inside the array
+      for (int unsigned source = 0; source < ErrSlots; source++) begin
         err_entry_q[source] <= '0;
       end
     end else begin
@@ -772,7 +780,7 @@ module mdn_gc
       end
       for (int unsigned source = 0; source < NumErrSources; source++) begin
         if (err_in_valid[source]) begin
-          if (!err_hold_q[source] || (err_push && err_push_ready && (err_sel == 2'(source)))) begin
+          if (!err_hold_q[source] || (err_push && err_push_ready && (err_sel == ErrSelW'(source)))) begin
             err_hold_q[source]  <= 1'b1;
             err_entry_q[source] <= err_in[source];
           end else if (err_dropped_q != '1) begin

@@ -34,6 +34,8 @@ module mdn_gc_pool
 
     output logic                  pinned_valid_o,
     output logic [HandleIdxW-1:0] pinned_o,
+    output logic                  stray_valid_o,
+    output logic [   HandleW-1:0] stray_o,
     output logic                  full_o
 );
 
@@ -60,6 +62,7 @@ module mdn_gc_pool
   logic [HandleIdxW-1:0] fwd_idx_q;
   logic rel_valid_q;
   logic [HandleIdxW-1:0] rel_idx_q;
+  logic [HandleW-1:0] rel_handle_q;
   logic unused_in;
 
   logic rel_return;
@@ -99,11 +102,13 @@ module mdn_gc_pool
       fwd_idx_q   <= '0;
       rel_valid_q <= 1'b0;
       rel_idx_q   <= '0;
+      rel_handle_q <= '0;
     end else begin
       fwd_valid_q <= fwd_valid_i && (fwd_offset < HandleW'(GcHandleMax));
       fwd_idx_q   <= HandleIdxW'(fwd_offset);
       rel_valid_q <= rel_valid_i && rel_ready_o && (rel_offset < HandleW'(GcHandleMax));
       rel_idx_q   <= HandleIdxW'(rel_offset);
+      rel_handle_q <= rel_i.handle;
     end
   end
 
@@ -207,6 +212,12 @@ module mdn_gc_pool
       pinned_valid_o = 1'b1;
     end
   end
+
+  // Report a release of a handle with no forward outstanding, which is ignored
+  // Such a release belongs to no completion of this block, for example one named before a reset,
+  // so it must not return or hold the handle.
+  assign stray_valid_o = rel_valid_q && (fwd_count_q[rel_idx_q] == '0) && !pinned_q[rel_idx_q];
+  assign stray_o = rel_handle_q;
 
   assign unused_in = ^cfg_i;
 

@@ -1007,6 +1007,11 @@ module tb;
     logic [HandleW-1:0] handle;
   } release_t;
   release_t rel_q[$];
+  bit rel_stray;
+  bit stray_mode;
+  int unsigned stray_expect[$];
+  int strays_sent;
+  int strays_logged;
   int pad_count;
 
   function automatic void commit_unit(input gc_unit_t u);
@@ -1107,10 +1112,23 @@ module tb;
 
       // Releases come in any order, often long after the commit
       if (rel_valid && rel_ready) begin
-        h_fwd[rel.handle]--;
+        if (!rel_stray) h_fwd[rel.handle]--;
         rel_valid <= 1'b0;
+        rel_stray <= 1'b0;
       end
-      if (!rel_valid || rel_ready) begin
+      if ((!rel_valid || rel_ready) && stray_mode && chance(1)) begin
+        int unsigned handle;
+
+        // Release a handle with no forward outstanding, as after a reset
+        handle = int'(cfg.gc_handle_base) + $urandom % int'(cfg.gc_handle_count);
+        if (!h_fwd.exists(handle) || h_fwd[handle] == 0) begin
+          rel_valid <= 1'b1;
+          rel_stray <= 1'b1;
+          rel.handle <= HandleW'(handle);
+          stray_expect.push_back(handle);
+          strays_sent++;
+        end
+      end else if (!rel_valid || rel_ready) begin
         foreach (rel_q[i]) begin
           if (rel_q[i].due <= cycle && chance(60)) begin
             rel_valid  <= 1'b1;
@@ -1267,7 +1285,11 @@ module tb;
       if (err_valid && err_ready) begin
         if (err.src != ERR_SRC_GC) fail("error entry from another source");
         if (err.code == ERR_LOST) lost_logged++;
-        else if (err.code != ERR_AXI) begin
+        else if (err.code == ERR_GC_PINNED && stray_expect.size() > 0 &&
+                 int'(err.info) == stray_expect[0]) begin
+          void'(stray_expect.pop_front());
+          strays_logged++;
+        end else if (err.code != ERR_AXI) begin
           fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
           if (err.code == ERR_NOT_EMPTY) begin
             for (int unsigned lba = 0; lba < next_lba; lba++) begin
@@ -1558,6 +1580,10 @@ module tb;
     job_take_cycle = 0;
     holds_seen = 0;
     refusals_seen = 0;
+    stray_mode = $test$plusargs("stray");
+    strays_sent = 0;
+    strays_logged = 0;
+    rel_stray = 1'b0;
     hold_phase = $test$plusargs("rebuild_hold");
     stamp_hold = 0;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
@@ -1620,6 +1646,12 @@ module tb;
     if ($test$plusargs("rebuild")) rebuild_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
     if ($test$plusargs("rebuild") && refusals_seen == 0) fail("no rebuild claim was refused");
+    if (stray_mode) begin
+      $display("%0d stray releases sent, %0d logged", strays_sent, strays_logged);
+      if (strays_sent == 0 || strays_logged != strays_sent) begin
+        fail($sformatf("%0d stray releases logged of %0d", strays_logged, strays_sent));
+      end
+    end
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
     end
