@@ -76,9 +76,9 @@ module mdn_alloc_stream
     output logic               open_valid_o,
     output logic [ BlockW-1:0] open_sb_o,
     output logic [NumDies-1:0] open_member_o,
-    output logic              idle_o,
-    output logic              unit_waiting_o,
-    output logic              evt_pad_page_o
+    output logic               idle_o,
+    output logic               unit_waiting_o,
+    output logic               evt_pad_page_o
 );
 
   typedef enum logic [2:0] {

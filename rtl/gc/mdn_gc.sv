@@ -495,7 +495,11 @@ module mdn_gc
 
   // Victims go ahead of rebuild jobs
   assign fetch_job_valid = vjob_valid_q || rjob_enter;
-  assign fetch_job = vjob_valid_q ? vjob_q : '{job: rjob_q, valid_count: '0, refused: rjob_refused_q};
+  assign fetch_job = vjob_valid_q ? vjob_q : '{
+          job: rjob_q,
+          valid_count: '0,
+          refused: rjob_refused_q
+      };
 
   // Note in job order which rebuild jobs hold their superblock
   assign held_push = rjob_enter;
@@ -512,7 +516,7 @@ module mdn_gc
         held_q <= held_q >> 1;
       end
       if (held_push) begin
-        held_q[RebuildIdxW'(held_count_q - RebuildSlotW'(held_pop))] <= rjob_claimed_q;
+        held_q[RebuildIdxW'(held_count_q-RebuildSlotW'(held_pop))] <= rjob_claimed_q;
       end
       held_count_q <= held_count_q + RebuildSlotW'(held_push) - RebuildSlotW'(held_pop);
       if (return_load) begin
@@ -747,7 +751,9 @@ module mdn_gc
   // Error log
   // ---------------------------------------------------------------------------
 
-  assign err_in_valid = {stray_valid, erase_err_valid, pinned_valid, reloc_err_valid, fetch_err_valid};
+  assign err_in_valid = {
+    stray_valid, erase_err_valid, pinned_valid, reloc_err_valid, fetch_err_valid
+  };
   assign err_in[0] = fetch_err;
   assign err_in[1] = reloc_err;
   assign err_in[2] = '{code: ERR_GC_PINNED, info: 32'(pinned)};

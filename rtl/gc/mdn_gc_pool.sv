@@ -99,15 +99,15 @@ module mdn_gc_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_valid_q <= 1'b0;
-      fwd_idx_q   <= '0;
+      fwd_idx_q <= '0;
       rel_valid_q <= 1'b0;
-      rel_idx_q   <= '0;
+      rel_idx_q <= '0;
       rel_handle_q <= '0;
     end else begin
       fwd_valid_q <= fwd_valid_i && (fwd_offset < HandleW'(GcHandleMax));
-      fwd_idx_q   <= HandleIdxW'(fwd_offset);
+      fwd_idx_q <= HandleIdxW'(fwd_offset);
       rel_valid_q <= rel_valid_i && rel_ready_o && (rel_offset < HandleW'(GcHandleMax));
-      rel_idx_q   <= HandleIdxW'(rel_offset);
+      rel_idx_q <= HandleIdxW'(rel_offset);
       rel_handle_q <= rel_i.handle;
     end
   end
