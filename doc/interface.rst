@@ -132,7 +132,9 @@ unit keeps the handle out of its pool until the relocated page has been
 programmed and every release has arrived, however late. At most 255
 releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
-The port is not ready during reset and in the first cycle after it.
+A release of a handle with no loc 2 completion outstanding is ignored and
+logged as error 14 with that handle. The port is not ready during reset and
+in the first cycle after it.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,6 +396,11 @@ released (see `APB`_). The command port stays not ready until firmware has
 configured the block, initialized or loaded the superblock table, and set
 ``CTRL.ENABLE``.
 
+A reset voids every handle named in a loc 1 or loc 2 completion before it.
+Do not fetch from such a handle after the reset, and send no release for
+it, because after the reset the block can write that handle again (a GC
+read into a GC handle, for example) while you would still be reading it.
+
 Work in flight at a reset is lost. The channel sequencers, the DRAM and the
 buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
@@ -481,6 +488,12 @@ superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
 
+The relocation engine also runs the rebuild's jobs, one job at a time with
+the victims. While the free count is at or below ``GC_START`` a victim pick
+goes ahead of a waiting rebuild job, and at a free count of 2 or less no
+rebuild job starts, so the rebuild slows down until victims have freed
+space.
+
 Every still-valid sector of a victim is read and written again through the
 GC stream, which fills its own superblock (the host stream never takes one
 of the last two free superblocks). Its new L2P entry is written only if the
@@ -496,7 +509,12 @@ raised by one, and it is opened later without that die.
 While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
 already picked are finished. ``STATUS.IDLE`` waits for the GC,
 reconstruction and rebuild units as well as the host path, and for every GC
-handle named in a loc 2 completion to be released.
+handle named in a loc 2 completion to be released. A die being rebuilt does not
+hold ``STATUS.IDLE`` low. The rebuild unit counts as idle once it has no
+relocation job in flight or offered and no early-close request pending, and
+it issues no job while ``CTRL.QUIESCE`` is set, so ``STATUS.IDLE`` rises in
+mid-rebuild and ``REBUILD_STATUS.BUSY`` stays high. The rebuild resumes when
+``CTRL.QUIESCE`` is cleared.
 
 While the free count is at or below ``GC_THRESHOLD``, each host write unit
 spends one credit, and a write waits at the port while no credit is left.

@@ -97,6 +97,40 @@ The pick is claimed from closed to relocating on the second claim port of
 the metadata unit. A refused claim is dropped and the next pass decides
 again. A granted victim becomes a job for the relocation engine.
 
+Victims and rebuild jobs
+------------------------
+
+The engine takes one job at a time, and a granted victim goes ahead of a
+rebuild job that waits at the same time. While ``free_count <=
+cfg.gc_start`` (and the unit is enabled and not quiescing), a victim pick
+also goes ahead of rebuild jobs that have not yet entered the engine. A
+rebuild job is held from the cycle the free count falls to the start level
+until a pass end at which the policy could pick, that is with the engine
+free, no claim outstanding and room in the erase stage. If that pass picks a
+victim, rebuild jobs stay held until its claim is answered. If it finds
+none, a waiting rebuild job can enter in the cycle after that pass end.
+Below the start level the engine therefore alternates between a victim and
+at most one rebuild job per pass.
+
+A rebuild job is taken into a one-job buffer and its superblock is claimed
+from closed to relocating on the second claim port before the engine reads
+its record, so that no victim pick can relocate and erase the superblock
+under the job. When the job has committed, the superblock is claimed back
+from relocating to closed, and only then is the job reported on
+``job_done_o``. The claim port serves the claim back first, then a victim
+pick, then the claim of a new rebuild job, one claim at a time.
+
+A refused claim means that the superblock has already been picked as a
+victim. The job then goes through the engine without any summary, source or
+map read, like a job whose die is not a member, and ends in order with the
+jobs ahead of it. The victim's relocation reads the failed die's sectors
+through reconstruction, so the rebuild counts the superblock as handled.
+
+A rebuild job is held whatever the other settings while the free count is
+2 or less, because the GC stream keeps the last two free superblocks for
+its own opens and a victim must be able to finish in them. Both free-count
+compares are registered, so they act one cycle late.
+
 Credits
 -------
 
@@ -197,6 +231,14 @@ for each handle. A count that would pass 255 stays at 255, and the handle is
 then kept out of the pool for good and error 14 (GC handle pinned) is logged,
 because a lost handle is safe and a reused one is not.
 
+A release of a handle whose count is zero is ignored and logged as error 14
+with the released handle as information. It names no completion of the
+block, for example one made before a reset, and counting it down would let
+the handle be reused while a later forward is still being fetched. A
+release of a kept handle is ignored without a log. The pinned and stray
+logs use separate hold slots, so the error log has five sources inside the
+unit.
+
 Erase
 -----
 
@@ -232,7 +274,8 @@ Code Meaning               Information word
 ==== ===================== =================================================
 4    AXI error             ``{port, id, resp}``, the access is retried
 10   Lost sector           LBA
-14   GC handle pinned      Handle
+14   GC handle pinned      Handle (pool index when kept for good,
+                           released handle for a stray release)
 15   Victim not empty      Superblock
 ==== ===================== =================================================
 
@@ -359,4 +402,15 @@ With ``+rebuild`` (``gc_rebuild``, ``gc_rebuild_wide``) the testbench
 then sends rebuild jobs for closed superblocks, alternating a die outside
 the member mask, which must end within 400 cycles with no summary read,
 buffer burst or lookup, and a member die, whose valid sectors must all be
-handed over and no sector of another die.
+handed over and no sector of another die. With ``+rebuild_hold`` (``gc_rebuild_hold``) the
+free count is held at 2 for 2,000 cycles while a rebuild job is offered,
+and the job must not be taken before the count rises. Each rebuild job
+must have its superblock claimed to relocating before its record read and
+claimed back to closed before its end, and one job per round is sent for a
+superblock that is erasing, whose claim must be refused and whose job must
+end without a read (``gc_rebuild``). With ``+stray`` (``gc_stray``) the
+testbench sends, now and then, a release of a handle with no forward
+outstanding, and each must be logged as error 14 with its handle and leave
+the handle counts unchanged. In every test a
+rebuild job taken at a free count of 2 or less, or below the start level
+while a victim claim is outstanding, fails.

@@ -272,6 +272,9 @@ module tb;
   // Rebuild job under way in the rebuild phase
   bit rb_active;
   int rb_sb;
+  bit rb_taken;
+  bit rb_returned;
+  bit rb_refused;
   int rb_die;
   int rd_seen;
   int buf_seen;
@@ -409,6 +412,11 @@ module tb;
   sb_entry_t snap[NumBlocks];
   int normals;
   longint unsigned knob_cycle;
+  int free_force;
+  int holds_seen;
+  int refusals_seen;
+  bit hold_phase;
+  longint unsigned job_take_cycle;
   int claim_delay;
   bit claim_seen;
   int credit_expect[$];
@@ -480,7 +488,7 @@ module tb;
       // Change the free count and credit wait only now and then
       if (cycle >= knob_cycle) begin
         knob_cycle = cycle + 300 + ($urandom % 300);
-        free_count  <= (BlockW + 1)'(count_free());
+        free_count  <= (BlockW + 1)'((free_force >= 0) ? free_force : count_free());
         credit_wait <= chance(30);
       end
 
@@ -521,6 +529,17 @@ module tb;
           scan.entry[slot] <= (sb < NumBlocks) ? table_q[sb] : PastEntry;
         end
         word = (word == SbWords - 1) ? 0 : word + 1;
+      end
+
+      // A rebuild job claims its superblock to relocating and back to closed
+      if (claim_valid && !claim_seen && rb_active && int'(claim.sb) == rb_sb &&
+          !sb_victim[rb_sb]) begin
+        claim_seen = 1'b1;
+        if (!((claim.from_state == SB_CLOSED && claim.to_state == SB_RELOCATING && !rb_taken) ||
+              (claim.from_state == SB_RELOCATING && claim.to_state == SB_CLOSED && rb_taken))) begin
+          fail($sformatf("rebuild claim from %0d to %0d, taken %0d", claim.from_state,
+                         claim.to_state, rb_taken));
+        end
       end
 
       // Check each claim against the pass that it follows
@@ -571,8 +590,17 @@ module tb;
         claim_seen  = 1'b0;
         claim_delay = 1 + $urandom % 3;
         claim_rsp.sb <= claim.sb;
-        claim_rsp.granted <= (table_q[claim.sb].state == SB_CLOSED);
-        if (table_q[claim.sb].state == SB_CLOSED) begin
+        claim_rsp.granted <= (table_q[claim.sb].state == claim.from_state);
+        if (rb_active && int'(claim.sb) == rb_sb && !sb_victim[rb_sb]) begin
+          // Rebuild claims move the state both ways and leave the victim models alone
+          if (table_q[claim.sb].state == claim.from_state) begin
+            table_q[claim.sb].state = claim.to_state;
+            if (claim.to_state == SB_RELOCATING) rb_taken = 1'b1;
+            else rb_returned = 1'b1;
+          end else begin
+            rb_refused = 1'b1;
+          end
+        end else if (table_q[claim.sb].state == SB_CLOSED) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
@@ -640,6 +668,9 @@ module tb;
         if (dram_ar.addr != RecordBase + (AxiAddrW'(sb) << SbRecordShift) || dram_ar.len != 7 ||
             sb >= NumBlocks) begin
           fail($sformatf("record read at %h", dram_ar.addr));
+        end
+        if (rb_active && sb == rb_sb && !rb_taken && !rb_refused) begin
+          fail("rebuild record read before the claim of its superblock was answered");
         end
         dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
       end
@@ -976,6 +1007,11 @@ module tb;
     logic [HandleW-1:0] handle;
   } release_t;
   release_t rel_q[$];
+  bit rel_stray;
+  bit stray_mode;
+  int unsigned stray_expect[$];
+  int strays_sent;
+  int strays_logged;
   int pad_count;
 
   function automatic void commit_unit(input gc_unit_t u);
@@ -1076,10 +1112,23 @@ module tb;
 
       // Releases come in any order, often long after the commit
       if (rel_valid && rel_ready) begin
-        h_fwd[rel.handle]--;
+        if (!rel_stray) h_fwd[rel.handle]--;
         rel_valid <= 1'b0;
+        rel_stray <= 1'b0;
       end
-      if (!rel_valid || rel_ready) begin
+      if ((!rel_valid || rel_ready) && stray_mode && chance(1)) begin
+        int unsigned handle;
+
+        // Release a handle with no forward outstanding, as after a reset
+        handle = int'(cfg.gc_handle_base) + $urandom % int'(cfg.gc_handle_count);
+        if (!h_fwd.exists(handle) || h_fwd[handle] == 0) begin
+          rel_valid <= 1'b1;
+          rel_stray <= 1'b1;
+          rel.handle <= HandleW'(handle);
+          stray_expect.push_back(handle);
+          strays_sent++;
+        end
+      end else if (!rel_valid || rel_ready) begin
         foreach (rel_q[i]) begin
           if (rel_q[i].due <= cycle && chance(60)) begin
             rel_valid  <= 1'b1;
@@ -1236,7 +1285,11 @@ module tb;
       if (err_valid && err_ready) begin
         if (err.src != ERR_SRC_GC) fail("error entry from another source");
         if (err.code == ERR_LOST) lost_logged++;
-        else if (err.code != ERR_AXI) begin
+        else if (err.code == ERR_GC_PINNED && stray_expect.size() > 0 &&
+                 int'(err.info) == stray_expect[0]) begin
+          void'(stray_expect.pop_front());
+          strays_logged++;
+        end else if (err.code != ERR_AXI) begin
           fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
           if (err.code == ERR_NOT_EMPTY) begin
             for (int unsigned lba = 0; lba < next_lba; lba++) begin
@@ -1299,6 +1352,33 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild job admission
+  // ---------------------------------------------------------------------------
+
+  logic [BlockW:0] free_prev;
+  logic below_prev;
+  bit claim_out;
+
+  // Rebuild jobs wait at two free superblocks or less, and behind a victim claim below the start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_prev  <= '0;
+      below_prev <= 1'b0;
+      claim_out = 1'b0;
+    end else begin
+      if (job_valid && job_ready) begin
+        job_take_cycle = cycle;
+        if (free_prev <= 2) fail($sformatf("rebuild job taken at a free count of %0d", free_prev));
+        if (below_prev && (claim_valid || claim_out)) fail("rebuild job taken ahead of a victim claim");
+      end
+      if (claim_valid && claim_ready) claim_out = 1'b1;
+      if (claim_rsp_valid && claim_rsp_ready) claim_out = 1'b0;
+      free_prev  <= free_count;
+      below_prev <= cfg.enable && !cfg.quiesce && (free_count <= cfg.gc_start);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1353,14 +1433,14 @@ module tb;
   endfunction
 
   // Send one rebuild job and wait for its end; a die outside the member mask reads nothing
-  task automatic rebuild_job(input int sb, input int die);
+  task automatic rebuild_job(input int sb, input int die, input bit refuse = 1'b0);
     bit member;
     int reads;
     int bursts;
     int lookups;
     longint unsigned start;
     logic [EntryW-1:0] expect_src[$];
-    member = (die < NumDies) && rec_member[sb][die];
+    member = (die < NumDies) && rec_member[sb][die] && !refuse;
     for (int seq = 0; seq < rec_pages[sb]; seq++) begin
       if (pos_die[sb][seq%pos_count[sb]] == die) begin
         for (int sector = 0; sector < SectorsPerPage; sector++) begin
@@ -1374,6 +1454,11 @@ module tb;
     end
     $display("rebuild job: superblock %0d die %0d, member %0d, %0d valid sectors", sb, die, member,
              expect_src.size());
+    rb_taken = 1'b0;
+    rb_returned = 1'b0;
+    rb_refused = 1'b0;
+    // Move the superblock on as a victim claim would, so the job's claim is refused
+    if (refuse) table_q[sb].state = SB_ERASING;
     rb_active = 1'b1;
     rb_sb = sb;
     rb_die = die;
@@ -1411,8 +1496,18 @@ module tb;
       if (cycle - start > 400)
         fail($sformatf("job for a die outside the members took %0d cycles", cycle - start));
     end
-    foreach (expect_src[i]) begin
-      if (!relocated.exists(expect_src[i])) fail($sformatf("source %h not rebuilt", expect_src[i]));
+    if (refuse) begin
+      if (!rb_refused || rb_taken) fail("rebuild claim of an erasing superblock was not refused");
+      table_q[sb].state = SB_CLOSED;
+      refusals_seen++;
+    end else begin
+      foreach (expect_src[i]) begin
+        if (!relocated.exists(expect_src[i])) fail($sformatf("source %h not rebuilt", expect_src[i]));
+      end
+      if (!rb_taken || !rb_returned || table_q[sb].state != SB_CLOSED) begin
+        fail($sformatf("rebuild job of %0d ended with taken %0d returned %0d state %0d", sb,
+                       rb_taken, rb_returned, table_q[sb].state));
+      end
     end
     @(negedge clk);
     rb_active = 1'b0;
@@ -1438,7 +1533,32 @@ module tb;
       end
       if (die >= 0) rebuild_job(sb, die);
       do die = $urandom % NumDies; while (!rec_member[sb][die]);
-      rebuild_job(sb, die);
+
+      // A job whose superblock has been taken by a victim ends at once
+      rebuild_job(sb, die, 1'b1);
+
+      // Hold the free count at two for a while; the job must wait for it to rise
+      if (hold_phase) begin
+        longint unsigned release_cycle;
+        free_force = 2;
+        knob_cycle = cycle;
+        repeat (4) @(posedge clk);
+        release_cycle = cycle + 2000;
+        fork
+          begin
+            while (cycle < release_cycle) @(posedge clk);
+            free_force = 3 + $urandom % 4;
+            knob_cycle = cycle;
+          end
+        join_none
+        rebuild_job(sb, die);
+        if (job_take_cycle <= release_cycle) fail("rebuild job taken while the free count was two");
+        free_force = -1;
+        knob_cycle = cycle;
+        holds_seen++;
+      end else begin
+        rebuild_job(sb, die);
+      end
     end
   endtask
 
@@ -1456,6 +1576,15 @@ module tb;
     passes_seen = 0;
     dut_passes = 0;
     knob_cycle = 0;
+    free_force = -1;
+    job_take_cycle = 0;
+    holds_seen = 0;
+    refusals_seen = 0;
+    stray_mode = $test$plusargs("stray");
+    strays_sent = 0;
+    strays_logged = 0;
+    rel_stray = 1'b0;
+    hold_phase = $test$plusargs("rebuild_hold");
     stamp_hold = 0;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
@@ -1515,6 +1644,14 @@ module tb;
     wait (idle || cycle > limit);
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
+    if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
+    if ($test$plusargs("rebuild") && refusals_seen == 0) fail("no rebuild claim was refused");
+    if (stray_mode) begin
+      $display("%0d stray releases sent, %0d logged", strays_sent, strays_logged);
+      if (strays_sent == 0 || strays_logged != strays_sent) begin
+        fail($sformatf("%0d stray releases logged of %0d", strays_logged, strays_sent));
+      end
+    end
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
     end

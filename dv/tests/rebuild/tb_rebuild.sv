@@ -18,6 +18,7 @@ module tb;
   int job_delay;
   int rounds;
   bit mode_reset;
+  bit mode_excluded;
   bit test_done;
 
   initial begin
@@ -64,7 +65,7 @@ module tb;
   logic evt_second;
   logic [1:0] open_valid;
   logic [1:0][BlockW-1:0] open_sb;
-  logic [1:0] stream_idle;
+  logic [1:0] open_failed;
 
   mdn_rebuild dut (
       .clk_i            (clk),
@@ -76,7 +77,7 @@ module tb;
       .close_req_die_o  (close_die),
       .open_valid_i     (open_valid),
       .open_sb_i        (open_sb),
-      .stream_idle_i    (stream_idle),
+      .open_failed_i    (open_failed),
       .scan_valid_i     (scan_valid),
       .scan_i           (scan),
       .job_valid_o      (job_valid),
@@ -207,10 +208,11 @@ module tb;
   bit owned[int];
   logic [NumDies-1:0] sb_excl[int];
   longint unsigned last_fail;
+  logic [NumDies-1:0] excl_ahead;
 
-  // A superblock claimed two cycles after the last failure read its record after it
-  function automatic bit claimed_late(input int stream);
-    return str_claim[stream] >= last_fail + 2;
+  // A placing superblock whose members hold no failed die
+  function automatic bit holds_none(input int stream);
+    return (~sb_excl[str_sb[stream]] & failed_mask) == '0;
   endfunction
 
   function automatic void leave(input int stream);
@@ -222,7 +224,7 @@ module tb;
     if (!rst_n) begin
       open_valid  <= '0;
       open_sb     <= '0;
-      stream_idle <= '0;
+      open_failed <= '0;
     end else begin
       for (int stream = 0; stream < 2; stream++) begin
         unique case (str_state[stream])
@@ -247,19 +249,23 @@ module tb;
           end
           ST_OPENING: begin
             // Take the member mask when the record arrives
-            if (cycle == str_sample_due[stream]) sb_excl[str_sb[stream]] = failed_mask;
+            if (cycle == str_sample_due[stream]) begin
+              sb_excl[str_sb[stream]] = failed_mask | excl_ahead;
+            end
             if (cycle >= str_place_due[stream]) str_state[stream] = ST_PLACING;
           end
           default: begin
-            // Fill up now and then, but keep some superblocks opened after the last failure for good
-            if (!(claimed_late(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
+            // Fill up now and then, but keep some superblocks without a failed die open for good
+            if (!(holds_none(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
               leave(stream);
             end
           end
         endcase
         open_valid[stream] <= (str_state[stream] == ST_PLACING);
         open_sb[stream] <= BlockW'(str_sb[stream]);
-        stream_idle[stream] <= (str_state[stream] == ST_IDLE) && chance(70);
+        // The member mask leaves out the dies that had failed when the record was read
+        open_failed[stream] <= (str_state[stream] != ST_PLACING) ||
+            ((~sb_excl[str_sb[stream]] & failed_mask) != '0);
       end
     end
   end
@@ -321,6 +327,7 @@ module tb;
   int second_seen;
   int lost_jobs;
   int passed_fresh;
+  int idle_mid_rebuild;
   int waited_held;
   bit held_at_close[int];
   logic job_valid_q;
@@ -425,6 +432,12 @@ module tb;
         held_at_close.delete(int'(progress));
       end
 
+      // Check idle against the jobs in flight or offered and the close request
+      if (idle != (in_flight.size() == 0 && !job_valid && !close_valid)) begin
+        fail($sformatf("idle %0d with %0d jobs in flight, job offered %0d, close pending %0d",
+                       idle, in_flight.size(), job_valid, close_valid));
+      end
+
       // Job ends retire the oldest job
       if (done_valid && done_ready) begin
         if (in_flight.size() == 0) fail("job end taken with no job in flight");
@@ -514,6 +527,16 @@ module tb;
         @(negedge clk);
         cfg.quiesce = 1'b1;
         repeat (20 + $urandom % 200) @(posedge clk);
+
+        // Wait for idle, which must rise with the die still under way
+        for (int wait_cycles = 0; !idle; wait_cycles++) begin
+          if (wait_cycles > 4 * job_delay + 2000) begin
+            fail("idle did not rise under quiesce");
+            break;
+          end
+          @(posedge clk);
+        end
+        if (idle && status.busy) idle_mid_rebuild++;
         @(negedge clk);
         cfg.quiesce = 1'b0;
       end
@@ -541,6 +564,18 @@ module tb;
     if (second_seen != second_expected) begin
       fail($sformatf("%0d second-failure events, expected %0d", second_seen, second_expected));
     end
+  endtask
+
+  // Exclude the die from new superblocks well before it fails
+  task automatic excluded_run();
+    int die;
+    die = $urandom % NumDies;
+    @(negedge clk);
+    excl_ahead[die] = 1'b1;
+    $display("[%0d] die %0d left out of new superblocks", cycle, die);
+    repeat (300 + $urandom % 600) @(posedge clk);
+    raise_die(die);
+    wait_done(1);
   endtask
 
   task automatic reset_run();
@@ -594,6 +629,7 @@ module tb;
     @(negedge clk);
     rst_n = 1'b0;
     failed_mask = '0;
+    excl_ahead = '0;
     cfg.enable = 1'b1;
     cfg.quiesce = 1'b0;
     repeat (2) @(posedge clk);
@@ -628,6 +664,7 @@ module tb;
     second_seen = 0;
     lost_jobs = 0;
     passed_fresh = 0;
+    idle_mid_rebuild = 0;
     waited_held = 0;
     last_fail = 0;
     str_state[0] = ST_IDLE;
@@ -638,16 +675,18 @@ module tb;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
     if (!$value$plusargs("job_delay=%d", job_delay)) job_delay = 200;
     mode_reset = $test$plusargs("reset");
+    mode_excluded = $test$plusargs("excluded");
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = (NumBlocks > 64) ? 1 : 30;
     for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
     cfg = '0;
     cfg.enable = 1'b1;
     failed_mask = '0;
+    excl_ahead = '0;
     ckpt_wr_valid = 1'b0;
     ckpt_wr = '0;
     $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s", NumBlocks, SbWords,
-             NumDies, mode_reset ? "reset" : "random");
+             NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" : "random"));
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -656,6 +695,7 @@ module tb;
       if (round > 0) new_round();
       $display("[%0d] round %0d", cycle, round);
       if (mode_reset) reset_run();
+      else if (mode_excluded) excluded_run();
       else random_run();
       repeat (20) @(posedge clk);
       if (!idle || status.busy) fail("unit not idle at the end");
@@ -665,11 +705,15 @@ module tb;
              jobs_total, changes, closes_at_walk, second_seen);
     $display("%0d open superblocks passed that cannot hold the die, %0d held at the close waited for",
              passed_fresh, waited_held);
+    $display("%0d quiesces reached idle in mid-rebuild", idle_mid_rebuild);
+    if (!mode_reset && rounds >= 10 && idle_mid_rebuild == 0) begin
+      fail("no quiesce reached idle in mid-rebuild");
+    end
     // Small tables exercise the waits, large ones the passes
-    if (!mode_reset && rounds >= 10 && waited_held == 0) begin
+    if (!mode_reset && !mode_excluded && rounds >= 10 && waited_held == 0) begin
       fail("no wait at a superblock that held the die at the close");
     end
-    if (!mode_reset && NumBlocks > 64 && passed_fresh == 0) begin
+    if (!mode_reset && (NumBlocks > 64 || mode_excluded) && passed_fresh == 0) begin
       fail("no open superblock that cannot hold the die was passed");
     end
     test_done = 1'b1;
