@@ -236,7 +236,7 @@ Third review
      - The interface states that a reset voids those handles and that no
        release may follow. A release of a handle with no forward outstanding
        is logged and ignored.
-     - Rule in the interface guide (release port)
+     - ``gc_stray`` (unit)
    * - R4
      - Rebuild jobs back to back keep the relocation engine busy, so no
        victim is picked and the free count falls to zero.
@@ -270,8 +270,10 @@ Third review
      - A rebuild job for a superblock that was just picked as a victim
        reads it after its erase.
      - Hang
-     - Not fixed (listed in the known issues).
-     - None
+     - A rebuild job claims its superblock from closed to relocating before
+       its record read and gives it back at the end. A refused claim ends
+       the job, and the victim's relocation covers the die.
+     - ``gc_rebuild`` (unit)
    * - R9
      - ``STATUS.IDLE`` cannot rise while a die is being rebuilt, so the
        quiesce before a saved checkpoint never ends.

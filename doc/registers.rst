@@ -86,7 +86,8 @@ Offset Register             Access Reset Bits   Meaning
 0x054  PAD_HANDLE           RW     0     19:0   Handle of the zero page used for padding
 0x058  SUMMARY_HANDLE       RW     0     19:0   First of the 16 summary handles
 0x05C  GC_HANDLE            RW     0     19:0   First GC handle
-0x060  GC_HANDLE_COUNT      RW     0     19:0   Number of GC handles (16 to 128)
+0x060  GC_HANDLE_COUNT      RW     0     19:0   Number of GC handles (16 to 128, at least
+                                                8 * (W - 1) + 8 for full GC stripes)
 0x064  RECON_HANDLE         RW     0     19:0   First of the 128 reconstruction handles
 0x068  PAD_IDLE             RW     1024  15:0   Cycles a partly filled host page waits before
                                                 it is padded

@@ -145,10 +145,18 @@ saved before the reset to ``REBUILD_CHECKPOINT`` before it sets
 ``CTRL.ENABLE``. A checkpoint write is taken only while no die is being
 rebuilt, and a write in the cycle a die starts is the one its walk uses.
 The walk then starts there. Superblocks below the checkpoint were rebuilt
-before the reset, and their relocations had all committed. A quiesce before
-the reset (``CTRL.QUIESCE`` until ``STATUS.IDLE``) makes the saved
-checkpoint the last one. Without it the checkpoint read at the time of the
-reset is still safe, because it only ever names work that committed.
+before the reset, and their relocations had all committed. A checkpoint is
+valid only together with a map-cache clean and a table save made after it,
+because the relocations below it are on NAND but their L2P updates may still
+be dirty in the map cache. The procedure is therefore: set ``CTRL.QUIESCE``,
+wait for ``STATUS.IDLE`` (which rises with a die still under way once no
+job is in flight), read ``REBUILD_CHECKPOINT``, then clean the map cache and
+save the table. After the reset, declare the checkpointed die first and wait
+until ``REBUILD_STATUS`` shows it under way before you declare any other
+failed die, because dies declared a few cycles apart can enter the queue in
+either order and the checkpoint must apply to the die it was read for. A
+checkpoint read without this procedure can name relocations whose map
+updates were lost at the reset, so the rebuild must then start from zero.
 
 Limitations
 -----------
