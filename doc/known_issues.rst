@@ -12,36 +12,32 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_degraded_read       After a die is declared failed, the block stops taking
-                           channel completions once a rebuild job's summary read and
-                           a reconstruction's member reads are outstanding together,
-                           so degraded reads and the rebuild hang.
-top_rb_rebuild             The rebuild never finishes: the completion path stops as
-                           in ``top_rb_degraded_read`` and the checkpoint stays 0.
-top_rb_slot_pressure       Degraded reads under slot pressure hang, which looks like
-                           ``top_rb_degraded_read`` (not reduced).
-top_rb_prog_fail_last      Reads after the die is declared failed never complete,
-                           which looks like ``top_rb_degraded_read`` (not reduced).
-top_rb_parity_held         Reads and writes after the die is declared failed never
-                           complete, which looks like ``top_rb_degraded_read`` (not
-                           reduced).
-top_rb_degraded_read_def   In the default build the GC unit's assertion
-                           ``mdn_gc_reloc_recon_waited`` fails during the degraded
-                           reads.
-top_rb_reloc_race          The rebuild never finishes, as in ``top_rb_rebuild``.
-top_rb_second_same         Reads after the first declaration never complete, which
-                           looks like ``top_rb_degraded_read`` (not reduced).
-top_rb_second_other        The same in the narrow build.
-top_rb_reset_quiesce       No rebuild job finishes before the reset, so the case is
-                           not reached, and the run hangs.
-top_rb_reset_abrupt        Commands after the declaration never complete, which looks
-                           like ``top_rb_degraded_read`` (not reduced).
-top_rb_rebuild_def         The GC assertion of ``top_rb_degraded_read_def`` fails
-                           once the rebuild starts.
-top_rb_read_throughput     The fault-free phase reads 17,298 reads per million
-                           cycles; the phase with a failed die had not completed when
-                           this list was written, which looks like
-                           ``top_rb_degraded_read``.
+top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 in
+                           seed 1), but 9 of 217 host commands never complete
+                           afterwards. A parity program to the failed die is logged
+                           as a parity failure (error 11) and holds a slot. Not
+                           reduced.
+top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
+                           parity programs hold the slots do not finish. Not reduced.
+top_rb_parity_held         The rebuild has not finished after 600,000 cycles
+                           (checkpoint 3), and a command took 263,682 cycles with a
+                           failed die, over the 150,000-cycle bound of the interface
+                           guide. Not reduced.
+top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
+                           GC unit that a later change to reconstruction results
+                           removed; not run since.
+top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
+                           (checkpoint 1, walk at superblock 8) and the run ends at
+                           the watchdog. Not reduced.
+top_rb_second_same         Neither rebuild has finished after 600,000 cycles
+                           (checkpoint 3, walk at superblock 4), and the bench counts
+                           no command that ran with a failed die. Not reduced.
+top_rb_second_other        The bench counts no command that ran with a failed die in
+                           the narrow build. Not reduced, and the bench's part is not
+                           ruled out.
+top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
+                           (checkpoint 3, walk at superblock 3). Not reduced.
+top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -65,6 +61,12 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
+vl_top_smoke               Long list only. The Verilator build of the top-level bench
+                           did not finish within the runner's 30-minute build limit
+                           on a loaded machine, so the top-level bench has not been
+                           seen to run under Verilator.
+vl_top_rand_rw             Long list only, as ``vl_top_smoke``.
+vl_top_flush_pad           Long list only, as ``vl_top_smoke``.
 ========================== ==========================================================
 
 Targets not met

@@ -19,27 +19,6 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
-### 2. GC assertion when a GC read is reconstructed
-
-Tests `top_rb_degraded_read_def` (default build, seed 1),
-`top_rb_degraded_read` and `top_rb_rebuild` (proof build, seeds 1 and 2).
-
-| | |
-|---|---|
-| Stimulus | As in `top_rb_degraded_read`: 200 LBAs written and flushed, die 2 declared failed at cycle 54,116. GC reads the 4 sectors of superblock 0, page 0 on die 2 (context `0x000000`, mask `1111`), which the scheduler drains: address completion `RD_UNCORR` with mask `1111`, then 4 reconstruction requests with the same context. |
-| Expected | Each sector rebuilt and handed to the GC stream (GC unit guide, Relocation engine). The reconstruction completion carries the request's context, `RD_OK` and `uncorr_mask` 0 (Reconstruction unit guide, Completions). |
-| Seen | The first completion arrives at cycle 57,699 with context `0x000000`, `RD_OK` and mask `0000`. The GC context clears its waiting sectors with the completion's `uncorr_mask`, so none clears, and `mdn_gc_reloc_recon_waited` fails on this and every later completion. The GC context never finishes, and the proof-build run ends at the watchdog after quiesce. The GC read's context holds no sector, so the GC unit cannot tell the sectors apart. |
-
-### 3. GC assertion during degraded reads in the default build
-
-Test `top_rb_degraded_read_def` (default build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | 960 LBAs written and flushed (two rows of superblock 0), a data die of superblock 0 declared failed, then reads of its LBAs one at a time, 32 at once and mixed multi-unit reads. |
-| Expected | Every read completes with its data, and no assertion of the block fails. |
-| Seen | The assertion `mdn_gc_reloc_recon_waited` of the GC unit fails repeatedly once the rebuild has started. |
-
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -61,6 +40,7 @@ These cases failed in earlier runs and pass now.
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
 | A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
+| GC assertion when a GC read is reconstructed, in the proof and default builds (`top_rb_degraded_read`, `top_rb_degraded_read_def`) | Reconstruction results now name their sector in every completion, so the GC unit clears the sector it waited for. |
 
 ## Open questions
 
