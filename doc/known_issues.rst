@@ -142,6 +142,11 @@ mutant reason
 Weaknesses
 ----------
 
+- Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
+  clear of a failed page's forwarding entry. ``sched_default`` caught it
+  until the scheduler began holding reads for reconstruction, and the
+  top-level program-failure tests do not, so the clear is checked by one
+  unit test only.
 - A GC handle returns to the pool only when the stripe holding its unit has
   committed. With a group width of 32 or a small ``GC_HANDLE_COUNT`` the GC
   stream runs out of handles before a stripe fills, pads the rest of it and
