@@ -713,12 +713,12 @@ module tb;
                           });
       end else if (d.kind == PK_DATA && d.rewrite) begin
         prog_desc_t f;
+        bit unmapped;
+        longint query_key;
         if (!failed.exists(int'(d.pool_idx))) begin
           fail($sformatf("rewrite of pool entry %0d that did not fail", d.pool_idx));
           return;
         end
-        bit unmapped;
-        longint query_key;
         f = failed[int'(d.pool_idx)];
         failed.delete(int'(d.pool_idx));
         if (f.handle != d.handle || f.tag != d.tag || f.unit_mask != d.unit_mask ||
@@ -1633,8 +1633,8 @@ module tb;
 
       // Error entries, of which some may be dropped while the port is busy
       if (err_valid && err_ready && err.code == ERR_LOST) begin
-        err_count++;
         int lost_at;
+        err_count++;
         lost_at = -1;
         foreach (exp_lost[i]) begin
           if (lost_at < 0 && exp_lost[i] == err.info) lost_at = i;

@@ -966,9 +966,9 @@ module tb;
             recon_q.delete(i);
             if (item.ok) fill_sector(item.req, item.sector);
             else begin
+              logic [EntryW-1:0] src;
               recon_lost_pending = !item.req.ctx[RdCtxW-1];
               recon_lost_handle  = item.req.handle[item.sector];
-              logic [EntryW-1:0] src;
               src = {
                 item.req.addr.die, item.req.addr.block, item.req.addr.page, SectorW'(item.sector)
               };
