@@ -77,6 +77,7 @@ module mdn_alloc_commit
 
   slot_state_t [NumSlots-1:0] state_q;
   gc_stripe_t [NumSlots-1:0] order_q;
+  gc_stripe_t [NumSlots-1:0] order_next;
   logic [OrderIdxW-1:0] order_count_q;
   logic [GcUnitSeqW-1:0] accepted_q;
   logic [GcUnitSeqW-1:0] issued_q;
@@ -265,6 +266,21 @@ module mdn_alloc_commit
   // Keep the GC stream's stripes in open order and commit them from the oldest
   assign pop = (order_count_q != '0) && order_q[0].released;
 
+  // Mark end points and releases in place, before any shift
+  always_comb begin
+    order_next = order_q;
+    for (int e = 0; e < NumSlots; e++) begin
+      if (OrderIdxW'(e) < order_count_q && !order_q[e].released) begin
+        if (issue_gc_units && order_q[e].slot == issue_desc_i.slot) begin
+          order_next[e].end_seq = issued_q + GcUnitSeqW'(issue_units);
+        end
+        if (release_fire && release_gc && order_q[e].slot == release_slot) begin
+          order_next[e].released = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_q <= '0;
@@ -279,34 +295,16 @@ module mdn_alloc_commit
         issued_q <= issued_q + GcUnitSeqW'(issue_units);
       end
 
-      // Mark end points and releases in place
-      for (int e = 0; e < NumSlots; e++) begin
-        if (issue_gc_units && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
-            order_q[e].slot == issue_desc_i.slot) begin
-          order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
-        end
-        if (release_fire && OrderIdxW'(e) < order_count_q && !order_q[e].released &&
-            order_q[e].slot == release_slot && release_gc) begin
-          order_q[e].released <= 1'b1;
-        end
-      end
-
       // Shift out the oldest committed stripe, append a newly opened one
       if (pop) begin
         for (int e = 0; e < NumSlots - 1; e++) begin
-          order_q[e] <= order_q[e+1];
-          if (issue_gc_units && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
-              order_q[e+1].slot == issue_desc_i.slot) begin
-            order_q[e].end_seq <= issued_q + GcUnitSeqW'(issue_units);
-          end
-          if (release_fire && OrderIdxW'(e + 1) < order_count_q && !order_q[e+1].released &&
-              order_q[e+1].slot == release_slot && release_gc) begin
-            order_q[e].released <= 1'b1;
-          end
+          order_q[e] <= order_next[e+1];
         end
         if (!frozen_q) begin
           committed_q <= order_q[0].end_seq;
         end
+      end else begin
+        order_q <= order_next;
       end
       if (take_i && take_stream_i == STREAM_GC) begin
         order_q[pop ? order_count_q - 1'b1 : order_count_q].slot <= take_slot_i;
