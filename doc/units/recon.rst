@@ -204,7 +204,8 @@ next entry.
 Code  Bits        Error entry ``info``
 ===== =========== ========================================================
 7     29:0        ``{die, block, page}`` of the request
-4     7:4, 1:0    AXI ID and response of the failed burst
+4     7:4, 1:0    AXI ID of the failed burst and the response of its first
+                  failing beat
 any   30          1 when an earlier AXI error entry was dropped
 ===== =========== ========================================================
 
@@ -250,6 +251,10 @@ Test                                What it runs
 ``recon_random_start``              the same from a random start state
 ``recon_reset``                     reset in mid-traffic, a request offered in
                                     the first cycle after it
+``recon_error_log``                 record reads failing while the error log
+                                    is held, and bursts whose only failing
+                                    beat is in the middle, whose entries must
+                                    carry that beat's response
 ``recon_proof``, ``recon_wide``     the random run in the proof and wide
                                     builds
 ``recon_measure``                   latency and rate with fixed latencies

@@ -104,7 +104,9 @@ module mdn_recon
   axi_r_t r_q;
   logic r_error;
   logic [CtxMaskW-1:0] r_seen_error_q;
+  logic [CtxMaskW-1:0][1:0] r_error_resp_q;
   logic axi_error_event;
+  logic [1:0] axi_error_resp;
 
   // Member reads
   logic rd_valid_q;
@@ -312,6 +314,7 @@ module mdn_recon
       r_valid_q <= 1'b0;
       r_q <= '0;
       r_seen_error_q <= '0;
+      r_error_resp_q <= '0;
     end else begin
       r_valid_q <= dram_r_valid_i && dram_r_ready_o;
       if (dram_r_valid_i && dram_r_ready_o) begin
@@ -321,18 +324,25 @@ module mdn_recon
         for (int c = 0; c < ReconInFlight; c++) begin
           if (r_q.id == AxiUidW'(c)) begin
             r_seen_error_q[c] <= !r_q.last && (r_seen_error_q[c] || r_error);
+            if (r_error && !r_seen_error_q[c]) begin
+              r_error_resp_q[c] <= r_q.resp;
+            end
           end
         end
       end
     end
   end
 
-  // Log one AXI error per failed burst
+  // Log one AXI error per failed burst, with the response of its first failing beat
   always_comb begin
     axi_error_event = 1'b0;
+    axi_error_resp  = r_q.resp;
     for (int c = 0; c < ReconInFlight; c++) begin
       if (r_valid_q && r_q.last && (r_q.id == AxiUidW'(c)) && (r_seen_error_q[c] || r_error)) begin
         axi_error_event = 1'b1;
+        if (r_seen_error_q[c]) begin
+          axi_error_resp = r_error_resp_q[c];
+        end
       end
     end
   end
@@ -551,7 +561,7 @@ module mdn_recon
           err_valid_q <= 1'b1;
           err_q.src   <= ERR_SRC_RECON;
           err_q.code  <= ERR_AXI;
-          err_q.info  <= {1'b0, err_lost_q, 22'd0, r_q.id, 2'b00, r_q.resp};
+          err_q.info  <= {1'b0, err_lost_q, 22'd0, r_q.id, 2'b00, axi_error_resp};
           err_lost_q  <= 1'b0;
         end else begin
           err_lost_q <= 1'b1;

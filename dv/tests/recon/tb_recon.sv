@@ -36,6 +36,7 @@ module tb;
   int unsigned dram_lat_min = 5;
   int unsigned dram_lat_max = 80;
   int unsigned r_err_per1k = 0;
+  int r_err_beat = -1;
   int unsigned qtr_ready_pct = 60;
   int unsigned rx_ready_pct = 60;
   int unsigned xor_busy_min = 0;
@@ -1041,7 +1042,7 @@ module tb;
     logic [RecordBeats-1:0][AxiDataW-1:0] beats;
     bit error;
     beats = make_record(bursts[0].sb);
-    error = ($urandom_range(999) < r_err_per1k);
+    error = (r_err_beat >= 0) ? (beat == r_err_beat) : ($urandom_range(999) < r_err_per1k);
     dram_r.id <= bursts[0].id;
     dram_r.data <= beats[beat];
     dram_r.resp <= error ? (chance(50) ? AxiRespSlvErr : AxiRespDecErr) : AxiRespOkay;
@@ -1127,15 +1128,20 @@ module tb;
   failed_burst_t failed_bursts[$];
   err_entry_t log_taken[$];
   bit burst_failed = 1'b0;
+  logic [1:0] burst_fail_resp = '0;
 
-  // Note each record burst with an error beat as its last beat is taken
+  // Note each record burst with an error beat, and the response of its first
+  // failing beat, as its last beat is taken
   always @(posedge clk) begin
     if (!rst_n) begin
       burst_failed = 1'b0;
     end else if (dram_r_valid && dram_r_ready) begin
+      if (!burst_failed && dram_r.resp != AxiRespOkay) begin
+        burst_fail_resp = dram_r.resp;
+      end
       burst_failed = burst_failed || (dram_r.resp != AxiRespOkay);
       if (dram_r.last) begin
-        if (burst_failed) failed_bursts.push_back('{id: dram_r.id, resp: dram_r.resp});
+        if (burst_failed) failed_bursts.push_back('{id: dram_r.id, resp: burst_fail_resp});
         burst_failed = 1'b0;
       end
     end
@@ -1229,7 +1235,44 @@ module tb;
     end_phase();
     $display("  %0d failed record bursts, %0d entries taken", failed_bursts.size(),
              log_taken.size());
+    phase_error_beat();
     set_random_knobs();
+  endtask
+
+  // Fail one middle beat of each record burst, with an ok last beat, and check
+  // that every entry carries the failing beat's ID and response
+  task automatic phase_error_beat();
+    int unsigned first;
+    $display("phase: one failing beat in the middle of each record burst");
+    failed_bursts.delete();
+    log_taken.delete();
+    err_ready_pct = 100;
+    r_err_beat = 3;
+    generate_left = 1;
+    wait_failed(4);
+    r_err_beat = -1;
+    run_requests(0, 100000);
+    end_phase();
+    first = 0;
+    while (first < log_taken.size() && log_taken[first].code != ERR_AXI) first++;
+    if (log_taken.size() < first + 4) begin
+      fail($sformatf("%0d entries for %0d bursts failed in the middle", log_taken.size(),
+                     failed_bursts.size()));
+    end else begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        err_entry_t entry;
+        entry = log_taken[first+index];
+        check_axi_entry(entry, 1'b0, "entry of a burst failed in the middle");
+        if (entry.info[7:4] != 4'(failed_bursts[index].id) ||
+            entry.info[1:0] != failed_bursts[index].resp) begin
+          fail($sformatf("entry %0d holds ID %0d response %0d, the failing beat had ID %0d response %0d",
+                         index, entry.info[7:4], entry.info[1:0], failed_bursts[index].id,
+                         failed_bursts[index].resp));
+        end
+      end
+    end
+    $display("  %0d bursts failed in the middle, %0d entries taken", failed_bursts.size(),
+             log_taken.size());
   endtask
 
   // ---------------------------------------------------------------------------
