@@ -188,7 +188,10 @@ with the LBA as information.
 
 A job ends when every unit it handed over has committed (see below). The
 engine then reports the job on ``job_done_o`` to the rebuild unit, or
-passes a victim to the erase stage. When units wait for their commit and
+passes a victim to the erase stage. Rebuild jobs are reported in the order
+they were taken. A victim goes to the erase stage as soon as its own units
+have committed, also ahead of an older rebuild job, because that job can be
+waiting for a GC superblock that only the victim's erase frees. When units wait for their commit and
 nothing else moves in the engine (no lookup or source read outstanding and
 no unit waiting for hand-over) for 32 cycles, it raises ``gc_pad_req_o`` so
 the allocator pads and commits the GC stream's open page and stripe. This

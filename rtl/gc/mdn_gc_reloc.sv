@@ -99,16 +99,21 @@ module mdn_gc_reloc
   logic job_lost_q[NumJobs];
   logic [JobIdxW-1:0] job_head_q;
   logic [JobIdxW-1:0] job_tail_q;
-  logic head_end_known_q;
-  logic head_committed_q;
-  logic [GcUnitSeqW-1:0] head_end_seq_q;
+  logic job_end_known_q[NumJobs];
+  logic job_committed_q[NumJobs];
+  logic job_sent_q[NumJobs];
+  logic [GcUnitSeqW-1:0] job_end_seq_q[NumJobs];
+  logic victim_valid_q;
+  logic [JobIdxW-1:0] victim_idx_q;
 
   // Context free list fill
   logic [CtxIdxW:0] ctx_fill_q;
   logic ctx_filling;
   logic ctx_push_ready;
-  logic head_reached;
-  logic [GcUnitSeqW-1:0] head_gap;
+  logic [NumJobs-1:0] job_reached;
+  logic victim_found;
+  logic [JobIdxW-1:0] victim_found_idx;
+  logic head_retire;
   logic free_push_valid;
   logic [CtxIdxW-1:0] free_push_idx;
   logic ctx_avail;
@@ -623,13 +628,32 @@ module mdn_gc_reloc
   assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling;
   assign job_slot_o = job_tail_q;
 
+  // A victim leaves for the erase stage as soon as its own units have committed, also past an
+  // older job. A rebuild job at the head can wait for a GC superblock that only the erase of a
+  // victim behind it frees. Rebuild jobs still end in order.
+  always_comb begin
+    victim_found = 1'b0;
+    victim_found_idx = job_head_q;
+    for (int unsigned age = NumJobs; age > 0; age--) begin
+      logic [JobIdxW-1:0] idx;
+      idx = job_head_q + JobIdxW'(age - 1);
+      if (job_used_q[idx] && (job_kind_q[idx] == JOB_VICTIM) && job_committed_q[idx] &&
+          !job_sent_q[idx]) begin
+        victim_found = 1'b1;
+        victim_found_idx = idx;
+      end
+    end
+  end
+
+  assign head_retire = (job_used_q[job_head_q] && (job_kind_q[job_head_q] == JOB_VICTIM) &&
+                        job_sent_q[job_head_q]) || (job_done_valid_o && job_done_ready_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_head_q <= '0;
       job_tail_q <= '0;
-      head_end_known_q <= 1'b0;
-      head_committed_q <= 1'b0;
-      head_end_seq_q <= '0;
+      victim_valid_q <= 1'b0;
+      victim_idx_q <= '0;
       for (int unsigned job = 0; job < NumJobs; job++) begin
         job_used_q[job] <= 1'b0;
         job_kind_q[job] <= JOB_VICTIM;
@@ -638,6 +662,10 @@ module mdn_gc_reloc
         job_streamed_q[job] <= 1'b0;
         job_pages_q[job] <= '0;
         job_lost_q[job] <= 1'b0;
+        job_end_known_q[job] <= 1'b0;
+        job_committed_q[job] <= 1'b0;
+        job_sent_q[job] <= 1'b0;
+        job_end_seq_q[job] <= '0;
       end
     end else begin
       if (job_open_valid_i) begin
@@ -647,6 +675,9 @@ module mdn_gc_reloc
         job_mask_q[job_tail_q] <= job_open_i.erase_mask;
         job_streamed_q[job_tail_q] <= 1'b0;
         job_lost_q[job_tail_q] <= 1'b0;
+        job_end_known_q[job_tail_q] <= 1'b0;
+        job_committed_q[job_tail_q] <= 1'b0;
+        job_sent_q[job_tail_q] <= 1'b0;
         job_tail_q <= job_tail_q + 1'b1;
       end
       if (page_valid_i && page_ready_o && page_i.marker) begin
@@ -661,36 +692,51 @@ module mdn_gc_reloc
         down_empty = hv_empty_free && (ctx_job_q[hv_idx_q] == JobIdxW'(job));
         job_pages_q[job] <= job_pages_q[job] + JobPagesW'(up) - JobPagesW'(down_unit) -
             JobPagesW'(down_empty);
+
+        // Note where each job ends, then wait for its commit
+        if (job_used_q[job] && job_streamed_q[job] && (job_pages_q[job] == '0) &&
+            !job_end_known_q[job]) begin
+          job_end_known_q[job] <= 1'b1;
+          job_end_seq_q[job]   <= hand_count_q;
+        end
+        if (job_end_known_q[job] && !job_committed_q[job] && job_reached[job]) begin
+          job_committed_q[job] <= 1'b1;
+        end
       end
       if (hv_load && hv_lost) begin
         job_lost_q[ctx_job_q[hv_idx_q]] <= 1'b1;
       end
 
-      // Note where the head job ends, then wait for its commit
-      if (job_used_q[job_head_q] && job_streamed_q[job_head_q] &&
-          (job_pages_q[job_head_q] == '0) && !head_end_known_q) begin
-        head_end_known_q <= 1'b1;
-        head_end_seq_q   <= hand_count_q;
+      // Offer one committed victim at a time
+      if (victim_valid_q && victim_ready_i) begin
+        victim_valid_q <= 1'b0;
+        job_sent_q[victim_idx_q] <= 1'b1;
+      end else if (!victim_valid_q && victim_found) begin
+        victim_valid_q <= 1'b1;
+        victim_idx_q   <= victim_found_idx;
       end
-      if (head_end_known_q && !head_committed_q && head_reached) begin
-        head_committed_q <= 1'b1;
-      end
-      if ((victim_valid_o && victim_ready_i) || (job_done_valid_o && job_done_ready_i)) begin
+
+      // Free the head once it has gone to the erase stage or been reported
+      if (head_retire) begin
         job_used_q[job_head_q] <= 1'b0;
         job_head_q <= job_head_q + 1'b1;
-        head_end_known_q <= 1'b0;
-        head_committed_q <= 1'b0;
       end
     end
   end
 
-  // Commit count at or past the end, in modular order
-  assign head_reached = !head_gap[GcUnitSeqW-1];
-  assign head_gap = gc_committed_i - head_end_seq_q;
+  // Commit count at or past each end, in modular order
+  always_comb begin
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      logic [GcUnitSeqW-1:0] gap;
+      gap = gc_committed_i - job_end_seq_q[job];
+      job_reached[job] = !gap[GcUnitSeqW-1];
+    end
+  end
 
-  assign victim_valid_o = head_committed_q && (job_kind_q[job_head_q] == JOB_VICTIM);
-  assign victim_o = '{sb: job_sb_q[job_head_q], erase_mask: job_mask_q[job_head_q]};
-  assign job_done_valid_o = head_committed_q && (job_kind_q[job_head_q] != JOB_VICTIM);
+  assign victim_valid_o = victim_valid_q;
+  assign victim_o = '{sb: job_sb_q[victim_idx_q], erase_mask: job_mask_q[victim_idx_q]};
+  assign job_done_valid_o = job_used_q[job_head_q] && job_committed_q[job_head_q] &&
+      (job_kind_q[job_head_q] != JOB_VICTIM);
   assign job_done_o = '{
           kind: job_kind_q[job_head_q],
           sb: job_sb_q[job_head_q],
