@@ -287,5 +287,9 @@ Third review
        without quiesce may name relocations whose map updates were lost.
      - Minor
      - The rebuild guide's resume procedure declares the checkpointed die
-       first and requires a map clean and table save after the checkpoint.
-     - Procedure in the rebuild unit guide
+       first and requires a map clean and table save after the checkpoint
+       read. A table load turns relocating superblocks back into closed
+       ones, so a resumed walk takes the jobs that were in flight again, and
+       marks open ones left open, which the walk passes.
+     - Procedure in the rebuild unit guide, ``top_rb_reset_quiesce`` and
+       ``top_rb_reset_abrupt`` (top level)

@@ -401,8 +401,13 @@ Do not fetch from such a handle after the reset, and send no release for
 it, because after the reset the block can write that handle again (a GC
 read into a GC handle, for example) while you would still be reading it.
 
-Work in flight at a reset is lost. The channel sequencers, the DRAM and the
-buffer must be reset together with the block, and none of them may return a
+Work in flight at a reset is lost. A table image saved without quiesce can
+hold superblocks that were relocating or open at the reset. ``TABLE_LOAD``
+turns a relocating superblock back into a closed one, so that GC and a
+resumed rebuild take it again from the start. An open superblock stays open
+for good, because it has no summary row, and a resumed rebuild passes it.
+Its data stays readable where its stripes have parity. The channel
+sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
 a way with no command outstanding is logged and dropped, and the block's
 assertions report it. A late AXI response would be taken as the answer to a

@@ -35,8 +35,6 @@ top_rb_second_same         Neither rebuild has finished after 600,000 cycles
 top_rb_second_other        The bench counts no command that ran with a failed die in
                            the narrow build. Not reduced, and the bench's part is not
                            ruled out.
-top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 3). Not reduced.
 top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
@@ -218,6 +216,16 @@ Weaknesses
 - The release of a held slot at its superblock's erase result is tested in
   the allocator bench only (``alloc_helderase``). No top-level test fails a
   parity program and then relocates and erases that superblock.
+- After a reset without quiesce, a superblock that was open stays open for
+  good, because it has no summary row to close or relocate it from, and its
+  space is lost until the table is initialized again. The valid counts of
+  the saved table can also disagree with the L2P table, because map updates
+  made after the map-cache clean are counted in the table but lost from the
+  L2P table. A superblock whose relocation is then taken again can have its
+  count taken below its true value, so a victim can be left relocating with
+  error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
+  which holds no data of the failed die, and does not check the valid
+  counts.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -196,7 +196,9 @@ rebuild starts its walk. A write while ``BUSY`` is 1 is ignored, and the
 register is answered without an error either way. The checkpoint returns to
 zero when a die's rebuild ends, so the next die starts from superblock 0.
 To resume a rebuild after a reset, declare the die failed again and write
-the saved checkpoint before you set ``CTRL.ENABLE``. ``REBUILD_PROGRESS``
+the saved checkpoint before you set ``CTRL.ENABLE``. Read the checkpoint
+before the ``MAP_CLEAN`` and ``TABLE_SAVE`` that go with it. In this order
+the checkpoint also holds for a reset without quiesce (see Reset). ``REBUILD_PROGRESS``
 reads the number of superblocks once a walk has passed the last one.
 
 Event counters

@@ -66,7 +66,8 @@ Claim            Granted if ``state == from_state``, then ``state = to_state``
 Flag             Sets ``refresh``, ``fail_flag`` or ``unprotected``
                  (flag value 3 changes nothing)
 Erase ok         ``erase_count`` + 1 (it stops at 16,383), ``state`` free, the
-                 three flags cleared. ``valid_count`` is left as it is.
+                 three flags and ``left_open`` cleared. ``valid_count`` is left
+                 as it is.
 Erase failed     ``state`` retired. The die's bit of the record's retired mask
                  is set in DRAM and ``ERR_ERASE_FAIL`` is logged with info
                  ``{12'b0, die, block}``.
@@ -139,8 +140,9 @@ Command      Action
 TBL_INIT     Writes zero (free, zero counts, no flags) to every word, one word a
              cycle, then sets ``table_ready_o``
 TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
-             writes each word, counts the free entries, then sets
-             ``table_ready_o`` unless a read returned an error
+             settles each word (see below), writes it, counts the free
+             entries, then sets ``table_ready_o`` unless a read returned an
+             error
 TBL_SAVE     Reads each word and writes it to the image in bursts of eight
              beats. Done follows the last write response.
 ============ ==================================================================
@@ -150,6 +152,18 @@ Beat 0 of an image word holds bits 127:0. The last burst is shorter when
 ``table_ready_o`` when they start. A command with value 3 only pulses
 ``table_done_o``. Reset clears ``table_ready_o``, and the RAM contents are
 never trusted after a reset.
+
+An image saved without quiesce can hold entries of work that a reset then
+lost. A load settles them as it writes each word:
+
+* A relocating entry becomes closed. Its victim or rebuild job is gone, so GC
+  and the rebuild walk take the superblock again from the start.
+* An open entry stays open and gets ``left_open`` set. No stream places into
+  it after the reset, and it has no summary row, so it can be neither closed
+  nor relocated. The rebuild walk passes it (see the rebuild unit guide), and
+  it stays out of use until firmware initializes the table again.
+
+Every other entry is written as it was saved.
 
 DRAM traffic
 ------------

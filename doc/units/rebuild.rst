@@ -93,7 +93,7 @@ Operation
    by GC, whose reads of the die are reconstructed in the same way. A
    superblock that is open when the walk reaches it is waited for, and the
    next beat of its word is read again, one scan pass later, unless it was
-   opened after the die failed (see below).
+   opened after the die failed (see below) or was left open by a reset.
 #. Jobs finish in order. ``REBUILD_CHECKPOINT`` holds the first superblock
    whose job has not finished, or the walk position when no job is in
    flight, so every relocation below it has committed. When the walk has
@@ -148,18 +148,35 @@ The walk then starts there. Superblocks below the checkpoint were rebuilt
 before the reset, and their relocations had all committed. A checkpoint is
 valid only together with a map-cache clean and a table save made after it,
 because the relocations below it are on NAND but their L2P updates may still
-be dirty in the map cache. The procedure is therefore: set ``CTRL.QUIESCE``,
-wait for ``STATUS.IDLE`` (which rises with a die still under way once no
-job is in flight), read ``REBUILD_CHECKPOINT``, then clean the map cache and
-save the table. After the reset, declare the checkpointed die first and wait
-until ``REBUILD_STATUS`` shows it under way before you declare any other
-failed die, because dies declared a few cycles apart can enter the queue in
-either order and the checkpoint must apply to the die it was read for. A
-checkpoint read without this procedure can name relocations whose map
-updates were lost at the reset, so the rebuild must then start from zero.
+be dirty in the map cache. Read ``REBUILD_CHECKPOINT`` first, then clean the
+map cache and save the table. A planned reset sets ``CTRL.QUIESCE`` and waits
+for ``STATUS.IDLE`` (which rises with a die still under way once no job is
+in flight) before these steps, so the image is consistent.
+
+The same order also holds for a reset without quiesce. Jobs that were in
+flight at the read, or finished after it, can lose map updates at the reset,
+but their superblocks are at or past the checkpoint. The load of the table
+image turns their relocating entries back into closed ones (see the metadata
+unit guide), so the resumed walk takes each of them again and relocates
+every sector whose L2P entry still holds its address on the failed die.
+Superblocks that the reset left open are passed (see Limitations).
+
+After the reset, declare the checkpointed die first and wait until
+``REBUILD_STATUS`` shows it under way before you declare any other failed
+die, because dies declared a few cycles apart can enter the queue in either
+order and the checkpoint must apply to the die it was read for. A checkpoint
+read after the map-cache clean, or with no clean at all, can name
+relocations whose map updates were lost, so the rebuild must then start from
+zero.
 
 Limitations
 -----------
+
+A superblock that a reset without quiesce left open (``left_open`` in its
+table entry) is passed without a job, because no stream will close it and it
+has no summary row to relocate from. If it holds the die, its sectors there
+stay mapped to the failed die and are read through reconstruction, and the
+rebuild still ends.
 
 An open superblock whose members hold another failed die, for example one
 queued behind the die being rebuilt, is waited for even when it does not

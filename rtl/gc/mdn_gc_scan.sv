@@ -92,7 +92,7 @@ module mdn_gc_scan
   logic take_wl;
   logic take_max;
   logic take_min;
-  logic unused_spare;
+  logic unused_left_open;
 
   // Victim order: flagged first, then valid count, then erase count
   function automatic logic norm_better(input gc_cand_t b, input gc_cand_t a);
@@ -341,9 +341,9 @@ module mdn_gc_scan
       };
 
   always_comb begin
-    unused_spare = 1'b0;
+    unused_left_open = 1'b0;
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      unused_spare = unused_spare ^ s0_entry_q[slot].spare;
+      unused_left_open = unused_left_open ^ s0_entry_q[slot].left_open;
     end
   end
 

@@ -37,7 +37,7 @@ module mdn_meta_scan
       refresh: 1'b0,
       fail_flag: 1'b0,
       unprotected: 1'b0,
-      spare: 1'b0
+      left_open: 1'b0
   };
 
   logic sc_valid_q;

@@ -172,6 +172,7 @@ module mdn_meta_table
   logic [FreeCountW-1:0] load_free_q;
   logic [SlotIdxW-1:0] load_word_free;
   sb_state_e load_state;
+  logic [SbWordW-1:0] load_word;
   logic save_rd;
   logic save_pending_q;
   logic save_full_q;
@@ -404,6 +405,7 @@ module mdn_meta_table
         p2_new.refresh = 1'b0;
         p2_new.fail_flag = 1'b0;
         p2_new.unprotected = 1'b0;
+        p2_new.left_open = 1'b0;
       end
       OP_ERASE_FAIL: begin
         p2_new.state = SB_RETIRED;
@@ -470,7 +472,7 @@ module mdn_meta_table
       ram_req = img_load_valid_i;
       ram_we = 1'b1;
       ram_addr = tptr_q;
-      ram_wdata = img_load_word_i;
+      ram_wdata = load_word;
     end else if (save_rd) begin
       ram_req  = 1'b1;
       ram_addr = tptr_q;
@@ -616,6 +618,24 @@ module mdn_meta_table
   end
 
   assign free_count_o = free_count_q;
+
+  // Settle the entries of a loaded word that a reset left in mid-operation. A relocation lost at
+  // the reset starts again from closed. An open superblock has no stream after the reset and no
+  // summary row, so it is kept open and marked left open.
+  always_comb begin
+    load_word = img_load_word_i;
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      sb_entry_t entry;
+      entry = sb_entry_t'(img_load_word_i[slot*SbEntryW+:SbEntryW]);
+      if (entry.state == SB_RELOCATING) begin
+        entry.state = SB_CLOSED;
+      end
+      if (entry.state == SB_OPEN) begin
+        entry.left_open = 1'b1;
+      end
+      load_word[slot*SbEntryW+:SbEntryW] = entry;
+    end
+  end
 
   // Count the free entries of a loaded word
   always_comb begin

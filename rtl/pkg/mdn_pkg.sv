@@ -483,7 +483,7 @@ package mdn_pkg;
     logic                   refresh;
     logic                   fail_flag;
     logic                   unprotected;
-    logic                   spare;
+    logic                   left_open;
   } sb_entry_t;
 
   localparam int unsigned SbEntryW = $bits(sb_entry_t);

@@ -173,7 +173,8 @@ module mdn_rebuild
     assign scan_entry[slot] = sb_entry_t'(scan_i.entry[slot]);
   end
 
-  // Register each beat with its closed and open entries
+  // Register each beat with its closed and open entries. A superblock left open by a reset has
+  // no stream to close it, so the walk does not wait for it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_valid_q  <= 1'b0;
@@ -186,7 +187,7 @@ module mdn_rebuild
         scan_word_q <= scan_i.word;
         for (int slot = 0; slot < SbPerWord; slot++) begin
           scan_closed_q[slot] <= (scan_entry[slot].state == SB_CLOSED);
-          scan_open_q[slot]   <= (scan_entry[slot].state == SB_OPEN);
+          scan_open_q[slot]   <= (scan_entry[slot].state == SB_OPEN) && !scan_entry[slot].left_open;
         end
       end
     end

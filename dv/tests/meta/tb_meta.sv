@@ -512,6 +512,7 @@ module tb;
           ref_tab[erased.block].refresh = 1'b0;
           ref_tab[erased.block].fail_flag = 1'b0;
           ref_tab[erased.block].unprotected = 1'b0;
+          ref_tab[erased.block].left_open = 1'b0;
         end else begin
           logic [SbRecordBytes*8-1:0] value;
           set_state(int'(erased.block), SB_RETIRED);
@@ -1047,12 +1048,16 @@ module tb;
         entry.refresh = 1'($urandom);
         entry.fail_flag = 1'($urandom);
         entry.unprotected = 1'($urandom);
-        entry.spare = 1'b0;
+        entry.left_open = 1'b0;
+        image[slot*EntryBits+:EntryBits] = entry;
+
+        // A load restarts a relocation and marks an open superblock left open
+        if (entry.state == SB_RELOCATING) entry.state = SB_CLOSED;
+        if (entry.state == SB_OPEN) entry.left_open = 1'b1;
         if (sb < NumBlocks) begin
           ref_tab[sb]   = entry;
           vc_shadow[sb] = int'(entry.valid_count);
         end
-        image[slot*EntryBits+:EntryBits] = entry;
       end
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32, image[127:0]);
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32 + 16, image[255:128]);

@@ -181,6 +181,9 @@ module tb;
           sb = word * SbPerWord + slot;
           entry = sb_entry_t'({$urandom, $urandom});
           entry.state = (sb < NumBlocks) ? st[sb] : SB_RETIRED;
+
+          // Only a table load marks a superblock left open, and this table is never loaded
+          entry.left_open = 1'b0;
           scan.entry[slot] <= entry;
         end
         word = (word == SbWords - 1) ? 0 : word + 1;
