@@ -227,8 +227,11 @@ Third review
        stripe position takes the stale held parity.
      - Data corruption
      - The held slot is freed when the GC unit's erase result for its
-       superblock is taken.
-     - ``alloc_helderase`` (unit). No top-level test yet.
+       superblock is taken. The parity failure flags the superblock and
+       closes it early, so GC picks it at once whatever the free count.
+     - ``alloc_helderase`` (unit), ``top_rb_held_release`` (top level: a
+       second parity failure after the erase holds its slot again, and the
+       reopened superblock's first stripe is rebuilt from its new parity)
    * - R3
      - Handles named in loc 1 or loc 2 completions before a reset are
        fetched or released after it.

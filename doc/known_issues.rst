@@ -195,15 +195,10 @@ Weaknesses
   can be rebuilt, and when GC relocates the superblock it finds them only if
   the summary copy read the beat. No top-level test covers this case yet
   (the allocator bench ``alloc_p2lerr`` does).
-- A slot held after a parity program failure is never released, because no
-  stripe-repair job is built. After GC has relocated and erased the
-  superblock, the slot still shows the old stripe, so the block runs on four
-  slots from then on and every later parity failure is logged unprotected.
-  When the superblock opens again, the reconstruction unit can take the held
-  slot as the parity of the new stripe in the same row and group, which
-  rebuilds wrong data once a die of that stripe fails. Found by reasoning and
-  seen in ``top_rb_parity_second``, whose held slot takes no later stripe. No
-  test reads a reopened superblock through a held slot yet.
+- No stripe-repair job is built. A slot held after a parity program failure
+  stays held until GC has relocated its superblock, which the failure flags,
+  and the erase result of that superblock frees it. Until then a second
+  parity failure leaves its stripe unprotected.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Nothing relocates it at once. It waits until GC picks it,
   which flagged superblocks are first for, and until then a second loss in
@@ -213,9 +208,6 @@ Weaknesses
   reported unprotected, is tested in the parity and allocator unit benches
   only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
   ``alloc_unprot_parfail``).
-- The release of a held slot at its superblock's erase result is tested in
-  the allocator bench only (``alloc_helderase``). No top-level test fails a
-  parity program and then relocates and erases that superblock.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

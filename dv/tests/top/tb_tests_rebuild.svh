@@ -748,6 +748,220 @@ task automatic test_rb_parity_second();
   rebuild_final_check(rebuild_lbas(), 1'b0);
 endtask
 
+// Firmware lets a die whose program failed back into new superblocks
+task automatic clear_exclusion(int unsigned die);
+  $display("tb: cycle %0d, die %0d back in new superblocks", mdn_tb_pkg::cycle, die);
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.write_reg(RegDieCommand, DieCommandClearExclusion);
+endtask
+
+// Superblock a stream places host data into now, from the newest host data
+// program, or -1
+function automatic int host_block_now();
+  for (int index = chan_events.size() - 1; index >= 0; index--) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA) begin
+      return int'(chan_events[index].cmd.block);
+    end
+  end
+  return -1;
+endfunction
+
+// First cycle at which a program of a kind reached a block after a cycle, or 0
+function automatic longint unsigned program_after(int unsigned block, mdn_tb_chan_event::kind_e kind,
+                                                  longint unsigned since);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == kind && chan_events[index].cmd.block == block &&
+        chan_events[index].issue_cycle > since) begin
+      return chan_events[index].issue_cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// A parity program fails and holds its slot. GC relocates and erases that
+// superblock although free space is plentiful, which frees the slot: a later
+// parity failure holds a slot again instead of leaving its stripe
+// unprotected. The erased superblock opens again, and after a data die of its
+// first stripe fails, that stripe is rebuilt from its new parity page, never
+// from the old parity in the slot.
+task automatic test_rb_held_release();
+  mdn_ref_layout layout;
+  int unsigned erase_counts[int unsigned];
+  bit retired_sbs[int unsigned];
+  sb_record_t record;
+  int unsigned parity_die;
+  int unsigned stripe[$];
+  int unsigned victim_die;
+  int unsigned on_row[$];
+  int second_block;
+  int unsigned second_parity;
+  longint unsigned erase_cycle;
+  longint unsigned reopen_cycle;
+  longint unsigned start;
+  int unsigned holds;
+  int unsigned unprotected;
+  rebuild_world(small_capacity());
+
+  // Superblock 0 opens first and, once erased, again before any other
+  for (int unsigned sb = 1; sb < NumBlocks; sb++) begin
+    erase_counts[sb] = 3;
+  end
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  $display("tb: the parity program of superblock 0 row 0 on die %0d will fail", parity_die);
+  reset_dut();
+  step();
+  u_fw.configure();
+  u_fw.prepare_dram(retired);
+  bench_check.retired = retired;
+  for (int unsigned word = 0; word < SbWords; word++) begin
+    logic [255:0] bits;
+    bits = '0;
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      sb_entry_t entry;
+      int unsigned sb;
+      sb = word * SbPerWord + slot;
+      entry = '0;
+      entry.state = sb < NumBlocks ? SB_FREE : SB_RETIRED;
+      if (erase_counts.exists(sb)) begin
+        entry.erase_count = EraseCountW'(erase_counts[sb]);
+      end
+      bits[slot*bench_check.table_entry_bits+:SbEntryW] = entry;
+    end
+    dram.write_beat(cfg.table_base + 40'(word * 32), bits[127:0], '1);
+    dram.write_beat(cfg.table_base + 40'(word * 32 + 16), bits[255:128], '1);
+  end
+  u_fw.table_load();
+  enable_allowed = 1'b1;
+  u_fw.enable();
+
+  // Fail the parity of row 0, which closes superblock 0 early, and start the next one
+  write_lbas(0, 48);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  expect_logged(ERR_PARITY_FAIL, "parity program failure");
+  clear_exclusion(parity_die);
+  write_lbas(48, 12);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  second_block = host_block_now();
+  if (second_block <= 0) begin
+    report_error($sformatf("tb: the host stream places into superblock %0d, expected a new one",
+                           second_block));
+    return;
+  end
+
+  // A second parity failure, late in that superblock
+  record = recon_model.read_record(second_block);
+  layout.build(record.member, record.rotation);
+  second_parity = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(second_parity, second_block, PagesPerBlock - 2)] = 1'b1;
+  $display("tb: the parity program of superblock %0d row %0d on die %0d will fail", second_block,
+           PagesPerBlock - 2, second_parity);
+
+  // GC must erase superblock 0 although free space is plentiful
+  start = mdn_tb_pkg::cycle;
+  erase_cycle = 0;
+  while (erase_cycle == 0 && mdn_tb_pkg::cycle - start < 300_000) begin
+    erase_cycle = program_after(0, mdn_tb_chan_event::KIND_ERASE, 0);
+    repeat (64) step();
+  end
+  if (erase_cycle == 0) begin
+    report_error("tb: superblock 0, flagged by its parity failure, was not erased within 300000 cycles");
+    return;
+  end
+  $display("tb: cycle %0d, superblock 0 erased (first erase at cycle %0d)", mdn_tb_pkg::cycle,
+           erase_cycle);
+  repeat (2000) step();
+
+  // Fill the second superblock up to its failure, so that superblock 0 opens again
+  fork
+    begin
+      write_lbas(60, rebuild_lbas() - 60);
+      rebuild_issue(HOST_FLUSH, 0, 0);
+    end
+    begin
+      start = mdn_tb_pkg::cycle;
+      while (flash.program_failures < 2 && mdn_tb_pkg::cycle - start < 200_000) begin
+        step();
+      end
+      clear_exclusion(second_parity);
+    end
+  join
+  drain();
+  if (flash.program_failures != 2) begin
+    report_error($sformatf("tb: %0d program failures, expected the two injected",
+                           flash.program_failures));
+  end
+  u_fw.read_log();
+  holds = 0;
+  unprotected = 0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].code == ERR_PARITY_FAIL) begin
+      holds++;
+    end
+    if (u_fw.log_entries[index].code == ERR_UNPROTECTED) begin
+      unprotected++;
+    end
+  end
+  $display("tb: %0d parity holds and %0d unprotected stripes logged", holds, unprotected);
+  if (holds != 2 || unprotected != 0) begin
+    report_error($sformatf(
+                 "tb: %0d parity-failure and %0d unprotected-stripe entries, expected 2 and 0, so the first held slot was not freed at the erase",
+                 holds, unprotected));
+  end
+
+  // The reopened superblock 0 and the data die of its row 0 that holds most LBAs
+  reopen_cycle = program_after(0, mdn_tb_chan_event::KIND_DATA, erase_cycle);
+  if (reopen_cycle == 0) begin
+    reopen_cycle = program_after(0, mdn_tb_chan_event::KIND_GC_DATA, erase_cycle);
+  end
+  if (reopen_cycle == 0) begin
+    report_error("tb: superblock 0 was not opened again after its erase");
+    return;
+  end
+  record = recon_model.read_record(0);
+  layout.build(record.member, record.rotation);
+  layout.stripe_dies(0, stripe);
+  victim_die = 0;
+  foreach (stripe[position]) begin
+    int unsigned found[$];
+    found.delete();
+    for (int unsigned lba = 0; lba < rebuild_lbas(); lba++) begin
+      mdn_tb_nand::location_t where;
+      if (lba_where(lba, where) && where.die == stripe[position] && where.block == 0 &&
+          where.page == 0) begin
+        found.push_back(lba);
+      end
+    end
+    if (found.size() > on_row.size()) begin
+      on_row = found;
+      victim_die = stripe[position];
+    end
+  end
+  $display("tb: superblock 0 opened again at cycle %0d, parity of row 0 on die %0d, %0d LBAs on die %0d row 0",
+           reopen_cycle, layout.parity_of_group[0], on_row.size(), victim_die);
+  if (on_row.size() == 0) begin
+    report_error("tb: no LBA in row 0 of the reopened superblock 0, so the case is not reached");
+    return;
+  end
+
+  // Fail that die and read its LBAs, which are rebuilt from row 0's stripe
+  declare_failed(victim_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  foreach (on_row[index]) begin
+    if (model.unreadable.exists(on_row[index])) begin
+      report_error($sformatf("tb: the model cannot rebuild lba %0d of row 0", on_row[index]));
+    end
+    rebuild_issue(HOST_READ, on_row[index], 1);
+  end
+  drain(400_000);
+  read_all(rebuild_lbas());
+  report_completion_bound("top_held_release");
+endtask
+
 // Overwrites and trims of LBAs on the failed die while the rebuild relocates
 // them; the host must win every race
 task automatic test_rb_reloc_race();
