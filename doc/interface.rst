@@ -485,7 +485,8 @@ closed. Among closed superblocks the victim is the first in this order:
 flagged ones first (refresh after a read with a high error count, a failed
 program, a stripe without parity), then the lowest valid count, then the
 lowest erase count, then the lowest index. A flagged superblock is picked
-whatever the free count. Otherwise a victim is picked only while the free
+whatever the free count. A program failure or a stripe left without parity
+also closes the stream's superblock early, so that it can be picked at once. Otherwise a victim is picked only while the free
 count is at or below ``GC_START``. When the spread between the highest and
 lowest erase counts of superblocks that are not retired is greater than
 ``WL_THRESHOLD``, every ``WL_RATIO + 1``-th victim is instead the closed

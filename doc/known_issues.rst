@@ -200,14 +200,10 @@ Weaknesses
   and the erase result of that superblock frees it. Until then a second
   parity failure leaves its stripe unprotected.
 - A stripe whose parity transfer fails four times is marked unprotected but
-  keeps its data. Nothing relocates it at once. It waits until GC picks it,
-  which flagged superblocks are first for, and until then a second loss in
-  that stripe cannot be reconstructed.
-- At the top level only buffer read errors that succeed on retry are
-  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
-  reported unprotected, is tested in the parity and allocator unit benches
-  only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
-  ``alloc_unprot_parfail``).
+  keeps its data. Its superblock is closed early and picked by GC at the
+  next pass, and until its relocation a second loss in that stripe cannot be
+  reconstructed. At the top level only one such stripe is tested
+  (``top_rb_unprot_relocate``), in a host superblock with no failed die.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

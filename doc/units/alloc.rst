@@ -269,7 +269,10 @@ logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
 row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
 in the record by a read, a write and the same read back. The slot is freed
 after its parity program reports, as usual, but not before that read back
-has been answered. An open clears ``RecFlagUnprotected`` in the record
+has been answered. If the stream still places into that superblock, it is
+closed early, as after a parity program failure, so GC picks it by its flag
+at once and the stripe does not wait unprotected until the stream fills the
+superblock. An open clears ``RecFlagUnprotected`` in the record
 it writes.
 
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a

@@ -234,6 +234,7 @@ module mdn_alloc
   logic [TagW-1:0] flush_tag;
   logic unprot_ready;
   slot_stripe_t unprot_stripe;
+  logic [1:0] unprot_close;
   logic retire_valid;
   logic retire_ready;
   logic unprot_done;
@@ -341,6 +342,8 @@ module mdn_alloc
       .flush_tag_o       (flush_tag),
       .close_die_valid_i (close_req_valid_i && close_req_ready_o),
       .close_die_i       (close_req_die_i),
+      .unprot_close_i    (unprot_close[STREAM_HOST]),
+      .unprot_sb_i       (unprot_stripe.sb),
       .open_req_o        (open_req[STREAM_HOST]),
       .open_done_i       (open_done[STREAM_HOST]),
       .open_sb_i         (rec_open_sb),
@@ -401,6 +404,8 @@ module mdn_alloc
       .flush_tag_o       (unused_gc_flush_tag),
       .close_die_valid_i (close_req_valid_i && close_req_ready_o),
       .close_die_i       (close_req_die_i),
+      .unprot_close_i    (unprot_close[STREAM_GC]),
+      .unprot_sb_i       (unprot_stripe.sb),
       .open_req_o        (open_req[STREAM_GC]),
       .open_done_i       (open_done[STREAM_GC]),
       .open_sb_i         (rec_open_sb),
@@ -654,6 +659,13 @@ module mdn_alloc
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
   assign unprot_ready_o = active_q && unprot_ready;
+
+  // Close a stream's superblock early when one of its stripes is left without parity, so GC
+  // picks it at once by its flag instead of when the stream has filled it
+  assign unprot_close[STREAM_HOST] = unprot_valid_i && unprot_ready_o &&
+                                     (unprot_stripe.stream == STREAM_HOST);
+  assign unprot_close[STREAM_GC] = unprot_valid_i && unprot_ready_o &&
+                                   (unprot_stripe.stream == STREAM_GC);
 
   // Look up the stripe of an unprotected slot without indexing past the slots
   always_comb begin

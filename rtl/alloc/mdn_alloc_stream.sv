@@ -13,19 +13,21 @@ module mdn_alloc_stream
     input cfg_t cfg_i,
 
     // Units and flush markers
-    input  logic                   unit_valid_i,
-    output logic                   unit_ready_o,
-    input  alloc_unit_t            unit_i,
-    input  logic                   unit_flush_i,
-    input  logic                   unit_allow_i,
-    input  logic                   pad_req_i,
-    input  logic                   stripe_pad_i,
-    input  logic                   quiesce_hold_i,
-    output logic                   flush_done_valid_o,
-    input  logic                   flush_done_ready_i,
-    output logic        [TagW-1:0] flush_tag_o,
-    input  logic                   close_die_valid_i,
-    input  logic        [DieW-1:0] close_die_i,
+    input  logic                     unit_valid_i,
+    output logic                     unit_ready_o,
+    input  alloc_unit_t              unit_i,
+    input  logic                     unit_flush_i,
+    input  logic                     unit_allow_i,
+    input  logic                     pad_req_i,
+    input  logic                     stripe_pad_i,
+    input  logic                     quiesce_hold_i,
+    output logic                     flush_done_valid_o,
+    input  logic                     flush_done_ready_i,
+    output logic        [  TagW-1:0] flush_tag_o,
+    input  logic                     close_die_valid_i,
+    input  logic        [  DieW-1:0] close_die_i,
+    input  logic                     unprot_close_i,
+    input  logic        [BlockW-1:0] unprot_sb_i,
 
     // Superblock open and close
     output logic                         open_req_o,
@@ -221,6 +223,7 @@ module mdn_alloc_stream
   logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw_next;
   logic close_hit;
   logic fail_hit;
+  logic unprot_hit;
   logic quiesce_hit;
 
   mdn_alloc_walk u_walk (
@@ -539,6 +542,7 @@ module mdn_alloc_stream
   assign close_hit = close_die_valid_i && cur_active && !sum_mode_q &&
                      walk_member_span[close_die_i[DieIdxW-1:0]];
   assign fail_hit = done_valid_i && done_fail_i && cur_active && !sum_mode_q && (done_sb_i == sb_q);
+  assign unprot_hit = unprot_close_i && cur_active && !sum_mode_q && (unprot_sb_i == sb_q);
   // The GC stream closes on quiesce only once the GC unit has nothing more to place
   assign quiesce_hit = cfg_i.quiesce && (state_q == StRun) && !sum_mode_q && !close_early_q &&
                        !unit_valid_i && !quiesce_hold_i;
@@ -557,7 +561,7 @@ module mdn_alloc_stream
       if (flush_done_valid_o && flush_done_ready_i) begin
         flush_q <= 1'b0;
       end
-      if (close_hit || fail_hit || quiesce_hit) begin
+      if (close_hit || fail_hit || unprot_hit || quiesce_hit) begin
         close_early_q <= 1'b1;
       end
       if (handoff) begin
@@ -565,7 +569,7 @@ module mdn_alloc_stream
       end
 
       // Pad until the open stripe has its final page
-      if (flush_take || stripe_pad_i || close_hit || fail_hit || quiesce_hit) begin
+      if (flush_take || stripe_pad_i || close_hit || fail_hit || unprot_hit || quiesce_hit) begin
         stripe_pad_q <= 1'b1;
       end else if (stripe_pad_q) begin
         if ((state_q == StIdle && count_q == '0) || sum_mode_q ||

@@ -428,6 +428,7 @@ module tb;
       "rb_parity_held": test_rb_parity_held();
       "rb_parity_second": test_rb_parity_second();
       "rb_held_release": test_rb_held_release();
+      "rb_unprot_relocate": test_rb_unprot_relocate();
       "rb_reloc_race": test_rb_reloc_race();
       "rb_second_failure": test_rb_second_failure();
       "rb_reset_resume": test_rb_reset_resume();

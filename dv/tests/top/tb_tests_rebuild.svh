@@ -962,6 +962,48 @@ task automatic test_rb_held_release();
   report_completion_bound("top_held_release");
 endtask
 
+// Every buffer read fails while the first stripe is summed, so the parity
+// unit gives the stripe up as unprotected. The host stream must close that
+// superblock early, and GC must relocate and erase it although free space is
+// plentiful, rather than wait until the stream has filled it.
+task automatic test_rb_unprot_relocate();
+  longint unsigned start;
+  longint unsigned erase_cycle;
+  rebuild_world(small_capacity());
+  bring_up();
+  buf_knobs.read_error_ppm = 1_000_000;
+  $display("tb: cycle %0d, every buffer read fails while superblock 0 row 0 is written",
+           mdn_tb_pkg::cycle);
+  write_lbas(0, 12);
+  start = mdn_tb_pkg::cycle;
+  while (u_fw.count_log(ERR_UNPROTECTED) == 0 && mdn_tb_pkg::cycle - start < 50_000) begin
+    repeat (500) step();
+    u_fw.read_log();
+  end
+  buf_knobs.read_error_ppm = 0;
+  if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
+    report_error("tb: no stripe was reported unprotected, so the case is not reached");
+    return;
+  end
+  $display("tb: cycle %0d, a stripe was reported unprotected, buffer reads work again",
+           mdn_tb_pkg::cycle);
+  write_lbas(12, 36);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  start = mdn_tb_pkg::cycle;
+  erase_cycle = 0;
+  while (erase_cycle == 0 && mdn_tb_pkg::cycle - start < 300_000) begin
+    erase_cycle = program_after(0, mdn_tb_chan_event::KIND_ERASE, 0);
+    repeat (64) step();
+  end
+  if (erase_cycle == 0) begin
+    report_error("tb: superblock 0, flagged unprotected, was not erased within 300000 cycles");
+  end else begin
+    $display("tb: superblock 0 erase issued at cycle %0d", erase_cycle);
+  end
+  read_all(48);
+endtask
+
 // Overwrites and trims of LBAs on the failed die while the rebuild relocates
 // them; the host must win every race
 task automatic test_rb_reloc_race();
