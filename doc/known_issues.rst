@@ -163,12 +163,6 @@ Weaknesses
   stream was opening it as the die failed, because its record may have been
   read before the failure. If the walk reaches it after the last job, the
   rebuild waits until traffic fills it (see the rebuild unit guide).
-- GC seeds outside the manifest fail in two ways not yet found: the claim
-  differs from the testbench's wear-leveling or normal pick (``gc_random``
-  seed 12, ``gc_default`` seed 29, ``gc_wide`` seed 6, ``gc_rebuild_wide``
-  seeds 22 and 29), and a unit is not marked lost after a failed
-  reconstruction (``gc_reset`` seed 25).
-
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load

@@ -88,14 +88,15 @@ engine can take a job and the erase stage has room for the victim:
 #. Otherwise, while ``free_count <= cfg.gc_start``, a victim is picked.
    It is the wear-leveling victim when the spread (highest minus lowest
    erase count) is greater than ``cfg.wl_threshold``, at least
-   ``cfg.wl_ratio`` normal victims have been picked since the last
+   ``cfg.wl_ratio`` normal victims have been granted since the last
    wear-leveling victim, and the allocator is not holding host units for
    want of credits (``credit_wait_i`` low). In every other case it is the
    normal victim.
 
 The pick is claimed from closed to relocating on the second claim port of
 the metadata unit. A refused claim is dropped and the next pass decides
-again. A granted victim becomes a job for the relocation engine.
+again. It is not a victim, so it leaves the count of normal victims alone.
+A granted victim becomes a job for the relocation engine.
 
 Victims and rebuild jobs
 ------------------------
@@ -385,7 +386,13 @@ of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken
 while a unit or a forwarded read still uses it, the erase fence, and the
 erase results. The handle of a lost sector counts as free once the unit has
-taken its failed reconstruction result. Inside the pool, an assertion keeps
+taken its failed reconstruction result. A pass that ends near a change of
+the free count or of ``credit_wait_i`` is not checked, because the unit
+may see either value. When such a pass yields a granted victim that is both
+candidates, the testbench no longer knows the count of normal victims and
+accepts either candidate until the next wear-leveling victim. A reset clears
+the testbench's record of failed reconstructions, because the unit reads
+those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.

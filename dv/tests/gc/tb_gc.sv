@@ -410,7 +410,18 @@ module tb;
   pass_t pass_now;
   int word;
   sb_entry_t snap[NumBlocks];
+  typedef enum int {
+    KIND_NONE,
+    KIND_NORMAL,
+    KIND_WL,
+    KIND_EITHER
+  } claim_kind_e;
+
+  // Normal victims granted since the last wear-leveling one. The count is unknown after a
+  // granted claim whose kind the ports do not show, until the next wear-leveling victim.
   int normals;
+  bit normals_known;
+  claim_kind_e claim_kind;
   longint unsigned knob_cycle;
   int free_force;
   int holds_seen;
@@ -462,15 +473,22 @@ module tb;
     if (p.wl >= 0) p.wl_count = snap[p.wl].valid_count;
   endfunction
 
-  // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick
-  function automatic int expect_pick(input pass_t p, output bit wl);
+  // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick, and other names a
+  // second claim that is also right while the normal count is unknown
+  function automatic int expect_pick(input pass_t p, output bit wl, output int other);
     wl = 1'b0;
+    other = -1;
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
     if (p.free_count > int'(cfg.gc_start)) return -1;
-    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) &&
-        normals >= int'(cfg.wl_ratio) && !p.credit_wait) begin
-      wl = 1'b1;
-      return p.wl;
+    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
+      if (!normals_known) begin
+        other = p.wl;
+        return p.normal;
+      end
+      if (normals >= int'(cfg.wl_ratio)) begin
+        wl = 1'b1;
+        return p.wl;
+      end
     end
     return p.normal;
   endfunction
@@ -535,6 +553,7 @@ module tb;
       if (claim_valid && !claim_seen && rb_active && int'(claim.sb) == rb_sb &&
           !sb_victim[rb_sb]) begin
         claim_seen = 1'b1;
+        claim_kind = KIND_NONE;
         if (!((claim.from_state == SB_CLOSED && claim.to_state == SB_RELOCATING && !rb_taken) ||
               (claim.from_state == SB_RELOCATING && claim.to_state == SB_CLOSED && rb_taken))) begin
           fail($sformatf("rebuild claim from %0d to %0d, taken %0d", claim.from_state,
@@ -546,14 +565,16 @@ module tb;
       if (claim_valid && !claim_seen) begin
         bit found;
         claim_seen = 1'b1;
+        claim_kind = KIND_EITHER;
         found = 1'b0;
         foreach (passes[i]) begin
           if (passes[i].end_cycle + ClaimDelay == cycle) begin
             bit wl;
             int pick;
+            int other;
             found = 1'b1;
-            pick  = expect_pick(passes[i], wl);
-            if (passes[i].stable && pick != int'(claim.sb)) begin
+            pick  = expect_pick(passes[i], wl, other);
+            if (passes[i].stable && pick != int'(claim.sb) && other != int'(claim.sb)) begin
               fail($sformatf(
                    "claim of %0d, the pass picks %0d (wl %0d normal %0d flagged %0d)",
                    claim.sb,
@@ -571,9 +592,14 @@ module tb;
                   4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
                                       passes[i].normal_count : passes[i].wl_count));
             end
-            if (pick == int'(claim.sb)) begin
-              if (wl) normals = 0;
-              else if (normals < 255) normals++;
+
+            // Note the kind of the claim, counted only once it is granted
+            if (int'(claim.sb) == passes[i].wl && int'(claim.sb) != passes[i].normal) begin
+              claim_kind = KIND_WL;
+            end else if (int'(claim.sb) == passes[i].normal && int'(claim.sb) != passes[i].wl) begin
+              claim_kind = KIND_NORMAL;
+            end else if (passes[i].stable && pick == int'(claim.sb) && other < 0) begin
+              claim_kind = wl ? KIND_WL : KIND_NORMAL;
             end
           end
         end
@@ -604,6 +630,16 @@ module tb;
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
+
+          // Count victims as the unit does, granted claims only
+          if (claim_kind == KIND_WL) begin
+            normals = 0;
+            normals_known = 1'b1;
+          end else if (claim_kind == KIND_NORMAL) begin
+            if (normals < 255) normals++;
+          end else if (claim_kind == KIND_EITHER) begin
+            normals_known = 1'b0;
+          end
         end else begin
           void'(credit_expect.pop_back());
         end
@@ -1414,7 +1450,9 @@ module tb;
     h_fwd.delete();
     rel_q.delete();
     credit_expect.delete();
+    lost_source.delete();
     normals = 0;
+    normals_known = 1'b1;
   endtask
 
   // Closed superblock that no victim pass will take, filled afresh
@@ -1568,6 +1606,7 @@ module tb;
     victims_done = 0;
     populated = 0;
     normals = 0;
+    normals_known = 1'b1;
     lost_expected = 0;
     lost_logged = 0;
     units_total = 0;
