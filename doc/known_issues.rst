@@ -54,6 +54,10 @@ tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 Ki
                            interface guide (Performance). While the front end held
                            writes of more than one unit to 32 in flight, the pool
                            never filled in this test.
+sched_held_many            With 96 failing host reads in the read pool, 32 failing
+                           GC and rebuild reads fill the rest while the
+                           reconstruction port is held, and the reconstruction reads
+                           sent next are never taken (see Weaknesses).
 top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
                            normal order while a host write has waited more than
                            10,000 cycles with two superblocks free. At two free

@@ -1845,6 +1845,67 @@ module tb;
     p_corr   = 0;
   endtask
 
+  // Hold the reconstruction port while host reads and more than 32 GC and
+  // rebuild reads wait for it, then send reconstruction reads, which must
+  // still be taken and complete while the port stays held
+  task automatic held_many();
+    int start;
+    int recon_start;
+    int held_addr;
+    int die;
+    int block;
+    int page;
+    $display("[%0d] many reads held for reconstruction", cycle);
+    recon_hold = 1;
+    p_uncorr = 100;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    lat_min = 5;
+    lat_max = 60;
+
+    // Fill the pool with failing host reads, then send more than 32 failing GC
+    // and rebuild reads
+    for (int i = 0; i < ReadPoolDepth; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_host(die, block, page, rnd(0, 3)));
+    end
+    wait_cycles(2000);
+    for (int i = 0; i < 48; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_addr(die, block, page, (i % 2 == 0) ? RSRC_GC : RSRC_REBUILD, 4'(rnd(1, 15))));
+    end
+    wait_cycles(3000);
+    held_addr = 0;
+    foreach (req[id]) begin
+      if (req[id].kind == K_ADDR && req[id].state != S_DONE && waits_for_recon(id)) held_addr++;
+    end
+    $display("[%0d] %0d reads wait for reconstruction, %0d of them GC or rebuild reads", cycle,
+             recon_waiting(), held_addr);
+    if (recon_waiting() < ReadPoolDepth * 3 / 4 || held_addr < 16) begin
+      fail("too few reads wait for reconstruction to fill the read pool");
+    end
+
+    // Reconstruction reads must still be taken and complete
+    p_uncorr = 0;
+    recon_start = n_recon_rd_cpl;
+    for (int i = 0; i < 16; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_addr(die, block, page, RSRC_RECON, 4'(rnd(1, 15))));
+    end
+    start = cycle;
+    while (n_recon_rd_cpl - recon_start < 16 && cycle < start + 20000) @(posedge clk);
+    $display("[%0d] %0d of 16 reconstruction reads completed with the port held", cycle,
+             n_recon_rd_cpl - recon_start);
+    if (n_recon_rd_cpl - recon_start < 16) begin
+      fail("reconstruction reads stopped behind the reads held for reconstruction");
+    end
+
+    // Release the port, each request must come out once
+    recon_hold = 0;
+    drain("many reads held");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1852,6 +1913,7 @@ module tb;
   initial begin
     int ops;
     int skip_directed;
+    int only_held;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -1859,6 +1921,7 @@ module tb;
     if (!$value$plusargs("bp_chan=%d", bp_chan)) bp_chan = 20;
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
     if (!$value$plusargs("skip_directed=%d", skip_directed)) skip_directed = 0;
+    if (!$value$plusargs("held_many=%d", only_held)) only_held = 0;
     watchdog_limit = 2000000;
     cycle = 0;
     errors = 0;
@@ -1915,6 +1978,14 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
     reset_model();
+
+    // The held-read case runs alone when asked for
+    if (only_held != 0) begin
+      held_many();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
 
     if (skip_directed == 0) directed();
 
