@@ -30,11 +30,7 @@ top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
                            (checkpoint 1, walk at superblock 8) and the run ends at
                            the watchdog. Not reduced.
 top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4), and the bench counts
-                           no command that ran with a failed die. Not reduced.
-top_rb_second_other        The bench counts no command that ran with a failed die in
-                           the narrow build. Not reduced, and the bench's part is not
-                           ruled out.
+                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
 top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
                            (checkpoint 3, walk at superblock 3). Not reduced.
 top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.

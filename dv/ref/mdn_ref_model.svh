@@ -50,6 +50,9 @@ class mdn_ref_model;
   // Accepted write commands in acceptance order, for flush and commit checks
   mdn_ref_cmd      writes                         [$];
 
+  // Every accepted command in acceptance order, rejected ones included
+  mdn_ref_cmd      commands                       [$];
+
   // Acceptance cycle of every command, and the flushes in acceptance order
   longint unsigned serial_cycle[longint unsigned];
   longint unsigned flush_serials                  [$];
@@ -71,6 +74,7 @@ class mdn_ref_model;
     lost.delete();
     in_flight.delete();
     writes.delete();
+    commands.delete();
   endfunction
 
   // Status codes the port may answer with; where several rejections apply the
@@ -130,6 +134,7 @@ class mdn_ref_model;
     entry.seeds = seeds;
     entry.statuses = check_command(cmd);
     serial_cycle[entry.serial] = cycle;
+    commands.push_back(entry);
     entry.rejected = entry.statuses != '0;
     if (entry.rejected) begin
       rejected++;

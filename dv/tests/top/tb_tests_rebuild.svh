@@ -69,24 +69,40 @@ task automatic write_lbas(int unsigned first, int unsigned count);
   end
 endtask
 
-// Worst accept-to-completion time of the commands accepted since a cycle
-function automatic longint unsigned worst_completion(longint unsigned since,
-                                                     output int unsigned counted);
-  longint unsigned worst;
-  worst   = 0;
-  counted = 0;
-  foreach (rebuild_commands[index]) begin
+// Worst accept-to-completion time of the commands accepted since a cycle,
+// taken from every command the host sent, whichever task sent it. A command
+// still in flight counts with its age so far. The bound of the interface
+// guide covers commands of one to eight units, so longer ones are measured
+// apart.
+function automatic void worst_completion(longint unsigned since, output longint unsigned worst,
+                                         output longint unsigned worst_long,
+                                         output int unsigned counted, output int unsigned open);
+  worst      = 0;
+  worst_long = 0;
+  counted    = 0;
+  open       = 0;
+  foreach (model.commands[index]) begin
     mdn_ref_cmd entry;
-    entry = rebuild_commands[index];
-    if (entry.accept_cycle < since || !entry.completed) begin
+    longint unsigned took;
+    entry = model.commands[index];
+    if (entry.accept_cycle < since || entry.rejected) begin
       continue;
     end
-    counted++;
-    if (entry.complete_cycle - entry.accept_cycle > worst) begin
-      worst = entry.complete_cycle - entry.accept_cycle;
+    if (entry.completed) begin
+      counted++;
+      took = entry.complete_cycle - entry.accept_cycle;
+    end else begin
+      open++;
+      took = mdn_tb_pkg::cycle - entry.accept_cycle;
+    end
+    if (entry.cmd.op != HOST_FLUSH && entry.cmd.count > 8) begin
+      if (took > worst_long) begin
+        worst_long = took;
+      end
+    end else if (took > worst) begin
+      worst = took;
     end
   end
-  return worst;
 endfunction
 
 // Completion bound with one failed die, from the interface guide (Performance)
@@ -94,9 +110,12 @@ localparam longint unsigned FailedDieCompletionBound = 150_000;
 
 function automatic void report_completion_bound(string label);
   longint unsigned worst;
+  longint unsigned worst_long;
   int unsigned counted;
-  worst = worst_completion(first_failure_cycle, counted);
-  $display("tb: %0d commands completed with a failed die, worst %0d cycles", counted, worst);
+  int unsigned open;
+  worst_completion(first_failure_cycle, worst, worst_long, counted, open);
+  $display("tb: %0d commands accepted with a failed die completed, %0d still open, worst %0d cycles (%0d for commands over 8 units)",
+           counted, open, worst, worst_long);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
