@@ -54,10 +54,6 @@ tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 Ki
                            interface guide (Performance). While the front end held
                            writes of more than one unit to 32 in flight, the pool
                            never filled in this test.
-sched_held_many            With 96 failing host reads in the read pool, 32 failing
-                           GC and rebuild reads fill the rest while the
-                           reconstruction port is held, and the reconstruction reads
-                           sent next are never taken (see Weaknesses).
 top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
                            normal order while a host write has waited more than
                            10,000 cycles with two superblocks free. At two free
@@ -158,11 +154,6 @@ Weaknesses
   ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
   the pool holds when W is 32). A handle could return once its page has
   programmed, its XOR request has retired and its forwards are released.
-- The scheduler holds reads that wait for reconstruction, but a held GC or
-  rebuild read still counts toward the 32 address reads until it is held. If
-  more than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's member reads find no address-read entry and the block can
-  stop (see the scheduler guide).
 - The rebuild walk still waits at a stream's placing superblock when the
   stream was opening it as the die failed, because its record may have been
   read before the failure. If the walk reaches it after the last job, the
@@ -178,11 +169,6 @@ Weaknesses
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
-- The scheduler keeps a read that waits for reconstruction in its read pool.
-  Host reads leave 32 entries free while such reads are held, but if more
-  than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's own member reads can find no free entry and the block
-  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that

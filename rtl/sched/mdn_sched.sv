@@ -26,6 +26,12 @@ module mdn_sched
     input  logic    addr_cpl_ready_i,
     output rd_cpl_t addr_cpl_o,
 
+    // Member reads of reconstructions, on a port of their own so that no
+    // other read can stand in front of them
+    input  logic    recon_rd_valid_i,
+    output logic    recon_rd_ready_o,
+    input  rd_req_t recon_rd_i,
+
     // Sectors for reconstruction
     output logic       recon_valid_o,
     input  logic       recon_ready_i,
@@ -98,6 +104,9 @@ module mdn_sched
   logic                            ard_valid;
   rd_req_t                         ard;
   logic                            ard_pop;
+  logic                            rrd_valid;
+  rd_req_t                         rrd;
+  logic                            rrd_pop;
   logic                            prog_valid;
   prog_desc_t                      prog;
   logic                            prog_pop;
@@ -112,6 +121,7 @@ module mdn_sched
   logic                            clear_pop;
   logic       [               1:0] hrd_count;
   logic       [               1:0] ard_count;
+  logic       [               1:0] rrd_count;
   logic       [               1:0] prog_count;
   logic       [               1:0] par_count;
   logic       [               1:0] erase_count;
@@ -168,6 +178,21 @@ module mdn_sched
       .pop_ready_i (ard_pop),
       .pop_data_o  (ard),
       .count_o     (ard_count)
+  );
+
+  mdn_fifo #(
+      .Width($bits(rd_req_t)),
+      .Depth(2)
+  ) u_recon_rd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(recon_rd_valid_i),
+      .push_ready_o(recon_rd_ready_o),
+      .push_data_i (recon_rd_i),
+      .pop_valid_o (rrd_valid),
+      .pop_ready_i (rrd_pop),
+      .pop_data_o  (rrd),
+      .count_o     (rrd_count)
   );
 
   mdn_fifo #(
@@ -245,6 +270,9 @@ module mdn_sched
       .ard_valid_i        (ard_valid),
       .ard_i              (ard),
       .ard_pop_o          (ard_pop),
+      .rrd_valid_i        (rrd_valid),
+      .rrd_i              (rrd),
+      .rrd_pop_o          (rrd_pop),
       .prog_valid_i       (prog_valid),
       .prog_i             (prog),
       .prog_pop_o         (prog_pop),
@@ -354,6 +382,7 @@ module mdn_sched
                         cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio};
 
   assign idle_o = core_idle && out_idle && (hrd_count == '0) && (ard_count == '0)
+      && (rrd_count == '0)
       && (prog_count == '0) && (par_count == '0) && (erase_count == '0) && (clear_count == '0);
 
   // ---------------------------------------------------------------------------
@@ -369,6 +398,10 @@ module mdn_sched
   `MDN_ASSERT(mdn_sched_host_one_sector, host_rd_valid_i |-> $onehot(host_rd_i.sector_mask))
   `MDN_ASSERT(mdn_sched_addr_die, addr_rd_valid_i |-> 32'(addr_rd_i.addr.die) < NumDies)
   `MDN_ASSERT(mdn_sched_addr_sectors, addr_rd_valid_i |-> addr_rd_i.sector_mask != '0)
+  `MDN_ASSERT(mdn_sched_addr_not_recon, addr_rd_valid_i |-> addr_rd_i.src != RSRC_RECON)
+  `MDN_ASSERT(mdn_sched_recon_die, recon_rd_valid_i |-> 32'(recon_rd_i.addr.die) < NumDies)
+  `MDN_ASSERT(mdn_sched_recon_sectors, recon_rd_valid_i |-> recon_rd_i.sector_mask != '0)
+  `MDN_ASSERT(mdn_sched_recon_src, recon_rd_valid_i |-> recon_rd_i.src == RSRC_RECON)
   `MDN_ASSERT(mdn_sched_prog_die, prog_valid_i |-> 32'(prog_i.addr.die) < NumDies)
   `MDN_ASSERT(mdn_sched_par_die, par_prog_valid_i |-> 32'(par_prog_i.addr.die) < NumDies)
   `MDN_ASSERT(mdn_sched_par_kind, par_prog_valid_i |-> par_prog_i.kind == PK_PARITY)

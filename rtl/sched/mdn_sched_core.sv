@@ -18,6 +18,9 @@ module mdn_sched_core
     input  logic       ard_valid_i,
     input  rd_req_t    ard_i,
     output logic       ard_pop_o,
+    input  logic       rrd_valid_i,
+    input  rd_req_t    rrd_i,
+    output logic       rrd_pop_o,
     input  logic       prog_valid_i,
     input  prog_desc_t prog_i,
     output logic       prog_pop_o,
@@ -87,6 +90,7 @@ module mdn_sched_core
   logic       [  ReadPoolIdxW-1:0]                    rd_free_idx;
   logic       [    ReadPoolIdxW:0]                    rd_count;
   logic       [    ReadPoolIdxW:0]                    rd_addr_count;
+  logic       [    ReadPoolIdxW:0]                    rd_other_count;
   logic                                               pg_free_valid;
   logic       [  ProgPoolIdxW-1:0]                    pg_free_idx;
   logic       [    ProgPoolIdxW:0]                    pg_np_count;
@@ -157,6 +161,9 @@ module mdn_sched_core
       .ard_valid_i      (ard_valid_i),
       .ard_i            (ard_i),
       .ard_pop_o        (ard_pop_o),
+      .rrd_valid_i      (rrd_valid_i),
+      .rrd_i            (rrd_i),
+      .rrd_pop_o        (rrd_pop_o),
       .prog_valid_i     (prog_valid_i),
       .prog_i           (prog_i),
       .prog_pop_o       (prog_pop_o),
@@ -183,6 +190,7 @@ module mdn_sched_core
       .rd_free_valid_i  (rd_free_valid),
       .rd_free_idx_i    (rd_free_idx),
       .rd_addr_count_i  (rd_addr_count),
+      .rd_other_count_i (rd_other_count),
       .pg_free_valid_i  (pg_free_valid),
       .pg_free_idx_i    (pg_free_idx),
       .pg_np_count_i    (pg_np_count),
@@ -259,7 +267,7 @@ module mdn_sched_core
   );
 
   // Write read descriptors as they are taken
-  assign rd_desc_we = hrd_pop_o || ard_pop_o;
+  assign rd_desc_we = hrd_pop_o || ard_pop_o || rrd_pop_o;
   always_comb begin
     rd_desc_wdata = '0;
     rd_desc_wdata.src = a_op.rd.src;
@@ -469,7 +477,7 @@ module mdn_sched_core
     end
   end
 
-  assign rd_alloc = hrd_pop_o || ard_pop_o;
+  assign rd_alloc = hrd_pop_o || ard_pop_o || rrd_pop_o;
   assign pg_kind_we = b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY
                                     || b_q.op == OP_ERASE || b_q.op == OP_REWRITE);
   assign pg_alloc = par_pop_o || erase_pop_o || (prog_pop_o && !prog_i.rewrite);
@@ -524,6 +532,7 @@ module mdn_sched_core
       .rst_ni            (rst_ni),
       .rd_alloc_i        (rd_alloc),
       .rd_alloc_addr_i   (ard_pop_o),
+      .rd_alloc_recon_i  (rrd_pop_o),
       .rd_free_i         (rd_free_b),
       .rd_free_idx_i     (rd_free_b_idx),
       .rd_late_free_i    (rd_late_free_i),
@@ -532,6 +541,7 @@ module mdn_sched_core
       .rd_free_idx_o     (rd_free_idx),
       .rd_count_o        (rd_count),
       .rd_addr_count_o   (rd_addr_count),
+      .rd_other_count_o  (rd_other_count),
       .pg_alloc_i        (pg_alloc),
       .pg_alloc_parity_i (par_pop_o),
       .pg_alloc_erase_i  (erase_pop_o),

@@ -17,6 +17,9 @@ module mdn_sched_issue
     input  logic       ard_valid_i,
     input  rd_req_t    ard_i,
     output logic       ard_pop_o,
+    input  logic       rrd_valid_i,
+    input  rd_req_t    rrd_i,
+    output logic       rrd_pop_o,
     input  logic       prog_valid_i,
     input  prog_desc_t prog_i,
     output logic       prog_pop_o,
@@ -49,6 +52,7 @@ module mdn_sched_issue
     input logic                    rd_free_valid_i,
     input logic [ReadPoolIdxW-1:0] rd_free_idx_i,
     input logic [  ReadPoolIdxW:0] rd_addr_count_i,
+    input logic [  ReadPoolIdxW:0] rd_other_count_i,
     input logic                    pg_free_valid_i,
     input logic [ProgPoolIdxW-1:0] pg_free_idx_i,
     input logic [  ProgPoolIdxW:0] pg_np_count_i,
@@ -148,6 +152,8 @@ module mdn_sched_issue
   logic      [ NumDies-1:0]                    die_ready;
   logic                                        drain_space;
   logic                                        host_room;
+  logic                                        other_room;
+  logic                                        park_room;
   logic                                        cpl_way_ok;
   logic      [ DieIdxW-1:0]                    cpl_die;
   logic                                        b_parks;
@@ -165,9 +171,15 @@ module mdn_sched_issue
 
   assign drain_space = space_i.addr && space_i.prog && space_i.erase;
 
+  // Keep entries for reconstruction reads, which every held read waits for
+  assign other_room = rd_free_valid_i
+      && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
+
   // Keep room for address reads while reads wait for reconstruction
-  assign host_room = rd_free_valid_i
+  assign host_room = other_room
       && (!hold_valid_i || (rd_count_i < (ReadPoolIdxW + 1)'(HeldHostLimit)));
+
+  assign park_room = park_free_count_i > (b_parks ? 1 : 0);
 
   // Dies with work that are neither busy nor blocked by their output queue
   always_comb begin
@@ -230,6 +242,7 @@ module mdn_sched_issue
     hold_pop_o = 1'b0;
     hrd_pop_o = 1'b0;
     ard_pop_o = 1'b0;
+    rrd_pop_o = 1'b0;
     prog_pop_o = 1'b0;
     par_pop_o = 1'b0;
     erase_pop_o = 1'b0;
@@ -298,6 +311,13 @@ module mdn_sched_issue
       a_op_o.die = DieIdxW'(par_i.addr.die);
       a_op_o.pg_idx = pg_free_idx_i;
       a_op_o.prog = par_i;
+    end else if (rrd_valid_i && rd_free_valid_i && park_room) begin
+      a_valid_o = 1'b1;
+      rrd_pop_o = 1'b1;
+      a_op_o.op = OP_ADDR_RD;
+      a_op_o.die = DieIdxW'(rrd_i.addr.die);
+      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.rd = rrd_i;
     end else if (hrd_valid_i && host_room && space_i.host) begin
       a_valid_o = 1'b1;
       hrd_pop_o = 1'b1;
@@ -305,9 +325,8 @@ module mdn_sched_issue
       a_op_o.die = DieIdxW'(hrd_i.addr.die);
       a_op_o.rd_idx = rd_free_idx_i;
       a_op_o.use_out = HostUse;
-    end else if (ard_valid_i && rd_free_valid_i
-                 && (rd_addr_count_i < (ReadPoolIdxW + 1)'(ReadPoolAddrLimit))
-                 && (park_free_count_i > (b_parks ? 1 : 0))) begin
+    end else if (ard_valid_i && other_room
+                 && (rd_addr_count_i < (ReadPoolIdxW + 1)'(ReadPoolAddrLimit)) && park_room) begin
       a_valid_o = 1'b1;
       ard_pop_o = 1'b1;
       a_op_o.op = OP_ADDR_RD;
@@ -347,7 +366,7 @@ module mdn_sched_issue
   `MDN_ASSERT(mdn_sched_issue_one_outstanding, take_dispatch_o |-> !busy_i[pick_die])
   `MDN_ASSERT(mdn_sched_issue_die_in_range,
               a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
-  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, prog_pop_o, par_pop_o,
+  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o, par_pop_o,
                                                  erase_pop_o, clear_pop_o, park_pop_o, hold_pop_o,
                                                  take_cpl_o, take_dispatch_o}))
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)

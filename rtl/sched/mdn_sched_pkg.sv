@@ -18,6 +18,8 @@ package mdn_sched_pkg;
 
   // Read pool entries a host read may leave in use while reads wait for reconstruction
   localparam int unsigned HeldHostLimit = ReadPoolDepth - ReadPoolAddrLimit;
+  // Read pool entries host and GC reads may hold, the rest kept for reconstruction reads
+  localparam int unsigned ReadPoolOtherMax = ReadPoolDepth - ReadPoolReconKeep;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
   localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;

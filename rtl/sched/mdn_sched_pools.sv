@@ -12,6 +12,7 @@ module mdn_sched_pools
     // Read pool
     input  logic                    rd_alloc_i,
     input  logic                    rd_alloc_addr_i,
+    input  logic                    rd_alloc_recon_i,
     input  logic                    rd_free_i,
     input  logic [ReadPoolIdxW-1:0] rd_free_idx_i,
     input  logic                    rd_late_free_i,
@@ -20,6 +21,7 @@ module mdn_sched_pools
     output logic [ReadPoolIdxW-1:0] rd_free_idx_o,
     output logic [  ReadPoolIdxW:0] rd_count_o,
     output logic [  ReadPoolIdxW:0] rd_addr_count_o,
+    output logic [  ReadPoolIdxW:0] rd_other_count_o,
 
     // Program pool
     input  logic                     pg_alloc_i,
@@ -111,6 +113,8 @@ module mdn_sched_pools
 
   logic       [ReadPoolDepth-1:0] rd_used_q;
   logic       [ReadPoolDepth-1:0] rd_is_addr_q;
+  logic       [ReadPoolDepth-1:0] rd_is_recon_q;
+  logic       [     RdCountW-1:0] rd_other_count_q;
   logic       [     RdCountW-1:0] rd_count_q;
   logic       [     RdCountW-1:0] rd_addr_count_q;
   logic       [ ReadPoolIdxW-1:0] rd_next_q       [ReadPoolDepth];
@@ -281,6 +285,7 @@ module mdn_sched_pools
   assign pg_next_o = pg_next_q[pg_next_query_i];
   assign rd_count_o = rd_count_q;
   assign rd_addr_count_o = rd_addr_count_q;
+  assign rd_other_count_o = rd_other_count_q;
   assign pg_np_count_o = pg_np_count_q;
   assign pg_er_count_o = pg_er_count_q;
   assign pg_used_o = pg_used_q;
@@ -299,12 +304,15 @@ module mdn_sched_pools
     if (!rst_ni) begin
       rd_used_q <= '0;
       rd_is_addr_q <= '0;
+      rd_is_recon_q <= '0;
       rd_count_q <= '0;
       rd_addr_count_q <= '0;
+      rd_other_count_q <= '0;
     end else begin
       if (rd_alloc_i) begin
         rd_used_q[rd_free_idx_o] <= 1'b1;
         rd_is_addr_q[rd_free_idx_o] <= rd_alloc_addr_i;
+        rd_is_recon_q[rd_free_idx_o] <= rd_alloc_recon_i;
       end
       if (rd_free_i) begin
         rd_used_q[rd_free_idx_i] <= 1'b0;
@@ -323,6 +331,9 @@ module mdn_sched_pools
           - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i])
           - RdCountW'(rd_late_free_i && rd_is_addr_q[rd_late_free_idx_i])
           - RdCountW'(hold_push_i && rd_is_addr_q[hold_push_rd_i]);
+      rd_other_count_q <= rd_other_count_q + RdCountW'(rd_alloc_i && !rd_alloc_recon_i)
+          - RdCountW'(rd_free_i && !rd_is_recon_q[rd_free_idx_i])
+          - RdCountW'(rd_late_free_i && !rd_is_recon_q[rd_late_free_idx_i]);
     end
   end
 
@@ -456,6 +467,9 @@ module mdn_sched_pools
 
   `MDN_ASSERT(mdn_sched_pools_rd_count, 32'(rd_count_q) <= ReadPoolDepth)
   `MDN_ASSERT(mdn_sched_pools_rd_addr_limit, 32'(rd_addr_count_q) <= ReadPoolAddrLimit)
+  `MDN_ASSERT(mdn_sched_pools_rd_other_limit, 32'(rd_other_count_q) <= ReadPoolOtherMax)
+  `MDN_ASSERT(mdn_sched_pools_rd_other_count, rd_other_count_q <= rd_count_q)
+  `MDN_ASSERT(mdn_sched_pools_rd_alloc_kind, rd_alloc_i |-> !(rd_alloc_addr_i && rd_alloc_recon_i))
   `MDN_ASSERT(mdn_sched_pools_pg_np_limit, 32'(pg_np_count_q) <= ProgNonParityMax)
   `MDN_ASSERT(mdn_sched_pools_pg_erase_limit, 32'(pg_er_count_q) <= ProgPoolEraseLimit)
   `MDN_ASSERT(mdn_sched_pools_rd_alloc_free, rd_alloc_i |-> rd_free_valid_o)

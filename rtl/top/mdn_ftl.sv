@@ -312,9 +312,6 @@ module mdn_ftl
   logic                                     evt_gc_erase;
 
   // Address reads and their routing
-  logic                                     addr_rd_valid;
-  logic                                     addr_rd_ready;
-  rd_req_t                                  addr_rd;
   logic                                     addr_cpl_valid;
   logic                                     addr_cpl_ready;
   rd_cpl_t                                  addr_cpl;
@@ -750,9 +747,12 @@ module mdn_ftl
       .host_cpl_valid_o   (host_rd_cpl_valid),
       .host_cpl_ready_i   (host_rd_cpl_ready),
       .host_cpl_o         (host_rd_cpl),
-      .addr_rd_valid_i    (addr_rd_valid),
-      .addr_rd_ready_o    (addr_rd_ready),
-      .addr_rd_i          (addr_rd),
+      .addr_rd_valid_i    (gc_rd_valid),
+      .addr_rd_ready_o    (gc_rd_ready),
+      .addr_rd_i          (gc_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
       .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
@@ -1001,15 +1001,6 @@ module mdn_ftl
   mdn_rd_route u_rd_route (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .gc_rd_valid_i      (gc_rd_valid),
-      .gc_rd_ready_o      (gc_rd_ready),
-      .gc_rd_i            (gc_rd),
-      .recon_rd_valid_i   (recon_rd_valid),
-      .recon_rd_ready_o   (recon_rd_ready),
-      .recon_rd_i         (recon_rd),
-      .sched_rd_valid_o   (addr_rd_valid),
-      .sched_rd_ready_i   (addr_rd_ready),
-      .sched_rd_o         (addr_rd),
       .sched_cpl_valid_i  (addr_cpl_valid),
       .sched_cpl_ready_o  (addr_cpl_ready),
       .sched_cpl_i        (addr_cpl),

@@ -1,4 +1,4 @@
-// Address-read sharing and completion routing
+// Address-read completion and reconstruction result routing
 
 `include "mdn_assert.svh"
 
@@ -8,18 +8,7 @@ module mdn_rd_route
     input logic clk_i,
     input logic rst_ni,
 
-    // Address reads of the GC and reconstruction units
-    input  logic    gc_rd_valid_i,
-    output logic    gc_rd_ready_o,
-    input  rd_req_t gc_rd_i,
-    input  logic    recon_rd_valid_i,
-    output logic    recon_rd_ready_o,
-    input  rd_req_t recon_rd_i,
-
-    // Scheduler address-read port
-    output logic    sched_rd_valid_o,
-    input  logic    sched_rd_ready_i,
-    output rd_req_t sched_rd_o,
+    // Scheduler address-read completions
     input  logic    sched_cpl_valid_i,
     output logic    sched_cpl_ready_o,
     input  rd_cpl_t sched_cpl_i,
@@ -44,46 +33,8 @@ module mdn_rd_route
     output rd_cpl_t gc_result_o
 );
 
-  localparam int unsigned GcPort = 0;
-  localparam int unsigned ReconPort = 1;
-
-  logic [1:0] request;
-  logic [1:0] grant;
-  logic lock_q;
-  logic [1:0] lock_grant_q;
-  logic [1:0] pick;
   logic to_recon;
   logic to_host;
-
-  // Share the read port round-robin and hold a choice until it is taken
-  assign request = {recon_rd_valid_i, gc_rd_valid_i};
-
-  mdn_rr_arb #(
-      .N(2)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (request),
-      .gnt_o    (grant),
-      .advance_i(sched_rd_valid_o && sched_rd_ready_i)
-  );
-
-  assign pick = lock_q ? lock_grant_q : grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q <= 1'b0;
-      lock_grant_q <= '0;
-    end else begin
-      lock_q <= sched_rd_valid_o && !sched_rd_ready_i;
-      lock_grant_q <= pick;
-    end
-  end
-
-  assign sched_rd_valid_o = (pick & request) != '0;
-  assign sched_rd_o = pick[ReconPort] ? recon_rd_i : gc_rd_i;
-  assign gc_rd_ready_o = sched_rd_ready_i && pick[GcPort];
-  assign recon_rd_ready_o = sched_rd_ready_i && pick[ReconPort];
 
   // Send each address-read completion back to its source
   assign to_recon = sched_cpl_valid_i && (sched_cpl_i.src == RSRC_RECON);
@@ -101,12 +52,6 @@ module mdn_rd_route
   assign gc_result_o = result_i;
   assign result_ready_o = to_host ? host_result_ready_i : gc_result_ready_i;
 
-  `MDN_ASSERT_HANDSHAKE(mdn_rd_route_sched_rd, sched_rd_valid_o, sched_rd_ready_i, sched_rd_o)
-  `MDN_ASSERT(mdn_rd_route_one_pick, $onehot0(pick))
-  `MDN_ASSERT(mdn_rd_route_lock_held, lock_q |-> (lock_grant_q & request) != '0)
-  `MDN_ASSERT(mdn_rd_route_gc_src,
-              gc_rd_valid_i |-> gc_rd_i.src == RSRC_GC || gc_rd_i.src == RSRC_REBUILD)
-  `MDN_ASSERT(mdn_rd_route_recon_src, recon_rd_valid_i |-> recon_rd_i.src == RSRC_RECON)
   `MDN_ASSERT(mdn_rd_route_cpl_src, sched_cpl_valid_i |-> sched_cpl_i.src != RSRC_HOST)
 
 endmodule

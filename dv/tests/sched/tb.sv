@@ -7,13 +7,14 @@ module tb;
   // Settings
   // ---------------------------------------------------------------------------
 
-  localparam int NumPorts = 6;
+  localparam int NumPorts = 7;
   localparam int PortHost = 0;
   localparam int PortAddr = 1;
   localparam int PortProg = 2;
   localparam int PortPar = 3;
   localparam int PortErase = 4;
   localparam int PortClear = 5;
+  localparam int PortRecon = 6;
   localparam int Never = 1000000000;
   localparam int RewriteSlots = 8;
 
@@ -98,6 +99,8 @@ module tb;
   rd_cpl_t host_cpl;
   logic addr_rd_valid, addr_rd_ready;
   rd_req_t addr_rd;
+  logic recon_rd_valid, recon_rd_ready;
+  rd_req_t recon_rd;
   logic addr_cpl_valid, addr_cpl_ready;
   rd_cpl_t addr_cpl;
   logic recon_valid, recon_ready;
@@ -148,6 +151,9 @@ module tb;
       .addr_rd_valid_i    (addr_rd_valid),
       .addr_rd_ready_o    (addr_rd_ready),
       .addr_rd_i          (addr_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
       .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
@@ -206,6 +212,7 @@ module tb;
   // the bench watches those pops; every expected value still comes from the model.
   logic [NumPorts-1:0] pop;
   assign pop = {
+    dut.u_core.rrd_pop_o,
     dut.u_core.clear_pop_o,
     dut.u_core.erase_pop_o,
     dut.u_core.par_pop_o,
@@ -365,7 +372,7 @@ module tb;
     r.orig = -1;
     req[id] = r;
     ctx_id[id] = id;
-    send_q[PortAddr].push_back(id);
+    send_q[(src == RSRC_RECON) ? PortRecon : PortAddr].push_back(id);
     return id;
   endfunction
 
@@ -1002,8 +1009,12 @@ module tb;
 
   logic [NumPorts-1:0] in_valid;
   logic [NumPorts-1:0] in_ready;
-  assign in_valid = {clear_valid, erase_valid, par_valid, prog_valid, addr_rd_valid, host_rd_valid};
-  assign in_ready = {clear_ready, erase_ready, par_ready, prog_ready, addr_rd_ready, host_rd_ready};
+  assign in_valid = {
+    recon_rd_valid, clear_valid, erase_valid, par_valid, prog_valid, addr_rd_valid, host_rd_valid
+  };
+  assign in_ready = {
+    recon_rd_ready, clear_ready, erase_ready, par_ready, prog_ready, addr_rd_ready, host_rd_ready
+  };
 
   function automatic void drive_port(int port, int id);
     req_t r = req[id];
@@ -1016,14 +1027,18 @@ module tb;
           sector_mask: r.mask,
           handle: r.handle
       };
-      PortAddr:
-      addr_rd <= '{
+      PortAddr, PortRecon: begin
+        rd_req_t r_req;
+        r_req = '{
           src: r.src,
           ctx: RdCtxW'(id),
           addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
           sector_mask: r.mask,
           handle: r.handle
-      };
+        };
+        if (port == PortRecon) recon_rd <= r_req;
+        else addr_rd <= r_req;
+      end
       PortProg: begin
         prog_desc_t d = r.desc;
         // A rewrite carries unrelated handles and tags, which the pool entry overrides
@@ -1047,6 +1062,7 @@ module tb;
       PortProg:  prog_valid <= value;
       PortPar:   par_valid <= value;
       PortErase: erase_valid <= value;
+      PortRecon: recon_rd_valid <= value;
       default:   clear_valid <= value;
     endcase
   endtask
@@ -1405,7 +1421,8 @@ module tb;
       int die;
       int block;
       int page;
-      while (send_q[PortHost].size() + send_q[PortAddr].size() + send_q[PortProg].size() > 12) begin
+      while (send_q[PortHost].size() + send_q[PortAddr].size() + send_q[PortRecon].size()
+             + send_q[PortProg].size() > 12) begin
         @(posedge clk);
       end
       if (roll < 45) begin
@@ -1944,6 +1961,8 @@ module tb;
     rst_n = 1'b0;
     host_rd_valid = 0;
     addr_rd_valid = 0;
+    recon_rd_valid = 0;
+    recon_rd = '0;
     prog_valid = 0;
     par_valid = 0;
     erase_valid = 0;
