@@ -127,6 +127,10 @@ module mdn_sched
   logic       [               1:0] erase_count;
   logic       [               1:0] clear_count;
 
+  logic       [   NumChannels-1:0] cpl_valid;
+  logic       [   NumChannels-1:0] cpl_take;
+  chan_cpl_t  [   NumChannels-1:0] cpl;
+  logic       [   NumChannels-1:0] cpl_empty;
   out_use_t                        b_use;
   logic       [      ChanIdxW-1:0] b_chan;
   out_use_t                        c_use;
@@ -255,6 +259,30 @@ module mdn_sched
       .count_o     (clear_count)
   );
 
+  // Register every channel completion before the issue stage looks at it, so
+  // that no path runs from a channel port to the completion choice. Two
+  // entries keep one completion a cycle per channel.
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : gen_cpl_fifo
+    logic [1:0] cpl_count;
+
+    mdn_fifo #(
+        .Width($bits(chan_cpl_t)),
+        .Depth(2)
+    ) u_cpl_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(chan_cpl_valid_i[ch]),
+        .push_ready_o(chan_cpl_ready_o[ch]),
+        .push_data_i (chan_cpl_i[ch]),
+        .pop_valid_o (cpl_valid[ch]),
+        .pop_ready_i (cpl_take[ch]),
+        .pop_data_o  (cpl[ch]),
+        .count_o     (cpl_count)
+    );
+
+    assign cpl_empty[ch] = (cpl_count == '0);
+  end
+
   // ---------------------------------------------------------------------------
   // Die state pipeline
   // ---------------------------------------------------------------------------
@@ -285,9 +313,9 @@ module mdn_sched
       .clear_valid_i      (clear_valid),
       .clear_i            (clear),
       .clear_pop_o        (clear_pop),
-      .chan_cpl_valid_i   (chan_cpl_valid_i),
-      .chan_cpl_ready_o   (chan_cpl_ready_o),
-      .chan_cpl_i         (chan_cpl_i),
+      .chan_cpl_valid_i   (cpl_valid),
+      .chan_cpl_ready_o   (cpl_take),
+      .chan_cpl_i         (cpl),
       .b_use_o            (b_use),
       .b_chan_o           (b_chan),
       .c_use_o            (c_use),
@@ -382,7 +410,7 @@ module mdn_sched
                         cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio};
 
   assign idle_o = core_idle && out_idle && (hrd_count == '0) && (ard_count == '0)
-      && (rrd_count == '0)
+      && (rrd_count == '0) && (cpl_empty == '1)
       && (prog_count == '0) && (par_count == '0) && (erase_count == '0) && (clear_count == '0);
 
   // ---------------------------------------------------------------------------

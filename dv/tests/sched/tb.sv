@@ -272,6 +272,7 @@ module tb;
   int                 sel_prev;
   bit                 dead             [    NumDies];
   int                 presenting       [NumChannels];
+  bit                 cpl_spurious     [NumChannels] [$];
   int                 trace_die;
   string              trace            [          $];
 
@@ -1113,12 +1114,23 @@ module tb;
         if (chan_cmd_valid[ch] && chan_cmd_ready[ch]) on_dispatch(ch, chan_cmd[ch]);
       end
 
-      // Channel completions
+      // Channel completions, modelled when the issue stage takes them from the
+      // completion input registers, because every timing rule counts from there
       for (int ch = 0; ch < NumChannels; ch++) begin
-        if (chan_cpl_valid[ch] && chan_cpl_ready[ch] && ch != spurious_ch) begin
-          automatic int die = die_of(int'(chan_cpl[ch].way), ch);
-          on_completion(die, chan_cpl[ch]);
-          presenting[ch] = -1;
+        if (dut.cpl_valid[ch] && dut.cpl_take[ch]) begin
+          if (cpl_spurious[ch].size() == 0) begin
+            fail($sformatf("channel %0d completion taken that the port never passed", ch));
+          end else if (!cpl_spurious[ch].pop_front()) begin
+            on_completion(die_of(int'(dut.cpl[ch].way), ch), dut.cpl[ch]);
+          end
+        end
+        if (chan_cpl_valid[ch] && chan_cpl_ready[ch]) begin
+          cpl_spurious[ch].push_back(ch == spurious_ch);
+          if (ch != spurious_ch) begin
+            // The completion is on its way, so the channel does not send it again
+            out_due[die_of(int'(chan_cpl[ch].way), ch)] = Never;
+            presenting[ch] = -1;
+          end
         end
       end
 
@@ -1478,7 +1490,10 @@ module tb;
       m_count_at[die] = cycle + 4;
       dead[die] = 0;
     end
-    for (int ch = 0; ch < NumChannels; ch++) presenting[ch] = -1;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      presenting[ch] = -1;
+      cpl_spurious[ch].delete();
+    end
     exp_host.delete();
     exp_addr.delete();
     exp_recon.delete();
