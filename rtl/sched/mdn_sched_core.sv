@@ -84,6 +84,7 @@ module mdn_sched_core
   logic       [       NumDies-1:0]                    pg_nonempty_q;
   logic       [       NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
   logic       [       NumDies-1:0]                    state_init_q;
+  logic       [       NumDies-1:0][       BurstW-1:0] burst_q;
 
   // Pool state
   logic                                               rd_free_valid;
@@ -237,6 +238,8 @@ module mdn_sched_core
   logic       [ProgPoolIdxW-1:0] pg_addr;
   logic       [     PgWordW-1:0] pg_wdata;
   logic       [     PgWordW-1:0] pg_rdata;
+  logic                          pg_write;
+  logic                          pg_read;
 
   assign state_rd_en = a_valid;
 
@@ -304,16 +307,22 @@ module mdn_sched_core
       .rd_data_o(rd_handle_rdata)
   );
 
-  mdn_ram_sp #(
+  // The pool takes one access a cycle, so the register file's two ports share
+  // one address
+  assign pg_write = pg_req && pg_we;
+  assign pg_read  = pg_req && !pg_we;
+
+  mdn_ram_2p #(
       .Words(ProgPoolDepth),
       .Width(PgWordW)
   ) u_pg_ram (
-      .clk_i  (clk_i),
-      .req_i  (pg_req),
-      .we_i   (pg_we),
-      .addr_i (pg_addr),
-      .wdata_i(pg_wdata),
-      .rdata_o(pg_rdata)
+      .clk_i    (clk_i),
+      .wr_en_i  (pg_write),
+      .wr_addr_i(pg_addr),
+      .wr_data_i(pg_wdata),
+      .rd_en_i  (pg_read),
+      .rd_addr_i(pg_addr),
+      .rd_data_o(pg_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -325,6 +334,9 @@ module mdn_sched_core
   logic       [   FailCountW-1:0]                    st_fail_count;
   logic       [ ProgPoolIdxW-1:0]                    park_wait_idx;
   logic       [ ProgPoolIdxW-1:0]                    b_pg_idx;
+  logic                                              burst_we;
+  logic       [       BurstW-1:0]                    burst_wdata;
+  logic       [      DieSpan-1:0][       BurstW-1:0] burst_span;
   logic                                              set_rd_ne;
   logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
@@ -365,6 +377,7 @@ module mdn_sched_core
   assign rd_nonempty_span = DieSpan'(rd_nonempty_q);
   assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
+  assign burst_span = (DieSpan * BurstW)'(burst_q);
 
   mdn_sched_state u_state (
       .clk_i           (clk_i),
@@ -378,6 +391,7 @@ module mdn_sched_core
       .b_rd_ne_i       (rd_nonempty_span[b_q.die]),
       .b_pg_ne_i       (pg_nonempty_span[b_q.die]),
       .b_failed_i      (failed_span[b_q.die]),
+      .b_burst_i       (burst_span[b_q.die]),
       .state_rdata_i   (state_rdata),
       .rec_rdata_i     (rec_rdata),
       .wr_hit_i        (wr_valid_q && wr_die_q == b_q.die),
@@ -405,6 +419,8 @@ module mdn_sched_core
       .pg_head_o       (st_pg_head),
       .fail_count_o    (st_fail_count),
       .state_we_o      (state_we),
+      .burst_we_o      (burst_we),
+      .burst_wdata_o   (burst_wdata),
       .state_wdata_o   (state_wdata),
       .rec_wdata_o     (rec_wdata),
       .park_wait_idx_o (park_wait_idx),
@@ -493,6 +509,7 @@ module mdn_sched_core
       pg_nonempty_q <= '0;
       rec_valid_q <= '0;
       state_init_q <= '0;
+      burst_q <= '0;
     end else begin
       active_q <= 1'b1;
       if (state_we) begin
@@ -523,6 +540,9 @@ module mdn_sched_core
         pg_nonempty_q[b_q.die] <= 1'b0;
       end
       rec_valid_q[b_q.die] <= (rec_valid_span[b_q.die] | rec_set) & ~rec_clr;
+      if (burst_we) begin
+        burst_q[b_q.die] <= burst_wdata;
+      end
     end
   end
 
@@ -680,11 +700,7 @@ module mdn_sched_core
   assign c_info_o = c_info_q;
   assign c_rd_desc_o = rd_desc_rdata;
   assign c_rd_handle_o = rd_handle_rdata;
-  assign c_pg_desc_o = prog_desc_t'(pg_rdata[$bits(prog_desc_t)-1:0]);
-
-  // Pool words are wider than a descriptor
-  logic unused_pg_rdata;
-  assign unused_pg_rdata = ^pg_rdata[PgWordW-1:$bits(prog_desc_t)];
+  assign c_pg_desc_o = prog_desc_t'(pg_rdata);
 
   assign die_failed_mask_o = failed_q;
   assign die_excl_mask_o = failed_q | excl_q;
@@ -700,7 +716,7 @@ module mdn_sched_core
 
   `MDN_ASSERT_INIT(mdn_sched_core_state_fits, $bits(die_state_t) == DieStateW)
   `MDN_ASSERT_INIT(mdn_sched_core_desc_fits, $bits(rd_desc_t) == 64)
-  `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) <= PgWordW)
+  `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) == PgWordW)
 
   `MDN_ASSERT(
       mdn_sched_core_rewrite_held,

@@ -4,7 +4,8 @@ package mdn_sched_pkg;
 
   import mdn_pkg::*;
 
-  // Die state word, one per die in the two-port register file
+  // Die state word, one per die in the two-port register file. The read-burst
+  // counters sit in flops beside it, because the word has no room for them.
   localparam int unsigned DieStateW = 64;
   localparam int unsigned RecordsPerDie = 2;
   localparam int unsigned RecAddrW = BlockW + PageW;
@@ -35,12 +36,11 @@ package mdn_sched_pkg;
     logic [ReadPoolIdxW-1:0] rd_tail;
     logic [ProgPoolIdxW-1:0] pg_head;
     logic [ProgPoolIdxW-1:0] pg_tail;
-    logic [BurstW-1:0] burst;
     logic [FailCountW-1:0] fail_count;
     logic [RecordsPerDie-1:0][ProgPoolIdxW-1:0] rec_idx;
     logic out_prog;
     logic [ReadPoolIdxW-1:0] out_idx;
-    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-BurstW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
+    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
   } die_state_t;
 
   // Record addresses of one die, block and page of each record slot
@@ -60,7 +60,7 @@ package mdn_sched_pkg;
   typedef logic [SectorsPerPage-1:0][HandleW-1:0] handles_t;
 
   // Program pool word
-  localparam int unsigned PgWordW = 256;
+  localparam int unsigned PgWordW = $bits(prog_desc_t);
 
   typedef enum logic [3:0] {
     OP_NONE       = 4'd0,

@@ -19,6 +19,7 @@ module mdn_sched_state
     input logic                     b_rd_ne_i,
     input logic                     b_pg_ne_i,
     input logic                     b_failed_i,
+    input logic [       BurstW-1:0] b_burst_i,
 
     // Die state read for it, and the word written last cycle
     input die_state_t state_rdata_i,
@@ -54,6 +55,8 @@ module mdn_sched_state
     output logic       [ProgPoolIdxW-1:0] pg_head_o,
     output logic       [  FailCountW-1:0] fail_count_o,
     output logic                          state_we_o,
+    output logic                          burst_we_o,
+    output logic       [      BurstW-1:0] burst_wdata_o,
     output die_state_t                    state_wdata_o,
     output rec_addr_t                     rec_wdata_o,
     output logic       [ProgPoolIdxW-1:0] park_wait_idx_o,
@@ -123,6 +126,8 @@ module mdn_sched_state
   die_state_t                     state_wdata;
   rec_addr_t                      rec_wdata;
   logic                           state_we;
+  logic                           burst_we;
+  logic       [       BurstW-1:0] burst_wdata;
   logic                           set_rd_ne;
   logic                           clr_rd_ne;
   logic                           set_pg_ne;
@@ -174,7 +179,7 @@ module mdn_sched_state
 
   assign b_rd_addr = {b_i.rd.addr.block, b_i.rd.addr.page};
   assign head_parity = b_pg_ne_i && pg_parity_i[st.pg_head];
-  assign choose_prog = b_pg_ne_i && (head_parity || !b_rd_ne_i || st.burst >= read_burst_i);
+  assign choose_prog = b_pg_ne_i && (head_parity || !b_rd_ne_i || b_burst_i >= read_burst_i);
   assign b_empty = !b_rd_ne_i && !b_pg_ne_i;
 
   always_comb begin
@@ -203,7 +208,7 @@ module mdn_sched_state
   assign threshold_hit = failure && (fail_threshold_i != '0)
       && (fail_next >= fail_threshold_i) && !b_failed_i;
   assign read_failed = (b_i.status != CST_OK) && (b_i.status != CST_CORR_HIGH);
-  assign burst_next = (st.burst == '1) ? st.burst : st.burst + 1'b1;
+  assign burst_next = (b_burst_i == '1) ? b_burst_i : b_burst_i + 1'b1;
 
   // Pool entry the state stage works on
   always_comb begin
@@ -223,6 +228,8 @@ module mdn_sched_state
     state_wdata = st;
     rec_wdata = ra;
     state_we = 1'b0;
+    burst_we = 1'b0;
+    burst_wdata = '0;
     set_rd_ne = 1'b0;
     clr_rd_ne = 1'b0;
     set_pg_ne = 1'b0;
@@ -361,7 +368,8 @@ module mdn_sched_state
           if (choose_prog) begin
             // Pop the program queue
             state_wdata.pg_head = pg_next_i;
-            state_wdata.burst   = '0;
+            burst_we = 1'b1;
+            burst_wdata = '0;
             if (st.pg_head == st.pg_tail) begin
               clr_pg_ne = 1'b1;
             end
@@ -389,7 +397,8 @@ module mdn_sched_state
           end else if (b_rd_ne_i) begin
             // Pop the read queue
             state_wdata.rd_head = rd_next_i;
-            state_wdata.burst   = b_pg_ne_i ? burst_next : '0;
+            burst_we = 1'b1;
+            burst_wdata = b_pg_ne_i ? burst_next : '0;
             if (st.rd_head == st.rd_tail) begin
               clr_rd_ne = 1'b1;
             end
@@ -519,6 +528,8 @@ module mdn_sched_state
   assign pg_head_o = st.pg_head;
   assign fail_count_o = st.fail_count;
   assign state_we_o = state_we;
+  assign burst_we_o = burst_we;
+  assign burst_wdata_o = burst_wdata;
   assign state_wdata_o = state_wdata;
   assign rec_wdata_o = rec_wdata;
   assign park_wait_idx_o = rec_match[0] ? st.rec_idx[0] : st.rec_idx[1];
