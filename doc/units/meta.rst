@@ -90,12 +90,14 @@ mapped and an increment of ``new.block`` when ``new`` is mapped. Unmapped
 (``0xFFFF_FFFF``) and lost (``0xFFFF_FFFE``) entries count nothing, and a change
 within one superblock is dropped. The buffer has eight entries, each a
 superblock and a signed 21-bit delta, and a change that hits an entry is added
-to it. The buffer drains one entry at a time, round-robin, into the accept
-stage. ``vc_ready_o`` is low only while the buffer holds seven or eight
-entries (and in the first cycle after reset), so an accepted change always
-finds room for two new superblocks. The
-deltas of one superblock are applied in order, so the table count always
-equals a running sum of the accepted changes.
+to it. A change is registered in a one-entry input stage first and moves
+into the buffer in a later cycle, while at least two entries are free. The
+buffer drains one entry at a time, round-robin, into the accept stage.
+``vc_ready_o`` is low only while the buffer and its input stage hold seven or
+more changes between them (and in the first cycle after reset), so a staged
+change always finds room for two new superblocks. The deltas of one
+superblock are applied in order, so the table count always equals a running
+sum of the accepted changes.
 
 Changes are accepted before the table is ready, and they wait in the buffer
 until an initialization or load has finished. They are then applied to the

@@ -174,7 +174,7 @@ module mdn_fv_meta
   logic pop_ready;
   logic [BlockW-1:0] pop_sb;
   logic signed [DeltaW-1:0] pop_delta;
-  logic [3:0] unused_used;
+  logic [3:0] buffer_used;
   logic init_sent_q;
   logic retire_valid;
   meta_retire_t retire;
@@ -212,7 +212,7 @@ module mdn_fv_meta
       .pop_ready_i(pop_ready),
       .pop_sb_o   (pop_sb),
       .pop_delta_o(pop_delta),
-      .used_o     (unused_used)
+      .used_o     (buffer_used)
   );
 
   mdn_meta_table u_table (
@@ -281,8 +281,8 @@ module mdn_fv_meta
       (watch_sb_q >= BlockW'(SbPerWord)) ? watch_sb_q - BlockW'(SbPerWord) : watch_sb_q
   )+:SbEntryW]);
 
-  // Nothing waits in the buffer or the read-modify-write stages
-  assign settled = table_ready && !table_busy && !pop_valid && !u_table.a_valid_q
+  // Nothing waits in the buffer, its input stage or the read-modify-write stages
+  assign settled = table_ready && !table_busy && buffer_used == '0 && !u_table.a_valid_q
       && !u_table.l_valid_q && !u_table.p1_valid_q && !u_table.p2_valid_q;
 
   always_comb begin

@@ -30,11 +30,18 @@ module mdn_meta_vc_buf
   localparam logic [UsedW-1:0] ReadyLimit = UsedW'(Entries - 2);
 
   logic active_q;
+  logic stage_valid_q;
+  logic stage_dec_q;
+  logic stage_inc_q;
+  logic [BlockW-1:0] stage_old_q;
+  logic [BlockW-1:0] stage_new_q;
   logic [Entries-1:0] valid_q;
   logic [BlockW-1:0] sb_q[Entries];
   logic signed [DeltaW-1:0] delta_q[Entries];
 
   logic vc_take;
+  logic stage_take;
+  logic [UsedW-1:0] buffer_used;
   logic old_mapped;
   logic new_mapped;
   logic same_block;
@@ -62,13 +69,15 @@ module mdn_meta_vc_buf
     end
   end
 
-  // Count entries in use
+  // Count entries in use, the input stage included
   always_comb begin
-    used = '0;
+    buffer_used = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      used = used + UsedW'(valid_q[entry]);
+      buffer_used = buffer_used + UsedW'(valid_q[entry]);
     end
   end
+
+  assign used = buffer_used + UsedW'(stage_valid_q);
 
   assign used_o = used;
 
@@ -76,12 +85,36 @@ module mdn_meta_vc_buf
   assign vc_ready_o = active_q && (used <= ReadyLimit);
   assign vc_take = vc_valid_i && vc_ready_o;
 
-  // Classify the change
+  // Classify the change as it enters the stage
   assign old_mapped = (vc_i.old_entry != L2pUnmapped) && (vc_i.old_entry != L2pLost);
   assign new_mapped = (vc_i.new_entry != L2pUnmapped) && (vc_i.new_entry != L2pLost);
   assign same_block = (vc_i.old_entry.block == vc_i.new_entry.block);
-  assign dec_en = vc_take && old_mapped && !(new_mapped && same_block);
-  assign inc_en = vc_take && new_mapped && !(old_mapped && same_block);
+
+  // Register the change before the match, which keeps the queue read out of the combining path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_dec_q <= 1'b0;
+      stage_inc_q <= 1'b0;
+      stage_old_q <= '0;
+      stage_new_q <= '0;
+    end else begin
+      if (vc_take) begin
+        stage_valid_q <= 1'b1;
+        stage_dec_q <= old_mapped && !(new_mapped && same_block);
+        stage_inc_q <= new_mapped && !(old_mapped && same_block);
+        stage_old_q <= vc_i.old_entry.block;
+        stage_new_q <= vc_i.new_entry.block;
+      end else if (stage_take) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Move the staged change in while two entries are free, without counting this cycle's drain
+  assign stage_take = stage_valid_q && (buffer_used <= ReadyLimit);
+  assign dec_en = stage_take && stage_dec_q;
+  assign inc_en = stage_take && stage_inc_q;
 
   // Pick the entry to drain round-robin
   mdn_rr_arb #(
@@ -114,8 +147,8 @@ module mdn_meta_vc_buf
   assign free = ~valid_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_match
-    assign dec_hit[entry] = live[entry] && (sb_q[entry] == vc_i.old_entry.block);
-    assign inc_hit[entry] = live[entry] && (sb_q[entry] == vc_i.new_entry.block);
+    assign dec_hit[entry] = live[entry] && (sb_q[entry] == stage_old_q);
+    assign inc_hit[entry] = live[entry] && (sb_q[entry] == stage_new_q);
   end
 
   // Allocate the decrement low and the increment high among the free entries
@@ -146,10 +179,10 @@ module mdn_meta_vc_buf
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     always_ff @(posedge clk_i) begin
       if (dec_new[entry]) begin
-        sb_q[entry] <= vc_i.old_entry.block;
+        sb_q[entry] <= stage_old_q;
         delta_q[entry] <= -DeltaW'(1);
       end else if (inc_new[entry]) begin
-        sb_q[entry] <= vc_i.new_entry.block;
+        sb_q[entry] <= stage_new_q;
         delta_q[entry] <= DeltaW'(1);
       end else if (dec_en && dec_hit[entry]) begin
         delta_q[entry] <= delta_q[entry] - DeltaW'(1);
@@ -170,5 +203,6 @@ module mdn_meta_vc_buf
   `MDN_ASSERT(mdn_meta_vc_alloc_apart, (dec_new & inc_new) == '0)
   `MDN_ASSERT(mdn_meta_vc_hit_onehot, $onehot0(dec_hit) && $onehot0(inc_hit))
   `MDN_ASSERT(mdn_meta_vc_alloc_free, ((dec_new | inc_new) & valid_q) == '0)
+  `MDN_ASSERT(mdn_meta_vc_stage_free, vc_take |-> !stage_valid_q || stage_take)
 
 endmodule
