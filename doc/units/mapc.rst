@@ -81,7 +81,7 @@ replay operations, one per issue, and the last one releases the MSHR.
 
 When every MSHR is busy, a new miss waits in a one-entry park register with
 its decision and its replay entry already made, and it takes the first MSHR
-that is released, in the same cycle as the release. The request input stalls
+that is released, in the cycle after the release. The request input stalls
 while the park register is full and the MSHRs are all in use.
 
 Write-back buffer
@@ -117,7 +117,8 @@ A replay record holds the source, context, new entry and expected entry
 flops beside the list links, which is what lets the record fit two
 ``fakeregfile_32x46``. Everything else is flops: the MSHR table, the list
 heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
-buffer (2 x 256 bits), the fill queue (2 lines), and the response
+buffer (2 x 256 bits), the fill queue (2 lines, each with its MSHR's line
+address and the key of its first request), and the response
 (8 x 62 bits), valid-count (8 x 64 bits) and read-address (4 x 52 bits)
 queues. No flop array exceeds 1 Kbit.
 
@@ -134,7 +135,7 @@ Traffic                                        Rate
 Lookups hitting different sets                 one per cycle
 Updates hitting different sets                 one per two cycles
 Requests to one set                            one per four cycles
-Lookups missing, 120-cycle DRAM, no stalls     one per 7.69 cycles (measured)
+Lookups missing, 120-cycle DRAM, no stalls     one per 7.75 cycles (measured)
 ============================================== =============================
 
 An operation that writes the tag or data array blocks the issue slot three
@@ -145,10 +146,10 @@ see that operation's tag write, data write and list changes without a
 bypass.
 
 The miss rate is bounded by the MSHR loop, shared by 16 MSHRs. It takes
-123 cycles from one read address handshake of an MSHR to the next: 120 to the
-first beat, one for the second beat, one in the fill queue, and one for the
-read address that the parked miss pushes when the fill issue releases the
-MSHR to it.
+124 cycles from one read address handshake of an MSHR to the next: 120 to the
+first beat, one for the second beat, one in the fill queue, one for the
+release of the MSHR by the fill issue, and one for the read address that the
+parked miss pushes when it takes the MSHR.
 
 Stalls
 ------

@@ -123,7 +123,6 @@ module mdn_mapc
   logic [WbIdxW-1:0] mshr_alloc_wb_idx;
   logic [MshrIdxW-1:0] mshr_alloc_idx;
   logic [MshrIdxW-1:0] mshr_free_idx;
-  logic mshr_handoff;
   logic mshr_avail;
   logic [MshrIdxW:0] mshr_free_count;
   logic mshr_install_valid;
@@ -265,6 +264,8 @@ module mdn_mapc
       .park_line_i      (park_q.line),
       .fill_valid_i     (fill_valid),
       .fill_mshr_i      (fill_head.mshr),
+      .fill_line_i      (fill_head.line),
+      .fill_key_i       (fill_head.key),
       .fill_error_i     (fill_head.error),
       .wbfill_valid_i   (wbfill_valid),
       .wbfill_mshr_i    (wbfill_mshr),
@@ -419,11 +420,11 @@ module mdn_mapc
       .wb_idx_o    (s2_wb_idx)
   );
 
-  // A new miss takes a free MSHR unless the parked one goes first. The entry that
-  // this cycle's fill or replay releases counts as free, which saves a cycle per miss.
-  assign mshr_handoff = (issue_fill || issue_replay) && issue_op.last;
-  assign mshr_avail = (mshr_free_count != '0) || mshr_handoff;
-  assign mshr_alloc_idx = (mshr_free_count != '0) ? mshr_free_idx : issue_mshr;
+  // A new miss takes a free MSHR unless the parked one goes first. An entry that this
+  // cycle's fill or replay releases is free from the next cycle, which keeps the issue
+  // choice out of the allocation.
+  assign mshr_avail = (mshr_free_count != '0);
+  assign mshr_alloc_idx = mshr_free_idx;
   assign park_alloc = park_valid_q && mshr_avail && !rd_error;
   assign s2_alloc = s2_need_mshr && !park_valid_q && mshr_avail;
   assign s2_park = s2_need_mshr && !s2_alloc;
@@ -651,6 +652,8 @@ module mdn_mapc
       .r_valid_i   (r_valid_i),
       .r_ready_o   (r_ready_o),
       .r_i         (r_i),
+      .id_line_i   (mshr_line[MshrIdxW'(r_i.id)]),
+      .id_key_i    (rq_head_key[MshrIdxW'(r_i.id)]),
       .head_valid_o(fill_valid),
       .head_o      (fill_head),
       .pop_i       (fill_pop)

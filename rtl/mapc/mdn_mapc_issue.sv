@@ -23,9 +23,11 @@ module mdn_mapc_issue
     input logic [LineAddrW-1:0] park_line_i,
 
     // Candidates
-    input logic                fill_valid_i,
-    input logic [MshrIdxW-1:0] fill_mshr_i,
-    input logic                fill_error_i,
+    input logic                 fill_valid_i,
+    input logic [ MshrIdxW-1:0] fill_mshr_i,
+    input logic [LineAddrW-1:0] fill_line_i,
+    input replay_key_t          fill_key_i,
+    input logic                 fill_error_i,
     input logic                wbfill_valid_i,
     input logic [MshrIdxW-1:0] wbfill_mshr_i,
     input logic [  WbIdxW-1:0] wbfill_wb_idx_i,
@@ -113,6 +115,9 @@ module mdn_mapc_issue
   logic req_ok;
   logic clean_ok;
   logic wbfill_reuse;
+  logic fill_last;
+  logic wbfill_last;
+  logic replay_last;
   logic [NumWays-1:0] fill_lock;
   logic [NumWays-1:0] wbfill_lock;
   logic issue_fill;
@@ -180,8 +185,8 @@ module mdn_mapc_issue
 
   assign park_blocks_req = park_valid_i && set_of(park_line_i) == set_of(req_line);
 
-  assign fill_line = mshr_line_i[fill_mshr_i];
-  assign fill_key = head_key_i[fill_mshr_i];
+  assign fill_line = fill_line_i;
+  assign fill_key = fill_key_i;
   assign wbfill_line = mshr_line_i[wbfill_mshr_i];
   assign wbfill_key = head_key_i[wbfill_mshr_i];
   assign replay_line = mshr_line_i[replay_mshr_i];
@@ -196,6 +201,11 @@ module mdn_mapc_issue
   assign replay_busy = set_busy(set_of(replay_line), stage_valid_i[2:0], busy_sets);
   assign req_busy = set_busy(set_of(req_line), stage_valid_i[2:0], busy_sets) || park_blocks_req;
   assign clean_set_busy = set_busy(clean_set_i, stage_valid_i[2:0], busy_sets);
+
+  // Decide per candidate whether it is the last request of its list, beside the choice
+  assign fill_last = (rq_count_i[fill_mshr_i] == ReplayCountW'(1));
+  assign wbfill_last = (rq_count_i[wbfill_mshr_i] == ReplayCountW'(1));
+  assign replay_last = (rq_count_i[replay_mshr_i] == ReplayCountW'(1));
 
   // A failed line read only goes back to DRAM, so it needs a read address slot alone
   assign fill_room = fill_error_i ? ar_room : (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) &&
@@ -285,7 +295,8 @@ module mdn_mapc_issue
       issue_op.wb_resv = 1'b1;
     end
     issue_op.mshr = issue_mshr;
-    issue_op.last = (rq_count_i[issue_mshr] == ReplayCountW'(1));
+    issue_op.last = (issue_fill && fill_last) || (issue_wbfill && wbfill_last) ||
+        (issue_replay && replay_last);
     issue_op.vc   = issue_op.rsp && (issue_op.op != MAP_LOOKUP);
   end
 

@@ -53,6 +53,7 @@ module mdn_mapc_replay
   logic [RecW-1:0] rd_data;
   logic [NumMshrs-1:0] add;
   logic [NumMshrs-1:0] take;
+  logic [NumMshrs-1:0] take_q;
 
   // Find the lowest free slot
   always_comb begin
@@ -112,15 +113,19 @@ module mdn_mapc_replay
     assign take[mshr] = pop_valid_i && pop_mshr_i == MshrIdxW'(mshr);
   end
 
-  // Maintain head, tail and length of every list
+  // Maintain head, tail and length of every list. A pop is counted a cycle late, which
+  // keeps the issue choice off the count adders. The issue stage reads a list's length
+  // at the earliest four cycles after its last pop, because the same set is busy until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= '0;
       for (int mshr = 0; mshr < NumMshrs; mshr++) begin
         head_q[mshr]  <= '0;
         tail_q[mshr]  <= '0;
         count_q[mshr] <= '0;
       end
     end else begin
+      take_q <= take;
       for (int mshr = 0; mshr < NumMshrs; mshr++) begin
         if (start_valid_i && start_mshr_i == MshrIdxW'(mshr)) begin
           head_q[mshr] <= start_idx_i;
@@ -133,9 +138,9 @@ module mdn_mapc_replay
             head_q[mshr] <= next_q[head_q[mshr]];
           end
         end
-        if (add[mshr] && !take[mshr]) begin
+        if (add[mshr] && !take_q[mshr]) begin
           count_q[mshr] <= count_q[mshr] + 1'b1;
-        end else if (take[mshr] && !add[mshr]) begin
+        end else if (take_q[mshr] && !add[mshr]) begin
           count_q[mshr] <= count_q[mshr] - 1'b1;
         end
       end
@@ -177,14 +182,24 @@ module mdn_mapc_replay
     assign head_key_o[mshr] = key_q[head_q[mshr]];
   end
 
+`ifdef MDN_ASSERTIONS_ON
+  // List lengths with the pop of the last cycle taken off
+  logic [ReplayCountW-1:0] count_now[NumMshrs];
+
+  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_count_now
+    assign count_now[mshr] = count_q[mshr] - ReplayCountW'(take_q[mshr]);
+  end
+`endif
+
   `MDN_ASSERT(mdn_mapc_replay_alloc_free, alloc_valid_i |-> free_q[alloc_idx])
-  `MDN_ASSERT(mdn_mapc_replay_pop_nonempty, pop_valid_i |-> count_q[pop_mshr_i] != '0)
+  `MDN_ASSERT(mdn_mapc_replay_pop_nonempty, pop_valid_i |-> count_now[pop_mshr_i] != '0)
+  `MDN_ASSERT(mdn_mapc_replay_pop_apart, pop_valid_i |-> !take_q[pop_mshr_i])
   `MDN_ASSERT(mdn_mapc_replay_pop_busy, pop_valid_i |-> !free_q[pop_idx])
   `MDN_ASSERT(mdn_mapc_replay_start_empty,
-              start_valid_i && !take[start_mshr_i] |-> count_q[start_mshr_i] == '0)
+              start_valid_i && !take[start_mshr_i] |-> count_now[start_mshr_i] == '0)
   `MDN_ASSERT(mdn_mapc_replay_start_last,
-              start_valid_i && take[start_mshr_i] |-> count_q[start_mshr_i] == 1)
-  `MDN_ASSERT(mdn_mapc_replay_append_nonempty, append_valid_i |-> count_q[append_mshr_i] != '0)
+              start_valid_i && take[start_mshr_i] |-> count_now[start_mshr_i] == 1)
+  `MDN_ASSERT(mdn_mapc_replay_append_nonempty, append_valid_i |-> count_now[append_mshr_i] != '0)
   `MDN_ASSERT(mdn_mapc_replay_one_link,
               !(append_valid_i && start_valid_i && append_mshr_i == start_mshr_i))
   `MDN_ASSERT(mdn_mapc_replay_no_pop_race,
