@@ -10,6 +10,7 @@ class mdn_tb_axi_burst;
   logic            [ 39:0] addr;
   int unsigned             len;
   logic            [  1:0] resp;
+  logic            [  1:0] beat_resp[];
   logic            [127:0] data    [];
   logic            [ 15:0] strb    [];
   int unsigned             index;

@@ -32,6 +32,26 @@ class mdn_tb_axi_knobs;
   bit          read_error_at[logic  [39:0]];
   bit          write_error_at[logic [39:0]];
 
+  // Read bursts that touch the address fail this many more times
+  int unsigned read_error_count_at[logic [39:0]];
+
+  // One beat of a read burst answered with the given response while the
+  // other beats of its burst are OKAY. Only bursts whose ID carries the port
+  // in bits [5:4] are hit, or every burst when the port is -1.
+  logic [1:0]  read_beat_error_at[logic [39:0]];
+  int          read_beat_error_port = -1;
+
+  // Beats answered with an error by the table above, in the order taken
+  typedef struct {
+    longint unsigned cycle;
+    logic [5:0]      id;
+    logic [39:0]     burst_addr;
+    int unsigned     beat;
+    logic [1:0]      resp;
+  } beat_error_t;
+
+  beat_error_t beat_errors[$];
+
   function void no_backpressure();
     ar_ready_pct = 100;
     aw_ready_pct = 100;

@@ -117,6 +117,48 @@ module mdn_tb_axi_slave
     return ppm != 0 && $urandom_range(999_999) < ppm;
   endfunction
 
+  // Read bursts over an address that fails a given number of times
+  function automatic bit hit_repeated_error(logic [39:0] addr, int unsigned len);
+    mdn_tb_axi_knobs k;
+    k = knobs();
+    for (int unsigned index = 0; index <= len; index++) begin
+      logic [39:0] beat_addr;
+      beat_addr = addr + 40'(index * 16);
+      if (k.read_error_count_at.exists(beat_addr)) begin
+        if (k.read_error_count_at[beat_addr] <= 1) begin
+          k.read_error_count_at.delete(beat_addr);
+        end else begin
+          k.read_error_count_at[beat_addr]--;
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Mark single beats that answer with an error
+  function automatic void mark_beat_errors(mdn_tb_axi_burst burst);
+    mdn_tb_axi_knobs k;
+    k = knobs();
+    if (k.read_beat_error_port >= 0 && int'(burst.id[AxiIdW-1-:AxiPortW]) != k.read_beat_error_port) begin
+      return;
+    end
+    for (int unsigned index = 0; index <= burst.len; index++) begin
+      logic [39:0] beat_addr;
+      beat_addr = burst.addr + 40'(index * 16);
+      if (k.read_beat_error_at.exists(beat_addr)) begin
+        burst.beat_resp[index] = k.read_beat_error_at[beat_addr];
+        burst.data[index] = {4{32'hE44E_0BAD}};
+        k.read_beat_error_at.delete(beat_addr);
+        k.beat_errors.push_back('{cycle: cycle, id: burst.id, burst_addr: burst.addr, beat: index,
+                                  resp: burst.beat_resp[index]});
+        read_errors++;
+        $display("%s: cycle %0d read id %0d addr %010h answers beat %0d with response %0d", Name,
+                 cycle, burst.id, burst.addr, index, burst.beat_resp[index]);
+      end
+    end
+  endfunction
+
   function automatic void check_burst(string channel, logic [39:0] addr, logic [7:0] len,
                                       logic [2:0] size, logic [1:0] burst);
     if (burst !== BurstIncr || size !== Size16 || addr[3:0] !== 4'h0 ||
@@ -192,13 +234,19 @@ module mdn_tb_axi_slave
         burst.due = cycle + $urandom_range(k.read_latency_max, k.read_latency_min) - 1;
         burst.data = new[burst.len + 1];
         burst.resp = AxiRespOkay;
-        if (hit_error(k.read_error_at, burst.addr, burst.len, k.read_error_ppm)) begin
+        if (hit_error(k.read_error_at, burst.addr, burst.len, k.read_error_ppm) ||
+            hit_repeated_error(burst.addr, burst.len)) begin
           burst.resp = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
           read_errors++;
         end
+        burst.beat_resp = new[burst.len + 1];
         for (int unsigned index = 0; index <= burst.len; index++) begin
           burst.data[index] = (burst.resp == AxiRespOkay) ?
               mem_read(burst.addr + 40'(index * 16)) : {4{32'hE44E_0BAD}};
+          burst.beat_resp[index] = burst.resp;
+        end
+        if (burst.resp == AxiRespOkay) begin
+          mark_beat_errors(burst);
         end
         reads.push_back(burst);
         read_bursts++;
@@ -245,7 +293,7 @@ module mdn_tb_axi_slave
           rvalid_o <= 1'b1;
           rid_o <= read_current.id;
           rdata_o <= read_current.data[read_current.index];
-          rresp_o <= read_current.resp;
+          rresp_o <= read_current.beat_resp[read_current.index];
           rlast_o <= read_current.index == read_current.len;
         end else begin
           rvalid_o <= 1'b0;

@@ -22,6 +22,9 @@ class mdn_tb_chan_knobs;
   // Programs of GC data pages still to fail
   int unsigned gc_program_fails;
 
+  // Parity programs still to fail, the next ones issued
+  int unsigned parity_program_fails;
+
   // Slower reads on chosen dies
   int unsigned die_read_latency[int unsigned];
 

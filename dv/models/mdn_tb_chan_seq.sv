@@ -92,6 +92,12 @@ module mdn_tb_chan_seq
               event_entry.die, event_entry.cmd.block, event_entry.cmd.page
           )] = 1'b1;
         end
+        if (event_entry.kind == mdn_tb_chan_event::KIND_PARITY && chan_knobs.parity_program_fails != 0) begin
+          chan_knobs.parity_program_fails--;
+          flash.program_fail_at[mdn_tb_nand::key(
+              event_entry.die, event_entry.cmd.block, event_entry.cmd.page
+          )] = 1'b1;
+        end
         cpl.status = flash.program_page(event_entry.die, event_entry.cmd.block,
                                         event_entry.cmd.page, data, cycle);
       end

@@ -14,6 +14,14 @@ class mdn_tb_stripe_check;
   int unsigned      gc_checked;
   int unsigned      errors;
 
+  // A stripe whose parity transfer was given up holds zeros in place of the
+  // lost part of its parity, so a test that provokes one counts the stripes
+  // of superblocks flagged unprotected apart. The flag can land in the
+  // record after the parity program reports, so such a test compares every
+  // stripe only when its superblock is erased or at the end.
+  bit               skip_unprotected;
+  int unsigned      unprotected_skipped;
+
   function void error(string text);
     errors++;
     report_error({"stripes: ", text});
@@ -80,7 +88,7 @@ class mdn_tb_stripe_check;
     int unsigned sb;
     int unsigned row;
     bit gc_stripe;
-    if (!parity.done && !final_check) begin
+    if ((!parity.done || skip_unprotected) && !final_check) begin
       return 1'b0;
     end
     if (!parity.done || parity.status != CST_OK) begin
@@ -89,6 +97,10 @@ class mdn_tb_stripe_check;
     sb = parity.cmd.block;
     row = parity.cmd.page;
     record = read_record(sb);
+    if (skip_unprotected && record.flags[RecFlagUnprotected]) begin
+      unprotected_skipped++;
+      return 1'b1;
+    end
     layout = new();
     layout.build(record.member, record.rotation);
     if (layout.role[parity.die] != mdn_ref_layout::Parity) begin
