@@ -333,6 +333,14 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
+  No parity program is sent to a failed die. A stripe that is still open
+  when its parity die fails is padded and closed with its superblock, and
+  its parity page is lost with the rest of that die. Its slot is freed
+  without a hold and nothing is logged for it. The parity is not moved to
+  another member, because reconstruction counts the failed die as an
+  erasure in every stripe of the superblock's group, so a moved parity page
+  would not let the stripe survive a second failure either.
+
 Placement
 ---------
 

@@ -244,10 +244,16 @@ holds the entry until the error log has room, so this entry is never
 dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
 back, so it is unmapped too.
 
-A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
-``SF_FAIL`` and closes the superblock early if the stream still places into
-it. What happens to the slot depends on ``held_valid_i`` in the cycle the
-completion is accepted:
+A ``PK_PARITY`` completion for a failed die (``PS_DIE_FAIL``, or
+``PS_FAIL`` with the die in ``die_failed_mask_i``) frees its slot with
+``hold = 0`` and logs nothing, because the parity page is lost with the rest
+of the die. The superblock is still closed early if the stream places into
+it.
+
+Any other ``PK_PARITY`` completion that is not ``PS_OK`` retires the block,
+flags ``SF_FAIL`` and closes the superblock early if the stream still places
+into it. What happens to the slot depends on ``held_valid_i`` in the cycle
+the completion is accepted:
 
 * Low (no slot is held in the parity unit): the slot is freed with
   ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.

@@ -626,6 +626,7 @@ module mdn_alloc
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
       .held_valid_i      (held_valid_i || hold_pending),
+      .die_failed_mask_i (die_failed_mask_i),
       .unprot_valid_i    (unprot_valid_i && active_q),
       .unprot_ready_o    (unprot_ready),
       .unprot_stripe_i   (unprot_stripe),

@@ -32,12 +32,13 @@ module mdn_alloc_cpl
     input  logic     [TagW-1:0] flush_tag_i,
 
     // Slots, flags and retired blocks
-    input  logic          held_valid_i,
+    input logic               held_valid_i,
+    input logic [NumDies-1:0] die_failed_mask_i,
 
     // Stripes whose parity the parity unit could not make
-    input  logic         unprot_valid_i,
-    output logic         unprot_ready_o,
-    input  slot_stripe_t unprot_stripe_i,
+    input  logic          unprot_valid_i,
+    output logic          unprot_ready_o,
+    input  slot_stripe_t  unprot_stripe_i,
     output logic          slot_free_valid_o,
     input  logic          slot_free_ready_i,
     output slot_free_t    slot_free_o,
@@ -97,6 +98,8 @@ module mdn_alloc_cpl
   logic fail;
   logic is_data;
   logic is_parity;
+  logic [DieSpan-1:0] failed_span;
+  logic parity_die_gone;
   logic all_done;
   logic needs_done;
   logic [HandleW-1:0] summary_offset;
@@ -113,6 +116,12 @@ module mdn_alloc_cpl
   assign fail = (prog_cpl_i.status != PS_OK);
   assign is_data = (prog_cpl_i.desc.kind == PK_DATA);
   assign is_parity = (prog_cpl_i.desc.kind == PK_PARITY);
+
+  // Free the slot of a parity page whose die has failed, with no hold and no log entry. The
+  // page is lost with the rest of that die, and a hold would keep the slot for good.
+  assign failed_span = DieSpan'(die_failed_mask_i);
+  assign parity_die_gone = (prog_cpl_i.status == PS_DIE_FAIL) ||
+                           failed_span[prog_cpl_i.desc.addr.die[DieIdxW-1:0]];
   assign all_done = busy_q && !slot_free_q && !flag_q && !flag_unprot_q && !retire_q && !rewrite_q;
   assign needs_done = prog_cpl_valid_i && is_data && !fail &&
                       (prog_cpl_i.desc.stream == STREAM_HOST) && (prog_cpl_i.desc.unit_mask != '0);
@@ -197,7 +206,7 @@ module mdn_alloc_cpl
         // completion cannot be taken before then.
         if (is_parity) begin
           slot_free_q <= 1'b1;
-          if (fail) begin
+          if (fail && !parity_die_gone) begin
             retire_q <= 1'b1;
             flag_q <= 1'b1;
             err_valid_q <= 1'b1;
