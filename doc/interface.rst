@@ -502,6 +502,13 @@ goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
 space.
 
+When the rebuild of a die starts, each stream closes early the superblock
+it places into if that superblock's member mask holds any failed die. A
+stream superblock whose member mask holds a failed die but which was not
+closed then (it was being opened, or its die failed while another die was
+being rebuilt) is closed in the same way when the rebuild walk reaches it.
+A rebuild therefore never waits for host writes to fill an open superblock.
+
 Every still-valid sector of a victim is read and written again through the
 GC stream, which fills its own superblock (the host stream never takes one
 of the last two free superblocks). Its new L2P entry is written only if the

@@ -392,8 +392,10 @@ Credits (``credit_i`` on ``credit_valid_i``) add up in a 24-bit counter at
 any time. Flush markers need no credit.
 
 ``close_req_ready_o`` is high outside reset. A request closes early each
-stream whose placing superblock has the die in its member mask and has not
-reached its summary row.
+stream whose placing superblock has the die, or any die of
+``die_failed_mask_i``, in its member mask and has neither reached its summary
+row nor started an early close already. The rebuild unit repeats the
+request while its walk waits at such a superblock.
 
 ``host_idle_o`` and ``gc_idle_o`` are high when all of these hold for the
 stream:

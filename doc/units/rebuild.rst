@@ -70,9 +70,10 @@ Operation
    either order. The queue holds four dies and serves them in order. A fifth
    die stays pending until there is room.
 #. A die starts when no die is under way, ``cfg.enable`` is high and
-   ``cfg.quiesce`` is low. The unit then sends one close request with the
+   ``cfg.quiesce`` is low. The unit then sends a close request with the
    die, so the allocator closes early each stream superblock that holds the
-   die, and starts its walk when the request has been accepted.
+   die or any other failed die, and starts its walk when the request has
+   been accepted.
 #. The walk starts at ``REBUILD_CHECKPOINT`` and follows the table scan word
    by word, taking each superblock's state from the scan beat. A word
    without a closed or open superblock at or past the walk position is
@@ -93,7 +94,9 @@ Operation
    by GC, whose reads of the die are reconstructed in the same way. A
    superblock that is open when the walk reaches it is waited for, and the
    next beat of its word is read again, one scan pass later, unless it was
-   opened after the die failed (see below).
+   opened after the die failed (see below). When the superblock waited for
+   is a stream's placing superblock with a failed die in its member mask,
+   the unit sends the close request once more.
 #. Jobs finish in order. ``REBUILD_CHECKPOINT`` holds the first superblock
    whose job has not finished, or the walk position when no job is in
    flight, so every relocation below it has committed. When the walk has
@@ -120,6 +123,15 @@ has failed counts, not only the one being rebuilt. A stream that is still
 opening a superblock is not placing, so the walk waits at that superblock
 until its member mask is known. The walk also waits at every closing
 superblock, which closes on its own once its programs complete.
+
+A placing superblock with its flag high is one that the close request at
+the start of the die did not reach. Either the stream was opening it then,
+with a member mask read before the die failed, or it holds a die that
+failed later and waits in the queue, whose own close request comes only
+when that die starts. Nothing else closes such a superblock while the host
+is idle, so the first wait at it sends the close request once more, and the
+allocator closes a placing superblock that holds any failed die. The walk then finds
+it closed one scan pass later, or passes it once it is closed.
 
 Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
 is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
@@ -158,14 +170,6 @@ either order and the checkpoint must apply to the die it was read for. A
 checkpoint read without this procedure can name relocations whose map
 updates were lost at the reset, so the rebuild must then start from zero.
 
-Limitations
------------
-
-An open superblock whose members hold another failed die, for example one
-queued behind the die being rebuilt, is waited for even when it does not
-hold this die. Its close request is sent only when the queued die starts,
-so until then the wait ends only when traffic fills the superblock.
-
 Verification
 ------------
 
@@ -173,15 +177,17 @@ The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
 gaps from a table model whose superblocks move through their states ahead of
 the walk, closes the open superblock the walk waits at after a random time,
 models the two allocator streams (opening, placing, idle, early close at the
-close request and filling up, with some superblocks whose members hold no
-failed die kept open for good), accepts close requests and jobs under
+close request of every placing superblock that holds a failed die, and
+filling up, with some superblocks whose members hold no failed die kept open
+for good), accepts close requests and jobs under
 backpressure, ends jobs in order after random delays, toggles quiesce until
 ``idle_o`` rises and raises failed-die bits. It checks against its own walk
 that every closed superblock from the start on gets exactly one job per die,
 in order, with the die filter, that no closed superblock and no open
 superblock that may hold the die is passed, that the checkpoint never passes
 an unfinished job and only rises, that the dies are served in the order they
-failed with one close request each, the done and second-failure events,
+failed with one close request each at the start, the done and
+second-failure events,
 ``idle_o`` in every cycle against its own count of jobs and close requests,
 and the outputs in and after reset. The reset tests reset the unit in
 mid-rebuild, check that every closed superblock below the checkpoint read
@@ -192,7 +198,10 @@ such superblock opened before the failure. The proof-build random runs must
 reach ``idle_o`` under quiesce with a die under way at least once, and must
 wait at least once at a superblock that held the die at the close request,
 and the default and wide runs must pass at least one open superblock that
-cannot hold the die.
+cannot hold the die. With ``+sticky`` the streams also keep superblocks that
+hold a failed die open for good, as with an idle host, every repeated close
+request must come while the walk is at a placing superblock that held a
+failed die, and the run must see at least one.
 
 ========================= ======= ========================================
 Test                      Build   Case
@@ -204,6 +213,9 @@ Test                      Build   Case
 ``rebuild_backpressure``  proof   80 % backpressure, long jobs
 ``rebuild_excluded``      proof   Die left out of new superblocks before
                                   it fails, 30 rounds
+``rebuild_sticky``        proof   Three dies with idle streams that keep
+                                  superblocks with a failed die open,
+                                  30 rounds, random start state
 ``rebuild_default``       default Three dies over 4,096 superblocks
 ``rebuild_reset_default`` default Reset and resume over 4,096 superblocks
 ``rebuild_wide``          wide    Three dies over 256 dies

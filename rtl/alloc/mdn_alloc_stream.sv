@@ -26,6 +26,7 @@ module mdn_alloc_stream
     output logic        [TagW-1:0] flush_tag_o,
     input  logic                   close_die_valid_i,
     input  logic        [DieW-1:0] close_die_i,
+    input  logic                   member_failed_i,
 
     // Superblock open and close
     output logic                         open_req_o,
@@ -536,8 +537,10 @@ module mdn_alloc_stream
 
   // Stripe pad, early close and flush
   assign walk_member_span = DieSpan'(walk_member);
-  assign close_hit = close_die_valid_i && cur_active && !sum_mode_q &&
-                     walk_member_span[close_die_i[DieIdxW-1:0]];
+  // A close request also closes a superblock that holds any other failed die, because the
+  // rebuild walk cannot pass it and the die may wait in the rebuild queue for its own request
+  assign close_hit = close_die_valid_i && cur_active && !sum_mode_q && !close_early_q &&
+                     (walk_member_span[close_die_i[DieIdxW-1:0]] || member_failed_i);
   assign fail_hit = done_valid_i && done_fail_i && cur_active && !sum_mode_q && (done_sb_i == sb_q);
   // The GC stream closes on quiesce only once the GC unit has nothing more to place
   assign quiesce_hit = cfg_i.quiesce && (state_q == StRun) && !sum_mode_q && !close_early_q &&

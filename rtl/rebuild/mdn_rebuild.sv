@@ -103,11 +103,15 @@ module mdn_rebuild
   logic [RebuildQueueW-1:0] queue_count;
   logic queue_second;
 
-  // Placing superblocks without a failed die
+  // Placing superblocks with and without a failed die
   logic [NumStreams-1:0] fresh_valid_q;
+  logic [NumStreams-1:0] stale_valid_q;
   logic [BlockW-1:0] fresh_sb_q[NumStreams];
   logic [PosW-1:0] fresh_offset[NumStreams];
   logic [SbPerWord-1:0] beat_fresh;
+  logic [SbPerWord-1:0] beat_stale;
+  logic reclose_valid_q;
+  logic [PosW-1:0] reclose_sb_q;
 
   logic start;
   logic [PosW-1:0] start_pos;
@@ -124,6 +128,7 @@ module mdn_rebuild
   logic job_room;
   logic issue;
   logic wait_open;
+  logic wait_close;
   logic word_done;
   logic walk_last;
   logic skip_whole;
@@ -201,25 +206,31 @@ module mdn_rebuild
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_valid_q <= '0;
+      stale_valid_q <= '0;
       for (int stream = 0; stream < NumStreams; stream++) begin
         fresh_sb_q[stream] <= '0;
       end
     end else begin
       for (int stream = 0; stream < NumStreams; stream++) begin
         fresh_valid_q[stream] <= open_valid_i[stream] && !open_failed_i[stream];
+        stale_valid_q[stream] <= open_valid_i[stream] && open_failed_i[stream];
         fresh_sb_q[stream] <= open_sb_i[stream];
       end
     end
   end
 
-  // Mark the slots of the walk word that hold such a superblock
+  // Mark the slots of the walk word that hold a placing superblock, with or without a failed die
   always_comb begin
     beat_fresh = '0;
+    beat_stale = '0;
     for (int stream = 0; stream < NumStreams; stream++) begin
       fresh_offset[stream] = PosW'(fresh_sb_q[stream]) - walk_base_q;
       for (int slot = 0; slot < SbPerWord; slot++) begin
         if (fresh_valid_q[stream] && (fresh_offset[stream] == PosW'(slot))) begin
           beat_fresh[slot] = 1'b1;
+        end
+        if (stale_valid_q[stream] && (fresh_offset[stream] == PosW'(slot))) begin
+          beat_stale[slot] = 1'b1;
         end
       end
     end
@@ -265,6 +276,12 @@ module mdn_rebuild
       !cfg_i.quiesce;
   assign issue = walking && hold_valid_q && pick_any && !pick_open && job_room;
   assign wait_open = walking && hold_valid_q && pick_any && pick_open;
+
+  // Ask the streams again to close a placing superblock the walk waits at, once. It holds a
+  // failed die, either one still queued here or this die when the stream was opening it as the
+  // die failed, and nothing else closes it while the host is idle.
+  assign wait_close = wait_open && beat_stale[pick_slot] &&
+      !(reclose_valid_q && (reclose_sb_q == pick_sb));
   assign word_done = (beat_hit && !beat_capture) || (walking && hold_valid_q && !pick_any);
   assign walk_last = (walk_word_q == LastWord);
   assign skip_whole = (walk_skip_q >= WordStep);
@@ -281,6 +298,8 @@ module mdn_rebuild
       hold_valid_q <= 1'b0;
       hold_closed_q <= '0;
       hold_open_q <= '0;
+      reclose_valid_q <= 1'b0;
+      reclose_sb_q <= '0;
     end else begin
       unique case (state_q)
         RB_IDLE: begin
@@ -293,6 +312,7 @@ module mdn_rebuild
             walk_skip_q <= start_pos;
             walk_pos_q <= start_pos;
             hold_valid_q <= 1'b0;
+            reclose_valid_q <= 1'b0;
           end
         end
 
@@ -304,6 +324,15 @@ module mdn_rebuild
         end
 
         RB_WALK: begin
+          if (close_req_ready_i) begin
+            close_valid_q <= 1'b0;
+          end
+          if (wait_close) begin
+            close_valid_q <= 1'b1;
+            reclose_valid_q <= 1'b1;
+            reclose_sb_q <= pick_sb;
+          end
+
           // Take the word when it holds work for the walk
           // Pass an open superblock that cannot hold the die
           if (beat_capture) begin

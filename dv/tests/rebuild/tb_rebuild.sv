@@ -19,6 +19,7 @@ module tb;
   int rounds;
   bit mode_reset;
   bit mode_excluded;
+  bit mode_sticky;
   bit test_done;
 
   initial begin
@@ -206,6 +207,7 @@ module tb;
   longint unsigned str_place_due[2];
   longint unsigned str_full_due[2];
   bit owned[int];
+  bit stale_seen[int];
   logic [NumDies-1:0] sb_excl[int];
   longint unsigned last_fail;
   logic [NumDies-1:0] excl_ahead;
@@ -255,8 +257,11 @@ module tb;
             if (cycle >= str_place_due[stream]) str_state[stream] = ST_PLACING;
           end
           default: begin
-            // Fill up now and then, but keep some superblocks without a failed die open for good
-            if (!(holds_none(stream) && str_sticky[stream]) && cycle >= str_full_due[stream]) begin
+            // Fill up now and then, but keep some superblocks without a failed die open for
+            // good, and with +sticky also some that hold one, as an idle host would
+            if (!holds_none(stream)) stale_seen[str_sb[stream]] = 1'b1;
+            if (!(str_sticky[stream] && (holds_none(stream) || mode_sticky)) &&
+                cycle >= str_full_due[stream]) begin
               leave(stream);
             end
           end
@@ -329,6 +334,7 @@ module tb;
   int passed_fresh;
   int idle_mid_rebuild;
   int waited_held;
+  int recloses;
   bit held_at_close[int];
   logic job_valid_q;
   logic job_taken_q;
@@ -367,8 +373,21 @@ module tb;
       job_taken_q <= job_valid && job_ready;
       quiesce_q   <= cfg.quiesce;
 
-      // Close request at the start of each die, in the order the dies failed
-      if (close_valid && close_ready) begin
+      // Close request at the start of each die, in the order the dies failed. Each closes the
+      // placing superblocks that hold any failed die.
+      if (close_valid && close_ready && closed_seen && status.busy && int'(close_die) == cur_die)
+      begin
+        // A later request for the same die comes from a wait at a placing superblock that
+        // holds a failed die
+        if (!stale_seen.exists(int'(progress))) begin
+          fail($sformatf("close request again for die %0d at superblock %0d, not placed with a failed die",
+                         close_die, progress));
+        end
+        for (int stream = 0; stream < 2; stream++) begin
+          if (str_state[stream] == ST_PLACING && !holds_none(stream)) leave(stream);
+        end
+        recloses++;
+      end else if (close_valid && close_ready) begin
         if (dies_started >= dies_raised.size()) fail("close request with no failed die");
         else if (int'(close_die) != dies_raised[dies_started]) begin
           fail($sformatf(
@@ -377,8 +396,8 @@ module tb;
         cur_die = close_die;
         held_at_close.delete();
         for (int stream = 0; stream < 2; stream++) begin
-          if (str_state[stream] == ST_PLACING && !sb_excl[str_sb[stream]][cur_die]) begin
-            held_at_close[str_sb[stream]] = 1'b1;
+          if (str_state[stream] == ST_PLACING && !holds_none(stream)) begin
+            if (!sb_excl[str_sb[stream]][cur_die]) held_at_close[str_sb[stream]] = 1'b1;
             leave(stream);
           end
         end
@@ -637,6 +656,7 @@ module tb;
     str_state[0] = ST_IDLE;
     str_state[1] = ST_IDLE;
     owned.delete();
+    stale_seen.delete();
     sb_excl.delete();
     in_flight.delete();
     dies_raised.delete();
@@ -666,6 +686,7 @@ module tb;
     passed_fresh = 0;
     idle_mid_rebuild = 0;
     waited_held = 0;
+    recloses = 0;
     last_fail = 0;
     str_state[0] = ST_IDLE;
     str_state[1] = ST_IDLE;
@@ -676,6 +697,7 @@ module tb;
     if (!$value$plusargs("job_delay=%d", job_delay)) job_delay = 200;
     mode_reset = $test$plusargs("reset");
     mode_excluded = $test$plusargs("excluded");
+    mode_sticky = $test$plusargs("sticky");
     if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = (NumBlocks > 64) ? 1 : 30;
     for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
@@ -686,7 +708,8 @@ module tb;
     ckpt_wr_valid = 1'b0;
     ckpt_wr = '0;
     $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s", NumBlocks, SbWords,
-             NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" : "random"));
+             NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" :
+             (mode_sticky ? "random, idle streams" : "random")));
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -706,6 +729,10 @@ module tb;
     $display("%0d open superblocks passed that cannot hold the die, %0d held at the close waited for",
              passed_fresh, waited_held);
     $display("%0d quiesces reached idle in mid-rebuild", idle_mid_rebuild);
+    $display("%0d close requests again at a placing superblock with a failed die", recloses);
+    if (mode_sticky && recloses == 0) begin
+      fail("no close request at a placing superblock with a failed die");
+    end
     if (!mode_reset && rounds >= 10 && idle_mid_rebuild == 0) begin
       fail("no quiesce reached idle in mid-rebuild");
     end
