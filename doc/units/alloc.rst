@@ -244,10 +244,16 @@ holds the entry until the error log has room, so this entry is never
 dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
 back, so it is unmapped too.
 
-A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
-``SF_FAIL`` and closes the superblock early if the stream still places into
-it. What happens to the slot depends on ``held_valid_i`` in the cycle the
-completion is accepted:
+A ``PK_PARITY`` completion for a failed die (``PS_DIE_FAIL``, or
+``PS_FAIL`` with the die in ``die_failed_mask_i``) frees its slot with
+``hold = 0`` and logs nothing, because the parity page is lost with the rest
+of the die. The superblock is still closed early if the stream places into
+it.
+
+Any other ``PK_PARITY`` completion that is not ``PS_OK`` retires the block,
+flags ``SF_FAIL`` and closes the superblock early if the stream still places
+into it. What happens to the slot depends on ``held_valid_i`` in the cycle
+the completion is accepted:
 
 * Low (no slot is held in the parity unit): the slot is freed with
   ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
@@ -386,8 +392,10 @@ Credits (``credit_i`` on ``credit_valid_i``) add up in a 24-bit counter at
 any time. Flush markers need no credit.
 
 ``close_req_ready_o`` is high outside reset. A request closes early each
-stream whose placing superblock has the die in its member mask and has not
-reached its summary row.
+stream whose placing superblock has the die, or any die of
+``die_failed_mask_i``, in its member mask and has neither reached its summary
+row nor started an early close already. The rebuild unit repeats the
+request while its walk waits at such a superblock.
 
 ``host_idle_o`` and ``gc_idle_o`` are high when all of these hold for the
 stream:
