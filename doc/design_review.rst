@@ -227,8 +227,11 @@ Third review
        stripe position takes the stale held parity.
      - Data corruption
      - The held slot is freed when the GC unit's erase result for its
-       superblock is taken.
-     - ``alloc_helderase`` (unit). No top-level test yet.
+       superblock is taken. The parity failure flags the superblock and
+       closes it early, so GC picks it at once whatever the free count.
+     - ``alloc_helderase`` (unit), ``top_rb_held_release`` (top level: a
+       second parity failure after the erase holds its slot again, and the
+       reopened superblock's first stripe is rebuilt from its new parity)
    * - R3
      - Handles named in loc 1 or loc 2 completions before a reset are
        fetched or released after it.
@@ -287,5 +290,9 @@ Third review
        without quiesce may name relocations whose map updates were lost.
      - Minor
      - The rebuild guide's resume procedure declares the checkpointed die
-       first and requires a map clean and table save after the checkpoint.
-     - Procedure in the rebuild unit guide
+       first and requires a map clean and table save after the checkpoint
+       read. A table load turns relocating superblocks back into closed
+       ones, so a resumed walk takes the jobs that were in flight again, and
+       marks open ones left open, which the walk passes.
+     - Procedure in the rebuild unit guide, ``top_rb_reset_quiesce`` and
+       ``top_rb_reset_abrupt`` (top level)
