@@ -368,7 +368,9 @@ The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are
 counted from reset in the order the port accepts them. When the oldest
 stripe has been released, ``gc_committed_o`` takes its end count, so the
-output is the number of GC units whose stripes are all on NAND. A failed GC
+output is the number of GC units whose stripes are all on NAND. A stripe
+released ahead of the oldest keeps its place until the oldest is released,
+so the GC stream takes no slot while five GC stripes are kept. A failed GC
 data page moves its units to a later stripe, so after one the count stops
 until the GC stream has drained (idle with no stripe open), and then jumps
 to the number of units accepted.

@@ -178,6 +178,8 @@ module mdn_alloc
   logic [NumStreams-1:0] close_done;
   logic [NumStreams-1:0] want_slot;
   logic [NumStreams-1:0] slot_grant;
+  logic [NumStreams-1:0] slot_asks;
+  logic gc_order_full;
   logic slot_prio_q;
   logic [NumStreams-1:0] page_valid;
   logic [NumStreams-1:0] page_ready;
@@ -443,14 +445,16 @@ module mdn_alloc
   );
 
   // Offer free slots to the streams in turn
-  assign slot_want_o = (want_slot != '0);
+  assign slot_asks[STREAM_HOST] = want_slot[STREAM_HOST];
+  assign slot_asks[STREAM_GC] = want_slot[STREAM_GC] && !gc_order_full;
+  assign slot_want_o = (slot_asks != '0);
   always_comb begin
     slot_grant = '0;
     if (slot_valid_i) begin
-      if (want_slot == 2'b11) begin
+      if (slot_asks == 2'b11) begin
         slot_grant[slot_prio_q] = 1'b1;
       end else begin
-        slot_grant = want_slot;
+        slot_grant = slot_asks;
       end
     end
   end
@@ -695,7 +699,8 @@ module mdn_alloc
       .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
       .gc_drained_i  (gc_drained),
       .slot_stripe_o (slot_stripe_o),
-      .gc_committed_o(gc_committed_o)
+      .gc_committed_o(gc_committed_o),
+      .gc_order_full_o(gc_order_full)
   );
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);

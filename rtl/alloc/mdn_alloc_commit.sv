@@ -48,7 +48,8 @@ module mdn_alloc_commit
 
     // Stripe of each slot and GC commit count
     output slot_stripe_t [  NumSlots-1:0] slot_stripe_o,
-    output logic         [GcUnitSeqW-1:0] gc_committed_o
+    output logic         [GcUnitSeqW-1:0] gc_committed_o,
+    output logic                          gc_order_full_o
 );
 
   localparam int unsigned PagesOutW = 8;
@@ -325,6 +326,10 @@ module mdn_alloc_commit
   end
 
   assign gc_committed_o = committed_q;
+
+  // A GC stripe released ahead of the oldest keeps its entry until the oldest commits, so the
+  // GC stream takes no slot while every entry is in use
+  assign gc_order_full_o = (order_count_q == OrderIdxW'(NumSlots));
 
   logic unused_desc;
   assign unused_desc = ^{issue_desc_i, cpl_desc_i};
