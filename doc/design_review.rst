@@ -256,9 +256,15 @@ Third review
        wide group or few handles the GC stream pads most of each stripe and
        frees less space than it uses.
      - Hang
-     - Not fixed. The GC handle count must cover two stripes of the GC
-       stream (listed in the known issues).
-     - None
+     - A GC handle returns to the pool once its page has programmed, the
+       parity unit has read the unit and every forward has been released.
+       The allocator reports each programmed GC page with its handles, and
+       the GC unit asks for a pad only while no GC page report is owed.
+     - ``gc_early_return``, ``gc_early_wide`` (unit, more units handed over
+       than the pool holds before any commit), the allocator tests (each GC
+       page report checked against its program and XOR requests),
+       ``top_gc_wide_stripes`` (wide build, no pad unit in a GC stripe ahead
+       of the last one)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream
        opened without the failed die.

@@ -147,13 +147,13 @@ Weaknesses
   until the scheduler began holding reads for reconstruction, and the
   top-level program-failure tests do not, so the clear is checked by one
   unit test only.
-- A GC handle returns to the pool only when the stripe holding its unit has
-  committed. With a group width of 32 or a small ``GC_HANDLE_COUNT`` the GC
-  stream runs out of handles before a stripe fills, pads the rest of it and
-  frees less space than it uses. Set ``GC_HANDLE_COUNT`` to at least
-  ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
-  the pool holds when W is 32). A handle could return once its page has
-  programmed, its XOR request has retired and its forwards are released.
+- A GC data page that has programmed waits in the allocator until the
+  parity unit has read its units, and while four such pages wait, the next
+  GC page completion holds the scheduler's completion port, with the host
+  and parity completions behind it. The host pages wait the same way in
+  their own queue. The XOR datapath takes 256 cycles a unit, so the port can
+  stop until the parity unit reaches the oldest waiting page. Found by
+  reasoning, not measured.
 - The scheduler holds reads that wait for reconstruction, but a held GC or
   rebuild read still counts toward the 32 address reads until it is held. If
   more than 32 GC and rebuild reads wait for reconstruction at once, the

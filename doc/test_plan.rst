@@ -97,7 +97,8 @@ from a random value, not only those of the named module.
 GC tests
 --------
 
-The GC tests run in the proof build in the manifest. The reference model checks every victim against the victim order within one scan pass, the
+The GC tests run in the proof build in the manifest, except
+``top_gc_wide_stripes``, which needs the wide build. The reference model checks every victim against the victim order within one scan pass, the
 credits and the units each victim relocates. The bench compares the parity
 page of every stripe with the XOR of its stripe in the die models as soon as
 the stripe is whole, and refuses an erase that would destroy the only copy of
@@ -125,6 +126,9 @@ Tests                          What they cover
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``
+``top_gc_wide_stripes``        Wide build: a victim of six stripes of group
+                               width 32 relocated into GC stripes with no pad
+                               unit ahead of the last
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and

@@ -324,6 +324,17 @@ issue stage owes at most four more, ``e`` is never more than 68 ahead of
 The mark is kept from then on, so a long wait at ``wr_done_ready_i`` cannot
 wrap the compare.
 
+A GC data page with ``PS_OK`` and a nonzero unit mask enters a second queue
+of four entries in the same way, with the four handles and the unit mask of
+its descriptor. It leaves on ``gc_done_o`` (``gc_page_done_t``) once every
+GC XOR request owed when it was queued has retired, so that the GC unit can
+return the page's handles to its pool before the stripe commits. While that
+queue is full, ``prog_cpl_ready_o`` is low for such a completion. A failed
+GC page keeps its handles for the rewrite and is reported when the rewrite
+programs. ``gc_pages_out_o`` is high from the acceptance of a GC data page's
+descriptor until its report has been taken or its failure completion has
+been accepted, and the GC unit asks for no pad while it is high.
+
 A finished flush enters the same queue as ``WD_FLUSH`` and leaves after the
 host XOR requests owed when it was queued have retired. It needs no map
 wait, because the units ahead of it waited already. ``wr_done`` therefore

@@ -42,7 +42,9 @@ Port group                                   Connects to
 ``rd_cpl_*`` (``rd_cpl_t``)                  ``RSRC_GC``
 ``recon_cpl_*`` (``rd_cpl_t``)               reconstruction results for GC reads
 ``gc_unit_*`` (``gc_unit_t``),               allocator GC stream
-``gc_pad_req_o``, ``gc_committed_i``
+``gc_pad_req_o``, ``gc_committed_i``,
+``gc_done_*`` (``gc_page_done_t``),
+``gc_pages_out_i``
 ``erase_*`` (``erase_req_t``),               scheduler erases
 ``erase_cpl_*`` (``erase_cpl_t``)
 ``erased_*`` (``erase_cpl_t``)               metadata erase results
@@ -189,13 +191,18 @@ with the LBA as information.
 
 A job ends when every unit it handed over has committed (see below). The
 engine then reports the job on ``job_done_o`` to the rebuild unit, or
-passes a victim to the erase stage. When units wait for their commit and
-nothing else moves in the engine (no lookup or source read outstanding and
-no unit waiting for hand-over) for 32 cycles, it raises ``gc_pad_req_o`` so
-the allocator pads and commits the GC stream's open page and stripe. This
-covers the end of a job and an engine that waits for handles held by
-uncommitted units. Without this the last units of a victim would wait for
-later relocations that may never come.
+passes a victim to the erase stage. At most 512 units handed over may wait
+for their commit, which keeps the modular compares of the commit count
+valid. When units wait for their commit and nothing else moves in the
+engine for 32 cycles, it raises ``gc_pad_req_o`` so the allocator pads and
+commits the GC stream's open page and stripe. Nothing moves when no lookup
+or source read is outstanding, no unit waits for hand-over and the
+allocator owes no GC page report (``gc_pages_out_i`` low), or when the 512
+units are reached. This covers the end of a job and an engine that waits for
+handles held by units in the open page. Without it the last units of a
+victim would wait for later relocations that may never come. The pad is
+not requested while GC pages are owed, because their handles come back
+without one.
 
 Commit
 ------
@@ -218,16 +225,27 @@ It fills its free list after enable. A handle leaves the free list for a
 summary page or a source read, and returns when:
 
 * a summary handle has been streamed,
-* a relocated unit has committed and every host read forwarded to it has
-  been released on the release port, or
+* the page of a relocated unit has programmed, the parity unit has read the
+  unit for its XOR request, and every host read forwarded to it has been
+  released on the release port, or
 * its sector could not be reconstructed. The handle returns when the lost
   unit is loaded for hand-over, before the allocator takes it, because a
   lost unit carries the pad handle and nothing reads the sector's own handle
   after the failed reconstruction result.
 
+The allocator reports such a page on ``gc_done_i``, with the four handles
+and the unit mask of its descriptor, and the pool takes one page at a time
+and returns its handles one per cycle. A unit whose handle is outside the
+pool (a lost unit carries the pad handle) is dropped. The handle does not
+wait for the stripe to commit, so a GC stream with a group width of 32
+fills its stripes with 64 handles. A failed page keeps its handles for the
+rewrite, which is reported when it programs.
+
 The scheduler pulses ``gc_fwd_valid_i`` for every host read unit it
 completes with a GC handle (location 2), and the host sends one release per
-such completion. The pool keeps an 8-bit count of forwards not yet released
+such completion. A forward comes only while the page's program is pending,
+and the scheduler reports it before the completion of that program, so the
+pool has counted it before the page's report arrives. The pool keeps an 8-bit count of forwards not yet released
 for each handle. A count that would pass 255 stays at 255, and the handle is
 then kept out of the pool for good and error 14 (GC handle pinned) is logged,
 because a lost handle is safe and a reused one is not.
@@ -326,6 +344,10 @@ Port                         Dir    Type                         Connects to
 ``gc_unit_o``                out    ``gc_unit_t``
 ``gc_pad_req_o``             out    ``logic``                    allocator ``gc_pad_req_i``
 ``gc_committed_i``           in     ``logic [GcUnitSeqW-1:0]``   allocator ``gc_committed_o``
+``gc_done_valid_i``          in     ``logic``                    allocator ``gc_done_*``
+``gc_done_ready_o``          out    ``logic``
+``gc_done_i``                in     ``gc_page_done_t``
+``gc_pages_out_i``           in     ``logic``                    allocator ``gc_pages_out_o``
 ``erase_valid_o``            out    ``logic``                    scheduler ``erase_*``
 ``erase_ready_i``            in     ``logic``
 ``erase_o``                  out    ``erase_req_t``
@@ -378,7 +400,10 @@ beats with gaps, claims by test and set, erase results), the map arbiter
 (lookups answered from an L2P table), the scheduler (address reads after
 random delays, some uncorrectable, reconstruction results of which some
 fail, erases of which some fail), the allocator (units taken under
-backpressure and committed in groups of eight, or all after a pad request),
+backpressure, placed in pages of four that report their handles in any
+order after random delays and only once their forwards have been sent, and
+committed in groups of eight whose pages have reported, or all after a pad
+request),
 host forwards and releases up to 3,000 cycles after the commit, and DRAM
 and buffer slaves with error responses. It checks each claim against a
 plain minimum search over the snapshot of the pass it follows, the credit
@@ -386,7 +411,10 @@ of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken
 while a unit or a forwarded read still uses it, the erase fence, and the
 erase results. The handle of a lost sector counts as free once the unit has
-taken its failed reconstruction result. A pass that ends near a change of
+taken its failed reconstruction result. With ``+hold_commit``
+(``gc_early_return``, ``gc_early_wide``) nothing commits until the unit has
+handed over eight units more than its 16 to 23 handles, which it can do only
+by taking back the handles of reported pages. A pass that ends near a change of
 the free count or of ``credit_wait_i`` is not checked, because the unit
 may see either value. When such a pass yields a granted victim that is both
 candidates, the testbench no longer knows the count of normal victims and
@@ -395,7 +423,8 @@ the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
-``gc_backpressure``, ``gc_default``, ``gc_wide`` and ``gc_measure``.
+``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
+``gc_early_return`` and ``gc_early_wide``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target

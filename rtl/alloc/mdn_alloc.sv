@@ -28,6 +28,10 @@ module mdn_alloc
     input  logic     gc_feed_idle_i,
     output logic     gc_idle_o,
     output logic [GcUnitSeqW-1:0] gc_committed_o,
+    output logic                  gc_done_valid_o,
+    input  logic                  gc_done_ready_i,
+    output gc_page_done_t         gc_done_o,
+    output logic                  gc_pages_out_o,
 
     // Stripe pads asked for by reconstruction, per stream
     input logic [1:0] stripe_pad_req_i,
@@ -623,6 +627,14 @@ module mdn_alloc
       .map_acc_i         (map_acc),
       .xor_end_i         (xor_end[STREAM_HOST]),
       .xor_retired_i     (xor_retired_i[STREAM_HOST]),
+      .gc_issue_i        (prog_valid_o && prog_ready_i && (prog_o.kind == PK_DATA) &&
+                          (prog_o.stream == STREAM_GC)),
+      .gc_xor_end_i      (xor_end[STREAM_GC]),
+      .gc_xor_retired_i  (xor_retired_i[STREAM_GC]),
+      .gc_done_valid_o   (gc_done_valid_o),
+      .gc_done_ready_i   (gc_done_ready_i),
+      .gc_done_o         (gc_done_o),
+      .gc_pages_out_o    (gc_pages_out_o),
       .wr_done_valid_o   (wr_done_valid_o),
       .wr_done_ready_i   (wr_done_ready_i),
       .wr_done_o         (wr_done_o),

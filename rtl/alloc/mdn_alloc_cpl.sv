@@ -23,6 +23,17 @@ module mdn_alloc_cpl
     input logic [XorSeqW-1:0] xor_end_i,
     input logic [XorSeqW-1:0] xor_retired_i,
 
+    // GC data pages issued, and the oldest GC XOR request not retired
+    input logic               gc_issue_i,
+    input logic [XorSeqW-1:0] gc_xor_end_i,
+    input logic [XorSeqW-1:0] gc_xor_retired_i,
+
+    // GC pages whose handles can go back to their pool
+    output logic          gc_done_valid_o,
+    input  logic          gc_done_ready_i,
+    output gc_page_done_t gc_done_o,
+    output logic          gc_pages_out_o,
+
     // Host completions and flushes
     output logic                wr_done_valid_o,
     input  logic                wr_done_ready_i,
@@ -109,6 +120,21 @@ module mdn_alloc_cpl
   logic [MapPendW-1:0] wd_push_map_left;
   logic [DoneQueueDepth-1:0][XorSeqW-1:0] wd_xor_lead;
 
+  // GC pages programmed and waiting for their XOR reads
+  gc_page_done_t [GcDoneDepth-1:0] gd_entry_q;
+  logic [GcDoneDepth-1:0][XorSeqW-1:0] gd_xor_end_q;
+  logic [GcDoneDepth-1:0] gd_xor_ok_q;
+  logic [GcDoneIdxW-1:0] gd_head_q;
+  logic [GcDoneIdxW-1:0] gd_tail_q;
+  logic [GcDoneCountW-1:0] gd_count_q;
+  logic [GcPagesOutW-1:0] gc_pages_out_q;
+  logic [GcDoneDepth-1:0][XorSeqW-1:0] gd_xor_lead;
+  logic needs_gc_done;
+  logic gd_space;
+  logic gd_push;
+  logic gd_pop;
+  logic gc_cpl_take;
+
   assign take = prog_cpl_valid_i && prog_cpl_ready_o;
   assign fail = (prog_cpl_i.status != PS_OK);
   assign is_data = (prog_cpl_i.desc.kind == PK_DATA);
@@ -117,9 +143,13 @@ module mdn_alloc_cpl
   assign needs_done = prog_cpl_valid_i && is_data && !fail &&
                       (prog_cpl_i.desc.stream == STREAM_HOST) && (prog_cpl_i.desc.unit_mask != '0);
 
-  // A host page that completes needs room in the wr_done queue
+  assign needs_gc_done = prog_cpl_valid_i && is_data && !fail &&
+                         (prog_cpl_i.desc.stream == STREAM_GC) && (prog_cpl_i.desc.unit_mask != '0);
+
+  // A host page that completes needs room in the wr_done queue, and a GC page in the GC queue
   assign wd_space = (wd_count_q != DoneCountW'(DoneQueueDepth));
-  assign prog_cpl_ready_o = !busy_q && (wd_space || !needs_done);
+  assign gd_space = (gd_count_q != GcDoneCountW'(GcDoneDepth));
+  assign prog_cpl_ready_o = !busy_q && (wd_space || !needs_done) && (gd_space || !needs_gc_done);
 
   // Take an unprotected stripe when no completion is offered
   assign unprot_ready_o = !busy_q && !prog_cpl_valid_i;
@@ -311,6 +341,57 @@ module mdn_alloc_cpl
   // Hold the host stream until WD_FLUSH has left, so no unit overtakes the flush
   assign flush_done_ready_o = wd_pop && (wr_done_o.kind == WD_FLUSH);
 
+  // Queue programmed GC pages until their XOR reads have retired, as host pages wait above. A
+  // failed page keeps its handles for the rewrite, which reports again.
+  assign gc_cpl_take = take && is_data && (prog_cpl_i.desc.stream == STREAM_GC);
+  assign gd_push = take && needs_gc_done;
+
+  always_comb begin
+    for (int e = 0; e < GcDoneDepth; e++) begin
+      gd_xor_lead[e] = gc_xor_retired_i - gd_xor_end_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gd_entry_q <= '0;
+      gd_xor_end_q <= '0;
+      gd_xor_ok_q <= '0;
+      gd_head_q <= '0;
+      gd_tail_q <= '0;
+      gd_count_q <= '0;
+      gc_pages_out_q <= '0;
+    end else begin
+      for (int e = 0; e < GcDoneDepth; e++) begin
+        if (!gd_xor_lead[e][XorSeqW-1]) begin
+          gd_xor_ok_q[e] <= 1'b1;
+        end
+      end
+      if (gd_push) begin
+        gd_entry_q[gd_tail_q] <= '{
+            handle: prog_cpl_i.desc.handle,
+            unit_mask: prog_cpl_i.desc.unit_mask
+        };
+        gd_xor_end_q[gd_tail_q] <= gc_xor_end_i;
+        gd_xor_ok_q[gd_tail_q] <= 1'b0;
+        gd_tail_q <= gd_tail_q + 1'b1;
+      end
+      if (gd_pop) begin
+        gd_head_q <= gd_head_q + 1'b1;
+      end
+      gd_count_q <= gd_count_q + GcDoneCountW'(gd_push) - GcDoneCountW'(gd_pop);
+
+      // Count GC pages from their descriptor until their handles have gone back
+      gc_pages_out_q <= gc_pages_out_q + GcPagesOutW'(gc_issue_i) -
+          GcPagesOutW'(gc_cpl_take && !gd_push) - GcPagesOutW'(gd_pop);
+    end
+  end
+
+  assign gc_done_valid_o = (gd_count_q != '0) && gd_xor_ok_q[gd_head_q];
+  assign gc_done_o = gd_entry_q[gd_head_q];
+  assign gd_pop = gc_done_valid_o && gc_done_ready_i;
+  assign gc_pages_out_o = (gc_pages_out_q != '0);
+
   // Slot release and flags
   assign slot_free_valid_o = slot_free_q;
   assign slot_free_o.slot = cpl_q.desc.slot;
@@ -347,7 +428,7 @@ module mdn_alloc_cpl
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
-  assign idle_o = !busy_q && (wd_count_q == '0);
+  assign idle_o = !busy_q && (wd_count_q == '0) && (gd_count_q == '0);
 
   logic unused_in;
   assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held,
@@ -366,6 +447,14 @@ module mdn_alloc_cpl
   `MDN_ASSERT(mdn_alloc_cpl_wd_pointers, DoneIdxW'(wd_tail_q - wd_head_q) == DoneIdxW'(wd_count_q))
   `MDN_ASSERT(mdn_alloc_cpl_wd_count_range, wd_count_q <= DoneCountW'(DoneQueueDepth))
   `MDN_ASSERT(mdn_alloc_cpl_flush_queued, flush_done_ready_o |-> flush_queued_q)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_gc_done, gc_done_valid_o, gc_done_ready_i, gc_done_o)
+  `MDN_ASSERT(mdn_alloc_cpl_gd_room, gd_push |-> gd_space)
+  `MDN_ASSERT(mdn_alloc_cpl_gd_pointers,
+              GcDoneIdxW'(gd_tail_q - gd_head_q) == GcDoneIdxW'(gd_count_q))
+  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_counted,
+              (gc_cpl_take || gd_pop) |-> gc_pages_out_q != '0)
+  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_cover_queue,
+              GcPagesOutW'(gd_count_q) <= gc_pages_out_q)
 
   `MDN_ASSERT(mdn_alloc_cpl_one_take, !(take && notice_take))
   `MDN_ASSERT(mdn_alloc_cpl_notice_stripe, unprot_valid_i |-> unprot_stripe_i.valid)

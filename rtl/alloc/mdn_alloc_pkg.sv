@@ -17,6 +17,10 @@ package mdn_alloc_pkg;
   localparam int unsigned DoneQueueDepth = 4;
   localparam int unsigned DoneIdxW = $clog2(DoneQueueDepth);
   localparam int unsigned DoneCountW = $clog2(DoneQueueDepth + 1);
+  localparam int unsigned GcDoneDepth = 4;
+  localparam int unsigned GcDoneIdxW = $clog2(GcDoneDepth);
+  localparam int unsigned GcDoneCountW = $clog2(GcDoneDepth + 1);
+  localparam int unsigned GcPagesOutW = ProgPoolIdxW + 1;
 
   // XOR requests of one stream that the parity unit may hold unretired
   localparam int unsigned XorOutstandingMax = 64;

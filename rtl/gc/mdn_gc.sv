@@ -61,6 +61,10 @@ module mdn_gc
     output gc_unit_t                  gc_unit_o,
     output logic                      gc_pad_req_o,
     input  logic     [GcUnitSeqW-1:0] gc_committed_i,
+    input  logic                      gc_done_valid_i,
+    output logic                      gc_done_ready_o,
+    input  gc_page_done_t             gc_done_i,
+    input  logic                      gc_pages_out_i,
 
     // Scheduler erases and metadata erase results
     output logic       erase_valid_o,
@@ -219,9 +223,6 @@ module mdn_gc
   logic reloc_free_valid;
   logic reloc_free_ready;
   logic [HandleIdxW-1:0] reloc_free;
-  logic commit_valid;
-  logic commit_ready;
-  logic [HandleIdxW-1:0] commit;
   logic victim_valid;
   logic victim_ready;
   gc_victim_t victim;
@@ -621,14 +622,12 @@ module mdn_gc
       .free_valid_o     (reloc_free_valid),
       .free_ready_i     (reloc_free_ready),
       .free_o           (reloc_free),
-      .commit_valid_o   (commit_valid),
-      .commit_ready_i   (commit_ready),
-      .commit_o         (commit),
       .gc_unit_valid_o,
       .gc_unit_ready_i,
       .gc_unit_o,
       .gc_pad_req_o,
       .gc_committed_i,
+      .gc_pages_out_i,
       .victim_valid_o   (victim_valid),
       .victim_ready_i   (victim_ready),
       .victim_o         (victim),
@@ -672,9 +671,9 @@ module mdn_gc
       .free_valid_i  (pool_free_valid),
       .free_ready_o  (pool_free_ready),
       .free_i        (pool_free),
-      .commit_valid_i(commit_valid),
-      .commit_ready_o(commit_ready),
-      .commit_i      (commit),
+      .page_valid_i  (gc_done_valid_i),
+      .page_ready_o  (gc_done_ready_o),
+      .page_i        (gc_done_i),
       .fwd_valid_i   (gc_fwd_valid_i),
       .fwd_handle_i  (gc_fwd_handle_i),
       .rel_valid_i,

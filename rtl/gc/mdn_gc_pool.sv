@@ -20,10 +20,10 @@ module mdn_gc_pool
     output logic                  free_ready_o,
     input  logic [HandleIdxW-1:0] free_i,
 
-    // Relocated unit committed
-    input  logic                  commit_valid_i,
-    output logic                  commit_ready_o,
-    input  logic [HandleIdxW-1:0] commit_i,
+    // GC page programmed with its XOR reads retired
+    input  logic          page_valid_i,
+    output logic          page_ready_o,
+    input  gc_page_done_t page_i,
 
     // Host reads forwarded to GC handles and their releases
     input  logic                        fwd_valid_i,
@@ -65,9 +65,19 @@ module mdn_gc_pool
   logic [HandleW-1:0] rel_handle_q;
   logic unused_in;
 
+  // Handles of a programmed page, one a cycle
+  logic [SectorsPerPage-1:0] page_mask_q;
+  logic [SectorsPerPage-1:0][HandleIdxW-1:0] page_idx_q;
+  logic [SectorsPerPage-1:0][HandleW-1:0] page_offset;
+  logic [SectorW-1:0] page_sector;
+  logic page_take;
+  logic done_valid;
+  logic [HandleIdxW-1:0] done_idx;
+
   logic rel_return;
-  logic commit_take;
-  logic commit_return;
+  logic done_ready;
+  logic done_take;
+  logic done_return;
   logic free_take;
   logic push_valid;
   logic push_ready;
@@ -85,7 +95,7 @@ module mdn_gc_pool
       fill_q   <= '0;
     end else begin
       active_q <= 1'b1;
-      if (filling && push_ready && !rel_return && !commit_take && !free_take) begin
+      if (filling && push_ready && !rel_return && !done_take && !free_take) begin
         fill_q <= fill_q + 1'b1;
       end
     end
@@ -134,14 +144,55 @@ module mdn_gc_pool
     end
   end
 
-  // A release that brings a committed handle to zero returns it first
+  // Take a programmed page and keep the pool index of each unit. Units outside the pool are
+  // dropped, because a lost unit carries the pad handle.
+  assign page_ready_o = active_q && (page_mask_q == '0);
+  assign page_take = page_valid_i && page_ready_o;
+
+  always_comb begin
+    for (int s = 0; s < SectorsPerPage; s++) begin
+      page_offset[s] = page_i.handle[s] - cfg_i.gc_handle_base;
+    end
+  end
+
+  always_comb begin
+    page_sector = '0;
+    for (int s = SectorsPerPage - 1; s >= 0; s--) begin
+      if (page_mask_q[s]) begin
+        page_sector = SectorW'(s);
+      end
+    end
+  end
+
+  assign done_valid = (page_mask_q != '0);
+  assign done_idx = page_idx_q[page_sector];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_mask_q <= '0;
+      page_idx_q  <= '0;
+    end else begin
+      if (page_take) begin
+        for (int s = 0; s < SectorsPerPage; s++) begin
+          page_mask_q[s] <= page_i.unit_mask[s] && (page_offset[s] < HandleW'(fill_limit));
+          page_idx_q[s]  <= HandleIdxW'(page_offset[s]);
+        end
+      end else if (done_take) begin
+        page_mask_q[page_sector] <= 1'b0;
+      end
+    end
+  end
+
+  // A release that brings a parked handle to zero returns it first. Every forward of a handle
+  // is counted before its page can reach this port, because the scheduler reports the forward
+  // before the program completion that ends the page's pending record.
   assign rel_return = rel_valid_q && parked_q[rel_idx_q] && !pinned_q[rel_idx_q] &&
       (count_next[rel_idx_q] == '0) && (fwd_count_q[rel_idx_q] != '0);
-  assign commit_ready_o = active_q && push_ready && !rel_return;
-  assign commit_take = commit_valid_i && commit_ready_o;
-  assign commit_return = commit_take && (count_next[commit_i] == '0) && !pinned_q[commit_i] &&
-      !pin_now[commit_i];
-  assign free_ready_o = active_q && push_ready && !rel_return && !commit_take;
+  assign done_ready = active_q && push_ready && !rel_return;
+  assign done_take = done_valid && done_ready;
+  assign done_return = done_take && (count_next[done_idx] == '0) && !pinned_q[done_idx] &&
+      !pin_now[done_idx];
+  assign free_ready_o = active_q && push_ready && !rel_return && !done_take;
   assign free_take = free_valid_i && free_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,8 +212,8 @@ module mdn_gc_pool
       if (rel_return) begin
         parked_q[rel_idx_q] <= 1'b0;
       end
-      if (commit_take && !commit_return) begin
-        parked_q[commit_i] <= 1'b1;
+      if (done_take && !done_return) begin
+        parked_q[done_idx] <= 1'b1;
       end
     end
   end
@@ -174,9 +225,9 @@ module mdn_gc_pool
     if (rel_return) begin
       push_valid = 1'b1;
       push_data  = rel_idx_q;
-    end else if (commit_return) begin
+    end else if (done_return) begin
       push_valid = 1'b1;
-      push_data  = commit_i;
+      push_data  = done_idx;
     end else if (free_take) begin
       push_valid = 1'b1;
       push_data  = free_i;
@@ -228,7 +279,7 @@ module mdn_gc_pool
   logic back;
 
   assign pop_take = pop_valid_o && pop_ready_i;
-  assign back = rel_return || commit_return || free_take;
+  assign back = rel_return || done_return || free_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,14 +297,14 @@ module mdn_gc_pool
   `MDN_ASSERT(mdn_gc_pool_pop_once, pop_take |-> !out_q[pop_o])
   `MDN_ASSERT(mdn_gc_pool_return_once, back |-> out_q[push_data])
   `MDN_ASSERT(mdn_gc_pool_fill_fresh, (push_valid && !back) |-> !out_q[push_data])
-  `MDN_ASSERT(mdn_gc_pool_commit_out, commit_take |-> out_q[commit_i])
+  `MDN_ASSERT(mdn_gc_pool_done_out, done_take |-> out_q[done_idx])
 `endif
 
   `MDN_ASSERT(mdn_gc_pool_push_room, push_valid |-> push_ready)
-  `MDN_ASSERT(mdn_gc_pool_commit_unparked, commit_take |-> !parked_q[commit_i])
+  `MDN_ASSERT(mdn_gc_pool_done_unparked, done_take |-> !parked_q[done_idx])
   `MDN_ASSERT(mdn_gc_pool_free_unparked, free_take |-> !parked_q[free_i])
-  `MDN_ASSERT(mdn_gc_pool_one_return, !(rel_return && commit_return && (rel_idx_q == commit_i)))
-  `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_commit, commit_valid_i, commit_ready_o, commit_i)
+  `MDN_ASSERT(mdn_gc_pool_one_return, !(rel_return && done_return && (rel_idx_q == done_idx)))
+  `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_page, page_valid_i, page_ready_o, page_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_free, free_valid_i, free_ready_o, free_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_rel, rel_valid_i, rel_ready_o, rel_i)
   `MDN_ASSERT_KNOWN(mdn_gc_pool_fwd_known, fwd_valid_i)

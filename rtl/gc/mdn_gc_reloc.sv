@@ -45,9 +45,6 @@ module mdn_gc_reloc
     output logic                  free_valid_o,
     input  logic                  free_ready_i,
     output logic [HandleIdxW-1:0] free_o,
-    output logic                  commit_valid_o,
-    input  logic                  commit_ready_i,
-    output logic [HandleIdxW-1:0] commit_o,
 
     // GC stream of the allocator
     output logic                      gc_unit_valid_o,
@@ -55,6 +52,7 @@ module mdn_gc_reloc
     output gc_unit_t                  gc_unit_o,
     output logic                      gc_pad_req_o,
     input  logic     [GcUnitSeqW-1:0] gc_committed_i,
+    input  logic                      gc_pages_out_i,
 
     // Finished jobs
     output logic        victim_valid_o,
@@ -71,9 +69,7 @@ module mdn_gc_reloc
 );
 
   localparam int unsigned NumCtx = GcPagesInFlight;
-  localparam int unsigned CommitW = HandleIdxW + 1;
-  localparam int unsigned CommitDepth = GcHandleMax;
-  localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
+  localparam int unsigned UncommittedMax = 512;
   localparam int unsigned PadDelayW = 5;
   localparam int unsigned OutCountW = CtxIdxW + 3;
 
@@ -178,18 +174,12 @@ module mdn_gc_reloc
   logic [JobIdxW-1:0] gu_job_q;
   logic gu_take;
   logic [GcUnitSeqW-1:0] hand_count_q;
-  logic commit_room;
-  logic [CommitCountW-1:0] commit_count;
+  logic commit_room_q;
+  logic [GcUnitSeqW-1:0] uncommitted;
   logic lost_free_valid_q;
   logic [HandleIdxW-1:0] lost_free_q;
   logic err_valid_q;
   gc_err_t err_q;
-
-  // Commit
-  logic cm_valid;
-  logic [CommitW-1:0] cm_head;
-  logic cm_pop;
-  logic [GcUnitSeqW-1:0] done_count_q;
 
   // Pad request
   logic stall;
@@ -199,7 +189,6 @@ module mdn_gc_reloc
   logic unused_lookup_ready;
   logic unused_read_ready;
   logic unused_handover_ready;
-  logic unused_commit_ready;
   logic [$clog2(NumCtx+1)-1:0] unused_lookup_count;
   logic [$clog2(NumCtx+1)-1:0] unused_read_count;
   logic [$clog2(NumCtx+1)-1:0] unused_handover_count;
@@ -495,11 +484,10 @@ module mdn_gc_reloc
   // Hand-over to the GC stream
   // ---------------------------------------------------------------------------
 
-  assign commit_room = (commit_count < CommitCountW'(CommitDepth - 1));
   assign hq_pop = hq_valid && !hv_busy_q;
   assign hv_sector = low_sector(hv_mask_q);
   assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
-  assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room &&
+  assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room_q &&
       !lost_free_valid_q && !err_valid_q;
   assign hv_empty_free = hv_busy_q && (hv_mask_q == '0);
   assign gu_take = gu_valid_q && gc_unit_ready_i;
@@ -585,34 +573,19 @@ module mdn_gc_reloc
   assign evt_reloc_o = gu_take;
 
   // ---------------------------------------------------------------------------
-  // Commit order: one entry per unit handed over
+  // Units handed over and not yet committed
   // ---------------------------------------------------------------------------
 
-  mdn_fifo #(
-      .Width(CommitW),
-      .Depth(CommitDepth)
-  ) u_commit_queue (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(gu_take),
-      .push_ready_o(unused_commit_ready),
-      .push_data_i ({gu_q.lost, HandleIdxW'(gu_q.handle - cfg_i.gc_handle_base)}),
-      .pop_valid_o (cm_valid),
-      .pop_ready_i (cm_pop),
-      .pop_data_o  (cm_head),
-      .count_o     (commit_count)
-  );
-
-  assign commit_valid_o = cm_valid && (gc_committed_i != done_count_q) && !cm_head[HandleIdxW];
-  assign commit_o = cm_head[HandleIdxW-1:0];
-  assign cm_pop = cm_valid && (gc_committed_i != done_count_q) &&
-      (cm_head[HandleIdxW] || commit_ready_i);
+  // Bound the units waiting for their stripes to commit, so that the modular compares of the
+  // commit count stay valid. The compare is registered and leaves two units of margin, because
+  // one unit may be handed over in the cycle after it.
+  assign uncommitted = hand_count_q - gc_committed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_count_q <= '0;
-    end else if (cm_pop) begin
-      done_count_q <= done_count_q + 1'b1;
+      commit_room_q <= 1'b0;
+    end else begin
+      commit_room_q <= (uncommitted < GcUnitSeqW'(UncommittedMax - 2));
     end
   end
 
@@ -711,8 +684,11 @@ module mdn_gc_reloc
     end
   end
 
-  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q && !hv_busy_q && !hq_valid &&
-      (lk_out_q == '0) && !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
+  // Handles of GC pages already issued come back without a pad, so only the stream's open page
+  // and stripe, or a full count of uncommitted units, need one.
+  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q &&
+      ((!hv_busy_q && !hq_valid && !gc_pages_out_i) || !commit_room_q) && (lk_out_q == '0) &&
+      !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -734,18 +710,17 @@ module mdn_gc_reloc
 
   assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
                        unused_lookup_ready, unused_read_ready, unused_handover_ready,
-                       unused_commit_ready, unused_lookup_count, unused_read_count,
+                       unused_lookup_count, unused_read_count,
                        unused_handover_count};
 
   assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
       NumCtx + 1
-  ))'(NumCtx)) && !cm_valid && !gu_valid_q && !lost_free_valid_q;
+  ))'(NumCtx)) && (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_rd, rd_valid_o, rd_ready_i, rd_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_unit, gc_unit_valid_o, gc_unit_ready_i, gc_unit_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_free, free_valid_o, free_ready_i, free_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_commit, commit_valid_o, commit_ready_i, commit_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_victim, victim_valid_o, victim_ready_i, victim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
   `MDN_ASSERT(mdn_gc_reloc_rsp_pending,
@@ -754,8 +729,7 @@ module mdn_gc_reloc
   `MDN_ASSERT(mdn_gc_reloc_recon_waited,
               recon_cpl_valid_i |-> (ctx_wait_q[recon_idx] & recon_cpl_i.uncorr_mask) != '0)
   `MDN_ASSERT(mdn_gc_reloc_open_room, job_open_valid_i |-> job_room_o)
-  `MDN_ASSERT(mdn_gc_reloc_commit_order,
-              GcUnitSeqW'(hand_count_q - gc_committed_i) <= GcUnitSeqW'(CommitDepth))
+  `MDN_ASSERT(mdn_gc_reloc_commit_order, uncommitted <= GcUnitSeqW'(UncommittedMax))
   `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
 
 endmodule

@@ -634,6 +634,12 @@ package mdn_pkg;
     logic               lost;
   } gc_unit_t;
 
+  // Handles of a GC data page that has programmed and whose XOR reads have retired
+  typedef struct packed {
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+    logic [SectorsPerPage-1:0]              unit_mask;
+  } gc_page_done_t;
+
   // XOR of one buffer handle into a lent quarter, for reconstruction
   typedef struct packed {
     quarter_t           qtr;

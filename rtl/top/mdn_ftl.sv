@@ -272,6 +272,10 @@ module mdn_ftl
   logic                                     host_idle;
   logic                                     gc_idle;
   logic          [GcUnitSeqW-1:0]           gc_committed;
+  logic                                     gc_done_valid;
+  logic                                     gc_done_ready;
+  gc_page_done_t                            gc_done;
+  logic                                     gc_pages_out;
   logic          [           1:0]           stripe_pad_req;
   slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
   logic                                     credit_wait;
@@ -585,6 +589,10 @@ module mdn_ftl
       .gc_feed_idle_i    (gc_feed_idle),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
+      .gc_done_valid_o   (gc_done_valid),
+      .gc_done_ready_i   (gc_done_ready),
+      .gc_done_o         (gc_done),
+      .gc_pages_out_o    (gc_pages_out),
       .stripe_pad_req_i  (stripe_pad_req),
       .map_req_valid_o   (map_src_req_valid[MSRC_ALLOC]),
       .map_req_ready_i   (map_src_req_ready[MSRC_ALLOC]),
@@ -1077,6 +1085,10 @@ module mdn_ftl
       .gc_unit_o        (gc_unit),
       .gc_pad_req_o     (gc_pad_req),
       .gc_committed_i   (gc_committed),
+      .gc_done_valid_i  (gc_done_valid),
+      .gc_done_ready_o  (gc_done_ready),
+      .gc_done_i        (gc_done),
+      .gc_pages_out_i   (gc_pages_out),
       .erase_valid_o    (erase_valid),
       .erase_ready_i    (erase_ready),
       .erase_o          (erase),

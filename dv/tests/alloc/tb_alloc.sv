@@ -74,6 +74,10 @@ module tb;
   logic                                        gc_pad_req;
   logic                                        gc_idle;
   logic [GcUnitSeqW-1:0]                       gc_committed;
+  logic                                        gc_done_valid;
+  logic                                        gc_done_ready;
+  gc_page_done_t                               gc_done;
+  logic                                        gc_pages_out;
   slot_stripe_t [NumSlots-1:0]                 slot_stripe;
   logic                                        credit_wait;
   logic                                        map_req_valid;
@@ -178,6 +182,10 @@ module tb;
       .gc_feed_idle_i    (1'b1),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
+      .gc_done_valid_o   (gc_done_valid),
+      .gc_done_ready_i   (gc_done_ready),
+      .gc_done_o         (gc_done),
+      .gc_pages_out_o    (gc_pages_out),
       .stripe_pad_req_i  ('0),
       .map_req_valid_o   (map_req_valid),
       .map_req_ready_i   (map_req_ready),
@@ -376,6 +384,12 @@ module tb;
   tb_map_t exp_map[$];
   wr_done_t exp_wd[$];
   int exp_wd_page[$];
+
+  // GC pages whose handles go back to the GC pool, in completion order
+  gc_page_done_t exp_gd[$];
+  int exp_gd_page[$];
+  int early_gc_count;
+  int gc_pages_reported;
   slot_free_t exp_sf[$];
   // Slot releases owed after a parity report, and the pages of each slot's stripe still out
   bit sf_owed[NumSlots];
@@ -906,6 +920,8 @@ module tb;
     exp_map = {};
     exp_wd = {};
     exp_wd_page = {};
+    exp_gd = {};
+    exp_gd_page = {};
     exp_sf = {};
     foreach (sf_owed[i]) begin
       sf_owed[i] = 0;
@@ -1339,10 +1355,22 @@ module tb;
           fail($sformatf("wr_done %p unexpected", wr_done));
         end else begin
           if (map_left[exp_wd_page[0]] != 0) fail("wr_done before the page's map updates");
-          check_retired(exp_wd_page[0], wr_done.mask);
+          check_retired(exp_wd_page[0], wr_done.mask, STREAM_HOST);
           host_units_done += popcount4(wr_done.mask);
           void'(exp_wd.pop_front());
           void'(exp_wd_page.pop_front());
+        end
+      end
+
+      // GC handles go back once their page has programmed ok and its XOR requests have retired
+      if (gc_done_valid && gc_done_ready) begin
+        if (exp_gd.size() == 0 || exp_gd[0] != gc_done) begin
+          fail($sformatf("GC page report %p unexpected", gc_done));
+        end else begin
+          check_retired(exp_gd_page[0], gc_done.unit_mask, STREAM_GC);
+          gc_pages_reported++;
+          void'(exp_gd.pop_front());
+          void'(exp_gd_page.pop_front());
         end
       end
 
@@ -1416,7 +1444,12 @@ module tb;
           if (d.stream == STREAM_HOST && d.unit_mask != '0) begin
             exp_wd.push_back('{kind: WD_UNITS, mask: d.unit_mask, tag: d.tag});
             exp_wd_page.push_back(find_page(d));
-            if (!page_retired(find_page(d), d.unit_mask)) early_cpl_count++;
+            if (!page_retired(find_page(d), d.unit_mask, STREAM_HOST)) early_cpl_count++;
+          end
+          if (d.stream == STREAM_GC && d.unit_mask != '0) begin
+            exp_gd.push_back('{handle: d.handle, unit_mask: d.unit_mask});
+            exp_gd_page.push_back(find_page(d));
+            if (!page_retired(find_page(d), d.unit_mask, STREAM_GC)) early_gc_count++;
           end
         end else if (d.kind == PK_DATA) begin
           failed[int'(d.pool_idx)] = d;
@@ -1685,22 +1718,24 @@ module tb;
 
   assign xor_ready = xor_ready_rand && xor_room[int'(xor_req.stream)];
 
-  function automatic bit page_retired(int page_id, logic [SectorsPerPage-1:0] mask);
+  function automatic bit page_retired(int page_id, logic [SectorsPerPage-1:0] mask,
+                                      stream_e stream);
     for (int q = 0; q < SectorsPerPage; q++) begin
       if (!mask[q]) continue;
       if (!xor_seq_of.exists(page_id * SectorsPerPage + q)) return 0;
-      if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[STREAM_HOST]) return 0;
+      if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[stream]) return 0;
     end
     return 1;
   endfunction
 
-  // Every XOR request of the page's units must be retired when its wr_done is accepted
-  function automatic void check_retired(int page_id, logic [SectorsPerPage-1:0] mask);
+  // Every XOR request of the page's units must be retired when its report is accepted
+  function automatic void check_retired(int page_id, logic [SectorsPerPage-1:0] mask,
+                                        stream_e stream);
     for (int q = 0; q < SectorsPerPage; q++) begin
       if (!mask[q]) continue;
       if (!xor_seq_of.exists(page_id * SectorsPerPage + q)) begin
         fail($sformatf("wr_done before the XOR request of sector %0d was sent", q));
-      end else if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[STREAM_HOST]) begin
+      end else if (xor_seq_of[page_id*SectorsPerPage+q] >= xor_ptr[stream]) begin
         fail($sformatf(
              "wr_done with XOR request %0d not retired (pointer %0d)",
              xor_seq_of[page_id*SectorsPerPage+q],
@@ -1779,6 +1814,7 @@ module tb;
     p2l_ready <= chance(100 - bp_pct);
     map_req_ready <= chance(100 - bp_pct);
     wr_done_ready <= chance(100 - bp_pct);
+    gc_done_ready <= chance(100 - bp_pct);
     slot_free_ready <= chance(100 - bp_pct);
     flag_ready <= chance(100 - bp_pct);
     rec_req_ready <= chance(100 - bp_pct);
@@ -1860,7 +1896,7 @@ module tb;
     $display("[%0d] draining %s", cycle, what);
     while (!(host_todo.size() == 0 && gc_todo.size() == 0 && !wr_unit_valid && !gc_unit_valid &&
              host_idle && gc_idle && pend.size() == 0 && !prog_cpl_valid &&
-             exp_wd.size() == 0 && flush_tags.size() == 0)) begin
+             exp_wd.size() == 0 && exp_gd.size() == 0 && flush_tags.size() == 0)) begin
       @(posedge clk);
     end
     wait_cycles(20);
@@ -1936,6 +1972,8 @@ module tb;
     quiesce_test = 0;
     xor_lat_max = 250;
     early_cpl_count = 0;
+    early_gc_count = 0;
+    gc_pages_reported = 0;
     xor_full_cycles = 0;
     errors = 0;
     cycle = 0;
@@ -2299,6 +2337,8 @@ module tb;
              err_count);
     $display("[%0d] %0d host pages completed before their XOR requests retired", cycle,
              early_cpl_count);
+    $display("[%0d] %0d GC pages reported, %0d programmed before their XOR requests retired",
+             cycle, gc_pages_reported, early_gc_count);
     $display("[%0d] %0d stream cycles at the XOR request limit", cycle, xor_full_cycles);
     $display("[%0d] %0d parity slots held, %0d parity failures unprotected", cycle, hold_count,
              unprot_count);
@@ -2324,6 +2364,7 @@ module tb;
     if (test_name == "parrelease" && (hold_count < 2 || unprot_count == 0)) begin
       fail("the held slot was not both released and found held at a later failure");
     end
+    if (exp_gd.size() != 0) fail($sformatf("%0d GC pages never reported", exp_gd.size()));
     if (test_name == "random" && early_cpl_count == 0) begin
       fail("no host page completed ahead of its XOR requests, so the wait went unchecked");
     end

@@ -123,6 +123,10 @@ module tb;
   gc_unit_t unit;
   logic pad_req;
   logic [GcUnitSeqW-1:0] committed;
+  logic done_valid;
+  logic done_ready;
+  gc_page_done_t done_page;
+  logic pages_out;
   logic erase_valid;
   logic erase_ready;
   erase_req_t erase;
@@ -202,6 +206,10 @@ module tb;
       .gc_unit_o        (unit),
       .gc_pad_req_o     (pad_req),
       .gc_committed_i   (committed),
+      .gc_done_valid_i  (done_valid),
+      .gc_done_ready_o  (done_ready),
+      .gc_done_i        (done_page),
+      .gc_pages_out_i   (pages_out),
       .erase_valid_o    (erase_valid),
       .erase_ready_i    (erase_ready),
       .erase_o          (erase),
@@ -882,9 +890,11 @@ module tb;
   read_t read_q[$];
   recon_t recon_q[$];
 
-  // Handles busy from their read until the unit commits and every forward is released
+  // Handles busy from their read until the unit's page has programmed and every forward is
+  // released
   bit h_busy[int unsigned];
-  bit h_committed[int unsigned];
+  bit h_programmed[int unsigned];
+  longint unsigned h_fwd_cycle[int unsigned];
   int h_fwd[int unsigned];
   bit h_summary[int unsigned];
 
@@ -950,7 +960,7 @@ module tb;
             end
             h_busy[handle] = !rd.ctx[RdCtxW-1];
             h_summary[handle] = rd.ctx[RdCtxW-1];
-            h_committed[handle] = 1'b0;
+            h_programmed[handle] = 1'b0;
             buf_kind[handle] = BK_NONE;
           end
         end
@@ -1031,9 +1041,31 @@ module tb;
   typedef struct {
     gc_unit_t unit;
     longint unsigned taken;
+    int unsigned seq;
   } taken_t;
 
+  // Units gather in pages of four, or fewer at a pad request. A page reports its handles once
+  // it has programmed, in any order, and a unit commits only after that.
+  typedef struct {
+    gc_unit_t units[$];
+    int unsigned seqs[$];
+    longint unsigned due;
+  } page_t;
+
   taken_t alloc_q[$];
+  page_t open_page;
+  page_t issued_q[$];
+  page_t sending;
+  bit seq_programmed[int unsigned];
+  bit offering;
+
+  // With +hold_commit nothing commits until more units than the pool holds have been handed
+  // over, which the unit can do only by taking back handles of programmed pages
+  localparam longint unsigned HoldLimit = 40000;
+  bit hold_commit;
+  bit holding;
+  int unsigned next_seq;
+  int pages_done;
   int unsigned commit_count;
   bit pad_seen;
   bit pad_last;
@@ -1059,7 +1091,26 @@ module tb;
     end
     sb_open_units[sb]--;
     if (sb_open_units[sb] == 0) sb_clean_cycle[sb] = cycle;
-    if (!u.lost) h_committed[u.handle] = 1'b1;
+  endfunction
+
+  function automatic void issue_page();
+    open_page.due = cycle + 10 + $urandom % (measure ? 20 : 300);
+    issued_q.push_back(open_page);
+    open_page.units.delete();
+    open_page.seqs.delete();
+  endfunction
+
+  // A page reports only once its forwards have reached the unit, as the scheduler forwards a
+  // read only while the page's program is pending
+  function automatic bit page_ready_to_report(input page_t page);
+    if (page.due > cycle) return 1'b0;
+    foreach (page.units[u]) begin
+      logic [HandleW-1:0] handle;
+      handle = page.units[u].handle;
+      foreach (fwd_q[f]) if (fwd_q[f] == handle) return 1'b0;
+      if (h_fwd_cycle.exists(handle) && h_fwd_cycle[handle] + 4 > cycle) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -1068,6 +1119,11 @@ module tb;
       committed  <= '0;
       commit_count = 0;
       alloc_q.delete();
+      open_page.units.delete();
+      open_page.seqs.delete();
+      issued_q.delete();
+      done_valid <= 1'b0;
+      pages_out <= 1'b0;
       fwd_q.delete();
       fwd_valid <= 1'b0;
       rel_valid <= 1'b0;
@@ -1113,7 +1169,11 @@ module tb;
           end
         end
         sb_open_units[sb]++;
-        alloc_q.push_back('{unit: unit, taken: cycle});
+        alloc_q.push_back('{unit: unit, taken: cycle, seq: next_seq});
+        open_page.units.push_back(unit);
+        open_page.seqs.push_back(next_seq);
+        next_seq++;
+        if (open_page.units.size() == SectorsPerPage) issue_page();
       end
       unit_ready <= measure || chance(100 - bp);
 
@@ -1125,6 +1185,7 @@ module tb;
         fwd_valid  <= 1'b1;
         fwd_handle <= handle;
         h_fwd[handle] = h_fwd.exists(handle) ? h_fwd[handle] + 1 : 1;
+        h_fwd_cycle[handle] = cycle;
         rel_q.push_back('{due: cycle + 20 + $urandom % 3000, handle: handle});
       end
 
@@ -1132,14 +1193,55 @@ module tb;
       if (pad_req && !pad_last) begin
         pad_seen = 1'b1;
         pad_count++;
+        if (open_page.units.size() != 0) issue_page();
       end
+
+      // Report programmed pages, the units outside the pool with the pad handle
+      offering = done_valid && !done_ready;
+      if (done_valid && done_ready) begin
+        done_valid <= 1'b0;
+        pages_done++;
+        foreach (sending.units[u]) begin
+          seq_programmed[sending.seqs[u]] = 1'b1;
+          if (!sending.units[u].lost) h_programmed[sending.units[u].handle] = 1'b1;
+        end
+      end
+      if ((!done_valid || done_ready) && issued_q.size() > 0 && (measure || chance(70))) begin
+        int pick;
+        pick = (issued_q.size() > 1 && chance(30)) ? 1 : 0;
+        if (page_ready_to_report(issued_q[pick])) begin
+          sending = issued_q[pick];
+          issued_q.delete(pick);
+          offering = 1'b1;
+          done_valid <= 1'b1;
+          done_page  <= '0;
+          foreach (sending.units[u]) begin
+            done_page.handle[u] <= sending.units[u].handle;
+            done_page.unit_mask[u] <= 1'b1;
+          end
+        end
+      end
+      pages_out <= (issued_q.size() != 0) || offering;
       pad_last = pad_req;
       if (fwd_q.size() == 0 && alloc_q.size() > 0 && alloc_q[0].taken + CommitLag <= cycle &&
           (alloc_q.size() >= 8 || pad_seen) && (measure || chance(
               30
           ))) begin
         int n;
+        bit all_programmed;
+        if (holding && units_total >= int'(cfg.gc_handle_count) + 8) begin
+          $display("cycle %0d: %0d units handed over before the first commit, %0d handles",
+                   cycle, units_total, cfg.gc_handle_count);
+          holding = 1'b0;
+        end else if (holding && cycle >= HoldLimit) begin
+          fail($sformatf("%0d units handed over and none committed, %0d handles", units_total,
+                         cfg.gc_handle_count));
+          holding = 1'b0;
+        end
         n = (alloc_q.size() >= 8) ? 8 : alloc_q.size();
+        all_programmed = 1'b1;
+        for (int i = 0; i < n; i++) all_programmed &= seq_programmed.exists(alloc_q[i].seq);
+        if (!all_programmed || holding) n = 0;
         for (int i = 0; i < n; i++) commit_unit(alloc_q.pop_front().unit);
         commit_count += n;
         committed <= GcUnitSeqW'(commit_count);
@@ -1177,7 +1279,7 @@ module tb;
 
       // A handle is free once committed and released
       foreach (h_busy[handle]) begin
-        if (h_busy[handle] && h_committed[handle] && (!h_fwd.exists(
+        if (h_busy[handle] && h_programmed[handle] && (!h_fwd.exists(
                 handle
             ) || h_fwd[handle] == 0) && !(rel_valid && rel.handle == handle)) begin
           h_busy[handle] = 1'b0;
@@ -1426,6 +1528,7 @@ module tb;
     cfg.pad_handle = PadHandle;
     cfg.gc_handle_base = GcBase;
     cfg.gc_handle_count = measure ? HandleW'(GcHandleMax) : HandleW'(16 + $urandom % 113);
+    if ($test$plusargs("hold_commit")) cfg.gc_handle_count = HandleW'(16 + $urandom % 8);
     cfg.gc_threshold = 2;
     cfg.gc_start = (BlockW + 1)'(NumBlocks);
     cfg.wl_threshold = EraseCountW'(10 + $urandom % 20);
@@ -1620,6 +1723,8 @@ module tb;
     holds_seen = 0;
     refusals_seen = 0;
     stray_mode = $test$plusargs("stray");
+    hold_commit = $test$plusargs("hold_commit");
+    holding = hold_commit;
     strays_sent = 0;
     strays_logged = 0;
     rel_stray = 1'b0;

@@ -583,3 +583,125 @@ task automatic test_gc_quiesce();
   u_fw.table_save();
   bench_check.check_checkpoint(84);
 endtask
+
+// Pad units in the stripes of the GC stream, from the die models. A stripe
+// is padded while GC still has data to place when a later GC stripe holds
+// relocated data.
+task automatic count_gc_stripe_pads(output int unsigned data_stripes, output int unsigned early_pads,
+                                    output int unsigned last_pads);
+  bit gc_block[int unsigned];
+  longint unsigned first_cycle[longint unsigned];
+  int unsigned data_units[longint unsigned];
+  int unsigned pad_units[longint unsigned];
+  longint unsigned last_data_cycle;
+  data_stripes = 0;
+  early_pads = 0;
+  last_pads = 0;
+  last_data_cycle = 0;
+
+  // Find the superblocks of the GC stream
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+      gc_block[chan_events[index].cmd.block] = 1'b1;
+    end
+  end
+
+  // Count data and pad units of each stripe, keyed by block, row and group
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event event_entry;
+    longint unsigned stripe;
+    int unsigned pads;
+    event_entry = chan_events[index];
+    if (!gc_block.exists(event_entry.cmd.block) ||
+        !(event_entry.kind inside {mdn_tb_chan_event::KIND_GC_DATA, mdn_tb_chan_event::KIND_PAD})) begin
+      continue;
+    end
+    stripe = (longint'(event_entry.cmd.block) << 32) | (longint'(event_entry.cmd.page) << 16) |
+        longint'(event_entry.die / GroupWidth);
+    pads = 0;
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      if (event_entry.kind == mdn_tb_chan_event::KIND_PAD ||
+          event_entry.cmd.handle[sector] == cfg.pad_handle) begin
+        pads++;
+      end
+    end
+    if (!first_cycle.exists(stripe) || event_entry.issue_cycle < first_cycle[stripe]) begin
+      first_cycle[stripe] = event_entry.issue_cycle;
+    end
+    data_units[stripe] = (data_units.exists(stripe) ? data_units[stripe] : 0) +
+        SectorsPerPage - pads;
+    pad_units[stripe] = (pad_units.exists(stripe) ? pad_units[stripe] : 0) + pads;
+  end
+
+  // The last stripe with relocated data may be padded, no earlier one
+  foreach (first_cycle[stripe]) begin
+    if (data_units[stripe] != 0) begin
+      data_stripes++;
+      if (first_cycle[stripe] > last_data_cycle) begin
+        last_data_cycle = first_cycle[stripe];
+      end
+    end
+  end
+  foreach (first_cycle[stripe]) begin
+    if (first_cycle[stripe] < last_data_cycle) begin
+      early_pads += pad_units[stripe];
+    end else begin
+      last_pads += pad_units[stripe];
+    end
+  end
+endtask
+
+// Wide build: a victim with six full stripes of group width 32 fills the GC
+// stream's stripes with relocated data, because GC handles return once their
+// page has programmed rather than when their stripe commits
+task automatic test_gc_wide_stripes();
+  int unsigned die;
+  int unsigned lba_count;
+  int unsigned stripes_full;
+  int unsigned data_stripes;
+  int unsigned early_pads;
+  int unsigned last_pads;
+  longint unsigned start;
+  bit ok;
+  mdn_ref_layout layout;
+  if (GroupWidth < 32) begin
+    report_error($sformatf("tb: gc_wide_stripes needs group width 32, the build has %0d",
+                           GroupWidth));
+    return;
+  end
+  stripes_full = 6;
+  lba_count = stripes_full * (GroupWidth - 1) * SectorsPerPage;
+  gc_world(lba_count + 64, 0, 0);
+  cfg.gc_handle_count = 20'd64;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+
+  // Fail a data page of the sixth group in row 0, which closes superblock 0
+  // early and flags it, so GC relocates the five groups ahead of it at once
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  die = layout.data_dies[(stripes_full - 1) * (GroupWidth - 1) + 3];
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, 0)] = 1'b1;
+  $display("tb: the program of die %0d block 0 page 0 will fail", die);
+  start = mdn_tb_pkg::cycle;
+  write_range(0, lba_count);
+  drain(2_000_000);
+  wait_pick(0, start, 2_000_000, ok);
+  wait_erased(0, start, 4_000_000, ok);
+  expect_logged(ERR_PROG_FAIL, "program failure");
+
+  // Count the pad units of the GC stream's stripes
+  count_gc_stripe_pads(data_stripes, early_pads, last_pads);
+  $display("tb: %0d GC stripes with relocated data, %0d pad units before the last, %0d in it",
+           data_stripes, early_pads, last_pads);
+  $display("MEASURE gc_wide_stripes_early_pad_units=%0d", early_pads);
+  if (data_stripes < stripes_full - 2) begin
+    report_error($sformatf("tb: only %0d GC stripes hold relocated data", data_stripes));
+  end
+  if (early_pads != 0) begin
+    report_error($sformatf("tb: %0d pad units in GC stripes while GC still had data to place",
+                           early_pads));
+  end
+  read_all(lba_count);
+  gc_checkpoint(lba_count);
+endtask
