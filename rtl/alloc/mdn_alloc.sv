@@ -28,6 +28,10 @@ module mdn_alloc
     input  logic     gc_feed_idle_i,
     output logic     gc_idle_o,
     output logic [GcUnitSeqW-1:0] gc_committed_o,
+    output logic                  gc_done_valid_o,
+    input  logic                  gc_done_ready_i,
+    output gc_page_done_t         gc_done_o,
+    output logic                  gc_pages_out_o,
 
     // Stripe pads asked for by reconstruction, per stream
     input logic [1:0] stripe_pad_req_i,
@@ -178,6 +182,8 @@ module mdn_alloc
   logic [NumStreams-1:0] close_done;
   logic [NumStreams-1:0] want_slot;
   logic [NumStreams-1:0] slot_grant;
+  logic [NumStreams-1:0] slot_asks;
+  logic gc_order_full;
   logic slot_prio_q;
   logic [NumStreams-1:0] page_valid;
   logic [NumStreams-1:0] page_ready;
@@ -445,14 +451,16 @@ module mdn_alloc
   );
 
   // Offer free slots to the streams in turn
-  assign slot_want_o = (want_slot != '0);
+  assign slot_asks[STREAM_HOST] = want_slot[STREAM_HOST];
+  assign slot_asks[STREAM_GC] = want_slot[STREAM_GC] && !gc_order_full;
+  assign slot_want_o = (slot_asks != '0);
   always_comb begin
     slot_grant = '0;
     if (slot_valid_i) begin
-      if (want_slot == 2'b11) begin
+      if (slot_asks == 2'b11) begin
         slot_grant[slot_prio_q] = 1'b1;
       end else begin
-        slot_grant = want_slot;
+        slot_grant = slot_asks;
       end
     end
   end
@@ -621,6 +629,14 @@ module mdn_alloc
       .map_acc_i         (map_acc),
       .xor_end_i         (xor_end[STREAM_HOST]),
       .xor_retired_i     (xor_retired_i[STREAM_HOST]),
+      .gc_issue_i        (prog_valid_o && prog_ready_i && (prog_o.kind == PK_DATA) &&
+                          (prog_o.stream == STREAM_GC)),
+      .gc_xor_end_i      (xor_end[STREAM_GC]),
+      .gc_xor_retired_i  (xor_retired_i[STREAM_GC]),
+      .gc_done_valid_o   (gc_done_valid_o),
+      .gc_done_ready_i   (gc_done_ready_i),
+      .gc_done_o         (gc_done_o),
+      .gc_pages_out_o    (gc_pages_out_o),
       .wr_done_valid_o   (wr_done_valid_o),
       .wr_done_ready_i   (wr_done_ready_i),
       .wr_done_o         (wr_done_o),
@@ -698,7 +714,8 @@ module mdn_alloc
       .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
       .gc_drained_i  (gc_drained),
       .slot_stripe_o (slot_stripe_o),
-      .gc_committed_o(gc_committed_o)
+      .gc_committed_o(gc_committed_o),
+      .gc_order_full_o(gc_order_full)
   );
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
