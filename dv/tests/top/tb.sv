@@ -421,6 +421,7 @@ module tb;
       "gc_prog_fail": test_gc_prog_fail();
       "gc_erase_fail": test_gc_erase_fail();
       "gc_uncorr_source": test_gc_uncorr_source();
+      "gc_uncorr_many": test_gc_uncorr_many();
       "rb_degraded_read": test_rb_degraded_read();
       "rb_slot_pressure": test_rb_slot_pressure();
       "rb_rebuild": test_rb_rebuild();

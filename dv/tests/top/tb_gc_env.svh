@@ -54,6 +54,15 @@ always @(posedge clk) begin
   end
 end
 
+// Reads the scheduler holds for reconstruction, read from inside it for the
+// report only
+int unsigned max_held_reads;
+always @(posedge clk) begin
+  if (int'(u_dut.u_sched.u_core.u_pools.hold_count_q) > max_held_reads) begin
+    max_held_reads = int'(u_dut.u_sched.u_core.u_pools.hold_count_q);
+  end
+end
+
 // Fresh models with GC settings; thresholds count free superblocks
 function automatic void gc_world(int unsigned capacity, int unsigned threshold, int unsigned start);
   new_world(capacity);

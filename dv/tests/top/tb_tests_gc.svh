@@ -529,6 +529,62 @@ task automatic test_gc_uncorr_source();
   end
 endtask
 
+// Every page of one data die of the victim reads uncorrectable while slow
+// host reads crowd the dies, so that many GC source reads wait for
+// reconstruction at once beside a read pool full of host reads. The victim
+// must still be relocated and erased, and every read must return its data.
+task automatic test_gc_uncorr_many();
+  int unsigned keep[$];
+  int unsigned per_sb;
+  int unsigned bad_die;
+  int unsigned flag_lba;
+  mdn_tb_nand::location_t where;
+  longint unsigned start;
+  bit ok;
+  gc_world(256, 0, 0);
+  // Every read of the die fails, which must not declare it failed here
+  cfg.fail_threshold = 8'd0;
+  bring_up();
+  per_sb = units_per_superblock();
+  for (int unsigned lba = 0; lba < per_sb; lba++) begin
+    keep.push_back(lba);
+  end
+  victim_with(keep);
+
+  // Make one data die of the victim unreadable
+  void'(lba_where(0, where));
+  bad_die = where.die;
+  for (int unsigned page = 0; page < PagesPerBlock; page++) begin
+    flash.read_uncorr_at[mdn_tb_nand::key(bad_die, 0, page)] = '1;
+  end
+  flag_lba = 0;
+  for (int unsigned lba = 0; lba < per_sb; lba++) begin
+    void'(lba_where(lba, where));
+    if (where.die != bad_die) begin
+      flag_lba = lba;
+      break;
+    end
+  end
+  $display("tb: die %0d of superblock 0 reads uncorrectable, lba %0d flags it", bad_die,
+           flag_lba);
+
+  // Slow reads keep the host reads at the dies while the victim relocates
+  chan_knobs.latency(3000, 6000, 200, 400);
+  start = mdn_tb_pkg::cycle;
+  flag_by_read(flag_lba);
+  for (int unsigned index = 0; index < 240; index++) begin
+    u_host.read($urandom_range(per_sb - 1), 1);
+  end
+  wait_erased(0, start, 1_000_000, ok);
+  $display("tb: %0d GC source reads and host reads waited for reconstruction at most at once",
+           max_held_reads);
+  flash.read_uncorr_at.delete();
+  chan_knobs.latency(20, 60, 200, 400);
+  read_all(per_sb);
+  drain();
+  gc_checkpoint(per_sb);
+endtask
+
 // Quiesce while a victim is relocating: the stop sequence must still reach
 // STATUS.IDLE, and the saved map and table must match the model
 task automatic test_gc_quiesce();
