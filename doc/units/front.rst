@@ -54,7 +54,9 @@ the next read stamp in stage B, rejected ones included, and holds it until
 the host takes its command completion.
 
 A read or trim of more than one unit takes one of 32 unit counters in
-stage B and holds it until its last unit is done. At most 32 such commands
+stage B and holds it until its last unit is done. The free count drops in
+stage B, and the counter itself is written in the next cycle, before any unit
+of the command can finish. At most 32 such commands
 are in flight. The port holds a command that needs a counter unless a
 counter will still be free when it reaches stage B, which means at least one
 free counter, or two while the command in stage B also needs one. Writes,
@@ -78,16 +80,22 @@ Reads already past the splitter go on.
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
 handle, tag and a wait state. An age matrix records, for every entry, which
-entries were taken before it. A unit is searched in two stages:
+entries were taken before it. A unit is searched as it leaves the splitter
+and in the two stages after it:
 
-===== =====================================================================
-Stage Work
-===== =====================================================================
-S     Compare the unit's LBA with every live entry except its own, and
-      register the match vector.
-C     Drop matches that have retired since, pick the youngest of the rest
-      through the age matrix, and route the unit.
-===== =====================================================================
+======== ==================================================================
+Stage    Work
+======== ==================================================================
+Split    Compare the unit's LBA with every live entry and register the
+         match vector. The unit's own entry is taken in this cycle, so it
+         is not among them.
+S        Pick the youngest match through the age matrix and register it.
+C        Route the unit by the picked entry.
+======== ==================================================================
+
+Matches and the picked entry are dropped in every cycle in which their
+entry retires. Entries of one LBA retire in the order in which they were
+taken, so no older match is needed once the youngest has been picked.
 
 In stage C a read that hits a write completes with ``LOC_WRITE`` and the
 write's handle, and a read that hits a trim completes with ``LOC_UNMAPPED``.
@@ -144,7 +152,8 @@ cycle, so that it reads the count after the write-back.
 
 When the count of a write reaches zero, the write enters the fence queue with
 a fence stamp: the next stamp plus the reads in stages A and B. It completes
-once ``stamp_oldest`` is no longer below that stamp. A trim
+once ``stamp_oldest`` is no longer below that stamp. The compare is
+registered, so the completion leaves one cycle after the fence has passed. A trim
 completes when the map cache has taken the update of its last unit. A flush
 passes through the tag pipeline as an event without a table access and
 enters the fence queue behind every write that was counted before it. The
@@ -234,7 +243,7 @@ MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
 5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
 if the reads are slower than 8 cycles each or more than 3% slower than the
 model allows. At the top level, with a 120-cycle DRAM, uniform random reads
-run at 7.73 cycles each, and the map cache then has all 16 MSHRs busy.
+run at 7.77 cycles each, and the map cache then has all 16 MSHRs busy.
 
 Rules for verification
 ----------------------

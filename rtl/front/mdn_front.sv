@@ -215,7 +215,7 @@ module mdn_front
   end
 
   // ---------------------------------------------------------------------------
-  // Window search: compare stage S, pick stage C
+  // Window search: compare at the split, pick stage S, route stage C
   // ---------------------------------------------------------------------------
 
   logic c_valid_q;
@@ -266,39 +266,38 @@ module mdn_front
   assign c_is_wt = (c_q.kind == UK_WRITE) || (c_q.kind == UK_TRIM);
 
   mdn_front_window u_window (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .free_valid_o       (win_free_valid),
-      .free_idx_o         (win_free_idx),
-      .alloc_i            (split_fire && split_needs_win),
-      .alloc_trim_i       (split_kind_q == UK_TRIM),
-      .alloc_lba_i        (split_lba_q),
-      .alloc_handle_i     (split_handle_q),
-      .alloc_tag_i        (split_tag_q),
-      .search_load_i      (s_move),
-      .search_lba_i       (s_q.lba),
-      .search_self_valid_i((s_q.kind == UK_WRITE) || (s_q.kind == UK_TRIM)),
-      .search_self_idx_i  (s_q.win),
-      .hit_o              (win_hit),
-      .hit_trim_o         (win_hit_trim),
-      .hit_handle_o       (win_hit_handle),
-      .commit_i           (c_fire && c_is_wt),
-      .commit_trim_i      (c_q.kind == UK_TRIM),
-      .commit_idx_i       (c_q.win),
-      .commit_blocked_o   (win_blocked),
-      .retire_write_i     (win_retire_valid_i),
-      .retire_write_idx_i (win_retire_idx_i),
-      .retire_trim_i      (trim_accept),
-      .retire_trim_idx_i  (trim_accept_idx),
-      .wait_idx_i         (wr_queue_head.win),
-      .wait_o             (win_wait),
-      .park_valid_o       (park_valid),
-      .park_idx_o         (park_idx),
-      .park_lba_o         (park_lba),
-      .park_tag_o         (park_tag),
-      .park_take_i        (park_take),
-      .pad_req_o          (pad_req_o),
-      .empty_o            (win_empty)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .free_valid_o      (win_free_valid),
+      .free_idx_o        (win_free_idx),
+      .alloc_i           (split_fire && split_needs_win),
+      .alloc_trim_i      (split_kind_q == UK_TRIM),
+      .alloc_lba_i       (split_lba_q),
+      .alloc_handle_i    (split_handle_q),
+      .alloc_tag_i       (split_tag_q),
+      .search_load_i     (split_fire),
+      .search_lba_i      (split_lba_q),
+      .pick_load_i       (s_move),
+      .hit_o             (win_hit),
+      .hit_trim_o        (win_hit_trim),
+      .hit_handle_o      (win_hit_handle),
+      .commit_i          (c_fire && c_is_wt),
+      .commit_trim_i     (c_q.kind == UK_TRIM),
+      .commit_idx_i      (c_q.win),
+      .commit_blocked_o  (win_blocked),
+      .retire_write_i    (win_retire_valid_i),
+      .retire_write_idx_i(win_retire_idx_i),
+      .retire_trim_i     (trim_accept),
+      .retire_trim_idx_i (trim_accept_idx),
+      .wait_idx_i        (wr_queue_head.win),
+      .wait_o            (win_wait),
+      .park_valid_o      (park_valid),
+      .park_idx_o        (park_idx),
+      .park_lba_o        (park_lba),
+      .park_tag_o        (park_tag),
+      .park_take_i       (park_take),
+      .pad_req_o         (pad_req_o),
+      .empty_o           (win_empty)
   );
 
   // ---------------------------------------------------------------------------

@@ -63,6 +63,7 @@ module mdn_front_cpl
   fence_entry_t fence_head;
   fence_entry_t fence_entry;
   logic fence_passed;
+  logic fence_passed_q;
   logic [StampW-1:0] fence_age;
   logic trim_valid;
   logic [TagW-1:0] trim_head;
@@ -130,14 +131,23 @@ module mdn_front_cpl
       .count_o     (err_count_unused)
   );
 
-  // The fence has passed once no read stamped before it is open
+  // The fence has passed once no read stamped before it is open. The result is registered,
+  // which delays a completion by a cycle, and it is dropped when the head leaves.
   assign fence_age = stamp_oldest_i - fence_head.stamp;
   assign fence_passed = !fence_age[StampW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_passed_q <= 1'b0;
+    end else begin
+      fence_passed_q <= fence_valid && fence_passed && !fence_pop;
+    end
+  end
 
   assign load = !out_valid_q || host_cpl_ready_i;
 
   assign src_req[SrcRead] = load && rd_valid_i;
-  assign src_req[SrcFence] = load && fence_valid && fence_passed;
+  assign src_req[SrcFence] = load && fence_valid && fence_passed_q;
   assign src_req[SrcTrim] = load && trim_valid;
   assign src_req[SrcErr] = load && err_valid;
 

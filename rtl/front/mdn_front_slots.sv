@@ -33,6 +33,9 @@ module mdn_front_slots
   logic [TagW-1:0] tag_q[CmdSlots];
   logic [CountW-1:0] left_q[CmdSlots];
 
+  logic alloc_q;
+  logic [TagW-1:0] alloc_tag_q;
+  logic [CountW-1:0] alloc_count_q;
   logic [CmdSlots-1:0] alloc_vec;
   logic [NumSlotPorts-1:0][CmdSlots-1:0] hit;
   logic [CmdSlots-1:0] dec_vec;
@@ -41,6 +44,23 @@ module mdn_front_slots
   logic free_found;
   logic [NumSlotPorts-1:0] release_vec;
   logic [SlotCountW-1:0] release_count;
+
+  // Take the counter a cycle after the check, which keeps the checks of stage B off the
+  // counter registers. The free count drops at once, and no unit of the command can finish
+  // before the counter is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_tag_q <= '0;
+      alloc_count_q <= '0;
+    end else begin
+      alloc_q <= alloc_i;
+      if (alloc_i) begin
+        alloc_tag_q   <= alloc_tag_i;
+        alloc_count_q <= alloc_count_i;
+      end
+    end
+  end
 
   // Find the lowest free counter
   always_comb begin
@@ -53,7 +73,7 @@ module mdn_front_slots
       end
     end
     alloc_vec = '0;
-    if (alloc_i) begin
+    if (alloc_q) begin
       alloc_vec[free_idx] = 1'b1;
     end
   end
@@ -93,9 +113,9 @@ module mdn_front_slots
         if (alloc_vec[i]) begin
           valid_q[i] <= 1'b1;
           uncorr_q[i] <= 1'b0;
-          tag_q[i] <= alloc_tag_i;
-          left_q[i] <= alloc_count_i;
-          one_left_q[i] <= (alloc_count_i == CountW'(1));
+          tag_q[i] <= alloc_tag_q;
+          left_q[i] <= alloc_count_q;
+          one_left_q[i] <= (alloc_count_q == CountW'(1));
         end else if (dec_vec[i]) begin
           left_q[i] <= left_q[i] - 1'b1;
           one_left_q[i] <= (left_q[i] == CountW'(2));
@@ -126,15 +146,18 @@ module mdn_front_slots
   end
 
   assign free_count_o = free_count_q;
-  assign empty_o = (valid_q == '0);
+  assign empty_o = (valid_q == '0) && !alloc_q;
 
-  `MDN_ASSERT(mdn_front_slots_alloc_free, alloc_i |-> free_found)
+  `MDN_ASSERT(mdn_front_slots_alloc_free, alloc_q |-> free_found)
   `MDN_ASSERT(mdn_front_slots_alloc_many, alloc_i |-> alloc_count_i > CountW'(1))
+  `MDN_ASSERT(mdn_front_slots_taken_first_0, alloc_q && done_i[0] |-> done_tag_i[0] != alloc_tag_q)
+  `MDN_ASSERT(mdn_front_slots_taken_first_1, alloc_q && done_i[1] |-> done_tag_i[1] != alloc_tag_q)
   `MDN_ASSERT(mdn_front_slots_onehot_0, $onehot0(hit[0]))
   `MDN_ASSERT(mdn_front_slots_onehot_1, $onehot0(hit[1]))
   `MDN_ASSERT(mdn_front_slots_ports_01,
               done_i[0] && done_i[1] && found_o[0] && found_o[1] |-> done_tag_i[0] != done_tag_i[1])
-  `MDN_ASSERT(mdn_front_slots_free_count, $countones(valid_q) == CmdSlots - 32'(free_count_q))
+  `MDN_ASSERT(mdn_front_slots_free_count, $countones({valid_q, alloc_q})
+              == CmdSlots - 32'(free_count_q))
   `MDN_COVER(mdn_front_slots_full, valid_q == '1)
 
 endmodule

@@ -17,13 +17,12 @@ module mdn_front_window
     input  logic [HandleW-1:0] alloc_handle_i,
     input  logic [   TagW-1:0] alloc_tag_i,
 
-    // Compare stage
-    input logic               search_load_i,
-    input logic [   LbaW-1:0] search_lba_i,
-    input logic               search_self_valid_i,
-    input logic [WinIdxW-1:0] search_self_idx_i,
+    // Compare at the split, pick in stage S
+    input logic            search_load_i,
+    input logic [LbaW-1:0] search_lba_i,
+    input logic            pick_load_i,
 
-    // Pick stage, youngest older match
+    // Stage C, youngest older match
     output logic               hit_o,
     output logic               hit_trim_o,
     output logic [HandleW-1:0] hit_handle_o,
@@ -63,6 +62,7 @@ module mdn_front_window
   logic [Depth-1:0] dep_write_q;
   logic [Depth-1:0] parked_q;
   logic [Depth-1:0] match_q;
+  logic [Depth-1:0] pick_q;
   logic [WinIdxW-1:0] dep_q[Depth];
   logic [LbaW-1:0] lba_q[Depth];
   logic [HandleW-1:0] handle_q[Depth];
@@ -74,7 +74,6 @@ module mdn_front_window
   logic [Depth-1:0] alloc_vec;
   logic [Depth-1:0] retire_vec;
   logic [Depth-1:0] search_eq;
-  logic [Depth-1:0] match_live;
   logic [Depth-1:0] youngest;
   logic [Depth-1:0] park_ready;
   logic [Depth-1:0] park_vec;
@@ -122,35 +121,33 @@ module mdn_front_window
     end
   end
 
-  // Compare the searched LBA with every live entry except its own
+  // Compare the unit's LBA with every live entry as it leaves the splitter. Its own entry is
+  // taken in that cycle, so it is not live yet.
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      search_eq[i] = valid_q[i] && (lba_q[i] == search_lba_i) &&
-          !(search_self_valid_i && (search_self_idx_i == WinIdxW'(i)));
+      search_eq[i] = valid_q[i] && (lba_q[i] == search_lba_i);
     end
   end
 
-  // Keep only matches that are still live, then pick the youngest
-  assign match_live = match_q & valid_q;
-
+  // Pick the youngest match through the age matrix in stage S
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       logic younger_hit;
       younger_hit = 1'b0;
       for (int j = 0; j < Depth; j++) begin
-        younger_hit = younger_hit | (match_live[j] & older_q[j][i]);
+        younger_hit = younger_hit | (match_q[j] & older_q[j][i]);
       end
-      youngest[i] = match_live[i] & !younger_hit;
+      youngest[i] = match_q[i] & !younger_hit;
     end
   end
 
-  // Read the picked entry through a onehot select
+  // Read the picked entry through a onehot select in stage C
   always_comb begin
     hit_idx = '0;
     hit_trim_o = 1'b0;
     hit_handle_o = '0;
     for (int i = 0; i < Depth; i++) begin
-      if (youngest[i]) begin
+      if (pick_q[i]) begin
         hit_idx = hit_idx | WinIdxW'(i);
         hit_trim_o = hit_trim_o | trim_q[i];
         hit_handle_o = hit_handle_o | handle_q[i];
@@ -158,8 +155,8 @@ module mdn_front_window
     end
   end
 
-  assign hit_o = |youngest;
-  assign hit_retiring = |(youngest & retire_vec);
+  assign hit_o = |pick_q;
+  assign hit_retiring = |(pick_q & retire_vec);
 
   // A trim waits on any older entry, a write only on an older trim
   assign commit_blocked_o = hit_o && !hit_retiring && (commit_trim_i || hit_trim_o);
@@ -206,17 +203,25 @@ module mdn_front_window
       dep_write_q <= '0;
       parked_q <= '0;
       match_q <= '0;
+      pick_q <= '0;
       for (int i = 0; i < Depth; i++) begin
         dep_q[i] <= '0;
       end
     end else begin
       valid_q <= (valid_q & ~retire_vec) | alloc_vec;
 
-      // Drop matches of retired or reused entries so a stalled pick never sees a newer entry
+      // Drop matches of retired or reused entries so a stalled unit never sees a newer entry.
+      // Once the youngest match is picked, the older ones no longer count, because entries of
+      // one LBA retire in age order.
       if (search_load_i) begin
-        match_q <= search_eq & ~retire_vec & ~alloc_vec;
+        match_q <= search_eq & ~retire_vec;
       end else begin
         match_q <= match_q & ~retire_vec & ~alloc_vec;
+      end
+      if (pick_load_i) begin
+        pick_q <= youngest & ~retire_vec & ~alloc_vec;
+      end else begin
+        pick_q <= pick_q & ~retire_vec & ~alloc_vec;
       end
 
       for (int i = 0; i < Depth; i++) begin
@@ -284,7 +289,8 @@ module mdn_front_window
   assign empty_o   = (valid_q == '0);
 
   `MDN_ASSERT(mdn_front_window_alloc_free, alloc_i |-> free_found)
-  `MDN_ASSERT(mdn_front_window_pick_onehot, $onehot0(youngest))
+  `MDN_ASSERT(mdn_front_window_pick_onehot, $onehot0(pick_q))
+  `MDN_ASSERT(mdn_front_window_search_alone, search_load_i |-> (search_eq & alloc_vec) == '0)
   `MDN_ASSERT(mdn_front_window_retire_live, retire_write_i |-> valid_q[retire_write_idx_i])
   `MDN_ASSERT(mdn_front_window_retire_trim,
               retire_trim_i |-> valid_q[retire_trim_idx_i] && trim_q[retire_trim_idx_i])
