@@ -23,18 +23,18 @@ module mdn_mapc_issue
     input logic [LineAddrW-1:0] park_line_i,
 
     // Candidates
-    input logic                 fill_valid_i,
-    input logic [ MshrIdxW-1:0] fill_mshr_i,
-    input logic [LineAddrW-1:0] fill_line_i,
-    input replay_key_t          fill_key_i,
-    input logic                 fill_error_i,
-    input logic                wbfill_valid_i,
-    input logic [MshrIdxW-1:0] wbfill_mshr_i,
-    input logic [  WbIdxW-1:0] wbfill_wb_idx_i,
-    input logic                replay_valid_i,
-    input logic [MshrIdxW-1:0] replay_mshr_i,
-    input logic                clean_walk_i,
-    input logic [ SetIdxW-1:0] clean_set_i,
+    input logic                        fill_valid_i,
+    input logic        [ MshrIdxW-1:0] fill_mshr_i,
+    input logic        [LineAddrW-1:0] fill_line_i,
+    input replay_key_t                 fill_key_i,
+    input logic                        fill_error_i,
+    input logic                        wbfill_valid_i,
+    input logic        [ MshrIdxW-1:0] wbfill_mshr_i,
+    input logic        [   WbIdxW-1:0] wbfill_wb_idx_i,
+    input logic                        replay_valid_i,
+    input logic        [ MshrIdxW-1:0] replay_mshr_i,
+    input logic                        clean_walk_i,
+    input logic        [  SetIdxW-1:0] clean_set_i,
 
     // Resources
     input logic        [           LineAddrW-1:0] mshr_line_i      [NumMshrs],
@@ -297,7 +297,7 @@ module mdn_mapc_issue
     issue_op.mshr = issue_mshr;
     issue_op.last = (issue_fill && fill_last) || (issue_wbfill && wbfill_last) ||
         (issue_replay && replay_last);
-    issue_op.vc   = issue_op.rsp && (issue_op.op != MAP_LOOKUP);
+    issue_op.vc = issue_op.rsp && (issue_op.op != MAP_LOOKUP);
   end
 
   // ---------------------------------------------------------------------------

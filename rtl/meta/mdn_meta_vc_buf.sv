@@ -94,17 +94,17 @@ module mdn_meta_vc_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
-      stage_dec_q <= 1'b0;
-      stage_inc_q <= 1'b0;
-      stage_old_q <= '0;
-      stage_new_q <= '0;
+      stage_dec_q   <= 1'b0;
+      stage_inc_q   <= 1'b0;
+      stage_old_q   <= '0;
+      stage_new_q   <= '0;
     end else begin
       if (vc_take) begin
         stage_valid_q <= 1'b1;
-        stage_dec_q <= old_mapped && !(new_mapped && same_block);
-        stage_inc_q <= new_mapped && !(old_mapped && same_block);
-        stage_old_q <= vc_i.old_entry.block;
-        stage_new_q <= vc_i.new_entry.block;
+        stage_dec_q   <= old_mapped && !(new_mapped && same_block);
+        stage_inc_q   <= new_mapped && !(old_mapped && same_block);
+        stage_old_q   <= vc_i.old_entry.block;
+        stage_new_q   <= vc_i.new_entry.block;
       end else if (stage_take) begin
         stage_valid_q <= 1'b0;
       end
