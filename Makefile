@@ -92,7 +92,8 @@ synth:
 	done
 	$(call synth_run,$(SYNTH_DIR))
 	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
-	  --macros $(MACROS) --out $(SYNTH_DIR)/summary.txt
+	  --macros $(MACROS) --liberty $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
+	  --out $(SYNTH_DIR)/summary.txt
 
 # Proofs at the proof size
 FORMAL_PROOFS ?=

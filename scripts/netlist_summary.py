@@ -2,6 +2,7 @@
 """Count the SRAM macros and the flop arrays of a flat gate netlist."""
 
 import argparse
+import gzip
 import re
 import sys
 from collections import Counter, defaultdict
@@ -9,8 +10,35 @@ from collections import Counter, defaultdict
 FLOP_CELL = re.compile(r"^(ASYNC_)?DFF|^DFH|^DHL|^DLL")
 MACRO_SHAPE = re.compile(r"_(\d+)x(\d+)$")
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+LIBERTY_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
+LIBERTY_AREA = re.compile(r"^\s*area\s*:\s*([\d.eE+-]+)")
 KIBIT = 1024
 FLOP_ARRAY_LIMIT = 1024
+
+
+def read_areas(files):
+    """Read the area of every cell of the Liberty files."""
+    areas = {}
+    for name in files:
+        opener = gzip.open if name.endswith(".gz") else open
+        cell = None
+        with opener(name, "rt", encoding="utf-8") as liberty:
+            for line in liberty:
+                match = LIBERTY_CELL.match(line)
+                if match:
+                    cell = match.group(1)
+                    continue
+                match = LIBERTY_AREA.match(line)
+                if match and cell and cell not in areas:
+                    areas[cell] = float(match.group(1))
+    return areas
+
+
+def unit_of(name):
+    """Name the unit by the first instance of the path, or the top level."""
+    name = name.lstrip("\\")
+    first = re.split(r"[./]", name, maxsplit=1)[0]
+    return first if first.startswith("u_") and first != name else "top"
 
 
 def register_stem(name):
@@ -28,12 +56,19 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--macros", nargs="+", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--liberty", nargs="*", default=[], help="Liberty files for the cell areas")
     args = parser.parse_args()
+    areas = read_areas(args.liberty)
 
     # Read the instances of the top module
     print(f"netlist summary: reading {args.netlist}")
     cells = Counter()
     flops = defaultdict(int)
+    unit_cells = Counter()
+    unit_flops = Counter()
+    unit_area = defaultdict(float)
+    unit_macros = Counter()
+    unit_macro_area = defaultdict(float)
     in_top = False
     with open(args.netlist, encoding="utf-8") as netlist:
         for line in netlist:
@@ -47,8 +82,15 @@ def main():
                 continue
             cell, instance = match.groups()
             cells[cell] += 1
+            unit = unit_of(instance)
+            unit_cells[unit] += 1
+            unit_area[unit] += areas.get(cell, 0.0)
+            if cell.startswith("fake"):
+                unit_macros[unit] += 1
+                unit_macro_area[unit] += areas.get(cell, 0.0)
             if FLOP_CELL.match(cell):
                 flops[register_stem(instance)] += 1
+                unit_flops[unit] += 1
     if not cells:
         print(f"netlist summary: no instances of {args.top} found")
         return 1
@@ -82,6 +124,19 @@ def main():
     lines.append(f"flop arrays over {FLOP_ARRAY_LIMIT} bits {len(large)}")
     for bits, stem in large:
         lines.append(f"flop array {stem} bits {bits}")
+    # Count cells, flops and area per unit
+    missing = sorted(cell for cell in cells if areas and cell not in areas)
+    for cell in missing:
+        lines.append(f"cell {cell} has no area in the Liberty files")
+    if areas:
+        lines.append(f"area {sum(unit_area.values()):.1f}")
+    for unit in sorted(unit_cells, key=lambda name: -unit_area[name] if areas else name):
+        line = f"unit {unit} cells {unit_cells[unit]} flops {unit_flops[unit]}"
+        line += f" macros {unit_macros[unit]}"
+        if areas:
+            line += f" area {unit_area[unit]:.1f} macro_area {unit_macro_area[unit]:.1f}"
+        lines.append(line)
+
     lines.append("largest registers")
     for stem, bits in sorted(flops.items(), key=lambda item: -item[1])[:10]:
         lines.append(f"  {stem} bits {bits}")
@@ -94,6 +149,9 @@ def main():
     status = 0
     if total_bits > 128 * KIBIT * 8:
         print("netlist summary: the macros hold more than 128 KiB")
+        status = 1
+    if missing:
+        print("netlist summary: cells without an area found")
         status = 1
     if large or unknown:
         print("netlist summary: flop arrays over the limit or unknown macros found")
