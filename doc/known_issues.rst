@@ -30,11 +30,7 @@ top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
                            (checkpoint 1, walk at superblock 8) and the run ends at
                            the watchdog. Not reduced.
 top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4), and the bench counts
-                           no command that ran with a failed die. Not reduced.
-top_rb_second_other        The bench counts no command that ran with a failed die in
-                           the narrow build. Not reduced, and the bench's part is not
-                           ruled out.
+                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
 top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
                            (checkpoint 3, walk at superblock 3). Not reduced.
 top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
@@ -154,31 +150,15 @@ Weaknesses
   ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
   the pool holds when W is 32). A handle could return once its page has
   programmed, its XOR request has retired and its forwards are released.
-- The scheduler holds reads that wait for reconstruction, but a held GC or
-  rebuild read still counts toward the 32 address reads until it is held. If
-  more than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's member reads find no address-read entry and the block can
-  stop (see the scheduler guide).
 - The rebuild walk still waits at a stream's placing superblock when the
   stream was opening it as the die failed, because its record may have been
   read before the failure. If the walk reaches it after the last job, the
   rebuild waits until traffic fills it (see the rebuild unit guide).
-- GC seeds outside the manifest fail in two ways not yet found: the claim
-  differs from the testbench's wear-leveling or normal pick (``gc_random``
-  seed 12, ``gc_default`` seed 29, ``gc_wide`` seed 6, ``gc_rebuild_wide``
-  seeds 22 and 29), and a unit is not marked lost after a failed
-  reconstruction (``gc_reset`` seed 25).
-
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
-- The scheduler keeps a read that waits for reconstruction in its read pool.
-  Host reads leave 32 entries free while such reads are held, but if more
-  than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's own member reads can find no free entry and the block
-  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
