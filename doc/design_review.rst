@@ -228,7 +228,10 @@ Third review
      - Data corruption
      - The held slot is freed when the GC unit's erase result for its
        superblock is taken.
-     - ``alloc_helderase`` (unit). No top-level test yet.
+     - ``alloc_helderase`` (unit), ``top_hz_held_slot_reopen`` (top
+       level: a second parity failure after the erase is held again, and
+       reads of the reopened superblock through reconstruction return its
+       new data)
    * - R3
      - Handles named in loc 1 or loc 2 completions before a reset are
        fetched or released after it.
@@ -258,7 +261,9 @@ Third review
      - Hang
      - Not fixed. The GC handle count must cover two stripes of the GC
        stream (listed in the known issues).
-     - None
+     - ``top_hz_gc_wide_fill`` (top level, group width 32 with 128
+       handles, pad units counted in every GC stripe; on the known-issues
+       list)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream
        opened without the failed die.
@@ -288,4 +293,6 @@ Third review
      - Minor
      - The rebuild guide's resume procedure declares the checkpointed die
        first and requires a map clean and table save after the checkpoint.
-     - Procedure in the rebuild unit guide
+     - Procedure in the rebuild unit guide. ``top_hz_rb_resume_two_dies``
+       (top level) follows it with a second failed die queued at the
+       reset.

@@ -57,6 +57,19 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
+top_hz_recon_axi_error     A SLVERR or DECERR on one beat of the reconstruction's
+                           record read is logged with an information word of zero,
+                           not with the failing beat's response (seeds 1 and 2).
+top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
+                           one job hold pad units (4 and 16 relocated units with 120
+                           and 108 pad units), because a handle returns only at its
+                           stripe's commit.
+top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
+                           written again, a rebuild with no host traffic stops at
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles.
+                           Not reduced.
+top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
+                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been
@@ -150,6 +163,7 @@ Weaknesses
   ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
   the pool holds when W is 32). A handle could return once its page has
   programmed, its XOR request has retired and its forwards are released.
+  ``top_hz_gc_wide_fill`` shows the padding at the top level.
 - The scheduler holds reads that wait for reconstruction, but a held GC or
   rebuild read still counts toward the 32 address reads until it is held. If
   more than 32 GC and rebuild reads wait for reconstruction at once, the
@@ -193,27 +207,21 @@ Weaknesses
   can be rebuilt, and when GC relocates the superblock it finds them only if
   the summary copy read the beat. No top-level test covers this case yet
   (the allocator bench ``alloc_p2lerr`` does).
-- A slot held after a parity program failure is never released, because no
-  stripe-repair job is built. After GC has relocated and erased the
-  superblock, the slot still shows the old stripe, so the block runs on four
-  slots from then on and every later parity failure is logged unprotected.
-  When the superblock opens again, the reconstruction unit can take the held
-  slot as the parity of the new stripe in the same row and group, which
-  rebuilds wrong data once a die of that stripe fails. Found by reasoning and
-  seen in ``top_rb_parity_second``, whose held slot takes no later stripe. No
-  test reads a reopened superblock through a held slot yet.
+- A slot held after a parity program failure stays held until GC erases
+  its superblock, so the block runs on four slots until then, and a second
+  parity failure in that time is logged unprotected. At the top level
+  ``top_hz_held_slot_reopen`` shows that the hold is released at the erase
+  (the next parity failure is held again) and that reads of the reopened
+  superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Nothing relocates it at once. It waits until GC picks it,
   which flagged superblocks are first for, and until then a second loss in
   that stripe cannot be reconstructed.
-- At the top level only buffer read errors that succeed on retry are
-  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
-  reported unprotected, is tested in the parity and allocator unit benches
+- At the top level a parity transfer given up is tested once, on a member
+  read whose first beat fails four times (``top_hz_flag_prompt``). A
+  write-through given up is tested in the parity and allocator unit benches
   only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
   ``alloc_unprot_parfail``).
-- The release of a held slot at its superblock's erase result is tested in
-  the allocator bench only (``alloc_helderase``). No top-level test fails a
-  parity program and then relocates and erases that superblock.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -146,6 +146,64 @@ waited for credits.
 the reconstruction unit, and expects the sector rebuilt from its stripe.
 Without ``+recon`` it expects the sector lost.
 
+Failure-path tests
+------------------
+
+These tests take their expected outcomes from the interface guide and the
+unit guides alone. Each checks every read against the reference model, and
+the ones with a failed die also check the completion bound of the interface
+guide (Performance) on every command of one to eight units accepted while
+the die was failed.
+
+================================ =============================================
+Tests                            What they cover
+================================ =============================================
+``top_hz_gc_uncorr_many``        A victim of the narrow build whose every data
+                                 page has one uncorrectable sector, each
+                                 sector index on one member of its stripe
+                                 only, so the relocation engine keeps 32
+                                 source reads that wait for reconstruction.
+                                 The victim must be erased and every LBA
+                                 read back its data
+``top_hz_rb_uncorr_many``        A rebuild of a die with 34 pages in one
+                                 superblock, so every rebuild read in flight
+                                 waits for reconstruction
+``top_hz_recon_sector_mix*``     The reduced case of the two above: each data
+                                 page of one stripe has a different sector
+                                 uncorrectable, and reads one at a time and
+                                 all at once are rebuilt
+``top_hz_held_slot_reopen``,     A parity program fails and its slot is held.
+``top_hz_held_slot_rebuild``     GC picks the superblock at once, erases it,
+                                 and the next parity failure is held again
+                                 (error 11, no error 9). The superblock is
+                                 written again, a die of its first stripe
+                                 fails, and reads through reconstruction
+                                 return the new data. With
+                                 ``+wait_rebuild`` the rebuild must also
+                                 finish
+``top_hz_flag_prompt``           A parity read given up four times leaves a
+                                 stripe unprotected. The superblock is picked
+                                 within four scan windows and 2,000 cycles of
+                                 its close with the free count above
+                                 ``GC_START``
+``top_hz_gc_wide_fill``          Group width 32 with 128 GC handles and no
+                                 idle page pad: only the last GC stripe of a
+                                 job may hold pad units
+``top_hz_rb_idle_close``         A rebuild with no host traffic while both
+                                 streams have an open superblock that holds
+                                 the failed die, within a bound worked out
+                                 from the XOR rate and the NAND times
+``top_hz_recon_axi_error``       A SLVERR and a DECERR on one beat of a
+                                 reconstruction's record read, and a SLVERR
+                                 on one beat of its member reads in the
+                                 buffer: each is logged with the burst's ID
+                                 and response or handle, and the sector is
+                                 rebuilt
+``top_hz_rb_resume_two_dies``    The resume procedure of the rebuild unit
+                                 guide with a second failed die queued at the
+                                 reset
+================================ =============================================
+
 Cases for units not yet built
 -----------------------------
 

@@ -367,6 +367,7 @@ module tb;
   `include "tb_gc_env.svh"
   `include "tb_tests_gc.svh"
   `include "tb_tests_rebuild.svh"
+  `include "tb_tests_hazard.svh"
 
   // Pick the test named by +test=
   initial begin
@@ -432,6 +433,15 @@ module tb;
       "rb_reset_resume": test_rb_reset_resume();
       "rb_read_throughput": test_rb_read_throughput();
       "gc_quiesce": test_gc_quiesce();
+      "hz_gc_uncorr_many": test_hz_gc_uncorr_many();
+      "hz_rb_uncorr_many": test_hz_rb_uncorr_many();
+      "hz_held_slot_reopen": test_hz_held_slot_reopen();
+      "hz_flag_prompt": test_hz_flag_prompt();
+      "hz_gc_wide_fill": test_hz_gc_wide_fill();
+      "hz_rb_idle_close": test_hz_rb_idle_close();
+      "hz_recon_axi_error": test_hz_recon_axi_error();
+      "hz_rb_resume_two_dies": test_hz_rb_resume_two_dies();
+      "hz_recon_sector_mix": test_hz_recon_sector_mix();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

@@ -19,6 +19,36 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
+### 2. Reconstruction AXI entry without the response of the failed beat
+
+Test `top_hz_recon_axi_error` (proof build, seed 1).
+
+| | |
+|---|---|
+| Stimulus | 48 LBAs written and flushed. Sector 1 of die 1 page 1 (LBA 5) reads uncorrectable. The DRAM answers beat 2 of the reconstruction's record read of superblock 0 (ID 0x30, eight beats at `RECORD_BASE`) with SLVERR and the other beats OKAY (cycle 13,072), then a host read of LBA 5. Repeated for LBA 22 with DECERR on beat 5 (cycle 14,303). |
+| Expected | One entry of source 7, code 4, with bits [7:4] the burst's ID (0) and bits [1:0] the failing beat's response (2, then 3), as the reconstruction unit guide (Errors) gives. The record read is sent again and the sector is rebuilt. |
+| Seen | Each sector is rebuilt and the entry is logged, but its information word is 0x0000_0000 both times, so the response reads OKAY. The buffer half of the test passes: a SLVERR on beat 3 of each member handle (cycles 15,625 to 16,137) logs source 3, code 4 with the member handle. |
+
+### 3. GC stripes padded at group width 32 with 128 GC handles
+
+Test `top_hz_gc_wide_fill` (deep build, seed 1).
+
+| | |
+|---|---|
+| Stimulus | Superblocks of the first group only (dies 0 to 31, 31 data pages and a parity a row), `GC_HANDLE_COUNT` 128, `PAD_IDLE` 65,535. 516 LBAs written into superblock 0, which a quiesce closes, and a corrected read flags it. GC picks it at cycle 138,443 and erases it at cycle 272,792. |
+| Expected | The handle of a relocated unit returns once its page has programmed, its XOR request has retired and its forwards are released (the interface guide, Release port), so the GC stream keeps filling its stripes of 124 units and only the last stripe of the job holds pad units. |
+| Seen | Rows 0 to 3 of superblock 1 hold 124 relocated units each. Row 4 holds 4 units and 120 pad units, row 5 the last 16 units and 108 pad units, so two stripes are padded (228 pad units for 516 relocated). |
+
+### 4. Rebuild stops at a reopened superblock with no host traffic
+
+Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wait_rebuild`, `top_hz_held_slot_reopen`, passes.
+
+| | |
+|---|---|
+| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails. GC relocates and erases superblock 0 (cycle 14,730), the next parity program (die 2, superblock 0, row 0, cycle 17,014) fails too and is held, and GC erases superblock 0 again (cycle 29,751). The host writes 12 LBAs a round with a flush until superblock 0 is open again and its row 0 is on NAND. Die 3 is declared failed at cycle 36,995, four reads of its page 0 are rebuilt from the stripe, and no host command follows. |
+| Expected | Both streams close their superblocks that hold die 3 early, and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles). |
+| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,014 to the limit at 600,000 cycles. |
+
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -59,10 +89,15 @@ answer is an assumption until the specification states it.
 | Can a GC address read meet a queued program of the same page at the top level? | Not with GC alone: a superblock is pickable only after its summary row has programmed. The test picks an early-closed superblock at once under slow programs and fails on any NAND read of an erased page. |
 | Is a victim picked that frees nothing? | The guides pick a victim while the free count is at or below `GC_START`, also one whose every unit is valid. A drive whose valid data leaves exactly `GC_START` superblocks free then relocates full victims for ever while idle (seen in `top_gc_fill` with 160 LBAs, 8 superblocks and `GC_START` 4). The fill now uses `GC_START` 3 and `GC_THRESHOLD` 2, which its compacted drive stays above. |
 | How are flagged superblocks of the main-path tests handled once GC is in? | GC picks them whatever the free count, so those tests now see erases. The checkpoint leaves superblocks that were erased or filled by GC to the online stripe check and the L2P check. `GC_START` is written 0 in every test that does not set it, because its reset value 8 would start GC at once in the proof build. |
-| With a failed die, what bound must every command complete within? | The requirements ask for a stated bound and the specification gives none. The degraded-read and rebuild tests print the worst accept-to-completion time with a failed die as `MEASURE ..._worst_completion_cycles` and fail only on a command that never completes. A bound of the form `READ_BURST` x read time + 4 reconstructions of `(W - 1)` x 256 XOR cycles plus one read time, per command unit queued ahead on the die, is proposed for the specification. |
 | Which sectors does a second failure in the same group lose? | Every sector whose only copies sit in stripes that hold both failed dies (or another erasure), decided when the rebuilds have settled. While the second failure is new, reads of the group may return the data or uncorrectable, and data is always checked. |
 | Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
 | What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
+| Does an uncorrectable read count toward `FAIL_THRESHOLD`? | The ports say yes: four uncorrectable reads of die 5 in a row declared it failed (error 8) in the narrow build. The tests that make many reads uncorrectable without a failed die set `FAIL_THRESHOLD` to 255. |
+| What does "relocated promptly" mean for a flagged superblock above `GC_START`? | Picked within four times the GC model's pick window plus 2,000 cycles after its summary row reports (3,296 cycles in the proof build). Seen: 60 to 69 cycles. |
+| Which completion bound holds while GC relocates a victim whose source reads need reconstruction, with no failed die? | The failed-die bound of the interface guide (Performance), 150,000 cycles for commands of one to eight units. A read of more than eight units is measured apart. |
+| How long may a rebuild take with no host traffic? | Twice the sum of, for each valid sector of the failed die, W - 1 member XORs, a write-out and one XOR in its GC stripe at 256 cycles each, and a read and a program at the slowest NAND times, plus 2,000 cycles per superblock for its job, plus four program times and 2,000 cycles each for the early closes. `top_hz_rb_idle_close` prints the bound with the run. |
+| Does the parity unit's AXI error entry carry the response? | The parity unit guide gives the handle and the read or write bit only, so `top_hz_recon_axi_error` checks those for a member read in the buffer and the response only for the record read on the DRAM port. |
+| When does a GC handle return to the pool? | The interface guide (Release port): once the relocated page has programmed and every release has arrived. The GC unit guide still waits for the stripe's commit. `top_hz_gc_wide_fill` follows the interface guide. |
 
 
 These questions are now answered by the specification, and the bench follows
@@ -70,6 +105,7 @@ the answers.
 
 | Question | Answer |
 |---|---|
+| With a failed die, what bound must every command complete within? | 150,000 cycles with NAND reads of 4,000 cycles and 256 commands of one to eight units in flight (interface guide, Performance). The rebuild tests check it on every such command accepted after the first failure, whichever task sent it, and measure longer commands apart. |
 | Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
 | What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
 | Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
