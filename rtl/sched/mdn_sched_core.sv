@@ -18,6 +18,9 @@ module mdn_sched_core
     input  logic       ard_valid_i,
     input  rd_req_t    ard_i,
     output logic       ard_pop_o,
+    input  logic       rrd_valid_i,
+    input  rd_req_t    rrd_i,
+    output logic       rrd_pop_o,
     input  logic       prog_valid_i,
     input  prog_desc_t prog_i,
     output logic       prog_pop_o,
@@ -81,12 +84,14 @@ module mdn_sched_core
   logic       [       NumDies-1:0]                    pg_nonempty_q;
   logic       [       NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
   logic       [       NumDies-1:0]                    state_init_q;
+  logic       [       NumDies-1:0][       BurstW-1:0] burst_q;
 
   // Pool state
   logic                                               rd_free_valid;
   logic       [  ReadPoolIdxW-1:0]                    rd_free_idx;
   logic       [    ReadPoolIdxW:0]                    rd_count;
   logic       [    ReadPoolIdxW:0]                    rd_addr_count;
+  logic       [    ReadPoolIdxW:0]                    rd_other_count;
   logic                                               pg_free_valid;
   logic       [  ProgPoolIdxW-1:0]                    pg_free_idx;
   logic       [    ProgPoolIdxW:0]                    pg_np_count;
@@ -157,6 +162,9 @@ module mdn_sched_core
       .ard_valid_i      (ard_valid_i),
       .ard_i            (ard_i),
       .ard_pop_o        (ard_pop_o),
+      .rrd_valid_i      (rrd_valid_i),
+      .rrd_i            (rrd_i),
+      .rrd_pop_o        (rrd_pop_o),
       .prog_valid_i     (prog_valid_i),
       .prog_i           (prog_i),
       .prog_pop_o       (prog_pop_o),
@@ -183,6 +191,7 @@ module mdn_sched_core
       .rd_free_valid_i  (rd_free_valid),
       .rd_free_idx_i    (rd_free_idx),
       .rd_addr_count_i  (rd_addr_count),
+      .rd_other_count_i (rd_other_count),
       .pg_free_valid_i  (pg_free_valid),
       .pg_free_idx_i    (pg_free_idx),
       .pg_np_count_i    (pg_np_count),
@@ -229,6 +238,8 @@ module mdn_sched_core
   logic       [ProgPoolIdxW-1:0] pg_addr;
   logic       [     PgWordW-1:0] pg_wdata;
   logic       [     PgWordW-1:0] pg_rdata;
+  logic                          pg_write;
+  logic                          pg_read;
 
   assign state_rd_en = a_valid;
 
@@ -259,7 +270,7 @@ module mdn_sched_core
   );
 
   // Write read descriptors as they are taken
-  assign rd_desc_we = hrd_pop_o || ard_pop_o;
+  assign rd_desc_we = hrd_pop_o || ard_pop_o || rrd_pop_o;
   always_comb begin
     rd_desc_wdata = '0;
     rd_desc_wdata.src = a_op.rd.src;
@@ -296,16 +307,22 @@ module mdn_sched_core
       .rd_data_o(rd_handle_rdata)
   );
 
-  mdn_ram_sp #(
+  // The pool takes one access a cycle, so the register file's two ports share
+  // one address
+  assign pg_write = pg_req && pg_we;
+  assign pg_read  = pg_req && !pg_we;
+
+  mdn_ram_2p #(
       .Words(ProgPoolDepth),
       .Width(PgWordW)
   ) u_pg_ram (
-      .clk_i  (clk_i),
-      .req_i  (pg_req),
-      .we_i   (pg_we),
-      .addr_i (pg_addr),
-      .wdata_i(pg_wdata),
-      .rdata_o(pg_rdata)
+      .clk_i    (clk_i),
+      .wr_en_i  (pg_write),
+      .wr_addr_i(pg_addr),
+      .wr_data_i(pg_wdata),
+      .rd_en_i  (pg_read),
+      .rd_addr_i(pg_addr),
+      .rd_data_o(pg_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -317,6 +334,9 @@ module mdn_sched_core
   logic       [   FailCountW-1:0]                    st_fail_count;
   logic       [ ProgPoolIdxW-1:0]                    park_wait_idx;
   logic       [ ProgPoolIdxW-1:0]                    b_pg_idx;
+  logic                                              burst_we;
+  logic       [       BurstW-1:0]                    burst_wdata;
+  logic       [      DieSpan-1:0][       BurstW-1:0] burst_span;
   logic                                              set_rd_ne;
   logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
@@ -357,6 +377,7 @@ module mdn_sched_core
   assign rd_nonempty_span = DieSpan'(rd_nonempty_q);
   assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
+  assign burst_span = (DieSpan * BurstW)'(burst_q);
 
   mdn_sched_state u_state (
       .clk_i           (clk_i),
@@ -370,6 +391,7 @@ module mdn_sched_core
       .b_rd_ne_i       (rd_nonempty_span[b_q.die]),
       .b_pg_ne_i       (pg_nonempty_span[b_q.die]),
       .b_failed_i      (failed_span[b_q.die]),
+      .b_burst_i       (burst_span[b_q.die]),
       .state_rdata_i   (state_rdata),
       .rec_rdata_i     (rec_rdata),
       .wr_hit_i        (wr_valid_q && wr_die_q == b_q.die),
@@ -397,6 +419,8 @@ module mdn_sched_core
       .pg_head_o       (st_pg_head),
       .fail_count_o    (st_fail_count),
       .state_we_o      (state_we),
+      .burst_we_o      (burst_we),
+      .burst_wdata_o   (burst_wdata),
       .state_wdata_o   (state_wdata),
       .rec_wdata_o     (rec_wdata),
       .park_wait_idx_o (park_wait_idx),
@@ -469,7 +493,7 @@ module mdn_sched_core
     end
   end
 
-  assign rd_alloc = hrd_pop_o || ard_pop_o;
+  assign rd_alloc = hrd_pop_o || ard_pop_o || rrd_pop_o;
   assign pg_kind_we = b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY
                                     || b_q.op == OP_ERASE || b_q.op == OP_REWRITE);
   assign pg_alloc = par_pop_o || erase_pop_o || (prog_pop_o && !prog_i.rewrite);
@@ -485,6 +509,7 @@ module mdn_sched_core
       pg_nonempty_q <= '0;
       rec_valid_q <= '0;
       state_init_q <= '0;
+      burst_q <= '0;
     end else begin
       active_q <= 1'b1;
       if (state_we) begin
@@ -515,6 +540,9 @@ module mdn_sched_core
         pg_nonempty_q[b_q.die] <= 1'b0;
       end
       rec_valid_q[b_q.die] <= (rec_valid_span[b_q.die] | rec_set) & ~rec_clr;
+      if (burst_we) begin
+        burst_q[b_q.die] <= burst_wdata;
+      end
     end
   end
 
@@ -524,6 +552,7 @@ module mdn_sched_core
       .rst_ni            (rst_ni),
       .rd_alloc_i        (rd_alloc),
       .rd_alloc_addr_i   (ard_pop_o),
+      .rd_alloc_recon_i  (rrd_pop_o),
       .rd_free_i         (rd_free_b),
       .rd_free_idx_i     (rd_free_b_idx),
       .rd_late_free_i    (rd_late_free_i),
@@ -532,6 +561,7 @@ module mdn_sched_core
       .rd_free_idx_o     (rd_free_idx),
       .rd_count_o        (rd_count),
       .rd_addr_count_o   (rd_addr_count),
+      .rd_other_count_o  (rd_other_count),
       .pg_alloc_i        (pg_alloc),
       .pg_alloc_parity_i (par_pop_o),
       .pg_alloc_erase_i  (erase_pop_o),
@@ -670,11 +700,7 @@ module mdn_sched_core
   assign c_info_o = c_info_q;
   assign c_rd_desc_o = rd_desc_rdata;
   assign c_rd_handle_o = rd_handle_rdata;
-  assign c_pg_desc_o = prog_desc_t'(pg_rdata[$bits(prog_desc_t)-1:0]);
-
-  // Pool words are wider than a descriptor
-  logic unused_pg_rdata;
-  assign unused_pg_rdata = ^pg_rdata[PgWordW-1:$bits(prog_desc_t)];
+  assign c_pg_desc_o = prog_desc_t'(pg_rdata);
 
   assign die_failed_mask_o = failed_q;
   assign die_excl_mask_o = failed_q | excl_q;
@@ -690,7 +716,7 @@ module mdn_sched_core
 
   `MDN_ASSERT_INIT(mdn_sched_core_state_fits, $bits(die_state_t) == DieStateW)
   `MDN_ASSERT_INIT(mdn_sched_core_desc_fits, $bits(rd_desc_t) == 64)
-  `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) <= PgWordW)
+  `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) == PgWordW)
 
   `MDN_ASSERT(
       mdn_sched_core_rewrite_held,
