@@ -57,9 +57,6 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
-top_hz_recon_axi_error     A SLVERR or DECERR on one beat of the reconstruction's
-                           record read is logged with an information word of zero,
-                           not with the failing beat's response (seeds 1 and 2).
 top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
                            one job hold pad units (4 and 16 relocated units with 120
                            and 108 pad units), because a handle returns only at its

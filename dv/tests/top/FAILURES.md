@@ -19,17 +19,7 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
-### 2. Reconstruction AXI entry without the response of the failed beat
-
-Test `top_hz_recon_axi_error` (proof build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | 48 LBAs written and flushed. Sector 1 of die 1 page 1 (LBA 5) reads uncorrectable. The DRAM answers beat 2 of the reconstruction's record read of superblock 0 (ID 0x30, eight beats at `RECORD_BASE`) with SLVERR and the other beats OKAY (cycle 13,072), then a host read of LBA 5. Repeated for LBA 22 with DECERR on beat 5 (cycle 14,303). |
-| Expected | One entry of source 7, code 4, with bits [7:4] the burst's ID (0) and bits [1:0] the failing beat's response (2, then 3), as the reconstruction unit guide (Errors) gives. The record read is sent again and the sector is rebuilt. |
-| Seen | Each sector is rebuilt and the entry is logged, but its information word is 0x0000_0000 both times, so the response reads OKAY. The buffer half of the test passes: a SLVERR on beat 3 of each member handle (cycles 15,625 to 16,137) logs source 3, code 4 with the member handle. |
-
-### 3. GC stripes padded at group width 32 with 128 GC handles
+### 2. GC stripes padded at group width 32 with 128 GC handles
 
 Test `top_hz_gc_wide_fill` (deep build, seed 1).
 
@@ -39,7 +29,7 @@ Test `top_hz_gc_wide_fill` (deep build, seed 1).
 | Expected | The handle of a relocated unit returns once its page has programmed, its XOR request has retired and its forwards are released (the interface guide, Release port), so the GC stream keeps filling its stripes of 124 units and only the last stripe of the job holds pad units. |
 | Seen | Rows 0 to 3 of superblock 1 hold 124 relocated units each. Row 4 holds 4 units and 120 pad units, row 5 the last 16 units and 108 pad units, so two stripes are padded (228 pad units for 516 relocated). |
 
-### 4. Rebuild stops at a reopened superblock with no host traffic
+### 3. Rebuild stops at a reopened superblock with no host traffic
 
 Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wait_rebuild`, `top_hz_held_slot_reopen`, passes.
 
@@ -70,6 +60,7 @@ These cases failed in earlier runs and pass now.
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
 | A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
+| Reconstruction AXI entry with an information word of zero after a SLVERR on beat 2 or a DECERR on beat 5 of its record read (`top_hz_recon_axi_error`, proof build, seeds 1 and 2) | The entry now carries the response of the burst's first failing beat (2 and 3) with the burst's ID. |
 | GC assertion when a GC read is reconstructed, in the proof and default builds (`top_rb_degraded_read`, `top_rb_degraded_read_def`) | Reconstruction results now name their sector in every completion, so the GC unit clears the sector it waited for. |
 
 ## Open questions
