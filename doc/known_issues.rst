@@ -55,6 +55,16 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
+top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
+                           one job hold pad units (4 and 16 relocated units with 120
+                           and 108 pad units), because a handle returns only at its
+                           stripe's commit.
+top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
+                           written again, a rebuild with no host traffic stops at
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles.
+                           Not reduced.
+top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
+                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been
@@ -178,14 +188,17 @@ Weaknesses
 - No stripe-repair job is built. A slot held after a parity program failure
   stays held until GC has relocated its superblock, which the failure flags,
   and the erase result of that superblock frees it. Until then a second
-  parity failure leaves its stripe unprotected.
+  parity failure leaves its stripe unprotected. At the top level
+  ``top_hz_held_slot_reopen`` shows that the hold is released at the erase
+  (the next parity failure is held again) and that reads of the reopened
+  superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Nothing relocates it at once. It waits until GC picks it,
   which flagged superblocks are first for, and until then a second loss in
   that stripe cannot be reconstructed.
-- At the top level only buffer read errors that succeed on retry are
-  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
-  reported unprotected, is tested in the parity and allocator unit benches
+- At the top level a parity transfer given up is tested once, on a member
+  read whose first beat fails four times (``top_hz_flag_prompt``). A
+  write-through given up is tested in the parity and allocator unit benches
   only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
   ``alloc_unprot_parfail``).
 - After a reset without quiesce, a superblock that was open stays open for
