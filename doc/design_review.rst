@@ -229,7 +229,8 @@ Third review
      - The held slot is freed when the GC unit's erase result for its
        superblock is taken. The parity failure flags the superblock and
        closes it early, so GC picks it at once whatever the free count.
-     - ``alloc_helderase`` (unit), ``top_rb_held_release`` (top level: a
+     - ``alloc_helderase`` (unit), ``top_rb_held_release`` and
+       ``top_hz_held_slot_reopen`` (top level: a
        second parity failure after the erase holds its slot again, and the
        reopened superblock's first stripe is rebuilt from its new parity)
    * - R3
@@ -259,9 +260,16 @@ Third review
        wide group or few handles the GC stream pads most of each stripe and
        frees less space than it uses.
      - Hang
-     - Not fixed. The GC handle count must cover two stripes of the GC
-       stream (listed in the known issues).
-     - None
+     - A GC handle returns to the pool once its page has programmed, the
+       parity unit has read the unit and every forward has been released.
+       The allocator reports each programmed GC page with its handles, and
+       the GC unit asks for a pad only while no GC page report is owed.
+     - ``gc_early_return``, ``gc_early_wide`` (unit, more units handed over
+       than the pool holds before any commit), the allocator tests (each GC
+       page report checked against its program and XOR requests),
+       ``top_gc_wide_stripes`` (wide build, no pad unit in a GC stripe ahead
+       of the last one), ``top_hz_gc_wide_fill`` (deep build, group width
+       32, pad units counted in every GC stripe)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream
        opened without the failed die.
@@ -295,4 +303,6 @@ Third review
        ones, so a resumed walk takes the jobs that were in flight again, and
        marks open ones left open, which the walk passes.
      - Procedure in the rebuild unit guide, ``top_rb_reset_quiesce`` and
-       ``top_rb_reset_abrupt`` (top level)
+       ``top_rb_reset_abrupt`` (top level), and
+       ``top_hz_rb_resume_two_dies`` with a second failed die queued at the
+       reset

@@ -333,6 +333,14 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
+  No parity program is sent to a failed die. A stripe that is still open
+  when its parity die fails is padded and closed with its superblock, and
+  its parity page is lost with the rest of that die. Its slot is freed
+  without a hold and nothing is logged for it. The parity is not moved to
+  another member, because reconstruction counts the failed die as an
+  erasure in every stripe of the superblock's group, so a moved parity page
+  would not let the stripe survive a second failure either.
+
 Placement
 ---------
 
@@ -499,6 +507,13 @@ the victims. While the free count is at or below ``GC_START`` a victim pick
 goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
 space.
+
+When the rebuild of a die starts, each stream closes early the superblock
+it places into if that superblock's member mask holds any failed die. A
+stream superblock whose member mask holds a failed die but which was not
+closed then (it was being opened, or its die failed while another die was
+being rebuilt) is closed in the same way when the rebuild walk reaches it.
+A rebuild therefore never waits for host writes to fill an open superblock.
 
 Every still-valid sector of a victim is read and written again through the
 GC stream, which fills its own superblock (the host stream never takes one

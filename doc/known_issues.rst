@@ -30,11 +30,7 @@ top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
                            (checkpoint 1, walk at superblock 8) and the run ends at
                            the watchdog. Not reduced.
 top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4), and the bench counts
-                           no command that ran with a failed die. Not reduced.
-top_rb_second_other        The bench counts no command that ran with a failed die in
-                           the narrow build. Not reduced, and the bench's part is not
-                           ruled out.
+                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
 top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
@@ -59,6 +55,16 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
+top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
+                           one job hold pad units (4 and 16 relocated units with 120
+                           and 108 pad units), because a handle returns only at its
+                           stripe's commit.
+top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
+                           written again, a rebuild with no host traffic stops at
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles.
+                           Not reduced.
+top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
+                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been
@@ -145,38 +151,22 @@ Weaknesses
   until the scheduler began holding reads for reconstruction, and the
   top-level program-failure tests do not, so the clear is checked by one
   unit test only.
-- A GC handle returns to the pool only when the stripe holding its unit has
-  committed. With a group width of 32 or a small ``GC_HANDLE_COUNT`` the GC
-  stream runs out of handles before a stripe fills, pads the rest of it and
-  frees less space than it uses. Set ``GC_HANDLE_COUNT`` to at least
-  ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
-  the pool holds when W is 32). A handle could return once its page has
-  programmed, its XOR request has retired and its forwards are released.
-- The scheduler holds reads that wait for reconstruction, but a held GC or
-  rebuild read still counts toward the 32 address reads until it is held. If
-  more than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's member reads find no address-read entry and the block can
-  stop (see the scheduler guide).
+- A GC data page that has programmed waits in the allocator until the
+  parity unit has read its units, and while four such pages wait, the next
+  GC page completion holds the scheduler's completion port, with the host
+  and parity completions behind it. The host pages wait the same way in
+  their own queue. The XOR datapath takes 256 cycles a unit, so the port can
+  stop until the parity unit reaches the oldest waiting page. Found by
+  reasoning, not measured.
 - The rebuild walk still waits at a stream's placing superblock when the
   stream was opening it as the die failed, because its record may have been
   read before the failure. If the walk reaches it after the last job, the
   rebuild waits until traffic fills it (see the rebuild unit guide).
-- GC seeds outside the manifest fail in two ways not yet found: the claim
-  differs from the testbench's wear-leveling or normal pick (``gc_random``
-  seed 12, ``gc_default`` seed 29, ``gc_wide`` seed 6, ``gc_rebuild_wide``
-  seeds 22 and 29), and a unit is not marked lost after a failed
-  reconstruction (``gc_reset`` seed 25).
-
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
-- The scheduler keeps a read that waits for reconstruction in its read pool.
-  Host reads leave 32 entries free while such reads are held, but if more
-  than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's own member reads can find no free entry and the block
-  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -198,12 +188,21 @@ Weaknesses
 - No stripe-repair job is built. A slot held after a parity program failure
   stays held until GC has relocated its superblock, which the failure flags,
   and the erase result of that superblock frees it. Until then a second
-  parity failure leaves its stripe unprotected.
+  parity failure leaves its stripe unprotected. At the top level
+  ``top_rb_held_release`` and ``top_hz_held_slot_reopen`` show that the hold
+  is released at the erase
+  (the next parity failure is held again) and that reads of the reopened
+  superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
-  reconstructed. At the top level only one such stripe is tested
-  (``top_rb_unprot_relocate``), in a host superblock with no failed die.
+  reconstructed.
+- At the top level a parity transfer given up is tested on a member read
+  whose first beat fails four times (``top_hz_flag_prompt``) and with every
+  buffer read failing while the first stripe is summed
+  (``top_rb_unprot_relocate``). A write-through given up is tested in the
+  parity and allocator unit benches only (``parity_errors``,
+  ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

@@ -4,7 +4,8 @@ package mdn_sched_pkg;
 
   import mdn_pkg::*;
 
-  // Die state word, one per die in the two-port register file
+  // Die state word, one per die in the two-port register file. The read-burst
+  // counters sit in flops beside it, because the word has no room for them.
   localparam int unsigned DieStateW = 64;
   localparam int unsigned RecordsPerDie = 2;
   localparam int unsigned RecAddrW = BlockW + PageW;
@@ -18,6 +19,8 @@ package mdn_sched_pkg;
 
   // Read pool entries a host read may leave in use while reads wait for reconstruction
   localparam int unsigned HeldHostLimit = ReadPoolDepth - ReadPoolAddrLimit;
+  // Read pool entries host and GC reads may hold, the rest kept for reconstruction reads
+  localparam int unsigned ReadPoolOtherMax = ReadPoolDepth - ReadPoolReconKeep;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
   localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;
@@ -33,12 +36,11 @@ package mdn_sched_pkg;
     logic [ReadPoolIdxW-1:0] rd_tail;
     logic [ProgPoolIdxW-1:0] pg_head;
     logic [ProgPoolIdxW-1:0] pg_tail;
-    logic [BurstW-1:0] burst;
     logic [FailCountW-1:0] fail_count;
     logic [RecordsPerDie-1:0][ProgPoolIdxW-1:0] rec_idx;
     logic out_prog;
     logic [ReadPoolIdxW-1:0] out_idx;
-    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-BurstW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
+    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
   } die_state_t;
 
   // Record addresses of one die, block and page of each record slot
@@ -58,7 +60,7 @@ package mdn_sched_pkg;
   typedef logic [SectorsPerPage-1:0][HandleW-1:0] handles_t;
 
   // Program pool word
-  localparam int unsigned PgWordW = 256;
+  localparam int unsigned PgWordW = $bits(prog_desc_t);
 
   typedef enum logic [3:0] {
     OP_NONE       = 4'd0,
