@@ -26,9 +26,17 @@ top_rb_parity_held         The rebuild has not finished after 600,000 cycles
 top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
                            GC unit that a later change to reconstruction results
                            removed; not run since.
-top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
-                           (checkpoint 1, walk at superblock 8) and the run ends at
-                           the watchdog. Not reduced.
+top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
+                           for a GC superblock for its last four units, with none
+                           free. Three victims whose units have all committed wait
+                           in the erase stage for reads stamped before their pass
+                           (fence at stamp 140, oldest open 138). Those reads were
+                           accepted behind host writes that wait for the host
+                           stream, which waits for a free superblock, and stage C of
+                           the front end holds every unit behind a write that finds
+                           the allocator queue full. The erase fence counts a read
+                           from its acceptance, not from its lookup, so reads that
+                           cannot have seen the victim hold it. Not fixed.
 top_rb_second_same         Neither rebuild has finished after 600,000 cycles
                            (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
 top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
@@ -203,6 +211,16 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
+- A victim's erase waits for every read accepted before the scan pass that
+  saw its count at zero, also for reads that have not been looked up yet.
+  The front end takes units in order, so a write that finds the allocator
+  queue full holds every later read in stage C. When the host stream then
+  waits for a free superblock that only that erase can give, the block stops
+  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
+  cannot see the victim's old addresses, so the fence could note the oldest
+  read not yet through stage C instead of the next stamp. The top-level
+  erase-fence checker and the erase-stage proof take reads at acceptance and
+  would have to follow.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

@@ -1032,6 +1032,10 @@ task automatic test_rb_reloc_race();
   bit stop;
   bit ok;
   rebuild_world(small_capacity());
+
+  // The overwrites fill the drive, so GC must run as in a drive in service
+  cfg.gc_start = 3;
+  cfg.gc_threshold = 2;
   fill_and_pick_die(die);
   recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
   declare_failed(die);
