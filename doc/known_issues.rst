@@ -17,8 +17,15 @@ top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 i
                            afterwards. A parity program to the failed die is logged
                            as a parity failure (error 11) and holds a slot. Not
                            reduced.
-top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
-                           parity programs hold the slots do not finish. Not reduced.
+top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
+                           slots. The host stream waits to open a superblock at a free
+                           count of 2, which it may not take, and no victim is picked
+                           because the test leaves ``GC_START`` at 0, so 7 of its 40
+                           writes never complete. With ``GC_START`` 3 and
+                           ``GC_THRESHOLD`` 2 (tried, not kept) GC runs, but with
+                           20,000-cycle parity programs holding each GC stripe's slot
+                           the writes still wait for space at cycle 900,000. The test
+                           needs a space budget before it can show slot starvation.
 top_rb_parity_held         The rebuild has not finished after 600,000 cycles
                            (checkpoint 3), and a command took 263,682 cycles with a
                            failed die, over the 150,000-cycle bound of the interface
