@@ -12,11 +12,6 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 in
-                           seed 1), but 9 of 217 host commands never complete
-                           afterwards. A parity program to the failed die is logged
-                           as a parity failure (error 11) and holds a slot. Not
-                           reduced.
 top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
                            parity programs hold the slots do not finish. Not reduced.
 top_rb_parity_held         The rebuild has not finished after 600,000 cycles

@@ -401,20 +401,25 @@ task automatic rebuild_final_check(int unsigned lba_count, bit rebuilt);
   check_stripes();
 endtask
 
-// Light host traffic until told to stop
-task automatic light_traffic(int unsigned lba_count, int unsigned gap, ref bit stop);
+// Light host traffic until told to stop, with writes in the given tenths of the commands
+task automatic light_traffic(int unsigned lba_count, int unsigned gap, int unsigned write_tenths,
+                             ref bit stop);
   int unsigned sent;
   sent = 0;
   while (!stop) begin
     int unsigned lba;
     int unsigned count;
+    int unsigned pick;
     count = $urandom_range(4, 1);
     lba = $urandom_range(lba_count - count);
-    case ($urandom_range(9))
-      0, 1: rebuild_issue(HOST_WRITE, lba, count);
-      2: rebuild_issue(HOST_TRIM, lba, 1);
-      default: rebuild_issue(HOST_READ, lba, count);
-    endcase
+    pick = $urandom_range(9);
+    if (pick < write_tenths) begin
+      rebuild_issue(HOST_WRITE, lba, count);
+    end else if (pick == write_tenths) begin
+      rebuild_issue(HOST_TRIM, lba, 1);
+    end else begin
+      rebuild_issue(HOST_READ, lba, count);
+    end
     sent++;
     repeat ($urandom_range(2 * gap, 1)) step();
   end
@@ -555,6 +560,14 @@ task automatic test_rb_rebuild();
   bit stop;
   bit ok;
   rebuild_world(small_capacity());
+
+  // GC collects only flagged superblocks here, so the writes of the light traffic must fit
+  // in the free space. The proof-size drive has one superblock of 14 data pages left for
+  // them once the die has failed and the rebuild has taken its two, so there the writes are
+  // fewer and fill their pages before the idle pad.
+  if (NumBlocks <= 8) begin
+    cfg.pad_idle = 16'd16384;
+  end
   fill_and_pick_die(die);
   u_fw.write_reg(RegIntEnable, IntRebuildDone | IntSecondFailure);
   declare_failed(die);
@@ -567,7 +580,7 @@ task automatic test_rb_rebuild();
   end
   stop = 1'b0;
   fork
-    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, stop);
+    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, NumBlocks > 8 ? 2 : 1, stop);
     begin
       wait_rebuilds(1, rebuild_limit(), ok);
       stop = 1'b1;
