@@ -330,6 +330,17 @@ issue stage owes at most four more, ``e`` is never more than 68 ahead of
 The mark is kept from then on, so a long wait at ``wr_done_ready_i`` cannot
 wrap the compare.
 
+A GC data page with ``PS_OK`` and a nonzero unit mask enters a second queue
+of four entries in the same way, with the four handles and the unit mask of
+its descriptor. It leaves on ``gc_done_o`` (``gc_page_done_t``) once every
+GC XOR request owed when it was queued has retired, so that the GC unit can
+return the page's handles to its pool before the stripe commits. While that
+queue is full, ``prog_cpl_ready_o`` is low for such a completion. A failed
+GC page keeps its handles for the rewrite and is reported when the rewrite
+programs. ``gc_pages_out_o`` is high from the acceptance of a GC data page's
+descriptor until its report has been taken or its failure completion has
+been accepted, and the GC unit asks for no pad while it is high.
+
 A finished flush enters the same queue as ``WD_FLUSH`` and leaves after the
 host XOR requests owed when it was queued have retired. It needs no map
 wait, because the units ahead of it waited already. ``wr_done`` therefore
@@ -374,7 +385,9 @@ The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are
 counted from reset in the order the port accepts them. When the oldest
 stripe has been released, ``gc_committed_o`` takes its end count, so the
-output is the number of GC units whose stripes are all on NAND. A failed GC
+output is the number of GC units whose stripes are all on NAND. A stripe
+released ahead of the oldest keeps its place until the oldest is released,
+so the GC stream takes no slot while five GC stripes are kept. A failed GC
 data page moves its units to a later stripe, so after one the count stops
 until the GC stream has drained (idle with no stripe open), and then jumps
 to the number of units accepted.

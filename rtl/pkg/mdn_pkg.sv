@@ -74,7 +74,8 @@ package mdn_pkg;
   localparam int unsigned ReadPoolDepth = 128;
   localparam int unsigned ReadPoolIdxW = $clog2(ReadPoolDepth);
   localparam int unsigned ReadPoolAddrLimit = 32;
-  localparam int unsigned ProgPoolDepth = 64;
+  localparam int unsigned ReadPoolReconKeep = 8;
+  localparam int unsigned ProgPoolDepth = 96;
   localparam int unsigned ProgPoolIdxW = $clog2(ProgPoolDepth);
   localparam int unsigned ProgPoolParityKeep = 5;
   localparam int unsigned ProgPoolEraseLimit = 16;
@@ -483,7 +484,7 @@ package mdn_pkg;
     logic                   refresh;
     logic                   fail_flag;
     logic                   unprotected;
-    logic                   spare;
+    logic                   left_open;
   } sb_entry_t;
 
   localparam int unsigned SbEntryW = $bits(sb_entry_t);
@@ -633,6 +634,12 @@ package mdn_pkg;
     l2p_entry_t         source;
     logic               lost;
   } gc_unit_t;
+
+  // Handles of a GC data page that has programmed and whose XOR reads have retired
+  typedef struct packed {
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+    logic [SectorsPerPage-1:0]              unit_mask;
+  } gc_page_done_t;
 
   // XOR of one buffer handle into a lent quarter, for reconstruction
   typedef struct packed {

@@ -272,6 +272,10 @@ module mdn_ftl
   logic                                     host_idle;
   logic                                     gc_idle;
   logic          [GcUnitSeqW-1:0]           gc_committed;
+  logic                                     gc_done_valid;
+  logic                                     gc_done_ready;
+  gc_page_done_t                            gc_done;
+  logic                                     gc_pages_out;
   logic          [           1:0]           stripe_pad_req;
   slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
   logic                                     credit_wait;
@@ -312,9 +316,6 @@ module mdn_ftl
   logic                                     evt_gc_erase;
 
   // Address reads and their routing
-  logic                                     addr_rd_valid;
-  logic                                     addr_rd_ready;
-  rd_req_t                                  addr_rd;
   logic                                     addr_cpl_valid;
   logic                                     addr_cpl_ready;
   rd_cpl_t                                  addr_cpl;
@@ -585,6 +586,10 @@ module mdn_ftl
       .gc_feed_idle_i    (gc_feed_idle),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
+      .gc_done_valid_o   (gc_done_valid),
+      .gc_done_ready_i   (gc_done_ready),
+      .gc_done_o         (gc_done),
+      .gc_pages_out_o    (gc_pages_out),
       .stripe_pad_req_i  (stripe_pad_req),
       .map_req_valid_o   (map_src_req_valid[MSRC_ALLOC]),
       .map_req_ready_i   (map_src_req_ready[MSRC_ALLOC]),
@@ -750,9 +755,12 @@ module mdn_ftl
       .host_cpl_valid_o   (host_rd_cpl_valid),
       .host_cpl_ready_i   (host_rd_cpl_ready),
       .host_cpl_o         (host_rd_cpl),
-      .addr_rd_valid_i    (addr_rd_valid),
-      .addr_rd_ready_o    (addr_rd_ready),
-      .addr_rd_i          (addr_rd),
+      .addr_rd_valid_i    (gc_rd_valid),
+      .addr_rd_ready_o    (gc_rd_ready),
+      .addr_rd_i          (gc_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
       .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
@@ -1001,15 +1009,6 @@ module mdn_ftl
   mdn_rd_route u_rd_route (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .gc_rd_valid_i      (gc_rd_valid),
-      .gc_rd_ready_o      (gc_rd_ready),
-      .gc_rd_i            (gc_rd),
-      .recon_rd_valid_i   (recon_rd_valid),
-      .recon_rd_ready_o   (recon_rd_ready),
-      .recon_rd_i         (recon_rd),
-      .sched_rd_valid_o   (addr_rd_valid),
-      .sched_rd_ready_i   (addr_rd_ready),
-      .sched_rd_o         (addr_rd),
       .sched_cpl_valid_i  (addr_cpl_valid),
       .sched_cpl_ready_o  (addr_cpl_ready),
       .sched_cpl_i        (addr_cpl),
@@ -1077,6 +1076,10 @@ module mdn_ftl
       .gc_unit_o        (gc_unit),
       .gc_pad_req_o     (gc_pad_req),
       .gc_committed_i   (gc_committed),
+      .gc_done_valid_i  (gc_done_valid),
+      .gc_done_ready_o  (gc_done_ready),
+      .gc_done_i        (gc_done),
+      .gc_pages_out_i   (gc_pages_out),
       .erase_valid_o    (erase_valid),
       .erase_ready_i    (erase_ready),
       .erase_o          (erase),
