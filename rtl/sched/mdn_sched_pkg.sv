@@ -23,6 +23,8 @@ package mdn_sched_pkg;
   localparam int unsigned ReadPoolOtherMax = ReadPoolDepth - ReadPoolReconKeep;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
+  // Program pool flags padded to a power of two, so that no index passes their end
+  localparam int unsigned ProgPoolSpan = 1 << ProgPoolIdxW;
   localparam int unsigned WayIdxW = (WaysPerChannel > 1) ? $clog2(WaysPerChannel) : 1;
   localparam int unsigned WaySpan = 1 << WayIdxW;
 

@@ -126,6 +126,8 @@ module mdn_sched_pools
   logic       [ PgFreeGroups-1:0] pg_group_free;
   logic       [FreeGroupIdxW-1:0] pg_group_idx    [ PgFreeGroups];
   logic       [ProgPoolDepth-1:0] pg_parity_q;
+  logic       [ ProgPoolSpan-1:0] pg_parity_span;
+  logic       [ ProgPoolSpan-1:0] pg_erase_span;
   logic       [ProgPoolDepth-1:0] pg_erase_q;
   logic       [ProgPoolDepth-1:0] pg_data_q;
   logic       [ProgPoolDepth-1:0] pg_live_q;
@@ -282,7 +284,23 @@ module mdn_sched_pools
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
   assign rd_next_o = rd_next_q[rd_next_query_i];
-  assign pg_next_o = pg_next_q[pg_next_query_i];
+
+  // Read a program queue link, by a full mux where the index can pass the end
+  if (ProgPoolDepth == ProgPoolSpan) begin : gen_pg_next_index
+    assign pg_next_o = pg_next_q[pg_next_query_i];
+  end else begin : gen_pg_next_mux
+    always_comb begin
+      pg_next_o = '0;
+      for (int unsigned entry = 0; entry < ProgPoolDepth; entry++) begin
+        if (pg_next_query_i == ProgPoolIdxW'(entry)) begin
+          pg_next_o = pg_next_q[entry];
+        end
+      end
+    end
+  end
+
+  assign pg_parity_span = ProgPoolSpan'(pg_parity_q);
+  assign pg_erase_span = ProgPoolSpan'(pg_erase_q);
   assign rd_count_o = rd_count_q;
   assign rd_addr_count_o = rd_addr_count_q;
   assign rd_other_count_o = rd_other_count_q;
@@ -406,9 +424,9 @@ module mdn_sched_pools
         pg_live_q[pg_live_clr_idx_i] <= 1'b0;
       end
       pg_np_count_q <= pg_np_count_q + PgCountW'(pg_alloc_i && !pg_alloc_parity_i)
-          - PgCountW'(pg_free_i && !pg_parity_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_i && !pg_parity_span[pg_free_idx_i]);
       pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
-          - PgCountW'(pg_free_i && pg_erase_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_i && pg_erase_span[pg_free_idx_i]);
     end
   end
 

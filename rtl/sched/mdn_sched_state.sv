@@ -106,6 +106,11 @@ module mdn_sched_state
 );
 
   die_state_t                     st;
+  logic       [ ProgPoolSpan-1:0] pg_parity_span;
+  logic       [ ProgPoolSpan-1:0] pg_erase_span;
+  logic       [ ProgPoolSpan-1:0] pg_data_span;
+  logic       [ ProgPoolSpan-1:0] pg_live_span;
+  logic       [ ProgPoolSpan-1:0] pg_await_span;
   rec_addr_t                      ra;
   logic       [     RecAddrW-1:0] b_rd_addr;
   logic       [RecordsPerDie-1:0] rec_match;
@@ -177,8 +182,14 @@ module mdn_sched_state
 
   assign ra = wr_hit_i ? wr_rec_i : rec_rdata_i;
 
+  assign pg_parity_span = ProgPoolSpan'(pg_parity_i);
+  assign pg_erase_span = ProgPoolSpan'(pg_erase_i);
+  assign pg_data_span = ProgPoolSpan'(pg_data_i);
+  assign pg_live_span = ProgPoolSpan'(pg_live_i);
+  assign pg_await_span = ProgPoolSpan'(pg_await_i);
+
   assign b_rd_addr = {b_i.rd.addr.block, b_i.rd.addr.page};
-  assign head_parity = b_pg_ne_i && pg_parity_i[st.pg_head];
+  assign head_parity = b_pg_ne_i && pg_parity_span[st.pg_head];
   assign choose_prog = b_pg_ne_i && (head_parity || !b_rd_ne_i || b_burst_i >= read_burst_i);
   assign b_empty = !b_rd_ne_i && !b_pg_ne_i;
 
@@ -378,21 +389,21 @@ module mdn_sched_state
             state_wdata.out_idx = ReadPoolIdxW'(st.pg_head);
             if (b_i.drain) begin
               pg_live_clr   = 1'b1;
-              c_info_d.kind = pg_erase_i[b_pg_idx] ? OUT_ER_DRAIN : OUT_PG_DRAIN;
-              if (!pg_erase_i[b_pg_idx]) begin
+              c_info_d.kind = pg_erase_span[b_pg_idx] ? OUT_ER_DRAIN : OUT_PG_DRAIN;
+              if (!pg_erase_span[b_pg_idx]) begin
                 rec_clr   = rec_free_mask;
                 park_wake = 1'b1;
               end
-              pg_await_set = pg_data_i[b_pg_idx] && !pg_erase_i[b_pg_idx];
-              if (pg_data_i[b_pg_idx] && !pg_erase_i[b_pg_idx] && rw_room_i) begin
+              pg_await_set = pg_data_span[b_pg_idx] && !pg_erase_span[b_pg_idx];
+              if (pg_data_span[b_pg_idx] && !pg_erase_span[b_pg_idx] && rw_room_i) begin
                 rw_push = 1'b1;
-              end else if (pg_data_i[b_pg_idx] && !pg_erase_i[b_pg_idx]) begin
+              end else if (pg_data_span[b_pg_idx] && !pg_erase_span[b_pg_idx]) begin
                 c_info_d.rewrite_full = 1'b1;
               end else if (!rw_ref_i) begin
                 pg_free_b = 1'b1;
               end
             end else begin
-              c_info_d.kind = pg_erase_i[b_pg_idx] ? OUT_CHAN_ER : OUT_CHAN_PG;
+              c_info_d.kind = pg_erase_span[b_pg_idx] ? OUT_CHAN_ER : OUT_CHAN_PG;
             end
           end else if (b_rd_ne_i) begin
             // Pop the read queue
@@ -424,7 +435,7 @@ module mdn_sched_state
           if (st.out_prog) begin
             pg_req = 1'b1;
             pg_live_clr = 1'b1;
-            if (pg_erase_i[b_pg_idx]) begin
+            if (pg_erase_span[b_pg_idx]) begin
               c_info_d.kind = OUT_ER_DONE;
               pg_free_b = 1'b1;
             end else begin
@@ -432,10 +443,10 @@ module mdn_sched_state
               rec_clr = rec_free_mask;
               park_wake = 1'b1;
               set_excl_b = failure;
-              pg_await_set = failure && pg_data_i[b_pg_idx];
-              if (failure && pg_data_i[b_pg_idx] && rw_room_i) begin
+              pg_await_set = failure && pg_data_span[b_pg_idx];
+              if (failure && pg_data_span[b_pg_idx] && rw_room_i) begin
                 rw_push = 1'b1;
-              end else if (failure && pg_data_i[b_pg_idx]) begin
+              end else if (failure && pg_data_span[b_pg_idx]) begin
                 c_info_d.rewrite_full = 1'b1;
               end else if (!rw_ref_i) begin
                 pg_free_b = 1'b1;
@@ -465,8 +476,8 @@ module mdn_sched_state
         OP_FAIL_CLEAR: begin
           // Free only after the rewrite has run, because a fail_clear may overtake a
           // rewrite still waiting in the program input queue
-          if (rw_clear_hit_i && !rw_ref_other_i && !pg_live_i[rw_clear_idx_i]
-              && !pg_await_i[rw_clear_idx_i]) begin
+          if (rw_clear_hit_i && !rw_ref_other_i && !pg_live_span[rw_clear_idx_i]
+              && !pg_await_span[rw_clear_idx_i]) begin
             pg_free_b = 1'b1;
             pg_free_b_idx = rw_clear_idx_i;
           end
@@ -576,7 +587,7 @@ module mdn_sched_state
   // Assertions
   `MDN_ASSERT(
       mdn_sched_state_record_found,
-      b_valid_i && b_i.op == OP_COMPLETE && st.out_prog && !pg_erase_i[b_pg_idx] |-> rec_found)
+      b_valid_i && b_i.op == OP_COMPLETE && st.out_prog && !pg_erase_span[b_pg_idx] |-> rec_found)
   `MDN_ASSERT(
       mdn_sched_state_record_room,
       b_valid_i && (b_i.op == OP_PROGRAM || b_i.op == OP_PARITY || b_i.op == OP_REWRITE) |-> !(&b_rec_valid_i))
