@@ -38,9 +38,10 @@ Unit            Job
                 (``units/regs.rst``)
 =============== ============================================================
 
-The top level also holds ``mdn_rd_route``, which shares the scheduler's
-address-read port between the GC and reconstruction units and returns each
-completion and each reconstruction result to the unit that asked for it.
+The GC and reconstruction units send their reads to two scheduler ports of
+their own. The top level also holds ``mdn_rd_route``, which returns each
+address-read completion and each reconstruction result to the unit that asked
+for it.
 
 Library
 -------

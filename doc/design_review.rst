@@ -101,10 +101,10 @@ First review
        parity descriptor waits for a completion.
      - Target miss
      - Five pool entries are kept for parity programs and at most 16 may be
-       erases. Parity programs go first on their die.
-     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level,
-       on the known-issues list since writes of more than one unit are no
-       longer held at the port)
+       erases. Parity programs go first on their die. The pool holds 96
+       entries, so 6 GB/s of 16 KiB writes fits with program times up to
+       about 132,000 cycles.
+     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level)
    * - 10
      - Five slots cap sequential write below 6 GB/s at TLC program times.
      - Throughput

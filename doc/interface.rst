@@ -559,18 +559,21 @@ A parity slot is held from the open of its stripe until its parity program
 reports, and one of the five slots is always filling. Sequential write is
 therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
 the default build, which reaches 6 GB/s only with a program time of about
-160 us or less. The scheduler's program pool gives the same limit: it holds
-every data page from its descriptor until its program reports, and 59 of its
-64 entries are open to data pages, which at 6 GB/s allows a program time of
-at most about 86,000 cycles (161 us).
+160 us or less. The scheduler's program pool gives a looser limit: it holds
+every data page from its descriptor until its program reports, and 91 of its
+96 entries are open to data pages, which at 6 GB/s allows a program time of
+at most about 132,000 cycles (248 us).
 
 A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 128
-host reads, so about 59 % of the dies are busy, and the figure needs a read
-time of about 37 us or less.
+needs a read time of about 49 us or less. The scheduler queues at most 120
+host reads, because 8 of its 128 read pool entries are kept for
+reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
+needs a read time of about 37 us or less. The scheduler itself is not the
+limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and
+costs three of the scheduler's one operation per cycle.
 
 The measured figures and the make targets that measured them are in the
 README.

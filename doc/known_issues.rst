@@ -45,15 +45,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 KiB
-                           writes at 6 GB/s keep more data pages in flight than the
-                           59 program-pool entries open to them, so pages wait at the
-                           allocator. The parity program then comes up to 4,015
-                           cycles after the stripe's last write was accepted, against
-                           1,200. The write rate is past the pool bound in the
-                           interface guide (Performance). While the front end held
-                           writes of more than one unit to 32 in flight, the pool
-                           never filled in this test.
 top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
                            normal order while a host write has waited more than
                            10,000 cycles with two superblocks free. At two free

@@ -14,7 +14,8 @@ pipeline that owns the die state. One operation enters per cycle.
 ======================= ======================================================
 Module                  Job
 ======================= ======================================================
-``mdn_sched``           Input queues (two entries per port) and wiring
+``mdn_sched``           Input queues (two entries per port), channel
+                        completion queues and wiring
 ``mdn_sched_issue``     Chooses the operation of the cycle and checks room
 ``mdn_sched_pick``      Round-robin die choice per channel, channel choice,
                         completing channel choice
@@ -34,7 +35,8 @@ Pipeline
 Issue
    One operation is chosen per cycle in this order: a new ``die_sel_i``,
    channel completion, dispatch, ``fail_clear``, parked address read, held
-   read, parity program, host read, address read, program or rewrite, erase. In the cycle
+   read, parity program, reconstruction read, host read, address read,
+   program or rewrite, erase. In the cycle
    that ``die_sel_i`` changes to a die of the build, the stage reads that
    die's state word and nothing else. The issue stage takes the request from
    its input queue, allocates its pool entry, writes a read descriptor, and
@@ -55,6 +57,11 @@ Output
    The output stage builds the channel command or completion from the
    descriptor words and pushes it into its output queue.
 
+Every channel completion port feeds a two-entry queue, and the issue stage
+takes completions from the queue heads. The port's ready is the queue's own
+fill level, so nothing runs from a completion port to the completion choice,
+and a channel can still pass one completion per cycle.
+
 A die is chosen for dispatch in two registered steps. Each channel picks one
 ready way round-robin, and one of the channels with a candidate is then picked
 round-robin. A die is ready when it has work, is not busy and its channel
@@ -70,28 +77,33 @@ Die state                   128 x 64   1 ``fakeregfile_128x64``
 Record addresses            128 x 44   4 ``fakeregfile_32x46``
 Read descriptors            128 x 64   1 ``fakeregfile_128x64``
 Read handles                128 x 80   8 ``fakeregfile_32x46``
-Program and erase pool      64 x 256   1 ``fakeram7_64x256``
+Program and erase pool      96 x 180   12 ``fakeregfile_32x46``
 Read queue links            128 x 7    flops (896 bits), also link the
                                        held reads
 Held read marks             128 x 5    flops (640 bits)
-Program queue links         64 x 6     flops (384 bits)
+Program queue links         96 x 7     flops (672 bits)
+Read-burst counters         128 x 8    flops (1,024 bits)
 Per-die flags               7 bits     flops (busy, failed, excluded, read
                             per die    and program queue non-empty, two
                                        record valid bits, state written)
 Rewrite queue               8 x 36     flops
 Parked address reads        4 x 22     flops
+Completion queues           2 x 11     flops, one queue per channel
+                            per channel
 =========================== ========== ====================================
 
 The die state and record arrays have one entry per die rounded up to a power
 of two (256 with more than 128 dies, 4 in the proof build, where the RAM
 wrapper keeps them in flops). The die state word holds the read and program
-queue heads and tails, the read-burst counter, the consecutive-failure count,
-the pool indices of the two records and the pool index of the outstanding
-command. A word not written since reset reads as zero, because the RAM keeps
+queue heads and tails, the consecutive-failure count, the pool indices of the
+two records and the pool index of the outstanding command. The read-burst
+counters are kept in flops beside the register file, because the word has no
+room for them with seven-bit program pool indices. A word not written since reset reads as zero, because the RAM keeps
 no reset. A read descriptor (source, context, die, block, page and sector mask)
 and the die does not fit in 64 bits with its four handles, so the handles sit
-in a second array. The unit holds about 6.2 KiB of SRAM, which is 2.2 KiB more than the
-4 KiB the budget gives it.
+in a second array. The program pool takes one access per cycle, so both
+ports of its register files use the same address. The unit holds about
+6.3 KiB of SRAM.
 
 Pool limits
 -----------
@@ -100,13 +112,15 @@ Pool limits
 Limit                                   Value
 ======================================= =====================================
 Read pool                               128 entries
-Address reads in the read pool          32 (parked ones included, held
+GC and rebuild reads in the read pool   32 (parked ones included, held
                                         ones not)
+Read pool entries kept for              8, so host, GC and rebuild reads
+reconstruction reads                    hold at most 120
 Read pool entries in use for a host     96 while any read is held for
-read to be taken                        reconstruction, else 128
-Program pool                            64 entries
+read to be taken                        reconstruction, else 120
+Program pool                            96 entries
 Program pool entries kept for parity    5, so other programs, erases and held
-                                        entries use at most 59
+                                        entries use at most 91
 Erases in the program pool              16
 Records per die                         2
 Parked address reads                    4
@@ -280,24 +294,27 @@ drained read), and frees the entry. Reads join the list whenever it is not
 empty, so the requests leave in completion order and no held read waits
 behind later ones.
 
-A held read stays in the read pool, so the pool limits the held reads. To
-keep room for the member reads of a reconstruction, which arrive on the
-address port:
+A held read stays in the read pool, so the pool limits the held reads. The
+member reads of a reconstruction must always find an entry, or the held reads
+would never leave:
 
-* A held address read no longer counts against the 32 address reads.
+* Member reads arrive on a port of their own (``recon_rd_valid_i``), so no GC
+  or rebuild read waiting at the address port stands in front of them.
+* Host, GC and rebuild reads together hold at most 120 entries, so the last
+  8 are only ever taken by member reads. A member read is never held, because
+  a failed member read sends no reconstruction request, so the entries it
+  takes come back within a NAND read.
+* A held GC or rebuild read no longer counts against the 32 address reads.
 * While any read is held, a host read is taken only while fewer than 96
-  entries are in use.
-
-The unit can still stop if held GC and rebuild reads take the entries that
-host reads leave free, so that the member reads find none. This needs more
-than 32 held address reads at once.
+  entries are in use, which leaves room for GC and rebuild reads.
 
 ``die_fail_count_o`` shows the failure count of the die that ``die_sel_i``
 named in the previous cycle, so a register read in the access phase after a
 ``DIE_SELECT`` write sees the new die. A change of ``die_sel_i`` takes the issue
 slot of its cycle, and the output comes from the state stage in the next
 cycle and from a register after that. The register follows every operation on
-the selected die, two cycles after its channel completion is taken. A
+the selected die, two cycles after the issue stage takes its channel
+completion from the completion queue. A
 selection past the build's dies is not read.
 
 Error log
@@ -358,7 +375,10 @@ output left is a reconstruction request, and that reconstruction reads and
 good reads completed meanwhile. After ``recon_ready_i`` is released every
 request must come out exactly once with its fields. In the default build
 with seed 1, 49 reads waited for reconstruction at the end of the held phase
-(``make test TESTS=sched_default``).
+(``make test TESTS=sched_default``). A separate run (``sched_held_many``) fills
+the read pool with failing host reads, sends 48 failing GC and rebuild reads
+with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after
+them complete while the port stays low.
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
 leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
