@@ -70,9 +70,10 @@ Operation
    either order. The queue holds four dies and serves them in order. A fifth
    die stays pending until there is room.
 #. A die starts when no die is under way, ``cfg.enable`` is high and
-   ``cfg.quiesce`` is low. The unit then sends one close request with the
+   ``cfg.quiesce`` is low. The unit then sends a close request with the
    die, so the allocator closes early each stream superblock that holds the
-   die, and starts its walk when the request has been accepted.
+   die or any other failed die, and starts its walk when the request has
+   been accepted.
 #. The walk starts at ``REBUILD_CHECKPOINT`` and follows the table scan word
    by word, taking each superblock's state from the scan beat. A word
    without a closed or open superblock at or past the walk position is
@@ -93,7 +94,9 @@ Operation
    by GC, whose reads of the die are reconstructed in the same way. A
    superblock that is open when the walk reaches it is waited for, and the
    next beat of its word is read again, one scan pass later, unless it was
-   opened after the die failed (see below).
+   opened after the die failed (see below) or was left open by a reset.
+   When the superblock waited for is a stream's placing superblock with a
+   failed die in its member mask, the unit sends the close request once more.
 #. Jobs finish in order. ``REBUILD_CHECKPOINT`` holds the first superblock
    whose job has not finished, or the walk position when no job is in
    flight, so every relocation below it has committed. When the walk has
@@ -120,6 +123,15 @@ has failed counts, not only the one being rebuilt. A stream that is still
 opening a superblock is not placing, so the walk waits at that superblock
 until its member mask is known. The walk also waits at every closing
 superblock, which closes on its own once its programs complete.
+
+A placing superblock with its flag high is one that the close request at
+the start of the die did not reach. Either the stream was opening it then,
+with a member mask read before the die failed, or it holds a die that
+failed later and waits in the queue, whose own close request comes only
+when that die starts. Nothing else closes such a superblock while the host
+is idle, so the first wait at it sends the close request once more, and the
+allocator closes a placing superblock that holds any failed die. The walk then finds
+it closed one scan pass later, or passes it once it is closed.
 
 Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
 is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
@@ -148,23 +160,35 @@ The walk then starts there. Superblocks below the checkpoint were rebuilt
 before the reset, and their relocations had all committed. A checkpoint is
 valid only together with a map-cache clean and a table save made after it,
 because the relocations below it are on NAND but their L2P updates may still
-be dirty in the map cache. The procedure is therefore: set ``CTRL.QUIESCE``,
-wait for ``STATUS.IDLE`` (which rises with a die still under way once no
-job is in flight), read ``REBUILD_CHECKPOINT``, then clean the map cache and
-save the table. After the reset, declare the checkpointed die first and wait
-until ``REBUILD_STATUS`` shows it under way before you declare any other
-failed die, because dies declared a few cycles apart can enter the queue in
-either order and the checkpoint must apply to the die it was read for. A
-checkpoint read without this procedure can name relocations whose map
-updates were lost at the reset, so the rebuild must then start from zero.
+be dirty in the map cache. Read ``REBUILD_CHECKPOINT`` first, then clean the
+map cache and save the table. A planned reset sets ``CTRL.QUIESCE`` and waits
+for ``STATUS.IDLE`` (which rises with a die still under way once no job is
+in flight) before these steps, so the image is consistent.
+
+The same order also holds for a reset without quiesce. Jobs that were in
+flight at the read, or finished after it, can lose map updates at the reset,
+but their superblocks are at or past the checkpoint. The load of the table
+image turns their relocating entries back into closed ones (see the metadata
+unit guide), so the resumed walk takes each of them again and relocates
+every sector whose L2P entry still holds its address on the failed die.
+Superblocks that the reset left open are passed (see Limitations).
+
+After the reset, declare the checkpointed die first and wait until
+``REBUILD_STATUS`` shows it under way before you declare any other failed
+die, because dies declared a few cycles apart can enter the queue in either
+order and the checkpoint must apply to the die it was read for. A checkpoint
+read after the map-cache clean, or with no clean at all, can name
+relocations whose map updates were lost, so the rebuild must then start from
+zero.
 
 Limitations
 -----------
 
-An open superblock whose members hold another failed die, for example one
-queued behind the die being rebuilt, is waited for even when it does not
-hold this die. Its close request is sent only when the queued die starts,
-so until then the wait ends only when traffic fills the superblock.
+A superblock that a reset without quiesce left open (``left_open`` in its
+table entry) is passed without a job, because no stream will close it and it
+has no summary row to relocate from. If it holds the die, its sectors there
+stay mapped to the failed die and are read through reconstruction, and the
+rebuild still ends.
 
 Verification
 ------------
@@ -173,15 +197,17 @@ The testbench (``dv/tests/rebuild/tb_rebuild.sv``) streams the scan with
 gaps from a table model whose superblocks move through their states ahead of
 the walk, closes the open superblock the walk waits at after a random time,
 models the two allocator streams (opening, placing, idle, early close at the
-close request and filling up, with some superblocks whose members hold no
-failed die kept open for good), accepts close requests and jobs under
+close request of every placing superblock that holds a failed die, and
+filling up, with some superblocks whose members hold no failed die kept open
+for good), accepts close requests and jobs under
 backpressure, ends jobs in order after random delays, toggles quiesce until
 ``idle_o`` rises and raises failed-die bits. It checks against its own walk
 that every closed superblock from the start on gets exactly one job per die,
 in order, with the die filter, that no closed superblock and no open
 superblock that may hold the die is passed, that the checkpoint never passes
 an unfinished job and only rises, that the dies are served in the order they
-failed with one close request each, the done and second-failure events,
+failed with one close request each at the start, the done and
+second-failure events,
 ``idle_o`` in every cycle against its own count of jobs and close requests,
 and the outputs in and after reset. The reset tests reset the unit in
 mid-rebuild, check that every closed superblock below the checkpoint read
@@ -192,7 +218,10 @@ such superblock opened before the failure. The proof-build random runs must
 reach ``idle_o`` under quiesce with a die under way at least once, and must
 wait at least once at a superblock that held the die at the close request,
 and the default and wide runs must pass at least one open superblock that
-cannot hold the die.
+cannot hold the die. With ``+sticky`` the streams also keep superblocks that
+hold a failed die open for good, as with an idle host, every repeated close
+request must come while the walk is at a placing superblock that held a
+failed die, and the run must see at least one.
 
 ========================= ======= ========================================
 Test                      Build   Case
@@ -204,6 +233,9 @@ Test                      Build   Case
 ``rebuild_backpressure``  proof   80 % backpressure, long jobs
 ``rebuild_excluded``      proof   Die left out of new superblocks before
                                   it fails, 30 rounds
+``rebuild_sticky``        proof   Three dies with idle streams that keep
+                                  superblocks with a failed die open,
+                                  30 rounds, random start state
 ``rebuild_default``       default Three dies over 4,096 superblocks
 ``rebuild_reset_default`` default Reset and resume over 4,096 superblocks
 ``rebuild_wide``          wide    Three dies over 256 dies

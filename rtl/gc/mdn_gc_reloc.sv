@@ -45,9 +45,6 @@ module mdn_gc_reloc
     output logic                  free_valid_o,
     input  logic                  free_ready_i,
     output logic [HandleIdxW-1:0] free_o,
-    output logic                  commit_valid_o,
-    input  logic                  commit_ready_i,
-    output logic [HandleIdxW-1:0] commit_o,
 
     // GC stream of the allocator
     output logic                      gc_unit_valid_o,
@@ -55,6 +52,7 @@ module mdn_gc_reloc
     output gc_unit_t                  gc_unit_o,
     output logic                      gc_pad_req_o,
     input  logic     [GcUnitSeqW-1:0] gc_committed_i,
+    input  logic                      gc_pages_out_i,
 
     // Finished jobs
     output logic        victim_valid_o,
@@ -71,9 +69,7 @@ module mdn_gc_reloc
 );
 
   localparam int unsigned NumCtx = GcPagesInFlight;
-  localparam int unsigned CommitW = HandleIdxW + 1;
-  localparam int unsigned CommitDepth = GcHandleMax;
-  localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
+  localparam int unsigned UncommittedMax = 512;
   localparam int unsigned PadDelayW = 5;
   localparam int unsigned OutCountW = CtxIdxW + 3;
 
@@ -99,16 +95,21 @@ module mdn_gc_reloc
   logic job_lost_q[NumJobs];
   logic [JobIdxW-1:0] job_head_q;
   logic [JobIdxW-1:0] job_tail_q;
-  logic head_end_known_q;
-  logic head_committed_q;
-  logic [GcUnitSeqW-1:0] head_end_seq_q;
+  logic job_end_known_q[NumJobs];
+  logic job_committed_q[NumJobs];
+  logic job_sent_q[NumJobs];
+  logic [GcUnitSeqW-1:0] job_end_seq_q[NumJobs];
+  logic victim_valid_q;
+  logic [JobIdxW-1:0] victim_idx_q;
 
   // Context free list fill
   logic [CtxIdxW:0] ctx_fill_q;
   logic ctx_filling;
   logic ctx_push_ready;
-  logic head_reached;
-  logic [GcUnitSeqW-1:0] head_gap;
+  logic [NumJobs-1:0] job_reached;
+  logic victim_found;
+  logic [JobIdxW-1:0] victim_found_idx;
+  logic head_retire;
   logic free_push_valid;
   logic [CtxIdxW-1:0] free_push_idx;
   logic ctx_avail;
@@ -178,18 +179,12 @@ module mdn_gc_reloc
   logic [JobIdxW-1:0] gu_job_q;
   logic gu_take;
   logic [GcUnitSeqW-1:0] hand_count_q;
-  logic commit_room;
-  logic [CommitCountW-1:0] commit_count;
+  logic commit_room_q;
+  logic [GcUnitSeqW-1:0] uncommitted;
   logic lost_free_valid_q;
   logic [HandleIdxW-1:0] lost_free_q;
   logic err_valid_q;
   gc_err_t err_q;
-
-  // Commit
-  logic cm_valid;
-  logic [CommitW-1:0] cm_head;
-  logic cm_pop;
-  logic [GcUnitSeqW-1:0] done_count_q;
 
   // Pad request
   logic stall;
@@ -199,7 +194,6 @@ module mdn_gc_reloc
   logic unused_lookup_ready;
   logic unused_read_ready;
   logic unused_handover_ready;
-  logic unused_commit_ready;
   logic [$clog2(NumCtx+1)-1:0] unused_lookup_count;
   logic [$clog2(NumCtx+1)-1:0] unused_read_count;
   logic [$clog2(NumCtx+1)-1:0] unused_handover_count;
@@ -495,11 +489,10 @@ module mdn_gc_reloc
   // Hand-over to the GC stream
   // ---------------------------------------------------------------------------
 
-  assign commit_room = (commit_count < CommitCountW'(CommitDepth - 1));
   assign hq_pop = hq_valid && !hv_busy_q;
   assign hv_sector = low_sector(hv_mask_q);
   assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
-  assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room &&
+  assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room_q &&
       !lost_free_valid_q && !err_valid_q;
   assign hv_empty_free = hv_busy_q && (hv_mask_q == '0);
   assign gu_take = gu_valid_q && gc_unit_ready_i;
@@ -585,34 +578,19 @@ module mdn_gc_reloc
   assign evt_reloc_o = gu_take;
 
   // ---------------------------------------------------------------------------
-  // Commit order: one entry per unit handed over
+  // Units handed over and not yet committed
   // ---------------------------------------------------------------------------
 
-  mdn_fifo #(
-      .Width(CommitW),
-      .Depth(CommitDepth)
-  ) u_commit_queue (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(gu_take),
-      .push_ready_o(unused_commit_ready),
-      .push_data_i ({gu_q.lost, HandleIdxW'(gu_q.handle - cfg_i.gc_handle_base)}),
-      .pop_valid_o (cm_valid),
-      .pop_ready_i (cm_pop),
-      .pop_data_o  (cm_head),
-      .count_o     (commit_count)
-  );
-
-  assign commit_valid_o = cm_valid && (gc_committed_i != done_count_q) && !cm_head[HandleIdxW];
-  assign commit_o = cm_head[HandleIdxW-1:0];
-  assign cm_pop = cm_valid && (gc_committed_i != done_count_q) &&
-      (cm_head[HandleIdxW] || commit_ready_i);
+  // Bound the units waiting for their stripes to commit, so that the modular compares of the
+  // commit count stay valid. The compare is registered and leaves two units of margin, because
+  // one unit may be handed over in the cycle after it.
+  assign uncommitted = hand_count_q - gc_committed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_count_q <= '0;
-    end else if (cm_pop) begin
-      done_count_q <= done_count_q + 1'b1;
+      commit_room_q <= 1'b0;
+    end else begin
+      commit_room_q <= (uncommitted < GcUnitSeqW'(UncommittedMax - 2));
     end
   end
 
@@ -623,13 +601,32 @@ module mdn_gc_reloc
   assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling;
   assign job_slot_o = job_tail_q;
 
+  // A victim leaves for the erase stage as soon as its own units have committed, also past an
+  // older job. A rebuild job at the head can wait for a GC superblock that only the erase of a
+  // victim behind it frees. Rebuild jobs still end in order.
+  always_comb begin
+    victim_found = 1'b0;
+    victim_found_idx = job_head_q;
+    for (int unsigned age = NumJobs; age > 0; age--) begin
+      logic [JobIdxW-1:0] idx;
+      idx = job_head_q + JobIdxW'(age - 1);
+      if (job_used_q[idx] && (job_kind_q[idx] == JOB_VICTIM) && job_committed_q[idx] &&
+          !job_sent_q[idx]) begin
+        victim_found = 1'b1;
+        victim_found_idx = idx;
+      end
+    end
+  end
+
+  assign head_retire = (job_used_q[job_head_q] && (job_kind_q[job_head_q] == JOB_VICTIM) &&
+                        job_sent_q[job_head_q]) || (job_done_valid_o && job_done_ready_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_head_q <= '0;
       job_tail_q <= '0;
-      head_end_known_q <= 1'b0;
-      head_committed_q <= 1'b0;
-      head_end_seq_q <= '0;
+      victim_valid_q <= 1'b0;
+      victim_idx_q <= '0;
       for (int unsigned job = 0; job < NumJobs; job++) begin
         job_used_q[job] <= 1'b0;
         job_kind_q[job] <= JOB_VICTIM;
@@ -638,6 +635,10 @@ module mdn_gc_reloc
         job_streamed_q[job] <= 1'b0;
         job_pages_q[job] <= '0;
         job_lost_q[job] <= 1'b0;
+        job_end_known_q[job] <= 1'b0;
+        job_committed_q[job] <= 1'b0;
+        job_sent_q[job] <= 1'b0;
+        job_end_seq_q[job] <= '0;
       end
     end else begin
       if (job_open_valid_i) begin
@@ -647,6 +648,9 @@ module mdn_gc_reloc
         job_mask_q[job_tail_q] <= job_open_i.erase_mask;
         job_streamed_q[job_tail_q] <= 1'b0;
         job_lost_q[job_tail_q] <= 1'b0;
+        job_end_known_q[job_tail_q] <= 1'b0;
+        job_committed_q[job_tail_q] <= 1'b0;
+        job_sent_q[job_tail_q] <= 1'b0;
         job_tail_q <= job_tail_q + 1'b1;
       end
       if (page_valid_i && page_ready_o && page_i.marker) begin
@@ -661,36 +665,51 @@ module mdn_gc_reloc
         down_empty = hv_empty_free && (ctx_job_q[hv_idx_q] == JobIdxW'(job));
         job_pages_q[job] <= job_pages_q[job] + JobPagesW'(up) - JobPagesW'(down_unit) -
             JobPagesW'(down_empty);
+
+        // Note where each job ends, then wait for its commit
+        if (job_used_q[job] && job_streamed_q[job] && (job_pages_q[job] == '0) &&
+            !job_end_known_q[job]) begin
+          job_end_known_q[job] <= 1'b1;
+          job_end_seq_q[job]   <= hand_count_q;
+        end
+        if (job_end_known_q[job] && !job_committed_q[job] && job_reached[job]) begin
+          job_committed_q[job] <= 1'b1;
+        end
       end
       if (hv_load && hv_lost) begin
         job_lost_q[ctx_job_q[hv_idx_q]] <= 1'b1;
       end
 
-      // Note where the head job ends, then wait for its commit
-      if (job_used_q[job_head_q] && job_streamed_q[job_head_q] &&
-          (job_pages_q[job_head_q] == '0) && !head_end_known_q) begin
-        head_end_known_q <= 1'b1;
-        head_end_seq_q   <= hand_count_q;
+      // Offer one committed victim at a time
+      if (victim_valid_q && victim_ready_i) begin
+        victim_valid_q <= 1'b0;
+        job_sent_q[victim_idx_q] <= 1'b1;
+      end else if (!victim_valid_q && victim_found) begin
+        victim_valid_q <= 1'b1;
+        victim_idx_q   <= victim_found_idx;
       end
-      if (head_end_known_q && !head_committed_q && head_reached) begin
-        head_committed_q <= 1'b1;
-      end
-      if ((victim_valid_o && victim_ready_i) || (job_done_valid_o && job_done_ready_i)) begin
+
+      // Free the head once it has gone to the erase stage or been reported
+      if (head_retire) begin
         job_used_q[job_head_q] <= 1'b0;
         job_head_q <= job_head_q + 1'b1;
-        head_end_known_q <= 1'b0;
-        head_committed_q <= 1'b0;
       end
     end
   end
 
-  // Commit count at or past the end, in modular order
-  assign head_reached = !head_gap[GcUnitSeqW-1];
-  assign head_gap = gc_committed_i - head_end_seq_q;
+  // Commit count at or past each end, in modular order
+  always_comb begin
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      logic [GcUnitSeqW-1:0] gap;
+      gap = gc_committed_i - job_end_seq_q[job];
+      job_reached[job] = !gap[GcUnitSeqW-1];
+    end
+  end
 
-  assign victim_valid_o = head_committed_q && (job_kind_q[job_head_q] == JOB_VICTIM);
-  assign victim_o = '{sb: job_sb_q[job_head_q], erase_mask: job_mask_q[job_head_q]};
-  assign job_done_valid_o = head_committed_q && (job_kind_q[job_head_q] != JOB_VICTIM);
+  assign victim_valid_o = victim_valid_q;
+  assign victim_o = '{sb: job_sb_q[victim_idx_q], erase_mask: job_mask_q[victim_idx_q]};
+  assign job_done_valid_o = job_used_q[job_head_q] && job_committed_q[job_head_q] &&
+      (job_kind_q[job_head_q] != JOB_VICTIM);
   assign job_done_o = '{
           kind: job_kind_q[job_head_q],
           sb: job_sb_q[job_head_q],
@@ -711,8 +730,11 @@ module mdn_gc_reloc
     end
   end
 
-  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q && !hv_busy_q && !hq_valid &&
-      (lk_out_q == '0) && !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
+  // Handles of GC pages already issued come back without a pad, so only the stream's open page
+  // and stripe, or a full count of uncommitted units, need one.
+  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q &&
+      ((!hv_busy_q && !hq_valid && !gc_pages_out_i) || !commit_room_q) && (lk_out_q == '0) &&
+      !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -734,18 +756,17 @@ module mdn_gc_reloc
 
   assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
                        unused_lookup_ready, unused_read_ready, unused_handover_ready,
-                       unused_commit_ready, unused_lookup_count, unused_read_count,
+                       unused_lookup_count, unused_read_count,
                        unused_handover_count};
 
   assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
       NumCtx + 1
-  ))'(NumCtx)) && !cm_valid && !gu_valid_q && !lost_free_valid_q;
+  ))'(NumCtx)) && (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_rd, rd_valid_o, rd_ready_i, rd_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_unit, gc_unit_valid_o, gc_unit_ready_i, gc_unit_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_free, free_valid_o, free_ready_i, free_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_commit, commit_valid_o, commit_ready_i, commit_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_victim, victim_valid_o, victim_ready_i, victim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
   `MDN_ASSERT(mdn_gc_reloc_rsp_pending,
@@ -754,8 +775,7 @@ module mdn_gc_reloc
   `MDN_ASSERT(mdn_gc_reloc_recon_waited,
               recon_cpl_valid_i |-> (ctx_wait_q[recon_idx] & recon_cpl_i.uncorr_mask) != '0)
   `MDN_ASSERT(mdn_gc_reloc_open_room, job_open_valid_i |-> job_room_o)
-  `MDN_ASSERT(mdn_gc_reloc_commit_order,
-              GcUnitSeqW'(hand_count_q - gc_committed_i) <= GcUnitSeqW'(CommitDepth))
+  `MDN_ASSERT(mdn_gc_reloc_commit_order, uncommitted <= GcUnitSeqW'(UncommittedMax))
   `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
 
 endmodule

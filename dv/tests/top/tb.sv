@@ -367,6 +367,7 @@ module tb;
   `include "tb_gc_env.svh"
   `include "tb_tests_gc.svh"
   `include "tb_tests_rebuild.svh"
+  `include "tb_tests_hazard.svh"
 
   // Pick the test named by +test=
   initial begin
@@ -421,6 +422,7 @@ module tb;
       "gc_prog_fail": test_gc_prog_fail();
       "gc_erase_fail": test_gc_erase_fail();
       "gc_uncorr_source": test_gc_uncorr_source();
+      "gc_wide_stripes": test_gc_wide_stripes();
       "gc_uncorr_many": test_gc_uncorr_many();
       "rb_degraded_read": test_rb_degraded_read();
       "rb_slot_pressure": test_rb_slot_pressure();
@@ -428,11 +430,21 @@ module tb;
       "rb_prog_fail_last": test_rb_prog_fail_last();
       "rb_parity_held": test_rb_parity_held();
       "rb_parity_second": test_rb_parity_second();
+      "rb_held_release": test_rb_held_release();
       "rb_reloc_race": test_rb_reloc_race();
       "rb_second_failure": test_rb_second_failure();
       "rb_reset_resume": test_rb_reset_resume();
       "rb_read_throughput": test_rb_read_throughput();
       "gc_quiesce": test_gc_quiesce();
+      "hz_gc_uncorr_many": test_hz_gc_uncorr_many();
+      "hz_rb_uncorr_many": test_hz_rb_uncorr_many();
+      "hz_held_slot_reopen": test_hz_held_slot_reopen();
+      "hz_flag_prompt": test_hz_flag_prompt();
+      "hz_gc_wide_fill": test_hz_gc_wide_fill();
+      "hz_rb_idle_close": test_hz_rb_idle_close();
+      "hz_recon_axi_error": test_hz_recon_axi_error();
+      "hz_rb_resume_two_dies": test_hz_rb_resume_two_dies();
+      "hz_recon_sector_mix": test_hz_recon_sector_mix();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end
