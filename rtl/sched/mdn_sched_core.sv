@@ -337,6 +337,10 @@ module mdn_sched_core
   logic                                              burst_we;
   logic       [       BurstW-1:0]                    burst_wdata;
   logic       [      DieSpan-1:0][       BurstW-1:0] burst_span;
+  logic                                              burst_wr_q;
+  logic       [      DieIdxW-1:0]                    burst_wr_die_q;
+  logic       [       BurstW-1:0]                    burst_wr_data_q;
+  logic       [       BurstW-1:0]                    b_burst;
   logic                                              set_rd_ne;
   logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
@@ -379,6 +383,10 @@ module mdn_sched_core
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
   assign burst_span = (DieSpan * BurstW)'(burst_q);
 
+  // Take a burst count written last cycle from its holding register
+  assign b_burst = (burst_wr_q && burst_wr_die_q == b_q.die) ? burst_wr_data_q
+      : burst_span[b_q.die];
+
   mdn_sched_state u_state (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -391,7 +399,7 @@ module mdn_sched_core
       .b_rd_ne_i       (rd_nonempty_span[b_q.die]),
       .b_pg_ne_i       (pg_nonempty_span[b_q.die]),
       .b_failed_i      (failed_span[b_q.die]),
-      .b_burst_i       (burst_span[b_q.die]),
+      .b_burst_i       (b_burst),
       .state_rdata_i   (state_rdata),
       .rec_rdata_i     (rec_rdata),
       .wr_hit_i        (wr_valid_q && wr_die_q == b_q.die),
@@ -510,6 +518,9 @@ module mdn_sched_core
       rec_valid_q <= '0;
       state_init_q <= '0;
       burst_q <= '0;
+      burst_wr_q <= 1'b0;
+      burst_wr_die_q <= '0;
+      burst_wr_data_q <= '0;
     end else begin
       active_q <= 1'b1;
       if (state_we) begin
@@ -540,8 +551,13 @@ module mdn_sched_core
         pg_nonempty_q[b_q.die] <= 1'b0;
       end
       rec_valid_q[b_q.die] <= (rec_valid_span[b_q.die] | rec_set) & ~rec_clr;
-      if (burst_we) begin
-        burst_q[b_q.die] <= burst_wdata;
+      // Write a burst count a cycle late from a holding register, so that the
+      // state stage does not run on into the decode of 128 counters
+      burst_wr_q <= burst_we;
+      burst_wr_die_q <= b_q.die;
+      burst_wr_data_q <= burst_wdata;
+      if (burst_wr_q) begin
+        burst_q[burst_wr_die_q] <= burst_wr_data_q;
       end
     end
   end

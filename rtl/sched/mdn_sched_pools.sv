@@ -133,6 +133,8 @@ module mdn_sched_pools
   logic       [ProgPoolDepth-1:0] pg_live_q;
   logic       [ProgPoolDepth-1:0] pg_await_q;
   logic       [     PgCountW-1:0] pg_np_count_q;
+  logic                           pg_free_q;
+  logic       [ ProgPoolIdxW-1:0] pg_free_idx_q;
   logic       [     PgCountW-1:0] pg_er_count_q;
   logic       [ ProgPoolIdxW-1:0] pg_next_q       [ProgPoolDepth];
 
@@ -401,14 +403,21 @@ module mdn_sched_pools
       pg_await_q <= '0;
       pg_np_count_q <= '0;
       pg_er_count_q <= '0;
+      pg_free_q <= 1'b0;
+      pg_free_idx_q <= '0;
     end else begin
+      // Release a freed entry a cycle late, so that the state stage's free
+      // decision does not run on into the index mux and the counts. The entry
+      // stays used meanwhile and the counts only err on the full side.
+      pg_free_q <= pg_free_i;
+      pg_free_idx_q <= pg_free_idx_i;
       if (pg_alloc_i) begin
         pg_used_q[pg_free_idx_o]   <= 1'b1;
         pg_parity_q[pg_free_idx_o] <= pg_alloc_parity_i;
         pg_erase_q[pg_free_idx_o]  <= pg_alloc_erase_i;
       end
-      if (pg_free_i) begin
-        pg_used_q[pg_free_idx_i] <= 1'b0;
+      if (pg_free_q) begin
+        pg_used_q[pg_free_idx_q] <= 1'b0;
       end
       if (pg_kind_we_i) begin
         pg_data_q[pg_kind_idx_i] <= pg_kind_data_i;
@@ -424,9 +433,9 @@ module mdn_sched_pools
         pg_live_q[pg_live_clr_idx_i] <= 1'b0;
       end
       pg_np_count_q <= pg_np_count_q + PgCountW'(pg_alloc_i && !pg_alloc_parity_i)
-          - PgCountW'(pg_free_i && !pg_parity_span[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && !pg_parity_span[pg_free_idx_q]);
       pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
-          - PgCountW'(pg_free_i && pg_erase_span[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);
     end
   end
 
@@ -494,6 +503,8 @@ module mdn_sched_pools
   `MDN_ASSERT(mdn_sched_pools_pg_alloc_free, pg_alloc_i |-> pg_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_rd_free_used, rd_free_i |-> rd_used_q[rd_free_idx_i])
   `MDN_ASSERT(mdn_sched_pools_pg_free_used, pg_free_i |-> pg_used_q[pg_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_pg_free_once,
+              pg_free_i && pg_free_q |-> pg_free_idx_i != pg_free_idx_q)
   `MDN_ASSERT(mdn_sched_pools_pg_free_idle,
               pg_free_i |-> !pg_live_q[pg_free_idx_i] || pg_live_clr_i)
   `MDN_ASSERT(mdn_sched_pools_rw_push_room, rw_push_i |-> rw_room_o)
