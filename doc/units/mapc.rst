@@ -117,8 +117,8 @@ A replay record holds the source, context, new entry and expected entry
 flops beside the list links, which is what lets the record fit two
 ``fakeregfile_32x46``. Everything else is flops: the MSHR table, the list
 heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
-buffer (2 x 256 bits), the fill queue (2 lines, each with its MSHR's line
-address and the key of its first request), and the response
+buffer (2 x 256 bits), the fill queue (2 lines, each with its MSHR's set
+and the key of its first request), and the response
 (8 x 62 bits), valid-count (8 x 64 bits) and read-address (4 x 52 bits)
 queues. No flop array exceeds 1 Kbit.
 

@@ -14,9 +14,9 @@ module mdn_mapc_fill
     output logic   r_ready_o,
     input  axi_r_t r_i,
 
-    // Line and first request of the MSHR named by the read ID
-    input logic        [LineAddrW-1:0] id_line_i,
-    input replay_key_t                 id_key_i,
+    // Set and first request of the MSHR named by the read ID
+    input logic        [SetIdxW-1:0] id_set_i,
+    input replay_key_t               id_key_i,
 
     // Complete lines in arrival order
     output logic  head_valid_o,
@@ -72,7 +72,7 @@ module mdn_mapc_fill
 
   assign push_valid = r_fire && beat_q;
   assign push_data.mshr = MshrIdxW'(r_i.id);
-  assign push_data.line = id_line_i;
+  assign push_data.set = id_set_i;
   assign push_data.key = id_key_i;
   assign push_data.data = {r_i.data, low_q};
   assign push_data.error = r_error || low_error_q;

@@ -23,18 +23,18 @@ module mdn_mapc_issue
     input logic [LineAddrW-1:0] park_line_i,
 
     // Candidates
-    input logic                        fill_valid_i,
-    input logic        [ MshrIdxW-1:0] fill_mshr_i,
-    input logic        [LineAddrW-1:0] fill_line_i,
-    input replay_key_t                 fill_key_i,
-    input logic                        fill_error_i,
-    input logic                        wbfill_valid_i,
-    input logic        [ MshrIdxW-1:0] wbfill_mshr_i,
-    input logic        [   WbIdxW-1:0] wbfill_wb_idx_i,
-    input logic                        replay_valid_i,
-    input logic        [ MshrIdxW-1:0] replay_mshr_i,
-    input logic                        clean_walk_i,
-    input logic        [  SetIdxW-1:0] clean_set_i,
+    input logic                       fill_valid_i,
+    input logic        [MshrIdxW-1:0] fill_mshr_i,
+    input logic        [ SetIdxW-1:0] fill_set_i,
+    input replay_key_t                fill_key_i,
+    input logic                       fill_error_i,
+    input logic                       wbfill_valid_i,
+    input logic        [MshrIdxW-1:0] wbfill_mshr_i,
+    input logic        [  WbIdxW-1:0] wbfill_wb_idx_i,
+    input logic                       replay_valid_i,
+    input logic        [MshrIdxW-1:0] replay_mshr_i,
+    input logic                       clean_walk_i,
+    input logic        [ SetIdxW-1:0] clean_set_i,
 
     // Resources
     input logic        [           LineAddrW-1:0] mshr_line_i      [NumMshrs],
@@ -185,7 +185,8 @@ module mdn_mapc_issue
 
   assign park_blocks_req = park_valid_i && set_of(park_line_i) == set_of(req_line);
 
-  assign fill_line = fill_line_i;
+  // The set of a fill comes from the fill queue, which keeps the wide select off the set compares
+  assign fill_line = {tag_of(mshr_line_i[fill_mshr_i]), fill_set_i};
   assign fill_key = fill_key_i;
   assign wbfill_line = mshr_line_i[wbfill_mshr_i];
   assign wbfill_key = head_key_i[wbfill_mshr_i];

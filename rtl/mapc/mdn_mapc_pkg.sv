@@ -77,13 +77,13 @@ package mdn_mapc_pkg;
     WB_DONE    = 3'd4
   } wb_state_e;
 
-  // Line returned by DRAM, with the MSHR's line and the key of its first request
+  // Line returned by DRAM, with the MSHR's set and the key of its first request
   typedef struct packed {
-    logic [MshrIdxW-1:0]  mshr;
-    logic [LineAddrW-1:0] line;
-    replay_key_t          key;
-    logic [LineW-1:0]     data;
-    logic                 error;
+    logic [MshrIdxW-1:0] mshr;
+    logic [SetIdxW-1:0]  set;
+    replay_key_t         key;
+    logic [LineW-1:0]    data;
+    logic                error;
   } fill_t;
 
   // Pipeline token
