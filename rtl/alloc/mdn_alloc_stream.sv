@@ -329,9 +329,10 @@ module mdn_alloc_stream
 
   // Seal a padded stripe at its last page with real units: that page closes every quarter at the
   // parity unit, and the pad pages after it send no XOR requests. A rewrite that arrives later
-  // waits for the next stripe.
-  assign seal = stripe_pad_q && !sealed_q && !sum_mode_q && !rw_any && !cand_summary &&
-                !cand_rewrite;
+  // waits for the next stripe. A page placed as the flush is taken seals too, because no unit
+  // can follow the flush into the stripe.
+  assign seal = (stripe_pad_q || flush_take) && !sealed_q && !sum_mode_q && !rw_any &&
+                !cand_summary && !cand_rewrite;
   assign cand_any = cand_summary || (!staging_busy && (cand_rewrite || cand_data || cand_pad));
   assign place = run_free && cand_any && (!slot_first || stripe_slot_valid_q) && !entering;
   assign slot_want_o = run_free && cand_any && slot_first && !stripe_slot_valid_q && !entering;
