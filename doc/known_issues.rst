@@ -63,7 +63,8 @@ top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripe
                            stripe's commit.
 top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
                            written again, a rebuild with no host traffic stops at
-                           checkpoint 0, walk at superblock 2, for 600,000 cycles.
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
+                           and the quiesce after it never reaches ``STATUS.IDLE``.
                            Not reduced.
 top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
                            wide build; not run yet.

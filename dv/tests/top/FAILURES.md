@@ -35,9 +35,9 @@ Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wa
 
 | | |
 |---|---|
-| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails. GC relocates and erases superblock 0 (cycle 14,730), the next parity program (die 2, superblock 0, row 0, cycle 17,014) fails too and is held, and GC erases superblock 0 again (cycle 29,751). The host writes 12 LBAs a round with a flush until superblock 0 is open again and its row 0 is on NAND. Die 3 is declared failed at cycle 36,995, four reads of its page 0 are rebuilt from the stripe, and no host command follows. |
-| Expected | Both streams close their superblocks that hold die 3 early, and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles). |
-| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,014 to the limit at 600,000 cycles. |
+| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails at cycle 3,729 and is held. GC picks superblock 0 at cycle 7,902 and erases it (cycle 14,733). The next parity program (die 2, superblock 0, row 0) fails at cycle 17,016 and is held again, and GC erases superblock 0 again (cycle 29,754). The host writes 12 LBAs a round with a flush until superblock 0 is open again with its row 0 on NAND. Die 3 is declared failed at cycle 37,001, four reads of its page 0 in superblock 0 are rebuilt from the stripe with the new data, and no host command follows. |
+| Expected | The host stream closes its superblock that holds die 3 early and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles with both streams holding the die). |
+| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,020 to the 600,000-cycle limit. The quiesce that follows never reaches `STATUS.IDLE`, and the run ends at the watchdog at cycle 2,000,000. |
 
 ## Resolved
 
