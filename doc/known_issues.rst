@@ -180,13 +180,13 @@ Weaknesses
   (the next parity failure is held again) and that reads of the reopened
   superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
-  keeps its data. Nothing relocates it at once. It waits until GC picks it,
-  which flagged superblocks are first for, and until then a second loss in
-  that stripe cannot be reconstructed.
-- At the top level a parity transfer given up is tested once, on a member
-  read whose first beat fails four times (``top_hz_flag_prompt``). A
-  write-through given up is tested in the parity and allocator unit benches
-  only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
+  keeps its data. Its superblock is closed early and picked by GC at the
+  next pass, and until its relocation a second loss in that stripe cannot be
+  reconstructed. At the top level such stripes are tested in
+  ``top_rb_unprot_relocate`` (a host superblock with no failed die) and
+  ``top_hz_flag_prompt`` (a member read whose first beat fails four times).
+  A write-through given up is tested in the parity and allocator unit
+  benches only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
   ``alloc_unprot_parfail``).
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
