@@ -153,10 +153,6 @@ Weaknesses
   their own queue. The XOR datapath takes 256 cycles a unit, so the port can
   stop until the parity unit reaches the oldest waiting page. Found by
   reasoning, not measured.
-- The rebuild walk still waits at a stream's placing superblock when the
-  stream was opening it as the die failed, because its record may have been
-  read before the failure. If the walk reaches it after the last job, the
-  rebuild waits until traffic fills it (see the rebuild unit guide).
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load

@@ -433,6 +433,7 @@ module tb;
       "rb_held_release": test_rb_held_release();
       "rb_reloc_race": test_rb_reloc_race();
       "rb_second_failure": test_rb_second_failure();
+      "rb_queued_open": test_rb_queued_open();
       "rb_reset_resume": test_rb_reset_resume();
       "rb_read_throughput": test_rb_read_throughput();
       "gc_quiesce": test_gc_quiesce();

@@ -23,13 +23,21 @@ typedef struct {
 
 record_read_t rebuild_record_reads[$];
 
+// Superblock records read by the metadata unit, which include each stream's open
+record_read_t meta_record_reads[$];
+
 always @(posedge clk) begin
-  if (rst_n && dram_arvalid && dram_arready && dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_GC &&
-      dram_araddr >= cfg.record_base &&
+  if (rst_n && dram_arvalid && dram_arready && dram_araddr >= cfg.record_base &&
       dram_araddr < cfg.record_base + 40'(NumBlocks * SbRecordBytes) &&
       ((dram_araddr - cfg.record_base) & 40'(SbRecordBytes - 1)) == 0) begin
-    rebuild_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
-                                     sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    if (dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_GC) begin
+      rebuild_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                       sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    end
+    if (dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_META) begin
+      meta_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                    sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    end
   end
 end
 
@@ -1132,6 +1140,67 @@ task automatic test_rb_second_failure();
                            model.lost.num()));
   end
   report_completion_bound(same_group ? "top_second_same_group" : "top_second_other_group");
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// A second die of another group fails while the first rebuild waits for its first
+// superblock to close early, after the host stream has opened a superblock that holds the
+// second die. The host then stays idle, so nothing but the rebuild can close that superblock,
+// and both rebuilds must still finish.
+task automatic test_rb_queued_open();
+  int unsigned first_die;
+  int unsigned second_die;
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  bit opened;
+  bit ok;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(first_die);
+  second_die = NumDies - 1;
+  if (second_die / GroupWidth == first_die / GroupWidth) begin
+    report_error($sformatf("tb: this build has one group, so dies %0d and %0d share it",
+                           first_die, second_die));
+    return;
+  end
+  declare_failed(first_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+
+  // Two pages of writes open a host superblock without the first die. The second die fails
+  // once that superblock's record has been read, while the walk still waits for the first
+  // superblock to close.
+  meta_record_reads.delete();
+  write_lbas(0, 8);
+  opened = 1'b0;
+  for (int unsigned waited = 0; waited < 20_000 && !opened; waited++) begin
+    foreach (meta_record_reads[index]) begin
+      if (meta_record_reads[index].sb != 0) begin
+        opened = 1'b1;
+      end
+    end
+    step();
+  end
+  if (!opened) begin
+    report_error("tb: the host stream opened no superblock after the first failure");
+  end
+  repeat (200) step();
+  read_rebuild(status, checkpoint_value, progress);
+  $display("tb: rebuild status %08h checkpoint %0d walk %0d before the second failure", status,
+           checkpoint_value, progress);
+  if (!status[0] || status[15:8] != first_die || progress != 0) begin
+    report_error("tb: the first walk has left superblock 0 before the second failure, so the case is not reached");
+  end
+  declare_failed(second_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+
+  // No host command from here on
+  wait_rebuilds(2, rebuild_limit(), ok);
+  predict_reads(rebuild_lbas(), 1'b1);
+  if (model.lost.num() != 0) begin
+    report_error($sformatf("tb: %0d LBAs lost with the two failed dies in different groups",
+                           model.lost.num()));
+  end
+  report_completion_bound("top_queued_open");
   rebuild_final_check(rebuild_lbas(), ok);
 endtask
 
