@@ -130,8 +130,8 @@ with a member mask read before the die failed, or it holds a die that
 failed later and waits in the queue, whose own close request comes only
 when that die starts. Nothing else closes such a superblock while the host
 is idle, so the first wait at it sends the close request once more, and the
-allocator closes a placing superblock that holds any failed die. The walk then finds
-it closed one scan pass later, or passes it once it is closed.
+allocator closes a placing superblock that holds any failed die. The walk
+then finds it closed one scan pass later, or passes it once it is closed.
 
 Up to ``RebuildJobs`` (two) jobs are in flight, counted from the cycle a job
 is placed on ``job_o``. No new job is issued while ``cfg.quiesce`` is high,
@@ -199,16 +199,14 @@ the walk, closes the open superblock the walk waits at after a random time,
 models the two allocator streams (opening, placing, idle, early close at the
 close request of every placing superblock that holds a failed die, and
 filling up, with some superblocks whose members hold no failed die kept open
-for good), accepts close requests and jobs under
-backpressure, ends jobs in order after random delays, toggles quiesce until
+for good), accepts close requests and jobs under backpressure, ends jobs in order after random delays, toggles quiesce until
 ``idle_o`` rises and raises failed-die bits. It checks against its own walk
 that every closed superblock from the start on gets exactly one job per die,
 in order, with the die filter, that no closed superblock and no open
 superblock that may hold the die is passed, that the checkpoint never passes
 an unfinished job and only rises, that the dies are served in the order they
 failed with one close request each at the start, the done and
-second-failure events,
-``idle_o`` in every cycle against its own count of jobs and close requests,
+second-failure events, ``idle_o`` in every cycle against its own count of jobs and close requests,
 and the outputs in and after reset. The reset tests reset the unit in
 mid-rebuild, check that every closed superblock below the checkpoint read
 then had its job finished, and resume from that checkpoint written before
