@@ -18,15 +18,17 @@ top_rb_parity_held         The rebuild has not finished after 600,000 cycles
                            (checkpoint 3), and a command took 263,682 cycles with a
                            failed die, over the 150,000-cycle bound of the interface
                            guide. Not reduced.
-top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
-                           GC unit that a later change to reconstruction results
-                           removed; not run since.
 top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
                            (checkpoint 1, walk at superblock 8) and the run ends at
                            the watchdog. Not reduced.
-top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
-top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
+top_rb_second_same         The first rebuild finishes, the second stops at
+                           checkpoint 2, walk 3 (seed 1). Its job for superblock 2
+                           waits in the GC unit, which starts no rebuild job at a
+                           free count of 2 or less, and this test leaves GC to
+                           flagged superblocks (``GC_START`` 0), so nothing frees a
+                           superblock. With ``GC_START`` 3 the run stops instead
+                           with both streams waiting at a free count of 0 (see
+                           Weaknesses, GC victims in flight).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -141,6 +143,19 @@ mutant reason
 Weaknesses
 ----------
 
+- GC victims in flight can need more space than the two reserved
+  superblocks hold. Several victims can relocate at once, and once dies have
+  failed, a victim written with the full member mask needs more than one
+  superblock of the GC stream (up to three in the proof build with two of
+  its four dies failed). When the GC stream then needs a superblock at a
+  free count of 0, no victim can finish and both streams wait for good. Seen
+  in the proof build with one failed die and ``GC_START`` 2 (a trial of
+  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
+  and with two failed dies and ``GC_START`` 3 (a trial of
+  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
+  manifest runs either setting. A pick could wait while the free
+  superblocks above the reserve cannot take the valid units of the victims
+  in flight.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
