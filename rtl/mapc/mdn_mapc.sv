@@ -124,6 +124,7 @@ module mdn_mapc
   logic [MshrIdxW-1:0] mshr_alloc_idx;
   logic [MshrIdxW-1:0] mshr_free_idx;
   logic mshr_avail;
+  logic mshr_free_valid;
   logic [MshrIdxW:0] mshr_free_count;
   logic mshr_install_valid;
   logic wbfill_valid;
@@ -423,7 +424,7 @@ module mdn_mapc
   // A new miss takes a free MSHR unless the parked one goes first. An entry that this
   // cycle's fill or replay releases is free from the next cycle, which keeps the issue
   // choice out of the allocation.
-  assign mshr_avail = (mshr_free_count != '0);
+  assign mshr_avail = mshr_free_valid;
   assign mshr_alloc_idx = mshr_free_idx;
   assign park_alloc = park_valid_q && mshr_avail && !rd_error;
   assign s2_alloc = s2_need_mshr && !park_valid_q && mshr_avail;
@@ -570,6 +571,7 @@ module mdn_mapc
       .alloc_line_i   (mshr_alloc_line),
       .alloc_from_wb_i(mshr_alloc_from_wb),
       .alloc_wb_idx_i (mshr_alloc_wb_idx),
+      .free_valid_o   (mshr_free_valid),
       .free_idx_o     (mshr_free_idx),
       .free_count_o   (mshr_free_count),
       .fill_valid_i   (issue_fill),

@@ -19,6 +19,7 @@ module mdn_mapc_mshr
     input  logic [LineAddrW-1:0] alloc_line_i,
     input  logic                 alloc_from_wb_i,
     input  logic [   WbIdxW-1:0] alloc_wb_idx_i,
+    output logic                 free_valid_o,
     output logic [ MshrIdxW-1:0] free_idx_o,
     output logic [   MshrIdxW:0] free_count_o,
 
@@ -57,6 +58,8 @@ module mdn_mapc_mshr
   logic [MshrIdxW:0] free_count_q;
   logic [MshrIdxW-1:0] free_idx;
   logic freed;
+  logic freed_q;
+  logic free_found;
   logic wbfill_found;
   logic [MshrIdxW-1:0] wbfill_pick;
   logic replay_found;
@@ -69,14 +72,17 @@ module mdn_mapc_mshr
 
   // Find the lowest free entry
   always_comb begin
-    free_idx = '0;
+    free_found = 1'b0;
+    free_idx   = '0;
     for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
       if (state_q[mshr] == MSHR_FREE) begin
-        free_idx = MshrIdxW'(mshr);
+        free_found = 1'b1;
+        free_idx   = MshrIdxW'(mshr);
       end
     end
   end
 
+  assign free_valid_o = free_found;
   assign free_idx_o   = free_idx;
   assign free_count_o = free_count_q;
 
@@ -145,6 +151,7 @@ module mdn_mapc_mshr
         wb_idx_q[mshr] <= '0;
       end
       free_count_q <= (MshrIdxW + 1)'(NumMshrs);
+      freed_q <= 1'b0;
     end else begin
       if (fill_valid_i) begin
         if (fill_last_i) begin
@@ -161,23 +168,25 @@ module mdn_mapc_mshr
         state_q[replay_mshr_i] <= MSHR_FREE;
       end
 
-      // An entry freed by this cycle's issue may be taken again at once
+      // An entry freed by this cycle's issue is taken again from the next cycle
       if (alloc_valid_i) begin
         state_q[alloc_idx_i]  <= alloc_from_wb_i ? MSHR_WB_DATA : MSHR_READ;
         line_q[alloc_idx_i]   <= alloc_line_i;
         wb_idx_q[alloc_idx_i] <= alloc_wb_idx_i;
       end
-      if (alloc_valid_i && !freed) begin
+
+      // Count a release a cycle late, which keeps the issue choice off the counter. The count
+      // is then low for a cycle, so the request room check of the issue stage stays safe.
+      freed_q <= freed;
+      if (alloc_valid_i && !freed_q) begin
         free_count_q <= free_count_q - 1'b1;
-      end else if (freed && !alloc_valid_i) begin
+      end else if (freed_q && !alloc_valid_i) begin
         free_count_q <= free_count_q + 1'b1;
       end
     end
   end
 
-  `MDN_ASSERT(
-      mdn_mapc_mshr_alloc_free,
-      alloc_valid_i |-> state_q[alloc_idx_i] == MSHR_FREE || (freed && freed_idx == alloc_idx_i))
+  `MDN_ASSERT(mdn_mapc_mshr_alloc_free, alloc_valid_i |-> state_q[alloc_idx_i] == MSHR_FREE)
   `MDN_ASSERT(
       mdn_mapc_mshr_fill_state,
       fill_valid_i |-> (state_q[fill_mshr_i] == MSHR_READ || state_q[fill_mshr_i] == MSHR_WB_DATA))
@@ -187,6 +196,17 @@ module mdn_mapc_mshr
   `MDN_ASSERT(mdn_mapc_mshr_one_free,
               !(fill_valid_i && fill_last_i && replay_valid_i && replay_last_i))
   `MDN_ASSERT(mdn_mapc_mshr_count_range, free_count_q <= (MshrIdxW + 1)'(NumMshrs))
+
+`ifdef MDN_ASSERTIONS_ON
+  // Free entries, with the release of the last cycle not yet counted
+  logic [NumMshrs-1:0] free_vec;
+
+  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_free_vec
+    assign free_vec[mshr] = (state_q[mshr] == MSHR_FREE);
+  end
+`endif
+
+  `MDN_ASSERT(mdn_mapc_mshr_count_lag, 32'(free_count_q) + 32'(freed_q) == $countones(free_vec))
   `MDN_ASSERT_KNOWN(mdn_mapc_mshr_ctrl_known, {alloc_valid_i, fill_valid_i, install_valid_i,
                                                replay_valid_i})
 
