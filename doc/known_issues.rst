@@ -71,15 +71,19 @@ Targets not met
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
-  1,200. The allocator now seals a padded stripe at its last page with real
-  units, so the pad pages after it send no XOR requests, and the default
-  build meets the target (1,183 cycles, ``make test TESTS=top_parity_edge``).
-  In the proof build the data page has already gone to the parity unit as
-  ordinary members when the flush arrives, and the stripe is sealed by the
-  first pad page. The four write-throughs (16 KiB at 16 bytes a cycle) can
-  start only then, so the figure is the flush path plus 1,024 cycles of write
-  data plus the write response. One design was tried in this round, after
-  two earlier ones.
+  1,200. The default build meets the target (1,183 cycles, ``make test
+  TESTS=top_parity_edge``). In the proof build the flushed 16 KiB write fills
+  the first data page of its stripe. That page waits two cycles for the
+  stripe's parity slot, so it is placed after the flush has been taken and
+  seals the stripe itself, and the pad pages after it send no XOR requests.
+  The allocator now also seals a stripe with a page placed in the cycle in
+  which the flush is taken, which helps a flushed page that is not the first
+  of its stripe but leaves this figure unchanged. From the first write
+  address of the parity unit to its parity descriptor this stripe takes
+  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run: the
+  write data of the four quarters runs about 25 cycles longer when the only
+  data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
+  Four designs have been tried.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
   1,749,742 per second with a 45 us read time
