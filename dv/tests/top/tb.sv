@@ -369,6 +369,9 @@ module tb;
   `include "tb_tests_rebuild.svh"
 
   // Pick the test named by +test=
+  bit test_chosen;
+  bit test_claimed;
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) begin
@@ -378,65 +381,81 @@ module tb;
     start_watchdog();
     $display("tb: test %s, build of %0d channels x %0d ways, W %0d, %0d superblocks of %0d pages",
              name, NumChannels, WaysPerChannel, GroupWidth, NumBlocks, PagesPerBlock);
-    case (name)
-      "smoke": test_smoke();
-      "registers": test_registers();
-      "port_held_off": test_port_held_off();
-      "seq_write_read": test_seq_write_read();
-      "rand_rw": test_rand_rw();
-      "overwrite": test_overwrite();
-      "trim": test_trim();
-      "flush_pad": test_flush_pad();
-      "holes": test_holes();
-      "rejects": test_rejects();
-      "forward": test_forward();
-      "interrupt": test_interrupt();
-      "prog_fail": test_prog_fail();
-      "read_fault": test_read_fault();
-      "axi_error": test_axi_error();
-      "parity_buf_retry": test_parity_buf_retry();
-      "backpressure": test_backpressure();
-      "staging_order": test_staging_order();
-      "die_fail": test_die_fail();
-      "short_group": test_short_group();
-      "reset_alone": test_reset_alone();
-      "reset_traffic": test_reset_traffic();
-      "parity_latency": test_parity_latency();
-      "read_rate": test_read_rate();
-      "seq_write_rate": test_seq_write_rate();
-      "random_read_iops": test_random_read_iops();
-      "tr_lone_write": test_tr_lone_write();
-      "tr_trims_behind_write": test_tr_trims_behind_write();
-      "tr_fwd_handle": test_tr_fwd_handle();
-      "tr_two_fails": test_tr_two_fails();
-      "tr_pool_full": test_tr_pool_full();
-      "tr_slot_bound": test_tr_slot_bound();
-      "gc_fill": test_gc_fill();
-      "gc_race": test_gc_race();
-      "gc_erase_fence": test_gc_erase_fence();
-      "gc_early_close": test_gc_early_close();
-      "gc_late_release": test_gc_late_release();
-      "gc_lone_sector": test_gc_lone_sector();
-      "gc_wear_credit": test_gc_wear_credit();
-      "gc_prog_fail": test_gc_prog_fail();
-      "gc_erase_fail": test_gc_erase_fail();
-      "gc_uncorr_source": test_gc_uncorr_source();
-      "rb_degraded_read": test_rb_degraded_read();
-      "rb_slot_pressure": test_rb_slot_pressure();
-      "rb_rebuild": test_rb_rebuild();
-      "rb_prog_fail_last": test_rb_prog_fail_last();
-      "rb_parity_held": test_rb_parity_held();
-      "rb_parity_second": test_rb_parity_second();
-      "rb_reloc_race": test_rb_reloc_race();
-      "rb_second_failure": test_rb_second_failure();
-      "rb_reset_resume": test_rb_reset_resume();
-      "rb_read_throughput": test_rb_read_throughput();
-      "gc_quiesce": test_gc_quiesce();
-      default: begin
-        report_error($sformatf("tb: no test named %s", name));
-      end
-    endcase
-    finish_test();
+    test_chosen = 1'b1;
+    #1;
+    if (!test_claimed) begin
+      report_error($sformatf("tb: no test named %s", name));
+      finish_test();
+    end
   end
+
+  // Give every test a process of its own. Verilator inlines each task into its
+  // caller, and one process that calls every test compiles as one function too
+  // large to build.
+`define MDN_TB_TEST(NAME) \
+  initial begin \
+    wait (test_chosen); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+  `MDN_TB_TEST(smoke)
+  `MDN_TB_TEST(registers)
+  `MDN_TB_TEST(port_held_off)
+  `MDN_TB_TEST(seq_write_read)
+  `MDN_TB_TEST(rand_rw)
+  `MDN_TB_TEST(overwrite)
+  `MDN_TB_TEST(trim)
+  `MDN_TB_TEST(flush_pad)
+  `MDN_TB_TEST(holes)
+  `MDN_TB_TEST(rejects)
+  `MDN_TB_TEST(forward)
+  `MDN_TB_TEST(interrupt)
+  `MDN_TB_TEST(prog_fail)
+  `MDN_TB_TEST(read_fault)
+  `MDN_TB_TEST(axi_error)
+  `MDN_TB_TEST(parity_buf_retry)
+  `MDN_TB_TEST(backpressure)
+  `MDN_TB_TEST(staging_order)
+  `MDN_TB_TEST(die_fail)
+  `MDN_TB_TEST(short_group)
+  `MDN_TB_TEST(reset_alone)
+  `MDN_TB_TEST(reset_traffic)
+  `MDN_TB_TEST(parity_latency)
+  `MDN_TB_TEST(read_rate)
+  `MDN_TB_TEST(seq_write_rate)
+  `MDN_TB_TEST(random_read_iops)
+  `MDN_TB_TEST(tr_lone_write)
+  `MDN_TB_TEST(tr_trims_behind_write)
+  `MDN_TB_TEST(tr_fwd_handle)
+  `MDN_TB_TEST(tr_two_fails)
+  `MDN_TB_TEST(tr_pool_full)
+  `MDN_TB_TEST(tr_slot_bound)
+  `MDN_TB_TEST(gc_fill)
+  `MDN_TB_TEST(gc_race)
+  `MDN_TB_TEST(gc_erase_fence)
+  `MDN_TB_TEST(gc_early_close)
+  `MDN_TB_TEST(gc_late_release)
+  `MDN_TB_TEST(gc_lone_sector)
+  `MDN_TB_TEST(gc_wear_credit)
+  `MDN_TB_TEST(gc_prog_fail)
+  `MDN_TB_TEST(gc_erase_fail)
+  `MDN_TB_TEST(gc_uncorr_source)
+  `MDN_TB_TEST(rb_degraded_read)
+  `MDN_TB_TEST(rb_slot_pressure)
+  `MDN_TB_TEST(rb_rebuild)
+  `MDN_TB_TEST(rb_prog_fail_last)
+  `MDN_TB_TEST(rb_parity_held)
+  `MDN_TB_TEST(rb_parity_second)
+  `MDN_TB_TEST(rb_reloc_race)
+  `MDN_TB_TEST(rb_second_failure)
+  `MDN_TB_TEST(rb_reset_resume)
+  `MDN_TB_TEST(rb_read_throughput)
+  `MDN_TB_TEST(gc_quiesce)
+
+`undef MDN_TB_TEST
 
 endmodule
