@@ -125,6 +125,7 @@ module mdn_rebuild
   logic pick_any;
   logic [SlotIdxW-1:0] pick_slot;
   logic pick_open;
+  logic pick_stale;
   logic job_room;
   logic issue;
   logic wait_open;
@@ -260,12 +261,14 @@ module mdn_rebuild
   assign pick_any = (hold_any != '0);
 
   always_comb begin
-    pick_slot = '0;
-    pick_open = 1'b0;
+    pick_slot  = '0;
+    pick_open  = 1'b0;
+    pick_stale = 1'b0;
     for (int slot = SbPerWord - 1; slot >= 0; slot--) begin
       if (hold_any[slot]) begin
-        pick_slot = SlotIdxW'(slot);
-        pick_open = hold_open_q[slot];
+        pick_slot  = SlotIdxW'(slot);
+        pick_open  = hold_open_q[slot];
+        pick_stale = beat_stale[slot];
       end
     end
   end
@@ -281,8 +284,7 @@ module mdn_rebuild
   // Ask the streams again to close a placing superblock the walk waits at, once. It holds a
   // failed die, either one still queued here or this die when the stream was opening it as the
   // die failed, and nothing else closes it while the host is idle.
-  assign wait_close = wait_open && beat_stale[pick_slot] &&
-      !(reclose_valid_q && (reclose_sb_q == pick_sb));
+  assign wait_close = wait_open && pick_stale && !(reclose_valid_q && (reclose_sb_q == pick_sb));
   assign word_done = (beat_hit && !beat_capture) || (walking && hold_valid_q && !pick_any);
   assign walk_last = (walk_word_q == LastWord);
   assign skip_whole = (walk_skip_q >= WordStep);
