@@ -523,6 +523,12 @@ frees. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
 ``GC_THRESHOLD`` so collection runs before writes are throttled.
 
+``STATUS.CREDIT_WAIT`` shows host writes waiting for credits, and
+``STATUS.SB_WAIT`` shows the host stream waiting for a free superblock,
+because it never takes one of the last two. Only a wait for credits holds
+back wear leveling. While the host stream waits for a superblock alone, a
+wear-leveling victim may be picked.
+
 Write amplification is the number of data units programmed, host and
 relocated, per host data unit.
 

@@ -54,13 +54,15 @@ tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 Ki
                            interface guide (Performance). While the front end held
                            writes of more than one unit to 32 in flight, the pool
                            never filled in this test.
-top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
-                           normal order while a host write has waited more than
-                           10,000 cycles with two superblocks free. At two free
-                           superblocks the host stream may also wait for a
-                           superblock, which the ports do not tell apart from a wait
-                           for credits, so the case is not known to be a design
-                           fault.
+top_gc_wear_credit         Host writes never wait for credits, so the test fails its
+                           own check. ``STATUS`` shows 0 cycles of credit wait and
+                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
+                           is also at the two superblocks kept for GC, and victims
+                           picked at ``GC_START`` 3 have granted credits already.
+                           The victims outside the normal order came during
+                           superblock waits, which the interface guide allows.
+                           ``top_gc_wear_credit_tight`` checks the rule.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been

@@ -51,11 +51,25 @@ Offset Register    Access Reset Bits  Field         Meaning
                                 3     CLEAN_BUSY    A map-cache clean is running
                                 4     IDLE          No work is in flight in the block
                                 5     PAD_READY     The pad handle has been zeroed
+                                6     CREDIT_WAIT   Host writes wait for credits
+                                7     SB_WAIT       The host stream waits for a free superblock
+                                8     CREDIT_HELD   ``CREDIT_WAIT`` held since the last read
+                                9     SB_HELD       ``SB_WAIT`` held since the last read
 0x018  COMMAND     WO     \-    0     TABLE_INIT    Writing 1 initializes the superblock table
                                 1     TABLE_LOAD    Writing 1 loads the table image from DRAM
                                 2     TABLE_SAVE    Writing 1 saves the table image to DRAM
                                 3     MAP_CLEAN     Writing 1 writes back every dirty map line
 ====== =========== ====== ===== ===== ============= ==============================================
+
+``CREDIT_WAIT`` is set while a host write unit is held at the allocator
+because the free count is at or below ``GC_THRESHOLD`` and no credit is left.
+``SB_WAIT`` is set while the host stream has units to place and needs a new
+superblock, but the free count is 2 or less, so the free superblocks are kept
+for GC. Both can be set at once. Each shows the state of the cycle before the
+read. ``CREDIT_HELD`` and ``SB_HELD`` read 1 only if their wait was set in
+every cycle since the previous read of ``STATUS``, up to and including the
+read itself, so a series of reads tells whether a wait was ever broken
+between them. The first read after a reset returns 0 in both.
 
 A table command is ignored while ``STATUS.TABLE_BUSY`` is set, and
 ``MAP_CLEAN`` is ignored while ``STATUS.CLEAN_BUSY`` is set. When a write sets

@@ -122,7 +122,9 @@ Tests                          What they cover
 ``top_gc_quiesce``             A quiesce while a victim relocates, which
                                must still reach ``STATUS.IDLE``
 ``top_gc_wear_credit*``        Wear leveling held off while host writes wait
-                               for credits
+                               for credits, as ``STATUS`` shows the wait
+                               (``_tight`` with ``GC_START`` and
+                               ``GC_THRESHOLD`` both 3, so that writes wait)
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``

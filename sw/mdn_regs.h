@@ -86,6 +86,10 @@
 #define MDN_STATUS_CLEAN_BUSY           0x00000008u
 #define MDN_STATUS_IDLE                 0x00000010u
 #define MDN_STATUS_PAD_READY            0x00000020u
+#define MDN_STATUS_CREDIT_WAIT          0x00000040u
+#define MDN_STATUS_SB_WAIT              0x00000080u
+#define MDN_STATUS_CREDIT_HELD          0x00000100u
+#define MDN_STATUS_SB_HELD              0x00000200u
 
 /* COMMAND */
 #define MDN_COMMAND_TABLE_INIT          0x00000001u

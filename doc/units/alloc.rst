@@ -388,7 +388,9 @@ to the number of units accepted.
 
 ``stripe_pad_req_i[stream]`` starts a stripe pad of that stream on its rising
 edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
-a host data unit waits at the port for want of credits.
+a host data unit waits at the port for want of credits. ``sb_wait_o`` is high
+while the host stream has units to place and asks for a superblock with the
+free count at 2 or less, which it may not take.
 
 Credits, close requests and status
 ----------------------------------

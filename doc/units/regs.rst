@@ -50,6 +50,12 @@ cycle, so a read that directly follows a ``DIE_SELECT`` write sees the new
 die. ``EXCLUDED`` stays set after a program failure until ``CLEAR_EXCLUSION``
 is written for the die, and a failed die reads as excluded too.
 
+``STATUS.CREDIT_WAIT`` and ``SB_WAIT`` are ``credit_wait_i`` and
+``sb_wait_i`` registered once. ``CREDIT_HELD`` and ``SB_HELD`` each keep a
+flag that a read of ``STATUS`` sets and that clears in any cycle whose
+registered wait is low. The read returns the flag and the registered wait
+together, so it includes its own cycle. Both flags are reset low.
+
 Error log
 ---------
 

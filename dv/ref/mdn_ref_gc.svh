@@ -64,7 +64,13 @@ class mdn_ref_gc;
 
   // Set by a test while host writes are known to wait for credits
   bit              credit_wait;
+
+  // Host writes waiting for credits as reads of STATUS show them. A run of
+  // reads that each found the wait held covers every cycle from its start.
+  bit              credit_run;
+  longint unsigned credit_run_start;
   int unsigned     wear_picks_in_wait;
+  int unsigned     picks_in_wait;
 
   // Channel commands seen so far, and those not yet reported
   int unsigned     event_cursor;
@@ -547,7 +553,10 @@ class mdn_ref_gc;
       pick.wear_ok = 1'b0;
       better = $sformatf("%0d superblocks were free, GC_START is %0d", free_count, cfg.gc_start);
     end
-    if (credit_wait && !pick.normal_ok) begin
+    if (credit_wait || (credit_run && credit_run_start <= first)) begin
+      picks_in_wait++;
+    end
+    if ((credit_wait || (credit_run && credit_run_start <= first)) && !pick.normal_ok) begin
       wear_picks_in_wait++;
       pick.wear_ok = 1'b0;
       better = {better, ", and host writes wait for credits"};
@@ -587,6 +596,16 @@ class mdn_ref_gc;
     sbs[sb].failed_dies = '0;
     pick.reason = better;
     picks.push_back(pick);
+  endfunction
+
+  // One read of STATUS, whose held bit covers the cycles since the read before
+  function void note_status(longint unsigned interval_start, bit credit_held);
+    if (!credit_held) begin
+      credit_run = 1'b0;
+    end else if (!credit_run) begin
+      credit_run = 1'b1;
+      credit_run_start = interval_start;
+    end
   endfunction
 
   function void add_count(ref int unsigned counts[$], input int unsigned count);

@@ -69,6 +69,10 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] StatusCleanBusy = 32'h08;
   localparam logic [31:0] StatusIdle = 32'h10;
   localparam logic [31:0] StatusPadReady = 32'h20;
+  localparam logic [31:0] StatusCreditWait = 32'h40;
+  localparam logic [31:0] StatusSbWait = 32'h80;
+  localparam logic [31:0] StatusCreditHeld = 32'h100;
+  localparam logic [31:0] StatusSbHeld = 32'h200;
 
   localparam logic [31:0] CommandTableInit = 32'h1;
   localparam logic [31:0] CommandTableLoad = 32'h2;

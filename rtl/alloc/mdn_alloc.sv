@@ -124,6 +124,7 @@ module mdn_alloc
     input  logic                   credit_valid_i,
     input  logic [ValidCountW-1:0] credit_i,
     output logic                   credit_wait_o,
+    output logic                   sb_wait_o,
 
     // Early close of superblocks holding a failed die
     input  logic            close_req_valid_i,
@@ -184,6 +185,7 @@ module mdn_alloc
   logic [NumStreams-1:0] slot_grant;
   logic [NumStreams-1:0] slot_asks;
   logic gc_order_full;
+  logic host_sb_wait;
   logic slot_prio_q;
   logic [NumStreams-1:0] page_valid;
   logic [NumStreams-1:0] page_ready;
@@ -309,9 +311,11 @@ module mdn_alloc
     end
   end
 
-  // Report host units held back for want of credits
+  // Report host units held back for want of credits, and the host stream waiting to open a
+  // superblock while only those kept for GC are free
   assign credit_wait_o = active_q && throttle && (credit_q == '0) && wr_unit_valid_i &&
                          (wr_unit_i.kind == WU_DATA);
+  assign sb_wait_o = active_q && host_sb_wait;
 
   // Take the pad requests on their rising edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,7 +570,8 @@ module mdn_alloc
       .rec_rsp_ready_o  (unused_rec_rsp_ready),
       .rec_rsp_i        (rec_rsp_i),
       .err_valid_o      (rec_err_valid),
-      .err_o            (rec_err)
+      .err_o            (rec_err),
+      .host_sb_wait_o   (host_sb_wait)
   );
 
   assign claim_rsp_ready_o = active_q;

@@ -46,7 +46,10 @@ module mdn_alloc_rec
 
     // Record read errors
     output logic       err_valid_o,
-    output err_entry_t err_o
+    output err_entry_t err_o,
+
+    // Host stream held by the superblocks kept for GC
+    output logic host_sb_wait_o
 );
 
   typedef enum logic [2:0] {
@@ -93,6 +96,7 @@ module mdn_alloc_rec
   assign host_open_ok = open_req_i[STREAM_HOST] && cand_usable &&
                         (free_count_i > (BlockW + 1)'(HostReserve));
   assign gc_open_ok = open_req_i[STREAM_GC] && cand_usable && (free_count_i != '0);
+  assign host_sb_wait_o = open_req_i[STREAM_HOST] && (free_count_i <= (BlockW + 1)'(HostReserve));
   assign excl_wide = MaxDies'(die_excl_mask_i);
   assign rsp_record = rec_rsp_i.error ? '0 : rec_rsp_i.record;
 

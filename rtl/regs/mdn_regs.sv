@@ -45,6 +45,8 @@ module mdn_regs
     input logic [BlockW:0] free_count_i,
     input logic            pad_ready_i,
     input logic            idle_i,
+    input logic            credit_wait_i,
+    input logic            sb_wait_i,
 
     // Rebuild
     input  rebuild_status_t            rebuild_status_i,
@@ -220,6 +222,13 @@ module mdn_regs
 
   logic [ApbDataW-1:0] rdata;
 
+  // Host stream waits, now and in every cycle since STATUS was last read
+  logic status_read;
+  logic credit_wait_q;
+  logic sb_wait_q;
+  logic credit_held_q;
+  logic sb_held_q;
+
   // Decode the access phase
   assign access = psel_i && penable_i;
   assign wr = access && pwrite_i;
@@ -245,6 +254,24 @@ module mdn_regs
         mapped = (addr >= AddrCounterFirst) && (addr <= AddrCounterLast) && (addr[1:0] == 2'b00);
       end
     endcase
+  end
+
+  // Track the host stream's waits. A read of STATUS returns the held bits with the current cycle
+  // included and starts a new interval, so that a series of reads covers every cycle.
+  assign status_read = access && !pwrite_i && (addr == AddrStatus);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_wait_q <= 1'b0;
+      sb_wait_q <= 1'b0;
+      credit_held_q <= 1'b0;
+      sb_held_q <= 1'b0;
+    end else begin
+      credit_wait_q <= credit_wait_i;
+      sb_wait_q <= sb_wait_i;
+      credit_held_q <= status_read || (credit_held_q && credit_wait_q);
+      sb_held_q <= status_read || (sb_held_q && sb_wait_q);
+    end
   end
 
   // Configuration is locked while the block is enabled
@@ -516,7 +543,11 @@ module mdn_regs
       AddrCtrl: rdata = {30'd0, ctrl_quiesce_q, ctrl_enable_q};
       AddrStatus: begin
         rdata = {
-          26'd0,
+          22'd0,
+          sb_held_q && sb_wait_q,
+          credit_held_q && credit_wait_q,
+          sb_wait_q,
+          credit_wait_q,
           pad_ready_i,
           idle_i,
           clean_busy_i,

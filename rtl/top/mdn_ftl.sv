@@ -279,6 +279,7 @@ module mdn_ftl
   logic          [           1:0]           stripe_pad_req;
   slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
   logic                                     credit_wait;
+  logic                                     host_sb_wait;
   logic                                     evt_lookup;
   logic                                     evt_miss;
   logic                                     evt_read;
@@ -438,6 +439,8 @@ module mdn_ftl
       .die_fail_evt_i     (die_fail_evt),
       .free_count_i       (free_count),
       .pad_ready_i        (pad_ready),
+      .credit_wait_i      (credit_wait),
+      .sb_wait_i          (host_sb_wait),
       .idle_i             (front_idle && sched_idle && parity_idle && host_idle && gc_idle &&
                            gc_busy_idle && recon_idle && rebuild_idle),
       .evt_host_cmd_i     (host_cmd_valid_i && host_cmd_ready_o),
@@ -667,6 +670,7 @@ module mdn_ftl
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
+      .sb_wait_o         (host_sb_wait),
       .close_req_valid_i (close_req_valid),
       .close_req_ready_o (close_req_ready),
       .close_req_die_i   (close_req_die),

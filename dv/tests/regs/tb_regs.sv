@@ -165,6 +165,8 @@ module tb;
   logic            [    BlockW:0] free_count;
   logic                           pad_ready;
   logic                           idle;
+  logic                           credit_wait;
+  logic                           sb_wait;
   logic            [         7:0] evt;
   rebuild_status_t                rebuild_status;
   logic            [    BlockW:0] rebuild_ckpt;
@@ -209,6 +211,8 @@ module tb;
       .free_count_i           (free_count),
       .pad_ready_i            (pad_ready),
       .idle_i                 (idle),
+      .credit_wait_i          (credit_wait),
+      .sb_wait_i              (sb_wait),
       .rebuild_status_i       (rebuild_status),
       .rebuild_ckpt_i         (rebuild_ckpt),
       .rebuild_progress_i     (rebuild_progress),
@@ -274,7 +278,11 @@ module tb;
     unique case (offset)
       'h014:
       value = {
-        26'd0,
+        22'd0,
+        model_sb_held && model_sb_now,
+        model_credit_held && model_credit_now,
+        model_sb_now,
+        model_credit_now,
         pad_ready,
         idle,
         clean_busy,
@@ -412,6 +420,35 @@ module tb;
     end
     return -1;
   endfunction
+
+  // Host stream waits as STATUS shows them: each wait as it was in the cycle before, and
+  // whether it was seen in every cycle since the last read of STATUS
+  bit model_credit_now;
+  bit model_sb_now;
+  bit model_credit_held;
+  bit model_sb_held;
+  int held_reads;
+  int broken_reads;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_credit_now  <= 1'b0;
+      model_sb_now      <= 1'b0;
+      model_credit_held <= 1'b0;
+      model_sb_held     <= 1'b0;
+    end else begin
+      bit status_read;
+      status_read = psel && penable && !pwrite && (paddr == ApbAddrW'('h014));
+      if (status_read) begin
+        if (model_credit_held && model_credit_now) held_reads++;
+        else if (model_credit_now) broken_reads++;
+      end
+      model_credit_now  <= credit_wait;
+      model_sb_now      <= sb_wait;
+      model_credit_held <= status_read || (model_credit_held && model_credit_now);
+      model_sb_held     <= status_read || (model_sb_held && model_sb_now);
+    end
+  end
 
   // Model the log, interrupts and counters at every edge, in the order the hardware applies them
   bit clean_prev;
@@ -570,6 +607,8 @@ module tb;
     free_count <= (BlockW + 1)'($urandom_range(NumBlocks));
     pad_ready <= 1'($urandom);
     idle <= 1'($urandom);
+    credit_wait <= 1'($urandom);
+    sb_wait <= 1'($urandom);
     rebuild_status <= rebuild_status_t'($urandom);
     rebuild_ckpt <= (BlockW + 1)'($urandom);
     rebuild_progress <= (BlockW + 1)'($urandom);
@@ -612,6 +651,10 @@ module tb;
     free_count = '0;
     pad_ready = 1'b0;
     idle = 1'b0;
+    credit_wait = 1'b0;
+    sb_wait = 1'b0;
+    held_reads = 0;
+    broken_reads = 0;
     rebuild_status = '0;
     rebuild_ckpt = '0;
     rebuild_progress = '0;
@@ -824,6 +867,32 @@ module tb;
     if (pready !== 1'b0) fail("pready high during reset");
     rst_n = 1'b1;
     read_all("after mid-traffic reset");
+
+    // Read STATUS after waits that hold, and after waits broken for one cycle
+    $display("[%0d] host stream waits between reads of STATUS", cycle);
+    for (int index = 0; index < 40; index++) begin
+      bit credit_value;
+      bit sb_value;
+      credit_value = 1'($urandom);
+      sb_value = 1'($urandom);
+      credit_wait <= credit_value;
+      sb_wait <= sb_value;
+      repeat ($urandom_range(6)) @(posedge clk);
+      if ($urandom_range(2) == 0) begin
+        credit_wait <= !credit_value;
+        sb_wait <= !sb_value;
+        @(posedge clk);
+        credit_wait <= credit_value;
+        sb_wait <= sb_value;
+        repeat ($urandom_range(3)) @(posedge clk);
+      end
+      read_check('h014);
+    end
+
+    // Both outcomes of the held wait must have been read
+    $display("[%0d] STATUS read %0d times with a credit wait held, %0d with it broken", cycle,
+             held_reads, broken_reads);
+    if (held_reads == 0 || broken_reads == 0) fail("the held wait of STATUS was not read both ways");
 
     test_done = 1'b1;
     if (errors == 0) $display("TEST PASSED");

@@ -8,8 +8,13 @@ mdn_ref_gc gc_model;
 mdn_tb_stripe_check stripes;
 
 // A write waiting this long at the command port with the free count at the
-// GC threshold is taken as waiting for credits, which the ports do not show
+// GC threshold is taken as waiting for credits, unless the test polls STATUS
 localparam int unsigned CreditWaitCycles = 10000;
+
+// Reads of STATUS while a test polls it, which tell the GC model when host
+// writes wait for credits and when the host stream waits for a superblock
+bit status_polling;
+longint unsigned sb_wait_cycles;
 
 longint unsigned write_wait_cycles;
 int lowest_free;
@@ -47,12 +52,47 @@ always @(posedge clk) begin
         lowest_free = free_now;
       end
     end
-    gc_model.credit_wait = write_wait_cycles > CreditWaitCycles && free_now <= int'(cfg.gc_threshold);
-    if (gc_model.credit_wait) begin
-      credit_wait_cycles++;
+    if (!status_polling) begin
+      gc_model.credit_wait = write_wait_cycles > CreditWaitCycles &&
+          free_now <= int'(cfg.gc_threshold);
+      if (gc_model.credit_wait) begin
+        credit_wait_cycles++;
+      end
     end
   end
 end
+
+// Read STATUS back to back until the test stops the polling. The held bits
+// of each read cover the cycles since the read before, which ended no later
+// than that read returned.
+task automatic poll_status_start();
+  status_polling = 1'b1;
+  gc_model.credit_wait = 1'b0;
+  fork
+    begin
+      logic [31:0] value;
+      longint unsigned since;
+      u_fw.read_reg(RegStatus, value);
+      since = mdn_tb_pkg::cycle;
+      while (status_polling) begin
+        u_fw.read_reg(RegStatus, value);
+        gc_model.note_status(since, (value & StatusCreditHeld) != 0);
+        if ((value & StatusCreditHeld) != 0) begin
+          credit_wait_cycles += mdn_tb_pkg::cycle - since;
+        end
+        if ((value & StatusSbHeld) != 0) begin
+          sb_wait_cycles += mdn_tb_pkg::cycle - since;
+        end
+        since = mdn_tb_pkg::cycle;
+      end
+    end
+  join_none
+endtask
+
+task automatic poll_status_stop();
+  status_polling = 1'b0;
+  repeat (8) step();
+endtask
 
 // Fresh models with GC settings; thresholds count free superblocks
 function automatic void gc_world(int unsigned capacity, int unsigned threshold, int unsigned start);
@@ -67,6 +107,8 @@ function automatic void gc_world(int unsigned capacity, int unsigned threshold, 
   write_wait_cycles = 0;
   longest_write_wait = 0;
   credit_wait_cycles = 0;
+  sb_wait_cycles = 0;
+  status_polling = 1'b0;
   lowest_free = NumBlocks;
   free_now = NumBlocks;
   gc_recon_present = $test$plusargs("recon");

@@ -340,7 +340,10 @@ task automatic test_gc_wear_credit();
   // GC_START and GC comes to rest
   cold = NumBlocks > 8 ? 4092 : 84;
   hot = NumBlocks > 8 ? 512 : 100;
-  gc_world(cold + hot, 2, 3);
+
+  // With +tight_credits GC starts only at the threshold, so no credits are
+  // saved up before writes are throttled and writes wait for every grant
+  gc_world(cold + hot, $test$plusargs("tight_credits") ? 3 : 2, 3);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -352,6 +355,7 @@ task automatic test_gc_wear_credit();
     gc_bring_up(erase_counts);
   end
   u_host.quiet = 1'b1;
+  poll_status_start();
 
   // Cold data first, into the superblocks of erase count 0
   write_range(0, cold);
@@ -378,11 +382,17 @@ task automatic test_gc_wear_credit();
              longest_write_wait);
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
+  poll_status_stop();
   expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
-  $display("tb: %0d cycles with host writes waiting for credits", credit_wait_cycles);
+  $display("tb: %0d cycles with host writes waiting for credits, %0d waiting for a superblock",
+           credit_wait_cycles, sb_wait_cycles);
   if (credit_wait_cycles == 0) begin
     report_error("tb: host writes never waited for credits, so the test shows nothing");
+  end
+  $display("tb: %0d victims picked while host writes waited for credits", gc_model.picks_in_wait);
+  if (credit_wait_cycles != 0 && gc_model.picks_in_wait == 0) begin
+    report_error("tb: no victim was picked while host writes waited for credits");
   end
   if (longest_gap > bound) begin
     report_error($sformatf("tb: host writes made no progress for %0d cycles, bound %0d",

@@ -51,8 +51,6 @@ answer is an assumption until the specification states it.
 |---|---|
 | When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
 | What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
-| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
-| Can a test tell a write waiting for credits from one waiting for a superblock? | No. At two free superblocks the host stream may not open another, so a long wait there can have either cause, and a wear-leveling victim is then allowed or not. With `GC_THRESHOLD` 2 the wear test saw one such victim (seed 1, superblock 3 at cycle 707,850). With `GC_THRESHOLD` 3 and a drive that comes to rest, no write waited long enough to count, even with source reads of 2,000 to 3,000 cycles. The wear test keeps `GC_THRESHOLD` 2, fails when no write waited, and is listed as known until the ports show a credit wait. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
 | Is reconstruction part of the block? | The interface guide (Read) still says it is not and answers such a host read with loc 4, while the design guide lists the reconstruction unit and its guide takes host and GC reads. `top_read_fault` now expects the host read rebuilt from its stripe (loc 0, error 7 logged), and `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
@@ -73,3 +71,4 @@ the answers.
 | Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
 | What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
 | Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
+| How does a test know that host writes wait for credits, and can it tell that from a wait for a superblock? | Yes. `STATUS.CREDIT_WAIT` and `STATUS.SB_WAIT` show the two waits, and `CREDIT_HELD` and `SB_HELD` tell whether a wait held in every cycle since the last read (registers guide). `gc_wear_credit` reads `STATUS` back to back and counts a victim outside the normal order as a fault only when the credit wait held through the whole window of its pick. At two free superblocks a wait for a superblock alone allows a wear-leveling victim (interface guide, Garbage collection). The other GC tests still take a write held for more than 10,000 cycles at `GC_THRESHOLD` or below as a credit wait. |
