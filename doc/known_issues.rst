@@ -12,32 +12,23 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 in
-                           seed 1), but 9 of 217 host commands never complete
-                           afterwards. A parity program to the failed die is logged
-                           as a parity failure (error 11) and holds a slot. Not
-                           reduced.
 top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
                            parity programs hold the slots do not finish. Not reduced.
 top_rb_parity_held         The rebuild has not finished after 600,000 cycles
                            (checkpoint 3), and a command took 263,682 cycles with a
                            failed die, over the 150,000-cycle bound of the interface
                            guide. Not reduced.
-top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
-                           GC unit that a later change to reconstruction results
-                           removed; not run since.
 top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
                            (checkpoint 1, walk at superblock 8) and the run ends at
                            the watchdog. Not reduced.
-top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4), and the bench counts
-                           no command that ran with a failed die. Not reduced.
-top_rb_second_other        The bench counts no command that ran with a failed die in
-                           the narrow build. Not reduced, and the bench's part is not
-                           ruled out.
-top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 3). Not reduced.
-top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
+top_rb_second_same         The first rebuild finishes, the second stops at
+                           checkpoint 2, walk 3 (seed 1). Its job for superblock 2
+                           waits in the GC unit, which starts no rebuild job at a
+                           free count of 2 or less, and this test leaves GC to
+                           flagged superblocks (``GC_START`` 0), so nothing frees a
+                           superblock. With ``GC_START`` 3 the run stops instead
+                           with both streams waiting at a free count of 0 (see
+                           Weaknesses, GC victims in flight).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -45,15 +36,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 KiB
-                           writes at 6 GB/s keep more data pages in flight than the
-                           59 program-pool entries open to them, so pages wait at the
-                           allocator. The parity program then comes up to 4,015
-                           cycles after the stripe's last write was accepted, against
-                           1,200. The write rate is past the pool bound in the
-                           interface guide (Performance). While the front end held
-                           writes of more than one unit to 32 in flight, the pool
-                           never filled in this test.
 top_gc_wear_credit         Host writes never wait for credits, so the test fails its
                            own check. ``STATUS`` shows 0 cycles of credit wait and
                            79,096 cycles of superblock wait in seed 1 (79,090 in
@@ -63,6 +45,17 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
+top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
+                           one job hold pad units (4 and 16 relocated units with 120
+                           and 108 pad units), because a handle returns only at its
+                           stripe's commit.
+top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
+                           written again, a rebuild with no host traffic stops at
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
+                           and the quiesce after it never reaches ``STATUS.IDLE``.
+                           Not reduced.
+top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
+                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been
@@ -77,15 +70,19 @@ Targets not met
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
-  1,200. The allocator now seals a padded stripe at its last page with real
-  units, so the pad pages after it send no XOR requests, and the default
-  build meets the target (1,183 cycles, ``make test TESTS=top_parity_edge``).
-  In the proof build the data page has already gone to the parity unit as
-  ordinary members when the flush arrives, and the stripe is sealed by the
-  first pad page. The four write-throughs (16 KiB at 16 bytes a cycle) can
-  start only then, so the figure is the flush path plus 1,024 cycles of write
-  data plus the write response. One design was tried in this round, after
-  two earlier ones.
+  1,200. The default build meets the target (1,183 cycles, ``make test
+  TESTS=top_parity_edge``). In the proof build the flushed 16 KiB write fills
+  the first data page of its stripe. That page waits two cycles for the
+  stripe's parity slot, so it is placed after the flush has been taken and
+  seals the stripe itself, and the pad pages after it send no XOR requests.
+  The allocator now also seals a stripe with a page placed in the cycle in
+  which the flush is taken, which helps a flushed page that is not the first
+  of its stripe but leaves this figure unchanged. From the first write
+  address of the parity unit to its parity descriptor this stripe takes
+  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run: the
+  write data of the four quarters runs about 25 cycles longer when the only
+  data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
+  Four designs have been tried.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
   1,749,742 per second with a 45 us read time
@@ -144,6 +141,19 @@ mutant reason
 Weaknesses
 ----------
 
+- GC victims in flight can need more space than the two reserved
+  superblocks hold. Several victims can relocate at once, and once dies have
+  failed, a victim written with the full member mask needs more than one
+  superblock of the GC stream (up to three in the proof build with two of
+  its four dies failed). When the GC stream then needs a superblock at a
+  free count of 0, no victim can finish and both streams wait for good. Seen
+  in the proof build with one failed die and ``GC_START`` 2 (a trial of
+  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
+  and with two failed dies and ``GC_START`` 3 (a trial of
+  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
+  manifest runs either setting. A pick could wait while the free
+  superblocks above the reserve cannot take the valid units of the victims
+  in flight.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
@@ -156,25 +166,11 @@ Weaknesses
   their own queue. The XOR datapath takes 256 cycles a unit, so the port can
   stop until the parity unit reaches the oldest waiting page. Found by
   reasoning, not measured.
-- The scheduler holds reads that wait for reconstruction, but a held GC or
-  rebuild read still counts toward the 32 address reads until it is held. If
-  more than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's member reads find no address-read entry and the block can
-  stop (see the scheduler guide).
-- The rebuild walk still waits at a stream's placing superblock when the
-  stream was opening it as the die failed, because its record may have been
-  read before the failure. If the walk reaches it after the last job, the
-  rebuild waits until traffic fills it (see the rebuild unit guide).
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
   per cycle as the plan set out. A host read needs three of these operations.
-- The scheduler keeps a read that waits for reconstruction in its read pool.
-  Host reads leave 32 entries free while such reads are held, but if more
-  than 32 GC and rebuild reads wait for reconstruction at once, the
-  reconstruction's own member reads can find no free entry and the block
-  stops (see the scheduler unit guide, Reads held for reconstruction).
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -193,27 +189,34 @@ Weaknesses
   can be rebuilt, and when GC relocates the superblock it finds them only if
   the summary copy read the beat. No top-level test covers this case yet
   (the allocator bench ``alloc_p2lerr`` does).
-- A slot held after a parity program failure is never released, because no
-  stripe-repair job is built. After GC has relocated and erased the
-  superblock, the slot still shows the old stripe, so the block runs on four
-  slots from then on and every later parity failure is logged unprotected.
-  When the superblock opens again, the reconstruction unit can take the held
-  slot as the parity of the new stripe in the same row and group, which
-  rebuilds wrong data once a die of that stripe fails. Found by reasoning and
-  seen in ``top_rb_parity_second``, whose held slot takes no later stripe. No
-  test reads a reopened superblock through a held slot yet.
+- No stripe-repair job is built. A slot held after a parity program failure
+  stays held until GC has relocated its superblock, which the failure flags,
+  and the erase result of that superblock frees it. Until then a second
+  parity failure leaves its stripe unprotected. At the top level
+  ``top_rb_held_release`` and ``top_hz_held_slot_reopen`` show that the hold
+  is released at the erase
+  (the next parity failure is held again) and that reads of the reopened
+  superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
-  keeps its data. Nothing relocates it at once. It waits until GC picks it,
-  which flagged superblocks are first for, and until then a second loss in
-  that stripe cannot be reconstructed.
-- At the top level only buffer read errors that succeed on retry are
-  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
-  reported unprotected, is tested in the parity and allocator unit benches
-  only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
-  ``alloc_unprot_parfail``).
-- The release of a held slot at its superblock's erase result is tested in
-  the allocator bench only (``alloc_helderase``). No top-level test fails a
-  parity program and then relocates and erases that superblock.
+  keeps its data. Its superblock is closed early and picked by GC at the
+  next pass, and until its relocation a second loss in that stripe cannot be
+  reconstructed.
+- At the top level a parity transfer given up is tested on a member read
+  whose first beat fails four times (``top_hz_flag_prompt``) and with every
+  buffer read failing while the first stripe is summed
+  (``top_rb_unprot_relocate``). A write-through given up is tested in the
+  parity and allocator unit benches only (``parity_errors``,
+  ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
+- After a reset without quiesce, a superblock that was open stays open for
+  good, because it has no summary row to close or relocate it from, and its
+  space is lost until the table is initialized again. The valid counts of
+  the saved table can also disagree with the L2P table, because map updates
+  made after the map-cache clean are counted in the table but lost from the
+  L2P table. A superblock whose relocation is then taken again can have its
+  count taken below its true value, so a victim can be left relocating with
+  error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
+  which holds no data of the failed die, and does not check the valid
+  counts.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

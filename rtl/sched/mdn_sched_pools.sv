@@ -12,6 +12,7 @@ module mdn_sched_pools
     // Read pool
     input  logic                    rd_alloc_i,
     input  logic                    rd_alloc_addr_i,
+    input  logic                    rd_alloc_recon_i,
     input  logic                    rd_free_i,
     input  logic [ReadPoolIdxW-1:0] rd_free_idx_i,
     input  logic                    rd_late_free_i,
@@ -20,6 +21,7 @@ module mdn_sched_pools
     output logic [ReadPoolIdxW-1:0] rd_free_idx_o,
     output logic [  ReadPoolIdxW:0] rd_count_o,
     output logic [  ReadPoolIdxW:0] rd_addr_count_o,
+    output logic [  ReadPoolIdxW:0] rd_other_count_o,
 
     // Program pool
     input  logic                     pg_alloc_i,
@@ -111,6 +113,8 @@ module mdn_sched_pools
 
   logic       [ReadPoolDepth-1:0] rd_used_q;
   logic       [ReadPoolDepth-1:0] rd_is_addr_q;
+  logic       [ReadPoolDepth-1:0] rd_is_recon_q;
+  logic       [     RdCountW-1:0] rd_other_count_q;
   logic       [     RdCountW-1:0] rd_count_q;
   logic       [     RdCountW-1:0] rd_addr_count_q;
   logic       [ ReadPoolIdxW-1:0] rd_next_q       [ReadPoolDepth];
@@ -122,11 +126,15 @@ module mdn_sched_pools
   logic       [ PgFreeGroups-1:0] pg_group_free;
   logic       [FreeGroupIdxW-1:0] pg_group_idx    [ PgFreeGroups];
   logic       [ProgPoolDepth-1:0] pg_parity_q;
+  logic       [ ProgPoolSpan-1:0] pg_parity_span;
+  logic       [ ProgPoolSpan-1:0] pg_erase_span;
   logic       [ProgPoolDepth-1:0] pg_erase_q;
   logic       [ProgPoolDepth-1:0] pg_data_q;
   logic       [ProgPoolDepth-1:0] pg_live_q;
   logic       [ProgPoolDepth-1:0] pg_await_q;
   logic       [     PgCountW-1:0] pg_np_count_q;
+  logic                           pg_free_q;
+  logic       [ ProgPoolIdxW-1:0] pg_free_idx_q;
   logic       [     PgCountW-1:0] pg_er_count_q;
   logic       [ ProgPoolIdxW-1:0] pg_next_q       [ProgPoolDepth];
 
@@ -278,9 +286,26 @@ module mdn_sched_pools
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
   assign rd_next_o = rd_next_q[rd_next_query_i];
-  assign pg_next_o = pg_next_q[pg_next_query_i];
+
+  // Read a program queue link, by a full mux where the index can pass the end
+  if (ProgPoolDepth == ProgPoolSpan) begin : gen_pg_next_index
+    assign pg_next_o = pg_next_q[pg_next_query_i];
+  end else begin : gen_pg_next_mux
+    always_comb begin
+      pg_next_o = '0;
+      for (int unsigned entry = 0; entry < ProgPoolDepth; entry++) begin
+        if (pg_next_query_i == ProgPoolIdxW'(entry)) begin
+          pg_next_o = pg_next_q[entry];
+        end
+      end
+    end
+  end
+
+  assign pg_parity_span = ProgPoolSpan'(pg_parity_q);
+  assign pg_erase_span = ProgPoolSpan'(pg_erase_q);
   assign rd_count_o = rd_count_q;
   assign rd_addr_count_o = rd_addr_count_q;
+  assign rd_other_count_o = rd_other_count_q;
   assign pg_np_count_o = pg_np_count_q;
   assign pg_er_count_o = pg_er_count_q;
   assign pg_used_o = pg_used_q;
@@ -299,12 +324,15 @@ module mdn_sched_pools
     if (!rst_ni) begin
       rd_used_q <= '0;
       rd_is_addr_q <= '0;
+      rd_is_recon_q <= '0;
       rd_count_q <= '0;
       rd_addr_count_q <= '0;
+      rd_other_count_q <= '0;
     end else begin
       if (rd_alloc_i) begin
         rd_used_q[rd_free_idx_o] <= 1'b1;
         rd_is_addr_q[rd_free_idx_o] <= rd_alloc_addr_i;
+        rd_is_recon_q[rd_free_idx_o] <= rd_alloc_recon_i;
       end
       if (rd_free_i) begin
         rd_used_q[rd_free_idx_i] <= 1'b0;
@@ -323,6 +351,9 @@ module mdn_sched_pools
           - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i])
           - RdCountW'(rd_late_free_i && rd_is_addr_q[rd_late_free_idx_i])
           - RdCountW'(hold_push_i && rd_is_addr_q[hold_push_rd_i]);
+      rd_other_count_q <= rd_other_count_q + RdCountW'(rd_alloc_i && !rd_alloc_recon_i)
+          - RdCountW'(rd_free_i && !rd_is_recon_q[rd_free_idx_i])
+          - RdCountW'(rd_late_free_i && !rd_is_recon_q[rd_late_free_idx_i]);
     end
   end
 
@@ -372,14 +403,21 @@ module mdn_sched_pools
       pg_await_q <= '0;
       pg_np_count_q <= '0;
       pg_er_count_q <= '0;
+      pg_free_q <= 1'b0;
+      pg_free_idx_q <= '0;
     end else begin
+      // Release a freed entry a cycle late, so that the state stage's free
+      // decision does not run on into the index mux and the counts. The entry
+      // stays used meanwhile and the counts only err on the full side.
+      pg_free_q <= pg_free_i;
+      pg_free_idx_q <= pg_free_idx_i;
       if (pg_alloc_i) begin
         pg_used_q[pg_free_idx_o]   <= 1'b1;
         pg_parity_q[pg_free_idx_o] <= pg_alloc_parity_i;
         pg_erase_q[pg_free_idx_o]  <= pg_alloc_erase_i;
       end
-      if (pg_free_i) begin
-        pg_used_q[pg_free_idx_i] <= 1'b0;
+      if (pg_free_q) begin
+        pg_used_q[pg_free_idx_q] <= 1'b0;
       end
       if (pg_kind_we_i) begin
         pg_data_q[pg_kind_idx_i] <= pg_kind_data_i;
@@ -395,9 +433,9 @@ module mdn_sched_pools
         pg_live_q[pg_live_clr_idx_i] <= 1'b0;
       end
       pg_np_count_q <= pg_np_count_q + PgCountW'(pg_alloc_i && !pg_alloc_parity_i)
-          - PgCountW'(pg_free_i && !pg_parity_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && !pg_parity_span[pg_free_idx_q]);
       pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
-          - PgCountW'(pg_free_i && pg_erase_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);
     end
   end
 
@@ -456,12 +494,17 @@ module mdn_sched_pools
 
   `MDN_ASSERT(mdn_sched_pools_rd_count, 32'(rd_count_q) <= ReadPoolDepth)
   `MDN_ASSERT(mdn_sched_pools_rd_addr_limit, 32'(rd_addr_count_q) <= ReadPoolAddrLimit)
+  `MDN_ASSERT(mdn_sched_pools_rd_other_limit, 32'(rd_other_count_q) <= ReadPoolOtherMax)
+  `MDN_ASSERT(mdn_sched_pools_rd_other_count, rd_other_count_q <= rd_count_q)
+  `MDN_ASSERT(mdn_sched_pools_rd_alloc_kind, rd_alloc_i |-> !(rd_alloc_addr_i && rd_alloc_recon_i))
   `MDN_ASSERT(mdn_sched_pools_pg_np_limit, 32'(pg_np_count_q) <= ProgNonParityMax)
   `MDN_ASSERT(mdn_sched_pools_pg_erase_limit, 32'(pg_er_count_q) <= ProgPoolEraseLimit)
   `MDN_ASSERT(mdn_sched_pools_rd_alloc_free, rd_alloc_i |-> rd_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_pg_alloc_free, pg_alloc_i |-> pg_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_rd_free_used, rd_free_i |-> rd_used_q[rd_free_idx_i])
   `MDN_ASSERT(mdn_sched_pools_pg_free_used, pg_free_i |-> pg_used_q[pg_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_pg_free_once,
+              pg_free_i && pg_free_q |-> pg_free_idx_i != pg_free_idx_q)
   `MDN_ASSERT(mdn_sched_pools_pg_free_idle,
               pg_free_i |-> !pg_live_q[pg_free_idx_i] || pg_live_clr_i)
   `MDN_ASSERT(mdn_sched_pools_rw_push_room, rw_push_i |-> rw_room_o)
