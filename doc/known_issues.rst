@@ -44,13 +44,15 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
-                           normal order while a host write has waited more than
-                           10,000 cycles with two superblocks free. At two free
-                           superblocks the host stream may also wait for a
-                           superblock, which the ports do not tell apart from a wait
-                           for credits, so the case is not known to be a design
-                           fault.
+top_gc_wear_credit         Host writes never wait for credits, so the test fails its
+                           own check. ``STATUS`` shows 0 cycles of credit wait and
+                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
+                           is also at the two superblocks kept for GC, and victims
+                           picked at ``GC_START`` 3 have granted credits already.
+                           The victims outside the normal order came during
+                           superblock waits, which the interface guide allows.
+                           ``top_gc_wear_credit_tight`` checks the rule.
 top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
                            one job hold pad units (4 and 16 relocated units with 120
                            and 108 pad units), because a handle returns only at its
