@@ -50,7 +50,7 @@ module mdn_meta_vc_buf
   logic [Entries-1:0] grant;
   logic pop;
   logic [Entries-1:0] pop_mask;
-  logic [Entries-1:0] live;
+  logic signed [DeltaW-1:0] pop_adjust;
   logic [Entries-1:0] dec_hit;
   logic [Entries-1:0] inc_hit;
   logic [Entries-1:0] free;
@@ -131,24 +131,34 @@ module mdn_meta_vc_buf
   assign pop = pop_valid_o && pop_ready_i;
   assign pop_mask = pop ? grant : '0;
 
+  // Match the two superblocks with every entry, the one offered to the table included
+  assign free = ~valid_q;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_match
+    assign dec_hit[entry] = valid_q[entry] && (sb_q[entry] == stage_old_q);
+    assign inc_hit[entry] = valid_q[entry] && (sb_q[entry] == stage_new_q);
+  end
+
+  // Add a change that hits the offered entry to the offered delta as well. If the table takes
+  // the entry now, the change leaves with it. This keeps the table's ready out of the match.
+  always_comb begin
+    pop_adjust = '0;
+    if (dec_en && ((dec_hit & grant) != '0)) begin
+      pop_adjust = -DeltaW'(1);
+    end else if (inc_en && ((inc_hit & grant) != '0)) begin
+      pop_adjust = DeltaW'(1);
+    end
+  end
+
   always_comb begin
     pop_sb_o = '0;
     pop_delta_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (grant[entry]) begin
         pop_sb_o = sb_q[entry];
-        pop_delta_o = delta_q[entry];
+        pop_delta_o = delta_q[entry] + pop_adjust;
       end
     end
-  end
-
-  // Match the two superblocks, leaving out the entry drained now
-  assign live = valid_q & ~pop_mask;
-  assign free = ~valid_q;
-
-  for (genvar entry = 0; entry < Entries; entry++) begin : gen_match
-    assign dec_hit[entry] = live[entry] && (sb_q[entry] == stage_old_q);
-    assign inc_hit[entry] = live[entry] && (sb_q[entry] == stage_new_q);
   end
 
   // Allocate the decrement low and the increment high among the free entries
