@@ -8,6 +8,7 @@ module mdn_tb_fw
   import mdn_pkg::*;
   import mdn_tb_pkg::*;
   import mdn_tb_regs_pkg::*;
+  import mdn_tb_fw_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -22,12 +23,8 @@ module mdn_tb_fw
     input  logic                pslverr_i
 );
 
-  localparam int unsigned PollLimit = 2_000_000;
-
   int unsigned        accesses;
-  int unsigned        errors;
   log_entry_t         log_entries[$];
-
 
   // Completed accesses, sampled at the edge
   bit                 done_q;
@@ -47,40 +44,8 @@ module mdn_tb_fw
     #1;
   endtask
 
-  // One APB transfer, run by the server below. Every caller shares the one
-  // server process, so that the transfer is written out once.
-  typedef struct {
-    int unsigned id;
-    bit          write;
-    logic [11:0] addr;
-    logic [31:0] wdata;
-  } request_t;
-
-  request_t           requests       [$];
-  int unsigned        request_serial;
-  logic        [31:0] answer_rdata   [int unsigned];
-  bit                 answer_slverr  [int unsigned];
-  event               request_posted;
-  event               request_done;
-
-  task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                         output logic [31:0] rdata, output bit slverr);
-    int unsigned id;
-    id = ++request_serial;
-    requests.push_back('{id: id, write: write, addr: addr, wdata: wdata});
-    ->request_posted;
-    while (!answer_rdata.exists(
-        id
-    )) begin
-      @(request_done);
-    end
-    rdata  = answer_rdata[id];
-    slverr = answer_slverr[id];
-    answer_rdata.delete(id);
-    answer_slverr.delete(id);
-  endtask
-
-  // Setup phase at once, then access phases until ready
+  // Serve the transfers that the firmware object posts: setup phase at once,
+  // then access phases until ready
   initial begin : server
     psel_o = 1'b0;
     penable_o = 1'b0;
@@ -123,56 +88,22 @@ module mdn_tb_fw
     end
   end
 
+  // Register sequences of the shared firmware object
+  task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                        output logic [31:0] rdata, output bit slverr);
+    fw_api.access(write, addr, wdata, rdata, slverr);
+  endtask
+
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] value);
-    logic [31:0] unused;
-    bit slverr;
-    access (1'b1, addr, value, unused, slverr);
-    if (slverr) begin
-      errors++;
-      report_error($sformatf("fw: write of %08h to %03h answered with pslverr", value, addr));
-    end
+    fw_api.write_reg(addr, value);
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] value);
-    bit slverr;
-    access (1'b0, addr, '0, value, slverr);
-    if (slverr) begin
-      errors++;
-      report_error($sformatf("fw: read of %03h answered with pslverr", addr));
-    end
-    if ($isunknown(value)) begin
-      errors++;
-      report_error($sformatf("fw: read of %03h returned unknown bits %08h", addr, value));
-    end
+    fw_api.read_reg(addr, value);
   endtask
 
-  task automatic write_base(input logic [11:0] addr_lo, input logic [39:0] base);
-    write_reg(addr_lo, base[31:0]);
-    write_reg(addr_lo + 12'h4, 32'(base[39:32]));
-  endtask
-
-  // Configuration registers from the shared configuration
   task automatic configure();
-    $display("fw: configuring capacity %0d, buffer base %010h", cfg.capacity, cfg.buffer_base);
-    write_reg(RegCapacity, cfg.capacity);
-    write_base(RegL2pBaseLo, cfg.l2p_base);
-    write_base(RegRecordBaseLo, cfg.record_base);
-    write_base(RegStagingBaseLo, cfg.staging_base);
-    write_base(RegTableBaseLo, cfg.table_base);
-    write_base(RegBufferBaseLo, cfg.buffer_base);
-    write_reg(RegParityHandle, 32'(cfg.parity_handle_base));
-    write_reg(RegPadHandle, 32'(cfg.pad_handle));
-    write_reg(RegSummaryHandle, 32'(cfg.summary_handle_base));
-    write_reg(RegGcHandle, 32'(cfg.gc_handle_base));
-    write_reg(RegGcHandleCount, 32'(cfg.gc_handle_count));
-    write_reg(RegReconHandle, 32'(cfg.recon_handle_base));
-    write_reg(RegPadIdle, 32'(cfg.pad_idle));
-    write_reg(RegReadBurst, 32'(cfg.read_burst));
-    write_reg(RegFailThreshold, 32'(cfg.fail_threshold));
-    write_reg(RegGcThreshold, 32'(cfg.gc_threshold));
-    write_reg(RegWlThreshold, 32'(cfg.wl_threshold));
-    write_reg(RegGcStart, 32'(cfg.gc_start));
-    write_reg(RegWlRatio, 32'(cfg.wl_ratio));
+    fw_api.configure();
   endtask
 
   // L2P table of a new drive and cleared superblock records
@@ -188,66 +119,28 @@ module mdn_tb_fw
     end
   endfunction
 
-  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value, input string what,
-                             output bit ok);
-    logic [31:0] status;
-    ok = 1'b0;
-    for (int unsigned poll = 0; poll < PollLimit; poll++) begin
-      read_reg(RegStatus, status);
-      if ((status & mask) == value) begin
-        ok = 1'b1;
-        return;
-      end
-      repeat (8) step();
-    end
-    errors++;
-    report_error($sformatf("fw: STATUS never reached %s (last %08h)", what, status));
-  endtask
-
-  task automatic table_command(input logic [31:0] command, input string what);
-    bit ok;
-    $display("fw: %s", what);
-    write_reg(RegCommand, command);
-    step();
-    wait_status(StatusTableBusy, '0, {what, " done"}, ok);
-  endtask
-
   task automatic table_init();
-    bit ok;
-    table_command(CommandTableInit, "table init");
-    wait_status(StatusTableReady, StatusTableReady, "TABLE_READY", ok);
+    fw_api.table_init();
   endtask
 
   task automatic table_load();
-    bit ok;
-    table_command(CommandTableLoad, "table load");
-    wait_status(StatusTableReady, StatusTableReady, "TABLE_READY", ok);
+    fw_api.table_load();
   endtask
 
   task automatic table_save();
-    table_command(CommandTableSave, "table save");
+    fw_api.table_save();
   endtask
 
   task automatic map_clean();
-    bit ok;
-    $display("fw: map clean");
-    write_reg(RegCommand, CommandMapClean);
-    step();
-    wait_status(StatusCleanBusy, '0, "map clean done", ok);
+    fw_api.map_clean();
   endtask
 
   task automatic enable();
-    bit ok;
-    $display("fw: enable");
-    write_reg(RegCtrl, CtrlEnable);
-    wait_status(StatusPadReady | StatusEnabled, StatusPadReady | StatusEnabled, "PAD_READY", ok);
+    fw_api.enable();
   endtask
 
   task automatic quiesce();
-    bit ok;
-    $display("fw: quiesce");
-    write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
-    wait_status(StatusIdle, StatusIdle, "IDLE", ok);
+    fw_api.quiesce();
   endtask
 
   // Whole start-up sequence of a new drive

@@ -7,6 +7,7 @@
 dv/models/mdn_tb_pkg.sv
 dv/ref/mdn_ref_pkg.sv
 dv/tb/mdn_tb_regs_pkg.sv
+dv/models/mdn_tb_fw_pkg.sv
 dv/tb/mdn_tb_check_pkg.sv
 dv/models/mdn_tb_axi_slave.sv
 dv/models/mdn_tb_chan_seq.sv
