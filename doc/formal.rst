@@ -59,6 +59,8 @@ Proof           Unit                         Method                     Result  
                                              bitwuzla
 ``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
                 ``mdn_meta_table``                                      10 cycles
+``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       see below
+                ``mdn_gc_erase``             bitwuzla
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
                                                                                      formal``
@@ -163,6 +165,58 @@ bounded runs slow down sharply past 11 cycles, so the result is bounded at
 the read-modify-write stages, but it missed a planted fault in the
 buffer's combining path (see Planted faults).
 
+Erase fence (``gc_erase``)
+--------------------------
+
+The rule that no superblock is erased while it holds valid data is proved on
+the scan module (``mdn_gc_scan``), which registers the table beats for the
+erase stage, and on the erase stage (``mdn_gc_erase``). For a tracked
+superblock the proof shows that no erase of it is offered to the scheduler
+while an LBA is mapped into it, or while a host read is outstanding that was
+stamped while an LBA was mapped into it. It is proved by k-induction, so it
+holds at any depth.
+
+The harness assumes these rules of the neighbours:
+
+- The metadata unit streams the table words in order, with gaps, and the
+  count of the tracked superblock in a beat is never zero while an LBA is
+  mapped into it. This holds because a superblock loses LBAs only once it is
+  closed, and a decrement reaches the table only after the map cache has
+  applied it. The other counts are free.
+- The relocation engine hands a victim to the erase stage only after its
+  job has committed, and never one that is already in the stage. The
+  tracked superblock gains no LBA from the cycle it reaches the stage until
+  the metadata unit takes its erase result (ok), and none in the four
+  cycles before it reaches the stage.
+- The front end's stamps follow its own rules: ``stamp_next`` rises by at
+  most one a cycle, ``stamp_oldest`` rises by one a cycle past completed
+  reads, and the span stays below the front end's limit. A tracked read,
+  taken while the superblock holds LBAs, holds ``stamp_oldest`` until it
+  completes.
+- The scheduler completes every erase it has taken exactly once, with any
+  status and after any delay, and the metadata unit takes erase results
+  whenever the solver chooses.
+- No victim arrives in the cycle in which the first beat of a pass enters
+  the erase stage. The design fails without this assumption (see below).
+
+Supporting invariants (the tracked count in the scan and erase stage
+registers, the beat offsets of the slots, the slot states and fence stamps,
+the erase bookkeeping of the tracked slot and the result queue) make the
+property inductive. They are proved along with it. The commit of the
+victim's job and the claim to relocating are the relocation engine's and
+the metadata unit's rules, assumed here and not proved.
+
+With victims allowed in every cycle (``gc_erase_open``, a bounded run that
+stays out of the default run) the proof fails within 16 cycles. When a
+victim is taken in the cycle in which the first beat of a pass is
+registered, the erase stage computes that slot's offset in the beat
+(``e1_diff_q``) from the slot's previous superblock. In the next cycle the
+new victim starts its pass with that stale offset, so it reads another
+superblock's count in the first word and not its own. If that count is
+zero, the victim passes to the fence at the end of the pass whatever its
+own count, and the fence stamp is noted too early. The known issues list
+this fault.
+
 Parity slot entry
 -----------------
 
@@ -206,12 +260,18 @@ Checker                   Bound into             Assertions
 ``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
                                                  pages and as many at the parity descriptor; map
                                                  update and P2L beat of a unit name one LBA
+``mdn_chk_erase_fence``   ``mdn_ftl``            No erase taken by the scheduler while an LBA
+                                                 is mapped into its superblock, or before every
+                                                 host read stamped while one was mapped has
+                                                 completed
 ========================= ====================== ===============================================
 
-The valid-count checker learns an LBA's entry from the first answer that
-touches it, so it relies on the L2P being unmapped when the table is first
-initialized, as in the top-level testbench. It stops checking at a later
-reset or table load.
+The valid-count and erase fence checkers learn an LBA's entry from the
+answers of the map cache, so they rely on the L2P being unmapped when the
+table is first initialized, as in the top-level testbench. They stop
+checking at a later reset or table load. The erase fence checker notes for
+each superblock the stamp after the last host read taken while an LBA was
+mapped into it, and an erase needs ``stamp_oldest`` at or past that stamp.
 
 Planted faults
 --------------
@@ -221,7 +281,8 @@ can fail.
 
 =============================================== ===================== =============================
 Fault                                           Proof                 Simulation (``seq_write_read``
-                                                                      or ``rand_rw``, proof build)
+                                                                      or ``rand_rw`` unless named,
+                                                                      proof build)
 =============================================== ===================== =============================
 Parity descriptor after three XOR requests      ``alloc_issue`` not   ``mdn_chk_stripe_xor`` fails
 (``mdn_alloc_issue``)                           proved (induction
@@ -233,6 +294,17 @@ new (``mdn_mapc``)
 Combined increment of 2 in the change buffer    ``meta`` passes (not  ``mdn_chk_valid_count`` fails
 (``mdn_meta_vc_buf``)                           caught within 10
                                                 cycles)
+Fence compare always true, so a victim leaves   ``gc_erase`` not      ``mdn_chk_erase_fence`` fails
+the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill`` seed 3)
+                                                finds an erase with
+                                                the tracked read
+                                                outstanding in 11
+                                                cycles
+Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
+first pass whatever its count                   proved, and BMC
+(``mdn_gc_erase``)                              finds a victim at the
+                                                fence holding data in
+                                                10 cycles
 =============================================== ===================== =============================
 
 Properties still to add

@@ -104,6 +104,16 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
+- The erase fence proof of the formal proofs (``gc_erase``) holds only
+  with no victim arriving at the GC erase stage in the cycle in which the
+  first beat of a scan pass is registered there. Without that assumption
+  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
+  the default run) it fails: the stage computes the new victim's offset in
+  the beat from the slot's previous superblock, so the victim's first pass
+  reads another superblock's count. If that count is zero, the victim goes
+  to the fence whatever its own count, and the fence stamp is noted before
+  the victim's own count has been seen at zero. A victim whose count is not
+  zero after its commit can then be erased while it still holds data.
 
 Surviving mutants
 -----------------
