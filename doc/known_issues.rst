@@ -12,11 +12,6 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 in
-                           seed 1), but 9 of 217 host commands never complete
-                           afterwards. A parity program to the failed die is logged
-                           as a parity failure (error 11) and holds a slot. Not
-                           reduced.
 top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
                            slots. The host stream waits to open a superblock at a free
                            count of 2, which it may not take, and no victim is picked
@@ -30,9 +25,6 @@ top_rb_parity_held         The rebuild has not finished after 600,000 cycles
                            (checkpoint 3), and a command took 263,682 cycles with a
                            failed die, over the 150,000-cycle bound of the interface
                            guide. Not reduced.
-top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
-                           GC unit that a later change to reconstruction results
-                           removed; not run since.
 top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
                            for a GC superblock for its last four units, with none
                            free. Three victims whose units have all committed wait
@@ -44,9 +36,14 @@ top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 wa
                            the allocator queue full. The erase fence counts a read
                            from its acceptance, not from its lookup, so reads that
                            cannot have seen the victim hold it. Not fixed.
-top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
-top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
+top_rb_second_same         The first rebuild finishes, the second stops at
+                           checkpoint 2, walk 3 (seed 1). Its job for superblock 2
+                           waits in the GC unit, which starts no rebuild job at a
+                           free count of 2 or less, and this test leaves GC to
+                           flagged superblocks (``GC_START`` 0), so nothing frees a
+                           superblock. With ``GC_START`` 3 the run stops instead
+                           with both streams waiting at a free count of 0 (see
+                           Weaknesses, GC victims in flight).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -54,29 +51,23 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 KiB
-                           writes at 6 GB/s keep more data pages in flight than the
-                           59 program-pool entries open to them, so pages wait at the
-                           allocator. The parity program then comes up to 4,015
-                           cycles after the stripe's last write was accepted, against
-                           1,200. The write rate is past the pool bound in the
-                           interface guide (Performance). While the front end held
-                           writes of more than one unit to 32 in flight, the pool
-                           never filled in this test.
-top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
-                           normal order while a host write has waited more than
-                           10,000 cycles with two superblocks free. At two free
-                           superblocks the host stream may also wait for a
-                           superblock, which the ports do not tell apart from a wait
-                           for credits, so the case is not known to be a design
-                           fault.
+top_gc_wear_credit         Host writes never wait for credits, so the test fails its
+                           own check. ``STATUS`` shows 0 cycles of credit wait and
+                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
+                           is also at the two superblocks kept for GC, and victims
+                           picked at ``GC_START`` 3 have granted credits already.
+                           The victims outside the normal order came during
+                           superblock waits, which the interface guide allows.
+                           ``top_gc_wear_credit_tight`` checks the rule.
 top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
                            one job hold pad units (4 and 16 relocated units with 120
                            and 108 pad units), because a handle returns only at its
                            stripe's commit.
 top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
                            written again, a rebuild with no host traffic stops at
-                           checkpoint 0, walk at superblock 2, for 600,000 cycles.
+                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
+                           and the quiesce after it never reaches ``STATUS.IDLE``.
                            Not reduced.
 top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
                            wide build; not run yet.
@@ -94,15 +85,19 @@ Targets not met
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
-  1,200. The allocator now seals a padded stripe at its last page with real
-  units, so the pad pages after it send no XOR requests, and the default
-  build meets the target (1,183 cycles, ``make test TESTS=top_parity_edge``).
-  In the proof build the data page has already gone to the parity unit as
-  ordinary members when the flush arrives, and the stripe is sealed by the
-  first pad page. The four write-throughs (16 KiB at 16 bytes a cycle) can
-  start only then, so the figure is the flush path plus 1,024 cycles of write
-  data plus the write response. One design was tried in this round, after
-  two earlier ones.
+  1,200. The default build meets the target (1,183 cycles, ``make test
+  TESTS=top_parity_edge``). In the proof build the flushed 16 KiB write fills
+  the first data page of its stripe. That page waits two cycles for the
+  stripe's parity slot, so it is placed after the flush has been taken and
+  seals the stripe itself, and the pad pages after it send no XOR requests.
+  The allocator now also seals a stripe with a page placed in the cycle in
+  which the flush is taken, which helps a flushed page that is not the first
+  of its stripe but leaves this figure unchanged. From the first write
+  address of the parity unit to its parity descriptor this stripe takes
+  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run: the
+  write data of the four quarters runs about 25 cycles longer when the only
+  data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
+  Four designs have been tried.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
   1,749,742 per second with a 45 us read time
@@ -123,6 +118,16 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
+- The erase fence proof of the formal proofs (``gc_erase``) holds only
+  with no victim arriving at the GC erase stage in the cycle in which the
+  first beat of a scan pass is registered there. Without that assumption
+  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
+  the default run) it fails: the stage computes the new victim's offset in
+  the beat from the slot's previous superblock, so the victim's first pass
+  reads another superblock's count. If that count is zero, the victim goes
+  to the fence whatever its own count, and the fence stamp is noted before
+  the victim's own count has been seen at zero. A victim whose count is not
+  zero after its commit can then be erased while it still holds data.
 
 Surviving mutants
 -----------------
@@ -161,6 +166,19 @@ mutant reason
 Weaknesses
 ----------
 
+- GC victims in flight can need more space than the two reserved
+  superblocks hold. Several victims can relocate at once, and once dies have
+  failed, a victim written with the full member mask needs more than one
+  superblock of the GC stream (up to three in the proof build with two of
+  its four dies failed). When the GC stream then needs a superblock at a
+  free count of 0, no victim can finish and both streams wait for good. Seen
+  in the proof build with one failed die and ``GC_START`` 2 (a trial of
+  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
+  and with two failed dies and ``GC_START`` 3 (a trial of
+  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
+  manifest runs either setting. A pick could wait while the free
+  superblocks above the reserve cannot take the valid units of the victims
+  in flight.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
@@ -173,10 +191,6 @@ Weaknesses
   their own queue. The XOR datapath takes 256 cycles a unit, so the port can
   stop until the parity unit reaches the oldest waiting page. Found by
   reasoning, not measured.
-- The rebuild walk still waits at a stream's placing superblock when the
-  stream was opening it as the die failed, because its record may have been
-  read before the failure. If the walk reaches it after the last job, the
-  rebuild waits until traffic fills it (see the rebuild unit guide).
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load

@@ -126,11 +126,15 @@ module mdn_sched_pools
   logic       [ PgFreeGroups-1:0] pg_group_free;
   logic       [FreeGroupIdxW-1:0] pg_group_idx    [ PgFreeGroups];
   logic       [ProgPoolDepth-1:0] pg_parity_q;
+  logic       [ ProgPoolSpan-1:0] pg_parity_span;
+  logic       [ ProgPoolSpan-1:0] pg_erase_span;
   logic       [ProgPoolDepth-1:0] pg_erase_q;
   logic       [ProgPoolDepth-1:0] pg_data_q;
   logic       [ProgPoolDepth-1:0] pg_live_q;
   logic       [ProgPoolDepth-1:0] pg_await_q;
   logic       [     PgCountW-1:0] pg_np_count_q;
+  logic                           pg_free_q;
+  logic       [ ProgPoolIdxW-1:0] pg_free_idx_q;
   logic       [     PgCountW-1:0] pg_er_count_q;
   logic       [ ProgPoolIdxW-1:0] pg_next_q       [ProgPoolDepth];
 
@@ -282,7 +286,23 @@ module mdn_sched_pools
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
   assign rd_next_o = rd_next_q[rd_next_query_i];
-  assign pg_next_o = pg_next_q[pg_next_query_i];
+
+  // Read a program queue link, by a full mux where the index can pass the end
+  if (ProgPoolDepth == ProgPoolSpan) begin : gen_pg_next_index
+    assign pg_next_o = pg_next_q[pg_next_query_i];
+  end else begin : gen_pg_next_mux
+    always_comb begin
+      pg_next_o = '0;
+      for (int unsigned entry = 0; entry < ProgPoolDepth; entry++) begin
+        if (pg_next_query_i == ProgPoolIdxW'(entry)) begin
+          pg_next_o = pg_next_q[entry];
+        end
+      end
+    end
+  end
+
+  assign pg_parity_span = ProgPoolSpan'(pg_parity_q);
+  assign pg_erase_span = ProgPoolSpan'(pg_erase_q);
   assign rd_count_o = rd_count_q;
   assign rd_addr_count_o = rd_addr_count_q;
   assign rd_other_count_o = rd_other_count_q;
@@ -383,14 +403,21 @@ module mdn_sched_pools
       pg_await_q <= '0;
       pg_np_count_q <= '0;
       pg_er_count_q <= '0;
+      pg_free_q <= 1'b0;
+      pg_free_idx_q <= '0;
     end else begin
+      // Release a freed entry a cycle late, so that the state stage's free
+      // decision does not run on into the index mux and the counts. The entry
+      // stays used meanwhile and the counts only err on the full side.
+      pg_free_q <= pg_free_i;
+      pg_free_idx_q <= pg_free_idx_i;
       if (pg_alloc_i) begin
         pg_used_q[pg_free_idx_o]   <= 1'b1;
         pg_parity_q[pg_free_idx_o] <= pg_alloc_parity_i;
         pg_erase_q[pg_free_idx_o]  <= pg_alloc_erase_i;
       end
-      if (pg_free_i) begin
-        pg_used_q[pg_free_idx_i] <= 1'b0;
+      if (pg_free_q) begin
+        pg_used_q[pg_free_idx_q] <= 1'b0;
       end
       if (pg_kind_we_i) begin
         pg_data_q[pg_kind_idx_i] <= pg_kind_data_i;
@@ -406,9 +433,9 @@ module mdn_sched_pools
         pg_live_q[pg_live_clr_idx_i] <= 1'b0;
       end
       pg_np_count_q <= pg_np_count_q + PgCountW'(pg_alloc_i && !pg_alloc_parity_i)
-          - PgCountW'(pg_free_i && !pg_parity_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && !pg_parity_span[pg_free_idx_q]);
       pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
-          - PgCountW'(pg_free_i && pg_erase_q[pg_free_idx_i]);
+          - PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);
     end
   end
 
@@ -476,6 +503,8 @@ module mdn_sched_pools
   `MDN_ASSERT(mdn_sched_pools_pg_alloc_free, pg_alloc_i |-> pg_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_rd_free_used, rd_free_i |-> rd_used_q[rd_free_idx_i])
   `MDN_ASSERT(mdn_sched_pools_pg_free_used, pg_free_i |-> pg_used_q[pg_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_pg_free_once,
+              pg_free_i && pg_free_q |-> pg_free_idx_i != pg_free_idx_q)
   `MDN_ASSERT(mdn_sched_pools_pg_free_idle,
               pg_free_i |-> !pg_live_q[pg_free_idx_i] || pg_live_clr_i)
   `MDN_ASSERT(mdn_sched_pools_rw_push_room, rw_push_i |-> rw_room_o)

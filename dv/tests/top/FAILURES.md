@@ -35,9 +35,9 @@ Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wa
 
 | | |
 |---|---|
-| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails. GC relocates and erases superblock 0 (cycle 14,730), the next parity program (die 2, superblock 0, row 0, cycle 17,014) fails too and is held, and GC erases superblock 0 again (cycle 29,751). The host writes 12 LBAs a round with a flush until superblock 0 is open again and its row 0 is on NAND. Die 3 is declared failed at cycle 36,995, four reads of its page 0 are rebuilt from the stripe, and no host command follows. |
-| Expected | Both streams close their superblocks that hold die 3 early, and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles). |
-| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,014 to the limit at 600,000 cycles. |
+| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails at cycle 3,729 and is held. GC picks superblock 0 at cycle 7,902 and erases it (cycle 14,733). The next parity program (die 2, superblock 0, row 0) fails at cycle 17,016 and is held again, and GC erases superblock 0 again (cycle 29,754). The host writes 12 LBAs a round with a flush until superblock 0 is open again with its row 0 on NAND. Die 3 is declared failed at cycle 37,001, four reads of its page 0 in superblock 0 are rebuilt from the stripe with the new data, and no host command follows. |
+| Expected | The host stream closes its superblock that holds die 3 early and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles with both streams holding the die). |
+| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,020 to the 600,000-cycle limit. The quiesce that follows never reaches `STATUS.IDLE`, and the run ends at the watchdog at cycle 2,000,000. |
 
 ## Resolved
 
@@ -72,8 +72,6 @@ answer is an assumption until the specification states it.
 |---|---|
 | When is a victim picked, seen from the ports? | At the GC unit's read of the superblock record on the DRAM port (ID bits [5:4] = 2). The scan result may be older by the window `4 x 3 x SbWords + 300` cycles (one pass at the slowest scan rate, four times over, plus the claim). |
 | What valid count did the scan see? | Map updates are not visible, so the model bounds each count over the window from the LBA history and the die contents. A pick fails only when another superblock, closed throughout the window, comes surely ahead of it. |
-| How does a test know that host writes wait for credits? | `credit_wait_i` is internal. A write held at the command port for more than 10,000 cycles while the free count is at `GC_THRESHOLD` or below is taken as waiting for credits, and no victim outside the normal order may be picked then. |
-| Can a test tell a write waiting for credits from one waiting for a superblock? | No. At two free superblocks the host stream may not open another, so a long wait there can have either cause, and a wear-leveling victim is then allowed or not. With `GC_THRESHOLD` 2 the wear test saw one such victim (seed 1, superblock 3 at cycle 707,850). With `GC_THRESHOLD` 3 and a drive that comes to rest, no write waited long enough to count, even with source reads of 2,000 to 3,000 cycles. The wear test keeps `GC_THRESHOLD` 2, fails when no write waited, and is listed as known until the ports show a credit wait. |
 | What is the credit balance when the free count first falls to `GC_THRESHOLD`? | Not stated. The model sums each victim's grant, `4 x data_pages - valid_count`, within the valid-count bounds, and prints it without a check. |
 | Is reconstruction part of the block? | The interface guide (Read) still says it is not and answers such a host read with loc 4, while the design guide lists the reconstruction unit and its guide takes host and GC reads. `top_read_fault` now expects the host read rebuilt from its stripe (loc 0, error 7 logged), and `top_gc_uncorr_source` runs with `+recon` and expects the sector rebuilt from its stripe. Without `+recon` it expects the sector lost (L2P `0xFFFF_FFFE`, error 10 with the LBA, host reads uncorrectable). |
 | Are erase counts of a loaded table image used by the free candidate and the spread? | Yes. The wear-leveling tests load free entries with erase counts 0 and 20. Retired entries take no part in the spread. |
@@ -100,3 +98,4 @@ the answers.
 | Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
 | What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
 | Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
+| How does a test know that host writes wait for credits, and can it tell that from a wait for a superblock? | Yes. `STATUS.CREDIT_WAIT` and `STATUS.SB_WAIT` show the two waits, and `CREDIT_HELD` and `SB_HELD` tell whether a wait held in every cycle since the last read (registers guide). `gc_wear_credit` reads `STATUS` back to back and counts a victim outside the normal order as a fault only when the credit wait held through the whole window of its pick. At two free superblocks a wait for a superblock alone allows a wear-leveling victim (interface guide, Garbage collection). The other GC tests still take a write held for more than 10,000 cycles at `GC_THRESHOLD` or below as a credit wait. |
