@@ -84,7 +84,11 @@ metadata unit (see the metadata unit guide).
 
 The policy picks at most one victim per pass, and none while ``cfg.quiesce``
 is set, only while the relocation
-engine can take a job and the erase stage has room for the victim:
+engine can take a job, the erase stage has room for the victim, and the
+victims already in the engine are fewer than the free superblocks (or there
+are none). A victim is erased only once all its units are placed, so victims
+that together need more space than is free would stop the GC stream for
+good. The rule is checked one cycle late. The picks are then:
 
 #. A flagged closed superblock is picked whatever the free count.
 #. Otherwise, while ``free_count <= cfg.gc_start``, a victim is picked.

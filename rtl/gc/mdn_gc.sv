@@ -160,6 +160,7 @@ module mdn_gc
   logic vjob_valid_q;
   gc_job_t vjob_q;
   logic [VictimCountW-1:0] victims_q;
+  logic space_ok_q;
   logic [VictimCountW-1:0] erase_free_slots;
   logic granted;
   logic evt_victim_q;
@@ -351,7 +352,7 @@ module mdn_gc
   // Pick at most one victim per pass
   assign can_pick = cfg_i.enable && !cfg_i.quiesce && p2_valid_q && !claim_valid_q && !claim_wait_q &&
       !return_load &&
-      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots);
+      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
       p2_below_start_q &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
@@ -443,6 +444,17 @@ module mdn_gc
   end
 
   assign evt_victim_o = evt_victim_q;
+
+  // Keep a free superblock for every victim in the engine. A victim is erased only once all its
+  // units are placed, so victims that together need more than the free superblocks stop the GC
+  // stream for good.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      space_ok_q <= 1'b0;
+    end else begin
+      space_ok_q <= (victims_q == '0) || ((BlockW + 1)'(victims_q) < free_count_i);
+    end
+  end
 
   // Owe a victim pick while at or below the start level
   // A pass end that could pick clears the debt for one cycle, so a rebuild job can enter only
