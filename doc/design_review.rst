@@ -246,8 +246,12 @@ Third review
        victim is picked and the free count falls to zero.
      - Hang
      - Victims go ahead of rebuild jobs while the free count is at or below
-       ``GC_START``.
-     - ``gc_rebuild`` (unit)
+       ``GC_START``. A victim whose units have all committed also leaves the
+       engine ahead of an older rebuild job, and a victim is picked only
+       while the victims in the engine are fewer than the free superblocks.
+     - ``gc_rebuild`` (unit), ``top_gc_fill`` (top level).
+       ``top_rb_reloc_race`` still stops on the erase fence (see the known
+       issues)
    * - R5
      - Under quiesce the GC stream closes its superblock at every gap in
        the relocation, until no superblock is free.
