@@ -41,10 +41,6 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
-top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
-                           one job hold pad units (4 and 16 relocated units with 120
-                           and 108 pad units), because a handle returns only at its
-                           stripe's commit.
 top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
                            written again, a rebuild with no host traffic stops at
                            checkpoint 0, walk at superblock 2, for 600,000 cycles,

@@ -19,25 +19,15 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
-### 2. GC stripes padded at group width 32 with 128 GC handles
-
-Test `top_hz_gc_wide_fill` (deep build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | Superblocks of the first group only (dies 0 to 31, 31 data pages and a parity a row), `GC_HANDLE_COUNT` 128, `PAD_IDLE` 65,535. 516 LBAs written into superblock 0, which a quiesce closes, and a corrected read flags it. GC picks it at cycle 138,443 and erases it at cycle 272,792. |
-| Expected | The handle of a relocated unit returns once its page has programmed, its XOR request has retired and its forwards are released (the interface guide, Release port), so the GC stream keeps filling its stripes of 124 units and only the last stripe of the job holds pad units. |
-| Seen | Rows 0 to 3 of superblock 1 hold 124 relocated units each. Row 4 holds 4 units and 120 pad units, row 5 the last 16 units and 108 pad units, so two stripes are padded (228 pad units for 516 relocated). |
-
-### 3. Rebuild stops at a reopened superblock with no host traffic
+### 2. Rebuild stops at a reopened superblock with no host traffic
 
 Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wait_rebuild`, `top_hz_held_slot_reopen`, passes.
 
 | | |
 |---|---|
-| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails at cycle 3,729 and is held. GC picks superblock 0 at cycle 7,902 and erases it (cycle 14,733). The next parity program (die 2, superblock 0, row 0) fails at cycle 17,016 and is held again, and GC erases superblock 0 again (cycle 29,754). The host writes 12 LBAs a round with a flush until superblock 0 is open again with its row 0 on NAND. Die 3 is declared failed at cycle 37,001, four reads of its page 0 in superblock 0 are rebuilt from the stripe with the new data, and no host command follows. |
+| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails at cycle 3,729 and is held. GC picks superblock 0 at cycle 7,902 and erases it (cycle 14,733). The next parity program (die 2, superblock 0, row 0) fails at cycle 17,016 and is held again, and GC erases superblock 0 again (cycle 32,103). The host writes 12 LBAs a round with a flush until superblock 0 is open again with its row 0 on NAND. Die 3 is declared failed at cycle 44,174, four reads of its page 0 in superblock 0 are rebuilt from the stripe with the new data, and no host command follows. |
 | Expected | The host stream closes its superblock that holds die 3 early and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles with both streams holding the die). |
-| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,020 to the 600,000-cycle limit. The quiesce that follows never reaches `STATUS.IDLE`, and the run ends at the watchdog at cycle 2,000,000. |
+| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 106,192 to the 600,000-cycle limit. The quiesce that follows never reaches `STATUS.IDLE`, and the run ends at the watchdog. |
 
 ## Resolved
 
@@ -60,6 +50,7 @@ These cases failed in earlier runs and pass now.
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
 | A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
+| GC stripes padded at group width 32 with 128 GC handles: rows 4 and 5 of the GC superblock held 4 and 16 relocated units with 120 and 108 pad units (`top_hz_gc_wide_fill`, deep build, seed 1) | GC handles now return once their page has programmed and been read for parity. Only the job's last stripe holds pad units (20 relocated units and 104 pad units). |
 | Reconstruction AXI entry with an information word of zero after a SLVERR on beat 2 or a DECERR on beat 5 of its record read (`top_hz_recon_axi_error`, proof build, seeds 1 and 2) | The entry now carries the response of the burst's first failing beat (2 and 3) with the burst's ID. |
 | GC assertion when a GC read is reconstructed, in the proof and default builds (`top_rb_degraded_read`, `top_rb_degraded_read_def`) | Reconstruction results now name their sector in every completion, so the GC unit clears the sector it waited for. |
 
