@@ -41,13 +41,6 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
-top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
-                           written again, a rebuild with no host traffic stops at
-                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
-                           and the quiesce after it never reaches ``STATUS.IDLE``.
-                           Not reduced.
-top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
-                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been

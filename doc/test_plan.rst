@@ -165,10 +165,12 @@ Tests                            What they cover
 ``top_hz_gc_uncorr_many``        A victim of the narrow build whose every data
                                  page has one uncorrectable sector, each
                                  sector index on one member of its stripe
-                                 only, so the relocation engine keeps 32
-                                 source reads that wait for reconstruction.
-                                 The victim must be erased and every LBA
-                                 read back its data
+                                 only, with 128 GC handles. The test fails
+                                 unless 32 source reads wait for
+                                 reconstruction at once (measured from the
+                                 channel reports and the write-outs into GC
+                                 handles), the victim is erased and every
+                                 LBA reads back its data
 ``top_hz_rb_uncorr_many``        A rebuild of a die with 34 pages in one
                                  superblock, so every rebuild read in flight
                                  waits for reconstruction
@@ -193,10 +195,13 @@ Tests                            What they cover
 ``top_hz_gc_wide_fill``          Group width 32 with 128 GC handles and no
                                  idle page pad: only the last GC stripe of a
                                  job may hold pad units
-``top_hz_rb_idle_close``         A rebuild with no host traffic while both
-                                 streams have an open superblock that holds
+``top_hz_rb_idle_close``,        A rebuild with no host traffic while both
+``top_hz_rb_two_members``        streams have an open superblock that holds
                                  the failed die, within a bound worked out
-                                 from the XOR rate and the NAND times
+                                 from the XOR rate and the NAND times. In
+                                 the second test superblock 0 has two
+                                 members, so its summary page falls on the
+                                 failed die and is left to its parity
 ``top_hz_recon_axi_error``       A SLVERR and a DECERR on one beat of a
                                  reconstruction's record read, and a SLVERR
                                  on one beat of its member reads in the

@@ -446,6 +446,7 @@ module tb;
       "hz_recon_axi_error": test_hz_recon_axi_error();
       "hz_rb_resume_two_dies": test_hz_rb_resume_two_dies();
       "hz_recon_sector_mix": test_hz_recon_sector_mix();
+      "hz_rb_two_members": test_hz_rb_two_members();
       default: begin
         report_error($sformatf("tb: no test named %s", name));
       end

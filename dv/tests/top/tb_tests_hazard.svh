@@ -184,6 +184,23 @@ task automatic expect_prompt_pick(int unsigned sb, longint unsigned after, strin
   end
 endtask
 
+// A program failure leaves its die out of new superblocks until firmware
+// clears the exclusion, which firmware does here so that the drive keeps
+// enough members for its stripes
+task automatic clear_exclusion_checked(int unsigned die);
+  logic [31:0] value;
+  read_die_status(die, value);
+  if (!(value & DieStatusExcluded)) begin
+    report_error($sformatf("tb: DIE_STATUS of die %0d is %08h after a failed program, expected excluded",
+                           die, value));
+  end
+  clear_exclusion(die);
+  read_die_status(die, value);
+  if (value & DieStatusExcluded) begin
+    report_error($sformatf("tb: DIE_STATUS of die %0d is %08h after CLEAR_EXCLUSION", die, value));
+  end
+endtask
+
 // Error-log entries of one source and code seen so far
 function automatic int unsigned count_logged(logic [3:0] source, logic [3:0] code);
   int unsigned found;
@@ -378,6 +395,7 @@ task automatic test_hz_held_slot_reopen();
   int unsigned counts[int unsigned];
   bit none[int unsigned];
   longint unsigned fail_cycle;
+  int unsigned fail_die;
   longint unsigned erased_at;
   longint unsigned second_at;
   int unsigned holds;
@@ -411,6 +429,7 @@ task automatic test_hz_held_slot_reopen();
     if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
         chan_events[index].status == CST_PROG_FAIL && fail_cycle == 0) begin
       fail_cycle = chan_events[index].done_cycle;
+      fail_die = chan_events[index].die;
       $display("tb: cycle %0d, the parity program failed: %s", fail_cycle,
                chan_events[index].describe());
       if (chan_events[index].cmd.block != 0) begin
@@ -422,6 +441,7 @@ task automatic test_hz_held_slot_reopen();
     report_error("tb: no parity program failed");
     return;
   end
+  clear_exclusion_checked(fail_die);
   expect_prompt_pick(0, fail_cycle, "parity program failed, slot held");
   wait_erased(0, fail_cycle, 300_000, ok);
   erased_at = mdn_tb_pkg::cycle;
@@ -447,6 +467,7 @@ task automatic test_hz_held_slot_reopen();
         chan_events[index].status == CST_PROG_FAIL && chan_events[index].issue_cycle > erased_at) begin
       second_at = chan_events[index].done_cycle;
       second_sb = chan_events[index].cmd.block;
+      fail_die = chan_events[index].die;
       $display("tb: cycle %0d, the second parity program failed: %s", second_at,
                chan_events[index].describe());
     end
@@ -455,6 +476,7 @@ task automatic test_hz_held_slot_reopen();
     report_error("tb: the second parity program failure was not reached");
     return;
   end
+  clear_exclusion_checked(fail_die);
   repeat (2000) step();
   u_fw.read_log();
   holds = count_logged(ERR_SRC_ALLOC, ERR_PARITY_FAIL);
@@ -535,6 +557,15 @@ task automatic test_hz_held_slot_reopen();
   report_completion_bound("top_hz_held_slot_reopen");
   if ($test$plusargs("wait_rebuild")) begin
     wait_rebuilds(1, rebuild_limit(), ok);
+    if (!ok) begin
+      foreach (rebuild_record_reads[index]) begin
+        if (rebuild_record_reads[index].cycle > first_failure_cycle) begin
+          $display("tb: GC record read of superblock %0d at cycle %0d",
+                   rebuild_record_reads[index].sb, rebuild_record_reads[index].cycle);
+        end
+      end
+      dump_channels(80);
+    end
     rebuild_final_check(next_lba, ok);
   end else begin
     read_all(next_lba);
@@ -958,4 +989,53 @@ task automatic test_hz_recon_sector_mix();
   u_fw.read_log();
   read_all(2 * per_row);
   checkpoint(cfg.capacity);
+endtask
+
+// Superblock 0 has two members, one data page and its parity a row, so the
+// summary page of the host stream's open superblock falls on the data die
+// that fails. With no host traffic the superblock is closed early, its
+// summary page is left to its stripe's parity, and the rebuild must still
+// finish in the superblocks of three members.
+task automatic test_hz_rb_two_members();
+  sb_record_t record;
+  mdn_ref_layout layout;
+  int unsigned die;
+  int unsigned sectors;
+  int unsigned on_die[$];
+  longint unsigned bound;
+  bit ok;
+  rebuild_world(small_capacity());
+  retired[0] = ~MaxDies'(32'hA);
+  bring_up();
+  write_lbas(0, 8);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  record = recon_model.read_record(0);
+  layout = new();
+  layout.build(record.member, record.rotation);
+  die = layout.data_dies[0];
+  recon_model.lbas_on_die(die, 8, on_die);
+  sectors = on_die.size();
+  bound = 2 * (longint'(sectors) * ((GroupWidth - 1) + 2) * 256 +
+               longint'(sectors) * (chan_knobs.read_latency_max + chan_knobs.program_latency_max) +
+               longint'(NumBlocks) * 2000) + 4 * (chan_knobs.program_latency_max + 2000);
+  $display("tb: superblock 0 members %b, data die %0d holds %0d sectors, rebuild bound %0d cycles",
+           record.member[NumDies-1:0], die, sectors, bound);
+  if (layout.data_dies.size() != 1) begin
+    report_error($sformatf("tb: %0d data dies a row, expected 1", layout.data_dies.size()));
+  end
+  declare_failed(die);
+  predict_reads(8, 1'b0);
+  wait_rebuilds(1, bound, ok);
+  if (!ok) begin
+    foreach (rebuild_record_reads[index]) begin
+      if (rebuild_record_reads[index].cycle > first_failure_cycle) begin
+        $display("tb: GC record read of superblock %0d at cycle %0d",
+                 rebuild_record_reads[index].sb, rebuild_record_reads[index].cycle);
+      end
+    end
+    dump_channels(60);
+    return;
+  end
+  rebuild_final_check(8, ok);
 endtask
