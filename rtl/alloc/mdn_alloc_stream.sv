@@ -26,9 +26,9 @@ module mdn_alloc_stream
     output logic        [  TagW-1:0] flush_tag_o,
     input  logic                     close_die_valid_i,
     input  logic        [  DieW-1:0] close_die_i,
+    input  logic                     member_failed_i,
     input  logic                     unprot_close_i,
     input  logic        [BlockW-1:0] unprot_sb_i,
-    input  logic                     member_failed_i,
 
     // Superblock open and close
     output logic                         open_req_o,
