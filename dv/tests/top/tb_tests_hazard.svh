@@ -947,6 +947,9 @@ task automatic test_hz_rb_resume_two_dies();
   end
   u_fw.write_reg(RegDieSelect, second_die);
   u_fw.write_reg(RegDieCommand, DieCommandDeclareFailed);
+  for (int unsigned index = 0; index < 24; index++) begin
+    rebuild_issue(HOST_READ, $urandom_range(lbas - 1), 1);
+  end
   read_all(lbas);
   wait_rebuilds(2, 2 * rebuild_limit(), ok);
   report_completion_bound("top_hz_rb_resume_two_dies");

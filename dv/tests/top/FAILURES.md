@@ -63,7 +63,7 @@ answer is an assumption until the specification states it.
 | Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
 | What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
 | Does an uncorrectable read count toward `FAIL_THRESHOLD`? | The ports say yes: four uncorrectable reads of die 5 in a row declared it failed (error 8) in the narrow build. The tests that make many reads uncorrectable without a failed die set `FAIL_THRESHOLD` to 255. |
-| What does "relocated promptly" mean for a flagged superblock above `GC_START`? | Picked within four times the GC model's pick window plus 2,000 cycles after its summary row reports (3,296 cycles in the proof build). Seen: 60 to 69 cycles. |
+| What does "relocated promptly" mean for a flagged superblock above `GC_START`? | Picked within four times the GC model's pick window plus 2,000 cycles after its summary row reports (3,296 cycles in the proof build). Seen: 60 to 74 cycles. |
 | Which completion bound holds while GC relocates a victim whose source reads need reconstruction, with no failed die? | The failed-die bound of the interface guide (Performance), 150,000 cycles for commands of one to eight units. A read of more than eight units is measured apart. |
 | How long may a rebuild take with no host traffic? | Twice the sum of, for each valid sector of the failed die, W - 1 member XORs, a write-out and one XOR in its GC stripe at 256 cycles each, and a read and a program at the slowest NAND times, plus 2,000 cycles per superblock for its job, plus four program times and 2,000 cycles each for the early closes. `top_hz_rb_idle_close` prints the bound with the run. |
 | Does the parity unit's AXI error entry carry the response? | The parity unit guide gives the handle and the read or write bit only, so `top_hz_recon_axi_error` checks those for a member read in the buffer and the response only for the record read on the DRAM port. |
