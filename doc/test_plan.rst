@@ -205,6 +205,12 @@ Tests                            What they cover
                                  buffer: each is logged with the burst's ID
                                  and response or handle, and the sector is
                                  rebuilt
+``top_rb_queued_open``           A die of the other group fails while the
+                                 first rebuild waits at its first
+                                 superblock, after the host stream has
+                                 opened a superblock that holds it. With
+                                 the host idle from then on, both rebuilds
+                                 must finish and every LBA read back
 ``top_hz_rb_resume_two_dies``    The resume procedure of the rebuild unit
                                  guide with a second failed die queued at the
                                  reset
