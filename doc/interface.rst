@@ -333,7 +333,7 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
-  No parity program is sent to a failed die. A stripe that is still open
+  No parity program is dispatched to a failed die. A stripe that is still open
   when its parity die fails is padded and closed with its superblock, and
   its parity page is lost with the rest of that die. Its slot is freed
   without a hold and nothing is logged for it. The parity is not moved to
