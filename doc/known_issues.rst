@@ -45,10 +45,6 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
-top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
-                           one job hold pad units (4 and 16 relocated units with 120
-                           and 108 pad units), because a handle returns only at its
-                           stripe's commit.
 top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
                            written again, a rebuild with no host traffic stops at
                            checkpoint 0, walk at superblock 2, for 600,000 cycles,
@@ -141,6 +137,12 @@ mutant reason
 Weaknesses
 ----------
 
+- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
+  3,000,000-cycle watchdog with seed 10, which is outside their manifest
+  lines. Three dies fail in the one round, and each rebuild walks the 4,096
+  superblocks in about 1,000,000 cycles, so the third one is at superblock
+  4,044 and still moving when the watchdog ends the run. The limit is too
+  short for three rebuilds in these builds. No hang was seen.
 - GC victims in flight can need more space than the two reserved
   superblocks hold. Several victims can relocate at once, and once dies have
   failed, a victim written with the full member mask needs more than one
