@@ -460,10 +460,8 @@ module mdn_alloc_cpl
   `MDN_ASSERT(mdn_alloc_cpl_gd_room, gd_push |-> gd_space)
   `MDN_ASSERT(mdn_alloc_cpl_gd_pointers,
               GcDoneIdxW'(gd_tail_q - gd_head_q) == GcDoneIdxW'(gd_count_q))
-  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_counted,
-              (gc_cpl_take || gd_pop) |-> gc_pages_out_q != '0)
-  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_cover_queue,
-              GcPagesOutW'(gd_count_q) <= gc_pages_out_q)
+  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_counted, (gc_cpl_take || gd_pop) |-> gc_pages_out_q != '0)
+  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_cover_queue, GcPagesOutW'(gd_count_q) <= gc_pages_out_q)
 
   `MDN_ASSERT(mdn_alloc_cpl_one_take, !(take && notice_take))
   `MDN_ASSERT(mdn_alloc_cpl_notice_stripe, unprot_valid_i |-> unprot_stripe_i.valid)

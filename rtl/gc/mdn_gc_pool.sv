@@ -165,7 +165,7 @@ module mdn_gc_pool
   end
 
   assign done_valid = (page_mask_q != '0);
-  assign done_idx = page_idx_q[page_sector];
+  assign done_idx   = page_idx_q[page_sector];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
