@@ -892,7 +892,8 @@ module tb;
     // Both outcomes of the held wait must have been read
     $display("[%0d] STATUS read %0d times with a credit wait held, %0d with it broken", cycle,
              held_reads, broken_reads);
-    if (held_reads == 0 || broken_reads == 0) fail("the held wait of STATUS was not read both ways");
+    if (held_reads == 0 || broken_reads == 0)
+      fail("the held wait of STATUS was not read both ways");
 
     test_done = 1'b1;
     if (errors == 0) $display("TEST PASSED");

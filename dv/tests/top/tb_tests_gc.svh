@@ -653,8 +653,8 @@ endtask
 // Pad units in the stripes of the GC stream, from the die models. A stripe
 // is padded while GC still has data to place when a later GC stripe holds
 // relocated data.
-task automatic count_gc_stripe_pads(output int unsigned data_stripes, output int unsigned early_pads,
-                                    output int unsigned last_pads);
+task automatic count_gc_stripe_pads(output int unsigned data_stripes,
+                                    output int unsigned early_pads, output int unsigned last_pads);
   bit gc_block[int unsigned];
   longint unsigned first_cycle[longint unsigned];
   int unsigned data_units[longint unsigned];
@@ -679,7 +679,8 @@ task automatic count_gc_stripe_pads(output int unsigned data_stripes, output int
     int unsigned pads;
     event_entry = chan_events[index];
     if (!gc_block.exists(event_entry.cmd.block) ||
-        !(event_entry.kind inside {mdn_tb_chan_event::KIND_GC_DATA, mdn_tb_chan_event::KIND_PAD})) begin
+        !(event_entry.kind inside {mdn_tb_chan_event::KIND_GC_DATA,
+                                   mdn_tb_chan_event::KIND_PAD})) begin
       continue;
     end
     stripe = (longint'(event_entry.cmd.block) << 32) | (longint'(event_entry.cmd.page) << 16) |
@@ -694,8 +695,8 @@ task automatic count_gc_stripe_pads(output int unsigned data_stripes, output int
     if (!first_cycle.exists(stripe) || event_entry.issue_cycle < first_cycle[stripe]) begin
       first_cycle[stripe] = event_entry.issue_cycle;
     end
-    data_units[stripe] = (data_units.exists(stripe) ? data_units[stripe] : 0) +
-        SectorsPerPage - pads;
+    data_units[stripe] = (data_units.exists(stripe) ? data_units[stripe] : 0) + SectorsPerPage -
+        pads;
     pad_units[stripe] = (pad_units.exists(stripe) ? pad_units[stripe] : 0) + pads;
   end
 
