@@ -58,8 +58,6 @@ top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failure
                            checkpoint 0, walk at superblock 2, for 600,000 cycles,
                            and the quiesce after it never reaches ``STATUS.IDLE``.
                            Not reduced.
-top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
-                           wide build; not run yet.
 vl_top_smoke               Long list only. The Verilator build of the top-level bench
                            did not finish within the runner's 30-minute build limit
                            on a loaded machine, so the top-level bench has not been
