@@ -267,8 +267,8 @@ Third review
      - ``gc_early_return``, ``gc_early_wide`` (unit, more units handed over
        than the pool holds before any commit), the allocator tests (each GC
        page report checked against its program and XOR requests),
-       ``top_gc_wide_stripes`` (wide build, no pad unit in a GC stripe ahead
-       of the last one), ``top_hz_gc_wide_fill`` (deep build, group width
+       ``top_gc_wide_stripes`` (wide build), ``top_hz_gc_wide_fill`` (deep
+       build), both with no pad unit in a GC stripe ahead of the last one, ``top_hz_gc_wide_fill`` (deep build, group width
        32, pad units counted in every GC stripe)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream
