@@ -136,7 +136,8 @@ module mdn_sched_pools
   logic                           pg_free_q;
   logic       [ ProgPoolIdxW-1:0] pg_free_idx_q;
   logic       [     PgCountW-1:0] pg_er_count_q;
-  logic       [ ProgPoolIdxW-1:0] pg_next_q       [ProgPoolDepth];
+  logic       [ProgPoolDepth-1:0][ProgPoolIdxW-1:0] pg_next_q;
+  logic       [ ProgPoolSpan-1:0][ProgPoolIdxW-1:0] pg_next_span;
 
   logic       [ RewriteDepth-1:0] rw_valid_q;
   page_addr_t                     rw_addr_q       [ RewriteDepth];
@@ -286,21 +287,8 @@ module mdn_sched_pools
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
   assign rd_next_o = rd_next_q[rd_next_query_i];
-
-  // Read a program queue link, by a full mux where the index can pass the end
-  if (ProgPoolDepth == ProgPoolSpan) begin : gen_pg_next_index
-    assign pg_next_o = pg_next_q[pg_next_query_i];
-  end else begin : gen_pg_next_mux
-    always_comb begin
-      pg_next_o = '0;
-      for (int unsigned entry = 0; entry < ProgPoolDepth; entry++) begin
-        if (pg_next_query_i == ProgPoolIdxW'(entry)) begin
-          pg_next_o = pg_next_q[entry];
-        end
-      end
-    end
-  end
-
+  assign pg_next_span = (ProgPoolSpan * ProgPoolIdxW)'(pg_next_q);
+  assign pg_next_o = pg_next_span[pg_next_query_i];
   assign pg_parity_span = ProgPoolSpan'(pg_parity_q);
   assign pg_erase_span = ProgPoolSpan'(pg_erase_q);
   assign rd_count_o = rd_count_q;
