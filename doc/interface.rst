@@ -588,8 +588,8 @@ A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 120
-host reads, because 8 of its 128 read pool entries are kept for
+needs a read time of about 49 us or less. The scheduler queues at most 126
+host reads, because 2 of its 128 read pool entries are kept for
 reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
 needs a read time of about 37 us or less. The scheduler itself is not the
 limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and

@@ -114,10 +114,10 @@ Limit                                   Value
 Read pool                               128 entries
 GC and rebuild reads in the read pool   32 (parked ones included, held
                                         ones not)
-Read pool entries kept for              8, so host, GC and rebuild reads
-reconstruction reads                    hold at most 120
+Read pool entries kept for              2, so host, GC and rebuild reads
+reconstruction reads                    hold at most 126
 Read pool entries in use for a host     96 while any read is held for
-read to be taken                        reconstruction, else 120
+read to be taken                        reconstruction, else 126
 Program pool                            96 entries
 Program pool entries kept for parity    5, so other programs, erases and held
                                         entries use at most 91
@@ -300,10 +300,12 @@ would never leave:
 
 * Member reads arrive on a port of their own (``recon_rd_valid_i``), so no GC
   or rebuild read waiting at the address port stands in front of them.
-* Host, GC and rebuild reads together hold at most 120 entries, so the last
-  8 are only ever taken by member reads. A member read is never held, because
+* Host, GC and rebuild reads together hold at most 126 entries, so the last
+  2 are only ever taken by member reads. A member read is never held, because
   a failed member read sends no reconstruction request, so the entries it
-  takes come back within a NAND read.
+  takes come back within a NAND read. Member reads also go ahead of host
+  reads for every entry that frees. Each entry kept costs about 1 % of the
+  random-read figure, so only two are kept.
 * A held GC or rebuild read no longer counts against the 32 address reads.
 * While any read is held, a host read is taken only while fewer than 96
   entries are in use, which leaves room for GC and rebuild reads.
@@ -336,7 +338,10 @@ traffic, and measures 0.33 dispatches per cycle across all channels in the
 default build. The architecture's figure of one dispatch and one completion
 per cycle is not reached, because the die state has one read port and both
 descriptor pools one read port each. At NAND latencies of tens of
-microseconds the queues need far less than this.
+microseconds the queues need far less than this. At 2,000,000 host reads per
+second over 128 dies a read arrives every 266.5 cycles and takes three
+operations, so the pipeline is busy about 1 % of the time, and dispatch and
+completion need no paths of their own.
 
 ``idle_o`` is high when the input queues, pools, parked and held reads,
 outputs and channel queues are empty and no die has a command outstanding. Entries held
@@ -374,7 +379,7 @@ programs. It checks that every request finishes except those whose only
 output left is a reconstruction request, and that reconstruction reads and
 good reads completed meanwhile. After ``recon_ready_i`` is released every
 request must come out exactly once with its fields. In the default build
-with seed 1, 49 reads waited for reconstruction at the end of the held phase
+with seed 1, 41 reads waited for reconstruction at the end of the held phase
 (``make test TESTS=sched_default``). A separate run (``sched_held_many``) fills
 the read pool with failing host reads, sends 48 failing GC and rebuild reads
 with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after

@@ -74,7 +74,7 @@ package mdn_pkg;
   localparam int unsigned ReadPoolDepth = 128;
   localparam int unsigned ReadPoolIdxW = $clog2(ReadPoolDepth);
   localparam int unsigned ReadPoolAddrLimit = 32;
-  localparam int unsigned ReadPoolReconKeep = 8;
+  localparam int unsigned ReadPoolReconKeep = 2;
   localparam int unsigned ProgPoolDepth = 96;
   localparam int unsigned ProgPoolIdxW = $clog2(ProgPoolDepth);
   localparam int unsigned ProgPoolParityKeep = 5;
