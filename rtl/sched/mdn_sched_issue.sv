@@ -172,8 +172,7 @@ module mdn_sched_issue
   assign drain_space = space_i.addr && space_i.prog && space_i.erase;
 
   // Keep entries for reconstruction reads, which every held read waits for
-  assign other_room = rd_free_valid_i
-      && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
+  assign other_room = rd_free_valid_i && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
 
   // Keep room for address reads while reads wait for reconstruction
   assign host_room = other_room
@@ -366,9 +365,9 @@ module mdn_sched_issue
   `MDN_ASSERT(mdn_sched_issue_one_outstanding, take_dispatch_o |-> !busy_i[pick_die])
   `MDN_ASSERT(mdn_sched_issue_die_in_range,
               a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
-  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o, par_pop_o,
-                                                 erase_pop_o, clear_pop_o, park_pop_o, hold_pop_o,
-                                                 take_cpl_o, take_dispatch_o}))
+  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o,
+                                                 par_pop_o, erase_pop_o, clear_pop_o, park_pop_o,
+                                                 hold_pop_o, take_cpl_o, take_dispatch_o}))
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
 
 endmodule

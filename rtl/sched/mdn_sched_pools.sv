@@ -111,47 +111,47 @@ module mdn_sched_pools
   localparam int unsigned RdFreeGroups = (ReadPoolDepth + FreeGroupW - 1) / FreeGroupW;
   localparam int unsigned PgFreeGroups = (ProgPoolDepth + FreeGroupW - 1) / FreeGroupW;
 
-  logic       [ReadPoolDepth-1:0] rd_used_q;
-  logic       [ReadPoolDepth-1:0] rd_is_addr_q;
-  logic       [ReadPoolDepth-1:0] rd_is_recon_q;
-  logic       [     RdCountW-1:0] rd_other_count_q;
-  logic       [     RdCountW-1:0] rd_count_q;
-  logic       [     RdCountW-1:0] rd_addr_count_q;
-  logic       [ ReadPoolIdxW-1:0] rd_next_q       [ReadPoolDepth];
+  logic       [ReadPoolDepth-1:0]                   rd_used_q;
+  logic       [ReadPoolDepth-1:0]                   rd_is_addr_q;
+  logic       [ReadPoolDepth-1:0]                   rd_is_recon_q;
+  logic       [     RdCountW-1:0]                   rd_other_count_q;
+  logic       [     RdCountW-1:0]                   rd_count_q;
+  logic       [     RdCountW-1:0]                   rd_addr_count_q;
+  logic       [ ReadPoolIdxW-1:0]                   rd_next_q        [ReadPoolDepth];
 
-  logic       [ RdFreeGroups-1:0] rd_group_free;
-  logic       [FreeGroupIdxW-1:0] rd_group_idx    [ RdFreeGroups];
+  logic       [ RdFreeGroups-1:0]                   rd_group_free;
+  logic       [FreeGroupIdxW-1:0]                   rd_group_idx     [ RdFreeGroups];
 
-  logic       [ProgPoolDepth-1:0] pg_used_q;
-  logic       [ PgFreeGroups-1:0] pg_group_free;
-  logic       [FreeGroupIdxW-1:0] pg_group_idx    [ PgFreeGroups];
-  logic       [ProgPoolDepth-1:0] pg_parity_q;
-  logic       [ ProgPoolSpan-1:0] pg_parity_span;
-  logic       [ ProgPoolSpan-1:0] pg_erase_span;
-  logic       [ProgPoolDepth-1:0] pg_erase_q;
-  logic       [ProgPoolDepth-1:0] pg_data_q;
-  logic       [ProgPoolDepth-1:0] pg_live_q;
-  logic       [ProgPoolDepth-1:0] pg_await_q;
-  logic       [     PgCountW-1:0] pg_np_count_q;
-  logic                           pg_free_q;
-  logic       [ ProgPoolIdxW-1:0] pg_free_idx_q;
-  logic       [     PgCountW-1:0] pg_er_count_q;
+  logic       [ProgPoolDepth-1:0]                   pg_used_q;
+  logic       [ PgFreeGroups-1:0]                   pg_group_free;
+  logic       [FreeGroupIdxW-1:0]                   pg_group_idx     [ PgFreeGroups];
+  logic       [ProgPoolDepth-1:0]                   pg_parity_q;
+  logic       [ ProgPoolSpan-1:0]                   pg_parity_span;
+  logic       [ ProgPoolSpan-1:0]                   pg_erase_span;
+  logic       [ProgPoolDepth-1:0]                   pg_erase_q;
+  logic       [ProgPoolDepth-1:0]                   pg_data_q;
+  logic       [ProgPoolDepth-1:0]                   pg_live_q;
+  logic       [ProgPoolDepth-1:0]                   pg_await_q;
+  logic       [     PgCountW-1:0]                   pg_np_count_q;
+  logic                                             pg_free_q;
+  logic       [ ProgPoolIdxW-1:0]                   pg_free_idx_q;
+  logic       [     PgCountW-1:0]                   pg_er_count_q;
   logic       [ProgPoolDepth-1:0][ProgPoolIdxW-1:0] pg_next_q;
   logic       [ ProgPoolSpan-1:0][ProgPoolIdxW-1:0] pg_next_span;
 
-  logic       [ RewriteDepth-1:0] rw_valid_q;
-  page_addr_t                     rw_addr_q       [ RewriteDepth];
-  logic       [ ProgPoolIdxW-1:0] rw_idx_q        [ RewriteDepth];
-  logic       [ RewriteDepth-1:0] rw_clear_mask;
-  logic       [  RewriteIdxW-1:0] rw_slot;
+  logic       [ RewriteDepth-1:0]                   rw_valid_q;
+  page_addr_t                                       rw_addr_q        [ RewriteDepth];
+  logic       [ ProgPoolIdxW-1:0]                   rw_idx_q         [ RewriteDepth];
+  logic       [ RewriteDepth-1:0]                   rw_clear_mask;
+  logic       [  RewriteIdxW-1:0]                   rw_slot;
 
-  logic       [    ParkDepth-1:0] park_valid_q;
-  logic       [    ParkDepth-1:0] park_ready_q;
-  logic       [ ReadPoolIdxW-1:0] park_rd_q       [    ParkDepth];
-  logic       [      DieIdxW-1:0] park_die_q      [    ParkDepth];
-  logic       [ ProgPoolIdxW-1:0] park_wait_q     [    ParkDepth];
-  logic       [     ParkIdxW-1:0] park_pick;
-  logic       [     ParkIdxW-1:0] park_slot;
+  logic       [    ParkDepth-1:0]                   park_valid_q;
+  logic       [    ParkDepth-1:0]                   park_ready_q;
+  logic       [ ReadPoolIdxW-1:0]                   park_rd_q        [    ParkDepth];
+  logic       [      DieIdxW-1:0]                   park_die_q       [    ParkDepth];
+  logic       [ ProgPoolIdxW-1:0]                   park_wait_q      [    ParkDepth];
+  logic       [     ParkIdxW-1:0]                   park_pick;
+  logic       [     ParkIdxW-1:0]                   park_slot;
 
   typedef struct packed {
     logic [SectorsPerPage-1:0] mask;

@@ -373,7 +373,7 @@ module tb;
     r.orig = -1;
     req[id] = r;
     ctx_id[id] = id;
-    send_q[(src == RSRC_RECON) ? PortRecon : PortAddr].push_back(id);
+    send_q[(src==RSRC_RECON)?PortRecon : PortAddr].push_back(id);
     return id;
   endfunction
 
@@ -1031,11 +1031,11 @@ module tb;
       PortAddr, PortRecon: begin
         rd_req_t r_req;
         r_req = '{
-          src: r.src,
-          ctx: RdCtxW'(id),
-          addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
-          sector_mask: r.mask,
-          handle: r.handle
+            src: r.src,
+            ctx: RdCtxW'(id),
+            addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
+            sector_mask: r.mask,
+            handle: r.handle
         };
         if (port == PortRecon) recon_rd <= r_req;
         else addr_rd <= r_req;
