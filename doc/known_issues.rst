@@ -37,7 +37,7 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            the 128-cycle bound), a flush after one 16 KiB write
                            programs its parity 1,207 cycles after the flush in the
                            proof build, against 1,200.
-top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
+top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
 top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
                            normal order while a host write has waited more than
@@ -81,16 +81,27 @@ Targets not met
   two earlier ones.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
-  1,749,742 per second with a 45 us read time
+  1,663,129 per second with a 45 us read time
   (``make test TESTS=top_random_read_iops``), against 2,000,000. The
-  scheduler's read pool holds at most 128 host reads, so at most 128 reads
-  wait at the 128 dies. Spread at random they keep about 59 % of the dies
-  busy, which allows about 1.7 million reads per second at 45 us. The figure
-  needs about 200 reads queued at the dies (a larger read pool, which the SRAM
-  budget does not leave room for) or a read time of about 37 us. Two designs
-  were measured: 1,209,305 reads per second while the front end's read stamps
-  spanned 256, which stopped intake whenever one read waited behind others on
-  a busy die, and the figure above with a span of 1,024.
+  scheduler's read pool holds 128 entries, of which 2 are kept for
+  reconstruction reads, so at most 126 host reads wait at the 128 dies.
+  Spread at random they keep fewer than 59 % of the dies busy. The figure
+  needs about 200 reads queued at the dies or a read time of about 37 us.
+  The scheduler itself is not the limit (see Weaknesses). Three designs were
+  measured: 1,209,305 reads per second while the front end's read stamps
+  spanned 256, which stopped intake whenever one read waited behind others
+  on a busy die, 1,749,742 with a span of 1,024 and all 128 entries open to
+  host reads, and the figure above since reconstruction reads have entries
+  of their own (1,584,730 with 8 kept). A read pool of 256 host entries and
+  32 entries for GC, rebuild and reconstruction reads was sized but not
+  built, because it does not fit the SRAM budget. With one handle in every
+  entry and the other three only in the 32 address entries, its
+  descriptors (18 register files of 32 x 46), extra handles (2), queue links
+  packed four to a word (3, with a write mask the RAM wrapper does not have
+  yet) and held-read marks and links (5) come to about 41,000 bits, against
+  the 19,968 bits of the read pool now and the 2,688 bits left under 128 KiB
+  after the 96-entry program pool. The map cache and parity slots are fixed
+  by the specification, and no other array has that much room to give.
 
 - The map cache proof of the formal proofs (``make formal
   FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
@@ -157,7 +168,12 @@ Weaknesses
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
-  per cycle as the plan set out. A host read needs three of these operations.
+  per cycle as the plan set out. A host read needs three of these operations,
+  so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
+  and is not what limits the random-read figure.
+- The summary step of ``make synth`` fails, because two flop arrays of the GC
+  unit (``u_gc.u_fetch.lba_q`` and ``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits
+  each, over the 1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -207,19 +223,27 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+39 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 963 endpoints below zero. The worst
-  of them have real depth and are not shortened yet:
+  estimate of the layout (+46 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,347 endpoints below zero. The worst
+  of each unit have real depth and are not shortened yet:
 
-  - the map cache's fill queue to the replay counts (``u_mapc``, control in
-    ``mdn_mapc.sv``): -159 ps, 38 cells deep;
-  - the channel completion port to the completion arbiter's mask
-    (``u_sched``, the take decision in ``mdn_sched_core.sv``): -155 ps, 29
-    cells;
-  - the map cache's change queue to the valid-count buffer (``u_meta``):
-    -78 ps, 29 cells;
-  - the front end's window valid bits to its wait bits (``u_front``): -50 ps,
-    17 cells.
+  - the front end's map queue to its window's dependency bits (``u_front``):
+    -193 ps, 33 cells deep;
+  - the buffer read ID to the parity unit's retire parts (``u_parity``):
+    -182 ps, 20 cells;
+  - the valid-count buffer's valid bits to its deltas (``u_meta``): -159 ps,
+    32 cells;
+  - the DRAM read ready to the reconstruction unit's read address
+    (``u_recon``): -123 ps, 31 cells;
+  - the scheduler's registered completion choice through the way decode, the
+    busy flag and the take decision into the completion arbiter's mask
+    (``u_sched``, ``mdn_sched_pick.sv``): -118 ps, 36 cells. The channel
+    completion ports now end at a two-entry queue, so this path starts at a
+    register, but the take decision is still in it. The scheduler's output
+    queue room through the issue decision into the busy flags is next at
+    -108 ps;
+  - the map cache's MSHR fill index to the replay free list (``u_mapc``):
+    -65 ps, 28 cells.
 
   A two-entry input stage in front of the valid-count buffer was tried and
   removed, because the port's ready must follow the buffer's own fill level

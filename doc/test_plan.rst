@@ -27,7 +27,9 @@ Tests       What they cover
 ``parity_*`` XOR contents against a model, slot hold and lending, retire
             pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
-            wait, failures, exclusion, pool limits, dispatch rate
+            wait, failures, exclusion, pool limits, dispatch rate, and
+            reconstruction reads behind a pool full of held reads
+            (``sched_held_many``)
 ``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
             summary copy order, table image
 ``regs_*``  Every register's reset value and access, error log, interrupt
@@ -126,6 +128,10 @@ Tests                          What they cover
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``
+``top_gc_uncorr_many``         Every page of one data die of the victim
+                               uncorrectable while 240 slow host reads wait,
+                               so that many reads wait for reconstruction at
+                               once
 ``top_gc_wide_stripes``        Wide build: a victim of six stripes of group
                                width 32 relocated into GC stripes with no pad
                                unit ahead of the last
@@ -146,9 +152,11 @@ valid, so a drive that compacts to ``GC_START`` free superblocks relocates
 for ever and never comes to rest. The wear test fails when no host write
 waited for credits.
 
-``top_gc_uncorr_source`` runs with ``+recon``, because the block now holds
-the reconstruction unit, and expects the sector rebuilt from its stripe.
-Without ``+recon`` it expects the sector lost.
+``top_gc_uncorr_source`` and ``top_gc_uncorr_many`` run with ``+recon``,
+because the block now holds the reconstruction unit, and expect the sectors
+rebuilt from their stripes. Without ``+recon`` ``top_gc_uncorr_source``
+expects the sector lost. ``top_gc_uncorr_many`` turns the failure threshold
+off, because every read of its unreadable die fails.
 
 Failure-path tests
 ------------------

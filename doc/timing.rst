@@ -59,17 +59,17 @@ area, the path reports show slack below zero on paths that the estimate meets.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       181,067
-Registers                                     42,795
-Area, all cells                               74,678.6 um²
-Area of the 37 macros                         47,332.1 um²
-Worst slack, estimate of the layout           +39 ps (met)
-Worst slack, path reports of the netlist      -159 ps
-Endpoints below zero, path reports            963 of 50,883
+Cells (macros included)                       309,956
+Registers                                     71,666
+Area, all cells                               93,219.6 um²
+Area of the 48 macros                         46,803.7 um²
+Worst slack, estimate of the layout           +46 ps (met)
+Worst slack, path reports of the netlist      -193 ps
+Endpoints below zero, path reports            1,347 of 80,227
 ============================================  =================================
 
-The latest path by the estimate runs inside the scheduler, from the core's
-pipeline register to the program pool's count (``pg_np_count_q``).
+The latest path by the estimate runs from the GC unit's summary fetch state
+to the reconstruction unit's DRAM read address (``u_recon/ar_q``).
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -80,23 +80,27 @@ netlist (``build/synth/units.tsv``, full paths in
 register or port and the end pin. Names are those of the netlist, without
 the register cell suffix.
 
-==========  ===========================================  ===========================================  ==========  =====
-Unit        Start                                        End                                          Slack (ps)  Depth
-==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[4]``                           ``apb_prdata_o[1]``                          215         7
-u_regs      ``apb_paddr_i[2]``                           ``u_regs/staging_base_q[0]``                 169         12
-u_front     ``u_front/u_window.valid_q[28]``             ``u_front/u_window.wait_q[11]``              -50         17
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             411         27
-u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.count_q[11][5]``           -159        38
-u_alloc     ``u_alloc/u_host.state_q[1]``                ``u_alloc/u_host.sum_count_q[9]``            104         23
-u_parity    ``u_parity/u_jobs.rd_ptr_q[2]``              ``u_parity/aw_q[42]``                        14          29
-u_sched     ``chan_cpl_i[128]``                          ``u_sched/u_core.u_issue.u_pick``            -155        29
-                                                         ``.u_cpl_arb.mask_q[15]``
-u_meta      ``u_mapc/u_vc_queue.rd_ptr_q[0]``            ``u_meta/u_vc_buf.delta_q[6][18]``           -78         29
-==========  ===========================================  ===========================================  ==========  =====
+==========  ================================================  ================================================  ==========  =====
+Unit        Start                                             End                                               Slack (ps)  Depth
+==========  ================================================  ================================================  ==========  =====
+top level   ``u_gc/u_fetch.job_q[51]``                        ``u_dram_rd_arb.ar_addr_q[37]``                   66          32
+u_regs      ``apb_paddr_i[10]``                               ``u_regs/u_log.count_q[4]``                       61          20
+u_front     ``u_front/u_map_queue.rd_ptr_q[0]``               ``u_front/u_window.dep_write_q[18]``              -193        33
+u_map_arb   ``u_mapc/u_mshr.wbfill_idx_q[2]``                 ``u_map_arb/u_queue.count_q[1]``                  156         26
+u_mapc      ``u_mapc/u_mshr.wbfill_idx_q[2]``                 ``u_mapc/u_replay.free_q[29]``                    -65         28
+u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``                ``u_alloc/credit_q[14]``                          121         30
+u_parity    ``buf_rid_i[0]``                                  ``u_parity/u_dispatch.gen_stream[1]``             -182        20
+                                                              ``.u_retire.parts_q[20][4]``
+u_sched     ``u_sched/u_core.u_issue.u_pick``                 ``u_sched/u_core.u_issue.u_pick``                 -118        36
+            ``.cpl_sel_chan_q[3]``                            ``.u_cpl_arb.mask_q[13]``
+u_meta      ``u_meta/u_vc_buf.valid_q[0]``                    ``u_meta/u_vc_buf.delta_q[2][19]``                -159        32
+u_gc        ``u_gc/u_pool.rel_idx_q[3]``                      ``u_gc/u_pool.u_free_list.storage_q[6][0]``       8           26
+u_recon     ``dram_arready_i``                                ``u_recon/ar_q[47]``                              -123        31
+u_rebuild   ``u_rebuild/u_queue.group_q[0]``                  ``u_rebuild/u_queue.pend_q[124]``                 109         21
+==========  ================================================  ================================================  ==========  =====
 
-The four paths below zero are listed in ``doc/known_issues.rst``. Two paths
-were shortened in the RTL after the first run:
+The paths below zero are listed in ``doc/known_issues.rst``. These paths were
+shortened in the RTL after earlier runs:
 
 - The metadata unit picked its next DRAM read request with conditions that
   included the port's ready, so synthesis placed the address sums behind the
@@ -105,6 +109,16 @@ were shortened in the RTL after the first run:
 - The scheduler found a free pool entry with one priority chain over the 128
   entries of the read pool (44 cells deep by the estimate). The search now
   runs per group of 16 entries and then over the groups.
+- The scheduler's channel completion ports ran through the way decode, the
+  busy flag and the take decision into the completion arbiter's mask (-155
+  ps, 29 cells, from ``chan_cpl_i``). Each port now feeds a two-entry queue,
+  and the worst path from a completion port ends at that queue with 1,216 ps
+  to spare.
+- The scheduler's program pool counts and read-burst counters were written
+  from the state stage's free and dispatch decisions (-166 ps, 36 cells, and
+  -58 ps in the first run with the 96-entry pool). Both are now written from
+  registers a cycle later. The worst endpoint of the two groups is now -15 ps,
+  on the count's increment from the issue decision.
 
 SRAM
 ~~~~
@@ -116,17 +130,31 @@ follow from the words and width in the name.
 Macro                   Count  Bits
 ======================  =====  =========
 fakeram7_256x256        14     917,504
-fakeram7_64x256         4      65,536
+fakeram7_64x256         3      49,152
 fakeram7_128x64         2      16,384
 fakeram7_256x32         1      8,192
 fakeregfile_128x64      2      16,384
-fakeregfile_32x46       14     20,608
-Total                   37     1,044,608
+fakeregfile_32x46       26     38,272
+Total                   48     1,045,888
 ======================  =====  =========
 
-The total is 127.52 KiB, within the 128 KiB budget of the default build, and
+The total is 127.67 KiB, within the 128 KiB budget of the default build, and
 it equals the count of the simulation models (``make test
-TESTS=top_sram_budget``).
+TESTS=top_sram_budget``). The scheduler holds 51,712 bits of it:
+
+==================================  ==========  ==========================
+Scheduler array                     Size        Macros
+==================================  ==========  ==========================
+Die state                           128 x 64    1 ``fakeregfile_128x64``
+Record addresses                    128 x 44    4 ``fakeregfile_32x46``
+Read descriptors                    128 x 64    1 ``fakeregfile_128x64``
+Read handles                        128 x 80    8 ``fakeregfile_32x46``
+Program and erase pool              96 x 180    12 ``fakeregfile_32x46``
+==================================  ==========  ==========================
+
+The program pool moved from one ``fakeram7_64x256`` (64 entries) to twelve
+register files (96 entries), which adds 1,280 bits and leaves 2,688 bits of
+the budget free.
 
 Flop arrays
 ~~~~~~~~~~~
@@ -134,18 +162,23 @@ Flop arrays
 The register bits of the netlist are grouped by their source name: the cell
 suffix and the register's own indexes are removed, and the instance path,
 generate indexes included, is kept. Each group is one register or flop array
-of one instance. No group holds more than 1,024 bits. The largest hold
-exactly 1,024:
+of one instance. Two groups of the GC unit hold more than 1,024 bits, so the
+summary step of ``make synth`` fails (see ``doc/known_issues.rst``). The
+largest groups are:
 
-=============================================  ====
+=============================================  =====
 Register                                       Bits
-=============================================  ====
-``u_front.u_window.lba_q``                     1,024
-``u_front.u_window.older_q``                   1,024
-``u_parity.u_xor.u_words.storage_q``           1,024
+=============================================  =====
+``u_gc.u_fetch.lba_q``                         4,096
+``u_gc.u_reloc.ctx_lba_q``                     4,096
 ``u_meta.u_copy.u_beats.storage_q``            1,024
-``u_sched.u_core.u_pools.rd_next_q``           896
-=============================================  ====
+``u_parity.u_xor.u_words.storage_q``           1,024
+``u_front.u_window.lba_q``                     1,024
+``u_front.u_intake.u_stamps.open_q``           1,024
+``u_front.u_window.older_q``                   1,024
+``u_gc.u_pool.fwd_count_q``                    1,024
+``u_sched.u_core.burst_q``                     1,024
+=============================================  =====
 
 Note that a bit that synthesis found constant or unread has no flip-flop, so a
 group can hold fewer bits than its declaration.
