@@ -163,7 +163,6 @@ module mdn_sched_issue
   logic      [ DieIdxW-1:0]                    par_die;
   logic      [ DieIdxW-1:0]                    prog_die;
   logic                                        bubble;
-  chan_cpl_t [ChanSpan-1:0]                    cpl_span;
   chan_cpl_t                                   cpl_pick;
   logic      [ DieSpan-1:0]                    busy_span;
   logic      [ DieSpan-1:0]                    failed_span;
@@ -198,9 +197,11 @@ module mdn_sched_issue
       .pick_chan_o     (pick_chan),
       .pick_way_o      (pick_way),
       .cpl_valid_i     (chan_cpl_valid_i & {NumChannels{active_i}}),
+      .cpl_i           (chan_cpl_i),
       .cpl_take_i      (take_cpl_o),
       .cpl_pick_valid_o(cpl_pick_valid),
-      .cpl_pick_chan_o (cpl_pick_chan)
+      .cpl_pick_chan_o (cpl_pick_chan),
+      .cpl_pick_o      (cpl_pick)
   );
 
   assign b_parks = b_valid_i && (b_op_i == OP_ADDR_RD);
@@ -220,8 +221,6 @@ module mdn_sched_issue
   assign busy_span = DieSpan'(busy_i);
   assign failed_span = DieSpan'(failed_i);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_i);
-  assign cpl_span = (ChanSpan * $bits(chan_cpl_t))'(chan_cpl_i);
-  assign cpl_pick = cpl_span[cpl_pick_chan];
 
   assign par_room = rec_room(rec_valid_span[par_die], b_takes && (b_die_i == par_die));
   assign prog_room = rec_room(rec_valid_span[prog_die], b_takes && (b_die_i == prog_die));

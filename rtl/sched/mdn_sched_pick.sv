@@ -18,27 +18,31 @@ module mdn_sched_pick
     output logic [ WayIdxW-1:0] pick_way_o,
 
     // Channel completions
-    input  logic [NumChannels-1:0] cpl_valid_i,
-    input  logic                   cpl_take_i,
-    output logic                   cpl_pick_valid_o,
-    output logic [   ChanIdxW-1:0] cpl_pick_chan_o
+    input  logic      [NumChannels-1:0] cpl_valid_i,
+    input  chan_cpl_t [NumChannels-1:0] cpl_i,
+    input  logic                        cpl_take_i,
+    output logic                        cpl_pick_valid_o,
+    output logic      [   ChanIdxW-1:0] cpl_pick_chan_o,
+    output chan_cpl_t                   cpl_pick_o
 );
 
-  logic [NumChannels-1:0][WaysPerChannel-1:0] way_ready;
-  logic [NumChannels-1:0][       WaySpan-1:0] way_ready_span;
-  logic [NumChannels-1:0][WaysPerChannel-1:0] way_gnt;
-  logic [NumChannels-1:0]                     cand_valid_q;
-  logic [NumChannels-1:0][       WayIdxW-1:0] cand_way_q;
-  logic [NumChannels-1:0]                     chan_req;
-  logic [NumChannels-1:0]                     chan_gnt;
-  logic [NumChannels-1:0]                     way_advance;
-  logic [NumChannels-1:0]                     cpl_req;
-  logic [NumChannels-1:0]                     cpl_gnt;
-  logic                                       cpl_sel_valid_q;
-  logic [   ChanIdxW-1:0]                     cpl_sel_chan_q;
-  logic                                       cpl_advance;
-  logic [   ChanSpan-1:0][       WayIdxW-1:0] cand_way_span;
-  logic [   ChanSpan-1:0]                     cpl_valid_span;
+  logic      [NumChannels-1:0][WaysPerChannel-1:0] way_ready;
+  logic      [NumChannels-1:0][       WaySpan-1:0] way_ready_span;
+  logic      [NumChannels-1:0][WaysPerChannel-1:0] way_gnt;
+  logic      [NumChannels-1:0]                     cand_valid_q;
+  logic      [NumChannels-1:0][       WayIdxW-1:0] cand_way_q;
+  logic      [NumChannels-1:0]                     chan_req;
+  logic      [NumChannels-1:0]                     chan_gnt;
+  logic      [NumChannels-1:0]                     way_advance;
+  logic      [NumChannels-1:0]                     cpl_req;
+  logic      [NumChannels-1:0]                     cpl_gnt;
+  logic                                            cpl_sel_valid_q;
+  logic      [   ChanIdxW-1:0]                     cpl_sel_chan_q;
+  logic                                            cpl_advance;
+  chan_cpl_t                                       cpl_gnt_head;
+  chan_cpl_t                                       cpl_sel_head_q;
+  logic      [   ChanSpan-1:0][       WayIdxW-1:0] cand_way_span;
+  logic      [   ChanSpan-1:0]                     cpl_valid_span;
 
   // Regroup the ready dies by channel
   always_comb begin
@@ -102,9 +106,20 @@ module mdn_sched_pick
   assign pick_way_o = cand_way_span[pick_chan_o];
   assign pick_die_o = DieIdxW'(32'(pick_way_o) * NumChannels + 32'(pick_chan_o));
 
-  // Pick a completing channel a cycle ahead, skipping the one taken now
-  assign cpl_req = cpl_valid_i & ~(cpl_take_i ? chan_onehot(cpl_sel_chan_q) : '0);
+  // Pick a completing channel a cycle ahead, skipping the one already chosen.
+  // The take only enables the update, so that it stays out of the arbiter.
+  assign cpl_req = cpl_valid_i & ~(cpl_sel_valid_q ? chan_onehot(cpl_sel_chan_q) : '0);
   assign cpl_advance = (cpl_req != '0) && (!cpl_sel_valid_q || cpl_take_i);
+
+  // Copy the chosen channel's queue head, which stays put until it is taken
+  always_comb begin
+    cpl_gnt_head = '0;
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      if (cpl_gnt[ch]) begin
+        cpl_gnt_head = cpl_gnt_head | cpl_i[ch];
+      end
+    end
+  end
 
   mdn_rr_arb #(
       .N(NumChannels)
@@ -120,14 +135,17 @@ module mdn_sched_pick
     if (!rst_ni) begin
       cpl_sel_valid_q <= 1'b0;
       cpl_sel_chan_q  <= '0;
+      cpl_sel_head_q  <= '0;
     end else if (!cpl_sel_valid_q || cpl_take_i) begin
       cpl_sel_valid_q <= (cpl_req != '0);
       cpl_sel_chan_q  <= onehot_index_chan(cpl_gnt);
+      cpl_sel_head_q  <= cpl_gnt_head;
     end
   end
 
   assign cpl_pick_valid_o = cpl_sel_valid_q && cpl_valid_span[cpl_sel_chan_q];
   assign cpl_pick_chan_o  = cpl_sel_chan_q;
+  assign cpl_pick_o       = cpl_sel_head_q;
 
   function automatic logic [WayIdxW-1:0] onehot_index_way(logic [WaysPerChannel-1:0] onehot);
     logic [WayIdxW-1:0] index;
@@ -161,6 +179,8 @@ module mdn_sched_pick
   `MDN_ASSERT(mdn_sched_pick_ready, pick_valid_o |-> ready_i[pick_die_o])
   `MDN_ASSERT(mdn_sched_pick_issue, issue_i |-> pick_valid_o)
   `MDN_ASSERT(mdn_sched_pick_cpl_take, cpl_take_i |-> cpl_pick_valid_o)
+  `MDN_ASSERT(mdn_sched_pick_cpl_head, cpl_pick_valid_o |-> cpl_sel_head_q == cpl_i[cpl_sel_chan_q])
+  `MDN_ASSERT(mdn_sched_pick_cpl_one_gnt, $onehot0(cpl_gnt))
   `MDN_ASSERT_KNOWN(mdn_sched_pick_ready_known, ready_i)
 
 endmodule
