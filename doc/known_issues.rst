@@ -238,10 +238,11 @@ Weaknesses
   - the scheduler's registered completion choice through the way decode, the
     busy flag and the take decision into the completion arbiter's mask
     (``u_sched``, ``mdn_sched_pick.sv``): -118 ps, 36 cells. The channel
-    completion ports now end at a two-entry queue, so this path starts at a
-    register, but the take decision is still in it. The scheduler's output
-    queue room through the issue decision into the busy flags is next at
-    -108 ps;
+    completion ports now end at a two-entry queue. After this run the take
+    was taken out of the arbiter's request, so that it only enables the
+    update, and the chosen queue head is now registered with the choice.
+    Synthesis has not timed that change yet. The scheduler's output queue
+    room through the issue decision into the busy flags is next at -108 ps;
   - the map cache's MSHR fill index to the replay free list (``u_mapc``):
     -65 ps, 28 cells.
 

@@ -113,7 +113,11 @@ shortened in the RTL after earlier runs:
   busy flag and the take decision into the completion arbiter's mask (-155
   ps, 29 cells, from ``chan_cpl_i``). Each port now feeds a two-entry queue,
   and the worst path from a completion port ends at that queue with 1,216 ps
-  to spare.
+  to spare. The path from the registered completion choice into the
+  arbiter's mask remains (the ``u_sched`` row). After this run the take was
+  taken out of the arbiter's request, so that it only enables the update,
+  and the chosen queue head is registered with the choice. That change has
+  not been synthesized yet.
 - The scheduler's program pool counts and read-burst counters were written
   from the state stage's free and dispatch decisions (-166 ps, 36 cells, and
   -58 ps in the first run with the 96-entry pool). Both are now written from
