@@ -249,9 +249,10 @@ Weaknesses
   A two-entry input stage in front of the valid-count buffer was tried and
   removed, because the port's ready must follow the buffer's own fill level
   (the metadata unit test checks this). Leaving the held channel out of the
-  completion arbiter's request whether or not it is taken, so that the take
-  only enables the update, raised the scheduler's worst path to -99 ps with
-  its tests passing, but the whole netlist came out worse (+19 ps by the
-  estimate, -324 ps in the map cache), so it was not kept. Slack in the path
+  completion arbiter's request whether or not it is taken was tried once
+  before the completion queues, when it raised the scheduler's worst path to
+  -99 ps while the whole netlist came out worse (+19 ps by the estimate, -324
+  ps in the map cache). It is in the RTL again now, with the queue head
+  registered, because the choices it makes are the same. Slack in the path
   reports moves by 100 ps or more between builds of nearly the same text. No
   layout run has been made.
