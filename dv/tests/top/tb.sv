@@ -359,6 +359,49 @@ module tb;
       .irq_i           (irq)
   );
 
+  // Functional cover points, some of them on the units' own signals
+  mdn_tb_cover u_cover (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .host_cmd_fire_i    (host_cmd_valid && host_cmd_ready),
+      .host_cmd_i         (host_cmd),
+      .host_cpl_fire_i    (host_cpl_valid && host_cpl_ready),
+      .host_cpl_i         (host_cpl),
+      .map_valid_i        (u_dut.u_mapc.s2_valid_q),
+      .map_kind_i         (u_dut.u_mapc.s2_q.kind),
+      .map_op_i           (u_dut.u_mapc.s2_q.op),
+      .map_hit_i          (u_dut.u_mapc.s2_hit),
+      .map_merge_i        (u_dut.u_mapc.s2_merge),
+      .map_miss_i         (u_dut.u_mapc.s2_need_mshr),
+      .map_gc_fire_i      (u_dut.map_src_req_valid[MSRC_GC] && u_dut.map_src_req_ready[MSRC_GC]),
+      .map_gc_i           (u_dut.map_src_req[MSRC_GC]),
+      .err_valid_i        (u_dut.err_valid),
+      .err_ready_i        (u_dut.err_ready),
+      .err_i              (u_dut.err),
+      .slot_state_i       (u_dut.u_parity.u_pool.state_q),
+      .slot_stripe_i      (u_dut.slot_stripe),
+      .held_valid_i       (u_dut.held_valid),
+      .lend_fire_i        (u_dut.qtr_req_valid && u_dut.qtr_req_ready),
+      .prog_fire_i        (u_dut.prog_valid && u_dut.prog_ready),
+      .prog_i             (u_dut.prog),
+      .prog_final_i       (u_dut.u_alloc.u_issue.page_q.final_page),
+      .prog_cpl_fire_i    (u_dut.prog_cpl_valid && u_dut.prog_cpl_ready),
+      .prog_cpl_i         (u_dut.prog_cpl),
+      .job_fire_i         (u_dut.job_valid && u_dut.job_ready),
+      .job_i              (u_dut.job),
+      .gc_unit_fire_i     (u_dut.gc_unit_valid && u_dut.gc_unit_ready),
+      .gc_unit_i          (u_dut.gc_unit),
+      .credit_valid_i     (u_dut.credit_valid),
+      .credit_i           (u_dut.credit),
+      .credit_wait_i      (u_dut.credit_wait),
+      .rebuild_state_i    (u_dut.u_rebuild.state_q),
+      .rebuild_busy_i     (u_dut.rebuild_status.busy),
+      .rebuild_resume_i   (u_dut.u_rebuild.start && u_dut.u_rebuild.start_pos != '0),
+      .die_failed_mask_i  (u_dut.die_failed_mask),
+      .die_fail_evt_i     (u_dut.die_fail_evt),
+      .die_declare_valid_i(u_dut.die_declare_valid)
+  );
+
   `include "tb_env.svh"
   `include "tb_tests_basic.svh"
   `include "tb_tests_faults.svh"
