@@ -196,6 +196,7 @@ def run_one(test, args, root, builds):
         if build_reason:
             return test, build_reason, time.monotonic() - start, log_path
         values["dir"] = str(build_folder(args, test.shared_build).resolve())
+        values["run"] = str(folder.resolve())
         command = fill(args.verilator_run, **values)
         if test.random_module:
             command += fill(args.verilator_random_state, **values) + ["+mdn_ram_random"]
@@ -233,7 +234,7 @@ def main():
     parser.add_argument("--verilator-build", default="",
                         help="Verilator build command with {build} {files} {top} {dir}")
     parser.add_argument("--verilator-run", default="{dir}/sim",
-                        help="Verilator model run with {dir} {seed}")
+                        help="Verilator model run with {dir} {seed} {run}")
     parser.add_argument("--verilator-random-state", default="",
                         help="Verilator run options for a random start")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per model build")
@@ -253,7 +254,12 @@ def main():
         return 1
     known = known_tests(args.known)
 
-    shared = sorted({test.shared_build for test in tests if test.simulator == "verilator"})
+    # Start the models that most tests wait for first
+    wanted = {}
+    for test in tests:
+        if test.simulator == "verilator":
+            wanted[test.shared_build] = wanted.get(test.shared_build, 0) + 1
+    shared = sorted(wanted, key=lambda key: (-wanted[key], key))
     if shared and not args.verilator_build:
         sys.exit("a test asks for Verilator, but no --verilator-build command was given")
 
