@@ -61,12 +61,6 @@ top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside th
                            superblock, which the ports do not tell apart from a wait
                            for credits, so the case is not known to be a design
                            fault.
-vl_top_smoke               Long list only. The Verilator build of the top-level bench
-                           did not finish within the runner's 30-minute build limit
-                           on a loaded machine, so the top-level bench has not been
-                           seen to run under Verilator.
-vl_top_rand_rw             Long list only, as ``vl_top_smoke``.
-vl_top_flush_pad           Long list only, as ``vl_top_smoke``.
 ========================== ==========================================================
 
 Targets not met
