@@ -18,7 +18,7 @@ module tb;
       refresh: 1'b0,
       fail_flag: 1'b0,
       unprotected: 1'b0,
-      spare: 1'b0
+      left_open: 1'b0
   };
 
   // ---------------------------------------------------------------------------
@@ -123,6 +123,10 @@ module tb;
   gc_unit_t unit;
   logic pad_req;
   logic [GcUnitSeqW-1:0] committed;
+  logic done_valid;
+  logic done_ready;
+  gc_page_done_t done_page;
+  logic pages_out;
   logic erase_valid;
   logic erase_ready;
   erase_req_t erase;
@@ -202,6 +206,10 @@ module tb;
       .gc_unit_o        (unit),
       .gc_pad_req_o     (pad_req),
       .gc_committed_i   (committed),
+      .gc_done_valid_i  (done_valid),
+      .gc_done_ready_o  (done_ready),
+      .gc_done_i        (done_page),
+      .gc_pages_out_i   (pages_out),
       .erase_valid_o    (erase_valid),
       .erase_ready_i    (erase_ready),
       .erase_o          (erase),
@@ -410,7 +418,18 @@ module tb;
   pass_t pass_now;
   int word;
   sb_entry_t snap[NumBlocks];
+  typedef enum int {
+    KIND_NONE,
+    KIND_NORMAL,
+    KIND_WL,
+    KIND_EITHER
+  } claim_kind_e;
+
+  // Normal victims granted since the last wear-leveling one. The count is unknown after a
+  // granted claim whose kind the ports do not show, until the next wear-leveling victim.
   int normals;
+  bit normals_known;
+  claim_kind_e claim_kind;
   longint unsigned knob_cycle;
   int free_force;
   int holds_seen;
@@ -462,15 +481,22 @@ module tb;
     if (p.wl >= 0) p.wl_count = snap[p.wl].valid_count;
   endfunction
 
-  // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick
-  function automatic int expect_pick(input pass_t p, output bit wl);
+  // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick, and other names a
+  // second claim that is also right while the normal count is unknown
+  function automatic int expect_pick(input pass_t p, output bit wl, output int other);
     wl = 1'b0;
+    other = -1;
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
     if (p.free_count > int'(cfg.gc_start)) return -1;
-    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) &&
-        normals >= int'(cfg.wl_ratio) && !p.credit_wait) begin
-      wl = 1'b1;
-      return p.wl;
+    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
+      if (!normals_known) begin
+        other = p.wl;
+        return p.normal;
+      end
+      if (normals >= int'(cfg.wl_ratio)) begin
+        wl = 1'b1;
+        return p.wl;
+      end
     end
     return p.normal;
   endfunction
@@ -535,6 +561,7 @@ module tb;
       if (claim_valid && !claim_seen && rb_active && int'(claim.sb) == rb_sb &&
           !sb_victim[rb_sb]) begin
         claim_seen = 1'b1;
+        claim_kind = KIND_NONE;
         if (!((claim.from_state == SB_CLOSED && claim.to_state == SB_RELOCATING && !rb_taken) ||
               (claim.from_state == SB_RELOCATING && claim.to_state == SB_CLOSED && rb_taken))) begin
           fail($sformatf("rebuild claim from %0d to %0d, taken %0d", claim.from_state,
@@ -546,14 +573,16 @@ module tb;
       if (claim_valid && !claim_seen) begin
         bit found;
         claim_seen = 1'b1;
+        claim_kind = KIND_EITHER;
         found = 1'b0;
         foreach (passes[i]) begin
           if (passes[i].end_cycle + ClaimDelay == cycle) begin
             bit wl;
             int pick;
+            int other;
             found = 1'b1;
-            pick  = expect_pick(passes[i], wl);
-            if (passes[i].stable && pick != int'(claim.sb)) begin
+            pick  = expect_pick(passes[i], wl, other);
+            if (passes[i].stable && pick != int'(claim.sb) && other != int'(claim.sb)) begin
               fail($sformatf(
                    "claim of %0d, the pass picks %0d (wl %0d normal %0d flagged %0d)",
                    claim.sb,
@@ -571,9 +600,14 @@ module tb;
                   4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
                                       passes[i].normal_count : passes[i].wl_count));
             end
-            if (pick == int'(claim.sb)) begin
-              if (wl) normals = 0;
-              else if (normals < 255) normals++;
+
+            // Note the kind of the claim, counted only once it is granted
+            if (int'(claim.sb) == passes[i].wl && int'(claim.sb) != passes[i].normal) begin
+              claim_kind = KIND_WL;
+            end else if (int'(claim.sb) == passes[i].normal && int'(claim.sb) != passes[i].wl) begin
+              claim_kind = KIND_NORMAL;
+            end else if (passes[i].stable && pick == int'(claim.sb) && other < 0) begin
+              claim_kind = wl ? KIND_WL : KIND_NORMAL;
             end
           end
         end
@@ -604,6 +638,16 @@ module tb;
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
+
+          // Count victims as the unit does, granted claims only
+          if (claim_kind == KIND_WL) begin
+            normals = 0;
+            normals_known = 1'b1;
+          end else if (claim_kind == KIND_NORMAL) begin
+            if (normals < 255) normals++;
+          end else if (claim_kind == KIND_EITHER) begin
+            normals_known = 1'b0;
+          end
         end else begin
           void'(credit_expect.pop_back());
         end
@@ -846,9 +890,11 @@ module tb;
   read_t read_q[$];
   recon_t recon_q[$];
 
-  // Handles busy from their read until the unit commits and every forward is released
+  // Handles busy from their read until the unit's page has programmed and every forward is
+  // released
   bit h_busy[int unsigned];
-  bit h_committed[int unsigned];
+  bit h_programmed[int unsigned];
+  longint unsigned h_fwd_cycle[int unsigned];
   int h_fwd[int unsigned];
   bit h_summary[int unsigned];
 
@@ -914,7 +960,7 @@ module tb;
             end
             h_busy[handle] = !rd.ctx[RdCtxW-1];
             h_summary[handle] = rd.ctx[RdCtxW-1];
-            h_committed[handle] = 1'b0;
+            h_programmed[handle] = 1'b0;
             buf_kind[handle] = BK_NONE;
           end
         end
@@ -995,9 +1041,31 @@ module tb;
   typedef struct {
     gc_unit_t unit;
     longint unsigned taken;
+    int unsigned seq;
   } taken_t;
 
+  // Units gather in pages of four, or fewer at a pad request. A page reports its handles once
+  // it has programmed, in any order, and a unit commits only after that.
+  typedef struct {
+    gc_unit_t units[$];
+    int unsigned seqs[$];
+    longint unsigned due;
+  } page_t;
+
   taken_t alloc_q[$];
+  page_t open_page;
+  page_t issued_q[$];
+  page_t sending;
+  bit seq_programmed[int unsigned];
+  bit offering;
+
+  // With +hold_commit nothing commits until more units than the pool holds have been handed
+  // over, which the unit can do only by taking back handles of programmed pages
+  localparam longint unsigned HoldLimit = 40000;
+  bit hold_commit;
+  bit holding;
+  int unsigned next_seq;
+  int pages_done;
   int unsigned commit_count;
   bit pad_seen;
   bit pad_last;
@@ -1023,7 +1091,26 @@ module tb;
     end
     sb_open_units[sb]--;
     if (sb_open_units[sb] == 0) sb_clean_cycle[sb] = cycle;
-    if (!u.lost) h_committed[u.handle] = 1'b1;
+  endfunction
+
+  function automatic void issue_page();
+    open_page.due = cycle + 10 + $urandom % (measure ? 20 : 300);
+    issued_q.push_back(open_page);
+    open_page.units.delete();
+    open_page.seqs.delete();
+  endfunction
+
+  // A page reports only once its forwards have reached the unit, as the scheduler forwards a
+  // read only while the page's program is pending
+  function automatic bit page_ready_to_report(input page_t page);
+    if (page.due > cycle) return 1'b0;
+    foreach (page.units[u]) begin
+      logic [HandleW-1:0] handle;
+      handle = page.units[u].handle;
+      foreach (fwd_q[f]) if (fwd_q[f] == handle) return 1'b0;
+      if (h_fwd_cycle.exists(handle) && h_fwd_cycle[handle] + 4 > cycle) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -1032,6 +1119,11 @@ module tb;
       committed  <= '0;
       commit_count = 0;
       alloc_q.delete();
+      open_page.units.delete();
+      open_page.seqs.delete();
+      issued_q.delete();
+      done_valid <= 1'b0;
+      pages_out <= 1'b0;
       fwd_q.delete();
       fwd_valid <= 1'b0;
       rel_valid <= 1'b0;
@@ -1077,7 +1169,11 @@ module tb;
           end
         end
         sb_open_units[sb]++;
-        alloc_q.push_back('{unit: unit, taken: cycle});
+        alloc_q.push_back('{unit: unit, taken: cycle, seq: next_seq});
+        open_page.units.push_back(unit);
+        open_page.seqs.push_back(next_seq);
+        next_seq++;
+        if (open_page.units.size() == SectorsPerPage) issue_page();
       end
       unit_ready <= measure || chance(100 - bp);
 
@@ -1089,6 +1185,7 @@ module tb;
         fwd_valid  <= 1'b1;
         fwd_handle <= handle;
         h_fwd[handle] = h_fwd.exists(handle) ? h_fwd[handle] + 1 : 1;
+        h_fwd_cycle[handle] = cycle;
         rel_q.push_back('{due: cycle + 20 + $urandom % 3000, handle: handle});
       end
 
@@ -1096,14 +1193,55 @@ module tb;
       if (pad_req && !pad_last) begin
         pad_seen = 1'b1;
         pad_count++;
+        if (open_page.units.size() != 0) issue_page();
       end
+
+      // Report programmed pages, the units outside the pool with the pad handle
+      offering = done_valid && !done_ready;
+      if (done_valid && done_ready) begin
+        done_valid <= 1'b0;
+        pages_done++;
+        foreach (sending.units[u]) begin
+          seq_programmed[sending.seqs[u]] = 1'b1;
+          if (!sending.units[u].lost) h_programmed[sending.units[u].handle] = 1'b1;
+        end
+      end
+      if ((!done_valid || done_ready) && issued_q.size() > 0 && (measure || chance(70))) begin
+        int pick;
+        pick = (issued_q.size() > 1 && chance(30)) ? 1 : 0;
+        if (page_ready_to_report(issued_q[pick])) begin
+          sending = issued_q[pick];
+          issued_q.delete(pick);
+          offering = 1'b1;
+          done_valid <= 1'b1;
+          done_page  <= '0;
+          foreach (sending.units[u]) begin
+            done_page.handle[u] <= sending.units[u].handle;
+            done_page.unit_mask[u] <= 1'b1;
+          end
+        end
+      end
+      pages_out <= (issued_q.size() != 0) || offering;
       pad_last = pad_req;
       if (fwd_q.size() == 0 && alloc_q.size() > 0 && alloc_q[0].taken + CommitLag <= cycle &&
           (alloc_q.size() >= 8 || pad_seen) && (measure || chance(
               30
           ))) begin
         int n;
+        bit all_programmed;
+        if (holding && units_total >= int'(cfg.gc_handle_count) + 8) begin
+          $display("cycle %0d: %0d units handed over before the first commit, %0d handles",
+                   cycle, units_total, cfg.gc_handle_count);
+          holding = 1'b0;
+        end else if (holding && cycle >= HoldLimit) begin
+          fail($sformatf("%0d units handed over and none committed, %0d handles", units_total,
+                         cfg.gc_handle_count));
+          holding = 1'b0;
+        end
         n = (alloc_q.size() >= 8) ? 8 : alloc_q.size();
+        all_programmed = 1'b1;
+        for (int i = 0; i < n; i++) all_programmed &= seq_programmed.exists(alloc_q[i].seq);
+        if (!all_programmed || holding) n = 0;
         for (int i = 0; i < n; i++) commit_unit(alloc_q.pop_front().unit);
         commit_count += n;
         committed <= GcUnitSeqW'(commit_count);
@@ -1141,7 +1279,7 @@ module tb;
 
       // A handle is free once committed and released
       foreach (h_busy[handle]) begin
-        if (h_busy[handle] && h_committed[handle] && (!h_fwd.exists(
+        if (h_busy[handle] && h_programmed[handle] && (!h_fwd.exists(
                 handle
             ) || h_fwd[handle] == 0) && !(rel_valid && rel.handle == handle)) begin
           h_busy[handle] = 1'b0;
@@ -1390,6 +1528,7 @@ module tb;
     cfg.pad_handle = PadHandle;
     cfg.gc_handle_base = GcBase;
     cfg.gc_handle_count = measure ? HandleW'(GcHandleMax) : HandleW'(16 + $urandom % 113);
+    if ($test$plusargs("hold_commit")) cfg.gc_handle_count = HandleW'(16 + $urandom % 8);
     cfg.gc_threshold = 2;
     cfg.gc_start = (BlockW + 1)'(NumBlocks);
     cfg.wl_threshold = EraseCountW'(10 + $urandom % 20);
@@ -1414,7 +1553,9 @@ module tb;
     h_fwd.delete();
     rel_q.delete();
     credit_expect.delete();
+    lost_source.delete();
     normals = 0;
+    normals_known = 1'b1;
   endtask
 
   // Closed superblock that no victim pass will take, filled afresh
@@ -1568,6 +1709,7 @@ module tb;
     victims_done = 0;
     populated = 0;
     normals = 0;
+    normals_known = 1'b1;
     lost_expected = 0;
     lost_logged = 0;
     units_total = 0;
@@ -1581,6 +1723,8 @@ module tb;
     holds_seen = 0;
     refusals_seen = 0;
     stray_mode = $test$plusargs("stray");
+    hold_commit = $test$plusargs("hold_commit");
+    holding = hold_commit;
     strays_sent = 0;
     strays_logged = 0;
     rel_stray = 1'b0;

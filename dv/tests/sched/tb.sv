@@ -7,13 +7,14 @@ module tb;
   // Settings
   // ---------------------------------------------------------------------------
 
-  localparam int NumPorts = 6;
+  localparam int NumPorts = 7;
   localparam int PortHost = 0;
   localparam int PortAddr = 1;
   localparam int PortProg = 2;
   localparam int PortPar = 3;
   localparam int PortErase = 4;
   localparam int PortClear = 5;
+  localparam int PortRecon = 6;
   localparam int Never = 1000000000;
   localparam int RewriteSlots = 8;
 
@@ -98,6 +99,8 @@ module tb;
   rd_cpl_t host_cpl;
   logic addr_rd_valid, addr_rd_ready;
   rd_req_t addr_rd;
+  logic recon_rd_valid, recon_rd_ready;
+  rd_req_t recon_rd;
   logic addr_cpl_valid, addr_cpl_ready;
   rd_cpl_t addr_cpl;
   logic recon_valid, recon_ready;
@@ -148,6 +151,9 @@ module tb;
       .addr_rd_valid_i    (addr_rd_valid),
       .addr_rd_ready_o    (addr_rd_ready),
       .addr_rd_i          (addr_rd),
+      .recon_rd_valid_i   (recon_rd_valid),
+      .recon_rd_ready_o   (recon_rd_ready),
+      .recon_rd_i         (recon_rd),
       .addr_cpl_valid_o   (addr_cpl_valid),
       .addr_cpl_ready_i   (addr_cpl_ready),
       .addr_cpl_o         (addr_cpl),
@@ -206,6 +212,7 @@ module tb;
   // the bench watches those pops; every expected value still comes from the model.
   logic [NumPorts-1:0] pop;
   assign pop = {
+    dut.u_core.rrd_pop_o,
     dut.u_core.clear_pop_o,
     dut.u_core.erase_pop_o,
     dut.u_core.par_pop_o,
@@ -265,6 +272,7 @@ module tb;
   int                 sel_prev;
   bit                 dead             [    NumDies];
   int                 presenting       [NumChannels];
+  bit                 cpl_spurious     [NumChannels] [$];
   int                 trace_die;
   string              trace            [          $];
 
@@ -365,7 +373,7 @@ module tb;
     r.orig = -1;
     req[id] = r;
     ctx_id[id] = id;
-    send_q[PortAddr].push_back(id);
+    send_q[(src == RSRC_RECON) ? PortRecon : PortAddr].push_back(id);
     return id;
   endfunction
 
@@ -1002,8 +1010,12 @@ module tb;
 
   logic [NumPorts-1:0] in_valid;
   logic [NumPorts-1:0] in_ready;
-  assign in_valid = {clear_valid, erase_valid, par_valid, prog_valid, addr_rd_valid, host_rd_valid};
-  assign in_ready = {clear_ready, erase_ready, par_ready, prog_ready, addr_rd_ready, host_rd_ready};
+  assign in_valid = {
+    recon_rd_valid, clear_valid, erase_valid, par_valid, prog_valid, addr_rd_valid, host_rd_valid
+  };
+  assign in_ready = {
+    recon_rd_ready, clear_ready, erase_ready, par_ready, prog_ready, addr_rd_ready, host_rd_ready
+  };
 
   function automatic void drive_port(int port, int id);
     req_t r = req[id];
@@ -1016,14 +1028,18 @@ module tb;
           sector_mask: r.mask,
           handle: r.handle
       };
-      PortAddr:
-      addr_rd <= '{
+      PortAddr, PortRecon: begin
+        rd_req_t r_req;
+        r_req = '{
           src: r.src,
           ctx: RdCtxW'(id),
           addr: '{die: DieW'(r.die), block: BlockW'(r.block), page: PageW'(r.page)},
           sector_mask: r.mask,
           handle: r.handle
-      };
+        };
+        if (port == PortRecon) recon_rd <= r_req;
+        else addr_rd <= r_req;
+      end
       PortProg: begin
         prog_desc_t d = r.desc;
         // A rewrite carries unrelated handles and tags, which the pool entry overrides
@@ -1047,6 +1063,7 @@ module tb;
       PortProg:  prog_valid <= value;
       PortPar:   par_valid <= value;
       PortErase: erase_valid <= value;
+      PortRecon: recon_rd_valid <= value;
       default:   clear_valid <= value;
     endcase
   endtask
@@ -1097,12 +1114,23 @@ module tb;
         if (chan_cmd_valid[ch] && chan_cmd_ready[ch]) on_dispatch(ch, chan_cmd[ch]);
       end
 
-      // Channel completions
+      // Channel completions, modelled when the issue stage takes them from the
+      // completion input registers, because every timing rule counts from there
       for (int ch = 0; ch < NumChannels; ch++) begin
-        if (chan_cpl_valid[ch] && chan_cpl_ready[ch] && ch != spurious_ch) begin
-          automatic int die = die_of(int'(chan_cpl[ch].way), ch);
-          on_completion(die, chan_cpl[ch]);
-          presenting[ch] = -1;
+        if (dut.cpl_valid[ch] && dut.cpl_take[ch]) begin
+          if (cpl_spurious[ch].size() == 0) begin
+            fail($sformatf("channel %0d completion taken that the port never passed", ch));
+          end else if (!cpl_spurious[ch].pop_front()) begin
+            on_completion(die_of(int'(dut.cpl[ch].way), ch), dut.cpl[ch]);
+          end
+        end
+        if (chan_cpl_valid[ch] && chan_cpl_ready[ch]) begin
+          cpl_spurious[ch].push_back(ch == spurious_ch);
+          if (ch != spurious_ch) begin
+            // The completion is on its way, so the channel does not send it again
+            out_due[die_of(int'(chan_cpl[ch].way), ch)] = Never;
+            presenting[ch] = -1;
+          end
         end
       end
 
@@ -1405,7 +1433,8 @@ module tb;
       int die;
       int block;
       int page;
-      while (send_q[PortHost].size() + send_q[PortAddr].size() + send_q[PortProg].size() > 12) begin
+      while (send_q[PortHost].size() + send_q[PortAddr].size() + send_q[PortRecon].size()
+             + send_q[PortProg].size() > 12) begin
         @(posedge clk);
       end
       if (roll < 45) begin
@@ -1461,7 +1490,10 @@ module tb;
       m_count_at[die] = cycle + 4;
       dead[die] = 0;
     end
-    for (int ch = 0; ch < NumChannels; ch++) presenting[ch] = -1;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      presenting[ch] = -1;
+      cpl_spurious[ch].delete();
+    end
     exp_host.delete();
     exp_addr.delete();
     exp_recon.delete();
@@ -1845,6 +1877,67 @@ module tb;
     p_corr   = 0;
   endtask
 
+  // Hold the reconstruction port while host reads and more than 32 GC and
+  // rebuild reads wait for it, then send reconstruction reads, which must
+  // still be taken and complete while the port stays held
+  task automatic held_many();
+    int start;
+    int recon_start;
+    int held_addr;
+    int die;
+    int block;
+    int page;
+    $display("[%0d] many reads held for reconstruction", cycle);
+    recon_hold = 1;
+    p_uncorr = 100;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    lat_min = 5;
+    lat_max = 60;
+
+    // Fill the pool with failing host reads, then send more than 32 failing GC
+    // and rebuild reads
+    for (int i = 0; i < ReadPoolDepth; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_host(die, block, page, rnd(0, 3)));
+    end
+    wait_cycles(2000);
+    for (int i = 0; i < 48; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_addr(die, block, page, (i % 2 == 0) ? RSRC_GC : RSRC_REBUILD, 4'(rnd(1, 15))));
+    end
+    wait_cycles(3000);
+    held_addr = 0;
+    foreach (req[id]) begin
+      if (req[id].kind == K_ADDR && req[id].state != S_DONE && waits_for_recon(id)) held_addr++;
+    end
+    $display("[%0d] %0d reads wait for reconstruction, %0d of them GC or rebuild reads", cycle,
+             recon_waiting(), held_addr);
+    if (recon_waiting() < ReadPoolDepth * 3 / 4 || held_addr < 16) begin
+      fail("too few reads wait for reconstruction to fill the read pool");
+    end
+
+    // Reconstruction reads must still be taken and complete
+    p_uncorr = 0;
+    recon_start = n_recon_rd_cpl;
+    for (int i = 0; i < 16; i++) begin
+      pick_read_addr(die, block, page);
+      void'(add_addr(die, block, page, RSRC_RECON, 4'(rnd(1, 15))));
+    end
+    start = cycle;
+    while (n_recon_rd_cpl - recon_start < 16 && cycle < start + 20000) @(posedge clk);
+    $display("[%0d] %0d of 16 reconstruction reads completed with the port held", cycle,
+             n_recon_rd_cpl - recon_start);
+    if (n_recon_rd_cpl - recon_start < 16) begin
+      fail("reconstruction reads stopped behind the reads held for reconstruction");
+    end
+
+    // Release the port, each request must come out once
+    recon_hold = 0;
+    drain("many reads held");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1852,6 +1945,7 @@ module tb;
   initial begin
     int ops;
     int skip_directed;
+    int only_held;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -1859,6 +1953,7 @@ module tb;
     if (!$value$plusargs("bp_chan=%d", bp_chan)) bp_chan = 20;
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
     if (!$value$plusargs("skip_directed=%d", skip_directed)) skip_directed = 0;
+    if (!$value$plusargs("held_many=%d", only_held)) only_held = 0;
     watchdog_limit = 2000000;
     cycle = 0;
     errors = 0;
@@ -1881,6 +1976,8 @@ module tb;
     rst_n = 1'b0;
     host_rd_valid = 0;
     addr_rd_valid = 0;
+    recon_rd_valid = 0;
+    recon_rd = '0;
     prog_valid = 0;
     par_valid = 0;
     erase_valid = 0;
@@ -1915,6 +2012,14 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
     reset_model();
+
+    // The held-read case runs alone when asked for
+    if (only_held != 0) begin
+      held_many();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
 
     if (skip_directed == 0) directed();
 

@@ -410,6 +410,7 @@ module tb;
   `include "tb_gc_env.svh"
   `include "tb_tests_gc.svh"
   `include "tb_tests_rebuild.svh"
+  `include "tb_tests_hazard.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -498,6 +499,20 @@ module tb;
   `MDN_TB_TEST(rb_reset_resume)
   `MDN_TB_TEST(rb_read_throughput)
   `MDN_TB_TEST(gc_quiesce)
+  `MDN_TB_TEST(gc_wide_stripes)
+  `MDN_TB_TEST(gc_uncorr_many)
+  `MDN_TB_TEST(rb_held_release)
+  `MDN_TB_TEST(rb_unprot_relocate)
+  `MDN_TB_TEST(rb_queued_open)
+  `MDN_TB_TEST(hz_gc_uncorr_many)
+  `MDN_TB_TEST(hz_rb_uncorr_many)
+  `MDN_TB_TEST(hz_held_slot_reopen)
+  `MDN_TB_TEST(hz_flag_prompt)
+  `MDN_TB_TEST(hz_gc_wide_fill)
+  `MDN_TB_TEST(hz_rb_idle_close)
+  `MDN_TB_TEST(hz_recon_axi_error)
+  `MDN_TB_TEST(hz_rb_resume_two_dies)
+  `MDN_TB_TEST(hz_recon_sector_mix)
 
 `undef MDN_TB_TEST
 

@@ -23,13 +23,21 @@ typedef struct {
 
 record_read_t rebuild_record_reads[$];
 
+// Superblock records read by the metadata unit, which include each stream's open
+record_read_t meta_record_reads[$];
+
 always @(posedge clk) begin
-  if (rst_n && dram_arvalid && dram_arready && dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_GC &&
-      dram_araddr >= cfg.record_base &&
+  if (rst_n && dram_arvalid && dram_arready && dram_araddr >= cfg.record_base &&
       dram_araddr < cfg.record_base + 40'(NumBlocks * SbRecordBytes) &&
       ((dram_araddr - cfg.record_base) & 40'(SbRecordBytes - 1)) == 0) begin
-    rebuild_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
-                                     sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    if (dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_GC) begin
+      rebuild_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                       sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    end
+    if (dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_META) begin
+      meta_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                    sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+    end
   end
 end
 
@@ -69,24 +77,40 @@ task automatic write_lbas(int unsigned first, int unsigned count);
   end
 endtask
 
-// Worst accept-to-completion time of the commands accepted since a cycle
-function automatic longint unsigned worst_completion(longint unsigned since,
-                                                     output int unsigned counted);
-  longint unsigned worst;
-  worst   = 0;
-  counted = 0;
-  foreach (rebuild_commands[index]) begin
+// Worst accept-to-completion time of the commands accepted since a cycle,
+// taken from every command the host sent, whichever task sent it. A command
+// still in flight counts with its age so far. The bound of the interface
+// guide covers commands of one to eight units, so longer ones are measured
+// apart.
+function automatic void worst_completion(longint unsigned since, output longint unsigned worst,
+                                         output longint unsigned worst_long,
+                                         output int unsigned counted, output int unsigned open);
+  worst      = 0;
+  worst_long = 0;
+  counted    = 0;
+  open       = 0;
+  foreach (model.commands[index]) begin
     mdn_ref_cmd entry;
-    entry = rebuild_commands[index];
-    if (entry.accept_cycle < since || !entry.completed) begin
+    longint unsigned took;
+    entry = model.commands[index];
+    if (entry.accept_cycle < since || entry.rejected) begin
       continue;
     end
-    counted++;
-    if (entry.complete_cycle - entry.accept_cycle > worst) begin
-      worst = entry.complete_cycle - entry.accept_cycle;
+    if (entry.completed) begin
+      counted++;
+      took = entry.complete_cycle - entry.accept_cycle;
+    end else begin
+      open++;
+      took = mdn_tb_pkg::cycle - entry.accept_cycle;
+    end
+    if (entry.cmd.op != HOST_FLUSH && entry.cmd.count > 8) begin
+      if (took > worst_long) begin
+        worst_long = took;
+      end
+    end else if (took > worst) begin
+      worst = took;
     end
   end
-  return worst;
 endfunction
 
 // Completion bound with one failed die, from the interface guide (Performance)
@@ -94,9 +118,12 @@ localparam longint unsigned FailedDieCompletionBound = 150_000;
 
 function automatic void report_completion_bound(string label);
   longint unsigned worst;
+  longint unsigned worst_long;
   int unsigned counted;
-  worst = worst_completion(first_failure_cycle, counted);
-  $display("tb: %0d commands completed with a failed die, worst %0d cycles", counted, worst);
+  int unsigned open;
+  worst_completion(first_failure_cycle, worst, worst_long, counted, open);
+  $display("tb: %0d commands accepted with a failed die completed, %0d still open, worst %0d cycles (%0d for commands over 8 units)",
+           counted, open, worst, worst_long);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
@@ -401,20 +428,25 @@ task automatic rebuild_final_check(int unsigned lba_count, bit rebuilt);
   check_stripes();
 endtask
 
-// Light host traffic until told to stop
-task automatic light_traffic(int unsigned lba_count, int unsigned gap, ref bit stop);
+// Light host traffic until told to stop, with writes in the given tenths of the commands
+task automatic light_traffic(int unsigned lba_count, int unsigned gap, int unsigned write_tenths,
+                             ref bit stop);
   int unsigned sent;
   sent = 0;
   while (!stop) begin
     int unsigned lba;
     int unsigned count;
+    int unsigned pick;
     count = $urandom_range(4, 1);
     lba = $urandom_range(lba_count - count);
-    case ($urandom_range(9))
-      0, 1: rebuild_issue(HOST_WRITE, lba, count);
-      2: rebuild_issue(HOST_TRIM, lba, 1);
-      default: rebuild_issue(HOST_READ, lba, count);
-    endcase
+    pick = $urandom_range(9);
+    if (pick < write_tenths) begin
+      rebuild_issue(HOST_WRITE, lba, count);
+    end else if (pick == write_tenths) begin
+      rebuild_issue(HOST_TRIM, lba, 1);
+    end else begin
+      rebuild_issue(HOST_READ, lba, count);
+    end
     sent++;
     repeat ($urandom_range(2 * gap, 1)) step();
   end
@@ -555,6 +587,14 @@ task automatic test_rb_rebuild();
   bit stop;
   bit ok;
   rebuild_world(small_capacity());
+
+  // GC collects only flagged superblocks here, so the writes of the light traffic must fit
+  // in the free space. The proof-size drive has one superblock of 14 data pages left for
+  // them once the die has failed and the rebuild has taken its two, so there the writes are
+  // fewer and fill their pages before the idle pad.
+  if (NumBlocks <= 8) begin
+    cfg.pad_idle = 16'd16384;
+  end
   fill_and_pick_die(die);
   u_fw.write_reg(RegIntEnable, IntRebuildDone | IntSecondFailure);
   declare_failed(die);
@@ -567,7 +607,7 @@ task automatic test_rb_rebuild();
   end
   stop = 1'b0;
   fork
-    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, stop);
+    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, NumBlocks > 8 ? 2 : 1, stop);
     begin
       wait_rebuilds(1, rebuild_limit(), ok);
       stop = 1'b1;
@@ -748,6 +788,262 @@ task automatic test_rb_parity_second();
   rebuild_final_check(rebuild_lbas(), 1'b0);
 endtask
 
+// Firmware lets a die whose program failed back into new superblocks
+task automatic clear_exclusion(int unsigned die);
+  $display("tb: cycle %0d, die %0d back in new superblocks", mdn_tb_pkg::cycle, die);
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.write_reg(RegDieCommand, DieCommandClearExclusion);
+endtask
+
+// Superblock a stream places host data into now, from the newest host data
+// program, or -1
+function automatic int host_block_now();
+  for (int index = chan_events.size() - 1; index >= 0; index--) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA) begin
+      return int'(chan_events[index].cmd.block);
+    end
+  end
+  return -1;
+endfunction
+
+// First cycle at which a program of a kind reached a block after a cycle, or 0
+function automatic longint unsigned program_after(int unsigned block, mdn_tb_chan_event::kind_e kind,
+                                                  longint unsigned since);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == kind && chan_events[index].cmd.block == block &&
+        chan_events[index].issue_cycle > since) begin
+      return chan_events[index].issue_cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// A parity program fails and holds its slot. GC relocates and erases that
+// superblock although free space is plentiful, which frees the slot: a later
+// parity failure holds a slot again instead of leaving its stripe
+// unprotected. The erased superblock opens again, and after a data die of its
+// first stripe fails, that stripe is rebuilt from its new parity page, never
+// from the old parity in the slot.
+task automatic test_rb_held_release();
+  mdn_ref_layout layout;
+  int unsigned erase_counts[int unsigned];
+  bit retired_sbs[int unsigned];
+  sb_record_t record;
+  int unsigned parity_die;
+  int unsigned stripe[$];
+  int unsigned victim_die;
+  int unsigned on_row[$];
+  int second_block;
+  int unsigned second_parity;
+  longint unsigned erase_cycle;
+  longint unsigned reopen_cycle;
+  longint unsigned start;
+  int unsigned holds;
+  int unsigned unprotected;
+  rebuild_world(small_capacity());
+
+  // Superblock 0 opens first and, once erased, again before any other
+  for (int unsigned sb = 1; sb < NumBlocks; sb++) begin
+    erase_counts[sb] = 3;
+  end
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  $display("tb: the parity program of superblock 0 row 0 on die %0d will fail", parity_die);
+  reset_dut();
+  step();
+  u_fw.configure();
+  u_fw.prepare_dram(retired);
+  bench_check.retired = retired;
+  for (int unsigned word = 0; word < SbWords; word++) begin
+    logic [255:0] bits;
+    bits = '0;
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      sb_entry_t entry;
+      int unsigned sb;
+      sb = word * SbPerWord + slot;
+      entry = '0;
+      entry.state = sb < NumBlocks ? SB_FREE : SB_RETIRED;
+      if (erase_counts.exists(sb)) begin
+        entry.erase_count = EraseCountW'(erase_counts[sb]);
+      end
+      bits[slot*bench_check.table_entry_bits+:SbEntryW] = entry;
+    end
+    dram.write_beat(cfg.table_base + 40'(word * 32), bits[127:0], '1);
+    dram.write_beat(cfg.table_base + 40'(word * 32 + 16), bits[255:128], '1);
+  end
+  u_fw.table_load();
+  enable_allowed = 1'b1;
+  u_fw.enable();
+
+  // Fail the parity of row 0, which closes superblock 0 early, and start the next one
+  write_lbas(0, 48);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  expect_logged(ERR_PARITY_FAIL, "parity program failure");
+  clear_exclusion(parity_die);
+  write_lbas(48, 12);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  second_block = host_block_now();
+  if (second_block <= 0) begin
+    report_error($sformatf("tb: the host stream places into superblock %0d, expected a new one",
+                           second_block));
+    return;
+  end
+
+  // A second parity failure, late in that superblock
+  record = recon_model.read_record(second_block);
+  layout.build(record.member, record.rotation);
+  second_parity = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(second_parity, second_block, PagesPerBlock - 2)] = 1'b1;
+  $display("tb: the parity program of superblock %0d row %0d on die %0d will fail", second_block,
+           PagesPerBlock - 2, second_parity);
+
+  // GC must erase superblock 0 although free space is plentiful
+  start = mdn_tb_pkg::cycle;
+  erase_cycle = 0;
+  while (erase_cycle == 0 && mdn_tb_pkg::cycle - start < 300_000) begin
+    erase_cycle = program_after(0, mdn_tb_chan_event::KIND_ERASE, 0);
+    repeat (64) step();
+  end
+  if (erase_cycle == 0) begin
+    report_error("tb: superblock 0, flagged by its parity failure, was not erased within 300000 cycles");
+    return;
+  end
+  $display("tb: cycle %0d, superblock 0 erased (first erase at cycle %0d)", mdn_tb_pkg::cycle,
+           erase_cycle);
+  repeat (2000) step();
+
+  // Fill the second superblock up to its failure, so that superblock 0 opens again
+  fork
+    begin
+      write_lbas(60, rebuild_lbas() - 60);
+      rebuild_issue(HOST_FLUSH, 0, 0);
+    end
+    begin
+      start = mdn_tb_pkg::cycle;
+      while (flash.program_failures < 2 && mdn_tb_pkg::cycle - start < 200_000) begin
+        step();
+      end
+      clear_exclusion(second_parity);
+    end
+  join
+  drain();
+  if (flash.program_failures != 2) begin
+    report_error($sformatf("tb: %0d program failures, expected the two injected",
+                           flash.program_failures));
+  end
+  u_fw.read_log();
+  holds = 0;
+  unprotected = 0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].code == ERR_PARITY_FAIL) begin
+      holds++;
+    end
+    if (u_fw.log_entries[index].code == ERR_UNPROTECTED) begin
+      unprotected++;
+    end
+  end
+  $display("tb: %0d parity holds and %0d unprotected stripes logged", holds, unprotected);
+  if (holds != 2 || unprotected != 0) begin
+    report_error($sformatf(
+                 "tb: %0d parity-failure and %0d unprotected-stripe entries, expected 2 and 0, so the first held slot was not freed at the erase",
+                 holds, unprotected));
+  end
+
+  // The reopened superblock 0 and the data die of its row 0 that holds most LBAs
+  reopen_cycle = program_after(0, mdn_tb_chan_event::KIND_DATA, erase_cycle);
+  if (reopen_cycle == 0) begin
+    reopen_cycle = program_after(0, mdn_tb_chan_event::KIND_GC_DATA, erase_cycle);
+  end
+  if (reopen_cycle == 0) begin
+    report_error("tb: superblock 0 was not opened again after its erase");
+    return;
+  end
+  record = recon_model.read_record(0);
+  layout.build(record.member, record.rotation);
+  layout.stripe_dies(0, stripe);
+  victim_die = 0;
+  foreach (stripe[position]) begin
+    int unsigned found[$];
+    found.delete();
+    for (int unsigned lba = 0; lba < rebuild_lbas(); lba++) begin
+      mdn_tb_nand::location_t where;
+      if (lba_where(lba, where) && where.die == stripe[position] && where.block == 0 &&
+          where.page == 0) begin
+        found.push_back(lba);
+      end
+    end
+    if (found.size() > on_row.size()) begin
+      on_row = found;
+      victim_die = stripe[position];
+    end
+  end
+  $display("tb: superblock 0 opened again at cycle %0d, parity of row 0 on die %0d, %0d LBAs on die %0d row 0",
+           reopen_cycle, layout.parity_of_group[0], on_row.size(), victim_die);
+  if (on_row.size() == 0) begin
+    report_error("tb: no LBA in row 0 of the reopened superblock 0, so the case is not reached");
+    return;
+  end
+
+  // Fail that die and read its LBAs, which are rebuilt from row 0's stripe
+  declare_failed(victim_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  foreach (on_row[index]) begin
+    if (model.unreadable.exists(on_row[index])) begin
+      report_error($sformatf("tb: the model cannot rebuild lba %0d of row 0", on_row[index]));
+    end
+    rebuild_issue(HOST_READ, on_row[index], 1);
+  end
+  drain(400_000);
+  read_all(rebuild_lbas());
+  report_completion_bound("top_held_release");
+endtask
+
+// Every buffer read fails while the first stripe is summed, so the parity
+// unit gives the stripe up as unprotected. The host stream must close that
+// superblock early, and GC must relocate and erase it although free space is
+// plentiful, rather than wait until the stream has filled it.
+task automatic test_rb_unprot_relocate();
+  longint unsigned start;
+  longint unsigned erase_cycle;
+  rebuild_world(small_capacity());
+  bring_up();
+  buf_knobs.read_error_ppm = 1_000_000;
+  $display("tb: cycle %0d, every buffer read fails while superblock 0 row 0 is written",
+           mdn_tb_pkg::cycle);
+  write_lbas(0, 12);
+  start = mdn_tb_pkg::cycle;
+  while (u_fw.count_log(ERR_UNPROTECTED) == 0 && mdn_tb_pkg::cycle - start < 50_000) begin
+    repeat (500) step();
+    u_fw.read_log();
+  end
+  buf_knobs.read_error_ppm = 0;
+  if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
+    report_error("tb: no stripe was reported unprotected, so the case is not reached");
+    return;
+  end
+  $display("tb: cycle %0d, a stripe was reported unprotected, buffer reads work again",
+           mdn_tb_pkg::cycle);
+  write_lbas(12, 36);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  start = mdn_tb_pkg::cycle;
+  erase_cycle = 0;
+  while (erase_cycle == 0 && mdn_tb_pkg::cycle - start < 300_000) begin
+    erase_cycle = program_after(0, mdn_tb_chan_event::KIND_ERASE, 0);
+    repeat (64) step();
+  end
+  if (erase_cycle == 0) begin
+    report_error("tb: superblock 0, flagged unprotected, was not erased within 300000 cycles");
+  end else begin
+    $display("tb: superblock 0 erase issued at cycle %0d", erase_cycle);
+  end
+  read_all(48);
+endtask
+
 // Overwrites and trims of LBAs on the failed die while the rebuild relocates
 // them; the host must win every race
 task automatic test_rb_reloc_race();
@@ -757,6 +1053,10 @@ task automatic test_rb_reloc_race();
   bit stop;
   bit ok;
   rebuild_world(small_capacity());
+
+  // The overwrites fill the drive, so GC must run as in a drive in service
+  cfg.gc_start = 3;
+  cfg.gc_threshold = 2;
   fill_and_pick_die(die);
   recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
   declare_failed(die);
@@ -886,6 +1186,67 @@ task automatic test_rb_second_failure();
                            model.lost.num()));
   end
   report_completion_bound(same_group ? "top_second_same_group" : "top_second_other_group");
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// A second die of another group fails while the first rebuild waits for its first
+// superblock to close early, after the host stream has opened a superblock that holds the
+// second die. The host then stays idle, so nothing but the rebuild can close that superblock,
+// and both rebuilds must still finish.
+task automatic test_rb_queued_open();
+  int unsigned first_die;
+  int unsigned second_die;
+  logic [31:0] status;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  bit opened;
+  bit ok;
+  rebuild_world(small_capacity());
+  fill_and_pick_die(first_die);
+  second_die = NumDies - 1;
+  if (second_die / GroupWidth == first_die / GroupWidth) begin
+    report_error($sformatf("tb: this build has one group, so dies %0d and %0d share it",
+                           first_die, second_die));
+    return;
+  end
+  declare_failed(first_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+
+  // Two pages of writes open a host superblock without the first die. The second die fails
+  // once that superblock's record has been read, while the walk still waits for the first
+  // superblock to close.
+  meta_record_reads.delete();
+  write_lbas(0, 8);
+  opened = 1'b0;
+  for (int unsigned waited = 0; waited < 20_000 && !opened; waited++) begin
+    foreach (meta_record_reads[index]) begin
+      if (meta_record_reads[index].sb != 0) begin
+        opened = 1'b1;
+      end
+    end
+    step();
+  end
+  if (!opened) begin
+    report_error("tb: the host stream opened no superblock after the first failure");
+  end
+  repeat (200) step();
+  read_rebuild(status, checkpoint_value, progress);
+  $display("tb: rebuild status %08h checkpoint %0d walk %0d before the second failure", status,
+           checkpoint_value, progress);
+  if (!status[0] || status[15:8] != first_die || progress != 0) begin
+    report_error("tb: the first walk has left superblock 0 before the second failure, so the case is not reached");
+  end
+  declare_failed(second_die);
+  predict_reads(rebuild_lbas(), 1'b0);
+
+  // No host command from here on
+  wait_rebuilds(2, rebuild_limit(), ok);
+  predict_reads(rebuild_lbas(), 1'b1);
+  if (model.lost.num() != 0) begin
+    report_error($sformatf("tb: %0d LBAs lost with the two failed dies in different groups",
+                           model.lost.num()));
+  end
+  report_completion_bound("top_queued_open");
   rebuild_final_check(rebuild_lbas(), ok);
 endtask
 
