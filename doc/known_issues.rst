@@ -65,12 +65,6 @@ top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failure
                            checkpoint 0, walk at superblock 2, for 600,000 cycles,
                            and the quiesce after it never reaches ``STATUS.IDLE``.
                            Not reduced.
-vl_top_smoke               Long list only. The Verilator build of the top-level bench
-                           did not finish within the runner's 30-minute build limit
-                           on a loaded machine, so the top-level bench has not been
-                           seen to run under Verilator.
-vl_top_rand_rw             Long list only, as ``vl_top_smoke``.
-vl_top_flush_pad           Long list only, as ``vl_top_smoke``.
 ========================== ==========================================================
 
 Targets not met
