@@ -60,11 +60,6 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
-top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
-                           written again, a rebuild with no host traffic stops at
-                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
-                           and the quiesce after it never reaches ``STATUS.IDLE``.
-                           Not reduced.
 ========================== ==========================================================
 
 Targets not met

@@ -513,6 +513,7 @@ module tb;
   `MDN_TB_TEST(hz_recon_axi_error)
   `MDN_TB_TEST(hz_rb_resume_two_dies)
   `MDN_TB_TEST(hz_recon_sector_mix)
+  `MDN_TB_TEST(hz_rb_two_members)
 
 `undef MDN_TB_TEST
 
