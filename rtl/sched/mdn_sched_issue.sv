@@ -163,7 +163,6 @@ module mdn_sched_issue
   logic      [ DieIdxW-1:0]                    par_die;
   logic      [ DieIdxW-1:0]                    prog_die;
   logic                                        bubble;
-  chan_cpl_t [ChanSpan-1:0]                    cpl_span;
   chan_cpl_t                                   cpl_pick;
   logic      [ DieSpan-1:0]                    busy_span;
   logic      [ DieSpan-1:0]                    failed_span;
@@ -172,8 +171,7 @@ module mdn_sched_issue
   assign drain_space = space_i.addr && space_i.prog && space_i.erase;
 
   // Keep entries for reconstruction reads, which every held read waits for
-  assign other_room = rd_free_valid_i
-      && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
+  assign other_room = rd_free_valid_i && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
 
   // Keep room for address reads while reads wait for reconstruction
   assign host_room = other_room
@@ -199,9 +197,11 @@ module mdn_sched_issue
       .pick_chan_o     (pick_chan),
       .pick_way_o      (pick_way),
       .cpl_valid_i     (chan_cpl_valid_i & {NumChannels{active_i}}),
+      .cpl_i           (chan_cpl_i),
       .cpl_take_i      (take_cpl_o),
       .cpl_pick_valid_o(cpl_pick_valid),
-      .cpl_pick_chan_o (cpl_pick_chan)
+      .cpl_pick_chan_o (cpl_pick_chan),
+      .cpl_pick_o      (cpl_pick)
   );
 
   assign b_parks = b_valid_i && (b_op_i == OP_ADDR_RD);
@@ -221,8 +221,6 @@ module mdn_sched_issue
   assign busy_span = DieSpan'(busy_i);
   assign failed_span = DieSpan'(failed_i);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_i);
-  assign cpl_span = (ChanSpan * $bits(chan_cpl_t))'(chan_cpl_i);
-  assign cpl_pick = cpl_span[cpl_pick_chan];
 
   assign par_room = rec_room(rec_valid_span[par_die], b_takes && (b_die_i == par_die));
   assign prog_room = rec_room(rec_valid_span[prog_die], b_takes && (b_die_i == prog_die));
@@ -366,9 +364,9 @@ module mdn_sched_issue
   `MDN_ASSERT(mdn_sched_issue_one_outstanding, take_dispatch_o |-> !busy_i[pick_die])
   `MDN_ASSERT(mdn_sched_issue_die_in_range,
               a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
-  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o, par_pop_o,
-                                                 erase_pop_o, clear_pop_o, park_pop_o, hold_pop_o,
-                                                 take_cpl_o, take_dispatch_o}))
+  `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o,
+                                                 par_pop_o, erase_pop_o, clear_pop_o, park_pop_o,
+                                                 hold_pop_o, take_cpl_o, take_dispatch_o}))
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
 
 endmodule
