@@ -36,13 +36,25 @@ include tools/tools.mk
 
 # Verilator model of one testbench, built once and shared by the tests of its file list.
 # Two-state values start random, so a random start needs only the reset option at run time.
+# VERILATOR_JOBS threads verilate and compile each model.
+VERILATOR_JOBS ?= 2
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j 0 -f rtl/cfg/{build}.f -f {files} --top-module {top} \
-  -Mdir {dir} -o sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) -f rtl/cfg/{build}.f -f {files} \
+  --top-module {top} -Mdir {dir} -o sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
 VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
 
-.PHONY: all lint elab test test-long mutants model synth formal clean check-tools
+# Coverage runs count lines, branches and cover points. A run goes on after an $error, so that a
+# failing run still writes its coverage file, and the log still fails it.
+COVERAGE_MANIFEST := dv/tests/manifest_coverage.txt
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_CONFIG := dv/coverage/verilator.vlt
+COVERAGE_REASONS := dv/coverage/reasons.txt
+VERILATOR_COVERAGE_BUILD := $(VERILATOR_BUILD) --coverage-line --coverage-user $(COVERAGE_CONFIG)
+VERILATOR_COVERAGE_RUN := $(VERILATOR_RUN) +verilator+error+limit+1000 \
+  +verilator+coverage+file+{run}/coverage.dat
+
+.PHONY: all lint elab test test-long coverage mutants model synth formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -74,6 +86,21 @@ test:
 # Run the long tests, which stay out of CI
 test-long:
 	$(MAKE) test MANIFEST=$(LONG_MANIFEST)
+
+# Line, branch and functional coverage in Verilator, written to doc/coverage.rst. The table is
+# written even when a run fails, and the target fails then too.
+coverage:
+	@status=0; \
+	$(PYTHON) scripts/run_tests.py --manifest $(COVERAGE_MANIFEST) --known $(KNOWN_ISSUES) \
+	  --build-dir $(COVERAGE_DIR) --command '$(SIM_TEST_CMD)' \
+	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_COVERAGE_BUILD)' \
+	  --verilator-run '$(VERILATOR_COVERAGE_RUN)' \
+	  --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
+	  $(if $(JOBS),--jobs $(JOBS)) || status=1; \
+	$(PYTHON) scripts/coverage.py --manifest $(COVERAGE_MANIFEST) --runs $(COVERAGE_DIR) \
+	  --reasons $(COVERAGE_REASONS) --merged $(COVERAGE_DIR)/merged.dat \
+	  --annotate $(COVERAGE_DIR)/annotated --out doc/coverage.rst || status=1; \
+	exit $$status
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:
