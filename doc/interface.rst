@@ -134,7 +134,8 @@ releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
 A release of a handle with no loc 2 completion outstanding is ignored and
 logged as error 14 with that handle. The port is not ready during reset and
-in the first cycle after it.
+in the first cycle after it, and it stays not ready after such a release
+until the GC unit has passed its error entry on.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -260,7 +260,8 @@ block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray
 logs use separate hold slots, so the error log has five sources inside the
-unit.
+unit. The release port is not ready while a stray release is found or its
+entry waits in its hold slot, so no stray log is dropped.
 
 Erase
 -----

@@ -119,6 +119,7 @@ module mdn_gc
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrSelW = $clog2(NumErrSources);
   localparam int unsigned ErrSlots = 1 << ErrSelW;
+  localparam int unsigned ErrStray = 4;
   localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
   localparam logic [BlockW:0] FreeKeep = 2;
@@ -683,6 +684,7 @@ module mdn_gc
       .pinned_o      (pinned),
       .stray_valid_o (stray_valid),
       .stray_o       (stray),
+      .stray_room_i  (!err_hold_q[ErrStray]),
       .full_o        (pool_full)
   );
 
@@ -757,7 +759,7 @@ module mdn_gc
   assign err_in[1] = reloc_err;
   assign err_in[2] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
   assign err_in[3] = erase_err;
-  assign err_in[4] = '{code: ERR_GC_PINNED, info: 32'(stray)};
+  assign err_in[ErrStray] = '{code: ERR_GC_PINNED, info: 32'(stray)};
 
   always_comb begin
     err_push = 1'b0;
@@ -837,6 +839,7 @@ module mdn_gc
   `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
   `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
   `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
+  `MDN_ASSERT(mdn_gc_stray_kept, err_in_valid[ErrStray] |-> !err_hold_q[ErrStray])
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)
   `MDN_ASSERT(mdn_gc_return_granted,

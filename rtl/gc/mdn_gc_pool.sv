@@ -36,6 +36,7 @@ module mdn_gc_pool
     output logic [HandleIdxW-1:0] pinned_o,
     output logic                  stray_valid_o,
     output logic [   HandleW-1:0] stray_o,
+    input  logic                  stray_room_i,
     output logic                  full_o
 );
 
@@ -104,7 +105,8 @@ module mdn_gc_pool
   // Turn handles into indices
   assign fwd_offset  = fwd_handle_i - cfg_i.gc_handle_base;
   assign rel_offset  = rel_i.handle - cfg_i.gc_handle_base;
-  assign rel_ready_o = active_q;
+  // Hold releases while a stray one waits for the error log, so that every stray is logged
+  assign rel_ready_o = active_q && stray_room_i && !stray_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -410,6 +410,7 @@ module tb;
     int spread;
     bit wear_valid;
     int free_count;
+    int gc_start;
     bit credit_wait;
     bit stable;
   } pass_t;
@@ -487,7 +488,7 @@ module tb;
     wl = 1'b0;
     other = -1;
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
-    if (p.free_count > int'(cfg.gc_start)) return -1;
+    if (p.free_count > p.gc_start) return -1;
     if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
       if (!normals_known) begin
         other = p.wl;
@@ -530,6 +531,7 @@ module tb;
           pass_now.end_cycle = cycle;
           pass_now.stamp = stamp_next;
           pass_now.free_count = free_count;
+          pass_now.gc_start = int'(cfg.gc_start);
           pass_now.credit_wait = credit_wait;
           pass_now.stable = (cycle + 20 < knob_cycle) && (cycle > knob_cycle - 200);
           judge(pass_now);
