@@ -207,26 +207,40 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+39 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 963 endpoints below zero. The worst
-  of them have real depth and are not shortened yet:
+  estimate of the layout (+36 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,562 of 80,727 endpoints below zero.
+  The worst of them have real depth and are not shortened yet:
 
-  - the map cache's fill queue to the replay counts (``u_mapc``, control in
-    ``mdn_mapc.sv``): -159 ps, 38 cells deep;
-  - the channel completion port to the completion arbiter's mask
-    (``u_sched``, the take decision in ``mdn_sched_core.sv``): -155 ps, 29
-    cells;
-  - the map cache's change queue to the valid-count buffer (``u_meta``):
-    -78 ps, 29 cells;
-  - the front end's window valid bits to its wait bits (``u_front``): -50 ps,
-    17 cells.
+  - the buffer read ID port to the parity unit's retire parts (``u_parity``):
+    -313 ps, 22 cells, behind the input delay of 375 ps;
+  - the scheduler's pipeline register to its rewrite addresses
+    (``u_sched``): -171 ps, 28 cells;
+  - the GC pool's release index to its free list count (``u_gc``): -151 ps,
+    31 cells;
+  - the valid-count buffer's entries to the accept stage of the table
+    (``u_meta``): -124 ps, 35 cells. The offered delta passes a 21-bit
+    incrementer that adds a change for the offered entry;
+  - the map cache's write-back fill candidate to the replay list heads
+    (``u_mapc``): -123 ps, 34 cells. The candidate's line is selected from
+    the MSHR table before the set compares of the issue choice;
+  - the reconstruction unit's contexts to its XOR request (``u_recon``):
+    -73 ps, 35 cells.
 
-  A two-entry input stage in front of the valid-count buffer was tried and
-  removed, because the port's ready must follow the buffer's own fill level
-  (the metadata unit test checks this). Leaving the held channel out of the
-  completion arbiter's request whether or not it is taken, so that the take
-  only enables the update, raised the scheduler's worst path to -99 ps with
-  its tests passing, but the whole netlist came out worse (+19 ps by the
-  estimate, -324 ps in the map cache), so it was not kept. Slack in the path
-  reports moves by 100 ps or more between builds of nearly the same text. No
-  layout run has been made.
+  The map cache and the valid-count buffer have had two rounds each. The map
+  cache went from -155 ps (40 cells, fill queue to the MSHR states) to
+  -123 ps, and the metadata unit from -182 ps (38 cells, map cache change
+  queue to the buffer's deltas) to -124 ps. The front end now meets the clock
+  in the path reports (+23 ps). A two-entry input stage in front of the
+  valid-count buffer was tried earlier and removed, because the port's ready
+  must follow the buffer's own fill level (the metadata unit test checks
+  this). The one-entry stage now in use counts in that fill level. Leaving the
+  held channel out of the scheduler's completion arbiter request whether or
+  not it is taken raised the scheduler's worst path to -99 ps with its tests
+  passing, but the whole netlist came out worse, so it was not kept. Slack in
+  the path reports moves by 100 ps or more between builds of nearly the same
+  text. No layout run has been made.
+- ``make synth`` ends with an error because the GC unit holds two flop arrays
+  of 4,096 bits (``u_gc.u_reloc.ctx_lba_q`` and ``u_gc.u_fetch.lba_q``),
+  over the limit of 1,024 bits for a flop array outside macros. The SRAM
+  budget has 2,688 bits left, so neither fits a macro as it is (see the
+  timing guide, Area).

@@ -19,11 +19,13 @@ You run synthesis with the flow's platform files, found through
    make synth
 
 The target runs outside CI and writes everything to ``build/synth``. Runs
-of 4 to 17 minutes were seen on a busy machine. The tool, its script and
+of 4 to 24 minutes were seen on busy machines. The tool, its script and
 the report files are described in ``tools/README.rst``. After synthesis,
 ``scripts/netlist_summary.py`` counts the macros and the register bits of the
-flat netlist into ``build/synth/summary.txt``. The target fails if the macros
-hold more than 128 KiB or if any flop array holds more than 1,024 bits.
+flat netlist, and the cells, flops and area of each unit, into
+``build/synth/summary.txt``. The areas come from the Liberty files that
+synthesis read. The target fails if the macros hold more than 128 KiB, if any
+flop array holds more than 1,024 bits or if a cell has no area.
 
 Constraints
 -----------
@@ -55,21 +57,26 @@ placement will do, and it is the figure that synthesis builds for. The path
 reports time the netlist as it is written, with ideal clocks and wires by
 fan-out, before any of that repair. Because synthesis gives back spare time as
 area, the path reports show slack below zero on paths that the estimate meets.
+Every figure below was measured by ``make synth``.
 
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       181,067
-Registers                                     42,795
-Area, all cells                               74,678.6 um²
-Area of the 37 macros                         47,332.1 um²
-Worst slack, estimate of the layout           +39 ps (met)
-Worst slack, path reports of the netlist      -159 ps
-Endpoints below zero, path reports            963 of 50,883
+Cells (macros included)                       310,193
+Registers                                     72,167
+Area, all cells                               93,436.7 um²
+Area of the 48 macros                         46,803.7 um²
+Worst slack, estimate of the layout           +36 ps (met)
+Worst slack, path reports of the netlist      -313 ps
+Endpoints below zero, path reports            1,562 of 80,727
 ============================================  =================================
 
-The latest path by the estimate runs inside the scheduler, from the core's
-pipeline register to the program pool's count (``pg_np_count_q``).
+The latest path by the estimate runs from the scheduler's program descriptor
+RAM (``u_sched/u_core.u_pg_ram``) to the GC unit's forward flag
+(``u_gc/u_pool.fwd_valid_q``).
+
+Note that the make target still ends with an error, because the GC unit holds
+two flop arrays of 4,096 bits (see Area).
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -83,20 +90,23 @@ the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[4]``                           ``apb_prdata_o[1]``                          215         7
-u_regs      ``apb_paddr_i[2]``                           ``u_regs/staging_base_q[0]``                 169         12
-u_front     ``u_front/u_window.valid_q[28]``             ``u_front/u_window.wait_q[11]``              -50         17
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             411         27
-u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.count_q[11][5]``           -159        38
-u_alloc     ``u_alloc/u_host.state_q[1]``                ``u_alloc/u_host.sum_count_q[9]``            104         23
-u_parity    ``u_parity/u_jobs.rd_ptr_q[2]``              ``u_parity/aw_q[42]``                        14          29
-u_sched     ``chan_cpl_i[128]``                          ``u_sched/u_core.u_issue.u_pick``            -155        29
-                                                         ``.u_cpl_arb.mask_q[15]``
-u_meta      ``u_mapc/u_vc_queue.rd_ptr_q[0]``            ``u_meta/u_vc_buf.delta_q[6][18]``           -78         29
+top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              84          34
+u_regs      ``apb_paddr_i[4]``                           ``u_regs/u_log.count_q[2]``                  140         17
+u_front     ``u_front/u_window.valid_q[29]``             ``u_front/u_window.dep_q[20][1]``            23          18
+u_map_arb   ``u_mapc/u_mshr.wbfill_idx_q[3]``            ``u_map_arb/u_queue.count_q[0]``             384         28
+u_mapc      ``u_mapc/u_mshr.wbfill_idx_q[3]``            ``u_mapc/u_replay.head_q[0][4]``             -123        34
+u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     59          33
+u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -313        22
+                                                         ``.u_retire.parts_q[12][4]``
+u_sched     ``u_sched/u_core.b_q[358]``                  ``u_sched/u_core.u_pools.rw_addr_q[4][24]``  -171        28
+u_meta      ``u_meta/u_vc_buf.valid_q[0]``               ``u_meta/u_table.a_op_q[19]``                -124        35
+u_gc        ``u_gc/u_pool.rel_idx_q[5]``                 ``u_gc/u_pool.u_free_list.count_q[1]``       -151        31
+u_recon     ``u_recon/gen_ctx[3].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[16]``                         -73         35
+u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[90]``             551         19
 ==========  ===========================================  ===========================================  ==========  =====
 
-The four paths below zero are listed in ``doc/known_issues.rst``. Two paths
-were shortened in the RTL after the first run:
+The paths below zero are listed in Known issues. These paths were shortened
+in the RTL:
 
 - The metadata unit picked its next DRAM read request with conditions that
   included the port's ready, so synthesis placed the address sums behind the
@@ -105,6 +115,21 @@ were shortened in the RTL after the first run:
 - The scheduler found a free pool entry with one priority chain over the 128
   entries of the read pool (44 cells deep by the estimate). The search now
   runs per group of 16 entries and then over the groups.
+- The map cache chose its next operation and updated the MSHRs, the replay
+  lists and their counts in one cycle from the fill queue's head (-155 ps,
+  40 cells). The fill queue now keeps the set and the first request of each
+  line, the last-request flag is formed per candidate, a released MSHR is
+  free from the next cycle, and the replay counts and the free count take
+  their pops and releases a cycle late.
+- The valid-count buffer matched the change queue's head against its entries
+  in the cycle it was offered (-182 ps, 38 cells). A one-entry input stage
+  now registers the change, and the accept stage's ready no longer takes part
+  in the match.
+- The front end picked the youngest window match and set the wait bits in one
+  cycle from the match bits (-46 ps, 17 cells), and took a unit counter in
+  stage B behind the command checks (-111 ps, 21 cells). The window compare
+  now runs at the split and the pick is registered, the counter is written a
+  cycle later, and the write fence compare is registered.
 
 SRAM
 ~~~~
@@ -116,36 +141,89 @@ follow from the words and width in the name.
 Macro                   Count  Bits
 ======================  =====  =========
 fakeram7_256x256        14     917,504
-fakeram7_64x256         4      65,536
+fakeram7_64x256         3      49,152
 fakeram7_128x64         2      16,384
 fakeram7_256x32         1      8,192
 fakeregfile_128x64      2      16,384
-fakeregfile_32x46       14     20,608
-Total                   37     1,044,608
+fakeregfile_32x46       26     38,272
+Total                   48     1,045,888
 ======================  =====  =========
 
-The total is 127.52 KiB, within the 128 KiB budget of the default build, and
-it equals the count of the simulation models (``make test
-TESTS=top_sram_budget``).
+The total is 127.67 KiB, within the 128 KiB budget of the default build. It
+leaves 2,688 bits, room for one small macro such as ``fakeregfile_32x46``
+(1,472 bits) but for no array of 4,096 bits.
 
-Flop arrays
-~~~~~~~~~~~
+Area
+----
+
+Area comes first in the requirements. The table gives each unit's share of
+``build/synth/summary.txt``, largest first. The AXI arbiters, the read route
+and the reset synchronizer, each under 21 um², are left out.
+
+==========  =======  ======  ======  ==========  ==========
+Unit        Cells    Flops   Macros  Area (um²)  Macro area
+==========  =======  ======  ======  ==========  ==========
+u_parity    26,950   6,226   10      31,544.3    27,518.8
+u_meta      18,503   4,288   5       12,840.7    10,056.0
+u_gc        82,627   19,517  0       12,260.0    0.0
+u_sched     58,599   13,527  26      11,093.1    2,528.3
+u_mapc      28,099   5,932   6       10,516.6    6,356.6
+u_front     45,757   10,678  1       7,244.9     344.0
+u_alloc     30,709   7,950   0       5,092.5     0.0
+u_recon     8,319    1,655   0       1,257.2     0.0
+u_regs      5,882    1,395   0       906.0       0.0
+u_rebuild   2,438    499     0       354.4       0.0
+u_map_arb   1,009    256     0       145.7       0.0
+top level   1,044    0       0       105.9       0.0
+==========  =======  ======  ======  ==========  ==========
+
+Largest register groups
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The register bits of the netlist are grouped by their source name: the cell
 suffix and the register's own indexes are removed, and the instance path,
 generate indexes included, is kept. Each group is one register or flop array
-of one instance. No group holds more than 1,024 bits. The largest hold
-exactly 1,024:
+of one instance. Note that a bit that synthesis found constant or unread has
+no flip-flop, so a group can hold fewer bits than its declaration.
 
-=============================================  ====
-Register                                       Bits
-=============================================  ====
-``u_front.u_window.lba_q``                     1,024
-``u_front.u_window.older_q``                   1,024
-``u_parity.u_xor.u_words.storage_q``           1,024
-``u_meta.u_copy.u_beats.storage_q``            1,024
-``u_sched.u_core.u_pools.rd_next_q``           896
-=============================================  ====
+=============================================  =====  ==================================================
+Register                                       Bits   Contents and why it is held in flops
+=============================================  =====  ==================================================
+``u_gc.u_reloc.ctx_lba_q``                     4,096  The LBAs of the four sectors of each of the 32
+                                                      pages in relocation. Two steps read different
+                                                      pages in one cycle while a third writes.
+``u_gc.u_fetch.lba_q``                         4,096  The summary LBAs of two 16-beat buffer bursts,
+                                                      four a beat, written a beat at a time and read an
+                                                      LBA at a time.
+``u_meta.u_copy.u_beats.storage_q``            1,024  Eight 128-bit staging beats of a summary chunk
+                                                      between the DRAM read and the buffer write,
+                                                      pushed and popped in one cycle.
+``u_parity.u_xor.u_words.storage_q``           1,024  Four 256-bit write-through words between the slot
+                                                      macros and the buffer's write channel.
+``u_front.u_window.lba_q``                     1,024  The LBAs of the 32 window entries, compared with
+                                                      every unit as it leaves the splitter.
+=============================================  =====  ==================================================
 
-Note that a bit that synthesis found constant or unread has no flip-flop, so a
-group can hold fewer bits than its declaration.
+Five more groups hold 1,024 bits each: the front end's open read stamps and
+window age matrix, the GC unit's commit queue and forward counts, and the
+scheduler's burst register.
+
+None of the five can move to a macro. The window LBAs are a CAM, and the
+other four are read and written in the same cycle, which a single-port
+``fakeram7`` cannot do. A register file can, but either GC array would take at
+least three ``fakeregfile_32x46`` (4,416 bits), more than the 2,688 bits left
+in the SRAM budget, and the relocation LBAs are read at two addresses in one
+cycle. The two 1,024-bit queues would take more macro bits than they hold in
+flops. No field can be narrowed either, because the LBAs use all
+32 bits of the host LBA and the queues carry whole bus beats and words.
+
+Note that the two GC arrays are each larger than the 1,024-bit limit for a
+flop array. They belong to the GC unit and have not been changed here.
+
+The map cache's fill queue keeps only the set of each line, which the issue
+stage compares, instead of the whole line, which saves 44 flops. A further
+candidate is the map cache's valid-count queue (eight entries of 64 bits). It
+carries the old and new L2P entries, of which the metadata unit uses only the
+two block numbers and whether each entry is mapped, so 26 bits an entry would
+do. That would change the interface between the two units and their unit
+testbenches, and it has not been made.
