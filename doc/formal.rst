@@ -23,11 +23,8 @@ Running the proofs
 exits with 1 unless every proof ends as PASS. A counterexample, an
 undecided induction, a time-out or a missing tool is a failure. The logs and
 traces are written to ``build/formal/NAME``. The default proofs took
-between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
-Since the change buffer adds a change for the offered entry to the offered
-delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
-busy machine, within the limit of 15 minutes per proof. CI (``.ci/run``)
-runs ``make formal`` as a separate step after the tests.
+between 46 seconds and 2 minutes 39 seconds in all over three runs, so CI
+(``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------

@@ -93,9 +93,8 @@ superblock and a signed 21-bit delta, and a change that hits an entry is added
 to it. A change is registered in a one-entry input stage first and moves
 into the buffer in a later cycle, while at least two entries are free. The
 buffer drains one entry at a time, round-robin, into the accept stage. A
-change for the superblock of the entry offered to the accept stage is added
-to the offered delta as well as to the entry, so it leaves with the entry
-when the accept stage takes it in that cycle.
+change that hits the entry drained in the same cycle stays in that entry as
+its new delta, and the entry drains again later.
 ``vc_ready_o`` is low only while the buffer and its input stage hold seven or
 more changes between them (and in the first cycle after reset), so a staged
 change always finds room for two new superblocks. The deltas of one

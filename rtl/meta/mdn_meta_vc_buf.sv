@@ -50,7 +50,7 @@ module mdn_meta_vc_buf
   logic [Entries-1:0] grant;
   logic pop;
   logic [Entries-1:0] pop_mask;
-  logic signed [DeltaW-1:0] pop_adjust;
+  logic [Entries-1:0] stay;
   logic [Entries-1:0] dec_hit;
   logic [Entries-1:0] inc_hit;
   logic [Entries-1:0] free;
@@ -139,27 +139,20 @@ module mdn_meta_vc_buf
     assign inc_hit[entry] = valid_q[entry] && (sb_q[entry] == stage_new_q);
   end
 
-  // Add a change that hits the offered entry to the offered delta as well. If the table takes
-  // the entry now, the change leaves with it. This keeps the table's ready out of the match.
-  always_comb begin
-    pop_adjust = '0;
-    if (dec_en && ((dec_hit & grant) != '0)) begin
-      pop_adjust = -DeltaW'(1);
-    end else if (inc_en && ((inc_hit & grant) != '0)) begin
-      pop_adjust = DeltaW'(1);
-    end
-  end
-
   always_comb begin
     pop_sb_o = '0;
     pop_delta_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (grant[entry]) begin
         pop_sb_o = sb_q[entry];
-        pop_delta_o = delta_q[entry] + pop_adjust;
+        pop_delta_o = delta_q[entry];
       end
     end
   end
+
+  // An entry drained in the cycle a change hits it stays, with the change as its new delta.
+  // This keeps the table's ready out of the match.
+  assign stay = (dec_en ? dec_hit : '0) | (inc_en ? inc_hit : '0);
 
   // Allocate the decrement low and the increment high among the free entries
   assign free_low = free & (~free + 1'b1);
@@ -182,7 +175,7 @@ module mdn_meta_vc_buf
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~pop_mask) | dec_new | inc_new;
+      valid_q <= (valid_q & ~(pop_mask & ~stay)) | dec_new | inc_new;
     end
   end
 
@@ -195,9 +188,9 @@ module mdn_meta_vc_buf
         sb_q[entry] <= stage_new_q;
         delta_q[entry] <= DeltaW'(1);
       end else if (dec_en && dec_hit[entry]) begin
-        delta_q[entry] <= delta_q[entry] - DeltaW'(1);
+        delta_q[entry] <= pop_mask[entry] ? -DeltaW'(1) : delta_q[entry] - DeltaW'(1);
       end else if (inc_en && inc_hit[entry]) begin
-        delta_q[entry] <= delta_q[entry] + DeltaW'(1);
+        delta_q[entry] <= pop_mask[entry] ? DeltaW'(1) : delta_q[entry] + DeltaW'(1);
       end
     end
   end
