@@ -129,9 +129,13 @@ module mdn_mapc
   logic mshr_install_valid;
   logic wbfill_valid;
   logic [MshrIdxW-1:0] wbfill_mshr;
+  logic [SetIdxW-1:0] wbfill_set;
+  replay_key_t wbfill_key;
   logic [WbIdxW-1:0] wbfill_wb_idx;
   logic replay_valid;
   logic [MshrIdxW-1:0] replay_mshr;
+  logic [SetIdxW-1:0] replay_set;
+  replay_key_t replay_key;
   logic [LineAddrW-1:0] mshr_line[NumMshrs];
   logic [WayIdxW-1:0] mshr_way[NumMshrs];
   mshr_state_e mshr_state[NumMshrs];
@@ -270,9 +274,13 @@ module mdn_mapc
       .fill_error_i     (fill_head.error),
       .wbfill_valid_i   (wbfill_valid),
       .wbfill_mshr_i    (wbfill_mshr),
+      .wbfill_set_i     (wbfill_set),
+      .wbfill_key_i     (wbfill_key),
       .wbfill_wb_idx_i  (wbfill_wb_idx),
       .replay_valid_i   (replay_valid),
       .replay_mshr_i    (replay_mshr),
+      .replay_set_i     (replay_set),
+      .replay_key_i     (replay_key),
       .clean_walk_i     (clean_walk),
       .clean_set_i      (clean_set),
       .mshr_line_i      (mshr_line),
@@ -280,7 +288,6 @@ module mdn_mapc
       .mshr_state_i     (mshr_state),
       .mshr_free_count_i(mshr_free_count),
       .rq_count_i       (rq_count),
-      .head_key_i       (rq_head_key),
       .rq_free_count_i  (rq_free_count),
       .wb_free_count_i  (wb_free_count),
       .wb_done_i        (wb_done),
@@ -584,10 +591,15 @@ module mdn_mapc
       .replay_mshr_i  (issue_mshr),
       .replay_last_i  (issue_op.last),
       .wbfill_valid_o (wbfill_valid),
+      .head_key_i     (rq_head_key),
       .wbfill_mshr_o  (wbfill_mshr),
+      .wbfill_set_o   (wbfill_set),
+      .wbfill_key_o   (wbfill_key),
       .wbfill_wb_idx_o(wbfill_wb_idx),
       .replay_valid_o (replay_valid),
       .replay_mshr_o  (replay_mshr),
+      .replay_set_o   (replay_set),
+      .replay_key_o   (replay_key),
       .line_o         (mshr_line),
       .way_o          (mshr_way),
       .state_o        (mshr_state)
@@ -732,6 +744,12 @@ module mdn_mapc
               s2_act == ACT_HIT && s2_q.kind == OPK_REPLAY |-> s2_hit_way == mshr_way[s2_q.mshr])
   `MDN_ASSERT_KNOWN(mdn_mapc_valid_known, {req_ready_o, rsp_valid_o, vc_valid_o, ar_valid_o,
                                            aw_valid_o, w_valid_o, err_valid_o, clean_busy_o})
+  `MDN_ASSERT(
+      mdn_mapc_wbfill_key,
+      issue_valid && issue_op.kind == OPK_FILL && issue_op.fill_wb |-> wbfill_key == rq_head_key[wbfill_mshr])
+  `MDN_ASSERT(mdn_mapc_replay_key,
+              issue_replay |-> replay_key == rq_head_key[replay_mshr] && replay_set == set_of(
+              mshr_line[replay_mshr]))
   `MDN_COVER(mdn_mapc_cover_park, s2_park)
   `MDN_COVER(mdn_mapc_cover_merge, s2_merge)
   `MDN_COVER(mdn_mapc_cover_wb_serve, s2_need_mshr && s2_wb_hit)

@@ -30,9 +30,13 @@ module mdn_mapc_issue
     input logic                       fill_error_i,
     input logic                       wbfill_valid_i,
     input logic        [MshrIdxW-1:0] wbfill_mshr_i,
+    input logic        [ SetIdxW-1:0] wbfill_set_i,
+    input replay_key_t                wbfill_key_i,
     input logic        [  WbIdxW-1:0] wbfill_wb_idx_i,
     input logic                       replay_valid_i,
     input logic        [MshrIdxW-1:0] replay_mshr_i,
+    input logic        [ SetIdxW-1:0] replay_set_i,
+    input replay_key_t                replay_key_i,
     input logic                       clean_walk_i,
     input logic        [ SetIdxW-1:0] clean_set_i,
 
@@ -42,7 +46,6 @@ module mdn_mapc_issue
     input mshr_state_e                            mshr_state_i     [NumMshrs],
     input logic        [              MshrIdxW:0] mshr_free_count_i,
     input logic        [        ReplayCountW-1:0] rq_count_i       [NumMshrs],
-    input replay_key_t                            head_key_i       [NumMshrs],
     input logic        [            ReplayIdxW:0] rq_free_count_i,
     input logic        [            WbCountW-1:0] wb_free_count_i,
     input logic        [               NumWb-1:0] wb_done_i,
@@ -188,10 +191,10 @@ module mdn_mapc_issue
   // The set of a fill comes from the fill queue, which keeps the wide select off the set compares
   assign fill_line = {tag_of(mshr_line_i[fill_mshr_i]), fill_set_i};
   assign fill_key = fill_key_i;
-  assign wbfill_line = mshr_line_i[wbfill_mshr_i];
-  assign wbfill_key = head_key_i[wbfill_mshr_i];
-  assign replay_line = mshr_line_i[replay_mshr_i];
-  assign replay_key = head_key_i[replay_mshr_i];
+  assign wbfill_line = {tag_of(mshr_line_i[wbfill_mshr_i]), wbfill_set_i};
+  assign wbfill_key = wbfill_key_i;
+  assign replay_line = {tag_of(mshr_line_i[replay_mshr_i]), replay_set_i};
+  assign replay_key = replay_key_i;
   assign req_line = req_lba_i[LbaW-1:EntryIdxW];
   assign wbfill_reuse = wb_done_i[wbfill_wb_idx_i];
   assign fill_lock = locked_ways(set_of(fill_line), mshr_state_i, mshr_line_i, mshr_way_i);

@@ -38,12 +38,19 @@ module mdn_mapc_mshr
     input logic [MshrIdxW-1:0] replay_mshr_i,
     input logic                replay_last_i,
 
+    // First request of each list, kept with the candidates
+    input replay_key_t head_key_i[NumMshrs],
+
     // Candidates for the issue stage
-    output logic                wbfill_valid_o,
-    output logic [MshrIdxW-1:0] wbfill_mshr_o,
-    output logic [  WbIdxW-1:0] wbfill_wb_idx_o,
-    output logic                replay_valid_o,
-    output logic [MshrIdxW-1:0] replay_mshr_o,
+    output logic                       wbfill_valid_o,
+    output logic        [MshrIdxW-1:0] wbfill_mshr_o,
+    output logic        [ SetIdxW-1:0] wbfill_set_o,
+    output replay_key_t                wbfill_key_o,
+    output logic        [  WbIdxW-1:0] wbfill_wb_idx_o,
+    output logic                       replay_valid_o,
+    output logic        [MshrIdxW-1:0] replay_mshr_o,
+    output logic        [ SetIdxW-1:0] replay_set_o,
+    output replay_key_t                replay_key_o,
 
     // Table contents
     output logic        [LineAddrW-1:0] line_o [NumMshrs],
@@ -68,6 +75,10 @@ module mdn_mapc_mshr
   logic [MshrIdxW-1:0] wbfill_idx_q;
   logic replay_cand_q;
   logic [MshrIdxW-1:0] replay_idx_q;
+  logic [SetIdxW-1:0] wbfill_set_q;
+  logic [SetIdxW-1:0] replay_set_q;
+  replay_key_t wbfill_key_q;
+  replay_key_t replay_key_q;
   logic [MshrIdxW-1:0] freed_idx;
 
   // Find the lowest free entry
@@ -99,8 +110,10 @@ module mdn_mapc_mshr
   end
 
   // Pick the lowest entries waiting for a fill from the write-back buffer and for replay.
-  // The choice is registered to keep the search out of the issue path, and the issue
-  // stage checks that the entry is still in that state.
+  // The choice is registered with the set and the first request of its entry to keep the
+  // search and the selects out of the issue path, and the issue stage checks that the entry
+  // is still in that state. A replay's first request changes with each replay, but the same
+  // set stays busy for three cycles after it, and the register follows a cycle later.
   always_comb begin
     wbfill_found = 1'b0;
     wbfill_pick  = '0;
@@ -124,19 +137,31 @@ module mdn_mapc_mshr
       wbfill_idx_q  <= '0;
       replay_cand_q <= 1'b0;
       replay_idx_q  <= '0;
+      wbfill_set_q  <= '0;
+      replay_set_q  <= '0;
+      wbfill_key_q  <= '0;
+      replay_key_q  <= '0;
     end else begin
       wbfill_cand_q <= wbfill_found;
       wbfill_idx_q  <= wbfill_pick;
       replay_cand_q <= replay_found;
       replay_idx_q  <= replay_pick;
+      wbfill_set_q  <= set_of(line_q[wbfill_pick]);
+      replay_set_q  <= set_of(line_q[replay_pick]);
+      wbfill_key_q  <= head_key_i[wbfill_pick];
+      replay_key_q  <= head_key_i[replay_pick];
     end
   end
 
   assign wbfill_valid_o = wbfill_cand_q && state_q[wbfill_idx_q] == MSHR_WB_DATA;
   assign wbfill_mshr_o = wbfill_idx_q;
+  assign wbfill_set_o = wbfill_set_q;
+  assign wbfill_key_o = wbfill_key_q;
   assign wbfill_wb_idx_o = wb_idx_q[wbfill_idx_q];
   assign replay_valid_o = replay_cand_q && state_q[replay_idx_q] == MSHR_REPLAY;
   assign replay_mshr_o = replay_idx_q;
+  assign replay_set_o = replay_set_q;
+  assign replay_key_o = replay_key_q;
 
   assign freed = (fill_valid_i && fill_last_i) || (replay_valid_i && replay_last_i);
   assign freed_idx = fill_valid_i ? fill_mshr_i : replay_mshr_i;
