@@ -207,32 +207,38 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+36 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,562 of 80,727 endpoints below zero.
+  estimate of the layout (+25 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 889 of 80,751 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
   - the buffer read ID port to the parity unit's retire parts (``u_parity``):
-    -313 ps, 22 cells, behind the input delay of 375 ps;
-  - the scheduler's pipeline register to its rewrite addresses
-    (``u_sched``): -171 ps, 28 cells;
-  - the GC pool's release index to its free list count (``u_gc``): -151 ps,
-    31 cells;
-  - the valid-count buffer's entries to the accept stage of the table
-    (``u_meta``): -124 ps, 35 cells. The offered delta passes a 21-bit
-    incrementer that adds a change for the offered entry;
-  - the map cache's write-back fill candidate to the replay list heads
-    (``u_mapc``): -123 ps, 34 cells. The candidate's line is selected from
-    the MSHR table before the set compares of the issue choice;
+    -210 ps, 18 cells, behind the input delay of 375 ps;
+  - the scheduler's pipeline register to its erase count (``u_sched``):
+    -139 ps, 34 cells;
   - the reconstruction unit's contexts to its XOR request (``u_recon``):
-    -73 ps, 35 cells.
+    -85 ps, 35 cells;
+  - the metadata table's read-modify-write stage ``p2`` to the write data of
+    its macros (``u_meta``): -66 ps, 30 cells;
+  - the GC pool's release index to its free list (``u_gc``): -43 ps, 34
+    cells;
+  - the front end's map queue head, through a trim's acceptance, to the free
+    count of the unit counters (``u_front``): -39 ps, 22 cells. The
+    allocator's map queue reaches the window's dependency registers through
+    a write's retirement at the same slack;
+  - the front end's write queue to the allocator's credits (``u_alloc``):
+    -21 ps, 34 cells;
+  - the write-back buffer's state to its write address (``u_mapc``): -10 ps,
+    32 cells.
 
-  The map cache and the valid-count buffer have had two rounds each. The map
-  cache went from -155 ps (40 cells, fill queue to the MSHR states) to
-  -123 ps, and the metadata unit from -182 ps (38 cells, map cache change
-  queue to the buffer's deltas) to -124 ps. The front end now meets the clock
-  in the path reports (+23 ps). A two-entry input stage in front of the
-  valid-count buffer was tried earlier and removed, because the port's ready
-  must follow the buffer's own fill level (the metadata unit test checks
+  The map cache, the valid-count buffer and the front end have had three,
+  three and one round of shortening. The map cache went from -155 ps
+  (40 cells, fill queue to the MSHR states) to -10 ps, the metadata unit
+  from -182 ps (38 cells, map cache change queue to the buffer's deltas) to
+  -66 ps, and the front end from -111 ps (21 cells, command checks to the
+  unit counters) to -39 ps. The front end's RTL was the same in the build
+  before, whose path reports gave it +23 ps. A two-entry input stage in front
+  of the valid-count buffer was tried earlier and removed, because the port's
+  ready must follow the buffer's own fill level (the metadata unit test checks
   this). The one-entry stage now in use counts in that fill level. Leaving the
   held channel out of the scheduler's completion arbiter request whether or
   not it is taken raised the scheduler's worst path to -99 ps with its tests

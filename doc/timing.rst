@@ -62,18 +62,17 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       310,193
-Registers                                     72,167
-Area, all cells                               93,436.7 um²
+Cells (macros included)                       309,599
+Registers                                     72,191
+Area, all cells                               93,345.2 um²
 Area of the 48 macros                         46,803.7 um²
-Worst slack, estimate of the layout           +36 ps (met)
-Worst slack, path reports of the netlist      -313 ps
-Endpoints below zero, path reports            1,562 of 80,727
+Worst slack, estimate of the layout           +25 ps (met)
+Worst slack, path reports of the netlist      -210 ps
+Endpoints below zero, path reports            889 of 80,751
 ============================================  =================================
 
-The latest path by the estimate runs from the scheduler's program descriptor
-RAM (``u_sched/u_core.u_pg_ram``) to the GC unit's forward flag
-(``u_gc/u_pool.fwd_valid_q``).
+The latest path by the estimate runs inside the valid-count buffer, from its
+entries' valid bits (``u_meta/u_vc_buf.valid_q``) to their deltas.
 
 Note that the make target still ends with an error, because the GC unit holds
 two flop arrays of 4,096 bits (see Area).
@@ -90,19 +89,22 @@ the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              84          34
-u_regs      ``apb_paddr_i[4]``                           ``u_regs/u_log.count_q[2]``                  140         17
-u_front     ``u_front/u_window.valid_q[29]``             ``u_front/u_window.dep_q[20][1]``            23          18
-u_map_arb   ``u_mapc/u_mshr.wbfill_idx_q[3]``            ``u_map_arb/u_queue.count_q[0]``             384         28
-u_mapc      ``u_mapc/u_mshr.wbfill_idx_q[3]``            ``u_mapc/u_replay.head_q[0][4]``             -123        34
-u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     59          33
-u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -313        22
-                                                         ``.u_retire.parts_q[12][4]``
-u_sched     ``u_sched/u_core.b_q[358]``                  ``u_sched/u_core.u_pools.rw_addr_q[4][24]``  -171        28
-u_meta      ``u_meta/u_vc_buf.valid_q[0]``               ``u_meta/u_table.a_op_q[19]``                -124        35
-u_gc        ``u_gc/u_pool.rel_idx_q[5]``                 ``u_gc/u_pool.u_free_list.count_q[1]``       -151        31
-u_recon     ``u_recon/gen_ctx[3].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[16]``                         -73         35
-u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[90]``             551         19
+top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              108         33
+u_regs      ``apb_paddr_i[11]``                          ``u_regs/buffer_base_q[7]``                  60          15
+u_front     ``u_front/u_map_queue.rd_ptr_q[0]``          ``u_front/u_slots.free_count_q[4]``          -39         22
+u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             169         23
+u_mapc      ``u_mapc/u_wb.state_q[0][2]``                ``u_mapc/u_wb.aw_q[47]``                     -10         32
+u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     -21         34
+u_parity    ``buf_rid_i[0]``                             ``u_parity/u_dispatch.gen_stream[1]``        -210        18
+                                                         ``.u_retire.parts_q[44][4]``
+u_sched     ``u_sched/u_core.b_q[162]``                  ``u_sched/u_core.u_pools.pg_er_count_q[6]``  -139        34
+u_meta      ``u_meta/u_table.p2_op_q[29]``               ``u_meta/u_table.gen_split_ram.u_ram_tail``  -66         30
+                                                         ``.gen_macros.gen_row[0].gen_col[0]``
+                                                         ``.gen_64x256.u_macro/wd_in[121]``
+u_gc        ``u_gc/u_pool.rel_idx_q[1]``                 ``u_gc/u_pool.u_free_list``                  -43         34
+                                                         ``.storage_q[64][1]``
+u_recon     ``u_recon/gen_ctx[1].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[19]``                         -85         35
+u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[88]``             251         18
 ==========  ===========================================  ===========================================  ==========  =====
 
 The paths below zero are listed in Known issues. These paths were shortened
@@ -117,14 +119,15 @@ in the RTL:
   runs per group of 16 entries and then over the groups.
 - The map cache chose its next operation and updated the MSHRs, the replay
   lists and their counts in one cycle from the fill queue's head (-155 ps,
-  40 cells). The fill queue now keeps the set and the first request of each
-  line, the last-request flag is formed per candidate, a released MSHR is
-  free from the next cycle, and the replay counts and the free count take
-  their pops and releases a cycle late.
+  40 cells). The fill queue and the registered write-back fill and replay
+  candidates now keep the set and the first request of their lines, the
+  last-request flag is formed per candidate, a released MSHR is free from the
+  next cycle, and the replay counts and the free count take their pops and
+  releases a cycle late.
 - The valid-count buffer matched the change queue's head against its entries
   in the cycle it was offered (-182 ps, 38 cells). A one-entry input stage
-  now registers the change, and the accept stage's ready no longer takes part
-  in the match.
+  now registers the change, and an entry drained in the cycle a change hits
+  it stays, so the accept stage's ready no longer takes part in the match.
 - The front end picked the youngest window match and set the wait bits in one
   cycle from the match bits (-46 ps, 17 cells), and took a unit counter in
   stage B behind the command checks (-111 ps, 21 cells). The window compare
@@ -163,18 +166,18 @@ and the reset synchronizer, each under 21 um², are left out.
 ==========  =======  ======  ======  ==========  ==========
 Unit        Cells    Flops   Macros  Area (um²)  Macro area
 ==========  =======  ======  ======  ==========  ==========
-u_parity    26,950   6,226   10      31,544.3    27,518.8
-u_meta      18,503   4,288   5       12,840.7    10,056.0
-u_gc        82,627   19,517  0       12,260.0    0.0
-u_sched     58,599   13,527  26      11,093.1    2,528.3
-u_mapc      28,099   5,932   6       10,516.6    6,356.6
-u_front     45,757   10,678  1       7,244.9     344.0
-u_alloc     30,709   7,950   0       5,092.5     0.0
-u_recon     8,319    1,655   0       1,257.2     0.0
-u_regs      5,882    1,395   0       906.0       0.0
-u_rebuild   2,438    499     0       354.4       0.0
-u_map_arb   1,009    256     0       145.7       0.0
-top level   1,044    0       0       105.9       0.0
+u_parity    26,980   6,226   10      31,550.4    27,518.8
+u_meta      18,309   4,288   5       12,823.5    10,056.0
+u_gc        82,288   19,517  0       12,232.8    0.0
+u_sched     59,107   13,527  26      11,102.9    2,528.3
+u_mapc      27,622   5,956   6       10,452.3    6,356.6
+u_front     45,624   10,678  1       7,244.1     344.0
+u_alloc     30,740   7,950   0       5,091.4     0.0
+u_recon     8,306    1,655   0       1,258.3     0.0
+u_regs      5,886    1,395   0       907.2       0.0
+u_rebuild   2,424    499     0       354.4       0.0
+u_map_arb   1,011    256     0       146.4       0.0
+top level   1,044    0       0       106.2       0.0
 ==========  =======  ======  ======  ==========  ==========
 
 Largest register groups
