@@ -101,10 +101,10 @@ First review
        parity descriptor waits for a completion.
      - Target miss
      - Five pool entries are kept for parity programs and at most 16 may be
-       erases. Parity programs go first on their die.
-     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level,
-       on the known-issues list since writes of more than one unit are no
-       longer held at the port)
+       erases. Parity programs go first on their die. The pool holds 96
+       entries, so 6 GB/s of 16 KiB writes fits with program times up to
+       about 132,000 cycles.
+     - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level)
    * - 10
      - Five slots cap sequential write below 6 GB/s at TLC program times.
      - Throughput
@@ -227,8 +227,12 @@ Third review
        stripe position takes the stale held parity.
      - Data corruption
      - The held slot is freed when the GC unit's erase result for its
-       superblock is taken.
-     - ``alloc_helderase`` (unit). No top-level test yet.
+       superblock is taken. The parity failure flags the superblock and
+       closes it early, so GC picks it at once whatever the free count.
+     - ``alloc_helderase`` (unit), ``top_rb_held_release`` and
+       ``top_hz_held_slot_reopen`` (top level: a
+       second parity failure after the erase holds its slot again, and the
+       reopened superblock's first stripe is rebuilt from its new parity)
    * - R3
      - Handles named in loc 1 or loc 2 completions before a reset are
        fetched or released after it.
@@ -256,9 +260,16 @@ Third review
        wide group or few handles the GC stream pads most of each stripe and
        frees less space than it uses.
      - Hang
-     - Not fixed. The GC handle count must cover two stripes of the GC
-       stream (listed in the known issues).
-     - None
+     - A GC handle returns to the pool once its page has programmed, the
+       parity unit has read the unit and every forward has been released.
+       The allocator reports each programmed GC page with its handles, and
+       the GC unit asks for a pad only while no GC page report is owed.
+     - ``gc_early_return``, ``gc_early_wide`` (unit, more units handed over
+       than the pool holds before any commit), the allocator tests (each GC
+       page report checked against its program and XOR requests),
+       ``top_gc_wide_stripes`` (wide build), ``top_hz_gc_wide_fill`` (deep
+       build), both with no pad unit in a GC stripe ahead of the last one, ``top_hz_gc_wide_fill`` (deep build, group width
+       32, pad units counted in every GC stripe)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream
        opened without the failed die.
@@ -287,5 +298,11 @@ Third review
        without quiesce may name relocations whose map updates were lost.
      - Minor
      - The rebuild guide's resume procedure declares the checkpointed die
-       first and requires a map clean and table save after the checkpoint.
-     - Procedure in the rebuild unit guide
+       first and requires a map clean and table save after the checkpoint
+       read. A table load turns relocating superblocks back into closed
+       ones, so a resumed walk takes the jobs that were in flight again, and
+       marks open ones left open, which the walk passes.
+     - Procedure in the rebuild unit guide, ``top_rb_reset_quiesce`` and
+       ``top_rb_reset_abrupt`` (top level), and
+       ``top_hz_rb_resume_two_dies`` with a second failed die queued at the
+       reset

@@ -333,6 +333,14 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
+  No parity program is dispatched to a failed die. A stripe that is still open
+  when its parity die fails is padded and closed with its superblock, and
+  its parity page is lost with the rest of that die. Its slot is freed
+  without a hold and nothing is logged for it. The parity is not moved to
+  another member, because reconstruction counts the failed die as an
+  erasure in every stripe of the superblock's group, so a moved parity page
+  would not let the stripe survive a second failure either.
+
 Placement
 ---------
 
@@ -401,8 +409,13 @@ Do not fetch from such a handle after the reset, and send no release for
 it, because after the reset the block can write that handle again (a GC
 read into a GC handle, for example) while you would still be reading it.
 
-Work in flight at a reset is lost. The channel sequencers, the DRAM and the
-buffer must be reset together with the block, and none of them may return a
+Work in flight at a reset is lost. A table image saved without quiesce can
+hold superblocks that were relocating or open at the reset. ``TABLE_LOAD``
+turns a relocating superblock back into a closed one, so that GC and a
+resumed rebuild take it again from the start. An open superblock stays open
+for good, because it has no summary row, and a resumed rebuild passes it.
+Its data stays readable where its stripes have parity. The channel
+sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
 a way with no command outstanding is logged and dropped, and the block's
 assertions report it. A late AXI response would be taken as the answer to a
@@ -480,7 +493,8 @@ closed. Among closed superblocks the victim is the first in this order:
 flagged ones first (refresh after a read with a high error count, a failed
 program, a stripe without parity), then the lowest valid count, then the
 lowest erase count, then the lowest index. A flagged superblock is picked
-whatever the free count. Otherwise a victim is picked only while the free
+whatever the free count. A program failure or a stripe left without parity
+also closes the stream's superblock early, so that it can be picked at once. Otherwise a victim is picked only while the free
 count is at or below ``GC_START``. When the spread between the highest and
 lowest erase counts of superblocks that are not retired is greater than
 ``WL_THRESHOLD``, every ``WL_RATIO + 1``-th victim is instead the closed
@@ -493,6 +507,13 @@ the victims. While the free count is at or below ``GC_START`` a victim pick
 goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
 space.
+
+When the rebuild of a die starts, each stream closes early the superblock
+it places into if that superblock's member mask holds any failed die. A
+stream superblock whose member mask holds a failed die but which was not
+closed then (it was being opened, or its die failed while another die was
+being rebuilt) is closed in the same way when the rebuild walk reaches it.
+A rebuild therefore never waits for host writes to fill an open superblock.
 
 Every still-valid sector of a victim is read and written again through the
 GC stream, which fills its own superblock (the host stream never takes one
@@ -522,6 +543,12 @@ Each victim grants ``4 * data_pages - valid_count`` credits, the units it
 frees. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
 ``GC_THRESHOLD`` so collection runs before writes are throttled.
+
+``STATUS.CREDIT_WAIT`` shows host writes waiting for credits, and
+``STATUS.SB_WAIT`` shows the host stream waiting for a free superblock,
+because it never takes one of the last two. Only a wait for credits holds
+back wear leveling. While the host stream waits for a superblock alone, a
+wear-leveling victim may be picked.
 
 Write amplification is the number of data units programmed, host and
 relocated, per host data unit.
@@ -559,18 +586,21 @@ A parity slot is held from the open of its stripe until its parity program
 reports, and one of the five slots is always filling. Sequential write is
 therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
 the default build, which reaches 6 GB/s only with a program time of about
-160 us or less. The scheduler's program pool gives the same limit: it holds
-every data page from its descriptor until its program reports, and 59 of its
-64 entries are open to data pages, which at 6 GB/s allows a program time of
-at most about 86,000 cycles (161 us).
+160 us or less. The scheduler's program pool gives a looser limit: it holds
+every data page from its descriptor until its program reports, and 91 of its
+96 entries are open to data pages, which at 6 GB/s allows a program time of
+at most about 132,000 cycles (248 us).
 
 A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 128
-host reads, so about 59 % of the dies are busy, and the figure needs a read
-time of about 37 us or less.
+needs a read time of about 49 us or less. The scheduler queues at most 126
+host reads, because 2 of its 128 read pool entries are kept for
+reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
+needs a read time of about 37 us or less. The scheduler itself is not the
+limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and
+costs three of the scheduler's one operation per cycle.
 
 The measured figures and the make targets that measured them are in the
 README.

@@ -12,57 +12,54 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_rebuild             The rebuild finishes (REBUILD_DONE at cycle 169,414 in
-                           seed 1), but 9 of 217 host commands never complete
-                           afterwards. A parity program to the failed die is logged
-                           as a parity failure (error 11) and holds a slot. Not
-                           reduced.
-top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
-                           parity programs hold the slots do not finish. Not reduced.
+top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
+                           slots. The host stream waits to open a superblock at a free
+                           count of 2, which it may not take, and no victim is picked
+                           because the test leaves ``GC_START`` at 0, so 7 of its 40
+                           writes never complete. With ``GC_START`` 3 and
+                           ``GC_THRESHOLD`` 2 (tried, not kept) GC runs, but with
+                           20,000-cycle parity programs holding each GC stripe's slot
+                           the writes still wait for space at cycle 900,000. The test
+                           needs a space budget before it can show slot starvation.
 top_rb_parity_held         The rebuild has not finished after 600,000 cycles
                            (checkpoint 3), and a command took 263,682 cycles with a
                            failed die, over the 150,000-cycle bound of the interface
                            guide. Not reduced.
-top_rb_degraded_read_def   Long list only. Last seen failing on an assertion of the
-                           GC unit that a later change to reconstruction results
-                           removed; not run since.
-top_rb_reloc_race          The rebuild has not finished after 600,000 cycles
-                           (checkpoint 1, walk at superblock 8) and the run ends at
-                           the watchdog. Not reduced.
-top_rb_second_same         Neither rebuild has finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 4, seed 1). Not reduced.
-top_rb_reset_abrupt        The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3, walk at superblock 3). Not reduced.
-top_rb_rebuild_def         Long list only, as ``top_rb_degraded_read_def``.
+top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
+                           for a GC superblock for its last four units, with none
+                           free. Three victims whose units have all committed wait
+                           in the erase stage for reads stamped before their pass
+                           (fence at stamp 140, oldest open 138). Those reads were
+                           accepted behind host writes that wait for the host
+                           stream, which waits for a free superblock, and stage C of
+                           the front end holds every unit behind a write that finds
+                           the allocator queue full. The erase fence counts a read
+                           from its acceptance, not from its lookup, so reads that
+                           cannot have seen the victim hold it. Not fixed.
+top_rb_second_same         The first rebuild finishes, the second stops at
+                           checkpoint 2, walk 3 (seed 1). Its job for superblock 2
+                           waits in the GC unit, which starts no rebuild job at a
+                           free count of 2 or less, and this test leaves GC to
+                           flagged superblocks (``GC_START`` 0), so nothing frees a
+                           superblock. With ``GC_START`` 3 the run stops instead
+                           with both streams waiting at a free count of 0 (see
+                           Weaknesses, GC victims in flight).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
                            programs its parity 1,207 cycles after the flush in the
                            proof build, against 1,200.
-top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
+top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-tr_pool_full               With program times of 90,000 to 100,000 cycles, 16 KiB
-                           writes at 6 GB/s keep more data pages in flight than the
-                           59 program-pool entries open to them, so pages wait at the
-                           allocator. The parity program then comes up to 4,015
-                           cycles after the stripe's last write was accepted, against
-                           1,200. The write rate is past the pool bound in the
-                           interface guide (Performance). While the front end held
-                           writes of more than one unit to 32 in flight, the pool
-                           never filled in this test.
-top_gc_wear_credit         Seed 1 picks superblock 3 at cycle 707,850 outside the
-                           normal order while a host write has waited more than
-                           10,000 cycles with two superblocks free. At two free
-                           superblocks the host stream may also wait for a
-                           superblock, which the ports do not tell apart from a wait
-                           for credits, so the case is not known to be a design
-                           fault.
-vl_top_smoke               Long list only. The Verilator build of the top-level bench
-                           did not finish within the runner's 30-minute build limit
-                           on a loaded machine, so the top-level bench has not been
-                           seen to run under Verilator.
-vl_top_rand_rw             Long list only, as ``vl_top_smoke``.
-vl_top_flush_pad           Long list only, as ``vl_top_smoke``.
+top_gc_wear_credit         Host writes never wait for credits, so the test fails its
+                           own check. ``STATUS`` shows 0 cycles of credit wait and
+                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
+                           is also at the two superblocks kept for GC, and victims
+                           picked at ``GC_START`` 3 have granted credits already.
+                           The victims outside the normal order came during
+                           superblock waits, which the interface guide allows.
+                           ``top_gc_wear_credit_tight`` checks the rule.
 ========================== ==========================================================
 
 Targets not met
@@ -86,16 +83,27 @@ Targets not met
   Four designs have been tried.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
-  1,749,742 per second with a 45 us read time
+  1,663,129 per second with a 45 us read time
   (``make test TESTS=top_random_read_iops``), against 2,000,000. The
-  scheduler's read pool holds at most 128 host reads, so at most 128 reads
-  wait at the 128 dies. Spread at random they keep about 59 % of the dies
-  busy, which allows about 1.7 million reads per second at 45 us. The figure
-  needs about 200 reads queued at the dies (a larger read pool, which the SRAM
-  budget does not leave room for) or a read time of about 37 us. Two designs
-  were measured: 1,209,305 reads per second while the front end's read stamps
-  spanned 256, which stopped intake whenever one read waited behind others on
-  a busy die, and the figure above with a span of 1,024.
+  scheduler's read pool holds 128 entries, of which 2 are kept for
+  reconstruction reads, so at most 126 host reads wait at the 128 dies.
+  Spread at random they keep fewer than 59 % of the dies busy. The figure
+  needs about 200 reads queued at the dies or a read time of about 37 us.
+  The scheduler itself is not the limit (see Weaknesses). Three designs were
+  measured: 1,209,305 reads per second while the front end's read stamps
+  spanned 256, which stopped intake whenever one read waited behind others
+  on a busy die, 1,749,742 with a span of 1,024 and all 128 entries open to
+  host reads, and the figure above since reconstruction reads have entries
+  of their own (1,584,730 with 8 kept). A read pool of 256 host entries and
+  32 entries for GC, rebuild and reconstruction reads was sized but not
+  built, because it does not fit the SRAM budget. With one handle in every
+  entry and the other three only in the 32 address entries, its
+  descriptors (18 register files of 32 x 46), extra handles (2), queue links
+  packed four to a word (3, with a write mask the RAM wrapper does not have
+  yet) and held-read marks and links (5) come to about 41,000 bits, against
+  the 19,968 bits of the read pool now and the 2,688 bits left under 128 KiB
+  after the 96-entry program pool. The map cache and parity slots are fixed
+  by the specification, and no other array has that much room to give.
 
 - The map cache proof of the formal proofs (``make formal
   FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
@@ -104,6 +112,16 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
+- The erase fence proof of the formal proofs (``gc_erase``) holds only
+  with no victim arriving at the GC erase stage in the cycle in which the
+  first beat of a scan pass is registered there. Without that assumption
+  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
+  the default run) it fails: the stage computes the new victim's offset in
+  the beat from the slot's previous superblock, so the victim's first pass
+  reads another superblock's count. If that count is zero, the victim goes
+  to the fence whatever its own count, and the fence stamp is noted before
+  the victim's own count has been seen at zero. A victim whose count is not
+  zero after its commit can then be erased while it still holds data.
 
 Surviving mutants
 -----------------
@@ -142,27 +160,47 @@ mutant reason
 Weaknesses
 ----------
 
+- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
+  3,000,000-cycle watchdog with seed 10, which is outside their manifest
+  lines. Three dies fail in the one round, and each rebuild walks the 4,096
+  superblocks in about 1,000,000 cycles, so the third one is at superblock
+  4,044 and still moving when the watchdog ends the run. The limit is too
+  short for three rebuilds in these builds. No hang was seen.
+- GC victims in flight can need more space than the two reserved
+  superblocks hold. Several victims can relocate at once, and once dies have
+  failed, a victim written with the full member mask needs more than one
+  superblock of the GC stream (up to three in the proof build with two of
+  its four dies failed). When the GC stream then needs a superblock at a
+  free count of 0, no victim can finish and both streams wait for good. Seen
+  in the proof build with one failed die and ``GC_START`` 2 (a trial of
+  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
+  and with two failed dies and ``GC_START`` 3 (a trial of
+  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
+  manifest runs either setting. A pick could wait while the free
+  superblocks above the reserve cannot take the valid units of the victims
+  in flight.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
   top-level program-failure tests do not, so the clear is checked by one
   unit test only.
-- A GC handle returns to the pool only when the stripe holding its unit has
-  committed. With a group width of 32 or a small ``GC_HANDLE_COUNT`` the GC
-  stream runs out of handles before a stripe fills, pads the rest of it and
-  frees less space than it uses. Set ``GC_HANDLE_COUNT`` to at least
-  ``8 * (W - 1) + 8`` (128 in the default build, more than the 128 handles
-  the pool holds when W is 32). A handle could return once its page has
-  programmed, its XOR request has retired and its forwards are released.
-- The rebuild walk still waits at a stream's placing superblock when the
-  stream was opening it as the die failed, because its record may have been
-  read before the failure. If the walk reaches it after the last job, the
-  rebuild waits until traffic fills it (see the rebuild unit guide).
+- A GC data page that has programmed waits in the allocator until the
+  parity unit has read its units, and while four such pages wait, the next
+  GC page completion holds the scheduler's completion port, with the host
+  and parity completions behind it. The host pages wait the same way in
+  their own queue. The XOR datapath takes 256 cycles a unit, so the port can
+  stop until the parity unit reaches the oldest waiting page. Found by
+  reasoning, not measured.
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
-  per cycle as the plan set out. A host read needs three of these operations.
+  per cycle as the plan set out. A host read needs three of these operations,
+  so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
+  and is not what limits the random-read figure.
+- The summary step of ``make synth`` fails, because two flop arrays of the GC
+  unit (``u_gc.u_fetch.lba_q`` and ``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits
+  each, over the 1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -181,27 +219,44 @@ Weaknesses
   can be rebuilt, and when GC relocates the superblock it finds them only if
   the summary copy read the beat. No top-level test covers this case yet
   (the allocator bench ``alloc_p2lerr`` does).
-- A slot held after a parity program failure is never released, because no
-  stripe-repair job is built. After GC has relocated and erased the
-  superblock, the slot still shows the old stripe, so the block runs on four
-  slots from then on and every later parity failure is logged unprotected.
-  When the superblock opens again, the reconstruction unit can take the held
-  slot as the parity of the new stripe in the same row and group, which
-  rebuilds wrong data once a die of that stripe fails. Found by reasoning and
-  seen in ``top_rb_parity_second``, whose held slot takes no later stripe. No
-  test reads a reopened superblock through a held slot yet.
+- No stripe-repair job is built. A slot held after a parity program failure
+  stays held until GC has relocated its superblock, which the failure flags,
+  and the erase result of that superblock frees it. Until then a second
+  parity failure leaves its stripe unprotected. At the top level
+  ``top_rb_held_release`` and ``top_hz_held_slot_reopen`` show that the hold
+  is released at the erase
+  (the next parity failure is held again) and that reads of the reopened
+  superblock through reconstruction return its new data.
 - A stripe whose parity transfer fails four times is marked unprotected but
-  keeps its data. Nothing relocates it at once. It waits until GC picks it,
-  which flagged superblocks are first for, and until then a second loss in
-  that stripe cannot be reconstructed.
-- At the top level only buffer read errors that succeed on retry are
-  tested (``top_parity_buf_retry``). A transfer given up, with its stripe
-  reported unprotected, is tested in the parity and allocator unit benches
-  only (``parity_errors``, ``parity_proof_random``, ``alloc_unprot``,
-  ``alloc_unprot_parfail``).
-- The release of a held slot at its superblock's erase result is tested in
-  the allocator bench only (``alloc_helderase``). No top-level test fails a
-  parity program and then relocates and erases that superblock.
+  keeps its data. Its superblock is closed early and picked by GC at the
+  next pass, and until its relocation a second loss in that stripe cannot be
+  reconstructed.
+- At the top level a parity transfer given up is tested on a member read
+  whose first beat fails four times (``top_hz_flag_prompt``) and with every
+  buffer read failing while the first stripe is summed
+  (``top_rb_unprot_relocate``). A write-through given up is tested in the
+  parity and allocator unit benches only (``parity_errors``,
+  ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
+- A victim's erase waits for every read accepted before the scan pass that
+  saw its count at zero, also for reads that have not been looked up yet.
+  The front end takes units in order, so a write that finds the allocator
+  queue full holds every later read in stage C. When the host stream then
+  waits for a free superblock that only that erase can give, the block stops
+  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
+  cannot see the victim's old addresses, so the fence could note the oldest
+  read not yet through stage C instead of the next stamp. The top-level
+  erase-fence checker and the erase-stage proof take reads at acceptance and
+  would have to follow.
+- After a reset without quiesce, a superblock that was open stays open for
+  good, because it has no summary row to close or relocate it from, and its
+  space is lost until the table is initialized again. The valid counts of
+  the saved table can also disagree with the L2P table, because map updates
+  made after the map-cache clean are counted in the table but lost from the
+  L2P table. A superblock whose relocation is then taken again can have its
+  count taken below its true value, so a victim can be left relocating with
+  error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
+  which holds no data of the failed die, and does not check the valid
+  counts.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
@@ -240,11 +295,13 @@ Weaknesses
   of the valid-count buffer was tried earlier and removed, because the port's
   ready must follow the buffer's own fill level (the metadata unit test checks
   this). The one-entry stage now in use counts in that fill level. Leaving the
-  held channel out of the scheduler's completion arbiter request whether or
-  not it is taken raised the scheduler's worst path to -99 ps with its tests
-  passing, but the whole netlist came out worse, so it was not kept. Slack in
-  the path reports moves by 100 ps or more between builds of nearly the same
-  text. No layout run has been made.
+  held channel out of the completion arbiter's request whether or not it is
+  taken was tried once before the completion queues, when it raised the
+  scheduler's worst path to -99 ps while the whole netlist came out worse
+  (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
+  now, with the queue head registered, because the choices it makes are the
+  same. Slack in the path reports moves by 100 ps or more between builds of
+  nearly the same text. No layout run has been made.
 - ``make synth`` ends with an error because the GC unit holds two flop arrays
   of 4,096 bits (``u_gc.u_reloc.ctx_lba_q`` and ``u_gc.u_fetch.lba_q``),
   over the limit of 1,024 bits for a flop array outside macros. The SRAM

@@ -133,6 +133,20 @@ in the RTL:
   stage B behind the command checks (-111 ps, 21 cells). The window compare
   now runs at the split and the pick is registered, the counter is written a
   cycle later, and the write fence compare is registered.
+- The scheduler's channel completion ports ran through the way decode, the
+  busy flag and the take decision into the completion arbiter's mask (-155
+  ps, 29 cells, from ``chan_cpl_i``). Each port now feeds a two-entry queue,
+  and the worst path from a completion port ends at that queue with 1,216 ps
+  to spare. The path from the registered completion choice into the
+  arbiter's mask remains (the ``u_sched`` row). After this run the take was
+  taken out of the arbiter's request, so that it only enables the update,
+  and the chosen queue head is registered with the choice. That change has
+  not been synthesized yet.
+- The scheduler's program pool counts and read-burst counters were written
+  from the state stage's free and dispatch decisions (-166 ps, 36 cells, and
+  -58 ps in the first run with the 96-entry pool). Both are now written from
+  registers a cycle later. The worst endpoint of the two groups is now -15 ps,
+  on the count's increment from the issue decision.
 
 SRAM
 ~~~~
@@ -152,8 +166,23 @@ fakeregfile_32x46       26     38,272
 Total                   48     1,045,888
 ======================  =====  =========
 
-The total is 127.67 KiB, within the 128 KiB budget of the default build. It
-leaves 2,688 bits, room for one small macro such as ``fakeregfile_32x46``
+The total is 127.67 KiB, within the 128 KiB budget of the default build, and
+it equals the count of the simulation models (``make test
+TESTS=top_sram_budget``). The scheduler holds 51,712 bits of it:
+
+==================================  ==========  ==========================
+Scheduler array                     Size        Macros
+==================================  ==========  ==========================
+Die state                           128 x 64    1 ``fakeregfile_128x64``
+Record addresses                    128 x 44    4 ``fakeregfile_32x46``
+Read descriptors                    128 x 64    1 ``fakeregfile_128x64``
+Read handles                        128 x 80    8 ``fakeregfile_32x46``
+Program and erase pool              96 x 180    12 ``fakeregfile_32x46``
+==================================  ==========  ==========================
+
+The program pool moved from one ``fakeram7_64x256`` (64 entries) to twelve
+register files (96 entries), which adds 1,280 bits and leaves 2,688 bits of
+the budget free, room for one small macro such as ``fakeregfile_32x46``
 (1,472 bits) but for no array of 4,096 bits.
 
 Area

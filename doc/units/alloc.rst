@@ -244,10 +244,16 @@ holds the entry until the error log has room, so this entry is never
 dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
 back, so it is unmapped too.
 
-A ``PK_PARITY`` completion that is not ``PS_OK`` retires the block, flags
-``SF_FAIL`` and closes the superblock early if the stream still places into
-it. What happens to the slot depends on ``held_valid_i`` in the cycle the
-completion is accepted:
+A ``PK_PARITY`` completion for a failed die (``PS_DIE_FAIL``, or
+``PS_FAIL`` with the die in ``die_failed_mask_i``) frees its slot with
+``hold = 0`` and logs nothing, because the parity page is lost with the rest
+of the die. The superblock is still closed early if the stream places into
+it.
+
+Any other ``PK_PARITY`` completion that is not ``PS_OK`` retires the block,
+flags ``SF_FAIL`` and closes the superblock early if the stream still places
+into it. What happens to the slot depends on ``held_valid_i`` in the cycle
+the completion is accepted:
 
 * Low (no slot is held in the parity unit): the slot is freed with
   ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
@@ -269,7 +275,10 @@ logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
 row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
 in the record by a read, a write and the same read back. The slot is freed
 after its parity program reports, as usual, but not before that read back
-has been answered. An open clears ``RecFlagUnprotected`` in the record
+has been answered. If the stream still places into that superblock, it is
+closed early, as after a parity program failure, so GC picks it by its flag
+at once and the stripe does not wait unprotected until the stream fills the
+superblock. An open clears ``RecFlagUnprotected`` in the record
 it writes.
 
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a
@@ -324,6 +333,17 @@ issue stage owes at most four more, ``e`` is never more than 68 ahead of
 The mark is kept from then on, so a long wait at ``wr_done_ready_i`` cannot
 wrap the compare.
 
+A GC data page with ``PS_OK`` and a nonzero unit mask enters a second queue
+of four entries in the same way, with the four handles and the unit mask of
+its descriptor. It leaves on ``gc_done_o`` (``gc_page_done_t``) once every
+GC XOR request owed when it was queued has retired, so that the GC unit can
+return the page's handles to its pool before the stripe commits. While that
+queue is full, ``prog_cpl_ready_o`` is low for such a completion. A failed
+GC page keeps its handles for the rewrite and is reported when the rewrite
+programs. ``gc_pages_out_o`` is high from the acceptance of a GC data page's
+descriptor until its report has been taken or its failure completion has
+been accepted, and the GC unit asks for no pad while it is high.
+
 A finished flush enters the same queue as ``WD_FLUSH`` and leaves after the
 host XOR requests owed when it was queued have retired. It needs no map
 wait, because the units ahead of it waited already. ``wr_done`` therefore
@@ -368,14 +388,18 @@ The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are
 counted from reset in the order the port accepts them. When the oldest
 stripe has been released, ``gc_committed_o`` takes its end count, so the
-output is the number of GC units whose stripes are all on NAND. A failed GC
+output is the number of GC units whose stripes are all on NAND. A stripe
+released ahead of the oldest keeps its place until the oldest is released,
+so the GC stream takes no slot while five GC stripes are kept. A failed GC
 data page moves its units to a later stripe, so after one the count stops
 until the GC stream has drained (idle with no stripe open), and then jumps
 to the number of units accepted.
 
 ``stripe_pad_req_i[stream]`` starts a stripe pad of that stream on its rising
 edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
-a host data unit waits at the port for want of credits.
+a host data unit waits at the port for want of credits. ``sb_wait_o`` is high
+while the host stream has units to place and asks for a superblock with the
+free count at 2 or less, which it may not take.
 
 Credits, close requests and status
 ----------------------------------
@@ -386,8 +410,10 @@ Credits (``credit_i`` on ``credit_valid_i``) add up in a 24-bit counter at
 any time. Flush markers need no credit.
 
 ``close_req_ready_o`` is high outside reset. A request closes early each
-stream whose placing superblock has the die in its member mask and has not
-reached its summary row.
+stream whose placing superblock has the die, or any die of
+``die_failed_mask_i``, in its member mask and has neither reached its summary
+row nor started an early close already. The rebuild unit repeats the
+request while its walk waits at such a superblock.
 
 ``host_idle_o`` and ``gc_idle_o`` are high when all of these hold for the
 stream:

@@ -28,6 +28,10 @@ module mdn_alloc
     input  logic     gc_feed_idle_i,
     output logic     gc_idle_o,
     output logic [GcUnitSeqW-1:0] gc_committed_o,
+    output logic                  gc_done_valid_o,
+    input  logic                  gc_done_ready_i,
+    output gc_page_done_t         gc_done_o,
+    output logic                  gc_pages_out_o,
 
     // Stripe pads asked for by reconstruction, per stream
     input logic [1:0] stripe_pad_req_i,
@@ -120,6 +124,7 @@ module mdn_alloc
     input  logic                   credit_valid_i,
     input  logic [ValidCountW-1:0] credit_i,
     output logic                   credit_wait_o,
+    output logic                   sb_wait_o,
 
     // Early close of superblocks holding a failed die
     input  logic            close_req_valid_i,
@@ -178,6 +183,9 @@ module mdn_alloc
   logic [NumStreams-1:0] close_done;
   logic [NumStreams-1:0] want_slot;
   logic [NumStreams-1:0] slot_grant;
+  logic [NumStreams-1:0] slot_asks;
+  logic gc_order_full;
+  logic host_sb_wait;
   logic slot_prio_q;
   logic [NumStreams-1:0] page_valid;
   logic [NumStreams-1:0] page_ready;
@@ -234,6 +242,7 @@ module mdn_alloc
   logic [TagW-1:0] flush_tag;
   logic unprot_ready;
   slot_stripe_t unprot_stripe;
+  logic [1:0] unprot_close;
   logic retire_valid;
   logic retire_ready;
   logic unprot_done;
@@ -303,9 +312,11 @@ module mdn_alloc
     end
   end
 
-  // Report host units held back for want of credits
+  // Report host units held back for want of credits, and the host stream waiting to open a
+  // superblock while only those kept for GC are free
   assign credit_wait_o = active_q && throttle && (credit_q == '0) && wr_unit_valid_i &&
                          (wr_unit_i.kind == WU_DATA);
+  assign sb_wait_o = active_q && host_sb_wait;
 
   // Take the pad requests on their rising edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,6 +352,9 @@ module mdn_alloc
       .flush_tag_o       (flush_tag),
       .close_die_valid_i (close_req_valid_i && close_req_ready_o),
       .close_die_i       (close_req_die_i),
+      .member_failed_i   (open_failed_o[STREAM_HOST]),
+      .unprot_close_i    (unprot_close[STREAM_HOST]),
+      .unprot_sb_i       (unprot_stripe.sb),
       .open_req_o        (open_req[STREAM_HOST]),
       .open_done_i       (open_done[STREAM_HOST]),
       .open_sb_i         (rec_open_sb),
@@ -401,6 +415,9 @@ module mdn_alloc
       .flush_tag_o       (unused_gc_flush_tag),
       .close_die_valid_i (close_req_valid_i && close_req_ready_o),
       .close_die_i       (close_req_die_i),
+      .member_failed_i   (open_failed_o[STREAM_GC]),
+      .unprot_close_i    (unprot_close[STREAM_GC]),
+      .unprot_sb_i       (unprot_stripe.sb),
       .open_req_o        (open_req[STREAM_GC]),
       .open_done_i       (open_done[STREAM_GC]),
       .open_sb_i         (rec_open_sb),
@@ -443,14 +460,16 @@ module mdn_alloc
   );
 
   // Offer free slots to the streams in turn
-  assign slot_want_o = (want_slot != '0);
+  assign slot_asks[STREAM_HOST] = want_slot[STREAM_HOST];
+  assign slot_asks[STREAM_GC] = want_slot[STREAM_GC] && !gc_order_full;
+  assign slot_want_o = (slot_asks != '0);
   always_comb begin
     slot_grant = '0;
     if (slot_valid_i) begin
-      if (want_slot == 2'b11) begin
+      if (slot_asks == 2'b11) begin
         slot_grant[slot_prio_q] = 1'b1;
       end else begin
-        slot_grant = want_slot;
+        slot_grant = slot_asks;
       end
     end
   end
@@ -558,7 +577,8 @@ module mdn_alloc
       .rec_rsp_ready_o  (unused_rec_rsp_ready),
       .rec_rsp_i        (rec_rsp_i),
       .err_valid_o      (rec_err_valid),
-      .err_o            (rec_err)
+      .err_o            (rec_err),
+      .host_sb_wait_o   (host_sb_wait)
   );
 
   assign claim_rsp_ready_o = active_q;
@@ -619,6 +639,14 @@ module mdn_alloc
       .map_acc_i         (map_acc),
       .xor_end_i         (xor_end[STREAM_HOST]),
       .xor_retired_i     (xor_retired_i[STREAM_HOST]),
+      .gc_issue_i        (prog_valid_o && prog_ready_i && (prog_o.kind == PK_DATA) &&
+                          (prog_o.stream == STREAM_GC)),
+      .gc_xor_end_i      (xor_end[STREAM_GC]),
+      .gc_xor_retired_i  (xor_retired_i[STREAM_GC]),
+      .gc_done_valid_o   (gc_done_valid_o),
+      .gc_done_ready_i   (gc_done_ready_i),
+      .gc_done_o         (gc_done_o),
+      .gc_pages_out_o    (gc_pages_out_o),
       .wr_done_valid_o   (wr_done_valid_o),
       .wr_done_ready_i   (wr_done_ready_i),
       .wr_done_o         (wr_done_o),
@@ -626,6 +654,7 @@ module mdn_alloc
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
       .held_valid_i      (held_valid_i || hold_pending),
+      .die_failed_mask_i (die_failed_mask_i),
       .unprot_valid_i    (unprot_valid_i && active_q),
       .unprot_ready_o    (unprot_ready),
       .unprot_stripe_i   (unprot_stripe),
@@ -654,6 +683,13 @@ module mdn_alloc
 
   assign prog_cpl_ready_o = active_q && cpl_ready;
   assign unprot_ready_o = active_q && unprot_ready;
+
+  // Close a stream's superblock early when one of its stripes is left without parity, so GC
+  // picks it at once by its flag instead of when the stream has filled it
+  assign unprot_close[STREAM_HOST] = unprot_valid_i && unprot_ready_o &&
+                                     (unprot_stripe.stream == STREAM_HOST);
+  assign unprot_close[STREAM_GC] = unprot_valid_i && unprot_ready_o &&
+                                   (unprot_stripe.stream == STREAM_GC);
 
   // Look up the stripe of an unprotected slot without indexing past the slots
   always_comb begin
@@ -695,7 +731,8 @@ module mdn_alloc
       .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
       .gc_drained_i  (gc_drained),
       .slot_stripe_o (slot_stripe_o),
-      .gc_committed_o(gc_committed_o)
+      .gc_committed_o(gc_committed_o),
+      .gc_order_full_o(gc_order_full)
   );
   assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
   assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);

@@ -340,7 +340,10 @@ task automatic test_gc_wear_credit();
   // GC_START and GC comes to rest
   cold = NumBlocks > 8 ? 4092 : 84;
   hot = NumBlocks > 8 ? 512 : 100;
-  gc_world(cold + hot, 2, 3);
+
+  // With +tight_credits GC starts only at the threshold, so no credits are
+  // saved up before writes are throttled and writes wait for every grant
+  gc_world(cold + hot, $test$plusargs("tight_credits") ? 3 : 2, 3);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -352,6 +355,7 @@ task automatic test_gc_wear_credit();
     gc_bring_up(erase_counts);
   end
   u_host.quiet = 1'b1;
+  poll_status_start();
 
   // Cold data first, into the superblocks of erase count 0
   write_range(0, cold);
@@ -378,11 +382,17 @@ task automatic test_gc_wear_credit();
              longest_write_wait);
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
+  poll_status_stop();
   expect_threshold_reached();
   $display("MEASURE gc_wear_credit_longest_completion_gap=%0d", longest_gap);
-  $display("tb: %0d cycles with host writes waiting for credits", credit_wait_cycles);
+  $display("tb: %0d cycles with host writes waiting for credits, %0d waiting for a superblock",
+           credit_wait_cycles, sb_wait_cycles);
   if (credit_wait_cycles == 0) begin
     report_error("tb: host writes never waited for credits, so the test shows nothing");
+  end
+  $display("tb: %0d victims picked while host writes waited for credits", gc_model.picks_in_wait);
+  if (credit_wait_cycles != 0 && gc_model.picks_in_wait == 0) begin
+    report_error("tb: no victim was picked while host writes waited for credits");
   end
   if (longest_gap > bound) begin
     report_error($sformatf("tb: host writes made no progress for %0d cycles, bound %0d",
@@ -529,6 +539,62 @@ task automatic test_gc_uncorr_source();
   end
 endtask
 
+// Every page of one data die of the victim reads uncorrectable while slow
+// host reads crowd the dies, so that many GC source reads wait for
+// reconstruction at once beside a read pool full of host reads. The victim
+// must still be relocated and erased, and every read must return its data.
+task automatic test_gc_uncorr_many();
+  int unsigned keep[$];
+  int unsigned per_sb;
+  int unsigned bad_die;
+  int unsigned flag_lba;
+  mdn_tb_nand::location_t where;
+  longint unsigned start;
+  bit ok;
+  gc_world(256, 0, 0);
+  // Every read of the die fails, which must not declare it failed here
+  cfg.fail_threshold = 8'd0;
+  bring_up();
+  per_sb = units_per_superblock();
+  for (int unsigned lba = 0; lba < per_sb; lba++) begin
+    keep.push_back(lba);
+  end
+  victim_with(keep);
+
+  // Make one data die of the victim unreadable
+  void'(lba_where(0, where));
+  bad_die = where.die;
+  for (int unsigned page = 0; page < PagesPerBlock; page++) begin
+    flash.read_uncorr_at[mdn_tb_nand::key(bad_die, 0, page)] = '1;
+  end
+  flag_lba = 0;
+  for (int unsigned lba = 0; lba < per_sb; lba++) begin
+    void'(lba_where(lba, where));
+    if (where.die != bad_die) begin
+      flag_lba = lba;
+      break;
+    end
+  end
+  $display("tb: die %0d of superblock 0 reads uncorrectable, lba %0d flags it", bad_die,
+           flag_lba);
+
+  // Slow reads keep the host reads at the dies while the victim relocates
+  chan_knobs.latency(3000, 6000, 200, 400);
+  start = mdn_tb_pkg::cycle;
+  flag_by_read(flag_lba);
+  for (int unsigned index = 0; index < 240; index++) begin
+    u_host.read($urandom_range(per_sb - 1), 1);
+  end
+  wait_erased(0, start, 1_000_000, ok);
+  $display("tb: %0d GC source reads and host reads waited for reconstruction at most at once",
+           max_held_reads);
+  flash.read_uncorr_at.delete();
+  chan_knobs.latency(20, 60, 200, 400);
+  read_all(per_sb);
+  drain();
+  gc_checkpoint(per_sb);
+endtask
+
 // Quiesce while a victim is relocating: the stop sequence must still reach
 // STATUS.IDLE, and the saved map and table must match the model
 task automatic test_gc_quiesce();
@@ -582,4 +648,127 @@ task automatic test_gc_quiesce();
   u_fw.map_clean();
   u_fw.table_save();
   bench_check.check_checkpoint(84);
+endtask
+
+// Pad units in the stripes of the GC stream, from the die models. A stripe
+// is padded while GC still has data to place when a later GC stripe holds
+// relocated data.
+task automatic count_gc_stripe_pads(output int unsigned data_stripes,
+                                    output int unsigned early_pads, output int unsigned last_pads);
+  bit gc_block[int unsigned];
+  longint unsigned first_cycle[longint unsigned];
+  int unsigned data_units[longint unsigned];
+  int unsigned pad_units[longint unsigned];
+  longint unsigned last_data_cycle;
+  data_stripes = 0;
+  early_pads = 0;
+  last_pads = 0;
+  last_data_cycle = 0;
+
+  // Find the superblocks of the GC stream
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+      gc_block[chan_events[index].cmd.block] = 1'b1;
+    end
+  end
+
+  // Count data and pad units of each stripe, keyed by block, row and group
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event event_entry;
+    longint unsigned stripe;
+    int unsigned pads;
+    event_entry = chan_events[index];
+    if (!gc_block.exists(event_entry.cmd.block) ||
+        !(event_entry.kind inside {mdn_tb_chan_event::KIND_GC_DATA,
+                                   mdn_tb_chan_event::KIND_PAD})) begin
+      continue;
+    end
+    stripe = (longint'(event_entry.cmd.block) << 32) | (longint'(event_entry.cmd.page) << 16) |
+        longint'(event_entry.die / GroupWidth);
+    pads = 0;
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      if (event_entry.kind == mdn_tb_chan_event::KIND_PAD ||
+          event_entry.cmd.handle[sector] == cfg.pad_handle) begin
+        pads++;
+      end
+    end
+    if (!first_cycle.exists(stripe) || event_entry.issue_cycle < first_cycle[stripe]) begin
+      first_cycle[stripe] = event_entry.issue_cycle;
+    end
+    data_units[stripe] = (data_units.exists(stripe) ? data_units[stripe] : 0) + SectorsPerPage -
+        pads;
+    pad_units[stripe] = (pad_units.exists(stripe) ? pad_units[stripe] : 0) + pads;
+  end
+
+  // The last stripe with relocated data may be padded, no earlier one
+  foreach (first_cycle[stripe]) begin
+    if (data_units[stripe] != 0) begin
+      data_stripes++;
+      if (first_cycle[stripe] > last_data_cycle) begin
+        last_data_cycle = first_cycle[stripe];
+      end
+    end
+  end
+  foreach (first_cycle[stripe]) begin
+    if (first_cycle[stripe] < last_data_cycle) begin
+      early_pads += pad_units[stripe];
+    end else begin
+      last_pads += pad_units[stripe];
+    end
+  end
+endtask
+
+// Wide build: a victim with six full stripes of group width 32 fills the GC
+// stream's stripes with relocated data, because GC handles return once their
+// page has programmed rather than when their stripe commits
+task automatic test_gc_wide_stripes();
+  int unsigned die;
+  int unsigned lba_count;
+  int unsigned stripes_full;
+  int unsigned data_stripes;
+  int unsigned early_pads;
+  int unsigned last_pads;
+  longint unsigned start;
+  bit ok;
+  mdn_ref_layout layout;
+  if (GroupWidth < 32) begin
+    report_error($sformatf("tb: gc_wide_stripes needs group width 32, the build has %0d",
+                           GroupWidth));
+    return;
+  end
+  stripes_full = 6;
+  lba_count = stripes_full * (GroupWidth - 1) * SectorsPerPage;
+  gc_world(lba_count + 64, 0, 0);
+  cfg.gc_handle_count = 20'd64;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+
+  // Fail a data page of the sixth group in row 0, which closes superblock 0
+  // early and flags it, so GC relocates the five groups ahead of it at once
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  die = layout.data_dies[(stripes_full - 1) * (GroupWidth - 1) + 3];
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, 0)] = 1'b1;
+  $display("tb: the program of die %0d block 0 page 0 will fail", die);
+  start = mdn_tb_pkg::cycle;
+  write_range(0, lba_count);
+  drain(2_000_000);
+  wait_pick(0, start, 2_000_000, ok);
+  wait_erased(0, start, 4_000_000, ok);
+  expect_logged(ERR_PROG_FAIL, "program failure");
+
+  // Count the pad units of the GC stream's stripes
+  count_gc_stripe_pads(data_stripes, early_pads, last_pads);
+  $display("tb: %0d GC stripes with relocated data, %0d pad units before the last, %0d in it",
+           data_stripes, early_pads, last_pads);
+  $display("MEASURE gc_wide_stripes_early_pad_units=%0d", early_pads);
+  if (data_stripes < stripes_full - 2) begin
+    report_error($sformatf("tb: only %0d GC stripes hold relocated data", data_stripes));
+  end
+  if (early_pads != 0) begin
+    report_error($sformatf("tb: %0d pad units in GC stripes while GC still had data to place",
+                           early_pads));
+  end
+  read_all(lba_count);
+  gc_checkpoint(lba_count);
 endtask

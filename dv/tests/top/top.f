@@ -7,13 +7,16 @@
 dv/models/mdn_tb_pkg.sv
 dv/ref/mdn_ref_pkg.sv
 dv/tb/mdn_tb_regs_pkg.sv
+dv/models/mdn_tb_fw_pkg.sv
 dv/tb/mdn_tb_check_pkg.sv
 dv/models/mdn_tb_axi_slave.sv
 dv/models/mdn_tb_chan_seq.sv
 dv/models/mdn_tb_host.sv
 dv/models/mdn_tb_fw.sv
 dv/tb/mdn_tb_port_checks.sv
+dv/tb/mdn_tb_cover.sv
 dv/tests/top/tb.sv
 dv/formal/mdn_chk_map_order.sv
 dv/formal/mdn_chk_valid_count.sv
 dv/formal/mdn_chk_stripe_xor.sv
+dv/formal/mdn_chk_erase_fence.sv
