@@ -26,8 +26,11 @@ traces are written to ``build/formal/NAME``. The default proofs took
 between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
 Since the change buffer adds a change for the offered entry to the offered
 delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
-busy machine, within the limit of 15 minutes per proof. CI (``.ci/run``)
-runs ``make formal`` as a separate step after the tests.
+busy machine, within the limit of 15 minutes per proof. With the erase
+fence proof added, the default run took 6 minutes 39 seconds in one run on
+the shared eight-core machine at a load average of about 65 (``meta`` 230 s,
+``alloc_issue`` 36 s, ``gc_erase`` 133 s). CI (``.ci/run``) runs ``make
+formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -52,8 +55,10 @@ Every harness follows the same rules.
 Results
 -------
 
-The run times were measured by ``make formal`` in three runs on a shared
-two-core machine, so take them as a guide only.
+The run times of ``alloc_issue`` and ``meta`` were measured by ``make
+formal`` in three runs on a shared two-core machine, and those of
+``gc_erase`` in two runs on the shared eight-core machine under heavy load,
+so take them as a guide only.
 
 =============== ============================ ========================== ============ ============
 Proof           Unit                         Method                     Result       Run time
@@ -62,11 +67,14 @@ Proof           Unit                         Method                     Result  
                                              bitwuzla
 ``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
                 ``mdn_meta_table``                                      10 cycles
-``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       see below
+``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 133 s
                 ``mdn_gc_erase``             bitwuzla
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
                                                                                      formal``
+``gc_erase_``   ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
+``open``        ``mdn_gc_erase``                                        (known       ``make
+                                                                        fault)       formal``
 =============== ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
@@ -313,18 +321,29 @@ first pass whatever its count                   proved, and BMC
 Properties still to add
 -----------------------
 
-Two properties of the specification concern garbage collection and rebuild,
-and no proof covers them yet:
+These rules of the specification have no finished proof yet:
 
-- no superblock is erased while it holds valid data, and a host write racing
-  relocation of the same LBA ends at the host's address;
-- with a failed die, every command completes within a stated bound.
+- A host write racing the relocation of the same LBA ends at the host's
+  address. Inside the map cache this needs the order rule of the ``mapc``
+  harness, whose first answer lies beyond the depth that BMC reaches. A
+  harness of the entry-update stage (``mdn_mapc_out``) alone, fed with the
+  line left by the previous pass, did not reach 16 cycles of BMC in ten
+  minutes on a loaded machine. The top-level test ``gc_race`` and the
+  checker ``mdn_chk_map_order`` cover the rule in simulation.
+- With a failed die, every command completes within a stated bound. A
+  harness of the scheduler that declares one die failed and counts the
+  cycles from the acceptance of one of its commands to the scheduler's
+  answer reached 15 cycles of BMC in four minutes, short of the drain
+  latency, so it gives no bound yet.
+- The valid counts by induction. Supporting invariants over the change
+  buffer's entries and the table's read-modify-write stages (one entry per
+  superblock, the deltas of the pipeline added oldest first, each partial
+  sum at most the number of LBAs) were tried, but neither k-induction at
+  depths 1 to 3 nor PDR finished in ten minutes.
 
-To add one, put its harness and ``.sby`` file in a folder under ``formal``,
-add the folder and file to the default list in ``formal/run.sh``, write the
-same rule as a checker in ``dv/formal`` and list it in
-``dv/tests/top/top.f``, and add a row to the results table. The erase rule
-fits a harness of the GC unit with the table of the ``meta`` proof, and the
-race fits the ``mapc`` harness with conditional updates from the GC port.
-The bound is a liveness property, so it needs a harness counter that fails
-when a command has waited longer than the stated bound.
+To add a proof, put its harness and ``.sby`` file in a folder under
+``formal``, add the folder and file to the default list in
+``formal/run.sh``, write the same rule as a checker in ``dv/formal`` and
+list it in ``dv/tests/top/top.f``, and add a row to the results table. The
+bound is a liveness property, so it needs a harness counter that fails when
+a command has waited longer than the stated bound.
