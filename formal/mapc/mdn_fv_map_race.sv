@@ -121,7 +121,7 @@ module mdn_fv_map_race
     endcase
   end
 
-  // Other requests of the line touch other entries, which lie in other L2P lines' rows
+  // Other requests update other entries of the line, and only look the tracked one up
   always_comb begin
     assume (other_op_i != 2'd3);
     if (pick == 2'(OpOther) && other_idx_i == watch_idx_q) begin
