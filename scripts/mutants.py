@@ -163,39 +163,107 @@ def write_table(path, rows):
             writer.writerow(row)
 
 
+def logic_lines(unit):
+    """Lines of a unit's RTL that are neither blank nor comments."""
+    count = 0
+    for path in sorted(Path("rtl", unit).glob("*.sv")):
+        in_comment = False
+        for raw in path.read_text().splitlines():
+            code = raw.strip()
+            if in_comment:
+                in_comment = "*/" not in code
+                continue
+            if code.startswith("/*"):
+                in_comment = "*/" not in code
+                continue
+            if code and not code.startswith("//"):
+                count += 1
+    return count
+
+
+def changed_lines(path, revision):
+    """Line numbers of a file that were added or changed since a commit."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", str(path)],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        length = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def unit_counts(args):
+    """Control and data rows to take from each unit."""
+    counts = {}
+    if args.per_lines:
+        odd = 0
+        for unit in args.units:
+            lines = logic_lines(unit)
+            total = max(1, round(lines / args.per_lines))
+            # Give the odd row of a unit to control and data in turn
+            control = total // 2 + (total % 2 if odd % 2 == 0 else 0)
+            odd += total % 2
+            counts[unit] = {"control": control, "data": total - control}
+            print(f"{unit}: {lines} lines of logic, {total} rows", flush=True)
+    return counts
+
+
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    salt = f"-since-{args.changed_since}" if args.changed_since else ""
     per_unit = {}
     for unit in args.units:
         files = sorted(Path("rtl", unit).glob("*.sv"))
         control, data = [], []
         for path in files:
+            allowed = changed_lines(path, args.changed_since) if args.changed_since else None
             for number, old, new, kind in candidates(path):
                 if (str(path), str(number)) in taken:
                     continue
+                if allowed is not None and number not in allowed:
+                    continue
                 entry = (str(path), number, old, new, kind)
                 (control if kind == "control" else data).append(entry)
+        print(f"{unit}: {len(control)} control and {len(data)} data candidates", flush=True)
         # Shuffle with shuf and a fixed random source so the draw can be repeated
-        per_unit[unit] = {kind: shuffled(entries, args.seed, unit + kind)
+        per_unit[unit] = {kind: shuffled(entries, args.seed, unit + kind + salt)
                           for kind, entries in (("control", control), ("data", data))}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     added = []
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
-        picked = 0
-        while picked < count and any(per_unit[unit][kind] for unit in args.units):
-            for unit in args.units:
-                if picked == count:
-                    break
-                if not per_unit[unit][kind]:
-                    continue
-                path, number, old, new, _ = per_unit[unit][kind].pop(0)
-                tests = unit_tests(unit)
-                added.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
-                              "line": str(number), "old": old.strip(), "new": new.strip(),
-                              "test": tests[0] if tests else "", "waiver": ""})
-                next_id += 1
-                picked += 1
+
+    def take(unit, kind):
+        nonlocal next_id
+        path, number, old, new, _ = per_unit[unit][kind].pop(0)
+        tests = unit_tests(unit)
+        added.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
+                      "line": str(number), "old": old.strip(), "new": new.strip(),
+                      "test": tests[0] if tests else "", "waiver": ""})
+        next_id += 1
+
+    counts = unit_counts(args)
+    if counts:
+        # Take each unit's own share, control first, and fill a short kind from the other
+        for unit in args.units:
+            for kind, other in (("control", "data"), ("data", "control")):
+                for _ in range(counts[unit][kind]):
+                    if per_unit[unit][kind]:
+                        take(unit, kind)
+                    elif per_unit[unit][other]:
+                        take(unit, other)
+    else:
+        for kind, count in (("control", args.count // 2),
+                            ("data", args.count - args.count // 2)):
+            picked = 0
+            while picked < count and any(per_unit[unit][kind] for unit in args.units):
+                for unit in args.units:
+                    if picked == count:
+                        break
+                    if not per_unit[unit][kind]:
+                        continue
+                    take(unit, kind)
+                    picked += 1
     write_table(args.table, rows + added)
     print(f"drew {len(added)} mutants into {args.table}")
 
@@ -292,6 +360,12 @@ def run(args):
                .splitlines()]
     enabled = [unit for unit in enabled if unit]
     selected = [row for row in rows if row["unit"] in enabled]
+    if args.ids:
+        wanted = set()
+        for item in args.ids.split(","):
+            low, _, high = item.partition("-")
+            wanted.update(str(number) for number in range(int(low), int(high or low) + 1))
+        selected = [row for row in selected if row["id"] in wanted]
     print(f"running {len(selected)} mutants of units: {' '.join(enabled) or 'none'}")
     known = known_mutants(args.known)
     bad = 0
@@ -338,6 +412,10 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="medan")
     draw_parser.add_argument("--units", nargs="+", default=list(UNITS))
+    draw_parser.add_argument("--per-lines", type=int, default=0,
+                             help="take one row per this many lines of logic of each unit")
+    draw_parser.add_argument("--changed-since", default="",
+                             help="take only lines added or changed since this commit")
     run_parser = sub.add_parser("run", help="run the mutants of the enabled units")
     run_parser.add_argument("--table", default="dv/mutants/table.tsv")
     run_parser.add_argument("--units-file", default="dv/mutants/units.txt")
@@ -346,6 +424,8 @@ def main():
     run_parser.add_argument("--elab-command", required=True)
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--known", default="doc/known_issues.rst")
+    run_parser.add_argument("--ids", default="",
+                            help="run only these rows, such as 45-80,92")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.action == "draw":
