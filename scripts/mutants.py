@@ -11,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 UNITS = ("front", "mapc", "alloc", "parity", "sched", "meta", "regs", "gc", "recon", "rebuild")
@@ -291,6 +292,12 @@ def manifest_line(test):
 
 
 def run_row(row, args):
+    start = time.monotonic()
+    row, verdict, detail = apply_and_run(row, args)
+    return row, verdict, detail, time.monotonic() - start
+
+
+def apply_and_run(row, args):
     work = Path(args.build_dir, f"m{int(row['id']):03d}").resolve()
     if work.exists():
         shutil.rmtree(work)
@@ -367,6 +374,7 @@ def run(args):
             wanted.update(str(number) for number in range(int(low), int(high or low) + 1))
         selected = [row for row in selected if row["id"] in wanted]
     print(f"running {len(selected)} mutants of units: {' '.join(enabled) or 'none'}")
+    started = time.monotonic()
     known = known_mutants(args.known)
     bad = 0
     waived = 0
@@ -374,7 +382,7 @@ def run(args):
     killed = 0
     proved_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail in pool.map(lambda row: run_row(row, args), selected):
+        for row, verdict, detail, seconds in pool.map(lambda row: run_row(row, args), selected):
             waiver = row.get("waiver", "").strip()
             proved = (verdict == "survived" and waiver.startswith("equivalent:")
                       and proof_passes(row, args))
@@ -394,13 +402,14 @@ def run(args):
             elif not ok:
                 bad += 1
             print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} "
-                  f"{verdict} ({row['test']}) {detail.splitlines()[0] if detail else ''}",
+                  f"{verdict} ({row['test']}, {seconds:.0f} s) "
+                  f"{detail.splitlines()[0] if detail else ''}",
                   flush=True)
     if waived > 2:
         print(f"{waived} survivors are waived, at most two may be")
         bad += 1
     print(f"{killed} killed, {proved_count} proved equivalent, {waived} waived, "
-          f"{listed} known survivors, {bad} not killed")
+          f"{listed} known survivors, {bad} not killed, in {time.monotonic() - started:.0f} s")
     return 1 if bad else 0
 
 

@@ -2,6 +2,7 @@
 # Prove a mutant of the table equivalent to the design with eqy
 #
 # Usage: dv/mutants/equiv/run.sh ID [BUILD_DIR]
+# EQY_JOBS sets how many solvers run at once (2 unless set).
 # The run folder holds gold/rtl (the design) and gate/rtl (the design with the
 # row's one-line change), and eqy runs there on dv/mutants/equiv/ID.eqy.
 # Only an eqy run that reports PASS for every partition passes.
@@ -35,8 +36,12 @@ row = rows[0]
 target = gate / row["file"]
 text = target.read_text().splitlines(keepends=True)
 number = int(row["line"])
-if text[number - 1].strip() != row["old"]:
-    sys.exit(f"line {number} of {row['file']} no longer matches the table")
+if number > len(text) or text[number - 1].strip() != row["old"]:
+    # Follow a line that edits above it have moved, if it is still there exactly once
+    matches = [index + 1 for index, line in enumerate(text) if line.strip() == row["old"]]
+    if len(matches) != 1:
+        sys.exit(f"line {number} of {row['file']} no longer matches the table")
+    number = matches[0]
 indent = text[number - 1][:len(text[number - 1]) - len(text[number - 1].lstrip())]
 text[number - 1] = indent + row["new"] + "\n"
 target.write_text("".join(text))
@@ -47,7 +52,7 @@ PY
 cp "$config" "$run/$id.eqy"
 echo "mutant $id: running eqy"
 status=0
-(cd "$run" && eqy -f -j "$(nproc)" "$id.eqy" > eqy.log 2>&1) || status=$?
+(cd "$run" && eqy -f -j "${EQY_JOBS:-2}" "$id.eqy" > eqy.log 2>&1) || status=$?
 tail -n 20 "$run/eqy.log"
 if [ "$status" -ne 0 ] || [ ! -f "$run/$id/PASS" ]; then
   echo "mutant $id: equivalence NOT proved (eqy exit $status)"
