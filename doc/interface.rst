@@ -134,7 +134,8 @@ releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
 A release of a handle with no loc 2 completion outstanding is ignored and
 logged as error 14 with that handle. The port is not ready during reset and
-in the first cycle after it.
+in the first cycle after it, and it stays not ready after such a release
+until the GC unit has passed its error entry on.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,7 +334,7 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
-  No parity program is sent to a failed die. A stripe that is still open
+  No parity program is dispatched to a failed die. A stripe that is still open
   when its parity die fails is padded and closed with its superblock, and
   its parity page is lost with the rest of that die. Its slot is freed
   without a hold and nothing is logged for it. The parity is not moved to
@@ -595,8 +596,8 @@ A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 120
-host reads, because 8 of its 128 read pool entries are kept for
+needs a read time of about 49 us or less. The scheduler queues at most 126
+host reads, because 2 of its 128 read pool entries are kept for
 reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
 needs a read time of about 37 us or less. The scheduler itself is not the
 limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and

@@ -19,26 +19,6 @@ Tests `top_parity_edge` (default build, seed 1) and `top_parity_edge_proof`
 | Expected | The stripe's parity program within 1,200 cycles of the flush handshake, with the parity die idle. |
 | Seen | 1,252 cycles in the default build (parity on die 48, row 0) and 1,207 in the proof build. Stripes filled by host data alone take 1,178 to 1,184 cycles under the same latencies. |
 
-### 2. GC stripes padded at group width 32 with 128 GC handles
-
-Test `top_hz_gc_wide_fill` (deep build, seed 1).
-
-| | |
-|---|---|
-| Stimulus | Superblocks of the first group only (dies 0 to 31, 31 data pages and a parity a row), `GC_HANDLE_COUNT` 128, `PAD_IDLE` 65,535. 516 LBAs written into superblock 0, which a quiesce closes, and a corrected read flags it. GC picks it at cycle 138,443 and erases it at cycle 272,792. |
-| Expected | The handle of a relocated unit returns once its page has programmed, its XOR request has retired and its forwards are released (the interface guide, Release port), so the GC stream keeps filling its stripes of 124 units and only the last stripe of the job holds pad units. |
-| Seen | Rows 0 to 3 of superblock 1 hold 124 relocated units each. Row 4 holds 4 units and 120 pad units, row 5 the last 16 units and 108 pad units, so two stripes are padded (228 pad units for 516 relocated). |
-
-### 3. Rebuild stops at a reopened superblock with no host traffic
-
-Test `top_hz_held_slot_rebuild` (proof build, seed 1). The same run without `+wait_rebuild`, `top_hz_held_slot_reopen`, passes.
-
-| | |
-|---|---|
-| Stimulus | Superblock 0 has erase count 0 and the others 10. The first parity program (die 0, superblock 0, row 0) fails at cycle 3,729 and is held. GC picks superblock 0 at cycle 7,902 and erases it (cycle 14,733). The next parity program (die 2, superblock 0, row 0) fails at cycle 17,016 and is held again, and GC erases superblock 0 again (cycle 29,754). The host writes 12 LBAs a round with a flush until superblock 0 is open again with its row 0 on NAND. Die 3 is declared failed at cycle 37,001, four reads of its page 0 in superblock 0 are rebuilt from the stripe with the new data, and no host command follows. |
-| Expected | The host stream closes its superblock that holds die 3 early and the rebuild finishes (for comparison, `top_hz_rb_idle_close` finishes in 26,120 cycles with both streams holding the die). |
-| Seen | `REBUILD_STATUS` 0x0000_0301, checkpoint 0 and walk at superblock 2 from cycle 99,020 to the 600,000-cycle limit. The quiesce that follows never reaches `STATUS.IDLE`, and the run ends at the watchdog at cycle 2,000,000. |
-
 ## Resolved
 
 These cases failed in earlier runs and pass now.
@@ -60,6 +40,7 @@ These cases failed in earlier runs and pass now.
 | Quiesce while a victim relocates: every GC row took a superblock and IDLE never came (`top_gc_quiesce`) | The GC stream now closes on quiesce only once the GC unit has nothing more to place. |
 | Uncorrectable GC source read fired the GC unit's assertion (`top_gc_uncorr_source`) | Reconstruction results now name their sector in every completion. |
 | A second parity failure while a slot is held logged no error 9 (`top_rb_parity_second`) | The design logs error 11 for the held slot and error 9 for the second stripe. The bench expected error 11 twice, and it compared stripes of superblock 0 after GC had erased it, whose parity pages stay on the retired block. Both checks now follow the specification. `alloc_parsecond` fails the second parity program while the first hold is still owed and a third once the hold is shown. |
+| GC stripes padded at group width 32 with 128 GC handles: rows 4 and 5 of the GC superblock held 4 and 16 relocated units with 120 and 108 pad units (`top_hz_gc_wide_fill`, deep build, seed 1) | GC handles now return once their page has programmed and been read for parity. Only the job's last stripe holds pad units (20 relocated units and 104 pad units). |
 | Reconstruction AXI entry with an information word of zero after a SLVERR on beat 2 or a DECERR on beat 5 of its record read (`top_hz_recon_axi_error`, proof build, seeds 1 and 2) | The entry now carries the response of the burst's first failing beat (2 and 3) with the burst's ID. |
 | GC assertion when a GC read is reconstructed, in the proof and default builds (`top_rb_degraded_read`, `top_rb_degraded_read_def`) | Reconstruction results now name their sector in every completion, so the GC unit clears the sector it waited for. |
 
@@ -82,10 +63,11 @@ answer is an assumption until the specification states it.
 | Does a failed parity page whose slot is held count as an erasure? | No, the held slot stands in. The model leaves such a sector open (data or uncorrectable) unless the test knows the slot is held, as `top_rb_parity_held` does. |
 | What may firmware do at a reset without quiesce? | The map and the table are not consistent then, and the specification promises only that the checkpoint names committed work. `top_rb_reset_abrupt` cleans the map and saves the table while the rebuild runs, without `CTRL.QUIESCE`, reads the checkpoint first and resumes from it. |
 | Does an uncorrectable read count toward `FAIL_THRESHOLD`? | The ports say yes: four uncorrectable reads of die 5 in a row declared it failed (error 8) in the narrow build. The tests that make many reads uncorrectable without a failed die set `FAIL_THRESHOLD` to 255. |
-| What does "relocated promptly" mean for a flagged superblock above `GC_START`? | Picked within four times the GC model's pick window plus 2,000 cycles after its summary row reports (3,296 cycles in the proof build). Seen: 60 to 69 cycles. |
+| What does "relocated promptly" mean for a flagged superblock above `GC_START`? | Picked within four times the GC model's pick window plus 2,000 cycles after its summary row reports (3,296 cycles in the proof build). Seen: 60 to 74 cycles. |
 | Which completion bound holds while GC relocates a victim whose source reads need reconstruction, with no failed die? | The failed-die bound of the interface guide (Performance), 150,000 cycles for commands of one to eight units. A read of more than eight units is measured apart. |
 | How long may a rebuild take with no host traffic? | Twice the sum of, for each valid sector of the failed die, W - 1 member XORs, a write-out and one XOR in its GC stripe at 256 cycles each, and a read and a program at the slowest NAND times, plus 2,000 cycles per superblock for its job, plus four program times and 2,000 cycles each for the early closes. `top_hz_rb_idle_close` prints the bound with the run. |
 | Does the parity unit's AXI error entry carry the response? | The parity unit guide gives the handle and the read or write bit only, so `top_hz_recon_axi_error` checks those for a member read in the buffer and the response only for the record read on the DRAM port. |
+| What does a rebuild do when no superblock can hold data? | Not stated. Two parity failures on dies 0 and 2 excluded both from new superblocks, and with die 3 failed every new superblock had one member and no data position, so the rebuild of `top_hz_held_slot_rebuild` waited for good (checkpoint 0, walk at superblock 2). The test now clears each exclusion through `DIE_COMMAND` after checking that `DIE_STATUS` shows it, as firmware would, and the rebuild finishes. |
 | When does a GC handle return to the pool? | The interface guide (Release port): once the relocated page has programmed and every release has arrived. The GC unit guide still waits for the stripe's commit. `top_hz_gc_wide_fill` follows the interface guide. |
 
 
