@@ -203,7 +203,8 @@ The harness assumes these rules of the neighbours:
   most one a cycle, ``stamp_oldest`` rises by one a cycle past completed
   reads, and the span stays below the front end's limit. A tracked read,
   taken while the superblock holds LBAs, holds ``stamp_oldest`` until it
-  completes.
+  completes. In the block the erase stage's ``stamp_next`` input is the front
+  end's lookup stamp, so a read counts as taken when it reaches its lookup.
 - The scheduler completes every erase it has taken exactly once, with any
   status and after any delay, and the metadata unit takes erase results
   whenever the solver chooses.
@@ -281,8 +282,9 @@ The valid-count and erase fence checkers learn an LBA's entry from the
 answers of the map cache, so they rely on the L2P being unmapped when the
 table is first initialized, as in the top-level testbench. They stop
 checking at a later reset or table load. The erase fence checker notes for
-each superblock the stamp after the last host read taken while an LBA was
-mapped into it, and an erase needs ``stamp_oldest`` at or past that stamp.
+each superblock the stamp after the last host read looked up (its first unit
+leaving stage C of the front end) while an LBA was mapped into it, and an
+erase needs ``stamp_oldest`` at or past that stamp.
 
 Planted faults
 --------------

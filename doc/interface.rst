@@ -523,8 +523,9 @@ entry still holds the old address, so a host write or trim of the same LBA
 always wins, in whichever order the two meet. A sector that cannot be read
 or reconstructed becomes lost (reads return uncorrectable) and error 10 is
 logged. A victim is erased once its data is on NAND in stripes whose parity
-is programmed, its valid count is zero, and every host read accepted before
-that point has completed. A failed erase retires that die's block in the
+is programmed, its valid count is zero, and every host read that had been
+looked up by that point has completed. A read accepted but not yet looked up
+finds the new addresses, so it does not hold the erase. A failed erase retires that die's block in the
 superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 

@@ -251,16 +251,6 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
-- A victim's erase waits for every read accepted before the scan pass that
-  saw its count at zero, also for reads that have not been looked up yet.
-  The front end takes units in order, so a write that finds the allocator
-  queue full holds every later read in stage C. When the host stream then
-  waits for a free superblock that only that erase can give, the block stops
-  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
-  cannot see the victim's old addresses, so the fence could note the oldest
-  read not yet through stage C instead of the next stamp. The top-level
-  erase-fence checker and the erase-stage proof take reads at acceptance and
-  would have to follow.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

@@ -258,6 +258,13 @@ These rules fill in what the interface description leaves to the unit.
 - A tag is free again, and a read's stamp is released, in the cycle the host
   takes the command completion. A rejected read releases its stamp the same
   way.
+- ``stamp_lookup_o`` is the stamp of the oldest read that has been accepted
+  but whose first unit has not yet left stage C, or the next stamp when there
+  is none, one cycle late. The GC unit notes it for its erase fence, so a read
+  held in stage C behind a write that waits for the allocator does not hold
+  an erase that would free space. A queue of eight stamps covers the reads
+  between stage B and stage C (two in the command queue, one splitting, one
+  each in stages S and C).
 - ``stamp_oldest_o`` moves forward by at most one stamp per cycle, so after a
   slow read completes it can take up to 1,018 cycles to catch up. It never
   passes an open read. ``idle_o`` waits until it has caught up.

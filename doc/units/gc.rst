@@ -274,8 +274,9 @@ A victim is erased when all of these hold:
 
 * its job has committed,
 * a scan pass after the commit has seen its valid count at zero, and
-* every host read stamped before that pass ended has completed
-  (``stamp_oldest_i`` has passed the value of ``stamp_next_i`` noted at the
+* every host read that had reached its lookup when that pass ended has
+  completed (``stamp_oldest_i`` has passed the value of ``stamp_next_i``, the
+  front end's lookup stamp, noted at the
   end of the pass).
 
 Valid-count changes reach the table through the combining buffer of the
@@ -371,7 +372,7 @@ Port                         Dir    Type                         Connects to
 ``rel_valid_i``              in     ``logic``                    host release port
 ``rel_ready_o``              out    ``logic``
 ``rel_i``                    in     ``host_release_t``
-``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_next_o``
+``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_lookup_o``
 ``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
 ``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
 ``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``

@@ -59,6 +59,7 @@ module mdn_front
     // Read sequence stamps for the erase and handle fences
     output logic [StampW-1:0] stamp_next_o,
     output logic [StampW-1:0] stamp_oldest_o,
+    output logic [StampW-1:0] stamp_lookup_o,
 
     // Status and error log
     output logic       idle_o,
@@ -68,6 +69,7 @@ module mdn_front
 );
 
   localparam int unsigned MapCountW = $clog2(MapQueueDepth + 1);
+  localparam int unsigned LookupStampDepth = 8;
   localparam int unsigned WrCountW = $clog2(WrQueueDepth + 1);
   localparam int unsigned HitCountW = $clog2(HitQueueDepth + 1);
 
@@ -106,6 +108,13 @@ module mdn_front
   logic stamp_free;
   logic [StampIdxW-1:0] stamp_free_idx;
   logic [StampW-1:0] fence_stamp;
+  logic read_accept;
+  logic lookup_stamp_ready;
+  logic lookup_stamp_valid;
+  logic [StampW-1:0] lookup_stamp_head;
+  logic [$clog2(LookupStampDepth+1)-1:0] lookup_stamp_count_unused;
+  logic first_read_fire;
+  logic [StampW-1:0] stamp_lookup_q;
   logic intake_empty;
 
   mdn_front_intake u_intake (
@@ -139,6 +148,7 @@ module mdn_front
       .stamp_next_o     (stamp_next_o),
       .stamp_oldest_o   (stamp_oldest_o),
       .fence_stamp_o    (fence_stamp),
+      .read_accept_o    (read_accept),
       .empty_o          (intake_empty)
   );
 
@@ -341,6 +351,37 @@ module mdn_front
   end
 
   assign c_fire = c_valid_q && c_room;
+
+  // Stamps of reads accepted but not yet through stage C
+  // The erase fence waits only for reads that may have looked up an address, so a read held in
+  // stage C behind a write that waits for the allocator cannot hold an erase that frees space.
+  assign first_read_fire = c_fire && (c_q.kind == UK_READ) && (c_q.unit == '0);
+
+  mdn_fifo #(
+      .Width(StampW),
+      .Depth(LookupStampDepth)
+  ) u_lookup_stamps (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(read_accept),
+      .push_ready_o(lookup_stamp_ready),
+      .push_data_i (stamp_next_o),
+      .pop_valid_o (lookup_stamp_valid),
+      .pop_ready_i (first_read_fire),
+      .pop_data_o  (lookup_stamp_head),
+      .count_o     (lookup_stamp_count_unused)
+  );
+
+  // Publish the oldest read not yet looked up, or the next stamp when every read has been
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_lookup_q <= '0;
+    end else begin
+      stamp_lookup_q <= lookup_stamp_valid ? lookup_stamp_head : stamp_next_o;
+    end
+  end
+
+  assign stamp_lookup_o = stamp_lookup_q;
 
   always_comb begin
     hit_event = '0;
@@ -785,6 +826,8 @@ module mdn_front
 
   `MDN_ASSERT_HANDSHAKE(mdn_front_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
   `MDN_ASSERT_HANDSHAKE(mdn_front_wr_unit, wr_unit_valid_o, wr_unit_ready_i, wr_unit_o)
+  `MDN_ASSERT(mdn_front_lookup_stamp_room, read_accept |-> lookup_stamp_ready)
+  `MDN_ASSERT(mdn_front_lookup_stamp_known, first_read_fire |-> lookup_stamp_valid)
   `MDN_ASSERT_HANDSHAKE(mdn_front_err, err_valid_o, err_ready_i, err_o)
   `MDN_ASSERT_KNOWN(mdn_front_map_rsp_valid_known, map_rsp_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)

@@ -50,6 +50,7 @@ module mdn_front_intake
     output logic [StampW-1:0] stamp_next_o,
     output logic [StampW-1:0] stamp_oldest_o,
     output logic [StampW-1:0] fence_stamp_o,
+    output logic              read_accept_o,
 
     output logic empty_o
 );
@@ -162,6 +163,7 @@ module mdn_front_intake
   assign b_accept = b_fire && !b_error;
 
   assign slot_alloc_o = b_accept && b_need_slot;
+  assign read_accept_o = b_accept && b_read;
   assign slot_count_o = b_cmd_q.count;
 
   // Hold the table port for a read or write in B that has room to go, before its checks

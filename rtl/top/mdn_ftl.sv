@@ -165,6 +165,7 @@ module mdn_ftl
   logic                                     recon_cpl_ready;
   rd_cpl_t                                  recon_cpl;
   logic          [ StampW-1:0]              stamp_next;
+  logic          [ StampW-1:0]              stamp_lookup;
   logic          [ StampW-1:0]              stamp_oldest;
 
   // Programs
@@ -364,6 +365,7 @@ module mdn_ftl
   logic                                     rebuild_done_evt;
   logic                                     rebuild_second_evt;
   logic                                     unused_next_stage;
+  logic                                     unused_stamp_next;
 
   // Error log sources
   logic                                     err_valid         [NumErrSrcs];
@@ -500,6 +502,7 @@ module mdn_ftl
       .recon_cpl_ready_o (recon_cpl_ready),
       .recon_cpl_i       (recon_cpl),
       .stamp_next_o      (stamp_next),
+      .stamp_lookup_o    (stamp_lookup),
       .stamp_oldest_o    (stamp_oldest),
       .idle_o            (front_idle),
       .err_valid_o       (err_valid[ERR_SRC_FRONT]),
@@ -1098,7 +1101,7 @@ module mdn_ftl
       .rel_valid_i      (host_rel_valid_i),
       .rel_ready_o      (host_rel_ready_o),
       .rel_i            (host_rel_i),
-      .stamp_next_i     (stamp_next),
+      .stamp_next_i     (stamp_lookup),
       .stamp_oldest_i   (stamp_oldest),
       .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
       .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),
@@ -1135,6 +1138,9 @@ module mdn_ftl
   assign buf_b_ready[BUF_PORT_GC] = 1'b1;
 
   // Collect what only the GC, reconstruction and rebuild units consume
+  // The erase fence takes the lookup stamp, so the next stamp is left to the bench
+  assign unused_stamp_next = ^stamp_next;
+
   assign unused_next_stage = ^{
     evt_victim,
     evt_reloc,
