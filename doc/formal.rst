@@ -69,6 +69,8 @@ Proof           Unit                         Method                     Result  
                 ``mdn_meta_table``                                      10 cycles
 ``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 133 s
                 ``mdn_gc_erase``             bitwuzla
+``map_race``    ``mdn_mapc_out``             k-induction, depth 2,      proved       23 to 31 s
+                                             bitwuzla
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
                                                                                      formal``
@@ -228,6 +230,43 @@ zero, the victim passes to the fence at the end of the pass whatever its
 own count, and the fence stamp is noted too early. The known issues list
 this fault.
 
+Host update racing a relocation (``map_race``)
+----------------------------------------------
+
+A relocated sector is mapped by a conditional update that expects the
+source address, and a host write or trim of the same LBA is a plain update.
+The rule that the entry ends at the host's address, in whichever order the
+two meet, is proved on the map cache's entry-update stage
+(``mdn_mapc_out``), which compares the entry with the expected address,
+builds the new line and queues the answers. For a tracked entry of a line
+that starts at a source address, the harness sends one plain update to a
+new host address and one conditional update from the source to a
+destination, in either order and among other requests, and a lookup once
+both have passed. The proof shows that the lookup finds the host's address,
+that the conditional update is refused when it comes after the host's, that
+it applies when it comes first, and that the host's update then finds the
+destination. It is proved by k-induction, so it holds at any depth, and
+covers show the lookup's answer after either order.
+
+The harness assumes these rules of the rest of the map cache and of the
+allocator:
+
+- Every pass of the line through the stage sees the line left by the pass
+  before, and only hits and installs answer and write the line. This is the
+  cache's order rule for one line, which the ``mapc`` harness states and
+  does not reach, and which ``mdn_chk_map_order`` checks in simulation and
+  the protocol models check in ``model/``.
+- A pass enters the stage only while both answer queues have room, as the
+  issue stage ensures.
+- A host page is never placed at the relocation's source or destination,
+  because both lie in superblocks that the host stream does not hold open.
+- Other requests update other entries of the line and only look the tracked
+  entry up.
+
+Supporting invariants (the answer queue's pointers, the tracked entry of the
+line, and the queued answers of the race with their order) make the
+property inductive.
+
 Parity slot entry
 -----------------
 
@@ -271,6 +310,9 @@ Checker                   Bound into             Assertions
 ``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
                                                  pages and as many at the parity descriptor; map
                                                  update and P2L beat of a unit name one LBA
+``mdn_chk_map_race``      ``mdn_mapc``           A conditional update applies exactly when the
+                                                 entry holds the expected address, and a plain
+                                                 update always applies
 ``mdn_chk_erase_fence``   ``mdn_ftl``            No erase taken by the scheduler while an LBA
                                                  is mapped into its superblock, or before every
                                                  host read stamped while one was mapped has
@@ -311,6 +353,10 @@ the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill
                                                 the tracked read
                                                 outstanding in 11
                                                 cycles
+Conditional update applied whatever the entry   ``map_race`` not      not run
+(``mdn_mapc_out``)                              proved, and BMC
+                                                finds the host's entry
+                                                replaced in 4 cycles
 Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
 first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
@@ -323,13 +369,8 @@ Properties still to add
 
 These rules of the specification have no finished proof yet:
 
-- A host write racing the relocation of the same LBA ends at the host's
-  address. Inside the map cache this needs the order rule of the ``mapc``
-  harness, whose first answer lies beyond the depth that BMC reaches. A
-  harness of the entry-update stage (``mdn_mapc_out``) alone, fed with the
-  line left by the previous pass, did not reach 16 cycles of BMC in ten
-  minutes on a loaded machine. The top-level test ``gc_race`` and the
-  checker ``mdn_chk_map_order`` cover the rule in simulation.
+- The map cache's order rule for one line, which the race proof assumes
+  (see the ``mapc`` harness above).
 - With a failed die, every command completes within a stated bound. A
   harness of the scheduler that declares one die failed and counts the
   cycles from the acceptance of one of its commands to the scheduler's

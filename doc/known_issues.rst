@@ -112,12 +112,11 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
-- No proof covers a host write racing the relocation of the same LBA, or
-  the completion bound with a failed die. The race needs the map cache's
-  order rule, which the ``mapc`` proof does not reach, and a harness of the
-  entry-update stage alone did not reach 16 cycles of BMC in ten minutes. A
-  scheduler harness for the bound reached 15 cycles, short of the drain
-  latency. Both run only in simulation (``gc_race`` and the rebuild tests).
+- The race proof (``map_race``) covers the map cache's entry-update stage
+  and assumes the cache's order rule for one line, which no proof reaches.
+- No proof covers the completion bound with a failed die. A scheduler
+  harness for the bound reached 15 cycles of BMC in four minutes, short of
+  the drain latency, so the bound is checked only by the rebuild tests.
 - The erase fence proof of the formal proofs (``gc_erase``) holds only
   with no victim arriving at the GC erase stage in the cycle in which the
   first beat of a scan pass is registered there. Without that assumption
