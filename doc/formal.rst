@@ -49,8 +49,9 @@ Every harness follows the same rules.
 - ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
   The properties are immediate assertions over registered harness state.
 - A harness reads internal signals of the unit by hierarchical name only
-  for its supporting invariants and to decide that the valid-count pipeline
-  has settled.
+  for its supporting invariants, to decide that the valid-count pipeline
+  has settled, and to send a pass to the map cache's entry-update stage only
+  while its answer queues have room.
 
 Results
 -------
