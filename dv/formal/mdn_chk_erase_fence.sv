@@ -86,15 +86,15 @@ module mdn_chk_erase_fence
   mdn_chk_erase_fence_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       erase_fire_i && armed_q |-> erase_mapped == 0)
-  else $error("mdn erase fence: superblock %0d erased with %0d LBAs mapped", erase_i.block,
-              erase_mapped);
+  else $error("mdn erase fence: superblock %0d erased with %0d LBAs mapped",
+              $sampled(erase_i.block), $sampled(erase_mapped));
 
   // No erase before every read taken while the superblock held data has completed
   mdn_chk_erase_fence_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       erase_fire_i && armed_q |-> !erase_gap[StampW-1])
   else $error("mdn erase fence: superblock %0d erased with a read from stamp %0d outstanding",
-              erase_i.block, stamp_oldest_i);
+              $sampled(erase_i.block), $sampled(stamp_oldest_i));
 
 endmodule
 

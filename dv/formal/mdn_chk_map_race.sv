@@ -17,7 +17,8 @@ module mdn_chk_map_race
       rsp_push_i && op_i == MAP_COND_UPDATE |->
       rsp_data_i.applied == (rsp_data_i.old_entry == expect_entry_i))
   else $error("mdn map race: conditional update applied %0b with entry %h, expected %h",
-              rsp_data_i.applied, rsp_data_i.old_entry, expect_entry_i);
+              $sampled(rsp_data_i.applied), $sampled(rsp_data_i.old_entry),
+              $sampled(expect_entry_i));
 
   // A plain update always applies, so a host write wins over a relocation in either order
   mdn_chk_map_race_update :
