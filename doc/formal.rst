@@ -27,10 +27,11 @@ between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
 Since the change buffer adds a change for the offered entry to the offered
 delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
 busy machine, within the limit of 15 minutes per proof. With the erase
-fence proof added, the default run took 6 minutes 39 seconds in one run on
-the shared eight-core machine at a load average of about 65 (``meta`` 230 s,
-``alloc_issue`` 36 s, ``gc_erase`` 133 s). CI (``.ci/run``) runs ``make
-formal`` as a separate step after the tests.
+fence and race proofs added, the default run took 8 minutes 54 seconds on
+the shared eight-core machine at a load average of about 75 (``meta`` 312 s,
+``alloc_issue`` 37 s, ``gc_erase`` 143 s, ``map_race`` 41 s), of which the
+solvers used about 3 minutes of processor time. CI (``.ci/run``) runs
+``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -58,7 +59,8 @@ Results
 
 The run times of ``alloc_issue`` and ``meta`` were measured by ``make
 formal`` in three runs on a shared two-core machine, and those of
-``gc_erase`` in two runs on the shared eight-core machine under heavy load,
+``gc_erase`` and ``map_race`` in up to three runs on the shared eight-core
+machine under heavy load,
 so take them as a guide only.
 
 =============== ============================ ========================== ============ ============
@@ -68,9 +70,9 @@ Proof           Unit                         Method                     Result  
                                              bitwuzla
 ``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
                 ``mdn_meta_table``                                      10 cycles
-``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 133 s
+``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 143 s
                 ``mdn_gc_erase``             bitwuzla
-``map_race``    ``mdn_mapc_out``             k-induction, depth 2,      proved       23 to 31 s
+``map_race``    ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                              bitwuzla
 ``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                 ``mdn_mapc``                                                         ``make
@@ -354,8 +356,8 @@ the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill
                                                 the tracked read
                                                 outstanding in 11
                                                 cycles
-Conditional update applied whatever the entry   ``map_race`` not      not run
-(``mdn_mapc_out``)                              proved, and BMC
+Conditional update applied whatever the entry   ``map_race`` not      ``mdn_chk_map_race`` fails
+(``mdn_mapc_out``)                              proved, and BMC       (``gc_fill`` seed 1)
                                                 finds the host's entry
                                                 replaced in 4 cycles
 Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
