@@ -267,36 +267,48 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+46 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,347 endpoints below zero. The worst
-  of each unit have real depth and are not shortened yet:
+  estimate of the layout (+25 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 889 of 80,751 endpoints below zero.
+  The worst of them have real depth and are not shortened yet:
 
-  - the front end's map queue to its window's dependency bits (``u_front``):
-    -193 ps, 33 cells deep;
-  - the buffer read ID to the parity unit's retire parts (``u_parity``):
-    -182 ps, 20 cells;
-  - the valid-count buffer's valid bits to its deltas (``u_meta``): -159 ps,
-    32 cells;
-  - the DRAM read ready to the reconstruction unit's read address
-    (``u_recon``): -123 ps, 31 cells;
-  - the scheduler's registered completion choice through the way decode, the
-    busy flag and the take decision into the completion arbiter's mask
-    (``u_sched``, ``mdn_sched_pick.sv``): -118 ps, 36 cells. The channel
-    completion ports now end at a two-entry queue. After this run the take
-    was taken out of the arbiter's request, so that it only enables the
-    update, and the chosen queue head is now registered with the choice.
-    Synthesis has not timed that change yet. The scheduler's output queue
-    room through the issue decision into the busy flags is next at -108 ps;
-  - the map cache's MSHR fill index to the replay free list (``u_mapc``):
-    -65 ps, 28 cells.
+  - the buffer read ID port to the parity unit's retire parts (``u_parity``):
+    -210 ps, 18 cells, behind the input delay of 375 ps;
+  - the scheduler's pipeline register to its erase count (``u_sched``):
+    -139 ps, 34 cells;
+  - the reconstruction unit's contexts to its XOR request (``u_recon``):
+    -85 ps, 35 cells;
+  - the metadata table's read-modify-write stage ``p2`` to the write data of
+    its macros (``u_meta``): -66 ps, 30 cells;
+  - the GC pool's release index to its free list (``u_gc``): -43 ps, 34
+    cells;
+  - the front end's map queue head, through a trim's acceptance, to the free
+    count of the unit counters (``u_front``): -39 ps, 22 cells. The
+    allocator's map queue reaches the window's dependency registers through
+    a write's retirement at the same slack;
+  - the front end's write queue to the allocator's credits (``u_alloc``):
+    -21 ps, 34 cells;
+  - the write-back buffer's state to its write address (``u_mapc``): -10 ps,
+    32 cells.
 
-  A two-entry input stage in front of the valid-count buffer was tried and
-  removed, because the port's ready must follow the buffer's own fill level
-  (the metadata unit test checks this). Leaving the held channel out of the
-  completion arbiter's request whether or not it is taken was tried once
-  before the completion queues, when it raised the scheduler's worst path to
-  -99 ps while the whole netlist came out worse (+19 ps by the estimate, -324
-  ps in the map cache). It is in the RTL again now, with the queue head
-  registered, because the choices it makes are the same. Slack in the path
-  reports moves by 100 ps or more between builds of nearly the same text. No
-  layout run has been made.
+  The map cache, the valid-count buffer and the front end have had three,
+  three and one round of shortening. The map cache went from -155 ps
+  (40 cells, fill queue to the MSHR states) to -10 ps, the metadata unit
+  from -182 ps (38 cells, map cache change queue to the buffer's deltas) to
+  -66 ps, and the front end from -111 ps (21 cells, command checks to the
+  unit counters) to -39 ps. The front end's RTL was the same in the build
+  before, whose path reports gave it +23 ps. A two-entry input stage in front
+  of the valid-count buffer was tried earlier and removed, because the port's
+  ready must follow the buffer's own fill level (the metadata unit test checks
+  this). The one-entry stage now in use counts in that fill level. Leaving the
+  held channel out of the completion arbiter's request whether or not it is
+  taken was tried once before the completion queues, when it raised the
+  scheduler's worst path to -99 ps while the whole netlist came out worse
+  (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
+  now, with the queue head registered, because the choices it makes are the
+  same. Slack in the path reports moves by 100 ps or more between builds of
+  nearly the same text. No layout run has been made.
+- ``make synth`` ends with an error because the GC unit holds two flop arrays
+  of 4,096 bits (``u_gc.u_reloc.ctx_lba_q`` and ``u_gc.u_fetch.lba_q``),
+  over the limit of 1,024 bits for a flop array outside macros. The SRAM
+  budget has 2,688 bits left, so neither fits a macro as it is (see the
+  timing guide, Area).
