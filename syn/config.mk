@@ -1,0 +1,35 @@
+# Medan-FTL layout, ASAP7
+
+LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(LAYOUT_DIR)/..)
+
+export DESIGN_NAME = mdn_ftl
+export DESIGN_NICKNAME = mdn_ftl
+export PLATFORM = asap7
+
+# Netlist of synthesis and the layout constraints
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/mdn_ftl.v
+export SDC_FILE = $(LAYOUT_DIR)/mdn_ftl_layout.sdc
+
+# SRAM macros
+LAYOUT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for the flow, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
+export MACRO_PLACE_HALO = 2 2
+
+# Per-corner figures after the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_corners.tcl

@@ -1,0 +1,18 @@
+# Medan-FTL layout constraints
+
+# Clock of 533 MHz, in picoseconds
+set clock_period 1876
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# Port budgets of a fifth of the period on each side
+set port_budget [expr {$clock_period * 0.2}]
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -clock clk -max $port_budget $inputs
+set_input_delay -clock clk -min 0 $inputs
+set_output_delay -clock clk -max $port_budget [all_outputs]
+set_output_delay -clock clk -min 0 [all_outputs]
+
+# Raw reset exception. The reset port is asynchronous and only enters the reset synchronizer. The
+# synchronizer's output drives every asynchronous reset pin through the built tree, and those
+# recovery and removal checks stay timed.
+set_false_path -from [get_ports rst_ni]
