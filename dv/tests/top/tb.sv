@@ -359,6 +359,7 @@ module tb;
       .irq_i           (irq)
   );
 
+`ifndef MDN_GATES
   // Functional cover points, some of them on the units' own signals
   mdn_tb_cover u_cover (
       .clk_i              (clk),
@@ -401,6 +402,30 @@ module tb;
       .die_fail_evt_i     (u_dut.die_fail_evt),
       .die_declare_valid_i(u_dut.die_declare_valid)
   );
+`else
+  // Control outputs known after reset. The netlist has no internal names, so the cover points
+  // above are left out, and every cycle after the first reset checks the handshake outputs.
+  bit reset_seen;
+  bit known_reported;
+
+  always @(negedge rst_n) begin
+    reset_seen = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (reset_seen && rst_n) begin
+      if ($isunknown({host_cmd_ready, host_cpl_valid, host_rel_ready, dram_arvalid, dram_rready,
+                      dram_awvalid, dram_wvalid, dram_bready, buf_arvalid, buf_rready,
+                      buf_awvalid, buf_wvalid, buf_bready, chan_cmd_valid, chan_cpl_ready,
+                      apb_pready, irq})) begin
+        report_error("tb: a control output is unknown after reset");
+      end else if (!known_reported) begin
+        known_reported = 1'b1;
+        $display("tb: control outputs known after reset");
+      end
+    end
+  end
+`endif
 
   `include "tb_env.svh"
   `include "tb_tests_basic.svh"

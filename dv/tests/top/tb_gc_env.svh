@@ -97,11 +97,13 @@ endtask
 // Reads the scheduler holds for reconstruction, read from inside it for the
 // report only
 int unsigned max_held_reads;
+`ifndef MDN_GATES
 always @(posedge clk) begin
   if (int'(u_dut.u_sched.u_core.u_pools.hold_count_q) > max_held_reads) begin
     max_held_reads = int'(u_dut.u_sched.u_core.u_pools.hold_count_q);
   end
 end
+`endif
 
 // Fresh models with GC settings; thresholds count free superblocks
 function automatic void gc_world(int unsigned capacity, int unsigned threshold, int unsigned start);
