@@ -509,6 +509,17 @@ goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
 space.
 
+A rebuild must make progress whatever ``GC_START`` is set to, because it is
+the block's own recovery and not a firmware policy. While a rebuild job
+waits at a free count of 2 or less, victims are therefore picked as they
+would be with ``GC_START`` at 2, also when ``GC_START`` is lower. Once a
+victim has been granted while a rebuild job waits, that job goes into the
+engine before the next victim that is not flagged, as soon as the free
+count is above 2. A stream of victims picked at ``GC_START`` cannot starve
+the rebuild in this way. Note that a victim picked while a rebuild job
+waits can be the superblock of that job. The job's claim is then refused,
+and the victim's relocation rebuilds the failed die's sectors.
+
 When the rebuild of a die starts, each stream closes early the superblock
 it places into if that superblock's member mask holds any failed die. A
 stream superblock whose member mask holds a failed die but which was not

@@ -91,7 +91,10 @@ that together need more space than is free would stop the GC stream for
 good. The rule is checked one cycle late. The picks are then:
 
 #. A flagged closed superblock is picked whatever the free count.
-#. Otherwise, while ``free_count <= cfg.gc_start``, a victim is picked.
+#. Otherwise, while ``free_count <= cfg.gc_start``, or ``free_count <= 2``
+   while a rebuild job waits, a victim is picked, except while the
+   rebuild's turn is set above a free count of 2 (see Victims and rebuild
+   jobs).
    It is the wear-leveling victim when the spread (highest minus lowest
    erase count) is greater than ``cfg.wl_threshold``, at least
    ``cfg.wl_ratio`` normal victims have been granted since the last
@@ -137,6 +140,26 @@ A rebuild job is held whatever the other settings while the free count is
 2 or less, because the GC stream keeps the last two free superblocks for
 its own opens and a victim must be able to finish in them. Both free-count
 compares are registered, so they act one cycle late.
+
+A held rebuild job must not wait for a victim that firmware's ``GC_START``
+never allows. While a rebuild job is offered on ``job_valid_i`` or waits in
+the job buffer (``rebuild_wait_q``), the policy takes the free count as
+below the start level whenever it is 2 or less, so it picks as with
+``GC_START`` at 2. Each victim granted while a job waits sets the rebuild's
+turn (``rebuild_turn_q``). While the turn is set and the free count is above
+2, the policy picks no victim that is not flagged, and the job is no longer
+held behind the victim debt, so it enters the engine next. The turn clears
+when a rebuild job enters the engine or no job waits. At a free count of 2
+or less the turn has no effect, because there only a victim can free space.
+
+==================== ============================================================
+Register             Meaning
+==================== ============================================================
+``rebuild_wait_q``   A rebuild job is offered or buffered (registered, one cycle
+                     late)
+``rebuild_turn_q``   A victim was granted while a rebuild job waited, so the job
+                     goes before the next victim that is not flagged
+==================== ============================================================
 
 Credits
 -------

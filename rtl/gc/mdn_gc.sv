@@ -148,6 +148,9 @@ module mdn_gc
   logic free_low_q;
   logic victim_due_q;
   logic rebuild_hold;
+  logic rebuild_wait_q;
+  logic rebuild_turn_q;
+  logic rebuild_turn;
   logic p2_ratio_met_q;
   logic [7:0] normals_q;
   logic can_pick;
@@ -344,7 +347,8 @@ module mdn_gc
       if (p1_valid_q) begin
         p2_pass_q <= p1_pass_q;
         p2_spread_over_q <= p1_pass_q.wear_valid && (p1_spread_q > cfg_i.wl_threshold);
-        p2_below_start_q <= (free_count_i <= cfg_i.gc_start);
+        p2_below_start_q <= (free_count_i <= cfg_i.gc_start) ||
+            (rebuild_wait_q && (free_count_i <= FreeKeep));
         p2_ratio_met_q <= (normals_q >= cfg_i.wl_ratio);
       end
     end
@@ -355,10 +359,10 @@ module mdn_gc
       !return_load &&
       !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
-      p2_below_start_q &&
+      p2_below_start_q && !rebuild_turn &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
-      (p2_pass_q.normal_flagged || (p2_below_start_q && !pick_wl));
+      (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl));
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
@@ -474,7 +478,28 @@ module mdn_gc
   end
 
   assign rebuild_hold = free_low_q ||
-      (below_start_q && (victim_due_q || claim_valid_q || claim_wait_q));
+      (below_start_q && ((victim_due_q && !rebuild_turn) || claim_valid_q || claim_wait_q));
+
+  // Note a rebuild job waiting for space and whose turn it is
+  // A waiting job makes the policy pick at the reserve whatever GC_START is. After each victim
+  // granted while a job waits, the job goes next once the free count is above the reserve, so a
+  // stream of normal victims cannot starve the rebuild.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_wait_q <= 1'b0;
+      rebuild_turn_q <= 1'b0;
+    end else begin
+      rebuild_wait_q <= job_in_valid || rjob_valid_q;
+      if (granted && rebuild_wait_q) begin
+        rebuild_turn_q <= 1'b1;
+      end
+      if (rjob_enter || !rebuild_wait_q) begin
+        rebuild_turn_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rebuild_turn = rebuild_turn_q && !free_low_q;
 
   // Take a rebuild job and claim its superblock from closed to relocating
   // The claim keeps the superblock from being picked and erased under the job. A refused claim

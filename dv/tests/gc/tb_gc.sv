@@ -283,6 +283,9 @@ module tb;
   bit rb_taken;
   bit rb_returned;
   bit rb_refused;
+  bit rb_accepted;
+  bit rb_victim_took;
+  int victim_grants;
   int rb_die;
   int rd_seen;
   int buf_seen;
@@ -413,6 +416,7 @@ module tb;
     int gc_start;
     bit credit_wait;
     bit stable;
+    bit rebuild_wait;
   } pass_t;
 
   pass_t passes[$];
@@ -433,6 +437,8 @@ module tb;
   claim_kind_e claim_kind;
   longint unsigned knob_cycle;
   int free_force;
+  longint unsigned rb_wait_cycle;
+  bit rb_wait_prev;
   int holds_seen;
   int refusals_seen;
   bit hold_phase;
@@ -488,7 +494,7 @@ module tb;
     wl = 1'b0;
     other = -1;
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
-    if (p.free_count > p.gc_start) return -1;
+    if (p.free_count > p.gc_start && !(p.rebuild_wait && p.free_count <= 2)) return -1;
     if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
       if (!normals_known) begin
         other = p.wl;
@@ -533,7 +539,9 @@ module tb;
           pass_now.free_count = free_count;
           pass_now.gc_start = int'(cfg.gc_start);
           pass_now.credit_wait = credit_wait;
-          pass_now.stable = (cycle + 20 < knob_cycle) && (cycle > knob_cycle - 200);
+          pass_now.rebuild_wait = job_valid && !job_ready;
+          pass_now.stable = (cycle + 20 < knob_cycle) && (cycle > knob_cycle - 200) &&
+              (cycle > rb_wait_cycle + 20);
           judge(pass_now);
           for (int sb = 0; sb < NumBlocks; sb++) begin
             if (sb_victim[sb] && !sb_fenced[sb] && sb_open_units[sb] == 0 &&
@@ -560,8 +568,8 @@ module tb;
       end
 
       // A rebuild job claims its superblock to relocating and back to closed
-      if (claim_valid && !claim_seen && rb_active && int'(claim.sb) == rb_sb &&
-          !sb_victim[rb_sb]) begin
+      if (claim_valid && !claim_seen && rb_active && rb_accepted && int'(claim.sb) == rb_sb &&
+          (!sb_victim[rb_sb] || rb_victim_took)) begin
         claim_seen = 1'b1;
         claim_kind = KIND_NONE;
         if (!((claim.from_state == SB_CLOSED && claim.to_state == SB_RELOCATING && !rb_taken) ||
@@ -627,7 +635,8 @@ module tb;
         claim_delay = 1 + $urandom % 3;
         claim_rsp.sb <= claim.sb;
         claim_rsp.granted <= (table_q[claim.sb].state == claim.from_state);
-        if (rb_active && int'(claim.sb) == rb_sb && !sb_victim[rb_sb]) begin
+        if (rb_active && rb_accepted && int'(claim.sb) == rb_sb &&
+            (!sb_victim[rb_sb] || rb_victim_took)) begin
           // Rebuild claims move the state both ways and leave the victim models alone
           if (table_q[claim.sb].state == claim.from_state) begin
             table_q[claim.sb].state = claim.to_state;
@@ -639,6 +648,8 @@ module tb;
         end else if (table_q[claim.sb].state == SB_CLOSED) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
+          victim_grants++;
+          if (rb_active && int'(claim.sb) == rb_sb) rb_victim_took = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
 
           // Count victims as the unit does, granted claims only
@@ -715,7 +726,7 @@ module tb;
             sb >= NumBlocks) begin
           fail($sformatf("record read at %h", dram_ar.addr));
         end
-        if (rb_active && sb == rb_sb && !rb_taken && !rb_refused) begin
+        if (rb_active && sb == rb_sb && !rb_taken && !rb_refused && !rb_victim_took) begin
           fail("rebuild record read before the claim of its superblock was answered");
         end
         dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
@@ -936,7 +947,7 @@ module tb;
         sb = rd.addr.block;
         if (rd.src != RSRC_GC) fail("address read not from GC");
         rd_seen++;
-        if (rb_active && sb == rb_sb) begin
+        if (rb_active && sb == rb_sb && !rb_victim_took) begin
           if (!rd.ctx[RdCtxW-1] && int'(rd.addr.die) != rb_die) begin
             fail($sformatf("rebuild read of die %0d, the filter is %0d", rd.addr.die, rb_die));
           end
@@ -1136,7 +1147,7 @@ module tb;
         int sb;
         sb = unit.source.block;
         units_total++;
-        if (rb_active && sb == rb_sb) begin
+        if (rb_active && sb == rb_sb && !rb_victim_took) begin
           if (int'(unit.source.die) != rb_die) fail("rebuild unit from another die");
         end else if (!sb_victim[sb]) begin
           fail($sformatf("unit from superblock %0d, not a victim", sb));
@@ -1513,6 +1524,10 @@ module tb;
       end
       if (claim_valid && claim_ready) claim_out = 1'b1;
       if (claim_rsp_valid && claim_rsp_ready) claim_out = 1'b0;
+
+      // Note when a rebuild job starts or stops waiting, which moves the pick level
+      if ((job_valid && !job_ready) != rb_wait_prev) rb_wait_cycle = cycle;
+      rb_wait_prev = job_valid && !job_ready;
       free_prev  <= free_count;
       below_prev <= cfg.enable && !cfg.quiesce && (free_count <= cfg.gc_start);
     end
@@ -1600,6 +1615,8 @@ module tb;
     rb_taken = 1'b0;
     rb_returned = 1'b0;
     rb_refused = 1'b0;
+    rb_accepted = 1'b0;
+    rb_victim_took = 1'b0;
     // Move the superblock on as a victim claim would, so the job's claim is refused
     if (refuse) table_q[sb].state = SB_ERASING;
     rb_active = 1'b1;
@@ -1620,6 +1637,7 @@ module tb;
         die_filter: DieW'(die)
     };
     do @(posedge clk); while (!job_ready);
+    rb_accepted = 1'b1;
     @(negedge clk);
     job_valid = 1'b0;
     while (!(job_done_valid && job_done_ready) && cycle < start + 200000) @(posedge clk);
@@ -1627,7 +1645,7 @@ module tb;
     else if (job_done.kind != JOB_REBUILD || int'(job_done.sb) != sb) begin
       fail($sformatf("job end for superblock %0d kind %0d", job_done.sb, job_done.kind));
     end
-    if (!member) begin
+    if (!member && !rb_victim_took) begin
       if (rd_seen != reads || buf_seen != bursts || map_seen != lookups) begin
         fail($sformatf(
              "job for a die outside the members read %0d pages, %0d bursts, %0d lookups",
@@ -1639,7 +1657,12 @@ module tb;
       if (cycle - start > 400)
         fail($sformatf("job for a die outside the members took %0d cycles", cycle - start));
     end
-    if (refuse) begin
+    if (rb_victim_took) begin
+      // A victim picked while the job waited for space owns the superblock, so the job's claim
+      // is refused and the victim relocates the die's sectors
+      if (!rb_refused || rb_taken) fail("rebuild claim of a victim's superblock was not refused");
+      $display("rebuild job of %0d met a victim pick of its superblock", sb);
+    end else if (refuse) begin
       if (!rb_refused || rb_taken) fail("rebuild claim of an erasing superblock was not refused");
       table_q[sb].state = SB_CLOSED;
       refusals_seen++;
@@ -1683,6 +1706,13 @@ module tb;
       // Hold the free count at two for a while; the job must wait for it to rise
       if (hold_phase) begin
         longint unsigned release_cycle;
+        int grants;
+        bit closed;
+        closed = 1'b0;
+        for (int index = 0; index < NumBlocks; index++) begin
+          closed |= (table_q[index].state == SB_CLOSED);
+        end
+        grants = victim_grants;
         free_force = 2;
         knob_cycle = cycle;
         repeat (4) @(posedge clk);
@@ -1696,9 +1726,21 @@ module tb;
         join_none
         rebuild_job(sb, die);
         if (job_take_cycle <= release_cycle) fail("rebuild job taken while the free count was two");
+        if (closed && victim_grants == grants) begin
+          fail("no victim picked while a rebuild job waited at a free count of two");
+        end
+        holds_seen++;
+
+        // Run a job through the engine once more when a victim took the held job's superblock
+        if (rb_victim_took) begin
+          sb = rebuild_target();
+          if (sb >= 0) begin
+            do die = $urandom % NumDies; while (!rec_member[sb][die]);
+            rebuild_job(sb, die);
+          end
+        end
         free_force = -1;
         knob_cycle = cycle;
-        holds_seen++;
       end else begin
         rebuild_job(sb, die);
       end
@@ -1721,8 +1763,11 @@ module tb;
     dut_passes = 0;
     knob_cycle = 0;
     free_force = -1;
+    rb_wait_cycle = 0;
+    rb_wait_prev = 1'b0;
     job_take_cycle = 0;
     holds_seen = 0;
+    victim_grants = 0;
     refusals_seen = 0;
     stray_mode = $test$plusargs("stray");
     hold_commit = $test$plusargs("hold_commit");
