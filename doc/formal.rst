@@ -63,24 +63,24 @@ formal`` in three runs on a shared two-core machine, and those of
 machine under heavy load,
 so take them as a guide only.
 
-=============== ============================ ========================== ============ ============
-Proof           Unit                         Method                     Result       Run time
-=============== ============================ ========================== ============ ============
-``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
-                                             bitwuzla
-``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
-                ``mdn_meta_table``                                      10 cycles
-``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 143 s
-                ``mdn_gc_erase``             bitwuzla
-``map_race``    ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
-                                             bitwuzla
-``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
-                ``mdn_mapc``                                                         ``make
-                                                                                     formal``
-``gc_erase_``   ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
-``open``        ``mdn_gc_erase``                                        (known       ``make
-                                                                        fault)       formal``
-=============== ============================ ========================== ============ ============
+================= ============================ ========================== ============ ============
+Proof             Unit                         Method                     Result       Run time
+================= ============================ ========================== ============ ============
+``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
+                                               bitwuzla
+``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
+                  ``mdn_meta_table``                                      10 cycles
+``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 143 s
+                  ``mdn_gc_erase``             bitwuzla
+``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
+                                               bitwuzla
+``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
+                  ``mdn_mapc``                                                         ``make
+                                                                                       formal``
+``gc_erase_open`` ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
+                  ``mdn_gc_erase``                                        (known       ``make
+                                                                          fault)       formal``
+================= ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
 -------------------------
@@ -358,8 +358,9 @@ the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill
                                                 cycles
 Conditional update applied whatever the entry   ``map_race`` not      ``mdn_chk_map_race`` fails
 (``mdn_mapc_out``)                              proved, and BMC       (``gc_fill`` seed 1)
-                                                finds the host's entry
-                                                replaced in 4 cycles
+                                                finds the host's
+                                                entry replaced in 4
+                                                cycles
 Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
 first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
