@@ -27,11 +27,11 @@ between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
 Since the change buffer adds a change for the offered entry to the offered
 delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
 busy machine, within the limit of 15 minutes per proof. With the erase
-fence and race proofs added, the default run took 8 minutes 54 seconds on
-the shared eight-core machine at a load average of about 75 (``meta`` 312 s,
-``alloc_issue`` 37 s, ``gc_erase`` 143 s, ``map_race`` 41 s), of which the
-solvers used about 3 minutes of processor time. CI (``.ci/run``) runs
-``make formal`` as a separate step after the tests.
+fence and race proofs added, the default run took between 4 minutes 27
+seconds and 8 minutes 54 seconds in two runs on the shared eight-core
+machine at a load average of 65 to 75. In the shorter run ``meta`` took
+105 s, ``alloc_issue`` 27 s, ``gc_erase`` 105 s and ``map_race`` 29 s. CI
+(``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -70,7 +70,7 @@ Proof             Unit                         Method                     Result
                                                bitwuzla
 ``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
                   ``mdn_meta_table``                                      10 cycles
-``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 143 s
+``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                                bitwuzla
