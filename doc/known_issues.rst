@@ -21,21 +21,28 @@ top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, no
                            20,000-cycle parity programs holding each GC stripe's slot
                            the writes still wait for space at cycle 900,000. The test
                            needs a space budget before it can show slot starvation.
-top_rb_parity_held         The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3), and a command took 263,682 cycles with a
-                           failed die, over the 150,000-cycle bound of the interface
-                           guide. Not reduced.
-top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
-                           for a GC superblock for its last four units, with none
-                           free. Three victims whose units have all committed wait
-                           in the erase stage for reads stamped before their pass
-                           (fence at stamp 140, oldest open 138). Those reads were
-                           accepted behind host writes that wait for the host
-                           stream, which waits for a free superblock, and stage C of
-                           the front end holds every unit behind a write that finds
-                           the allocator queue full. The erase fence counts a read
-                           from its acceptance, not from its lookup, so reads that
-                           cannot have seen the victim hold it. Not fixed.
+top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the failed
+                           die run with 20,000-cycle NAND reads and queue behind the
+                           rebuild's reads on the same dies. The worst took 161,738
+                           cycles, against the 150,000-cycle bound that the interface
+                           guide states for 4,000-cycle reads. The rebuild stops at
+                           superblock 4: the free count falls to 1, the GC unit holds
+                           rebuild jobs at a free count of 2 or less, and with
+                           ``GC_START`` 0 no victim is picked, so the job stays
+                           offered and the final quiesce never reaches IDLE. With
+                           ``GC_START`` 3 (tried, not kept) GC relocates without end
+                           at a free count of 1 to 2, because with die 1 failed and a
+                           retired block the 200 LBAs leave the drive little room.
+top_rb_reloc_race          Reduced in seed 1. With the erase fence on lookups every
+                           command completes and every read is right (20 relocated
+                           sectors raced a host write), but the rebuild has not
+                           finished after 600,000 cycles (checkpoint 2). Its job
+                           waits while GC relocates victims without end at a free
+                           count of 2 to 3, behind victims or at the GC reserve. With
+                           one die failed the proof build holds the 200 LBAs in about
+                           four superblocks of 56 units, so GC under constant
+                           overwrites moves nearly full victims. The test needs fewer
+                           LBAs or a larger build.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a
@@ -242,16 +249,6 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
-- A victim's erase waits for every read accepted before the scan pass that
-  saw its count at zero, also for reads that have not been looked up yet.
-  The front end takes units in order, so a write that finds the allocator
-  queue full holds every later read in stage C. When the host stream then
-  waits for a free superblock that only that erase can give, the block stops
-  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
-  cannot see the victim's old addresses, so the fence could note the oldest
-  read not yet through stage C instead of the next stamp. The top-level
-  erase-fence checker and the erase-stage proof take reads at acceptance and
-  would have to follow.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of
