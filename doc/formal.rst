@@ -27,11 +27,11 @@ between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
 Since the change buffer adds a change for the offered entry to the offered
 delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
 busy machine, within the limit of 15 minutes per proof. With the erase
-fence and race proofs added, the default run took 8 minutes 54 seconds on
-the shared eight-core machine at a load average of about 75 (``meta`` 312 s,
-``alloc_issue`` 37 s, ``gc_erase`` 143 s, ``map_race`` 41 s), of which the
-solvers used about 3 minutes of processor time. CI (``.ci/run``) runs
-``make formal`` as a separate step after the tests.
+fence and race proofs added, the default run took between 4 minutes 27
+seconds and 8 minutes 54 seconds in two runs on the shared eight-core
+machine at a load average of 65 to 75. In the shorter run ``meta`` took
+105 s, ``alloc_issue`` 27 s, ``gc_erase`` 105 s and ``map_race`` 29 s. CI
+(``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -63,24 +63,24 @@ formal`` in three runs on a shared two-core machine, and those of
 machine under heavy load,
 so take them as a guide only.
 
-=============== ============================ ========================== ============ ============
-Proof           Unit                         Method                     Result       Run time
-=============== ============================ ========================== ============ ============
-``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
-                                             bitwuzla
-``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
-                ``mdn_meta_table``                                      10 cycles
-``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       131 to 143 s
-                ``mdn_gc_erase``             bitwuzla
-``map_race``    ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
-                                             bitwuzla
-``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
-                ``mdn_mapc``                                                         ``make
-                                                                                     formal``
-``gc_erase_``   ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
-``open``        ``mdn_gc_erase``                                        (known       ``make
-                                                                        fault)       formal``
-=============== ============================ ========================== ============ ============
+================= ============================ ========================== ============ ============
+Proof             Unit                         Method                     Result       Run time
+================= ============================ ========================== ============ ============
+``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
+                                               bitwuzla
+``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
+                  ``mdn_meta_table``                                      10 cycles
+``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
+                  ``mdn_gc_erase``             bitwuzla
+``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
+                                               bitwuzla
+``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
+                  ``mdn_mapc``                                                         ``make
+                                                                                       formal``
+``gc_erase_open`` ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
+                  ``mdn_gc_erase``                                        (known       ``make
+                                                                          fault)       formal``
+================= ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
 -------------------------
@@ -360,8 +360,9 @@ the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill
                                                 cycles
 Conditional update applied whatever the entry   ``map_race`` not      ``mdn_chk_map_race`` fails
 (``mdn_mapc_out``)                              proved, and BMC       (``gc_fill`` seed 1)
-                                                finds the host's entry
-                                                replaced in 4 cycles
+                                                finds the host's
+                                                entry replaced in 4
+                                                cycles
 Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
 first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
