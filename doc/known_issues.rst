@@ -33,16 +33,6 @@ top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the 
                            ``GC_START`` 3 (tried, not kept) GC relocates without end
                            at a free count of 1 to 2, because with die 1 failed and a
                            retired block the 200 LBAs leave the drive little room.
-top_rb_reloc_race          Reduced in seed 1. With the erase fence on lookups every
-                           command completes and every read is right (20 relocated
-                           sectors raced a host write), but the rebuild has not
-                           finished after 600,000 cycles (checkpoint 2). Its job
-                           waits while GC relocates victims without end at a free
-                           count of 2 to 3, behind victims or at the GC reserve. With
-                           one die failed the proof build holds the 200 LBAs in about
-                           four superblocks of 56 units, so GC under constant
-                           overwrites moves nearly full victims. The test needs fewer
-                           LBAs or a larger build.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a
