@@ -586,9 +586,15 @@ missing the map cache                                (one per 266.5 cycles)
 Host random-read throughput during the rebuild of a  at least half the
 failed die                                           fault-free figure
 Completion of any command with one failed die, with  within 150,000 cycles
-NAND reads of 4,000 cycles and 256 commands of 1 to
-8 units in flight
+NAND reads of 4,000 cycles or less and 256 commands
+of 1 to 8 units in flight
 ==================================================== =====================
+
+The completion bound scales with slower NAND reads, because a read of the
+failed die waits for its stripe's member reads, and each of them can queue
+behind other reads on its die. When the slowest read time in effect while a
+command is in flight is ``t_read`` cycles and more than 4,000, the bound is
+``150,000 * t_read / 4,000`` cycles (750,000 cycles for 20,000-cycle reads).
 
 Both throughput figures depend on the NAND timing, and they hold only under
 the bounds below. The figures are measured with the channel sequencers

@@ -220,7 +220,9 @@ function automatic void check_all_completed(longint unsigned since, longint unsi
   longint unsigned worst_long;
   int unsigned counted;
   int unsigned open;
-  worst_completion(since, worst, worst_long, counted, open);
+  longint signed excess;
+  longint unsigned excess_bound;
+  worst_completion(since, worst, worst_long, counted, open, excess, excess_bound);
   $display("tb: %0d commands completed since cycle %0d, %0d open, worst %0d cycles (%0d over 8 units)",
            counted, since, open, worst, worst_long);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);

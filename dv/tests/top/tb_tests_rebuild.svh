@@ -77,18 +77,68 @@ task automatic write_lbas(int unsigned first, int unsigned count);
   end
 endtask
 
+// Completion bound with one failed die, from the interface guide (Performance).
+// It holds at NAND reads of up to 4,000 cycles and scales with slower reads.
+localparam longint unsigned FailedDieCompletionBound = 150_000;
+localparam longint unsigned FailedDieBoundReadTime = 4_000;
+
+// Slowest NAND read time of the channel model, logged at each change
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     read_max;
+} read_time_t;
+
+read_time_t read_time_log[$];
+
+always @(posedge clk) begin
+  if (read_time_log.size() == 0 ||
+      read_time_log[$].read_max != chan_knobs.read_latency_max) begin
+    read_time_log.push_back('{cycle: mdn_tb_pkg::cycle, read_max: chan_knobs.read_latency_max});
+  end
+end
+
+// Slowest read time in effect at any point from one cycle to another
+function automatic int unsigned read_time_peak(longint unsigned from, longint unsigned to);
+  int unsigned peak;
+  peak = 0;
+  foreach (read_time_log[index]) begin
+    longint unsigned stop_cycle;
+    stop_cycle = (index + 1 < read_time_log.size()) ? read_time_log[index+1].cycle : to + 1;
+    if (read_time_log[index].cycle <= to && stop_cycle > from &&
+        read_time_log[index].read_max > peak) begin
+      peak = read_time_log[index].read_max;
+    end
+  end
+  return peak;
+endfunction
+
+// Bound for a command in flight from one cycle to another
+function automatic longint unsigned completion_bound(longint unsigned from, longint unsigned to);
+  longint unsigned read_time;
+  read_time = read_time_peak(from, to);
+  if (read_time <= FailedDieBoundReadTime) begin
+    return FailedDieCompletionBound;
+  end
+  return FailedDieCompletionBound * read_time / FailedDieBoundReadTime;
+endfunction
+
 // Worst accept-to-completion time of the commands accepted since a cycle,
 // taken from every command the host sent, whichever task sent it. A command
 // still in flight counts with its age so far. The bound of the interface
 // guide covers commands of one to eight units, so longer ones are measured
-// apart.
+// apart. The command furthest over its own bound, or nearest to it, gives
+// the excess and its bound.
 function automatic void worst_completion(longint unsigned since, output longint unsigned worst,
                                          output longint unsigned worst_long,
-                                         output int unsigned counted, output int unsigned open);
+                                         output int unsigned counted, output int unsigned open,
+                                         output longint signed excess,
+                                         output longint unsigned excess_bound);
   worst      = 0;
   worst_long = 0;
   counted    = 0;
   open       = 0;
+  excess     = -(longint'(FailedDieCompletionBound));
+  excess_bound = FailedDieCompletionBound;
   foreach (model.commands[index]) begin
     mdn_ref_cmd entry;
     longint unsigned took;
@@ -107,30 +157,39 @@ function automatic void worst_completion(longint unsigned since, output longint 
       if (took > worst_long) begin
         worst_long = took;
       end
-    end else if (took > worst) begin
-      worst = took;
+    end else begin
+      longint unsigned bound;
+      bound = completion_bound(entry.accept_cycle, entry.accept_cycle + took);
+      if (took > worst) begin
+        worst = took;
+      end
+      if (longint'(took) - longint'(bound) > excess) begin
+        excess = longint'(took) - longint'(bound);
+        excess_bound = bound;
+      end
     end
   end
 endfunction
-
-// Completion bound with one failed die, from the interface guide (Performance)
-localparam longint unsigned FailedDieCompletionBound = 150_000;
 
 function automatic void report_completion_bound(string label);
   longint unsigned worst;
   longint unsigned worst_long;
   int unsigned counted;
   int unsigned open;
-  worst_completion(first_failure_cycle, worst, worst_long, counted, open);
+  longint signed excess;
+  longint unsigned excess_bound;
+  worst_completion(first_failure_cycle, worst, worst_long, counted, open, excess, excess_bound);
   $display("tb: %0d commands accepted with a failed die completed, %0d still open, worst %0d cycles (%0d for commands over 8 units)",
            counted, open, worst, worst_long);
+  $display("tb: closest to its bound: %0d cycles against %0d", longint'(excess_bound) + excess,
+           excess_bound);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
   end
-  if (worst > FailedDieCompletionBound) begin
-    report_error($sformatf("tb: a command took %0d cycles with a failed die, bound %0d", worst,
-                           FailedDieCompletionBound));
+  if (excess > 0) begin
+    report_error($sformatf("tb: a command took %0d cycles with a failed die, bound %0d",
+                           longint'(excess_bound) + excess, excess_bound));
   end
 endfunction
 
