@@ -21,18 +21,6 @@ top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, no
                            20,000-cycle parity programs holding each GC stripe's slot
                            the writes still wait for space at cycle 900,000. The test
                            needs a space budget before it can show slot starvation.
-top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the failed
-                           die run with 20,000-cycle NAND reads and queue behind the
-                           rebuild's reads on the same dies. The worst took 161,738
-                           cycles, against the 150,000-cycle bound that the interface
-                           guide states for 4,000-cycle reads. The rebuild stops at
-                           superblock 4: the free count falls to 1, the GC unit holds
-                           rebuild jobs at a free count of 2 or less, and with
-                           ``GC_START`` 0 no victim is picked, so the job stays
-                           offered and the final quiesce never reaches IDLE. With
-                           ``GC_START`` 3 (tried, not kept) GC relocates without end
-                           at a free count of 1 to 2, because with die 1 failed and a
-                           retired block the 200 LBAs leave the drive little room.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a

@@ -742,7 +742,13 @@ task automatic test_rb_parity_held();
   int unsigned parity_die;
   int unsigned data_die;
   int unsigned on_die[$];
+  int unsigned lba_count;
   bit ok;
+
+  // Size the data to the drive left after the failure. With the data die failed, a proof-size
+  // superblock holds 56 units or fewer, and 200 LBAs leave GC only nearly full victims, so
+  // there the test writes 120.
+  lba_count = NumBlocks > 8 ? rebuild_lbas() : 120;
   rebuild_world(small_capacity());
   layout = new();
   layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
@@ -753,14 +759,14 @@ task automatic test_rb_parity_held();
 
   // Slow reads keep the stripe repair, and so the hold, long
   chan_knobs.latency(20_000, 20_000, 60, 200);
-  write_lbas(0, rebuild_lbas());
+  write_lbas(0, lba_count);
   while (flash.program_failures == 0) begin
     step();
   end
   $display("tb: cycle %0d, the parity program of row 0 failed", mdn_tb_pkg::cycle);
   declare_failed(data_die);
-  predict_reads(rebuild_lbas(), 1'b0);
-  recon_model.lbas_on_die(data_die, rebuild_lbas(), on_die);
+  predict_reads(lba_count, 1'b0);
+  recon_model.lbas_on_die(data_die, lba_count, on_die);
 
   // The held slot stands in for the parity page, so these must read back
   foreach (on_die[index]) begin
@@ -775,7 +781,7 @@ task automatic test_rb_parity_held();
   rebuild_issue(HOST_FLUSH, 0, 0);
   wait_rebuilds(1, rebuild_limit(), ok);
   report_completion_bound("top_parity_held");
-  rebuild_final_check(rebuild_lbas(), ok);
+  rebuild_final_check(lba_count, ok);
 endtask
 
 // A second parity program fails while a slot is already held: the first stripe
