@@ -21,14 +21,6 @@ top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, no
                            20,000-cycle parity programs holding each GC stripe's slot
                            the writes still wait for space at cycle 900,000. The test
                            needs a space budget before it can show slot starvation.
-top_rb_second_same         The first rebuild finishes, the second stops at
-                           checkpoint 2, walk 3 (seed 1). Its job for superblock 2
-                           waits in the GC unit, which starts no rebuild job at a
-                           free count of 2 or less, and this test leaves GC to
-                           flagged superblocks (``GC_START`` 0), so nothing frees a
-                           superblock. With ``GC_START`` 3 the run stops instead
-                           with both streams waiting at a free count of 0 (see
-                           Weaknesses, GC victims in flight).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write

@@ -277,7 +277,8 @@ endtask
 // Poll the rebuild registers until DONE_COUNT reaches a value, checking that
 // the checkpoint and the walk only move forward and that the checkpoint never
 // passes the walk
-task automatic wait_rebuilds(int unsigned done_target, longint unsigned limit, output bit ok);
+task automatic wait_rebuilds(int unsigned done_target, longint unsigned limit, output bit ok,
+                             input bit drain_log = 1'b0);
   logic [31:0] status;
   logic [31:0] checkpoint_value;
   logic [31:0] progress;
@@ -318,6 +319,11 @@ task automatic wait_rebuilds(int unsigned done_target, longint unsigned limit, o
       $display("tb: cycle %0d, rebuild status %08h checkpoint %0d walk %0d", mdn_tb_pkg::cycle,
                status, checkpoint_value, progress);
       next_report += limit / 10;
+    end
+
+    // Drain the error log as firmware would, so that a burst of entries is not dropped
+    if (drain_log) begin
+      u_fw.read_log();
     end
     repeat (64) step();
   end
@@ -1241,7 +1247,8 @@ task automatic test_rb_second_failure();
                            status[18:16]));
   end
   read_all(rebuild_lbas());
-  wait_rebuilds(2, rebuild_limit(), ok);
+  u_fw.read_log();
+  wait_rebuilds(2, rebuild_limit(), ok, 1'b1);
   predict_reads(rebuild_lbas(), 1'b1);
   if (same_group && model.lost.num() == 0) begin
     report_error("tb: no LBA lost two members of its stripe, so the case is not reached");
