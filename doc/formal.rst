@@ -77,9 +77,6 @@ Proof             Unit                         Method                     Result
 ``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                   ``mdn_mapc``                                                         ``make
                                                                                        formal``
-``gc_erase_open`` ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
-                  ``mdn_gc_erase``                                        (known       ``make
-                                                                          fault)       formal``
 ================= ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
@@ -213,8 +210,6 @@ The harness assumes these rules of the neighbours:
 - The scheduler completes every erase it has taken exactly once, with any
   status and after any delay, and the metadata unit takes erase results
   whenever the solver chooses.
-- No victim arrives in the cycle in which the first beat of a pass enters
-  the erase stage. The design fails without this assumption (see below).
 
 Supporting invariants (the tracked count in the scan and erase stage
 registers, the beat offsets of the slots, the slot states and fence stamps,
@@ -223,16 +218,15 @@ property inductive. They are proved along with it. The commit of the
 victim's job and the claim to relocating are the relocation engine's and
 the metadata unit's rules, assumed here and not proved.
 
-With victims allowed in every cycle (``gc_erase_open``, a bounded run that
-stays out of the default run) the proof fails within 16 cycles. When a
-victim is taken in the cycle in which the first beat of a pass is
-registered, the erase stage computes that slot's offset in the beat
-(``e1_diff_q``) from the slot's previous superblock. In the next cycle the
-new victim starts its pass with that stale offset, so it reads another
-superblock's count in the first word and not its own. If that count is
-zero, the victim passes to the fence at the end of the pass whatever its
-own count, and the fence stamp is noted too early. The known issues list
-this fault.
+Victims are allowed in every cycle. An earlier run that allowed them found a
+fault: when a victim was taken in the cycle in which the first beat of a pass
+was registered, the erase stage computed that slot's offset in the beat
+(``e1_diff_q``) from the slot's previous superblock, so the new victim read
+another superblock's count in its first pass and could reach the fence, and
+then the erase, while it still held LBAs. The stage now takes the offset of a
+victim taken in that cycle from the victim itself, and the proof holds with
+no assumption on when victims arrive. With the old offset restored in a copy,
+bounded model checking finds the fault within 16 cycles.
 
 Host update racing a relocation (``map_race``)
 ----------------------------------------------

@@ -124,16 +124,6 @@ Targets not met
 - No proof covers the completion bound with a failed die. A scheduler
   harness for the bound reached 15 cycles of BMC in four minutes, short of
   the drain latency, so the bound is checked only by the rebuild tests.
-- The erase fence proof of the formal proofs (``gc_erase``) holds only
-  with no victim arriving at the GC erase stage in the cycle in which the
-  first beat of a scan pass is registered there. Without that assumption
-  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
-  the default run) it fails: the stage computes the new victim's offset in
-  the beat from the slot's previous superblock, so the victim's first pass
-  reads another superblock's count. If that count is zero, the victim goes
-  to the fence whatever its own count, and the fence stamp is noted before
-  the victim's own count has been seen at zero. A victim whose count is not
-  zero after its commit can then be erased while it still holds data.
 
 Surviving mutants
 -----------------

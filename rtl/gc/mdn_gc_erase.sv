@@ -137,8 +137,14 @@ module mdn_gc_erase
   always_ff @(posedge clk_i) begin
     if (view_valid_i) begin
       e1_count_q <= view_count_i;
+      // Take the offset of a victim taken this cycle from the victim itself, because its slot
+      // still names the superblock before it and the pass can start in this very beat
       for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
-        e1_diff_q[slot] <= sb_q[slot] - view_base_i;
+        if (victim_take && (free_slot == EraseIdxW'(slot))) begin
+          e1_diff_q[slot] <= victim_i.sb - view_base_i;
+        end else begin
+          e1_diff_q[slot] <= sb_q[slot] - view_base_i;
+        end
       end
     end
   end
