@@ -243,7 +243,7 @@ MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
 5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
 if the reads are slower than 8 cycles each or more than 3% slower than the
 model allows. At the top level, with a 120-cycle DRAM, uniform random reads
-run at 7.77 cycles each, and the map cache then has all 16 MSHRs busy.
+run at 7.78 cycles each, and the map cache then has all 16 MSHRs busy.
 
 Rules for verification
 ----------------------
