@@ -262,36 +262,37 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+25 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 889 of 80,751 endpoints below zero.
+  estimate of the layout (+5 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
-  - the buffer read ID port to the parity unit's retire parts (``u_parity``):
-    -210 ps, 18 cells, behind the input delay of 375 ps;
-  - the scheduler's pipeline register to its erase count (``u_sched``):
-    -139 ps, 34 cells;
-  - the reconstruction unit's contexts to its XOR request (``u_recon``):
-    -85 ps, 35 cells;
-  - the metadata table's read-modify-write stage ``p2`` to the write data of
-    its macros (``u_meta``): -66 ps, 30 cells;
-  - the GC pool's release index to its free list (``u_gc``): -43 ps, 34
+  - the scheduler's pipeline register to the write data of its die state
+    register file (``u_sched``): -162 ps, 32 cells;
+  - the DRAM read ready to the reconstruction unit's read address
+    (``u_recon``): -145 ps, 29 cells;
+  - the parity unit's stream queue to its read address (``u_parity``):
+    -133 ps, 38 cells;
+  - the map cache's tag stage token to the L2P line address of stage 2
+    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
+    line offset, an add of ``AxiAddrW`` bits, which is wider than the
+    32-bit budget of a stage;
+  - the allocator's XOR request count to the GC stream's closing counts
+    (``u_alloc``): -83 ps, 19 cells;
+  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
     cells;
-  - the front end's map queue head, through a trim's acceptance, to the free
-    count of the unit counters (``u_front``): -39 ps, 22 cells. The
-    allocator's map queue reaches the window's dependency registers through
-    a write's retirement at the same slack;
-  - the front end's write queue to the allocator's credits (``u_alloc``):
-    -21 ps, 34 cells;
-  - the write-back buffer's state to its write address (``u_mapc``): -10 ps,
-    32 cells.
+  - the valid-count buffer's input stage through the superblock match to the
+    deltas (``u_meta``): -32 ps, 28 cells.
 
   The map cache, the valid-count buffer and the front end have had three,
   three and one round of shortening. The map cache went from -155 ps
-  (40 cells, fill queue to the MSHR states) to -10 ps, the metadata unit
-  from -182 ps (38 cells, map cache change queue to the buffer's deltas) to
-  -66 ps, and the front end from -111 ps (21 cells, command checks to the
-  unit counters) to -39 ps. The front end's RTL was the same in the build
-  before, whose path reports gave it +23 ps. A two-entry input stage in front
+  (40 cells, fill queue to the MSHR states) to -10 ps in the last build
+  before the merge of the scheduler, GC and rebuild changes, and its issue
+  stage has no endpoint below zero now. The metadata unit went from -182 ps
+  (38 cells, map cache change queue to the buffer's deltas) to -32 ps, and the
+  front end from -111 ps (21 cells, command checks to the unit counters) to
+  +14 ps. In the build before the merge the metadata unit's worst path ran
+  from the table's read-modify-write stage ``p2`` to the write data of its
+  macros (-66 ps, 30 cells). A two-entry input stage in front
   of the valid-count buffer was tried earlier and removed, because the port's
   ready must follow the buffer's own fill level (the metadata unit test checks
   this). The one-entry stage now in use counts in that fill level. Leaving the

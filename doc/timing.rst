@@ -62,17 +62,18 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       309,599
-Registers                                     72,191
-Area, all cells                               93,345.2 um²
+Cells (macros included)                       308,363
+Registers                                     71,662
+Area, all cells                               93,208.9 um²
 Area of the 48 macros                         46,803.7 um²
-Worst slack, estimate of the layout           +25 ps (met)
-Worst slack, path reports of the netlist      -210 ps
-Endpoints below zero, path reports            889 of 80,751
+Worst slack, estimate of the layout           +5 ps (met)
+Worst slack, path reports of the netlist      -162 ps
+Endpoints below zero, path reports            1,269 of 80,223
 ============================================  =================================
 
-The latest path by the estimate runs inside the valid-count buffer, from its
-entries' valid bits (``u_meta/u_vc_buf.valid_q``) to their deltas.
+The latest path by the estimate runs inside the GC unit's relocation engine,
+from a context index (``u_gc/u_reloc.hv_idx_q``) to its map update register
+(``u_gc/u_reloc.gu_q``).
 
 Note that the make target still ends with an error, because the GC unit holds
 two flop arrays of 4,096 bits (see Area).
@@ -89,22 +90,21 @@ the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              108         33
-u_regs      ``apb_paddr_i[11]``                          ``u_regs/buffer_base_q[7]``                  60          15
-u_front     ``u_front/u_map_queue.rd_ptr_q[0]``          ``u_front/u_slots.free_count_q[4]``          -39         22
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             169         23
-u_mapc      ``u_mapc/u_wb.state_q[0][2]``                ``u_mapc/u_wb.aw_q[47]``                     -10         32
-u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     -21         34
-u_parity    ``buf_rid_i[0]``                             ``u_parity/u_dispatch.gen_stream[1]``        -210        18
-                                                         ``.u_retire.parts_q[44][4]``
-u_sched     ``u_sched/u_core.b_q[162]``                  ``u_sched/u_core.u_pools.pg_er_count_q[6]``  -139        34
-u_meta      ``u_meta/u_table.p2_op_q[29]``               ``u_meta/u_table.gen_split_ram.u_ram_tail``  -66         30
-                                                         ``.gen_macros.gen_row[0].gen_col[0]``
-                                                         ``.gen_64x256.u_macro/wd_in[121]``
-u_gc        ``u_gc/u_pool.rel_idx_q[1]``                 ``u_gc/u_pool.u_free_list``                  -43         34
-                                                         ``.storage_q[64][1]``
-u_recon     ``u_recon/gen_ctx[1].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[19]``                         -85         35
-u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[88]``             251         18
+top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              82          33
+u_regs      ``apb_paddr_i[4]``                           ``u_regs/buffer_base_q[0]``                  45          13
+u_front     ``u_front/u_map_queue.rd_ptr_q[0]``          ``u_front/u_map_queue.storage_q[1][3]``      14          19
+u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[0]``  ``u_map_arb/u_queue.storage_q[0][121]``      381         15
+u_mapc      ``u_mapc/s1_q[15]``                          ``u_mapc/s2_addr_q[36]``                     -123        32
+u_alloc     ``u_alloc/u_issue.xor_count_q[0]``           ``u_alloc/u_gc.cls_out_q[15]``               -83         19
+u_parity    ``u_parity/u_dispatch.gen_stream[0]``        ``u_parity/u_dispatch.ar_q[46]``             -133        38
+            ``.u_queue.rd_ptr_q[1]``
+u_sched     ``u_sched/u_core.b_q[357]``                  ``u_sched/u_core.u_state_ram.gen_macros``    -162        32
+                                                         ``.gen_row[0].gen_col[0].gen_128x64``
+                                                         ``.u_macro/wdata_in[58]``
+u_meta      ``u_meta/u_vc_buf.stage_old_q[7]``           ``u_meta/u_vc_buf.delta_q[4][19]``           -32         28
+u_gc        ``u_gc/u_pool.rel_idx_q[4]``                 ``u_gc/u_pool.u_free_list.storage_q[1][5]``  -69         24
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[47]``                         -145        29
+u_rebuild   ``u_rebuild/u_queue.group_q[1]``             ``u_rebuild/u_queue.pend_q[54]``             230         18
 ==========  ===========================================  ===========================================  ==========  =====
 
 The paths below zero are listed in Known issues. These paths were shortened
@@ -138,10 +138,10 @@ in the RTL:
   ps, 29 cells, from ``chan_cpl_i``). Each port now feeds a two-entry queue,
   and the worst path from a completion port ends at that queue with 1,216 ps
   to spare. The path from the registered completion choice into the
-  arbiter's mask remains (the ``u_sched`` row). After this run the take was
-  taken out of the arbiter's request, so that it only enables the update,
-  and the chosen queue head is registered with the choice. That change has
-  not been synthesized yet.
+  arbiter's mask remained. The take was then taken out of the arbiter's
+  request, so that it only enables the update, and the chosen queue head is
+  registered with the choice. No endpoint of the arbiter is below zero in
+  the current build.
 - The scheduler's program pool counts and read-burst counters were written
   from the state stage's free and dispatch decisions (-166 ps, 36 cells, and
   -58 ps in the first run with the 96-entry pool). Both are now written from
@@ -195,18 +195,18 @@ and the reset synchronizer, each under 21 um², are left out.
 ==========  =======  ======  ======  ==========  ==========
 Unit        Cells    Flops   Macros  Area (um²)  Macro area
 ==========  =======  ======  ======  ==========  ==========
-u_parity    26,980   6,226   10      31,550.4    27,518.8
-u_meta      18,309   4,288   5       12,823.5    10,056.0
-u_gc        82,288   19,517  0       12,232.8    0.0
-u_sched     59,107   13,527  26      11,102.9    2,528.3
-u_mapc      27,622   5,956   6       10,452.3    6,356.6
-u_front     45,624   10,678  1       7,244.1     344.0
-u_alloc     30,740   7,950   0       5,091.4     0.0
-u_recon     8,306    1,655   0       1,258.3     0.0
-u_regs      5,886    1,395   0       907.2       0.0
-u_rebuild   2,424    499     0       354.4       0.0
-u_map_arb   1,011    256     0       146.4       0.0
-top level   1,044    0       0       106.2       0.0
+u_parity    27,094   6,226   10      31,557.8    27,518.8
+u_meta      18,314   4,294   5       12,826.3    10,056.0
+u_gc        79,092   18,548  0       11,754.0    0.0
+u_sched     59,184   13,562  26      11,116.7    2,528.3
+u_mapc      27,630   5,956   6       10,461.3    6,356.6
+u_front     45,658   10,678  1       7,264.3     344.0
+u_alloc     32,555   8,329   0       5,364.1     0.0
+u_recon     8,349    1,655   0       1,260.1     0.0
+u_regs      5,618    1,399   0       904.9       0.0
+u_rebuild   2,548    515     0       370.2       0.0
+u_map_arb   1,012    256     0       147.5       0.0
+top level   1,052    0       0       106.5       0.0
 ==========  =======  ======  ======  ==========  ==========
 
 Largest register groups
@@ -236,9 +236,9 @@ Register                                       Bits   Contents and why it is hel
                                                       every unit as it leaves the splitter.
 =============================================  =====  ==================================================
 
-Five more groups hold 1,024 bits each: the front end's open read stamps and
-window age matrix, the GC unit's commit queue and forward counts, and the
-scheduler's burst register.
+Four more groups hold 1,024 bits each: the front end's open read stamps and
+window age matrix, the GC unit's forward counts and the scheduler's burst
+register.
 
 None of the five can move to a macro. The window LBAs are a CAM, and the
 other four are read and written in the same cycle, which a single-port
