@@ -8,6 +8,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import parse_manifest  # noqa: E402
 
@@ -115,8 +116,16 @@ def reason_for(entries, path, line):
 
 
 def expected_bench_covers():
-    names = re.findall(r"^\s*`MDN_TB_COVER\(\s*(\w+)", Path(BENCH_COVER_FILE).read_text(),
-                       re.MULTILINE)
+    """Names of the bench's cover points, outside the bodies of macro definitions."""
+    names = []
+    in_macro = False
+    for line in Path(BENCH_COVER_FILE).read_text().splitlines():
+        if not in_macro:
+            match = re.match(r"^\s*(?:`MDN_TB_COVER(?:_ERR)?\(\s*(\w+)|(\w+):\s*cover property)",
+                             line)
+            if match and not line.lstrip().startswith("`define"):
+                names.append(match.group(1) or match.group(2))
+        in_macro = line.rstrip().endswith("\\")
     if not names:
         sys.exit(f"{BENCH_COVER_FILE} names no cover points")
     return names
@@ -292,6 +301,11 @@ def main():
     if unexplained:
         failures.append(f"{unexplained} groups of uncovered lines have no reason")
     unreached = [name for name, hits in bench_hits.items() if not hits]
+    unexplained_points = [name for name in unreached
+                          if not any(entry["where"] == "cover" and entry["name"] == name
+                                     for entry in entries)]
+    if unexplained_points:
+        failures.append(f"{len(unexplained_points)} cover points not reached have no reason")
     for entry in stale:
         failures.append(f"{args.reasons}:{entry['line']}: entry matches nothing uncovered")
 
