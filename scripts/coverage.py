@@ -289,6 +289,11 @@ def main():
         for reason, lines in groups.items():
             what = sorted(set().union(*(uncovered[path][line] for line in lines)))
             uncovered_rows.append((path, ", ".join(ranges(lines)), " ".join(what), reason))
+    unreached_names = {name for name, hits in bench_hits.items() if not hits}
+    unreached_names |= {name for (_, name), hits in design_covers.items() if not hits}
+    for entry in entries:
+        if entry["where"] == "cover" and entry["name"] in unreached_names:
+            entry["used"] = True
     stale = [entry for entry in entries if not entry["used"]]
 
     failures = []
@@ -304,6 +309,9 @@ def main():
     unexplained_points = [name for name in unreached
                           if not any(entry["where"] == "cover" and entry["name"] == name
                                      for entry in entries)]
+    unexplained_points += [name for (_, name), hits in design_covers.items() if not hits and
+                           not any(entry["where"] == "cover" and entry["name"] == name
+                                   for entry in entries)]
     if unexplained_points:
         failures.append(f"{len(unexplained_points)} cover points not reached have no reason")
     for entry in stale:
@@ -369,9 +377,12 @@ def write_document(args, tests, totals, uncovered_rows, bench_hits, reached_by, 
         "========",
         "",
         "Line and branch coverage is measured by Verilator over the unit and top-level",
-        f"runs of ``{args.manifest}`` ({len(tests)} runs of {len(runs)} tests). Points are merged",
-        "over every instance and build, and a line counts as hit when every block that",
-        "spans it ran. The macro models and the testbench are not counted. Lines whose",
+        f"runs of ``{args.manifest}`` ({len(tests)} runs of {len(runs)} tests). Verilator counts",
+        "the lines of procedural code (always blocks and functions), so continuous",
+        "assignments have no line of their own, and its branches are the arms of each",
+        "if, case and conditional operator. Points are merged over every instance and",
+        "build, and a line counts as hit when every block that spans it ran. The macro",
+        "models and the testbench are not counted. Lines whose",
         "reason is *unreachable in this build* or *defensive* are excluded, and the last",
         "column gives their number (lines/branches). You regenerate this page with",
         "``make coverage``.",
