@@ -267,3 +267,17 @@ Weaknesses
   estimate, -324 ps in the map cache), so it was not kept. Slack in the path
   reports moves by 100 ps or more between builds of nearly the same text. No
   layout run has been made.
+
+- ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
+  runs took about an hour on three cores of the shared machine under a load
+  average of 65 to 95, and the top-level model alone took 22 minutes to
+  build on one core there. That does not fit beside the rest of the CI in its
+  fifteen minutes, so the target is run by hand.
+- The coverage runs leave out ``top_rb_parity_held``, which runs into the
+  runner's 900-second limit in Verilator with coverage counted, and so writes
+  no coverage file.
+- The cover point ``job_victim`` watches the job port into GC, which carries
+  only rebuild jobs, so it can never be hit. It must watch the GC unit's
+  victim event instead. The point ``credit_zero`` counts victims that grant
+  no credits, not the host stream's credit count at zero while it is
+  throttled, which ``credit_host_waits`` comes closest to.

@@ -71,8 +71,8 @@ Tests                          What they cover
                                opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
-``vl_*``                       Each unit bench and some top-level tests in
-                               Verilator, which also measures coverage
+``vl_*``                       Each unit bench and five top-level tests in
+                               Verilator
 ============================== =============================================
 
 Builds
@@ -93,6 +93,35 @@ list and top, and every test of that model shares the build. The builds start
 first, so they overlap the simulator's tests. A random start
 (``random=MODULE``) in Verilator starts every flop and variable of the model
 from a random value, not only those of the named module.
+
+The top-level bench builds in Verilator in the proof build, and the test
+manifest runs five of its tests there (``vl_top_*``). Verilator inlines every
+task into its caller, so each test has a process of its own in ``tb.sv`` and
+the firmware model keeps its register sequences in a class
+(``mdn_tb_fw_pkg``). A test that calls many module tasks from one process
+makes the model much larger and slower to build.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/tests/manifest_coverage.txt`` in Verilator with
+line and branch coverage and counts the cover properties, then writes
+``doc/coverage.rst`` with ``scripts/coverage.py``. The runs keep the names of
+their tests in the test manifest. A run goes on after an error, so that it
+still leaves its coverage file, but it fails as usual. The testbench and the
+SRAM macro models are not counted (``dv/coverage/verilator.vlt``).
+
+The functional cover points are in ``dv/tb/mdn_tb_cover.sv``. Some of them
+watch signals inside the units (the map cache's second stage, the parity
+slot states, the allocator's issue stage and the rebuild state), so a
+renamed signal there must be renamed in ``tb.sv`` too.
+
+Every line or cover point that no run reaches gets a reason in
+``dv/coverage/reasons.txt``: unreachable in this build, defensive (both left
+out of the totals), or a missing test. An entry names the file, the lines
+and a piece of the first line's text, and the script refuses an entry whose
+text has moved. The target fails when a unit is below 90 % of its lines or
+branches, or an uncovered line has no reason.
 
 GC tests
 --------
