@@ -33,6 +33,7 @@ SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_
 SYNTH_DIR := $(BUILD_DIR)/synth
 
 include tools/tools.mk
+include tools/layout.mk
 
 # Verilator model of one testbench, built once and shared by the tests of its file list.
 # Two-state values start random, so a random start needs only the reset option at run time.
