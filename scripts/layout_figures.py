@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CORNER_KEYS = ("clock_period_ps", "setup_wns_ps", "setup_tns_ps", "hold_wns_ps", "hold_tns_ps",
+               "reset_recovery_ps", "reset_removal_ps",
                "power_w")
 AREA_KEYS = ("core_um2", "cell_um2", "macro_um2", "macro_count", "utilisation")
 DRC_START = re.compile(r"^violation type:")
@@ -119,6 +120,9 @@ def main():
         for check in ("setup", "hold"):
             if figures[f"{check}_wns_ps"] < 0:
                 misses.append(f"{corner} {check} slack {figures[f'{check}_wns_ps']:.1f} ps")
+        for check in ("reset_recovery", "reset_removal"):
+            if figures[f"{check}_ps"] < 0:
+                misses.append(f"{corner} {check.replace('_', ' ')} slack {figures[f'{check}_ps']:.1f} ps")
     if drc:
         misses.append(f"{drc} DRC violations")
     if antennas:

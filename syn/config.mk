@@ -33,3 +33,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Per-corner figures after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_corners.tcl
+
+# Reset pins untimed before placement, timed from the clock tree on
+export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/layout_reset_untimed.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/layout_reset_timed.tcl

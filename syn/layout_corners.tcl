@@ -12,6 +12,15 @@ foreach corner $::env(CORNERS) {
   puts $channel "  hold_wns_ps [worst_slack -min -corner $corner]"
   puts $channel "  hold_tns_ps [total_negative_slack -min -corner $corner]"
 
+  # Take the reset recovery and removal slack
+  set reset_pins [all_registers -async_pins]
+  set recovery [lindex [find_timing_paths -to $reset_pins -path_delay max -corner $corner] 0]
+  set removal [lindex [find_timing_paths -to $reset_pins -path_delay min -corner $corner] 0]
+  if {$recovery ne "" && $removal ne ""} {
+    puts $channel "  reset_recovery_ps [expr {[$recovery slack] * 1e12}]"
+    puts $channel "  reset_removal_ps [expr {[$removal slack] * 1e12}]"
+  }
+
   # Take the total of the power report
   set power_file $::env(REPORTS_DIR)/6_power_$corner.rpt
   report_power -corner $corner > $power_file
