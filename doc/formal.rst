@@ -26,8 +26,12 @@ traces are written to ``build/formal/NAME``. The default proofs took
 between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
 Since the change buffer adds a change for the offered entry to the offered
 delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
-busy machine, within the limit of 15 minutes per proof. CI (``.ci/run``)
-runs ``make formal`` as a separate step after the tests.
+busy machine, within the limit of 15 minutes per proof. With the erase
+fence and race proofs added, the default run took between 4 minutes 27
+seconds and 8 minutes 54 seconds in two runs on the shared eight-core
+machine at a load average of 65 to 75. In the shorter run ``meta`` took
+105 s, ``alloc_issue`` 27 s, ``gc_erase`` 105 s and ``map_race`` 29 s. CI
+(``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
 -------------
@@ -46,28 +50,37 @@ Every harness follows the same rules.
 - ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
   The properties are immediate assertions over registered harness state.
 - A harness reads internal signals of the unit by hierarchical name only
-  for its supporting invariants and to decide that the valid-count pipeline
-  has settled.
+  for its supporting invariants, to decide that the valid-count pipeline
+  has settled, and to send a pass to the map cache's entry-update stage only
+  while its answer queues have room.
 
 Results
 -------
 
-The run times were measured by ``make formal`` in three runs on a shared
-two-core machine, so take them as a guide only.
+The run times of ``alloc_issue`` and ``meta`` were measured by ``make
+formal`` in three runs on a shared two-core machine, and those of
+``gc_erase`` and ``map_race`` in up to three runs on the shared eight-core
+machine under heavy load,
+so take them as a guide only.
 
-=============== ============================ ========================== ============ ============
-Proof           Unit                         Method                     Result       Run time
-=============== ============================ ========================== ============ ============
-``alloc_issue`` ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
-                                             bitwuzla
-``meta``        ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 124 s
-                ``mdn_meta_table``                                      10 cycles
-``gc_erase``    ``mdn_gc_scan`` and          k-induction, depth 4,      proved       see below
-                ``mdn_gc_erase``             bitwuzla
-``mapc``        ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
-                ``mdn_mapc``                                                         ``make
-                                                                                     formal``
-=============== ============================ ========================== ============ ============
+================= ============================ ========================== ============ ============
+Proof             Unit                         Method                     Result       Run time
+================= ============================ ========================== ============ ============
+``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
+                                               bitwuzla
+``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
+                  ``mdn_meta_table``                                      10 cycles
+``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
+                  ``mdn_gc_erase``             bitwuzla
+``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
+                                               bitwuzla
+``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
+                  ``mdn_mapc``                                                         ``make
+                                                                                       formal``
+``gc_erase_open`` ``mdn_gc_scan`` and          BMC, bitwuzla, 16 cycles   fails        18 s, not in
+                  ``mdn_gc_erase``                                        (known       ``make
+                                                                          fault)       formal``
+================= ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
 -------------------------
@@ -195,7 +208,8 @@ The harness assumes these rules of the neighbours:
   most one a cycle, ``stamp_oldest`` rises by one a cycle past completed
   reads, and the span stays below the front end's limit. A tracked read,
   taken while the superblock holds LBAs, holds ``stamp_oldest`` until it
-  completes.
+  completes. In the block the erase stage's ``stamp_next`` input is the front
+  end's lookup stamp, so a read counts as taken when it reaches its lookup.
 - The scheduler completes every erase it has taken exactly once, with any
   status and after any delay, and the metadata unit takes erase results
   whenever the solver chooses.
@@ -219,6 +233,43 @@ superblock's count in the first word and not its own. If that count is
 zero, the victim passes to the fence at the end of the pass whatever its
 own count, and the fence stamp is noted too early. The known issues list
 this fault.
+
+Host update racing a relocation (``map_race``)
+----------------------------------------------
+
+A relocated sector is mapped by a conditional update that expects the
+source address, and a host write or trim of the same LBA is a plain update.
+The rule that the entry ends at the host's address, in whichever order the
+two meet, is proved on the map cache's entry-update stage
+(``mdn_mapc_out``), which compares the entry with the expected address,
+builds the new line and queues the answers. For a tracked entry of a line
+that starts at a source address, the harness sends one plain update to a
+new host address and one conditional update from the source to a
+destination, in either order and among other requests, and a lookup once
+both have passed. The proof shows that the lookup finds the host's address,
+that the conditional update is refused when it comes after the host's, that
+it applies when it comes first, and that the host's update then finds the
+destination. It is proved by k-induction, so it holds at any depth, and
+covers show the lookup's answer after either order.
+
+The harness assumes these rules of the rest of the map cache and of the
+allocator:
+
+- Every pass of the line through the stage sees the line left by the pass
+  before, and only hits and installs answer and write the line. This is the
+  cache's order rule for one line, which the ``mapc`` harness states and
+  does not reach, and which ``mdn_chk_map_order`` checks in simulation and
+  the protocol models check in ``model/``.
+- A pass enters the stage only while both answer queues have room, as the
+  issue stage ensures.
+- A host page is never placed at the relocation's source or destination,
+  because both lie in superblocks that the host stream does not hold open.
+- Other requests update other entries of the line and only look the tracked
+  entry up.
+
+Supporting invariants (the answer queue's pointers, the tracked entry of the
+line, and the queued answers of the race with their order) make the
+property inductive.
 
 Parity slot entry
 -----------------
@@ -263,6 +314,9 @@ Checker                   Bound into             Assertions
 ``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
                                                  pages and as many at the parity descriptor; map
                                                  update and P2L beat of a unit name one LBA
+``mdn_chk_map_race``      ``mdn_mapc``           A conditional update applies exactly when the
+                                                 entry holds the expected address, and a plain
+                                                 update always applies
 ``mdn_chk_erase_fence``   ``mdn_ftl``            No erase taken by the scheduler while an LBA
                                                  is mapped into its superblock, or before every
                                                  host read stamped while one was mapped has
@@ -273,8 +327,9 @@ The valid-count and erase fence checkers learn an LBA's entry from the
 answers of the map cache, so they rely on the L2P being unmapped when the
 table is first initialized, as in the top-level testbench. They stop
 checking at a later reset or table load. The erase fence checker notes for
-each superblock the stamp after the last host read taken while an LBA was
-mapped into it, and an erase needs ``stamp_oldest`` at or past that stamp.
+each superblock the stamp after the last host read looked up (its first unit
+leaving stage C of the front end) while an LBA was mapped into it, and an
+erase needs ``stamp_oldest`` at or past that stamp.
 
 Planted faults
 --------------
@@ -303,6 +358,11 @@ the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill
                                                 the tracked read
                                                 outstanding in 11
                                                 cycles
+Conditional update applied whatever the entry   ``map_race`` not      ``mdn_chk_map_race`` fails
+(``mdn_mapc_out``)                              proved, and BMC       (``gc_fill`` seed 1)
+                                                finds the host's
+                                                entry replaced in 4
+                                                cycles
 Zero check dropped, so a victim passes its      ``gc_erase`` not      not run
 first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
@@ -313,18 +373,24 @@ first pass whatever its count                   proved, and BMC
 Properties still to add
 -----------------------
 
-Two properties of the specification concern garbage collection and rebuild,
-and no proof covers them yet:
+These rules of the specification have no finished proof yet:
 
-- no superblock is erased while it holds valid data, and a host write racing
-  relocation of the same LBA ends at the host's address;
-- with a failed die, every command completes within a stated bound.
+- The map cache's order rule for one line, which the race proof assumes
+  (see the ``mapc`` harness above).
+- With a failed die, every command completes within a stated bound. A
+  harness of the scheduler that declares one die failed and counts the
+  cycles from the acceptance of one of its commands to the scheduler's
+  answer reached 15 cycles of BMC in four minutes, short of the drain
+  latency, so it gives no bound yet.
+- The valid counts by induction. Supporting invariants over the change
+  buffer's entries and the table's read-modify-write stages (one entry per
+  superblock, the deltas of the pipeline added oldest first, each partial
+  sum at most the number of LBAs) were tried, but neither k-induction at
+  depths 1 to 3 nor PDR finished in ten minutes.
 
-To add one, put its harness and ``.sby`` file in a folder under ``formal``,
-add the folder and file to the default list in ``formal/run.sh``, write the
-same rule as a checker in ``dv/formal`` and list it in
-``dv/tests/top/top.f``, and add a row to the results table. The erase rule
-fits a harness of the GC unit with the table of the ``meta`` proof, and the
-race fits the ``mapc`` harness with conditional updates from the GC port.
-The bound is a liveness property, so it needs a harness counter that fails
-when a command has waited longer than the stated bound.
+To add a proof, put its harness and ``.sby`` file in a folder under
+``formal``, add the folder and file to the default list in
+``formal/run.sh``, write the same rule as a checker in ``dv/formal`` and
+list it in ``dv/tests/top/top.f``, and add a row to the results table. The
+bound is a liveness property, so it needs a harness counter that fails when
+a command has waited longer than the stated bound.

@@ -27,7 +27,9 @@ Tests       What they cover
 ``parity_*`` XOR contents against a model, slot hold and lending, retire
             pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
-            wait, failures, exclusion, pool limits, dispatch rate
+            wait, failures, exclusion, pool limits, dispatch rate, and
+            reconstruction reads behind a pool full of held reads
+            (``sched_held_many``)
 ``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
             summary copy order, table image
 ``regs_*``  Every register's reset value and access, error log, interrupt
@@ -128,6 +130,10 @@ Tests                          What they cover
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``
+``top_gc_uncorr_many``         Every page of one data die of the victim
+                               uncorrectable while 240 slow host reads wait,
+                               so that many reads wait for reconstruction at
+                               once
 ``top_gc_wide_stripes``        Wide build: a victim of six stripes of group
                                width 32 relocated into GC stripes with no pad
                                unit ahead of the last
@@ -148,9 +154,11 @@ valid, so a drive that compacts to ``GC_START`` free superblocks relocates
 for ever and never comes to rest. The wear test fails when no host write
 waited for credits.
 
-``top_gc_uncorr_source`` runs with ``+recon``, because the block now holds
-the reconstruction unit, and expects the sector rebuilt from its stripe.
-Without ``+recon`` it expects the sector lost.
+``top_gc_uncorr_source`` and ``top_gc_uncorr_many`` run with ``+recon``,
+because the block now holds the reconstruction unit, and expect the sectors
+rebuilt from their stripes. Without ``+recon`` ``top_gc_uncorr_source``
+expects the sector lost. ``top_gc_uncorr_many`` turns the failure threshold
+off, because every read of its unreadable die fails.
 
 Failure-path tests
 ------------------
@@ -167,10 +175,12 @@ Tests                            What they cover
 ``top_hz_gc_uncorr_many``        A victim of the narrow build whose every data
                                  page has one uncorrectable sector, each
                                  sector index on one member of its stripe
-                                 only, so the relocation engine keeps 32
-                                 source reads that wait for reconstruction.
-                                 The victim must be erased and every LBA
-                                 read back its data
+                                 only, with 128 GC handles. The test fails
+                                 unless 32 source reads wait for
+                                 reconstruction at once (measured from the
+                                 channel reports and the write-outs into GC
+                                 handles), the victim is erased and every
+                                 LBA reads back its data
 ``top_hz_rb_uncorr_many``        A rebuild of a die with 34 pages in one
                                  superblock, so every rebuild read in flight
                                  waits for reconstruction
@@ -195,16 +205,25 @@ Tests                            What they cover
 ``top_hz_gc_wide_fill``          Group width 32 with 128 GC handles and no
                                  idle page pad: only the last GC stripe of a
                                  job may hold pad units
-``top_hz_rb_idle_close``         A rebuild with no host traffic while both
-                                 streams have an open superblock that holds
+``top_hz_rb_idle_close``,        A rebuild with no host traffic while both
+``top_hz_rb_two_members``        streams have an open superblock that holds
                                  the failed die, within a bound worked out
-                                 from the XOR rate and the NAND times
+                                 from the XOR rate and the NAND times. In
+                                 the second test superblock 0 has two
+                                 members, so its summary page falls on the
+                                 failed die and is left to its parity
 ``top_hz_recon_axi_error``       A SLVERR and a DECERR on one beat of a
                                  reconstruction's record read, and a SLVERR
                                  on one beat of its member reads in the
                                  buffer: each is logged with the burst's ID
                                  and response or handle, and the sector is
                                  rebuilt
+``top_rb_queued_open``           A die of the other group fails while the
+                                 first rebuild waits at its first
+                                 superblock, after the host stream has
+                                 opened a superblock that holds it. With
+                                 the host idle from then on, both rebuilds
+                                 must finish and every LBA read back
 ``top_hz_rb_resume_two_dies``    The resume procedure of the rebuild unit
                                  guide with a second failed die queued at the
                                  reset
