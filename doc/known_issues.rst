@@ -58,17 +58,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-top_gc_fill                Seed 3 stops after cycle 253,885. Four victims are
-                           picked and never erased, the GC unit is idle with every
-                           unit committed and every handle back in its pool, and 17
-                           host commands never complete, so the watchdog ends the
-                           run at 2,000,000 cycles. The seed runs past that point on
-                           this branch before its merge of the allocator's
-                           stripe-seal and early-close changes and stops the same
-                           way after it. Reverting the stray-release port change,
-                           the valid-count buffer change, the scheduler's late pool
-                           release, the map-cache fill changes or the front end's
-                           window change does not help. Not reduced further.
 top_gc_wear_credit         Host writes never wait for credits, so the test fails its
                            own check. ``STATUS`` shows 0 cycles of credit wait and
                            79,096 cycles of superblock wait in seed 1 (79,090 in
