@@ -352,7 +352,7 @@ def known_mutants(path):
 
 def proof_passes(row, args):
     """Run the equivalence proof that an 'equivalent:' waiver names; only a pass counts."""
-    paths = re.findall(r"dv/mutants/equiv/\S+\.eqy", row["waiver"])
+    paths = re.findall(r"dv/mutants/equiv/\S+\.(?:eqy|sby)", row["waiver"])
     if not paths or not all(Path(path).is_file() for path in paths):
         return False
     result = subprocess.run(["bash", "dv/mutants/equiv/run.sh", row["id"],

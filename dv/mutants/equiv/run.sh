@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Prove a mutant of the table equivalent to the design with eqy
+# Prove a mutant of the table equivalent to the design with eqy or SymbiYosys
 #
 # Usage: dv/mutants/equiv/run.sh ID [BUILD_DIR]
-# EQY_JOBS sets how many solvers run at once (2 unless set).
+# EQY_JOBS sets how many solvers eqy runs at once (2 unless set).
 # The run folder holds gold/rtl (the design) and gate/rtl (the design with the
-# row's one-line change), and eqy runs there on dv/mutants/equiv/ID.eqy.
-# Only an eqy run that reports PASS for every partition passes.
+# row's one-line change). eqy runs there on dv/mutants/equiv/ID.eqy, or
+# SymbiYosys on the miter of dv/mutants/equiv/ID.sby. Only an eqy run that
+# reports PASS for every partition, or a SymbiYosys run that reports PASS, passes.
 set -euo pipefail
 
 id=${1:?mutant id}
@@ -14,7 +15,10 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 config="$root/dv/mutants/equiv/$id.eqy"
 run="$build/m$id"
 
-test -f "$config" || { echo "no eqy config for mutant $id"; exit 1; }
+if [ ! -f "$config" ]; then
+  config="$root/dv/mutants/equiv/$id.sby"
+fi
+test -f "$config" || { echo "no eqy or sby config for mutant $id"; exit 1; }
 
 # Build the gold and gate copies of the RTL
 echo "mutant $id: preparing $run"
@@ -49,13 +53,24 @@ print(f"mutant {wanted}: {row['file']}:{number} changed in the gate copy")
 PY
 
 # Run the proof and read its verdict
-cp "$config" "$run/$id.eqy"
-echo "mutant $id: running eqy"
 status=0
-(cd "$run" && eqy -f -j "${EQY_JOBS:-2}" "$id.eqy" > eqy.log 2>&1) || status=$?
-tail -n 20 "$run/eqy.log"
-if [ "$status" -ne 0 ] || [ ! -f "$run/$id/PASS" ]; then
-  echo "mutant $id: equivalence NOT proved (eqy exit $status)"
-  exit 1
+if [ "${config##*.}" = "sby" ]; then
+  cp "$config" "$run/$id.sby"
+  echo "mutant $id: running SymbiYosys"
+  (cd "$run" && sby -f "$id.sby" > sby.log 2>&1) || status=$?
+  tail -n 5 "$run/sby.log"
+  if [ "$status" -ne 0 ] || [ ! -f "$run/$id/PASS" ]; then
+    echo "mutant $id: equivalence NOT proved (sby exit $status)"
+    exit 1
+  fi
+else
+  cp "$config" "$run/$id.eqy"
+  echo "mutant $id: running eqy"
+  (cd "$run" && eqy -f -j "${EQY_JOBS:-2}" "$id.eqy" > eqy.log 2>&1) || status=$?
+  tail -n 20 "$run/eqy.log"
+  if [ "$status" -ne 0 ] || [ ! -f "$run/$id/PASS" ]; then
+    echo "mutant $id: equivalence NOT proved (eqy exit $status)"
+    exit 1
+  fi
 fi
 echo "mutant $id: equivalence proved"
