@@ -8,6 +8,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import parse_manifest  # noqa: E402
 
@@ -115,8 +116,16 @@ def reason_for(entries, path, line):
 
 
 def expected_bench_covers():
-    names = re.findall(r"^\s*`MDN_TB_COVER\(\s*(\w+)", Path(BENCH_COVER_FILE).read_text(),
-                       re.MULTILINE)
+    """Names of the bench's cover points, outside the bodies of macro definitions."""
+    names = []
+    in_macro = False
+    for line in Path(BENCH_COVER_FILE).read_text().splitlines():
+        if not in_macro:
+            match = re.match(r"^\s*(?:`MDN_TB_COVER(?:_ERR)?\(\s*(\w+)|(\w+):\s*cover property)",
+                             line)
+            if match and not line.lstrip().startswith("`define"):
+                names.append(match.group(1) or match.group(2))
+        in_macro = line.rstrip().endswith("\\")
     if not names:
         sys.exit(f"{BENCH_COVER_FILE} names no cover points")
     return names
@@ -280,6 +289,11 @@ def main():
         for reason, lines in groups.items():
             what = sorted(set().union(*(uncovered[path][line] for line in lines)))
             uncovered_rows.append((path, ", ".join(ranges(lines)), " ".join(what), reason))
+    unreached_names = {name for name, hits in bench_hits.items() if not hits}
+    unreached_names |= {name for (_, name), hits in design_covers.items() if not hits}
+    for entry in entries:
+        if entry["where"] == "cover" and entry["name"] in unreached_names:
+            entry["used"] = True
     stale = [entry for entry in entries if not entry["used"]]
 
     failures = []
@@ -292,6 +306,14 @@ def main():
     if unexplained:
         failures.append(f"{unexplained} groups of uncovered lines have no reason")
     unreached = [name for name, hits in bench_hits.items() if not hits]
+    unexplained_points = [name for name in unreached
+                          if not any(entry["where"] == "cover" and entry["name"] == name
+                                     for entry in entries)]
+    unexplained_points += [name for (_, name), hits in design_covers.items() if not hits and
+                           not any(entry["where"] == "cover" and entry["name"] == name
+                                   for entry in entries)]
+    if unexplained_points:
+        failures.append(f"{len(unexplained_points)} cover points not reached have no reason")
     for entry in stale:
         failures.append(f"{args.reasons}:{entry['line']}: entry matches nothing uncovered")
 
@@ -355,9 +377,12 @@ def write_document(args, tests, totals, uncovered_rows, bench_hits, reached_by, 
         "========",
         "",
         "Line and branch coverage is measured by Verilator over the unit and top-level",
-        f"runs of ``{args.manifest}`` ({len(tests)} runs of {len(runs)} tests). Points are merged",
-        "over every instance and build, and a line counts as hit when every block that",
-        "spans it ran. The macro models and the testbench are not counted. Lines whose",
+        f"runs of ``{args.manifest}`` ({len(tests)} runs of {len(runs)} tests). Verilator counts",
+        "the lines of procedural code (always blocks and functions), so continuous",
+        "assignments have no line of their own, and its branches are the arms of each",
+        "if, case and conditional operator. Points are merged over every instance and",
+        "build, and a line counts as hit when every block that spans it ran. The macro",
+        "models and the testbench are not counted. Lines whose",
         "reason is *unreachable in this build* or *defensive* are excluded, and the last",
         "column gives their number (lines/branches). You regenerate this page with",
         "``make coverage``.",

@@ -25,7 +25,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
@@ -33,3 +33,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Per-corner figures after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_corners.tcl
+
+# Reset pins untimed before placement, timed from the clock tree on
+export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/layout_reset_untimed.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/layout_reset_timed.tcl
