@@ -151,6 +151,13 @@ Weaknesses
   manifest runs either setting. A pick could wait while the free
   superblocks above the reserve cannot take the valid units of the victims
   in flight.
+- A rebuild job that waits at a free count of 2 or less makes GC pick
+  victims whatever ``GC_START`` is. In a drive whose valid data leaves no
+  room beyond the GC reserve and the open superblocks, every victim is
+  nearly full, so GC relocates without end and the rebuild does not move.
+  Seen with 200 LBAs in the proof build with one die failed (valid counts of
+  56 and 28 at a free count of 1 to 2), which is why ``top_rb_parity_held``
+  writes 120 there. Nothing in the block warns firmware of this.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the

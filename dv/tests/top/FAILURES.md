@@ -76,7 +76,7 @@ the answers.
 
 | Question | Answer |
 |---|---|
-| With a failed die, what bound must every command complete within? | 150,000 cycles with NAND reads of 4,000 cycles and 256 commands of one to eight units in flight (interface guide, Performance). The rebuild tests check it on every such command accepted after the first failure, whichever task sent it, and measure longer commands apart. |
+| With a failed die, what bound must every command complete within? | 150,000 cycles with NAND reads of 4,000 cycles or less and 256 commands of one to eight units in flight, and `150,000 * t_read / 4,000` for slower reads, taking the slowest read time in effect while the command is in flight (interface guide, Performance). The rebuild tests check it on every such command accepted after the first failure, whichever task sent it, and measure longer commands apart. |
 | Does a victim whose erase failed on one die come back free? | Yes. The die's block is retired in the record, and the superblock opens later without it (interface guide, Garbage collection). |
 | What does write amplification count? | Data units programmed, host and relocated, per host data unit. The bench counts units of host and GC data pages without pad units, per host unit written. |
 | Does `STATUS.IDLE` wait for GC, and does a victim picked before quiesce finish? | Yes to both (interface guide, Garbage collection). The checkpoint still accepts `SB_RELOCATING` once GC has run, because a victim that stays non-empty is left relocating with error 15. |
