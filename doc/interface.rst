@@ -541,7 +541,10 @@ superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 
 While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
-already picked are finished. ``STATUS.IDLE`` waits for the GC,
+already picked are finished. A rebuild job offered before the quiesce is
+finished too. If it waits at a free count of 2 or less, victims are still
+picked for it as described above, because it holds ``STATUS.IDLE`` low
+until it ends. ``STATUS.IDLE`` waits for the GC,
 reconstruction and rebuild units as well as the host path, and for every GC
 handle named in a loc 2 completion to be released. A die being rebuilt does not
 hold ``STATUS.IDLE`` low. The rebuild unit counts as idle once it has no

@@ -83,7 +83,8 @@ lowest erase count for the next open is kept by the same scan inside the
 metadata unit (see the metadata unit guide).
 
 The policy picks at most one victim per pass, and none while ``cfg.quiesce``
-is set, only while the relocation
+is set unless a rebuild job waits at a free count of 2 or less (see Victims
+and rebuild jobs), only while the relocation
 engine can take a job, the erase stage has room for the victim, and the
 victims already in the engine are fewer than the free superblocks (or there
 are none). A victim is erased only once all its units are placed, so victims
@@ -145,7 +146,9 @@ A held rebuild job must not wait for a victim that firmware's ``GC_START``
 never allows. While a rebuild job is offered on ``job_valid_i`` or waits in
 the job buffer (``rebuild_wait_q``), the policy takes the free count as
 below the start level whenever it is 2 or less, so it picks as with
-``GC_START`` at 2. Each victim granted while a job waits sets the rebuild's
+``GC_START`` at 2. This also holds while ``cfg.quiesce`` is set, because a
+job offered before the quiesce must end before the unit is idle. Each victim
+granted while a job waits sets the rebuild's
 turn (``rebuild_turn_q``). While the turn is set and the free count is above
 2, the policy picks no victim that is not flagged, and the job is no longer
 held behind the victim debt, so it enters the engine next. The turn clears

@@ -355,8 +355,10 @@ module mdn_gc
   end
 
   // Pick at most one victim per pass
-  assign can_pick = cfg_i.enable && !cfg_i.quiesce && p2_valid_q && !claim_valid_q && !claim_wait_q &&
-      !return_load &&
+  // A rebuild job held at the reserve keeps getting victims while quiescing, because it was
+  // offered before the quiesce and holds IDLE low until it ends.
+  assign can_pick = cfg_i.enable && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q)) &&
+      p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
       !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
       p2_below_start_q && !rebuild_turn &&
