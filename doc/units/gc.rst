@@ -422,9 +422,10 @@ its LBA and a handle that holds its data, that a handle is never taken
 while a unit or a forwarded read still uses it, the erase fence, and the
 erase results. The handle of a lost sector counts as free once the unit has
 taken its failed reconstruction result. With ``+hold_commit``
-(``gc_early_return``, ``gc_early_wide``) nothing commits until the unit has
-handed over eight units more than its 16 to 23 handles, which it can do only
-by taking back the handles of reported pages. A pass that ends near a change of
+(``gc_early_return``, ``gc_early_wide``) the victims' data rows are full of
+valid units, and nothing commits until the unit has handed over more units
+than its 16 to 23 handles, lost units aside. It can do that only by taking
+back the handles of reported pages. A pass that ends near a change of
 the free count or of ``credit_wait_i`` is not checked, because the unit
 may see either value. When such a pass yields a granted victim that is both
 candidates, the testbench no longer knows the count of normal victims and

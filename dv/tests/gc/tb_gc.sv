@@ -332,17 +332,21 @@ module tb;
     rec_retired[sb] = '0;
     for (int die = 0; die < NumDies; die++) rec_retired[sb][die] = rec_member[sb][die] && chance(5);
     rows = 1 + ($urandom % ((PagesPerBlock > 8) ? 3 : PagesPerBlock - 1));
+
+    // Fill every data row with valid units while commits are held back, because then only the
+    // victims already in the engine can hand over units, and they must hold more than the pool
+    if (hold_commit && PagesPerBlock <= 8) rows = PagesPerBlock - 1;
     rec_pages[sb] = (rows - 1) * pos_count[sb] + 1 + ($urandom % pos_count[sb]);
     if (measure) rec_pages[sb] = rows * pos_count[sb];
     rec_sum_row[sb] = (rec_pages[sb] + pos_count[sb] - 1) / pos_count[sb];
     valid = 0;
     for (int seq = 0; seq < rec_pages[sb]; seq++) begin
       for (int sector = 0; sector < SectorsPerPage; sector++) begin
-        if (chance(measure ? 100 : 85)) begin
+        if (chance((measure || hold_commit) ? 100 : 85)) begin
           int unsigned lba;
           lba = next_lba++;
           p2l[p2l_key(sb, seq, sector)] = lba;
-          if (chance(measure ? 100 : 70)) begin
+          if (chance((measure || hold_commit) ? 100 : 70)) begin
             l2p[lba] = source_of(sb, seq, sector);
             valid++;
           end else if (chance(50)) begin
@@ -1062,7 +1066,8 @@ module tb;
   bit offering;
 
   // With +hold_commit nothing commits until more units than the pool holds have been handed
-  // over, which the unit can do only by taking back handles of programmed pages
+  // over, lost units aside, which the unit can do only by taking back handles of programmed
+  // pages
   localparam longint unsigned HoldLimit = 40000;
   bit hold_commit;
   bit holding;
@@ -1231,9 +1236,9 @@ module tb;
           ))) begin
         int n;
         bit all_programmed;
-        if (holding && units_total >= int'(cfg.gc_handle_count) + 8) begin
+        if (holding && units_total - lost_expected > int'(cfg.gc_handle_count)) begin
           $display("cycle %0d: %0d units handed over before the first commit, %0d handles",
-                   cycle, units_total, cfg.gc_handle_count);
+                   cycle, units_total - lost_expected, cfg.gc_handle_count);
           holding = 1'b0;
         end else if (holding && cycle >= HoldLimit) begin
           fail($sformatf("%0d units handed over and none committed, %0d handles", units_total,
