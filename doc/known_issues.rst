@@ -60,13 +60,21 @@ top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us 
                            time, against 2,000,000 (see below).
 top_gc_wear_credit         Host writes never wait for credits, so the test fails its
                            own check. ``STATUS`` shows 0 cycles of credit wait and
-                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           56,018 cycles of superblock wait in seed 1 (62,084 in
                            seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
                            is also at the two superblocks kept for GC, and victims
                            picked at ``GC_START`` 3 have granted credits already.
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
+top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the writes
+                           GC still relocates victims whose 84 units are all valid,
+                           and 68 of 70 victims are erased. The wear-leveling rule
+                           held (276,054 cycles of credit wait, 22 victims picked in
+                           them). Seeds 1 and 2 passed before the merge of the rule
+                           that picks a victim only while every victim in the engine
+                           can have a free superblock, and seed 2 still passes. Not
+                           reduced.
 ========================== ==========================================================
 
 Targets not met
