@@ -13,14 +13,21 @@ Failing tests
 test                       reason
 ========================== ==========================================================
 top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
-                           slots. The host stream waits to open a superblock at a free
-                           count of 2, which it may not take, and no victim is picked
-                           because the test leaves ``GC_START`` at 0, so 7 of its 40
-                           writes never complete. With ``GC_START`` 3 and
-                           ``GC_THRESHOLD`` 2 (tried, not kept) GC runs, but with
-                           20,000-cycle parity programs holding each GC stripe's slot
-                           the writes still wait for space at cycle 900,000. The test
-                           needs a space budget before it can show slot starvation.
+                           slots. The host stream may not take the last two free
+                           superblocks, and with ``GC_START`` 0 no victim is picked
+                           for it, so from cycle 200,000 to 500,000 the writes wait
+                           at a free count of 2. Victims come only once a rebuild
+                           job waits there too, and the worst write takes 649,263
+                           cycles, against the 150,000-cycle bound. The interface
+                           guide gives host writes space only through ``GC_START``,
+                           so at ``GC_START`` 0 the test asks more than the
+                           specification. The final quiesce no longer hangs, and
+                           every command completes. With ``GC_START`` 3 and
+                           ``GC_THRESHOLD`` 2 (tried earlier, not kept) the writes
+                           still waited for space at cycle 900,000, because
+                           20,000-cycle parity programs hold each GC stripe's slot.
+                           The test needs a space budget before it can show slot
+                           starvation.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
