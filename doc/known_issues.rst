@@ -138,35 +138,106 @@ Targets not met
 Surviving mutants
 -----------------
 
-These rows of the mutant table survive every test of their unit and have
-neither a killing test nor a finished equivalence proof. The mutant run
-reports them as known and does not fail on them.
+These rows of the mutant table survive the unit test they point at, and any
+other test that their reason names, and have neither a killing test nor a
+passing equivalence proof. The mutant run reports them as known and does
+not fail on them.
 
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-16     Reset value of a front-end slot's remaining-unit count. The count is
-       loaded at every allocation before it is read, so the mutant looks
-       equivalent, but the equivalence run stayed undecided.
+16     Reset value of a front-end slot's remaining-unit count, loaded at
+       every allocation before it is read. The miter proof at 32 slots
+       had not finished after seven minutes of PDR, and eqy's partitioned
+       run needs about 500 partitions.
 21     Reset value of the superblock table's scan pointer. The pointer is
-       reset again when a table command ends, before any scan reads it, so
-       the mutant looks equivalent, but no proof finished because the table
-       RAMs could not be kept out of it soundly.
-35     Reset value of the rebuild unit's registered scan-beat valid. The
-       flag is written on every cycle after reset before it is read, so
-       the mutant looks equivalent, but its equivalence run did not
-       finish.
-39     Reset value of the GC walk's group position. It is loaded when a
-       walk starts, before it is read, so the mutant looks equivalent,
-       but the equivalence run did not finish.
-41     The rebuild walk's whole-word skip compare (>= against >). It only
-       changes how many steps a skip of exactly one word takes, which no
-       test distinguishes, and the equivalence run did not finish.
-43     Reset value of a reconstruction context's source count, loaded
-       when a context starts. The equivalence run on the whole unit did
+       restarted when a table command drains, before any scan reads it,
+       so the mutant looks equivalent. The miter proof did not finish.
+43     Reset value of a reconstruction context's source count. The miter
+       proof fails: its trace grants the XOR port (rx_gnt_i) with no
+       request pending, which the parity unit never does. No proof with
+       that rule as an assumption is written, and rows 19 and 26 hold the
+       two waivers.
+54     The map cache's clean check also stalls on any stage-2 operation
+       that is not a clean. It only adds stalls, which mapc_directed,
+       mapc_random and mapc_measure do not see.
+58     Pseudo-LRU update of the map cache tags. It changes only which way
+       a later miss evicts, and the bench's model checks translations,
+       not the eviction order.
+65     An unprotected-page notice also sets the retire request's block
+       flag. It survives alloc_lone, alloc_random, alloc_unprot and
+       alloc_fail and was not analysed further.
+66     Default of the allocator's program request, whose fields are all
+       assigned after it. It looks equivalent, but its miter proof did
        not finish.
-44     Reset value of the rebuild walk's word pointer, loaded when a die
-       starts. The equivalence run did not finish.
+67     Default of the allocator's free closing-slot index, used only when
+       a slot is free. It looks equivalent, but its miter proof did not
+       finish.
+73     Default of the parity unit's head-closed flags. As in row 19, the
+       default holds only for a queue head on slot 5 to 7, which no legal
+       request names, so it is not provable without the input contract.
+75     Reset value of a parity retire entry's part count, loaded when the
+       entry is pushed. It looks equivalent, but its miter proof did not
+       finish.
+76     Reset value of the parity write stage's given-up mark of a lent
+       quarter. It is read only for the write-out of a quarter after its
+       first XOR, which clears it, so it looks equivalent under the
+       parity input contract. Not proved.
+78     The scheduler stops completing reads and hangs. The bench's
+       2,000,000-cycle watchdog comes after the runner's 300 s wall-clock
+       limit in sched_default and sched_proof, so the row times out,
+       which is no kill.
+79     A parked entry is never marked valid and the scheduler hangs. As
+       for row 78, sched_default and sched_proof end at the 300 s wall-
+       clock limit, which is no kill.
+82     The rewrite pool reports room when it is full. No scheduler test
+       fills the rewrite pool with failed programs.
+83     The completion stage no longer claims the program output queue. No
+       scheduler test fills that queue while a completion pushes to it.
+86     Reset value of the scheduler's registered burst write data, which
+       is loaded with its valid flag. It looks equivalent, but
+       mdn_sched_core with its three stages and RAM was not given a
+       proof.
+94     Reset value of the metadata image beat count, cleared when a load
+       or save starts. It looks equivalent, but its miter proof did not
+       finish.
+98     The GC scan takes a new minimum only when the first beat of a pass
+       and no open accumulator meet. It survives gc_random and gc_reset
+       and was not analysed further.
+101    GC takes every claim response that is not a return as a return. It
+       survives gc_random and gc_reset and was not analysed further.
+102    Reset value of the GC handle pool's release index, read only with
+       its valid flag. It looks equivalent, but its miter proof did not
+       finish.
+103    Reset value of GC's return-sent flag. It survives gc_random and
+       was not analysed further.
+104    Reset value of GC's victim-due flag, set at reset. It survives
+       gc_random and gc_reset, whose first victim is due anyway, and was
+       not analysed further.
+105    GC's victim event is held high instead of pulsing. The GC bench
+       does not count the event, and the unit guide does not say what it
+       counts.
+106    A term of GC's condition joined by or instead of and. It survives
+       gc_random and gc_reset and was not analysed further.
+109    Reset value of a reconstruction context's walk position, loaded
+       when a walk starts. Not proved, because the context's miter also
+       needs the XOR port rule of row 43.
+111    Default of the rebuild walk's picked slot, used only when a slot
+       is marked. It looks equivalent, but its miter proof did not
+       finish.
+113    The reconstruction unit marks a read error on every beat of a
+       context that has seen none. It survives recon_random and
+       recon_reset.
+117    Default of the rebuild walk's stale flag, used only when a slot is
+       marked. It looks equivalent, but its miter proof did not finish.
+118    Reset value of the reconstruction unit's per-context error
+       response. It looks equivalent, but mdn_recon with its contexts was
+       not given a proof.
+119    Reset value of the GC handle pool's page index. It survives
+       gc_random and gc_reset, looks loaded before it is read, and has no
+       proof yet.
+121    Reset value of the scheduler's registered burst write die, loaded
+       with its valid flag like row 86. Not proved, for the same reason.
 ====== ==================================================================
 
 Weaknesses
