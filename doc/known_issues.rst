@@ -162,8 +162,9 @@ mutant reason
        that is not a clean. It only adds stalls, which mapc_directed,
        mapc_random and mapc_measure do not see.
 58     Pseudo-LRU update of the map cache tags. It changes only which way
-       a later miss evicts, and the bench's model checks translations,
-       not the eviction order.
+       a later miss evicts. It survives mapc_directed, mapc_random and
+       mapc_measure, whose model checks translations, not the eviction
+       order.
 65     An unprotected-page notice also sets the retire request's block
        flag. It survives alloc_lone, alloc_random, alloc_unprot and
        alloc_fail and was not analysed further.
@@ -190,10 +191,12 @@ mutant reason
 79     A parked entry is never marked valid and the scheduler hangs. As
        for row 78, sched_default and sched_proof end at the 300 s wall-
        clock limit, which is no kill.
-82     The rewrite pool reports room when it is full. No scheduler test
-       fills the rewrite pool with failed programs.
-83     The completion stage no longer claims the program output queue. No
-       scheduler test fills that queue while a completion pushes to it.
+82     The rewrite pool reports room when it is full. It survives
+       sched_default, sched_proof and sched_heavy_backpressure, none of
+       which fills the rewrite pool with failed programs.
+83     The completion stage no longer claims the program output queue. It
+       survives sched_default and sched_proof, none of which fills that
+       queue while a completion pushes to it.
 86     Reset value of the scheduler's registered burst write data, which
        is loaded with its valid flag. It looks equivalent, but
        mdn_sched_core with its three stages and RAM was not given a
@@ -222,9 +225,6 @@ mutant reason
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
-111    Default of the rebuild walk's picked slot, used only when a slot
-       is marked. It looks equivalent, but its miter proof did not
-       finish.
 113    The reconstruction unit marks a read error on every beat of a
        context that has seen none. It survives recon_random and
        recon_reset.
