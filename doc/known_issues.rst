@@ -213,7 +213,7 @@ mutant reason
        its valid flag. It looks equivalent, but its miter proof did not
        finish.
 103    Reset value of GC's return-sent flag. It survives gc_random and
-       was not analysed further.
+       gc_reset and was not analysed further.
 104    Reset value of GC's victim-due flag, set at reset. It survives
        gc_random and gc_reset, whose first victim is due anyway, and was
        not analysed further.
@@ -225,11 +225,6 @@ mutant reason
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
-113    The reconstruction unit marks a read error on every beat of a
-       context that has seen none. It survives recon_random and
-       recon_reset.
-117    Default of the rebuild walk's stale flag, used only when a slot is
-       marked. It looks equivalent, but its miter proof did not finish.
 118    Reset value of the reconstruction unit's per-context error
        response. It looks equivalent, but mdn_recon with its contexts was
        not given a proof.
