@@ -166,8 +166,8 @@ mutant reason
        mapc_measure, whose model checks translations, not the eviction
        order.
 65     An unprotected-page notice also sets the retire request's block
-       flag. It survives alloc_lone, alloc_random, alloc_unprot and
-       alloc_fail and was not analysed further.
+       flag. It survives alloc_lone, alloc_random, alloc_unprot,
+       alloc_fail and alloc_parfail and was not analysed further.
 66     Default of the allocator's program request, whose fields are all
        assigned after it. It looks equivalent, but its miter proof did
        not finish.
@@ -195,8 +195,8 @@ mutant reason
        sched_default, sched_proof and sched_heavy_backpressure, none of
        which fills the rewrite pool with failed programs.
 83     The completion stage no longer claims the program output queue. It
-       survives sched_default and sched_proof, none of which fills that
-       queue while a completion pushes to it.
+       survives sched_default, sched_proof and sched_held_many, none of
+       which fills that queue while a completion pushes to it.
 86     Reset value of the scheduler's registered burst write data, which
        is loaded with its valid flag. It looks equivalent, but
        mdn_sched_core with its three stages and RAM was not given a
@@ -205,23 +205,22 @@ mutant reason
        or save starts. It looks equivalent, but its miter proof did not
        finish.
 98     The GC scan takes a new minimum only when the first beat of a pass
-       and no open accumulator meet. It survives gc_random and gc_reset
-       and was not analysed further.
+       and no open accumulator meet. It survives gc_random, gc_reset and
+       gc_backpressure and was not analysed further.
 101    GC takes every claim response that is not a return as a return. It
-       survives gc_random and gc_reset and was not analysed further.
+       survives gc_random, gc_reset and gc_stray and was not analysed
+       further.
 102    Reset value of the GC handle pool's release index, read only with
        its valid flag. It looks equivalent, but its miter proof did not
        finish.
 103    Reset value of GC's return-sent flag. It survives gc_random and
        gc_reset and was not analysed further.
 104    Reset value of GC's victim-due flag, set at reset. It survives
-       gc_random and gc_reset, whose first victim is due anyway, and was
-       not analysed further.
+       gc_random, gc_reset and gc_backpressure, whose first victim is due
+       anyway, and was not analysed further.
 105    GC's victim event is held high instead of pulsing. The GC bench
        does not count the event, and the unit guide does not say what it
        counts.
-106    A term of GC's condition joined by or instead of and. It survives
-       gc_random and gc_reset and was not analysed further.
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
