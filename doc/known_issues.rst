@@ -169,17 +169,15 @@ mutant reason
        flag. It survives alloc_lone, alloc_random, alloc_unprot,
        alloc_fail and alloc_parfail and was not analysed further.
 66     Default of the allocator's program request, whose fields are all
-       assigned after it. It looks equivalent, but its miter proof did
-       not finish.
+       assigned after it. It looks equivalent, but no proof has been run.
 67     Default of the allocator's free closing-slot index, used only when
-       a slot is free. It looks equivalent, but its miter proof did not
-       finish.
+       a slot is free. It looks equivalent, but no proof has been run.
 73     Default of the parity unit's head-closed flags. As in row 19, the
        default holds only for a queue head on slot 5 to 7, which no legal
        request names, so it is not provable without the input contract.
 75     Reset value of a parity retire entry's part count, loaded when the
-       entry is pushed. It looks equivalent, but its miter proof did not
-       finish.
+       entry is pushed. It looks equivalent, but its miter proof had not
+       finished after eight minutes of PDR.
 76     Reset value of the parity write stage's given-up mark of a lent
        quarter. It is read only for the write-out of a quarter after its
        first XOR, which clears it, so it looks equivalent under the
@@ -202,22 +200,12 @@ mutant reason
        mdn_sched_core with its three stages and RAM was not given a
        proof.
 94     Reset value of the metadata image beat count, cleared when a load
-       or save starts. It looks equivalent, but its miter proof did not
-       finish.
-98     The GC scan takes a new minimum only when the first beat of a pass
-       and no open accumulator meet. It survives gc_random, gc_reset and
-       gc_backpressure and was not analysed further.
-101    GC takes every claim response that is not a return as a return. It
-       survives gc_random, gc_reset and gc_stray and was not analysed
-       further.
+       or save starts. It looks equivalent, but its miter proof stopped
+       on undefined constants in mdn_meta_dram and was not retried.
 102    Reset value of the GC handle pool's release index, read only with
-       its valid flag. It looks equivalent, but its miter proof did not
-       finish.
+       its valid flag. It looks equivalent, but no proof has been run.
 103    Reset value of GC's return-sent flag. It survives gc_random and
        gc_reset and was not analysed further.
-104    Reset value of GC's victim-due flag, set at reset. It survives
-       gc_random, gc_reset and gc_backpressure, whose first victim is due
-       anyway, and was not analysed further.
 105    GC's victim event is held high instead of pulsing. The GC bench
        does not count the event, and the unit guide does not say what it
        counts.
