@@ -33,16 +33,6 @@ top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the 
                            ``GC_START`` 3 (tried, not kept) GC relocates without end
                            at a free count of 1 to 2, because with die 1 failed and a
                            retired block the 200 LBAs leave the drive little room.
-top_rb_reloc_race          Reduced in seed 1. With the erase fence on lookups every
-                           command completes and every read is right (20 relocated
-                           sectors raced a host write), but the rebuild has not
-                           finished after 600,000 cycles (checkpoint 2). Its job
-                           waits while GC relocates victims without end at a free
-                           count of 2 to 3, behind victims or at the GC reserve. With
-                           one die failed the proof build holds the 200 LBAs in about
-                           four superblocks of 56 units, so GC under constant
-                           overwrites moves nearly full victims. The test needs fewer
-                           LBAs or a larger build.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a
@@ -60,13 +50,21 @@ top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us 
                            time, against 2,000,000 (see below).
 top_gc_wear_credit         Host writes never wait for credits, so the test fails its
                            own check. ``STATUS`` shows 0 cycles of credit wait and
-                           79,096 cycles of superblock wait in seed 1 (79,090 in
+                           56,018 cycles of superblock wait in seed 1 (62,084 in
                            seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
                            is also at the two superblocks kept for GC, and victims
                            picked at ``GC_START`` 3 have granted credits already.
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
+top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the writes
+                           GC still relocates victims whose 84 units are all valid,
+                           and 68 of 70 victims are erased. The wear-leveling rule
+                           held (276,054 cycles of credit wait, 22 victims picked in
+                           them). Seeds 1 and 2 passed before the merge of the rule
+                           that picks a victim only while every victim in the engine
+                           can have a free superblock, and seed 2 still passes. Not
+                           reduced.
 ========================== ==========================================================
 
 Targets not met
@@ -124,16 +122,6 @@ Targets not met
 - No proof covers the completion bound with a failed die. A scheduler
   harness for the bound reached 15 cycles of BMC in four minutes, short of
   the drain latency, so the bound is checked only by the rebuild tests.
-- The erase fence proof of the formal proofs (``gc_erase``) holds only
-  with no victim arriving at the GC erase stage in the cycle in which the
-  first beat of a scan pass is registered there. Without that assumption
-  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
-  the default run) it fails: the stage computes the new victim's offset in
-  the beat from the slot's previous superblock, so the victim's first pass
-  reads another superblock's count. If that count is zero, the victim goes
-  to the fence whatever its own count, and the fence stamp is noted before
-  the victim's own count has been seen at zero. A victim whose count is not
-  zero after its commit can then be erased while it still holds data.
 
 Surviving mutants
 -----------------
@@ -317,36 +305,37 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+25 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 889 of 80,751 endpoints below zero.
+  estimate of the layout (+5 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
-  - the buffer read ID port to the parity unit's retire parts (``u_parity``):
-    -210 ps, 18 cells, behind the input delay of 375 ps;
-  - the scheduler's pipeline register to its erase count (``u_sched``):
-    -139 ps, 34 cells;
-  - the reconstruction unit's contexts to its XOR request (``u_recon``):
-    -85 ps, 35 cells;
-  - the metadata table's read-modify-write stage ``p2`` to the write data of
-    its macros (``u_meta``): -66 ps, 30 cells;
-  - the GC pool's release index to its free list (``u_gc``): -43 ps, 34
+  - the scheduler's pipeline register to the write data of its die state
+    register file (``u_sched``): -162 ps, 32 cells;
+  - the DRAM read ready to the reconstruction unit's read address
+    (``u_recon``): -145 ps, 29 cells;
+  - the parity unit's stream queue to its read address (``u_parity``):
+    -133 ps, 38 cells;
+  - the map cache's tag stage token to the L2P line address of stage 2
+    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
+    line offset, an add of ``AxiAddrW`` bits, which is wider than the
+    32-bit budget of a stage;
+  - the allocator's XOR request count to the GC stream's closing counts
+    (``u_alloc``): -83 ps, 19 cells;
+  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
     cells;
-  - the front end's map queue head, through a trim's acceptance, to the free
-    count of the unit counters (``u_front``): -39 ps, 22 cells. The
-    allocator's map queue reaches the window's dependency registers through
-    a write's retirement at the same slack;
-  - the front end's write queue to the allocator's credits (``u_alloc``):
-    -21 ps, 34 cells;
-  - the write-back buffer's state to its write address (``u_mapc``): -10 ps,
-    32 cells.
+  - the valid-count buffer's input stage through the superblock match to the
+    deltas (``u_meta``): -32 ps, 28 cells.
 
   The map cache, the valid-count buffer and the front end have had three,
   three and one round of shortening. The map cache went from -155 ps
-  (40 cells, fill queue to the MSHR states) to -10 ps, the metadata unit
-  from -182 ps (38 cells, map cache change queue to the buffer's deltas) to
-  -66 ps, and the front end from -111 ps (21 cells, command checks to the
-  unit counters) to -39 ps. The front end's RTL was the same in the build
-  before, whose path reports gave it +23 ps. A two-entry input stage in front
+  (40 cells, fill queue to the MSHR states) to -10 ps in the last build
+  before the merge of the scheduler, GC and rebuild changes, and its issue
+  stage has no endpoint below zero now. The metadata unit went from -182 ps
+  (38 cells, map cache change queue to the buffer's deltas) to -32 ps, and the
+  front end from -111 ps (21 cells, command checks to the unit counters) to
+  +14 ps. In the build before the merge the metadata unit's worst path ran
+  from the table's read-modify-write stage ``p2`` to the write data of its
+  macros (-66 ps, 30 cells). A two-entry input stage in front
   of the valid-count buffer was tried earlier and removed, because the port's
   ready must follow the buffer's own fill level (the metadata unit test checks
   this). The one-entry stage now in use counts in that fill level. Leaving the
@@ -362,3 +351,17 @@ Weaknesses
   over the limit of 1,024 bits for a flop array outside macros. The SRAM
   budget has 2,688 bits left, so neither fits a macro as it is (see the
   timing guide, Area).
+
+- ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
+  runs took about an hour on three cores of the shared machine under a load
+  average of 65 to 95, and the top-level model alone took 22 minutes to
+  build on one core there. That does not fit beside the rest of the CI in its
+  fifteen minutes, so the target is run by hand.
+- The coverage runs leave out ``top_rb_parity_held``, which runs into the
+  runner's 900-second limit in Verilator with coverage counted, and so writes
+  no coverage file.
+- The cover point ``job_victim`` watches the job port into GC, which carries
+  only rebuild jobs, so it can never be hit. It must watch the GC unit's
+  victim event instead. The point ``credit_zero`` counts victims that grant
+  no credits, not the host stream's credit count at zero while it is
+  throttled, which ``credit_host_waits`` comes closest to.
