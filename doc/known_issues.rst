@@ -190,13 +190,25 @@ mutant reason
 94     Reset value of the metadata image beat count, cleared when a load
        or save starts. It looks equivalent, but its miter proof stopped
        on undefined constants in mdn_meta_dram and was not retried.
+98     The GC scan takes a new minimum only when the first beat of a pass
+       and no open accumulator meet. It survives gc_random, gc_reset,
+       gc_backpressure and gc_early_return and was not analysed further.
+101    GC takes every claim response that is not a return as a return. It
+       survives gc_random, gc_reset, gc_stray and gc_early_return and was
+       not analysed further.
 102    Reset value of the GC handle pool's release index, read only with
        its valid flag. It looks equivalent, but no proof has been run.
-103    Reset value of GC's return-sent flag. It survives gc_random and
-       gc_reset and was not analysed further.
+103    Reset value of GC's return-sent flag. It survives gc_random,
+       gc_reset and gc_early_return and was not analysed further.
+104    Reset value of GC's victim-due flag, set at reset. It survives
+       gc_random, gc_reset, gc_backpressure and gc_early_return, whose
+       first victim is due anyway, and was not analysed further.
 105    GC's victim event is held high instead of pulsing. The GC bench
        does not count the event, and the unit guide does not say what it
        counts.
+106    A term of GC's claim condition joined by or instead of and. It
+       survives gc_random, gc_reset and gc_early_return and was not
+       analysed further.
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
@@ -204,8 +216,8 @@ mutant reason
        response. It looks equivalent, but mdn_recon with its contexts was
        not given a proof.
 119    Reset value of the GC handle pool's page index. It survives
-       gc_random and gc_reset, looks loaded before it is read, and has no
-       proof yet.
+       gc_random, gc_reset and gc_early_return, looks loaded before it is
+       read, and has no proof.
 121    Reset value of the scheduler's registered burst write die, loaded
        with its valid flag like row 86. Not proved, for the same reason.
 ====== ==================================================================
