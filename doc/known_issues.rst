@@ -206,9 +206,9 @@ mutant reason
 105    GC's victim event is held high instead of pulsing. The GC bench
        does not count the event, and the unit guide does not say what it
        counts.
-106    A term of GC's claim condition joined by or instead of and. It
-       survives gc_random, gc_reset and gc_early_return and was not
-       analysed further.
+106    The term !claim_wait_q of a GC condition is joined by or instead
+       of and. It survives gc_random, gc_reset and gc_early_return and
+       was not analysed further.
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
