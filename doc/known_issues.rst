@@ -140,7 +140,8 @@ mutant reason
        run needs about 500 partitions.
 21     Reset value of the superblock table's scan pointer. The pointer is
        restarted when a table command drains, before any scan reads it,
-       so the mutant looks equivalent. The miter proof did not finish.
+       so the mutant looks equivalent, but its miter proof had not
+       finished after 20 minutes of PDR.
 43     Reset value of a reconstruction context's source count. The miter
        proof fails: its trace grants the XOR port (rx_gnt_i) with no
        request pending, which the parity unit never does. No proof with
@@ -197,7 +198,8 @@ mutant reason
        survives gc_random, gc_reset, gc_stray and gc_early_return and was
        not analysed further.
 102    Reset value of the GC handle pool's release index, read only with
-       its valid flag. It looks equivalent, but no proof has been run.
+       its valid flag. It looks equivalent, but its miter proof had not
+       finished after 10 minutes of PDR.
 103    Reset value of GC's return-sent flag. It survives gc_random,
        gc_reset and gc_early_return and was not analysed further.
 104    Reset value of GC's victim-due flag, set at reset. It survives
