@@ -195,6 +195,10 @@ def main():
                 line_spans[point] = span_lines(keys.get("S", ""), int(keys["l"]))
             else:
                 branch_points[point] += count
+                # The statements under an arm are lines too
+                if keys.get("S"):
+                    line_points[point] += count
+                    line_spans[point] = span_lines(keys["S"], int(keys["l"]))
         elif kind == "user":
             user_points[(path, keys.get("o", ""))] += count
         elif kind == "covergroup":
@@ -381,7 +385,7 @@ def write_document(args, tests, totals, uncovered_rows, bench_hits, reached_by, 
         "the lines of procedural code (always blocks and functions), so continuous",
         "assignments have no line of their own, and its branches are the arms of each",
         "if, case and conditional operator. Points are merged over every instance and",
-        "build, and a line counts as hit when every block that spans it ran. The macro",
+        "build, and a line counts as hit when every block or arm that spans it ran. The macro",
         "models and the testbench are not counted. Lines whose",
         "reason is *unreachable in this build* or *defensive* are excluded, and the last",
         "column gives their number (lines/branches). You regenerate this page with",
