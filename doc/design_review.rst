@@ -246,8 +246,12 @@ Third review
        victim is picked and the free count falls to zero.
      - Hang
      - Victims go ahead of rebuild jobs while the free count is at or below
-       ``GC_START``.
-     - ``gc_rebuild`` (unit)
+       ``GC_START``. A victim whose units have all committed also leaves the
+       engine ahead of an older rebuild job, and a victim is picked only
+       while the victims in the engine are fewer than the free superblocks.
+     - ``gc_rebuild`` (unit), ``top_gc_fill`` (top level).
+       ``top_rb_reloc_race`` still stops on the erase fence (see the known
+       issues)
    * - R5
      - Under quiesce the GC stream closes its superblock at every gap in
        the relocation, until no superblock is free.
@@ -267,8 +271,8 @@ Third review
      - ``gc_early_return``, ``gc_early_wide`` (unit, more units handed over
        than the pool holds before any commit), the allocator tests (each GC
        page report checked against its program and XOR requests),
-       ``top_gc_wide_stripes`` (wide build, no pad unit in a GC stripe ahead
-       of the last one), ``top_hz_gc_wide_fill`` (deep build, group width
+       ``top_gc_wide_stripes`` (wide build), ``top_hz_gc_wide_fill`` (deep
+       build), both with no pad unit in a GC stripe ahead of the last one, ``top_hz_gc_wide_fill`` (deep build, group width
        32, pad units counted in every GC stripe)
    * - R7
      - The rebuild walk waits for good at an open superblock that a stream

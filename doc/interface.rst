@@ -134,7 +134,8 @@ releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
 A release of a handle with no loc 2 completion outstanding is ignored and
 logged as error 14 with that handle. The port is not ready during reset and
-in the first cycle after it.
+in the first cycle after it, and it stays not ready after such a release
+until the GC unit has passed its error entry on.
 
 DRAM and buffer AXI4 masters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,7 +334,7 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
-  No parity program is sent to a failed die. A stripe that is still open
+  No parity program is dispatched to a failed die. A stripe that is still open
   when its parity die fails is padded and closed with its superblock, and
   its parity page is lost with the rest of that die. Its slot is freed
   without a hold and nothing is logged for it. The parity is not moved to
@@ -508,6 +509,17 @@ goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
 space.
 
+A rebuild must make progress whatever ``GC_START`` is set to, because it is
+the block's own recovery and not a firmware policy. While a rebuild job
+waits at a free count of 2 or less, victims are therefore picked as they
+would be with ``GC_START`` at 2, also when ``GC_START`` is lower. Once a
+victim has been granted while a rebuild job waits, that job goes into the
+engine before the next victim that is not flagged, as soon as the free
+count is above 2. A stream of victims picked at ``GC_START`` cannot starve
+the rebuild in this way. Note that a victim picked while a rebuild job
+waits can be the superblock of that job. The job's claim is then refused,
+and the victim's relocation rebuilds the failed die's sectors.
+
 When the rebuild of a die starts, each stream closes early the superblock
 it places into if that superblock's member mask holds any failed die. A
 stream superblock whose member mask holds a failed die but which was not
@@ -522,8 +534,9 @@ entry still holds the old address, so a host write or trim of the same LBA
 always wins, in whichever order the two meet. A sector that cannot be read
 or reconstructed becomes lost (reads return uncorrectable) and error 10 is
 logged. A victim is erased once its data is on NAND in stripes whose parity
-is programmed, its valid count is zero, and every host read accepted before
-that point has completed. A failed erase retires that die's block in the
+is programmed, its valid count is zero, and every host read that had been
+looked up by that point has completed. A read accepted but not yet looked up
+finds the new addresses, so it does not hold the erase. A failed erase retires that die's block in the
 superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 
@@ -595,8 +608,8 @@ A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 120
-host reads, because 8 of its 128 read pool entries are kept for
+needs a read time of about 49 us or less. The scheduler queues at most 126
+host reads, because 2 of its 128 read pool entries are kept for
 reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
 needs a read time of about 37 us or less. The scheduler itself is not the
 limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and

@@ -12,23 +12,27 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_slot_pressure       The run ends at the watchdog: degraded reads while slow
-                           parity programs hold the slots do not finish. Not reduced.
-top_rb_parity_held         The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3), and a command took 263,682 cycles with a
-                           failed die, over the 150,000-cycle bound of the interface
-                           guide. Not reduced.
-top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
-                           for a GC superblock for its last four units, with none
-                           free. Three victims whose units have all committed wait
-                           in the erase stage for reads stamped before their pass
-                           (fence at stamp 140, oldest open 138). Those reads were
-                           accepted behind host writes that wait for the host
-                           stream, which waits for a free superblock, and stage C of
-                           the front end holds every unit behind a write that finds
-                           the allocator queue full. The erase fence counts a read
-                           from its acceptance, not from its lookup, so reads that
-                           cannot have seen the victim hold it. Not fixed.
+top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
+                           slots. The host stream waits to open a superblock at a free
+                           count of 2, which it may not take, and no victim is picked
+                           because the test leaves ``GC_START`` at 0, so 7 of its 40
+                           writes never complete. With ``GC_START`` 3 and
+                           ``GC_THRESHOLD`` 2 (tried, not kept) GC runs, but with
+                           20,000-cycle parity programs holding each GC stripe's slot
+                           the writes still wait for space at cycle 900,000. The test
+                           needs a space budget before it can show slot starvation.
+top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the failed
+                           die run with 20,000-cycle NAND reads and queue behind the
+                           rebuild's reads on the same dies. The worst took 161,738
+                           cycles, against the 150,000-cycle bound that the interface
+                           guide states for 4,000-cycle reads. The rebuild stops at
+                           superblock 4: the free count falls to 1, the GC unit holds
+                           rebuild jobs at a free count of 2 or less, and with
+                           ``GC_START`` 0 no victim is picked, so the job stays
+                           offered and the final quiesce never reaches IDLE. With
+                           ``GC_START`` 3 (tried, not kept) GC relocates without end
+                           at a free count of 1 to 2, because with die 1 failed and a
+                           retired block the 200 LBAs leave the drive little room.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a
@@ -42,7 +46,7 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            the 128-cycle bound), a flush after one 16 KiB write
                            programs its parity 1,207 cycles after the flush in the
                            proof build, against 1,200.
-top_random_read_iops       1,749,742 random 4 KiB reads per second with a 45 us read
+top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
 top_gc_wear_credit         Host writes never wait for credits, so the test fails its
                            own check. ``STATUS`` shows 0 cycles of credit wait and
@@ -53,17 +57,6 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
-top_hz_gc_wide_fill        With group width 32 and 128 GC handles, two GC stripes of
-                           one job hold pad units (4 and 16 relocated units with 120
-                           and 108 pad units), because a handle returns only at its
-                           stripe's commit.
-top_hz_held_slot_rebuild   After superblock 0 is erased twice for parity failures and
-                           written again, a rebuild with no host traffic stops at
-                           checkpoint 0, walk at superblock 2, for 600,000 cycles,
-                           and the quiesce after it never reaches ``STATUS.IDLE``.
-                           Not reduced.
-top_hz_gc_wide_fill_wide   Long list only, the case of ``top_hz_gc_wide_fill`` in the
-                           wide build; not run yet.
 ========================== ==========================================================
 
 Targets not met
@@ -87,16 +80,27 @@ Targets not met
   Four designs have been tried.
 
 - Random 4 KiB reads at queue depth 256 with every lookup missing reach
-  1,749,742 per second with a 45 us read time
+  1,663,129 per second with a 45 us read time
   (``make test TESTS=top_random_read_iops``), against 2,000,000. The
-  scheduler's read pool holds at most 128 host reads, so at most 128 reads
-  wait at the 128 dies. Spread at random they keep about 59 % of the dies
-  busy, which allows about 1.7 million reads per second at 45 us. The figure
-  needs about 200 reads queued at the dies (a larger read pool, which the SRAM
-  budget does not leave room for) or a read time of about 37 us. Two designs
-  were measured: 1,209,305 reads per second while the front end's read stamps
-  spanned 256, which stopped intake whenever one read waited behind others on
-  a busy die, and the figure above with a span of 1,024.
+  scheduler's read pool holds 128 entries, of which 2 are kept for
+  reconstruction reads, so at most 126 host reads wait at the 128 dies.
+  Spread at random they keep fewer than 59 % of the dies busy. The figure
+  needs about 200 reads queued at the dies or a read time of about 37 us.
+  The scheduler itself is not the limit (see Weaknesses). Three designs were
+  measured: 1,209,305 reads per second while the front end's read stamps
+  spanned 256, which stopped intake whenever one read waited behind others
+  on a busy die, 1,749,742 with a span of 1,024 and all 128 entries open to
+  host reads, and the figure above since reconstruction reads have entries
+  of their own (1,584,730 with 8 kept). A read pool of 256 host entries and
+  32 entries for GC, rebuild and reconstruction reads was sized but not
+  built, because it does not fit the SRAM budget. With one handle in every
+  entry and the other three only in the 32 address entries, its
+  descriptors (18 register files of 32 x 46), extra handles (2), queue links
+  packed four to a word (3, with a write mask the RAM wrapper does not have
+  yet) and held-read marks and links (5) come to about 41,000 bits, against
+  the 19,968 bits of the read pool now and the 2,688 bits left under 128 KiB
+  after the 96-entry program pool. The map cache and parity slots are fixed
+  by the specification, and no other array has that much room to give.
 
 - The map cache proof of the formal proofs (``make formal
   FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
@@ -105,16 +109,11 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
-- The erase fence proof of the formal proofs (``gc_erase``) holds only
-  with no victim arriving at the GC erase stage in the cycle in which the
-  first beat of a scan pass is registered there. Without that assumption
-  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
-  the default run) it fails: the stage computes the new victim's offset in
-  the beat from the slot's previous superblock, so the victim's first pass
-  reads another superblock's count. If that count is zero, the victim goes
-  to the fence whatever its own count, and the fence stamp is noted before
-  the victim's own count has been seen at zero. A victim whose count is not
-  zero after its commit can then be erased while it still holds data.
+- The race proof (``map_race``) covers the map cache's entry-update stage
+  and assumes the cache's order rule for one line, which no proof reaches.
+- No proof covers the completion bound with a failed die. A scheduler
+  harness for the bound reached 15 cycles of BMC in four minutes, short of
+  the drain latency, so the bound is checked only by the rebuild tests.
 
 Surviving mutants
 -----------------
@@ -153,6 +152,12 @@ mutant reason
 Weaknesses
 ----------
 
+- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
+  3,000,000-cycle watchdog with seed 10, which is outside their manifest
+  lines. Three dies fail in the one round, and each rebuild walks the 4,096
+  superblocks in about 1,000,000 cycles, so the third one is at superblock
+  4,044 and still moving when the watchdog ends the run. The limit is too
+  short for three rebuilds in these builds. No hang was seen.
 - GC victims in flight can need more space than the two reserved
   superblocks hold. Several victims can relocate at once, and once dies have
   failed, a victim written with the full member mask needs more than one
@@ -182,7 +187,12 @@ Weaknesses
   pipeline that owns the die state's single read port, so it handles one
   operation per cycle in all (measured 0.33 dispatches per cycle under load
   by ``make test TESTS=sched_default``), not one dispatch and one completion
-  per cycle as the plan set out. A host read needs three of these operations.
+  per cycle as the plan set out. A host read needs three of these operations,
+  so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
+  and is not what limits the random-read figure.
+- The summary step of ``make synth`` fails, because two flop arrays of the GC
+  unit (``u_gc.u_fetch.lba_q`` and ``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits
+  each, over the 1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -219,16 +229,6 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
-- A victim's erase waits for every read accepted before the scan pass that
-  saw its count at zero, also for reads that have not been looked up yet.
-  The front end takes units in order, so a write that finds the allocator
-  queue full holds every later read in stage C. When the host stream then
-  waits for a free superblock that only that erase can give, the block stops
-  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
-  cannot see the victim's old addresses, so the fence could note the oldest
-  read not yet through stage C instead of the next stamp. The top-level
-  erase-fence checker and the erase-stage proof take reads at acceptance and
-  would have to follow.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of
@@ -244,29 +244,52 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+39 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 963 endpoints below zero. The worst
-  of them have real depth and are not shortened yet:
+  estimate of the layout (+5 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
+  The worst of them have real depth and are not shortened yet:
 
-  - the map cache's fill queue to the replay counts (``u_mapc``, control in
-    ``mdn_mapc.sv``): -159 ps, 38 cells deep;
-  - the channel completion port to the completion arbiter's mask
-    (``u_sched``, the take decision in ``mdn_sched_core.sv``): -155 ps, 29
+  - the scheduler's pipeline register to the write data of its die state
+    register file (``u_sched``): -162 ps, 32 cells;
+  - the DRAM read ready to the reconstruction unit's read address
+    (``u_recon``): -145 ps, 29 cells;
+  - the parity unit's stream queue to its read address (``u_parity``):
+    -133 ps, 38 cells;
+  - the map cache's tag stage token to the L2P line address of stage 2
+    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
+    line offset, an add of ``AxiAddrW`` bits, which is wider than the
+    32-bit budget of a stage;
+  - the allocator's XOR request count to the GC stream's closing counts
+    (``u_alloc``): -83 ps, 19 cells;
+  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
     cells;
-  - the map cache's change queue to the valid-count buffer (``u_meta``):
-    -78 ps, 29 cells;
-  - the front end's window valid bits to its wait bits (``u_front``): -50 ps,
-    17 cells.
+  - the valid-count buffer's input stage through the superblock match to the
+    deltas (``u_meta``): -32 ps, 28 cells.
 
-  A two-entry input stage in front of the valid-count buffer was tried and
-  removed, because the port's ready must follow the buffer's own fill level
-  (the metadata unit test checks this). Leaving the held channel out of the
-  completion arbiter's request whether or not it is taken, so that the take
-  only enables the update, raised the scheduler's worst path to -99 ps with
-  its tests passing, but the whole netlist came out worse (+19 ps by the
-  estimate, -324 ps in the map cache), so it was not kept. Slack in the path
-  reports moves by 100 ps or more between builds of nearly the same text. No
-  layout run has been made.
+  The map cache, the valid-count buffer and the front end have had three,
+  three and one round of shortening. The map cache went from -155 ps
+  (40 cells, fill queue to the MSHR states) to -10 ps in the last build
+  before the merge of the scheduler, GC and rebuild changes, and its issue
+  stage has no endpoint below zero now. The metadata unit went from -182 ps
+  (38 cells, map cache change queue to the buffer's deltas) to -32 ps, and the
+  front end from -111 ps (21 cells, command checks to the unit counters) to
+  +14 ps. In the build before the merge the metadata unit's worst path ran
+  from the table's read-modify-write stage ``p2`` to the write data of its
+  macros (-66 ps, 30 cells). A two-entry input stage in front
+  of the valid-count buffer was tried earlier and removed, because the port's
+  ready must follow the buffer's own fill level (the metadata unit test checks
+  this). The one-entry stage now in use counts in that fill level. Leaving the
+  held channel out of the completion arbiter's request whether or not it is
+  taken was tried once before the completion queues, when it raised the
+  scheduler's worst path to -99 ps while the whole netlist came out worse
+  (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
+  now, with the queue head registered, because the choices it makes are the
+  same. Slack in the path reports moves by 100 ps or more between builds of
+  nearly the same text. No layout run has been made.
+- ``make synth`` ends with an error because the GC unit holds two flop arrays
+  of 4,096 bits (``u_gc.u_reloc.ctx_lba_q`` and ``u_gc.u_fetch.lba_q``),
+  over the limit of 1,024 bits for a flop array outside macros. The SRAM
+  budget has 2,688 bits left, so neither fits a macro as it is (see the
+  timing guide, Area).
 
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load

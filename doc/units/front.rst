@@ -243,7 +243,7 @@ MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
 5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
 if the reads are slower than 8 cycles each or more than 3% slower than the
 model allows. At the top level, with a 120-cycle DRAM, uniform random reads
-run at 7.77 cycles each, and the map cache then has all 16 MSHRs busy.
+run at 7.78 cycles each, and the map cache then has all 16 MSHRs busy.
 
 Rules for verification
 ----------------------
@@ -258,6 +258,13 @@ These rules fill in what the interface description leaves to the unit.
 - A tag is free again, and a read's stamp is released, in the cycle the host
   takes the command completion. A rejected read releases its stamp the same
   way.
+- ``stamp_lookup_o`` is the stamp of the oldest read that has been accepted
+  but whose first unit has not yet left stage C, or the next stamp when there
+  is none, one cycle late. The GC unit notes it for its erase fence, so a read
+  held in stage C behind a write that waits for the allocator does not hold
+  an erase that would free space. A queue of eight stamps covers the reads
+  between stage B and stage C (two in the command queue, one splitting, one
+  each in stages S and C).
 - ``stamp_oldest_o`` moves forward by at most one stamp per cycle, so after a
   slow read completes it can take up to 1,018 cycles to catch up. It never
   passes an open read. ``idle_o`` waits until it has caught up.

@@ -84,10 +84,17 @@ metadata unit (see the metadata unit guide).
 
 The policy picks at most one victim per pass, and none while ``cfg.quiesce``
 is set, only while the relocation
-engine can take a job and the erase stage has room for the victim:
+engine can take a job, the erase stage has room for the victim, and the
+victims already in the engine are fewer than the free superblocks (or there
+are none). A victim is erased only once all its units are placed, so victims
+that together need more space than is free would stop the GC stream for
+good. The rule is checked one cycle late. The picks are then:
 
 #. A flagged closed superblock is picked whatever the free count.
-#. Otherwise, while ``free_count <= cfg.gc_start``, a victim is picked.
+#. Otherwise, while ``free_count <= cfg.gc_start``, or ``free_count <= 2``
+   while a rebuild job waits, a victim is picked, except while the
+   rebuild's turn is set above a free count of 2 (see Victims and rebuild
+   jobs).
    It is the wear-leveling victim when the spread (highest minus lowest
    erase count) is greater than ``cfg.wl_threshold``, at least
    ``cfg.wl_ratio`` normal victims have been granted since the last
@@ -133,6 +140,26 @@ A rebuild job is held whatever the other settings while the free count is
 2 or less, because the GC stream keeps the last two free superblocks for
 its own opens and a victim must be able to finish in them. Both free-count
 compares are registered, so they act one cycle late.
+
+A held rebuild job must not wait for a victim that firmware's ``GC_START``
+never allows. While a rebuild job is offered on ``job_valid_i`` or waits in
+the job buffer (``rebuild_wait_q``), the policy takes the free count as
+below the start level whenever it is 2 or less, so it picks as with
+``GC_START`` at 2. Each victim granted while a job waits sets the rebuild's
+turn (``rebuild_turn_q``). While the turn is set and the free count is above
+2, the policy picks no victim that is not flagged, and the job is no longer
+held behind the victim debt, so it enters the engine next. The turn clears
+when a rebuild job enters the engine or no job waits. At a free count of 2
+or less the turn has no effect, because there only a victim can free space.
+
+==================== ============================================================
+Register             Meaning
+==================== ============================================================
+``rebuild_wait_q``   A rebuild job is offered or buffered (registered, one cycle
+                     late)
+``rebuild_turn_q``   A victim was granted while a rebuild job waited, so the job
+                     goes before the next victim that is not flagged
+==================== ============================================================
 
 Credits
 -------
@@ -260,7 +287,8 @@ block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray
 logs use separate hold slots, so the error log has five sources inside the
-unit.
+unit. The release port is not ready while a stray release is found or its
+entry waits in its hold slot, so no stray log is dropped.
 
 Erase
 -----
@@ -269,8 +297,9 @@ A victim is erased when all of these hold:
 
 * its job has committed,
 * a scan pass after the commit has seen its valid count at zero, and
-* every host read stamped before that pass ended has completed
-  (``stamp_oldest_i`` has passed the value of ``stamp_next_i`` noted at the
+* every host read that had reached its lookup when that pass ended has
+  completed (``stamp_oldest_i`` has passed the value of ``stamp_next_i``, the
+  front end's lookup stamp, noted at the
   end of the pass).
 
 Valid-count changes reach the table through the combining buffer of the
@@ -366,7 +395,7 @@ Port                         Dir    Type                         Connects to
 ``rel_valid_i``              in     ``logic``                    host release port
 ``rel_ready_o``              out    ``logic``
 ``rel_i``                    in     ``host_release_t``
-``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_next_o``
+``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_lookup_o``
 ``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
 ``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
 ``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``

@@ -119,6 +119,7 @@ module mdn_gc
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrSelW = $clog2(NumErrSources);
   localparam int unsigned ErrSlots = 1 << ErrSelW;
+  localparam int unsigned ErrStray = 4;
   localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
   localparam logic [BlockW:0] FreeKeep = 2;
@@ -147,6 +148,9 @@ module mdn_gc
   logic free_low_q;
   logic victim_due_q;
   logic rebuild_hold;
+  logic rebuild_wait_q;
+  logic rebuild_turn_q;
+  logic rebuild_turn;
   logic p2_ratio_met_q;
   logic [7:0] normals_q;
   logic can_pick;
@@ -160,6 +164,7 @@ module mdn_gc
   logic vjob_valid_q;
   gc_job_t vjob_q;
   logic [VictimCountW-1:0] victims_q;
+  logic space_ok_q;
   logic [VictimCountW-1:0] erase_free_slots;
   logic granted;
   logic evt_victim_q;
@@ -342,7 +347,8 @@ module mdn_gc
       if (p1_valid_q) begin
         p2_pass_q <= p1_pass_q;
         p2_spread_over_q <= p1_pass_q.wear_valid && (p1_spread_q > cfg_i.wl_threshold);
-        p2_below_start_q <= (free_count_i <= cfg_i.gc_start);
+        p2_below_start_q <= (free_count_i <= cfg_i.gc_start) ||
+            (rebuild_wait_q && (free_count_i <= FreeKeep));
         p2_ratio_met_q <= (normals_q >= cfg_i.wl_ratio);
       end
     end
@@ -351,12 +357,12 @@ module mdn_gc
   // Pick at most one victim per pass
   assign can_pick = cfg_i.enable && !cfg_i.quiesce && p2_valid_q && !claim_valid_q && !claim_wait_q &&
       !return_load &&
-      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots);
+      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
   assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
-      p2_below_start_q &&
+      p2_below_start_q && !rebuild_turn &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
-      (p2_pass_q.normal_flagged || (p2_below_start_q && !pick_wl));
+      (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl));
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
@@ -444,6 +450,17 @@ module mdn_gc
 
   assign evt_victim_o = evt_victim_q;
 
+  // Keep a free superblock for every victim in the engine. A victim is erased only once all its
+  // units are placed, so victims that together need more than the free superblocks stop the GC
+  // stream for good.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      space_ok_q <= 1'b0;
+    end else begin
+      space_ok_q <= (victims_q == '0) || ((BlockW + 1)'(victims_q) < free_count_i);
+    end
+  end
+
   // Owe a victim pick while at or below the start level
   // A pass end that could pick clears the debt for one cycle, so a rebuild job can enter only
   // where no victim was found. The free count of two or less is kept for the GC stream's own
@@ -461,7 +478,28 @@ module mdn_gc
   end
 
   assign rebuild_hold = free_low_q ||
-      (below_start_q && (victim_due_q || claim_valid_q || claim_wait_q));
+      (below_start_q && ((victim_due_q && !rebuild_turn) || claim_valid_q || claim_wait_q));
+
+  // Note a rebuild job waiting for space and whose turn it is
+  // A waiting job makes the policy pick at the reserve whatever GC_START is. After each victim
+  // granted while a job waits, the job goes next once the free count is above the reserve, so a
+  // stream of normal victims cannot starve the rebuild.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_wait_q <= 1'b0;
+      rebuild_turn_q <= 1'b0;
+    end else begin
+      rebuild_wait_q <= job_in_valid || rjob_valid_q;
+      if (granted && rebuild_wait_q) begin
+        rebuild_turn_q <= 1'b1;
+      end
+      if (rjob_enter || !rebuild_wait_q) begin
+        rebuild_turn_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rebuild_turn = rebuild_turn_q && !free_low_q;
 
   // Take a rebuild job and claim its superblock from closed to relocating
   // The claim keeps the superblock from being picked and erased under the job. A refused claim
@@ -683,6 +721,7 @@ module mdn_gc
       .pinned_o      (pinned),
       .stray_valid_o (stray_valid),
       .stray_o       (stray),
+      .stray_room_i  (!err_hold_q[ErrStray]),
       .full_o        (pool_full)
   );
 
@@ -757,7 +796,7 @@ module mdn_gc
   assign err_in[1] = reloc_err;
   assign err_in[2] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
   assign err_in[3] = erase_err;
-  assign err_in[4] = '{code: ERR_GC_PINNED, info: 32'(stray)};
+  assign err_in[ErrStray] = '{code: ERR_GC_PINNED, info: 32'(stray)};
 
   always_comb begin
     err_push = 1'b0;
@@ -837,6 +876,7 @@ module mdn_gc
   `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
   `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
   `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
+  `MDN_ASSERT(mdn_gc_stray_kept, err_in_valid[ErrStray] |-> !err_hold_q[ErrStray])
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)
   `MDN_ASSERT(mdn_gc_return_granted,
