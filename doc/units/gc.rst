@@ -162,9 +162,9 @@ keeps many requests in flight:
    filter whose die is not in the member mask ends here, without any
    summary read, and is reported once the jobs ahead of it have ended.
 #. Read each summary page of the summary row from NAND into four GC
-   handles, and stream it from the buffer in 16-beat bursts. Beat ``i`` of
-   summary page ``j`` holds the four LBAs of data page
-   ``page_seq = j * 1024 + i``.
+   handles, and stream it from the buffer in 4-beat bursts, at most two
+   in flight. Beat ``i`` of summary page ``j`` holds the four LBAs of data
+   page ``page_seq = j * 1024 + i``.
 #. Walk the data positions of the superblock in ``page_seq`` order, one die
    a cycle, in the order the allocator filled them (row by row, group by
    group, data members in ascending die order, skipping each group's parity
@@ -392,7 +392,7 @@ Port                         Dir    Type                         Connects to
 ============================ ====== ============================ ==========================
 
 The unit has no write channels. It reads records with id 0 on the DRAM port
-and summary bursts with ids 0 and 1 on the buffer port, keeps
+and summary bursts of 4 beats with ids 0 and 1 on the buffer port, keeps
 ``dram_r_ready_o`` and ``buf_r_ready_o`` high outside reset, and sends a
 record read or a burst again after an error response. Every ready output is
 low in reset and in the first cycle after it.

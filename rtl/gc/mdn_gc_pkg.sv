@@ -18,7 +18,7 @@ package mdn_gc_pkg;
   localparam int unsigned JobPagesW = CtxIdxW + 1;
 
   // Summary and buffer streaming
-  localparam int unsigned BurstBeats = 16;
+  localparam int unsigned BurstBeats = 4;
   localparam int unsigned BurstSlots = 2;
   localparam int unsigned BeatsPerHandle = 256;
   localparam int unsigned BeatsPerSummary = SectorsPerPage * BeatsPerHandle;

@@ -10,6 +10,7 @@ module tb;
   localparam int unsigned DestSb = NumBlocks - 1;
   localparam int unsigned CommitLag = 30;
   localparam int unsigned ClaimDelay = 8;
+  localparam int unsigned SummaryBurstBeats = 4;
   localparam int unsigned ScanLead = 4;
   localparam sb_entry_t PastEntry = '{
       valid_count: '0,
@@ -783,7 +784,10 @@ module tb;
         int unsigned handle;
         buf_seen++;
         handle = (buf_ar.addr - BufferBase) >> UnitShift;
-        if (buf_ar.len != 15 || buf_ar.addr[7:0] != 0) fail("buffer burst not 16 aligned beats");
+        if (buf_ar.len != SummaryBurstBeats - 1 ||
+            buf_ar.addr[$clog2(SummaryBurstBeats)+3:0] != 0) begin
+          fail("buffer burst not 4 aligned beats");
+        end
         if (!buf_kind.exists(handle) || buf_kind[handle] != BK_SUMMARY) begin
           fail($sformatf("buffer read of handle %0h that holds no summary", handle));
         end
@@ -807,8 +811,8 @@ module tb;
         buf_r.id <= buf_q[buf_pick].req.id;
         buf_r.data <= summary_beat(handle, offset + buf_beat);
         buf_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
-        buf_r.last <= (buf_beat == 15);
-        if (buf_beat == 15) begin
+        buf_r.last <= (buf_beat == SummaryBurstBeats - 1);
+        if (buf_beat == SummaryBurstBeats - 1) begin
           buf_beat = 0;
           buf_q.delete(buf_pick);
           buf_pick = -1;
