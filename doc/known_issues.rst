@@ -204,9 +204,9 @@ Weaknesses
   per cycle as the plan set out. A host read needs three of these operations,
   so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
   and is not what limits the random-read figure.
-- The summary step of ``make synth`` fails, because two flop arrays of the GC
-  unit (``u_gc.u_fetch.lba_q`` and ``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits
-  each, over the 1,024-bit limit for flops.
+- The summary step of ``make synth`` fails, because the relocation LBAs of
+  the GC unit (``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits, over the
+  1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -308,8 +308,19 @@ Weaknesses
   now, with the queue head registered, because the choices it makes are the
   same. Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. No layout run has been made.
-- ``make synth`` ends with an error because the GC unit holds two flop arrays
-  of 4,096 bits (``u_gc.u_reloc.ctx_lba_q`` and ``u_gc.u_fetch.lba_q``),
+- ``make synth`` ends with an error because the relocation engine keeps the
+  LBAs of its 32 pages (``u_gc.u_reloc.ctx_lba_q``, 4,096 bits) in flops,
   over the limit of 1,024 bits for a flop array outside macros. The SRAM
-  budget has 2,688 bits left, so neither fits a macro as it is (see the
-  timing guide, Area).
+  budget has 2,688 bits left, against the 4,416 bits of the three register
+  files that the array would need (see the timing guide, Area). A trial with
+  8 pages (``GcPagesInFlight``) brought the array to 1,024 bits, and
+  synthesis then found no flop array over the limit, but it was not kept.
+  ``gc_measure`` fell from 0.406 to 0.373 units per cycle, and with a 45 us
+  NAND read the engine would read at most 8 source pages per read time
+  (about 2.9 GB/s of valid data). ``top_hz_gc_uncorr_many`` failed, because
+  it needs 32 source reads waiting for reconstruction at once, and
+  ``top_gc_wear_credit_tight`` failed in seeds 1 and 2, in which host writes
+  waited for credits for 30 and 36 cycles in all instead of more than
+  200,000, so no victim was picked during a wait. That change in the credit
+  waits is not understood yet. A pool of LBA slots shared by the valid
+  sectors alone could keep more pages in flight within 1,024 bits.
