@@ -21,21 +21,18 @@ top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, no
                            20,000-cycle parity programs holding each GC stripe's slot
                            the writes still wait for space at cycle 900,000. The test
                            needs a space budget before it can show slot starvation.
-top_rb_parity_held         The rebuild has not finished after 600,000 cycles
-                           (checkpoint 3), and a command took 263,682 cycles with a
-                           failed die, over the 150,000-cycle bound of the interface
-                           guide. Not reduced.
-top_rb_reloc_race          Reduced in seed 1: the rebuild job of superblock 1 waits
-                           for a GC superblock for its last four units, with none
-                           free. Three victims whose units have all committed wait
-                           in the erase stage for reads stamped before their pass
-                           (fence at stamp 140, oldest open 138). Those reads were
-                           accepted behind host writes that wait for the host
-                           stream, which waits for a free superblock, and stage C of
-                           the front end holds every unit behind a write that finds
-                           the allocator queue full. The erase fence counts a read
-                           from its acceptance, not from its lookup, so reads that
-                           cannot have seen the victim hold it. Not fixed.
+top_rb_parity_held         Reduced in seed 1, two causes. The host reads of the failed
+                           die run with 20,000-cycle NAND reads and queue behind the
+                           rebuild's reads on the same dies. The worst took 161,738
+                           cycles, against the 150,000-cycle bound that the interface
+                           guide states for 4,000-cycle reads. The rebuild stops at
+                           superblock 4: the free count falls to 1, the GC unit holds
+                           rebuild jobs at a free count of 2 or less, and with
+                           ``GC_START`` 0 no victim is picked, so the job stays
+                           offered and the final quiesce never reaches IDLE. With
+                           ``GC_START`` 3 (tried, not kept) GC relocates without end
+                           at a free count of 1 to 2, because with die 1 failed and a
+                           retired block the 200 LBAs leave the drive little room.
 top_rb_second_same         The first rebuild finishes, the second stops at
                            checkpoint 2, walk 3 (seed 1). Its job for superblock 2
                            waits in the GC unit, which starts no rebuild job at a
@@ -112,22 +109,11 @@ Targets not met
 - The valid-count proof is bounded at 10 cycles, and it did not catch a
   planted fault in the change buffer's combining path, which the simulation
   checker catches. Induction and PDR did not finish in ten minutes.
-- No proof covers a host write racing the relocation of the same LBA, or
-  the completion bound with a failed die. The race needs the map cache's
-  order rule, which the ``mapc`` proof does not reach, and a harness of the
-  entry-update stage alone did not reach 16 cycles of BMC in ten minutes. A
-  scheduler harness for the bound reached 15 cycles, short of the drain
-  latency. Both run only in simulation (``gc_race`` and the rebuild tests).
-- The erase fence proof of the formal proofs (``gc_erase``) holds only
-  with no victim arriving at the GC erase stage in the cycle in which the
-  first beat of a scan pass is registered there. Without that assumption
-  (``make formal FORMAL_PROOFS=gc/gc_erase_open``, a bounded run kept out of
-  the default run) it fails: the stage computes the new victim's offset in
-  the beat from the slot's previous superblock, so the victim's first pass
-  reads another superblock's count. If that count is zero, the victim goes
-  to the fence whatever its own count, and the fence stamp is noted before
-  the victim's own count has been seen at zero. A victim whose count is not
-  zero after its commit can then be erased while it still holds data.
+- The race proof (``map_race``) covers the map cache's entry-update stage
+  and assumes the cache's order rule for one line, which no proof reaches.
+- No proof covers the completion bound with a failed die. A scheduler
+  harness for the bound reached 15 cycles of BMC in four minutes, short of
+  the drain latency, so the bound is checked only by the rebuild tests.
 
 Surviving mutants
 -----------------
@@ -243,16 +229,6 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
-- A victim's erase waits for every read accepted before the scan pass that
-  saw its count at zero, also for reads that have not been looked up yet.
-  The front end takes units in order, so a write that finds the allocator
-  queue full holds every later read in stage C. When the host stream then
-  waits for a free superblock that only that erase can give, the block stops
-  (``top_rb_reloc_race``). Reads that reach their lookup after the pass
-  cannot see the victim's old addresses, so the fence could note the oldest
-  read not yet through stage C instead of the next stamp. The top-level
-  erase-fence checker and the erase-stage proof take reads at acceptance and
-  would have to follow.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of
@@ -268,36 +244,37 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+25 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 889 of 80,751 endpoints below zero.
+  estimate of the layout (+5 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
-  - the buffer read ID port to the parity unit's retire parts (``u_parity``):
-    -210 ps, 18 cells, behind the input delay of 375 ps;
-  - the scheduler's pipeline register to its erase count (``u_sched``):
-    -139 ps, 34 cells;
-  - the reconstruction unit's contexts to its XOR request (``u_recon``):
-    -85 ps, 35 cells;
-  - the metadata table's read-modify-write stage ``p2`` to the write data of
-    its macros (``u_meta``): -66 ps, 30 cells;
-  - the GC pool's release index to its free list (``u_gc``): -43 ps, 34
+  - the scheduler's pipeline register to the write data of its die state
+    register file (``u_sched``): -162 ps, 32 cells;
+  - the DRAM read ready to the reconstruction unit's read address
+    (``u_recon``): -145 ps, 29 cells;
+  - the parity unit's stream queue to its read address (``u_parity``):
+    -133 ps, 38 cells;
+  - the map cache's tag stage token to the L2P line address of stage 2
+    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
+    line offset, an add of ``AxiAddrW`` bits, which is wider than the
+    32-bit budget of a stage;
+  - the allocator's XOR request count to the GC stream's closing counts
+    (``u_alloc``): -83 ps, 19 cells;
+  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
     cells;
-  - the front end's map queue head, through a trim's acceptance, to the free
-    count of the unit counters (``u_front``): -39 ps, 22 cells. The
-    allocator's map queue reaches the window's dependency registers through
-    a write's retirement at the same slack;
-  - the front end's write queue to the allocator's credits (``u_alloc``):
-    -21 ps, 34 cells;
-  - the write-back buffer's state to its write address (``u_mapc``): -10 ps,
-    32 cells.
+  - the valid-count buffer's input stage through the superblock match to the
+    deltas (``u_meta``): -32 ps, 28 cells.
 
   The map cache, the valid-count buffer and the front end have had three,
   three and one round of shortening. The map cache went from -155 ps
-  (40 cells, fill queue to the MSHR states) to -10 ps, the metadata unit
-  from -182 ps (38 cells, map cache change queue to the buffer's deltas) to
-  -66 ps, and the front end from -111 ps (21 cells, command checks to the
-  unit counters) to -39 ps. The front end's RTL was the same in the build
-  before, whose path reports gave it +23 ps. A two-entry input stage in front
+  (40 cells, fill queue to the MSHR states) to -10 ps in the last build
+  before the merge of the scheduler, GC and rebuild changes, and its issue
+  stage has no endpoint below zero now. The metadata unit went from -182 ps
+  (38 cells, map cache change queue to the buffer's deltas) to -32 ps, and the
+  front end from -111 ps (21 cells, command checks to the unit counters) to
+  +14 ps. In the build before the merge the metadata unit's worst path ran
+  from the table's read-modify-write stage ``p2`` to the write data of its
+  macros (-66 ps, 30 cells). A two-entry input stage in front
   of the valid-count buffer was tried earlier and removed, because the port's
   ready must follow the buffer's own fill level (the metadata unit test checks
   this). The one-entry stage now in use counts in that fill level. Leaving the
@@ -324,3 +301,17 @@ Weaknesses
   200,000, so no victim was picked during a wait. That change in the credit
   waits is not understood yet. A pool of LBA slots shared by the valid
   sectors alone could keep more pages in flight within 1,024 bits.
+
+- ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
+  runs took about an hour on three cores of the shared machine under a load
+  average of 65 to 95, and the top-level model alone took 22 minutes to
+  build on one core there. That does not fit beside the rest of the CI in its
+  fifteen minutes, so the target is run by hand.
+- The coverage runs leave out ``top_rb_parity_held``, which runs into the
+  runner's 900-second limit in Verilator with coverage counted, and so writes
+  no coverage file.
+- The cover point ``job_victim`` watches the job port into GC, which carries
+  only rebuild jobs, so it can never be hit. It must watch the GC unit's
+  victim event instead. The point ``credit_zero`` counts victims that grant
+  no credits, not the host stream's credit count at zero while it is
+  throttled, which ``credit_host_waits`` comes closest to.
