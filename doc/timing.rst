@@ -76,7 +76,7 @@ from a context index (``u_gc/u_reloc.hv_idx_q``) to its map update register
 (``u_gc/u_reloc.gu_q``).
 
 Note that the make target still ends with an error, because the GC unit holds
-two flop arrays of 4,096 bits (see Area).
+a flop array of 4,096 bits (see Area).
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,9 +224,8 @@ Register                                       Bits   Contents and why it is hel
 ``u_gc.u_reloc.ctx_lba_q``                     4,096  The LBAs of the four sectors of each of the 32
                                                       pages in relocation. Two steps read different
                                                       pages in one cycle while a third writes.
-``u_gc.u_fetch.lba_q``                         4,096  The summary LBAs of two 16-beat buffer bursts,
-                                                      four a beat, written a beat at a time and read an
-                                                      LBA at a time.
+``u_gc.u_fetch.lba_q``                         1,024  The summary LBAs of two 4-beat buffer bursts,
+                                                      four a beat, written and read a beat at a time.
 ``u_meta.u_copy.u_beats.storage_q``            1,024  Eight 128-bit staging beats of a summary chunk
                                                       between the DRAM read and the buffer write,
                                                       pushed and popped in one cycle.
@@ -242,15 +241,17 @@ register.
 
 None of the five can move to a macro. The window LBAs are a CAM, and the
 other four are read and written in the same cycle, which a single-port
-``fakeram7`` cannot do. A register file can, but either GC array would take at
-least three ``fakeregfile_32x46`` (4,416 bits), more than the 2,688 bits left
-in the SRAM budget, and the relocation LBAs are read at two addresses in one
-cycle. The two 1,024-bit queues would take more macro bits than they hold in
-flops. No field can be narrowed either, because the LBAs use all
-32 bits of the host LBA and the queues carry whole bus beats and words.
+``fakeram7`` cannot do. A register file can, but the relocation LBAs would take
+three ``fakeregfile_32x46`` (4,416 bits), more than the 2,688 bits left in the
+SRAM budget, and they are read at two addresses in one cycle. The 1,024-bit
+arrays would take more macro bits than they hold in flops. No field can be
+narrowed either, because the LBAs use all 32 bits of the host LBA and the
+queues carry whole bus beats and words.
 
-Note that the two GC arrays are each larger than the 1,024-bit limit for a
-flop array. They belong to the GC unit and have not been changed here.
+The summary LBAs of the GC fetch stage held 4,096 bits until its buffer bursts
+were cut from 16 beats to 4, which left the relocation rate of ``gc_measure``
+unchanged. The relocation LBAs are still larger than the 1,024-bit limit for a
+flop array (see Known issues).
 
 The map cache's fill queue keeps only the set of each line, which the issue
 stage compares, instead of the whole line, which saves 44 flops. A further
