@@ -1094,6 +1094,7 @@ module tb;
   release_t rel_q[$];
   bit rel_stray;
   bit stray_mode;
+  bit strays_stopped;
   int unsigned stray_expect[$];
   int strays_sent;
   int strays_logged;
@@ -1271,7 +1272,7 @@ module tb;
         rel_valid <= 1'b0;
         rel_stray <= 1'b0;
       end
-      if ((!rel_valid || rel_ready) && stray_mode && chance(1)) begin
+      if ((!rel_valid || rel_ready) && stray_mode && !strays_stopped && chance(1)) begin
         int unsigned handle;
 
         // Release a handle with no forward outstanding, as after a reset
@@ -1837,6 +1838,9 @@ module tb;
     repeat (200) @(posedge clk);
     cfg.gc_start = '0;
     wait (idle || cycle > limit);
+
+    // Stop stray releases, so that the last one is logged before the count is checked
+    strays_stopped = 1'b1;
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
