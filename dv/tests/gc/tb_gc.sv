@@ -10,6 +10,7 @@ module tb;
   localparam int unsigned DestSb = NumBlocks - 1;
   localparam int unsigned CommitLag = 30;
   localparam int unsigned ClaimDelay = 8;
+  localparam int unsigned SummaryBurstBeats = 4;
   localparam int unsigned ScanLead = 4;
   localparam sb_entry_t PastEntry = '{
       valid_count: '0,
@@ -798,7 +799,10 @@ module tb;
         int unsigned handle;
         buf_seen++;
         handle = (buf_ar.addr - BufferBase) >> UnitShift;
-        if (buf_ar.len != 15 || buf_ar.addr[7:0] != 0) fail("buffer burst not 16 aligned beats");
+        if (buf_ar.len != SummaryBurstBeats - 1 ||
+            buf_ar.addr[$clog2(SummaryBurstBeats)+3:0] != 0) begin
+          fail("buffer burst not 4 aligned beats");
+        end
         if (!buf_kind.exists(handle) || buf_kind[handle] != BK_SUMMARY) begin
           fail($sformatf("buffer read of handle %0h that holds no summary", handle));
         end
@@ -822,8 +826,8 @@ module tb;
         buf_r.id <= buf_q[buf_pick].req.id;
         buf_r.data <= summary_beat(handle, offset + buf_beat);
         buf_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
-        buf_r.last <= (buf_beat == 15);
-        if (buf_beat == 15) begin
+        buf_r.last <= (buf_beat == SummaryBurstBeats - 1);
+        if (buf_beat == SummaryBurstBeats - 1) begin
           buf_beat = 0;
           buf_q.delete(buf_pick);
           buf_pick = -1;
@@ -1095,6 +1099,7 @@ module tb;
   release_t rel_q[$];
   bit rel_stray;
   bit stray_mode;
+  bit strays_stopped;
   int unsigned stray_expect[$];
   int strays_sent;
   int strays_logged;
@@ -1272,7 +1277,7 @@ module tb;
         rel_valid <= 1'b0;
         rel_stray <= 1'b0;
       end
-      if ((!rel_valid || rel_ready) && stray_mode && chance(1)) begin
+      if ((!rel_valid || rel_ready) && stray_mode && !strays_stopped && chance(1)) begin
         int unsigned handle;
 
         // Release a handle with no forward outstanding, as after a reset
@@ -1838,6 +1843,9 @@ module tb;
     repeat (200) @(posedge clk);
     cfg.gc_start = '0;
     wait (idle || cycle > limit);
+
+    // Stop stray releases, so that the last one is logged before the count is checked
+    strays_stopped = 1'b1;
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
