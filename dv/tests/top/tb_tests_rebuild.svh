@@ -269,9 +269,18 @@ endfunction
 
 task automatic read_rebuild(output logic [31:0] status, output logic [31:0] checkpoint_value,
                             output logic [31:0] progress);
-  u_fw.read_reg(RegRebuildStatus, status);
-  u_fw.read_reg(RegRebuildCheckpoint, checkpoint_value);
-  u_fw.read_reg(RegRebuildProgress, progress);
+  logic [31:0] status_after;
+
+  // Read again while the status moves under the reads, so that the three values agree
+  for (int unsigned attempt = 0; attempt < 4; attempt++) begin
+    u_fw.read_reg(RegRebuildStatus, status);
+    u_fw.read_reg(RegRebuildCheckpoint, checkpoint_value);
+    u_fw.read_reg(RegRebuildProgress, progress);
+    u_fw.read_reg(RegRebuildStatus, status_after);
+    if (status_after == status) begin
+      return;
+    end
+  end
 endtask
 
 // Poll the rebuild registers until DONE_COUNT reaches a value, checking that
