@@ -174,12 +174,20 @@ endtask
 
 // Random reads, writes, trims and flushes over every tag
 task automatic test_rand_rw();
+  int unsigned commands;
+  int unsigned lba_range;
+  commands = NumBlocks > 8 ? 800 : 400;
+  lba_range = NumBlocks > 8 ? 1024 : 96;
+
+  // Shorten the run on request, for the netlist, which simulates far slower
+  void'($value$plusargs("rand_commands=%d", commands));
+  void'($value$plusargs("rand_lbas=%d", lba_range));
+
   new_world(small_capacity());
   bring_up();
-  random_traffic(NumBlocks > 8 ? 800 : 400, NumBlocks > 8 ? 1024 : 96, 8,
-                 NumBlocks > 8 ? 500 : 260);
+  random_traffic(commands, lba_range, 8, NumBlocks > 8 ? 500 : 260);
   drain();
-  read_all(NumBlocks > 8 ? 1024 : 96);
+  read_all(lba_range);
   checkpoint(cfg.capacity);
 endtask
 
