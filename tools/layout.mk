@@ -21,7 +21,7 @@ GATES_TESTS ?= smoke rand_rw
 GATES_SEED ?= 1
 GATES_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
-.PHONY: pnr pnr-figures eqcheck gates
+.PHONY: pnr pnr-figures eqcheck gates $(addprefix gates-,$(GATES_TESTS))
 
 # Place and route the synthesis netlist, then print the figures of each corner.
 # The flow copies the netlist in its first stage, which no later make call needs, so that stage
@@ -84,19 +84,22 @@ eqcheck:
 	  tail -5 run.log; echo "equivalence: exit $$status after $$(( $$(date +%s) - start )) s"; \
 	  if [ $$status -ne 0 ]; then echo "equivalence not proved"; exit 1; fi
 
-# Top-level tests on the synthesis netlist with the macro and cell models, from unknown values
-gates:
+# Top-level tests on the synthesis netlist with the macro and cell models, from unknown values.
+# The random run is cut to a few commands, because the netlist simulates far slower than the RTL.
+GATES_ARGS_rand_rw := +rand_commands=16 +rand_lbas=48
+
+gates: $(addprefix gates-,$(GATES_TESTS))
+
+$(addprefix gates-,$(GATES_TESTS)): gates-%:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "$(SYNTH_DIR)/$(TOP).v is missing, run make synth"; exit 1; }
 	@mkdir -p $(GATES_DIR)
-	@status=0; for test in $(GATES_TESTS); do \
-	  echo "gate-level test $$test, log in $(GATES_DIR)/$$test.log"; \
-	  poppy sim --threads 1 -nospecify -f rtl/macro_models.f -f dv/tests/top/gates.f \
-	    $(SYNTH_DIR)/$(TOP).v $(GATES_CELL_MODELS) --top tb --seed $(GATES_SEED) +test=$$test \
-	    > $(GATES_DIR)/$$test.log 2>&1; run=$$?; \
-	  if [ $$run -eq 0 ] && grep -q 'TEST PASSED' $(GATES_DIR)/$$test.log \
-	    && grep -q 'control outputs known after reset' $(GATES_DIR)/$$test.log; then \
-	    echo "gate-level test $$test passed"; \
+	@echo "gate-level test $*, log in $(GATES_DIR)/$*.log"
+	@poppy sim --threads 1 -nospecify -f rtl/macro_models.f -f dv/tests/top/gates.f \
+	  $(SYNTH_DIR)/$(TOP).v $(GATES_CELL_MODELS) --top tb --seed $(GATES_SEED) +test=$* \
+	  $(GATES_ARGS_$*) > $(GATES_DIR)/$*.log 2>&1; status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q 'TEST PASSED' $(GATES_DIR)/$*.log \
+	    && grep -q 'control outputs known after reset' $(GATES_DIR)/$*.log; then \
+	    echo "gate-level test $* passed"; \
 	  else \
-	    tail -20 $(GATES_DIR)/$$test.log; echo "gate-level test $$test failed"; status=1; \
-	  fi; \
-	done; exit $$status
+	    tail -20 $(GATES_DIR)/$*.log; echo "gate-level test $* failed"; exit 1; \
+	  fi
