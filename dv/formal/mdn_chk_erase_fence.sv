@@ -86,15 +86,15 @@ module mdn_chk_erase_fence
   mdn_chk_erase_fence_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       erase_fire_i && armed_q |-> erase_mapped == 0)
-  else $error("mdn erase fence: superblock %0d erased with %0d LBAs mapped", erase_i.block,
-              erase_mapped);
+  else $error("mdn erase fence: superblock %0d erased with %0d LBAs mapped",
+              $sampled(erase_i.block), $sampled(erase_mapped));
 
   // No erase before every read taken while the superblock held data has completed
   mdn_chk_erase_fence_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       erase_fire_i && armed_q |-> !erase_gap[StampW-1])
   else $error("mdn erase fence: superblock %0d erased with a read from stamp %0d outstanding",
-              erase_i.block, stamp_oldest_i);
+              $sampled(erase_i.block), $sampled(stamp_oldest_i));
 
 endmodule
 
@@ -108,8 +108,8 @@ bind mdn_ftl mdn_chk_erase_fence u_chk_erase_fence (
     .table_cmd_valid_i(table_cmd_valid),
     .table_cmd_i(table_cmd),
     .table_done_i(u_meta.table_done_o),
-    .read_take_i(u_front.u_intake.u_stamps.take_i),
-    .stamp_next_i(stamp_next),
+    .read_take_i(u_front.first_read_fire),
+    .stamp_next_i(u_front.lookup_stamp_valid ? u_front.lookup_stamp_head : stamp_next),
     .stamp_oldest_i(stamp_oldest),
     .erase_fire_i(erase_valid && erase_ready),
     .erase_i(erase)
