@@ -1,7 +1,7 @@
 # Layout, equivalence and gate-level simulation tool commands
 
 LAYOUT_CORES ?= 4
-LAYOUT_DIR := $(abspath $(BUILD_DIR)/pnr)
+LAYOUT_DIR ?= $(abspath $(BUILD_DIR)/pnr)
 LAYOUT_RESULTS := $(LAYOUT_DIR)/results/asap7/$(TOP)/base
 LAYOUT_REPORTS := $(LAYOUT_DIR)/reports/asap7/$(TOP)/base
 LAYOUT_LOGS := $(LAYOUT_DIR)/logs/asap7/$(TOP)/base
@@ -59,10 +59,10 @@ eqcheck:
 	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
 	@cp $(SYNTH_DIR)/$(TOP).v $(EQCHECK_DIR)/in/net.v
 	@cp -r $(SYNTH_DIR)/stages $(EQCHECK_DIR)/in/stages
-	@echo "equivalence: writing the reference of $(TOP), default build"
+	@echo "equivalence: writing the reference of $(TOP), $(SYNTH_BUILD) build"
 	@gatesyn ref --top $(TOP) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
 	  $(foreach macro,$(MACROS),--blackbox $(macro)) --findings $(EQCHECK_DIR)/in/findings.txt \
-	  -o $(EQCHECK_DIR)/in/ref.v -f rtl/cfg/default.f -f $(RTL_LIST) \
+	  -o $(EQCHECK_DIR)/in/ref.v -f rtl/cfg/$(SYNTH_BUILD).f -f $(RTL_LIST) \
 	  > $(EQCHECK_DIR)/ref.log 2>&1 || { cat $(EQCHECK_DIR)/ref.log; exit 1; }
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \

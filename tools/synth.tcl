@@ -9,10 +9,11 @@ lassign $argv top out_dir sdc_file liberty_files lef_files file_lists dont_use k
 
 file mkdir $out_dir
 
-# Expand a file list into sources and include folders
-proc expand_list {list_file sources_var includes_var} {
+# Expand a file list into sources, include folders and defines
+proc expand_list {list_file sources_var includes_var {defines_var defines}} {
   upvar $sources_var sources
   upvar $includes_var includes
+  upvar $defines_var defines
   set channel [open $list_file r]
   set text [read $channel]
   close $channel
@@ -25,8 +26,12 @@ proc expand_list {list_file sources_var includes_var} {
       foreach folder [split [string trimright $folders +] +] {
         lappend includes $folder
       }
+    } elseif {[regexp {^\+define\+(.*)$} $line -> names]} {
+      foreach name [split [string trimright $names +] +] {
+        lappend defines $name
+      }
     } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
-      expand_list $nested sources includes
+      expand_list $nested sources includes defines
     } else {
       lappend sources $line
     }
@@ -41,13 +46,17 @@ read_lef $lef_files
 # Name the sources
 set sources {}
 set includes {}
+set defines {}
 foreach list_file $file_lists {
-  expand_list $list_file sources includes
+  expand_list $list_file sources includes defines
 }
 puts "synthesis: [llength $sources] sources"
 set read_options [list -top $top]
 foreach folder [lsort -unique $includes] {
   lappend read_options -include $folder
+}
+foreach name $defines {
+  lappend read_options -define $name
 }
 read_rtl {*}$read_options $sources
 

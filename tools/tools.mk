@@ -28,13 +28,14 @@ TOOL_COMMANDS := poppy gatesyn
 # Simulator: compile and elaborate one test without running it
 SIM_ELAB_CMD := poppy elab -f rtl/cfg/{build}.f -f {files} --top {top}
 
-# Synthesis and timing of the default build at the slow corner, into $(1)
+# Synthesis and timing of one build (SYNTH_BUILD, the default build unless named) at the slow
+# corner, into $(1)
 define synth_run
 	@mkdir -p $(1)
-	@echo "synthesis of $(TOP), default build, log in $(1)/synth.log"
+	@echo "synthesis of $(TOP), $(SYNTH_BUILD) build, log in $(1)/synth.log"
 	@gatesyn --run-record $(1)/run.json tools/synth.tcl $(TOP) $(1) $(SYNTH_SDC) \
 	  "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)" \
-	  "rtl/cfg/default.f $(RTL_LIST)" "$(SYNTH_DONT_USE)" "$(SYNTH_UNITS)" \
+	  "rtl/cfg/$(SYNTH_BUILD).f $(RTL_LIST)" "$(SYNTH_DONT_USE)" "$(SYNTH_UNITS)" \
 	  > $(1)/synth.log 2>&1; \
 	  status=$$?; grep -E '^(synthesis:|Note: \[FLOW-04[0-6]\]|ERROR|Warning)' $(1)/synth.log; \
 	  if [ $$status -ne 0 ]; then echo "synthesis ended with $$status"; exit 1; fi
