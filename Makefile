@@ -30,7 +30,8 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC := syn/mdn_ftl.sdc
 SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_sched mdn_meta \
   mdn_gc mdn_recon mdn_rebuild mdn_rd_route
-SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_BUILD ?= default
+SYNTH_DIR ?= $(BUILD_DIR)/synth
 
 include tools/tools.mk
 include tools/layout.mk
