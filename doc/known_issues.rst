@@ -62,6 +62,17 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
 Targets not met
 ---------------
 
+- The layout of the whole default build (``make pnr``) has no figures after
+  routing. The one run started on a shared machine near a load of 100 on 8
+  cores and was still in global placement when its time ran out, so setup,
+  hold, reset recovery and removal, DRC and antenna counts are all unmeasured
+  (see ``doc/layout.rst``). The paths below zero in the path reports of
+  synthesis remain the known cases for the RTL.
+
+- Equivalence of the netlist of synthesis and the RTL (``make eqcheck``) is
+  not proved. The first run on the whole default build had not ended when
+  this was written.
+
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
