@@ -91,7 +91,8 @@ Macro placement                    48 macros, 114,476 um² of rows left for
                                    about 4 wires too many pass between two
                                    macros
 Taps, power grid, pin placement    Done
-Global placement onwards           Not reached
+Global placement                   Started, not finished
+Clock tree, routing, final report  Not reached
 =================================  ============================================
 
 The figures that ``make pnr`` prints at the end are listed below. None of
@@ -105,9 +106,10 @@ Setup worst slack and TNS       not reached  not reached  0 or more
 Hold worst slack and TNS        not reached  not reached  0 or more
 Reset recovery and removal      not reached  not reached  0 or more
 Power                           not reached  not reached  none set
-Core, cell and macro area       not reached  (one figure)  least
-DRC and antenna violations      not reached  (one figure)  0
 ==============================  ===========  ===========  =================
+
+The core, cell and macro areas after routing and the DRC and antenna
+counts (target 0) are not measured either.
 
 Until the layout has run, the paths below zero in the path reports of
 synthesis are the best known cases for the RTL (see ``doc/timing.rst``).

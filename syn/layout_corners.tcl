@@ -14,8 +14,12 @@ foreach corner $::env(CORNERS) {
 
   # Take the reset recovery and removal slack
   set reset_pins [all_registers -async_pins]
-  set recovery [lindex [find_timing_paths -to $reset_pins -path_delay max -corner $corner] 0]
-  set removal [lindex [find_timing_paths -to $reset_pins -path_delay min -corner $corner] 0]
+  set recovery ""
+  set removal ""
+  if {[llength $reset_pins] > 0} {
+    set recovery [lindex [find_timing_paths -to $reset_pins -path_delay max -corner $corner] 0]
+    set removal [lindex [find_timing_paths -to $reset_pins -path_delay min -corner $corner] 0]
+  }
   if {$recovery ne "" && $removal ne ""} {
     puts $channel "  reset_recovery_ps [expr {[$recovery slack] * 1e12}]"
     puts $channel "  reset_removal_ps [expr {[$removal slack] * 1e12}]"
