@@ -6,7 +6,7 @@ set channel [open $report_file w]
 # Timing and power of each corner
 foreach corner $::env(CORNERS) {
   puts $channel "corner $corner"
-  puts $channel "  clock_period_ps [get_property [get_clocks clk] period]"
+  puts $channel "  clock_period_ps [get_property [lindex [all_clocks] 0] period]"
   puts $channel "  setup_wns_ps [worst_slack -max -corner $corner]"
   puts $channel "  setup_tns_ps [total_negative_slack -max -corner $corner]"
   puts $channel "  hold_wns_ps [worst_slack -min -corner $corner]"
