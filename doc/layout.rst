@@ -74,9 +74,9 @@ Results
 The whole block was taken to the flow first, as the requirements ask, and
 it did not finish in the time given to it. The run started on a shared
 machine whose load stood near 100 on 8 cores. Floorplanning, macro placement,
-taps, power grid and pin placement finished, and the run was still in global
-placement when its time ran out, so no figure after clock tree synthesis or
-routing exists yet. The block has not been split into units, because the
+taps, power grid, pin placement and global placement finished, and the run
+was still repairing the placed design when its time ran out, so no figure
+after clock tree synthesis or routing exists yet. The block has not been split into units, because the
 run did not fail, it only ran out of time.
 
 =================================  ============================================
@@ -91,7 +91,11 @@ Macro placement                    48 macros, 114,476 um² of rows left for
                                    about 4 wires too many pass between two
                                    macros
 Taps, power grid, pin placement    Done
-Global placement                   Started, not finished
+Global placement                   Finished in 20 minutes, worst setup slack
+                                   +101 ps and no negative slack at the slow
+                                   corner by the placement estimate, cell
+                                   area 98,169 um² (57 %)
+Repair after placement             Started, not finished
 Clock tree, routing, final report  Not reached
 =================================  ============================================
 
