@@ -118,9 +118,10 @@ counts (target 0) are not measured either.
 Until the layout has run, the paths below zero in the path reports of
 synthesis are the best known cases for the RTL (see ``doc/timing.rst``).
 
-Note that the netlist was synthesized before the latest change to the GC
-erase stage and the top level, so ``make synth`` must be run again before
-the next layout.
+Note that the netlist of every result on this page was synthesized before
+the latest changes to the front end, the GC unit and the top level, so
+``make synth`` must be run again before the next layout, equivalence check
+or gate-level run.
 
 Equivalence
 -----------
