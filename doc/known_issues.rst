@@ -64,7 +64,7 @@ Targets not met
 
 - The layout of the whole default build (``make pnr``) has no figures after
   routing. The one run started on a shared machine near a load of 100 on 8
-  cores and was still repairing the placed design when its time ran out, so setup,
+  cores and was in clock tree synthesis when its time ran out, so setup,
   hold, reset recovery and removal, DRC and antenna counts are all unmeasured
   (see ``doc/layout.rst``). The paths below zero in the path reports of
   synthesis remain the known cases for the RTL.

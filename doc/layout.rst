@@ -74,9 +74,10 @@ Results
 The whole block was taken to the flow first, as the requirements ask, and
 it did not finish in the time given to it. The run started on a shared
 machine whose load stood near 100 on 8 cores. Floorplanning, macro placement,
-taps, power grid, pin placement and global placement finished, and the run
-was still repairing the placed design when its time ran out, so no figure
-after clock tree synthesis or routing exists yet. The block has not been split into units, because the
+taps, power grid, pin placement, global and detailed placement finished,
+and the run was in clock tree synthesis when its time ran out, so no figure
+after clock tree synthesis or routing exists yet. The slack figures of the
+stages below are the flow's own, before the clock tree, with ideal clocks. The block has not been split into units, because the
 run did not fail, it only ran out of time.
 
 =================================  ============================================
@@ -95,8 +96,12 @@ Global placement                   Finished in 20 minutes, worst setup slack
                                    +101 ps and no negative slack at the slow
                                    corner by the placement estimate, cell
                                    area 98,169 um² (57 %)
-Repair after placement             Started, not finished
-Clock tree, routing, final report  Not reached
+Repair after placement             Worst slack +101 ps, no negative slack
+Detailed placement                 Worst slack +147 ps, no negative slack
+Clock tree synthesis               Started with the recovery and removal
+                                   checks of 62,394 reset pins timed, not
+                                   finished
+Routing, final report              Not reached
 =================================  ============================================
 
 The figures that ``make pnr`` prints at the end are listed below. None of
