@@ -70,8 +70,8 @@ Targets not met
   synthesis remain the known cases for the RTL.
 
 - Equivalence of the netlist of synthesis and the RTL (``make eqcheck``) is
-  not proved. The first run on the whole default build had not ended when
-  this was written.
+  not proved. The run on the whole default build gave no answer within its
+  3,600 s wall budget (exit 2), which counts as a failure.
 
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after

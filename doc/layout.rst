@@ -139,8 +139,11 @@ unknown values in two places (a constant and an index out of range), so the
 netlist may take any value there. The run has a wall budget of 3,600 s, and
 only a proof passes. An undecided run fails.
 
-The first run on the whole netlist had not ended when this was written, so
-equivalence is not proved.
+The run on the whole netlist ended with no answer when its wall budget ran
+out after 3,613 s (exit 2), so equivalence is not proved. Its report notes
+that the reset synchronizer's second flop (``u_rst_sync.sync_q``) has no
+partner of its own in the reference. The next attempt is a longer budget or
+a check unit by unit.
 
 Gate-level test
 ---------------
