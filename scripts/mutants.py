@@ -294,7 +294,11 @@ def manifest_line(test):
 def run_row(row, args):
     start = time.monotonic()
     row, verdict, detail = apply_and_run(row, args)
-    return row, verdict, detail, time.monotonic() - start
+
+    # Prove a waived survivor in the same worker, so that the proofs run side by side
+    proved = (verdict == "survived" and row.get("waiver", "").strip().startswith("equivalent:")
+              and proof_passes(row, args))
+    return row, verdict, detail, proved, time.monotonic() - start
 
 
 def apply_and_run(row, args):
@@ -382,10 +386,12 @@ def run(args):
     killed = 0
     proved_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail, seconds in pool.map(lambda row: run_row(row, args), selected):
+        # Start the rows with equivalence proofs first, because they take longest
+        ordered = sorted(selected, key=lambda row: not row.get("waiver", "").strip()
+                         .startswith("equivalent:"))
+        for row, verdict, detail, proved, seconds in pool.map(lambda row: run_row(row, args),
+                                                              ordered):
             waiver = row.get("waiver", "").strip()
-            proved = (verdict == "survived" and waiver.startswith("equivalent:")
-                      and proof_passes(row, args))
             ok = verdict == "killed" or (verdict == "survived" and bool(waiver))
             if verdict == "killed":
                 killed += 1
