@@ -90,8 +90,11 @@ Targets not met
   (``make test TESTS=top_random_read_iops``), against 2,000,000. The
   scheduler's read pool holds 128 entries, of which 2 are kept for
   reconstruction reads, so at most 126 host reads wait at the 128 dies.
-  Spread at random they keep fewer than 59 % of the dies busy. The figure
-  needs about 200 reads queued at the dies or a read time of about 37 us.
+  Spread at random they keep fewer than 59 % of the dies busy. With N reads
+  spread uniformly over the 128 dies, the expected number of busy dies is
+  128 x (1 - (127/128)^N), so the figure needs at least 155 host reads queued
+  at the dies (70 % of them busy), or a read time of about 37 us. A pool of
+  160 host entries was not sized in detail.
   The scheduler itself is not the limit (see Weaknesses). Three designs were
   measured: 1,209,305 reads per second while the front end's read stamps
   spanned 256, which stopped intake whenever one read waited behind others
@@ -224,6 +227,13 @@ mutant reason
 
 Weaknesses
 ----------
+
+- ``bash .ci/run`` took 20 minutes 34 seconds on a clean clone on an idle
+  eight-core machine, over the fifteen minutes it aims at: lint and synthesis
+  lint under a minute, mutants 4 minutes, the tests about 15 minutes (the
+  Verilator model of the top-level bench takes 8 minutes of them to build)
+  and the proofs about 1 minute. It used 143 minutes of processor time, so on
+  two cores it is expected to take more than an hour.
 
 - ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
   3,000,000-cycle watchdog with seed 10, which is outside their manifest
