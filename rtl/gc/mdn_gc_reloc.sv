@@ -72,18 +72,31 @@ module mdn_gc_reloc
   localparam int unsigned UncommittedMax = 512;
   localparam int unsigned PadDelayW = 5;
   localparam int unsigned OutCountW = CtxIdxW + 3;
+  localparam int unsigned LbaBankWords = 32;
+  localparam int unsigned LbaBankIdxW = $clog2(LbaBankWords);
+  localparam int unsigned NumLbaBanks = 2;
+  localparam int unsigned NumLbaSlots = NumLbaBanks * LbaBankWords;
+  localparam int unsigned SlotIdxW = $clog2(NumLbaSlots);
+
+  // Page waiting for its lookups
+  typedef struct packed {
+    logic [CtxIdxW-1:0]        idx;
+    logic [SectorsPerPage-1:0] mapped;
+    lba_quad_t                 lba;
+  } lookup_page_t;
 
   // Context arrays
-  logic [LbaW-1:0] ctx_lba_q[SectorsPerPage][NumCtx];
+  logic [SlotIdxW-1:0] ctx_slot_q[SectorsPerPage][NumCtx];
   logic [HandleIdxW-1:0] ctx_handle_q[SectorsPerPage][NumCtx];
   logic [DieIdxW-1:0] ctx_die_q[NumCtx];
   logic [PageW-1:0] ctx_row_q[NumCtx];
   logic [JobIdxW-1:0] ctx_job_q[NumCtx];
-  logic [SectorsPerPage-1:0] ctx_mapped_q[NumCtx];
   logic [2:0] ctx_pend_q[NumCtx];
   logic [SectorsPerPage-1:0] ctx_valid_q[NumCtx];
   logic [SectorsPerPage-1:0] ctx_wait_q[NumCtx];
   logic [SectorsPerPage-1:0] ctx_lost_q[NumCtx];
+  logic [SectorsPerPage-1:0] ctx_done_q[NumCtx];
+  logic ctx_queued_q[NumCtx];
 
   // Job ring
   logic job_used_q[NumJobs];
@@ -118,14 +131,34 @@ module mdn_gc_reloc
   logic [$clog2(NumCtx+1)-1:0] ctx_free_count;
 
   // Lookup issue
-  logic lk_q_valid;
-  logic [CtxIdxW-1:0] lk_q_idx;
-  logic lk_q_pop;
-  logic lk_busy_q;
-  logic [CtxIdxW-1:0] lk_idx_q;
-  logic [SectorsPerPage-1:0] lk_mask_q;
+  logic page_take;
+  logic lk_push_ready;
+  lookup_page_t lk_push;
+  logic lk_valid;
+  lookup_page_t lk_head;
+  logic lk_pop;
+  logic [SectorsPerPage-1:0] lk_sent_q;
+  logic [SectorsPerPage-1:0] lk_left;
   logic [1:0] lk_sector;
+  logic lk_issue;
+  logic lk_last;
   logic [OutCountW-1:0] lk_out_q;
+
+  // LBA slots
+  logic [SlotIdxW:0] slot_fill_q;
+  logic slot_filling;
+  logic slot_fresh_ready;
+  logic slot_fresh_valid;
+  logic [SlotIdxW-1:0] slot_fresh;
+  logic slot_back_valid;
+  logic [SlotIdxW-1:0] slot_back;
+  logic slot_avail;
+  logic [SlotIdxW-1:0] slot_new;
+  logic stale_release;
+  logic [SlotIdxW-1:0] stale_slot;
+  logic [SlotIdxW-1:0] hv_slot;
+  logic [LbaW-1:0] bank_lba[NumLbaBanks];
+  logic [LbaW-1:0] unit_lba;
 
   // Lookup answers
   logic r1_valid_q;
@@ -172,9 +205,11 @@ module mdn_gc_reloc
   logic [1:0] hv_sector;
   logic hv_lost;
   logic hv_load;
+  logic hv_ctx_last;
   logic hv_empty_free;
   logic gu_valid_q;
   gc_unit_t gu_q;
+  logic [SlotIdxW-1:0] gu_slot_q;
   logic gu_last_q;
   logic [JobIdxW-1:0] gu_job_q;
   logic gu_take;
@@ -184,17 +219,18 @@ module mdn_gc_reloc
   logic lost_free_valid_q;
   logic [HandleIdxW-1:0] lost_free_q;
   logic err_valid_q;
-  gc_err_t err_q;
 
   // Pad request
   logic stall;
   logic [PadDelayW-1:0] stall_count_q;
   logic pad_req_q;
 
-  logic unused_lookup_ready;
   logic unused_read_ready;
   logic unused_handover_ready;
-  logic [$clog2(NumCtx+1)-1:0] unused_lookup_count;
+  logic unused_back_ready;
+  logic [1:0] unused_lookup_count;
+  logic [SlotIdxW:0] unused_fresh_count;
+  logic [SlotIdxW:0] unused_back_count;
   logic [$clog2(NumCtx+1)-1:0] unused_read_count;
   logic [$clog2(NumCtx+1)-1:0] unused_handover_count;
   logic unused_in;
@@ -242,29 +278,36 @@ module mdn_gc_reloc
       .count_o     (ctx_free_count)
   );
 
-  assign page_ready_o = page_i.marker || (ctx_avail && !ctx_filling);
-  assign ctx_take = page_valid_i && !page_i.marker && ctx_avail && !ctx_filling;
+  // Take a page when a context is free and the lookup queue has room
+  assign page_take = ctx_avail && !ctx_filling && !slot_filling && lk_push_ready;
+  assign page_ready_o = page_i.marker || page_take;
+  assign ctx_take = page_valid_i && !page_i.marker && page_take;
+
+  always_comb begin
+    lk_push.idx = ctx_new;
+    lk_push.lba = page_i.lba;
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      lk_push.mapped[sector] = (page_i.lba[sector] != L2pUnmapped);
+    end
+  end
 
   mdn_fifo #(
-      .Width(CtxIdxW),
-      .Depth(NumCtx)
+      .Width($bits(lookup_page_t)),
+      .Depth(2)
   ) u_lookup_queue (
       .clk_i,
       .rst_ni,
       .push_valid_i(ctx_take),
-      .push_ready_o(unused_lookup_ready),
-      .push_data_i (ctx_new),
-      .pop_valid_o (lk_q_valid),
-      .pop_ready_i (lk_q_pop),
-      .pop_data_o  (lk_q_idx),
+      .push_ready_o(lk_push_ready),
+      .push_data_i (lk_push),
+      .pop_valid_o (lk_valid),
+      .pop_ready_i (lk_pop),
+      .pop_data_o  (lk_head),
       .count_o     (unused_lookup_count)
   );
 
   always_ff @(posedge clk_i) begin
     if (ctx_take) begin
-      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-        ctx_lba_q[sector][ctx_new] <= page_i.lba[sector];
-      end
       ctx_die_q[ctx_new] <= page_i.die;
       ctx_row_q[ctx_new] <= page_i.row;
       ctx_job_q[ctx_new] <= page_i.job;
@@ -272,40 +315,110 @@ module mdn_gc_reloc
     if (ri_pop) begin
       ctx_handle_q[ri_sector][ri_idx_q] <= pop_i;
     end
+    if (lk_issue) begin
+      ctx_slot_q[lk_sector][lk_head.idx] <= slot_new;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // LBA slots
+  // ---------------------------------------------------------------------------
+
+  // A slot holds the LBA of one sector from its lookup until the unit is handed over, or until
+  // the lookup finds the sector stale. Only valid sectors keep a slot while their source reads
+  // wait, so partly valid pages fill the contexts with far fewer slots than four per page.
+  assign slot_filling = (slot_fill_q < (SlotIdxW + 1)'(NumLbaSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_fill_q <= '0;
+    end else if (slot_filling && slot_fresh_ready && !stale_release) begin
+      slot_fill_q <= slot_fill_q + 1'b1;
+    end
+  end
+
+  mdn_fifo #(
+      .Width        (SlotIdxW),
+      .Depth        (NumLbaSlots),
+      .CheckPushHold(1'b0)
+  ) u_slot_fresh (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(stale_release || slot_filling),
+      .push_ready_o(slot_fresh_ready),
+      .push_data_i (stale_release ? stale_slot : SlotIdxW'(slot_fill_q)),
+      .pop_valid_o (slot_fresh_valid),
+      .pop_ready_i (lk_issue && slot_fresh_valid),
+      .pop_data_o  (slot_fresh),
+      .count_o     (unused_fresh_count)
+  );
+
+  // Return the slots of handed-over units on a list of their own, so that a stale lookup and a
+  // hand-over can both free a slot in one cycle
+  mdn_fifo #(
+      .Width(SlotIdxW),
+      .Depth(NumLbaSlots)
+  ) u_slot_back (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(gu_take),
+      .push_ready_o(unused_back_ready),
+      .push_data_i (gu_slot_q),
+      .pop_valid_o (slot_back_valid),
+      .pop_ready_i (lk_issue && !slot_fresh_valid),
+      .pop_data_o  (slot_back),
+      .count_o     (unused_back_count)
+  );
+
+  assign slot_avail = slot_fresh_valid || slot_back_valid;
+  assign slot_new   = slot_fresh_valid ? slot_fresh : slot_back;
+
+  // Keep one bank in flops and the other in a register file, to stay inside both the flop
+  // array limit and the SRAM budget
+  for (genvar bank = 0; bank < NumLbaBanks; bank++) begin : gen_lba_bank
+    mdn_ram_2p #(
+        .Words      (LbaBankWords),
+        .Width      (LbaW),
+        .FlopBitsMax((bank == 0) ? LbaBankWords * LbaW : 0)
+    ) u_lba (
+        .clk_i,
+        .wr_en_i  (lk_issue && (slot_new[SlotIdxW-1] == 1'(bank))),
+        .wr_addr_i(slot_new[LbaBankIdxW-1:0]),
+        .wr_data_i(lk_head.lba[lk_sector]),
+        .rd_en_i  (hv_load),
+        .rd_addr_i(hv_slot[LbaBankIdxW-1:0]),
+        .rd_data_o(bank_lba[bank])
+    );
+  end
+
+  assign unit_lba = bank_lba[gu_slot_q[SlotIdxW-1]];
 
   // ---------------------------------------------------------------------------
   // Lookups
   // ---------------------------------------------------------------------------
 
-  assign lk_q_pop = lk_q_valid && !lk_busy_q;
-  assign lk_sector = low_sector(lk_mask_q);
-  assign map_req_valid_o = lk_busy_q;
+  assign lk_left = lk_head.mapped & ~lk_sent_q;
+  assign lk_sector = low_sector(lk_left);
+  assign lk_last = (lk_left & ~(SectorsPerPage'(1) << lk_sector)) == '0;
+  assign lk_issue = map_req_valid_o && map_req_ready_i;
+  assign lk_pop = lk_issue && lk_last;
+  assign map_req_valid_o = lk_valid && slot_avail;
   assign map_req_o = '{
           op: MAP_LOOKUP,
           src: MSRC_GC,
-          ctx: MapCtxW'({lk_idx_q, lk_sector}),
-          lba: ctx_lba_q[lk_sector][lk_idx_q],
+          ctx: MapCtxW'({lk_head.idx, lk_sector}),
+          lba: lk_head.lba[lk_sector],
           new_entry: '0,
           expect_entry: '0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_busy_q <= 1'b0;
-      lk_idx_q  <= '0;
-      lk_mask_q <= '0;
-    end else begin
-      if (lk_q_pop) begin
-        lk_busy_q <= 1'b1;
-        lk_idx_q  <= lk_q_idx;
-        lk_mask_q <= ctx_mapped_q[lk_q_idx];
-      end else if (map_req_valid_o && map_req_ready_i) begin
-        lk_mask_q[lk_sector] <= 1'b0;
-        if ((lk_mask_q & ~(SectorsPerPage'(1) << lk_sector)) == '0) begin
-          lk_busy_q <= 1'b0;
-        end
-      end
+      lk_sent_q <= '0;
+    end else if (lk_pop) begin
+      lk_sent_q <= '0;
+    end else if (lk_issue) begin
+      lk_sent_q[lk_sector] <= 1'b1;
     end
   end
 
@@ -340,6 +453,10 @@ module mdn_gc_reloc
   assign r1_hit = !r1_error_q && (r1_entry_q == r1_expect_q);
   assign r1_valid_next = ctx_valid_q[r1_idx_q] | (SectorsPerPage'(r1_hit) << r1_sector_q);
   assign rq_push = r1_valid_q && (ctx_pend_q[r1_idx_q] == 3'd1);
+
+  // Free the slot of a stale sector
+  assign stale_release = r1_valid_q && !r1_hit;
+  assign stale_slot = ctx_slot_q[r1_sector_q][r1_idx_q];
 
   mdn_fifo #(
       .Width(CtxIdxW),
@@ -418,18 +535,23 @@ module mdn_gc_reloc
       '0;
   assign recon_wait = ctx_wait_q[recon_idx] & ~recon_cpl_i.uncorr_mask;
 
+  // Queue a context for hand-over whenever sectors of it become ready, so that the sectors read
+  // ok leave, and free their slots, while the others wait for reconstruction. A context is queued
+  // at most once, and one that leaves the queue in this cycle may be queued again.
   always_comb begin
-    hq_push = 1'b0;
+    logic ready_new;
+    ready_new   = 1'b0;
     hq_push_idx = ri_idx_q;
     if (recon_take) begin
-      hq_push = (recon_wait == '0);
+      ready_new   = 1'b1;
       hq_push_idx = recon_idx;
     end else if (cpl_take) begin
-      hq_push = (cpl_wait == '0);
+      ready_new   = ((ctx_valid_q[cpl_idx] & ~cpl_wait) != '0);
       hq_push_idx = cpl_idx;
     end else if (ri_empty) begin
-      hq_push = 1'b1;
+      ready_new = 1'b1;
     end
+    hq_push = ready_new && (!ctx_queued_q[hq_push_idx] || (hq_pop && (hq_idx == hq_push_idx)));
   end
 
   mdn_fifo #(
@@ -451,23 +573,29 @@ module mdn_gc_reloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned idx = 0; idx < NumCtx; idx++) begin
-        ctx_mapped_q[idx] <= '0;
         ctx_pend_q[idx]   <= '0;
         ctx_valid_q[idx]  <= '0;
         ctx_wait_q[idx]   <= '0;
         ctx_lost_q[idx]   <= '0;
+        ctx_done_q[idx]   <= '0;
+        ctx_queued_q[idx] <= 1'b0;
       end
     end else begin
       if (ctx_take) begin
-        logic [SectorsPerPage-1:0] mapped;
-        for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-          mapped[sector] = (page_i.lba[sector] != L2pUnmapped);
-        end
-        ctx_mapped_q[ctx_new] <= mapped;
-        ctx_pend_q[ctx_new]   <= mask_count(mapped);
-        ctx_valid_q[ctx_new]  <= '0;
-        ctx_wait_q[ctx_new]   <= '0;
-        ctx_lost_q[ctx_new]   <= '0;
+        ctx_pend_q[ctx_new]  <= mask_count(lk_push.mapped);
+        ctx_valid_q[ctx_new] <= '0;
+        ctx_wait_q[ctx_new]  <= '0;
+        ctx_lost_q[ctx_new]  <= '0;
+        ctx_done_q[ctx_new]  <= '0;
+      end
+      if (hq_pop) begin
+        ctx_queued_q[hq_idx] <= 1'b0;
+      end
+      if (hq_push) begin
+        ctx_queued_q[hq_push_idx] <= 1'b1;
+      end
+      if (hv_load) begin
+        ctx_done_q[hv_idx_q][hv_sector] <= 1'b1;
       end
       if (r1_valid_q) begin
         ctx_pend_q[r1_idx_q]  <= ctx_pend_q[r1_idx_q] - 1'b1;
@@ -491,13 +619,15 @@ module mdn_gc_reloc
 
   assign hq_pop = hq_valid && !hv_busy_q;
   assign hv_sector = low_sector(hv_mask_q);
+  assign hv_slot = ctx_slot_q[hv_sector][hv_idx_q];
   assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
   assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room_q &&
       !lost_free_valid_q && !err_valid_q;
+  assign hv_ctx_last = ((ctx_done_q[hv_idx_q] | (SectorsPerPage'(1) << hv_sector)) ==
+                        ctx_valid_q[hv_idx_q]);
   assign hv_empty_free = hv_busy_q && (hv_mask_q == '0);
   assign gu_take = gu_valid_q && gc_unit_ready_i;
-  assign free_push_valid = hv_empty_free ||
-      (hv_load && ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0));
+  assign free_push_valid = hv_empty_free || (hv_load && hv_ctx_last);
   assign free_push_idx = hv_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,19 +637,19 @@ module mdn_gc_reloc
       hv_mask_q <= '0;
       gu_valid_q <= 1'b0;
       gu_q <= '0;
+      gu_slot_q <= '0;
       gu_last_q <= 1'b0;
       gu_job_q <= '0;
       hand_count_q <= '0;
       lost_free_valid_q <= 1'b0;
       lost_free_q <= '0;
       err_valid_q <= 1'b0;
-      err_q <= '0;
     end else begin
       err_valid_q <= 1'b0;
       if (hq_pop) begin
         hv_busy_q <= 1'b1;
         hv_idx_q  <= hq_idx;
-        hv_mask_q <= ctx_valid_q[hq_idx];
+        hv_mask_q <= ctx_valid_q[hq_idx] & ~ctx_wait_q[hq_idx] & ~ctx_done_q[hq_idx];
       end else if (hv_empty_free) begin
         hv_busy_q <= 1'b0;
       end
@@ -530,10 +660,11 @@ module mdn_gc_reloc
       if (hv_load) begin
         hv_mask_q[hv_sector] <= 1'b0;
         gu_valid_q <= 1'b1;
-        gu_last_q <= ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0);
+        gu_slot_q <= hv_slot;
+        gu_last_q <= hv_ctx_last;
         gu_job_q <= ctx_job_q[hv_idx_q];
         gu_q <= '{
-            lba: ctx_lba_q[hv_sector][hv_idx_q],
+            lba: '0,
             handle:
             hv_lost
             ?
@@ -557,7 +688,6 @@ module mdn_gc_reloc
           lost_free_valid_q <= 1'b1;
           lost_free_q <= ctx_handle_q[hv_sector][hv_idx_q];
           err_valid_q <= 1'b1;
-          err_q <= '{code: ERR_LOST, info: ctx_lba_q[hv_sector][hv_idx_q]};
         end
         if ((hv_mask_q & ~(SectorsPerPage'(1) << hv_sector)) == '0) begin
           hv_busy_q <= 1'b0;
@@ -569,12 +699,17 @@ module mdn_gc_reloc
     end
   end
 
+  // Take the LBA from the slot, read in the cycle the unit was loaded
+  always_comb begin
+    gc_unit_o = gu_q;
+    gc_unit_o.lba = unit_lba;
+  end
+
   assign gc_unit_valid_o = gu_valid_q;
-  assign gc_unit_o = gu_q;
   assign free_valid_o = lost_free_valid_q;
   assign free_o = lost_free_q;
   assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
+  assign err_o = '{code: ERR_LOST, info: unit_lba};
   assign evt_reloc_o = gu_take;
 
   // ---------------------------------------------------------------------------
@@ -598,7 +733,7 @@ module mdn_gc_reloc
   // Jobs
   // ---------------------------------------------------------------------------
 
-  assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling;
+  assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling && !slot_filling;
   assign job_slot_o = job_tail_q;
 
   // A victim leaves for the erase stage as soon as its own units have committed, also past an
@@ -734,7 +869,7 @@ module mdn_gc_reloc
   // and stripe, or a full count of uncommitted units, need one.
   assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q &&
       ((!hv_busy_q && !hq_valid && !gc_pages_out_i) || !commit_room_q) && (lk_out_q == '0) &&
-      !lk_busy_q && (rd_out_q == '0) && !rd_valid_q;
+      !map_req_valid_o && (rd_out_q == '0) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -755,13 +890,42 @@ module mdn_gc_reloc
   assign gc_pad_req_o = pad_req_q;
 
   assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
-                       unused_lookup_ready, unused_read_ready, unused_handover_ready,
-                       unused_lookup_count, unused_read_count,
-                       unused_handover_count};
+                       unused_lookup_count, unused_read_ready, unused_handover_ready,
+                       unused_back_ready, unused_fresh_count, unused_back_count, unused_read_count,
+                       unused_handover_count, gu_q.lba};
 
   assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
       NumCtx + 1
   ))'(NumCtx)) && (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
+
+`ifdef MDN_ASSERTIONS_ON
+  // Track slots out of the free lists
+  logic [NumLbaSlots-1:0] slot_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_out_q <= '0;
+    end else begin
+      if (stale_release) begin
+        slot_out_q[stale_slot] <= 1'b0;
+      end
+      if (gu_take) begin
+        slot_out_q[gu_slot_q] <= 1'b0;
+      end
+      if (lk_issue) begin
+        slot_out_q[slot_new] <= 1'b1;
+      end
+    end
+  end
+
+  `MDN_ASSERT(mdn_gc_reloc_slot_take_once, lk_issue |-> !slot_out_q[slot_new])
+  `MDN_ASSERT(mdn_gc_reloc_slot_stale_out, stale_release |-> slot_out_q[stale_slot])
+  `MDN_ASSERT(mdn_gc_reloc_slot_unit_out, gu_valid_q |-> slot_out_q[gu_slot_q])
+  `MDN_ASSERT(mdn_gc_reloc_slot_two_returns,
+              !(stale_release && gu_take && (stale_slot == gu_slot_q)))
+  `MDN_ASSERT(mdn_gc_reloc_slot_fill_fresh,
+              (slot_filling && !stale_release) |-> !slot_out_q[SlotIdxW'(slot_fill_q)])
+`endif
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_rd, rd_valid_o, rd_ready_i, rd_o)
@@ -777,5 +941,12 @@ module mdn_gc_reloc
   `MDN_ASSERT(mdn_gc_reloc_open_room, job_open_valid_i |-> job_room_o)
   `MDN_ASSERT(mdn_gc_reloc_commit_order, uncommitted <= GcUnitSeqW'(UncommittedMax))
   `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
+  `MDN_ASSERT(mdn_gc_reloc_page_mapped, ctx_take |-> lk_push.mapped != '0)
+  `MDN_ASSERT(mdn_gc_reloc_slot_room, stale_release |-> slot_fresh_ready)
+  `MDN_ASSERT(
+      mdn_gc_reloc_handover_ready,
+      hq_pop |-> (ctx_valid_q[hq_idx] == '0) || ((ctx_valid_q[hq_idx] & ~ctx_wait_q[hq_idx] & ~ctx_done_q[hq_idx]) != '0))
+  `MDN_ASSERT(mdn_gc_reloc_empty_free,
+              hv_empty_free |-> ctx_done_q[hv_idx_q] == ctx_valid_q[hv_idx_q])
 
 endmodule
