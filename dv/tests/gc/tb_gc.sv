@@ -441,6 +441,7 @@ module tb;
   bit normals_known;
   claim_kind_e claim_kind;
   longint unsigned knob_cycle;
+  longint unsigned knob_prev;
   int free_force;
   longint unsigned rb_wait_cycle;
   bit rb_wait_prev;
@@ -452,6 +453,26 @@ module tb;
   bit claim_seen;
   int credit_expect[$];
   int passes_seen;
+  bit scan_restart;
+  int table_loads;
+  bit claim_rsp_take;
+  bit claim_rsp_victim;
+
+  // Load new erase counts, as firmware does with a table load, which restarts the scan at word 0.
+  // The counts of a load lie within three of each other, so a pass after it has no spread for
+  // wear leveling, but one that kept a count from before the restart can have. Loads alternate
+  // between low and high counts, so that every other one raises the minimum past the threshold.
+  function automatic void load_table();
+    int base;
+    base = (table_loads % 2 == 0) ? $urandom % 4 : 40 + $urandom % 4;
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (table_q[sb].state != SB_RETIRED) begin
+        table_q[sb].erase_count = EraseCountW'(base + $urandom % 4);
+      end
+    end
+    word = 0;
+    table_loads++;
+  endfunction
 
   function automatic bit norm_less(input sb_entry_t b, input int bi, input sb_entry_t a,
                                    input int ai);
@@ -525,7 +546,8 @@ module tb;
     end else begin
       // Change the free count and credit wait only now and then
       if (cycle >= knob_cycle) begin
-        knob_cycle = cycle + 300 + ($urandom % 300);
+        knob_prev  = cycle;
+        knob_cycle = cycle + (scan_restart ? 3000 : 300) + ($urandom % 300);
         free_count  <= (BlockW + 1)'((free_force >= 0) ? free_force : count_free());
         credit_wait <= chance(30);
       end
@@ -545,7 +567,8 @@ module tb;
           pass_now.gc_start = int'(cfg.gc_start);
           pass_now.credit_wait = credit_wait;
           pass_now.rebuild_wait = job_valid && !job_ready;
-          pass_now.stable = (cycle + 20 < knob_cycle) && (cycle > knob_cycle - 200) &&
+          pass_now.stable = (cycle + 20 < knob_cycle) &&
+              (scan_restart ? (cycle > knob_prev + 100) : (cycle > knob_cycle - 200)) &&
               (cycle > rb_wait_cycle + 20);
           judge(pass_now);
           for (int sb = 0; sb < NumBlocks; sb++) begin
@@ -562,6 +585,7 @@ module tb;
       end
       scan_valid <= 1'b0;
       if (measure || chance(90)) begin
+        if (scan_restart && word != 0 && chance(30)) load_table();
         scan_valid <= 1'b1;
         scan.word  <= ($clog2(SbWords))'(word);
         for (int slot = 0; slot < SbPerWord; slot++) begin
@@ -640,6 +664,9 @@ module tb;
         claim_delay = 1 + $urandom % 3;
         claim_rsp.sb <= claim.sb;
         claim_rsp.granted <= (table_q[claim.sb].state == claim.from_state);
+        claim_rsp_take = (table_q[claim.sb].state == claim.from_state) &&
+            (claim.from_state == SB_CLOSED) && (claim.to_state == SB_RELOCATING);
+        claim_rsp_victim = 1'b0;
         if (rb_active && rb_accepted && int'(claim.sb) == rb_sb &&
             (!sb_victim[rb_sb] || rb_victim_took)) begin
           // Rebuild claims move the state both ways and leave the victim models alone
@@ -653,6 +680,7 @@ module tb;
         end else if (table_q[claim.sb].state == SB_CLOSED) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
+          claim_rsp_victim = 1'b1;
           victim_grants++;
           if (rb_active && int'(claim.sb) == rb_sb) rb_victim_took = 1'b1;
           sb_clean_cycle[claim.sb] = cycle;
@@ -1475,6 +1503,41 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Victim event and idle
+  // ---------------------------------------------------------------------------
+
+  // The victim event pulses once for each victim claim granted, in the cycle after its
+  // response. The unit is idle only with no victim between its grant and its erase result and
+  // no error waiting on the log port.
+  bit evt_due;
+  bit evt_allowed;
+  bit victim_open[NumBlocks];
+  int evt_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_due = 1'b0;
+      evt_allowed = 1'b0;
+      foreach (victim_open[sb]) victim_open[sb] = 1'b0;
+    end else begin
+      if (evt_victim) begin
+        evt_count++;
+        if (!evt_allowed) fail("victim event without a granted claim response before it");
+      end else if (evt_due) begin
+        fail("no victim event after a granted victim claim");
+      end
+      if (idle && err_valid) fail("idle while an error waits on the log port");
+      foreach (victim_open[sb]) begin
+        if (idle && victim_open[sb]) fail($sformatf("idle while victim %0d is not erased", sb));
+      end
+      evt_due = claim_rsp_valid && claim_rsp_ready && claim_rsp.granted && claim_rsp_victim;
+      evt_allowed = claim_rsp_valid && claim_rsp_ready && claim_rsp.granted && claim_rsp_take;
+      if (evt_due) victim_open[claim_rsp.sb] = 1'b1;
+      if (erased_valid && erased_ready && erased.ok) victim_open[erased.block] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs in reset
   // ---------------------------------------------------------------------------
 
@@ -1772,14 +1835,18 @@ module tb;
     passes_seen = 0;
     dut_passes = 0;
     knob_cycle = 0;
+    knob_prev = 0;
     free_force = -1;
     rb_wait_cycle = 0;
     rb_wait_prev = 1'b0;
     job_take_cycle = 0;
     holds_seen = 0;
     victim_grants = 0;
+    evt_count = 0;
     refusals_seen = 0;
     stray_mode = $test$plusargs("stray");
+    scan_restart = $test$plusargs("scan_restart");
+    table_loads = 0;
     hold_commit = $test$plusargs("hold_commit");
     holding = hold_commit;
     strays_sent = 0;
@@ -1838,6 +1905,11 @@ module tb;
     wait (victims_done >= victims_target);
     $display("%0d victims erased, %0d units relocated, %0d lost, %0d pad requests", victims_done,
              units_total, lost_expected, pad_count);
+    $display("%0d victim events, %0d victim claims granted", evt_count, victim_grants);
+    if (scan_restart) begin
+      $display("%0d table loads restarted the scan", table_loads);
+      if (table_loads == 0) fail("no table load restarted the scan");
+    end
 
     // Let the outstanding work drain, then check the end state
     repeat (200) @(posedge clk);
