@@ -62,21 +62,19 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       308,363
-Registers                                     71,662
-Area, all cells                               93,208.9 um²
-Area of the 48 macros                         46,803.7 um²
+Cells (macros included)                       292,732
+Registers                                     67,359
+Area, all cells                               90,916.8 um²
+Area of the 49 macros                         46,886.1 um²
 Worst slack, estimate of the layout           +5 ps (met)
-Worst slack, path reports of the netlist      -162 ps
-Endpoints below zero, path reports            1,269 of 80,223
+Worst slack, path reports of the netlist      -141 ps
+Endpoints below zero, path reports            886 of 75,961
 ============================================  =================================
 
-The latest path by the estimate runs inside the GC unit's relocation engine,
-from a context index (``u_gc/u_reloc.hv_idx_q``) to its map update register
-(``u_gc/u_reloc.gu_q``).
-
-Note that the make target still ends with an error, because the GC unit holds
-a flop array of 4,096 bits (see Area).
+The latest path by the estimate runs from the scheduler's completion stage
+(``u_sched/u_core.c_info_q``) to the GC pool's forward flag
+(``u_gc/u_pool.fwd_valid_q``). No flop array holds more than 1,024 bits, so
+the make target ends without an error.
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -90,21 +88,22 @@ the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              82          33
-u_regs      ``apb_paddr_i[4]``                           ``u_regs/buffer_base_q[0]``                  45          13
-u_front     ``u_front/u_map_queue.rd_ptr_q[0]``          ``u_front/u_map_queue.storage_q[1][3]``      14          19
-u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[0]``  ``u_map_arb/u_queue.storage_q[0][121]``      381         15
-u_mapc      ``u_mapc/s1_q[15]``                          ``u_mapc/s2_addr_q[36]``                     -123        32
-u_alloc     ``u_alloc/u_issue.xor_count_q[0]``           ``u_alloc/u_gc.cls_out_q[15]``               -83         19
-u_parity    ``u_parity/u_dispatch.gen_stream[0]``        ``u_parity/u_dispatch.ar_q[46]``             -133        38
-            ``.u_queue.rd_ptr_q[1]``
-u_sched     ``u_sched/u_core.b_q[357]``                  ``u_sched/u_core.u_state_ram.gen_macros``    -162        32
+top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              118         32
+u_regs      ``apb_paddr_i[11]``                          ``u_regs/u_log.count_q[4]``                  40          20
+u_front     ``u_alloc/u_issue.u_map_queue``              ``u_front/u_map_queue.storage_q[2][56]``     -54         21
+            ``.rd_ptr_q[1]``
+u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[0]``             296         26
+u_mapc      ``u_mapc/u_wb.state_q[0][0]``                ``u_mapc/u_wb.aw_q[35]``                     -36         31
+u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[14]``                     67          27
+u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -66         21
+                                                         ``.u_retire.parts_q[39][4]``
+u_sched     ``u_sched/u_core.b_q[357]``                  ``u_sched/u_core.u_state_ram.gen_macros``    -141        33
                                                          ``.gen_row[0].gen_col[0].gen_128x64``
-                                                         ``.u_macro/wdata_in[58]``
-u_meta      ``u_meta/u_vc_buf.stage_old_q[7]``           ``u_meta/u_vc_buf.delta_q[4][19]``           -32         28
-u_gc        ``u_gc/u_pool.rel_idx_q[4]``                 ``u_gc/u_pool.u_free_list.storage_q[1][5]``  -69         24
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[47]``                         -145        29
-u_rebuild   ``u_rebuild/u_queue.group_q[1]``             ``u_rebuild/u_queue.pend_q[54]``             230         18
+                                                         ``.u_macro/wdata_in[60]``
+u_meta      ``u_meta/u_vc_buf.valid_q[4]``               ``u_meta/u_vc_buf.delta_q[2][19]``           -22         28
+u_gc        ``u_alloc/u_cpl.gd_head_q[0]``               ``u_gc/u_pool.page_mask_q[0]``               -84         35
+u_recon     ``u_recon/gen_ctx[0].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[41]``                         -46         34
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                281         22
 ==========  ===========================================  ===========================================  ==========  =====
 
 The paths below zero are listed in Known issues. These paths were shortened
@@ -162,11 +161,11 @@ fakeram7_64x256         3      49,152
 fakeram7_128x64         2      16,384
 fakeram7_256x32         1      8,192
 fakeregfile_128x64      2      16,384
-fakeregfile_32x46       26     38,272
-Total                   48     1,045,888
+fakeregfile_32x46       27     39,744
+Total                   49     1,047,360
 ======================  =====  =========
 
-The total is 127.67 KiB, within the 128 KiB budget of the default build, and
+The total is 127.85 KiB, within the 128 KiB budget of the default build, and
 it equals the count of the simulation models (``make test
 TESTS=top_sram_budget``). The scheduler holds 51,712 bits of it:
 
@@ -181,9 +180,10 @@ Program and erase pool              96 x 180    12 ``fakeregfile_32x46``
 ==================================  ==========  ==========================
 
 The program pool moved from one ``fakeram7_64x256`` (64 entries) to twelve
-register files (96 entries), which adds 1,280 bits and leaves 2,688 bits of
-the budget free, room for one small macro such as ``fakeregfile_32x46``
-(1,472 bits) but for no array of 4,096 bits.
+register files (96 entries), which added 1,280 bits. The GC unit's
+relocation LBAs then took one ``fakeregfile_32x46`` (1,472 bits) of the 2,688
+bits that were left, so 1,216 bits of the budget are free, too few for any
+platform macro.
 
 Area
 ----
@@ -195,18 +195,18 @@ and the reset synchronizer, each under 21 um², are left out.
 ==========  =======  ======  ======  ==========  ==========
 Unit        Cells    Flops   Macros  Area (um²)  Macro area
 ==========  =======  ======  ======  ==========  ==========
-u_parity    27,094   6,226   10      31,557.8    27,518.8
-u_meta      18,314   4,294   5       12,826.3    10,056.0
-u_gc        79,092   18,548  0       11,754.0    0.0
-u_sched     59,184   13,562  26      11,116.7    2,528.3
-u_mapc      27,630   5,956   6       10,461.3    6,356.6
-u_front     45,658   10,678  1       7,264.3     344.0
-u_alloc     32,555   8,329   0       5,364.1     0.0
-u_recon     8,349    1,655   0       1,260.1     0.0
-u_regs      5,618    1,399   0       904.9       0.0
-u_rebuild   2,548    515     0       370.2       0.0
-u_map_arb   1,012    256     0       147.5       0.0
-top level   1,052    0       0       106.5       0.0
+u_parity    27,032   6,226   10      31,554.6    27,518.8
+u_meta      18,242   4,294   5       12,823.3    10,056.0
+u_sched     59,301   13,562  26      11,119.4    2,528.3
+u_mapc      28,137   5,956   6       10,498.5    6,356.6
+u_gc        61,721   14,090  1       9,333.4     82.4
+u_front     46,850   10,833  1       7,338.9     344.0
+u_alloc     32,568   8,329   0       5,382.0     0.0
+u_recon     8,373    1,655   0       1,262.4     0.0
+u_regs      5,670    1,399   0       909.1       0.0
+u_rebuild   2,540    515     0       368.7       0.0
+u_map_arb   1,002    256     0       145.7       0.0
+top level   1,039    0       0       105.4       0.0
 ==========  =======  ======  ======  ==========  ==========
 
 Largest register groups
@@ -221,9 +221,9 @@ no flip-flop, so a group can hold fewer bits than its declaration.
 =============================================  =====  ==================================================
 Register                                       Bits   Contents and why it is held in flops
 =============================================  =====  ==================================================
-``u_gc.u_reloc.ctx_lba_q``                     4,096  The LBAs of the four sectors of each of the 32
-                                                      pages in relocation. Two steps read different
-                                                      pages in one cycle while a third writes.
+``u_gc.u_reloc.gen_lba_bank[0]``               1,024  The flop half of the 64 LBA slots of the
+``.u_lba.gen_flops.storage_q``                        relocation engine, written at each lookup and
+                                                      read at each hand-over.
 ``u_gc.u_fetch.lba_q``                         1,024  The summary LBAs of two 4-beat buffer bursts,
                                                       four a beat, written and read a beat at a time.
 ``u_meta.u_copy.u_beats.storage_q``            1,024  Eight 128-bit staging beats of a summary chunk
@@ -237,21 +237,29 @@ Register                                       Bits   Contents and why it is hel
 
 Four more groups hold 1,024 bits each: the front end's open read stamps and
 window age matrix, the GC unit's forward counts and the scheduler's burst
-register.
+register. No flop array holds more than 1,024 bits.
 
-None of the five can move to a macro. The window LBAs are a CAM, and the
-other four are read and written in the same cycle, which a single-port
-``fakeram7`` cannot do. A register file can, but the relocation LBAs would take
-three ``fakeregfile_32x46`` (4,416 bits), more than the 2,688 bits left in the
-SRAM budget, and they are read at two addresses in one cycle. The 1,024-bit
-arrays would take more macro bits than they hold in flops. No field can be
-narrowed either, because the LBAs use all 32 bits of the host LBA and the
-queues carry whole bus beats and words.
+None of these can move to a macro. The window LBAs are a CAM, and the others
+are read and written in the same cycle, which a single-port ``fakeram7``
+cannot do. A register file can, but after the relocation slots only 1,216
+bits of the SRAM budget are left, less than one ``fakeregfile_32x46``, and a
+1,024-bit array would take more macro bits than it holds in flops. No field
+can be narrowed either, because the LBAs use all 32 bits of the host LBA and
+the queues carry whole bus beats and words.
 
 The summary LBAs of the GC fetch stage held 4,096 bits until its buffer bursts
 were cut from 16 beats to 4, which left the relocation rate of ``gc_measure``
-unchanged. The relocation LBAs are still larger than the 1,024-bit limit for a
-flop array (see Known issues).
+unchanged. The relocation engine held the LBAs of all four sectors of its 32
+pages in flops (4,096 bits, ``ctx_lba_q``) until they moved to 64 slots that
+only the sectors in flight hold (see the GC unit guide, Relocation engine).
+One bank of 32 slots is flops and the other a ``fakeregfile_32x46``, which
+used 1,472 of the 2,688 bits then left in the SRAM budget. Against a run of
+``make synth`` on the design with the flop array, the GC unit has 1,389 fewer
+flops and 886.6 um² less cell area (804.2 um² with the register file's macro
+area counted), and ``gc_measure`` still relocates 0.406 units per cycle. With
+the 32 slots in flops alone, only 8 fully valid pages could be read at once,
+as in an earlier trial with ``GcPagesInFlight`` at 8, in which ``gc_measure``
+fell to 0.373. A pool of 32 slots was not measured.
 
 The map cache's fill queue keeps only the set of each line, which the issue
 stage compares, instead of the whole line, which saves 44 flops. A further

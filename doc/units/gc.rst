@@ -78,9 +78,10 @@ passes, and keeps over the pass:
 A six-input minimum tree of three stages reduces each word, and a fourth
 stage folds the word's result into the pass result. Each stage holds one
 compare of at most 32 bits. At the end of a pass the results move to the
-policy, and the next pass starts from empty. The free superblock with the
-lowest erase count for the next open is kept by the same scan inside the
-metadata unit (see the metadata unit guide).
+policy, and the next pass starts from empty. Word 0 arriving before the last
+word of a pass, as after a table load, drops the open pass and starts a new
+one. The free superblock with the lowest erase count for the next open is
+kept by the same scan inside the metadata unit (see the metadata unit guide).
 
 The policy picks at most one victim per pass, and none while ``cfg.quiesce``
 is set unless a rebuild job waits at a free count of 2 or less (see Victims
@@ -211,7 +212,20 @@ keeps many requests in flight:
    conditional update that applies only if the entry still holds the
    source.
 
-The engine keeps up to 32 pages between lookup and hand-over. A sector whose
+The engine keeps up to 32 pages between lookup and hand-over. The LBAs of
+their sectors are held in 64 LBA slots that all pages share. A sector takes a
+slot when its lookup is sent, gives it back when the answer shows it stale,
+and otherwise keeps it until the allocator takes its unit. A lookup waits
+while no slot is free. Only valid sectors hold slots while their source reads
+wait, so 32 pages of up to two valid sectors each, or 16 pages that are fully
+valid, can be read at once. The sectors of a page that read ok are handed
+over at once, and its uncorrectable sectors follow when their reconstruction
+results arrive, so a page that waits for reconstruction holds slots only for
+those sectors. Half of the slots are flops and half are a
+``fakeregfile_32x46`` register file, which keeps the unit within both the
+1,024-bit limit for a flop array and the SRAM budget.
+
+A sector whose
 source read is uncorrectable is reconstructed (the scheduler sends the
 request, and the result comes back on the reconstruction completion with
 source ``RSRC_GC``). A sector that cannot be reconstructed is handed over
@@ -320,6 +334,24 @@ sets the superblock free and raises its erase count. A victim whose valid
 count is not zero in any of its four passes is left relocating, and error 15
 (victim not empty) is logged with the superblock. When two victims fail in
 the same pass, the second is reported one pass later.
+
+Status and events
+-----------------
+
+==================== ===========================================================
+Output               Meaning
+==================== ===========================================================
+``idle_o``           High only while no victim or rebuild job is in the unit
+                     (from its claim to its erase result or job end), no claim
+                     waits for its answer, every GC handle is back in the pool
+                     and no error waits on ``err_*``
+``evt_victim_o``     One pulse per victim picked, in the cycle after its claim
+                     is granted. A refused claim and the claims of rebuild jobs
+                     give none.
+``evt_reloc_o``      One pulse per unit that the allocator takes on
+                     ``gc_unit_*``
+``evt_erase_o``      One pulse per erase command that the scheduler takes
+==================== ===========================================================
 
 Error log
 ---------
@@ -461,7 +493,7 @@ those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return`` and ``gc_early_wide``.
+``gc_early_return``, ``gc_early_wide`` and ``gc_scan_restart``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -487,3 +519,15 @@ outstanding, and each must be logged as error 14 with its handle and leave
 the handle counts unchanged. In every test a
 rebuild job taken at a free count of 2 or less, or below the start level
 while a victim claim is outstanding, fails.
+
+Every test also checks the status outputs. A victim event must follow each
+granted victim claim in the next cycle, and no event may come without a
+granted claim response just before it. ``idle_o`` must be low while a
+granted victim has no erase result yet and while an error waits on the log
+port. With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
+loads new erase counts into its table, as a table load by firmware does, and
+restarts the scan at word 0 in mid-pass. The counts of one load lie within
+three of each other, and loads alternate between low and high counts, so a
+pass that kept a minimum from before the restart shows a spread that the
+pass itself does not have and picks a wear-leveling victim that the
+testbench does not expect.
