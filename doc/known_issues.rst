@@ -44,13 +44,13 @@ top_gc_wear_credit         Host writes never wait for credits, so the test fails
                            The victims outside the normal order came during
                            superblock waits, which the interface guide allows.
                            ``top_gc_wear_credit_tight`` checks the rule.
-top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the writes
-                           GC still relocates victims whose 84 units are all valid,
-                           and 68 of 70 victims are erased. The wear-leveling rule
-                           held (276,054 cycles of credit wait, 22 victims picked in
-                           them). Seeds 1 and 2 passed before the merge of the rule
-                           that picks a victim only while every victim in the engine
-                           can have a free superblock, and seed 2 still passes. Not
+top_gc_wear_credit_tight   Seed 2 fails at the end: 400,000 cycles after the writes
+                           GC still relocates victims whose units are all valid, and
+                           66 of 68 victims are erased. Seed 1 failed the same way
+                           (68 of 70) until the relocation LBAs moved to shared
+                           slots, and passes since. Seeds 1 and 2 passed before the
+                           merge of the rule that picks a victim only while every
+                           victim in the engine can have a free superblock. Not
                            reduced.
 ========================== ==========================================================
 
@@ -280,9 +280,6 @@ Weaknesses
   per cycle as the plan set out. A host read needs three of these operations,
   so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
   and is not what limits the random-read figure.
-- The summary step of ``make synth`` fails, because the relocation LBAs of
-  the GC unit (``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits, over the
-  1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
@@ -335,26 +332,29 @@ Weaknesses
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
   estimate of the layout (+5 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
+  the netlist before layout repair show 886 of 75,961 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
   - the scheduler's pipeline register to the write data of its die state
-    register file (``u_sched``): -162 ps, 32 cells;
-  - the DRAM read ready to the reconstruction unit's read address
-    (``u_recon``): -145 ps, 29 cells;
-  - the parity unit's stream queue to its read address (``u_parity``):
-    -133 ps, 38 cells;
-  - the map cache's tag stage token to the L2P line address of stage 2
-    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
-    line offset, an add of ``AxiAddrW`` bits, which is wider than the
-    32-bit budget of a stage;
-  - the allocator's XOR request count to the GC stream's closing counts
-    (``u_alloc``): -83 ps, 19 cells;
-  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
-    cells;
-  - the valid-count buffer's input stage through the superblock match to the
-    deltas (``u_meta``): -32 ps, 28 cells.
+    register file (``u_sched``): -141 ps, 33 cells;
+  - the allocator's completion queue head to the GC pool's page mask
+    (``u_gc``): -84 ps, 35 cells;
+  - the buffer read id to the parity unit's retire part counts
+    (``u_parity``): -66 ps, 21 cells;
+  - the allocator's map queue pointer to the front end's map queue
+    (``u_front``): -54 ps, 21 cells;
+  - a reconstruction context's sent count to its XOR request (``u_recon``):
+    -46 ps, 34 cells;
+  - the map cache's write-back state to its write address (``u_mapc``):
+    -36 ps, 31 cells;
+  - the valid-count buffer's valid flags to its deltas (``u_meta``): -22 ps,
+    28 cells.
 
+  In the build before the relocation LBAs moved to shared slots, the worst
+  paths of the scheduler, reconstruction unit, parity unit and map cache were
+  -162, -145, -133 and -123 ps. The map cache's then ran from its tag stage
+  token to the L2P line address of stage 2, an add of ``AxiAddrW`` bits,
+  which is wider than the 32-bit budget of a stage.
   The map cache, the valid-count buffer and the front end have had three,
   three and one round of shortening. The map cache went from -155 ps
   (40 cells, fill queue to the MSHR states) to -10 ps in the last build
@@ -375,23 +375,6 @@ Weaknesses
   now, with the queue head registered, because the choices it makes are the
   same. Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. No layout run has been made.
-- ``make synth`` ends with an error because the relocation engine keeps the
-  LBAs of its 32 pages (``u_gc.u_reloc.ctx_lba_q``, 4,096 bits) in flops,
-  over the limit of 1,024 bits for a flop array outside macros. The SRAM
-  budget has 2,688 bits left, against the 4,416 bits of the three register
-  files that the array would need (see the timing guide, Area). A trial with
-  8 pages (``GcPagesInFlight``) brought the array to 1,024 bits, and
-  synthesis then found no flop array over the limit, but it was not kept.
-  ``gc_measure`` fell from 0.406 to 0.373 units per cycle, and with a 45 us
-  NAND read the engine would read at most 8 source pages per read time
-  (about 2.9 GB/s of valid data). ``top_hz_gc_uncorr_many`` failed, because
-  it needs 32 source reads waiting for reconstruction at once, and
-  ``top_gc_wear_credit_tight`` failed in seeds 1 and 2, in which host writes
-  waited for credits for 30 and 36 cycles in all instead of more than
-  200,000, so no victim was picked during a wait. That change in the credit
-  waits is not understood yet. A pool of LBA slots shared by the valid
-  sectors alone could keep more pages in flight within 1,024 bits.
-
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load
   average of 65 to 95, and the top-level model alone took 22 minutes to
