@@ -493,7 +493,7 @@ those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return``, ``gc_early_wide`` and ``gc_scan_restart``.
+``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart`` and ``gc_lost``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -524,7 +524,11 @@ Every test also checks the status outputs. A victim event must follow each
 granted victim claim in the next cycle, and no event may come without a
 granted claim response just before it. ``idle_o`` must be low while a
 granted victim has no erase result yet and while an error waits on the log
-port. With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
+port, and the unit must be idle after the last victim, which needs every GC
+handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
+uncorrectable sectors, of which 70 % fail reconstruction, so that the
+handles of lost units often return while the pool takes other handles.
+With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
 loads new erase counts into its table, as a table load by firmware does, and
 restarts the scan at word 0 in mid-pass. The counts of one load lie within
 three of each other, and loads alternate between low and high counts, so a

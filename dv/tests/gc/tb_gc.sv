@@ -1915,6 +1915,7 @@ module tb;
     repeat (200) @(posedge clk);
     cfg.gc_start = '0;
     wait (idle || cycle > limit);
+    if (!idle) fail("the unit is not idle after the last victim");
 
     // Stop stray releases, so that the last one is logged before the count is checked
     strays_stopped = 1'b1;
