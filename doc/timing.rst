@@ -256,10 +256,12 @@ One bank of 32 slots is flops and the other a ``fakeregfile_32x46``, which
 used 1,472 of the 2,688 bits then left in the SRAM budget. Against a run of
 ``make synth`` on the design with the flop array, the GC unit has 1,389 fewer
 flops and 886.6 um² less cell area (804.2 um² with the register file's macro
-area counted), and ``gc_measure`` still relocates 0.406 units per cycle. With
-the 32 slots in flops alone, only 8 fully valid pages could be read at once,
-as in an earlier trial with ``GcPagesInFlight`` at 8, in which ``gc_measure``
-fell to 0.373. A pool of 32 slots was not measured.
+area counted). ``gc_measure`` relocated 0.406 units per cycle before and
+after the change with the same testbench, and 0.415 with the testbench's
+later checks, which shift its random stream. With the 32 slots in flops
+alone, only 8 fully valid pages could be read at once, as in an earlier
+trial with ``GcPagesInFlight`` at 8, in which ``gc_measure`` fell to 0.373.
+A pool of 32 slots was not measured.
 
 The map cache's fill queue keeps only the set of each line, which the issue
 stage compares, instead of the whole line, which saves 44 flops. A further

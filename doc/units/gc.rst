@@ -498,8 +498,8 @@ out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
 ========================================== ======== ===============
-Scan, superblocks per cycle                5.99     4
-Relocation, units per cycle, no            0.406
+Scan, superblocks per cycle                5.96     4
+Relocation, units per cycle, no            0.415
 backpressure and short latencies
 ========================================== ======== ===============
 
