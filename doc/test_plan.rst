@@ -73,8 +73,8 @@ Tests                          What they cover
                                opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
-``vl_*``                       Each unit bench and five top-level tests in
-                               Verilator
+``vl_*``                       Five top-level tests in Verilator, and each
+                               unit bench in ``make test-long``
 ============================== =============================================
 
 Builds
@@ -97,7 +97,10 @@ first, so they overlap the simulator's tests. A random start
 from a random value, not only those of the named module.
 
 The top-level bench builds in Verilator in the proof build, and the test
-manifest runs five of its tests there (``vl_top_*``). Verilator inlines every
+manifest runs five of its tests there (``vl_top_*``). The Verilator runs of
+the unit benches (``vl_front``, ``vl_sched`` and the rest) are in the long
+manifest, because their fourteen model builds take about 20 minutes of
+processor time, and ``make coverage`` builds the same benches again. Verilator inlines every
 task into its caller, so each test has a process of its own in ``tb.sv`` and
 the firmware model keeps its register sequences in a class
 (``mdn_tb_fw_pkg``). A test that calls many module tasks from one process
