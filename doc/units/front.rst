@@ -310,7 +310,7 @@ report after random delays, flush after all earlier pages), the scheduler and
 reconstruction (random latency and answers). Its reference model keeps the
 history of every LBA and checks each completion, the order of map updates per
 LBA, the order of units at the allocator, the write fence, the log and
-``idle_o``. The manifest ``dv/tests/front/manifest.txt`` runs it as follows:
+``idle_o``. The test manifest runs it as follows:
 
 ================== ==========================================================
 Test               Content

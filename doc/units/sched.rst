@@ -386,6 +386,6 @@ with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after
 them complete while the port stays low.
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
-leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
+leaves its input queue. The test manifest lists the runs in the
 default, proof and wide builds, some from a random start state. The rewrite
 queue never filled in these runs, so the path of error 13 is not covered.
