@@ -192,26 +192,9 @@ mutant reason
 94     Reset value of the metadata image beat count, cleared when a load
        or save starts. It looks equivalent, but its miter proof stopped
        on undefined constants in mdn_meta_dram and was not retried.
-98     The GC scan takes a new minimum only when the first beat of a pass
-       and no open accumulator meet. It survives gc_random, gc_reset,
-       gc_backpressure and gc_early_return and was not analysed further.
-101    GC takes every claim response that is not a return as a return. It
-       survives gc_random, gc_reset, gc_stray and gc_early_return and was
-       not analysed further.
-102    Reset value of the GC handle pool's release index, read only with
-       its valid flag. It looks equivalent, but its miter proof had not
-       finished after 10 minutes of PDR.
-103    Reset value of GC's return-sent flag. It survives gc_random,
-       gc_reset and gc_early_return and was not analysed further.
 104    Reset value of GC's victim-due flag, set at reset. It survives
        gc_random, gc_reset, gc_backpressure and gc_early_return, whose
        first victim is due anyway, and was not analysed further.
-105    GC's victim event is held high instead of pulsing. The GC bench
-       does not count the event, and the unit guide does not say what it
-       counts.
-106    The term !claim_wait_q of a GC condition is joined by or instead
-       of and. It survives gc_random, gc_reset and gc_early_return and
-       was not analysed further.
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
