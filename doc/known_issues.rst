@@ -192,9 +192,6 @@ mutant reason
 94     Reset value of the metadata image beat count, cleared when a load
        or save starts. It looks equivalent, but its miter proof stopped
        on undefined constants in mdn_meta_dram and was not retried.
-104    Reset value of GC's victim-due flag, set at reset. It survives
-       gc_random, gc_reset, gc_backpressure and gc_early_return, whose
-       first victim is due anyway, and was not analysed further.
 109    Reset value of a reconstruction context's walk position, loaded
        when a walk starts. Not proved, because the context's miter also
        needs the XOR port rule of row 43.
