@@ -198,9 +198,6 @@ mutant reason
 118    Reset value of the reconstruction unit's per-context error
        response. It looks equivalent, but mdn_recon with its contexts was
        not given a proof.
-119    Reset value of the GC handle pool's page index. It survives
-       gc_random, gc_reset and gc_early_return, looks loaded before it is
-       read, and has no proof.
 121    Reset value of the scheduler's registered burst write die, loaded
        with its valid flag like row 86. Not proved, for the same reason.
 ====== ==================================================================
