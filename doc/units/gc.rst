@@ -491,7 +491,8 @@ accepts either candidate until the next wear-leveling victim. A reset clears
 the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
-out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
+out or returns while it is in, and the relocation engine checks its LBA
+slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
 ``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart`` and ``gc_lost``.
 
