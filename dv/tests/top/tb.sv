@@ -436,6 +436,7 @@ module tb;
   `include "tb_tests_gc.svh"
   `include "tb_tests_rebuild.svh"
   `include "tb_tests_hazard.svh"
+  `include "tb_tests_pairs.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -539,6 +540,21 @@ module tb;
   `MDN_TB_TEST(hz_rb_resume_two_dies)
   `MDN_TB_TEST(hz_recon_sector_mix)
   `MDN_TB_TEST(hz_rb_two_members)
+
+  // Requests that meet on one address or resource
+  `MDN_TB_TEST(pr_read_trim)
+  `MDN_TB_TEST(pr_two_reads)
+  `MDN_TB_TEST(pr_config_live)
+  `MDN_TB_TEST(pr_table_commands)
+  `MDN_TB_TEST(pr_rebuild_registers)
+  `MDN_TB_TEST(pr_completion_stall)
+  `MDN_TB_TEST(pr_l2p_writeback)
+  `MDN_TB_TEST(pr_read_burst)
+  `MDN_TB_TEST(pr_irq_same_cycle)
+  `MDN_TB_TEST(pr_reset_first_cycle)
+  `MDN_TB_TEST(pr_degraded_relocation)
+  `MDN_TB_TEST(pr_rewrite_race)
+  `MDN_TB_TEST(pr_parity_first)
 
 `undef MDN_TB_TEST
 
