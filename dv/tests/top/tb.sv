@@ -555,6 +555,7 @@ module tb;
   `MDN_TB_TEST(pr_degraded_relocation)
   `MDN_TB_TEST(pr_rewrite_race)
   `MDN_TB_TEST(pr_parity_first)
+  `MDN_TB_TEST(pr_error_log)
 
 `undef MDN_TB_TEST
 

@@ -760,8 +760,8 @@ always @(posedge clk) begin
   if (host_cmd_valid && host_cmd_ready && rst_n) begin
     pair_fire_cycle = mdn_tb_pkg::cycle;
   end
-  if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegIntStatus && rst_n)
-      begin
+  if (apb_psel && apb_penable && apb_pready && apb_pwrite && rst_n &&
+      (apb_paddr == RegIntStatus || apb_paddr == RegErrLogPop)) begin
     pair_clear_cycle = mdn_tb_pkg::cycle;
   end
   if (irq === 1'b1 && !pair_irq_last) begin
@@ -775,7 +775,8 @@ end
 
 // Send a command that is rejected as a bad op; the clearing write starts
 // a given number of cycles after the cycle before its handshake, or never
-task automatic pair_rejected_with_clear(int clear_delay);
+task automatic pair_rejected_with_clear(int clear_delay, logic [11:0] clear_addr = RegIntStatus,
+                                        logic [31:0] clear_data = IntErrorLogged);
   mdn_ref_cmd entry;
   fork
     u_host.issue(host_op_e'(3'd5), 0, 1, entry, -1, 20'h0_2000);
@@ -789,7 +790,7 @@ task automatic pair_rejected_with_clear(int clear_delay);
           #1;
         end
         repeat (clear_delay) step();
-        u_fw.write_reg(RegIntStatus, IntErrorLogged);
+        u_fw.write_reg(clear_addr, clear_data);
       end
     end
   join
@@ -1168,4 +1169,116 @@ task automatic test_pr_parity_first();
   drain();
   read_all(first_lbas);
   checkpoint(cfg.capacity);
+endtask
+
+// The error log full: entries past 16 are dropped and counted, a pop of an
+// empty log does nothing, and a pop in the cycle in which an entry arrives
+// at a full log loses nothing uncounted
+task automatic test_pr_error_log();
+  logic [31:0] value;
+  mdn_ref_cmd rejected[$];
+  longint signed raise_latency;
+  longint signed clear_latency;
+  int unsigned dropped;
+  int unsigned same_cycle;
+  new_world(small_capacity());
+  bring_up();
+  u_fw.write_reg(RegIntStatus, 32'h7F);
+  u_fw.write_reg(RegIntEnable, IntErrorLogged);
+
+  // Latency of an entry to the interrupt, and of a clear to its fall
+  pair_rejected_with_clear(-1);
+  raise_latency = longint'(pair_irq_rise) - longint'(pair_fire_cycle);
+  u_fw.write_reg(RegIntStatus, IntErrorLogged);
+  repeat (10) step();
+  clear_latency = longint'(pair_irq_fall) - longint'(pair_clear_cycle);
+  u_fw.write_reg(RegErrLogPop, 32'h1);
+  u_fw.write_reg(RegIntEnable, 32'h0);
+
+  // Twenty entries into a log of sixteen
+  for (int unsigned index = 0; index < 20; index++) begin
+    mdn_ref_cmd entry;
+    u_host.issue(host_op_e'(3'd6), index, index + 1, entry, -1, 20'h0_2000);
+    rejected.push_back(entry);
+  end
+  drain();
+  repeat (20) step();
+  u_fw.read_reg(RegErrLogCount, value);
+  if (value[7:0] != 16 || value[31:16] != 4) begin
+    report_error($sformatf("tb: ERR_LOG_COUNT %08h after 20 entries, expected 16 held and 4 dropped",
+                           value));
+  end
+  u_fw.read_reg(RegIntStatus, value);
+  if (!(value & IntLogOverflow) || !(value & IntErrorLogged)) begin
+    report_error($sformatf("tb: INT_STATUS %08h after the log overflowed", value));
+  end
+
+  // The oldest sixteen are kept in order
+  for (int unsigned index = 0; index < 16; index++) begin
+    logic [31:0] head;
+    logic [31:0] info;
+    u_fw.read_reg(RegErrLogHead, head);
+    u_fw.read_reg(RegErrLogInfo, info);
+    if (!head[31] || head[3:0] != ERR_HOST_OP || info[30:0] != {4'h0, rejected[index].cmd.op,
+                                                                rejected[index].cmd.tag,
+                                                                rejected[index].cmd.count}) begin
+      report_error($sformatf("tb: log entry %0d reads head %08h info %08h, expected the entry of %s",
+                             index, head, info, rejected[index].describe()));
+    end
+    u_fw.write_reg(RegErrLogPop, 32'h1);
+  end
+
+  // A pop of the empty log changes nothing
+  u_fw.write_reg(RegErrLogPop, 32'h1);
+  u_fw.read_reg(RegErrLogCount, value);
+  if (value != {16'd4, 16'd0}) begin
+    report_error($sformatf("tb: ERR_LOG_COUNT %08h after a pop of the empty log", value));
+  end
+
+  // Fill the log again, then pop around the cycle of each new entry
+  for (int unsigned index = 0; index < 16; index++) begin
+    u_host.issue(host_op_e'(3'd6), index, 1, rejected[0], -1, 20'h0_2000);
+  end
+  drain();
+  repeat (20) step();
+  dropped = 4;
+  same_cycle = 0;
+  for (int unsigned round = 0; round < 2; round++) begin
+    for (int delay = 0; delay < 12; delay++) begin
+      longint signed arrive_cycle;
+      bit kept;
+      pair_rejected_with_clear(delay, RegErrLogPop, 32'h1);
+      arrive_cycle = longint'(pair_fire_cycle) + raise_latency - clear_latency;
+      u_fw.read_reg(RegErrLogCount, value);
+      kept = value[31:16] == dropped;
+      if (value[7:0] + value[31:16] != 16 + dropped) begin
+        report_error($sformatf(
+                     "tb: entry due in cycle %0d, pop in cycle %0d: ERR_LOG_COUNT %08h, expected 16 held and %0d dropped in all",
+                     arrive_cycle, pair_clear_cycle, value, 16 + dropped));
+      end else if (longint'(pair_clear_cycle) < arrive_cycle && !kept ||
+                   longint'(pair_clear_cycle) > arrive_cycle && kept) begin
+        report_error($sformatf(
+                     "tb: entry due in cycle %0d, pop in cycle %0d: the entry was %s",
+                     arrive_cycle, pair_clear_cycle, kept ? "kept in a full log" : "dropped after the pop"));
+      end
+      if (longint'(pair_clear_cycle) == arrive_cycle) begin
+        same_cycle++;
+        $display("tb: pop in the cycle of the entry, which was %s", kept ? "kept" : "dropped");
+      end
+      dropped = value[31:16];
+
+      // Refill to sixteen
+      if (value[7:0] < 16) begin
+        mdn_ref_cmd entry;
+        u_host.issue(host_op_e'(3'd6), 0, 1, entry, -1, 20'h0_2000);
+        repeat (20) step();
+      end
+    end
+  end
+  $display("tb: %0d pops in the cycle of an entry, %0d entries dropped in all", same_cycle, dropped);
+  if (same_cycle == 0) begin
+    pair_not_reached("no pop landed in the cycle of an entry");
+  end
+  u_fw.read_log();
+  drain();
 endtask
