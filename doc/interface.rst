@@ -342,6 +342,195 @@ Same parity slot
   erasure in every stripe of the superblock's group, so a moved parity page
   would not let the stripe survive a second failure either.
 
+Requests that meet
+------------------
+
+The table lists each pair of requests that can meet on one LBA, register,
+port or shared resource, with the outcome you see at the ports and the
+top-level tests that check it. Where the outcome says the order is free,
+either order can be seen and both are correct. Every test named here runs in
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Requests
+     - Outcome
+     - Tests
+   * - Read of an LBA and an earlier write of it whose map update or program
+       is still pending
+     - The read completes with loc 1 and the write's handle, without a NAND
+       read.
+     - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``
+   * - Read of an LBA and a later write of it, in flight together
+     - Order free. The read returns the data from before the write or the
+       data of the write.
+     - ``top_overwrite``, ``top_rand_rw``
+   * - Two writes of one LBA
+     - The later one's data stays, also while both are in the write window.
+     - ``top_overwrite``
+   * - Read of an LBA and a later trim of it
+     - The read returns the data from before the trim, also when it is
+       still on NAND as the trim is taken. Later reads return unmapped.
+     - ``top_pr_read_trim``, ``top_trim``
+   * - Write and trim of one LBA, in either order
+     - Acceptance order. A trim that meets an older write or trim in the
+       window waits at the front end, and the host stream pads its open page
+       so that the wait ends.
+     - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``
+   * - Writes and trims at the port while the write window is full
+     - They wait at the port, and the commands behind them wait too. Reads
+       already accepted go on.
+     - ``tr_trims_behind_write``
+   * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
+       in the window or with the program pending
+     - Each read returns the data on its own. The order of their
+       completions is free.
+     - ``top_pr_two_reads``
+   * - Completion of a write and a read forwarded to its handle
+     - The write completes only after every read accepted before its
+       program reported has completed.
+     - ``tr_fwd_handle``, ``top_pr_completion_stall``
+   * - Flush and the writes accepted before it
+     - The flush completes after all of them and after the parity of the
+       stripe that holds the last of them. Writes accepted after the flush
+       complete in any order with it.
+     - ``top_flush_pad``
+   * - Command whose tag is in flight
+     - Rejected with status tag busy. The command holding the tag is not
+       disturbed.
+     - ``top_rejects``
+   * - Host write or trim of an LBA and its GC relocation
+     - The host wins in either order, because the relocation's map update
+       is conditional on the old address.
+     - ``top_gc_race``
+   * - Host write or trim of an LBA and its rebuild relocation
+     - The host wins in either order.
+     - ``top_rb_reloc_race``
+   * - Host write or trim of an LBA and the rewrite of its failed page
+     - The host wins. Reads before the rewrite is mapped return the
+       newest data (the host's, or the rewrite's handle with loc 1).
+     - ``top_pr_rewrite_race``, ``top_prog_fail``
+   * - Read of an LBA on a failed die and the relocation of that LBA by the
+       rebuild
+     - The read returns the data, rebuilt from the stripe (loc 0), from
+       the relocated page's GC handle while its program is pending (loc 2),
+       or from the new page.
+     - ``top_pr_degraded_relocation``, ``top_rb_degraded_read``
+   * - Failure declaration of a die and commands queued on it
+     - Its reads are rebuilt from their stripes, and its programs fail and
+       are placed again on other dies. Every command completes.
+     - ``top_die_fail``, ``top_rb_degraded_read``
+   * - Parity program failure while a slot is already held
+     - The first stripe keeps its slot and logs error 11. The second is
+       marked unprotected and logs error 9, and its slot is freed.
+     - ``top_rb_parity_second``, ``top_rb_held_release``
+   * - Read looked up at a victim and the erase of the victim
+     - The erase waits until the read has completed.
+     - ``top_gc_erase_fence``
+   * - Read answered from a GC handle and the handle's return to the pool
+     - The handle is kept out of the pool until its release arrives.
+     - ``top_gc_late_release``
+   * - Release of a handle that no loc 2 completion named
+     - Ignored, and logged as error 14 with the handle.
+     - ``top_pr_reset_first_cycle``
+   * - Two streams and one free superblock
+     - The superblock opens in one stream only.
+     - ``top_gc_fill``
+   * - Configuration register write while ``CTRL.ENABLE`` is set and
+       commands run
+     - Refused with ``pslverr``. The register keeps its value and the
+       commands are not affected.
+     - ``top_pr_config_live``, ``top_registers``
+   * - ``CTRL.ENABLE`` cleared with commands in flight
+     - The command port closes at once. Commands already accepted, GC and
+       rebuild go on and complete. Setting ``ENABLE`` again opens the port.
+     - ``top_pr_config_live``
+   * - Table command while ``STATUS.TABLE_BUSY`` is set
+     - Ignored. ``TABLE_READY`` is kept.
+     - ``top_pr_table_commands``
+   * - Several table bits in one write
+     - Only the lowest one runs (load before save).
+     - ``top_pr_table_commands``
+   * - ``MAP_CLEAN`` in the same write as a table command, or while one runs
+     - Both run. The end of each sets its own interrupt status bit.
+     - ``top_pr_table_commands``
+   * - ``MAP_CLEAN`` while ``STATUS.CLEAN_BUSY`` is set
+     - Ignored.
+     - ``regs_default`` (unit test of the registers)
+   * - ``TABLE_SAVE`` or ``MAP_CLEAN`` while commands run
+     - The commands are not affected. The image and the L2P table in DRAM
+       are consistent only after the stop sequence of `Start-up sequence`_.
+     - ``top_pr_table_commands``
+   * - ``CTRL.QUIESCE`` and GC victims in flight
+     - No new victim is picked. The victims already picked are finished
+       before ``STATUS.IDLE`` rises.
+     - ``top_gc_quiesce``
+   * - ``CTRL.QUIESCE`` and a running rebuild
+     - ``STATUS.IDLE`` rises with ``REBUILD_STATUS.BUSY`` still set. No
+       rebuild job starts and the checkpoint stays. The rebuild resumes when
+       ``QUIESCE`` is cleared.
+     - ``top_pr_rebuild_registers``, ``top_rb_reset_quiesce``
+   * - ``REBUILD_CHECKPOINT`` write while ``REBUILD_STATUS.BUSY`` is set
+     - Ignored, without an error.
+     - ``top_pr_rebuild_registers``
+   * - ``DECLARE_FAILED`` of the die being rebuilt
+     - Nothing changes. The die is not queued again and
+       ``SECOND_FAILURE`` stays clear.
+     - ``top_pr_rebuild_registers``
+   * - ``DECLARE_FAILED`` of another die during a rebuild
+     - The die is queued and ``SECOND_FAILURE`` is set. Sectors that lose
+       two members of their stripe become lost.
+     - ``top_rb_second_same``, ``top_rb_second_other``
+   * - Reset and commands in flight
+     - The work is lost. No completion, AXI transfer or channel command
+       from before the reset appears after it.
+     - ``top_reset_traffic``, ``top_pr_reset_first_cycle``,
+       ``top_rb_reset_abrupt``
+   * - Reset and an access in the first cycle after it
+     - An APB access waits at most two cycles. The release port is not
+       ready in that cycle. The command port stays closed until enable.
+     - ``top_reset_alone``, ``top_pr_reset_first_cycle``,
+       ``top_port_held_off``
+   * - Completion port held off while commands arrive
+     - No completion is lost or repeated, and each waits with its payload
+       held. The command port may stop taking commands while completions
+       wait.
+     - ``top_pr_completion_stall``, ``top_backpressure``
+   * - L2P line write-back and a miss fill of the same line in DRAM
+     - The fill never returns the line from before the write-back, however
+       late the write response comes.
+     - ``top_pr_l2p_writeback``
+   * - P2L staging write and the summary copy's read of the same beat
+     - The copy reads the beat only after its write has been answered.
+     - ``top_staging_order``
+   * - Parity slots lent to degraded reads and needed by a stream
+     - The stream waits for at most one reconstruction.
+     - ``top_rb_slot_pressure`` (see the known issues)
+   * - Reads and a program or erase queued on one die
+     - A waiting program or erase goes after at most ``READ_BURST`` reads.
+       The die has at most one command outstanding.
+     - ``top_pr_read_burst``, ``top_gc_erase_fence``
+   * - Reads and a parity program queued on one die
+     - The parity program goes next, ahead of every read still queued.
+     - ``top_pr_parity_first``
+   * - Interrupt cause and a write that clears its bit, in one cycle
+     - The bit stays set.
+     - ``top_pr_irq_same_cycle``
+   * - Error-log entry arriving while the log holds 16
+     - Dropped, counted in ``ERR_LOG_COUNT[31:16]``, and
+       ``INT_STATUS.LOG_OVERFLOW`` is set. The 16 oldest entries stay in
+       order.
+     - ``top_pr_error_log``
+   * - ``ERR_LOG_POP`` and an entry arriving at a full log, in one cycle
+     - Order free. The entry is kept, or dropped and counted. Entries held
+       and entries dropped add up either way.
+     - ``top_pr_error_log``
+   * - ``ERR_LOG_POP`` of an empty log
+     - Nothing changes.
+     - ``top_pr_error_log``
+
 Placement
 ---------
 

@@ -52,6 +52,20 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            that picks a victim only while every victim in the engine
                            can have a free superblock, and seed 2 still passes. Not
                            reduced.
+top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
+                           off for 20,000 cycles while 200 random commands over LBAs 0
+                           to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
+                           a write of LBAs 23 to 26 (cycle 19,408), so LBA 26 must
+                           return that write's data. Its unit completes with loc 0 at
+                           about cycle 37,300, after the port opens again, and its own
+                           handle holds an erased page. Seed 2 passes. Not reduced.
+top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
+                           presented in the first cycle after a reset in mid-traffic
+                           and taken before the block is configured, logs nothing. The
+                           interface guide logs every such release as error 14. The
+                           same release after enable is logged. The release port was
+                           not ready in the first two cycles, and the APB access of the
+                           first cycle completed.
 ========================== ==========================================================
 
 Targets not met
