@@ -349,7 +349,7 @@ The table lists each pair of requests that can meet on one LBA, register,
 port or shared resource, with the outcome you see at the ports and the
 top-level tests that check it. Where the outcome says the order is free,
 either order can be seen and both are correct. Every test named here runs in
-``make test``.
+``make test``, and the tests that fail now are on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +434,7 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_gc_late_release``
    * - Release of a handle that no loc 2 completion named
      - Ignored, and logged as error 14 with the handle.
-     - ``top_pr_reset_first_cycle``
+     - ``top_pr_reset_first_cycle`` (fails before enable)
    * - Two streams and one free superblock
      - The superblock opens in one stream only.
      - ``top_gc_fill``
@@ -497,7 +497,7 @@ either order can be seen and both are correct. Every test named here runs in
      - No completion is lost or repeated, and each waits with its payload
        held. The command port may stop taking commands while completions
        wait.
-     - ``top_pr_completion_stall``, ``top_backpressure``
+     - ``top_pr_completion_stall`` (fails in seed 1), ``top_backpressure``
    * - L2P line write-back and a miss fill of the same line in DRAM
      - The fill never returns the line from before the write-back, however
        late the write response comes.
@@ -507,7 +507,7 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_staging_order``
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction.
-     - ``top_rb_slot_pressure`` (see the known issues)
+     - ``top_rb_slot_pressure`` (fails)
    * - Reads and a program or erase queued on one die
      - A waiting program or erase goes after at most ``READ_BURST`` reads.
        The die has at most one command outstanding.
