@@ -556,6 +556,7 @@ module tb;
   `MDN_TB_TEST(pr_rewrite_race)
   `MDN_TB_TEST(pr_parity_first)
   `MDN_TB_TEST(pr_error_log)
+  `MDN_TB_TEST(pr_record_order)
 
 `undef MDN_TB_TEST
 

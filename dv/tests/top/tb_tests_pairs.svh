@@ -49,6 +49,7 @@ typedef struct {
 
 pair_aw_t   pair_dram_aw   [int unsigned][$];
 pair_span_t pair_line_write[longint unsigned][$];
+pair_span_t pair_record_write[longint unsigned][$];
 int unsigned pair_l2p_writes;
 
 always @(posedge clk or negedge rst_n) begin
@@ -66,6 +67,11 @@ always @(posedge clk or negedge rst_n) begin
         pair_line_write[longint'(write.addr)].push_back('{start: write.start,
                                                           stop: mdn_tb_pkg::cycle});
         pair_l2p_writes++;
+      end
+      if (write.addr >= cfg.record_base &&
+          write.addr < cfg.record_base + 40'(NumBlocks * SbRecordBytes)) begin
+        pair_record_write[longint'(write.addr)].push_back('{start: write.start,
+                                                            stop: mdn_tb_pkg::cycle});
       end
     end
   end
@@ -1282,3 +1288,95 @@ task automatic test_pr_error_log();
   u_fw.read_log();
   drain();
 endtask
+
+// Superblock record written at open and answered slowly, while a degraded
+// read of the open superblock reads that record
+task automatic test_pr_record_order();
+  logic [63:0] seed;
+  mdn_tb_nand::location_t where;
+  mdn_ref_cmd entry;
+  int unsigned met;
+  int unsigned record_reads;
+  new_world(small_capacity());
+  dram_knobs.latency(2, 8, 6000, 8000);
+  pair_record_write.delete();
+  bring_up();
+  u_host.write(0, 16);
+  u_host.flush();
+  drain(400_000);
+
+  // A sector that NAND cannot correct, read while the record write may be unanswered
+  void'(model.expect_lba(5, seed));
+  if (flash.find_seed(seed, where) == 0) begin
+    report_error("tb: lba 5 is on no programmed page");
+    return;
+  end
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
+  u_host.issue(HOST_READ, 4, 3, entry);
+  drain(400_000);
+  flash.read_uncorr_at.delete();
+  if (u_host.loc_count[LOC_UNCORR] != 0) begin
+    report_error("tb: the read of lba 5 completed uncorrectable, though its stripe can rebuild it");
+  end
+
+  // Record reads of the reconstruction unit that met an unanswered write of the record
+  met = 0;
+  record_reads = 0;
+  foreach (pair_record_reads[index]) begin
+    longint unsigned addr;
+    if (pair_record_reads[index].cycle < entry.accept_cycle) begin
+      continue;
+    end
+    record_reads++;
+    addr = longint'(cfg.record_base) + longint'(pair_record_reads[index].sb) * SbRecordBytes;
+    if (pair_record_write.exists(addr)) begin
+      foreach (pair_record_write[addr][position]) begin
+        if (pair_record_write[addr][position].start <= pair_record_reads[index].cycle &&
+            pair_record_write[addr][position].stop >= pair_record_reads[index].cycle) begin
+          met++;
+        end
+      end
+    end
+
+    // Writes still unanswered now count too
+    foreach (pair_dram_aw[id]) begin
+      foreach (pair_dram_aw[id][position]) begin
+        if (longint'(pair_dram_aw[id][position].addr) == addr &&
+            pair_dram_aw[id][position].start <= pair_record_reads[index].cycle) begin
+          met++;
+        end
+      end
+    end
+  end
+  $display("tb: %0d record reads for the reconstruction, %0d of them while a write of the record was unanswered",
+           record_reads, met);
+
+  if (record_reads == 0) begin
+    report_error("tb: the reconstruction read no superblock record");
+  end
+  if (met == 0) begin
+    $display("tb: the record write was answered before the read, so the block kept the two apart");
+  end
+  u_host.write(16, 8);
+  u_host.flush();
+  drain(400_000);
+  read_all(24);
+  checkpoint(cfg.capacity);
+endtask
+
+// Superblock record reads of the reconstruction unit
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     sb;
+} pair_record_read_t;
+
+pair_record_read_t pair_record_reads[$];
+
+always @(posedge clk) begin
+  if (rst_n && dram_arvalid && dram_arready && dram_araddr >= cfg.record_base &&
+      dram_araddr < cfg.record_base + 40'(NumBlocks * SbRecordBytes) &&
+      dram_arid[AxiIdW-1-:AxiPortW] == DRAM_PORT_RECON) begin
+    pair_record_reads.push_back('{cycle: mdn_tb_pkg::cycle,
+                                  sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
+  end
+end
