@@ -505,6 +505,11 @@ either order can be seen and both are correct. Every test named here runs in
    * - P2L staging write and the summary copy's read of the same beat
      - The copy reads the beat only after its write has been answered.
      - ``top_staging_order``
+   * - Superblock record write at open and a read of that record by a
+       reconstruction
+     - The read returns the record as written at open, however late the
+       write response comes, so the sector is rebuilt.
+     - ``top_pr_record_order`` (fails)
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction.
      - ``top_rb_slot_pressure`` (fails)
