@@ -509,7 +509,7 @@ either order can be seen and both are correct. Every test named here runs in
        reconstruction
      - The read returns the record as written at open, however late the
        write response comes, so the sector is rebuilt.
-     - ``top_pr_record_order`` (fails)
+     - ``top_pr_record_order``
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction.
      - ``top_rb_slot_pressure`` (fails)

@@ -224,6 +224,12 @@ returned an error). An erase failure reads the one beat holding the die's
 retired bit (bit ``512 + die`` of the record), sets the bit and writes the beat
 back. These read-modify-writes go ahead of waiting record requests.
 
+``rec_write_busy_o`` is high from the cycle a record or retired-bit write is
+picked until every record write has its response. The reconstruction unit
+reads records over its own DRAM port and sends no record read while it is
+high, because the DRAM port does not order a read behind a write that has
+not been answered.
+
 Summary copy
 ~~~~~~~~~~~~
 

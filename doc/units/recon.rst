@@ -53,6 +53,8 @@ Port                  Dir    Type                     Connects to
 ``stripe_pad_o``      out    ``logic [1:0]``          allocator, stripe pad pulse per
                                                       stream (bit 0 host, bit 1 GC)
 ``die_failed_mask_i`` in     ``logic [NumDies-1:0]``  scheduler
+``rec_write_busy_i``  in     ``logic``                metadata unit, record writes not
+                                                      yet answered
 ``dram_ar_valid_o``   out    ``logic``                DRAM read port ``DRAM_PORT_RECON``
 ``dram_ar_ready_i``   in     ``logic``
 ``dram_ar_o``         out    ``axi_req_t``
@@ -102,7 +104,9 @@ at most one request every second cycle. For each request the unit:
    ``RECORD_BASE + block * 128``, AXI ID = context number) for the member
    bits of the group, the rotation and the unprotected flag. A burst with
    any error beat is logged and read again, without limit. The read is sent
-   only after the slot wait has ended. The allocator releases an
+   only after the slot wait has ended, and never while ``rec_write_busy_i``
+   is high, so that it cannot overtake the write of the record at the
+   superblock's open or of a retired bit. The allocator releases an
    unprotected stripe's slot only after the record flag is in DRAM, so the
    record read then sees it.
 #. Checks the second-erasure conditions listed below that need no read. If

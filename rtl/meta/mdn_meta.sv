@@ -73,6 +73,9 @@ module mdn_meta
     output logic       table_ready_o,
     output logic       table_done_o,
 
+    // Record writes not yet answered by DRAM
+    output logic rec_write_busy_o,
+
     // DRAM port
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -261,6 +264,7 @@ module mdn_meta
       .copy_active_i     (copy_active),
       .copy_stream_i     (copy_stream),
       .staged_idle_o     (staged_idle),
+      .rec_write_busy_o  (rec_write_busy_o),
       .dram_ar_valid_o   (dram_ar_valid_o),
       .dram_ar_ready_i   (dram_ar_ready_i),
       .dram_ar_o         (dram_ar_o),

@@ -52,6 +52,7 @@ module mdn_meta_dram
     input  logic                    copy_active_i,
     input  stream_e                 copy_stream_i,
     output logic     [         1:0] staged_idle_o,
+    output logic                    rec_write_busy_o,
 
     // DRAM port
     output logic     dram_ar_valid_o,
@@ -366,6 +367,10 @@ module mdn_meta_dram
           - RecOutW'(b_fire && (dram_b_i.id == WidRecord));
     end
   end
+
+  // Hold other record readers while a record write is on its way to DRAM, because the AXI port
+  // does not order a read behind a write that has not been answered
+  assign rec_write_busy_o = (rec_out_q != '0) || (wsrc_q == W_REC) || (wsrc_q == W_RET);
 
   // ---------------------------------------------------------------------------
   // Table image
@@ -691,7 +696,8 @@ module mdn_meta_dram
       mdn_meta_r_expected,
       r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && (img_mode_q == I_LOAD)))
   `MDN_ASSERT(mdn_meta_rec_out_range, !(b_fire && (dram_b_i.id == WidRecord)) || (rec_out_q != '0))
-  `MDN_ASSERT(mdn_meta_answer_clean, p2l_answer_valid_o && p2l_answer_o.error |-> p2l_answer_o.lba == '0)
+  `MDN_ASSERT(mdn_meta_answer_clean,
+              p2l_answer_valid_o && p2l_answer_o.error |-> p2l_answer_o.lba == '0)
   `MDN_COVER(mdn_meta_cover_query_retry, (qstate_q == Q_WAIT) && (query_try_q != '0))
   `MDN_ASSERT(mdn_meta_retire_last,
               (rstate_q == R_RET_DATA) && r_fire && (dram_r_i.id == RidRecord) |-> dram_r_i.last)

@@ -46,6 +46,9 @@ module mdn_recon
     output logic         [        1:0] stripe_pad_o,
     input  logic         [NumDies-1:0] die_failed_mask_i,
 
+    // Record writes not yet answered, which record reads wait behind
+    input logic rec_write_busy_i,
+
     // DRAM read port
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -269,7 +272,7 @@ module mdn_recon
   // Record reads
   // ---------------------------------------------------------------------------
 
-  assign ar_load = (!ar_valid_q || dram_ar_ready_i) && (ctx_ar_want != '0);
+  assign ar_load = (!ar_valid_q || dram_ar_ready_i) && (ctx_ar_want != '0) && !rec_write_busy_i;
 
   mdn_rr_arb #(
       .N(ReconInFlight)

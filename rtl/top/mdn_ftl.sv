@@ -349,6 +349,7 @@ module mdn_ftl
   logic                                     rx_done_ready;
   slot_stripe_t                             slot_stripe_unpacked[NumSlots];
   logic                                     recon_idle;
+  logic                                     rec_write_busy;
   logic                                     evt_recon;
   logic                                     close_req_valid;
   logic                                     close_req_ready;
@@ -875,6 +876,7 @@ module mdn_ftl
       .table_busy_o      (table_busy),
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
+      .rec_write_busy_o  (rec_write_busy),
       .dram_ar_valid_o   (dram_ar_valid[DRAM_PORT_META]),
       .dram_ar_ready_i   (dram_ar_ready[DRAM_PORT_META]),
       .dram_ar_o         (dram_ar[DRAM_PORT_META]),
@@ -944,6 +946,7 @@ module mdn_ftl
       .slot_stripe_i    (slot_stripe_unpacked),
       .stripe_pad_o     (stripe_pad_req),
       .die_failed_mask_i(die_failed_mask),
+      .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_RECON]),
       .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_RECON]),
       .dram_ar_o        (dram_ar[DRAM_PORT_RECON]),

@@ -97,6 +97,7 @@ module tb;
   logic                       table_busy;
   logic                       table_ready;
   logic                       table_done;
+  logic                       rec_write_busy;
   logic                       dram_ar_valid;
   logic                       dram_ar_ready;
   axi_req_t                   dram_ar;
@@ -180,6 +181,7 @@ module tb;
       .table_busy_o      (table_busy),
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
+      .rec_write_busy_o  (rec_write_busy),
       .dram_ar_valid_o   (dram_ar_valid),
       .dram_ar_ready_i   (dram_ar_ready),
       .dram_ar_o         (dram_ar),

@@ -103,6 +103,7 @@ module tb;
   slot_stripe_t slot_stripe[NumSlots];
   logic [1:0] stripe_pad;
   logic [NumDies-1:0] die_failed = '0;
+  logic rec_write_busy = 1'b0;
   logic dram_ar_valid;
   logic dram_ar_ready = 1'b0;
   axi_req_t dram_ar;
@@ -145,6 +146,7 @@ module tb;
       .slot_stripe_i    (slot_stripe),
       .stripe_pad_o     (stripe_pad),
       .die_failed_mask_i(die_failed),
+      .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid),
       .dram_ar_ready_i  (dram_ar_ready),
       .dram_ar_o        (dram_ar),
@@ -1059,6 +1061,36 @@ module tb;
     end
   endfunction
 
+  // Record write fence: with +rec_fence the busy input toggles at random, and no record read
+  // may start in a cycle after one in which it was high
+  bit rec_fence_on;
+  logic fence_busy_q = 1'b0;
+  logic fence_valid_q = 1'b0;
+  logic fence_taken_q = 1'b0;
+  int unsigned fence_holds = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_write_busy <= 1'b0;
+      fence_busy_q <= 1'b0;
+      fence_valid_q <= 1'b0;
+      fence_taken_q <= 1'b0;
+    end else begin
+      if (fence_busy_q && dram_ar_valid && (!fence_valid_q || fence_taken_q)) begin
+        fail($sformatf("record read %h started while a record write was unanswered", dram_ar.addr));
+      end
+      if (rec_write_busy && (dram_ar_valid === 1'b0)) begin
+        fence_holds++;
+      end
+      fence_busy_q <= rec_write_busy;
+      fence_valid_q <= dram_ar_valid;
+      fence_taken_q <= dram_ar_valid && dram_ar_ready;
+      if (rec_fence_on && chance(3)) begin
+        rec_write_busy <= !rec_write_busy;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       dram_ar_ready <= 1'b0;
@@ -1472,6 +1504,7 @@ module tb;
 
   initial begin
     void'($value$plusargs("mode=%s", mode));
+    rec_fence_on = $test$plusargs("rec_fence");
     $display("reconstruction test: mode %s, %0d dies, groups of %0d", mode, NumDies, GroupWidth);
     salt = {$urandom, $urandom};
     cfg = '0;
@@ -1542,6 +1575,10 @@ module tb;
       if (axi_injected == 0) fail("no record read error was injected");
     end
     if (completed == 0) fail("nothing completed");
+    if (rec_fence_on) begin
+      $display("record reads held by the write fence in %0d cycles", fence_holds);
+      if (fence_holds == 0) fail("the record write fence never held a read");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
