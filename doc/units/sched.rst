@@ -387,5 +387,11 @@ them complete while the port stays low.
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
 leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
-default, proof and wide builds, some from a random start state. The rewrite
-queue never filled in these runs, so the path of error 13 is not covered.
+default, proof and wide builds, some from a random start state.
+``sched_rewrite_full`` fails one data page more than the rewrite queue holds
+while the rewrites are held, and checks that exactly one error 13 is logged,
+that the reads of the queued pages are forwarded and that the read of the
+last page is not. ``sched_prog_queue_full`` keeps the program completion port
+ready in one cycle of ten while 96 programs complete close together. The
+bench fails a run in which requests are open and no output transfer has been
+made for 20,000 cycles, well before its 2,000,000-cycle limit.

@@ -290,6 +290,9 @@ module tb;
   int                 n_recon_rd_cpl;
   int                 n_ok_cpl;
   bit                 recon_hold;
+  bit                 rewrite_hold;
+  int                 bp_prog_cpl;
+  int                 n_err_full;
   int                 in_dut;
   int                 spurious_ch = -1;
   int                 spurious_way;
@@ -1166,6 +1169,7 @@ module tb;
         if (err.src != ERR_SRC_SCHED) fail("error entry with another source");
         last_err = err;
         n_err++;
+        if (err.code == err_code_e'(4'd13)) n_err_full++;
       end
 
       // Failure and exclusion masks once they have settled
@@ -1207,7 +1211,7 @@ module tb;
     end
 
     // Allocator model: rewrite failed data pages, then clear them
-    if (rst_n && rewrite_q.size() != 0 && ($urandom % 8) == 0) begin
+    if (rst_n && !rewrite_hold && rewrite_q.size() != 0 && ($urandom % 8) == 0) begin
       automatic int orig = rewrite_q.pop_front();
       automatic int die;
       automatic int block;
@@ -1282,7 +1286,7 @@ module tb;
     host_cpl_ready <= rnd(0, 99) >= bp_out;
     addr_cpl_ready <= rnd(0, 99) >= bp_out;
     recon_ready <= !recon_hold && (rnd(0, 99) >= bp_out);
-    prog_cpl_ready <= rnd(0, 99) >= bp_out;
+    prog_cpl_ready <= rnd(0, 99) >= ((bp_prog_cpl >= 0) ? bp_prog_cpl : bp_out);
     erase_cpl_ready <= rnd(0, 99) >= bp_out;
     refresh_ready <= rnd(0, 99) >= bp_out;
     err_ready <= rnd(0, 99) >= bp_out;
@@ -1294,6 +1298,27 @@ module tb;
       fail("watchdog expired");
       $display("TEST FAILED");
       $finish;
+    end
+  end
+
+  // Progress watchdog. NAND latency in this bench is at most 900 cycles and the longest
+  // deliberate hold of an output port is 3,000, so 20,000 cycles with requests open and no
+  // output transfer is a hang. It fires long before the cycle limit above.
+  localparam int ProgressLimit = 20000;
+  int last_output;
+  always @(posedge clk) begin
+    if (!rst_n || (host_cpl_valid && host_cpl_ready) || (addr_cpl_valid && addr_cpl_ready)
+        || (recon_valid && recon_ready) || (prog_cpl_valid && prog_cpl_ready)
+        || (erase_cpl_valid && erase_cpl_ready)) begin
+      last_output = cycle;
+    end else if (cycle - last_output > ProgressLimit) begin
+      if (open_requests() != 0) begin
+        fail($sformatf("no output for %0d cycles with %0d requests open", ProgressLimit,
+                       open_requests()));
+        $display("TEST FAILED");
+        $finish;
+      end
+      last_output = cycle;
     end
   end
 
@@ -1938,6 +1963,92 @@ module tb;
     drain("many reads held");
   endtask
 
+  // Fail one data page more than the rewrite queue holds while the allocator
+  // model holds every rewrite. The last failure logs error 13 and is not
+  // forwarded, and the pages before it still are.
+  task automatic rewrite_full();
+    int prog_id[RewriteSlots+1];
+    int read_id[RewriteSlots+1];
+    int start;
+    $display("[%0d] rewrite queue filled with failed data pages", cycle);
+    rewrite_hold = 1;
+    bp_out = 0;
+    lat_min = 100;
+    lat_max = 100;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_efail = 0;
+
+    // Fail the pages one at a time, so that the last one finds the queue full
+    p_pfail = 100;
+    for (int i = 0; i <= RewriteSlots; i++) begin
+      if (i == RewriteSlots && n_err_full != 0) begin
+        fail($sformatf("error 13 logged with %0d pages awaiting rewrite", i));
+      end
+      prog_id[i] = add_prog(i % NumDies, 1, i, PK_DATA, STREAM_HOST);
+      start = cycle;
+      while (req[prog_id[i]].state != S_DONE && cycle < start + 5000) @(posedge clk);
+      if (!req[prog_id[i]].failed_data) fail($sformatf("program %0d did not fail", prog_id[i]));
+    end
+    p_pfail = 0;
+    wait_cycles(30);
+    $display("[%0d] %0d pages failed, %0d rewrite-queue-full errors logged", cycle,
+             RewriteSlots + 1, n_err_full);
+    if (n_err_full != 1) fail($sformatf("%0d rewrite-queue-full errors, expected 1", n_err_full));
+
+    // Read every failed page while the rewrites are held
+    for (int i = 0; i <= RewriteSlots; i++) begin
+      read_id[i] = add_host(i % NumDies, 1, i, rnd(0, 3));
+    end
+    start = cycle;
+    while (cycle < start + 5000) begin
+      automatic int open = 0;
+      for (int i = 0; i <= RewriteSlots; i++) open += (req[read_id[i]].state != S_DONE);
+      if (open == 0) break;
+      @(posedge clk);
+    end
+    for (int i = 0; i <= RewriteSlots; i++) begin
+      if (req[read_id[i]].state != S_DONE) begin
+        fail($sformatf("read %0d of failed page %0d never completed", read_id[i], i));
+      end else if (i < RewriteSlots && !req[read_id[i]].forwarded) begin
+        fail($sformatf("read %0d of queued failed page %0d was not forwarded", read_id[i], i));
+      end else if (i == RewriteSlots && req[read_id[i]].forwarded) begin
+        fail($sformatf("read %0d of the page that found the queue full was forwarded",
+                       read_id[i]));
+      end
+    end
+
+    // Release the rewrites
+    rewrite_hold = 0;
+    drain("rewrite queue full");
+  endtask
+
+  // Hold the program completion port mostly low while many programs complete
+  // back to back, so that the output queue is full whenever a completion is
+  // in flight behind another
+  task automatic prog_queue_full();
+    int count;
+    $display("[%0d] program completions against a full output queue", cycle);
+    bp_out = 0;
+    bp_chan = 0;
+    bp_prog_cpl = 90;
+    lat_min = 50;
+    lat_max = 50;
+    gap = 0;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    count = (NumDies < 48) ? NumDies : 48;
+    for (int round = 0; round < 2; round++) begin
+      for (int die = 0; die < count; die++) void'(add_prog(die, 3 + round, die % 8, PK_DATA,
+                                                       STREAM_HOST));
+      wait_cycles(400);
+    end
+    drain("program queue full");
+    bp_prog_cpl = -1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1946,6 +2057,8 @@ module tb;
     int ops;
     int skip_directed;
     int only_held;
+    int only_rewrite_full;
+    int only_prog_full;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -1954,6 +2067,11 @@ module tb;
     if (!$value$plusargs("ops=%d", ops)) ops = 3000;
     if (!$value$plusargs("skip_directed=%d", skip_directed)) skip_directed = 0;
     if (!$value$plusargs("held_many=%d", only_held)) only_held = 0;
+    if (!$value$plusargs("rewrite_full=%d", only_rewrite_full)) only_rewrite_full = 0;
+    if (!$value$plusargs("prog_queue_full=%d", only_prog_full)) only_prog_full = 0;
+    rewrite_hold = 0;
+    bp_prog_cpl = -1;
+    n_err_full = 0;
     watchdog_limit = 2000000;
     cycle = 0;
     errors = 0;
@@ -2016,6 +2134,15 @@ module tb;
     // The held-read case runs alone when asked for
     if (only_held != 0) begin
       held_many();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+
+    // The full-queue cases run alone when asked for
+    if (only_rewrite_full != 0 || only_prog_full != 0) begin
+      if (only_rewrite_full != 0) rewrite_full();
+      if (only_prog_full != 0) prog_queue_full();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
