@@ -158,10 +158,6 @@ mutant reason
 65     An unprotected-page notice also sets the retire request's block
        flag. It survives alloc_lone, alloc_random, alloc_unprot,
        alloc_fail and alloc_parfail and was not analysed further.
-66     Default of the allocator's program request, whose fields are all
-       assigned after it. It looks equivalent, but no proof has been run.
-67     Default of the allocator's free closing-slot index, used only when
-       a slot is free. It looks equivalent, but no proof has been run.
 73     Default of the parity unit's head-closed flags. As in row 19, the
        default holds only for a queue head on slot 5 to 7, which no legal
        request names, so it is not provable without the input contract.
@@ -172,23 +168,6 @@ mutant reason
        quarter. It is read only for the write-out of a quarter after its
        first XOR, which clears it, so it looks equivalent under the
        parity input contract. Not proved.
-78     The scheduler stops completing reads and hangs. The bench's
-       2,000,000-cycle watchdog comes after the runner's 300 s wall-clock
-       limit in sched_default and sched_proof, so the row times out,
-       which is no kill.
-79     A parked entry is never marked valid and the scheduler hangs. As
-       for row 78, sched_default and sched_proof end at the 300 s wall-
-       clock limit, which is no kill.
-82     The rewrite pool reports room when it is full. It survives
-       sched_default, sched_proof and sched_heavy_backpressure, none of
-       which fills the rewrite pool with failed programs.
-83     The completion stage no longer claims the program output queue. It
-       survives sched_default, sched_proof and sched_held_many, none of
-       which fills that queue while a completion pushes to it.
-86     Reset value of the scheduler's registered burst write data, which
-       is loaded with its valid flag. It looks equivalent, but
-       mdn_sched_core with its three stages and RAM was not given a
-       proof.
 94     Reset value of the metadata image beat count, cleared when a load
        or save starts. It looks equivalent, but its miter proof stopped
        on undefined constants in mdn_meta_dram and was not retried.
@@ -221,8 +200,6 @@ mutant reason
 119    Reset value of the GC handle pool's page index. It survives
        gc_random, gc_reset and gc_early_return, looks loaded before it is
        read, and has no proof.
-121    Reset value of the scheduler's registered burst write die, loaded
-       with its valid flag like row 86. Not proved, for the same reason.
 ====== ==================================================================
 
 Weaknesses
