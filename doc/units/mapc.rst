@@ -236,6 +236,15 @@ Valid-count changes are matched as a multiset. After every phase the test
 stops traffic, pulses ``clean_i`` and compares the DRAM image with the
 model.
 
+Two short tests check timing rules that the model does not see.
+``mapc_plru`` updates six lines of one set in random order, one request at a
+time, so that every eviction writes back a dirty line. A three-bit
+pseudo-LRU tree over four ways never evicts either of the two lines used
+last, whatever ways the lines occupy, so the test fails an eviction of one of
+them. ``mapc_clean_load`` dirties 64 lines and cleans while a hit arrives
+every other cycle. The walk has the lowest issue priority, but half of the
+issue slots are free, so it must finish within 20,000 cycles.
+
 The directed test contains each counterexample of *Map cache ordering
 protocol*, section Directed tests, that concerns this unit. T11 and T12 need
 the front end and are top-level tests.

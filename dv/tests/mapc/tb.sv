@@ -179,6 +179,7 @@ module tb;
   int unsigned err_reads[longint unsigned];
   logic retry_due[longint unsigned];
   int unsigned line_reads[longint unsigned];
+  int unsigned line_writes[longint unsigned];
   int unsigned err_lines[longint unsigned];
   logic force_err[longint unsigned];
   logic force_werr[longint unsigned];
@@ -381,6 +382,7 @@ module tb;
         wr_pending[job.line] = 1;
         wr_jobs.push_back(job);
         n_writes++;
+        line_writes[job.line] = line_writes.exists(job.line) ? line_writes[job.line] + 1 : 1;
       end
       aw_ready <= !chance(bp_pct);
       w_ready  <= !chance(bp_pct);
@@ -1291,6 +1293,145 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Replacement order
+  // ---------------------------------------------------------------------------
+
+  // Update lines of one set in random order, one at a time, so that every
+  // eviction writes back a dirty line. A three-bit pseudo-LRU tree over four
+  // ways never evicts either of the two lines used last, whatever ways the
+  // lines sit in, so each victim must be one of the two least recent lines.
+  localparam int unsigned CacheWays = 4;
+
+  task automatic run_plru(int unsigned steps);
+    longint unsigned set_idx;
+    longint unsigned resident[$];
+    int unsigned evictions;
+    set_quiet_dram(20);
+    set_idx = 9;
+    evictions = 0;
+    $display("[%0d] plru: %0d updates over six lines of set %0d", cycle, steps, set_idx);
+    for (int unsigned step = 0; step < steps; step++) begin
+      longint unsigned tag;
+      longint unsigned lba;
+      longint unsigned line;
+      int unsigned reads_before;
+      int unsigned writes_before;
+      longint unsigned written[$];
+      int position;
+      int unsigned responses;
+      tag = 200 + $urandom % 6;
+      lba = lba_of(tag, set_idx, $urandom % 8);
+      line = lba / 8;
+      reads_before = line_reads.exists(line) ? line_reads[line] : 0;
+      writes_before = n_writes;
+      foreach (resident[i]) written.push_back(line_writes.exists(resident[i])
+                                               ? line_writes[resident[i]] : 0);
+
+      // Send one update and let its write-back, if any, reach DRAM
+      responses = n_rsp;
+      send(0, MAP_UPDATE, lba, $urandom);
+      while (n_rsp == responses) @(posedge clk);
+      wait_cycles(80);
+
+      // Check the hit or the miss against the resident lines
+      position = -1;
+      foreach (resident[i]) if (resident[i] == line) position = i;
+      if (position >= 0) begin
+        if ((line_reads.exists(line) ? line_reads[line] : 0) != reads_before
+            || n_writes != writes_before) begin
+          $error("plru step %0d: resident line %0h was read or something was written", step,
+                 line);
+          errors++;
+        end
+        resident.delete(position);
+      end else begin
+        int victim;
+        if ((line_reads.exists(line) ? line_reads[line] : 0) != reads_before + 1) begin
+          $error("plru step %0d: line %0h missed without one DRAM read", step, line);
+          errors++;
+        end
+        victim = -1;
+        foreach (resident[i]) begin
+          if ((line_writes.exists(resident[i]) ? line_writes[resident[i]] : 0) != written[i]) begin
+            victim = i;
+          end
+        end
+        if (resident.size() < CacheWays) begin
+          if (n_writes != writes_before) begin
+            $error("plru step %0d: a line was written back while the set had a free way", step);
+            errors++;
+          end
+        end else if (victim < 0 || n_writes != writes_before + 1) begin
+          $error("plru step %0d: %0d lines written back, expected one resident line", step,
+                 n_writes - writes_before);
+          errors++;
+        end else begin
+          evictions++;
+          if (victim < 2) begin
+            $error("plru step %0d: evicted line %0h was used %0s", step, resident[victim],
+                   (victim == 0) ? "last" : "second to last");
+            errors++;
+          end
+          resident.delete(victim);
+        end
+      end
+      resident.push_front(line);
+    end
+    $display("[%0d] plru: %0d evictions checked", cycle, evictions);
+    if (evictions < steps / 4) begin
+      $error("plru: only %0d evictions in %0d steps", evictions, steps);
+      errors++;
+    end
+    quiesce("plru");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clean walk beside traffic
+  // ---------------------------------------------------------------------------
+
+  // Dirty one line in each of 64 sets, then clean while hits arrive every other
+  // cycle. The walk has the lowest issue priority, but half the issue slots are
+  // free, so it must finish. The walk visits every set once, and the run allows
+  // 20,000 cycles for it.
+  localparam int unsigned CleanLoadLimit = 20000;
+
+  task automatic run_clean_load();
+    longint unsigned start;
+    int unsigned sent;
+    set_quiet_dram(20);
+    $display("[%0d] clean load: dirty 64 lines and make 4 lines resident", cycle);
+    for (int set_idx = 0; set_idx < 64; set_idx++) begin
+      send(set_idx % 4, MAP_UPDATE, lba_of(40, set_idx, set_idx % 8), 32'h5000_0000 + set_idx);
+    end
+    for (int line_idx = 0; line_idx < 4; line_idx++) begin
+      send(0, MAP_LOOKUP, lba_of(41, 100 + line_idx, 0), '0);
+    end
+    quiesce("clean load setup");
+
+    // Pulse the clean and keep one hit in every other cycle until the walk ends
+    @(posedge clk);
+    clean <= 1'b1;
+    @(posedge clk);
+    clean <= 1'b0;
+    @(posedge clk);
+    start = cycle;
+    sent = 0;
+    while (clean_busy && cycle < start + CleanLoadLimit) begin
+      if (script[0].size() == 0 && !src_req_valid[0]) begin
+        send(0, MAP_LOOKUP, lba_of(41, 100 + sent % 4, sent % 8), '0);
+        sent++;
+      end
+      @(posedge clk);
+    end
+    $display("[%0d] clean load: walk took %0d cycles beside %0d hits", cycle, cycle - start, sent);
+    if (clean_busy) begin
+      $error("clean walk still busy after %0d cycles beside traffic", CleanLoadLimit);
+      errors++;
+    end
+    clean_and_check("clean load");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1339,6 +1480,8 @@ module tb;
     case (mode)
       "directed": run_directed();
       "measure": run_measure();
+      "plru": run_plru(length);
+      "clean_load": run_clean_load();
       default: run_random(length);
     endcase
 
