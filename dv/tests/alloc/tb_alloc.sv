@@ -1606,6 +1606,10 @@ module tb;
           end else if (rec_req.record.member != records[sb].member) begin
             fail("member mask changed after open");
           end
+          // Only a failed data or parity program retires a block
+          if ((rec_req.record.retired & ~records[sb].retired & ~exp_retired[sb]) != '0) begin
+            fail($sformatf("record of superblock %0d retires a block that did not fail", sb));
+          end
           records[sb] = rec_req.record;
           if (rec_req.record.flags[RecFlagUnprotected] && exp_rec_unprot.exists(sb)) begin
             exp_rec_unprot.delete(sb);
