@@ -135,29 +135,6 @@ not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-16     Reset value of a front-end slot's remaining-unit count, loaded at
-       every allocation before it is read. The miter proof at 32 slots
-       had not finished after seven minutes of PDR, and eqy's partitioned
-       run needs about 500 partitions.
-21     Reset value of the superblock table's scan pointer. The pointer is
-       restarted when a table command drains, before any scan reads it,
-       so the mutant looks equivalent, but its miter proof had not
-       finished after 20 minutes of PDR.
-43     Reset value of a reconstruction context's source count. The miter
-       proof fails: its trace grants the XOR port (rx_gnt_i) with no
-       request pending, which the parity unit never does. No proof with
-       that rule as an assumption is written, and rows 19 and 26 hold the
-       two waivers.
-54     The map cache's clean check also stalls on any stage-2 operation
-       that is not a clean. It only adds stalls, which mapc_directed,
-       mapc_random and mapc_measure do not see.
-58     Pseudo-LRU update of the map cache tags. It changes only which way
-       a later miss evicts. It survives mapc_directed, mapc_random and
-       mapc_measure, whose model checks translations, not the eviction
-       order.
-65     An unprotected-page notice also sets the retire request's block
-       flag. It survives alloc_lone, alloc_random, alloc_unprot,
-       alloc_fail and alloc_parfail and was not analysed further.
 73     Default of the parity unit's head-closed flags. As in row 19, the
        default holds only for a queue head on slot 5 to 7, which no legal
        request names, so it is not provable without the input contract.
@@ -191,12 +168,6 @@ mutant reason
 106    The term !claim_wait_q of a GC condition is joined by or instead
        of and. It survives gc_random, gc_reset and gc_early_return and
        was not analysed further.
-109    Reset value of a reconstruction context's walk position, loaded
-       when a walk starts. Not proved, because the context's miter also
-       needs the XOR port rule of row 43.
-118    Reset value of the reconstruction unit's per-context error
-       response. It looks equivalent, but mdn_recon with its contexts was
-       not given a proof.
 119    Reset value of the GC handle pool's page index. It survives
        gc_random, gc_reset and gc_early_return, looks loaded before it is
        read, and has no proof.
