@@ -136,18 +136,21 @@ not fail on them.
 mutant reason
 ====== ==================================================================
 73     Default of the parity unit's head-closed flags. As in row 19, the
-       default holds only for a queue head on slot 5 to 7, which no legal
-       request names, so it is not provable without the input contract.
+       default holds only for a queue head on slot 5 to 7, and the
+       allocator names only slots below 5 (mdn_parity_xor_slot_taken). A
+       cut-down miter of mdn_parity would have to keep the dispatch
+       queues and assume that rule on the XOR request port. It has not
+       been written.
 75     Reset value of a parity retire entry's part count, loaded when the
        entry is pushed. It looks equivalent, but its miter proof had not
        finished after eight minutes of PDR.
 76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. It is read only for the write-out of a quarter after its
-       first XOR, which clears it, so it looks equivalent under the
-       parity input contract. Not proved.
-94     Reset value of the metadata image beat count, cleared when a load
-       or save starts. It looks equivalent, but its miter proof stopped
-       on undefined constants in mdn_meta_dram and was not retried.
+       quarter. The mark is read for the write-out of a reconstruction
+       quarter, and the first XOR of that quarter clears it, so the row
+       is equivalent only while every write-out follows its quarter's
+       first XOR, which the reconstruction port's order gives. A cut-down
+       miter would have to keep the write-out queue and the lending state
+       to carry that order. It has not been written.
 98     The GC scan takes a new minimum only when the first beat of a pass
        and no open accumulator meet. It survives gc_random, gc_reset,
        gc_backpressure and gc_early_return and was not analysed further.
