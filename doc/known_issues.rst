@@ -142,8 +142,13 @@ mutant reason
        queues and assume that rule on the XOR request port. It has not
        been written.
 75     Reset value of a parity retire entry's part count, loaded when the
-       entry is pushed. It looks equivalent, but its miter proof had not
-       finished after eight minutes of PDR.
+       entry is pushed and read only for the entry at the head of the
+       ring. The whole ring (64 counts and two 8-bit pointers) is the
+       state that decides the read, so cutting the module down leaves all
+       of it, and PDR needs the invariant that every entry between the
+       pointers was pushed since reset. A miter of mdn_parity_retire
+       alone reached frame 16 after 100 s of processor time without an
+       answer.
 76     Reset value of the parity write stage's given-up mark of a lent
        quarter. The mark is read for the write-out of a reconstruction
        quarter, and the first XOR of that quarter clears it, so the row
