@@ -20,16 +20,18 @@ Tests       What they cover
 ``front_*`` Intake rate, split, write window, trims that wait, read stamps
             and the write fence, completions, errors, reset
 ``mapc_*``  Lookups and updates against a flat L2P model, protocol cases T1
-            to T10, out-of-order DRAM, errors, clean, translation rate
+            to T10, out-of-order DRAM, errors, clean, translation rate,
+            pseudo-LRU eviction order, the clean walk beside traffic
 ``alloc_*`` Placement against a model of the walk, holes, pads, flush,
             summary row, failures and rewrites, credits, early close, XOR
             retirement before completion
 ``parity_*`` XOR contents against a model, slot hold and lending, retire
             pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
-            wait, failures, exclusion, pool limits, dispatch rate, and
+            wait, failures, exclusion, pool limits, dispatch rate,
             reconstruction reads behind a pool full of held reads
-            (``sched_held_many``)
+            (``sched_held_many``), a full rewrite queue and a full program
+            completion queue, and a progress watchdog
 ``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
             summary copy order, table image
 ``regs_*``  Every register's reset value and access, error log, interrupt
