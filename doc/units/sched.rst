@@ -386,7 +386,7 @@ with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after
 them complete while the port stays low.
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
-leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
+leaves its input queue. The test manifest lists the runs in the
 default, proof and wide builds, some from a random start state.
 ``sched_rewrite_full`` fails one data page more than the rewrite queue holds
 while the rewrites are held, and checks that exactly one error 13 is logged,
