@@ -132,8 +132,9 @@ unit keeps the handle out of its pool until the relocated page has been
 programmed and every release has arrived, however late. At most 255
 releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
-A release of a handle with no loc 2 completion outstanding is ignored and
-logged as error 14 with that handle. The port is not ready during reset and
+A release of a handle with no loc 2 completion outstanding, inside or
+outside the GC handle range, is ignored and logged as error 14 with that
+handle. The port is not ready during reset and
 in the first cycle after it, and it stays not ready after such a release
 until the GC unit has passed its error entry on.
 
@@ -434,7 +435,7 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_gc_late_release``
    * - Release of a handle that no loc 2 completion named
      - Ignored, and logged as error 14 with the handle.
-     - ``top_pr_reset_first_cycle`` (fails before enable)
+     - ``top_pr_reset_first_cycle``, ``gc_stray``
    * - Two streams and one free superblock
      - The superblock opens in one stream only.
      - ``top_gc_fill``

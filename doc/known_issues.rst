@@ -59,13 +59,6 @@ top_pr_completion_stall_1  A read unit returns erased data. The completion port 
                            return that write's data. Its unit completes with loc 0 at
                            about cycle 37,300, after the port opens again, and its own
                            handle holds an erased page. Seed 2 passes. Not reduced.
-top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
-                           presented in the first cycle after a reset in mid-traffic
-                           and taken before the block is configured, logs nothing. The
-                           interface guide logs every such release as error 14. The
-                           same release after enable is logged. The release port was
-                           not ready in the first two cycles, and the APB access of the
-                           first cycle completed.
 ========================== ==========================================================
 
 Targets not met

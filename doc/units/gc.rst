@@ -284,8 +284,9 @@ for each handle. A count that would pass 255 stays at 255, and the handle is
 then kept out of the pool for good and error 14 (GC handle pinned) is logged,
 because a lost handle is safe and a reused one is not.
 
-A release of a handle whose count is zero is ignored and logged as error 14
-with the released handle as information. It names no completion of the
+A release of a handle whose count is zero, or of a handle outside the GC
+range (``GC_HANDLE_BASE`` and the handles above it), is ignored and logged as
+error 14 with the released handle as information. It names no completion of the
 block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray

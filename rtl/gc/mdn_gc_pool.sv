@@ -62,6 +62,7 @@ module mdn_gc_pool
   logic fwd_valid_q;
   logic [HandleIdxW-1:0] fwd_idx_q;
   logic rel_valid_q;
+  logic rel_outside_q;
   logic [HandleIdxW-1:0] rel_idx_q;
   logic [HandleW-1:0] rel_handle_q;
   logic unused_in;
@@ -113,12 +114,14 @@ module mdn_gc_pool
       fwd_valid_q <= 1'b0;
       fwd_idx_q <= '0;
       rel_valid_q <= 1'b0;
+      rel_outside_q <= 1'b0;
       rel_idx_q <= '0;
       rel_handle_q <= '0;
     end else begin
       fwd_valid_q <= fwd_valid_i && (fwd_offset < HandleW'(GcHandleMax));
       fwd_idx_q <= HandleIdxW'(fwd_offset);
       rel_valid_q <= rel_valid_i && rel_ready_o && (rel_offset < HandleW'(GcHandleMax));
+      rel_outside_q <= rel_valid_i && rel_ready_o && (rel_offset >= HandleW'(GcHandleMax));
       rel_idx_q <= HandleIdxW'(rel_offset);
       rel_handle_q <= rel_i.handle;
     end
@@ -269,7 +272,9 @@ module mdn_gc_pool
   // Report a release of a handle with no forward outstanding, which is ignored
   // Such a release belongs to no completion of this block, for example one named before a reset,
   // so it must not return or hold the handle.
-  assign stray_valid_o = rel_valid_q && (fwd_count_q[rel_idx_q] == '0) && !pinned_q[rel_idx_q];
+  // A handle outside the GC range was never named by a loc 2 completion either
+  assign stray_valid_o = (rel_valid_q && (fwd_count_q[rel_idx_q] == '0) && !pinned_q[rel_idx_q]) ||
+                         rel_outside_q;
   assign stray_o = rel_handle_q;
 
   assign unused_in = ^cfg_i;
@@ -306,6 +311,7 @@ module mdn_gc_pool
   `MDN_ASSERT(mdn_gc_pool_done_unparked, done_take |-> !parked_q[done_idx])
   `MDN_ASSERT(mdn_gc_pool_free_unparked, free_take |-> !parked_q[free_i])
   `MDN_ASSERT(mdn_gc_pool_one_return, !(rel_return && done_return && (rel_idx_q == done_idx)))
+  `MDN_ASSERT(mdn_gc_pool_rel_one_kind, !(rel_valid_q && rel_outside_q))
   `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_page, page_valid_i, page_ready_o, page_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_free, free_valid_i, free_ready_o, free_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_pool_rel, rel_valid_i, rel_ready_o, rel_i)
