@@ -61,7 +61,9 @@ The run times of ``alloc_issue`` and ``meta`` were measured by ``make
 formal`` in three runs on a shared two-core machine, and those of
 ``gc_erase`` and ``map_race`` in up to three runs on the shared eight-core
 machine under heavy load,
-so take them as a guide only.
+so take them as a guide only. ``sched_issue`` took 248 s in one run of
+``make formal FORMAL_PROOFS=sched/sched_issue`` on the shared eight-core
+machine at a load average near 90, of which 15 s were processor time.
 
 ================= ============================ ========================== ============ ============
 Proof             Unit                         Method                     Result       Run time
@@ -74,8 +76,13 @@ Proof             Unit                         Method                     Result
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                                bitwuzla
+``sched_issue``   ``mdn_sched_issue`` and      k-induction, depth 18,     proved       248 s
+                  ``mdn_sched_pick``           bitwuzla
 ``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
                   ``mdn_mapc``                                                         ``make
+                                                                                       formal``
+``sched_bound``   ``mdn_sched``                BMC and PDR                not reached  not in
+                                                                                       ``make
                                                                                        formal``
 ================= ============================ ========================== ============ ============
 
@@ -286,6 +293,110 @@ only after the descriptor has arrived and the slot's four write-throughs
 have been answered. Its unit tests and the top-level check of every parity
 page against the XOR of its stripe cover that part.
 
+Completion bound with a failed die
+----------------------------------
+
+Every NAND read, program and erase is answered by the scheduler, and the
+commands queued on a failed die are drained there as the scheduler guide
+describes, so the scheduler owns the rule that every command completes
+within a bound once a die has failed. A command waits in its die's queue
+until the die is picked, so a die that is never picked holds its commands
+for good, and a failed die that is never picked is never drained. The proof
+that no die is passed over runs in ``make formal``. The harness for the
+whole path from a command's input queue to its answer is written but does
+not reach an answer, so the bound itself is checked in simulation only.
+
+Dispatch and drain (``sched_issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof is on the issue stage (``mdn_sched_issue``), which holds the die
+and channel pick (``mdn_sched_pick``). For a tracked die it shows that a
+die that becomes ready and stays ready is dispatched, or drained if it has
+failed, within 14 cycles. A die is ready as the scheduler guide defines
+it: it has a read or a program queued, it is not busy, and its channel queue
+has room, or for a failed die the address, program and erase completion
+queues have room. It is proved by k-induction, so it holds at any depth.
+
+The harness models the die flags that the core keeps and assumes these
+rules of the core and of the channels:
+
+- Work can be queued on any die in any cycle, and a die keeps its work
+  until it is dispatched, with or without more work behind it.
+- A die is busy from its dispatch until its channel completion is taken,
+  and for one cycle after a drain.
+- A channel completion is offered only for a busy die whose command went to
+  the channel, once per dispatch, and is held until taken.
+- One die fails once, at a time the solver picks.
+- The room in every output queue and channel queue, the requests at the
+  heads of the input queues and the pool counts are chosen freely in every
+  cycle.
+- No rewrite descriptor arrives and ``die_sel_i`` does not change.
+
+Each rewrite is followed by a cycle in which nothing issues, and a change of
+``die_sel_i`` takes the issue slot of its cycle. An earlier run that
+allowed a rewrite in every cycle found the tracked die passed over for 17
+cycles: a rewrite issued in every other cycle, while a failed die on the
+same channel lost its drain room in those cycles, so the tracked die was
+picked only in the cycles after a rewrite, in which nothing issues. Rewrites are limited by the two records of
+each die, which only completions free, and selection changes by register
+writes, so neither can last, and the harness leaves both out.
+
+End to end (``sched_bound``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness in ``formal/sched/mdn_fv_sched_bound.sv`` drives the whole
+scheduler (``mdn_sched``) with the register file models of ``formal/lib``
+and tracks one command that the solver marks when it offers it: a host,
+address or reconstruction read, a program, a parity program or an erase. A
+marker bit travels in the read context, the program's page sequence number
+or the top bit of the erase block, and the harness counts the cycles from
+the offer to the answer (``host_cpl_o`` or a host read's ``recon_o``,
+``addr_cpl_o``, ``prog_cpl_o`` or ``erase_cpl_o``). It asserts that the
+answer comes within 40 cycles, that no answer comes without a command, and
+that no way gets a second command before its completion. The harness
+assumes these rules:
+
+- At most two commands are offered or queued in the scheduler at a time,
+  which keeps the bound short.
+- A channel takes a command within 2 cycles and offers its completion, with
+  any status, within 4 cycles of the dispatch. Every output port is ready
+  within 2 cycles.
+- One die is declared failed, once, at a time the solver picks. The failure
+  threshold is 0 and ``cfg.read_burst`` is any constant.
+- Requests keep the port rules of the scheduler guide (one sector for a
+  host read, a sector mask for address reads, no parity kind on the program
+  port), use blocks 0 and 1 of page 0, and send no rewrite and no
+  ``fail_clear``.
+
+The Yosys script maps the memories to flops and splits the cells, so that
+the descriptor bits that no rule reads drop out. Even so, on the shared
+machine at a load average of 60 to 100, bounded model checking reached 13
+cycles in about five minutes (bitwuzla, and ``abc bmc3`` was no faster),
+short of the bound, and PDR did not finish in ten minutes. The cover job
+``sched_bound_cover`` reached 2 of its 7 cover points (a command answered
+on a failed die) by cycle 9 in ten minutes. Neither job is in ``make
+formal``, and you can run them with ``FORMAL_PROOFS``. The job
+``sched_bound`` runs PDR, so it can pass only with a proof at any depth.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``mdn_chk_sched_bound`` checks the bound of the interface guide at the
+scheduler in every top-level test. Once any die has failed, every read,
+program and erase that the scheduler takes must be answered within 150,000
+cycles, scaled by the slowest NAND operation seen past 4,000 cycles as the
+interface guide scales the completion bound. A read is matched to its answer
+by source and context, a program by page address and an erase by die and
+block, oldest first. Every 1,024 cycles the checker also looks for commands
+that have waited past the bound, and at the end of a run it prints the
+longest answer it saw after the failure. In the 21 runs of the rebuild
+and hazard tests that fail a die (seeds 1 and 2 of ``top_rb_rebuild``,
+``top_rb_degraded_read`` and ``top_hz_rb_idle_close``, and seed 1 of the
+others), the longest answers were 347 to 74,736 cycles against 150,000, and
+220,263 cycles in ``top_rb_parity_held`` against 750,675. The top-level
+tests stop a run long before 150,000 cycles when a command does not
+complete, so a hang is usually reported by the test first.
+
 Simulation checkers
 -------------------
 
@@ -315,6 +426,9 @@ Checker                   Bound into             Assertions
                                                  is mapped into its superblock, or before every
                                                  host read stamped while one was mapped has
                                                  completed
+``mdn_chk_sched_bound``   ``mdn_sched``          With a failed die, every read, program and
+                                                 erase taken is answered within the completion
+                                                 bound of the interface guide
 ========================= ====================== ===============================================
 
 The valid-count and erase fence checkers learn an LBA's entry from the
@@ -362,6 +476,18 @@ first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
                                                 fence holding data in
                                                 10 cycles
+Way arbiters of the pick never advance, so a    ``sched_issue`` not   not run
+lower way always wins its channel               proved, and BMC
+(``mdn_sched_pick``)                            finds the tracked die
+                                                ready and passed over
+                                                for 15 cycles at
+                                                cycle 17
+A failed die is never ready, so its commands    ``sched_issue`` not   ``top_rb_degraded_read``
+are never drained (``mdn_sched_issue``)         proved, and BMC       seeds 1 and 2 fail: a host
+                                                finds the failed      read never completes, found
+                                                tracked die ready and by the test at 50,000 cycles
+                                                not drained for 15    before the checker's bound
+                                                cycles at cycle 17
 =============================================== ===================== =============================
 
 Properties still to add
@@ -371,11 +497,10 @@ These rules of the specification have no finished proof yet:
 
 - The map cache's order rule for one line, which the race proof assumes
   (see the ``mapc`` harness above).
-- With a failed die, every command completes within a stated bound. A
-  harness of the scheduler that declares one die failed and counts the
-  cycles from the acceptance of one of its commands to the scheduler's
-  answer reached 15 cycles of BMC in four minutes, short of the drain
-  latency, so it gives no bound yet.
+- With a failed die, every command completes within a stated bound. The
+  dispatch and drain step is proved (``sched_issue``), but the end-to-end
+  harness (``sched_bound``) reaches no answer, so the bound from a
+  command's input queue to its answer is checked in simulation only.
 - The valid counts by induction. Supporting invariants over the change
   buffer's entries and the table's read-modify-write stages (one entry per
   superblock, the deltas of the pipeline added oldest first, each partial
@@ -385,6 +510,4 @@ These rules of the specification have no finished proof yet:
 To add a proof, put its harness and ``.sby`` file in a folder under
 ``formal``, add the folder and file to the default list in
 ``formal/run.sh``, write the same rule as a checker in ``dv/formal`` and
-list it in ``dv/tests/top/top.f``, and add a row to the results table. The
-bound is a liveness property, so it needs a harness counter that fails when
-a command has waited longer than the stated bound.
+list it in ``dv/tests/top/top.f``, and add a row to the results table.

@@ -120,9 +120,15 @@ Targets not met
   checker catches. Induction and PDR did not finish in ten minutes.
 - The race proof (``map_race``) covers the map cache's entry-update stage
   and assumes the cache's order rule for one line, which no proof reaches.
-- No proof covers the completion bound with a failed die. A scheduler
-  harness for the bound reached 15 cycles of BMC in four minutes, short of
-  the drain latency, so the bound is checked only by the rebuild tests.
+- No proof covers the completion bound with a failed die from a command's
+  input queue to its answer. The proof of the scheduler's issue stage
+  (``sched_issue``) shows that a ready die, failed or not, is dispatched or
+  drained within 14 cycles, but it leaves out rewrites and changes of
+  ``die_sel_i``, and the end-to-end harness (``make formal
+  FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC in about five
+  minutes and no answer from PDR in ten, short of its 40-cycle bound. The
+  bound is checked by the rebuild tests and by ``mdn_chk_sched_bound`` in
+  simulation.
 
 Surviving mutants
 -----------------
@@ -261,6 +267,13 @@ Weaknesses
   Seen with 200 LBAs in the proof build with one die failed (valid counts of
   56 and 28 at a free count of 1 to 2), which is why ``top_rb_parity_held``
   writes 120 there. Nothing in the block warns firmware of this.
+- The cycle after a rewrite issues nothing, and a die picked in that cycle
+  waits for the next pick. With a rewrite in every other cycle, and a failed
+  die on the same channel that loses its drain room in the cycles between,
+  the issue-stage harness kept a ready die waiting past its bound, which is
+  why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
+  die's two records, which only completions free, so such a stream cannot
+  last, but its effect on the completion bound is not measured.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
