@@ -52,6 +52,20 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            that picks a victim only while every victim in the engine
                            can have a free superblock, and seed 2 still passes. Not
                            reduced.
+top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
+                           off for 20,000 cycles while 200 random commands over LBAs 0
+                           to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
+                           a write of LBAs 23 to 26 (cycle 19,408), so LBA 26 must
+                           return that write's data. Its unit completes with loc 0 at
+                           about cycle 37,300, after the port opens again, and its own
+                           handle holds an erased page. Seed 2 passes. Not reduced.
+top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
+                           presented in the first cycle after a reset in mid-traffic
+                           and taken before the block is configured, logs nothing. The
+                           interface guide logs every such release as error 14. The
+                           same release after enable is logged. The release port was
+                           not ready in the first two cycles, and the APB access of the
+                           first cycle completed.
 ========================== ==========================================================
 
 Targets not met
@@ -141,63 +155,27 @@ not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-16     Reset value of a front-end slot's remaining-unit count, loaded at
-       every allocation before it is read. The miter proof at 32 slots
-       had not finished after seven minutes of PDR, and eqy's partitioned
-       run needs about 500 partitions.
-21     Reset value of the superblock table's scan pointer. The pointer is
-       restarted when a table command drains, before any scan reads it,
-       so the mutant looks equivalent, but its miter proof had not
-       finished after 20 minutes of PDR.
-43     Reset value of a reconstruction context's source count. The miter
-       proof fails: its trace grants the XOR port (rx_gnt_i) with no
-       request pending, which the parity unit never does. No proof with
-       that rule as an assumption is written, and rows 19 and 26 hold the
-       two waivers.
-54     The map cache's clean check also stalls on any stage-2 operation
-       that is not a clean. It only adds stalls, which mapc_directed,
-       mapc_random and mapc_measure do not see.
-58     Pseudo-LRU update of the map cache tags. It changes only which way
-       a later miss evicts. It survives mapc_directed, mapc_random and
-       mapc_measure, whose model checks translations, not the eviction
-       order.
-65     An unprotected-page notice also sets the retire request's block
-       flag. It survives alloc_lone, alloc_random, alloc_unprot,
-       alloc_fail and alloc_parfail and was not analysed further.
-66     Default of the allocator's program request, whose fields are all
-       assigned after it. It looks equivalent, but no proof has been run.
-67     Default of the allocator's free closing-slot index, used only when
-       a slot is free. It looks equivalent, but no proof has been run.
 73     Default of the parity unit's head-closed flags. As in row 19, the
-       default holds only for a queue head on slot 5 to 7, which no legal
-       request names, so it is not provable without the input contract.
+       default holds only for a queue head on slot 5 to 7, and the
+       allocator names only slots below 5 (mdn_parity_xor_slot_taken). A
+       cut-down miter of mdn_parity would have to keep the dispatch
+       queues and assume that rule on the XOR request port. It has not
+       been written.
 75     Reset value of a parity retire entry's part count, loaded when the
-       entry is pushed. It looks equivalent, but its miter proof had not
-       finished after eight minutes of PDR.
+       entry is pushed and read only for the entry at the head of the
+       ring. The whole ring (64 counts and two 8-bit pointers) is the
+       state that decides the read, so cutting the module down leaves all
+       of it, and PDR needs the invariant that every entry between the
+       pointers was pushed since reset. A miter of mdn_parity_retire
+       alone reached frame 16 after 100 s of processor time without an
+       answer.
 76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. It is read only for the write-out of a quarter after its
-       first XOR, which clears it, so it looks equivalent under the
-       parity input contract. Not proved.
-78     The scheduler stops completing reads and hangs. The bench's
-       2,000,000-cycle watchdog comes after the runner's 300 s wall-clock
-       limit in sched_default and sched_proof, so the row times out,
-       which is no kill.
-79     A parked entry is never marked valid and the scheduler hangs. As
-       for row 78, sched_default and sched_proof end at the 300 s wall-
-       clock limit, which is no kill.
-82     The rewrite pool reports room when it is full. It survives
-       sched_default, sched_proof and sched_heavy_backpressure, none of
-       which fills the rewrite pool with failed programs.
-83     The completion stage no longer claims the program output queue. It
-       survives sched_default, sched_proof and sched_held_many, none of
-       which fills that queue while a completion pushes to it.
-86     Reset value of the scheduler's registered burst write data, which
-       is loaded with its valid flag. It looks equivalent, but
-       mdn_sched_core with its three stages and RAM was not given a
-       proof.
-94     Reset value of the metadata image beat count, cleared when a load
-       or save starts. It looks equivalent, but its miter proof stopped
-       on undefined constants in mdn_meta_dram and was not retried.
+       quarter. The mark is read for the write-out of a reconstruction
+       quarter, and the first XOR of that quarter clears it, so the row
+       is equivalent only while every write-out follows its quarter's
+       first XOR, which the reconstruction port's order gives. A cut-down
+       miter would have to keep the write-out queue and the lending state
+       to carry that order. It has not been written.
 98     The GC scan takes a new minimum only when the first beat of a pass
        and no open accumulator meet. It survives gc_random, gc_reset,
        gc_backpressure and gc_early_return and was not analysed further.
@@ -218,17 +196,9 @@ mutant reason
 106    The term !claim_wait_q of a GC condition is joined by or instead
        of and. It survives gc_random, gc_reset and gc_early_return and
        was not analysed further.
-109    Reset value of a reconstruction context's walk position, loaded
-       when a walk starts. Not proved, because the context's miter also
-       needs the XOR port rule of row 43.
-118    Reset value of the reconstruction unit's per-context error
-       response. It looks equivalent, but mdn_recon with its contexts was
-       not given a proof.
 119    Reset value of the GC handle pool's page index. It survives
        gc_random, gc_reset and gc_early_return, looks loaded before it is
        read, and has no proof.
-121    Reset value of the scheduler's registered burst write die, loaded
-       with its valid flag like row 86. Not proved, for the same reason.
 ====== ==================================================================
 
 Weaknesses
