@@ -372,7 +372,8 @@ The Yosys script maps the memories to flops and splits the cells, so that
 the descriptor bits that no rule reads drop out. Even so, on the shared
 machine at a load average of 60 to 100, bounded model checking reached 13
 cycles in about five minutes (bitwuzla, and ``abc bmc3`` was no faster),
-short of the bound, and PDR did not finish in ten minutes. The cover job
+short of the bound, and PDR gave no answer in a run of ten minutes or in a
+later run of 30 minutes. The cover job
 ``sched_bound_cover`` reached 2 of its 7 cover points (a command answered
 on a failed die) by cycle 9 in ten minutes. Neither job is in ``make
 formal``, and you can run them with ``FORMAL_PROOFS``. The job

@@ -140,7 +140,7 @@ Targets not met
   drained within 14 cycles, but it leaves out rewrites and changes of
   ``die_sel_i``, and the end-to-end harness (``make formal
   FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC in about five
-  minutes and no answer from PDR in ten, short of its 40-cycle bound. The
+  minutes and no answer from PDR in 30, short of its 40-cycle bound. The
   bound is checked by the rebuild tests and by ``mdn_chk_sched_bound`` in
   simulation.
 
