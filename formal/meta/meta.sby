@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/meta/files.f --top mdn_fv_meta
 prep -top mdn_fv_meta
+memory_map
 
 [files]
 rtl/pkg rtl/pkg
