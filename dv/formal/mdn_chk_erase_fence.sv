@@ -2,6 +2,7 @@
 
 module mdn_chk_erase_fence
   import mdn_pkg::*;
+  import mdn_chk_pkg::*;
 (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -27,10 +28,6 @@ module mdn_chk_erase_fence
   logic erase_known;
   int erase_mapped;
   logic [StampW-1:0] erase_gap;
-
-  function automatic logic is_mapped(l2p_entry_t entry);
-    return (entry != L2pUnmapped) && (entry != L2pLost);
-  endfunction
 
   // Count the LBAs mapped into each superblock from the first initialization after power-up, and
   // note for each the stamp that follows the last read taken while it held any

@@ -2,6 +2,7 @@
 
 module mdn_chk_valid_count
   import mdn_pkg::*;
+  import mdn_chk_pkg::*;
   import mdn_meta_pkg::*;
 #(
     parameter int unsigned BufferEntries = 8
@@ -58,10 +59,6 @@ module mdn_chk_valid_count
   int quiet_q;
   logic [ValidCountW-1:0] expected[NumBlocks];
   logic [ValidCountW-1:0] mirror[NumBlocks];
-
-  function automatic logic is_mapped(l2p_entry_t entry);
-    return (entry != L2pUnmapped) && (entry != L2pLost);
-  endfunction
 
   // Count the LBAs of a reference L2P that starts empty at the first initialization after
   // power-up, and stop at any later reset or table load, which leave the table and the L2P apart

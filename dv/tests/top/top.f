@@ -16,6 +16,7 @@ dv/models/mdn_tb_fw.sv
 dv/tb/mdn_tb_port_checks.sv
 dv/tb/mdn_tb_cover.sv
 dv/tests/top/tb.sv
+dv/formal/mdn_chk_pkg.sv
 dv/formal/mdn_chk_map_order.sv
 dv/formal/mdn_chk_valid_count.sv
 dv/formal/mdn_chk_stripe_xor.sv
