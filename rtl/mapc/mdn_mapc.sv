@@ -5,7 +5,9 @@
 module mdn_mapc
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = NumMshrs
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -82,7 +84,7 @@ module mdn_mapc
   replay_rec_t s4_rec_q;
   replay_rec_t s5_rec_q;
   tag_word_t s2_tags_q;
-  logic [NumMshrs-1:0] s2_mshr_match_q;
+  logic [Mshrs-1:0] s2_mshr_match_q;
   logic [NumWb-1:0] s2_wb_match_q;
   logic [AxiAddrW-1:0] s2_addr_q;
   act_e s3_act_q;
@@ -116,7 +118,7 @@ module mdn_mapc
   op_t [4:0] stage_ops;
 
   // Submodule views
-  logic [NumMshrs-1:0] mshr_match;
+  logic [Mshrs-1:0] mshr_match;
   logic mshr_alloc_valid;
   logic [LineAddrW-1:0] mshr_alloc_line;
   logic mshr_alloc_from_wb;
@@ -136,9 +138,9 @@ module mdn_mapc
   logic [MshrIdxW-1:0] replay_mshr;
   logic [SetIdxW-1:0] replay_set;
   replay_key_t replay_key;
-  logic [LineAddrW-1:0] mshr_line[NumMshrs];
-  logic [WayIdxW-1:0] mshr_way[NumMshrs];
-  mshr_state_e mshr_state[NumMshrs];
+  logic [LineAddrW-1:0] mshr_line[Mshrs];
+  logic [WayIdxW-1:0] mshr_way[Mshrs];
+  mshr_state_e mshr_state[Mshrs];
 
   logic rq_alloc_valid;
   logic [ReplayIdxW-1:0] rq_alloc_idx;
@@ -148,8 +150,8 @@ module mdn_mapc
   logic [MshrIdxW-1:0] rq_start_mshr;
   logic [ReplayIdxW-1:0] rq_start_idx;
   replay_rec_t rq_pop_rec;
-  logic [ReplayCountW-1:0] rq_count[NumMshrs];
-  replay_key_t rq_head_key[NumMshrs];
+  logic [ReplayCountW-1:0] rq_count[Mshrs];
+  replay_key_t rq_head_key[Mshrs];
 
   logic [NumWb-1:0] wb_match;
   logic [NumWb-1:0] wb_hold;
@@ -255,7 +257,9 @@ module mdn_mapc
   assign stage_valid = {s5_valid_q, s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
   assign stage_ops   = {s5_q, s4_q, s3_q, s2_q, s1_q};
 
-  mdn_mapc_issue u_issue (
+  mdn_mapc_issue #(
+      .Mshrs(Mshrs)
+  ) u_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .init_i           (init_q),
@@ -401,7 +405,9 @@ module mdn_mapc
   // Tag stage
   // ---------------------------------------------------------------------------
 
-  mdn_mapc_tag u_tag (
+  mdn_mapc_tag #(
+      .Mshrs(Mshrs)
+  ) u_tag (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (s2_valid_q),
@@ -568,7 +574,9 @@ module mdn_mapc
   // Submodules
   // ---------------------------------------------------------------------------
 
-  mdn_mapc_mshr u_mshr (
+  mdn_mapc_mshr #(
+      .Mshrs(Mshrs)
+  ) u_mshr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cmp_line_i     (s1_q.line),
@@ -605,7 +613,9 @@ module mdn_mapc
       .state_o        (mshr_state)
   );
 
-  mdn_mapc_replay u_replay (
+  mdn_mapc_replay #(
+      .Mshrs(Mshrs)
+  ) u_replay (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (rq_alloc_valid),
@@ -731,6 +741,7 @@ module mdn_mapc
 
   `MDN_ASSERT_INIT(mdn_mapc_lines_check, CacheLines >= MinCacheLines && CacheLines <= MaxCacheLines)
   `MDN_ASSERT_INIT(mdn_mapc_replay_fit, $bits(replay_rec_t) <= 92)
+  `MDN_ASSERT_INIT(mdn_mapc_mshr_count, Mshrs >= 2 && Mshrs <= NumMshrs)
 
   `MDN_ASSERT_HANDSHAKE(mdn_mapc_ar, ar_valid_o, ar_ready_i, ar_o)
   `MDN_ASSERT(mdn_mapc_no_ready_in_init, init_q |-> !req_ready_o)

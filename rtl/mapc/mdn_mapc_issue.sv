@@ -5,7 +5,9 @@
 module mdn_mapc_issue
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = NumMshrs
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_i,
@@ -41,11 +43,11 @@ module mdn_mapc_issue
     input logic        [ SetIdxW-1:0] clean_set_i,
 
     // Resources
-    input logic        [           LineAddrW-1:0] mshr_line_i      [NumMshrs],
-    input logic        [             WayIdxW-1:0] mshr_way_i       [NumMshrs],
-    input mshr_state_e                            mshr_state_i     [NumMshrs],
+    input logic        [           LineAddrW-1:0] mshr_line_i      [Mshrs],
+    input logic        [             WayIdxW-1:0] mshr_way_i       [Mshrs],
+    input mshr_state_e                            mshr_state_i     [Mshrs],
     input logic        [              MshrIdxW:0] mshr_free_count_i,
-    input logic        [        ReplayCountW-1:0] rq_count_i       [NumMshrs],
+    input logic        [        ReplayCountW-1:0] rq_count_i       [Mshrs],
     input logic        [            ReplayIdxW:0] rq_free_count_i,
     input logic        [            WbCountW-1:0] wb_free_count_i,
     input logic        [               NumWb-1:0] wb_done_i,
@@ -188,6 +190,23 @@ module mdn_mapc_issue
 
   assign park_blocks_req = park_valid_i && set_of(park_line_i) == set_of(req_line);
 
+  // Widen the MSHR table to the package size for the lock search, the missing entries free
+  mshr_state_e lock_state[NumMshrs];
+  logic [LineAddrW-1:0] lock_line[NumMshrs];
+  logic [WayIdxW-1:0] lock_way[NumMshrs];
+
+  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_lock_table
+    if (mshr < Mshrs) begin : gen_used
+      assign lock_state[mshr] = mshr_state_i[mshr];
+      assign lock_line[mshr]  = mshr_line_i[mshr];
+      assign lock_way[mshr]   = mshr_way_i[mshr];
+    end else begin : gen_unused
+      assign lock_state[mshr] = MSHR_FREE;
+      assign lock_line[mshr]  = '0;
+      assign lock_way[mshr]   = '0;
+    end
+  end
+
   // The set of a fill comes from the fill queue, which keeps the wide select off the set compares
   assign fill_line = {tag_of(mshr_line_i[fill_mshr_i]), fill_set_i};
   assign fill_key = fill_key_i;
@@ -197,8 +216,8 @@ module mdn_mapc_issue
   assign replay_key = replay_key_i;
   assign req_line = req_lba_i[LbaW-1:EntryIdxW];
   assign wbfill_reuse = wb_done_i[wbfill_wb_idx_i];
-  assign fill_lock = locked_ways(set_of(fill_line), mshr_state_i, mshr_line_i, mshr_way_i);
-  assign wbfill_lock = locked_ways(set_of(wbfill_line), mshr_state_i, mshr_line_i, mshr_way_i);
+  assign fill_lock = locked_ways(set_of(fill_line), lock_state, lock_line, lock_way);
+  assign wbfill_lock = locked_ways(set_of(wbfill_line), lock_state, lock_line, lock_way);
 
   assign fill_busy = set_busy(set_of(fill_line), stage_valid_i[2:0], busy_sets);
   assign wbfill_busy = set_busy(set_of(wbfill_line), stage_valid_i[2:0], busy_sets);

@@ -5,13 +5,15 @@
 module mdn_mapc_mshr
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = NumMshrs
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Line compare of the tag stage
-    input  logic [LineAddrW-1:0] cmp_line_i,
-    output logic [ NumMshrs-1:0] cmp_match_o,
+    input logic [LineAddrW-1:0] cmp_line_i,
+    output logic [Mshrs-1:0] cmp_match_o,
 
     // Allocation of a new miss
     input  logic                 alloc_valid_i,
@@ -39,7 +41,7 @@ module mdn_mapc_mshr
     input logic                replay_last_i,
 
     // First request of each list, kept with the candidates
-    input replay_key_t head_key_i[NumMshrs],
+    input replay_key_t head_key_i[Mshrs],
 
     // Candidates for the issue stage
     output logic                       wbfill_valid_o,
@@ -53,15 +55,15 @@ module mdn_mapc_mshr
     output replay_key_t                replay_key_o,
 
     // Table contents
-    output logic        [LineAddrW-1:0] line_o [NumMshrs],
-    output logic        [  WayIdxW-1:0] way_o  [NumMshrs],
-    output mshr_state_e                 state_o[NumMshrs]
+    output logic        [LineAddrW-1:0] line_o [Mshrs],
+    output logic        [  WayIdxW-1:0] way_o  [Mshrs],
+    output mshr_state_e                 state_o[Mshrs]
 );
 
-  mshr_state_e state_q[NumMshrs];
-  logic [LineAddrW-1:0] line_q[NumMshrs];
-  logic [WayIdxW-1:0] way_q[NumMshrs];
-  logic [WbIdxW-1:0] wb_idx_q[NumMshrs];
+  mshr_state_e state_q[Mshrs];
+  logic [LineAddrW-1:0] line_q[Mshrs];
+  logic [WayIdxW-1:0] way_q[Mshrs];
+  logic [WbIdxW-1:0] wb_idx_q[Mshrs];
   logic [MshrIdxW:0] free_count_q;
   logic [MshrIdxW-1:0] free_idx;
   logic freed;
@@ -85,7 +87,7 @@ module mdn_mapc_mshr
   always_comb begin
     free_found = 1'b0;
     free_idx   = '0;
-    for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
+    for (int mshr = Mshrs - 1; mshr >= 0; mshr--) begin
       if (state_q[mshr] == MSHR_FREE) begin
         free_found = 1'b1;
         free_idx   = MshrIdxW'(mshr);
@@ -98,7 +100,7 @@ module mdn_mapc_mshr
   assign free_count_o = free_count_q;
 
   // Compare the line with every busy entry
-  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_cmp
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_cmp
     assign cmp_match_o[mshr] = (state_q[mshr] != MSHR_FREE) && (line_q[mshr] == cmp_line_i);
     assign line_o[mshr] = line_q[mshr];
     assign way_o[mshr] = way_q[mshr];
@@ -119,7 +121,7 @@ module mdn_mapc_mshr
     wbfill_pick  = '0;
     replay_found = 1'b0;
     replay_pick  = '0;
-    for (int mshr = NumMshrs - 1; mshr >= 0; mshr--) begin
+    for (int mshr = Mshrs - 1; mshr >= 0; mshr--) begin
       if (state_q[mshr] == MSHR_WB_DATA) begin
         wbfill_found = 1'b1;
         wbfill_pick  = MshrIdxW'(mshr);
@@ -169,13 +171,13 @@ module mdn_mapc_mshr
   // Step the state of each entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int mshr = 0; mshr < NumMshrs; mshr++) begin
+      for (int mshr = 0; mshr < Mshrs; mshr++) begin
         state_q[mshr] <= MSHR_FREE;
         line_q[mshr] <= '0;
         way_q[mshr] <= '0;
         wb_idx_q[mshr] <= '0;
       end
-      free_count_q <= (MshrIdxW + 1)'(NumMshrs);
+      free_count_q <= (MshrIdxW + 1)'(Mshrs);
       freed_q <= 1'b0;
     end else begin
       if (fill_valid_i) begin
@@ -220,13 +222,13 @@ module mdn_mapc_mshr
   `MDN_ASSERT(mdn_mapc_mshr_replay_state, replay_valid_i |-> state_q[replay_mshr_i] == MSHR_REPLAY)
   `MDN_ASSERT(mdn_mapc_mshr_one_free,
               !(fill_valid_i && fill_last_i && replay_valid_i && replay_last_i))
-  `MDN_ASSERT(mdn_mapc_mshr_count_range, free_count_q <= (MshrIdxW + 1)'(NumMshrs))
+  `MDN_ASSERT(mdn_mapc_mshr_count_range, free_count_q <= (MshrIdxW + 1)'(Mshrs))
 
 `ifdef MDN_ASSERTIONS_ON
   // Free entries, with the release of the last cycle not yet counted
-  logic [NumMshrs-1:0] free_vec;
+  logic [Mshrs-1:0] free_vec;
 
-  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_free_vec
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_free_vec
     assign free_vec[mshr] = (state_q[mshr] == MSHR_FREE);
   end
 `endif

@@ -5,7 +5,9 @@
 module mdn_mapc_replay
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = NumMshrs
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -32,8 +34,8 @@ module mdn_mapc_replay
     output replay_rec_t                pop_rec_o,
 
     // List state seen by the issue stage
-    output logic        [ReplayCountW-1:0] count_o   [NumMshrs],
-    output replay_key_t                    head_key_o[NumMshrs]
+    output logic        [ReplayCountW-1:0] count_o   [Mshrs],
+    output replay_key_t                    head_key_o[Mshrs]
 );
 
   localparam int unsigned RecW = $bits(replay_rec_t);
@@ -42,18 +44,18 @@ module mdn_mapc_replay
   replay_key_t key_q[ReplayDepth];
   logic [ReplayDepth-1:0] free_q;
   logic [ReplayIdxW:0] free_count_q;
-  logic [ReplayIdxW-1:0] head_q[NumMshrs];
-  logic [ReplayIdxW-1:0] tail_q[NumMshrs];
-  logic [ReplayCountW-1:0] count_q[NumMshrs];
+  logic [ReplayIdxW-1:0] head_q[Mshrs];
+  logic [ReplayIdxW-1:0] tail_q[Mshrs];
+  logic [ReplayCountW-1:0] count_q[Mshrs];
   logic [ReplayIdxW-1:0] alloc_idx;
   logic [ReplayIdxW-1:0] pop_idx;
   logic wr_en_q;
   logic [ReplayIdxW-1:0] wr_addr_q;
   replay_rec_t wr_rec_q;
   logic [RecW-1:0] rd_data;
-  logic [NumMshrs-1:0] add;
-  logic [NumMshrs-1:0] take;
-  logic [NumMshrs-1:0] take_q;
+  logic [Mshrs-1:0] add;
+  logic [Mshrs-1:0] take;
+  logic [Mshrs-1:0] take_q;
 
   // Find the lowest free slot
   always_comb begin
@@ -107,7 +109,7 @@ module mdn_mapc_replay
   end
 
   // Lists that grow or shrink this cycle
-  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_change
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_change
     assign add[mshr] = (append_valid_i && append_mshr_i == MshrIdxW'(mshr)) ||
         (start_valid_i && start_mshr_i == MshrIdxW'(mshr));
     assign take[mshr] = pop_valid_i && pop_mshr_i == MshrIdxW'(mshr);
@@ -119,14 +121,14 @@ module mdn_mapc_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_q <= '0;
-      for (int mshr = 0; mshr < NumMshrs; mshr++) begin
+      for (int mshr = 0; mshr < Mshrs; mshr++) begin
         head_q[mshr]  <= '0;
         tail_q[mshr]  <= '0;
         count_q[mshr] <= '0;
       end
     end else begin
       take_q <= take;
-      for (int mshr = 0; mshr < NumMshrs; mshr++) begin
+      for (int mshr = 0; mshr < Mshrs; mshr++) begin
         if (start_valid_i && start_mshr_i == MshrIdxW'(mshr)) begin
           head_q[mshr] <= start_idx_i;
           tail_q[mshr] <= start_idx_i;
@@ -177,16 +179,16 @@ module mdn_mapc_replay
 
   assign pop_rec_o = replay_rec_t'(rd_data);
 
-  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_out
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_out
     assign count_o[mshr] = count_q[mshr];
     assign head_key_o[mshr] = key_q[head_q[mshr]];
   end
 
 `ifdef MDN_ASSERTIONS_ON
   // List lengths with the pop of the last cycle taken off
-  logic [ReplayCountW-1:0] count_now[NumMshrs];
+  logic [ReplayCountW-1:0] count_now[Mshrs];
 
-  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_count_now
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_count_now
     assign count_now[mshr] = count_q[mshr] - ReplayCountW'(take_q[mshr]);
   end
 `endif

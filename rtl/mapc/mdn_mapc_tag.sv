@@ -5,7 +5,9 @@
 module mdn_mapc_tag
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = NumMshrs
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,13 +17,13 @@ module mdn_mapc_tag
     input logic                      error_i,
     input logic      [LineAddrW-1:0] line_i,
     input tag_word_t                 tags_i,
-    input logic      [ NumMshrs-1:0] mshr_match_i,
+    input logic      [    Mshrs-1:0] mshr_match_i,
     input logic      [    NumWb-1:0] wb_match_i,
 
     // MSHR table, for the ways held by replays
-    input mshr_state_e                 mshr_state_i[NumMshrs],
-    input logic        [LineAddrW-1:0] mshr_line_i [NumMshrs],
-    input logic        [  WayIdxW-1:0] mshr_way_i  [NumMshrs],
+    input mshr_state_e                 mshr_state_i[Mshrs],
+    input logic        [LineAddrW-1:0] mshr_line_i [Mshrs],
+    input logic        [  WayIdxW-1:0] mshr_way_i  [Mshrs],
 
     // Decision
     output act_e                act_o,
@@ -86,7 +88,7 @@ module mdn_mapc_tag
   always_comb begin
     mshr_hit = 1'b0;
     mshr_idx = '0;
-    for (int mshr = 0; mshr < NumMshrs; mshr++) begin
+    for (int mshr = 0; mshr < Mshrs; mshr++) begin
       if (mshr_match_i[mshr]) begin
         mshr_hit = 1'b1;
         mshr_idx = MshrIdxW'(mshr);
@@ -102,8 +104,25 @@ module mdn_mapc_tag
     end
   end
 
+  // Widen the MSHR table to the package size for the lock search, the missing entries free
+  mshr_state_e lock_state[NumMshrs];
+  logic [LineAddrW-1:0] lock_line[NumMshrs];
+  logic [WayIdxW-1:0] lock_way[NumMshrs];
+
+  for (genvar mshr = 0; mshr < NumMshrs; mshr++) begin : gen_lock_table
+    if (mshr < Mshrs) begin : gen_used
+      assign lock_state[mshr] = mshr_state_i[mshr];
+      assign lock_line[mshr]  = mshr_line_i[mshr];
+      assign lock_way[mshr]   = mshr_way_i[mshr];
+    end else begin : gen_unused
+      assign lock_state[mshr] = MSHR_FREE;
+      assign lock_line[mshr]  = '0;
+      assign lock_way[mshr]   = '0;
+    end
+  end
+
   // Choose the victim: an unlocked invalid way, the pseudo-LRU way, or any unlocked way
-  assign lock_vec = locked_ways(set_of(line_i), mshr_state_i, mshr_line_i, mshr_way_i);
+  assign lock_vec = locked_ways(set_of(line_i), lock_state, lock_line, lock_way);
   assign plru = plru_q[set_of(line_i)];
   assign plru_victim = plru[0] ? (plru[2] ? 2'd3 : 2'd2) : (plru[1] ? 2'd1 : 2'd0);
   assign allowed = ~lock_vec;
