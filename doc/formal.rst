@@ -50,26 +50,26 @@ Every harness follows the same rules.
 - ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
   The properties are immediate assertions over registered harness state.
 - A harness reads internal signals of the unit by hierarchical name only
-  for its supporting invariants, to decide that the valid-count pipeline
-  has settled, and to send a pass to the map cache's entry-update stage only
-  while its answer queues have room.
+  for its supporting invariants and the harness state that they use, to
+  decide that the valid-count pipeline has settled, and to send a pass to
+  the map cache's entry-update stage only while its answer queues have room.
 
 Results
 -------
 
-The run times of ``alloc_issue`` and ``meta`` were measured by ``make
-formal`` in three runs on a shared two-core machine, and those of
-``gc_erase`` and ``map_race`` in up to three runs on the shared eight-core
-machine under heavy load,
-so take them as a guide only.
+The run times of ``alloc_issue`` were measured by ``make formal`` in three
+runs on a shared two-core machine, and those of ``meta``, ``gc_erase`` and
+``map_race`` in up to three runs on the shared eight-core machine under
+heavy load (a load average of 65 to 100 for ``meta``, whose solver used
+about 25 s of processor time), so take them as a guide only.
 
 ================= ============================ ========================== ============ ============
 Proof             Unit                         Method                     Result       Run time
 ================= ============================ ========================== ============ ============
 ``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
                                                bitwuzla
-``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
-                  ``mdn_meta_table``                                      10 cycles
+``meta``          ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       93 to 191 s
+                  ``mdn_meta_table``           bitwuzla
 ``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
@@ -167,16 +167,40 @@ both flag ports send random requests, which share the table port with the
 changes. The table is initialized once after reset. For a tracked
 superblock, the proof shows that once the change buffer is empty and the
 read-modify-write stages are idle, the count in the table equals the number
-of LBAs whose entry lies in the superblock.
+of LBAs whose entry lies in the superblock. It is proved by k-induction at
+depth 1, so it holds at any depth.
+
+These supporting invariants make the property inductive, and they are
+proved along with it:
+
+- The tracked count in the table, plus every delta still on its way to it,
+  equals the number of LBAs mapped into the superblock. The deltas are the
+  superblock's buffer entry, the change in the buffer's input stage and the
+  operations in the table's stages A, L, P1 and P2. The harness carries with
+  each table stage the count that its write will leave, so each invariant
+  adds one delta to the count of the stage before it.
+- Every buffer entry names a superblock of the build, and no two entries
+  name the same one. A staged change that moves a count names two different
+  superblocks.
+- Each table stage holds a superblock of the build with its own word and
+  slot. At most one read-modify-write is in flight, the scan has its turn
+  after the read, and no read-modify-write starts before the initialization
+  has ended.
+- The tracked count read at P1 and held at P2 equals the count in the table.
+- The table runs its one initialization and then stays idle.
+- The mapped LBAs are counted in a tree of partial sums, each node the sum
+  of its two children, with the LBAs as leaves. A change moves the nodes on
+  one path.
+
+The solver did not finish within ten minutes when the deltas were added in
+one sum, or when the mapped LBAs were counted in one sum, because it must
+then relate two long sums whose terms have moved. Both forms are kept out
+of the harness for that reason.
 
 Erase results are tied off, because only garbage collection sends them, and
 no table load or save runs. A reset in mid-traffic is not covered, because
 the table and the L2P are expected to disagree after it until firmware loads
-the table. A PDR run of this harness did not finish in ten minutes, and
-bounded runs slow down sharply past 11 cycles, so the result is bounded at
-10 cycles. That depth covers the initialization and a few changes through
-the read-modify-write stages, but it missed a planted fault in the
-buffer's combining path (see Planted faults).
+the table.
 
 Erase fence (``gc_erase``)
 --------------------------
@@ -304,7 +328,13 @@ Checker                   Bound into             Assertions
 ``mdn_chk_valid_count``   ``mdn_ftl``            Every scanned count equals the LBAs mapped by
                                                  the applied updates since the first table
                                                  initialization, once nothing has changed for
-                                                 eight cycles
+                                                 eight cycles. The invariants of the ``meta``
+                                                 proof, for every superblock in the change
+                                                 buffer or the table stages: one entry per
+                                                 superblock, stage words and slots, one
+                                                 read-modify-write at a time, each count read
+                                                 back as last written, and the count plus the
+                                                 deltas on their way equal to the changes taken
 ``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
                                                  pages and as many at the parity descriptor; map
                                                  update and P2L beat of a unit name one LBA
@@ -329,7 +359,9 @@ Planted faults
 --------------
 
 Each fault below was applied to a copy of the RTL to show that the checks
-can fail.
+can fail. ``bash formal/meta/planted.sh`` does this for the combined
+increment. It copies the sources, raises the increment in the copy, and
+fails unless the proof fails and a 20-cycle BMC of the copy finds a trace.
 
 =============================================== ===================== =============================
 Fault                                           Proof                 Simulation (``seq_write_read``
@@ -343,9 +375,11 @@ P2L beat sectors reversed (``mdn_alloc_issue``) ``alloc_issue`` not   not run
                                                 proved
 Valid-count change carries the old entry as     not run               ``mdn_chk_map_order`` fails
 new (``mdn_mapc``)
-Combined increment of 2 in the change buffer    ``meta`` passes (not  ``mdn_chk_valid_count`` fails
-(``mdn_meta_vc_buf``)                           caught within 10
-                                                cycles)
+Combined increment of 2 in the change buffer    ``meta`` not proved   ``mdn_chk_valid_count`` fails
+(``mdn_meta_vc_buf``)                           (induction fails),    (``top_rand_rw`` seed 1, its
+                                                and BMC finds the     count of superblock 1 at
+                                                tracked count off by  195,460 ns)
+                                                one in 5 cycles
 Fence compare always true, so a victim leaves   ``gc_erase`` not      ``mdn_chk_erase_fence`` fails
 the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill`` seed 3)
                                                 finds an erase with
@@ -376,11 +410,6 @@ These rules of the specification have no finished proof yet:
   cycles from the acceptance of one of its commands to the scheduler's
   answer reached 15 cycles of BMC in four minutes, short of the drain
   latency, so it gives no bound yet.
-- The valid counts by induction. Supporting invariants over the change
-  buffer's entries and the table's read-modify-write stages (one entry per
-  superblock, the deltas of the pipeline added oldest first, each partial
-  sum at most the number of LBAs) were tried, but neither k-induction at
-  depths 1 to 3 nor PDR finished in ten minutes.
 
 To add a proof, put its harness and ``.sby`` file in a folder under
 ``formal``, add the folder and file to the default list in

@@ -115,9 +115,6 @@ Targets not met
   FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
   stalls at 31 cycles, before the first miss can be answered. The rule runs
   only in simulation (``mdn_chk_map_order``).
-- The valid-count proof is bounded at 10 cycles, and it did not catch a
-  planted fault in the change buffer's combining path, which the simulation
-  checker catches. Induction and PDR did not finish in ten minutes.
 - The race proof (``map_race``) covers the map cache's entry-update stage
   and assumes the cache's order rule for one line, which no proof reaches.
 - No proof covers the completion bound with a failed die. A scheduler
