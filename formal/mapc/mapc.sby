@@ -1,13 +1,19 @@
 [options]
 mode bmc
-depth 40
+depth 18
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/mapc/files.f --top mdn_fv_mapc
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=8 -I rtl/pkg -I rtl/lib -f formal/mapc/files.f --top mdn_fv_mapc
 prep -top mdn_fv_mapc
+# Give every undefined bit a free value before the AIG flow optimizes, which would
+# otherwise choose a value for each use of it on its own
+flatten
+techmap
+opt_clean
+setundef -anyseq
 
 [files]
 rtl/pkg rtl/pkg

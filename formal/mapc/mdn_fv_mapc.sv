@@ -35,6 +35,7 @@ module mdn_fv_mapc
   localparam int unsigned CtxExpectLsb = 0;
   localparam int unsigned ReadSlots = 2;
   localparam logic [CodeW-1:0] CodeUnmapped = '1;
+  localparam int unsigned ProofMshrs = 2;
 
   // Decode an entry from its ten-bit code
   function automatic l2p_entry_t decode(logic [CodeW-1:0] code);
@@ -193,7 +194,10 @@ module mdn_fv_mapc
     cache_req.ctx[CtxSeqLsb+:SeqW] = accept_seq_q;
   end
 
-  mdn_mapc u_mapc (
+  // Build the cache with two MSHRs, which the four lines of the proof's LBAs can fill
+  mdn_mapc #(
+      .Mshrs(ProofMshrs)
+  ) u_mapc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       ('0),
@@ -251,8 +255,11 @@ module mdn_fv_mapc
     r.data = r_data_i;
     r.resp = r_resp_i;
     r.last = slot_beat_q[burst_slot];
-    if (slot_line_q[burst_slot] == watch_line && slot_beat_q[burst_slot] == watch_lba_q[2]) begin
-      r.data[32*watch_lba_q[1:0]+:32] = dram_entry_q;
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (slot_line_q[burst_slot] == watch_line && slot_beat_q[burst_slot] == watch_lba_q[2]
+          && watch_lba_q[1:0] == 2'(index)) begin
+        r.data[32*index+:32] = dram_entry_q;
+      end
     end
   end
 
@@ -413,6 +420,13 @@ module mdn_fv_mapc
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+
+  // Reach the first answer of the tracked LBA
+  always_comb begin
+    if (!first_q) begin
+      cover (rsp_fire && rsp_watch);
+    end
+  end
 
   always_comb begin
     if (!first_q) begin
