@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 The proofs run SymbiYosys on the proof build (2 channels of 2 dies, group
-width 4, 8 superblocks of 8 pages, 64 cache lines) with 32 LBAs. The whole
+width 4, 8 superblocks of 8 pages, 64 cache lines, and 8 lines for the map
+cache proof) with 32 LBAs. The whole
 block is far too large for a solver at that size, because the map cache
 alone holds 16 Kbit of line data and a stripe's XOR reads take thousands of
 cycles. Each property is therefore proved on the unit that owns it, inside a
@@ -16,21 +17,20 @@ Running the proofs
 
 .. code-block:: sh
 
-   make formal                                # the proofs of the results table
+   make formal                                # every proof of the results table but mapc_cover
    make formal FORMAL_PROOFS="mapc/mapc"      # one proof by its folder and file
+   bash formal/meta/planted.sh                # the valid-count proof against a planted fault
 
 ``make formal`` prints one line per proof with its status and run time and
 exits with 1 unless every proof ends as PASS. A counterexample, an
 undecided induction, a time-out or a missing tool is a failure. The logs and
-traces are written to ``build/formal/NAME``. The default proofs took
-between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
-Since the change buffer adds a change for the offered entry to the offered
-delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
-busy machine, within the limit of 15 minutes per proof. With the erase
-fence and race proofs added, the default run took between 4 minutes 27
-seconds and 8 minutes 54 seconds in two runs on the shared eight-core
-machine at a load average of 65 to 75. In the shorter run ``meta`` took
-105 s, ``alloc_issue`` 27 s, ``gc_erase`` 105 s and ``map_race`` 29 s. CI
+traces are written to ``build/formal/NAME``. With the valid counts proved
+by induction and the map cache proof added, the default run took 10 minutes 32 seconds
+in one run on the shared eight-core machine at a load average of 97 to
+135, with
+``meta`` 209 s, ``alloc_issue`` 43 s, ``gc_erase`` 169 s,
+``map_race`` 41 s and ``mapc`` 170 s. The limit is 15 minutes per
+proof. CI
 (``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
@@ -58,25 +58,27 @@ Results
 -------
 
 The run times of ``alloc_issue`` were measured by ``make formal`` in three
-runs on a shared two-core machine, and those of ``meta``, ``gc_erase`` and
-``map_race`` in up to three runs on the shared eight-core machine under
-heavy load (a load average of 65 to 100 for ``meta``, whose solver used
-about 25 s of processor time), so take them as a guide only.
+runs on a shared two-core machine, and those of the other proofs in up to
+three runs on the shared eight-core machine under heavy load (a load
+average of 65 to 135 for ``meta`` and ``mapc``, which used 25 to 55 s of
+processor time), so take them as a guide only.
 
 ================= ============================ ========================== ============ ============
 Proof             Unit                         Method                     Result       Run time
 ================= ============================ ========================== ============ ============
 ``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
                                                bitwuzla
-``meta``          ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       93 to 191 s
+``meta``          ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       93 to 209 s
                   ``mdn_meta_table``           bitwuzla
 ``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                                bitwuzla
-``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
-                  ``mdn_mapc``                                                         ``make
-                                                                                       formal``
+``mapc``          ``mdn_map_arb`` and          BMC, ABC ``bmc3``          bounded at   170 to 273 s
+                  ``mdn_mapc`` (8 lines,                                  18 cycles
+                  2 MSHRs)
+``mapc_cover``    as ``mapc``                  cover, bitwuzla            first answer 107 s
+                                                                          at step 15
 ================= ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
@@ -149,12 +151,33 @@ entry matches, that no answer has its error flag set, that the n-th
 valid-count change equals the old and new entry of the n-th answer that
 changes an entry, and that no line is read while its write is outstanding.
 
-No answer of the map cache is reached. The first answer can leave only after
-the 16-cycle tag clear, the arbiter queue, a miss, the DRAM read, the fill
-queue and the seven pipeline stages. BMC with bitwuzla checked 31 cycles in
-about five minutes and did not finish the 32nd in twelve more, and yices and
-boolector were slower. The harness is kept so that you can run it with
-``FORMAL_PROOFS``, and the simulation checker below covers this step.
+The proof builds the cache with 8 lines (2 sets of 4 ways) and 2 MSHRs,
+fewer than any shipped build, so that the tag clear takes two cycles and the
+solver carries less state. The MSHR count is a parameter of ``mdn_mapc``
+that defaults to the package value. The 32 LBAs fall in four lines, two to
+a set, so no line is evicted for want of a way, and write-backs come only
+from clean commands. With two MSHRs a third missing line waits for a free
+one.
+
+BMC with ABC's ``bmc3`` checks 18 cycles (steps 0 to 17) and finds no
+counterexample. The first answer of the tracked LBA, which follows its
+miss, the DRAM read, the fill queue and the pipeline, can leave at step 15,
+as the cover run ``mapc_cover`` shows, so the bound checks that answer and
+the two cycles after it. An answer that leaves through a replay needs more
+cycles. A ``bmc3`` run of the same harness with an assertion that no
+replayed answer of the tracked LBA leaves found none within 20 cycles
+(steps 0 to 19). The bound therefore does not reach a replay, and the
+replay order is checked only in simulation by ``mdn_chk_map_order``. Each
+further cycle at least doubles the solver time. In that run step 18 took
+about 100 s and step 19 about 280 s under heavy load. The SMT solvers of
+SymbiYosys (bitwuzla, yices and ``btormc``) reached 17 to 18 cycles in 7 to
+11 minutes on the same harness.
+
+The script in ``mapc.sby`` gives every undefined bit of the design a free
+value before the AIG flow optimizes the design. In an earlier run the
+design was optimized first and its undefined bits were then set to zero,
+and ``bmc3`` found a trace at step 15 that bitwuzla and ``btormc`` did not
+find in the design as read, so that order is not used.
 
 Valid counts (``meta``)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,9 +298,11 @@ allocator:
 
 - Every pass of the line through the stage sees the line left by the pass
   before, and only hits and installs answer and write the line. This is the
-  cache's order rule for one line, which the ``mapc`` harness states and
-  does not reach, and which ``mdn_chk_map_order`` checks in simulation and
-  the protocol models check in ``model/``.
+  cache's order rule for one line. The ``mapc`` harness checks a
+  different form of it (the answers of one LBA in acceptance order) to 18
+  cycles only, so the assumption is not proved. ``mdn_chk_map_order``
+  checks the rule in simulation and the protocol models check it in
+  ``model/``.
 - A pass enters the stage only while both answer queues have room, as the
   issue stage ensures.
 - A host page is never placed at the relocation's source or destination,
@@ -378,8 +403,9 @@ new (``mdn_mapc``)
 Combined increment of 2 in the change buffer    ``meta`` not proved   ``mdn_chk_valid_count`` fails
 (``mdn_meta_vc_buf``)                           (induction fails),    (``top_rand_rw`` seed 1, its
                                                 and BMC finds the     count of superblock 1 at
-                                                tracked count off by  195,460 ns)
-                                                one in 5 cycles
+                                                deltas on their way   195,460 ns)
+                                                one above the mapped
+                                                LBAs at step 5
 Fence compare always true, so a victim leaves   ``gc_erase`` not      ``mdn_chk_erase_fence`` fails
 the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill`` seed 3)
                                                 finds an erase with
@@ -403,7 +429,8 @@ Properties still to add
 
 These rules of the specification have no finished proof yet:
 
-- The map cache's order rule for one line, which the race proof assumes
+- The map cache's order rule for one line, which the race proof assumes.
+  The ``mapc`` harness checks it to 18 cycles, short of a replayed answer
   (see the ``mapc`` harness above).
 - With a failed die, every command completes within a stated bound. A
   harness of the scheduler that declares one die failed and counts the

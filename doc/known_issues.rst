@@ -118,12 +118,13 @@ Targets not met
   after the 96-entry program pool. The map cache and parity slots are fixed
   by the specification, and no other array has that much room to give.
 
-- The map cache proof of the formal proofs (``make formal
-  FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
-  stalls at 31 cycles, before the first miss can be answered. The rule runs
-  only in simulation (``mdn_chk_map_order``).
+- The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
+  on a build of the cache with 8 lines and 2 MSHRs. It checks
+  the first answer after a miss (step 15) but no answer that leaves through
+  a replay, which needs more than 20 cycles, so the replay order runs only
+  in simulation (``mdn_chk_map_order``).
 - The race proof (``map_race``) covers the map cache's entry-update stage
-  and assumes the cache's order rule for one line, which no proof reaches.
+  and assumes the cache's order rule for one line, which no proof proves.
 - No proof covers the completion bound with a failed die. A scheduler
   harness for the bound reached 15 cycles of BMC in four minutes, short of
   the drain latency, so the bound is checked only by the rebuild tests.

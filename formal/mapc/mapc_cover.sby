@@ -1,6 +1,7 @@
 [options]
 mode cover
 depth 16
+vcd off
 
 [engines]
 smtbmc bitwuzla
