@@ -557,6 +557,7 @@ module tb;
   `MDN_TB_TEST(pr_parity_first)
   `MDN_TB_TEST(pr_error_log)
   `MDN_TB_TEST(pr_record_order)
+  `MDN_TB_TEST(pr_read_queued_program)
 
 `undef MDN_TB_TEST
 

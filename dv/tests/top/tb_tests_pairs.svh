@@ -36,7 +36,8 @@ function automatic mdn_tb_chan_event program_of_handle(int unsigned handle, long
   return null;
 endfunction
 
-// L2P line writes on the DRAM port, from address handshake to response
+// DRAM writes of L2P lines and superblock records, from address handshake
+// to response
 typedef struct {
   logic [AxiAddrW-1:0] addr;
   longint unsigned     start;
@@ -640,6 +641,23 @@ task automatic test_pr_l2p_writeback();
       u_host.write(order[index] * 8, 1);
     end
     u_host.read(order[(index+lines/2)%lines] * 8, 1);
+
+    // Read the first LBA of a line whose write-back is still unanswered
+    if (index % 8 == 7) begin
+      int pending_lba;
+      pending_lba = -1;
+      foreach (pair_dram_aw[id]) begin
+        foreach (pair_dram_aw[id][position]) begin
+          if (pair_dram_aw[id][position].addr >= cfg.l2p_base &&
+              pair_dram_aw[id][position].addr < cfg.l2p_base + 40'(cfg.capacity) * 4) begin
+            pending_lba = int'((pair_dram_aw[id][position].addr - cfg.l2p_base) >> 2);
+          end
+        end
+      end
+      if (pending_lba >= 0) begin
+        u_host.read(pending_lba, 1);
+      end
+    end
   end
   u_host.flush();
   drain(400_000);
@@ -970,7 +988,8 @@ task automatic test_pr_reset_first_cycle();
 endtask
 
 // Degraded reads of a failed die's LBAs while the rebuild relocates them:
-// each read returns its data, some of them from the relocation in flight
+// each read returns its data, and reads sent as a relocated page is
+// programmed find its GC handle
 task automatic test_pr_degraded_relocation();
   int unsigned die;
   int unsigned on_die[$];
@@ -989,11 +1008,35 @@ task automatic test_pr_degraded_relocation();
   stop = 1'b0;
   fork
     begin
+      longint unsigned seen_events;
+      seen_events = chan_events.size();
       while (!stop) begin
-        if (u_host.outstanding() < 16) begin
+        int unsigned relocated[$];
+
+        // Read the LBAs of each relocated page as soon as its program is issued
+        while (seen_events < chan_events.size()) begin
+          mdn_tb_chan_event event_entry;
+          event_entry = chan_events[seen_events];
+          seen_events++;
+          if (event_entry.kind != mdn_tb_chan_event::KIND_GC_DATA || event_entry.done) begin
+            continue;
+          end
+          for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+            mdn_tb_unit_data unit;
+            unit = buffer.get_unit(event_entry.cmd.handle[sector]);
+            if (unit != null && unit.is_pattern && model.seed_lba.exists(unit.seed)) begin
+              relocated.push_back(model.seed_lba[unit.seed]);
+            end
+          end
+        end
+        foreach (relocated[index]) begin
+          rebuild_issue(HOST_READ, relocated[index], 1);
+          reads++;
+        end
+        if (relocated.size() == 0 && u_host.outstanding() < 16) begin
           rebuild_issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1);
           reads++;
-        end else begin
+        end else if (relocated.size() == 0) begin
           step();
         end
       end
@@ -1380,3 +1423,35 @@ always @(posedge clk) begin
                                   sb: int'((dram_araddr - cfg.record_base) >> SbRecordShift)});
   end
 end
+
+// Reads of LBAs whose pages queue behind other slow programs on their dies:
+// every read finds the write, whether its page is waiting, on the die or
+// programmed
+task automatic test_pr_read_queued_program();
+  int unsigned forwarded_before;
+  new_world(small_capacity());
+  chan_knobs.latency(20, 60, 5000, 5000);
+  bring_up();
+  forwarded_before = u_host.loc_count[LOC_WRITE];
+  for (int unsigned lba = 0; lba < 48; lba += 4) begin
+    u_host.write(lba, 4);
+  end
+
+  // Read every LBA again and again while the programs queue
+  for (int unsigned round = 0; round < 40; round++) begin
+    for (int unsigned lba = 0; lba < 48; lba += 4) begin
+      u_host.read(lba + (round % 2), 3);
+    end
+    repeat (500) step();
+  end
+  drain();
+  $display("tb: %0d units forwarded to a write handle", u_host.loc_count[LOC_WRITE] -
+           forwarded_before);
+  if (u_host.loc_count[LOC_WRITE] == forwarded_before) begin
+    pair_not_reached("no read was forwarded to a pending write");
+  end
+  u_host.flush();
+  drain();
+  read_all(48);
+  checkpoint(cfg.capacity);
+endtask
