@@ -362,7 +362,8 @@ either order can be seen and both are correct. Every test named here runs in
        is still pending
      - The read completes with loc 1 and the write's handle, without a NAND
        read.
-     - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``
+     - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
+       ``top_pr_read_queued_program`` (fails)
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
@@ -497,7 +498,7 @@ either order can be seen and both are correct. Every test named here runs in
      - No completion is lost or repeated, and each waits with its payload
        held. The command port may stop taking commands while completions
        wait.
-     - ``top_pr_completion_stall`` (fails in seed 1), ``top_backpressure``
+     - ``top_pr_completion_stall``, ``top_backpressure``
    * - L2P line write-back and a miss fill of the same line in DRAM
      - The fill never returns the line from before the write-back, however
        late the write response comes.

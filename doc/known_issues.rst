@@ -52,13 +52,25 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            that picks a victim only while every victim in the engine
                            can have a free superblock, and seed 2 still passes. Not
                            reduced.
-top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
-                           off for 20,000 cycles while 200 random commands over LBAs 0
-                           to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
-                           a write of LBAs 23 to 26 (cycle 19,408), so LBA 26 must
-                           return that write's data. Its unit completes with loc 0 at
-                           about cycle 37,300, after the port opens again, and its own
-                           handle holds an erased page. Seed 2 passes. Not reduced.
+top_pr_read_queued_program A read of a write whose page queues behind other programs on
+                           its die returns erased data. Programs take 5,000 cycles. Twelve
+                           writes of 4 units (LBAs 0 to 47) are taken from cycle 357 to
+                           1,435, then every page is read (3 units) every 500 cycles. The
+                           read of LBAs 37 to 39 taken at cycle 7,796 completes at cycle
+                           16,266 with loc 0, and its own handles hold erased pages. The
+                           write of LBAs 36 to 39 (cycle 430) completes at cycle 23,388.
+                           201 other units are forwarded to their write handles. Both
+                           seeds fail the same way.
+top_pr_completion_stall    The failure above, met in random traffic with the completion
+                           port held off for 20,000 cycles. In one run of seed 1 a read
+                           of LBAs 26 to 28 (cycle 19,473) after a write of LBAs 23 to 26
+                           (cycle 19,408) returned an erased page for LBA 26. Whether a
+                           seed meets it changes with the random draws of the bench.
+top_pr_config_live         The same failure in the random traffic under the register
+                           writes. In one run of seed 2 a read of LBAs 40 to 43 (cycle
+                           20,292) after a write of LBAs 43 and 44 (cycle 14,310, done at
+                           cycle 30,872) returned an erased page for LBA 43. Whether a
+                           seed meets it changes with the random draws of the bench.
 top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
                            presented in the first cycle after a reset in mid-traffic
                            and taken before the block is configured, logs nothing. The
