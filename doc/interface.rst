@@ -364,7 +364,7 @@ either order can be seen and both are correct. Every test named here runs in
      - The read completes with loc 1 and the write's handle, without a NAND
        read.
      - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
-       ``top_pr_read_queued_program`` (fails)
+       ``top_pr_read_queued_program``
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.

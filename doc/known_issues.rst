@@ -52,40 +52,6 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            that picks a victim only while every victim in the engine
                            can have a free superblock, and seed 2 still passes. Not
                            reduced.
-top_pr_read_queued_program A read of a write whose page queues behind other programs on
-                           its die returns erased data. Programs take 5,000 cycles. Twelve
-                           writes of 4 units (LBAs 0 to 47) are taken from cycle 357 to
-                           1,435, then every page is read (3 units) every 500 cycles. The
-                           read of LBAs 37 to 39 taken at cycle 7,796 completes at cycle
-                           16,266 with loc 0, and its own handles hold erased pages. The
-                           write of LBAs 36 to 39 (cycle 430) completes at cycle 23,388.
-                           201 other units are forwarded to their write handles. Both
-                           seeds fail the same way.
-top_pr_completion_stall    The failure above, met in random traffic with the completion
-                           port held off for 20,000 cycles. In one run of seed 1 a read
-                           of LBAs 26 to 28 (cycle 19,473) after a write of LBAs 23 to 26
-                           (cycle 19,408) returned an erased page for LBA 26. Whether a
-                           seed meets it changes with the random draws of the bench.
-top_pr_config_live         The same failure in the random traffic under the register
-                           writes. In one run of seed 2 a read of LBAs 40 to 43 (cycle
-                           20,292) after a write of LBAs 43 and 44 (cycle 14,310, done at
-                           cycle 30,872) returned an erased page for LBA 43. Whether a
-                           seed meets it changes with the random draws of the bench.
-top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
-                           presented in the first cycle after a reset in mid-traffic
-                           and taken before the block is configured, logs nothing. The
-                           interface guide logs every such release as error 14. The
-                           same release after enable is logged. The release port was
-                           not ready in the first two cycles, and the APB access of the
-                           first cycle completed.
-top_pr_record_order        A reconstruction reads a superblock record before the write
-                           of that record is answered, and gets the old one. DRAM write
-                           responses take 6,000 to 8,000 cycles and reads 2 to 8. The
-                           record of superblock 0 is written at its open (address
-                           handshake in cycle 393, response in cycle 8,270). After 16
-                           units and a flush, LBA 5 reads uncorrectable on NAND, and the
-                           reconstruction reads the record in cycle 4,793. The read
-                           completes as uncorrectable, where its stripe can rebuild it.
 ========================== ==========================================================
 
 Targets not met
@@ -278,6 +244,12 @@ Weaknesses
   because a failed data page reads its LBAs back from the staging area that
   the new superblock reuses. This costs up to one program time at each
   superblock change.
+- A host or address read of a page whose program still waits in the
+  scheduler's program input queue is held at the head of its own input
+  queue until that program takes its record, which can be a program time.
+  The reads of other dies behind it wait too. This happens only for a read
+  of a page written a moment before, while the die's two records are in
+  use (``top_pr_read_queued_program``). Not measured.
 - A program for a die whose two pending-program records are both in use
   waits at the scheduler's program input, and the programs behind it on that
   input wait too.

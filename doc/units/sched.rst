@@ -172,6 +172,16 @@ own state stage.
   completion is processed, and then joins the tail of the die's read queue.
   Address reads ignore the rewrite queue.
 
+The allocator sends a page's map updates as soon as the program input queue
+has taken its descriptor, but the program takes its record only when it
+leaves that queue, which can be a whole program time later while both of
+the die's records are in use. The scheduler keeps the pages of the two
+queued descriptors beside the queue, and a host or address read at the head
+of its input queue whose page matches one of them is not issued until that
+program has left the queue. Its record is then in place, so the read is
+forwarded or parked as above instead of reading the erased page. The reads
+behind it on the same input queue wait too (``top_pr_read_queued_program``).
+
 Failed pages and rewrites
 -------------------------
 

@@ -127,6 +127,14 @@ module mdn_sched
   logic       [               1:0] erase_count;
   logic       [               1:0] clear_count;
 
+  // Pages of the programs in the program input queue, which hold no record yet
+  page_addr_t                      wait_addr_q    [2];
+  logic       [               1:0] wait_valid_q;
+  logic                            wait_head_q;
+  logic                            wait_tail_q;
+  logic                            hrd_waits;
+  logic                            ard_waits;
+
   logic       [   NumChannels-1:0] cpl_valid;
   logic       [   NumChannels-1:0] cpl_take;
   chan_cpl_t  [   NumChannels-1:0] cpl;
@@ -214,6 +222,39 @@ module mdn_sched
       .count_o     (prog_count)
   );
 
+  // Keep the pages of the queued programs beside the queue. The allocator sends a page's map
+  // updates once the queue has taken its descriptor, but the program takes its die's record only
+  // when it leaves the queue, which can take a program time while both records are in use. A
+  // read of such a page would find no record and read the erased page, so it waits instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_addr_q <= '{default: '0};
+      wait_valid_q <= '0;
+      wait_head_q <= 1'b0;
+      wait_tail_q <= 1'b0;
+    end else begin
+      if (prog_pop) begin
+        wait_valid_q[wait_head_q] <= 1'b0;
+        wait_head_q <= !wait_head_q;
+      end
+      if (prog_valid_i && prog_ready_o) begin
+        wait_addr_q[wait_tail_q] <= prog_i.addr;
+        wait_valid_q[wait_tail_q] <= 1'b1;
+        wait_tail_q <= !wait_tail_q;
+      end
+    end
+  end
+
+  // Hold a host or address read at the head of its queue while its page is queued
+  always_comb begin
+    hrd_waits = 1'b0;
+    ard_waits = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      hrd_waits = hrd_waits || (wait_valid_q[e] && (wait_addr_q[e] == hrd.addr));
+      ard_waits = ard_waits || (wait_valid_q[e] && (wait_addr_q[e] == ard.addr));
+    end
+  end
+
   mdn_fifo #(
       .Width($bits(prog_desc_t)),
       .Depth(2)
@@ -292,10 +333,10 @@ module mdn_sched
       .rst_ni             (rst_ni),
       .read_burst_i       (cfg_i.read_burst),
       .fail_threshold_i   (cfg_i.fail_threshold),
-      .hrd_valid_i        (hrd_valid),
+      .hrd_valid_i        (hrd_valid && !hrd_waits),
       .hrd_i              (hrd),
       .hrd_pop_o          (hrd_pop),
-      .ard_valid_i        (ard_valid),
+      .ard_valid_i        (ard_valid && !ard_waits),
       .ard_i              (ard),
       .ard_pop_o          (ard_pop),
       .rrd_valid_i        (rrd_valid),
@@ -438,5 +479,8 @@ module mdn_sched
   `MDN_ASSERT(mdn_sched_no_ready_in_reset,
               !rst_ni ##1 !rst_ni |-> !host_rd_ready_o && !prog_ready_o, clk_i, 1'b1)
   `MDN_ASSERT_KNOWN(mdn_sched_idle_known, idle_o)
+  `MDN_ASSERT(mdn_sched_wait_mirror, 2'(wait_valid_q[0]) + 2'(wait_valid_q[1]) == prog_count)
+  `MDN_ASSERT(mdn_sched_wait_head, prog_valid |-> wait_valid_q[wait_head_q] &&
+                                   (wait_addr_q[wait_head_q] == prog.addr))
 
 endmodule
