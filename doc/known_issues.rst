@@ -52,13 +52,6 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            that picks a victim only while every victim in the engine
                            can have a free superblock, and seed 2 still passes. Not
                            reduced.
-top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
-                           off for 20,000 cycles while 200 random commands over LBAs 0
-                           to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
-                           a write of LBAs 23 to 26 (cycle 19,408), so LBA 26 must
-                           return that write's data. Its unit completes with loc 0 at
-                           about cycle 37,300, after the port opens again, and its own
-                           handle holds an erased page. Seed 2 passes. Not reduced.
 ========================== ==========================================================
 
 Targets not met
@@ -249,6 +242,12 @@ Weaknesses
   because a failed data page reads its LBAs back from the staging area that
   the new superblock reuses. This costs up to one program time at each
   superblock change.
+- A host or address read of a page whose program still waits in the
+  scheduler's program input queue is held at the head of its own input
+  queue until that program takes its record, which can be a program time.
+  The reads of other dies behind it wait too. This happens only for a read
+  of a page written a moment before, while the die's two records are in
+  use (``top_pr_read_queued_program``). Not measured.
 - A program for a die whose two pending-program records are both in use
   waits at the scheduler's program input, and the programs behind it on that
   input wait too.
