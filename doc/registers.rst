@@ -55,6 +55,7 @@ Offset Register    Access Reset Bits  Field         Meaning
                                 7     SB_WAIT       The host stream waits for a free superblock
                                 8     CREDIT_HELD   ``CREDIT_WAIT`` held since the last read
                                 9     SB_HELD       ``SB_WAIT`` held since the last read
+                                10    GC_NO_SPACE   GC wants a victim and none gains space
 0x018  COMMAND     WO     \-    0     TABLE_INIT    Writing 1 initializes the superblock table
                                 1     TABLE_LOAD    Writing 1 loads the table image from DRAM
                                 2     TABLE_SAVE    Writing 1 saves the table image to DRAM
@@ -66,7 +67,8 @@ because the free count is at or below ``GC_THRESHOLD`` and no credit is left.
 ``SB_WAIT`` is set while the host stream has units to place and needs a new
 superblock, but the free count is 2 or less, so the free superblocks are kept
 for GC. Both can be set at once. Each shows the state of the cycle before the
-read. ``CREDIT_HELD`` and ``SB_HELD`` read 1 only if their wait was set in
+read. ``GC_NO_SPACE`` also shows the cycle before the read, and the interface
+guide (Garbage collection) gives when GC sets and clears it. ``CREDIT_HELD`` and ``SB_HELD`` read 1 only if their wait was set in
 every cycle since the previous read of ``STATUS``, up to and including the
 read itself, so a series of reads tells whether a wait was ever broken
 between them. The first read after a reset returns 0 in both.
@@ -139,7 +141,8 @@ Offset Register    Access Reset Bits  Field          Set by
                                 5     REBUILD_DONE   The end of a die's rebuild
                                 6     SECOND_FAILURE A failed die entering the rebuild queue
                                                      while another die is rebuilt or queued
-0x088  INT_ENABLE  RW     0     6:0   (as above)     Enables the matching status bit
+                                7     GC_NO_SPACE    A rise of ``STATUS.GC_NO_SPACE``
+0x088  INT_ENABLE  RW     0     7:0   (as above)     Enables the matching status bit
 ====== =========== ====== ===== ===== ============== ==========================================
 
 The interrupt output is a level, high while any bit is set in both

@@ -90,6 +90,7 @@
 #define MDN_STATUS_SB_WAIT              0x00000080u
 #define MDN_STATUS_CREDIT_HELD          0x00000100u
 #define MDN_STATUS_SB_HELD              0x00000200u
+#define MDN_STATUS_GC_NO_SPACE          0x00000400u
 
 /* COMMAND */
 #define MDN_COMMAND_TABLE_INIT          0x00000001u
@@ -126,7 +127,8 @@
 #define MDN_INT_LOG_OVERFLOW            0x00000010u
 #define MDN_INT_REBUILD_DONE            0x00000020u
 #define MDN_INT_SECOND_FAILURE          0x00000040u
-#define MDN_INT_ALL                     0x0000007Fu
+#define MDN_INT_GC_NO_SPACE             0x00000080u
+#define MDN_INT_ALL                     0x000000FFu
 
 /* ERR_LOG_HEAD */
 #define MDN_ERR_LOG_HEAD_VALID          0x80000000u

@@ -73,6 +73,7 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] StatusSbWait = 32'h80;
   localparam logic [31:0] StatusCreditHeld = 32'h100;
   localparam logic [31:0] StatusSbHeld = 32'h200;
+  localparam logic [31:0] StatusGcNoSpace = 32'h400;
 
   localparam logic [31:0] CommandTableInit = 32'h1;
   localparam logic [31:0] CommandTableLoad = 32'h2;
@@ -86,6 +87,7 @@ package mdn_tb_regs_pkg;
   localparam logic [31:0] IntLogOverflow = 32'h10;
   localparam logic [31:0] IntRebuildDone = 32'h20;
   localparam logic [31:0] IntSecondFailure = 32'h40;
+  localparam logic [31:0] IntGcNoSpace = 32'h80;
 
   localparam logic [31:0] ErrLogValid = 32'h8000_0000;
 

@@ -47,6 +47,7 @@ module mdn_regs
     input logic            idle_i,
     input logic            credit_wait_i,
     input logic            sb_wait_i,
+    input logic            gc_no_space_i,
 
     // Rebuild
     input  rebuild_status_t            rebuild_status_i,
@@ -141,7 +142,8 @@ module mdn_regs
   localparam int unsigned IntLogOverflow = 4;
   localparam int unsigned IntRebuildDone = 5;
   localparam int unsigned IntSecondFailure = 6;
-  localparam int unsigned NumInts = 7;
+  localparam int unsigned IntGcNoSpace = 7;
+  localparam int unsigned NumInts = 8;
 
   localparam int unsigned NumCounters = 8;
   localparam int unsigned LogDepth = 16;
@@ -226,6 +228,7 @@ module mdn_regs
   logic status_read;
   logic credit_wait_q;
   logic sb_wait_q;
+  logic gc_no_space_q;
   logic credit_held_q;
   logic sb_held_q;
 
@@ -264,11 +267,13 @@ module mdn_regs
     if (!rst_ni) begin
       credit_wait_q <= 1'b0;
       sb_wait_q <= 1'b0;
+      gc_no_space_q <= 1'b0;
       credit_held_q <= 1'b0;
       sb_held_q <= 1'b0;
     end else begin
       credit_wait_q <= credit_wait_i;
       sb_wait_q <= sb_wait_i;
+      gc_no_space_q <= gc_no_space_i;
       credit_held_q <= status_read || (credit_held_q && credit_wait_q);
       sb_held_q <= status_read || (sb_held_q && sb_wait_q);
     end
@@ -486,6 +491,7 @@ module mdn_regs
   assign int_set[IntLogOverflow] = log_overflow;
   assign int_set[IntRebuildDone] = rebuild_done_evt_i;
   assign int_set[IntSecondFailure] = rebuild_second_evt_i;
+  assign int_set[IntGcNoSpace] = gc_no_space_i && !gc_no_space_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -543,7 +549,8 @@ module mdn_regs
       AddrCtrl: rdata = {30'd0, ctrl_quiesce_q, ctrl_enable_q};
       AddrStatus: begin
         rdata = {
-          22'd0,
+          21'd0,
+          gc_no_space_q,
           sb_held_q && sb_wait_q,
           credit_held_q && credit_wait_q,
           sb_wait_q,

@@ -70,8 +70,8 @@ module tb;
     add("WL_THRESHOLD", 'h078, ACC_RW, 1000, 32'h3FFF, 1);
     add("GC_START", 'h07C, ACC_RW, 8, 32'h1FFF, 1);
     add("FREE_COUNT", 'h080, ACC_RO, 0, '0, 0);
-    add("INT_STATUS", 'h084, ACC_W1C, 0, 32'h7F, 0);
-    add("INT_ENABLE", 'h088, ACC_RW, 0, 32'h7F, 0);
+    add("INT_STATUS", 'h084, ACC_W1C, 0, 32'hFF, 0);
+    add("INT_ENABLE", 'h088, ACC_RW, 0, 32'hFF, 0);
     add("WL_RATIO", 'h08C, ACC_RW, 4, 32'hFF, 1);
     add("ERR_LOG_HEAD", 'h090, ACC_RO, 0, '0, 0);
     add("ERR_LOG_INFO", 'h094, ACC_RO, 0, '0, 0);
@@ -167,6 +167,7 @@ module tb;
   logic                           idle;
   logic                           credit_wait;
   logic                           sb_wait;
+  logic                           gc_no_space;
   logic            [         7:0] evt;
   rebuild_status_t                rebuild_status;
   logic            [    BlockW:0] rebuild_ckpt;
@@ -213,6 +214,7 @@ module tb;
       .idle_i                 (idle),
       .credit_wait_i          (credit_wait),
       .sb_wait_i              (sb_wait),
+      .gc_no_space_i          (gc_no_space),
       .rebuild_status_i       (rebuild_status),
       .rebuild_ckpt_i         (rebuild_ckpt),
       .rebuild_progress_i     (rebuild_progress),
@@ -239,7 +241,7 @@ module tb;
   // ---------------------------------------------------------------------------
 
   logic [31:0] model_value[int];
-  logic [6:0] model_int_status;
+  logic [7:0] model_int_status;
   logic [31:0] model_counter[8];
   err_entry_t model_log[$];
   int model_overflow;
@@ -278,7 +280,8 @@ module tb;
     unique case (offset)
       'h014:
       value = {
-        22'd0,
+        21'd0,
+        model_no_space_now,
         model_sb_held && model_sb_now,
         model_credit_held && model_credit_now,
         model_sb_now,
@@ -425,6 +428,7 @@ module tb;
   // whether it was seen in every cycle since the last read of STATUS
   bit model_credit_now;
   bit model_sb_now;
+  bit model_no_space_now;
   bit model_credit_held;
   bit model_sb_held;
   int held_reads;
@@ -434,6 +438,7 @@ module tb;
     if (!rst_n) begin
       model_credit_now  <= 1'b0;
       model_sb_now      <= 1'b0;
+      model_no_space_now <= 1'b0;
       model_credit_held <= 1'b0;
       model_sb_held     <= 1'b0;
     end else begin
@@ -445,6 +450,7 @@ module tb;
       end
       model_credit_now  <= credit_wait;
       model_sb_now      <= sb_wait;
+      model_no_space_now <= gc_no_space;
       model_credit_held <= status_read || (model_credit_held && model_credit_now);
       model_sb_held     <= status_read || (model_sb_held && model_sb_now);
     end
@@ -452,6 +458,7 @@ module tb;
 
   // Model the log, interrupts and counters at every edge, in the order the hardware applies them
   bit clean_prev;
+  bit no_space_prev;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,11 +469,12 @@ module tb;
       die_fail_evt <= 1'b0;
       table_done <= 1'b0;
       clean_prev = 1'b0;
+      no_space_prev = 1'b0;
     end else begin
       int grant;
       int held;
       bit apb_wr;
-      logic [6:0] set;
+      logic [7:0] set;
       apb_wr = psel && penable && pwrite;
       grant  = expected_grant();
       for (int src = 0; src < NumErrSrcs; src++) begin
@@ -493,9 +501,11 @@ module tb;
       set[3] = clean_prev && !clean_busy;
       set[5] = rebuild_done_evt;
       set[6] = rebuild_second_evt;
+      set[7] = gc_no_space && !no_space_prev;
+      no_space_prev = gc_no_space;
       clean_prev = clean_busy;
       if (apb_wr && (paddr == 'h084)) begin
-        model_int_status = (model_int_status & ~pwdata[6:0]) | set;
+        model_int_status = (model_int_status & ~pwdata[7:0]) | set;
       end else begin
         model_int_status = model_int_status | set;
       end
@@ -547,7 +557,7 @@ module tb;
   task automatic check_irq(input string what);
     logic expect_irq;
     @(negedge clk);
-    expect_irq = |(model_int_status & model_value['h088][6:0]);
+    expect_irq = |(model_int_status & model_value['h088][7:0]);
     if (irq !== expect_irq) fail($sformatf("%s: irq %0d, expected %0d", what, irq, expect_irq));
   endtask
 
@@ -609,6 +619,7 @@ module tb;
     idle <= 1'($urandom);
     credit_wait <= 1'($urandom);
     sb_wait <= 1'($urandom);
+    gc_no_space <= ($urandom_range(3) == 0);
     rebuild_status <= rebuild_status_t'($urandom);
     rebuild_ckpt <= (BlockW + 1)'($urandom);
     rebuild_progress <= (BlockW + 1)'($urandom);
@@ -653,6 +664,7 @@ module tb;
     idle = 1'b0;
     credit_wait = 1'b0;
     sb_wait = 1'b0;
+    gc_no_space = 1'b0;
     held_reads = 0;
     broken_reads = 0;
     rebuild_status = '0;
@@ -793,15 +805,15 @@ module tb;
     end
 
     $display("[%0d] a cause in the same cycle as its clear", cycle);
-    write_check('h088, 32'h7F);
-    write_check('h084, 32'h7F);
+    write_check('h088, 32'hFF);
+    write_check('h084, 32'hFF);
     // Raise DIE_FAILED exactly at the edge that clears it
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b1;
     paddr = 'h084;
-    pwdata = 32'h7F;
+    pwdata = 32'hFF;
     hold_die_evt = 1'b1;
     @(negedge clk);
     penable = 1'b1;
@@ -809,12 +821,12 @@ module tb;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    if (model_int_status != 7'b0000010) begin
+    if (model_int_status != 8'b0000_0010) begin
       fail($sformatf("model INT_STATUS %05b after a clear that met a cause", model_int_status));
     end
     read_check('h084);
     check_irq("cause met by a clear");
-    write_check('h084, 32'h7F);
+    write_check('h084, 32'hFF);
     read_check('h084);
     check_irq("cleared");
 
