@@ -503,6 +503,42 @@ superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
 
+A victim that is neither flagged nor picked for wear leveling must gain
+space. Its relocation fills part of a GC superblock, and the pad that ends a
+relocation can waste up to one stripe less one unit, so the victim is picked
+only if its valid count is at most the gain limit:
+
+``gain limit = 4 * D * (PAGES - 1) - 4 * G``
+
+Here ``D`` is the number of data pages in a row and ``G`` the largest number
+of data pages in one group of a row, both of the superblock that either
+stream opened last (each group with at least two members holds one parity
+page, and a group with fewer is skipped), and ``PAGES`` is the number of
+pages per block. A negative limit counts as 0. The default build with every
+die a member has a limit of 491,040 - 60 = 490,980 units, and the proof build
+one of 84 - 12 = 72. Until the first open after a reset every victim counts as
+gaining. When the victim in the normal order does not gain space, no victim
+is picked that pass, and the count of normal victims between two
+wear-leveling victims does not advance.
+
+``STATUS.GC_NO_SPACE`` tells you that GC wants a victim but none can give
+space. It is set at the end of a table pass when all of these hold, and they
+also held at the end of the pass before:
+
+* the free count is at or below ``GC_START`` (or 2 or less while a rebuild
+  job waits, see below), and ``CTRL.QUIESCE`` does not stop the pick,
+* no victim is being claimed, relocated or erased,
+* no closed superblock is flagged or within the gain limit, and no
+  wear-leveling victim is due.
+
+It is cleared at the end of a pass at which one of these does not hold, when
+a victim is granted, and while ``CTRL.ENABLE`` is 0. Each rise of the bit
+sets ``INT_STATUS.GC_NO_SPACE``. The block then makes no more space on its
+own. Host writes go on while the credits and free superblocks last, and a
+rebuild job that waits at a free count of 2 or less stays held. To make
+space, trim or overwrite data, or lower ``GC_START`` while the block is
+disabled.
+
 The relocation engine also runs the rebuild's jobs, one job at a time with
 the victims. While the free count is at or below ``GC_START`` a victim pick
 goes ahead of a waiting rebuild job, and at a free count of 2 or less no
@@ -512,7 +548,9 @@ space.
 A rebuild must make progress whatever ``GC_START`` is set to, because it is
 the block's own recovery and not a firmware policy. While a rebuild job
 waits at a free count of 2 or less, victims are therefore picked as they
-would be with ``GC_START`` at 2, also when ``GC_START`` is lower. Once a
+would be with ``GC_START`` at 2, also when ``GC_START`` is lower, and under
+the same gain limit. If no victim gains space there, the rebuild stops and
+``STATUS.GC_NO_SPACE`` is set. Once a
 victim has been granted while a rebuild job waits, that job goes into the
 engine before the next victim that is not flagged, as soon as the free
 count is above 2. A stream of victims picked at ``GC_START`` cannot starve

@@ -11,6 +11,7 @@ Module                       Job
 ============================ ===================================================
 ``mdn_gc``                   Port mapping, policy, claims, credits and status
 ``mdn_gc_scan``              Minimum trees over the table scan
+``mdn_gc_space``             Gain limit from the members of the last open
 ``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
                              the pairing of summary beats with data positions
 ``mdn_gc_walk``              Walk over data positions, one die a cycle (two
@@ -35,6 +36,8 @@ Port group                                   Connects to
 ``sb_claim_rsp_t``)                          unit
 ``credit_valid_o``, ``credit_o``             allocator credits (valid only)
 ``credit_wait_i``                            allocator: host units wait for credits
+``opened_valid_i``, ``opened_member_i``      allocator: members of each superblock
+                                             opened (valid only)
 ``job_*`` (``reloc_job_t``),                 rebuild unit
 ``job_done_*`` (``reloc_done_t``)
 ``map_req_*``, ``map_rsp_*``                 map arbiter, source ``MSRC_GC``
@@ -53,8 +56,9 @@ Port group                                   Connects to
 ``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
 ``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
 ``buf_ar_*``, ``buf_r_*``                    buffer read port ``BUF_PORT_GC``
-``idle_o``, ``evt_victim_o``,                status and event counters
-``evt_reloc_o``, ``evt_erase_o``
+``idle_o``, ``no_space_o``,                  status and event counters
+``evt_victim_o``, ``evt_reloc_o``,
+``evt_erase_o``
 ``err_*``                                    error log
 ============================================ ======================================
 
@@ -101,7 +105,52 @@ good. The rule is checked one cycle late. The picks are then:
    ``cfg.wl_ratio`` normal victims have been granted since the last
    wear-leveling victim, and the allocator is not holding host units for
    want of credits (``credit_wait_i`` low). In every other case it is the
-   normal victim.
+   normal victim, and only if its valid count is at most the gain limit.
+
+Gain limit
+~~~~~~~~~~
+
+A normal victim whose valid units fill a destination superblock frees
+nothing, and relocating it without end at ``GC_START`` only burns erase
+cycles. ``mdn_gc_space`` therefore sizes a destination from the member mask
+that the allocator reports at every open of either stream
+(``opened_valid_i``, ``opened_member_i``). It counts the members of each
+group one die a cycle, adds one less than the count of every group with two
+or more members into ``D``, keeps the largest such group as ``G``, and then
+sets in two more cycles
+
+``gain_limit = 4 * D * (PagesPerBlock - 1) - 4 * G``
+
+or 0 when that is negative. The term ``4 * G`` keeps one stripe back for the
+pad that can end a relocation. An open during the count starts it again,
+and until the first count after reset (``known_o`` low) every victim counts
+as gaining. The policy registers the compare of the pass's normal count with
+the limit in the same stage as the spread (``p2_gains_q``), so the pick
+itself adds no compare.
+
+No space
+~~~~~~~~
+
+``no_space_o`` drives ``STATUS.GC_NO_SPACE``. It is decided only at a pass
+end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
+victim claim or job waiting), because a victim in flight still frees a
+superblock. There it is set when the policy wants a victim (as for a normal
+pick, including the quiesce rule), the normal victim is neither flagged nor
+within the gain limit, and no wear-leveling victim is due. The want must be
+seen at two such pass ends in a row, so that a free count that the metadata
+unit has not yet raised after the last erase does not set it. It clears at a
+pass end that does not see the want, at every granted victim and while the
+unit is disabled.
+
+==================== ============================================================
+Register             Meaning
+==================== ============================================================
+``p2_gains_q``       The pass's normal victim is within the gain limit, or no
+                     limit is known yet
+``no_space_seen_q``  The last decided pass end saw a want of space with no
+                     victim
+``no_space_q``       ``no_space_o``
+==================== ============================================================
 
 The pick is claimed from closed to relocating on the second claim port of
 the metadata unit. A refused claim is dropped and the next pass decides
@@ -354,6 +403,8 @@ Port                         Dir    Type                         Connects to
 ``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
 ``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
 ``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``opened_valid_i``           in     ``logic``                    allocator ``opened_valid_o``
+``opened_member_i``          in     ``logic [NumDies-1:0]``      allocator ``opened_member_o``
 ``job_valid_i``              in     ``logic``                    rebuild unit
 ``job_ready_o``              out    ``logic``
 ``job_i``                    in     ``reloc_job_t``
@@ -414,6 +465,7 @@ Port                         Dir    Type                         Connects to
 ``buf_r_i``                  in     ``axi_r_t``
 ``idle_o``                   out    ``logic``                    status
 ``feed_idle_o``              out    ``logic``                    allocator: nothing more to place, so the GC stream may close on quiesce
+``no_space_o``               out    ``logic``                    registers ``STATUS.GC_NO_SPACE``
 ``evt_victim_o``             out    ``logic``                    event counters
 ``evt_reloc_o``              out    ``logic``
 ``evt_erase_o``              out    ``logic``

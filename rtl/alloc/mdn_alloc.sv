@@ -136,6 +136,10 @@ module mdn_alloc
     output logic [1:0][BlockW-1:0] open_sb_o,
     output logic [1:0]             open_failed_o,
 
+    // Member mask of the superblock opened last by either stream
+    output logic               opened_valid_o,
+    output logic [NumDies-1:0] opened_member_o,
+
     // Events, status and error log
     output logic       evt_stripe_close_o,
     output logic       evt_pad_page_o,
@@ -784,6 +788,10 @@ module mdn_alloc
                        cpl_idle && xor_drained[STREAM_HOST];
   assign gc_idle_o = stream_idle[STREAM_GC] && !issue_busy && (map_pending == '0) &&
                      xor_drained[STREAM_GC];
+
+  // Show the members of each open to GC, which sizes a destination superblock from them
+  assign opened_valid_o = |open_done;
+  assign opened_member_o = rec_open_member;
 
   // Flag placing superblocks whose members hold a failed die
   assign open_failed_o[STREAM_HOST] = (open_member[STREAM_HOST] & die_failed_mask_i) != '0;

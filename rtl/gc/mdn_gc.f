@@ -4,5 +4,6 @@ rtl/gc/mdn_gc_walk.sv
 rtl/gc/mdn_gc_fetch.sv
 rtl/gc/mdn_gc_reloc.sv
 rtl/gc/mdn_gc_pool.sv
+rtl/gc/mdn_gc_space.sv
 rtl/gc/mdn_gc_erase.sv
 rtl/gc/mdn_gc.sv

@@ -28,6 +28,10 @@ module mdn_gc
     output logic [ValidCountW-1:0] credit_o,
     input  logic                   credit_wait_i,
 
+    // Members of the superblock opened last by the allocator
+    input logic               opened_valid_i,
+    input logic [NumDies-1:0] opened_member_i,
+
     // Rebuild jobs
     input  logic        job_valid_i,
     output logic        job_ready_o,
@@ -107,6 +111,7 @@ module mdn_gc
     // Status, events and error log
     output logic       idle_o,
     output logic       feed_idle_o,
+    output logic       no_space_o,
     output logic       evt_victim_o,
     output logic       evt_reloc_o,
     output logic       evt_erase_o,
@@ -152,6 +157,15 @@ module mdn_gc
   logic rebuild_turn_q;
   logic rebuild_turn;
   logic p2_ratio_met_q;
+  logic p2_gains_q;
+  logic space_known;
+  logic [ValidCountW-1:0] gain_limit;
+  logic wl_due;
+  logic normal_ok;
+  logic pick_want;
+  logic no_space_check;
+  logic no_space_seen_q;
+  logic no_space_q;
   logic [7:0] normals_q;
   logic can_pick;
   logic pick_wl;
@@ -337,6 +351,7 @@ module mdn_gc
       p2_spread_over_q <= 1'b0;
       p2_below_start_q <= 1'b0;
       p2_ratio_met_q <= 1'b0;
+      p2_gains_q <= 1'b0;
     end else begin
       p1_valid_q <= pass_valid;
       if (pass_valid) begin
@@ -350,6 +365,7 @@ module mdn_gc
         p2_below_start_q <= (free_count_i <= cfg_i.gc_start) ||
             (rebuild_wait_q && (free_count_i <= FreeKeep));
         p2_ratio_met_q <= (normals_q >= cfg_i.wl_ratio);
+        p2_gains_q <= !space_known || (p1_pass_q.normal_count <= gain_limit);
       end
     end
   end
@@ -360,11 +376,11 @@ module mdn_gc
   assign can_pick = cfg_i.enable && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q)) &&
       p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
       !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
-  assign pick_wl = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i &&
-      p2_below_start_q && !rebuild_turn &&
+  assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
+  assign pick_wl = wl_due && p2_below_start_q && !rebuild_turn &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
-      (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl));
+      (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl && p2_gains_q));
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
@@ -462,6 +478,43 @@ module mdn_gc
       space_ok_q <= (victims_q == '0) || ((BlockW + 1)'(victims_q) < free_count_i);
     end
   end
+
+  // Size a destination superblock from the allocator's last open
+  // A victim whose valid units would fill that superblock gains no space, so it is picked only
+  // when flagged or for wear leveling. Until the first open after reset every victim counts as
+  // gaining.
+  mdn_gc_space u_space (
+      .clk_i,
+      .rst_ni,
+      .opened_valid_i,
+      .opened_member_i,
+      .known_o     (space_known),
+      .gain_limit_o(gain_limit)
+  );
+
+  // Flag a want of space that no victim can give
+  // The flag changes only at a pass end with no victim in the unit, because a victim in flight
+  // still frees a superblock, and it is set only after two such passes in a row, so that a free
+  // count not yet raised by the last erase does not set it.
+  assign normal_ok = p2_pass_q.normal_valid && (p2_pass_q.normal_flagged || p2_gains_q);
+  assign pick_want = p2_below_start_q && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q));
+  assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle && !claim_valid_q &&
+      !claim_wait_q && !vjob_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      no_space_seen_q <= 1'b0;
+      no_space_q <= 1'b0;
+    end else if (!cfg_i.enable || granted) begin
+      no_space_seen_q <= 1'b0;
+      no_space_q <= 1'b0;
+    end else if (no_space_check) begin
+      no_space_seen_q <= pick_want && !normal_ok && !wl_due;
+      no_space_q <= pick_want && !normal_ok && !wl_due && no_space_seen_q;
+    end
+  end
+
+  assign no_space_o = no_space_q;
 
   // Owe a victim pick while at or below the start level
   // A pass end that could pick clears the debt for one cycle, so a rebuild job can enter only

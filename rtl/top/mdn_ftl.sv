@@ -281,6 +281,9 @@ module mdn_ftl
   slot_stripe_t  [  NumSlots-1:0]           slot_stripe;
   logic                                     credit_wait;
   logic                                     host_sb_wait;
+  logic                                     gc_no_space;
+  logic                                     opened_valid;
+  logic          [    NumDies-1:0]          opened_member;
   logic                                     evt_lookup;
   logic                                     evt_miss;
   logic                                     evt_read;
@@ -440,6 +443,7 @@ module mdn_ftl
       .pad_ready_i        (pad_ready),
       .credit_wait_i      (credit_wait),
       .sb_wait_i          (host_sb_wait),
+      .gc_no_space_i      (gc_no_space),
       .idle_i             (front_idle && sched_idle && parity_idle && host_idle && gc_idle &&
                            gc_busy_idle && recon_idle && rebuild_idle),
       .evt_host_cmd_i     (host_cmd_valid_i && host_cmd_ready_o),
@@ -677,6 +681,8 @@ module mdn_ftl
       .open_valid_o      (open_valid),
       .open_sb_o         (open_sb),
       .open_failed_o     (open_failed),
+      .opened_valid_o    (opened_valid),
+      .opened_member_o   (opened_member),
       .evt_stripe_close_o(evt_stripe_close),
       .evt_pad_page_o    (evt_pad_page),
       .host_idle_o       (host_idle),
@@ -1057,6 +1063,8 @@ module mdn_ftl
       .credit_valid_o   (credit_valid),
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
+      .opened_valid_i   (opened_valid),
+      .opened_member_i  (opened_member),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),
@@ -1117,6 +1125,7 @@ module mdn_ftl
       .buf_r_i          (buf_r[BUF_PORT_GC]),
       .idle_o           (gc_busy_idle),
       .feed_idle_o      (gc_feed_idle),
+      .no_space_o       (gc_no_space),
       .evt_victim_o     (evt_victim),
       .evt_reloc_o      (evt_reloc),
       .evt_erase_o      (evt_gc_erase),
