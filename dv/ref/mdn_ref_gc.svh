@@ -72,6 +72,15 @@ class mdn_ref_gc;
   int unsigned     wear_picks_in_wait;
   int unsigned     picks_in_wait;
 
+  // Gain limits in effect: the highest valid count of a victim whose
+  // relocation frees space, sized from the members of each superblock at its
+  // first program, since the stream opened it shortly before
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     limit;
+  } limit_t;
+  limit_t          limits              [$];
+
   // Channel commands seen so far, and those not yet reported
   int unsigned     event_cursor;
   mdn_tb_chan_event outstanding        [$];
@@ -144,6 +153,7 @@ class mdn_ref_gc;
       CH_PROGRAM: begin
         if (sbs[sb].used_cycle == 0) begin
           sbs[sb].used_cycle = event_entry.issue_cycle;
+          note_open(sb, event_entry.issue_cycle);
         end
         if (event_entry.kind == mdn_tb_chan_event::KIND_DATA) begin
           host_data_programs++;
@@ -370,6 +380,104 @@ class mdn_ref_gc;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Space a victim gains
+  // ---------------------------------------------------------------------------
+
+  // A destination superblock holds 4 units of each data die in every row but
+  // the summary row. The pad that ends a relocation can waste up to one
+  // stripe less one unit, so a victim gains space only if its valid units and
+  // one stripe of the widest group fit.
+  function int unsigned gain_limit_of(logic [MaxDies-1:0] member);
+    mdn_ref_layout layout;
+    int unsigned widest;
+    int unsigned capacity;
+    layout = new();
+    layout.build(member, 0);
+    widest = 0;
+    for (int unsigned group = 0; group < layout.num_groups(); group++) begin
+      int unsigned members;
+      members = 0;
+      for (int unsigned die = group * GroupWidth; die < (group + 1) * GroupWidth && die < NumDies;
+           die++) begin
+        if (member[die]) begin
+          members++;
+        end
+      end
+      if (members >= 2 && members - 1 > widest) begin
+        widest = members - 1;
+      end
+    end
+    capacity = layout.data_per_row * (PagesPerBlock - 1) * SectorsPerPage;
+    return capacity > widest * SectorsPerPage ? capacity - widest * SectorsPerPage : 0;
+  endfunction
+
+  function void note_open(int unsigned sb, longint unsigned now);
+    sb_record_t record;
+    record = read_record(sb);
+    limits.push_back('{cycle: now, limit: gain_limit_of(record.member)});
+  endfunction
+
+  // Gain limits that may have been in effect at some time from first on. The
+  // design takes a limit at the open, which comes before the first program, so
+  // a limit noted within a window after first may already have counted before.
+  function bit limit_bounds(longint unsigned first, output bounds_t bounds);
+    bounds = '{lo: '1, hi: 0};
+    for (int index = limits.size() - 1; index >= 0; index--) begin
+      if (limits[index].limit < bounds.lo) begin
+        bounds.lo = limits[index].limit;
+      end
+      if (limits[index].limit > bounds.hi) begin
+        bounds.hi = limits[index].limit;
+      end
+      if (limits[index].cycle + window < first) begin
+        break;
+      end
+    end
+    return limits.size() != 0;
+  endfunction
+
+  // Whether GC must now say that it wants space no victim can give: 1 when
+  // the free count is surely at or below GC_START and every closed superblock
+  // surely gains nothing, 0 when one surely gains or the free count is surely
+  // above GC_START, and -1 when the model cannot tell. Flagged superblocks and
+  // wear leveling are left to the caller.
+  function int expect_no_space(longint unsigned now);
+    longint unsigned first;
+    bounds_t limit;
+    int free_count;
+    bit unsure;
+    observe(now);
+    first = now > window ? now - window : 0;
+    free_count = free_low(first);
+    if (free_count > int'(cfg.gc_start)) begin
+      return 0;
+    end
+    if (free_count + 2 > int'(cfg.gc_start) || !limit_bounds(first, limit)) begin
+      return -1;
+    end
+    unsure = 1'b0;
+    foreach (sbs[sb]) begin
+      bounds_t valid;
+      int unsigned unused[$];
+      if (sbs[sb].retired || sbs[sb].relocating || sbs[sb].closed_cycle == 0) begin
+        continue;
+      end
+      if (!closed_throughout(sb, first)) begin
+        unsure = 1'b1;
+        continue;
+      end
+      valid = valid_bounds(sb, first, now, unused);
+      if (valid.hi <= limit.lo) begin
+        return 0;
+      end
+      if (valid.lo <= limit.hi) begin
+        unsure = 1'b1;
+      end
+    end
+    return unsure ? -1 : 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Victim order
   // ---------------------------------------------------------------------------
 
@@ -492,6 +600,7 @@ class mdn_ref_gc;
     bit victim_flag_maybe;
     int unsigned new_counts[$];
     int free_count;
+    bounds_t limit;
     string better;
     observe(now);
     first = now > window ? now - window : 0;
@@ -544,6 +653,12 @@ class mdn_ref_gc;
             other, other_valid.lo, other_valid.hi, sbs[other].erase_count,
             other_flag ? ", flagged" : "");
       end
+    end
+
+    // Without a flag a normal victim must gain space
+    if (!victim_flag_maybe && limit_bounds(first, limit) && pick.valid.lo > limit.hi) begin
+      pick.normal_ok = 1'b0;
+      better = $sformatf("%0d valid units gain no space (limit %0d)", pick.valid.lo, limit.hi);
     end
 
     // Without a flag a victim needs the free count at GC_START or below

@@ -540,6 +540,9 @@ module tb;
   `MDN_TB_TEST(hz_recon_sector_mix)
   `MDN_TB_TEST(hz_rb_two_members)
 
+  // GC space and credits
+  `MDN_TB_TEST(gc_no_space)
+
 `undef MDN_TB_TEST
 
 endmodule

@@ -335,15 +335,22 @@ task automatic test_gc_wear_credit();
   longint unsigned longest_gap;
   longint unsigned bound;
   int unsigned completed_before;
+  int unsigned threshold;
+  int unsigned start;
   // One cold superblock and a hot set larger than a superblock in the proof
   // build, so that writes outrun GC but the compacted drive stays above
   // GC_START and GC comes to rest
   cold = NumBlocks > 8 ? 4092 : 84;
   hot = NumBlocks > 8 ? 512 : 100;
+  void'($value$plusargs("hot=%d", hot));
+  threshold = $test$plusargs("tight_credits") ? 3 : 2;
+  start = 3;
+  void'($value$plusargs("threshold=%d", threshold));
+  void'($value$plusargs("start=%d", start));
 
   // With +tight_credits GC starts only at the threshold, so no credits are
   // saved up before writes are throttled and writes wait for every grant
-  gc_world(cold + hot, $test$plusargs("tight_credits") ? 3 : 2, 3);
+  gc_world(cold + hot, threshold, start);
   cfg.wl_threshold = 14'd10;
   cfg.wl_ratio = 8'd1;
   for (int unsigned sb = 0; sb < (NumBlocks > 8 ? 5 : NumBlocks); sb++) begin
@@ -771,4 +778,98 @@ task automatic test_gc_wide_stripes();
   end
   read_all(lba_count);
   gc_checkpoint(lba_count);
+endtask
+
+// Read STATUS and INT_STATUS and compare the want of space that no victim can
+// give with what the model expects
+task automatic check_no_space(string label, bit expected);
+  logic [31:0] status;
+  logic [31:0] causes;
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegIntStatus, causes);
+  $display("tb: %s: STATUS %08h, INT_STATUS %08h, interrupt %b", label, status, causes, irq);
+  if (((status & StatusGcNoSpace) != 0) != expected) begin
+    report_error($sformatf("tb: %s: STATUS.GC_NO_SPACE is %0d, expected %0d", label,
+                           (status & StatusGcNoSpace) != 0, expected));
+  end
+  if (((causes & IntGcNoSpace) != 0) != expected || irq !== expected) begin
+    report_error($sformatf("tb: %s: INT_STATUS.GC_NO_SPACE %0d and interrupt %b, expected %0d",
+                           label, (causes & IntGcNoSpace) != 0, irq, expected));
+  end
+endtask
+
+// Four full superblocks with GC_START at 4: no victim gains space, so GC
+// picks none and says so, until overwrites leave a victim worth relocating
+task automatic test_gc_no_space();
+  int unsigned per_sb;
+  int unsigned capacity;
+  int unsigned overwrite;
+  int unsigned victim;
+  int expected;
+  logic [31:0] status;
+  bit ok;
+  longint unsigned mark;
+  per_sb = units_per_superblock();
+  capacity = 4 * per_sb;
+  overwrite = per_sb / 2;
+  gc_world(capacity, 2, 4);
+  bring_up();
+  u_host.quiet = 1'b1;
+  u_fw.write_reg(RegIntEnable, IntGcNoSpace);
+
+  // Fill four superblocks once, in order
+  $display("tb: filling %0d LBAs, four superblocks of %0d units", capacity, per_sb);
+  write_range(0, capacity);
+  u_host.flush();
+  drain();
+  victim = block_of(0);
+  repeat (100_000) step();
+  expected = gc_model.expect_no_space(mdn_tb_pkg::cycle);
+  $display("tb: cycle %0d, %0d victims, model expects GC_NO_SPACE %0d", mdn_tb_pkg::cycle,
+           gc_model.picks.size(), expected);
+  if (expected != 1) begin
+    report_error("tb: the filled drive does not leave GC without a victim, so the test shows nothing");
+  end
+  if (gc_model.picks.size() != 0) begin
+    report_error($sformatf("tb: %0d victims picked that gain no space", gc_model.picks.size()));
+  end
+  check_no_space("full drive", 1'b1);
+
+  // Clear the cause, then overwrite half of the first superblock
+  u_fw.write_reg(RegIntStatus, IntGcNoSpace);
+  step();
+  u_fw.read_reg(RegIntStatus, status);
+  if ((status & IntGcNoSpace) != 0 || irq !== 1'b0) begin
+    report_error($sformatf("tb: INT_STATUS %08h and interrupt %b after the clear", status, irq));
+  end
+  mark = mdn_tb_pkg::cycle;
+  $display("tb: overwriting LBAs 0 to %0d of superblock %0d", overwrite - 1, victim);
+  write_range(0, overwrite);
+  u_host.flush();
+  wait_pick(victim, mark, 400_000, ok);
+  if (ok) begin
+    u_fw.read_reg(RegStatus, status);
+    if ((status & StatusGcNoSpace) != 0) begin
+      report_error($sformatf("tb: STATUS %08h still shows GC_NO_SPACE after victim %0d", status,
+                             victim));
+    end
+    wait_erased(victim, mark, 400_000, ok);
+  end
+  drain();
+  wait_gc_settled(400_000);
+  repeat (20_000) step();
+  expected = gc_model.expect_no_space(mdn_tb_pkg::cycle);
+  $display("tb: cycle %0d, %0d victims, model expects GC_NO_SPACE %0d", mdn_tb_pkg::cycle,
+           gc_model.picks.size(), expected);
+  if (expected != 1) begin
+    report_error("tb: the model expects a victim that gains space after the first one");
+  end else begin
+    check_no_space("after the victim", 1'b1);
+  end
+  if (gc_model.picks.size() != 1) begin
+    report_error($sformatf("tb: %0d victims, expected superblock %0d alone",
+                           gc_model.picks.size(), victim));
+  end
+  read_all(capacity);
+  gc_checkpoint(capacity);
 endtask
