@@ -519,7 +519,11 @@ die a member has a limit of 491,040 - 60 = 490,980 units, and the proof build
 one of 84 - 12 = 72. Until the first open after a reset every victim counts as
 gaining. When the victim in the normal order does not gain space, no victim
 is picked that pass, and the count of normal victims between two
-wear-leveling victims does not advance.
+wear-leveling victims does not advance. A pick of any kind also waits while
+the free superblocks cannot take the valid units of the victims being
+relocated and the new one, each victim counted as one, two or three GC
+superblocks of ``4 * D * (PAGES - 1)`` units, unless no victim is being
+relocated.
 
 ``STATUS.GC_NO_SPACE`` tells you that GC wants a victim but none can give
 space. It is set at the end of a table pass when all of these hold, and they
@@ -528,8 +532,8 @@ also held at the end of the pass before:
 * the free count is at or below ``GC_START`` (or 2 or less while a rebuild
   job waits, see below), and ``CTRL.QUIESCE`` does not stop the pick,
 * no victim is being claimed, relocated or erased,
-* no closed superblock is flagged or within the gain limit, and no
-  wear-leveling victim is due.
+* at least one superblock is closed, none is flagged or within the gain
+  limit, and no wear-leveling victim is due.
 
 It is cleared at the end of a pass at which one of these does not hold, when
 a victim is granted, and while ``CTRL.ENABLE`` is 0. Each rise of the bit

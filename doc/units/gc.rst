@@ -90,10 +90,20 @@ The policy picks at most one victim per pass, and none while ``cfg.quiesce``
 is set unless a rebuild job waits at a free count of 2 or less (see Victims
 and rebuild jobs), only while the relocation
 engine can take a job, the erase stage has room for the victim, and the
-victims already in the engine are fewer than the free superblocks (or there
-are none). A victim is erased only once all its units are placed, so victims
-that together need more space than is free would stop the GC stream for
-good. The rule is checked one cycle late. The picks are then:
+free superblocks can take the victims already in the engine and the new one
+(or there are none in the engine). A victim is erased only once all its
+units are placed, so victims that together need more space than is free
+would stop the GC stream for good. Each victim needs one GC superblock if
+its valid count is at most the data units of a superblock sized as for the
+gain limit below (``capacity_o`` of ``mdn_gc_space``), two if it is at most
+twice that, and three otherwise, and one while no size is known. The needs
+of the candidates are found in the first policy stage and checked against
+the free count, less the needs of the victims in the engine
+(``need_sum_q``), in the second, so the rule acts one cycle late. The needs
+leave in grant order when the victims pass to the erase stage, which an
+assertion checks against the superblock. A victim written before dies
+failed can need two or three superblocks of the narrower GC stream. The
+picks are then:
 
 #. A flagged closed superblock is picked whatever the free count.
 #. Otherwise, while ``free_count <= cfg.gc_start``, or ``free_count <= 2``
@@ -135,8 +145,9 @@ No space
 end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
 victim claim or job waiting), because a victim in flight still frees a
 superblock. There it is set when the policy wants a victim (as for a normal
-pick, including the quiesce rule), the normal victim is neither flagged nor
-within the gain limit, and no wear-leveling victim is due. The want must be
+pick, including the quiesce rule), the pass found a normal victim that is
+neither flagged nor within the gain limit, and no wear-leveling victim is
+due. A pass without any closed superblock leaves it clear. The want must be
 seen at two such pass ends in a row, so that a free count that the metadata
 unit has not yet raised after the last erase does not set it. It clears at a
 pass end that does not see the want, at every granted victim and while the
@@ -150,6 +161,9 @@ Register             Meaning
 ``no_space_seen_q``  The last decided pass end saw a want of space with no
                      victim
 ``no_space_q``       ``no_space_o``
+``need_sum_q``       GC superblocks needed by the victims in the engine
+``need_q``,          Need and superblock of each victim in the engine, in grant
+``need_sb_q``        order
 ==================== ============================================================
 
 The pick is claimed from closed to relocating on the second claim port of

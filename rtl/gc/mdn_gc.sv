@@ -131,6 +131,8 @@ module mdn_gc
   localparam int unsigned RebuildSlots = 4;
   localparam int unsigned RebuildSlotW = $clog2(RebuildSlots + 1);
   localparam int unsigned RebuildIdxW = $clog2(RebuildSlots);
+  localparam int unsigned NeedW = 2;
+  localparam int unsigned NeedSumW = $clog2(3 * NumEraseSlots + 1);
 
   // Scan
   logic view_valid;
@@ -160,6 +162,19 @@ module mdn_gc
   logic p2_gains_q;
   logic space_known;
   logic [ValidCountW-1:0] gain_limit;
+  logic [ValidCountW-1:0] capacity;
+  logic [NeedW-1:0] p1_need_normal_q;
+  logic [NeedW-1:0] p1_need_wl_q;
+  logic [NeedW-1:0] p2_need_normal_q;
+  logic [NeedW-1:0] p2_need_wl_q;
+  logic p2_space_normal_q;
+  logic p2_space_wl_q;
+  logic space_ok;
+  logic [NeedW-1:0] claim_need_q;
+  logic [NeedSumW-1:0] need_sum_q;
+  logic [NumEraseSlots-1:0][BlockW-1:0] need_sb_q;
+  logic [NumEraseSlots-1:0][NeedW-1:0] need_q;
+  logic victim_exit;
   logic wl_due;
   logic normal_ok;
   logic pick_want;
@@ -178,7 +193,6 @@ module mdn_gc
   logic vjob_valid_q;
   gc_job_t vjob_q;
   logic [VictimCountW-1:0] victims_q;
-  logic space_ok_q;
   logic [VictimCountW-1:0] erase_free_slots;
   logic granted;
   logic evt_victim_q;
@@ -340,12 +354,31 @@ module mdn_gc
       .pass_o      (pass)
   );
 
-  // Spread of the erase counts
+  // Superblocks of the GC stream that a victim's valid units can fill, counted up to three
+  function automatic logic [NeedW-1:0] need_of(input logic [ValidCountW-1:0] count,
+                                               input logic known,
+                                               input logic [ValidCountW-1:0] sb_units);
+    if (!known || (count <= sb_units)) begin
+      need_of = NeedW'(1);
+    end else if ({1'b0, count} <= {sb_units, 1'b0}) begin
+      need_of = NeedW'(2);
+    end else begin
+      need_of = NeedW'(3);
+    end
+  endfunction
+
+  // Spread of the erase counts and space for the candidates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_pass_q <= '0;
       p1_spread_q <= '0;
+      p1_need_normal_q <= '0;
+      p1_need_wl_q <= '0;
+      p2_need_normal_q <= '0;
+      p2_need_wl_q <= '0;
+      p2_space_normal_q <= 1'b0;
+      p2_space_wl_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p2_pass_q <= '0;
       p2_spread_over_q <= 1'b0;
@@ -355,8 +388,10 @@ module mdn_gc
     end else begin
       p1_valid_q <= pass_valid;
       if (pass_valid) begin
-        p1_pass_q   <= pass;
+        p1_pass_q <= pass;
         p1_spread_q <= pass.wear_max - pass.wear_min;
+        p1_need_normal_q <= need_of(pass.normal_count, space_known, capacity);
+        p1_need_wl_q <= need_of(pass.wl_count, space_known, capacity);
       end
       p2_valid_q <= p1_valid_q;
       if (p1_valid_q) begin
@@ -366,6 +401,12 @@ module mdn_gc
             (rebuild_wait_q && (free_count_i <= FreeKeep));
         p2_ratio_met_q <= (normals_q >= cfg_i.wl_ratio);
         p2_gains_q <= !space_known || (p1_pass_q.normal_count <= gain_limit);
+        p2_need_normal_q <= p1_need_normal_q;
+        p2_need_wl_q <= p1_need_wl_q;
+        p2_space_normal_q <= (need_sum_q == '0) ||
+            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_normal_q)) <= free_count_i);
+        p2_space_wl_q <= (need_sum_q == '0) ||
+            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_wl_q)) <= free_count_i);
       end
     end
   end
@@ -375,12 +416,13 @@ module mdn_gc
   // offered before the quiesce and holds IDLE low until it ends.
   assign can_pick = cfg_i.enable && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q)) &&
       p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
-      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok_q;
+      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok;
   assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
   assign pick_wl = wl_due && p2_below_start_q && !rebuild_turn &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
       (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl && p2_gains_q));
+  assign space_ok = pick_wl ? p2_space_wl_q : p2_space_normal_q;
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
@@ -399,6 +441,7 @@ module mdn_gc
       claim_q <= '0;
       claim_wl_q <= 1'b0;
       claim_count_q <= '0;
+      claim_need_q <= '0;
       claim_wait_q <= 1'b0;
       claim_kind_q <= CLAIM_VICTIM;
       vjob_valid_q <= 1'b0;
@@ -422,12 +465,14 @@ module mdn_gc
         claim_q <= '{sb: p2_pass_q.wl_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
         claim_wl_q <= 1'b1;
         claim_count_q <= p2_pass_q.wl_count;
+        claim_need_q <= p2_need_wl_q;
       end else if (can_pick && pick_normal) begin
         claim_kind_q <= CLAIM_VICTIM;
         claim_valid_q <= 1'b1;
         claim_q <= '{sb: p2_pass_q.normal_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
         claim_wl_q <= 1'b0;
         claim_count_q <= p2_pass_q.normal_count;
+        claim_need_q <= p2_need_normal_q;
       end
       if (claim_valid_q && claim_ready_i) begin
         claim_valid_q <= 1'b0;
@@ -468,14 +513,32 @@ module mdn_gc
 
   assign evt_victim_o = evt_victim_q;
 
-  // Keep a free superblock for every victim in the engine. A victim is erased only once all its
-  // units are placed, so victims that together need more than the free superblocks stop the GC
-  // stream for good.
+  // Keep free superblocks for the victims in the engine
+  // A victim is erased only once all its units are placed, so victims that together need more
+  // than the free superblocks stop the GC stream for good. Each victim reserves the GC
+  // superblocks its valid units fill, up to three, which can be more than one once dies have
+  // failed since it was written. The needs leave in grant order, because victims commit in order.
+  assign victim_exit  = victim_valid && victim_ready;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      space_ok_q <= 1'b0;
+      need_sum_q <= '0;
+      need_sb_q <= '0;
+      need_q <= '0;
     end else begin
-      space_ok_q <= (victims_q == '0) || ((BlockW + 1)'(victims_q) < free_count_i);
+      if (victim_exit) begin
+        for (int unsigned slot = 0; slot + 1 < NumEraseSlots; slot++) begin
+          need_sb_q[slot] <= need_sb_q[slot+1];
+          need_q[slot] <= need_q[slot+1];
+        end
+        need_q[NumEraseSlots-1] <= '0;
+      end
+      if (granted) begin
+        need_sb_q[EraseIdxW'(victims_q-VictimCountW'(victim_exit))] <= claim_q.sb;
+        need_q[EraseIdxW'(victims_q-VictimCountW'(victim_exit))] <= claim_need_q;
+      end
+      need_sum_q <= need_sum_q + (granted ? NeedSumW'(claim_need_q) : '0) -
+          (victim_exit ? NeedSumW'(need_q[0]) : '0);
     end
   end
 
@@ -489,6 +552,7 @@ module mdn_gc
       .opened_valid_i,
       .opened_member_i,
       .known_o     (space_known),
+      .capacity_o  (capacity),
       .gain_limit_o(gain_limit)
   );
 
@@ -496,7 +560,7 @@ module mdn_gc
   // The flag changes only at a pass end with no victim in the unit, because a victim in flight
   // still frees a superblock, and it is set only after two such passes in a row, so that a free
   // count not yet raised by the last erase does not set it.
-  assign normal_ok = p2_pass_q.normal_valid && (p2_pass_q.normal_flagged || p2_gains_q);
+  assign normal_ok = p2_pass_q.normal_flagged || p2_gains_q;
   assign pick_want = p2_below_start_q && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q));
   assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle && !claim_valid_q &&
       !claim_wait_q && !vjob_valid_q;
@@ -509,8 +573,9 @@ module mdn_gc
       no_space_seen_q <= 1'b0;
       no_space_q <= 1'b0;
     end else if (no_space_check) begin
-      no_space_seen_q <= pick_want && !normal_ok && !wl_due;
-      no_space_q <= pick_want && !normal_ok && !wl_due && no_space_seen_q;
+      no_space_seen_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due;
+      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due &&
+          no_space_seen_q;
     end
   end
 
@@ -931,6 +996,8 @@ module mdn_gc
   `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
   `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
   `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
+  `MDN_ASSERT(mdn_gc_need_order, victim_valid |-> victims_q != '0 && victim.sb == need_sb_q[0])
+  `MDN_ASSERT(mdn_gc_need_empty, victims_q == '0 |-> need_sum_q == '0)
   `MDN_ASSERT(mdn_gc_stray_kept, err_in_valid[ErrStray] |-> !err_hold_q[ErrStray])
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)

@@ -13,8 +13,10 @@ module mdn_gc_space
     input logic               opened_valid_i,
     input logic [NumDies-1:0] opened_member_i,
 
-    // Highest valid count of a victim whose relocation frees space
+    // Data units of such a superblock, and the highest valid count of a victim whose relocation
+    // frees space
     output logic                   known_o,
+    output logic [ValidCountW-1:0] capacity_o,
     output logic [ValidCountW-1:0] gain_limit_o
 );
 
@@ -122,6 +124,7 @@ module mdn_gc_space
   end
 
   assign known_o = known_q;
+  assign capacity_o = capacity_q;
   assign gain_limit_o = gain_limit_q;
 
   `MDN_ASSERT(mdn_gc_space_die_range, state_q == SpaceScan |-> die_q <= LastDie)
