@@ -60,15 +60,15 @@ module mdn_gc
     input  rd_cpl_t recon_cpl_i,
 
     // GC stream of the allocator
-    output logic                      gc_unit_valid_o,
-    input  logic                      gc_unit_ready_i,
-    output gc_unit_t                  gc_unit_o,
-    output logic                      gc_pad_req_o,
-    input  logic     [GcUnitSeqW-1:0] gc_committed_i,
-    input  logic                      gc_done_valid_i,
-    output logic                      gc_done_ready_o,
-    input  gc_page_done_t             gc_done_i,
-    input  logic                      gc_pages_out_i,
+    output logic                           gc_unit_valid_o,
+    input  logic                           gc_unit_ready_i,
+    output gc_unit_t                       gc_unit_o,
+    output logic                           gc_pad_req_o,
+    input  logic          [GcUnitSeqW-1:0] gc_committed_i,
+    input  logic                           gc_done_valid_i,
+    output logic                           gc_done_ready_o,
+    input  gc_page_done_t                  gc_done_i,
+    input  logic                           gc_pages_out_i,
 
     // Scheduler erases and metadata erase results
     output logic       erase_valid_o,
@@ -172,9 +172,13 @@ module mdn_gc
   logic space_ok;
   logic [NeedW-1:0] claim_need_q;
   logic [NeedSumW-1:0] need_sum_q;
+  logic [NumEraseSlots-1:0] need_valid_q;
   logic [NumEraseSlots-1:0][BlockW-1:0] need_sb_q;
   logic [NumEraseSlots-1:0][NeedW-1:0] need_q;
   logic victim_exit;
+  logic [NumEraseSlots-1:0] exit_hit;
+  logic [NeedW-1:0] exit_need;
+  logic [EraseIdxW-1:0] need_free_slot;
   logic wl_due;
   logic normal_ok;
   logic pick_want;
@@ -517,28 +521,41 @@ module mdn_gc
   // A victim is erased only once all its units are placed, so victims that together need more
   // than the free superblocks stop the GC stream for good. Each victim reserves the GC
   // superblocks its valid units fill, up to three, which can be more than one once dies have
-  // failed since it was written. The needs leave in grant order, because victims commit in order.
+  // failed since it was written. A victim with nothing left to relocate can pass to the erase
+  // stage ahead of older ones, so its need is found by its superblock.
   assign victim_exit  = victim_valid && victim_ready;
+
+  always_comb begin
+    exit_need = '0;
+    need_free_slot = '0;
+    for (int slot = NumEraseSlots - 1; slot >= 0; slot--) begin
+      exit_hit[slot] = need_valid_q[slot] && (need_sb_q[slot] == victim.sb);
+      if (exit_hit[slot]) begin
+        exit_need = need_q[slot];
+      end
+      if (!need_valid_q[slot]) begin
+        need_free_slot = EraseIdxW'(slot);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_sum_q <= '0;
+      need_valid_q <= '0;
       need_sb_q <= '0;
       need_q <= '0;
     end else begin
       if (victim_exit) begin
-        for (int unsigned slot = 0; slot + 1 < NumEraseSlots; slot++) begin
-          need_sb_q[slot] <= need_sb_q[slot+1];
-          need_q[slot] <= need_q[slot+1];
-        end
-        need_q[NumEraseSlots-1] <= '0;
+        need_valid_q <= need_valid_q & ~exit_hit;
       end
       if (granted) begin
-        need_sb_q[EraseIdxW'(victims_q-VictimCountW'(victim_exit))] <= claim_q.sb;
-        need_q[EraseIdxW'(victims_q-VictimCountW'(victim_exit))] <= claim_need_q;
+        need_valid_q[need_free_slot] <= 1'b1;
+        need_sb_q[need_free_slot] <= claim_q.sb;
+        need_q[need_free_slot] <= claim_need_q;
       end
       need_sum_q <= need_sum_q + (granted ? NeedSumW'(claim_need_q) : '0) -
-          (victim_exit ? NeedSumW'(need_q[0]) : '0);
+          (victim_exit ? NeedSumW'(exit_need) : '0);
     end
   end
 
@@ -574,8 +591,7 @@ module mdn_gc
       no_space_q <= 1'b0;
     end else if (no_space_check) begin
       no_space_seen_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due;
-      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due &&
-          no_space_seen_q;
+      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due && no_space_seen_q;
     end
   end
 
@@ -996,8 +1012,9 @@ module mdn_gc
   `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
   `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
   `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
-  `MDN_ASSERT(mdn_gc_need_order, victim_valid |-> victims_q != '0 && victim.sb == need_sb_q[0])
-  `MDN_ASSERT(mdn_gc_need_empty, victims_q == '0 |-> need_sum_q == '0)
+  `MDN_ASSERT(mdn_gc_need_exit, victim_valid |-> $onehot(exit_hit))
+  `MDN_ASSERT(mdn_gc_need_room, granted |-> !need_valid_q[need_free_slot])
+  `MDN_ASSERT(mdn_gc_need_empty, (need_valid_q == '0) == (need_sum_q == '0))
   `MDN_ASSERT(mdn_gc_stray_kept, err_in_valid[ErrStray] |-> !err_hold_q[ErrStray])
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)
