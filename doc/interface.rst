@@ -600,7 +600,11 @@ spends one credit, and a write waits at the port while no credit is left.
 Each victim grants ``4 * data_pages - valid_count`` credits, the units it
 frees. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
-``GC_THRESHOLD`` so collection runs before writes are throttled.
+``GC_THRESHOLD`` so collection runs before writes are throttled. Note that
+with ``GC_THRESHOLD`` at 2 or less a throttled host stream is also at the two
+superblocks kept for GC, so it waits for a free superblock before it can use
+up the credits granted above the threshold, and writes hardly ever wait for
+credits. Set ``GC_THRESHOLD`` to 3 or more for credits to pace host writes.
 
 ``STATUS.CREDIT_WAIT`` shows host writes waiting for credits, and
 ``STATUS.SB_WAIT`` shows the host stream waiting for a free superblock,

@@ -542,6 +542,7 @@ module tb;
 
   // GC space and credits
   `MDN_TB_TEST(gc_no_space)
+  `MDN_TB_TEST(gc_failed_die)
 
 `undef MDN_TB_TEST
 

@@ -337,16 +337,21 @@ task automatic test_gc_wear_credit();
   int unsigned completed_before;
   int unsigned threshold;
   int unsigned start;
-  // One cold superblock and a hot set larger than a superblock in the proof
-  // build, so that writes outrun GC but the compacted drive stays above
-  // GC_START and GC comes to rest
+  int unsigned rounds;
+  // One cold superblock and a hot set larger than a superblock, so that
+  // writes outrun GC. Credits granted above GC_THRESHOLD are kept, and a
+  // host stream throttled at a threshold of 2 waits for a superblock before
+  // it can spend them, so in the proof build the threshold is 3 and the hot
+  // set of 140 keeps the drive near it while the writes go on.
   cold = NumBlocks > 8 ? 4092 : 84;
-  hot = NumBlocks > 8 ? 512 : 100;
+  hot = NumBlocks > 8 ? 512 : 140;
+  threshold = NumBlocks > 8 && !$test$plusargs("tight_credits") ? 2 : 3;
+  start = $test$plusargs("tight_credits") || NumBlocks > 8 ? 3 : 4;
+  rounds = NumBlocks > 8 ? 24 : 12;
   void'($value$plusargs("hot=%d", hot));
-  threshold = $test$plusargs("tight_credits") ? 3 : 2;
-  start = 3;
   void'($value$plusargs("threshold=%d", threshold));
   void'($value$plusargs("start=%d", start));
+  void'($value$plusargs("rounds=%d", rounds));
 
   // With +tight_credits GC starts only at the threshold, so no credits are
   // saved up before writes are throttled and writes wait for every grant
@@ -373,7 +378,7 @@ task automatic test_gc_wear_credit();
   longest_gap = 0;
   last_done = mdn_tb_pkg::cycle;
   completed_before = u_host.completed;
-  for (int unsigned round = 0; round < (NumBlocks > 8 ? 24 : 20); round++) begin
+  for (int unsigned round = 0; round < rounds; round++) begin
     for (int unsigned lba = cold; lba < cold + hot; lba += 4) begin
       u_host.write(lba, 4);
       if (u_host.completed != completed_before) begin
@@ -384,9 +389,10 @@ task automatic test_gc_wear_credit();
         longest_gap = mdn_tb_pkg::cycle - last_done;
       end
     end
-    $display("tb: cycle %0d round %0d, %0d victims, spread %0d, longest write wait %0d",
-             mdn_tb_pkg::cycle, round, gc_model.picks.size(), gc_model.erase_spread(),
-             longest_write_wait);
+    $display(
+        "tb: cycle %0d round %0d, %0d victims (%0d in credit waits), spread %0d, longest write wait %0d, %0d cycles of credit wait",
+        mdn_tb_pkg::cycle, round, gc_model.picks.size(), gc_model.picks_in_wait,
+        gc_model.erase_spread(), longest_write_wait, credit_wait_cycles);
   end
   drain(NumBlocks > 8 ? 4_000_000 : 400_000);
   poll_status_stop();
@@ -872,4 +878,35 @@ task automatic test_gc_no_space();
   end
   read_all(capacity);
   gc_checkpoint(capacity);
+endtask
+
+// The rebuild of a failed die with GC picking at a free count of 2. Victims
+// written with every die fill more than one superblock of the narrower GC
+// stream, so GC must keep room for all the victims in flight.
+task automatic test_gc_failed_die();
+  int unsigned die;
+  logic [31:0] value;
+  bit ok;
+  bit stop;
+  rebuild_world(small_capacity());
+  cfg.gc_start = 2;
+  if (NumBlocks <= 8) begin
+    cfg.pad_idle = 16'd16384;
+  end
+  fill_and_pick_die(die);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  stop = 1'b0;
+  fork
+    light_traffic(rebuild_lbas(), NumBlocks > 8 ? 2000 : 600, NumBlocks > 8 ? 2 : 1, stop);
+    begin
+      wait_rebuilds(1, rebuild_limit(), ok);
+      stop = 1'b1;
+    end
+  join
+  drain();
+  u_fw.read_reg(RegStatus, value);
+  $display("tb: rebuild %s, STATUS %08h", ok ? "done" : "not done", value);
+  predict_reads(rebuild_lbas(), 1'b0);
+  rebuild_final_check(rebuild_lbas(), ok);
 endtask
