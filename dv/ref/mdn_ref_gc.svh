@@ -438,14 +438,15 @@ class mdn_ref_gc;
 
   // Whether GC must now say that it wants space no victim can give: 1 when
   // the free count is surely at or below GC_START and every closed superblock
-  // surely gains nothing, 0 when one surely gains or the free count is surely
-  // above GC_START, and -1 when the model cannot tell. Flagged superblocks and
+  // surely gains nothing, 0 when one surely gains, none is closed or the free
+  // count is surely above GC_START, and -1 when the model cannot tell. Flagged superblocks and
   // wear leveling are left to the caller.
   function int expect_no_space(longint unsigned now);
     longint unsigned first;
     bounds_t limit;
     int free_count;
     bit unsure;
+    int unsigned closed;
     observe(now);
     first = now > window ? now - window : 0;
     free_count = free_low(first);
@@ -456,12 +457,14 @@ class mdn_ref_gc;
       return -1;
     end
     unsure = 1'b0;
+    closed = 0;
     foreach (sbs[sb]) begin
       bounds_t valid;
       int unsigned unused[$];
       if (sbs[sb].retired || sbs[sb].relocating || sbs[sb].closed_cycle == 0) begin
         continue;
       end
+      closed++;
       if (!closed_throughout(sb, first)) begin
         unsure = 1'b1;
         continue;
@@ -473,6 +476,9 @@ class mdn_ref_gc;
       if (valid.lo <= limit.hi) begin
         unsure = 1'b1;
       end
+    end
+    if (closed == 0) begin
+      return 0;
     end
     return unsure ? -1 : 1;
   endfunction
