@@ -35,23 +35,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-top_gc_wear_credit         Host writes never wait for credits, so the test fails its
-                           own check. ``STATUS`` shows 0 cycles of credit wait and
-                           56,018 cycles of superblock wait in seed 1 (62,084 in
-                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
-                           is also at the two superblocks kept for GC, and victims
-                           picked at ``GC_START`` 3 have granted credits already.
-                           The victims outside the normal order came during
-                           superblock waits, which the interface guide allows.
-                           ``top_gc_wear_credit_tight`` checks the rule.
-top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the writes
-                           GC still relocates victims whose 84 units are all valid,
-                           and 68 of 70 victims are erased. The wear-leveling rule
-                           held (276,054 cycles of credit wait, 22 victims picked in
-                           them). Seeds 1 and 2 passed before the merge of the rule
-                           that picks a victim only while every victim in the engine
-                           can have a free superblock, and seed 2 still passes. Not
-                           reduced.
 ========================== ==========================================================
 
 Targets not met
@@ -241,26 +224,50 @@ Weaknesses
   superblocks in about 1,000,000 cycles, so the third one is at superblock
   4,044 and still moving when the watchdog ends the run. The limit is too
   short for three rebuilds in these builds. No hang was seen.
-- GC victims in flight can need more space than the two reserved
-  superblocks hold. Several victims can relocate at once, and once dies have
-  failed, a victim written with the full member mask needs more than one
-  superblock of the GC stream (up to three in the proof build with two of
-  its four dies failed). When the GC stream then needs a superblock at a
-  free count of 0, no victim can finish and both streams wait for good. Seen
-  in the proof build with one failed die and ``GC_START`` 2 (a trial of
-  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
-  and with two failed dies and ``GC_START`` 3 (a trial of
-  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
-  manifest runs either setting. A pick could wait while the free
-  superblocks above the reserve cannot take the valid units of the victims
-  in flight.
-- A rebuild job that waits at a free count of 2 or less makes GC pick
-  victims whatever ``GC_START`` is. In a drive whose valid data leaves no
-  room beyond the GC reserve and the open superblocks, every victim is
-  nearly full, so GC relocates without end and the rebuild does not move.
-  Seen with 200 LBAs in the proof build with one die failed (valid counts of
-  56 and 28 at a free count of 1 to 2), which is why ``top_rb_parity_held``
-  writes 120 there. Nothing in the block warns firmware of this.
+- Each victim in the engine now reserves the GC superblocks that its valid
+  units fill, counted up to three, and a pick waits while the free count
+  cannot take them all. The gain limit already keeps every normal victim
+  within one GC superblock, so only flagged and wear-leveling victims picked
+  after dies have failed can need more, and no test picks one (the rule was
+  not seen to act). ``top_gc_failed_die`` runs the rebuild of a failed die
+  with ``GC_START`` at 2, the setting of the trial that stopped at a free
+  count of 0, and passes on seed 1 with and without the rule, and also
+  with the RTL before the gain limit, so it does not reproduce that trial.
+  A pick with no victim in the engine is always allowed, so one victim that
+  needs more superblocks than are free can still stop the GC stream, and
+  the room left in the GC stream's open superblock is not counted.
+- When no closed superblock gains space, GC picks no victim and sets
+  ``STATUS.GC_NO_SPACE``, and a rebuild job held at a free count of 2 or less
+  then waits until firmware trims or overwrites data. The block does not
+  free space on its own in this state.
+- The gain limit keeps one stripe of the widest group back for the pad that
+  can end a relocation. In the proof build that is 12 of 84 units, so a
+  drive whose closed superblocks each hold more than 72 valid units stops
+  with ``GC_NO_SPACE`` although relocating several of them back to back
+  would gain a few units each. A trial of ``top_gc_wear_credit`` with 220 hot
+  LBAs (304 in all, on 8 superblocks of 84 units) stopped this way at cycle
+  210,037, with host writes waiting for a superblock until the watchdog. A
+  relocation can also be padded more than once when the engine waits for
+  handles, which the limit does not cover. In the default build the margin
+  is 60 of 491,040 units.
+- The gain limit follows the member mask of the superblock that either
+  stream opened last. After a die fails it is not lowered until the next
+  open, and after a reset every victim counts as gaining until the first
+  open, so a victim that gains nothing can still be picked once in either
+  window.
+- Credits granted while the free count is above ``GC_THRESHOLD`` are kept,
+  as the interface guide states, and host units written there spend none.
+  Every victim that later frees the space of those units grants credits for
+  it, so a drive that spends time above the threshold saves credits without
+  bound, and host writes wait for credits only for a short time after the
+  drive first reaches the threshold. With ``GC_THRESHOLD`` at 2 a throttled
+  host stream is also at the two superblocks kept for GC, so it waits for a
+  superblock before it could spend its saved credits.
+- The GC unit bench leaves the allocator's open report (``opened_valid_i``)
+  undriven, so the unit tests see every victim as gaining. The gain limit,
+  the reservation for victims in flight and ``no_space_o`` are tested at the
+  top level only (``top_gc_no_space``, ``top_gc_failed_die``,
+  ``top_gc_wear_credit_tight``).
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the

@@ -241,6 +241,13 @@ for credits, so every victim picked then grants the space it frees. Because
 before host writes start to spend credits, and a drive held at its
 threshold keeps writing at the rate at which victims free space.
 
+Credits granted above the threshold stay in the allocator. With
+``GC_THRESHOLD`` at 2 the throttled host stream is also at the two
+superblocks kept for GC, so it waits for a superblock (``sb_wait_o``) long
+before the saved credits run out. ``top_gc_wear_credit`` and
+``top_gc_wear_credit_tight`` therefore run the proof build at a threshold
+of 3, with ``GC_START`` at 4 and 3.
+
 Relocation engine
 -----------------
 

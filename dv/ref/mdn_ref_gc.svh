@@ -439,8 +439,8 @@ class mdn_ref_gc;
   // Whether GC must now say that it wants space no victim can give: 1 when
   // the free count is surely at or below GC_START and every closed superblock
   // surely gains nothing, 0 when one surely gains, none is closed or the free
-  // count is surely above GC_START, and -1 when the model cannot tell. Flagged superblocks and
-  // wear leveling are left to the caller.
+  // count is surely above GC_START, and -1 when the model cannot tell.
+  // Flagged superblocks and wear leveling are left to the caller.
   function int expect_no_space(longint unsigned now);
     longint unsigned first;
     bounds_t limit;
