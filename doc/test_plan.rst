@@ -157,8 +157,14 @@ Tests                          What they cover
                                must still reach ``STATUS.IDLE``
 ``top_gc_wear_credit*``        Wear leveling held off while host writes wait
                                for credits, as ``STATUS`` shows the wait
-                               (``_tight`` with ``GC_START`` and
-                               ``GC_THRESHOLD`` both 3, so that writes wait)
+                               (``GC_THRESHOLD`` 3 with ``GC_START`` 4, and
+                               ``_tight`` with both at 3)
+``top_gc_no_space``            Four full superblocks at ``GC_START``: no
+                               victim, ``STATUS.GC_NO_SPACE`` and its
+                               interrupt, then one victim once overwrites
+                               let it gain space
+``top_gc_failed_die``          The rebuild of a failed die with victims
+                               picked at a free count of 2
 ``top_gc_prog_fail``,          A GC program failure, a victim's erase
 ``top_gc_erase_fail``,         failure and an uncorrectable source read
 ``top_gc_uncorr_source``
