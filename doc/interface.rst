@@ -519,11 +519,13 @@ die a member has a limit of 491,040 - 60 = 490,980 units, and the proof build
 one of 84 - 12 = 72. Until the first open after a reset every victim counts as
 gaining. When the victim in the normal order does not gain space, no victim
 is picked that pass, and the count of normal victims between two
-wear-leveling victims does not advance. A pick of any kind also waits while
-the free superblocks cannot take the valid units of the victims being
-relocated and the new one, each victim counted as one, two or three GC
-superblocks of ``4 * D * (PAGES - 1)`` units, unless no victim is being
-relocated.
+wear-leveling victims does not advance.
+
+A pick of any kind also waits while the free count is below the superblocks
+that the victims being relocated and the new one need, unless no victim is
+being relocated. A victim needs 1 superblock if its valid count is at most
+``4 * D * (PAGES - 1)``, 2 if it is at most twice that, and 3 otherwise, and
+1 until the first open after a reset.
 
 ``STATUS.GC_NO_SPACE`` tells you that GC wants a victim but none can give
 space. It is set at the end of a table pass when all of these hold, and they
