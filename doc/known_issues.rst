@@ -395,9 +395,12 @@ Weaknesses
   it needs 32 source reads waiting for reconstruction at once, and
   ``top_gc_wear_credit_tight`` failed in seeds 1 and 2, in which host writes
   waited for credits for 30 and 36 cycles in all instead of more than
-  200,000, so no victim was picked during a wait. That change in the credit
-  waits is not understood yet. A pool of LBA slots shared by the valid
-  sectors alone could keep more pages in flight within 1,024 bits.
+  200,000, so no victim was picked during a wait. The long waits of that
+  version of the test came from full victims that granted no credits, which
+  the gain limit no longer picks, and the test now runs at other settings
+  (see the GC guide, Credits), so the trial would have to be repeated. A
+  pool of LBA slots shared by the valid sectors alone could keep more pages
+  in flight within 1,024 bits.
 
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load
