@@ -43,6 +43,7 @@ These cases failed in earlier runs and pass now.
 | GC stripes padded at group width 32 with 128 GC handles: rows 4 and 5 of the GC superblock held 4 and 16 relocated units with 120 and 108 pad units (`top_hz_gc_wide_fill`, deep build, seed 1) | GC handles now return once their page has programmed and been read for parity. Only the job's last stripe holds pad units (20 relocated units and 104 pad units). |
 | Reconstruction AXI entry with an information word of zero after a SLVERR on beat 2 or a DECERR on beat 5 of its record read (`top_hz_recon_axi_error`, proof build, seeds 1 and 2) | The entry now carries the response of the burst's first failing beat (2 and 3) with the burst's ID. |
 | GC assertion when a GC read is reconstructed, in the proof and default builds (`top_rb_degraded_read`, `top_rb_degraded_read_def`) | Reconstruction results now name their sector in every completion, so the GC unit clears the sector it waited for. |
+| GC relocated full victims without end after the host writes stopped (`top_gc_wear_credit_tight`, proof build, seed 1): each pass at a free count equal to `GC_START` found one closed superblock, with all 84 units valid, and picked it | A normal victim is now picked only if its valid count is at most the gain limit (interface guide, Garbage collection), and GC shows `STATUS.GC_NO_SPACE` when no victim can give space. GC settles in both seeds. |
 
 ## Open questions
 
