@@ -62,9 +62,9 @@ runs on a shared two-core machine, and those of the other proofs in up to
 three runs on the shared eight-core machine under heavy load (a load
 average of 65 to 135 for ``meta`` and ``mapc``, which used 25 to 55 s of
 processor time), so take them as a guide only. ``sched_issue`` took 248 s
-in one run of ``make formal FORMAL_PROOFS=sched/sched_issue`` on the shared
-eight-core machine at a load average near 90, of which 15 s were processor
-time.
+(15 s of processor time) and 23 s in two runs of ``make formal
+FORMAL_PROOFS=sched/sched_issue`` on the shared eight-core machine, the
+first at a load average near 90.
 
 ================= ============================ ========================== ============ ============
 Proof             Unit                         Method                     Result       Run time
@@ -77,7 +77,7 @@ Proof             Unit                         Method                     Result
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                                bitwuzla
-``sched_issue``   ``mdn_sched_issue`` and      k-induction, depth 18,     proved       248 s
+``sched_issue``   ``mdn_sched_issue`` and      k-induction, depth 18,     proved       23 to 248 s
                   ``mdn_sched_pick``           bitwuzla
 ``mapc``          ``mdn_map_arb`` and          BMC, ABC ``bmc3``          bounded at   170 to 273 s
                   ``mdn_mapc`` (8 lines,                                  18 cycles
