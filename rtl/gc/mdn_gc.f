@@ -6,4 +6,5 @@ rtl/gc/mdn_gc_reloc.sv
 rtl/gc/mdn_gc_pool.sv
 rtl/gc/mdn_gc_space.sv
 rtl/gc/mdn_gc_erase.sv
+rtl/gc/mdn_gc_policy.sv
 rtl/gc/mdn_gc.sv

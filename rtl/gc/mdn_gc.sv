@@ -125,14 +125,7 @@ module mdn_gc
   localparam int unsigned ErrSelW = $clog2(NumErrSources);
   localparam int unsigned ErrSlots = 1 << ErrSelW;
   localparam int unsigned ErrStray = 4;
-  localparam int unsigned SpreadW = EraseCountW;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
-  localparam logic [BlockW:0] FreeKeep = 2;
-  localparam int unsigned RebuildSlots = 4;
-  localparam int unsigned RebuildSlotW = $clog2(RebuildSlots + 1);
-  localparam int unsigned RebuildIdxW = $clog2(RebuildSlots);
-  localparam int unsigned NeedW = 2;
-  localparam int unsigned NeedSumW = $clog2(3 * NumEraseSlots + 1);
 
   // Scan
   logic view_valid;
@@ -144,81 +137,16 @@ module mdn_gc
   gc_pass_t pass;
 
   // Policy
-  logic p1_valid_q;
-  gc_pass_t p1_pass_q;
-  logic [SpreadW-1:0] p1_spread_q;
-  logic p2_valid_q;
-  gc_pass_t p2_pass_q;
-  logic p2_spread_over_q;
-  logic p2_below_start_q;
-  logic below_start_q;
-  logic free_low_q;
-  logic victim_due_q;
-  logic rebuild_hold;
-  logic rebuild_wait_q;
-  logic rebuild_turn_q;
-  logic rebuild_turn;
-  logic p2_ratio_met_q;
-  logic p2_gains_q;
   logic space_known;
   logic [ValidCountW-1:0] gain_limit;
   logic [ValidCountW-1:0] capacity;
-  logic [NeedW-1:0] p1_need_normal_q;
-  logic [NeedW-1:0] p1_need_wl_q;
-  logic [NeedW-1:0] p2_need_normal_q;
-  logic [NeedW-1:0] p2_need_wl_q;
-  logic p2_space_normal_q;
-  logic p2_space_wl_q;
-  logic space_ok;
-  logic [NeedW-1:0] claim_need_q;
-  logic [NeedSumW-1:0] need_sum_q;
-  logic [NumEraseSlots-1:0] need_valid_q;
-  logic [NumEraseSlots-1:0][BlockW-1:0] need_sb_q;
-  logic [NumEraseSlots-1:0][NeedW-1:0] need_q;
-  logic victim_exit;
-  logic [NumEraseSlots-1:0] exit_hit;
-  logic [NeedW-1:0] exit_need;
-  logic [EraseIdxW-1:0] need_free_slot;
-  logic wl_due;
-  logic normal_ok;
-  logic pick_want;
-  logic no_space_check;
-  logic no_space_seen_q;
-  logic no_space_q;
-  logic [7:0] normals_q;
-  logic can_pick;
-  logic pick_wl;
-  logic pick_normal;
-  logic claim_valid_q;
-  sb_claim_t claim_q;
-  logic claim_wl_q;
-  logic [ValidCountW-1:0] claim_count_q;
-  logic claim_wait_q;
-  logic vjob_valid_q;
-  gc_job_t vjob_q;
-  logic [VictimCountW-1:0] victims_q;
   logic [VictimCountW-1:0] erase_free_slots;
-  logic granted;
-  logic evt_victim_q;
-  gc_claim_kind_e claim_kind_q;
-
-  // Rebuild job and its claim
-  logic rjob_valid_q;
-  reloc_job_t rjob_q;
-  logic rjob_claimed_q;
-  logic rjob_refused_q;
-  logic rjob_enter;
-  logic take_load;
-  logic return_load;
-  logic return_sent_q;
-  logic return_done_q;
-  logic [RebuildSlots-1:0] held_q;
-  logic [RebuildSlotW-1:0] held_count_q;
-  logic held_push;
-  logic held_pop;
   logic engine_done_valid;
   logic engine_done_ready;
   reloc_done_t engine_done;
+  logic engine_idle;
+  logic policy_idle;
+  logic policy_feed_idle;
 
   // Fetch
   logic fetch_job_valid;
@@ -294,8 +222,6 @@ module mdn_gc
 
   // Transfers in only from the cycle after reset
   logic active_q;
-  logic job_in_valid;
-  logic claim_rsp_valid;
   logic map_rsp_valid;
   logic rd_cpl_valid;
   logic recon_cpl_valid;
@@ -315,7 +241,7 @@ module mdn_gc
   logic err_push_ready;
   logic [15:0] err_dropped_q;
   logic [$clog2(ErrDepth+1)-1:0] unused_err_count;
-  logic unused_pass;
+  logic unused_err;
 
   // ---------------------------------------------------------------------------
   // Reset gate of the inputs
@@ -329,8 +255,6 @@ module mdn_gc
     end
   end
 
-  assign job_in_valid = job_valid_i && active_q;
-  assign claim_rsp_valid = claim_rsp_valid_i && active_q;
   assign map_rsp_valid = map_rsp_valid_i && active_q;
   assign rd_cpl_valid = rd_cpl_valid_i && active_q;
   assign recon_cpl_valid = recon_cpl_valid_i && active_q;
@@ -358,207 +282,6 @@ module mdn_gc
       .pass_o      (pass)
   );
 
-  // Superblocks of the GC stream that a victim's valid units can fill, counted up to three
-  function automatic logic [NeedW-1:0] need_of(input logic [ValidCountW-1:0] count,
-                                               input logic known,
-                                               input logic [ValidCountW-1:0] sb_units);
-    if (!known || (count <= sb_units)) begin
-      need_of = NeedW'(1);
-    end else if ({1'b0, count} <= {sb_units, 1'b0}) begin
-      need_of = NeedW'(2);
-    end else begin
-      need_of = NeedW'(3);
-    end
-  endfunction
-
-  // Spread of the erase counts and space for the candidates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p1_pass_q <= '0;
-      p1_spread_q <= '0;
-      p1_need_normal_q <= '0;
-      p1_need_wl_q <= '0;
-      p2_need_normal_q <= '0;
-      p2_need_wl_q <= '0;
-      p2_space_normal_q <= 1'b0;
-      p2_space_wl_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p2_pass_q <= '0;
-      p2_spread_over_q <= 1'b0;
-      p2_below_start_q <= 1'b0;
-      p2_ratio_met_q <= 1'b0;
-      p2_gains_q <= 1'b0;
-    end else begin
-      p1_valid_q <= pass_valid;
-      if (pass_valid) begin
-        p1_pass_q <= pass;
-        p1_spread_q <= pass.wear_max - pass.wear_min;
-        p1_need_normal_q <= need_of(pass.normal_count, space_known, capacity);
-        p1_need_wl_q <= need_of(pass.wl_count, space_known, capacity);
-      end
-      p2_valid_q <= p1_valid_q;
-      if (p1_valid_q) begin
-        p2_pass_q <= p1_pass_q;
-        p2_spread_over_q <= p1_pass_q.wear_valid && (p1_spread_q > cfg_i.wl_threshold);
-        p2_below_start_q <= (free_count_i <= cfg_i.gc_start) ||
-            (rebuild_wait_q && (free_count_i <= FreeKeep));
-        p2_ratio_met_q <= (normals_q >= cfg_i.wl_ratio);
-        p2_gains_q <= !space_known || (p1_pass_q.normal_count <= gain_limit);
-        p2_need_normal_q <= p1_need_normal_q;
-        p2_need_wl_q <= p1_need_wl_q;
-        p2_space_normal_q <= (need_sum_q == '0) ||
-            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_normal_q)) <= free_count_i);
-        p2_space_wl_q <= (need_sum_q == '0) ||
-            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_wl_q)) <= free_count_i);
-      end
-    end
-  end
-
-  // Pick at most one victim per pass
-  // A rebuild job held at the reserve keeps getting victims while quiescing, because it was
-  // offered before the quiesce and holds IDLE low until it ends.
-  assign can_pick = cfg_i.enable && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q)) &&
-      p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
-      !vjob_valid_q && fetch_job_ready && (victims_q < erase_free_slots) && space_ok;
-  assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
-  assign pick_wl = wl_due && p2_below_start_q && !rebuild_turn &&
-      !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
-  assign pick_normal = p2_pass_q.normal_valid &&
-      (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl && p2_gains_q));
-  assign space_ok = pick_wl ? p2_space_wl_q : p2_space_normal_q;
-
-  assign claim_valid_o = claim_valid_q;
-  assign claim_o = claim_q;
-  assign claim_rsp_ready_o = active_q;
-  assign granted = claim_rsp_valid && claim_rsp_i.granted && (claim_kind_q == CLAIM_VICTIM);
-
-  // Return a finished rebuild job's superblock first, then pick, then take a rebuild job
-  assign return_load = !claim_valid_q && !claim_wait_q && engine_done_valid && held_q[0] &&
-      !return_sent_q;
-  assign take_load = !claim_valid_q && !claim_wait_q && !return_load && !(can_pick && (pick_wl ||
-      pick_normal)) && rjob_valid_q && !rjob_claimed_q && !rjob_refused_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      claim_valid_q <= 1'b0;
-      claim_q <= '0;
-      claim_wl_q <= 1'b0;
-      claim_count_q <= '0;
-      claim_need_q <= '0;
-      claim_wait_q <= 1'b0;
-      claim_kind_q <= CLAIM_VICTIM;
-      vjob_valid_q <= 1'b0;
-      vjob_q <= '0;
-      normals_q <= '0;
-      victims_q <= '0;
-      evt_victim_q <= 1'b0;
-    end else begin
-      evt_victim_q <= 1'b0;
-      if (return_load) begin
-        claim_valid_q <= 1'b1;
-        claim_q <= '{sb: engine_done.sb, from_state: SB_RELOCATING, to_state: SB_CLOSED};
-        claim_kind_q <= CLAIM_RETURN;
-      end else if (take_load) begin
-        claim_valid_q <= 1'b1;
-        claim_q <= '{sb: rjob_q.sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
-        claim_kind_q <= CLAIM_TAKE;
-      end else if (can_pick && p2_below_start_q && pick_wl) begin
-        claim_kind_q <= CLAIM_VICTIM;
-        claim_valid_q <= 1'b1;
-        claim_q <= '{sb: p2_pass_q.wl_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
-        claim_wl_q <= 1'b1;
-        claim_count_q <= p2_pass_q.wl_count;
-        claim_need_q <= p2_need_wl_q;
-      end else if (can_pick && pick_normal) begin
-        claim_kind_q <= CLAIM_VICTIM;
-        claim_valid_q <= 1'b1;
-        claim_q <= '{sb: p2_pass_q.normal_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
-        claim_wl_q <= 1'b0;
-        claim_count_q <= p2_pass_q.normal_count;
-        claim_need_q <= p2_need_normal_q;
-      end
-      if (claim_valid_q && claim_ready_i) begin
-        claim_valid_q <= 1'b0;
-        claim_wait_q  <= 1'b1;
-      end
-
-      // A refused claim is dropped; the next pass decides again
-      if (claim_rsp_valid) begin
-        claim_wait_q <= 1'b0;
-        if (claim_rsp_i.granted && (claim_kind_q == CLAIM_VICTIM)) begin
-          vjob_valid_q <= 1'b1;
-          vjob_q <= '{
-              job: '{
-                  kind: JOB_VICTIM,
-                  sb: claim_q.sb,
-                  row_first: '0,
-                  row_last: '1,
-                  die_filter_en: 1'b0,
-                  die_filter: '0
-              },
-              valid_count: claim_count_q,
-              refused: 1'b0
-          };
-          evt_victim_q <= 1'b1;
-          if (claim_wl_q) begin
-            normals_q <= '0;
-          end else if (normals_q != '1) begin
-            normals_q <= normals_q + 1'b1;
-          end
-        end
-      end
-      if (vjob_valid_q && fetch_job_ready) begin
-        vjob_valid_q <= 1'b0;
-      end
-      victims_q <= victims_q + VictimCountW'(granted) - VictimCountW'(victim_valid && victim_ready);
-    end
-  end
-
-  assign evt_victim_o = evt_victim_q;
-
-  // Keep free superblocks for the victims in the engine
-  // A victim is erased only once all its units are placed, so victims that together need more
-  // than the free superblocks stop the GC stream for good. Each victim reserves the GC
-  // superblocks its valid units fill, up to three, which can be more than one once dies have
-  // failed since it was written. A victim with nothing left to relocate can pass to the erase
-  // stage ahead of older ones, so its need is found by its superblock.
-  assign victim_exit  = victim_valid && victim_ready;
-
-  always_comb begin
-    exit_need = '0;
-    need_free_slot = '0;
-    for (int slot = NumEraseSlots - 1; slot >= 0; slot--) begin
-      exit_hit[slot] = need_valid_q[slot] && (need_sb_q[slot] == victim.sb);
-      if (exit_hit[slot]) begin
-        exit_need = need_q[slot];
-      end
-      if (!need_valid_q[slot]) begin
-        need_free_slot = EraseIdxW'(slot);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      need_sum_q <= '0;
-      need_valid_q <= '0;
-      need_sb_q <= '0;
-      need_q <= '0;
-    end else begin
-      if (victim_exit) begin
-        need_valid_q <= need_valid_q & ~exit_hit;
-      end
-      if (granted) begin
-        need_valid_q[need_free_slot] <= 1'b1;
-        need_sb_q[need_free_slot] <= claim_q.sb;
-        need_q[need_free_slot] <= claim_need_q;
-      end
-      need_sum_q <= need_sum_q + (granted ? NeedSumW'(claim_need_q) : '0) -
-          (victim_exit ? NeedSumW'(exit_need) : '0);
-    end
-  end
-
   // Size a destination superblock from the allocator's last open
   // A victim whose valid units would fill that superblock gains no space, so it is picked only
   // when flagged or for wear leveling. Until the first open after reset every victim counts as
@@ -573,144 +296,50 @@ module mdn_gc
       .gain_limit_o(gain_limit)
   );
 
-  // Flag a want of space that no victim can give
-  // The flag changes only at a pass end with no victim in the unit, because a victim in flight
-  // still frees a superblock, and it is set only after two such passes in a row, so that a free
-  // count not yet raised by the last erase does not set it.
-  assign normal_ok = p2_pass_q.normal_flagged || p2_gains_q;
-  assign pick_want = p2_below_start_q && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q));
-  assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle && !claim_valid_q &&
-      !claim_wait_q && !vjob_valid_q;
+  // Pick victims and hand rebuild jobs to the fetch stage
+  assign claim_rsp_ready_o = active_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      no_space_seen_q <= 1'b0;
-      no_space_q <= 1'b0;
-    end else if (!cfg_i.enable || granted) begin
-      no_space_seen_q <= 1'b0;
-      no_space_q <= 1'b0;
-    end else if (no_space_check) begin
-      no_space_seen_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due;
-      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due && no_space_seen_q;
-    end
-  end
+  mdn_gc_policy u_policy (
+      .clk_i,
+      .rst_ni,
+      .active_i          (active_q),
+      .cfg_i,
+      .pass_valid_i      (pass_valid),
+      .pass_i            (pass),
+      .free_count_i,
+      .space_known_i     (space_known),
+      .capacity_i        (capacity),
+      .gain_limit_i      (gain_limit),
+      .credit_wait_i,
+      .claim_valid_o,
+      .claim_ready_i,
+      .claim_o,
+      .claim_rsp_valid_i,
+      .claim_rsp_i,
+      .job_valid_i,
+      .job_ready_o,
+      .job_i,
+      .job_done_valid_o,
+      .job_done_ready_i,
+      .job_done_o,
+      .fetch_valid_o     (fetch_job_valid),
+      .fetch_ready_i     (fetch_job_ready),
+      .fetch_o           (fetch_job),
+      .done_valid_i      (engine_done_valid),
+      .done_ready_o      (engine_done_ready),
+      .done_i            (engine_done),
+      .victim_valid_i    (victim_valid),
+      .victim_ready_i    (victim_ready),
+      .victim_sb_i       (victim.sb),
+      .erase_free_slots_i(erase_free_slots),
+      .erase_idle_i      (erase_idle),
+      .engine_idle_i     (engine_idle),
+      .idle_o            (policy_idle),
+      .feed_idle_o       (policy_feed_idle),
+      .no_space_o,
+      .evt_victim_o
+  );
 
-  assign no_space_o = no_space_q;
-
-  // Owe a victim pick while at or below the start level
-  // A pass end that could pick clears the debt for one cycle, so a rebuild job can enter only
-  // where no victim was found. The free count of two or less is kept for the GC stream's own
-  // superblocks, so rebuild jobs wait there until victims have freed more.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      below_start_q <= 1'b0;
-      free_low_q <= 1'b0;
-      victim_due_q <= 1'b0;
-    end else begin
-      below_start_q <= cfg_i.enable && !cfg_i.quiesce && (free_count_i <= cfg_i.gc_start);
-      free_low_q <= (free_count_i <= FreeKeep);
-      victim_due_q <= below_start_q && !(p2_valid_q && can_pick);
-    end
-  end
-
-  assign rebuild_hold = free_low_q ||
-      (below_start_q && ((victim_due_q && !rebuild_turn) || claim_valid_q || claim_wait_q));
-
-  // Note a rebuild job waiting for space and whose turn it is
-  // A waiting job makes the policy pick at the reserve whatever GC_START is. After each victim
-  // granted while a job waits, the job goes next once the free count is above the reserve, so a
-  // stream of normal victims cannot starve the rebuild.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rebuild_wait_q <= 1'b0;
-      rebuild_turn_q <= 1'b0;
-    end else begin
-      rebuild_wait_q <= job_in_valid || rjob_valid_q;
-      if (granted && rebuild_wait_q) begin
-        rebuild_turn_q <= 1'b1;
-      end
-      if (rjob_enter || !rebuild_wait_q) begin
-        rebuild_turn_q <= 1'b0;
-      end
-    end
-  end
-
-  assign rebuild_turn = rebuild_turn_q && !free_low_q;
-
-  // Take a rebuild job and claim its superblock from closed to relocating
-  // The claim keeps the superblock from being picked and erased under the job. A refused claim
-  // means that a victim job owns the superblock, and the job still passes through the engine,
-  // reading no summary page, so that it ends in order with the rebuild jobs ahead of it.
-  assign job_ready_o = !rjob_valid_q && !rebuild_hold && active_q;
-  assign rjob_enter = rjob_valid_q && (rjob_claimed_q || rjob_refused_q) && !vjob_valid_q &&
-      !rebuild_hold && fetch_job_ready && (held_count_q < RebuildSlotW'(RebuildSlots));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rjob_valid_q <= 1'b0;
-      rjob_q <= '0;
-      rjob_claimed_q <= 1'b0;
-      rjob_refused_q <= 1'b0;
-    end else begin
-      if (job_in_valid && job_ready_o) begin
-        rjob_valid_q <= 1'b1;
-        rjob_q <= job_i;
-        rjob_claimed_q <= 1'b0;
-        rjob_refused_q <= 1'b0;
-      end
-      if (claim_rsp_valid && (claim_kind_q == CLAIM_TAKE)) begin
-        rjob_claimed_q <= claim_rsp_i.granted;
-        rjob_refused_q <= !claim_rsp_i.granted;
-      end
-      if (rjob_enter) begin
-        rjob_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Victims go ahead of rebuild jobs
-  assign fetch_job_valid = vjob_valid_q || rjob_enter;
-  assign fetch_job = vjob_valid_q ? vjob_q : '{
-          job: rjob_q,
-          valid_count: '0,
-          refused: rjob_refused_q
-      };
-
-  // Note in job order which rebuild jobs hold their superblock
-  assign held_push = rjob_enter;
-  assign held_pop = engine_done_valid && engine_done_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-      held_count_q <= '0;
-      return_sent_q <= 1'b0;
-      return_done_q <= 1'b0;
-    end else begin
-      if (held_pop) begin
-        held_q <= held_q >> 1;
-      end
-      if (held_push) begin
-        held_q[RebuildIdxW'(held_count_q-RebuildSlotW'(held_pop))] <= rjob_claimed_q;
-      end
-      held_count_q <= held_count_q + RebuildSlotW'(held_push) - RebuildSlotW'(held_pop);
-      if (return_load) begin
-        return_sent_q <= 1'b1;
-      end
-      if (claim_rsp_valid && (claim_kind_q == CLAIM_RETURN)) begin
-        return_done_q <= 1'b1;
-      end
-      if (held_pop) begin
-        return_sent_q <= 1'b0;
-        return_done_q <= 1'b0;
-      end
-    end
-  end
-
-  // Report a rebuild job once its superblock is closed again
-  assign job_done_valid_o = engine_done_valid && (!held_q[0] || return_done_q);
-  assign job_done_o = engine_done;
-  assign engine_done_ready = job_done_ready_i && (!held_q[0] || return_done_q);
 
   // ---------------------------------------------------------------------------
   // Fetch, relocation, pool and erase
@@ -992,15 +621,13 @@ module mdn_gc
   // Status
   // ---------------------------------------------------------------------------
 
-  assign unused_pass = ^{p2_pass_q, unused_err_count, err_dropped_q};
+  assign unused_err = ^{unused_err_count, err_dropped_q};
 
   // Nothing left to hand to the GC stream, so it may close on quiesce
-  assign feed_idle_o = fetch_idle && reloc_idle && !claim_valid_q && !claim_wait_q && !vjob_valid_q &&
-      !job_valid_i && !rjob_valid_q;
+  assign feed_idle_o = fetch_idle && reloc_idle && policy_feed_idle;
 
-  assign idle_o = fetch_idle && reloc_idle && erase_idle && pool_full && !claim_valid_q &&
-      !claim_wait_q &&
-      !vjob_valid_q && !rjob_valid_q && (held_count_q == '0) && !err_valid_o && (err_hold_q == '0);
+  assign engine_idle = fetch_idle && reloc_idle && erase_idle && pool_full;
+  assign idle_o = policy_idle && !err_valid_o && (err_hold_q == '0);
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_claim, claim_valid_o, claim_ready_i, claim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd, rd_valid_o, rd_ready_i, rd_o)
@@ -1009,16 +636,6 @@ module mdn_gc
   `MDN_ASSERT_HANDSHAKE(mdn_gc_erased, erased_valid_o, erased_ready_i, erased_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd_cpl, rd_cpl_valid_i, rd_cpl_ready_o, rd_cpl_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_recon_cpl, recon_cpl_valid_i, recon_cpl_ready_o, recon_cpl_i)
-  `MDN_ASSERT(mdn_gc_claim_rsp_expected, claim_rsp_valid_i |-> claim_wait_q)
-  `MDN_ASSERT(mdn_gc_claim_rsp_sb, claim_rsp_valid_i |-> claim_rsp_i.sb == claim_q.sb)
-  `MDN_ASSERT(mdn_gc_victims_bound, victims_q <= VictimCountW'(NumEraseSlots))
-  `MDN_ASSERT(mdn_gc_need_exit, victim_valid |-> $onehot(exit_hit))
-  `MDN_ASSERT(mdn_gc_need_room, granted |-> !need_valid_q[need_free_slot])
-  `MDN_ASSERT(mdn_gc_need_empty, (need_valid_q == '0) == (need_sum_q == '0))
   `MDN_ASSERT(mdn_gc_stray_kept, err_in_valid[ErrStray] |-> !err_hold_q[ErrStray])
-  `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
-  `MDN_ASSERT(mdn_gc_held_done, engine_done_valid |-> held_count_q != '0)
-  `MDN_ASSERT(mdn_gc_return_granted,
-              claim_rsp_valid_i && (claim_kind_q == CLAIM_RETURN) |-> claim_rsp_i.granted)
 
 endmodule

@@ -108,17 +108,20 @@ end
 // With +gc_trace, print every victim pick of the GC unit with the pass
 // result and free count it was made on, read from inside the unit
 always @(posedge clk) begin
-  if (rst_n && gc_trace && u_dut.u_gc.claim_valid_q == 1'b0 && u_dut.u_gc.can_pick &&
-      !u_dut.u_gc.return_load && !u_dut.u_gc.take_load &&
-      (u_dut.u_gc.pick_wl || u_dut.u_gc.pick_normal)) begin
+  if (rst_n && gc_trace && u_dut.u_gc.u_policy.claim_valid_q == 1'b0 &&
+      u_dut.u_gc.u_policy.can_pick && !u_dut.u_gc.u_policy.return_load &&
+      !u_dut.u_gc.u_policy.take_load &&
+      (u_dut.u_gc.u_policy.pick_wl || u_dut.u_gc.u_policy.pick_normal)) begin
     $display(
         "gc trace: cycle %0d pick %s sb %0d, normal sb %0d valid %0d%s, wear sb %0d valid %0d, free %0d, GC_START %0d, spread over %0d, ratio met %0d, credit wait %0d",
-        mdn_tb_pkg::cycle, u_dut.u_gc.pick_wl ? "wear" : "normal",
-        u_dut.u_gc.pick_wl ? u_dut.u_gc.p2_pass_q.wl_sb : u_dut.u_gc.p2_pass_q.normal_sb,
-        u_dut.u_gc.p2_pass_q.normal_sb, u_dut.u_gc.p2_pass_q.normal_count,
-        u_dut.u_gc.p2_pass_q.normal_flagged ? " flagged" : "", u_dut.u_gc.p2_pass_q.wl_sb,
-        u_dut.u_gc.p2_pass_q.wl_count, u_dut.u_gc.free_count_i, cfg.gc_start,
-        u_dut.u_gc.p2_spread_over_q, u_dut.u_gc.p2_ratio_met_q, u_dut.u_gc.credit_wait_i);
+        mdn_tb_pkg::cycle, u_dut.u_gc.u_policy.pick_wl ? "wear" : "normal",
+        u_dut.u_gc.u_policy.pick_wl ? u_dut.u_gc.u_policy.p2_pass_q.wl_sb :
+                                      u_dut.u_gc.u_policy.p2_pass_q.normal_sb,
+        u_dut.u_gc.u_policy.p2_pass_q.normal_sb, u_dut.u_gc.u_policy.p2_pass_q.normal_count,
+        u_dut.u_gc.u_policy.p2_pass_q.normal_flagged ? " flagged" : "",
+        u_dut.u_gc.u_policy.p2_pass_q.wl_sb, u_dut.u_gc.u_policy.p2_pass_q.wl_count,
+        u_dut.u_gc.free_count_i, cfg.gc_start, u_dut.u_gc.u_policy.p2_spread_over_q,
+        u_dut.u_gc.u_policy.p2_ratio_met_q, u_dut.u_gc.credit_wait_i);
   end
 end
 `endif
