@@ -9,7 +9,10 @@ unit. It owns the GC handle pool and the host credits granted by victims.
 ============================ ===================================================
 Module                       Job
 ============================ ===================================================
-``mdn_gc``                   Port mapping, policy, claims, credits and status
+``mdn_gc``                   Port mapping, read and handle merges, error log
+                             and status
+``mdn_gc_policy``            Victim policy, claims, space reserve and rebuild
+                             jobs
 ``mdn_gc_scan``              Minimum trees over the table scan
 ``mdn_gc_space``             Gain limit from the members of the last open
 ``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
