@@ -48,9 +48,11 @@ module mdn_tb_cover
     input logic       gc_unit_fire_i,
     input gc_unit_t   gc_unit_i,
 
-    input logic                   credit_valid_i,
-    input logic [ValidCountW-1:0] credit_i,
-    input logic                   credit_wait_i,
+    input logic victim_evt_i,
+
+    input logic credit_throttle_i,
+    input logic credit_empty_i,
+    input logic credit_wait_i,
 
     input logic [          1:0] rebuild_state_i,
     input logic                 rebuild_busy_i,
@@ -185,7 +187,8 @@ module mdn_tb_cover
   `MDN_TB_COVER(prog_fail_gc_stream, prog_failed && prog_cpl_i.desc.stream == STREAM_GC)
 
   // Relocation jobs by kind
-  `MDN_TB_COVER(job_victim, job_fire_i && job_i.kind == JOB_VICTIM)
+  // GC picks its victims inside the unit, so the victim point watches its pick event
+  `MDN_TB_COVER(job_victim, victim_evt_i)
   `MDN_TB_COVER(job_rebuild, job_fire_i && job_i.kind == JOB_REBUILD)
   `MDN_TB_COVER(job_repair, job_fire_i && job_i.kind == JOB_REPAIR)
 
@@ -230,7 +233,7 @@ module mdn_tb_cover
   `MDN_TB_COVER(trim_meets_relocation, trim_meets_relocation_q)
 
   // Credits
-  `MDN_TB_COVER(credit_zero, credit_valid_i && credit_i == '0)
+  `MDN_TB_COVER(credit_zero, credit_throttle_i && credit_empty_i)
   `MDN_TB_COVER(credit_host_waits, credit_wait_i)
 
   // Rebuild states, a second failure during a rebuild and a reset in one
