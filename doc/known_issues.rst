@@ -66,6 +66,15 @@ top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion nam
                            same release after enable is logged. The release port was
                            not ready in the first two cycles, and the APB access of the
                            first cycle completed.
+top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
+                           2,000-cycle channel latency, proof build). Six of the nine
+                           commands (five writes of 8 units and the flush) never
+                           complete, and the run ends at the 2,000,000-cycle watchdog
+                           after 16 programs. Four failures are logged twice each and
+                           no die is failed. Reduced: failing only the three data
+                           pages of that stripe hangs the same way, while failing two
+                           of them (``top_cv_fail_pair``) or the parity page alone
+                           passes. Not analysed further.
 ========================== ==========================================================
 
 Targets not met
@@ -370,8 +379,11 @@ Weaknesses
 - The coverage runs leave out ``top_rb_parity_held``, which runs into the
   runner's 900-second limit in Verilator with coverage counted, and so writes
   no coverage file.
-- The cover point ``job_victim`` watches the job port into GC, which carries
-  only rebuild jobs, so it can never be hit. It must watch the GC unit's
-  victim event instead. The point ``credit_zero`` counts victims that grant
-  no credits, not the host stream's credit count at zero while it is
-  throttled, which ``credit_host_waits`` comes closest to.
+- The cover point ``err_front_axi`` can never be hit, because the map cache
+  issues a failed L2P read again and never answers a lookup with an error.
+  The front end's path for a lookup error is kept for a map cache that does.
+- The scheduler's rewrite records, the error-log drops of the metadata unit
+  and the scheduler, and two allocator errors at once at the error-log port
+  have no test that is known to reach them. ``top_cv_fail_burst`` and
+  ``top_cv_fail_pair`` fail several programs at once to aim at the last of
+  these.

@@ -438,6 +438,7 @@ module tb;
   `include "tb_tests_rebuild.svh"
   `include "tb_tests_hazard.svh"
   `include "tb_tests_pairs.svh"
+  `include "tb_tests_cover.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -558,6 +559,11 @@ module tb;
   `MDN_TB_TEST(pr_parity_first)
   `MDN_TB_TEST(pr_error_log)
   `MDN_TB_TEST(pr_record_order)
+
+  // Error paths for cover points
+  `MDN_TB_TEST(cv_record_read_error)
+  `MDN_TB_TEST(cv_gc_dram_error)
+  `MDN_TB_TEST(cv_fail_burst)
 
 `undef MDN_TB_TEST
 

@@ -1,0 +1,124 @@
+// Tests for error paths the other tests leave unreached
+
+// Count the logged entries of one source and code
+function automatic int unsigned count_log_from(logic [3:0] source, logic [3:0] code);
+  int unsigned found;
+  found = 0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].src == source && u_fw.log_entries[index].code == code) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+task automatic expect_logged_from(logic [3:0] source, logic [3:0] code, string what);
+  u_fw.read_log();
+  if (count_log_from(source, code) == 0) begin
+    report_error($sformatf("tb: no error-log entry from source %0d with code %0d (%s)", source,
+                           code, what));
+  end
+endtask
+
+// The first DRAM read of every superblock record fails. The metadata unit logs
+// it and answers the allocator with an error, which logs it again and opens
+// the superblock from an all-zero record. A new drive has no retired blocks,
+// so the member mask is full and every write still reads back.
+task automatic test_cv_record_read_error();
+  new_world(small_capacity());
+  bring_up();
+
+  // Fail the first beat of every record once
+  for (int unsigned sb = 0; sb < NumBlocks; sb++) begin
+    dram_knobs.read_error_at[cfg.record_base+40'(sb*SbRecordBytes)] = 1'b1;
+  end
+  $display("tb: first record read of each of %0d superblocks fails", NumBlocks);
+
+  // Fill more than one superblock of the host stream
+  for (int unsigned lba = 0; lba < 64; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+  drain();
+  read_all(64);
+
+  expect_logged_from(ERR_SRC_META, ERR_AXI, "record read error at the metadata unit");
+  expect_logged_from(ERR_SRC_ALLOC, ERR_AXI, "record read error at the allocator");
+  $display("tb: %0d allocator and %0d metadata DRAM errors logged",
+           count_log_from(ERR_SRC_ALLOC, ERR_AXI), count_log_from(ERR_SRC_META, ERR_AXI));
+  checkpoint(64);
+endtask
+
+// The first beat of every GC handle fails once when the GC unit reads it
+// back, and the GC unit sends each failed summary burst again. The victim is
+// still relocated and erased. Record reads are left alone, because the bench
+// takes every record read on the GC port as a new pick.
+task automatic test_cv_gc_dram_error();
+  int unsigned die;
+  longint unsigned start;
+  bit ok;
+  gc_world(256, 0, 0);
+  bench_check.ordered_units = 1'b0;
+  chan_knobs.latency(20, 60, 2000, 3000);
+  bring_up();
+
+  // Fail the first beat of every GC handle once on the GC buffer port
+  buf_knobs.read_beat_error_port = BUF_PORT_GC;
+  for (int unsigned handle = 0; handle < cfg.gc_handle_count; handle++) begin
+    buf_knobs.read_beat_error_at[cfg.buffer_base+40'((cfg.gc_handle_base+handle)*4096)] =
+        AxiRespSlvErr;
+  end
+
+  // Close superblock 0 early with a program failure, so GC picks it
+  die = data_die_of_first_superblock(1);
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, 2)] = 1'b1;
+  start = mdn_tb_pkg::cycle;
+  write_range(0, 40);
+  drain(400_000);
+  wait_pick(0, start, 200_000, ok);
+  wait_erased(0, start, 400_000, ok);
+  $display("tb: %0d buffer beats answered with an error", buf_knobs.beat_errors.size());
+  expect_logged_from(ERR_SRC_GC, ERR_AXI, "GC buffer read error");
+  read_all(40);
+  gc_checkpoint(40);
+endtask
+
+// Every program of the first row of superblock 0 fails, so the completions
+// of failed programs arrive close together and the scheduler and the
+// allocator log two entries per failed data page through the shared port.
+// Each write is still placed again and reads back.
+task automatic test_cv_fail_burst();
+  int unsigned failed;
+  int unsigned fail_mask;
+  if (!$value$plusargs("fail_mask=%h", fail_mask)) begin
+    fail_mask = '1;
+  end
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  chan_knobs.latency(2000, 2000, 2000, 2000);
+  bring_up();
+
+  // Fail the first row on every die
+  for (int unsigned die = 0; die < NumDies; die++) begin
+    if (fail_mask[die]) begin
+      flash.program_fail_at[mdn_tb_nand::key(die, 0, 0)] = 1'b1;
+    end
+  end
+  for (int unsigned lba = 0; lba < 64; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+  drain(400_000);
+  read_all(64);
+
+  u_fw.read_log();
+  failed = count_log_from(ERR_SRC_SCHED, ERR_PROG_FAIL) +
+      count_log_from(ERR_SRC_SCHED, ERR_DIE_FAILED);
+  $display("tb: scheduler logged %0d program failures, allocator %0d", failed,
+           count_log_from(ERR_SRC_ALLOC, ERR_PROG_FAIL) +
+           count_log_from(ERR_SRC_ALLOC, ERR_PARITY_FAIL));
+  if (failed == 0) begin
+    report_error("tb: no program failure was logged by the scheduler");
+  end
+  checkpoint(64);
+endtask
