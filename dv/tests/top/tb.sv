@@ -564,6 +564,7 @@ module tb;
   `MDN_TB_TEST(cv_record_read_error)
   `MDN_TB_TEST(cv_gc_dram_error)
   `MDN_TB_TEST(cv_fail_burst)
+  `MDN_TB_TEST(cv_meta_errors)
 
 `undef MDN_TB_TEST
 

@@ -117,8 +117,41 @@ task automatic test_cv_fail_burst();
   $display("tb: scheduler logged %0d program failures, allocator %0d", failed,
            count_log_from(ERR_SRC_ALLOC, ERR_PROG_FAIL) +
            count_log_from(ERR_SRC_ALLOC, ERR_PARITY_FAIL));
+  $display("tb: allocator error overflow %0d, scheduler error entries dropped %0d",
+           u_dut.u_alloc.err_overflow_q, u_dut.u_sched.u_out.err_drop_count_q);
   if (failed == 0) begin
     report_error("tb: no program failure was logged by the scheduler");
   end
   checkpoint(64);
+endtask
+
+// Every summary copy of the host stream meets DRAM read errors on its staging
+// beats and buffer write errors on its summary handles, so the metadata unit
+// logs errors from both ports in the same stretch of cycles. Host reads go to
+// the data pages and still return their writes.
+task automatic test_cv_meta_errors();
+  int unsigned lba_count;
+  lba_count = NumBlocks > 8 ? 200 : 100;
+  new_world(small_capacity());
+  bring_up();
+
+  // Fail the staging beats of the host stream on the metadata port, and the
+  // buffer writes of the summary handles
+  dram_knobs.read_beat_error_port = DRAM_PORT_META;
+  for (int unsigned beat = 0; beat < 1024; beat++) begin
+    dram_knobs.read_beat_error_at[cfg.staging_base+40'(beat*16)] = AxiRespSlvErr;
+  end
+  for (int unsigned beat = 0; beat < 4 * 256; beat++) begin
+    buf_knobs.write_error_at[cfg.buffer_base+40'(cfg.summary_handle_base*4096+beat*16)] = 1'b1;
+  end
+
+  // Fill the first superblock so that it closes and its summary is copied
+  for (int unsigned lba = 0; lba < lba_count; lba += 7) begin
+    u_host.write(lba, lba + 7 <= lba_count ? 7 : lba_count - lba);
+  end
+  drain();
+  read_all(lba_count);
+  expect_logged_from(ERR_SRC_META, ERR_AXI, "summary copy errors at the metadata unit");
+  $display("tb: %0d metadata DRAM errors logged, %0d entries dropped by the metadata unit",
+           count_log_from(ERR_SRC_META, ERR_AXI), u_dut.u_meta.drop_count_q);
 endtask
