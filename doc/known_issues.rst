@@ -158,27 +158,25 @@ not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-73     Default of the parity unit's head-closed flags. As in row 19, the
-       default holds only for a queue head on slot 5 to 7, and the
-       allocator names only slots below 5 (mdn_parity_xor_slot_taken). A
-       cut-down miter of mdn_parity would have to keep the dispatch
-       queues and assume that rule on the XOR request port. It has not
-       been written.
-75     Reset value of a parity retire entry's part count, loaded when the
-       entry is pushed and read only for the entry at the head of the
-       ring. The whole ring (64 counts and two 8-bit pointers) is the
-       state that decides the read, so cutting the module down leaves all
-       of it, and PDR needs the invariant that every entry between the
-       pointers was pushed since reset. A miter of mdn_parity_retire
-       alone reached frame 16 after 100 s of processor time without an
-       answer.
+75     Reset value of a parity retire entry's part count. An entry is
+       loaded when it is pushed, and the head reads its count only while
+       the ring is not empty, so only entries pushed since the reset are
+       read. The module's own assertions allow marks and holds only of
+       outstanding entries, so no legal stimulus can kill the row. A
+       miter of mdn_parity_retire alone, with those assertions as
+       assumptions, must keep the whole ring (64 counts and two 8-bit
+       pointers), because PDR needs the invariant that every entry
+       between the pointers was pushed since reset. It had no answer
+       after 300 s of processor time.
 76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. The mark is read for the write-out of a reconstruction
-       quarter, and the first XOR of that quarter clears it, so the row
-       is equivalent only while every write-out follows its quarter's
-       first XOR, which the reconstruction port's order gives. A cut-down
-       miter would have to keep the write-out queue and the lending state
-       to carry that order. It has not been written.
+       quarter. The mark is read only for the write-out of a
+       reconstruction quarter, and taking that quarter's first XOR
+       clears it, so no stimulus that keeps the reconstruction port's
+       order (the XORs of a quarter begin with a first one) can kill the
+       row. A proof needs that order as an assumption, and no assertion
+       of mdn_parity or its submodules checks it, so the miter rules do
+       not allow it. With such an assertion, a cut-down miter could keep
+       the marks and the reconstruction write-out queue.
 98     The GC scan takes a new minimum only when the first beat of a pass
        and no open accumulator meet. It survives gc_random, gc_reset,
        gc_backpressure and gc_early_return and was not analysed further.
