@@ -11,10 +11,13 @@
 # The read data of the slot RAM models is a shared input. Every flip-flop but
 # the two stream queues of the dispatch (storage, pointers and counts) is cut
 # into an input (its value) and an output (its next value), shared by both
-# copies, and head_closed is cut too, so that its readers see a shared input.
-# Only the flags themselves are then compared, and the rest of the module is
-# the same logic in both copies. PDR proves that no queue entry names a slot
-# above 4, so the flags agree in every reachable state.
+# copies. The flags are cut at the dispatch input (u_dispatch.head_closed_i),
+# so that their readers see a shared input. Only the flags themselves are then
+# compared, and the rest of the module is the same logic in both copies. Note
+# that head_closed itself is an alias of that input after flattening, and
+# cutting the alias leaves the flags' logic out of the miter. PDR proves that
+# no queue entry names a slot above 4, so the flags agree in every reachable
+# state.
 # Run from the folder that dv/mutants/equiv/run.sh prepares.
 
 [options]
@@ -40,8 +43,8 @@ dffunmap
 autoname
 select -set keep t:$dff c:*gen_stream*u_queue* %i
 expose -evert-dff t:$dff @keep %d
-expose -cut w:head_closed
-delete -output o:* w:head_closed %d
+expose -cut w:u_dispatch.head_closed_i
+delete -output o:* w:u_dispatch.head_closed_i %d
 opt_clean
 rename mdn_parity gold
 design -stash gold
@@ -61,8 +64,8 @@ dffunmap
 autoname
 select -set keep t:$dff c:*gen_stream*u_queue* %i
 expose -evert-dff t:$dff @keep %d
-expose -cut w:head_closed
-delete -output o:* w:head_closed %d
+expose -cut w:u_dispatch.head_closed_i
+delete -output o:* w:u_dispatch.head_closed_i %d
 opt_clean
 rename mdn_parity gate
 design -stash gate
