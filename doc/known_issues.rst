@@ -382,6 +382,7 @@ Weaknesses
   The front end's path for a lookup error is kept for a map cache that does.
 - The scheduler's rewrite records, the error-log drops of the metadata unit
   and the scheduler, and two allocator errors at once at the error-log port
-  have no test that is known to reach them. ``top_cv_fail_burst`` and
-  ``top_cv_fail_pair`` fail several programs at once to aim at the last of
-  these.
+  have no test that reaches them. ``top_cv_fail_pair`` fails two data
+  programs of one stripe at once and ``top_cv_meta_errors`` makes the
+  metadata unit log 16 errors in one summary copy, but in seed 1 neither
+  sets the allocator's overflow flag or drops an entry.
