@@ -232,7 +232,8 @@ module mdn_tb_cover
   `MDN_TB_COVER(write_meets_relocation, write_meets_relocation_q)
   `MDN_TB_COVER(trim_meets_relocation, trim_meets_relocation_q)
 
-  // Credits
+  // Credits. The throttle input counts only while the host stream is enabled, because the
+  // free count reads zero until the table is initialized.
   `MDN_TB_COVER(credit_zero, credit_throttle_i && credit_empty_i)
   `MDN_TB_COVER(credit_host_waits, credit_wait_i)
 

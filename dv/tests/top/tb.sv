@@ -393,7 +393,7 @@ module tb;
       .gc_unit_fire_i     (u_dut.gc_unit_valid && u_dut.gc_unit_ready),
       .gc_unit_i          (u_dut.gc_unit),
       .victim_evt_i       (u_dut.evt_victim),
-      .credit_throttle_i  (u_dut.u_alloc.throttle),
+      .credit_throttle_i  (u_dut.u_alloc.active_q && u_dut.u_alloc.throttle),
       .credit_empty_i     (u_dut.u_alloc.credit_q == '0),
       .credit_wait_i      (u_dut.credit_wait),
       .rebuild_state_i    (u_dut.u_rebuild.state_q),
