@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 The proofs run SymbiYosys on the proof build (2 channels of 2 dies, group
-width 4, 8 superblocks of 8 pages, 64 cache lines) with 32 LBAs. The whole
+width 4, 8 superblocks of 8 pages, 64 cache lines, and 8 lines for the map
+cache proof) with 32 LBAs. The whole
 block is far too large for a solver at that size, because the map cache
 alone holds 16 Kbit of line data and a stripe's XOR reads take thousands of
 cycles. Each property is therefore proved on the unit that owns it, inside a
@@ -16,21 +17,20 @@ Running the proofs
 
 .. code-block:: sh
 
-   make formal                                # the proofs of the results table
+   make formal                                # every proof of the results table but mapc_cover
    make formal FORMAL_PROOFS="mapc/mapc"      # one proof by its folder and file
+   bash formal/meta/planted.sh                # the valid-count proof against a planted fault
 
 ``make formal`` prints one line per proof with its status and run time and
 exits with 1 unless every proof ends as PASS. A counterexample, an
 undecided induction, a time-out or a missing tool is a failure. The logs and
-traces are written to ``build/formal/NAME``. The default proofs took
-between 46 seconds and 2 minutes 39 seconds in all over three earlier runs.
-Since the change buffer adds a change for the offered entry to the offered
-delta, the valid-count proof alone took 12 minutes 10 seconds in one run on a
-busy machine, within the limit of 15 minutes per proof. With the erase
-fence and race proofs added, the default run took between 4 minutes 27
-seconds and 8 minutes 54 seconds in two runs on the shared eight-core
-machine at a load average of 65 to 75. In the shorter run ``meta`` took
-105 s, ``alloc_issue`` 27 s, ``gc_erase`` 105 s and ``map_race`` 29 s. CI
+traces are written to ``build/formal/NAME``. With the valid counts proved
+by induction and the map cache proof added, the default run took 10 minutes 32 seconds
+in one run on the shared eight-core machine at a load average of 97 to
+135, with
+``meta`` 209 s, ``alloc_issue`` 43 s, ``gc_erase`` 169 s,
+``map_race`` 41 s and ``mapc`` 170 s. The limit is 15 minutes per
+proof. CI
 (``.ci/run``) runs ``make formal`` as a separate step after the tests.
 
 Harness rules
@@ -50,32 +50,42 @@ Every harness follows the same rules.
 - ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
   The properties are immediate assertions over registered harness state.
 - A harness reads internal signals of the unit by hierarchical name only
-  for its supporting invariants, to decide that the valid-count pipeline
-  has settled, and to send a pass to the map cache's entry-update stage only
-  while its answer queues have room.
+  for its supporting invariants and the harness state that they use, to
+  decide that the valid-count pipeline has settled, and to send a pass to
+  the map cache's entry-update stage only while its answer queues have room.
 
 Results
 -------
 
-The run times of ``alloc_issue`` and ``meta`` were measured by ``make
-formal`` in three runs on a shared two-core machine, and those of
-``gc_erase`` and ``map_race`` in up to three runs on the shared eight-core
-machine under heavy load,
-so take them as a guide only.
+The run times of ``alloc_issue`` were measured by ``make formal`` in three
+runs on a shared two-core machine, and those of the other proofs in up to
+three runs on the shared eight-core machine under heavy load (a load
+average of 65 to 135 for ``meta`` and ``mapc``, which used 25 to 55 s of
+processor time), so take them as a guide only. ``sched_issue`` took 248 s
+(15 s of processor time) and 23 s in two runs of ``make formal
+FORMAL_PROOFS=sched/sched_issue`` on the shared eight-core machine, the
+first at a load average near 90.
 
 ================= ============================ ========================== ============ ============
 Proof             Unit                         Method                     Result       Run time
 ================= ============================ ========================== ============ ============
 ``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
                                                bitwuzla
-``meta``          ``mdn_meta_vc_buf`` and      BMC, bitwuzla              bounded at   34 to 730 s
-                  ``mdn_meta_table``                                      10 cycles
+``meta``          ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       93 to 209 s
+                  ``mdn_meta_table``           bitwuzla
 ``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
                   ``mdn_gc_erase``             bitwuzla
 ``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
                                                bitwuzla
-``mapc``          ``mdn_map_arb`` and          BMC, bitwuzla              not reached  not in
-                  ``mdn_mapc``                                                         ``make
+``sched_issue``   ``mdn_sched_issue`` and      k-induction, depth 18,     proved       23 to 248 s
+                  ``mdn_sched_pick``           bitwuzla
+``mapc``          ``mdn_map_arb`` and          BMC, ABC ``bmc3``          bounded at   170 to 273 s
+                  ``mdn_mapc`` (8 lines,                                  18 cycles
+                  2 MSHRs)
+``mapc_cover``    as ``mapc``                  cover, bitwuzla            first answer 107 s
+                                                                          at step 15
+``sched_bound``   ``mdn_sched``                BMC and PDR                not reached  not in
+                                                                                       ``make
                                                                                        formal``
 ================= ============================ ========================== ============ ============
 
@@ -149,12 +159,33 @@ entry matches, that no answer has its error flag set, that the n-th
 valid-count change equals the old and new entry of the n-th answer that
 changes an entry, and that no line is read while its write is outstanding.
 
-No answer of the map cache is reached. The first answer can leave only after
-the 16-cycle tag clear, the arbiter queue, a miss, the DRAM read, the fill
-queue and the seven pipeline stages. BMC with bitwuzla checked 31 cycles in
-about five minutes and did not finish the 32nd in twelve more, and yices and
-boolector were slower. The harness is kept so that you can run it with
-``FORMAL_PROOFS``, and the simulation checker below covers this step.
+The proof builds the cache with 8 lines (2 sets of 4 ways) and 2 MSHRs,
+fewer than any shipped build, so that the tag clear takes two cycles and the
+solver carries less state. The MSHR count is a parameter of ``mdn_mapc``
+that defaults to the package value. The 32 LBAs fall in four lines, two to
+a set, so no line is evicted for want of a way, and write-backs come only
+from clean commands. With two MSHRs a third missing line waits for a free
+one.
+
+BMC with ABC's ``bmc3`` checks 18 cycles (steps 0 to 17) and finds no
+counterexample. The first answer of the tracked LBA, which follows its
+miss, the DRAM read, the fill queue and the pipeline, can leave at step 15,
+as the cover run ``mapc_cover`` shows, so the bound checks that answer and
+the two cycles after it. An answer that leaves through a replay needs more
+cycles. A ``bmc3`` run of the same harness with an assertion that no
+replayed answer of the tracked LBA leaves found none within 20 cycles
+(steps 0 to 19). The bound therefore does not reach a replay, and the
+replay order is checked only in simulation by ``mdn_chk_map_order``. Each
+further cycle at least doubles the solver time. In that run step 18 took
+about 100 s and step 19 about 280 s under heavy load. The SMT solvers of
+SymbiYosys (bitwuzla, yices and ``btormc``) reached 17 to 18 cycles in 7 to
+11 minutes on the same harness.
+
+The script in ``mapc.sby`` gives every undefined bit of the design a free
+value before the AIG flow optimizes the design. In an earlier run the
+design was optimized first and its undefined bits were then set to zero,
+and ``bmc3`` found a trace at step 15 that bitwuzla and ``btormc`` did not
+find in the design as read, so that order is not used.
 
 Valid counts (``meta``)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -167,16 +198,40 @@ both flag ports send random requests, which share the table port with the
 changes. The table is initialized once after reset. For a tracked
 superblock, the proof shows that once the change buffer is empty and the
 read-modify-write stages are idle, the count in the table equals the number
-of LBAs whose entry lies in the superblock.
+of LBAs whose entry lies in the superblock. It is proved by k-induction at
+depth 1, so it holds at any depth.
+
+These supporting invariants make the property inductive, and they are
+proved along with it:
+
+- The tracked count in the table, plus every delta still on its way to it,
+  equals the number of LBAs mapped into the superblock. The deltas are the
+  superblock's buffer entry, the change in the buffer's input stage and the
+  operations in the table's stages A, L, P1 and P2. The harness carries with
+  each table stage the count that its write will leave, so each invariant
+  adds one delta to the count of the stage before it.
+- Every buffer entry names a superblock of the build, and no two entries
+  name the same one. A staged change that moves a count names two different
+  superblocks.
+- Each table stage holds a superblock of the build with its own word and
+  slot. At most one read-modify-write is in flight, the scan has its turn
+  after the read, and no read-modify-write starts before the initialization
+  has ended.
+- The tracked count read at P1 and held at P2 equals the count in the table.
+- The table runs its one initialization and then stays idle.
+- The mapped LBAs are counted in a tree of partial sums, each node the sum
+  of its two children, with the LBAs as leaves. A change moves the nodes on
+  one path.
+
+The solver did not finish within ten minutes when the deltas were added in
+one sum, or when the mapped LBAs were counted in one sum, because it must
+then relate two long sums whose terms have moved. Both forms are kept out
+of the harness for that reason.
 
 Erase results are tied off, because only garbage collection sends them, and
 no table load or save runs. A reset in mid-traffic is not covered, because
 the table and the L2P are expected to disagree after it until firmware loads
-the table. A PDR run of this harness did not finish in ten minutes, and
-bounded runs slow down sharply past 11 cycles, so the result is bounded at
-10 cycles. That depth covers the initialization and a few changes through
-the read-modify-write stages, but it missed a planted fault in the
-buffer's combining path (see Planted faults).
+the table.
 
 Erase fence (``gc_erase``)
 --------------------------
@@ -251,9 +306,11 @@ allocator:
 
 - Every pass of the line through the stage sees the line left by the pass
   before, and only hits and installs answer and write the line. This is the
-  cache's order rule for one line, which the ``mapc`` harness states and
-  does not reach, and which ``mdn_chk_map_order`` checks in simulation and
-  the protocol models check in ``model/``.
+  cache's order rule for one line. The ``mapc`` harness checks a
+  different form of it (the answers of one LBA in acceptance order) to 18
+  cycles only, so the assumption is not proved. ``mdn_chk_map_order``
+  checks the rule in simulation and the protocol models check it in
+  ``model/``.
 - A pass enters the stage only while both answer queues have room, as the
   issue stage ensures.
 - A host page is never placed at the relocation's source or destination,
@@ -286,6 +343,111 @@ only after the descriptor has arrived and the slot's four write-throughs
 have been answered. Its unit tests and the top-level check of every parity
 page against the XOR of its stripe cover that part.
 
+Completion bound with a failed die
+----------------------------------
+
+Every NAND read, program and erase is answered by the scheduler, and the
+commands queued on a failed die are drained there as the scheduler guide
+describes, so the scheduler owns the rule that every command completes
+within a bound once a die has failed. A command waits in its die's queue
+until the die is picked, so a die that is never picked holds its commands
+for good, and a failed die that is never picked is never drained. The proof
+that no die is passed over runs in ``make formal``. The harness for the
+whole path from a command's input queue to its answer is written but does
+not reach an answer, so the bound itself is checked in simulation only.
+
+Dispatch and drain (``sched_issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof is on the issue stage (``mdn_sched_issue``), which holds the die
+and channel pick (``mdn_sched_pick``). For a tracked die it shows that a
+die that becomes ready and stays ready is dispatched, or drained if it has
+failed, within 14 cycles. A die is ready as the scheduler guide defines
+it: it has a read or a program queued, it is not busy, and its channel queue
+has room, or for a failed die the address, program and erase completion
+queues have room. It is proved by k-induction, so it holds at any depth.
+
+The harness models the die flags that the core keeps and assumes these
+rules of the core and of the channels:
+
+- Work can be queued on any die in any cycle, and a die keeps its work
+  until it is dispatched, with or without more work behind it.
+- A die is busy from its dispatch until its channel completion is taken,
+  and for one cycle after a drain.
+- A channel completion is offered only for a busy die whose command went to
+  the channel, once per dispatch, and is held until taken.
+- One die fails once, at a time the solver picks.
+- The room in every output queue and channel queue, the requests at the
+  heads of the input queues and the pool counts are chosen freely in every
+  cycle.
+- No rewrite descriptor arrives and ``die_sel_i`` does not change.
+
+Each rewrite is followed by a cycle in which nothing issues, and a change of
+``die_sel_i`` takes the issue slot of its cycle. An earlier run that
+allowed a rewrite in every cycle found the tracked die passed over for 17
+cycles: a rewrite issued in every other cycle, while a failed die on the
+same channel lost its drain room in those cycles, so the tracked die was
+picked only in the cycles after a rewrite, in which nothing issues. Rewrites are limited by the two records of
+each die, which only completions free, and selection changes by register
+writes, so neither can last, and the harness leaves both out.
+
+End to end (``sched_bound``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness in ``formal/sched/mdn_fv_sched_bound.sv`` drives the whole
+scheduler (``mdn_sched``) with the register file models of ``formal/lib``
+and tracks one command that the solver marks when it offers it: a host,
+address or reconstruction read, a program, a parity program or an erase. A
+marker bit travels in the read context, the program's page sequence number
+or the top bit of the erase block, and the harness counts the cycles from
+the offer to the answer (``host_cpl_o`` or a host read's ``recon_o``,
+``addr_cpl_o``, ``prog_cpl_o`` or ``erase_cpl_o``). It asserts that the
+answer comes within 40 cycles, that no answer comes without a command, and
+that no way gets a second command before its completion. The harness
+assumes these rules:
+
+- At most two commands are offered or queued in the scheduler at a time,
+  which keeps the bound short.
+- A channel takes a command within 2 cycles and offers its completion, with
+  any status, within 4 cycles of the dispatch. Every output port is ready
+  within 2 cycles.
+- One die is declared failed, once, at a time the solver picks. The failure
+  threshold is 0 and ``cfg.read_burst`` is any constant.
+- Requests keep the port rules of the scheduler guide (one sector for a
+  host read, a sector mask for address reads, no parity kind on the program
+  port), use blocks 0 and 1 of page 0, and send no rewrite and no
+  ``fail_clear``.
+
+The Yosys script maps the memories to flops and splits the cells, so that
+the descriptor bits that no rule reads drop out. Even so, on the shared
+machine at a load average of 60 to 100, bounded model checking reached 13
+cycles in about five minutes (bitwuzla, and ``abc bmc3`` was no faster),
+short of the bound, and PDR gave no answer in a run of ten minutes or in a
+later run of 30 minutes. The cover job
+``sched_bound_cover`` reached 2 of its 7 cover points (a command answered
+on a failed die) by cycle 9 in ten minutes. Neither job is in ``make
+formal``, and you can run them with ``FORMAL_PROOFS``. The job
+``sched_bound`` runs PDR, so it can pass only with a proof at any depth.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``mdn_chk_sched_bound`` checks the bound of the interface guide at the
+scheduler in every top-level test. Once any die has failed, every read,
+program and erase that the scheduler takes must be answered within 150,000
+cycles, scaled by the slowest NAND operation seen past 4,000 cycles as the
+interface guide scales the completion bound. A read is matched to its answer
+by source and context, a program by page address and an erase by die and
+block, oldest first. Every 1,024 cycles the checker also looks for commands
+that have waited past the bound, and at the end of a run it prints the
+longest answer it saw after the failure. In the 21 runs of the rebuild
+and hazard tests that fail a die (seeds 1 and 2 of ``top_rb_rebuild``,
+``top_rb_degraded_read`` and ``top_hz_rb_idle_close``, and seed 1 of the
+others), the longest answers were 347 to 74,736 cycles against 150,000, and
+220,263 cycles in ``top_rb_parity_held`` against 750,675. The top-level
+tests stop a run long before 150,000 cycles when a command does not
+complete, so a hang is usually reported by the test first.
+
 Simulation checkers
 -------------------
 
@@ -304,7 +466,13 @@ Checker                   Bound into             Assertions
 ``mdn_chk_valid_count``   ``mdn_ftl``            Every scanned count equals the LBAs mapped by
                                                  the applied updates since the first table
                                                  initialization, once nothing has changed for
-                                                 eight cycles
+                                                 eight cycles. The invariants of the ``meta``
+                                                 proof, for every superblock in the change
+                                                 buffer or the table stages: one entry per
+                                                 superblock, stage words and slots, one
+                                                 read-modify-write at a time, each count read
+                                                 back as last written, and the count plus the
+                                                 deltas on their way equal to the changes taken
 ``mdn_chk_stripe_xor``    ``mdn_alloc_issue``    Per slot and sector, no more XOR requests than
                                                  pages and as many at the parity descriptor; map
                                                  update and P2L beat of a unit name one LBA
@@ -315,6 +483,9 @@ Checker                   Bound into             Assertions
                                                  is mapped into its superblock, or before every
                                                  host read stamped while one was mapped has
                                                  completed
+``mdn_chk_sched_bound``   ``mdn_sched``          With a failed die, every read, program and
+                                                 erase taken is answered within the completion
+                                                 bound of the interface guide
 ========================= ====================== ===============================================
 
 The valid-count and erase fence checkers learn an LBA's entry from the
@@ -329,7 +500,9 @@ Planted faults
 --------------
 
 Each fault below was applied to a copy of the RTL to show that the checks
-can fail.
+can fail. ``bash formal/meta/planted.sh`` does this for the combined
+increment. It copies the sources, raises the increment in the copy, and
+fails unless the proof fails and a 20-cycle BMC of the copy finds a trace.
 
 =============================================== ===================== =============================
 Fault                                           Proof                 Simulation (``seq_write_read``
@@ -343,9 +516,12 @@ P2L beat sectors reversed (``mdn_alloc_issue``) ``alloc_issue`` not   not run
                                                 proved
 Valid-count change carries the old entry as     not run               ``mdn_chk_map_order`` fails
 new (``mdn_mapc``)
-Combined increment of 2 in the change buffer    ``meta`` passes (not  ``mdn_chk_valid_count`` fails
-(``mdn_meta_vc_buf``)                           caught within 10
-                                                cycles)
+Combined increment of 2 in the change buffer    ``meta`` not proved   ``mdn_chk_valid_count`` fails
+(``mdn_meta_vc_buf``)                           (induction fails),    (``top_rand_rw`` seed 1, its
+                                                and BMC finds the     count of superblock 1 at
+                                                deltas on their way   195,460 ns)
+                                                one above the mapped
+                                                LBAs at step 5
 Fence compare always true, so a victim leaves   ``gc_erase`` not      ``mdn_chk_erase_fence`` fails
 the fence at once (``mdn_gc_erase``)            proved, and BMC       (``gc_fill`` seed 3)
                                                 finds an erase with
@@ -362,6 +538,18 @@ first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
                                                 fence holding data in
                                                 10 cycles
+Way arbiters of the pick never advance, so a    ``sched_issue`` not   not run
+lower way always wins its channel               proved, and BMC
+(``mdn_sched_pick``)                            finds the tracked die
+                                                ready and passed over
+                                                for 15 cycles at
+                                                cycle 17
+A failed die is never ready, so its commands    ``sched_issue`` not   ``top_rb_degraded_read``
+are never drained (``mdn_sched_issue``)         proved, and BMC       seeds 1 and 2 fail: a host
+                                                finds the failed      read never completes, found
+                                                tracked die ready and by the test at 50,000 cycles
+                                                not drained for 15    before the checker's bound
+                                                cycles at cycle 17
 =============================================== ===================== =============================
 
 Properties still to add
@@ -369,22 +557,15 @@ Properties still to add
 
 These rules of the specification have no finished proof yet:
 
-- The map cache's order rule for one line, which the race proof assumes
+- The map cache's order rule for one line, which the race proof assumes.
+  The ``mapc`` harness checks it to 18 cycles, short of a replayed answer
   (see the ``mapc`` harness above).
-- With a failed die, every command completes within a stated bound. A
-  harness of the scheduler that declares one die failed and counts the
-  cycles from the acceptance of one of its commands to the scheduler's
-  answer reached 15 cycles of BMC in four minutes, short of the drain
-  latency, so it gives no bound yet.
-- The valid counts by induction. Supporting invariants over the change
-  buffer's entries and the table's read-modify-write stages (one entry per
-  superblock, the deltas of the pipeline added oldest first, each partial
-  sum at most the number of LBAs) were tried, but neither k-induction at
-  depths 1 to 3 nor PDR finished in ten minutes.
+- With a failed die, every command completes within a stated bound. The
+  dispatch and drain step is proved (``sched_issue``), but the end-to-end
+  harness (``sched_bound``) reaches no answer, so the bound from a
+  command's input queue to its answer is checked in simulation only.
 
 To add a proof, put its harness and ``.sby`` file in a folder under
 ``formal``, add the folder and file to the default list in
 ``formal/run.sh``, write the same rule as a checker in ``dv/formal`` and
-list it in ``dv/tests/top/top.f``, and add a row to the results table. The
-bound is a liveness property, so it needs a harness counter that fails when
-a command has waited longer than the stated bound.
+list it in ``dv/tests/top/top.f``, and add a row to the results table.

@@ -132,8 +132,9 @@ unit keeps the handle out of its pool until the relocated page has been
 programmed and every release has arrived, however late. At most 255
 releases of one handle may be outstanding. Past that the handle is kept out
 of the pool for good and error 14 is logged, which never corrupts data.
-A release of a handle with no loc 2 completion outstanding is ignored and
-logged as error 14 with that handle. The port is not ready during reset and
+A release of a handle with no loc 2 completion outstanding, inside or
+outside the GC handle range, is ignored and logged as error 14 with that
+handle. The port is not ready during reset and
 in the first cycle after it, and it stays not ready after such a release
 until the GC unit has passed its error entry on.
 
@@ -362,7 +363,8 @@ either order can be seen and both are correct. Every test named here runs in
        is still pending
      - The read completes with loc 1 and the write's handle, without a NAND
        read.
-     - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``
+     - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
+       ``top_pr_read_queued_program``
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
@@ -434,7 +436,7 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_gc_late_release``
    * - Release of a handle that no loc 2 completion named
      - Ignored, and logged as error 14 with the handle.
-     - ``top_pr_reset_first_cycle`` (fails before enable)
+     - ``top_pr_reset_first_cycle``, ``gc_stray``
    * - Two streams and one free superblock
      - The superblock opens in one stream only.
      - ``top_gc_fill``
@@ -497,7 +499,7 @@ either order can be seen and both are correct. Every test named here runs in
      - No completion is lost or repeated, and each waits with its payload
        held. The command port may stop taking commands while completions
        wait.
-     - ``top_pr_completion_stall`` (fails in seed 1), ``top_backpressure``
+     - ``top_pr_completion_stall``, ``top_backpressure``
    * - L2P line write-back and a miss fill of the same line in DRAM
      - The fill never returns the line from before the write-back, however
        late the write response comes.
@@ -697,6 +699,48 @@ superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
 
+A victim that is neither flagged nor picked for wear leveling must gain
+space. Its relocation fills part of a GC superblock, and the pad that ends a
+relocation can waste up to one stripe less one unit, so the victim is picked
+only if its valid count is at most the gain limit:
+
+``gain limit = 4 * D * (PAGES - 1) - 4 * G``
+
+Here ``D`` is the number of data pages in a row and ``G`` the largest number
+of data pages in one group of a row, both of the superblock that either
+stream opened last (each group with at least two members holds one parity
+page, and a group with fewer is skipped), and ``PAGES`` is the number of
+pages per block. A negative limit counts as 0. The default build with every
+die a member has a limit of 491,040 - 60 = 490,980 units, and the proof build
+one of 84 - 12 = 72. Until the first open after a reset every victim counts as
+gaining. When the victim in the normal order does not gain space, no victim
+is picked that pass, and the count of normal victims between two
+wear-leveling victims does not advance.
+
+A pick of any kind also waits while the free count is below the superblocks
+that the victims being relocated and the new one need, unless no victim is
+being relocated. A victim needs 1 superblock if its valid count is at most
+``4 * D * (PAGES - 1)``, 2 if it is at most twice that, and 3 otherwise, and
+1 until the first open after a reset.
+
+``STATUS.GC_NO_SPACE`` tells you that GC wants a victim but none can give
+space. It is set at the end of a table pass when all of these hold, and they
+also held at the end of the pass before:
+
+* the free count is at or below ``GC_START`` (or 2 or less while a rebuild
+  job waits, see below), and ``CTRL.QUIESCE`` does not stop the pick,
+* no victim is being claimed, relocated or erased,
+* at least one superblock is closed, none is flagged or within the gain
+  limit, and no wear-leveling victim is due.
+
+It is cleared at the end of a pass at which one of these does not hold, when
+a victim is granted, and while ``CTRL.ENABLE`` is 0. Each rise of the bit
+sets ``INT_STATUS.GC_NO_SPACE``. The block then makes no more space on its
+own. Host writes go on while the credits and free superblocks last, and a
+rebuild job that waits at a free count of 2 or less stays held. To make
+space, trim or overwrite data, or lower ``GC_START`` while the block is
+disabled.
+
 The relocation engine also runs the rebuild's jobs, one job at a time with
 the victims. While the free count is at or below ``GC_START`` a victim pick
 goes ahead of a waiting rebuild job, and at a free count of 2 or less no
@@ -706,7 +750,9 @@ space.
 A rebuild must make progress whatever ``GC_START`` is set to, because it is
 the block's own recovery and not a firmware policy. While a rebuild job
 waits at a free count of 2 or less, victims are therefore picked as they
-would be with ``GC_START`` at 2, also when ``GC_START`` is lower. Once a
+would be with ``GC_START`` at 2, also when ``GC_START`` is lower, and under
+the same gain limit. If no victim gains space there, the rebuild stops and
+``STATUS.GC_NO_SPACE`` is set. Once a
 victim has been granted while a rebuild job waits, that job goes into the
 engine before the next victim that is not flagged, as soon as the free
 count is above 2. A stream of victims picked at ``GC_START`` cannot starve
@@ -752,7 +798,11 @@ spends one credit, and a write waits at the port while no credit is left.
 Each victim grants ``4 * data_pages - valid_count`` credits, the units it
 frees. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
-``GC_THRESHOLD`` so collection runs before writes are throttled.
+``GC_THRESHOLD`` so collection runs before writes are throttled. Note that
+with ``GC_THRESHOLD`` at 2 or less a throttled host stream is also at the two
+superblocks kept for GC, so it waits for a free superblock before it can use
+up the credits granted above the threshold, and writes hardly ever wait for
+credits. Set ``GC_THRESHOLD`` to 3 or more for credits to pace host writes.
 
 ``STATUS.CREDIT_WAIT`` shows host writes waiting for credits, and
 ``STATUS.SB_WAIT`` shows the host stream waiting for a free superblock,

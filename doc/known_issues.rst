@@ -35,37 +35,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-top_gc_wear_credit         Host writes never wait for credits, so the test fails its
-                           own check. ``STATUS`` shows 0 cycles of credit wait and
-                           56,018 cycles of superblock wait in seed 1 (62,084 in
-                           seed 2). With ``GC_THRESHOLD`` 2 a throttled host stream
-                           is also at the two superblocks kept for GC, and victims
-                           picked at ``GC_START`` 3 have granted credits already.
-                           The victims outside the normal order came during
-                           superblock waits, which the interface guide allows.
-                           ``top_gc_wear_credit_tight`` checks the rule.
-top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the writes
-                           GC still relocates victims whose 84 units are all valid,
-                           and 68 of 70 victims are erased. The wear-leveling rule
-                           held (276,054 cycles of credit wait, 22 victims picked in
-                           them). Seeds 1 and 2 passed before the merge of the rule
-                           that picks a victim only while every victim in the engine
-                           can have a free superblock, and seed 2 still passes. Not
-                           reduced.
-top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
-                           off for 20,000 cycles while 200 random commands over LBAs 0
-                           to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
-                           a write of LBAs 23 to 26 (cycle 19,408), so LBA 26 must
-                           return that write's data. Its unit completes with loc 0 at
-                           about cycle 37,300, after the port opens again, and its own
-                           handle holds an erased page. Seed 2 passes. Not reduced.
-top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
-                           presented in the first cycle after a reset in mid-traffic
-                           and taken before the block is configured, logs nothing. The
-                           interface guide logs every such release as error 14. The
-                           same release after enable is logged. The release port was
-                           not ready in the first two cycles, and the APB access of the
-                           first cycle completed.
 top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
                            2,000-cycle channel latency, proof build). Six of the nine
                            commands (five writes of 8 units and the flush) never
@@ -134,18 +103,22 @@ Targets not met
   after the 96-entry program pool. The map cache and parity slots are fixed
   by the specification, and no other array has that much room to give.
 
-- The map cache proof of the formal proofs (``make formal
-  FORMAL_PROOFS=mapc/mapc``) reaches no answer: bounded model checking
-  stalls at 31 cycles, before the first miss can be answered. The rule runs
-  only in simulation (``mdn_chk_map_order``).
-- The valid-count proof is bounded at 10 cycles, and it did not catch a
-  planted fault in the change buffer's combining path, which the simulation
-  checker catches. Induction and PDR did not finish in ten minutes.
+- The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
+  on a build of the cache with 8 lines and 2 MSHRs. It checks
+  the first answer after a miss (step 15) but no answer that leaves through
+  a replay, which needs more than 20 cycles, so the replay order runs only
+  in simulation (``mdn_chk_map_order``).
 - The race proof (``map_race``) covers the map cache's entry-update stage
-  and assumes the cache's order rule for one line, which no proof reaches.
-- No proof covers the completion bound with a failed die. A scheduler
-  harness for the bound reached 15 cycles of BMC in four minutes, short of
-  the drain latency, so the bound is checked only by the rebuild tests.
+  and assumes the cache's order rule for one line, which no proof proves.
+- No proof covers the completion bound with a failed die from a command's
+  input queue to its answer. The proof of the scheduler's issue stage
+  (``sched_issue``) shows that a ready die, failed or not, is dispatched or
+  drained within 14 cycles, but it leaves out rewrites and changes of
+  ``die_sel_i``, and the end-to-end harness (``make formal
+  FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC in about five
+  minutes and no answer from PDR in 30, short of its 40-cycle bound. The
+  bound is checked by the rebuild tests and by ``mdn_chk_sched_bound`` in
+  simulation.
 
 Surviving mutants
 -----------------
@@ -177,29 +150,6 @@ mutant reason
        of mdn_parity or its submodules checks it, so the miter rules do
        not allow it. With such an assertion, a cut-down miter could keep
        the marks and the reconstruction write-out queue.
-98     The GC scan takes a new minimum only when the first beat of a pass
-       and no open accumulator meet. It survives gc_random, gc_reset,
-       gc_backpressure and gc_early_return and was not analysed further.
-101    GC takes every claim response that is not a return as a return. It
-       survives gc_random, gc_reset, gc_stray and gc_early_return and was
-       not analysed further.
-102    Reset value of the GC handle pool's release index, read only with
-       its valid flag. It looks equivalent, but its miter proof had not
-       finished after 10 minutes of PDR.
-103    Reset value of GC's return-sent flag. It survives gc_random,
-       gc_reset and gc_early_return and was not analysed further.
-104    Reset value of GC's victim-due flag, set at reset. It survives
-       gc_random, gc_reset, gc_backpressure and gc_early_return, whose
-       first victim is due anyway, and was not analysed further.
-105    GC's victim event is held high instead of pulsing. The GC bench
-       does not count the event, and the unit guide does not say what it
-       counts.
-106    The term !claim_wait_q of a GC condition is joined by or instead
-       of and. It survives gc_random, gc_reset and gc_early_return and
-       was not analysed further.
-119    Reset value of the GC handle pool's page index. It survives
-       gc_random, gc_reset and gc_early_return, looks loaded before it is
-       read, and has no proof.
 ====== ==================================================================
 
 Weaknesses
@@ -218,26 +168,57 @@ Weaknesses
   superblocks in about 1,000,000 cycles, so the third one is at superblock
   4,044 and still moving when the watchdog ends the run. The limit is too
   short for three rebuilds in these builds. No hang was seen.
-- GC victims in flight can need more space than the two reserved
-  superblocks hold. Several victims can relocate at once, and once dies have
-  failed, a victim written with the full member mask needs more than one
-  superblock of the GC stream (up to three in the proof build with two of
-  its four dies failed). When the GC stream then needs a superblock at a
-  free count of 0, no victim can finish and both streams wait for good. Seen
-  in the proof build with one failed die and ``GC_START`` 2 (a trial of
-  ``top_rb_rebuild`` with GC on, three victims picked within 10,000 cycles)
-  and with two failed dies and ``GC_START`` 3 (a trial of
-  ``top_rb_second_same``, three victims within 3,300 cycles). No test in the
-  manifest runs either setting. A pick could wait while the free
-  superblocks above the reserve cannot take the valid units of the victims
-  in flight.
-- A rebuild job that waits at a free count of 2 or less makes GC pick
-  victims whatever ``GC_START`` is. In a drive whose valid data leaves no
-  room beyond the GC reserve and the open superblocks, every victim is
-  nearly full, so GC relocates without end and the rebuild does not move.
-  Seen with 200 LBAs in the proof build with one die failed (valid counts of
-  56 and 28 at a free count of 1 to 2), which is why ``top_rb_parity_held``
-  writes 120 there. Nothing in the block warns firmware of this.
+- Each victim in the engine now reserves the GC superblocks that its valid
+  units fill, counted up to three, and a pick waits while the free count
+  cannot take them all. The gain limit already keeps every normal victim
+  within one GC superblock, so only flagged and wear-leveling victims picked
+  after dies have failed can need more, and no test picks one (the rule was
+  not seen to act). ``top_gc_failed_die`` runs the rebuild of a failed die
+  with ``GC_START`` at 2, the setting of the trial that stopped at a free
+  count of 0, and passes on seed 1 with and without the rule, and also
+  with the RTL before the gain limit, so it does not reproduce that trial.
+  A pick with no victim in the engine is always allowed, so one victim that
+  needs more superblocks than are free can still stop the GC stream, and
+  the room left in the GC stream's open superblock is not counted.
+- When no closed superblock gains space, GC picks no victim and sets
+  ``STATUS.GC_NO_SPACE``, and a rebuild job held at a free count of 2 or less
+  then waits until firmware trims or overwrites data. The block does not
+  free space on its own in this state.
+- The gain limit keeps one stripe of the widest group back for the pad that
+  can end a relocation. In the proof build that is 12 of 84 units, so a
+  drive whose closed superblocks each hold more than 72 valid units stops
+  with ``GC_NO_SPACE`` although relocating several of them back to back
+  would gain a few units each. A trial of ``top_gc_wear_credit`` with 220 hot
+  LBAs (304 in all, on 8 superblocks of 84 units) stopped this way at cycle
+  210,037, with host writes waiting for a superblock until the watchdog. A
+  relocation can also be padded more than once when the engine waits for
+  handles, which the limit does not cover. In the default build the margin
+  is 60 of 491,040 units.
+- The gain limit follows the member mask of the superblock that either
+  stream opened last. After a die fails it is not lowered until the next
+  open, and after a reset every victim counts as gaining until the first
+  open, so a victim that gains nothing can still be picked once in either
+  window.
+- Credits granted while the free count is above ``GC_THRESHOLD`` are kept,
+  as the interface guide states, and host units written there spend none.
+  Every victim that later frees the space of those units grants credits for
+  it, so a drive that spends time above the threshold saves credits without
+  bound, and host writes wait for credits only for a short time after the
+  drive first reaches the threshold. With ``GC_THRESHOLD`` at 2 a throttled
+  host stream is also at the two superblocks kept for GC, so it waits for a
+  superblock before it could spend its saved credits.
+- The GC unit bench leaves the allocator's open report (``opened_valid_i``)
+  undriven, so the unit tests see every victim as gaining. The gain limit,
+  the reservation for victims in flight and ``no_space_o`` are tested at the
+  top level only (``top_gc_no_space``, ``top_gc_failed_die``,
+  ``top_gc_wear_credit_tight``).
+- The cycle after a rewrite issues nothing, and a die picked in that cycle
+  waits for the next pick. With a rewrite in every other cycle, and a failed
+  die on the same channel that loses its drain room in the cycles between,
+  the issue-stage harness kept a ready die waiting past its bound, which is
+  why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
+  die's two records, which only completions free, so such a stream cannot
+  last, but its effect on the completion bound is not measured.
 - Only ``sched_proof`` catches mutant row 5, which drops the scheduler's
   clear of a failed page's forwarding entry. ``sched_default`` caught it
   until the scheduler began holding reads for reconstruction, and the
@@ -257,14 +238,17 @@ Weaknesses
   per cycle as the plan set out. A host read needs three of these operations,
   so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
   and is not what limits the random-read figure.
-- The summary step of ``make synth`` fails, because the relocation LBAs of
-  the GC unit (``u_gc.u_reloc.ctx_lba_q``) hold 4,096 bits, over the
-  1,024-bit limit for flops.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
   the new superblock reuses. This costs up to one program time at each
   superblock change.
+- A host or address read of a page whose program still waits in the
+  scheduler's program input queue is held at the head of its own input
+  queue until that program takes its record, which can be a program time.
+  The reads of other dies behind it wait too. This happens only for a read
+  of a page written a moment before, while the die's two records are in
+  use (``top_pr_read_queued_program``). Not measured.
 - A program for a die whose two pending-program records are both in use
   waits at the scheduler's program input, and the programs behind it on that
   input wait too.
@@ -312,26 +296,29 @@ Weaknesses
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
   estimate of the layout (+5 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,269 of 80,223 endpoints below zero.
+  the netlist before layout repair show 886 of 75,961 endpoints below zero.
   The worst of them have real depth and are not shortened yet:
 
   - the scheduler's pipeline register to the write data of its die state
-    register file (``u_sched``): -162 ps, 32 cells;
-  - the DRAM read ready to the reconstruction unit's read address
-    (``u_recon``): -145 ps, 29 cells;
-  - the parity unit's stream queue to its read address (``u_parity``):
-    -133 ps, 38 cells;
-  - the map cache's tag stage token to the L2P line address of stage 2
-    (``u_mapc``): -123 ps, 32 cells. The address is ``L2P_BASE`` plus the
-    line offset, an add of ``AxiAddrW`` bits, which is wider than the
-    32-bit budget of a stage;
-  - the allocator's XOR request count to the GC stream's closing counts
-    (``u_alloc``): -83 ps, 19 cells;
-  - the GC pool's release index to its free list (``u_gc``): -69 ps, 24
-    cells;
-  - the valid-count buffer's input stage through the superblock match to the
-    deltas (``u_meta``): -32 ps, 28 cells.
+    register file (``u_sched``): -141 ps, 33 cells;
+  - the allocator's completion queue head to the GC pool's page mask
+    (``u_gc``): -84 ps, 35 cells;
+  - the buffer read id to the parity unit's retire part counts
+    (``u_parity``): -66 ps, 21 cells;
+  - the allocator's map queue pointer to the front end's map queue
+    (``u_front``): -54 ps, 21 cells;
+  - a reconstruction context's sent count to its XOR request (``u_recon``):
+    -46 ps, 34 cells;
+  - the map cache's write-back state to its write address (``u_mapc``):
+    -36 ps, 31 cells;
+  - the valid-count buffer's valid flags to its deltas (``u_meta``): -22 ps,
+    28 cells.
 
+  In the build before the relocation LBAs moved to shared slots, the worst
+  paths of the scheduler, reconstruction unit, parity unit and map cache were
+  -162, -145, -133 and -123 ps. The map cache's then ran from its tag stage
+  token to the L2P line address of stage 2, an add of ``AxiAddrW`` bits,
+  which is wider than the 32-bit budget of a stage.
   The map cache, the valid-count buffer and the front end have had three,
   three and one round of shortening. The map cache went from -155 ps
   (40 cells, fill queue to the MSHR states) to -10 ps in the last build
@@ -352,23 +339,6 @@ Weaknesses
   now, with the queue head registered, because the choices it makes are the
   same. Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. No layout run has been made.
-- ``make synth`` ends with an error because the relocation engine keeps the
-  LBAs of its 32 pages (``u_gc.u_reloc.ctx_lba_q``, 4,096 bits) in flops,
-  over the limit of 1,024 bits for a flop array outside macros. The SRAM
-  budget has 2,688 bits left, against the 4,416 bits of the three register
-  files that the array would need (see the timing guide, Area). A trial with
-  8 pages (``GcPagesInFlight``) brought the array to 1,024 bits, and
-  synthesis then found no flop array over the limit, but it was not kept.
-  ``gc_measure`` fell from 0.406 to 0.373 units per cycle, and with a 45 us
-  NAND read the engine would read at most 8 source pages per read time
-  (about 2.9 GB/s of valid data). ``top_hz_gc_uncorr_many`` failed, because
-  it needs 32 source reads waiting for reconstruction at once, and
-  ``top_gc_wear_credit_tight`` failed in seeds 1 and 2, in which host writes
-  waited for credits for 30 and 36 cycles in all instead of more than
-  200,000, so no victim was picked during a wait. That change in the credit
-  waits is not understood yet. A pool of LBA slots shared by the valid
-  sectors alone could keep more pages in flight within 1,024 bits.
-
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load
   average of 65 to 95, and the top-level model alone took 22 minutes to

@@ -11,6 +11,7 @@ Module                       Job
 ============================ ===================================================
 ``mdn_gc``                   Port mapping, policy, claims, credits and status
 ``mdn_gc_scan``              Minimum trees over the table scan
+``mdn_gc_space``             Gain limit from the members of the last open
 ``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
                              the pairing of summary beats with data positions
 ``mdn_gc_walk``              Walk over data positions, one die a cycle (two
@@ -35,6 +36,8 @@ Port group                                   Connects to
 ``sb_claim_rsp_t``)                          unit
 ``credit_valid_o``, ``credit_o``             allocator credits (valid only)
 ``credit_wait_i``                            allocator: host units wait for credits
+``opened_valid_i``, ``opened_member_i``      allocator: members of each superblock
+                                             opened (valid only)
 ``job_*`` (``reloc_job_t``),                 rebuild unit
 ``job_done_*`` (``reloc_done_t``)
 ``map_req_*``, ``map_rsp_*``                 map arbiter, source ``MSRC_GC``
@@ -53,8 +56,9 @@ Port group                                   Connects to
 ``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
 ``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
 ``buf_ar_*``, ``buf_r_*``                    buffer read port ``BUF_PORT_GC``
-``idle_o``, ``evt_victim_o``,                status and event counters
-``evt_reloc_o``, ``evt_erase_o``
+``idle_o``, ``no_space_o``,                  status and event counters
+``evt_victim_o``, ``evt_reloc_o``,
+``evt_erase_o``
 ``err_*``                                    error log
 ============================================ ======================================
 
@@ -78,18 +82,29 @@ passes, and keeps over the pass:
 A six-input minimum tree of three stages reduces each word, and a fourth
 stage folds the word's result into the pass result. Each stage holds one
 compare of at most 32 bits. At the end of a pass the results move to the
-policy, and the next pass starts from empty. The free superblock with the
-lowest erase count for the next open is kept by the same scan inside the
-metadata unit (see the metadata unit guide).
+policy, and the next pass starts from empty. Word 0 arriving before the last
+word of a pass, as after a table load, drops the open pass and starts a new
+one. The free superblock with the lowest erase count for the next open is
+kept by the same scan inside the metadata unit (see the metadata unit guide).
 
 The policy picks at most one victim per pass, and none while ``cfg.quiesce``
 is set unless a rebuild job waits at a free count of 2 or less (see Victims
 and rebuild jobs), only while the relocation
 engine can take a job, the erase stage has room for the victim, and the
-victims already in the engine are fewer than the free superblocks (or there
-are none). A victim is erased only once all its units are placed, so victims
-that together need more space than is free would stop the GC stream for
-good. The rule is checked one cycle late. The picks are then:
+free superblocks can take the victims already in the engine and the new one
+(or there are none in the engine). A victim is erased only once all its
+units are placed, so victims that together need more space than is free
+would stop the GC stream for good. Each victim needs one GC superblock if
+its valid count is at most the data units of a superblock sized as for the
+gain limit below (``capacity_o`` of ``mdn_gc_space``), two if it is at most
+twice that, and three otherwise, and one while no size is known. The needs
+of the candidates are found in the first policy stage and checked against
+the free count, less the needs of the victims in the engine
+(``need_sum_q``), in the second, so the rule acts one cycle late. The needs
+leave in grant order when the victims pass to the erase stage, which an
+assertion checks against the superblock. A victim written before dies
+failed can need two or three superblocks of the narrower GC stream. The
+picks are then:
 
 #. A flagged closed superblock is picked whatever the free count.
 #. Otherwise, while ``free_count <= cfg.gc_start``, or ``free_count <= 2``
@@ -101,7 +116,56 @@ good. The rule is checked one cycle late. The picks are then:
    ``cfg.wl_ratio`` normal victims have been granted since the last
    wear-leveling victim, and the allocator is not holding host units for
    want of credits (``credit_wait_i`` low). In every other case it is the
-   normal victim.
+   normal victim, and only if its valid count is at most the gain limit.
+
+Gain limit
+~~~~~~~~~~
+
+A normal victim whose valid units fill a destination superblock frees
+nothing, and relocating it without end at ``GC_START`` only burns erase
+cycles. ``mdn_gc_space`` therefore sizes a destination from the member mask
+that the allocator reports at every open of either stream
+(``opened_valid_i``, ``opened_member_i``). It counts the members of each
+group one die a cycle, adds one less than the count of every group with two
+or more members into ``D``, keeps the largest such group as ``G``, and then
+sets in two more cycles
+
+``gain_limit = 4 * D * (PagesPerBlock - 1) - 4 * G``
+
+or 0 when that is negative. The term ``4 * G`` keeps one stripe back for the
+pad that can end a relocation. An open during the count starts it again,
+and until the first count after reset (``known_o`` low) every victim counts
+as gaining. The policy registers the compare of the pass's normal count with
+the limit in the same stage as the spread (``p2_gains_q``), so the pick
+itself adds no compare.
+
+No space
+~~~~~~~~
+
+``no_space_o`` drives ``STATUS.GC_NO_SPACE``. It is decided only at a pass
+end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
+victim claim or job waiting), because a victim in flight still frees a
+superblock. There it is set when the policy wants a victim (as for a normal
+pick, including the quiesce rule), the pass found a normal victim that is
+neither flagged nor within the gain limit, and no wear-leveling victim is
+due. A pass without any closed superblock leaves it clear. The want must be
+seen at two such pass ends in a row, so that a free count that the metadata
+unit has not yet raised after the last erase does not set it. It clears at a
+pass end that does not see the want, at every granted victim and while the
+unit is disabled.
+
+==================== ============================================================
+Register             Meaning
+==================== ============================================================
+``p2_gains_q``       The pass's normal victim is within the gain limit, or no
+                     limit is known yet
+``no_space_seen_q``  The last decided pass end saw a want of space with no
+                     victim
+``no_space_q``       ``no_space_o``
+``need_sum_q``       GC superblocks needed by the victims in the engine
+``need_q``,          Need and superblock of each victim in the engine, in grant
+``need_sb_q``        order
+==================== ============================================================
 
 The pick is claimed from closed to relocating on the second claim port of
 the metadata unit. A refused claim is dropped and the next pass decides
@@ -178,6 +242,13 @@ for credits, so every victim picked then grants the space it frees. Because
 before host writes start to spend credits, and a drive held at its
 threshold keeps writing at the rate at which victims free space.
 
+Credits granted above the threshold stay in the allocator. With
+``GC_THRESHOLD`` at 2 the throttled host stream is also at the two
+superblocks kept for GC, so it waits for a superblock (``sb_wait_o``) long
+before the saved credits run out. ``top_gc_wear_credit`` and
+``top_gc_wear_credit_tight`` therefore run the proof build at a threshold
+of 3, with ``GC_START`` at 4 and 3.
+
 Relocation engine
 -----------------
 
@@ -211,7 +282,20 @@ keeps many requests in flight:
    conditional update that applies only if the entry still holds the
    source.
 
-The engine keeps up to 32 pages between lookup and hand-over. A sector whose
+The engine keeps up to 32 pages between lookup and hand-over. The LBAs of
+their sectors are held in 64 LBA slots that all pages share. A sector takes a
+slot when its lookup is sent, gives it back when the answer shows it stale,
+and otherwise keeps it until the allocator takes its unit. A lookup waits
+while no slot is free. Only valid sectors hold slots while their source reads
+wait, so 32 pages of up to two valid sectors each, or 16 pages that are fully
+valid, can be read at once. The sectors of a page that read ok are handed
+over at once, and its uncorrectable sectors follow when their reconstruction
+results arrive, so a page that waits for reconstruction holds slots only for
+those sectors. Half of the slots are flops and half are a
+``fakeregfile_32x46`` register file, which keeps the unit within both the
+1,024-bit limit for a flop array and the SRAM budget.
+
+A sector whose
 source read is uncorrectable is reconstructed (the scheduler sends the
 request, and the result comes back on the reconstruction completion with
 source ``RSRC_GC``). A sector that cannot be reconstructed is handed over
@@ -284,8 +368,9 @@ for each handle. A count that would pass 255 stays at 255, and the handle is
 then kept out of the pool for good and error 14 (GC handle pinned) is logged,
 because a lost handle is safe and a reused one is not.
 
-A release of a handle whose count is zero is ignored and logged as error 14
-with the released handle as information. It names no completion of the
+A release of a handle whose count is zero, or of a handle outside the GC
+range (``GC_HANDLE_BASE`` and the handles above it), is ignored and logged as
+error 14 with the released handle as information. It names no completion of the
 block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray
@@ -321,6 +406,24 @@ count is not zero in any of its four passes is left relocating, and error 15
 (victim not empty) is logged with the superblock. When two victims fail in
 the same pass, the second is reported one pass later.
 
+Status and events
+-----------------
+
+==================== ===========================================================
+Output               Meaning
+==================== ===========================================================
+``idle_o``           High only while no victim or rebuild job is in the unit
+                     (from its claim to its erase result or job end), no claim
+                     waits for its answer, every GC handle is back in the pool
+                     and no error waits on ``err_*``
+``evt_victim_o``     One pulse per victim picked, in the cycle after its claim
+                     is granted. A refused claim and the claims of rebuild jobs
+                     give none.
+``evt_reloc_o``      One pulse per unit that the allocator takes on
+                     ``gc_unit_*``
+``evt_erase_o``      One pulse per erase command that the scheduler takes
+==================== ===========================================================
+
 Error log
 ---------
 
@@ -354,6 +457,8 @@ Port                         Dir    Type                         Connects to
 ``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
 ``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
 ``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``opened_valid_i``           in     ``logic``                    allocator ``opened_valid_o``
+``opened_member_i``          in     ``logic [NumDies-1:0]``      allocator ``opened_member_o``
 ``job_valid_i``              in     ``logic``                    rebuild unit
 ``job_ready_o``              out    ``logic``
 ``job_i``                    in     ``reloc_job_t``
@@ -414,6 +519,7 @@ Port                         Dir    Type                         Connects to
 ``buf_r_i``                  in     ``axi_r_t``
 ``idle_o``                   out    ``logic``                    status
 ``feed_idle_o``              out    ``logic``                    allocator: nothing more to place, so the GC stream may close on quiesce
+``no_space_o``               out    ``logic``                    registers ``STATUS.GC_NO_SPACE``
 ``evt_victim_o``             out    ``logic``                    event counters
 ``evt_reloc_o``              out    ``logic``
 ``evt_erase_o``              out    ``logic``
@@ -459,15 +565,16 @@ accepts either candidate until the next wear-leveling victim. A reset clears
 the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free list while it is
-out or returns while it is in. The tests in the manifest are ``gc_random``, ``gc_reset``,
+out or returns while it is in, and the relocation engine checks its LBA
+slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return`` and ``gc_early_wide``.
+``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart`` and ``gc_lost``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
 ========================================== ======== ===============
-Scan, superblocks per cycle                5.99     4
-Relocation, units per cycle, no            0.406
+Scan, superblocks per cycle                5.96     4
+Relocation, units per cycle, no            0.415
 backpressure and short latencies
 ========================================== ======== ===============
 
@@ -487,3 +594,19 @@ outstanding, and each must be logged as error 14 with its handle and leave
 the handle counts unchanged. In every test a
 rebuild job taken at a free count of 2 or less, or below the start level
 while a victim claim is outstanding, fails.
+
+Every test also checks the status outputs. A victim event must follow each
+granted victim claim in the next cycle, and no event may come without a
+granted claim response just before it. ``idle_o`` must be low while a
+granted victim has no erase result yet and while an error waits on the log
+port, and the unit must be idle after the last victim, which needs every GC
+handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
+uncorrectable sectors, of which 70 % fail reconstruction, so that the
+handles of lost units often return while the pool takes other handles.
+With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
+loads new erase counts into its table, as a table load by firmware does, and
+restarts the scan at word 0 in mid-pass. The counts of one load lie within
+three of each other, and loads alternate between low and high counts, so a
+pass that kept a minimum from before the restart shows a spread that the
+pass itself does not have and picks a wear-leveling victim that the
+testbench does not expect.
