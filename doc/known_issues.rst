@@ -347,6 +347,11 @@ Weaknesses
 - The coverage runs leave out ``top_rb_parity_held``, which runs into the
   runner's 900-second limit in Verilator with coverage counted, and so writes
   no coverage file.
+- The coverage table was measured before the latest changes to the GC,
+  scheduler and metadata units were merged, and before ``credit_zero`` was
+  limited to an enabled host stream. Until ``make coverage`` runs again, its
+  line numbers for those units and the count of that point (which then
+  included the cycles before the table was initialized) are out of date.
 - The cover point ``err_front_axi`` can never be hit, because the map cache
   issues a failed L2P read again and never answers a lookup with an error.
   The front end's path for a lookup error is kept for a map cache that does.
