@@ -1,51 +1,64 @@
 # Layout, equivalence and gate-level simulation tool commands
 
 LAYOUT_CORES ?= 4
-LAYOUT_DIR ?= $(abspath $(BUILD_DIR)/pnr)
-LAYOUT_RESULTS := $(LAYOUT_DIR)/results/asap7/$(TOP)/base
-LAYOUT_REPORTS := $(LAYOUT_DIR)/reports/asap7/$(TOP)/base
-LAYOUT_LOGS := $(LAYOUT_DIR)/logs/asap7/$(TOP)/base
-LAYOUT_NETLIST := $(abspath $(SYNTH_DIR)/$(TOP).v)
-
-# Stock flow with the router as its OpenROAD executable
-LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(LAYOUT_DIR) FLOW_HOME=$(FLOW_HOME) \
-  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) \
-  NUM_CORES=$(LAYOUT_CORES)
-
-EQCHECK_DIR := $(BUILD_DIR)/eqcheck
-EQCHECK_BUDGET_S ?= 3600
+LAYOUT_JOBS ?= 3
+LAYOUT_SDC := syn/mdn_ftl_layout.sdc
+PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
 
 GATES_DIR := $(BUILD_DIR)/gates
 GATES_TESTS ?= smoke rand_rw
 GATES_SEED ?= 1
 GATES_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
-.PHONY: pnr pnr-figures eqcheck gates $(addprefix gates-,$(GATES_TESTS))
+.PHONY: pnr pnr-whole eqcheck eqcheck-whole gates $(addprefix gates-,$(GATES_TESTS))
+.PHONY: $(addprefix pnr-,$(LAYOUT_UNITS)) $(addprefix eqcheck-,$(LAYOUT_UNITS))
+.PHONY: $(addprefix synth-,$(LAYOUT_UNITS))
 
-# Place and route the synthesis netlist, then print the figures of each corner.
-# The flow copies the netlist in its first stage, which no later make call needs, so that stage
-# is marked old for every call after the first.
-pnr:
+# Stock flow with laypnr as its OpenROAD executable, for design $(1) from netlist $(2) in folder $(3)
+layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(3) FLOW_HOME=$(FLOW_HOME) \
+  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(LAYOUT_CORES)
+
+# Place and route design $(1) from netlist $(2) in folder $(3), from an empty folder, then print
+# the figures of each corner into $(3)/figures.txt
+define layout_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -f $(LAYOUT_NETLIST) || { echo "$(LAYOUT_NETLIST) is missing, run make synth"; exit 1; }
-	@mkdir -p $(LAYOUT_DIR)
-	@echo "layout of $(TOP) with laypnr, $(LAYOUT_CORES) cores, log in $(LAYOUT_DIR)/flow.log"
-	@rm -rf $(LAYOUT_DIR)/results $(LAYOUT_DIR)/reports $(LAYOUT_DIR)/logs $(LAYOUT_DIR)/objects
-	@$(LAYOUT_FLOW) > $(LAYOUT_DIR)/flow.log 2>&1; status=$$?; \
-	  grep -E '^(\[ERROR|Error|make.*Error)' $(LAYOUT_DIR)/flow.log | head -20; \
-	  if [ $$status -ne 0 ]; then echo "layout flow ended with $$status"; exit 1; fi
-	@$(MAKE) --no-print-directory pnr-figures
+	@test -f $(2) || { echo "$(2) is missing"; exit 1; }
+	@mkdir -p $(3)
+	@rm -rf $(3)/results $(3)/reports $(3)/logs $(3)/objects $(3)/figures.txt
+	@echo "layout of $(1) with laypnr, $(LAYOUT_CORES) cores, log in $(3)/flow.log"
+	@start=$$(date +%s); $(call layout_flow,$(1),$(2),$(3)) > $(3)/flow.log 2>&1; status=$$?; \
+	  echo "layout of $(1): flow ended with $$status after $$(( $$(date +%s) - start )) s"; \
+	  grep -E '^(\[ERROR|Error|make.*Error)' $(3)/flow.log | head -20; \
+	  if [ $$status -ne 0 ]; then exit 1; fi
+	@$(PYTHON) scripts/layout_figures.py --design $(1) --reports $(3)/reports/asap7/$(1)/base \
+	  --logs $(3)/logs/asap7/$(1)/base --sdc $(LAYOUT_SDC) --corners WC BC \
+	  > $(3)/figures.txt; status=$$?; cat $(3)/figures.txt; exit $$status
+endef
 
-# Figures of a finished layout
-pnr-figures:
-	$(PYTHON) scripts/layout_figures.py --reports $(LAYOUT_REPORTS) --logs $(LAYOUT_LOGS) \
-	  --sdc syn/mdn_ftl_layout.sdc --corners WC BC
+# Every unit, LAYOUT_JOBS at once, then the verdict of each
+pnr:
+	@$(MAKE) --no-print-directory -k -j$(LAYOUT_JOBS) $(addprefix pnr-,$(LAYOUT_UNITS)); \
+	  status=$$?; \
+	  for unit in $(LAYOUT_UNITS); do \
+	    verdict=$$(tail -1 $(PNR_DIR)/$$unit/figures.txt 2>/dev/null); \
+	    echo "$$unit: $${verdict:-no figures}"; \
+	  done; exit $$status
 
-# Equivalence of the synthesis netlist and the RTL, macros as black boxes. The checker refuses
+$(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: synth-%
+	$(call layout_run,$*,$(UNIT_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*)
+
+# The whole block from the netlist of make synth
+pnr-whole:
+	$(call layout_run,$(TOP),$(abspath $(SYNTH_DIR)/$(TOP).v),$(PNR_DIR)/$(TOP))
+
+# Equivalence of a netlist and its RTL, macros as black boxes. The checker refuses
 # inputs in its working folder and paths through links, so the inputs go one folder below. Where
 # the reference holds unknown values (an out-of-range index, say), any value of the netlist is
 # taken there, because synthesis is free to pick one.
+EQCHECK_DIR := $(abspath $(BUILD_DIR)/eqcheck)
+EQCHECK_BUDGET_S ?= 3600
+EQCHECK_THREADS ?= 3
 EQCHECK_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 EQCHECK_EMPTY :=
 EQCHECK_SPACE := $(EQCHECK_EMPTY) $(EQCHECK_EMPTY)
@@ -53,36 +66,52 @@ EQCHECK_COMMA := ,
 EQCHECK_LIB_LIST := $(subst $(EQCHECK_SPACE),$(EQCHECK_COMMA)$(EQCHECK_SPACE),$(strip \
   $(foreach lib,$(EQCHECK_LIBS),'$(abspath $(lib))')))
 
-eqcheck:
-	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "$(SYNTH_DIR)/$(TOP).v is missing, run make synth"; exit 1; }
-	@test -d $(SYNTH_DIR)/stages || { echo "$(SYNTH_DIR)/stages is missing, run make synth"; exit 1; }
-	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
-	@cp $(SYNTH_DIR)/$(TOP).v $(EQCHECK_DIR)/in/net.v
-	@cp -r $(SYNTH_DIR)/stages $(EQCHECK_DIR)/in/stages
-	@echo "equivalence: writing the reference of $(TOP), $(SYNTH_BUILD) build"
-	@gatesyn ref --top $(TOP) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-	  $(foreach macro,$(MACROS),--blackbox $(macro)) --findings $(EQCHECK_DIR)/in/findings.txt \
-	  -o $(EQCHECK_DIR)/in/ref.v -f rtl/cfg/$(SYNTH_BUILD).f -f $(RTL_LIST) \
-	  > $(EQCHECK_DIR)/ref.log 2>&1 || { cat $(EQCHECK_DIR)/ref.log; exit 1; }
+# Check netlist $(2) of top $(1) against its RTL in folder $(4), with the synthesis stages $(3) as
+# hints
+define eqcheck_run
+	@test -f $(2) || { echo "$(2) is missing"; exit 1; }
+	@test -d $(3) || { echo "$(3) is missing, run synthesis first"; exit 1; }
+	@rm -rf $(4) && mkdir -p $(4)/in
+	@cp $(2) $(4)/in/net.v
+	@cp -r $(3) $(4)/in/stages
+	@echo "equivalence of $(1): writing the reference, $(SYNTH_BUILD) build"
+	@gatesyn ref --top $(1) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach macro,$(MACROS),--blackbox $(macro)) --findings $(4)/in/findings.txt \
+	  -o $(4)/in/ref.v -f rtl/cfg/$(SYNTH_BUILD).f -f $(RTL_LIST) \
+	  > $(4)/ref.log 2>&1 || { cat $(4)/ref.log; exit 1; }
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(TOP)'"; \
-	   echo "verilog_design2_top: '$(TOP)'"; \
+	   echo "verilog_design1_top: '$(1)'"; \
+	   echo "verilog_design2_top: '$(1)'"; \
 	   echo "liberty_files: [$(EQCHECK_LIB_LIST)]"; \
 	   echo "mode: replace"; \
-	   if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(EQCHECK_DIR)/in/findings.txt; \
+	   if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(4)/in/findings.txt; \
 	   then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk_i']"; \
 	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(EQCHECK_THREADS)"; \
 	   echo "budget_wall_s: $(EQCHECK_BUDGET_S)"; \
 	   echo "report_json: 'report.json'"; \
-	   echo "log_file: 'eqcheck.log'"; } > $(EQCHECK_DIR)/job.yaml
-	@echo "equivalence: checking, log in $(EQCHECK_DIR)/eqcheck.log"
-	@cd $(EQCHECK_DIR) && start=$$(date +%s); eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
-	  tail -5 run.log; echo "equivalence: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  if [ $$status -ne 0 ]; then echo "equivalence not proved"; exit 1; fi
+	   echo "log_file: 'eqcheck.log'"; } > $(4)/job.yaml
+	@echo "equivalence of $(1): checking, log in $(4)/eqcheck.log"
+	@cd $(4) && start=$$(date +%s); eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+	  tail -5 run.log; echo "equivalence of $(1): exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -ne 0 ]; then echo "equivalence of $(1) not proved"; exit 1; fi; \
+	  echo "equivalence of $(1) proved"
+endef
+
+# Every routed unit against its RTL, one after the other
+eqcheck:
+	@$(MAKE) --no-print-directory -k $(addprefix eqcheck-,$(LAYOUT_UNITS))
+
+$(addprefix eqcheck-,$(LAYOUT_UNITS)): eqcheck-%:
+	$(call eqcheck_run,$*,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(UNIT_DIR)/$*/synth/stages,$(EQCHECK_DIR)/$*)
+
+# The netlist of make synth against the RTL of the whole block
+eqcheck-whole:
+	$(call eqcheck_run,$(TOP),$(SYNTH_DIR)/$(TOP).v,$(SYNTH_DIR)/stages,$(EQCHECK_DIR)/$(TOP))
 
 # Top-level tests on the synthesis netlist with the macro and cell models, from unknown values.
 # The random run is cut to a few commands, because the netlist simulates far slower than the RTL.
