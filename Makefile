@@ -33,6 +33,11 @@ SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_
 SYNTH_BUILD ?= default
 SYNTH_DIR ?= $(BUILD_DIR)/synth
 
+# Units laid out one by one, each synthesized as its own top, largest first
+LAYOUT_UNITS ?= mdn_gc mdn_sched mdn_front mdn_alloc mdn_parity mdn_mapc mdn_meta mdn_recon \
+  mdn_regs mdn_rebuild mdn_map_arb
+UNIT_DIR := $(abspath $(BUILD_DIR)/units)
+
 include tools/tools.mk
 include tools/layout.mk
 
@@ -123,6 +128,11 @@ synth:
 	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
 	  --macros $(MACROS) --liberty $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
 	  --out $(SYNTH_DIR)/summary.txt
+
+# Synthesize one unit as its own top
+$(addprefix synth-,$(LAYOUT_UNITS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call synth_run,$(UNIT_DIR)/$*/synth,$*,$*)
 
 # Proofs at the proof size
 FORMAL_PROOFS ?=

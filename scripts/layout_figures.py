@@ -76,6 +76,7 @@ def count_antennas(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--design", default="the block", help="name printed in the progress lines")
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--sdc", type=Path, required=True, help="layout constraints")
@@ -88,6 +89,8 @@ def main():
         print(f"layout figures: no clock period in {args.sdc}")
         return 1
     target_period = float(period.group(1))
+
+    print(f"layout figures: reading the reports of {args.design}")
 
     # Read every report first, so that a missing one fails before any figure is printed
     try:

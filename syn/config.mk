@@ -3,17 +3,18 @@
 LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 PROJECT_DIR := $(abspath $(LAYOUT_DIR)/..)
 
-export DESIGN_NAME = mdn_ftl
-export DESIGN_NICKNAME = mdn_ftl
+# One block or unit of the design, by its module name
+export DESIGN_NAME ?= mdn_ftl
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # Netlist of synthesis and the layout constraints
-export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/mdn_ftl.v
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/$(DESIGN_NAME).v
 export SDC_FILE = $(LAYOUT_DIR)/mdn_ftl_layout.sdc
 
 # SRAM macros
 LAYOUT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -12,7 +12,10 @@ set_input_delay -clock clk -min 0 $inputs
 set_output_delay -clock clk -max $port_budget [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
-# Raw reset exception. The reset port is asynchronous and only enters the reset synchronizer. The
-# synchronizer's output drives every asynchronous reset pin through the built tree, and those
-# recovery and removal checks stay timed.
-set_false_path -from [get_ports rst_ni]
+# Raw reset exception. In the whole block the reset port is asynchronous and only enters the reset
+# synchronizer, whose output drives every asynchronous reset pin through the built tree, so those
+# recovery and removal checks stay timed. A unit laid out alone has no synchronizer, and its reset
+# port is timed like any other input.
+if {[llength [get_cells -quiet {u_rst_sync.*}]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
