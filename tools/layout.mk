@@ -12,15 +12,23 @@ GATES_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RV
 
 .PHONY: pnr pnr-whole eqcheck eqcheck-whole gates $(addprefix gates-,$(GATES_TESTS))
 .PHONY: $(addprefix pnr-,$(LAYOUT_UNITS)) $(addprefix eqcheck-,$(LAYOUT_UNITS))
-.PHONY: $(addprefix synth-,$(LAYOUT_UNITS))
+.PHONY: $(addprefix synth-,$(LAYOUT_UNITS)) $(addprefix figures-,$(LAYOUT_UNITS)) figures-whole
 
 # Stock flow with laypnr as its OpenROAD executable, for design $(1) from netlist $(2) in folder $(3)
 layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(3) FLOW_HOME=$(FLOW_HOME) \
   OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(LAYOUT_CORES)
 
+# Figures of the finished layout of design $(1) in folder $(2), also written to $(2)/figures.txt
+define layout_figures
+	@$(PYTHON) scripts/layout_figures.py --design $(1) --reports $(2)/reports/asap7/$(1)/base \
+	  --logs $(2)/logs/asap7/$(1)/base --results $(2)/results/asap7/$(1)/base \
+	  --sdc $(LAYOUT_SDC) --corners WC BC \
+	  > $(2)/figures.txt; status=$$?; cat $(2)/figures.txt; exit $$status
+endef
+
 # Place and route design $(1) from netlist $(2) in folder $(3), from an empty folder, then print
-# the figures of each corner into $(3)/figures.txt
+# the figures of each corner
 define layout_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(2) || { echo "$(2) is missing"; exit 1; }
@@ -31,9 +39,7 @@ define layout_run
 	  echo "layout of $(1): flow ended with $$status after $$(( $$(date +%s) - start )) s"; \
 	  grep -E '^(\[ERROR|Error|make.*Error)' $(3)/flow.log | head -20; \
 	  if [ $$status -ne 0 ]; then exit 1; fi
-	@$(PYTHON) scripts/layout_figures.py --design $(1) --reports $(3)/reports/asap7/$(1)/base \
-	  --logs $(3)/logs/asap7/$(1)/base --sdc $(LAYOUT_SDC) --corners WC BC \
-	  > $(3)/figures.txt; status=$$?; cat $(3)/figures.txt; exit $$status
+	$(call layout_figures,$(1),$(3))
 endef
 
 # Every unit, LAYOUT_JOBS at once, then the verdict of each
@@ -51,6 +57,13 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: synth-%
 # The whole block from the netlist of make synth
 pnr-whole:
 	$(call layout_run,$(TOP),$(abspath $(SYNTH_DIR)/$(TOP).v),$(PNR_DIR)/$(TOP))
+
+# Figures of a finished layout again, without running it
+$(addprefix figures-,$(LAYOUT_UNITS)): figures-%:
+	$(call layout_figures,$*,$(PNR_DIR)/$*)
+
+figures-whole:
+	$(call layout_figures,$(TOP),$(PNR_DIR)/$(TOP))
 
 # Equivalence of a netlist and its RTL, macros as black boxes. The checker refuses
 # inputs in its working folder and paths through links, so the inputs go one folder below. Where
