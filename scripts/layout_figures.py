@@ -66,6 +66,40 @@ def count_drc(path):
     return count
 
 
+def count_unrouted(path):
+    """Count the signal nets of the final DEF with two or more pins, and those without wires."""
+    nets = 0
+    unrouted = 0
+    inside = False
+    statement = []
+    for number, line in enumerate(read(path).splitlines(), start=1):
+        if line.startswith("NETS "):
+            inside = True
+            continue
+        if line.startswith("END NETS"):
+            if statement:
+                raise ReportError(f"{path}:{number}: net statement not closed")
+            return nets, unrouted
+        if not inside or not line.strip():
+            continue
+        if not statement and not line.lstrip().startswith("- "):
+            raise ReportError(f"{path}:{number}: line does not parse: {line!r}")
+        statement.append(line)
+        if not line.rstrip().endswith(";"):
+            continue
+        text = " ".join(statement)
+        statement = []
+        head, _, options = text.partition(" + ")
+        if " + USE POWER" in text or " + USE GROUND" in text:
+            continue
+        pins = head.count("(")
+        if pins >= 2:
+            nets += 1
+            if "ROUTED" not in options:
+                unrouted += 1
+    raise ReportError(f"{path}: no NETS section")
+
+
 def count_antennas(path):
     """Take the last antenna count of the detailed route log."""
     counts = ANTENNA_COUNT.findall(read(path))
@@ -79,6 +113,7 @@ def main():
     parser.add_argument("--design", default="the block", help="name printed in the progress lines")
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--results", type=Path, required=True)
     parser.add_argument("--sdc", type=Path, required=True, help="layout constraints")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     args = parser.parse_args()
@@ -98,6 +133,7 @@ def main():
         corners, area = parse_figures(args.reports / "6_corners.rpt")
         drc = count_drc(args.reports / "5_route_drc.rpt")
         antennas = count_antennas(args.logs / "5_2_route.log")
+        nets, unrouted = count_unrouted(args.results / "6_final.def")
         for corner in args.corners:
             if corner not in corners:
                 raise ReportError(f"corner {corner} is missing from the figures")
@@ -111,6 +147,8 @@ def main():
         print(f"{key:<24}" + "".join(f"{corners[c][key]:>14.6g}" for c in args.corners))
     for key in AREA_KEYS:
         print(f"{key:<24}{area[key]:>14.6g}")
+    print(f"{'signal_nets':<24}{nets:>14}")
+    print(f"{'unrouted_nets':<24}{unrouted:>14}")
     print(f"{'drc_violations':<24}{drc:>14}")
     print(f"{'antenna_violations':<24}{antennas:>14}")
 
@@ -126,6 +164,8 @@ def main():
         for check in ("reset_recovery", "reset_removal"):
             if figures[f"{check}_ps"] < 0:
                 misses.append(f"{corner} {check.replace('_', ' ')} slack {figures[f'{check}_ps']:.1f} ps")
+    if unrouted:
+        misses.append(f"{unrouted} nets not routed")
     if drc:
         misses.append(f"{drc} DRC violations")
     if antennas:
