@@ -32,6 +32,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 export MACRO_PLACE_HALO = 2 2
 
+# Let pins take every track. The smallest units have more port bits than a core sized by their
+# cell area has places for at every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Per-corner figures after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_corners.tcl
 
