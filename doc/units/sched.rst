@@ -172,6 +172,16 @@ own state stage.
   completion is processed, and then joins the tail of the die's read queue.
   Address reads ignore the rewrite queue.
 
+The allocator sends a page's map updates as soon as the program input queue
+has taken its descriptor, but the program takes its record only when it
+leaves that queue, which can be a whole program time later while both of
+the die's records are in use. The scheduler keeps the pages of the two
+queued descriptors beside the queue, and a host or address read at the head
+of its input queue whose page matches one of them is not issued until that
+program has left the queue. Its record is then in place, so the read is
+forwarded or parked as above instead of reading the erased page. The reads
+behind it on the same input queue wait too (``top_pr_read_queued_program``).
+
 Failed pages and rewrites
 -------------------------
 
@@ -386,6 +396,12 @@ with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after
 them complete while the port stays low.
 The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
-leaves its input queue. ``dv/tests/sched/manifest.txt`` lists the runs in the
-default, proof and wide builds, some from a random start state. The rewrite
-queue never filled in these runs, so the path of error 13 is not covered.
+leaves its input queue. The test manifest lists the runs in the
+default, proof and wide builds, some from a random start state.
+``sched_rewrite_full`` fails one data page more than the rewrite queue holds
+while the rewrites are held, and checks that exactly one error 13 is logged,
+that the reads of the queued pages are forwarded and that the read of the
+last page is not. ``sched_prog_queue_full`` keeps the program completion port
+ready in one cycle of ten while 96 programs complete close together. The
+bench fails a run in which requests are open and no output transfer has been
+made for 20,000 cycles, well before its 2,000,000-cycle limit.

@@ -16,8 +16,10 @@ dv/models/mdn_tb_fw.sv
 dv/tb/mdn_tb_port_checks.sv
 dv/tb/mdn_tb_cover.sv
 dv/tests/top/tb.sv
+dv/formal/mdn_chk_pkg.sv
 dv/formal/mdn_chk_map_order.sv
 dv/formal/mdn_chk_valid_count.sv
 dv/formal/mdn_chk_stripe_xor.sv
 dv/formal/mdn_chk_erase_fence.sv
 dv/formal/mdn_chk_map_race.sv
+dv/formal/mdn_chk_sched_bound.sv
