@@ -40,16 +40,14 @@ top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us 
 Targets not met
 ---------------
 
-- The layout of the whole default build (``make pnr``) has no figures after
-  routing. The one run started on a shared machine near a load of 100 on 8
-  cores and was in clock tree synthesis when its time ran out, so setup,
-  hold, reset recovery and removal, DRC and antenna counts are all unmeasured
-  (see ``doc/layout.rst``). The paths below zero in the path reports of
-  synthesis remain the known cases for the RTL.
-
-- Equivalence of the netlist of synthesis and the RTL (``make eqcheck``) is
-  not proved. The run on the whole default build gave no answer within its
-  3,600 s wall budget (exit 2), which counts as a failure.
+- The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
+  violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
+  the same with ``OR_SEED=2``, 18). Its timing is met at both corners and
+  every net is routed. Every violation is a metal or end-of-line spacing
+  fault on M4 at the left edge of the die state register file
+  (``u_core.u_state_ram``), between signal wires, the power straps and the
+  macro. Moving that macro against the power grid has not been tried (see
+  ``doc/layout.rst``).
 
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
@@ -148,6 +146,20 @@ mutant reason
 Weaknesses
 ----------
 
+- The layout is made unit by unit (``make pnr``), so it does not show
+  that the units fit together. Each unit gets a fifth of the period for its
+  ports on each side, and a path from one unit to another is timed whole
+  only by ``make synth`` (+16 ps by its estimate of the layout). The top
+  level's own logic (AXI arbiters, read router, reset synchronizer and port
+  logic, about 1,300 cells) is not laid out. The whole block
+  (``make pnr-whole``) has not reached routing, and its equivalence check
+  (``make eqcheck-whole``) gave no answer within 3,600 s in the one run made.
+- The minimum input delay of 0 on a unit's ports is taken against the ideal
+  clock, so short paths from the inputs fall short of hold by up to the
+  clock insertion delay, and the hold repair buffers them (3,115 hold
+  buffers in ``mdn_mapc``). These buffers are part of the cell areas and
+  power of the layout guide, and the whole block would not need most of
+  them.
 - ``bash .ci/run`` took 20 minutes 34 seconds on a clean clone on an idle
   eight-core machine, over the fifteen minutes it aims at: lint and synthesis
   lint under a minute, mutants 4 minutes, the tests about 15 minutes (the
@@ -331,7 +343,9 @@ Weaknesses
   (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
   now, with the queue head registered, because the choices it makes are the
   same. Slack in the path reports moves by 100 ps or more between builds of
-  nearly the same text. No layout run has been made.
+  nearly the same text. The units laid out alone meet the clock after
+  routing (see ``doc/layout.rst``), but a path between two units is timed
+  whole only by synthesis.
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load
   average of 65 to 95, and the top-level model alone took 22 minutes to

@@ -1,49 +1,72 @@
 Layout
 ======
 
-The default build of ``mdn_ftl`` is placed and routed whole, as one block,
-in the ASAP7 PDK by the stock OpenROAD flow. The layout starts from the
-netlist of ``make synth`` (about 309,000 cells and 48 SRAM macros), so the
-flow's own synthesis stage only copies that netlist in. The SRAMs are the
-platform's ``fakeram7`` and ``fakeregfile`` macros, placed with a halo of
-2 um. The tools that run each step are listed in ``tools/README.rst``.
+The default build of ``mdn_ftl`` is laid out unit by unit in the ASAP7 PDK
+by the stock OpenROAD flow. The whole block has about 297,000 cells and 48
+SRAM macros, far past the 40,000 cells up to which a block is laid out
+whole, and a reduced build does not bring it near that size (``make synth
+SYNTH_BUILD=proof`` gives 259,000 cells and the narrow build 265,000),
+because the tag table, the parity slots, the map cache and the host and GC
+queues do not shrink with the geometry. Each unit of the default build is
+therefore synthesized as its own top and placed and routed alone, from the
+same configuration (``syn/config.mk``) and the same constraints
+(``syn/mdn_ftl_layout.sdc``). The tools that run each step are listed in
+``tools/README.rst``.
 
 Running it
 ----------
 
-You run synthesis first, then the layout, the equivalence check and the
-gate-level tests. None of them runs in CI, and each needs ``FLOW_HOME``:
+Every target below runs outside CI and needs ``FLOW_HOME``:
 
 .. code-block:: sh
 
-   make synth
-   make pnr       # place and route, then the figures of each corner
-   make eqcheck   # netlist of synthesis against the RTL
-   make gates     # top-level tests on the netlist of synthesis
+   make pnr              # every unit, three at once, then the verdict of each
+   make pnr-mdn_mapc     # one unit: synthesis, layout and its figures
+   make figures-mdn_mapc # the figures of a finished layout again
+   make eqcheck          # every routed unit against its RTL
+   make eqcheck-mdn_mapc # one unit
+   make synth            # the whole block, synthesized and timed
+   make gates            # top-level tests on the netlist of make synth
 
-``make pnr`` writes everything to ``build/pnr`` and starts from an empty
-folder on every run. It uses 4 cores unless ``LAYOUT_CORES`` says otherwise.
+``make pnr-UNIT`` synthesizes the unit into ``build/units/UNIT/synth`` and
+lays it out in ``build/pnr/UNIT``, which starts empty on every run, with 4
+threads unless ``LAYOUT_CORES`` says otherwise. ``make pnr`` runs
+``LAYOUT_JOBS`` units at once (3 by default) and goes on past a unit that
+fails. The units are listed in ``LAYOUT_UNITS``. ``make pnr-whole`` lays out
+the netlist of ``make synth`` as one block, with the same configuration and
+constraints.
+
 When the flow ends, ``scripts/layout_figures.py`` prints the figures of both
-corners and fails if a report or a section of one is missing, if a line
-cannot be read, or if a target is missed.
+corners into ``figures.txt`` beside the run. It fails if a report or a
+section of one is missing, if a line cannot be read, or if a target is
+missed: a clock period other than the constraint's, negative setup, hold,
+recovery or removal slack at either corner, a signal net of two or more pins
+without wires in the routed DEF, a DRC violation of the router, or an
+antenna violation.
 
 Configuration
 -------------
 
-The configuration is ``syn/config.mk`` and the constraints are
-``syn/mdn_ftl_layout.sdc``. The die is sized by utilisation, because area
-comes first.
+``DESIGN_NAME`` selects the unit, and the netlist of synthesis is given to
+the flow as ``SYNTH_NETLIST_FILES``, so the flow's own synthesis stage only
+copies it in. The core is sized by utilisation, because area comes first.
 
 =====================  =========================================================
 Setting                Value
 =====================  =========================================================
-Core utilisation       55 % (macros included), square core
-Die                    418.5 um x 418.5 um, core 171,657 um²
+Core utilisation       55 % (macros included), square core, 2 um margin
 Placement density      0.62
-Macro halo             2 um on each side
+Macros                 ``fakeram7_256x256``, ``fakeram7_64x256``,
+                       ``fakeram7_128x64``, ``fakeram7_256x32``,
+                       ``fakeregfile_128x64``, ``fakeregfile_32x46``, with a
+                       halo of 2 um on each side
 Corners                WC (slow, used by the flow's repair) and BC (fast)
 Macro timing           The macros' Liberty files are read at both corners
 =====================  =========================================================
+
+The RAM wrapper can also map an array to ``fakeregfile_64x64``, but no
+array of the default build takes it, so the layout does not read that
+macro.
 
 The layout constraints match those of synthesis for the clock and the ports.
 
@@ -53,118 +76,196 @@ Constraint             Value
 Clock ``clk_i``        1,876 ps (533 MHz)
 Input delay            375 ps maximum, 0 minimum, on every input but ``clk_i``
 Output delay           375 ps maximum, 0 minimum, on every output
-Reset                  false path from ``rst_ni`` only
+Reset of the block     false path from ``rst_ni`` only
+Reset of a unit        timed like any other input
 =====================  =========================================================
 
-The raw reset port only enters the reset synchronizer, and its release is
-asynchronous by design, so paths from it are not timed. The synchronizer's
-output drives every asynchronous reset pin through the tree that placement
-builds, and those recovery and removal checks are timed from the clock tree
-stage on. Before placement the reset is still one unbuffered net that
-reaches some 72,000 pins, and the repair after floorplanning would chase
-its recovery checks (-45 ns by the wire-load estimate). The pins are
-therefore left untimed by ``syn/layout_reset_untimed.tcl`` at the
-floorplan, and ``syn/layout_reset_timed.tcl`` removes that exception before
-clock tree synthesis. The synthesis constraints keep their own reset
-exception, because the netlist of synthesis has no reset tree.
+In the whole block the raw reset port only enters the reset synchronizer,
+and its release is asynchronous by design, so paths from it are not timed.
+A unit laid out alone has no synchronizer. Its ``rst_ni`` is the
+synchronizer's output in the block, so it carries the port delays and its
+recovery and removal checks are timed. In both cases the reset reaches some
+thousands of asynchronous reset pins through the tree that placement builds.
+Before placement the reset is still one unbuffered net, and the repair after
+floorplanning would chase its recovery checks, so the pins are left untimed
+by ``syn/layout_reset_untimed.tcl`` at the floorplan, and
+``syn/layout_reset_timed.tcl`` removes that exception before clock tree
+synthesis. From the clock tree on, no path to a reset pin is excluded.
+
+Note that the port delays are taken against the ideal clock edge, while the
+registers inside see the propagated clock after clock tree synthesis. Short
+paths from the inputs then fall short of hold by up to the insertion delay,
+and the hold repair buffers them. In the whole block the launching register
+sits on the same tree, so most of these buffers are the cost of laying out a
+unit alone.
 
 Results
 -------
 
-The whole block was taken to the flow first, as the requirements ask, and
-it did not finish in the time given to it. The run started on a shared
-machine whose load stood near 100 on 8 cores. Floorplanning, macro placement,
-taps, power grid, pin placement, global and detailed placement finished,
-and the run was in clock tree synthesis when its time ran out, so no figure
-after clock tree synthesis or routing exists yet. The slack figures of the
-stages below are the flow's own, before the clock tree, with ideal clocks. The block has not been split into units, because the
-run did not fail, it only ran out of time.
+The runs below were made with ``make pnr-UNIT`` (3 threads, three units at
+once) on a shared machine whose load stood between 75 and 120 on 8 cores,
+where a unit took 10 to 78 minutes. Slack, power and area come from the
+final report after routing and filling, and the power is taken with the
+default switching activity. The setup slack at WC and the hold slack at BC
+are the targets. Times are in picoseconds, areas in um².
 
-=================================  ============================================
-Stage reached                      Result
-=================================  ============================================
-Floorplan                          Die 418.5 um square, utilisation 0.551
-Repair after floorplanning         Worst slack +328.6 ps by the wire-load
-                                   estimate, 1,729 buffers inserted and 74,108
-                                   cells resized
-Macro placement                    48 macros, 114,476 um² of rows left for
-                                   47,949 um² of cells; the placer warned that
-                                   about 4 wires too many pass between two
-                                   macros
-Taps, power grid, pin placement    Done
-Global placement                   Finished in 20 minutes, worst setup slack
-                                   +101 ps and no negative slack at the slow
-                                   corner by the placement estimate, cell
-                                   area 98,169 um² (57 %)
-Repair after placement             Worst slack +101 ps, no negative slack
-Detailed placement                 Worst slack +147 ps, no negative slack
-Clock tree synthesis               Started with the recovery and removal
-                                   checks of 62,394 reset pins timed, not
-                                   finished
-Routing, final report              Not reached
-=================================  ============================================
+Note that the units were synthesized from the RTL as it stood before the
+latest changes to ``mdn_gc``, ``mdn_mapc``, ``mdn_sched``, ``mdn_alloc``,
+``mdn_meta``, ``mdn_recon`` and ``mdn_regs``, so the figures of those seven
+units must be measured again with ``make pnr``. The RTL of ``mdn_front``,
+``mdn_parity``, ``mdn_rebuild`` and ``mdn_map_arb`` has not changed since.
 
-The figures that ``make pnr`` prints at the end are listed below. None of
-them has been measured yet, so every target of the layout counts as missed.
+The first table holds the timing of each unit. The total negative slack
+is 0 wherever the worst slack is not negative, so it is left out.
 
-==============================  ===========  ===========  =================
-Figure                          WC (slow)    BC (fast)    Target
-==============================  ===========  ===========  =================
-Clock period                    not reached  not reached  1,876 ps
-Setup worst slack and TNS       not reached  not reached  0 or more
-Hold worst slack and TNS        not reached  not reached  0 or more
-Reset recovery and removal      not reached  not reached  0 or more
-Power                           not reached  not reached  none set
-==============================  ===========  ===========  =================
+===============  ========  ========  ========  =======  ========  ========  =======
+Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
+                 (synth.)  (target)  (target)                     (worst)   (worst)
+===============  ========  ========  ========  =======  ========  ========  =======
+``mdn_gc``       67,860    +46       +0.0      +0.0     +665      +536      +48
+``mdn_sched``    60,292    +65       +17       +49      +861      +760      +66
+``mdn_front``    46,379    +117      +23       +71      +835      +404      +78
+``mdn_alloc``    32,557    +75       +24       +60      +681      +565      +44
+``mdn_parity``   28,069    +10       +26       +72      +797      +692      +77
+``mdn_mapc``     28,107    +6        +9        +50      +795      +805      +64
+``mdn_meta``     19,697    +26       +21       +72      +714      +721      +72
+``mdn_recon``    8,077     +140      +13       +56      +851      +1,040    +31
+``mdn_regs``     5,819     +192      +20       +73      +792      +1,209    +25
+``mdn_rebuild``  2,488     +591      +12       +42      +1,253    +1,115    +23
+``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,408    +19
+===============  ========  ========  ========  =======  ========  ========  =======
 
-The core, cell and macro areas after routing and the DRC and antenna
-counts (target 0) are not measured either.
+The hold slack of ``mdn_gc`` and ``mdn_map_arb`` is positive but below
+0.1 ps at both corners, because the hold repair stops as soon as it is met.
 
-Until the layout has run, the paths below zero in the path reports of
-synthesis are the best known cases for the RTL (see ``doc/timing.rst``).
+The second table holds the area, the power of each corner and the routing
+checks. Utilisation counts cells and macros over the core.
 
-Note that the netlist of every result on this page was synthesized before
-the latest changes to the front end, the GC unit and the top level, so
-``make synth`` must be run again before the next layout, equivalence check
-or gate-level run.
+===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
+Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
+===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
+``mdn_gc``       18,181  11,382  none         62.6 %  13.4 mW   21.9 mW   82,539  0         0    0
+``mdn_sched``    21,305  10,805  3,013 (26)   64.9 %  92.9 mW   102 mW    83,659  0         18   0
+``mdn_front``    13,317  7,615   351 (1)      59.8 %  13.1 mW   20.4 mW   52,991  0         0    0
+``mdn_alloc``    9,733   6,731   none         69.2 %  9.55 mW   15.6 mW   49,579  0         0    0
+``mdn_parity``   58,316  5,404   27,930 (10)  57.2 %  24.3 mW   29.7 mW   43,714  0         0    0
+``mdn_mapc``     19,275  4,765   6,513 (6)    58.5 %  18.2 mW   21.9 mW   35,771  0         0    0
+``mdn_meta``     24,136  4,238   10,254 (5)   60.1 %  13.5 mW   17.1 mW   35,628  0         0    0
+``mdn_recon``    2,220   1,513   none         68.1 %  2.32 mW   3.81 mW   12,048  0         0    0
+``mdn_regs``     1,647   1,088   none         66.1 %  1.58 mW   2.59 mW   8,671   0         0    0
+``mdn_rebuild``  652     483     none         74.0 %  0.583 mW  0.953 mW  4,025   0         0    0
+``mdn_map_arb``  331     243     none         73.5 %  0.651 mW  1.08 mW   2,692   0         0    0
+===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
+
+Every unit but ``mdn_sched`` meets every target of the layout. The
+scheduler meets its timing but keeps router DRC violations after two
+attempts, and the table gives the better one. The first run
+(``make pnr-mdn_sched``) ended with 21 violations. The second repeated the
+detailed route from the first run's global route with another seed of the
+router (``OR_SEED=2``, which only the detailed route reads, so it equals
+``make pnr-mdn_sched OR_SEED=2``) and ended with 18. In both runs every
+violation lies on M4 at the left edge of the die state register file
+(``u_core.u_state_ram``, a ``fakeregfile_128x64``), between signal wires,
+the power straps and the macro (metal spacing and end-of-line spacing), so
+the next try is a change of that macro's place against the power grid, not
+another seed. Its timing and areas are those of the second run, which differ
+from the first by less than 1 ps.
+
+The smallest unit (``mdn_map_arb``) first stopped at pin placement, with
+952 port bits and 868 pin places on a core sized by its cells. Pins were
+then allowed on every track (``PLACE_PINS_ARGS``). The runs of ``mdn_gc``,
+``mdn_sched``, ``mdn_parity``, ``mdn_mapc`` and ``mdn_rebuild`` were made
+before that change, which only matters where a core is short of pin places.
+
+Note that the port budgets of a unit (a fifth of the period on each side)
+are not proved to add up across the units. A path that leaves one unit and
+enters another is timed whole only by ``make synth``, which meets the clock
+by its estimate of the layout (+16 ps). The logic of the top level outside
+the units (the four AXI arbiters, the read router, the reset synchronizer
+and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
+on its own.
+
+Whole block
+-----------
+
+``make synth`` on the default build gives 296,769 cells, 68,748 of them
+registers, and the 48 macros (127.67 KiB), and meets the clock at the slow
+corner by its estimate of the layout with 16 ps to spare. The path reports
+of the netlist before repair show 768 of 77,308 endpoints below zero, the
+worst at -251 ps (the parity unit's read response ID to a retire entry's
+part count). The target still ends with an error, because the relocation
+engine's LBA array (4,096 bits of flops) is over the limit for a flop array
+outside macros, after the netlist and reports have been written.
+
+``make pnr-whole`` was not run in this round. The one earlier run of the
+whole block placed it with no negative slack by the placement estimate and
+ran out of time in clock tree synthesis.
 
 Equivalence
 -----------
 
-``make eqcheck`` compares the netlist of synthesis with the RTL of the
-default build. The reference is the RTL as written by synthesis without
-optimisation, with the 48 macros kept as black boxes and compared at their
-pins. The synthesis stages are given to the checker as hints. The RTL holds
-unknown values in two places (a constant and an index out of range), so the
-netlist may take any value there. The run has a wall budget of 3,600 s, and
-only a proof passes. An undecided run fails.
+``make eqcheck-UNIT`` compares the routed netlist of a unit
+(``6_final.v``) with the RTL of that unit in the default build. The
+reference is the RTL as written by synthesis without optimisation, with the
+macros kept as black boxes and compared at their pins. The stages of the
+unit's synthesis are given to the checker as hints. Where the RTL holds
+unknown values (a constant or an index out of range), the netlist may take
+any value there. Only a proof passes, and a run that ends with no answer
+fails. The wall budget is ``EQCHECK_BUDGET_S`` (3,600 s).
 
-The run on the whole netlist ended with no answer when its wall budget ran
-out after 3,613 s (exit 2), so equivalence is not proved. Its report notes
-that the reset synchronizer's second flop (``u_rst_sync.sync_q``) has no
-partner of its own in the reference. The next attempt is a longer budget or
-a check unit by unit.
+The table gives the result of each routed unit of the table above, with
+the wall time of the check on the loaded machine. The scheduler was checked
+on the netlist of its first run, because the second only routed it again.
+Like the layouts, the checks were made against the RTL before the changes
+named above. ``mdn_meta`` was checked from a checkout of that RTL, because
+its layout ended after the changes had been merged. Against the RTL of
+today its check is refused, because the unit has gained an output
+(``rec_write_busy_o``), and the same can be expected of the other six units
+until they are laid out again.
+In every unit the reference holds unknown values, so every job let the
+netlist take any value there.
+
+===============  ==========  =============  ====================================
+Unit             Result      Wall time      Boxes compared at their pins
+===============  ==========  =============  ====================================
+``mdn_gc``       proved      1,202 s        none
+``mdn_sched``    proved      933 s          26
+``mdn_front``    proved      388 s          1
+``mdn_alloc``    proved      147 s          none
+``mdn_parity``   proved      291 s          10
+``mdn_mapc``     proved      316 s          6
+``mdn_meta``     proved      77 s           5
+``mdn_recon``    proved      153 s          none
+``mdn_regs``     proved      59 s           none
+``mdn_rebuild``  proved      31 s           none
+``mdn_map_arb``  proved      14 s           none
+===============  ==========  =============  ====================================
+
+``make eqcheck-whole`` compares the netlist of ``make synth`` with the RTL
+of the whole block. An earlier run gave no answer within 3,600 s (exit 2),
+and it was not run again.
 
 Gate-level test
 ---------------
 
 ``make gates`` runs two tests of the top-level testbench on the netlist of
-synthesis, with the macro models of ``rtl/macro`` and the platform's cell
-models, without timing. Every register and every macro word starts unknown.
-The testbench is built with ``MDN_GATES`` (file list
-``dv/tests/top/gates.f``), which leaves out the cover points and the
-report that read the units' internal names, and checks in every cycle after
-the first reset that the handshake outputs and the interrupt are known. The
-random run is cut by plusargs (``GATES_ARGS_rand_rw``) to 16 random commands
-over 48 LBAs, then a read of all 48 and the full checkpoint, because the
-netlist simulates far slower than the RTL. Note that its random draws
-differ from those of the same seed on the RTL.
+``make synth`` (the whole default build), with the macro models of
+``rtl/macro`` and the platform's cell models, without timing. Every register
+and every macro word starts unknown. The testbench is built with
+``MDN_GATES`` (file list ``dv/tests/top/gates.f``), which leaves out the
+cover points and the report that read the units' internal names, and checks
+in every cycle after the first reset that the handshake outputs and the
+interrupt are known. The random run is cut by plusargs
+(``GATES_ARGS_rand_rw``) to 16 random commands over 48 LBAs, then a read of
+all 48 and the full checkpoint, because the netlist simulates far slower
+than the RTL. Note that its random draws differ from those of the same seed
+on the RTL.
 
 ==============  =========  ========  ===========================================
-Test            Cycles     Result    Checks
+Test (seed 1)   Cycles     Result    Checks
 ==============  =========  ========  ===========================================
 ``smoke``       3,622      pass      every read against the reference model,
                                      control outputs known after reset
-``rand_rw``     25,346     pass      69,908 checkpoint checks with no error,
+``rand_rw``     17,494     pass      69,908 checkpoint checks with no error,
                                      control outputs known after reset
 ==============  =========  ========  ===========================================
