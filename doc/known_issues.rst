@@ -149,7 +149,7 @@ Weaknesses
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
-  only by ``make synth`` (+16 ps by its estimate of the layout). The top
+  only by ``make synth`` (+15 ps by its estimate of the layout). The top
   level's own logic (AXI arbiters, read router, reset synchronizer and port
   logic, about 1,300 cells) is not laid out. The whole block
   (``make pnr-whole``) has not reached routing, and its equivalence check

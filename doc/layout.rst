@@ -2,7 +2,7 @@ Layout
 ======
 
 The default build of ``mdn_ftl`` is laid out unit by unit in the ASAP7 PDK
-by the stock OpenROAD flow. The whole block has about 297,000 cells and 48
+by the stock OpenROAD flow. The whole block has about 294,000 cells and 49
 SRAM macros, far past the 40,000 cells up to which a block is laid out
 whole, and a reduced build does not bring it near that size (``make synth
 SYNTH_BUILD=proof`` gives 259,000 cells and the narrow build 265,000),
@@ -180,7 +180,7 @@ before that change, which only matters where a core is short of pin places.
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+16 ps). The logic of the top level outside
+by its estimate of the layout (+15 ps). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -188,14 +188,12 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build gives 296,769 cells, 68,748 of them
-registers, and the 48 macros (127.67 KiB), and meets the clock at the slow
-corner by its estimate of the layout with 16 ps to spare. The path reports
-of the netlist before repair show 768 of 77,308 endpoints below zero, the
-worst at -251 ps (the parity unit's read response ID to a retire entry's
-part count). The target still ends with an error, because the relocation
-engine's LBA array (4,096 bits of flops) is over the limit for a flop array
-outside macros, after the netlist and reports have been written.
+``make synth`` on the default build gives 293,506 cells, 67,709 of them
+registers, and 49 macros (127.85 KiB), and meets the clock at the slow
+corner by its estimate of the layout with 15 ps to spare. The path reports
+of the netlist before repair show 1,693 of 76,311 endpoints below zero, the
+worst at -305 ps (the parity unit's read response ID to a retire entry's
+part count). No flop array is over the limit, and the target passes.
 
 ``make pnr-whole`` was not run in this round. The one earlier run of the
 whole block placed it with no negative slack by the placement estimate and
