@@ -104,7 +104,7 @@ Results
 
 The runs below were made with ``make pnr-UNIT`` (3 threads, three units at
 once) on a shared machine whose load stood between 75 and 120 on 8 cores,
-where a unit took 10 to 78 minutes. Slack, power and area come from the
+where a unit took 8 to 78 minutes. Slack, power and area come from the
 final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
