@@ -71,21 +71,6 @@ top_pr_config_live         The same failure in the random traffic under the regi
                            20,292) after a write of LBAs 43 and 44 (cycle 14,310, done at
                            cycle 30,872) returned an erased page for LBA 43. Whether a
                            seed meets it changes with the random draws of the bench.
-top_pr_reset_first_cycle   A release of a GC handle that no loc 2 completion named,
-                           presented in the first cycle after a reset in mid-traffic
-                           and taken before the block is configured, logs nothing. The
-                           interface guide logs every such release as error 14. The
-                           same release after enable is logged. The release port was
-                           not ready in the first two cycles, and the APB access of the
-                           first cycle completed.
-top_pr_record_order        A reconstruction reads a superblock record before the write
-                           of that record is answered, and gets the old one. DRAM write
-                           responses take 6,000 to 8,000 cycles and reads 2 to 8. The
-                           record of superblock 0 is written at its open (address
-                           handshake in cycle 393, response in cycle 8,270). After 16
-                           units and a flush, LBA 5 reads uncorrectable on NAND, and the
-                           reconstruction reads the record in cycle 4,793. The read
-                           completes as uncorrectable, where its stripe can rebuild it.
 ========================== ==========================================================
 
 Targets not met
