@@ -15,6 +15,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 TESTS ?=
 JOBS ?=
+SEEDS ?=
 
 # Synthesis at the ASAP7 slow corner, with the platform of the flow (FLOW_HOME)
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -83,7 +84,8 @@ test:
 	  --build-dir $(BUILD_DIR)/test --command '$(SIM_TEST_CMD)' \
 	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_BUILD)' \
 	  --verilator-run '$(VERILATOR_RUN)' --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
-	  $(if $(TESTS),--filter '$(TESTS)') $(if $(JOBS),--jobs $(JOBS))
+	  $(if $(TESTS),--filter '$(TESTS)') $(if $(JOBS),--jobs $(JOBS)) \
+	  $(if $(SEEDS),--seeds '$(SEEDS)')
 
 # Run the long tests, which stay out of CI
 test-long:

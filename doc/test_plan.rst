@@ -9,6 +9,10 @@ of the NAND dies, channel sequencers, DRAM, buffer, host and firmware, and
 predict every result with the transaction-level reference model in
 ``dv/ref``, which was written from the interface guide alone.
 
+``make test`` takes ``TESTS`` (a regular expression on test names), ``JOBS``
+and ``SEEDS``. ``SEEDS`` replaces the manifest's seeds of every selected test
+with a list such as ``4-20`` or ``4,7,9-12``, for a seed sweep.
+
 Unit tests
 ----------
 

@@ -82,6 +82,32 @@ def parse_manifest(path):
     return tests
 
 
+def parse_seeds(text):
+    """Return the seeds of a list such as 4-20 or 4,7,9-12."""
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            sys.exit(f"seed list '{text}' is not numbers and ranges")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
+def with_seeds(tests, seeds):
+    """Run each selected test line once with each of the given seeds instead of its own."""
+    chosen = []
+    taken = set()
+    for test in tests:
+        if test.line in taken:
+            continue
+        taken.add(test.line)
+        for seed in seeds:
+            chosen.append(Test(test.name, test.build, test.file_list, test.top, seed,
+                               test.plusargs, test.random_module, test.timeout, test.line,
+                               test.simulator))
+    return chosen
+
+
 def table_column(lines, column):
     """Return the cells of one column from the simple and grid tables in lines."""
     cells = []
@@ -239,12 +265,16 @@ def main():
                         help="Verilator run options for a random start")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per model build")
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--seeds", default="",
+                        help="seeds that replace the manifest's, such as 4-20 or 4,7,9-12")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     root = Path.cwd()
     tests = parse_manifest(args.manifest)
+    if args.seeds:
+        tests = with_seeds(tests, parse_seeds(args.seeds))
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [test for test in tests if pattern.search(test.name) or pattern.search(test.run_name)]
