@@ -94,18 +94,17 @@ def parse_seeds(text):
 
 
 def with_seeds(tests, seeds):
-    """Run each selected test line once with each of the given seeds instead of its own."""
-    chosen = []
+    """Run each test line once with each of the given seeds instead of its own, every line at
+    one seed before the next seed, so that a sweep cut short covers the lines evenly."""
+    lines = []
     taken = set()
     for test in tests:
-        if test.line in taken:
-            continue
-        taken.add(test.line)
-        for seed in seeds:
-            chosen.append(Test(test.name, test.build, test.file_list, test.top, seed,
-                               test.plusargs, test.random_module, test.timeout, test.line,
-                               test.simulator))
-    return chosen
+        if test.line not in taken:
+            taken.add(test.line)
+            lines.append(test)
+    return [Test(test.name, test.build, test.file_list, test.top, seed, test.plusargs,
+                 test.random_module, test.timeout, test.line, test.simulator)
+            for seed in seeds for test in lines]
 
 
 def table_column(lines, column):
