@@ -75,9 +75,13 @@ First review
        lent out by quarters and never become whole, so the GC stream stops.
      - Hang
      - Quarters are lent from one slot at a time, and no new quarter is lent
-       while a stream waits for a slot.
-     - ``parity_random`` (unit, lending rules). The rebuild case,
-       ``top_rb_slot_pressure``, is on the known-issues list.
+       while a stream waits for a slot, except in a read turn. A stream that
+       takes a slot while a quarter request waits opens a turn, and the next
+       free slot lends before it is offered, so streams that always want a
+       slot cannot hold off the degraded reads either.
+     - ``parity_random`` and ``parity_read_turn`` (unit, lending rules and
+       read turns). The rebuild case, ``top_rb_slot_pressure``, is on the
+       known-issues list.
    * - 7
      - Two failed programs on one die hold both of its pending records, and
        the rewrite needs a record on the same die.

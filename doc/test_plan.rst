@@ -28,8 +28,8 @@ Tests       What they cover
 ``alloc_*`` Placement against a model of the walk, holes, pads, flush,
             summary row, failures and rewrites, credits, early close, XOR
             retirement before completion
-``parity_*`` XOR contents against a model, slot hold and lending, retire
-            pointer, latency and XOR-rate measurements
+``parity_*`` XOR contents against a model, slot hold, lending and read
+            turns, retire pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
             wait, failures, exclusion, pool limits, dispatch rate, and
             reconstruction reads behind a pool full of held reads

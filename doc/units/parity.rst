@@ -191,10 +191,19 @@ slot.
 
 Quarters are lent from one free slot at a time, the lending slot, chosen as
 the lowest free slot that is not on offer. ``qtr_req_ready_o`` is high while
-``slot_want_i`` is low and the lending slot has a quarter left, or a free
-slot can become the lending slot. ``qtr_o`` names the slot and its lowest
-quarter not lent. The slot stops lending, and can be offered again, in the
-cycle after its last quarter returns on ``qtr_ret_i``.
+``slot_want_i`` is low or a read turn is open, and the lending slot has a
+quarter left or a free slot can become the lending slot. ``qtr_o`` names the
+slot and its lowest quarter not lent. The slot stops lending, and can be
+offered again, in the cycle after its last quarter returns on ``qtr_ret_i``.
+
+A read turn keeps streams that always want a slot from holding off the
+degraded reads for good. It opens when a stream takes a slot while
+``qtr_req_valid_i`` is high. While it is open and no slot lends, no new
+slot is offered, so the next free slot becomes the lending slot. Once the
+turn has lent a quarter, it closes when a quarter returns or all four are
+out, and it closes at once when no request waits and no slot lends. A
+request therefore waits for at most one slot take and the next slot
+release, and a stream waits for at most the reconstructions of one turn.
 
 Interface rules
 ---------------

@@ -83,9 +83,10 @@ at most one request every second cycle. For each request the unit:
 #. Borrows a quarter from the parity unit. ``qtr_req_valid_o`` is raised
    while a request waits and a context is free, and the quarter named on
    ``qtr_i`` in the handshake cycle goes to the lowest free context. The
-   request waits while none is lent, which happens while a stream waits for
-   a slot, so a stream waits for at most the reconstructions already
-   running.
+   request waits while none is lent. The parity unit lends no quarter while
+   a stream waits for a slot, except in a read turn, which a stream opens
+   by taking a slot while a request waits (see the parity unit guide, Slots
+   and quarters).
 #. Finds the stripe. The group of ``addr.die`` is found by comparing the
    die against the build's constant group bases, and the group position of
    the die is ``die - group_base``.

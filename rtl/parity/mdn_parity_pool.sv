@@ -50,6 +50,10 @@ module mdn_parity_pool
   logic [SlotW-1:0] lend_slot_d;
   logic [QuartersPerSlot-1:0] lend_out_q;
   logic [QuartersPerSlot-1:0] lend_out_d;
+  logic read_turn_q;
+  logic read_turn_d;
+  logic turn_lent_q;
+  logic turn_lent_d;
   logic [NumSlots-1:0] free_mask;
   logic [NumSlots-1:0] offer_mask;
   logic [NumSlots-1:0] lend_mask;
@@ -110,8 +114,9 @@ module mdn_parity_pool
     end
   end
 
-  // Lend from the lending slot, or open one on a free slot while no stream waits
-  assign qtr_req_ready_o = active_q && !slot_want_i
+  // Lend from the lending slot, or open one on a free slot, while no stream waits or during a
+  // read turn
+  assign qtr_req_ready_o = active_q && (!slot_want_i || read_turn_q)
                            && (lend_active_q ? (lend_out_q != '1) : lend_found);
   assign qtr_o.slot = lend_active_q ? lend_slot_q : lend_pick;
   assign qtr_o.quarter = qtr_pick;
@@ -129,7 +134,8 @@ module mdn_parity_pool
     offer_slot_d  = offer_slot_q;
     if (take) begin
       offer_valid_d = 1'b0;
-    end else if (!offer_valid_q && slot_want_i && offer_found && active_q) begin
+    end else if (!offer_valid_q && slot_want_i && offer_found && active_q &&
+                 !(read_turn_q && !lend_active_q)) begin
       offer_valid_d = 1'b1;
       offer_slot_d  = offer_pick;
     end
@@ -166,6 +172,23 @@ module mdn_parity_pool
     end
   end
 
+  // Give the reads a turn once a stream takes a slot while a quarter request waits. Without it a
+  // stream that always wants a slot would keep every degraded read waiting. The next free slot
+  // lends before any new offer. Once the turn has lent, it ends when a quarter returns or every
+  // quarter is out, and it ends at once when no request waits and no slot lends.
+  always_comb begin
+    read_turn_d = read_turn_q;
+    turn_lent_d = turn_lent_q || (read_turn_q && lend);
+    if (take && qtr_req_valid_i) begin
+      read_turn_d = 1'b1;
+      turn_lent_d = 1'b0;
+    end else if ((turn_lent_d && (qtr_ret_valid_i || lend_out_d == '1)) ||
+                 (!qtr_req_valid_i && !lend_active_q)) begin
+      read_turn_d = 1'b0;
+      turn_lent_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {NumSlots{SlotFree}};
@@ -174,6 +197,8 @@ module mdn_parity_pool
       lend_active_q <= 1'b0;
       lend_slot_q <= '0;
       lend_out_q <= '0;
+      read_turn_q <= 1'b0;
+      turn_lent_q <= 1'b0;
     end else begin
       state_q <= state_d;
       offer_valid_q <= offer_valid_d;
@@ -181,6 +206,8 @@ module mdn_parity_pool
       lend_active_q <= lend_active_d;
       lend_slot_q <= lend_slot_d;
       lend_out_q <= lend_out_d;
+      read_turn_q <= read_turn_d;
+      turn_lent_q <= turn_lent_d;
     end
   end
 
@@ -222,7 +249,9 @@ module mdn_parity_pool
   `MDN_ASSERT(
       mdn_parity_pool_return_lent,
       qtr_ret_valid_i |-> lend_active_q && qtr_ret_i.slot == lend_slot_q && lend_out_q[qtr_ret_i.quarter])
-  `MDN_ASSERT(mdn_parity_pool_no_lend_while_wanted, lend |-> !slot_want_i)
+  `MDN_ASSERT(mdn_parity_pool_no_lend_while_wanted, lend && slot_want_i |-> read_turn_q)
+  `MDN_ASSERT(mdn_parity_pool_turn_no_offer,
+              read_turn_q && !lend_active_q && !offer_valid_q |=> !offer_valid_q)
   `MDN_ASSERT_KNOWN(mdn_parity_pool_want_known, slot_want_i)
   `MDN_ASSERT_KNOWN(mdn_parity_pool_take_known, slot_take_i)
   `MDN_ASSERT_KNOWN(mdn_parity_pool_free_valid_known, slot_free_valid_i)
@@ -230,5 +259,6 @@ module mdn_parity_pool
   `MDN_ASSERT_KNOWN(mdn_parity_pool_ret_valid_known, qtr_ret_valid_i)
   `MDN_COVER(mdn_parity_pool_cover_lend_full, lend_active_q && lend_out_q == '1)
   `MDN_COVER(mdn_parity_pool_cover_hold, release_free && slot_free_i.hold)
+  `MDN_COVER(mdn_parity_pool_cover_turn_lend, lend && slot_want_i)
 
 endmodule

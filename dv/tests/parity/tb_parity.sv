@@ -52,6 +52,9 @@ module tb;
   bit lend_pause = 1'b0;
   int unsigned rx_gap_pct = 0;
   int unsigned rx_done_ready_pct = 100;
+  int unsigned qtr_req_pct = 3;
+  int unsigned free_delay_min = 0;
+  int unsigned free_delay_max = 40;
   bit hold_on = 1'b0;
   bit flush_target = 1'b0;
   int unsigned member_extra_lat = 0;
@@ -988,7 +991,7 @@ module tb;
         end
         stripe[slot].open = 1'b0;
         stripes_done++;
-        free_q.push_back('{at: cyc + longint'($urandom_range(40)),
+        free_q.push_back('{at: cyc + longint'($urandom_range(free_delay_max, free_delay_min)),
                            free: '{slot: SlotW'(slot),
                                    hold: hold_next}});
       end
@@ -1130,9 +1133,6 @@ module tb;
       end
       if (qtr_req_valid && qtr_req_ready) begin
         lends++;
-        if (slot_want) begin
-          fail("quarter lent while a stream waits for a slot");
-        end
         if (owned[qtr.slot] || held_model[qtr.slot]) begin
           fail($sformatf("quarter lent from slot %0d in use", qtr.slot));
         end
@@ -1151,7 +1151,7 @@ module tb;
         end
         qtr_req_valid <= 1'b0;
       end else if (lending_on && !lend_pause && !qtr_req_valid
-                   && (first_cycle || $urandom_range(99) < 3)) begin
+                   && (first_cycle || $urandom_range(99) < qtr_req_pct)) begin
         qtr_req_valid <= 1'b1;
       end
       qtr_ret_valid <= 1'b0;
@@ -1301,6 +1301,59 @@ module tb;
         end
       end
       rx_done_ready <= ($urandom_range(99) < rx_done_ready_pct);
+    end
+  end
+
+  // Read turns. A quarter is lent while a stream waits for a slot only in a read turn, which a
+  // stream opens by taking a slot while a quarter request waits. Until the turn has lent from a
+  // lending slot, no new slot is offered. After its first lend the turn ends at the next quarter
+  // return or when all four quarters are out, and it ends at once when no request waits and no
+  // quarter is out.
+  bit turn_open;
+  bit turn_lent;
+  int unsigned turn_out;
+  int unsigned turn_lends;
+  longint unsigned qtr_wait_start;
+  longint unsigned qtr_wait_worst;
+  logic turn_slot_valid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_open = 1'b0;
+      turn_lent = 1'b0;
+      turn_out = 0;
+      turn_slot_valid_q <= 1'b0;
+    end else begin
+      automatic bit lend_now = qtr_req_valid && qtr_req_ready;
+      automatic int unsigned out_before;
+      if (!qtr_req_valid || lend_now) begin
+        qtr_wait_start = cyc;
+      end else if (cyc - qtr_wait_start > qtr_wait_worst) begin
+        qtr_wait_worst = cyc - qtr_wait_start;
+      end
+      if (lend_now && slot_want) begin
+        if (!turn_open) begin
+          fail("quarter lent while a stream waits for a slot, outside a read turn");
+        end
+        turn_lends++;
+      end
+      if (slot_valid && !turn_slot_valid_q && turn_open && turn_out == 0) begin
+        fail($sformatf("slot %0d offered in a read turn before the turn lent", slot_out));
+      end
+      turn_slot_valid_q <= slot_valid && !(slot_valid && slot_take);
+      out_before = turn_out;
+      turn_out = turn_out + (lend_now ? 1 : 0) - (qtr_ret_valid ? 1 : 0);
+      if (turn_open && lend_now) begin
+        turn_lent = 1'b1;
+      end
+      if (slot_valid && slot_take && qtr_req_valid) begin
+        turn_open = 1'b1;
+        turn_lent = 1'b0;
+      end else if ((turn_lent && (qtr_ret_valid || turn_out == Quarters)) ||
+                   (!qtr_req_valid && out_before == 0)) begin
+        turn_open = 1'b0;
+        turn_lent = 1'b0;
+      end
     end
   end
 
@@ -1625,6 +1678,30 @@ module tb;
           fail($sformatf("XOR rate %.2f bytes a cycle, target %.2f", rate, RateTarget));
         end
       end
+    end else if (mode == "turn") begin
+      // Streams that keep wanting a slot, slots held long after their parity programs, and a
+      // borrower that always asks. Quarters must still be lent, in read turns.
+      lending_on = 1'b1;
+      recon_on = 1'b1;
+      $display("phase: streams always waiting for slots, quarters asked for at once");
+      random_knobs(1'b0);
+      pages_min = 1;
+      pages_max = 2;
+      qtr_req_pct = 100;
+      free_delay_min = 2000;
+      free_delay_max = 4000;
+      apply_reset(5);
+      enable_unit();
+      run_stripes(30, 30, 3000000);
+      wait_idle();
+      $display("%0d stripes, %0d lends, %0d of them in read turns, longest wait for a quarter %0d cycles",
+               stripes_done, lends, turn_lends, qtr_wait_worst);
+      if (turn_lends == 0) begin
+        fail("no quarter was lent while a stream waited for a slot");
+      end
+      if (recon_checked == 0) begin
+        fail("no reconstruction was checked");
+      end
     end else begin
       if ($test$plusargs("errors")) begin
         r_err_per10k = 4;
@@ -1652,7 +1729,8 @@ module tb;
       random_knobs(1'b1);
       pages_max = 6;
       run_stripes(25, 25, 2000000);
-      $display("phase 2 done: %0d stripes, %0d units, %0d lends", stripes_done, xor_units, lends);
+      $display("phase 2 done: %0d stripes, %0d units, %0d lends, %0d of them in read turns",
+               stripes_done, xor_units, lends, turn_lends);
 
       $display("phase 3: back-to-back members of one quarter with slow read bursts");
       tight_pct = 100;
