@@ -12,22 +12,20 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
-                           slots. The host stream may not take the last two free
-                           superblocks, and with ``GC_START`` 0 no victim is picked
-                           for it, so from cycle 200,000 to 500,000 the writes wait
-                           at a free count of 2. Victims come only once a rebuild
-                           job waits there too, and the worst write takes 649,263
-                           cycles, against the 150,000-cycle bound. The interface
-                           guide gives host writes space only through ``GC_START``,
-                           so at ``GC_START`` 0 the test asks more than the
-                           specification. The final quiesce no longer hangs, and
-                           every command completes. With ``GC_START`` 3 and
-                           ``GC_THRESHOLD`` 2 (tried earlier, not kept) the writes
-                           still waited for space at cycle 900,000, because
-                           20,000-cycle parity programs hold each GC stripe's slot.
-                           The test needs a space budget before it can show slot
-                           starvation.
+top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more than
+                           the 150,000-cycle bound (worst 417,716). The space is no
+                           longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
+                           120 LBAs), and quarters are lent. The reads wait in the
+                           scheduler for member reads on die 0, behind the parity
+                           programs of GC superblock 4. A parity program goes
+                           ahead of every read on its die, also of reads queued
+                           before it, and the GC stream keeps up to five of them
+                           queued there, so rows 1 to 7 program back to back
+                           (cycles 287,776 to 427,834 at 20,000 cycles each) and
+                           all four reconstruction contexts wait through them.
+                           The writes wait for those reads through the front
+                           end's write fence. Every command completes and every
+                           read returns the right data.
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write

@@ -589,66 +589,158 @@ task automatic test_rb_degraded_read();
   rebuild_final_check(rebuild_lbas(), 1'b0);
 endtask
 
-// Degraded reads while every slot is held by slow parity programs must not
-// starve the host write stream
+// Reconstructions written to host handles and waits for a quarter, watched
+// inside the parity unit
+int unsigned host_reconstructions;
+longint unsigned quarter_wait_start;
+longint unsigned quarter_wait_worst;
+`ifndef MDN_GATES
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_parity.rx_valid_i && u_dut.u_parity.rx_ready_o &&
+      u_dut.u_parity.rx_i.last &&
+      in_range(u_dut.u_parity.rx_i.dest_handle, host_handle_base, host_handle_count)) begin
+    host_reconstructions <= host_reconstructions + 1;
+  end
+  if (!rst_n || !u_dut.u_parity.qtr_req_valid_i || u_dut.u_parity.qtr_req_ready_o) begin
+    quarter_wait_start <= 0;
+  end else if (quarter_wait_start == 0) begin
+    quarter_wait_start <= mdn_tb_pkg::cycle;
+  end else if (mdn_tb_pkg::cycle - quarter_wait_start > quarter_wait_worst) begin
+    quarter_wait_worst <= mdn_tb_pkg::cycle - quarter_wait_start;
+  end
+end
+`endif
+
+// Number of commands of a list not completed yet
+function automatic int unsigned open_commands(ref mdn_ref_cmd commands[$]);
+  int unsigned count;
+  count = 0;
+  foreach (commands[index]) begin
+    if (!commands[index].completed) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Degraded reads of the failed die while host and GC stripes hold every slot
+// through slow parity programs. GC runs at GC_START 3 and GC_THRESHOLD 2 over
+// a drive that is half full once the die has failed, so that victims free
+// space for the writes, as the interface guide asks of firmware. The writes go
+// to LBAs off the failed die, so the reads stay degraded until the rebuild
+// reaches them.
 task automatic test_rb_slot_pressure();
   int unsigned die;
+  int unsigned lba_count;
   int unsigned on_die[$];
+  int unsigned off_die[$];
+  bit on_die_mark[int unsigned];
   longint unsigned deadline;
-  longint unsigned write_start;
+  longint unsigned phase_start;
+  int unsigned recon_before;
   mdn_ref_cmd writes[$];
+  mdn_ref_cmd reads[$];
   bit writes_done;
-  int unsigned reads;
+  bit ok;
+
+  // Size the data as for the held-parity test, 56 units or fewer to a proof-size superblock
+  lba_count = NumBlocks > 8 ? rebuild_lbas() : 120;
   rebuild_world(small_capacity());
-  fill_and_pick_die(die);
-  recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
+  cfg.gc_start = 3;
+  cfg.gc_threshold = 2;
+  bring_up();
+  write_lbas(0, lba_count);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  die = data_die_of_first_superblock(1);
+  recon_model.lbas_on_die(die, lba_count, on_die);
+  foreach (on_die[index]) begin
+    on_die_mark[on_die[index]] = 1'b1;
+  end
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    if (!on_die_mark.exists(lba)) begin
+      off_die.push_back(lba);
+    end
+  end
+  $display("tb: %0d of %0d LBAs have their data on die %0d", on_die.size(), lba_count, die);
+  if (on_die.size() < 8) begin
+    report_error($sformatf("tb: only %0d LBAs on die %0d", on_die.size(), die));
+    return;
+  end
   declare_failed(die);
-  predict_reads(rebuild_lbas(), 1'b0);
+  predict_reads(lba_count, 1'b0);
+
+  // Hold every parity slot for the length of a slow parity program
   chan_knobs.parity_program_latency = NumBlocks > 8 ? 40_000 : 20_000;
   deadline = mdn_tb_pkg::cycle + (NumBlocks > 8 ? 2_000_000 : 800_000);
+  phase_start = mdn_tb_pkg::cycle;
+  recon_before = host_reconstructions;
   writes_done = 1'b0;
-  reads = 0;
-  write_start = mdn_tb_pkg::cycle;
   fork
+    // Send runs of up to four LBAs off the failed die, four writes in flight
     begin
       for (int unsigned index = 0; index < (NumBlocks > 8 ? 60 : 40); index++) begin
         mdn_ref_cmd entry;
-        u_host.issue(HOST_WRITE, $urandom_range(rebuild_lbas() - 4), 4, entry);
+        int unsigned first;
+        int unsigned count;
+        first = off_die[$urandom_range(off_die.size() - 1)];
+        count = 1;
+        while (count < 4 && first + count < lba_count && !on_die_mark.exists(first + count)) begin
+          count++;
+        end
+        while (open_commands(writes) >= 4 && mdn_tb_pkg::cycle < deadline) begin
+          step();
+        end
+        u_host.issue(HOST_WRITE, first, count, entry);
         writes.push_back(entry);
         rebuild_commands.push_back(entry);
       end
-      u_host.flush();
-      while (!writes_done && mdn_tb_pkg::cycle < deadline) begin
-        writes_done = 1'b1;
-        foreach (writes[index]) begin
-          if (!writes[index].completed) begin
-            writes_done = 1'b0;
-          end
-        end
+      while (open_commands(writes) != 0 && mdn_tb_pkg::cycle < deadline) begin
         step();
       end
+      writes_done = open_commands(writes) == 0;
+      $display("tb: cycle %0d, %0d writes %s", mdn_tb_pkg::cycle, writes.size(),
+               writes_done ? "completed" : "still open at the deadline");
     end
+
+    // Keep 16 degraded reads in flight while the writes run
     begin
-      while (!writes_done && mdn_tb_pkg::cycle < deadline) begin
-        if (u_host.outstanding() < 24) begin
-          rebuild_issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1);
-          reads++;
+      while (mdn_tb_pkg::cycle < deadline && (open_commands(writes) != 0 || writes.size() == 0)) begin
+        if (open_commands(reads) < 16) begin
+          mdn_ref_cmd entry;
+          u_host.issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1, entry);
+          reads.push_back(entry);
+          rebuild_commands.push_back(entry);
         end else begin
           step();
         end
       end
     end
   join
-  $display("tb: cycle %0d, %0d degraded reads sent while %0d writes ran", mdn_tb_pkg::cycle, reads,
-           writes.size());
+  $display("tb: cycle %0d, %0d reads of die %0d sent while %0d writes ran, %0d of them reconstructed, longest wait for a quarter %0d cycles",
+           mdn_tb_pkg::cycle, reads.size(), die, writes.size(),
+           host_reconstructions - recon_before, quarter_wait_worst);
   if (!writes_done) begin
-    report_error($sformatf("tb: host writes starved: not all %0d completed within %0d cycles of degraded reads",
-                           writes.size(), deadline - write_start));
+    report_error($sformatf("tb: %0d of %0d writes not completed within %0d cycles",
+                           open_commands(writes), writes.size(), deadline - phase_start));
+  end
+`ifndef MDN_GATES
+  if (host_reconstructions - recon_before < 8) begin
+    report_error($sformatf("tb: %0d host reads reconstructed while the writes ran, expected 8 or more",
+                           host_reconstructions - recon_before));
+  end
+`endif
+
+  // Let the reads finish under the slow parity programs, then the rebuild at normal speed
+  drain(400_000);
+  if (open_commands(reads) != 0) begin
+    report_error($sformatf("tb: %0d of %0d degraded reads still open", open_commands(reads),
+                           reads.size()));
   end
   chan_knobs.parity_program_latency = 0;
-  drain(400_000);
+  wait_rebuilds(1, rebuild_limit(), ok);
   report_completion_bound("top_slot_pressure");
-  rebuild_final_check(rebuild_lbas(), 1'b0);
+  rebuild_final_check(lba_count, ok);
 endtask
 
 // A rebuild under light host traffic, watched through its registers and
