@@ -233,12 +233,6 @@ Weaknesses
   and the proofs about 1 minute. It used 143 minutes of processor time, so on
   two cores it is expected to take more than an hour.
 
-- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
-  3,000,000-cycle watchdog with seed 10, which is outside their manifest
-  lines. Three dies fail in the one round, and each rebuild walks the 4,096
-  superblocks in about 1,000,000 cycles, so the third one is at superblock
-  4,044 and still moving when the watchdog ends the run. The limit is too
-  short for three rebuilds in these builds. No hang was seen.
 - GC victims in flight can need more space than the two reserved
   superblocks hold. Several victims can relocate at once, and once dies have
   failed, a victim written with the full member mask needs more than one

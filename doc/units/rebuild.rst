@@ -221,6 +221,14 @@ hold a failed die open for good, as with an idle host, every repeated close
 request must come while the walk is at a placing superblock that held a
 failed die, and the run must see at least one.
 
+The bench prints the walk, the checkpoint and the dies done every 250,000
+cycles. Its watchdog grows with the work of the run: every walk over the
+table (three a round, two with a reset, one when excluded) gets four scan
+passes a word and four job times a superblock, because a walk waits for the
+scan to bring each word round again. A walk over 4,096 superblocks takes
+about 1,000,000 cycles and gets 3,691,088, so three dies in one round get
+11,073,264. ``+limit=N`` sets the watchdog by hand.
+
 ========================= ======= ========================================
 Test                      Build   Case
 ========================= ======= ========================================

@@ -97,6 +97,16 @@ module tb;
       .evt_second_o     (evt_second)
   );
 
+  // Cycles one walk over the table may take. The walk takes a word of the table from the scan,
+  // which passes over SbWords words with gaps, and a word can wait a few passes for its jobs and
+  // for the quiesces of wait_done, so a walk grows with the square of the table size.
+  function automatic longint unsigned walk_budget();
+    longint unsigned scan_pass;
+    scan_pass = longint'(SbWords) * 100 / 85 + 1;
+    return 4 * longint'(SbWords) * scan_pass + 4 * longint'(NumBlocks) * (job_delay + 50) +
+        20_000;
+  endfunction
+
   // Stop a run that hangs
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -504,6 +514,14 @@ module tb;
     end
   end
 
+  // Report the walk now and then
+  always @(posedge clk) begin
+    if (cycle % 250_000 == 0 && cycle != 0) begin
+      $display("[%0d] walk at %0d, checkpoint %0d, %0d dies done, %0d jobs", cycle, progress,
+               ckpt, dies_done, jobs_total);
+    end
+  end
+
   // Ready outputs stay low in reset and in the first cycle after it
   logic rst_q;
 
@@ -701,8 +719,13 @@ module tb;
     mode_reset = $test$plusargs("reset");
     mode_excluded = $test$plusargs("excluded");
     mode_sticky = $test$plusargs("sticky");
-    if (!$value$plusargs("limit=%d", limit)) limit = 3000000;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = (NumBlocks > 64) ? 1 : 30;
+
+    // Give the watchdog every walk of the run: three dies a round at random, one with its
+    // restart after a reset, one when excluded
+    if (!$value$plusargs("limit=%d", limit)) begin
+      limit = longint'(rounds) * (mode_reset ? 2 : (mode_excluded ? 1 : 3)) * walk_budget();
+    end
     for (int sb = 0; sb < NumBlocks; sb++) st[sb] = random_state();
     cfg = '0;
     cfg.enable = 1'b1;
@@ -710,9 +733,9 @@ module tb;
     excl_ahead = '0;
     ckpt_wr_valid = 1'b0;
     ckpt_wr = '0;
-    $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s", NumBlocks, SbWords,
-             NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" :
-             (mode_sticky ? "random, idle streams" : "random")));
+    $display("rebuild test: %0d superblocks in %0d words, %0d dies, %s, watchdog at %0d cycles",
+             NumBlocks, SbWords, NumDies, mode_reset ? "reset" : (mode_excluded ? "excluded" :
+             (mode_sticky ? "random, idle streams" : "random")), limit);
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
