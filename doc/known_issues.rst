@@ -233,6 +233,15 @@ Weaknesses
   and the proofs about 1 minute. It used 143 minutes of processor time, so on
   two cores it is expected to take more than an hour.
 
+- The completion bound with a failed die (interface guide, Performance)
+  names a read time but no program time. A parity program goes ahead of
+  every read on its die, also of reads queued before it, so a member read of
+  a reconstruction waits for every parity program that reaches its die
+  meanwhile. With 20,000-cycle parity programs the GC stream kept die 0 busy
+  for 140,000 cycles in ``top_rb_slot_pressure``, and at the 64,000-cycle
+  program time of the throughput figures two such programs already fill
+  most of the bound. A limit on the parity programs that may pass a waiting
+  read would bound the wait, at the cost of longer slot holds.
 - GC victims in flight can need more space than the two reserved
   superblocks hold. Several victims can relocate at once, and once dies have
   failed, a victim written with the full member mask needs more than one
