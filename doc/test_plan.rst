@@ -24,16 +24,18 @@ Tests       What they cover
 ``front_*`` Intake rate, split, write window, trims that wait, read stamps
             and the write fence, completions, errors, reset
 ``mapc_*``  Lookups and updates against a flat L2P model, protocol cases T1
-            to T10, out-of-order DRAM, errors, clean, translation rate
+            to T10, out-of-order DRAM, errors, clean, translation rate,
+            pseudo-LRU eviction order, the clean walk beside traffic
 ``alloc_*`` Placement against a model of the walk, holes, pads, flush,
             summary row, failures and rewrites, credits, early close, XOR
             retirement before completion
 ``parity_*`` XOR contents against a model, slot hold, lending and read
             turns, retire pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
-            wait, failures, exclusion, pool limits, dispatch rate, and
+            wait, failures, exclusion, pool limits, dispatch rate,
             reconstruction reads behind a pool full of held reads
-            (``sched_held_many``)
+            (``sched_held_many``), a full rewrite queue and a full program
+            completion queue, and a progress watchdog
 ``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
             summary copy order, table image
 ``regs_*``  Every register's reset value and access, error log, interrupt
@@ -77,8 +79,8 @@ Tests                          What they cover
                                opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
-``vl_*``                       Each unit bench and five top-level tests in
-                               Verilator
+``vl_*``                       Five top-level tests in Verilator, and each
+                               unit bench in ``make test-long``
 ============================== =============================================
 
 Builds
@@ -101,7 +103,10 @@ first, so they overlap the simulator's tests. A random start
 from a random value, not only those of the named module.
 
 The top-level bench builds in Verilator in the proof build, and the test
-manifest runs five of its tests there (``vl_top_*``). Verilator inlines every
+manifest runs five of its tests there (``vl_top_*``). The Verilator runs of
+the unit benches (``vl_front``, ``vl_sched`` and the rest) are in the long
+manifest, because their fourteen model builds take about 20 minutes of
+processor time, and ``make coverage`` builds the same benches again. Verilator inlines every
 task into its caller, so each test has a process of its own in ``tb.sv`` and
 the firmware model keeps its register sequences in a class
 (``mdn_tb_fw_pkg``). A test that calls many module tasks from one process
