@@ -25,7 +25,8 @@ top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more tha
                            all four reconstruction contexts wait through them.
                            The writes wait for those reads through the front
                            end's write fence. Every command completes and every
-                           read returns the right data.
+                           read returns the right data. Seeds 6, 7 and 8 fail the
+                           same way (worst 397,692, 383,240 and 396,922 cycles).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -48,8 +49,9 @@ top_gc_wear_credit_tight   Seed 1 fails at the end: 400,000 cycles after the wri
                            held (276,054 cycles of credit wait, 22 victims picked in
                            them). Seeds 1 and 2 passed before the merge of the rule
                            that picks a victim only while every victim in the engine
-                           can have a free superblock, and seed 2 still passes. Not
-                           reduced.
+                           can have a free superblock, and seed 2 still passes.
+                           Seed 20 fails the same way (68 of 70 victims erased).
+                           Not reduced.
 top_pr_completion_stall_1  A read unit returns erased data. The completion port is held
                            off for 20,000 cycles while 200 random commands over LBAs 0
                            to 63 arrive. A read of LBAs 26 to 28 (cycle 19,473) follows
@@ -58,6 +60,40 @@ top_pr_completion_stall_1  A read unit returns erased data. The completion port 
                            about cycle 37,300, after the port opens again, and its own
                            handle holds an erased page. Seed 2 passes. Not reduced.
 ========================== ==========================================================
+
+Seed sweep
+----------
+
+The proof-build GC and rebuild tests of the top level were run on seeds
+beyond their manifest lines with ``make test SEEDS=...``. The tests were
+``top_gc_fill``, ``top_gc_race``, ``top_gc_erase_fence``,
+``top_gc_early_close``, ``top_gc_late_release``, ``top_gc_lone_sector``,
+``top_gc_quiesce``, ``top_gc_wear_credit``, ``top_gc_wear_credit_tight``,
+``top_gc_prog_fail``, ``top_gc_erase_fail``, ``top_gc_uncorr_source``,
+``top_gc_uncorr_many``, ``top_rb_degraded_read``, ``top_rb_slot_pressure``,
+``top_rb_rebuild``, ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
+``top_rb_parity_second``, ``top_rb_held_release``,
+``top_rb_unprot_relocate``, ``top_rb_reloc_race``, ``top_rb_second_same``,
+``top_rb_reset_quiesce`` and ``top_rb_reset_abrupt``, in that order.
+
+======== ============================================ =====================
+Seeds    Tests run                                    Failures
+======== ============================================ =====================
+4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
+         read turn of the parity slots was added
+6, 7, 8  all                                          ``top_gc_wear_credit``,
+                                                      ``top_rb_slot_pressure``
+9        ``top_gc_fill`` to                           ``top_gc_wear_credit``
+         ``top_gc_wear_credit_tight``
+20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
+                                                      ``top_gc_wear_credit_tight``
+======== ============================================ =====================
+
+Every failure is one of the known failures in the first table, with the
+same symptom as in its manifest seeds. ``top_gc_wear_credit`` fails in every
+seed because host writes never wait for credits. Seeds 10 to 19, and the
+rest of seeds 9 and 20, were not run. ``rebuild_default`` and
+``rebuild_wide`` also pass with seed 10.
 
 Targets not met
 ---------------
