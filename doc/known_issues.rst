@@ -25,8 +25,9 @@ top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more tha
                            all four reconstruction contexts wait through them.
                            The writes wait for those reads through the front
                            end's write fence. Every command completes and every
-                           read returns the right data. Seeds 6, 7 and 8 fail the
-                           same way (worst 397,692, 383,240 and 396,922 cycles).
+                           read returns the right data. Seeds 6 to 9 fail the same
+                           way (seeds 6 to 8: worst 397,692, 383,240 and 396,922
+                           cycles).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -81,10 +82,8 @@ Seeds    Tests run                                    Failures
 ======== ============================================ =====================
 4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
          read turn of the parity slots was added
-6, 7, 8  all                                          ``top_gc_wear_credit``,
+6 to 9   all                                          ``top_gc_wear_credit``,
                                                       ``top_rb_slot_pressure``
-9        ``top_gc_fill`` to                           ``top_gc_wear_credit``
-         ``top_gc_wear_credit_tight``
 20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
                                                       ``top_gc_wear_credit_tight``
 ======== ============================================ =====================
@@ -92,7 +91,7 @@ Seeds    Tests run                                    Failures
 Every failure is one of the known failures in the first table, with the
 same symptom as in its manifest seeds. ``top_gc_wear_credit`` fails in every
 seed because host writes never wait for credits. Seeds 10 to 19, and the
-rest of seeds 9 and 20, were not run. ``rebuild_default`` and
+rest of seed 20, were not run. ``rebuild_default`` and
 ``rebuild_wide`` also pass with seed 10.
 
 Targets not met
