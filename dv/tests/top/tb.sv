@@ -557,6 +557,11 @@ module tb;
   `MDN_TB_TEST(pr_parity_first)
   `MDN_TB_TEST(pr_error_log)
   `MDN_TB_TEST(pr_record_order)
+  `MDN_TB_TEST(pr_read_queued_program)
+
+  // GC space and credits
+  `MDN_TB_TEST(gc_no_space)
+  `MDN_TB_TEST(gc_failed_die)
 
 `undef MDN_TB_TEST
 
