@@ -12,22 +12,22 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
-                           slots. The host stream may not take the last two free
-                           superblocks, and with ``GC_START`` 0 no victim is picked
-                           for it, so from cycle 200,000 to 500,000 the writes wait
-                           at a free count of 2. Victims come only once a rebuild
-                           job waits there too, and the worst write takes 649,263
-                           cycles, against the 150,000-cycle bound. The interface
-                           guide gives host writes space only through ``GC_START``,
-                           so at ``GC_START`` 0 the test asks more than the
-                           specification. The final quiesce no longer hangs, and
-                           every command completes. With ``GC_START`` 3 and
-                           ``GC_THRESHOLD`` 2 (tried earlier, not kept) the writes
-                           still waited for space at cycle 900,000, because
-                           20,000-cycle parity programs hold each GC stripe's slot.
-                           The test needs a space budget before it can show slot
-                           starvation.
+top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more than
+                           the 150,000-cycle bound (worst 417,716). The space is no
+                           longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
+                           120 LBAs), and quarters are lent. The reads wait in the
+                           scheduler for member reads on die 0, behind the parity
+                           programs of GC superblock 4. A parity program goes
+                           ahead of every read on its die, also of reads queued
+                           before it, and the GC stream keeps up to five of them
+                           queued there, so rows 1 to 7 program back to back
+                           (cycles 287,776 to 427,834 at 20,000 cycles each) and
+                           all four reconstruction contexts wait through them.
+                           The writes wait for those reads through the front
+                           end's write fence. Every command completes and every
+                           read returns the right data. Seeds 6 to 9 fail the same
+                           way (seeds 6 to 8: worst 397,692, 383,240 and 396,922
+                           cycles).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -36,6 +36,42 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
 ========================== ==========================================================
+
+Seed sweep
+----------
+
+The proof-build GC and rebuild tests of the top level were run on seeds
+beyond their manifest lines with ``make test SEEDS=...``. The tests were
+``top_gc_fill``, ``top_gc_race``, ``top_gc_erase_fence``,
+``top_gc_early_close``, ``top_gc_late_release``, ``top_gc_lone_sector``,
+``top_gc_quiesce``, ``top_gc_wear_credit``, ``top_gc_wear_credit_tight``,
+``top_gc_prog_fail``, ``top_gc_erase_fail``, ``top_gc_uncorr_source``,
+``top_gc_uncorr_many``, ``top_rb_degraded_read``, ``top_rb_slot_pressure``,
+``top_rb_rebuild``, ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
+``top_rb_parity_second``, ``top_rb_held_release``,
+``top_rb_unprot_relocate``, ``top_rb_reloc_race``, ``top_rb_second_same``,
+``top_rb_reset_quiesce`` and ``top_rb_reset_abrupt``, in that order.
+
+======== ============================================ =====================
+Seeds    Tests run                                    Failures
+======== ============================================ =====================
+4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
+         read turn of the parity slots was added
+6 to 9   all                                          ``top_gc_wear_credit``,
+                                                      ``top_rb_slot_pressure``
+20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
+                                                      ``top_gc_wear_credit_tight``
+======== ============================================ =====================
+
+Every failure was on the known-issues list when the sweep ran, with the
+same symptom as in its manifest seeds. ``top_gc_wear_credit`` failed in
+every seed because host writes never waited for credits, and
+``top_gc_wear_credit_tight`` failed in seed 20 with GC still relocating
+400,000 cycles after the writes (68 of 70 victims erased). The GC changes
+merged since the sweep took both tests off the list, and the sweep was not
+run again after them. Seeds 10 to 19, and the
+rest of seed 20, were not run. ``rebuild_default`` and
+``rebuild_wide`` also pass with seed 10.
 
 Targets not met
 ---------------
@@ -167,12 +203,15 @@ Weaknesses
   and the proofs about 1 minute. It used 143 minutes of processor time, so on
   two cores it is expected to take more than an hour.
 
-- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
-  3,000,000-cycle watchdog with seed 10, which is outside their manifest
-  lines. Three dies fail in the one round, and each rebuild walks the 4,096
-  superblocks in about 1,000,000 cycles, so the third one is at superblock
-  4,044 and still moving when the watchdog ends the run. The limit is too
-  short for three rebuilds in these builds. No hang was seen.
+- The completion bound with a failed die (interface guide, Performance)
+  names a read time but no program time. A parity program goes ahead of
+  every read on its die, also of reads queued before it, so a member read of
+  a reconstruction waits for every parity program that reaches its die
+  meanwhile. With 20,000-cycle parity programs the GC stream kept die 0 busy
+  for 140,000 cycles in ``top_rb_slot_pressure``, and at the 64,000-cycle
+  program time of the throughput figures two such programs already fill
+  most of the bound. A limit on the parity programs that may pass a waiting
+  read would bound the wait, at the cost of longer slot holds.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
