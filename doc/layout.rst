@@ -111,9 +111,9 @@ are the targets. Times are in picoseconds, areas in um².
 
 Note that the units were synthesized from the RTL as it stood before the
 latest changes to ``mdn_gc``, ``mdn_mapc``, ``mdn_sched``, ``mdn_alloc``,
-``mdn_meta``, ``mdn_recon`` and ``mdn_regs``, so the figures of those seven
-units must be measured again with ``make pnr``. The RTL of ``mdn_front``,
-``mdn_parity``, ``mdn_rebuild`` and ``mdn_map_arb`` has not changed since.
+``mdn_meta``, ``mdn_recon``, ``mdn_regs`` and ``mdn_parity``, so the figures
+of those eight units must be measured again with ``make pnr``. The RTL of
+``mdn_front``, ``mdn_rebuild`` and ``mdn_map_arb`` has not changed since.
 
 The first table holds the timing of each unit. The total negative slack
 is 0 wherever the worst slack is not negative, so it is left out.
@@ -188,7 +188,8 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build gives 293,506 cells, 67,709 of them
+``make synth`` on the default build, with every change above but the last
+one to the parity unit's slot pool, gives 293,506 cells, 67,709 of them
 registers, and 49 macros (127.85 KiB), and meets the clock at the slow
 corner by its estimate of the layout with 15 ps to spare. The path reports
 of the netlist before repair show 1,693 of 76,311 endpoints below zero, the
@@ -218,8 +219,8 @@ Like the layouts, the checks were made against the RTL before the changes
 named above. ``mdn_meta`` was checked from a checkout of that RTL, because
 its layout ended after the changes had been merged. Against the RTL of
 today its check is refused, because the unit has gained an output
-(``rec_write_busy_o``), and the same can be expected of the other six units
-until they are laid out again.
+(``rec_write_busy_o``), and the checks of the other seven changed units can
+fail in the same way until they are laid out again.
 In every unit the reference holds unknown values, so every job let the
 netlist take any value there.
 
@@ -247,13 +248,13 @@ Gate-level test
 ---------------
 
 ``make gates`` runs two tests of the top-level testbench on the netlist of
-``make synth`` (the whole default build), with the macro models of
-``rtl/macro`` and the platform's cell models, without timing. Every register
-and every macro word starts unknown. The testbench is built with
-``MDN_GATES`` (file list ``dv/tests/top/gates.f``), which leaves out the
-cover points and the report that read the units' internal names, and checks
-in every cycle after the first reset that the handshake outputs and the
-interrupt are known. The random run is cut by plusargs
+``make synth`` (the whole default build, from the run above), with the macro
+models of ``rtl/macro`` and the platform's cell models, without timing.
+Every register and every macro word starts unknown. The testbench is built
+with ``MDN_GATES`` (file list ``dv/tests/top/gates.f``), which leaves out
+the cover points and the report that read the units' internal names, and
+checks in every cycle after the first reset that the handshake outputs and
+the interrupt are known. The random run is cut by plusargs
 (``GATES_ARGS_rand_rw``) to 16 random commands over 48 LBAs, then a read of
 all 48 and the full checkpoint, because the netlist simulates far slower
 than the RTL. Note that its random draws differ from those of the same seed
@@ -264,6 +265,6 @@ Test (seed 1)   Cycles     Result    Checks
 ==============  =========  ========  ===========================================
 ``smoke``       3,622      pass      every read against the reference model,
                                      control outputs known after reset
-``rand_rw``     17,494     pass      69,908 checkpoint checks with no error,
+``rand_rw``     30,108     pass      69,925 checkpoint checks with no error,
                                      control outputs known after reset
 ==============  =========  ========  ===========================================
