@@ -15,6 +15,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 TESTS ?=
 JOBS ?=
+SEEDS ?=
 
 # Synthesis at the ASAP7 slow corner, with the platform of the flow (FLOW_HOME)
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -32,6 +33,11 @@ SYNTH_UNITS := mdn_regs mdn_front mdn_map_arb mdn_mapc mdn_alloc mdn_parity mdn_
   mdn_gc mdn_recon mdn_rebuild mdn_rd_route
 SYNTH_BUILD ?= default
 SYNTH_DIR ?= $(BUILD_DIR)/synth
+
+# Units laid out one by one, each synthesized as its own top, largest first
+LAYOUT_UNITS ?= mdn_gc mdn_sched mdn_front mdn_alloc mdn_parity mdn_mapc mdn_meta mdn_recon \
+  mdn_regs mdn_rebuild mdn_map_arb
+UNIT_DIR := $(abspath $(BUILD_DIR)/units)
 
 include tools/tools.mk
 include tools/layout.mk
@@ -83,7 +89,8 @@ test:
 	  --build-dir $(BUILD_DIR)/test --command '$(SIM_TEST_CMD)' \
 	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_BUILD)' \
 	  --verilator-run '$(VERILATOR_RUN)' --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
-	  $(if $(TESTS),--filter '$(TESTS)') $(if $(JOBS),--jobs $(JOBS))
+	  $(if $(TESTS),--filter '$(TESTS)') $(if $(JOBS),--jobs $(JOBS)) \
+	  $(if $(SEEDS),--seeds '$(SEEDS)')
 
 # Run the long tests, which stay out of CI
 test-long:
@@ -123,6 +130,11 @@ synth:
 	$(PYTHON) scripts/netlist_summary.py --netlist $(SYNTH_DIR)/$(TOP).v --top $(TOP) \
 	  --macros $(MACROS) --liberty $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
 	  --out $(SYNTH_DIR)/summary.txt
+
+# Synthesize one unit as its own top
+$(addprefix synth-,$(LAYOUT_UNITS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call synth_run,$(UNIT_DIR)/$*/synth,$*,$*)
 
 # Proofs at the proof size
 FORMAL_PROOFS ?=

@@ -12,22 +12,22 @@ Failing tests
 ========================== ==========================================================
 test                       reason
 ========================== ==========================================================
-top_rb_slot_pressure       Reduced in seed 1: the host writes wait for space, not for
-                           slots. The host stream may not take the last two free
-                           superblocks, and with ``GC_START`` 0 no victim is picked
-                           for it, so from cycle 200,000 to 500,000 the writes wait
-                           at a free count of 2. Victims come only once a rebuild
-                           job waits there too, and the worst write takes 649,263
-                           cycles, against the 150,000-cycle bound. The interface
-                           guide gives host writes space only through ``GC_START``,
-                           so at ``GC_START`` 0 the test asks more than the
-                           specification. The final quiesce no longer hangs, and
-                           every command completes. With ``GC_START`` 3 and
-                           ``GC_THRESHOLD`` 2 (tried earlier, not kept) the writes
-                           still waited for space at cycle 900,000, because
-                           20,000-cycle parity programs hold each GC stripe's slot.
-                           The test needs a space budget before it can show slot
-                           starvation.
+top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more than
+                           the 150,000-cycle bound (worst 417,716). The space is no
+                           longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
+                           120 LBAs), and quarters are lent. The reads wait in the
+                           scheduler for member reads on die 0, behind the parity
+                           programs of GC superblock 4. A parity program goes
+                           ahead of every read on its die, also of reads queued
+                           before it, and the GC stream keeps up to five of them
+                           queued there, so rows 1 to 7 program back to back
+                           (cycles 287,776 to 427,834 at 20,000 cycles each) and
+                           all four reconstruction contexts wait through them.
+                           The writes wait for those reads through the front
+                           end's write fence. Every command completes and every
+                           read returns the right data. Seeds 6 to 9 fail the same
+                           way (seeds 6 to 8: worst 397,692, 383,240 and 396,922
+                           cycles).
 top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
                            response of 120 to 124 (read plus write response within
                            the 128-cycle bound), a flush after one 16 KiB write
@@ -35,21 +35,64 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
+top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
+                           2,000-cycle channel latency, proof build). Six of the nine
+                           commands (five writes of 8 units and the flush) never
+                           complete, and the run ends at the 2,000,000-cycle watchdog
+                           after 16 programs. Four failures are logged twice each and
+                           no die is failed. Reduced: failing only the three data
+                           pages of that stripe hangs the same way, while failing two
+                           of them (``top_cv_fail_pair``) or the parity page alone
+                           passes. Not analysed further.
 ========================== ==========================================================
+
+Seed sweep
+----------
+
+The proof-build GC and rebuild tests of the top level were run on seeds
+beyond their manifest lines with ``make test SEEDS=...``. The tests were
+``top_gc_fill``, ``top_gc_race``, ``top_gc_erase_fence``,
+``top_gc_early_close``, ``top_gc_late_release``, ``top_gc_lone_sector``,
+``top_gc_quiesce``, ``top_gc_wear_credit``, ``top_gc_wear_credit_tight``,
+``top_gc_prog_fail``, ``top_gc_erase_fail``, ``top_gc_uncorr_source``,
+``top_gc_uncorr_many``, ``top_rb_degraded_read``, ``top_rb_slot_pressure``,
+``top_rb_rebuild``, ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
+``top_rb_parity_second``, ``top_rb_held_release``,
+``top_rb_unprot_relocate``, ``top_rb_reloc_race``, ``top_rb_second_same``,
+``top_rb_reset_quiesce`` and ``top_rb_reset_abrupt``, in that order.
+
+======== ============================================ =====================
+Seeds    Tests run                                    Failures
+======== ============================================ =====================
+4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
+         read turn of the parity slots was added
+6 to 9   all                                          ``top_gc_wear_credit``,
+                                                      ``top_rb_slot_pressure``
+20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
+                                                      ``top_gc_wear_credit_tight``
+======== ============================================ =====================
+
+Every failure was on the known-issues list when the sweep ran, with the
+same symptom as in its manifest seeds. ``top_gc_wear_credit`` failed in
+every seed because host writes never waited for credits, and
+``top_gc_wear_credit_tight`` failed in seed 20 with GC still relocating
+400,000 cycles after the writes (68 of 70 victims erased). The GC changes
+merged since the sweep took both tests off the list, and the sweep was not
+run again after them. Seeds 10 to 19, and the
+rest of seed 20, were not run. ``rebuild_default`` and
+``rebuild_wide`` also pass with seed 10.
 
 Targets not met
 ---------------
 
-- The layout of the whole default build (``make pnr``) has no figures after
-  routing. The one run started on a shared machine near a load of 100 on 8
-  cores and was in clock tree synthesis when its time ran out, so setup,
-  hold, reset recovery and removal, DRC and antenna counts are all unmeasured
-  (see ``doc/layout.rst``). The paths below zero in the path reports of
-  synthesis remain the known cases for the RTL.
-
-- Equivalence of the netlist of synthesis and the RTL (``make eqcheck``) is
-  not proved. The run on the whole default build gave no answer within its
-  3,600 s wall budget (exit 2), which counts as a failure.
+- The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
+  violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
+  the same with ``OR_SEED=2``, 18). Its timing is met at both corners and
+  every net is routed. Every violation is a metal or end-of-line spacing
+  fault on M4 at the left edge of the die state register file
+  (``u_core.u_state_ram``), between signal wires, the power straps and the
+  macro. Moving that macro against the power grid has not been tried (see
+  ``doc/layout.rst``).
 
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
@@ -122,32 +165,44 @@ not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-73     Default of the parity unit's head-closed flags. As in row 19, the
-       default holds only for a queue head on slot 5 to 7, and the
-       allocator names only slots below 5 (mdn_parity_xor_slot_taken). A
-       cut-down miter of mdn_parity would have to keep the dispatch
-       queues and assume that rule on the XOR request port. It has not
-       been written.
-75     Reset value of a parity retire entry's part count, loaded when the
-       entry is pushed and read only for the entry at the head of the
-       ring. The whole ring (64 counts and two 8-bit pointers) is the
-       state that decides the read, so cutting the module down leaves all
-       of it, and PDR needs the invariant that every entry between the
-       pointers was pushed since reset. A miter of mdn_parity_retire
-       alone reached frame 16 after 100 s of processor time without an
-       answer.
+75     Reset value of a parity retire entry's part count. An entry is
+       loaded when it is pushed, and the head reads its count only while
+       the ring is not empty, so only entries pushed since the reset are
+       read. The module's own assertions allow marks and holds only of
+       outstanding entries, so no legal stimulus can kill the row. A
+       miter of mdn_parity_retire alone, with those assertions as
+       assumptions, must keep the whole ring (64 counts and two 8-bit
+       pointers), because PDR needs the invariant that every entry
+       between the pointers was pushed since reset. It had no answer
+       after 300 s of processor time.
 76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. The mark is read for the write-out of a reconstruction
-       quarter, and the first XOR of that quarter clears it, so the row
-       is equivalent only while every write-out follows its quarter's
-       first XOR, which the reconstruction port's order gives. A cut-down
-       miter would have to keep the write-out queue and the lending state
-       to carry that order. It has not been written.
+       quarter. The mark is read only for the write-out of a
+       reconstruction quarter, and taking that quarter's first XOR
+       clears it, so no stimulus that keeps the reconstruction port's
+       order (the XORs of a quarter begin with a first one) can kill the
+       row. A proof needs that order as an assumption, and no assertion
+       of mdn_parity or its submodules checks it, so the miter rules do
+       not allow it. With such an assertion, a cut-down miter could keep
+       the marks and the reconstruction write-out queue.
 ====== ==================================================================
 
 Weaknesses
 ----------
 
+- The layout is made unit by unit (``make pnr``), so it does not show
+  that the units fit together. Each unit gets a fifth of the period for its
+  ports on each side, and a path from one unit to another is timed whole
+  only by ``make synth`` (+15 ps by its estimate of the layout). The top
+  level's own logic (AXI arbiters, read router, reset synchronizer and port
+  logic, about 1,300 cells) is not laid out. The whole block
+  (``make pnr-whole``) has not reached routing, and its equivalence check
+  (``make eqcheck-whole``) gave no answer within 3,600 s in the one run made.
+- The minimum input delay of 0 on a unit's ports is taken against the ideal
+  clock, so short paths from the inputs fall short of hold by up to the
+  clock insertion delay, and the hold repair buffers them (3,115 hold
+  buffers in ``mdn_mapc``). These buffers are part of the cell areas and
+  power of the layout guide, and the whole block would not need most of
+  them.
 - ``bash .ci/run`` took 20 minutes 34 seconds on a clean clone on an idle
   eight-core machine, over the fifteen minutes it aims at: lint and synthesis
   lint under a minute, mutants 4 minutes, the tests about 15 minutes (the
@@ -155,12 +210,15 @@ Weaknesses
   and the proofs about 1 minute. It used 143 minutes of processor time, so on
   two cores it is expected to take more than an hour.
 
-- ``rebuild_default`` and ``rebuild_wide`` end at the rebuild bench's
-  3,000,000-cycle watchdog with seed 10, which is outside their manifest
-  lines. Three dies fail in the one round, and each rebuild walks the 4,096
-  superblocks in about 1,000,000 cycles, so the third one is at superblock
-  4,044 and still moving when the watchdog ends the run. The limit is too
-  short for three rebuilds in these builds. No hang was seen.
+- The completion bound with a failed die (interface guide, Performance)
+  names a read time but no program time. A parity program goes ahead of
+  every read on its die, also of reads queued before it, so a member read of
+  a reconstruction waits for every parity program that reaches its die
+  meanwhile. With 20,000-cycle parity programs the GC stream kept die 0 busy
+  for 140,000 cycles in ``top_rb_slot_pressure``, and at the 64,000-cycle
+  program time of the throughput figures two such programs already fill
+  most of the bound. A limit on the parity programs that may pass a waiting
+  read would bound the wait, at the cost of longer slot holds.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
@@ -331,7 +389,9 @@ Weaknesses
   (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
   now, with the queue head registered, because the choices it makes are the
   same. Slack in the path reports moves by 100 ps or more between builds of
-  nearly the same text. No layout run has been made.
+  nearly the same text. The units laid out alone meet the clock after
+  routing (see ``doc/layout.rst``), but a path between two units is timed
+  whole only by synthesis.
 - ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
   runs took about an hour on three cores of the shared machine under a load
   average of 65 to 95, and the top-level model alone took 22 minutes to
@@ -340,8 +400,17 @@ Weaknesses
 - The coverage runs leave out ``top_rb_parity_held``, which runs into the
   runner's 900-second limit in Verilator with coverage counted, and so writes
   no coverage file.
-- The cover point ``job_victim`` watches the job port into GC, which carries
-  only rebuild jobs, so it can never be hit. It must watch the GC unit's
-  victim event instead. The point ``credit_zero`` counts victims that grant
-  no credits, not the host stream's credit count at zero while it is
-  throttled, which ``credit_host_waits`` comes closest to.
+- The coverage table was measured before the latest changes to the GC,
+  scheduler and metadata units were merged, and before ``credit_zero`` was
+  limited to an enabled host stream. Until ``make coverage`` runs again, its
+  line numbers for those units and the count of that point (which then
+  included the cycles before the table was initialized) are out of date.
+- The cover point ``err_front_axi`` can never be hit, because the map cache
+  issues a failed L2P read again and never answers a lookup with an error.
+  The front end's path for a lookup error is kept for a map cache that does.
+- The scheduler's rewrite records, the error-log drops of the metadata unit
+  and the scheduler, and two allocator errors at once at the error-log port
+  have no test that reaches them. ``top_cv_fail_pair`` fails two data
+  programs of one stripe at once and ``top_cv_meta_errors`` makes the
+  metadata unit log 16 errors in one summary copy, but in seed 1 neither
+  sets the allocator's overflow flag or drops an entry.

@@ -3,17 +3,18 @@
 LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 PROJECT_DIR := $(abspath $(LAYOUT_DIR)/..)
 
-export DESIGN_NAME = mdn_ftl
-export DESIGN_NICKNAME = mdn_ftl
+# One block or unit of the design, by its module name
+export DESIGN_NAME ?= mdn_ftl
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # Netlist of synthesis and the layout constraints
-export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/mdn_ftl.v
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/$(DESIGN_NAME).v
 export SDC_FILE = $(LAYOUT_DIR)/mdn_ftl_layout.sdc
 
 # SRAM macros
 LAYOUT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -30,6 +31,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 export MACRO_PLACE_HALO = 2 2
+
+# Let pins take every track. The smallest units have more port bits than a core sized by their
+# cell area has places for at every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Per-corner figures after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_corners.tcl
