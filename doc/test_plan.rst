@@ -9,6 +9,10 @@ of the NAND dies, channel sequencers, DRAM, buffer, host and firmware, and
 predict every result with the transaction-level reference model in
 ``dv/ref``, which was written from the interface guide alone.
 
+``make test`` takes ``TESTS`` (a regular expression on test names), ``JOBS``
+and ``SEEDS``. ``SEEDS`` replaces the manifest's seeds of every selected test
+with a list such as ``4-20`` or ``4,7,9-12``, for a seed sweep.
+
 Unit tests
 ----------
 
@@ -25,8 +29,8 @@ Tests       What they cover
 ``alloc_*`` Placement against a model of the walk, holes, pads, flush,
             summary row, failures and rewrites, credits, early close, XOR
             retirement before completion
-``parity_*`` XOR contents against a model, slot hold and lending, retire
-            pointer, latency and XOR-rate measurements
+``parity_*`` XOR contents against a model, slot hold, lending and read
+            turns, retire pointer, latency and XOR-rate measurements
 ``sched_*`` Dispatch order, records and forwarding, address reads that
             wait, failures, exclusion, pool limits, dispatch rate,
             reconstruction reads behind a pool full of held reads

@@ -392,8 +392,9 @@ module tb;
       .job_i              (u_dut.job),
       .gc_unit_fire_i     (u_dut.gc_unit_valid && u_dut.gc_unit_ready),
       .gc_unit_i          (u_dut.gc_unit),
-      .credit_valid_i     (u_dut.credit_valid),
-      .credit_i           (u_dut.credit),
+      .victim_evt_i       (u_dut.evt_victim),
+      .credit_throttle_i  (u_dut.u_alloc.active_q && u_dut.u_alloc.throttle),
+      .credit_empty_i     (u_dut.u_alloc.credit_q == '0),
       .credit_wait_i      (u_dut.credit_wait),
       .rebuild_state_i    (u_dut.u_rebuild.state_q),
       .rebuild_busy_i     (u_dut.rebuild_status.busy),
@@ -437,6 +438,7 @@ module tb;
   `include "tb_tests_rebuild.svh"
   `include "tb_tests_hazard.svh"
   `include "tb_tests_pairs.svh"
+  `include "tb_tests_cover.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -562,6 +564,12 @@ module tb;
   // GC space and credits
   `MDN_TB_TEST(gc_no_space)
   `MDN_TB_TEST(gc_failed_die)
+
+  // Error paths for cover points
+  `MDN_TB_TEST(cv_record_read_error)
+  `MDN_TB_TEST(cv_gc_dram_error)
+  `MDN_TB_TEST(cv_fail_burst)
+  `MDN_TB_TEST(cv_meta_errors)
 
 `undef MDN_TB_TEST
 
