@@ -439,6 +439,7 @@ module mdn_gc
       .job_done_o       (engine_done),
       .err_valid_o      (reloc_err_valid),
       .err_o            (reloc_err),
+      .err_room_i       (!err_hold_q[1]),
       .evt_reloc_o,
       .idle_o           (reloc_idle)
   );
@@ -633,6 +634,7 @@ module mdn_gc
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd, rd_valid_o, rd_ready_i, rd_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_job, job_valid_i, job_ready_o, job_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT(mdn_gc_reloc_err_kept, reloc_err_valid |-> !err_hold_q[1])
   `MDN_ASSERT_HANDSHAKE(mdn_gc_erased, erased_valid_o, erased_ready_i, erased_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd_cpl, rd_cpl_valid_i, rd_cpl_ready_o, rd_cpl_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_recon_cpl, recon_cpl_valid_i, recon_cpl_ready_o, recon_cpl_i)

@@ -64,6 +64,7 @@ module mdn_gc_reloc
 
     output logic    err_valid_o,
     output gc_err_t err_o,
+    input  logic    err_room_i,
     output logic    evt_reloc_o,
     output logic    idle_o
 );
@@ -621,8 +622,9 @@ module mdn_gc_reloc
   assign hv_sector = low_sector(hv_mask_q);
   assign hv_slot = ctx_slot_q[hv_sector][hv_idx_q];
   assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
+  // A lost unit waits for room in the error hold slot, so that its error 10 is never dropped
   assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room_q &&
-      !lost_free_valid_q && !err_valid_q;
+      !lost_free_valid_q && !err_valid_q && (!hv_lost || err_room_i);
   assign hv_ctx_last = ((ctx_done_q[hv_idx_q] | (SectorsPerPage'(1) << hv_sector)) ==
                         ctx_valid_q[hv_idx_q]);
   assign hv_empty_free = hv_busy_q && (hv_mask_q == '0);
