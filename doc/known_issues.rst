@@ -224,13 +224,13 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` took 20 minutes 34 seconds on a clean clone on an idle
-  eight-core machine, over the fifteen minutes it aims at: lint and synthesis
-  lint under a minute, mutants 4 minutes, the tests about 15 minutes (the
-  Verilator model of the top-level bench takes 8 minutes of them to build)
-  and the proofs about 1 minute. It used 143 minutes of processor time, so on
-  two cores it is expected to take more than an hour.
-
+- ``bash .ci/run`` is over the fifteen minutes it aims at. In the last
+  rehearsal on a clean clone on this eight-core machine, lint, synthesis lint
+  and the mutants took 4 minutes (25 minutes of processor time), the 406
+  test runs about 21 minutes and the proofs about 4 minutes. On two cores it
+  is expected to take more than an hour. The unit benches' Verilator runs were
+  moved to ``make test-long`` to save about 20 processor-minutes, but the
+  tests added since then took more than that back.
 - The completion bound with a failed die (interface guide, Performance)
   names a read time but no program time. A parity program goes ahead of
   every read on its die, also of reads queued before it, so a member read of
