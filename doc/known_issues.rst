@@ -226,9 +226,10 @@ Weaknesses
   them.
 - ``bash .ci/run`` is over the fifteen minutes it aims at. In the last
   rehearsal on a clean clone on this eight-core machine, lint, synthesis lint
-  and the mutants took 4 minutes (25 minutes of processor time), the 406
-  test runs about 21 minutes and the proofs about 4 minutes. On two cores it
-  is expected to take more than an hour. The unit benches' Verilator runs were
+  and the mutants took 4 minutes (25 minutes of processor time), and the 406
+  test runs and the proofs 22.5 minutes (153 minutes of processor time), so
+  about 27 minutes and 180 processor-minutes in all. On two cores it is
+  expected to take about an hour and a half. The unit benches' Verilator runs were
   moved to ``make test-long`` to save about 20 processor-minutes, but the
   tests added since then took more than that back.
 - The completion bound with a failed die (interface guide, Performance)
