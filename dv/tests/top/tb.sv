@@ -439,6 +439,7 @@ module tb;
   `include "tb_tests_hazard.svh"
   `include "tb_tests_pairs.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_spec.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -570,6 +571,16 @@ module tb;
   `MDN_TB_TEST(cv_gc_dram_error)
   `MDN_TB_TEST(cv_fail_burst)
   `MDN_TB_TEST(cv_meta_errors)
+
+  // Scheduling, write queue and XOR port rules
+  `MDN_TB_TEST(sp_fail_last_rewrite)
+  `MDN_TB_TEST(sp_gc_no_space_trim)
+  `MDN_TB_TEST(sp_parity_priority)
+  `MDN_TB_TEST(sp_reads_past_credit_wait)
+  `MDN_TB_TEST(sp_read_in_waiting_write)
+  `MDN_TB_TEST(sp_wait_superblock)
+  `MDN_TB_TEST(sp_two_streams_close)
+  `MDN_TB_TEST(sp_seq_write_degraded)
 
 `undef MDN_TB_TEST
 
