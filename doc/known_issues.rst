@@ -9,63 +9,99 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-========================== ==========================================================
-test                       reason
-========================== ==========================================================
-top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more than
-                           the 150,000-cycle bound (worst 417,716). The space is no
-                           longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
-                           120 LBAs), and quarters are lent. The reads wait in the
-                           scheduler for member reads on die 0, behind the parity
-                           programs of GC superblock 4. A parity program goes
-                           ahead of every read on its die, also of reads queued
-                           before it, and the GC stream keeps up to five of them
-                           queued there, so rows 1 to 7 program back to back
-                           (cycles 287,776 to 427,834 at 20,000 cycles each) and
-                           all four reconstruction contexts wait through them.
-                           The writes wait for those reads through the front
-                           end's write fence. Every command completes and every
-                           read returns the right data. Seeds 6 to 9 fail the same
-                           way (seeds 6 to 8: worst 397,692, 383,240 and 396,922
-                           cycles).
-top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a write
-                           response of 120 to 124 (read plus write response within
-                           the 128-cycle bound), a flush after one 16 KiB write
-                           programs its parity 1,207 cycles after the flush in the
-                           proof build, against 1,200.
-top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
-                           time, against 2,000,000 (see below).
-top_rb_second_same         Seed 1: 10 of the 81 LBAs lost to the second die failure
-                           have no error-log entry of code 10 (LBAs 68, 139, 148 to
-                           151 and 160 to 163), although each reads uncorrectable as
-                           it must. The test passed before the relocation engine kept
-                           its LBAs in shared slots. Holding a lost unit until the GC
-                           error slot has room did not change it, so the entries are
-                           not dropped there. Not reduced.
-top_pr_rebuild_registers   Seed 1: after ``CTRL.QUIESCE`` with a rebuild running,
-                           ``STATUS.IDLE`` never rises and the run ends at the
-                           2,000,000-cycle watchdog. The test passed before the
-                           relocation engine kept its LBAs in shared slots, and fails
-                           at that change. Not reduced.
-top_rb_reloc_race          Seed 1: the rebuild is not done after 600,000 cycles
-                           (walk at superblock 6) and the run ends at the watchdog.
-                           It passed before the relocation LBA slot change. Not
-                           reduced.
-top_rb_reset_abrupt        Seed 1, wrong data: after the abrupt reset the L2P entry of
-                           LBA 88 points to die 0 block 5 page 6 sector 0, which
-                           holds nothing, so a read of LBA 88 returns an erased
-                           page. It passed before the relocation LBA slot change.
-                           Not reduced.
-top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
-                           2,000-cycle channel latency, proof build). Six of the nine
-                           commands (five writes of 8 units and the flush) never
-                           complete, and the run ends at the 2,000,000-cycle watchdog
-                           after 16 programs. Four failures are logged twice each and
-                           no die is failed. Reduced: failing only the three data
-                           pages of that stripe hangs the same way, while failing two
-                           of them (``top_cv_fail_pair``) or the parity page alone
-                           passes. Not analysed further.
-========================== ==========================================================
+=============================== ==========================================================
+test                            reason
+=============================== ==========================================================
+top_rb_slot_pressure            Seed 1: 48 degraded reads and 11 writes take more than
+                                the 150,000-cycle bound (worst 417,716). The space is no
+                                longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
+                                120 LBAs), and quarters are lent. The reads wait in the
+                                scheduler for member reads on die 0, behind the parity
+                                programs of GC superblock 4. A parity program goes
+                                ahead of every read on its die, also of reads queued
+                                before it, and the GC stream keeps up to five of them
+                                queued there, so rows 1 to 7 program back to back
+                                (cycles 287,776 to 427,834 at 20,000 cycles each) and
+                                all four reconstruction contexts wait through them.
+                                The writes wait for those reads through the front
+                                end's write fence. Every command completes and every
+                                read returns the right data. Seeds 6 to 9 fail the same
+                                way (seeds 6 to 8: worst 397,692, 383,240 and 396,922
+                                cycles).
+top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and a write
+                                response of 120 to 124 (read plus write response within
+                                the 128-cycle bound), a flush after one 16 KiB write
+                                programs its parity 1,207 cycles after the flush in the
+                                proof build, against 1,200.
+top_random_read_iops            1,663,129 random 4 KiB reads per second with a 45 us read
+                                time, against 2,000,000 (see below).
+top_rb_second_same              Seed 1: 10 of the 81 LBAs lost to the second die failure
+                                have no error-log entry of code 10 (LBAs 68, 139, 148 to
+                                151 and 160 to 163), although each reads uncorrectable as
+                                it must. The test passed before the relocation engine kept
+                                its LBAs in shared slots. Holding a lost unit until the GC
+                                error slot has room did not change it, so the entries are
+                                not dropped there. Not reduced.
+top_pr_rebuild_registers        Seed 1: after ``CTRL.QUIESCE`` with a rebuild running,
+                                ``STATUS.IDLE`` never rises and the run ends at the
+                                2,000,000-cycle watchdog. The test passed before the
+                                relocation engine kept its LBAs in shared slots, and fails
+                                at that change. Not reduced.
+top_rb_reloc_race               Seed 1: the rebuild is not done after 600,000 cycles
+                                (walk at superblock 6) and the run ends at the watchdog.
+                                It passed before the relocation LBA slot change. Not
+                                reduced.
+top_rb_reset_abrupt             Seed 1, wrong data: after the abrupt reset the L2P entry of
+                                LBA 88 points to die 0 block 5 page 6 sector 0, which
+                                holds nothing, so a read of LBA 88 returns an erased
+                                page. It passed before the relocation LBA slot change.
+                                Not reduced.
+top_cv_fail_burst               Every program of row 0 of the first superblock fails (fixed
+                                2,000-cycle channel latency, proof build). Six of the nine
+                                commands (five writes of 8 units and the flush) never
+                                complete, and the run ends at the 2,000,000-cycle watchdog
+                                after 16 programs. Four failures are logged twice each and
+                                no die is failed. Reduced: failing only the three data
+                                pages of that stripe hangs the same way, while failing two
+                                of them (``top_cv_fail_pair``) or the parity page alone
+                                passes. Not analysed further.
+top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is parity in the
+                                host superblock 2 and data in the GC superblock 3, with host
+                                reads and parity programs queued on it. The GC program of
+                                superblock 3 row 2 on die 2, whose last unit the parity unit
+                                read at cycle 71,245, is dispatched at cycle 81,542 after 3
+                                reads and 2 parity programs on that die (the rule allows 2).
+                                Also the parity program of superblock 2 row 4 on die 2, whose
+                                write-out was answered by cycle 67,415, is dispatched at
+                                cycle 71,995 after 2 reads. Waits for the new die priority.
+top_sp_reads_past_credit_wait   Seed 1: 200 random reads are taken at 319 per 1,000 cycles
+                                alone. With nine writes of four units waiting for credits the
+                                port takes seven of them and holds the eighth, so none of the
+                                200 reads behind it is taken. Waits for the queue of writes
+                                behind the window.
+top_sp_read_in_waiting_write    Seed 1: with host writes waiting for credits from cycle
+                                47,730, the port takes 7 of 9 writes of four units and holds
+                                the eighth, so the reads inside the ninth are never taken.
+                                Waits for the queue of writes behind the window.
+top_sp_wait_superblock          Seed 1: with six full superblocks and the host stream waiting
+                                for a superblock from cycle 135,383, the port takes 7 of 9
+                                writes and holds the eighth. The read of LBA 134 and the trims
+                                that would free superblock 0 queue behind it, so nothing can
+                                give space. Waits for the queue of writes behind the window.
+top_sp_two_streams_close        Seed 1: the final pages of host stripe superblock 2 row 0 and
+                                GC stripe superblock 3 row 0 reach the parity unit together
+                                (last unit reads at cycles 52,243 and 51,422). The GC parity
+                                program is issued 2,407 cycles after its last unit was read,
+                                against 1,200. Every other stripe takes 220 to 577 cycles.
+                                Waits for the XOR port that takes one final page at a time.
+top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
+                                cycles and programs of 6,000: the write of LBAs 68 to 71,
+                                accepted at cycle 63,139 with 16 writes and 16 degraded reads
+                                in flight, completes at cycle 306,972, 243,833 cycles against
+                                the 150,000 of the completion bound. Fourteen of the 48 writes
+                                are still open 400,000 cycles after the failure. Every read
+                                returns its data. Not reduced.
+=============================== ==========================================================
 
 Seed sweep
 ----------
