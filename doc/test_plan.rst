@@ -273,6 +273,70 @@ Tests                            What they cover
                                  reset
 ================================ =============================================
 
+Die priority, waiting writes and the XOR port
+---------------------------------------------
+
+These tests check the die priority, the reads that pass writes waiting for
+the allocator and the XOR port that takes one final page at a time, each
+from its rule in the interface guide, and the parity program and GC space
+cases at their limits. They run in the proof build, except
+``top_sp_fail_last_rewrite``, which needs the dies of the default build for
+the three exclusions its failures leave. A die's queue cannot be seen at the
+ports, so the priority checker counts a program as waiting only from 300
+cycles after the bench can see that it exists: a parity program from the
+write response of its parity handles, and a GC data page from the parity
+unit's read of each of its units. The write window holds 32 units, and the
+interface guide gives no depth for the queue of writes behind it, so the
+write-queue tests send nine writes of four units, 36 units against the 32 of
+the window, and assume the queue holds at least two commands.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_sp_fail_last_rewrite``      The last data page of stripe 0 fails, its
+                                  rewrite fails, and the stripe's parity page
+                                  fails. Every command completes, every read
+                                  returns its data, and each failure is logged
+                                  once by the scheduler and once by the
+                                  allocator (error 5, or 11 for the parity)
+``top_sp_gc_no_space_trim``       A rebuild held at a free count of 2 with six
+                                  full superblocks. The ``GC_NO_SPACE``
+                                  interrupt, the only one enabled, is answered
+                                  by trimming one superblock's LBAs, until the
+                                  rebuild finishes and every LBA reads back
+``top_sp_parity_priority``        One die that is parity in the host stream's
+                                  superblock and data in the GC stream's, with
+                                  reads and parity programs queued on it. A
+                                  parity program goes after at most one read,
+                                  and a GC program after at most
+                                  ``READ_BURST`` reads and parity programs
+``top_sp_reads_past_credit_wait`` 200 random reads at the command port with
+                                  nine writes waiting for credits, against the
+                                  same reads alone. The rate must stay within
+                                  10 % (``MEASURE`` lines)
+``top_sp_read_in_waiting_write``  Reads inside the youngest write that waits
+                                  for credits complete with its handle plus
+                                  the unit's offset within 200 cycles, while
+                                  the write still waits
+``top_sp_wait_superblock``        Writes waiting for a superblock past the
+                                  window, a read inside the youngest, and
+                                  trims that empty superblock 0, which GC then
+                                  erases, after which every write completes
+``top_sp_two_streams_close``      Host stripes written at the XOR rate while
+                                  GC relocates two superblocks. Each parity
+                                  program is timed from the parity unit's
+                                  buffer read of the last data unit of its
+                                  stripe, which comes no earlier than the
+                                  unit's acceptance at the XOR port, with the
+                                  parity die's busy time taken off
+``top_sp_seq_write_degraded``     Sequential writes faster than the parity
+                                  slots turn over, GC and the rebuild running,
+                                  and 16 degraded reads of the failed die in
+                                  flight. Every command of one to eight units
+                                  completes within the bound of the interface
+                                  guide (Performance)
+================================= ===========================================
+
 Cases for units not yet built
 -----------------------------
 
