@@ -88,12 +88,14 @@ top_sp_wait_superblock          Seed 1: with six full superblocks and the host s
                                 writes and holds the eighth. The read of LBA 134 and the trims
                                 that would free superblock 0 queue behind it, so nothing can
                                 give space. Waits for the queue of writes behind the window.
-top_sp_two_streams_close        Seed 1: the final pages of host stripe superblock 2 row 0 and
-                                GC stripe superblock 3 row 0 reach the parity unit together
-                                (last unit reads at cycles 52,243 and 51,422). The GC parity
-                                program is issued 2,407 cycles after its last unit was read,
-                                against 1,200. Every other stripe takes 220 to 577 cycles.
-                                Waits for the XOR port that takes one final page at a time.
+top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
+                                superblock 2 row 4 at cycle 79,395 and that of GC stripe
+                                superblock 3 row 5 at cycle 80,437. The GC parity program
+                                follows 594 cycles after its read, but the host one only at
+                                cycle 82,047, 2,404 cycles with its die idle, against 1,200.
+                                Host rows 3, 5 and 6 miss the same way (1,817 to 2,375), and
+                                every other stripe takes 296 to 594 cycles. Waits for the
+                                XOR port that takes one final page at a time.
 top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
                                 cycles and programs of 6,000: the write of LBAs 68 to 71,
                                 accepted at cycle 63,139 with 16 writes and 16 degraded reads

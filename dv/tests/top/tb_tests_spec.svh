@@ -899,6 +899,29 @@ function automatic longint unsigned spec_stripe_arrival(longint unsigned limit);
   return arrival;
 endfunction
 
+// A GC data program issued since a cycle that is the second data page of its row
+function automatic bit spec_gc_second_page(longint unsigned since);
+  foreach (chan_events[index]) begin
+    int unsigned earlier;
+    if (chan_events[index].kind != mdn_tb_chan_event::KIND_GC_DATA ||
+        chan_events[index].issue_cycle < since) begin
+      continue;
+    end
+    earlier = 0;
+    for (int other = index - 1; other >= 0; other--) begin
+      if (chan_events[other].kind == mdn_tb_chan_event::KIND_GC_DATA &&
+          chan_events[other].cmd.block == chan_events[index].cmd.block &&
+          chan_events[other].cmd.page == chan_events[index].cmd.page) begin
+        earlier++;
+      end
+    end
+    if (earlier == 1) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 // Both streams close stripes close together. Each parity program is timed
 // from the parity unit's buffer read of the last data unit of its stripe,
 // which comes no earlier than that unit's acceptance at the XOR port, so a
@@ -919,14 +942,23 @@ task automatic test_sp_two_streams_close();
   write_range(0, 2 * 84);
   drain();
 
-  // Relocate superblocks 0 and 1 while the host writes one stripe at a time
-  // at the XOR rate
+  // Relocate superblocks 0 and 1. For each host stripe, write its first two
+  // pages, let the XOR take them, and send the final page at a different
+  // delay after a GC stripe has programmed its second data page, so that the
+  // two final pages meet at the XOR port in either order.
   since = mdn_tb_pkg::cycle;
   flag_by_read(10);
   flag_by_read(100);
-  for (int unsigned lba = 168; lba < 168 + 84; lba += 12) begin
-    u_host.write(lba, 12);
-    repeat (12 * 256) step();
+  for (int unsigned stripe = 0; stripe < 7; stripe++) begin
+    longint unsigned mark;
+    u_host.write(168 + 12 * stripe, 8);
+    repeat (8 * 256 + 500) step();
+    mark = mdn_tb_pkg::cycle;
+    while (!spec_gc_second_page(mark) && mdn_tb_pkg::cycle - mark < 20_000) begin
+      step();
+    end
+    repeat (200 * stripe) step();
+    u_host.write(168 + 12 * stripe + 8, 4);
   end
   wait_erased(0, since, 400_000, ok);
   wait_erased(1, since, 400_000, ok);
@@ -991,7 +1023,7 @@ task automatic test_sp_two_streams_close();
         bench_check.busy_cycles(parity.die, last_read, parity.issue_cycle);
     measured[stream]++;
     if (arrival >= since) begin
-      arrivals[stream].push_back(arrival);
+      arrivals[stream].push_back(last_read);
     end
     $display("tb: %s parity of superblock %0d row %0d on die %0d: last unit in the buffer at cycle %0d and read at %0d, parity %0d cycles after the read, %0d with the die idle",
              stream == 1 ? "GC" : "host", parity.cmd.block, parity.cmd.page, parity.die, arrival,
@@ -1006,7 +1038,7 @@ task automatic test_sp_two_streams_close();
     end
   end
 
-  // Closest pair of host and GC final pages, by their last data program
+  // Closest pair of host and GC final pages at the parity unit
   closest = '1;
   for (int host = 0; host < arrivals[0].size(); host++) begin
     for (int gc = 0; gc < arrivals[1].size(); gc++) begin
@@ -1018,7 +1050,7 @@ task automatic test_sp_two_streams_close();
       end
     end
   end
-  $display("tb: %0d host and %0d GC parity programs measured, closest final pages in the buffer %0d cycles apart",
+  $display("tb: %0d host and %0d GC parity programs measured, closest last unit reads of the two streams %0d cycles apart",
            measured[0], measured[1], closest);
   $display("MEASURE top_sp_parity_after_xor_host_max=%0d", worst[0]);
   $display("MEASURE top_sp_parity_after_xor_gc_max=%0d", worst[1]);
