@@ -94,7 +94,8 @@ top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of h
                                 follows 594 cycles after its read, but the host one only at
                                 cycle 82,047, 2,404 cycles with its die idle, against 1,200.
                                 Host rows 3, 5 and 6 miss the same way (1,817 to 2,375), and
-                                every other stripe takes 296 to 594 cycles. Waits for the
+                                every other stripe takes 52 to 563 cycles with its die idle.
+                                Waits for the
                                 XOR port that takes one final page at a time.
 top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
                                 cycles and programs of 6,000: the write of LBAs 68 to 71,

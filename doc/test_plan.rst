@@ -322,8 +322,10 @@ Tests                             What they cover
                                   window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
-``top_sp_two_streams_close``      Host stripes written at the XOR rate while
-                                  GC relocates two superblocks. Each parity
+``top_sp_two_streams_close``      GC relocates two superblocks while the host
+                                  writes seven stripes, each final page sent
+                                  0 to 1,200 cycles after a GC stripe has
+                                  programmed its second page. Each parity
                                   program is timed from the parity unit's
                                   buffer read of the last data unit of its
                                   stripe, which comes no earlier than the
