@@ -98,12 +98,14 @@ top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of h
                                 Waits for the
                                 XOR port that takes one final page at a time.
 top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
-                                cycles and programs of 6,000: the write of LBAs 68 to 71,
-                                accepted at cycle 63,139 with 16 writes and 16 degraded reads
-                                in flight, completes at cycle 306,972, 243,833 cycles against
-                                the 150,000 of the completion bound. Fourteen of the 48 writes
-                                are still open 400,000 cycles after the failure. Every read
-                                returns its data. Not reduced.
+                                cycles and programs of 6,000, 16 writes and 16 degraded
+                                reads in flight: the one-unit read of LBA 89, accepted at
+                                cycle 36,452, completes at cycle 242,868 (206,416 cycles),
+                                and the write of LBAs 68 to 71, accepted at cycle 63,139 and
+                                programmed at 129,462, completes at 306,972 (243,833 cycles),
+                                against the 150,000 of the completion bound. The member reads
+                                of the reconstructions run all the time, four contexts at
+                                once. Every read returns its data. Not reduced.
 =============================== ==========================================================
 
 Seed sweep

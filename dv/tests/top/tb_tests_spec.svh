@@ -1064,27 +1064,31 @@ task automatic test_sp_two_streams_close();
   gc_checkpoint(252);
 endtask
 
-// Name the slowest command of one to eight units accepted since a cycle
+// Name the slowest read and write of one to eight units accepted since a cycle
 function automatic void spec_show_slowest(longint unsigned since);
-  mdn_ref_cmd slowest;
-  longint unsigned took;
-  slowest = null;
-  took = 0;
+  mdn_ref_cmd slowest[2];
+  longint unsigned took[2];
+  took = '{0, 0};
   foreach (model.commands[index]) begin
     mdn_ref_cmd entry;
+    int kind;
     entry = model.commands[index];
     if (entry.accept_cycle < since || entry.rejected || !entry.completed ||
-        (entry.cmd.op != HOST_FLUSH && entry.cmd.count > 8)) begin
+        !(entry.cmd.op inside {HOST_READ, HOST_WRITE}) || entry.cmd.count > 8) begin
       continue;
     end
-    if (entry.complete_cycle - entry.accept_cycle > took) begin
-      took = entry.complete_cycle - entry.accept_cycle;
-      slowest = entry;
+    kind = entry.cmd.op == HOST_WRITE;
+    if (entry.complete_cycle - entry.accept_cycle > took[kind]) begin
+      took[kind] = entry.complete_cycle - entry.accept_cycle;
+      slowest[kind] = entry;
     end
   end
-  if (slowest != null) begin
-    $display("tb: slowest command %s, accepted at cycle %0d, completed at %0d", slowest.describe(),
-             slowest.accept_cycle, slowest.complete_cycle);
+  foreach (slowest[kind]) begin
+    if (slowest[kind] != null) begin
+      $display("tb: slowest %s, accepted at cycle %0d, completed at %0d",
+               slowest[kind].describe(), slowest[kind].accept_cycle,
+               slowest[kind].complete_cycle);
+    end
   end
 endfunction
 
