@@ -579,7 +579,7 @@ endfunction
 
 // Writes sent in order without waiting for their handshakes. The interface
 // guide gives no depth for the queue of writes behind the 32-unit window, so
-// the tests send only two commands past the window.
+// the tests send only a few units past the window.
 mdn_ref_cmd spec_posted[$];
 
 task automatic spec_post_writes(int unsigned first_lba, int unsigned commands);
