@@ -14,6 +14,7 @@ LIBERTY_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
 LIBERTY_AREA = re.compile(r"^\s*area\s*:\s*([\d.eE+-]+)")
 KIBIT = 1024
 FLOP_ARRAY_LIMIT = 1024
+GROUP_LISTED_BITS = 256
 
 
 def read_areas(files):
@@ -141,6 +142,21 @@ def main():
     for stem, bits in sorted(flops.items(), key=lambda item: -item[1])[:10]:
         lines.append(f"  {stem} bits {bits}")
 
+    # List the register groups of each unit that hold the listed bits or more
+    groups = defaultdict(list)
+    for stem, bits in flops.items():
+        if bits >= GROUP_LISTED_BITS:
+            groups[unit_of(stem)].append((bits, stem))
+    listed = sum(len(members) for members in groups.values())
+    lines.append(f"register groups of {GROUP_LISTED_BITS} bits or more {listed}")
+    for unit in sorted(groups, key=lambda name: (-unit_flops[name], name)):
+        members = sorted(groups[unit], key=lambda member: (-member[0], member[1]))
+        unit_bits = sum(bits for bits, _ in members)
+        lines.append(f"group unit {unit} groups {len(members)} bits {unit_bits} "
+                     f"of {unit_flops[unit]} flops")
+        for bits, stem in members:
+            lines.append(f"group {unit} {stem} bits {bits}")
+
     with open(args.out, "w", encoding="utf-8") as out:
         out.write("\n".join(lines) + "\n")
     print("\n".join(lines))
@@ -152,6 +168,9 @@ def main():
         status = 1
     if missing:
         print("netlist summary: cells without an area found")
+        status = 1
+    if not flops:
+        print("netlist summary: no flops found, so no register groups can be listed")
         status = 1
     if large or unknown:
         print("netlist summary: flop arrays over the limit or unknown macros found")
