@@ -156,8 +156,9 @@ The harness asserts that the answers of the tracked LBA come in acceptance
 order, that each holds the entry left by the request before it (the DRAM
 entry for the first), that a conditional update is applied exactly when the
 entry matches, that no answer has its error flag set, that the n-th
-valid-count change equals the old and new entry of the n-th answer that
-changes an entry, and that no line is read while its write is outstanding.
+valid-count change equals the superblocks and mapped flags of the old and
+new entry of the n-th answer that changes an entry, and that no line is read
+while its write is outstanding.
 
 The proof builds the cache with 8 lines (2 sets of 4 ways) and 2 MSHRs,
 fewer than any shipped build, so that the tag clear takes two cycles and the

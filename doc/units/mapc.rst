@@ -119,7 +119,7 @@ flops beside the list links, which is what lets the record fit two
 heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
 buffer (2 x 256 bits), the fill queue (2 lines, each with its MSHR's set
 and the key of its first request), and the response
-(8 x 62 bits), valid-count (8 x 64 bits) and read-address (4 x 52 bits)
+(8 x 62 bits), valid-count (8 x 26 bits) and read-address (4 x 52 bits)
 queues. No flop array exceeds 1 Kbit.
 
 A trial synthesis of the default build at the slow corner, before layout,
@@ -185,6 +185,9 @@ These rules complete the interface specification for this unit.
   older miss.
 * A valid-count change is pushed in the same order as the response of its
   update. An update that writes the value already held sends none.
+* A change carries only the block number (the superblock) of the old and of
+  the new entry, each with a flag that is set unless that entry is unmapped
+  (``0xFFFF_FFFF``) or lost (``0xFFFF_FFFE``).
 * When a line read returns ``SLVERR`` or ``DECERR`` on either beat, the data
   is dropped, the error is logged and the same MSHR reads the line again.
   The requests on its replay list keep waiting and are answered from the
@@ -232,7 +235,8 @@ The reference is a flat L2P model. Requests are recorded at acceptance, and
 each answer is checked when every older request to its line has been
 answered, against the model value in acceptance order. Any error answer is a
 failure, and every failed line read must be followed by a good one.
-Valid-count changes are matched as a multiset. After every phase the test
+Valid-count changes are reduced to their superblocks and mapped flags and
+matched as a multiset. After every phase the test
 stops traffic, pulses ``clean_i`` and compares the DRAM image with the
 model.
 

@@ -86,10 +86,11 @@ one accepted first is granted and the other is refused.
 Valid-count changes
 -------------------
 
-A change ``(old, new)`` becomes a decrement of ``old.block`` when ``old`` is
-mapped and an increment of ``new.block`` when ``new`` is mapped. Unmapped
-(``0xFFFF_FFFF``) and lost (``0xFFFF_FFFE``) entries count nothing, and a change
-within one superblock is dropped. The buffer has eight entries, each a
+A change from the map cache holds the superblock of the old and of the new
+L2P entry, and a mapped flag for each, which is clear for an unmapped or
+lost entry. It becomes a decrement of the old superblock when the old entry
+was mapped and an increment of the new superblock when the new entry is
+mapped, and a change within one superblock is dropped. The buffer has eight entries, each a
 superblock and a signed 21-bit delta, and a change that hits an entry is added
 to it. A change is registered in a one-entry input stage first and moves
 into the buffer in a later cycle, while at least two entries are free. The

@@ -3,6 +3,7 @@
 module mdn_chk_map_order
   import mdn_pkg::*;
   import mdn_mapc_pkg::*;
+  import mdn_chk_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -63,7 +64,7 @@ module mdn_chk_map_order
         end
         model[rsp_lba] = rsp_data_i.applied ? new_entry_i : rsp_data_i.old_entry;
         if (change) begin
-          changes.push_back('{old_entry: rsp_data_i.old_entry, new_entry: new_entry_i});
+          changes.push_back(change_of(rsp_data_i.old_entry, new_entry_i));
         end
       end
       if (vc_fire_i && change_known) begin

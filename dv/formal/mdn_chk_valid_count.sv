@@ -97,11 +97,11 @@ module mdn_chk_valid_count
 
       // Count each change as the metadata unit takes it, and each count the table writes back
       if (vc_take_i) begin
-        if (is_mapped(vc_i.old_entry) && vc_i.old_entry.block < NumBlocks) begin
-          expected[vc_i.old_entry.block] = expected[vc_i.old_entry.block] - 1'b1;
+        if (vc_i.old_mapped && vc_i.old_sb < NumBlocks) begin
+          expected[vc_i.old_sb] = expected[vc_i.old_sb] - 1'b1;
         end
-        if (is_mapped(vc_i.new_entry) && vc_i.new_entry.block < NumBlocks) begin
-          expected[vc_i.new_entry.block] = expected[vc_i.new_entry.block] + 1'b1;
+        if (vc_i.new_mapped && vc_i.new_sb < NumBlocks) begin
+          expected[vc_i.new_sb] = expected[vc_i.new_sb] + 1'b1;
         end
       end
       if (p2_valid_i && p2_op_i.kind == OP_VC && p2_op_i.sb < NumBlocks) begin

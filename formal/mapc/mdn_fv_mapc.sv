@@ -52,6 +52,16 @@ module mdn_fv_mapc
     return entry;
   endfunction
 
+  // Reduce an answer to the valid-count change it sends
+  function automatic vc_change_t change_of(l2p_entry_t old_entry, l2p_entry_t new_entry);
+    vc_change_t change;
+    change.old_mapped = (old_entry != L2pUnmapped) && (old_entry != L2pLost);
+    change.old_sb = old_entry.block;
+    change.new_mapped = (new_entry != L2pUnmapped) && (new_entry != L2pLost);
+    change.new_sb = new_entry.block;
+    return change;
+  endfunction
+
   // Reset in the first cycle only
   logic first_q = 1'b1;
 
@@ -404,7 +414,7 @@ module mdn_fv_mapc
         change_count_q <= change_count_q + 1'b1;
         if (change_count_q == watch_change_q) begin
           change_seen_q <= 1'b1;
-          change_q <= '{old_entry: cache_rsp.old_entry, new_entry: decode(rsp_new_code)};
+          change_q <= change_of(cache_rsp.old_entry, decode(rsp_new_code));
         end
       end
       if (vc_valid && vc_ready_i) begin

@@ -38,6 +38,16 @@ module mdn_fv_meta
     return entry;
   endfunction
 
+  // Reduce an update to the valid-count change that the map cache sends
+  function automatic vc_change_t change_of(l2p_entry_t old_entry, l2p_entry_t new_entry);
+    vc_change_t change;
+    change.old_mapped = (old_entry != L2pUnmapped) && (old_entry != L2pLost);
+    change.old_sb = old_entry.block;
+    change.new_mapped = (new_entry != L2pUnmapped) && (new_entry != L2pLost);
+    change.new_sb = new_entry.block;
+    return change;
+  endfunction
+
   // Reset in the first cycle only
   logic first_q = 1'b1;
 
@@ -70,6 +80,8 @@ module mdn_fv_meta
   logic [CodeW-1:0] change_code_q;
   l2p_entry_t change_fields_q;
   l2p_entry_t old_fields_q[ProofLbas];
+  l2p_entry_t change_old_entry;
+  l2p_entry_t change_new_entry;
   vc_change_t change;
   logic change_ready;
 
@@ -79,15 +91,16 @@ module mdn_fv_meta
 
   // Read the changed LBA's entry through a mux, so no index can fall outside the array
   always_comb begin
-    change.old_entry = '0;
+    change_old_entry = '0;
     for (int unsigned lba = 0; lba < ProofLbas; lba++) begin
       if (change_lba_q == 5'(lba)) begin
-        change.old_entry = entry_of(l2p_q[lba], old_fields_q[lba]);
+        change_old_entry = entry_of(l2p_q[lba], old_fields_q[lba]);
       end
     end
   end
 
-  assign change.new_entry = entry_of(change_code_q, change_fields_q);
+  assign change_new_entry = entry_of(change_code_q, change_fields_q);
+  assign change = change_of(change_old_entry, change_new_entry);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

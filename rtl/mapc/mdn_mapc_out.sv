@@ -75,8 +75,7 @@ module mdn_mapc_out
   assign rsp_push_data.error = 1'b0;
 
   assign vc_push = s5_valid_i && s5_applied && (s5_old != s5_rec_i.new_entry);
-  assign vc_push_data.old_entry = s5_old;
-  assign vc_push_data.new_entry = s5_rec_i.new_entry;
+  assign vc_push_data = vc_change_of(s5_old, s5_rec_i.new_entry);
 
   mdn_fifo #(
       .Width(RspW),

@@ -86,9 +86,9 @@ module mdn_meta_vc_buf
   assign vc_take = vc_valid_i && vc_ready_o;
 
   // Classify the change as it enters the stage
-  assign old_mapped = (vc_i.old_entry != L2pUnmapped) && (vc_i.old_entry != L2pLost);
-  assign new_mapped = (vc_i.new_entry != L2pUnmapped) && (vc_i.new_entry != L2pLost);
-  assign same_block = (vc_i.old_entry.block == vc_i.new_entry.block);
+  assign old_mapped = vc_i.old_mapped;
+  assign new_mapped = vc_i.new_mapped;
+  assign same_block = (vc_i.old_sb == vc_i.new_sb);
 
   // Register the change before the match, which keeps the queue read out of the combining path
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,8 +103,8 @@ module mdn_meta_vc_buf
         stage_valid_q <= 1'b1;
         stage_dec_q   <= old_mapped && !(new_mapped && same_block);
         stage_inc_q   <= new_mapped && !(old_mapped && same_block);
-        stage_old_q   <= vc_i.old_entry.block;
-        stage_new_q   <= vc_i.new_entry.block;
+        stage_old_q   <= vc_i.old_sb;
+        stage_new_q   <= vc_i.new_sb;
       end else if (stage_take) begin
         stage_valid_q <= 1'b0;
       end
@@ -200,9 +200,9 @@ module mdn_meta_vc_buf
   `MDN_ASSERT_HANDSHAKE(mdn_meta_vc_in, vc_valid_i, vc_ready_o, vc_i)
   `MDN_ASSERT_KNOWN(mdn_meta_vc_valid_known, vc_valid_i)
   `MDN_ASSERT(mdn_meta_vc_old_range,
-              vc_valid_i && old_mapped |-> {1'b0, vc_i.old_entry.block} < (BlockW + 1)'(NumBlocks))
+              vc_valid_i && old_mapped |-> {1'b0, vc_i.old_sb} < (BlockW + 1)'(NumBlocks))
   `MDN_ASSERT(mdn_meta_vc_new_range,
-              vc_valid_i && new_mapped |-> {1'b0, vc_i.new_entry.block} < (BlockW + 1)'(NumBlocks))
+              vc_valid_i && new_mapped |-> {1'b0, vc_i.new_sb} < (BlockW + 1)'(NumBlocks))
   `MDN_ASSERT(mdn_meta_vc_alloc_apart, (dec_new & inc_new) == '0)
   `MDN_ASSERT(mdn_meta_vc_hit_onehot, $onehot0(dec_hit) && $onehot0(inc_hit))
   `MDN_ASSERT(mdn_meta_vc_alloc_free, ((dec_new | inc_new) & valid_q) == '0)

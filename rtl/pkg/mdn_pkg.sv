@@ -311,11 +311,23 @@ package mdn_pkg;
     logic               error;
   } map_rsp_t;
 
-  // Valid-count change of one applied update
+  // Valid-count change of one applied update, reduced to the superblocks it leaves and enters
   typedef struct packed {
-    l2p_entry_t old_entry;
-    l2p_entry_t new_entry;
+    logic              old_mapped;
+    logic [BlockW-1:0] old_sb;
+    logic              new_mapped;
+    logic [BlockW-1:0] new_sb;
   } vc_change_t;
+
+  // Reduce an update's old and new entries to its valid-count change
+  function automatic vc_change_t vc_change_of(l2p_entry_t old_entry, l2p_entry_t new_entry);
+    vc_change_t change;
+    change.old_mapped = (old_entry != L2pUnmapped) && (old_entry != L2pLost);
+    change.old_sb = old_entry.block;
+    change.new_mapped = (new_entry != L2pUnmapped) && (new_entry != L2pLost);
+    change.new_sb = new_entry.block;
+    return change;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Front to allocator

@@ -445,6 +445,16 @@ module tb;
     return dram_entry(lba);
   endfunction
 
+  // Reduce an update to the valid-count change that the map cache sends
+  function automatic vc_change_t change_of(logic [31:0] old_entry, logic [31:0] new_entry);
+    vc_change_t change;
+    change.old_mapped = (old_entry != L2pUnmapped) && (old_entry != L2pLost);
+    change.old_sb = l2p_entry_t'(old_entry).block;
+    change.new_mapped = (new_entry != L2pUnmapped) && (new_entry != L2pLost);
+    change.new_sb = l2p_entry_t'(new_entry).block;
+    return change;
+  endfunction
+
   function automatic void vc_expect(logic [63:0] key);
     if (vc_seen.exists(key) && vc_seen[key] > 0) begin
       vc_seen[key]--;
@@ -495,7 +505,7 @@ module tb;
       n_applied++;
       ref_map[rec.lba] = rec.new_entry;
       if (current != rec.new_entry) begin
-        vc_expect({current, rec.new_entry});
+        vc_expect(64'(change_of(current, rec.new_entry)));
       end
     end
   endfunction
@@ -576,7 +586,7 @@ module tb;
         end
       end
       if (vc_valid && vc_ready) begin
-        vc_observe({vc.old_entry, vc.new_entry});
+        vc_observe(64'(vc));
         n_vc++;
       end
       if (err_valid && err_ready) begin

@@ -370,6 +370,16 @@ module tb;
     return (entry != L2pUnmapped) && (entry != L2pLost);
   endfunction
 
+  // Reduce an update to the change that the map cache sends
+  function automatic vc_change_t change_of(l2p_entry_t old_entry, l2p_entry_t new_entry);
+    vc_change_t change;
+    change.old_mapped = mapped(old_entry);
+    change.old_sb = old_entry.block;
+    change.new_mapped = mapped(new_entry);
+    change.new_sb = new_entry.block;
+    return change;
+  endfunction
+
   function automatic void ref_reset_table();
     for (int sb = 0; sb < NumBlocks; sb++) begin
       ref_tab[sb]   = '0;
@@ -425,11 +435,11 @@ module tb;
       vc_valid <= 1'b0;
     end else begin
       if (vc_valid && vc_ready) begin
-        if (mapped(vc.old_entry)) begin
-          ref_tab[vc.old_entry.block].valid_count -= 1'b1;
+        if (vc.old_mapped) begin
+          ref_tab[vc.old_sb].valid_count -= 1'b1;
         end
-        if (mapped(vc.new_entry)) begin
-          ref_tab[vc.new_entry.block].valid_count += 1'b1;
+        if (vc.new_mapped) begin
+          ref_tab[vc.new_sb].valid_count += 1'b1;
         end
       end
       if (!vc_valid || vc_ready) begin
@@ -1110,24 +1120,25 @@ module tb;
     hot_span = (NumBlocks >= 64) ? 32 : NumBlocks;
 
     for (int index = 0; index < ops * 4; index++) begin
-      vc_change_t change;
+      l2p_entry_t old_entry;
+      l2p_entry_t new_entry;
       int old_sb;
       int new_sb;
       old_sb = ($urandom_range(3) == 0) ? $urandom_range(NumBlocks - 1) :
           order[$urandom_range(hot_span-1)];
       new_sb = ($urandom_range(3) == 0) ? $urandom_range(NumBlocks - 1) :
           order[$urandom_range(hot_span-1)];
-      change.old_entry = ($urandom_range(5) == 0) ? L2pLost : L2pUnmapped;
-      change.new_entry = ($urandom_range(5) == 0) ? L2pLost : L2pUnmapped;
+      old_entry = ($urandom_range(5) == 0) ? L2pLost : L2pUnmapped;
+      new_entry = ($urandom_range(5) == 0) ? L2pLost : L2pUnmapped;
       if ((vc_shadow[old_sb] > 0) && ($urandom_range(2) != 0)) begin
-        change.old_entry = random_entry(old_sb);
+        old_entry = random_entry(old_sb);
         vc_shadow[old_sb]--;
       end
       if ($urandom_range(3) != 0) begin
-        change.new_entry = random_entry(new_sb);
+        new_entry = random_entry(new_sb);
         vc_shadow[new_sb]++;
       end
-      vc_jobs.push_back(change);
+      vc_jobs.push_back(change_of(old_entry, new_entry));
     end
 
     for (int index = 0; index < ops / 2; index++) begin
@@ -1303,7 +1314,7 @@ module tb;
       p2l_jobs.push_back(item);
       rec_jobs.push_back('{sb: 2, write: 1'b0, record: '0});
       for (int index = 0; index < 3; index++) begin
-        vc_jobs.push_back('{old_entry: L2pUnmapped, new_entry: random_entry(index)});
+        vc_jobs.push_back(change_of(L2pUnmapped, random_entry(index)));
         vc_shadow[index]++;
       end
       pair = '0;
