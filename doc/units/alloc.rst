@@ -21,8 +21,11 @@ Module                    Job
 ``mdn_alloc_rec``         Claims, record reads and writes, rotation counter
 ``mdn_alloc_issue``       Shared issue stage, XOR sequence numbers and the
                           map update queue
-``mdn_alloc_cpl``         Program completions, the ``wr_done`` queue, slot
-                          release, flags, retired blocks and rewrites
+``mdn_alloc_cpl``         Program completions, slot release, flags, retired
+                          blocks and rewrites
+``mdn_alloc_done_queue``  Completion queue, one for ``wr_done`` and one for
+                          the GC pages, each entry waiting for its XOR reads
+                          and, in the ``wr_done`` queue, its map updates
 ``mdn_alloc_commit``      Pages owed per slot, slot release, stripe of each
                           slot, GC commit count
 ========================= ====================================================

@@ -96,13 +96,9 @@ module mdn_alloc_cpl
   err_entry_t err_q;
 
   // Host completions waiting for their map updates and XOR reads
-  wr_done_t [DoneQueueDepth-1:0] wd_entry_q;
-  logic [DoneQueueDepth-1:0][MapPendW-1:0] wd_map_left_q;
-  logic [DoneQueueDepth-1:0][XorSeqW-1:0] wd_xor_end_q;
-  logic [DoneQueueDepth-1:0] wd_xor_ok_q;
-  logic [DoneIdxW-1:0] wd_head_q;
-  logic [DoneIdxW-1:0] wd_tail_q;
-  logic [DoneCountW-1:0] wd_count_q;
+  logic [DoneCountW-1:0] wd_count;
+  logic wd_head_map_wait;
+  logic wd_head_xor_wait;
   logic flush_queued_q;
 
   logic take;
@@ -121,17 +117,13 @@ module mdn_alloc_cpl
   logic wd_pop;
   wr_done_t wd_push_entry;
   logic [MapPendW-1:0] wd_push_map_left;
-  logic [DoneQueueDepth-1:0][XorSeqW-1:0] wd_xor_lead;
 
   // GC pages programmed and waiting for their XOR reads
-  gc_page_done_t [GcDoneDepth-1:0] gd_entry_q;
-  logic [GcDoneDepth-1:0][XorSeqW-1:0] gd_xor_end_q;
-  logic [GcDoneDepth-1:0] gd_xor_ok_q;
-  logic [GcDoneIdxW-1:0] gd_head_q;
-  logic [GcDoneIdxW-1:0] gd_tail_q;
-  logic [GcDoneCountW-1:0] gd_count_q;
+  logic [GcDoneCountW-1:0] gd_count;
+  gc_page_done_t gd_push_entry;
+  logic gd_head_map_wait;
+  logic gd_head_xor_wait;
   logic [GcPagesOutW-1:0] gc_pages_out_q;
-  logic [GcDoneDepth-1:0][XorSeqW-1:0] gd_xor_lead;
   logic needs_gc_done;
   logic gd_space;
   logic gd_push;
@@ -156,8 +148,8 @@ module mdn_alloc_cpl
                          (prog_cpl_i.desc.stream == STREAM_GC) && (prog_cpl_i.desc.unit_mask != '0);
 
   // A host page that completes needs room in the wr_done queue, and a GC page in the GC queue
-  assign wd_space = (wd_count_q != DoneCountW'(DoneQueueDepth));
-  assign gd_space = (gd_count_q != GcDoneCountW'(GcDoneDepth));
+  assign wd_space = (wd_count != DoneCountW'(DoneQueueDepth));
+  assign gd_space = (gd_count != GcDoneCountW'(GcDoneDepth));
   assign prog_cpl_ready_o = !busy_q && (wd_space || !needs_done) && (gd_space || !needs_gc_done);
 
   // Take an unprotected stripe when no completion is offered
@@ -294,45 +286,33 @@ module mdn_alloc_cpl
   // A flush entry needs no map wait, because the units queued ahead of it waited already
   assign wd_push_map_left = wd_push_units ? map_pending_i - MapPendW'(map_acc_i) : '0;
 
-  // An entry's XOR requests are retired once the oldest unretired one is at or past its end.
-  // Check every entry each cycle and keep the result, because the modular compare is only
-  // valid while the retired pointer stays within half the sequence range of the entry.
-  always_comb begin
-    for (int e = 0; e < DoneQueueDepth; e++) begin
-      wd_xor_lead[e] = xor_retired_i - wd_xor_end_q[e];
-    end
-  end
+  mdn_alloc_done_queue #(
+      .Width  ($bits(wr_done_t)),
+      .Depth  (DoneQueueDepth),
+      .MapWait(1'b1)
+  ) u_wr_done_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (wd_push),
+      .push_data_i    (wd_push_entry),
+      .push_map_left_i(wd_push_map_left),
+      .push_xor_end_i (xor_end_i),
+      .map_acc_i      (map_acc_i),
+      .xor_retired_i  (xor_retired_i),
+      .pop_valid_o    (wr_done_valid_o),
+      .pop_ready_i    (wr_done_ready_i),
+      .pop_data_o     (wr_done_o),
+      .count_o        (wd_count),
+      .head_map_wait_o(wd_head_map_wait),
+      .head_xor_wait_o(wd_head_xor_wait)
+  );
+
+  assign wd_pop = wr_done_valid_o && wr_done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wd_entry_q <= '0;
-      wd_map_left_q <= '0;
-      wd_xor_end_q <= '0;
-      wd_xor_ok_q <= '0;
-      wd_head_q <= '0;
-      wd_tail_q <= '0;
-      wd_count_q <= '0;
       flush_queued_q <= 1'b0;
     end else begin
-      for (int e = 0; e < DoneQueueDepth; e++) begin
-        if (map_acc_i && wd_map_left_q[e] != '0) begin
-          wd_map_left_q[e] <= wd_map_left_q[e] - 1'b1;
-        end
-        if (!wd_xor_lead[e][XorSeqW-1]) begin
-          wd_xor_ok_q[e] <= 1'b1;
-        end
-      end
-      if (wd_push) begin
-        wd_entry_q[wd_tail_q] <= wd_push_entry;
-        wd_map_left_q[wd_tail_q] <= wd_push_map_left;
-        wd_xor_end_q[wd_tail_q] <= xor_end_i;
-        wd_xor_ok_q[wd_tail_q] <= 1'b0;
-        wd_tail_q <= wd_tail_q + 1'b1;
-      end
-      if (wd_pop) begin
-        wd_head_q <= wd_head_q + 1'b1;
-      end
-      wd_count_q <= wd_count_q + DoneCountW'(wd_push) - DoneCountW'(wd_pop);
       if (wd_push_flush) begin
         flush_queued_q <= 1'b1;
       end
@@ -342,11 +322,6 @@ module mdn_alloc_cpl
     end
   end
 
-  assign wr_done_valid_o = (wd_count_q != '0) && (wd_map_left_q[wd_head_q] == '0) &&
-                           wd_xor_ok_q[wd_head_q];
-  assign wr_done_o = wd_entry_q[wd_head_q];
-  assign wd_pop = wr_done_valid_o && wr_done_ready_i;
-
   // Hold the host stream until WD_FLUSH has left, so no unit overtakes the flush
   assign flush_done_ready_o = wd_pop && (wr_done_o.kind == WD_FLUSH);
 
@@ -355,50 +330,41 @@ module mdn_alloc_cpl
   assign gc_cpl_take = take && is_data && (prog_cpl_i.desc.stream == STREAM_GC);
   assign gd_push = take && needs_gc_done;
 
-  always_comb begin
-    for (int e = 0; e < GcDoneDepth; e++) begin
-      gd_xor_lead[e] = gc_xor_retired_i - gd_xor_end_q[e];
-    end
-  end
+  assign gd_push_entry.handle = prog_cpl_i.desc.handle;
+  assign gd_push_entry.unit_mask = prog_cpl_i.desc.unit_mask;
 
+  mdn_alloc_done_queue #(
+      .Width  ($bits(gc_page_done_t)),
+      .Depth  (GcDoneDepth),
+      .MapWait(1'b0)
+  ) u_gc_done_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (gd_push),
+      .push_data_i    (gd_push_entry),
+      .push_map_left_i('0),
+      .push_xor_end_i (gc_xor_end_i),
+      .map_acc_i      (1'b0),
+      .xor_retired_i  (gc_xor_retired_i),
+      .pop_valid_o    (gc_done_valid_o),
+      .pop_ready_i    (gc_done_ready_i),
+      .pop_data_o     (gc_done_o),
+      .count_o        (gd_count),
+      .head_map_wait_o(gd_head_map_wait),
+      .head_xor_wait_o(gd_head_xor_wait)
+  );
+
+  assign gd_pop = gc_done_valid_o && gc_done_ready_i;
+
+  // Count GC pages from their descriptor until their handles have gone back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gd_entry_q <= '0;
-      gd_xor_end_q <= '0;
-      gd_xor_ok_q <= '0;
-      gd_head_q <= '0;
-      gd_tail_q <= '0;
-      gd_count_q <= '0;
       gc_pages_out_q <= '0;
     end else begin
-      for (int e = 0; e < GcDoneDepth; e++) begin
-        if (!gd_xor_lead[e][XorSeqW-1]) begin
-          gd_xor_ok_q[e] <= 1'b1;
-        end
-      end
-      if (gd_push) begin
-        gd_entry_q[gd_tail_q] <= '{
-            handle: prog_cpl_i.desc.handle,
-            unit_mask: prog_cpl_i.desc.unit_mask
-        };
-        gd_xor_end_q[gd_tail_q] <= gc_xor_end_i;
-        gd_xor_ok_q[gd_tail_q] <= 1'b0;
-        gd_tail_q <= gd_tail_q + 1'b1;
-      end
-      if (gd_pop) begin
-        gd_head_q <= gd_head_q + 1'b1;
-      end
-      gd_count_q <= gd_count_q + GcDoneCountW'(gd_push) - GcDoneCountW'(gd_pop);
-
-      // Count GC pages from their descriptor until their handles have gone back
       gc_pages_out_q <= gc_pages_out_q + GcPagesOutW'(gc_issue_i) -
           GcPagesOutW'(gc_cpl_take && !gd_push) - GcPagesOutW'(gd_pop);
     end
   end
-
-  assign gc_done_valid_o = (gd_count_q != '0) && gd_xor_ok_q[gd_head_q];
-  assign gc_done_o = gd_entry_q[gd_head_q];
-  assign gd_pop = gc_done_valid_o && gc_done_ready_i;
   assign gc_pages_out_o = (gc_pages_out_q != '0);
 
   // Slot release and flags
@@ -437,10 +403,11 @@ module mdn_alloc_cpl
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
-  assign idle_o = !busy_q && (wd_count_q == '0) && (gd_count_q == '0);
+  assign idle_o = !busy_q && (wd_count == '0) && (gd_count == '0);
 
   logic unused_in;
-  assign unused_in = ^{cfg_i, summary_offset, unprot_stripe_i.valid, unprot_stripe_i.held,
+  assign unused_in = ^{cfg_i, summary_offset, gd_head_map_wait, gd_head_xor_wait,
+                       unprot_stripe_i.valid, unprot_stripe_i.held,
                        unprot_stripe_i.unprotected,
                        unprot_stripe_i.group_base};
 
@@ -453,26 +420,21 @@ module mdn_alloc_cpl
   `MDN_ASSERT_KNOWN(mdn_alloc_cpl_valid_known, prog_cpl_valid_i)
   `MDN_ASSERT(mdn_alloc_cpl_wd_room, wd_push |-> wd_space)
   `MDN_ASSERT(mdn_alloc_cpl_wd_one_push, !(wd_push_units && wd_push_flush))
-  `MDN_ASSERT(mdn_alloc_cpl_wd_pointers, DoneIdxW'(wd_tail_q - wd_head_q) == DoneIdxW'(wd_count_q))
-  `MDN_ASSERT(mdn_alloc_cpl_wd_count_range, wd_count_q <= DoneCountW'(DoneQueueDepth))
   `MDN_ASSERT(mdn_alloc_cpl_flush_queued, flush_done_ready_o |-> flush_queued_q)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_gc_done, gc_done_valid_o, gc_done_ready_i, gc_done_o)
   `MDN_ASSERT(mdn_alloc_cpl_gd_room, gd_push |-> gd_space)
-  `MDN_ASSERT(mdn_alloc_cpl_gd_pointers,
-              GcDoneIdxW'(gd_tail_q - gd_head_q) == GcDoneIdxW'(gd_count_q))
   `MDN_ASSERT(mdn_alloc_cpl_gc_pages_counted, (gc_cpl_take || gd_pop) |-> gc_pages_out_q != '0)
-  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_cover_queue, GcPagesOutW'(gd_count_q) <= gc_pages_out_q)
+  `MDN_ASSERT(mdn_alloc_cpl_gc_pages_cover_queue, GcPagesOutW'(gd_count) <= gc_pages_out_q)
 
   `MDN_ASSERT(mdn_alloc_cpl_one_take, !(take && notice_take))
   `MDN_ASSERT(mdn_alloc_cpl_notice_stripe, unprot_valid_i |-> unprot_stripe_i.valid)
   `MDN_COVER(mdn_alloc_cpl_cover_notice, notice_take)
   `MDN_COVER(mdn_alloc_cpl_cover_hold, slot_free_valid_o && slot_free_ready_i && slot_hold_q)
   `MDN_COVER(mdn_alloc_cpl_cover_unprotected, flag_valid_o && flag_ready_i && !flag_q)
-  `MDN_COVER(mdn_alloc_cpl_cover_map_wait, wd_count_q != '0 && wd_map_left_q[wd_head_q] != '0)
-  `MDN_COVER(mdn_alloc_cpl_cover_xor_wait,
-             wd_count_q != '0 && wd_map_left_q[wd_head_q] == '0 && !wd_xor_ok_q[wd_head_q])
+  `MDN_COVER(mdn_alloc_cpl_cover_map_wait, wd_count != '0 && wd_head_map_wait)
+  `MDN_COVER(mdn_alloc_cpl_cover_xor_wait, wd_count != '0 && !wd_head_map_wait && wd_head_xor_wait)
   `MDN_COVER(mdn_alloc_cpl_cover_wd_full, !wd_space && prog_cpl_valid_i && needs_done)
   `MDN_COVER(mdn_alloc_cpl_cover_flush_wait,
-             wd_count_q != '0 && wr_done_o.kind == WD_FLUSH && !wd_xor_ok_q[wd_head_q])
+             wd_count != '0 && wr_done_o.kind == WD_FLUSH && wd_head_xor_wait)
 
 endmodule

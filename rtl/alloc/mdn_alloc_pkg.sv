@@ -15,10 +15,8 @@ package mdn_alloc_pkg;
   localparam int unsigned MapQueueDepth = 8;
   localparam int unsigned MapPendW = $clog2(MapQueueDepth * SectorsPerPage + 1);
   localparam int unsigned DoneQueueDepth = 4;
-  localparam int unsigned DoneIdxW = $clog2(DoneQueueDepth);
   localparam int unsigned DoneCountW = $clog2(DoneQueueDepth + 1);
   localparam int unsigned GcDoneDepth = 4;
-  localparam int unsigned GcDoneIdxW = $clog2(GcDoneDepth);
   localparam int unsigned GcDoneCountW = $clog2(GcDoneDepth + 1);
   localparam int unsigned GcPagesOutW = ProgPoolIdxW + 1;
 
