@@ -22,10 +22,11 @@ The target runs outside CI and writes everything to ``build/synth``. Runs
 of 4 to 24 minutes were seen on busy machines. The tool, its script and
 the report files are described in ``tools/README.rst``. After synthesis,
 ``scripts/netlist_summary.py`` counts the macros and the register bits of the
-flat netlist, and the cells, flops and area of each unit, into
-``build/synth/summary.txt``. The areas come from the Liberty files that
-synthesis read. The target fails if the macros hold more than 128 KiB, if any
-flop array holds more than 1,024 bits or if a cell has no area.
+flat netlist, the cells, flops and area of each unit and each unit's
+register groups of 256 bits or more, into ``build/synth/summary.txt``. The
+areas come from the Liberty files that synthesis read. The target fails if
+the macros hold more than 128 KiB, if any flop array holds more than 1,024
+bits, if a cell has no area or if the netlist has no flops.
 
 Constraints
 -----------
@@ -189,24 +190,25 @@ Area
 ----
 
 Area comes first in the requirements. The table gives each unit's share of
-``build/synth/summary.txt``, largest first. The AXI arbiters, the read route
-and the reset synchronizer, each under 21 um², are left out.
+``build/synth/summary.txt`` as measured by ``make synth``, largest first. The
+AXI arbiters, the read route and the reset synchronizer, each under 21 um²,
+are left out.
 
 ==========  =======  ======  ======  ==========  ==========
 Unit        Cells    Flops   Macros  Area (um²)  Macro area
 ==========  =======  ======  ======  ==========  ==========
-u_parity    27,032   6,226   10      31,554.6    27,518.8
-u_meta      18,242   4,294   5       12,823.3    10,056.0
-u_sched     59,301   13,562  26      11,119.4    2,528.3
-u_mapc      28,137   5,956   6       10,498.5    6,356.6
-u_gc        61,721   14,090  1       9,333.4     82.4
-u_front     46,850   10,833  1       7,338.9     344.0
-u_alloc     32,568   8,329   0       5,382.0     0.0
-u_recon     8,373    1,655   0       1,262.4     0.0
-u_regs      5,670    1,399   0       909.1       0.0
-u_rebuild   2,540    515     0       368.7       0.0
-u_map_arb   1,002    256     0       145.7       0.0
-top level   1,039    0       0       105.4       0.0
+u_parity    27,043   6,228   10      31,563.3    27,518.8
+u_meta      18,233   4,294   5       12,819.0    10,056.0
+u_sched     59,442   13,624  26      11,165.3    2,528.3
+u_mapc      26,298   5,652   6       10,273.1    6,356.6
+u_gc        62,053   14,375  1       9,483.4     82.4
+u_front     46,318   10,833  1       7,322.9     344.0
+u_alloc     32,267   8,329   0       5,360.5     0.0
+u_recon     8,317    1,655   0       1,260.0     0.0
+u_regs      5,774    1,402   0       910.2       0.0
+u_rebuild   2,479    515     0       369.3       0.0
+u_map_arb   1,011    256     0       146.0       0.0
+top level   1,038    0       0       105.5       0.0
 ==========  =======  ======  ======  ==========  ==========
 
 Largest register groups
@@ -264,9 +266,104 @@ trial with ``GcPagesInFlight`` at 8, in which ``gc_measure`` fell to 0.373.
 A pool of 32 slots was not measured.
 
 The map cache's fill queue keeps only the set of each line, which the issue
-stage compares, instead of the whole line, which saves 44 flops. A further
-candidate is the map cache's valid-count queue (eight entries of 64 bits). It
-carries the old and new L2P entries, of which the metadata unit uses only the
-two block numbers and whether each entry is mapped, so 26 bits an entry would
-do. That would change the interface between the two units and their unit
-testbenches, and it has not been made.
+stage compares, instead of the whole line, which saves 44 flops. Its
+valid-count queue (eight entries) carried the old and new L2P entries, 64
+bits an entry, of which the metadata unit uses only the two block numbers and
+whether each entry is mapped. An entry now holds those 26 bits (see the
+metadata unit guide, Valid-count changes). Against a run of ``make synth`` on
+the design before the change, the map cache has 304 fewer flops and 167.8 um²
+less cell area. The metadata unit kept its 4,294 flops (12,819.2 um² before
+and 12,819.0 um² after).
+
+Between the same two runs, the allocator's ``wr_done`` queue and GC page
+queue became two instances of one queue module with the same registers. The
+allocator kept its 8,329 flops (5,364.2 um² before and 5,360.5 um² after).
+Units whose RTL did not change moved by up to 18.4 um² between the two runs,
+because synthesis optimizes the whole design at once, so differences of that
+size are noise.
+
+Register groups of each unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` lists every register group of 256 bits or more, unit by
+unit, in ``build/synth/summary.txt`` (the lines that begin with ``group``).
+Groups are formed as in the table of the largest groups above, and the name
+below leaves out the unit's own instance. The table was produced by
+``make synth`` on the design with both changes above. It holds 72 groups.
+
+========  =====================================================  =====
+Unit      Register group                                          Bits
+========  =====================================================  =====
+u_gc      ``u_fetch.lba_q``                                      1,024
+u_gc      ``u_pool.fwd_count_q``                                 1,024
+u_gc      ``u_reloc.gen_lba_bank[0].u_lba.gen_flops.storage_q``  1,024
+u_gc      ``u_pool.u_free_list.storage_q``                         896
+u_gc      ``u_reloc.ctx_handle_q``                                 896
+u_gc      ``u_reloc.ctx_slot_q``                                   768
+u_gc      ``u_erase.mask_q``                                       512
+u_gc      ``u_reloc.job_mask_q``                                   512
+u_gc      ``u_reloc.u_slot_back.storage_q``                        384
+u_gc      ``u_reloc.u_slot_fresh.storage_q``                       384
+u_gc      ``u_reloc.ctx_row_q``                                    320
+u_gc      ``u_reloc.u_lookup_queue.storage_q``                     274
+u_sched   ``u_core.burst_q``                                     1,024
+u_sched   ``u_core.u_pools.rd_next_q``                             896
+u_sched   ``u_out.u_prog_fifo.storage_q``                          716
+u_sched   ``u_core.u_pools.pg_next_q``                             672
+u_sched   ``u_core.u_pools.hold_mark_q``                           640
+u_sched   ``u_prog_fifo.storage_q``                                358
+u_sched   ``u_out.u_recon_fifo.storage_q``                         280
+u_sched   ``u_core.b_q``                                           278
+u_sched   ``u_host_rd_fifo.storage_q``                             276
+u_sched   ``u_core.rec_valid_q``                                   256
+u_front   ``u_intake.u_stamps.open_q``                           1,024
+u_front   ``u_window.lba_q``                                     1,024
+u_front   ``u_window.older_q``                                   1,024
+u_front   ``u_cpl.u_fence_queue.storage_q``                        768
+u_front   ``u_lookups.answer_q``                                   768
+u_front   ``u_window.handle_q``                                    640
+u_front   ``u_lookups.key_q``                                      576
+u_front   ``u_slots.left_q``                                       512
+u_front   ``u_lookups.handle_q``                                   480
+u_front   ``u_lookups.u_req_queue.storage_q``                      276
+u_front   ``u_wr_queue.storage_q``                                 264
+u_front   ``u_intake.inflight_q``                                  256
+u_front   ``u_slots.tag_q``                                        256
+u_front   ``u_window.tag_q``                                       256
+u_alloc   ``u_issue.u_map_queue.storage_q``                        840
+u_alloc   ``u_gc.rw_entry_q``                                      684
+u_alloc   ``u_host.rw_entry_q``                                    684
+u_alloc   ``u_gc.rw_lba_q``                                        512
+u_alloc   ``u_host.rw_lba_q``                                      512
+u_alloc   ``u_gc.out_q``                                           479
+u_alloc   ``u_issue.page_q``                                       478
+u_alloc   ``u_host.out_q``                                         370
+u_alloc   ``u_cpl.u_gc_done_queue.entry_q``                        336
+u_alloc   ``u_gc.units_q``                                         336
+u_alloc   ``u_host.units_q``                                       260
+u_alloc   ``u_rec.member_q``                                       256
+u_alloc   ``u_rec.retired_q``                                      256
+u_parity  ``u_xor.u_words.storage_q``                            1,024
+u_parity  ``u_dispatch.u_retries.storage_q``                       516
+u_parity  ``u_xor.u_member_ctx.storage_q``                         450
+u_parity  ``u_dispatch.gen_stream[0].u_retire.parts_q``            320
+u_parity  ``u_dispatch.gen_stream[1].u_retire.parts_q``            320
+u_parity  ``u_dispatch.gen_stream[0].u_queue.storage_q``           272
+u_parity  ``u_dispatch.gen_stream[1].u_queue.storage_q``           272
+u_parity  ``u_xor.a_q``                                            270
+u_parity  ``u_xor.b_q``                                            270
+u_parity  ``u_xor.half_q``                                         256
+u_mapc    ``u_fill.u_queue.storage_q``                             546
+u_mapc    ``u_wb.data_q``                                          512
+u_mapc    ``u_out.u_rsp_queue.storage_q``                          480
+u_mapc    ``u_mshr.line_q``                                        464
+u_mapc    ``u_tag.plru_q``                                         384
+u_mapc    ``s5_line_q``                                            256
+u_mapc    ``s6_data_wdata_q``                                      256
+u_meta    ``u_copy.u_beats.storage_q``                           1,024
+u_meta    ``u_dram.rec_rsp_q``                                     556
+u_meta    ``u_dram.img_load_word_q``                               256
+u_meta    ``u_table.p2_data_q``                                    256
+u_regs    ``u_log.storage_q``                                      624
+u_regs    ``counter_q``                                            256
+========  =====================================================  =====
