@@ -550,7 +550,11 @@ retired in the superblock record and whose die is neither failed nor
 excluded. A program failure of any kind excludes its die from superblocks
 opened afterwards, until firmware writes ``DIE_COMMAND.CLEAR_EXCLUSION`` for
 the die, declares it failed, or resets the block. Programs that later succeed
-on the die do not lift the exclusion. The member mask is fixed at open, so a
+on the die do not lift the exclusion. When the exclusions would leave a
+superblock without a group of two members, they are not applied to it, and
+its member mask holds every die whose block is not retired and which is not
+failed. This keeps the drive writing after failures on most of its dies (for
+example every die of one stripe). The member mask is fixed at open, so a
 failure reported after a superblock has opened leaves that superblock
 unchanged. Its rotation ``r`` is a counter advanced by
 one at each open, modulo ``W``.

@@ -56,15 +56,6 @@ top_rb_reset_abrupt        Seed 1, wrong data: after the abrupt reset the L2P en
                            holds nothing, so a read of LBA 88 returns an erased
                            page. It passed before the relocation LBA slot change.
                            Not reduced.
-top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
-                           2,000-cycle channel latency, proof build). Six of the nine
-                           commands (five writes of 8 units and the flush) never
-                           complete, and the run ends at the 2,000,000-cycle watchdog
-                           after 16 programs. Four failures are logged twice each and
-                           no die is failed. Reduced: failing only the three data
-                           pages of that stripe hangs the same way, while failing two
-                           of them (``top_cv_fail_pair``) or the parity page alone
-                           passes. Not analysed further.
 ========================== ==========================================================
 
 Seed sweep

@@ -41,8 +41,13 @@ before host). An open proceeds as follows:
    ``free_count_i > 2``, the GC stream ``free_count_i > 0``.
 #. Claim ``free_cand_i`` from ``SB_FREE`` to ``SB_OPEN``. A refused claim
    makes the engine skip that candidate until ``free_cand_i`` changes.
-#. Read the record. The member mask is ``~retired & ~die_excl_mask_i``,
-   sampled when the read response arrives.
+#. Read the record. The mask ``~retired & ~die_failed_mask_i`` is kept when
+   the read response arrives.
+#. In the next cycle the member mask becomes that mask with the dies of
+   ``die_excl_mask_i`` also left out, if a group of two members remains.
+   Otherwise the exclusions are not applied, because a superblock without
+   such a group takes no page and the rewrites of the failures that caused
+   the exclusions would wait for ever. Both masks are sampled in that cycle.
 #. Write the record back with the member mask, the retired mask as read, the
    rotation, ``summary_row = 0`` and ``data_pages = 0``. The rotation counter
    starts at 0 after reset and advances by one, modulo ``GroupWidth``, at

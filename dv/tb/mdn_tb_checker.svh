@@ -157,6 +157,31 @@ class mdn_tb_checker;
     return count;
   endfunction
 
+  // A group of at least two members in a member mask
+  function bit has_member_pair(logic [MaxDies-1:0] member);
+    for (int unsigned first = 0; first < NumDies; first += GroupWidth) begin
+      int unsigned members;
+      members = 0;
+      for (int unsigned die = first; die < first + GroupWidth && die < NumDies; die++) begin
+        members += member[die];
+      end
+      if (members >= 2) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Dies whose block of a superblock is neither retired by firmware nor failed
+  function logic [MaxDies-1:0] all_unretired(int unsigned sb);
+    logic [MaxDies-1:0] dies;
+    dies = '0;
+    for (int unsigned die = 0; die < NumDies; die++) begin
+      dies[die] = !(retired.exists(sb) && retired[sb][die]);
+    end
+    return dies;
+  endfunction
+
   // Record, member mask, rotation and layout of every used superblock
   // A die that failed a program before the superblock took its first program
   // must be left out; one that failed later may or may not be
@@ -166,6 +191,7 @@ class mdn_tb_checker;
       sb_record_t record;
       logic [MaxDies-1:0] must;
       logic [MaxDies-1:0] may;
+      bit in_range;
       mdn_ref_layout layout;
       sb = used_superblocks[order];
       record = read_record(sb);
@@ -182,7 +208,14 @@ class mdn_tb_checker;
         must[die] = may[die] && !failed_ever;
       end
       checks++;
-      if ((record.member & ~may) != '0 || (must & ~record.member) != '0) begin
+      // The exclusions after program failures are dropped for a superblock they would leave
+      // without a group of two members, so a mask of every unretired die is expected then
+      in_range = (record.member & ~may) == '0 && (must & ~record.member) == '0;
+      if (!in_range && !has_member_pair(must) &&
+          record.member == (all_unretired(sb) & MaxDies'({NumDies{1'b1}}))) begin
+        $display("check: superblock %0d opened without the exclusions, members %h", sb,
+                 record.member[NumDies-1:0]);
+      end else if (!in_range) begin
         error($sformatf(
               "superblock %0d member mask %h, expected %h, or fewer the dies %h whose program failure may have come after the open",
               sb,
@@ -648,8 +681,11 @@ class mdn_tb_checker;
               expected
               ));
       end
+      // GC erases a victim whose every block has failed without a NAND erase
       if (used.exists(sb) && entry.state != SB_CLOSED &&
-          !(gc_touched.num() != 0 && entry.state == SB_RELOCATING)) begin
+          !(gc_touched.num() != 0 && entry.state == SB_RELOCATING) &&
+          !(entry.state == SB_FREE && entry.erase_count != 0 &&
+            (all_unretired(sb) & ~failed_blocks(sb) & MaxDies'({NumDies{1'b1}})) == '0)) begin
         error($sformatf(
               "table image: superblock %0d is %s after quiesce, expected closed",
               sb,

@@ -560,6 +560,7 @@ module mdn_alloc
       .free_cand_i      (free_cand_i),
       .free_count_i     (free_count_i),
       .die_excl_mask_i  (die_excl_mask_i),
+      .die_failed_mask_i(die_failed_mask_i),
       .retire_valid_i   (retire_valid),
       .retire_ready_o   (retire_ready),
       .retire_i         (retire),

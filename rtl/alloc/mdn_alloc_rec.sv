@@ -19,6 +19,7 @@ module mdn_alloc_rec
     input  logic [   BlockW-1:0] free_cand_i,
     input  logic [     BlockW:0] free_count_i,
     input  logic [  NumDies-1:0] die_excl_mask_i,
+    input  logic [  NumDies-1:0] die_failed_mask_i,
 
     // Retired blocks and closes
     input  logic                retire_valid_i,
@@ -59,7 +60,8 @@ module mdn_alloc_rec
     RecReadReq   = 3'd3,
     RecReadWait  = 3'd4,
     RecWriteReq  = 3'd5,
-    RecDone      = 3'd6
+    RecDone      = 3'd6,
+    RecPick      = 3'd7
   } rec_state_e;
 
   localparam int unsigned HostReserve = 2;
@@ -89,7 +91,10 @@ module mdn_alloc_rec
   logic cand_usable;
   logic host_open_ok;
   logic gc_open_ok;
-  logic [MaxDies-1:0] excl_wide;
+  logic [NumDies-1:0] strict_member;
+  logic [NumDies-1:0] loose_member;
+  logic [NumGroups-1:0] group_pair;
+  logic strict_usable;
   sb_record_t rsp_record;
 
   assign cand_usable = free_cand_valid_i && !(refused_valid_q && refused_sb_q == free_cand_i);
@@ -97,8 +102,25 @@ module mdn_alloc_rec
                         (free_count_i > (BlockW + 1)'(HostReserve));
   assign gc_open_ok = open_req_i[STREAM_GC] && cand_usable && (free_count_i != '0);
   assign host_sb_wait_o = open_req_i[STREAM_HOST] && (free_count_i <= (BlockW + 1)'(HostReserve));
-  assign excl_wide = MaxDies'(die_excl_mask_i);
   assign rsp_record = rec_rsp_i.error ? '0 : rec_rsp_i.record;
+
+  // Check that the excluded dies leave a group of two members. A group with more than one
+  // member has a bit left after its lowest set bit is cleared.
+  assign strict_member = member_q[NumDies-1:0] & ~die_excl_mask_i;
+  assign loose_member = member_q[NumDies-1:0] & ~die_failed_mask_i;
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [GroupWidth-1:0] group_bits;
+      group_bits = '0;
+      for (int p = 0; p < GroupWidth; p++) begin
+        if (g * GroupWidth + p < NumDies) begin
+          group_bits[p] = strict_member[g*GroupWidth+p];
+        end
+      end
+      group_pair[g] = (group_bits & (group_bits - 1'b1)) != '0;
+    end
+  end
+  assign strict_usable = (group_pair != '0);
 
   // Run one claim or record operation at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +219,8 @@ module mdn_alloc_rec
             flags_q <= rsp_record.flags;
             unique case (op_q)
               ROP_OPEN: begin
-                member_q <= ~rsp_record.retired & ~excl_wide & MaxDies'({NumDies{1'b1}});
+                // Leave the exclusions to the next cycle
+                member_q <= ~rsp_record.retired & MaxDies'({NumDies{1'b1}});
                 rec_rotation_q <= rotation_q;
                 summary_row_q <= '0;
                 data_pages_q <= '0;
@@ -219,8 +242,16 @@ module mdn_alloc_rec
               err_q.code  <= ERR_AXI;
               err_q.info  <= 32'(sb_q);
             end
-            state_q <= RecWriteReq;
+            state_q <= (op_q == ROP_OPEN) ? RecPick : RecWriteReq;
           end
+        end
+
+        // Leave the excluded dies out only while a group of two members remains, because a
+        // superblock without one takes no data and the rewrites of the failures that excluded
+        // them would wait for good
+        RecPick: begin
+          member_q <= MaxDies'(strict_usable ? strict_member : loose_member);
+          state_q  <= RecWriteReq;
         end
 
         RecWriteReq: begin

@@ -83,12 +83,26 @@ task automatic test_cv_gc_dram_error();
   gc_checkpoint(40);
 endtask
 
+// Programs that reported a program failure at the channel ports
+function automatic int unsigned failed_programs();
+  int unsigned found;
+  found = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].done &&
+        chan_events[index].status == CST_PROG_FAIL) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
 // Every program of the first row of superblock 0 fails, so the completions
 // of failed programs arrive close together and the scheduler and the
 // allocator log two entries per failed data page through the shared port.
 // Each write is still placed again and reads back.
 task automatic test_cv_fail_burst();
   int unsigned failed;
+  int unsigned allocator;
   int unsigned fail_mask;
   if (!$value$plusargs("fail_mask=%h", fail_mask)) begin
     fail_mask = '1;
@@ -114,13 +128,22 @@ task automatic test_cv_fail_burst();
   u_fw.read_log();
   failed = count_log_from(ERR_SRC_SCHED, ERR_PROG_FAIL) +
       count_log_from(ERR_SRC_SCHED, ERR_DIE_FAILED);
-  $display("tb: scheduler logged %0d program failures, allocator %0d", failed,
-           count_log_from(ERR_SRC_ALLOC, ERR_PROG_FAIL) +
-           count_log_from(ERR_SRC_ALLOC, ERR_PARITY_FAIL));
+  allocator = count_log_from(ERR_SRC_ALLOC, ERR_PROG_FAIL) +
+      count_log_from(ERR_SRC_ALLOC, ERR_PARITY_FAIL) +
+      count_log_from(ERR_SRC_ALLOC, ERR_UNPROTECTED);
+  $display("tb: %0d programs failed, scheduler logged %0d program failures, allocator %0d",
+           failed_programs(), failed, allocator);
   $display("tb: allocator error overflow %0d, scheduler error entries dropped %0d",
            u_dut.u_alloc.err_overflow_q, u_dut.u_sched.u_out.err_drop_count_q);
   if (failed == 0) begin
     report_error("tb: no program failure was logged by the scheduler");
+  end
+
+  // Expect one entry per failed data or parity program from each of the two sources
+  if (failed != failed_programs() || allocator != failed_programs()) begin
+    report_error($sformatf(
+                 "tb: %0d failed programs logged %0d times by the scheduler and %0d by the allocator, expected once by each",
+                 failed_programs(), failed, allocator));
   end
   checkpoint(64);
 endtask
