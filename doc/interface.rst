@@ -250,7 +250,8 @@ rewrite takes the units' LBAs from the P2L staging area, and the metadata
 unit reads a failed staging beat up to four times. When every attempt fails,
 the rewrite is still programmed but its units are not mapped to it. They
 stay mapped to the failed page, whose reads are rebuilt from its stripe, and
-error 10 is logged with the failed page's address.
+error 10 is logged with the failed page's address (see `Unmapped
+rewrites`_).
 
 Trim
 ~~~~
@@ -681,6 +682,42 @@ figure. Writes must also stay within the program-pool bound under
 Performance, because a data page that waits for a pool entry waits at the
 allocator, and that wait adds to the figure too.
 
+Unmapped rewrites
+-----------------
+
+A rewrite left unmapped for want of its staged LBAs leaves up to four units
+mapped to the failed page. The block cannot find these LBAs again, so the
+superblock of the failed page closes in the held state (``SB_HELD``, 6)
+instead of closed. GC never picks, relocates or erases a held superblock,
+and the rebuild walk passes it, so its data stays where it is and is read
+as usual. After a die failure its pages on that die are rebuilt from their
+stripes at every read rather than moved. A held superblock is saved and
+loaded as held, and its space stays out of use until the table is
+initialized again.
+
+Each read of a unit left on the failed page fails on NAND and is rebuilt
+from its stripe, so it returns the written data while the stripe has no
+other erasure, and is reported uncorrectable (loc 4) otherwise. Such a read
+also counts as a failure of the die in its consecutive-failure count, so
+reads of these units alone can reach ``FAIL_THRESHOLD`` and declare the die
+failed.
+
+Error 10 from the allocator, with the die, block and page of the failed page
+in its information word, tells you of the event, and it sets
+``INT_STATUS.ERROR_LOGGED`` like every log entry. Then:
+
+1. Stop map traffic and write ``COMMAND.MAP_CLEAN`` as in the stop
+   sequence under `Start-up sequence`_, so that the L2P table in DRAM is
+   current.
+2. Search the L2P table for entries whose die, block and page are those of
+   the failed page. At most four LBAs match.
+3. Read each of them through the command port and write the data back with
+   a new write. The write maps the LBA to a new page, so it no longer
+   depends on the failed page's stripe.
+
+Until step 3 is done the units depend on one stripe with an erasure already
+in it, so a second loss in that stripe makes them uncorrectable.
+
 Garbage collection
 ------------------
 
@@ -903,7 +940,7 @@ Code  Meaning
       that firmware declares failed logs nothing
 9     Stripe left without parity (info: superblock, row)
 10    Unit mapped to lost (info: LBA), or a rewrite left unmapped
-      (info: die, block, page of the failed page)
+      (info: die, block, page of the failed page, see `Unmapped rewrites`_)
 11    Parity program failure (info: die, block, page)
 12    Channel completion with no command outstanding (info: channel, way)
 13    Rewrite queue full (info: die, block, page)

@@ -330,11 +330,17 @@ Weaknesses
   until one closes.
 - A failed page whose staged P2L beat cannot be read in four attempts is
   rewritten but left unmapped, because no LBA is known for its units and
-  the L2P table is indexed by LBA. Its units are not mapped to lost. They
-  stay at the failed page and read correctly only while that page's stripe
-  can be rebuilt, and when GC relocates the superblock it finds them only if
-  the summary copy read the beat. No top-level test covers this case yet
-  (the allocator bench ``alloc_p2lerr`` does).
+  the L2P table is indexed by LBA. Its units stay at the failed page and
+  read correctly only while that page's stripe can be rebuilt. The
+  superblock closes held, so GC never erases it under them, but its space
+  stays out of use until the table is initialized again, because no command
+  returns a held superblock to closed. The rebuild walk passes a held
+  superblock, so after a die failure its pages on that die are rebuilt at
+  every read and never moved. Every read of a unit left on the failed page
+  also counts as a failure of its die, so four such reads in a row declare
+  the die failed with the default ``FAIL_THRESHOLD``
+  (``top_fail_staging_lost`` raises the threshold to keep the die in
+  service). The interface guide tells firmware to rewrite those LBAs.
 - No stripe-repair job is built. A slot held after a parity program failure
   stays held until GC has relocated its superblock, which the failure flags,
   and the erase result of that superblock frees it. Until then a second

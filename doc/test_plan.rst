@@ -181,6 +181,12 @@ Tests                          What they cover
 ``top_gc_wide_stripes``        Wide build: a victim of six stripes of group
                                width 32 relocated into GC stripes with no pad
                                unit ahead of the last
+``top_fail_staging_lost``      A data page fails and every read of its
+                               staged LBAs fails, so its units stay on the
+                               failed page: error 10 and its interrupt, its
+                               superblock held, never picked or erased while
+                               GC relocates other victims, and every read
+                               rebuilt from the stripe
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and

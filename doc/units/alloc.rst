@@ -243,11 +243,18 @@ still placed and programmed, so its host units complete, but:
   (the format of ``ERR_PROG_FAIL``), because no LBA is known.
 
 The units keep their L2P entries at the failed page. Reads of them fail on
-NAND and are rebuilt from the failed page's stripe. The failed block's
-superblock is flagged ``SF_FAIL``, so GC picks it first. The issue stage
-holds the entry until the error log has room, so this entry is never
-dropped. A rewrite of an unmapped rewrite that fails in turn reads all ones
-back, so it is unmapped too.
+NAND and are rebuilt from the failed page's stripe. GC must never relocate
+or erase that superblock, because it would not find these units (the
+summary names them only if the copy read the beat) and its valid count
+could not reach zero. The stream therefore marks the superblock held when an
+answer with ``error`` set arrives for a failed page in it, whether it is
+the placing superblock or a closing one, and its close claims ``SB_OPEN`` to
+``SB_HELD`` instead of ``SB_CLOSED``. The victim scan and the rebuild walk
+take only closed superblocks, so a held one is passed and keeps its data
+where it is. The issue stage holds the ``ERR_LOST`` entry until the error
+log has room, so it is never dropped. A rewrite of an unmapped rewrite that
+fails in turn reads all ones back, so it is unmapped too, but its units are
+mapped to the first failed page, so its own superblock is not held.
 
 A ``PK_PARITY`` completion for a failed die (``PS_DIE_FAIL``, or
 ``PS_FAIL`` with the die in ``die_failed_mask_i``) frees its slot with
@@ -498,6 +505,8 @@ Rules for verification
   unless it is unmapped (see Failures).
 * An unmapped rewrite sends no map update, stages all ones, clears its
   failure and logs ``ERR_LOST`` with the failed page's address.
+* A superblock closes to ``SB_HELD`` exactly when a query answer with
+  ``error`` set arrived for one of its failed pages.
 * No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
   superblock of that stream is outstanding.
 * The summary, pad and parity programs of a superblock's summary row never

@@ -15,6 +15,7 @@ class mdn_ref_gc;
   typedef struct {
     int unsigned                 erase_count;
     bit                          retired;
+    bit                          held;
     longint unsigned             used_cycle;
     longint unsigned             erased_cycle;
     int                          summary_row;
@@ -118,6 +119,12 @@ class mdn_ref_gc;
 
   function void set_retired(int unsigned sb);
     sbs[sb].retired = 1'b1;
+  endfunction
+
+  // A superblock closed held keeps a failed page whose units could not be
+  // mapped again, so it is never a victim
+  function void set_held(int unsigned sb);
+    sbs[sb].held = 1'b1;
   endfunction
 
   function sb_record_t read_record(int unsigned sb);
@@ -461,7 +468,7 @@ class mdn_ref_gc;
     foreach (sbs[sb]) begin
       bounds_t valid;
       int unsigned unused[$];
-      if (sbs[sb].retired || sbs[sb].relocating || sbs[sb].closed_cycle == 0) begin
+      if (sbs[sb].retired || sbs[sb].held || sbs[sb].relocating || sbs[sb].closed_cycle == 0) begin
         continue;
       end
       closed++;
@@ -489,7 +496,7 @@ class mdn_ref_gc;
 
   // Closed for the whole window and not taken yet
   function bit closed_throughout(int unsigned sb, longint unsigned first);
-    return !sbs[sb].retired && !sbs[sb].relocating && sbs[sb].closed_cycle != 0 &&
+    return !sbs[sb].retired && !sbs[sb].held && !sbs[sb].relocating && sbs[sb].closed_cycle != 0 &&
         sbs[sb].closed_cycle + close_margin < first;
   endfunction
 
@@ -617,6 +624,9 @@ class mdn_ref_gc;
     if (sbs[sb].relocating) begin
       error($sformatf("superblock %0d picked at cycle %0d while it is still a victim", sb, now));
       return;
+    end
+    if (sbs[sb].held) begin
+      error($sformatf("superblock %0d picked at cycle %0d while it is held", sb, now));
     end
     if (sbs[sb].retired || sbs[sb].summary_row < 0) begin
       error($sformatf("superblock %0d picked at cycle %0d before its summary row was programmed",

@@ -34,6 +34,12 @@ class mdn_tb_checker;
   // Superblocks that GC erased or filled; their pages are checked as they go
   bit                            gc_touched[int unsigned];
 
+  // Failed pages whose rewrite was left unmapped, so their units stay mapped
+  // to them, and the superblocks that must close held because of them
+  bit                            kept_failed_pages[longint unsigned];
+  bit                            held_superblocks[int unsigned];
+  int unsigned                   kept_lbas;
+
   // Results
   int unsigned                   checks;
   int unsigned                   errors;
@@ -180,6 +186,11 @@ class mdn_tb_checker;
       dies[die] = !(retired.exists(sb) && retired[sb][die]);
     end
     return dies;
+  endfunction
+
+  function void keep_failed_page(int unsigned die, int unsigned block, int unsigned page);
+    kept_failed_pages[mdn_tb_nand::key(die, block, page)] = 1'b1;
+    held_superblocks[block] = 1'b1;
   endfunction
 
   // Record, member mask, rotation and layout of every used superblock
@@ -338,15 +349,40 @@ class mdn_tb_checker;
   // Expected summary beat of one data page
   function logic [127:0] summary_beat(int unsigned sb, int unsigned row, int unsigned die);
     logic [127:0] beat;
+    bit kept;
+    kept = kept_failed_pages.exists(mdn_tb_nand::key(die, sb, row));
     for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
       mdn_tb_unit_data unit;
       unit = page_sector(die, sb, row, sector);
       beat[sector*32+:32] = AllOnes;
-      if (unit != null && unit.is_pattern && model.seed_lba.exists(unit.seed)) begin
+      if (unit != null && unit.is_pattern && model.seed_lba.exists(unit.seed) &&
+          (kept || !kept_seed(unit.seed))) begin
         beat[sector*32+:32] = model.seed_lba[unit.seed];
       end
     end
     return beat;
+  endfunction
+
+  // Current data of an LBA that stays mapped to a kept failed page. Its
+  // rewrite names no LBA, so that page's summary beat is all ones.
+  function bit kept_seed(logic [63:0] seed);
+    int unsigned lba;
+    logic [63:0] current;
+    logic [31:0] entry;
+    l2p_entry_t where;
+    if (kept_failed_pages.num() == 0) begin
+      return 1'b0;
+    end
+    lba = model.seed_lba[seed];
+    if (model.expect_lba(lba, current) != 1 || current != seed) begin
+      return 1'b0;
+    end
+    entry = l2p_entry(lba);
+    if (entry == L2pUnmapped || entry == L2pLost) begin
+      return 1'b0;
+    end
+    where = l2p_entry_t'(entry);
+    return kept_failed_pages.exists(mdn_tb_nand::key(where.die, where.block, where.page));
   endfunction
 
   // Data rows, summary row and order of units in one closed superblock. The
@@ -606,6 +642,7 @@ class mdn_tb_checker;
   // L2P image against the model and the NAND contents
   function void check_l2p(int unsigned first_lba, int unsigned lba_count,
                           ref int unsigned valid[int unsigned]);
+    kept_lbas = 0;
     for (int unsigned lba = first_lba; lba < first_lba + lba_count; lba++) begin
       logic [31:0] entry;
       logic [63:0] seed;
@@ -636,6 +673,13 @@ class mdn_tb_checker;
         continue;
       end
       unit = page_sector(where.die, where.block, where.page, where.sector);
+      if (kept_failed_pages.exists(mdn_tb_nand::key(where.die, where.block, where.page)) &&
+          flash.get_page(where.die, where.block, where.page).failed) begin
+        $display("check: lba %0d stays on failed page die %0d block %0d page %0d", lba, where.die,
+                 where.block, where.page);
+        kept_lbas++;
+        continue;
+      end
       if (unit == null || !unit.is_seed(
               seed
           ) || flash.get_page(
@@ -680,6 +724,14 @@ class mdn_tb_checker;
               entry.valid_count,
               expected
               ));
+      end
+      if (held_superblocks.exists(sb) != (entry.state == SB_HELD)) begin
+        error($sformatf("table image: superblock %0d is %s, held expected %0d", sb,
+                        entry.state.name(), held_superblocks.exists(sb)));
+        continue;
+      end
+      if (entry.state == SB_HELD) begin
+        continue;
       end
       // GC erases a victim whose every block has failed without a NAND erase
       if (used.exists(sb) && entry.state != SB_CLOSED &&

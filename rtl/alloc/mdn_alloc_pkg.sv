@@ -97,6 +97,7 @@ package mdn_alloc_pkg;
     logic [BlockW-1:0]   sb;
     logic [PageW-1:0]    summary_row;
     logic [PageSeqW-1:0] data_pages;
+    logic                held;
   } alloc_close_t;
 
 endpackage

@@ -280,7 +280,7 @@ module mdn_alloc_rec
   assign claim_valid_o = (state_q == RecClaimReq);
   assign claim_o.sb = sb_q;
   assign claim_o.from_state = (op_q == ROP_CLOSE) ? SB_OPEN : SB_FREE;
-  assign claim_o.to_state = (op_q == ROP_CLOSE) ? SB_CLOSED : SB_OPEN;
+  assign claim_o.to_state = (op_q != ROP_CLOSE) ? SB_OPEN : close_q.held ? SB_HELD : SB_CLOSED;
   assign claim_rsp_ready_o = 1'b1;
 
   assign rec_req_valid_o = (state_q == RecReadReq) || (state_q == RecWriteReq);

@@ -145,6 +145,10 @@ module mdn_alloc_stream
   logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw_q;
   logic close_active_q;
   logic close_sel_q;
+  logic cur_held_q;
+  logic held_hit;
+  logic [BlockW-1:0] held_sb;
+  logic [ClosingSlots-1:0] cls_held_hit;
 
   // Rewrite queue with the staged LBAs of its entries
   alloc_rewrite_t [RewriteQueueDepth-1:0] rw_entry_q;
@@ -668,6 +672,16 @@ module mdn_alloc_stream
 
   assign handoff = (state_q == StHandoff) && cls_free;
 
+  // A failed page whose staged beat could not be read keeps its units mapped to it, so its
+  // superblock closes held and GC never relocates or erases it
+  assign held_hit = answer_valid_i && answer_i.error;
+  assign held_sb = rw_entry_q[rw_fetch_idx].addr.block;
+  always_comb begin
+    for (int c = 0; c < ClosingSlots; c++) begin
+      cls_held_hit[c] = held_hit && cls_valid_q[c] && cls_q[c].sb == held_sb;
+    end
+  end
+
   // Move a finished superblock to a closing entry, which closes once its work is done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -681,7 +695,16 @@ module mdn_alloc_stream
       cls_rw_q <= '0;
       close_active_q <= 1'b0;
       close_sel_q <= 1'b0;
+      cur_held_q <= 1'b0;
     end else begin
+      if (held_hit && cur_active && held_sb == sb_q) begin
+        cur_held_q <= 1'b1;
+      end
+      for (int c = 0; c < ClosingSlots; c++) begin
+        if (cls_held_hit[c]) begin
+          cls_q[c].held <= 1'b1;
+        end
+      end
       cur_out_q  <= cur_out_next;
       cur_data_q <= cur_data_next;
       old_data_q <= old_data_q - OutCountW'(data_dec && !cur_dec);
@@ -693,6 +716,8 @@ module mdn_alloc_stream
         cls_q[cls_free_idx].sb <= sb_q;
         cls_q[cls_free_idx].summary_row <= sum_row_q;
         cls_q[cls_free_idx].data_pages <= data_pages_q;
+        cls_q[cls_free_idx].held <= cur_held_q || (held_hit && held_sb == sb_q);
+        cur_held_q <= 1'b0;
         cls_out_q[cls_free_idx] <= cur_out_next;
         cls_rw_q[cls_free_idx] <= cur_rw_next;
         cur_out_q <= '0;
@@ -746,6 +771,8 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
   `MDN_ASSERT(mdn_alloc_stream_answer_expected, answer_valid_i |-> query_sent_q)
   `MDN_ASSERT(mdn_alloc_stream_rewrite_fetched, rw_pop |-> rw_lba_valid)
+  `MDN_ASSERT(mdn_alloc_stream_held_matches,
+              held_hit |-> (cur_active && held_sb == sb_q) || cls_held_hit != '0)
   `MDN_ASSERT(mdn_alloc_stream_fetch_range, rw_fetched_q <= rw_count_q)
   `MDN_ASSERT(mdn_alloc_stream_rewrite_pointers,
               RewriteIdxW'(rw_tail_q - rw_head_q) == RewriteIdxW'(rw_count_q))
@@ -763,6 +790,7 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_unmapped_rewrite,
              place && cand_rewrite && !cand_summary && rw_unknown_q[rw_head_q])
   `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
+  `MDN_COVER(mdn_alloc_stream_cover_held_closing, cls_held_hit != '0)
 
   `MDN_ASSERT(mdn_alloc_stream_sealed_pads, place && sealed_q |-> cand_pad && !cand_data)
   `MDN_ASSERT(mdn_alloc_stream_sealed_in_pad, sealed_q |-> stripe_pad_q && !sum_mode_q)

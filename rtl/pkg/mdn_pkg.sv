@@ -474,7 +474,8 @@ package mdn_pkg;
     SB_CLOSED     = 3'd2,
     SB_RELOCATING = 3'd3,
     SB_ERASING    = 3'd4,
-    SB_RETIRED    = 3'd5
+    SB_RETIRED    = 3'd5,
+    SB_HELD       = 3'd6
   } sb_state_e;
 
   typedef struct packed {

@@ -481,8 +481,10 @@ module tb;
   int p2l_queries;
   bit lost_query[longint];
   bit [31:0] exp_lost[$];
+  bit exp_held[int];
   page_addr_t exp_clear_unmapped[$];
   int lost_rewrites;
+  int held_closes;
   int mapped_rewrites;
   int pad_events;
   int first_desc_cycle;
@@ -745,7 +747,11 @@ module tb;
         // nothing, stages all ones, clears the failure and logs the failed page as lost
         query_key = longint'(f.stream) * (1 << 22) + longint'(f.page_seq);
         unmapped = lost_query.exists(query_key);
-        if (unmapped) lost_query.delete(query_key);
+        if (unmapped) begin
+          // The failed page keeps its units, so its superblock must close held
+          lost_query.delete(query_key);
+          exp_held[int'(f.addr.block)] = 1;
+        end
         for (int q = 0; q < SectorsPerPage; q++) begin
           if (d.unit_mask[q] && lbas[q] == '1) unmapped = 1'b1;
         end
@@ -1653,10 +1659,16 @@ module tb;
           if ((records[sb].retired & exp_retired[sb]) != exp_retired[sb]) begin
             fail("retired blocks missing from the record");
           end
+          if (claim.to_state != (exp_held.exists(sb) ? SB_HELD : SB_CLOSED)) begin
+            fail($sformatf("superblock %0d closed to state %s, held expected %0d", sb,
+                           claim.to_state.name(), exp_held.exists(sb)));
+          end
+          if (granted && claim.to_state == SB_HELD) held_closes++;
+          exp_held.delete(sb);
         end
         if (granted) sb_state[sb] = claim.to_state;
-        if (granted && claim.to_state == SB_CLOSED) close_count++;
-        if (granted && claim.to_state == SB_CLOSED)
+        if (granted && claim.to_state inside {SB_CLOSED, SB_HELD}) close_count++;
+        if (granted && claim.to_state inside {SB_CLOSED, SB_HELD})
           recycle_at[sb] = cycle + 50 + $urandom_range(200);
         claim_pending = 1;
         claim_due = cycle + 1 + $urandom_range(6);
@@ -1696,7 +1708,9 @@ module tb;
 
       // Erase closed superblocks again after a while, as GC would
       foreach (recycle_at[i]) begin
-        if (recycle_at[i] <= cycle && sb_state[i] == SB_CLOSED) begin
+        // A held superblock comes back only when firmware initializes the table, which this
+        // bench does at the same pace, or small builds run out of superblocks
+        if (recycle_at[i] <= cycle && sb_state[i] inside {SB_CLOSED, SB_HELD}) begin
           sb_state[i]   = SB_FREE;
           recycle_at[i] = watchdog_limit * 2;
           // Replace the retired blocks now and then, or small builds run out of live groups
@@ -1948,6 +1962,7 @@ module tb;
     p2l_err_every = 0;
     p2l_queries = 0;
     lost_rewrites = 0;
+    held_closes = 0;
     mapped_rewrites = 0;
     void'($value$plusargs("unprot=%d", unprot_pct));
     bp_pct = 30;
@@ -2374,9 +2389,10 @@ module tb;
     end
     $display("[%0d] %0d stripes sealed by a stripe pad", cycle, seals);
     if (test_name == "p2lerr") begin
-      $display("[%0d] rewrites mapped %0d, left unmapped %0d", cycle, mapped_rewrites,
-               lost_rewrites);
+      $display("[%0d] rewrites mapped %0d, left unmapped %0d, superblocks closed held %0d", cycle,
+               mapped_rewrites, lost_rewrites, held_closes);
       if (lost_rewrites == 0 || mapped_rewrites == 0) fail("p2lerr: both kinds of rewrite needed");
+      if (held_closes == 0) fail("p2lerr: no superblock closed held");
     end
     if (test_name == "flush" && seals == 0) begin
       fail("no flush sealed its stripe");

@@ -571,6 +571,9 @@ module tb;
   `MDN_TB_TEST(cv_fail_burst)
   `MDN_TB_TEST(cv_meta_errors)
 
+  // Failed page whose staged LBAs cannot be read back
+  `MDN_TB_TEST(fail_staging_lost)
+
 `undef MDN_TB_TEST
 
 endmodule

@@ -427,3 +427,114 @@ task automatic test_short_group();
   expect_last_group(2, first, first + 1, "two members, rotation 2 wraps");
   expect_last_group(3, -1, -1, "one member left by an excluded die");
 endtask
+
+// Failed page whose staged LBAs cannot be read back
+
+// A data page of superblock 0 fails and all four DRAM reads of its staged
+// P2L beat fail, so the rewrite is left unmapped and the page's LBAs stay on
+// the failed page. The superblock must close held: GC never picks or erases
+// it while it relocates other victims, and every read still returns its data
+// through reconstruction.
+task automatic test_fail_staging_lost();
+  mdn_ref_layout layout;
+  int unsigned capacity;
+  int unsigned die;
+  int unsigned row;
+  int unsigned page_seq;
+  int unsigned written;
+  int unsigned lost_entries;
+  int unsigned kept_first;
+  logic [31:0] fail_info;
+  logic [31:0] value;
+  int unsigned empty[int unsigned];
+  capacity = gc_capacity();
+  if (NumBlocks > 8) begin
+    report_error("tb: fail_staging_lost runs in the proof build only");
+    return;
+  end
+  gc_world(capacity, 2, 3);
+  bench_check.ordered_units = 1'b0;
+  u_host.quiet = 1'b1;
+
+  // Keep the die in service. Every read of a kept LBA fails on NAND and counts
+  // as a failure of its die, so four reads in a row would declare it failed.
+  cfg.fail_threshold = 8'd255;
+
+  // Fail the second data page of row 1 and every read of its staged beat
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  row = 1;
+  die = layout.data_dies[1];
+  page_seq = row * layout.data_dies.size() + 1;
+  kept_first = page_seq * SectorsPerPage;
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, row)] = 1'b1;
+  dram_knobs.read_error_count_at[cfg.staging_base+40'(page_seq*16)] = 4;
+  fail_info = {2'b00, 8'(die), 12'd0, 10'(row)};
+  bench_check.keep_failed_page(die, 0, row);
+  gc_model.set_held(0);
+  $display("tb: die %0d block 0 page %0d fails, its staged beat %0d (LBAs %0d to %0d) reads fail",
+           die, row, page_seq, kept_first, kept_first + SectorsPerPage - 1);
+  gc_bring_up(empty);
+  u_fw.write_reg(RegIntEnable, IntErrorLogged);
+
+  // Fill the drive once
+  write_range(0, capacity);
+  drain(400_000);
+  read_all(capacity);
+  u_fw.read_reg(RegIntStatus, value);
+  if ((value & IntErrorLogged) == 0 || !irq) begin
+    report_error($sformatf("tb: INT_STATUS %08h, interrupt %0d after the lost rewrite", value,
+                           irq));
+  end
+  u_fw.read_log();
+  lost_entries = 0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].src == ERR_SRC_ALLOC &&
+        u_fw.log_entries[index].code == ERR_LOST) begin
+      lost_entries++;
+      if (u_fw.log_entries[index].info != fail_info) begin
+        report_error($sformatf("tb: lost rewrite logged with info %08h, expected %08h",
+                               u_fw.log_entries[index].info, fail_info));
+      end
+    end
+  end
+  if (lost_entries != 1) begin
+    report_error($sformatf("tb: %0d lost-rewrite entries from the allocator, expected 1",
+                           lost_entries));
+  end
+
+  // Overwrite the rest of the drive until GC has relocated other victims
+  $display("tb: overwriting all but LBAs %0d to %0d", kept_first, kept_first + SectorsPerPage - 1);
+  written = 0;
+  while (written < 3 * capacity) begin
+    int unsigned lba;
+    lba = $urandom_range(capacity - 1);
+    if (lba >= kept_first && lba < kept_first + SectorsPerPage) begin
+      continue;
+    end
+    if ($urandom_range(99) < 25) begin
+      u_host.read(lba, 1);
+    end else begin
+      u_host.write(lba, 1);
+      written++;
+    end
+  end
+  drain(400_000);
+  expect_threshold_reached();
+
+  // Superblock 0 is never erased, and its kept LBAs still read back
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_ERASE && chan_events[index].cmd.block == 0) begin
+      report_error($sformatf("tb: superblock 0 erased while it is held: %s",
+                             chan_events[index].describe()));
+    end
+  end
+  $display("tb: %0d victims picked, %0d erased", gc_model.picks.size(),
+           gc_model.victims_erased());
+  read_all(capacity);
+  gc_checkpoint(capacity);
+  if (bench_check.kept_lbas != SectorsPerPage) begin
+    report_error($sformatf("tb: %0d LBAs stay on the failed page, expected %0d",
+                           bench_check.kept_lbas, SectorsPerPage));
+  end
+endtask
