@@ -180,9 +180,11 @@ Second review
        superblocks until firmware clears the exclusion or declares the die
        failed. Later successful programs do not lift it, because the
        rewrite and pad pages of the failing superblock succeed on the same
-       die.
-     - ``sched_default`` (unit, declare and clear), ``top_prog_fail`` (top
-       level)
+       die. Exclusions that would leave a new superblock without a group of
+       two members are not applied to it, so failures on most dies cannot
+       stop the rewrites.
+     - ``sched_default`` (unit, declare and clear), ``top_prog_fail``,
+       ``top_cv_fail_burst`` (top level)
    * - S5
      - The last relocated sectors stay in the GC stream's open page, so a
        rebuild never commits them and never finishes.
