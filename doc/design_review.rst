@@ -5,11 +5,11 @@ The architecture was reviewed before design work began, by reviewers who had
 no part in it and were given only the requirements and the plan. They worked
 concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
-review of the plan added six cases, and a third review, of the garbage
-collection, reconstruction and rebuild additions, added ten. Each finding below states the failing
-case, its severity, the fix that the design carries, and the test or run
-that shows it. Where that test is on the known-issues list, the row says
-so.
+review of the plan added six cases, a review of the scheduling changes one
+more (S7), and a third review, of the garbage collection, reconstruction and
+rebuild additions, added ten. Each finding below states the failing case,
+its severity, the fix that the design carries, and the test or run that
+shows it. Where that test is on the known-issues list, the row says so.
 
 First review
 ------------
@@ -204,6 +204,16 @@ Second review
      - ``gc_random`` (unit, wear-leveling picks against an independent
        search), ``top_gc_wear_credit`` (top level; seed 1 is on the
        known-issues list)
+   * - S7
+     - The final pages of the host and GC streams reach the XOR datapath
+       together, and the second one's parity program comes about 2,000
+       cycles after its last unit.
+     - Target miss
+     - The plan has the XOR port take one final page at a time, with the
+       other stream's final page held in the allocator until the first has
+       been summed. The hold is not in the design yet (see the known-issues
+       list).
+     - ``top_parity_two_streams`` (top level, on the known-issues list)
 
 Third review
 ------------

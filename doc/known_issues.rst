@@ -35,6 +35,18 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
+top_parity_two_streams     Seed 1: GC relocates 60 units while the host writes 16 KiB
+                           commands at an eighth of the XOR rate. Counted from the
+                           acceptance of a stripe's last unit at the XOR port, with
+                           the parity die idle, 8 of the 16 stripes take 1,647 to
+                           4,029 cycles, against 1,200. The two worst are host
+                           stripes whose final page was taken while the GC
+                           stream's was being summed, because the XOR port does not
+                           yet hold a final page for the other stream's (see
+                           Targets not met). The others had 5 to 9 earlier units of
+                           their own stream outstanding at the port. The 7 stripes
+                           with only their final page outstanding take at most
+                           1,162 cycles.
 top_rb_second_same         Seed 1: 10 of the 81 LBAs lost to the second die failure
                            have no error-log entry of code 10 (LBAs 68, 139, 148 to
                            151 and 160 to 163), although each reads uncorrectable as
@@ -96,6 +108,21 @@ rest of seed 20, were not run. ``rebuild_default`` and
 
 Targets not met
 ---------------
+
+- The XOR port takes the final pages of both streams as they come, so a
+  final page taken while the other stream's is being summed waits for it
+  inside the parity unit, and its parity program comes up to about 4,000
+  cycles after its last unit (``top_parity_two_streams``). The plan holds
+  such a final page in the allocator until the other one has been summed,
+  so that the 1,200 cycles count from its acceptance. That hold was built in
+  the allocator's issue stage, with a turn for the held stream, and a check
+  of it in the allocator bench, and it brought the host stripes of that test
+  to at most 1,162 cycles. It is not in the design, because its changed
+  timing makes ``top_rb_prog_fail_last`` stop. In that run the rebuild job
+  of superblock 4 waits at the two reserved free superblocks while no closed
+  superblock gains space (the best holds 26 valid units against a gain
+  limit of 24), so the rebuild never finishes. Why the changed timing
+  leaves less space in that run was not found.
 
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and

@@ -187,6 +187,10 @@ Tests                          What they cover
                                superblock held, never picked or erased while
                                GC relocates other victims, and every read
                                rebuilt from the stripe
+``top_parity_two_streams``     Final pages of the GC and host streams at the
+                               XOR port together: each parity program
+                               measured from its stripe's last unit at the
+                               port
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and

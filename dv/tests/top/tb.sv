@@ -570,6 +570,7 @@ module tb;
   `MDN_TB_TEST(cv_gc_dram_error)
   `MDN_TB_TEST(cv_fail_burst)
   `MDN_TB_TEST(cv_meta_errors)
+  `MDN_TB_TEST(parity_two_streams)
 
   // Failed page whose staged LBAs cannot be read back
   `MDN_TB_TEST(fail_staging_lost)

@@ -178,3 +178,142 @@ task automatic test_cv_meta_errors();
   $display("tb: %0d metadata DRAM errors logged, %0d entries dropped by the metadata unit",
            count_log_from(ERR_SRC_META, ERR_AXI), u_dut.u_meta.drop_count_q);
 endtask
+
+// Final pages of both streams
+
+// Each stripe's last unit taken at the parity unit's XOR port, with the
+// units of its stream still outstanding there
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     outstanding;
+} final_take_t;
+
+final_take_t final_takes[2][$];
+bit final_probe;
+
+`ifndef MDN_GATES
+always @(posedge clk) begin
+  if (rst_n && final_probe) begin
+    if (u_dut.u_parity.xor_valid_i && u_dut.u_parity.xor_ready_o &&
+        u_dut.u_parity.xor_i.final_member && u_dut.u_parity.xor_i.sector == SectorW'(3)) begin
+      final_takes[u_dut.u_parity.xor_i.stream].push_back('{
+          cycle: mdn_tb_pkg::cycle,
+          outstanding: int'(XorSeqW'(u_dut.u_parity.xor_i.seq + 1'b1 -
+                                     u_dut.u_parity.xor_retired_o[u_dut.u_parity.xor_i.stream]))
+      });
+    end
+  end
+end
+`endif
+
+// GC relocates a victim into full stripes while the host writes 16 KiB
+// commands, so that final pages of both streams reach the XOR port close
+// together. Every parity program is measured from the acceptance of its
+// stripe's last unit at the port, with its die idle, and checked against the
+// target, both over all stripes and over those whose stream had nothing but
+// the final page outstanding at the port.
+task automatic test_parity_two_streams();
+  int unsigned keep[$];
+  mdn_tb_chan_event parity_events[2][$];
+  bit gc_blocks[int unsigned];
+  longint unsigned worst;
+  longint unsigned worst_alone;
+  longint unsigned probe_start;
+  int unsigned alone;
+  if (NumBlocks > 8) begin
+    report_error("tb: parity_two_streams runs in the proof build only");
+    return;
+  end
+  gc_world(256, 0, 0);
+  parity_conditions();
+  cfg.pad_idle = 16'hFFFF;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Leave 60 valid units in superblock 0 and settle every program
+  for (int unsigned lba = 0; lba < 60; lba++) begin
+    keep.push_back(lba);
+  end
+  victim_with(keep);
+  drain();
+
+  // Relocate the victim while the host writes at half the target rate
+  final_probe = 1'b1;
+  probe_start = mdn_tb_pkg::cycle;
+  $display("tb: cycle %0d, GC picks superblock 0 while the host writes", mdn_tb_pkg::cycle);
+  flag_by_read(keep[0]);
+  for (int unsigned lba = 100; lba < 220; lba += 4) begin
+    u_host.write(lba, 4);
+    repeat (8 * CyclesPerUnitAtTarget) step();
+  end
+  u_host.flush();
+  drain();
+  wait_gc_settled(400_000);
+  final_probe = 1'b0;
+
+  // Pair each stream's stripes with its parity programs in order
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+      gc_blocks[chan_events[index].cmd.block] = 1'b1;
+    end
+  end
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
+        chan_events[index].issue_cycle > probe_start) begin
+      parity_events[gc_blocks.exists(chan_events[index].cmd.block)].push_back(chan_events[index]);
+    end
+  end
+  worst = 0;
+  worst_alone = 0;
+  alone = 0;
+  for (int stream = 0; stream < 2; stream++) begin
+    if (parity_events[stream].size() != final_takes[stream].size()) begin
+      report_error($sformatf("tb: stream %0d has %0d final pages and %0d parity programs", stream,
+                             final_takes[stream].size(), parity_events[stream].size()));
+      continue;
+    end
+    foreach (final_takes[stream][index]) begin
+      longint unsigned start;
+      longint unsigned issue;
+      longint unsigned idle;
+      start = final_takes[stream][index].cycle;
+      issue = parity_events[stream][index].issue_cycle;
+      idle = (issue - start) - bench_check.busy_cycles(parity_events[stream][index].die, start,
+                                                        issue);
+      $display("tb: stream %0d stripe %0d, block %0d row %0d: last unit at %0d with %0d outstanding, parity %0d cycles later, %0d with the die idle",
+               stream, index, parity_events[stream][index].cmd.block,
+               parity_events[stream][index].cmd.page, start,
+               final_takes[stream][index].outstanding, issue - start, idle);
+      if (idle > worst) begin
+        worst = idle;
+      end
+      if (final_takes[stream][index].outstanding <= SectorsPerPage) begin
+        alone++;
+        if (idle > worst_alone) begin
+          worst_alone = idle;
+        end
+      end
+    end
+  end
+  $display("tb: %0d stripes, %0d with only the final page outstanding",
+           final_takes[0].size() + final_takes[1].size(), alone);
+  $display("MEASURE top_parity_two_streams_max=%0d", worst);
+  $display("MEASURE top_parity_two_streams_final_alone_max=%0d", worst_alone);
+  if (final_takes[1].size() == 0 || final_takes[0].size() == 0) begin
+    report_error("tb: both streams must close stripes");
+  end
+  if (alone == 0) begin
+    report_error("tb: no stripe had only its final page outstanding");
+  end
+  if (worst_alone > ParityTarget) begin
+    report_error($sformatf(
+                 "tb: parity program %0d cycles after the last unit of a stripe with nothing else outstanding, target %0d",
+                 worst_alone, ParityTarget));
+  end
+  if (worst > ParityTarget) begin
+    report_error($sformatf("tb: parity program %0d cycles after its stripe's last unit, target %0d",
+                           worst, ParityTarget));
+  end
+  read_all(220);
+endtask
