@@ -35,6 +35,18 @@ top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and 
                                 proof build, against 1,200.
 top_random_read_iops            1,663,129 random 4 KiB reads per second with a 45 us read
                                 time, against 2,000,000 (see below).
+top_parity_two_streams          Seed 1: GC relocates 60 units while the host writes 16 KiB
+                                commands at an eighth of the XOR rate. Counted from the
+                                acceptance of a stripe's last unit at the XOR port, with
+                                the parity die idle, 8 of the 16 stripes take 1,647 to
+                                4,029 cycles, against 1,200. The two worst are host
+                                stripes whose final page was taken while the GC
+                                stream's was being summed, because the XOR port does not
+                                yet hold a final page for the other stream's (see
+                                Targets not met). The others had 5 to 9 earlier units of
+                                their own stream outstanding at the port. The 7 stripes
+                                with only their final page outstanding take at most
+                                1,162 cycles.
 top_rb_second_same              Seed 1: 10 of the 81 LBAs lost to the second die failure
                                 have no error-log entry of code 10 (LBAs 68, 139, 148 to
                                 151 and 160 to 163), although each reads uncorrectable as
@@ -56,15 +68,6 @@ top_rb_reset_abrupt             Seed 1, wrong data: after the abrupt reset the L
                                 holds nothing, so a read of LBA 88 returns an erased
                                 page. It passed before the relocation LBA slot change.
                                 Not reduced.
-top_cv_fail_burst               Every program of row 0 of the first superblock fails (fixed
-                                2,000-cycle channel latency, proof build). Six of the nine
-                                commands (five writes of 8 units and the flush) never
-                                complete, and the run ends at the 2,000,000-cycle watchdog
-                                after 16 programs. Four failures are logged twice each and
-                                no die is failed. Reduced: failing only the three data
-                                pages of that stripe hangs the same way, while failing two
-                                of them (``top_cv_fail_pair``) or the parity page alone
-                                passes. Not analysed further.
 top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is parity in the
                                 host superblock 2 and data in the GC superblock 3, with host
                                 reads and parity programs queued on it. The GC program of
@@ -146,6 +149,21 @@ rest of seed 20, were not run. ``rebuild_default`` and
 
 Targets not met
 ---------------
+
+- The XOR port takes the final pages of both streams as they come, so a
+  final page taken while the other stream's is being summed waits for it
+  inside the parity unit, and its parity program comes up to about 4,000
+  cycles after its last unit (``top_parity_two_streams``). The plan holds
+  such a final page in the allocator until the other one has been summed,
+  so that the 1,200 cycles count from its acceptance. That hold was built in
+  the allocator's issue stage, with a turn for the held stream, and a check
+  of it in the allocator bench, and it brought the host stripes of that test
+  to at most 1,162 cycles. It is not in the design, because its changed
+  timing makes ``top_rb_prog_fail_last`` stop. In that run the rebuild job
+  of superblock 4 waits at the two reserved free superblocks while no closed
+  superblock gains space (the best holds 26 valid units against a gain
+  limit of 24), so the rebuild never finishes. Why the changed timing
+  leaves less space in that run was not found.
 
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
@@ -380,11 +398,17 @@ Weaknesses
   until one closes.
 - A failed page whose staged P2L beat cannot be read in four attempts is
   rewritten but left unmapped, because no LBA is known for its units and
-  the L2P table is indexed by LBA. Its units are not mapped to lost. They
-  stay at the failed page and read correctly only while that page's stripe
-  can be rebuilt, and when GC relocates the superblock it finds them only if
-  the summary copy read the beat. No top-level test covers this case yet
-  (the allocator bench ``alloc_p2lerr`` does).
+  the L2P table is indexed by LBA. Its units stay at the failed page and
+  read correctly only while that page's stripe can be rebuilt. The
+  superblock closes held, so GC never erases it under them, but its space
+  stays out of use until the table is initialized again, because no command
+  returns a held superblock to closed. The rebuild walk passes a held
+  superblock, so after a die failure its pages on that die are rebuilt at
+  every read and never moved. Every read of a unit left on the failed page
+  also counts as a failure of its die, so four such reads in a row declare
+  the die failed with the default ``FAIL_THRESHOLD``
+  (``top_fail_staging_lost`` raises the threshold to keep the die in
+  service). The interface guide tells firmware to rewrite those LBAs.
 - No stripe-repair job is built. A slot held after a parity program failure
   stays held until GC has relocated its superblock, which the failure flags,
   and the erase result of that superblock frees it. Until then a second

@@ -181,6 +181,16 @@ Tests                          What they cover
 ``top_gc_wide_stripes``        Wide build: a victim of six stripes of group
                                width 32 relocated into GC stripes with no pad
                                unit ahead of the last
+``top_fail_staging_lost``      A data page fails and every read of its
+                               staged LBAs fails, so its units stay on the
+                               failed page: error 10 and its interrupt, its
+                               superblock held, never picked or erased while
+                               GC relocates other victims, and every read
+                               rebuilt from the stripe
+``top_parity_two_streams``     Final pages of the GC and host streams at the
+                               XOR port together: each parity program
+                               measured from its stripe's last unit at the
+                               port
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and

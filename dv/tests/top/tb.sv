@@ -571,6 +571,10 @@ module tb;
   `MDN_TB_TEST(cv_gc_dram_error)
   `MDN_TB_TEST(cv_fail_burst)
   `MDN_TB_TEST(cv_meta_errors)
+  `MDN_TB_TEST(parity_two_streams)
+
+  // Failed page whose staged LBAs cannot be read back
+  `MDN_TB_TEST(fail_staging_lost)
 
   // Scheduling, write queue and XOR port rules
   `MDN_TB_TEST(sp_fail_last_rewrite)
