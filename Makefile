@@ -5,7 +5,7 @@ BUILDS := default proof wide narrow deep
 RTL_LIST := rtl/mdn_ftl.f
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(shell grep -v '^//' $(MACRO_LIST))
-MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MANIFEST := dv/tests/manifest.txt

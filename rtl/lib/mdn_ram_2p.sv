@@ -23,8 +23,12 @@ module mdn_ram_2p
   localparam int unsigned NumMacros = 3;
 
   // Platform macros: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
-  localparam macro_dims_t MacroWordsTable = {32'd0, 32'd32, 32'd64, 32'd128};
-  localparam macro_dims_t MacroWidthTable = {32'd0, 32'd46, 32'd64, 32'd64};
+  localparam macro_dims_t MacroWordsTable = {
+    32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd32, 32'd64, 32'd128
+  };
+  localparam macro_dims_t MacroWidthTable = {
+    32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd46, 32'd64, 32'd64
+  };
 
   localparam bit UseFlops = (Words * Width <= FlopBitsMax);
   localparam int unsigned MacroKind = pick_macro(

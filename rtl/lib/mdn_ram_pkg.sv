@@ -2,7 +2,7 @@
 
 package mdn_ram_pkg;
 
-  localparam int unsigned MaxMacroKinds = 4;
+  localparam int unsigned MaxMacroKinds = 8;
   localparam int unsigned MacroDimW = 32;
 
   // Words or widths of the macro kinds, kind 0 in the lowest field

@@ -19,11 +19,16 @@ module mdn_ram_sp
 );
 
   localparam int unsigned AddrW = $clog2(Words);
-  localparam int unsigned NumMacros = 4;
+  localparam int unsigned NumMacros = 5;
 
-  // Platform macros: fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32
-  localparam macro_dims_t MacroWordsTable = {32'd256, 32'd128, 32'd64, 32'd256};
-  localparam macro_dims_t MacroWidthTable = {32'd32, 32'd64, 32'd256, 32'd256};
+  // Platform macros: fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32,
+  // fakeram7_64x25
+  localparam macro_dims_t MacroWordsTable = {
+    32'd0, 32'd0, 32'd0, 32'd64, 32'd256, 32'd128, 32'd64, 32'd256
+  };
+  localparam macro_dims_t MacroWidthTable = {
+    32'd0, 32'd0, 32'd0, 32'd25, 32'd32, 32'd64, 32'd256, 32'd256
+  };
 
   localparam bit UseFlops = (Words * Width <= FlopBitsMax);
   localparam int unsigned MacroKind = pick_macro(
@@ -140,8 +145,17 @@ module mdn_ram_sp
               .wd_in  (wdata_wide[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_row[row][col*MacroWidth+:MacroWidth])
           );
-        end else begin : gen_256x32
+        end else if (MacroKind == 3) begin : gen_256x32
           fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_row[row][col*MacroWidth+:MacroWidth])
+          );
+        end else begin : gen_64x25
+          fakeram7_64x25 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
               .we_in  (we_i),

@@ -87,7 +87,7 @@ endmodule
 module tb;
 
   localparam int unsigned Cycles = 20000;
-  localparam int unsigned NumHarness = 5;
+  localparam int unsigned NumHarness = 6;
 
   logic clk;
   int unsigned errors[NumHarness];
@@ -146,13 +146,22 @@ module tb;
       .checks_o(checks[4])
   );
 
+  tb_ram_sp_harness #(
+      .Words(128),
+      .Width(96)
+  ) u_padded (
+      .clk_i   (clk),
+      .errors_o(errors[5]),
+      .checks_o(checks[5])
+  );
+
   initial begin
     int unsigned total_errors;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       if (cycle % 5000 == 0) begin
-        $display("cycle %0d: checks %0d %0d %0d %0d %0d", cycle, checks[0], checks[1], checks[2],
-                 checks[3], checks[4]);
+        $display("cycle %0d: checks %0d %0d %0d %0d %0d %0d", cycle, checks[0], checks[1],
+                 checks[2], checks[3], checks[4], checks[5]);
       end
     end
 
