@@ -386,6 +386,7 @@ module mdn_gc_reloc
         .wr_en_i  (lk_issue && (slot_new[SlotIdxW-1] == 1'(bank))),
         .wr_addr_i(slot_new[LbaBankIdxW-1:0]),
         .wr_data_i(lk_head.lba[lk_sector]),
+        .wr_mask_i('1),
         .rd_en_i  (hv_load),
         .rd_addr_i(hv_slot[LbaBankIdxW-1:0]),
         .rd_data_o(bank_lba[bank])

@@ -14,6 +14,7 @@ module mdn_ram_2p
     input  logic                     wr_en_i,
     input  logic [$clog2(Words)-1:0] wr_addr_i,
     input  logic [        Width-1:0] wr_data_i,
+    input  logic [        Width-1:0] wr_mask_i,
     input  logic                     rd_en_i,
     input  logic [$clog2(Words)-1:0] rd_addr_i,
     output logic [        Width-1:0] rd_data_o
@@ -50,10 +51,10 @@ module mdn_ram_2p
     logic [Width-1:0] read_word;
     logic [Width-1:0] rd_data_q;
 
-    // Write and read, the read seeing the word before this write
+    // Write the bits under the mask
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin
-        storage_q[wr_addr_i] <= wr_data_i;
+        storage_q[wr_addr_i] <= (storage_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
       end
     end
 
@@ -82,6 +83,7 @@ module mdn_ram_2p
   end else begin : gen_macros
 
     logic [Cols*MacroWidth-1:0] wr_data_wide;
+    logic [Cols*MacroWidth-1:0] wr_mask_wide;
     logic [Cols*MacroWidth-1:0] rd_data_row[Rows];
     logic [Cols*MacroWidth-1:0] row_word;
     logic [MacroAddrW-1:0] wr_macro_addr;
@@ -112,8 +114,10 @@ module mdn_ram_2p
 
     if (PadW > 0) begin : gen_pad
       assign wr_data_wide = {{PadW{1'b0}}, wr_data_i};
+      assign wr_mask_wide = {{PadW{1'b0}}, wr_mask_i};
     end else begin : gen_no_pad
       assign wr_data_wide = wr_data_i;
+      assign wr_mask_wide = wr_mask_i;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
@@ -133,7 +137,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end else if (MacroKind == 1) begin : gen_64x64
@@ -145,7 +149,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end else begin : gen_32x46
@@ -157,7 +161,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end

@@ -172,6 +172,7 @@ module mdn_mapc_replay
       .wr_en_i  (wr_en_q),
       .wr_addr_i(wr_addr_q),
       .wr_data_i(wr_rec_q),
+      .wr_mask_i('1),
       .rd_en_i  (pop_valid_i),
       .rd_addr_i(pop_idx),
       .rd_data_o(rd_data)

@@ -251,6 +251,7 @@ module mdn_sched_core
       .wr_en_i  (state_we),
       .wr_addr_i($clog2(DieWords)'(b_q.die)),
       .wr_data_i(state_wdata),
+      .wr_mask_i('1),
       .rd_en_i  (state_rd_en),
       .rd_addr_i($clog2(DieWords)'(a_op.die)),
       .rd_data_o(state_rdata)
@@ -264,6 +265,7 @@ module mdn_sched_core
       .wr_en_i  (state_we),
       .wr_addr_i($clog2(DieWords)'(b_q.die)),
       .wr_data_i(rec_wdata),
+      .wr_mask_i('1),
       .rd_en_i  (state_rd_en),
       .rd_addr_i($clog2(DieWords)'(a_op.die)),
       .rd_data_o(rec_rdata)
@@ -289,6 +291,7 @@ module mdn_sched_core
       .wr_en_i  (rd_desc_we),
       .wr_addr_i(rd_free_idx),
       .wr_data_i(rd_desc_wdata),
+      .wr_mask_i('1),
       .rd_en_i  (rd_desc_re),
       .rd_addr_i(rd_desc_raddr),
       .rd_data_o(rd_desc_rdata)
@@ -302,6 +305,7 @@ module mdn_sched_core
       .wr_en_i  (rd_desc_we),
       .wr_addr_i(rd_free_idx),
       .wr_data_i(a_op.rd.handle),
+      .wr_mask_i('1),
       .rd_en_i  (rd_desc_re),
       .rd_addr_i(rd_desc_raddr),
       .rd_data_o(rd_handle_rdata)
@@ -320,6 +324,7 @@ module mdn_sched_core
       .wr_en_i  (pg_write),
       .wr_addr_i(pg_addr),
       .wr_data_i(pg_wdata),
+      .wr_mask_i('1),
       .rd_en_i  (pg_read),
       .rd_addr_i(pg_addr),
       .rd_data_o(pg_rdata)

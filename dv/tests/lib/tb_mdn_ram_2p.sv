@@ -18,13 +18,16 @@ module tb_ram_2p_harness #(
   logic wr_en;
   logic [AddrW-1:0] wr_addr;
   logic [Width-1:0] wr_data;
+  logic [Width-1:0] wr_mask;
   logic rd_en;
   logic [AddrW-1:0] rd_addr;
   logic [Width-1:0] rd_data;
 
   logic [Width-1:0] model[logic [AddrW-1:0]];
+  logic [Width-1:0] model_known[logic [AddrW-1:0]];
   bit expect_known;
   logic [Width-1:0] expect_data;
+  logic [Width-1:0] expect_mask;
 
   mdn_ram_2p #(
       .Words(Words),
@@ -34,6 +37,7 @@ module tb_ram_2p_harness #(
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data),
+      .wr_mask_i(wr_mask),
       .rd_en_i  (rd_en),
       .rd_addr_i(rd_addr),
       .rd_data_o(rd_data)
@@ -57,14 +61,16 @@ module tb_ram_2p_harness #(
     wr_addr = '0;
     rd_addr = '0;
     wr_data = '0;
+    wr_mask = '0;
   end
 
   // Check the held read data, then read the old word and write the new one
   always @(posedge clk_i) begin
     if (expect_known) begin
       checks_o++;
-      if (rd_data !== expect_data) begin
-        $error("%0dx%0d: read %h, expected %h", Words, Width, rd_data, expect_data);
+      if ((rd_data & expect_mask) !== (expect_data & expect_mask)) begin
+        $error("%0dx%0d: read %h, expected %h under %h", Words, Width, rd_data, expect_data,
+               expect_mask);
         errors_o++;
       end
     end
@@ -72,21 +78,29 @@ module tb_ram_2p_harness #(
       expect_known = model.exists(rd_addr);
       if (expect_known) begin
         expect_data = model[rd_addr];
+        expect_mask = model_known[rd_addr];
       end
       if (wr_en && wr_addr == rd_addr && expect_known) begin
         collisions_o++;
       end
     end
     if (wr_en) begin
-      model[wr_addr] = wr_data;
+      if (!model.exists(wr_addr)) begin
+        model[wr_addr] = '0;
+        model_known[wr_addr] = '0;
+      end
+      model[wr_addr] = (model[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+      model_known[wr_addr] |= wr_mask;
     end
   end
 
-  // Drive random ports, a quarter of the reads aimed at the word being written
+  // Drive random ports, a quarter of the reads aimed at the word being written and
+  // a quarter of the writes under a random mask
   always @(negedge clk_i) begin
     wr_en   = ($urandom_range(99) < WritePercent);
     wr_addr = AddrW'($urandom_range(Words - 1));
     wr_data = random_word();
+    wr_mask = ($urandom_range(3) == 0) ? random_word() : '1;
     rd_en   = ($urandom_range(99) < ReadPercent);
     rd_addr = ($urandom_range(3) == 0) ? wr_addr : AddrW'($urandom_range(Words - 1));
   end
