@@ -6,7 +6,7 @@ RTL_LIST := rtl/mdn_ftl.f
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(shell grep -v '^//' $(MACRO_LIST))
 MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeram7_256x34 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 LINT_WAIVERS := rtl/lint/verilator.vlt
 MANIFEST := dv/tests/manifest.txt
 LONG_MANIFEST := dv/tests/manifest_long.txt

@@ -6,6 +6,7 @@ rtl/macro/fakeram7_64x256.sv
 rtl/macro/fakeram7_128x64.sv
 rtl/macro/fakeram7_256x32.sv
 rtl/macro/fakeram7_64x25.sv
+rtl/macro/fakeram7_256x34.sv
 rtl/macro/fakeregfile_128x64.sv
 rtl/macro/fakeregfile_64x64.sv
 rtl/macro/fakeregfile_32x46.sv

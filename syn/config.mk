@@ -14,7 +14,7 @@ export SDC_FILE = $(LAYOUT_DIR)/mdn_ftl_layout.sdc
 
 # SRAM macros
 LAYOUT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
-  fakeregfile_128x64 fakeregfile_32x46
+  fakeram7_256x34 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

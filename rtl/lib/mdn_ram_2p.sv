@@ -189,7 +189,7 @@ module mdn_ram_2p
   end
 
   `MDN_ASSERT_INIT(mdn_ram_2p_size_check, Words >= 2 && Width >= 1)
-  `MDN_ASSERT_INIT(mdn_ram_2p_flop_limit, !UseFlops || Words * Width <= 4096)
+  `MDN_ASSERT_INIT(mdn_ram_2p_flop_limit, !UseFlops || Words * Width <= 1024)
 
   // The wrapper has no reset, so the checks run from the first edge
   `MDN_ASSERT(mdn_ram_2p_wr_addr_range, wr_en_i |-> {1'b0, wr_addr_i} < (AddrW + 1)'(Words), clk_i,

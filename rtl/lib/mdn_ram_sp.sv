@@ -19,15 +19,15 @@ module mdn_ram_sp
 );
 
   localparam int unsigned AddrW = $clog2(Words);
-  localparam int unsigned NumMacros = 5;
+  localparam int unsigned NumMacros = 6;
 
   // Platform macros: fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32,
-  // fakeram7_64x25
+  // fakeram7_64x25, fakeram7_256x34
   localparam macro_dims_t MacroWordsTable = {
-    32'd0, 32'd0, 32'd0, 32'd64, 32'd256, 32'd128, 32'd64, 32'd256
+    32'd0, 32'd0, 32'd256, 32'd64, 32'd256, 32'd128, 32'd64, 32'd256
   };
   localparam macro_dims_t MacroWidthTable = {
-    32'd0, 32'd0, 32'd0, 32'd25, 32'd32, 32'd64, 32'd256, 32'd256
+    32'd0, 32'd0, 32'd34, 32'd25, 32'd32, 32'd64, 32'd256, 32'd256
   };
 
   localparam bit UseFlops = (Words * Width <= FlopBitsMax);
@@ -154,8 +154,17 @@ module mdn_ram_sp
               .wd_in  (wdata_wide[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_row[row][col*MacroWidth+:MacroWidth])
           );
-        end else begin : gen_64x25
+        end else if (MacroKind == 4) begin : gen_64x25
           fakeram7_64x25 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_row[row][col*MacroWidth+:MacroWidth])
+          );
+        end else begin : gen_256x34
+          fakeram7_256x34 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
               .we_in  (we_i),
@@ -188,7 +197,7 @@ module mdn_ram_sp
   end
 
   `MDN_ASSERT_INIT(mdn_ram_sp_size_check, Words >= 2 && Width >= 1)
-  `MDN_ASSERT_INIT(mdn_ram_sp_flop_limit, !UseFlops || Words * Width <= 4096)
+  `MDN_ASSERT_INIT(mdn_ram_sp_flop_limit, !UseFlops || Words * Width <= 1024)
 
   // The wrapper has no reset, so the checks run from the first edge
   `MDN_ASSERT(mdn_ram_sp_addr_range, req_i |-> {1'b0, addr_i} < (AddrW + 1)'(Words), clk_i, 1'b1)

@@ -87,7 +87,7 @@ endmodule
 module tb;
 
   localparam int unsigned Cycles = 20000;
-  localparam int unsigned NumHarness = 6;
+  localparam int unsigned NumHarness = 7;
 
   logic clk;
   int unsigned errors[NumHarness];
@@ -155,13 +155,22 @@ module tb;
       .checks_o(checks[5])
   );
 
+  tb_ram_sp_harness #(
+      .Words(256),
+      .Width(68)
+  ) u_split (
+      .clk_i   (clk),
+      .errors_o(errors[6]),
+      .checks_o(checks[6])
+  );
+
   initial begin
     int unsigned total_errors;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       if (cycle % 5000 == 0) begin
-        $display("cycle %0d: checks %0d %0d %0d %0d %0d %0d", cycle, checks[0], checks[1],
-                 checks[2], checks[3], checks[4], checks[5]);
+        $display("cycle %0d: checks %0d %0d %0d %0d %0d %0d %0d", cycle, checks[0], checks[1],
+                 checks[2], checks[3], checks[4], checks[5], checks[6]);
       end
     end
 
