@@ -107,6 +107,9 @@ module tb;
   // Sum the macros that elaborated and compare with the limit
   initial begin
     #5;
+    foreach (mdn_macro_tally_pkg::shape_count[shape]) begin
+      $display("  %s: %0d", shape, mdn_macro_tally_pkg::shape_count[shape]);
+    end
     $display("SRAM macros: %0d instances, %0d bits", mdn_macro_tally_pkg::macro_count,
              mdn_macro_tally_pkg::macro_bits);
     $display("MEASURE sram_kib=%0.2f", real'(mdn_macro_tally_pkg::macro_bits) / 8192.0);
