@@ -87,11 +87,12 @@ module mdn_sched_core
   logic       [       NumDies-1:0][       BurstW-1:0] burst_q;
 
   // Pool state
-  logic                                               rd_free_valid;
-  logic       [  ReadPoolIdxW-1:0]                    rd_free_idx;
+  logic                                               host_free_valid;
+  logic       [  ReadPoolIdxW-1:0]                    host_free_idx;
+  logic                                               addr_free_valid;
+  logic       [  ReadPoolIdxW-1:0]                    addr_free_idx;
   logic       [    ReadPoolIdxW:0]                    rd_count;
-  logic       [    ReadPoolIdxW:0]                    rd_addr_count;
-  logic       [    ReadPoolIdxW:0]                    rd_other_count;
+  logic       [    AddrCountW-1:0]                    addr_other_count;
   logic                                               pg_free_valid;
   logic       [  ProgPoolIdxW-1:0]                    pg_free_idx;
   logic       [    ProgPoolIdxW:0]                    pg_np_count;
@@ -102,7 +103,7 @@ module mdn_sched_core
   logic       [ ProgPoolDepth-1:0]                    pg_data;
   logic       [ ProgPoolDepth-1:0]                    pg_live;
   logic       [ ProgPoolDepth-1:0]                    pg_await;
-  logic       [  ReadPoolIdxW-1:0]                    rd_next;
+  logic       [  ReadPoolIdxW-1:0]                    link_rdata;
   logic       [  ProgPoolIdxW-1:0]                    pg_next;
   logic                                               rw_hit;
   logic       [  ProgPoolIdxW-1:0]                    rw_pool;
@@ -120,6 +121,7 @@ module mdn_sched_core
   logic       [  ReadPoolIdxW-1:0]                    hold_rd;
   logic       [SectorsPerPage-1:0]                    hold_mask;
   logic                                               hold_failed;
+  logic                                               hold_any;
   logic                                               hold_pop;
 
   logic                                               active_q;
@@ -153,104 +155,151 @@ module mdn_sched_core
   assign sample_valid = (die_sel_i != die_sel_q) && (32'(die_sel_i) < NumDies);
 
   mdn_sched_issue u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .active_i         (active_q),
-      .hrd_valid_i      (hrd_valid_i),
-      .hrd_i            (hrd_i),
-      .hrd_pop_o        (hrd_pop_o),
-      .ard_valid_i      (ard_valid_i),
-      .ard_i            (ard_i),
-      .ard_pop_o        (ard_pop_o),
-      .rrd_valid_i      (rrd_valid_i),
-      .rrd_i            (rrd_i),
-      .rrd_pop_o        (rrd_pop_o),
-      .prog_valid_i     (prog_valid_i),
-      .prog_i           (prog_i),
-      .prog_pop_o       (prog_pop_o),
-      .par_valid_i      (par_valid_i),
-      .par_i            (par_i),
-      .par_pop_o        (par_pop_o),
-      .erase_valid_i    (erase_valid_i),
-      .erase_i          (erase_i),
-      .erase_pop_o      (erase_pop_o),
-      .clear_valid_i    (clear_valid_i),
-      .clear_i          (clear_i),
-      .clear_pop_o      (clear_pop_o),
-      .chan_cpl_valid_i (chan_cpl_valid_i),
-      .chan_cpl_ready_o (chan_cpl_ready_o),
-      .chan_cpl_i       (chan_cpl_i),
-      .busy_i           (busy_q),
-      .failed_i         (failed_q),
-      .rd_nonempty_i    (rd_nonempty_q),
-      .pg_nonempty_i    (pg_nonempty_q),
-      .rec_valid_i      (rec_valid_q),
-      .b_valid_i        (b_valid_q),
-      .b_op_i           (b_q.op),
-      .b_die_i          (b_q.die),
-      .rd_free_valid_i  (rd_free_valid),
-      .rd_free_idx_i    (rd_free_idx),
-      .rd_addr_count_i  (rd_addr_count),
-      .rd_other_count_i (rd_other_count),
-      .pg_free_valid_i  (pg_free_valid),
-      .pg_free_idx_i    (pg_free_idx),
-      .pg_np_count_i    (pg_np_count),
-      .pg_er_count_i    (pg_er_count),
-      .park_pick_valid_i(park_pick_valid),
-      .park_pick_rd_i   (park_pick_rd),
-      .park_pick_die_i  (park_pick_die),
-      .park_free_count_i(park_free_count),
-      .rd_count_i       (rd_count),
-      .hold_valid_i     (hold_valid),
-      .hold_rd_i        (hold_rd),
-      .hold_mask_i      (hold_mask),
-      .hold_failed_i    (hold_failed),
-      .space_i          (space_i),
-      .chan_space_i     (chan_space_i),
-      .sample_valid_i   (sample_valid),
-      .sample_die_i     (DieIdxW'(die_sel_i)),
-      .a_valid_o        (a_valid),
-      .a_op_o           (a_op),
-      .take_cpl_o       (take_cpl),
-      .take_dispatch_o  (take_dispatch),
-      .park_pop_o       (park_pop),
-      .hold_pop_o       (hold_pop)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_i          (active_q),
+      .hrd_valid_i       (hrd_valid_i),
+      .hrd_i             (hrd_i),
+      .hrd_pop_o         (hrd_pop_o),
+      .ard_valid_i       (ard_valid_i),
+      .ard_i             (ard_i),
+      .ard_pop_o         (ard_pop_o),
+      .rrd_valid_i       (rrd_valid_i),
+      .rrd_i             (rrd_i),
+      .rrd_pop_o         (rrd_pop_o),
+      .prog_valid_i      (prog_valid_i),
+      .prog_i            (prog_i),
+      .prog_pop_o        (prog_pop_o),
+      .par_valid_i       (par_valid_i),
+      .par_i             (par_i),
+      .par_pop_o         (par_pop_o),
+      .erase_valid_i     (erase_valid_i),
+      .erase_i           (erase_i),
+      .erase_pop_o       (erase_pop_o),
+      .clear_valid_i     (clear_valid_i),
+      .clear_i           (clear_i),
+      .clear_pop_o       (clear_pop_o),
+      .chan_cpl_valid_i  (chan_cpl_valid_i),
+      .chan_cpl_ready_o  (chan_cpl_ready_o),
+      .chan_cpl_i        (chan_cpl_i),
+      .busy_i            (busy_q),
+      .failed_i          (failed_q),
+      .rd_nonempty_i     (rd_nonempty_q),
+      .pg_nonempty_i     (pg_nonempty_q),
+      .rec_valid_i       (rec_valid_q),
+      .b_valid_i         (b_valid_q),
+      .b_op_i            (b_q.op),
+      .b_die_i           (b_q.die),
+      .host_free_valid_i (host_free_valid),
+      .host_free_idx_i   (host_free_idx),
+      .addr_free_valid_i (addr_free_valid),
+      .addr_free_idx_i   (addr_free_idx),
+      .addr_other_count_i(addr_other_count),
+      .pg_free_valid_i   (pg_free_valid),
+      .pg_free_idx_i     (pg_free_idx),
+      .pg_np_count_i     (pg_np_count),
+      .pg_er_count_i     (pg_er_count),
+      .park_pick_valid_i (park_pick_valid),
+      .park_pick_rd_i    (park_pick_rd),
+      .park_pick_die_i   (park_pick_die),
+      .park_free_count_i (park_free_count),
+      .hold_valid_i      (hold_valid),
+      .hold_rd_i         (hold_rd),
+      .hold_mask_i       (hold_mask),
+      .hold_failed_i     (hold_failed),
+      .space_i           (space_i),
+      .chan_space_i      (chan_space_i),
+      .sample_valid_i    (sample_valid),
+      .sample_die_i      (DieIdxW'(die_sel_i)),
+      .a_valid_o         (a_valid),
+      .a_op_o            (a_op),
+      .take_cpl_o        (take_cpl),
+      .take_dispatch_o   (take_dispatch),
+      .park_pop_o        (park_pop),
+      .hold_pop_o        (hold_pop)
   );
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
 
-  logic                          state_rd_en;
-  die_state_t                    state_rdata;
-  logic                          state_we;
-  die_state_t                    state_wdata;
-  rec_addr_t                     rec_rdata;
-  rec_addr_t                     rec_wdata;
-  logic                          rd_desc_we;
-  rd_desc_t                      rd_desc_wdata;
-  logic                          rd_desc_re;
-  logic       [ReadPoolIdxW-1:0] rd_desc_raddr;
-  rd_desc_t                      rd_desc_rdata;
-  handles_t                      rd_handle_rdata;
-  logic                          pg_req;
-  logic                          pg_we;
-  logic       [ProgPoolIdxW-1:0] pg_addr;
-  logic       [     PgWordW-1:0] pg_wdata;
-  logic       [     PgWordW-1:0] pg_rdata;
-  logic                          pg_write;
-  logic                          pg_read;
+  logic                           state_rd_en;
+  logic                           clr_rd_ne;
+  logic        [     DieSpan-1:0] rd_nonempty_span;
+  logic        [ReadPoolIdxW-1:0] st_rd_head;
+  logic                           rd_next_we;
+  logic        [ReadPoolIdxW-1:0] rd_next_addr;
+  out_info_t                      c_info_d;
+  die_state_t                     state_rdata;
+  logic                           state_we;
+  die_state_t                     state_wdata;
+  rec_addr_t                      rec_rdata;
+  rec_addr_t                      rec_wdata;
+  logic                           state_wr_en;
+  logic        [     DieIdxW-1:0] state_wr_die;
+  die_state_t                     state_wr_data;
+  rec_addr_t                      rec_wr_data;
+  logic                           dispatch_b;
+  logic                           read_pop;
+  logic                           pop_q;
+  logic                           pop_read_q;
+  logic                           pop_next_q;
+  logic        [     DieIdxW-1:0] pop_die_q;
+  die_state_t                     pop_state_q;
+  rec_addr_t                      pop_rec_q;
+  logic                           link_rd_en;
+  logic        [ReadPoolIdxW-1:0] link_rd_idx;
+  logic                           link_wr_en;
+  logic        [ReadPoolIdxW-1:0] link_wr_idx;
+  logic        [ReadPoolIdxW-1:0] link_wr_data;
+  logic                           host_we;
+  logic                           host_re;
+  host_entry_t                    host_wdata;
+  host_entry_t                    host_rdata;
+  logic                           addr_we;
+  logic                           addr_re;
+  addr_entry_t                    addr_wdata;
+  addr_entry_t                    addr_rdata;
+  logic                           rd_desc_re;
+  logic        [ReadPoolIdxW-1:0] rd_desc_raddr;
+  rd_desc_t                       rd_desc_rdata;
+  handles_t                       rd_handle_rdata;
+  logic                           pg_req;
+  logic                           pg_we;
+  logic        [ProgPoolIdxW-1:0] pg_addr;
+  logic        [     PgWordW-1:0] pg_wdata;
+  logic        [     PgWordW-1:0] pg_rdata;
+  logic                           pg_write;
+  logic                           pg_read;
 
   assign state_rd_en = a_valid;
+
+  // A dispatch writes its die state a cycle late, once the link of a popped read has been
+  // read. Only another dispatch follows a dispatch, and it writes late too, so the late
+  // write always has the port, and the two never share a die, which stays busy.
+  assign dispatch_b = b_valid_q && (b_q.op == OP_DISPATCH);
+  assign read_pop = dispatch_b && (c_info_d.kind == OUT_CHAN_RD || c_info_d.kind == OUT_RD_DRAIN);
+  assign state_wr_en = (state_we && !dispatch_b) || pop_q;
+  assign state_wr_die = pop_q ? pop_die_q : b_q.die;
+  assign rec_wr_data = pop_q ? pop_rec_q : rec_wdata;
+  always_comb begin
+    state_wr_data = state_wdata;
+    if (pop_q) begin
+      state_wr_data = pop_state_q;
+    end
+    if (pop_q && pop_next_q) begin
+      state_wr_data.rd_head = link_rdata;
+    end
+  end
 
   mdn_ram_2p #(
       .Words(DieWords),
       .Width(DieStateW)
   ) u_state_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (state_we),
-      .wr_addr_i($clog2(DieWords)'(b_q.die)),
-      .wr_data_i(state_wdata),
+      .wr_en_i  (state_wr_en),
+      .wr_addr_i($clog2(DieWords)'(state_wr_die)),
+      .wr_data_i(state_wr_data),
       .wr_mask_i('1),
       .rd_en_i  (state_rd_en),
       .rd_addr_i($clog2(DieWords)'(a_op.die)),
@@ -262,54 +311,95 @@ module mdn_sched_core
       .Width($bits(rec_addr_t))
   ) u_rec_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (state_we),
-      .wr_addr_i($clog2(DieWords)'(b_q.die)),
-      .wr_data_i(rec_wdata),
+      .wr_en_i  (state_wr_en),
+      .wr_addr_i($clog2(DieWords)'(state_wr_die)),
+      .wr_data_i(rec_wr_data),
       .wr_mask_i('1),
       .rd_en_i  (state_rd_en),
       .rd_addr_i($clog2(DieWords)'(a_op.die)),
       .rd_data_o(rec_rdata)
   );
 
-  // Write read descriptors as they are taken
-  assign rd_desc_we = hrd_pop_o || ard_pop_o || rrd_pop_o;
+  // Read the head's link at a dispatch, or the die kept in the link of a held read. A
+  // pushed read is linked behind the tail, and a popped head keeps its die.
+  assign link_rd_en = (dispatch_b && rd_nonempty_span[b_q.die]) || (b_valid_q && b_q.op == OP_RECON);
+  assign link_rd_idx = (b_q.op == OP_RECON) ? b_q.rd_idx : st_rd_head;
+  assign link_wr_en = rd_next_we || (pop_q && pop_read_q);
+  assign link_wr_idx = pop_q ? pop_state_q.out_idx : rd_next_addr;
+  assign link_wr_data = pop_q ? ReadPoolIdxW'(pop_die_q) : b_q.rd_idx;
+
+  // Write read entries in the state stage, which reads them only for other operations
+  assign host_we = b_valid_q && (b_q.op == OP_HOST_RD);
+  assign addr_we = b_valid_q && (b_q.op == OP_ADDR_RD);
+  assign host_re = rd_desc_re && (32'(rd_desc_raddr) < ReadPoolHostDepth);
+  assign addr_re = rd_desc_re && (32'(rd_desc_raddr) >= ReadPoolHostDepth);
+
   always_comb begin
-    rd_desc_wdata = '0;
-    rd_desc_wdata.src = a_op.rd.src;
-    rd_desc_wdata.ctx = a_op.rd.ctx;
-    rd_desc_wdata.die = a_op.rd.addr.die;
-    rd_desc_wdata.block = a_op.rd.addr.block;
-    rd_desc_wdata.page = a_op.rd.addr.page;
-    rd_desc_wdata.sector_mask = a_op.rd.sector_mask;
+    host_wdata = '{
+        ctx: b_q.rd.ctx,
+        handle: b_q.rd.handle[first_sector(b_q.rd.sector_mask)],
+        block: b_q.rd.addr.block,
+        page: b_q.rd.addr.page,
+        sector: first_sector(b_q.rd.sector_mask)
+    };
+    addr_wdata = '{
+        src: b_q.rd.src,
+        ctx: b_q.rd.ctx,
+        block: b_q.rd.addr.block,
+        page: b_q.rd.addr.page,
+        sector_mask: b_q.rd.sector_mask,
+        handle: b_q.rd.handle
+    };
   end
 
-  mdn_ram_2p #(
-      .Words(ReadPoolDepth),
-      .Width($bits(rd_desc_t))
-  ) u_rd_desc_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (rd_desc_we),
-      .wr_addr_i(rd_free_idx),
-      .wr_data_i(rd_desc_wdata),
-      .wr_mask_i('1),
-      .rd_en_i  (rd_desc_re),
-      .rd_addr_i(rd_desc_raddr),
-      .rd_data_o(rd_desc_rdata)
+  mdn_ram_sp #(
+      .Words(ReadPoolHostDepth),
+      .Width($bits(host_entry_t))
+  ) u_host_ram (
+      .clk_i  (clk_i),
+      .req_i  (host_we || host_re),
+      .we_i   (host_we),
+      .addr_i (host_we ? HostIdxW'(b_q.rd_idx) : HostIdxW'(rd_desc_raddr)),
+      .wdata_i(host_wdata),
+      .rdata_o(host_rdata)
   );
 
   mdn_ram_2p #(
-      .Words(ReadPoolDepth),
-      .Width($bits(handles_t))
-  ) u_rd_handle_ram (
+      .Words(ReadPoolAddrDepth),
+      .Width($bits(addr_entry_t))
+  ) u_addr_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (rd_desc_we),
-      .wr_addr_i(rd_free_idx),
-      .wr_data_i(a_op.rd.handle),
+      .wr_en_i  (addr_we),
+      .wr_addr_i(AddrIdxW'(32'(b_q.rd_idx) - ReadPoolHostDepth)),
+      .wr_data_i(addr_wdata),
       .wr_mask_i('1),
-      .rd_en_i  (rd_desc_re),
-      .rd_addr_i(rd_desc_raddr),
-      .rd_data_o(rd_handle_rdata)
+      .rd_en_i  (addr_re),
+      .rd_addr_i(AddrIdxW'(32'(rd_desc_raddr) - ReadPoolHostDepth)),
+      .rd_data_o(addr_rdata)
   );
+
+  // Rebuild the descriptor of the entry read last cycle. A host entry reads one sector,
+  // and its die is the die of the operation, or the die kept in its link once it is held.
+  always_comb begin
+    rd_desc_rdata   = '0;
+    rd_handle_rdata = '0;
+    if (32'(c_info_q.rd_idx) < ReadPoolHostDepth) begin
+      rd_desc_rdata.src = RSRC_HOST;
+      rd_desc_rdata.ctx = host_rdata.ctx;
+      rd_desc_rdata.block = host_rdata.block;
+      rd_desc_rdata.page = host_rdata.page;
+      rd_desc_rdata.sector_mask = SectorsPerPage'(1) << host_rdata.sector;
+      rd_handle_rdata[host_rdata.sector] = host_rdata.handle;
+    end else begin
+      rd_desc_rdata.src = addr_rdata.src;
+      rd_desc_rdata.ctx = addr_rdata.ctx;
+      rd_desc_rdata.block = addr_rdata.block;
+      rd_desc_rdata.page = addr_rdata.page;
+      rd_desc_rdata.sector_mask = addr_rdata.sector_mask;
+      rd_handle_rdata = addr_rdata.handle;
+    end
+    rd_desc_rdata.die = (c_info_q.kind == OUT_RECON) ? DieW'(link_rdata) : c_info_q.die;
+  end
 
   // The pool takes one access a cycle, so the register file's two ports share
   // one address
@@ -334,7 +424,6 @@ module mdn_sched_core
   // State stage
   // ---------------------------------------------------------------------------
 
-  logic       [ ReadPoolIdxW-1:0]                    st_rd_head;
   logic       [ ProgPoolIdxW-1:0]                    st_pg_head;
   logic       [   FailCountW-1:0]                    st_fail_count;
   logic       [ ProgPoolIdxW-1:0]                    park_wait_idx;
@@ -347,7 +436,6 @@ module mdn_sched_core
   logic       [       BurstW-1:0]                    burst_wr_data_q;
   logic       [       BurstW-1:0]                    b_burst;
   logic                                              set_rd_ne;
-  logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
   logic                                              clr_pg_ne;
   logic                                              clr_busy_b;
@@ -355,8 +443,6 @@ module mdn_sched_core
   logic                                              set_excl_b;
   logic       [RecordsPerDie-1:0]                    rec_set;
   logic       [RecordsPerDie-1:0]                    rec_clr;
-  logic                                              rd_next_we;
-  logic       [ ReadPoolIdxW-1:0]                    rd_next_addr;
   logic                                              pg_next_we;
   logic       [ ProgPoolIdxW-1:0]                    pg_next_addr;
   logic       [ ProgPoolIdxW-1:0]                    pg_next_data;
@@ -372,11 +458,9 @@ module mdn_sched_core
   logic                                              park_push;
   logic                                              park_wake;
   logic       [ ProgPoolIdxW-1:0]                    park_wake_idx;
-  out_info_t                                         c_info_d;
   logic                                              c_valid_d;
   logic       [      DieSpan-1:0]                    state_init_span;
   logic       [      DieSpan-1:0]                    failed_span;
-  logic       [      DieSpan-1:0]                    rd_nonempty_span;
   logic       [      DieSpan-1:0]                    pg_nonempty_span;
   logic       [      DieSpan-1:0][RecordsPerDie-1:0] rec_valid_span;
 
@@ -415,7 +499,7 @@ module mdn_sched_core
       .pg_data_i       (pg_data),
       .pg_live_i       (pg_live),
       .pg_await_i      (pg_await),
-      .rd_next_i       (rd_next),
+      .rd_next_i       ('0),
       .pg_next_i       (pg_next),
       .rw_hit_i        (rw_hit),
       .rw_pool_i       (rw_pool),
@@ -483,7 +567,6 @@ module mdn_sched_core
   logic [NumDies-1:0] busy_clr_a;
   logic [NumDies-1:0] declare_mask;
   logic [NumDies-1:0] clear_mask;
-  logic               rd_alloc;
   logic               pg_alloc;
   logic               pg_kind_we;
 
@@ -506,7 +589,6 @@ module mdn_sched_core
     end
   end
 
-  assign rd_alloc = hrd_pop_o || ard_pop_o || rrd_pop_o;
   assign pg_kind_we = b_valid_q && (b_q.op == OP_PROGRAM || b_q.op == OP_PARITY
                                     || b_q.op == OP_ERASE || b_q.op == OP_REWRITE);
   assign pg_alloc = par_pop_o || erase_pop_o || (prog_pop_o && !prog_i.rewrite);
@@ -571,18 +653,19 @@ module mdn_sched_core
   mdn_sched_pools u_pools (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .rd_alloc_i        (rd_alloc),
+      .rd_alloc_host_i   (hrd_pop_o),
       .rd_alloc_addr_i   (ard_pop_o),
       .rd_alloc_recon_i  (rrd_pop_o),
       .rd_free_i         (rd_free_b),
       .rd_free_idx_i     (rd_free_b_idx),
       .rd_late_free_i    (rd_late_free_i),
       .rd_late_free_idx_i(c_info_q.rd_idx),
-      .rd_free_valid_o   (rd_free_valid),
-      .rd_free_idx_o     (rd_free_idx),
+      .host_free_valid_o (host_free_valid),
+      .host_free_idx_o   (host_free_idx),
+      .addr_free_valid_o (addr_free_valid),
+      .addr_free_idx_o   (addr_free_idx),
       .rd_count_o        (rd_count),
-      .rd_addr_count_o   (rd_addr_count),
-      .rd_other_count_o  (rd_other_count),
+      .addr_other_count_o(addr_other_count),
       .pg_alloc_i        (pg_alloc),
       .pg_alloc_parity_i (par_pop_o),
       .pg_alloc_erase_i  (erase_pop_o),
@@ -609,11 +692,12 @@ module mdn_sched_core
       .pg_data_o         (pg_data),
       .pg_live_o         (pg_live),
       .pg_await_o        (pg_await),
-      .rd_next_we_i      (rd_next_we),
-      .rd_next_addr_i    (rd_next_addr),
-      .rd_next_data_i    (b_q.rd_idx),
-      .rd_next_query_i   (st_rd_head),
-      .rd_next_o         (rd_next),
+      .link_rd_en_i      (link_rd_en),
+      .link_rd_idx_i     (link_rd_idx),
+      .link_rd_data_o    (link_rdata),
+      .link_wr_en_i      (link_wr_en),
+      .link_wr_idx_i     (link_wr_idx),
+      .link_wr_data_i    (link_wr_data),
       .pg_next_we_i      (pg_next_we),
       .pg_next_addr_i    (pg_next_addr),
       .pg_next_data_i    (pg_next_data),
@@ -652,7 +736,8 @@ module mdn_sched_core
       .hold_valid_o      (hold_valid),
       .hold_rd_o         (hold_rd),
       .hold_mask_o       (hold_mask),
-      .hold_failed_o     (hold_failed)
+      .hold_failed_o     (hold_failed),
+      .hold_any_o        (hold_any)
   );
 
   // Pipeline registers
@@ -669,6 +754,12 @@ module mdn_sched_core
       wr_die_q <= '0;
       wr_state_q <= '0;
       wr_rec_q <= '0;
+      pop_q <= 1'b0;
+      pop_read_q <= 1'b0;
+      pop_next_q <= 1'b0;
+      pop_die_q <= '0;
+      pop_state_q <= '0;
+      pop_rec_q <= '0;
       fail_count_q <= '0;
       die_sel_q <= '0;
       sample_b_q <= 1'b0;
@@ -680,10 +771,16 @@ module mdn_sched_core
       c_rewrite_q <= b_valid_q && (b_q.op == OP_REWRITE);
       c_rewrite_idx_q <= b_q.pg_idx;
       c_rewrite_desc_q <= b_q.prog;
-      wr_valid_q <= state_we;
-      wr_die_q <= b_q.die;
-      wr_state_q <= state_wdata;
-      wr_rec_q <= rec_wdata;
+      wr_valid_q <= state_wr_en;
+      wr_die_q <= state_wr_die;
+      wr_state_q <= state_wr_data;
+      wr_rec_q <= rec_wr_data;
+      pop_q <= dispatch_b && state_we;
+      pop_read_q <= read_pop;
+      pop_next_q <= read_pop && !clr_rd_ne;
+      pop_die_q <= b_q.die;
+      pop_state_q <= state_wdata;
+      pop_rec_q <= rec_wdata;
       if (b_valid_q && 32'(b_q.die) == 32'(die_sel_i)) begin
         fail_count_q <= state_we ? state_wdata.fail_count : st_fail_count;
       end
@@ -716,9 +813,15 @@ module mdn_sched_core
     end
   end
 
-  assign hold_valid_o = hold_valid;
+  assign hold_valid_o = hold_any;
   assign c_valid_o = c_valid_q;
-  assign c_info_o = c_info_q;
+  // A held host read is reconstructed in its own sector
+  always_comb begin
+    c_info_o = c_info_q;
+    if (c_info_q.kind == OUT_RECON && 32'(c_info_q.rd_idx) < ReadPoolHostDepth) begin
+      c_info_o.uncorr_mask = rd_desc_rdata.sector_mask;
+    end
+  end
   assign c_rd_desc_o = rd_desc_rdata;
   assign c_rd_handle_o = rd_handle_rdata;
   assign c_pg_desc_o = prog_desc_t'(pg_rdata);
@@ -737,6 +840,16 @@ module mdn_sched_core
 
   `MDN_ASSERT_INIT(mdn_sched_core_state_fits, $bits(die_state_t) == DieStateW)
   `MDN_ASSERT_INIT(mdn_sched_core_desc_fits, $bits(rd_desc_t) == 64)
+  `MDN_ASSERT_INIT(mdn_sched_core_links_fit, LinkLanes * LinkWords >= ReadPoolDepth)
+
+  `MDN_ASSERT(mdn_sched_core_pop_port, pop_q |-> !(state_we && !dispatch_b) && !rd_next_we)
+  `MDN_ASSERT(mdn_sched_core_pop_next,
+              pop_q |-> !b_valid_q || b_q.op == OP_DISPATCH || b_q.op == OP_SAMPLE)
+  `MDN_ASSERT(mdn_sched_core_pop_die, pop_q && dispatch_b |-> b_q.die != pop_die_q)
+  `MDN_ASSERT(mdn_sched_core_dispatch_writes, dispatch_b |-> state_we)
+  `MDN_ASSERT(mdn_sched_core_host_port, !(host_we && host_re))
+  `MDN_ASSERT(mdn_sched_core_host_class, host_we |-> 32'(b_q.rd_idx) < ReadPoolHostDepth)
+  `MDN_ASSERT(mdn_sched_core_addr_class, addr_we |-> 32'(b_q.rd_idx) >= ReadPoolHostDepth)
   `MDN_ASSERT_INIT(mdn_sched_core_pg_fits, $bits(prog_desc_t) == PgWordW)
 
   `MDN_ASSERT(

@@ -49,10 +49,11 @@ module mdn_sched_issue
     input logic      [DieIdxW-1:0]                    b_die_i,
 
     // Pool room
-    input logic                    rd_free_valid_i,
-    input logic [ReadPoolIdxW-1:0] rd_free_idx_i,
-    input logic [  ReadPoolIdxW:0] rd_addr_count_i,
-    input logic [  ReadPoolIdxW:0] rd_other_count_i,
+    input logic                    host_free_valid_i,
+    input logic [ReadPoolIdxW-1:0] host_free_idx_i,
+    input logic                    addr_free_valid_i,
+    input logic [ReadPoolIdxW-1:0] addr_free_idx_i,
+    input logic [  AddrCountW-1:0] addr_other_count_i,
     input logic                    pg_free_valid_i,
     input logic [ProgPoolIdxW-1:0] pg_free_idx_i,
     input logic [  ProgPoolIdxW:0] pg_np_count_i,
@@ -61,7 +62,6 @@ module mdn_sched_issue
     input logic [ReadPoolIdxW-1:0] park_pick_rd_i,
     input logic [     DieIdxW-1:0] park_pick_die_i,
     input logic [      ParkIdxW:0] park_free_count_i,
-    input logic [  ReadPoolIdxW:0] rd_count_i,
 
     // Head of the reads held for reconstruction
     input logic                      hold_valid_i,
@@ -151,8 +151,7 @@ module mdn_sched_issue
   logic      [ChanIdxW-1:0]                    cpl_pick_chan;
   logic      [ NumDies-1:0]                    die_ready;
   logic                                        drain_space;
-  logic                                        host_room;
-  logic                                        other_room;
+  logic                                        addr_room;
   logic                                        park_room;
   logic                                        cpl_way_ok;
   logic      [ DieIdxW-1:0]                    cpl_die;
@@ -163,6 +162,7 @@ module mdn_sched_issue
   logic      [ DieIdxW-1:0]                    par_die;
   logic      [ DieIdxW-1:0]                    prog_die;
   logic                                        bubble;
+  logic                                        after_dispatch;
   chan_cpl_t                                   cpl_pick;
   logic      [ DieSpan-1:0]                    busy_span;
   logic      [ DieSpan-1:0]                    failed_span;
@@ -170,14 +170,10 @@ module mdn_sched_issue
 
   assign drain_space = space_i.addr && space_i.prog && space_i.erase;
 
-  // Keep entries for reconstruction reads, which every held read waits for
-  assign other_room = rd_free_valid_i && (rd_other_count_i < (ReadPoolIdxW + 1)'(ReadPoolOtherMax));
+  // Keep address entries for reconstruction reads, which every held read waits for
+  assign addr_room   = addr_free_valid_i && (addr_other_count_i < AddrCountW'(ReadAddrOtherMax));
 
-  // Keep room for address reads while reads wait for reconstruction
-  assign host_room = other_room
-      && (!hold_valid_i || (rd_count_i < (ReadPoolIdxW + 1)'(HeldHostLimit)));
-
-  assign park_room = park_free_count_i > (b_parks ? 1 : 0);
+  assign park_room   = park_free_count_i > (b_parks ? 1 : 0);
 
   // Dies with work that are neither busy nor blocked by their output queue
   always_comb begin
@@ -207,7 +203,11 @@ module mdn_sched_issue
   assign b_parks = b_valid_i && (b_op_i == OP_ADDR_RD);
 
   // The rewrite writes its pool word back in the next cycle, which needs the port
-  assign bubble  = b_valid_i && (b_op_i == OP_REWRITE);
+  assign bubble = b_valid_i && (b_op_i == OP_REWRITE);
+
+  // A dispatch writes its die state a cycle late, so only another dispatch, which
+  // writes late as well, may follow it
+  assign after_dispatch = b_valid_i && (b_op_i == OP_DISPATCH);
 
   // Free record slots of a die, less the one the state stage may be taking
   function automatic logic rec_room(logic [RecordsPerDie-1:0] rec_valid, logic b_takes_here);
@@ -257,14 +257,14 @@ module mdn_sched_issue
       a_op_o.die = sample_die_i;
     end else if (!active_i || bubble) begin
       a_valid_o = 1'b0;
-    end else if (cpl_pick_valid && (!cpl_way_ok || !busy_span[cpl_die])) begin
+    end else if (!after_dispatch && cpl_pick_valid && (!cpl_way_ok || !busy_span[cpl_die])) begin
       a_valid_o   = 1'b1;
       take_cpl_o  = 1'b1;
       a_op_o.op   = OP_SPURIOUS;
       a_op_o.chan = cpl_pick_chan;
       a_op_o.way  = cpl_pick.way;
       a_op_o.die  = cpl_die;
-    end else if (cpl_pick_valid && ((space_i & CplNeed) == CplNeed)) begin
+    end else if (!after_dispatch && cpl_pick_valid && ((space_i & CplNeed) == CplNeed)) begin
       a_valid_o = 1'b1;
       take_cpl_o = 1'b1;
       a_op_o.op = OP_COMPLETE;
@@ -283,6 +283,8 @@ module mdn_sched_issue
       a_op_o.way = WayW'(pick_way);
       a_op_o.drain = failed_span[pick_die];
       a_op_o.use_out = failed_span[pick_die] ? DrainUse : ChanUse;
+    end else if (after_dispatch) begin
+      a_valid_o = 1'b0;
     end else if (clear_valid_i) begin
       a_valid_o = 1'b1;
       clear_pop_o = 1'b1;
@@ -309,27 +311,26 @@ module mdn_sched_issue
       a_op_o.die = DieIdxW'(par_i.addr.die);
       a_op_o.pg_idx = pg_free_idx_i;
       a_op_o.prog = par_i;
-    end else if (rrd_valid_i && rd_free_valid_i && park_room) begin
+    end else if (rrd_valid_i && addr_free_valid_i && park_room) begin
       a_valid_o = 1'b1;
       rrd_pop_o = 1'b1;
       a_op_o.op = OP_ADDR_RD;
       a_op_o.die = DieIdxW'(rrd_i.addr.die);
-      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.rd_idx = addr_free_idx_i;
       a_op_o.rd = rrd_i;
-    end else if (hrd_valid_i && host_room && space_i.host) begin
+    end else if (hrd_valid_i && host_free_valid_i && space_i.host) begin
       a_valid_o = 1'b1;
       hrd_pop_o = 1'b1;
       a_op_o.op = OP_HOST_RD;
       a_op_o.die = DieIdxW'(hrd_i.addr.die);
-      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.rd_idx = host_free_idx_i;
       a_op_o.use_out = HostUse;
-    end else if (ard_valid_i && other_room
-                 && (rd_addr_count_i < (ReadPoolIdxW + 1)'(ReadPoolAddrLimit)) && park_room) begin
+    end else if (ard_valid_i && addr_room && park_room) begin
       a_valid_o = 1'b1;
       ard_pop_o = 1'b1;
       a_op_o.op = OP_ADDR_RD;
       a_op_o.die = DieIdxW'(ard_i.addr.die);
-      a_op_o.rd_idx = rd_free_idx_i;
+      a_op_o.rd_idx = addr_free_idx_i;
       a_op_o.rd = ard_i;
     end else if (prog_valid_i && prog_i.rewrite && prog_room) begin
       a_valid_o = 1'b1;

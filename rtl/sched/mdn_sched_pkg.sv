@@ -17,10 +17,18 @@ package mdn_sched_pkg;
   localparam int unsigned ParkDepth = 4;
   localparam int unsigned ParkIdxW = $clog2(ParkDepth);
 
-  // Read pool entries a host read may leave in use while reads wait for reconstruction
-  localparam int unsigned HeldHostLimit = ReadPoolDepth - ReadPoolAddrLimit;
-  // Read pool entries host and GC reads may hold, the rest kept for reconstruction reads
-  localparam int unsigned ReadPoolOtherMax = ReadPoolDepth - ReadPoolReconKeep;
+  // Address entries that GC and rebuild reads may hold, the rest kept for reconstruction reads
+  localparam int unsigned ReadAddrOtherMax = ReadPoolAddrDepth - ReadPoolReconKeep;
+  localparam int unsigned HostIdxW = $clog2(ReadPoolHostDepth);
+  localparam int unsigned AddrIdxW = $clog2(ReadPoolAddrDepth);
+  localparam int unsigned AddrCountW = AddrIdxW + 1;
+
+  // Queue links, five to a register file word. Entry i sits in word i mod 64, lane i div 64.
+  localparam int unsigned LinkLanes = 5;
+  localparam int unsigned LinkWords = 64;
+  localparam int unsigned LinkWordIdxW = $clog2(LinkWords);
+  localparam int unsigned LinkLaneW = $clog2(LinkLanes);
+  localparam int unsigned LinkWordW = LinkLanes * ReadPoolIdxW;
   localparam int unsigned RewriteIdxW = $clog2(RewriteDepth);
   localparam int unsigned ProgNonParityMax = ProgPoolDepth - ProgPoolParityKeep;
   // Program pool flags padded to a power of two, so that no index passes their end
@@ -42,13 +50,31 @@ package mdn_sched_pkg;
     logic [RecordsPerDie-1:0][ProgPoolIdxW-1:0] rec_idx;
     logic out_prog;
     logic [ReadPoolIdxW-1:0] out_idx;
-    logic [DieStateW-2*ReadPoolIdxW-2*ProgPoolIdxW-FailCountW-RecordsPerDie*ProgPoolIdxW-1-ReadPoolIdxW-1:0] spare;
   } die_state_t;
 
   // Record addresses of one die, block and page of each record slot
   typedef logic [RecordsPerDie-1:0][RecAddrW-1:0] rec_addr_t;
 
-  // Read descriptor word, handles are kept in a second array
+  // Host read entry: one sector of the die the entry is queued on, read into one handle
+  typedef struct packed {
+    logic [RdCtxW-1:0]  ctx;
+    logic [HandleW-1:0] handle;
+    logic [BlockW-1:0]  block;
+    logic [PageW-1:0]   page;
+    logic [SectorW-1:0] sector;
+  } host_entry_t;
+
+  // Address read entry of GC, rebuild and reconstruction reads
+  typedef struct packed {
+    rd_src_e                                src;
+    logic [RdCtxW-1:0]                      ctx;
+    logic [BlockW-1:0]                      block;
+    logic [PageW-1:0]                       page;
+    logic [SectorsPerPage-1:0]              sector_mask;
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+  } addr_entry_t;
+
+  // Read descriptor as the output stage sees it, handles beside it
   typedef struct packed {
     rd_src_e                                                 src;
     logic [RdCtxW-1:0]                                       ctx;
@@ -60,6 +86,18 @@ package mdn_sched_pkg;
   } rd_desc_t;
 
   typedef logic [SectorsPerPage-1:0][HandleW-1:0] handles_t;
+
+  // Lowest sector of a mask
+  function automatic logic [SectorW-1:0] first_sector(logic [SectorsPerPage-1:0] mask);
+    logic [SectorW-1:0] sector;
+    sector = '0;
+    for (int sec = SectorsPerPage - 1; sec >= 0; sec--) begin
+      if (mask[sec]) begin
+        sector = SectorW'(sec);
+      end
+    end
+    return sector;
+  endfunction
 
   // Program pool word
   localparam int unsigned PgWordW = $bits(prog_desc_t);

@@ -9,19 +9,20 @@ module mdn_sched_pools
     input logic clk_i,
     input logic rst_ni,
 
-    // Read pool
-    input  logic                    rd_alloc_i,
+    // Read pool: host entries first, address entries above them
+    input  logic                    rd_alloc_host_i,
     input  logic                    rd_alloc_addr_i,
     input  logic                    rd_alloc_recon_i,
     input  logic                    rd_free_i,
     input  logic [ReadPoolIdxW-1:0] rd_free_idx_i,
     input  logic                    rd_late_free_i,
     input  logic [ReadPoolIdxW-1:0] rd_late_free_idx_i,
-    output logic                    rd_free_valid_o,
-    output logic [ReadPoolIdxW-1:0] rd_free_idx_o,
+    output logic                    host_free_valid_o,
+    output logic [ReadPoolIdxW-1:0] host_free_idx_o,
+    output logic                    addr_free_valid_o,
+    output logic [ReadPoolIdxW-1:0] addr_free_idx_o,
     output logic [  ReadPoolIdxW:0] rd_count_o,
-    output logic [  ReadPoolIdxW:0] rd_addr_count_o,
-    output logic [  ReadPoolIdxW:0] rd_other_count_o,
+    output logic [  AddrCountW-1:0] addr_other_count_o,
 
     // Program pool
     input  logic                     pg_alloc_i,
@@ -51,12 +52,14 @@ module mdn_sched_pools
     output logic [ProgPoolDepth-1:0] pg_live_o,
     output logic [ProgPoolDepth-1:0] pg_await_o,
 
-    // Queue links
-    input  logic                    rd_next_we_i,
-    input  logic [ReadPoolIdxW-1:0] rd_next_addr_i,
-    input  logic [ReadPoolIdxW-1:0] rd_next_data_i,
-    input  logic [ReadPoolIdxW-1:0] rd_next_query_i,
-    output logic [ReadPoolIdxW-1:0] rd_next_o,
+    // Queue links. A read pop or a reconstruction reads a link, which comes out in the next
+    // cycle. An entry taken off its queue keeps its die in its own link.
+    input  logic                    link_rd_en_i,
+    input  logic [ReadPoolIdxW-1:0] link_rd_idx_i,
+    output logic [ReadPoolIdxW-1:0] link_rd_data_o,
+    input  logic                    link_wr_en_i,
+    input  logic [ReadPoolIdxW-1:0] link_wr_idx_i,
+    input  logic [ReadPoolIdxW-1:0] link_wr_data_i,
     input  logic                    pg_next_we_i,
     input  logic [ProgPoolIdxW-1:0] pg_next_addr_i,
     input  logic [ProgPoolIdxW-1:0] pg_next_data_i,
@@ -92,7 +95,8 @@ module mdn_sched_pools
     output logic [     DieIdxW-1:0] park_pick_die_o,
     output logic [      ParkIdxW:0] park_free_count_o,
 
-    // Reads held for reconstruction
+    // Reads held for reconstruction. The mask of a host entry is its own sector, which the
+    // output stage takes from the entry, so it reads as zero here.
     input  logic                      hold_push_i,
     input  logic [  ReadPoolIdxW-1:0] hold_push_rd_i,
     input  logic [SectorsPerPage-1:0] hold_push_mask_i,
@@ -101,95 +105,139 @@ module mdn_sched_pools
     output logic                      hold_valid_o,
     output logic [  ReadPoolIdxW-1:0] hold_rd_o,
     output logic [SectorsPerPage-1:0] hold_mask_o,
-    output logic                      hold_failed_o
+    output logic                      hold_failed_o,
+    output logic                      hold_any_o
 );
 
   localparam int unsigned RdCountW = ReadPoolIdxW + 1;
   localparam int unsigned PgCountW = ProgPoolIdxW + 1;
   localparam int unsigned FreeGroupW = 16;
   localparam int unsigned FreeGroupIdxW = $clog2(FreeGroupW);
-  localparam int unsigned RdFreeGroups = (ReadPoolDepth + FreeGroupW - 1) / FreeGroupW;
+  localparam int unsigned RdGroups = (ReadPoolDepth + FreeGroupW - 1) / FreeGroupW;
   localparam int unsigned PgFreeGroups = (ProgPoolDepth + FreeGroupW - 1) / FreeGroupW;
+  // Read pool flags and link lanes padded to a power of two, so that no index passes their end
+  localparam int unsigned ReadPoolSpan = 1 << ReadPoolIdxW;
+  localparam int unsigned LinkLaneSpan = 1 << LinkLaneW;
 
-  logic       [ReadPoolDepth-1:0]                   rd_used_q;
-  logic       [ReadPoolDepth-1:0]                   rd_is_addr_q;
-  logic       [ReadPoolDepth-1:0]                   rd_is_recon_q;
-  logic       [     RdCountW-1:0]                   rd_other_count_q;
-  logic       [     RdCountW-1:0]                   rd_count_q;
-  logic       [     RdCountW-1:0]                   rd_addr_count_q;
-  logic       [ ReadPoolIdxW-1:0]                   rd_next_q        [ReadPoolDepth];
+  logic       [    ReadPoolDepth-1:0]                   rd_used_q;
+  logic       [    ReadPoolDepth-1:0]                   host_free_vec;
+  logic       [    ReadPoolDepth-1:0]                   addr_free_vec;
+  logic       [ReadPoolAddrDepth-1:0]                   addr_recon_q;
+  logic       [         RdCountW-1:0]                   rd_count_q;
+  logic       [       AddrCountW-1:0]                   addr_other_count_q;
+  logic                                                 rd_alloc;
+  logic       [     ReadPoolIdxW-1:0]                   rd_alloc_idx;
 
-  logic       [ RdFreeGroups-1:0]                   rd_group_free;
-  logic       [FreeGroupIdxW-1:0]                   rd_group_idx     [ RdFreeGroups];
+  logic       [    ProgPoolDepth-1:0]                   pg_used_q;
+  logic       [     PgFreeGroups-1:0]                   pg_group_free;
+  logic       [    FreeGroupIdxW-1:0]                   pg_group_idx       [     PgFreeGroups];
+  logic       [    ProgPoolDepth-1:0]                   pg_parity_q;
+  logic       [     ProgPoolSpan-1:0]                   pg_parity_span;
+  logic       [     ProgPoolSpan-1:0]                   pg_erase_span;
+  logic       [    ProgPoolDepth-1:0]                   pg_erase_q;
+  logic       [    ProgPoolDepth-1:0]                   pg_data_q;
+  logic       [    ProgPoolDepth-1:0]                   pg_live_q;
+  logic       [    ProgPoolDepth-1:0]                   pg_await_q;
+  logic       [         PgCountW-1:0]                   pg_np_count_q;
+  logic                                                 pg_free_q;
+  logic       [     ProgPoolIdxW-1:0]                   pg_free_idx_q;
+  logic       [         PgCountW-1:0]                   pg_er_count_q;
+  logic       [    ProgPoolDepth-1:0][ProgPoolIdxW-1:0] pg_next_q;
+  logic       [     ProgPoolSpan-1:0][ProgPoolIdxW-1:0] pg_next_span;
 
-  logic       [ProgPoolDepth-1:0]                   pg_used_q;
-  logic       [ PgFreeGroups-1:0]                   pg_group_free;
-  logic       [FreeGroupIdxW-1:0]                   pg_group_idx     [ PgFreeGroups];
-  logic       [ProgPoolDepth-1:0]                   pg_parity_q;
-  logic       [ ProgPoolSpan-1:0]                   pg_parity_span;
-  logic       [ ProgPoolSpan-1:0]                   pg_erase_span;
-  logic       [ProgPoolDepth-1:0]                   pg_erase_q;
-  logic       [ProgPoolDepth-1:0]                   pg_data_q;
-  logic       [ProgPoolDepth-1:0]                   pg_live_q;
-  logic       [ProgPoolDepth-1:0]                   pg_await_q;
-  logic       [     PgCountW-1:0]                   pg_np_count_q;
-  logic                                             pg_free_q;
-  logic       [ ProgPoolIdxW-1:0]                   pg_free_idx_q;
-  logic       [     PgCountW-1:0]                   pg_er_count_q;
-  logic       [ProgPoolDepth-1:0][ProgPoolIdxW-1:0] pg_next_q;
-  logic       [ ProgPoolSpan-1:0][ProgPoolIdxW-1:0] pg_next_span;
+  logic       [     RewriteDepth-1:0]                   rw_valid_q;
+  page_addr_t                                           rw_addr_q          [     RewriteDepth];
+  logic       [     ProgPoolIdxW-1:0]                   rw_idx_q           [     RewriteDepth];
+  logic       [     RewriteDepth-1:0]                   rw_clear_mask;
+  logic       [      RewriteIdxW-1:0]                   rw_slot;
 
-  logic       [ RewriteDepth-1:0]                   rw_valid_q;
-  page_addr_t                                       rw_addr_q        [ RewriteDepth];
-  logic       [ ProgPoolIdxW-1:0]                   rw_idx_q         [ RewriteDepth];
-  logic       [ RewriteDepth-1:0]                   rw_clear_mask;
-  logic       [  RewriteIdxW-1:0]                   rw_slot;
+  logic       [        ParkDepth-1:0]                   park_valid_q;
+  logic       [        ParkDepth-1:0]                   park_ready_q;
+  logic       [     ReadPoolIdxW-1:0]                   park_rd_q          [        ParkDepth];
+  logic       [          DieIdxW-1:0]                   park_die_q         [        ParkDepth];
+  logic       [     ProgPoolIdxW-1:0]                   park_wait_q        [        ParkDepth];
+  logic       [         ParkIdxW-1:0]                   park_pick;
+  logic       [         ParkIdxW-1:0]                   park_slot;
 
-  logic       [    ParkDepth-1:0]                   park_valid_q;
-  logic       [    ParkDepth-1:0]                   park_ready_q;
-  logic       [ ReadPoolIdxW-1:0]                   park_rd_q        [    ParkDepth];
-  logic       [      DieIdxW-1:0]                   park_die_q       [    ParkDepth];
-  logic       [ ProgPoolIdxW-1:0]                   park_wait_q      [    ParkDepth];
-  logic       [     ParkIdxW-1:0]                   park_pick;
-  logic       [     ParkIdxW-1:0]                   park_slot;
+  logic       [    ReadPoolDepth-1:0]                   held_q;
+  logic       [    ReadPoolDepth-1:0]                   held_failed_q;
+  logic       [   SectorsPerPage-1:0]                   held_addr_mask_q   [ReadPoolAddrDepth];
+  logic       [         RdCountW-1:0]                   hold_count_q;
+  logic       [     ReadPoolIdxW-1:0]                   hold_ptr_q;
+  logic                                                 hold_pick_valid_q;
+  logic       [     ReadPoolIdxW-1:0]                   hold_pick_q;
+  logic       [    ReadPoolDepth-1:0]                   held_from_ptr;
+  logic                                                 hold_found_late;
+  logic       [     ReadPoolIdxW-1:0]                   hold_idx_late;
+  logic                                                 hold_found_any;
+  logic       [     ReadPoolIdxW-1:0]                   hold_idx_any;
 
-  typedef struct packed {
-    logic [SectorsPerPage-1:0] mask;
-    logic                      failed;
-  } hold_mark_t;
+  logic       [        LinkLaneW-1:0]                   link_rd_lane_q;
+  logic       [        LinkWordW-1:0]                   link_rd_word;
+  logic       [     LinkLaneSpan-1:0][ReadPoolIdxW-1:0] link_rd_span;
+  logic       [     ReadPoolSpan-1:0]                   held_failed_span;
+  logic       [        LinkWordW-1:0]                   link_wr_word;
+  logic       [        LinkWordW-1:0]                   link_wr_mask;
+  logic       [        LinkLaneW-1:0]                   link_wr_lane;
+  logic       [        LinkLaneW-1:0]                   link_rd_lane;
+  logic       [     LinkWordIdxW-1:0]                   link_wr_addr;
+  logic       [     LinkWordIdxW-1:0]                   link_rd_addr;
 
-  logic       [    RdCountW-1:0] hold_count_q;
-  logic       [ReadPoolIdxW-1:0] hold_head_q;
-  logic       [ReadPoolIdxW-1:0] hold_tail_q;
-  hold_mark_t                    hold_mark_q  [ReadPoolDepth];
-  logic                          hold_last;
+  // Entry classes and link positions
+  function automatic logic is_addr(logic [ReadPoolIdxW-1:0] idx);
+    return 32'(idx) >= ReadPoolHostDepth;
+  endfunction
+
+  function automatic logic [AddrIdxW-1:0] addr_slot(logic [ReadPoolIdxW-1:0] idx);
+    return AddrIdxW'(32'(idx) - ReadPoolHostDepth);
+  endfunction
+
+  // Lane and word of an entry's link
+  function automatic logic [LinkLaneW+LinkWordIdxW-1:0] link_place(logic [ReadPoolIdxW-1:0] idx);
+    return {LinkLaneW'(idx >> LinkWordIdxW), idx[LinkWordIdxW-1:0]};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Lookups
   // ---------------------------------------------------------------------------
 
-  // Find free pool entries, lowest index first. The search runs per group of FreeGroupW entries
+  // Lowest set bit of a read pool vector. The search runs per group of FreeGroupW entries
   // and then over the groups, because one chain over the read pool is too deep for the clock.
-  always_comb begin
-    rd_group_free = '0;
-    rd_group_idx  = '{default: '0};
-    for (int group = 0; group < RdFreeGroups; group++) begin
+  function automatic logic [ReadPoolIdxW:0] first_set(logic [ReadPoolDepth-1:0] vec);
+    logic [RdGroups-1:0] group_any;
+    logic [FreeGroupIdxW-1:0] group_idx[RdGroups];
+    logic [ReadPoolIdxW:0] result;
+    group_any = '0;
+    for (int group = 0; group < RdGroups; group++) begin
+      group_idx[group] = '0;
       for (int idx = FreeGroupW - 1; idx >= 0; idx--) begin
-        if (group * FreeGroupW + idx < ReadPoolDepth && !rd_used_q[group*FreeGroupW+idx]) begin
-          rd_group_free[group] = 1'b1;
-          rd_group_idx[group]  = FreeGroupIdxW'(idx);
+        if (group * FreeGroupW + idx < ReadPoolDepth && vec[group*FreeGroupW+idx]) begin
+          group_any[group] = 1'b1;
+          group_idx[group] = FreeGroupIdxW'(idx);
         end
       end
     end
-    rd_free_valid_o = 1'b0;
-    rd_free_idx_o   = '0;
-    for (int group = RdFreeGroups - 1; group >= 0; group--) begin
-      if (rd_group_free[group]) begin
-        rd_free_valid_o = 1'b1;
-        rd_free_idx_o   = ReadPoolIdxW'(group * FreeGroupW + int'(rd_group_idx[group]));
+    result = '0;
+    for (int group = RdGroups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        result = {1'b1, ReadPoolIdxW'(group * FreeGroupW + int'(group_idx[group]))};
       end
     end
+    return result;
+  endfunction
+
+  // Find a free host entry and a free address entry
+  always_comb begin
+    for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
+      host_free_vec[idx] = !rd_used_q[idx] && (idx < ReadPoolHostDepth);
+      addr_free_vec[idx] = !rd_used_q[idx] && (idx >= ReadPoolHostDepth);
+    end
+    {host_free_valid_o, host_free_idx_o} = first_set(host_free_vec);
+    {addr_free_valid_o, addr_free_idx_o} = first_set(addr_free_vec);
   end
+
+  assign rd_alloc = rd_alloc_host_i || rd_alloc_addr_i || rd_alloc_recon_i;
+  assign rd_alloc_idx = rd_alloc_host_i ? host_free_idx_o : addr_free_idx_o;
 
   always_comb begin
     pg_group_free = '0;
@@ -278,22 +326,53 @@ module mdn_sched_pools
     end
   end
 
-  assign hold_valid_o = (hold_count_q != '0);
-  assign hold_rd_o = hold_head_q;
-  assign hold_mask_o = hold_mark_q[hold_head_q].mask;
-  assign hold_failed_o = hold_mark_q[hold_head_q].failed;
-  assign hold_last = (hold_count_q == RdCountW'(1));
+  // Pick the next held read at or after the one taken last, round the pool, so that
+  // every held read is taken within one turn
+  always_comb begin
+    for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
+      held_from_ptr[idx] = held_q[idx] && (ReadPoolIdxW'(idx) >= hold_ptr_q);
+    end
+    {hold_found_late, hold_idx_late} = first_set(held_from_ptr);
+    {hold_found_any, hold_idx_any}   = first_set(held_q);
+  end
+
+  assign hold_valid_o = hold_pick_valid_q;
+  assign hold_rd_o = hold_pick_q;
+  assign hold_mask_o = is_addr(hold_pick_q) ? held_addr_mask_q[addr_slot(hold_pick_q)] : '0;
+  assign held_failed_span = ReadPoolSpan'(held_failed_q);
+  assign hold_failed_o = held_failed_span[hold_pick_q];
+  assign hold_any_o = (hold_count_q != '0);
+
+  // Read the link word, and keep the lane for the next cycle
+  assign link_rd_span = (LinkLaneSpan * ReadPoolIdxW)'(link_rd_word);
+  assign link_rd_data_o = link_rd_span[link_rd_lane_q];
+  assign {link_wr_lane, link_wr_addr} = link_place(link_wr_idx_i);
+  assign {link_rd_lane, link_rd_addr} = link_place(link_rd_idx_i);
+  assign link_wr_word = LinkWordW'(link_wr_data_i) << (link_wr_lane * ReadPoolIdxW);
+  assign link_wr_mask = LinkWordW'({ReadPoolIdxW{1'b1}}) << (link_wr_lane * ReadPoolIdxW);
+
+  mdn_ram_2p #(
+      .Words(LinkWords),
+      .Width(LinkWordW)
+  ) u_links (
+      .clk_i    (clk_i),
+      .wr_en_i  (link_wr_en_i),
+      .wr_addr_i(link_wr_addr),
+      .wr_data_i(link_wr_word),
+      .wr_mask_i(link_wr_mask),
+      .rd_en_i  (link_rd_en_i),
+      .rd_addr_i(link_rd_addr),
+      .rd_data_o(link_rd_word)
+  );
 
   assign park_pick_rd_o = park_rd_q[park_pick];
   assign park_pick_die_o = park_die_q[park_pick];
-  assign rd_next_o = rd_next_q[rd_next_query_i];
   assign pg_next_span = (ProgPoolSpan * ProgPoolIdxW)'(pg_next_q);
   assign pg_next_o = pg_next_span[pg_next_query_i];
   assign pg_parity_span = ProgPoolSpan'(pg_parity_q);
   assign pg_erase_span = ProgPoolSpan'(pg_erase_q);
   assign rd_count_o = rd_count_q;
-  assign rd_addr_count_o = rd_addr_count_q;
-  assign rd_other_count_o = rd_other_count_q;
+  assign addr_other_count_o = addr_other_count_q;
   assign pg_np_count_o = pg_np_count_q;
   assign pg_er_count_o = pg_er_count_q;
   assign pg_used_o = pg_used_q;
@@ -311,16 +390,15 @@ module mdn_sched_pools
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_used_q <= '0;
-      rd_is_addr_q <= '0;
-      rd_is_recon_q <= '0;
+      addr_recon_q <= '0;
       rd_count_q <= '0;
-      rd_addr_count_q <= '0;
-      rd_other_count_q <= '0;
+      addr_other_count_q <= '0;
     end else begin
-      if (rd_alloc_i) begin
-        rd_used_q[rd_free_idx_o] <= 1'b1;
-        rd_is_addr_q[rd_free_idx_o] <= rd_alloc_addr_i;
-        rd_is_recon_q[rd_free_idx_o] <= rd_alloc_recon_i;
+      if (rd_alloc) begin
+        rd_used_q[rd_alloc_idx] <= 1'b1;
+      end
+      if (rd_alloc_addr_i || rd_alloc_recon_i) begin
+        addr_recon_q[addr_slot(rd_alloc_idx)] <= rd_alloc_recon_i;
       end
       if (rd_free_i) begin
         rd_used_q[rd_free_idx_i] <= 1'b0;
@@ -328,55 +406,65 @@ module mdn_sched_pools
       if (rd_late_free_i) begin
         rd_used_q[rd_late_free_idx_i] <= 1'b0;
       end
-      // Drop a held address read from the address-read count, because the
-      // reconstruction reads it waits for need that room
-      if (hold_push_i) begin
-        rd_is_addr_q[hold_push_rd_i] <= 1'b0;
-      end
-      rd_count_q <= rd_count_q + RdCountW'(rd_alloc_i) - RdCountW'(rd_free_i)
+      rd_count_q <= rd_count_q + RdCountW'(rd_alloc) - RdCountW'(rd_free_i)
           - RdCountW'(rd_late_free_i);
-      rd_addr_count_q <= rd_addr_count_q + RdCountW'(rd_alloc_i && rd_alloc_addr_i)
-          - RdCountW'(rd_free_i && rd_is_addr_q[rd_free_idx_i])
-          - RdCountW'(rd_late_free_i && rd_is_addr_q[rd_late_free_idx_i])
-          - RdCountW'(hold_push_i && rd_is_addr_q[hold_push_rd_i]);
-      rd_other_count_q <= rd_other_count_q + RdCountW'(rd_alloc_i && !rd_alloc_recon_i)
-          - RdCountW'(rd_free_i && !rd_is_recon_q[rd_free_idx_i])
-          - RdCountW'(rd_late_free_i && !rd_is_recon_q[rd_late_free_idx_i]);
+      addr_other_count_q <= addr_other_count_q + AddrCountW'(rd_alloc_addr_i)
+          - AddrCountW'(rd_free_i && is_addr(
+          rd_free_idx_i
+      ) && !addr_recon_q[addr_slot(
+          rd_free_idx_i
+      )]) - AddrCountW'(rd_late_free_i && is_addr(
+          rd_late_free_idx_i
+      ) && !addr_recon_q[addr_slot(
+          rd_late_free_idx_i
+      )]);
     end
   end
 
-  // Held reads, linked through the read queue links of their own entries
+  // Held reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q <= '0;
       hold_count_q <= '0;
-      hold_head_q  <= '0;
-      hold_tail_q  <= '0;
+      hold_ptr_q <= '0;
+      hold_pick_valid_q <= 1'b0;
+      hold_pick_q <= '0;
     end else begin
       hold_count_q <= hold_count_q + RdCountW'(hold_push_i) - RdCountW'(hold_pop_i);
       if (hold_push_i) begin
-        hold_tail_q <= hold_push_rd_i;
+        held_q[hold_push_rd_i] <= 1'b1;
       end
-      if (hold_push_i && (!hold_valid_o || (hold_pop_i && hold_last))) begin
-        hold_head_q <= hold_push_rd_i;
-      end else if (hold_pop_i) begin
-        hold_head_q <= rd_next_q[hold_head_q];
+      if (hold_pop_i) begin
+        held_q[hold_pick_q] <= 1'b0;
+        hold_ptr_q <= (hold_pick_q == ReadPoolIdxW'(ReadPoolDepth - 1)) ? '0 : hold_pick_q + 1'b1;
       end
+      // Pick again a cycle after a pop, once the taken read has left the vector
+      hold_pick_valid_q <= !hold_pop_i && hold_found_any;
+      hold_pick_q <= hold_found_late ? hold_idx_late : hold_idx_any;
     end
   end
 
-  // Queue links and marks are only read behind a valid head, so they need no reset
+  // Marks of held reads are only read behind a set held bit, so they need no reset
   always_ff @(posedge clk_i) begin
-    if (rd_next_we_i) begin
-      rd_next_q[rd_next_addr_i] <= rd_next_data_i;
-    end
-    if (hold_push_i && hold_valid_o && !(hold_pop_i && hold_last)) begin
-      rd_next_q[hold_tail_q] <= hold_push_rd_i;
-    end
     if (hold_push_i) begin
-      hold_mark_q[hold_push_rd_i] <= '{mask: hold_push_mask_i, failed: hold_push_failed_i};
+      held_failed_q[hold_push_rd_i] <= hold_push_failed_i;
+      if (is_addr(hold_push_rd_i)) begin
+        held_addr_mask_q[addr_slot(hold_push_rd_i)] <= hold_push_mask_i;
+      end
     end
     if (pg_next_we_i) begin
       pg_next_q[pg_next_addr_i] <= pg_next_data_i;
+    end
+  end
+
+  // Lane of the link read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_rd_lane_q <= '0;
+    end else begin
+      if (link_rd_en_i) begin
+        link_rd_lane_q <= link_rd_lane;
+      end
     end
   end
 
@@ -481,13 +569,14 @@ module mdn_sched_pools
   // ---------------------------------------------------------------------------
 
   `MDN_ASSERT(mdn_sched_pools_rd_count, 32'(rd_count_q) <= ReadPoolDepth)
-  `MDN_ASSERT(mdn_sched_pools_rd_addr_limit, 32'(rd_addr_count_q) <= ReadPoolAddrLimit)
-  `MDN_ASSERT(mdn_sched_pools_rd_other_limit, 32'(rd_other_count_q) <= ReadPoolOtherMax)
-  `MDN_ASSERT(mdn_sched_pools_rd_other_count, rd_other_count_q <= rd_count_q)
-  `MDN_ASSERT(mdn_sched_pools_rd_alloc_kind, rd_alloc_i |-> !(rd_alloc_addr_i && rd_alloc_recon_i))
+  `MDN_ASSERT(mdn_sched_pools_addr_other_limit, 32'(addr_other_count_q) <= ReadAddrOtherMax)
+  `MDN_ASSERT(mdn_sched_pools_rd_alloc_kind, $onehot0({rd_alloc_host_i, rd_alloc_addr_i,
+                                                       rd_alloc_recon_i}))
   `MDN_ASSERT(mdn_sched_pools_pg_np_limit, 32'(pg_np_count_q) <= ProgNonParityMax)
   `MDN_ASSERT(mdn_sched_pools_pg_erase_limit, 32'(pg_er_count_q) <= ProgPoolEraseLimit)
-  `MDN_ASSERT(mdn_sched_pools_rd_alloc_free, rd_alloc_i |-> rd_free_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_host_alloc_free, rd_alloc_host_i |-> host_free_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_addr_alloc_free,
+              rd_alloc_addr_i || rd_alloc_recon_i |-> addr_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_pg_alloc_free, pg_alloc_i |-> pg_free_valid_o)
   `MDN_ASSERT(mdn_sched_pools_rd_free_used, rd_free_i |-> rd_used_q[rd_free_idx_i])
   `MDN_ASSERT(mdn_sched_pools_pg_free_used, pg_free_i |-> pg_used_q[pg_free_idx_i])
@@ -502,11 +591,15 @@ module mdn_sched_pools
       mdn_sched_pools_rd_late_free_used,
       rd_late_free_i |-> rd_used_q[rd_late_free_idx_i] && !(rd_free_i && rd_free_idx_i == rd_late_free_idx_i))
   `MDN_ASSERT(mdn_sched_pools_hold_push_used, hold_push_i |-> rd_used_q[hold_push_rd_i])
-  `MDN_ASSERT(mdn_sched_pools_hold_pop_valid, hold_pop_i |-> hold_valid_o)
+  `MDN_ASSERT(mdn_sched_pools_hold_push_new, hold_push_i |-> !held_q[hold_push_rd_i])
+  `MDN_ASSERT(mdn_sched_pools_hold_pop_valid,
+              hold_pop_i |-> hold_pick_valid_q && held_q[hold_pick_q])
   `MDN_ASSERT(mdn_sched_pools_hold_count, 32'(hold_count_q) <= 32'(rd_count_q))
-  `MDN_ASSERT(mdn_sched_pools_link_ports,
-              rd_next_we_i && hold_push_i && hold_valid_o |-> rd_next_addr_i != hold_tail_q)
+  `MDN_ASSERT(mdn_sched_pools_held_freed, rd_free_i |-> !held_q[rd_free_idx_i])
+  `MDN_ASSERT(mdn_sched_pools_link_range,
+              link_wr_en_i |-> 32'(link_wr_idx_i) < ReadPoolDepth && 32'(link_wr_lane) < LinkLanes)
   `MDN_COVER(mdn_sched_pools_cover_hold_many, 32'(hold_count_q) > 16)
+  `MDN_COVER(mdn_sched_pools_cover_host_full, !host_free_valid_o)
   `MDN_COVER(mdn_sched_pools_cover_rw_full, rw_valid_q == '1)
   `MDN_COVER(mdn_sched_pools_cover_park_full, park_valid_q == '1)
 

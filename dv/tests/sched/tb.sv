@@ -1331,8 +1331,8 @@ module tb;
   int max_rw;
   always @(posedge clk) begin
     if (int'(dut.u_core.rd_count) > max_rd_count) max_rd_count = int'(dut.u_core.rd_count);
-    if (int'(dut.u_core.rd_addr_count) > max_addr_count)
-      max_addr_count = int'(dut.u_core.rd_addr_count);
+    if (int'(dut.u_core.addr_other_count) > max_addr_count)
+      max_addr_count = int'(dut.u_core.addr_other_count);
     if (int'(dut.u_core.pg_np_count) > max_np_count) max_np_count = int'(dut.u_core.pg_np_count);
     if (int'(dut.u_core.pg_er_count) > max_er_count) max_er_count = int'(dut.u_core.pg_er_count);
     if (int'($countones(dut.u_core.u_pools.park_valid_q)) > max_park) begin
