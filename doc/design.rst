@@ -51,9 +51,11 @@ wrappers, the round-robin arbiter, the reset synchronizer, the AXI read and
 write arbiters of the two masters, and the assertion macros. A RAM of up to
 1,024 bits is kept in flops. A larger one is built from the ASAP7 platform
 macros (fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32,
-fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46), choosing the
-macro that leaves the fewest bits unused. ``rtl/macro`` holds the project's
-own simulation models of these macros.
+fakeram7_64x25, fakeram7_256x34, fakeregfile_128x64, fakeregfile_64x64,
+fakeregfile_32x46), choosing the macro that leaves the fewest bits unused.
+The two-port wrapper passes a write mask to the register files, so that
+narrow fields can share a word. ``rtl/macro`` holds the project's own
+simulation models of these macros.
 
 SRAM
 ----
@@ -63,22 +65,26 @@ Array                   Macros                               KiB
 ======================= ==================================== ===========
 Parity slots            10 x fakeram7_256x256                80
 Map cache data          2 x fakeram7_256x256                 16
-Map cache tags          2 x fakeram7_128x64                  2
+Map cache tags          8 x fakeram7_64x25                   1.56
 Map cache replay        2 x fakeregfile_32x46                0.36
 Superblock table        2 x fakeram7_256x256,                22
                         3 x fakeram7_64x256
 Tag table               1 x fakeram7_256x32                  1
+GC relocation LBAs      1 x fakeregfile_32x46                0.18
 Die state               1 x fakeregfile_128x64               1
-Read descriptors        1 x fakeregfile_128x64               1
-Read handles            8 x fakeregfile_32x46                1.44
 Record addresses        4 x fakeregfile_32x46                0.72
-Program descriptors     1 x fakeram7_64x256                  2
-Total                   37 macros                            127.52
+Host read entries       2 x fakeram7_256x34                  2.13
+Address read entries    3 x fakeregfile_32x46                0.54
+Read queue links        2 x fakeregfile_32x46                0.36
+Program descriptors     12 x fakeregfile_32x46               2.16
+Total                   53 macros                            128.00
 ======================= ==================================== ===========
 
-The total is measured by ``make test TESTS=top_sram_budget``, which counts
-the macros that elaborate in the default build and fails above the limit of
-128 KiB.
+The KiB are macro capacity, whatever part of each macro is used. The total is
+measured by ``make test TESTS=top_sram_budget``, which counts the macros that
+elaborate in the default build and fails above the limit of 128 KiB. It is
+exactly the limit (1,048,576 bits), so a new array in the default build must
+take its bits from an existing one.
 
 Build configurations
 --------------------

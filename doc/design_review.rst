@@ -314,3 +314,31 @@ Third review
        ``top_rb_reset_abrupt`` (top level), and
        ``top_hz_rb_resume_two_dies`` with a second failed die queued at the
        reset
+
+Review of the read pool change
+------------------------------
+
+The plan was changed to give the scheduler's read pool 256 host entries and
+32 address entries, so that every host read outstanding at queue depth 256
+can wait at its die. A reviewer who had no part in the change read the
+requirements and the changed plan, and its finding on the SRAM budget is
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The SRAM table of the changed plan adds up to about 129.4 KiB of
+       macros, and to about 129 KiB of bits used, against 128 KiB.
+     - Target miss
+     - A host entry holds one handle and no die, only the 32 address entries
+       hold four handles, the links are packed five to a register file word
+       under a write mask, and the map cache tags use macros that fit their
+       96-bit words. The budget is counted as macro capacity.
+     - ``top_sram_budget`` (128.00 KiB of 128)

@@ -382,8 +382,13 @@ rules of the core and of the channels:
   cycle.
 - No rewrite descriptor arrives and ``die_sel_i`` does not change.
 
-Each rewrite is followed by a cycle in which nothing issues, and a change of
-``die_sel_i`` takes the issue slot of its cycle. An earlier run that
+Each rewrite is followed by a cycle in which nothing issues, only a dispatch
+can follow a dispatch, and a change of ``die_sel_i`` takes the issue slot of
+its cycle. The harness keeps the operation of the state stage, so the proof
+covers the rule after a dispatch. A version of the scheduler that left the
+cycle after every dispatch empty failed the proof, with the tracked die
+passed over for more than 20 cycles, in the same way as the rewrites below.
+An earlier run that
 allowed a rewrite in every cycle found the tracked die passed over for 17
 cycles: a rewrite issued in every other cycle, while a failed die on the
 same channel lost its drain room in those cycles, so the tracked die was

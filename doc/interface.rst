@@ -861,12 +861,13 @@ A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue
 several reads while others are idle. With 128 dies and 256 reads queued at
 the dies, about 77 % of the dies are busy, and 2,000,000 reads per second
-needs a read time of about 49 us or less. The scheduler queues at most 126
-host reads, because 2 of its 128 read pool entries are kept for
-reconstruction reads, so fewer than 59 % of the dies are busy, and the figure
-needs a read time of about 37 us or less. The scheduler itself is not the
-limit: at 2,000,000 reads per second a read arrives every 266.5 cycles and
-costs three of the scheduler's one operation per cycle.
+needs a read time of about 49 us or less. The scheduler has 256 read pool
+entries for host reads, one for every host read unit that can be
+outstanding, and 32 more for GC, rebuild and reconstruction reads, of which
+2 are kept for reconstruction reads. At queue depth 256 every host read that
+has been translated can therefore wait at its die. The scheduler itself is
+not the limit: at 2,000,000 reads per second a read arrives every 266.5
+cycles and costs three of the scheduler's one operation per cycle.
 
 The measured figures and the make targets that measured them are in the
 README.

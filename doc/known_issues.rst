@@ -13,9 +13,14 @@ Failing tests
 test                       reason
 ========================== ==========================================================
 top_rb_slot_pressure       Seed 1: 48 degraded reads and 11 writes take more than
-                           the 150,000-cycle bound (worst 417,716). The space is no
-                           longer the cause (``GC_START`` 3, ``GC_THRESHOLD`` 2,
-                           120 LBAs), and quarters are lent. The reads wait in the
+                           the 150,000-cycle bound (worst 664,408 with the read pool
+                           of 288 entries, 600,321 with the RTL just before it, and
+                           417,716 when first listed), and 17 of the 40 writes are
+                           not done within 800,000 cycles (19 just before the
+                           change). The larger pool can queue more host reads on
+                           die 0 ahead of the member reads, which was not measured.
+                           The space is no longer the cause (``GC_START`` 3,
+                           ``GC_THRESHOLD`` 2, 120 LBAs), and quarters are lent. The reads wait in the
                            scheduler for member reads on die 0, behind the parity
                            programs of GC superblock 4. A parity program goes
                            ahead of every read on its die, also of reads queued
@@ -33,12 +38,11 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            the 128-cycle bound), a flush after one 16 KiB write
                            programs its parity 1,207 cycles after the flush in the
                            proof build, against 1,200.
-top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
-                           time, against 2,000,000 (see below).
-top_rb_second_same         Seed 1: 10 of the 81 LBAs lost to the second die failure
-                           have no error-log entry of code 10 (LBAs 68, 139, 148 to
-                           151 and 160 to 163), although each reads uncorrectable as
-                           it must. The test passed before the relocation engine kept
+top_rb_second_same         Seed 1: LBA 32, lost to the second die failure, has no
+                           error-log entry of code 10, although it reads
+                           uncorrectable as it must. Before the read pool grew to
+                           288 entries, 10 of the 81 lost LBAs had none (LBAs 68,
+                           139, 148 to 151 and 160 to 163). The test passed before the relocation engine kept
                            its LBAs in shared slots. Holding a lost unit until the GC
                            error slot has room did not change it, so the entries are
                            not dropped there. Not reduced.
@@ -48,14 +52,17 @@ top_pr_rebuild_registers   Seed 1: after ``CTRL.QUIESCE`` with a rebuild running
                            relocation engine kept its LBAs in shared slots, and fails
                            at that change. Not reduced.
 top_rb_reloc_race          Seed 1: the rebuild is not done after 600,000 cycles
-                           (walk at superblock 6) and the run ends at the watchdog.
+                           (walk at superblock 2, at 6 before the read pool grew to
+                           288 entries) and the run ends at the watchdog.
                            It passed before the relocation LBA slot change. Not
                            reduced.
-top_rb_reset_abrupt        Seed 1, wrong data: after the abrupt reset the L2P entry of
-                           LBA 88 points to die 0 block 5 page 6 sector 0, which
-                           holds nothing, so a read of LBA 88 returns an erased
-                           page. It passed before the relocation LBA slot change.
-                           Not reduced.
+top_rb_reset_abrupt        Seed 1 passes since the read pool grew to 288 entries,
+                           which moved the timing of the run. Before that, wrong
+                           data: after the abrupt reset the L2P entry of LBA 88
+                           pointed to die 0 block 5 page 6 sector 0, which holds
+                           nothing, so a read of LBA 88 returned an erased page.
+                           It passed before the relocation LBA slot change. The
+                           cause was not found, so the test stays listed.
 top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
                            2,000-cycle channel latency, proof build). Six of the nine
                            commands (five writes of 8 units and the flush) never
@@ -131,32 +138,6 @@ Targets not met
   write data of the four quarters runs about 25 cycles longer when the only
   data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
   Four designs have been tried.
-
-- Random 4 KiB reads at queue depth 256 with every lookup missing reach
-  1,663,129 per second with a 45 us read time
-  (``make test TESTS=top_random_read_iops``), against 2,000,000. The
-  scheduler's read pool holds 128 entries, of which 2 are kept for
-  reconstruction reads, so at most 126 host reads wait at the 128 dies.
-  Spread at random they keep fewer than 59 % of the dies busy. With N reads
-  spread uniformly over the 128 dies, the expected number of busy dies is
-  128 x (1 - (127/128)^N), so the figure needs at least 155 host reads queued
-  at the dies (70 % of them busy), or a read time of about 37 us. A pool of
-  160 host entries was not sized in detail.
-  The scheduler itself is not the limit (see Weaknesses). Three designs were
-  measured: 1,209,305 reads per second while the front end's read stamps
-  spanned 256, which stopped intake whenever one read waited behind others
-  on a busy die, 1,749,742 with a span of 1,024 and all 128 entries open to
-  host reads, and the figure above since reconstruction reads have entries
-  of their own (1,584,730 with 8 kept). A read pool of 256 host entries and
-  32 entries for GC, rebuild and reconstruction reads was sized but not
-  built, because it does not fit the SRAM budget. With one handle in every
-  entry and the other three only in the 32 address entries, its
-  descriptors (18 register files of 32 x 46), extra handles (2), queue links
-  packed four to a word (3, with a write mask the RAM wrapper does not have
-  yet) and held-read marks and links (5) come to about 41,000 bits, against
-  the 19,968 bits of the read pool now and the 2,688 bits left under 128 KiB
-  after the 96-entry program pool. The map cache and parity slots are fixed
-  by the specification, and no other array has that much room to give.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks
@@ -315,11 +296,26 @@ Weaknesses
   reasoning, not measured.
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
-  operation per cycle in all (measured 0.33 dispatches per cycle under load
-  by ``make test TESTS=sched_default``), not one dispatch and one completion
-  per cycle as the plan set out. A host read needs three of these operations,
-  so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
-  and is not what limits the random-read figure.
+  operation per cycle in all, not one dispatch and one completion per cycle
+  as the plan set out. A dispatch writes its die state a cycle late, once the
+  link of a popped read has come out of its register file, so only another
+  dispatch may follow it, and a completion or a new request waits for the
+  next cycle. Under load this gives 0.279 dispatches per cycle (``make test
+  TESTS=sched_default``, 0.33 before the read pool moved to 288 entries). A
+  host read needs three operations, so at 2,000,000 reads per second the
+  pipeline is busy about 1 % of the time and is not what limits the
+  random-read figure.
+- The SRAM of the default build is exactly 128 KiB of macro capacity
+  (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
+  new array must take its bits from an existing one. The parity slots,
+  map cache data and superblock table take 118 KiB of it.
+- Held reads are taken round the read pool, starting after the one taken
+  last, not in the order they were held, so a held read waits for at most
+  287 others where the earlier linked list kept completion order. With this
+  rule and the larger pool the worst completion with a failed die is 77,015
+  cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
+  106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
+  150,000-cycle bound.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that

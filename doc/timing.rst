@@ -158,32 +158,41 @@ Macro                   Count  Bits
 ======================  =====  =========
 fakeram7_256x256        14     917,504
 fakeram7_64x256         3      49,152
-fakeram7_128x64         2      16,384
 fakeram7_256x32         1      8,192
-fakeregfile_128x64      2      16,384
-fakeregfile_32x46       27     39,744
-Total                   49     1,047,360
+fakeram7_64x25          8      12,800
+fakeram7_256x34         2      17,408
+fakeregfile_128x64      1      8,192
+fakeregfile_32x46       24     35,328
+Total                   53     1,048,576
 ======================  =====  =========
 
-The total is 127.85 KiB, within the 128 KiB budget of the default build, and
-it equals the count of the simulation models (``make test
-TESTS=top_sram_budget``). The scheduler holds 51,712 bits of it:
+The total is 128.00 KiB, exactly the budget of the default build, and it
+equals the count of the simulation models (``make test
+TESTS=top_sram_budget``). No flop array holds more than 1,024 bits. These
+figures are from a run made while the read pool grew to 288 entries, on RTL
+whose scheduler still differed from the final one in the enable of the link
+read and in the head kept when a queue empties. That run gave +41 ps by the
+estimate of the layout and -151 ps in the path reports (688 endpoints below
+zero, the worst in the parity unit's retire part counts). The scheduler's
+worst path was -41 ps, from the state stage's operation register to the
+rewrite queue. The scheduler holds 56,512 bits of
+the SRAM:
 
 ==================================  ==========  ==========================
 Scheduler array                     Size        Macros
 ==================================  ==========  ==========================
 Die state                           128 x 64    1 ``fakeregfile_128x64``
 Record addresses                    128 x 44    4 ``fakeregfile_32x46``
-Read descriptors                    128 x 64    1 ``fakeregfile_128x64``
-Read handles                        128 x 80    8 ``fakeregfile_32x46``
+Host read entries                   256 x 68    2 ``fakeram7_256x34``
+Address read entries                32 x 132    3 ``fakeregfile_32x46``
+Read queue links                    64 x 45     2 ``fakeregfile_32x46``
 Program and erase pool              96 x 180    12 ``fakeregfile_32x46``
 ==================================  ==========  ==========================
 
-The program pool moved from one ``fakeram7_64x256`` (64 entries) to twelve
-register files (96 entries), which added 1,280 bits. The GC unit's
-relocation LBAs then took one ``fakeregfile_32x46`` (1,472 bits) of the 2,688
-bits that were left, so 1,216 bits of the budget are free, too few for any
-platform macro.
+The map cache tags moved from two ``fakeram7_128x64`` to eight
+``fakeram7_64x25``, which saved 3,584 bits, and the read pool's 288 entries
+take 4,800 bits more than its 128 entries did, which used the 1,216 bits
+that were free.
 
 Area
 ----

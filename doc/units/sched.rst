@@ -9,7 +9,8 @@ program, forwards host reads that hit one, counts consecutive failures per die
 and drains the queues of a failed die.
 
 Every request, dispatch and completion is one operation in a three-stage
-pipeline that owns the die state. One operation enters per cycle.
+pipeline that owns the die state. One operation enters per cycle, and only
+a dispatch may follow a dispatch.
 
 ======================= ======================================================
 Module                  Job
@@ -39,8 +40,9 @@ Issue
    program or rewrite, erase. In the cycle
    that ``die_sel_i`` changes to a die of the build, the stage reads that
    die's state word and nothing else. The issue stage takes the request from
-   its input queue, allocates its pool entry, writes a read descriptor, and
-   reads the die state word. It issues an operation only when every output
+   its input queue, allocates its pool entry and reads the die state word.
+   Nothing is issued in the cycle after a rewrite, and only a dispatch in
+   the cycle after a dispatch. It issues an operation only when every output
    queue it may push has room for it and for the operations already in the
    pipeline, so the later stages never stall. The reconstruction queue is
    the exception: a completion or a drain does not wait for it (see Reads
@@ -50,8 +52,13 @@ State
    The die state word arrives, with a bypass of the word written in the
    previous cycle, because the register file returns the old word on a
    read of the address being written. The stage updates the queue heads and
-   tails, the records and the failure count, writes the word back, and reads
-   the descriptor that the output stage needs.
+   tails, the records and the failure count, writes the word back, writes
+   the entry of a new read, and reads the descriptor that the output stage
+   needs. A dispatch writes its word a cycle late, in the output stage, so
+   that a read pop can first read the link of the popped head from its
+   register file. A dispatch in the state stage writes nothing, so the late
+   write always has the port. The die of the late write is busy and is not
+   dispatched again before the write.
 
 Output
    The output stage builds the channel command or completion from the
@@ -75,12 +82,14 @@ Array                       Size       Implementation (default build)
 =========================== ========== ====================================
 Die state                   128 x 64   1 ``fakeregfile_128x64``
 Record addresses            128 x 44   4 ``fakeregfile_32x46``
-Read descriptors            128 x 64   1 ``fakeregfile_128x64``
-Read handles                128 x 80   8 ``fakeregfile_32x46``
+Host read entries           256 x 68   2 ``fakeram7_256x34``
+Address read entries        32 x 132   3 ``fakeregfile_32x46``
+Read queue links            288 x 9    2 ``fakeregfile_32x46`` (64 words of
+                                       five links, written under a mask)
 Program and erase pool      96 x 180   12 ``fakeregfile_32x46``
-Read queue links            128 x 7    flops (896 bits), also link the
-                                       held reads
-Held read marks             128 x 5    flops (640 bits)
+Read pool flags             288 x 3    flops (in use, held, drained), one
+                                       array each
+Held read sector masks      32 x 4     flops (address entries only)
 Program queue links         96 x 7     flops (672 bits)
 Read-burst counters         128 x 8    flops (1,024 bits)
 Per-die flags               7 bits     flops (busy, failed, excluded, read
@@ -96,14 +105,23 @@ The die state and record arrays have one entry per die rounded up to a power
 of two (256 with more than 128 dies, 4 in the proof build, where the RAM
 wrapper keeps them in flops). The die state word holds the read and program
 queue heads and tails, the consecutive-failure count, the pool indices of the
-two records and the pool index of the outstanding command. The read-burst
-counters are kept in flops beside the register file, because the word has no
-room for them with seven-bit program pool indices. A word not written since reset reads as zero, because the RAM keeps
-no reset. A read descriptor (source, context, die, block, page and sector mask)
-and the die does not fit in 64 bits with its four handles, so the handles sit
-in a second array. The program pool takes one access per cycle, so both
-ports of its register files use the same address. The unit holds about
-6.3 KiB of SRAM.
+two records and the pool index of the outstanding command, which fill its 64
+bits with nine-bit read pool indices. The read-burst counters are kept in
+flops beside the register file, because the word has no room for them. A
+word not written since reset reads as zero, because the RAM keeps no reset.
+
+The read pool has 256 host entries (indices 0 to 255) and 32 address
+entries (256 to 287). A host entry holds the context, one handle and the
+block, page and sector of a one-sector read. It holds no die, because the
+die queue that the entry sits on gives it. An address entry holds the
+source, context, block, page, sector mask and four handles. Both are written
+in the state stage, and the host entries are a single-port RAM, because the
+state stage reads or writes one entry per cycle. The link of entry ``i`` is
+lane ``i / 64`` of word ``i mod 64``. When a read leaves its die queue, its
+own link is no longer needed and takes its die, which is where the die of a
+held read is found. The program pool takes one access per cycle, so both
+ports of its register files use the same address. The unit holds 56,512 bits
+(6.9 KiB) of SRAM.
 
 Pool limits
 -----------
@@ -111,13 +129,11 @@ Pool limits
 ======================================= =====================================
 Limit                                   Value
 ======================================= =====================================
-Read pool                               128 entries
-GC and rebuild reads in the read pool   32 (parked ones included, held
-                                        ones not)
-Read pool entries kept for              2, so host, GC and rebuild reads
-reconstruction reads                    hold at most 126
-Read pool entries in use for a host     96 while any read is held for
-read to be taken                        reconstruction, else 126
+Host read entries                       256, for host reads only
+Address read entries                    32
+Address entries for GC and rebuild      30 (parked and held ones
+reads                                   included), so 2 are kept for
+                                        reconstruction reads
 Program pool                            96 entries
 Program pool entries kept for parity    5, so other programs, erases and held
                                         entries use at most 91
@@ -290,19 +306,20 @@ reconstruction queue would therefore block those member reads. Instead, no
 operation waits for that queue.
 
 When the output stage has failed sectors to send and the queue is full, or
-other reads are already held, the read keeps its read-pool entry and joins
-the tail of the held list with its failed sectors and a flag for a drained
-read. The list is linked through the read queue links, because a held read
-sits on no die queue. The other outputs of the completion or drain (the
-address completion and the error entry) leave at once.
+other reads are already held, the read keeps its read-pool entry and is
+marked held, with a flag for a drained read. An address entry also keeps its
+failed sectors. A host entry reads one sector, which is the failed one. The
+other outputs of the completion or drain (the address completion and the
+error entry) leave at once.
 
-While the list is not empty and the queue has room for the operations in
-flight, the issue stage takes the head of the list as an operation of its
-own. It reads the descriptor, sends one request per failed sector with the
-same fields the read would have sent at once (``die_failed`` = 1 for a
-drained read), and frees the entry. Reads join the list whenever it is not
-empty, so the requests leave in completion order and no held read waits
-behind later ones.
+While reads are held and the queue has room for the operations in flight,
+the issue stage takes a held read as an operation of its own. It reads the
+entry and the die kept in its link, sends one request per failed sector with
+the same fields the read would have sent at once (``die_failed`` = 1 for a
+drained read), and frees the entry. Held reads are taken round the pool,
+starting after the one taken last, and at most one every second cycle, so a
+held read waits for at most 287 others. A new failed read is held whenever
+any read is held, so it never goes ahead of the held ones.
 
 A held read stays in the read pool, so the pool limits the held reads. The
 member reads of a reconstruction must always find an entry, or the held reads
@@ -310,15 +327,12 @@ would never leave:
 
 * Member reads arrive on a port of their own (``recon_rd_valid_i``), so no GC
   or rebuild read waiting at the address port stands in front of them.
-* Host, GC and rebuild reads together hold at most 126 entries, so the last
-  2 are only ever taken by member reads. A member read is never held, because
-  a failed member read sends no reconstruction request, so the entries it
-  takes come back within a NAND read. Member reads also go ahead of host
-  reads for every entry that frees. Each entry kept costs about 1 % of the
-  random-read figure, so only two are kept.
-* A held GC or rebuild read no longer counts against the 32 address reads.
-* While any read is held, a host read is taken only while fewer than 96
-  entries are in use, which leaves room for GC and rebuild reads.
+* Host reads have entries of their own, so they never take an entry that a
+  member read needs.
+* GC and rebuild reads hold at most 30 of the 32 address entries, so the
+  last 2 are only ever taken by member reads. A member read is never held,
+  because a failed member read sends no reconstruction request, so the
+  entries it takes come back within a NAND read.
 
 ``die_fail_count_o`` shows the failure count of the die that ``die_sel_i``
 named in the previous cycle, so a register read in the access phase after a
@@ -344,14 +358,14 @@ Rates
 The pipeline runs one operation per cycle, and a read costs three: its
 intake, its dispatch and its completion. The unit test loads four host reads
 on every die with a 40-cycle channel latency, no backpressure and no other
-traffic, and measures 0.33 dispatches per cycle across all channels in the
+traffic, and measures 0.279 dispatches per cycle across all channels in the
 default build. The architecture's figure of one dispatch and one completion
-per cycle is not reached, because the die state has one read port and both
-descriptor pools one read port each. At NAND latencies of tens of
-microseconds the queues need far less than this. At 2,000,000 host reads per
-second over 128 dies a read arrives every 266.5 cycles and takes three
-operations, so the pipeline is busy about 1 % of the time, and dispatch and
-completion need no paths of their own.
+per cycle is not reached, because the die state has one read port and one
+write port. At NAND latencies of tens of microseconds the queues need far
+less than this. At 2,000,000 host reads per second over 128 dies a read
+arrives every 266.5 cycles and takes three operations, so the pipeline is
+busy about 1 % of the time, and dispatch and completion need no paths of
+their own.
 
 ``idle_o`` is high when the input queues, pools, parked and held reads,
 outputs and channel queues are empty and no die has a command outstanding. Entries held
