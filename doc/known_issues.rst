@@ -33,8 +33,6 @@ top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and 
                                 the 128-cycle bound), a flush after one 16 KiB write
                                 programs its parity 1,207 cycles after the flush in the
                                 proof build, against 1,200.
-top_random_read_iops            1,663,129 random 4 KiB reads per second with a 45 us read
-                                time, against 2,000,000 (see below).
 top_parity_two_streams          Seed 1: GC relocates 60 units while the host writes 16 KiB
                                 commands at an eighth of the XOR rate. Counted from the
                                 acceptance of a stripe's last unit at the XOR port, with
@@ -190,32 +188,6 @@ Targets not met
   write data of the four quarters runs about 25 cycles longer when the only
   data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
   Four designs have been tried.
-
-- Random 4 KiB reads at queue depth 256 with every lookup missing reach
-  1,663,129 per second with a 45 us read time
-  (``make test TESTS=top_random_read_iops``), against 2,000,000. The
-  scheduler's read pool holds 128 entries, of which 2 are kept for
-  reconstruction reads, so at most 126 host reads wait at the 128 dies.
-  Spread at random they keep fewer than 59 % of the dies busy. With N reads
-  spread uniformly over the 128 dies, the expected number of busy dies is
-  128 x (1 - (127/128)^N), so the figure needs at least 155 host reads queued
-  at the dies (70 % of them busy), or a read time of about 37 us. A pool of
-  160 host entries was not sized in detail.
-  The scheduler itself is not the limit (see Weaknesses). Three designs were
-  measured: 1,209,305 reads per second while the front end's read stamps
-  spanned 256, which stopped intake whenever one read waited behind others
-  on a busy die, 1,749,742 with a span of 1,024 and all 128 entries open to
-  host reads, and the figure above since reconstruction reads have entries
-  of their own (1,584,730 with 8 kept). A read pool of 256 host entries and
-  32 entries for GC, rebuild and reconstruction reads was sized but not
-  built, because it does not fit the SRAM budget. With one handle in every
-  entry and the other three only in the 32 address entries, its
-  descriptors (18 register files of 32 x 46), extra handles (2), queue links
-  packed four to a word (3, with a write mask the RAM wrapper does not have
-  yet) and held-read marks and links (5) come to about 41,000 bits, against
-  the 19,968 bits of the read pool now and the 2,688 bits left under 128 KiB
-  after the 96-entry program pool. The map cache and parity slots are fixed
-  by the specification, and no other array has that much room to give.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks
@@ -374,11 +346,26 @@ Weaknesses
   reasoning, not measured.
 - The scheduler runs every intake, dispatch and completion through one
   pipeline that owns the die state's single read port, so it handles one
-  operation per cycle in all (measured 0.33 dispatches per cycle under load
-  by ``make test TESTS=sched_default``), not one dispatch and one completion
-  per cycle as the plan set out. A host read needs three of these operations,
-  so at 2,000,000 reads per second the pipeline is busy about 1 % of the time
-  and is not what limits the random-read figure.
+  operation per cycle in all, not one dispatch and one completion per cycle
+  as the plan set out. A dispatch writes its die state a cycle late, once the
+  link of a popped read has come out of its register file, so only another
+  dispatch may follow it, and a completion or a new request waits for the
+  next cycle. Under load this gives 0.279 dispatches per cycle (``make test
+  TESTS=sched_default``, 0.33 before the read pool moved to 288 entries). A
+  host read needs three operations, so at 2,000,000 reads per second the
+  pipeline is busy about 1 % of the time and is not what limits the
+  random-read figure.
+- The SRAM of the default build is exactly 128 KiB of macro capacity
+  (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
+  new array must take its bits from an existing one. The parity slots,
+  map cache data and superblock table take 118 KiB of it.
+- Held reads are taken round the read pool, starting after the one taken
+  last, not in the order they were held, so a held read waits for at most
+  287 others where the earlier linked list kept completion order. With this
+  rule and the larger pool the worst completion with a failed die is 77,015
+  cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
+  106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
+  150,000-cycle bound.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that

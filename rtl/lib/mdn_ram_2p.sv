@@ -14,6 +14,7 @@ module mdn_ram_2p
     input  logic                     wr_en_i,
     input  logic [$clog2(Words)-1:0] wr_addr_i,
     input  logic [        Width-1:0] wr_data_i,
+    input  logic [        Width-1:0] wr_mask_i,
     input  logic                     rd_en_i,
     input  logic [$clog2(Words)-1:0] rd_addr_i,
     output logic [        Width-1:0] rd_data_o
@@ -23,8 +24,12 @@ module mdn_ram_2p
   localparam int unsigned NumMacros = 3;
 
   // Platform macros: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
-  localparam macro_dims_t MacroWordsTable = {32'd0, 32'd32, 32'd64, 32'd128};
-  localparam macro_dims_t MacroWidthTable = {32'd0, 32'd46, 32'd64, 32'd64};
+  localparam macro_dims_t MacroWordsTable = {
+    32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd32, 32'd64, 32'd128
+  };
+  localparam macro_dims_t MacroWidthTable = {
+    32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd46, 32'd64, 32'd64
+  };
 
   localparam bit UseFlops = (Words * Width <= FlopBitsMax);
   localparam int unsigned MacroKind = pick_macro(
@@ -46,10 +51,10 @@ module mdn_ram_2p
     logic [Width-1:0] read_word;
     logic [Width-1:0] rd_data_q;
 
-    // Write and read, the read seeing the word before this write
+    // Write the bits under the mask
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin
-        storage_q[wr_addr_i] <= wr_data_i;
+        storage_q[wr_addr_i] <= (storage_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
       end
     end
 
@@ -78,6 +83,7 @@ module mdn_ram_2p
   end else begin : gen_macros
 
     logic [Cols*MacroWidth-1:0] wr_data_wide;
+    logic [Cols*MacroWidth-1:0] wr_mask_wide;
     logic [Cols*MacroWidth-1:0] rd_data_row[Rows];
     logic [Cols*MacroWidth-1:0] row_word;
     logic [MacroAddrW-1:0] wr_macro_addr;
@@ -108,8 +114,10 @@ module mdn_ram_2p
 
     if (PadW > 0) begin : gen_pad
       assign wr_data_wide = {{PadW{1'b0}}, wr_data_i};
+      assign wr_mask_wide = {{PadW{1'b0}}, wr_mask_i};
     end else begin : gen_no_pad
       assign wr_data_wide = wr_data_i;
+      assign wr_mask_wide = wr_mask_i;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
@@ -129,7 +137,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end else if (MacroKind == 1) begin : gen_64x64
@@ -141,7 +149,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end else begin : gen_32x46
@@ -153,7 +161,7 @@ module mdn_ram_2p
               .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data_wide[col*MacroWidth+:MacroWidth]),
-              .wmask_in ({MacroWidth{1'b1}}),
+              .wmask_in (wr_mask_wide[col*MacroWidth+:MacroWidth]),
               .rdata_out(rd_data_row[row][col*MacroWidth+:MacroWidth])
           );
         end
@@ -181,7 +189,7 @@ module mdn_ram_2p
   end
 
   `MDN_ASSERT_INIT(mdn_ram_2p_size_check, Words >= 2 && Width >= 1)
-  `MDN_ASSERT_INIT(mdn_ram_2p_flop_limit, !UseFlops || Words * Width <= 4096)
+  `MDN_ASSERT_INIT(mdn_ram_2p_flop_limit, !UseFlops || Words * Width <= 1024)
 
   // The wrapper has no reset, so the checks run from the first edge
   `MDN_ASSERT(mdn_ram_2p_wr_addr_range, wr_en_i |-> {1'b0, wr_addr_i} < (AddrW + 1)'(Words), clk_i,
