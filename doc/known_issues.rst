@@ -106,6 +106,17 @@ top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,00
                                 against the 150,000 of the completion bound. The member reads
                                 of the reconstructions run all the time, four contexts at
                                 once. Every read returns its data. Not reduced.
+top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
+                                first finished rebuild job on, and the map-cache clean,
+                                table save and reset run while a GC data page is still
+                                being programmed. The clean writes the new L2P entries of
+                                that page to DRAM, the reset ends its program, and after
+                                the resume its LBAs read an erased page (LBA 88 on die 0
+                                block 5 page 6, cleaned at cycle 91,786 and reset at
+                                91,854). With the GC pad held back while a sector waits
+                                for reconstruction, LBAs 89 and 90 on die 1 block 4 page 1
+                                fail the same way, so the fault does not depend on the pad
+                                timing. See the reset without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -413,6 +424,29 @@ Weaknesses
   error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
   which holds no data of the failed die, and does not check the valid
   counts.
+- After a reset without quiesce, the L2P table in DRAM can name a page whose
+  program the reset ended, so a read of that LBA returns an erased page with
+  good status, which is wrong data. A page's map updates are made once the
+  scheduler has accepted its program, before the program reports, and a
+  map-cache clean started at any point before the report writes them to
+  DRAM. The reset then ends the program, because the channel sequencers are
+  reset with the block. For a relocation during a rebuild the source still
+  holds the data and the load turns its superblock back into a closed one,
+  but the resumed walk relocates only sectors whose L2P entry still names
+  the failed die, so it passes the LBA. The destination superblock was open
+  at the reset and is left open. By the same reasoning a dirty line written
+  back on eviction can carry such an entry, and a host write in flight can
+  leave its LBA reading an erased page instead of its old data, although
+  neither was seen in a run. The quiesce sequence of the interface guide
+  avoids it, because ``STATUS.IDLE`` waits for every program.
+  ``top_rb_reset_gc_in_flight`` holds a GC program on NAND across the clean
+  and the reset and shows it every time, and ``top_rb_reset_abrupt`` shows
+  it whenever its reset falls in such a window (seeds 1 and 4 while the
+  relocation engine padded a GC page after every reconstructed sector).
+  ``top_rb_reset_quiesce_in_flight`` runs the same case with quiesce and
+  passes. A fix needs the L2P table in DRAM to take no entry before its
+  program has reported, which touches the allocator, the scheduler and the
+  map cache, and is not made.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

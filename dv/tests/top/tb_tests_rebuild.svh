@@ -1432,10 +1432,16 @@ task automatic test_rb_reset_resume();
   logic [31:0] progress;
   logic [31:0] saved;
   longint unsigned resumed;
+  int unsigned program_latency;
+  int unsigned default_program_min;
+  int unsigned default_program_max;
+  mdn_tb_chan_event in_flight;
   bit abrupt;
   bit ok;
   abrupt = $test$plusargs("abrupt");
   rebuild_world(small_capacity());
+  default_program_min = chan_knobs.program_latency_min;
+  default_program_max = chan_knobs.program_latency_max;
   fill_and_pick_die(die);
   declare_failed(die);
   predict_reads(rebuild_lbas(), 1'b0);
@@ -1451,6 +1457,14 @@ task automatic test_rb_reset_resume();
   if (checkpoint_value == 0 || !status[0]) begin
     report_error("tb: no rebuild with a finished job to reset in");
   end
+
+  // Hold GC data programs on NAND across the clean and the reset
+  if ($value$plusargs("program_latency=%d", program_latency)) begin
+    chan_knobs.program_latency_min = program_latency;
+    chan_knobs.program_latency_max = program_latency;
+    wait_gc_program_in_flight(program_latency, in_flight);
+  end
+
   if (abrupt) begin
     u_fw.read_reg(RegRebuildCheckpoint, saved);
     u_fw.map_clean();
@@ -1460,8 +1474,17 @@ task automatic test_rb_reset_resume();
     u_fw.read_reg(RegRebuildCheckpoint, saved);
   end
   $display("tb: cycle %0d, checkpoint %0d saved, reset", mdn_tb_pkg::cycle, saved);
+
+  // Check that the reset meets the GC program still running
+  if (abrupt && in_flight != null && in_flight.done) begin
+    report_error($sformatf("tb: the GC program of die %0d block %0d page %0d ended before the reset",
+                           in_flight.die, in_flight.cmd.block, in_flight.cmd.page));
+  end
+
   reset_dut(20);
   quiesced = 1'b0;
+  chan_knobs.program_latency_min = default_program_min;
+  chan_knobs.program_latency_max = default_program_max;
   step();
   u_fw.configure();
   u_fw.table_load();
@@ -1482,6 +1505,33 @@ task automatic test_rb_reset_resume();
     end
   end
   rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
+// Wait for a GC data program issued at the slow latency, then until its map updates are made
+task automatic wait_gc_program_in_flight(int unsigned program_latency,
+                                         output mdn_tb_chan_event in_flight);
+  longint unsigned slow_from;
+  bit found;
+  slow_from = mdn_tb_pkg::cycle;
+  found = 1'b0;
+  in_flight = null;
+  for (int unsigned poll = 0; poll < 200_000 && !found; poll++) begin
+    step();
+    for (int index = chan_events.size() - 1; index >= 0 && !found; index--) begin
+      if (chan_events[index].issue_cycle <= slow_from) begin
+        break;
+      end
+      if (chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA && !chan_events[index].done) begin
+        $display("tb: cycle %0d, %s in flight", mdn_tb_pkg::cycle, chan_events[index].describe());
+        in_flight = chan_events[index];
+        found = 1'b1;
+      end
+    end
+  end
+  if (!found) begin
+    report_error("tb: no GC data program issued at the slow latency");
+  end
+  repeat (program_latency / 8) step();
 endtask
 
 // Random reads with no fault, then with a die failed and its rebuild running
