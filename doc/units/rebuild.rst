@@ -165,13 +165,17 @@ map cache and save the table. A planned reset sets ``CTRL.QUIESCE`` and waits
 for ``STATUS.IDLE`` (which rises with a die still under way once no job is
 in flight) before these steps, so the image is consistent.
 
-The same order also holds for a reset without quiesce. Jobs that were in
+The same order is used for a reset without quiesce. Jobs that were in
 flight at the read, or finished after it, can lose map updates at the reset,
 but their superblocks are at or past the checkpoint. The load of the table
 image turns their relocating entries back into closed ones (see the metadata
 unit guide), so the resumed walk takes each of them again and relocates
 every sector whose L2P entry still holds its address on the failed die.
-Superblocks that the reset left open are passed (see Limitations).
+Superblocks that the reset left open are passed (see Limitations). Note that
+this does not cover a relocated page whose program was still running at the
+reset. The clean can already have written its new L2P entries, so the walk
+passes its sectors, and they then read as an erased page (see Known issues,
+section Weaknesses).
 
 After the reset, declare the checkpointed die first and wait until
 ``REBUILD_STATUS`` shows it under way before you declare any other failed
