@@ -116,7 +116,10 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 91,854). With the GC pad held back while a sector waits
                                 for reconstruction, LBAs 89 and 90 on die 1 block 4 page 1
                                 fail the same way, so the fault does not depend on the pad
-                                timing. See the reset without quiesce under Weaknesses.
+                                timing. Seeds 2 to 6 read wrong data too, and at seed 5
+                                the resumed walk also stops at superblock 4 after error 15
+                                for superblock 3, so the run ends at the watchdog (not
+                                analysed). See the reset without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -154,6 +157,11 @@ merged since the sweep took both tests off the list, and the sweep was not
 run again after them. Seeds 10 to 19, and the
 rest of seed 20, were not run. ``rebuild_default`` and
 ``rebuild_wide`` also pass with seed 10.
+
+The four tests of a reset in mid-rebuild were also run on seeds 1 to 6.
+``top_rb_reset_quiesce`` and ``top_rb_reset_quiesce_in_flight`` pass on all
+of them, ``top_rb_reset_abrupt`` reads wrong data on seeds 1 and 4, and
+``top_rb_reset_gc_in_flight`` reads wrong data on all six.
 
 Targets not met
 ---------------
@@ -433,20 +441,21 @@ Weaknesses
   reset with the block. For a relocation during a rebuild the source still
   holds the data and the load turns its superblock back into a closed one,
   but the resumed walk relocates only sectors whose L2P entry still names
-  the failed die, so it passes the LBA. The destination superblock was open
-  at the reset and is left open. By the same reasoning a dirty line written
-  back on eviction can carry such an entry, and a host write in flight can
-  leave its LBA reading an erased page instead of its old data, although
-  neither was seen in a run. The quiesce sequence of the interface guide
-  avoids it, because ``STATUS.IDLE`` waits for every program.
-  ``top_rb_reset_gc_in_flight`` holds a GC program on NAND across the clean
-  and the reset and shows it every time, and ``top_rb_reset_abrupt`` shows
-  it whenever its reset falls in such a window (seeds 1 and 4 while the
-  relocation engine padded a GC page after every reconstructed sector).
-  ``top_rb_reset_quiesce_in_flight`` runs the same case with quiesce and
-  passes. A fix needs the L2P table in DRAM to take no entry before its
-  program has reported, which touches the allocator, the scheduler and the
-  map cache, and is not made.
+  the failed die, so it passes the LBA. In the runs seen, the destination
+  was the GC stream's open superblock, which the load leaves open. By the
+  same reasoning a dirty line written back on eviction can carry such an
+  entry, and a host write in flight can leave its LBA reading an erased page
+  instead of its old data, although neither was seen in a run. The quiesce
+  sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
+  for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
+  NAND across the clean and the reset and shows it at seeds 1 to 6. At seed
+  1 it also does so with the GC pad held back while a sector waits for
+  reconstruction. ``top_rb_reset_abrupt`` shows it whenever its reset falls
+  in such a window (seeds 1 and 4 while the relocation engine padded a GC
+  page after every reconstructed sector). ``top_rb_reset_quiesce_in_flight``
+  runs the same case with quiesce and passes. A fix needs the L2P table in
+  DRAM to take no entry before its program has reported, which touches the
+  allocator, the scheduler and the map cache, and is not made.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
