@@ -85,6 +85,8 @@ module mdn_sched_core
   logic       [       NumDies-1:0][RecordsPerDie-1:0] rec_valid_q;
   logic       [       NumDies-1:0]                    state_init_q;
   logic       [       NumDies-1:0][       BurstW-1:0] burst_q;
+  par_wait_t  [       NumDies-1:0]                    par_q;
+  logic       [       NumDies-1:0]                    prog_work;
 
   // Pool state
   logic                                               rd_free_valid;
@@ -149,6 +151,13 @@ module mdn_sched_core
   logic                                               take_cpl;
   logic                                               take_dispatch;
 
+  // Count waiting parity programs as program work
+  always_comb begin
+    for (int unsigned die = 0; die < NumDies; die++) begin
+      prog_work[die] = pg_nonempty_q[die] || (|par_q[die].waiting);
+    end
+  end
+
   // Read the failure count of a newly selected die
   assign sample_valid = (die_sel_i != die_sel_q) && (32'(die_sel_i) < NumDies);
 
@@ -183,7 +192,7 @@ module mdn_sched_core
       .busy_i           (busy_q),
       .failed_i         (failed_q),
       .rd_nonempty_i    (rd_nonempty_q),
-      .pg_nonempty_i    (pg_nonempty_q),
+      .pg_nonempty_i    (prog_work),
       .rec_valid_i      (rec_valid_q),
       .b_valid_i        (b_valid_q),
       .b_op_i           (b_q.op),
@@ -341,6 +350,9 @@ module mdn_sched_core
   logic       [      DieIdxW-1:0]                    burst_wr_die_q;
   logic       [       BurstW-1:0]                    burst_wr_data_q;
   logic       [       BurstW-1:0]                    b_burst;
+  logic                                              par_we;
+  par_wait_t                                         par_wdata;
+  par_wait_t  [      DieSpan-1:0]                    par_span;
   logic                                              set_rd_ne;
   logic                                              clr_rd_ne;
   logic                                              set_pg_ne;
@@ -382,6 +394,7 @@ module mdn_sched_core
   assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
   assign burst_span = (DieSpan * BurstW)'(burst_q);
+  assign par_span = (DieSpan * $bits(par_wait_t))'(par_q);
 
   // Take a burst count written last cycle from its holding register
   assign b_burst = (burst_wr_q && burst_wr_die_q == b_q.die) ? burst_wr_data_q
@@ -400,6 +413,7 @@ module mdn_sched_core
       .b_pg_ne_i       (pg_nonempty_span[b_q.die]),
       .b_failed_i      (failed_span[b_q.die]),
       .b_burst_i       (b_burst),
+      .b_par_i         (par_span[b_q.die]),
       .state_rdata_i   (state_rdata),
       .rec_rdata_i     (rec_rdata),
       .wr_hit_i        (wr_valid_q && wr_die_q == b_q.die),
@@ -429,6 +443,8 @@ module mdn_sched_core
       .state_we_o      (state_we),
       .burst_we_o      (burst_we),
       .burst_wdata_o   (burst_wdata),
+      .par_we_o        (par_we),
+      .par_wdata_o     (par_wdata),
       .state_wdata_o   (state_wdata),
       .rec_wdata_o     (rec_wdata),
       .park_wait_idx_o (park_wait_idx),
@@ -518,6 +534,7 @@ module mdn_sched_core
       rec_valid_q <= '0;
       state_init_q <= '0;
       burst_q <= '0;
+      par_q <= '0;
       burst_wr_q <= 1'b0;
       burst_wr_die_q <= '0;
       burst_wr_data_q <= '0;
@@ -551,6 +568,9 @@ module mdn_sched_core
         pg_nonempty_q[b_q.die] <= 1'b0;
       end
       rec_valid_q[b_q.die] <= (rec_valid_span[b_q.die] | rec_set) & ~rec_clr;
+      if (par_we) begin
+        par_q[b_q.die] <= par_wdata;
+      end
       // Write a burst count a cycle late from a holding register, so that the
       // state stage does not run on into the decode of 128 counters
       burst_wr_q <= burst_we;

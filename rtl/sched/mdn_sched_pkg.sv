@@ -155,4 +155,14 @@ package mdn_sched_pkg;
     logic                      die_failed;
   } recon_rec_t;
 
+  // Parity programs of a die wait outside its program queue, one in each record that holds
+  // one, so that a program that is due can pass them
+  localparam int unsigned RecordIdxW = (RecordsPerDie > 1) ? $clog2(RecordsPerDie) : 1;
+
+  typedef struct packed {
+    logic [RecordsPerDie-1:0] waiting;
+    logic [RecordIdxW-1:0]    oldest;
+    logic                     read_passed;
+  } par_wait_t;
+
 endpackage

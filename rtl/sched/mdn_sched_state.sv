@@ -20,6 +20,7 @@ module mdn_sched_state
     input logic                     b_pg_ne_i,
     input logic                     b_failed_i,
     input logic [       BurstW-1:0] b_burst_i,
+    input par_wait_t                b_par_i,
 
     // Die state read for it, and the word written last cycle
     input die_state_t state_rdata_i,
@@ -57,6 +58,8 @@ module mdn_sched_state
     output logic                          state_we_o,
     output logic                          burst_we_o,
     output logic       [      BurstW-1:0] burst_wdata_o,
+    output logic                          par_we_o,
+    output par_wait_t                     par_wdata_o,
     output die_state_t                    state_wdata_o,
     output rec_addr_t                     rec_wdata_o,
     output logic       [ProgPoolIdxW-1:0] park_wait_idx_o,
@@ -114,7 +117,12 @@ module mdn_sched_state
   rec_addr_t                      ra;
   logic       [     RecAddrW-1:0] b_rd_addr;
   logic       [RecordsPerDie-1:0] rec_match;
-  logic                           head_parity;
+  logic                           par_any;
+  logic       [   RecordIdxW-1:0] par_slot;
+  logic       [   RecordIdxW-1:0] new_slot;
+  logic                           burst_due;
+  logic                           pick_other;
+  logic                           pick_parity;
   logic                           choose_prog;
   logic                           b_empty;
   logic       [ ProgPoolIdxW-1:0] b_pg_idx;
@@ -133,6 +141,8 @@ module mdn_sched_state
   logic                           state_we;
   logic                           burst_we;
   logic       [       BurstW-1:0] burst_wdata;
+  logic                           par_we;
+  par_wait_t                      par_wdata;
   logic                           set_rd_ne;
   logic                           clr_rd_ne;
   logic                           set_pg_ne;
@@ -189,9 +199,15 @@ module mdn_sched_state
   assign pg_await_span = ProgPoolSpan'(pg_await_i);
 
   assign b_rd_addr = {b_i.rd.addr.block, b_i.rd.addr.page};
-  assign head_parity = b_pg_ne_i && pg_parity_span[st.pg_head];
-  assign choose_prog = b_pg_ne_i && (head_parity || !b_rd_ne_i || b_burst_i >= read_burst_i);
-  assign b_empty = !b_rd_ne_i && !b_pg_ne_i;
+  // Choose the queue to dispatch from
+  assign par_any = |b_par_i.waiting;
+  assign par_slot = (&b_par_i.waiting) ? b_par_i.oldest : RecordIdxW'(!b_par_i.waiting[0]);
+  assign burst_due = b_burst_i >= read_burst_i;
+  assign pick_other = b_pg_ne_i && (burst_due || (!b_rd_ne_i && !par_any));
+  assign pick_parity = !pick_other && par_any && (!b_rd_ne_i || b_par_i.read_passed);
+  assign choose_prog = pick_other || pick_parity;
+  assign b_empty = !b_rd_ne_i && !b_pg_ne_i && !par_any;
+  assign new_slot = RecordIdxW'(b_rec_valid_i[0]);
 
   always_comb begin
     for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
@@ -226,7 +242,7 @@ module mdn_sched_state
     b_pg_idx = b_i.pg_idx;
     b_rd_idx = b_i.rd_idx;
     if (b_i.op == OP_DISPATCH) begin
-      b_pg_idx = st.pg_head;
+      b_pg_idx = pick_parity ? st.rec_idx[par_slot] : st.pg_head;
       b_rd_idx = st.rd_head;
     end else if (b_i.op == OP_COMPLETE) begin
       b_pg_idx = ProgPoolIdxW'(st.out_idx);
@@ -241,6 +257,8 @@ module mdn_sched_state
     state_we = 1'b0;
     burst_we = 1'b0;
     burst_wdata = '0;
+    par_we = 1'b0;
+    par_wdata = b_par_i;
     set_rd_ne = 1'b0;
     clr_rd_ne = 1'b0;
     set_pg_ne = 1'b0;
@@ -312,7 +330,6 @@ module mdn_sched_state
 
         OP_PARITY, OP_PROGRAM, OP_ERASE: begin
           state_we = 1'b1;
-          set_pg_ne = 1'b1;
           pg_live_set = 1'b1;
           pg_req = 1'b1;
           pg_we = 1'b1;
@@ -328,16 +345,12 @@ module mdn_sched_state
             end
           end
           if (b_i.op == OP_PARITY) begin
-            // Parity goes to the head of the die queue
-            state_wdata.pg_head = b_i.pg_idx;
-            if (!b_pg_ne_i) begin
-              state_wdata.pg_tail = b_i.pg_idx;
-            end else begin
-              pg_next_we   = 1'b1;
-              pg_next_addr = b_i.pg_idx;
-              pg_next_data = st.pg_head;
-            end
+            // Mark the parity program in its record and keep it off the queue
+            par_we = 1'b1;
+            par_wdata.waiting[new_slot] = 1'b1;
+            par_wdata.oldest = b_par_i.waiting[!new_slot] ? !new_slot : new_slot;
           end else begin
+            set_pg_ne = 1'b1;
             state_wdata.pg_tail = b_i.pg_idx;
             if (!b_pg_ne_i) begin
               state_wdata.pg_head = b_i.pg_idx;
@@ -376,7 +389,14 @@ module mdn_sched_state
           if (b_i.drain || b_empty) begin
             clr_busy_b = 1'b1;
           end
-          if (choose_prog) begin
+          if (pick_parity) begin
+            // Take the oldest parity program, counted in the burst like a read
+            par_we = 1'b1;
+            par_wdata.waiting[par_slot] = 1'b0;
+            par_wdata.read_passed = 1'b0;
+            burst_we = 1'b1;
+            burst_wdata = b_pg_ne_i ? burst_next : '0;
+          end else if (choose_prog) begin
             // Pop the program queue
             state_wdata.pg_head = pg_next_i;
             burst_we = 1'b1;
@@ -384,9 +404,11 @@ module mdn_sched_state
             if (st.pg_head == st.pg_tail) begin
               clr_pg_ne = 1'b1;
             end
+          end
+          if (choose_prog) begin
             pg_req = 1'b1;
             state_wdata.out_prog = 1'b1;
-            state_wdata.out_idx = ReadPoolIdxW'(st.pg_head);
+            state_wdata.out_idx = ReadPoolIdxW'(b_pg_idx);
             if (b_i.drain) begin
               pg_live_clr   = 1'b1;
               c_info_d.kind = pg_erase_span[b_pg_idx] ? OUT_ER_DRAIN : OUT_PG_DRAIN;
@@ -410,6 +432,8 @@ module mdn_sched_state
             state_wdata.rd_head = rd_next_i;
             burst_we = 1'b1;
             burst_wdata = b_pg_ne_i ? burst_next : '0;
+            par_we = par_any;
+            par_wdata.read_passed = 1'b1;
             if (st.rd_head == st.rd_tail) begin
               clr_rd_ne = 1'b1;
             end
@@ -541,6 +565,8 @@ module mdn_sched_state
   assign state_we_o = state_we;
   assign burst_we_o = burst_we;
   assign burst_wdata_o = burst_wdata;
+  assign par_we_o = par_we;
+  assign par_wdata_o = par_wdata;
   assign state_wdata_o = state_wdata;
   assign rec_wdata_o = rec_wdata;
   assign park_wait_idx_o = rec_match[0] ? st.rec_idx[0] : st.rec_idx[1];
@@ -592,5 +618,10 @@ module mdn_sched_state
       mdn_sched_state_record_room,
       b_valid_i && (b_i.op == OP_PROGRAM || b_i.op == OP_PARITY || b_i.op == OP_REWRITE) |-> !(&b_rec_valid_i))
   `MDN_ASSERT(mdn_sched_state_dispatch_work, b_valid_i && b_i.op == OP_DISPATCH |-> !b_empty)
+  `MDN_ASSERT(mdn_sched_state_parity_record, b_valid_i |-> (b_par_i.waiting & ~b_rec_valid_i) == '0)
+  `MDN_ASSERT(mdn_sched_state_parity_slot_free,
+              b_valid_i && b_i.op == OP_PARITY |-> !b_par_i.waiting[new_slot])
+  `MDN_ASSERT(mdn_sched_state_parity_marked,
+              b_valid_i && b_i.op == OP_DISPATCH && choose_prog |-> pg_parity_span[b_pg_idx] == pick_parity)
 
 endmodule

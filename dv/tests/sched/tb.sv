@@ -263,6 +263,11 @@ module tb;
   int                 win_start        [    NumDies];
   int                 burst_lo         [    NumDies];
   int                 burst_hi         [    NumDies];
+  int                 par_reads_lo     [    NumDies];
+  int                 reads_since_par  [    NumDies];
+  int                 since_other      [    NumDies];
+  int                 rp_fire_cycle    [    NumDies] [$];
+  int                 other_fire_cycle [int];
   int                 fail_cnt         [    NumDies];
   bit                 m_failed         [    NumDies];
   int                 m_failed_at      [    NumDies];
@@ -489,6 +494,8 @@ module tb;
     bit any_prog = 0;
     bit elig_read = 0;
     bit elig_parity = 0;
+    bit older_parity = 0;
+    bit other_due;
     if (die >= NumDies) begin
       fail($sformatf("command on channel %0d for way %0d past the build", ch, cmd.way));
       return;
@@ -545,9 +552,10 @@ module tb;
       req_t r = req[id];
       if (id == found || r.state != S_QUEUED) continue;
       if (r.kind == K_PAR && r.t_pop < lower) elig_parity = 1;
+      if (r.kind == K_PAR && req[found].kind == K_PAR && r.t_pop < req[found].t_pop)
+        older_parity = 1;
       if ((r.kind == K_PROG || r.kind == K_ERASE) && r.t_pop < lower) elig_prog = 1;
-      if ((r.kind == K_PROG || r.kind == K_ERASE || r.kind == K_PAR) && r.t_pop < cycle)
-        any_prog = 1;
+      if ((r.kind == K_PROG || r.kind == K_ERASE) && r.t_pop < cycle) any_prog = 1;
       if (((r.kind == K_HOST && !maybe_forwarded(
               id
           )) || (r.kind == K_ADDR && !was_parked(
@@ -560,30 +568,54 @@ module tb;
     if (m_failed[die] && m_failed_at[die] + 1 <= lower) begin
       fail($sformatf("command dispatched to failed die %0d", die));
     end
-    if (req[found].kind != K_PAR && elig_parity) begin
-      fail($sformatf("die %0d: parity program waiting but another command went first", die));
-    end
+    // A program or erase that is not parity is due after READ_BURST reads and parity programs
+    other_due = elig_prog && burst_lo[die] >= int'(cfg.read_burst);
     if (req[found].kind == K_HOST || req[found].kind == K_ADDR) begin
-      if (elig_prog && burst_lo[die] >= int'(cfg.read_burst)) begin
+      if (other_due) begin
         fail($sformatf(
-             "die %0d: read dispatched after %0d reads while a program waited", die, burst_lo[die]
-             ));
+             "die %0d: read dispatched after %0d reads and parity programs while a program waited",
+             die, burst_lo[die]));
       end
+      if (elig_parity && par_reads_lo[die] >= 1) begin
+        fail($sformatf("die %0d: second read dispatched while a parity program waited", die));
+      end
+      if (elig_parity) par_reads_lo[die]++;
+      reads_since_par[die]++;
       burst_lo[die] = elig_prog ? burst_lo[die] + 1 : 0;
       burst_hi[die] = any_prog ? burst_hi[die] + 1 : 0;
+      since_other[die]++;
       check_no_forward_missed(found);
       check_no_wait_missed(found);
-    end else if (req[found].kind != K_PAR) begin
-      if (elig_read && burst_hi[die] < int'(cfg.read_burst)) begin
+    end else if (req[found].kind == K_PAR) begin
+      if (other_due) begin
+        fail($sformatf("die %0d: parity program dispatched after %0d reads and parity programs while a program waited",
+                       die, burst_lo[die]));
+      end
+      if (elig_read && reads_since_par[die] == 0) begin
+        fail($sformatf("die %0d: parity program dispatched ahead of a waiting read", die));
+      end
+      if (older_parity) begin
+        fail($sformatf("die %0d: parity program dispatched ahead of an older one", die));
+      end
+      par_reads_lo[die] = 0;
+      reads_since_par[die] = 0;
+      burst_lo[die] = elig_prog ? burst_lo[die] + 1 : 0;
+      burst_hi[die] = any_prog ? burst_hi[die] + 1 : 0;
+      since_other[die]++;
+    end else begin
+      if ((elig_read || elig_parity) && burst_hi[die] < int'(cfg.read_burst)) begin
         fail($sformatf(
-             "die %0d: program dispatched ahead of a waiting read (burst %0d)", die, burst_hi[die]
-             ));
+             "die %0d: program dispatched ahead of a waiting read or parity program (burst %0d)",
+             die, burst_hi[die]));
       end
       burst_lo[die] = 0;
       burst_hi[die] = 0;
+      since_other[die] = 0;
+    end
+    if (req[found].kind == K_PROG || req[found].kind == K_ERASE) begin
+      other_fire_cycle[found] = cycle;
     end else begin
-      burst_lo[die] = 0;
-      burst_hi[die] = 0;
+      rp_fire_cycle[die].push_back(cycle);
     end
     if (die == trace_die) begin
       trace.push_back(
@@ -1508,6 +1540,9 @@ module tb;
       win_start[die] = cycle;
       burst_lo[die] = 0;
       burst_hi[die] = 0;
+      par_reads_lo[die] = 0;
+      reads_since_par[die] = 0;
+      since_other[die] = 0;
       fail_cnt[die] = 0;
       m_failed[die] = 0;
       m_excl[die] = 0;
@@ -1642,7 +1677,7 @@ module tb;
     wait_cycles(8);
     void'(add_prog(die_c, 3, 7, PK_PARITY, STREAM_HOST));
     drain("parity");
-    check_trace("RXRRPRRRR");
+    check_trace("RRXPRRRRR");
     trace_die = -1;
     cfg.read_burst = 4;
 
@@ -2049,6 +2084,97 @@ module tb;
     bp_prog_cpl = -1;
   endtask
 
+  // Keep two host reads and one parity program waiting on a die, sending
+  // the next one as soon as one leaves its input queue
+  task automatic keep_die_loaded(int die, ref int reads[$], ref int parities[$],
+                                 ref int sent);
+    for (int i = reads.size() - 1; i >= 0; i--) begin
+      if (req[reads[i]].state != S_SEND && req[reads[i]].state != S_ACCEPTED
+          && req[reads[i]].state != S_QUEUED) reads.delete(i);
+    end
+    for (int i = parities.size() - 1; i >= 0; i--) begin
+      if (req[parities[i]].state != S_SEND && req[parities[i]].state != S_ACCEPTED
+          && req[parities[i]].state != S_QUEUED) parities.delete(i);
+    end
+    while (reads.size() < 2) begin
+      reads.push_back(add_host(die, rnd(0, 1), rnd(0, PagesPerBlock - 1), rnd(0, 3)));
+    end
+    if (parities.size() == 0) begin
+      parities.push_back(add_prog(die, 2, sent % PagesPerBlock, PK_PARITY, STREAM_HOST));
+      sent++;
+    end
+  endtask
+
+  // One die keeps a read and a parity program waiting while GC programs are
+  // queued on it one at a time. The rule under test: a program that is not
+  // parity goes after at most READ_BURST dispatches of reads and parity
+  // programs. Channel commands are taken at once, so a command seen on the
+  // channel more than Slack cycles after a program left its input queue was
+  // chosen with that program already queued.
+  task automatic parity_stream();
+    localparam int Slack = 8;
+    int die = (NumDies > 1) ? 1 : 0;
+    int bursts[4] = '{1, 2, 4, 8};
+    int reads[$];
+    int parities[$];
+    int sent = 0;
+    int gc_sent = 0;
+    int worst;
+    $display("[%0d] GC programs on a die with a read and a parity program always waiting", cycle);
+    bp_out = 0;
+    bp_chan = 0;
+    lat_min = 30;
+    lat_max = 60;
+    gap = 0;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    foreach (bursts[b]) begin
+      cfg.read_burst = 8'(bursts[b]);
+      worst = 0;
+      for (int round = 0; round < 8; round++) begin
+        int gc_id;
+        int start;
+        int passed;
+        start = cycle;
+        while (cycle < start + rnd(40, 400)) begin
+          keep_die_loaded(die, reads, parities, sent);
+          @(posedge clk);
+        end
+        gc_id = add_prog(die, 3 + (gc_sent / PagesPerBlock) % 2, gc_sent % PagesPerBlock, PK_DATA,
+                         STREAM_GC);
+        gc_sent++;
+        start = cycle;
+        while (!other_fire_cycle.exists(gc_id) && cycle < start + 50000) begin
+          keep_die_loaded(die, reads, parities, sent);
+          @(posedge clk);
+        end
+        if (!other_fire_cycle.exists(gc_id)) begin
+          fail($sformatf("READ_BURST %0d: GC program %0d not dispatched in 50000 cycles",
+                         bursts[b], gc_id));
+          break;
+        end
+        passed = 0;
+        foreach (rp_fire_cycle[die][i]) begin
+          if (rp_fire_cycle[die][i] > req[gc_id].t_pop + Slack
+              && rp_fire_cycle[die][i] < other_fire_cycle[gc_id]) passed++;
+        end
+        if (passed > worst) worst = passed;
+        if (passed > bursts[b]) begin
+          fail($sformatf("READ_BURST %0d: %0d reads and parity programs went ahead of GC program %0d",
+                         bursts[b], passed, gc_id));
+        end
+        rp_fire_cycle[die].delete();
+      end
+      drain("parity stream");
+      $display("[%0d] READ_BURST %0d: at most %0d reads and parity programs ahead of a GC program, %0d parity programs sent",
+               cycle, bursts[b], worst, sent);
+      $display("MEASURE sched_parity_stream_rb%0d_passed=%0d", bursts[b], worst);
+    end
+    cfg.read_burst = 4;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2059,6 +2185,7 @@ module tb;
     int only_held;
     int only_rewrite_full;
     int only_prog_full;
+    int only_parity_stream;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -2069,6 +2196,7 @@ module tb;
     if (!$value$plusargs("held_many=%d", only_held)) only_held = 0;
     if (!$value$plusargs("rewrite_full=%d", only_rewrite_full)) only_rewrite_full = 0;
     if (!$value$plusargs("prog_queue_full=%d", only_prog_full)) only_prog_full = 0;
+    if (!$value$plusargs("parity_stream=%d", only_parity_stream)) only_parity_stream = 0;
     rewrite_hold = 0;
     bp_prog_cpl = -1;
     n_err_full = 0;
@@ -2139,10 +2267,11 @@ module tb;
       $finish;
     end
 
-    // The full-queue cases run alone when asked for
-    if (only_rewrite_full != 0 || only_prog_full != 0) begin
+    // The full-queue and parity-stream cases run alone when asked for
+    if (only_rewrite_full != 0 || only_prog_full != 0 || only_parity_stream != 0) begin
       if (only_rewrite_full != 0) rewrite_full();
       if (only_prog_full != 0) prog_queue_full();
+      if (only_parity_stream != 0) parity_stream();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
