@@ -54,6 +54,8 @@ module mdn_parity_pool
   logic read_turn_d;
   logic turn_lent_q;
   logic turn_lent_d;
+  logic stream_took_q;
+  logic stream_took_d;
   logic [NumSlots-1:0] free_mask;
   logic [NumSlots-1:0] offer_mask;
   logic [NumSlots-1:0] lend_mask;
@@ -135,7 +137,7 @@ module mdn_parity_pool
     if (take) begin
       offer_valid_d = 1'b0;
     end else if (!offer_valid_q && slot_want_i && offer_found && active_q &&
-                 !(read_turn_q && !lend_active_q)) begin
+                 (lend_active_q || (!read_turn_q && !(qtr_req_valid_i && stream_took_q)))) begin
       offer_valid_d = 1'b1;
       offer_slot_d  = offer_pick;
     end
@@ -172,14 +174,25 @@ module mdn_parity_pool
     end
   end
 
-  // Give the reads a turn once a stream takes a slot while a quarter request waits. Without it a
-  // stream that always wants a slot would keep every degraded read waiting. The next free slot
-  // lends before any new offer. Once the turn has lent, it ends when a quarter returns or every
-  // quarter is out, and it ends at once when no request waits and no slot lends.
+  // Note whether the last slot went to a stream rather than to lending
+  always_comb begin
+    stream_took_d = stream_took_q;
+    if (lend) begin
+      stream_took_d = 1'b0;
+    end
+    if (take) begin
+      stream_took_d = 1'b1;
+    end
+  end
+
+  // Give the reads a turn when a quarter request waits and the last slot went to a stream.
+  // Without it two streams that always want slots would keep every degraded read waiting. The
+  // next free slot lends before any new offer. Once the turn has lent, it ends when a quarter
+  // returns or every quarter is out, and it ends at once when no request waits and no slot lends.
   always_comb begin
     read_turn_d = read_turn_q;
     turn_lent_d = turn_lent_q || (read_turn_q && lend);
-    if (take && qtr_req_valid_i) begin
+    if (qtr_req_valid_i && (take || (stream_took_q && !read_turn_q))) begin
       read_turn_d = 1'b1;
       turn_lent_d = 1'b0;
     end else if ((turn_lent_d && (qtr_ret_valid_i || lend_out_d == '1)) ||
@@ -199,6 +212,7 @@ module mdn_parity_pool
       lend_out_q <= '0;
       read_turn_q <= 1'b0;
       turn_lent_q <= 1'b0;
+      stream_took_q <= 1'b0;
     end else begin
       state_q <= state_d;
       offer_valid_q <= offer_valid_d;
@@ -208,6 +222,7 @@ module mdn_parity_pool
       lend_out_q <= lend_out_d;
       read_turn_q <= read_turn_d;
       turn_lent_q <= turn_lent_d;
+      stream_took_q <= stream_took_d;
     end
   end
 

@@ -1304,13 +1304,15 @@ module tb;
     end
   end
 
-  // Read turns. A quarter is lent while a stream waits for a slot only in a read turn, which a
-  // stream opens by taking a slot while a quarter request waits. Until the turn has lent from a
+  // Read turns. A quarter is lent while a stream waits for a slot only in a read turn, which
+  // opens when a quarter request waits and the last slot went to a stream. Until the turn has lent from a
   // lending slot, no new slot is offered. After its first lend the turn ends at the next quarter
   // return or when all four quarters are out, and it ends at once when no request waits and no
   // quarter is out.
   bit turn_open;
   bit turn_lent;
+  bit took_last;
+  longint unsigned offer_start;
   int unsigned turn_out;
   int unsigned turn_lends;
   longint unsigned qtr_wait_start;
@@ -1321,6 +1323,8 @@ module tb;
     if (!rst_n) begin
       turn_open = 1'b0;
       turn_lent = 1'b0;
+      took_last = 1'b0;
+      offer_start = 0;
       turn_out = 0;
       turn_slot_valid_q <= 1'b0;
     end else begin
@@ -1346,13 +1350,29 @@ module tb;
       if (turn_open && lend_now) begin
         turn_lent = 1'b1;
       end
-      if (slot_valid && slot_take && qtr_req_valid) begin
+      if (qtr_req_valid && ((slot_valid && slot_take) || (took_last && !turn_open))) begin
         turn_open = 1'b1;
         turn_lent = 1'b0;
       end else if ((turn_lent && (qtr_ret_valid || turn_out == Quarters)) ||
                    (!qtr_req_valid && out_before == 0)) begin
         turn_open = 1'b0;
         turn_lent = 1'b0;
+      end
+      // A slot offered while a quarter request waits with no quarter out goes to lending when
+      // the slot before it went to a stream
+      if (slot_valid && !turn_slot_valid_q) begin
+        offer_start = cyc;
+      end
+      if (slot_valid && slot_take && qtr_req_valid && out_before == 0 && took_last &&
+          offer_start > qtr_wait_start + 1) begin
+        fail($sformatf("slot %0d went to a stream after the slot before it, while a quarter request waited",
+                       slot_out));
+      end
+      if (lend_now) begin
+        took_last = 1'b0;
+      end
+      if (slot_valid && slot_take) begin
+        took_last = 1'b1;
       end
     end
   end
