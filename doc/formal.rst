@@ -432,21 +432,38 @@ formal``, and you can run them with ``FORMAL_PROOFS``. The job
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``mdn_chk_sched_bound`` checks the bound of the interface guide at the
-scheduler in every top-level test. Once any die has failed, every read,
-program and erase that the scheduler takes must be answered within 150,000
-cycles, scaled by the slowest NAND operation seen past 4,000 cycles as the
-interface guide scales the completion bound. A read is matched to its answer
-by source and context, a program by page address and an erase by die and
-block, oldest first. Every 1,024 cycles the checker also looks for commands
-that have waited past the bound, and at the end of a run it prints the
-longest answer it saw after the failure. In the 21 runs of the rebuild
-and hazard tests that fail a die (seeds 1 and 2 of ``top_rb_rebuild``,
-``top_rb_degraded_read`` and ``top_hz_rb_idle_close``, and seed 1 of the
-others), the longest answers were 347 to 74,736 cycles against 150,000, and
-220,263 cycles in ``top_rb_parity_held`` against 750,675. The top-level
-tests stop a run long before 150,000 cycles when a command does not
-complete, so a hang is usually reported by the test first.
+``mdn_chk_sched_bound`` checks the per-die counts from which the interface
+guide builds the completion bound, in every top-level test, with or without
+a failed die. It follows each read, parity program and other program or
+erase (counted apart from parity programs) from the pop of its input queue to its channel command, and counts the
+commands dispatched to its die meanwhile:
+
+========================== =============================================== ====================
+Command                    Counted while it waits                          Limit
+========================== =============================================== ====================
+Host read, k reads ahead   Programs and erases, parity ones included       N(k) + 1
+Parity program, p ahead    Reads                                           p + 2
+Program or erase, j ahead  Reads and parity programs                       (j + 1) b + 1
+========================== =============================================== ====================
+
+Here N(k) = k + 2 + floor((2k + 1) / b) and b is ``READ_BURST``. The one
+added to each limit is a command that the scheduler chose before the pop and
+that reached its channel after it. The read limit applies for b of 1 or more.
+Every command still queued on a die is checked at each dispatch to that die,
+so a command passed over without end fails while it still waits. Address and
+reconstruction reads are counted as reads ahead but are not checked, because
+a read parked behind the program of its page joins the tail of the queue
+later. A host read must also complete, counted from its pop to its channel
+completion, within W_R(k) of the interface guide with the slowest read and
+slowest program or erase seen so far, plus 64 cycles per command counted in
+the bound for the pipeline and the channel handshake. At the end of a run
+the checker prints the largest count of each kind and the longest host read
+wait with its bound.
+
+The whole completion bound B of the interface guide is checked by the
+top-level tests that fail a die, for every host command, with the NAND
+times of the channel model and the most host read units in flight since the
+failure.
 
 Simulation checkers
 -------------------
@@ -483,9 +500,10 @@ Checker                   Bound into             Assertions
                                                  is mapped into its superblock, or before every
                                                  host read stamped while one was mapped has
                                                  completed
-``mdn_chk_sched_bound``   ``mdn_sched``          With a failed die, every read, program and
-                                                 erase taken is answered within the completion
-                                                 bound of the interface guide
+``mdn_chk_sched_bound``   ``mdn_sched``          No read, parity program or other program or
+                                                 erase is passed on its die by more commands
+                                                 than the dispatch rules allow, and every host
+                                                 read completes within its die wait
 ========================= ====================== ===============================================
 
 The valid-count and erase fence checkers learn an LBA's entry from the
