@@ -199,6 +199,7 @@ module mdn_sched_state
   assign pg_await_span = ProgPoolSpan'(pg_await_i);
 
   assign b_rd_addr = {b_i.rd.addr.block, b_i.rd.addr.page};
+
   // Choose the queue to dispatch from
   assign par_any = |b_par_i.waiting;
   assign par_slot = (&b_par_i.waiting) ? b_par_i.oldest : RecordIdxW'(!b_par_i.waiting[0]);
