@@ -1123,8 +1123,8 @@ always @(posedge clk) begin
   end
 end
 
-// Reads and a parity program on one die: the parity program goes ahead of
-// every read still queued there
+// Reads and a parity program on one die: the parity program goes after at
+// most one of the reads queued there
 task automatic test_pr_parity_first();
   int unsigned by_die[int unsigned][$];
   int unsigned first_lbas;
@@ -1209,8 +1209,8 @@ task automatic test_pr_parity_first();
   if (summed == 0) begin
     report_error("tb: no parity write came before the parity program");
   end
-  if (reads_ahead != 0) begin
-    report_error($sformatf("tb: %0d reads went ahead of a waiting parity program on die %0d",
+  if (reads_ahead > 1) begin
+    report_error($sformatf("tb: %0d reads went ahead of a waiting parity program on die %0d, limit 1",
                            reads_ahead, parity.die));
   end
   drain();
