@@ -213,9 +213,8 @@ function automatic int unsigned count_logged(logic [3:0] source, logic [3:0] cod
   return found;
 endfunction
 
-// Host commands of the run that never completed or took past the bound
-function automatic void check_all_completed(longint unsigned since, longint unsigned bound,
-                                            string label);
+// Host commands of the run that never completed or took past their bound
+function automatic void check_all_completed(longint unsigned since, string label);
   longint unsigned worst;
   longint unsigned worst_long;
   int unsigned counted;
@@ -229,8 +228,9 @@ function automatic void check_all_completed(longint unsigned since, longint unsi
   if (open != 0) begin
     report_error($sformatf("tb: %0d commands never completed", open));
   end
-  if (worst > bound) begin
-    report_error($sformatf("tb: a command took %0d cycles, bound %0d", worst, bound));
+  if (excess > 0) begin
+    report_error($sformatf("tb: a command took %0d cycles, bound %0d",
+                           longint'(excess_bound) + excess, excess_bound));
   end
 endfunction
 
@@ -334,7 +334,7 @@ task automatic test_hz_gc_uncorr_many();
                            peak));
   end
   flash.read_uncorr_at.delete();
-  check_all_completed(relocation_start, FailedDieCompletionBound, "top_hz_gc_uncorr_many");
+  check_all_completed(relocation_start, "top_hz_gc_uncorr_many");
   read_all(lbas);
   gc_checkpoint(lbas);
   for (int unsigned lba = 0; lba < lbas; lba++) begin

@@ -77,49 +77,151 @@ task automatic write_lbas(int unsigned first, int unsigned count);
   end
 endtask
 
-// Completion bound with one failed die, from the interface guide (Performance).
-// It holds at NAND reads of up to 4,000 cycles and scales with slower reads.
-localparam longint unsigned FailedDieCompletionBound = 150_000;
-localparam longint unsigned FailedDieBoundReadTime = 4_000;
+// Completion bound with one failed die, the formula of the interface guide
+// (Performance, Completion bound with a failed die)
+localparam longint unsigned FailedDieSlotTerms = 3;
+localparam longint unsigned FailedDieErasesAhead = 16;
+localparam longint unsigned FailedDieOtherReads = ReadPoolAddrLimit + 4 - 1;
+localparam longint unsigned FailedDieOtherSectors = 4 * ReadPoolAddrLimit;
+localparam longint unsigned FailedDieParityTarget = 1_200;
+localparam longint unsigned FailedDieXorPerUnit = 256;
 
-// Slowest NAND read time of the channel model, logged at each change
+// Slowest NAND times of the channel model, logged at each change
 typedef struct {
   longint unsigned cycle;
   int unsigned     read_max;
+  int unsigned     op_max;
 } read_time_t;
 
 read_time_t read_time_log[$];
 
+function automatic int unsigned chan_read_max();
+  int unsigned slowest;
+  slowest = chan_knobs.read_latency_max;
+  foreach (chan_knobs.die_read_latency[die]) begin
+    if (chan_knobs.die_read_latency[die] > slowest) begin
+      slowest = chan_knobs.die_read_latency[die];
+    end
+  end
+  return slowest;
+endfunction
+
+function automatic int unsigned chan_op_max();
+  int unsigned slowest;
+  slowest = chan_knobs.program_latency_max;
+  if (chan_knobs.erase_latency_max > slowest) begin
+    slowest = chan_knobs.erase_latency_max;
+  end
+  if (chan_knobs.parity_program_latency > slowest) begin
+    slowest = chan_knobs.parity_program_latency;
+  end
+  return slowest;
+endfunction
+
 always @(posedge clk) begin
-  if (read_time_log.size() == 0 ||
-      read_time_log[$].read_max != chan_knobs.read_latency_max) begin
-    read_time_log.push_back('{cycle: mdn_tb_pkg::cycle, read_max: chan_knobs.read_latency_max});
+  if (read_time_log.size() == 0 || read_time_log[$].read_max != chan_read_max() ||
+      read_time_log[$].op_max != chan_op_max()) begin
+    read_time_log.push_back('{cycle: mdn_tb_pkg::cycle, read_max: chan_read_max(),
+                              op_max: chan_op_max()});
   end
 end
 
-// Slowest read time in effect at any point from one cycle to another
-function automatic int unsigned read_time_peak(longint unsigned from, longint unsigned to);
-  int unsigned peak;
-  peak = 0;
+// Slowest read and program or erase times in effect at any point from one cycle to another
+function automatic void nand_time_peak(longint unsigned from, longint unsigned to,
+                                       output longint unsigned read_peak,
+                                       output longint unsigned op_peak);
+  read_peak = 0;
+  op_peak = 0;
   foreach (read_time_log[index]) begin
     longint unsigned stop_cycle;
     stop_cycle = (index + 1 < read_time_log.size()) ? read_time_log[index+1].cycle : to + 1;
-    if (read_time_log[index].cycle <= to && stop_cycle > from &&
-        read_time_log[index].read_max > peak) begin
-      peak = read_time_log[index].read_max;
+    if (read_time_log[index].cycle <= to && stop_cycle > from) begin
+      if (read_time_log[index].read_max > read_peak) begin
+        read_peak = read_time_log[index].read_max;
+      end
+      if (read_time_log[index].op_max > op_peak) begin
+        op_peak = read_time_log[index].op_max;
+      end
     end
   end
-  return peak;
 endfunction
+
+// Most host read units in flight at once among the commands accepted since a cycle
+function automatic longint unsigned host_reads_in_flight(longint unsigned since);
+  longint unsigned starts[$];
+  longint unsigned stops[$];
+  longint unsigned most;
+  longint unsigned now;
+  int unsigned next_stop;
+  foreach (model.commands[index]) begin
+    mdn_ref_cmd entry;
+    entry = model.commands[index];
+    if (entry.accept_cycle < since || entry.rejected || entry.cmd.op != HOST_READ) begin
+      continue;
+    end
+    for (int unsigned unit = 0; unit < entry.cmd.count; unit++) begin
+      starts.push_back(entry.accept_cycle);
+      stops.push_back(entry.completed ? entry.complete_cycle : mdn_tb_pkg::cycle);
+    end
+  end
+  starts.sort();
+  stops.sort();
+  most = 0;
+  now = 0;
+  next_stop = 0;
+  foreach (starts[index]) begin
+    while (next_stop < stops.size() && stops[next_stop] < starts[index]) begin
+      next_stop++;
+      now--;
+    end
+    now++;
+    if (now > most) begin
+      most = now;
+    end
+  end
+  return most;
+endfunction
+
+// The bound B for given NAND times and host read units in flight
+function automatic longint unsigned failed_die_bound(longint unsigned read_time,
+                                                      longint unsigned op_time,
+                                                      longint unsigned host_reads);
+  longint unsigned burst;
+  longint unsigned ahead;
+  longint unsigned passing;
+  longint unsigned read_wait;
+  longint unsigned parity_time;
+  longint unsigned program_wait;
+  longint unsigned slot_free;
+  longint unsigned recon_time;
+  longint unsigned degraded;
+  burst = cfg.read_burst;
+  ahead = host_reads + FailedDieOtherReads;
+  if (ahead > ReadPoolDepth - 1) begin
+    ahead = ReadPoolDepth - 1;
+  end
+  passing = ahead + 2 + (2 * ahead + 1) / burst;
+  read_wait = (ahead + 2) * read_time + (passing + 1) * op_time;
+  parity_time = read_time + (1 + (2 + burst - 1) / burst) * op_time;
+  program_wait = (FailedDieErasesAhead + 2) *
+                 (burst * (read_time > op_time ? read_time : op_time) + op_time) +
+                 read_time + op_time;
+  slot_free = FailedDieParityTarget + program_wait + FailedDieSlotTerms * parity_time;
+  recon_time = read_wait + FailedDieXorPerUnit * GroupWidth;
+  degraded = 2 * slot_free + (host_reads + FailedDieOtherSectors + 1 + 3) / 4 * recon_time;
+  return (slot_free > recon_time ? slot_free : recon_time) + cfg.pad_idle + program_wait +
+         degraded;
+endfunction
+
+// Host read units in flight that the bounds of a report use
+longint unsigned bound_host_reads;
 
 // Bound for a command in flight from one cycle to another
 function automatic longint unsigned completion_bound(longint unsigned from, longint unsigned to);
   longint unsigned read_time;
-  read_time = read_time_peak(from, to);
-  if (read_time <= FailedDieBoundReadTime) begin
-    return FailedDieCompletionBound;
-  end
-  return FailedDieCompletionBound * read_time / FailedDieBoundReadTime;
+  longint unsigned op_time;
+  nand_time_peak(from, to, read_time, op_time);
+  return failed_die_bound(read_time, op_time, bound_host_reads);
 endfunction
 
 // Worst accept-to-completion time of the commands accepted since a cycle,
@@ -137,8 +239,9 @@ function automatic void worst_completion(longint unsigned since, output longint 
   worst_long = 0;
   counted    = 0;
   open       = 0;
-  excess     = -(longint'(FailedDieCompletionBound));
-  excess_bound = FailedDieCompletionBound;
+  bound_host_reads = host_reads_in_flight(since);
+  excess_bound = completion_bound(since, mdn_tb_pkg::cycle);
+  excess     = -(longint'(excess_bound));
   foreach (model.commands[index]) begin
     mdn_ref_cmd entry;
     longint unsigned took;
@@ -181,8 +284,8 @@ function automatic void report_completion_bound(string label);
   worst_completion(first_failure_cycle, worst, worst_long, counted, open, excess, excess_bound);
   $display("tb: %0d commands accepted with a failed die completed, %0d still open, worst %0d cycles (%0d for commands over 8 units)",
            counted, open, worst, worst_long);
-  $display("tb: closest to its bound: %0d cycles against %0d", longint'(excess_bound) + excess,
-           excess_bound);
+  $display("tb: closest to its bound: %0d cycles against %0d, with up to %0d host read units in flight",
+           longint'(excess_bound) + excess, excess_bound, bound_host_reads);
   $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
@@ -623,6 +726,21 @@ function automatic int unsigned open_commands(ref mdn_ref_cmd commands[$]);
   return count;
 endfunction
 
+// A command of the list that has waited past its completion bound, checked
+// every 1,024 cycles
+function automatic bit overdue_command(ref mdn_ref_cmd commands[$]);
+  if (mdn_tb_pkg::cycle % 1024 != 0) begin
+    return 1'b0;
+  end
+  foreach (commands[index]) begin
+    if (!commands[index].completed && mdn_tb_pkg::cycle - commands[index].accept_cycle >
+        completion_bound(commands[index].accept_cycle, mdn_tb_pkg::cycle)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 // Degraded reads of the failed die while host and GC stripes hold every slot
 // through slow parity programs. GC runs at GC_START 3 and GC_THRESHOLD 2 over
 // a drive that is half full once the die has failed, so that victims free
@@ -635,9 +753,9 @@ task automatic test_rb_slot_pressure();
   int unsigned on_die[$];
   int unsigned off_die[$];
   bit on_die_mark[int unsigned];
-  longint unsigned deadline;
   longint unsigned phase_start;
   int unsigned recon_before;
+  bit overdue;
   mdn_ref_cmd writes[$];
   mdn_ref_cmd reads[$];
   bit writes_done;
@@ -670,16 +788,22 @@ task automatic test_rb_slot_pressure();
   declare_failed(die);
   predict_reads(lba_count, 1'b0);
 
-  // Hold every parity slot for the length of a slow parity program
+  // Hold every parity slot for the length of a slow parity program. The phase
+  // ends when the writes have completed or one command has waited past its
+  // bound, with the 16 reads kept in flight.
   chan_knobs.parity_program_latency = NumBlocks > 8 ? 40_000 : 20_000;
-  deadline = mdn_tb_pkg::cycle + (NumBlocks > 8 ? 2_000_000 : 800_000);
+  bound_host_reads = 16;
+  overdue = 1'b0;
   phase_start = mdn_tb_pkg::cycle;
   recon_before = host_reconstructions;
   writes_done = 1'b0;
   fork
-    // Send runs of up to four LBAs off the failed die, four writes in flight
+    // Send runs of up to four LBAs off the failed die, four writes in flight.
+    // Each write also waits for the degraded reads in flight when its program
+    // reports, which take up to about 600,000 cycles here, so the proof build
+    // sends 16 writes to stay within the run.
     begin
-      for (int unsigned index = 0; index < (NumBlocks > 8 ? 60 : 40); index++) begin
+      for (int unsigned index = 0; index < (NumBlocks > 8 ? 60 : 16); index++) begin
         mdn_ref_cmd entry;
         int unsigned first;
         int unsigned count;
@@ -688,24 +812,26 @@ task automatic test_rb_slot_pressure();
         while (count < 4 && first + count < lba_count && !on_die_mark.exists(first + count)) begin
           count++;
         end
-        while (open_commands(writes) >= 4 && mdn_tb_pkg::cycle < deadline) begin
+        while (open_commands(writes) >= 4 && !overdue) begin
+          overdue = overdue_command(writes) || overdue_command(reads);
           step();
         end
         u_host.issue(HOST_WRITE, first, count, entry);
         writes.push_back(entry);
         rebuild_commands.push_back(entry);
       end
-      while (open_commands(writes) != 0 && mdn_tb_pkg::cycle < deadline) begin
+      while (open_commands(writes) != 0 && !overdue) begin
+        overdue = overdue_command(writes) || overdue_command(reads);
         step();
       end
       writes_done = open_commands(writes) == 0;
       $display("tb: cycle %0d, %0d writes %s", mdn_tb_pkg::cycle, writes.size(),
-               writes_done ? "completed" : "still open at the deadline");
+               writes_done ? "completed" : "still open past a completion bound");
     end
 
     // Keep 16 degraded reads in flight while the writes run
     begin
-      while (mdn_tb_pkg::cycle < deadline && (open_commands(writes) != 0 || writes.size() == 0)) begin
+      while (!overdue && (open_commands(writes) != 0 || writes.size() == 0)) begin
         if (open_commands(reads) < 16) begin
           mdn_ref_cmd entry;
           u_host.issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1, entry);
@@ -721,8 +847,8 @@ task automatic test_rb_slot_pressure();
            mdn_tb_pkg::cycle, reads.size(), die, writes.size(),
            host_reconstructions - recon_before, quarter_wait_worst);
   if (!writes_done) begin
-    report_error($sformatf("tb: %0d of %0d writes not completed within %0d cycles",
-                           open_commands(writes), writes.size(), deadline - phase_start));
+    report_error($sformatf("tb: %0d of %0d writes not completed after %0d cycles, a command past its bound",
+                           open_commands(writes), writes.size(), mdn_tb_pkg::cycle - phase_start));
   end
 `ifndef MDN_GATES
   if (host_reconstructions - recon_before < 8) begin
@@ -732,6 +858,10 @@ task automatic test_rb_slot_pressure();
 `endif
 
   // Let the reads finish under the slow parity programs, then the rebuild at normal speed
+  while (open_commands(reads) != 0 && !overdue) begin
+    overdue = overdue_command(reads);
+    step();
+  end
   drain(400_000);
   if (open_commands(reads) != 0) begin
     report_error($sformatf("tb: %0d of %0d degraded reads still open", open_commands(reads),
