@@ -75,10 +75,10 @@ First review
        lent out by quarters and never become whole, so the GC stream stops.
      - Hang
      - Quarters are lent from one slot at a time, and no new quarter is lent
-       while a stream waits for a slot, except in a read turn. A stream that
-       takes a slot while a quarter request waits opens a turn, and the next
-       free slot lends before it is offered, so streams that always want a
-       slot cannot hold off the degraded reads either.
+       while a stream waits for a slot, except in a read turn. A quarter
+       request that waits while the last slot went to a stream opens a turn,
+       and the next free slot lends before it is offered, so streams that
+       always want a slot cannot hold off the degraded reads either.
      - ``parity_random`` and ``parity_read_turn`` (unit, lending rules and
        read turns). The rebuild case, ``top_rb_slot_pressure``, is on the
        known-issues list.
@@ -105,16 +105,16 @@ First review
        parity descriptor waits for a completion.
      - Target miss
      - Five pool entries are kept for parity programs and at most 16 may be
-       erases. Parity programs go first on their die. The pool holds 96
-       entries, so 6 GB/s of 16 KiB writes fits with program times up to
-       about 132,000 cycles.
+       erases. A parity program goes after at most one read on its die. The
+       pool holds 96 entries, so 6 GB/s of 16 KiB writes fits with program
+       times up to about 132,000 cycles.
      - ``sched_default`` (unit, pool limits), ``tr_pool_full`` (top level)
    * - 10
      - Five slots cap sequential write below 6 GB/s at TLC program times.
      - Throughput
      - No plan change reaches 6 GB/s at 1 ms program times. The bound is
-       (S - 1) x 240 KiB per program time. Parity programs go first on their
-       die.
+       (S - 1) x 240 KiB per program time. A parity program goes after at
+       most one read on its die.
      - ``tr_slot_bound`` (top level) measures sequential write at two
        program times against the bound. ``top_seq_write_16k`` and
        ``top_seq_write_128k`` measure the 6 GB/s figure at a 120 us

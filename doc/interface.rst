@@ -319,9 +319,22 @@ Same superblock
   its pages is pending.
 
 Same die
-  At most one command is outstanding on a die. Parity programs go ahead of
-  everything else queued on the die, then reads go first, but a waiting
-  program or erase goes after at most ``READ_BURST`` reads.
+  At most one command is outstanding on a die. Reads go first. A waiting
+  parity program goes after at most one read, that is, a parity program is
+  dispatched next whenever a read has been dispatched since the die's last
+  parity program while a parity program waited. Parity programs of one die go
+  in the order they were taken. Any other program or erase goes after at most
+  ``READ_BURST`` dispatches of reads and parity programs, counted since the
+  die's last program or erase that is not parity (or since the first one
+  queued, if the die had none queued), so parity programs never hold it back.
+  When both a parity program and another program are due, the other program
+  goes first. With ``READ_BURST`` at 0 programs and erases go ahead of reads
+  and parity programs.
+
+  A read with k reads queued ahead of it on its die is therefore passed by at
+  most N(k) = k + 2 + floor((2k + 1) / ``READ_BURST``) programs and erases
+  (k + 1 parity programs and the rest other programs and erases), for
+  ``READ_BURST`` of 1 or more.
 
 Same parity slot
   A slot belongs to one open stripe. It is held until the stripe's parity
@@ -513,14 +526,17 @@ either order can be seen and both are correct. Every test named here runs in
        write response comes, so the sector is rebuilt.
      - ``top_pr_record_order``
    * - Parity slots lent to degraded reads and needed by a stream
-     - The stream waits for at most one reconstruction.
-     - ``top_rb_slot_pressure`` (fails)
+     - The stream waits for at most one reconstruction. A slot freed while
+       reconstructions wait for quarters becomes the lending slot when the
+       slot freed before it went to a stream, so reconstructions wait for at
+       most one slot hold while both streams write.
+     - ``top_rb_slot_pressure``, ``parity_read_turn``
    * - Reads and a program or erase queued on one die
-     - A waiting program or erase goes after at most ``READ_BURST`` reads.
-       The die has at most one command outstanding.
-     - ``top_pr_read_burst``, ``top_gc_erase_fence``
+     - A waiting program or erase goes after at most ``READ_BURST`` reads
+       and parity programs. The die has at most one command outstanding.
+     - ``top_pr_read_burst``, ``top_gc_erase_fence``, ``sched_parity_stream``
    * - Reads and a parity program queued on one die
-     - The parity program goes next, ahead of every read still queued.
+     - The parity program goes after at most one read.
      - ``top_pr_parity_first``
    * - Interrupt cause and a write that clears its bit, in one cycle
      - The bit stays set.
@@ -832,16 +848,79 @@ Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
 missing the map cache                                (one per 266.5 cycles)
 Host random-read throughput during the rebuild of a  at least half the
 failed die                                           fault-free figure
-Completion of any command with one failed die, with  within 150,000 cycles
-NAND reads of 4,000 cycles or less and 256 commands
-of 1 to 8 units in flight
+Completion of any command with one failed die        within B cycles (see
+                                                     below)
 ==================================================== =====================
 
-The completion bound scales with slower NAND reads, because a read of the
-failed die waits for its stripe's member reads, and each of them can queue
-behind other reads on its die. When the slowest read time in effect while a
-command is in flight is ``t_read`` cycles and more than 4,000, the bound is
-``150,000 * t_read / 4,000`` cycles (750,000 cycles for 20,000-cycle reads).
+Completion bound with a failed die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound is built from the dispatch counts of a die (see Same die under
+`Ordering`_), the pool limits, the slot lending rule and the NAND times. It
+holds for every command of 1 to 8 units while ``READ_BURST`` is 1 or more and
+host writes do not wait for credits or for a free superblock
+(``STATUS.CREDIT_WAIT`` and ``STATUS.SB_WAIT`` low). These are its terms:
+
+=========== ===================================================================
+Term        Meaning
+=========== ===================================================================
+t_R         Slowest NAND read, in cycles from the channel command to its
+            completion
+t_O         Slowest NAND program or erase, parity programs included
+b           ``READ_BURST``
+G           Group width W
+H           Host read units in flight, at most 2,048
+A           GC and rebuild reads in the scheduler's read pool, 32, each of
+            which can need four reconstructions
+K           Reads that can queue on one die: min(R - 1, H + A + 3), where R is
+            the scheduler's read pool (128 entries) and A + 3 covers the GC
+            and rebuild reads and one member read of each of 4
+            reconstructions, less the read itself
+N(k)        Programs and erases that can pass a read with k reads ahead of it
+            on its die: k + 2 + floor((2k + 1) / b)
+W_R(k)      Die wait of such a read, including a command in flight when it
+            arrives: (k + 2) t_R + (N(k) + 1) t_O
+W_P         Die time of one parity program once it holds its record: one read
+            ahead of it, the program itself and the programs and erases that
+            fall due meanwhile, t_R + (1 + ceil(2 / b)) t_O
+J           Programs and erases ahead of a data program on its die: 16 erases
+            and one program
+W_N         Die wait of a data program: (J + 1) (b max(t_R, t_O) + t_O) +
+            t_R + t_O
+T_F         Time until a slot in its parity phase is free: the 1,200-cycle
+            parity target, the wait of its parity program for a record, and
+            three parity programs on one die, because two of the five slots
+            can be filling and one can be held, 1,200 + W_N + 3 W_P
+T_C         One reconstruction once it holds a quarter: member reads in
+            parallel, then G 4 KiB units through the XOR datapath,
+            W_R(K) + 256 G
+=========== ===================================================================
+
+A degraded read waits for a quarter and then for its reconstruction.
+Reconstruction requests are served in the order the scheduler sends them,
+so up to H host sectors and 4 A GC and rebuild sectors can be ahead of it.
+Under the lending rule at most one of two slots that free in a row goes to
+a stream, and a lending slot with every quarter out lends again as each
+reconstruction ends. Four reconstructions run at once, so a degraded read
+completes within
+
+   B_D = 2 T_F + ceil((H + 4 A + 1) / 4) T_C
+
+A read of a live die completes within W_R(K). A write unit waits for a slot
+(at most T_F, or one reconstruction T_C while the lending slot drains), for
+its page to fill or to be padded after ``PAD_IDLE`` cycles, for its program,
+and then for the reads that were in flight when its program reported, which
+may be degraded reads. Every command therefore completes within
+
+   B = max(T_F, T_C) + PAD_IDLE + W_N + B_D
+
+For example, in the proof build with b = 8, G = 4, t_R = 60, t_O = 300,
+``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 51, N(51) = 65,
+W_R(51) = 22,980, T_C = 24,004, W_P = 660, W_N = 48,960, T_F = 52,140 and
+B = 1,094,552 cycles. The bound is loose at the pool limits, but the
+per-die counts are reached: a die that keeps parity programs back to back
+serves one read per parity program, so a member read with k reads ahead of
+it waits for about k parity programs.
 
 Both throughput figures depend on the NAND timing, and they hold only under
 the bounds below. The figures are measured with the channel sequencers

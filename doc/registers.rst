@@ -107,8 +107,8 @@ Offset Register             Access Reset Bits   Meaning
 0x064  RECON_HANDLE         RW     0     19:0   First of the 128 reconstruction handles
 0x068  PAD_IDLE             RW     1024  15:0   Cycles a partly filled host page waits before
                                                 it is padded
-0x06C  READ_BURST           RW     8     7:0    Reads a die serves before a waiting program
-                                                or erase
+0x06C  READ_BURST           RW     8     7:0    Reads and parity programs a die serves
+                                                before a waiting program or erase
 0x070  FAIL_THRESHOLD       RW     4     7:0    Consecutive failures that declare a die failed
 0x074  GC_THRESHOLD         RW     4     12:0   Free superblocks at which host writes start
                                                 to spend credits

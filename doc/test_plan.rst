@@ -35,7 +35,9 @@ Tests       What they cover
             wait, failures, exclusion, pool limits, dispatch rate,
             reconstruction reads behind a pool full of held reads
             (``sched_held_many``), a full rewrite queue and a full program
-            completion queue, and a progress watchdog
+            completion queue, a GC program on a die that always has a read
+            and a parity program waiting (``sched_parity_stream``), and a
+            progress watchdog
 ``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
             summary copy order, table image
 ``regs_*``  Every register's reset value and access, error log, interrupt

@@ -197,13 +197,19 @@ slot and its lowest quarter not lent. The slot stops lending, and can be
 offered again, in the cycle after its last quarter returns on ``qtr_ret_i``.
 
 A read turn keeps streams that always want a slot from holding off the
-degraded reads for good. It opens when a stream takes a slot while
-``qtr_req_valid_i`` is high. While it is open and no slot lends, no new
-slot is offered, so the next free slot becomes the lending slot. Once the
-turn has lent a quarter, it closes when a quarter returns or all four are
-out, and it closes at once when no request waits and no slot lends. A
-request therefore waits for at most one slot take and the next slot
-release, and a stream waits for at most the reconstructions of one turn.
+degraded reads for good. The pool notes whether the last slot event was a
+take by a stream or a lend. A turn opens when ``qtr_req_valid_i`` is high
+and either a stream takes a slot in that cycle or the last event was a take.
+While a turn is open, or about to open, and no slot lends, no new slot is
+offered, so the next free slot becomes the lending slot. Once the turn has
+lent a quarter, it closes when a quarter returns or all four are out, and it
+closes at once when no request waits and no slot lends. A slot freed while
+reconstructions wait therefore becomes the lending slot whenever the slot
+before it went to a stream, even when that take came before the request. A
+request waits for at most one slot hold, and a stream waits for at most the
+reconstructions of one turn. The unit bench fails a take of a slot offered
+while a quarter request waits with no quarter out, when the slot before it
+also went to a stream.
 
 Interface rules
 ---------------

@@ -83,13 +83,14 @@ Read queue links            128 x 7    flops (896 bits), also link the
 Held read marks             128 x 5    flops (640 bits)
 Program queue links         96 x 7     flops (672 bits)
 Read-burst counters         128 x 8    flops (1,024 bits)
-Per-die flags               7 bits     flops (busy, failed, excluded, read
+Per-die flags               11 bits    flops (busy, failed, excluded, read
                             per die    and program queue non-empty, two
-                                       record valid bits, state written)
+                                       record valid bits, state written, two
+                                       parity waiting bits, the older parity
+                                       record, read since the last parity)
 Rewrite queue               8 x 36     flops
 Parked address reads        4 x 22     flops
 Completion queues           2 x 11     flops, one queue per channel
-                            per channel
 =========================== ========== ====================================
 
 The die state and record arrays have one entry per die rounded up to a power
@@ -136,15 +137,39 @@ the same port wait behind it.
 Dispatch rules
 --------------
 
-* A parity program is placed at the head of its die's program queue, ahead
-  of older parity programs too, and is dispatched before any read or other
-  program of that die.
-* Otherwise the die's read queue goes first. Every read dispatched while the
-  program queue holds a command counts one in the die's burst counter. When
-  the counter has reached ``cfg.read_burst``, the next dispatch is the head of
-  the program queue. A program or erase dispatch clears the counter, and so
-  does a read dispatched while the program queue is empty. With
-  ``read_burst = 0`` programs go ahead of reads.
+A parity program does not join the die's program queue. It stays in the
+pending-program record that it took, and a per-die flag marks each record that
+holds a waiting parity program, with the older of two kept in a third flag.
+When a die is dispatched, its state stage takes the first of these that
+applies:
+
+1. The head of the program queue, if the burst counter has reached
+   ``cfg.read_burst``.
+2. The oldest waiting parity program, if no read is queued or a read has been
+   dispatched since the die's last parity program while a parity program
+   waited.
+3. The head of the read queue.
+4. The head of the program queue.
+
+The burst counter counts read and parity dispatches while the program queue
+holds a command. A dispatch from the program queue clears it, and so does a
+read or parity dispatch while the program queue is empty. Parity programs
+therefore never restart the count of a waiting program or erase. With
+``read_burst = 0`` the program queue goes ahead of reads and parity
+programs.
+
+A read with k reads queued ahead of it on its die is passed by at most
+k + 1 parity programs and 1 + floor((2k + 1) / ``read_burst``) other programs
+and erases, for ``read_burst`` of 1 or more. Each parity program needs a read
+dispatched since the previous one, and one may already have it when the read
+arrives. One program or erase may be due at once, and each further one needs
+``read_burst`` read and parity dispatches, of which the read's wait has at
+most 2k + 1. A program or erase that is not parity waits, once it is at the
+head of the program queue, for at most ``read_burst`` read and parity
+dispatches. A parity program waits for at most one read more than the parity
+programs of its die ahead of it, and for the programs and erases that fall due
+meanwhile. The interface guide builds the completion bound from these counts.
+
 * Each queue is served in order. Erases share the program queue.
 * A program command carries ``sector_mask = 4'b1111`` and the four handles of
   its descriptor. An erase command carries the block, page 0, an empty mask
@@ -398,6 +423,14 @@ The bench watches the pops of the input queues
 inside the unit, because the queue rules apply from the cycle a request
 leaves its input queue. The test manifest lists the runs in the
 default, proof and wide builds, some from a random start state.
+``sched_parity_stream`` keeps two host reads and one parity program waiting
+on one die and queues a GC data program there 8 times for each
+``read_burst`` of 1, 2, 4 and 8. Apart from the order checks above, it counts
+the reads and parity programs that reach the channel between the GC program's
+entry and its dispatch, and fails a count above ``read_burst``. In seeds 1
+and 2 of the default build each count reached ``read_burst`` exactly. The
+scheduler before parity programs left the program queue fails it, with the GC
+program still waiting after 98 read and parity dispatches.
 ``sched_rewrite_full`` fails one data page more than the rewrite queue holds
 while the rewrites are held, and checks that exactly one error 13 is logged,
 that the reads of the queued pages are forwarded and that the read of the
