@@ -456,7 +456,9 @@ a read parked behind the program of its page joins the tail of the queue
 later. A host read must also complete, counted from its pop to its channel
 completion, within W_R(k) of the interface guide with the slowest read and
 slowest program or erase seen so far, plus 64 cycles per command counted in
-the bound for the pipeline and the channel handshake. At the end of a run
+the bound for the pipeline and the channel handshake, plus every cycle in
+which a completion or reconstruction output of the scheduler was held by its
+receiver, because the die stays busy until its completion can leave. At the end of a run
 the checker prints the largest count of each kind and the longest host read
 wait with its bound.
 

@@ -10,6 +10,7 @@ module mdn_chk_sched_bound
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic       [            7:0] read_burst_i,
+    input logic                         out_held_i,
     input logic                         host_rd_pop_i,
     input rd_req_t                      host_rd_pop_data_i,
     input logic                         addr_rd_pop_i,
@@ -53,6 +54,7 @@ module mdn_chk_sched_bound
     logic            erase;
     int unsigned     ahead;
     longint unsigned popped;
+    longint unsigned held_at_pop;
     longint unsigned reads_at_pop;
     longint unsigned parity_at_pop;
     longint unsigned other_at_pop;
@@ -63,6 +65,7 @@ module mdn_chk_sched_bound
     logic            valid;
     int unsigned     ahead;
     longint unsigned popped;
+    longint unsigned held_at_pop;
   } timed_read_t;
 
   queued_t         queued[NumDies][$];
@@ -73,6 +76,7 @@ module mdn_chk_sched_bound
   longint unsigned dispatched_at[NumDies];
   logic            read_out[NumDies];
   longint unsigned cycle_q;
+  longint unsigned held_q;
   longint unsigned read_time_q;
   longint unsigned op_time_q;
   logic            bad_q;
@@ -106,7 +110,9 @@ module mdn_chk_sched_bound
   endfunction
 
   // Wait of a read from its pop to its completion: the reads ahead, itself and a command in
-  // flight, and every program and erase that may pass it
+  // flight, and every program and erase that may pass it. Cycles in which a completion or
+  // reconstruction output of the scheduler is held by its receiver are added by the caller,
+  // because the die stays busy until its completion can leave.
   function automatic longint unsigned read_wait_bound(int unsigned ahead);
     longint unsigned ops;
     ops = read_ops_limit(ahead);
@@ -131,6 +137,7 @@ module mdn_chk_sched_bound
     end
     entry.ahead = ahead;
     entry.popped = cycle_q;
+    entry.held_at_pop = held_q;
     entry.reads_at_pop = reads_sent[die];
     entry.parity_at_pop = parity_sent[die];
     entry.other_at_pop = other_sent[die];
@@ -146,6 +153,7 @@ module mdn_chk_sched_bound
     entry.erase = 1'b0;
     entry.ahead = 0;
     entry.popped = 0;
+    entry.held_at_pop = 0;
     entry.reads_at_pop = 0;
     entry.parity_at_pop = 0;
     entry.other_at_pop = 0;
@@ -266,6 +274,7 @@ module mdn_chk_sched_bound
         timed[die].valid = 1'b1;
         timed[die].ahead = entry.ahead;
         timed[die].popped = entry.popped;
+        timed[die].held_at_pop = entry.held_at_pop;
       end
       unique case (entry.kind)
         QueuedRead: reads_sent[die]++;
@@ -321,6 +330,7 @@ module mdn_chk_sched_bound
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q = 0;
+      held_q = 0;
       read_time_q = 0;
       op_time_q = 0;
       bad_q = 1'b0;
@@ -335,6 +345,9 @@ module mdn_chk_sched_bound
       end
     end else begin
       cycle_q = cycle_q + 1;
+      if (out_held_i) begin
+        held_q = held_q + 1;
+      end
       bad_q = 1'b0;
 
       // Note the commands that enter the die queues
@@ -394,7 +407,7 @@ module mdn_chk_sched_bound
             longint unsigned waited;
             longint unsigned bound;
             waited = cycle_q - timed[die].popped;
-            bound = read_wait_bound(timed[die].ahead);
+            bound = read_wait_bound(timed[die].ahead) + (held_q - timed[die].held_at_pop);
             if (waited > worst_wait_q) begin
               worst_wait_q = waited;
               worst_wait_bound_q = bound;
@@ -428,6 +441,9 @@ bind mdn_sched mdn_chk_sched_bound u_chk_sched_bound (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .read_burst_i       (cfg_i.read_burst),
+    .out_held_i         ((host_cpl_valid_o && !host_cpl_ready_i) || (addr_cpl_valid_o && !addr_cpl_ready_i)
+                         || (recon_valid_o && !recon_ready_i) || (prog_cpl_valid_o && !prog_cpl_ready_i)
+                         || (erase_cpl_valid_o && !erase_cpl_ready_i)),
     .host_rd_pop_i      (hrd_pop),
     .host_rd_pop_data_i (hrd),
     .addr_rd_pop_i      (ard_pop),
