@@ -460,7 +460,10 @@ the bound for the pipeline and the channel handshake, plus every cycle in
 which a completion or reconstruction output of the scheduler was held by its
 receiver, because the die stays busy until its completion can leave. At the end of a run
 the checker prints the largest count of each kind and the longest host read
-wait with its bound.
+wait with its bound. Run against the scheduler that put a parity program
+ahead of every read, ``top_rb_slot_pressure`` seed 1 fails it with 4
+programs and erases past a host read that had no read ahead, against a
+limit of 3.
 
 The whole completion bound B of the interface guide is checked by the
 top-level tests that fail a die, for every host command, with the NAND
