@@ -84,9 +84,17 @@ most 32 reads and trims of more than one unit are in flight. While 32 are in
 flight, the port holds a further read or trim of more than one unit until
 one of them is done, and still accepts writes of any size, commands of one
 unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
-offered command. Writes are limited only by the 256 tags and the write
-window. When the write window is full, a write or trim at the port waits. Commands are taken in order, so a
-read behind such a write waits too, but reads already accepted continue.
+offered command.
+
+Writes, trims and flushes pass through a write queue of 8 commands, in the
+order in which they were accepted. A command leaves the queue when each of
+its units has an entry in the write window (32 entries) and has been passed
+on, and at most four write units and flush markers wait between the queue
+and the allocator. A write therefore stays in the queue while the allocator
+takes no units (no credit, no free superblock, no parity slot) or while the
+window is full. Reads are never held behind a command in the queue. While 8
+accepted writes, trims and flushes have not yet left the queue, the port is
+not ready for any command, reads included, until one of them leaves.
 
 Host completion port
 ~~~~~~~~~~~~~~~~~~~~
@@ -214,8 +222,12 @@ Read
 Each unit of a read is answered from the newest of these, in this order:
 
 1. A write or trim of the same LBA accepted earlier whose map update has not
-   yet been applied (the write window). A write answers with loc 1 and its
-   handle. A trim answers unmapped.
+   yet been applied, in the write window or still in the write queue. A
+   write answers with loc 1 and the handle of that unit of the write (its
+   first handle plus the LBA's offset in it), also while the write waits for
+   the allocator. A trim answers unmapped. Of several such writes and trims,
+   the one accepted last before the read decides. A write or trim accepted
+   after the read is never used here, even when it reaches the window first.
 2. A data page whose program has been issued but has not reported. The read
    completes with loc 1 (host data) or loc 2 (GC data) and that program's
    handle for the sector, without a NAND read.
@@ -361,10 +373,12 @@ either order can be seen and both are correct. Every test named here runs in
      - Tests
    * - Read of an LBA and an earlier write of it whose map update or program
        is still pending
-     - The read completes with loc 1 and the write's handle, without a NAND
-       read.
+     - The read completes with loc 1 and the write's handle for that LBA,
+       without a NAND read. This holds also while the write waits in the
+       write queue for the allocator, and the read is not held behind it.
+       The newest write or trim accepted before the read decides.
      - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
-       ``top_pr_read_queued_program``
+       ``top_pr_read_queued_program``, ``front_queue``
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
@@ -377,14 +391,17 @@ either order can be seen and both are correct. Every test named here runs in
        still on NAND as the trim is taken. Later reads return unmapped.
      - ``top_pr_read_trim``, ``top_trim``
    * - Write and trim of one LBA, in either order
-     - Acceptance order. A trim that meets an older write or trim in the
-       window waits at the front end, and the host stream pads its open page
-       so that the wait ends.
+     - Acceptance order. A trim behind a write that waits for the allocator
+       waits with it in the write queue. A trim that meets an older write or
+       trim in the window waits at the front end, and the host stream pads
+       its open page so that the wait ends.
      - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``
-   * - Writes and trims at the port while the write window is full
-     - They wait at the port, and the commands behind them wait too. Reads
-       already accepted go on.
-     - ``tr_trims_behind_write``
+   * - Writes, trims and flushes at the port while the write window is full
+       or the allocator takes no units
+     - They are accepted into the write queue and wait there in acceptance
+       order, and reads accepted behind them go on. While 8 of them have not
+       left the queue, the port is not ready for any command.
+     - ``tr_trims_behind_write``, ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
        in the window or with the program pending
      - Each read returns the data on its own. The order of their
