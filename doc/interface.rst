@@ -86,15 +86,19 @@ one of them is done, and still accepts writes of any size, commands of one
 unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
 offered command.
 
-Writes, trims and flushes pass through a write queue of 8 commands, in the
-order in which they were accepted. A command leaves the queue when each of
-its units has an entry in the write window (32 entries) and has been passed
-on, and at most four write units and flush markers wait between the queue
-and the allocator. A write therefore stays in the queue while the allocator
-takes no units (no credit, no free superblock, no parity slot) or while the
-window is full. Reads are never held behind a command in the queue. While 8
-accepted writes, trims and flushes have not yet left the queue, the port is
-not ready for any command, reads included, until one of them leaves.
+Writes and flushes pass through a write queue of 16 commands, in the order
+in which they were accepted. A trim joins the queue when a write or trim
+already in it covers one of its LBAs, and otherwise goes with the reads. A
+command leaves the queue when each of its units has an entry in the write
+window (32 entries) and has been passed on, and at most four write units and
+flush markers wait between the queue and the allocator. A write therefore
+stays in the queue while the allocator takes no units (no credit, no free
+superblock, no parity slot) or while the window is full. Reads, and trims
+that do not join the queue, go on past the commands in it. Each trim unit
+takes a window entry, so while the window is full a trim waits, and the reads
+accepted after it wait with it. While 16 accepted commands are in the queue,
+the port is not ready for any command, reads included, until one of them
+leaves.
 
 Host completion port
 ~~~~~~~~~~~~~~~~~~~~
@@ -378,7 +382,8 @@ either order can be seen and both are correct. Every test named here runs in
        write queue for the allocator, and the read is not held behind it.
        The newest write or trim accepted before the read decides.
      - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
-       ``top_pr_read_queued_program``, ``front_queue``
+       ``top_pr_read_queued_program``, ``top_sp_read_in_waiting_write``,
+       ``front_queue``
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
@@ -391,17 +396,21 @@ either order can be seen and both are correct. Every test named here runs in
        still on NAND as the trim is taken. Later reads return unmapped.
      - ``top_pr_read_trim``, ``top_trim``
    * - Write and trim of one LBA, in either order
-     - Acceptance order. A trim behind a write that waits for the allocator
-       waits with it in the write queue. A trim that meets an older write or
-       trim in the window waits at the front end, and the host stream pads
-       its open page so that the wait ends.
+     - Acceptance order. A trim of an LBA that a write in the write queue
+       covers waits behind that write in the queue, also while the write
+       waits for the allocator. A trim that meets an older write or trim in
+       the window waits at the front end, and the host stream pads its open
+       page so that the wait ends.
      - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``
    * - Writes, trims and flushes at the port while the write window is full
        or the allocator takes no units
-     - They are accepted into the write queue and wait there in acceptance
-       order, and reads accepted behind them go on. While 8 of them have not
-       left the queue, the port is not ready for any command.
-     - ``tr_trims_behind_write``, ``front_queue``
+     - Writes and flushes, and trims of LBAs that a queued write covers, are
+       accepted into the write queue and wait there in acceptance order.
+       Reads and other trims accepted behind them go on, but a trim waits
+       for a window entry while the window is full. While 16 commands are in
+       the queue, the port is not ready for any command.
+     - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
+       ``top_sp_wait_superblock``, ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
        in the window or with the program pending
      - Each read returns the data on its own. The order of their

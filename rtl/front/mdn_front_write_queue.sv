@@ -1,0 +1,310 @@
+// Front end write queue
+
+`include "mdn_assert.svh"
+
+module mdn_front_write_queue
+  import mdn_pkg::*;
+  import mdn_front_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Checked writes, trims and flushes from the intake
+    input  logic                        push_i,
+    output logic                        push_ready_o,
+    input  host_cmd_t                   push_cmd_i,
+    input  logic      [       LbaW-1:0] push_end_i,
+    output logic      [WrCmdCountW-1:0] count_o,
+
+    // Reads accepted and reads wholly split
+    input logic read_push_i,
+    input logic read_done_i,
+
+    // Units of the head command
+    output logic        unit_valid_o,
+    output split_unit_t unit_o,
+    input  logic        unit_fire_i,
+
+    // Range compare at the split, pick in stage S
+    input logic            search_load_i,
+    input logic            search_read_i,
+    input logic [LbaW-1:0] search_lba_i,
+    input logic            pick_load_i,
+
+    // Stage C, youngest older command
+    output logic               hit_o,
+    output logic               hit_trim_o,
+    output logic [HandleW-1:0] hit_base_o,
+
+    output logic empty_o
+);
+
+  localparam int unsigned Depth = WrCmdDepth;
+  localparam logic [WrCmdIdxW-1:0] LastIdx = WrCmdIdxW'(Depth - 1);
+  localparam logic [WrCmdCountW-1:0] FullCount = WrCmdCountW'(Depth);
+  localparam logic [ReadsAheadW-1:0] MaxReads = ReadsAheadW'(CmdQueueDepth + 1);
+
+  logic [Depth-1:0] valid_q;
+  unit_kind_e kind_q[Depth];
+  logic [ReadsAheadW-1:0] ahead_q[Depth];
+  // older_q[i][j] is set when entry j was pushed before entry i
+  logic [Depth-1:0] older_q[Depth];
+  logic [TagW-1:0] tag_q[Depth];
+  logic [LbaW-1:0] first_q[Depth];
+  logic [LbaW-1:0] end_q[Depth];
+  logic [HandleW-1:0] base_q[Depth];
+  logic [CountW-1:0] units_q[Depth];
+  logic [WrCmdIdxW-1:0] head_q;
+  logic [WrCmdIdxW-1:0] tail_q;
+  logic [WrCmdCountW-1:0] used_q;
+  logic [ReadsAheadW-1:0] reads_q;
+  logic [Depth-1:0] match_q;
+  logic hit_q;
+  logic hit_trim_q;
+  logic [HandleW-1:0] hit_base_q;
+
+  logic split_active_q;
+  unit_kind_e split_kind_q;
+  logic [TagW-1:0] split_tag_q;
+  logic [LbaW-1:0] split_lba_q;
+  logic [HandleW-1:0] split_handle_q;
+  logic [CountW-1:0] split_unit_q;
+  logic [CountW-1:0] split_left_q;
+
+  logic push;
+  logic pop;
+  logic split_last;
+  logic load;
+  logic [WrCmdIdxW-1:0] head_next;
+  logic [WrCmdIdxW-1:0] tail_next;
+  logic [WrCmdIdxW-1:0] load_idx;
+  logic [Depth-1:0] push_vec;
+  logic [Depth-1:0] pop_vec;
+  logic [Depth-1:0] ranged;
+  logic [Depth-1:0] searchable;
+  logic [Depth-1:0] youngest;
+  logic pick_trim;
+  logic [HandleW-1:0] pick_base;
+
+  assign head_next = (head_q == LastIdx) ? '0 : head_q + 1'b1;
+  assign tail_next = (tail_q == LastIdx) ? '0 : tail_q + 1'b1;
+
+  // Keep a slot that the read in stage S matched until the read has picked
+  assign push_ready_o = (used_q != FullCount) && !match_q[tail_q];
+  assign push = push_i && push_ready_o;
+
+  assign split_last = (split_kind_q == UK_FLUSH) || (split_left_q == CountW'(1));
+  assign pop = unit_fire_i && split_last;
+
+  // Load the head, or the entry behind it as the head's last unit leaves
+  assign load = split_active_q ? (pop && valid_q[head_next]) : valid_q[head_q];
+  assign load_idx = split_active_q ? head_next : head_q;
+
+  always_comb begin
+    push_vec = '0;
+    pop_vec  = '0;
+    if (push) begin
+      push_vec[tail_q] = 1'b1;
+    end
+    if (pop) begin
+      pop_vec[head_q] = 1'b1;
+    end
+  end
+
+  // A unit leaves only once every read accepted before its command has been split
+  assign unit_valid_o = split_active_q && (ahead_q[head_q] == '0);
+
+  always_comb begin
+    unit_o = '0;
+    unit_o.kind = split_kind_q;
+    unit_o.tag = split_tag_q;
+    unit_o.unit = split_unit_q;
+    unit_o.lba = split_lba_q;
+    unit_o.handle = split_handle_q;
+  end
+
+  // Pointers, counts and entry control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      used_q  <= '0;
+      reads_q <= '0;
+      for (int i = 0; i < Depth; i++) begin
+        kind_q[i]  <= UK_WRITE;
+        ahead_q[i] <= '0;
+      end
+    end else begin
+      valid_q <= (valid_q & ~pop_vec) | push_vec;
+      if (push) begin
+        tail_q <= tail_next;
+      end
+      if (pop) begin
+        head_q <= head_next;
+      end
+      if (push && !pop) begin
+        used_q <= used_q + 1'b1;
+      end else if (pop && !push) begin
+        used_q <= used_q - 1'b1;
+      end
+      if (read_push_i && !read_done_i) begin
+        reads_q <= reads_q + 1'b1;
+      end else if (read_done_i && !read_push_i) begin
+        reads_q <= reads_q - 1'b1;
+      end
+
+      // Count down the reads still ahead of each command
+      for (int i = 0; i < Depth; i++) begin
+        if (push_vec[i]) begin
+          kind_q[i]  <= unit_kind_e'(push_cmd_i.op[1:0]);
+          ahead_q[i] <= reads_q - ReadsAheadW'(read_done_i);
+        end else if (read_done_i && (ahead_q[i] != '0)) begin
+          ahead_q[i] <= ahead_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Age order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) begin
+        older_q[i] <= '0;
+      end
+    end else if (push) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (push_vec[i]) begin
+          older_q[i] <= valid_q & ~pop_vec;
+        end else begin
+          older_q[i] <= older_q[i] & ~push_vec;
+        end
+      end
+    end
+  end
+
+  // Entry payload
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Depth; i++) begin
+      if (push_vec[i]) begin
+        tag_q[i]   <= push_cmd_i.tag;
+        first_q[i] <= push_cmd_i.lba;
+        end_q[i]   <= push_end_i;
+        base_q[i]  <= push_cmd_i.handle - push_cmd_i.lba[HandleW-1:0];
+        units_q[i] <= push_cmd_i.count;
+      end
+    end
+  end
+
+  // Step through the units of the head command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_active_q <= 1'b0;
+      split_kind_q <= UK_WRITE;
+      split_tag_q <= '0;
+      split_lba_q <= '0;
+      split_handle_q <= '0;
+      split_unit_q <= '0;
+      split_left_q <= '0;
+    end else begin
+      if (load) begin
+        split_active_q <= 1'b1;
+        split_kind_q <= kind_q[load_idx];
+        split_tag_q <= tag_q[load_idx];
+        split_lba_q <= first_q[load_idx];
+        split_handle_q <= base_q[load_idx] + first_q[load_idx][HandleW-1:0];
+        split_unit_q <= '0;
+        split_left_q <= units_q[load_idx];
+      end else if (unit_fire_i) begin
+        if (split_last) begin
+          split_active_q <= 1'b0;
+        end
+        split_lba_q <= split_lba_q + 1'b1;
+        split_handle_q <= split_handle_q + 1'b1;
+        split_unit_q <= split_unit_q + 1'b1;
+        split_left_q <= split_left_q - 1'b1;
+      end
+    end
+  end
+
+  // Compare the read unit with the range of every older write and trim
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      ranged[i] = (search_lba_i >= first_q[i]) && (search_lba_i < end_q[i]);
+      searchable[i] = valid_q[i] && (kind_q[i] != UK_FLUSH) && (ahead_q[i] == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+    end else if (search_load_i) begin
+      match_q <= search_read_i ? (ranged & searchable) : '0;
+    end else if (pick_load_i) begin
+      match_q <= '0;
+    end
+  end
+
+  // Pick the youngest match in stage S
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      logic younger_hit;
+      younger_hit = 1'b0;
+      for (int j = 0; j < Depth; j++) begin
+        younger_hit = younger_hit | (match_q[j] & older_q[j][i]);
+      end
+      youngest[i] = match_q[i] & !younger_hit;
+    end
+  end
+
+  always_comb begin
+    pick_trim = 1'b0;
+    pick_base = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (youngest[i]) begin
+        pick_trim = pick_trim | (kind_q[i] == UK_TRIM);
+        pick_base = pick_base | base_q[i];
+      end
+    end
+  end
+
+  // Hand the pick to stage C as a copy, so the entry may leave meanwhile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q <= 1'b0;
+      hit_trim_q <= 1'b0;
+      hit_base_q <= '0;
+    end else if (pick_load_i) begin
+      hit_q <= |match_q;
+      hit_trim_q <= pick_trim;
+      hit_base_q <= pick_base;
+    end
+  end
+
+  assign hit_o = hit_q;
+  assign hit_trim_o = hit_trim_q;
+  assign hit_base_o = hit_base_q;
+  assign count_o = used_q;
+  assign empty_o = (used_q == '0) && !split_active_q;
+
+  `MDN_ASSERT_HANDSHAKE(mdn_front_write_queue_unit, unit_valid_o, unit_fire_i, unit_o)
+  `MDN_ASSERT(mdn_front_write_queue_push_room, push_i |-> push_ready_o)
+  `MDN_ASSERT(mdn_front_write_queue_fire_valid, unit_fire_i |-> unit_valid_o)
+  `MDN_ASSERT(mdn_front_write_queue_used, $countones(valid_q) == 32'(used_q))
+  `MDN_ASSERT(mdn_front_write_queue_head_live, split_active_q |-> valid_q[head_q])
+  `MDN_ASSERT(mdn_front_write_queue_head_oldest,
+              split_active_q |-> (older_q[head_q] & valid_q) == '0)
+  `MDN_ASSERT(mdn_front_write_queue_left,
+              split_active_q && (split_kind_q != UK_FLUSH) |-> split_left_q != '0)
+  `MDN_ASSERT(mdn_front_write_queue_reads, read_push_i && !read_done_i |-> reads_q != MaxReads)
+  `MDN_ASSERT(mdn_front_write_queue_read_done, read_done_i |-> reads_q != '0)
+  `MDN_ASSERT(mdn_front_write_queue_pick_onehot, $onehot0(youngest))
+  `MDN_ASSERT(mdn_front_write_queue_search_one, !(search_load_i && unit_fire_i && search_read_i))
+  `MDN_COVER(mdn_front_write_queue_full, used_q == FullCount)
+  `MDN_COVER(mdn_front_write_queue_hit, pick_load_i && (|match_q))
+  `MDN_COVER(mdn_front_write_queue_hit_two, pick_load_i && !$onehot0(match_q))
+  `MDN_COVER(mdn_front_write_queue_slot_kept, (used_q != FullCount) && match_q[tail_q])
+  `MDN_COVER(mdn_front_write_queue_younger_skipped,
+             search_load_i && search_read_i && |(ranged & valid_q & ~searchable))
+
+endmodule
