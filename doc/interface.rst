@@ -939,7 +939,7 @@ H           Host read units in flight, at most 2,048
 A           GC and rebuild reads in the scheduler's read pool, 32, each of
             which can need four reconstructions
 K           Reads that can queue on one die: min(R - 1, H + A + 3), where R is
-            the scheduler's read pool (128 entries) and A + 3 covers the GC
+            the scheduler's read pool (288 entries) and A + 3 covers the GC
             and rebuild reads and one member read of each of 4
             reconstructions, less the read itself
 N(k)        Programs and erases that can pass a read with k reads ahead of it
