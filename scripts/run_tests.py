@@ -162,10 +162,12 @@ def fill(template, **values):
 
 
 def run_command(command, root, folder, log_path, timeout):
-    """Run one command into its log; return the exit code and the reason it did not finish."""
+    """Run one command into its log; return the exit code, the reason it did not finish and
+    the processor time (user plus system) of the command and its children, in seconds."""
     environment = dict(os.environ, TMPDIR=str(folder.resolve()))
     reason = None
     code = None
+    processor = 0.0
     with open(log_path, "w") as log:
         try:
             process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
@@ -174,14 +176,29 @@ def run_command(command, root, folder, log_path, timeout):
         except OSError as error:
             reason = f"could not start: {error}"
         else:
+            # Stop the whole process group on time-out, since the simulator may have children
+            expired = threading.Event()
+
+            def stop():
+                expired.set()
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+            timer = threading.Timer(timeout, stop)
+            timer.start()
             try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                # Stop the whole process group, since the simulator may have children
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                # Reap the run here, not through Popen, to read its resource usage
+                _, status, usage = os.wait4(process.pid, 0)
+            finally:
+                timer.cancel()
+            process.returncode = os.waitstatus_to_exitcode(status)
+            processor = usage.ru_utime + usage.ru_stime
+            code = process.returncode
+            if expired.is_set():
                 reason = f"timed out after {timeout} s"
-    return code, reason
+    return code, reason, processor
 
 
 def build_folder(args, key):
@@ -190,7 +207,8 @@ def build_folder(args, key):
 
 
 def verilator_build(key, args, root):
-    """Build one Verilator model; return None when it built, else the reason it did not."""
+    """Build one Verilator model; return the reason it did not build (None when it did) and the
+    processor time of the build."""
     folder = build_folder(args, key).resolve()
     folder.mkdir(parents=True, exist_ok=True)
     build, file_list, top = key
@@ -198,14 +216,15 @@ def verilator_build(key, args, root):
     (folder / "command.txt").write_text(shlex.join(command) + "\n")
     print(f"BUILD {build} {file_list} {top} with Verilator", flush=True)
     start = time.monotonic()
-    code, reason = run_command(command, root, folder, folder / "build.log", args.build_timeout)
+    code, reason, processor = run_command(command, root, folder, folder / "build.log",
+                                          args.build_timeout)
     if reason is None and code != 0:
         reason = f"Verilator build ended with {code} ({folder / 'build.log'})"
     elif reason is None and not (folder / "sim").is_file():
         reason = f"Verilator build left no model ({folder / 'build.log'})"
-    print(f"BUILT {build} {file_list} {top} in {time.monotonic() - start:.1f} s"
-          + (f": {reason}" if reason else ""), flush=True)
-    return reason
+    print(f"BUILT {build} {file_list} {top} in {time.monotonic() - start:.1f} s, "
+          f"{processor:.1f} s processor" + (f": {reason}" if reason else ""), flush=True)
+    return reason, processor
 
 
 def run_one(test, args, root, builds):
@@ -217,9 +236,9 @@ def run_one(test, args, root, builds):
     start = time.monotonic()
     if test.simulator == "verilator":
         # Wait for the shared model; its build was queued ahead of every test
-        build_reason = builds[test.shared_build].result()
+        build_reason, _ = builds[test.shared_build].result()
         if build_reason:
-            return test, build_reason, time.monotonic() - start, log_path
+            return test, build_reason, time.monotonic() - start, 0.0, log_path
         values["dir"] = str(build_folder(args, test.shared_build).resolve())
         values["run"] = str(folder.resolve())
         command = fill(args.verilator_run, **values)
@@ -233,7 +252,7 @@ def run_one(test, args, root, builds):
     (folder / "command.txt").write_text(shlex.join(command) + "\n")
 
     timeout = test.timeout or args.timeout
-    code, reason = run_command(command, root, folder, log_path, timeout)
+    code, reason, processor = run_command(command, root, folder, log_path, timeout)
     elapsed = time.monotonic() - start
 
     text = log_path.read_text(errors="replace")
@@ -244,7 +263,7 @@ def run_one(test, args, root, builds):
             reason = "error in log"
         elif not PASS_LINE.search(text):
             reason = "no TEST PASSED line"
-    return test, reason, elapsed, log_path
+    return test, reason, elapsed, processor, log_path
 
 
 def main():
@@ -295,6 +314,9 @@ def main():
     print(f"running {len(tests)} tests on {args.jobs} jobs, {len(shared)} Verilator builds",
           flush=True)
     passed = failed = known_failed = known_passed = 0
+    total_processor = 0.0
+    done = 0
+    times = []
     lock = threading.Lock()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Queue the slow model builds first and their tests last, so that the builds overlap
@@ -304,26 +326,51 @@ def main():
                    + [test for test in tests if test.simulator == "verilator"])
         futures = [pool.submit(run_one, test, args, root, builds) for test in ordered]
         for future in concurrent.futures.as_completed(futures):
-            test, reason, elapsed, log_path = future.result()
+            test, reason, elapsed, processor, log_path = future.result()
             is_known = test.name in known or test.run_name in known
             with lock:
+                done += 1
+                total_processor += processor
+                count = f"[{done}/{len(tests)}]"
+                spent = f"{elapsed:.1f} s, {processor:.1f} s processor"
                 if reason is None:
+                    result = "pass"
                     if is_known:
                         known_passed += 1
-                        print(f"PASS  {test.run_name} ({elapsed:.1f} s), listed as a known issue",
+                        print(f"PASS  {count} {test.run_name} ({spent}), listed as a known issue",
                               flush=True)
                     else:
                         passed += 1
-                        print(f"PASS  {test.run_name} ({elapsed:.1f} s)", flush=True)
+                        print(f"PASS  {count} {test.run_name} ({spent})", flush=True)
                 elif is_known:
+                    result = "known"
                     known_failed += 1
-                    print(f"KNOWN {test.run_name}: {reason} ({log_path})", flush=True)
+                    print(f"KNOWN {count} {test.run_name}: {reason} ({spent}, {log_path})",
+                          flush=True)
                 else:
+                    result = "fail"
                     failed += 1
-                    print(f"FAIL  {test.run_name}: {reason} ({log_path})", flush=True)
+                    print(f"FAIL  {count} {test.run_name}: {reason} ({spent}, {log_path})",
+                          flush=True)
+                times.append((test.run_name, test.build, test.line, processor, elapsed, result))
+
+    # Add the model builds, which no single test owns
+    build_processor = sum(future.result()[1] for future in builds.values())
+
+    # Keep each run's processor time beside the logs
+    times_path = Path(args.build_dir) / "times.tsv"
+    with open(times_path, "w") as table:
+        table.write("run\tbuild\tline\tprocessor_s\twall_s\tresult\n")
+        for run_name, build, line, processor, elapsed, result in sorted(
+                times, key=lambda row: -row[3]):
+            table.write(f"{run_name}\t{build}\t{line}\t{processor:.1f}\t{elapsed:.1f}\t"
+                        f"{result}\n")
 
     if known_failed or known_passed:
         print(f"{known_failed + known_passed} known ({known_passed} of them passed)")
+    print(f"processor time {(total_processor + build_processor) / 60:.1f} min "
+          f"({total_processor / 60:.1f} in {len(tests)} runs, {build_processor / 60:.1f} in "
+          f"{len(builds)} Verilator builds), per run in {times_path}", flush=True)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
