@@ -9,8 +9,10 @@ import random
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -291,18 +293,51 @@ def manifest_line(test):
     return None
 
 
+def run_timed(command, cwd, log_path, timeout=None):
+    """Run a command into a log; return its exit code (None after a time-out), its output and
+    the processor time (user plus system) of the command and its children, in seconds."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop) if timeout else None
+        if timer:
+            timer.start()
+        try:
+            # Reap the command here, not through Popen, to read its resource usage
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            if timer:
+                timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    output = Path(log_path).read_text(errors="replace")
+    code = None if expired.is_set() else process.returncode
+    return code, output, usage.ru_utime + usage.ru_stime
+
+
 def run_row(row, args):
     start = time.monotonic()
-    row, verdict, detail = apply_and_run(row, args)
+    row, verdict, detail, processor = apply_and_run(row, args)
 
     # Prove a waived survivor in the same worker, so that the proofs run side by side
-    proved = (verdict == "survived" and row.get("waiver", "").strip().startswith("equivalent:")
-              and proof_passes(row, args))
-    return row, verdict, detail, proved, time.monotonic() - start
+    proved = False
+    if verdict == "survived" and row.get("waiver", "").strip().startswith("equivalent:"):
+        proved, proof_processor = proof_passes(row, args)
+        processor += proof_processor
+    return row, verdict, detail, proved, time.monotonic() - start, processor
 
 
 def apply_and_run(row, args):
     work = Path(args.build_dir, f"m{int(row['id']):03d}").resolve()
+    processor = 0.0
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -315,34 +350,36 @@ def apply_and_run(row, args):
         # Follow a line that edits above it have moved, if it is still there exactly once
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "gone", "line no longer matches the table"
+            return row, "gone", "line no longer matches the table", processor
         number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     words = manifest_line(row["test"])
     if words is None:
-        return row, "no-test", f"test {row['test']} is not in the manifest"
+        return row, "no-test", f"test {row['test']} is not in the manifest", processor
     _, build, file_list, top, seeds = words[:5]
     plusargs = [word for word in words[5:] if word.startswith("+")]
     values = {"build": build, "files": file_list, "top": top}
     elab = shlex.split(args.elab_command.format(**values))
-    result = subprocess.run(elab, cwd=work, capture_output=True, text=True)
-    if result.returncode != 0:
-        return row, "no-build", result.stdout[-400:] + result.stderr[-400:]
+    code, output, spent = run_timed(elab, work, work / "elab.log")
+    processor += spent
+    if code != 0:
+        return row, "no-build", output[-800:], processor
     for seed in seeds.split(","):
         command = shlex.split(args.command.format(seed=seed, **values)) + plusargs
-        try:
-            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                    timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            return row, "timeout", f"seed {seed} ran past {args.timeout} s"
-        log = result.stdout + result.stderr
+        code, log, spent = run_timed(command, work, work / f"sim_{seed}.log", args.timeout)
+        processor += spent
+        if code is None:
+            return row, "timeout", f"seed {seed} ran past {args.timeout} s", processor
+        # A simulator stopped by a signal has crashed, which catches no fault
+        if code < 0:
+            return row, "crash", f"seed {seed} ended on signal {-code}", processor
         passed = re.search(r"^\s*TEST PASSED\b", log, re.MULTILINE)
         failed = re.search(r"TEST FAILED|\$error|assertion .* failed", log)
-        if result.returncode != 0 or failed or not passed:
-            return row, "killed", f"seed {seed}"
-    return row, "survived", "every seed passed"
+        if code != 0 or failed or not passed:
+            return row, "killed", f"seed {seed}", processor
+    return row, "survived", "every seed passed", processor
 
 
 def known_mutants(path):
@@ -355,14 +392,16 @@ def known_mutants(path):
 
 
 def proof_passes(row, args):
-    """Run the equivalence proof that an 'equivalent:' waiver names; only a pass counts."""
+    """Run the equivalence proof that an 'equivalent:' waiver names; only a pass counts.
+    Return the verdict and the processor time of the proof."""
     paths = re.findall(r"dv/mutants/equiv/\S+\.(?:eqy|sby)", row["waiver"])
     if not paths or not all(Path(path).is_file() for path in paths):
-        return False
-    result = subprocess.run(["bash", "dv/mutants/equiv/run.sh", row["id"],
-                             str(Path(args.build_dir, "equiv"))],
-                            capture_output=True, text=True)
-    return result.returncode == 0
+        return False, 0.0
+    log = Path(args.build_dir, f"m{int(row['id']):03d}", "proof.log").resolve()
+    log.parent.mkdir(parents=True, exist_ok=True)
+    code, _, processor = run_timed(["bash", "dv/mutants/equiv/run.sh", row["id"],
+                                    str(Path(args.build_dir, "equiv"))], Path.cwd(), log)
+    return code == 0, processor
 
 
 def run(args):
@@ -385,12 +424,16 @@ def run(args):
     listed = 0
     killed = 0
     proved_count = 0
+    total_processor = 0.0
+    done = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the rows with equivalence proofs first, because they take longest
         ordered = sorted(selected, key=lambda row: not row.get("waiver", "").strip()
                          .startswith("equivalent:"))
-        for row, verdict, detail, proved, seconds in pool.map(lambda row: run_row(row, args),
-                                                              ordered):
+        for row, verdict, detail, proved, seconds, processor in pool.map(
+                lambda row: run_row(row, args), ordered):
+            done += 1
+            total_processor += processor
             waiver = row.get("waiver", "").strip()
             ok = verdict == "killed" or (verdict == "survived" and bool(waiver))
             if verdict == "killed":
@@ -407,8 +450,9 @@ def run(args):
                 listed += 1
             elif not ok:
                 bad += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']} "
-                  f"{verdict} ({row['test']}, {seconds:.0f} s) "
+            print(f"[{done}/{len(ordered)}] mutant {row['id']:>3} {row['unit']:<7} "
+                  f"{row['file']}:{row['line']} {verdict} ({row['test']}, {seconds:.0f} s, "
+                  f"{processor:.0f} s processor) "
                   f"{detail.splitlines()[0] if detail else ''}",
                   flush=True)
     if waived > 2:
@@ -416,6 +460,7 @@ def run(args):
         bad += 1
     print(f"{killed} killed, {proved_count} proved equivalent, {waived} waived, "
           f"{listed} known survivors, {bad} not killed, in {time.monotonic() - started:.0f} s")
+    print(f"processor time {total_processor / 60:.1f} min in {len(ordered)} mutants", flush=True)
     return 1 if bad else 0
 
 
