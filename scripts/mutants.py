@@ -109,11 +109,42 @@ def assertion_lines(lines):
     return inside
 
 
+# Conditional compilation, and the guard macros whose blocks hold checkers
+CONDITIONAL = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+CHECKER_GUARD = re.compile(r"ASSERT|CHECK|COVER|FORMAL")
+
+
+def checker_lines(lines):
+    """Line numbers inside a block compiled only with the checkers, such as `ifdef
+    MDN_ASSERTIONS_ON, or in the `else branch of an `ifndef of such a macro."""
+    inside = set()
+    stack = []
+    for number, raw in enumerate(lines, start=1):
+        match = CONDITIONAL.match(code_part(raw))
+        if match:
+            directive, macro = match.groups()
+            guard = bool(CHECKER_GUARD.search(macro))
+            if directive in ("ifdef", "ifndef"):
+                stack.append({"guard": guard, "when": directive == "ifdef",
+                              "branch": directive == "ifdef"})
+            elif directive == "elsif" and stack:
+                stack[-1].update(guard=guard, when=True, branch=True)
+            elif directive == "else" and stack:
+                stack[-1]["branch"] = not stack[-1]["when"]
+            elif directive == "endif" and stack:
+                stack.pop()
+            inside.add(number)
+            continue
+        if any(level["guard"] and level["branch"] for level in stack):
+            inside.add(number)
+    return inside
+
+
 def candidates(path):
     """Lines of logic that an operator of the fixed list changes."""
     rows = []
     lines = Path(path).read_text().splitlines()
-    in_assertion = assertion_lines(lines)
+    in_assertion = assertion_lines(lines) | checker_lines(lines)
     in_comment = False
     for number, raw in enumerate(lines, start=1):
         code = code_part(raw).rstrip()
