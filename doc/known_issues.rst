@@ -210,6 +210,18 @@ mutant reason
 Weaknesses
 ----------
 
+- The interface guide (Read) still says that reconstruction is not part of
+  the block and answers an uncorrectable host read with loc 4, while the
+  design guide lists the reconstruction unit. The tests follow the design
+  guide and expect the read rebuilt from its stripe (loc 0, error 7).
+- The interface guide (Release port) returns a GC handle to the pool once
+  the relocated page has programmed and every release has arrived, while
+  the GC unit guide waits for the stripe's commit. The tests follow the
+  interface guide.
+- The specification leaves several outcomes open that the top-level bench
+  must predict, such as when a victim counts as picked at the ports and
+  which sectors a second failure in one group loses. The test plan (Bench
+  assumptions) lists what the bench assumes for each.
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole

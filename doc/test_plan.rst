@@ -16,30 +16,30 @@ with a list such as ``4-20`` or ``4,7,9-12``, for a seed sweep.
 Unit tests
 ----------
 
-=========== ==============================================================
-Tests       What they cover
-=========== ==============================================================
-``lib_*``   FIFO, RAM wrappers and AXI arbiters against models, with
-            backpressure and reset in mid-traffic
-``front_*`` Intake rate, split, write window, trims that wait, read stamps
-            and the write fence, completions, errors, reset
-``mapc_*``  Lookups and updates against a flat L2P model, protocol cases T1
-            to T10, out-of-order DRAM, errors, clean, translation rate,
-            pseudo-LRU eviction order, the clean walk beside traffic
-``alloc_*`` Placement against a model of the walk, holes, pads, flush,
-            summary row, failures and rewrites, credits, early close, XOR
-            retirement before completion
+============ ==============================================================
+Tests        What they cover
+============ ==============================================================
+``lib_*``    FIFO, RAM wrappers and AXI arbiters against models, with
+             backpressure and reset in mid-traffic
+``front_*``  Intake rate, split, write window, trims that wait, read stamps
+             and the write fence, completions, errors, reset
+``mapc_*``   Lookups and updates against a flat L2P model, protocol cases T1
+             to T10, out-of-order DRAM, errors, clean, translation rate,
+             pseudo-LRU eviction order, the clean walk beside traffic
+``alloc_*``  Placement against a model of the walk, holes, pads, flush,
+             summary row, failures and rewrites, credits, early close, XOR
+             retirement before completion
 ``parity_*`` XOR contents against a model, slot hold, lending and read
-            turns, retire pointer, latency and XOR-rate measurements
-``sched_*`` Dispatch order, records and forwarding, address reads that
-            wait, failures, exclusion, pool limits, dispatch rate,
-            reconstruction reads behind a pool full of held reads
-            (``sched_held_many``), a full rewrite queue and a full program
-            completion queue, and a progress watchdog
-``meta_*``  Valid counts, claims, free candidate, records, P2L staging,
-            summary copy order, table image
-``regs_*``  Every register's reset value and access, error log, interrupt
-=========== ==============================================================
+             turns, retire pointer, latency and XOR-rate measurements
+``sched_*``  Dispatch order, records and forwarding, address reads that
+             wait, failures, exclusion, pool limits, dispatch rate,
+             reconstruction reads behind a pool full of held reads
+             (``sched_held_many``), a full rewrite queue and a full program
+             completion queue, and a progress watchdog
+``meta_*``   Valid counts, claims, free candidate, records, P2L staging,
+             summary copy order, table image
+``regs_*``   Every register's reset value and access, error log, interrupt
+============ ==============================================================
 
 Top-level tests
 ---------------
@@ -72,6 +72,14 @@ Tests                          What they cover
 ``top_seq_write_128k``,        cycles after the first quarter of their
 ``top_random_read_iops``,      commands, and check every unit read against
 ``top_sram_budget``            the reference model
+``top_parity_edge*``           Parity latency at the edge of the buffer
+                               latency bound: buffer reads of 4 to 8 cycles,
+                               write responses of 120 to 124, NAND programs
+                               of 150 to 400 cycles, no channel backpressure
+                               and ``PAD_IDLE`` at 65,535. One 16 KiB write
+                               is followed two cycles later by a flush, and
+                               the parity program must issue within 1,200
+                               cycles of the flush with its die idle
 ``top_short_group_narrow``     A last group of two dies in the narrow
                                build: one data and one parity page at
                                rotations 0 and 2, then skipped in a
@@ -272,6 +280,180 @@ Tests                            What they cover
                                  guide with a second failed die queued at the
                                  reset
 ================================ =============================================
+
+Regression cases
+----------------
+
+Each of these failures was found by a top-level test and then fixed, in the
+design or, where the specification changed, in the bench. The test beside
+it keeps the failure from coming back.
+
+================================================ ======================================
+Failure                                          Test
+================================================ ======================================
+``pready`` low in the first APB access after     ``top_registers``. The specification
+reset                                            now allows ``pready`` low for the two
+                                                 cycles in which the internal reset is
+                                                 released
+Command port open while ``CTRL.QUIESCE`` is set  Port checker of every test that
+                                                 quiesces. The port now closes on
+                                                 quiesce
+Summary pages past the last data page held       Checkpoint of every main-path test.
+zeros                                            The pages after the needed summary
+                                                 pages are now pad pages of zeros
+Table image packed at a 41-bit stride            Checkpoint of every main-path test,
+                                                 now with 41-bit entries
+A program failure did not exclude its die        ``top_prog_fail*``. ``DIE_STATUS`` now
+                                                 counts consecutive failures
+Summary copy read a staging beat before its      ``top_backpressure`` (proof build,
+write                                            seeds 2 and 3). The copy now waits
+                                                 until no P2L beat is pending
+Translation at 8.55 cycles per read              ``top_read_rate``
+Parity program 1,428 to 1,523 cycles after the   ``tr_parity_latency``
+last write in the proof build
+Host rejection entries without the bare tag      ``top_rejects*``. The information word
+                                                 now holds op, tag and count
+Outputs high until the first clock edge of a     ``top_random_init*``. The reset now
+reset, from a random start                       clears the outputs at once
+Parity program 3,507 cycles late while long      ``tr_pool_full``
+data programs fill the pool
+Channel completions stopped once a rebuild job   ``top_rb_degraded_read``,
+and a reconstruction met (proof build)           ``top_rb_rebuild``. A read whose
+                                                 reconstruction requests find the
+                                                 scheduler's queue full is held with its
+                                                 pool entry and sends them later
+Quiesce while a victim relocates never reached   ``top_gc_quiesce``. The GC stream closes
+``STATUS.IDLE``                                  on quiesce only once GC has nothing
+                                                 more to place
+GC assertion on an uncorrectable source read,    ``top_gc_uncorr_source``,
+and on a reconstructed GC read                   ``top_rb_degraded_read*``.
+                                                 Reconstruction results name their
+                                                 sector in every completion
+No error 9 for a second parity failure while a   ``top_rb_parity_second``,
+slot is held                                     ``alloc_parsecond``. The bench had
+                                                 expected error 11 twice and compared
+                                                 stripes of an erased superblock
+GC stripes of group width 32 padded early with   ``top_hz_gc_wide_fill`` (deep build).
+128 GC handles                                   GC handles return once their page has
+                                                 programmed and been read for parity
+Reconstruction AXI error entry with an           ``top_hz_recon_axi_error``. The entry
+information word of zero                         carries the response of the burst's
+                                                 first failing beat
+GC relocated full victims without end after      ``top_gc_wear_credit_tight``. A normal
+host writes stopped                              victim is picked only within the gain
+                                                 limit, and ``STATUS.GC_NO_SPACE`` shows
+                                                 when none can be
+================================================ ======================================
+
+Bench assumptions
+-----------------
+
+Where the specification leaves an outcome open, the top-level bench predicts
+it as the table below states. Each row stays an assumption until the
+specification settles it.
+
+=============================================== ========================================
+Open point                                      What the bench assumes
+=============================================== ========================================
+When a victim is picked, seen from the ports    At the GC unit's read of the superblock
+                                                record on the DRAM port (ID bits [5:4]
+                                                equal to 2). The scan result may be
+                                                older by ``4 x 3 x SbWords + 300``
+                                                cycles, four passes at the slowest scan
+                                                rate plus the claim
+Valid count seen by the scan                    Map updates are not visible, so the model
+                                                bounds each count over that window from
+                                                the LBA history and the die contents. A
+                                                pick fails only when another superblock,
+                                                closed throughout the window, surely
+                                                comes ahead of it
+Credit balance when the free count first        Not checked. The model sums each
+reaches ``GC_THRESHOLD``                        victim's grant (``4 x data_pages -
+                                                valid_count``) within the valid-count
+                                                bounds and prints it
+Reconstruction of an uncorrectable read         The read is rebuilt from its stripe
+                                                (``top_read_fault``: loc 0 and error 7).
+                                                ``top_gc_uncorr_source`` without
+                                                ``+recon`` expects the sector lost (L2P
+                                                ``0xFFFF_FFFE``, error 10, reads
+                                                uncorrectable). The interface guide
+                                                (Read) still answers such a read with
+                                                loc 4
+Erase counts of a loaded table image            Used by the free candidate and the
+                                                spread. Retired entries take no part in
+                                                the spread
+A GC address read meeting a queued program of   Not possible with GC alone, because a
+the same page                                   superblock can be picked only after its
+                                                summary row has programmed. The test
+                                                picks an early-closed superblock under
+                                                slow programs and fails on any NAND read
+                                                of an erased page
+A victim that frees nothing                     Picked while the free count is at or
+                                                below ``GC_START``. The fill tests use
+                                                ``GC_START`` 3 and ``GC_THRESHOLD`` 2 to
+                                                stay above it. Every test that does not
+                                                set ``GC_START`` writes 0, because the
+                                                reset value 8 starts GC at once in the
+                                                proof build
+Sectors lost to a second failure in the same    Every sector whose only copies sit in
+group                                           stripes holding both failed dies or
+                                                another erasure, decided once the
+                                                rebuilds have settled. Until then reads
+                                                of the group may return data or
+                                                uncorrectable, and data is always checked
+A failed parity page whose slot is held         Not an erasure, because the held slot
+                                                stands in
+Firmware at a reset without quiesce             The checkpoint names committed work only.
+                                                ``top_rb_reset_abrupt`` cleans the map,
+                                                saves the table, reads the checkpoint and
+                                                resumes from it
+Uncorrectable reads and ``FAIL_THRESHOLD``      They count. Tests that make many reads
+                                                uncorrectable without a failed die set
+                                                the threshold to 255
+Prompt relocation of a flagged superblock above Picked within four pick windows plus
+``GC_START``                                    2,000 cycles of its summary row (3,296
+                                                cycles in the proof build)
+Completion bound while GC relocates a victim    The failed-die bound of the interface
+that needs reconstruction, with no failed die   guide (Performance), for commands of one
+                                                to eight units
+Rebuild time with no host traffic               Twice the sum, over the valid sectors of
+                                                the failed die, of W - 1 member XORs, a
+                                                write-out and one XOR in its GC stripe
+                                                at 256 cycles each, and a read and a
+                                                program at the slowest NAND times, plus
+                                                2,000 cycles per superblock and four
+                                                program times and 2,000 cycles each for
+                                                the early closes
+                                                (``top_hz_rb_idle_close`` prints it)
+Response in the parity unit's AXI error entry   Not checked. Only the handle and the
+                                                read or write bit are, and the response
+                                                only for the record read on the DRAM
+                                                port
+A rebuild with no superblock that can hold      Not stated. ``top_hz_held_slot_rebuild``
+data                                            clears each exclusion through
+                                                ``DIE_COMMAND`` once ``DIE_STATUS`` shows
+                                                it, so that the rebuild can finish
+Return of a GC handle to the pool               Once the relocated page has programmed
+                                                and every release has arrived, as the
+                                                interface guide (Release port) states.
+                                                The GC unit guide still waits for the
+                                                stripe's commit
+=============================================== ========================================
+
+The bench also checks these rules of the specification in a particular way:
+
+- The failed-die completion bound is checked on every command of one to
+  eight units accepted after the first failure, whichever task sent it.
+  Longer commands are measured apart.
+- Write amplification counts the units of host and GC data pages, without
+  pad units, per host unit written.
+- The checkpoint accepts ``SB_RELOCATING`` once GC has run, because a victim
+  that stays non-empty is left relocating with error 15.
+- ``top_gc_wear_credit`` reads ``STATUS`` back to back and counts a victim
+  outside the normal order as a fault only when ``CREDIT_HELD`` shows that
+  the credit wait held through the whole window of its pick. The other GC
+  tests take a write held for more than 10,000 cycles at ``GC_THRESHOLD`` or
+  below as a credit wait.
 
 Cases for units not yet built
 -----------------------------
