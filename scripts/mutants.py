@@ -391,7 +391,8 @@ def apply_and_run(row, args):
         return row, "no-test", f"test {row['test']} is not in the manifest", processor
     _, build, file_list, top, seeds = words[:5]
     plusargs = [word for word in words[5:] if word.startswith("+")]
-    values = {"build": build, "files": file_list, "top": top}
+    # Keep the compiled test in the row's own copy, where the seeds after the first reuse it
+    values = {"build": build, "files": file_list, "top": top, "cache": str(work / "cache")}
     elab = shlex.split(args.elab_command.format(**values))
     code, output, spent = run_timed(elab, work, work / "elab.log")
     processor += spent

@@ -232,7 +232,8 @@ def run_one(test, args, root, builds):
     folder.mkdir(parents=True, exist_ok=True)
     log_path = folder / "sim.log"
     values = dict(build=test.build, files=test.file_list, top=test.top, seed=test.seed,
-                  module=test.random_module or "")
+                  module=test.random_module or "",
+                  cache=str((Path(args.build_dir) / "cache").resolve()))
     start = time.monotonic()
     if test.simulator == "verilator":
         # Wait for the shared model; its build was queued ahead of every test
@@ -272,7 +273,8 @@ def main():
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--command", required=True,
-                        help="simulator command with {build} {files} {top} {seed}")
+                        help="simulator command with {build} {files} {top} {seed}, and {cache}, "
+                             "a folder that every run shares")
     parser.add_argument("--random-state", required=True,
                         help="options for a random start of {module} with {seed}")
     parser.add_argument("--verilator-build", default="",
