@@ -227,7 +227,13 @@ def verilator_build(key, args, root):
     return reason, processor
 
 
-def run_one(test, args, root, builds):
+def cached(test):
+    """Whether the simulator keeps the build of this run for later runs of the same build, file
+    list and top; it keeps none of a run with a random start."""
+    return test.simulator != "verilator" and not test.random_module
+
+
+def run_one(test, args, root, builds, first_runs):
     folder = Path(args.build_dir) / test.run_name
     folder.mkdir(parents=True, exist_ok=True)
     log_path = folder / "sim.log"
@@ -252,8 +258,17 @@ def run_one(test, args, root, builds):
     command += test.plusargs
     (folder / "command.txt").write_text(shlex.join(command) + "\n")
 
+    # Let the first run of a shared build fill the cache before the others start
+    first = first_runs.get(test.shared_build) if cached(test) else None
+    if first is not None and first[0] is not test:
+        first[1].wait()
+
     timeout = test.timeout or args.timeout
-    code, reason, processor = run_command(command, root, folder, log_path, timeout)
+    try:
+        code, reason, processor = run_command(command, root, folder, log_path, timeout)
+    finally:
+        if first is not None and first[0] is test:
+            first[1].set()
     elapsed = time.monotonic() - start
 
     text = log_path.read_text(errors="replace")
@@ -324,9 +339,20 @@ def main():
         # Queue the slow model builds first and their tests last, so that the builds overlap
         # the other tests and no worker waits on a build that has not started
         builds = {key: pool.submit(verilator_build, key, args, root) for key in shared}
-        ordered = ([test for test in tests if test.simulator != "verilator"]
+
+        # Start the first cached run of each build next, so that its cache is ready for the
+        # rest of that build's runs, which wait for it
+        first_runs = {}
+        for test in tests:
+            if cached(test) and test.shared_build not in first_runs:
+                first_runs[test.shared_build] = (test, threading.Event())
+        leaders = [first for first, _ in first_runs.values()]
+        ordered = (leaders
+                   + [test for test in tests if test.simulator != "verilator"
+                      and all(test is not leader for leader in leaders)]
                    + [test for test in tests if test.simulator == "verilator"])
-        futures = [pool.submit(run_one, test, args, root, builds) for test in ordered]
+        futures = [pool.submit(run_one, test, args, root, builds, first_runs)
+                   for test in ordered]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed, processor, log_path = future.result()
             is_known = test.name in known or test.run_name in known
