@@ -1,7 +1,7 @@
 # Synthesis and simulation tool commands
 
 # Simulator: one test run, filled in by scripts/run_tests.py
-SIM_TEST_CMD := poppy sim --threads 1 --stop-after-errors 100 -f rtl/cfg/{build}.f -f {files} --top {top} --seed {seed}
+SIM_TEST_CMD := poppy sim --threads 1 --build-threads 1 --cache {cache} --stop-after-errors 100 -f rtl/cfg/{build}.f -f {files} --top {top} --seed {seed}
 
 # Simulator: two-state random start of one module
 SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
