@@ -113,7 +113,8 @@ coverage:
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:
-	$(PYTHON) scripts/mutants.py run --command '$(SIM_TEST_CMD)' --elab-command '$(SIM_ELAB_CMD)'
+	$(PYTHON) scripts/mutants.py run --command '$(SIM_TEST_CMD)' --elab-command '$(SIM_ELAB_CMD)' \
+	  $(if $(JOBS),--jobs $(JOBS))
 
 # Protocol models, outside CI
 model:
