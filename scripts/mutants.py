@@ -324,12 +324,13 @@ def manifest_line(test):
     return None
 
 
-def run_timed(command, cwd, log_path, timeout=None):
+def run_timed(command, cwd, log_path, timeout=None, environment=None):
     """Run a command into a log; return its exit code (None after a time-out), its output and
     the processor time (user plus system) of the command and its children, in seconds."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True,
+                                   env=environment)
         expired = threading.Event()
 
         def stop():
@@ -431,8 +432,12 @@ def proof_passes(row, args):
         return False, 0.0
     log = Path(args.build_dir, f"m{int(row['id']):03d}", "proof.log").resolve()
     log.parent.mkdir(parents=True, exist_ok=True)
+    # Give each proof one solver, since the other rows already take a core each
+    environment = dict(os.environ)
+    environment.setdefault("EQY_JOBS", "1")
     code, _, processor = run_timed(["bash", "dv/mutants/equiv/run.sh", row["id"],
-                                    str(Path(args.build_dir, "equiv"))], Path.cwd(), log)
+                                    str(Path(args.build_dir, "equiv"))], Path.cwd(), log,
+                                   environment=environment)
     return code == 0, processor
 
 
