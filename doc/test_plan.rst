@@ -11,7 +11,57 @@ predict every result with the transaction-level reference model in
 
 ``make test`` takes ``TESTS`` (a regular expression on test names), ``JOBS``
 and ``SEEDS``. ``SEEDS`` replaces the manifest's seeds of every selected test
-with a list such as ``4-20`` or ``4,7,9-12``, for a seed sweep.
+with a list such as ``4-20`` or ``4,7,9-12``, for a seed sweep. ``JOBS``
+defaults to the number of cores. The runner prints each run's wall-clock and
+processor time as it finishes, and the total processor time before the
+summary line, and it writes the processor time of every run to
+``times.tsv`` in the build folder.
+
+Runs outside CI
+---------------
+
+CI runs ``dv/tests/manifest.txt``. The runs in
+``dv/tests/manifest_long.txt`` are left out of CI, and you run them with
+``make test-long``. A run moves from the first manifest to the second when
+it took more than 20 s of processor time and its test keeps a run in CI,
+either the first seed of the same line or the same test in the proof build.
+A run stays in CI, whatever its time, when it is the only CI run that
+measures a target of the specification, when its test is on the known-issues
+list, when a row of the mutant table names its line (a mutant runs every seed
+of its line), or when the regression cases below name its seed.
+
+======================================== ==================================
+Runs in the long manifest                Reason
+======================================== ==================================
+``top_gc_fill_def``,                     Default and wide builds, up to an
+``top_gc_wear_credit_def``,              hour each. The proof-build runs
+``top_rb_degraded_read_def``,            of the same tests stay in CI
+``top_rb_rebuild_def``,
+``top_hz_gc_wide_fill_wide``
+``top_gc_fill`` seeds 2 and 3,           Later seeds over 20 s (22 to
+``top_gc_wear_credit`` seed 2,           58 s each). Seed 1 of each line
+``top_gc_wear_credit_tight`` seed 2,     stays in CI
+``top_gc_no_space`` seed 2,
+``top_rb_rebuild`` seed 2,
+``top_rb_degraded_read`` seed 2,
+``top_pr_l2p_writeback`` seed 2,
+``top_rand_rw_narrow`` seed 2
+``top_rand_rw_def``,                     Default build, 23 and 25 s. The
+``top_backpressure_def``                 proof-build runs stay in CI
+``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
+runs of the unit benches                 about 20 processor-minutes, which
+                                         ``make coverage`` builds again
+======================================== ==================================
+
+Twenty-seven runs of the CI manifest took more than 20 s in the last
+measurement and stay. Each is the first seed of its line, except
+``top_backpressure`` seeds 2 and 3. The longest are the known failures that
+run into the watchdog (``top_rb_slot_pressure``, 67 s, and
+``top_pr_rebuild_registers``, 59 s) and the first seeds of the proof-build
+wear tests (51 to 54 s). ``tr_slot_bound``, ``top_gc_wide_stripes`` and
+``tr_pool_full`` run only in the default or wide build, and
+``top_seq_write_16k``, ``top_random_read_iops`` and
+``top_rb_read_throughput`` are the only measures of their targets.
 
 Unit tests
 ----------
@@ -193,8 +243,8 @@ Tests                          What they cover
 
 The runs in the default build (``top_gc_fill_def`` and
 ``top_gc_wear_credit_def``) fill superblocks of 1,023 rows, and their
-manifest lines allow an hour each. They are kept out of CI in
-``dv/tests/manifest_long.txt``, and you run them with ``make test-long``.
+manifest lines allow an hour each, so they run only in ``make test-long``
+(see Runs outside CI).
 
 The proof-build fill and wear tests use a ``GC_START`` of 3 and a
 ``GC_THRESHOLD`` of 2, and the wear test keeps one cold superblock and 100
