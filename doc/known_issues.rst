@@ -236,14 +236,38 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` is over the fifteen minutes it aims at. In the last
-  rehearsal on a clean clone on this eight-core machine, lint, synthesis lint
-  and the mutants took 4 minutes (25 minutes of processor time), and the 406
-  test runs and the proofs 22.5 minutes (153 minutes of processor time), so
-  about 27 minutes and 180 processor-minutes in all. On two cores it is
-  expected to take about an hour and a half. The unit benches' Verilator runs were
-  moved to ``make test-long`` to save about 20 processor-minutes, but the
-  tests added since then took more than that back.
+- ``bash .ci/run`` has not been timed as a whole since the simulator builds
+  each test on one thread and caches compiled tests, and since the runs
+  listed in the test plan (Runs outside CI) left the CI manifest. Its steps
+  were measured one at a time with two jobs on the shared eight-core
+  machine, under a load average of 55 to 87. The figures are processor
+  time (user plus system, children included) in minutes.
+
+  ========= ============= ======
+  Step      Before        After
+  ========= ============= ======
+  lint      0.7           0.7
+  elab      0.1           0.1
+  mutants   about 24      10.1
+  test      151.5         41.5
+  formal    1.5           1.5
+  all       about 180     53.9
+  ========= ============= ======
+
+  The mutants and test figures before the change are those of the last
+  rehearsal on a clean clone with eight jobs, which gave 25 minutes for
+  lint, synthesis lint and the mutants and 153 for the tests and proofs.
+  The mutant table was not run again with the old simulator options. The
+  test manifest was, in part: its first 193 runs took 10.6 minutes and a
+  sample of 12 later top-level runs 7.9 minutes, against 6.6 and 4.8 with
+  the new options, so the 406 runs of that manifest come to about 74
+  minutes with the old options on that machine, half the rehearsal's
+  figure. The test figure after the change counts each of the 395 CI runs
+  once, from two partial runs that each filled their own cache, and
+  includes 5.0 minutes for the Verilator model of the top-level bench. On
+  a two-core machine the 53.9 processor-minutes would take about half an
+  hour with both cores busy, which was not tried. A top-level run in the
+  proof build adds 0.1 to 1 processor-minute to the test step.
 - The completion bound with a failed die (interface guide, Performance)
   names a read time but no program time. A parity program goes ahead of
   every read on its die, also of reads queued before it, so a member read of
