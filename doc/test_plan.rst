@@ -28,7 +28,11 @@ either the first seed of the same line or the same test in the proof build.
 A run stays in CI, whatever its time, when it is the only CI run that
 measures a target of the specification, when its test is on the known-issues
 list, when a row of the mutant table names its line (a mutant runs every seed
-of its line), or when the regression cases below name its seed.
+of its line), or when the regression cases below name its seed. The times
+come from one measurement on a shared and heavily loaded machine, where the
+processor time of one run varied by up to three times between two runs (38.7
+and 12.8 s for ``top_gc_fill`` seed 3), so a run near the limit can fall on
+either side of it when measured again.
 
 ======================================== ==================================
 Runs in the long manifest                Reason
