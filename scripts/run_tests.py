@@ -264,11 +264,7 @@ def run_one(test, args, root, builds, first_runs):
         first[1].wait()
 
     timeout = test.timeout or args.timeout
-    try:
-        code, reason, processor = run_command(command, root, folder, log_path, timeout)
-    finally:
-        if first is not None and first[0] is test:
-            first[1].set()
+    code, reason, processor = run_command(command, root, folder, log_path, timeout)
     elapsed = time.monotonic() - start
 
     text = log_path.read_text(errors="replace")
@@ -280,6 +276,17 @@ def run_one(test, args, root, builds, first_runs):
         elif not PASS_LINE.search(text):
             reason = "no TEST PASSED line"
     return test, reason, elapsed, processor, log_path
+
+
+def run_and_release(test, args, root, builds, first_runs):
+    """Run one test, and if it is the first run of its build, release the runs that wait for
+    it, whatever happened to it."""
+    try:
+        return run_one(test, args, root, builds, first_runs)
+    finally:
+        first = first_runs.get(test.shared_build)
+        if first is not None and first[0] is test:
+            first[1].set()
 
 
 def main():
@@ -351,7 +358,7 @@ def main():
                    + [test for test in tests if test.simulator != "verilator"
                       and all(test is not leader for leader in leaders)]
                    + [test for test in tests if test.simulator == "verilator"])
-        futures = [pool.submit(run_one, test, args, root, builds, first_runs)
+        futures = [pool.submit(run_and_release, test, args, root, builds, first_runs)
                    for test in ordered]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed, processor, log_path = future.result()
