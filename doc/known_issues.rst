@@ -249,9 +249,9 @@ Weaknesses
   lint      0.7           0.7
   elab      0.1           0.1
   mutants   about 24      10.1
-  test      151.5         41.5
+  test      151.5         38.5
   formal    1.5           1.5
-  all       about 180     53.9
+  all       about 180     50.9
   ========= ============= ======
 
   The mutants and test figures before the change are those of the last
@@ -262,11 +262,12 @@ Weaknesses
   sample of 12 later top-level runs 7.9 minutes, against 6.6 and 4.8 with
   the new options, so the 406 runs of that manifest come to about 74
   minutes with the old options on that machine, half the rehearsal's
-  figure. The test figure after the change counts each of the 395 CI runs
-  once, from two partial runs that each filled their own cache, and
-  includes 5.0 minutes for the Verilator model of the top-level bench. On
-  a two-core machine the 53.9 processor-minutes would take about half an
-  hour with both cores busy, which was not tried. A top-level run in the
+  figure. The test figure after the change is one ``make test`` of the 395
+  CI runs with two jobs (28 minutes of wall clock under that load), which
+  passed 387 runs and failed only the 8 listed above. It includes 5.8
+  minutes for the Verilator model of the top-level bench. On a two-core
+  machine the 50.9 processor-minutes would take about half an hour with
+  both cores busy, which was not tried. A top-level run in the
   proof build adds 0.1 to 1 processor-minute to the test step.
 - The completion bound with a failed die (interface guide, Performance)
   names a read time but no program time. A parity program goes ahead of
