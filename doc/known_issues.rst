@@ -265,6 +265,18 @@ Weaknesses
     rebuild stops at checkpoint 4 with its walk at superblock 8, and the run
     ends at the watchdog although every host command completes.
 
+- The interface guide (Read) still says that reconstruction is not part of
+  the block and answers an uncorrectable host read with loc 4, while the
+  design guide lists the reconstruction unit. The tests follow the design
+  guide and expect the read rebuilt from its stripe (loc 0, error 7).
+- The interface guide (Release port) returns a GC handle to the pool once
+  the relocated page has programmed and every release has arrived, while
+  the GC unit guide waits for the stripe's commit. The tests follow the
+  interface guide.
+- The specification leaves several outcomes open that the top-level bench
+  must predict, such as when a victim counts as picked at the ports and
+  which sectors a second failure in one group loses. The test plan (Bench
+  assumptions) lists what the bench assumes for each.
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
@@ -279,14 +291,39 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` is over the fifteen minutes it aims at. In the last
-  rehearsal on a clean clone on this eight-core machine, lint, synthesis lint
-  and the mutants took 4 minutes (25 minutes of processor time), and the 406
-  test runs and the proofs 22.5 minutes (153 minutes of processor time), so
-  about 27 minutes and 180 processor-minutes in all. On two cores it is
-  expected to take about an hour and a half. The unit benches' Verilator runs were
-  moved to ``make test-long`` to save about 20 processor-minutes, but the
-  tests added since then took more than that back.
+- ``bash .ci/run`` has not been timed as a whole since the simulator builds
+  each test on one thread and caches compiled tests, and since the runs
+  listed in the test plan (Runs outside CI) left the CI manifest. Its steps
+  were measured one at a time with two jobs on the shared eight-core
+  machine, under a load average of 55 to 87. The figures are processor
+  time (user plus system, children included) in minutes.
+
+  ========= ============= ======
+  Step      Before        After
+  ========= ============= ======
+  lint      0.7           0.7
+  elab      0.1           0.1
+  mutants   about 24      10.1
+  test      151.5         38.5
+  formal    1.5           1.5
+  all       about 180     50.9
+  ========= ============= ======
+
+  The mutants and test figures before the change are those of the last
+  rehearsal on a clean clone with eight jobs, which gave 25 minutes for
+  lint, synthesis lint and the mutants and 153 for the tests and proofs.
+  The mutant table was not run again with the old simulator options. The
+  test manifest was, in part: its first 193 runs took 10.6 minutes and a
+  sample of 12 later top-level runs 7.9 minutes, against 6.6 and 4.8 with
+  the new options, so the 406 runs of that manifest come to about 74
+  minutes with the old options on that machine, half the rehearsal's
+  figure. The test figure after the change is one ``make test`` of the 395
+  CI runs with two jobs (28 minutes of wall clock under that load), which
+  passed 387 runs and failed only the 8 listed above. It includes 5.8
+  minutes for the Verilator model of the top-level bench. On a two-core
+  machine the 50.9 processor-minutes would take about half an hour with
+  both cores busy, which was not tried. A top-level run in the
+  proof build adds 0.1 to 1 processor-minute to the test step.
 - The completion bound with a failed die (interface guide, Performance) is
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
