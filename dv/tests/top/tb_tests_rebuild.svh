@@ -1301,6 +1301,7 @@ task automatic test_rb_second_failure();
   int unsigned first_die;
   int unsigned second_die;
   bit same_group;
+  bit reads_done;
   logic [31:0] status;
   logic [31:0] checkpoint_value;
   logic [31:0] progress;
@@ -1347,10 +1348,32 @@ task automatic test_rb_second_failure();
     report_error($sformatf("tb: REBUILD_STATUS %08h shows %0d queued dies, expected 1", status,
                            status[18:16]));
   end
-  read_all(rebuild_lbas());
+
+  // Drain the log while the reads run, because the sixteen-entry log overflows otherwise
+  reads_done = 1'b0;
+  fork
+    begin
+      read_all(rebuild_lbas());
+      reads_done = 1'b1;
+    end
+    begin
+      while (!reads_done) begin
+        u_fw.read_log();
+        repeat (16) step();
+      end
+    end
+  join
   u_fw.read_log();
   wait_rebuilds(2, rebuild_limit(), ok, 1'b1);
+  u_fw.read_log();
   predict_reads(rebuild_lbas(), 1'b1);
+
+  // Check that the log kept every entry, so that the check of code 10 per lost LBA is complete
+  u_fw.read_reg(RegErrLogCount, value);
+  if (value[31:16] != 0) begin
+    report_error($sformatf("tb: the error log dropped %0d entries, so lost LBAs may lack code 10",
+                           value[31:16]));
+  end
   if (same_group && model.lost.num() == 0) begin
     report_error("tb: no LBA lost two members of its stripe, so the case is not reached");
   end
