@@ -317,9 +317,12 @@ for their commit, which keeps the modular compares of the commit count
 valid. When units wait for their commit and nothing else moves in the
 engine for 32 cycles, it raises ``gc_pad_req_o`` so the allocator pads and
 commits the GC stream's open page and stripe. Nothing moves when no lookup
-or source read is outstanding, no unit waits for hand-over and the
-allocator owes no GC page report (``gc_pages_out_i`` low), or when the 512
-units are reached. This covers the end of a job and an engine that waits for
+or source read is outstanding, no sector waits for reconstruction, no unit
+waits for hand-over and the allocator owes no GC page report
+(``gc_pages_out_i`` low), or when the 512 units are reached. A sector that
+waits for reconstruction must hold the pad back, because during a rebuild
+the sectors of a page are handed over one reconstruction at a time, and a
+pad between them would give each sector a stripe of its own. This covers the end of a job and an engine that waits for
 handles held by units in the open page. Without it the last units of a
 victim would wait for later relocations that may never come. The pad is
 not requested while GC pages are owed, because their handles come back

@@ -223,6 +223,8 @@ module mdn_gc_reloc
 
   // Pad request
   logic stall;
+  logic recon_busy;
+  logic recon_busy_q;
   logic [PadDelayW-1:0] stall_count_q;
   logic pad_req_q;
 
@@ -867,11 +869,29 @@ module mdn_gc_reloc
     end
   end
 
+  // Note sectors that wait for reconstruction
+  always_comb begin
+    recon_busy = 1'b0;
+    for (int unsigned idx = 0; idx < NumCtx; idx++) begin
+      recon_busy = recon_busy || (ctx_wait_q[idx] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recon_busy_q <= 1'b0;
+    end else begin
+      recon_busy_q <= recon_busy;
+    end
+  end
+
   // Handles of GC pages already issued come back without a pad, so only the stream's open page
-  // and stripe, or a full count of uncommitted units, need one.
+  // and stripe, or a full count of uncommitted units, need one. A reconstruction counts as a read
+  // in flight. Without it the stream padded a stripe after every sector handed over between two
+  // reconstructions and ran out of superblocks during a rebuild.
   assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q &&
-      ((!hv_busy_q && !hq_valid && !gc_pages_out_i) || !commit_room_q) && (lk_out_q == '0) &&
-      !map_req_valid_o && (rd_out_q == '0) && !rd_valid_q;
+      ((!hv_busy_q && !hq_valid && !gc_pages_out_i && !recon_busy_q) || !commit_room_q) &&
+      (lk_out_q == '0) && !map_req_valid_o && (rd_out_q == '0) && !rd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
