@@ -334,7 +334,7 @@ task automatic wait_rebuilds(int unsigned done_target, longint unsigned limit, o
     if (drain_log) begin
       u_fw.read_log();
     end
-    repeat (64) step();
+    repeat (drain_log ? 16 : 64) step();
   end
   report_error($sformatf(
                "tb: %0d rebuilds not done after %0d cycles: status %08h, checkpoint %0d, walk at superblock %0d",
