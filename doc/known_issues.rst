@@ -35,27 +35,6 @@ top_parity_edge_proof      With a buffer read latency of 4 to 8 cycles and a wri
                            proof build, against 1,200.
 top_random_read_iops       1,663,129 random 4 KiB reads per second with a 45 us read
                            time, against 2,000,000 (see below).
-top_rb_second_same         Seed 1: 10 of the 81 LBAs lost to the second die failure
-                           have no error-log entry of code 10 (LBAs 68, 139, 148 to
-                           151 and 160 to 163), although each reads uncorrectable as
-                           it must. The test passed before the relocation engine kept
-                           its LBAs in shared slots. Holding a lost unit until the GC
-                           error slot has room did not change it, so the entries are
-                           not dropped there. Not reduced.
-top_pr_rebuild_registers   Seed 1: after ``CTRL.QUIESCE`` with a rebuild running,
-                           ``STATUS.IDLE`` never rises and the run ends at the
-                           2,000,000-cycle watchdog. The test passed before the
-                           relocation engine kept its LBAs in shared slots, and fails
-                           at that change. Not reduced.
-top_rb_reloc_race          Seed 1: the rebuild is not done after 600,000 cycles
-                           (walk at superblock 6) and the run ends at the watchdog.
-                           It passed before the relocation LBA slot change. Not
-                           reduced.
-top_rb_reset_abrupt        Seed 1, wrong data: after the abrupt reset the L2P entry of
-                           LBA 88 points to die 0 block 5 page 6 sector 0, which
-                           holds nothing, so a read of LBA 88 returns an erased
-                           page. It passed before the relocation LBA slot change.
-                           Not reduced.
 top_cv_fail_burst          Every program of row 0 of the first superblock fails (fixed
                            2,000-cycle channel latency, proof build). Six of the nine
                            commands (five writes of 8 units and the flush) never
