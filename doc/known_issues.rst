@@ -271,11 +271,6 @@ Weaknesses
   why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
   die's two records, which only completions free, so such a stream cannot
   last, but its effect on the completion bound is not measured.
-- The GC unit holds one error entry per source on the way to the error log.
-  An entry that arrives while its source's slot is still full is dropped and
-  counted in an internal counter that no register shows. The relocation
-  engine's lost units and the stray releases wait for room instead, but the
-  fetch, erase and pinned-handle sources can still lose an entry this way.
 - The victim policy of the GC unit was moved into its own module
   (``mdn_gc_policy``) as a pure refactor. The unit and top-level GC tests and
   the GC mutant rows pass on it, but no equivalence proof of the old and new

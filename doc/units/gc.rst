@@ -380,9 +380,11 @@ error 14 with the released handle as information. It names no completion of the
 block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray
-logs use separate hold slots, so the error log has five sources inside the
-unit. The release port is not ready while a stray release is found or its
-entry waits in its hold slot, so no stray log is dropped.
+logs use separate hold slots. The release port is not ready while a stray
+release is found or its entry waits in its hold slot. A handle is pinned at
+most once until reset, so the pool keeps one report flag per handle, and the
+pinned reports leave the flags lowest handle first whenever their hold slot
+is empty.
 
 Erase
 -----
@@ -410,7 +412,8 @@ When every erase has completed, it sends one result with ``ok = 1``, which
 sets the superblock free and raises its erase count. A victim whose valid
 count is not zero in any of its four passes is left relocating, and error 15
 (victim not empty) is logged with the superblock. When two victims fail in
-the same pass, the second is reported one pass later.
+the same pass, or the hold slot of the erase stage is still full, the victim
+is reported one pass later.
 
 Status and events
 -----------------
@@ -432,6 +435,15 @@ Output               Meaning
 
 Error log
 ---------
+
+The unit has five sources of error entries (summary fetch, relocation,
+pinned handles, erase and stray releases), and each has one hold slot in
+front of a four-entry queue to the error-log port. A source waits while its
+slot is full, so the unit drops no entry. The fetch holds the last beat of
+a failed DRAM or buffer burst (``dram_r_ready_o`` or ``buf_r_ready_o`` low),
+the relocation engine holds a lost unit, and the erase stage keeps a victim
+that is not empty relocating for another scan pass. Note that a slow
+error-log port can therefore stall the summary fetch.
 
 ==== ===================== =================================================
 Code Meaning               Information word
@@ -574,7 +586,8 @@ one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in, and the relocation engine checks its LBA
 slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart`` and ``gc_lost``.
+``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost`` and
+``gc_err_burst``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -609,6 +622,14 @@ port, and the unit must be idle after the last victim, which needs every GC
 handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
+
+Every test also counts the DRAM and buffer read bursts that end with an
+error response, and the unit must log error 4 exactly once for each of them.
+``gc_err_burst`` answers 20 % of the read beats with an error and takes an
+entry from the error-log port in only 1 % of the cycles, so the fetch keeps
+its hold slot full and must wait for room. The stamp model of the
+testbench lets the oldest read stamp fall behind by up to 256 stamps, the
+number of host reads the front end can have in flight.
 With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
 loads new erase counts into its table, as a table load by firmware does, and
 restarts the scan at word 0 in mid-pass. The counts of one load lie within

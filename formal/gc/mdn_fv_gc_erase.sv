@@ -23,6 +23,7 @@ module mdn_fv_gc_erase
     input logic          [      DieIdxW-1:0] cpl_die_i,
     input logic                              cpl_ok_i,
     input logic                              erased_ready_i,
+    input logic                              err_room_i,
     input logic                              stamp_take_i,
     input logic                              stamp_retire_i,
     input logic                              watch_read_i,
@@ -294,6 +295,7 @@ module mdn_fv_gc_erase
       .free_slots_o     (free_slots),
       .err_valid_o      (drop_valid),
       .err_o            (drop),
+      .err_room_i       (err_room_i),
       .evt_erase_o      (evt_erase),
       .idle_o           (erase_idle)
   );

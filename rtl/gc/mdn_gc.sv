@@ -124,6 +124,10 @@ module mdn_gc
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrSelW = $clog2(NumErrSources);
   localparam int unsigned ErrSlots = 1 << ErrSelW;
+  localparam int unsigned ErrFetch = 0;
+  localparam int unsigned ErrReloc = 1;
+  localparam int unsigned ErrPinned = 2;
+  localparam int unsigned ErrErase = 3;
   localparam int unsigned ErrStray = 4;
   localparam int unsigned VictimCountW = EraseIdxW + 1;
 
@@ -238,8 +242,9 @@ module mdn_gc
   gc_err_t err_in[NumErrSources];
   logic err_push;
   logic [$clog2(NumErrSources)-1:0] err_sel;
+  logic err_stall_q;
+  logic [ErrSelW-1:0] err_sel_q;
   logic err_push_ready;
-  logic [15:0] err_dropped_q;
   logic [$clog2(ErrDepth+1)-1:0] unused_err_count;
   logic unused_err;
 
@@ -390,6 +395,7 @@ module mdn_gc
       .buf_r_i,
       .err_valid_o      (fetch_err_valid),
       .err_o            (fetch_err),
+      .err_room_i       (!err_hold_q[ErrFetch]),
       .idle_o           (fetch_idle)
   );
 
@@ -439,7 +445,7 @@ module mdn_gc
       .job_done_o       (engine_done),
       .err_valid_o      (reloc_err_valid),
       .err_o            (reloc_err),
-      .err_room_i       (!err_hold_q[1]),
+      .err_room_i       (!err_hold_q[ErrReloc]),
       .evt_reloc_o,
       .idle_o           (reloc_idle)
   );
@@ -485,6 +491,7 @@ module mdn_gc
       .rel_i,
       .pinned_valid_o(pinned_valid),
       .pinned_o      (pinned),
+      .pinned_room_i (!err_hold_q[ErrPinned]),
       .stray_valid_o (stray_valid),
       .stray_o       (stray),
       .stray_room_i  (!err_hold_q[ErrStray]),
@@ -516,6 +523,7 @@ module mdn_gc
       .free_slots_o  (erase_free_slots),
       .err_valid_o   (erase_err_valid),
       .err_o         (erase_err),
+      .err_room_i    (!err_hold_q[ErrErase]),
       .evt_erase_o,
       .idle_o        (erase_idle)
   );
@@ -558,12 +566,14 @@ module mdn_gc
   assign err_in_valid = {
     stray_valid, erase_err_valid, pinned_valid, reloc_err_valid, fetch_err_valid
   };
-  assign err_in[0] = fetch_err;
-  assign err_in[1] = reloc_err;
-  assign err_in[2] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
-  assign err_in[3] = erase_err;
+  assign err_in[ErrFetch] = fetch_err;
+  assign err_in[ErrReloc] = reloc_err;
+  assign err_in[ErrPinned] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
+  assign err_in[ErrErase] = erase_err;
   assign err_in[ErrStray] = '{code: ERR_GC_PINNED, info: 32'(stray)};
 
+  // Keep the source offered to the queue until the queue takes it, so that the entry stays stable
+  // while a source of higher priority fills its slot
   always_comb begin
     err_push = 1'b0;
     err_sel  = '0;
@@ -573,13 +583,26 @@ module mdn_gc
         err_sel  = ErrSelW'(source);
       end
     end
+    if (err_stall_q) begin
+      err_push = 1'b1;
+      err_sel  = err_sel_q;
+    end
   end
 
-  // Hold one entry per source; a new one while it is held is dropped and counted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_stall_q <= 1'b0;
+      err_sel_q   <= '0;
+    end else begin
+      err_stall_q <= err_push && !err_push_ready;
+      err_sel_q   <= err_sel;
+    end
+  end
+
+  // Hold one entry per source. Every source waits until its slot is empty, so no entry is lost.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_hold_q <= '0;
-      err_dropped_q <= '0;
       // Reset the spare slots too, so the read below stays inside the array
       for (int unsigned source = 0; source < ErrSlots; source++) begin
         err_entry_q[source] <= '0;
@@ -590,12 +613,8 @@ module mdn_gc
       end
       for (int unsigned source = 0; source < NumErrSources; source++) begin
         if (err_in_valid[source]) begin
-          if (!err_hold_q[source] || (err_push && err_push_ready && (err_sel == ErrSelW'(source)))) begin
-            err_hold_q[source]  <= 1'b1;
-            err_entry_q[source] <= err_in[source];
-          end else if (err_dropped_q != '1) begin
-            err_dropped_q <= err_dropped_q + 1'b1;
-          end
+          err_hold_q[source]  <= 1'b1;
+          err_entry_q[source] <= err_in[source];
         end
       end
     end
@@ -622,19 +641,22 @@ module mdn_gc
   // Status
   // ---------------------------------------------------------------------------
 
-  assign unused_err = ^{unused_err_count, err_dropped_q};
+  assign unused_err = ^unused_err_count;
 
   // Nothing left to hand to the GC stream, so it may close on quiesce
   assign feed_idle_o = fetch_idle && reloc_idle && policy_feed_idle;
 
   assign engine_idle = fetch_idle && reloc_idle && erase_idle && pool_full;
-  assign idle_o = policy_idle && !err_valid_o && (err_hold_q == '0);
+  assign idle_o = policy_idle && !err_valid_o && (err_hold_q == '0) && !pinned_valid;
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_claim, claim_valid_o, claim_ready_i, claim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd, rd_valid_o, rd_ready_i, rd_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_job, job_valid_i, job_ready_o, job_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_err, err_valid_o, err_ready_i, err_o)
-  `MDN_ASSERT(mdn_gc_reloc_err_kept, reloc_err_valid |-> !err_hold_q[1])
+  `MDN_ASSERT(mdn_gc_fetch_err_kept, fetch_err_valid |-> !err_hold_q[ErrFetch])
+  `MDN_ASSERT(mdn_gc_reloc_err_kept, reloc_err_valid |-> !err_hold_q[ErrReloc])
+  `MDN_ASSERT(mdn_gc_pinned_kept, pinned_valid |-> !err_hold_q[ErrPinned])
+  `MDN_ASSERT(mdn_gc_erase_err_kept, erase_err_valid |-> !err_hold_q[ErrErase])
   `MDN_ASSERT_HANDSHAKE(mdn_gc_erased, erased_valid_o, erased_ready_i, erased_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_rd_cpl, rd_cpl_valid_i, rd_cpl_ready_o, rd_cpl_i)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_recon_cpl, recon_cpl_valid_i, recon_cpl_ready_o, recon_cpl_i)

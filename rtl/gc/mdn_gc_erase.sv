@@ -39,6 +39,7 @@ module mdn_gc_erase
     output logic [EraseIdxW:0] free_slots_o,
     output logic    err_valid_o,
     output gc_err_t err_o,
+    input  logic    err_room_i,
     output logic    evt_erase_o,
     output logic    idle_o
 );
@@ -245,7 +246,8 @@ module mdn_gc_erase
   end
 
   assign er_step = er_active_q && (!erase_valid_q || erase_ready_i);
-  assign drop_valid = drop_next_valid;
+  // Keep a victim relocating for another pass while the error log has no room for its entry
+  assign drop_valid = drop_next_valid && err_room_i;
   assign drop_slot = drop_next;
 
   // Slot states

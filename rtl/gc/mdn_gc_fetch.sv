@@ -65,6 +65,7 @@ module mdn_gc_fetch
 
     output logic    err_valid_o,
     output gc_err_t err_o,
+    input  logic    err_room_i,
     output logic    idle_o
 );
 
@@ -173,6 +174,7 @@ module mdn_gc_fetch
 
   logic rec_beat_take;
   logic rec_beat_error;
+  logic rec_err_last;
   logic issue_slot;
   logic issue_pick;
   logic issue_retry_slot;
@@ -184,6 +186,7 @@ module mdn_gc_fetch
   logic r_take;
   logic r_slot;
   logic r_error;
+  logic r_err_last;
   logic cons_ready;
   logic [PageSeqW-1:0] cons_beat;
   logic cons_in_range;
@@ -216,10 +219,13 @@ module mdn_gc_fetch
           addr: cfg_i.record_base + AxiAddrW'({job_q.job.sb, 7'd0}),
           len: AxiLenW'(RecordBeats - 1)
       };
-  assign dram_r_ready_o = 1'b1;
-  assign rec_beat_take = dram_r_valid_i && (state_q == FJ_RECORD) && ar_sent_q;
+
+  // Hold the last beat of a failed record burst until the error log has room
   assign rec_beat_error = dram_r_i.resp[1];
-  assign axi_err_dram = rec_beat_take && dram_r_i.last && (rec_err_q || rec_beat_error);
+  assign rec_err_last = dram_r_valid_i && dram_r_i.last && (rec_err_q || rec_beat_error);
+  assign dram_r_ready_o = !rec_err_last || err_room_i;
+  assign rec_beat_take = dram_r_valid_i && dram_r_ready_o && (state_q == FJ_RECORD) && ar_sent_q;
+  assign axi_err_dram = rec_beat_take && rec_err_last;
 
   // Look up the filtered die in the member mask
   always_comb begin
@@ -497,11 +503,15 @@ module mdn_gc_fetch
   assign burst_take = ar_valid_q && buf_ar_ready_i;
   assign buf_ar_valid_o = ar_valid_q;
   assign buf_ar_o = ar_q;
-  assign buf_r_ready_o = 1'b1;
-  assign r_take = buf_r_valid_i;
+
+  // Hold the last beat of a failed summary burst the same way, also while a failed record burst
+  // takes the room in this cycle
   assign r_slot = buf_r_i.id[0];
   assign r_error = buf_r_i.resp[1];
-  assign axi_err_buf = r_take && buf_r_i.last && (burst_err_q[r_slot] || r_error);
+  assign r_err_last = buf_r_valid_i && buf_r_i.last && (burst_err_q[r_slot] || r_error);
+  assign buf_r_ready_o = !r_err_last || (err_room_i && !rec_err_last);
+  assign r_take = buf_r_valid_i && buf_r_ready_o;
+  assign axi_err_buf = r_take && r_err_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

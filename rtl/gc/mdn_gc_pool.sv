@@ -34,6 +34,7 @@ module mdn_gc_pool
 
     output logic                  pinned_valid_o,
     output logic [HandleIdxW-1:0] pinned_o,
+    input  logic                  pinned_room_i,
     output logic                  stray_valid_o,
     output logic [   HandleW-1:0] stray_o,
     input  logic                  stray_room_i,
@@ -53,6 +54,9 @@ module mdn_gc_pool
   logic [FwdCountW-1:0] fwd_count_q[GcHandleMax];
   logic [GcHandleMax-1:0] parked_q;
   logic [GcHandleMax-1:0] pinned_q;
+  logic [GcHandleMax-1:0] pin_report_q;
+  logic pin_report_any;
+  logic [HandleIdxW-1:0] pin_report_idx;
   logic [FwdCountW-1:0] count_next[GcHandleMax];
   logic [GcHandleMax-1:0] pin_now;
 
@@ -204,14 +208,19 @@ module mdn_gc_pool
     if (!rst_ni) begin
       parked_q <= '0;
       pinned_q <= '0;
+      pin_report_q <= '0;
       for (int unsigned handle = 0; handle < GcHandleMax; handle++) begin
         fwd_count_q[handle] <= '0;
       end
     end else begin
+      if (pinned_valid_o) begin
+        pin_report_q[pin_report_idx] <= 1'b0;
+      end
       for (int unsigned handle = 0; handle < GcHandleMax; handle++) begin
         fwd_count_q[handle] <= count_next[handle];
         if (pin_now[handle]) begin
           pinned_q[handle] <= 1'b1;
+          pin_report_q[handle] <= 1'b1;
         end
       end
       if (rel_return) begin
@@ -260,14 +269,21 @@ module mdn_gc_pool
 
   assign full_o = !filling && (list_count == fill_limit[$clog2(GcHandleMax+1)-1:0]);
 
-  // Report a handle kept for good
+  // Report each handle kept for good once the error log has room. A handle is pinned at most once
+  // until reset, so one flag per handle holds every report that waits.
   always_comb begin
-    pinned_valid_o = 1'b0;
-    pinned_o = fwd_idx_q;
-    if (fwd_valid_q && pin_now[fwd_idx_q]) begin
-      pinned_valid_o = 1'b1;
+    pin_report_any = 1'b0;
+    pin_report_idx = '0;
+    for (int handle = GcHandleMax - 1; handle >= 0; handle--) begin
+      if (pin_report_q[handle]) begin
+        pin_report_any = 1'b1;
+        pin_report_idx = HandleIdxW'(handle);
+      end
     end
   end
+
+  assign pinned_valid_o = pin_report_any && pinned_room_i;
+  assign pinned_o = pin_report_idx;
 
   // Report a release of a handle with no forward outstanding, which is ignored
   // Such a release belongs to no completion of this block, for example one named before a reset,

@@ -276,6 +276,11 @@ module tb;
   bit lost_source[logic [EntryW-1:0]];
   int lost_expected;
   int lost_logged;
+  int axi_expected;
+  int axi_logged;
+  bit dram_burst_err;
+  bit buf_burst_err[logic [AxiIdW-1:0]];
+  int log_bp;
   int units_total;
 
   // Rebuild job under way in the rebuild phase
@@ -1449,14 +1454,17 @@ module tb;
     end
   end
 
-  // Stamps run ahead while reads are slow to finish
+  // Stamps run ahead while reads are slow to finish. The oldest stamp falls no further behind
+  // than the host reads that can be in flight, as in the front end, because an unbounded lag
+  // makes every fence of a long run wait longer and at last wraps the stamp compare.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_next   <= '0;
       stamp_oldest <= '0;
     end else begin
       if (chance(20)) stamp_next <= stamp_next + 1'b1;
-      if (cycle >= stamp_hold && stamp_oldest != stamp_next) begin
+      if ((cycle >= stamp_hold || StampW'(stamp_next - stamp_oldest) >= StampW'(NumTags)) &&
+          stamp_oldest != stamp_next) begin
         stamp_oldest <= stamp_oldest + 1'b1;
         if (chance(1)) stamp_hold = cycle + 200 + $urandom % 800;
       end
@@ -1473,6 +1481,7 @@ module tb;
     end else begin
       if (err_valid && err_ready) begin
         if (err.src != ERR_SRC_GC) fail("error entry from another source");
+        if (err.code == ERR_AXI) axi_logged++;
         if (err.code == ERR_LOST) lost_logged++;
         else if (err.code == ERR_GC_PINNED && stray_expect.size() > 0 &&
                  int'(err.info) == stray_expect[0]) begin
@@ -1494,7 +1503,26 @@ module tb;
           end
         end
       end
-      err_ready <= chance(100 - bp);
+      err_ready <= chance(100 - log_bp);
+    end
+  end
+
+  // Count the read bursts that end with an error response, each of which must reach the log once
+  always @(posedge clk) begin
+    if (rst_n && dram_r_valid && dram_r_ready) begin
+      dram_burst_err = dram_burst_err || dram_r.resp[1];
+      if (dram_r.last) begin
+        if (dram_burst_err) axi_expected++;
+        dram_burst_err = 1'b0;
+      end
+    end
+    if (rst_n && buf_r_valid && buf_r_ready) begin
+      if (!buf_burst_err.exists(buf_r.id)) buf_burst_err[buf_r.id] = 1'b0;
+      buf_burst_err[buf_r.id] = buf_burst_err[buf_r.id] || buf_r.resp[1];
+      if (buf_r.last) begin
+        if (buf_burst_err[buf_r.id]) axi_expected++;
+        buf_burst_err[buf_r.id] = 1'b0;
+      end
     end
   end
 
@@ -1829,6 +1857,9 @@ module tb;
     normals_known = 1'b1;
     lost_expected = 0;
     lost_logged = 0;
+    axi_expected = 0;
+    axi_logged = 0;
+    dram_burst_err = 1'b0;
     units_total = 0;
     units_measured = 0;
     pad_count = 0;
@@ -1857,6 +1888,7 @@ module tb;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
     if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 2;
+    if (!$value$plusargs("log_bp=%d", log_bp)) log_bp = bp;
     if (!$value$plusargs("uncorr_pct=%d", uncorr_pct)) uncorr_pct = 8;
     if (!$value$plusargs("lost_pct=%d", lost_pct)) lost_pct = 30;
     if (!$value$plusargs("erase_fail_pct=%d", erase_fail_pct)) erase_fail_pct = 10;
@@ -1865,6 +1897,7 @@ module tb;
     measure  = $test$plusargs("measure");
     if (measure) begin
       bp = 0;
+      log_bp = 0;
       err_pct = 0;
       uncorr_pct = 0;
       erase_fail_pct = 0;
@@ -1931,6 +1964,11 @@ module tb;
     end
     if (lost_logged != lost_expected && !do_reset) begin
       fail($sformatf("%0d lost units logged, %0d handed over", lost_logged, lost_expected));
+    end
+    $display("%0d AXI error entries logged, %0d read bursts ended with an error", axi_logged,
+             axi_expected);
+    if (axi_logged != axi_expected && !do_reset) begin
+      fail($sformatf("%0d AXI error entries logged, %0d expected", axi_logged, axi_expected));
     end
     if (measure) begin
       $display("MEASURE gc_scan_superblocks_per_cycle %0.2f",
