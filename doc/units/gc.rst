@@ -322,8 +322,9 @@ waits for hand-over and the allocator owes no GC page report
 (``gc_pages_out_i`` low), or when the 512 units are reached. A sector that
 waits for reconstruction must hold the pad back, because during a rebuild
 the sectors of a page are handed over one reconstruction at a time, and a
-pad between them would give each sector a stripe of its own. This covers the end of a job and an engine that waits for
-handles held by units in the open page. Without it the last units of a
+pad between them would give each sector a stripe of its own. The pad covers
+the end of a job and an engine that waits for handles held by units in the
+open page. Without it the last units of a
 victim would wait for later relocations that may never come. The pad is
 not requested while GC pages are owed, because their handles come back
 without one.
@@ -623,13 +624,14 @@ handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
 
-Every test also counts the DRAM and buffer read bursts that end with an
+The testbench also counts the DRAM and buffer read bursts that end with an
 error response, and the unit must log error 4 exactly once for each of them.
 ``gc_err_burst`` answers 20 % of the read beats with an error and takes an
 entry from the error-log port in only 1 % of the cycles, so the fetch keeps
 its hold slot full and must wait for room. The stamp model of the
 testbench lets the oldest read stamp fall behind by up to 256 stamps, the
 number of host reads the front end can have in flight.
+
 With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
 loads new erase counts into its table, as a table load by firmware does, and
 restarts the scan at word 0 in mid-pass. The counts of one load lie within
