@@ -49,38 +49,42 @@ top_cv_fail_burst          Every program of row 0 of the first superblock fails 
 Seed sweep
 ----------
 
-The proof-build GC and rebuild tests of the top level were run on seeds
-beyond their manifest lines with ``make test SEEDS=...``. The tests were
-``top_gc_fill``, ``top_gc_race``, ``top_gc_erase_fence``,
-``top_gc_early_close``, ``top_gc_late_release``, ``top_gc_lone_sector``,
-``top_gc_quiesce``, ``top_gc_wear_credit``, ``top_gc_wear_credit_tight``,
-``top_gc_prog_fail``, ``top_gc_erase_fail``, ``top_gc_uncorr_source``,
-``top_gc_uncorr_many``, ``top_rb_degraded_read``, ``top_rb_slot_pressure``,
-``top_rb_rebuild``, ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
-``top_rb_parity_second``, ``top_rb_held_release``,
-``top_rb_unprot_relocate``, ``top_rb_reloc_race``, ``top_rb_second_same``,
-``top_rb_reset_quiesce`` and ``top_rb_reset_abrupt``, in that order.
+Every proof-build GC and rebuild test, at the top level and in the GC unit
+bench, was run on seeds 1 to 10 with ``make test SEEDS=1-10`` on the RTL
+of the relocation pad fix and the GC error-source change. All 370 runs
+passed.
 
-======== ============================================ =====================
-Seeds    Tests run                                    Failures
-======== ============================================ =====================
-4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
-         read turn of the parity slots was added
-6 to 9   all                                          ``top_gc_wear_credit``,
-                                                      ``top_rb_slot_pressure``
-20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
-                                                      ``top_gc_wear_credit_tight``
-======== ============================================ =====================
+.. list-table::
+   :header-rows: 1
 
-Every failure was on the known-issues list when the sweep ran, with the
-same symptom as in its manifest seeds. ``top_gc_wear_credit`` failed in
-every seed because host writes never waited for credits, and
-``top_gc_wear_credit_tight`` failed in seed 20 with GC still relocating
-400,000 cycles after the writes (68 of 70 victims erased). The GC changes
-merged since the sweep took both tests off the list, and the sweep was not
-run again after them. Seeds 10 to 19, and the
-rest of seed 20, were not run. ``rebuild_default`` and
-``rebuild_wide`` also pass with seed 10.
+   * - Tests
+     - Seeds
+     - Failures
+   * - ``top_rb_reloc_race``, ``top_rb_reset_abrupt``,
+       ``top_rb_second_same``, ``top_pr_rebuild_registers``
+     - 1 to 10
+     - none
+   * - ``top_rb_degraded_read``, ``top_rb_rebuild``,
+       ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
+       ``top_rb_parity_second``, ``top_rb_held_release``,
+       ``top_rb_unprot_relocate``, ``top_rb_reset_quiesce``
+     - 1 to 10
+     - none
+   * - the 15 ``top_gc_*`` tests of the proof build
+     - 1 to 10
+     - none
+   * - ``gc_random``, ``gc_reset``, ``gc_backpressure``, ``gc_rebuild``,
+       ``gc_rebuild_hold``, ``gc_stray``, ``gc_early_return``,
+       ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``
+     - 1 to 10
+     - none
+
+``top_rb_slot_pressure`` was left out, because it is listed above and takes
+longest. The GC and rebuild tests of the other builds (``gc_default``,
+``gc_wide``, ``gc_measure``, ``gc_early_wide``, ``gc_rebuild_wide``,
+``top_gc_wide_stripes``, ``top_rb_second_other``, ``top_rb_queued_open``)
+passed on their manifest seeds only, and ``top_rb_read_throughput`` was
+not run.
 
 Targets not met
 ---------------
