@@ -29,27 +29,6 @@ top_parity_two_streams          Seed 1: GC relocates 60 units while the host wri
                                 their own stream outstanding at the port. The 7 stripes
                                 with only their final page outstanding take at most
                                 1,162 cycles.
-top_rb_second_same              Seed 1: 10 of the 81 LBAs lost to the second die failure
-                                have no error-log entry of code 10 (LBAs 68, 139, 148 to
-                                151 and 160 to 163), although each reads uncorrectable as
-                                it must. The test passed before the relocation engine kept
-                                its LBAs in shared slots. Holding a lost unit until the GC
-                                error slot has room did not change it, so the entries are
-                                not dropped there. Not reduced.
-top_pr_rebuild_registers        Seed 1: after ``CTRL.QUIESCE`` with a rebuild running,
-                                ``STATUS.IDLE`` never rises and the run ends at the
-                                2,000,000-cycle watchdog. The test passed before the
-                                relocation engine kept its LBAs in shared slots, and fails
-                                at that change. Not reduced.
-top_rb_reloc_race               Seed 1: the rebuild is not done after 600,000 cycles
-                                (walk at superblock 6) and the run ends at the watchdog.
-                                It passed before the relocation LBA slot change. Not
-                                reduced.
-top_rb_reset_abrupt             Seed 1, wrong data: after the abrupt reset the L2P entry of
-                                LBA 88 points to die 0 block 5 page 6 sector 0, which
-                                holds nothing, so a read of LBA 88 returns an erased
-                                page. It passed before the relocation LBA slot change.
-                                Not reduced.
 top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is parity in the
                                 host superblock 2 and data in the GC superblock 3, with host
                                 reads and parity programs queued on it. The GC program of
@@ -110,46 +89,53 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
 Seed sweep
 ----------
 
-The proof-build GC and rebuild tests of the top level were run on seeds
-beyond their manifest lines with ``make test SEEDS=...``. The tests were
-``top_gc_fill``, ``top_gc_race``, ``top_gc_erase_fence``,
-``top_gc_early_close``, ``top_gc_late_release``, ``top_gc_lone_sector``,
-``top_gc_quiesce``, ``top_gc_wear_credit``, ``top_gc_wear_credit_tight``,
-``top_gc_prog_fail``, ``top_gc_erase_fail``, ``top_gc_uncorr_source``,
-``top_gc_uncorr_many``, ``top_rb_degraded_read``, ``top_rb_slot_pressure``,
-``top_rb_rebuild``, ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
-``top_rb_parity_second``, ``top_rb_held_release``,
-``top_rb_unprot_relocate``, ``top_rb_reloc_race``, ``top_rb_second_same``,
-``top_rb_reset_quiesce`` and ``top_rb_reset_abrupt``, in that order.
+Every proof-build GC and rebuild test, at the top level and in the GC unit
+bench, was run on seeds 1 to 10 with ``make test SEEDS=1-10`` on the RTL
+of the relocation pad fix and the GC error-source change. All 370 runs
+passed.
 
-======== ============================================ =====================
-Seeds    Tests run                                    Failures
-======== ============================================ =====================
-4, 5     all but ``top_rb_slot_pressure``, before the ``top_gc_wear_credit``
-         read turn of the parity slots was added
-6 to 9   all                                          ``top_gc_wear_credit``,
-                                                      ``top_rb_slot_pressure``
-20       ``top_gc_fill`` to ``top_rb_degraded_read``  ``top_gc_wear_credit``,
-                                                      ``top_gc_wear_credit_tight``
-======== ============================================ =====================
+.. list-table::
+   :header-rows: 1
 
-Every failure was on the known-issues list when the sweep ran, with the
-same symptom as in its manifest seeds. ``top_gc_wear_credit`` failed in
-every seed because host writes never waited for credits, and
-``top_gc_wear_credit_tight`` failed in seed 20 with GC still relocating
-400,000 cycles after the writes (68 of 70 victims erased). The GC changes
-merged since the sweep took both tests off the list, and the sweep was not
-run again after them. Seeds 10 to 19, and the
-rest of seed 20, were not run. ``rebuild_default`` and
-``rebuild_wide`` also pass with seed 10. Once a parity program no longer
-went ahead of every read on its die, ``top_rb_slot_pressure`` passed seeds
-1 to 9, with 16 writes in place of 40 and the completion bound of the
-interface guide.
+   * - Tests
+     - Seeds
+     - Failures
+   * - ``top_rb_reloc_race``, ``top_rb_reset_abrupt``,
+       ``top_rb_second_same``, ``top_pr_rebuild_registers``
+     - 1 to 10
+     - none
+   * - ``top_rb_degraded_read``, ``top_rb_rebuild``,
+       ``top_rb_prog_fail_last``, ``top_rb_parity_held``,
+       ``top_rb_parity_second``, ``top_rb_held_release``,
+       ``top_rb_unprot_relocate``, ``top_rb_reset_quiesce``
+     - 1 to 10
+     - none
+   * - the 15 ``top_gc_*`` tests of the proof build
+     - 1 to 10
+     - none
+   * - ``gc_random``, ``gc_reset``, ``gc_backpressure``, ``gc_rebuild``,
+       ``gc_rebuild_hold``, ``gc_stray``, ``gc_early_return``,
+       ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``
+     - 1 to 10
+     - none
 
-The four tests of a reset in mid-rebuild were also run on seeds 1 to 6.
-``top_rb_reset_quiesce`` and ``top_rb_reset_quiesce_in_flight`` pass on all
-of them, ``top_rb_reset_abrupt`` reads wrong data on seeds 1 and 4, and
-``top_rb_reset_gc_in_flight`` reads wrong data on all six.
+``top_rb_slot_pressure`` was left out, because it is listed above and takes
+longest. The GC and rebuild tests of the other builds (``gc_default``,
+``gc_wide``, ``gc_measure``, ``gc_early_wide``, ``gc_rebuild_wide``,
+``top_gc_wide_stripes``, ``top_rb_second_other``, ``top_rb_queued_open``)
+passed on their manifest seeds only, and ``top_rb_read_throughput`` was
+not run.
+
+Once a parity program no longer went ahead of every read on its die,
+``top_rb_slot_pressure`` passed seeds 1 to 9, with 16 writes in place of 40
+and the completion bound of the interface guide.
+
+The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
+the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
+``top_rb_reset_quiesce_in_flight`` passed on all of them,
+``top_rb_reset_abrupt`` read wrong data on seeds 1 and 4, and
+``top_rb_reset_gc_in_flight`` read wrong data on all six. With the pad fix
+``top_rb_reset_gc_in_flight`` still reads wrong data on seeds 1 and 2.
 
 Targets not met
 ---------------
@@ -395,11 +381,6 @@ Weaknesses
   why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
   die's two records, which only completions free, so such a stream cannot
   last, but its effect on the completion bound is not measured.
-- The GC unit holds one error entry per source on the way to the error log.
-  An entry that arrives while its source's slot is still full is dropped and
-  counted in an internal counter that no register shows. The relocation
-  engine's lost units and the stray releases wait for room instead, but the
-  fetch, erase and pinned-handle sources can still lose an entry this way.
 - The victim policy of the GC unit was moved into its own module
   (``mdn_gc_policy``) as a pure refactor. The unit and top-level GC tests and
   the GC mutant rows pass on it, but no equivalence proof of the old and new

@@ -317,10 +317,14 @@ for their commit, which keeps the modular compares of the commit count
 valid. When units wait for their commit and nothing else moves in the
 engine for 32 cycles, it raises ``gc_pad_req_o`` so the allocator pads and
 commits the GC stream's open page and stripe. Nothing moves when no lookup
-or source read is outstanding, no unit waits for hand-over and the
-allocator owes no GC page report (``gc_pages_out_i`` low), or when the 512
-units are reached. This covers the end of a job and an engine that waits for
-handles held by units in the open page. Without it the last units of a
+or source read is outstanding, no sector waits for reconstruction, no unit
+waits for hand-over and the allocator owes no GC page report
+(``gc_pages_out_i`` low), or when the 512 units are reached. A sector that
+waits for reconstruction must hold the pad back, because during a rebuild
+the sectors of a page are handed over one reconstruction at a time, and a
+pad between them would give each sector a stripe of its own. The pad covers
+the end of a job and an engine that waits for handles held by units in the
+open page. Without it the last units of a
 victim would wait for later relocations that may never come. The pad is
 not requested while GC pages are owed, because their handles come back
 without one.
@@ -377,9 +381,11 @@ error 14 with the released handle as information. It names no completion of the
 block, for example one made before a reset, and counting it down would let
 the handle be reused while a later forward is still being fetched. A
 release of a kept handle is ignored without a log. The pinned and stray
-logs use separate hold slots, so the error log has five sources inside the
-unit. The release port is not ready while a stray release is found or its
-entry waits in its hold slot, so no stray log is dropped.
+logs use separate hold slots. The release port is not ready while a stray
+release is found or its entry waits in its hold slot. A handle is pinned at
+most once until reset, so the pool keeps one report flag per handle, and the
+pinned reports leave the flags lowest handle first whenever their hold slot
+is empty.
 
 Erase
 -----
@@ -407,7 +413,8 @@ When every erase has completed, it sends one result with ``ok = 1``, which
 sets the superblock free and raises its erase count. A victim whose valid
 count is not zero in any of its four passes is left relocating, and error 15
 (victim not empty) is logged with the superblock. When two victims fail in
-the same pass, the second is reported one pass later.
+the same pass, or the hold slot of the erase stage is still full, the victim
+is reported one pass later.
 
 Status and events
 -----------------
@@ -429,6 +436,15 @@ Output               Meaning
 
 Error log
 ---------
+
+The unit has five sources of error entries (summary fetch, relocation,
+pinned handles, erase and stray releases), and each has one hold slot in
+front of a four-entry queue to the error-log port. A source waits while its
+slot is full, so the unit drops no entry. The fetch holds the last beat of
+a failed DRAM or buffer burst (``dram_r_ready_o`` or ``buf_r_ready_o`` low),
+the relocation engine holds a lost unit, and the erase stage keeps a victim
+that is not empty relocating for another scan pass. Note that a slow
+error-log port can therefore stall the summary fetch.
 
 ==== ===================== =================================================
 Code Meaning               Information word
@@ -571,7 +587,8 @@ one bit per handle and fails when a handle leaves the free list while it is
 out or returns while it is in, and the relocation engine checks its LBA
 slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart`` and ``gc_lost``.
+``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost`` and
+``gc_err_burst``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -606,6 +623,15 @@ port, and the unit must be idle after the last victim, which needs every GC
 handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
+
+The testbench also counts the DRAM and buffer read bursts that end with an
+error response, and the unit must log error 4 exactly once for each of them.
+``gc_err_burst`` answers 20 % of the read beats with an error and takes an
+entry from the error-log port in only 1 % of the cycles, so the fetch keeps
+its hold slot full and must wait for room. The stamp model of the
+testbench lets the oldest read stamp fall behind by up to 256 stamps, the
+number of host reads the front end can have in flight.
+
 With ``+scan_restart`` (``gc_scan_restart``) the testbench now and then
 loads new erase counts into its table, as a table load by firmware does, and
 restarts the scan at word 0 in mid-pass. The counts of one load lie within
