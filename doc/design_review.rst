@@ -5,9 +5,9 @@ The architecture was reviewed before design work began, by reviewers who had
 no part in it and were given only the requirements and the plan. They worked
 concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
-review of the plan added six cases, a review of the scheduling changes one
-more (S7), and a third review, of the garbage collection, reconstruction and
-rebuild additions, added ten. Each finding below states the failing case,
+review of the plan added six cases, a third review, of the garbage
+collection, reconstruction and rebuild additions, added ten, and a review of
+the scheduling changes five. Each finding below states the failing case,
 its severity, the fix that the design carries, and the test or run that
 shows it. Where that test is on the known-issues list, the row says so.
 
@@ -80,8 +80,8 @@ First review
        and the next free slot lends before it is offered, so streams that
        always want a slot cannot hold off the degraded reads either.
      - ``parity_random`` and ``parity_read_turn`` (unit, lending rules and
-       read turns). The rebuild case, ``top_rb_slot_pressure``, is on the
-       known-issues list.
+       read turns), and the rebuild case ``top_rb_slot_pressure`` (top
+       level).
    * - 7
      - Two failed programs on one die hold both of its pending records, and
        the rewrite needs a record on the same die.
@@ -193,8 +193,7 @@ Second review
        open stripe when it has nothing more to send and a job waits for
        its data to commit.
      - ``alloc_gcpad``, ``gc_random`` (unit), ``top_gc_lone_sector`` (top
-       level). The rebuild case, ``top_rb_rebuild``, is on the known-issues
-       list.
+       level), and the rebuild case ``top_rb_rebuild`` (top level).
    * - S6
      - Wear leveling replaces normal GC while host writes need credits, so
        no credits are granted for minutes.
@@ -202,18 +201,7 @@ Second review
      - Wear leveling takes at most one victim after every N normal victims,
        and normal victims are chosen whenever host writes wait for credits.
      - ``gc_random`` (unit, wear-leveling picks against an independent
-       search), ``top_gc_wear_credit`` (top level; seed 1 is on the
-       known-issues list)
-   * - S7
-     - The final pages of the host and GC streams reach the XOR datapath
-       together, and the second one's parity program comes about 2,000
-       cycles after its last unit.
-     - Target miss
-     - The plan has the XOR port take one final page at a time, with the
-       other stream's final page held in the allocator until the first has
-       been summed. The hold is not in the design yet (see the known-issues
-       list).
-     - ``top_parity_two_streams`` (top level, on the known-issues list)
+       search), ``top_gc_wear_credit`` (top level)
 
 Third review
 ------------
@@ -265,9 +253,8 @@ Third review
        ``GC_START``. A victim whose units have all committed also leaves the
        engine ahead of an older rebuild job, and a victim is picked only
        while the victims in the engine are fewer than the free superblocks.
-     - ``gc_rebuild`` (unit), ``top_gc_fill`` (top level).
-       ``top_rb_reloc_race`` still stops on the erase fence (see the known
-       issues)
+     - ``gc_rebuild`` (unit), ``top_gc_fill`` and
+       ``top_rb_reloc_race`` (top level)
    * - R5
      - Under quiesce the GC stream closes its superblock at every gap in
        the relocation, until no superblock is free.
@@ -327,14 +314,15 @@ Third review
        ``top_hz_rb_resume_two_dies`` with a second failed die queued at the
        reset
 
-Review of the read pool change
-------------------------------
+Review of the scheduling changes
+--------------------------------
 
-The plan was changed to give the scheduler's read pool 256 host entries and
-32 address entries, so that every host read outstanding at queue depth 256
-can wait at its die. A reviewer who had no part in the change read the
-requirements and the changed plan, and its finding on the SRAM budget is
-below.
+The plan was changed after measurement. The scheduler's read pool grew to
+256 host entries and 32 address entries for the random-read figure, parity
+programs no longer go ahead of every read on their die, and reads no longer
+wait behind writes that wait for the allocator. A reviewer who had no part
+in the change read the requirements and the changed plan and tried to break
+it. Its findings are below.
 
 .. list-table::
    :header-rows: 1
@@ -345,12 +333,62 @@ below.
      - Severity
      - Fix
      - Covered by
-   * - P1
+   * - C1
+     - The write window is full of writes that the allocator cannot place
+       because no superblock is free, and a read of an LBA inside an
+       accepted write that is not yet in the window waits, stamped. The
+       victim whose erase would free a superblock waits for that read
+       through the erase fence, so nothing moves.
+     - Hang
+     - Accepted writes not yet in the window wait in a queue of 16 commands
+       that reads compare with, and an overlapping read completes at once
+       with that write's handle plus its offset. The window and the queue
+       match only writes accepted before the read. The interface guide
+       (Host command port) states the rule. The queue is not in the RTL
+       yet (see the known-issues list).
+     - ``top_sp_wait_superblock``, ``top_sp_read_in_waiting_write`` and
+       ``top_sp_reads_past_credit_wait`` (top level, on the known-issues
+       list)
+   * - C2
+     - A die that is data in one superblock and parity in another serves
+       read, parity, read, parity without end, and a GC data program or an
+       erase on that die waits as long as the host writes, because every
+       parity dispatch restarts the read burst.
+     - Hang
+     - The ``READ_BURST`` count for other programs and erases counts reads
+       and parity programs since the die's last program or erase that is
+       not parity. A waiting parity program goes after at most one read.
+     - ``sched_parity_stream`` (unit, the GC program goes after exactly
+       ``READ_BURST`` reads and parity programs for 1, 2, 4 and 8),
+       ``top_sp_parity_priority`` (top level; its parity check is on the
+       known-issues list)
+   * - C3
+     - Every freed slot goes to a stream that already waits, so no slot
+       becomes the lending slot, and degraded reads and rebuild
+       reconstructions wait as long as both streams write.
+     - Hang
+     - A slot freed while reconstructions wait for quarters becomes the
+       lending slot when the previous freed slot went to a stream.
+     - ``parity_random`` (unit, lending model of the bench),
+       ``top_rb_slot_pressure`` (seeds 1 to 9 in the seed sweep),
+       ``top_sp_seq_write_degraded`` (top level, on the known-issues list)
+   * - C4
      - The SRAM table of the changed plan adds up to about 129.4 KiB of
        macros, and to about 129 KiB of bits used, against 128 KiB.
      - Target miss
      - A host entry holds one handle and no die, only the 32 address entries
        hold four handles, the links are packed five to a register file word
        under a write mask, and the map cache tags use macros that fit their
-       96-bit words. The budget is counted as macro capacity.
-     - ``top_sram_budget`` (128.00 KiB of 128)
+       words. The budget is counted as macro capacity.
+     - ``top_sram_budget`` (128.00 KiB of 128), ``make synth``
+   * - C5
+     - The final pages of the host and GC streams reach the single XOR
+       datapath together, and the second one's parity program comes about
+       2,000 cycles after its last unit.
+     - Target miss
+     - The XOR port takes one final page at a time and holds the other
+       stream's final page until the first has been summed, and the
+       1,200 cycles count from acceptance at the port. The hold is not in
+       the design yet (see the known-issues list).
+     - ``top_sp_two_streams_close`` and ``top_parity_two_streams`` (top
+       level, both on the known-issues list)
