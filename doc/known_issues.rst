@@ -186,16 +186,6 @@ not fail on them.
 ====== ==================================================================
 mutant reason
 ====== ==================================================================
-75     Reset value of a parity retire entry's part count. An entry is
-       loaded when it is pushed, and the head reads its count only while
-       the ring is not empty, so only entries pushed since the reset are
-       read. The module's own assertions allow marks and holds only of
-       outstanding entries, so no legal stimulus can kill the row. A
-       miter of mdn_parity_retire alone, with those assertions as
-       assumptions, must keep the whole ring (64 counts and two 8-bit
-       pointers), because PDR needs the invariant that every entry
-       between the pointers was pushed since reset. It had no answer
-       after 300 s of processor time.
 76     Reset value of the parity write stage's given-up mark of a lent
        quarter. The mark is read only for the write-out of a
        reconstruction quarter, and taking that quarter's first XOR
