@@ -523,7 +523,27 @@ module mdn_parity
       mdn_parity_done_counted,
       done_valid |-> busy_q[done_slot][done_quarter] != '0 && pending_q[done_slot][done_quarter] != '0)
   `MDN_ASSERT(mdn_parity_rx_quarter_free, rx_valid_i |-> !taken[rx_i.qtr.slot])
+  `MDN_ASSERT(mdn_parity_rx_slot_range, rx_valid_i |-> {1'b0, rx_i.qtr.slot} < (SlotW + 1)'(NumSlots))
   `MDN_ASSERT(mdn_parity_rx_write_waits, rjob_start |-> rjob_ready)
+  `MDN_ASSERT(mdn_parity_job_start_queued, job_start |-> job_valid)
+  `MDN_ASSERT(mdn_parity_rjob_start_queued, rjob_start |-> rjob_valid)
+
+`ifdef MDN_ASSERTIONS_ON
+  // Track the lent quarters between their first and last reconstruction XOR
+  logic [NumSlots-1:0][QuartersPerSlot-1:0] rx_begun_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_begun_q <= '0;
+    end else if (rx_take) begin
+      rx_begun_q[rx_i.qtr.slot][rx_i.qtr.quarter] <= !rx_i.last;
+    end
+  end
+
+  // The XORs of a reconstruction quarter begin with a first one
+  `MDN_ASSERT(mdn_parity_rx_first_begins,
+              rx_valid_i && !rx_i.first |-> rx_begun_q[rx_i.qtr.slot][rx_i.qtr.quarter])
+`endif
 
 
   // Check that units in flight are also pending
