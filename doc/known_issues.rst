@@ -175,28 +175,6 @@ Targets not met
   bound is checked by the rebuild tests and by ``mdn_chk_sched_bound`` in
   simulation.
 
-Surviving mutants
------------------
-
-These rows of the mutant table survive the unit test they point at, and any
-other test that their reason names, and have neither a killing test nor a
-passing equivalence proof. The mutant run reports them as known and does
-not fail on them.
-
-====== ==================================================================
-mutant reason
-====== ==================================================================
-76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. The mark is read only for the write-out of a
-       reconstruction quarter, and taking that quarter's first XOR
-       clears it, so no stimulus that keeps the reconstruction port's
-       order (the XORs of a quarter begin with a first one) can kill the
-       row. A proof needs that order as an assumption, and no assertion
-       of mdn_parity or its submodules checks it, so the miter rules do
-       not allow it. With such an assertion, a cut-down miter could keep
-       the marks and the reconstruction write-out queue.
-====== ==================================================================
-
 Weaknesses
 ----------
 
