@@ -8,4 +8,5 @@ rtl/lib/mdn_ram_2p.sv
 rtl/lib/mdn_rr_arb.sv
 -f rtl/macro_models.f
 -f rtl/mapc/mdn_mapc.f
+dv/formal/mdn_chk_replay_order.sv
 dv/tests/mapc/tb.sv
