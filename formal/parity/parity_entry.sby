@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/parity/files.f --top mdn_fv_parity
+prep -top mdn_fv_parity
+setundef -undriven -anyseq
+
+[files]
+rtl/pkg rtl/pkg
+rtl/lib rtl/lib
+rtl/parity rtl/parity
+formal/parity formal/parity
