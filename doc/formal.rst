@@ -17,21 +17,18 @@ Running the proofs
 
 .. code-block:: sh
 
-   make formal                                # every proof of the results table but mapc_cover
+   make formal                                # the proofs of the results table that CI runs
    make formal FORMAL_PROOFS="mapc/mapc"      # one proof by its folder and file
    bash formal/meta/planted.sh                # the valid-count proof against a planted fault
 
-``make formal`` prints one line per proof with its status and run time and
-exits with 1 unless every proof ends as PASS. A counterexample, an
-undecided induction, a time-out or a missing tool is a failure. The logs and
-traces are written to ``build/formal/NAME``. With the valid counts proved
-by induction and the map cache proof added, the default run took 10 minutes 32 seconds
-in one run on the shared eight-core machine at a load average of 97 to
-135, with
-``meta`` 209 s, ``alloc_issue`` 43 s, ``gc_erase`` 169 s,
-``map_race`` 41 s and ``mapc`` 170 s. The limit is 15 minutes per
-proof. CI
-(``.ci/run``) runs ``make formal`` as a separate step after the tests.
+``make formal`` prints one line per proof with its status, run time and
+processor time, and exits with 1 unless every proof ends as PASS. A
+counterexample, an undecided induction, a time-out or a missing tool is a
+failure. The logs and traces are written to ``build/formal/NAME``. The limit
+is 15 minutes per proof. CI (``.ci/run``) runs ``make formal`` as a separate
+step after the tests. The proofs ``mapc_cover``, ``parity_entry``,
+``sched_issue_ext`` and ``sched_bound`` stay out of it and run only when you
+name them.
 
 Harness rules
 -------------
@@ -57,37 +54,52 @@ Every harness follows the same rules.
 Results
 -------
 
-The run times of ``alloc_issue`` were measured by ``make formal`` in three
-runs on a shared two-core machine, and those of the other proofs in up to
-three runs on the shared eight-core machine under heavy load (a load
-average of 65 to 135 for ``meta`` and ``mapc``, which used 25 to 55 s of
-processor time), so take them as a guide only. ``sched_issue`` took 248 s
-(15 s of processor time) and 23 s in two runs of ``make formal
-FORMAL_PROOFS=sched/sched_issue`` on the shared eight-core machine, the
-first at a load average near 90.
+The run times are processor seconds (user and system, the solvers
+included) of one run of ``make formal`` on the shared eight-core machine at a
+load average of 46 to 61, as ``formal/run.sh`` prints them. The whole run
+took 124 s of processor time, against 88 s for the six proofs that it ran
+before the replay proof and its cover were added (measured in the same way
+at a load average below 15). The machine is shared, so take
+the times as a guide only.
 
-================= ============================ ========================== ============ ============
-Proof             Unit                         Method                     Result       Run time
-================= ============================ ========================== ============ ============
-``alloc_issue``   ``mdn_alloc_issue``          k-induction, depth 2,      proved       11 to 38 s
-                                               bitwuzla
-``meta``          ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       93 to 209 s
-                  ``mdn_meta_table``           bitwuzla
-``gc_erase``      ``mdn_gc_scan`` and          k-induction, depth 4,      proved       105 to 143 s
-                  ``mdn_gc_erase``             bitwuzla
-``map_race``      ``mdn_mapc_out``             k-induction, depth 2,      proved       25 to 41 s
-                                               bitwuzla
-``sched_issue``   ``mdn_sched_issue`` and      k-induction, depth 18,     proved       23 to 248 s
-                  ``mdn_sched_pick``           bitwuzla
-``mapc``          ``mdn_map_arb`` and          BMC, ABC ``bmc3``          bounded at   170 to 273 s
-                  ``mdn_mapc`` (8 lines,                                  18 cycles
-                  2 MSHRs)
-``mapc_cover``    as ``mapc``                  cover, bitwuzla            first answer 107 s
-                                                                          at step 15
-``sched_bound``   ``mdn_sched``                BMC and PDR                not reached  not in
-                                                                                       ``make
-                                                                                       formal``
-================= ============================ ========================== ============ ============
+===================== ============================ ========================== ============ ============
+Proof                 Unit                         Method                     Result       Processor
+                                                                                           time
+===================== ============================ ========================== ============ ============
+``meta``              ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       15 s
+                      ``mdn_meta_table``           bitwuzla
+``alloc_issue``       ``mdn_alloc_issue``          k-induction, depth 2,      proved       6 s
+                                                   bitwuzla
+``gc_erase``          ``mdn_gc_scan`` and          k-induction, depth 4,      proved       18 s
+                      ``mdn_gc_erase``             bitwuzla
+``map_race``          ``mdn_mapc_out``             k-induction, depth 2,      proved       6 s
+                                                   bitwuzla
+``mapc``              ``mdn_map_arb`` and          BMC, ABC ``bmc3``          bounded at   40 s
+                      ``mdn_mapc`` (8 lines,                                  18 cycles
+                      2 MSHRs)
+``replay``            ``mdn_mapc_mshr`` and        BMC, ABC ``bmc3``          bounded at   22 s
+                      ``mdn_mapc_replay``                                     16 cycles
+                      (2 MSHRs)
+``replay_cover``      as ``replay``                cover, bitwuzla            replayed     1 s
+                                                                              record at
+                                                                              step 10
+``parity_entry``      ``mdn_parity``               k-induction, depth 2,      undecided,   over 1,200 s,
+                                                   yices                      not proved   not in
+                                                                                           ``make
+                                                                                           formal``
+``sched_issue``       ``mdn_sched_issue`` and      k-induction, depth 18,     proved       9 s
+                      ``mdn_sched_pick``           bitwuzla
+``mapc_cover``        as ``mapc``                  cover, bitwuzla            first answer not in
+                                                                              at step 15   ``make
+                                                                                           formal``
+``sched_issue_ext``   as ``sched_issue``           k-induction, depth 32,     fails, a die not in
+                                                   bitwuzla                   passed over  ``make
+                                                                              for 29       formal``
+                                                                              cycles
+``sched_bound``       ``mdn_sched``                BMC and PDR                not reached  not in
+                                                                                           ``make
+                                                                                           formal``
+===================== ============================ ========================== ============ ============
 
 L2P, P2L and valid counts
 -------------------------
@@ -186,6 +198,45 @@ value before the AIG flow optimizes the design. In an earlier run the
 design was optimized first and its undefined bits were then set to zero,
 and ``bmc3`` found a trace at step 15 that bitwuzla and ``btormc`` did not
 find in the design as read, so that order is not used.
+
+Replay lists (``replay``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because the ``mapc`` bound stops short of a replay, the replay order is
+also proved on the MSHR table (``mdn_mapc_mshr``) and the replay lists
+(``mdn_mapc_replay``) alone, each built with 2 MSHRs, with the harness
+acting as the tag and issue stages of the cache under the order rules of
+the map-cache protocol guide. A request to a line that has an MSHR joins
+that MSHR's list, even once the line is installed (``RULE_MSHR_BEFORE_HIT``),
+and any other request opens a free MSHR and starts its list, or waits. A
+fill answers the first request of a list in the read state, and a replay
+the first request of a list in the replay state. Each is the last of its
+list when the list holds one request, as the issue stage decides. The
+harness writes each record's place in its list into the record, and for a
+tracked MSHR the proof shows that
+
+- records leave the list in the order they joined it, with none skipped or
+  repeated;
+- a list is popped only while it holds a record, and the MSHR frees with
+  exactly its last record (``RULE_MSHR_FREE_LATE``);
+- a request joins only a list whose MSHR is still held.
+
+The harness assumes the issue stage's spacing, on which the replay module
+relies because it counts a pop a cycle late: a list is popped at most
+every fourth cycle, since the set stays busy that long, and never in a
+cycle that appends to it (``mdn_mapc_replay_no_pop_race``). A fill comes at the earliest three cycles after its
+MSHR opens, for the read address and both beats of the DRAM read. Lines
+from the write-back buffer, read errors and parked requests (a miss that
+waits for an MSHR in a replay slot) are left out.
+
+ABC's ``bmc3`` checks 16 cycles (steps 0 to 15) and finds no
+counterexample. The cover run ``replay_cover`` reaches a replayed record of
+the tracked list that joined behind the first one at step 10, so the bound
+covers a replay and the pops after it. Each further cycle about doubles the
+solver time (step 15 took 50 s on a machine at a load average near 70), so
+the bound was not raised. The order rule of the whole cache is therefore
+proved to 18 cycles without a replay (``mapc``) and, for the replay lists,
+to 16 cycles with one.
 
 Valid counts (``meta``)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,11 +388,61 @@ after its stripe has been sealed sends none, because its zeros leave the
 parity as it is, and the harness allows that only for pad pages. The harness and its assumptions are those of the page
 issue proof above.
 
-The parity unit's share is assumed and not proved: ``mdn_parity`` must XOR
-each accepted request into its quarter once, and send the parity program
-only after the descriptor has arrived and the slot's four write-throughs
-have been answered. Its unit tests and the top-level check of every parity
-page against the XOR of its stripe cover that part.
+Summing in the parity unit (``parity_entry``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parity unit's share is written as a proof on ``mdn_parity`` with the
+data left out.
+The slot macros are replaced by models in ``formal/parity`` that return any
+word, and the harness counts units instead of XORing them. For a tracked
+slot it keeps per quarter the number of passes still to be summed: each
+accepted XOR request that is not a pad adds one, each retry of a failed
+read burst adds one, and each pass that finishes in the slot (the XOR
+datapath's done signal) takes one away. The harness asserts that
+
+- a pass finishes in a quarter only while one is outstanding, so no request
+  is summed twice;
+- a quarter's write-through makes its last word only when every accepted
+  request has been summed, so none is left out;
+- a slot is taken only with nothing outstanding from its last stripe;
+- the slot's parity program leaves only after its descriptor has arrived
+  and each of the four quarters has made its last write-through word and
+  had that write answered.
+
+The proof does not close yet. Its base case covers only the first two
+cycles after reset, and k-induction at depth 2 kept finding states outside the supporting invariants below, each
+one so far unreachable and closed by a further invariant. The last run,
+with one more invariant, gave no answer within 1,200 s of processor time
+with yices and was stopped, so the result is undecided. ``make formal``
+leaves it out, and you can run it with ``make formal
+FORMAL_PROOFS=parity/parity_entry``. Until it closes, the rule is checked
+in simulation by ``mdn_chk_parity_entry``. The harness assumes these rules
+of the neighbours:
+
+- A stream takes only an offered slot, sends XOR requests only for a taken
+  slot and a quarter that its final member has not closed, and sends one
+  descriptor per stripe, for a taken slot, before its program has left.
+- The scheduler frees a slot only after its parity program has left, and
+  never holds one (``slot_free_i.hold`` is clear).
+- The buffer answers only the reads it was sent, with a member burst ending
+  on its sixteenth beat and a final-page burst at the end of the unit, and
+  answers a write only after its last beat. Read and write errors are
+  allowed in any cycle, so retries and given-up bursts are covered.
+- The reconstruction ports are idle: no quarter is lent and no
+  reconstruction XOR arrives.
+
+The supporting invariants, asserted along with the properties, are the
+shapes of the queues involved, the outstanding count
+of each quarter as the unit's pending counter and as the sum of the units
+in the stream queues, the waiting and owed retries and the busy counter,
+the busy counter as the bursts that will finish a pass plus the member unit
+being split into bursts, the context and retry capacity, the word that ends
+a quarter ending its pass, one write-through job or answer per closed
+quarter, the job in progress at the head of its queue and behind the
+youngest response, the burst ends on their way to the write channel, and
+the descriptor state of the slot. Lent quarters and the reconstruction
+write-outs are not covered by the proof. The simulation checker counts
+their XORs as well.
 
 Completion bound with a failed die
 ----------------------------------
@@ -351,10 +452,22 @@ commands queued on a failed die are drained there as the scheduler guide
 describes, so the scheduler owns the rule that every command completes
 within a bound once a die has failed. A command waits in its die's queue
 until the die is picked, so a die that is never picked holds its commands
-for good, and a failed die that is never picked is never drained. The proof
-that no die is passed over runs in ``make formal``. The harness for the
-whole path from a command's input queue to its answer is written but does
-not reach an answer, so the bound itself is checked in simulation only.
+for good, and a failed die that is never picked is never drained.
+
+The bound is meant to be composed of four parts, each proved by induction
+on the scheduler: a ready die is picked within a bound P, on a pick the head
+command of the chosen queue is dispatched or drained, every queue and pool
+holds at most its stated number of commands Q, and a failed die drains one
+command every D cycles. A command behind at most Q others on a failed die
+is then answered within (Q + 1) x (P + D) cycles of its queueing, and a read on a
+live die adds the passes that the read priority rule allows and the NAND
+times. Only the first part is proved, and only without rewrites and
+selection changes (``sched_issue``, P = 14). With both included it does not
+hold (``sched_issue_ext`` below), the other three parts have no harness
+yet, and the part for reads passed by programs and erases waits for the
+read priority rule of the scheduler guide. The harness for the whole path
+from a command's input queue to its answer is written but does not reach an
+answer, so the bound itself is checked in simulation only.
 
 Dispatch and drain (``sched_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,9 +500,30 @@ Each rewrite is followed by a cycle in which nothing issues, and a change of
 allowed a rewrite in every cycle found the tracked die passed over for 17
 cycles: a rewrite issued in every other cycle, while a failed die on the
 same channel lost its drain room in those cycles, so the tracked die was
-picked only in the cycles after a rewrite, in which nothing issues. Rewrites are limited by the two records of
-each die, which only completions free, and selection changes by register
-writes, so neither can last, and the harness leaves both out.
+picked only in the cycles after a rewrite, in which nothing issues.
+
+With rewrites and selection changes (``sched_issue_ext``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/sched/mdn_fv_sched_issue_ext.sv`` extends the one
+above with rewrites and changes of ``die_sel_i``. A rewrite sends again a
+program that failed, so the harness lets each completion on a die allow one
+rewrite on that die, which is more than the core allows. Selection changes
+come at least 8 cycles apart (``SelectGap``). It does not pass. With the
+wait limited to 28 cycles and k-induction at depth 32, BMC finds the tracked
+die, failed and ready, passed over for 29 cycles at step 31. Every time
+the pick lands on it, the issue slot goes to something of higher priority:
+the completion of a die that was dispatched meanwhile, the cycle after the
+rewrite that this completion allowed, or a selection change. In the cycles
+between, the pick is not valid or names another die, which is dispatched,
+and its completion starts the next round. Nothing in the trace ends the
+pattern before the other dies run out of work, so the issue stage alone
+gives no bound once rewrites follow completions. The run took 68 s of
+processor time (6 minutes at a load average near 70) and is not in ``make
+formal``. You can
+repeat it with ``make formal FORMAL_PROOFS=sched/sched_issue_ext``. With
+selection changes every other cycle, which APB allows, the same pattern
+appears with a selection change in place of the rewrite's bubble.
 
 End to end (``sched_bound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -454,7 +588,8 @@ Simulation checkers
 Each property is also written as concurrent assertions in ``dv/formal``.
 The checkers are bound into the units by ``bind``, and
 ``dv/tests/top/top.f`` lists them, so every top-level test in every build
-runs them.
+runs them. The parity and map cache unit tests also run their own unit's
+checker.
 
 ========================= ====================== ===============================================
 Checker                   Bound into             Assertions
@@ -486,6 +621,15 @@ Checker                   Bound into             Assertions
 ``mdn_chk_sched_bound``   ``mdn_sched``          With a failed die, every read, program and
                                                  erase taken is answered within the completion
                                                  bound of the interface guide
+``mdn_chk_parity_entry``  ``mdn_parity``         For every slot and quarter, reconstruction
+                                                 XORs included: no pass summed without one
+                                                 outstanding, none outstanding at the last word
+                                                 of a write-through or at a take, and the parity
+                                                 program only after the descriptor and four
+                                                 answered write-throughs
+``mdn_chk_replay_order``  ``mdn_mapc``           Every MSHR's list pops its slots in the order
+                                                 they joined it, each replayed record as stored,
+                                                 and the last flag exactly on the last record
 ========================= ====================== ===============================================
 
 The valid-count and erase fence checkers learn an LBA's entry from the
@@ -550,6 +694,16 @@ are never drained (``mdn_sched_issue``)         proved, and BMC       seeds 1 an
                                                 tracked die ready and by the test at 50,000 cycles
                                                 not drained for 15    before the checker's bound
                                                 cycles at cycle 17
+Parity program sent after three answered        ``parity_entry`` not  ``mdn_chk_parity_entry`` fails
+write-throughs (``mdn_parity_desc``)            proved (induction     (parity test in random mode,
+                                                fails at the          default build, seed 1, at
+                                                descriptor            2,555 ns)
+                                                invariant)
+Replay list head not advanced by a pop          ``replay`` fails:     ``mdn_chk_replay_order`` fails
+(``mdn_mapc_replay``)                           BMC finds a record    (``mapc_random`` seed 1)
+                                                of the tracked list
+                                                leaving out of order
+                                                at step 10
 =============================================== ===================== =============================
 
 Properties still to add
@@ -558,12 +712,19 @@ Properties still to add
 These rules of the specification have no finished proof yet:
 
 - The map cache's order rule for one line, which the race proof assumes.
-  The ``mapc`` harness checks it to 18 cycles, short of a replayed answer
-  (see the ``mapc`` harness above).
-- With a failed die, every command completes within a stated bound. The
-  dispatch and drain step is proved (``sched_issue``), but the end-to-end
-  harness (``sched_bound``) reaches no answer, so the bound from a
-  command's input queue to its answer is checked in simulation only.
+  The ``mapc`` harness checks it for the whole cache to 18 cycles, short of
+  a replayed answer, and the ``replay`` harness checks the replay lists
+  alone to 16 cycles, with a replay. Neither is unbounded.
+- With a failed die, every command completes within a stated bound. Only
+  the first of its four parts is proved, without rewrites and selection
+  changes (``sched_issue``), and with them the issue stage passes a ready
+  die over for 29 cycles, past the bound of 28 that was tried
+  (``sched_issue_ext``). The
+  end-to-end harness (``sched_bound``) reaches no answer, so the bound from
+  a command's input queue to its answer is checked in simulation only.
+- The parity unit's summing (``parity_entry``) is written, but its
+  induction does not close yet. It covers only the slots
+  taken by the streams, with the reconstruction ports idle.
 
 To add a proof, put its harness and ``.sby`` file in a folder under
 ``formal``, add the folder and file to the default list in

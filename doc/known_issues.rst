@@ -159,21 +159,38 @@ Targets not met
   by the specification, and no other array has that much room to give.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
-  on a build of the cache with 8 lines and 2 MSHRs. It checks
-  the first answer after a miss (step 15) but no answer that leaves through
-  a replay, which needs more than 20 cycles, so the replay order runs only
-  in simulation (``mdn_chk_map_order``).
+  on a build of the cache with 8 lines and 2 MSHRs. It checks the first
+  answer after a miss (step 15) but no answer that leaves through a replay,
+  which needs more than 20 cycles. The replay lists are proved alone
+  (``replay``) with a replay at step 10, but only to 16 cycles, and without
+  write-back fills, read errors and parked requests. The replay order of
+  the whole cache runs in simulation (``mdn_chk_map_order`` and
+  ``mdn_chk_replay_order``).
 - The race proof (``map_race``) covers the map cache's entry-update stage
-  and assumes the cache's order rule for one line, which no proof proves.
+  and assumes the cache's order rule for one line, which no unbounded proof
+  proves.
 - No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. The proof of the scheduler's issue stage
-  (``sched_issue``) shows that a ready die, failed or not, is dispatched or
-  drained within 14 cycles, but it leaves out rewrites and changes of
-  ``die_sel_i``, and the end-to-end harness (``make formal
-  FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC in about five
-  minutes and no answer from PDR in 30, short of its 40-cycle bound. The
-  bound is checked by the rebuild tests and by ``mdn_chk_sched_bound`` in
-  simulation.
+  input queue to its answer. Of its four parts, only the pick of a ready
+  die is proved (``sched_issue``, within 14 cycles), and only without
+  rewrites and changes of ``die_sel_i``. With rewrites that follow
+  completions and selection changes 8 cycles apart, the harness
+  ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
+  each of its picks losing the issue slot to a completion, a rewrite's
+  bubble or a selection change, so the issue stage alone gives no bound.
+  The dispatch of the head command, the queue and pool limits and the
+  drain rate have no harness, and the part for reads passed by programs
+  waits for the scheduler's read priority rule. The end-to-end harness
+  (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
+  in about five minutes and no answer from PDR in 30, short of its 40-cycle
+  bound. The bound is checked by the rebuild tests and by
+  ``mdn_chk_sched_bound`` in simulation.
+- The parity unit's share of the rule that each data page enters its
+  parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
+  is not proved. Its induction kept finding unreachable states that the
+  supporting invariants did not yet exclude, and the last run gave no
+  answer within 1,200 s of processor time. It is left out of ``make
+  formal``. The rule is checked in simulation by
+  ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
 Weaknesses
 ----------

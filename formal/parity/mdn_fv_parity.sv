@@ -673,6 +673,8 @@ module mdn_fv_parity
           || (u_dut.u_desc.prog_valid_q && u_dut.u_desc.prog_q.slot == watch_slot_q)) begin
         assert (u_dut.taken[watch_slot_q]);
       end
+      assert (!(prog_out_q[watch_slot_q] && u_dut.u_desc.prog_valid_q
+                && u_dut.u_desc.prog_q.slot == watch_slot_q));
       if (!u_dut.taken[watch_slot_q]) begin
         assert (!desc_seen_q && !u_dut.u_desc.desc_valid_q[watch_slot_q]
                 && u_dut.u_desc.wt_count_q[watch_slot_q] == '0);

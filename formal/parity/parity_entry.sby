@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/parity/files.f --top mdn_fv_parity
