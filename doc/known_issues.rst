@@ -182,53 +182,38 @@ Targets not met
   Four designs have been tried.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
-  on a build of the cache with 8 lines and 2 MSHRs. It checks
-  the first answer after a miss (step 15) but no answer that leaves through
-  a replay, which needs more than 20 cycles, so the replay order runs only
-  in simulation (``mdn_chk_map_order``).
+  on a build of the cache with 8 lines and 2 MSHRs. It checks the first
+  answer after a miss (step 15) but no answer that leaves through a replay,
+  which needs more than 20 cycles. The replay lists are proved alone
+  (``replay``) with a replay at step 10, but only to 16 cycles, and without
+  write-back fills, read errors and parked requests. The replay order of
+  the whole cache runs in simulation (``mdn_chk_map_order`` and
+  ``mdn_chk_replay_order``).
 - The race proof (``map_race``) covers the map cache's entry-update stage
-  and assumes the cache's order rule for one line, which no proof proves.
+  and assumes the cache's order rule for one line, which no unbounded proof
+  proves.
 - No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. The proof of the scheduler's issue stage
-  (``sched_issue``) shows that a ready die, failed or not, is dispatched or
-  drained within 14 cycles, but it leaves out rewrites and changes of
-  ``die_sel_i``, and the end-to-end harness (``make formal
-  FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC in about five
-  minutes and no answer from PDR in 30, short of its 40-cycle bound. The
-  bound is checked by the rebuild tests, and the per-die counts it is built
-  from by ``mdn_chk_sched_bound``, in simulation only.
-
-Surviving mutants
------------------
-
-These rows of the mutant table survive the unit test they point at, and any
-other test that their reason names, and have neither a killing test nor a
-passing equivalence proof. The mutant run reports them as known and does
-not fail on them.
-
-====== ==================================================================
-mutant reason
-====== ==================================================================
-75     Reset value of a parity retire entry's part count. An entry is
-       loaded when it is pushed, and the head reads its count only while
-       the ring is not empty, so only entries pushed since the reset are
-       read. The module's own assertions allow marks and holds only of
-       outstanding entries, so no legal stimulus can kill the row. A
-       miter of mdn_parity_retire alone, with those assertions as
-       assumptions, must keep the whole ring (64 counts and two 8-bit
-       pointers), because PDR needs the invariant that every entry
-       between the pointers was pushed since reset. It had no answer
-       after 300 s of processor time.
-76     Reset value of the parity write stage's given-up mark of a lent
-       quarter. The mark is read only for the write-out of a
-       reconstruction quarter, and taking that quarter's first XOR
-       clears it, so no stimulus that keeps the reconstruction port's
-       order (the XORs of a quarter begin with a first one) can kill the
-       row. A proof needs that order as an assumption, and no assertion
-       of mdn_parity or its submodules checks it, so the miter rules do
-       not allow it. With such an assertion, a cut-down miter could keep
-       the marks and the reconstruction write-out queue.
-====== ==================================================================
+  input queue to its answer. Of its four parts, only the pick of a ready
+  die is proved (``sched_issue``, within 14 cycles), and only without
+  rewrites and changes of ``die_sel_i``. With rewrites that follow
+  completions and selection changes 8 cycles apart, the harness
+  ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
+  each of its picks losing the issue slot to a completion, a rewrite's
+  bubble or a selection change, so the issue stage alone gives no bound.
+  The dispatch of the head command, the queue and pool limits and the
+  drain rate have no harness, and the part for reads passed by programs
+  waits for the scheduler's read priority rule. The end-to-end harness
+  (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
+  in about five minutes and no answer from PDR in 30, short of its 40-cycle
+  bound. The bound is checked by the rebuild tests, and the per-die counts
+  it is built from by ``mdn_chk_sched_bound``, in simulation only.
+- The parity unit's share of the rule that each data page enters its
+  parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
+  is not proved. Its induction kept finding unreachable states that the
+  supporting invariants did not yet exclude, and the last run gave no
+  answer within 1,200 s of processor time. It is left out of ``make
+  formal``. The rule is checked in simulation by
+  ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
 Weaknesses
 ----------

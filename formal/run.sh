@@ -6,7 +6,8 @@ cd "$(dirname "$0")/.."
 
 # Name each proof by its folder and .sby file under formal/
 if [ "$#" -eq 0 ]; then
-  set -- meta/meta alloc/alloc_issue gc/gc_erase mapc/map_race mapc/mapc sched/sched_issue
+  set -- meta/meta alloc/alloc_issue gc/gc_erase mapc/map_race mapc/mapc mapc/replay mapc/replay_cover \
+    sched/sched_issue
 fi
 
 # Stop a proof that runs past its limit, which counts as a failure
@@ -78,4 +79,5 @@ if [ "$failed" -ne 0 ]; then
   echo "formal: not every proof passed"
   exit 1
 fi
-echo "formal: every proof passed"
+note_cpu
+echo "formal: every proof passed, $(read_cpu) s of processor time in all"
