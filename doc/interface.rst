@@ -339,10 +339,15 @@ Same die
   At most one command is outstanding on a die. Reads go first. A waiting
   parity program goes after at most one read, that is, a parity program is
   dispatched next whenever a read has been dispatched since the die's last
-  parity program while a parity program waited. Parity programs of one die go
-  in the order they were taken. Any other program or erase goes after at most
-  ``READ_BURST`` dispatches of reads and parity programs, counted since the
-  die's last program or erase that is not parity (or since the first one
+  parity program while a parity program waited. A die has two records, and
+  every program holds one from the time the die takes it until its completion.
+  A program, parity programs included, is taken only while a record is free,
+  and it waits from then on. A parity program that arrives while two programs
+  of its die are pending is taken when one of them completes, and reads
+  dispatched before that do not count against it. Parity programs of one die
+  go in the order they were taken. Any other program or erase goes after at
+  most ``READ_BURST`` dispatches of reads and parity programs, counted since
+  the die's last program or erase that is not parity (or since the first one
   queued, if the die had none queued), so parity programs never hold it back.
   When both a parity program and another program are due, the other program
   goes first. With ``READ_BURST`` at 0 programs and erases go ahead of reads
