@@ -350,19 +350,24 @@ Tests                            What they cover
 Die priority, waiting writes and the XOR port
 ---------------------------------------------
 
-These tests check the die priority, the reads that pass writes waiting for
-the allocator and the XOR port that takes one final page at a time, each
-from its rule in the interface guide, and the parity program and GC space
-cases at their limits. They run in the proof build, except
+These tests check the die priority, the reads that pass writes waiting for the
+allocator and the XOR port that takes one final page at a time, each from its
+rule in the interface guide, and the parity program and GC space cases at
+their limits. They run in the proof build, except
 ``top_sp_fail_last_rewrite``, which needs the dies of the default build for
 the three exclusions its failures leave. A die's queue cannot be seen at the
 ports, so the priority checker counts a program as waiting only from 300
-cycles after the bench can see that it exists: a parity program from the
-write response of its parity handles, and a GC data page from the parity
-unit's read of each of its units. The write window holds 32 units, and the
-interface guide gives no depth for the queue of writes behind it, so the
-write-queue tests send nine writes of four units, 36 units against the 32 of
-the window, and assume the queue holds at least two commands.
+cycles after the bench can see that it exists: a parity program from the write
+response of its parity handles, and a GC data page from the parity unit's read
+of each of its units. A parity program is taken by its die only while one of
+the die's two records is free (interface guide, Ordering, Same die). When
+another program of its die completes later than 64 cycles before that point,
+the parity program may have waited for the record that completion frees, so it
+counts as waiting from 300 cycles after the first such completion. The write
+window holds 32 units, and the interface guide gives no depth for the queue of
+writes behind it, so the write-queue tests send nine writes of four units, 36
+units against the 32 of the window, and assume the queue holds at least two
+commands.
 
 ================================= ===========================================
 Tests                             What they cover

@@ -370,8 +370,35 @@ endtask
 // since the die's last program or erase that is not parity. A program only
 // counts as waiting from a margin after the bench can see that it exists:
 // for parity, the write responses of its parity handles, and for a GC data
-// page, the parity unit's read of each of its units.
+// page, the parity unit's read of each of its units. A parity program is
+// taken by its die only while one of the die's two records is free. If it
+// finds both in use, it takes the one freed by the die's next program
+// completion, so it counts as waiting only from a margin after that
+// completion. SpecRecordSlack covers a completion shortly before the margin
+// ends that the scheduler has not yet processed.
 localparam int unsigned SpecQueueMargin = 300;
+localparam int unsigned SpecRecordSlack = 64;
+
+// First completion of another program on a die inside a window, or 0
+function automatic longint unsigned spec_first_program_done(int unsigned event_index,
+                                                            longint unsigned after);
+  longint unsigned found;
+  mdn_tb_chan_event current;
+  current = chan_events[event_index];
+  found = 0;
+  for (int other = event_index - 1; other >= 0; other--) begin
+    mdn_tb_chan_event earlier;
+    earlier = chan_events[other];
+    if (earlier.die != current.die || earlier.cmd.op != CH_PROGRAM || !earlier.done) begin
+      continue;
+    end
+    if (earlier.done_cycle > after && earlier.done_cycle < current.issue_cycle &&
+        (found == 0 || earlier.done_cycle < found)) begin
+      found = earlier.done_cycle;
+    end
+  end
+  return found;
+endfunction
 
 function automatic bit spec_is_plain_write(mdn_tb_chan_event event_entry);
   return event_entry.cmd.op == CH_ERASE ||
@@ -429,6 +456,18 @@ task automatic spec_check_die_priority(longint unsigned since, int unsigned targ
       continue;
     end
     queued += SpecQueueMargin;
+
+    // Wait for a record while two programs of the die are pending
+    if (current.kind == mdn_tb_chan_event::KIND_PARITY) begin
+      longint unsigned freed;
+      freed = spec_first_program_done(index, queued - SpecRecordSlack);
+      if (freed != 0 && freed + SpecQueueMargin > queued) begin
+        queued = freed + SpecQueueMargin;
+      end
+      if (queued >= current.issue_cycle) begin
+        continue;
+      end
+    end
 
     // Dispatches on the die while it waited
     last_plain = 0;
