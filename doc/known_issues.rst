@@ -29,15 +29,6 @@ top_parity_two_streams          Seed 1: GC relocates 60 units while the host wri
                                 their own stream outstanding at the port. The 7 stripes
                                 with only their final page outstanding take at most
                                 1,162 cycles.
-top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is parity in the
-                                host superblock 2 and data in the GC superblock 3, with host
-                                reads and parity programs queued on it. The GC program of
-                                superblock 3 row 2 on die 2, whose last unit the parity unit
-                                read at cycle 71,245, is dispatched at cycle 81,542 after 3
-                                reads and 2 parity programs on that die (the rule allows 2).
-                                Also the parity program of superblock 2 row 4 on die 2, whose
-                                write-out was answered by cycle 67,415, is dispatched at
-                                cycle 71,995 after 2 reads. Waits for the new die priority.
 top_sp_reads_past_credit_wait   Seed 1: 200 random reads are taken at 319 per 1,000 cycles
                                 alone. With nine writes of four units waiting for credits the
                                 port takes seven of them and holds the eighth, so none of the
