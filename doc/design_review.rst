@@ -360,8 +360,7 @@ it. Its findings are below.
        not parity. A waiting parity program goes after at most one read.
      - ``sched_parity_stream`` (unit, the GC program goes after exactly
        ``READ_BURST`` reads and parity programs for 1, 2, 4 and 8),
-       ``top_sp_parity_priority`` (top level; its parity check is on the
-       known-issues list)
+       ``top_sp_parity_priority`` (top level)
    * - C3
      - Every freed slot goes to a stream that already waits, so no slot
        becomes the lending slot, and degraded reads and rebuild
