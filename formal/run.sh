@@ -79,5 +79,4 @@ if [ "$failed" -ne 0 ]; then
   echo "formal: not every proof passed"
   exit 1
 fi
-note_cpu
-echo "formal: every proof passed, $(read_cpu) s of processor time in all"
+echo "formal: every proof passed"
