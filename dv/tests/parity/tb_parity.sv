@@ -1722,6 +1722,27 @@ module tb;
       if (recon_checked == 0) begin
         fail("no reconstruction was checked");
       end
+    end else if (mode == "turn_start") begin
+      // Start the borrower and the streams in the same cycle after reset. No slot event has
+      // happened yet, so no read turn may open before the first take, and a lend while the
+      // streams wait fails in the read turn checks.
+      recon_on = 1'b1;
+      $display("phase: quarter requests and slot wants start together after reset");
+      random_knobs(1'b0);
+      pages_min = 1;
+      pages_max = 2;
+      qtr_req_pct = 100;
+      free_delay_min = 200;
+      free_delay_max = 400;
+      apply_reset(5);
+      enable_unit();
+      lending_on = 1'b1;
+      run_stripes(4, 4, 1000000);
+      wait_idle();
+      $display("%0d stripes, %0d lends, %0d of them in read turns", stripes_done, lends, turn_lends);
+      if (lends == 0) begin
+        fail("no quarter was lent");
+      end
     end else begin
       if ($test$plusargs("errors")) begin
         r_err_per10k = 4;
