@@ -206,6 +206,28 @@ Targets not met
   formal``. The rule is checked in simulation by
   ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
+Surviving mutants
+-----------------
+
+These rows of the mutant table survive every test of their unit and have
+neither a killing test nor a finished equivalence proof. The mutant run
+reports them as known and does not fail on them.
+
+====== ==================================================================
+mutant reason
+====== ==================================================================
+130    Reset value of ``pop_q`` in ``mdn_sched_core``. While it is set,
+       the late state write of a dispatch writes zeros to the words of
+       die 0 in the die state and record register files, in reset and in
+       the first cycle after it. Reset clears ``state_init_q`` and
+       ``rec_valid_q``, and ``mdn_sched_state`` reads a die's state as zero
+       until ``state_init_q`` is set (``if (!b_state_init_i) st = '0;``)
+       and compares a record slot only while its ``rec_valid_q`` bit is
+       set, so no test can see the writes. A miter has not been built,
+       because it would have to keep both register files and the die busy
+       rules that keep a read of a die away from its pending late write.
+====== ==================================================================
+
 Weaknesses
 ----------
 
