@@ -141,6 +141,7 @@ module tb;
   logic          [     BlockW-1:0]             free_cand;
   logic          [       BlockW:0]             free_count;
   logic          [    NumDies-1:0]             die_excl_mask;
+  logic          [    NumDies-1:0]             die_failed_mask;
   logic                                        credit_valid;
   logic          [ValidCountW-1:0]             credit;
   logic                                        close_req_valid;
@@ -256,7 +257,7 @@ module tb;
       .free_cand_i       (free_cand),
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
-      .die_failed_mask_i (die_excl_mask),
+      .die_failed_mask_i (die_failed_mask),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
@@ -1596,7 +1597,7 @@ module tb;
           if (opening[sb]) begin
             logic [MaxDies-1:0] member;
             member = ~records[sb].retired & ~MaxDies'(die_excl_mask) & MaxDies'({NumDies{1'b1}});
-            if (rec_req.record.member != member) fail("member mask of the opened superblock");
+            if (rec_req.record.member !== member) fail("member mask of the opened superblock");
             if (int'(rec_req.record.rotation) != rotation_exp) begin
               fail($sformatf("rotation %0d, expected %0d", rec_req.record.rotation, rotation_exp));
             end
@@ -2037,6 +2038,7 @@ module tb;
     close_req_die = '0;
     credit = '0;
     die_excl_mask = '0;
+    die_failed_mask = '0;
     for (int i = 0; i < NumBlocks; i++) begin
       sb_state[i] = SB_FREE;
       records[i] = '0;
@@ -2063,6 +2065,13 @@ module tb;
           for (int d = Width + 1; d < 2 * Width && d < NumDies; d++) records[i].retired[d] = 1'b1;
         end
         die_excl_mask[NumDies-1] = 1'b1;
+        die_failed_mask[NumDies-1] = 1'b1;
+      end
+      "exclshort": begin
+        host_total = 40;
+        // Exclude every die of group 0 but one, with none of them failed. A later group of two
+        // members remains, so the exclusions apply.
+        for (int d = 0; d < Width - 1; d++) die_excl_mask[d] = 1'b1;
       end
       "fail": begin
         host_total = 300;
