@@ -200,6 +200,8 @@ A read turn keeps streams that always want a slot from holding off the
 degraded reads for good. The pool notes whether the last slot event was a
 take by a stream or a lend. A turn opens when ``qtr_req_valid_i`` is high
 and either a stream takes a slot in that cycle or the last event was a take.
+No event has happened after reset, so a request that waits from the start
+opens no turn until the first take.
 While a turn is open, or about to open, and no slot lends, no new slot is
 offered, so the next free slot becomes the lending slot. Once the turn has
 lent a quarter, it closes when a quarter returns or all four are out, and it
