@@ -387,8 +387,10 @@ hold. Both must be logged unprotected.
 The ``unprotected`` flag of ``slot_stripe_o[s]`` is set in the cycle after
 an unprotected report of slot ``s`` is taken, or after a failed parity
 program of the slot is taken while a slot is held. It stays set until the
-slot's release. Such a slot is released only after the record engine has
-read back a record of the superblock with ``RecFlagUnprotected`` set. The
+slot's release. A parity program whose die has failed (see Failures) does
+not set it, because no record flag is written for that stripe and the slot
+would wait for one forever. A slot with the flag set is released only after
+the record engine has read back a record of the superblock with ``RecFlagUnprotected`` set. The
 reconstruction unit reads records on its own DRAM port, so this order
 makes sure that once the slot is gone, every record read it sends sees the
 flag.

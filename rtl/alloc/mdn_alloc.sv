@@ -727,6 +727,7 @@ module mdn_alloc
       .free_o        (slot_free_o),
       .hold_pending_o(hold_pending),
       .held_valid_i  (held_valid_i),
+      .die_failed_mask_i(die_failed_mask_i),
       .unprot_i      (unprot_valid_i && unprot_ready_o),
       .unprot_slot_i (unprot_slot_i),
       .unprot_done_i (unprot_done),
@@ -821,6 +822,13 @@ module mdn_alloc
   `MDN_ASSERT(mdn_alloc_xor_window_host, xor_ahead[STREAM_HOST] <= XorWindow)
   `MDN_ASSERT(mdn_alloc_xor_window_gc, xor_ahead[STREAM_GC] <= XorWindow)
   `MDN_ASSERT(mdn_alloc_pad_evt_room, !(pad_evt_extra_q && pad_page_evt == 2'b11))
+
+  // Keep a slot waiting for its record flag only when the completion stage writes that flag
+  for (genvar s = 0; s < NumSlots; s++) begin : g_unprot_logged
+    `MDN_ASSERT(mdn_alloc_unprot_logged,
+                $rose(slot_stripe_o[s].unprotected) |-> cpl_err_valid && cpl_err.code == ERR_UNPROTECTED)
+  end
+
   `MDN_COVER(mdn_alloc_cover_err_overflow, err_overflow_q)
   `MDN_COVER(mdn_alloc_cover_pad_evt_both, pad_page_evt == 2'b11)
   `MDN_ASSERT_KNOWN(mdn_alloc_wr_unit_valid_known, wr_unit_valid_i)
