@@ -467,6 +467,13 @@ either order can be seen and both are correct. Every test named here runs in
      - The first stripe keeps its slot and logs error 11. The second is
        marked unprotected and logs error 9, and its slot is freed.
      - ``top_rb_parity_second``, ``top_rb_held_release``
+   * - Failure declaration of a die while a slot is held and parity programs
+       to that die are queued
+     - The held slot stays held. Each stripe whose parity program was queued
+       on the die has its slot freed without a hold, and nothing is logged
+       for it, as for any open stripe whose parity die fails. Every command
+       completes.
+     - ``top_rb_parity_held_early``
    * - Read looked up at a victim and the erase of the victim
      - The erase waits until the read has completed.
      - ``top_gc_erase_fence``

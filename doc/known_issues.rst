@@ -250,20 +250,12 @@ Weaknesses
 - The write queue of the interface guide (Host command port) is not in the
   RTL yet, so ``top_sp_reads_past_credit_wait``,
   ``top_sp_read_in_waiting_write`` and ``top_sp_wait_superblock`` stay on the
-  list above. A front end that takes writes into such a queue moves two
-  rebuild tests onto hangs that the present RTL also shows when its timing
-  is changed by hand, so those hangs must be fixed first:
-
-  * ``top_rb_parity_held`` with the data die declared failed at cycle
-    30,547, as soon as the parity program of row 0 has failed (the test as
-    written declares it only after its last write is taken, at cycle
-    90,722). Slot 0 stays held, slots 1 to 4 stay taken, both streams wait
-    for a slot, and the host stream, closing its superblock early, holds a
-    full page. Of the 27 commands sent by then, 7 never complete, and the
-    run ends at the watchdog.
-  * ``top_rb_prog_fail_last`` on seed 3 (seeds 1, 2 and 4 pass). The
-    rebuild stops at checkpoint 4 with its walk at superblock 8, and the run
-    ends at the watchdog although every host command completes.
+  list above. A front end that takes writes into such a queue moves
+  ``top_rb_prog_fail_last`` on seed 3 (seeds 1, 2 and 4 pass) onto a hang
+  that the present RTL also shows when its timing is changed by hand, so
+  that hang must be fixed first. The rebuild stops at checkpoint 4 with its
+  walk at superblock 8, and the run ends at the watchdog although every host
+  command completes.
 
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its

@@ -980,13 +980,17 @@ task automatic test_rb_prog_fail_last();
 endtask
 
 // A parity program fails and its slot is held as the stripe's parity; a data
-// die of the stripe then fails, and its reads are rebuilt from the held slot
+// die of the stripe then fails, and its reads are rebuilt from the held slot.
+// With +fail_die_early the die fails while the writes go on, so parity
+// programs of the next superblock can still be queued on it.
 task automatic test_rb_parity_held();
   mdn_ref_layout layout;
   int unsigned parity_die;
   int unsigned data_die;
   int unsigned on_die[$];
   int unsigned lba_count;
+  bit early;
+  bit writes_taken;
   bit ok;
 
   // Size the data to the drive left after the failure. With the data die failed, a proof-size
@@ -1003,12 +1007,38 @@ task automatic test_rb_parity_held();
 
   // Slow reads keep the stripe repair, and so the hold, long
   chan_knobs.latency(20_000, 20_000, 60, 200);
-  write_lbas(0, lba_count);
+  early = $test$plusargs("fail_die_early");
+  writes_taken = 1'b0;
+  // Write from a thread of its own when the die must fail between writes
+  if (early) begin
+    fork
+      begin
+        write_lbas(0, lba_count);
+        writes_taken = 1'b1;
+      end
+    join_none
+  end else begin
+    write_lbas(0, lba_count);
+    writes_taken = 1'b1;
+  end
   while (flash.program_failures == 0) begin
     step();
   end
   $display("tb: cycle %0d, the parity program of row 0 failed", mdn_tb_pkg::cycle);
+
+  // Declare the die early, once the hold is logged and host data has filled two rows of the
+  // next superblock. Their parity programs can then still wait on the failed die.
+  while (early && (u_fw.count_log(ERR_PARITY_FAIL) == 0 || !host_row_reached(1, 1))) begin
+    u_fw.read_log();
+    repeat (64) step();
+  end
   declare_failed(data_die);
+
+  // Wait for the writes still to be taken
+  while (!writes_taken) begin
+    step();
+  end
+  $display("tb: cycle %0d, all %0d LBAs taken", mdn_tb_pkg::cycle, lba_count);
   predict_reads(lba_count, 1'b0);
   recon_model.lbas_on_die(data_die, lba_count, on_die);
 
@@ -1103,6 +1133,17 @@ task automatic clear_exclusion(int unsigned die);
   u_fw.write_reg(RegDieSelect, die);
   u_fw.write_reg(RegDieCommand, DieCommandClearExclusion);
 endtask
+
+// A host data program has reached a row of a superblock, or a later row
+function automatic bit host_row_reached(int unsigned block, int unsigned row);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA &&
+        chan_events[index].cmd.block == block && chan_events[index].cmd.page >= row) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
 
 // Superblock a stream places host data into now, from the newest host data
 // program, or -1
