@@ -109,6 +109,8 @@ module mdn_front
   logic [StampIdxW-1:0] stamp_free_idx;
   logic [StampW-1:0] fence_stamp;
   logic read_accept;
+  logic read_path_push;
+  logic write_overlap;
   logic lookup_stamp_ready;
   logic lookup_stamp_valid;
   logic [StampW-1:0] lookup_stamp_head;
@@ -116,6 +118,11 @@ module mdn_front
   logic first_read_fire;
   logic [StampW-1:0] stamp_lookup_q;
   logic intake_empty;
+  logic write_cmd_push;
+  logic write_cmd_ready;
+  host_cmd_t write_cmd;
+  logic [LbaW-1:0] write_cmd_end;
+  logic [WrCmdCountW-1:0] write_cmd_count;
 
   mdn_front_intake u_intake (
       .clk_i            (clk_i),
@@ -128,6 +135,12 @@ module mdn_front
       .cmd_valid_o      (cmd_valid),
       .cmd_pop_i        (cmd_pop),
       .cmd_o            (cmd_head),
+      .write_cmd_push_o (write_cmd_push),
+      .write_cmd_ready_i(write_cmd_ready),
+      .write_cmd_o      (write_cmd),
+      .write_cmd_end_o  (write_cmd_end),
+      .write_cmd_count_i(write_cmd_count),
+      .write_overlap_i  (write_overlap),
       .slot_free_count_i(slot_free_count),
       .slot_alloc_o     (slot_alloc),
       .slot_count_o     (slot_count),
@@ -149,11 +162,12 @@ module mdn_front
       .stamp_oldest_o   (stamp_oldest_o),
       .fence_stamp_o    (fence_stamp),
       .read_accept_o    (read_accept),
+      .read_path_o      (read_path_push),
       .empty_o          (intake_empty)
   );
 
   // ---------------------------------------------------------------------------
-  // Splitter
+  // Read and trim splitter, write queue
   // ---------------------------------------------------------------------------
 
   logic split_active_q;
@@ -164,12 +178,16 @@ module mdn_front
   logic [CountW-1:0] split_unit_q;
   logic [CountW-1:0] split_left_q;
 
-  logic split_needs_win;
-  logic split_out_valid;
   logic split_fire;
+  logic read_fire;
+  logic read_ready;
+  logic read_search;
+  logic split_needs_win;
+  logic read_done;
   logic split_last;
   logic split_load;
   split_unit_t split_unit;
+  split_unit_t read_unit;
   logic win_free_valid;
   logic [WinIdxW-1:0] win_free_idx;
   logic s_valid_q;
@@ -177,23 +195,35 @@ module mdn_front
   logic s_load;
   logic s_move;
 
-  assign split_needs_win = (split_kind_q == UK_WRITE) || (split_kind_q == UK_TRIM);
-  assign split_out_valid = split_active_q && (!split_needs_win || win_free_valid);
-  assign split_fire = split_out_valid && s_load;
-  assign split_last = (split_kind_q == UK_FLUSH) || (split_left_q == CountW'(1));
-  assign split_load = cmd_valid && (!split_active_q || (split_fire && split_last));
+  logic write_queue_unit_valid;
+  split_unit_t write_queue_unit;
+  logic write_queue_needs_win;
+  logic write_queue_needs_wr;
+  logic write_queue_ready;
+  logic write_queue_fire;
+  logic write_queue_hit;
+  logic write_queue_hit_trim;
+  logic [HandleW-1:0] write_queue_hit_base;
+  logic write_queue_empty;
+  logic wr_credit;
+  logic write_turn_q;
+  logic pick_write;
+
+  assign split_last = (split_left_q == CountW'(1));
+  assign read_done = read_fire && split_last;
+  assign split_load = cmd_valid && (!split_active_q || read_done);
   assign cmd_pop = split_load;
 
   always_comb begin
-    split_unit.kind = split_kind_q;
-    split_unit.tag = split_tag_q;
-    split_unit.unit = split_unit_q;
-    split_unit.lba = split_lba_q;
-    split_unit.handle = split_handle_q;
-    split_unit.win = win_free_idx;
+    read_unit = '0;
+    read_unit.kind = split_kind_q;
+    read_unit.tag = split_tag_q;
+    read_unit.unit = split_unit_q;
+    read_unit.lba = split_lba_q;
+    read_unit.handle = split_handle_q;
   end
 
-  // Step through the units of the head command
+  // Step through the units of the head read or trim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_active_q <= 1'b0;
@@ -212,7 +242,7 @@ module mdn_front
         split_handle_q <= cmd_head.handle;
         split_unit_q <= '0;
         split_left_q <= cmd_head.count;
-      end else if (split_fire) begin
+      end else if (read_fire) begin
         if (split_last) begin
           split_active_q <= 1'b0;
         end
@@ -222,6 +252,61 @@ module mdn_front
         split_left_q <= split_left_q - 1'b1;
       end
     end
+  end
+
+  mdn_front_write_queue u_write_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (write_cmd_push),
+      .push_ready_o (write_cmd_ready),
+      .push_cmd_i   (write_cmd),
+      .push_end_i   (write_cmd_end),
+      .count_o      (write_cmd_count),
+      .overlap_o    (write_overlap),
+      .read_push_i  (read_path_push),
+      .read_done_i  (read_done),
+      .unit_valid_o (write_queue_unit_valid),
+      .unit_o       (write_queue_unit),
+      .unit_fire_i  (write_queue_fire),
+      .search_load_i(split_fire),
+      .search_read_i(read_search),
+      .search_lba_i (split_lba_q),
+      .pick_load_i  (s_move),
+      .hit_o        (write_queue_hit),
+      .hit_trim_o   (write_queue_hit_trim),
+      .hit_base_o   (write_queue_hit_base),
+      .empty_o      (write_queue_empty)
+  );
+
+  // A write unit or flush marker leaves the queue only when the allocator queue has room for it
+  // and for those in stages S and C, so that stage C never waits on the allocator.
+  assign write_queue_needs_win = (write_queue_unit.kind == UK_WRITE) || (write_queue_unit.kind == UK_TRIM);
+  assign write_queue_needs_wr = (write_queue_unit.kind == UK_WRITE) || (write_queue_unit.kind == UK_FLUSH);
+  assign write_queue_ready = write_queue_unit_valid && (!write_queue_needs_win || win_free_valid) &&
+      (!write_queue_needs_wr || wr_credit);
+
+  // A trim unit takes a window entry, as a write unit does
+  assign read_ready = split_active_q && ((split_kind_q != UK_TRIM) || win_free_valid);
+
+  // Alternate between the read splitter and the write queue when both have a unit
+  assign pick_write = write_queue_ready && (!read_ready || write_turn_q);
+  assign split_fire = s_load && (read_ready || write_queue_ready);
+  assign write_queue_fire = split_fire && pick_write;
+  assign read_fire = split_fire && !pick_write;
+  assign read_search = read_fire && (split_kind_q == UK_READ);
+  assign split_needs_win = (split_unit.kind == UK_WRITE) || (split_unit.kind == UK_TRIM);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_turn_q <= 1'b0;
+    end else if (split_fire) begin
+      write_turn_q <= !pick_write;
+    end
+  end
+
+  always_comb begin
+    split_unit = pick_write ? write_queue_unit : read_unit;
+    split_unit.win = win_free_idx;
   end
 
   // ---------------------------------------------------------------------------
@@ -281,12 +366,12 @@ module mdn_front
       .free_valid_o      (win_free_valid),
       .free_idx_o        (win_free_idx),
       .alloc_i           (split_fire && split_needs_win),
-      .alloc_trim_i      (split_kind_q == UK_TRIM),
-      .alloc_lba_i       (split_lba_q),
-      .alloc_handle_i    (split_handle_q),
-      .alloc_tag_i       (split_tag_q),
+      .alloc_trim_i      (split_unit.kind == UK_TRIM),
+      .alloc_lba_i       (split_unit.lba),
+      .alloc_handle_i    (split_unit.handle),
+      .alloc_tag_i       (split_unit.tag),
       .search_load_i     (split_fire),
-      .search_lba_i      (split_lba_q),
+      .search_lba_i      (split_unit.lba),
       .pick_load_i       (s_move),
       .hit_o             (win_hit),
       .hit_trim_o        (win_hit_trim),
@@ -331,9 +416,13 @@ module mdn_front
   logic c_lookup;
   logic c_room;
   logic lookup_free;
+  logic c_hit;
+  logic [HandleW-1:0] write_queue_hit_handle;
 
-  assign c_wants_hit = (c_q.kind == UK_READ) && win_hit;
-  assign c_lookup = (c_q.kind == UK_READ) && !win_hit;
+  // A hit in the write queue is younger than any hit in the window
+  assign c_hit = win_hit || write_queue_hit;
+  assign c_wants_hit = (c_q.kind == UK_READ) && c_hit;
+  assign c_lookup = (c_q.kind == UK_READ) && !c_hit;
   assign c_wants_map = c_lookup || ((c_q.kind == UK_TRIM) && !win_blocked);
   assign c_wants_wr = (c_q.kind == UK_WRITE) || (c_q.kind == UK_FLUSH);
 
@@ -383,12 +472,20 @@ module mdn_front
 
   assign stamp_lookup_o = stamp_lookup_q;
 
+  // Form the handle of a queued write from its first handle less its first LBA
+  assign write_queue_hit_handle = write_queue_hit_base + c_q.lba[HandleW-1:0];
+
   always_comb begin
     hit_event = '0;
     hit_event.tag = c_q.tag;
     hit_event.unit = c_q.unit;
-    hit_event.loc = win_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
-    hit_event.handle = win_hit_trim ? '0 : win_hit_handle;
+    if (write_queue_hit) begin
+      hit_event.loc = write_queue_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
+      hit_event.handle = write_queue_hit_trim ? '0 : write_queue_hit_handle;
+    end else begin
+      hit_event.loc = win_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
+      hit_event.handle = win_hit_trim ? '0 : win_hit_handle;
+    end
   end
 
   always_comb begin
@@ -609,7 +706,13 @@ module mdn_front
   // Write units to the allocator
   // ---------------------------------------------------------------------------
 
-  logic [WrCountW-1:0] wr_queue_count_unused;
+  logic [WrCountW-1:0] wr_queue_count;
+  logic [1:0] wr_units_ahead;
+
+  // Count write units and flush markers in stages S and C
+  assign wr_units_ahead = 2'(s_valid_q && ((s_q.kind == UK_WRITE) || (s_q.kind == UK_FLUSH))) +
+      2'(c_valid_q && c_wants_wr);
+  assign wr_credit = (32'(wr_queue_count) + 32'(wr_units_ahead)) < WrQueueDepth;
 
   mdn_fifo #(
       .Width($bits(wr_unit_t)),
@@ -623,7 +726,7 @@ module mdn_front
       .pop_valid_o (wr_queue_valid),
       .pop_ready_i (wr_unit_valid_o && wr_unit_ready_i),
       .pop_data_o  (wr_queue_head),
-      .count_o     (wr_queue_count_unused)
+      .count_o     (wr_queue_count)
   );
 
   // A write that follows an older trim of its LBA waits for the trim to leave
@@ -797,7 +900,7 @@ module mdn_front
   logic idle_q;
   logic idle_d;
 
-  assign idle_d = intake_empty && !split_active_q && !s_valid_q && !c_valid_q && win_empty &&
+  assign idle_d = intake_empty && !split_active_q && write_queue_empty && !s_valid_q && !c_valid_q && win_empty &&
       !map_queue_valid && lookups_empty && !wr_queue_valid && !hit_queue_valid && tagpipe_empty && cpl_empty &&
       !done_valid_q && slots_empty;
 
@@ -818,7 +921,8 @@ module mdn_front
                         cfg_i.pad_handle, cfg_i.summary_handle_base, cfg_i.gc_handle_base,
                         cfg_i.gc_handle_count, cfg_i.recon_handle_base, cfg_i.pad_idle,
                         cfg_i.read_burst, cfg_i.fail_threshold, cfg_i.gc_threshold,
-                        cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio, intake_info[31], slot_unused_uncorr};
+                        cfg_i.wl_threshold, cfg_i.gc_start, cfg_i.wl_ratio, intake_info[31], slot_unused_uncorr,
+                        cmd_head.op[2]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -834,9 +938,18 @@ module mdn_front
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
   `MDN_ASSERT(mdn_front_fence_room, fence_push |-> fence_ready)
-  `MDN_ASSERT(mdn_front_split_count,
-              split_active_q && (split_kind_q != UK_FLUSH) |-> split_left_q != '0)
-  `MDN_COVER(mdn_front_window_stall, split_active_q && split_needs_win && !win_free_valid)
+  `MDN_ASSERT(mdn_front_split_count, split_active_q |-> split_left_q != '0)
+  `MDN_ASSERT(mdn_front_wr_credit, c_valid_q && c_wants_wr |-> wr_queue_ready)
+  `MDN_ASSERT(mdn_front_read_ahead_write, read_fire |-> !write_queue_fire)
+  `MDN_ASSERT(mdn_front_read_queue_op,
+              cmd_valid |-> (cmd_head.op == HOST_READ) || (cmd_head.op == HOST_TRIM))
+  `MDN_COVER(mdn_front_window_stall,
+             write_queue_unit_valid && write_queue_needs_win && !win_free_valid)
+  `MDN_COVER(mdn_front_read_past_write, read_fire && write_queue_unit_valid && !write_queue_ready)
+  `MDN_COVER(mdn_front_queue_hit_write,
+             c_fire && c_wants_hit && write_queue_hit && !write_queue_hit_trim)
+  `MDN_COVER(mdn_front_queue_hit_trim,
+             c_fire && c_wants_hit && write_queue_hit && write_queue_hit_trim)
   `MDN_COVER(mdn_front_trim_parked, park_take)
   `MDN_COVER(mdn_front_log_drop, log_new && !log_take)
   `MDN_COVER(mdn_front_page_one_tag, done_fire && (done_units == PageUnitsW'(SectorsPerPage)))

@@ -16,10 +16,18 @@ module mdn_front_intake
     output logic      host_cmd_ready_o,
     input  host_cmd_t host_cmd_i,
 
-    // Checked commands toward the splitter
+    // Checked reads toward the read splitter
     output logic      cmd_valid_o,
     input  logic      cmd_pop_i,
     output host_cmd_t cmd_o,
+
+    // Checked writes, flushes and trims behind a queued write toward the write queue
+    output logic                        write_cmd_push_o,
+    input  logic                        write_cmd_ready_i,
+    output host_cmd_t                   write_cmd_o,
+    output logic      [       LbaW-1:0] write_cmd_end_o,
+    input  logic      [WrCmdCountW-1:0] write_cmd_count_i,
+    input  logic                        write_overlap_i,
 
     // Unit counter of a multi-unit command
     input  logic [SlotCountW-1:0] slot_free_count_i,
@@ -51,6 +59,7 @@ module mdn_front_intake
     output logic [StampW-1:0] stamp_oldest_o,
     output logic [StampW-1:0] fence_stamp_o,
     output logic              read_accept_o,
+    output logic              read_path_o,
 
     output logic empty_o
 );
@@ -85,6 +94,11 @@ module mdn_front_intake
   logic slot_room;
   host_status_e b_status;
   logic cmdq_ready;
+  logic dest_ready;
+  logic b_wpath;
+  logic b_rpath;
+  logic b_queued;
+  logic queue_room;
   logic span_full;
   logic settled;
   logic [StampIdxW-1:0] stamp_take;
@@ -103,8 +117,13 @@ module mdn_front_intake
   assign offer_need_slot = needs_counter(host_cmd_i.op, host_cmd_i.count);
   assign slot_room = slot_free_count_i > SlotCountW'(b_valid_q && b_need_slot);
 
+  // Stop the port while the write queue is full, counting a command in B that is on its way
+  // there, so that a write never waits in B in front of a read
+  assign queue_room = (32'(write_cmd_count_i) + 32'(b_valid_q && b_queued)) < WrCmdDepth;
+
   // Take at most one command every second cycle
-  assign host_cmd_ready_o = active_q && enable_i && !a_valid_q && (!offer_need_slot || slot_room);
+  assign host_cmd_ready_o = active_q && enable_i && !a_valid_q && (!offer_need_slot || slot_room) &&
+      queue_room;
   assign cmd_accept = host_cmd_valid_i && host_cmd_ready_o;
   assign a_move = a_valid_q && (!b_valid_q || b_fire);
 
@@ -139,6 +158,13 @@ module mdn_front_intake
   assign b_read = (b_cmd_q.op == HOST_READ);
   assign b_write = (b_cmd_q.op == HOST_WRITE);
   assign b_table = b_read || b_write;
+  assign b_queued = b_write || (b_cmd_q.op == HOST_TRIM) || (b_cmd_q.op == HOST_FLUSH);
+
+  // A trim follows a write or trim of its LBAs that is still queued, and otherwise goes with
+  // the reads, so that it never waits behind a write of other LBAs
+  assign b_wpath = b_write || (b_cmd_q.op == HOST_FLUSH) ||
+      ((b_cmd_q.op == HOST_TRIM) && write_overlap_i);
+  assign b_rpath = b_read || ((b_cmd_q.op == HOST_TRIM) && !write_overlap_i);
   assign b_need_slot = needs_counter(b_cmd_q.op, b_cmd_q.count);
 
   always_comb begin
@@ -158,18 +184,20 @@ module mdn_front_intake
   // Every read takes a stamp, also a rejected one, and holds it until its completion.
   // A read or write waits while the tag pipeline writes a count back to the table.
   assign b_error = (b_status != HST_OK);
+  assign dest_ready = b_rpath ? cmdq_ready : write_cmd_ready_i;
   assign b_fire = b_valid_q && (!b_read || !span_full) && !(b_table && table_busy_i) &&
-      (b_error ? err_ready_i : cmdq_ready);
+      (b_error ? err_ready_i : dest_ready);
   assign b_accept = b_fire && !b_error;
 
   assign slot_alloc_o = b_accept && b_need_slot;
   assign read_accept_o = b_accept && b_read;
+  assign read_path_o = b_accept && b_rpath;
   assign slot_count_o = b_cmd_q.count;
 
   // Hold the table port for a read or write in B that has room to go, before its checks
   // settle. A read that cannot go must not hold it, or it would wait on the completions
   // behind it.
-  assign table_hold_o = b_valid_q && b_table && (!b_read || !span_full) && cmdq_ready;
+  assign table_hold_o = b_valid_q && b_table && (!b_read || !span_full) && dest_ready;
   assign table_we_o = b_accept && b_table;
   assign table_tag_o = b_cmd_q.tag;
 
@@ -203,7 +231,7 @@ module mdn_front_intake
   ) u_cmd_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(b_accept),
+      .push_valid_i(b_accept && b_rpath),
       .push_ready_o(cmdq_ready),
       .push_data_i (b_cmd_q),
       .pop_valid_o (cmd_valid_o),
@@ -211,6 +239,10 @@ module mdn_front_intake
       .pop_data_o  (cmd_o),
       .count_o     (cmdq_count_unused)
   );
+
+  assign write_cmd_push_o = b_accept && b_wpath;
+  assign write_cmd_o = b_cmd_q;
+  assign write_cmd_end_o = b_sum_q[LbaW-1:0];
 
   // Tags in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,6 +293,8 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_free_other, tag_free_i && b_accept |-> tag_free_tag_i != b_cmd_q.tag)
   `MDN_ASSERT(mdn_front_intake_slot_ready, b_valid_q && b_need_slot |-> slot_free_count_i != '0)
   `MDN_ASSERT(mdn_front_intake_table_free, table_we_o |-> !table_busy_i)
+  `MDN_ASSERT(mdn_front_intake_write_push, write_cmd_push_o |-> write_cmd_ready_i)
+  `MDN_COVER(mdn_front_intake_write_full, host_cmd_valid_i && !a_valid_q && !queue_room)
   `MDN_COVER(mdn_front_intake_slot_held, host_cmd_valid_i && offer_need_slot && !slot_room)
   `MDN_COVER(mdn_front_intake_slot_bypass,
              cmd_accept && !offer_need_slot && (slot_free_count_i == '0))

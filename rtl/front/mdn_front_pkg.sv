@@ -21,6 +21,15 @@ package mdn_front_pkg;
   localparam int unsigned TrimCplDepth = 4;
   localparam int unsigned ErrCplDepth = 2;
 
+  // Write queue of accepted writes, flushes and trims behind them, not yet wholly in the window.
+  // Waiting write units stay here rather than in the window, so the queue holds the 32 units of
+  // the window as writes of four units and as many again for trims and flushes.
+  localparam int unsigned WrCmdDepth = 16;
+  localparam int unsigned WrCmdIdxW = $clog2(WrCmdDepth);
+  localparam int unsigned WrCmdCountW = $clog2(WrCmdDepth + 1);
+  // Reads and trims accepted but not yet wholly split: the command queue and the read splitter
+  localparam int unsigned ReadsAheadW = $clog2(CmdQueueDepth + 2);
+
   // Counters of multi-unit reads and trims. Writes count in the tag table.
   localparam int unsigned CmdSlots = 32;
   localparam int unsigned SlotIdxW = $clog2(CmdSlots);

@@ -15,8 +15,9 @@ module mdn_front_write_queue
     input  host_cmd_t                   push_cmd_i,
     input  logic      [       LbaW-1:0] push_end_i,
     output logic      [WrCmdCountW-1:0] count_o,
+    output logic                        overlap_o,
 
-    // Reads accepted and reads wholly split
+    // Reads and trims taken by the read splitter, and those wholly split
     input logic read_push_i,
     input logic read_done_i,
 
@@ -224,6 +225,15 @@ module mdn_front_write_queue
         split_unit_q <= split_unit_q + 1'b1;
         split_left_q <= split_left_q - 1'b1;
       end
+    end
+  end
+
+  // Tell whether the command offered for a push meets a write or trim in the queue
+  always_comb begin
+    overlap_o = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      overlap_o = overlap_o | (valid_q[i] && (kind_q[i] != UK_FLUSH) &&
+                               (push_cmd_i.lba < end_q[i]) && (first_q[i] < push_end_i));
     end
   end
 
