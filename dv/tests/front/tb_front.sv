@@ -12,6 +12,9 @@ module tb;
   localparam real ReadRateTarget = 8.0;
   localparam int UnitCounters = 32;
   localparam int StampSpan = 1024;
+  // Single-unit writes taken while the allocator takes no units: 16 in the write queue and four
+  // units between the queue and the allocator
+  localparam int WrQueueRule = 16 + 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -289,6 +292,8 @@ module tb;
   int err_expect[int];
   longint hold_until[int];
   int err_log_expect[$];
+  longint taken_at[int];
+  longint done_at[int];
   int next_handle = 32'h0000_0100;
   int cmds_done = 0;
   int units_done_total = 0;
@@ -450,6 +455,8 @@ module tb;
     cmd.count = (c.op == HOST_FLUSH) ? 0 : int'(c.count);
     cmd.handle = int'(c.handle);
     cmd.accept_cycle = cyc;
+    taken_at[tag] = cyc;
+    done_at.delete(tag);
     for (int u = 0; u < cmd.count; u++) begin
       int   l;
       ver_t v;
@@ -1020,6 +1027,13 @@ module tb;
                cmd.snap[u]
                ));
         end
+        // A trim accepted after the read must not reach the map cache before its lookup
+        for (int v = cmd.snap[u] + 1; v <= cmd.lookup_ver[u]; v++) begin
+          if (hist[l][v].kind == VK_TRIM) begin
+            fail($sformatf(
+                 "tag %0d unit %0d lookup saw trim version %0d accepted after it", tag, u, v));
+          end
+        end
         if (cmd.lookup_err[u] || cmd.lookup_entry[u] == L2pLost) begin
           want_loc = LOC_UNCORR;
         end else if (cmd.lookup_entry[u] == L2pUnmapped) begin
@@ -1102,6 +1116,7 @@ module tb;
       end
     endcase
     inflight.delete(tag);
+    done_at[tag] = cyc;
     cmds_done++;
   endtask
 
@@ -1301,6 +1316,7 @@ module tb;
   endtask
 
   task automatic send(host_op_e op, int tag, int lba, int count);
+    done_at.delete(tag);
     gen_q.push_back(make_cmd(op, tag, lba, count));
   endtask
 
@@ -1395,12 +1411,14 @@ module tb;
     send(HOST_READ, 40, 0, 8);
     wait_cycles(20);
     alloc_no_retire = 1'b1;
-    for (int i = 0; i < 45; i++) send(HOST_WRITE, 41 + i, i, 1);
+    for (int i = 0; i < 52; i++) send(HOST_WRITE, 41 + i, i, 1);
     wait_cycles(300);
     if (inflight.exists(40)) fail("read did not complete while the window was full");
     if (wins_live.size() != WindowDepth)
       fail($sformatf("%0d window entries at the allocator", wins_live.size()));
-    if (gen_q.size() == 0) fail("all writes were taken with the window full");
+    // The window holds 32 units and the write queue 16 more writes
+    if (gen_q.size() != 52 - WindowDepth - 16)
+      fail($sformatf("%0d of 52 writes still at the port with the window full", gen_q.size()));
     $display("[%0d] directed: %0d writes still at the port with the window full", cyc,
              gen_q.size());
     alloc_no_retire = 1'b0;
@@ -1497,6 +1515,138 @@ module tb;
     end
     if (gen_q.size() != 0) fail("the multi-unit read was not taken after the counters freed");
     drain("directed counters full", 20000);
+  endtask
+
+  // Wait until a command has completed, or fail after a number of cycles
+  task automatic expect_done(int tag, int limit, string what);
+    int n;
+    n = 0;
+    while (!done_at.exists(
+        tag
+    ) && n < 2 * limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!done_at.exists(tag)) begin
+      fail($sformatf("%s: tag %0d not done after %0d cycles", what, tag, n));
+    end else if (done_at[tag] - taken_at[tag] > longint'(limit)) begin
+      fail($sformatf("%s: tag %0d took %0d cycles", what, tag, done_at[tag] - taken_at[tag]));
+    end else begin
+      $display("[%0d] queue: %s done %0d cycles after it was taken", cyc, what,
+               done_at[tag] - taken_at[tag]);
+    end
+  endtask
+
+  // Writes, trims and flushes that wait in the write queue while the allocator takes nothing
+  task automatic phase_queue();
+    int n;
+    int taken;
+    $display("[%0d] queue: a read inside a write that waits for the allocator", cyc);
+    set_quiet();
+    alloc_block = 1'b1;
+    send(HOST_WRITE, 1, 20, 12);
+    wait_cycles(30);
+    send(HOST_READ, 2, 29, 2);
+    send(HOST_READ, 3, 21, 1);
+    expect_done(2, 60, "read of units 9 and 10 of the waiting write");
+    expect_done(3, 60, "read of unit 1 of the waiting write");
+    if (inflight[1].units_sent != 0) fail("the allocator took a unit while blocked");
+
+    $display("[%0d] queue: the youngest older write or trim wins", cyc);
+    send(HOST_WRITE, 4, 26, 4);
+    send(HOST_TRIM, 5, 28, 1);
+    send(HOST_READ, 6, 24, 6);
+    send(HOST_WRITE, 7, 24, 1);
+    expect_done(6, 80, "read of three overlapping commands");
+    send(HOST_READ, 8, 24, 2);
+    expect_done(8, 80, "read behind a second write of its LBA");
+
+    $display("[%0d] queue: a write accepted after a read never answers it", cyc);
+    map_ready_pct = 0;
+    send(HOST_READ, 9, 60, 8);
+    send(HOST_READ, 10, 40, 1);
+    send(HOST_WRITE, 11, 40, 1);
+    send(HOST_TRIM, 12, 41, 1);
+    send(HOST_READ, 13, 40, 2);
+    wait_cycles(60);
+    map_ready_pct = 100;
+    expect_done(10, 200, "read older than a queued write of its LBA");
+    expect_done(13, 200, "read younger than a queued write and trim");
+    alloc_block = 1'b0;
+    drain("queue hits", 5000);
+
+    $display("[%0d] queue: trims pass waiting writes of other LBAs", cyc);
+    alloc_block = 1'b1;
+    send(HOST_WRITE, 14, 50, 8);
+    send(HOST_WRITE, 15, 58, 4);
+    send(HOST_TRIM, 16, 70, 4);
+    send(HOST_TRIM, 17, 59, 2);
+    send(HOST_READ, 18, 58, 4);
+    send(HOST_TRIM, 19, 80, 1);
+    expect_done(16, 60, "trim of LBAs no waiting write covers");
+    expect_done(19, 60, "single-unit trim behind a trim that waits");
+    expect_done(18, 60, "read across a waiting write and a trim behind it");
+    wait_cycles(100);
+    if (!inflight.exists(17)) fail("a trim passed a waiting write of its LBAs");
+    alloc_block = 1'b0;
+    drain("queue trims", 5000);
+
+    $display("[%0d] queue: a full write queue stops the port", cyc);
+    alloc_block = 1'b1;
+    for (int i = 0; i < 5; i++) send(HOST_WRITE, 20 + i, 64 + i, 1);
+    send(HOST_READ, 60, 64, 2);
+    for (int i = 5; i < 22; i++) send(HOST_WRITE, 20 + i, 64 + i, 1);
+    send(HOST_READ, 61, 70, 1);
+    wait_cycles(150);
+    taken = 0;
+    for (int i = 0; i < 22; i++) taken += inflight.exists(20 + i);
+    if (taken != WrQueueRule) fail($sformatf("%0d writes taken with the allocator blocked", taken));
+    if (inflight.exists(60)) fail("a read taken between waiting writes did not complete");
+    if (inflight.exists(61)) fail("a read was taken with the write queue full");
+    n = 0;
+    repeat (50) begin
+      @(negedge clk);
+      if (host_cmd_ready) n++;
+    end
+    if (n != 0) fail($sformatf("port ready for %0d cycles with the write queue full", n));
+    $display("[%0d] queue: %0d writes taken, %0d commands at the port", cyc, taken, gen_q.size());
+    alloc_block = 1'b0;
+    drain("queue full", 5000);
+
+    $display("[%0d] queue: reset with the write queue full", cyc);
+    alloc_block = 1'b1;
+    send(HOST_WRITE, 40, 10, 6);
+    send(HOST_TRIM, 41, 12, 2);
+    send(HOST_FLUSH, 42, 0, 0);
+    for (int i = 0; i < 6; i++) send(HOST_WRITE, 43 + i, 80 + i, 1);
+    send(HOST_READ, 50, 10, 4);
+    wait_cycles(80);
+    do_reset(3);
+    set_quiet();
+    send(HOST_READ, 40, 10, 6);
+    send(HOST_READ, 41, 80, 6);
+    send(HOST_WRITE, 42, 12, 1);
+    send(HOST_READ, 43, 11, 3);
+    drain("queue reset", 5000);
+
+    $display("[%0d] queue: random traffic while the allocator stops and starts", cyc);
+    random_cmds = 1'b1;
+    cmd_gap_pct = 5;
+    cpl_ready_pct = 85;
+    map_ready_pct = 85;
+    rd_ready_pct = 85;
+    wr_ready_pct = 85;
+    map_lat_max = 20;
+    rd_lat_max = 60;
+    for (int round = 0; round < 20; round++) begin
+      alloc_block = pct(60);
+      wait_cycles(rnd(100, 700));
+    end
+    alloc_block = 1'b0;
+    random_cmds = 1'b0;
+    cmd_gap_pct = 0;
+    drain("queue random", 60000);
+    set_quiet();
   endtask
 
   // Random traffic with backpressure everywhere
@@ -1710,6 +1860,7 @@ module tb;
       phase_random(30000, 1'b0);
       phase_random(30000, 1'b1);
     end
+    if (test_name == "queue" || test_name == "all") phase_queue();
     if (test_name == "stress" || test_name == "all") phase_stress();
     if (test_name == "reset" || test_name == "all") phase_reset();
     if (test_name == "measure" || test_name == "all") begin
