@@ -74,20 +74,6 @@ top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is 
                                 Also the parity program of superblock 2 row 4 on die 2, whose
                                 write-out was answered by cycle 67,415, is dispatched at
                                 cycle 71,995 after 2 reads. Waits for the new die priority.
-top_sp_reads_past_credit_wait   Seed 1: 200 random reads are taken at 319 per 1,000 cycles
-                                alone. With nine writes of four units waiting for credits the
-                                port takes seven of them and holds the eighth, so none of the
-                                200 reads behind it is taken. Waits for the queue of writes
-                                behind the window.
-top_sp_read_in_waiting_write    Seed 1: with host writes waiting for credits from cycle
-                                47,730, the port takes 7 of 9 writes of four units and holds
-                                the eighth, so the reads inside the ninth are never taken.
-                                Waits for the queue of writes behind the window.
-top_sp_wait_superblock          Seed 1: with six full superblocks and the host stream waiting
-                                for a superblock from cycle 135,383, the port takes 7 of 9
-                                writes and holds the eighth. The read of LBA 134 and the trims
-                                that would free superblock 0 queue behind it, so nothing can
-                                give space. Waits for the queue of writes behind the window.
 top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
                                 superblock 2 row 4 at cycle 79,395 and that of GC stripe
                                 superblock 3 row 5 at cycle 80,437. The GC parity program

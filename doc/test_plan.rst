@@ -21,8 +21,10 @@ Tests       What they cover
 =========== ==============================================================
 ``lib_*``   FIFO, RAM wrappers and AXI arbiters against models, with
             backpressure and reset in mid-traffic
-``front_*`` Intake rate, split, write window, trims that wait, read stamps
-            and the write fence, completions, errors, reset
+``front_*`` Intake rate, split, write window, write queue (reads inside
+            writes that wait for the allocator, the port stopping when the
+            queue is full), trims that wait, read stamps and the write
+            fence, completions, errors, reset
 ``mapc_*``  Lookups and updates against a flat L2P model, protocol cases T1
             to T10, out-of-order DRAM, errors, clean, translation rate,
             pseudo-LRU eviction order, the clean walk beside traffic

@@ -17,6 +17,7 @@ File                      Contents
 ``mdn_front_stamps``      Read stamps, oldest open stamp
 ``mdn_front_intake``      Command port, checks, tags in flight, command queue
 ``mdn_front_window``      Write window CAM, age order, waits and pad request
+``mdn_front_write_queue``      Write queue, its range compare and the write splitter
 ``mdn_front_slots``       Unit counters of multi-unit reads and trims
 ``mdn_front_lookups``     Lookups in flight, answers, host reads
 ``mdn_front_tagpipe``     Tag table, read unit completions, write counts
@@ -33,7 +34,10 @@ Intake
 The command port takes at most one command every second cycle. A command
 spends one cycle in stage A, where ``lba + count`` is formed, and one cycle
 in stage B, where it is checked. A command that passes is marked in flight
-by its tag and enters a two-entry command queue. A read or a write also
+by its tag. A read enters a two-entry command queue, and a write or flush
+enters the write queue (see below). A trim enters the write queue when its
+range meets a write or trim in it (two 32-bit compares per entry, side by
+side with the range check) and the command queue otherwise. A read or a write also
 writes its tag table word in that cycle: the first handle and stamp of a
 read, or the unit count of a write. A command that fails
 completes at once with an error status and is logged. The checks run in this
@@ -68,15 +72,48 @@ Because of this, ``host_cmd_ready_o`` depends on the op and count of the
 offered command. The free counters are kept in a register, so the path from
 ``host_cmd_i`` to ``host_cmd_ready_o`` is a short decode and an AND gate.
 
-Splitter and window search
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Splitters and the write queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The splitter emits one unit per cycle from the head of the command queue
-(unit ``i`` has LBA ``lba + i`` and handle ``handle + i``), and a flush as a
-single marker. A write or trim unit takes a window entry as it leaves the
-splitter. When the window has no free entry, the splitter stops on that
-unit, the command queue fills and the command port stops taking commands.
-Reads already past the splitter go on.
+Two splitters feed the search stages, one unit per cycle in all (unit ``i``
+has LBA ``lba + i`` and handle ``handle + i``). The read splitter takes the
+reads and trims of the command queue. The write splitter works on the head
+of the write queue and emits its units, or a flush as a single marker. When
+both have a unit, they take turns. A trim unit of either splitter takes a
+window entry as it leaves, and waits while the window is full.
+
+The write queue holds 16 writes, flushes and trims in acceptance order. Each
+entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
+first handle less the low 20 bits of the first LBA (the base), the count, the
+tag and the kind. A command stays in the queue until its last unit has left
+the write splitter, so a read can find every unit that is not yet in the
+window. The write splitter holds a unit back in three cases:
+
+- A write or trim unit needs a free window entry.
+- A write unit or flush marker needs room in the allocator queue for itself
+  and for the write units and markers in stages S and C. Stage C therefore
+  never waits on the allocator, and at most four units wait between the
+  queue and the allocator.
+- A command waits until every read and trim accepted before it has left the
+  read splitter. Each entry counts them when it is pushed, and the count
+  drops as the last unit of each leaves. Because of this, the window never
+  holds a unit of a write accepted after a read or trim that is still being
+  split.
+
+A trim goes with the reads only when no queued command meets its range, and
+every write or trim older than it is then in the window or past it, where
+the window search finds it. Trims that do not wait therefore never hold back
+reads, and a trim of LBAs that a waiting write covers waits in the queue
+behind it, as acceptance order requires.
+
+The command port counts the queue's entries and a write, trim or flush in
+stage B, and is not ready for any command while they add up to 16. A command
+in stage B therefore never waits for the queue in front of a read. The one
+exception is a free slot that a read in stage S still refers to, which the
+queue does not reuse until that read has picked, one or two cycles later.
+
+Window and queue search
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
 handle, tag and a wait state. An age matrix records, for every entry, which
@@ -88,14 +125,25 @@ Stage    Work
 ======== ==================================================================
 Split    Compare the unit's LBA with every live entry and register the
          match vector. The unit's own entry is taken in this cycle, so it
-         is not among them.
-S        Pick the youngest match through the age matrix and register it.
-C        Route the unit by the picked entry.
+         is not among them. A read unit is also compared with the range of
+         every write and trim in the write queue whose older reads have all
+         been split, as two 32-bit compares per entry side by side, and that
+         match vector is registered too.
+S        Pick the youngest match of each through its age matrix. The write
+         queue's pick (hit, trim, base) is copied into stage C.
+C        Route the unit by the picked entries. A write queue hit comes
+         before a window hit, because every command in the queue is younger
+         than every entry in the window. Its handle is the base plus the low
+         20 bits of the unit's LBA.
 ======== ==================================================================
 
 Matches and the picked entry are dropped in every cycle in which their
 entry retires. Entries of one LBA retire in the order in which they were
 taken, so no older match is needed once the youngest has been picked.
+
+Write queue matches are not dropped when their entry leaves the queue. The
+write's units are then in the window, but the read was compared before they
+got there, so only the queue match finds them.
 
 In stage C a read that hits a write completes with ``LOC_WRITE`` and the
 write's handle, and a read that hits a trim completes with ``LOC_UNMAPPED``.
@@ -166,7 +214,8 @@ Pipeline and queues
 ========================= ======== ===========================================
 Queue                     Depth    Between
 ========================= ======== ===========================================
-Command queue             2        Stage B and the splitter
+Command queue             2        Stage B and the read splitter
+Write queue               16       Stage B and the window
 Map queue                 4        Stage C and ``map_req``
 Lookup entries            24       Stage C and the lookup head
 Ready queue               24       ``map_rsp`` and the lookup head
@@ -207,6 +256,10 @@ Window tags                    32 x 8         256
 Tags in flight                 256 x 1        256
 Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
+Write queue first LBAs         16 x 32        512
+Write queue end LBAs           16 x 32        512
+Write queue bases              16 x 20        320
+Write queue counts             16 x 16        256
 Lookup tags and units          24 x 24        576
 Lookup handles                 24 x 20        480
 Lookup answers                 24 x 33        792
@@ -215,9 +268,12 @@ Fence queue                    32 x 24        768
 ============================== ============== ==========
 
 Synthesis of the default build with the slow-corner cells and a 1,876 ps
-clock gave 38,300 cells, of which 9,810 are registers, and 5,860 square
+clock gave 57,890 cells, of which 13,080 are registers, and 8,940 square
 microns including the macro. By the synthesis estimate of the layout the clock
-is met. The unit has not been placed and routed on its own.
+is met. The same run of the unit before the write queue was added gave 46,380
+cells and 7,340 square microns, so the write queue, its splitter and the trim
+routing cost about a fifth of the unit. The unit has not been placed and
+routed on its own.
 
 Rates
 -----
@@ -261,8 +317,8 @@ These rules fill in what the interface description leaves to the unit.
 - ``stamp_lookup_o`` is the stamp of the oldest read that has been accepted
   but whose first unit has not yet left stage C, or the next stamp when there
   is none, one cycle late. The GC unit notes it for its erase fence, so a read
-  held in stage C behind a write that waits for the allocator does not hold
-  an erase that would free space. A queue of eight stamps covers the reads
+  that waits in stage C for a lookup entry does not hold an erase that would
+  free space. A queue of eight stamps covers the reads
   between stage B and stage C (two in the command queue, one splitting, one
   each in stages S and C).
 - ``stamp_oldest_o`` moves forward by at most one stamp per cycle, so after a
@@ -308,9 +364,10 @@ MSHRs held for a fixed time when the rate of missing reads is measured), the
 allocator (pages of up to four units, idle and requested pads, retire and
 report after random delays, flush after all earlier pages), the scheduler and
 reconstruction (random latency and answers). Its reference model keeps the
-history of every LBA and checks each completion, the order of map updates per
-LBA, the order of units at the allocator, the write fence, the log and
-``idle_o``. The test manifest runs it as follows:
+history of every LBA and checks each completion against the newest write or
+trim accepted before the read, the order of map updates per LBA, that no trim
+accepted after a read reaches the map cache before the read's lookup, the
+order of units at the allocator, the write fence, the log and ``idle_o``. The test manifest runs it as follows:
 
 ================== ==========================================================
 Test               Content
@@ -325,6 +382,15 @@ Test               Content
 ``front_stress``   Commands longer than the window, full unit counters, a
                    full stamp span and a busy log port
 ``front_reset``    Resets in mid-traffic, then traffic again
+``front_queue``    With the allocator taking no units: reads inside waiting
+                   writes (handle plus offset), the youngest older write or
+                   trim winning, a write and a trim accepted after a read
+                   that never answer it, trims that pass waiting writes of
+                   other LBAs while a trim of a waiting write's LBAs waits,
+                   the port stopping with 20 single-unit writes taken (16
+                   queued and 4 units on their way), a reset with
+                   the queue full, and random traffic while the allocator
+                   stops and starts
 ``front_measure``  The rates above
 ``front_proof``    All of these in the proof build
 ``front_wide``     All of these in the wide build
