@@ -382,7 +382,8 @@ either order can be seen and both are correct. Every test named here runs in
        write queue for the allocator, and the read is not held behind it.
        The newest write or trim accepted before the read decides.
      - ``top_forward``, ``tr_fwd_handle``, ``top_pr_two_reads``,
-       ``top_pr_read_queued_program``, ``top_sp_read_in_waiting_write``
+       ``top_pr_read_queued_program``, ``top_sp_read_in_waiting_write``,
+       ``front_queue``
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
@@ -409,7 +410,7 @@ either order can be seen and both are correct. Every test named here runs in
        for a window entry while the window is full. While 16 commands are in
        the queue, the port is not ready for any command.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
-       ``top_sp_wait_superblock``
+       ``top_sp_wait_superblock``, ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
        in the window or with the program pending
      - Each read returns the data on its own. The order of their

@@ -237,23 +237,20 @@ mutant reason
 Weaknesses
 ----------
 
-- The write queue of the interface guide (Host command port) is not in the
-  RTL yet, so ``top_sp_reads_past_credit_wait``,
-  ``top_sp_read_in_waiting_write`` and ``top_sp_wait_superblock`` stay on the
-  list above. A front end that takes writes into such a queue moves two
-  rebuild tests onto hangs that the present RTL also shows when its timing
-  is changed by hand, so those hangs must be fixed first:
+- The write queue takes writes sooner than the port did before it, and two
+  rebuild tests now reach hangs that the RTL without the queue also shows
+  when their timing is changed by hand. Both fail at seed 1 with the queue:
 
-  * ``top_rb_parity_held`` with the data die declared failed at cycle
-    30,547, as soon as the parity program of row 0 has failed (the test as
-    written declares it only after its last write is taken, at cycle
-    90,722). Slot 0 stays held, slots 1 to 4 stay taken, both streams wait
-    for a slot, and the host stream, closing its superblock early, holds a
-    full page. Of the 27 commands sent by then, 7 never complete, and the
-    run ends at the watchdog.
-  * ``top_rb_prog_fail_last`` on seed 3 (seeds 1, 2 and 4 pass). The
-    rebuild stops at checkpoint 4 with its walk at superblock 8, and the run
-    ends at the watchdog although every host command completes.
+  * ``top_rb_parity_held`` declares the data die failed as soon as its
+    writes are taken and the parity program of row 0 has failed, now at
+    cycle 9,945. Slot 0 stays held, slots 1 to 4 stay taken, both streams
+    wait for a slot, and the host stream, closing its superblock early,
+    holds a full page. The RTL without the queue hangs the same way with
+    the die declared failed at cycle 30,547.
+  * ``top_rb_prog_fail_last`` stops its rebuild at checkpoint 4 with the
+    walk at superblock 8, and the run ends at the watchdog although every
+    host command completes. The RTL without the queue fails the same way
+    on seed 3.
 
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
