@@ -38,20 +38,6 @@ top_sp_parity_priority          Seed 1, proof build, ``READ_BURST`` 2: die 2 is 
                                 Also the parity program of superblock 2 row 4 on die 2, whose
                                 write-out was answered by cycle 67,415, is dispatched at
                                 cycle 71,995 after 2 reads. Waits for the new die priority.
-top_sp_reads_past_credit_wait   Seed 1: 200 random reads are taken at 319 per 1,000 cycles
-                                alone. With nine writes of four units waiting for credits the
-                                port takes seven of them and holds the eighth, so none of the
-                                200 reads behind it is taken. Waits for the queue of writes
-                                behind the window.
-top_sp_read_in_waiting_write    Seed 1: with host writes waiting for credits from cycle
-                                47,730, the port takes 7 of 9 writes of four units and holds
-                                the eighth, so the reads inside the ninth are never taken.
-                                Waits for the queue of writes behind the window.
-top_sp_wait_superblock          Seed 1: with six full superblocks and the host stream waiting
-                                for a superblock from cycle 135,383, the port takes 7 of 9
-                                writes and holds the eighth. The read of LBA 134 and the trims
-                                that would free superblock 0 queue behind it, so nothing can
-                                give space. Waits for the queue of writes behind the window.
 top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
                                 superblock 2 row 4 at cycle 79,395 and that of GC stripe
                                 superblock 3 row 5 at cycle 80,437. The GC parity program
@@ -218,23 +204,20 @@ Targets not met
 Weaknesses
 ----------
 
-- The write queue of the interface guide (Host command port) is not in the
-  RTL yet, so ``top_sp_reads_past_credit_wait``,
-  ``top_sp_read_in_waiting_write`` and ``top_sp_wait_superblock`` stay on the
-  list above. A front end that takes writes into such a queue moves two
-  rebuild tests onto hangs that the present RTL also shows when its timing
-  is changed by hand, so those hangs must be fixed first:
+- The write queue takes writes sooner than the port did before it, and two
+  rebuild tests now reach hangs that the RTL without the queue also shows
+  when their timing is changed by hand. Both fail at seed 1 with the queue:
 
-  * ``top_rb_parity_held`` with the data die declared failed at cycle
-    30,547, as soon as the parity program of row 0 has failed (the test as
-    written declares it only after its last write is taken, at cycle
-    90,722). Slot 0 stays held, slots 1 to 4 stay taken, both streams wait
-    for a slot, and the host stream, closing its superblock early, holds a
-    full page. Of the 27 commands sent by then, 7 never complete, and the
-    run ends at the watchdog.
-  * ``top_rb_prog_fail_last`` on seed 3 (seeds 1, 2 and 4 pass). The
-    rebuild stops at checkpoint 4 with its walk at superblock 8, and the run
-    ends at the watchdog although every host command completes.
+  * ``top_rb_parity_held`` declares the data die failed as soon as its
+    writes are taken and the parity program of row 0 has failed, now at
+    cycle 9,945. Slot 0 stays held, slots 1 to 4 stay taken, both streams
+    wait for a slot, and the host stream, closing its superblock early,
+    holds a full page. The RTL without the queue hangs the same way with
+    the die declared failed at cycle 30,547.
+  * ``top_rb_prog_fail_last`` stops its rebuild at checkpoint 4 with the
+    walk at superblock 8, and the run ends at the watchdog although every
+    host command completes. The RTL without the queue fails the same way
+    on seed 3.
 
 - The interface guide (Read) still says that reconstruction is not part of
   the block and answers an uncorrectable host read with loc 4, while the
