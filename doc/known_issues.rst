@@ -29,20 +29,6 @@ top_parity_two_streams          Seed 1: GC relocates 60 units while the host wri
                                 their own stream outstanding at the port. The 7 stripes
                                 with only their final page outstanding take at most
                                 1,162 cycles.
-top_sp_reads_past_credit_wait   Seed 1: 200 random reads are taken at 319 per 1,000 cycles
-                                alone. With nine writes of four units waiting for credits the
-                                port takes seven of them and holds the eighth, so none of the
-                                200 reads behind it is taken. Waits for the queue of writes
-                                behind the window.
-top_sp_read_in_waiting_write    Seed 1: with host writes waiting for credits from cycle
-                                47,730, the port takes 7 of 9 writes of four units and holds
-                                the eighth, so the reads inside the ninth are never taken.
-                                Waits for the queue of writes behind the window.
-top_sp_wait_superblock          Seed 1: with six full superblocks and the host stream waiting
-                                for a superblock from cycle 135,383, the port takes 7 of 9
-                                writes and holds the eighth. The read of LBA 134 and the trims
-                                that would free superblock 0 queue behind it, so nothing can
-                                give space. Waits for the queue of writes behind the window.
 top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
                                 superblock 2 row 4 at cycle 79,395 and that of GC stripe
                                 superblock 3 row 5 at cycle 80,437. The GC parity program
@@ -231,15 +217,12 @@ mutant reason
 Weaknesses
 ----------
 
-- The write queue of the interface guide (Host command port) is not in the
-  RTL yet, so ``top_sp_reads_past_credit_wait``,
-  ``top_sp_read_in_waiting_write`` and ``top_sp_wait_superblock`` stay on the
-  list above. A front end that takes writes into such a queue moves
-  ``top_rb_prog_fail_last`` on seed 3 (seeds 1, 2 and 4 pass) onto a hang
-  that the present RTL also shows when its timing is changed by hand, so
-  that hang must be fixed first. The rebuild stops at checkpoint 4 with its
-  walk at superblock 8, and the run ends at the watchdog although every host
-  command completes.
+- ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stops
+  its rebuild at checkpoint 4 with the walk at superblock 8, and the run
+  ends at the watchdog although every host command completes. It was seen
+  with 200 LBAs before the test wrote 160, and with the write queue at 160
+  LBAs before the fix for a parity page lost with its die. It was not run
+  again on the merged RTL.
 
 - The interface guide (Read) still says that reconstruction is not part of
   the block and answers an uncorrectable host read with loc 4, while the
