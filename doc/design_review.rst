@@ -344,11 +344,10 @@ it. Its findings are below.
        that reads compare with, and an overlapping read completes at once
        with that write's handle plus its offset. The window and the queue
        match only writes accepted before the read. The interface guide
-       (Host command port) states the rule. The queue is not in the RTL
-       yet (see the known-issues list).
-     - ``top_sp_wait_superblock``, ``top_sp_read_in_waiting_write`` and
-       ``top_sp_reads_past_credit_wait`` (top level, on the known-issues
-       list)
+       (Host command port) states the rule.
+     - ``front_queue`` (unit), ``top_sp_wait_superblock``,
+       ``top_sp_read_in_waiting_write`` and ``top_sp_reads_past_credit_wait``
+       (top level)
    * - C2
      - A die that is data in one superblock and parity in another serves
        read, parity, read, parity without end, and a GC data program or an
