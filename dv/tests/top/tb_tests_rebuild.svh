@@ -1049,7 +1049,11 @@ task automatic test_rb_parity_held();
   for (int unsigned index = 0; index < 8 && index < on_die.size(); index++) begin
     rebuild_issue(HOST_READ, on_die[index], 1);
   end
-  drain(400_000);
+
+  // Give the writes time to finish behind the 20,000-cycle rebuild reads. With every write
+  // taken early, the last ones wait for the lending slot's quarters for about 650,000
+  // cycles. Each command is still held to the completion bound below.
+  drain(1_000_000);
   chan_knobs.latency(20, 60, 60, 200);
   expect_logged(ERR_PARITY_FAIL, "parity program failure");
   rebuild_issue(HOST_FLUSH, 0, 0);
