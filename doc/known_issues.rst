@@ -217,6 +217,16 @@ mutant reason
 Weaknesses
 ----------
 
+- With the write queue the port takes every write of ``top_rb_parity_held``
+  by cycle 9,950, before the data die fails, where it took the last one at
+  cycle 96,265 without the queue. The last writes then complete about
+  650,000 cycles into the run, because the only free slot is the lending
+  slot and the 20,000-cycle rebuild reads keep its quarters out, so the
+  streams wait for it while the lending rule lets it lend again at every
+  read turn. Every command stays within the completion bound of the
+  interface guide, which the test checks, and its drain watchdog was raised
+  from 400,000 to 1,000,000 cycles. The rate of writes during a rebuild with
+  a held slot is not a stated target and was not measured further.
 - ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stops
   its rebuild at checkpoint 4 with the walk at superblock 8, and the run
   ends at the watchdog although every host command completes. It was seen
