@@ -271,39 +271,16 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` has not been timed as a whole since the simulator builds
-  each test on one thread and caches compiled tests, and since the runs
-  listed in the test plan (Runs outside CI) left the CI manifest. Its steps
-  were measured one at a time with two jobs on the shared eight-core
-  machine, under a load average of 55 to 87. The figures are processor
-  time (user plus system, children included) in minutes.
-
-  ========= ============= ======
-  Step      Before        After
-  ========= ============= ======
-  lint      0.7           0.7
-  elab      0.1           0.1
-  mutants   about 24      10.1
-  test      151.5         38.5
-  formal    1.5           1.5
-  all       about 180     50.9
-  ========= ============= ======
-
-  The mutants and test figures before the change are those of the last
-  rehearsal on a clean clone with eight jobs, which gave 25 minutes for
-  lint, synthesis lint and the mutants and 153 for the tests and proofs.
-  The mutant table was not run again with the old simulator options. The
-  test manifest was, in part: its first 193 runs took 10.6 minutes and a
-  sample of 12 later top-level runs 7.9 minutes, against 6.6 and 4.8 with
-  the new options, so the 406 runs of that manifest come to about 74
-  minutes with the old options on that machine, half the rehearsal's
-  figure. The test figure after the change is one ``make test`` of the 395
-  CI runs with two jobs (28 minutes of wall clock under that load), which
-  passed 387 runs and failed only the 8 listed above. It includes 5.8
-  minutes for the Verilator model of the top-level bench. On a two-core
-  machine the 50.9 processor-minutes would take about half an hour with
-  both cores busy, which was not tried. A top-level run in the
-  proof build adds 0.1 to 1 processor-minute to the test step.
+- ``bash .ci/run`` on a clean clone of the final RTL took 8 minutes 14 seconds
+  on the eight-core machine, with little other load, and 52.9 minutes of
+  processor time (user plus system, children included). Its steps took, in
+  processor-minutes: lint 0.8, elab 0.1, mutants 9.1 (128 rows), test 41.6
+  (417 runs passed, 5 known) and formal 1.3 (8 proofs). On a two-core
+  machine that is expected to take about half an hour, which was not tried.
+  Before the simulator built each test on one thread with a shared cache of
+  compiled tests, and before the runs listed in the test plan (Runs outside
+  CI) left the CI manifest, the last rehearsal took about 180
+  processor-minutes.
 - The completion bound with a failed die (interface guide, Performance) is
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
