@@ -44,9 +44,12 @@ top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,00
                                 cycle 36,452, completes at cycle 242,868 (206,416 cycles),
                                 and the write of LBAs 68 to 71, accepted at cycle 63,139 and
                                 programmed at 129,462, completes at 306,972 (243,833 cycles),
-                                against the 150,000 of the completion bound. The member reads
-                                of the reconstructions run all the time, four contexts at
-                                once. Every read returns its data. Not reduced.
+                                against the 150,000 of the completion bound then stated. The
+                                member reads of the reconstructions run all the time, four
+                                contexts at once. Every read returns its data. On the RTL with
+                                the die priority, lending rule and write queue, 21 of the 48
+                                writes are still open when the test's 400,000-cycle watchdog
+                                ends the run. Not reduced.
 top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
                                 first finished rebuild job on, and the map-cache clean,
                                 table save and reset run while a GC data page is still
