@@ -173,6 +173,7 @@ module mdn_alloc
   logic cpl_free_ready;
   slot_free_t cpl_free;
   logic hold_pending;
+  logic parity_die_gone;
   logic gc_drained;
 
   // Stream to shared stages
@@ -660,6 +661,7 @@ module mdn_alloc
       .flush_tag_i       (flush_tag),
       .held_valid_i      (held_valid_i || hold_pending),
       .die_failed_mask_i (die_failed_mask_i),
+      .parity_die_gone_o (parity_die_gone),
       .unprot_valid_i    (unprot_valid_i && active_q),
       .unprot_ready_o    (unprot_ready),
       .unprot_stripe_i   (unprot_stripe),
@@ -727,7 +729,7 @@ module mdn_alloc
       .free_o        (slot_free_o),
       .hold_pending_o(hold_pending),
       .held_valid_i  (held_valid_i),
-      .die_failed_mask_i(die_failed_mask_i),
+      .parity_die_gone_i(parity_die_gone),
       .unprot_i      (unprot_valid_i && unprot_ready_o),
       .unprot_slot_i (unprot_slot_i),
       .unprot_done_i (unprot_done),

@@ -31,7 +31,7 @@ module mdn_alloc_commit
     output slot_free_t free_o,
     output logic       hold_pending_o,
     input  logic       held_valid_i,
-    input  logic [NumDies-1:0] die_failed_mask_i,
+    input  logic       parity_die_gone_i,
 
     // Unprotected stripes and their record flag writes
     input logic             unprot_i,
@@ -95,8 +95,6 @@ module mdn_alloc_commit
   logic cpl_counts;
   logic cpl_gc_fail;
   logic cpl_unprot;
-  logic [DieSpan-1:0] failed_span;
-  logic parity_die_gone;
   logic [DieW-1:0] issue_group_base;
   logic [SlotW-1:0] release_slot;
   logic release_any;
@@ -125,12 +123,9 @@ module mdn_alloc_commit
 
   // Flag a failed parity page as unprotected when a slot is already held, as the completion
   // stage does in the same cycle. A parity page lost with its die is freed with no record flag,
-  // so waiting for one would keep the slot for good.
-  assign failed_span = DieSpan'(die_failed_mask_i);
-  assign parity_die_gone = (cpl_desc_i.status == PS_DIE_FAIL) ||
-                           failed_span[cpl_desc_i.desc.addr.die[DieIdxW-1:0]];
+  // so waiting for one would keep the slot for good. The completion stage decides that case.
   assign cpl_unprot = cpl_i && (cpl_desc_i.desc.kind == PK_PARITY) &&
-                      (cpl_desc_i.status != PS_OK) && !parity_die_gone &&
+                      (cpl_desc_i.status != PS_OK) && !parity_die_gone_i &&
                       (held_valid_i || hold_pending_o);
 
   // Release the lowest slot whose parity has reported and whose pages have all reported, and

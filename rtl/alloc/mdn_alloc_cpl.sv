@@ -43,8 +43,9 @@ module mdn_alloc_cpl
     input  logic     [TagW-1:0] flush_tag_i,
 
     // Slots, flags and retired blocks
-    input logic               held_valid_i,
-    input logic [NumDies-1:0] die_failed_mask_i,
+    input  logic               held_valid_i,
+    input  logic [NumDies-1:0] die_failed_mask_i,
+    output logic               parity_die_gone_o,
 
     // Stripes whose parity the parity unit could not make
     input  logic          unprot_valid_i,
@@ -140,6 +141,7 @@ module mdn_alloc_cpl
   assign failed_span = DieSpan'(die_failed_mask_i);
   assign parity_die_gone = (prog_cpl_i.status == PS_DIE_FAIL) ||
                            failed_span[prog_cpl_i.desc.addr.die[DieIdxW-1:0]];
+  assign parity_die_gone_o = parity_die_gone;
   assign all_done = busy_q && !slot_free_q && !flag_q && !flag_unprot_q && !retire_q && !rewrite_q;
   assign needs_done = prog_cpl_valid_i && is_data && !fail &&
                       (prog_cpl_i.desc.stream == STREAM_HOST) && (prog_cpl_i.desc.unit_mask != '0);
