@@ -13,6 +13,56 @@ localparam real WriteBytesPerCycleTarget = 6.0e9 / 533.0e6;
 localparam real ReadsPerSecondTarget = 2.0e6;
 localparam real ClockHz = 533.0e6;
 
+// Commands the write queue holds ahead of the write window
+localparam int unsigned HostQueueCommands = 16;
+
+// Parity slots of every build
+localparam int unsigned ParitySlotCount = 5;
+
+// Most stripes live at once, each from its first data program to the report of its parity
+// program. A stripe holds its slot at least that long, so this cannot pass the slot count.
+function automatic int unsigned most_live_stripes(output longint unsigned at_cycle);
+  longint unsigned opened[longint unsigned];
+  longint unsigned closed[longint unsigned];
+  longint signed edges[$];
+  int signed live;
+  int unsigned most;
+  foreach (chan_events[index]) begin
+    longint unsigned key;
+    if (chan_events[index].cmd.op != CH_PROGRAM) begin
+      continue;
+    end
+    key = (longint'(chan_events[index].cmd.block) * PagesPerBlock + chan_events[index].cmd.page) *
+        MaxDies + chan_events[index].die / GroupWidth;
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY && chan_events[index].done) begin
+      closed[key] = chan_events[index].done_cycle;
+    end else if (chan_events[index].kind != mdn_tb_chan_event::KIND_PARITY &&
+                 (!opened.exists(key) || chan_events[index].issue_cycle < opened[key])) begin
+      opened[key] = chan_events[index].issue_cycle;
+    end
+  end
+
+  // Opens sort after closes of the same cycle
+  foreach (closed[key]) begin
+    if (opened.exists(key)) begin
+      edges.push_back(longint'(opened[key]) * 2 + 1);
+      edges.push_back(longint'(closed[key]) * 2);
+    end
+  end
+  edges.sort();
+  live = 0;
+  most = 0;
+  at_cycle = 0;
+  foreach (edges[index]) begin
+    live += edges[index][0] ? 1 : -1;
+    if (live > most) begin
+      most = live;
+      at_cycle = edges[index] / 2;
+    end
+  end
+  return most;
+endfunction
+
 // NAND timing of the throughput tests, in cycles at 533 MHz: programs of
 // 120 us (inside the slot bound) and reads of 45 us
 localparam int unsigned ThroughputProgramCycles = 64_000;
@@ -148,50 +198,113 @@ task automatic test_read_rate();
 endtask
 
 // Sequential writes of +write_units units per command at queue depth 256,
-// with the program time inside the slot bound, then every unit read back
+// with the program time inside the slot bound, then every unit read back.
+// +total_units sets the length of the run.
 task automatic test_seq_write_rate();
   int unsigned units;
+  int unsigned total;
   int unsigned commands;
   int unsigned first;
+  int unsigned last;
+  int unsigned pages;
+  longint unsigned done[$];
+  longint unsigned last_accept;
   longint unsigned span;
   real bytes_per_cycle;
+  real port_bytes_per_cycle;
+  real queue_share;
+  int unsigned live;
+  longint unsigned live_cycle;
   if (!$value$plusargs("write_units=%d", units)) begin
     units = 4;
   end
-  commands = (NumBlocks > 8 ? 1440 : 192) / units;
+  if (!$value$plusargs("total_units=%d", total)) begin
+    total = NumBlocks > 8 ? 1440 : 192;
+  end
+  commands = total / units;
   new_world(small_capacity());
   parity_conditions();
   chan_knobs.latency(20, 60, ThroughputProgramCycles, ThroughputProgramCycles);
   cfg.pad_idle = 16'hFFFF;
   bring_up();
   u_host.quiet = 1'b1;
-  u_host.record_accepts = 1'b1;
-  u_host.accept_cycles.delete();
 
-  // Write, and time intake once the slots are cycling
+  // Write at full rate
   $display("tb: %0d sequential writes of %0d units, program time %0d cycles", commands, units,
            ThroughputProgramCycles);
   for (int unsigned index = 0; index < commands; index++) begin
     u_host.write(index * units, units);
+    if (index % 64 == 63) begin
+      $display("tb: cycle %0d, %0d writes accepted, %0d completed", mdn_tb_pkg::cycle, index + 1,
+               u_host.completed);
+    end
   end
-  drain(2_000_000);
+  last_accept = u_host.last_accept_cycle;
+  drain(4_000_000);
+
+  // Count completions from the first quarter of them to the last acceptance. While the host
+  // still has writes to offer the write queue stays full, so it adds nothing to the count.
+  foreach (model.commands[index]) begin
+    if (model.commands[index].cmd.op == HOST_WRITE && model.commands[index].completed) begin
+      done.push_back(model.commands[index].complete_cycle);
+    end
+  end
+  done.sort();
   first = commands / 4;
-  span = u_host.accept_cycles[commands-1] - u_host.accept_cycles[first];
-  bytes_per_cycle = real'((commands - 1 - first) * units * 4096) / real'(span);
-  $display("tb: %0d commands in %0d cycles, %0.2f bytes per cycle, %0.2f GB/s", commands - 1 - first,
-           span, bytes_per_cycle, bytes_per_cycle * ClockHz / 1.0e9);
+  last = first;
+  foreach (done[index]) begin
+    if (done[index] <= last_accept) begin
+      last = index;
+    end
+  end
+  span = done[last] - done[first];
+  if (done.size() != commands || span < 3 * ThroughputProgramCycles) begin
+    report_error($sformatf("tb: %0d of %0d writes completed, over %0d cycles before the last acceptance at cycle %0d, less than three program times",
+                           done.size(), commands, span, last_accept));
+    return;
+  end
+  bytes_per_cycle = real'((last - first) * units * 4096) / real'(span);
+  queue_share = real'(HostQueueCommands) / real'(last - first);
+
+  // Data pages programmed at the channel ports in the same window
+  pages = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA && chan_events[index].done &&
+        chan_events[index].done_cycle > done[first] && chan_events[index].done_cycle <= done[last]) begin
+      pages++;
+    end
+  end
+  port_bytes_per_cycle = real'(pages) * real'(SectorsPerPage * 4096) / real'(span);
+  $display("tb: writes %0d to %0d completed from cycle %0d to %0d (last acceptance at %0d), %0.1f program times",
+           first + 1, last + 1, done[first], done[last], last_accept,
+           real'(span) / real'(ThroughputProgramCycles));
+  $display("tb: %0.2f bytes per cycle at the completions, %0.2f GB/s; %0d data pages programmed meanwhile, %0.2f bytes per cycle",
+           bytes_per_cycle, bytes_per_cycle * ClockHz / 1.0e9, pages, port_bytes_per_cycle);
+  $display("tb: the %0d commands of the write queue are %0.1f %% of the counted ones",
+           HostQueueCommands, 100.0 * queue_share);
   $display("MEASURE top_seq_write_%0dk_bytes_per_cycle=%0.2f", units * 4, bytes_per_cycle);
   $display("MEASURE top_seq_write_%0dk_gbps=%0.2f", units * 4, bytes_per_cycle * ClockHz / 1.0e9);
+  $display("MEASURE top_seq_write_%0dk_port_bytes_per_cycle=%0.2f", units * 4,
+           port_bytes_per_cycle);
+  if (bytes_per_cycle < WriteBytesPerCycleTarget) begin
+    report_error($sformatf("tb: sequential write %0.2f bytes per cycle, target %0.2f",
+                           bytes_per_cycle, WriteBytesPerCycleTarget));
+  end
+
+  // Check the slot count against the stripes seen at the ports
+  live = most_live_stripes(live_cycle);
+  $display("tb: at most %0d stripes live at once (cycle %0d), %0d parity slots", live, live_cycle,
+           ParitySlotCount);
+  if (live > ParitySlotCount) begin
+    report_error($sformatf("tb: %0d stripes live at cycle %0d, from a data program to the report of the parity program, with %0d parity slots",
+                           live, live_cycle, ParitySlotCount));
+  end
 
   // Read every unit back against the model
   $display("tb: reading back %0d units", commands * units);
   u_host.flush();
   drain();
   read_all(commands * units);
-  if (bytes_per_cycle < WriteBytesPerCycleTarget) begin
-    report_error($sformatf("tb: sequential write %0.2f bytes per cycle, target %0.2f",
-                           bytes_per_cycle, WriteBytesPerCycleTarget));
-  end
 endtask
 
 // Random 4 KiB reads at queue depth 256, each in its own L2P line so that
