@@ -474,6 +474,10 @@ module mdn_tb_host
       later_answers++;
       return;
     end
+    if (entry.choice_seeds.exists(cpl.unit)) begin
+      reset_choice(entry, lba, cpl);
+      return;
+    end
     case (cpl.loc)
       LOC_OWN: begin
         if (expected.kind != mdn_ref_cmd::EXPECT_DATA) begin
@@ -594,6 +598,59 @@ module mdn_tb_host
         fail($sformatf("lba %0d of %s: unknown loc %0d", lba, entry.describe(), cpl.loc));
       end
     endcase
+  endfunction
+
+  // A unit whose LBA may hold one of several values after a reset without
+  // quiesce; the value found settles the LBA in the model
+  function automatic void reset_choice(mdn_ref_cmd entry, int unsigned lba, host_cpl_t cpl);
+    mdn_tb_unit_data seen;
+    int unsigned handle;
+    string allowed;
+    allowed = entry.choice_unmapped[cpl.unit] ? "unmapped" : "";
+    foreach (entry.choice_seeds[cpl.unit][index]) begin
+      allowed = {allowed, allowed == "" ? "" : ", ",
+                 $sformatf("%016h", entry.choice_seeds[cpl.unit][index])};
+    end
+
+    // Unmapped, or data in a handle
+    case (cpl.loc)
+      LOC_UNMAPPED: begin
+        if (!entry.choice_unmapped[cpl.unit]) begin
+          fail($sformatf("lba %0d of %s after a reset: unmapped, expected one of %s", lba,
+                         entry.describe(), allowed));
+        end else begin
+          model.settle(lba, 1'b1, '0);
+        end
+        return;
+      end
+      LOC_OWN: handle = entry.cmd.handle + cpl.unit;
+      LOC_GC: begin
+        handle = cpl.handle;
+        gc_forwards++;
+      end
+      default: begin
+        fail($sformatf("lba %0d of %s after a reset: loc %0d, expected one of %s", lba,
+                       entry.describe(), cpl.loc, allowed));
+        return;
+      end
+    endcase
+
+    // The handle must hold one of the allowed seeds
+    foreach (entry.choice_seeds[cpl.unit][index]) begin
+      if (buffer.holds_seed(handle, entry.choice_seeds[cpl.unit][index])) begin
+        model.settle(lba, 1'b0, entry.choice_seeds[cpl.unit][index]);
+        if (cpl.loc == LOC_GC) begin
+          hold_gc_handle(handle, entry.choice_seeds[cpl.unit][index]);
+        end
+        return;
+      end
+    end
+    seen = buffer.get_unit(handle);
+    fail($sformatf("lba %0d of %s after a reset: handle %05h (loc %0d) holds %s, expected one of %s",
+                   lba, entry.describe(), handle, cpl.loc, seen.describe(), allowed));
+    if (cpl.loc == LOC_GC) begin
+      hold_gc_handle(handle, seen.seed);
+    end
   endfunction
 
   // Keep a GC handle until its release is due; a second forward to the same

@@ -40,6 +40,11 @@ class mdn_ref_cmd;
   // Writes whose handles a unit of this read was forwarded to
   longint unsigned           forwarded_to   [$ ];
 
+  // Units whose LBA has several allowed values after a reset: the seeds, and
+  // whether unmapped is one of them
+  logic               [63:0] choice_seeds   [int unsigned][$];
+  bit                        choice_unmapped[int unsigned];
+
   function bit is_op(mdn_pkg::host_op_e op);
     return cmd.op == op;
   endfunction

@@ -41,6 +41,11 @@ class mdn_ref_model;
   int unsigned     seed_lba[logic                      [63:0]];
   longint unsigned seed_serial[logic                   [63:0]];
 
+  // Values an LBA may read after a reset without quiesce, until a read
+  // settles it: seeds, and unmapped
+  logic            [63:0] reset_seeds[int unsigned][$];
+  bit              reset_unmapped[int unsigned];
+
   // LBAs below this count hold premapped data unless written or trimmed since
   longint unsigned premapped;
 
@@ -75,6 +80,8 @@ class mdn_ref_model;
     in_flight.delete();
     writes.delete();
     commands.delete();
+    reset_seeds.delete();
+    reset_unmapped.delete();
   endfunction
 
   // Status codes the port may answer with; where several rejections apply the
@@ -148,6 +155,10 @@ class mdn_ref_model;
         entry.unit_done = new[cmd.count];
         for (int unsigned unit = 0; unit < cmd.count; unit++) begin
           unit_expect(cmd.lba + unit, entry.unit_expects[unit]);
+          if (reset_seeds.exists(cmd.lba + unit)) begin
+            entry.choice_seeds[unit] = reset_seeds[cmd.lba+unit];
+            entry.choice_unmapped[unit] = reset_unmapped[cmd.lba+unit];
+          end
           if (entry.unit_expects[unit].uncorr_allowed) begin
             entry.statuses[mdn_pkg::HST_UNCORRECTABLE] = 1'b1;
           end
@@ -175,6 +186,8 @@ class mdn_ref_model;
           });
           unreadable.delete(cmd.lba + unit);
           lost.delete(cmd.lba + unit);
+          reset_seeds.delete(cmd.lba + unit);
+          reset_unmapped.delete(cmd.lba + unit);
         end
         by_serial[entry.serial] = entry;
         host_units_written += cmd.count;
@@ -194,6 +207,8 @@ class mdn_ref_model;
           });
           unreadable.delete(cmd.lba + unit);
           lost.delete(cmd.lba + unit);
+          reset_seeds.delete(cmd.lba + unit);
+          reset_unmapped.delete(cmd.lba + unit);
         end
         by_serial[entry.serial] = entry;
       end
@@ -232,6 +247,52 @@ class mdn_ref_model;
     logic [63:0] value;
     where = mdn_tb_mem::premapped_entry(lba);
     return mdn_tb_nand::premapped_seed(where.die, where.block, where.page, where.sector);
+  endfunction
+
+  // A reset without quiesce after a map-cache clean started at clean_cycle.
+  // An LBA may read the newest write or trim that completed before the clean
+  // began, or any write or trim accepted after that one, because those were
+  // in flight at the clean or at the reset. Commands in flight are dropped.
+  function void reset_without_quiesce(longint unsigned clean_cycle);
+    in_flight.delete();
+    writes.delete();
+    foreach (history[lba]) begin
+      int base;
+      logic [63:0] seeds[$];
+      bit unmapped;
+      base = -1;
+      for (int index = 0; index < history[lba].size(); index++) begin
+        if (done_cycle(history[lba][index].serial) < clean_cycle) begin
+          base = index;
+        end
+      end
+      unmapped = base < 0 && lba >= premapped;
+      if (base < 0 && lba < premapped) begin
+        seeds.push_back(premapped_seed(lba));
+      end
+      for (int index = base < 0 ? 0 : base; index < history[lba].size(); index++) begin
+        if (history[lba][index].trimmed) begin
+          unmapped = 1'b1;
+        end else begin
+          seeds.push_back(history[lba][index].seed);
+        end
+      end
+      if (seeds.size() + (unmapped ? 1 : 0) > 1) begin
+        reset_seeds[lba] = seeds;
+        reset_unmapped[lba] = unmapped;
+      end
+    end
+  endfunction
+
+  // A read after the reset found one of the allowed values, which the LBA
+  // holds from now on
+  function void settle(int unsigned lba, bit trimmed, logic [63:0] seed);
+    if (!reset_seeds.exists(lba)) begin
+      return;
+    end
+    lbas[lba] = '{trimmed: trimmed, seed: seed, handle: 0, serial: 0};
+    reset_seeds.delete(lba);
+    reset_unmapped.delete(lba);
   endfunction
 
   function void mark_unreadable(int unsigned lba);

@@ -440,6 +440,7 @@ module tb;
   `include "tb_tests_pairs.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_spec.svh"
+  `include "tb_tests_reset.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -585,6 +586,9 @@ module tb;
   `MDN_TB_TEST(sp_wait_superblock)
   `MDN_TB_TEST(sp_two_streams_close)
   `MDN_TB_TEST(sp_seq_write_degraded)
+
+  // Reset without quiesce and the table load after it
+  `MDN_TB_TEST(reset_reload)
 
 `undef MDN_TB_TEST
 
