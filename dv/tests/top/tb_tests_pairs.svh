@@ -1455,3 +1455,153 @@ task automatic test_pr_read_queued_program();
   read_all(48);
   checkpoint(cfg.capacity);
 endtask
+
+// Requests of one LBA that meet in the write queue while the host stream
+// waits for a free superblock: two writes, a trim behind them, a read of
+// each, a flush and a write after the flush. LBA 202 must end unmapped.
+task automatic test_pr_queue_same_lba();
+  mdn_ref_cmd window_writes[$];
+  mdn_ref_cmd queued[$];
+  mdn_ref_cmd read_write;
+  mdn_ref_cmd read_trim;
+  logic [31:0] value;
+  longint unsigned start;
+  longint unsigned mark;
+  bit sb_wait;
+  bit ok;
+  gc_world(512, 0, 2);
+  bench_check.ordered_units = 1'b0;
+  chan_knobs.latency(300, 600, 200, 400);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Six full superblocks leave the two kept for GC
+  write_range(0, 6 * 84);
+  drain();
+
+  // Eight writes of four units fill the 32-unit window
+  start = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < 8; index++) begin
+    automatic int unsigned lba = 100 + 4 * index;
+    fork
+      begin
+        mdn_ref_cmd entry;
+        u_host.issue(HOST_WRITE, lba, 4, entry);
+        window_writes.push_back(entry);
+      end
+    join_none
+    #0;
+  end
+  while (window_writes.size() < 8 && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  sb_wait = 1'b0;
+  for (int unsigned poll = 0; poll < 20 && !sb_wait; poll++) begin
+    u_fw.read_reg(RegStatus, value);
+    sb_wait = (value & StatusSbWait) != 0;
+  end
+  $display("tb: cycle %0d, %0d of 8 writes taken, STATUS %08h", mdn_tb_pkg::cycle,
+           window_writes.size(), value);
+  if (!sb_wait || window_writes.size() < 8) begin
+    pair_not_reached("the host stream never waited for a superblock with the window full");
+    return;
+  end
+
+  // Two writes of LBAs 200 to 203 and a trim of LBA 202 join the write queue
+  start = mdn_tb_pkg::cycle;
+  fork
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_WRITE, 200, 4, entry);
+      queued.push_back(entry);
+      u_host.issue(HOST_WRITE, 200, 4, entry);
+      queued.push_back(entry);
+      u_host.issue(HOST_TRIM, 202, 1, entry);
+      queued.push_back(entry);
+    end
+  join_none
+  while (queued.size() < 3 && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  if (queued.size() < 3 || queued[0] == null || queued[1] == null || queued[2] == null) begin
+    report_error($sformatf("tb: %0d of two writes and a trim taken within %0d cycles",
+                           queued.size(), SpecPortHold));
+    return;
+  end
+  $display("tb: writes of LBAs 200 to 203 accepted at cycles %0d and %0d, the trim of 202 at %0d",
+           queued[0].accept_cycle, queued[1].accept_cycle, queued[2].accept_cycle);
+
+  // A read of 201 finds the second write, a read of 202 the trim
+  start = mdn_tb_pkg::cycle;
+  read_write = null;
+  read_trim = null;
+  fork
+    u_host.issue(HOST_READ, 201, 1, read_write);
+    u_host.issue(HOST_READ, 202, 1, read_trim);
+  join_none
+  while ((read_write == null || !read_write.completed || read_trim == null ||
+          !read_trim.completed) && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  u_fw.read_reg(RegStatus, value);
+  if (read_write == null || read_trim == null || !read_write.completed || !read_trim.completed) begin
+    report_error($sformatf("tb: reads of LBAs 201 and 202 not done within %0d cycles while the writes waited",
+                           SpecPortHold));
+    return;
+  end
+  $display("tb: reads of LBAs 201 and 202 completed at cycles %0d and %0d, STATUS %08h",
+           read_write.complete_cycle, read_trim.complete_cycle, value);
+  if ((value & StatusSbWait) == 0 || queued[0].completed) begin
+    pair_not_reached("the queued writes were no longer waiting when the reads completed");
+  end
+
+  // A flush and a write of LBA 203 after it join the queue too
+  start = mdn_tb_pkg::cycle;
+  fork
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_FLUSH, 0, 0, entry);
+      queued.push_back(entry);
+      u_host.issue(HOST_WRITE, 203, 1, entry);
+      queued.push_back(entry);
+    end
+  join_none
+  while (queued.size() < 5 && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  if (queued.size() < 5) begin
+    report_error($sformatf("tb: the flush and the write after it not taken within %0d cycles",
+                           SpecPortHold));
+    return;
+  end
+
+  // Trim superblock 0 so that GC erases it, then every command completes
+  mark = mdn_tb_pkg::cycle;
+  for (int unsigned lba = 0; lba < 84; lba += 4) begin
+    u_host.trim(lba, 4);
+  end
+  wait_erased(0, mark, 400_000, ok);
+  drain(400_000);
+  foreach (queued[index]) begin
+    $display("tb: %s accepted at cycle %0d, completed at %0d", queued[index].describe(),
+             queued[index].accept_cycle, queued[index].complete_cycle);
+  end
+  foreach (window_writes[index]) begin
+    if (queued[3].complete_cycle < window_writes[index].complete_cycle) begin
+      report_error($sformatf("tb: the flush completed before %s", window_writes[index].describe()));
+    end
+  end
+  if (queued[3].complete_cycle < queued[0].complete_cycle ||
+      queued[3].complete_cycle < queued[1].complete_cycle) begin
+    report_error("tb: the flush completed before the queued writes of LBAs 200 to 203");
+  end
+  if (!model.lbas.exists(202) || !model.lbas[202].trimmed) begin
+    report_error("tb: the model does not hold LBA 202 trimmed");
+  end
+  for (int unsigned lba = 96; lba < 144; lba += 16) begin
+    u_host.read(lba, 16);
+  end
+  u_host.read(200, 8);
+  drain();
+  gc_checkpoint(6 * 84);
+endtask
