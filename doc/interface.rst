@@ -408,8 +408,10 @@ either order can be seen and both are correct. Every test named here runs in
        data of the write.
      - ``top_overwrite``, ``top_rand_rw``
    * - Two writes of one LBA
-     - The later one's data stays, also while both are in the write window.
-     - ``top_overwrite``
+     - The later one's data stays, also while both are in the write window
+       or wait in the write queue. A read accepted after both is answered
+       with the later one's handle.
+     - ``top_overwrite``, ``top_pr_queue_same_lba``
    * - Read of an LBA and a later trim of it
      - The read returns the data from before the trim, also when it is
        still on NAND as the trim is taken. Later reads return unmapped.
@@ -420,7 +422,14 @@ either order can be seen and both are correct. Every test named here runs in
        waits for the allocator. A trim that meets an older write or trim in
        the window waits at the front end, and the host stream pads its open
        page so that the wait ends.
-     - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``
+     - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``,
+       ``top_pr_queue_same_lba``
+   * - Read of an LBA and an earlier trim of it that waits in the write
+       queue behind a write
+     - The read completes unmapped (loc 3) without waiting for the write,
+       because the trim is the newest request of the LBA accepted before
+       it.
+     - ``top_pr_queue_same_lba``
    * - Writes, trims and flushes at the port while the write window is full
        or the allocator takes no units
      - Writes and flushes, and trims of LBAs that a queued write covers, are
@@ -444,6 +453,10 @@ either order can be seen and both are correct. Every test named here runs in
        stripe that holds the last of them. Writes accepted after the flush
        complete in any order with it.
      - ``top_flush_pad``
+   * - Flush and writes that wait in the write queue for a free superblock
+     - The flush is accepted into the queue behind them and completes after
+       every one of them, once GC has freed a superblock.
+     - ``top_pr_queue_same_lba``
    * - Command whose tag is in flight
      - Rejected with status tag busy. The command holding the tag is not
        disturbed.
@@ -542,6 +555,15 @@ either order can be seen and both are correct. Every test named here runs in
        from before the reset appears after it.
      - ``top_reset_traffic``, ``top_pr_reset_first_cycle``,
        ``top_rb_reset_abrupt``
+   * - Reset without quiesce, after ``MAP_CLEAN`` and ``TABLE_SAVE``, and
+       host writes, trims and GC relocations in flight
+     - After ``TABLE_LOAD`` each LBA reads as the newest write or trim left
+       it that completed before ``MAP_CLEAN`` was written, or as a write or
+       trim accepted after that one left it (the write's data, or unmapped
+       for a trim). A relocation in flight leaves the data where it was or
+       at its new page. No LBA reads an erased page or another LBA's data,
+       because a read never returns wrong data.
+     - ``top_reset_reload``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.

@@ -52,6 +52,11 @@ Runs in the long manifest                Reason
 ``top_rand_rw_narrow`` seed 2
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
+``top_seq_write_16k_long``,              Four times the writes of the CI
+``top_seq_write_128k_long``              runs, so that the 16 commands of
+                                         the write queue are at most 7 % of
+                                         the writes counted (51 and 136 s).
+                                         The shorter runs stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes, which
                                          ``make coverage`` builds again
@@ -126,10 +131,26 @@ Tests                          What they cover
 ``top_reset_*``
 ``top_parity_latency``,        Measured figures. The throughput tests use
 ``top_read_rate``,             the NAND timing stated under Performance in
-``top_seq_write_16k``,         the interface guide, time intake in clock
-``top_seq_write_128k``,        cycles after the first quarter of their
-``top_random_read_iops``,      commands, and check every unit read against
-``top_sram_budget``            the reference model
+``top_seq_write_16k*``,        the interface guide and check every unit
+``top_seq_write_128k*``,       read against the reference model. The random
+``top_random_read_iops``,      read test times intake in clock cycles after
+``top_sram_budget``            the first quarter of its commands. The
+                               sequential write tests count write
+                               completions from the first quarter of them to
+                               the last acceptance, while the host keeps the
+                               write queue full, and fail on a window shorter
+                               than three program times. They also check
+                               that no more stripes are live at once, from a
+                               data program to the report of the parity
+                               program, than there are parity slots
+``top_reset_reload``           A reset without quiesce at a random point of
+                               random writes, trims and reads with GC
+                               relocating, after ``MAP_CLEAN`` and
+                               ``TABLE_SAVE``, then ``TABLE_LOAD``. The
+                               reference model holds the values each LBA may
+                               read (see Bench assumptions), every LBA is
+                               read, and after more traffic every LBA and its
+                               L2P entry are checked
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs
@@ -403,6 +424,16 @@ Tests                             What they cover
                                   window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
+``top_pr_queue_same_lba``         With the window full of writes that wait
+                                  for a superblock, two writes of LBAs 200
+                                  to 203 and a trim of LBA 202 join the write
+                                  queue. A read of LBA 201 must get the
+                                  second write's handle and a read of LBA
+                                  202 unmapped while the writes still wait.
+                                  A flush and a write of LBA 203 follow.
+                                  Once GC has freed a superblock, the flush
+                                  must complete after every earlier write and
+                                  LBA 202 must read unmapped
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has
@@ -546,6 +577,15 @@ Firmware at a reset without quiesce             The checkpoint names committed w
                                                 ``top_rb_reset_abrupt`` cleans the map,
                                                 saves the table, reads the checkpoint and
                                                 resumes from it
+Data after a reset without quiesce              What the newest write or trim that
+                                                completed before ``MAP_CLEAN`` was
+                                                written left, or what any write or trim
+                                                accepted after it left. A write that
+                                                completed between the clean and the reset
+                                                counts as in flight, because its map
+                                                update may have missed the clean. The
+                                                first read of the LBA after the load
+                                                settles which (``top_reset_reload``)
 Uncorrectable reads and ``FAIL_THRESHOLD``      They count. Tests that make many reads
                                                 uncorrectable without a failed die set
                                                 the threshold to 255
