@@ -64,6 +64,22 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 the resumed walk also stops at superblock 4 after error 15
                                 for superblock 3, so the run ends at the watchdog (not
                                 analysed). See the reset without quiesce under Weaknesses.
+top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
+                                and the host writes, trims and reads at random with GC
+                                relocating. ``MAP_CLEAN`` is written at cycle 109,170,
+                                and at cycle 109,250 a host data page (die 3 block 4 page
+                                4, LBAs 84, 85, 24 and 95) is issued. ``TABLE_SAVE``
+                                follows, and the reset at cycle 109,531 ends that
+                                program. After ``TABLE_LOAD`` the L2P table maps the four
+                                LBAs to that page, so they read an erased page with good
+                                status, where the model allows their data from before the
+                                clean or that of a write in flight. In seed 2 the loaded
+                                map names pages without data for 19 LBAs: nine on two
+                                GC pages and one host page that the reset ended, and ten
+                                on one GC page and two host pages whose programs had not
+                                reached the channel port by the reset. Seed 3 reads four
+                                LBAs erased on a GC page that the reset ended. Seed 4
+                                passes. See the reset without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -220,17 +236,23 @@ mutant reason
 Weaknesses
 ----------
 
-- The sequential write figures count intake at the command port, from the
-  quarter point of the run to its last command. The write queue takes up to
-  16 commands ahead of the write window without waiting for the XOR
-  datapath, so with 128 KiB commands (45 of them in the default build) a
-  large part of the span is buffered, and ``top_seq_write_128k`` reports
-  18.02 bytes per cycle, above the 16 bytes per cycle that the datapath can
-  sum. It is therefore not a sustained rate. Before the queue the same test
-  gave 15.34. Leaving the last 16 commands out of the span gave 21.49, so
-  the run is too short for either count, and a longer run or a count at the
-  write completions is needed. ``top_seq_write_16k`` (15.40 bytes per
-  cycle) buffers a far smaller share of its 360 commands.
+- The sequential write figures are counted at the write completions, from
+  the completion of the first quarter of the writes to the last acceptance
+  at the command port. Up to that point the host still offers writes and the
+  write queue stays full, so the 16 commands it takes ahead of the XOR
+  datapath add nothing to the count. The long runs (``make test-long
+  TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 995
+  and 245 writes over 16.5 and 32.4 program times, of which the queue's 16
+  commands are 1.6 % and 6.5 %, and give 15.45 and 15.47 bytes per cycle.
+  The data pages programmed at the channel ports in the same windows give
+  15.43 and 15.46. The CI runs are shorter (3.1 and 4.1 program times) and
+  give 15.53 and 15.61. Counted at intake, ``top_seq_write_128k`` had
+  reported 18.02 bytes per cycle, above the 16 bytes per cycle that the
+  datapath can sum. The long-run figures are about 0.6 % above the bound of
+  (S - 1) x 240 KiB per program time that the interface guide states
+  (15.36 bytes per cycle), although at most five stripes are seen live at
+  once, from a data program to the report of the parity program. That bound
+  is therefore not exact. Why was not analysed.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
@@ -463,8 +485,10 @@ Weaknesses
   the failed die, so it passes the LBA. In the runs seen, the destination
   was the GC stream's open superblock, which the load leaves open. By the
   same reasoning a dirty line written back on eviction can carry such an
-  entry, and a host write in flight can leave its LBA reading an erased page
-  instead of its old data, although neither was seen in a run. The quiesce
+  entry, which was not seen in a run. A host write in flight leaves its LBAs
+  reading an erased page instead of their old data in the same way, and the
+  map can also name a page whose program had not reached the channel port
+  by the reset (``top_reset_reload``, seeds 1 to 3). The quiesce
   sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
   for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
   NAND across the clean and the reset and shows it at seeds 1 to 6. At seed

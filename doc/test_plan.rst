@@ -69,8 +69,8 @@ run into the watchdog (``top_rb_slot_pressure``, 67 s, and
 ``top_pr_rebuild_registers``, 59 s) and the first seeds of the proof-build
 wear tests (51 to 54 s). ``tr_slot_bound``, ``top_gc_wide_stripes`` and
 ``tr_pool_full`` run only in the default or wide build, and
-``top_seq_write_16k``, ``top_random_read_iops`` and
-``top_rb_read_throughput`` are the only measures of their targets.
+``top_seq_write_16k``, ``top_seq_write_128k``, ``top_random_read_iops`` and
+``top_rb_read_throughput`` are the only CI measures of their targets.
 
 Unit tests
 ----------
