@@ -453,10 +453,11 @@ either order can be seen and both are correct. Every test named here runs in
        stripe that holds the last of them. Writes accepted after the flush
        complete in any order with it.
      - ``top_flush_pad``
-   * - Flush and writes that wait in the write queue for a free superblock
+   * - Flush and writes that wait in the write queue for credits or a free
+       superblock
      - The flush is accepted into the queue behind them and completes after
-       every one of them, once GC has freed a superblock.
-     - ``top_pr_queue_same_lba``
+       every one of them, once GC has granted credits or freed a superblock.
+     - ``top_pr_queue_same_lba``, ``top_pr_flush_credit_wait``
    * - Command whose tag is in flight
      - Rejected with status tag busy. The command holding the tag is not
        disturbed.

@@ -434,6 +434,12 @@ Tests                             What they cover
                                   Once GC has freed a superblock, the flush
                                   must complete after every earlier write and
                                   LBA 202 must read unmapped
+``top_pr_flush_credit_wait``      A flush behind nine writes that wait for
+                                  credits is taken within 3,000 cycles and is
+                                  still open 2,000 cycles later. Trims of
+                                  superblock 0 let GC grant credits, and the
+                                  flush must complete after every one of the
+                                  writes
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has

@@ -563,6 +563,7 @@ module tb;
   `MDN_TB_TEST(pr_record_order)
   `MDN_TB_TEST(pr_read_queued_program)
   `MDN_TB_TEST(pr_queue_same_lba)
+  `MDN_TB_TEST(pr_flush_credit_wait)
 
   // GC space and credits
   `MDN_TB_TEST(gc_no_space)

@@ -1605,3 +1605,44 @@ task automatic test_pr_queue_same_lba();
   drain();
   gc_checkpoint(6 * 84);
 endtask
+
+// A flush behind writes that wait for credits: it is taken into the write
+// queue and completes after every one of them once GC grants credits
+task automatic test_pr_flush_credit_wait();
+  mdn_ref_cmd flush_entry;
+  longint unsigned start;
+  bit ok;
+  spec_credit_world();
+  spec_fill_to_credit_wait(ok);
+  if (!ok) begin
+    return;
+  end
+  start = mdn_tb_pkg::cycle;
+  flush_entry = null;
+  fork
+    u_host.issue(HOST_FLUSH, 0, 0, flush_entry);
+  join_none
+  while (flush_entry == null && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  if (flush_entry == null) begin
+    report_error($sformatf("tb: the flush was not taken within %0d cycles while writes waited for credits",
+                           SpecPortHold));
+    return;
+  end
+  repeat (2000) step();
+  $display("tb: flush accepted at cycle %0d, %s after 2,000 cycles", flush_entry.accept_cycle,
+           flush_entry.completed ? "completed" : "still open");
+  if (flush_entry.completed) begin
+    report_error("tb: the flush completed while the writes before it waited for credits");
+  end
+  spec_release_credits(168 + 4 * SpecWaitingWrites);
+  foreach (spec_posted[index]) begin
+    if (!spec_posted[index].completed || !flush_entry.completed ||
+        flush_entry.complete_cycle < spec_posted[index].complete_cycle) begin
+      report_error($sformatf("tb: the flush completed at cycle %0d, %s at %0d",
+                             flush_entry.complete_cycle, spec_posted[index].describe(),
+                             spec_posted[index].complete_cycle));
+    end
+  end
+endtask
