@@ -52,8 +52,8 @@ Runs in the long manifest                Reason
 ``top_rand_rw_narrow`` seed 2
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
-``top_seq_write_16k_long``,              Four times the writes of the CI
-``top_seq_write_128k_long``              runs, so that the 16 commands of
+``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
+``top_seq_write_128k_long``              CI runs, so that the 16 commands of
                                          the write queue are at most 7 % of
                                          the writes counted (51 and 136 s).
                                          The shorter runs stay in CI

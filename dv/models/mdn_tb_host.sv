@@ -605,11 +605,12 @@ module mdn_tb_host
   function automatic void reset_choice(mdn_ref_cmd entry, int unsigned lba, host_cpl_t cpl);
     mdn_tb_unit_data seen;
     int unsigned handle;
+    logic [63:0] seeds[$];
     string allowed;
+    seeds = entry.choice_seeds[cpl.unit];
     allowed = entry.choice_unmapped[cpl.unit] ? "unmapped" : "";
-    foreach (entry.choice_seeds[cpl.unit][index]) begin
-      allowed = {allowed, allowed == "" ? "" : ", ",
-                 $sformatf("%016h", entry.choice_seeds[cpl.unit][index])};
+    foreach (seeds[index]) begin
+      allowed = {allowed, allowed == "" ? "" : ", ", $sformatf("%016h", seeds[index])};
     end
 
     // Unmapped, or data in a handle
@@ -636,11 +637,11 @@ module mdn_tb_host
     endcase
 
     // The handle must hold one of the allowed seeds
-    foreach (entry.choice_seeds[cpl.unit][index]) begin
-      if (buffer.holds_seed(handle, entry.choice_seeds[cpl.unit][index])) begin
-        model.settle(lba, 1'b0, entry.choice_seeds[cpl.unit][index]);
+    foreach (seeds[index]) begin
+      if (buffer.holds_seed(handle, seeds[index])) begin
+        model.settle(lba, 1'b0, seeds[index]);
         if (cpl.loc == LOC_GC) begin
-          hold_gc_handle(handle, entry.choice_seeds[cpl.unit][index]);
+          hold_gc_handle(handle, seeds[index]);
         end
         return;
       end
