@@ -55,7 +55,7 @@ Runs in the long manifest                Reason
 ``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
 ``top_seq_write_128k_long``              CI runs, so that the 16 commands of
                                          the write queue are at most 7 % of
-                                         the writes counted (51 and 136 s).
+                                         the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes, which
