@@ -38,7 +38,7 @@ task automatic reload_traffic(int unsigned lba_count);
   reload_running = 1'b0;
 endtask
 
-// Data programs still on NAND, with the LBAs of their sectors
+// Data programs running on NAND, with the LBAs of their sectors
 function automatic void show_pending_programs();
   foreach (chan_events[index]) begin
     string lbas;
@@ -63,7 +63,9 @@ endfunction
 // Programs and erases of one page seen at the channel ports
 function automatic string page_history(int unsigned die, int unsigned block, int unsigned page);
   string text;
+  longint unsigned last_reset;
   text = "";
+  last_reset = reset_cycles.size() == 0 ? 0 : reset_cycles[reset_cycles.size()-1];
   foreach (chan_events[index]) begin
     if (chan_events[index].die != die || chan_events[index].cmd.block != block) begin
       continue;
@@ -73,7 +75,9 @@ function automatic string page_history(int unsigned die, int unsigned block, int
     end else if (chan_events[index].cmd.op == CH_PROGRAM && chan_events[index].cmd.page == page) begin
       text = {text, $sformatf(", %s programmed at cycle %0d%s", chan_events[index].kind.name(),
                               chan_events[index].issue_cycle,
-                              chan_events[index].done ? "" : " and cut by the reset")};
+                              chan_events[index].done ? "" :
+                              chan_events[index].issue_cycle < last_reset ?
+                              " and cut by the reset" : " and still running")};
     end
   end
   return text == "" ? ", never programmed" : text;
