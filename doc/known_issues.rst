@@ -66,20 +66,22 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 analysed). See the reset without quiesce under Weaknesses.
 top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
                                 and the host writes, trims and reads at random with GC
-                                relocating. ``MAP_CLEAN`` is written at cycle 109,170,
-                                and at cycle 109,250 a host data page (die 3 block 4 page
-                                4, LBAs 84, 85, 24 and 95) is issued. ``TABLE_SAVE``
-                                follows, and the reset at cycle 109,531 ends that
-                                program. After ``TABLE_LOAD`` the L2P table maps the four
-                                LBAs to that page, so they read an erased page with good
-                                status, where the model allows their data from before the
-                                clean or that of a write in flight. In seed 2 the loaded
-                                map names pages without data for 19 LBAs: nine on two
-                                GC pages and one host page that the reset ended, and ten
-                                on one GC page and two host pages whose programs had not
-                                reached the channel port by the reset. Seed 3 reads four
-                                LBAs erased on a GC page that the reset ended. Seed 4
-                                passes. See the reset without quiesce under Weaknesses.
+                                relocating. A GC data page (die 3 block 5 page 3, LBAs
+                                33, 60, 61 and 62) is issued at cycle 112,230 and a host
+                                data page (die 1 block 4 page 5, LBAs 55 and 15) at
+                                110,955. ``MAP_CLEAN`` is written at cycle 112,817 and
+                                ``TABLE_SAVE`` follows, and the reset at cycle 113,035
+                                ends both programs. After ``TABLE_LOAD`` the L2P table
+                                maps the six LBAs to those pages, so they read an erased
+                                page with good status. LBAs 33, 60, 61 and 62 had one
+                                allowed value each, data written before the clean. LBAs
+                                55 and 15 may also read the data of writes in flight, or
+                                unmapped for LBA 15. LBA 76 fails the same way on a host
+                                page issued at cycle 112,873, after the clean began.
+                                Seeds 2 to 4 read 12, 11 and 8 LBAs erased in the same
+                                way, and in seed 3 three of them are on a host page
+                                whose program had not reached the channel port by the
+                                reset. See the reset without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -488,7 +490,7 @@ Weaknesses
   entry, which was not seen in a run. A host write in flight leaves its LBAs
   reading an erased page instead of their old data in the same way, and the
   map can also name a page whose program had not reached the channel port
-  by the reset (``top_reset_reload``, seeds 1 to 3). The quiesce
+  by the reset (``top_reset_reload``, seeds 1 to 4). The quiesce
   sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
   for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
   NAND across the clean and the reset and shows it at seeds 1 to 6. At seed
