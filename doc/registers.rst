@@ -12,7 +12,9 @@ The configuration registers (``CAPACITY`` up to ``GC_START``, and ``WL_RATIO``) 
 written only while ``CTRL.ENABLE`` is 0. A write to one of them while
 ``CTRL.ENABLE`` is 1 is ignored and answered with ``pslverr``. ``CTRL``,
 ``COMMAND``, ``INT_STATUS``, ``INT_ENABLE``, ``ERR_LOG_POP``, the ``DIE_*``
-registers and ``REBUILD_CHECKPOINT`` can be written at any time. The units see ``enable`` as
+registers and ``REBUILD_CHECKPOINT`` can be written at any time, except for the
+table commands that ``COMMAND`` refuses while the block is enabled (see
+below). The units see ``enable`` as
 ``CTRL.ENABLE`` and ``STATUS.TABLE_READY`` together, so the command port stays
 closed until the superblock table has been initialized or loaded.
 
@@ -74,7 +76,10 @@ read itself, so a series of reads tells whether a wait was ever broken
 between them. The first read after a reset returns 0 in both.
 
 A table command is ignored while ``STATUS.TABLE_BUSY`` is set, and
-``MAP_CLEAN`` is ignored while ``STATUS.CLEAN_BUSY`` is set. When a write sets
+``MAP_CLEAN`` is ignored while ``STATUS.CLEAN_BUSY`` is set. A write with
+``TABLE_INIT`` or ``TABLE_LOAD`` set while ``STATUS.ENABLED`` is set is
+answered with ``pslverr`` and starts no table command, because the block is
+running on its table. A ``MAP_CLEAN`` in the same write still runs. When a write sets
 more than one table bit, only the lowest one runs. ``TABLE_INIT`` and
 ``TABLE_LOAD`` clear ``TABLE_READY`` when they start, and set it again when
 they finish without an error. The end of each table command sets

@@ -158,6 +158,7 @@ module mdn_regs
   logic mapped;
   logic cfg_reg;
   logic cfg_locked;
+  logic table_refused;
   logic wr_ok;
 
   // Control and configuration
@@ -283,8 +284,13 @@ module mdn_regs
   assign cfg_locked = cfg_reg && ctrl_enable_q;
   assign wr_ok = wr && mapped && !(cfg_locked);
 
+  // Refuse a table init or load while the block runs on its table, because it would free the
+  // superblocks that the streams, GC and the map still use
+  assign table_refused = wr && (addr == AddrCommand) && (pwdata_i[1:0] != '0) &&
+                         table_ready_i && ctrl_enable_q;
+
   assign pready_o = rst_ni;
-  assign pslverr_o = access && (!mapped || (pwrite_i && cfg_locked));
+  assign pslverr_o = access && (!mapped || (pwrite_i && cfg_locked) || table_refused);
 
   // Write control and configuration
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,7 +397,7 @@ module mdn_regs
       die_clear_valid_q <= 1'b0;
       ckpt_wr_valid_q <= 1'b0;
       if (wr_ok && (addr == AddrCommand)) begin
-        if ((pwdata_i[2:0] != '0) && !table_busy_i && !table_cmd_valid_q) begin
+        if ((pwdata_i[2:0] != '0) && !table_busy_i && !table_cmd_valid_q && !table_refused) begin
           table_cmd_valid_q <= 1'b1;
           table_cmd_q <= pwdata_i[0] ? TBL_INIT : (pwdata_i[1] ? TBL_LOAD : TBL_SAVE);
         end

@@ -359,6 +359,10 @@ module tb;
       slverr = 1'b1;
       return;
     end
+    if ((offset == 'h018) && (data[1:0] != '0) && model_value['h010][0] && table_ready) begin
+      slverr = 1'b1;
+      return;
+    end
     unique case (regs[index].access)
       ACC_RW:  model_value[offset] = data & regs[index].mask;
       ACC_W1C: ;
@@ -748,6 +752,27 @@ module tb;
     repeat (2) @(posedge clk);
     if (cmd_seen != 3) fail("table command not ignored while busy");
     table_busy <= 1'b0;
+
+    $display("[%0d] table init and load refused while enabled", cycle);
+    table_ready <= 1'b1;
+    @(posedge clk);
+    write_check('h010, 32'h1);
+    write_check('h018, 32'h1);
+    write_check('h018, 32'h2);
+    write_check('h018, 32'h7);
+    repeat (2) @(posedge clk);
+    if (cmd_seen != 3) fail("table init or load sent while enabled");
+    write_check('h018, 32'h4);
+    repeat (2) @(posedge clk);
+    if ((cmd_seen != 4) || (last_cmd != TBL_SAVE)) fail("TABLE_SAVE not sent while enabled");
+    table_ready <= 1'b0;
+    @(posedge clk);
+    write_check('h018, 32'h2);
+    repeat (2) @(posedge clk);
+    if ((cmd_seen != 5) || (last_cmd != TBL_LOAD)) begin
+      fail("TABLE_LOAD not sent while enabled without a ready table");
+    end
+    write_check('h010, 32'h2);
     write_check('h018, 32'h8);
     repeat (2) @(posedge clk);
     if (clean_seen != 1) fail("MAP_CLEAN not sent");

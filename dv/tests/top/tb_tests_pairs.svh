@@ -350,6 +350,17 @@ task automatic wait_table_idle(string what);
   mdn_tb_fw_pkg::fw_api.wait_status(StatusTableBusy, '0, what, ok);
 endtask
 
+// Write a table command that the block must refuse with pslverr, because it runs on its table
+task automatic table_write_refused(logic [31:0] command, string what);
+  logic [31:0] unused;
+  bit slverr;
+  u_fw.access(1'b1, RegCommand, command, unused, slverr);
+  if (!slverr) begin
+    report_error($sformatf("tb: COMMAND write of %08h (%s) while enabled was not refused",
+                           command, what));
+  end
+endtask
+
 // Register commands against each other: table commands while one runs,
 // several table bits in one write, a clean beside a save, and a save and a
 // clean while traffic runs
@@ -386,8 +397,8 @@ task automatic test_pr_table_commands();
     pair_not_reached($sformatf("STATUS %08h shows no TABLE_BUSY right after a save", value));
   end
   u_fw.write_reg(RegCommand, CommandTableSave);
-  u_fw.write_reg(RegCommand, CommandTableLoad);
-  u_fw.write_reg(RegCommand, CommandTableInit);
+  table_write_refused(CommandTableLoad, "a load during a save");
+  table_write_refused(CommandTableInit, "an init during a save");
   u_fw.read_reg(RegStatus, value);
   if (!(value & StatusTableReady)) begin
     report_error($sformatf("tb: STATUS %08h lost TABLE_READY to a command written during a save",
