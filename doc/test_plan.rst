@@ -142,7 +142,11 @@ Tests                          What they cover
                                than three program times. They also check
                                that no more stripes are live at once, from a
                                data program to the report of the parity
-                               program, than there are parity slots
+                               program, than there are parity slots, and
+                               that the figure stays within the slot bound
+                               of the interface guide (Performance) with
+                               the one wait of the stream that the window
+                               can leave out
 ``top_reset_reload``           A reset without quiesce at a random point of
                                random writes, trims and reads with GC
                                relocating, after ``MAP_CLEAN`` and

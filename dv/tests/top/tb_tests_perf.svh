@@ -19,6 +19,9 @@ localparam int unsigned HostQueueCommands = 16;
 // Parity slots of every build
 localparam int unsigned ParitySlotCount = 5;
 
+// Bytes per cycle of the XOR datapath, which fills a stripe while it holds its slot
+localparam int unsigned XorBytesPerCycle = 16;
+
 // Most stripes live at once, each from its first data program to the report of its parity
 // program. A stripe holds its slot at least that long, so this cannot pass the slot count.
 function automatic int unsigned most_live_stripes(output longint unsigned at_cycle);
@@ -215,6 +218,10 @@ task automatic test_seq_write_rate();
   real queue_share;
   int unsigned live;
   longint unsigned live_cycle;
+  real stripe_bytes;
+  real slot_bound;
+  real slot_gap;
+  real window_bound;
   if (!$value$plusargs("write_units=%d", units)) begin
     units = 4;
   end
@@ -289,6 +296,22 @@ task automatic test_seq_write_rate();
   if (bytes_per_cycle < WriteBytesPerCycleTarget) begin
     report_error($sformatf("tb: sequential write %0.2f bytes per cycle, target %0.2f",
                            bytes_per_cycle, WriteBytesPerCycleTarget));
+  end
+
+  // Check the figure against the slot bound of the interface guide (Performance), allowing the
+  // one idle gap of the stream that a window between two completions can leave out
+  stripe_bytes = real'((GroupWidth - 1) * SectorsPerPage * 4096);
+  slot_bound = real'(ParitySlotCount) * stripe_bytes /
+      (stripe_bytes / real'(XorBytesPerCycle) + real'(ThroughputProgramCycles));
+  slot_gap = real'(ThroughputProgramCycles) -
+      real'(ParitySlotCount - 1) * stripe_bytes / real'(XorBytesPerCycle);
+  window_bound = slot_bound * (real'(span) + slot_gap) / real'(span);
+  $display("tb: slot bound %0.2f bytes per cycle, %0.2f over this window with a gap of %0.0f cycles",
+           slot_bound, window_bound, slot_gap);
+  $display("MEASURE top_seq_write_%0dk_slot_bound=%0.2f", units * 4, slot_bound);
+  if (bytes_per_cycle > window_bound) begin
+    report_error($sformatf("tb: sequential write %0.2f bytes per cycle over %0d cycles, above the slot bound of %0.2f (%0.2f with one gap)",
+                           bytes_per_cycle, span, slot_bound, window_bound));
   end
 
   // Check the slot count against the stripes seen at the ports
