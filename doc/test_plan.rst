@@ -444,6 +444,41 @@ Tests                             What they cover
                                   superblock 0 let GC grant credits, and the
                                   flush must complete after every one of the
                                   writes
+``top_pr_save_erase``             A flagged victim's erases take 20,000
+                                  cycles, and ``TABLE_SAVE`` runs while they
+                                  do. The image must hold the victim
+                                  relocating with erase count 0 and valid
+                                  count 0, and a save after the erase must
+                                  hold it free with erase count 1. The first
+                                  image is loaded after a reset:
+                                  ``FREE_COUNT`` must equal the free entries
+                                  of the image, the victim must be erased
+                                  again on every member, ``FREE_COUNT`` must
+                                  rise by one, every LBA must read back, and
+                                  the final image must hold it free with
+                                  erase count 1
+``top_pr_table_live``             ``TABLE_INIT``, ``TABLE_LOAD`` and each
+                                  with ``TABLE_SAVE`` or ``MAP_CLEAN`` in one
+                                  write, while random traffic runs. Each must
+                                  be answered with ``pslverr``, move no image
+                                  beat and keep ``TABLE_READY``, the clean
+                                  must run, and every LBA must read back. A
+                                  load with the block disabled and idle then
+                                  runs
+``top_pr_reset_open_stripe``      One stripe with parity and one page of the
+                                  next, a clean, a save and a reset without
+                                  quiesce, then ``TABLE_LOAD``. The page of
+                                  the stripe without parity must read its
+                                  data. With its NAND read failing, a read of
+                                  it must return its data or uncorrectable
+``top_pr_open_die_mask``          Sixteen trials, each failing one data
+                                  program of the host stream, which excludes
+                                  its die, and writing ``CLEAR_EXCLUSION`` 0
+                                  to 80 cycles after the record read of the
+                                  next open. Each new superblock must hold
+                                  every unretired die, or every one but that
+                                  die, both must be seen, and every LBA must
+                                  read back
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has

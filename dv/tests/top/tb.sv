@@ -441,6 +441,7 @@ module tb;
   `include "tb_tests_cover.svh"
   `include "tb_tests_spec.svh"
   `include "tb_tests_reset.svh"
+  `include "tb_tests_table.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -591,6 +592,12 @@ module tb;
 
   // Reset without quiesce and the table load after it
   `MDN_TB_TEST(reset_reload)
+
+  // Table commands against running work
+  `MDN_TB_TEST(pr_save_erase)
+  `MDN_TB_TEST(pr_table_live)
+  `MDN_TB_TEST(pr_reset_open_stripe)
+  `MDN_TB_TEST(pr_open_die_mask)
 
 `undef MDN_TB_TEST
 
