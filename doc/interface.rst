@@ -531,6 +531,54 @@ either order can be seen and both are correct. Every test named here runs in
      - The commands are not affected. The image and the L2P table in DRAM
        are consistent only after the stop sequence of `Start-up sequence`_.
      - ``top_pr_table_commands``
+   * - ``TABLE_INIT`` or ``TABLE_LOAD`` while ``STATUS.ENABLED`` is set
+     - Refused with ``pslverr``. No table command starts, also none written
+       in the same write, and ``TABLE_READY`` is kept. A ``MAP_CLEAN`` in
+       the same write runs. Commands, GC, the rebuild and the map cache go
+       on unaffected.
+     - ``top_pr_table_live``, ``top_pr_table_commands``, ``regs_default``
+   * - ``TABLE_INIT`` or ``TABLE_LOAD`` with ``CTRL.ENABLE`` clear while
+       commands, victims or rebuild jobs are still in flight
+     - Forbidden. The command runs and rewrites the superblock table under
+       the work in flight, which can then lose data. Write it after a reset,
+       or once ``STATUS.IDLE`` is set and ``REBUILD_STATUS.BUSY`` is clear.
+       The map cache keeps its lines across a table command, so without a
+       reset the L2P table in DRAM must be the one that the cache was last
+       cleaned to.
+     - Not tested, because it is forbidden
+   * - ``TABLE_SAVE`` and the erase of a victim
+     - A victim stays relocating in the table until its erase result is
+       taken. The save reads the whole table while no table update runs, so
+       the image holds the victim relocating, with valid count 0 and its
+       erase count unchanged, while its erase is queued or running, and free
+       with its erase count raised by one once every member's erase has
+       reported. ``TABLE_LOAD`` makes a relocating victim closed and keeps
+       its counts and flags, and GC takes it again like any closed
+       superblock. When the map-cache clean before the save came after the
+       victim's relocation, GC finds no valid sector in it and erases it,
+       raising the erase count by one. If the erase had already run on NAND
+       when the reset came, the block is erased twice and counted once.
+     - ``top_pr_save_erase``
+   * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
+       stream opens a superblock
+     - Order free. The member mask holds the die if the clear took effect
+       (or the declaration had not) by the cycle in which the open takes
+       its masks, and leaves it out otherwise. Both are safe. A die that is
+       left out by a late clear is used again from the next open. A failed
+       die that is in the mask has its programs completed as failures and
+       placed again and its reads rebuilt, and the rebuild closes the
+       superblock early when its walk reaches it.
+     - ``top_pr_open_die_mask``, ``top_rb_queued_open``
+   * - Read of a page in a stripe whose parity was not programmed before a
+       reset without quiesce
+     - The read goes to NAND as usual and returns the data (loc 0) while
+       its NAND read succeeds. The block does not know which stripes of a
+       superblock left open by the reset have parity, so a read whose NAND
+       read fails is rebuilt with the unwritten parity page and returns
+       wrong data (see the known issues). The stop sequence of `Start-up
+       sequence`_ avoids it, because quiesce pads every open stripe and
+       programs its parity.
+     - ``top_pr_reset_open_stripe``
    * - ``CTRL.QUIESCE`` and GC victims in flight
      - No new victim is picked. The victims already picked are finished
        before ``STATUS.IDLE`` rises.
@@ -634,7 +682,10 @@ its member mask holds every die whose block is not retired and which is not
 failed. This keeps the drive writing after failures on most of its dies (for
 example every die of one stripe). The member mask is fixed at open, so a
 failure reported after a superblock has opened leaves that superblock
-unchanged. Its rotation ``r`` is a counter advanced by
+unchanged. The open takes the failed and excluded dies of a single cycle,
+after it has read the superblock record, so a ``DIE_COMMAND`` written while
+a stream opens a superblock may or may not reach its mask (see `Requests that
+meet`_). Its rotation ``r`` is a counter advanced by
 one at each open, modulo ``W``.
 
 A stream fills its superblock row by row and each row group by group. A
@@ -1030,10 +1081,25 @@ completing every program 64,000 cycles (120 us) and every read 24,000 cycles
 (45 us) after the command is taken, with no channel backpressure.
 
 A parity slot is held from the open of its stripe until its parity program
-reports, and one of the five slots is always filling. Sequential write is
-therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
-the default build, which reaches 6 GB/s only with a program time of about
-160 us or less. The scheduler's program pool gives a looser limit: it holds
+reports. A stripe fills no faster than the XOR datapath sums it, 16 bytes per
+cycle, so each stripe holds its slot for at least B / 16 + t_P cycles, where
+B is the data of one stripe in bytes (240 KiB in the default build) and t_P
+is the program time in cycles. A stream opens a stripe only when a slot is
+free, so with S slots sequential write is bounded by
+
+   S x B / (B / 16 + t_P) bytes per cycle
+
+while t_P is at least (S - 1) x B / 16 cycles (61,440 in the default build).
+Below that the 16 bytes per cycle of the XOR datapath is the limit. With
+S = 5 and a program time of 64,000 cycles (120 us) the bound is 15.48 bytes
+per cycle, and 6 GB/s needs a program time of at most about 93,800 cycles
+(176 us). At the bound the stream fills S stripes back to back at the XOR
+rate and then waits t_P - (S - 1) x B / 16 cycles (2,560 in the default
+build at 120 us) for the first slot to free. A figure counted over T cycles
+between two write completions can leave that wait out, so it can reach the
+bound times (T + wait) / T.
+
+The scheduler's program pool gives a looser limit: it holds
 every data page from its descriptor until its program reports, and 91 of its
 96 entries are open to data pages, which at 6 GB/s allows a program time of
 at most about 132,000 cycles (248 us).

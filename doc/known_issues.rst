@@ -82,6 +82,15 @@ top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 c
                                 way, and in seed 3 three of them are on a host page
                                 whose program had not reached the channel port by the
                                 reset. See the reset without quiesce under Weaknesses.
+top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parity and one
+                                page of the next are written, then a clean, a save and a
+                                reset without quiesce. After the load LBA 12 (die 1 block
+                                0 page 1, in the stripe whose parity was never programmed)
+                                reads its data. With its NAND read made uncorrectable it
+                                completes with loc 0 and all ones, because the
+                                reconstruction takes the erased parity and data pages of
+                                its stripe as members. See the stripe without parity under
+                                Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -250,11 +259,17 @@ Weaknesses
   15.43 and 15.46. The CI runs are shorter (3.1 and 4.1 program times) and
   give 15.53 and 15.61. Counted at intake, ``top_seq_write_128k`` had
   reported 18.02 bytes per cycle, above the 16 bytes per cycle that the
-  datapath can sum. The long-run figures are about 0.6 % above the bound of
-  (S - 1) x 240 KiB per program time that the interface guide states
-  (15.36 bytes per cycle), although at most five stripes are seen live at
-  once, from a data program to the report of the parity program. That bound
-  is therefore not exact. Why was not analysed.
+  datapath can sum. The long-run figures were about 0.6 % above the bound of
+  (S - 1) x 240 KiB per program time that the interface guide used to state
+  (15.36 bytes per cycle). That bound took a stripe's fill to last as long
+  as the stream's average rate gives, while a stripe fills at the XOR rate
+  and the stream then waits for a slot without holding one. The NAND model's
+  program time is fixed at 64,000 cycles in these runs, so it plays no part.
+  The guide now states S x B / (B / 16 + t_P), 15.48 bytes per cycle, which
+  the long runs stay under. The CI runs count over three to four program
+  times, where the 2,560-cycle wait of the stream after each five stripes
+  can fall outside the window, so the tests allow that one wait, and
+  15.61 is within the 15.64 that this gives for ``top_seq_write_128k``.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
@@ -465,6 +480,29 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
+- ``TABLE_INIT`` and ``TABLE_LOAD`` are refused only while
+  ``STATUS.ENABLED`` is set. With ``CTRL.ENABLE`` cleared while commands,
+  victims or rebuild jobs are still in flight, or while a rebuild waits under
+  quiesce, they run and rewrite the table under that work, which the
+  interface guide forbids but the block does not prevent. Refusing them also
+  while ``STATUS.IDLE`` is low was not done, because ``STATUS.IDLE`` does not
+  cover the metadata unit or the map cache and a paused rebuild leaves it
+  high.
+- A victim's erase that runs on NAND after a ``TABLE_SAVE`` and before a
+  reset is not in the saved image. The load makes the victim closed again,
+  GC erases it a second time, and its erase count rises by one for the two
+  erases (``top_pr_save_erase``).
+- After a reset without quiesce, the stripe that was open in a superblock
+  left open has data pages on NAND but no parity page. Its pages read
+  normally from NAND, but a read that fails on NAND, or a read of the die
+  after it fails, is rebuilt with the erased parity page and returns wrong
+  data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
+  takes a stripe as unprotected only from its slot or from the record's
+  unprotected flag, and neither is set for such a stripe, because the slot
+  is lost with the reset and the record is written at open. A fix needs the
+  table load to mark the superblocks it leaves open in their records, or the
+  reconstruction unit to read the table's left-open state, and is not made.
+  The quiesce sequence avoids it.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of
