@@ -550,15 +550,15 @@ either order can be seen and both are correct. Every test named here runs in
      - A victim stays relocating in the table until its erase result is
        taken. The save reads the whole table while no table update runs, so
        the image holds the victim relocating, with valid count 0 and its
-       erase count unchanged, while its erase is queued or running, and free
-       with its erase count raised by one once every member's erase has
-       reported. ``TABLE_LOAD`` makes a relocating victim closed and keeps
+       erase count unchanged, while its erase is queued or running, also
+       after a member's erase has failed, and free with its erase count
+       raised by one once every member's erase has reported. ``TABLE_LOAD`` makes a relocating victim closed and keeps
        its counts and flags, and GC takes it again like any closed
        superblock. When the map-cache clean before the save came after the
        victim's relocation, GC finds no valid sector in it and erases it,
        raising the erase count by one. If the erase had already run on NAND
        when the reset came, the block is erased twice and counted once.
-     - ``top_pr_save_erase``
+     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``
    * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
        stream opens a superblock
      - Order free. The member mask holds the die if the clear took effect

@@ -456,7 +456,10 @@ Tests                             What they cover
                                   again on every member, ``FREE_COUNT`` must
                                   rise by one, every LBA must read back, and
                                   the final image must hold it free with
-                                  erase count 1
+                                  erase count 1. ``top_pr_save_erase_fail``
+                                  makes one member's erase fail after 300
+                                  cycles and saves after its report, with the
+                                  same expectations
 ``top_pr_table_live``             ``TABLE_INIT``, ``TABLE_LOAD`` and each
                                   with ``TABLE_SAVE`` or ``MAP_CLEAN`` in one
                                   write, while random traffic runs. Each must

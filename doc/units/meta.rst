@@ -68,13 +68,14 @@ Flag             Sets ``refresh``, ``fail_flag`` or ``unprotected``
 Erase ok         ``erase_count`` + 1 (it stops at 16,383), ``state`` free, the
                  three flags and ``left_open`` cleared. ``valid_count`` is left
                  as it is.
-Erase failed     ``state`` retired. The die's bit of the record's retired mask
-                 is set in DRAM and ``ERR_ERASE_FAIL`` is logged with info
-                 ``{12'b0, die, block}``.
+Erase failed     ``state`` unchanged, so the victim stays relocating until the
+                 result that ends its erase. The die's bit of the record's
+                 retired mask is set in DRAM and ``ERR_ERASE_FAIL`` is logged
+                 with info ``{12'b0, die, block}``.
 ================ ===============================================================
 
-GC must send one erase result per superblock when the erase succeeded, and
-one result per failing die when it did not. The unit does not check that the
+GC sends one failed result for each die whose erase failed, and then one
+ok result for the superblock once every member's erase has reported. The unit does not check that the
 valid count is zero.
 
 A claim port takes its next claim only after its response has been taken, so

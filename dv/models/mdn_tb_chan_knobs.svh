@@ -28,6 +28,9 @@ class mdn_tb_chan_knobs;
   // Slower reads on chosen dies
   int unsigned die_read_latency[int unsigned];
 
+  // Erase times of chosen dies
+  int unsigned die_erase_latency[int unsigned];
+
   // Cycles a ready completion may wait before it is presented
   int unsigned cpl_delay_max = 3;
 

@@ -188,6 +188,9 @@ module mdn_tb_chan_seq
           if (cmd_i.op == CH_READ && chan_knobs.die_read_latency.exists(event_entry.die)) begin
             due[cmd_i.way] = cycle + chan_knobs.die_read_latency[event_entry.die];
           end
+          if (cmd_i.op == CH_ERASE && chan_knobs.die_erase_latency.exists(event_entry.die)) begin
+            due[cmd_i.way] = cycle + chan_knobs.die_erase_latency[event_entry.die];
+          end
           pending[cmd_i.way] = event_entry;
           chan_events.push_back(event_entry);
           if (trace) begin

@@ -407,9 +407,8 @@ module mdn_meta_table
         p2_new.unprotected = 1'b0;
         p2_new.left_open = 1'b0;
       end
-      OP_ERASE_FAIL: begin
-        p2_new.state = SB_RETIRED;
-      end
+      // Keep a victim relocating after a failed member erase until its final result frees it,
+      // so that a saved table image never holds it retired for good
       default: ;
     endcase
   end

@@ -527,7 +527,6 @@ module tb;
           ref_tab[erased.block].left_open = 1'b0;
         end else begin
           logic [SbRecordBytes*8-1:0] value;
-          set_state(int'(erased.block), SB_RETIRED);
           value = get_ref_rec(int'(erased.block));
           value[SbRecordBytes*8-2*MaxDies+int'(erased.die)] = 1'b1;
           ref_rec[int'(erased.block)] = value;

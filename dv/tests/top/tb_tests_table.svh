@@ -6,18 +6,32 @@
 
 // Erases of one block seen at the channel ports since a cycle
 function automatic void block_erases(int unsigned sb, longint unsigned after,
-                                     output int unsigned issued, output int unsigned done);
+                                     output int unsigned issued, output int unsigned done,
+                                     input int die = -1);
   issued = 0;
   done = 0;
   foreach (chan_events[index]) begin
     if (chan_events[index].cmd.op == CH_ERASE && chan_events[index].cmd.block == sb &&
-        chan_events[index].issue_cycle > after) begin
+        chan_events[index].issue_cycle > after && (die < 0 || chan_events[index].die == die)) begin
       issued++;
       if (chan_events[index].done) begin
         done++;
       end
     end
   end
+endfunction
+
+function automatic int unsigned block_erases_ok(int unsigned sb, longint unsigned after);
+  int unsigned good;
+  good = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_ERASE && chan_events[index].cmd.block == sb &&
+        chan_events[index].issue_cycle > after && chan_events[index].done &&
+        chan_events[index].status == CST_OK) begin
+      good++;
+    end
+  end
+  return good;
 endfunction
 
 // Superblock entries held in a table image in DRAM
@@ -75,14 +89,17 @@ endtask
 // its old erase count, and one after the erase holds it free with the count
 // raised. The image of the first save is then loaded after a reset, as if the
 // erase had run before the reset but after the save: the victim is closed
-// again, picked, erased a second time and counted once.
+// again, picked, erased a second time and counted once. With +erase_fail the
+// erase of one member fails quickly and the save follows its report.
 task automatic test_pr_save_erase();
   int unsigned keep[$];
   int unsigned per_sb;
   int unsigned first_issued;
+  int unsigned first_ok;
   int unsigned issued;
   int unsigned done;
   int unsigned free_saved;
+  int fail_die;
   longint unsigned start;
   longint unsigned load_cycle;
   logic [127:0] running_image[$];
@@ -99,6 +116,13 @@ task automatic test_pr_save_erase();
   victim_with(keep);
   chan_knobs.erase_latency_min = 20_000;
   chan_knobs.erase_latency_max = 20_000;
+  fail_die = -1;
+  if ($test$plusargs("erase_fail")) begin
+    fail_die = int'(NumDies) - 1;
+    flash.erase_fail_at[mdn_tb_nand::key(fail_die, 0, 0)] = 1'b1;
+    chan_knobs.die_erase_latency[fail_die] = 300;
+    $display("tb: the erase of die %0d block 0 fails", fail_die);
+  end
   start = mdn_tb_pkg::cycle;
   flag_by_read(keep[1]);
   drain();
@@ -113,12 +137,19 @@ task automatic test_pr_save_erase();
     return;
   end
   repeat (200) step();
+  if (fail_die >= 0) begin
+    do begin
+      step();
+      block_erases(0, start, issued, done, fail_die);
+    end while (done == 0 && mdn_tb_pkg::cycle - start < 300_000);
+    repeat (200) step();
+  end
   $display("tb: cycle %0d, erase of superblock 0 running, clean and save", mdn_tb_pkg::cycle);
   u_fw.map_clean();
   u_fw.table_save();
   block_erases(0, start, first_issued, done);
-  if (done != 0) begin
-    pair_not_reached("an erase of superblock 0 reported before the save ended");
+  if (done != (fail_die >= 0 ? 1 : 0)) begin
+    pair_not_reached($sformatf("%0d erases of superblock 0 reported before the save ended", done));
   end
   expect_entry("saved during the erase", 0, SB_RELOCATING, 0, 0);
   read_image(running_image);
@@ -131,6 +162,8 @@ task automatic test_pr_save_erase();
     step();
     block_erases(0, start, issued, done);
   end
+  chan_knobs.die_erase_latency.delete();
+  first_ok = block_erases_ok(0, start);
   wait_free_count(free_saved + 1, 20_000, "after the erase");
   u_fw.table_save();
   expect_entry("saved after the erase", 0, SB_FREE, 1, 0);
@@ -150,10 +183,10 @@ task automatic test_pr_save_erase();
   do begin
     step();
     block_erases(0, load_cycle, issued, done);
-  end while ((issued < first_issued || done < issued) && mdn_tb_pkg::cycle - load_cycle < 300_000);
-  $display("tb: cycle %0d, %0d erases of superblock 0 after the load, %0d before it", mdn_tb_pkg::cycle,
-           done, first_issued);
-  if (done < first_issued) begin
+  end while ((issued < first_ok || done < issued) && mdn_tb_pkg::cycle - load_cycle < 300_000);
+  $display("tb: cycle %0d, %0d erases of superblock 0 after the load, %0d before it (%0d ok)",
+           mdn_tb_pkg::cycle, done, first_issued, first_ok);
+  if (done < first_ok) begin
     report_error("tb: superblock 0 was not erased again after the load");
   end
   wait_free_count(free_saved + 1, 20_000, "after the second erase");
