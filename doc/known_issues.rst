@@ -265,11 +265,12 @@ Weaknesses
   as the stream's average rate gives, while a stripe fills at the XOR rate
   and the stream then waits for a slot without holding one. The NAND model's
   program time is fixed at 64,000 cycles in these runs, so it plays no part.
-  The guide now states S x B / (B / 16 + t_P), 15.48 bytes per cycle, which
-  the long runs stay under. The CI runs count over three to four program
-  times, where the 2,560-cycle wait of the stream after each five stripes
-  can fall outside the window, so the tests allow that one wait, and
-  15.61 is within the 15.64 that this gives for ``top_seq_write_128k``.
+  The guide now states S x B / (B / 16 + t_P), 15.48 bytes per cycle. The
+  CI runs count over three to four program times, where the 2,560-cycle wait
+  of the stream after each five stripes can fall outside the window, so the
+  tests allow that one wait. With that check the long runs give 15.45 and
+  15.47 against 15.52 and 15.50 for their windows, and the CI runs 15.53
+  and 15.61 against 15.68 and 15.64.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
