@@ -113,6 +113,8 @@ module mdn_parity
   logic unit_start;
   logic unit_issued;
   logic sel_zero;
+  logic [NumSlots-1:0] summing;
+  logic final_hold;
 
   // Datapath links
   logic member_room;
@@ -268,6 +270,35 @@ module mdn_parity
     end
   end
 
+  // Find the final page being summed
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      summing[s] = 1'b0;
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (pending_q[s][q] != '0) begin
+          summing[s] = taken[s] && (closed_q[s] == '1);
+        end
+      end
+    end
+  end
+
+  // Hold a final page at the port while another one is summed, or while earlier units of its own
+  // stripe are. Only a final page whose four quarters are all closed holds the port, because its
+  // work is then all accepted and it is summed whatever the port does.
+  always_comb begin
+    final_hold = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (summing[s] && xor_i.slot != SlotW'(s)) begin
+        final_hold = xor_i.final_member;
+      end
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (xor_i.slot == SlotW'(s) && !closed_q[s][q] && pending_q[s][q] != '0) begin
+          final_hold = xor_i.final_member;
+        end
+      end
+    end
+  end
+
   // Look up the quarters of the queue heads, the selected unit and the job head
   always_comb begin
     head_busy = '0;
@@ -321,6 +352,7 @@ module mdn_parity
       .rx_take_o         (rx_take),
       .job_accept_ready_i(job_accept_ready),
       .rjob_push_ready_i (rjob_push_ready),
+      .final_hold_i      (final_hold),
       .head_valid_o      (sq_valid),
       .head_o            (sq_head),
       .head_busy_i       (head_busy),
@@ -514,6 +546,8 @@ module mdn_parity
   `MDN_ASSERT(mdn_parity_xor_slot_taken,
               xor_valid_i |-> {1'b0, xor_i.slot} < (SlotW + 1)'(NumSlots) && taken[xor_i.slot])
   `MDN_ASSERT(mdn_parity_xor_quarter_open, xor_valid_i |-> !closed_q[xor_i.slot][xor_i.sector])
+  `MDN_ASSERT(mdn_parity_one_final_page, $onehot0(summing))
+  `MDN_COVER(mdn_parity_cover_final_held, xor_valid_i && final_hold)
   `MDN_ASSERT(mdn_parity_busy_no_wrap, unit_start |-> busy_q[sel.slot][sel.sector] != '1)
   `MDN_ASSERT(mdn_parity_pending_no_wrap,
               xor_take && !xor_i.pad |-> pending_q[xor_i.slot][xor_i.sector] != '1)

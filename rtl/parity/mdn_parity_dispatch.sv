@@ -22,6 +22,7 @@ module mdn_parity_dispatch
     output logic                          rx_take_o,
     input  logic                          job_accept_ready_i,
     input  logic                          rjob_push_ready_i,
+    input  logic                          final_hold_i,
 
     // Queue heads and the quarters they land in
     output logic     [NumSources-1:0] head_valid_o,
@@ -197,10 +198,11 @@ module mdn_parity_dispatch
     );
   end
 
-  // Take a request when its ring, queue and job entry have room
+  // Take a request when its ring, queue and job entry have room, and no other final page is
+  // being summed
   assign xor_ready_o = active_q && ring_room[xor_i.stream]
                        && (xor_i.pad || sq_push_ready[xor_i.stream])
-                       && (!xor_i.final_member || job_accept_ready_i);
+                       && (!xor_i.final_member || job_accept_ready_i) && !final_hold_i;
   assign xor_take = xor_valid_i && xor_ready_o;
 
   // ---------------------------------------------------------------------------

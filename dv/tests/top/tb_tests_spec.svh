@@ -961,6 +961,25 @@ function automatic bit spec_gc_second_page(longint unsigned since);
   return 1'b0;
 endfunction
 
+// First cycle at which each final page of a stream is offered at the parity
+// unit's XOR port, taken or not
+longint unsigned spec_final_offers[2][$];
+bit spec_final_waiting;
+
+`ifndef MDN_GATES
+always @(posedge clk) begin
+  if (!rst_n) begin
+    spec_final_waiting = 1'b0;
+  end else if (u_dut.u_parity.xor_valid_i && u_dut.u_parity.xor_i.final_member &&
+               u_dut.u_parity.xor_i.sector == '0) begin
+    if (!spec_final_waiting) begin
+      spec_final_offers[u_dut.u_parity.xor_i.stream].push_back(mdn_tb_pkg::cycle);
+    end
+    spec_final_waiting = !u_dut.u_parity.xor_ready_o;
+  end
+end
+`endif
+
 // Both streams close stripes close together. Each parity program is timed
 // from the parity unit's buffer read of the last data unit of its stripe,
 // which comes no earlier than that unit's acceptance at the XOR port, so a
@@ -970,7 +989,6 @@ task automatic test_sp_two_streams_close();
   longint unsigned worst[2];
   longint unsigned closest;
   int unsigned measured[2];
-  longint unsigned arrivals[2][$];
   bit ok;
   gc_world(256, 0, 0);
   bench_check.ordered_units = 1'b0;
@@ -1061,9 +1079,6 @@ task automatic test_sp_two_streams_close();
     idle = (parity.issue_cycle - last_read) -
         bench_check.busy_cycles(parity.die, last_read, parity.issue_cycle);
     measured[stream]++;
-    if (arrival >= since) begin
-      arrivals[stream].push_back(last_read);
-    end
     $display("tb: %s parity of superblock %0d row %0d on die %0d: last unit in the buffer at cycle %0d and read at %0d, parity %0d cycles after the read, %0d with the die idle",
              stream == 1 ? "GC" : "host", parity.cmd.block, parity.cmd.page, parity.die, arrival,
              last_read, parity.issue_cycle - last_read, idle);
@@ -1077,19 +1092,23 @@ task automatic test_sp_two_streams_close();
     end
   end
 
-  // Closest pair of host and GC final pages at the parity unit
+  // Closest pair of host and GC final pages offered at the XOR port
   closest = '1;
-  for (int host = 0; host < arrivals[0].size(); host++) begin
-    for (int gc = 0; gc < arrivals[1].size(); gc++) begin
+  foreach (spec_final_offers[0][host]) begin
+    foreach (spec_final_offers[1][gc]) begin
       longint unsigned gap;
-      gap = arrivals[0][host] > arrivals[1][gc] ? arrivals[0][host] - arrivals[1][gc] :
-          arrivals[1][gc] - arrivals[0][host];
+      if (spec_final_offers[0][host] < since || spec_final_offers[1][gc] < since) begin
+        continue;
+      end
+      gap = spec_final_offers[0][host] > spec_final_offers[1][gc] ?
+          spec_final_offers[0][host] - spec_final_offers[1][gc] :
+          spec_final_offers[1][gc] - spec_final_offers[0][host];
       if (gap < closest) begin
         closest = gap;
       end
     end
   end
-  $display("tb: %0d host and %0d GC parity programs measured, closest last unit reads of the two streams %0d cycles apart",
+  $display("tb: %0d host and %0d GC parity programs measured, closest final pages of the two streams offered at the XOR port %0d cycles apart",
            measured[0], measured[1], closest);
   $display("MEASURE top_sp_parity_after_xor_host_max=%0d", worst[0]);
   $display("MEASURE top_sp_parity_after_xor_gc_max=%0d", worst[1]);
