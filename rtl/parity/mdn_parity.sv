@@ -282,18 +282,19 @@ module mdn_parity
     end
   end
 
-  // Hold a final page at the port while another one is summed, or while earlier units of its own
-  // stripe are. Only a final page whose four quarters are all closed holds the port, because its
-  // work is then all accepted and it is summed whatever the port does.
+  // Hold a final page at the port while another one is summed, and hold its data units while
+  // earlier units of its own stripe are. Only a final page whose four quarters are all closed
+  // holds the port, because its work is then all accepted and it is summed whatever the port
+  // does. A pad closes its quarter at once, so the write-through still goes with the last member.
   always_comb begin
     final_hold = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       if (summing[s] && xor_i.slot != SlotW'(s)) begin
-        final_hold = xor_i.final_member;
+        final_hold = final_hold || xor_i.final_member;
       end
       for (int q = 0; q < QuartersPerSlot; q++) begin
         if (xor_i.slot == SlotW'(s) && !closed_q[s][q] && pending_q[s][q] != '0) begin
-          final_hold = xor_i.final_member;
+          final_hold = final_hold || (xor_i.final_member && !xor_i.pad);
         end
       end
     end

@@ -58,6 +58,7 @@ module tb;
   bit hold_on = 1'b0;
   bit flush_target = 1'b0;
   int unsigned member_extra_lat = 0;
+  bit whole_pages = 1'b0;
 
   always #1 clk = !clk;
 
@@ -290,6 +291,12 @@ module tb;
   ret_entry_t ret_q[2][$];
   longint unsigned ret_abs[2] = '{0, 0};
   int unsigned read_beats[logic [HandleW-1:0]];
+
+  // Data units of each slot quarter taken at the port and not yet read, the quarters closed by
+  // a final unit, and the quarter each unread handle lands in
+  int unsigned unread_model[NumSlots][Quarters];
+  bit closed_model[NumSlots][Quarters];
+  int unsigned handle_quarter[logic [HandleW-1:0]];
   int unsigned out_of_order_done = 0;
   int unsigned out_of_order_reads = 0;
   longint unsigned rate_units = 0;
@@ -317,6 +324,10 @@ module tb;
       automatic bit found = 1'b0;
       read_beats.delete(handle);
       rate_last = cyc;
+      if (handle_quarter.exists(handle)) begin
+        unread_model[handle_quarter[handle] / Quarters][handle_quarter[handle] % Quarters]--;
+        handle_quarter.delete(handle);
+      end
       for (int s = 0; s < 2; s++) begin
         automatic bit older_unread = 1'b0;
         for (int k = 0; k < ret_q[s].size(); k++) begin
@@ -665,6 +676,9 @@ module tb;
     stripe[slot].desc.pool_idx = ProgPoolIdxW'($urandom);
     stripe[slot].desc.handle = {4{20'hFFFFF}};
     stripes_opened++;
+    for (int q = 0; q < Quarters; q++) begin
+      closed_model[slot][q] = 1'b0;
+    end
     stripe_handles[slot].delete();
     stripe_noticed[slot] = 1'b0;
     for (int q = 0; q < Quarters; q++) begin
@@ -732,6 +746,13 @@ module tb;
       ret_abs[i] = 0;
     end
     read_beats.delete();
+    handle_quarter.delete();
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < Quarters; q++) begin
+        unread_model[s][q] = 0;
+        closed_model[s][q] = 1'b0;
+      end
+    end
   endtask
 
   int unsigned stripes_checked = 0;
@@ -785,6 +806,68 @@ module tb;
       end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Final-page hold at the XOR port
+  // ---------------------------------------------------------------------------
+
+  // Cycles the unit may take, after the last read of the units that held a final page, to sum
+  // them and let the page in
+  localparam int unsigned HoldRelease = 24;
+
+  int unsigned final_held = 0;
+  bit hold_offered = 1'b0;
+  longint unsigned hold_clear_at = 0;
+  longint unsigned hold_release_worst = 0;
+
+  // A final unit must wait while another slot has all quarters closed and units unread, and a
+  // data one also while an open quarter of its own slot has units unread. Both are summed only
+  // after their reads.
+  function automatic bit final_blocked(xor_req_t req);
+    for (int s = 0; s < NumSlots; s++) begin
+      automatic bit all_closed = 1'b1;
+      automatic int unsigned unread_units = 0;
+      for (int q = 0; q < Quarters; q++) begin
+        all_closed &= closed_model[s][q];
+        unread_units += unread_model[s][q];
+        if (s == int'(req.slot) && !req.pad && !closed_model[s][q] && unread_model[s][q] != 0) begin
+          return 1'b1;
+        end
+      end
+      if (s != int'(req.slot) && all_closed && unread_units != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_offered = 1'b0;
+      hold_clear_at = 0;
+    end else if (xor_valid && xor_req.final_member) begin
+      automatic bit blocked = final_blocked(xor_req);
+      if (xor_ready) begin
+        if (blocked) begin
+          fail($sformatf("final unit of slot %0d quarter %0d taken while the model still has units to sum ahead of it",
+                         xor_req.slot, xor_req.sector));
+        end else if (hold_offered && hold_clear_at != 0
+                     && cyc - hold_clear_at > hold_release_worst) begin
+          hold_release_worst = cyc - hold_clear_at;
+        end
+        hold_offered = 1'b0;
+        hold_clear_at = 0;
+      end else if (blocked) begin
+        if (!hold_offered) begin
+          final_held++;
+        end
+        hold_offered = 1'b1;
+        hold_clear_at = 0;
+      end else if (hold_offered && hold_clear_at == 0) begin
+        hold_clear_at = cyc;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocator-side drivers
@@ -895,6 +978,13 @@ module tb;
         ret_q[cur_stream].push_back('{data: !unit.req.pad, read_done: unit.req.pad,
                                       handle: unit.req.handle});
         if (!unit.req.pad) begin
+          unread_model[slot][unit.req.sector]++;
+          handle_quarter[unit.req.handle] = slot * Quarters + unit.req.sector;
+        end
+        if (unit.req.final_member) begin
+          closed_model[slot][unit.req.sector] = 1'b1;
+        end
+        if (!unit.req.pad) begin
           if (rate_units == 0) begin
             rate_first = cyc;
           end
@@ -922,6 +1012,11 @@ module tb;
           if (pick < 0 && xq[i].size() != 0 && (mode != "measure" || i == 1 || host_release != 0)) begin
             pick = i;
           end
+        end
+        // Finish the page under way first, as the allocator does
+        if (whole_pages && cur_stream >= 0 && xq[cur_stream].size() != 0
+            && xq[cur_stream][0].req.sector != '0) begin
+          pick = cur_stream;
         end
         if (pick >= 0 && $urandom_range(99) >= xor_gap_pct) begin
           cur_stream = pick;
@@ -1698,6 +1793,37 @@ module tb;
           fail($sformatf("XOR rate %.2f bytes a cycle, target %.2f", rate, RateTarget));
         end
       end
+    end else if (mode == "final_hold") begin
+      // Both streams send two-page stripes a page at a time, so their final pages meet at the
+      // port. Every final page held there must be let in soon after the model has read what held
+      // it, and every parity program must meet the target from its last data unit's acceptance.
+      $display("phase: final pages of both streams at the XOR port");
+      random_knobs(1'b0);
+      pages_min = 2;
+      pages_max = 2;
+      pad_pct = 0;
+      sparse_pct = 0;
+      flush_pct = 0;
+      tight_pct = 0;
+      whole_pages = 1'b1;
+      apply_reset(5);
+      enable_unit();
+      run_stripes(12, 12, 2000000);
+      wait_idle();
+      $display("%0d stripes, %0d final pages held, slowest release %0d cycles after the last read, slowest parity program %0d cycles",
+               stripes_done, final_held, hold_release_worst, lat_max[KindRandom]);
+      $display("MEASURE parity_final_hold_latency_cycles=%0d", lat_max[KindRandom]);
+      if (final_held == 0) begin
+        fail("no final page was held at the port");
+      end
+      if (hold_release_worst > HoldRelease) begin
+        fail($sformatf("held final page let in %0d cycles after its last read, limit %0d",
+                       hold_release_worst, HoldRelease));
+      end
+      if (lat_max[KindRandom] > TargetCycles) begin
+        fail($sformatf("parity program took %0d cycles, target %0d", lat_max[KindRandom],
+                       TargetCycles));
+      end
     end else if (mode == "turn") begin
       // Streams that keep wanting a slot, slots held long after their parity programs, and a
       // borrower that always asks. Quarters must still be lent, in read turns.
@@ -1795,12 +1921,22 @@ module tb;
       wait_idle();
       $display("phase 4 done: %0d stripes, %0d units", stripes_done, xor_units);
 
-      $display("phase 5: slow member reads, so final pages finish first");
+      // A final data unit waits for the units of its own open quarters, so it overtakes only the
+      // members of quarters that a pad of its page has closed. Pads are made common here.
+      $display("phase 5: slow member reads and pads in final pages, so final units finish first");
       random_knobs(1'b0);
       member_extra_lat = 1000;
       pages_min = 2;
       pages_max = 3;
-      run_stripes(3, 3, 2000000);
+      begin
+        automatic int unsigned saved_pad_pct = pad_pct;
+        automatic int unsigned saved_sparse_pct = sparse_pct;
+        pad_pct = 50;
+        sparse_pct = 0;
+        run_stripes(12, 12, 2000000);
+        pad_pct = saved_pad_pct;
+        sparse_pct = saved_sparse_pct;
+      end
       member_extra_lat = 0;
       if (out_of_order_reads == 0) begin
         fail("no read finished ahead of an older one of its stream");
