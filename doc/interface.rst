@@ -727,14 +727,27 @@ RECON_HANDLE    128                  Reconstruction, 32 for each of four
                                      reconstructions in flight
 =============== ==================== ======================================
 
-The parity-program target below holds while the buffer's read latency plus
-its write-response latency stays within 128 cycles and host writes arrive no
-faster than the XOR datapath takes them, one unit every 256 cycles (about
-8.5 GB/s at 533 MHz, above the 6 GB/s sequential-write figure). Writes sent
-faster queue in front of the XOR datapath, and that queueing adds to the
-figure. Writes must also stay within the program-pool bound under
-Performance, because a data page that waits for a pool entry waits at the
-allocator, and that wait adds to the figure too.
+The parity unit's XOR port takes the units of one final page at a time. A
+final page is held at the port while the final page of another stripe has
+been taken and is not yet summed into its slot, and the data units of a
+final page are also held while earlier units of their own stripe are not yet
+summed. Pad units of a final page are not held for their own stripe. The
+units of a stripe's final page go ahead of all other XOR work once taken.
+
+The parity-program target below counts from the cycle in which the XOR port
+takes the last data unit of the stripe to the cycle in which the parity
+program is issued to its die, less the cycles in which that die is busy with
+other commands. The wait of a final page at the XOR port is not part of it.
+The target holds while the buffer's read latency plus its write-response
+latency stays within 128 cycles. A final page waits at the port for at most
+the units summed ahead of it, each of which takes 256 cycles of the XOR
+datapath (16 bytes a cycle) plus the read latency. Writes that arrive faster
+than the datapath takes them, one unit every 256 cycles (about 8.5 GB/s at
+533 MHz, above the 6 GB/s sequential-write figure), queue in front of the
+port, so the time from a write's acceptance at the host port to its parity
+program grows with that queue although the figure holds. Writes must also
+stay within the program-pool bound under Performance, because a data page
+that waits for a pool entry waits at the allocator.
 
 Unmapped rewrites
 -----------------
@@ -919,8 +932,8 @@ DRAM
 Command intake                                       one command per two
                                                      cycles, one unit per
                                                      cycle
-Parity program issued after the last data unit of    within 1,200 cycles
-its stripe is accepted
+Parity program issued after the XOR port takes the  within 1,200 cycles
+last data unit of its stripe (see `Buffer use`_)
 Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
 queue depth 256                                      per cycle)
 Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
