@@ -728,7 +728,7 @@ RECON_HANDLE    128                  Reconstruction, 32 for each of four
 =============== ==================== ======================================
 
 The parity unit's XOR port takes the units of one final page at a time. A
-final page is held at the port while the final page of another stripe has
+final page is held at the port while a final page of the other stream has
 been taken and is not yet summed into its slot, and the data units of a
 final page are also held while earlier units of their own stripe are not yet
 summed. Pad units of a final page are not held for their own stripe. The

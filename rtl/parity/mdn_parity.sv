@@ -114,6 +114,8 @@ module mdn_parity
   logic unit_issued;
   logic sel_zero;
   logic [NumSlots-1:0] summing;
+  logic [NumSlots-1:0] summing_gc;
+  stream_e [NumSlots-1:0] final_stream_q;
   logic final_hold;
 
   // Datapath links
@@ -282,14 +284,25 @@ module mdn_parity
     end
   end
 
-  // Hold a final page at the port while another one is summed, and hold its data units while
-  // earlier units of its own stripe are. Only a final page whose four quarters are all closed
-  // holds the port, because its work is then all accepted and it is summed whatever the port
-  // does. A pad closes its quarter at once, so the write-through still goes with the last member.
+  // Note the stream of each slot's final page
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_stream_q <= '0;
+    end else if (xor_take && xor_i.final_member) begin
+      final_stream_q[xor_i.slot] <= xor_i.stream;
+    end
+  end
+
+  // Hold a final page at the port while the other stream's is summed, and hold its data units
+  // while earlier units of its own stripe are. Only a final page whose four quarters are all
+  // closed holds the port, because its work is then all accepted and it is summed whatever the
+  // port does. A pad closes its quarter at once, so the write-through still goes with the last
+  // member.
   always_comb begin
     final_hold = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (summing[s] && xor_i.slot != SlotW'(s)) begin
+      summing_gc[s] = summing[s] && (final_stream_q[s] == STREAM_GC);
+      if (summing[s] && final_stream_q[s] != xor_i.stream) begin
         final_hold = final_hold || xor_i.final_member;
       end
       for (int q = 0; q < QuartersPerSlot; q++) begin
@@ -547,7 +560,7 @@ module mdn_parity
   `MDN_ASSERT(mdn_parity_xor_slot_taken,
               xor_valid_i |-> {1'b0, xor_i.slot} < (SlotW + 1)'(NumSlots) && taken[xor_i.slot])
   `MDN_ASSERT(mdn_parity_xor_quarter_open, xor_valid_i |-> !closed_q[xor_i.slot][xor_i.sector])
-  `MDN_ASSERT(mdn_parity_one_final_page, $onehot0(summing))
+  `MDN_ASSERT(mdn_parity_one_stream_summing, summing_gc == '0 || summing_gc == summing)
   `MDN_COVER(mdn_parity_cover_final_held, xor_valid_i && final_hold)
   `MDN_ASSERT(mdn_parity_busy_no_wrap, unit_start |-> busy_q[sel.slot][sel.sector] != '1)
   `MDN_ASSERT(mdn_parity_pending_no_wrap,

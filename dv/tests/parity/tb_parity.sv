@@ -820,9 +820,9 @@ module tb;
   longint unsigned hold_clear_at = 0;
   longint unsigned hold_release_worst = 0;
 
-  // A final unit must wait while another slot has all quarters closed and units unread, and a
-  // data one also while an open quarter of its own slot has units unread. Both are summed only
-  // after their reads.
+  // A final unit must wait while a slot of the other stream has all quarters closed and units
+  // unread, and a data one also while an open quarter of its own slot has units unread. Both are
+  // summed only after their reads.
   function automatic bit final_blocked(xor_req_t req);
     for (int s = 0; s < NumSlots; s++) begin
       automatic bit all_closed = 1'b1;
@@ -834,7 +834,7 @@ module tb;
           return 1'b1;
         end
       end
-      if (s != int'(req.slot) && all_closed && unread_units != 0) begin
+      if (stripe[s].stream != int'(req.stream) && all_closed && unread_units != 0) begin
         return 1'b1;
       end
     end

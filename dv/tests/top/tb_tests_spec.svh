@@ -17,11 +17,27 @@ longint unsigned spec_unit_reads[int unsigned][$];
 longint unsigned spec_parity_done[int unsigned][$];
 logic [AxiAddrW-1:0] spec_buf_aw[int unsigned][$];
 
+// First cycle at which each final page of a stream is offered at the parity
+// unit's XOR port, taken or not
+longint unsigned spec_final_offers[2][$];
+bit spec_final_waiting;
+
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     spec_buf_aw.delete();
+    spec_final_waiting = 1'b0;
   end else begin
     int unsigned handle;
+`ifndef MDN_GATES
+    // Probe the XOR port here, since a process of its own would move the bench's random seeds
+    if (u_dut.u_parity.xor_valid_i && u_dut.u_parity.xor_i.final_member &&
+        u_dut.u_parity.xor_i.sector == '0) begin
+      if (!spec_final_waiting) begin
+        spec_final_offers[u_dut.u_parity.xor_i.stream].push_back(mdn_tb_pkg::cycle);
+      end
+      spec_final_waiting = !u_dut.u_parity.xor_ready_o;
+    end
+`endif
     if (buf_arvalid && buf_arready && buf_arid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY &&
         buf_araddr >= cfg.buffer_base && ((buf_araddr - cfg.buffer_base) & 40'hFFF) == 0) begin
       handle = int'((buf_araddr - cfg.buffer_base) >> 12);
@@ -960,25 +976,6 @@ function automatic bit spec_gc_second_page(longint unsigned since);
   end
   return 1'b0;
 endfunction
-
-// First cycle at which each final page of a stream is offered at the parity
-// unit's XOR port, taken or not
-longint unsigned spec_final_offers[2][$];
-bit spec_final_waiting;
-
-`ifndef MDN_GATES
-always @(posedge clk) begin
-  if (!rst_n) begin
-    spec_final_waiting = 1'b0;
-  end else if (u_dut.u_parity.xor_valid_i && u_dut.u_parity.xor_i.final_member &&
-               u_dut.u_parity.xor_i.sector == '0) begin
-    if (!spec_final_waiting) begin
-      spec_final_offers[u_dut.u_parity.xor_i.stream].push_back(mdn_tb_pkg::cycle);
-    end
-    spec_final_waiting = !u_dut.u_parity.xor_ready_o;
-  end
-end
-`endif
 
 // Both streams close stripes close together. Each parity program is timed
 // from the parity unit's buffer read of the last data unit of its stripe,
