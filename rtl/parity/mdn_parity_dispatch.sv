@@ -198,8 +198,7 @@ module mdn_parity_dispatch
     );
   end
 
-  // Take a request when its ring, queue and job entry have room, and no other final page is
-  // being summed
+  // Take a request when its ring, queue and job entry have room and no final-page hold is raised
   assign xor_ready_o = active_q && ring_room[xor_i.stream]
                        && (xor_i.pad || sq_push_ready[xor_i.stream])
                        && (!xor_i.final_member || job_accept_ready_i) && !final_hold_i;

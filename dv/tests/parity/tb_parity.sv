@@ -625,6 +625,7 @@ module tb;
   bit tight_pad_final = 1'b0;
   int unsigned flush_pct = 15;
   int unsigned tight_pct = 20;
+  int unsigned overtake_pct = 0;
   bit long_flush = 1'b0;
   int unsigned xor_gap_pct = 10;
   bit [NumSlots-1:0] owned;
@@ -632,8 +633,8 @@ module tb;
   int unsigned stripes_done = 0;
   int unsigned stripes_opened = 0;
   logic [HandleW-1:0] next_handle = DataFirst;
-  longint unsigned lat_max[6];
-  int unsigned lat_count[6];
+  longint unsigned lat_max[7];
+  int unsigned lat_count[7];
   int unsigned xor_units = 0;
   int cur_stream = -1;
   bit hold_xor = 1'b0;
@@ -646,6 +647,9 @@ module tb;
   // One data unit per page in one quarter, so each member follows the previous one at once
   localparam int unsigned KindTight = 4;
   localparam int unsigned KindFlushBusy = 5;
+  // Three pages: full, then quarter 0 only, then a final page with a pad in quarter 0, so the
+  // final data units may be taken while the member of quarter 0 is still read
+  localparam int unsigned KindOvertake = 6;
 
   function automatic logic [HandleW-1:0] take_handle();
     logic [HandleW-1:0] handle = next_handle;
@@ -701,6 +705,8 @@ module tb;
           pad = (page >= data_pages) || ($urandom_range(99) < stripe_pad_pct);
         end else if (kind == KindTight) begin
           pad = (q != tight_quarter) || (page == pages - 1 && tight_pad_final);
+        end else if (kind == KindOvertake) begin
+          pad = (page == 1 && q != 0) || (page == 2 && q == 0);
         end else begin
           pad = (page >= data_pages);
         end
@@ -929,6 +935,9 @@ module tb;
           if ($urandom_range(99) < tight_pct) begin
             kind = KindTight;
             pages = $urandom_range(4, 2);
+          end else if ($urandom_range(99) < overtake_pct) begin
+            kind = KindOvertake;
+            pages = 3;
           end
         end
         build_stripe(stream, slot_out, pages, data_pages, kind);
@@ -1680,7 +1689,7 @@ module tb;
     for (int s = 0; s < NumSlots; s++) begin
       stripe[s].open = 1'b0;
     end
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 7; k++) begin
       lat_max[k] = 0;
       lat_count[k] = 0;
     end
@@ -1922,21 +1931,15 @@ module tb;
       $display("phase 4 done: %0d stripes, %0d units", stripes_done, xor_units);
 
       // A final data unit waits for the units of its own open quarters, so it overtakes only the
-      // members of quarters that a pad of its page has closed. Pads are made common here.
-      $display("phase 5: slow member reads and pads in final pages, so final units finish first");
+      // members of quarters that a pad of its page has closed
+      $display("phase 5: slow member reads and a pad in each final page, so final units finish first");
       random_knobs(1'b0);
       member_extra_lat = 1000;
-      pages_min = 2;
-      pages_max = 3;
-      begin
-        automatic int unsigned saved_pad_pct = pad_pct;
-        automatic int unsigned saved_sparse_pct = sparse_pct;
-        pad_pct = 50;
-        sparse_pct = 0;
-        run_stripes(12, 12, 2000000);
-        pad_pct = saved_pad_pct;
-        sparse_pct = saved_sparse_pct;
-      end
+      tight_pct = 0;
+      overtake_pct = 100;
+      run_stripes(3, 3, 2000000);
+      overtake_pct = 0;
+      tight_pct = 20;
       member_extra_lat = 0;
       if (out_of_order_reads == 0) begin
         fail("no read finished ahead of an older one of its stream");
