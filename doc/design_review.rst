@@ -386,7 +386,8 @@ it. Its findings are below.
      - Target miss
      - The XOR port takes one final page at a time and holds the other
        stream's final page until the first has been summed, and the
-       1,200 cycles count from acceptance at the port. The hold is not in
-       the design yet (see the known-issues list).
+       1,200 cycles count from acceptance at the port. The hold is in the
+       parity unit, which also holds a final page's data units until the
+       earlier units of their own stripe are summed.
      - ``top_sp_two_streams_close`` and ``top_parity_two_streams`` (top
-       level, both on the known-issues list)
+       level), ``parity_final_hold`` (parity unit)

@@ -17,27 +17,6 @@ top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and 
                                 the 128-cycle bound), a flush after one 16 KiB write
                                 programs its parity 1,207 cycles after the flush in the
                                 proof build, against 1,200.
-top_parity_two_streams          Seed 1: GC relocates 60 units while the host writes 16 KiB
-                                commands at an eighth of the XOR rate. Counted from the
-                                acceptance of a stripe's last unit at the XOR port, with
-                                the parity die idle, 8 of the 16 stripes take 1,647 to
-                                4,029 cycles, against 1,200. The two worst are host
-                                stripes whose final page was taken while the GC
-                                stream's was being summed, because the XOR port does not
-                                yet hold a final page for the other stream's (see
-                                Targets not met). The others had 5 to 9 earlier units of
-                                their own stream outstanding at the port. The 7 stripes
-                                with only their final page outstanding take at most
-                                1,162 cycles.
-top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
-                                superblock 2 row 4 at cycle 79,395 and that of GC stripe
-                                superblock 3 row 5 at cycle 80,437. The GC parity program
-                                follows 594 cycles after its read, but the host one only at
-                                cycle 82,047, 2,404 cycles with its die idle, against 1,200.
-                                Host rows 3, 5 and 6 miss the same way (1,817 to 2,375), and
-                                every other stripe takes 52 to 563 cycles with its die idle.
-                                Waits for the
-                                XOR port that takes one final page at a time.
 top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
                                 cycles and programs of 6,000, 16 writes and 16 degraded
                                 reads in flight: the one-unit read of LBA 89, accepted at
@@ -120,20 +99,27 @@ the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
 Targets not met
 ---------------
 
-- The XOR port takes the final pages of both streams as they come, so a
-  final page taken while the other stream's is being summed waits for it
-  inside the parity unit, and its parity program comes up to about 4,000
-  cycles after its last unit (``top_parity_two_streams``). The plan holds
-  such a final page in the allocator until the other one has been summed,
-  so that the 1,200 cycles count from its acceptance. That hold was built in
-  the allocator's issue stage, with a turn for the held stream, and a check
-  of it in the allocator bench, and it brought the host stripes of that test
-  to at most 1,162 cycles. It is not in the design, because its changed
-  timing makes ``top_rb_prog_fail_last`` stop. In that run the rebuild job
-  of superblock 4 waits at the two reserved free superblocks while no closed
-  superblock gains space (the best holds 26 valid units against a gain
-  limit of 24), so the rebuild never finishes. Why the changed timing
-  leaves less space in that run was not found.
+- The XOR port holds a final page while the other stream's final page is
+  summed and while earlier units of its own stripe are, so the parity
+  target counts from the acceptance of the last data unit at the port
+  (interface guide, Buffer use). A stream that sends units faster than the
+  XOR datapath takes them (the GC stream in ``top_parity_two_streams``)
+  waits at the port instead, and the time from its data's arrival to its
+  parity program is not bounded by the target. While a final page waits at
+  the port it also holds the allocator's shared issue stage, so the other
+  stream's pages and program descriptors wait behind it for up to the XOR
+  time of the units ahead of it.
+
+- An earlier hold of final pages, built in the allocator's issue stage, made
+  ``top_rb_prog_fail_last`` stop with its rebuild job of superblock 4
+  waiting at the two reserved free superblocks (the best victim held 26
+  valid units against a gain limit of 24). The stop was not reproduced, so
+  its cause was not traced. With the hold at the XOR port the test passes
+  seeds 1 to 40, and also seeds 1 to 8 at 200 LBAs. The RTL before the hold
+  passes seeds 1 to 8 at 200 LBAs, and so does a trial that replaces the
+  XOR port's hold with a wait in the issue stage of 1,100 cycles after each
+  final page for the other stream's final page, with a turn for the other
+  stream, at 160 and at 200 LBAs.
 
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
@@ -241,12 +227,21 @@ Weaknesses
   interface guide, which the test checks, and its drain watchdog was raised
   from 400,000 to 1,000,000 cycles. The rate of writes during a rebuild with
   a held slot is not a stated target and was not measured further.
-- ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stops
-  its rebuild at checkpoint 4 with the walk at superblock 8, and the run
-  ends at the watchdog although every host command completes. It was seen
-  with 200 LBAs before the test wrote 160, and with the write queue at 160
-  LBAs before the fix for a parity page lost with its die. It was not run
-  again on the merged RTL.
+- ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stopped
+  its rebuild at checkpoint 4 with the walk at superblock 8, with 200 LBAs
+  before the test wrote 160, and with the write queue at 160 LBAs before the
+  fix for a parity page lost with its die. With the XOR port's hold of final
+  pages it passes seeds 1 to 40. After the die failure a new superblock of
+  the proof build has one data die, so its gain limit is 24 units, while 160
+  LBAs over the six superblocks outside the GC reserve average about 27
+  valid units each. A timing change can still leave every closed
+  superblock above the limit and stop the rebuild with ``GC_NO_SPACE``.
+- ``top_rb_read_throughput`` needs the rebuild to run through all of its
+  degraded reads, and that depends on the bench's random sequence. A probe
+  added to the bench as a process of its own moved the random seeds of the
+  processes after it, and seed 1 then finished its rebuild during the reads
+  (1,200 reads at a ratio of 0.807) and failed, with the design unchanged.
+  The probe now runs inside an existing process.
 
 - The interface guide (Read) still says that reconstruction is not part of
   the block and answers an uncorrectable host read with loc 4, while the

@@ -411,7 +411,10 @@ Tests                             What they cover
                                   buffer read of the last data unit of its
                                   stripe, which comes no earlier than the
                                   unit's acceptance at the XOR port, with the
-                                  parity die's busy time taken off
+                                  parity die's busy time taken off. The case
+                                  counts as reached when a host and a GC final
+                                  page are offered at the XOR port within
+                                  1,024 cycles of each other
 ``top_sp_seq_write_degraded``     Sequential writes faster than the parity
                                   slots turn over, GC and the rebuild running,
                                   and 16 degraded reads of the failed die in

@@ -43,6 +43,18 @@ write-through job for it as it is accepted. For each quarter the unit counts
 the data units accepted and not yet through the slot (pending) and the units
 whose reads have been issued and are not yet through (in flight).
 
+The XOR port takes the units of one final page at a time. A slot is being
+summed while all four of its quarters are closed and one of them still has
+pending units. While a slot of one stream is being summed, every final
+member of the other stream is held at the port. A final data member is also
+held while a quarter of its own slot that is not yet closed has pending
+units, so that a final page is taken only when the datapath can sum it at
+once. A final pad is not held for its own slot, because it only closes its
+quarter, and the write-through then goes with the quarter's last data unit.
+Both holds wait only on units already taken, so they end whatever the port
+does. The allocator sends a page's four units back to back, so a final page
+held at the port also holds the allocator's issue stage.
+
 A dispatcher looks at the two queue heads each cycle and issues at most one
 read burst.
 
@@ -219,14 +231,16 @@ Interface rules
 ================================ =========================================
 Signal                           Rule
 ================================ =========================================
-``xor_ready_o``                  Depends on ``xor_i.stream``, ``xor_i.pad``
-                                 and ``xor_i.final_member``. From the
-                                 second cycle after reset on, a request is
+``xor_ready_o``                  Depends on ``xor_i.stream``, ``xor_i.pad``,
+                                 ``xor_i.slot`` and
+                                 ``xor_i.final_member``. From the second
+                                 cycle after reset on, a request is
                                  accepted when its stream has fewer than
                                  64 requests outstanding, a data unit also
                                  needs room in its stream queue, and a
                                  final member also needs room in the job
-                                 queue and no pad-handle fill waiting.
+                                 queue, no pad-handle fill waiting and no
+                                 hold (see Operation).
 ``xor_retired_o``                One number per stream, reset to 0. See
                                  Retired requests.
 ``par_desc_ready_o``             Depends on ``par_desc_i.stream``. Each
@@ -375,12 +389,16 @@ Flush after one page (pad pages fill the        1,159        1,200
 stripe)
 The same flush while the other stream's         1,188        1,200
 members stream
-XOR rate at 100-cycle read latency              15.89 B      16 B
+XOR rate at 100-cycle read latency              15.80 B      16 B
                                                 a cycle      a cycle
 =============================================== ============ ============
 
 Ten bursts of 16 beats keep the full rate up to about 140 cycles of read
-latency. At 150 cycles the rate falls to 15.2 bytes a cycle.
+latency. At 150 cycles the rate falls to 15.2 bytes a cycle. A final page's
+data units start their reads only once the earlier units of their stripe are
+summed, so a stream that keeps the datapath busy leaves it idle for about
+one read latency at the end of each stripe. That costs about 0.1 bytes a
+cycle in ``parity_xor_rate``.
 
 When the 128 cycles are split differently between read and write-response
 latency, the figures do not change for read latencies from 40 to 120
@@ -391,10 +409,16 @@ arrives 56 cycles after the last data unit. The allocator does not send them
 allocator guide), and at the ports the flush meets the target at 4 cycles of
 read latency in the default build (``make test TESTS=top_parity_edge``).
 
-The 1,200-cycle figure also assumes that no other final page is ahead of the
-stripe's own. Final pages of the two streams share the 16-byte datapath, so
-a final page queued behind the other stream's can wait up to 1,024 more
-cycles.
+The hold at the XOR port keeps the other stream's final page and the
+stripe's own earlier units out of this figure, because they are summed
+before the final page is taken. ``parity_final_hold`` sends two-page stripes
+on both streams a page at a time, so that final pages meet at the port. The
+bench tracks the units of every slot quarter that are taken and not yet
+read, and fails a final member taken while that model has units to sum
+ahead of it, or taken more than 24 cycles after they were read. On seeds 1
+and 2 every one of the 24 final pages was held, each was let in 3 cycles
+after the last read that held it, and the slowest parity program took 1,159
+cycles (target 1,200).
 
 Reset
 -----
