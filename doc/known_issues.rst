@@ -142,10 +142,20 @@ Targets not met
   which the flush is taken, which helps a flushed page that is not the first
   of its stripe but leaves this figure unchanged. From the first write
   address of the parity unit to its parity descriptor this stripe takes
-  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run: the
-  write data of the four quarters runs about 25 cycles longer when the only
-  data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
-  Four designs have been tried.
+  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run. A
+  trace of that run shows why. The flush closes superblock 0 at row 6, so
+  the metadata unit copies the summary into the buffer while the parity
+  unit writes the stripe's parity through. Four of the metadata unit's
+  8-beat bursts take their write addresses between the parity unit's four
+  256-beat bursts, and because the buffer's write channel carries the data
+  in address order, the parity data waits 32 beats in all. Each wait fills
+  the parity unit's four-word queue, so the write-through falls behind the
+  XOR datapath, reads quarters 2 and 3 back from the slot, and ends about
+  25 cycles late. The other stripes of the run meet no such writes.
+  Closing the gap needs the parity write-through to keep its four bursts
+  together on the write channel (for example by sending a quarter's write
+  address before the burst ahead of it ends, which holds the other units'
+  writes for up to 1,024 cycles), or the summary copy to wait for it.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks the first
