@@ -932,7 +932,7 @@ DRAM
 Command intake                                       one command per two
                                                      cycles, one unit per
                                                      cycle
-Parity program issued after the XOR port takes the  within 1,200 cycles
+Parity program issued after the XOR port takes the   within 1,200 cycles
 last data unit of its stripe (see `Buffer use`_)
 Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
 queue depth 256                                      per cycle)
