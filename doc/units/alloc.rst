@@ -99,6 +99,12 @@ After the descriptor is accepted it queues one map update per unit (eight
 entries of queue). For the last data page of a stripe it sends ``par_desc``
 after the descriptor and all four XOR requests were accepted.
 
+The parity unit holds the XOR requests of a stripe's last page while the
+other stream's last page is being summed, and holds its data units while
+earlier units of the same stripe are (see the parity unit guide). The issue
+stage keeps that page until its requests are taken, so the other stream's
+pages wait behind it.
+
 ================ ============================================================
 Field            Value
 ================ ============================================================
