@@ -1,4 +1,5 @@
 rtl/gc/mdn_gc_pkg.sv
+rtl/gc/mdn_gc_free_map.sv
 rtl/gc/mdn_gc_scan.sv
 rtl/gc/mdn_gc_walk.sv
 rtl/gc/mdn_gc_fetch.sv

@@ -86,9 +86,11 @@ module mdn_gc_pool
   logic done_return;
   logic free_take;
   logic push_valid;
-  logic push_ready;
   logic [HandleIdxW-1:0] push_data;
-  logic [$clog2(GcHandleMax+1)-1:0] list_count;
+  logic [GcHandleMax-1:0] return_vec;
+  logic pop_take;
+  logic back;
+  logic [$clog2(GcHandleMax+1)-1:0] out_count_q;
 
   // Fill the free list after enable
   assign fill_limit = (cfg_i.gc_handle_count > HandleW'(GcHandleMax)) ? FillW'(GcHandleMax) :
@@ -101,7 +103,7 @@ module mdn_gc_pool
       fill_q   <= '0;
     end else begin
       active_q <= 1'b1;
-      if (filling && push_ready && !rel_return && !done_take && !free_take) begin
+      if (filling && !rel_return && !done_take && !free_take) begin
         fill_q <= fill_q + 1'b1;
       end
     end
@@ -197,11 +199,11 @@ module mdn_gc_pool
   // before the program completion that ends the page's pending record.
   assign rel_return = rel_valid_q && parked_q[rel_idx_q] && !pinned_q[rel_idx_q] &&
       (count_next[rel_idx_q] == '0) && (fwd_count_q[rel_idx_q] != '0);
-  assign done_ready = active_q && push_ready && !rel_return;
+  assign done_ready = active_q && !rel_return;
   assign done_take = done_valid && done_ready;
   assign done_return = done_take && (count_next[done_idx] == '0) && !pinned_q[done_idx] &&
       !pin_now[done_idx];
-  assign free_ready_o = active_q && push_ready && !rel_return && !done_take;
+  assign free_ready_o = active_q && !rel_return && !done_take;
   assign free_take = free_valid_i && free_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,7 +234,10 @@ module mdn_gc_pool
     end
   end
 
-  // Free list
+  // Handles back to the free map
+  assign pop_take = pop_valid_o && pop_ready_i;
+  assign back = rel_return || done_return || free_take;
+
   always_comb begin
     push_valid = 1'b0;
     push_data  = '0;
@@ -251,23 +256,37 @@ module mdn_gc_pool
     end
   end
 
-  mdn_fifo #(
-      .Width        (HandleIdxW),
-      .Depth        (GcHandleMax),
-      .CheckPushHold(1'b0)
-  ) u_free_list (
+  // Free handles are kept as a map rather than a list, and the lowest one is given out first
+  always_comb begin
+    return_vec = '0;
+    if (push_valid) begin
+      return_vec[push_data] = 1'b1;
+    end
+  end
+
+  mdn_gc_free_map #(
+      .Entries(GcHandleMax)
+  ) u_free_map (
       .clk_i,
       .rst_ni,
-      .push_valid_i(push_valid),
-      .push_ready_o(push_ready),
-      .push_data_i (push_data),
-      .pop_valid_o (pop_valid_o),
-      .pop_ready_i (pop_ready_i),
-      .pop_data_o  (pop_o),
-      .count_o     (list_count)
+      .return_i    (return_vec),
+      .take_valid_o(pop_valid_o),
+      .take_i      (pop_take),
+      .take_idx_o  (pop_o)
   );
 
-  assign full_o = !filling && (list_count == fill_limit[$clog2(GcHandleMax+1)-1:0]);
+  // Count the handles given out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_count_q <= '0;
+    end else if (pop_take && !back) begin
+      out_count_q <= out_count_q + 1'b1;
+    end else if (back && !pop_take) begin
+      out_count_q <= out_count_q - 1'b1;
+    end
+  end
+
+  assign full_o = (fill_q == fill_limit) && (out_count_q == '0);
 
   // Report each handle kept for good once the error log has room. A handle is pinned at most once
   // until reset, so one flag per handle holds every report that waits.
@@ -298,11 +317,6 @@ module mdn_gc_pool
 `ifdef MDN_ASSERTIONS_ON
   // Track handles out of the free list
   logic [GcHandleMax-1:0] out_q;
-  logic pop_take;
-  logic back;
-
-  assign pop_take = pop_valid_o && pop_ready_i;
-  assign back = rel_return || done_return || free_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,7 +337,6 @@ module mdn_gc_pool
   `MDN_ASSERT(mdn_gc_pool_done_out, done_take |-> out_q[done_idx])
 `endif
 
-  `MDN_ASSERT(mdn_gc_pool_push_room, push_valid |-> push_ready)
   `MDN_ASSERT(mdn_gc_pool_done_unparked, done_take |-> !parked_q[done_idx])
   `MDN_ASSERT(mdn_gc_pool_free_unparked, free_take |-> !parked_q[free_i])
   `MDN_ASSERT(mdn_gc_pool_one_return, !(rel_return && done_return && (rel_idx_q == done_idx)))

@@ -146,13 +146,7 @@ module mdn_gc_reloc
   logic [OutCountW-1:0] lk_out_q;
 
   // LBA slots
-  logic [SlotIdxW:0] slot_fill_q;
-  logic slot_filling;
-  logic slot_fresh_ready;
-  logic slot_fresh_valid;
-  logic [SlotIdxW-1:0] slot_fresh;
-  logic slot_back_valid;
-  logic [SlotIdxW-1:0] slot_back;
+  logic [NumLbaSlots-1:0] slot_return;
   logic slot_avail;
   logic [SlotIdxW-1:0] slot_new;
   logic stale_release;
@@ -230,10 +224,7 @@ module mdn_gc_reloc
 
   logic unused_read_ready;
   logic unused_handover_ready;
-  logic unused_back_ready;
   logic [1:0] unused_lookup_count;
-  logic [SlotIdxW:0] unused_fresh_count;
-  logic [SlotIdxW:0] unused_back_count;
   logic [$clog2(NumCtx+1)-1:0] unused_read_count;
   logic [$clog2(NumCtx+1)-1:0] unused_handover_count;
   logic unused_in;
@@ -282,7 +273,7 @@ module mdn_gc_reloc
   );
 
   // Take a page when a context is free and the lookup queue has room
-  assign page_take = ctx_avail && !ctx_filling && !slot_filling && lk_push_ready;
+  assign page_take = ctx_avail && !ctx_filling && lk_push_ready;
   assign page_ready_o = page_i.marker || page_take;
   assign ctx_take = page_valid_i && !page_i.marker && page_take;
 
@@ -330,51 +321,28 @@ module mdn_gc_reloc
   // A slot holds the LBA of one sector from its lookup until the unit is handed over, or until
   // the lookup finds the sector stale. Only valid sectors keep a slot while their source reads
   // wait, so partly valid pages fill the contexts with far fewer slots than four per page.
-  assign slot_filling = (slot_fill_q < (SlotIdxW + 1)'(NumLbaSlots));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_fill_q <= '0;
-    end else if (slot_filling && slot_fresh_ready && !stale_release) begin
-      slot_fill_q <= slot_fill_q + 1'b1;
+  always_comb begin
+    slot_return = '0;
+    if (stale_release) begin
+      slot_return[stale_slot] = 1'b1;
+    end
+    if (gu_take) begin
+      slot_return[gu_slot_q] = 1'b1;
     end
   end
 
-  mdn_fifo #(
-      .Width        (SlotIdxW),
-      .Depth        (NumLbaSlots),
-      .CheckPushHold(1'b0)
-  ) u_slot_fresh (
+  // A stale lookup and a hand-over can both free a slot in one cycle
+  mdn_gc_free_map #(
+      .Entries  (NumLbaSlots),
+      .StartFull(1'b1)
+  ) u_slot_map (
       .clk_i,
       .rst_ni,
-      .push_valid_i(stale_release || slot_filling),
-      .push_ready_o(slot_fresh_ready),
-      .push_data_i (stale_release ? stale_slot : SlotIdxW'(slot_fill_q)),
-      .pop_valid_o (slot_fresh_valid),
-      .pop_ready_i (lk_issue && slot_fresh_valid),
-      .pop_data_o  (slot_fresh),
-      .count_o     (unused_fresh_count)
+      .return_i    (slot_return),
+      .take_valid_o(slot_avail),
+      .take_i      (lk_issue),
+      .take_idx_o  (slot_new)
   );
-
-  // Return the slots of handed-over units on a list of their own, so that a stale lookup and a
-  // hand-over can both free a slot in one cycle
-  mdn_fifo #(
-      .Width(SlotIdxW),
-      .Depth(NumLbaSlots)
-  ) u_slot_back (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i(gu_take),
-      .push_ready_o(unused_back_ready),
-      .push_data_i (gu_slot_q),
-      .pop_valid_o (slot_back_valid),
-      .pop_ready_i (lk_issue && !slot_fresh_valid),
-      .pop_data_o  (slot_back),
-      .count_o     (unused_back_count)
-  );
-
-  assign slot_avail = slot_fresh_valid || slot_back_valid;
-  assign slot_new   = slot_fresh_valid ? slot_fresh : slot_back;
 
   // Keep one bank in flops and the other in a register file, to stay inside both the flop
   // array limit and the SRAM budget
@@ -738,7 +706,7 @@ module mdn_gc_reloc
   // Jobs
   // ---------------------------------------------------------------------------
 
-  assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling && !slot_filling;
+  assign job_room_o = !job_used_q[job_tail_q] && !ctx_filling;
   assign job_slot_o = job_tail_q;
 
   // A victim leaves for the erase stage as soon as its own units have committed, also past an
@@ -914,15 +882,14 @@ module mdn_gc_reloc
 
   assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
                        unused_lookup_count, unused_read_ready, unused_handover_ready,
-                       unused_back_ready, unused_fresh_count, unused_back_count, unused_read_count,
-                       unused_handover_count, gu_q.lba};
+                       unused_read_count, unused_handover_count, gu_q.lba};
 
   assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
       NumCtx + 1
   ))'(NumCtx)) && (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
 
 `ifdef MDN_ASSERTIONS_ON
-  // Track slots out of the free lists
+  // Track slots out of the free map
   logic [NumLbaSlots-1:0] slot_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -946,8 +913,6 @@ module mdn_gc_reloc
   `MDN_ASSERT(mdn_gc_reloc_slot_unit_out, gu_valid_q |-> slot_out_q[gu_slot_q])
   `MDN_ASSERT(mdn_gc_reloc_slot_two_returns,
               !(stale_release && gu_take && (stale_slot == gu_slot_q)))
-  `MDN_ASSERT(mdn_gc_reloc_slot_fill_fresh,
-              (slot_filling && !stale_release) |-> !slot_out_q[SlotIdxW'(slot_fill_q)])
 `endif
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
@@ -965,7 +930,6 @@ module mdn_gc_reloc
   `MDN_ASSERT(mdn_gc_reloc_commit_order, uncommitted <= GcUnitSeqW'(UncommittedMax))
   `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
   `MDN_ASSERT(mdn_gc_reloc_page_mapped, ctx_take |-> lk_push.mapped != '0)
-  `MDN_ASSERT(mdn_gc_reloc_slot_room, stale_release |-> slot_fresh_ready)
   `MDN_ASSERT(
       mdn_gc_reloc_handover_ready,
       hq_pop |-> (ctx_valid_q[hq_idx] == '0) || ((ctx_valid_q[hq_idx] & ~ctx_wait_q[hq_idx] & ~ctx_done_q[hq_idx]) != '0))

@@ -17,7 +17,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gold/rtl/pkg -I gold/rtl/lib gold/rtl/pkg/mdn_pkg.sv gold/rtl/lib/mdn_fifo.sv gold/rtl/gc/mdn_gc_pkg.sv gold/rtl/gc/mdn_gc_pool.sv --top mdn_gc_pool
+read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gold/rtl/pkg -I gold/rtl/lib gold/rtl/pkg/mdn_pkg.sv gold/rtl/lib/mdn_fifo.sv gold/rtl/gc/mdn_gc_pkg.sv gold/rtl/gc/mdn_gc_free_map.sv gold/rtl/gc/mdn_gc_pool.sv --top mdn_gc_pool
 hierarchy -top mdn_gc_pool
 proc
 flatten
@@ -34,7 +34,7 @@ delete -output o:* @reach %d
 opt_clean
 rename mdn_gc_pool gold
 design -stash gold
-read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gate/rtl/pkg -I gate/rtl/lib gate/rtl/pkg/mdn_pkg.sv gate/rtl/lib/mdn_fifo.sv gate/rtl/gc/mdn_gc_pkg.sv gate/rtl/gc/mdn_gc_pool.sv --top mdn_gc_pool
+read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gate/rtl/pkg -I gate/rtl/lib gate/rtl/pkg/mdn_pkg.sv gate/rtl/lib/mdn_fifo.sv gate/rtl/gc/mdn_gc_pkg.sv gate/rtl/gc/mdn_gc_free_map.sv gate/rtl/gc/mdn_gc_pool.sv --top mdn_gc_pool
 hierarchy -top mdn_gc_pool
 proc
 flatten

@@ -58,10 +58,10 @@ module tb;
       $display("alloc %0d uncommitted, pad %0d, committed %0d, idle %0d", alloc_q.size(), pad_req,
                committed, idle);
       $display(
-          "fetch %0d sum %0d %0d burst %0d %0d ctx free %0d pool %0d rd %0d reads %0d recon %0d",
+          "fetch %0d sum %0d %0d burst %0d %0d ctx free %0d pool out %0d rd %0d reads %0d recon %0d",
           dut.u_fetch.state_q, dut.u_fetch.sum_state_q[0], dut.u_fetch.sum_state_q[1],
           dut.u_fetch.burst_state_q[0], dut.u_fetch.burst_state_q[1], dut.u_reloc.ctx_free_count,
-          dut.u_pool.list_count, rd_valid, read_q.size(), recon_q.size());
+          dut.u_pool.out_count_q, rd_valid, read_q.size(), recon_q.size());
       for (int sb = 0; sb < NumBlocks; sb++) begin
         $display("sb %0d state %0d valid %0d victim %0d open units %0d pages %0d", sb,
                  table_q[sb].state, table_q[sb].valid_count, sb_victim[sb], sb_open_units[sb],
