@@ -1,6 +1,7 @@
 rtl/front/mdn_front_pkg.sv
 rtl/front/mdn_front_stamps.sv
 rtl/front/mdn_front_intake.sv
+rtl/front/mdn_front_splitter.sv
 rtl/front/mdn_front_window.sv
 rtl/front/mdn_front_write_queue.sv
 rtl/front/mdn_front_slots.sv

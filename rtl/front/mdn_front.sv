@@ -170,14 +170,7 @@ module mdn_front
   // Read and trim splitter, write queue
   // ---------------------------------------------------------------------------
 
-  logic split_active_q;
-  unit_kind_e split_kind_q;
-  logic [TagW-1:0] split_tag_q;
-  logic [LbaW-1:0] split_lba_q;
-  logic [HandleW-1:0] split_handle_q;
-  logic [CountW-1:0] split_unit_q;
-  logic [CountW-1:0] split_left_q;
-
+  logic split_active;
   logic split_fire;
   logic read_fire;
   logic read_ready;
@@ -209,50 +202,25 @@ module mdn_front
   logic write_turn_q;
   logic pick_write;
 
-  assign split_last = (split_left_q == CountW'(1));
   assign read_done = read_fire && split_last;
-  assign split_load = cmd_valid && (!split_active_q || read_done);
+  assign split_load = cmd_valid && (!split_active || read_done);
   assign cmd_pop = split_load;
 
-  always_comb begin
-    read_unit = '0;
-    read_unit.kind = split_kind_q;
-    read_unit.tag = split_tag_q;
-    read_unit.unit = split_unit_q;
-    read_unit.lba = split_lba_q;
-    read_unit.handle = split_handle_q;
-  end
-
   // Step through the units of the head read or trim
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      split_kind_q <= UK_READ;
-      split_tag_q <= '0;
-      split_lba_q <= '0;
-      split_handle_q <= '0;
-      split_unit_q <= '0;
-      split_left_q <= '0;
-    end else begin
-      if (split_load) begin
-        split_active_q <= 1'b1;
-        split_kind_q <= unit_kind_e'(cmd_head.op[1:0]);
-        split_tag_q <= cmd_head.tag;
-        split_lba_q <= cmd_head.lba;
-        split_handle_q <= cmd_head.handle;
-        split_unit_q <= '0;
-        split_left_q <= cmd_head.count;
-      end else if (read_fire) begin
-        if (split_last) begin
-          split_active_q <= 1'b0;
-        end
-        split_lba_q <= split_lba_q + 1'b1;
-        split_handle_q <= split_handle_q + 1'b1;
-        split_unit_q <= split_unit_q + 1'b1;
-        split_left_q <= split_left_q - 1'b1;
-      end
-    end
-  end
+  mdn_front_splitter u_read_splitter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (split_load),
+      .load_kind_i  (unit_kind_e'(cmd_head.op[1:0])),
+      .load_tag_i   (cmd_head.tag),
+      .load_lba_i   (cmd_head.lba),
+      .load_handle_i(cmd_head.handle),
+      .load_count_i (cmd_head.count),
+      .active_o     (split_active),
+      .last_o       (split_last),
+      .unit_o       (read_unit),
+      .fire_i       (read_fire)
+  );
 
   mdn_front_write_queue u_write_queue (
       .clk_i        (clk_i),
@@ -270,7 +238,7 @@ module mdn_front
       .unit_fire_i  (write_queue_fire),
       .search_load_i(split_fire),
       .search_read_i(read_search),
-      .search_lba_i (split_lba_q),
+      .search_lba_i (read_unit.lba),
       .pick_load_i  (s_move),
       .hit_o        (write_queue_hit),
       .hit_trim_o   (write_queue_hit_trim),
@@ -286,14 +254,14 @@ module mdn_front
       (!write_queue_needs_wr || wr_credit);
 
   // A trim unit takes a window entry, as a write unit does
-  assign read_ready = split_active_q && ((split_kind_q != UK_TRIM) || win_free_valid);
+  assign read_ready = split_active && ((read_unit.kind != UK_TRIM) || win_free_valid);
 
   // Alternate between the read splitter and the write queue when both have a unit
   assign pick_write = write_queue_ready && (!read_ready || write_turn_q);
   assign split_fire = s_load && (read_ready || write_queue_ready);
   assign write_queue_fire = split_fire && pick_write;
   assign read_fire = split_fire && !pick_write;
-  assign read_search = read_fire && (split_kind_q == UK_READ);
+  assign read_search = read_fire && (read_unit.kind == UK_READ);
   assign split_needs_win = (split_unit.kind == UK_WRITE) || (split_unit.kind == UK_TRIM);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -900,7 +868,7 @@ module mdn_front
   logic idle_q;
   logic idle_d;
 
-  assign idle_d = intake_empty && !split_active_q && write_queue_empty && !s_valid_q && !c_valid_q && win_empty &&
+  assign idle_d = intake_empty && !split_active && write_queue_empty && !s_valid_q && !c_valid_q && win_empty &&
       !map_queue_valid && lookups_empty && !wr_queue_valid && !hit_queue_valid && tagpipe_empty && cpl_empty &&
       !done_valid_q && slots_empty;
 
@@ -938,7 +906,6 @@ module mdn_front
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
   `MDN_ASSERT(mdn_front_fence_room, fence_push |-> fence_ready)
-  `MDN_ASSERT(mdn_front_split_count, split_active_q |-> split_left_q != '0)
   `MDN_ASSERT(mdn_front_wr_credit, c_valid_q && c_wants_wr |-> wr_queue_ready)
   `MDN_ASSERT(mdn_front_read_ahead_write, read_fire |-> !write_queue_fire)
   `MDN_ASSERT(mdn_front_read_queue_op,

@@ -67,14 +67,17 @@ module mdn_front_window
   logic [LbaW-1:0] lba_q[Depth];
   logic [HandleW-1:0] handle_q[Depth];
   logic [TagW-1:0] tag_q[Depth];
-  // older_q[i][j] is set when entry j was allocated before entry i
-  logic [Depth-1:0] older_q[Depth];
+  // Age order of each pair, kept once: after_q[(i - 1) * i / 2 + j] is set when entry i was
+  // allocated after entry j (i > j). A pair is only read while both entries are live.
+  localparam int unsigned Pairs = Depth * (Depth - 1) / 2;
+  logic [Pairs-1:0] after_q;
   logic pad_req_q;
 
   logic [Depth-1:0] alloc_vec;
   logic [Depth-1:0] retire_vec;
   logic [Depth-1:0] search_eq;
   logic [Depth-1:0] youngest;
+  logic [Depth-1:0] older[Depth];
   logic [Depth-1:0] park_ready;
   logic [Depth-1:0] park_vec;
   logic [Depth-1:0] commit_vec;
@@ -129,13 +132,28 @@ module mdn_front_window
     end
   end
 
+  // Expand the pairs: older[i][j] is set when entry j was allocated before entry i
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (i > j) begin
+          older[i][j] = after_q[(i-1)*i/2+j];
+        end else if (i < j) begin
+          older[i][j] = !after_q[(j-1)*j/2+i];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Pick the youngest match through the age matrix in stage S
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       logic younger_hit;
       younger_hit = 1'b0;
       for (int j = 0; j < Depth; j++) begin
-        younger_hit = younger_hit | (match_q[j] & older_q[j][i]);
+        younger_hit = younger_hit | (match_q[j] & older[j][i]);
       end
       youngest[i] = match_q[i] & !younger_hit;
     end
@@ -246,18 +264,18 @@ module mdn_front_window
     end
   end
 
-  // Age order
+  // Age order. The new entry is younger than every other entry, live or not.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < Depth; i++) begin
-        older_q[i] <= '0;
-      end
+      after_q <= '0;
     end else if (alloc_i) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (alloc_vec[i]) begin
-          older_q[i] <= valid_q & ~retire_vec;
-        end else begin
-          older_q[i] <= older_q[i] & ~alloc_vec;
+      for (int i = 1; i < Depth; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (alloc_vec[i]) begin
+            after_q[(i-1)*i/2+j] <= 1'b1;
+          end else if (alloc_vec[j]) begin
+            after_q[(i-1)*i/2+j] <= 1'b0;
+          end
         end
       end
     end

@@ -48,29 +48,22 @@ module mdn_front_write_queue
   logic [Depth-1:0] valid_q;
   unit_kind_e kind_q[Depth];
   logic [ReadsAheadW-1:0] ahead_q[Depth];
-  // older_q[i][j] is set when entry j was pushed before entry i
-  logic [Depth-1:0] older_q[Depth];
   logic [TagW-1:0] tag_q[Depth];
   logic [LbaW-1:0] first_q[Depth];
   logic [LbaW-1:0] end_q[Depth];
   logic [HandleW-1:0] base_q[Depth];
-  logic [CountW-1:0] units_q[Depth];
   logic [WrCmdIdxW-1:0] head_q;
   logic [WrCmdIdxW-1:0] tail_q;
   logic [WrCmdCountW-1:0] used_q;
   logic [ReadsAheadW-1:0] reads_q;
   logic [Depth-1:0] match_q;
+  logic [WrCmdIdxW-1:0] match_head_q;
   logic hit_q;
   logic hit_trim_q;
   logic [HandleW-1:0] hit_base_q;
 
-  logic split_active_q;
-  unit_kind_e split_kind_q;
-  logic [TagW-1:0] split_tag_q;
-  logic [LbaW-1:0] split_lba_q;
-  logic [HandleW-1:0] split_handle_q;
-  logic [CountW-1:0] split_unit_q;
-  logic [CountW-1:0] split_left_q;
+  logic split_active;
+  split_unit_t split_unit;
 
   logic push;
   logic pop;
@@ -83,6 +76,8 @@ module mdn_front_write_queue
   logic [Depth-1:0] pop_vec;
   logic [Depth-1:0] ranged;
   logic [Depth-1:0] searchable;
+  logic [Depth-1:0] after_head;
+  logic [Depth-1:0] pick_range;
   logic [Depth-1:0] youngest;
   logic pick_trim;
   logic [HandleW-1:0] pick_base;
@@ -94,12 +89,11 @@ module mdn_front_write_queue
   assign push_ready_o = (used_q != FullCount) && !match_q[tail_q];
   assign push = push_i && push_ready_o;
 
-  assign split_last = (split_kind_q == UK_FLUSH) || (split_left_q == CountW'(1));
   assign pop = unit_fire_i && split_last;
 
   // Load the head, or the entry behind it as the head's last unit leaves
-  assign load = split_active_q ? (pop && valid_q[head_next]) : valid_q[head_q];
-  assign load_idx = split_active_q ? head_next : head_q;
+  assign load = split_active ? (pop && valid_q[head_next]) : valid_q[head_q];
+  assign load_idx = split_active ? head_next : head_q;
 
   always_comb begin
     push_vec = '0;
@@ -113,16 +107,8 @@ module mdn_front_write_queue
   end
 
   // A unit leaves only once every read accepted before its command has been split
-  assign unit_valid_o = split_active_q && (ahead_q[head_q] == '0);
-
-  always_comb begin
-    unit_o = '0;
-    unit_o.kind = split_kind_q;
-    unit_o.tag = split_tag_q;
-    unit_o.unit = split_unit_q;
-    unit_o.lba = split_lba_q;
-    unit_o.handle = split_handle_q;
-  end
+  assign unit_valid_o = split_active && (ahead_q[head_q] == '0);
+  assign unit_o = split_unit;
 
   // Pointers, counts and entry control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,23 +153,6 @@ module mdn_front_write_queue
     end
   end
 
-  // Age order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Depth; i++) begin
-        older_q[i] <= '0;
-      end
-    end else if (push) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (push_vec[i]) begin
-          older_q[i] <= valid_q & ~pop_vec;
-        end else begin
-          older_q[i] <= older_q[i] & ~push_vec;
-        end
-      end
-    end
-  end
-
   // Entry payload
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Depth; i++) begin
@@ -192,41 +161,26 @@ module mdn_front_write_queue
         first_q[i] <= push_cmd_i.lba;
         end_q[i]   <= push_end_i;
         base_q[i]  <= push_cmd_i.handle - push_cmd_i.lba[HandleW-1:0];
-        units_q[i] <= push_cmd_i.count;
       end
     end
   end
 
-  // Step through the units of the head command
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      split_kind_q <= UK_WRITE;
-      split_tag_q <= '0;
-      split_lba_q <= '0;
-      split_handle_q <= '0;
-      split_unit_q <= '0;
-      split_left_q <= '0;
-    end else begin
-      if (load) begin
-        split_active_q <= 1'b1;
-        split_kind_q <= kind_q[load_idx];
-        split_tag_q <= tag_q[load_idx];
-        split_lba_q <= first_q[load_idx];
-        split_handle_q <= base_q[load_idx] + first_q[load_idx][HandleW-1:0];
-        split_unit_q <= '0;
-        split_left_q <= units_q[load_idx];
-      end else if (unit_fire_i) begin
-        if (split_last) begin
-          split_active_q <= 1'b0;
-        end
-        split_lba_q <= split_lba_q + 1'b1;
-        split_handle_q <= split_handle_q + 1'b1;
-        split_unit_q <= split_unit_q + 1'b1;
-        split_left_q <= split_left_q - 1'b1;
-      end
-    end
-  end
+  // Step through the units of the head command. The unit count is the span of the command's
+  // range, so the entry keeps no count of its own.
+  mdn_front_splitter u_splitter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load),
+      .load_kind_i  (kind_q[load_idx]),
+      .load_tag_i   (tag_q[load_idx]),
+      .load_lba_i   (first_q[load_idx]),
+      .load_handle_i(base_q[load_idx] + first_q[load_idx][HandleW-1:0]),
+      .load_count_i (end_q[load_idx][CountW-1:0] - first_q[load_idx][CountW-1:0]),
+      .active_o     (split_active),
+      .last_o       (split_last),
+      .unit_o       (split_unit),
+      .fire_i       (unit_fire_i)
+  );
 
   // Tell whether the command offered for a push meets a write or trim in the queue
   always_comb begin
@@ -248,22 +202,33 @@ module mdn_front_write_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       match_q <= '0;
+      match_head_q <= '0;
     end else if (search_load_i) begin
       match_q <= search_read_i ? (ranged & searchable) : '0;
+      match_head_q <= head_q;
     end else if (pick_load_i) begin
       match_q <= '0;
     end
   end
 
-  // Pick the youngest match in stage S
+  // Pick the youngest match in stage S. Entries are pushed in ring order, so the youngest is the
+  // last match counted from the head at the search. That head is kept because an entry matched
+  // at the search can leave the head before the pick, and its slot is not reused meanwhile.
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      logic younger_hit;
-      younger_hit = 1'b0;
-      for (int j = 0; j < Depth; j++) begin
-        younger_hit = younger_hit | (match_q[j] & older_q[j][i]);
+      after_head[i] = (WrCmdIdxW'(i) >= match_head_q);
+    end
+  end
+
+  assign pick_range = ((match_q & ~after_head) != '0) ? (match_q & ~after_head) : match_q;
+
+  always_comb begin
+    youngest = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (pick_range[i]) begin
+        youngest = '0;
+        youngest[i] = 1'b1;
       end
-      youngest[i] = match_q[i] & !younger_hit;
     end
   end
 
@@ -295,17 +260,16 @@ module mdn_front_write_queue
   assign hit_trim_o = hit_trim_q;
   assign hit_base_o = hit_base_q;
   assign count_o = used_q;
-  assign empty_o = (used_q == '0) && !split_active_q;
+  assign empty_o = (used_q == '0) && !split_active;
 
   `MDN_ASSERT_HANDSHAKE(mdn_front_write_queue_unit, unit_valid_o, unit_fire_i, unit_o)
   `MDN_ASSERT(mdn_front_write_queue_push_room, push_i |-> push_ready_o)
   `MDN_ASSERT(mdn_front_write_queue_fire_valid, unit_fire_i |-> unit_valid_o)
   `MDN_ASSERT(mdn_front_write_queue_used, $countones(valid_q) == 32'(used_q))
-  `MDN_ASSERT(mdn_front_write_queue_head_live, split_active_q |-> valid_q[head_q])
-  `MDN_ASSERT(mdn_front_write_queue_head_oldest,
-              split_active_q |-> (older_q[head_q] & valid_q) == '0)
-  `MDN_ASSERT(mdn_front_write_queue_left,
-              split_active_q && (split_kind_q != UK_FLUSH) |-> split_left_q != '0)
+  `MDN_ASSERT(mdn_front_write_queue_head_live, split_active |-> valid_q[head_q])
+  `MDN_ASSERT(
+      mdn_front_write_queue_span,
+      push && (push_cmd_i.op != HOST_FLUSH) |-> CountW'(push_end_i - push_cmd_i.lba) == push_cmd_i.count)
   `MDN_ASSERT(mdn_front_write_queue_reads, read_push_i && !read_done_i |-> reads_q != MaxReads)
   `MDN_ASSERT(mdn_front_write_queue_read_done, read_done_i |-> reads_q != '0)
   `MDN_ASSERT(mdn_front_write_queue_pick_onehot, $onehot0(youngest))
