@@ -90,7 +90,7 @@ package mdn_pkg;
   localparam int unsigned GcHandleMax = 128;
   localparam int unsigned GcHandleIdxW = $clog2(GcHandleMax);
   localparam int unsigned GcUnitSeqW = 16;
-  localparam int unsigned GcPagesInFlight = 32;
+  localparam int unsigned GcPagesInFlight = 16;
   localparam int unsigned ReconInFlight = 4;
   localparam int unsigned ReconHandlesPer = MaxGroupWidth;
   localparam int unsigned ReconHandles = ReconInFlight * ReconHandlesPer;
