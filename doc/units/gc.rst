@@ -22,6 +22,7 @@ Module                       Job
 ``mdn_gc_reloc``             Relocation engine: page contexts, lookups, source
                              reads, hand-over, commit order and jobs
 ``mdn_gc_pool``              GC handle pool and forward counts
+``mdn_gc_free_map``          Map of free handles, lowest first
 ``mdn_gc_erase``             Erase fence, erases and erase results
 ============================ ===================================================
 
@@ -285,18 +286,16 @@ keeps many requests in flight:
    conditional update that applies only if the entry still holds the
    source.
 
-The engine keeps up to 32 pages between lookup and hand-over. The LBAs of
-their sectors are held in 64 LBA slots that all pages share. A sector takes a
-slot when its lookup is sent, gives it back when the answer shows it stale,
-and otherwise keeps it until the allocator takes its unit. A lookup waits
-while no slot is free. Only valid sectors hold slots while their source reads
-wait, so 32 pages of up to two valid sectors each, or 16 pages that are fully
-valid, can be read at once. The sectors of a page that read ok are handed
-over at once, and its uncorrectable sectors follow when their reconstruction
-results arrive, so a page that waits for reconstruction holds slots only for
-those sectors. Half of the slots are flops and half are a
-``fakeregfile_32x46`` register file, which keeps the unit within both the
-1,024-bit limit for a flop array and the SRAM budget.
+The engine keeps up to 16 pages between lookup and hand-over. Each sector of
+a page context has its own LBA slot (64 in all), which is written when the
+sector's lookup is sent and read when the unit is loaded for hand-over. The
+LBA stays at the slot bank's output while the unit waits for the allocator,
+so the context can be taken by a new page meanwhile. A lookup never waits for
+a slot. The sectors of a page that read ok are handed over at once, and its
+uncorrectable sectors follow when their reconstruction results arrive. Half
+of the slots are flops and half are a ``fakeregfile_32x46`` register file,
+which keeps the unit within both the 1,024-bit limit for a flop array and the
+SRAM budget.
 
 A sector whose
 source read is uncorrectable is reconstructed (the scheduler sends the
@@ -344,10 +343,10 @@ GC handle pool
 
 The pool holds ``GC_HANDLE_COUNT`` handles from ``GC_HANDLE`` (at most 128,
 and at least 16, because two summary pages can hold eight handles while a
-page waits for its source read handles). The free list is a 128-entry FIFO
-of handle indices.
-It fills its free list after enable. A handle leaves the free list for a
-summary page or a source read, and returns when:
+page waits for its source read handles). Free handles are kept as a map of
+128 bits, and the lowest free handle is given out first. The map is filled
+one handle per cycle after enable. A handle leaves the map for a summary page
+or a source read, and returns when:
 
 * a summary handle has been streamed,
 * the page of a relocated unit has programmed, the parity unit has read the
@@ -583,7 +582,7 @@ candidates, the testbench no longer knows the count of normal victims and
 accepts either candidate until the next wear-leveling victim. A reset clears
 the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
-one bit per handle and fails when a handle leaves the free list while it is
+one bit per handle and fails when a handle leaves the free map while it is
 out or returns while it is in, and the relocation engine checks its LBA
 slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,

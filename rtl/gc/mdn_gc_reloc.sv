@@ -73,11 +73,11 @@ module mdn_gc_reloc
   localparam int unsigned UncommittedMax = 512;
   localparam int unsigned PadDelayW = 5;
   localparam int unsigned OutCountW = CtxIdxW + 3;
-  localparam int unsigned LbaBankWords = 32;
-  localparam int unsigned LbaBankIdxW = $clog2(LbaBankWords);
-  localparam int unsigned NumLbaBanks = 2;
-  localparam int unsigned NumLbaSlots = NumLbaBanks * LbaBankWords;
+  localparam int unsigned NumLbaSlots = NumCtx * SectorsPerPage;
   localparam int unsigned SlotIdxW = $clog2(NumLbaSlots);
+  localparam int unsigned NumLbaBanks = 2;
+  localparam int unsigned LbaBankWords = NumLbaSlots / NumLbaBanks;
+  localparam int unsigned LbaBankIdxW = $clog2(LbaBankWords);
 
   // Page waiting for its lookups
   typedef struct packed {
@@ -87,7 +87,6 @@ module mdn_gc_reloc
   } lookup_page_t;
 
   // Context arrays
-  logic [SlotIdxW-1:0] ctx_slot_q[SectorsPerPage][NumCtx];
   logic [HandleIdxW-1:0] ctx_handle_q[SectorsPerPage][NumCtx];
   logic [DieIdxW-1:0] ctx_die_q[NumCtx];
   logic [PageW-1:0] ctx_row_q[NumCtx];
@@ -146,11 +145,8 @@ module mdn_gc_reloc
   logic [OutCountW-1:0] lk_out_q;
 
   // LBA slots
-  logic [NumLbaSlots-1:0] slot_return;
-  logic slot_avail;
   logic [SlotIdxW-1:0] slot_new;
   logic stale_release;
-  logic [SlotIdxW-1:0] stale_slot;
   logic [SlotIdxW-1:0] hv_slot;
   logic [LbaW-1:0] bank_lba[NumLbaBanks];
   logic [LbaW-1:0] unit_lba;
@@ -309,40 +305,16 @@ module mdn_gc_reloc
     if (ri_pop) begin
       ctx_handle_q[ri_sector][ri_idx_q] <= pop_i;
     end
-    if (lk_issue) begin
-      ctx_slot_q[lk_sector][lk_head.idx] <= slot_new;
-    end
   end
 
   // ---------------------------------------------------------------------------
   // LBA slots
   // ---------------------------------------------------------------------------
 
-  // A slot holds the LBA of one sector from its lookup until the unit is handed over, or until
-  // the lookup finds the sector stale. Only valid sectors keep a slot while their source reads
-  // wait, so partly valid pages fill the contexts with far fewer slots than four per page.
-  always_comb begin
-    slot_return = '0;
-    if (stale_release) begin
-      slot_return[stale_slot] = 1'b1;
-    end
-    if (gu_take) begin
-      slot_return[gu_slot_q] = 1'b1;
-    end
-  end
-
-  // A stale lookup and a hand-over can both free a slot in one cycle
-  mdn_gc_free_map #(
-      .Entries  (NumLbaSlots),
-      .StartFull(1'b1)
-  ) u_slot_map (
-      .clk_i,
-      .rst_ni,
-      .return_i    (slot_return),
-      .take_valid_o(slot_avail),
-      .take_i      (lk_issue),
-      .take_idx_o  (slot_new)
-  );
+  // Each sector of a context has its own slot, which holds its LBA from the lookup until the
+  // unit is loaded for hand-over. The LBA read for hand-over stays at the bank output while the
+  // unit waits for the allocator, so the context may be taken again meanwhile.
+  assign slot_new = {lk_head.idx, lk_sector};
 
   // Keep one bank in flops and the other in a register file, to stay inside both the flop
   // array limit and the SRAM budget
@@ -374,7 +346,7 @@ module mdn_gc_reloc
   assign lk_last = (lk_left & ~(SectorsPerPage'(1) << lk_sector)) == '0;
   assign lk_issue = map_req_valid_o && map_req_ready_i;
   assign lk_pop = lk_issue && lk_last;
-  assign map_req_valid_o = lk_valid && slot_avail;
+  assign map_req_valid_o = lk_valid;
   assign map_req_o = '{
           op: MAP_LOOKUP,
           src: MSRC_GC,
@@ -426,9 +398,8 @@ module mdn_gc_reloc
   assign r1_valid_next = ctx_valid_q[r1_idx_q] | (SectorsPerPage'(r1_hit) << r1_sector_q);
   assign rq_push = r1_valid_q && (ctx_pend_q[r1_idx_q] == 3'd1);
 
-  // Free the slot of a stale sector
+  // Drop a stale sector
   assign stale_release = r1_valid_q && !r1_hit;
-  assign stale_slot = ctx_slot_q[r1_sector_q][r1_idx_q];
 
   mdn_fifo #(
       .Width(CtxIdxW),
@@ -508,8 +479,8 @@ module mdn_gc_reloc
   assign recon_wait = ctx_wait_q[recon_idx] & ~recon_cpl_i.uncorr_mask;
 
   // Queue a context for hand-over whenever sectors of it become ready, so that the sectors read
-  // ok leave, and free their slots, while the others wait for reconstruction. A context is queued
-  // at most once, and one that leaves the queue in this cycle may be queued again.
+  // ok leave while the others wait for reconstruction. A context is queued at most once, and one
+  // that leaves the queue in this cycle may be queued again.
   always_comb begin
     logic ready_new;
     ready_new   = 1'b0;
@@ -591,7 +562,7 @@ module mdn_gc_reloc
 
   assign hq_pop = hq_valid && !hv_busy_q;
   assign hv_sector = low_sector(hv_mask_q);
-  assign hv_slot = ctx_slot_q[hv_sector][hv_idx_q];
+  assign hv_slot = {hv_idx_q, hv_sector};
   assign hv_lost = ctx_lost_q[hv_idx_q][hv_sector];
   // A lost unit waits for room in the error hold slot, so that its error 10 is never dropped
   assign hv_load = hv_busy_q && (hv_mask_q != '0) && (!gu_valid_q || gu_take) && commit_room_q &&
@@ -889,31 +860,35 @@ module mdn_gc_reloc
   ))'(NumCtx)) && (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
 
 `ifdef MDN_ASSERTIONS_ON
-  // Track slots out of the free map
-  logic [NumLbaSlots-1:0] slot_out_q;
+  // Track slots written by a lookup and not yet read for hand-over or found stale
+  logic [NumLbaSlots-1:0] slot_live_q;
+  logic [SlotIdxW-1:0] stale_slot;
+
+  assign stale_slot = {r1_idx_q, r1_sector_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_out_q <= '0;
+      slot_live_q <= '0;
     end else begin
       if (stale_release) begin
-        slot_out_q[stale_slot] <= 1'b0;
+        slot_live_q[stale_slot] <= 1'b0;
       end
-      if (gu_take) begin
-        slot_out_q[gu_slot_q] <= 1'b0;
+      if (hv_load) begin
+        slot_live_q[hv_slot] <= 1'b0;
       end
       if (lk_issue) begin
-        slot_out_q[slot_new] <= 1'b1;
+        slot_live_q[slot_new] <= 1'b1;
       end
     end
   end
 
-  `MDN_ASSERT(mdn_gc_reloc_slot_take_once, lk_issue |-> !slot_out_q[slot_new])
-  `MDN_ASSERT(mdn_gc_reloc_slot_stale_out, stale_release |-> slot_out_q[stale_slot])
-  `MDN_ASSERT(mdn_gc_reloc_slot_unit_out, gu_valid_q |-> slot_out_q[gu_slot_q])
-  `MDN_ASSERT(mdn_gc_reloc_slot_two_returns,
-              !(stale_release && gu_take && (stale_slot == gu_slot_q)))
+  `MDN_ASSERT(mdn_gc_reloc_slot_write_free, lk_issue |-> !slot_live_q[slot_new])
+  `MDN_ASSERT(mdn_gc_reloc_slot_stale_live, stale_release |-> slot_live_q[stale_slot])
+  `MDN_ASSERT(mdn_gc_reloc_slot_read_live, hv_load |-> slot_live_q[hv_slot])
+  `MDN_ASSERT(mdn_gc_reloc_slot_one_drop, !(stale_release && hv_load && (stale_slot == hv_slot)))
 `endif
+
+  `MDN_ASSERT_INIT(mdn_gc_reloc_lba_bank_flops, LbaBankWords * LbaW <= 1024)
 
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_reloc_rd, rd_valid_o, rd_ready_i, rd_o)
