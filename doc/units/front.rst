@@ -16,13 +16,14 @@ File                      Contents
 ``mdn_front_pkg``         Internal types, queue depths and limits
 ``mdn_front_stamps``      Read stamps, oldest open stamp
 ``mdn_front_intake``      Command port, checks, tags in flight, command queue
+``mdn_front_splitter``    Units of one command (read and write splitters)
 ``mdn_front_window``      Write window CAM, age order, waits and pad request
-``mdn_front_write_queue``      Write queue, its range compare and the write splitter
+``mdn_front_write_queue`` Write queue, its range compare and the write splitter
 ``mdn_front_slots``       Unit counters of multi-unit reads and trims
 ``mdn_front_lookups``     Lookups in flight, answers, host reads
 ``mdn_front_tagpipe``     Tag table, read unit completions, write counts
 ``mdn_front_cpl``         Write fence, completion queues and the port
-``mdn_front``             Splitter, window search, routing, write completions
+``mdn_front``             Read splitter, window search, routing, write completions
 ========================= =================================================
 
 Operation
@@ -76,7 +77,8 @@ Splitters and the write queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two splitters feed the search stages, one unit per cycle in all (unit ``i``
-has LBA ``lba + i`` and handle ``handle + i``). The read splitter takes the
+has LBA ``lba + i`` and handle ``handle + i``). Both are instances of one
+splitter module. The read splitter takes the
 reads and trims of the command queue. The write splitter works on the head
 of the write queue and emits its units, or a flush as a single marker. When
 both have a unit, they take turns. A trim unit of either splitter takes a
@@ -84,8 +86,9 @@ window entry as it leaves, and waits while the window is full.
 
 The write queue holds 16 writes, flushes and trims in acceptance order. Each
 entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
-first handle less the low 20 bits of the first LBA (the base), the count, the
-tag and the kind. A command stays in the queue until its last unit has left
+first handle less the low 20 bits of the first LBA (the base), the tag and
+the kind. The unit count is not kept, because the splitter takes it as the low
+16 bits of the end LBA less the first LBA. A command stays in the queue until its last unit has left
 the write splitter, so a read can find every unit that is not yet in the
 window. The write splitter holds a unit back in three cases:
 
@@ -116,8 +119,9 @@ Window and queue search
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
-handle, tag and a wait state. An age matrix records, for every entry, which
-entries were taken before it. A unit is searched as it leaves the splitter
+handle, tag and a wait state. The window keeps one age bit for each pair of
+entries (496 bits), which tells which of the two was taken first. The write
+queue needs no age bits, because its entries are pushed in ring order. A unit is searched as it leaves the splitter
 and in the two stages after it:
 
 ======== ==================================================================
@@ -129,8 +133,12 @@ Split    Compare the unit's LBA with every live entry and register the
          every write and trim in the write queue whose older reads have all
          been split, as two 32-bit compares per entry side by side, and that
          match vector is registered too.
-S        Pick the youngest match of each through its age matrix. The write
-         queue's pick (hit, trim, base) is copied into stage C.
+S        Pick the youngest match of each. The window picks through its
+         age bits. The write queue picks the last match counted from the
+         head at the time of the search, which it registers with the match
+         vector, because a matched command can leave the head before the
+         pick. The write queue's pick (hit, trim, base) is copied into
+         stage C.
 C        Route the unit by the picked entries. A write queue hit comes
          before a window hit, because every command in the queue is younger
          than every entry in the window. Its handle is the base plus the low
@@ -250,7 +258,7 @@ Everything else is in flops. No array is larger than 1 Kbit:
 Array                          Size           Bits
 ============================== ============== ==========
 Window LBAs                    32 x 32        1,024
-Window age matrix              32 x 32        1,024
+Window age bits                496 pairs      496
 Window handles                 32 x 20        640
 Window tags                    32 x 8         256
 Tags in flight                 256 x 1        256
@@ -259,7 +267,6 @@ Unit counters                  32 x 27        864
 Write queue first LBAs         16 x 32        512
 Write queue end LBAs           16 x 32        512
 Write queue bases              16 x 20        320
-Write queue counts             16 x 16        256
 Lookup tags and units          24 x 24        576
 Lookup handles                 24 x 20        480
 Lookup answers                 24 x 33        792
