@@ -167,7 +167,7 @@ cycle after the fact, while any trim waits on a write.
 Reads and completions
 ~~~~~~~~~~~~~~~~~~~~~
 
-Up to 24 lookups are in flight. Each holds an entry with its tag, unit and
+Up to 20 lookups are in flight. Each holds an entry with its tag, unit and
 own handle from stage C until its answer is used, so every answer finds
 room and ``map_rsp_ready_o`` is high whenever the unit is out of reset. An
 answer is matched to its entry by tag and unit in the cycle it arrives. The
@@ -183,8 +183,9 @@ The map cache keeps 16 misses in flight, but a lookup holds its entry here
 for longer than its miss holds an MSHR there. With a 120-cycle DRAM the map
 cache holds an MSHR for about 124 cycles, and a lookup holds its entry for
 about 135 cycles. With 16 entries the front end
-would then issue one lookup per 8.5 cycles. With 24 it keeps every MSHR
-busy, so the map cache alone sets the rate of missing reads.
+would then issue one lookup per 8.5 cycles. With 20 it can issue one per
+6.75 cycles, which keeps every MSHR busy, so the map cache alone sets the
+rate of missing reads.
 
 Every unit answer (window hit, lookup, scheduler, reconstruction) goes
 through the tag pipeline, which reads the tag table for the first handle and
@@ -225,8 +226,8 @@ Queue                     Depth    Between
 Command queue             2        Stage B and the read splitter
 Write queue               16       Stage B and the window
 Map queue                 4        Stage C and ``map_req``
-Lookup entries            24       Stage C and the lookup head
-Ready queue               24       ``map_rsp`` and the lookup head
+Lookup entries            20       Stage C and the lookup head
+Ready queue               20       ``map_rsp`` and the lookup head
 Host read queue           2        Lookup head and ``rd_req``
 Unanswered lookups        4        Lookup head and the tag pipeline
 Window hit queue          4        Stage C and the tag pipeline
@@ -267,10 +268,10 @@ Unit counters                  32 x 27        864
 Write queue first LBAs         16 x 32        512
 Write queue end LBAs           16 x 32        512
 Write queue bases              16 x 20        320
-Lookup tags and units          24 x 24        576
-Lookup handles                 24 x 20        480
-Lookup answers                 24 x 33        792
-Ready queue                    24 x 5         120
+Lookup tags and units          20 x 24        480
+Lookup handles                 20 x 20        400
+Lookup answers                 20 x 33        660
+Ready queue                    20 x 5         100
 Fence queue                    32 x 24        768
 ============================== ============== ==========
 
@@ -306,7 +307,8 @@ MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
 5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
 if the reads are slower than 8 cycles each or more than 3% slower than the
 model allows. At the top level, with a 120-cycle DRAM, uniform random reads
-run at 7.78 cycles each, and the map cache then has all 16 MSHRs busy.
+run at 7.79 cycles each (``top_read_rate``), and the map cache then has all
+16 MSHRs busy.
 
 Rules for verification
 ----------------------

@@ -9,7 +9,7 @@ package mdn_front_pkg;
   localparam int unsigned MapQueueDepth = 4;
   // An entry is held for the whole loop through the map cache, longer than a miss holds
   // an MSHR there, so the front end keeps more lookups in flight than the map cache has MSHRs
-  localparam int unsigned LookupSlots = 24;
+  localparam int unsigned LookupSlots = 20;
   localparam int unsigned LookupIdxW = $clog2(LookupSlots);
   localparam int unsigned WrQueueDepth = 4;
   localparam int unsigned HitQueueDepth = 4;
