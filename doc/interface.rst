@@ -86,7 +86,7 @@ one of them is done, and still accepts writes of any size, commands of one
 unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
 offered command.
 
-Writes and flushes pass through a write queue of 16 commands, in the order
+Writes and flushes pass through a write queue of 8 commands, in the order
 in which they were accepted. A trim joins the queue when a write or trim
 already in it covers one of its LBAs, and otherwise goes with the reads. A
 command leaves the queue when each of its units has an entry in the write
@@ -426,7 +426,7 @@ either order can be seen and both are correct. Every test named here runs in
      - Writes and flushes, and trims of LBAs that a queued write covers, are
        accepted into the write queue and wait there in acceptance order.
        Reads and other trims accepted behind them go on, but a trim waits
-       for a window entry while the window is full. While 16 commands are in
+       for a window entry while the window is full. While 8 commands are in
        the queue, the port is not ready for any command.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
        ``top_sp_wait_superblock``, ``front_queue``

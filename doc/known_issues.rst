@@ -222,15 +222,15 @@ Weaknesses
 
 - The sequential write figures count intake at the command port, from the
   quarter point of the run to its last command. The write queue takes up to
-  16 commands ahead of the write window without waiting for the XOR
-  datapath, so with 128 KiB commands (45 of them in the default build) a
-  large part of the span is buffered, and ``top_seq_write_128k`` reports
-  18.02 bytes per cycle, above the 16 bytes per cycle that the datapath can
-  sum. It is therefore not a sustained rate. Before the queue the same test
-  gave 15.34. Leaving the last 16 commands out of the span gave 21.49, so
-  the run is too short for either count, and a longer run or a count at the
-  write completions is needed. ``top_seq_write_16k`` (15.40 bytes per
-  cycle) buffers a far smaller share of its 360 commands.
+  8 commands ahead of the write window without waiting for the XOR
+  datapath, so with 128 KiB commands (45 of them in the default build) part
+  of the span is buffered. With a queue of 16 commands
+  ``top_seq_write_128k`` reported 18.02 bytes per cycle, above the 16 bytes
+  per cycle that the datapath can sum, and with 8 it reports 15.51. Before
+  the queue the same test gave 15.34. The run is too short for a count at
+  intake to be a sustained rate, and a longer run or a count at the write
+  completions is needed. ``top_seq_write_16k`` (15.52 bytes per cycle)
+  buffers a far smaller share of its 360 commands.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about

@@ -84,7 +84,7 @@ of the write queue and emits its units, or a flush as a single marker. When
 both have a unit, they take turns. A trim unit of either splitter takes a
 window entry as it leaves, and waits while the window is full.
 
-The write queue holds 16 writes, flushes and trims in acceptance order. Each
+The write queue holds 8 writes, flushes and trims in acceptance order. Each
 entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
 first handle less the low 20 bits of the first LBA (the base), the tag and
 the kind. The unit count is not kept, because the splitter takes it as the low
@@ -110,7 +110,7 @@ reads, and a trim of LBAs that a waiting write covers waits in the queue
 behind it, as acceptance order requires.
 
 The command port counts the queue's entries and a write, trim or flush in
-stage B, and is not ready for any command while they add up to 16. A command
+stage B, and is not ready for any command while they add up to 8. A command
 in stage B therefore never waits for the queue in front of a read. The one
 exception is a free slot that a read in stage S still refers to, which the
 queue does not reuse until that read has picked, one or two cycles later.
@@ -224,7 +224,7 @@ Pipeline and queues
 Queue                     Depth    Between
 ========================= ======== ===========================================
 Command queue             2        Stage B and the read splitter
-Write queue               16       Stage B and the window
+Write queue               8        Stage B and the window
 Map queue                 4        Stage C and ``map_req``
 Lookup entries            20       Stage C and the lookup head
 Ready queue               20       ``map_rsp`` and the lookup head
@@ -265,9 +265,9 @@ Window tags                    32 x 8         256
 Tags in flight                 256 x 1        256
 Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
-Write queue first LBAs         16 x 32        512
-Write queue end LBAs           16 x 32        512
-Write queue bases              16 x 20        320
+Write queue first LBAs         8 x 32         256
+Write queue end LBAs           8 x 32         256
+Write queue bases              8 x 20         160
 Lookup tags and units          20 x 24        480
 Lookup handles                 20 x 20        400
 Lookup answers                 20 x 33        660
@@ -396,7 +396,7 @@ Test               Content
                    trim winning, a write and a trim accepted after a read
                    that never answer it, trims that pass waiting writes of
                    other LBAs while a trim of a waiting write's LBAs waits,
-                   the port stopping with 20 single-unit writes taken (16
+                   the port stopping with 12 single-unit writes taken (8
                    queued and 4 units on their way), a reset with
                    the queue full, and random traffic while the allocator
                    stops and starts

@@ -12,9 +12,10 @@ module tb;
   localparam real ReadRateTarget = 8.0;
   localparam int UnitCounters = 32;
   localparam int StampSpan = 1024;
-  // Single-unit writes taken while the allocator takes no units: 16 in the write queue and four
-  // units between the queue and the allocator
-  localparam int WrQueueRule = 16 + 4;
+  // Commands in the write queue, and single-unit writes taken while the allocator takes no
+  // units: a full write queue and four units between the queue and the allocator
+  localparam int WrQueueCommands = 8;
+  localparam int WrQueueRule = WrQueueCommands + 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -1416,8 +1417,8 @@ module tb;
     if (inflight.exists(40)) fail("read did not complete while the window was full");
     if (wins_live.size() != WindowDepth)
       fail($sformatf("%0d window entries at the allocator", wins_live.size()));
-    // The window holds 32 units and the write queue 16 more writes
-    if (gen_q.size() != 52 - WindowDepth - 16)
+    // The window holds 32 units and the write queue more writes
+    if (gen_q.size() != 52 - WindowDepth - WrQueueCommands)
       fail($sformatf("%0d of 52 writes still at the port with the window full", gen_q.size()));
     $display("[%0d] directed: %0d writes still at the port with the window full", cyc,
              gen_q.size());
