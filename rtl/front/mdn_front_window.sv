@@ -65,8 +65,8 @@ module mdn_front_window
   logic [Depth-1:0] pick_q;
   logic [WinIdxW-1:0] dep_q[Depth];
   logic [LbaW-1:0] lba_q[Depth];
+  // A trim keeps its tag in the handle field, because a trim hit uses no handle
   logic [HandleW-1:0] handle_q[Depth];
-  logic [TagW-1:0] tag_q[Depth];
   // Age order of each pair, kept once: after_q[(i - 1) * i / 2 + j] is set when entry i was
   // allocated after entry j (i > j). A pair is only read while both entries are live.
   localparam int unsigned Pairs = Depth * (Depth - 1) / 2;
@@ -147,7 +147,7 @@ module mdn_front_window
     end
   end
 
-  // Pick the youngest match through the age matrix in stage S
+  // Pick the youngest match through the age bits in stage S
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       logic younger_hit;
@@ -210,7 +210,7 @@ module mdn_front_window
   assign park_valid_o = park_found;
   assign park_idx_o   = park_idx;
   assign park_lba_o   = lba_q[park_idx];
-  assign park_tag_o   = tag_q[park_idx];
+  assign park_tag_o   = TagW'(handle_q[park_idx]);
 
   // Entry control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,8 +286,7 @@ module mdn_front_window
     for (int i = 0; i < Depth; i++) begin
       if (alloc_vec[i]) begin
         lba_q[i] <= alloc_lba_i;
-        handle_q[i] <= alloc_handle_i;
-        tag_q[i] <= alloc_tag_i;
+        handle_q[i] <= alloc_trim_i ? HandleW'(alloc_tag_i) : alloc_handle_i;
       end
     end
   end
@@ -318,6 +317,7 @@ module mdn_front_window
   `MDN_ASSERT(mdn_front_window_wait_live, (wait_q & ~valid_q) == '0)
   `MDN_ASSERT(mdn_front_window_commit_live, commit_i |-> valid_q[commit_idx_i])
   `MDN_ASSERT(mdn_front_window_park_take, park_take_i |-> park_found)
+  `MDN_ASSERT(mdn_front_window_park_trim, park_found |-> trim_q[park_idx])
   `MDN_ASSERT_KNOWN(mdn_front_window_retire_known, retire_write_i)
   `MDN_COVER(mdn_front_window_full, valid_q == '1)
   `MDN_COVER(mdn_front_window_trim_waits_write, |pad_vec)
