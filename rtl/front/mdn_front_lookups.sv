@@ -72,7 +72,8 @@ module mdn_front_lookups
   logic head_pop;
   logic req_push;
   logic req_ready;
-  rd_req_t req_entry;
+  host_read_t req_entry;
+  host_read_t req_head;
   logic cpl_push;
   logic cpl_push_ready;
   rd_event_t cpl_entry;
@@ -156,16 +157,7 @@ module mdn_front_lookups
   assign head_mapped = !head_answer.error && (head_answer.entry != L2pLost) &&
       (head_answer.entry != L2pUnmapped);
 
-  always_comb begin
-    req_entry = '0;
-    req_entry.src = RSRC_HOST;
-    req_entry.ctx = {head_key.tag, head_key.unit};
-    req_entry.addr.die = head_answer.entry.die;
-    req_entry.addr.block = head_answer.entry.block;
-    req_entry.addr.page = head_answer.entry.page;
-    req_entry.sector_mask[head_answer.entry.sector] = 1'b1;
-    req_entry.handle[head_answer.entry.sector] = head_handle;
-  end
+  assign req_entry = '{key: head_key, entry: head_answer.entry, handle: head_handle};
 
   always_comb begin
     cpl_entry = '0;
@@ -184,8 +176,9 @@ module mdn_front_lookups
   assign log_o = cpl_push && head_answer.error;
   assign log_info_o = {head_key.tag, 7'h00, head_key.unit};
 
+  // Queue only the fields that a one-sector read uses, and expand them at the port
   mdn_fifo #(
-      .Width($bits(rd_req_t)),
+      .Width($bits(host_read_t)),
       .Depth(RdReqQueueDepth)
   ) u_req_queue (
       .clk_i       (clk_i),
@@ -195,9 +188,20 @@ module mdn_front_lookups
       .push_data_i (req_entry),
       .pop_valid_o (rd_req_valid_o),
       .pop_ready_i (rd_req_ready_i),
-      .pop_data_o  (rd_req_o),
+      .pop_data_o  (req_head),
       .count_o     (req_count_unused)
   );
+
+  always_comb begin
+    rd_req_o = '0;
+    rd_req_o.src = RSRC_HOST;
+    rd_req_o.ctx = {req_head.key.tag, req_head.key.unit};
+    rd_req_o.addr.die = req_head.entry.die;
+    rd_req_o.addr.block = req_head.entry.block;
+    rd_req_o.addr.page = req_head.entry.page;
+    rd_req_o.sector_mask[req_head.entry.sector] = 1'b1;
+    rd_req_o.handle[req_head.entry.sector] = req_head.handle;
+  end
 
   mdn_fifo #(
       .Width($bits(rd_event_t)),

@@ -127,6 +127,13 @@ package mdn_front_pkg;
     l2p_entry_t entry;
   } lookup_answer_t;
 
+  // Host read waiting for the scheduler, in the fields that a one-sector read uses
+  typedef struct packed {
+    lookup_key_t        key;
+    l2p_entry_t         entry;
+    logic [HandleW-1:0] handle;
+  } host_read_t;
+
 
   // Map request as queued
   typedef struct packed {
