@@ -119,7 +119,8 @@ Window and queue search
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
-handle, tag and a wait state. The window keeps one age bit for each pair of
+handle and a wait state. A trim keeps its tag in place of the handle,
+because a read that hits a trim uses no handle. The window keeps one age bit for each pair of
 entries (496 bits), which tells which of the two was taken first. The write
 queue needs no age bits, because its entries are pushed in ring order. A unit is searched as it leaves the splitter
 and in the two stages after it:
@@ -260,8 +261,7 @@ Array                          Size           Bits
 ============================== ============== ==========
 Window LBAs                    32 x 32        1,024
 Window age bits                496 pairs      496
-Window handles                 32 x 20        640
-Window tags                    32 x 8         256
+Window handles and trim tags   32 x 20        640
 Tags in flight                 256 x 1        256
 Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
@@ -272,6 +272,7 @@ Lookup tags and units          20 x 24        480
 Lookup handles                 20 x 20        400
 Lookup answers                 20 x 33        660
 Ready queue                    20 x 5         100
+Host read queue                2 x 76         152
 Fence queue                    32 x 24        768
 ============================== ============== ==========
 
