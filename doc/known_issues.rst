@@ -135,6 +135,13 @@ Targets not met
   limit of 24), so the rebuild never finishes. Why the changed timing
   leaves less space in that run was not found.
 
+- Synthesized alone (``make synth-mdn_gc``), the GC unit misses the clock by
+  5 ps by the estimate of the layout, on the path from the pool's pinned
+  handle reports through their 128-entry pick back to the flags
+  (``u_pool.pin_report_q``). That logic did not change, and the same run
+  before the GC unit's flops were cut met the clock by 8 ps, with a
+  different latest path. ``make synth`` was not run on the changed design.
+
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
   the same with ``OR_SEED=2``, 18). Its timing is met at both corners and
@@ -548,3 +555,10 @@ Weaknesses
   programs of one stripe at once and ``top_cv_meta_errors`` makes the
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
+- The relocation engine keeps 16 page contexts. A victim whose pages hold one
+  or two valid sectors therefore has half as many sectors read at once as
+  with 32 contexts. ``gc_measure`` and ``top_gc_fill`` gave 0.413 units per
+  cycle and 1.611 units per 1,000 cycles with 16 contexts, 0.412 and 1.611
+  with 32, and 0.413 and 1.600 with 8, because neither reads at the NAND
+  read time of the default build. The relocation rate of a drive
+  with sparse victims at that read time has not been measured.
