@@ -9,7 +9,8 @@ module mdn_gc_walk
     input logic clk_i,
     input logic rst_ni,
 
-    // Member mask and rotation of the superblock record
+    // Member mask and rotation of the superblock record, held by the fetch stage from setup until
+    // the walks of the job end
     input  logic                 setup_valid_i,
     output logic                 setup_ready_o,
     input  logic [  NumDies-1:0] member_i,
@@ -40,9 +41,7 @@ module mdn_gc_walk
   } walk_state_e;
 
   walk_state_e state_q;
-  logic [NumDies-1:0] member_q;
   logic [DieSpan-1:0] member_span;
-  logic [GroupPosW-1:0] rotation_q;
   logic [DieIdxW-1:0] die_q;
   logic [GroupPosW-1:0] group_pos_q;
   logic [GroupIdxW-1:0] group_q;
@@ -76,7 +75,7 @@ module mdn_gc_walk
   logic row_end;
 
   assign die_member = member_span[die_q];
-  assign member_span = DieSpan'(member_q);
+  assign member_span = DieSpan'(member_i);
   assign group_end = (group_pos_q == LastGroupPos) || (die_q == LastDie);
   assign row_end = (die_q == LastDie);
 
@@ -89,7 +88,7 @@ module mdn_gc_walk
     low_pos_next = acc_low_pos_q;
     if (die_member) begin
       count_next = acc_count_q + 1'b1;
-      if (!acc_above_q && (group_pos_q >= rotation_q)) begin
+      if (!acc_above_q && (group_pos_q >= rotation_i)) begin
         above_next = 1'b1;
         above_pos_next = group_pos_q;
       end
@@ -129,8 +128,6 @@ module mdn_gc_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WK_IDLE;
-      member_q <= '0;
-      rotation_q <= '0;
       die_q <= '0;
       group_pos_q <= '0;
       group_q <= '0;
@@ -151,8 +148,6 @@ module mdn_gc_walk
         WK_IDLE, WK_READY: begin
           if (setup_valid_i) begin
             state_q <= WK_SETUP;
-            member_q <= member_i;
-            rotation_q <= rotation_i;
             die_q <= '0;
             group_pos_q <= '0;
             group_q <= '0;
@@ -231,5 +226,15 @@ module mdn_gc_walk
   `MDN_ASSERT_HANDSHAKE(mdn_gc_walk_pos, pos_valid_o, pos_ready_i, pos_o)
   `MDN_ASSERT(mdn_gc_walk_walk_has_data, (state_q == WK_WALK) |-> any_data_q)
   `MDN_ASSERT(mdn_gc_walk_cmd_ready, cmd_valid_i && cmd_ready_o |-> !setup_valid_i)
+
+`ifdef MDN_ASSERTIONS_ON
+  // Check that the record stays put while it is read
+  logic record_read;
+
+  assign record_read = (state_q == WK_SETUP) || (state_q == WK_WALK);
+
+  `MDN_ASSERT(mdn_gc_walk_member_held, record_read |=> $stable(member_i))
+  `MDN_ASSERT(mdn_gc_walk_rotation_held, record_read |=> $stable(rotation_i))
+`endif
 
 endmodule
