@@ -296,7 +296,8 @@ Tests                            What they cover
                                  page has one uncorrectable sector, each
                                  sector index on one member of its stripe
                                  only, with 128 GC handles. The test fails
-                                 unless 32 source reads wait for
+                                 unless 16 source reads, one for every page
+                                 of the relocation engine, wait for
                                  reconstruction at once (measured from the
                                  channel reports and the write-outs into GC
                                  handles), the victim is erased and every

@@ -4,6 +4,9 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 
+// Pages that the relocation engine keeps between lookup and hand-over (GC unit guide)
+localparam int unsigned GcEnginePages = 16;
+
 // Buffer writes into GC handles, which only reconstruction write-outs make
 typedef struct {
   longint unsigned cycle;
@@ -275,7 +278,7 @@ task automatic test_hz_gc_uncorr_many();
   hazard_world(small_capacity(), 0, 0);
   gc_handle_writes.delete();
 
-  // The most handles, so that the pool lets 32 source pages be read at once
+  // The most handles, so that the pool lets every page of the relocation engine be read at once
   cfg.gc_handle_count = 20'd128;
 
   // Uncorrectable reads count toward the failure threshold, and every page
@@ -283,7 +286,7 @@ task automatic test_hz_gc_uncorr_many();
   cfg.fail_threshold = 8'd255;
   bring_up();
 
-  // Enough rows that the relocation engine fills all of its 32 pages
+  // Enough rows that the relocation engine fills all of its pages
   rows = PagesPerBlock > 40 ? 12 : PagesPerBlock - 2;
   lbas = units_per_superblock() / (PagesPerBlock - 1) * rows;
   $display("tb: %0d LBAs fill %0d rows of superblock 0", lbas, rows);
@@ -329,9 +332,9 @@ task automatic test_hz_gc_uncorr_many();
            recon_overlap(relocation_start));
   peak = peak_gc_reads_in_recon(relocation_start);
   $display("MEASURE top_hz_gc_uncorr_many_peak_reads_in_recon=%0d", peak);
-  if (peak < 32) begin
-    report_error($sformatf("tb: at most %0d GC source reads waited for reconstruction at once, so the case of 32 is not reached",
-                           peak));
+  if (peak < GcEnginePages) begin
+    report_error($sformatf("tb: at most %0d GC source reads waited for reconstruction at once, so the case of %0d is not reached",
+                           peak, GcEnginePages));
   end
   flash.read_uncorr_at.delete();
   check_all_completed(relocation_start, "top_hz_gc_uncorr_many");
