@@ -135,13 +135,6 @@ Targets not met
   limit of 24), so the rebuild never finishes. Why the changed timing
   leaves less space in that run was not found.
 
-- Synthesized alone (``make synth-mdn_gc``), the GC unit misses the clock by
-  5 ps by the estimate of the layout, on the path from the pool's pinned
-  handle reports through their 128-entry pick back to the flags
-  (``u_pool.pin_report_q``). That logic did not change, and the same run
-  before the GC unit's flops were cut met the clock by 8 ps, with a
-  different latest path. ``make synth`` was not run on the changed design.
-
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
   the same with ``OR_SEED=2``, 18). Its timing is met at both corners and

@@ -371,68 +371,72 @@ layout.
 Unit           Make target                 Flops   Flops   Cells   Cells   Area (um²)  Area (um²)  Slack   Slack
                                            before  after   before  after   before      after       before  after
 =============  ==========================  ======  ======  ======  ======  ==========  ==========  ======  ======
-``mdn_gc``     ``make synth-mdn_gc``       14,512  10,759  64,019  48,218  9,561.6     7,323.8     +8 ps   -5 ps
+``mdn_gc``     ``make synth-mdn_gc``       14,512  10,493  64,019  47,189  9,561.6     7,178.3     +8 ps   +7 ps
 ``mdn_front``  ``make synth-mdn_front``    13,075  10,535  57,885  45,463  8,940.7     7,183.5     +11 ps  +18 ps
 =============  ==========================  ======  ======  ======  ======  ==========  ==========  ======  ======
 
-The GC unit has 25.9% fewer flops and the front end 19.4% fewer. Neither
-uses more macro bits than before. The table below lists every register group
-of 256 bits or more of the two units in the run before the changes, with its
-bits after them. A group that stays gives its reason. The rates that the
-changes could affect were measured again by the tests named in the table,
-and the figures in the README are those of the changed design.
+The GC unit has 27.7% fewer flops and the front end 19.4% fewer, 23.8% fewer
+in the two units together. Neither uses more macro bits than before. The
+table below lists every register group of 256 bits or more of the two units
+in the run before the changes, with its bits after them. A group that is
+kept gives its reason. The rates that the changes could affect were measured
+again by the tests named in the table, and the figures in the README are
+those of the changed design.
 
 =======================================================  ======  ======  ==================================================
 Register group                                           Before  After   Change, or why the group stays
 =======================================================  ======  ======  ==================================================
-``u_fetch.lba_q``                                        1,024   1,024   Stays: bursts of 2 beats in place of 4 cut
+``u_fetch.lba_q``                                        1,024   1,024   Kept. Bursts of 2 beats in place of 4 cut
                                                                          ``gc_measure`` from 0.412 to 0.357 units per cycle.
-``u_pool.fwd_count_q``                                   1,024   1,024   Stays: a narrower forward count would pin handles
+``u_pool.fwd_count_q``                                   1,024   1,024   Kept. A narrower forward count would pin handles
                                                                          for good after fewer reads of one LBA.
-``u_reloc.gen_lba_bank[0].u_lba.gen_flops.storage_q``    1,024   1,024   Stays: the flop half of the 64 LBA slots, one per
+``u_reloc.gen_lba_bank[0].u_lba.gen_flops.storage_q``    1,024   1,024   Kept. The flop half of the 64 LBA slots, one per
                                                                          sector of the 16 page contexts.
 ``u_pool.u_free_list.storage_q``                         896     0       A 128-bit map of free handles, lowest first.
 ``u_reloc.ctx_handle_q``                                 896     448     16 page contexts in place of 32 (``gc_measure``,
                                                                          ``top_gc_fill``).
 ``u_reloc.ctx_slot_q``                                   768     0       Each sector of a context owns its LBA slot.
-``u_erase.mask_q``                                       512     512     Stays: the die masks of the four victims that the
+``u_erase.mask_q``                                       512     512     Kept. The die masks of the four victims that the
                                                                          erase stage sends erases from.
-``u_reloc.job_mask_q``                                   512     512     Stays: two jobs left ``gc_measure`` unchanged, but
+``u_reloc.job_mask_q``                                   512     512     Kept. Two jobs left ``gc_measure`` unchanged, but
                                                                          no test measures jobs waiting on NAND programs.
 ``u_reloc.u_slot_back.storage_q``                        384     0       Each sector of a context owns its LBA slot.
 ``u_reloc.u_slot_fresh.storage_q``                       384     0       Each sector of a context owns its LBA slot.
 ``u_reloc.ctx_row_q``                                    320     160     16 page contexts in place of 32.
-``u_reloc.u_lookup_queue.storage_q``                     274     272     Stays: two pages and their four LBAs in front of
+``u_reloc.u_lookup_queue.storage_q``                     274     272     Kept. Two pages and their four LBAs in front of
                                                                          the lookup issue, which reads them by sector.
-``u_window.lba_q``                                       1,024   1,024   Stays: the LBAs that every unit is compared with.
+``u_window.lba_q``                                       1,024   1,024   Kept. The LBAs that every unit is compared with.
 ``u_window.older_q``                                     1,024   496     One age bit per pair of entries (``after_q``).
-``u_intake.u_stamps.open_q``                             1,024   1,024   Stays: a span of 512 stamps cut
+``u_intake.u_stamps.open_q``                             1,024   1,024   Kept. A span of 512 stamps cut
                                                                          ``top_random_read_iops`` to 1,383,816.
 ``u_lookups.answer_q``                                   792     660     20 lookup entries in place of 24
                                                                          (``top_read_rate``).
-``u_cpl.u_fence_queue.storage_q``                        768     768     Stays: the interface guide lets 32 writes and
+``u_cpl.u_fence_queue.storage_q``                        768     768     Kept. The interface guide lets 32 writes and
                                                                          flushes wait for the fence.
-``u_window.handle_q``                                    640     640     Stays: the handle that a write hit returns, and
+``u_window.handle_q``                                    640     640     Kept. The handle that a write hit returns, and
                                                                          now the tag of a trim.
 ``u_lookups.key_q``                                      576     480     20 lookup entries.
 ``u_write_queue.end_q``                                  512     256     A write queue of 8 commands in place of 16
                                                                          (``top_seq_write_16k``, ``top_seq_write_128k``).
 ``u_write_queue.first_q``                                512     256     A write queue of 8 commands.
-``u_slots.left_q``                                       512     512     Stays: fewer unit counters would hold multi-unit
+``u_slots.left_q``                                       512     512     Kept. Fewer unit counters would hold multi-unit
                                                                          reads at the port, which no test measures.
 ``u_lookups.handle_q``                                   480     400     20 lookup entries.
 ``u_write_queue.base_q``                                 320     160     A write queue of 8 commands.
 ``u_lookups.u_req_queue.storage_q``                      276     152     Only the fields of a one-sector read are queued.
 ``u_write_queue.older_q``                                256     0       The queue is a ring, so the head gives the order.
 ``u_write_queue.units_q``                                256     0       The count is the end LBA less the first.
-``u_intake.inflight_q``                                  256     256     Stays: one flag for each of the 256 tags.
-``u_slots.tag_q``                                        256     256     Stays: the tag of each of the 32 unit counters.
+``u_intake.inflight_q``                                  256     256     Kept. One flag for each of the 256 tags.
+``u_slots.tag_q``                                        256     256     Kept. The tag of each of the 32 unit counters.
 ``u_window.tag_q``                                       256     0       A trim keeps its tag in the handle field.
-``u_wr_queue.storage_q``                                 264     264     Stays: four write units whose every field the
+``u_wr_queue.storage_q``                                 264     264     Kept. Four write units whose every field the
                                                                          allocator uses.
 =======================================================  ======  ======  ==================================================
 
-The read splitter and the write queue's splitter are now two instances of one
-module, and only the window keeps age bits, so neither duplicate remains. The
-window compares each unit with its entries for equality, and the write queue
-compares it with ranges, so the two compares stay apart.
+Below 256 bits, the GC unit's two walks over the data positions of a job no
+longer copy the record's member mask (128 bits each), which the fetch stage
+holds until the job's walks end. The read splitter and the write queue's
+splitter are now two instances of one module, and only the window keeps age
+bits, so neither duplicate remains. The window compares each unit with its
+entries for equality, and the write queue compares it with ranges, so the
+two compares stay apart.

@@ -78,8 +78,8 @@ Splitters and the write queue
 
 Two splitters feed the search stages, one unit per cycle in all (unit ``i``
 has LBA ``lba + i`` and handle ``handle + i``). Both are instances of one
-splitter module. The read splitter takes the
-reads and trims of the command queue. The write splitter works on the head
+splitter module. The read splitter takes the reads and trims of the command
+queue. The write splitter works on the head
 of the write queue and emits its units, or a flush as a single marker. When
 both have a unit, they take turns. A trim unit of either splitter takes a
 window entry as it leaves, and waits while the window is full.
@@ -87,10 +87,10 @@ window entry as it leaves, and waits while the window is full.
 The write queue holds 8 writes, flushes and trims in acceptance order. Each
 entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
 first handle less the low 20 bits of the first LBA (the base), the tag and
-the kind. The unit count is not kept, because the splitter takes it as the low
-16 bits of the end LBA less the first LBA. A command stays in the queue until its last unit has left
-the write splitter, so a read can find every unit that is not yet in the
-window. The write splitter holds a unit back in three cases:
+the kind. The unit count is not kept, because the splitter takes it as the
+low 16 bits of the end LBA less the first LBA. A command stays in the queue
+until its last unit has left the write splitter, so a read can find every
+unit that is not yet in the window. The write splitter holds a unit back in three cases:
 
 - A write or trim unit needs a free window entry.
 - A write unit or flush marker needs room in the allocator queue for itself
@@ -120,10 +120,11 @@ Window and queue search
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
 handle and a wait state. A trim keeps its tag in place of the handle,
-because a read that hits a trim uses no handle. The window keeps one age bit for each pair of
-entries (496 bits), which tells which of the two was taken first. The write
-queue needs no age bits, because its entries are pushed in ring order. A unit is searched as it leaves the splitter
-and in the two stages after it:
+because a read that hits a trim uses no handle. The window keeps one age bit
+for each pair of entries (496 bits), which tells which of the two was taken
+first. The write queue needs no age bits, because its entries are pushed in
+ring order. A unit is searched as it leaves the splitter and in the two
+stages after it:
 
 ======== ==================================================================
 Stage    Work
@@ -276,13 +277,14 @@ Host read queue                2 x 76         152
 Fence queue                    32 x 24        768
 ============================== ============== ==========
 
-Synthesis of the default build with the slow-corner cells and a 1,876 ps
-clock gave 57,890 cells, of which 13,080 are registers, and 8,940 square
-microns including the macro. By the synthesis estimate of the layout the clock
-is met. The same run of the unit before the write queue was added gave 46,380
-cells and 7,340 square microns, so the write queue, its splitter and the trim
-routing cost about a fifth of the unit. The unit has not been placed and
-routed on its own.
+Synthesis of the unit alone in the default build (``make synth-mdn_front``)
+with the slow-corner cells and a 1,876 ps clock gives 45,463 cells, of which
+10,535 are registers, and 7,183.5 square microns including the macro. By the
+synthesis estimate of the layout the clock is met with 18 ps to spare. Before
+the storage above was cut, the same run gave 57,885 cells, 13,075 registers
+and 8,940.7 square microns, and before the write queue was added 46,380 cells
+and 7,340 square microns. The unit has not been placed and routed on its own
+since these changes.
 
 Rates
 -----

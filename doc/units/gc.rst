@@ -592,8 +592,8 @@ slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
 ========================================== ======== ===============
-Scan, superblocks per cycle                5.96     4
-Relocation, units per cycle, no            0.415
+Scan, superblocks per cycle                5.85     4
+Relocation, units per cycle, no            0.413
 backpressure and short latencies
 ========================================== ======== ===============
 
