@@ -3,9 +3,7 @@
 `include "mdn_assert.svh"
 
 module mdn_gc_free_map #(
-    parameter int unsigned Entries = 64,
-    // Start with every index free instead of none
-    parameter bit StartFull = 1'b0
+    parameter int unsigned Entries = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,7 +46,7 @@ module mdn_gc_free_map #(
   // Update the map
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= StartFull ? '1 : '0;
+      free_q <= '0;
     end else begin
       free_q <= (free_q & ~take_vec) | return_i;
     end
