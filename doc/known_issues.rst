@@ -246,7 +246,7 @@ Weaknesses
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the
-  write queue stays full, so the 16 commands it takes ahead of the XOR
+  write queue stays full, so the 8 commands it takes ahead of the XOR
   datapath add nothing to the count. The long runs (``make test-long
   TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 995
   and 245 writes over 16.5 and 32.4 program times, of which the queue's 16
@@ -618,3 +618,10 @@ Weaknesses
   programs of one stripe at once and ``top_cv_meta_errors`` makes the
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
+- The relocation engine keeps 16 page contexts. A victim whose pages hold one
+  or two valid sectors therefore has half as many sectors read at once as
+  with 32 contexts. ``gc_measure`` and ``top_gc_fill`` gave 0.413 units per
+  cycle and 1.611 units per 1,000 cycles with 16 contexts, 0.412 and 1.611
+  with 32, and 0.413 and 1.600 with 8, because neither reads at the NAND
+  read time of the default build. The relocation rate of a drive
+  with sparse victims at that read time has not been measured.

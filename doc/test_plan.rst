@@ -53,7 +53,7 @@ Runs in the long manifest                Reason
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
 ``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
-``top_seq_write_128k_long``              CI runs, so that the 16 commands of
+``top_seq_write_128k_long``              CI runs, so that the 8 commands of
                                          the write queue are at most 7 % of
                                          the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
@@ -321,7 +321,8 @@ Tests                            What they cover
                                  page has one uncorrectable sector, each
                                  sector index on one member of its stripe
                                  only, with 128 GC handles. The test fails
-                                 unless 32 source reads wait for
+                                 unless 16 source reads, one for every page
+                                 of the relocation engine, wait for
                                  reconstruction at once (measured from the
                                  channel reports and the write-outs into GC
                                  handles), the victim is erased and every

@@ -16,13 +16,14 @@ File                      Contents
 ``mdn_front_pkg``         Internal types, queue depths and limits
 ``mdn_front_stamps``      Read stamps, oldest open stamp
 ``mdn_front_intake``      Command port, checks, tags in flight, command queue
+``mdn_front_splitter``    Units of one command (read and write splitters)
 ``mdn_front_window``      Write window CAM, age order, waits and pad request
-``mdn_front_write_queue``      Write queue, its range compare and the write splitter
+``mdn_front_write_queue`` Write queue, its range compare and the write splitter
 ``mdn_front_slots``       Unit counters of multi-unit reads and trims
 ``mdn_front_lookups``     Lookups in flight, answers, host reads
 ``mdn_front_tagpipe``     Tag table, read unit completions, write counts
 ``mdn_front_cpl``         Write fence, completion queues and the port
-``mdn_front``             Splitter, window search, routing, write completions
+``mdn_front``             Read splitter, window search, routing, write completions
 ========================= =================================================
 
 Operation
@@ -76,18 +77,20 @@ Splitters and the write queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two splitters feed the search stages, one unit per cycle in all (unit ``i``
-has LBA ``lba + i`` and handle ``handle + i``). The read splitter takes the
-reads and trims of the command queue. The write splitter works on the head
+has LBA ``lba + i`` and handle ``handle + i``). Both are instances of one
+splitter module. The read splitter takes the reads and trims of the command
+queue. The write splitter works on the head
 of the write queue and emits its units, or a flush as a single marker. When
 both have a unit, they take turns. A trim unit of either splitter takes a
 window entry as it leaves, and waits while the window is full.
 
-The write queue holds 16 writes, flushes and trims in acceptance order. Each
+The write queue holds 8 writes, flushes and trims in acceptance order. Each
 entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
-first handle less the low 20 bits of the first LBA (the base), the count, the
-tag and the kind. A command stays in the queue until its last unit has left
-the write splitter, so a read can find every unit that is not yet in the
-window. The write splitter holds a unit back in three cases:
+first handle less the low 20 bits of the first LBA (the base), the tag and
+the kind. The unit count is not kept, because the splitter takes it as the
+low 16 bits of the end LBA less the first LBA. A command stays in the queue
+until its last unit has left the write splitter, so a read can find every
+unit that is not yet in the window. The write splitter holds a unit back in three cases:
 
 - A write or trim unit needs a free window entry.
 - A write unit or flush marker needs room in the allocator queue for itself
@@ -107,7 +110,7 @@ reads, and a trim of LBAs that a waiting write covers waits in the queue
 behind it, as acceptance order requires.
 
 The command port counts the queue's entries and a write, trim or flush in
-stage B, and is not ready for any command while they add up to 16. A command
+stage B, and is not ready for any command while they add up to 8. A command
 in stage B therefore never waits for the queue in front of a read. The one
 exception is a free slot that a read in stage S still refers to, which the
 queue does not reuse until that read has picked, one or two cycles later.
@@ -116,9 +119,12 @@ Window and queue search
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The window has 32 entries in flops, each with LBA, kind (write or trim),
-handle, tag and a wait state. An age matrix records, for every entry, which
-entries were taken before it. A unit is searched as it leaves the splitter
-and in the two stages after it:
+handle and a wait state. A trim keeps its tag in place of the handle,
+because a read that hits a trim uses no handle. The window keeps one age bit
+for each pair of entries (496 bits), which tells which of the two was taken
+first. The write queue needs no age bits, because its entries are pushed in
+ring order. A unit is searched as it leaves the splitter and in the two
+stages after it:
 
 ======== ==================================================================
 Stage    Work
@@ -129,8 +135,12 @@ Split    Compare the unit's LBA with every live entry and register the
          every write and trim in the write queue whose older reads have all
          been split, as two 32-bit compares per entry side by side, and that
          match vector is registered too.
-S        Pick the youngest match of each through its age matrix. The write
-         queue's pick (hit, trim, base) is copied into stage C.
+S        Pick the youngest match of each. The window picks through its
+         age bits. The write queue picks the last match counted from the
+         head at the time of the search, which it registers with the match
+         vector, because a matched command can leave the head before the
+         pick. The write queue's pick (hit, trim, base) is copied into
+         stage C.
 C        Route the unit by the picked entries. A write queue hit comes
          before a window hit, because every command in the queue is younger
          than every entry in the window. Its handle is the base plus the low
@@ -159,7 +169,7 @@ cycle after the fact, while any trim waits on a write.
 Reads and completions
 ~~~~~~~~~~~~~~~~~~~~~
 
-Up to 24 lookups are in flight. Each holds an entry with its tag, unit and
+Up to 20 lookups are in flight. Each holds an entry with its tag, unit and
 own handle from stage C until its answer is used, so every answer finds
 room and ``map_rsp_ready_o`` is high whenever the unit is out of reset. An
 answer is matched to its entry by tag and unit in the cycle it arrives. The
@@ -175,8 +185,9 @@ The map cache keeps 16 misses in flight, but a lookup holds its entry here
 for longer than its miss holds an MSHR there. With a 120-cycle DRAM the map
 cache holds an MSHR for about 124 cycles, and a lookup holds its entry for
 about 135 cycles. With 16 entries the front end
-would then issue one lookup per 8.5 cycles. With 24 it keeps every MSHR
-busy, so the map cache alone sets the rate of missing reads.
+would then issue one lookup per 8.5 cycles. With 20 it can issue one per
+6.75 cycles, which keeps every MSHR busy, so the map cache alone sets the
+rate of missing reads.
 
 Every unit answer (window hit, lookup, scheduler, reconstruction) goes
 through the tag pipeline, which reads the tag table for the first handle and
@@ -215,10 +226,10 @@ Pipeline and queues
 Queue                     Depth    Between
 ========================= ======== ===========================================
 Command queue             2        Stage B and the read splitter
-Write queue               16       Stage B and the window
+Write queue               8        Stage B and the window
 Map queue                 4        Stage C and ``map_req``
-Lookup entries            24       Stage C and the lookup head
-Ready queue               24       ``map_rsp`` and the lookup head
+Lookup entries            20       Stage C and the lookup head
+Ready queue               20       ``map_rsp`` and the lookup head
 Host read queue           2        Lookup head and ``rd_req``
 Unanswered lookups        4        Lookup head and the tag pipeline
 Window hit queue          4        Stage C and the tag pipeline
@@ -250,30 +261,30 @@ Everything else is in flops. No array is larger than 1 Kbit:
 Array                          Size           Bits
 ============================== ============== ==========
 Window LBAs                    32 x 32        1,024
-Window age matrix              32 x 32        1,024
-Window handles                 32 x 20        640
-Window tags                    32 x 8         256
+Window age bits                496 pairs      496
+Window handles and trim tags   32 x 20        640
 Tags in flight                 256 x 1        256
 Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
-Write queue first LBAs         16 x 32        512
-Write queue end LBAs           16 x 32        512
-Write queue bases              16 x 20        320
-Write queue counts             16 x 16        256
-Lookup tags and units          24 x 24        576
-Lookup handles                 24 x 20        480
-Lookup answers                 24 x 33        792
-Ready queue                    24 x 5         120
+Write queue first LBAs         8 x 32         256
+Write queue end LBAs           8 x 32         256
+Write queue bases              8 x 20         160
+Lookup tags and units          20 x 24        480
+Lookup handles                 20 x 20        400
+Lookup answers                 20 x 33        660
+Ready queue                    20 x 5         100
+Host read queue                2 x 76         152
 Fence queue                    32 x 24        768
 ============================== ============== ==========
 
-Synthesis of the default build with the slow-corner cells and a 1,876 ps
-clock gave 57,890 cells, of which 13,080 are registers, and 8,940 square
-microns including the macro. By the synthesis estimate of the layout the clock
-is met. The same run of the unit before the write queue was added gave 46,380
-cells and 7,340 square microns, so the write queue, its splitter and the trim
-routing cost about a fifth of the unit. The unit has not been placed and
-routed on its own.
+Synthesis of the unit alone in the default build (``make synth-mdn_front``)
+with the slow-corner cells and a 1,876 ps clock gives 45,463 cells, of which
+10,535 are registers, and 7,183.5 square microns including the macro. By the
+synthesis estimate of the layout the clock is met with 18 ps to spare. Before
+the storage above was cut, the same run gave 57,885 cells, 13,075 registers
+and 8,940.7 square microns, and before the write queue was added 46,380 cells
+and 7,340 square microns. The unit has not been placed and routed on its own
+since these changes.
 
 Rates
 -----
@@ -299,7 +310,8 @@ MSHRs. A lookup waits 4 cycles, holds an MSHR for 124 cycles and is answered
 5 cycles after that, which allows one lookup per 7.75 cycles. The test fails
 if the reads are slower than 8 cycles each or more than 3% slower than the
 model allows. At the top level, with a 120-cycle DRAM, uniform random reads
-run at 7.78 cycles each, and the map cache then has all 16 MSHRs busy.
+run at 7.79 cycles each (``top_read_rate``), and the map cache then has all
+16 MSHRs busy.
 
 Rules for verification
 ----------------------
@@ -387,7 +399,7 @@ Test               Content
                    trim winning, a write and a trim accepted after a read
                    that never answer it, trims that pass waiting writes of
                    other LBAs while a trim of a waiting write's LBAs waits,
-                   the port stopping with 20 single-unit writes taken (16
+                   the port stopping with 12 single-unit writes taken (8
                    queued and 4 units on their way), a reset with
                    the queue full, and random traffic while the allocator
                    stops and starts

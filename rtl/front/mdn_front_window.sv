@@ -65,16 +65,19 @@ module mdn_front_window
   logic [Depth-1:0] pick_q;
   logic [WinIdxW-1:0] dep_q[Depth];
   logic [LbaW-1:0] lba_q[Depth];
+  // A trim keeps its tag in the handle field, because a trim hit uses no handle
   logic [HandleW-1:0] handle_q[Depth];
-  logic [TagW-1:0] tag_q[Depth];
-  // older_q[i][j] is set when entry j was allocated before entry i
-  logic [Depth-1:0] older_q[Depth];
+  // Age order of each pair, kept once: after_q[(i - 1) * i / 2 + j] is set when entry i was
+  // allocated after entry j (i > j). A pair is only read while both entries are live.
+  localparam int unsigned Pairs = Depth * (Depth - 1) / 2;
+  logic [Pairs-1:0] after_q;
   logic pad_req_q;
 
   logic [Depth-1:0] alloc_vec;
   logic [Depth-1:0] retire_vec;
   logic [Depth-1:0] search_eq;
   logic [Depth-1:0] youngest;
+  logic [Depth-1:0] older[Depth];
   logic [Depth-1:0] park_ready;
   logic [Depth-1:0] park_vec;
   logic [Depth-1:0] commit_vec;
@@ -129,13 +132,28 @@ module mdn_front_window
     end
   end
 
-  // Pick the youngest match through the age matrix in stage S
+  // Expand the pairs: older[i][j] is set when entry j was allocated before entry i
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (i > j) begin
+          older[i][j] = after_q[(i-1)*i/2+j];
+        end else if (i < j) begin
+          older[i][j] = !after_q[(j-1)*j/2+i];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pick the youngest match through the age bits in stage S
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       logic younger_hit;
       younger_hit = 1'b0;
       for (int j = 0; j < Depth; j++) begin
-        younger_hit = younger_hit | (match_q[j] & older_q[j][i]);
+        younger_hit = younger_hit | (match_q[j] & older[j][i]);
       end
       youngest[i] = match_q[i] & !younger_hit;
     end
@@ -192,7 +210,7 @@ module mdn_front_window
   assign park_valid_o = park_found;
   assign park_idx_o   = park_idx;
   assign park_lba_o   = lba_q[park_idx];
-  assign park_tag_o   = tag_q[park_idx];
+  assign park_tag_o   = TagW'(handle_q[park_idx]);
 
   // Entry control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,18 +264,18 @@ module mdn_front_window
     end
   end
 
-  // Age order
+  // Age order. The new entry is younger than every other entry, live or not.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < Depth; i++) begin
-        older_q[i] <= '0;
-      end
+      after_q <= '0;
     end else if (alloc_i) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (alloc_vec[i]) begin
-          older_q[i] <= valid_q & ~retire_vec;
-        end else begin
-          older_q[i] <= older_q[i] & ~alloc_vec;
+      for (int i = 1; i < Depth; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (alloc_vec[i]) begin
+            after_q[(i-1)*i/2+j] <= 1'b1;
+          end else if (alloc_vec[j]) begin
+            after_q[(i-1)*i/2+j] <= 1'b0;
+          end
         end
       end
     end
@@ -268,8 +286,7 @@ module mdn_front_window
     for (int i = 0; i < Depth; i++) begin
       if (alloc_vec[i]) begin
         lba_q[i] <= alloc_lba_i;
-        handle_q[i] <= alloc_handle_i;
-        tag_q[i] <= alloc_tag_i;
+        handle_q[i] <= alloc_trim_i ? HandleW'(alloc_tag_i) : alloc_handle_i;
       end
     end
   end
@@ -300,6 +317,7 @@ module mdn_front_window
   `MDN_ASSERT(mdn_front_window_wait_live, (wait_q & ~valid_q) == '0)
   `MDN_ASSERT(mdn_front_window_commit_live, commit_i |-> valid_q[commit_idx_i])
   `MDN_ASSERT(mdn_front_window_park_take, park_take_i |-> park_found)
+  `MDN_ASSERT(mdn_front_window_park_trim, park_found |-> trim_q[park_idx])
   `MDN_ASSERT_KNOWN(mdn_front_window_retire_known, retire_write_i)
   `MDN_COVER(mdn_front_window_full, valid_q == '1)
   `MDN_COVER(mdn_front_window_trim_waits_write, |pad_vec)
