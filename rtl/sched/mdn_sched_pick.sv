@@ -28,11 +28,17 @@ module mdn_sched_pick
 
   logic      [NumChannels-1:0][WaysPerChannel-1:0] way_ready;
   logic      [NumChannels-1:0][       WaySpan-1:0] way_ready_span;
+  logic      [NumChannels-1:0][WaysPerChannel-1:0] way_req;
   logic      [NumChannels-1:0][WaysPerChannel-1:0] way_gnt;
   logic      [NumChannels-1:0]                     cand_valid_q;
   logic      [NumChannels-1:0][       WayIdxW-1:0] cand_way_q;
   logic      [NumChannels-1:0]                     chan_req;
+  logic      [NumChannels-1:0]                     chan_arb_req;
   logic      [NumChannels-1:0]                     chan_gnt;
+  logic                                            turn_valid_q;
+  logic      [   ChanIdxW-1:0]                     turn_chan_q;
+  logic      [    WayIdxW-1:0]                     turn_way_q;
+  logic                                            turn_hold;
   logic      [NumChannels-1:0]                     way_advance;
   logic      [NumChannels-1:0]                     cpl_req;
   logic      [NumChannels-1:0]                     cpl_gnt;
@@ -63,14 +69,18 @@ module mdn_sched_pick
   assign cand_way_span  = (ChanSpan * WayIdxW)'(cand_way_q);
   assign cpl_valid_span = ChanSpan'(cpl_valid_i);
 
-  // Pick one way per channel and register it
+  // Pick one way per channel and register it. A registered way that is still ready stays the
+  // only request of its arbiter until it issues, so that a way that loses the issue slot to a
+  // completion, a bubble or a selection change keeps its turn.
   for (genvar ch = 0; ch < NumChannels; ch++) begin : gen_chan
+    assign way_req[ch] = chan_req[ch] ? (WaysPerChannel'(1) << cand_way_q[ch]) : way_ready[ch];
+
     mdn_rr_arb #(
         .N(WaysPerChannel)
     ) u_way_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (way_ready[ch]),
+        .req_i    (way_req[ch]),
         .gnt_o    (way_gnt[ch]),
         .advance_i(way_advance[ch])
     );
@@ -90,13 +100,29 @@ module mdn_sched_pick
     assign way_advance[ch] = issue_i && chan_gnt[ch];
   end
 
+  // Keep the channel picked last when it lost the issue slot and its candidate is still ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_valid_q <= 1'b0;
+      turn_chan_q  <= '0;
+      turn_way_q   <= '0;
+    end else begin
+      turn_valid_q <= pick_valid_o && !issue_i;
+      turn_chan_q  <= pick_chan_o;
+      turn_way_q   <= pick_way_o;
+    end
+  end
+
+  assign turn_hold = turn_valid_q && chan_req[turn_chan_q];
+  assign chan_arb_req = turn_hold ? (NumChannels'(1) << turn_chan_q) : chan_req;
+
   // Pick one channel among the registered candidates
   mdn_rr_arb #(
       .N(NumChannels)
   ) u_chan_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (chan_req),
+      .req_i    (chan_arb_req),
       .gnt_o    (chan_gnt),
       .advance_i(issue_i)
   );
@@ -177,6 +203,11 @@ module mdn_sched_pick
   endfunction
 
   `MDN_ASSERT(mdn_sched_pick_ready, pick_valid_o |-> ready_i[pick_die_o])
+  `MDN_ASSERT(mdn_sched_pick_keep_chan,
+              turn_valid_q && chan_req[turn_chan_q] |-> pick_valid_o && pick_chan_o == turn_chan_q)
+  `MDN_ASSERT(
+      mdn_sched_pick_keep_way,
+      turn_valid_q |-> cand_valid_q[turn_chan_q] && (cand_way_span[turn_chan_q] == turn_way_q))
   `MDN_ASSERT(mdn_sched_pick_issue, issue_i |-> pick_valid_o)
   `MDN_ASSERT(mdn_sched_pick_cpl_take, cpl_take_i |-> cpl_pick_valid_o)
   `MDN_ASSERT(mdn_sched_pick_cpl_head, cpl_pick_valid_o |-> cpl_sel_head_q == cpl_i[cpl_sel_chan_q])
