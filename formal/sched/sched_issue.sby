@@ -6,7 +6,7 @@ depth 18
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/sched/issue.f --top mdn_fv_sched_issue
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -I formal/sched -f formal/sched/issue.f --top mdn_fv_sched_issue
 prep -top mdn_fv_sched_issue
 
 [files]

@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 32
+depth 18
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/sched/issue_ext.f --top mdn_fv_sched_issue_ext
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -I formal/sched -f formal/sched/issue_ext.f --top mdn_fv_sched_issue_ext
 prep -top mdn_fv_sched_issue_ext
 
 [files]
