@@ -223,9 +223,8 @@
 
   // Rewrites and selection changes. A rewrite sends again a program that failed, so it follows
   // a completion on its die, and every completion is counted as allowing one rewrite, which is
-  // more than the core allows. Selection changes come at least SelectGap cycles apart, because
-  // changes every other cycle, which APB allows, could take the issue slot of every pick. The
-  // plain harness leaves both out.
+  // more than the core allows. Selection changes come at least SelectGap cycles apart, and an
+  // APB write takes two cycles. The plain harness leaves both out.
   logic [NumDies-1:0][CountW-1:0] rewrites_q;
   logic [CountW-1:0] since_select_q;
   logic [DieIdxW-1:0] rewrite_die;

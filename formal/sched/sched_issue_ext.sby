@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 18
+depth 28
 
 [engines]
 smtbmc bitwuzla
