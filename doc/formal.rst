@@ -26,9 +26,8 @@ processor time, and exits with 1 unless every proof ends as PASS. A
 counterexample, an undecided induction, a time-out or a missing tool is a
 failure. The logs and traces are written to ``build/formal/NAME``. The limit
 is 15 minutes per proof. CI (``.ci/run``) runs ``make formal`` as a separate
-step after the tests. The proofs ``mapc_cover``, ``parity_entry``,
-``sched_issue_ext`` and ``sched_bound`` stay out of it and run only when you
-name them.
+step after the tests. The proofs ``mapc_cover``, ``parity_entry`` and
+``sched_bound`` stay out of it and run only when you name them.
 
 Harness rules
 -------------
@@ -92,10 +91,8 @@ Proof                 Unit                         Method                     Re
 ``mapc_cover``        as ``mapc``                  cover, bitwuzla            first answer not in
                                                                               at step 15   ``make
                                                                                            formal``
-``sched_issue_ext``   as ``sched_issue``           k-induction, depth 32,     fails, a die not in
-                                                   bitwuzla                   passed over  ``make
-                                                                              for 29       formal``
-                                                                              cycles
+``sched_issue_ext``   as ``sched_issue``           k-induction, depth 28,     proved       16 s
+                                                   bitwuzla
 ``sched_bound``       ``mdn_sched``                BMC and PDR                not reached  not in
                                                                                            ``make
                                                                                            formal``
@@ -462,11 +459,12 @@ holds at most its stated number of commands Q, and a failed die drains one
 command every D cycles. A command behind at most Q others on a failed die
 is then answered within (Q + 1) x (P + D) cycles of its queueing, and a read on a
 live die adds the passes that the read priority rule allows and the NAND
-times. Only the first part is proved, and only without rewrites and
-selection changes (``sched_issue``, P = 14). With both included it does not
-hold (``sched_issue_ext`` below), the other three parts have no harness
-yet, and the part for reads passed by programs and erases waits for the
-read priority rule of the scheduler guide. The harness for the whole path
+times. Only the first part is proved, with P = 14 without rewrites and
+selection changes (``sched_issue``) and P = 24 with them
+(``sched_issue_ext``).
+The other three parts have no harness in this guide yet, and the part for
+reads passed by programs and erases waits for the read priority rule of the
+scheduler guide. The harness for the whole path
 from a command's input queue to its answer is written but does not reach an
 answer, so the bound itself is checked in simulation only.
 
@@ -494,7 +492,8 @@ rules of the core and of the channels:
 - The room in every output queue and channel queue, the requests at the
   heads of the input queues and the pool counts are chosen freely in every
   cycle.
-- No rewrite descriptor arrives and ``die_sel_i`` does not change.
+- No rewrite descriptor arrives and ``die_sel_i`` does not change. The
+  extended harness below drops this assumption.
 
 Each rewrite is followed by a cycle in which nothing issues, only a dispatch
 can follow a dispatch, and a change of ``die_sel_i`` takes the issue slot of
@@ -502,7 +501,7 @@ its cycle. The harness keeps the operation of the state stage, so the proof
 covers the rule after a dispatch. A version of the scheduler that left the
 cycle after every dispatch empty failed the proof, with the tracked die
 passed over for more than 20 cycles, in the same way as the rewrites below.
-An earlier run that
+Before a picked die kept its turn, a run that
 allowed a rewrite in every cycle found the tracked die passed over for 17
 cycles: a rewrite issued in every other cycle, while a failed die on the
 same channel lost its drain room in those cycles, so the tracked die was
@@ -511,25 +510,32 @@ picked only in the cycles after a rewrite, in which nothing issues.
 With rewrites and selection changes (``sched_issue_ext``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness ``formal/sched/mdn_fv_sched_issue_ext.sv`` extends the one
-above with rewrites and changes of ``die_sel_i``. A rewrite sends again a
-program that failed, so the harness lets each completion on a die allow one
-rewrite on that die, which is more than the core allows. Selection changes
-come at least 8 cycles apart (``SelectGap``). It does not pass. With the
-wait limited to 28 cycles and k-induction at depth 32, BMC finds the tracked
-die, failed and ready, passed over for 29 cycles at step 31. Every time
-the pick lands on it, the issue slot goes to something of higher priority:
-the completion of a die that was dispatched meanwhile, the cycle after the
-rewrite that this completion allowed, or a selection change. In the cycles
-between, the pick is not valid or names another die, which is dispatched,
-and its completion starts the next round. Nothing in the trace ends the
-pattern before the other dies run out of work, so the issue stage alone
-gives no bound once rewrites follow completions. The run took 68 s of
-processor time (6 minutes at a load average near 70) and is not in ``make
-formal``. You can
-repeat it with ``make formal FORMAL_PROOFS=sched/sched_issue_ext``. With
-selection changes every other cycle, which APB allows, the same pattern
-appears with a selection change in place of the rewrite's bubble.
+The harness ``formal/sched/mdn_fv_sched_issue_ext.sv`` adds rewrites and
+changes of ``die_sel_i`` to the one above. Both harnesses take their ports,
+die flags, completions and property from one include
+(``formal/sched/mdn_fv_sched_issue.svh``) and differ only in its
+``Extended`` parameter. A rewrite sends again a program that failed, so the
+harness lets each completion on a die allow one rewrite on that die, which
+is more than the core allows. Selection changes come at least
+``SelectGap`` cycles apart, 2 in ``make formal``, which is as often as APB
+can write the register.
+
+The tracked die that stays ready is dispatched or drained within 24 cycles,
+proved by k-induction at depth 28 in 16 s of processor time. With selection
+changes at least 8 cycles apart the bound is 14 cycles, the same as without
+rewrites (depth 18, 8 s, run by hand with ``-G SelectGap=8 -G Bound=14`` on
+the ``read_slang`` line). The proof rests on the rule that a picked die keeps
+its turn: the way registered for a channel stays its candidate while it is
+ready, and the channel picked in a cycle that issued nothing is picked again
+while its candidate is ready (see the scheduler guide, Pipeline). Before
+that rule, every time the pick landed on the tracked die the issue slot
+could go to something of higher priority (the completion of a die
+dispatched meanwhile, the cycle after the rewrite that this completion
+allowed, or a selection change), and in the cycles between the pick named
+another die, which was dispatched, so the pattern went on. With the earlier
+pick the harness is not proved: with 8-cycle selection gaps, a bound of 28
+cycles and depth 32 the induction fails, and an earlier version of the
+harness found the tracked die passed over for 29 cycles by BMC.
 
 End to end (``sched_bound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,12 +717,25 @@ first pass whatever its count                   proved, and BMC
 (``mdn_gc_erase``)                              finds a victim at the
                                                 fence holding data in
                                                 10 cycles
-Way arbiters of the pick never advance, so a    ``sched_issue`` not   not run
-lower way always wins its channel               proved, and BMC
-(``mdn_sched_pick``)                            finds the tracked die
-                                                ready and passed over
-                                                for 15 cycles at
-                                                cycle 17
+Way arbiters of the pick never advance, so a    ``sched_issue``       not run
+lower way always wins its channel               proved, so the fault
+(``mdn_sched_pick``)                            is not caught. With
+                                                two ways a dispatched
+                                                way stays busy until
+                                                its completion, and
+                                                the other way keeps
+                                                its candidacy
+                                                meanwhile. Before the
+                                                kept turn, BMC found
+                                                the tracked die
+                                                passed over for 15
+                                                cycles at cycle 17
+Picked die keeps no turn (the pick before the   ``sched_issue_ext``   not run
+kept turn, ``mdn_sched_pick``)                  not proved
+                                                (induction fails at
+                                                depth 32 with a bound
+                                                of 28 and 8-cycle
+                                                selection gaps)
 A failed die is never ready, so its commands    ``sched_issue`` not   ``top_rb_degraded_read``
 are never drained (``mdn_sched_issue``)         proved, and BMC       seeds 1 and 2 fail: a host
                                                 finds the failed      read never completes, found
@@ -745,10 +764,8 @@ These rules of the specification have no finished proof yet:
   a replayed answer, and the ``replay`` harness checks the replay lists
   alone to 16 cycles, with a replay. Neither is unbounded.
 - With a failed die, every command completes within a stated bound. Only
-  the first of its four parts is proved, without rewrites and selection
-  changes (``sched_issue``), and with them the issue stage passes a ready
-  die over for 29 cycles, past the bound of 28 that was tried
-  (``sched_issue_ext``). The
+  the first of its four parts is proved (``sched_issue`` and, with rewrites
+  and selection changes, ``sched_issue_ext``). The
   end-to-end harness (``sched_bound``) reaches no answer, so the bound from
   a command's input queue to its answer is checked in simulation only.
 - The parity unit's summing (``parity_entry``) is written, but its

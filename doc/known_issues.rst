@@ -174,13 +174,9 @@ Targets not met
   proves.
 - No proof covers the completion bound with a failed die from a command's
   input queue to its answer. Of its four parts, only the pick of a ready
-  die is proved (``sched_issue``, within 14 cycles), and only without
-  rewrites and changes of ``die_sel_i``. With rewrites that follow
-  completions and selection changes 8 cycles apart, the harness
-  ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
-  each of its picks losing the issue slot to a completion, a rewrite's
-  bubble or a selection change, so the issue stage alone gives no bound.
-  The dispatch of the head command, the queue and pool limits and the
+  die is proved, within 14 cycles (``sched_issue``), and within 24 with
+  rewrites that follow completions and changes of ``die_sel_i``
+  (``sched_issue_ext``). The dispatch of the head command, the queue and pool limits and the
   drain rate have no harness, and the part for reads passed by programs
   waits for the scheduler's read priority rule. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
@@ -348,13 +344,6 @@ Weaknesses
   the reservation for victims in flight and ``no_space_o`` are tested at the
   top level only (``top_gc_no_space``, ``top_gc_failed_die``,
   ``top_gc_wear_credit_tight``).
-- The cycle after a rewrite issues nothing, and a die picked in that cycle
-  waits for the next pick. With a rewrite in every other cycle, and a failed
-  die on the same channel that loses its drain room in the cycles between,
-  the issue-stage harness kept a ready die waiting past its bound, which is
-  why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
-  die's two records, which only completions free, so such a stream cannot
-  last, but its effect on the completion bound is not measured.
 - The victim policy of the GC unit was moved into its own module
   (``mdn_gc_policy``) as a pure refactor. The unit and top-level GC tests and
   the GC mutant rows pass on it, but no equivalence proof of the old and new

@@ -74,6 +74,20 @@ ready way round-robin, and one of the channels with a candidate is then picked
 round-robin. A die is ready when it has work, is not busy and its channel
 queue has room (or, for a failed die, when the drain outputs have room).
 
+A picked die keeps its turn until it issues. A channel's candidate stays the
+same while it is ready, and the round-robin pointer moves past it only when
+it issues. When the issue slot of a cycle goes to something else (a
+completion, the cycle after a rewrite or a change of ``die_sel_i``), the
+channel picked in that cycle is picked again in the next one if its
+candidate is still ready. Without this, a die could be picked only in cycles
+that lose the slot, for as long as completions and rewrites keep coming.
+A die that stays ready is dispatched or drained within 14 cycles, and
+within 24 cycles with rewrites that follow completions and selection changes
+as often as APB allows (see the formal guide, Completion bound with a
+failed die). The assertions
+``mdn_sched_pick_keep_chan`` and ``mdn_sched_pick_keep_way`` check the kept
+turn in every test.
+
 Storage
 -------
 
