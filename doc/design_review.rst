@@ -369,7 +369,7 @@ it. Its findings are below.
        lending slot when the previous freed slot went to a stream.
      - ``parity_random`` (unit, lending model of the bench),
        ``top_rb_slot_pressure`` (seeds 1 to 9 in the seed sweep),
-       ``top_sp_seq_write_degraded`` (top level, on the known-issues list)
+       ``top_sp_seq_write_degraded`` (top level)
    * - C4
      - The SRAM table of the changed plan adds up to about 129.4 KiB of
        macros, and to about 129 KiB of bits used, against 128 KiB.

@@ -38,18 +38,6 @@ top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of h
                                 every other stripe takes 52 to 563 cycles with its die idle.
                                 Waits for the
                                 XOR port that takes one final page at a time.
-top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
-                                cycles and programs of 6,000, 16 writes and 16 degraded
-                                reads in flight: the one-unit read of LBA 89, accepted at
-                                cycle 36,452, completes at cycle 242,868 (206,416 cycles),
-                                and the write of LBAs 68 to 71, accepted at cycle 63,139 and
-                                programmed at 129,462, completes at 306,972 (243,833 cycles),
-                                against the 150,000 of the completion bound then stated. The
-                                member reads of the reconstructions run all the time, four
-                                contexts at once. Every read returns its data. On the RTL with
-                                the die priority, lending rule and write queue, 21 of the 48
-                                writes are still open when the test's 400,000-cycle watchdog
-                                ends the run. Not reduced.
 top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
                                 first finished rebuild job on, and the map-cache clean,
                                 table save and reset run while a GC data page is still
@@ -375,9 +363,35 @@ Weaknesses
   (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
   new array must take its bits from an existing one. The parity slots,
   map cache data and superblock table take 118 KiB of it.
+- With a failed die, degraded reads can hold back host writes for as long
+  as the slowest reconstruction takes, because a write completes only once
+  every read accepted before its program reported has completed (see the
+  interface guide, Write). In ``top_sp_seq_write_degraded`` (seed 1, proof
+  build, die 2 failed at cycle 32,516, reads of 1,000 to 4,000 cycles,
+  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 21
+  of the 48 writes are still open when the test stops its reads 400,000
+  cycles after the failure, and the slowest command takes 402,217 cycles,
+  within the completion bound of 26,610,512 that the test computes from
+  the interface guide. In that window the three live dies are busy about
+  96 % of the time (die 0 serves 82 reads and 30 programs). The write of
+  LBAs 84 to 87 is programmed at cycle 150,916 and completes at 434,793,
+  four cycles after the read of LBA 79, which was accepted at 139,014. The
+  71 reconstructions of the window read 210 member pages. The rebuild sends
+  each page of the failed die as four one-sector reconstructions, and each
+  reads the same page of the three other members again, so its 36 sectors
+  take 108 member reads where 27 whole-page reads hold the same data.
+  Sharing member reads between the reconstructions of one page needs a
+  change of the reconstruction handle layout or of the scheduler's read
+  queues and is not made. Serving held host reads ahead of GC and rebuild
+  reads was tried and still left one write open at 400,000 cycles, with no
+  victim erased, so it was not kept. From cycle 407,800 the host writes of
+  that run also wait for credits, which the completion bound leaves out.
 - Held reads are taken round the read pool, starting after the one taken
   last, not in the order they were held, so a held read waits for at most
-  287 others where the earlier linked list kept completion order. With this
+  287 others where the earlier linked list kept completion order. In
+  ``top_sp_seq_write_degraded`` the four-sector rebuild reads held at cycle
+  34,200 go to reconstruction between cycles 148,080 and 240,621, and host
+  reads held from cycle 130,303 wait until cycle 343,863. With this
   rule and the larger pool the worst completion with a failed die is 77,015
   cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
   106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
