@@ -370,4 +370,32 @@ module mdn_sched_issue
                                                  hold_pop_o, take_cpl_o, take_dispatch_o}))
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
 
+`ifdef MDN_ASSERTIONS_ON
+  // Count the cycles each die stays ready without its dispatch or drain
+  localparam int unsigned PickWaitBound = 24;
+  localparam int unsigned PickWaitW = $clog2(PickWaitBound + 2);
+
+  logic [NumDies-1:0][PickWaitW-1:0] ready_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_wait_q <= '0;
+    end else begin
+      for (int unsigned die = 0; die < NumDies; die++) begin
+        if (!die_ready[die] || (take_dispatch_o && pick_die == DieIdxW'(die))) begin
+          ready_wait_q[die] <= '0;
+        end else if (32'(ready_wait_q[die]) <= PickWaitBound) begin
+          ready_wait_q[die] <= ready_wait_q[die] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The issue-stage bound that the formal harnesses prove, with selection changes at most
+  // every other cycle
+  for (genvar die = 0; die < NumDies; die++) begin : gen_pick_wait
+    `MDN_ASSERT(mdn_sched_issue_pick_wait, 32'(ready_wait_q[die]) <= PickWaitBound)
+  end
+`endif
+
 endmodule
