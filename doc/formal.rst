@@ -537,6 +537,10 @@ pick the harness is not proved: with 8-cycle selection gaps, a bound of 28
 cycles and depth 32 the induction fails, and an earlier version of the
 harness found the tracked die passed over for 29 cycles by BMC.
 
+The assertion ``mdn_sched_issue_pick_wait`` checks the 24-cycle bound for
+every die in every test. It fails ``sched_default`` when the bound is
+lowered to 3 cycles, but no unit test trips it with the earlier pick.
+
 End to end (``sched_bound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -86,7 +86,8 @@ within 24 cycles with rewrites that follow completions and selection changes
 as often as APB allows (see the formal guide, Completion bound with a
 failed die). The assertions
 ``mdn_sched_pick_keep_chan`` and ``mdn_sched_pick_keep_way`` check the kept
-turn in every test.
+turn in every test, and ``mdn_sched_issue_pick_wait`` checks the 24-cycle
+bound.
 
 Storage
 -------
