@@ -39,6 +39,7 @@ module mdn_sched_pick
   logic      [   ChanIdxW-1:0]                     turn_chan_q;
   logic      [    WayIdxW-1:0]                     turn_way_q;
   logic                                            turn_hold;
+  logic      [   ChanSpan-1:0]                     chan_req_span;
   logic      [NumChannels-1:0]                     way_advance;
   logic      [NumChannels-1:0]                     cpl_req;
   logic      [NumChannels-1:0]                     cpl_gnt;
@@ -113,7 +114,8 @@ module mdn_sched_pick
     end
   end
 
-  assign turn_hold = turn_valid_q && chan_req[turn_chan_q];
+  assign chan_req_span = ChanSpan'(chan_req);
+  assign turn_hold = turn_valid_q && chan_req_span[turn_chan_q];
   assign chan_arb_req = turn_hold ? (NumChannels'(1) << turn_chan_q) : chan_req;
 
   // Pick one channel among the registered candidates
@@ -203,8 +205,9 @@ module mdn_sched_pick
   endfunction
 
   `MDN_ASSERT(mdn_sched_pick_ready, pick_valid_o |-> ready_i[pick_die_o])
-  `MDN_ASSERT(mdn_sched_pick_keep_chan,
-              turn_valid_q && chan_req[turn_chan_q] |-> pick_valid_o && pick_chan_o == turn_chan_q)
+  `MDN_ASSERT(
+      mdn_sched_pick_keep_chan,
+      turn_valid_q && chan_req_span[turn_chan_q] |-> pick_valid_o && pick_chan_o == turn_chan_q)
   `MDN_ASSERT(
       mdn_sched_pick_keep_way,
       turn_valid_q |-> cand_valid_q[turn_chan_q] && (cand_way_span[turn_chan_q] == turn_way_q))
