@@ -608,9 +608,13 @@ completion, within W_R(k) of the interface guide with the slowest read and
 slowest program or erase seen so far, plus 64 cycles per command counted in
 the bound for the pipeline and the channel handshake, plus every cycle in
 which a completion or reconstruction output of the scheduler was held by its
-receiver, because the die stays busy until its completion can leave. At the end of a run
-the checker prints the largest count of each kind and the longest host read
-wait with its bound. Run against the scheduler that put a parity program
+receiver, because the die stays busy until its completion can leave. At
+each read's pop the checker also counts the reads that the term K of the
+completion bound covers: at most 30 GC and rebuild reads queued on all dies
+together, because 2 of the 32 address entries are kept for reconstruction,
+and at most 4 reconstruction member reads on one die, one for each context.
+At the end of a run the checker prints the largest count of each kind, the
+longest host read wait with its bound and the largest read counts of K. Run against the scheduler that put a parity program
 ahead of every read, ``top_rb_slot_pressure`` seed 1 fails it with 4
 programs and erases past a host read that had no read ahead, against a
 limit of 3.
@@ -658,8 +662,12 @@ Checker                   Bound into             Assertions
                                                  completed
 ``mdn_chk_sched_bound``   ``mdn_sched``          No read, parity program or other program or
                                                  erase is passed on its die by more commands
-                                                 than the dispatch rules allow, and every host
-                                                 read completes within its die wait
+                                                 than the dispatch rules allow, every host
+                                                 read completes within its die wait, and no
+                                                 more reads queue than the term K of the
+                                                 completion bound counts (30 GC and rebuild
+                                                 reads in all, 4 reconstruction member reads
+                                                 on one die)
 ``mdn_chk_parity_entry``  ``mdn_parity``         For every slot and quarter, reconstruction
                                                  XORs included: no pass summed without one
                                                  outstanding, none outstanding at the last word

@@ -949,8 +949,10 @@ t_O         Slowest NAND program or erase, parity programs included
 b           ``READ_BURST``
 G           Group width W
 H           Host read units in flight, at most 2,048
-A           GC and rebuild reads in the scheduler's read pool, 32, each of
-            which can need four reconstructions
+A           GC and rebuild reads in the scheduler's read pool, 30, each of
+            which can need four reconstructions. The pool has 32 address
+            entries, and 2 of them are kept for the member reads of
+            reconstructions, which never need a reconstruction themselves.
 K           Reads that can queue on one die: min(R - 1, H + A + 3), where R is
             the scheduler's read pool (288 entries) and A + 3 covers the GC
             and rebuild reads and one member read of each of 4
@@ -994,9 +996,9 @@ may be degraded reads. Every command therefore completes within
    B = max(T_F, T_C) + PAD_IDLE + W_N + B_D
 
 For example, in the proof build with b = 8, G = 4, t_R = 60, t_O = 300,
-``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 51, N(51) = 65,
-W_R(51) = 22,980, T_C = 24,004, W_P = 660, W_N = 48,960, T_F = 52,140 and
-B = 1,094,552 cycles. The bound is loose at the pool limits, but the
+``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 49, N(49) = 63,
+W_R(49) = 22,260, T_C = 23,284, W_P = 660, W_N = 48,960, T_F = 52,140 and
+B = 1,021,344 cycles. The bound is loose at the pool limits, but the
 per-die counts are reached: a die that keeps parity programs back to back
 serves one read per parity program, so a member read with k reads ahead of
 it waits for about k parity programs.

@@ -86,6 +86,8 @@ module mdn_chk_sched_bound
   int unsigned     worst_other_passes_q;
   longint unsigned worst_wait_q;
   longint unsigned worst_wait_bound_q;
+  int unsigned     worst_other_reads_q;
+  int unsigned     worst_member_reads_q;
 
   function automatic int unsigned burst();
     return 32'(read_burst_i);
@@ -160,6 +162,42 @@ module mdn_chk_sched_bound
     return entry;
   endfunction
 
+  // Reads that the term K of the completion bound counts: at most 30 GC and rebuild reads in
+  // all, because two address entries are kept for reconstruction, and at most one member read
+  // of each reconstruction on a die
+  function automatic void check_read_counts(int unsigned die);
+    int unsigned other;
+    int unsigned member;
+    other = 0;
+    member = 0;
+    for (int unsigned each = 0; each < NumDies; each++) begin
+      foreach (queued[each][index]) begin
+        if (queued[each][index].kind != QueuedRead) begin
+          continue;
+        end
+        if (queued[each][index].read.src inside {RSRC_GC, RSRC_REBUILD}) begin
+          other++;
+        end else if (queued[each][index].read.src == RSRC_RECON && each == die) begin
+          member++;
+        end
+      end
+    end
+    if (other > worst_other_reads_q) begin
+      worst_other_reads_q = other;
+    end
+    if (member > worst_member_reads_q) begin
+      worst_member_reads_q = member;
+    end
+    if (other > ReadPoolAddrDepth - ReadPoolReconKeep) begin
+      flag($sformatf("%0d GC and rebuild reads queued, limit %0d", other,
+                     ReadPoolAddrDepth - ReadPoolReconKeep));
+    end
+    if (member > ReconInFlight) begin
+      flag($sformatf("%0d reconstruction member reads queued on die %0d, limit %0d", member, die,
+                     ReconInFlight));
+    end
+  endfunction
+
   function automatic void read_popped(rd_req_t req, logic checked);
     queued_t entry;
     if (32'(req.addr.die) >= NumDies) begin
@@ -171,6 +209,7 @@ module mdn_chk_sched_bound
     entry.read = req;
     entry.addr = req.addr;
     push(32'(req.addr.die), entry);
+    check_read_counts(32'(req.addr.die));
   endfunction
 
   function automatic void prog_popped(page_addr_t addr, logic parity, logic erase);
@@ -433,6 +472,8 @@ module mdn_chk_sched_bound
              worst_read_ops_q, worst_parity_reads_q, worst_other_passes_q);
     $display("mdn sched bound: longest host read wait %0d cycles against its bound %0d",
              worst_wait_q, worst_wait_bound_q);
+    $display("mdn sched bound: most GC and rebuild reads queued %0d, most member reads on one die %0d",
+             worst_other_reads_q, worst_member_reads_q);
   end
 
 endmodule

@@ -81,8 +81,8 @@ endtask
 // (Performance, Completion bound with a failed die)
 localparam longint unsigned FailedDieSlotTerms = 3;
 localparam longint unsigned FailedDieErasesAhead = 16;
-localparam longint unsigned FailedDieOtherReads = ReadPoolAddrDepth + 4 - 1;
-localparam longint unsigned FailedDieOtherSectors = 4 * ReadPoolAddrDepth;
+localparam longint unsigned FailedDieOtherReads = ReadPoolAddrDepth - ReadPoolReconKeep + 4 - 1;
+localparam longint unsigned FailedDieOtherSectors = 4 * (ReadPoolAddrDepth - ReadPoolReconKeep);
 localparam longint unsigned FailedDieParityTarget = 1_200;
 localparam longint unsigned FailedDieXorPerUnit = 256;
 
