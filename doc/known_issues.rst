@@ -272,8 +272,12 @@ Weaknesses
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
   ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
-  flight) it comes to 62,400,952 cycles in seed 1, against a worst command
-  of 577,254 cycles. The figures that make the commands of that test slow
+  flight) it comes to 58,348,344 cycles in seed 1, against a worst command
+  of 441,835 cycles. Only the count A of GC and rebuild reads could be
+  lowered, from 32 to 30, which took the bound down by about 7 %. The rest
+  of the formula takes the worst cases that the pool limits allow, and
+  ``mdn_chk_sched_bound`` sees 4 member reads queued on one die, the most
+  that K allows. The figures that make the commands of that test slow
   are these. A die with parity programs back to back serves one read per
   parity program, as the dispatch rule says, so each reconstruction with a
   member on a parity die of the streams waits about one parity program.
@@ -371,7 +375,7 @@ Weaknesses
   programs of 6,000, 16 degraded reads and up to 16 writes in flight), 21
   of the 48 writes are still open when the test stops its reads 400,000
   cycles after the failure, and the slowest command takes 402,217 cycles,
-  within the completion bound of 26,610,512 that the test computes from
+  within the completion bound of 24,692,464 that the test computes from
   the interface guide. In that window the three live dies are busy about
   96 % of the time (die 0 serves 82 reads and 30 programs). The write of
   LBAs 84 to 87 is programmed at cycle 150,916 and completes at 434,793,
