@@ -274,7 +274,8 @@ Weaknesses
   ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
   flight) it comes to 58,348,344 cycles in seed 1, against a worst command
   of 441,835 cycles. Only the count A of GC and rebuild reads could be
-  lowered, from 32 to 30, which took the bound down by about 7 %. The rest
+  lowered, from 32 to 30, which takes the bound of the tests down by 2 to
+  7 %. The rest
   of the formula takes the worst cases that the pool limits allow, and
   ``mdn_chk_sched_bound`` sees 4 member reads queued on one die, the most
   that K allows. The figures that make the commands of that test slow
