@@ -58,7 +58,8 @@ included) of one run of ``make formal`` on the shared eight-core machine at a
 load average of 46 to 61, as ``formal/run.sh`` prints them. The whole run
 took 124 s of processor time, against 88 s for the six proofs that it ran
 before the replay proof and its cover were added (measured in the same way
-at a load average below 15). The machine is shared, so take
+at a load average below 15). With ``sched_issue_ext`` added, a later run of
+its nine proofs took 131 s, of which ``sched_issue_ext`` took 21 s. The machine is shared, so take
 the times as a guide only.
 
 ===================== ============================ ========================== ============ ============
