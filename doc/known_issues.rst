@@ -164,8 +164,9 @@ Targets not met
   input queue to its answer. Of its four parts, only the pick of a ready
   die is proved, within 14 cycles (``sched_issue``), and within 24 with
   rewrites that follow completions and changes of ``die_sel_i``
-  (``sched_issue_ext``). The dispatch of the head command, the queue and pool limits and the
-  drain rate have no harness, and the part for reads passed by programs
+  (``sched_issue_ext``). The dispatch of the head command, the queue and
+  pool limits and the drain rate have no harness, and the part for reads
+  passed by programs
   waits for the scheduler's read priority rule. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
@@ -275,11 +276,10 @@ Weaknesses
   flight) it comes to 58,348,344 cycles in seed 1, against a worst command
   of 441,835 cycles. Only the count A of GC and rebuild reads could be
   lowered, from 32 to 30, which takes the bound of the tests down by 2 to
-  7 %. The rest
-  of the formula takes the worst cases that the pool limits allow, and
-  ``mdn_chk_sched_bound`` sees 4 member reads queued on one die, the most
-  that K allows. The figures that make the commands of that test slow
-  are these. A die with parity programs back to back serves one read per
+  7 %. The rest of the formula takes the worst cases that the pool limits
+  allow, and ``mdn_chk_sched_bound`` sees 4 member reads queued on one die,
+  the most that K allows. The figures that make the commands of that test
+  slow are these. A die with parity programs back to back serves one read per
   parity program, as the dispatch rule says, so each reconstruction with a
   member on a parity die of the streams waits about one parity program.
   Reconstruction requests leave the scheduler in the order they were made,
