@@ -98,6 +98,12 @@ Once a parity program no longer went ahead of every read on its die,
 ``top_rb_slot_pressure`` passed seeds 1 to 9, with 16 writes in place of 40
 and the completion bound of the interface guide.
 
+With the kept turn of the scheduler's die pick, ``top_rb_slot_pressure``,
+``top_rb_read_throughput`` and ``top_sp_seq_write_degraded`` passed seeds 2
+and 3, and ``top_rb_degraded_read`` passed seed 2. Its seed 3 ends with
+"reconstructions never overlapped", a case the test did not reach, on this
+RTL and on the RTL before the kept turn alike.
+
 The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
 the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
 ``top_rb_reset_quiesce_in_flight`` passed on all of them,
