@@ -17,18 +17,6 @@ top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and 
                                 the 128-cycle bound), a flush after one 16 KiB write
                                 programs its parity 1,207 cycles after the flush in the
                                 proof build, against 1,200.
-top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
-                                cycles and programs of 6,000, 16 writes and 16 degraded
-                                reads in flight: the one-unit read of LBA 89, accepted at
-                                cycle 36,452, completes at cycle 242,868 (206,416 cycles),
-                                and the write of LBAs 68 to 71, accepted at cycle 63,139 and
-                                programmed at 129,462, completes at 306,972 (243,833 cycles),
-                                against the 150,000 of the completion bound then stated. The
-                                member reads of the reconstructions run all the time, four
-                                contexts at once. Every read returns its data. On the RTL with
-                                the die priority, lending rule and write queue, 21 of the 48
-                                writes are still open when the test's 400,000-cycle watchdog
-                                ends the run. Not reduced.
 top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
                                 first finished rebuild job on, and the map-cache clean,
                                 table save and reset run while a GC data page is still
@@ -116,6 +104,12 @@ Once a parity program no longer went ahead of every read on its die,
 ``top_rb_slot_pressure`` passed seeds 1 to 9, with 16 writes in place of 40
 and the completion bound of the interface guide.
 
+With the kept turn of the scheduler's die pick, ``top_rb_slot_pressure``,
+``top_rb_read_throughput`` and ``top_sp_seq_write_degraded`` passed seeds 2
+and 3, and ``top_rb_degraded_read`` passed seed 2. Its seed 3 ends with
+"reconstructions never overlapped", a case the test did not reach, on this
+RTL and on the RTL before the kept turn alike.
+
 The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
 the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
 ``top_rb_reset_quiesce_in_flight`` passed on all of them,
@@ -197,14 +191,11 @@ Targets not met
   proves.
 - No proof covers the completion bound with a failed die from a command's
   input queue to its answer. Of its four parts, only the pick of a ready
-  die is proved (``sched_issue``, within 14 cycles), and only without
-  rewrites and changes of ``die_sel_i``. With rewrites that follow
-  completions and selection changes 8 cycles apart, the harness
-  ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
-  each of its picks losing the issue slot to a completion, a rewrite's
-  bubble or a selection change, so the issue stage alone gives no bound.
-  The dispatch of the head command, the queue and pool limits and the
-  drain rate have no harness, and the part for reads passed by programs
+  die is proved, within 14 cycles (``sched_issue``), and within 24 with
+  rewrites that follow completions and changes of ``die_sel_i``
+  (``sched_issue_ext``). The dispatch of the head command, the queue and
+  pool limits and the drain rate have no harness, and the part for reads
+  passed by programs
   waits for the scheduler's read priority rule. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
@@ -333,9 +324,13 @@ Weaknesses
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
   ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
-  flight) it comes to 62,400,952 cycles in seed 1, against a worst command
-  of 577,254 cycles. The figures that make the commands of that test slow
-  are these. A die with parity programs back to back serves one read per
+  flight) it comes to 58,348,344 cycles in seed 1, against a worst command
+  of 441,835 cycles. Only the count A of GC and rebuild reads could be
+  lowered, from 32 to 30, which takes the bound of the tests down by 2 to
+  7 %. The rest of the formula takes the worst cases that the pool limits
+  allow, and ``mdn_chk_sched_bound`` sees 4 member reads queued on one die,
+  the most that K allows. The figures that make the commands of that test
+  slow are these. A die with parity programs back to back serves one read per
   parity program, as the dispatch rule says, so each reconstruction with a
   member on a parity die of the streams waits about one parity program.
   Reconstruction requests leave the scheduler in the order they were made,
@@ -393,13 +388,6 @@ Weaknesses
   the reservation for victims in flight and ``no_space_o`` are tested at the
   top level only (``top_gc_no_space``, ``top_gc_failed_die``,
   ``top_gc_wear_credit_tight``).
-- The cycle after a rewrite issues nothing, and a die picked in that cycle
-  waits for the next pick. With a rewrite in every other cycle, and a failed
-  die on the same channel that loses its drain room in the cycles between,
-  the issue-stage harness kept a ready die waiting past its bound, which is
-  why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
-  die's two records, which only completions free, so such a stream cannot
-  last, but its effect on the completion bound is not measured.
 - The victim policy of the GC unit was moved into its own module
   (``mdn_gc_policy``) as a pure refactor. The unit and top-level GC tests and
   the GC mutant rows pass on it, but no equivalence proof of the old and new
@@ -431,9 +419,35 @@ Weaknesses
   (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
   new array must take its bits from an existing one. The parity slots,
   map cache data and superblock table take 118 KiB of it.
+- With a failed die, degraded reads can hold back host writes for as long
+  as the slowest reconstruction takes, because a write completes only once
+  every read accepted before its program reported has completed (see the
+  interface guide, Write). In ``top_sp_seq_write_degraded`` (seed 1, proof
+  build, die 2 failed at cycle 32,516, reads of 1,000 to 4,000 cycles,
+  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 21
+  of the 48 writes are still open when the test stops its reads 400,000
+  cycles after the failure, and the slowest command takes 402,217 cycles,
+  within the completion bound of 24,692,464 that the test computes from
+  the interface guide. In that window the three live dies are busy about
+  96 % of the time (die 0 serves 82 reads and 30 programs). The write of
+  LBAs 84 to 87 is programmed at cycle 150,916 and completes at 434,793,
+  four cycles after the read of LBA 79, which was accepted at 139,014. The
+  71 reconstructions of the window read 210 member pages. The rebuild sends
+  each page of the failed die as four one-sector reconstructions, and each
+  reads the same page of the three other members again, so its 36 sectors
+  take 108 member reads where 27 whole-page reads hold the same data.
+  Sharing member reads between the reconstructions of one page needs a
+  change of the reconstruction handle layout or of the scheduler's read
+  queues and is not made. Serving held host reads ahead of GC and rebuild
+  reads was tried and still left one write open at 400,000 cycles, with no
+  victim erased, so it was not kept. From cycle 407,800 the host writes of
+  that run also wait for credits, which the completion bound leaves out.
 - Held reads are taken round the read pool, starting after the one taken
   last, not in the order they were held, so a held read waits for at most
-  287 others where the earlier linked list kept completion order. With this
+  287 others where the earlier linked list kept completion order. In
+  ``top_sp_seq_write_degraded`` the four-sector rebuild reads held at cycle
+  34,200 go to reconstruction between cycles 148,080 and 240,621, and host
+  reads held from cycle 130,303 wait until cycle 343,863. With this
   rule and the larger pool the worst completion with a failed die is 77,015
   cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
   106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
