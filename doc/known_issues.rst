@@ -559,6 +559,27 @@ Weaknesses
   runs the same case with quiesce and passes. A fix needs the L2P table in
   DRAM to take no entry before its program has reported, which touches the
   allocator, the scheduler and the map cache, and is not made.
+- One such fix was built and is not in the design. It kept a line that a
+  map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
+  until the programs that were open at the update had completed, counted in
+  two epochs from the scheduler's program pool. With it
+  ``top_rb_reset_gc_in_flight`` passed on seeds 1 to 6. A review of the
+  change, worked through case by case, showed that it can stop the whole
+  block, and a test then did so on every seed it ran: host writes whose
+  lines fill the four ways of one set hold that set, misses into the set
+  wait for a way and keep the fill queue full, which stops the shared DRAM
+  read channel, the allocator stops taking completions because its host
+  pages wait for map updates behind the stalled misses, and the epoch that
+  would free the set never ends. Counting completions at the channel ports
+  does not break that loop, because the scheduler gives a die no new
+  command until its completion has been taken. The review also showed that
+  a failed program counted as completed lets its line reach DRAM naming the
+  failed page, that ``MAP_CLEAN`` under steady updates of one set never
+  ends, and that a victim erased after the last clean can still be named in
+  DRAM. A sound fix needs the scheduler to take program completions whatever
+  the allocator's room, and the map cache to take an update to a set whose
+  ways are all held, or map updates that are made only once the program
+  has reported, with reads of the written LBAs answered meanwhile.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
