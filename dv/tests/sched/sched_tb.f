@@ -9,3 +9,5 @@ rtl/lib/mdn_rr_arb.sv
 -f rtl/macro_models.f
 -f rtl/sched/sched.f
 dv/tests/sched/tb.sv
+dv/formal/mdn_chk_sched_parts.sv
+dv/formal/mdn_chk_sched_pools.sv

@@ -23,5 +23,7 @@ dv/formal/mdn_chk_stripe_xor.sv
 dv/formal/mdn_chk_erase_fence.sv
 dv/formal/mdn_chk_map_race.sv
 dv/formal/mdn_chk_sched_bound.sv
+dv/formal/mdn_chk_sched_parts.sv
+dv/formal/mdn_chk_sched_pools.sv
 dv/formal/mdn_chk_parity_entry.sv
 dv/formal/mdn_chk_replay_order.sv
