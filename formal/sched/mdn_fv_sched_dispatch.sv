@@ -143,6 +143,34 @@ module mdn_fv_sched_dispatch
       if (u_env.u_core.rw_push) begin
         assert (u_env.u_core.rw_room);
       end
+
+      // The issue stage allocates pool entries only from free ones and below the pool limits,
+      // which the pool proof assumes
+      assert (32'(u_env.hrd_pop) + 32'(u_env.ard_pop) + 32'(u_env.rrd_pop) <= 1);
+      if (u_env.hrd_pop) begin
+        assert (u_env.u_core.host_free_valid);
+      end
+      if (u_env.ard_pop || u_env.rrd_pop) begin
+        assert (u_env.u_core.addr_free_valid);
+      end
+      if (u_env.ard_pop) begin
+        assert (32'(u_env.u_core.addr_other_count) < ReadAddrOtherMax);
+      end
+      if (u_env.u_core.pg_alloc) begin
+        assert (u_env.u_core.pg_free_valid && !(u_env.par_pop && u_env.erase_pop));
+      end
+      if (u_env.u_core.pg_alloc && !u_env.par_pop) begin
+        assert (32'(u_env.u_core.pg_np_count) < ProgNonParityMax);
+      end
+      if (u_env.erase_pop) begin
+        assert (32'(u_env.u_core.pg_er_count) < ProgPoolEraseLimit);
+      end
+      if (u_env.u_core.hold_pop) begin
+        assert (u_env.u_core.hold_valid);
+      end
+      if (u_env.u_core.park_pop) begin
+        assert (u_env.u_core.park_pick_valid);
+      end
     end
   end
 

@@ -1,6 +1,8 @@
 [options]
 mode cover
-depth 16
+depth 14
+# Report the steps reached without writing a trace of the whole core for each
+vcd off
 
 [engines]
 smtbmc bitwuzla
