@@ -4,30 +4,42 @@ module mdn_chk_sched_parts
   import mdn_pkg::*;
   import mdn_sched_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic      [ BurstW-1:0]                    read_burst_i,
-    input logic                                       take_dispatch_i,
-    input logic      [DieIdxW-1:0]                    take_die_i,
-    input logic                                       b_valid_i,
-    input op_t                                        b_i,
-    input logic                                       c_valid_d_i,
-    input out_info_t                                  c_info_d_i,
-    input logic                                       c_valid_i,
-    input out_info_t                                  c_info_i,
-    input out_use_t                                   c_use_i,
-    input logic                                       par_we_i,
-    input logic                                       clr_busy_i,
-    input logic      [NumDies-1:0]                    busy_i,
-    input logic      [NumDies-1:0]                    failed_i,
-    input logic      [NumDies-1:0]                    rd_nonempty_i,
-    input logic      [NumDies-1:0]                    pg_nonempty_i,
-    input par_wait_t [NumDies-1:0]                    par_i,
-    input logic      [NumDies-1:0][RecordsPerDie-1:0] rec_valid_i,
-    input logic                                       park_push_i,
-    input logic      [ ParkIdxW:0]                    park_free_count_i,
-    input logic                                       rw_push_i,
-    input logic                                       rw_room_i
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input logic      [    BurstW-1:0]                    read_burst_i,
+    input logic                                          take_dispatch_i,
+    input logic      [   DieIdxW-1:0]                    take_die_i,
+    input logic                                          b_valid_i,
+    input op_t                                           b_i,
+    input logic                                          c_valid_d_i,
+    input out_info_t                                     c_info_d_i,
+    input logic                                          c_valid_i,
+    input out_info_t                                     c_info_i,
+    input out_use_t                                      c_use_i,
+    input logic                                          par_we_i,
+    input logic                                          clr_busy_i,
+    input logic      [   NumDies-1:0]                    busy_i,
+    input logic      [   NumDies-1:0]                    failed_i,
+    input logic      [   NumDies-1:0]                    rd_nonempty_i,
+    input logic      [   NumDies-1:0]                    pg_nonempty_i,
+    input par_wait_t [   NumDies-1:0]                    par_i,
+    input logic      [   NumDies-1:0][RecordsPerDie-1:0] rec_valid_i,
+    input logic                                          park_push_i,
+    input logic      [    ParkIdxW:0]                    park_free_count_i,
+    input logic                                          rw_push_i,
+    input logic                                          rw_room_i,
+    input logic                                          hrd_pop_i,
+    input logic                                          ard_pop_i,
+    input logic                                          rrd_pop_i,
+    input logic                                          par_pop_i,
+    input logic                                          erase_pop_i,
+    input logic                                          pg_alloc_i,
+    input logic                                          host_free_valid_i,
+    input logic                                          addr_free_valid_i,
+    input logic      [AddrCountW-1:0]                    addr_other_count_i,
+    input logic                                          pg_free_valid_i,
+    input logic      [ProgPoolIdxW:0]                    pg_np_count_i,
+    input logic      [ProgPoolIdxW:0]                    pg_er_count_i
 );
 
   // Classify the dispatch of the state stage by the queue it takes
@@ -200,31 +212,54 @@ module mdn_chk_sched_parts
   assert property (@(posedge clk_i) disable iff (!rst_ni) rw_push_i |-> rw_room_i)
   else $error("mdn sched parts: failed page pushed into a full rewrite queue");
 
+  // Pool admission of the issue stage
+  mdn_chk_sched_admission :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hrd_pop_i, ard_pop_i, rrd_pop_i}
+  ) && (!hrd_pop_i || host_free_valid_i) && (!(ard_pop_i || rrd_pop_i) || addr_free_valid_i) &&
+      (!ard_pop_i || 32'(addr_other_count_i) < ReadAddrOtherMax) &&
+      (!pg_alloc_i || (pg_free_valid_i && !(par_pop_i && erase_pop_i))) &&
+      (!(pg_alloc_i && !par_pop_i) || 32'(pg_np_count_i) < ProgNonParityMax) &&
+      (!erase_pop_i || 32'(pg_er_count_i) < ProgPoolEraseLimit))
+  else $error("mdn sched parts: pool entry taken past its limit");
+
 endmodule
 
 bind mdn_sched_core mdn_chk_sched_parts u_chk_sched_parts (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .read_burst_i     (read_burst_i),
-    .take_dispatch_i  (take_dispatch),
-    .take_die_i       (a_op.die),
-    .b_valid_i        (b_valid_q),
-    .b_i              (b_q),
-    .c_valid_d_i      (c_valid_d),
-    .c_info_d_i       (c_info_d),
-    .c_valid_i        (c_valid_q),
-    .c_info_i         (c_info_q),
-    .c_use_i          (c_use_o),
-    .par_we_i         (par_we),
-    .clr_busy_i       (clr_busy_b),
-    .busy_i           (busy_q),
-    .failed_i         (failed_q),
-    .rd_nonempty_i    (rd_nonempty_q),
-    .pg_nonempty_i    (pg_nonempty_q),
-    .par_i            (par_q),
-    .rec_valid_i      (rec_valid_q),
-    .park_push_i      (park_push),
-    .park_free_count_i(park_free_count),
-    .rw_push_i        (rw_push),
-    .rw_room_i        (rw_room)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .read_burst_i      (read_burst_i),
+    .take_dispatch_i   (take_dispatch),
+    .take_die_i        (a_op.die),
+    .b_valid_i         (b_valid_q),
+    .b_i               (b_q),
+    .c_valid_d_i       (c_valid_d),
+    .c_info_d_i        (c_info_d),
+    .c_valid_i         (c_valid_q),
+    .c_info_i          (c_info_q),
+    .c_use_i           (c_use_o),
+    .par_we_i          (par_we),
+    .clr_busy_i        (clr_busy_b),
+    .busy_i            (busy_q),
+    .failed_i          (failed_q),
+    .rd_nonempty_i     (rd_nonempty_q),
+    .pg_nonempty_i     (pg_nonempty_q),
+    .par_i             (par_q),
+    .rec_valid_i       (rec_valid_q),
+    .park_push_i       (park_push),
+    .park_free_count_i (park_free_count),
+    .rw_push_i         (rw_push),
+    .rw_room_i         (rw_room),
+    .hrd_pop_i         (hrd_pop_o),
+    .ard_pop_i         (ard_pop_o),
+    .rrd_pop_i         (rrd_pop_o),
+    .par_pop_i         (par_pop_o),
+    .erase_pop_i       (erase_pop_o),
+    .pg_alloc_i        (pg_alloc),
+    .host_free_valid_i (host_free_valid),
+    .addr_free_valid_i (addr_free_valid),
+    .addr_other_count_i(addr_other_count),
+    .pg_free_valid_i   (pg_free_valid),
+    .pg_np_count_i     (pg_np_count),
+    .pg_er_count_i     (pg_er_count)
 );

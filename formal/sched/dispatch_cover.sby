@@ -1,0 +1,21 @@
+[options]
+mode cover
+depth 10
+# Report the steps reached without writing a trace of the whole core for each
+vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/sched/core.f formal/sched/mdn_fv_sched_dispatch.sv --top mdn_fv_sched_dispatch
+prep -top mdn_fv_sched_dispatch
+flatten
+setundef -undriven -anyseq
+opt_clean
+
+[files]
+rtl/pkg rtl/pkg
+rtl/lib rtl/lib
+rtl/sched rtl/sched
+formal/sched formal/sched
