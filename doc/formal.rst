@@ -27,8 +27,9 @@ counterexample, an undecided induction, a time-out or a missing tool is a
 failure. The logs and traces are written to ``build/formal/NAME``. The limit
 is 15 minutes per proof. CI (``.ci/run``) runs ``make formal`` as a separate
 step after the tests. The proofs ``mapc_cover``, ``parity_entry``,
-``sched_issue_ext`` and ``sched_bound`` stay out of it and run only when you
-name them.
+``sched_issue_ext``, ``sched_bound``, ``sched_pools``, ``pools_bmc``,
+``dispatch_cover``, ``priority_cover`` and ``desc_cover`` stay out of it and
+run only when you name them.
 
 Harness rules
 -------------
@@ -43,13 +44,19 @@ Every harness follows the same rules.
   the solver and held, so a proof for that value holds for every value.
 - The RAM wrappers ``mdn_ram_sp`` and ``mdn_ram_2p`` are used as they are.
   The macros behind them are replaced by the models in ``formal/lib``, whose
-  contents start unconstrained, as after power-up.
+  contents start unconstrained, as after power-up. The scheduler part
+  harnesses replace the wrappers themselves by models with a free read word
+  (see Scheduler core harnesses).
 - ``SYNTHESIS`` is defined, so the RTL's own assertion macros are left out.
   The properties are immediate assertions over registered harness state.
 - A harness reads internal signals of the unit by hierarchical name only
   for its supporting invariants and the harness state that they use, to
   decide that the valid-count pipeline has settled, and to send a pass to
   the map cache's entry-update stage only while its answer queues have room.
+  The scheduler part harnesses also state their properties over the core's
+  die flags and pipeline registers, and read the state stage's choice of
+  queue (``pick_parity``, ``pick_other``, ``choose_prog``) to tell a parity
+  dispatch from another program, because the output kinds do not.
 
 Results
 -------
@@ -59,8 +66,12 @@ included) of one run of ``make formal`` on the shared eight-core machine at a
 load average of 46 to 61, as ``formal/run.sh`` prints them. The whole run
 took 124 s of processor time, against 88 s for the six proofs that it ran
 before the replay proof and its cover were added (measured in the same way
-at a load average below 15). The machine is shared, so take
-the times as a guide only.
+at a load average below 15). The scheduler part proofs and the parity
+release proof were added later. A run of all 11 proofs at a load average
+near 19 took 132 s of processor time, 20 s of it for the three new ones, and
+their rows give the times of that run. The cover runs outside ``make formal``
+were run once each. The machine is shared, so take the times as a guide
+only.
 
 ===================== ============================ ========================== ============ ============
 Proof                 Unit                         Method                     Result       Processor
@@ -89,6 +100,34 @@ Proof                 Unit                         Method                     Re
                                                                                            formal``
 ``sched_issue``       ``mdn_sched_issue`` and      k-induction, depth 18,     proved       9 s
                       ``mdn_sched_pick``           bitwuzla
+``sched_dispatch``    ``mdn_sched_core``, RAMs     k-induction, depth 3,      proved       9 s
+                      with free read data          bitwuzla
+``sched_priority``    as ``sched_dispatch``        k-induction, depth 3,      proved       9 s
+                                                   bitwuzla
+``sched_pools``       ``mdn_sched_pools``          k-induction, depth 1,      undecided,   over 900 s,
+                                                   bitwuzla                   not proved   not in
+                                                                                           ``make
+                                                                                           formal``
+``pools_bmc``         as ``sched_pools``           BMC, bitwuzla              bounded at   about 15
+                                                                              20 cycles    minutes of
+                                                                                           wall time,
+                                                                                           not in
+                                                                                           ``make
+                                                                                           formal``
+``priority_cover``    as ``sched_priority``        cover, bitwuzla, 14        4 of 4, the  39 s,
+                                                   cycles                     last at      not in
+                                                                              step 12      ``make
+                                                                                           formal``
+``dispatch_cover``    as ``sched_dispatch``        cover, bitwuzla, 10        4 of 4 at    14 s,
+                                                   cycles                     step 7       not in
+                                                                                           ``make
+                                                                                           formal``
+``parity_desc``       ``mdn_parity_desc``          k-induction, depth 4,      proved       2 s
+                                                   bitwuzla
+``desc_cover``        as ``parity_desc``           cover, bitwuzla            program at   5 s,
+                                                                              step 7       not in
+                                                                                           ``make
+                                                                                           formal``
 ``mapc_cover``        as ``mapc``                  cover, bitwuzla            first answer not in
                                                                               at step 15   ``make
                                                                                            formal``
@@ -445,6 +484,39 @@ the descriptor state of the slot. Lent quarters and the reconstruction
 write-outs are not covered by the proof. The simulation checker counts
 their XORs as well.
 
+Parity program release (``parity_desc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second half of the rule, that the parity program leaves only after the
+descriptor and the slot's four write-throughs, is proved on the descriptor
+module (``mdn_parity_desc``) alone. The harness keeps each slot's life from
+its take to its release and assumes these rules of the neighbours:
+
+- A stream takes only a slot that is not taken and sends one descriptor for
+  it, held until it is taken.
+- The write unit answers the write-through of each quarter of a taken slot
+  at most once per stripe. The harness names the quarter of each answer,
+  because the module counts answers without it.
+- The scheduler frees a slot only after its parity program has left.
+- Read errors, unprotected write-throughs and every ready are free.
+
+The proof shows that every parity program that leaves belongs to a taken
+slot whose descriptor has arrived and whose four quarters have all been
+answered, that it leaves once per stripe, and that it carries the
+descriptor's address and the parity kind. Supporting invariants tie the
+module's answer count, descriptor flag and stored address of each slot,
+and the program waiting at its output, to the harness state. It is proved by
+k-induction at depth 4, so it holds at any depth, and the cover run
+``desc_cover`` reaches a program at step 7 and a program after an earlier
+one at step 11.
+
+With this proof, the rule at the parity unit rests on the summing half: that
+every accepted XOR request is summed into its quarter once before the
+quarter's write-through, which ``parity_entry`` leaves undecided. The answer
+count of the descriptor module is shared by all four quarters, so a quarter
+answered twice and another not at all would pass it. That rule is assumed
+above and is part of the summing half.
+
 Completion bound with a failed die
 ----------------------------------
 
@@ -455,20 +527,81 @@ within a bound once a die has failed. A command waits in its die's queue
 until the die is picked, so a die that is never picked holds its commands
 for good, and a failed die that is never picked is never drained.
 
-The bound is meant to be composed of four parts, each proved by induction
-on the scheduler: a ready die is picked within a bound P, on a pick the head
-command of the chosen queue is dispatched or drained, every queue and pool
-holds at most its stated number of commands Q, and a failed die drains one
-command every D cycles. A command behind at most Q others on a failed die
-is then answered within (Q + 1) x (P + D) cycles of its queueing, and a read on a
-live die adds the passes that the read priority rule allows and the NAND
-times. Only the first part is proved, and only without rewrites and
-selection changes (``sched_issue``, P = 14). With both included it does not
-hold (``sched_issue_ext`` below), the other three parts have no harness
-yet, and the part for reads passed by programs and erases waits for the
-read priority rule of the scheduler guide. The harness for the whole path
-from a command's input queue to its answer is written but does not reach an
-answer, so the bound itself is checked in simulation only.
+The bound is composed of parts, each checked by induction on its own
+harness:
+
+========================================================== ==================== ======================
+Part                                                       Proof                Result
+========================================================== ==================== ======================
+A ready die is picked within P cycles                      ``sched_issue``      P = 14 without rewrites
+                                                                                and selection changes,
+                                                                                no bound with them
+On a pick, the head of one of the die's queues reaches     ``sched_dispatch``   proved, 2 cycles
+the output stage as its channel command or drain output
+Die priority rule (reads first, a parity program after at  ``sched_priority``   proved
+most one read, other programs and erases after at most
+``READ_BURST`` reads and parity programs)
+Pool admission below the limits, two records per die,      ``sched_dispatch``   proved
+room for parked reads and rewrites
+Pool counts equal to their entries and within their        ``sched_pools``      undecided, bounded
+limits                                                                          at 20 cycles
+A drained die is free again two cycles after its pick, so  ``sched_dispatch``   proved, D = P + 2
+a failed die drains one command every D cycles
+========================================================== ==================== ======================
+
+The parts give the terms of the interface guide (Performance, Completion
+bound with a failed die) as follows.
+
+- N(k). Take a read with k reads queued ahead of it on its die, and let each
+  die queue be served in order, so that at most k reads are dispatched
+  while it waits. By the priority rule each parity program dispatched while
+  the read waits needs a read dispatched since the one before, except the
+  first, so at most k + 1 pass it. The read and parity dispatches during the
+  wait are then at most 2k + 1. One other program or erase may be due when
+  the read arrives, and each further one needs ``READ_BURST`` read and
+  parity dispatches since the one before, so at most
+  1 + floor((2k + 1) / b) pass it. Their sum is N(k).
+- W_N and J. A program or erase at the head of its queue waits for at most
+  b read and parity dispatches (the priority part). At most 16 erases are
+  in the program pool (the admission and pool count parts) and every
+  program holds one of the two records of its die (the dispatch part),
+  which gives the J = 16 + 1 commands ahead of a data program.
+- K. The read pool holds at most its 288 entries, because an entry is taken
+  only while one is free, and GC and rebuild reads at most 30 of the 32
+  address entries (the admission and pool count parts).
+- W_R and W_P. Every dispatch of a die is picked at most P cycles after the
+  die is ready and reaches its channel queue 2 cycles later (the pick and
+  dispatch parts), so each command counted in W_R(k) or W_P adds P + 2
+  cycles of the scheduler to its NAND time.
+- A failed die. A drained die is ready again two cycles after the pick of
+  its drain while it has work and the drain outputs have room, so its next
+  drain comes within D = P + 2 cycles. A command with at most Q commands
+  ahead of it on a failed die is answered within (Q + 1) D cycles, where Q
+  is bounded by the pools (288 read entries and 96 program entries).
+
+The bound B is still not proved, because these steps are missing:
+
+- The pool counts are undecided (``sched_pools`` below), so the limits of
+  16 erases and 30 GC and rebuild reads rest on the admission checks and on
+  simulation.
+
+- The pick bound P holds only without rewrites and selection changes. With
+  them the issue stage alone gives no bound (``sched_issue_ext``), which
+  leaves W_R, W_P and D open in general.
+- That each die queue is served in order is not proved. The queues are
+  linked lists in the die state word and the link RAM, and the harnesses
+  give every RAM read a free value, so they take the queue flags of the die
+  as they are. The scheduler unit bench checks the order against its
+  reference model.
+- The wait of a channel completion in its completion queue, the room that
+  the issue stage reserves in the output queues, and the receivers' ready
+  on the drain outputs are not covered.
+- T_F and T_C belong to the parity and reconstruction units and are not
+  proved (see Summing in the parity unit).
+
+The harness for the whole path from a command's input queue to its answer
+is written but does not reach an answer, so B itself is checked in
+simulation only.
 
 Dispatch and drain (``sched_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -530,6 +663,127 @@ formal``. You can
 repeat it with ``make formal FORMAL_PROOFS=sched/sched_issue_ext``. With
 selection changes every other cycle, which APB allows, the same pattern
 appears with a selection change in place of the rewrite's bubble.
+
+Scheduler core harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harnesses ``sched_dispatch`` and ``sched_priority`` drive the scheduler
+core (``mdn_sched_core``, with its issue, state and pool modules) through
+the environment ``formal/sched/mdn_fv_sched_env.sv``. Every input of the
+core is free in every cycle: the heads of the input queues, channel
+completions on any channel and way, the room of every output and channel
+queue, die declarations and clears, ``die_sel_i``, held reads and late
+frees from the output stage. ``cfg.read_burst`` and ``cfg.fail_threshold``
+are constants chosen once. No property reads stored data, so the RAM
+wrappers are replaced by the models in ``formal/sched/free``, whose read
+register loads a free word in every cycle, and the proofs hold whatever the
+RAMs return. This covers rewrites, ``fail_clear``, selection changes and
+failures in any order.
+
+Note that Yosys with ``read_slang`` gives an undriven wire a separate free
+value at each of its uses. The environment therefore loads every free input
+into a register, whose input is the only use of the undriven wire.
+
+Head command to the output stage and drain rate (``sched_dispatch``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every die, the proof shows that
+
+- a pick of the issue stage is in the state stage in the next cycle, as a
+  drain exactly when the die had failed at the pick;
+- the state stage takes the head of one queue of the die (read, parity
+  record or program queue), never an empty one, and sends it as a channel
+  command to the die's channel and way, or as its drain output;
+- in the cycle after, the output stage holds that command and pushes it into
+  its channel queue, or into the address, reconstruction, program or erase
+  completion queue of its drain;
+- the die stays busy from the pick until its channel completion is taken,
+  and a drained die is free again two cycles after its pick;
+- a program, parity program or rewrite takes a record only while its die has
+  one free, a parked address read finds a free place, and a failed page is
+  pushed into the rewrite queue only while it has room;
+- the issue stage allocates pool entries only from free ones and below the
+  pool limits (see Pool limits).
+
+It is proved by k-induction at depth 3, so it holds at any depth. The cover
+run ``dispatch_cover`` reaches a channel read, a channel program or erase,
+a drained read and a drained program with reads still queued, each in the
+output stage at step 7. The issue stage reserves the room of the output
+queues before the pick, and that reservation is not part of the proof,
+because the output queues sit outside the core.
+
+Die priority rule (``sched_priority``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a tracked die, the harness counts the read and parity dispatches since
+the die's last dispatch from the program queue, or since a program or erase
+was queued on an empty program queue, and notes whether a read has been
+dispatched while a parity program waited, since the last parity dispatch.
+At every dispatch of the die, drains included, the proof shows that
+
+- exactly one queue is taken, and it is not empty;
+- a program or erase goes ahead of a queued read or a waiting parity
+  program only once the count has reached ``cfg.read_burst``;
+- no read or parity program is dispatched while a program or erase is
+  queued and the count has reached ``cfg.read_burst``;
+- a read goes ahead of a waiting parity program only if no read has done so
+  since the last parity dispatch;
+- a parity program goes ahead of a queued read only if a read has been
+  dispatched since the last parity dispatch.
+
+With ``cfg.read_burst`` at 0 the third rule leaves no read or parity
+dispatch while a program or erase is queued. The burst counter (with its
+holding register) and the parity flag ``read_passed`` equal the harness
+state, as supporting invariants. A read or program counts as queued while
+the die's queue flag is set. The flag falls when the head of the queue
+equals its tail, which the state word decides, and the harness takes it as
+it is. The proof is by k-induction at depth 3, so it holds at any depth.
+
+The cover run ``priority_cover`` (BMC to 14 cycles) reaches the drain of a
+program while a parity program waits at step 6, a parity program that
+passes a queued read at step 9, a read that passes a waiting parity program
+while a program waits one dispatch short of ``cfg.read_burst`` = 2 at
+step 9, and a program that passes a queued read at ``cfg.read_burst`` = 2
+at step 12.
+
+Pool limits (``sched_pools``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pool limits are split between two harnesses. ``sched_dispatch`` shows
+on the core that the issue stage takes at most one read entry at a time,
+each from a free entry, an address entry for a GC or rebuild read only while
+fewer than 30 are held, a program pool entry only while one is free and a
+program or erase only while fewer than 91 entries hold them, and an erase
+only while fewer than 16 are held. ``sched_pools`` assumes these rules and
+proves the counts on the pools (``mdn_sched_pools``) alone, with the
+releases of the state and output stages free under these rules of
+``mdn_sched_state`` and ``mdn_sched_out``:
+
+- a read entry is freed or held only while it is in use, a held entry is
+  not freed, and no entry is freed twice in one cycle or freed and held
+  together;
+- a program pool entry is freed only while it is in use and not already
+  waiting for its late release;
+- an address read is parked and a rewrite entry pushed only while there is
+  room, which ``sched_dispatch`` shows on the core.
+
+The RTL checks the release rules with its own assertions
+(``mdn_sched_pools_rd_free_used`` and those beside it) in simulation. The
+proof is meant to show that the count of address entries held by GC and
+rebuild reads equals those entries and stays at 30 or below, and that the
+program pool counts equal their entries (an entry stays counted until its
+late release) and stay at 91 entries that are not parity programs and 16
+erases. The harness counts the program pool in groups of 16 entries from
+the allocations and releases, so that each group has an invariant of its
+own. The proof does not close. The base case passes, and the induction step
+gave no answer in any of the forms tried, each run for 2 to 15 minutes: with bitwuzla,
+yices and boolector, with ABC's PDR, with the issue stage inside the harness
+or assumed as above, with the read and program pools apart, and with the
+count as one sum, as groups of 16 or as harness counters per group. So it
+is undecided and stays out of ``make formal``. The bounded run
+``pools_bmc`` finds no counterexample in 20 cycles (steps 0 to 19), which
+is too short to fill any pool to its limit. The same counts
+run in simulation in ``mdn_chk_sched_pools``.
 
 End to end (``sched_bound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,7 +913,20 @@ Checker                   Bound into             Assertions
 ``mdn_chk_replay_order``  ``mdn_mapc``           Every MSHR's list pops its slots in the order
                                                  they joined it, each replayed record as stored,
                                                  and the last flag exactly on the last record
+``mdn_chk_sched_parts``   ``mdn_sched_core``     The ``sched_dispatch`` and ``sched_priority``
+                                                 rules for every die: a pick in the state stage
+                                                 and the output stage two cycles later, the die
+                                                 free two cycles after a drain, one queue per
+                                                 dispatch and the priority counts, records,
+                                                 parked reads and rewrite queue room
+``mdn_chk_sched_pools``   ``mdn_sched_pools``    Pool counts equal to their entries and within
+                                                 their limits, held reads in use
 ========================= ====================== ===============================================
+
+The two scheduler part checkers are also listed in the scheduler unit
+bench (``dv/tests/sched/sched_tb.f``), so ``sched_proof`` and the other
+scheduler runs check them. They passed in ``sched_proof`` (seeds 1 to 3)
+and ``top_rb_degraded_read`` (seed 1).
 
 The valid-count and erase fence checkers learn an LBA's entry from the
 answers of the map cache, so they rely on the L2P being unmapped when the
@@ -727,13 +994,42 @@ Parity program sent after three answered        ``parity_entry`` not  ``mdn_chk_
 write-throughs (``mdn_parity_desc``)            proved (induction     (parity test in random mode,
                                                 fails at the          default build, seed 1, at
                                                 descriptor            2,555 ns)
-                                                invariant)
+                                                invariant), and a
+                                                12-cycle BMC of
+                                                ``parity_desc`` finds
+                                                the program loaded
+                                                with three quarters
+                                                answered at step 6
 Replay list head not advanced by a pop          ``replay`` fails:     ``mdn_chk_replay_order`` fails
 (``mdn_mapc_replay``)                           BMC finds a record    (``mapc_random`` seed 1)
                                                 of the tracked list
                                                 leaving out of order
                                                 at step 10
+Burst count compared with ``>`` instead of      ``sched_priority``    not run
+``>=`` (``mdn_sched_state``)                    fails: BMC finds a
+                                                read dispatched while
+                                                a due program waits,
+                                                at step 6
+Parity program ahead of every read, the         ``sched_priority``    not run
+``read_passed`` test dropped                    fails: BMC finds a
+(``mdn_sched_state``)                           parity program
+                                                passing a queued read
+                                                with no read since
+                                                the last, at step 6
+A drain does not free its die                   ``sched_dispatch``    not run
+(``mdn_sched_state``)                           fails: BMC finds a
+                                                drain that leaves its
+                                                die busy, at step 6
+Erase count lowered at the release of a parity  ``sched_pools``       not run
+entry instead of an erase (``mdn_sched_pools``) fails: BMC finds the
+                                                erase count apart
+                                                from the erase
+                                                entries at step 4
 =============================================== ===================== =============================
+
+``bash formal/sched/planted.sh`` applies the last four faults to copies of
+the RTL and fails unless a 10-cycle BMC of the named harness finds a trace
+for each.
 
 Properties still to add
 -----------------------
@@ -744,16 +1040,20 @@ These rules of the specification have no finished proof yet:
   The ``mapc`` harness checks it for the whole cache to 18 cycles, short of
   a replayed answer, and the ``replay`` harness checks the replay lists
   alone to 16 cycles, with a replay. Neither is unbounded.
-- With a failed die, every command completes within a stated bound. Only
-  the first of its four parts is proved, without rewrites and selection
-  changes (``sched_issue``), and with them the issue stage passes a ready
-  die over for 29 cycles, past the bound of 28 that was tried
-  (``sched_issue_ext``). The
-  end-to-end harness (``sched_bound``) reaches no answer, so the bound from
-  a command's input queue to its answer is checked in simulation only.
+- With a failed die, every command completes within a stated bound. The
+  dispatch, drain, priority and pool parts are proved, but the pick bound
+  holds only without rewrites and selection changes (``sched_issue``), and
+  with them the issue stage passes a ready die over for 29 cycles, past the
+  bound of 28 that was tried (``sched_issue_ext``). The order of each die
+  queue, the completion queue wait and the output room are not proved (see
+  Completion bound with a failed die). The end-to-end harness
+  (``sched_bound``) reaches no answer, so the bound from a command's input
+  queue to its answer is checked in simulation only.
 - The parity unit's summing (``parity_entry``) is written, but its
   induction does not close yet. It covers only the slots
-  taken by the streams, with the reconstruction ports idle.
+  taken by the streams, with the reconstruction ports idle. The release of
+  the parity program after the descriptor and four answered write-throughs
+  is proved on its own module (``parity_desc``).
 
 To add a proof, put its harness and ``.sby`` file in a folder under
 ``formal``, add the folder and file to the default list in

@@ -173,26 +173,40 @@ Targets not met
   and assumes the cache's order rule for one line, which no unbounded proof
   proves.
 - No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. Of its four parts, only the pick of a ready
-  die is proved (``sched_issue``, within 14 cycles), and only without
-  rewrites and changes of ``die_sel_i``. With rewrites that follow
-  completions and selection changes 8 cycles apart, the harness
+  input queue to its answer. Its dispatch, drain, priority and pool parts
+  are proved (``sched_dispatch``, ``sched_priority`` and ``sched_pools``),
+  but the pick of a ready die is proved only without rewrites and changes
+  of ``die_sel_i`` (``sched_issue``, within 14 cycles). With rewrites that
+  follow completions and selection changes 8 cycles apart, the harness
   ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
   each of its picks losing the issue slot to a completion, a rewrite's
   bubble or a selection change, so the issue stage alone gives no bound.
-  The dispatch of the head command, the queue and pool limits and the
-  drain rate have no harness, and the part for reads passed by programs
-  waits for the scheduler's read priority rule. The end-to-end harness
+  The order in which each die queue is served, the wait of a channel
+  completion in its completion queue and the output room that the issue
+  stage reserves are not proved, because the part harnesses give every RAM
+  read a free value. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
   bound. The bound is checked by the rebuild tests, and the per-die counts
   it is built from by ``mdn_chk_sched_bound``, in simulation only.
+- The scheduler's pool count proof (``make formal
+  FORMAL_PROOFS=sched/sched_pools``) is undecided. Its induction step gave no
+  answer with any solver or form that was tried, each run for 2 to 15
+  minutes, so it is left out of ``make formal``. A BMC of the same harness
+  (``pools_bmc``) finds no counterexample in 20 cycles, which is too short to
+  fill a pool. The terms K and J of the completion bound therefore rest on
+  the admission checks that ``sched_dispatch`` proves and on the pool counts
+  that ``mdn_chk_sched_pools`` checks in simulation.
 - The parity unit's share of the rule that each data page enters its
   parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
   is not proved. Its induction kept finding unreachable states that the
   supporting invariants did not yet exclude, and the last run gave no
-  answer within 1,200 s of processor time. It is left out of ``make
-  formal``. The rule is checked in simulation by
+  answer within 1,200 s of processor time. A run with ABC's PDR in place
+  of k-induction was stopped after 14 minutes without an answer. It is left
+  out of ``make formal``. The release of the parity program after its descriptor
+  and four answered write-throughs is proved on the descriptor module alone
+  (``parity_desc``), which assumes that the write unit answers each
+  quarter's write-through once. The rule is checked in simulation by
   ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
 Surviving mutants
@@ -548,3 +562,11 @@ Weaknesses
   programs of one stripe at once and ``top_cv_meta_errors`` makes the
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
+- The parity descriptor module counts the write-through answers of a slot
+  without their quarters and sends the parity program at the fourth, and
+  its assertion ``mdn_parity_four_write_throughs`` checks only that no
+  fifth answer comes. A quarter answered twice while another is still
+  outstanding would therefore release the program early. The write unit
+  answers each quarter once, which ``parity_desc`` assumes and no proof
+  shows. An assertion in the descriptor module on a per-quarter answer mask
+  would close this, and it needs the quarter on the answer port.
