@@ -3,7 +3,11 @@
 module mdn_fv_sched_pools
   import mdn_pkg::*;
   import mdn_sched_pkg::*;
-(
+#(
+    // Counts to check: program entries that are not parity, erases, GC and rebuild address
+    // entries, or all three
+    parameter int unsigned Part = 3
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -323,15 +327,59 @@ module mdn_fv_sched_pools
     end
   end
 
+  // Count the GC and rebuild address entries in the same way, in two groups of 16
+  localparam int unsigned AddrGroups = ReadPoolAddrDepth / 16;
+
+  logic [AddrGroups-1:0][4:0] addr_group;
+  logic [AddrGroups-1:0][4:0] addr_group_q;
+
+  function automatic int unsigned addr_group_of(logic [ReadPoolIdxW-1:0] idx);
+    logic [ReadPoolIdxW-1:0] slot;
+    slot = idx - ReadPoolIdxW'(ReadPoolHostDepth);
+    return 32'(slot[AddrIdxW-1:4]);
+  endfunction
+
+  function automatic logic addr_other_release(logic valid, logic [ReadPoolIdxW-1:0] idx,
+                                              int unsigned group);
+    logic [ReadPoolIdxW-1:0] slot;
+    slot = idx - ReadPoolIdxW'(ReadPoolHostDepth);
+    return valid && 32'(idx) >= ReadPoolHostDepth && !u_pools.addr_recon_q[slot[AddrIdxW-1:0]]
+        && 32'(slot[AddrIdxW-1:4]) == group;
+  endfunction
+
+  always_comb begin
+    for (int unsigned group = 0; group < AddrGroups; group++) begin
+      addr_group[group] = '0;
+      for (int unsigned slot = group * 16; slot < group * 16 + 16; slot++) begin
+        addr_group[group] = addr_group[group] + 5'(rd_used[ReadPoolHostDepth+slot]
+            && !u_pools.addr_recon_q[slot]);
+      end
+    end
+  end
+
+  // An address read allocated as GC or rebuild work, and never as reconstruction, counts
+  // from its allocation, and a release counts unless the entry was a reconstruction read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_group_q <= '0;
+    end else begin
+      for (int unsigned group = 0; group < AddrGroups; group++) begin
+        addr_group_q[group] <=
+            addr_group_q[group] + 5'(rd_alloc_addr_i && addr_group_of(addr_free_idx) == group) -
+            5'(addr_other_release(rd_free_i, rd_free_idx_i, group)) -
+            5'(addr_other_release(rd_late_free_i, rd_late_free_idx_i, group));
+      end
+    end
+  end
+
   logic [  AddrCountW:0] addr_other_flags;
   logic [ProgPoolIdxW:0] non_parity_count;
   logic [ProgPoolIdxW:0] erase_count;
 
   always_comb begin
     addr_other_flags = '0;
-    for (int unsigned slot = 0; slot < ReadPoolAddrDepth; slot++) begin
-      addr_other_flags = addr_other_flags + (AddrCountW + 1)'(rd_used[ReadPoolHostDepth+slot]
-          && !u_pools.addr_recon_q[slot]);
+    for (int unsigned group = 0; group < AddrGroups; group++) begin
+      addr_other_flags = addr_other_flags + (AddrCountW + 1)'(addr_group_q[group]);
     end
     non_parity_count = '0;
     erase_count = '0;
@@ -360,20 +408,29 @@ module mdn_fv_sched_pools
       end
 
       // Every pool count equals its flags and stays within its limit
-      assert ((AddrCountW + 1)'(addr_other_count) == addr_other_flags);
-      assert (32'(addr_other_flags) <= ReadAddrOtherMax);
-      begin
+      if (Part == 0 || Part == 3) begin
         assert (pg_np_count == non_parity_count);
         assert (32'(non_parity_count) <= ProgNonParityMax);
+        for (int unsigned group = 0; group < PgGroups; group++) begin
+          assert (non_parity_group_q[group] == non_parity_group[group]);
+        end
+      end
+      if (Part == 1 || Part == 3) begin
         assert (pg_er_count == erase_count);
         assert (32'(erase_count) <= ProgPoolEraseLimit);
         assert ((pg_used & pg_erase & pg_parity) == '0);
         for (int unsigned group = 0; group < PgGroups; group++) begin
-          assert (non_parity_group_q[group] == non_parity_group[group]);
           assert (erase_group_q[group] == erase_group[group]);
         end
-        if (u_pools.pg_free_q) begin
-          assert (32'(u_pools.pg_free_idx_q) < ProgPoolDepth && pg_used[u_pools.pg_free_idx_q]);
+      end
+      if (Part != 2 && u_pools.pg_free_q) begin
+        assert (32'(u_pools.pg_free_idx_q) < ProgPoolDepth && pg_used[u_pools.pg_free_idx_q]);
+      end
+      if (Part == 2 || Part == 3) begin
+        assert ((AddrCountW + 1)'(addr_other_count) == addr_other_flags);
+        assert (32'(addr_other_flags) <= ReadAddrOtherMax);
+        for (int unsigned group = 0; group < AddrGroups; group++) begin
+          assert (addr_group_q[group] == addr_group[group]);
         end
       end
     end

@@ -12,7 +12,7 @@ faults=(
   "sched_priority#rtl/sched/mdn_sched_state.sv#assign burst_due = b_burst_i >= read_burst_i;#assign burst_due = b_burst_i > read_burst_i;"
   "sched_priority#rtl/sched/mdn_sched_state.sv#par_any && (!b_rd_ne_i || b_par_i.read_passed);#par_any;"
   "sched_dispatch#rtl/sched/mdn_sched_state.sv#if (b_i.drain || b_empty) begin#if (b_empty) begin"
-  "sched_pools#rtl/sched/mdn_sched_pools.sv#- PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);#- PgCountW'(pg_free_q && pg_parity_span[pg_free_idx_q]);"
+  "sched_pool_erase#rtl/sched/mdn_sched_pools.sv#- PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);#- PgCountW'(pg_free_q && pg_parity_span[pg_free_idx_q]);"
 )
 
 missed=0

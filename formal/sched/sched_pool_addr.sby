@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/sched/pools.f --top mdn_fv_sched_pools
+read_slang -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I rtl/pkg -I rtl/lib -f formal/sched/pools.f -G Part=2 --top mdn_fv_sched_pools
 prep -top mdn_fv_sched_pools
 flatten
 setundef -undriven -anyseq

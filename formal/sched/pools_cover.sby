@@ -1,7 +1,7 @@
 [options]
-mode bmc
-# The depth that a run reached within 15 minutes
-depth 20
+mode cover
+vcd off
+depth 8
 
 [engines]
 smtbmc bitwuzla
