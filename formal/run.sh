@@ -7,7 +7,8 @@ cd "$(dirname "$0")/.."
 # Name each proof by its folder and .sby file under formal/
 if [ "$#" -eq 0 ]; then
   set -- meta/meta alloc/alloc_issue gc/gc_erase mapc/map_race mapc/mapc mapc/replay mapc/replay_cover \
-    sched/sched_issue sched/sched_dispatch sched/sched_priority parity/parity_desc
+    sched/sched_issue sched/sched_dispatch sched/sched_priority sched/sched_pool_prog \
+    sched/sched_pool_erase sched/sched_pool_addr parity/parity_desc
 fi
 
 # Stop a proof that runs past its limit, which counts as a failure
