@@ -27,9 +27,9 @@ counterexample, an undecided induction, a time-out or a missing tool is a
 failure. The logs and traces are written to ``build/formal/NAME``. The limit
 is 15 minutes per proof. CI (``.ci/run``) runs ``make formal`` as a separate
 step after the tests. The proofs ``mapc_cover``, ``parity_entry``,
-``sched_issue_ext``, ``sched_bound``, ``sched_pools``, ``pools_bmc``,
-``dispatch_cover``, ``priority_cover`` and ``desc_cover`` stay out of it and
-run only when you name them.
+``sched_issue_ext``, ``sched_bound``, ``pools_cover``, ``dispatch_cover``,
+``priority_cover`` and ``desc_cover`` stay out of it and run only when you
+name them.
 
 Harness rules
 -------------
@@ -67,9 +67,10 @@ load average of 46 to 61, as ``formal/run.sh`` prints them. The whole run
 took 124 s of processor time, against 88 s for the six proofs that it ran
 before the replay proof and its cover were added (measured in the same way
 at a load average below 15). The scheduler part proofs and the parity
-release proof were added later. A run of all 11 proofs at a load average
-near 19 took 132 s of processor time, 20 s of it for the three new ones, and
-their rows give the times of that run. The cover runs outside ``make formal``
+release proof were added later. A run of all 14 proofs at a load average
+near 7 took 277 s of processor time (204 s of wall time), 186 s of it for
+the six new ones, and their rows give the times of that run. The three pool
+count proofs take most of it. The cover runs outside ``make formal``
 were run once each. The machine is shared, so take the times as a guide
 only.
 
@@ -100,19 +101,19 @@ Proof                 Unit                         Method                     Re
                                                                                            formal``
 ``sched_issue``       ``mdn_sched_issue`` and      k-induction, depth 18,     proved       9 s
                       ``mdn_sched_pick``           bitwuzla
-``sched_dispatch``    ``mdn_sched_core``, RAMs     k-induction, depth 3,      proved       9 s
+``sched_dispatch``    ``mdn_sched_core``, RAMs     k-induction, depth 3,      proved       10 s
                       with free read data          bitwuzla
-``sched_priority``    as ``sched_dispatch``        k-induction, depth 3,      proved       9 s
+``sched_priority``    as ``sched_dispatch``        k-induction, depth 3,      proved       10 s
                                                    bitwuzla
-``sched_pools``       ``mdn_sched_pools``          k-induction, depth 1,      undecided,   over 900 s,
-                                                   bitwuzla                   not proved   not in
-                                                                                           ``make
-                                                                                           formal``
-``pools_bmc``         as ``sched_pools``           BMC, bitwuzla              bounded at   about 15
-                                                                              20 cycles    minutes of
-                                                                                           wall time,
-                                                                                           not in
-                                                                                           ``make
+``sched_pool_prog``   ``mdn_sched_pools``          k-induction, depth 1,      proved       41 s
+                                                   bitwuzla
+``sched_pool_erase``  as ``sched_pool_prog``       k-induction, depth 1,      proved       68 s
+                                                   bitwuzla
+``sched_pool_addr``   as ``sched_pool_prog``       k-induction, depth 1,      proved       54 s
+                                                   bitwuzla
+``pools_cover``       as ``sched_pool_prog``,      cover, bitwuzla, 8         3 of 3, the  10 s,
+                      all three counts             cycles                     last at      not in
+                                                                              step 5       ``make
                                                                                            formal``
 ``priority_cover``    as ``sched_priority``        cover, bitwuzla, 14        4 of 4, the  39 s,
                                                    cycles                     last at      not in
@@ -122,7 +123,7 @@ Proof                 Unit                         Method                     Re
                                                    cycles                     step 7       not in
                                                                                            ``make
                                                                                            formal``
-``parity_desc``       ``mdn_parity_desc``          k-induction, depth 4,      proved       2 s
+``parity_desc``       ``mdn_parity_desc``          k-induction, depth 4,      proved       3 s
                                                    bitwuzla
 ``desc_cover``        as ``parity_desc``           cover, bitwuzla            program at   5 s,
                                                                               step 7       not in
@@ -543,8 +544,10 @@ most one read, other programs and erases after at most
 ``READ_BURST`` reads and parity programs)
 Pool admission below the limits, two records per die,      ``sched_dispatch``   proved
 room for parked reads and rewrites
-Pool counts equal to their entries and within their        ``sched_pools``      undecided, bounded
-limits                                                                          at 20 cycles
+Program pool counts equal to their entries and within      ``sched_pool_prog``, proved
+their limits                                               ``sched_pool_erase``
+Count of GC and rebuild address entries equal to them and  ``sched_pool_addr``  proved
+at most 30
 A drained die is free again two cycles after its pick, so  ``sched_dispatch``   proved, D = P + 2
 a failed die drains one command every D cycles
 ========================================================== ==================== ======================
@@ -580,10 +583,6 @@ bound with a failed die) as follows.
   is bounded by the pools (288 read entries and 96 program entries).
 
 The bound B is still not proved, because these steps are missing:
-
-- The pool counts are undecided (``sched_pools`` below), so the limits of
-  16 erases and 30 GC and rebuild reads rest on the admission checks and on
-  simulation.
 
 - The pick bound P holds only without rewrites and selection changes. With
   them the issue stage alone gives no bound (``sched_issue_ext``), which
@@ -746,18 +745,19 @@ while a program waits one dispatch short of ``cfg.read_burst`` = 2 at
 step 9, and a program that passes a queued read at ``cfg.read_burst`` = 2
 at step 12.
 
-Pool limits (``sched_pools``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Pool limits (``sched_pool_prog``, ``sched_pool_erase``, ``sched_pool_addr``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The pool limits are split between two harnesses. ``sched_dispatch`` shows
-on the core that the issue stage takes at most one read entry at a time,
-each from a free entry, an address entry for a GC or rebuild read only while
-fewer than 30 are held, a program pool entry only while one is free and a
-program or erase only while fewer than 91 entries hold them, and an erase
-only while fewer than 16 are held. ``sched_pools`` assumes these rules and
-proves the counts on the pools (``mdn_sched_pools``) alone, with the
-releases of the state and output stages free under these rules of
-``mdn_sched_state`` and ``mdn_sched_out``:
+The pool limits are split between the core and the pools. ``sched_dispatch``
+shows on the core that the issue stage takes at most one read entry at a
+time, each from a free entry, an address entry for a GC or rebuild read
+only while fewer than 30 are held, a program pool entry only while one is
+free and a program or erase only while fewer than 91 entries hold them, and
+an erase only while fewer than 16 are held. The harness
+``formal/sched/mdn_fv_sched_pools.sv`` assumes these rules and checks the
+counts on the pools (``mdn_sched_pools``) alone, with the releases of the
+state and output stages free under these rules of ``mdn_sched_state`` and
+``mdn_sched_out``:
 
 - a read entry is freed or held only while it is in use, a held entry is
   not freed, and no entry is freed twice in one cycle or freed and held
@@ -769,20 +769,28 @@ releases of the state and output stages free under these rules of
 
 The RTL checks the release rules with its own assertions
 (``mdn_sched_pools_rd_free_used`` and those beside it) in simulation. The
-proof is meant to show that the count of address entries held by GC and
-rebuild reads equals those entries and stays at 30 or below, and that the
-program pool counts equal their entries (an entry stays counted until its
-late release) and stay at 91 entries that are not parity programs and 16
-erases. The harness counts the program pool in groups of 16 entries from
-the allocations and releases, so that each group has an invariant of its
-own. The proof does not close. The base case passes, and the induction step
-gave no answer in any of the forms tried, each run for 2 to 15 minutes: with bitwuzla,
-yices and boolector, with ABC's PDR, with the issue stage inside the harness
-or assumed as above, with the read and program pools apart, and with the
-count as one sum, as groups of 16 or as harness counters per group. So it
-is undecided and stays out of ``make formal``. The bounded run
-``pools_bmc`` finds no counterexample in 20 cycles (steps 0 to 19), which
-is too short to fill any pool to its limit. The same counts
+harness counts the program pool in groups of 16 entries from the
+allocations and releases, so that each group has an invariant of its own,
+and it asserts that each free entry that the pools find is free and of its
+class. Its parameter ``Part`` picks the counts to check.
+
+- ``sched_pool_prog`` proves that the count of program pool entries that
+  are not parity programs equals those entries (an entry stays counted until
+  its late release) and stays at 91 or below.
+- ``sched_pool_erase`` proves the same for erases, at 16 or below, and that
+  no entry is both a parity program and an erase.
+- ``sched_pool_addr`` proves that the count of address entries held by GC
+  and rebuild reads equals those entries and stays at 30 or below.
+
+Each is k-induction at depth 1, so it holds at any depth. The address
+entries are counted in two groups of 16 in the same way. With the counts
+kept as one sum over the flags, or with all three counts in one run, the
+induction step gave no answer in any of the forms tried, each run for 2 to
+15 minutes (bitwuzla, yices, boolector and ABC's PDR, with the issue stage
+inside the harness or assumed). The group counters of the harness are what
+let the solver close it. The cover run ``pools_cover`` reaches two erases
+with a release on its way at step 3, a hold count of 2 with one GC address
+entry at step 4 and a full set of parked reads at step 5. The same counts
 run in simulation in ``mdn_chk_sched_pools``.
 
 End to end (``sched_bound``)
@@ -1020,7 +1028,7 @@ A drain does not free its die                   ``sched_dispatch``    not run
 (``mdn_sched_state``)                           fails: BMC finds a
                                                 drain that leaves its
                                                 die busy, at step 6
-Erase count lowered at the release of a parity  ``sched_pools``       not run
+Erase count lowered at the release of a parity  ``sched_pool_erase``  not run
 entry instead of an erase (``mdn_sched_pools``) fails: BMC finds the
                                                 erase count apart
                                                 from the erase

@@ -174,9 +174,9 @@ Targets not met
   proves.
 - No proof covers the completion bound with a failed die from a command's
   input queue to its answer. Its dispatch, drain, priority and pool parts
-  are proved (``sched_dispatch``, ``sched_priority`` and ``sched_pools``),
-  but the pick of a ready die is proved only without rewrites and changes
-  of ``die_sel_i`` (``sched_issue``, within 14 cycles). With rewrites that
+  are proved (``sched_dispatch``, ``sched_priority`` and the three
+  ``sched_pool`` proofs), but the pick of a ready die is proved only
+  without rewrites and changes of ``die_sel_i`` (``sched_issue``, within 14 cycles). With rewrites that
   follow completions and selection changes 8 cycles apart, the harness
   ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
   each of its picks losing the issue slot to a completion, a rewrite's
@@ -189,14 +189,6 @@ Targets not met
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
   bound. The bound is checked by the rebuild tests, and the per-die counts
   it is built from by ``mdn_chk_sched_bound``, in simulation only.
-- The scheduler's pool count proof (``make formal
-  FORMAL_PROOFS=sched/sched_pools``) is undecided. Its induction step gave no
-  answer with any solver or form that was tried, each run for 2 to 15
-  minutes, so it is left out of ``make formal``. A BMC of the same harness
-  (``pools_bmc``) finds no counterexample in 20 cycles, which is too short to
-  fill a pool. The terms K and J of the completion bound therefore rest on
-  the admission checks that ``sched_dispatch`` proves and on the pool counts
-  that ``mdn_chk_sched_pools`` checks in simulation.
 - The parity unit's share of the rule that each data page enters its
   parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
   is not proved. Its induction kept finding unreachable states that the
