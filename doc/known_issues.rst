@@ -194,7 +194,8 @@ Targets not met
   is not proved. Its induction kept finding unreachable states that the
   supporting invariants did not yet exclude, and the last run gave no
   answer within 1,200 s of processor time. A run with ABC's PDR in place
-  of k-induction was stopped after 14 minutes without an answer. It is left
+  of k-induction was stopped after 14 minutes without an answer, and one
+  with bitwuzla in place of yices after 4 minutes. It is left
   out of ``make formal``. The release of the parity program after its descriptor
   and four answered write-throughs is proved on the descriptor module alone
   (``parity_desc``), which assumes that the write unit answers each
