@@ -693,11 +693,11 @@ For every die, the proof shows that
 - the state stage takes the head of one queue of the die (read, parity
   record or program queue), never an empty one, and sends it as a channel
   command to the die's channel and way, or as its drain output;
-- in the cycle after, the output stage holds that command and pushes it into
-  its channel queue, or into the address, reconstruction, program or erase
-  completion queue of its drain;
-- the die stays busy from the pick until its channel completion is taken,
-  and a drained die is free again two cycles after its pick;
+- in the cycle after, the output stage holds that command and uses its
+  channel queue, or the address and reconstruction queues of a drained read
+  or the program or erase completion queue of a drained program or erase;
+- a die sent to its channel is busy in both cycles after its pick, and a
+  drained die is free again two cycles after its pick;
 - a program, parity program or rewrite takes a record only while its die has
   one free, a parked address read finds a free place, and a failed page is
   pushed into the rewrite queue only while it has room;
