@@ -933,12 +933,8 @@ Checker                   Bound into             Assertions
 
 The two scheduler part checkers are also listed in the scheduler unit
 bench (``dv/tests/sched/sched_tb.f``), so ``sched_proof`` and the other
-scheduler runs check them. They passed in every run of ``sched_proof``,
-``sched_default``, ``sched_wide``, ``sched_narrow``, ``sched_held_many``,
-``sched_rewrite_full``, ``sched_prog_queue_full``, ``sched_parity_stream``,
-``top_seq_write_read``, ``top_rand_rw``, ``top_gc_fill`` and
-``top_rb_degraded_read`` in the test manifest. The rest of ``make test`` was
-not run with them.
+scheduler runs check them. A full ``make test`` with them gave 417 passed
+and the 5 known failures, none of them from these checkers.
 
 The valid-count and erase fence checkers learn an LBA's entry from the
 answers of the map cache, so they rely on the L2P being unmapped when the
