@@ -190,13 +190,15 @@ Targets not met
   and assumes the cache's order rule for one line, which no unbounded proof
   proves.
 - No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. Of its four parts, only the pick of a ready
-  die is proved, within 14 cycles (``sched_issue``), and within 24 with
-  rewrites that follow completions and changes of ``die_sel_i``
-  (``sched_issue_ext``). The dispatch of the head command, the queue and
-  pool limits and the drain rate have no harness, and the part for reads
-  passed by programs
-  waits for the scheduler's read priority rule. The end-to-end harness
+  input queue to its answer. Its dispatch, drain, priority and pool parts
+  are proved (``sched_dispatch``, ``sched_priority`` and the three
+  ``sched_pool`` proofs), and the pick of a ready die is proved within 14
+  cycles (``sched_issue``), and within 24 with rewrites that follow
+  completions and changes of ``die_sel_i`` (``sched_issue_ext``).
+  The order in which each die queue is served, the wait of a channel
+  completion in its completion queue and the output room that the issue
+  stage reserves are not proved, because the part harnesses give every RAM
+  read a free value. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
   bound. The bound is checked by the rebuild tests, and the per-die counts
@@ -205,8 +207,13 @@ Targets not met
   parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
   is not proved. Its induction kept finding unreachable states that the
   supporting invariants did not yet exclude, and the last run gave no
-  answer within 1,200 s of processor time. It is left out of ``make
-  formal``. The rule is checked in simulation by
+  answer within 1,200 s of processor time. A run with ABC's PDR in place
+  of k-induction was stopped after 14 minutes without an answer, and one
+  with bitwuzla in place of yices after 4 minutes. It is left
+  out of ``make formal``. The release of the parity program after its descriptor
+  and four answered write-throughs is proved on the descriptor module alone
+  (``parity_desc``), which assumes that the write unit answers each
+  quarter's write-through once. The rule is checked in simulation by
   ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
 Surviving mutants
@@ -660,3 +667,11 @@ Weaknesses
   with 32, and 0.413 and 1.600 with 8, because neither reads at the NAND
   read time of the default build. The relocation rate of a drive
   with sparse victims at that read time has not been measured.
+- The parity descriptor module counts the write-through answers of a slot
+  without their quarters and sends the parity program at the fourth, and
+  its assertion ``mdn_parity_four_write_throughs`` checks only that no
+  fifth answer comes. A quarter answered twice while another is still
+  outstanding would therefore release the program early. The write unit
+  answers each quarter once, which ``parity_desc`` assumes and no proof
+  shows. An assertion in the descriptor module on a per-quarter answer mask
+  would close this, and it needs the quarter on the answer port.
