@@ -418,7 +418,7 @@ Tests                             What they cover
                                   and a GC program after at most
                                   ``READ_BURST`` reads and parity programs
 ``top_sp_reads_past_credit_wait`` 200 random reads at the command port with
-                                  nine writes waiting for credits, against the
+                                  six writes waiting for credits, against the
                                   same reads alone. The rate must stay within
                                   10 % (``MEASURE`` lines)
 ``top_sp_read_in_waiting_write``  Reads inside the youngest write that waits
@@ -429,17 +429,17 @@ Tests                             What they cover
                                   window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
-``top_pr_queue_same_lba``         With the window full of writes that wait
-                                  for a superblock, two writes of LBAs 200
-                                  to 203 and a trim of LBA 202 join the write
-                                  queue. A read of LBA 201 must get the
+``top_pr_queue_same_lba``         With two writes that wait for a
+                                  superblock in the write queue, two writes
+                                  of LBAs 200 to 203 and a trim of LBA 202
+                                  join the queue. A read of LBA 201 must get the
                                   second write's handle and a read of LBA
                                   202 unmapped while the writes still wait.
                                   A flush and a write of LBA 203 follow.
                                   Once GC has freed a superblock, the flush
                                   must complete after every earlier write and
                                   LBA 202 must read unmapped
-``top_pr_flush_credit_wait``      A flush behind nine writes that wait for
+``top_pr_flush_credit_wait``      A flush behind six writes that wait for
                                   credits is taken within 3,000 cycles and is
                                   still open 2,000 cycles later. Trims of
                                   superblock 0 let GC grant credits, and the

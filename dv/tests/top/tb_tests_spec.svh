@@ -632,9 +632,13 @@ function automatic void spec_credit_world();
   chan_knobs.latency(20, 60, 200, 400);
 endfunction
 
-// Writes sent in order without waiting for their handshakes. The interface
-// guide gives no depth for the queue of writes behind the 32-unit window, so
-// the tests send only a few units past the window.
+// Write queue depth of the interface guide. A write stays in the queue while
+// the allocator takes no units, and a full queue stops the port for every
+// command, so a test that waits there must leave room for the trims that end
+// the wait.
+localparam int unsigned SpecWriteQueue = 8;
+
+// Writes sent in order without waiting for their handshakes
 mdn_ref_cmd spec_posted[$];
 
 task automatic spec_post_writes(int unsigned first_lba, int unsigned commands);
@@ -652,9 +656,10 @@ task automatic spec_post_writes(int unsigned first_lba, int unsigned commands);
   end
 endtask
 
-// Fill two superblocks, then post nine writes of four units that need
-// credits, 36 units against the 32 of the write window
-localparam int unsigned SpecWaitingWrites = 9;
+// Fill two superblocks, then post writes of four units that need credits. One
+// queue entry is kept for a flush and one so that the port still takes the
+// trims that free space.
+localparam int unsigned SpecWaitingWrites = SpecWriteQueue - 2;
 
 task automatic spec_fill_to_credit_wait(output bit waiting);
   logic [31:0] value;
