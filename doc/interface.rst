@@ -96,7 +96,7 @@ stays in the queue while the allocator takes no units (no credit, no free
 superblock, no parity slot) or while the window is full. Reads, and trims
 that do not join the queue, go on past the commands in it. Each trim unit
 takes a window entry, so while the window is full a trim waits, and the reads
-accepted after it wait with it. While 16 accepted commands are in the queue,
+accepted after it wait with it. While 8 accepted commands are in the queue,
 the port is not ready for any command, reads included, until one of them
 leaves.
 
