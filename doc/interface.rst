@@ -1110,9 +1110,12 @@ S = 5 and a program time of 64,000 cycles (120 us) the bound is 15.48 bytes
 per cycle, and 6 GB/s needs a program time of at most about 93,800 cycles
 (176 us). At the bound the stream fills S stripes back to back at the XOR
 rate and then waits t_P - (S - 1) x B / 16 cycles (2,560 in the default
-build at 120 us) for the first slot to free. A figure counted over T cycles
-between two write completions can leave that wait out, so it can reach the
-bound times (T + wait) / T.
+build at 120 us) for the first slot to free. A window of T cycles can leave
+that wait out, so the data whose programs report in it can reach the bound
+times (T + wait) / T. A count of write completions over the same window is
+not held to the bound, because a write completes a varying time after its
+program reports, and the window can take in writes whose pages reported
+before it.
 
 The scheduler's program pool gives a looser limit: it holds
 every data page from its descriptor until its program reports, and 91 of its

@@ -14,7 +14,7 @@ localparam real ReadsPerSecondTarget = 2.0e6;
 localparam real ClockHz = 533.0e6;
 
 // Commands the write queue holds ahead of the write window
-localparam int unsigned HostQueueCommands = 16;
+localparam int unsigned HostQueueCommands = 8;
 
 // Parity slots of every build
 localparam int unsigned ParitySlotCount = 5;
@@ -298,8 +298,10 @@ task automatic test_seq_write_rate();
                            bytes_per_cycle, WriteBytesPerCycleTarget));
   end
 
-  // Check the figure against the slot bound of the interface guide (Performance), allowing the
-  // one idle gap of the stream that a window between two completions can leave out
+  // Check the data pages reported at the ports against the slot bound, allowing the one idle
+  // gap of the stream that the window can leave out. The command count is not checked against
+  // it, because a completion trails its program report by a varying time, so a window between
+  // two completions can take in commands whose pages reported before it.
   stripe_bytes = real'((GroupWidth - 1) * SectorsPerPage * 4096);
   slot_bound = real'(ParitySlotCount) * stripe_bytes /
       (stripe_bytes / real'(XorBytesPerCycle) + real'(ThroughputProgramCycles));
@@ -309,9 +311,9 @@ task automatic test_seq_write_rate();
   $display("tb: slot bound %0.2f bytes per cycle, %0.2f over this window with a gap of %0.0f cycles",
            slot_bound, window_bound, slot_gap);
   $display("MEASURE top_seq_write_%0dk_slot_bound=%0.2f", units * 4, slot_bound);
-  if (bytes_per_cycle > window_bound) begin
-    report_error($sformatf("tb: sequential write %0.2f bytes per cycle over %0d cycles, above the slot bound of %0.2f (%0.2f with one gap)",
-                           bytes_per_cycle, span, slot_bound, window_bound));
+  if (port_bytes_per_cycle > window_bound) begin
+    report_error($sformatf("tb: data pages at %0.2f bytes per cycle over %0d cycles, above the slot bound of %0.2f (%0.2f with one gap)",
+                           port_bytes_per_cycle, span, slot_bound, window_bound));
   end
 
   // Check the slot count against the stripes seen at the ports
