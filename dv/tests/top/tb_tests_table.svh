@@ -391,6 +391,7 @@ task automatic test_pr_open_die_mask();
     end
     flash.program_fail_at[mdn_tb_nand::key(die, current, row)] = 1'b1;
     u_fw.write_reg(RegDieSelect, die);
+    seen = meta_record_reads.size();
     start = mdn_tb_pkg::cycle;
     write_range(next_lba, 4 * layout.data_per_row);
     next_lba += 4 * layout.data_per_row;
@@ -408,19 +409,34 @@ task automatic test_pr_open_die_mask();
       return;
     end
 
-    // A page of writes opens a new host superblock, and the clear follows its record read
-    seen = meta_record_reads.size();
-    write_range(next_lba, 4);
-    next_lba += 4;
+    // Look for an open made by the rewrite of the failed page. The rewrite goes to another
+    // superblock when the failure is reported after the stream has filled its last stripe, and
+    // the clear then comes after the open. Fresh superblocks open in ascending order here.
     delay = $urandom_range(80);
     opened = 1'b0;
-    start = mdn_tb_pkg::cycle;
-    while (!opened && mdn_tb_pkg::cycle - start < 60_000) begin
-      step();
-      for (int unsigned index = seen; index < meta_record_reads.size(); index++) begin
-        if (meta_record_reads[index].sb != current && !opened) begin
-          opened = 1'b1;
-          opened_sb = meta_record_reads[index].sb;
+    for (int unsigned index = seen; index < meta_record_reads.size(); index++) begin
+      if (meta_record_reads[index].cycle > failed_at && meta_record_reads[index].sb > current &&
+          !opened) begin
+        opened = 1'b1;
+        opened_sb = meta_record_reads[index].sb;
+        $display("tb: trial %0d, the rewrite opened superblock %0d at cycle %0d", trial, opened_sb,
+                 meta_record_reads[index].cycle);
+      end
+    end
+
+    // Otherwise a page of writes opens a new host superblock, and the clear follows its record read
+    if (!opened) begin
+      seen = meta_record_reads.size();
+      write_range(next_lba, 4);
+      next_lba += 4;
+      start = mdn_tb_pkg::cycle;
+      while (!opened && mdn_tb_pkg::cycle - start < 60_000) begin
+        step();
+        for (int unsigned index = seen; index < meta_record_reads.size(); index++) begin
+          if (meta_record_reads[index].sb > current && !opened) begin
+            opened = 1'b1;
+            opened_sb = meta_record_reads[index].sb;
+          end
         end
       end
     end
