@@ -425,8 +425,8 @@ Tests                             What they cover
                                   for credits complete with its handle plus
                                   the unit's offset within 200 cycles, while
                                   the write still waits
-``top_sp_wait_superblock``        Writes waiting for a superblock past the
-                                  window, a read inside the youngest, and
+``top_sp_wait_superblock``        Six writes waiting for a superblock in the
+                                  write queue, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
 ``top_pr_queue_same_lba``         With two writes that wait for a
