@@ -23,7 +23,7 @@ package mdn_front_pkg;
 
   // Write queue of accepted writes, flushes and trims behind them, not yet wholly in the window.
   // Waiting write units stay here rather than in the window, so the queue holds the 32 units of
-  // the window as writes of four units and as many again for trims and flushes.
+  // the window as writes of four units.
   localparam int unsigned WrCmdDepth = 8;
   localparam int unsigned WrCmdIdxW = $clog2(WrCmdDepth);
   localparam int unsigned WrCmdCountW = $clog2(WrCmdDepth + 1);
