@@ -391,11 +391,13 @@ of each of its units. A parity program is taken by its die only while one of
 the die's two records is free (interface guide, Ordering, Same die). When
 another program of its die completes later than 64 cycles before that point,
 the parity program may have waited for the record that completion frees, so it
-counts as waiting from 300 cycles after the first such completion. The write
-window holds 32 units, and the interface guide gives no depth for the queue of
-writes behind it, so the write-queue tests send nine writes of four units, 36
-units against the 32 of the window, and assume the queue holds at least two
-commands.
+counts as waiting from 300 cycles after the first such completion. A write
+that waits for credits or a superblock stays in the write queue of 8 commands,
+and the port takes no command while the queue is full. The write-queue tests
+therefore post six writes of four units, which leaves one entry for a flush
+and one so that the port still takes the trims that end the wait.
+``top_pr_queue_same_lba`` queues five commands of its own and posts two writes
+ahead of them.
 
 ================================= ===========================================
 Tests                             What they cover
