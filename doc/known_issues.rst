@@ -239,25 +239,32 @@ Weaknesses
   at the command port. Up to that point the host still offers writes and the
   write queue stays full, so the 8 commands it takes ahead of the XOR
   datapath add nothing to the count. The long runs (``make test-long
-  TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 995
-  and 245 writes over 16.5 and 32.4 program times, of which the queue's 16
-  commands are 1.6 % and 6.5 %, and give 15.45 and 15.47 bytes per cycle.
+  TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 1,007
+  and 252 writes over 16.7 and 33.4 program times, of which the queue's 8
+  commands are 0.8 % and 3.2 %, and give 15.46 and 15.45 bytes per cycle.
   The data pages programmed at the channel ports in the same windows give
-  15.43 and 15.46. The CI runs are shorter (3.1 and 4.1 program times) and
-  give 15.53 and 15.61. Counted at intake, ``top_seq_write_128k`` had
-  reported 18.02 bytes per cycle, above the 16 bytes per cycle that the
-  datapath can sum. The long-run figures were about 0.6 % above the bound of
-  (S - 1) x 240 KiB per program time that the interface guide used to state
-  (15.36 bytes per cycle). That bound took a stripe's fill to last as long
-  as the stream's average rate gives, while a stripe fills at the XOR rate
-  and the stream then waits for a slot without holding one. The NAND model's
-  program time is fixed at 64,000 cycles in these runs, so it plays no part.
-  The guide now states S x B / (B / 16 + t_P), 15.48 bytes per cycle. The
-  CI runs count over three to four program times, where the 2,560-cycle wait
-  of the stream after each five stripes can fall outside the window, so the
-  tests allow that one wait. With that check the long runs give 15.45 and
-  15.47 against 15.52 and 15.50 for their windows, and the CI runs 15.53
-  and 15.61 against 15.68 and 15.64.
+  15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
+  ``top_seq_write_128k``) are shorter (3.2 and 5.1 program times) and give
+  15.70 and 15.56 at the completions, 15.54 and 15.41 at the ports. Counted
+  at intake, ``top_seq_write_128k`` had reported 18.02 bytes per cycle,
+  above the 16 bytes per cycle that the datapath can sum. The long-run
+  figures were about 0.6 % above the bound of (S - 1) x 240 KiB per program
+  time that the interface guide used to state (15.36 bytes per cycle). That
+  bound took a stripe's fill to last as long as the stream's average rate
+  gives, while a stripe fills at the XOR rate and the stream then waits for
+  a slot without holding one. The NAND model's program time is fixed at
+  64,000 cycles in these runs, so it plays no part. The guide now states
+  S x B / (B / 16 + t_P), 15.48 bytes per cycle. A window of a few program
+  times can leave out the 2,560-cycle wait of the stream after each five
+  stripes, so the tests allow that one wait. The bound limits the data pages
+  that report in the window, and the tests hold that figure to it. The
+  completion figure is checked against the 6 GB/s target only, because a
+  write completes a varying time after its program reports. With the 8-command
+  queue, ``top_seq_write_16k`` counted 197 writes of one page in a window that
+  held 195 page reports, so its completion figure of 15.70 is above the 15.68
+  allowed for that window while the ports give 15.54. The long runs give 15.43
+  and 15.44 at the ports against 15.52 and 15.50 for their windows, and the CI
+  runs 15.54 and 15.41 against 15.68 and 15.60.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
