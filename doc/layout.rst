@@ -111,9 +111,10 @@ are the targets. Times are in picoseconds, areas in um².
 
 Note that the units were synthesized from the RTL as it stood before the
 latest changes to ``mdn_gc``, ``mdn_mapc``, ``mdn_sched``, ``mdn_alloc``,
-``mdn_meta``, ``mdn_recon``, ``mdn_regs`` and ``mdn_parity``, so the figures
-of those eight units must be measured again with ``make pnr``. The RTL of
-``mdn_front``, ``mdn_rebuild`` and ``mdn_map_arb`` has not changed since.
+``mdn_meta``, ``mdn_recon``, ``mdn_regs``, ``mdn_parity`` and
+``mdn_front``, so the figures of those nine units must be measured again
+with ``make pnr``. The RTL of ``mdn_rebuild`` and ``mdn_map_arb`` has not
+changed since.
 
 The first table holds the timing of each unit. The total negative slack
 is 0 wherever the worst slack is not negative, so it is left out.
