@@ -599,25 +599,28 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+5 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 886 of 75,961 endpoints below zero.
-  The worst of them have real depth and are not shortened yet:
+  estimate of the layout (+48 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,534 of 71,871 endpoints below
+  zero. The worst of them have real depth and are not shortened yet:
 
-  - the scheduler's pipeline register to the write data of its die state
-    register file (``u_sched``): -141 ps, 33 cells;
-  - the allocator's completion queue head to the GC pool's page mask
-    (``u_gc``): -84 ps, 35 cells;
-  - the buffer read id to the parity unit's retire part counts
-    (``u_parity``): -66 ps, 21 cells;
-  - the allocator's map queue pointer to the front end's map queue
-    (``u_front``): -54 ps, 21 cells;
-  - a reconstruction context's sent count to its XOR request (``u_recon``):
-    -46 ps, 34 cells;
-  - the map cache's write-back state to its write address (``u_mapc``):
-    -36 ps, 31 cells;
-  - the valid-count buffer's valid flags to its deltas (``u_meta``): -22 ps,
-    28 cells.
+  - the scheduler's state stage register to the rewrite entries of its
+    pools (``u_sched``): -269 ps, 39 cells;
+  - the parity unit's reconstruction job queue to its write response queue
+    (``u_parity``): -181 ps, 40 cells;
+  - the reconstruction unit's DRAM read address from ``dram_arready_i``
+    (``u_recon``): -140 ps, 33 cells;
+  - the allocator's map queue pointer to the write window's wait flags
+    (``u_front``): -115 ps, 28 cells;
+  - the valid-count buffer's valid flags to its deltas (``u_meta``): -80 ps,
+    26 cells;
+  - the scheduler's program queue pointer to the allocator's retire flag
+    (``u_alloc``): -71 ps, 28 cells;
+  - the GC pool's forward flag and the map cache's write-back address:
+    -9 and -1 ps.
 
+  In the run before this one, the scheduler's worst path was -141 ps, to
+  the write data of its die state register file, and the parity unit's
+  -66 ps.
   In the build before the relocation LBAs moved to shared slots, the worst
   paths of the scheduler, reconstruction unit, parity unit and map cache were
   -162, -145, -133 and -123 ps. The map cache's then ran from its tag stage

@@ -63,49 +63,58 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       292,732
-Registers                                     67,359
-Area, all cells                               90,916.8 um²
-Area of the 49 macros                         46,886.1 um²
-Worst slack, estimate of the layout           +5 ps (met)
-Worst slack, path reports of the netlist      -141 ps
-Endpoints below zero, path reports            886 of 75,961
+Cells (macros included)                       277,323
+Registers                                     63,156
+Area, all cells                               88,688.0 um²
+Area of the 53 macros                         46,944.1 um²
+Worst slack, estimate of the layout           +48 ps (met)
+Worst slack, path reports of the netlist      -269 ps
+Endpoints below zero, path reports            1,534 of 71,871
 ============================================  =================================
 
-The latest path by the estimate runs from the scheduler's completion stage
-(``u_sched/u_core.c_info_q``) to the GC pool's forward flag
-(``u_gc/u_pool.fwd_valid_q``). No flop array holds more than 1,024 bits, so
-the make target ends without an error.
+These figures come from ``make synth`` on the RTL with the XOR port's
+final-page hold, the flop cuts of the GC unit and the front end, and the
+kept turn of the scheduler's die pick. The latest path by the estimate runs
+from the scheduler's page link RAM (``u_sched/u_core.u_pg_ram``) to the GC
+pool's forward flag (``u_gc/u_pool.fwd_valid_q``). No flop array holds more
+than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the worst endpoint of each unit in the path reports of the
 netlist (``build/synth/units.tsv``, full paths in
-``build/synth/unit_paths.rpt``). Depth counts the cells between the start
-register or port and the end pin. Names are those of the netlist, without
-the register cell suffix.
+``build/synth/unit_paths.rpt``), from the same run. Depth counts the cells
+between the start register or port and the end pin. Names are those of the
+netlist, without the register cell suffix.
 
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              118         32
-u_regs      ``apb_paddr_i[11]``                          ``u_regs/u_log.count_q[4]``                  40          20
-u_front     ``u_alloc/u_issue.u_map_queue``              ``u_front/u_map_queue.storage_q[2][56]``     -54         21
+top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              133         30
+u_regs      ``apb_paddr_i[8]``                           ``u_regs/u_log.count_q[4]``                  231         20
+u_front     ``u_alloc/u_issue.u_map_queue``              ``u_front/u_window.wait_q[11]``              -115        28
             ``.rd_ptr_q[1]``
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[0]``             296         26
-u_mapc      ``u_mapc/u_wb.state_q[0][0]``                ``u_mapc/u_wb.aw_q[35]``                     -36         31
-u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[14]``                     67          27
-u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -66         21
-                                                         ``.u_retire.parts_q[39][4]``
-u_sched     ``u_sched/u_core.b_q[357]``                  ``u_sched/u_core.u_state_ram.gen_macros``    -141        33
-                                                         ``.gen_row[0].gen_col[0].gen_128x64``
-                                                         ``.u_macro/wdata_in[60]``
-u_meta      ``u_meta/u_vc_buf.valid_q[4]``               ``u_meta/u_vc_buf.delta_q[2][19]``           -22         28
-u_gc        ``u_alloc/u_cpl.gd_head_q[0]``               ``u_gc/u_pool.page_mask_q[0]``               -84         35
-u_recon     ``u_recon/gen_ctx[0].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[41]``                         -46         34
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                281         22
+u_map_arb   ``u_alloc/u_issue.u_map_queue``              ``u_map_arb/u_queue.storage_q[1][32]``       383         15
+            ``.rd_ptr_q[1]``
+u_mapc      ``u_mapc/u_wb.state_q[1][0]``                ``u_mapc/u_wb.aw_q[47]``                     -1          37
+u_alloc     ``u_sched/u_out.u_prog_fifo.rd_ptr_q[0]``    ``u_alloc/u_cpl.retire_q``                   -71         28
+u_parity    ``u_parity/u_write.u_recon_jobs``            ``u_parity/u_write.u_responses``             -181        40
+            ``.rd_ptr_q[0]``                             ``.storage_q[1][28]``
+u_sched     ``u_sched/u_core.b_q[364]``                  ``u_sched/u_core.u_pools.rw_idx_q[2][0]``    -269        39
+u_meta      ``u_meta/u_vc_buf.valid_q[5]``               ``u_meta/u_vc_buf.delta_q[0][18]``           -80         26
+u_gc        ``u_sched/u_core.c_info_q[63]``              ``u_gc/u_pool.fwd_valid_q``                  -9          28
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[43]``                         -140        33
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                255         23
 ==========  ===========================================  ===========================================  ==========  =====
+
+The endpoints below zero sit in the scheduler (827), the parity unit (483),
+the front end (188), the reconstruction unit (12), the metadata unit (10),
+the allocator (9), the GC unit (4) and the map cache (1). The scheduler's
+worst path now ends at the rewrite entries of its pools, behind the state
+stage's operation register, and was not shortened. The previous run of the
+same table gave -141 ps in the scheduler, at the write data of its die
+state register file.
 
 The paths below zero are listed in Known issues. These paths were shortened
 in the RTL:
@@ -206,18 +215,18 @@ are left out.
 ==========  =======  ======  ======  ==========  ==========
 Unit        Cells    Flops   Macros  Area (um²)  Macro area
 ==========  =======  ======  ======  ==========  ==========
-u_parity    27,043   6,228   10      31,563.3    27,518.8
-u_meta      18,233   4,294   5       12,819.0    10,056.0
-u_sched     59,442   13,624  26      11,165.3    2,528.3
-u_mapc      26,298   5,652   6       10,273.1    6,356.6
-u_gc        62,053   14,375  1       9,483.4     82.4
-u_front     46,318   10,833  1       7,322.9     344.0
-u_alloc     32,267   8,329   0       5,360.5     0.0
-u_recon     8,317    1,655   0       1,260.0     0.0
-u_regs      5,774    1,402   0       910.2       0.0
-u_rebuild   2,479    515     0       369.3       0.0
-u_map_arb   1,011    256     0       146.0       0.0
-top level   1,038    0       0       105.5       0.0
+u_parity    27,248   6,234   10      31,575.5    27,518.8
+u_meta      18,375   4,298   5       12,830.8    10,056.0
+u_sched     58,618   13,457  24      11,327.1    2,736.8
+u_mapc      26,647   5,652   12      10,127.7    6,206.1
+u_gc        47,968   10,597  1       7,304.3     82.4
+u_front     46,259   10,510  1       7,213.1     344.0
+u_alloc     33,066   8,336   0       5,436.1     0.0
+u_recon     8,351    1,655   0       1,264.8     0.0
+u_regs      5,947    1,402   0       914.3       0.0
+u_rebuild   2,549    515     0       369.3       0.0
+u_map_arb   1,005    256     0       144.9       0.0
+top level   1,032    0       0       104.6       0.0
 ==========  =======  ======  ======  ==========  ==========
 
 Largest register groups
