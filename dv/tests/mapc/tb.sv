@@ -448,10 +448,16 @@ module tb;
   // Reduce an update to the valid-count change that the map cache sends
   function automatic vc_change_t change_of(logic [31:0] old_entry, logic [31:0] new_entry);
     vc_change_t change;
+    l2p_entry_t old_fields;
+    l2p_entry_t new_fields;
+
+    // Cast through variables, because Verilator takes no field select on a cast
+    old_fields = l2p_entry_t'(old_entry);
+    new_fields = l2p_entry_t'(new_entry);
     change.old_mapped = (old_entry != L2pUnmapped) && (old_entry != L2pLost);
-    change.old_sb = l2p_entry_t'(old_entry).block;
+    change.old_sb = old_fields.block;
     change.new_mapped = (new_entry != L2pUnmapped) && (new_entry != L2pLost);
-    change.new_sb = l2p_entry_t'(new_entry).block;
+    change.new_sb = new_fields.block;
     return change;
   endfunction
 
