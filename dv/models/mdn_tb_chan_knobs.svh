@@ -31,6 +31,11 @@ class mdn_tb_chan_knobs;
   // Cycles a ready completion may wait before it is presented
   int unsigned cpl_delay_max = 3;
 
+  // One completion to present on an idle way of this channel, with no command behind it
+  int          spurious_channel = -1;
+  int unsigned spurious_way;
+  int unsigned spurious_sent;
+
   function void latency(int unsigned read_min, int unsigned read_max, int unsigned program_min,
                         int unsigned program_max);
     read_latency_min = read_min;

@@ -29,6 +29,9 @@ module mdn_tb_chan_seq
   mdn_tb_unit_data  captured  [WaysPerChannel] [SectorsPerPage];
   int               presented;
 
+  // Marks a presented completion that has no command behind it
+  localparam int SpuriousWay = -2;
+
   bit               trace;
 
   initial begin
@@ -195,7 +198,8 @@ module mdn_tb_chan_seq
           end
         end
       end
-      cmd_ready_o <= chance(chan_knobs.cmd_ready_pct);
+      // Take no command while a completion with no command behind it waits
+      cmd_ready_o <= chance(chan_knobs.cmd_ready_pct) && (chan_knobs.spurious_channel != Channel);
 
       outstanding = 0;
       for (int unsigned way = 0; way < WaysPerChannel; way++) begin
@@ -209,13 +213,29 @@ module mdn_tb_chan_seq
 
       // Present completions in any order across ways
       free = !cpl_valid_o;
-      if (cpl_valid_o && cpl_ready_i) begin
+      if (cpl_valid_o && cpl_ready_i && presented == SpuriousWay) begin
+        chan_knobs.spurious_channel = -1;
+        chan_knobs.spurious_sent++;
+        presented = -1;
+        free = 1'b1;
+      end else if (cpl_valid_o && cpl_ready_i) begin
         pending[presented].done = 1'b1;
         pending[presented].done_cycle = cycle;
         busy[presented] = 1'b0;
         pending[presented] = null;
         presented = -1;
         free = 1'b1;
+      end
+
+      // Present the completion with no command once the whole channel is idle
+      if (free && chan_knobs.spurious_channel == Channel && outstanding == 0 &&
+          !(cmd_valid_i && cmd_ready_o)) begin
+        presented = SpuriousWay;
+        cpl_o <= '{way: WayW'(chan_knobs.spurious_way), status: CST_OK, uncorr_mask: '0};
+        cpl_valid_o <= 1'b1;
+        free = 1'b0;
+        $display("chan: cycle %0d, channel %0d presents a completion on idle way %0d", cycle,
+                 Channel, chan_knobs.spurious_way);
       end
       if (free) begin
         ready_ways.delete();

@@ -34,6 +34,9 @@ class mdn_tb_checker;
   // Superblocks that GC erased or filled; their pages are checked as they go
   bit                            gc_touched[int unsigned];
 
+  // Victims that error 15 reported not empty, which GC leaves relocating
+  bit                            left_relocating[int unsigned];
+
   // Failed pages whose rewrite was left unmapped, so their units stay mapped
   // to them, and the superblocks that must close held because of them
   bit                            kept_failed_pages[longint unsigned];
@@ -736,6 +739,7 @@ class mdn_tb_checker;
       // GC erases a victim whose every block has failed without a NAND erase
       if (used.exists(sb) && entry.state != SB_CLOSED &&
           !(gc_touched.num() != 0 && entry.state == SB_RELOCATING) &&
+          !(left_relocating.exists(sb) && entry.state == SB_RELOCATING) &&
           !(entry.state == SB_FREE && entry.erase_count != 0 &&
             (all_unretired(sb) & ~failed_blocks(sb) & MaxDies'({NumDies{1'b1}})) == '0)) begin
         error($sformatf(

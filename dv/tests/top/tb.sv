@@ -571,6 +571,10 @@ module tb;
   `MDN_TB_TEST(cv_gc_dram_error)
   `MDN_TB_TEST(cv_fail_burst)
   `MDN_TB_TEST(cv_meta_errors)
+  `MDN_TB_TEST(cv_spurious_cpl)
+  `MDN_TB_TEST(cv_cond_update_evict)
+  `MDN_TB_TEST(cv_gc_not_empty)
+  `MDN_TB_TEST(cv_fail_repeat)
   `MDN_TB_TEST(parity_two_streams)
 
   // Failed page whose staged LBAs cannot be read back

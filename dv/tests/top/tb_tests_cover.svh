@@ -179,6 +179,207 @@ task automatic test_cv_meta_errors();
            count_log_from(ERR_SRC_META, ERR_AXI), u_dut.u_meta.drop_count_q);
 endtask
 
+// A channel presents a completion on an idle way with no command behind it.
+// The scheduler logs error 12 once and drops the completion, and traffic
+// before and after it reads back. The scheduler's own assertion on such a
+// completion is held off around it.
+task automatic test_cv_spurious_cpl();
+  longint unsigned start;
+  new_world(small_capacity());
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 32);
+  drain();
+
+  // Send the completion on the last way of the last channel
+  $assertoff(0, u_dut.u_sched.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+  chan_knobs.spurious_way = WaysPerChannel - 1;
+  chan_knobs.spurious_channel = NumChannels - 1;
+  start = mdn_tb_pkg::cycle;
+  while (chan_knobs.spurious_sent == 0 && mdn_tb_pkg::cycle - start < 20_000) begin
+    step();
+  end
+  if (chan_knobs.spurious_sent == 0) begin
+    report_error("tb: the completion with no command was never taken");
+  end
+  repeat (32) step();
+  $asserton(0, u_dut.u_sched.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+
+  // Go on writing through the same channel
+  write_range(32, 32);
+  drain();
+  read_all(64);
+  u_fw.read_log();
+  $display("tb: %0d completions with no command sent, %0d logged as error 12",
+           chan_knobs.spurious_sent, count_log_from(ERR_SRC_SCHED, ERR_SPURIOUS_CPL));
+  if (count_log_from(ERR_SRC_SCHED, ERR_SPURIOUS_CPL) != 1) begin
+    report_error("tb: expected exactly one scheduler entry with error 12");
+  end
+  checkpoint(64);
+endtask
+
+// Conditional map updates at the map cache's second stage, by outcome
+localparam logic [1:0] MapKindRequest = 2'd0;
+int unsigned cond_update_hits;
+int unsigned cond_update_merges;
+int unsigned cond_update_misses;
+
+`ifndef MDN_GATES
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_mapc.s2_valid_q && u_dut.u_mapc.s2_q.kind == MapKindRequest &&
+      u_dut.u_mapc.s2_q.op == MAP_COND_UPDATE) begin
+    cond_update_hits += u_dut.u_mapc.s2_hit;
+    cond_update_merges += u_dut.u_mapc.s2_merge;
+    cond_update_misses += u_dut.u_mapc.s2_need_mshr;
+  end
+end
+`endif
+
+// Two data pages of superblock 0 fail, so the allocator places them again
+// with conditional map updates. Meanwhile the host reads one LBA of every L2P
+// line of a 4,096-LBA drive, ten times the lines the map cache holds, with a
+// read of the written lines after every fourth. The lines of the failed pages
+// are then evicted or being fetched again when the conditional updates
+// arrive. The test fails unless at least one of them misses.
+task automatic test_cv_cond_update_evict();
+  int unsigned capacity;
+  int unsigned lines;
+  capacity = NumBlocks > 8 ? 65536 : 4096;
+  lines = capacity / 8;
+  new_world(capacity);
+  bench_check.ordered_units = 1'b0;
+  chan_knobs.latency(20, 60, 2000, 3000);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Fail row 1 of two data dies
+  for (int unsigned skip = 0; skip < 2; skip++) begin
+    flash.program_fail_at[mdn_tb_nand::key(data_die_of_first_superblock(skip), 0, 1)] = 1'b1;
+  end
+  for (int unsigned lba = 0; lba < 64; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+
+  // Sweep the L2P lines twice, reading back the written ones in between
+  for (int unsigned round = 0; round < 2; round++) begin
+    for (int unsigned line = 8; line < lines; line++) begin
+      u_host.read(line * 8 + round, 1);
+      if (line % 4 == 0) begin
+        u_host.read((line / 4) % 64, 1);
+      end
+    end
+  end
+  drain(400_000);
+  read_all(64);
+
+  $display("tb: %0d programs failed, conditional updates: %0d hits, %0d merges, %0d misses",
+           failed_programs(), cond_update_hits, cond_update_merges, cond_update_misses);
+  if (failed_programs() == 0) begin
+    report_error("tb: no program failed");
+  end
+  if (cond_update_misses + cond_update_merges == 0) begin
+    report_error("tb: every conditional map update found its line in the cache");
+  end
+  checkpoint(64);
+endtask
+
+// Every summary page of the victim reads uncorrectable on every die, so its
+// reconstruction fails and GC finds no LBA to relocate. The victim keeps its
+// valid units, error 15 names it once the erase fence gives up, and it is
+// left relocating. Its units still read back from their data pages.
+task automatic test_cv_gc_not_empty();
+  int unsigned keep[$];
+  int unsigned per_sb;
+  longint unsigned start;
+  gc_world(256, 0, 0);
+  // Every read of the summary row fails, which must not declare a die failed here
+  cfg.fail_threshold = 8'd0;
+  bring_up();
+  per_sb = units_per_superblock();
+  keep = '{12, 13, 45};
+  victim_with(keep);
+
+  // Spoil the last row of superblock 0 on every die
+  for (int unsigned die = 0; die < NumDies; die++) begin
+    flash.read_uncorr_at[mdn_tb_nand::key(die, 0, PagesPerBlock - 1)] = '1;
+  end
+  start = mdn_tb_pkg::cycle;
+  flag_by_read(45);
+
+  // Wait for the report of the victim left relocating. The log is read often, because the
+  // failed summary reads fill its 16 entries within a few hundred cycles.
+  while (count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY) == 0 &&
+         mdn_tb_pkg::cycle - start < 400_000) begin
+    repeat (64) step();
+    u_fw.read_log();
+  end
+  $display("tb: cycle %0d, %0d entries with error 15", mdn_tb_pkg::cycle,
+           count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY));
+  if (count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY) == 0) begin
+    report_error("tb: no error 15 for the victim whose summary cannot be read");
+  end
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].code == ERR_NOT_EMPTY) begin
+      bench_check.left_relocating[u_fw.log_entries[index].info] = 1'b1;
+      if (u_fw.log_entries[index].info != 0) begin
+        report_error($sformatf("tb: error 15 names superblock %0d, expected 0",
+                               u_fw.log_entries[index].info));
+      end
+    end
+  end
+  flash.read_uncorr_at.delete();
+  read_all(per_sb);
+  checkpoint(per_sb);
+endtask
+
+// The next programs on two data dies fail while slow programs keep many
+// pages in flight, so failed and drained pages wait for their rewrites side
+// by side in the scheduler's rewrite queue. Every write must still complete
+// and read back. The test prints the most rewrite queue entries in use, and
+// a queue that fills must log error 13.
+int unsigned rewrite_peak;
+
+`ifndef MDN_GATES
+always @(posedge clk) begin
+  if (rst_n && $countones(u_dut.u_sched.u_core.u_pools.rw_valid_q) > rewrite_peak) begin
+    rewrite_peak = $countones(u_dut.u_sched.u_core.u_pools.rw_valid_q);
+  end
+end
+`endif
+
+task automatic test_cv_fail_repeat();
+  int unsigned fails;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  // Keep the failing dies from being declared failed, which would start a rebuild
+  cfg.fail_threshold = 8'd0;
+  chan_knobs.latency(20, 60, 3000, 4000);
+  bring_up();
+  u_host.quiet = 1'b1;
+  if (!$value$plusargs("fails=%d", fails)) begin
+    fails = 3;
+  end
+
+  // Fail the next programs on two data dies
+  for (int unsigned skip = 0; skip < 2; skip++) begin
+    flash.program_fails_on_die[data_die_of_first_superblock(skip)] = fails;
+  end
+  for (int unsigned lba = 0; lba < 128; lba += 8) begin
+    u_host.write(lba, 8);
+  end
+  u_host.flush();
+  drain(200_000);
+  read_all(128);
+  u_fw.read_log();
+  $display("tb: %0d programs failed, at most %0d rewrite queue entries, %0d entries with error 13",
+           failed_programs(), rewrite_peak, count_log_from(ERR_SRC_SCHED, ERR_REWRITE_FULL));
+  if (rewrite_peak == RewriteDepth && count_log_from(ERR_SRC_SCHED, ERR_REWRITE_FULL) == 0) begin
+    report_error("tb: the rewrite queue filled, but no scheduler entry has error 13");
+  end
+  checkpoint(128);
+endtask
+
 // Final pages of both streams
 
 // Each stripe's last unit taken at the parity unit's XOR port, with the
