@@ -196,13 +196,18 @@ task automatic test_cv_spurious_cpl();
   chan_knobs.spurious_way = WaysPerChannel - 1;
   chan_knobs.spurious_channel = NumChannels - 1;
   start = mdn_tb_pkg::cycle;
-  while (chan_knobs.spurious_sent == 0 && mdn_tb_pkg::cycle - start < 20_000) begin
+  while (!(u_dut.u_sched.u_core.u_issue.a_valid_o &&
+           u_dut.u_sched.u_core.u_issue.a_op_o.op == mdn_sched_pkg::OP_SPURIOUS) &&
+         mdn_tb_pkg::cycle - start < 20_000) begin
     step();
   end
   if (chan_knobs.spurious_sent == 0) begin
     report_error("tb: the completion with no command was never taken");
   end
-  repeat (32) step();
+
+  // Turn the assertion back on as soon as the completion has left the issue stage. The
+  // assertoff also stops the cover points in Verilator, and the error entry must be counted.
+  step();
   $asserton(0, u_dut.u_sched.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
 
   // Go on writing through the same channel
