@@ -64,6 +64,35 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 the resumed walk also stops at superblock 4 after error 15
                                 for superblock 3, so the run ends at the watchdog (not
                                 analysed). See the reset without quiesce under Weaknesses.
+vl_alloc_default                Seed 1 of the allocator bench's random test in the default
+                                build, in Verilator: at cycle 8,022 the bench reports a
+                                rewrite of pool entry 106 that did not fail, and then map
+                                updates with no accepted descriptor and wrong XOR
+                                requests. It fails the same way from a zero start and from
+                                a random start. Seed 2 passes, and so does
+                                ``alloc_random`` in the simulator on seeds 1 to 3, whose
+                                random streams differ. Not analysed.
+vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoint finds
+                                dies 0 to 3 of superblock 3 programmed in row 1, past its
+                                summary row 0. ``top_pr_l2p_writeback`` passes in the
+                                simulator, whose random stream differs. Not analysed.
+vl_top_sp_read_in_waiting_write Seed 1, proof build, in Verilator: the reads inside the
+                                youngest waiting write are not taken within 3,000 cycles.
+                                ``top_sp_read_in_waiting_write`` passes in the simulator.
+                                Not analysed.
+vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of LBA 134 is
+                                not taken within 3,000 cycles while no write waits for a
+                                superblock at the port. ``top_sp_wait_superblock`` passes
+                                in the simulator. Not analysed.
+top_cv_fail_repeat              Seed 1, proof build, failure threshold off, programs of
+                                3,000 to 4,000 cycles, 128 LBAs written at once: the next
+                                six programs on each of dies 1 and 2 fail. The rewrites
+                                keep landing on those dies in superblock 0, and after the
+                                failures of rows 0 to 4 the allocator holds
+                                ``prog_cpl_ready`` low with a completion waiting, issues
+                                no program and leaves 17 commands open, with three parity
+                                slots free. Four failures a die pass and five hang. Not
+                                analysed further.
 =============================== ==========================================================
 
 Seed sweep
