@@ -200,6 +200,59 @@ and a piece of the first line's text, and the script refuses an entry whose
 text has moved. The target fails when a unit is below 90 % of its lines or
 branches, or an uncovered line has no reason.
 
+The coverage manifest holds one seed of most unit tests and proof-build
+top-level tests of the CI manifest, and default-build runs of the
+allocator, GC, metadata and rebuild benches, because the proof build has
+no group after the first. The top-level tests run in the proof build only,
+so that one top-level model is built. The known failures that end at their
+watchdog after a long run (``top_rb_slot_pressure``,
+``top_sp_seq_write_degraded``) are left out. ``top_rb_parity_held`` keeps
+its reads at 20,000 cycles, so its coverage run has a limit of 2,700 s
+(``timeout=2700``) in place of the runner's 900 s.
+
+The tests below drive error and corner paths that the other tests leave
+unreached. Each checks every read against the reference model and ends
+with a checkpoint, unless it states otherwise.
+
+============================== =============================================
+Tests                          What they cover
+============================== =============================================
+``top_cv_record_read_error``   The first DRAM read of every superblock
+                               record fails, logged by the metadata unit
+                               and the allocator
+``top_cv_gc_dram_error``       The first beat of every GC handle fails on
+                               the GC buffer port, and the victim is still
+                               relocated and erased
+``top_cv_fail_burst``,         Every program of row 0 fails (``_pair``: on
+``top_cv_fail_pair``           dies 1 and 2 only), and each failure is
+                               logged once by the scheduler and once by the
+                               allocator
+``top_cv_meta_errors``         DRAM read errors on the staging beats and
+                               buffer write errors on the summary handles
+                               in one summary copy
+``top_cv_spurious_cpl``        A channel completion on an idle way with no
+                               command behind it: exactly one error 12,
+                               and traffic before and after it reads back.
+                               The scheduler's assertion on such a
+                               completion is held off around it
+``top_cv_cond_update_evict``   Two data pages fail while the host reads
+                               one LBA of every L2P line of a 4,096-LBA
+                               drive, so the conditional updates of the
+                               rewrites find their lines evicted or being
+                               fetched. The test fails unless one of them
+                               misses or merges
+``top_cv_gc_not_empty``        The summary row of the victim reads
+                               uncorrectable on every die, so GC relocates
+                               nothing. Error 15 must name the victim,
+                               which the checkpoint then accepts as
+                               relocating
+``top_cv_fail_repeat``         The next six programs on two data dies fail
+                               with the failure threshold off and slow
+                               programs. Every write must complete and read
+                               back, and a full rewrite queue must log
+                               error 13 (listed in the known issues)
+============================== =============================================
+
 GC tests
 --------
 
