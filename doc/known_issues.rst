@@ -555,19 +555,32 @@ Weaknesses
   nearly the same text. The units laid out alone meet the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
-  runs took about an hour on three cores of the shared machine under a load
-  average of 65 to 95, and the top-level model alone took 22 minutes to
-  build on one core there. That does not fit beside the rest of the CI in its
-  fifteen minutes, so the target is run by hand.
-- The coverage runs leave out ``top_rb_parity_held``, which runs into the
-  runner's 900-second limit in Verilator with coverage counted, and so writes
-  no coverage file.
-- The coverage table was measured before the latest changes to the GC,
-  scheduler and metadata units were merged, and before ``credit_zero`` was
-  limited to an enabled host stream. Until ``make coverage`` runs again, its
-  line numbers for those units and the count of that point (which then
-  included the cycles before the table was initialized) are out of date.
+- ``make coverage`` is not a step of ``.ci/run`` yet, but it fits the CI's
+  budget and can join it. On the shared eight-core machine, under a load
+  average near 20, ``make coverage JOBS=2 VERILATOR_JOBS=1`` took 27 minutes
+  and 42.8 processor-minutes. Of these, 19.2 went to the 20 model builds (5.9
+  to the top-level model, which builds on one core), 22.9 to the 86
+  top-level runs, 0.7 to the 74 unit runs and a few seconds to the merge.
+  ``JOBS=3`` took 22 minutes and 42.0 processor-minutes. With the 49 to 53
+  processor-minutes of the other steps that stays below 110, and on a
+  machine with two free cores it should add 21 to 27 minutes to the half
+  hour expected for the rest. Before the coverage manifest grew from 102 to
+  160 runs, ``JOBS=3`` took 9 minutes and 26.3 processor-minutes on a lightly
+  loaded machine, with the top-level model built in 4.6 minutes. The hour
+  and the 22-minute model build measured earlier were under a load average
+  of 65 to 95.
+- ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
+  of its own. It took 75 processor-seconds in the last run, well below the
+  runner's 900 s, and the limit guards it on a loaded machine.
+- The coverage table is of the RTL on which these tests were written, before
+  the latest changes to the metadata table and the registers were merged.
+- Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
+  Failing tests). The three top-level tests among them stay out of the
+  coverage manifest, and ``alloc_random`` runs there on seed 2.
+- In Verilator, ``$assertoff`` also stops the cover points.
+  ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
+  as soon as the completion has left the issue stage, before its error entry
+  reaches the log.
 - The cover point ``err_front_axi`` can never be hit, because the map cache
   issues a failed L2P read again and never answers a lookup with an error.
   The front end's path for a lookup error is kept for a map cache that does.
@@ -577,3 +590,6 @@ Weaknesses
   programs of one stripe at once and ``top_cv_meta_errors`` makes the
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
+  ``top_cv_fail_repeat`` was written to fill the rewrite records, but with
+  five or more failures on each of two dies the allocator stops with five
+  of the eight in use (see Failing tests), and with four they peak at two.
