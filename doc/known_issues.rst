@@ -86,13 +86,15 @@ vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of L
                                 in the simulator. Not analysed.
 top_cv_fail_repeat              Seed 1, proof build, failure threshold off, programs of
                                 3,000 to 4,000 cycles, 128 LBAs written at once: the next
-                                six programs on each of dies 1 and 2 fail. The rewrites
-                                keep landing on those dies in superblock 0, and after the
-                                failures of rows 0 to 4 the allocator holds
-                                ``prog_cpl_ready`` low with a completion waiting, issues
-                                no program and leaves 17 commands open, with three parity
-                                slots free. Four failures a die pass and five hang. Not
-                                analysed further.
+                                six programs on each of dies 1 and 2 fail, and 17 commands
+                                never complete. The allocator waits on itself. Its
+                                completion stage holds ``prog_cpl_ready`` low to push a
+                                fifth rewrite into the host stream's full rewrite queue.
+                                The stream places none of the four queued rewrites,
+                                because a data page of the older superblock is still
+                                outstanding (``old_data_q``), and that page's completion
+                                waits at the port behind a parity completion. Four
+                                failures a die pass and five hang.
 =============================== ==========================================================
 
 Seed sweep
