@@ -92,9 +92,9 @@ top_cv_fail_repeat              Seed 1, proof build, failure threshold off, prog
                                 fifth rewrite into the host stream's full rewrite queue.
                                 The stream places none of the four queued rewrites,
                                 because a data page of the older superblock is still
-                                outstanding (``old_data_q``), and that page's completion
-                                waits at the port behind a parity completion. Four
-                                failures a die pass and five hang.
+                                counted outstanding (``old_data_q``), and no completion is
+                                taken while the port is held (the next is a parity page
+                                of superblock 0). Four failures a die pass and five hang.
 =============================== ==========================================================
 
 Seed sweep
