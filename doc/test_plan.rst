@@ -204,9 +204,11 @@ The coverage manifest holds one seed of most unit tests and proof-build
 top-level tests of the CI manifest, and default-build runs of the
 allocator, GC, metadata and rebuild benches, because the proof build has
 no group after the first. The top-level tests run in the proof build only,
-so that one top-level model is built. The known failures that end at their
-watchdog after a long run (``top_rb_slot_pressure``,
-``top_sp_seq_write_degraded``) are left out. ``top_rb_parity_held`` keeps
+so that one top-level model is built. The long runs
+``top_rb_slot_pressure``, ``top_hz_held_slot_rebuild`` and
+``top_sp_seq_write_degraded``, the known failure
+``top_rb_reset_gc_in_flight`` and the three tests that fail in Verilator
+(see the known issues) are left out. ``top_rb_parity_held`` keeps
 its reads at 20,000 cycles, so its coverage run has a limit of 2,700 s
 (``timeout=2700``) in place of the runner's 900 s.
 
