@@ -340,7 +340,7 @@ it. Its findings are below.
        victim whose erase would free a superblock waits for that read
        through the erase fence, so nothing moves.
      - Hang
-     - Accepted writes not yet in the window wait in a queue of 16 commands
+     - Accepted writes not yet in the window wait in a queue of 8 commands
        that reads compare with, and an overlapping read completes at once
        with that write's handle plus its offset. The window and the queue
        match only writes accepted before the read. The interface guide
@@ -369,7 +369,7 @@ it. Its findings are below.
        lending slot when the previous freed slot went to a stream.
      - ``parity_random`` (unit, lending model of the bench),
        ``top_rb_slot_pressure`` (seeds 1 to 9 in the seed sweep),
-       ``top_sp_seq_write_degraded`` (top level, on the known-issues list)
+       ``top_sp_seq_write_degraded`` (top level)
    * - C4
      - The SRAM table of the changed plan adds up to about 129.4 KiB of
        macros, and to about 129 KiB of bits used, against 128 KiB.
@@ -386,7 +386,8 @@ it. Its findings are below.
      - Target miss
      - The XOR port takes one final page at a time and holds the other
        stream's final page until the first has been summed, and the
-       1,200 cycles count from acceptance at the port. The hold is not in
-       the design yet (see the known-issues list).
+       1,200 cycles count from acceptance at the port. The hold is in the
+       parity unit, which also holds a final page's data units until the
+       earlier units of their own stripe are summed.
      - ``top_sp_two_streams_close`` and ``top_parity_two_streams`` (top
-       level, both on the known-issues list)
+       level), ``parity_final_hold`` (parity unit)

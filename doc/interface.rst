@@ -86,7 +86,7 @@ one of them is done, and still accepts writes of any size, commands of one
 unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
 offered command.
 
-Writes and flushes pass through a write queue of 16 commands, in the order
+Writes and flushes pass through a write queue of 8 commands, in the order
 in which they were accepted. A trim joins the queue when a write or trim
 already in it covers one of its LBAs, and otherwise goes with the reads. A
 command leaves the queue when each of its units has an entry in the write
@@ -408,8 +408,10 @@ either order can be seen and both are correct. Every test named here runs in
        data of the write.
      - ``top_overwrite``, ``top_rand_rw``
    * - Two writes of one LBA
-     - The later one's data stays, also while both are in the write window.
-     - ``top_overwrite``
+     - The later one's data stays, also while both are in the write window
+       or wait in the write queue. A read accepted after both is answered
+       with the later one's handle.
+     - ``top_overwrite``, ``top_pr_queue_same_lba``
    * - Read of an LBA and a later trim of it
      - The read returns the data from before the trim, also when it is
        still on NAND as the trim is taken. Later reads return unmapped.
@@ -420,13 +422,20 @@ either order can be seen and both are correct. Every test named here runs in
        waits for the allocator. A trim that meets an older write or trim in
        the window waits at the front end, and the host stream pads its open
        page so that the wait ends.
-     - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``
+     - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``,
+       ``top_pr_queue_same_lba``
+   * - Read of an LBA and an earlier trim of it that waits in the write
+       queue behind a write
+     - The read completes unmapped (loc 3) without waiting for the write,
+       because the trim is the newest request of the LBA accepted before
+       it.
+     - ``top_pr_queue_same_lba``
    * - Writes, trims and flushes at the port while the write window is full
        or the allocator takes no units
      - Writes and flushes, and trims of LBAs that a queued write covers, are
        accepted into the write queue and wait there in acceptance order.
        Reads and other trims accepted behind them go on, but a trim waits
-       for a window entry while the window is full. While 16 commands are in
+       for a window entry while the window is full. While 8 commands are in
        the queue, the port is not ready for any command.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
        ``top_sp_wait_superblock``, ``front_queue``
@@ -444,6 +453,11 @@ either order can be seen and both are correct. Every test named here runs in
        stripe that holds the last of them. Writes accepted after the flush
        complete in any order with it.
      - ``top_flush_pad``
+   * - Flush and writes that wait in the write queue for credits or a free
+       superblock
+     - The flush is accepted into the queue behind them and completes after
+       every one of them, once GC has granted credits or freed a superblock.
+     - ``top_pr_queue_same_lba``, ``top_pr_flush_credit_wait``
    * - Command whose tag is in flight
      - Rejected with status tag busy. The command holding the tag is not
        disturbed.
@@ -517,6 +531,54 @@ either order can be seen and both are correct. Every test named here runs in
      - The commands are not affected. The image and the L2P table in DRAM
        are consistent only after the stop sequence of `Start-up sequence`_.
      - ``top_pr_table_commands``
+   * - ``TABLE_INIT`` or ``TABLE_LOAD`` while ``STATUS.ENABLED`` is set
+     - Refused with ``pslverr``. No table command starts, also none written
+       in the same write, and ``TABLE_READY`` is kept. A ``MAP_CLEAN`` in
+       the same write runs. Commands, GC, the rebuild and the map cache go
+       on unaffected.
+     - ``top_pr_table_live``, ``top_pr_table_commands``, ``regs_default``
+   * - ``TABLE_INIT`` or ``TABLE_LOAD`` with ``CTRL.ENABLE`` clear while
+       commands, victims or rebuild jobs are still in flight
+     - Forbidden. The command runs and rewrites the superblock table under
+       the work in flight, which can then lose data. Write it after a reset,
+       or once ``STATUS.IDLE`` is set and ``REBUILD_STATUS.BUSY`` is clear.
+       The map cache keeps its lines across a table command, so without a
+       reset the L2P table in DRAM must be the one that the cache was last
+       cleaned to.
+     - Not tested, because it is forbidden
+   * - ``TABLE_SAVE`` and the erase of a victim
+     - A victim stays relocating in the table until its erase result is
+       taken. The save reads the whole table while no table update runs, so
+       the image holds the victim relocating, with valid count 0 and its
+       erase count unchanged, while its erase is queued or running, also
+       after a member's erase has failed, and free with its erase count
+       raised by one once every member's erase has reported. ``TABLE_LOAD`` makes a relocating victim closed and keeps
+       its counts and flags, and GC takes it again like any closed
+       superblock. When the map-cache clean before the save came after the
+       victim's relocation, GC finds no valid sector in it and erases it,
+       raising the erase count by one. If the erase had already run on NAND
+       when the reset came, the block is erased twice and counted once.
+     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``
+   * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
+       stream opens a superblock
+     - Order free. The member mask holds the die if the clear took effect
+       (or the declaration had not) by the cycle in which the open takes
+       its masks, and leaves it out otherwise. Both are safe. A die that is
+       left out by a late clear is used again from the next open. A failed
+       die that is in the mask has its programs completed as failures and
+       placed again and its reads rebuilt, and the rebuild closes the
+       superblock early when its walk reaches it.
+     - ``top_pr_open_die_mask``, ``top_rb_queued_open``
+   * - Read of a page in a stripe whose parity was not programmed before a
+       reset without quiesce
+     - The read goes to NAND as usual and returns the data (loc 0) while
+       its NAND read succeeds. The block does not know which stripes of a
+       superblock left open by the reset have parity, so a read whose NAND
+       read fails is rebuilt with the unwritten parity page and returns
+       wrong data (see the known issues). The stop sequence of `Start-up
+       sequence`_ avoids it, because quiesce pads every open stripe and
+       programs its parity.
+     - ``top_pr_reset_open_stripe``
    * - ``CTRL.QUIESCE`` and GC victims in flight
      - No new victim is picked. The victims already picked are finished
        before ``STATUS.IDLE`` rises.
@@ -542,6 +604,15 @@ either order can be seen and both are correct. Every test named here runs in
        from before the reset appears after it.
      - ``top_reset_traffic``, ``top_pr_reset_first_cycle``,
        ``top_rb_reset_abrupt``
+   * - Reset without quiesce, after ``MAP_CLEAN`` and ``TABLE_SAVE``, and
+       host writes, trims and GC relocations in flight
+     - After ``TABLE_LOAD`` each LBA reads as the newest write or trim left
+       it that completed before ``MAP_CLEAN`` was written, or as a write or
+       trim accepted after that one left it (the write's data, or unmapped
+       for a trim). A relocation in flight leaves the data where it was or
+       at its new page. No LBA reads an erased page or another LBA's data,
+       because a read never returns wrong data.
+     - ``top_reset_reload``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
@@ -611,7 +682,10 @@ its member mask holds every die whose block is not retired and which is not
 failed. This keeps the drive writing after failures on most of its dies (for
 example every die of one stripe). The member mask is fixed at open, so a
 failure reported after a superblock has opened leaves that superblock
-unchanged. Its rotation ``r`` is a counter advanced by
+unchanged. The open takes the failed and excluded dies of a single cycle,
+after it has read the superblock record, so a ``DIE_COMMAND`` written while
+a stream opens a superblock may or may not reach its mask (see `Requests that
+meet`_). Its rotation ``r`` is a counter advanced by
 one at each open, modulo ``W``.
 
 A stream fills its superblock row by row and each row group by group. A
@@ -727,14 +801,27 @@ RECON_HANDLE    128                  Reconstruction, 32 for each of four
                                      reconstructions in flight
 =============== ==================== ======================================
 
-The parity-program target below holds while the buffer's read latency plus
-its write-response latency stays within 128 cycles and host writes arrive no
-faster than the XOR datapath takes them, one unit every 256 cycles (about
-8.5 GB/s at 533 MHz, above the 6 GB/s sequential-write figure). Writes sent
-faster queue in front of the XOR datapath, and that queueing adds to the
-figure. Writes must also stay within the program-pool bound under
-Performance, because a data page that waits for a pool entry waits at the
-allocator, and that wait adds to the figure too.
+The parity unit's XOR port takes the units of one final page at a time. A
+final page is held at the port while a final page of the other stream has
+been taken and is not yet summed into its slot, and the data units of a
+final page are also held while earlier units of their own stripe are not yet
+summed. Pad units of a final page are not held for their own stripe. The
+units of a stripe's final page go ahead of all other XOR work once taken.
+
+The parity-program target below counts from the cycle in which the XOR port
+takes the last data unit of the stripe to the cycle in which the parity
+program is issued to its die, less the cycles in which that die is busy with
+other commands. The wait of a final page at the XOR port is not part of it.
+The target holds while the buffer's read latency plus its write-response
+latency stays within 128 cycles. A final page waits at the port for at most
+the units summed ahead of it, each of which takes 256 cycles of the XOR
+datapath (16 bytes a cycle) plus the read latency. Writes that arrive faster
+than the datapath takes them, one unit every 256 cycles (about 8.5 GB/s at
+533 MHz, above the 6 GB/s sequential-write figure), queue in front of the
+port, so the time from a write's acceptance at the host port to its parity
+program grows with that queue although the figure holds. Writes must also
+stay within the program-pool bound under Performance, because a data page
+that waits for a pool entry waits at the allocator.
 
 Unmapped rewrites
 -----------------
@@ -919,8 +1006,8 @@ DRAM
 Command intake                                       one command per two
                                                      cycles, one unit per
                                                      cycle
-Parity program issued after the last data unit of    within 1,200 cycles
-its stripe is accepted
+Parity program issued after the XOR port takes the   within 1,200 cycles
+last data unit of its stripe (see `Buffer use`_)
 Sequential write, 16 KiB and 128 KiB commands,       6 GB/s (11.26 bytes
 queue depth 256                                      per cycle)
 Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
@@ -949,8 +1036,10 @@ t_O         Slowest NAND program or erase, parity programs included
 b           ``READ_BURST``
 G           Group width W
 H           Host read units in flight, at most 2,048
-A           GC and rebuild reads in the scheduler's read pool, 32, each of
-            which can need four reconstructions
+A           GC and rebuild reads in the scheduler's read pool, 30, each of
+            which can need four reconstructions. The pool has 32 address
+            entries, and 2 of them are kept for the member reads of
+            reconstructions, which never need a reconstruction themselves.
 K           Reads that can queue on one die: min(R - 1, H + A + 3), where R is
             the scheduler's read pool (288 entries) and A + 3 covers the GC
             and rebuild reads and one member read of each of 4
@@ -994,9 +1083,9 @@ may be degraded reads. Every command therefore completes within
    B = max(T_F, T_C) + PAD_IDLE + W_N + B_D
 
 For example, in the proof build with b = 8, G = 4, t_R = 60, t_O = 300,
-``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 51, N(51) = 65,
-W_R(51) = 22,980, T_C = 24,004, W_P = 660, W_N = 48,960, T_F = 52,140 and
-B = 1,094,552 cycles. The bound is loose at the pool limits, but the
+``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 49, N(49) = 63,
+W_R(49) = 22,260, T_C = 23,284, W_P = 660, W_N = 48,960, T_F = 52,140 and
+B = 1,021,344 cycles. The bound is loose at the pool limits, but the
 per-die counts are reached: a die that keeps parity programs back to back
 serves one read per parity program, so a member read with k reads ahead of
 it waits for about k parity programs.
@@ -1007,10 +1096,25 @@ completing every program 64,000 cycles (120 us) and every read 24,000 cycles
 (45 us) after the command is taken, with no channel backpressure.
 
 A parity slot is held from the open of its stripe until its parity program
-reports, and one of the five slots is always filling. Sequential write is
-therefore bounded by (S - 1) x 240 KiB per program time with S = 5 slots in
-the default build, which reaches 6 GB/s only with a program time of about
-160 us or less. The scheduler's program pool gives a looser limit: it holds
+reports. A stripe fills no faster than the XOR datapath sums it, 16 bytes per
+cycle, so each stripe holds its slot for at least B / 16 + t_P cycles, where
+B is the data of one stripe in bytes (240 KiB in the default build) and t_P
+is the program time in cycles. A stream opens a stripe only when a slot is
+free, so with S slots sequential write is bounded by
+
+   S x B / (B / 16 + t_P) bytes per cycle
+
+while t_P is at least (S - 1) x B / 16 cycles (61,440 in the default build).
+Below that the 16 bytes per cycle of the XOR datapath is the limit. With
+S = 5 and a program time of 64,000 cycles (120 us) the bound is 15.48 bytes
+per cycle, and 6 GB/s needs a program time of at most about 93,800 cycles
+(176 us). At the bound the stream fills S stripes back to back at the XOR
+rate and then waits t_P - (S - 1) x B / 16 cycles (2,560 in the default
+build at 120 us) for the first slot to free. A figure counted over T cycles
+between two write completions can leave that wait out, so it can reach the
+bound times (T + wait) / T.
+
+The scheduler's program pool gives a looser limit: it holds
 every data page from its descriptor until its program reports, and 91 of its
 96 entries are open to data pages, which at 6 GB/s allows a program time of
 at most about 132,000 cycles (248 us).

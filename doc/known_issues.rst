@@ -17,39 +17,6 @@ top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and 
                                 the 128-cycle bound), a flush after one 16 KiB write
                                 programs its parity 1,207 cycles after the flush in the
                                 proof build, against 1,200.
-top_parity_two_streams          Seed 1: GC relocates 60 units while the host writes 16 KiB
-                                commands at an eighth of the XOR rate. Counted from the
-                                acceptance of a stripe's last unit at the XOR port, with
-                                the parity die idle, 8 of the 16 stripes take 1,647 to
-                                4,029 cycles, against 1,200. The two worst are host
-                                stripes whose final page was taken while the GC
-                                stream's was being summed, because the XOR port does not
-                                yet hold a final page for the other stream's (see
-                                Targets not met). The others had 5 to 9 earlier units of
-                                their own stream outstanding at the port. The 7 stripes
-                                with only their final page outstanding take at most
-                                1,162 cycles.
-top_sp_two_streams_close        Seed 1: the parity unit reads the last unit of host stripe
-                                superblock 2 row 4 at cycle 79,395 and that of GC stripe
-                                superblock 3 row 5 at cycle 80,437. The GC parity program
-                                follows 594 cycles after its read, but the host one only at
-                                cycle 82,047, 2,404 cycles with its die idle, against 1,200.
-                                Host rows 3, 5 and 6 miss the same way (1,817 to 2,375), and
-                                every other stripe takes 52 to 563 cycles with its die idle.
-                                Waits for the
-                                XOR port that takes one final page at a time.
-top_sp_seq_write_degraded       Seed 1, proof build, die 2 failed, reads of 1,000 to 4,000
-                                cycles and programs of 6,000, 16 writes and 16 degraded
-                                reads in flight: the one-unit read of LBA 89, accepted at
-                                cycle 36,452, completes at cycle 242,868 (206,416 cycles),
-                                and the write of LBAs 68 to 71, accepted at cycle 63,139 and
-                                programmed at 129,462, completes at 306,972 (243,833 cycles),
-                                against the 150,000 of the completion bound then stated. The
-                                member reads of the reconstructions run all the time, four
-                                contexts at once. Every read returns its data. On the RTL with
-                                the die priority, lending rule and write queue, 21 of the 48
-                                writes are still open when the test's 400,000-cycle watchdog
-                                ends the run. Not reduced.
 top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
                                 first finished rebuild job on, and the map-cache clean,
                                 table save and reset run while a GC data page is still
@@ -95,6 +62,33 @@ top_cv_fail_repeat              Seed 1, proof build, failure threshold off, prog
                                 counted outstanding (``old_data_q``), and no completion is
                                 taken while the port is held (the next is a parity page
                                 of superblock 0). Four failures a die pass and five hang.
+top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
+                                and the host writes, trims and reads at random with GC
+                                relocating. A GC data page (die 3 block 5 page 3, LBAs
+                                33, 60, 61 and 62) is issued at cycle 112,230 and a host
+                                data page (die 1 block 4 page 5, LBAs 55 and 15) at
+                                110,955. ``MAP_CLEAN`` is written at cycle 112,817 and
+                                ``TABLE_SAVE`` follows, and the reset at cycle 113,035
+                                ends both programs. After ``TABLE_LOAD`` the L2P table
+                                maps the six LBAs to those pages, so they read an erased
+                                page with good status. LBAs 33, 60, 61 and 62 had one
+                                allowed value each, data written before the clean. LBAs
+                                55 and 15 may also read the data of writes in flight, or
+                                unmapped for LBA 15. LBA 76 fails the same way on a host
+                                page issued at cycle 112,873, after the clean began.
+                                Seeds 2 to 4 read 12, 11 and 8 LBAs erased in the same
+                                way, and in seed 3 three of them are on a host page
+                                whose program had not reached the channel port by the
+                                reset. See the reset without quiesce under Weaknesses.
+top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parity and one
+                                page of the next are written, then a clean, a save and a
+                                reset without quiesce. After the load LBA 12 (die 1 block
+                                0 page 1, in the stripe whose parity was never programmed)
+                                reads its data. With its NAND read made uncorrectable it
+                                completes with loc 0 and all ones, because the
+                                reconstruction takes the erased parity and data pages of
+                                its stripe as members. See the stripe without parity under
+                                Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -141,6 +135,12 @@ Once a parity program no longer went ahead of every read on its die,
 ``top_rb_slot_pressure`` passed seeds 1 to 9, with 16 writes in place of 40
 and the completion bound of the interface guide.
 
+With the kept turn of the scheduler's die pick, ``top_rb_slot_pressure``,
+``top_rb_read_throughput`` and ``top_sp_seq_write_degraded`` passed seeds 2
+and 3, and ``top_rb_degraded_read`` passed seed 2. Its seed 3 ends with
+"reconstructions never overlapped", a case the test did not reach, on this
+RTL and on the RTL before the kept turn alike.
+
 The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
 the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
 ``top_rb_reset_quiesce_in_flight`` passed on all of them,
@@ -151,20 +151,27 @@ the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
 Targets not met
 ---------------
 
-- The XOR port takes the final pages of both streams as they come, so a
-  final page taken while the other stream's is being summed waits for it
-  inside the parity unit, and its parity program comes up to about 4,000
-  cycles after its last unit (``top_parity_two_streams``). The plan holds
-  such a final page in the allocator until the other one has been summed,
-  so that the 1,200 cycles count from its acceptance. That hold was built in
-  the allocator's issue stage, with a turn for the held stream, and a check
-  of it in the allocator bench, and it brought the host stripes of that test
-  to at most 1,162 cycles. It is not in the design, because its changed
-  timing makes ``top_rb_prog_fail_last`` stop. In that run the rebuild job
-  of superblock 4 waits at the two reserved free superblocks while no closed
-  superblock gains space (the best holds 26 valid units against a gain
-  limit of 24), so the rebuild never finishes. Why the changed timing
-  leaves less space in that run was not found.
+- The XOR port holds a final page while the other stream's final page is
+  summed and while earlier units of its own stripe are, so the parity
+  target counts from the acceptance of the last data unit at the port
+  (interface guide, Buffer use). A stream that sends units faster than the
+  XOR datapath takes them (the GC stream in ``top_parity_two_streams``)
+  waits at the port instead, and the time from its data's arrival to its
+  parity program is not bounded by the target. While a final page waits at
+  the port it also holds the allocator's shared issue stage, so the other
+  stream's pages and program descriptors wait behind it for up to the XOR
+  time of the units ahead of it.
+
+- An earlier hold of final pages, built in the allocator's issue stage, made
+  ``top_rb_prog_fail_last`` stop with its rebuild job of superblock 4
+  waiting at the two reserved free superblocks (the best victim held 26
+  valid units against a gain limit of 24). The stop was not reproduced, so
+  its cause was not traced. With the hold at the XOR port the test passes
+  seeds 1 to 40, and also seeds 1 to 8 at 200 LBAs. The RTL before the hold
+  passes seeds 1 to 8 at 200 LBAs, and so does a trial that replaces the
+  XOR port's hold with a wait in the issue stage of 1,100 cycles after each
+  final page for the other stream's final page, with a turn for the other
+  stream, at 160 and at 200 LBAs.
 
 - The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
   violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
@@ -187,10 +194,20 @@ Targets not met
   which the flush is taken, which helps a flushed page that is not the first
   of its stripe but leaves this figure unchanged. From the first write
   address of the parity unit to its parity descriptor this stripe takes
-  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run: the
-  write data of the four quarters runs about 25 cycles longer when the only
-  data page is both the first and the final member of every quarter. Closing the gap needs a change in the parity unit's write-through.
-  Four designs have been tried.
+  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run. A
+  trace of that run shows why. The flush closes superblock 0 at row 6, so
+  the metadata unit copies the summary into the buffer while the parity
+  unit writes the stripe's parity through. Four of the metadata unit's
+  8-beat bursts take their write addresses between the parity unit's four
+  256-beat bursts, and because the buffer's write channel carries the data
+  in address order, the parity data waits 32 beats in all. Each wait fills
+  the parity unit's four-word queue, so the write-through falls behind the
+  XOR datapath, reads quarters 2 and 3 back from the slot, and ends about
+  25 cycles late. The other stripes of the run meet no such writes.
+  Closing the gap needs the parity write-through to keep its four bursts
+  together on the write channel (for example by sending a quarter's write
+  address before the burst ahead of it ends, which holds the other units'
+  writes for up to 1,024 cycles), or the summary copy to wait for it.
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks the first
@@ -204,16 +221,15 @@ Targets not met
   and assumes the cache's order rule for one line, which no unbounded proof
   proves.
 - No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. Of its four parts, only the pick of a ready
-  die is proved (``sched_issue``, within 14 cycles), and only without
-  rewrites and changes of ``die_sel_i``. With rewrites that follow
-  completions and selection changes 8 cycles apart, the harness
-  ``sched_issue_ext`` finds a failed, ready die passed over for 29 cycles,
-  each of its picks losing the issue slot to a completion, a rewrite's
-  bubble or a selection change, so the issue stage alone gives no bound.
-  The dispatch of the head command, the queue and pool limits and the
-  drain rate have no harness, and the part for reads passed by programs
-  waits for the scheduler's read priority rule. The end-to-end harness
+  input queue to its answer. Its dispatch, drain, priority and pool parts
+  are proved (``sched_dispatch``, ``sched_priority`` and the three
+  ``sched_pool`` proofs), and the pick of a ready die is proved within 14
+  cycles (``sched_issue``), and within 24 with rewrites that follow
+  completions and changes of ``die_sel_i`` (``sched_issue_ext``).
+  The order in which each die queue is served, the wait of a channel
+  completion in its completion queue and the output room that the issue
+  stage reserves are not proved, because the part harnesses give every RAM
+  read a free value. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
   bound. The bound is checked by the rebuild tests, and the per-die counts
@@ -222,8 +238,13 @@ Targets not met
   parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
   is not proved. Its induction kept finding unreachable states that the
   supporting invariants did not yet exclude, and the last run gave no
-  answer within 1,200 s of processor time. It is left out of ``make
-  formal``. The rule is checked in simulation by
+  answer within 1,200 s of processor time. A run with ABC's PDR in place
+  of k-induction was stopped after 14 minutes without an answer, and one
+  with bitwuzla in place of yices after 4 minutes. It is left
+  out of ``make formal``. The release of the parity program after its descriptor
+  and four answered write-throughs is proved on the descriptor module alone
+  (``parity_desc``), which assumes that the write unit answers each
+  quarter's write-through once. The rule is checked in simulation by
   ``mdn_chk_parity_entry``, which also counts the XORs of lent quarters.
 
 Surviving mutants
@@ -251,17 +272,30 @@ mutant reason
 Weaknesses
 ----------
 
-- The sequential write figures count intake at the command port, from the
-  quarter point of the run to its last command. The write queue takes up to
-  16 commands ahead of the write window without waiting for the XOR
-  datapath, so with 128 KiB commands (45 of them in the default build) a
-  large part of the span is buffered, and ``top_seq_write_128k`` reports
-  18.02 bytes per cycle, above the 16 bytes per cycle that the datapath can
-  sum. It is therefore not a sustained rate. Before the queue the same test
-  gave 15.34. Leaving the last 16 commands out of the span gave 21.49, so
-  the run is too short for either count, and a longer run or a count at the
-  write completions is needed. ``top_seq_write_16k`` (15.40 bytes per
-  cycle) buffers a far smaller share of its 360 commands.
+- The sequential write figures are counted at the write completions, from
+  the completion of the first quarter of the writes to the last acceptance
+  at the command port. Up to that point the host still offers writes and the
+  write queue stays full, so the 8 commands it takes ahead of the XOR
+  datapath add nothing to the count. The long runs (``make test-long
+  TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 995
+  and 245 writes over 16.5 and 32.4 program times, of which the queue's 16
+  commands are 1.6 % and 6.5 %, and give 15.45 and 15.47 bytes per cycle.
+  The data pages programmed at the channel ports in the same windows give
+  15.43 and 15.46. The CI runs are shorter (3.1 and 4.1 program times) and
+  give 15.53 and 15.61. Counted at intake, ``top_seq_write_128k`` had
+  reported 18.02 bytes per cycle, above the 16 bytes per cycle that the
+  datapath can sum. The long-run figures were about 0.6 % above the bound of
+  (S - 1) x 240 KiB per program time that the interface guide used to state
+  (15.36 bytes per cycle). That bound took a stripe's fill to last as long
+  as the stream's average rate gives, while a stripe fills at the XOR rate
+  and the stream then waits for a slot without holding one. The NAND model's
+  program time is fixed at 64,000 cycles in these runs, so it plays no part.
+  The guide now states S x B / (B / 16 + t_P), 15.48 bytes per cycle. The
+  CI runs count over three to four program times, where the 2,560-cycle wait
+  of the stream after each five stripes can fall outside the window, so the
+  tests allow that one wait. With that check the long runs give 15.45 and
+  15.47 against 15.52 and 15.50 for their windows, and the CI runs 15.53
+  and 15.61 against 15.68 and 15.64.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
@@ -272,12 +306,21 @@ Weaknesses
   interface guide, which the test checks, and its drain watchdog was raised
   from 400,000 to 1,000,000 cycles. The rate of writes during a rebuild with
   a held slot is not a stated target and was not measured further.
-- ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stops
-  its rebuild at checkpoint 4 with the walk at superblock 8, and the run
-  ends at the watchdog although every host command completes. It was seen
-  with 200 LBAs before the test wrote 160, and with the write queue at 160
-  LBAs before the fix for a parity page lost with its die. It was not run
-  again on the merged RTL.
+- ``top_rb_prog_fail_last`` on seed 3, which is not a manifest seed, stopped
+  its rebuild at checkpoint 4 with the walk at superblock 8, with 200 LBAs
+  before the test wrote 160, and with the write queue at 160 LBAs before the
+  fix for a parity page lost with its die. With the XOR port's hold of final
+  pages it passes seeds 1 to 40. After the die failure a new superblock of
+  the proof build has one data die, so its gain limit is 24 units, while 160
+  LBAs over the six superblocks outside the GC reserve average about 27
+  valid units each. A timing change can still leave every closed
+  superblock above the limit and stop the rebuild with ``GC_NO_SPACE``.
+- ``top_rb_read_throughput`` needs the rebuild to run through all of its
+  degraded reads, and that depends on the bench's random sequence. A probe
+  added to the bench as a process of its own moved the random seeds of the
+  processes after it, and seed 1 then finished its rebuild during the reads
+  (1,200 reads at a ratio of 0.807) and failed, with the design unchanged.
+  The probe now runs inside an existing process.
 
 - The interface guide (Read) still says that reconstruction is not part of
   the block and answers an uncorrectable host read with loc 4, while the
@@ -319,9 +362,13 @@ Weaknesses
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
   ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
-  flight) it comes to 62,400,952 cycles in seed 1, against a worst command
-  of 577,254 cycles. The figures that make the commands of that test slow
-  are these. A die with parity programs back to back serves one read per
+  flight) it comes to 58,348,344 cycles in seed 1, against a worst command
+  of 441,835 cycles. Only the count A of GC and rebuild reads could be
+  lowered, from 32 to 30, which takes the bound of the tests down by 2 to
+  7 %. The rest of the formula takes the worst cases that the pool limits
+  allow, and ``mdn_chk_sched_bound`` sees 4 member reads queued on one die,
+  the most that K allows. The figures that make the commands of that test
+  slow are these. A die with parity programs back to back serves one read per
   parity program, as the dispatch rule says, so each reconstruction with a
   member on a parity die of the streams waits about one parity program.
   Reconstruction requests leave the scheduler in the order they were made,
@@ -379,13 +426,6 @@ Weaknesses
   the reservation for victims in flight and ``no_space_o`` are tested at the
   top level only (``top_gc_no_space``, ``top_gc_failed_die``,
   ``top_gc_wear_credit_tight``).
-- The cycle after a rewrite issues nothing, and a die picked in that cycle
-  waits for the next pick. With a rewrite in every other cycle, and a failed
-  die on the same channel that loses its drain room in the cycles between,
-  the issue-stage harness kept a ready die waiting past its bound, which is
-  why ``sched_issue`` leaves rewrites out. Each rewrite takes one of its
-  die's two records, which only completions free, so such a stream cannot
-  last, but its effect on the completion bound is not measured.
 - The victim policy of the GC unit was moved into its own module
   (``mdn_gc_policy``) as a pure refactor. The unit and top-level GC tests and
   the GC mutant rows pass on it, but no equivalence proof of the old and new
@@ -417,9 +457,35 @@ Weaknesses
   (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
   new array must take its bits from an existing one. The parity slots,
   map cache data and superblock table take 118 KiB of it.
+- With a failed die, degraded reads can hold back host writes for as long
+  as the slowest reconstruction takes, because a write completes only once
+  every read accepted before its program reported has completed (see the
+  interface guide, Write). In ``top_sp_seq_write_degraded`` (seed 1, proof
+  build, die 2 failed at cycle 32,516, reads of 1,000 to 4,000 cycles,
+  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 21
+  of the 48 writes are still open when the test stops its reads 400,000
+  cycles after the failure, and the slowest command takes 402,217 cycles,
+  within the completion bound of 24,692,464 that the test computes from
+  the interface guide. In that window the three live dies are busy about
+  96 % of the time (die 0 serves 82 reads and 30 programs). The write of
+  LBAs 84 to 87 is programmed at cycle 150,916 and completes at 434,793,
+  four cycles after the read of LBA 79, which was accepted at 139,014. The
+  71 reconstructions of the window read 210 member pages. The rebuild sends
+  each page of the failed die as four one-sector reconstructions, and each
+  reads the same page of the three other members again, so its 36 sectors
+  take 108 member reads where 27 whole-page reads hold the same data.
+  Sharing member reads between the reconstructions of one page needs a
+  change of the reconstruction handle layout or of the scheduler's read
+  queues and is not made. Serving held host reads ahead of GC and rebuild
+  reads was tried and still left one write open at 400,000 cycles, with no
+  victim erased, so it was not kept. From cycle 407,800 the host writes of
+  that run also wait for credits, which the completion bound leaves out.
 - Held reads are taken round the read pool, starting after the one taken
   last, not in the order they were held, so a held read waits for at most
-  287 others where the earlier linked list kept completion order. With this
+  287 others where the earlier linked list kept completion order. In
+  ``top_sp_seq_write_degraded`` the four-sector rebuild reads held at cycle
+  34,200 go to reconstruction between cycles 148,080 and 240,621, and host
+  reads held from cycle 130,303 wait until cycle 343,863. With this
   rule and the larger pool the worst completion with a failed die is 77,015
   cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
   106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
@@ -472,6 +538,29 @@ Weaknesses
   (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
+- ``TABLE_INIT`` and ``TABLE_LOAD`` are refused only while
+  ``STATUS.ENABLED`` is set. With ``CTRL.ENABLE`` cleared while commands,
+  victims or rebuild jobs are still in flight, or while a rebuild waits under
+  quiesce, they run and rewrite the table under that work, which the
+  interface guide forbids but the block does not prevent. Refusing them also
+  while ``STATUS.IDLE`` is low was not done, because ``STATUS.IDLE`` does not
+  cover the metadata unit or the map cache and a paused rebuild leaves it
+  high.
+- A victim's erase that runs on NAND after a ``TABLE_SAVE`` and before a
+  reset is not in the saved image. The load makes the victim closed again,
+  GC erases it a second time, and its erase count rises by one for the two
+  erases (``top_pr_save_erase``).
+- After a reset without quiesce, the stripe that was open in a superblock
+  left open has data pages on NAND but no parity page. Its pages read
+  normally from NAND, but a read that fails on NAND, or a read of the die
+  after it fails, is rebuilt with the erased parity page and returns wrong
+  data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
+  takes a stripe as unprotected only from its slot or from the record's
+  unprotected flag, and neither is set for such a stripe, because the slot
+  is lost with the reset and the record is written at open. A fix needs the
+  table load to mark the superblocks it leaves open in their records, or the
+  reconstruction unit to read the table's left-open state, and is not made.
+  The quiesce sequence avoids it.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of
@@ -494,8 +583,10 @@ Weaknesses
   the failed die, so it passes the LBA. In the runs seen, the destination
   was the GC stream's open superblock, which the load leaves open. By the
   same reasoning a dirty line written back on eviction can carry such an
-  entry, and a host write in flight can leave its LBA reading an erased page
-  instead of its old data, although neither was seen in a run. The quiesce
+  entry, which was not seen in a run. A host write in flight leaves its LBAs
+  reading an erased page instead of their old data in the same way, and the
+  map can also name a page whose program had not reached the channel port
+  by the reset (``top_reset_reload``, seeds 1 to 4). The quiesce
   sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
   for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
   NAND across the clean and the reset and shows it at seeds 1 to 6. At seed
@@ -506,6 +597,27 @@ Weaknesses
   runs the same case with quiesce and passes. A fix needs the L2P table in
   DRAM to take no entry before its program has reported, which touches the
   allocator, the scheduler and the map cache, and is not made.
+- One such fix was built and is not in the design. It kept a line that a
+  map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
+  until the programs that were open at the update had completed, counted in
+  two epochs from the scheduler's program pool. With it
+  ``top_rb_reset_gc_in_flight`` passed on seeds 1 to 6. A review of the
+  change, worked through case by case, showed that it can stop the whole
+  block, and a test then did so on every seed it ran: host writes whose
+  lines fill the four ways of one set hold that set, misses into the set
+  wait for a way and keep the fill queue full, which stops the shared DRAM
+  read channel, the allocator stops taking completions because its host
+  pages wait for map updates behind the stalled misses, and the epoch that
+  would free the set never ends. Counting completions at the channel ports
+  does not break that loop, because the scheduler gives a die no new
+  command until its completion has been taken. The review also showed that
+  a failed program counted as completed lets its line reach DRAM naming the
+  failed page, that ``MAP_CLEAN`` under steady updates of one set never
+  ends, and that a victim erased after the last clean can still be named in
+  DRAM. A sound fix needs the scheduler to take program completions whatever
+  the allocator's room, and the map cache to take an update to a set whose
+  ways are all held, or map updates that are made only once the program
+  has reported, with reads of the written LBAs answered meanwhile.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
@@ -595,3 +707,18 @@ Weaknesses
   ``top_cv_fail_repeat`` was written to fill the rewrite records, but with
   five or more failures on each of two dies the allocator stops with five
   of the eight in use (see Failing tests), and with four they peak at two.
+- The relocation engine keeps 16 page contexts. A victim whose pages hold one
+  or two valid sectors therefore has half as many sectors read at once as
+  with 32 contexts. ``gc_measure`` and ``top_gc_fill`` gave 0.413 units per
+  cycle and 1.611 units per 1,000 cycles with 16 contexts, 0.412 and 1.611
+  with 32, and 0.413 and 1.600 with 8, because neither reads at the NAND
+  read time of the default build. The relocation rate of a drive
+  with sparse victims at that read time has not been measured.
+- The parity descriptor module counts the write-through answers of a slot
+  without their quarters and sends the parity program at the fourth, and
+  its assertion ``mdn_parity_four_write_throughs`` checks only that no
+  fifth answer comes. A quarter answered twice while another is still
+  outstanding would therefore release the program early. The write unit
+  answers each quarter once, which ``parity_desc`` assumes and no proof
+  shows. An assertion in the descriptor module on a per-quarter answer mask
+  would close this, and it needs the quarter on the answer port.

@@ -52,6 +52,11 @@ Runs in the long manifest                Reason
 ``top_rand_rw_narrow`` seed 2
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
+``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
+``top_seq_write_128k_long``              CI runs, so that the 8 commands of
+                                         the write queue are at most 7 % of
+                                         the writes counted (72 and 99 s).
+                                         The shorter runs stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes, which
                                          ``make coverage`` builds again
@@ -64,8 +69,8 @@ run into the watchdog (``top_rb_slot_pressure``, 67 s, and
 ``top_pr_rebuild_registers``, 59 s) and the first seeds of the proof-build
 wear tests (51 to 54 s). ``tr_slot_bound``, ``top_gc_wide_stripes`` and
 ``tr_pool_full`` run only in the default or wide build, and
-``top_seq_write_16k``, ``top_random_read_iops`` and
-``top_rb_read_throughput`` are the only measures of their targets.
+``top_seq_write_16k``, ``top_seq_write_128k``, ``top_random_read_iops`` and
+``top_rb_read_throughput`` are the only CI measures of their targets.
 
 Unit tests
 ----------
@@ -126,10 +131,30 @@ Tests                          What they cover
 ``top_reset_*``
 ``top_parity_latency``,        Measured figures. The throughput tests use
 ``top_read_rate``,             the NAND timing stated under Performance in
-``top_seq_write_16k``,         the interface guide, time intake in clock
-``top_seq_write_128k``,        cycles after the first quarter of their
-``top_random_read_iops``,      commands, and check every unit read against
-``top_sram_budget``            the reference model
+``top_seq_write_16k*``,        the interface guide and check every unit
+``top_seq_write_128k*``,       read against the reference model. The random
+``top_random_read_iops``,      read test times intake in clock cycles after
+``top_sram_budget``            the first quarter of its commands. The
+                               sequential write tests count write
+                               completions from the first quarter of them to
+                               the last acceptance, while the host keeps the
+                               write queue full, and fail on a window shorter
+                               than three program times. They also check
+                               that no more stripes are live at once, from a
+                               data program to the report of the parity
+                               program, than there are parity slots, and
+                               that the figure stays within the slot bound
+                               of the interface guide (Performance) with
+                               the one wait of the stream that the window
+                               can leave out
+``top_reset_reload``           A reset without quiesce at a random point of
+                               random writes, trims and reads with GC
+                               relocating, after ``MAP_CLEAN`` and
+                               ``TABLE_SAVE``, then ``TABLE_LOAD``. The
+                               reference model holds the values each LBA may
+                               read (see Bench assumptions), every LBA is
+                               read, and after more traffic every LBA and its
+                               L2P entry are checked
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs
@@ -351,7 +376,8 @@ Tests                            What they cover
                                  page has one uncorrectable sector, each
                                  sector index on one member of its stripe
                                  only, with 128 GC handles. The test fails
-                                 unless 32 source reads wait for
+                                 unless 16 source reads, one for every page
+                                 of the relocation engine, wait for
                                  reconstruction at once (measured from the
                                  channel reports and the write-outs into GC
                                  handles), the victim is erased and every
@@ -458,6 +484,60 @@ Tests                             What they cover
                                   window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
+``top_pr_queue_same_lba``         With the window full of writes that wait
+                                  for a superblock, two writes of LBAs 200
+                                  to 203 and a trim of LBA 202 join the write
+                                  queue. A read of LBA 201 must get the
+                                  second write's handle and a read of LBA
+                                  202 unmapped while the writes still wait.
+                                  A flush and a write of LBA 203 follow.
+                                  Once GC has freed a superblock, the flush
+                                  must complete after every earlier write and
+                                  LBA 202 must read unmapped
+``top_pr_flush_credit_wait``      A flush behind nine writes that wait for
+                                  credits is taken within 3,000 cycles and is
+                                  still open 2,000 cycles later. Trims of
+                                  superblock 0 let GC grant credits, and the
+                                  flush must complete after every one of the
+                                  writes
+``top_pr_save_erase``             A flagged victim's erases take 20,000
+                                  cycles, and ``TABLE_SAVE`` runs while they
+                                  do. The image must hold the victim
+                                  relocating with erase count 0 and valid
+                                  count 0, and a save after the erase must
+                                  hold it free with erase count 1. The first
+                                  image is loaded after a reset:
+                                  ``FREE_COUNT`` must equal the free entries
+                                  of the image, the victim must be erased
+                                  again on every member, ``FREE_COUNT`` must
+                                  rise by one, every LBA must read back, and
+                                  the final image must hold it free with
+                                  erase count 1. ``top_pr_save_erase_fail``
+                                  makes one member's erase fail after 300
+                                  cycles and saves after its report, with the
+                                  same expectations
+``top_pr_table_live``             ``TABLE_INIT``, ``TABLE_LOAD`` and each
+                                  with ``TABLE_SAVE`` or ``MAP_CLEAN`` in one
+                                  write, while random traffic runs. Each must
+                                  be answered with ``pslverr``, move no image
+                                  beat and keep ``TABLE_READY``, the clean
+                                  must run, and every LBA must read back. A
+                                  load with the block disabled and idle then
+                                  runs
+``top_pr_reset_open_stripe``      One stripe with parity and one page of the
+                                  next, a clean, a save and a reset without
+                                  quiesce, then ``TABLE_LOAD``. The page of
+                                  the stripe without parity must read its
+                                  data. With its NAND read failing, a read of
+                                  it must return its data or uncorrectable
+``top_pr_open_die_mask``          Sixteen trials, each failing one data
+                                  program of the host stream, which excludes
+                                  its die, and writing ``CLEAR_EXCLUSION`` 0
+                                  to 80 cycles after the record read of the
+                                  next open. Each new superblock must hold
+                                  every unretired die, or every one but that
+                                  die, both must be seen, and every LBA must
+                                  read back
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has
@@ -466,7 +546,10 @@ Tests                             What they cover
                                   buffer read of the last data unit of its
                                   stripe, which comes no earlier than the
                                   unit's acceptance at the XOR port, with the
-                                  parity die's busy time taken off
+                                  parity die's busy time taken off. The case
+                                  counts as reached when a host and a GC final
+                                  page are offered at the XOR port within
+                                  1,024 cycles of each other
 ``top_sp_seq_write_degraded``     Sequential writes faster than the parity
                                   slots turn over, GC and the rebuild running,
                                   and 16 degraded reads of the failed die in
@@ -601,6 +684,15 @@ Firmware at a reset without quiesce             The checkpoint names committed w
                                                 ``top_rb_reset_abrupt`` cleans the map,
                                                 saves the table, reads the checkpoint and
                                                 resumes from it
+Data after a reset without quiesce              What the newest write or trim that
+                                                completed before ``MAP_CLEAN`` was
+                                                written left, or what any write or trim
+                                                accepted after it left. A write that
+                                                completed between the clean and the reset
+                                                counts as in flight, because its map
+                                                update may have missed the clean. The
+                                                first read of the LBA after the load
+                                                settles which (``top_reset_reload``)
 Uncorrectable reads and ``FAIL_THRESHOLD``      They count. Tests that make many reads
                                                 uncorrectable without a failed die set
                                                 the threshold to 255

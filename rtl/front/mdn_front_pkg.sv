@@ -9,7 +9,7 @@ package mdn_front_pkg;
   localparam int unsigned MapQueueDepth = 4;
   // An entry is held for the whole loop through the map cache, longer than a miss holds
   // an MSHR there, so the front end keeps more lookups in flight than the map cache has MSHRs
-  localparam int unsigned LookupSlots = 24;
+  localparam int unsigned LookupSlots = 20;
   localparam int unsigned LookupIdxW = $clog2(LookupSlots);
   localparam int unsigned WrQueueDepth = 4;
   localparam int unsigned HitQueueDepth = 4;
@@ -24,7 +24,7 @@ package mdn_front_pkg;
   // Write queue of accepted writes, flushes and trims behind them, not yet wholly in the window.
   // Waiting write units stay here rather than in the window, so the queue holds the 32 units of
   // the window as writes of four units and as many again for trims and flushes.
-  localparam int unsigned WrCmdDepth = 16;
+  localparam int unsigned WrCmdDepth = 8;
   localparam int unsigned WrCmdIdxW = $clog2(WrCmdDepth);
   localparam int unsigned WrCmdCountW = $clog2(WrCmdDepth + 1);
   // Reads and trims accepted but not yet wholly split: the command queue and the read splitter
@@ -126,6 +126,13 @@ package mdn_front_pkg;
     logic       error;
     l2p_entry_t entry;
   } lookup_answer_t;
+
+  // Host read waiting for the scheduler, in the fields that a one-sector read uses
+  typedef struct packed {
+    lookup_key_t        key;
+    l2p_entry_t         entry;
+    logic [HandleW-1:0] handle;
+  } host_read_t;
 
 
   // Map request as queued

@@ -113,6 +113,10 @@ module mdn_parity
   logic unit_start;
   logic unit_issued;
   logic sel_zero;
+  logic [NumSlots-1:0] summing;
+  logic [NumSlots-1:0] summing_gc;
+  stream_e [NumSlots-1:0] final_stream_q;
+  logic final_hold;
 
   // Datapath links
   logic member_room;
@@ -268,6 +272,47 @@ module mdn_parity
     end
   end
 
+  // Find the final page being summed
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      summing[s] = 1'b0;
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (pending_q[s][q] != '0) begin
+          summing[s] = taken[s] && (closed_q[s] == '1);
+        end
+      end
+    end
+  end
+
+  // Note the stream of each slot's final page
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_stream_q <= '0;
+    end else if (xor_take && xor_i.final_member) begin
+      final_stream_q[xor_i.slot] <= xor_i.stream;
+    end
+  end
+
+  // Hold a final page at the port while the other stream's is summed, and hold its data units
+  // while earlier units of its own stripe are. Only a final page whose four quarters are all
+  // closed holds the port, because its work is then all accepted and it is summed whatever the
+  // port does. A pad closes its quarter at once, so the write-through still goes with the last
+  // member.
+  always_comb begin
+    final_hold = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      summing_gc[s] = summing[s] && (final_stream_q[s] == STREAM_GC);
+      if (summing[s] && final_stream_q[s] != xor_i.stream) begin
+        final_hold = final_hold || xor_i.final_member;
+      end
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (xor_i.slot == SlotW'(s) && !closed_q[s][q] && pending_q[s][q] != '0) begin
+          final_hold = final_hold || (xor_i.final_member && !xor_i.pad);
+        end
+      end
+    end
+  end
+
   // Look up the quarters of the queue heads, the selected unit and the job head
   always_comb begin
     head_busy = '0;
@@ -321,6 +366,7 @@ module mdn_parity
       .rx_take_o         (rx_take),
       .job_accept_ready_i(job_accept_ready),
       .rjob_push_ready_i (rjob_push_ready),
+      .final_hold_i      (final_hold),
       .head_valid_o      (sq_valid),
       .head_o            (sq_head),
       .head_busy_i       (head_busy),
@@ -514,6 +560,8 @@ module mdn_parity
   `MDN_ASSERT(mdn_parity_xor_slot_taken,
               xor_valid_i |-> {1'b0, xor_i.slot} < (SlotW + 1)'(NumSlots) && taken[xor_i.slot])
   `MDN_ASSERT(mdn_parity_xor_quarter_open, xor_valid_i |-> !closed_q[xor_i.slot][xor_i.sector])
+  `MDN_ASSERT(mdn_parity_one_stream_summing, summing_gc == '0 || summing_gc == summing)
+  `MDN_COVER(mdn_parity_cover_final_held, xor_valid_i && final_hold)
   `MDN_ASSERT(mdn_parity_busy_no_wrap, unit_start |-> busy_q[sel.slot][sel.sector] != '1)
   `MDN_ASSERT(mdn_parity_pending_no_wrap,
               xor_take && !xor_i.pad |-> pending_q[xor_i.slot][xor_i.sector] != '1)

@@ -440,6 +440,8 @@ module tb;
   `include "tb_tests_pairs.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_spec.svh"
+  `include "tb_tests_reset.svh"
+  `include "tb_tests_table.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -561,6 +563,8 @@ module tb;
   `MDN_TB_TEST(pr_error_log)
   `MDN_TB_TEST(pr_record_order)
   `MDN_TB_TEST(pr_read_queued_program)
+  `MDN_TB_TEST(pr_queue_same_lba)
+  `MDN_TB_TEST(pr_flush_credit_wait)
 
   // GC space and credits
   `MDN_TB_TEST(gc_no_space)
@@ -589,6 +593,15 @@ module tb;
   `MDN_TB_TEST(sp_wait_superblock)
   `MDN_TB_TEST(sp_two_streams_close)
   `MDN_TB_TEST(sp_seq_write_degraded)
+
+  // Reset without quiesce and the table load after it
+  `MDN_TB_TEST(reset_reload)
+
+  // Table commands against running work
+  `MDN_TB_TEST(pr_save_erase)
+  `MDN_TB_TEST(pr_table_live)
+  `MDN_TB_TEST(pr_reset_open_stripe)
+  `MDN_TB_TEST(pr_open_die_mask)
 
 `undef MDN_TB_TEST
 
