@@ -670,24 +670,25 @@ Weaknesses
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
 - ``make coverage`` is not a step of ``.ci/run`` yet, but it fits the CI's
-  budget and can join it. On the shared eight-core machine, under a load
-  average near 20, ``make coverage JOBS=2 VERILATOR_JOBS=1`` took 27 minutes
-  and 42.8 processor-minutes. Of these, 19.2 went to the 20 model builds (5.9
-  to the top-level model, which builds on one core), 22.9 to the 86
-  top-level runs, 0.7 to the 74 unit runs and a few seconds to the merge.
-  ``JOBS=3`` took 22 minutes and 42.0 processor-minutes. With the 49 to 53
-  processor-minutes of the other steps that stays below 110, and on a
-  machine with two free cores it should add 21 to 27 minutes to the half
-  hour expected for the rest. Before the coverage manifest grew from 102 to
-  160 runs, ``JOBS=3`` took 9 minutes and 26.3 processor-minutes on a lightly
-  loaded machine, with the top-level model built in 4.6 minutes. The hour
-  and the 22-minute model build measured earlier were under a load average
-  of 65 to 95.
+  budget and can join it. On the RTL now in the tree, ``make coverage JOBS=3
+  VERILATOR_JOBS=1`` took 22 minutes and 51.3 processor-minutes, of which
+  23.9 went to the 20 model builds (7.8 to the top-level model, which builds
+  on one core) and 27.4 to the 160 runs. With the 49 to 53
+  processor-minutes of the other steps that stays below 110, with little
+  margin. On the RTL before that merge, ``JOBS=2`` took 27 minutes and 42.8
+  processor-minutes under a load average near 20, where the two jobs had
+  about 1.6 cores between them (19.2 in the builds, 22.9 in the 86
+  top-level runs, 0.7 in the 74 unit runs and a few seconds in the merge).
+  On a machine with two free cores coverage should therefore add about 26
+  to 33 minutes to the half hour expected for the rest, which keeps the CI
+  within an hour by a few minutes at most. Before the coverage manifest grew
+  from 102 to 160 runs, ``JOBS=3`` took 9 minutes and 26.3
+  processor-minutes on a lightly loaded machine, with the top-level model
+  built in 4.6 minutes. The hour and the 22-minute model build measured
+  earlier were under a load average of 65 to 95.
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 75 processor-seconds in the last run, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
-- The coverage table is of the RTL on which these tests were written, before
-  the latest changes to the metadata table and the registers were merged.
 - Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
   Failing tests). The three top-level tests among them stay out of the
   coverage manifest, and ``alloc_random`` runs there on seed 2.
