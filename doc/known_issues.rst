@@ -687,7 +687,7 @@ Weaknesses
   built in 4.6 minutes. The hour and the 22-minute model build measured
   earlier were under a load average of 65 to 95.
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
-  of its own. It took 75 processor-seconds in the last run, well below the
+  of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
 - Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
   Failing tests). The three top-level tests among them stay out of the
