@@ -31,6 +31,37 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 the resumed walk also stops at superblock 4 after error 15
                                 for superblock 3, so the run ends at the watchdog (not
                                 analysed). See the reset without quiesce under Weaknesses.
+vl_alloc_default                Seed 1 of the allocator bench's random test in the default
+                                build, in Verilator: at cycle 8,022 the bench reports a
+                                rewrite of pool entry 106 that did not fail, and then map
+                                updates with no accepted descriptor and wrong XOR
+                                requests. It fails the same way from a zero start and from
+                                a random start. Seed 2 passes, and so does
+                                ``alloc_random`` in the simulator on seeds 1 to 3, whose
+                                random streams differ. Not analysed.
+vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoint finds
+                                dies 0 to 3 of superblock 3 programmed in row 1, past its
+                                summary row 0. ``top_pr_l2p_writeback`` passes in the
+                                simulator, whose random stream differs. Not analysed.
+vl_top_sp_read_in_waiting_write Seed 1, proof build, in Verilator: the reads inside the
+                                youngest waiting write are not taken within 3,000 cycles.
+                                ``top_sp_read_in_waiting_write`` passes in the simulator.
+                                Not analysed.
+vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of LBA 134 is
+                                not taken within 3,000 cycles while no write waits for a
+                                superblock at the port. ``top_sp_wait_superblock`` passes
+                                in the simulator. Not analysed.
+top_cv_fail_repeat              Seed 1, proof build, failure threshold off, programs of
+                                3,000 to 4,000 cycles, 128 LBAs written at once: the next
+                                six programs on each of dies 1 and 2 fail, and 17 commands
+                                never complete. The allocator waits on itself. Its
+                                completion stage holds ``prog_cpl_ready`` low to push a
+                                fifth rewrite into the host stream's full rewrite queue.
+                                The stream places none of the four queued rewrites,
+                                because a data page of the older superblock is still
+                                counted outstanding (``old_data_q``), and no completion is
+                                taken while the port is held (the next is a parity page
+                                of superblock 0). Four failures a die pass and five hang.
 top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
                                 and the host writes, trims and reads at random with GC
                                 relocating. A GC data page (die 3 block 5 page 3, LBAs
@@ -648,19 +679,33 @@ Weaknesses
   nearly the same text. The units laid out alone meet the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- ``make coverage`` is not part of the CI. Its 16 Verilator models and 94
-  runs took about an hour on three cores of the shared machine under a load
-  average of 65 to 95, and the top-level model alone took 22 minutes to
-  build on one core there. That does not fit beside the rest of the CI in its
-  fifteen minutes, so the target is run by hand.
-- The coverage runs leave out ``top_rb_parity_held``, which runs into the
-  runner's 900-second limit in Verilator with coverage counted, and so writes
-  no coverage file.
-- The coverage table was measured before the latest changes to the GC,
-  scheduler and metadata units were merged, and before ``credit_zero`` was
-  limited to an enabled host stream. Until ``make coverage`` runs again, its
-  line numbers for those units and the count of that point (which then
-  included the cycles before the table was initialized) are out of date.
+- ``make coverage`` is not a step of ``.ci/run`` yet, but it fits the CI's
+  budget and can join it. On the RTL now in the tree, ``make coverage JOBS=3
+  VERILATOR_JOBS=1`` took 22 minutes and 51.3 processor-minutes, of which
+  23.9 went to the 20 model builds (7.8 to the top-level model, which builds
+  on one core) and 27.4 to the 160 runs. With the 49 to 53
+  processor-minutes of the other steps that stays below 110, with little
+  margin. On the RTL before that merge, ``JOBS=2`` took 27 minutes and 42.8
+  processor-minutes under a load average near 20, where the two jobs had
+  about 1.6 cores between them (19.2 in the builds, 22.9 in the 86
+  top-level runs, 0.7 in the 74 unit runs and a few seconds in the merge).
+  On a machine with two free cores coverage should therefore add about 26
+  to 33 minutes to the half hour expected for the rest, which keeps the CI
+  within an hour by a few minutes at most. Before the coverage manifest grew
+  from 102 to 160 runs, ``JOBS=3`` took 9 minutes and 26.3
+  processor-minutes on a lightly loaded machine, with the top-level model
+  built in 4.6 minutes. The hour and the 22-minute model build measured
+  earlier were under a load average of 65 to 95.
+- ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
+  of its own. It took 54 to 75 processor-seconds in the last runs, well below the
+  runner's 900 s, and the limit guards it on a loaded machine.
+- Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
+  Failing tests). The three top-level tests among them stay out of the
+  coverage manifest, and ``alloc_random`` runs there on seed 2.
+- In Verilator, ``$assertoff`` also stops the cover points.
+  ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
+  as soon as the completion has left the issue stage, before its error entry
+  reaches the log.
 - The cover point ``err_front_axi`` can never be hit, because the map cache
   issues a failed L2P read again and never answers a lookup with an error.
   The front end's path for a lookup error is kept for a map cache that does.
@@ -670,6 +715,9 @@ Weaknesses
   programs of one stripe at once and ``top_cv_meta_errors`` makes the
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
+  ``top_cv_fail_repeat`` was written to fill the rewrite records, but with
+  five or more failures on each of two dies the allocator stops with five
+  of the eight in use (see Failing tests), and with four they peak at two.
 - The relocation engine keeps 16 page contexts. A victim whose pages hold one
   or two valid sectors therefore has half as many sectors read at once as
   with 32 contexts. ``gc_measure`` and ``top_gc_fill`` gave 0.413 units per
