@@ -679,23 +679,22 @@ Weaknesses
   nearly the same text. The units laid out alone meet the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- ``make coverage`` is not a step of ``.ci/run`` yet, but it fits the CI's
-  budget and can join it. On the RTL now in the tree, ``make coverage JOBS=3
-  VERILATOR_JOBS=1`` took 22 minutes and 51.3 processor-minutes, of which
-  23.9 went to the 20 model builds (7.8 to the top-level model, which builds
-  on one core) and 27.4 to the 160 runs. With the 49 to 53
-  processor-minutes of the other steps that stays below 110, with little
-  margin. On the RTL before that merge, ``JOBS=2`` took 27 minutes and 42.8
-  processor-minutes under a load average near 20, where the two jobs had
-  about 1.6 cores between them (19.2 in the builds, 22.9 in the 86
-  top-level runs, 0.7 in the 74 unit runs and a few seconds in the merge).
-  On a machine with two free cores coverage should therefore add about 26
-  to 33 minutes to the half hour expected for the rest, which keeps the CI
-  within an hour by a few minutes at most. Before the coverage manifest grew
-  from 102 to 160 runs, ``JOBS=3`` took 9 minutes and 26.3
-  processor-minutes on a lightly loaded machine, with the top-level model
-  built in 4.6 minutes. The hour and the 22-minute model build measured
-  earlier were under a load average of 65 to 95.
+- ``make coverage`` is not a step of ``.ci/run``, because it does not fit
+  the CI's budget of about 110 processor-minutes. On the RTL now in the
+  tree, ``make coverage JOBS=3 VERILATOR_JOBS=1`` took 22 minutes and 51.3
+  processor-minutes, of which 23.9 went to the 20 model builds (7.8 to the
+  top-level model, which builds on one core) and 27.4 to the 160 runs. A
+  rehearsal of ``.ci/run`` on a clean clone of the same RTL, on eight cores
+  of a machine loaded by other work, took 1.0 processor-minutes in lint,
+  0.1 in elab, 16.1 in the mutants, 77.4 in the tests and about 6 in the
+  proofs, so the two together come to about 150. Under that load the runs
+  take 1.4 to 1.8 times the processor time that they take on a quiet
+  machine, so the CI alone should come to about 70 there, and coverage
+  would still leave no margin. On the RTL before that merge, ``JOBS=2`` took
+  27 minutes and 42.8 processor-minutes under a load average near 20.
+  Before the coverage manifest grew from 102 to 160 runs, ``JOBS=3`` took 9
+  minutes and 26.3 processor-minutes on a lightly loaded machine, with the
+  top-level model built in 4.6 minutes.
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
