@@ -327,7 +327,11 @@ Weaknesses
   added to the bench as a process of its own moved the random seeds of the
   processes after it, and seed 1 then finished its rebuild during the reads
   (1,200 reads at a ratio of 0.807) and failed, with the design unchanged.
-  The probe now runs inside an existing process.
+  The probe now runs inside an existing process. Two coverage probes did the
+  same later ("the rebuild was not running through the degraded reads"), and
+  they now stand at the end of the bench (``tb_cover_probes.svh``), after
+  every other process. The test should size its rebuild so that it does not
+  depend on the random sequence, which has not been done.
 
 - The interface guide (Read) still says that reconstruction is not part of
   the block and answers an uncorrectable host read with loc 4, while the

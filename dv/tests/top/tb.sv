@@ -605,4 +605,6 @@ module tb;
 
 `undef MDN_TB_TEST
 
+  `include "tb_cover_probes.svh"
+
 endmodule

@@ -229,17 +229,6 @@ int unsigned cond_update_hits;
 int unsigned cond_update_merges;
 int unsigned cond_update_misses;
 
-`ifndef MDN_GATES
-always @(posedge clk) begin
-  if (rst_n && u_dut.u_mapc.s2_valid_q && u_dut.u_mapc.s2_q.kind == MapKindRequest &&
-      u_dut.u_mapc.s2_q.op == MAP_COND_UPDATE) begin
-    cond_update_hits += u_dut.u_mapc.s2_hit;
-    cond_update_merges += u_dut.u_mapc.s2_merge;
-    cond_update_misses += u_dut.u_mapc.s2_need_mshr;
-  end
-end
-`endif
-
 // Two data pages of superblock 0 fail, so the allocator places them again
 // with conditional map updates. Meanwhile the host reads one LBA of every L2P
 // line of a 4,096-LBA drive, ten times the lines the map cache holds, with a
@@ -344,14 +333,6 @@ endtask
 // and read back. The test prints the most rewrite queue entries in use, and
 // a queue that fills must log error 13.
 int unsigned rewrite_peak;
-
-`ifndef MDN_GATES
-always @(posedge clk) begin
-  if (rst_n && $countones(u_dut.u_sched.u_core.u_pools.rw_valid_q) > rewrite_peak) begin
-    rewrite_peak = $countones(u_dut.u_sched.u_core.u_pools.rw_valid_q);
-  end
-end
-`endif
 
 task automatic test_cv_fail_repeat();
   int unsigned fails;
