@@ -359,22 +359,22 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` on a clean clone of the final RTL took 8 minutes 14 seconds
-  on the eight-core machine, with little other load, and 52.9 minutes of
-  processor time (user plus system, children included). Its steps took, in
-  processor-minutes: lint 0.8, elab 0.1, mutants 9.1 (128 rows), test 41.6
-  (417 runs passed, 5 known) and formal 1.3 (8 proofs). On a two-core
-  machine that is expected to take about half an hour, which was not tried.
-  Before the simulator built each test on one thread with a shared cache of
-  compiled tests, and before the runs listed in the test plan (Runs outside
-  CI) left the CI manifest, the last rehearsal took about 180
-  processor-minutes.
+- ``bash .ci/run`` on a clean clone of the final RTL took 16 minutes 13
+  seconds on the eight-core machine, with little other load, and 91.2
+  minutes of processor time (user plus system, children included). Its
+  steps took, in processor-minutes: lint 1.2, elab 0.1, mutants 16.6 (138
+  rows), test 68.0 (435 runs passed, the known ones listed above) and formal
+  5.3 (15 proofs). That is above the fifteen minutes aimed at on eight cores
+  and within the 110 processor-minutes that a two-core machine allows in an
+  hour, with about a sixth to spare. A two-core machine was not tried. The
+  same rehearsal on the machine loaded by other work took 22 minutes and
+  100.8 processor-minutes, because the runs then take more processor time.
 - The completion bound with a failed die (interface guide, Performance) is
   loose. It takes every die wait at the read pool limit and every
   reconstruction round at the slowest member read, so in
   ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
   flight) it comes to 58,348,344 cycles in seed 1, against a worst command
-  of 441,835 cycles. Only the count A of GC and rebuild reads could be
+  of 336,885 cycles in the last CI rehearsal. Only the count A of GC and rebuild reads could be
   lowered, from 32 to 30, which takes the bound of the tests down by 2 to
   7 %. The rest of the formula takes the worst cases that the pool limits
   allow, and ``mdn_chk_sched_bound`` sees 4 member reads queued on one die,
