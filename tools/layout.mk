@@ -19,16 +19,17 @@ layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(3) FLOW_HOME=$(FLOW_HOME) \
   OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(LAYOUT_CORES)
 
-# Figures of the finished layout of design $(1) in folder $(2), also written to $(2)/figures.txt
+# Figures of the finished layout of design $(1) in folder $(2), also written to $(2)/figures.txt,
+# against constraints $(3) if given, with options $(4)
 define layout_figures
 	@$(PYTHON) scripts/layout_figures.py --design $(1) --reports $(2)/reports/asap7/$(1)/base \
 	  --logs $(2)/logs/asap7/$(1)/base --results $(2)/results/asap7/$(1)/base \
-	  --sdc $(LAYOUT_SDC) --corners WC BC \
+	  --sdc $(or $(3),$(LAYOUT_SDC)) --corners WC BC $(4) \
 	  > $(2)/figures.txt; status=$$?; cat $(2)/figures.txt; exit $$status
 endef
 
 # Place and route design $(1) from netlist $(2) in folder $(3), from an empty folder, then print
-# the figures of each corner
+# the figures of each corner against constraints $(4) if given, with figure options $(5)
 define layout_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(2) || { echo "$(2) is missing"; exit 1; }
@@ -39,7 +40,7 @@ define layout_run
 	  echo "layout of $(1): flow ended with $$status after $$(( $$(date +%s) - start )) s"; \
 	  grep -E '^(\[ERROR|Error|make.*Error)' $(3)/flow.log | head -20; \
 	  if [ $$status -ne 0 ]; then exit 1; fi
-	$(call layout_figures,$(1),$(3))
+	$(call layout_figures,$(1),$(3),$(4),$(5))
 endef
 
 # Every unit, LAYOUT_JOBS at once, then the verdict of each
@@ -57,6 +58,22 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: synth-%
 # The whole block from the netlist of make synth
 pnr-whole:
 	$(call layout_run,$(TOP),$(abspath $(SYNTH_DIR)/$(TOP).v),$(PNR_DIR)/$(TOP))
+
+# Top-level reset tree: the synchronizer and a branch to each unit's rst_ni pin, synthesized and
+# laid out on a die the size of the block
+RESET_TREE_TOP := mdn_reset_tree
+RESET_TREE_SDC := syn/reset_tree/mdn_reset_tree.sdc
+RESET_TREE_DIR := $(abspath $(BUILD_DIR)/reset_tree)
+
+.PHONY: pnr-reset-tree figures-reset-tree
+pnr-reset-tree:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call synth_run,$(RESET_TREE_DIR)/synth,$(RESET_TREE_TOP),$(RESET_TREE_TOP),rtl/cfg/default.f \
+	  syn/reset_tree/reset_tree.f)
+	$(call layout_run,$(RESET_TREE_TOP),$(RESET_TREE_DIR)/synth/$(RESET_TREE_TOP).v,$(PNR_DIR)/$(RESET_TREE_TOP),$(RESET_TREE_SDC),--reset-untimed)
+
+figures-reset-tree:
+	$(call layout_figures,$(RESET_TREE_TOP),$(PNR_DIR)/$(RESET_TREE_TOP),$(RESET_TREE_SDC),--reset-untimed)
 
 # Figures of a finished layout again, without running it
 $(addprefix figures-,$(LAYOUT_UNITS)): figures-%:

@@ -29,13 +29,15 @@ TOOL_COMMANDS := poppy gatesyn
 SIM_ELAB_CMD := poppy elab -f rtl/cfg/{build}.f -f {files} --top {top}
 
 # Synthesis and timing of one build (SYNTH_BUILD, the default build unless named) at the slow
-# corner, into $(1). $(2) names another top than TOP (a unit), and $(3) the modules kept apart.
+# corner, into $(1). $(2) names another top than TOP (a unit), $(3) the modules kept apart and
+# $(4) other file lists than those of the build.
 define synth_run
 	@mkdir -p $(1)
 	@echo "synthesis of $(or $(2),$(TOP)), $(SYNTH_BUILD) build, log in $(1)/synth.log"
 	@gatesyn --run-record $(1)/run.json tools/synth.tcl $(or $(2),$(TOP)) $(1) $(SYNTH_SDC) \
 	  "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)" \
-	  "rtl/cfg/$(SYNTH_BUILD).f $(RTL_LIST)" "$(SYNTH_DONT_USE)" "$(or $(3),$(SYNTH_UNITS))" \
+	  "$(or $(4),rtl/cfg/$(SYNTH_BUILD).f $(RTL_LIST))" "$(SYNTH_DONT_USE)" \
+	  "$(or $(3),$(SYNTH_UNITS))" \
 	  > $(1)/synth.log 2>&1; \
 	  status=$$?; grep -E '^(synthesis:|Note: \[FLOW-04[0-6]\]|ERROR|Warning)' $(1)/synth.log; \
 	  if [ $$status -ne 0 ]; then echo "synthesis ended with $$status"; exit 1; fi
