@@ -182,6 +182,15 @@ Targets not met
   macro. Moving that macro against the power grid has not been tried (see
   ``doc/layout.rst``).
 
+- The top-level reset tree misses its window at the slow corner by 20.9 ps
+  (``make pnr-reset-tree``). The harness must reach every unit's ``rst_ni``
+  pin within the 375 ps that the unit layouts assume, less 50 ps of clock
+  uncertainty, and its longest branch, from the middle of one edge of a
+  440 um die to a far corner, takes 355 ps with its own clock buffering. A
+  second run with 60 ps of repair margin gave -36.5 ps. The reset pins of
+  the top-level logic outside the units are timed nowhere, because that
+  logic is not laid out (see the layout guide, Reset tree).
+
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against

@@ -22,6 +22,7 @@ Every target below runs outside CI and needs ``FLOW_HOME``:
 
    make pnr              # every unit, three at once, then the verdict of each
    make pnr-mdn_mapc     # one unit: synthesis, layout and its figures
+   make pnr-reset-tree   # the top-level reset tree from the synchronizer
    make figures-mdn_mapc # the figures of a finished layout again
    make eqcheck          # every routed unit against its RTL
    make eqcheck-mdn_mapc # one unit
@@ -91,6 +92,51 @@ floorplanning would chase its recovery checks, so the pins are left untimed
 by ``syn/layout_reset_untimed.tcl`` at the floorplan, and
 ``syn/layout_reset_timed.tcl`` removes that exception before clock tree
 synthesis. From the clock tree on, no path to a reset pin is excluded.
+
+Reset tree
+----------
+
+The release of the block's reset is timed in two parts, which meet at each
+unit's ``rst_ni`` pin. Each unit laid out alone times the recovery and
+removal of its own reset pins from ``rst_ni``, which arrives at most 375 ps
+(a fifth of the period) after the clock edge and at the earliest with it.
+``make pnr-reset-tree`` times the other part, from the reset synchronizer
+to the unit pins, against that window. It lays out a small timing harness
+(``syn/reset_tree``, not part of the design) that holds the block's
+synchronizer and drives eleven outputs, one for each laid-out unit, with
+its own constraints (``syn/reset_tree/mdn_reset_tree.sdc``).
+
+The harness is placed on a square die of 440 um, a little larger than the
+412 um square that the unit cores fill, with the clock and the raw reset at
+the middle of one edge and the unit pins at the four corners and along the
+edges, so that its longest branch is at least as long as any branch from the
+synchronizer to a unit pin in the block. Each unit pin must be reached within
+the 375 ps of the unit budget less 50 ps of clock uncertainty, and no sooner
+than 50 ps after the clock edge. The uncertainty stands for a unit whose
+``clk_i`` pin the block's clock tree reaches before the synchronizer's clock
+pin. The arrival counts from the clock edge at the harness's own clock port,
+so it also holds the synchronizer's own clock buffering.
+
+=====================  ==========  ==========
+Figure                 WC          BC
+=====================  ==========  ==========
+Worst setup slack      -20.9 ps    +115 ps
+Worst hold slack       +84 ps      +11.4 ps
+=====================  ==========  ==========
+
+The run routes every net with no DRC or antenna violation, but misses the
+window at the slow corner by 20.9 ps on the branch to a far corner of the
+die. Of the 355 ps that the first run took there, 59 ps are the
+harness's clock buffering, 106 ps the synchronizer's flop and its output
+gate and about 140 ps the buffered wire across the die. A run that asked the
+repair for 60 ps of margin did no better (-36.5 ps, with the pins then placed
+off the routing grid). The unit layouts of the table below met their reset
+recovery with at least 404 ps to spare at 375 ps, so a wider window for
+``rst_ni`` alone fits the units as they were laid out, but it has to be
+shown again by the unit layouts of the current RTL.
+
+The reset pins of the top-level logic outside the units (the AXI arbiters
+and the read router) are not timed, because that logic is not laid out.
 
 Note that the port delays are taken against the ideal clock edge, while the
 registers inside see the propagated clock after clock tree synthesis. Short

@@ -25,7 +25,7 @@ def read(path):
     return path.read_text()
 
 
-def parse_figures(path):
+def parse_figures(path, reset_timed=True):
     """Read the per-corner figures written after the final report."""
     corners = {}
     area = {}
@@ -46,7 +46,8 @@ def parse_figures(path):
         else:
             raise ReportError(f"{path}:{number}: line does not parse: {line!r}")
     for corner, figures in corners.items():
-        missing = [key for key in CORNER_KEYS if key not in figures]
+        required = [key for key in CORNER_KEYS if reset_timed or not key.startswith("reset_")]
+        missing = [key for key in required if key not in figures]
         if missing:
             raise ReportError(f"{path}: corner {corner} lacks {', '.join(missing)}")
     missing = [key for key in AREA_KEYS if key not in area]
@@ -116,6 +117,9 @@ def main():
     parser.add_argument("--results", type=Path, required=True)
     parser.add_argument("--sdc", type=Path, required=True, help="layout constraints")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
+    parser.add_argument("--reset-untimed", action="store_true",
+                        help="the design's only reset pins take the raw reset port, whose paths "
+                             "are excluded, so the reset figures may be absent")
     args = parser.parse_args()
 
     # Take the target period from the constraints
@@ -130,7 +134,8 @@ def main():
     # Read every report first, so that a missing one fails before any figure is printed
     try:
         read(args.reports / "6_finish.rpt")
-        corners, area = parse_figures(args.reports / "6_corners.rpt")
+        corners, area = parse_figures(args.reports / "6_corners.rpt",
+                                     reset_timed=not args.reset_untimed)
         drc = count_drc(args.reports / "5_route_drc.rpt")
         antennas = count_antennas(args.logs / "5_2_route.log")
         nets, unrouted = count_unrouted(args.results / "6_final.def")
@@ -144,7 +149,9 @@ def main():
     # Print the table
     print(f"{'figure':<24}" + "".join(f"{corner:>14}" for corner in args.corners))
     for key in CORNER_KEYS:
-        print(f"{key:<24}" + "".join(f"{corners[c][key]:>14.6g}" for c in args.corners))
+        values = [corners[c].get(key) for c in args.corners]
+        print(f"{key:<24}" + "".join(f"{value:>14.6g}" if value is not None else f"{'untimed':>14}"
+                                     for value in values))
     for key in AREA_KEYS:
         print(f"{key:<24}{area[key]:>14.6g}")
     print(f"{'signal_nets':<24}{nets:>14}")
@@ -162,7 +169,7 @@ def main():
             if figures[f"{check}_wns_ps"] < 0:
                 misses.append(f"{corner} {check} slack {figures[f'{check}_wns_ps']:.1f} ps")
         for check in ("reset_recovery", "reset_removal"):
-            if figures[f"{check}_ps"] < 0:
+            if f"{check}_ps" in figures and figures[f"{check}_ps"] < 0:
                 misses.append(f"{corner} {check.replace('_', ' ')} slack {figures[f'{check}_ps']:.1f} ps")
     if unrouted:
         misses.append(f"{unrouted} nets not routed")

@@ -25,10 +25,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan. The reset tree harness takes a die the size of the whole block instead: the unit
+# cores add up to about 169,000 um2, a square of 412 um, and the die leaves room between them.
+ifeq ($(DESIGN_NAME),mdn_reset_tree)
+export SDC_FILE = $(LAYOUT_DIR)/reset_tree/mdn_reset_tree.sdc
+export DIE_AREA = 0 0 440 440
+export CORE_AREA = 2 2 438 438
+export IO_CONSTRAINTS = $(LAYOUT_DIR)/reset_tree/mdn_reset_tree_pins.tcl
+else
 export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY = 0.62
 export MACRO_PLACE_HALO = 2 2
 

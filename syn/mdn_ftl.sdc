@@ -13,6 +13,8 @@ set_output_delay -clock clk -max $port_budget [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
 # Reset exception. The reset net reaches every register unbuffered until placement builds its
-# tree, so its recovery and removal checks are left to the layout and only data pins are timed.
+# tree, so only data pins are timed here. The layout times recovery and removal in two parts: each
+# unit from its rst_ni pin within the port budget, and the reset tree harness from the
+# synchronizer to every unit's rst_ni pin within the same budget.
 set_false_path -from [get_ports rst_ni]
 set_false_path -to [all_registers -async_pins]
