@@ -82,9 +82,16 @@ while reset is asserted, while ``CTRL.ENABLE`` is clear or ``CTRL.QUIESCE``
 is set, or before the superblock table has been initialized or loaded. At
 most 32 reads and trims of more than one unit are in flight. While 32 are in
 flight, the port holds a further read or trim of more than one unit until
-one of them is done, and still accepts writes of any size, commands of one
-unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
-offered command.
+one of them stops counting, and still accepts writes of any size, commands
+of one unit and flushes, so ``host_cmd_ready_o`` depends on the op and count
+of the offered command. A read stops counting once its last unit has been
+answered, and a trim once the map cache has taken its last update. Both
+happen before the command's completions leave the completion port. While
+``host_cpl_ready_i`` stays high, the last of them leaves at most 33 cycles
+later for a read and 17 cycles later for a trim, because up to three unit
+completions or trims can wait ahead of it and the port serves its four
+completion queues (read units, writes and flushes, trims, rejected
+commands) round-robin. A held completion port delays them further.
 
 Writes and flushes pass through a write queue of 8 commands, in the order
 in which they were accepted. A trim joins the queue when a write or trim
@@ -364,8 +371,7 @@ Same parity slot
   held as that stripe's parity. If one is already held, the stripe is
   marked unprotected as for a buffer transfer given up (see `DRAM and buffer
   AXI4 masters`_) and its slot is freed. The allocator then logs error 9 for
-  that stripe in place of error 11, with the parity page's address as the
-  information word. The slot of an unprotected stripe
+  that stripe in place of error 11. The slot of an unprotected stripe
   is freed only after the record's unprotected flag is in DRAM. A held slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
@@ -782,10 +788,38 @@ Table image       ``TABLE_BASE + word * 32``              six 41-bit table
                                                           entries per word
 ================= ======================================= ==================
 
-A superblock record is the packed ``sb_record_t``: member mask (256 bits),
-retired mask (256 bits), rotation, summary row, data page count and flags.
-Bits [127:0] of the struct are at the lowest address. Stream 0 is the host
-stream and stream 1 the GC stream.
+Stream 0 is the host stream and stream 1 the GC stream.
+
+A superblock record is the packed ``sb_record_t`` of 1,024 bits. Bit ``n``
+of the struct is bit ``n mod 8`` of byte ``n div 8`` of the record, so bits
+[127:0] are at the lowest address. The layout is the same in every build,
+because each mask has a bit for each of 256 dies.
+
+========== ============ ======================================================
+Bits       Field        Meaning
+========== ============ ======================================================
+1023:768   member       Bit ``768 + d`` set when die ``d`` holds pages of the
+                        superblock, written at open
+767:512    retired      Bit ``512 + d`` set when block ``sb`` of die ``d`` is
+                        retired
+511:507    rotation     Rotation ``r`` of the superblock, written at open
+506:497    summary_row  Summary row, written at close
+496:477    data_pages   Data pages placed, which is the number of valid
+                        summary beats, written at close
+476:469    flags        Bit 469 (flags bit 0) set when a stripe of the
+                        superblock was left without parity
+468:0      spare        Zero
+========== ============ ======================================================
+
+Only the bits of the build's own dies are used (die ``d`` below channels times
+dies per channel). The block writes the member bits of other dies as zero and
+keeps their retired bits as it found them. To keep factory bad blocks out of
+use, set their retired bits where step 2 of `Start-up sequence`_ clears the
+masks.
+
+The table image is written by ``TABLE_SAVE`` and read back by
+``TABLE_LOAD``. Firmware only keeps it between the two and need not read or
+change it.
 
 Buffer use
 ----------
@@ -880,6 +914,20 @@ lowest erase counts of superblocks that are not retired is greater than
 superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
+
+GC does not stop while the free count cannot rise above ``GC_START``. The
+free count is at most the number of superblocks less the two that the
+streams keep open and less every closed or held superblock. While it cannot
+pass ``GC_START``, GC picks, relocates and erases for good without any host
+command, because each relocation ends with a pad and the superblocks that
+GC fills become victims in turn. ``STATUS.IDLE`` then rises only once
+``CTRL.QUIESCE`` is set. Once data is stored, GC can therefore stop only
+with ``GC_START`` at most the superblock count less 4, and less still the
+more superblocks the data fills. Keep ``GC_START`` at 2 or more too, because
+the host stream never takes one of the last two free superblocks, and with
+a lower value no victim is picked while it waits for them. In the proof
+build the reset value of ``GC_START`` equals the superblock count, so write
+a lower one there.
 
 A victim that is neither flagged nor picked for wear leveling must gain
 space. Its relocation fills part of a GC superblock, and the pad that ends a
@@ -980,7 +1028,9 @@ spends one credit, and a write waits at the port while no credit is left.
 Each victim grants ``4 * data_pages - valid_count`` credits, the units it
 frees. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
-``GC_THRESHOLD`` so collection runs before writes are throttled. Note that
+``GC_THRESHOLD`` so collection runs before writes are throttled. With
+``GC_THRESHOLD`` above ``GC_START``, host writes can wait for good for credits
+that no victim grants. Note that
 with ``GC_THRESHOLD`` at 2 or less a throttled host stream is also at the two
 superblocks kept for GC, so it waits for a free superblock before it can use
 up the credits granted above the threshold, and writes hardly ever wait for
@@ -1150,33 +1200,70 @@ failure is logged twice, once by the scheduler, which saw the channel
 status, and once by the allocator, which rewrites the page or holds the
 parity slot.
 
-===== ===========
-Code  Meaning
-===== ===========
-0     Host command past capacity (info: see below)
-1     Host command with zero count (info: see below)
-2     Host tag already in flight (info: see below)
-3     Unknown host op (info: see below)
-4     AXI error response (info: unit-specific address bits)
-5     Program failure (info: die, block, page)
-6     Erase failure (info: die, block)
-7     Uncorrectable read (info: die, block, page)
-8     Die failed by its consecutive-failure threshold (info: die). A die
-      that firmware declares failed logs nothing
-9     Stripe left without parity (info: superblock, row)
-10    Unit mapped to lost (info: LBA), or a rewrite left unmapped
-      (info: die, block, page of the failed page, see `Unmapped rewrites`_)
-11    Parity program failure (info: die, block, page)
-12    Channel completion with no command outstanding (info: channel, way)
-13    Rewrite queue full (info: die, block, page)
-14    GC handle kept out of the pool (info: handle)
-15    Victim not empty after its relocation (info: superblock)
-===== ===========
+A page address in an information word holds the die in bits [29:22], the
+block in bits [21:10] and the page in bits [9:0], which is the L2P entry
+without its sector. Bits that the table does not name are zero.
+
+===== ================================================ ==================================
+Code  Meaning                                          Information word
+===== ================================================ ==================================
+0     Host command past capacity                       Host command (see below)
+1     Host command with zero count                     Host command
+2     Host tag already in flight                       Host command
+3     Unknown host op                                  Host command
+4     AXI error response                               By source (see below)
+5     Program failure                                  Page address of the failed page
+6     Erase failure                                    Die in [19:12], block in [11:0]
+7     Uncorrectable read                               Page address of the read. From
+                                                       reconstruction, bit 30 is set
+                                                       when an earlier AXI error entry
+                                                       was dropped
+8     Die failed by its consecutive-failure threshold. Die in [7:0]
+      A die that firmware declares failed logs nothing
+9     Stripe left without parity                       Superblock in [21:10] and row in
+                                                       [9:0], the parity page's address.
+                                                       Bits [29:22] hold the parity die
+                                                       after a parity program failure
+                                                       and zero after a buffer transfer
+                                                       given up
+10    Unit mapped to lost (GC, source 6), or a rewrite LBA (source 6), or page address
+      left unmapped (allocator, source 2, see          of the failed page (source 2)
+      `Unmapped rewrites`_)
+11    Parity program failure                           Page address of the parity page
+12    Channel completion with no command outstanding   Way in [3:0], channel from bit 4 up
+13    Rewrite queue full                               Page address of the failed page
+14    GC handle kept out of the pool                   Handle in [19:0] after a release
+                                                       with no loc 2 completion
+                                                       outstanding. Index of the handle
+                                                       above ``GC_HANDLE`` in [6:0] when
+                                                       it is kept out for good
+15    Victim not empty after its relocation            Superblock in [11:0]
+===== ================================================ ==================================
 
 For the host codes 0 to 3 the information word holds the op in bits
 [26:24], the tag in bits [23:16] and the count in bits [15:0], and bit 31
 is set when the front end had to drop an earlier entry because the log was
-busy. The unit guides give the information word of the other codes.
+busy.
+
+The information word of an AXI error (code 4) depends on its source. The ID
+is the unit's own ID, bits [3:0] of the ID at the port.
+
+====== ====================================================================
+Source Information word of code 4
+====== ====================================================================
+0      Failed lookup: tag in [30:23], unit in [15:0], and bit 31 set when
+       an earlier entry of the front end was dropped
+1      L2P line number (``lba[31:3]``) in [28:0], bit 31 set for a write
+2      Superblock of the failed record read in [11:0]
+3      Handle of the burst in [19:0], bit 31 set for a write, bit 30 set
+       when an earlier entry of the parity unit was dropped
+5      Response in [1:0], bit 2 set for a write, ID in [7:4], bit 8 set for
+       the buffer master
+6      Response in [1:0], ID in [7:4], bit 8 set for the buffer master
+       (read bursts only)
+7      Response in [1:0], ID in [7:4], bit 30 set when an earlier AXI error
+       entry was dropped
+====== ====================================================================
 
 Sources are 0 front end, 1 map cache, 2 allocator, 3 parity, 4 scheduler,
 5 metadata, 6 GC, 7 reconstruction and 8 rebuild.

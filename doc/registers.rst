@@ -47,7 +47,7 @@ Offset Register    Access Reset Bits  Field         Meaning
 ====== =========== ====== ===== ===== ============= ==============================================
 0x010  CTRL        RW     0     0     ENABLE        Opens the command port once the table is ready
                                 1     QUIESCE       Stops host intake and drains the block
-0x014  STATUS      RO     0x10  0     ENABLED       ``CTRL.ENABLE`` and ``TABLE_READY``
+0x014  STATUS      RO     0     0     ENABLED       ``CTRL.ENABLE`` and ``TABLE_READY``
                                 1     TABLE_READY   The table has been initialized or loaded
                                 2     TABLE_BUSY    A table command is running
                                 3     CLEAN_BUSY    A map-cache clean is running
@@ -74,6 +74,12 @@ guide (Garbage collection) gives when GC sets and clears it. ``CREDIT_HELD`` and
 every cycle since the previous read of ``STATUS``, up to and including the
 read itself, so a series of reads tells whether a wait was ever broken
 between them. The first read after a reset returns 0 in both.
+
+``STATUS`` reads 0 after reset, and ``IDLE`` rises at the 19th rising edge
+of ``clk_i`` after ``rst_ni`` rises, in every build. The relocation engine
+holds it low while it fills its free list of 16 contexts at one a cycle.
+The fill starts three cycles after ``rst_ni`` rises, two for the reset
+synchronizer and one for the list to leave reset.
 
 A table command is ignored while ``STATUS.TABLE_BUSY`` is set, and
 ``MAP_CLEAN`` is ignored while ``STATUS.CLEAN_BUSY`` is set. A write with
@@ -116,9 +122,10 @@ Offset Register             Access Reset Bits   Meaning
                                                 before a waiting program or erase
 0x070  FAIL_THRESHOLD       RW     4     7:0    Consecutive failures that declare a die failed
 0x074  GC_THRESHOLD         RW     4     12:0   Free superblocks at which host writes start
-                                                to spend credits
+                                                to spend credits, 0 to ``GC_START``
 0x078  WL_THRESHOLD         RW     1000  13:0   Erase-count spread that starts wear leveling
-0x07C  GC_START             RW     8     12:0   Free superblocks at which GC picks victims
+0x07C  GC_START             RW     8     12:0   Free superblocks at which GC picks victims,
+                                                2 to the superblock count less 4
 0x08C  WL_RATIO             RW     4     7:0    Normal victims between two wear-leveling
                                                 victims
 ====== ==================== ====== ===== ====== =============================================
@@ -139,7 +146,8 @@ Interrupts
 Offset Register    Access Reset Bits  Field          Set by
 ====== =========== ====== ===== ===== ============== ==========================================
 0x084  INT_STATUS  RW1C   0     0     ERROR_LOGGED   An entry entering the error log
-                                1     DIE_FAILED     A die being declared failed
+                                1     DIE_FAILED     The failure threshold declaring a die
+                                                     failed (``DIE_COMMAND`` does not set it)
                                 2     TABLE_DONE     The end of a table command
                                 3     CLEAN_DONE     The end of a map-cache clean
                                 4     LOG_OVERFLOW   An entry dropped because the log was full
@@ -226,18 +234,22 @@ reads the number of superblocks once a walk has passed the last one.
 Event counters
 ~~~~~~~~~~~~~~
 
-====== =============== ====== ===== =========================================
+====== =============== ====== ===== =============================================
 Offset Register        Access Reset Counts
-====== =============== ====== ===== =========================================
-0x0C0  HOST_COMMANDS   RO     0     Host commands accepted
+====== =============== ====== ===== =============================================
+0x0C0  HOST_COMMANDS   RO     0     Commands taken at the host command port,
+                                    rejected ones included
 0x0C4  MAP_LOOKUPS     RO     0     Map-cache lookups
 0x0C8  MAP_MISSES      RO     0     Map-cache misses
 0x0CC  NAND_READS      RO     0     NAND reads issued
 0x0D0  NAND_PROGRAMS   RO     0     NAND programs issued
 0x0D4  NAND_ERASES     RO     0     NAND erases issued
-0x0D8  STRIPES_CLOSED  RO     0     Stripes whose parity has been programmed
-0x0DC  PAD_PAGES       RO     0     Pad pages written
-====== =============== ====== ===== =========================================
+0x0D8  STRIPES_CLOSED  RO     0     Parity programs issued by the allocator, one
+                                    per stripe, also those that later fail or
+                                    whose die has failed
+0x0DC  PAD_PAGES       RO     0     Data pages filled out with pad units (pages
+                                    of pad units alone are not counted)
+====== =============== ====== ===== =============================================
 
 Each counter is 32 bits wide, counts at most one event a cycle and wraps
 from 0xFFFF_FFFF to zero. Reset clears the counters.

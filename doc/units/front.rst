@@ -59,7 +59,10 @@ the next read stamp in stage B, rejected ones included, and holds it until
 the host takes its command completion.
 
 A read or trim of more than one unit takes one of 32 unit counters in
-stage B and holds it until its last unit is done. The free count drops in
+stage B and holds it until its last unit is done, that is, until the last
+unit of a read leaves the tag pipeline or the map cache takes the last
+update of a trim. The counter is therefore free while the command's
+completions still wait in the completion queues. The free count drops in
 stage B, and the counter itself is written in the next cycle, before any unit
 of the command can finish. At most 32 such commands
 are in flight. The port holds a command that needs a counter unless a
