@@ -448,12 +448,10 @@ the die's two records is free (interface guide, Ordering, Same die). When
 another program of its die completes later than 64 cycles before that point,
 the parity program may have waited for the record that completion frees, so it
 counts as waiting from 300 cycles after the first such completion. A write
-that waits for credits or a superblock stays in the write queue of 8 commands,
-and the port takes no command while the queue is full. The write-queue tests
-therefore post six writes of four units, which leaves one entry for a flush
-and one so that the port still takes the trims that end the wait.
-``top_pr_queue_same_lba`` queues five commands of its own and posts two writes
-ahead of them.
+that waits for credits or a superblock stays in the write queue, and the port
+must still take reads and trims while the queue is full of such writes. The
+write-queue tests send nine writes of four units, 36 units against the 32 of
+the window, and then the reads, trims and flushes of the case.
 
 ================================= ===========================================
 Tests                             What they cover
@@ -476,28 +474,28 @@ Tests                             What they cover
                                   and a GC program after at most
                                   ``READ_BURST`` reads and parity programs
 ``top_sp_reads_past_credit_wait`` 200 random reads at the command port with
-                                  six writes waiting for credits, against the
+                                  nine writes waiting for credits, against the
                                   same reads alone. The rate must stay within
                                   10 % (``MEASURE`` lines)
 ``top_sp_read_in_waiting_write``  Reads inside the youngest write that waits
                                   for credits complete with its handle plus
                                   the unit's offset within 200 cycles, while
                                   the write still waits
-``top_sp_wait_superblock``        Six writes waiting for a superblock in the
-                                  write queue, a read inside the youngest, and
+``top_sp_wait_superblock``        Writes waiting for a superblock past the
+                                  window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
-``top_pr_queue_same_lba``         With two writes that wait for a
-                                  superblock in the write queue, two writes
-                                  of LBAs 200 to 203 and a trim of LBA 202
-                                  join the queue. A read of LBA 201 must get the
+``top_pr_queue_same_lba``         With the window full of writes that wait
+                                  for a superblock, two writes of LBAs 200
+                                  to 203 and a trim of LBA 202 join the write
+                                  queue. A read of LBA 201 must get the
                                   second write's handle and a read of LBA
                                   202 unmapped while the writes still wait.
                                   A flush and a write of LBA 203 follow.
                                   Once GC has freed a superblock, the flush
                                   must complete after every earlier write and
                                   LBA 202 must read unmapped
-``top_pr_flush_credit_wait``      A flush behind six writes that wait for
+``top_pr_flush_credit_wait``      A flush behind nine writes that wait for
                                   credits is taken within 3,000 cycles and is
                                   still open 2,000 cycles later. Trims of
                                   superblock 0 let GC grant credits, and the

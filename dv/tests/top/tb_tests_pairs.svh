@@ -1471,14 +1471,13 @@ endtask
 // waits for a free superblock: two writes, a trim behind them, a read of
 // each, a flush and a write after the flush. LBA 202 must end unmapped.
 task automatic test_pr_queue_same_lba();
-  mdn_ref_cmd waiting_writes[$];
+  mdn_ref_cmd window_writes[$];
   mdn_ref_cmd queued[$];
   mdn_ref_cmd read_write;
   mdn_ref_cmd read_trim;
   logic [31:0] value;
   longint unsigned start;
   longint unsigned mark;
-  int unsigned ahead;
   bit sb_wait;
   bit ok;
   gc_world(512, 0, 2);
@@ -1491,22 +1490,20 @@ task automatic test_pr_queue_same_lba();
   write_range(0, 6 * 84);
   drain();
 
-  // Post writes of four units that wait for a superblock. The five commands
-  // below join the queue behind them and one entry stays free for the trims.
-  ahead = SpecWriteQueue - 6;
+  // Eight writes of four units fill the 32-unit window
   start = mdn_tb_pkg::cycle;
-  for (int unsigned index = 0; index < ahead; index++) begin
+  for (int unsigned index = 0; index < 8; index++) begin
     automatic int unsigned lba = 100 + 4 * index;
     fork
       begin
         mdn_ref_cmd entry;
         u_host.issue(HOST_WRITE, lba, 4, entry);
-        waiting_writes.push_back(entry);
+        window_writes.push_back(entry);
       end
     join_none
     #0;
   end
-  while (waiting_writes.size() < ahead && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+  while (window_writes.size() < 8 && mdn_tb_pkg::cycle - start < SpecPortHold) begin
     step();
   end
   sb_wait = 1'b0;
@@ -1514,10 +1511,10 @@ task automatic test_pr_queue_same_lba();
     u_fw.read_reg(RegStatus, value);
     sb_wait = (value & StatusSbWait) != 0;
   end
-  $display("tb: cycle %0d, %0d of %0d writes taken, STATUS %08h", mdn_tb_pkg::cycle,
-           waiting_writes.size(), ahead, value);
-  if (!sb_wait || waiting_writes.size() < ahead) begin
-    pair_not_reached("the host stream never waited for a superblock with writes queued");
+  $display("tb: cycle %0d, %0d of 8 writes taken, STATUS %08h", mdn_tb_pkg::cycle,
+           window_writes.size(), value);
+  if (!sb_wait || window_writes.size() < 8) begin
+    pair_not_reached("the host stream never waited for a superblock with the window full");
     return;
   end
 
@@ -1600,9 +1597,9 @@ task automatic test_pr_queue_same_lba();
     $display("tb: %s accepted at cycle %0d, completed at %0d", queued[index].describe(),
              queued[index].accept_cycle, queued[index].complete_cycle);
   end
-  foreach (waiting_writes[index]) begin
-    if (queued[3].complete_cycle < waiting_writes[index].complete_cycle) begin
-      report_error($sformatf("tb: the flush completed before %s", waiting_writes[index].describe()));
+  foreach (window_writes[index]) begin
+    if (queued[3].complete_cycle < window_writes[index].complete_cycle) begin
+      report_error($sformatf("tb: the flush completed before %s", window_writes[index].describe()));
     end
   end
   if (queued[3].complete_cycle < queued[0].complete_cycle ||

@@ -632,12 +632,6 @@ function automatic void spec_credit_world();
   chan_knobs.latency(20, 60, 200, 400);
 endfunction
 
-// Write queue depth of the interface guide. A write stays in the queue while
-// the allocator takes no units, and a full queue stops the port for every
-// command, so a test that waits there must leave room for the trims that end
-// the wait.
-localparam int unsigned SpecWriteQueue = 8;
-
 // Writes sent in order without waiting for their handshakes
 mdn_ref_cmd spec_posted[$];
 
@@ -656,10 +650,9 @@ task automatic spec_post_writes(int unsigned first_lba, int unsigned commands);
   end
 endtask
 
-// Fill two superblocks, then post writes of four units that need credits. One
-// queue entry is kept for a flush and one so that the port still takes the
-// trims that free space.
-localparam int unsigned SpecWaitingWrites = SpecWriteQueue - 2;
+// Fill two superblocks, then post nine writes of four units that need
+// credits, 36 units against the 32 of the write window
+localparam int unsigned SpecWaitingWrites = 9;
 
 task automatic spec_fill_to_credit_wait(output bit waiting);
   logic [31:0] value;
@@ -835,7 +828,7 @@ task automatic test_sp_read_in_waiting_write();
   spec_release_credits(youngest + 8);
 endtask
 
-// Writes wait for a free superblock in the write queue, a read inside the
+// Writes wait for a free superblock past the write window, a read inside the
 // youngest of them, and a victim emptied by trims that reaches its erase
 task automatic test_sp_wait_superblock();
   mdn_ref_cmd waiting_writes[$];
@@ -843,7 +836,6 @@ task automatic test_sp_wait_superblock();
   logic [31:0] value;
   longint unsigned start;
   longint unsigned mark;
-  int unsigned youngest;
   bit sb_wait;
   bit ok;
   gc_world(512, 0, 2);
@@ -858,9 +850,9 @@ task automatic test_sp_wait_superblock();
   u_fw.read_reg(RegFreeCount, value);
   $display("tb: cycle %0d, free count %0d", mdn_tb_pkg::cycle, value);
 
-  // Post writes of four units that wait in the write queue, leaving room for the read and trims
+  // Nine writes of four units, one more than the 32-unit window holds
   start = mdn_tb_pkg::cycle;
-  for (int unsigned index = 0; index < SpecWaitingWrites; index++) begin
+  for (int unsigned index = 0; index < 9; index++) begin
     automatic int unsigned lba = 100 + 4 * index;
     fork
       begin
@@ -872,25 +864,24 @@ task automatic test_sp_wait_superblock();
     #0;
   end
   sb_wait = 1'b0;
-  while (waiting_writes.size() < SpecWaitingWrites && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+  while (waiting_writes.size() < 9 && mdn_tb_pkg::cycle - start < SpecPortHold) begin
     step();
   end
   for (int unsigned poll = 0; poll < 20 && !sb_wait; poll++) begin
     u_fw.read_reg(RegStatus, value);
     sb_wait = (value & StatusSbWait) != 0;
   end
-  $display("tb: cycle %0d, %0d of %0d writes taken, STATUS %08h", mdn_tb_pkg::cycle,
-           waiting_writes.size(), SpecWaitingWrites, value);
+  $display("tb: cycle %0d, %0d of 9 writes taken, STATUS %08h", mdn_tb_pkg::cycle,
+           waiting_writes.size(), value);
   if (!sb_wait) begin
     pair_not_reached("the host stream never waited for a superblock");
   end
 
   // Read unit 2 of the youngest write
-  youngest = 100 + 4 * (SpecWaitingWrites - 1);
   start = mdn_tb_pkg::cycle;
   read_entry = null;
   fork
-    u_host.issue(HOST_READ, youngest + 2, 1, read_entry);
+    u_host.issue(HOST_READ, 134, 1, read_entry);
   join_none
   while ((read_entry == null || !read_entry.completed) &&
          mdn_tb_pkg::cycle - start < SpecPortHold) begin
@@ -899,15 +890,15 @@ task automatic test_sp_wait_superblock();
   if (read_entry == null) begin
     // The trims that would give space queue behind the held write too, so stop here
     report_error($sformatf(
-                 "tb: the read of LBA %0d was not taken within %0d cycles while %0d writes waited for a superblock at the port",
-                 youngest + 2, SpecPortHold, SpecWaitingWrites - waiting_writes.size()));
+                 "tb: the read of LBA 134 was not taken within %0d cycles while %0d writes waited for a superblock at the port",
+                 SpecPortHold, 9 - waiting_writes.size()));
     return;
   end else if (!read_entry.completed ||
                read_entry.complete_cycle - read_entry.accept_cycle > SpecForwardBound) begin
-    report_error($sformatf("tb: the read of LBA %0d did not complete within %0d cycles",
-                           youngest + 2, SpecForwardBound));
+    report_error($sformatf("tb: the read of LBA 134 did not complete within %0d cycles",
+                           SpecForwardBound));
   end else begin
-    $display("tb: the read of LBA %0d took %0d cycles", youngest + 2,
+    $display("tb: the read of LBA 134 took %0d cycles",
              read_entry.complete_cycle - read_entry.accept_cycle);
   end
 
