@@ -102,6 +102,14 @@ top_pr_queue_same_lba           Seeds 1 and 2, hang at the port: ten writes of f
                                 joins the write queue behind the writes of LBAs 200 to
                                 203, is not taken within 3,000 cycles because the queue is
                                 full.
+top_fence_many_tags             Seeds 1 and 2, hang: LBAs 0 to 95 are written, then every
+                                tag carries a one-unit read (80 %) or write of LBAs 0 to
+                                95, sent again as soon as its completion is taken, with
+                                NAND reads of 1,000 to 2,000 cycles and programs of 2,000
+                                to 6,000. From about cycle 117,000 no command is taken or
+                                completed, with 212 commands outstanding in seed 1 and 240
+                                in seed 2, STATUS 0x23 and FREE_COUNT 5. Seeds 3 to 6 stop
+                                the same way between cycles 116,000 and 126,000.
 =============================== ==========================================================
 
 Seed sweep

@@ -559,6 +559,25 @@ Tests                             What they cover
                                   guide (Performance)
 ================================= ===========================================
 
+Port-level fault cases
+----------------------
+
+These tests drive a case through the ports alone and check one rule of the
+interface guide against the reference model. Each reports a stall as an
+error with the last cycle in which the command or completion port moved.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_fence_many_tags``           With NAND reads of 1,000 to 2,000 cycles
+                                  and programs of 2,000 to 6,000, every tag
+                                  carries a one-unit read (80 %) or write of
+                                  LBAs 0 to 95 and is sent again once its
+                                  completion is taken. Every command must
+                                  complete, with no 50,000 cycles in which
+                                  no port moves
+================================= ===========================================
+
 Regression cases
 ----------------
 

@@ -442,6 +442,7 @@ module tb;
   `include "tb_tests_spec.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_table.svh"
+  `include "tb_tests_ports.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -602,6 +603,12 @@ module tb;
   `MDN_TB_TEST(pr_table_live)
   `MDN_TB_TEST(pr_reset_open_stripe)
   `MDN_TB_TEST(pr_open_die_mask)
+
+  // Fault cases seen at the ports
+  `MDN_TB_TEST(fence_many_tags)
+  `MDN_TB_TEST(quiesce_credit_wait)
+  `MDN_TB_TEST(gc_record_race)
+  `MDN_TB_TEST(flush_spill_pad)
 
 `undef MDN_TB_TEST
 

@@ -1,0 +1,289 @@
+// Port-level fault cases, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// Last cycle in which the host command or completion port moved
+longint unsigned ports_last_move;
+
+always @(posedge clk) begin
+  if (!rst_n || (host_cmd_valid && host_cmd_ready) || (host_cpl_valid && host_cpl_ready)) begin
+    ports_last_move <= mdn_tb_pkg::cycle;
+  end
+end
+
+// End the test once no command is taken or completed for the given cycles
+// while commands are outstanding
+task automatic ports_watch_stall(longint unsigned limit);
+  fork
+    forever begin
+      step();
+      if (u_host.outstanding() != 0 && mdn_tb_pkg::cycle - ports_last_move > limit) begin
+        logic [31:0] status;
+        logic [31:0] free_count;
+        u_fw.read_reg(RegStatus, status);
+        u_fw.read_reg(RegFreeCount, free_count);
+        report_error($sformatf(
+                     "tb: stall, no command taken or completed since cycle %0d, %0d commands outstanding, STATUS %08h, FREE_COUNT %0d, %s",
+                     ports_last_move, u_host.outstanding(), status, free_count,
+                     host_cmd_valid ? $sformatf("%s of LBA %0d offered and not taken",
+                                                host_cmd.op.name(), host_cmd.lba) :
+                                      "no command offered"));
+        finish_test();
+      end
+    end
+  join_none
+endtask
+
+// Wait until fewer than the given number of commands are outstanding
+task automatic ports_wait_below(int unsigned most);
+  while (u_host.outstanding() >= most) begin
+    step();
+  end
+endtask
+
+// Every tag in flight with single-unit reads and writes, each tag sent again
+// as soon as its completion is taken
+task automatic test_fence_many_tags();
+  int unsigned commands;
+  int unsigned writes;
+  if (!$value$plusargs("commands=%d", commands)) begin
+    commands = 1000;
+  end
+  gc_world(128, 4, 8);
+  chan_knobs.latency(1000, 2000, 2000, 6000);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Map every LBA first
+  write_range(0, 96);
+  drain(400_000);
+  $display("tb: cycle %0d, LBAs 0 to 95 written", mdn_tb_pkg::cycle);
+
+  // Keep every tag busy
+  ports_watch_stall(50_000);
+  writes = 0;
+  for (int unsigned index = 0; index < commands; index++) begin
+    int unsigned lba;
+    lba = $urandom_range(95);
+    if ($urandom_range(99) < 80) begin
+      u_host.read(lba, 1);
+    end else begin
+      u_host.write(lba, 1);
+      writes++;
+    end
+    if (index % 100 == 99) begin
+      $display("tb: cycle %0d, %0d commands sent (%0d writes), %0d outstanding",
+               mdn_tb_pkg::cycle, index + 1, writes, u_host.outstanding());
+    end
+  end
+  drain(400_000);
+  read_all(96);
+  gc_checkpoint(96);
+endtask
+
+// Rounds of random writes and trims, each ending with the stop sequence
+// while writes may still wait for credits
+task automatic test_quiesce_credit_wait();
+  gc_world(96, 4, 8);
+  bring_up();
+  u_host.quiet = 1'b1;
+  for (int unsigned round = 0; round < 3; round++) begin
+    logic [31:0] status;
+    longint unsigned quiesce_cycle;
+    bit idle;
+    bit ok;
+
+    // Random writes and trims, at most 24 outstanding
+    for (int unsigned index = 0; index < 40; index++) begin
+      int unsigned count;
+      int unsigned lba;
+      count = $urandom_range(8, 1);
+      lba = $urandom_range(96 - count);
+      ports_wait_below(24);
+      if ($urandom_range(99) < 80) begin
+        u_host.write(lba, count);
+      end else begin
+        u_host.trim(lba, count);
+      end
+    end
+
+    // Stop sequence with commands still open
+    quiesce_cycle = mdn_tb_pkg::cycle;
+    u_fw.read_reg(RegFreeCount, status);
+    $display("tb: round %0d, quiesce at cycle %0d with %0d commands outstanding, FREE_COUNT %0d",
+             round, quiesce_cycle, u_host.outstanding(), status);
+    u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+    repeat (2) step();
+    quiesced = 1'b1;
+    idle = 1'b0;
+    while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < 300_000) begin
+      u_fw.read_reg(RegStatus, status);
+      idle = (status & StatusIdle) != 0;
+      repeat (8) step();
+    end
+    if (!idle) begin
+      report_error($sformatf(
+                   "tb: round %0d, STATUS.IDLE not set %0d cycles after CTRL.QUIESCE, STATUS %08h, %0d commands outstanding, last completion at cycle %0d",
+                   round, mdn_tb_pkg::cycle - quiesce_cycle, status, u_host.outstanding(),
+                   ports_last_move));
+      u_fw.read_reg(RegFreeCount, status);
+      $display("tb: FREE_COUNT %0d", status);
+      drain(0);
+      return;
+    end
+    $display("tb: round %0d, idle %0d cycles after the quiesce", round,
+             mdn_tb_pkg::cycle - quiesce_cycle);
+    drain(1000);
+    u_fw.map_clean();
+    u_fw.write_reg(RegCtrl, CtrlEnable);
+    quiesced = 1'b0;
+    repeat (2) step();
+  end
+  read_all(96);
+  gc_checkpoint(96);
+endtask
+
+// End the test at the first entry of the error log, which no test here expects
+task automatic ports_watch_log(longint unsigned interval);
+  fork
+    forever begin
+      logic [31:0] count;
+      repeat (interval) step();
+      u_fw.read_reg(RegErrLogCount, count);
+      if (count != 0) begin
+        report_error($sformatf("tb: cycle %0d, the error log holds %0d entries", mdn_tb_pkg::cycle,
+                               count));
+        finish_test();
+      end
+    end
+  join_none
+endtask
+
+// Random reads, writes, trims and flushes of 1 to 8 units, at most the given
+// number outstanding
+task automatic ports_random_mix(int unsigned commands, int unsigned lba_count, int unsigned most);
+  for (int unsigned index = 0; index < commands; index++) begin
+    int unsigned count;
+    int unsigned lba;
+    int unsigned pick;
+    count = $urandom_range(8, 1);
+    lba = $urandom_range(lba_count - count);
+    pick = $urandom_range(99);
+    ports_wait_below(most);
+    if (pick < 40) begin
+      u_host.read(lba, count);
+    end else if (pick < 80) begin
+      u_host.write(lba, count);
+    end else if (pick < 95) begin
+      u_host.trim(lba, count);
+    end else begin
+      u_host.flush();
+    end
+    if (index % 200 == 199) begin
+      $display("tb: cycle %0d, %0d commands sent, %0d victims picked, %0d erased",
+               mdn_tb_pkg::cycle, index + 1, gc_model.picks.size(), gc_model.victims_erased());
+    end
+  end
+endtask
+
+// No superblock of the saved table is still relocating
+function automatic void ports_expect_none_relocating();
+  for (int unsigned sb = 0; sb < NumBlocks; sb++) begin
+    sb_entry_t entry;
+    entry = bench_check.read_table_entry(sb);
+    if (entry.state == SB_RELOCATING) begin
+      report_error($sformatf("tb: superblock %0d is left relocating with valid count %0d", sb,
+                             entry.valid_count));
+    end
+  end
+endfunction
+
+// GC at its reset thresholds under random traffic, with DRAM reads and write
+// responses of different IDs far apart and out of order
+task automatic test_gc_record_race();
+  int unsigned commands;
+  if (!$value$plusargs("commands=%d", commands)) begin
+    commands = 2000;
+  end
+  gc_world(128, 4, 8);
+  bench_check.ordered_units = 1'b0;
+  dram_knobs.latency(10, 200, 4, 40);
+  bring_up();
+  u_host.quiet = 1'b1;
+  ports_watch_log(1000);
+  ports_watch_stall(100_000);
+  ports_random_mix(commands, 96, 24);
+  drain(400_000);
+  $display("tb: cycle %0d, %0d victims picked, %0d erased", mdn_tb_pkg::cycle,
+           gc_model.picks.size(), gc_model.victims_erased());
+  read_all(96);
+  drain();
+  quiesce_and_save();
+  bench_check.check_checkpoint(96);
+  ports_expect_none_relocating();
+endtask
+
+// A flush right behind a write whose last unit spills into the next
+// superblock waits for that stripe's pad and parity
+task automatic test_flush_spill_pad();
+  mdn_ref_cmd flush_entry;
+  mdn_tb_nand::location_t where;
+  mdn_tb_chan_event parity;
+  longint unsigned flushed;
+  new_world(small_capacity());
+  cfg.pad_idle = 16'd60000;
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // 81 units, three short of superblock 0's data units
+  write_range(0, 81);
+  u_host.write(81, 4);
+  u_host.issue(HOST_FLUSH, 0, 0, flush_entry);
+  drain();
+  flushed = flush_entry.complete_cycle;
+  $display("tb: flush accepted at cycle %0d, completed at %0d", flush_entry.accept_cycle, flushed);
+
+  // Parity of the stripe that holds LBA 84
+  if (!lba_where(84, where)) begin
+    report_error("tb: LBA 84 is on no programmed page");
+    return;
+  end
+  $display("tb: LBA 84 on die %0d block %0d page %0d", where.die, where.block, where.page);
+  parity = null;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
+        chan_events[index].cmd.block == where.block && chan_events[index].cmd.page == where.page) begin
+      parity = chan_events[index];
+    end
+  end
+  for (int unsigned die = 0; die < NumDies; die++) begin
+    bit programmed;
+    programmed = 1'b0;
+    foreach (chan_events[index]) begin
+      if (chan_events[index].die == die && chan_events[index].cmd.op == CH_PROGRAM &&
+          chan_events[index].cmd.block == where.block &&
+          chan_events[index].cmd.page == where.page && chan_events[index].done &&
+          chan_events[index].done_cycle <= flushed) begin
+        programmed = 1'b1;
+      end
+    end
+    if (!programmed) begin
+      report_error($sformatf("tb: die %0d of block %0d row %0d was not programmed when the flush completed at cycle %0d",
+                             die, where.block, where.page, flushed));
+    end
+  end
+  if (parity == null) begin
+    report_error($sformatf("tb: no parity program of block %0d row %0d", where.block, where.page));
+  end else begin
+    $display("tb: parity of block %0d row %0d: %s, done at cycle %0d", where.block, where.page,
+             parity.describe(), parity.done_cycle);
+    if (!parity.done || parity.done_cycle > flushed) begin
+      report_error($sformatf("tb: the flush completed at cycle %0d before the parity program of block %0d row %0d",
+                             flushed, where.block, where.page));
+    end
+  end
+  read_all(85);
+  checkpoint(85);
+endtask
