@@ -576,6 +576,14 @@ Tests                             What they cover
                                   completion is taken. Every command must
                                   complete, with no 50,000 cycles in which
                                   no port moves
+``top_flush_spill_pad``           On a fresh drive with ``PAD_IDLE`` at
+                                  60,000, LBAs 0 to 80 are written, then a
+                                  write of LBAs 81 to 84 spills into the next
+                                  superblock with a flush right behind it.
+                                  When the flush completes, every die of the
+                                  row that holds LBA 84 must have programmed
+                                  and its parity program must have reported
+                                  (channel ports)
 ================================= ===========================================
 
 Regression cases
