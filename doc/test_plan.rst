@@ -576,6 +576,16 @@ Tests                             What they cover
                                   completion is taken. Every command must
                                   complete, with no 50,000 cycles in which
                                   no port moves
+``top_gc_record_race``            GC at its reset thresholds (``GC_START``
+                                  8, ``GC_THRESHOLD`` 4) with random reads,
+                                  writes, trims and flushes of 1 to 8 units
+                                  over LBAs 0 to 95, at most 24 outstanding.
+                                  DRAM reads take 10 to 200 cycles and write
+                                  responses 4 to 40, and IDs are answered out
+                                  of order. Any error-log entry fails the
+                                  test, every LBA is read at the end and no
+                                  superblock of the saved table may be
+                                  relocating
 ``top_flush_spill_pad``           On a fresh drive with ``PAD_IDLE`` at
                                   60,000, LBAs 0 to 80 are written, then a
                                   write of LBAs 81 to 84 spills into the next

@@ -421,6 +421,12 @@ class mdn_ref_gc;
   function void note_open(int unsigned sb, longint unsigned now);
     sb_record_t record;
     record = read_record(sb);
+
+    // The record write of the open can still wait for its DRAM response at
+    // the first program, and a fresh record has no member yet
+    if (record.member == '0) begin
+      record.member = MaxDies'({NumDies{1'b1}}) & ~record.retired;
+    end
     limits.push_back('{cycle: now, limit: gain_limit_of(record.member)});
   endfunction
 
