@@ -126,6 +126,23 @@ top_gc_record_race              Seeds 1 to 3, error 15: GC at GC_START 8 and GC_
                                 been answered yet. GC then logs error 15 for it (seed 1:
                                 superblock 0 at cycle 22,401, seed 2: superblock 5 at
                                 117,581, seed 3: superblock 7 at 168,683).
+top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are written and
+                                flushed with FAIL_THRESHOLD 100. The first parity program
+                                of superblock 0 succeeds and the next two fail (error 11
+                                for row 1, error 9 for row 2). A read of LBA 0 (die 1, row
+                                0, whose parity programmed) with its NAND read made
+                                uncorrectable completes with loc 4 and status
+                                uncorrectable, and so does a read of LBA 12 in row 1,
+                                whose parity is held in a slot. Only row 2 has lost its
+                                parity.
+top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 600,
+                                PAD_IDLE 60,000, sequential writes of four units until
+                                STATUS.GC_NO_SPACE, then at most nine outstanding until
+                                the writes wait for credits. With writes of LBAs 0 to 291
+                                taken, nine writes outstanding and STATUS 0x563
+                                (CREDIT_WAIT, CREDIT_HELD, GC_NO_SPACE), a read of LBA 0
+                                is not taken within 3,000 cycles, so the trims that would
+                                let GC make space can never be sent.
 =============================== ==========================================================
 
 Seed sweep

@@ -576,6 +576,25 @@ Tests                             What they cover
                                   completion is taken. Every command must
                                   complete, with no 50,000 cycles in which
                                   no port moves
+``top_no_space_trims``            ``CAPACITY`` 600 and ``PAD_IDLE`` 60,000.
+                                  Sequential writes of four units (at most
+                                  16 outstanding) until
+                                  ``STATUS.GC_NO_SPACE``, then at most nine
+                                  until they wait for credits, so that eight
+                                  fill the write queue. A read must then be
+                                  taken within 3,000 cycles, and trims of
+                                  LBAs 0 to 199 must be taken and let GC
+                                  grant credits, after which every command
+                                  completes
+``top_parity_stripe_loss``        ``FAIL_THRESHOLD`` 100, LBAs 0 to 47
+                                  written and flushed, and the second and
+                                  third parity programs of superblock 0 fail
+                                  (error 11, then error 9). Reads of LBA 0
+                                  (row 0, parity programmed) and LBA 12 (row
+                                  1, parity held in a slot) with their NAND
+                                  reads uncorrectable must be rebuilt from
+                                  their stripes (loc 0). LBA 24 in the
+                                  unprotected row 2 may read uncorrectable
 ``top_gc_record_race``            GC at its reset thresholds (``GC_START``
                                   8, ``GC_THRESHOLD`` 4) with random reads,
                                   writes, trims and flushes of 1 to 8 units

@@ -609,6 +609,8 @@ module tb;
   `MDN_TB_TEST(quiesce_credit_wait)
   `MDN_TB_TEST(gc_record_race)
   `MDN_TB_TEST(flush_spill_pad)
+  `MDN_TB_TEST(parity_stripe_loss)
+  `MDN_TB_TEST(no_space_trims)
 
 `undef MDN_TB_TEST
 

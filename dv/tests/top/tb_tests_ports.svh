@@ -287,3 +287,181 @@ task automatic test_flush_spill_pad();
   read_all(85);
   checkpoint(85);
 endtask
+
+// NAND reads of one page issued since a cycle
+function automatic int unsigned ports_reads_of(int unsigned die, int unsigned block,
+                                               int unsigned page, longint unsigned since);
+  int unsigned found;
+  found = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == die &&
+        chan_events[index].cmd.block == block && chan_events[index].cmd.page == page &&
+        chan_events[index].issue_cycle >= since) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+// Read one LBA whose NAND read is made uncorrectable. With rebuilt set the
+// read must complete from its stripe with loc 0, otherwise it may also be
+// uncorrectable.
+task automatic ports_read_rebuilt(int unsigned lba, int unsigned row, bit rebuilt, string what);
+  mdn_tb_nand::location_t where;
+  mdn_ref_cmd entry;
+  longint unsigned since;
+  int unsigned own_before;
+  int unsigned uncorr_before;
+  if (!lba_where(lba, where) || where.block != 0 || where.page != row) begin
+    report_error($sformatf("tb: LBA %0d is not in superblock 0 row %0d, so the case is not reached",
+                           lba, row));
+    return;
+  end
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] =
+      4'b1 << where.sector;
+  if (!rebuilt) begin
+    model.unreadable[lba] = 1'b1;
+  end
+  since = mdn_tb_pkg::cycle;
+  own_before = u_host.loc_count[LOC_OWN];
+  uncorr_before = u_host.loc_count[LOC_UNCORR];
+  u_host.issue(HOST_READ, lba, 1, entry);
+  drain();
+  flash.read_uncorr_at.delete(mdn_tb_nand::key(where.die, where.block, where.page));
+  $display("tb: read of LBA %0d (%s, die %0d page %0d sector %0d) done at cycle %0d: %0d loc 0, %0d uncorrectable, %0d NAND reads of its page",
+           lba, what, where.die, where.page, where.sector, entry.complete_cycle,
+           u_host.loc_count[LOC_OWN] - own_before, u_host.loc_count[LOC_UNCORR] - uncorr_before,
+           ports_reads_of(where.die, where.block, where.page, since));
+  if (ports_reads_of(where.die, where.block, where.page, since) == 0) begin
+    report_error($sformatf("tb: the read of LBA %0d never read its page, so the case is not reached",
+                           lba));
+  end
+  if (rebuilt && u_host.loc_count[LOC_OWN] == own_before) begin
+    report_error($sformatf("tb: LBA %0d (%s) was not rebuilt from its stripe", lba, what));
+  end
+endtask
+
+// Three parity programs of superblock 0: the first succeeds, the next two
+// fail, so one stripe keeps its slot and the next is unprotected. Reads of
+// the other stripes must still be rebuilt.
+task automatic test_parity_stripe_loss();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  new_world(small_capacity());
+  cfg.fail_threshold = 8'd100;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 1)] = 1'b1;
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 2)] = 1'b1;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 48);
+  u_host.flush();
+  drain();
+
+  // One stripe held, one unprotected
+  u_fw.read_log();
+  $display("tb: cycle %0d, parity die %0d, %0d parity failures held and %0d stripes unprotected",
+           mdn_tb_pkg::cycle, parity_die, u_fw.count_log(ERR_PARITY_FAIL),
+           u_fw.count_log(ERR_UNPROTECTED));
+  if (u_fw.count_log(ERR_PARITY_FAIL) != 1 || u_fw.count_log(ERR_UNPROTECTED) != 1) begin
+    report_error("tb: expected one error 11 and one error 9, so the case is not reached");
+  end
+
+  // Row 0 has its parity page, row 1 its parity in the held slot
+  ports_read_rebuilt(0, 0, 1'b1, "row 0, parity programmed");
+  ports_read_rebuilt(12, 1, 1'b1, "row 1, parity held in a slot");
+
+  // Row 2 has lost its parity, so a second loss there may be uncorrectable
+  ports_read_rebuilt(24, 2, 1'b0, "row 2, unprotected");
+  read_all(48);
+endtask
+
+// Sequential writes that run into GC_NO_SPACE with the write queue full of
+// writes waiting for credits, then a read and trims that must be taken
+task automatic test_no_space_trims();
+  mdn_ref_cmd read_entry;
+  logic [31:0] status;
+  longint unsigned start;
+  int unsigned lba;
+  bit waiting;
+  bit trims_done;
+  gc_world(600, 4, 8);
+  cfg.pad_idle = 16'd60000;
+  bring_up();
+  u_host.quiet = 1'b1;
+  ports_watch_stall(100_000);
+
+  // Writes of four units, at most 16 outstanding, until GC has no space to give
+  lba = 0;
+  waiting = 1'b0;
+  while (!waiting && lba < 600) begin
+    ports_wait_below(16);
+    u_fw.read_reg(RegStatus, status);
+    waiting = (status & StatusGcNoSpace) != 0;
+    if (!waiting) begin
+      u_host.write(lba, 4);
+      lba += 4;
+    end
+  end
+  $display("tb: cycle %0d, STATUS.GC_NO_SPACE with writes of LBAs 0 to %0d taken",
+           mdn_tb_pkg::cycle, lba - 1);
+
+  // Go on with at most nine writes outstanding until they wait for credits. Eight
+  // then fill the write queue and one waits between the queue and the
+  // allocator, and a write is only offered while the port has room for it.
+  waiting = 1'b0;
+  start = mdn_tb_pkg::cycle;
+  while (!waiting && lba < 600 && mdn_tb_pkg::cycle - start < 200_000) begin
+    if (u_host.outstanding() < 9) begin
+      u_host.write(lba, 4);
+      lba += 4;
+    end else begin
+      repeat (2000) step();
+      u_fw.read_reg(RegStatus, status);
+      waiting = (status & StatusCreditWait) != 0 && u_host.outstanding() >= 9;
+    end
+  end
+  u_fw.read_reg(RegStatus, status);
+  $display("tb: cycle %0d, writes of LBAs 0 to %0d taken, %0d outstanding, STATUS %08h",
+           mdn_tb_pkg::cycle, lba - 1, u_host.outstanding(), status);
+  if ((status & StatusCreditWait) == 0) begin
+    report_error("tb: the writes do not wait for credits, so the case is not reached");
+  end
+
+  // A read must be taken while the writes wait
+  start = mdn_tb_pkg::cycle;
+  read_entry = null;
+  fork
+    u_host.issue(HOST_READ, 0, 1, read_entry);
+  join_none
+  while (read_entry == null && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  if (read_entry == null) begin
+    u_fw.read_reg(RegStatus, status);
+    report_error($sformatf(
+                 "tb: the read of LBA 0 was not taken within %0d cycles while %0d writes were outstanding, STATUS %08h",
+                 SpecPortHold, u_host.outstanding(), status));
+    return;
+  end
+
+  // Trims that let GC make space
+  trims_done = 1'b0;
+  fork
+    begin
+      for (int unsigned lba = 0; lba < 200; lba += 4) begin
+        u_host.trim(lba, 4);
+      end
+      trims_done = 1'b1;
+    end
+  join_none
+  drain(600_000);
+  if (!trims_done) begin
+    report_error("tb: the trims of LBAs 0 to 199 were not all taken");
+    return;
+  end
+  read_all(360);
+  gc_checkpoint(360);
+endtask
