@@ -613,6 +613,26 @@ Tests                             What they cover
                                   row that holds LBA 84 must have programmed
                                   and its parity program must have reported
                                   (channel ports)
+``top_parity_gc_host_latency``    Buffer reads of 8 to 64 cycles and write
+                                  responses of 4 to 48, channel commands
+                                  always ready, ``PAD_IDLE`` off. LBAs 0 to
+                                  95 are written, then 80 random writes of 1
+                                  to 8 units (at most 24 outstanding) while
+                                  GC relocates. Every stripe without pad
+                                  units is timed from the last buffer read
+                                  beat of its data units to its parity
+                                  program, less the parity die's busy
+                                  cycles, against 1,200 cycles (``MEASURE``
+                                  line)
+``top_quiesce_credit_wait``       Three rounds of 40 random writes (80 %)
+                                  and trims of 1 to 8 units over LBAs 0 to
+                                  95, at most 24 outstanding, each ending
+                                  with ``CTRL.QUIESCE`` while commands are
+                                  open, a wait for ``STATUS.IDLE``,
+                                  ``MAP_CLEAN`` and ``CTRL.ENABLE``. Every
+                                  accepted command must complete and
+                                  ``STATUS.IDLE`` must rise within 300,000
+                                  cycles
 ================================= ===========================================
 
 Regression cases

@@ -611,6 +611,7 @@ module tb;
   `MDN_TB_TEST(flush_spill_pad)
   `MDN_TB_TEST(parity_stripe_loss)
   `MDN_TB_TEST(no_space_trims)
+  `MDN_TB_TEST(parity_gc_host_latency)
 
 `undef MDN_TB_TEST
 

@@ -93,7 +93,7 @@ task automatic test_quiesce_credit_wait();
     logic [31:0] status;
     longint unsigned quiesce_cycle;
     bit idle;
-    bit ok;
+    bit credit_seen;
 
     // Random writes and trims, at most 24 outstanding
     for (int unsigned index = 0; index < 40; index++) begin
@@ -118,9 +118,15 @@ task automatic test_quiesce_credit_wait();
     repeat (2) step();
     quiesced = 1'b1;
     idle = 1'b0;
+    credit_seen = 1'b0;
     while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < 300_000) begin
       u_fw.read_reg(RegStatus, status);
       idle = (status & StatusIdle) != 0;
+      if ((status & StatusCreditWait) != 0 && !credit_seen) begin
+        credit_seen = 1'b1;
+        $display("tb: round %0d, writes wait for credits at cycle %0d after the quiesce", round,
+                 mdn_tb_pkg::cycle);
+      end
       repeat (8) step();
     end
     if (!idle) begin
@@ -464,4 +470,161 @@ task automatic test_no_space_trims();
   end
   read_all(360);
   gc_checkpoint(360);
+endtask
+
+// Handles of the parity unit's buffer reads in flight by ID, and the cycle of
+// the last beat of each read
+typedef struct {
+  int unsigned     handle;
+  longint unsigned cycle;
+} ports_beat_t;
+
+int unsigned ports_parity_reads[int unsigned][$];
+ports_beat_t ports_parity_beats[$];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ports_parity_reads.delete();
+  end else begin
+    if (buf_arvalid && buf_arready && buf_arid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY &&
+        buf_araddr >= cfg.buffer_base) begin
+      ports_parity_reads[int'(buf_arid)].push_back(int'((buf_araddr - cfg.buffer_base) >> 12));
+    end
+    if (buf_rvalid && buf_rready && buf_rlast && ports_parity_reads.exists(int'(buf_rid)) &&
+        ports_parity_reads[int'(buf_rid)].size() != 0) begin
+      ports_parity_beats.push_back('{handle: ports_parity_reads[int'(buf_rid)].pop_front(),
+                                     cycle: mdn_tb_pkg::cycle});
+    end
+  end
+end
+
+// Last parity-port read beat of a handle before a cycle, or 0
+function automatic longint unsigned ports_last_beat(int unsigned handle, longint unsigned limit);
+  for (int index = ports_parity_beats.size() - 1; index >= 0; index--) begin
+    if (ports_parity_beats[index].cycle < limit && ports_parity_beats[index].handle == handle) begin
+      return ports_parity_beats[index].cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// Erase of a block on any die between two cycles
+function automatic bit ports_erased_between(int unsigned block, longint unsigned first,
+                                            longint unsigned last);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_ERASE && chan_events[index].cmd.block == block &&
+        chan_events[index].issue_cycle > first && chan_events[index].issue_cycle < last) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Parity program of every stripe timed from the last buffer read beat of its
+// data units, less the cycles in which the parity die was busy. Stripes with
+// pad units are left out, because their last unit is a pad unit that the
+// parity unit takes without a buffer read, at a time the ports do not show.
+task automatic test_parity_gc_host_latency();
+  longint unsigned since;
+  longint unsigned worst;
+  int unsigned measured;
+  string worst_text;
+  string worst_members;
+  string members;
+  if (NumBlocks > 8) begin
+    report_error("tb: parity_gc_host_latency runs in the proof build only");
+    return;
+  end
+  gc_world(128, 4, 8);
+  parity_conditions();
+
+  // Pad only on flush, so that no stripe waits for the idle pad
+  cfg.pad_idle = 16'hFFFF;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 96);
+  drain();
+
+  // Random writes while GC relocates
+  since = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < 80; index++) begin
+    int unsigned count;
+    count = $urandom_range(8, 1);
+    ports_wait_below(24);
+    u_host.write($urandom_range(96 - count), count);
+  end
+  u_host.flush();
+  drain(400_000);
+  $display("tb: cycle %0d, 80 writes done, %0d victims picked", mdn_tb_pkg::cycle,
+           gc_model.picks.size());
+
+  // Pair each parity program with the data programs of its row
+  worst = 0;
+  measured = 0;
+  worst_text = "";
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event parity;
+    longint unsigned start;
+    longint unsigned idle;
+    int unsigned group;
+    bit padded;
+    parity = chan_events[index];
+    if (parity.kind != mdn_tb_chan_event::KIND_PARITY || parity.issue_cycle < since) begin
+      continue;
+    end
+    group = parity.die / GroupWidth;
+    start = 0;
+    padded = 1'b0;
+    members = "";
+    foreach (chan_events[other]) begin
+      mdn_tb_chan_event member;
+      member = chan_events[other];
+      if (!(member.kind inside {mdn_tb_chan_event::KIND_DATA, mdn_tb_chan_event::KIND_GC_DATA,
+                                mdn_tb_chan_event::KIND_PAD}) ||
+          member.cmd.block != parity.cmd.block || member.cmd.page != parity.cmd.page ||
+          member.die / GroupWidth != group ||
+          ports_erased_between(parity.cmd.block,
+                               member.issue_cycle < parity.issue_cycle ? member.issue_cycle :
+                                                                          parity.issue_cycle,
+                               member.issue_cycle < parity.issue_cycle ? parity.issue_cycle :
+                                                                          member.issue_cycle)) begin
+        continue;
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        longint unsigned beat;
+        if (member.cmd.handle[sector] == cfg.pad_handle) begin
+          padded = 1'b1;
+        end
+        beat = ports_last_beat(member.cmd.handle[sector], parity.issue_cycle);
+        if (beat > start) begin
+          start = beat;
+        end
+      end
+      members = {members, $sformatf("; %s", member.describe())};
+    end
+    if (start == 0 || padded) begin
+      continue;
+    end
+    measured++;
+    idle = (parity.issue_cycle - start) - bench_check.busy_cycles(parity.die, start,
+                                                                  parity.issue_cycle);
+    if (idle > worst) begin
+      worst = idle;
+      worst_text = $sformatf("block %0d row %0d, last data beat at cycle %0d, parity issued at %0d",
+                             parity.cmd.block, parity.cmd.page, start, parity.issue_cycle);
+      worst_members = {parity.describe(), members};
+    end
+  end
+  $display("tb: %0d stripes measured, worst %0d cycles (%s)", measured, worst, worst_text);
+  $display("tb: worst stripe: %s", worst_members);
+  $display("MEASURE top_parity_gc_host_latency_max=%0d", worst);
+  if (measured == 0 || gc_model.picks.size() == 0) begin
+    report_error("tb: no stripe measured or no victim picked, so the case is not reached");
+  end
+  if (worst > ParityTarget) begin
+    report_error($sformatf("tb: parity program %0d cycles after its stripe's last data beat with the die idle (%s), target %0d",
+                           worst, worst_text, ParityTarget));
+  end
+  read_all(96);
 endtask
