@@ -1,0 +1,630 @@
+// Port-level fault cases, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// Last cycle in which the host command or completion port moved
+longint unsigned ports_last_move;
+
+always @(posedge clk) begin
+  if (!rst_n || (host_cmd_valid && host_cmd_ready) || (host_cpl_valid && host_cpl_ready)) begin
+    ports_last_move <= mdn_tb_pkg::cycle;
+  end
+end
+
+// End the test once no command is taken or completed for the given cycles
+// while commands are outstanding
+task automatic ports_watch_stall(longint unsigned limit);
+  fork
+    forever begin
+      step();
+      if (u_host.outstanding() != 0 && mdn_tb_pkg::cycle - ports_last_move > limit) begin
+        logic [31:0] status;
+        logic [31:0] free_count;
+        u_fw.read_reg(RegStatus, status);
+        u_fw.read_reg(RegFreeCount, free_count);
+        report_error($sformatf(
+                     "tb: stall, no command taken or completed since cycle %0d, %0d commands outstanding, STATUS %08h, FREE_COUNT %0d, %s",
+                     ports_last_move, u_host.outstanding(), status, free_count,
+                     host_cmd_valid ? $sformatf("%s of LBA %0d offered and not taken",
+                                                host_cmd.op.name(), host_cmd.lba) :
+                                      "no command offered"));
+        finish_test();
+      end
+    end
+  join_none
+endtask
+
+// Wait until fewer than the given number of commands are outstanding
+task automatic ports_wait_below(int unsigned most);
+  while (u_host.outstanding() >= most) begin
+    step();
+  end
+endtask
+
+// Every tag in flight with single-unit reads and writes, each tag sent again
+// as soon as its completion is taken
+task automatic test_fence_many_tags();
+  int unsigned commands;
+  int unsigned writes;
+  if (!$value$plusargs("commands=%d", commands)) begin
+    commands = 1000;
+  end
+  gc_world(128, 4, 8);
+  chan_knobs.latency(1000, 2000, 2000, 6000);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Map every LBA first
+  write_range(0, 96);
+  drain(400_000);
+  $display("tb: cycle %0d, LBAs 0 to 95 written", mdn_tb_pkg::cycle);
+
+  // Keep every tag busy
+  ports_watch_stall(50_000);
+  writes = 0;
+  for (int unsigned index = 0; index < commands; index++) begin
+    int unsigned lba;
+    lba = $urandom_range(95);
+    if ($urandom_range(99) < 80) begin
+      u_host.read(lba, 1);
+    end else begin
+      u_host.write(lba, 1);
+      writes++;
+    end
+    if (index % 100 == 99) begin
+      $display("tb: cycle %0d, %0d commands sent (%0d writes), %0d outstanding",
+               mdn_tb_pkg::cycle, index + 1, writes, u_host.outstanding());
+    end
+  end
+  drain(400_000);
+  read_all(96);
+  gc_checkpoint(96);
+endtask
+
+// Rounds of random writes and trims, each ending with the stop sequence
+// while writes may still wait for credits
+task automatic test_quiesce_credit_wait();
+  gc_world(96, 4, 8);
+  bring_up();
+  u_host.quiet = 1'b1;
+  for (int unsigned round = 0; round < 3; round++) begin
+    logic [31:0] status;
+    longint unsigned quiesce_cycle;
+    bit idle;
+    bit credit_seen;
+
+    // Random writes and trims, at most 24 outstanding
+    for (int unsigned index = 0; index < 40; index++) begin
+      int unsigned count;
+      int unsigned lba;
+      count = $urandom_range(8, 1);
+      lba = $urandom_range(96 - count);
+      ports_wait_below(24);
+      if ($urandom_range(99) < 80) begin
+        u_host.write(lba, count);
+      end else begin
+        u_host.trim(lba, count);
+      end
+    end
+
+    // Stop sequence with commands still open
+    quiesce_cycle = mdn_tb_pkg::cycle;
+    u_fw.read_reg(RegFreeCount, status);
+    $display("tb: round %0d, quiesce at cycle %0d with %0d commands outstanding, FREE_COUNT %0d",
+             round, quiesce_cycle, u_host.outstanding(), status);
+    u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+    repeat (2) step();
+    quiesced = 1'b1;
+    idle = 1'b0;
+    credit_seen = 1'b0;
+    while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < 300_000) begin
+      u_fw.read_reg(RegStatus, status);
+      idle = (status & StatusIdle) != 0;
+      if ((status & StatusCreditWait) != 0 && !credit_seen) begin
+        credit_seen = 1'b1;
+        $display("tb: round %0d, writes wait for credits at cycle %0d after the quiesce", round,
+                 mdn_tb_pkg::cycle);
+      end
+      repeat (8) step();
+    end
+    if (!idle) begin
+      report_error($sformatf(
+                   "tb: round %0d, STATUS.IDLE not set %0d cycles after CTRL.QUIESCE, STATUS %08h, %0d commands outstanding, last completion at cycle %0d",
+                   round, mdn_tb_pkg::cycle - quiesce_cycle, status, u_host.outstanding(),
+                   ports_last_move));
+      u_fw.read_reg(RegFreeCount, status);
+      $display("tb: FREE_COUNT %0d", status);
+      drain(0);
+      return;
+    end
+    $display("tb: round %0d, idle %0d cycles after the quiesce", round,
+             mdn_tb_pkg::cycle - quiesce_cycle);
+    drain(1000);
+    u_fw.map_clean();
+    u_fw.write_reg(RegCtrl, CtrlEnable);
+    quiesced = 1'b0;
+    repeat (2) step();
+  end
+  read_all(96);
+  gc_checkpoint(96);
+endtask
+
+// End the test at the first entry of the error log, which no test here expects
+task automatic ports_watch_log(longint unsigned interval);
+  fork
+    forever begin
+      logic [31:0] count;
+      repeat (interval) step();
+      u_fw.read_reg(RegErrLogCount, count);
+      if (count != 0) begin
+        report_error($sformatf("tb: cycle %0d, the error log holds %0d entries", mdn_tb_pkg::cycle,
+                               count));
+        finish_test();
+      end
+    end
+  join_none
+endtask
+
+// Random reads, writes, trims and flushes of 1 to 8 units, at most the given
+// number outstanding
+task automatic ports_random_mix(int unsigned commands, int unsigned lba_count, int unsigned most);
+  for (int unsigned index = 0; index < commands; index++) begin
+    int unsigned count;
+    int unsigned lba;
+    int unsigned pick;
+    count = $urandom_range(8, 1);
+    lba = $urandom_range(lba_count - count);
+    pick = $urandom_range(99);
+    ports_wait_below(most);
+    if (pick < 40) begin
+      u_host.read(lba, count);
+    end else if (pick < 80) begin
+      u_host.write(lba, count);
+    end else if (pick < 95) begin
+      u_host.trim(lba, count);
+    end else begin
+      u_host.flush();
+    end
+    if (index % 200 == 199) begin
+      $display("tb: cycle %0d, %0d commands sent, %0d victims picked, %0d erased",
+               mdn_tb_pkg::cycle, index + 1, gc_model.picks.size(), gc_model.victims_erased());
+    end
+  end
+endtask
+
+// No superblock of the saved table is still relocating
+function automatic void ports_expect_none_relocating();
+  for (int unsigned sb = 0; sb < NumBlocks; sb++) begin
+    sb_entry_t entry;
+    entry = bench_check.read_table_entry(sb);
+    if (entry.state == SB_RELOCATING) begin
+      report_error($sformatf("tb: superblock %0d is left relocating with valid count %0d", sb,
+                             entry.valid_count));
+    end
+  end
+endfunction
+
+// GC at its reset thresholds under random traffic, with DRAM reads and write
+// responses of different IDs far apart and out of order
+task automatic test_gc_record_race();
+  int unsigned commands;
+  if (!$value$plusargs("commands=%d", commands)) begin
+    commands = 2000;
+  end
+  gc_world(128, 4, 8);
+  bench_check.ordered_units = 1'b0;
+  dram_knobs.latency(10, 200, 4, 40);
+  bring_up();
+  u_host.quiet = 1'b1;
+  ports_watch_log(1000);
+  ports_watch_stall(100_000);
+  ports_random_mix(commands, 96, 24);
+  drain(400_000);
+  $display("tb: cycle %0d, %0d victims picked, %0d erased", mdn_tb_pkg::cycle,
+           gc_model.picks.size(), gc_model.victims_erased());
+  read_all(96);
+  drain();
+  quiesce_and_save();
+  bench_check.check_checkpoint(96);
+  ports_expect_none_relocating();
+endtask
+
+// A flush right behind a write whose last unit spills into the next
+// superblock waits for that stripe's pad and parity
+task automatic test_flush_spill_pad();
+  mdn_ref_cmd flush_entry;
+  mdn_tb_nand::location_t where;
+  mdn_tb_chan_event parity;
+  longint unsigned flushed;
+  new_world(small_capacity());
+  cfg.pad_idle = 16'd60000;
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // 81 units, three short of superblock 0's data units
+  write_range(0, 81);
+  u_host.write(81, 4);
+  u_host.issue(HOST_FLUSH, 0, 0, flush_entry);
+  drain();
+  flushed = flush_entry.complete_cycle;
+  $display("tb: flush accepted at cycle %0d, completed at %0d", flush_entry.accept_cycle, flushed);
+
+  // Parity of the stripe that holds LBA 84
+  if (!lba_where(84, where)) begin
+    report_error("tb: LBA 84 is on no programmed page");
+    return;
+  end
+  $display("tb: LBA 84 on die %0d block %0d page %0d", where.die, where.block, where.page);
+  parity = null;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
+        chan_events[index].cmd.block == where.block && chan_events[index].cmd.page == where.page) begin
+      parity = chan_events[index];
+    end
+  end
+  for (int unsigned die = 0; die < NumDies; die++) begin
+    bit programmed;
+    programmed = 1'b0;
+    foreach (chan_events[index]) begin
+      if (chan_events[index].die == die && chan_events[index].cmd.op == CH_PROGRAM &&
+          chan_events[index].cmd.block == where.block &&
+          chan_events[index].cmd.page == where.page && chan_events[index].done &&
+          chan_events[index].done_cycle <= flushed) begin
+        programmed = 1'b1;
+      end
+    end
+    if (!programmed) begin
+      report_error($sformatf("tb: die %0d of block %0d row %0d was not programmed when the flush completed at cycle %0d",
+                             die, where.block, where.page, flushed));
+    end
+  end
+  if (parity == null) begin
+    report_error($sformatf("tb: no parity program of block %0d row %0d", where.block, where.page));
+  end else begin
+    $display("tb: parity of block %0d row %0d: %s, done at cycle %0d", where.block, where.page,
+             parity.describe(), parity.done_cycle);
+    if (!parity.done || parity.done_cycle > flushed) begin
+      report_error($sformatf("tb: the flush completed at cycle %0d before the parity program of block %0d row %0d",
+                             flushed, where.block, where.page));
+    end
+  end
+  read_all(85);
+  checkpoint(85);
+endtask
+
+// NAND reads of one page issued since a cycle
+function automatic int unsigned ports_reads_of(int unsigned die, int unsigned block,
+                                               int unsigned page, longint unsigned since);
+  int unsigned found;
+  found = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == die &&
+        chan_events[index].cmd.block == block && chan_events[index].cmd.page == page &&
+        chan_events[index].issue_cycle >= since) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+// Read one LBA whose NAND read is made uncorrectable. With rebuilt set the
+// read must complete from its stripe with loc 0, otherwise it may also be
+// uncorrectable.
+task automatic ports_read_rebuilt(int unsigned lba, int unsigned row, bit rebuilt, string what);
+  mdn_tb_nand::location_t where;
+  mdn_ref_cmd entry;
+  longint unsigned since;
+  int unsigned own_before;
+  int unsigned uncorr_before;
+  if (!lba_where(lba, where) || where.block != 0 || where.page != row) begin
+    report_error($sformatf("tb: LBA %0d is not in superblock 0 row %0d, so the case is not reached",
+                           lba, row));
+    return;
+  end
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] =
+      4'b1 << where.sector;
+  if (!rebuilt) begin
+    model.unreadable[lba] = 1'b1;
+  end
+  since = mdn_tb_pkg::cycle;
+  own_before = u_host.loc_count[LOC_OWN];
+  uncorr_before = u_host.loc_count[LOC_UNCORR];
+  u_host.issue(HOST_READ, lba, 1, entry);
+  drain();
+  flash.read_uncorr_at.delete(mdn_tb_nand::key(where.die, where.block, where.page));
+  $display("tb: read of LBA %0d (%s, die %0d page %0d sector %0d) done at cycle %0d: %0d loc 0, %0d uncorrectable, %0d NAND reads of its page",
+           lba, what, where.die, where.page, where.sector, entry.complete_cycle,
+           u_host.loc_count[LOC_OWN] - own_before, u_host.loc_count[LOC_UNCORR] - uncorr_before,
+           ports_reads_of(where.die, where.block, where.page, since));
+  if (ports_reads_of(where.die, where.block, where.page, since) == 0) begin
+    report_error($sformatf("tb: the read of LBA %0d never read its page, so the case is not reached",
+                           lba));
+  end
+  if (rebuilt && u_host.loc_count[LOC_OWN] == own_before) begin
+    report_error($sformatf("tb: LBA %0d (%s) was not rebuilt from its stripe", lba, what));
+  end
+endtask
+
+// Three parity programs of superblock 0: the first succeeds, the next two
+// fail, so one stripe keeps its slot and the next is unprotected. Reads of
+// the other stripes must still be rebuilt.
+task automatic test_parity_stripe_loss();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  new_world(small_capacity());
+  cfg.fail_threshold = 8'd100;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 1)] = 1'b1;
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 2)] = 1'b1;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 48);
+  u_host.flush();
+  drain();
+
+  // One stripe held, one unprotected
+  u_fw.read_log();
+  $display("tb: cycle %0d, parity die %0d, %0d parity failures held and %0d stripes unprotected",
+           mdn_tb_pkg::cycle, parity_die, u_fw.count_log(ERR_PARITY_FAIL),
+           u_fw.count_log(ERR_UNPROTECTED));
+  if (u_fw.count_log(ERR_PARITY_FAIL) != 1 || u_fw.count_log(ERR_UNPROTECTED) != 1) begin
+    report_error("tb: expected one error 11 and one error 9, so the case is not reached");
+  end
+
+  // Row 0 has its parity page, row 1 its parity in the held slot
+  ports_read_rebuilt(0, 0, 1'b1, "row 0, parity programmed");
+  ports_read_rebuilt(12, 1, 1'b1, "row 1, parity held in a slot");
+
+  // Row 2 has lost its parity, so a second loss there may be uncorrectable
+  ports_read_rebuilt(24, 2, 1'b0, "row 2, unprotected");
+  read_all(48);
+endtask
+
+// Sequential writes that run into GC_NO_SPACE with the write queue full of
+// writes waiting for credits, then a read and trims that must be taken
+task automatic test_no_space_trims();
+  mdn_ref_cmd read_entry;
+  logic [31:0] status;
+  longint unsigned start;
+  int unsigned lba;
+  bit waiting;
+  bit trims_done;
+  gc_world(600, 4, 8);
+  cfg.pad_idle = 16'd60000;
+  bring_up();
+  u_host.quiet = 1'b1;
+  ports_watch_stall(100_000);
+
+  // Writes of four units, at most 16 outstanding, until GC has no space to give
+  lba = 0;
+  waiting = 1'b0;
+  while (!waiting && lba < 600) begin
+    ports_wait_below(16);
+    u_fw.read_reg(RegStatus, status);
+    waiting = (status & StatusGcNoSpace) != 0;
+    if (!waiting) begin
+      u_host.write(lba, 4);
+      lba += 4;
+    end
+  end
+  $display("tb: cycle %0d, STATUS.GC_NO_SPACE with writes of LBAs 0 to %0d taken",
+           mdn_tb_pkg::cycle, lba - 1);
+
+  // Go on with at most nine writes outstanding until they wait for credits. Eight
+  // then fill the write queue and one waits between the queue and the
+  // allocator, and a write is only offered while the port has room for it.
+  waiting = 1'b0;
+  start = mdn_tb_pkg::cycle;
+  while (!waiting && lba < 600 && mdn_tb_pkg::cycle - start < 200_000) begin
+    if (u_host.outstanding() < 9) begin
+      u_host.write(lba, 4);
+      lba += 4;
+    end else begin
+      repeat (2000) step();
+      u_fw.read_reg(RegStatus, status);
+      waiting = (status & StatusCreditWait) != 0 && u_host.outstanding() >= 9;
+    end
+  end
+  u_fw.read_reg(RegStatus, status);
+  $display("tb: cycle %0d, writes of LBAs 0 to %0d taken, %0d outstanding, STATUS %08h",
+           mdn_tb_pkg::cycle, lba - 1, u_host.outstanding(), status);
+  if ((status & StatusCreditWait) == 0) begin
+    report_error("tb: the writes do not wait for credits, so the case is not reached");
+  end
+
+  // A read must be taken while the writes wait
+  start = mdn_tb_pkg::cycle;
+  read_entry = null;
+  fork
+    u_host.issue(HOST_READ, 0, 1, read_entry);
+  join_none
+  while (read_entry == null && mdn_tb_pkg::cycle - start < SpecPortHold) begin
+    step();
+  end
+  if (read_entry == null) begin
+    u_fw.read_reg(RegStatus, status);
+    report_error($sformatf(
+                 "tb: the read of LBA 0 was not taken within %0d cycles while %0d writes were outstanding, STATUS %08h",
+                 SpecPortHold, u_host.outstanding(), status));
+    return;
+  end
+
+  // Trims that let GC make space
+  trims_done = 1'b0;
+  fork
+    begin
+      for (int unsigned lba = 0; lba < 200; lba += 4) begin
+        u_host.trim(lba, 4);
+      end
+      trims_done = 1'b1;
+    end
+  join_none
+  drain(600_000);
+  if (!trims_done) begin
+    report_error("tb: the trims of LBAs 0 to 199 were not all taken");
+    return;
+  end
+  read_all(360);
+  gc_checkpoint(360);
+endtask
+
+// Handles of the parity unit's buffer reads in flight by ID, and the cycle of
+// the last beat of each read
+typedef struct {
+  int unsigned     handle;
+  longint unsigned cycle;
+} ports_beat_t;
+
+int unsigned ports_parity_reads[int unsigned][$];
+ports_beat_t ports_parity_beats[$];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ports_parity_reads.delete();
+  end else begin
+    if (buf_arvalid && buf_arready && buf_arid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY &&
+        buf_araddr >= cfg.buffer_base) begin
+      ports_parity_reads[int'(buf_arid)].push_back(int'((buf_araddr - cfg.buffer_base) >> 12));
+    end
+    if (buf_rvalid && buf_rready && buf_rlast && ports_parity_reads.exists(int'(buf_rid)) &&
+        ports_parity_reads[int'(buf_rid)].size() != 0) begin
+      ports_parity_beats.push_back('{handle: ports_parity_reads[int'(buf_rid)].pop_front(),
+                                     cycle: mdn_tb_pkg::cycle});
+    end
+  end
+end
+
+// Last parity-port read beat of a handle before a cycle, or 0
+function automatic longint unsigned ports_last_beat(int unsigned handle, longint unsigned limit);
+  for (int index = ports_parity_beats.size() - 1; index >= 0; index--) begin
+    if (ports_parity_beats[index].cycle < limit && ports_parity_beats[index].handle == handle) begin
+      return ports_parity_beats[index].cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// Erase of a block on any die between two cycles
+function automatic bit ports_erased_between(int unsigned block, longint unsigned first,
+                                            longint unsigned last);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_ERASE && chan_events[index].cmd.block == block &&
+        chan_events[index].issue_cycle > first && chan_events[index].issue_cycle < last) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Parity program of every stripe timed from the last buffer read beat of its
+// data units, less the cycles in which the parity die was busy. Stripes with
+// pad units are left out, because their last unit is a pad unit that the
+// parity unit takes without a buffer read, at a time the ports do not show.
+task automatic test_parity_gc_host_latency();
+  longint unsigned since;
+  longint unsigned worst;
+  int unsigned measured;
+  string worst_text;
+  string worst_members;
+  string members;
+  if (NumBlocks > 8) begin
+    report_error("tb: parity_gc_host_latency runs in the proof build only");
+    return;
+  end
+  gc_world(128, 4, 8);
+  parity_conditions();
+
+  // Pad only on flush, so that no stripe waits for the idle pad
+  cfg.pad_idle = 16'hFFFF;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 96);
+  drain();
+
+  // Random writes while GC relocates
+  since = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < 80; index++) begin
+    int unsigned count;
+    count = $urandom_range(8, 1);
+    ports_wait_below(24);
+    u_host.write($urandom_range(96 - count), count);
+  end
+  u_host.flush();
+  drain(400_000);
+  $display("tb: cycle %0d, 80 writes done, %0d victims picked", mdn_tb_pkg::cycle,
+           gc_model.picks.size());
+
+  // Pair each parity program with the data programs of its row
+  worst = 0;
+  measured = 0;
+  worst_text = "";
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event parity;
+    longint unsigned start;
+    longint unsigned idle;
+    int unsigned group;
+    bit padded;
+    parity = chan_events[index];
+    if (parity.kind != mdn_tb_chan_event::KIND_PARITY || parity.issue_cycle < since) begin
+      continue;
+    end
+    group = parity.die / GroupWidth;
+    start = 0;
+    padded = 1'b0;
+    members = "";
+    foreach (chan_events[other]) begin
+      mdn_tb_chan_event member;
+      member = chan_events[other];
+      if (!(member.kind inside {mdn_tb_chan_event::KIND_DATA, mdn_tb_chan_event::KIND_GC_DATA,
+                                mdn_tb_chan_event::KIND_PAD}) ||
+          member.cmd.block != parity.cmd.block || member.cmd.page != parity.cmd.page ||
+          member.die / GroupWidth != group ||
+          ports_erased_between(parity.cmd.block,
+                               member.issue_cycle < parity.issue_cycle ? member.issue_cycle :
+                                                                          parity.issue_cycle,
+                               member.issue_cycle < parity.issue_cycle ? parity.issue_cycle :
+                                                                          member.issue_cycle)) begin
+        continue;
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        longint unsigned beat;
+        if (member.cmd.handle[sector] == cfg.pad_handle) begin
+          padded = 1'b1;
+        end
+        beat = ports_last_beat(member.cmd.handle[sector], parity.issue_cycle);
+        if (beat > start) begin
+          start = beat;
+        end
+      end
+      members = {members, $sformatf("; %s", member.describe())};
+    end
+    if (start == 0 || padded) begin
+      continue;
+    end
+    measured++;
+    idle = (parity.issue_cycle - start) - bench_check.busy_cycles(parity.die, start,
+                                                                  parity.issue_cycle);
+    if (idle > worst) begin
+      worst = idle;
+      worst_text = $sformatf("block %0d row %0d, last data beat at cycle %0d, parity issued at %0d",
+                             parity.cmd.block, parity.cmd.page, start, parity.issue_cycle);
+      worst_members = {parity.describe(), members};
+    end
+  end
+  $display("tb: %0d stripes measured, worst %0d cycles (%s)", measured, worst, worst_text);
+  $display("tb: worst stripe: %s", worst_members);
+  $display("MEASURE top_parity_gc_host_latency_max=%0d", worst);
+  if (measured == 0 || gc_model.picks.size() == 0) begin
+    report_error("tb: no stripe measured or no victim picked, so the case is not reached");
+  end
+  if (worst > ParityTarget) begin
+    report_error($sformatf("tb: parity program %0d cycles after its stripe's last data beat with the die idle (%s), target %0d",
+                           worst, worst_text, ParityTarget));
+  end
+  read_all(96);
+endtask
