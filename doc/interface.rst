@@ -612,7 +612,8 @@ either order can be seen and both are correct. Every test named here runs in
        for a trim). A relocation in flight leaves the data where it was or
        at its new page. No LBA reads an erased page or another LBA's data,
        because a read never returns wrong data.
-     - ``top_reset_reload``
+     - ``top_reset_reload``, ``top_l2p_evict_pending``,
+       ``top_l2p_victim_erased``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.

@@ -80,6 +80,22 @@ top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 c
                                 way, and in seed 3 three of them are on a host page
                                 whose program had not reached the channel port by the
                                 reset. See the reset without quiesce under Weaknesses.
+top_l2p_evict_pending           Seeds 1 and 2, wrong data: after a clean and a save at
+                                rest, LBAs 0 to 3 are written again with a program of
+                                150,000 cycles, and reads of four other lines of their
+                                map-cache set evict line 0. Its write-back puts entries
+                                that name the page still being programmed (die 1 block
+                                0 page 2) into DRAM, and after the reset and the load
+                                the four LBAs read the erased page with good status. See
+                                the reset without quiesce under Weaknesses.
+top_l2p_victim_erased           Seeds 1 and 2, wrong data: after a clean and a save at
+                                rest, overwrites of LBAs 0 to 111 leave superblock 0
+                                with no valid unit, and GC erases it. The reset follows
+                                with nothing in flight. The L2P table in DRAM still
+                                names superblock 0 for LBAs 0 to 83, whose lines stayed
+                                in the map cache since the clean, so after the load they
+                                read the erased superblock with good status. See the
+                                reset without quiesce under Weaknesses.
 top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parity and one
                                 page of the next are written, then a clean, a save and a
                                 reset without quiesce. After the load LBA 12 (die 1 block
@@ -593,8 +609,8 @@ Weaknesses
   but the resumed walk relocates only sectors whose L2P entry still names
   the failed die, so it passes the LBA. In the runs seen, the destination
   was the GC stream's open superblock, which the load leaves open. By the
-  same reasoning a dirty line written back on eviction can carry such an
-  entry, which was not seen in a run. A host write in flight leaves its LBAs
+  same reasoning a dirty line written back on eviction carries such an
+  entry (``top_l2p_evict_pending``). A host write in flight leaves its LBAs
   reading an erased page instead of their old data in the same way, and the
   map can also name a page whose program had not reached the channel port
   by the reset (``top_reset_reload``, seeds 1 to 4). The quiesce
@@ -608,6 +624,15 @@ Weaknesses
   runs the same case with quiesce and passes. A fix needs the L2P table in
   DRAM to take no entry before its program has reported, which touches the
   allocator, the scheduler and the map cache, and is not made.
+- After a reset without quiesce, an LBA can also read an erased page when
+  a superblock was erased after the last map-cache clean. Nothing orders an
+  erase after the write-back of the lines whose updates moved LBAs out of
+  the superblock, so the L2P table in DRAM can still name it. This needs no
+  program in flight: in ``top_l2p_victim_erased`` host overwrites empty
+  superblock 0 after the clean, GC erases it, and after the reset and the
+  load LBAs 0 to 83 read the erased pages. A fix needs each erase to wait
+  for a write-back of the map cache that starts after the superblock's last
+  map update.
 - One such fix was built and is not in the design. It kept a line that a
   map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
   until the programs that were open at the update had completed, counted in

@@ -156,6 +156,18 @@ Tests                          What they cover
                                read (see Bench assumptions), every LBA is
                                read, and after more traffic every LBA and its
                                L2P entry are checked
+``top_l2p_evict_pending``      After a clean and a save at rest, one page of
+                               a line is rewritten with a program that runs
+                               150,000 cycles, and reads of four other lines
+                               of its map-cache set evict the line. It fails
+                               while an L2P entry in DRAM names that page,
+                               then resets without quiesce, loads the table
+                               and reads the LBAs against the reference model
+``top_l2p_victim_erased``      After a clean and a save at rest, overwrites
+                               make GC relocate and erase a victim. A reset
+                               without quiesce follows the erase, and every
+                               LBA is read after the load against the
+                               reference model
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs

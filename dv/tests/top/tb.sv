@@ -442,6 +442,7 @@ module tb;
   `include "tb_tests_spec.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_table.svh"
+  `include "tb_tests_l2p_order.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -602,6 +603,10 @@ module tb;
   `MDN_TB_TEST(pr_table_live)
   `MDN_TB_TEST(pr_reset_open_stripe)
   `MDN_TB_TEST(pr_open_die_mask)
+
+  // L2P write-back against program reports
+  `MDN_TB_TEST(l2p_evict_pending)
+  `MDN_TB_TEST(l2p_victim_erased)
 
 `undef MDN_TB_TEST
 
