@@ -650,10 +650,38 @@ Weaknesses
   a failed program counted as completed lets its line reach DRAM naming the
   failed page, that ``MAP_CLEAN`` under steady updates of one set never
   ends, and that a victim erased after the last clean can still be named in
-  DRAM. A sound fix needs the scheduler to take program completions whatever
-  the allocator's room, and the map cache to take an update to a set whose
-  ways are all held, or map updates that are made only once the program
-  has reported, with reads of the written LBAs answered meanwhile.
+  DRAM.
+- Making map updates only once the program has reported does not fit the
+  limits. At 6 GB/s (11.26 bytes per cycle) and 120 us programs (64,000
+  cycles) about 176 units lie between the acceptance of a program and its
+  report. Reads of those LBAs would have to be answered from the front
+  end's write window, whose 32 entries would cap sequential writes at
+  32 x 4,096 / 64,000 = 2.05 bytes per cycle. A window of 192 entries needs
+  about 11 Kbit of LBAs, handles and dependences and an 18,336-bit age
+  matrix in flops, and it is searched by LBA, so it cannot move to SRAM. The
+  pending-program records of the scheduler are found by NAND address, which
+  a read learns only from the map. Reports also arrive out of order across
+  dies, so two pending writes of one LBA would need an order key.
+- Holding lines in the map cache instead needs these parts, which were
+  worked out and not built. A pin count per line (four 8-bit counts fit the
+  32 unused bits of the default build's tag macros) is raised by a
+  reservation for every host and GC unit before its program is accepted and
+  lowered at the program's good report. A failed page keeps its pins until
+  its rewrite reports, which the scheduler's reuse of the pool entry
+  allows. The reservation is made at the allocator's unit intake, where a
+  refusal holds no program completion, and it is refused when it would
+  leave a set with no unpinned way. The refused unit pads the stream's open page, so that
+  reserved units in the page buffer reach NAND. Fills then always find a
+  way and the map cache never waits on a report, which breaks the loop of
+  the fix above. The release needs the LBAs of each reported page,
+  which neither the completion nor the allocator keeps: either the
+  scheduler's program pool carries them in the descriptor (96 x 128 bits
+  more, about nine more ``fakeregfile_32x46``), or a table indexed by the
+  pool index does, which needs the scheduler to free an entry only once
+  its completion has been taken. ``MAP_CLEAN`` waits for each pinned line
+  it meets, and refuses reservations for that line until it has been
+  written, so that it ends under steady updates of one line. The map cache
+  protocol models need the reservation, the release and the refusal.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
