@@ -80,6 +80,22 @@ top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 c
                                 way, and in seed 3 three of them are on a host page
                                 whose program had not reached the channel port by the
                                 reset. See the reset without quiesce under Weaknesses.
+top_l2p_evict_pending           Seeds 1 and 2, wrong data: after a clean and a save at
+                                rest, LBAs 0 to 3 are written again with a program of
+                                150,000 cycles, and reads of four other lines of their
+                                map-cache set evict line 0. Its write-back puts entries
+                                that name the page still being programmed (die 1 block
+                                0 page 2) into DRAM, and after the reset and the load
+                                the four LBAs read the erased page with good status. See
+                                the reset without quiesce under Weaknesses.
+top_l2p_victim_erased           Seeds 1 and 2, wrong data: after a clean and a save at
+                                rest, overwrites of LBAs 0 to 111 leave superblock 0
+                                with no valid unit, and GC erases it. The reset follows
+                                with nothing in flight. The L2P table in DRAM still
+                                names superblock 0 for LBAs 0 to 83, whose lines stayed
+                                in the map cache since the clean, so after the load they
+                                read the erased superblock with good status. See the
+                                reset without quiesce under Weaknesses.
 top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parity and one
                                 page of the next are written, then a clean, a save and a
                                 reset without quiesce. After the load LBA 12 (die 1 block
@@ -656,8 +672,8 @@ Weaknesses
   but the resumed walk relocates only sectors whose L2P entry still names
   the failed die, so it passes the LBA. In the runs seen, the destination
   was the GC stream's open superblock, which the load leaves open. By the
-  same reasoning a dirty line written back on eviction can carry such an
-  entry, which was not seen in a run. A host write in flight leaves its LBAs
+  same reasoning a dirty line written back on eviction carries such an
+  entry (``top_l2p_evict_pending``). A host write in flight leaves its LBAs
   reading an erased page instead of their old data in the same way, and the
   map can also name a page whose program had not reached the channel port
   by the reset (``top_reset_reload``, seeds 1 to 4). The quiesce
@@ -671,6 +687,15 @@ Weaknesses
   runs the same case with quiesce and passes. A fix needs the L2P table in
   DRAM to take no entry before its program has reported, which touches the
   allocator, the scheduler and the map cache, and is not made.
+- After a reset without quiesce, an LBA can also read an erased page when
+  a superblock was erased after the last map-cache clean. Nothing orders an
+  erase after the write-back of the lines whose updates moved LBAs out of
+  the superblock, so the L2P table in DRAM can still name it. This needs no
+  program in flight: in ``top_l2p_victim_erased`` host overwrites empty
+  superblock 0 after the clean, GC erases it, and after the reset and the
+  load LBAs 0 to 83 read the erased pages. A fix needs each erase to wait
+  for a write-back of the map cache that starts after the superblock's last
+  map update.
 - One such fix was built and is not in the design. It kept a line that a
   map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
   until the programs that were open at the update had completed, counted in
@@ -688,10 +713,38 @@ Weaknesses
   a failed program counted as completed lets its line reach DRAM naming the
   failed page, that ``MAP_CLEAN`` under steady updates of one set never
   ends, and that a victim erased after the last clean can still be named in
-  DRAM. A sound fix needs the scheduler to take program completions whatever
-  the allocator's room, and the map cache to take an update to a set whose
-  ways are all held, or map updates that are made only once the program
-  has reported, with reads of the written LBAs answered meanwhile.
+  DRAM.
+- Making map updates only once the program has reported does not fit the
+  limits. At 6 GB/s (11.26 bytes per cycle) and 120 us programs (64,000
+  cycles) about 176 units lie between the acceptance of a program and its
+  report. Reads of those LBAs would have to be answered from the front
+  end's write window, whose 32 entries would cap sequential writes at
+  32 x 4,096 / 64,000 = 2.05 bytes per cycle. A window of 192 entries needs
+  about 11 Kbit of LBAs, handles and dependences and an 18,336-bit age
+  matrix in flops, and it is searched by LBA, so it cannot move to SRAM. The
+  pending-program records of the scheduler are found by NAND address, which
+  a read learns only from the map. Reports also arrive out of order across
+  dies, so two pending writes of one LBA would need an order key.
+- Holding lines in the map cache instead needs these parts, which were
+  worked out and not built. A pin count per line (four 8-bit counts fit the
+  32 unused bits of the default build's tag macros) is raised by a
+  reservation for every host and GC unit before its program is accepted and
+  lowered at the program's good report. A failed page keeps its pins until
+  its rewrite reports, which the scheduler's reuse of the pool entry
+  allows. The reservation is made at the allocator's unit intake, where a
+  refusal holds no program completion, and it is refused when it would
+  leave a set with no unpinned way. The refused unit pads the stream's open page, so that
+  reserved units in the page buffer reach NAND. Fills then always find a
+  way and the map cache never waits on a report, which breaks the loop of
+  the fix above. The release needs the LBAs of each reported page,
+  which neither the completion nor the allocator keeps: either the
+  scheduler's program pool carries them in the descriptor (96 x 128 bits
+  more, about nine more ``fakeregfile_32x46``), or a table indexed by the
+  pool index does, which needs the scheduler to free an entry only once
+  its completion has been taken. ``MAP_CLEAN`` waits for each pinned line
+  it meets, and refuses reservations for that line until it has been
+  written, so that it ends under steady updates of one line. The map cache
+  protocol models need the reservation, the release and the refusal.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -443,6 +443,7 @@ module tb;
   `include "tb_tests_reset.svh"
   `include "tb_tests_table.svh"
   `include "tb_tests_ports.svh"
+  `include "tb_tests_l2p_order.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -612,6 +613,10 @@ module tb;
   `MDN_TB_TEST(parity_stripe_loss)
   `MDN_TB_TEST(no_space_trims)
   `MDN_TB_TEST(parity_gc_host_latency)
+
+  // L2P write-back against program reports
+  `MDN_TB_TEST(l2p_evict_pending)
+  `MDN_TB_TEST(l2p_victim_erased)
 
 `undef MDN_TB_TEST
 
