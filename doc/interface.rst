@@ -635,6 +635,12 @@ either order can be seen and both are correct. Every test named here runs in
      - The read returns the record as written at open, however late the
        write response comes, so the sector is rebuilt.
      - ``top_pr_record_order``
+   * - Superblock record write at close and the read of that record for a
+       GC victim or a rebuild job
+     - The read returns the record as written at close, however late the
+       write response comes, so every valid sector of the superblock is
+       relocated.
+     - ``gc_random``, ``gc_rebuild``
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction. A slot freed while
        reconstructions wait for quarters becomes the lending slot when the

@@ -59,6 +59,8 @@ Port group                                   Connects to
 ``rel_*`` (``host_release_t``)               host release port of the block
 ``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
 ``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
+``rec_write_busy_i``                         metadata unit: a record write has no
+                                             response yet
 ``buf_ar_*``, ``buf_r_*``                    buffer read port ``BUF_PORT_GC``
 ``idle_o``, ``no_space_o``,                  status and event counters
 ``evt_victim_o``, ``evt_reloc_o``,
@@ -263,7 +265,11 @@ keeps many requests in flight:
 
 #. Read the superblock record from DRAM (eight beats at
    ``RECORD_BASE + sb * 128``) for the member mask, the retired mask, the
-   rotation, the summary row and the data page count. A job with a die
+   rotation, the summary row and the data page count. The read is sent
+   only while ``rec_write_busy_i`` is low. The DRAM does not order a read
+   behind a write of another id that has no response yet, and a superblock
+   claimed right after its close would otherwise read its record as
+   written at open, with no data pages. A job with a die
    filter whose die is not in the member mask ends here, without any
    summary read, and is reported once the jobs ahead of it have ended.
 #. Read each summary page of the summary row from NAND into four GC
@@ -523,6 +529,7 @@ Port                         Dir    Type                         Connects to
 ``rel_i``                    in     ``host_release_t``
 ``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_lookup_o``
 ``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
+``rec_write_busy_i``         in     ``logic``                    metadata ``rec_write_busy_o``
 ``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
 ``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``
 ``dram_ar_o``                out    ``axi_req_t``
@@ -565,7 +572,12 @@ order after random delays and only once their forwards have been sent, and
 committed in groups of eight whose pages have reported, or all after a pad
 request),
 host forwards and releases up to 3,000 cycles after the commit, and DRAM
-and buffer slaves with error responses. It checks each claim against a
+and buffer slaves with error responses. Each superblock that the testbench
+fills as closed has its close record write unanswered for up to 60 cycles
+(``rec_write_busy_i`` high), and other record writes raise the input now
+and then. A record read sent in that window returns the record as written
+at open, so a read that ignores the input relocates nothing and the victim
+fails its erase. It checks each claim against a
 plain minimum search over the snapshot of the pass it follows, the credit
 of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken

@@ -228,9 +228,11 @@ back. These read-modify-writes go ahead of waiting record requests.
 
 ``rec_write_busy_o`` is high from the cycle a record or retired-bit write is
 picked until every record write has its response. The reconstruction unit
-reads records over its own DRAM port and sends no record read while it is
-high, because the DRAM port does not order a read behind a write that has
-not been answered.
+and the GC unit read records over their own DRAM ports and send no record
+read while it is high, because the DRAM port does not order a read behind a
+write that has not been answered. A close writes the record before its
+claim to closed, so the output is already high when GC can claim the
+superblock.
 
 Summary copy
 ~~~~~~~~~~~~

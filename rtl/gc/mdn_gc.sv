@@ -92,7 +92,8 @@ module mdn_gc
     input logic [StampW-1:0] stamp_next_i,
     input logic [StampW-1:0] stamp_oldest_i,
 
-    // DRAM read port
+    // DRAM read port and record writes of the metadata unit
+    input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
     output axi_req_t dram_ar_o,
@@ -381,6 +382,7 @@ module mdn_gc
       .page_valid_o     (page_valid),
       .page_ready_i     (page_ready),
       .page_o           (page),
+      .rec_write_busy_i,
       .dram_ar_valid_o,
       .dram_ar_ready_i,
       .dram_ar_o,

@@ -47,7 +47,8 @@ module mdn_gc_fetch
     input  logic     page_ready_i,
     output gc_page_t page_o,
 
-    // DRAM record reads
+    // DRAM record reads, held while the metadata unit has a record write in flight
+    input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
     output axi_req_t dram_ar_o,
@@ -106,6 +107,7 @@ module mdn_gc_fetch
   gc_job_t job_q;
   logic [JobIdxW-1:0] slot_q;
   logic ar_sent_q;
+  logic rec_ar_valid_q;
   logic [2:0] rec_beat_q;
   logic rec_err_q;
   logic [NumDies-1:0] member_q;
@@ -213,7 +215,7 @@ module mdn_gc_fetch
   // ---------------------------------------------------------------------------
 
   assign job_ready_o = (state_q == FJ_IDLE);
-  assign dram_ar_valid_o = (state_q == FJ_RECORD) && !ar_sent_q;
+  assign dram_ar_valid_o = rec_ar_valid_q;
   assign dram_ar_o = '{
           id: RecordId,
           addr: cfg_i.record_base + AxiAddrW'({job_q.job.sb, 7'd0}),
@@ -247,6 +249,7 @@ module mdn_gc_fetch
       job_q <= '0;
       slot_q <= '0;
       ar_sent_q <= 1'b0;
+      rec_ar_valid_q <= 1'b0;
       rec_beat_q <= '0;
       rec_err_q <= 1'b0;
       member_q <= '0;
@@ -273,7 +276,14 @@ module mdn_gc_fetch
         end
 
         FJ_RECORD: begin
-          if (dram_ar_valid_o && dram_ar_ready_i) begin
+          // Send the read only while no record write waits for its response. The DRAM does not
+          // order a read behind a write of another ID, and a superblock claimed just after its
+          // close would otherwise read the record as written at open.
+          if (!ar_sent_q && !rec_ar_valid_q && !rec_write_busy_i) begin
+            rec_ar_valid_q <= 1'b1;
+          end
+          if (rec_ar_valid_q && dram_ar_ready_i) begin
+            rec_ar_valid_q <= 1'b0;
             ar_sent_q <= 1'b1;
           end
           if (rec_beat_take) begin
@@ -701,6 +711,9 @@ module mdn_gc_fetch
   `MDN_ASSERT_HANDSHAKE(mdn_gc_fetch_free, free_valid_o, free_ready_i, free_o)
   `MDN_ASSERT(mdn_gc_fetch_r_expected, buf_r_valid_i |-> burst_state_q[r_slot] == BS_WAIT)
   `MDN_ASSERT(mdn_gc_fetch_dram_r_expected, dram_r_valid_i |-> (state_q == FJ_RECORD) && ar_sent_q)
+  `MDN_ASSERT(mdn_gc_fetch_rec_after_write,
+              !dram_ar_valid_o && rec_write_busy_i |=> !dram_ar_valid_o)
+  `MDN_ASSERT(mdn_gc_fetch_rec_in_state, dram_ar_valid_o |-> (state_q == FJ_RECORD) && !ar_sent_q)
   `MDN_ASSERT(mdn_gc_fetch_cpl_expected,
               rd_cpl_valid_i |-> sum_state_q[rd_cpl_i.ctx[0]] == SS_READING)
   `MDN_ASSERT(mdn_gc_fetch_recon_expected,

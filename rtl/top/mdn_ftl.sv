@@ -1114,6 +1114,7 @@ module mdn_ftl
       .rel_i            (host_rel_i),
       .stamp_next_i     (stamp_lookup),
       .stamp_oldest_i   (stamp_oldest),
+      .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
       .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),
       .dram_ar_o        (dram_ar[DRAM_PORT_GC]),

@@ -98,6 +98,7 @@ module tb;
   logic credit_valid;
   logic [ValidCountW-1:0] credit;
   logic credit_wait;
+  logic rec_write_busy;
   logic job_valid;
   logic job_ready;
   reloc_job_t job;
@@ -227,6 +228,7 @@ module tb;
       .rel_i            (rel),
       .stamp_next_i     (stamp_next),
       .stamp_oldest_i   (stamp_oldest),
+      .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid),
       .dram_ar_ready_i  (dram_ar_ready),
       .dram_ar_o        (dram_ar),
@@ -259,6 +261,7 @@ module tb;
   int rec_rot[NumBlocks];
   int rec_sum_row[NumBlocks];
   int rec_pages[NumBlocks];
+  longint unsigned rec_write_until[NumBlocks];
   int pos_count[NumBlocks];
   int pos_die[NumBlocks][$];
   logic [LbaW-1:0] p2l[longint unsigned];
@@ -368,6 +371,7 @@ module tb;
     end
     table_q[sb].state = SB_CLOSED;
     table_q[sb].valid_count = ValidCountW'(valid);
+    rec_write_until[sb] = cycle + 1 + $urandom % 60;
     table_q[sb].refresh = chance(5);
     table_q[sb].fail_flag = 1'b0;
     table_q[sb].unprotected = 1'b0;
@@ -734,27 +738,58 @@ module tb;
   } burst_t;
 
   burst_t dram_q[$];
+  bit dram_stale[$];
   int dram_beat;
   bit dram_err;
+  longint unsigned busy_other_until;
+  bit ar_valid_prev;
+  bit busy_prev;
 
-  function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat);
+  // A read that meets the close's record write unanswered gets the record as written at open
+  function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat,
+                                                      input bit stale);
     sb_record_t record;
     logic [SbRecordBytes*8-1:0] bits;
     record = '0;
     record.member = MaxDies'(rec_member[sb]);
     record.retired = MaxDies'(rec_retired[sb]);
     record.rotation = GroupPosW'(rec_rot[sb]);
-    record.summary_row = PageW'(rec_sum_row[sb]);
-    record.data_pages = PageSeqW'(rec_pages[sb]);
+    record.summary_row = stale ? '0 : PageW'(rec_sum_row[sb]);
+    record.data_pages = stale ? '0 : PageSeqW'(rec_pages[sb]);
     bits = record;
     record_beat = bits[beat*AxiDataW+:AxiDataW];
   endfunction
+
+  // Record writes of the metadata unit without a response: the close of each superblock that
+  // populate() fills, and others now and then
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_write_busy <= 1'b0;
+      busy_other_until = 0;
+      ar_valid_prev = 1'b0;
+      busy_prev = 1'b0;
+    end else begin
+      bit busy;
+      if (dram_ar_valid && !ar_valid_prev && busy_prev) begin
+        fail("record read sent while a record write was unanswered");
+      end
+      ar_valid_prev = dram_ar_valid;
+      busy_prev = rec_write_busy;
+      if (chance(2)) busy_other_until = cycle + 1 + $urandom % 40;
+      busy = (cycle < busy_other_until);
+      for (int sb = 0; sb < NumBlocks; sb++) begin
+        if (cycle < rec_write_until[sb]) busy = 1'b1;
+      end
+      rec_write_busy <= busy;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dram_ar_ready <= 1'b0;
       dram_r_valid  <= 1'b0;
       dram_q.delete();
+      dram_stale.delete();
       dram_beat = 0;
     end else begin
       if (dram_ar_valid && dram_ar_ready) begin
@@ -768,6 +803,7 @@ module tb;
           fail("rebuild record read before the claim of its superblock was answered");
         end
         dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
+        dram_stale.push_back(cycle < rec_write_until[sb]);
       end
       dram_ar_ready <= chance(100 - bp);
       if (dram_r_valid && dram_r_ready) dram_r_valid <= 1'b0;
@@ -779,12 +815,13 @@ module tb;
         sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
         dram_r_valid <= 1'b1;
         dram_r.id <= dram_q[0].req.id;
-        dram_r.data <= record_beat(sb, dram_beat);
+        dram_r.data <= record_beat(sb, dram_beat, dram_stale[0]);
         dram_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
         dram_r.last <= (dram_beat == 7);
         if (dram_beat == 7) begin
           dram_beat = 0;
           void'(dram_q.pop_front());
+          void'(dram_stale.pop_front());
         end else dram_beat++;
       end
     end
