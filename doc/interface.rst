@@ -580,9 +580,11 @@ either order can be seen and both are correct. Every test named here runs in
        programs its parity.
      - ``top_pr_reset_open_stripe``
    * - ``CTRL.QUIESCE`` and GC victims in flight
-     - No new victim is picked. The victims already picked are finished
-       before ``STATUS.IDLE`` rises.
-     - ``top_gc_quiesce``
+     - The victims already picked are finished before ``STATUS.IDLE``
+       rises. A new victim is picked only while host writes accepted before
+       the quiesce wait for credits or a free superblock, or a rebuild job
+       waits at a free count of 2 or less.
+     - ``top_gc_quiesce``, ``gc_quiesce``
    * - ``CTRL.QUIESCE`` and a running rebuild
      - ``STATUS.IDLE`` rises with ``REBUILD_STATUS.BUSY`` still set. No
        rebuild job starts and the checkpoint stays. The rebuild resumes when
@@ -771,7 +773,12 @@ Start-up sequence
 
 To stop cleanly, set ``CTRL.QUIESCE``, stop sending commands, wait for
 ``STATUS.IDLE``, write ``COMMAND.MAP_CLEAN`` and wait for
-``STATUS.CLEAN_BUSY`` to clear, then ``COMMAND.TABLE_SAVE``.
+``STATUS.CLEAN_BUSY`` to clear, then ``COMMAND.TABLE_SAVE``. Every command
+accepted before the quiesce completes before ``STATUS.IDLE`` rises. GC
+finishes the victims it has picked and picks new ones only while writes
+accepted before the quiesce wait for credits or a free superblock
+(``STATUS.CREDIT_WAIT`` or ``STATUS.SB_WAIT``), so the wait can include
+relocations (see `Garbage collection`_).
 
 DRAM layout
 -----------
@@ -968,11 +975,16 @@ finds the new addresses, so it does not hold the erase. A failed erase retires t
 superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 
-While ``CTRL.QUIESCE`` is set no new victim is picked, and the victims
-already picked are finished. A rebuild job offered before the quiesce is
-finished too. If it waits at a free count of 2 or less, victims are still
-picked for it as described above, because it holds ``STATUS.IDLE`` low
-until it ends. ``STATUS.IDLE`` waits for the GC,
+While ``CTRL.QUIESCE`` is set the victims already picked are finished, and
+a new victim is picked only for work accepted before the quiesce that
+cannot end without the space a victim frees. This is the case while host
+writes wait for credits or for a free superblock (``STATUS.CREDIT_WAIT`` or
+``STATUS.SB_WAIT``), and while a rebuild job offered before the quiesce
+waits at a free count of 2 or less. Such work holds ``STATUS.IDLE`` low
+until it ends. The picks follow the rules above (``GC_START``, the gain
+limit and the free superblocks the victims need), and a wait for credits
+still holds back wear leveling. Once nothing waits, no victim is picked
+until ``CTRL.QUIESCE`` is cleared. ``STATUS.IDLE`` waits for the GC,
 reconstruction and rebuild units as well as the host path, and for every GC
 handle named in a loc 2 completion to be released. A die being rebuilt does not
 hold ``STATUS.IDLE`` low. The rebuild unit counts as idle once it has no

@@ -40,6 +40,8 @@ Port group                                   Connects to
 ``sb_claim_rsp_t``)                          unit
 ``credit_valid_o``, ``credit_o``             allocator credits (valid only)
 ``credit_wait_i``                            allocator: host units wait for credits
+``sb_wait_i``                                allocator: the host stream waits for a
+                                             free superblock
 ``opened_valid_i``, ``opened_member_i``      allocator: members of each superblock
                                              opened (valid only)
 ``job_*`` (``reloc_job_t``),                 rebuild unit
@@ -93,9 +95,14 @@ word of a pass, as after a table load, drops the open pass and starts a new
 one. The free superblock with the lowest erase count for the next open is
 kept by the same scan inside the metadata unit (see the metadata unit guide).
 
-The policy picks at most one victim per pass, and none while ``cfg.quiesce``
-is set unless a rebuild job waits at a free count of 2 or less (see Victims
-and rebuild jobs), only while the relocation
+The policy picks at most one victim per pass. While ``cfg.quiesce`` is set
+it picks only for work accepted before the quiesce that cannot end without
+a victim: host writes that wait for credits or for a free superblock
+(``credit_wait_i`` or ``sb_wait_i``, registered as ``host_wait_q``), and a
+rebuild job that waits at a free count of 2 or less (see Victims and
+rebuild jobs). Such work holds the unit's idle and ``STATUS.IDLE`` low, so
+without a pick the stop sequence would never end. It picks only while the
+relocation
 engine can take a job, the erase stage has room for the victim, and the
 free superblocks can take the victims already in the engine and the new one
 (or there are none in the engine). A victim is erased only once all its
@@ -183,7 +190,8 @@ Victims and rebuild jobs
 
 The engine takes one job at a time, and a granted victim goes ahead of a
 rebuild job that waits at the same time. While ``free_count <=
-cfg.gc_start`` (and the unit is enabled and not quiescing), a victim pick
+cfg.gc_start`` (and the unit is enabled, and either not quiescing or
+``host_wait_q`` set), a victim pick
 also goes ahead of rebuild jobs that have not yet entered the engine. A
 rebuild job is held from the cycle the free count falls to the start level
 until a pass end at which the policy could pick, that is with the engine
@@ -481,6 +489,7 @@ Port                         Dir    Type                         Connects to
 ``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
 ``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
 ``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``sb_wait_i``                in     ``logic``                    allocator ``sb_wait_o``
 ``opened_valid_i``           in     ``logic``                    allocator ``opened_valid_o``
 ``opened_member_i``          in     ``logic [NumDies-1:0]``      allocator ``opened_member_o``
 ``job_valid_i``              in     ``logic``                    rebuild unit
@@ -596,10 +605,14 @@ the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free map while it is
 out or returns while it is in, and the relocation engine checks its LBA
-slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
-``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost`` and
-``gc_err_burst``.
+slots the same way. With ``+quiesce`` (``gc_quiesce``) ``cfg.quiesce`` stays set for the whole
+run, so a claim is expected only after a pass that ended while
+``credit_wait_i`` or ``sb_wait_i`` was high, each of which the testbench
+raises at random, and the run must still reach its victim count. The tests
+in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
+``gc_default``, ``gc_wide``, ``gc_measure``, ``gc_early_return``,
+``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst`` and
+``gc_quiesce``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target

@@ -23,10 +23,11 @@ module mdn_gc
     output logic          claim_rsp_ready_o,
     input  sb_claim_rsp_t claim_rsp_i,
 
-    // Host credits of the allocator
+    // Host credits and waits of the allocator
     output logic                   credit_valid_o,
     output logic [ValidCountW-1:0] credit_o,
     input  logic                   credit_wait_i,
+    input  logic                   sb_wait_i,
 
     // Members of the superblock opened last by the allocator
     input logic               opened_valid_i,
@@ -317,6 +318,7 @@ module mdn_gc
       .capacity_i        (capacity),
       .gain_limit_i      (gain_limit),
       .credit_wait_i,
+      .sb_wait_i,
       .claim_valid_o,
       .claim_ready_i,
       .claim_o,

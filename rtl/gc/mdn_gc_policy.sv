@@ -21,8 +21,9 @@ module mdn_gc_policy
     input logic [ValidCountW-1:0] capacity_i,
     input logic [ValidCountW-1:0] gain_limit_i,
 
-    // Host credits of the allocator
+    // Host writes waiting at the allocator for credits or a free superblock
     input logic credit_wait_i,
+    input logic sb_wait_i,
 
     // Second claim port of the metadata unit
     output logic          claim_valid_o,
@@ -87,6 +88,8 @@ module mdn_gc_policy
   logic p2_below_start_q;
   logic below_start_q;
   logic free_low_q;
+  logic host_wait_q;
+  logic pick_open;
   logic victim_due_q;
   logic rebuild_hold;
   logic rebuild_wait_q;
@@ -210,9 +213,11 @@ module mdn_gc_policy
   end
 
   // Pick at most one victim per pass
-  // A rebuild job held at the reserve keeps getting victims while quiescing, because it was
-  // offered before the quiesce and holds IDLE low until it ends.
-  assign can_pick = cfg_i.enable && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q)) &&
+  // Quiescing stops picks except where work accepted before the quiesce needs a victim to end:
+  // host writes waiting for credits or a free superblock, and a rebuild job held at the reserve.
+  // Either holds IDLE low until a victim frees space.
+  assign pick_open = !cfg_i.quiesce || host_wait_q || (rebuild_wait_q && free_low_q);
+  assign can_pick = cfg_i.enable && pick_open &&
       p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
       !vjob_valid_q && fetch_ready_i && (victims_q < erase_free_slots_i) && space_ok;
   assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
@@ -357,7 +362,7 @@ module mdn_gc_policy
   // still frees a superblock, and it is set only after two such passes in a row, so that a free
   // count not yet raised by the last erase does not set it.
   assign normal_ok = p2_pass_q.normal_flagged || p2_gains_q;
-  assign pick_want = p2_below_start_q && (!cfg_i.quiesce || (rebuild_wait_q && free_low_q));
+  assign pick_want = p2_below_start_q && pick_open;
   assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle_i && !claim_valid_q &&
       !claim_wait_q && !vjob_valid_q;
 
@@ -384,10 +389,13 @@ module mdn_gc_policy
     if (!rst_ni) begin
       below_start_q <= 1'b0;
       free_low_q <= 1'b0;
+      host_wait_q <= 1'b0;
       victim_due_q <= 1'b0;
     end else begin
-      below_start_q <= cfg_i.enable && !cfg_i.quiesce && (free_count_i <= cfg_i.gc_start);
+      below_start_q <= cfg_i.enable && (!cfg_i.quiesce || host_wait_q) &&
+          (free_count_i <= cfg_i.gc_start);
       free_low_q <= (free_count_i <= FreeKeep);
+      host_wait_q <= credit_wait_i || sb_wait_i;
       victim_due_q <= below_start_q && !(p2_valid_q && can_pick);
     end
   end

@@ -1066,6 +1066,7 @@ module mdn_ftl
       .credit_valid_o   (credit_valid),
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
+      .sb_wait_i        (host_sb_wait),
       .opened_valid_i   (opened_valid),
       .opened_member_i  (opened_member),
       .job_valid_i      (job_valid),

@@ -98,6 +98,7 @@ module tb;
   logic credit_valid;
   logic [ValidCountW-1:0] credit;
   logic credit_wait;
+  logic sb_wait;
   logic rec_write_busy;
   logic job_valid;
   logic job_ready;
@@ -182,6 +183,7 @@ module tb;
       .credit_valid_o   (credit_valid),
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
+      .sb_wait_i        (sb_wait),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),
@@ -429,6 +431,8 @@ module tb;
     int free_count;
     int gc_start;
     bit credit_wait;
+    bit sb_wait;
+    bit quiesce;
     bit stable;
     bit rebuild_wait;
   } pass_t;
@@ -528,6 +532,9 @@ module tb;
   function automatic int expect_pick(input pass_t p, output bit wl, output int other);
     wl = 1'b0;
     other = -1;
+    if (p.quiesce && !p.credit_wait && !p.sb_wait && !(p.rebuild_wait && p.free_count <= 2)) begin
+      return -1;
+    end
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
     if (p.free_count > p.gc_start && !(p.rebuild_wait && p.free_count <= 2)) return -1;
     if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
@@ -559,6 +566,7 @@ module tb;
         knob_cycle = cycle + (scan_restart ? 3000 : 300) + ($urandom % 300);
         free_count  <= (BlockW + 1)'((free_force >= 0) ? free_force : count_free());
         credit_wait <= chance(30);
+        sb_wait <= chance(20);
       end
 
       // Stream one word, with gaps
@@ -575,6 +583,8 @@ module tb;
           pass_now.free_count = free_count;
           pass_now.gc_start = int'(cfg.gc_start);
           pass_now.credit_wait = credit_wait;
+          pass_now.sb_wait = sb_wait;
+          pass_now.quiesce = cfg.quiesce;
           pass_now.rebuild_wait = job_valid && !job_ready;
           pass_now.stable = (cycle + 20 < knob_cycle) &&
               (scan_restart ? (cycle > knob_prev + 100) : (cycle > knob_cycle - 200)) &&
@@ -1646,6 +1656,7 @@ module tb;
 
   logic [BlockW:0] free_prev;
   logic below_prev;
+  logic host_wait_prev;
   bit claim_out;
 
   // Rebuild jobs wait at two free superblocks or less, and behind a victim claim below the start
@@ -1653,6 +1664,7 @@ module tb;
     if (!rst_n) begin
       free_prev  <= '0;
       below_prev <= 1'b0;
+      host_wait_prev <= 1'b0;
       claim_out = 1'b0;
     end else begin
       if (job_valid && job_ready) begin
@@ -1667,7 +1679,9 @@ module tb;
       if ((job_valid && !job_ready) != rb_wait_prev) rb_wait_cycle = cycle;
       rb_wait_prev = job_valid && !job_ready;
       free_prev  <= free_count;
-      below_prev <= cfg.enable && !cfg.quiesce && (free_count <= cfg.gc_start);
+      host_wait_prev <= credit_wait || sb_wait;
+      below_prev <= cfg.enable && (!cfg.quiesce || host_wait_prev) &&
+          (free_count <= cfg.gc_start);
     end
   end
 
@@ -1678,6 +1692,10 @@ module tb;
   task automatic configure();
     cfg = '0;
     cfg.enable = 1'b1;
+
+    // Quiesce for the whole run, so that only host writes waiting for credits or a superblock
+    // let victims through
+    cfg.quiesce = $test$plusargs("quiesce");
     cfg.record_base = RecordBase;
     cfg.buffer_base = BufferBase;
     cfg.pad_handle = PadHandle;
@@ -1949,6 +1967,7 @@ module tb;
     job_done_ready = 1'b1;
     free_count = (BlockW + 1)'(count_free());
     credit_wait = 1'b0;
+    sb_wait = 1'b0;
     for (int sb = 0; sb < NumBlocks; sb++) begin
       erase_sent[sb]   = '0;
       erase_failed[sb] = '0;
