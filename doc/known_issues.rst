@@ -89,6 +89,60 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
+top_pr_flush_credit_wait        Seed 1, hang: nine writes of four units wait for credits
+                                and a flush is taken behind them, which leaves eight
+                                commands in the write queue. The port then takes none of
+                                the trims of superblock 0 that would let GC grant credits,
+                                and the run ends at the watchdog with nine writes and the
+                                flush open. The interface guide has the port refuse every
+                                command while the write queue is full, which leaves a host
+                                whose writes wait for credits no way to give space.
+top_pr_queue_same_lba           Seeds 1 and 2, hang at the port: ten writes of four units
+                                wait for a free superblock, and the trim of LBA 202, which
+                                joins the write queue behind the writes of LBAs 200 to
+                                203, is not taken within 3,000 cycles because the queue is
+                                full.
+top_fence_many_tags             Seeds 1 and 2, hang: LBAs 0 to 95 are written, then every
+                                tag carries a one-unit read (80 %) or write of LBAs 0 to
+                                95, sent again as soon as its completion is taken, with
+                                NAND reads of 1,000 to 2,000 cycles and programs of 2,000
+                                to 6,000. From about cycle 117,000 no command is taken or
+                                completed, with 212 commands outstanding in seed 1 and 240
+                                in seed 2, STATUS 0x23 and FREE_COUNT 5. Seeds 3 to 6 stop
+                                the same way between cycles 116,000 and 126,000.
+top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with PAD_IDLE
+                                60,000, LBAs 0 to 80 are written and then LBAs 81 to 84
+                                with a flush right behind them. LBA 84 lands on die 0
+                                block 1 page 0, and the flush completes at cycle 23,484
+                                with dies 1 to 3 of block 1 row 0 not programmed and no
+                                parity program of that row issued.
+top_gc_record_race              Seeds 1 to 3, error 15: GC at GC_START 8 and GC_THRESHOLD
+                                4 under random reads, writes, trims and flushes of LBAs 0
+                                to 95, with DRAM reads of 10 to 200 cycles and write
+                                responses of 4 to 40 answered out of order. A superblock
+                                that has just closed is claimed, and its record read at
+                                the pick returns the record as written at open (0 data
+                                pages), because the write of the closing record has not
+                                been answered yet. GC then logs error 15 for it (seed 1:
+                                superblock 0 at cycle 22,401, seed 2: superblock 5 at
+                                117,581, seed 3: superblock 7 at 168,683).
+top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are written and
+                                flushed with FAIL_THRESHOLD 100. The first parity program
+                                of superblock 0 succeeds and the next two fail (error 11
+                                for row 1, error 9 for row 2). A read of LBA 0 (die 1, row
+                                0, whose parity programmed) with its NAND read made
+                                uncorrectable completes with loc 4 and status
+                                uncorrectable, and so does a read of LBA 12 in row 1,
+                                whose parity is held in a slot. Only row 2 has lost its
+                                parity.
+top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 600,
+                                PAD_IDLE 60,000, sequential writes of four units until
+                                STATUS.GC_NO_SPACE, then at most nine outstanding until
+                                the writes wait for credits. With writes of LBAs 0 to 291
+                                taken, nine writes outstanding and STATUS 0x563
+                                (CREDIT_WAIT, CREDIT_HELD, GC_NO_SPACE), a read of LBA 0
+                                is not taken within 3,000 cycles, so the trims that would
+                                let GC make space can never be sent.
 =============================== ==========================================================
 
 Seed sweep
