@@ -642,7 +642,7 @@ either order can be seen and both are correct. Every test named here runs in
      - The read returns the record as written at close, however late the
        write response comes, so every valid sector of the superblock is
        relocated.
-     - ``gc_random``, ``gc_rebuild``
+     - ``top_gc_record_race``, ``gc_random``, ``gc_rebuild``
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction. A slot freed while
        reconstructions wait for quarters becomes the lending slot when the

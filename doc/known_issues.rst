@@ -116,16 +116,12 @@ top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with P
                                 block 1 page 0, and the flush completes at cycle 23,484
                                 with dies 1 to 3 of block 1 row 0 not programmed and no
                                 parity program of that row issued.
-top_gc_record_race              Seeds 1 to 3, error 15: GC at GC_START 8 and GC_THRESHOLD
-                                4 under random reads, writes, trims and flushes of LBAs 0
-                                to 95, with DRAM reads of 10 to 200 cycles and write
-                                responses of 4 to 40 answered out of order. A superblock
-                                that has just closed is claimed, and its record read at
-                                the pick returns the record as written at open (0 data
-                                pages), because the write of the closing record has not
-                                been answered yet. GC then logs error 15 for it (seed 1:
-                                superblock 0 at cycle 22,401, seed 2: superblock 5 at
-                                117,581, seed 3: superblock 7 at 168,683).
+top_gc_record_race              Seed 1, checker of the allocator: at cycle 586,669 the
+                                stripe checker bound in ``mdn_alloc_issue`` reports six
+                                map updates whose LBA differs from the P2L beat staged
+                                for the same page and sector. The run then completes,
+                                and the read-back, the checkpoint and the table find no
+                                error. Seeds 2 and 3 pass. Not analysed.
 top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are written and
                                 flushed with FAIL_THRESHOLD 100. The first parity program
                                 of superblock 0 succeeds and the next two fail (error 11
