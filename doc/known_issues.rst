@@ -170,7 +170,7 @@ passed.
      - none
    * - ``gc_random``, ``gc_reset``, ``gc_backpressure``, ``gc_rebuild``,
        ``gc_rebuild_hold``, ``gc_stray``, ``gc_early_return``,
-       ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``
+       ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``, ``gc_quiesce``
      - 1 to 10
      - none
 
