@@ -40,6 +40,8 @@ Port group                                   Connects to
 ``sb_claim_rsp_t``)                          unit
 ``credit_valid_o``, ``credit_o``             allocator credits (valid only)
 ``credit_wait_i``                            allocator: host units wait for credits
+``sb_wait_i``                                allocator: the host stream waits for a
+                                             free superblock
 ``opened_valid_i``, ``opened_member_i``      allocator: members of each superblock
                                              opened (valid only)
 ``job_*`` (``reloc_job_t``),                 rebuild unit
@@ -59,6 +61,8 @@ Port group                                   Connects to
 ``rel_*`` (``host_release_t``)               host release port of the block
 ``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
 ``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
+``rec_write_busy_i``                         metadata unit: a record write has no
+                                             response yet
 ``buf_ar_*``, ``buf_r_*``                    buffer read port ``BUF_PORT_GC``
 ``idle_o``, ``no_space_o``,                  status and event counters
 ``evt_victim_o``, ``evt_reloc_o``,
@@ -91,9 +95,14 @@ word of a pass, as after a table load, drops the open pass and starts a new
 one. The free superblock with the lowest erase count for the next open is
 kept by the same scan inside the metadata unit (see the metadata unit guide).
 
-The policy picks at most one victim per pass, and none while ``cfg.quiesce``
-is set unless a rebuild job waits at a free count of 2 or less (see Victims
-and rebuild jobs), only while the relocation
+The policy picks at most one victim per pass. While ``cfg.quiesce`` is set
+it picks only for work accepted before the quiesce that cannot end without
+a victim: host writes that wait for credits or for a free superblock
+(``credit_wait_i`` or ``sb_wait_i``, registered as ``host_wait_q``), and a
+rebuild job that waits at a free count of 2 or less (see Victims and
+rebuild jobs). Such work holds the unit's idle and ``STATUS.IDLE`` low, so
+without a pick the stop sequence would never end. It picks only while the
+relocation
 engine can take a job, the erase stage has room for the victim, and the
 free superblocks can take the victims already in the engine and the new one
 (or there are none in the engine). A victim is erased only once all its
@@ -181,7 +190,8 @@ Victims and rebuild jobs
 
 The engine takes one job at a time, and a granted victim goes ahead of a
 rebuild job that waits at the same time. While ``free_count <=
-cfg.gc_start`` (and the unit is enabled and not quiescing), a victim pick
+cfg.gc_start`` (and the unit is enabled, and either not quiescing or
+``host_wait_q`` set), a victim pick
 also goes ahead of rebuild jobs that have not yet entered the engine. A
 rebuild job is held from the cycle the free count falls to the start level
 until a pass end at which the policy could pick, that is with the engine
@@ -263,7 +273,11 @@ keeps many requests in flight:
 
 #. Read the superblock record from DRAM (eight beats at
    ``RECORD_BASE + sb * 128``) for the member mask, the retired mask, the
-   rotation, the summary row and the data page count. A job with a die
+   rotation, the summary row and the data page count. The read is sent
+   only while ``rec_write_busy_i`` is low. The DRAM does not order a read
+   behind a write of another id that has no response yet, and a superblock
+   claimed right after its close would otherwise read its record as
+   written at open, with no data pages. A job with a die
    filter whose die is not in the member mask ends here, without any
    summary read, and is reported once the jobs ahead of it have ended.
 #. Read each summary page of the summary row from NAND into four GC
@@ -475,6 +489,7 @@ Port                         Dir    Type                         Connects to
 ``credit_valid_o``           out    ``logic``                    allocator ``credit_valid_i``
 ``credit_o``                 out    ``logic [ValidCountW-1:0]``  allocator ``credit_i``
 ``credit_wait_i``            in     ``logic``                    allocator ``credit_wait_o``
+``sb_wait_i``                in     ``logic``                    allocator ``sb_wait_o``
 ``opened_valid_i``           in     ``logic``                    allocator ``opened_valid_o``
 ``opened_member_i``          in     ``logic [NumDies-1:0]``      allocator ``opened_member_o``
 ``job_valid_i``              in     ``logic``                    rebuild unit
@@ -523,6 +538,7 @@ Port                         Dir    Type                         Connects to
 ``rel_i``                    in     ``host_release_t``
 ``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_lookup_o``
 ``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
+``rec_write_busy_i``         in     ``logic``                    metadata ``rec_write_busy_o``
 ``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
 ``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``
 ``dram_ar_o``                out    ``axi_req_t``
@@ -565,7 +581,12 @@ order after random delays and only once their forwards have been sent, and
 committed in groups of eight whose pages have reported, or all after a pad
 request),
 host forwards and releases up to 3,000 cycles after the commit, and DRAM
-and buffer slaves with error responses. It checks each claim against a
+and buffer slaves with error responses. Each superblock that the testbench
+fills as closed has its close record write unanswered for up to 60 cycles
+(``rec_write_busy_i`` high), and other record writes raise the input now
+and then. A record read sent in that window returns the record as written
+at open, so a read that ignores the input relocates nothing and the victim
+fails its erase. It checks each claim against a
 plain minimum search over the snapshot of the pass it follows, the credit
 of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken
@@ -584,10 +605,14 @@ the testbench's record of failed reconstructions, because the unit reads
 those sectors again. Inside the pool, an assertion keeps
 one bit per handle and fails when a handle leaves the free map while it is
 out or returns while it is in, and the relocation engine checks its LBA
-slots the same way. The tests in the manifest are ``gc_random``, ``gc_reset``,
-``gc_backpressure``, ``gc_default``, ``gc_wide``, ``gc_measure``,
-``gc_early_return``, ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost`` and
-``gc_err_burst``.
+slots the same way. With ``+quiesce`` (``gc_quiesce``) ``cfg.quiesce`` stays set for the whole
+run, so a claim is expected only after a pass that ended while
+``credit_wait_i`` or ``sb_wait_i`` was high, each of which the testbench
+raises at random, and the run must still reach its victim count. The tests
+in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
+``gc_default``, ``gc_wide``, ``gc_measure``, ``gc_early_return``,
+``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst`` and
+``gc_quiesce``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target

@@ -23,10 +23,11 @@ module mdn_gc
     output logic          claim_rsp_ready_o,
     input  sb_claim_rsp_t claim_rsp_i,
 
-    // Host credits of the allocator
+    // Host credits and waits of the allocator
     output logic                   credit_valid_o,
     output logic [ValidCountW-1:0] credit_o,
     input  logic                   credit_wait_i,
+    input  logic                   sb_wait_i,
 
     // Members of the superblock opened last by the allocator
     input logic               opened_valid_i,
@@ -92,7 +93,8 @@ module mdn_gc
     input logic [StampW-1:0] stamp_next_i,
     input logic [StampW-1:0] stamp_oldest_i,
 
-    // DRAM read port
+    // DRAM read port and record writes of the metadata unit
+    input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
     output axi_req_t dram_ar_o,
@@ -316,6 +318,7 @@ module mdn_gc
       .capacity_i        (capacity),
       .gain_limit_i      (gain_limit),
       .credit_wait_i,
+      .sb_wait_i,
       .claim_valid_o,
       .claim_ready_i,
       .claim_o,
@@ -381,6 +384,7 @@ module mdn_gc
       .page_valid_o     (page_valid),
       .page_ready_i     (page_ready),
       .page_o           (page),
+      .rec_write_busy_i,
       .dram_ar_valid_o,
       .dram_ar_ready_i,
       .dram_ar_o,

@@ -98,6 +98,8 @@ module tb;
   logic credit_valid;
   logic [ValidCountW-1:0] credit;
   logic credit_wait;
+  logic sb_wait;
+  logic rec_write_busy;
   logic job_valid;
   logic job_ready;
   reloc_job_t job;
@@ -181,6 +183,7 @@ module tb;
       .credit_valid_o   (credit_valid),
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
+      .sb_wait_i        (sb_wait),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),
@@ -227,6 +230,7 @@ module tb;
       .rel_i            (rel),
       .stamp_next_i     (stamp_next),
       .stamp_oldest_i   (stamp_oldest),
+      .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid),
       .dram_ar_ready_i  (dram_ar_ready),
       .dram_ar_o        (dram_ar),
@@ -259,6 +263,7 @@ module tb;
   int rec_rot[NumBlocks];
   int rec_sum_row[NumBlocks];
   int rec_pages[NumBlocks];
+  longint unsigned rec_write_until[NumBlocks];
   int pos_count[NumBlocks];
   int pos_die[NumBlocks][$];
   logic [LbaW-1:0] p2l[longint unsigned];
@@ -368,6 +373,7 @@ module tb;
     end
     table_q[sb].state = SB_CLOSED;
     table_q[sb].valid_count = ValidCountW'(valid);
+    rec_write_until[sb] = cycle + 1 + $urandom % 60;
     table_q[sb].refresh = chance(5);
     table_q[sb].fail_flag = 1'b0;
     table_q[sb].unprotected = 1'b0;
@@ -425,6 +431,8 @@ module tb;
     int free_count;
     int gc_start;
     bit credit_wait;
+    bit sb_wait;
+    bit quiesce;
     bit stable;
     bit rebuild_wait;
   } pass_t;
@@ -524,6 +532,9 @@ module tb;
   function automatic int expect_pick(input pass_t p, output bit wl, output int other);
     wl = 1'b0;
     other = -1;
+    if (p.quiesce && !p.credit_wait && !p.sb_wait && !(p.rebuild_wait && p.free_count <= 2)) begin
+      return -1;
+    end
     if (p.normal >= 0 && p.normal_flagged) return p.normal;
     if (p.free_count > p.gc_start && !(p.rebuild_wait && p.free_count <= 2)) return -1;
     if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
@@ -555,6 +566,7 @@ module tb;
         knob_cycle = cycle + (scan_restart ? 3000 : 300) + ($urandom % 300);
         free_count  <= (BlockW + 1)'((free_force >= 0) ? free_force : count_free());
         credit_wait <= chance(30);
+        sb_wait <= chance(20);
       end
 
       // Stream one word, with gaps
@@ -571,6 +583,8 @@ module tb;
           pass_now.free_count = free_count;
           pass_now.gc_start = int'(cfg.gc_start);
           pass_now.credit_wait = credit_wait;
+          pass_now.sb_wait = sb_wait;
+          pass_now.quiesce = cfg.quiesce;
           pass_now.rebuild_wait = job_valid && !job_ready;
           pass_now.stable = (cycle + 20 < knob_cycle) &&
               (scan_restart ? (cycle > knob_prev + 100) : (cycle > knob_cycle - 200)) &&
@@ -734,27 +748,58 @@ module tb;
   } burst_t;
 
   burst_t dram_q[$];
+  bit dram_stale[$];
   int dram_beat;
   bit dram_err;
+  longint unsigned busy_other_until;
+  bit ar_valid_prev;
+  bit busy_prev;
 
-  function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat);
+  // A read that meets the close's record write unanswered gets the record as written at open
+  function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat,
+                                                      input bit stale);
     sb_record_t record;
     logic [SbRecordBytes*8-1:0] bits;
     record = '0;
     record.member = MaxDies'(rec_member[sb]);
     record.retired = MaxDies'(rec_retired[sb]);
     record.rotation = GroupPosW'(rec_rot[sb]);
-    record.summary_row = PageW'(rec_sum_row[sb]);
-    record.data_pages = PageSeqW'(rec_pages[sb]);
+    record.summary_row = stale ? '0 : PageW'(rec_sum_row[sb]);
+    record.data_pages = stale ? '0 : PageSeqW'(rec_pages[sb]);
     bits = record;
     record_beat = bits[beat*AxiDataW+:AxiDataW];
   endfunction
+
+  // Record writes of the metadata unit without a response: the close of each superblock that
+  // populate() fills, and others now and then
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_write_busy <= 1'b0;
+      busy_other_until = 0;
+      ar_valid_prev = 1'b0;
+      busy_prev = 1'b0;
+    end else begin
+      bit busy;
+      if (dram_ar_valid && !ar_valid_prev && busy_prev) begin
+        fail("record read sent while a record write was unanswered");
+      end
+      ar_valid_prev = dram_ar_valid;
+      busy_prev = rec_write_busy;
+      if (chance(2)) busy_other_until = cycle + 1 + $urandom % 40;
+      busy = (cycle < busy_other_until);
+      for (int sb = 0; sb < NumBlocks; sb++) begin
+        if (cycle < rec_write_until[sb]) busy = 1'b1;
+      end
+      rec_write_busy <= busy;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dram_ar_ready <= 1'b0;
       dram_r_valid  <= 1'b0;
       dram_q.delete();
+      dram_stale.delete();
       dram_beat = 0;
     end else begin
       if (dram_ar_valid && dram_ar_ready) begin
@@ -768,6 +813,7 @@ module tb;
           fail("rebuild record read before the claim of its superblock was answered");
         end
         dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
+        dram_stale.push_back(cycle < rec_write_until[sb]);
       end
       dram_ar_ready <= chance(100 - bp);
       if (dram_r_valid && dram_r_ready) dram_r_valid <= 1'b0;
@@ -779,12 +825,13 @@ module tb;
         sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
         dram_r_valid <= 1'b1;
         dram_r.id <= dram_q[0].req.id;
-        dram_r.data <= record_beat(sb, dram_beat);
+        dram_r.data <= record_beat(sb, dram_beat, dram_stale[0]);
         dram_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
         dram_r.last <= (dram_beat == 7);
         if (dram_beat == 7) begin
           dram_beat = 0;
           void'(dram_q.pop_front());
+          void'(dram_stale.pop_front());
         end else dram_beat++;
       end
     end
@@ -1609,6 +1656,7 @@ module tb;
 
   logic [BlockW:0] free_prev;
   logic below_prev;
+  logic host_wait_prev;
   bit claim_out;
 
   // Rebuild jobs wait at two free superblocks or less, and behind a victim claim below the start
@@ -1616,6 +1664,7 @@ module tb;
     if (!rst_n) begin
       free_prev  <= '0;
       below_prev <= 1'b0;
+      host_wait_prev <= 1'b0;
       claim_out = 1'b0;
     end else begin
       if (job_valid && job_ready) begin
@@ -1630,7 +1679,9 @@ module tb;
       if ((job_valid && !job_ready) != rb_wait_prev) rb_wait_cycle = cycle;
       rb_wait_prev = job_valid && !job_ready;
       free_prev  <= free_count;
-      below_prev <= cfg.enable && !cfg.quiesce && (free_count <= cfg.gc_start);
+      host_wait_prev <= credit_wait || sb_wait;
+      below_prev <= cfg.enable && (!cfg.quiesce || host_wait_prev) &&
+          (free_count <= cfg.gc_start);
     end
   end
 
@@ -1641,6 +1692,10 @@ module tb;
   task automatic configure();
     cfg = '0;
     cfg.enable = 1'b1;
+
+    // Quiesce for the whole run, so that only host writes waiting for credits or a superblock
+    // let victims through
+    cfg.quiesce = $test$plusargs("quiesce");
     cfg.record_base = RecordBase;
     cfg.buffer_base = BufferBase;
     cfg.pad_handle = PadHandle;
@@ -1912,6 +1967,7 @@ module tb;
     job_done_ready = 1'b1;
     free_count = (BlockW + 1)'(count_free());
     credit_wait = 1'b0;
+    sb_wait = 1'b0;
     for (int sb = 0; sb < NumBlocks; sb++) begin
       erase_sent[sb]   = '0;
       erase_failed[sb] = '0;
