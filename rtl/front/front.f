@@ -7,5 +7,6 @@ rtl/front/mdn_front_write_queue.sv
 rtl/front/mdn_front_slots.sv
 rtl/front/mdn_front_lookups.sv
 rtl/front/mdn_front_tagpipe.sv
+rtl/front/mdn_front_fence.sv
 rtl/front/mdn_front_cpl.sv
 rtl/front/mdn_front.sv

@@ -590,8 +590,8 @@ module mdn_front
   logic wr_event_valid;
   logic wr_event_ready;
   wr_event_t wr_event;
-  logic [FenceCountW-1:0] fence_count;
   logic fence_push;
+  logic fence_flush;
   logic [TagW-1:0] fence_tag;
 
   mdn_fifo #(
@@ -632,8 +632,8 @@ module mdn_front
       .wr_valid_i       (wr_event_valid),
       .wr_ready_o       (wr_event_ready),
       .wr_i             (wr_event),
-      .fence_count_i    (fence_count),
       .fence_push_o     (fence_push),
+      .fence_flush_o    (fence_flush),
       .fence_tag_o      (fence_tag),
       .cpl_valid_o      (rd_valid),
       .cpl_pop_i        (rd_pop),
@@ -779,7 +779,6 @@ module mdn_front
   // ---------------------------------------------------------------------------
 
   logic cpl_empty;
-  logic fence_ready;
 
   mdn_front_cpl u_cpl (
       .clk_i           (clk_i),
@@ -788,8 +787,7 @@ module mdn_front
       .rd_pop_o        (rd_pop),
       .rd_i            (rd_head),
       .fence_push_i    (fence_push),
-      .fence_ready_o   (fence_ready),
-      .fence_count_o   (fence_count),
+      .fence_flush_i   (fence_flush),
       .fence_tag_i     (fence_tag),
       .fence_stamp_i   (fence_stamp),
       .stamp_oldest_i  (stamp_oldest_o),
@@ -905,7 +903,6 @@ module mdn_front
   `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
-  `MDN_ASSERT(mdn_front_fence_room, fence_push |-> fence_ready)
   `MDN_ASSERT(mdn_front_wr_credit, c_valid_q && c_wants_wr |-> wr_queue_ready)
   `MDN_ASSERT(mdn_front_read_ahead_write, read_fire |-> !write_queue_fire)
   `MDN_ASSERT(mdn_front_read_queue_op,

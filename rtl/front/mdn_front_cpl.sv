@@ -15,12 +15,11 @@ module mdn_front_cpl
     input  rd_cpl_entry_t rd_i,
 
     // Writes and flushes waiting for the read fence
-    input  logic                   fence_push_i,
-    output logic                   fence_ready_o,
-    output logic [FenceCountW-1:0] fence_count_o,
-    input  logic [       TagW-1:0] fence_tag_i,
-    input  logic [     StampW-1:0] fence_stamp_i,
-    input  logic [     StampW-1:0] stamp_oldest_i,
+    input logic              fence_push_i,
+    input logic              fence_flush_i,
+    input logic [  TagW-1:0] fence_tag_i,
+    input logic [StampW-1:0] fence_stamp_i,
+    input logic [StampW-1:0] stamp_oldest_i,
 
     // Trim completions
     input  logic            trim_push_i,
@@ -60,11 +59,8 @@ module mdn_front_cpl
   logic rd_cmd_phase_q;
 
   logic fence_valid;
-  fence_entry_t fence_head;
-  fence_entry_t fence_entry;
-  logic fence_passed;
-  logic fence_passed_q;
-  logic [StampW-1:0] fence_age;
+  logic [TagW-1:0] fence_head;
+  logic fence_empty;
   logic trim_valid;
   logic [TagW-1:0] trim_head;
   logic err_valid;
@@ -83,23 +79,22 @@ module mdn_front_cpl
   logic [$clog2(TrimCplDepth+1)-1:0] trim_count_unused;
   logic [$clog2(ErrCplDepth+1)-1:0] err_count_unused;
 
-  // Queues of command completions
-  assign fence_entry = '{tag: fence_tag_i, stamp: fence_stamp_i};
-
-  mdn_fifo #(
-      .Width($bits(fence_entry_t)),
-      .Depth(FenceDepth)
-  ) u_fence_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(fence_push_i),
-      .push_ready_o(fence_ready_o),
-      .push_data_i (fence_entry),
-      .pop_valid_o (fence_valid),
-      .pop_ready_i (fence_pop),
-      .pop_data_o  (fence_head),
-      .count_o     (fence_count_o)
+  // Writes and flushes that wait for older reads
+  mdn_front_fence u_fence (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (fence_push_i),
+      .push_flush_i  (fence_flush_i),
+      .push_tag_i    (fence_tag_i),
+      .push_stamp_i  (fence_stamp_i),
+      .stamp_oldest_i(stamp_oldest_i),
+      .valid_o       (fence_valid),
+      .tag_o         (fence_head),
+      .pop_i         (fence_pop),
+      .empty_o       (fence_empty)
   );
+
+  // Queues of command completions
 
   mdn_fifo #(
       .Width(TagW),
@@ -131,23 +126,10 @@ module mdn_front_cpl
       .count_o     (err_count_unused)
   );
 
-  // The fence has passed once no read stamped before it is open. The result is registered,
-  // which delays a completion by a cycle, and it is dropped when the head leaves.
-  assign fence_age = stamp_oldest_i - fence_head.stamp;
-  assign fence_passed = !fence_age[StampW-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_passed_q <= 1'b0;
-    end else begin
-      fence_passed_q <= fence_valid && fence_passed && !fence_pop;
-    end
-  end
-
   assign load = !out_valid_q || host_cpl_ready_i;
 
   assign src_req[SrcRead] = load && rd_valid_i;
-  assign src_req[SrcFence] = load && fence_valid && fence_passed_q;
+  assign src_req[SrcFence] = load && fence_valid;
   assign src_req[SrcTrim] = load && trim_valid;
   assign src_req[SrcErr] = load && err_valid;
 
@@ -190,7 +172,7 @@ module mdn_front_cpl
       end
     end else if (src_gnt[SrcFence]) begin
       next_cpl.kind = CPL_CMD;
-      next_cpl.tag = fence_head.tag;
+      next_cpl.tag = fence_head;
       next_cpl.status = HST_OK;
       next_free = 1'b1;
       fence_pop = 1'b1;
@@ -244,15 +226,13 @@ module mdn_front_cpl
   assign stamp_free_o = out_valid_q && host_cpl_ready_i && out_stamp_q_valid;
   assign stamp_free_idx_o = out_stamp_q;
 
-  assign empty_o = !out_valid_q && !rd_valid_i && !fence_valid && !trim_valid && !err_valid;
+  assign empty_o = !out_valid_q && !rd_valid_i && fence_empty && !trim_valid && !err_valid;
 
   `MDN_ASSERT_HANDSHAKE(mdn_front_cpl_port, host_cpl_valid_o, host_cpl_ready_i, host_cpl_o)
   `MDN_ASSERT_KNOWN(mdn_front_cpl_ready_known, host_cpl_ready_i)
   `MDN_ASSERT(mdn_front_cpl_phase_last, rd_cmd_phase_q |-> rd_valid_i && rd_i.last)
-  `MDN_ASSERT(mdn_front_cpl_fence_push, fence_push_i |-> fence_ready_o)
   `MDN_ASSERT(mdn_front_cpl_trim_push, trim_push_i |-> trim_ready_o)
   `MDN_ASSERT(mdn_front_cpl_err_push, err_push_i |-> err_ready_o)
-  `MDN_COVER(mdn_front_cpl_fence_wait, fence_valid && !fence_passed)
   `MDN_COVER(mdn_front_cpl_stall, host_cpl_valid_o && !host_cpl_ready_i)
 
 endmodule

@@ -16,8 +16,8 @@ package mdn_front_pkg;
   localparam int unsigned RdCplQueueDepth = 4;
   localparam int unsigned RdReqQueueDepth = 2;
   localparam int unsigned LookupCplDepth = 4;
-  localparam int unsigned FenceDepth = 32;
-  localparam int unsigned FenceCountW = $clog2(FenceDepth + 1);
+  // Generations of the write fence, each a flag per tag and the newest stamp of its members
+  localparam int unsigned FenceGens = 2;
   localparam int unsigned TrimCplDepth = 4;
   localparam int unsigned ErrCplDepth = 2;
 
@@ -141,12 +141,6 @@ package mdn_front_pkg;
     logic [LbaW-1:0]    lba;
     logic [MapCtxW-1:0] ctx;
   } map_entry_t;
-
-  // Write or flush waiting for the read fence
-  typedef struct packed {
-    logic [TagW-1:0]   tag;
-    logic [StampW-1:0] stamp;
-  } fence_entry_t;
 
   typedef struct packed {
     logic [TagW-1:0]      tag;

@@ -40,9 +40,9 @@ module mdn_front_tagpipe
     input  wr_event_t wr_i,
 
     // Writes and flushes whose last unit was counted
-    input  logic [FenceCountW-1:0] fence_count_i,
-    output logic                   fence_push_o,
-    output logic [       TagW-1:0] fence_tag_o,
+    output logic            fence_push_o,
+    output logic            fence_flush_o,
+    output logic [TagW-1:0] fence_tag_o,
 
     // Read unit completions toward the port
     output logic          cpl_valid_o,
@@ -91,7 +91,6 @@ module mdn_front_tagpipe
   logic write_hazard;
   logic [CplCountW-1:0] cpl_count;
   logic [2:0] cpl_pending;
-  logic [FenceCountW:0] fence_pending;
   logic [TagWordW-1:0] table_rdata;
   logic [TagWordW-1:0] table_wdata;
   logic [TagW-1:0] table_addr;
@@ -147,10 +146,6 @@ module mdn_front_tagpipe
   assign cpl_pending = 3'(cpl_count) + 3'(t1_valid_q && !t1_write_q) +
       3'(t2_valid_q && !t2_write_q);
 
-  // Reserve room in the fence queue for every write event in the pipeline
-  assign fence_pending = (FenceCountW + 1)'(fence_count_i) +
-      (FenceCountW + 1)'(t1_valid_q && t1_write_q) + (FenceCountW + 1)'(t2_valid_q && t2_write_q);
-
   // A count read in the cycle after its tag was read would miss the write-back, so a
   // write event for the tag in T1 holds the next one back for a cycle
   assign write_hazard = t1_valid_q && t1_write_q && !t1_wr_q.flush && !wr_i.flush &&
@@ -158,8 +153,8 @@ module mdn_front_tagpipe
 
   // Intake writes and count write-backs own the table port in their cycle
   assign issue_ok = active_q && !table_hold_i && !write_back && (cpl_pending < 3'(RdCplQueueDepth));
-  assign write_ok = active_q && !table_hold_i && !write_back && !write_hazard &&
-      (fence_pending < (FenceCountW + 1)'(FenceDepth));
+  // The fence keeps a flag for every tag, so a write event never waits for it
+  assign write_ok = active_q && !table_hold_i && !write_back && !write_hazard;
 
   assign src_req[SrcHit] = issue_ok && hit_valid_i;
   assign src_req[SrcLookup] = issue_ok && lookup_valid_i;
@@ -270,6 +265,7 @@ module mdn_front_tagpipe
 
   // Send a write whose count reached zero, or a flush, to the fence
   assign fence_push_o = t2_valid_q && t2_write_q && (t2_wr_q.flush || (left_next == '0));
+  assign fence_flush_o = t2_wr_q.flush;
   assign fence_tag_o = t2_wr_q.tag;
 
   // Count the unit against its command
@@ -312,8 +308,6 @@ module mdn_front_tagpipe
   `MDN_ASSERT(mdn_front_tagpipe_hold, table_we_i |-> table_hold_i)
   `MDN_ASSERT(mdn_front_tagpipe_port, $onehot0({issue, table_we_i, write_back}))
   `MDN_ASSERT(mdn_front_tagpipe_cpl_room, t2_read |-> cpl_push_ready)
-  `MDN_ASSERT(mdn_front_tagpipe_fence_room,
-              t1_valid_q && t1_write_q |-> fence_pending <= (FenceCountW + 1)'(FenceDepth))
   `MDN_ASSERT(
       mdn_front_tagpipe_units,
       wr_valid_i && !wr_i.flush |-> (wr_i.unit_count != '0) && (wr_i.unit_count <= PageUnitsW'(SectorsPerPage)))
