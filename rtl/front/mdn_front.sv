@@ -123,6 +123,7 @@ module mdn_front
   host_cmd_t write_cmd;
   logic [LbaW-1:0] write_cmd_end;
   logic [WrCmdCountW-1:0] write_cmd_count;
+  logic [WrCmdCountW-1:0] queued_writes;
 
   mdn_front_intake u_intake (
       .clk_i            (clk_i),
@@ -140,6 +141,7 @@ module mdn_front
       .write_cmd_o      (write_cmd),
       .write_cmd_end_o  (write_cmd_end),
       .write_cmd_count_i(write_cmd_count),
+      .queued_writes_i  (queued_writes),
       .write_overlap_i  (write_overlap),
       .slot_free_count_i(slot_free_count),
       .slot_alloc_o     (slot_alloc),
@@ -230,6 +232,7 @@ module mdn_front
       .push_cmd_i   (write_cmd),
       .push_end_i   (write_cmd_end),
       .count_o      (write_cmd_count),
+      .write_count_o(queued_writes),
       .overlap_o    (write_overlap),
       .read_push_i  (read_path_push),
       .read_done_i  (read_done),

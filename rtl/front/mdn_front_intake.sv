@@ -27,6 +27,7 @@ module mdn_front_intake
     output host_cmd_t                   write_cmd_o,
     output logic      [       LbaW-1:0] write_cmd_end_o,
     input  logic      [WrCmdCountW-1:0] write_cmd_count_i,
+    input  logic      [WrCmdCountW-1:0] queued_writes_i,
     input  logic                        write_overlap_i,
 
     // Unit counter of a multi-unit command
@@ -99,6 +100,8 @@ module mdn_front_intake
   logic b_rpath;
   logic b_queued;
   logic queue_room;
+  logic write_room;
+  logic offer_queued;
   logic span_full;
   logic settled;
   logic [StampIdxW-1:0] stamp_take;
@@ -117,13 +120,17 @@ module mdn_front_intake
   assign offer_need_slot = needs_counter(host_cmd_i.op, host_cmd_i.count);
   assign slot_room = slot_free_count_i > SlotCountW'(b_valid_q && b_need_slot);
 
-  // Stop the port while the write queue is full, counting a command in B that is on its way
-  // there, so that a write never waits in B in front of a read
+  // Hold a write or flush at the port while the write queue has no entry for it, counting a
+  // command in B that may be on its way there, so that neither waits in B in front of a read.
+  // Reads and trims are taken whatever the queue holds. A trim that must join a full queue
+  // waits in B, which the entries kept from writes make rare.
   assign queue_room = (32'(write_cmd_count_i) + 32'(b_valid_q && b_queued)) < WrCmdDepth;
+  assign write_room = (32'(queued_writes_i) + 32'(b_valid_q && b_write)) < WrCmdWrites;
+  assign offer_queued = (host_cmd_i.op == HOST_WRITE) || (host_cmd_i.op == HOST_FLUSH);
 
   // Take at most one command every second cycle
   assign host_cmd_ready_o = active_q && enable_i && !a_valid_q && (!offer_need_slot || slot_room) &&
-      queue_room;
+      (!offer_queued || queue_room) && ((host_cmd_i.op != HOST_WRITE) || write_room);
   assign cmd_accept = host_cmd_valid_i && host_cmd_ready_o;
   assign a_move = a_valid_q && (!b_valid_q || b_fire);
 
@@ -295,6 +302,10 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_table_free, table_we_o |-> !table_busy_i)
   `MDN_ASSERT(mdn_front_intake_write_push, write_cmd_push_o |-> write_cmd_ready_i)
   `MDN_COVER(mdn_front_intake_write_full, host_cmd_valid_i && !a_valid_q && !queue_room)
+  `MDN_COVER(mdn_front_intake_writes_held,
+             host_cmd_valid_i && !a_valid_q && queue_room && !write_room)
+  `MDN_COVER(mdn_front_intake_trim_past_full,
+             cmd_accept && (host_cmd_i.op == HOST_TRIM) && !queue_room)
   `MDN_COVER(mdn_front_intake_slot_held, host_cmd_valid_i && offer_need_slot && !slot_room)
   `MDN_COVER(mdn_front_intake_slot_bypass,
              cmd_accept && !offer_need_slot && (slot_free_count_i == '0))

@@ -22,9 +22,10 @@ package mdn_front_pkg;
   localparam int unsigned ErrCplDepth = 2;
 
   // Write queue of accepted writes, flushes and trims behind them, not yet wholly in the window.
-  // Waiting write units stay here rather than in the window, so the queue holds the 32 units of
-  // the window as writes of four units.
-  localparam int unsigned WrCmdDepth = 8;
+  // Writes take at most WrCmdWrites entries, so that a flush or a trim that must follow a
+  // queued write still finds one while the writes wait for credits or a superblock.
+  localparam int unsigned WrCmdDepth = 12;
+  localparam int unsigned WrCmdWrites = 10;
   localparam int unsigned WrCmdIdxW = $clog2(WrCmdDepth);
   localparam int unsigned WrCmdCountW = $clog2(WrCmdDepth + 1);
   // Reads and trims accepted but not yet wholly split: the command queue and the read splitter

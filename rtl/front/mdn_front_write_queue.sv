@@ -15,6 +15,7 @@ module mdn_front_write_queue
     input  host_cmd_t                   push_cmd_i,
     input  logic      [       LbaW-1:0] push_end_i,
     output logic      [WrCmdCountW-1:0] count_o,
+    output logic      [WrCmdCountW-1:0] write_count_o,
     output logic                        overlap_o,
 
     // Reads and trims taken by the read splitter, and those wholly split
@@ -55,6 +56,7 @@ module mdn_front_write_queue
   logic [WrCmdIdxW-1:0] head_q;
   logic [WrCmdIdxW-1:0] tail_q;
   logic [WrCmdCountW-1:0] used_q;
+  logic [WrCmdCountW-1:0] writes_q;
   logic [ReadsAheadW-1:0] reads_q;
   logic [Depth-1:0] match_q;
   logic [WrCmdIdxW-1:0] match_head_q;
@@ -67,6 +69,8 @@ module mdn_front_write_queue
 
   logic push;
   logic pop;
+  logic push_write;
+  logic pop_write;
   logic split_last;
   logic load;
   logic [WrCmdIdxW-1:0] head_next;
@@ -90,6 +94,8 @@ module mdn_front_write_queue
   assign push = push_i && push_ready_o;
 
   assign pop = unit_fire_i && split_last;
+  assign push_write = push && (push_cmd_i.op == HOST_WRITE);
+  assign pop_write = pop && (kind_q[head_q] == UK_WRITE);
 
   // Load the head, or the entry behind it as the head's last unit leaves
   assign load = split_active ? (pop && valid_q[head_next]) : valid_q[head_q];
@@ -113,11 +119,12 @@ module mdn_front_write_queue
   // Pointers, counts and entry control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
-      used_q  <= '0;
-      reads_q <= '0;
+      valid_q  <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      used_q   <= '0;
+      writes_q <= '0;
+      reads_q  <= '0;
       for (int i = 0; i < Depth; i++) begin
         kind_q[i]  <= UK_WRITE;
         ahead_q[i] <= '0;
@@ -134,6 +141,11 @@ module mdn_front_write_queue
         used_q <= used_q + 1'b1;
       end else if (pop && !push) begin
         used_q <= used_q - 1'b1;
+      end
+      if (push_write && !pop_write) begin
+        writes_q <= writes_q + 1'b1;
+      end else if (pop_write && !push_write) begin
+        writes_q <= writes_q - 1'b1;
       end
       if (read_push_i && !read_done_i) begin
         reads_q <= reads_q + 1'b1;
@@ -260,12 +272,15 @@ module mdn_front_write_queue
   assign hit_trim_o = hit_trim_q;
   assign hit_base_o = hit_base_q;
   assign count_o = used_q;
+  assign write_count_o = writes_q;
   assign empty_o = (used_q == '0) && !split_active;
 
   `MDN_ASSERT_HANDSHAKE(mdn_front_write_queue_unit, unit_valid_o, unit_fire_i, unit_o)
   `MDN_ASSERT(mdn_front_write_queue_push_room, push_i |-> push_ready_o)
   `MDN_ASSERT(mdn_front_write_queue_fire_valid, unit_fire_i |-> unit_valid_o)
   `MDN_ASSERT(mdn_front_write_queue_used, $countones(valid_q) == 32'(used_q))
+  `MDN_ASSERT(mdn_front_write_queue_writes, writes_q <= used_q)
+  `MDN_ASSERT(mdn_front_write_queue_write_room, push_write |-> writes_q < WrCmdCountW'(WrCmdWrites))
   `MDN_ASSERT(mdn_front_write_queue_head_live, split_active |-> valid_q[head_q])
   `MDN_ASSERT(
       mdn_front_write_queue_span,
@@ -275,6 +290,7 @@ module mdn_front_write_queue
   `MDN_ASSERT(mdn_front_write_queue_pick_onehot, $onehot0(youngest))
   `MDN_ASSERT(mdn_front_write_queue_search_one, !(search_load_i && unit_fire_i && search_read_i))
   `MDN_COVER(mdn_front_write_queue_full, used_q == FullCount)
+  `MDN_COVER(mdn_front_write_queue_writes_full, writes_q == WrCmdCountW'(WrCmdWrites))
   `MDN_COVER(mdn_front_write_queue_hit, pick_load_i && (|match_q))
   `MDN_COVER(mdn_front_write_queue_hit_two, pick_load_i && !$onehot0(match_q))
   `MDN_COVER(mdn_front_write_queue_slot_kept, (used_q != FullCount) && match_q[tail_q])

@@ -12,9 +12,9 @@ module tb;
   localparam real ReadRateTarget = 8.0;
   localparam int UnitCounters = 32;
   localparam int StampSpan = 1024;
-  // Commands in the write queue, and single-unit writes taken while the allocator takes no
-  // units: a full write queue and four units between the queue and the allocator
-  localparam int WrQueueCommands = 8;
+  // Writes in the write queue, and single-unit writes taken while the allocator takes no
+  // units: the writes of the write queue and four units between the queue and the allocator
+  localparam int WrQueueCommands = 10;
   localparam int WrQueueRule = WrQueueCommands + 4;
 
   // ---------------------------------------------------------------------------
@@ -1592,7 +1592,7 @@ module tb;
     alloc_block = 1'b0;
     drain("queue trims", 5000);
 
-    $display("[%0d] queue: a full write queue stops the port", cyc);
+    $display("[%0d] queue: a write queue full of writes holds writes at the port", cyc);
     alloc_block = 1'b1;
     for (int i = 0; i < 5; i++) send(HOST_WRITE, 20 + i, 64 + i, 1);
     send(HOST_READ, 60, 64, 2);
@@ -1603,13 +1603,13 @@ module tb;
     for (int i = 0; i < 22; i++) taken += inflight.exists(20 + i);
     if (taken != WrQueueRule) fail($sformatf("%0d writes taken with the allocator blocked", taken));
     if (inflight.exists(60)) fail("a read taken between waiting writes did not complete");
-    if (inflight.exists(61)) fail("a read was taken with the write queue full");
+    if (inflight.exists(61)) fail("a read behind a held write was taken");
     n = 0;
     repeat (50) begin
       @(negedge clk);
       if (host_cmd_ready) n++;
     end
-    if (n != 0) fail($sformatf("port ready for %0d cycles with the write queue full", n));
+    if (n != 0) fail($sformatf("port ready for %0d cycles for a write with the queue full", n));
     $display("[%0d] queue: %0d writes taken, %0d commands at the port", cyc, taken, gen_q.size());
     alloc_block = 1'b0;
     drain("queue full", 5000);
