@@ -340,7 +340,7 @@ it. Its findings are below.
        victim whose erase would free a superblock waits for that read
        through the erase fence, so nothing moves.
      - Hang
-     - Accepted writes not yet in the window wait in a queue of 8 commands
+     - Accepted writes not yet in the window wait in a queue of 12 commands
        that reads compare with, and an overlapping read completes at once
        with that write's handle plus its offset. The window and the queue
        match only writes accepted before the read. The interface guide

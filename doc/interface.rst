@@ -86,7 +86,7 @@ one of them is done, and still accepts writes of any size, commands of one
 unit and flushes, so ``host_cmd_ready_o`` depends on the op and count of the
 offered command.
 
-Writes and flushes pass through a write queue of 8 commands, in the order
+Writes and flushes pass through a write queue of 12 commands, in the order
 in which they were accepted. A trim joins the queue when a write or trim
 already in it covers one of its LBAs, and otherwise goes with the reads. A
 command leaves the queue when each of its units has an entry in the write
@@ -96,9 +96,21 @@ stays in the queue while the allocator takes no units (no credit, no free
 superblock, no parity slot) or while the window is full. Reads, and trims
 that do not join the queue, go on past the commands in it. Each trim unit
 takes a window entry, so while the window is full a trim waits, and the reads
-accepted after it wait with it. While 8 accepted commands are in the queue,
-the port is not ready for any command, reads included, until one of them
-leaves.
+accepted after it wait with it.
+
+Writes take at most 10 of the queue's entries, and the other two are kept
+for flushes and for trims that join the queue. The port is not ready for a
+write while 10 writes are in the queue, and not ready for a write or a flush
+while all 12 entries are taken. It takes reads and trims whatever the queue
+holds, so while writes wait for credits or a superblock you can still read
+and trim to make space. A trim that joins a full queue is taken but waits
+until an entry frees, and the commands accepted after it wait with it. Since
+the port is in order, a write held at the port also holds every command you
+send after it, so while ``STATUS.CREDIT_WAIT`` or ``STATUS.SB_WAIT`` is set
+and 10 or more of your writes are outstanding, send the trims that give
+space before the next write, and keep at most two flushes and trims of LBAs
+that an outstanding write covers waiting behind them. Within these limits
+every command completes.
 
 Host completion port
 ~~~~~~~~~~~~~~~~~~~~
@@ -435,8 +447,9 @@ either order can be seen and both are correct. Every test named here runs in
      - Writes and flushes, and trims of LBAs that a queued write covers, are
        accepted into the write queue and wait there in acceptance order.
        Reads and other trims accepted behind them go on, but a trim waits
-       for a window entry while the window is full. While 8 commands are in
-       the queue, the port is not ready for any command.
+       for a window entry while the window is full. The port holds a write
+       while 10 writes are queued and a write or flush while the queue's 12
+       entries are taken, and takes reads and trims throughout.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
        ``top_sp_wait_superblock``, ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
@@ -445,8 +458,11 @@ either order can be seen and both are correct. Every test named here runs in
        completions is free.
      - ``top_pr_two_reads``
    * - Completion of a write and a read forwarded to its handle
-     - The write completes only after every read accepted before its
-       program reported has completed.
+     - The write completes only after every read accepted before its last
+       unit's program reported has completed. It can also wait for reads
+       accepted later, up to the completion of the reads that the writes
+       reported before it wait for, but it never holds a read's completion,
+       so every command completes with 256 tags in flight.
      - ``tr_fwd_handle``, ``top_pr_completion_stall``
    * - Flush and the writes accepted before it
      - The flush completes after all of them and after the parity of the

@@ -89,19 +89,6 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
-top_pr_flush_credit_wait        Seed 1, hang: nine writes of four units wait for credits
-                                and a flush is taken behind them, which leaves eight
-                                commands in the write queue. The port then takes none of
-                                the trims of superblock 0 that would let GC grant credits,
-                                and the run ends at the watchdog with nine writes and the
-                                flush open. The interface guide has the port refuse every
-                                command while the write queue is full, which leaves a host
-                                whose writes wait for credits no way to give space.
-top_pr_queue_same_lba           Seeds 1 and 2, hang at the port: ten writes of four units
-                                wait for a free superblock, and the trim of LBA 202, which
-                                joins the write queue behind the writes of LBAs 200 to
-                                203, is not taken within 3,000 cycles because the queue is
-                                full.
 =============================== ==========================================================
 
 Seed sweep

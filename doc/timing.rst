@@ -420,18 +420,19 @@ Register group                                           Before  After   Change,
                                                                          ``top_random_read_iops`` to 1,383,816.
 ``u_lookups.answer_q``                                   792     660     20 lookup entries in place of 24
                                                                          (``top_read_rate``).
-``u_cpl.u_fence_queue.storage_q``                        768     768     Kept. The interface guide lets 32 writes and
-                                                                         flushes wait for the fence.
+``u_cpl.u_fence_queue.storage_q``                        768     768     Now two fence generations of a flag per tag
+                                                                         (``u_cpl.u_fence.member_q``) and a flush flag
+                                                                         per tag, so that every tag can wait.
 ``u_window.handle_q``                                    640     640     Kept. The handle that a write hit returns, and
                                                                          now the tag of a trim.
 ``u_lookups.key_q``                                      576     480     20 lookup entries.
-``u_write_queue.end_q``                                  512     256     A write queue of 8 commands in place of 16
+``u_write_queue.end_q``                                  512     384     A write queue of 12 commands in place of 16
                                                                          (``top_seq_write_16k``, ``top_seq_write_128k``).
-``u_write_queue.first_q``                                512     256     A write queue of 8 commands.
+``u_write_queue.first_q``                                512     384     A write queue of 12 commands.
 ``u_slots.left_q``                                       512     512     Kept. Fewer unit counters would hold multi-unit
                                                                          reads at the port, which no test measures.
 ``u_lookups.handle_q``                                   480     400     20 lookup entries.
-``u_write_queue.base_q``                                 320     160     A write queue of 8 commands.
+``u_write_queue.base_q``                                 320     240     A write queue of 12 commands.
 ``u_lookups.u_req_queue.storage_q``                      276     152     Only the fields of a one-sector read are queued.
 ``u_write_queue.older_q``                                256     0       The queue is a ring, so the head gives the order.
 ``u_write_queue.units_q``                                256     0       The count is the end LBA less the first.

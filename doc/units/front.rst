@@ -84,7 +84,8 @@ of the write queue and emits its units, or a flush as a single marker. When
 both have a unit, they take turns. A trim unit of either splitter takes a
 window entry as it leaves, and waits while the window is full.
 
-The write queue holds 8 writes, flushes and trims in acceptance order. Each
+The write queue holds 12 writes, flushes and trims in acceptance order, of
+which at most 10 are writes. Each
 entry keeps the first LBA, the end LBA (``lba + count`` from stage A), the
 first handle less the low 20 bits of the first LBA (the base), the tag and
 the kind. The unit count is not kept, because the splitter takes it as the
@@ -109,11 +110,16 @@ the window search finds it. Trims that do not wait therefore never hold back
 reads, and a trim of LBAs that a waiting write covers waits in the queue
 behind it, as acceptance order requires.
 
-The command port counts the queue's entries and a write, trim or flush in
-stage B, and is not ready for any command while they add up to 8. A command
-in stage B therefore never waits for the queue in front of a read. The one
-exception is a free slot that a read in stage S still refers to, which the
-queue does not reuse until that read has picked, one or two cycles later.
+The command port decides by op. It holds a write while the queue's writes
+and a write in stage B add up to 10, and a write or flush while the queue's
+entries and a write, trim or flush in stage B add up to 12. It takes reads
+and trims whatever the queue holds, because whether a trim joins the queue
+is known only in stage B. The two entries kept from writes let a flush or a
+trim that joins the queue in while the writes wait for credits or a
+superblock. Only a trim that joins a queue already holding two such
+commands behind 10 writes waits in stage B, and the reads behind it wait
+with it. A free slot that a read in stage S still refers to is not reused
+until that read has picked, one or two cycles later.
 
 Window and queue search
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -209,15 +215,25 @@ tag pipeline issues nothing and a read or write in stage B waits for that
 cycle. An event whose tag matches the event one cycle ahead of it waits one
 cycle, so that it reads the count after the write-back.
 
-When the count of a write reaches zero, the write enters the fence queue with
-a fence stamp: the next stamp plus the reads in stages A and B. It completes
-once ``stamp_oldest`` is no longer below that stamp. The compare is
-registered, so the completion leaves one cycle after the fence has passed. A trim
-completes when the map cache has taken the update of its last unit. A flush
-passes through the tag pipeline as an event without a table access and
-enters the fence queue behind every write that was counted before it. The
-tag pipeline issues a write event only while the fence queue has room for it
-and for the events ahead of it.
+When the count of a write reaches zero, the write enters the fence with a
+fence stamp: the next stamp plus the reads in stages A and B. A flush passes
+through the tag pipeline as an event without a table access and enters the
+fence the same way. A trim completes when the map cache has taken the update
+of its last unit.
+
+The fence (``mdn_front_fence``) has two generations, each a flag for every
+tag and a stamp. A write or flush joins the open generation when its stamp
+equals the generation's stamp. A different stamp opens the other generation
+if that one is empty, and otherwise becomes the open generation's stamp.
+Stamps only grow, so a generation's stamp is never below the fence stamp of
+any of its members. The head generation completes its members once
+``stamp_oldest`` is no longer below its stamp, writes before flushes, one
+per cycle through a registered pick, and then hands over to the other
+generation. The compare is registered, so the first completion leaves one
+cycle after the fence has passed. A write can thus wait also for reads
+accepted after its own last unit was counted, up to the time the generation
+ahead of it drains. Because every tag has a flag, the fence is never full
+and the tag pipeline issues write events without checking it.
 
 Pipeline and queues
 -------------------
@@ -226,7 +242,7 @@ Pipeline and queues
 Queue                     Depth    Between
 ========================= ======== ===========================================
 Command queue             2        Stage B and the read splitter
-Write queue               8        Stage B and the window
+Write queue               12       Stage B and the window
 Map queue                 4        Stage C and ``map_req``
 Lookup entries            20       Stage C and the lookup head
 Ready queue               20       ``map_rsp`` and the lookup head
@@ -235,7 +251,6 @@ Unanswered lookups        4        Lookup head and the tag pipeline
 Window hit queue          4        Stage C and the tag pipeline
 Allocator queue           4        Stage C and ``wr_unit``
 Read completion queue     4        Tag pipeline and the port
-Fence queue               32       Write completions and the port
 Trim completion queue     4        Map port and the port
 Rejected command queue    2        Stage B and the port
 ========================= ======== ===========================================
@@ -266,15 +281,16 @@ Window handles and trim tags   32 x 20        640
 Tags in flight                 256 x 1        256
 Open read stamps               1,024 x 1      1,024
 Unit counters                  32 x 27        864
-Write queue first LBAs         8 x 32         256
-Write queue end LBAs           8 x 32         256
-Write queue bases              8 x 20         160
+Write queue first LBAs         12 x 32        384
+Write queue end LBAs           12 x 32        384
+Write queue bases              12 x 20        240
 Lookup tags and units          20 x 24        480
 Lookup handles                 20 x 20        400
 Lookup answers                 20 x 33        660
 Ready queue                    20 x 5         100
 Host read queue                2 x 76         152
-Fence queue                    32 x 24        768
+Fence generations              2 x 256        512
+Fence flush flags              256 x 1        256
 ============================== ============== ==========
 
 Synthesis of the unit alone in the default build (``make synth-mdn_front``)
@@ -351,8 +367,8 @@ These rules fill in what the interface description leaves to the unit.
   completed.
 - ``wr_done`` with ``WD_FLUSH`` must carry the flush's tag in ``tag[0]``. Its
   mask is not used.
-- At most 32 writes and flushes wait for the fence. When the fence queue is
-  full, ``wr_done_ready_o`` stays low.
+- Every write and flush can wait for the fence at once, so ``wr_done_ready_o``
+  never waits for a read to complete.
 - A trim update is sent with ``ctx = {tag, 11'b0, window index}`` and
   ``new_entry`` all ones. The answers to trim updates are taken and dropped.
 - A trim accepted after a read never changes what the read returns, because
