@@ -275,15 +275,15 @@ Weaknesses
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the
-  write queue stays full, so the 8 commands it takes ahead of the XOR
+  write queue stays full, so the 12 commands it takes ahead of the XOR
   datapath add nothing to the count. The long runs (``make test-long
   TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 1,007
-  and 252 writes over 16.7 and 33.4 program times, of which the queue's 8
-  commands are 0.8 % and 3.2 %, and give 15.46 and 15.45 bytes per cycle.
-  The data pages programmed at the channel ports in the same windows give
-  15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
+  and 252 writes over 16.7 and 33.4 program times, of which the queue's 12
+  commands are 1.2 % and 4.8 %. Measured with a queue of 8 commands, they
+  gave 15.46 and 15.45 bytes per cycle, and the data pages programmed at the
+  channel ports in the same windows 15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
   ``top_seq_write_128k``) are shorter (3.2 and 5.1 program times) and give
-  15.70 and 15.56 at the completions, 15.54 and 15.41 at the ports. Counted
+  15.70 and 15.65 at the completions, 15.54 and 15.54 at the ports. Counted
   at intake, ``top_seq_write_128k`` had reported 18.02 bytes per cycle,
   above the 16 bytes per cycle that the datapath can sum. The long-run
   figures were about 0.6 % above the bound of (S - 1) x 240 KiB per program
@@ -297,12 +297,13 @@ Weaknesses
   stripes, so the tests allow that one wait. The bound limits the data pages
   that report in the window, and the tests hold that figure to it. The
   completion figure is checked against the 6 GB/s target only, because a
-  write completes a varying time after its program reports. With the 8-command
+  write completes a varying time after its program reports. With the 12-command
   queue, ``top_seq_write_16k`` counted 197 writes of one page in a window that
   held 195 page reports, so its completion figure of 15.70 is above the 15.68
-  allowed for that window while the ports give 15.54. The long runs give 15.43
+  allowed for that window while the ports give 15.54, and ``top_seq_write_128k``
+  gives 15.65 against 15.61 with 15.54 at the ports. The long runs give 15.43
   and 15.44 at the ports against 15.52 and 15.50 for their windows, and the CI
-  runs 15.54 and 15.41 against 15.68 and 15.60.
+  runs 15.54 and 15.54 against 15.68 and 15.61.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about

@@ -54,8 +54,8 @@ Runs in the long manifest                Reason
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
 ``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
-``top_seq_write_128k_long``              CI runs, so that the 8 commands of
-                                         the write queue are at most 7 % of
+``top_seq_write_128k_long``              CI runs, so that the 12 commands of
+                                         the write queue are at most 5 % of
                                          the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
