@@ -85,20 +85,64 @@ module mdn_front_write_queue
   logic [Depth-1:0] youngest;
   logic pick_trim;
   logic [HandleW-1:0] pick_base;
+  logic tail_matched;
+  logic head_next_valid;
+  logic head_valid;
+  unit_kind_e head_kind;
+  logic [ReadsAheadW-1:0] head_ahead;
+  unit_kind_e load_kind;
+  logic [TagW-1:0] load_tag;
+  logic [LbaW-1:0] load_first;
+  logic [CountW-1:0] load_end;
+  logic [HandleW-1:0] load_base;
 
   assign head_next = (head_q == LastIdx) ? '0 : head_q + 1'b1;
   assign tail_next = (tail_q == LastIdx) ? '0 : tail_q + 1'b1;
 
+  // Read the entries at the pointers by a full mux, because the ring is not a power of two
+  always_comb begin
+    tail_matched = 1'b0;
+    head_next_valid = 1'b0;
+    head_valid = 1'b0;
+    head_kind = UK_WRITE;
+    head_ahead = '0;
+    load_kind = UK_WRITE;
+    load_tag = '0;
+    load_first = '0;
+    load_end = '0;
+    load_base = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (tail_q == WrCmdIdxW'(i)) begin
+        tail_matched = match_q[i];
+      end
+      if (head_next == WrCmdIdxW'(i)) begin
+        head_next_valid = valid_q[i];
+      end
+      if (head_q == WrCmdIdxW'(i)) begin
+        head_valid = valid_q[i];
+        head_kind  = kind_q[i];
+        head_ahead = ahead_q[i];
+      end
+      if (load_idx == WrCmdIdxW'(i)) begin
+        load_kind  = kind_q[i];
+        load_tag   = tag_q[i];
+        load_first = first_q[i];
+        load_end   = end_q[i][CountW-1:0];
+        load_base  = base_q[i];
+      end
+    end
+  end
+
   // Keep a slot that the read in stage S matched until the read has picked
-  assign push_ready_o = (used_q != FullCount) && !match_q[tail_q];
+  assign push_ready_o = (used_q != FullCount) && !tail_matched;
   assign push = push_i && push_ready_o;
 
   assign pop = unit_fire_i && split_last;
   assign push_write = push && (push_cmd_i.op == HOST_WRITE);
-  assign pop_write = pop && (kind_q[head_q] == UK_WRITE);
+  assign pop_write = pop && (head_kind == UK_WRITE);
 
   // Load the head, or the entry behind it as the head's last unit leaves
-  assign load = split_active ? (pop && valid_q[head_next]) : valid_q[head_q];
+  assign load = split_active ? (pop && head_next_valid) : head_valid;
   assign load_idx = split_active ? head_next : head_q;
 
   always_comb begin
@@ -113,7 +157,7 @@ module mdn_front_write_queue
   end
 
   // A unit leaves only once every read accepted before its command has been split
-  assign unit_valid_o = split_active && (ahead_q[head_q] == '0);
+  assign unit_valid_o = split_active && (head_ahead == '0);
   assign unit_o = split_unit;
 
   // Pointers, counts and entry control
@@ -183,11 +227,11 @@ module mdn_front_write_queue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (load),
-      .load_kind_i  (kind_q[load_idx]),
-      .load_tag_i   (tag_q[load_idx]),
-      .load_lba_i   (first_q[load_idx]),
-      .load_handle_i(base_q[load_idx] + first_q[load_idx][HandleW-1:0]),
-      .load_count_i (end_q[load_idx][CountW-1:0] - first_q[load_idx][CountW-1:0]),
+      .load_kind_i  (load_kind),
+      .load_tag_i   (load_tag),
+      .load_lba_i   (load_first),
+      .load_handle_i(load_base + load_first[HandleW-1:0]),
+      .load_count_i (load_end - load_first[CountW-1:0]),
       .active_o     (split_active),
       .last_o       (split_last),
       .unit_o       (split_unit),
