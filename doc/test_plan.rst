@@ -559,6 +559,82 @@ Tests                             What they cover
                                   guide (Performance)
 ================================= ===========================================
 
+Port-level fault cases
+----------------------
+
+These tests drive a case through the ports alone and check one rule of the
+interface guide against the reference model. Each reports a stall as an
+error with the last cycle in which the command or completion port moved.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_fence_many_tags``           With NAND reads of 1,000 to 2,000 cycles
+                                  and programs of 2,000 to 6,000, every tag
+                                  carries a one-unit read (80 %) or write of
+                                  LBAs 0 to 95 and is sent again once its
+                                  completion is taken. Every command must
+                                  complete, with no 50,000 cycles in which
+                                  no port moves
+``top_no_space_trims``            ``CAPACITY`` 600 and ``PAD_IDLE`` 60,000.
+                                  Sequential writes of four units (at most
+                                  16 outstanding) until
+                                  ``STATUS.GC_NO_SPACE``, then at most nine
+                                  until they wait for credits, so that eight
+                                  fill the write queue. A read must then be
+                                  taken within 3,000 cycles, and trims of
+                                  LBAs 0 to 199 must be taken and let GC
+                                  grant credits, after which every command
+                                  completes
+``top_parity_stripe_loss``        ``FAIL_THRESHOLD`` 100, LBAs 0 to 47
+                                  written and flushed, and the second and
+                                  third parity programs of superblock 0 fail
+                                  (error 11, then error 9). Reads of LBA 0
+                                  (row 0, parity programmed) and LBA 12 (row
+                                  1, parity held in a slot) with their NAND
+                                  reads uncorrectable must be rebuilt from
+                                  their stripes (loc 0). LBA 24 in the
+                                  unprotected row 2 may read uncorrectable
+``top_gc_record_race``            GC at its reset thresholds (``GC_START``
+                                  8, ``GC_THRESHOLD`` 4) with random reads,
+                                  writes, trims and flushes of 1 to 8 units
+                                  over LBAs 0 to 95, at most 24 outstanding.
+                                  DRAM reads take 10 to 200 cycles and write
+                                  responses 4 to 40, and IDs are answered out
+                                  of order. Any error-log entry fails the
+                                  test, every LBA is read at the end and no
+                                  superblock of the saved table may be
+                                  relocating
+``top_flush_spill_pad``           On a fresh drive with ``PAD_IDLE`` at
+                                  60,000, LBAs 0 to 80 are written, then a
+                                  write of LBAs 81 to 84 spills into the next
+                                  superblock with a flush right behind it.
+                                  When the flush completes, every die of the
+                                  row that holds LBA 84 must have programmed
+                                  and its parity program must have reported
+                                  (channel ports)
+``top_parity_gc_host_latency``    Buffer reads of 8 to 64 cycles and write
+                                  responses of 4 to 48, channel commands
+                                  always ready, ``PAD_IDLE`` off. LBAs 0 to
+                                  95 are written, then 80 random writes of 1
+                                  to 8 units (at most 24 outstanding) while
+                                  GC relocates. Every stripe without pad
+                                  units is timed from the last buffer read
+                                  beat of its data units to its parity
+                                  program, less the parity die's busy
+                                  cycles, against 1,200 cycles (``MEASURE``
+                                  line)
+``top_quiesce_credit_wait``       Three rounds of 40 random writes (80 %)
+                                  and trims of 1 to 8 units over LBAs 0 to
+                                  95, at most 24 outstanding, each ending
+                                  with ``CTRL.QUIESCE`` while commands are
+                                  open, a wait for ``STATUS.IDLE``,
+                                  ``MAP_CLEAN`` and ``CTRL.ENABLE``. Every
+                                  accepted command must complete and
+                                  ``STATUS.IDLE`` must rise within 300,000
+                                  cycles
+================================= ===========================================
+
 Regression cases
 ----------------
 
