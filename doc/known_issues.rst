@@ -89,14 +89,6 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
-top_fence_many_tags             Seeds 1 and 2, hang: LBAs 0 to 95 are written, then every
-                                tag carries a one-unit read (80 %) or write of LBAs 0 to
-                                95, sent again as soon as its completion is taken, with
-                                NAND reads of 1,000 to 2,000 cycles and programs of 2,000
-                                to 6,000. From about cycle 117,000 no command is taken or
-                                completed, with 212 commands outstanding in seed 1 and 240
-                                in seed 2, STATUS 0x23 and FREE_COUNT 5. Seeds 3 to 6 stop
-                                the same way between cycles 116,000 and 126,000.
 top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with PAD_IDLE
                                 60,000, LBAs 0 to 80 are written and then LBAs 81 to 84
                                 with a flush right behind them. LBA 84 lands on die 0
@@ -122,14 +114,6 @@ top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are wr
                                 uncorrectable, and so does a read of LBA 12 in row 1,
                                 whose parity is held in a slot. Only row 2 has lost its
                                 parity.
-top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 600,
-                                PAD_IDLE 60,000, sequential writes of four units until
-                                STATUS.GC_NO_SPACE, then at most nine outstanding until
-                                the writes wait for credits. With writes of LBAs 0 to 291
-                                taken, nine writes outstanding and STATUS 0x563
-                                (CREDIT_WAIT, CREDIT_HELD, GC_NO_SPACE), a read of LBA 0
-                                is not taken within 3,000 cycles, so the trims that would
-                                let GC make space can never be sent.
 =============================== ==========================================================
 
 Seed sweep
