@@ -105,27 +105,6 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
-top_pr_flush_credit_wait        Seed 1, hang: nine writes of four units wait for credits
-                                and a flush is taken behind them, which leaves eight
-                                commands in the write queue. The port then takes none of
-                                the trims of superblock 0 that would let GC grant credits,
-                                and the run ends at the watchdog with nine writes and the
-                                flush open. The interface guide has the port refuse every
-                                command while the write queue is full, which leaves a host
-                                whose writes wait for credits no way to give space.
-top_pr_queue_same_lba           Seeds 1 and 2, hang at the port: ten writes of four units
-                                wait for a free superblock, and the trim of LBA 202, which
-                                joins the write queue behind the writes of LBAs 200 to
-                                203, is not taken within 3,000 cycles because the queue is
-                                full.
-top_fence_many_tags             Seeds 1 and 2, hang: LBAs 0 to 95 are written, then every
-                                tag carries a one-unit read (80 %) or write of LBAs 0 to
-                                95, sent again as soon as its completion is taken, with
-                                NAND reads of 1,000 to 2,000 cycles and programs of 2,000
-                                to 6,000. From about cycle 117,000 no command is taken or
-                                completed, with 212 commands outstanding in seed 1 and 240
-                                in seed 2, STATUS 0x23 and FREE_COUNT 5. Seeds 3 to 6 stop
-                                the same way between cycles 116,000 and 126,000.
 top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with PAD_IDLE
                                 60,000, LBAs 0 to 80 are written and then LBAs 81 to 84
                                 with a flush right behind them. LBA 84 lands on die 0
@@ -147,14 +126,6 @@ top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are wr
                                 uncorrectable, and so does a read of LBA 12 in row 1,
                                 whose parity is held in a slot. Only row 2 has lost its
                                 parity.
-top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 600,
-                                PAD_IDLE 60,000, sequential writes of four units until
-                                STATUS.GC_NO_SPACE, then at most nine outstanding until
-                                the writes wait for credits. With writes of LBAs 0 to 291
-                                taken, nine writes outstanding and STATUS 0x563
-                                (CREDIT_WAIT, CREDIT_HELD, GC_NO_SPACE), a read of LBA 0
-                                is not taken within 3,000 cycles, so the trims that would
-                                let GC make space can never be sent.
 =============================== ==========================================================
 
 Seed sweep
@@ -350,15 +321,15 @@ Weaknesses
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the
-  write queue stays full, so the 8 commands it takes ahead of the XOR
+  write queue stays full, so the 12 commands it takes ahead of the XOR
   datapath add nothing to the count. The long runs (``make test-long
   TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 1,007
-  and 252 writes over 16.7 and 33.4 program times, of which the queue's 8
-  commands are 0.8 % and 3.2 %, and give 15.46 and 15.45 bytes per cycle.
-  The data pages programmed at the channel ports in the same windows give
-  15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
+  and 252 writes over 16.7 and 33.4 program times, of which the queue's 12
+  commands are 1.2 % and 4.8 %. Measured with a queue of 8 commands, they
+  gave 15.46 and 15.45 bytes per cycle, and the data pages programmed at the
+  channel ports in the same windows 15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
   ``top_seq_write_128k``) are shorter (3.2 and 5.1 program times) and give
-  15.70 and 15.56 at the completions, 15.54 and 15.41 at the ports. Counted
+  15.70 and 15.65 at the completions, 15.54 and 15.54 at the ports. Counted
   at intake, ``top_seq_write_128k`` had reported 18.02 bytes per cycle,
   above the 16 bytes per cycle that the datapath can sum. The long-run
   figures were about 0.6 % above the bound of (S - 1) x 240 KiB per program
@@ -372,12 +343,13 @@ Weaknesses
   stripes, so the tests allow that one wait. The bound limits the data pages
   that report in the window, and the tests hold that figure to it. The
   completion figure is checked against the 6 GB/s target only, because a
-  write completes a varying time after its program reports. With the 8-command
+  write completes a varying time after its program reports. With the 12-command
   queue, ``top_seq_write_16k`` counted 197 writes of one page in a window that
   held 195 page reports, so its completion figure of 15.70 is above the 15.68
-  allowed for that window while the ports give 15.54. The long runs give 15.43
+  allowed for that window while the ports give 15.54, and ``top_seq_write_128k``
+  gives 15.65 against 15.61 with 15.54 at the ports. The long runs give 15.43
   and 15.44 at the ports against 15.52 and 15.50 for their windows, and the CI
-  runs 15.54 and 15.41 against 15.68 and 15.60.
+  runs 15.54 and 15.54 against 15.68 and 15.61.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about

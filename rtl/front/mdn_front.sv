@@ -123,6 +123,7 @@ module mdn_front
   host_cmd_t write_cmd;
   logic [LbaW-1:0] write_cmd_end;
   logic [WrCmdCountW-1:0] write_cmd_count;
+  logic [WrCmdCountW-1:0] queued_writes;
 
   mdn_front_intake u_intake (
       .clk_i            (clk_i),
@@ -140,6 +141,7 @@ module mdn_front
       .write_cmd_o      (write_cmd),
       .write_cmd_end_o  (write_cmd_end),
       .write_cmd_count_i(write_cmd_count),
+      .queued_writes_i  (queued_writes),
       .write_overlap_i  (write_overlap),
       .slot_free_count_i(slot_free_count),
       .slot_alloc_o     (slot_alloc),
@@ -230,6 +232,7 @@ module mdn_front
       .push_cmd_i   (write_cmd),
       .push_end_i   (write_cmd_end),
       .count_o      (write_cmd_count),
+      .write_count_o(queued_writes),
       .overlap_o    (write_overlap),
       .read_push_i  (read_path_push),
       .read_done_i  (read_done),
@@ -590,8 +593,8 @@ module mdn_front
   logic wr_event_valid;
   logic wr_event_ready;
   wr_event_t wr_event;
-  logic [FenceCountW-1:0] fence_count;
   logic fence_push;
+  logic fence_flush;
   logic [TagW-1:0] fence_tag;
 
   mdn_fifo #(
@@ -632,8 +635,8 @@ module mdn_front
       .wr_valid_i       (wr_event_valid),
       .wr_ready_o       (wr_event_ready),
       .wr_i             (wr_event),
-      .fence_count_i    (fence_count),
       .fence_push_o     (fence_push),
+      .fence_flush_o    (fence_flush),
       .fence_tag_o      (fence_tag),
       .cpl_valid_o      (rd_valid),
       .cpl_pop_i        (rd_pop),
@@ -779,7 +782,6 @@ module mdn_front
   // ---------------------------------------------------------------------------
 
   logic cpl_empty;
-  logic fence_ready;
 
   mdn_front_cpl u_cpl (
       .clk_i           (clk_i),
@@ -788,8 +790,7 @@ module mdn_front
       .rd_pop_o        (rd_pop),
       .rd_i            (rd_head),
       .fence_push_i    (fence_push),
-      .fence_ready_o   (fence_ready),
-      .fence_count_o   (fence_count),
+      .fence_flush_i   (fence_flush),
       .fence_tag_i     (fence_tag),
       .fence_stamp_i   (fence_stamp),
       .stamp_oldest_i  (stamp_oldest_o),
@@ -905,7 +906,6 @@ module mdn_front
   `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
-  `MDN_ASSERT(mdn_front_fence_room, fence_push |-> fence_ready)
   `MDN_ASSERT(mdn_front_wr_credit, c_valid_q && c_wants_wr |-> wr_queue_ready)
   `MDN_ASSERT(mdn_front_read_ahead_write, read_fire |-> !write_queue_fire)
   `MDN_ASSERT(mdn_front_read_queue_op,

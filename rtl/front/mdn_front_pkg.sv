@@ -16,15 +16,16 @@ package mdn_front_pkg;
   localparam int unsigned RdCplQueueDepth = 4;
   localparam int unsigned RdReqQueueDepth = 2;
   localparam int unsigned LookupCplDepth = 4;
-  localparam int unsigned FenceDepth = 32;
-  localparam int unsigned FenceCountW = $clog2(FenceDepth + 1);
+  // Generations of the write fence, each a flag per tag and the newest stamp of its members
+  localparam int unsigned FenceGens = 2;
   localparam int unsigned TrimCplDepth = 4;
   localparam int unsigned ErrCplDepth = 2;
 
   // Write queue of accepted writes, flushes and trims behind them, not yet wholly in the window.
-  // Waiting write units stay here rather than in the window, so the queue holds the 32 units of
-  // the window as writes of four units.
-  localparam int unsigned WrCmdDepth = 8;
+  // Writes take at most WrCmdWrites entries, so that a flush or a trim that must follow a
+  // queued write still finds one while the writes wait for credits or a superblock.
+  localparam int unsigned WrCmdDepth = 12;
+  localparam int unsigned WrCmdWrites = 10;
   localparam int unsigned WrCmdIdxW = $clog2(WrCmdDepth);
   localparam int unsigned WrCmdCountW = $clog2(WrCmdDepth + 1);
   // Reads and trims accepted but not yet wholly split: the command queue and the read splitter
@@ -141,12 +142,6 @@ package mdn_front_pkg;
     logic [LbaW-1:0]    lba;
     logic [MapCtxW-1:0] ctx;
   } map_entry_t;
-
-  // Write or flush waiting for the read fence
-  typedef struct packed {
-    logic [TagW-1:0]   tag;
-    logic [StampW-1:0] stamp;
-  } fence_entry_t;
 
   typedef struct packed {
     logic [TagW-1:0]      tag;

@@ -15,6 +15,7 @@ module mdn_front_write_queue
     input  host_cmd_t                   push_cmd_i,
     input  logic      [       LbaW-1:0] push_end_i,
     output logic      [WrCmdCountW-1:0] count_o,
+    output logic      [WrCmdCountW-1:0] write_count_o,
     output logic                        overlap_o,
 
     // Reads and trims taken by the read splitter, and those wholly split
@@ -55,6 +56,7 @@ module mdn_front_write_queue
   logic [WrCmdIdxW-1:0] head_q;
   logic [WrCmdIdxW-1:0] tail_q;
   logic [WrCmdCountW-1:0] used_q;
+  logic [WrCmdCountW-1:0] writes_q;
   logic [ReadsAheadW-1:0] reads_q;
   logic [Depth-1:0] match_q;
   logic [WrCmdIdxW-1:0] match_head_q;
@@ -67,6 +69,8 @@ module mdn_front_write_queue
 
   logic push;
   logic pop;
+  logic push_write;
+  logic pop_write;
   logic split_last;
   logic load;
   logic [WrCmdIdxW-1:0] head_next;
@@ -81,18 +85,64 @@ module mdn_front_write_queue
   logic [Depth-1:0] youngest;
   logic pick_trim;
   logic [HandleW-1:0] pick_base;
+  logic tail_matched;
+  logic head_next_valid;
+  logic head_valid;
+  unit_kind_e head_kind;
+  logic [ReadsAheadW-1:0] head_ahead;
+  unit_kind_e load_kind;
+  logic [TagW-1:0] load_tag;
+  logic [LbaW-1:0] load_first;
+  logic [CountW-1:0] load_end;
+  logic [HandleW-1:0] load_base;
 
   assign head_next = (head_q == LastIdx) ? '0 : head_q + 1'b1;
   assign tail_next = (tail_q == LastIdx) ? '0 : tail_q + 1'b1;
 
+  // Read the entries at the pointers by a full mux, because the ring is not a power of two
+  always_comb begin
+    tail_matched = 1'b0;
+    head_next_valid = 1'b0;
+    head_valid = 1'b0;
+    head_kind = UK_WRITE;
+    head_ahead = '0;
+    load_kind = UK_WRITE;
+    load_tag = '0;
+    load_first = '0;
+    load_end = '0;
+    load_base = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (tail_q == WrCmdIdxW'(i)) begin
+        tail_matched = match_q[i];
+      end
+      if (head_next == WrCmdIdxW'(i)) begin
+        head_next_valid = valid_q[i];
+      end
+      if (head_q == WrCmdIdxW'(i)) begin
+        head_valid = valid_q[i];
+        head_kind  = kind_q[i];
+        head_ahead = ahead_q[i];
+      end
+      if (load_idx == WrCmdIdxW'(i)) begin
+        load_kind  = kind_q[i];
+        load_tag   = tag_q[i];
+        load_first = first_q[i];
+        load_end   = end_q[i][CountW-1:0];
+        load_base  = base_q[i];
+      end
+    end
+  end
+
   // Keep a slot that the read in stage S matched until the read has picked
-  assign push_ready_o = (used_q != FullCount) && !match_q[tail_q];
+  assign push_ready_o = (used_q != FullCount) && !tail_matched;
   assign push = push_i && push_ready_o;
 
   assign pop = unit_fire_i && split_last;
+  assign push_write = push && (push_cmd_i.op == HOST_WRITE);
+  assign pop_write = pop && (head_kind == UK_WRITE);
 
   // Load the head, or the entry behind it as the head's last unit leaves
-  assign load = split_active ? (pop && valid_q[head_next]) : valid_q[head_q];
+  assign load = split_active ? (pop && head_next_valid) : head_valid;
   assign load_idx = split_active ? head_next : head_q;
 
   always_comb begin
@@ -107,17 +157,18 @@ module mdn_front_write_queue
   end
 
   // A unit leaves only once every read accepted before its command has been split
-  assign unit_valid_o = split_active && (ahead_q[head_q] == '0);
+  assign unit_valid_o = split_active && (head_ahead == '0);
   assign unit_o = split_unit;
 
   // Pointers, counts and entry control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
-      used_q  <= '0;
-      reads_q <= '0;
+      valid_q  <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      used_q   <= '0;
+      writes_q <= '0;
+      reads_q  <= '0;
       for (int i = 0; i < Depth; i++) begin
         kind_q[i]  <= UK_WRITE;
         ahead_q[i] <= '0;
@@ -134,6 +185,11 @@ module mdn_front_write_queue
         used_q <= used_q + 1'b1;
       end else if (pop && !push) begin
         used_q <= used_q - 1'b1;
+      end
+      if (push_write && !pop_write) begin
+        writes_q <= writes_q + 1'b1;
+      end else if (pop_write && !push_write) begin
+        writes_q <= writes_q - 1'b1;
       end
       if (read_push_i && !read_done_i) begin
         reads_q <= reads_q + 1'b1;
@@ -171,11 +227,11 @@ module mdn_front_write_queue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (load),
-      .load_kind_i  (kind_q[load_idx]),
-      .load_tag_i   (tag_q[load_idx]),
-      .load_lba_i   (first_q[load_idx]),
-      .load_handle_i(base_q[load_idx] + first_q[load_idx][HandleW-1:0]),
-      .load_count_i (end_q[load_idx][CountW-1:0] - first_q[load_idx][CountW-1:0]),
+      .load_kind_i  (load_kind),
+      .load_tag_i   (load_tag),
+      .load_lba_i   (load_first),
+      .load_handle_i(load_base + load_first[HandleW-1:0]),
+      .load_count_i (load_end - load_first[CountW-1:0]),
       .active_o     (split_active),
       .last_o       (split_last),
       .unit_o       (split_unit),
@@ -260,12 +316,15 @@ module mdn_front_write_queue
   assign hit_trim_o = hit_trim_q;
   assign hit_base_o = hit_base_q;
   assign count_o = used_q;
+  assign write_count_o = writes_q;
   assign empty_o = (used_q == '0) && !split_active;
 
   `MDN_ASSERT_HANDSHAKE(mdn_front_write_queue_unit, unit_valid_o, unit_fire_i, unit_o)
   `MDN_ASSERT(mdn_front_write_queue_push_room, push_i |-> push_ready_o)
   `MDN_ASSERT(mdn_front_write_queue_fire_valid, unit_fire_i |-> unit_valid_o)
   `MDN_ASSERT(mdn_front_write_queue_used, $countones(valid_q) == 32'(used_q))
+  `MDN_ASSERT(mdn_front_write_queue_writes, writes_q <= used_q)
+  `MDN_ASSERT(mdn_front_write_queue_write_room, push_write |-> writes_q < WrCmdCountW'(WrCmdWrites))
   `MDN_ASSERT(mdn_front_write_queue_head_live, split_active |-> valid_q[head_q])
   `MDN_ASSERT(
       mdn_front_write_queue_span,
@@ -275,6 +334,7 @@ module mdn_front_write_queue
   `MDN_ASSERT(mdn_front_write_queue_pick_onehot, $onehot0(youngest))
   `MDN_ASSERT(mdn_front_write_queue_search_one, !(search_load_i && unit_fire_i && search_read_i))
   `MDN_COVER(mdn_front_write_queue_full, used_q == FullCount)
+  `MDN_COVER(mdn_front_write_queue_writes_full, writes_q == WrCmdCountW'(WrCmdWrites))
   `MDN_COVER(mdn_front_write_queue_hit, pick_load_i && (|match_q))
   `MDN_COVER(mdn_front_write_queue_hit_two, pick_load_i && !$onehot0(match_q))
   `MDN_COVER(mdn_front_write_queue_slot_kept, (used_q != FullCount) && match_q[tail_q])
