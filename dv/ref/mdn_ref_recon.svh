@@ -54,9 +54,22 @@ class mdn_ref_recon;
     return !(flash.read_uncorr_at.exists(page_key) && flash.read_uncorr_at[page_key][sector]);
   endfunction
 
+  // The record lists the stripe as unprotected, or lists more than it holds
+  function bit listed(sb_record_t record, int unsigned page, int unsigned group);
+    if (record.unprot_count > UnprotListMax) begin
+      return 1'b1;
+    end
+    for (int unsigned i = 0; i < record.unprot_count; i++) begin
+      if (record.unprot_list[i].row == page && record.unprot_list[i].group == group) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Rebuild one sector from the other members of its stripe as the die models
   // hold them. A failed parity page may still stand in a held slot, so that
-  // case is left open unless the stripe is flagged unprotected.
+  // case is left open unless the record lists the stripe unprotected.
   function outcome_e from_stripe(mdn_tb_nand::location_t where, logic [63:0] seed);
     sb_record_t record;
     mdn_ref_layout layout;
@@ -65,7 +78,7 @@ class mdn_ref_recon;
     int unsigned others;
     bit open_case;
     record = read_record(where.block);
-    if (record.flags[RecFlagUnprotected] || !record.member[where.die]) begin
+    if (listed(record, where.page, where.die / GroupWidth) || !record.member[where.die]) begin
       return OUTCOME_LOST;
     end
     layout = new();

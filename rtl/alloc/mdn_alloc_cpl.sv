@@ -89,6 +89,7 @@ module mdn_alloc_cpl
   logic retire_q;
   logic retire_block_q;
   logic retire_unprot_q;
+  logic [DieW-1:0] stripe_die_q;
   logic notice_q;
   logic notice_take;
   page_addr_t notice_addr;
@@ -176,6 +177,7 @@ module mdn_alloc_cpl
       retire_q <= 1'b0;
       retire_block_q <= 1'b0;
       retire_unprot_q <= 1'b0;
+      stripe_die_q <= '0;
       notice_q <= 1'b0;
       rewrite_q <= 1'b0;
       err_valid_q <= 1'b0;
@@ -196,6 +198,7 @@ module mdn_alloc_cpl
         retire_q <= 1'b1;
         retire_block_q <= 1'b0;
         retire_unprot_q <= 1'b1;
+        stripe_die_q <= unprot_stripe_i.group_base;
         rewrite_q <= 1'b0;
         err_valid_q <= 1'b1;
         err_q.src <= ERR_SRC_ALLOC;
@@ -205,6 +208,7 @@ module mdn_alloc_cpl
         notice_q <= 1'b0;
         retire_block_q <= 1'b1;
         retire_unprot_q <= 1'b0;
+        stripe_die_q <= prog_cpl_i.desc.addr.die;
         cpl_q <= prog_cpl_i;
         busy_q <= 1'b1;
         slot_free_q <= 1'b0;
@@ -383,6 +387,8 @@ module mdn_alloc_cpl
   assign retire_o.die = cpl_q.desc.addr.die;
   assign retire_o.block_fail = retire_block_q;
   assign retire_o.unprotect = retire_unprot_q;
+  assign retire_o.row = cpl_q.desc.addr.page;
+  assign retire_o.stripe_die = stripe_die_q;
 
   assign rewrite_valid_o[STREAM_HOST] = rewrite_q && (cpl_q.desc.stream == STREAM_HOST);
   assign rewrite_valid_o[STREAM_GC] = rewrite_q && (cpl_q.desc.stream == STREAM_GC);
@@ -410,8 +416,7 @@ module mdn_alloc_cpl
   logic unused_in;
   assign unused_in = ^{cfg_i, summary_offset, gd_head_map_wait, gd_head_xor_wait,
                        unprot_stripe_i.valid, unprot_stripe_i.held,
-                       unprot_stripe_i.unprotected,
-                       unprot_stripe_i.group_base};
+                       unprot_stripe_i.unprotected};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_wr_done, wr_done_valid_o, wr_done_ready_i, wr_done_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_cpl_slot_free, slot_free_valid_o, slot_free_ready_i, slot_free_o)

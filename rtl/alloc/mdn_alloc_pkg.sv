@@ -83,12 +83,15 @@ package mdn_alloc_pkg;
     ROP_CLOSE  = 2'd2
   } alloc_rec_op_e;
 
-  // Record update: retire a block, mark the superblock unprotected, or both
+  // Record update: retire a block, list a stripe as unprotected, or both. The stripe is the row
+  // and the group of stripe_die.
   typedef struct packed {
     logic [BlockW-1:0] sb;
     logic [DieW-1:0]   die;
     logic              block_fail;
     logic              unprotect;
+    logic [PageW-1:0]  row;
+    logic [DieW-1:0]   stripe_die;
   } alloc_retire_t;
 
   typedef struct packed {

@@ -82,6 +82,9 @@ module mdn_alloc_rec
   logic [PageW-1:0] summary_row_q;
   logic [PageSeqW-1:0] data_pages_q;
   logic [7:0] flags_q;
+  rec_stripe_t [UnprotListMax-1:0] unprot_list_q;
+  logic [UnprotCountW-1:0] unprot_count_q;
+  rec_stripe_t unprot_stripe_q;
   logic [GroupPosW-1:0] rotation_q;
   logic refused_valid_q;
   logic [BlockW-1:0] refused_sb_q;
@@ -96,6 +99,7 @@ module mdn_alloc_rec
   logic [NumGroups-1:0] group_pair;
   logic strict_usable;
   sb_record_t rsp_record;
+  logic [RecGroupW-1:0] retire_group;
 
   assign cand_usable = free_cand_valid_i && !(refused_valid_q && refused_sb_q == free_cand_i);
   assign host_open_ok = open_req_i[STREAM_HOST] && cand_usable &&
@@ -122,6 +126,16 @@ module mdn_alloc_rec
   end
   assign strict_usable = (group_pair != '0);
 
+  // Find the group of the unprotected stripe by comparing its die against the group bases
+  always_comb begin
+    retire_group = '0;
+    for (int g = 1; g < NumGroups; g++) begin
+      if (retire_i.stripe_die >= DieW'(g * GroupWidth)) begin
+        retire_group = RecGroupW'(g);
+      end
+    end
+  end
+
   // Run one claim or record operation at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,6 +154,9 @@ module mdn_alloc_rec
       summary_row_q <= '0;
       data_pages_q <= '0;
       flags_q <= '0;
+      unprot_list_q <= '0;
+      unprot_count_q <= '0;
+      unprot_stripe_q <= '0;
       rotation_q <= '0;
       refused_valid_q <= 1'b0;
       refused_sb_q <= '0;
@@ -165,6 +182,8 @@ module mdn_alloc_rec
             die_q <= retire_i.die;
             block_fail_q <= retire_i.block_fail;
             unprotect_q <= retire_i.unprotect;
+            unprot_stripe_q.row <= retire_i.row;
+            unprot_stripe_q.group <= retire_group;
             state_q <= RecReadReq;
           end else if (gc_open_ok || host_open_ok) begin
             op_q <= ROP_OPEN;
@@ -217,6 +236,8 @@ module mdn_alloc_rec
             summary_row_q <= rsp_record.summary_row;
             data_pages_q <= rsp_record.data_pages;
             flags_q <= rsp_record.flags;
+            unprot_list_q <= rsp_record.unprot_list;
+            unprot_count_q <= rsp_record.unprot_count;
             unique case (op_q)
               ROP_OPEN: begin
                 // Leave the exclusions to the next cycle
@@ -225,11 +246,23 @@ module mdn_alloc_rec
                 summary_row_q <= '0;
                 data_pages_q <= '0;
                 flags_q <= rsp_record.flags & ~(8'(1) << RecFlagUnprotected);
+                unprot_list_q <= '0;
+                unprot_count_q <= '0;
                 rotation_q <= (rotation_q == LastRotation) ? '0 : rotation_q + 1'b1;
               end
               ROP_RETIRE: begin
                 retired_q <= rsp_record.retired | (MaxDies'(block_fail_q) << die_q);
                 flags_q <= rsp_record.flags | (8'(unprotect_q) << RecFlagUnprotected);
+                if (unprotect_q) begin
+                  for (int i = 0; i < UnprotListMax; i++) begin
+                    if (rsp_record.unprot_count == UnprotCountW'(i)) begin
+                      unprot_list_q[i] <= unprot_stripe_q;
+                    end
+                  end
+                  if (rsp_record.unprot_count <= UnprotCountW'(UnprotListMax)) begin
+                    unprot_count_q <= rsp_record.unprot_count + 1'b1;
+                  end
+                end
               end
               default: begin
                 summary_row_q <= close_q.summary_row;
@@ -294,6 +327,8 @@ module mdn_alloc_rec
     rec_req_o.record.summary_row = summary_row_q;
     rec_req_o.record.data_pages = data_pages_q;
     rec_req_o.record.flags = flags_q;
+    rec_req_o.record.unprot_list = unprot_list_q;
+    rec_req_o.record.unprot_count = unprot_count_q;
   end
   assign rec_rsp_ready_o = 1'b1;
 
@@ -314,6 +349,10 @@ module mdn_alloc_rec
 
   logic unused_in;
   assign unused_in = ^{claim_rsp_i.sb, rec_rsp_i.sb, rsp_record.spare, close_q.sb};
+
+  `MDN_ASSERT(
+      mdn_alloc_rec_list_count,
+      (state_q == RecWriteReq) && (op_q == ROP_RETIRE) && unprotect_q |-> (unprot_count_q != '0))
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_rec_claim, claim_valid_o, claim_ready_i, claim_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_rec_req, rec_req_valid_o, rec_req_ready_i, rec_req_o)

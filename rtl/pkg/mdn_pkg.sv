@@ -506,15 +506,34 @@ package mdn_pkg;
   localparam int unsigned SbWordW = 256;
   localparam int unsigned SbWords = (NumBlocks + SbPerWord - 1) / SbPerWord;
 
+  // Stripe of a superblock named in its record by row and group
+  localparam int unsigned MaxGroups = MaxDies / MinGroupWidth;
+  localparam int unsigned RecGroupW = $clog2(MaxGroups);
+
+  typedef struct packed {
+    logic [RecGroupW-1:0] group;
+    logic [PageW-1:0]     row;
+  } rec_stripe_t;
+
+  // Stripes left without parity that a record lists. A count above the list size means that
+  // more were lost than it holds.
+  localparam int unsigned UnprotListMax = 23;
+  localparam int unsigned UnprotCountW = 16;
+  localparam int unsigned UnprotListW = UnprotListMax * $bits(rec_stripe_t);
+  localparam int unsigned RecordSpareW = SbRecordBytes * 8 - 2 * MaxDies - GroupPosW - PageW -
+                                         PageSeqW - 8 - UnprotListW - UnprotCountW;
+
   // Superblock record in DRAM, 128 bytes
   typedef struct packed {
-    logic [MaxDies-1:0]                                              member;
-    logic [MaxDies-1:0]                                              retired;
-    logic [GroupPosW-1:0]                                            rotation;
-    logic [PageW-1:0]                                                summary_row;
-    logic [PageSeqW-1:0]                                             data_pages;
-    logic [7:0]                                                      flags;
-    logic [SbRecordBytes*8-2*MaxDies-GroupPosW-PageW-PageSeqW-8-1:0] spare;
+    logic [MaxDies-1:0]              member;
+    logic [MaxDies-1:0]              retired;
+    logic [GroupPosW-1:0]            rotation;
+    logic [PageW-1:0]                summary_row;
+    logic [PageSeqW-1:0]             data_pages;
+    logic [7:0]                      flags;
+    logic [RecordSpareW-1:0]         spare;
+    rec_stripe_t [UnprotListMax-1:0] unprot_list;
+    logic [UnprotCountW-1:0]         unprot_count;
   } sb_record_t;
 
   // Bits of the superblock record's flags

@@ -60,7 +60,7 @@ module mdn_recon_ctx
 
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(NumGroups - 1);
   localparam logic [RecordBeatW-1:0] RotationBeatIdx = RecordBeatW'(RotationBeat);
-  localparam logic [RecordBeatW-1:0] UnprotectedBeatIdx = RecordBeatW'(UnprotectedBeat);
+  localparam logic [RecordBeatW-1:0] UnprotCountBeatIdx = RecordBeatW'(UnprotCountBeat);
 
   ctx_state_e state_q;
   recon_req_t req_q;
@@ -75,7 +75,12 @@ module mdn_recon_ctx
   logic rec_error_q;
   logic [MaxGroupWidth-1:0] member_q;
   logic [GroupPosW-1:0] rotation_q;
-  logic unprotected_q;
+  logic [UnprotCountW-1:0] unprot_count_q;
+  logic [UnprotListMax-1:0] listed_q;
+  logic [UnprotListMax-1:0] listed_win;
+  logic [UnprotListMax-1:0] listed_live;
+  logic listed;
+  rec_stripe_t own_stripe;
   logic [GroupSlots-1:0][MaxGroupWidth-1:0] member_win;
   logic [GroupSlots-1:0][MaxGroupWidth-1:0] failed_win;
   logic [MaxGroupWidth-1:0] failed_q;
@@ -171,6 +176,21 @@ module mdn_recon_ctx
     end
   end
 
+  // Match every listed stripe of the record against the stripe read, in the beat that holds it
+  assign own_stripe.group = RecGroupW'(group_q);
+  assign own_stripe.row   = req_q.addr.page;
+
+  for (genvar i = 0; i < UnprotListMax; i++) begin : gen_listed
+    localparam int unsigned Bit = UnprotListLsb + i * RecStripeW;
+    assign listed_win[i] = (beat_q == RecordBeatW'(Bit / AxiDataW)) &&
+                           (rec_beat_i[Bit%AxiDataW+:RecStripeW] == own_stripe);
+    assign listed_live[i] = (unprot_count_q > UnprotCountW'(i));
+  end
+
+  // Take every stripe as unprotected once the list has overflowed
+  assign listed = ((listed_q & listed_live) != '0) ||
+                  (unprot_count_q > UnprotCountW'(UnprotListMax));
+
   assign rec_last = rec_beat_valid_i && rec_beat_last_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,7 +199,8 @@ module mdn_recon_ctx
       rec_error_q <= 1'b0;
       member_q <= '0;
       rotation_q <= '0;
-      unprotected_q <= 1'b0;
+      unprot_count_q <= '0;
+      listed_q <= '0;
       failed_q <= '0;
     end else begin
       failed_q <= failed_win[group_q];
@@ -187,15 +208,17 @@ module mdn_recon_ctx
         beat_q <= '0;
         rec_error_q <= 1'b0;
         member_q <= '0;
+        listed_q <= '0;
       end else if (rec_beat_valid_i) begin
         beat_q <= beat_q + 1'b1;
         rec_error_q <= rec_error_q || rec_beat_error_i;
         member_q <= member_q | member_win[group_q];
+        listed_q <= listed_q | listed_win;
         if (beat_q == RotationBeatIdx) begin
           rotation_q <= rec_beat_i[RotationOff+:GroupPosW];
         end
-        if (beat_q == UnprotectedBeatIdx) begin
-          unprotected_q <= rec_beat_i[UnprotectedOff];
+        if (beat_q == UnprotCountBeatIdx) begin
+          unprot_count_q <= rec_beat_i[UnprotCountW-1:0];
         end
       end
     end
@@ -207,7 +230,7 @@ module mdn_recon_ctx
 
   assign self_onehot = MaxGroupWidth'(1) << self_pos_q;
   assign others = member_q & ~self_onehot;
-  assign check_bad = unprotected_q || !member_q[self_pos_q] || (others == '0) ||
+  assign check_bad = listed || !member_q[self_pos_q] || (others == '0) ||
                      ((others & failed_q) != '0);
 
   // Compare every slot against the stripe, registered
@@ -547,8 +570,13 @@ module mdn_recon_ctx
 
   `MDN_ASSERT_INIT(mdn_recon_ctx_rotation_in_beat, RotationOff + GroupPosW <= AxiDataW)
   `MDN_ASSERT_INIT(mdn_recon_ctx_group_fits, GroupWidth <= MaxGroupWidth)
+  `MDN_ASSERT_INIT(mdn_recon_ctx_groups_listed, NumGroups <= MaxGroups)
+  `MDN_ASSERT_INIT(mdn_recon_ctx_list_in_beats, AxiDataW % RecStripeW == 0)
+  `MDN_ASSERT_INIT(mdn_recon_ctx_list_aligned, UnprotListLsb % RecStripeW == 0)
+  `MDN_ASSERT_INIT(mdn_recon_ctx_count_in_beat, UnprotCountW <= AxiDataW)
 
   `MDN_ASSERT(mdn_recon_ctx_start_free, start_i |-> (state_q == CtxFree))
+  `MDN_ASSERT(mdn_recon_ctx_listed_bad, (state_q == CtxCheck) && listed |=> (bad_q && done_o))
   `MDN_ASSERT(mdn_recon_ctx_beat_expected, rec_beat_valid_i |-> (state_q == CtxRecData))
   `MDN_ASSERT(mdn_recon_ctx_ar_gnt_wanted, rec_ar_gnt_i |-> rec_ar_want_o)
   `MDN_ASSERT(mdn_recon_ctx_rd_gnt_wanted, rd_gnt_i |-> rd_want_o)

@@ -23,12 +23,11 @@ package mdn_recon_pkg;
   localparam int unsigned RecordW = $bits(sb_record_t);
   localparam int unsigned MemberLsb = RecordW - MaxDies;
   localparam int unsigned RotationLsb = RecordW - 2 * MaxDies - GroupPosW;
-  localparam int unsigned FlagsLsb = RotationLsb - PageW - PageSeqW - 8;
-  localparam int unsigned UnprotectedLsb = FlagsLsb + RecFlagUnprotected;
   localparam int unsigned RotationBeat = RotationLsb / AxiDataW;
   localparam int unsigned RotationOff = RotationLsb % AxiDataW;
-  localparam int unsigned UnprotectedBeat = UnprotectedLsb / AxiDataW;
-  localparam int unsigned UnprotectedOff = UnprotectedLsb % AxiDataW;
+  localparam int unsigned RecStripeW = $bits(rec_stripe_t);
+  localparam int unsigned UnprotListLsb = UnprotCountW;
+  localparam int unsigned UnprotCountBeat = 0;
 
   typedef enum logic [2:0] {
     CtxFree    = 3'd0,

@@ -435,6 +435,38 @@ module tb;
   int unsigned notices_sent;
   prog_desc_t notice_desc[$];
   bit exp_rec_unprot[int];
+
+  // Stripes marked unprotected since each superblock's open, and those not yet listed
+  rec_stripe_t list_marked[int][$];
+  rec_stripe_t list_owed[int][$];
+
+  function automatic void mark_stripe(int sb, page_addr_t where);
+    rec_stripe_t stripe;
+    stripe.row = where.page;
+    stripe.group = RecGroupW'(where.die / GroupWidth);
+    list_marked[sb].push_back(stripe);
+    list_owed[sb].push_back(stripe);
+  endfunction
+
+  // Each listed stripe was marked, and a write lists the stripes owed
+  function automatic void check_list(int sb, sb_record_t record);
+    int unsigned listed;
+    listed = (record.unprot_count < UnprotListMax) ? record.unprot_count : UnprotListMax;
+    for (int unsigned i = 0; i < listed; i++) begin
+      int found[$];
+      found = list_marked[sb].find_index() with (item == record.unprot_list[i]);
+      if (found.size() == 0) begin
+        fail($sformatf("record of superblock %0d lists row %0d group %0d, never marked", sb,
+                       record.unprot_list[i].row, record.unprot_list[i].group));
+      end
+      found = list_owed[sb].find_index() with (item == record.unprot_list[i]);
+      foreach (found[k]) list_owed[sb].delete(found[k]);
+    end
+    if (record.unprot_count < records[sb].unprot_count) begin
+      fail($sformatf("unprotected count of superblock %0d falls from %0d to %0d", sb,
+                     records[sb].unprot_count, record.unprot_count));
+    end
+  endfunction
   int twofail_die;
   int twofail_left;
   // Host parity programs of data rows, which a flush must wait for. Summary-row stripes may
@@ -1220,6 +1252,7 @@ module tb;
         exp_flag.push_back('{sb: nd.addr.block, flag: SF_UNPROTECTED});
         exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: 32'(where)});
         exp_rec_unprot[int'(nd.addr.block)] = 1'b1;
+        mark_stripe(int'(nd.addr.block), nd.addr);
         exp_unprot[nd.slot] = 1;
         unprot_sb[nd.slot] = int'(nd.addr.block);
         unprot_marked++;
@@ -1483,6 +1516,7 @@ module tb;
             if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
               exp_rec_unprot[int'(d.addr.block)] = 1'b1;
+              mark_stripe(sb, d.addr);
               exp_unprot[d.slot] = 1;
               unprot_sb[d.slot] = sb;
               unprot_marked++;
@@ -1603,6 +1637,10 @@ module tb;
             end
             if (rec_req.record.retired != records[sb].retired) fail("retired mask changed at open");
             if (rec_req.record.flags[RecFlagUnprotected]) fail("unprotected flag kept at open");
+            if (rec_req.record.unprot_count != '0) fail("unprotected stripes kept at open");
+            list_marked.delete(sb);
+            list_owed.delete(sb);
+            records[sb].unprot_count = '0;
             build_template(sb, member, rotation_exp);
             rec_unprot_answered.delete(sb);
             sb_fresh[sb] = 1;
@@ -1617,6 +1655,7 @@ module tb;
           if ((rec_req.record.retired & ~records[sb].retired & ~exp_retired[sb]) != '0) begin
             fail($sformatf("record of superblock %0d retires a block that did not fail", sb));
           end
+          if (!opening[sb]) check_list(sb, rec_req.record);
           records[sb] = rec_req.record;
           if (rec_req.record.flags[RecFlagUnprotected] && exp_rec_unprot.exists(sb)) begin
             exp_rec_unprot.delete(sb);
@@ -1944,6 +1983,12 @@ module tb;
                      exp_rec_unprot.size()));
     end
     if (notice_desc.size() != 0) fail("unprotected reports never taken");
+    foreach (list_owed[sb]) begin
+      if (list_owed[sb].size() != 0) begin
+        fail($sformatf("%0d unprotected stripes of superblock %0d never listed in its record",
+                       list_owed[sb].size(), sb));
+      end
+    end
     if (exp_clear.size() != 0) fail("fail_clear missing");
     if (exp_clear_unmapped.size() != 0) fail("fail_clear of an unmapped rewrite missing");
     if (exp_lost.size() != 0) fail($sformatf("%0d lost rewrites never logged", exp_lost.size()));

@@ -169,7 +169,9 @@ module tb;
 
   logic [NumDies-1:0] rec_member[NumSb];
   int unsigned rec_rotation[NumSb];
-  bit rec_unprotected[NumSb];
+  // Stripes each record lists as unprotected, and its count, which may pass the list
+  rec_stripe_t rec_list[NumSb][$];
+  int unsigned rec_count[NumSb];
   longint unsigned salt;
 
   // Sectors that read back uncorrectable, and stripes whose parity program failed
@@ -247,20 +249,57 @@ module tb;
     record.rotation = GroupPosW'(rec_rotation[sb]);
     record.summary_row = PageW'(PagesPerBlock - 1);
     record.data_pages = PageSeqW'($urandom);
-    record.flags = 8'($urandom) & ~8'(1 << RecFlagUnprotected);
-    record.flags[RecFlagUnprotected] = rec_unprotected[sb];
+    record.flags = 8'($urandom);
     record.spare = '1;
+    record.unprot_count = UnprotCountW'(rec_count[sb]);
+    for (int unsigned i = 0; i < UnprotListMax; i++) begin
+      record.unprot_list[i] = (i < rec_list[sb].size()) ? rec_list[sb][i] : rec_stripe_t'($urandom);
+    end
     return record;
   endfunction
 
-  // Every eighth superblock is unprotected, and another leaves group 0 one member
+  function automatic rec_stripe_t rec_stripe(int unsigned page, int unsigned group);
+    rec_stripe_t stripe;
+    stripe.row = PageW'(page);
+    stripe.group = RecGroupW'(group);
+    return stripe;
+  endfunction
+
+  // A stripe is unprotected when its record lists it or the list has overflowed
+  function automatic bit rec_listed(int unsigned sb, int unsigned page, int unsigned group);
+    if (rec_count[sb] > UnprotListMax) return 1'b1;
+    foreach (rec_list[sb][i]) begin
+      if (rec_list[sb][i] == rec_stripe(page, group)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Land a given-up stripe in its record
+  function automatic void rec_unprotect(int unsigned sb, int unsigned page, int unsigned group);
+    if (rec_list[sb].size() < UnprotListMax) rec_list[sb].push_back(rec_stripe(page, group));
+    rec_count[sb]++;
+  endfunction
+
+  // Every eighth superblock lists a few unprotected stripes, one in sixteen has overflowed its
+  // list, and another leaves group 0 one member
   task automatic build_records();
     for (int unsigned sb = 0; sb < NumSb; sb++) begin
       for (int unsigned die = 0; die < NumDies; die++) begin
         rec_member[sb][die] = !chance(12);
       end
       rec_rotation[sb] = $urandom_range(GroupWidth - 1);
-      rec_unprotected[sb] = (sb % 8 == 5);
+      rec_list[sb].delete();
+      rec_count[sb] = 0;
+      if (sb % 16 == 13) begin
+        for (int unsigned i = 0; i < UnprotListMax; i++) begin
+          rec_list[sb].push_back(rec_stripe_t'($urandom));
+        end
+        rec_count[sb] = UnprotListMax + 1 + $urandom_range(3);
+      end else if (sb % 8 == 5) begin
+        repeat ($urandom_range(UnprotListMax, 1)) begin
+          rec_unprotect(sb, $urandom_range(PagesPerBlock - 2), $urandom_range(NumGroups - 1));
+        end
+      end
       if (sb % 8 == 7) begin
         for (int unsigned p = 0; p < group_size(0); p++) begin
           rec_member[sb][p] = (p == 1);
@@ -310,24 +349,13 @@ module tb;
     return 1'b0;
   endfunction
 
-  // A stripe given up whose record flag has not landed, in the superblock but not the stripe
-  function automatic bit unprot_other_in_sb(int unsigned sb, longint unsigned key);
+  // Give a stripe up only while its record has room to list it, so no list overflows here
+  function automatic bit unprot_room(int unsigned sb);
+    int unsigned pending = 0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (slot_kind[s] == SlotUnprot && slot_stripe[s].sb == BlockW'(sb) && slot_key[s] != key) begin
-        return 1'b1;
-      end
+      if (slot_kind[s] == SlotUnprot && slot_stripe[s].sb == BlockW'(sb)) pending++;
     end
-    return 1'b0;
-  endfunction
-
-  function automatic bit sb_read_elsewhere(int unsigned sb, longint unsigned key);
-    foreach (requests[id]) begin
-      if (requests[id].sb == sb && stripe_key(requests[id].sb, requests[id].page,
-                                              requests[id].group) != key) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
+    return rec_count[sb] + pending < UnprotListMax;
   endfunction
 
   function automatic int open_slot_of(longint unsigned key);
@@ -424,7 +452,7 @@ module tb;
     int par = parity_die(item.sb, item.group);
     bit held = (held_slot_of(key) >= 0);
     value = 0;
-    if (rec_unprotected[item.sb] || gave_up.exists(key)) return 1;
+    if (rec_listed(item.sb, item.page, item.group) || gave_up.exists(key)) return 1;
     if (!is_member(item.sb, die)) return 3;
     for (int unsigned p = 0; p < group_size(item.group); p++) begin
       int unsigned member = item.group * GroupWidth + p;
@@ -537,6 +565,15 @@ module tb;
     item.sb = $urandom_range(NumSb - 1);
     item.page = $urandom_range(PagesPerBlock - 2);
     item.group = $urandom_range(NumGroups - 1);
+    // Aim at a listed stripe or its neighbours half the time
+    if (rec_list[item.sb].size() != 0 && rec_count[item.sb] <= UnprotListMax && chance(50)) begin
+      rec_stripe_t aim;
+      aim = rec_list[item.sb][$urandom_range(rec_list[item.sb].size() - 1)];
+      item.page = aim.row;
+      item.group = aim.group;
+      if (chance(30) && item.page > 0) item.page--;
+      else if (chance(30) && NumGroups > 1) item.group = (item.group + 1) % NumGroups;
+    end
     do begin
       die = item.group * GroupWidth + $urandom_range(group_size(item.group) - 1);
       tries++;
@@ -580,8 +617,6 @@ module tb;
     bit reopen_ok;
     item = draw_request(next_id);
     key = stripe_key(item.sb, item.page, item.group);
-    // Skip a request whose record could be read before or after a pending flag lands
-    if (unprot_other_in_sb(item.sb, key)) return;
     // Open a stripe only while no earlier request reads it, because the unit reads the record
     // between its slot wait and its walk
     reopen_ok = !stripe_in_use(key);
@@ -624,7 +659,7 @@ module tb;
     sb = slot_stripe[s].sb;
     page = slot_stripe[s].row;
     group = slot_stripe[s].group_base / GroupWidth;
-    if (sb % 8 == 3 && chance(50) && !sb_read_elsewhere(sb, slot_key[s])) begin
+    if (sb % 8 == 3 && chance(50) && unprot_room(sb)) begin
       // Give the stripe up, in superblocks kept for it so the other cases stay reachable. Its
       // record flag lands only at the release, sometimes a cycle later.
       slot_kind[s] = SlotUnprot;
@@ -669,7 +704,10 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n || clear_slots) begin
       for (int s = 0; s < NumSlots; s++) begin
-        if (slot_kind[s] == SlotUnprot) rec_unprotected[slot_stripe[s].sb] = 1'b1;
+        if (slot_kind[s] == SlotUnprot) begin
+          rec_unprotect(slot_stripe[s].sb, slot_stripe[s].row,
+                        slot_stripe[s].group_base / GroupWidth);
+        end
         slot_kind[s] = SlotNone;
         slot_stripe[s] <= '0;
       end
@@ -707,7 +745,8 @@ module tb;
           end
         end else if (slot_kind[s] == SlotUnprot && cyc >= slot_resolve_at[s]) begin
           // Land the record flag, then release the slot
-          rec_unprotected[slot_stripe[s].sb] = 1'b1;
+          rec_unprotect(slot_stripe[s].sb, slot_stripe[s].row,
+                        slot_stripe[s].group_base / GroupWidth);
           slot_kind[s] = SlotNone;
           slot_stripe[s] <= '0;
         end else if (slot_kind[s] == SlotHeld && chance(1) && !stripe_in_use(slot_key[s])) begin
@@ -1482,7 +1521,8 @@ module tb;
     hole_req_pct = 0;
     for (int unsigned sb = 0; sb < NumSb; sb++) begin
       rec_member[sb] = '1;
-      rec_unprotected[sb] = 1'b0;
+      rec_list[sb].delete();
+      rec_count[sb] = 0;
     end
     gave_up.delete();
     $display("phase: measure, NAND read 500 cycles, DRAM 100, 256 cycles a XOR, write-out 64");
