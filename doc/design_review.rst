@@ -221,8 +221,8 @@ Third review
        rebuilds the sector from a wrong parity.
      - Data corruption
      - The allocator's slot view shows the stripe unprotected until its
-       slot's release, and the slot is released only after the record flag
-       reads back. Reconstruction reads the record after any open-stripe
+       slot's release, and the slot is released only after the record that
+       lists it reads back. Reconstruction reads the record after any open-stripe
        wait and answers uncorrectable for an unprotected stripe.
      - ``alloc_random``, ``recon_random`` (unit)
    * - R2

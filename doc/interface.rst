@@ -170,10 +170,15 @@ On the buffer master, the parity unit sends a failed parity read or write
 again up to three times. A read is repeated from its first failed 32-byte
 word to the end of its burst, a write as the whole burst or write-out. A
 stripe whose transfer fails four times is still programmed, but its
-superblock is flagged ``SF_UNPROTECTED``, bit 0 of the record's ``flags`` is
-set, and ``ERR_UNPROTECTED`` (code 9) is logged by the allocator. A read of
-such a superblock that needs reconstruction completes as uncorrectable. A
-reconstruction whose transfer fails four times completes as uncorrectable.
+superblock is flagged ``SF_UNPROTECTED``, the stripe is added to the list of
+unprotected stripes in the superblock record, bit 0 of the record's
+``flags`` is set, and ``ERR_UNPROTECTED`` (code 9) is logged by the
+allocator. A read of that stripe that needs reconstruction completes as
+uncorrectable. The other stripes of the superblock keep their parity and
+are rebuilt as usual, unless the record lists more than 23 stripes, in
+which case every stripe of the superblock is taken as unprotected (see
+`DRAM layout`_). A reconstruction whose transfer fails four times completes
+as uncorrectable.
 
 DRAM holds the L2P table, the superblock records, the P2L staging areas and
 the superblock table image (see `DRAM layout`_). The buffer is addressed by
@@ -366,7 +371,7 @@ Same parity slot
   AXI4 masters`_) and its slot is freed. The allocator then logs error 9 for
   that stripe in place of error 11, with the parity page's address as the
   information word. The slot of an unprotected stripe
-  is freed only after the record's unprotected flag is in DRAM. A held slot
+  is freed only after the record that lists it is in DRAM. A held slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
@@ -783,9 +788,20 @@ Table image       ``TABLE_BASE + word * 32``              six 41-bit table
 ================= ======================================= ==================
 
 A superblock record is the packed ``sb_record_t``: member mask (256 bits),
-retired mask (256 bits), rotation, summary row, data page count and flags.
+retired mask (256 bits), rotation, summary row, data page count, flags, spare
+bits, the list of unprotected stripes and its count.
 Bits [127:0] of the struct are at the lowest address. Stream 0 is the host
 stream and stream 1 the GC stream.
+
+The list names each stripe that was left without parity since the
+superblock's open, in the order they were marked. Its count
+(``unprot_count``) is bits [15:0] of the record, and entry ``i`` of 23
+(``unprot_list[i]``) is bits [16 * i + 31:16 * i + 16], with the row in the
+low 10 bits and the group (die divided by ``W``, rounded down) in the high 6
+bits. Entries at or above the count are not used. A stripe marked when the
+list is full is not listed, and the count rises to 24 and stays there, so
+that a count above 23 marks every stripe of the superblock unprotected. An
+open writes the count as 0.
 
 Buffer use
 ----------

@@ -543,6 +543,13 @@ Weaknesses
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
   reconstructed.
+- A superblock record lists at most 23 unprotected stripes. Past that every
+  stripe of the superblock is taken as unprotected, so a read that needs
+  reconstruction completes as uncorrectable also in a stripe whose parity
+  programmed. Each listed stripe closes its superblock early, so only stripes
+  already open at the first failure, rewrites and the summary row can still
+  be added, and no test reaches the limit at the top level. The
+  reconstruction unit bench covers a full list (``recon_random``).
 - At the top level a parity transfer given up is tested on a member read
   whose first beat fails four times (``top_hz_flag_prompt``) and with every
   buffer read failing while the first stripe is summed
@@ -567,7 +574,7 @@ Weaknesses
   after it fails, is rebuilt with the erased parity page and returns wrong
   data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
   takes a stripe as unprotected only from its slot or from the record's
-  unprotected flag, and neither is set for such a stripe, because the slot
+  list of unprotected stripes, and neither names such a stripe, because the slot
   is lost with the reset and the record is written at open. A fix needs the
   table load to mark the superblocks it leaves open in their records, or the
   reconstruction unit to read the table's left-open state, and is not made.

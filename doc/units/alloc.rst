@@ -283,8 +283,8 @@ the completion is accepted:
   address in ``info``.
 
 In the second case the record is also read and written back with bit
-``RecFlagUnprotected`` of ``flags`` set, in the same operation that retires
-the block. The record engine then reads the record once more. The metadata
+``RecFlagUnprotected`` of ``flags`` set and the stripe added to its list of
+unprotected stripes, in the same operation that retires the block. The record engine then reads the record once more. The metadata
 unit answers a read only after every earlier record write has its response,
 so this answer tells the allocator that the flag is in DRAM.
 
@@ -294,13 +294,23 @@ takes the report when it is free and no completion is offered. It flags
 ``SF_UNPROTECTED`` for the superblock that owns the slot (``slot_stripe_o``),
 logs ``ERR_UNPROTECTED`` with the superblock in ``block`` and the stripe's
 row in ``page`` of ``info`` (``die`` is 0), and sets ``RecFlagUnprotected``
-in the record by a read, a write and the same read back. The slot is freed
+and lists the stripe in the record by a read, a write and the same read
+back. The slot is freed
 after its parity program reports, as usual, but not before that read back
 has been answered. If the stream still places into that superblock, it is
 closed early, as after a parity program failure, so GC picks it by its flag
 at once and the stripe does not wait unprotected until the stream fills the
-superblock. An open clears ``RecFlagUnprotected`` in the record
-it writes.
+superblock. An open clears ``RecFlagUnprotected`` and writes
+``unprot_count`` as 0 in the record it writes.
+
+The stripe is named by its row and its group, which the record engine finds
+by comparing a die of the stripe (the parity die, or the slot's group base
+for a report) against the build's group bases. The write puts it in entry
+``unprot_count`` of ``unprot_list`` if that is below 23, and raises the count
+by one while it is 23 or less, so that a full list leaves the count at 24
+(see the interface guide, DRAM layout). Every other record write keeps the
+list and the count as read. The reconstruction unit reads the list, so only
+the stripes named there are taken as unprotected.
 
 The parity unit raises ``held_valid_i`` in the cycle after it accepts a
 ``slot_free`` with ``hold = 1``, and the completion stage takes its next
@@ -489,7 +499,8 @@ Member mask and group table, per    ``NumDies`` + ``NumGroups`` x 11 bits
 stream                              (216 bits)
 Issue page register                 480 bits
 Map update queue                    8 entries of 127 bits (1,016 bits)
-Record engine                       member and retired masks, 2 x 256 bits
+Record engine                       member and retired masks, 2 x 256 bits,
+                                    unprotected list and count (384 bits)
 =================================== ========================================
 
 Rules for verification
@@ -510,6 +521,9 @@ Rules for verification
   completion was accepted while ``held_valid_i`` was low.
 * ``slot_free`` of a slot that shows ``unprotected`` comes after a record
   read response of its superblock with ``RecFlagUnprotected`` set.
+* Each record write lists only stripes marked unprotected since the
+  superblock's open, every marked stripe is listed by the end of the run,
+  and ``unprot_count`` never falls except at an open.
 * ``slot_free`` of a held slot has ``hold = 0`` and follows an erase result
   of its superblock taken by the metadata unit.
 * A rewrite carries the LBAs with which the failed page was written,

@@ -103,13 +103,16 @@ at most one request every second cycle. For each request the unit:
    finding an erased page.
 #. Reads the superblock record of ``addr.block`` (eight beats at
    ``RECORD_BASE + block * 128``, AXI ID = context number) for the member
-   bits of the group, the rotation and the unprotected flag. A burst with
+   bits of the group, the rotation and the list of unprotected stripes
+   (``unprot_count`` and ``unprot_list``). Each list entry is compared with
+   the row (``addr.page``) and the group of the request in the beat that
+   holds it. A burst with
    any error beat is logged and read again, without limit. The read is sent
    only after the slot wait has ended, and never while ``rec_write_busy_i``
    is high, so that it cannot overtake the write of the record at the
    superblock's open or of a retired bit. The allocator releases an
-   unprotected stripe's slot only after the record flag is in DRAM, so the
-   record read then sees it.
+   unprotected stripe's slot only after the record that lists it is in DRAM,
+   so the record read then sees the entry.
 #. Checks the second-erasure conditions listed below that need no read. If
    one holds, the unit answers uncorrectable without any member read or XOR.
 #. Walks the group positions one per cycle, starting at the rotation ``r``
@@ -142,7 +145,9 @@ The result is uncorrectable, and error 7 is logged with the sector's
 address, when any of these holds:
 
 * the stripe's slot shows ``unprotected`` during the slot wait,
-* the record's ``RecFlagUnprotected`` flag is set,
+* the record lists the stripe, that is, an entry below ``unprot_count``
+  holds the request's row and group, or ``unprot_count`` is above the 23
+  entries of the list,
 * ``addr.die`` is not in the record's member mask,
 * no other die of the group is a member,
 * another member die is set in ``die_failed_mask_i`` when the record has
@@ -239,9 +244,14 @@ waits) and XOR port against a bench quarter and buffer, with backpressure
 and injected write-out errors, DRAM records with error beats, the slots
 (open stripes released, held or given up after the pad pulse, held slots,
 decoy slots of other stripes) and failed dies. A given-up stripe shows
-``unprotected`` in its slot, and its record flag is set only at the
-release, in some cases one or two cycles after the slot shows the flag.
-Every request of that stripe must then be answered uncorrectable. Its reference model predicts
+``unprotected`` in its slot, and its record lists it only at the release,
+in some cases one or two cycles after the slot shows the flag. Every request
+of that stripe must then be answered uncorrectable, while requests of the
+other stripes of its superblock go on and are rebuilt. One superblock in
+eight lists up to 23 stripes, with random entries past the count and a
+random ``RecFlagUnprotected`` bit, and half of its requests aim at a listed
+stripe or at the next row or group. One in sixteen has a count past the
+list, so that every stripe of it is unprotected. Its reference model predicts
 every result from the stored stripes and checks the data, the status, the
 mask and the error log. It also fails a read of a non-member, of a failed
 member, of an open stripe's parity page or of a held slot's parity page,
