@@ -223,8 +223,9 @@ Storage
 -------
 
 The unit holds flops only, about 560 bits of shared port registers and
-about 320 bits per context (request, quarter, member and ready masks of up
-to 32 positions, counters and slot compares).
+about 360 bits per context (request, quarter, member and ready masks of up
+to 32 positions, the record's list matches and count, counters and slot
+compares).
 
 Reset
 -----
