@@ -448,12 +448,10 @@ the die's two records is free (interface guide, Ordering, Same die). When
 another program of its die completes later than 64 cycles before that point,
 the parity program may have waited for the record that completion frees, so it
 counts as waiting from 300 cycles after the first such completion. A write
-that waits for credits or a superblock stays in the write queue of 8 commands,
-and the port takes no command while the queue is full. The write-queue tests
-therefore post six writes of four units, which leaves one entry for a flush
-and one so that the port still takes the trims that end the wait.
-``top_pr_queue_same_lba`` queues five commands of its own and posts two writes
-ahead of them.
+that waits for credits or a superblock stays in the write queue, and the port
+must still take reads and trims while the queue is full of such writes. The
+write-queue tests send nine writes of four units, 36 units against the 32 of
+the window, and then the reads, trims and flushes of the case.
 
 ================================= ===========================================
 Tests                             What they cover
@@ -476,28 +474,28 @@ Tests                             What they cover
                                   and a GC program after at most
                                   ``READ_BURST`` reads and parity programs
 ``top_sp_reads_past_credit_wait`` 200 random reads at the command port with
-                                  six writes waiting for credits, against the
+                                  nine writes waiting for credits, against the
                                   same reads alone. The rate must stay within
                                   10 % (``MEASURE`` lines)
 ``top_sp_read_in_waiting_write``  Reads inside the youngest write that waits
                                   for credits complete with its handle plus
                                   the unit's offset within 200 cycles, while
                                   the write still waits
-``top_sp_wait_superblock``        Six writes waiting for a superblock in the
-                                  write queue, a read inside the youngest, and
+``top_sp_wait_superblock``        Writes waiting for a superblock past the
+                                  window, a read inside the youngest, and
                                   trims that empty superblock 0, which GC then
                                   erases, after which every write completes
-``top_pr_queue_same_lba``         With two writes that wait for a
-                                  superblock in the write queue, two writes
-                                  of LBAs 200 to 203 and a trim of LBA 202
-                                  join the queue. A read of LBA 201 must get the
+``top_pr_queue_same_lba``         With the window full of writes that wait
+                                  for a superblock, two writes of LBAs 200
+                                  to 203 and a trim of LBA 202 join the write
+                                  queue. A read of LBA 201 must get the
                                   second write's handle and a read of LBA
                                   202 unmapped while the writes still wait.
                                   A flush and a write of LBA 203 follow.
                                   Once GC has freed a superblock, the flush
                                   must complete after every earlier write and
                                   LBA 202 must read unmapped
-``top_pr_flush_credit_wait``      A flush behind six writes that wait for
+``top_pr_flush_credit_wait``      A flush behind nine writes that wait for
                                   credits is taken within 3,000 cycles and is
                                   still open 2,000 cycles later. Trims of
                                   superblock 0 let GC grant credits, and the
@@ -559,6 +557,82 @@ Tests                             What they cover
                                   flight. Every command of one to eight units
                                   completes within the bound of the interface
                                   guide (Performance)
+================================= ===========================================
+
+Port-level fault cases
+----------------------
+
+These tests drive a case through the ports alone and check one rule of the
+interface guide against the reference model. Each reports a stall as an
+error with the last cycle in which the command or completion port moved.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_fence_many_tags``           With NAND reads of 1,000 to 2,000 cycles
+                                  and programs of 2,000 to 6,000, every tag
+                                  carries a one-unit read (80 %) or write of
+                                  LBAs 0 to 95 and is sent again once its
+                                  completion is taken. Every command must
+                                  complete, with no 50,000 cycles in which
+                                  no port moves
+``top_no_space_trims``            ``CAPACITY`` 600 and ``PAD_IDLE`` 60,000.
+                                  Sequential writes of four units (at most
+                                  16 outstanding) until
+                                  ``STATUS.GC_NO_SPACE``, then at most nine
+                                  until they wait for credits, so that eight
+                                  fill the write queue. A read must then be
+                                  taken within 3,000 cycles, and trims of
+                                  LBAs 0 to 199 must be taken and let GC
+                                  grant credits, after which every command
+                                  completes
+``top_parity_stripe_loss``        ``FAIL_THRESHOLD`` 100, LBAs 0 to 47
+                                  written and flushed, and the second and
+                                  third parity programs of superblock 0 fail
+                                  (error 11, then error 9). Reads of LBA 0
+                                  (row 0, parity programmed) and LBA 12 (row
+                                  1, parity held in a slot) with their NAND
+                                  reads uncorrectable must be rebuilt from
+                                  their stripes (loc 0). LBA 24 in the
+                                  unprotected row 2 may read uncorrectable
+``top_gc_record_race``            GC at its reset thresholds (``GC_START``
+                                  8, ``GC_THRESHOLD`` 4) with random reads,
+                                  writes, trims and flushes of 1 to 8 units
+                                  over LBAs 0 to 95, at most 24 outstanding.
+                                  DRAM reads take 10 to 200 cycles and write
+                                  responses 4 to 40, and IDs are answered out
+                                  of order. Any error-log entry fails the
+                                  test, every LBA is read at the end and no
+                                  superblock of the saved table may be
+                                  relocating
+``top_flush_spill_pad``           On a fresh drive with ``PAD_IDLE`` at
+                                  60,000, LBAs 0 to 80 are written, then a
+                                  write of LBAs 81 to 84 spills into the next
+                                  superblock with a flush right behind it.
+                                  When the flush completes, every die of the
+                                  row that holds LBA 84 must have programmed
+                                  and its parity program must have reported
+                                  (channel ports)
+``top_parity_gc_host_latency``    Buffer reads of 8 to 64 cycles and write
+                                  responses of 4 to 48, channel commands
+                                  always ready, ``PAD_IDLE`` off. LBAs 0 to
+                                  95 are written, then 80 random writes of 1
+                                  to 8 units (at most 24 outstanding) while
+                                  GC relocates. Every stripe without pad
+                                  units is timed from the last buffer read
+                                  beat of its data units to its parity
+                                  program, less the parity die's busy
+                                  cycles, against 1,200 cycles (``MEASURE``
+                                  line)
+``top_quiesce_credit_wait``       Three rounds of 40 random writes (80 %)
+                                  and trims of 1 to 8 units over LBAs 0 to
+                                  95, at most 24 outstanding, each ending
+                                  with ``CTRL.QUIESCE`` while commands are
+                                  open, a wait for ``STATUS.IDLE``,
+                                  ``MAP_CLEAN`` and ``CTRL.ENABLE``. Every
+                                  accepted command must complete and
+                                  ``STATUS.IDLE`` must rise within 300,000
+                                  cycles
 ================================= ===========================================
 
 Regression cases
