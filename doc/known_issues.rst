@@ -126,15 +126,6 @@ top_gc_record_race              Seeds 1 to 3, error 15: GC at GC_START 8 and GC_
                                 been answered yet. GC then logs error 15 for it (seed 1:
                                 superblock 0 at cycle 22,401, seed 2: superblock 5 at
                                 117,581, seed 3: superblock 7 at 168,683).
-top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are written and
-                                flushed with FAIL_THRESHOLD 100. The first parity program
-                                of superblock 0 succeeds and the next two fail (error 11
-                                for row 1, error 9 for row 2). A read of LBA 0 (die 1, row
-                                0, whose parity programmed) with its NAND read made
-                                uncorrectable completes with loc 4 and status
-                                uncorrectable, and so does a read of LBA 12 in row 1,
-                                whose parity is held in a slot. Only row 2 has lost its
-                                parity.
 top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 600,
                                 PAD_IDLE 60,000, sequential writes of four units until
                                 STATUS.GC_NO_SPACE, then at most nine outstanding until
@@ -628,8 +619,8 @@ Weaknesses
   after it fails, is rebuilt with the erased parity page and returns wrong
   data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
   takes a stripe as unprotected only from its slot or from the record's
-  list of unprotected stripes, and neither names such a stripe, because the slot
-  is lost with the reset and the record is written at open. A fix needs the
+  list of unprotected stripes, and neither names such a stripe, because the
+  slot is lost with the reset and the record is written at open. A fix needs the
   table load to mark the superblocks it leaves open in their records, or the
   reconstruction unit to read the table's left-open state, and is not made.
   The quiesce sequence avoids it.
