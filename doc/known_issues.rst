@@ -117,15 +117,6 @@ top_gc_record_race              Seed 1, checker of the allocator: at cycle 586,6
                                 for the same page and sector. The run then completes,
                                 and the read-back, the checkpoint and the table find no
                                 error. Seeds 2 and 3 pass. Not analysed.
-top_parity_stripe_loss          Seed 1, uncorrectable reads: LBAs 0 to 47 are written and
-                                flushed with FAIL_THRESHOLD 100. The first parity program
-                                of superblock 0 succeeds and the next two fail (error 11
-                                for row 1, error 9 for row 2). A read of LBA 0 (die 1, row
-                                0, whose parity programmed) with its NAND read made
-                                uncorrectable completes with loc 4 and status
-                                uncorrectable, and so does a read of LBA 12 in row 1,
-                                whose parity is held in a slot. Only row 2 has lost its
-                                parity.
 =============================== ==========================================================
 
 Seed sweep
@@ -590,6 +581,13 @@ Weaknesses
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
   reconstructed.
+- A superblock record lists at most 23 unprotected stripes. Past that every
+  stripe of the superblock is taken as unprotected, so a read that needs
+  reconstruction completes as uncorrectable also in a stripe whose parity
+  programmed. Each listed stripe closes its superblock early, so only stripes
+  already open at the first failure, rewrites and the summary row can still
+  be added, and no test reaches the limit at the top level. The
+  reconstruction unit bench covers a full list (``recon_random``).
 - At the top level a parity transfer given up is tested on a member read
   whose first beat fails four times (``top_hz_flag_prompt``) and with every
   buffer read failing while the first stripe is summed
@@ -614,8 +612,8 @@ Weaknesses
   after it fails, is rebuilt with the erased parity page and returns wrong
   data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
   takes a stripe as unprotected only from its slot or from the record's
-  unprotected flag, and neither is set for such a stripe, because the slot
-  is lost with the reset and the record is written at open. A fix needs the
+  list of unprotected stripes, and neither names such a stripe, because the
+  slot is lost with the reset and the record is written at open. A fix needs the
   table load to mark the superblocks it leaves open in their records, or the
   reconstruction unit to read the table's left-open state, and is not made.
   The quiesce sequence avoids it.
