@@ -252,7 +252,8 @@ Surviving mutants
 
 These rows of the mutant table survive every test of their unit and have
 neither a killing test nor a finished equivalence proof. The mutant run
-reports them as known and does not fail on them.
+counts each of them as waived, together with the rows whose waiver column
+gives a reason, and fails when more than two rows are waived.
 
 ====== ==================================================================
 mutant reason

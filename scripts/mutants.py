@@ -458,7 +458,6 @@ def run(args):
     known = known_mutants(args.known)
     bad = 0
     waived = 0
-    listed = 0
     killed = 0
     proved_count = 0
     total_processor = 0.0
@@ -472,20 +471,25 @@ def run(args):
             done += 1
             total_processor += processor
             waiver = row.get("waiver", "").strip()
-            ok = verdict == "killed" or (verdict == "survived" and bool(waiver))
+            listed = row["id"] in known
+            ok = False
             if verdict == "killed":
                 killed += 1
+                ok = True
             elif verdict == "survived" and proved:
                 proved_count += 1
-            elif verdict == "survived" and waiver and not proved:
-                waived += 1
-            if verdict == "survived" and waiver.startswith("equivalent:") and not proved:
-                ok = False
+                ok = True
+            elif verdict == "survived" and waiver.startswith("equivalent:"):
                 detail = "the equivalence proof named in the waiver did not pass"
-            if not ok and row["id"] in known:
-                verdict += ", listed as a known issue"
-                listed += 1
-            elif not ok:
+            elif verdict == "survived" and (waiver or listed):
+                # Count every survivor with a reason but no kill or proof against the limit
+                waived += 1
+                ok = True
+                if listed:
+                    verdict += ", listed as a known issue"
+            elif verdict == "survived":
+                detail = "no test kills it, and it has no proof and no reason"
+            if not ok:
                 bad += 1
             print(f"[{done}/{len(ordered)}] mutant {row['id']:>3} {row['unit']:<7} "
                   f"{row['file']}:{row['line']} {verdict} ({row['test']}, {seconds:.0f} s, "
@@ -493,10 +497,10 @@ def run(args):
                   f"{detail.splitlines()[0] if detail else ''}",
                   flush=True)
     if waived > 2:
-        print(f"{waived} survivors are waived, at most two may be")
+        print(f"{waived} survivors are waived or listed as known issues, at most two may be")
         bad += 1
     print(f"{killed} killed, {proved_count} proved equivalent, {waived} waived, "
-          f"{listed} known survivors, {bad} not killed, in {time.monotonic() - started:.0f} s")
+          f"{bad} failures, in {time.monotonic() - started:.0f} s")
     print(f"processor time {total_processor / 60:.1f} min in {len(ordered)} mutants", flush=True)
     return 1 if bad else 0
 
