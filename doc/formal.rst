@@ -550,8 +550,9 @@ A drained die is free again two cycles after its pick, so  ``sched_dispatch``   
 a failed die drains one command every D cycles
 ========================================================== ==================== ======================
 
-The parts give the terms of the interface guide (Performance, Completion
-bound with a failed die) as follows.
+The parts give the terms of the worst case B of the interface guide
+(Performance, Worst case of the completion time with a failed die) as
+follows.
 
 - N(k). Take a read with k reads queued ahead of it on its die, and let each
   die queue be served in order, so that at most k reads are dispatched
@@ -597,8 +598,7 @@ The bound B is still not proved, because these steps are missing:
   proved (see Summing in the parity unit).
 
 The harness for the whole path from a command's input queue to its answer
-is written but does not reach an answer, so B itself is checked in
-simulation only.
+is written but does not reach an answer, so B itself is not proved.
 
 Dispatch and drain (``sched_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,7 +845,7 @@ Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
 ``mdn_chk_sched_bound`` checks the per-die counts from which the interface
-guide builds the completion bound, in every top-level test, with or without
+guide builds the worst case B, in every top-level test, with or without
 a failed die. It follows each read, parity program and other program or
 erase (counted apart from parity programs) from the pop of its input queue to its channel command, and counts the
 commands dispatched to its die meanwhile:
@@ -871,8 +871,8 @@ slowest program or erase seen so far, plus 64 cycles per command counted in
 the bound for the pipeline and the channel handshake, plus every cycle in
 which a completion or reconstruction output of the scheduler was held by its
 receiver, because the die stays busy until its completion can leave. At
-each read's pop the checker also counts the reads that the term K of the
-completion bound covers: at most 30 GC and rebuild reads queued on all dies
+each read's pop the checker also counts the reads that the term K of B
+covers: at most 30 GC and rebuild reads queued on all dies
 together, because 2 of the 32 address entries are kept for reconstruction,
 and at most 4 reconstruction member reads on one die, one for each context.
 At the end of a run the checker prints the largest count of each kind, the
@@ -881,10 +881,10 @@ ahead of every read, ``top_rb_slot_pressure`` seed 1 fails it with 4
 programs and erases past a host read that had no read ahead, against a
 limit of 3.
 
-The whole completion bound B of the interface guide is checked by the
-top-level tests that fail a die, for every host command, with the NAND
-times of the channel model and the most host read units in flight since the
-failure.
+The top-level tests that fail a die do not check B. They hold every
+command of one to eight units to the completion bound of the interface
+guide (Performance), scaled with the slowest read time of the channel model
+while the command was in flight.
 
 Simulation checkers
 -------------------
@@ -926,10 +926,9 @@ Checker                   Bound into             Assertions
                                                  erase is passed on its die by more commands
                                                  than the dispatch rules allow, every host
                                                  read completes within its die wait, and no
-                                                 more reads queue than the term K of the
-                                                 completion bound counts (30 GC and rebuild
-                                                 reads in all, 4 reconstruction member reads
-                                                 on one die)
+                                                 more reads queue than the term K of B
+                                                 counts (30 GC and rebuild reads in all, 4
+                                                 reconstruction member reads on one die)
 ``mdn_chk_parity_entry``  ``mdn_parity``         For every slot and quarter, reconstruction
                                                  XORs included: no pass summed without one
                                                  outstanding, none outstanding at the last word

@@ -1014,18 +1014,28 @@ Random 4 KiB reads, queue depth 256, every lookup    2,000,000 per second
 missing the map cache                                (one per 266.5 cycles)
 Host random-read throughput during the rebuild of a  at least half the
 failed die                                           fault-free figure
-Completion of any command with one failed die        within B cycles (see
-                                                     below)
+Completion of any command with one failed die, with  within 150,000 cycles
+NAND reads of 4,000 cycles or less and 256 commands
+of 1 to 8 units in flight
 ==================================================== =====================
 
-Completion bound with a failed die
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The completion bound scales with slower NAND reads, because a read of the
+failed die waits for its stripe's member reads, and each of them can queue
+behind other reads on its die. When the slowest read time in effect while a
+command is in flight is ``t_read`` cycles and more than 4,000, the bound is
+``150,000 * t_read / 4,000`` cycles (750,000 cycles for 20,000-cycle reads).
 
-The bound is built from the dispatch counts of a die (see Same die under
-`Ordering`_), the pool limits, the slot lending rule and the NAND times. It
-holds for every command of 1 to 8 units while ``READ_BURST`` is 1 or more and
-host writes do not wait for credits or for a free superblock
-(``STATUS.CREDIT_WAIT`` and ``STATUS.SB_WAIT`` low). These are its terms:
+Worst case of the completion time with a failed die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatch counts of a die (see Same die under `Ordering`_), the pool
+limits, the slot lending rule and the NAND times give a worst case B of the
+completion time. It is an analysis of how long the rules let a command wait,
+not a target. At the pool limits B is far above the completion bound of the
+table, so it does not show that the bound is met. B holds for every command
+of 1 to 8 units while ``READ_BURST`` is 1 or more and host writes do not wait
+for credits or for a free superblock (``STATUS.CREDIT_WAIT`` and
+``STATUS.SB_WAIT`` low). These are its terms:
 
 =========== ===================================================================
 Term        Meaning
@@ -1085,8 +1095,8 @@ may be degraded reads. Every command therefore completes within
 For example, in the proof build with b = 8, G = 4, t_R = 60, t_O = 300,
 ``PAD_IDLE`` = 1,024 and 16 host reads in flight, K = 49, N(49) = 63,
 W_R(49) = 22,260, T_C = 23,284, W_P = 660, W_N = 48,960, T_F = 52,140 and
-B = 1,021,344 cycles. The bound is loose at the pool limits, but the
-per-die counts are reached: a die that keeps parity programs back to back
+B = 1,021,344 cycles. B is loose at the pool limits, but the per-die
+counts are reached: a die that keeps parity programs back to back
 serves one read per parity program, so a member read with k reads ahead of
 it waits for about k parity programs.
 

@@ -199,7 +199,8 @@ most 2k + 1. A program or erase that is not parity waits, once it is at the
 head of the program queue, for at most ``read_burst`` read and parity
 dispatches. A parity program waits for at most one read more than the parity
 programs of its die ahead of it, and for the programs and erases that fall due
-meanwhile. The interface guide builds the completion bound from these counts.
+meanwhile. The interface guide builds its worst case of the completion time
+with a failed die from these counts.
 
 * Each queue is served in order. Erases share the program queue.
 * A program command carries ``sector_mask = 4'b1111`` and the four handles of
