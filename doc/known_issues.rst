@@ -89,6 +89,17 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
+top_rb_slot_pressure            Seed 1, proof build: the slowest command with a failed die
+                                takes 336,885 cycles, against the completion bound of
+                                150,000 cycles at its reads of up to 4,000 cycles. Parity
+                                programs of 20,000 cycles hold the slots, and degraded
+                                reads and the writes behind them wait for them. See the
+                                completion bound under Targets not met.
+top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75, accepted
+                                at cycle 34,090, completes at cycle 373,972, 339,882
+                                cycles, against the completion bound of 150,000 cycles at
+                                reads of 1,000 to 4,000 cycles. See the degraded reads
+                                that hold back host writes under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -131,15 +142,13 @@ longest. The GC and rebuild tests of the other builds (``gc_default``,
 passed on their manifest seeds only, and ``top_rb_read_throughput`` was
 not run.
 
-Once a parity program no longer went ahead of every read on its die,
-``top_rb_slot_pressure`` passed seeds 1 to 9, with 16 writes in place of 40
-and the completion bound of the interface guide.
-
-With the kept turn of the scheduler's die pick, ``top_rb_slot_pressure``,
-``top_rb_read_throughput`` and ``top_sp_seq_write_degraded`` passed seeds 2
-and 3, and ``top_rb_degraded_read`` passed seed 2. Its seed 3 ends with
-"reconstructions never overlapped", a case the test did not reach, on this
-RTL and on the RTL before the kept turn alike.
+Against the completion bound of the interface guide (Performance),
+``top_rb_slot_pressure`` fails seeds 1 to 9 on that bound alone, with its
+slowest command at 336,885 to 406,376 cycles, and
+``top_sp_seq_write_degraded`` fails seeds 1 to 3 the same way (339,882,
+424,620 and 468,928 cycles). ``top_rb_read_throughput`` passes seeds 1 to 3,
+with at most 84,824 cycles, and ``top_rb_degraded_read`` passes seeds 1 to 3,
+with at most 113,380 cycles.
 
 The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
 the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
@@ -209,6 +218,28 @@ Targets not met
   address before the burst ahead of it ends, which holds the other units'
   writes for up to 1,024 cycles), or the summary copy to wait for it.
 
+- Completion of every command with one failed die within 150,000 cycles at
+  reads of up to 4,000 cycles (interface guide, Performance) is missed by
+  ``top_rb_slot_pressure``, 336,885 cycles on seed 1 and up to 406,376 on
+  seeds 2 to 9, and by ``top_sp_seq_write_degraded``, 339,882 cycles on seed
+  1 and up to 468,928 on seeds 2 and 3. The other tests that fail a die meet
+  it, the slowest at reads of up to 4,000 cycles being
+  ``top_rb_degraded_read`` (113,380 cycles on seed 3), and
+  ``top_rb_parity_held_early`` takes 564,849 cycles against the 750,000 that
+  its 20,000-cycle reads allow. The figures that make the commands of
+  ``top_rb_slot_pressure`` slow are these. A die with parity programs back
+  to back serves one read per parity program, as the dispatch rule says, so
+  each reconstruction with a member on a parity die of the streams waits
+  about one parity program. A host write waits for the degraded reads in
+  flight when its program reports, so the writes take as long, and the test
+  sends 16 writes in the proof build where it sent 40. In seed 1 the slowest
+  command is a degraded read of LBA 64, accepted at cycle 84,475 and
+  completed at 421,360, and 31 of the 501 host reads and 8 of the 16 writes
+  sent after the failure take more than 150,000 cycles. The worst case B of
+  the interface guide takes every die wait at the read pool limit and every
+  reconstruction round at the slowest member read, so it comes to 58,348,344
+  cycles in that test and does not show the bound.
+
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks the first
   answer after a miss (step 15) but no answer that leaves through a replay,
@@ -220,20 +251,20 @@ Targets not met
 - The race proof (``map_race``) covers the map cache's entry-update stage
   and assumes the cache's order rule for one line, which no unbounded proof
   proves.
-- No proof covers the completion bound with a failed die from a command's
-  input queue to its answer. Its dispatch, drain, priority and pool parts
-  are proved (``sched_dispatch``, ``sched_priority`` and the three
-  ``sched_pool`` proofs), and the pick of a ready die is proved within 14
-  cycles (``sched_issue``), and within 24 with rewrites that follow
-  completions and changes of ``die_sel_i`` (``sched_issue_ext``).
-  The order in which each die queue is served, the wait of a channel
-  completion in its completion queue and the output room that the issue
-  stage reserves are not proved, because the part harnesses give every RAM
-  read a free value. The end-to-end harness
+- No proof bounds the completion time with a failed die from a command's
+  input queue to its answer. The dispatch, drain, priority and pool parts of
+  the worst case B are proved (``sched_dispatch``, ``sched_priority`` and
+  the three ``sched_pool`` proofs), and the pick of a ready die is proved
+  within 14 cycles (``sched_issue``), and within 24 with rewrites that
+  follow completions and changes of ``die_sel_i`` (``sched_issue_ext``). The
+  order in which each die queue is served, the wait of a channel completion
+  in its completion queue and the output room that the issue stage reserves
+  are not proved, because the part harnesses give every RAM read a free
+  value. The end-to-end harness
   (``make formal FORMAL_PROOFS=sched/sched_bound``) reached 13 cycles of BMC
   in about five minutes and no answer from PDR in 30, short of its 40-cycle
-  bound. The bound is checked by the rebuild tests, and the per-die counts
-  it is built from by ``mdn_chk_sched_bound``, in simulation only.
+  bound. The completion bound is checked by the tests that fail a die, and
+  the per-die counts of B by ``mdn_chk_sched_bound``, in simulation only.
 - The parity unit's share of the rule that each data page enters its
   parity slot exactly once (``make formal FORMAL_PROOFS=parity/parity_entry``)
   is not proved. Its induction kept finding unreachable states that the
@@ -370,25 +401,6 @@ Weaknesses
   hour, with about a sixth to spare. A two-core machine was not tried. The
   same rehearsal on the machine loaded by other work took 22 minutes and
   100.8 processor-minutes, because the runs then take more processor time.
-- The completion bound with a failed die (interface guide, Performance) is
-  loose. It takes every die wait at the read pool limit and every
-  reconstruction round at the slowest member read, so in
-  ``top_rb_slot_pressure`` (20,000-cycle parity programs, 16 host reads in
-  flight) it comes to 58,348,344 cycles in seed 1, against a worst command
-  of 336,885 cycles in the last CI rehearsal. Only the count A of GC and rebuild reads could be
-  lowered, from 32 to 30, which takes the bound of the tests down by 2 to
-  7 %. The rest of the formula takes the worst cases that the pool limits
-  allow, and ``mdn_chk_sched_bound`` sees 4 member reads queued on one die,
-  the most that K allows. The figures that make the commands of that test
-  slow are these. A die with parity programs back to back serves one read per
-  parity program, as the dispatch rule says, so each reconstruction with a
-  member on a parity die of the streams waits about one parity program.
-  Reconstruction requests leave the scheduler in the order they were made,
-  and in seed 1 the rebuild sent 32 sectors of the failed die just before
-  the first host reads, which completed about 450,000 cycles later. A host
-  write waits for the degraded reads in flight when its program reports, so
-  the writes take as long, and the test sends 16 writes in the proof build
-  where it sent 40.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
@@ -473,35 +485,29 @@ Weaknesses
   as the slowest reconstruction takes, because a write completes only once
   every read accepted before its program reported has completed (see the
   interface guide, Write). In ``top_sp_seq_write_degraded`` (seed 1, proof
-  build, die 2 failed at cycle 32,516, reads of 1,000 to 4,000 cycles,
-  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 21
+  build, die 2 failed at cycle 32,684, reads of 1,000 to 4,000 cycles,
+  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 13
   of the 48 writes are still open when the test stops its reads 400,000
-  cycles after the failure, and the slowest command takes 402,217 cycles,
-  within the completion bound of 24,692,464 that the test computes from
-  the interface guide. In that window the three live dies are busy about
-  96 % of the time (die 0 serves 82 reads and 30 programs). The write of
-  LBAs 84 to 87 is programmed at cycle 150,916 and completes at 434,793,
-  four cycles after the read of LBA 79, which was accepted at 139,014. The
-  71 reconstructions of the window read 210 member pages. The rebuild sends
-  each page of the failed die as four one-sector reconstructions, and each
-  reads the same page of the three other members again, so its 36 sectors
-  take 108 member reads where 27 whole-page reads hold the same data.
-  Sharing member reads between the reconstructions of one page needs a
-  change of the reconstruction handle layout or of the scheduler's read
-  queues and is not made. Serving held host reads ahead of GC and rebuild
-  reads was tried and still left one write open at 400,000 cycles, with no
-  victim erased, so it was not kept. From cycle 407,800 the host writes of
-  that run also wait for credits, which the completion bound leaves out.
+  cycles after the failure. The slowest command is a write that takes
+  339,882 cycles, and the slowest read takes 292,680, so the run misses the
+  completion bound (see Failing tests). The rebuild sends each page of the
+  failed die as four one-sector reconstructions, and each reads the same page
+  of the three other members again, so a page of the failed die takes 12
+  member reads where 3 whole-page reads hold the same data. Sharing member
+  reads between the reconstructions of one page needs a change of the
+  reconstruction handle layout or of the scheduler's read queues and is not
+  made. Serving held host reads ahead of GC and rebuild reads was tried and
+  still left one write open at 400,000 cycles, with no victim erased, so it
+  was not kept.
 - Held reads are taken round the read pool, starting after the one taken
   last, not in the order they were held, so a held read waits for at most
   287 others where the earlier linked list kept completion order. In
   ``top_sp_seq_write_degraded`` the four-sector rebuild reads held at cycle
   34,200 go to reconstruction between cycles 148,080 and 240,621, and host
   reads held from cycle 130,303 wait until cycle 343,863. With this
-  rule and the larger pool the worst completion with a failed die is 77,015
-  cycles in ``top_rb_read_throughput`` (53,746 before) and 127,086 and
-  106,069 cycles in ``top_rb_degraded_read`` seeds 1 and 2, against the
-  150,000-cycle bound.
+  rule and the larger pool the worst completion with a failed die is 56,667
+  cycles in ``top_rb_read_throughput`` and 103,824 and 75,579 cycles in
+  ``top_rb_degraded_read`` seeds 1 and 2, within the 150,000-cycle bound.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that
