@@ -143,6 +143,33 @@ top_no_space_trims              Seeds 1 and 2, port closed to reads: CAPACITY 60
                                 (CREDIT_WAIT, CREDIT_HELD, GC_NO_SPACE), a read of LBA 0
                                 is not taken within 3,000 cycles, so the trims that would
                                 let GC make space can never be sent.
+top_quiesce_credit_trim         Seeds 1 and 2, hang in the stop sequence: reset thresholds,
+                                LBAs 0 to 167 written once. Seven commands are taken (new
+                                writes, an overwrite of LBAs 0 to 7, a trim of LBAs 0 to 83
+                                behind it, two new writes of 16 units) and CTRL.QUIESCE
+                                follows 14 cycles later. The trim completes after the
+                                quiesce, so superblock 0 holds no valid unit, and from
+                                about 32,000 cycles after it the last write of LBAs 232 to
+                                247 waits for credits (STATUS 0x163, FREE_COUNT 4). No
+                                victim is picked under the quiesce, and STATUS.IDLE is
+                                still low 150,000 cycles later. Once the quiesce is
+                                cleared, superblock 0 is picked and every write completes.
+top_quiesce_superblock_trim     Seeds 1 and 2, hang in the stop sequence: the same over
+                                LBAs 0 to 419 with GC_THRESHOLD 0. The write of LBAs 484
+                                to 499 waits for a free superblock (STATUS 0x2A3,
+                                FREE_COUNT 2) while superblock 0 holds no valid unit, and
+                                STATUS.IDLE is still low 150,000 cycles after the quiesce.
+top_parity_padded_latency       Seeds 4 and 8, parity target missed on summary rows: in
+                                the input of top_parity_gc_host_latency, the stripe of a
+                                host superblock's summary row (one summary page and two
+                                pad pages) has its parity program issued about 2,100
+                                cycles after the last buffer read beat of its summary
+                                units, with the parity die busy for 200 to 700 of them
+                                (seed 4: superblock 6 row 7, last beat at cycle 171,414,
+                                pad pages at 171,414 and 171,426, parity at 173,508, die
+                                busy 219 cycles, 1,863 cycles against 1,200). At seed 1 a
+                                GC stripe closed by a pad page misses it by more (2,334
+                                cycles). Stripes without pad units stay within 64 cycles.
 =============================== ==========================================================
 
 Seed sweep

@@ -633,6 +633,34 @@ Tests                             What they cover
                                   accepted command must complete and
                                   ``STATUS.IDLE`` must rise within 300,000
                                   cycles
+``top_quiesce_credit_trim``       Reset thresholds, LBAs 0 to 167 written
+                                  once (two full superblocks, no victim).
+                                  With parity programs of 20,000 cycles,
+                                  three new writes of 16 units, an
+                                  overwrite of LBAs 0 to 7, a trim of LBAs
+                                  0 to 83 that joins the write queue behind
+                                  it and two new writes of 16 units are
+                                  taken, and ``CTRL.QUIESCE`` follows at
+                                  once. The trim lands after the quiesce,
+                                  and the last write must wait for credits
+                                  that only superblock 0 can give. Every
+                                  accepted command must complete and
+                                  ``STATUS.IDLE`` must rise within 150,000
+                                  cycles, and every LBA is read back
+``top_quiesce_superblock_trim``   The same over LBAs 0 to 419 (five full
+                                  superblocks) with ``GC_THRESHOLD`` 0, so
+                                  that the last write waits for a free
+                                  superblock (``STATUS.SB_WAIT``)
+``top_parity_padded_latency``     The input of ``top_parity_gc_host_latency``
+                                  with every stripe timed, summary rows
+                                  included. A stripe with pad units is timed
+                                  from the later of the last buffer read
+                                  beat of its data and summary units and the
+                                  program of its last page with pad units,
+                                  less the parity die's busy cycles, against
+                                  1,200 cycles (``MEASURE`` lines).
+                                  ``+max_units``, ``+most``, ``+writes`` and
+                                  ``+pad_idle`` change the input
 ================================= ===========================================
 
 Regression cases

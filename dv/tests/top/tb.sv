@@ -612,6 +612,9 @@ module tb;
   `MDN_TB_TEST(parity_stripe_loss)
   `MDN_TB_TEST(no_space_trims)
   `MDN_TB_TEST(parity_gc_host_latency)
+  `MDN_TB_TEST(quiesce_credit_trim)
+  `MDN_TB_TEST(quiesce_superblock_trim)
+  `MDN_TB_TEST(parity_padded_latency)
 
 `undef MDN_TB_TEST
 

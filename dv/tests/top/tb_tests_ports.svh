@@ -628,3 +628,337 @@ task automatic test_parity_gc_host_latency();
   end
   read_all(96);
 endtask
+
+// Cycles from CTRL.QUIESCE to STATUS.IDLE in the stop sequence with writes
+// waiting behind a trim
+localparam longint unsigned PortsQuiesceDeadline = 150_000;
+
+// Stop sequence over writes that wait for credits or a free superblock once
+// the host stream runs past its open superblock. Parity programs are slowed
+// so that the parity slots run out and the write queue stands still for a
+// while. The trim that empties superblock 0 waits in it behind an overwrite
+// and only takes effect after CTRL.QUIESCE, because GC would pick superblock
+// 0 at once otherwise. Before that no closed superblock can gain space.
+task automatic ports_quiesce_behind_trim(bit superblock_wait);
+  mdn_ref_cmd posted[$];
+  logic [31:0] status;
+  logic [31:0] free_count;
+  longint unsigned quiesce_cycle;
+  longint unsigned idle_cycle;
+  int unsigned filled;
+  int unsigned picks_before;
+  int unsigned commands;
+  bit idle;
+  bit waited;
+  if (NumBlocks > 8) begin
+    report_error("tb: the stop sequence behind a trim runs in the proof build only");
+    return;
+  end
+
+  // Reset thresholds, or no credits at all when the wait is for a superblock
+  gc_world(512, superblock_wait ? 0 : 4, 8);
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  ports_watch_log(1000);
+
+  // Fill whole superblocks with LBAs written once, which leaves no victim
+  filled = superblock_wait ? 5 * 84 : 2 * 84;
+  write_range(0, filled);
+  drain(400_000);
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegFreeCount, free_count);
+  picks_before = gc_model.picks.size();
+  $display("tb: cycle %0d, LBAs 0 to %0d written, FREE_COUNT %0d, STATUS %08h, %0d victims picked",
+           mdn_tb_pkg::cycle, filled - 1, free_count, status, picks_before);
+
+  // Three new writes of 16 units hold the parity slots, then an overwrite of
+  // LBAs 0 to 7, the trim of superblock 0 behind it, and two new writes of
+  // 16 units that run past the room left in the open superblock. Seven
+  // commands fit the write queue, so all are taken however early it stands
+  // still.
+  chan_knobs.parity_program_latency = 20_000;
+  commands = 7;
+  for (int unsigned index = 0; index < commands; index++) begin
+    automatic host_op_e op = index == 4 ? HOST_TRIM : HOST_WRITE;
+    automatic int unsigned lba = index < 3 ? filled + 16 * index :
+                                 index < 5 ? 0 : filled + 48 + 16 * (index - 5);
+    automatic int unsigned count = index == 3 ? 8 : index == 4 ? 84 : 16;
+    fork
+      begin
+        mdn_ref_cmd entry;
+        u_host.issue(op, lba, count, entry);
+        posted.push_back(entry);
+      end
+    join_none
+    #0;
+  end
+  quiesce_cycle = mdn_tb_pkg::cycle;
+  while (posted.size() < commands && mdn_tb_pkg::cycle - quiesce_cycle < SpecPortHold) begin
+    step();
+  end
+
+  // Stop sequence at once
+  quiesce_cycle = mdn_tb_pkg::cycle;
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+  chan_knobs.parity_program_latency = 0;
+  u_fw.read_reg(RegFreeCount, free_count);
+  $display("tb: cycle %0d, CTRL.QUIESCE with %0d of %0d commands taken, %0d completed, FREE_COUNT %0d",
+           quiesce_cycle, posted.size(), commands, u_host.completed, free_count);
+  if (posted.size() < commands) begin
+    report_error($sformatf("tb: %0d of %0d commands taken before the quiesce, so the case is not reached",
+                           posted.size(), commands));
+  end
+  if (gc_model.picks.size() != picks_before) begin
+    report_error("tb: a victim was picked before the quiesce, so the case is not reached");
+  end
+
+  // Wait for IDLE, noting the waits of the host stream
+  idle = 1'b0;
+  waited = 1'b0;
+  idle_cycle = 0;
+  while (!idle && mdn_tb_pkg::cycle - quiesce_cycle < PortsQuiesceDeadline) begin
+    u_fw.read_reg(RegStatus, status);
+    idle = (status & StatusIdle) != 0;
+    if (!waited && (status & (superblock_wait ? StatusSbHeld : StatusCreditHeld)) != 0) begin
+      waited = 1'b1;
+      $display("tb: cycle %0d, the host stream waits for %s, STATUS %08h", mdn_tb_pkg::cycle,
+               superblock_wait ? "a free superblock" : "credits", status);
+    end
+    repeat (16) step();
+  end
+  u_fw.read_reg(RegFreeCount, free_count);
+  if (idle) begin
+    idle_cycle = mdn_tb_pkg::cycle;
+    $display("tb: cycle %0d, STATUS.IDLE %0d cycles after the quiesce, FREE_COUNT %0d",
+             idle_cycle, idle_cycle - quiesce_cycle, free_count);
+  end else begin
+    report_error($sformatf(
+                 "tb: STATUS.IDLE not set %0d cycles after CTRL.QUIESCE, STATUS %08h, FREE_COUNT %0d, %0d commands outstanding, last command completed at cycle %0d, %0d victims picked after the quiesce",
+                 PortsQuiesceDeadline, status, free_count, u_host.outstanding(), ports_last_move,
+                 gc_model.picks.size() - picks_before));
+  end
+  foreach (posted[index]) begin
+    if (!posted[index].completed) begin
+      report_error($sformatf("tb: %s accepted at cycle %0d, before the quiesce, has not completed",
+                             posted[index].describe(), posted[index].accept_cycle));
+    end else begin
+      $display("tb: %s accepted at cycle %0d, completed at %0d", posted[index].describe(),
+               posted[index].accept_cycle, posted[index].complete_cycle);
+      if (posted[index].cmd.op == HOST_TRIM && posted[index].complete_cycle < quiesce_cycle) begin
+        report_error("tb: the trim of superblock 0 completed before the quiesce, so the case is not reached");
+      end
+    end
+  end
+
+  // Clear the quiesce, which also lets a hung block go on, and check the data
+  if (idle) begin
+    u_fw.map_clean();
+  end
+  u_fw.write_reg(RegCtrl, CtrlEnable);
+  quiesced = 1'b0;
+  repeat (2) step();
+  drain(400_000);
+  $display("tb: cycle %0d, every command completed, %0d victims picked after the quiesce",
+           mdn_tb_pkg::cycle, gc_model.picks.size() - picks_before);
+  read_all(filled + 80);
+  gc_checkpoint(filled + 80);
+endtask
+
+task automatic test_quiesce_credit_trim();
+  ports_quiesce_behind_trim(1'b0);
+endtask
+
+task automatic test_quiesce_superblock_trim();
+  ports_quiesce_behind_trim(1'b1);
+endtask
+
+// Parity-port buffer traffic for the sweep's report
+string ports_parity_trace[$];
+longint unsigned ports_parity_trace_cycle[$];
+
+always @(posedge clk) begin
+  if (rst_n && buf_arvalid && buf_arready && buf_arid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY) begin
+    ports_parity_trace.push_back($sformatf("AR id %0d handle %05h len %0d", buf_arid,
+                                           (buf_araddr - cfg.buffer_base) >> 12, buf_arlen));
+    ports_parity_trace_cycle.push_back(mdn_tb_pkg::cycle);
+  end
+  if (rst_n && buf_awvalid && buf_awready && buf_awid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY) begin
+    ports_parity_trace.push_back($sformatf("AW id %0d handle %05h len %0d", buf_awid,
+                                           (buf_awaddr - cfg.buffer_base) >> 12, buf_awlen));
+    ports_parity_trace_cycle.push_back(mdn_tb_pkg::cycle);
+  end
+  if (rst_n && buf_bvalid && buf_bready && buf_bid[AxiIdW-1-:AxiPortW] == BUF_PORT_PARITY) begin
+    ports_parity_trace.push_back($sformatf("B id %0d", buf_bid));
+    ports_parity_trace_cycle.push_back(mdn_tb_pkg::cycle);
+  end
+end
+
+function automatic void ports_show_trace(longint unsigned first, longint unsigned last);
+  foreach (ports_parity_trace[index]) begin
+    if (ports_parity_trace_cycle[index] >= first && ports_parity_trace_cycle[index] <= last) begin
+      $display("tb:   %0d %s", ports_parity_trace_cycle[index], ports_parity_trace[index]);
+    end
+  end
+endfunction
+
+// Parity program of every stripe timed from the last buffer read beat of its
+// data and summary units, less the parity die's busy cycles. Pad units are not
+// data units and are never read, so a stripe with pad units is timed from the
+// later of that beat and the program of its last page with pad units, which
+// can only go out once the page has been placed.
+task automatic test_parity_padded_latency();
+  longint unsigned since;
+  int unsigned max_units;
+  int unsigned most;
+  int unsigned writes;
+  int unsigned pad_idle;
+  longint unsigned worst[2];
+  int unsigned measured[2];
+  string worst_text[2];
+  if (!$value$plusargs("max_units=%d", max_units)) begin
+    max_units = 8;
+  end
+  if (!$value$plusargs("most=%d", most)) begin
+    most = 24;
+  end
+  if (!$value$plusargs("writes=%d", writes)) begin
+    writes = 80;
+  end
+  if (!$value$plusargs("pad_idle=%d", pad_idle)) begin
+    pad_idle = 16'hFFFF;
+  end
+  if (NumBlocks > 8) begin
+    report_error("tb: parity_padded_latency runs in the proof build only");
+    return;
+  end
+  gc_world(128, 4, 8);
+  parity_conditions();
+  cfg.pad_idle = pad_idle;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 96);
+  drain();
+
+  // Random writes while GC relocates
+  since = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < writes; index++) begin
+    int unsigned count;
+    count = $urandom_range(max_units, 1);
+    ports_wait_below(most);
+    u_host.write($urandom_range(96 - count), count);
+  end
+  u_host.flush();
+  drain(400_000);
+  $display("tb: cycle %0d, %0d writes of up to %0d units, at most %0d outstanding, PAD_IDLE %0d, %0d victims picked",
+           mdn_tb_pkg::cycle, writes, max_units, most, pad_idle, gc_model.picks.size());
+
+  // Pair each parity program with the data, summary and pad programs of its row
+  worst = '{0, 0};
+  measured = '{0, 0};
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event parity;
+    longint unsigned data_beat;
+    longint unsigned pad_issue;
+    longint unsigned start;
+    longint unsigned busy;
+    longint unsigned idle;
+    int unsigned group;
+    bit padded;
+    bit gc;
+    string pads;
+    string pads_detail;
+    parity = chan_events[index];
+    pads_detail = "";
+    if (parity.kind != mdn_tb_chan_event::KIND_PARITY || parity.issue_cycle < since) begin
+      continue;
+    end
+    group = parity.die / GroupWidth;
+    data_beat = 0;
+    pad_issue = 0;
+    padded = 1'b0;
+    gc = 1'b0;
+    pads = "";
+    foreach (chan_events[other]) begin
+      mdn_tb_chan_event member;
+      bit has_pad;
+      member = chan_events[other];
+      if (!(member.kind inside {mdn_tb_chan_event::KIND_DATA, mdn_tb_chan_event::KIND_GC_DATA,
+                                mdn_tb_chan_event::KIND_PAD, mdn_tb_chan_event::KIND_SUMMARY}) ||
+          member.cmd.block != parity.cmd.block || member.cmd.page != parity.cmd.page ||
+          member.die / GroupWidth != group || member.issue_cycle > parity.issue_cycle ||
+          ports_erased_between(parity.cmd.block, member.issue_cycle, parity.issue_cycle)) begin
+        continue;
+      end
+      if (member.kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+        gc = 1'b1;
+      end
+      has_pad = 1'b0;
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        longint unsigned beat;
+        if (member.cmd.handle[sector] == cfg.pad_handle) begin
+          has_pad = 1'b1;
+          continue;
+        end
+        beat = ports_last_beat(member.cmd.handle[sector], parity.issue_cycle);
+        if (beat > data_beat) begin
+          data_beat = beat;
+        end
+      end
+      pads_detail = {pads_detail, $sformatf("\n    %s", member.describe())};
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        if (member.cmd.handle[sector] != cfg.pad_handle) begin
+          pads_detail = {pads_detail, $sformatf(" beat %0d", ports_last_beat(member.cmd.handle[sector], parity.issue_cycle))};
+        end
+      end
+      if (has_pad) begin
+        padded = 1'b1;
+        pads = {pads, $sformatf(" %0d (die %0d)", member.issue_cycle, member.die)};
+        if (member.issue_cycle > pad_issue) begin
+          pad_issue = member.issue_cycle;
+        end
+      end
+    end
+    start = data_beat > pad_issue ? data_beat : pad_issue;
+    if (start == 0) begin
+      continue;
+    end
+    busy = bench_check.busy_cycles(parity.die, start, parity.issue_cycle);
+    idle = (parity.issue_cycle - start) - busy;
+    measured[padded]++;
+    if (idle > ParityTarget / 2) begin
+      $display("tb: %s %s stripe block %0d row %0d group %0d: last data beat %0d, pad pages%s, parity die %0d issued %0d, busy %0d, %0d cycles",
+               padded ? "padded" : "full", gc ? "GC" : "host", parity.cmd.block, parity.cmd.page,
+               group, data_beat, padded ? pads : " none", parity.die, parity.issue_cycle, busy,
+               idle);
+      $display("tb: members:%s", pads_detail);
+      if ($test$plusargs("trace_parity")) begin
+        ports_show_trace(start - 3000, parity.issue_cycle);
+      end
+    end
+    if (idle > worst[padded]) begin
+      worst[padded] = idle;
+      worst_text[padded] = $sformatf("%s block %0d row %0d, start %0d, parity %0d", gc ? "GC" : "host",
+                                     parity.cmd.block, parity.cmd.page, start, parity.issue_cycle);
+    end
+  end
+  $display("tb: %0d stripes without pad units, worst %0d cycles (%s)", measured[0], worst[0],
+           worst_text[0]);
+  $display("tb: %0d stripes with pad units, worst %0d cycles (%s)", measured[1], worst[1],
+           worst_text[1]);
+  $display("MEASURE top_parity_padded_latency_full=%0d", worst[0]);
+  $display("MEASURE top_parity_padded_latency_padded=%0d", worst[1]);
+  if (measured[0] == 0 || measured[1] == 0 || gc_model.picks.size() == 0) begin
+    report_error("tb: no stripe of one kind measured or no victim picked, so the case is not reached");
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    if (worst[kind] > ParityTarget) begin
+      report_error($sformatf("tb: parity program %0d cycles after its stripe's last unit with the die idle (%s), target %0d",
+                             worst[kind], worst_text[kind], ParityTarget));
+    end
+  end
+  read_all(96);
+endtask
