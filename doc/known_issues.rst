@@ -111,12 +111,6 @@ top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with P
                                 block 1 page 0, and the flush completes at cycle 23,484
                                 with dies 1 to 3 of block 1 row 0 not programmed and no
                                 parity program of that row issued.
-top_gc_record_race              Seed 1, checker of the allocator: at cycle 586,669 the
-                                stripe checker bound in ``mdn_alloc_issue`` reports six
-                                map updates whose LBA differs from the P2L beat staged
-                                for the same page and sector. The run then completes,
-                                and the read-back, the checkpoint and the table find no
-                                error. Seeds 2 and 3 pass. Not analysed.
 top_rb_slot_pressure            Seed 1, proof build: the slowest command with a failed die
                                 takes 336,885 cycles, against the completion bound of
                                 150,000 cycles at its reads of up to 4,000 cycles. Parity
@@ -128,22 +122,6 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75,
                                 cycles, against the completion bound of 150,000 cycles at
                                 reads of 1,000 to 4,000 cycles. See the degraded reads
                                 that hold back host writes under Weaknesses.
-top_quiesce_credit_trim         Seeds 1 and 2, hang in the stop sequence: reset thresholds,
-                                LBAs 0 to 167 written once. Seven commands are taken (new
-                                writes, an overwrite of LBAs 0 to 7, a trim of LBAs 0 to 83
-                                behind it, two new writes of 16 units) and CTRL.QUIESCE
-                                follows 14 cycles later. The trim completes after the
-                                quiesce, so superblock 0 holds no valid unit, and from
-                                about 32,000 cycles after it the last write of LBAs 232 to
-                                247 waits for credits (STATUS 0x163, FREE_COUNT 4). No
-                                victim is picked under the quiesce, and STATUS.IDLE is
-                                still low 150,000 cycles later. Once the quiesce is
-                                cleared, superblock 0 is picked and every write completes.
-top_quiesce_superblock_trim     Seeds 1 and 2, hang in the stop sequence: the same over
-                                LBAs 0 to 419 with GC_THRESHOLD 0. The write of LBAs 484
-                                to 499 waits for a free superblock (STATUS 0x2A3,
-                                FREE_COUNT 2) while superblock 0 holds no valid unit, and
-                                STATUS.IDLE is still low 150,000 cycles after the quiesce.
 top_parity_padded_latency       Seeds 4 and 8, parity target missed on summary rows: in
                                 the input of top_parity_gc_host_latency, the stripe of a
                                 host superblock's summary row (one summary page and two
