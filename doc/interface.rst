@@ -282,7 +282,11 @@ Flush
 A flush completes when every write accepted before it has completed and the
 stripe that holds the last of them has been padded and its parity page
 programmed. The host stream's open page and stripe are filled with pad units
-(the pad handle, which the block zeroes when it is enabled).
+(the pad handle, which the block zeroes when it is enabled). When the last
+writes do not fit into the open superblock, they are placed in the next one
+after the summary row, and the flush waits for the stripe there. A write
+before the flush whose page fails to program is placed again, and its new
+stripe is padded and its parity programmed before the flush completes.
 
 A lone write with nothing behind it still completes: the host stream pads
 its open page after ``PAD_IDLE`` cycles without a new unit.

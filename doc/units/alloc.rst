@@ -155,6 +155,12 @@ and on ``cfg.quiesce`` (for the GC stream only once the GC unit shows that
 it has nothing more to place, ``gc_feed_idle_i``). While a stripe pad, flush or early close is active
 the stream accepts no units.
 
+A stripe pad ends at a stripe boundary, in the summary row or with the stream
+idle, but only once the page buffer holds no unit and no rewrite is queued.
+Units that wait for the next superblock therefore keep the pad, and the
+first stripe of that superblock is padded after them. A rewrite that enters
+the queue while a flush holds the stream starts the stripe pad again.
+
 A stripe pad seals the stripe at the first page it places with no rewrite
 queued, which is the page of pad-filled units or else the first ``PK_PAD``
 page. The four XOR requests of that page carry ``final_member``, so the

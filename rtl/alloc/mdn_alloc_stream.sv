@@ -576,12 +576,14 @@ module mdn_alloc_stream
         close_early_q <= 1'b0;
       end
 
-      // Pad until the open stripe has its final page
-      if (flush_take || stripe_pad_i || close_hit || fail_hit || unprot_hit || quiesce_hit) begin
+      // Pad until the open stripe has its final page. Units and rewrites that wait past a summary
+      // row or an idle stream keep the pad, so the stripe they go to in the next superblock is
+      // padded too. A rewrite under a flush pads its stripe again, because the flush covers it.
+      if (flush_take || stripe_pad_i || close_hit || fail_hit || unprot_hit || quiesce_hit ||
+          (flush_q && rw_push)) begin
         stripe_pad_q <= 1'b1;
-      end else if (stripe_pad_q) begin
-        if ((state_q == StIdle && count_q == '0) || sum_mode_q ||
-            (run_free && slot_first && count_q == '0 && !rw_any)) begin
+      end else if (stripe_pad_q && count_q == '0 && !rw_any) begin
+        if (state_q == StIdle || sum_mode_q || (run_free && slot_first)) begin
           stripe_pad_q <= 1'b0;
         end
       end
