@@ -51,17 +51,6 @@ vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of L
                                 not taken within 3,000 cycles while no write waits for a
                                 superblock at the port. ``top_sp_wait_superblock`` passes
                                 in the simulator. Not analysed.
-top_cv_fail_repeat              Seed 1, proof build, failure threshold off, programs of
-                                3,000 to 4,000 cycles, 128 LBAs written at once: the next
-                                six programs on each of dies 1 and 2 fail, and 17 commands
-                                never complete. The allocator waits on itself. Its
-                                completion stage holds ``prog_cpl_ready`` low to push a
-                                fifth rewrite into the host stream's full rewrite queue.
-                                The stream places none of the four queued rewrites,
-                                because a data page of the older superblock is still
-                                counted outstanding (``old_data_q``), and no completion is
-                                taken while the port is held (the next is a parity page
-                                of superblock 0). Four failures a die pass and five hang.
 top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
                                 and the host writes, trims and reads at random with GC
                                 relocating. A GC data page (die 3 block 5 page 3, LBAs
@@ -272,6 +261,16 @@ mutant reason
 Weaknesses
 ----------
 
+- A failed data page whose rewrite queue is full still holds
+  ``prog_cpl_ready`` low, and the stream can need later completions to
+  place the queued rewrites: a parity slot freed by a parity program, a
+  program pool entry for the page ahead of it in the issue stage, a closing
+  entry, the summary programs of its last superblock, or the completion of
+  another data page of an older superblock. The stream no longer waits for
+  the failed page itself. Breaking the other dependencies needs room for every failed page that the scheduler can hold
+  (its 96 program pool entries), which the SRAM budget does not have. With
+  up to ten failures on each of two dies, ``top_cv_fail_repeat`` passes on
+  seeds 1 to 6.
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the
@@ -719,8 +718,9 @@ Weaknesses
   metadata unit log 16 errors in one summary copy, but in seed 1 neither
   sets the allocator's overflow flag or drops an entry.
   ``top_cv_fail_repeat`` was written to fill the rewrite records, but with
-  five or more failures on each of two dies the allocator stops with five
-  of the eight in use (see Failing tests), and with four they peak at two.
+  six or more failures on each of two dies they peak at five of the eight,
+  and with four at three, because the dies are left out of the next
+  superblocks once they have failed.
 - The relocation engine keeps 16 page contexts. A victim whose pages hold one
   or two valid sectors therefore has half as many sectors read at once as
   with 32 contexts. ``gc_measure`` and ``top_gc_fill`` gave 0.413 units per

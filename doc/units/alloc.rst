@@ -205,7 +205,9 @@ new superblock would overwrite the staged beats of the old one. Only a data
 page that fails reads its beat back (for its rewrite), so the stream places
 no data, pad or rewrite page while a closing superblock still has a
 ``PK_DATA`` program outstanding or a queued rewrite has not read back its
-beat. The summary, pad and parity programs of the summary row are not waited
+beat. A failed page leaves that count when its rewrite is queued, and while
+it waits for room in the queue the stream places no page at its
+``page_seq``. The summary, pad and parity programs of the summary row are not waited
 for, and the first stripe of the next superblock fills while they program.
 Summary pages are never held back, because they write no beat. A closing
 superblock closes when all its programs have completed and none of its
@@ -226,7 +228,10 @@ Failures
 A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
 
 #. The failed descriptor enters its stream's rewrite queue (four entries).
-   A full queue holds ``prog_cpl_ready_o`` low.
+   A full queue holds ``prog_cpl_ready_o`` low. The waiting page no longer
+   counts as a data program that may fail (see Summary row and close), and
+   only its own ``page_seq`` is kept from the pages the stream places, so
+   the stream still places the queued rewrites.
 #. The block is retired by a record read and write that sets the die's
    retired bit. ``SF_FAIL`` is flagged and ``ERR_PROG_FAIL`` logged with the
    page address in ``info``.
@@ -525,7 +530,9 @@ Rules for verification
 * A superblock closes to ``SB_HELD`` exactly when a query answer with
   ``error`` set arrived for one of its failed pages.
 * No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
-  superblock of that stream is outstanding.
+  superblock of that stream is outstanding, except that a failed page
+  waiting for room in the rewrite queue holds back only the beat of its own
+  ``page_seq``.
 * The summary, pad and parity programs of a superblock's summary row never
   hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the

@@ -181,6 +181,8 @@ module mdn_alloc_stream
   logic rw_pop;
   logic [RewriteIdxW-1:0] rw_fetch_idx;
   logic rw_push;
+  logic rw_pending;
+  logic rw_pending_old;
   logic staging_busy;
 
   logic cur_active;
@@ -213,6 +215,8 @@ module mdn_alloc_stream
   logic cur_dec;
   logic data_inc;
   logic data_dec;
+  logic cur_data_dec;
+  logic old_data_dec;
   logic [ClosingSlots-1:0] cls_dec;
   logic [ClosingSlots-1:0] cls_ready;
   logic cls_free;
@@ -313,7 +317,15 @@ module mdn_alloc_stream
   // still has a data program that may fail, or a queued rewrite has not read its beat back.
   // Summary, pad and parity programs are not waited for, because no failure of theirs reads
   // staging.
-  assign staging_busy = (old_data_q != '0) || (rw_fetched_q != rw_count_q);
+  //
+  // A failed page that waits at the completion stage for room in the queue has failed
+  // already, so it no longer counts as a program that may fail. Only its own beat is kept
+  // until it is queued. Counting it would make the queue wait on its own entry.
+  assign rw_pending = rewrite_valid_i && !rw_push;
+  assign rw_pending_old = rw_pending && !(cur_active && rewrite_i.addr.block == sb_q);
+  assign staging_busy = (old_data_q != OutCountW'(rw_pending_old)) ||
+                        (rw_fetched_q != rw_count_q) ||
+                        (rw_pending && rewrite_i.page_seq == page_seq_q);
   assign cur_active = (state_q == StScan) || (state_q == StRun) || (state_q == StHandoff);
 
   // Accept units while no pad or flush holds the stream
@@ -646,12 +658,16 @@ module mdn_alloc_stream
   // Count programs and rewrites per superblock, and the data programs of older ones
   assign cur_inc = (page_valid_o && page_ready_i) ? 2'd1 + 2'(out_q.final_page) : 2'd0;
   assign cur_dec = done_valid_i && cur_active && done_sb_i == sb_q;
+  // A failed data page leaves the data counts when its rewrite is queued, which comes before
+  // its completion is reported
   assign data_inc = page_valid_o && page_ready_i && (out_q.kind == PK_DATA);
-  assign data_dec = done_valid_i && (done_kind_i == PK_DATA);
+  assign data_dec = done_valid_i && (done_kind_i == PK_DATA) && !done_fail_i;
+  assign cur_data_dec = (data_dec && cur_dec) || cur_rw_inc;
+  assign old_data_dec = (data_dec && !cur_dec) || (rw_push && !cur_rw_inc);
   assign cur_rw_inc = rw_push && cur_active && rewrite_i.addr.block == sb_q;
   assign cur_rw_dec = clear_acc_i && cur_active && clear_sb_i == sb_q;
   assign cur_out_next = cur_out_q + OutCountW'(cur_inc) - OutCountW'(cur_dec);
-  assign cur_data_next = cur_data_q + OutCountW'(data_inc) - OutCountW'(data_dec && cur_dec);
+  assign cur_data_next = cur_data_q + OutCountW'(data_inc) - OutCountW'(cur_data_dec);
   assign cur_rw_next = cur_rw_q + OutCountW'(cur_rw_inc) - OutCountW'(cur_rw_dec);
 
   always_comb begin
@@ -709,7 +725,7 @@ module mdn_alloc_stream
       end
       cur_out_q  <= cur_out_next;
       cur_data_q <= cur_data_next;
-      old_data_q <= old_data_q - OutCountW'(data_dec && !cur_dec);
+      old_data_q <= old_data_q - OutCountW'(old_data_dec);
       cur_rw_q   <= cur_rw_next;
       cls_out_q  <= cls_out_next;
       cls_rw_q   <= cls_rw_next;
@@ -724,7 +740,7 @@ module mdn_alloc_stream
         cls_rw_q[cls_free_idx] <= cur_rw_next;
         cur_out_q <= '0;
         cur_data_q <= '0;
-        old_data_q <= old_data_q + cur_data_next - OutCountW'(data_dec && !cur_dec);
+        old_data_q <= old_data_q + cur_data_next - OutCountW'(old_data_dec);
         cur_rw_q <= '0;
       end
       if (close_active_q) begin
@@ -767,7 +783,9 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_one_closing_match, $onehot0(cls_dec) && $onehot0(cls_rw_dec))
   `MDN_ASSERT(mdn_alloc_stream_no_underflow, !(cur_dec && cur_out_q == '0 && cur_inc == '0))
   `MDN_ASSERT(mdn_alloc_stream_data_within, cur_data_q <= cur_out_q)
-  `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(data_dec && !cur_dec && old_data_q == '0))
+  `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(old_data_dec && old_data_q == '0))
+  `MDN_ASSERT(mdn_alloc_stream_cur_data_no_underflow, !(cur_data_dec && cur_data_q == '0 && !data_inc))
+  `MDN_ASSERT(mdn_alloc_stream_pending_counted, rw_pending_old |-> old_data_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_old_data_closing, old_data_q != '0 |-> cls_valid_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_grant_wanted, slot_grant_i |-> slot_want_o)
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
