@@ -333,6 +333,8 @@ endtask
 // and read back. The test prints the most rewrite queue entries in use, and
 // a queue that fills must log error 13.
 int unsigned rewrite_peak;
+bit log_reader_on;
+bit log_reader_busy;
 
 task automatic test_cv_fail_repeat();
   int unsigned fails;
@@ -351,13 +353,40 @@ task automatic test_cv_fail_repeat();
   for (int unsigned skip = 0; skip < 2; skip++) begin
     flash.program_fails_on_die[data_die_of_first_superblock(skip)] = fails;
   end
+
+  // Read the log while the writes run, because the failures alone fill its 16 entries
+  log_reader_on = 1'b1;
+  log_reader_busy = 1'b1;
+  fork
+    begin
+      while (log_reader_on) begin
+        repeat (2000) step();
+        u_fw.read_log();
+      end
+      log_reader_busy = 1'b0;
+    end
+  join_none
   for (int unsigned lba = 0; lba < 128; lba += 8) begin
     u_host.write(lba, 8);
   end
   u_host.flush();
   drain(200_000);
+  log_reader_on = 1'b0;
+  wait (!log_reader_busy);
   read_all(128);
   u_fw.read_log();
+
+  // A superblock whose summary page failed to program, with a second failure in the
+  // stripe of that page, cannot be relocated. GC leaves it relocating with error 15.
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].src == ERR_SRC_GC && u_fw.log_entries[index].code == ERR_NOT_EMPTY) begin
+      if (!summary_failed(u_fw.log_entries[index].info)) begin
+        report_error($sformatf("tb: error 15 names superblock %0d, whose summary programmed",
+                               u_fw.log_entries[index].info));
+      end
+      bench_check.left_relocating[u_fw.log_entries[index].info] = 1'b1;
+    end
+  end
   $display("tb: %0d programs failed, at most %0d rewrite queue entries, %0d entries with error 13",
            failed_programs(), rewrite_peak, count_log_from(ERR_SRC_SCHED, ERR_REWRITE_FULL));
   if (rewrite_peak == RewriteDepth && count_log_from(ERR_SRC_SCHED, ERR_REWRITE_FULL) == 0) begin
@@ -365,6 +394,17 @@ task automatic test_cv_fail_repeat();
   end
   checkpoint(128);
 endtask
+
+// Whether a summary page of a superblock failed to program
+function automatic bit summary_failed(int unsigned sb);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_SUMMARY && chan_events[index].done &&
+        chan_events[index].status != CST_OK && chan_events[index].cmd.block == sb) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
 
 // Final pages of both streams
 
