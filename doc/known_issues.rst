@@ -266,8 +266,9 @@ Weaknesses
   place the queued rewrites: a parity slot freed by a parity program, a
   program pool entry for the page ahead of it in the issue stage, a closing
   entry, the summary programs of its last superblock, or the completion of
-  another data page of an older superblock. The stream no longer waits for
-  the failed page itself. Breaking the other dependencies needs room for every failed page that the scheduler can hold
+  a data page of an older superblock at the same ``page_seq`` (at any
+  ``page_seq`` from 32 on). The stream no longer waits for the failed page
+  itself. Breaking the other dependencies needs room for every failed page that the scheduler can hold
   (its 96 program pool entries), which the SRAM budget does not have. With
   up to ten failures on each of two dies, ``top_cv_fail_repeat`` passes on
   seeds 1 to 6.

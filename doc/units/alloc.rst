@@ -203,10 +203,14 @@ entries of its stream, and the stream is free to open the next one.
 Staging is one area per stream indexed by ``page_seq``, so the pages of the
 new superblock would overwrite the staged beats of the old one. Only a data
 page that fails reads its beat back (for its rewrite), so the stream places
-no data, pad or rewrite page while a closing superblock still has a
-``PK_DATA`` program outstanding or a queued rewrite has not read back its
-beat. A failed page leaves that count when its rewrite is queued, and while
-it waits for room in the queue the stream places no page at its
+no data, pad or rewrite page at the ``page_seq`` of an outstanding
+``PK_DATA`` program of a closing superblock, and none at all while a queued
+rewrite has not read back its beat. The stream tracks the outstanding data
+pages at ``page_seq`` 0 to 31 one by one, so a page placed there waits only
+for a page of a closing superblock with the same ``page_seq``. A page at a
+higher ``page_seq`` waits until no data page of a closing superblock is
+outstanding. A failed page leaves the count when its rewrite is queued, and
+while it waits for room in the queue the stream places no page at its
 ``page_seq``. The summary, pad and parity programs of the summary row are not waited
 for, and the first stripe of the next superblock fills while they program.
 Summary pages are never held back, because they write no beat. A closing
@@ -492,6 +496,8 @@ Storage                             Size in the default build
 Page buffer, per stream             4 units of 93 bits
 Placement register, per stream      one page of 480 bits
 Rewrite queue, per stream           4 entries of 173 bits (692 bits)
+Outstanding data pages at the       32 bits and 32 counts of 2 bits
+lowest ``page_seq``, per stream     (96 bits)
 Staged LBAs of the rewrite queue,   4 entries of 128 bits (512 bits)
 per stream
 ``wr_done`` queue                   4 entries of 52 bits (208 bits)
@@ -529,10 +535,8 @@ Rules for verification
   failure and logs ``ERR_LOST`` with the failed page's address.
 * A superblock closes to ``SB_HELD`` exactly when a query answer with
   ``error`` set arrived for one of its failed pages.
-* No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
-  superblock of that stream is outstanding, except that a failed page
-  waiting for room in the rewrite queue holds back only the beat of its own
-  ``page_seq``.
+* No P2L beat of a stream is sent with the ``page_seq`` of a ``PK_DATA``
+  program of an older superblock of that stream that is still outstanding.
 * The summary, pad and parity programs of a superblock's summary row never
   hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the

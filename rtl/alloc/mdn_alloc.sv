@@ -230,6 +230,7 @@ module mdn_alloc
   prog_kind_e done_kind;
   logic done_fail;
   logic done_set;
+  logic [PageSeqW-1:0] done_seq;
   logic clear_any;
   stream_e clear_stream;
   logic [BlockW-1:0] clear_sb;
@@ -391,6 +392,7 @@ module mdn_alloc
       .done_kind_i       (done_kind),
       .done_fail_i       (done_fail),
       .done_set_i        (done_set),
+      .done_seq_i        (done_seq),
       .clear_acc_i       (clear_acc[STREAM_HOST]),
       .clear_sb_i        (clear_sb),
       .open_valid_o      (open_valid_o[STREAM_HOST]),
@@ -454,6 +456,7 @@ module mdn_alloc
       .done_kind_i       (done_kind),
       .done_fail_i       (done_fail),
       .done_set_i        (done_set),
+      .done_seq_i        (done_seq),
       .clear_acc_i       (clear_acc[STREAM_GC]),
       .clear_sb_i        (clear_sb),
       .open_valid_o      (open_valid_o[STREAM_GC]),
@@ -683,6 +686,7 @@ module mdn_alloc
       .done_kind_o       (done_kind),
       .done_fail_o       (done_fail),
       .done_set_o        (done_set),
+      .done_seq_o        (done_seq),
       .err_valid_o       (cpl_err_valid),
       .err_o             (cpl_err),
       .idle_o            (cpl_idle)

@@ -73,6 +73,7 @@ module mdn_alloc_cpl
     output prog_kind_e              done_kind_o,
     output logic                    done_fail_o,
     output logic                    done_set_o,
+    output logic       [PageSeqW-1:0] done_seq_o,
 
     // Error entries and status
     output logic       err_valid_o,
@@ -402,6 +403,7 @@ module mdn_alloc_cpl
                        (cpl_q.desc.kind == PK_DATA || cpl_q.desc.kind == PK_PARITY);
   assign summary_offset = cpl_q.desc.handle[0] - cfg_i.summary_handle_base;
   assign done_set_o = summary_offset[2];
+  assign done_seq_o = cpl_q.desc.page_seq;
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;

@@ -9,6 +9,12 @@ package mdn_alloc_pkg;
   localparam int unsigned OutCountW = 8;
   localparam int unsigned RewriteQueueDepth = 4;
   localparam int unsigned ClosingSlots = 2;
+
+  // Lowest page_seq values whose outstanding data pages each stream tracks one by one, so a new
+  // superblock can fill them while the older one still programs its last rows
+  localparam int unsigned StagingGuardSeqs = 32;
+  localparam int unsigned StagingGuardW = $clog2(StagingGuardSeqs);
+  localparam int unsigned OldLowW = $clog2(ClosingSlots + 1);
   localparam int unsigned SummaryShift = 10;
   localparam int unsigned SummarySetHandles = 8;
   localparam int unsigned CreditW = 24;

@@ -72,6 +72,7 @@ module mdn_alloc_stream
     input prog_kind_e              done_kind_i,
     input logic                    done_fail_i,
     input logic                    done_set_i,
+    input logic       [PageSeqW-1:0] done_seq_i,
     input logic                    clear_acc_i,
     input logic       [BlockW-1:0] clear_sb_i,
 
@@ -138,6 +139,8 @@ module mdn_alloc_stream
   logic [OutCountW-1:0] cur_out_q;
   logic [OutCountW-1:0] cur_data_q;
   logic [OutCountW-1:0] old_data_q;
+  logic [StagingGuardSeqs-1:0] cur_low_q;
+  logic [StagingGuardSeqs-1:0][OldLowW-1:0] old_low_q;
   logic [OutCountW-1:0] cur_rw_q;
   logic [ClosingSlots-1:0] cls_valid_q;
   alloc_close_t [ClosingSlots-1:0] cls_q;
@@ -184,6 +187,8 @@ module mdn_alloc_stream
   logic rw_pending;
   logic rw_pending_old;
   logic staging_busy;
+  logic staging_low;
+  logic old_data_hit;
 
   logic cur_active;
   logic hold;
@@ -217,6 +222,10 @@ module mdn_alloc_stream
   logic data_dec;
   logic cur_data_dec;
   logic old_data_dec;
+  logic [StagingGuardSeqs-1:0] issue_low;
+  logic [StagingGuardSeqs-1:0] done_low;
+  logic [StagingGuardSeqs-1:0] push_low;
+  logic [StagingGuardSeqs-1:0] cur_low_next;
   logic [ClosingSlots-1:0] cls_dec;
   logic [ClosingSlots-1:0] cls_ready;
   logic cls_free;
@@ -321,10 +330,15 @@ module mdn_alloc_stream
   // A failed page that waits at the completion stage for room in the queue has failed
   // already, so it no longer counts as a program that may fail. Only its own beat is kept
   // until it is queued. Counting it would make the queue wait on its own entry.
+  //
+  // Outstanding data pages of older superblocks at the lowest page_seq values are known one by
+  // one, so a page placed there waits only for the page with the same page_seq.
   assign rw_pending = rewrite_valid_i && !rw_push;
   assign rw_pending_old = rw_pending && !(cur_active && rewrite_i.addr.block == sb_q);
-  assign staging_busy = (old_data_q != OutCountW'(rw_pending_old)) ||
-                        (rw_fetched_q != rw_count_q) ||
+  assign staging_low = (page_seq_q < PageSeqW'(StagingGuardSeqs));
+  assign old_data_hit = staging_low ? (old_low_q[page_seq_q[StagingGuardW-1:0]] != '0) :
+                                      (old_data_q != OutCountW'(rw_pending_old));
+  assign staging_busy = old_data_hit || (rw_fetched_q != rw_count_q) ||
                         (rw_pending && rewrite_i.page_seq == page_seq_q);
   assign cur_active = (state_q == StScan) || (state_q == StRun) || (state_q == StHandoff);
 
@@ -668,6 +682,17 @@ module mdn_alloc_stream
   assign cur_rw_dec = clear_acc_i && cur_active && clear_sb_i == sb_q;
   assign cur_out_next = cur_out_q + OutCountW'(cur_inc) - OutCountW'(cur_dec);
   assign cur_data_next = cur_data_q + OutCountW'(data_inc) - OutCountW'(cur_data_dec);
+
+  // Track the data pages at the lowest page_seq values one by one
+  always_comb begin
+    for (int s = 0; s < StagingGuardSeqs; s++) begin
+      issue_low[s] = data_inc && (out_q.page_seq == PageSeqW'(s));
+      done_low[s] = data_dec && (done_seq_i == PageSeqW'(s));
+      push_low[s] = rw_push && (rewrite_i.page_seq == PageSeqW'(s));
+      cur_low_next[s] = (cur_low_q[s] || issue_low[s]) &&
+                        !((done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc));
+    end
+  end
   assign cur_rw_next = cur_rw_q + OutCountW'(cur_rw_inc) - OutCountW'(cur_rw_dec);
 
   always_comb begin
@@ -706,6 +731,8 @@ module mdn_alloc_stream
       cur_out_q <= '0;
       cur_data_q <= '0;
       old_data_q <= '0;
+      cur_low_q <= '0;
+      old_low_q <= '0;
       cur_rw_q <= '0;
       cls_valid_q <= '0;
       cls_q <= '0;
@@ -726,6 +753,11 @@ module mdn_alloc_stream
       cur_out_q  <= cur_out_next;
       cur_data_q <= cur_data_next;
       old_data_q <= old_data_q - OutCountW'(old_data_dec);
+      cur_low_q <= cur_low_next;
+      for (int s = 0; s < StagingGuardSeqs; s++) begin
+        old_low_q[s] <= old_low_q[s] -
+            OldLowW'((done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc));
+      end
       cur_rw_q   <= cur_rw_next;
       cls_out_q  <= cls_out_next;
       cls_rw_q   <= cls_rw_next;
@@ -741,6 +773,11 @@ module mdn_alloc_stream
         cur_out_q <= '0;
         cur_data_q <= '0;
         old_data_q <= old_data_q + cur_data_next - OutCountW'(old_data_dec);
+        cur_low_q <= '0;
+        for (int s = 0; s < StagingGuardSeqs; s++) begin
+          old_low_q[s] <= old_low_q[s] + OldLowW'(cur_low_next[s]) -
+              OldLowW'((done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc));
+        end
         cur_rw_q <= '0;
       end
       if (close_active_q) begin
@@ -786,6 +823,17 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(old_data_dec && old_data_q == '0))
   `MDN_ASSERT(mdn_alloc_stream_cur_data_no_underflow, !(cur_data_dec && cur_data_q == '0 && !data_inc))
   `MDN_ASSERT(mdn_alloc_stream_pending_counted, rw_pending_old |-> old_data_q != '0)
+  `MDN_ASSERT(mdn_alloc_stream_low_within_old, old_low_q != '0 |-> old_data_q != '0)
+  for (genvar s = 0; s < StagingGuardSeqs; s++) begin : g_low_checks
+    `MDN_ASSERT(mdn_alloc_stream_low_issue_once, issue_low[s] |-> !cur_low_q[s])
+    `MDN_ASSERT(mdn_alloc_stream_low_cur_counted,
+                (done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc) |->
+                cur_low_q[s] || issue_low[s])
+    `MDN_ASSERT(mdn_alloc_stream_low_old_counted,
+                (done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc) |-> old_low_q[s] != '0)
+    `MDN_ASSERT(mdn_alloc_stream_low_old_range, old_low_q[s] <= OldLowW'(ClosingSlots))
+  end
+  `MDN_COVER(mdn_alloc_stream_cover_low_place, place && !cand_summary && old_data_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_old_data_closing, old_data_q != '0 |-> cls_valid_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_grant_wanted, slot_grant_i |-> slot_want_o)
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
