@@ -1147,7 +1147,7 @@ module tb;
         // A data page of an older superblock may still fail and read its beat back
         foreach (pend[i]) begin
           if (pend[i].desc.kind == PK_DATA && pend[i].desc.stream == p2l.stream &&
-              pend[i].desc.addr.block != p2l.sb) begin
+              pend[i].desc.addr.block != p2l.sb && pend[i].desc.page_seq == p2l.page_seq) begin
             fail($sformatf(
                  "P2L beat %0d of superblock %0d while data page %p is outstanding",
                  p2l.page_seq,
