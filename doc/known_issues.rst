@@ -99,12 +99,6 @@ top_fence_many_tags             Seeds 1 and 2, hang: LBAs 0 to 95 are written, t
                                 completed, with 212 commands outstanding in seed 1 and 240
                                 in seed 2, STATUS 0x23 and FREE_COUNT 5. Seeds 3 to 6 stop
                                 the same way between cycles 116,000 and 126,000.
-top_flush_spill_pad             Seed 1, flush too early: on a fresh drive with PAD_IDLE
-                                60,000, LBAs 0 to 80 are written and then LBAs 81 to 84
-                                with a flush right behind them. LBA 84 lands on die 0
-                                block 1 page 0, and the flush completes at cycle 23,484
-                                with dies 1 to 3 of block 1 row 0 not programmed and no
-                                parity program of that row issued.
 top_gc_record_race              Seeds 1 to 3, error 15: GC at GC_START 8 and GC_THRESHOLD
                                 4 under random reads, writes, trims and flushes of LBAs 0
                                 to 95, with DRAM reads of 10 to 200 cycles and write
