@@ -67,12 +67,12 @@ module mdn_alloc_cpl
     output alloc_rewrite_t       rewrite_o,
 
     // Finished completions reported to the streams
-    output logic                    done_valid_o,
-    output stream_e                 done_stream_o,
-    output logic       [BlockW-1:0] done_sb_o,
-    output prog_kind_e              done_kind_o,
-    output logic                    done_fail_o,
-    output logic                    done_set_o,
+    output logic                      done_valid_o,
+    output stream_e                   done_stream_o,
+    output logic       [  BlockW-1:0] done_sb_o,
+    output prog_kind_e                done_kind_o,
+    output logic                      done_fail_o,
+    output logic                      done_set_o,
     output logic       [PageSeqW-1:0] done_seq_o,
 
     // Error entries and status

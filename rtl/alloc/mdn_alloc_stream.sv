@@ -67,14 +67,14 @@ module mdn_alloc_stream
     input  logic         sum_done_i,
 
     // Completions and cleared failures of this stream
-    input logic                    done_valid_i,
-    input logic       [BlockW-1:0] done_sb_i,
-    input prog_kind_e              done_kind_i,
-    input logic                    done_fail_i,
-    input logic                    done_set_i,
+    input logic                      done_valid_i,
+    input logic       [  BlockW-1:0] done_sb_i,
+    input prog_kind_e                done_kind_i,
+    input logic                      done_fail_i,
+    input logic                      done_set_i,
     input logic       [PageSeqW-1:0] done_seq_i,
-    input logic                    clear_acc_i,
-    input logic       [BlockW-1:0] clear_sb_i,
+    input logic                      clear_acc_i,
+    input logic       [  BlockW-1:0] clear_sb_i,
 
     // Status
     output logic               open_valid_o,
@@ -713,12 +713,12 @@ module mdn_alloc_stream
     end
   end
 
-  assign handoff = (state_q == StHandoff) && cls_free;
+  assign handoff  = (state_q == StHandoff) && cls_free;
 
   // A failed page whose staged beat could not be read keeps its units mapped to it, so its
   // superblock closes held and GC never relocates or erases it
   assign held_hit = answer_valid_i && answer_i.error;
-  assign held_sb = rw_entry_q[rw_fetch_idx].addr.block;
+  assign held_sb  = rw_entry_q[rw_fetch_idx].addr.block;
   always_comb begin
     for (int c = 0; c < ClosingSlots; c++) begin
       cls_held_hit[c] = held_hit && cls_valid_q[c] && cls_q[c].sb == held_sb;
@@ -753,14 +753,14 @@ module mdn_alloc_stream
       cur_out_q  <= cur_out_next;
       cur_data_q <= cur_data_next;
       old_data_q <= old_data_q - OutCountW'(old_data_dec);
-      cur_low_q <= cur_low_next;
+      cur_low_q  <= cur_low_next;
       for (int s = 0; s < StagingGuardSeqs; s++) begin
         old_low_q[s] <= old_low_q[s] -
             OldLowW'((done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc));
       end
-      cur_rw_q   <= cur_rw_next;
-      cls_out_q  <= cls_out_next;
-      cls_rw_q   <= cls_rw_next;
+      cur_rw_q  <= cur_rw_next;
+      cls_out_q <= cls_out_next;
+      cls_rw_q  <= cls_rw_next;
       if (handoff) begin
         cls_valid_q[cls_free_idx] <= 1'b1;
         cls_q[cls_free_idx].sb <= sb_q;
@@ -821,14 +821,15 @@ module mdn_alloc_stream
   `MDN_ASSERT(mdn_alloc_stream_no_underflow, !(cur_dec && cur_out_q == '0 && cur_inc == '0))
   `MDN_ASSERT(mdn_alloc_stream_data_within, cur_data_q <= cur_out_q)
   `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(old_data_dec && old_data_q == '0))
-  `MDN_ASSERT(mdn_alloc_stream_cur_data_no_underflow, !(cur_data_dec && cur_data_q == '0 && !data_inc))
+  `MDN_ASSERT(mdn_alloc_stream_cur_data_no_underflow,
+              !(cur_data_dec && cur_data_q == '0 && !data_inc))
   `MDN_ASSERT(mdn_alloc_stream_pending_counted, rw_pending_old |-> old_data_q != '0)
   `MDN_ASSERT(mdn_alloc_stream_low_within_old, old_low_q != '0 |-> old_data_q != '0)
   for (genvar s = 0; s < StagingGuardSeqs; s++) begin : g_low_checks
     `MDN_ASSERT(mdn_alloc_stream_low_issue_once, issue_low[s] |-> !cur_low_q[s])
-    `MDN_ASSERT(mdn_alloc_stream_low_cur_counted,
-                (done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc) |->
-                cur_low_q[s] || issue_low[s])
+    `MDN_ASSERT(
+        mdn_alloc_stream_low_cur_counted,
+        (done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc) |-> cur_low_q[s] || issue_low[s])
     `MDN_ASSERT(mdn_alloc_stream_low_old_counted,
                 (done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc) |-> old_low_q[s] != '0)
     `MDN_ASSERT(mdn_alloc_stream_low_old_range, old_low_q[s] <= OldLowW'(ClosingSlots))
