@@ -313,13 +313,13 @@ Weaknesses
   ``prog_cpl_ready`` low, and the stream can need later completions to
   place the queued rewrites: a parity slot freed by a parity program, a
   program pool entry for the page ahead of it in the issue stage, a closing
-  entry, the summary programs of its last superblock, or the completion of
-  a data page of an older superblock at the same ``page_seq`` (at any
-  ``page_seq`` from 32 on). The stream no longer waits for the failed page
-  itself. Breaking the other dependencies needs room for every failed page that the scheduler can hold
-  (its 96 program pool entries), which the SRAM budget does not have. With
-  up to ten failures on each of two dies, ``top_cv_fail_repeat`` passes on
-  seeds 1 to 6.
+  entry, the summary programs of its last superblock, or a data page of an
+  older superblock with the same ``page_seq`` (with any ``page_seq`` once
+  32 pages of the new superblock are placed). The stream no longer waits for
+  the failed page itself. Breaking the other dependencies needs room for
+  every failed page that the scheduler can hold (its 96 program pool
+  entries), which the SRAM budget does not have. With 6 to 12 failures on
+  each of two dies, ``top_cv_fail_repeat`` passes on seeds 1 to 6.
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the

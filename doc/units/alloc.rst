@@ -211,11 +211,12 @@ for a page of a closing superblock with the same ``page_seq``. A page at a
 higher ``page_seq`` waits until no data page of a closing superblock is
 outstanding. A failed page leaves the count when its rewrite is queued, and
 while it waits for room in the queue the stream places no page at its
-``page_seq``. The summary, pad and parity programs of the summary row are not waited
-for, and the first stripe of the next superblock fills while they program.
-Summary pages are never held back, because they write no beat. A closing
-superblock closes when all its programs have completed and none of its
-failed pages still waits for its ``fail_clear``. The close writes the
+``page_seq``. The summary, pad and parity programs of the summary row are
+not waited for, and the first stripe of the next superblock fills while
+they program. Summary pages are never held back, because they write no
+beat. A closing superblock closes when all its programs have completed and
+none of its failed pages still waits for its ``fail_clear``. The close
+writes the
 record (read, then write with ``summary_row`` and ``data_pages``) and then
 claims ``SB_OPEN`` to ``SB_CLOSED``. ``open_valid_o`` and ``open_sb_o`` show
 the superblock a stream places into, from the open until it moves to a
