@@ -318,8 +318,9 @@ Weaknesses
   32 pages of the new superblock are placed). The stream no longer waits for
   the failed page itself. Breaking the other dependencies needs room for
   every failed page that the scheduler can hold (its 96 program pool
-  entries), which the SRAM budget does not have. With 6 to 12 failures on
-  each of two dies, ``top_cv_fail_repeat`` passes on seeds 1 to 6.
+  entries), which the SRAM budget does not have. With 6, 8, 10 or 12
+  failures on each of two dies, ``top_cv_fail_repeat`` passes on seeds 1
+  to 6.
 - The sequential write figures are counted at the write completions, from
   the completion of the first quarter of the writes to the last acceptance
   at the command port. Up to that point the host still offers writes and the
