@@ -155,6 +155,12 @@ and on ``cfg.quiesce`` (for the GC stream only once the GC unit shows that
 it has nothing more to place, ``gc_feed_idle_i``). While a stripe pad, flush or early close is active
 the stream accepts no units.
 
+A stripe pad ends at a stripe boundary, in the summary row or with the stream
+idle, but only once the page buffer holds no unit and no rewrite is queued.
+Units that wait for the next superblock therefore keep the pad, and the
+first stripe of that superblock is padded after them. A rewrite that enters
+the queue while a flush holds the stream starts the stripe pad again.
+
 A stripe pad seals the stripe at the first page it places with no rewrite
 queued, which is the page of pad-filled units or else the first ``PK_PAD``
 page. The four XOR requests of that page carry ``final_member``, so the
@@ -197,13 +203,20 @@ entries of its stream, and the stream is free to open the next one.
 Staging is one area per stream indexed by ``page_seq``, so the pages of the
 new superblock would overwrite the staged beats of the old one. Only a data
 page that fails reads its beat back (for its rewrite), so the stream places
-no data, pad or rewrite page while a closing superblock still has a
-``PK_DATA`` program outstanding or a queued rewrite has not read back its
-beat. The summary, pad and parity programs of the summary row are not waited
-for, and the first stripe of the next superblock fills while they program.
-Summary pages are never held back, because they write no beat. A closing
-superblock closes when all its programs have completed and none of its
-failed pages still waits for its ``fail_clear``. The close writes the
+no data, pad or rewrite page at the ``page_seq`` of an outstanding
+``PK_DATA`` program of a closing superblock, and none at all while a queued
+rewrite has not read back its beat. The stream tracks the outstanding data
+pages at ``page_seq`` 0 to 31 one by one, so a page placed there waits only
+for a page of a closing superblock with the same ``page_seq``. A page at a
+higher ``page_seq`` waits until no data page of a closing superblock is
+outstanding. A failed page leaves the count when its rewrite is queued, and
+while it waits for room in the queue the stream places no page at its
+``page_seq``. The summary, pad and parity programs of the summary row are
+not waited for, and the first stripe of the next superblock fills while
+they program. Summary pages are never held back, because they write no
+beat. A closing superblock closes when all its programs have completed and
+none of its failed pages still waits for its ``fail_clear``. The close
+writes the
 record (read, then write with ``summary_row`` and ``data_pages``) and then
 claims ``SB_OPEN`` to ``SB_CLOSED``. ``open_valid_o`` and ``open_sb_o`` show
 the superblock a stream places into, from the open until it moves to a
@@ -220,7 +233,10 @@ Failures
 A ``PK_DATA`` completion with ``PS_FAIL`` or ``PS_DIE_FAIL``:
 
 #. The failed descriptor enters its stream's rewrite queue (four entries).
-   A full queue holds ``prog_cpl_ready_o`` low.
+   A full queue holds ``prog_cpl_ready_o`` low. The waiting page no longer
+   counts as a data program that may fail (see Summary row and close), and
+   only its own ``page_seq`` is kept from the pages the stream places, so
+   the stream still places the queued rewrites.
 #. The block is retired by a record read and write that sets the die's
    retired bit. ``SF_FAIL`` is flagged and ``ERR_PROG_FAIL`` logged with the
    page address in ``info``.
@@ -491,6 +507,8 @@ Storage                             Size in the default build
 Page buffer, per stream             4 units of 93 bits
 Placement register, per stream      one page of 480 bits
 Rewrite queue, per stream           4 entries of 173 bits (692 bits)
+Outstanding data pages at the       32 bits and 32 counts of 2 bits
+lowest ``page_seq``, per stream     (96 bits)
 Staged LBAs of the rewrite queue,   4 entries of 128 bits (512 bits)
 per stream
 ``wr_done`` queue                   4 entries of 52 bits (208 bits)
@@ -532,8 +550,8 @@ Rules for verification
   failure and logs ``ERR_LOST`` with the failed page's address.
 * A superblock closes to ``SB_HELD`` exactly when a query answer with
   ``error`` set arrived for one of its failed pages.
-* No P2L beat of a stream is sent while a ``PK_DATA`` program of an older
-  superblock of that stream is outstanding.
+* No P2L beat of a stream is sent with the ``page_seq`` of a ``PK_DATA``
+  program of an older superblock of that stream that is still outstanding.
 * The summary, pad and parity programs of a superblock's summary row never
   hold back the pages of the next superblock of the stream.
 * ``par_desc`` comes after the descriptor and the XOR requests of the

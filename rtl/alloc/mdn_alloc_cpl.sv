@@ -67,12 +67,13 @@ module mdn_alloc_cpl
     output alloc_rewrite_t       rewrite_o,
 
     // Finished completions reported to the streams
-    output logic                    done_valid_o,
-    output stream_e                 done_stream_o,
-    output logic       [BlockW-1:0] done_sb_o,
-    output prog_kind_e              done_kind_o,
-    output logic                    done_fail_o,
-    output logic                    done_set_o,
+    output logic                      done_valid_o,
+    output stream_e                   done_stream_o,
+    output logic       [  BlockW-1:0] done_sb_o,
+    output prog_kind_e                done_kind_o,
+    output logic                      done_fail_o,
+    output logic                      done_set_o,
+    output logic       [PageSeqW-1:0] done_seq_o,
 
     // Error entries and status
     output logic       err_valid_o,
@@ -408,6 +409,7 @@ module mdn_alloc_cpl
                        (cpl_q.desc.kind == PK_DATA || cpl_q.desc.kind == PK_PARITY);
   assign summary_offset = cpl_q.desc.handle[0] - cfg_i.summary_handle_base;
   assign done_set_o = summary_offset[2];
+  assign done_seq_o = cpl_q.desc.page_seq;
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
