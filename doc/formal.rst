@@ -80,7 +80,7 @@ Proof                 Unit                         Method                     Re
 ===================== ============================ ========================== ============ ============
 ``meta``              ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       15 s
                       ``mdn_meta_table``           bitwuzla
-``alloc_issue``       ``mdn_alloc_issue``          k-induction, depth 2,      proved       6 s
+``alloc_issue``       ``mdn_alloc_issue``          k-induction, depth 2,      proved       8 s
                                                    bitwuzla
 ``gc_erase``          ``mdn_gc_scan`` and          k-induction, depth 4,      proved       18 s
                       ``mdn_gc_erase``             bitwuzla
@@ -179,10 +179,12 @@ placement rules:
 
 Program descriptors, map requests, XOR requests, P2L beats and cleared
 failures are taken whenever the solver chooses. Rewrites and pages of both
-streams are allowed. Supporting invariants (the page held by the stage has
-the streams' shape, the map queue's pointers and contents, and the counts of
-the tracked page's requests against the stage's counters) make the
-properties inductive. They are proved along with them.
+streams are allowed. Supporting invariants (the page held by the stage and
+the pages in the streams' XOR registers have the streams' shape, each slot
+serves one open stripe or one waiting parity descriptor, the map queue's
+pointers and contents, and the counts of the tracked page's requests against
+the stage's counters) make the properties inductive. They are proved along
+with them.
 
 The proof leaves out what happens after the beat and the updates leave the
 stage: the P2L staging and summary copy in ``mdn_meta_dram`` and

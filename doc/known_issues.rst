@@ -157,10 +157,7 @@ Targets not met
   (interface guide, Buffer use). A stream that sends units faster than the
   XOR datapath takes them (the GC stream in ``top_parity_two_streams``)
   waits at the port instead, and the time from its data's arrival to its
-  parity program is not bounded by the target. While a final page waits at
-  the port it also holds the allocator's shared issue stage, so the other
-  stream's pages and program descriptors wait behind it for up to the XOR
-  time of the units ahead of it.
+  parity program is not bounded by the target.
 
 - An earlier hold of final pages, built in the allocator's issue stage, made
   ``top_rb_prog_fail_last`` stop with its rebuild job of superblock 4

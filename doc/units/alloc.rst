@@ -96,14 +96,23 @@ when both offer one. For a page it sends, in parallel:
 * the P2L beat (data pages and ``PK_PAD`` pages of data rows).
 
 After the descriptor is accepted it queues one map update per unit (eight
-entries of queue). For the last data page of a stripe it sends ``par_desc``
-after the descriptor and all four XOR requests were accepted.
+entries of queue). The XOR requests and, for the last data page of a stripe,
+``par_desc`` wait in an XOR register of the page's stream, which is loaded
+with the page. The page leaves the stage once its descriptor, P2L beat and
+map updates are out, and a stream's next page is taken only when that
+stream's XOR register is empty. ``par_desc`` leaves after the descriptor
+and all four XOR requests were accepted. When both streams have one, the
+host stream goes first.
 
 The parity unit holds the XOR requests of a stripe's last page while the
 other stream's last page is being summed, and holds its data units while
-earlier units of the same stripe are (see the parity unit guide). The issue
-stage keeps that page until its requests are taken, so the other stream's
-pages wait behind it.
+earlier units of the same stripe are (see the parity unit guide). Such a
+page waits in its stream's XOR register, so only its own stream waits. The
+XOR port is offered the two registers in turn, and a request that is not
+taken gives way to the other stream's request in the next cycle. Each
+stream's request stays as offered until it is taken. Once one unit of a
+final-member page has been taken, its stream keeps the port until the
+fourth, so the parity unit sees the four units of a final page together.
 
 ================ ============================================================
 Field            Value
@@ -448,8 +457,9 @@ stream:
 * No flush, stripe pad, early close or summary row is in progress.
 * Every XOR request of the stream has retired (``xor_retired_i`` equals the
   number of requests owed).
-* The shared issue stage is empty with no map update owed. This covers both
-  streams, so one stream's traffic keeps the other from reporting idle.
+* The shared issue stage and both XOR registers are empty with no map
+  update owed. This covers both streams, so one stream's traffic keeps the
+  other from reporting idle.
 
 ``host_idle_o`` also needs the completion stage to be free with an empty
 ``wr_done`` queue. ``evt_stripe_close_o`` pulses with each accepted
@@ -498,9 +508,12 @@ Rules for verification
 * Data positions, parity positions and ``page_seq`` follow the walk above.
   ``PK_PAD`` pages of data rows take a ``page_seq`` and write a P2L beat of
   all ones.
-* XOR requests of a page go out in sector order, and pages in the order the
-  issue stage took them. The four XOR requests, the descriptor and the P2L
-  beat of a page may be accepted in any order among themselves.
+* XOR requests of a page go out in sector order, and the pages of a stream
+  in the order the issue stage took them. The two streams' requests may
+  interleave, except within a final-member page. The four XOR requests, the
+  descriptor and the P2L beat of a page may be accepted in any order among
+  themselves. Parity descriptors of one stream leave in stripe order, and
+  the two streams' descriptors in either order.
 * ``seq`` counts the accepted XOR requests of each stream from 0 after reset,
   modulo 256, with no gap.
 * When ``wr_done`` (``WD_UNITS``) is accepted, every XOR request of the

@@ -52,8 +52,10 @@ units, so that a final page is taken only when the datapath can sum it at
 once. A final pad is not held for its own slot, because it only closes its
 quarter, and the write-through then goes with the quarter's last data unit.
 Both holds wait only on units already taken, so they end whatever the port
-does. The allocator sends a page's four units back to back, so a final page
-held at the port also holds the allocator's issue stage.
+does. A held request of one stream can be replaced at the port by a request
+of the other stream, which the unit takes if no rule holds it. The
+allocator keeps each stream's request as offered until it is taken, and
+sends the four units of a final page back to back once the first is taken.
 
 A dispatcher looks at the two queue heads each cycle and issues at most one
 read burst.

@@ -384,14 +384,33 @@ module mdn_fv_alloc_issue
   localparam int unsigned MapQueueIdxW = $clog2(MapQueueDepth);
 
   logic in_stage;
-  logic [2:0] stage_xor_count;
+  logic [NumStreams-1:0] in_xor;
+  logic [2:0] watch_xor_count;
   logic [2:0] stage_map_count;
   logic [SectorsPerPage-1:0][3:0] queued;
   logic queue_shaped;
 
   assign in_stage = u_issue.busy_q && (u_issue.page_q.addr == watch_q);
-  assign stage_xor_count = u_issue.xor_count_q;
   assign stage_map_count = u_issue.map_count_q;
+
+  // The tracked page in a stream's XOR register, and its requests sent so far
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_in_xor
+    assign in_xor[stream] = u_issue.xq_valid_q[stream] && (u_issue.xq_q[stream].addr == watch_q);
+  end
+
+  assign watch_xor_count = in_xor[STREAM_GC] ? u_issue.xq_count_q[STREAM_GC] :
+      u_issue.xq_count_q[STREAM_HOST];
+
+  // An XOR register holds a page as the streams build it
+  function automatic logic xor_shaped(alloc_xor_page_t entry);
+    logic shaped;
+    shaped = (entry.addr.die < NumDies) && (entry.addr.block < NumBlocks) &&
+        (entry.addr.page < PagesPerBlock) && (entry.slot < NumSlots) && (entry.parity_die == '0);
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      shaped = shaped && (entry.handle[sector] == handle_of(entry.addr, sector));
+    end
+    return shaped;
+  endfunction
 
   for (genvar sector = 0; sector < SectorsPerPage; sector++) begin : gen_real
     assign watch_real[sector] = watch_page_q.unit_mask[sector] && !watch_page_q.lost[sector] &&
@@ -427,7 +446,6 @@ module mdn_fv_alloc_issue
 
   always_comb begin
     if (!first_q) begin
-      assert (stage_xor_count <= 3'd4);
       assert (stage_map_count <= 3'd4);
       assert (u_issue.u_map_queue.count_q <= 4'(MapQueueDepth));
       assert (queue_shaped);
@@ -436,9 +454,54 @@ module mdn_fv_alloc_issue
           + MapQueueIdxW'(u_issue.u_map_queue.count_q)));
       if (u_issue.busy_q) begin
         assert (page_shaped(u_issue.page_q));
-        if (!u_issue.page_q.xor_en) begin
-          assert (stage_xor_count == 3'd4);
+      end
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (u_issue.xq_valid_q[stream]) begin
+          assert (xor_shaped(u_issue.xq_q[stream]));
+          assert (u_issue.xq_count_q[stream] <= 3'd4);
+          assert (slot_busy_q[u_issue.xq_q[stream].slot]);
+          assert (u_issue.xq_count_q[stream] != 3'd4 || u_issue.xq_q[stream].final_page);
         end
+        if (in_xor[stream]) begin
+          assert (watch_seen_q);
+          assert (!watch_par_q);
+          assert (watch_page_q.stream == stream_e'(stream));
+          assert (watch_page_q.slot == u_issue.xq_q[stream].slot);
+          assert (watch_page_q.first == u_issue.xq_q[stream].first);
+          assert (watch_page_q.final_page == u_issue.xq_q[stream].final_page);
+          assert (watch_page_q.xor_final == u_issue.xq_q[stream].xor_final);
+          assert (watch_page_q.xor_en || watch_page_q.final_page);
+          if (!watch_page_q.xor_en) begin
+            assert (u_issue.xq_count_q[stream] == 3'd4);
+          end
+          for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+            assert (u_issue.xq_q[stream].pad[sector] == (watch_page_q.kind == PK_PAD
+                || (watch_page_q.kind == PK_DATA && !watch_page_q.unit_mask[sector])));
+          end
+        end
+      end
+      // Each slot serves one stripe, so a parity descriptor names no other page's slot
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (stripe_open_q[stream]) begin
+          assert (slot_busy_q[stripe_slot_q[stream]]);
+          if (stripe_open_q[1-stream]) begin
+            assert (stripe_slot_q[stream] != stripe_slot_q[1-stream]);
+          end
+        end
+        if (u_issue.xq_valid_q[stream]) begin
+          if (u_issue.xq_q[stream].final_page) begin
+            assert (!stripe_open_q[stream]);
+            if (stripe_open_q[1-stream]) begin
+              assert (u_issue.xq_q[stream].slot != stripe_slot_q[1-stream]);
+            end
+          end else begin
+            assert (stripe_open_q[stream]);
+            assert (u_issue.xq_q[stream].slot == stripe_slot_q[stream]);
+          end
+        end
+      end
+      if (u_issue.xq_valid_q == 2'b11) begin
+        assert (u_issue.xq_q[STREAM_HOST].slot != u_issue.xq_q[STREAM_GC].slot);
       end
       if (in_stage) begin
         assert (watch_seen_q);
@@ -453,16 +516,13 @@ module mdn_fv_alloc_issue
         assert (watch_page_q.p2l_en == u_issue.page_q.p2l_en);
         assert (watch_page_q.unit_mask == u_issue.page_q.unit_mask);
         assert (watch_page_q.lost == u_issue.page_q.lost);
-        if (stage_xor_count != 3'd4) begin
-          assert (!watch_par_q);
-        end
         if (!u_issue.desc_done_q) begin
           assert (stage_map_count == 3'd0);
         end
       end
       for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
-        assert (xor_hits_q[sector] == HitW'(watch_seen_q && watch_page_q.xor_en && !(in_stage
-            && stage_xor_count <= 3'(sector))));
+        assert (xor_hits_q[sector] == HitW'(watch_seen_q && watch_page_q.xor_en && !((in_xor != '0)
+            && watch_xor_count <= 3'(sector))));
         assert (4'(map_hits_q[sector]) + queued[sector] == 4'(watch_seen_q && watch_real[sector]
             && !(in_stage && stage_map_count <= 3'(sector))));
       end

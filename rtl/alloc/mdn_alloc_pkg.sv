@@ -57,6 +57,18 @@ package mdn_alloc_pkg;
     logic [SectorsPerPage-1:0][EntryW-1:0]  aux;
   } alloc_page_t;
 
+  // XOR requests and parity descriptor of one page, kept per stream in the issue stage
+  typedef struct packed {
+    page_addr_t                             addr;
+    logic [SlotW-1:0]                       slot;
+    logic                                   first;
+    logic                                   final_page;
+    logic                                   xor_final;
+    logic [DieW-1:0]                        parity_die;
+    logic [SectorsPerPage-1:0]              pad;
+    logic [SectorsPerPage-1:0][HandleW-1:0] handle;
+  } alloc_xor_page_t;
+
   // Failed data page waiting to be placed again
   typedef struct packed {
     logic [ProgPoolIdxW-1:0]                pool_idx;

@@ -537,6 +537,22 @@ module tb;
     errors++;
   endfunction
 
+  // Oldest expected parity descriptor of a stream, or -1. The streams' descriptors may leave
+  // in either order.
+  function automatic int par_front(stream_e stream);
+    foreach (exp_par[i]) begin
+      if (exp_par[i].desc.stream == stream) return i;
+    end
+    return -1;
+  endfunction
+
+  // Whether a stream's next parity descriptor closes a data row (true when none is expected)
+  function automatic bit par_front_data_row(stream_e stream);
+    int at;
+    at = par_front(stream);
+    return (at < 0) || exp_par[at].data_row;
+  endfunction
+
   // Build the data positions of one row from the member mask and rotation
   function automatic void build_template(int sb, logic [MaxDies-1:0] member, int rot);
     int len;
@@ -1109,16 +1125,26 @@ module tb;
         xor_due[st].push_back(cycle + $urandom_range(xor_lat_max));
         xor_sent[st]++;
       end
-      while (exp_xor.size() > 0 && rx_xor.size() > 0) begin
+      // The streams' requests interleave at the port, so match each against its own stream
+      while (rx_xor.size() > 0) begin
         xor_req_t e;
         xor_req_t r;
         int page_id;
         int seq_full;
         bit data_row;
-        e = exp_xor.pop_front();
+        int at;
+        at = -1;
+        foreach (exp_xor[i]) begin
+          if (at < 0 && exp_xor[i].stream == rx_xor[0].stream) at = i;
+        end
+        if (at < 0) break;
+        e = exp_xor[at];
+        page_id = exp_xor_page[at];
+        data_row = exp_xor_data_row[at];
+        exp_xor.delete(at);
+        exp_xor_page.delete(at);
+        exp_xor_data_row.delete(at);
         r = rx_xor.pop_front();
-        page_id = exp_xor_page.pop_front();
-        data_row = exp_xor_data_row.pop_front();
         seq_full = rx_xor_seq.pop_front();
         e.seq = r.seq;
         // A stripe pad may seal its stripe at this page: all four requests are final, and the
@@ -1241,8 +1267,8 @@ module tb;
         end
         par_data_row[{
           par_desc.addr.die, par_desc.addr.block, par_desc.addr.page
-        }] = (exp_par.size() == 0) || exp_par[0].data_row;
-        if (sum_hold > 0 && exp_par.size() > 0 && !exp_par[0].data_row) begin
+        }] = par_front_data_row(par_desc.stream);
+        if (sum_hold > 0 && !par_front_data_row(par_desc.stream)) begin
           pend[$].due = cycle + sum_hold;
         end
 
@@ -1259,15 +1285,18 @@ module tb;
           pend[$].due = cycle + 200;
           second_step = 3;
         end
-        if (par_desc.stream == STREAM_HOST && (exp_par.size() == 0 || exp_par[0].data_row)) begin
+        if (par_desc.stream == STREAM_HOST && par_front_data_row(STREAM_HOST)) begin
           host_parity_out++;
         end
         sb_out[int'(par_desc.addr.block)]++;
       end
-      while (exp_par.size() > 0 && rx_par.size() > 0) begin
+      while (rx_par.size() > 0 && par_front(rx_par[0].desc.stream) >= 0) begin
         tb_par_t e;
         tb_rx_par_t r;
-        e = exp_par.pop_front();
+        int at;
+        at = par_front(rx_par[0].desc.stream);
+        e = exp_par[at];
+        exp_par.delete(at);
         r = rx_par.pop_front();
         if (e.desc != r.desc) fail($sformatf("parity descriptor %p, expected %p", r.desc, e.desc));
         if (e.full && e.units_cycle > 0) begin
