@@ -338,6 +338,13 @@ Tests                          What they cover
                                XOR port together: each parity program
                                measured from its stripe's last unit at the
                                port
+``top_parity_gc_host_padded``  The stimulus of ``top_parity_gc_host_latency``
+                               with the stripes that end in pad units
+                               counted too, each timed from the last buffer
+                               read beat of its data units, less the parity
+                               die's busy cycles, against 1,200 cycles.
+                               Full and padded stripes have a ``MEASURE``
+                               line each, and both kinds must be reached
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and

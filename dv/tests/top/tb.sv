@@ -581,6 +581,7 @@ module tb;
   `MDN_TB_TEST(cv_gc_not_empty)
   `MDN_TB_TEST(cv_fail_repeat)
   `MDN_TB_TEST(parity_two_streams)
+  `MDN_TB_TEST(parity_gc_host_padded)
 
   // Failed page whose staged LBAs cannot be read back
   `MDN_TB_TEST(fail_staging_lost)

@@ -504,3 +504,112 @@ task automatic test_parity_two_streams();
   end
   read_all(220);
 endtask
+
+// Random host writes while GC relocates, as in parity_gc_host_latency, with
+// the stripes that end in pad units counted too. Such a stripe is timed from
+// the last buffer read beat of its data units, because its pad units are
+// never read. A stripe closed by a pad page after its last data page must
+// still have its parity program within the target of that beat, so the pad
+// pages and the parity descriptor must not wait behind the other stream's
+// final page.
+task automatic test_parity_gc_host_padded();
+  longint unsigned since;
+  longint unsigned worst[2];
+  int unsigned measured[2];
+  string worst_text[2];
+  if (NumBlocks > 8) begin
+    report_error("tb: parity_gc_host_padded runs in the proof build only");
+    return;
+  end
+  gc_world(128, 4, 8);
+  parity_conditions();
+  cfg.pad_idle = 16'hFFFF;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  write_range(0, 96);
+  drain();
+
+  // Send 80 random writes, at most 24 outstanding, while GC relocates
+  since = mdn_tb_pkg::cycle;
+  for (int unsigned index = 0; index < 80; index++) begin
+    int unsigned count;
+    count = $urandom_range(8, 1);
+    ports_wait_below(24);
+    u_host.write($urandom_range(96 - count), count);
+  end
+  u_host.flush();
+  drain(400_000);
+  $display("tb: cycle %0d, writes done, %0d victims picked", mdn_tb_pkg::cycle,
+           gc_model.picks.size());
+
+  // Time each parity program from the last data beat of its row, split by padding
+  worst = '{0, 0};
+  measured = '{0, 0};
+  worst_text = '{"", ""};
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event parity;
+    longint unsigned start;
+    longint unsigned idle;
+    bit padded;
+    parity = chan_events[index];
+    if (parity.kind != mdn_tb_chan_event::KIND_PARITY || parity.issue_cycle < since) begin
+      continue;
+    end
+    start = 0;
+    padded = 1'b0;
+    foreach (chan_events[other]) begin
+      mdn_tb_chan_event member;
+      longint unsigned first;
+      longint unsigned last;
+      member = chan_events[other];
+      first = member.issue_cycle < parity.issue_cycle ? member.issue_cycle : parity.issue_cycle;
+      last = member.issue_cycle < parity.issue_cycle ? parity.issue_cycle : member.issue_cycle;
+      if (!(member.kind inside {mdn_tb_chan_event::KIND_DATA, mdn_tb_chan_event::KIND_GC_DATA,
+                                mdn_tb_chan_event::KIND_PAD}) ||
+          member.cmd.block != parity.cmd.block || member.cmd.page != parity.cmd.page ||
+          member.die / GroupWidth != parity.die / GroupWidth ||
+          ports_erased_between(parity.cmd.block, first, last)) begin
+        continue;
+      end
+      for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+        longint unsigned beat;
+        if (member.cmd.handle[sector] == cfg.pad_handle) begin
+          padded = 1'b1;
+          continue;
+        end
+        beat = ports_last_beat(member.cmd.handle[sector], parity.issue_cycle);
+        if (beat > start) begin
+          start = beat;
+        end
+      end
+    end
+    if (start == 0) begin
+      continue;
+    end
+    measured[padded]++;
+    idle = (parity.issue_cycle - start) - bench_check.busy_cycles(parity.die, start,
+                                                                  parity.issue_cycle);
+    $display("tb: %s stripe of block %0d row %0d: last data beat at cycle %0d, parity issued at %0d, %0d cycles with the die idle",
+             padded ? "padded" : "full", parity.cmd.block, parity.cmd.page, start,
+             parity.issue_cycle, idle);
+    if (idle > worst[padded]) begin
+      worst[padded] = idle;
+      worst_text[padded] = $sformatf("block %0d row %0d", parity.cmd.block, parity.cmd.page);
+    end
+  end
+  $display("tb: %0d full and %0d padded stripes measured", measured[0], measured[1]);
+  $display("MEASURE top_parity_gc_host_full_max=%0d", worst[0]);
+  $display("MEASURE top_parity_gc_host_padded_max=%0d", worst[1]);
+  if (measured[0] == 0 || measured[1] == 0 || gc_model.picks.size() == 0) begin
+    report_error("tb: no padded or no full stripe measured, or no victim picked");
+  end
+  for (int padded = 0; padded < 2; padded++) begin
+    if (worst[padded] > ParityTarget) begin
+      report_error($sformatf("tb: parity program of the %s stripe of %s %0d cycles after its last data beat with the die idle, target %0d",
+                             padded ? "padded" : "full", worst_text[padded], worst[padded],
+                             ParityTarget));
+    end
+  end
+  read_all(96);
+endtask
