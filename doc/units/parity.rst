@@ -55,7 +55,8 @@ Both holds wait only on units already taken, so they end whatever the port
 does. A held request of one stream can be replaced at the port by a request
 of the other stream, which the unit takes if no rule holds it. The
 allocator keeps each stream's request as offered until it is taken, and
-sends the four units of a final page back to back once the first is taken.
+once the first unit of a final page is taken it offers nothing else until
+the fourth is taken.
 
 A dispatcher looks at the two queue heads each cycle and issues at most one
 read burst.
