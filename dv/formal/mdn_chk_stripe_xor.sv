@@ -29,12 +29,15 @@ module mdn_chk_stripe_xor
   logic p2l_seen[page_key_t];
   logic [SectorsPerPage-1:0] held_real;
   page_key_t held_key;
+  page_key_t load_key;
   page_key_t beat_key;
   logic [SectorsPerPage-1:0] beat_bad;
+  logic [SectorsPerPage-1:0] beat_wrong;
   logic xor_over;
   logic par_short;
 
   assign held_key = {held_page_i.stream, held_page_i.addr.block, held_page_i.page_seq};
+  assign load_key = {page_i.stream, page_i.addr.block, page_i.page_seq};
   assign beat_key = {p2l_i.stream, p2l_i.sb, p2l_i.page_seq};
 
   for (genvar sector = 0; sector < SectorsPerPage; sector++) begin : gen_real
@@ -60,6 +63,8 @@ module mdn_chk_stripe_xor
         end
       end
       if (load_i) begin
+        // Forget the beat of an earlier use of the same superblock
+        p2l_seen.delete(load_key);
         if (page_i.first) begin
           pages[page_i.slot] = 0;
           for (int sector = 0; sector < SectorsPerPage; sector++) begin
@@ -106,6 +111,16 @@ module mdn_chk_stripe_xor
     end
   end
 
+  // A P2L beat that leaves after some of its page's map updates names their LBAs too
+  always_comb begin
+    beat_wrong = '0;
+    if (p2l_fire_i && beat_key == held_key && !held_page_i.rewrite) begin
+      for (int sector = 0; sector < SectorsPerPage; sector++) begin
+        beat_wrong[sector] = held_real[sector] && (p2l_i.lba[sector] != held_page_i.lba[sector]);
+      end
+    end
+  end
+
   // Each page's unit enters its slot once, and all have entered before the parity descriptor
   mdn_chk_stripe_xor_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xor_fire_i |-> !xor_over)
@@ -121,6 +136,10 @@ module mdn_chk_stripe_xor
   mdn_chk_stripe_p2l_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) map_push_i |-> beat_bad == '0)
   else $error("mdn stripe P2L: map update and P2L beat disagree");
+
+  mdn_chk_stripe_p2l_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p2l_fire_i |-> beat_wrong == '0)
+  else $error("mdn stripe P2L: P2L beat and its page's LBAs disagree");
 
 endmodule
 

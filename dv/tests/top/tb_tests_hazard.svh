@@ -606,6 +606,31 @@ task automatic test_hz_flag_prompt();
   end
   gc_model.sbs[0].flag_maybe = 1'b1;
   write_lbas(1, per_sb - 1);
+
+  // Find the superblock that the write of LBA 0 was programmed into. GC can
+  // relocate the LBA before the writes drain, so its pick and record are
+  // checked as soon as it is picked.
+  sb = NumBlocks;
+  while (sb == NumBlocks && mdn_tb_pkg::cycle - injected_at < 200_000) begin
+    foreach (chan_events[index]) begin
+      if (sb == NumBlocks && chan_events[index].kind == mdn_tb_chan_event::KIND_DATA &&
+          chan_events[index].issue_cycle >= injected_at &&
+          chan_events[index].cmd.handle[0] == handle) begin
+        sb = chan_events[index].cmd.block;
+      end
+    end
+    if (sb == NumBlocks) begin
+      step();
+    end
+  end
+  if (sb == NumBlocks) begin
+    report_error("tb: the write of LBA 0 was never programmed");
+    return;
+  end
+  expect_prompt_pick(sb, injected_at, "unprotected stripe");
+  if (!recon_model.read_record(sb).flags[RecFlagUnprotected]) begin
+    report_error($sformatf("tb: the record of superblock %0d does not carry the unprotected flag", sb));
+  end
   drain();
   u_fw.read_log();
   unprotected = count_logged(ERR_SRC_ALLOC, ERR_UNPROTECTED);
@@ -615,11 +640,6 @@ task automatic test_hz_flag_prompt();
     report_error($sformatf("tb: %0d unprotected-stripe entries after a parity read given up, expected 1",
                            unprotected));
   end
-  sb = block_of(0);
-  if (!recon_model.read_record(sb).flags[RecFlagUnprotected]) begin
-    report_error($sformatf("tb: the record of superblock %0d does not carry the unprotected flag", sb));
-  end
-  expect_prompt_pick(sb, injected_at, "unprotected stripe");
   wait_erased(sb, injected_at, 300_000, ok);
   $display("tb: %0d stripes of unprotected superblocks left out of the parity check",
            stripes.unprotected_skipped);
