@@ -545,7 +545,10 @@ Tests                             What they cover
                                   next open. Each new superblock must hold
                                   every unretired die, or every one but that
                                   die, both must be seen, and every LBA must
-                                  read back
+                                  read back. A trial whose failure lands on
+                                  a pad or summary page of a closing
+                                  superblock with no open after it is
+                                  skipped
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has

@@ -336,6 +336,8 @@ task automatic test_pr_open_die_mask();
   int unsigned row;
   longint unsigned start;
   longint unsigned failed_at;
+  mdn_tb_chan_event::kind_e failed_kind;
+  int unsigned skipped;
   logic [MaxDies-1:0] unretired;
   sb_record_t record;
   mdn_ref_layout layout;
@@ -353,6 +355,7 @@ task automatic test_pr_open_die_mask();
   next_lba = 16;
   with_die = 0;
   without_die = 0;
+  skipped = 0;
 
   for (int unsigned trial = 0; trial < trials; trial++) begin
     // Fail the next row of a data die of group 0 in the host stream's superblock
@@ -397,9 +400,11 @@ task automatic test_pr_open_die_mask();
     next_lba += 4 * layout.data_per_row;
     drain();
     failed_at = 0;
+    failed_kind = mdn_tb_chan_event::KIND_DATA;
     foreach (chan_events[index]) begin
       if (chan_events[index].status == CST_PROG_FAIL && chan_events[index].issue_cycle > start) begin
         failed_at = chan_events[index].done_cycle;
+        failed_kind = chan_events[index].kind;
       end
     end
     flash.program_fail_at.delete();
@@ -422,6 +427,18 @@ task automatic test_pr_open_die_mask();
         $display("tb: trial %0d, the rewrite opened superblock %0d at cycle %0d", trial, opened_sb,
                  meta_record_reads[index].cycle);
       end
+    end
+
+    // A failed pad or summary page of a closing superblock places no rewrite, and the stream
+    // may have opened its next superblock before the failure reported. Such a trial has no
+    // open to race the clear, so let the die back in and go on.
+    if (!opened && failed_kind != mdn_tb_chan_event::KIND_DATA) begin
+      $display("tb: trial %0d, die %0d failed on a %s page of the closing superblock %0d, skipped",
+               trial, die, failed_kind.name(), current);
+      u_fw.write_reg(RegDieCommand, DieCommandClearExclusion);
+      drain();
+      skipped++;
+      continue;
     end
 
     // Otherwise a page of writes opens a new host superblock, and the clear follows its record read
@@ -469,7 +486,8 @@ task automatic test_pr_open_die_mask();
                              opened_sb, record.member[NumDies-1:0], unretired[NumDies-1:0], die));
     end
   end
-  $display("tb: %0d opens took the cleared die, %0d left it out", with_die, without_die);
+  $display("tb: %0d opens took the cleared die, %0d left it out, %0d trials skipped", with_die,
+           without_die, skipped);
   if (with_die == 0 || without_die == 0) begin
     pair_not_reached("the clears did not fall on both sides of an open");
   end
