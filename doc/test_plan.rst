@@ -350,6 +350,13 @@ Tests                          What they cover
                                XOR port together: each parity program
                                measured from its stripe's last unit at the
                                port
+``top_parity_gc_host_padded``  The stimulus of ``top_parity_gc_host_latency``
+                               with the stripes that end in pad units
+                               counted too, each timed from the last buffer
+                               read beat of its data units, less the parity
+                               die's busy cycles, against 1,200 cycles.
+                               Full and padded stripes have a ``MEASURE``
+                               line each, and both kinds must be reached
 ============================== =============================================
 
 The runs in the default build (``top_gc_fill_def`` and
@@ -550,7 +557,10 @@ Tests                             What they cover
                                   next open. Each new superblock must hold
                                   every unretired die, or every one but that
                                   die, both must be seen, and every LBA must
-                                  read back
+                                  read back. A trial whose failure lands on
+                                  a pad or summary page of a closing
+                                  superblock with no open after it is
+                                  skipped
 ``top_sp_two_streams_close``      GC relocates two superblocks while the host
                                   writes seven stripes, each final page sent
                                   0 to 1,200 cycles after a GC stripe has
