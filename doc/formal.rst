@@ -373,6 +373,13 @@ victim taken in that cycle from the victim itself, and the proof holds with
 no assumption on when victims arrive. With the old offset restored in a copy,
 bounded model checking finds the fault within 16 cycles.
 
+The proof build has 8 superblocks, so the offset of a victim in a beat cannot
+wrap in the 12-bit superblock field. The default and wide builds fill that
+field with 4,096 superblocks, where a wrapped offset would put superblocks 0
+and 1 on the two pad slots of the last word, whose counts read zero. The stage
+therefore keeps the borrow of the offset, and only simulation checks this
+case (``top_cv_fail_repeat_def``).
+
 Host update racing a relocation (``map_race``)
 ----------------------------------------------
 

@@ -74,7 +74,7 @@ module mdn_gc_erase
   logic e1_first_q;
   logic e1_last_q;
   logic [SbPerWord-1:0][ValidCountW-1:0] e1_count_q;
-  logic [BlockW-1:0] e1_diff_q[NumEraseSlots];
+  logic [BlockW:0] e1_diff_q[NumEraseSlots];
 
   // Issue
   logic er_active_q;
@@ -139,12 +139,13 @@ module mdn_gc_erase
     if (view_valid_i) begin
       e1_count_q <= view_count_i;
       // Take the offset of a victim taken this cycle from the victim itself, because its slot
-      // still names the superblock before it and the pass can start in this very beat
+      // still names the superblock before it and the pass can start in this very beat. Keep the
+      // borrow, or superblocks 0 and 1 of a table of 4,096 fall on the pad slots of the last word.
       for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
         if (victim_take && (free_slot == EraseIdxW'(slot))) begin
-          e1_diff_q[slot] <= victim_i.sb - view_base_i;
+          e1_diff_q[slot] <= {1'b0, victim_i.sb} - {1'b0, view_base_i};
         end else begin
-          e1_diff_q[slot] <= sb_q[slot] - view_base_i;
+          e1_diff_q[slot] <= {1'b0, sb_q[slot]} - {1'b0, view_base_i};
         end
       end
     end
@@ -152,7 +153,7 @@ module mdn_gc_erase
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
-      slot_hit[slot]  = e1_valid_q && (e1_diff_q[slot] < BlockW'(SbPerWord));
+      slot_hit[slot]  = e1_valid_q && (e1_diff_q[slot] < (BlockW + 1)'(SbPerWord));
       slot_zero[slot] = 1'b0;
       for (int unsigned entry = 0; entry < SbPerWord; entry++) begin
         if (e1_diff_q[slot][2:0] == 3'(entry)) begin
