@@ -291,6 +291,12 @@ Tests                          What they cover
                                programs. Every write must complete and read
                                back, and a full rewrite queue must log
                                error 13 (listed in the known issues)
+``top_cv_fail_repeat_def``     The same in the default build, whose 4,096
+                               superblocks fill the superblock field. The
+                               summary page of superblock 0 and a second
+                               page of its stripe fail, so GC relocates
+                               nothing from it. It must not be erased,
+                               and its LBAs must read back
 ============================== =============================================
 
 GC tests
