@@ -442,8 +442,6 @@ module tb;
   `include "tb_tests_spec.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_table.svh"
-  `include "tb_tests_ports.svh"
-  `include "tb_tests_l2p_order.svh"
 
   // Pick the test named by +test=
   bit test_chosen;
@@ -623,6 +621,11 @@ module tb;
   `MDN_TB_TEST(l2p_victim_erased)
 
 `undef MDN_TB_TEST
+
+  // Port fault cases and their monitors stand after the other tests' processes, so that they
+  // leave the random streams of the earlier tests as they were
+  `include "tb_tests_ports.svh"
+  `include "tb_tests_l2p_order.svh"
 
   `include "tb_cover_probes.svh"
 
