@@ -105,17 +105,6 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75,
                                 cycles, against the completion bound of 150,000 cycles at
                                 reads of 1,000 to 4,000 cycles. See the degraded reads
                                 that hold back host writes under Weaknesses.
-top_parity_padded_latency       Seeds 4 and 8, parity target missed on summary rows: in
-                                the input of top_parity_gc_host_latency, the stripe of a
-                                host superblock's summary row (one summary page and two
-                                pad pages) has its parity program issued about 2,100
-                                cycles after the last buffer read beat of its summary
-                                units, with the parity die busy for 200 to 700 of them
-                                (seed 4: superblock 6 row 7, last beat at cycle 171,414,
-                                pad pages at 171,414 and 171,426, parity at 173,508, die
-                                busy 219 cycles, 1,863 cycles against 1,200). At seed 1 a
-                                GC stripe closed by a pad page misses it by more (2,334
-                                cycles). Stripes without pad units stay within 64 cycles.
 =============================== ==========================================================
 
 Seed sweep

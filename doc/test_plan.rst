@@ -50,7 +50,9 @@ Runs in the long manifest                Reason
 ``top_rb_degraded_read`` seed 2,
 ``top_pr_l2p_writeback`` seed 2,
 ``top_rand_rw_narrow`` seed 2,
-``top_fail_staging_lost`` seed 2
+``top_fail_staging_lost`` seed 2,
+``top_gc_record_race`` seeds 2 and 3,
+``top_fence_many_tags`` seed 2
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
 ``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
