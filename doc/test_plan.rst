@@ -292,7 +292,7 @@ Tests                          What they cover
                                with the failure threshold off and slow
                                programs. Every write must complete and read
                                back, and a full rewrite queue must log
-                               error 13 (listed in the known issues)
+                               error 13
 ``top_cv_fail_repeat_def``     The same in the default build, whose 4,096
                                superblocks fill the superblock field. The
                                summary page of superblock 0 and a second
