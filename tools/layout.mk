@@ -14,8 +14,10 @@ GATES_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RV
 .PHONY: $(addprefix pnr-,$(LAYOUT_UNITS)) $(addprefix eqcheck-,$(LAYOUT_UNITS))
 .PHONY: $(addprefix synth-,$(LAYOUT_UNITS)) $(addprefix figures-,$(LAYOUT_UNITS)) figures-whole
 
-# Stock flow with laypnr as its OpenROAD executable, for design $(1) from netlist $(2) in folder $(3)
-layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# Stock flow with laypnr as its OpenROAD executable, for design $(1) from netlist $(2) in folder $(3).
+# The flow runs serially (-j1): under the job server of make pnr it started steps before the
+# files of earlier steps were written and stopped at the floorplan.
+layout_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(3) FLOW_HOME=$(FLOW_HOME) \
   OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(LAYOUT_CORES)
 
