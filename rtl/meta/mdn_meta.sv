@@ -121,6 +121,11 @@ module mdn_meta
   localparam int unsigned DropCountW = 16;
 
   // Valid-count buffer to table
+  cfg_t                            cfg_unit;
+  logic         [    AxiAddrW-1:0] record_base_q;
+  logic         [    AxiAddrW-1:0] staging_base_q;
+  logic         [    AxiAddrW-1:0] table_base_q;
+  logic         [    AxiAddrW-1:0] buffer_base_q;
   logic                            vc_pop_valid;
   logic                            vc_pop_ready;
   logic         [      BlockW-1:0] vc_pop_sb;
@@ -224,11 +229,36 @@ module mdn_meta
       .img_error_i      (img_error)
   );
 
+  // Register the DRAM and buffer bases. The units' address adds are 40 bits wide and must start
+  // at a flop, not at the configuration port. A base changes only by an APB write, which takes
+  // two cycles, so no command that follows the write sees the cycle of delay.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_base_q <= '0;
+      staging_base_q <= '0;
+      table_base_q <= '0;
+      buffer_base_q <= '0;
+    end else begin
+      record_base_q <= cfg_i.record_base;
+      staging_base_q <= cfg_i.staging_base;
+      table_base_q <= cfg_i.table_base;
+      buffer_base_q <= cfg_i.buffer_base;
+    end
+  end
+
+  always_comb begin
+    cfg_unit = cfg_i;
+    cfg_unit.record_base = record_base_q;
+    cfg_unit.staging_base = staging_base_q;
+    cfg_unit.table_base = table_base_q;
+    cfg_unit.buffer_base = buffer_base_q;
+  end
+
   // Records, P2L staging and table image in DRAM
   mdn_meta_dram u_dram (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
+      .cfg_i             (cfg_unit),
       .p2l_valid_i       (p2l_valid_i),
       .p2l_ready_o       (p2l_ready_o),
       .p2l_i             (p2l_i),
@@ -293,7 +323,7 @@ module mdn_meta
   mdn_meta_copy u_copy (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_unit),
       .sum_req_valid_i (sum_req_valid_i),
       .sum_req_ready_o (sum_req_ready_o),
       .sum_req_i       (sum_req_i),

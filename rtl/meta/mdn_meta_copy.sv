@@ -90,7 +90,6 @@ module mdn_meta_copy
   logic chunks_done_q;
   logic [BOutW-1:0] b_out_q;
   logic b_fire;
-  logic [AxiAddrW-1:0] buffer_base_q;
 
   // Hold ready low until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,16 +236,6 @@ module mdn_meta_copy
       .count_o     (fifo_count)
   );
 
-  // Register the buffer base, so that the 40-bit address add starts at a flop and not at the
-  // configuration port
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_base_q <= '0;
-    end else begin
-      buffer_base_q <= cfg_i.buffer_base;
-    end
-  end
-
   // Write one eight-beat chunk once its data beats are buffered
   assign aw_issue = (cstate_q == C_RUN) && !chunks_done_q && !aw_valid_q && !w_active_q &&
                     (fifo_count >= FifoCountW'(wr_data_beats));
@@ -272,7 +261,7 @@ module mdn_meta_copy
         aw_q <= '{
             id: WidSummary,
             addr:
-            buffer_base_q
+            cfg_i.buffer_base
             +
             AxiAddrW
             '(
