@@ -694,26 +694,31 @@ Weaknesses
   pending-program records of the scheduler are found by NAND address, which
   a read learns only from the map. Reports also arrive out of order across
   dies, so two pending writes of one LBA would need an order key.
-- Holding lines in the map cache instead needs these parts, which were
-  worked out and not built. A pin count per line (four 8-bit counts fit the
-  32 unused bits of the default build's tag macros) is raised by a
-  reservation for every host and GC unit before its program is accepted and
-  lowered at the program's good report. A failed page keeps its pins until
-  its rewrite reports, which the scheduler's reuse of the pool entry
-  allows. The reservation is made at the allocator's unit intake, where a
-  refusal holds no program completion, and it is refused when it would
-  leave a set with no unpinned way. The refused unit pads the stream's open page, so that
-  reserved units in the page buffer reach NAND. Fills then always find a
-  way and the map cache never waits on a report, which breaks the loop of
-  the fix above. The release needs the LBAs of each reported page,
-  which neither the completion nor the allocator keeps: either the
-  scheduler's program pool carries them in the descriptor (96 x 128 bits
-  more, about nine more ``fakeregfile_32x46``), or a table indexed by the
-  pool index does, which needs the scheduler to free an entry only once
-  its completion has been taken. ``MAP_CLEAN`` waits for each pinned line
-  it meets, and refuses reservations for that line until it has been
-  written, so that it ends under steady updates of one line. The map cache
-  protocol models need the reservation, the release and the refusal.
+- Holding lines in the map cache instead was built as a trial and is not
+  in the design. A pin count per map-cache line is raised by a reservation
+  for every host and GC unit before its program is accepted and lowered at
+  the program's good report, and a pinned line is never written back or
+  evicted. The counts do not fit the tag macros (the default build's tag
+  array has 4 spare bits a set, and wider words give 128.44 KiB, over the
+  SRAM budget), so the trial kept them in a flop table of 32 lines. A
+  refused reservation pads the open page and tries again, the release reads
+  the page's LBAs back from the P2L staging, ``MAP_CLEAN`` waits for each
+  pinned line it meets, and an erase waits for a write-back pass that began
+  after its superblock's count was seen at zero. With it
+  ``top_l2p_evict_pending``, ``top_l2p_victim_erased`` and seeds 1 to 3 of
+  ``top_reset_reload`` passed, but these stayed open. The counts must tell
+  reserved units from accepted programs, or host units waiting for a
+  superblock hold the pass that holds the erase that would free one. GC
+  must never be refused on account of host reservations, so the host needs
+  its own limits per set. A failed page whose rewrite needs a new
+  superblock while two or fewer are free closes a loop through the erase
+  wait, and a rewrite whose staged LBAs cannot be read leaves its line
+  pinned for good, so that ``MAP_CLEAN`` never ends. Seed 4 of
+  ``top_reset_reload`` then met the valid counts of the saved table
+  disagreeing with the L2P table (error 15 after the load), and
+  ``top_pr_l2p_writeback`` failed. The reservation stage took one unit at
+  a time, and sequential writes fell to 11.90 and 12.48 bytes per cycle,
+  just above the 11.26 of the target.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
