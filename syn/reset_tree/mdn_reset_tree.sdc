@@ -4,12 +4,12 @@
 set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Reset budget of a unit. Each unit is laid out with its rst_ni arriving at most a fifth of the
-# period after the clock edge and at the earliest with it, so the tree from the synchronizer to
-# every unit pin must stay inside that window.
-set port_budget [expr {$clock_period * 0.2}]
+# Reset budget of a unit. Each unit is laid out with its rst_ni arriving at most 450 ps after the
+# clock edge and at the earliest with it, so the tree from the synchronizer to every unit pin must
+# stay inside that window.
+set reset_budget 450
 set unit_pins [get_ports unit_rst_no*]
-set_output_delay -clock clk -max [expr {$clock_period - $port_budget}] $unit_pins
+set_output_delay -clock clk -max [expr {$clock_period - $reset_budget}] $unit_pins
 set_output_delay -clock clk -min 0 $unit_pins
 
 # Skew between the synchronizer's clock pin and a unit's clk_i pin, which the top-level clock tree
