@@ -344,9 +344,9 @@ Weaknesses
   datapath add nothing to the count. The long runs (``make test-long
   TESTS=top_seq_write_16k_long`` and ``top_seq_write_128k_long``) count 1,007
   and 252 writes over 16.7 and 33.4 program times, of which the queue's 12
-  commands are 1.2 % and 4.8 %. Measured with a queue of 8 commands, they
-  gave 15.46 and 15.45 bytes per cycle, and the data pages programmed at the
-  channel ports in the same windows 15.43 and 15.44. The CI runs (``make test TESTS=top_seq_write_16k`` and
+  commands are 1.2 % and 4.8 %. They give 15.46 and 15.45 bytes per cycle,
+  and the data pages programmed at the channel ports in the same windows
+  15.43 and 15.45. The CI runs (``make test TESTS=top_seq_write_16k`` and
   ``top_seq_write_128k``) are shorter (3.2 and 5.1 program times) and give
   15.70 and 15.65 at the completions, 15.54 and 15.54 at the ports. Counted
   at intake, ``top_seq_write_128k`` had reported 18.02 bytes per cycle,

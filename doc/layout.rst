@@ -59,6 +59,7 @@ Core utilisation       55 % (macros included), square core, 2 um margin
 Placement density      0.62
 Macros                 ``fakeram7_256x256``, ``fakeram7_64x256``,
                        ``fakeram7_128x64``, ``fakeram7_256x32``,
+                       ``fakeram7_64x25``, ``fakeram7_256x34``,
                        ``fakeregfile_128x64``, ``fakeregfile_32x46``, with a
                        halo of 2 um on each side
 Corners                WC (slow, used by the flow's repair) and BC (fast)
@@ -76,16 +77,19 @@ Constraint             Value
 =====================  =========================================================
 Clock ``clk_i``        1,876 ps (533 MHz)
 Input delay            375 ps maximum, 0 minimum, on every input but ``clk_i``
+                       and a unit's ``rst_ni``
 Output delay           375 ps maximum, 0 minimum, on every output
 Reset of the block     false path from ``rst_ni`` only
-Reset of a unit        timed like any other input
+Reset of a unit        450 ps maximum, 0 minimum, on ``rst_ni``
 =====================  =========================================================
 
 In the whole block the raw reset port only enters the reset synchronizer,
 and its release is asynchronous by design, so paths from it are not timed.
 A unit laid out alone has no synchronizer. Its ``rst_ni`` is the
-synchronizer's output in the block, so it carries the port delays and its
-recovery and removal checks are timed. In both cases the reset reaches some
+synchronizer's output in the block, so it carries a port delay and its
+recovery and removal checks are timed. The reset release has to cross the
+top-level tree from the synchronizer to every unit, so it takes 450 ps of
+the period at a unit's ``rst_ni``, more than the 375 ps of the other ports. In both cases the reset reaches some
 thousands of asynchronous reset pins through the tree that placement builds.
 Before placement the reset is still one unbuffered net, and the repair after
 floorplanning would chase its recovery checks, so the pins are left untimed
@@ -98,20 +102,20 @@ Reset tree
 
 The release of the block's reset is timed in two parts, which meet at each
 unit's ``rst_ni`` pin. Each unit laid out alone times the recovery and
-removal of its own reset pins from ``rst_ni``, which arrives at most 375 ps
-(a fifth of the period) after the clock edge and at the earliest with it.
-``make pnr-reset-tree`` times the other part, from the reset synchronizer
-to the unit pins, against that window. It lays out a small timing harness
-(``syn/reset_tree``, not part of the design) that holds the block's
-synchronizer and drives eleven outputs, one for each laid-out unit, with
-its own constraints (``syn/reset_tree/mdn_reset_tree.sdc``).
+removal of its own reset pins from ``rst_ni``, which arrives at most 450 ps
+after the clock edge and at the earliest with it. ``make pnr-reset-tree``
+times the other part, from the reset synchronizer to the unit pins, against
+that window. It lays out a small timing harness (``syn/reset_tree``, not
+part of the design) that holds the block's synchronizer and drives eleven
+outputs, one for each laid-out unit, with its own constraints
+(``syn/reset_tree/mdn_reset_tree.sdc``).
 
 The harness is placed on a square die of 440 um, a little larger than the
 412 um square that the unit cores fill, with the clock and the raw reset at
 the middle of one edge and the unit pins at the four corners and along the
 edges, so that its longest branch is at least as long as any branch from the
 synchronizer to a unit pin in the block. Each unit pin must be reached within
-the 375 ps of the unit budget less 50 ps of clock uncertainty, and no sooner
+the 450 ps of the unit budget less 50 ps of clock uncertainty, and no sooner
 than 50 ps after the clock edge. The uncertainty stands for a unit whose
 ``clk_i`` pin the block's clock tree reaches before the synchronizer's clock
 pin. The arrival counts from the clock edge at the harness's own clock port,
@@ -120,20 +124,19 @@ so it also holds the synchronizer's own clock buffering.
 =====================  ==========  ==========
 Figure                 WC          BC
 =====================  ==========  ==========
-Worst setup slack      -20.9 ps    +115 ps
-Worst hold slack       +84 ps      +11.4 ps
+Worst setup slack      +62.9 ps    +196 ps
+Worst hold slack       +82.3 ps    +10.7 ps
 =====================  ==========  ==========
 
-The run routes every net with no DRC or antenna violation, but misses the
-window at the slow corner by 20.9 ps on the branch to a far corner of the
-die. Of the 355 ps that the first run took there, 59 ps are the
-harness's clock buffering, 106 ps the synchronizer's flop and its output
-gate and about 140 ps the buffered wire across the die. A run that asked the
-repair for 60 ps of margin did no better (-36.5 ps, with the pins then placed
-off the routing grid). The unit layouts of the table below met their reset
-recovery with at least 404 ps to spare at 375 ps, so a wider window for
-``rst_ni`` alone fits the units as they were laid out, but it has to be
-shown again by the unit layouts of the current RTL.
+The run routes every net with no DRC or antenna violation. The longest
+branch, to a far corner of the die, takes about 355 ps at the slow corner:
+59 ps of the harness's clock buffering, 106 ps for the synchronizer's flop
+and its output gate and about 140 ps of buffered wire. With the unit budget
+at 375 ps, a fifth of the period like the other ports, the same harness
+missed by 20.9 ps, and a run that asked the repair for 60 ps of margin by
+36.5 ps (with its pins then off the routing grid), so the reset budget of a
+unit was raised to 450 ps. Every unit below meets its recovery checks with
+that budget.
 
 The reset pins of the top-level logic outside the units (the AXI arbiters
 and the read router) are not timed, because that logic is not laid out.
@@ -148,19 +151,12 @@ unit alone.
 Results
 -------
 
-The runs below were made with ``make pnr-UNIT`` (3 threads, three units at
-once) on a shared machine whose load stood between 75 and 120 on 8 cores,
-where a unit took 8 to 78 minutes. Slack, power and area come from the
-final report after routing and filling, and the power is taken with the
+The runs below were made with ``make pnr`` (two threads a unit, three
+units at once) on a machine with little other load, where a unit took 1 to
+3 minutes, from the RTL in this tree. Slack, power and area come from
+the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
-
-Note that the units were synthesized from the RTL as it stood before the
-latest changes to ``mdn_gc``, ``mdn_mapc``, ``mdn_sched``, ``mdn_alloc``,
-``mdn_meta``, ``mdn_recon``, ``mdn_regs``, ``mdn_parity`` and
-``mdn_front``, so the figures of those nine units must be measured again
-with ``make pnr``. The RTL of ``mdn_rebuild`` and ``mdn_map_arb`` has not
-changed since.
 
 The first table holds the timing of each unit. The total negative slack
 is 0 wherever the worst slack is not negative, so it is left out.
@@ -169,17 +165,17 @@ is 0 wherever the worst slack is not negative, so it is left out.
 Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
                  (synth.)  (target)  (target)                     (worst)   (worst)
 ===============  ========  ========  ========  =======  ========  ========  =======
-``mdn_gc``       67,860    +46       +0.0      +0.0     +665      +536      +48
-``mdn_sched``    60,292    +65       +17       +49      +861      +760      +66
-``mdn_front``    46,379    +117      +23       +71      +835      +404      +78
-``mdn_alloc``    32,557    +75       +24       +60      +681      +565      +44
-``mdn_parity``   28,069    +10       +26       +72      +797      +692      +77
-``mdn_mapc``     28,107    +6        +9        +50      +795      +805      +64
-``mdn_meta``     19,697    +26       +21       +72      +714      +721      +72
-``mdn_recon``    8,077     +140      +13       +56      +851      +1,040    +31
-``mdn_regs``     5,819     +192      +20       +73      +792      +1,209    +25
-``mdn_rebuild``  2,488     +591      +12       +42      +1,253    +1,115    +23
-``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,408    +19
+``mdn_gc``       47,630    +56       +0.0      +0.0     +601      +619      +38
+``mdn_sched``    59,763    +130      +13       +61      +880      +435      +51
+``mdn_front``    49,588    +213      +18       +71      +875      +623      +82
+``mdn_alloc``    35,946    +57       +18       +68      +647      +518      +51
+``mdn_parity``   28,055    +81       +20       +65      +745      +657      +80
+``mdn_mapc``     26,676    +53       +17       +53      +827      +673      +55
+``mdn_meta``     19,886    +80       +19       +68      +792      +722      +37
+``mdn_recon``    9,274     +224      +16       +61      +901      +975      +31
+``mdn_regs``     5,874     +283      +21       +69      +774      +874      +33
+``mdn_rebuild``  2,488     +591      +12       +42      +1,248    +1,040    +23
+``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,333    +19
 ===============  ========  ========  ========  =======  ========  ========  =======
 
 The hold slack of ``mdn_gc`` and ``mdn_map_arb`` is positive but below
@@ -191,38 +187,26 @@ checks. Utilisation counts cells and macros over the core.
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
-``mdn_gc``       18,181  11,382  none         62.6 %  13.4 mW   21.9 mW   82,539  0         0    0
-``mdn_sched``    21,305  10,805  3,013 (26)   64.9 %  92.9 mW   102 mW    83,659  0         18   0
-``mdn_front``    13,317  7,615   351 (1)      59.8 %  13.1 mW   20.4 mW   52,991  0         0    0
-``mdn_alloc``    9,733   6,731   none         69.2 %  9.55 mW   15.6 mW   49,579  0         0    0
-``mdn_parity``   58,316  5,404   27,930 (10)  57.2 %  24.3 mW   29.7 mW   43,714  0         0    0
-``mdn_mapc``     19,275  4,765   6,513 (6)    58.5 %  18.2 mW   21.9 mW   35,771  0         0    0
-``mdn_meta``     24,136  4,238   10,254 (5)   60.1 %  13.5 mW   17.1 mW   35,628  0         0    0
-``mdn_recon``    2,220   1,513   none         68.1 %  2.32 mW   3.81 mW   12,048  0         0    0
-``mdn_regs``     1,647   1,088   none         66.1 %  1.58 mW   2.59 mW   8,671   0         0    0
+``mdn_gc``       13,062  8,379   102 (1)      64.9 %  12.9 mW   19.1 mW   62,555  0         0    0
+``mdn_sched``    21,606  10,575  3,176 (24)   63.6 %  83.2 mW   92.0 mW   80,913  0         0    0
+``mdn_front``    14,126  8,089   351 (1)      59.8 %  14.0 mW   22.0 mW   56,601  0         0    0
+``mdn_alloc``    10,828  7,804   none         72.1 %  9.78 mW   15.9 mW   57,552  0         0    0
+``mdn_parity``   58,330  5,423   27,930 (10)  57.2 %  23.1 mW   27.7 mW   43,908  0         0    0
+``mdn_mapc``     18,828  4,672   6,420 (12)   58.9 %  28.0 mW   31.8 mW   35,016  0         0    0
+``mdn_meta``     24,237  4,240   10,254 (5)   59.8 %  14.0 mW   17.8 mW   35,154  0         0    0
+``mdn_recon``    2,533   1,717   none         67.8 %  2.21 mW   3.61 mW   13,740  0         0    0
+``mdn_regs``     1,651   1,095   none         66.3 %  1.50 mW   2.45 mW   8,701   0         0    0
 ``mdn_rebuild``  652     483     none         74.0 %  0.583 mW  0.953 mW  4,025   0         0    0
 ``mdn_map_arb``  331     243     none         73.5 %  0.651 mW  1.08 mW   2,692   0         0    0
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 
-Every unit but ``mdn_sched`` meets every target of the layout. The
-scheduler meets its timing but keeps router DRC violations after two
-attempts, and the table gives the better one. The first run
-(``make pnr-mdn_sched``) ended with 21 violations. The second repeated the
-detailed route from the first run's global route with another seed of the
-router (``OR_SEED=2``, which only the detailed route reads, so it equals
-``make pnr-mdn_sched OR_SEED=2``) and ended with 18. In both runs every
-violation lies on M4 at the left edge of the die state register file
-(``u_core.u_state_ram``, a ``fakeregfile_128x64``), between signal wires,
-the power straps and the macro (metal spacing and end-of-line spacing), so
-the next try is a change of that macro's place against the power grid, not
-another seed. Its timing and areas are those of the second run, which differ
-from the first by less than 1 ps.
+Every unit meets every target of the layout. The scheduler, whose
+earlier layouts kept 18 to 21 router DRC violations at the left edge of its
+die state register file, now routes clean.
 
 The smallest unit (``mdn_map_arb``) first stopped at pin placement, with
 952 port bits and 868 pin places on a core sized by its cells. Pins were
-then allowed on every track (``PLACE_PINS_ARGS``). The runs of ``mdn_gc``,
-``mdn_sched``, ``mdn_parity``, ``mdn_mapc`` and ``mdn_rebuild`` were made
-before that change, which only matters where a core is short of pin places.
+then allowed on every track (``PLACE_PINS_ARGS``).
 
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
