@@ -184,24 +184,6 @@ Targets not met
   final page for the other stream's final page, with a turn for the other
   stream, at 160 and at 200 LBAs.
 
-- The scheduler (``mdn_sched``) laid out alone keeps 18 router DRC
-  violations after two attempts (``make pnr-mdn_sched``, 21 violations, and
-  the same with ``OR_SEED=2``, 18). Its timing is met at both corners and
-  every net is routed. Every violation is a metal or end-of-line spacing
-  fault on M4 at the left edge of the die state register file
-  (``u_core.u_state_ram``), between signal wires, the power straps and the
-  macro. Moving that macro against the power grid has not been tried (see
-  ``doc/layout.rst``).
-
-- The top-level reset tree misses its window at the slow corner by 20.9 ps
-  (``make pnr-reset-tree``). The harness must reach every unit's ``rst_ni``
-  pin within the 375 ps that the unit layouts assume, less 50 ps of clock
-  uncertainty, and its longest branch, from the middle of one edge of a
-  440 um die to a far corner, takes 355 ps with its own clock buffering. A
-  second run with 60 ps of repair margin gave -36.5 ps. The reset pins of
-  the top-level logic outside the units are timed nowhere, because that
-  logic is not laid out (see the layout guide, Reset tree).
-
 - Parity program after a flush that follows a single data page, at the edge
   of the stated buffer latency bound, in the proof build: 1,207 cycles after
   the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
@@ -315,6 +297,11 @@ mutant reason
 Weaknesses
 ----------
 
+- The reset pins of the top-level logic outside the units (the AXI
+  arbiters and the read router) are timed by no layout, because that logic
+  is not laid out. The reset tree harness times the release from the
+  synchronizer to every unit's ``rst_ni`` only (see the layout guide, Reset
+  tree).
 - The host command port is in order, so a write that the port holds also
   holds every command behind it. The port holds a write while 10 writes are
   in the write queue, so a host with more than 10 writes outstanding while
