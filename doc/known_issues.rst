@@ -711,53 +711,25 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+48 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,534 of 71,871 endpoints below
+  estimate of the layout (+54 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 2,282 of 73,849 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the scheduler's state stage register to the rewrite entries of its
-    pools (``u_sched``): -269 ps, 39 cells;
-  - the parity unit's reconstruction job queue to its write response queue
-    (``u_parity``): -181 ps, 40 cells;
+  - the scheduler's burst register to the await flags of its page pool
+    (``u_sched``): -417 ps, 36 cells;
   - the reconstruction unit's DRAM read address from ``dram_arready_i``
-    (``u_recon``): -140 ps, 33 cells;
-  - the allocator's map queue pointer to the write window's wait flags
-    (``u_front``): -115 ps, 28 cells;
-  - the valid-count buffer's valid flags to its deltas (``u_meta``): -80 ps,
-    26 cells;
-  - the scheduler's program queue pointer to the allocator's retire flag
-    (``u_alloc``): -71 ps, 28 cells;
-  - the GC pool's forward flag and the map cache's write-back address:
-    -9 and -1 ps.
+    (``u_recon``): -309 ps, 32 cells;
+  - the write fence's pick of its next tag among 256 flags (``u_front``):
+    -239 ps, 39 cells;
+  - the GC pool's free map to the relocation engine's read request
+    (``u_gc``): -216 ps, 34 cells;
+  - the valid-count buffer's stage to its deltas (``u_meta``): -139 ps,
+    30 cells;
+  - the parity unit's read response ID to a retire entry's part count
+    (``u_parity``): -115 ps, 20 cells.
 
-  In the run before this one, the scheduler's worst path was -141 ps, to
-  the write data of its die state register file, and the parity unit's
-  -66 ps.
-  In the build before the relocation LBAs moved to shared slots, the worst
-  paths of the scheduler, reconstruction unit, parity unit and map cache were
-  -162, -145, -133 and -123 ps. The map cache's then ran from its tag stage
-  token to the L2P line address of stage 2, an add of ``AxiAddrW`` bits,
-  which is wider than the 32-bit budget of a stage.
-  The map cache, the valid-count buffer and the front end have had three,
-  three and one round of shortening. The map cache went from -155 ps
-  (40 cells, fill queue to the MSHR states) to -10 ps in the last build
-  before the merge of the scheduler, GC and rebuild changes, and its issue
-  stage has no endpoint below zero now. The metadata unit went from -182 ps
-  (38 cells, map cache change queue to the buffer's deltas) to -32 ps, and the
-  front end from -111 ps (21 cells, command checks to the unit counters) to
-  +14 ps. In the build before the merge the metadata unit's worst path ran
-  from the table's read-modify-write stage ``p2`` to the write data of its
-  macros (-66 ps, 30 cells). A two-entry input stage in front
-  of the valid-count buffer was tried earlier and removed, because the port's
-  ready must follow the buffer's own fill level (the metadata unit test checks
-  this). The one-entry stage now in use counts in that fill level. Leaving the
-  held channel out of the completion arbiter's request whether or not it is
-  taken was tried once before the completion queues, when it raised the
-  scheduler's worst path to -99 ps while the whole netlist came out worse
-  (+19 ps by the estimate, -324 ps in the map cache). It is in the RTL again
-  now, with the queue head registered, because the choices it makes are the
-  same. Slack in the path reports moves by 100 ps or more between builds of
-  nearly the same text. The units laid out alone meet the clock after
+  Slack in the path reports moves by 100 ps or more between builds of
+  nearly the same text. Every unit laid out alone meets the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
 - ``make coverage`` is not a step of ``.ci/run``, because it does not fit

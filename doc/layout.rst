@@ -211,7 +211,7 @@ then allowed on every track (``PLACE_PINS_ARGS``).
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+15 ps). The logic of the top level outside
+by its estimate of the layout (+54 ps). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -244,31 +244,24 @@ any value there. Only a proof passes, and a run that ends with no answer
 fails. The wall budget is ``EQCHECK_BUDGET_S`` (3,600 s).
 
 The table gives the result of each routed unit of the table above, with
-the wall time of the check on the loaded machine. The scheduler was checked
-on the netlist of its first run, because the second only routed it again.
-Like the layouts, the checks were made against the RTL before the changes
-named above. ``mdn_meta`` was checked from a checkout of that RTL, because
-its layout ended after the changes had been merged. Against the RTL of
-today its check is refused, because the unit has gained an output
-(``rec_write_busy_o``), and the checks of the other seven changed units can
-fail in the same way until they are laid out again.
-In every unit the reference holds unknown values, so every job let the
-netlist take any value there.
+the wall time of the check. Every unit was checked against the RTL in this
+tree, from which it was laid out. In every unit the reference holds unknown
+values, so every job let the netlist take any value there.
 
 ===============  ==========  =============  ====================================
 Unit             Result      Wall time      Boxes compared at their pins
 ===============  ==========  =============  ====================================
-``mdn_gc``       proved      1,202 s        none
-``mdn_sched``    proved      933 s          26
-``mdn_front``    proved      388 s          1
-``mdn_alloc``    proved      147 s          none
-``mdn_parity``   proved      291 s          10
-``mdn_mapc``     proved      316 s          6
-``mdn_meta``     proved      77 s           5
-``mdn_recon``    proved      153 s          none
-``mdn_regs``     proved      59 s           none
-``mdn_rebuild``  proved      31 s           none
-``mdn_map_arb``  proved      14 s           none
+``mdn_gc``       proved      15 s           1
+``mdn_sched``    proved      20 s           24
+``mdn_front``    proved      15 s           1
+``mdn_alloc``    proved      13 s           none
+``mdn_parity``   proved      9 s            10
+``mdn_mapc``     proved      7 s            12
+``mdn_meta``     proved      5 s            5
+``mdn_recon``    proved      3 s            none
+``mdn_regs``     proved      2 s            none
+``mdn_rebuild``  proved      1 s            none
+``mdn_map_arb``  proved      1 s            none
 ===============  ==========  =============  ====================================
 
 ``make eqcheck-whole`` compares the netlist of ``make synth`` with the RTL

@@ -63,21 +63,19 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       277,323
-Registers                                     63,156
-Area, all cells                               88,688.0 um²
+Cells (macros included)                       289,222
+Registers                                     65,133
+Area, all cells                               90,388.9 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +48 ps (met)
-Worst slack, path reports of the netlist      -269 ps
-Endpoints below zero, path reports            1,534 of 71,871
+Worst slack, estimate of the layout           +54 ps (met)
+Worst slack, path reports of the netlist      -417 ps
+Endpoints below zero, path reports            2,282 of 73,849
 ============================================  =================================
 
-These figures come from ``make synth`` on the RTL with the XOR port's
-final-page hold, the flop cuts of the GC unit and the front end, and the
-kept turn of the scheduler's die pick. The latest path by the estimate runs
-from the scheduler's page link RAM (``u_sched/u_core.u_pg_ram``) to the GC
-pool's forward flag (``u_gc/u_pool.fwd_valid_q``). No flop array holds more
-than 1,024 bits, so the make target ends without an error.
+These figures come from ``make synth`` on the RTL in this tree. The latest
+path by the estimate runs inside the scheduler's state stage, from
+``u_sched/u_core.c_valid_q`` to ``u_sched/u_core.b_q``. No flop array holds
+more than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -91,30 +89,26 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              133         30
-u_regs      ``apb_paddr_i[8]``                           ``u_regs/u_log.count_q[4]``                  231         20
-u_front     ``u_alloc/u_issue.u_map_queue``              ``u_front/u_window.wait_q[11]``              -115        28
-            ``.rd_ptr_q[1]``
-u_map_arb   ``u_alloc/u_issue.u_map_queue``              ``u_map_arb/u_queue.storage_q[1][32]``       383         15
-            ``.rd_ptr_q[1]``
-u_mapc      ``u_mapc/u_wb.state_q[1][0]``                ``u_mapc/u_wb.aw_q[47]``                     -1          37
-u_alloc     ``u_sched/u_out.u_prog_fifo.rd_ptr_q[0]``    ``u_alloc/u_cpl.retire_q``                   -71         28
-u_parity    ``u_parity/u_write.u_recon_jobs``            ``u_parity/u_write.u_responses``             -181        40
-            ``.rd_ptr_q[0]``                             ``.storage_q[1][28]``
-u_sched     ``u_sched/u_core.b_q[364]``                  ``u_sched/u_core.u_pools.rw_idx_q[2][0]``    -269        39
-u_meta      ``u_meta/u_vc_buf.valid_q[5]``               ``u_meta/u_vc_buf.delta_q[0][18]``           -80         26
-u_gc        ``u_sched/u_core.c_info_q[63]``              ``u_gc/u_pool.fwd_valid_q``                  -9          28
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[43]``                         -140        33
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                255         23
+top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              145         31
+u_regs      ``u_front/err_valid_q``                      ``u_regs/u_log.storage_q[8][0]``             178         18
+u_front     ``u_front/u_cpl.u_fence.pick_tag_q[0]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -239        39
+u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             378         24
+u_mapc      ``u_mapc/u_wb.state_q[1][0]``                ``u_mapc/u_wb.aw_q[46]``                     36          34
+u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     44          34
+u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -115        20
+                                                         ``.u_retire.parts_q[30][4]``
+u_sched     ``u_sched/u_core.burst_wr_q``                ``u_sched/u_core.u_pools.pg_await_q[34]``    -417        36
+u_meta      ``u_meta/u_vc_buf.stage_old_q[2]``           ``u_meta/u_vc_buf.delta_q[1][19]``           -139        30
+u_gc        ``u_gc/u_pool.u_free_map.free_q[123]``       ``u_gc/u_reloc.rd_q[39]``                    -216        34
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[46]``                         -309        32
+u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[80]``             47          20
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the scheduler (827), the parity unit (483),
-the front end (188), the reconstruction unit (12), the metadata unit (10),
-the allocator (9), the GC unit (4) and the map cache (1). The scheduler's
-worst path now ends at the rewrite entries of its pools, behind the state
-stage's operation register, and was not shortened. The previous run of the
-same table gave -141 ps in the scheduler, at the write data of its die
-state register file.
+The endpoints below zero sit in the scheduler (955), the front end (823),
+the parity unit (356), the GC unit (113), the reconstruction unit (23) and
+the metadata unit (12). Most of the front end's are the write fence's pick
+of its next tag among 256 flags. Every unit meets its clock once laid out
+(see the layout guide, Results), where the repair shortens these paths.
 
 The paths below zero are listed in Known issues. These paths were shortened
 in the RTL:
