@@ -133,8 +133,10 @@ task automatic test_cv_fail_burst();
       count_log_from(ERR_SRC_ALLOC, ERR_UNPROTECTED);
   $display("tb: %0d programs failed, scheduler logged %0d program failures, allocator %0d",
            failed_programs(), failed, allocator);
+`ifndef MDN_GATES
   $display("tb: allocator error overflow %0d, scheduler error entries dropped %0d",
            u_dut.u_alloc.err_overflow_q, u_dut.u_sched.u_out.err_drop_count_q);
+`endif
   if (failed == 0) begin
     report_error("tb: no program failure was logged by the scheduler");
   end
@@ -175,8 +177,10 @@ task automatic test_cv_meta_errors();
   drain();
   read_all(lba_count);
   expect_logged_from(ERR_SRC_META, ERR_AXI, "summary copy errors at the metadata unit");
+`ifndef MDN_GATES
   $display("tb: %0d metadata DRAM errors logged, %0d entries dropped by the metadata unit",
            count_log_from(ERR_SRC_META, ERR_AXI), u_dut.u_meta.drop_count_q);
+`endif
 endtask
 
 // A channel presents a completion on an idle way with no command behind it.
@@ -184,6 +188,9 @@ endtask
 // before and after it reads back. The scheduler's own assertion on such a
 // completion is held off around it.
 task automatic test_cv_spurious_cpl();
+`ifdef MDN_GATES
+  report_error("tb: the spurious completion test reads the scheduler's internal names");
+`else
   longint unsigned start;
   new_world(small_capacity());
   bring_up();
@@ -221,6 +228,7 @@ task automatic test_cv_spurious_cpl();
     report_error("tb: expected exactly one scheduler entry with error 12");
   end
   checkpoint(64);
+`endif
 endtask
 
 // Conditional map updates at the map cache's second stage, by outcome
