@@ -468,6 +468,7 @@ module mdn_tb_host
     expected = entry.unit_expects[cpl.unit];
     lba = entry.cmd.lba + cpl.unit;
     loc_count[cpl.loc]++;
+    entry.unit_loc[cpl.unit] = cpl.loc;
     // A write of the LBA accepted after the read, while the read is in flight,
     // may answer it as well
     if (later_write_answers(entry, lba, cpl)) begin

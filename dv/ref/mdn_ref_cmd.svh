@@ -34,6 +34,7 @@ class mdn_ref_cmd;
   bit                        unit_done      [];
   int unsigned               units_done;
   bit                        any_uncorr;
+  int unsigned               unit_loc       [int unsigned];
   bit                        completed;
   longint unsigned           complete_cycle;
 

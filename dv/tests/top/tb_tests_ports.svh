@@ -294,56 +294,115 @@ task automatic test_flush_spill_pad();
   checkpoint(85);
 endtask
 
-// NAND reads of one page issued since a cycle
-function automatic int unsigned ports_reads_of(int unsigned die, int unsigned block,
-                                               int unsigned page, longint unsigned since);
-  int unsigned found;
-  found = 0;
+// Host NAND read of one page into a handle, or null
+function automatic mdn_tb_chan_event ports_host_read(mdn_tb_nand::location_t where,
+                                                     int unsigned handle);
   foreach (chan_events[index]) begin
-    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == die &&
-        chan_events[index].cmd.block == block && chan_events[index].cmd.page == page &&
-        chan_events[index].issue_cycle >= since) begin
-      found++;
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == where.die &&
+        chan_events[index].cmd.block == where.block && chan_events[index].cmd.page == where.page &&
+        chan_events[index].cmd.handle[where.sector] == handle) begin
+      return chan_events[index];
     end
   end
-  return found;
+  return null;
 endfunction
 
-// Read one LBA whose NAND read is made uncorrectable. With rebuilt set the
-// read must complete from its stripe with loc 0, otherwise it may also be
-// uncorrectable.
-task automatic ports_read_rebuilt(int unsigned lba, int unsigned row, bit rebuilt, string what);
+// One read of the stripe loss case, with the page its NAND read must hit
+typedef struct {
+  int unsigned            lba;
+  bit                     rebuilt;
+  string                  what;
   mdn_tb_nand::location_t where;
-  mdn_ref_cmd entry;
-  longint unsigned since;
-  int unsigned own_before;
-  int unsigned uncorr_before;
-  if (!lba_where(lba, where) || where.block != 0 || where.page != row) begin
-    report_error($sformatf("tb: LBA %0d is not in superblock 0 row %0d, so the case is not reached",
-                           lba, row));
-    return;
+  mdn_ref_cmd             entry;
+  bit                     armed;
+} ports_loss_read_t;
+
+function automatic void ports_loss_case(output ports_loss_read_t read, input int unsigned lba,
+                                        input bit rebuilt, input string what);
+  read.lba = lba;
+  read.rebuilt = rebuilt;
+  read.what = what;
+  read.where = '{default: 0};
+  read.entry = null;
+  read.armed = 1'b0;
+endfunction
+
+// Read LBAs whose NAND reads are made uncorrectable, all issued before any
+// completes. A read with rebuilt set must complete from its stripe with
+// loc 0, the others may also be uncorrectable. Each fault is cleared once
+// the host's own NAND read of the page is done, so that GC never meets it.
+task automatic ports_reads_rebuilt(ref ports_loss_read_t reads[3], input int unsigned block);
+  longint unsigned start;
+  bit pending;
+
+  // Arm the faults and issue the reads
+  foreach (reads[index]) begin
+    if (!lba_where(reads[index].lba, reads[index].where) ||
+        reads[index].where.block != block || reads[index].where.page != index) begin
+      report_error($sformatf("tb: LBA %0d is not in superblock %0d row %0d, so the case is not reached",
+                             reads[index].lba, block, index));
+      return;
+    end
+    flash.read_uncorr_at[mdn_tb_nand::key(reads[index].where.die, block, index)] =
+        4'b1 << reads[index].where.sector;
+    reads[index].armed = 1'b1;
+    if (!reads[index].rebuilt) begin
+      model.unreadable[reads[index].lba] = 1'b1;
+    end
   end
-  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] =
-      4'b1 << where.sector;
-  if (!rebuilt) begin
-    model.unreadable[lba] = 1'b1;
+  foreach (reads[index]) begin
+    u_host.issue(HOST_READ, reads[index].lba, 1, reads[index].entry);
   end
-  since = mdn_tb_pkg::cycle;
-  own_before = u_host.loc_count[LOC_OWN];
-  uncorr_before = u_host.loc_count[LOC_UNCORR];
-  u_host.issue(HOST_READ, lba, 1, entry);
-  drain();
-  flash.read_uncorr_at.delete(mdn_tb_nand::key(where.die, where.block, where.page));
-  $display("tb: read of LBA %0d (%s, die %0d page %0d sector %0d) done at cycle %0d: %0d loc 0, %0d uncorrectable, %0d NAND reads of its page",
-           lba, what, where.die, where.page, where.sector, entry.complete_cycle,
-           u_host.loc_count[LOC_OWN] - own_before, u_host.loc_count[LOC_UNCORR] - uncorr_before,
-           ports_reads_of(where.die, where.block, where.page, since));
-  if (ports_reads_of(where.die, where.block, where.page, since) == 0) begin
-    report_error($sformatf("tb: the read of LBA %0d never read its page, so the case is not reached",
-                           lba));
-  end
-  if (rebuilt && u_host.loc_count[LOC_OWN] == own_before) begin
-    report_error($sformatf("tb: LBA %0d (%s) was not rebuilt from its stripe", lba, what));
+
+  // Clear each fault after its own NAND read, and wait for the completions
+  start = mdn_tb_pkg::cycle;
+  do begin
+    step();
+    pending = 1'b0;
+    foreach (reads[index]) begin
+      mdn_tb_chan_event read_event;
+      read_event = ports_host_read(reads[index].where, reads[index].entry.cmd.handle);
+      if (reads[index].armed && read_event != null && read_event.done) begin
+        flash.read_uncorr_at.delete(mdn_tb_nand::key(reads[index].where.die, block, index));
+        reads[index].armed = 1'b0;
+      end
+      pending |= !reads[index].entry.completed;
+    end
+  end while (pending && mdn_tb_pkg::cycle - start < 200_000);
+
+  // Check each read against its case
+  foreach (reads[index]) begin
+    mdn_tb_chan_event read_event;
+    string loc_text;
+    string page_text;
+    read_event = ports_host_read(reads[index].where, reads[index].entry.cmd.handle);
+    loc_text = "no unit completion";
+    if (reads[index].entry.unit_loc.exists(0)) begin
+      loc_text = $sformatf("loc %0d", reads[index].entry.unit_loc[0]);
+    end
+    page_text = "its page not read";
+    if (read_event != null) begin
+      page_text = $sformatf("its page read at cycle %0d", read_event.issue_cycle);
+    end
+    $display("tb: read of LBA %0d (%s, die %0d page %0d sector %0d) completed %0d at cycle %0d: %s, %s",
+             reads[index].lba, reads[index].what, reads[index].where.die, index,
+             reads[index].where.sector, reads[index].entry.completed,
+             reads[index].entry.complete_cycle, loc_text, page_text);
+    if (reads[index].armed) begin
+      flash.read_uncorr_at.delete(mdn_tb_nand::key(reads[index].where.die, block, index));
+      reads[index].armed = 1'b0;
+    end
+    if (!reads[index].entry.completed) begin
+      report_error($sformatf("tb: the read of LBA %0d did not complete", reads[index].lba));
+    end else if (read_event == null) begin
+      report_error($sformatf("tb: the read of LBA %0d never read its page, so the case is not reached",
+                             reads[index].lba));
+    end else if (reads[index].rebuilt &&
+                 (!reads[index].entry.unit_loc.exists(0) ||
+                  reads[index].entry.unit_loc[0] != LOC_OWN)) begin
+      report_error($sformatf("tb: LBA %0d (%s) was not rebuilt from its stripe, %s",
+                             reads[index].lba, reads[index].what, loc_text));
+    end
   end
 endtask
 
@@ -353,6 +412,8 @@ endtask
 task automatic test_parity_stripe_loss();
   mdn_ref_layout layout;
   int unsigned parity_die;
+  longint unsigned start;
+  ports_loss_read_t reads[3];
   new_world(small_capacity());
   cfg.fail_threshold = 8'd100;
   layout = new();
@@ -363,11 +424,15 @@ task automatic test_parity_stripe_loss();
   bring_up();
   u_host.quiet = 1'b1;
   write_range(0, 48);
-  u_host.flush();
-  drain();
 
-  // One stripe held, one unprotected
-  u_fw.read_log();
+  // Wait for the unprotected stripe and read at once. The superblock is
+  // flagged, so GC picks it whatever GC_START is, and once its rows are
+  // relocated the reads no longer reach superblock 0.
+  start = mdn_tb_pkg::cycle;
+  while (u_fw.count_log(ERR_UNPROTECTED) == 0 && mdn_tb_pkg::cycle - start < 100_000) begin
+    repeat (20) step();
+    u_fw.read_log();
+  end
   $display("tb: cycle %0d, parity die %0d, %0d parity failures held and %0d stripes unprotected",
            mdn_tb_pkg::cycle, parity_die, u_fw.count_log(ERR_PARITY_FAIL),
            u_fw.count_log(ERR_UNPROTECTED));
@@ -375,12 +440,21 @@ task automatic test_parity_stripe_loss();
     report_error("tb: expected one error 11 and one error 9, so the case is not reached");
   end
 
-  // Row 0 has its parity page, row 1 its parity in the held slot
-  ports_read_rebuilt(0, 0, 1'b1, "row 0, parity programmed");
-  ports_read_rebuilt(12, 1, 1'b1, "row 1, parity held in a slot");
+  // Row 0 has its parity page and row 1 its parity in the held slot. Row 2
+  // has lost its parity, so a second loss there may be uncorrectable.
+  ports_loss_case(reads[0], 0, 1'b1, "row 0, parity programmed");
+  ports_loss_case(reads[1], 12, 1'b1, "row 1, parity held in a slot");
+  ports_loss_case(reads[2], 24, 1'b0, "row 2, unprotected");
+  ports_reads_rebuilt(reads, 0);
 
-  // Row 2 has lost its parity, so a second loss there may be uncorrectable
-  ports_read_rebuilt(24, 2, 1'b0, "row 2, unprotected");
+  // Flush, and check that no other parity failure was logged
+  u_host.flush();
+  drain();
+  u_fw.read_log();
+  if (u_fw.count_log(ERR_PARITY_FAIL) != 1 || u_fw.count_log(ERR_UNPROTECTED) != 1) begin
+    report_error($sformatf("tb: after the flush %0d errors 11 and %0d errors 9, expected one of each",
+                           u_fw.count_log(ERR_PARITY_FAIL), u_fw.count_log(ERR_UNPROTECTED)));
+  end
   read_all(48);
 endtask
 
