@@ -289,6 +289,6 @@ Test (seed 1)   Cycles     Result    Checks
 ==============  =========  ========  ===========================================
 ``smoke``       3,622      pass      every read against the reference model,
                                      control outputs known after reset
-``rand_rw``     30,108     pass      69,925 checkpoint checks with no error,
+``rand_rw``     21,351     pass      69,925 checkpoint checks with no error,
                                      control outputs known after reset
 ==============  =========  ========  ===========================================
