@@ -358,18 +358,28 @@ task automatic test_pr_open_die_mask();
   skipped = 0;
 
   for (int unsigned trial = 0; trial < trials; trial++) begin
-    // Fail the next row of a data die of group 0 in the host stream's superblock
+    // Fail the next row of a data die of group 0 in the host stream's superblock, the newest
+    // one, because fresh superblocks open in ascending order here. A late page of an older
+    // superblock can be the last data event seen.
     current = 0;
     row = 0;
     foreach (chan_events[index]) begin
       if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA) begin
-        if (chan_events[index].cmd.block != current) begin
+        if (chan_events[index].cmd.block > current) begin
+          current = chan_events[index].cmd.block;
           row = 0;
         end
-        current = chan_events[index].cmd.block;
-        if (chan_events[index].cmd.page >= row) begin
+        if (chan_events[index].cmd.block == current && chan_events[index].cmd.page >= row) begin
           row = chan_events[index].cmd.page + 1;
         end
+      end
+    end
+
+    // A superblock opened by a rewrite has no programmed page yet, so start at its first row
+    foreach (meta_record_reads[index]) begin
+      if (meta_record_reads[index].sb > current) begin
+        current = meta_record_reads[index].sb;
+        row = 0;
       end
     end
     record = bench_check.read_record(current);
@@ -379,8 +389,8 @@ task automatic test_pr_open_die_mask();
     for (int unsigned offset = 0; offset < GroupWidth; offset++) begin
       int unsigned candidate;
       candidate = (trial + offset) % GroupWidth;
-      if (record.member[candidate] && candidate != layout.parity_of_group[0] &&
-          die == GroupWidth) begin
+      if (record.member[candidate] && !record.retired[candidate] &&
+          candidate != layout.parity_of_group[0] && die == GroupWidth) begin
         die = candidate;
       end
     end
@@ -392,25 +402,34 @@ task automatic test_pr_open_die_mask();
     if (row > 0 && !flash.pages.exists(mdn_tb_nand::key(die, current, row - 1))) begin
       row--;
     end
-    flash.program_fail_at[mdn_tb_nand::key(die, current, row)] = 1'b1;
+    // Fail the die's next program wherever it lands. The stream can close its superblock
+    // early and open another before the planned row is reached, so a fault kept to one page
+    // can miss.
+    flash.program_fails_on_die[die] = 1;
     u_fw.write_reg(RegDieSelect, die);
     seen = meta_record_reads.size();
     start = mdn_tb_pkg::cycle;
-    write_range(next_lba, 4 * layout.data_per_row);
-    next_lba += 4 * layout.data_per_row;
-    drain();
+    // Write a row at a time until the die has taken its failed program
     failed_at = 0;
     failed_kind = mdn_tb_chan_event::KIND_DATA;
-    foreach (chan_events[index]) begin
-      if (chan_events[index].status == CST_PROG_FAIL && chan_events[index].issue_cycle > start) begin
-        failed_at = chan_events[index].done_cycle;
-        failed_kind = chan_events[index].kind;
+    for (int unsigned rows = 0; rows < 4 && failed_at == 0; rows++) begin
+      write_range(next_lba, 4 * layout.data_per_row);
+      next_lba += 4 * layout.data_per_row;
+      drain();
+      foreach (chan_events[index]) begin
+        // A program already in flight at the planting can take the fault
+        if (chan_events[index].status == CST_PROG_FAIL && chan_events[index].done_cycle > start)
+        begin
+          failed_at = chan_events[index].done_cycle;
+          failed_kind = chan_events[index].kind;
+          current = chan_events[index].cmd.block;
+          row = chan_events[index].cmd.page;
+        end
       end
     end
-    flash.program_fail_at.delete();
+    flash.program_fails_on_die.delete();
     if (failed_at == 0) begin
-      report_error($sformatf("tb: trial %0d, die %0d block %0d page %0d did not fail", trial, die,
-                             current, row));
+      report_error($sformatf("tb: trial %0d, no program on die %0d failed", trial, die));
       return;
     end
 
