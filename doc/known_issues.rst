@@ -51,8 +51,10 @@ vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of L
                                 not taken within 3,000 cycles while no write waits for a
                                 superblock at the port. ``top_sp_wait_superblock`` passes
                                 in the simulator. Not analysed.
-top_reset_reload                Seed 1, wrong data: programs take 400 to 3,000 cycles
-                                and the host writes, trims and reads at random with GC
+top_reset_reload                Seeds 2 to 4 fail. Seed 1 passes since the bench's random
+                                streams moved, and the cycles below are from an earlier
+                                run of it. Seed 1, wrong data: programs take 400 to
+                                3,000 cycles and the host writes, trims and reads at random with GC
                                 relocating. A GC data page (die 3 block 5 page 3, LBAs
                                 33, 60, 61 and 62) is issued at cycle 112,230 and a host
                                 data page (die 1 block 4 page 5, LBAs 55 and 15) at
@@ -412,16 +414,14 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` on a clean clone of the final RTL took 16 minutes 13
-  seconds on the eight-core machine, with little other load, and 91.2
+- ``bash .ci/run`` on a clean clone of the final RTL took 12 minutes 5
+  seconds on the eight-core machine, with little other load, and 66.9
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 1.2, elab 0.1, mutants 16.6 (138
-  rows), test 68.0 (435 runs passed, the known ones listed above) and formal
-  5.3 (15 proofs). That is above the fifteen minutes aimed at on eight cores
-  and within the 110 processor-minutes that a two-core machine allows in an
-  hour, with about a sixth to spare. A two-core machine was not tried. The
-  same rehearsal on the machine loaded by other work took 22 minutes and
-  100.8 processor-minutes, because the runs then take more processor time.
+  steps took, in processor-minutes: lint 0.7, elab 0.1, mutants 9.1 (138
+  rows), test 52.7 (460 runs passed, the known ones listed above) and formal
+  4.3 (15 proofs). That is within the fifteen minutes aimed at on eight
+  cores and within the 110 processor-minutes that a two-core machine allows
+  in an hour. A two-core machine was not tried.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
@@ -734,20 +734,12 @@ Weaknesses
   whole only by synthesis.
 - ``make coverage`` is not a step of ``.ci/run``, because it does not fit
   the CI's budget of about 110 processor-minutes. On the RTL now in the
-  tree, ``make coverage JOBS=3 VERILATOR_JOBS=1`` took 22 minutes and 51.3
-  processor-minutes, of which 23.9 went to the 20 model builds (7.8 to the
-  top-level model, which builds on one core) and 27.4 to the 160 runs. A
-  rehearsal of ``.ci/run`` on a clean clone of the same RTL, on eight cores
-  of a machine loaded by other work, took 1.0 processor-minutes in lint,
-  0.1 in elab, 16.1 in the mutants, 77.4 in the tests and about 6 in the
-  proofs, so the two together come to about 150. Under that load the runs
-  take 1.4 to 1.8 times the processor time that they take on a quiet
-  machine, so the CI alone should come to about 70 there, and coverage
-  would still leave no margin. On the RTL before that merge, ``JOBS=2`` took
-  27 minutes and 42.8 processor-minutes under a load average near 20.
-  Before the coverage manifest grew from 102 to 160 runs, ``JOBS=3`` took 9
-  minutes and 26.3 processor-minutes on a lightly loaded machine, with the
-  top-level model built in 4.6 minutes.
+  tree, ``make coverage JOBS=4 VERILATOR_JOBS=1`` took 13 minutes and 37.2
+  processor-minutes, of which 16.2 went to the 20 model builds and 21.0 to
+  the 160 runs, and two runs were added afterwards. With the 66.9
+  processor-minutes of the CI that comes to about 104, which leaves no
+  margin for a machine under load, where the runs were seen to take 1.4 to
+  1.8 times the processor time that they take on a quiet machine.
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
