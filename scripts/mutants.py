@@ -364,6 +364,14 @@ def run_row(row, args):
     if verdict == "survived" and row.get("waiver", "").strip().startswith("equivalent:"):
         proved, proof_processor = proof_passes(row, args)
         processor += proof_processor
+
+    # Drop the compiled copy of a settled row to keep the build folder small. An unproved
+    # survivor keeps its copy for a rerun by hand.
+    if verdict != "survived" or proved:
+        work = Path(args.build_dir, f"m{int(row['id']):03d}").resolve()
+        for item in ("cache", "rtl", "dv", "scripts"):
+            shutil.rmtree(work / item, ignore_errors=True)
+        shutil.rmtree(Path(args.build_dir, "equiv", f"m{row['id']}"), ignore_errors=True)
     return row, verdict, detail, proved, time.monotonic() - start, processor
 
 
