@@ -1298,11 +1298,12 @@ Code  Meaning                                          Information word
 11    Parity program failure                           Page address of the parity page
 12    Channel completion with no command outstanding   Way in [3:0], channel from bit 4 up
 13    Rewrite queue full                               Page address of the failed page
-14    GC handle kept out of the pool                   Handle in [19:0] after a release
-                                                       with no loc 2 completion
-                                                       outstanding. Index of the handle
-                                                       above ``GC_HANDLE`` in [6:0] when
-                                                       it is kept out for good
+14    GC handle kept out of the pool                   Handle in [19:0] and bit 31 clear
+                                                       after a release with no loc 2
+                                                       completion outstanding. Index of
+                                                       the handle above ``GC_HANDLE`` in
+                                                       [6:0] and bit 31 set when it is
+                                                       kept out for good
 15    Victim not empty after its relocation            Superblock in [11:0]
 ===== ================================================ ==================================
 

@@ -162,8 +162,8 @@ The interrupt output is a level, high while any bit is set in both
 ``INT_STATUS`` and ``INT_ENABLE``. A cause that arrives in the same cycle as a
 write that clears its bit leaves the bit set.
 
-Error log
-~~~~~~~~~
+Error log registers
+~~~~~~~~~~~~~~~~~~~
 
 ====== ============== ====== ===== ====== ===========================================
 Offset Register       Access Reset Bits   Meaning

@@ -168,6 +168,13 @@
 #define MDN_ERR_UNPROTECTED             9u
 #define MDN_ERR_LOST                    10u
 #define MDN_ERR_PARITY_FAIL             11u
+#define MDN_ERR_SPURIOUS_CPL            12u
+#define MDN_ERR_REWRITE_FULL            13u
+#define MDN_ERR_GC_PINNED               14u
+#define MDN_ERR_NOT_EMPTY               15u
+
+/* ERR_LOG_INFO of MDN_ERR_GC_PINNED: set for a handle index kept out for good */
+#define MDN_ERR_INFO_GC_PINNED_KEPT     0x80000000u
 
 /* DIE_STATUS */
 #define MDN_DIE_STATUS_FAILED           0x00000001u

@@ -572,7 +572,8 @@ module mdn_gc
   };
   assign err_in[ErrFetch] = fetch_err;
   assign err_in[ErrReloc] = reloc_err;
-  assign err_in[ErrPinned] = '{code: ERR_GC_PINNED, info: 32'(pinned)};
+  // Mark a handle kept out for good in bit 31, which a stray release's handle never sets
+  assign err_in[ErrPinned] = '{code: ERR_GC_PINNED, info: {1'b1, 31'(pinned)}};
   assign err_in[ErrErase] = erase_err;
   assign err_in[ErrStray] = '{code: ERR_GC_PINNED, info: 32'(stray)};
 
