@@ -31,14 +31,6 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 the resumed walk also stops at superblock 4 after error 15
                                 for superblock 3, so the run ends at the watchdog (not
                                 analysed). See the reset without quiesce under Weaknesses.
-vl_alloc_default                Seed 1 of the allocator bench's random test in the default
-                                build, in Verilator: at cycle 8,022 the bench reports a
-                                rewrite of pool entry 106 that did not fail, and then map
-                                updates with no accepted descriptor and wrong XOR
-                                requests. It fails the same way from a zero start and from
-                                a random start. Seed 2 passes, and so does
-                                ``alloc_random`` in the simulator on seeds 1 to 3, whose
-                                random streams differ. Not analysed.
 vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoint finds
                                 dies 0 to 3 of superblock 3 programmed in row 1, past its
                                 summary row 0. ``top_pr_l2p_writeback`` passes in the
@@ -743,9 +735,8 @@ Weaknesses
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
-- Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
-  Failing tests). The three top-level tests among them stay out of the
-  coverage manifest, and ``alloc_random`` runs there on seed 2.
+- Three top-level runs fail in Verilator and pass in the simulator (the
+  ``vl_`` rows of Failing tests). They stay out of the coverage manifest.
 - In Verilator, ``$assertoff`` also stops the cover points.
   ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
   as soon as the completion has left the issue stage, before its error entry

@@ -491,6 +491,11 @@ module tb;
   // Scheduler, parity and metadata models
   tb_pend_t pend[$];
   int next_pool;
+  // Program pool entries in use. A failed data page keeps its entry until its rewrite
+  // completes, so a new page never takes the index that a pending rewrite names.
+  bit pool_busy[ProgPoolDepth];
+  logic pool_room;
+  logic prog_ready_rand;
   bit slot_busy[SlotCount];
   int rsp_delay_q[$];
   int ans_due;
@@ -562,6 +567,27 @@ module tb;
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
+  endfunction
+
+  // Take the next free program pool entry in turn, or -1 when every entry is in use
+  function automatic int take_pool_entry();
+    for (int i = 0; i < ProgPoolDepth; i++) begin
+      int entry;
+      entry = (next_pool + i) % ProgPoolDepth;
+      if (!pool_busy[entry]) begin
+        pool_busy[entry] = 1;
+        next_pool = (entry + 1) % ProgPoolDepth;
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit pool_has_room();
+    foreach (pool_busy[i]) begin
+      if (!pool_busy[i]) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void fail(string msg);
@@ -989,6 +1015,8 @@ module tb;
     exp_clear = {};
     map_left.delete();
     failed.delete();
+    foreach (pool_busy[i]) pool_busy[i] = 0;
+    pool_room <= 1'b1;
     pend = {};
     flush_units_before = {};
     flush_tags = {};
@@ -1124,8 +1152,10 @@ module tb;
         last_desc_cycle = cycle;
         pend.push_back('{desc: prog, due: cycle + 1 + $urandom_range(cpl_delay_max)});
         if (!prog.rewrite) begin
-          pend[$].desc.pool_idx = ProgPoolIdxW'(next_pool);
-          next_pool++;
+          int entry;
+          entry = take_pool_entry();
+          if (entry < 0) fail("program pool of the scheduler model is full");
+          pend[$].desc.pool_idx = ProgPoolIdxW'(entry);
         end
         // Hold the summary row's programs, and hold the first data page until released
         if (sum_hold > 0 && in_sum[int'(prog.stream)]) pend[$].due = cycle + sum_hold;
@@ -1505,6 +1535,9 @@ module tb;
         d  = prog_cpl.desc;
         sb = int'(d.addr.block);
         sb_out[sb]--;
+        if (d.kind != PK_PARITY && (d.kind != PK_DATA || prog_cpl.status == PS_OK)) begin
+          pool_busy[int'(d.pool_idx)] = 0;
+        end
         if (d.kind != PK_PARITY) slot_pages[d.slot]--;
         if (d.kind != PK_DATA && sb_sum_row.exists(sb) && !sum_cpl_at.exists(sb)) begin
           if (int'(d.addr.page) == sb_sum_row[sb]) sum_cpl_at[sb] = cycle;
@@ -1800,10 +1833,14 @@ module tb;
         if ((xor_sent[st] - xor_ptr[st]) >= 64) xor_full_cycles++;
         xor_retired[st] <= XorSeqW'(xor_ptr[st]);
       end
+
+      // Take no descriptor while every program pool entry is in use
+      pool_room <= pool_has_room();
     end
   end
 
   assign xor_ready = xor_ready_rand && xor_room[int'(xor_req.stream)];
+  assign prog_ready = prog_ready_rand && pool_room;
 
   function automatic bit page_retired(int page_id, logic [SectorsPerPage-1:0] mask,
                                       stream_e stream);
@@ -1895,7 +1932,7 @@ module tb;
 
   // Random backpressure on every output
   always @(posedge clk) begin
-    prog_ready <= chance(100 - bp_pct);
+    prog_ready_rand <= chance(100 - bp_pct);
     xor_ready_rand <= chance(100 - bp_pct);
     par_desc_ready <= chance(100 - bp_pct);
     p2l_ready <= chance(100 - bp_pct);
