@@ -603,12 +603,11 @@ either order can be seen and both are correct. Every test named here runs in
    * - Read of a page in a stripe whose parity was not programmed before a
        reset without quiesce
      - The read goes to NAND as usual and returns the data (loc 0) while
-       its NAND read succeeds. The block does not know which stripes of a
-       superblock left open by the reset have parity, so a read whose NAND
-       read fails is rebuilt with the unwritten parity page and returns
-       wrong data (see the known issues). The stop sequence of `Start-up
-       sequence`_ avoids it, because quiesce pads every open stripe and
-       programs its parity.
+       its NAND read succeeds. A read whose NAND read fails completes with
+       loc 4, because ``TABLE_LOAD`` marks every stripe of the superblock
+       unprotected (see `Reset`_). The stop sequence of `Start-up
+       sequence`_ avoids the loss, because quiesce pads every open stripe
+       and programs its parity.
      - ``top_pr_reset_open_stripe``
    * - ``CTRL.QUIESCE`` and GC victims in flight
      - The victims already picked are finished before ``STATUS.IDLE``
@@ -784,7 +783,16 @@ hold superblocks that were relocating or open at the reset. ``TABLE_LOAD``
 turns a relocating superblock back into a closed one, so that GC and a
 resumed rebuild take it again from the start. An open superblock stays open
 for good, because it has no summary row, and a resumed rebuild passes it.
-Its data stays readable where its stripes have parity. The channel
+Its data is read from NAND as usual. A stripe that was open at the reset
+has no parity on NAND, and the image cannot say which stripe that is, so
+``TABLE_SAVE`` tags every open superblock in the image while any stripe of
+the block waits for its parity program. ``TABLE_LOAD`` marks every stripe
+of a tagged superblock unprotected in its record (see `DRAM layout`_)
+before ``TABLE_READY`` rises. A read of that superblock that fails on NAND,
+or that meets a die declared failed, then completes with loc 4, also where
+the stripe's parity was programmed. After the stop sequence of `Start-up
+sequence`_ no stripe waits, so nothing is tagged and an open superblock
+keeps its protection. The channel
 sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
 a way with no command outstanding is logged and dropped, and the block's
@@ -860,7 +868,8 @@ low 10 bits and the group (die divided by ``W``, rounded down) in the high 6
 bits. Entries at or above the count are not used. A stripe marked when the
 list is full is not listed, and the count rises to 24 and stays there, so
 that a count above 23 marks every stripe of the superblock unprotected. An
-open writes the count as 0.
+open writes the count as 0, and ``TABLE_LOAD`` writes it as 24 for an open
+superblock that the image tags (see `Reset`_).
 
 Only the bits of the build's own dies are used (die ``d`` below channels times
 dies per channel). The block writes the member bits of other dies as zero and

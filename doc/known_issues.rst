@@ -87,15 +87,6 @@ top_l2p_victim_erased           Seeds 1 and 2, wrong data: after a clean and a s
                                 in the map cache since the clean, so after the load they
                                 read the erased superblock with good status. See the
                                 reset without quiesce under Weaknesses.
-top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parity and one
-                                page of the next are written, then a clean, a save and a
-                                reset without quiesce. After the load LBA 12 (die 1 block
-                                0 page 1, in the stripe whose parity was never programmed)
-                                reads its data. With its NAND read made uncorrectable it
-                                completes with loc 0 and all ones, because the
-                                reconstruction takes the erased parity and data pages of
-                                its stripe as members. See the stripe without parity under
-                                Weaknesses.
 top_rb_slot_pressure            Seed 1, proof build: the slowest command with a failed die
                                 takes 336,885 cycles, against the completion bound of
                                 150,000 cycles at its reads of up to 4,000 cycles. Parity
@@ -597,16 +588,22 @@ Weaknesses
   GC erases it a second time, and its erase count rises by one for the two
   erases (``top_pr_save_erase``).
 - After a reset without quiesce, the stripe that was open in a superblock
-  left open has data pages on NAND but no parity page. Its pages read
-  normally from NAND, but a read that fails on NAND, or a read of the die
-  after it fails, is rebuilt with the erased parity page and returns wrong
-  data as loc 0 (``top_pr_reset_open_stripe``). The reconstruction unit
-  takes a stripe as unprotected only from its slot or from the record's
-  list of unprotected stripes, and neither names such a stripe, because the
-  slot is lost with the reset and the record is written at open. A fix needs the
-  table load to mark the superblocks it leaves open in their records, or the
-  reconstruction unit to read the table's left-open state, and is not made.
-  The quiesce sequence avoids it.
+  left open has data pages on NAND but no parity page, and the table image
+  does not tell which stripe that is. A save taken while any stripe of the
+  block waits for its parity tags every open superblock, and the load marks
+  every stripe of a tagged superblock unprotected in its record, so a read
+  that fails on NAND, or a read of the die after it fails, completes as
+  uncorrectable (``top_pr_reset_open_stripe``), also in the stripes whose
+  parity was programmed. Since the rebuild walk passes the superblock, a
+  die failure loses its sectors on that die. The tag is per save, not per
+  superblock, so an open superblock whose stripes all had parity is marked
+  too when another one had an open stripe, and a superblock that closed
+  between the save and the reset is marked as well. Keeping the protected
+  stripes would need the last stripe whose parity was programmed, which only
+  a record write at each parity program could give. A stripe opened after
+  the save is not covered, which matters only where a map-cache write-back
+  after the clean names its pages (see the erased pages below). The quiesce
+  sequence avoids the loss, because no stripe waits at its save.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

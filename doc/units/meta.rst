@@ -23,8 +23,9 @@ Superblock table
 ----------------
 
 Each superblock has one 41-bit ``sb_entry_t``. Six entries share a 256-bit
-word, with superblock ``6w + j`` in bits ``[41j+40:41j]`` of word ``w`` and
-bits 255:246 unused. The table sits in one ``mdn_ram_sp``. Above 1 Kbit its
+word, with superblock ``6w + j`` in bits ``[41j+40:41j]`` of word ``w``. Bit
+``246 + j`` holds the tag of entry ``j`` (see Table commands), and bits 255:252
+are unused. The table sits in one ``mdn_ram_sp``. Above 1 Kbit its
 depth is rounded up to whole 256-word macros (768 words in the default build),
 because the wrapper would otherwise build 683 words from eleven 64-word macros
 at about twice the area.
@@ -147,10 +148,11 @@ TBL_INIT     Writes zero (free, zero counts, no flags) to every word, one word a
              cycle, then sets ``table_ready_o``
 TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
              settles each word (see below), writes it, counts the free
-             entries, then sets ``table_ready_o`` unless a read returned an
-             error
-TBL_SAVE     Reads each word and writes it to the image in bursts of eight
-             beats. Done follows the last write response.
+             entries, marks the records of the tagged superblocks, then
+             sets ``table_ready_o`` unless a read returned an error
+TBL_SAVE     Reads each word, tags its open entries (see below) and writes it
+             to the image in bursts of eight beats. Done follows the last
+             write response.
 ============ ==================================================================
 
 Beat 0 of an image word holds bits 127:0. The last burst is shorter when
@@ -171,6 +173,22 @@ lost. A load settles them as it writes each word:
 
 Every other entry is written as it was saved.
 
+A stripe that was open at the reset has no parity on NAND, and the image
+cannot say which stripe that is. The save therefore tags an open entry that
+is not left open when ``stripes_open_i`` is high in the cycle its word is
+read. The top level drives it high while any parity slot holds a stripe with
+a placed page, so after the quiesce sequence of the interface guide nothing
+is tagged. An entry left open by an earlier load is never tagged, because it
+gets no new pages. The load keeps the tags of the open entries in the spare
+bits of their words, and when it has kept any it reads the table once more
+after its last word and queues a mark of each tagged superblock behind the
+erase failures (see Records). The mark sets ``unprot_count`` of the record
+to 24, one above the list size, so that the reconstruction unit takes every
+stripe of the superblock as unprotected and answers its failed reads as
+uncorrectable. The pass takes three cycles a word, a mark waits for room in
+the two-entry queue, and an erase result waits while a mark is pending.
+``table_ready_o`` rises once every mark has its write response.
+
 DRAM traffic
 ------------
 
@@ -181,10 +199,10 @@ ids may complete in any order. Beats of one id must return in order.
 Id   Read                                  Write
 ==== ===================================== ======================================
 0    P2L query (one beat)                  P2L beat of the host stream (one beat)
-1    Record (eight beats) or retired-mask  P2L beat of the GC stream (one beat)
-     beat (one beat)
-2    Summary staging (up to eight beats)   Record (eight beats) or retired-mask
-                                           beat (one beat)
+1    Record (eight beats), retired-mask    P2L beat of the GC stream (one beat)
+     or count beat (one beat)
+2    Summary staging (up to eight beats)   Record (eight beats), retired-mask
+                                           or count beat (one beat)
 3    Table image (eight beats)             Table image (eight beats)
 ==== ===================================== ======================================
 
@@ -224,7 +242,9 @@ is accepted when its address is sent, which waits until every record write has
 its response, and is answered with ``rec_rsp_o`` (``error = 1`` if any beat
 returned an error). An erase failure reads the one beat holding the die's
 retired bit (bit ``512 + die`` of the record), sets the bit and writes the beat
-back. These read-modify-writes go ahead of waiting record requests.
+back. A mark of a superblock left open reads beat 0 and writes it back with
+``unprot_count`` (bits 15:0) set to 24, leaving the list entries in it as
+they were. These read-modify-writes go ahead of waiting record requests.
 
 ``rec_write_busy_o`` is high from the cycle a record or retired-bit write is
 picked until every record write has its response. The reconstruction unit
@@ -307,9 +327,11 @@ old data. The testbench keeps its own table, records and staging contents and
 checks claims as they are answered, every record read, every query answer and
 every summary page. After each phase of random traffic it compares a whole
 scan pass, the free count and candidate, the records in DRAM and the error
-log, and at times a saved image. It also runs the directed cases, a load of a
-random image, a reset in the middle of traffic and error responses on every
-path. Another fails the read of a query one to four times and checks that
+log, and at times a saved image with its tags. It also runs the directed
+cases, a load of a random image with tagged and untagged open entries, after
+which it checks the records, a reset in the middle of traffic and error
+responses on every path.
+Another fails the read of a query one to four times and checks that
 the answer carries the staged beat until the fourth failure, and zeros with
 ``error = 1`` after it. One directed case stalls the DRAM, so that the last beat of a page waits
 behind the staging write before it, and offers the summary request of that

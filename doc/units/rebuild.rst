@@ -191,8 +191,10 @@ Limitations
 A superblock that a reset without quiesce left open (``left_open`` in its
 table entry) is passed without a job, because no stream will close it and it
 has no summary row to relocate from. If it holds the die, its sectors there
-stay mapped to the failed die and are read through reconstruction, and the
-rebuild still ends.
+stay mapped to the failed die, and the rebuild still ends. A read of them
+is rebuilt from its stripe, or answered uncorrectable when the table save
+tagged the superblock, because the load then marks every stripe of it
+unprotected (see the metadata unit guide).
 
 Verification
 ------------

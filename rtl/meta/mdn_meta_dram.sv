@@ -118,6 +118,7 @@ module mdn_meta_dram
   sb_rec_rsp_t rec_rsp_q;
   meta_retire_t retire_q;
   logic [RetireIdxW-1:0] retire_idx;
+  logic [RetireIdxW-BeatBitW-1:0] retire_beat;
   logic [AxiDataW-1:0] retire_beat_q;
   logic rec_ar_want;
 
@@ -282,6 +283,7 @@ module mdn_meta_dram
   // ---------------------------------------------------------------------------
 
   assign retire_idx = RetireIdxW'(RetiredLsb) + RetireIdxW'(retire_q.die);
+  assign retire_beat = retire_q.left_open ? '0 : retire_idx[RetireIdxW-1:BeatBitW];
   assign rec_ar_want = ((rstate_q == R_RD_WAIT) || (rstate_q == R_RET_WAIT)) && (rec_out_q == '0);
   assign rec_req_ready_o = active_q &&
       (((rstate_q == R_RD_WAIT) && ar_rec) ||
@@ -340,7 +342,11 @@ module mdn_meta_dram
         end
         R_RET_DATA: begin
           if (r_fire && (dram_r_i.id == RidRecord)) begin
-            retire_beat_q <= dram_r_i.data | (AxiDataW'(1) << retire_idx[BeatBitW-1:0]);
+            if (retire_q.left_open) begin
+              retire_beat_q <= {dram_r_i.data[AxiDataW-1:UnprotCountW], UnprotCountAll};
+            end else begin
+              retire_beat_q <= dram_r_i.data | (AxiDataW'(1) << retire_idx[BeatBitW-1:0]);
+            end
             rstate_q <= R_RET_WR;
           end
         end
@@ -463,13 +469,7 @@ module mdn_meta_dram
     end else if (rec_ar_want && (rstate_q == R_RET_WAIT)) begin
       ar_next = '{
           id: RidRecord,
-          addr:
-          cfg_i.record_base
-          +
-          AxiAddrW
-          '(
-          {retire_q.sb, retire_idx[RetireIdxW-1:BeatBitW], 4'd0}
-          ),
+          addr: cfg_i.record_base + AxiAddrW'({retire_q.sb, retire_beat, 4'd0}),
           len: '0
       };
     end else if (rec_ar_want) begin
@@ -564,13 +564,7 @@ module mdn_meta_dram
           W_RET: begin
             aw_q <= '{
                 id: WidRecord,
-                addr:
-                cfg_i.record_base
-                +
-                AxiAddrW
-                '(
-                {retire_q.sb, retire_idx[RetireIdxW-1:BeatBitW], 4'd0}
-                ),
+                addr: cfg_i.record_base + AxiAddrW'({retire_q.sb, retire_beat, 4'd0}),
                 len: '0
             };
             w_len_q <= '0;

@@ -80,10 +80,14 @@ package mdn_meta_pkg;
     logic signed [DeltaW-1:0] delta;
   } meta_op_t;
 
-  // Erase failure to be written into the record
+  // Record count that marks every stripe unprotected, one above the list size
+  localparam logic [UnprotCountW-1:0] UnprotCountAll = UnprotCountW'(UnprotListMax + 1);
+
+  // Record update: the retired bit of an erase failure, or the count of a superblock left open
   typedef struct packed {
     logic [BlockW-1:0] sb;
     logic [DieW-1:0]   die;
+    logic              left_open;
   } meta_retire_t;
 
   // Free candidate while it moves through the minimum tree
@@ -99,7 +103,8 @@ package mdn_meta_pkg;
     T_DRAIN = 3'd1,
     T_INIT  = 3'd2,
     T_LOAD  = 3'd3,
-    T_SAVE  = 3'd4
+    T_SAVE  = 3'd4,
+    T_MARK  = 3'd5
   } table_state_e;
 
   // P2L query sequence

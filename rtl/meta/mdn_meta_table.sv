@@ -37,6 +37,10 @@ module mdn_meta_table
     output logic         retire_valid_o,
     input  logic         retire_ready_i,
     output meta_retire_t retire_o,
+    input  logic         rec_write_busy_i,
+
+    // A stripe of the block waits for its parity program
+    input logic stripes_open_i,
 
     // Erase failure event for the log
     output logic       err_valid_o,
@@ -86,6 +90,16 @@ module mdn_meta_table
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(SbWords - 1);
   localparam logic [EraseCountW-1:0] EraseCountMax = '1;
   localparam int unsigned StateLsb = 4;
+  localparam int unsigned StateW = $bits(sb_state_e);
+  localparam sb_entry_t LeftOpenMask = '{
+      valid_count: '0,
+      erase_count: '0,
+      state: SB_FREE,
+      refresh: 1'b0,
+      fail_flag: 1'b0,
+      unprotected: 1'b0,
+      left_open: 1'b1
+  };
 
   logic active_q;
 
@@ -96,6 +110,8 @@ module mdn_meta_table
   meta_op_t src_op;
   logic [1:0] claim_busy_q;
   logic retire_push_ready;
+  logic retire_push;
+  meta_retire_t retire_push_data;
   logic erase_fail_accept;
   logic [1:0] unused_retire_count;
 
@@ -180,6 +196,22 @@ module mdn_meta_table
   logic img_load_start_q;
   logic img_save_start_q;
 
+  // Save tags and record marks of superblocks left open
+  logic save_stripes_q;
+  logic [SbPerWord-1:0] save_tags;
+  logic [SbPerWord-1:0] load_tags;
+  logic load_open_q;
+  logic mark_rd;
+  logic mark_pending_q;
+  logic mark_held_q;
+  logic mark_all_read_q;
+  logic mark_word_done;
+  logic [SbPerWord-1:0] mark_mask_q;
+  logic [BlockW-1:0] mark_base_q;
+  logic [SlotIdxW-1:0] mark_slot;
+  logic mark_want;
+  logic mark_push;
+  logic mark_done;
 
   // Hold every ready low until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +225,7 @@ module mdn_meta_table
   // Collect eligible requests
   assign src_req[SrcClaim0] = claim_valid_i[0] && !claim_busy_q[0];
   assign src_req[SrcClaim1] = claim_valid_i[1] && !claim_busy_q[1];
-  assign src_req[SrcErased] = erased_valid_i && retire_push_ready;
+  assign src_req[SrcErased] = erased_valid_i && retire_push_ready && !mark_want;
   assign src_req[SrcFlag0] = flag_valid_i[0];
   assign src_req[SrcFlag1] = flag_valid_i[1];
   assign src_req[SrcVc] = vc_valid_i;
@@ -257,8 +289,17 @@ module mdn_meta_table
     end
   end
 
-  // Queue erase failures for the record and report them
+  // Queue erase failures and superblocks left open for the record, and report the failures
   assign erase_fail_accept = erased_valid_i && erased_ready_o && !erased_i.ok;
+  assign retire_push = erase_fail_accept || mark_push;
+
+  always_comb begin
+    if (mark_push) begin
+      retire_push_data = '{sb: mark_base_q + BlockW'(mark_slot), die: '0, left_open: 1'b1};
+    end else begin
+      retire_push_data = '{sb: erased_i.block, die: erased_i.die, left_open: 1'b0};
+    end
+  end
 
   mdn_fifo #(
       .Width($bits(meta_retire_t)),
@@ -266,9 +307,9 @@ module mdn_meta_table
   ) u_retire_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(erase_fail_accept),
+      .push_valid_i(retire_push),
       .push_ready_o(retire_push_ready),
-      .push_data_i ({erased_i.block, erased_i.die}),
+      .push_data_i (retire_push_data),
       .pop_valid_o (retire_valid_o),
       .pop_ready_i (retire_ready_i),
       .pop_data_o  (retire_o),
@@ -475,6 +516,9 @@ module mdn_meta_table
     end else if (save_rd) begin
       ram_req  = 1'b1;
       ram_addr = tptr_q;
+    end else if (mark_rd) begin
+      ram_req  = 1'b1;
+      ram_addr = tptr_q;
     end else if (l_issue) begin
       ram_req  = 1'b1;
       ram_addr = l_word_q;
@@ -634,6 +678,7 @@ module mdn_meta_table
       end
       load_word[slot*SbEntryW+:SbEntryW] = entry;
     end
+    load_word[SbWordW-1:EntryBitsW] = PadBitsW'(load_tags);
   end
 
   // Count the free entries of a loaded word
@@ -643,6 +688,94 @@ module mdn_meta_table
       load_state = sb_state_e'(img_load_word_i[slot*SbEntryW+StateLsb+:$bits(sb_state_e)]);
       if (((slot < LastWordSlots) || (tptr_q != LastWord)) && (load_state == SB_FREE)) begin
         load_word_free = load_word_free + 1'b1;
+      end
+    end
+  end
+
+  // Tag the open entries of each saved word while a stripe waits for its parity, in the spare
+  // bits of the word. A superblock left open by an earlier load gets no new pages, so its tag
+  // was settled by that load.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      save_stripes_q <= 1'b0;
+    end else if (save_pending_q) begin
+      save_stripes_q <= stripes_open_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      save_tags[slot] = save_stripes_q &&
+          (sb_state_e'(ram_rdata[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
+          ((ram_rdata[slot*SbEntryW+:SbEntryW] & LeftOpenMask) == '0);
+    end
+  end
+
+  assign img_save_word_o = {PadBitsW'(save_tags), ram_rdata[EntryBitsW-1:0]};
+
+  // Keep the tags of a loaded word's open entries, leaving out the unused slots of the last word
+  always_comb begin
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      load_tags[slot] = img_load_word_i[EntryBitsW+slot] &&
+          (sb_state_e'(img_load_word_i[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
+          ((slot < LastWordSlots) || !tptr_last);
+    end
+  end
+
+  // Note whether a load has tagged entries, so that only then are records marked
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_open_q <= 1'b0;
+    end else if (tstate_q == T_DRAIN) begin
+      load_open_q <= 1'b0;
+    end else if ((tstate_q == T_LOAD) && img_load_valid_i && (load_tags != '0)) begin
+      load_open_q <= 1'b1;
+    end
+  end
+
+  // Mark the record of every tagged superblock, one table word at a time. The record's count goes
+  // above the list size, so that reconstruction takes each stripe as unprotected, because a
+  // stripe that was open at the reset has no parity on NAND.
+  assign mark_rd = (tstate_q == T_MARK) && !mark_held_q && !mark_all_read_q;
+  assign mark_want = (mark_mask_q != '0);
+  assign mark_push = mark_want && retire_push_ready;
+  assign mark_word_done = mark_held_q && !mark_pending_q && !mark_want;
+  assign mark_done = (tstate_q == T_MARK) && mark_all_read_q && !retire_valid_o &&
+                     !rec_write_busy_i;
+
+  always_comb begin
+    mark_slot = '0;
+    for (int slot = SbPerWord - 1; slot >= 0; slot--) begin
+      if (mark_mask_q[slot]) begin
+        mark_slot = SlotIdxW'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_pending_q <= 1'b0;
+      mark_held_q <= 1'b0;
+      mark_all_read_q <= 1'b0;
+      mark_mask_q <= '0;
+      mark_base_q <= '0;
+    end else begin
+      mark_pending_q <= mark_rd;
+      if (tstate_q != T_MARK) begin
+        mark_held_q <= 1'b0;
+        mark_all_read_q <= 1'b0;
+        mark_base_q <= '0;
+      end else if (mark_rd) begin
+        mark_held_q <= 1'b1;
+      end else if (mark_word_done) begin
+        mark_held_q <= 1'b0;
+        mark_all_read_q <= tptr_last;
+        mark_base_q <= mark_base_q + BlockW'(SbPerWord);
+      end
+      if (mark_pending_q) begin
+        mark_mask_q <= ram_rdata[EntryBitsW+:SbPerWord];
+      end else if (mark_push) begin
+        mark_mask_q <= mark_mask_q & ~(SbPerWord'(1) << mark_slot);
       end
     end
   end
@@ -721,8 +854,21 @@ module mdn_meta_table
             tptr_q <= tptr_q + 1'b1;
             load_free_q <= load_free_q + FreeCountW'(load_word_free);
           end
-          if (img_done_i) begin
+          if (img_done_i && !img_error_i && load_open_q) begin
+            tptr_q   <= '0;
+            tstate_q <= T_MARK;
+          end else if (img_done_i) begin
             table_ready_q <= !img_error_i;
+            table_done_q <= 1'b1;
+            tstate_q <= T_IDLE;
+          end
+        end
+        T_MARK: begin
+          if (mark_word_done) begin
+            tptr_q <= tptr_q + 1'b1;
+          end
+          if (mark_done) begin
+            table_ready_q <= 1'b1;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end
@@ -746,7 +892,6 @@ module mdn_meta_table
 
   // The RAM holds its read data until the next read, and none comes until the word is taken
   assign img_save_valid_o = save_full_q;
-  assign img_save_word_o = ram_rdata;
 
   assign img_load_start_o = img_load_start_q;
   assign img_save_start_o = img_save_start_q;
@@ -756,6 +901,7 @@ module mdn_meta_table
   assign table_done_o = table_done_q;
 
   `MDN_ASSERT_INIT(mdn_meta_table_fits, EntryBitsW <= SbWordW)
+  `MDN_ASSERT_INIT(mdn_meta_table_tag_room, PadBitsW >= SbPerWord)
   `MDN_ASSERT_INIT(mdn_meta_table_last_slots, LastWordSlots >= 1 && LastWordSlots <= SbPerWord)
   `MDN_ASSERT_INIT(mdn_meta_table_locate_range, NumBlocks <= 4096)
   `MDN_ASSERT_INIT(mdn_meta_table_state_lsb, StateLsb == $bits(sb_entry_t)
@@ -783,5 +929,10 @@ module mdn_meta_table
               table_busy_o && (tstate_q != T_DRAIN) |-> !p1_valid_q && !p2_valid_q)
   `MDN_ASSERT_KNOWN(mdn_meta_free_known, {free_cand_valid_o, free_count_o, table_busy_o})
   `MDN_COVER(mdn_meta_cover_claim_refused, p2_valid_q && (p2_op_q.kind == OP_CLAIM) && !p2_granted)
+  `MDN_ASSERT(mdn_meta_mark_in_pass, mark_push |-> (tstate_q == T_MARK) && !erase_fail_accept)
+  `MDN_ASSERT(mdn_meta_mark_range,
+              mark_push |-> {1'b0, retire_push_data.sb} < (BlockW + 1)'(NumBlocks))
+  `MDN_ASSERT(mdn_meta_mark_not_ready, (tstate_q == T_MARK) |-> !table_ready_q)
+  `MDN_COVER(mdn_meta_cover_mark, mark_push)
 
 endmodule

@@ -98,6 +98,7 @@ module tb;
   logic                       table_ready;
   logic                       table_done;
   logic                       rec_write_busy;
+  logic                       stripes_open = 1'b0;
   logic                       dram_ar_valid;
   logic                       dram_ar_ready;
   axi_req_t                   dram_ar;
@@ -182,6 +183,7 @@ module tb;
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
+      .stripes_open_i    (stripes_open),
       .dram_ar_valid_o   (dram_ar_valid),
       .dram_ar_ready_i   (dram_ar_ready),
       .dram_ar_o         (dram_ar),
@@ -1007,9 +1009,13 @@ module tb;
     end
   endtask
 
-  task automatic check_save(input string what);
+  // The save tags each open entry not yet left open while a stripe waits for its parity
+  task automatic check_save(input string what, input logic stripes);
     int mismatches;
+    int tag_count;
     mismatches = 0;
+    tag_count = 0;
+    stripes_open = stripes;
     table_command(TBL_SAVE);
     for (int word = 0; word < int'(SbWords); word++) begin
       logic [SbWordW-1:0] image;
@@ -1031,8 +1037,19 @@ module tb;
           end
           mismatches++;
         end
+        if ((sb < NumBlocks) && (image[SbPerWord*EntryBits+slot] !=
+            (stripes_open && (ref_tab[sb].state == SB_OPEN) && !ref_tab[sb].left_open))) begin
+          fail($sformatf("%s: saved sb %0d with tag %0d, stripes open %0d", what, sb,
+                         image[SbPerWord*EntryBits+slot], stripes_open));
+        end
+        tag_count += int'(image[SbPerWord*EntryBits+slot]);
+      end
+      if (image[SbWordW-1:SbPerWord*EntryBits+SbPerWord] != '0) begin
+        fail($sformatf("%s: saved word %0d has spare bits set", what, word));
       end
     end
+    $display("[%0d] %s: stripes open %0d, %0d entries tagged", cycle, what, stripes_open,
+             tag_count);
   endtask
 
   task automatic check_all(input string what);
@@ -1045,6 +1062,12 @@ module tb;
 
   // Build one random image, load it and compare
   task automatic load_random_image(input string what);
+    int marked;
+    int unmarked;
+    int open_sb;
+    marked = 0;
+    unmarked = 0;
+    open_sb = 0;
     for (int word = 0; word < int'(SbWords); word++) begin
       logic [SbWordW-1:0] image;
       image = '0;
@@ -1056,18 +1079,35 @@ module tb;
         entry.erase_count = EraseCountW'($urandom_range(3));
         entry.state = sb_state_e'($urandom_range(5));
         if ($urandom_range(2) == 0) entry.state = SB_FREE;
+
+        // Take one tagged open superblock and the tags from the random counts, so that the
+        // image draws no more random numbers than before
+        if (sb == 0) open_sb = int'(entry.valid_count) % NumBlocks;
+        if (sb == open_sb) entry.state = SB_OPEN;
         entry.refresh = 1'($urandom);
         entry.fail_flag = 1'($urandom);
         entry.unprotected = 1'($urandom);
         entry.left_open = 1'b0;
         image[slot*EntryBits+:EntryBits] = entry;
+        image[SbPerWord*EntryBits+slot] = (sb == open_sb) || entry.valid_count[0];
 
-        // A load restarts a relocation and marks an open superblock left open
+        // A load restarts a relocation and marks an open superblock left open. The record of a
+        // tagged open superblock counts more unprotected stripes than its list holds.
         if (entry.state == SB_RELOCATING) entry.state = SB_CLOSED;
         if (entry.state == SB_OPEN) entry.left_open = 1'b1;
         if (sb < NumBlocks) begin
           ref_tab[sb]   = entry;
           vc_shadow[sb] = int'(entry.valid_count);
+          if (entry.left_open && image[SbPerWord*EntryBits+slot]) begin
+            logic [SbRecordBytes*8-1:0] value;
+            value = get_ref_rec(sb);
+            value[UnprotCountW-1:0] = UnprotCountW'(UnprotListMax + 1);
+            ref_rec[sb] = value;
+            marked++;
+          end else if (entry.left_open) begin
+            void'(get_ref_rec(sb));
+            unmarked++;
+          end
         end
       end
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32, image[127:0]);
@@ -1077,6 +1117,10 @@ module tb;
     if (!table_ready) fail($sformatf("%s: table not ready after a load", what));
     check_scan(what, 1'b1);
     check_free(what);
+    check_records(what);
+    $display("[%0d] %s: %0d tagged and %0d untagged superblocks left open, records checked",
+             cycle, what, marked, unmarked);
+    if (marked == 0) fail($sformatf("%s: the image left no tagged superblock open", what));
   endtask
 
   function automatic l2p_entry_t random_entry(int sb);
@@ -1617,9 +1661,9 @@ module tb;
     check_scan("after command 3", 1'b1);
 
     $display("[%0d] directed: save and load round trip", cycle);
-    check_save("save after directed");
+    check_save("save after directed", 1'b1);
     load_random_image("random image");
-    check_save("save after load");
+    check_save("save after load", 1'b1);
 
     for (int phase = 0; phase < phases; phase++) begin
       u_dram.ready_pct = 30 + $urandom_range(60);
@@ -1635,7 +1679,7 @@ module tb;
           cycle, phase, claims_granted, claims_refused, copies_checked, queries_checked,
           records_checked);
     end
-    check_save("save after random traffic");
+    check_save("save after random traffic", 1'(cycle));
 
     $display("[%0d] reset in the middle of traffic", cycle);
     random_phase("traffic cut by reset", ops);
