@@ -550,6 +550,14 @@ Weaknesses
   is released at the erase
   (the next parity failure is held again) and that reads of the reopened
   superblock through reconstruction return its new data.
+- A held slot lives only in the parity unit. After any reset, also one that
+  follows the quiesce sequence, its stripe has no parity on NAND, and
+  neither the record's unprotected list nor the loaded table names it. A
+  read of that stripe that fails on NAND before GC relocates the superblock
+  is then rebuilt with the failed parity page and can return wrong data.
+  A fix needs the held stripe entered in its record's list at the save or
+  before the reset, and a read to prefer the held slot over the list while
+  the slot exists. No test covers it.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
