@@ -43,14 +43,6 @@ vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoin
                                 dies 0 to 3 of superblock 3 programmed in row 1, past its
                                 summary row 0. ``top_pr_l2p_writeback`` passes in the
                                 simulator, whose random stream differs. Not analysed.
-vl_top_sp_read_in_waiting_write Seed 1, proof build, in Verilator: the reads inside the
-                                youngest waiting write are not taken within 3,000 cycles.
-                                ``top_sp_read_in_waiting_write`` passes in the simulator.
-                                Not analysed.
-vl_top_sp_wait_superblock       Seed 1, proof build, in Verilator: the read of LBA 134 is
-                                not taken within 3,000 cycles while no write waits for a
-                                superblock at the port. ``top_sp_wait_superblock`` passes
-                                in the simulator. Not analysed.
 top_reset_reload                Seeds 2 to 4 fail. Seed 1 passes since the bench's random
                                 streams moved, and the cycles below are from an earlier
                                 run of it. Seed 1, wrong data: programs take 400 to
@@ -736,16 +728,16 @@ Weaknesses
   the CI's budget of about 110 processor-minutes. On the RTL now in the
   tree, ``make coverage JOBS=4 VERILATOR_JOBS=1`` took 13 minutes and 37.2
   processor-minutes, of which 16.2 went to the 20 model builds and 21.0 to
-  the 160 runs, and two runs were added afterwards. With the 66.9
+  the 160 runs, and four runs were added afterwards. With the 66.9
   processor-minutes of the CI that comes to about 104, which leaves no
   margin for a machine under load, where the runs were seen to take 1.4 to
   1.8 times the processor time that they take on a quiet machine.
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
-- Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
-  Failing tests). The three top-level tests among them stay out of the
-  coverage manifest, and ``alloc_random`` runs there on seed 2.
+- Two runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
+  Failing tests). ``top_pr_l2p_writeback`` stays out of the coverage
+  manifest, and ``alloc_random`` runs there on seed 2.
 - In Verilator, ``$assertoff`` also stops the cover points.
   ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
   as soon as the completion has left the issue stage, before its error entry

@@ -218,6 +218,12 @@ the firmware model keeps its register sequences in a class
 (``mdn_tb_fw_pkg``). A test that calls many module tasks from one process
 makes the model much larger and slower to build.
 
+Verilator does not pass a task's output argument back to a variable of the
+calling task when the call is a statement of ``fork ... join_none``, and the
+variable keeps its old value. A test that sends a command from such a fork
+therefore calls ``u_host.issue`` inside a ``begin`` block with a local
+variable for the entry, and copies the entry out after the call.
+
 Coverage
 --------
 
@@ -247,8 +253,8 @@ no group after the first. The top-level tests run in the proof build only,
 so that one top-level model is built. The long runs
 ``top_rb_slot_pressure``, ``top_hz_held_slot_rebuild`` and
 ``top_sp_seq_write_degraded``, the known failure
-``top_rb_reset_gc_in_flight`` and the three tests that fail in Verilator
-(see the known issues) are left out. ``top_rb_parity_held`` keeps
+``top_rb_reset_gc_in_flight`` and ``top_pr_l2p_writeback``, which fails in
+Verilator (see the known issues), are left out. ``top_rb_parity_held`` keeps
 its reads at 20,000 cycles, so its coverage run has a limit of 2,700 s
 (``timeout=2700``) in place of the runner's 900 s.
 

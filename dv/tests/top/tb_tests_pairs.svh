@@ -1546,9 +1546,19 @@ task automatic test_pr_queue_same_lba();
   start = mdn_tb_pkg::cycle;
   read_write = null;
   read_trim = null;
+  // Copy each entry out of a local, because Verilator drops a task's
+  // output to a variable of this task from fork...join_none
   fork
-    u_host.issue(HOST_READ, 201, 1, read_write);
-    u_host.issue(HOST_READ, 202, 1, read_trim);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, 201, 1, entry);
+      read_write = entry;
+    end
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, 202, 1, entry);
+      read_trim = entry;
+    end
   join_none
   while ((read_write == null || !read_write.completed || read_trim == null ||
           !read_trim.completed) && mdn_tb_pkg::cycle - start < SpecPortHold) begin
@@ -1630,8 +1640,14 @@ task automatic test_pr_flush_credit_wait();
   end
   start = mdn_tb_pkg::cycle;
   flush_entry = null;
+  // Copy each entry out of a local, because Verilator drops a task's
+  // output to a variable of this task from fork...join_none
   fork
-    u_host.issue(HOST_FLUSH, 0, 0, flush_entry);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_FLUSH, 0, 0, entry);
+      flush_entry = entry;
+    end
   join_none
   while (flush_entry == null && mdn_tb_pkg::cycle - start < SpecPortHold) begin
     step();

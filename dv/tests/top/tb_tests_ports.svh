@@ -513,8 +513,14 @@ task automatic test_no_space_trims();
   // A read must be taken while the writes wait
   start = mdn_tb_pkg::cycle;
   read_entry = null;
+  // Copy each entry out of a local, because Verilator drops a task's
+  // output to a variable of this task from fork...join_none
   fork
-    u_host.issue(HOST_READ, 0, 1, read_entry);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, 0, 1, entry);
+      read_entry = entry;
+    end
   join_none
   while (read_entry == null && mdn_tb_pkg::cycle - start < SpecPortHold) begin
     step();

@@ -797,9 +797,19 @@ task automatic test_sp_read_in_waiting_write();
   start = mdn_tb_pkg::cycle;
   read_entry = null;
   span_entry = null;
+  // Copy each entry out of a local, because Verilator drops a task's
+  // output to a variable of this task from fork...join_none
   fork
-    u_host.issue(HOST_READ, youngest + 3, 1, read_entry);
-    u_host.issue(HOST_READ, youngest + 2, 4, span_entry);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, youngest + 3, 1, entry);
+      read_entry = entry;
+    end
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, youngest + 2, 4, entry);
+      span_entry = entry;
+    end
   join_none
   while ((read_entry == null || !read_entry.completed || span_entry == null ||
           !span_entry.completed) && mdn_tb_pkg::cycle - start < SpecPortHold) begin
@@ -880,8 +890,14 @@ task automatic test_sp_wait_superblock();
   // Read unit 2 of the youngest write
   start = mdn_tb_pkg::cycle;
   read_entry = null;
+  // Copy each entry out of a local, because Verilator drops a task's
+  // output to a variable of this task from fork...join_none
   fork
-    u_host.issue(HOST_READ, 134, 1, read_entry);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, 134, 1, entry);
+      read_entry = entry;
+    end
   join_none
   while ((read_entry == null || !read_entry.completed) &&
          mdn_tb_pkg::cycle - start < SpecPortHold) begin
