@@ -669,6 +669,11 @@ either order can be seen and both are correct. Every test named here runs in
      - The read returns the record as written at open, however late the
        write response comes, so the sector is rebuilt.
      - ``top_pr_record_order``
+   * - Superblock record write at close and ``TABLE_SAVE``
+     - ``STATUS.TABLE_BUSY`` clears only once every record write has its
+       response, however late it comes, so the records in DRAM agree with
+       the saved image.
+     - ``meta_default``, ``meta_proof``, ``meta_wide``
    * - Superblock record write at close and the read of that record for a
        GC victim or a rebuild job
      - The read returns the record as written at close, however late the

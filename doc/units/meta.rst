@@ -150,7 +150,8 @@ TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
              entries, then sets ``table_ready_o`` unless a read returned an
              error
 TBL_SAVE     Reads each word and writes it to the image in bursts of eight
-             beats. Done follows the last write response.
+             beats. Done follows the last image write response, once no
+             record or retired-bit write waits for its response either
 ============ ==================================================================
 
 Beat 0 of an image word holds bits 127:0. The last burst is shorter when
@@ -234,6 +235,11 @@ write that has not been answered. A close writes the record before its
 claim to closed, so the output is already high when GC can claim the
 superblock.
 
+A close does not wait for the response of its record write, so
+``STATUS.IDLE`` can rise while the write is still on its way. ``TBL_SAVE``
+therefore ends only once every record write has its response, and the
+records in DRAM then agree with the saved image.
+
 Summary copy
 ~~~~~~~~~~~~
 
@@ -315,4 +321,6 @@ the answer carries the staged beat until the fourth failure, and zeros with
 behind the staging write before it, and offers the summary request of that
 page in the same cycle. The testbench orders every beat offered when a request
 is accepted ahead of the copy, whether or not the beat is taken in that
-cycle.
+cycle. Another holds back the response of a record write and then saves the
+table, and checks that the save does not end before that response and that
+the record is in DRAM when it does.

@@ -379,6 +379,20 @@ module mdn_meta_dram
   assign img_ar_want = (img_mode_q == I_LOAD) && (img_burst_q != ImageBurstCount);
   assign img_aw_want = (img_mode_q == I_SAVE) && (img_burst_q != ImageBurstCount);
 
+  logic img_written;
+  logic rec_write_open;
+  logic img_save_end;
+
+  // End a save only once every record write has its response as well. A close writes its
+  // record without waiting for the response and then claims the superblock, so the saved
+  // image could otherwise name a closed superblock whose record is still the open one.
+  assign img_written = (img_b_q == ImageBurstCount) ||
+                       (b_fire && (dram_b_i.id == WidImage) &&
+                        (img_b_q == ImageBurstCount - 1'b1));
+  assign rec_write_open = rec_write_busy_o || (rstate_q == R_WR) || (rstate_q == R_RET_WAIT) ||
+                          (rstate_q == R_RET_DATA) || (rstate_q == R_RET_WR);
+  assign img_save_end = (img_mode_q == I_SAVE) && img_written && !rec_write_open;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       img_mode_q <= I_IDLE;
@@ -422,10 +436,10 @@ module mdn_meta_dram
         if (b_fire && (dram_b_i.id == WidImage)) begin
           img_b_q <= img_b_q + 1'b1;
           img_error_q <= img_error_q || b_error;
-          if (img_b_q == ImageBurstCount - 1'b1) begin
-            img_last_q <= 1'b1;
-            img_mode_q <= I_IDLE;
-          end
+        end
+        if (img_save_end) begin
+          img_last_q <= 1'b1;
+          img_mode_q <= I_IDLE;
         end
       end
     end
@@ -695,6 +709,12 @@ module mdn_meta_dram
   `MDN_ASSERT(
       mdn_meta_r_expected,
       r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && (img_mode_q == I_LOAD)))
+  `MDN_ASSERT(mdn_meta_save_after_records, img_save_end |-> rec_out_q == '0)
+  `MDN_ASSERT(mdn_meta_image_b_expected,
+              b_fire && (dram_b_i.id == WidImage) |-> (img_mode_q == I_SAVE) &&
+              (img_b_q != ImageBurstCount))
+  `MDN_COVER(mdn_meta_cover_save_waits_record,
+             (img_mode_q == I_SAVE) && (img_b_q == ImageBurstCount) && rec_write_open)
   `MDN_ASSERT(mdn_meta_rec_out_range, !(b_fire && (dram_b_i.id == WidRecord)) || (rec_out_q != '0))
   `MDN_ASSERT(mdn_meta_answer_clean,
               p2l_answer_valid_o && p2l_answer_o.error |-> p2l_answer_o.lba == '0)

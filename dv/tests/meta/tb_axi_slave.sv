@@ -60,6 +60,10 @@ module tb_axi_slave
   int unsigned wr_err_pct = 0;
   int unsigned max_outstanding = 64;
 
+  // Write responses of one id held back while set
+  bit hold_b = 1'b0;
+  logic [AxiUidW-1:0] hold_b_id = '0;
+
   // Failures still to give at an address, on top of the random ones
   int unsigned rd_fail_next[logic [AxiAddrW-1:0]];
 
@@ -158,7 +162,7 @@ module tb_axi_slave
     for (int index = 0; index < bq.size(); index++) begin
       if (!seen[bq[index].id]) begin
         seen[bq[index].id] = 1'b1;
-        if (bq[index].due <= now) begin
+        if ((bq[index].due <= now) && !(hold_b && (bq[index].id == hold_b_id))) begin
           candidates.push_back(index);
         end
       end

@@ -12,6 +12,7 @@ module tb;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h04_0000_0000;
   localparam int unsigned StageSeqSpan = 4096;
   localparam int unsigned ImageBurstsTb = (SbWords * 2 + 7) / 8;
+  localparam logic [AxiUidW-1:0] RecordWriteId = 4'd2;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -1495,6 +1496,55 @@ module tb;
     u_dram.rd_fail_next.delete();
   endtask
 
+  // A save must not end while a record write accepted before it waits for its response, because
+  // the image would then name the superblock closed while DRAM still holds its old record
+  task automatic directed_save_waits_record();
+    logic [SbRecordBytes*8-1:0] value;
+    longint unsigned start;
+    int sb;
+    $display("[%0d] directed: a save waits for the response of a record write", cycle);
+    sb = NumBlocks / 2;
+    value = {32{32'h5A5A_0000 | 32'(sb)}};
+    u_dram.hold_b_id = RecordWriteId;
+    u_dram.hold_b = 1'b1;
+    rec_jobs.push_back('{sb: BlockW'(sb), write: 1'b1, record: value});
+    while ((rec_jobs.size() != 0) || rec_valid) begin
+      @(posedge clk);
+    end
+    if (dram_record(sb) == value) fail("record written before its response was sent");
+    @(posedge clk);
+    table_cmd_valid <= 1'b1;
+    table_cmd <= TBL_SAVE;
+    @(posedge clk);
+    table_cmd_valid <= 1'b0;
+
+    // Leave time for every image burst to be answered
+    start = cycle;
+    while (cycle - start < 2000 + ImageBurstsTb * 200) begin
+      @(posedge clk);
+      if (table_done) begin
+        fail("table save ended while a record write had no response");
+        break;
+      end
+    end
+    if (!table_busy) fail("table save not busy while a record write had no response");
+    if (u_dram.awq.size() != 0) fail("image writes still unsent after the wait");
+    foreach (u_dram.bq[index]) begin
+      if (u_dram.bq[index].id != RecordWriteId) fail("an image write still waits for its response");
+    end
+    u_dram.hold_b = 1'b0;
+    start = cycle;
+    while (!table_done) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail("table save did not end after the record write was answered");
+        break;
+      end
+    end
+    if (dram_record(sb) != value) fail("record not in DRAM when the save ended");
+    else records_checked++;
+  endtask
+
   task automatic directed_errors();
     p2l_op_t item;
     err_entry_t axi_err;
@@ -1665,6 +1715,8 @@ module tb;
     directed_errors();
     random_phase("after errors", ops / 2);
     check_all("after errors");
+    directed_save_waits_record();
+    check_all("after a save behind a record write");
 
     $display(
         "claims granted %0d, refused %0d, races %0d, copies %0d, queries %0d, records %0d, errors logged %0d, candidates %0d",
