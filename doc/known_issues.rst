@@ -39,10 +39,6 @@ vl_alloc_default                Seed 1 of the allocator bench's random test in t
                                 a random start. Seed 2 passes, and so does
                                 ``alloc_random`` in the simulator on seeds 1 to 3, whose
                                 random streams differ. Not analysed.
-vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoint finds
-                                dies 0 to 3 of superblock 3 programmed in row 1, past its
-                                summary row 0. ``top_pr_l2p_writeback`` passes in the
-                                simulator, whose random stream differs. Not analysed.
 vl_top_sp_read_in_waiting_write Seed 1, proof build, in Verilator: the reads inside the
                                 youngest waiting write are not taken within 3,000 cycles.
                                 ``top_sp_read_in_waiting_write`` passes in the simulator.
@@ -743,9 +739,10 @@ Weaknesses
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
-- Four runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
-  Failing tests). The three top-level tests among them stay out of the
-  coverage manifest, and ``alloc_random`` runs there on seed 2.
+- Three runs fail in Verilator and pass in the simulator (the ``vl_`` rows of
+  Failing tests). The two top-level tests among them stay out of the
+  coverage manifest, and so does ``top_pr_l2p_writeback``, whose run in
+  Verilator passes. ``alloc_random`` runs there on seed 2.
 - In Verilator, ``$assertoff`` also stops the cover points.
   ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
   as soon as the completion has left the issue stage, before its error entry
