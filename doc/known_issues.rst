@@ -31,10 +31,6 @@ top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles f
                                 the resumed walk also stops at superblock 4 after error 15
                                 for superblock 3, so the run ends at the watchdog (not
                                 analysed). See the reset without quiesce under Weaknesses.
-vl_top_pr_l2p_writeback         Seed 1, proof build, in Verilator: the checkpoint finds
-                                dies 0 to 3 of superblock 3 programmed in row 1, past its
-                                summary row 0. ``top_pr_l2p_writeback`` passes in the
-                                simulator, whose random stream differs. Not analysed.
 top_reset_reload                Seeds 2 to 4 fail. Seed 1 passes since the bench's random
                                 streams moved, and the cycles below are from an earlier
                                 run of it. Seed 1, wrong data: programs take 400 to
@@ -732,9 +728,6 @@ Weaknesses
 - ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
   of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
-- One top-level run fails in Verilator and passes in the simulator (the
-  ``vl_`` row of Failing tests). ``top_pr_l2p_writeback`` stays out of the
-  coverage manifest, and ``alloc_random`` runs there on seed 2.
 - In Verilator, ``$assertoff`` also stops the cover points.
   ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
   as soon as the completion has left the issue stage, before its error entry
