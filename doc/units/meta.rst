@@ -251,13 +251,18 @@ contents. The copy waits until every accepted P2L beat of stream ``s`` has its
 write response, and holds new beats of that stream until ``sum_done_valid_o``.
 The copy reads staging in bursts of up to eight beats into an eight-beat
 buffer, and writes the buffer in 128 bursts of eight beats, each sent only
-when its data beats are already buffered. ``sum_done_valid_o`` follows the
-last write response. One copy runs at a time.
+when its data beats are already buffered. A burst of all ones has no data
+beats, so its address goes with the last beat of the burst before it.
+``sum_done_valid_o`` follows the last write response. One copy runs at a
+time.
 
 The eight-beat buffer limits a copy to one eight-beat read per DRAM round
 trip, so with a 120-cycle DRAM a full page needs 128 round trips (about
 16,000 cycles). A page that is all ones needs no reads and is written in
-about 1,200 cycles.
+about 1,150 cycles, nine a burst, plus the last write response. While the
+parity unit writes a slot through, the buffer's write arbiter holds the
+copy's bursts back for up to four parity bursts (see the parity unit
+guide, Write-through).
 
 Timing and area
 ---------------

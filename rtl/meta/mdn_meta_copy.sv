@@ -236,9 +236,11 @@ module mdn_meta_copy
       .count_o     (fifo_count)
   );
 
-  // Write one eight-beat chunk once its data beats are buffered
-  assign aw_issue = (cstate_q == C_RUN) && !chunks_done_q && !aw_valid_q && !w_active_q &&
-                    (fifo_count >= FifoCountW'(wr_data_beats));
+  // Write one eight-beat chunk once its data beats are buffered. A chunk of all ones has no
+  // data beats, so its address goes with the last beat of the chunk before it.
+  assign aw_issue = (cstate_q == C_RUN) && !chunks_done_q && !aw_valid_q &&
+                    (w_active_q ? (w_fire && w_last && wr_data_beats == '0) :
+                                  (fifo_count >= FifoCountW'(wr_data_beats)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,7 +282,7 @@ module mdn_meta_copy
       end else if (buf_aw_ready_i) begin
         aw_valid_q <= 1'b0;
       end
-      if (w_fire) begin
+      if (w_fire && !aw_issue) begin
         w_beat_q <= w_beat_q + 1'b1;
         if (w_last) begin
           w_active_q <= 1'b0;
@@ -333,5 +335,6 @@ module mdn_meta_copy
   `MDN_ASSERT(mdn_meta_copy_page_range,
               sum_req_valid_i |-> sum_req_i.summary_page < PageW'(SummaryPagesMax))
   `MDN_ASSERT(mdn_meta_copy_b_expected, b_fire |-> (b_out_q != '0))
+  `MDN_COVER(mdn_meta_copy_cover_overlap, aw_issue && w_active_q)
 
 endmodule
