@@ -82,7 +82,7 @@ Unit tests
 Tests        What they cover
 ============ ==============================================================
 ``lib_*``    FIFO, RAM wrappers and AXI arbiters against models, with
-             backpressure and reset in mid-traffic
+             backpressure, reset in mid-traffic and write-address locks
 ``front_*``  Intake rate, split, write window, write queue (reads inside
              writes that wait for the allocator, the port stopping when the
              queue is full), trims that wait, read stamps and the write

@@ -136,6 +136,19 @@ The write address of a job is sent, and its response awaited in order, when
 the job's first word is made rather than when the job is queued, so that a
 queued job does not hold the buffer's write channel.
 
+The buffer's write channel carries the data of its bursts in address order,
+and the write-through fills it at its full rate. A summary burst of the
+metadata unit whose address came between two quarters would therefore send
+its eight beats ahead of the next quarter, fill the word queue and make the
+job read words back from the macro while the datapath still uses it. To
+avoid this, ``aw_lock_o`` is high, one cycle late, while the job at the queue
+head is a stream job that can start or is under way (one unit or none
+pending in its quarter). The write arbiter of the top level then grants the
+buffer's write address to the parity unit alone, for up to four grants in a
+row while another unit waits, so a summary burst waits for at most four
+parity bursts, the write-through of one slot. A repeated job and the
+pad-handle fill take no lock.
+
 A slot's parity descriptor leaves on ``prog_o`` when its descriptor has
 arrived on ``par_desc_i`` and all four write responses of the slot have
 returned. The descriptor is sent as received, with ``kind`` set to
@@ -265,6 +278,9 @@ Signal                           Rule
                                  a recon destination handle.
 ``w_o``                          Full strobes. Beats of one burst are
                                  consecutive, bursts follow address order.
+``aw_lock_o``                    Registered. Asks the write arbiter to
+                                 grant the buffer's write address to this
+                                 unit alone (see Write-through).
 ``unprot_valid_o``               Registered. One report per unprotected
                                  stripe, before its parity program.
 ``idle_o``                       High when no unit, recon request,
@@ -410,7 +426,8 @@ pad units, which the test sends one a cycle, so that the last final pad
 arrives 56 cycles after the last data unit. The allocator does not send them
 (it seals a padded stripe at its last page with real units, see the
 allocator guide), and at the ports the flush meets the target at 4 cycles of
-read latency in the default build (``make test TESTS=top_parity_edge``).
+read latency in the default and the proof build (``top_parity_edge`` and
+``top_parity_edge_proof``).
 
 The hold at the XOR port keeps the other stream's final page and the
 stripe's own earlier units out of this figure, because they are summed

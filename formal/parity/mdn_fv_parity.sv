@@ -82,6 +82,7 @@ module mdn_fv_parity
   logic r_ready;
   logic aw_valid;
   axi_req_t aw;
+  logic aw_lock;
   logic w_valid;
   axi_w_t w;
   logic b_ready;
@@ -136,6 +137,7 @@ module mdn_fv_parity
       .aw_valid_o       (aw_valid),
       .aw_ready_i       (aw_ready_i),
       .aw_o             (aw),
+      .aw_lock_o        (aw_lock),
       .w_valid_o        (w_valid),
       .w_ready_i        (w_ready_i),
       .w_o              (w),

@@ -7,7 +7,9 @@ module mdn_axi_wr_arb
 #(
     parameter int unsigned NumPorts   = 4,
     // Address grants whose data has not yet finished
-    parameter int unsigned OrderDepth = 4
+    parameter int unsigned OrderDepth = 4,
+    // Grants to a locking port in a row while another port waits
+    parameter int unsigned LockGrants = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +18,7 @@ module mdn_axi_wr_arb
     input  logic     port_aw_valid_i[NumPorts],
     output logic     port_aw_ready_o[NumPorts],
     input  axi_req_t port_aw_i      [NumPorts],
+    input  logic     port_aw_lock_i [NumPorts],
     input  logic     port_w_valid_i [NumPorts],
     output logic     port_w_ready_o [NumPorts],
     input  axi_w_t   port_w_i       [NumPorts],
@@ -41,8 +44,18 @@ module mdn_axi_wr_arb
 );
 
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
+  localparam int unsigned LockCountW = $clog2(LockGrants + 1);
 
   logic active_q;
+  logic [NumPorts-1:0] aw_valid;
+  logic [NumPorts-1:0] aw_lock;
+  logic aw_locked;
+  logic aw_waiting;
+  logic lock_spent;
+  logic lock_on;
+  logic lock_gnt;
+  logic other_gnt;
+  logic [LockCountW-1:0] lock_grants_q;
   logic [NumPorts-1:0] aw_req;
   logic [NumPorts-1:0] aw_gnt;
   logic [NumPorts-1:0] aw_ready;
@@ -78,14 +91,37 @@ module mdn_axi_wr_arb
     end
   end
 
+  // Grant a locking port alone, so that its bursts stay together on the write channel. After
+  // LockGrants grants to it in a row while another port waits, grant only the other ports until
+  // one of them has been granted.
+  assign aw_locked  = (aw_lock != '0);
+  assign aw_waiting = ((aw_valid & ~aw_lock) != '0);
+  assign lock_spent = (lock_grants_q == LockCountW'(LockGrants));
+  assign lock_on    = aw_locked && !lock_spent;
+  assign lock_gnt   = aw_accept && ((aw_gnt & aw_lock) != '0);
+  assign other_gnt  = aw_accept && ((aw_gnt & ~aw_lock) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_grants_q <= '0;
+    end else if (!aw_waiting || other_gnt) begin
+      lock_grants_q <= '0;
+    end else if (lock_gnt) begin
+      lock_grants_q <= lock_grants_q + 1'b1;
+    end
+  end
+
   // Arbitrate the address requests
   for (genvar port = 0; port < NumPorts; port++) begin : gen_aw_req
-    assign aw_req[port] = port_aw_valid_i[port];
+    assign aw_valid[port] = port_aw_valid_i[port];
+    assign aw_lock[port] = port_aw_lock_i[port];
+    assign aw_req[port] = aw_valid[port] && (!aw_locked || (aw_lock[port] != lock_spent));
     assign aw_ready[port] = aw_take && aw_gnt[port];
     assign aw_payload[port] = port_aw_i[port];
     assign port_aw_ready_o[port] = aw_ready[port];
   end
 
+  // Grants under a lock leave the round-robin pointer where it was
   mdn_rr_arb #(
       .N(NumPorts)
   ) u_aw_arb (
@@ -93,7 +129,7 @@ module mdn_axi_wr_arb
       .rst_ni   (rst_ni),
       .req_i    (aw_req),
       .gnt_o    (aw_gnt),
-      .advance_i(aw_accept)
+      .advance_i(aw_accept && !lock_on)
   );
 
   // Encode and select the granted port
@@ -207,14 +243,49 @@ module mdn_axi_wr_arb
   `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_m_b_valid_known, m_b_valid_i)
   `MDN_ASSERT(mdn_axi_wr_arb_b_port_range, m_b_valid_i |-> (b_hit != '0))
   `MDN_ASSERT(mdn_axi_wr_arb_aw_gnt_onehot, $onehot0(aw_gnt))
+  `MDN_ASSERT_INIT(mdn_axi_wr_arb_lock_grants_check, LockGrants >= 1)
+  `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_lock_known, aw_lock)
+  `MDN_ASSERT(mdn_axi_wr_arb_lock_onehot, $onehot0(aw_lock))
+  `MDN_ASSERT(mdn_axi_wr_arb_lock_alone, lock_on |-> (aw_gnt & ~aw_lock) == '0)
+  `MDN_ASSERT(mdn_axi_wr_arb_lock_count, lock_grants_q <= LockCountW'(LockGrants))
+  `MDN_COVER(mdn_axi_wr_arb_cover_lock_wait, lock_on && aw_waiting)
+  `MDN_COVER(mdn_axi_wr_arb_cover_lock_spent, aw_locked && lock_spent)
   `MDN_ASSERT(mdn_axi_wr_arb_w_hit_onehot, $onehot0(w_hit))
   `MDN_ASSERT(mdn_axi_wr_arb_order_range, order_count <= OrderCountW'(OrderDepth))
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
-    `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_aw, aw_req[port], aw_ready[port], aw_payload[port])
+    `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_aw, aw_valid[port], aw_ready[port], aw_payload[port])
     `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_w, w_valid[port], w_ready[port], w_payload[port])
-    `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_port_aw_valid_known, aw_req[port])
+    `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_port_aw_valid_known, aw_valid[port])
     `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_port_w_valid_known, w_valid[port])
   end
+
+`ifdef MDN_ASSERTIONS_ON
+  // Count the grants to other ports while each port waits
+  localparam int unsigned WaitBound = NumPorts * (LockGrants + 1) - 1;
+  localparam int unsigned WaitCountW = $clog2(WaitBound + 2);
+
+  logic [NumPorts-1:0][WaitCountW-1:0] wait_grants_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_grants_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (!aw_valid[port] || aw_ready[port]) begin
+          wait_grants_q[port] <= '0;
+        end else if (aw_accept && wait_grants_q[port] != '1) begin
+          wait_grants_q[port] <= wait_grants_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A waiting port sees at most NumPorts - 1 grants by the round robin, and at most LockGrants
+  // grants to a locking port before, between and after them
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_wait_checks
+    `MDN_ASSERT(mdn_axi_wr_arb_wait_bounded, wait_grants_q[port] <= WaitCountW'(WaitBound))
+  end
+`endif
 
 endmodule

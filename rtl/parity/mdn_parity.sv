@@ -69,6 +69,7 @@ module mdn_parity
     output logic     aw_valid_o,
     input  logic     aw_ready_i,
     output axi_req_t aw_o,
+    output logic     aw_lock_o,
     output logic     w_valid_o,
     input  logic     w_ready_i,
     output axi_w_t   w_o,
@@ -169,6 +170,10 @@ module mdn_parity
   logic [SlotW-1:0] wt_slot;
   logic b_error;
   logic [HandleW-1:0] b_handle;
+
+  // Lock of the buffer's write address
+  logic aw_lock_d;
+  logic aw_lock_q;
 
   // Pool links and idle parts
   logic take;
@@ -510,6 +515,23 @@ module mdn_parity
       .idle_o            (write_idle)
   );
 
+  // Lock the buffer's write address while a write-through job can start or is under way. A
+  // summary burst granted between two quarters would send its beats ahead of the next quarter,
+  // and the write-through would fall behind stage B. A repeat and the pad-handle fill take no
+  // lock, and the write arbiter honours it for at most one slot's four bursts while another
+  // unit waits.
+  assign aw_lock_d = job_valid && (job_head.tries == '0) && !job_head.fill && (job_none || job_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_lock_q <= 1'b0;
+    end else begin
+      aw_lock_q <= aw_lock_d;
+    end
+  end
+
+  assign aw_lock_o = aw_lock_q;
+
   // ---------------------------------------------------------------------------
   // Parity descriptors and error log
   // ---------------------------------------------------------------------------
@@ -553,7 +575,7 @@ module mdn_parity
   // Fields this module does not read
   logic unused_fields;
   assign unused_fields = ^{sq_valid, member_room, final_room, sel.final_member, sel.pad, sel.first, sel.handle, sel.stream, sel.seq,
-                           rjob_head.fill, rjob_head.recon, rjob_head.tries, job_head.tries, rjob_head.last, rjob_head.stream,
+                           rjob_head.fill, rjob_head.recon, rjob_head.tries, rjob_head.last, rjob_head.stream,
                            rjob_head.handle, job_head.recon, job_head.last, job_head.handle};
 
   `MDN_ASSERT(mdn_parity_job_slot_taken, job_valid && !job_head.fill |-> taken[job_head.slot])

@@ -386,6 +386,7 @@ module mdn_ftl
   logic                                     dram_aw_valid     [         4];
   logic                                     dram_aw_ready     [         4];
   axi_req_t                                 dram_aw           [         4];
+  logic                                     dram_aw_lock      [         4];
   logic                                     dram_w_valid      [         4];
   logic                                     dram_w_ready      [         4];
   axi_w_t                                   dram_w            [         4];
@@ -401,6 +402,7 @@ module mdn_ftl
   logic                                     buf_aw_valid      [         4];
   logic                                     buf_aw_ready      [         4];
   axi_req_t                                 buf_aw            [         4];
+  logic                                     buf_aw_lock       [         4];
   logic                                     buf_w_valid       [         4];
   logic                                     buf_w_ready       [         4];
   axi_w_t                                   buf_w             [         4];
@@ -742,6 +744,7 @@ module mdn_ftl
       .aw_valid_o       (buf_aw_valid[BUF_PORT_PARITY]),
       .aw_ready_i       (buf_aw_ready[BUF_PORT_PARITY]),
       .aw_o             (buf_aw[BUF_PORT_PARITY]),
+      .aw_lock_o        (buf_aw_lock[BUF_PORT_PARITY]),
       .w_valid_o        (buf_w_valid[BUF_PORT_PARITY]),
       .w_ready_i        (buf_w_ready[BUF_PORT_PARITY]),
       .w_o              (buf_w[BUF_PORT_PARITY]),
@@ -1200,6 +1203,15 @@ module mdn_ftl
       .m_r_last_i     (dram_rlast_i)
   );
 
+  // Only the parity unit locks a write address channel
+  for (genvar port = 0; port < 4; port++) begin : g_dram_aw_lock
+    assign dram_aw_lock[port] = 1'b0;
+  end
+
+  assign buf_aw_lock[BUF_PORT_META] = 1'b0;
+  assign buf_aw_lock[BUF_PORT_RECON] = 1'b0;
+  assign buf_aw_lock[BUF_PORT_GC] = 1'b0;
+
   mdn_axi_wr_arb #(
       .NumPorts(4)
   ) u_dram_wr_arb (
@@ -1208,6 +1220,7 @@ module mdn_ftl
       .port_aw_valid_i(dram_aw_valid),
       .port_aw_ready_o(dram_aw_ready),
       .port_aw_i      (dram_aw),
+      .port_aw_lock_i (dram_aw_lock),
       .port_w_valid_i (dram_w_valid),
       .port_w_ready_o (dram_w_ready),
       .port_w_i       (dram_w),
@@ -1255,13 +1268,15 @@ module mdn_ftl
   );
 
   mdn_axi_wr_arb #(
-      .NumPorts(4)
+      .NumPorts  (4),
+      .LockGrants(SectorsPerPage)
   ) u_buf_wr_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .port_aw_valid_i(buf_aw_valid),
       .port_aw_ready_o(buf_aw_ready),
       .port_aw_i      (buf_aw),
+      .port_aw_lock_i (buf_aw_lock),
       .port_w_valid_i (buf_w_valid),
       .port_w_ready_o (buf_w_ready),
       .port_w_i       (buf_w),

@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned MaxOutstanding = 8;
   localparam int unsigned MaxLen = 7;
   localparam int unsigned SeqW = 14;
+  localparam int unsigned MaxLockCycles = 200;
+  localparam int unsigned LockGrants = 4;
 
   typedef struct packed {
     logic [AxiIdW-1:0]   id;
@@ -28,6 +30,7 @@ module tb;
   logic port_aw_valid[NumPorts];
   logic port_aw_ready[NumPorts];
   axi_req_t port_aw[NumPorts];
+  logic port_aw_lock[NumPorts];
   logic port_w_valid[NumPorts];
   logic port_w_ready[NumPorts];
   axi_w_t port_w[NumPorts];
@@ -62,6 +65,17 @@ module tb;
   bit b_taken;
   bit issue_now[NumPorts];
 
+  // Lock state: the holder and the cycles it keeps the lock
+  int unsigned lock_port;
+  int unsigned lock_left;
+  int unsigned locked_grants;
+  int unsigned lock_waits;
+  int unsigned lock_row;
+  int unsigned lock_spent_grants;
+  bit lock_held;
+  bit other_waiting;
+  bit other_taken;
+
   // Slave model state
   burst_t slave_aw_q[$];
   axi_w_t slave_w_q[$];
@@ -76,13 +90,15 @@ module tb;
   bit draining;
 
   mdn_axi_wr_arb #(
-      .NumPorts(NumPorts)
+      .NumPorts  (NumPorts),
+      .LockGrants(LockGrants)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .port_aw_valid_i(port_aw_valid),
       .port_aw_ready_o(port_aw_ready),
       .port_aw_i      (port_aw),
+      .port_aw_lock_i (port_aw_lock),
       .port_w_valid_i (port_w_valid),
       .port_w_ready_o (port_w_ready),
       .port_w_i       (port_w),
@@ -147,6 +163,11 @@ module tb;
       issue_now[port] = 1'b1;
     end
     b_taken = 1'b0;
+    lock_left = 0;
+    lock_row = 0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      port_aw_lock[port] = 1'b0;
+    end
     slave_aw_q.delete();
     slave_w_q.delete();
     slave_b_q.delete();
@@ -189,6 +210,9 @@ module tb;
     resets = 0;
     early_beats = 0;
     draining = 1'b0;
+    locked_grants = 0;
+    lock_waits = 0;
+    lock_spent_grants = 0;
     m_aw_ready = 1'b0;
     m_w_ready = 1'b0;
     m_b_valid = 1'b0;
@@ -221,9 +245,36 @@ module tb;
       end
       clear_models();
     end else begin
-      // Transfers at the ports
+      // Transfers at the ports. A port that holds the lock is granted alone, for up to
+      // LockGrants grants in a row while another port waits, and then the waiting ports go first.
+      lock_held = (lock_left != 0);
+      other_waiting = 1'b0;
+      other_taken = 1'b0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         aw_taken[port] = port_aw_valid[port] && port_aw_ready[port];
+        if (lock_held && port == lock_port) begin
+          if (aw_taken[port]) begin
+            locked_grants++;
+            if (lock_row == LockGrants) begin
+              $error("port %0d granted a lock after %0d grants in a row", port, lock_row);
+              errors++;
+            end
+          end
+        end else begin
+          other_waiting |= port_aw_valid[port];
+          other_taken |= aw_taken[port];
+          if (lock_held && port_aw_valid[port]) begin
+            lock_waits++;
+          end
+          if (lock_held && aw_taken[port]) begin
+            if (lock_row == LockGrants) begin
+              lock_spent_grants++;
+            end else begin
+              $error("port %0d granted while port %0d holds the lock", port, lock_port);
+              errors++;
+            end
+          end
+        end
         if (aw_taken[port]) begin
           expect_q[port*NumUids+32'(port_aw[port].id)].push_back('{id: AxiIdW'(port_aw[port].id),
                                                                  addr: port_aw[port].addr,
@@ -255,6 +306,12 @@ module tb;
             bursts_done[port]++;
           end
         end
+      end
+
+      if (!other_waiting || other_taken) begin
+        lock_row = 0;
+      end else if (lock_held && aw_taken[lock_port]) begin
+        lock_row++;
       end
 
       // Transfers at the slave
@@ -289,6 +346,17 @@ module tb;
         port_b_ready[port]  = 1'b0;
       end
     end else begin
+      // Take or keep the lock for a while, one port at a time
+      if (lock_left != 0) begin
+        lock_left--;
+      end else if (!draining && $urandom_range(99) < 2) begin
+        lock_port = $urandom_range(NumPorts - 1);
+        lock_left = $urandom_range(MaxLockCycles, 1);
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        port_aw_lock[port] = (lock_left != 0) && (port == lock_port);
+      end
+
       for (int unsigned port = 0; port < NumPorts; port++) begin
         // Offer a new address, queueing its data at once
         if (!port_aw_valid[port] || aw_taken[port]) begin
@@ -387,6 +455,12 @@ module tb;
     end
 
     $display("%0d data beats reached the slave ahead of their address", early_beats);
+    $display("%0d grants to the lock holder, %0d port-cycles waiting for a lock, %0d grants past one",
+             locked_grants, lock_waits, lock_spent_grants);
+    if (locked_grants == 0 || lock_waits == 0 || lock_spent_grants == 0) begin
+      $error("no grant under a lock, no port waiting for one or none granted past one");
+      errors++;
+    end
     foreach (bursts_done[port]) begin
       $display("port %0d finished %0d bursts", port, bursts_done[port]);
       if (bursts_done[port] < Cycles / 100) begin

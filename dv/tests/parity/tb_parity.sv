@@ -110,6 +110,7 @@ module tb;
   logic aw_valid;
   logic aw_ready;
   axi_req_t aw;
+  logic aw_lock;
   logic w_valid;
   logic w_ready;
   axi_w_t w;
@@ -168,6 +169,7 @@ module tb;
     .aw_valid_o       (aw_valid),
     .aw_ready_i       (aw_ready),
     .aw_o             (aw),
+    .aw_lock_o        (aw_lock),
     .w_valid_o        (w_valid),
     .w_ready_i        (w_ready),
     .w_o              (w),
