@@ -12,11 +12,6 @@ Failing tests
 =============================== ==========================================================
 test                            reason
 =============================== ==========================================================
-top_parity_edge_proof           With a buffer read latency of 4 to 8 cycles and a write
-                                response of 120 to 124 (read plus write response within
-                                the 128-cycle bound), a flush after one 16 KiB write
-                                programs its parity 1,207 cycles after the flush in the
-                                proof build, against 1,200.
 top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
                                 first finished rebuild job on, and the map-cache clean,
                                 table save and reset run while a GC data page is still
@@ -186,33 +181,6 @@ Targets not met
   final page for the other stream's final page, with a turn for the other
   stream, at 160 and at 200 LBAs.
 
-- Parity program after a flush that follows a single data page, at the edge
-  of the stated buffer latency bound, in the proof build: 1,207 cycles after
-  the flush at the ports (``make test TESTS=top_parity_edge_proof``), against
-  1,200. The default build meets the target (1,183 cycles, ``make test
-  TESTS=top_parity_edge``). In the proof build the flushed 16 KiB write fills
-  the first data page of its stripe. That page waits two cycles for the
-  stripe's parity slot, so it is placed after the flush has been taken and
-  seals the stripe itself, and the pad pages after it send no XOR requests.
-  The allocator now also seals a stripe with a page placed in the cycle in
-  which the flush is taken, which helps a flushed page that is not the first
-  of its stripe but leaves this figure unchanged. From the first write
-  address of the parity unit to its parity descriptor this stripe takes
-  1,173 cycles, against 1,146 to 1,151 for the other stripes of the run. A
-  trace of that run shows why. The flush closes superblock 0 at row 6, so
-  the metadata unit copies the summary into the buffer while the parity
-  unit writes the stripe's parity through. Four of the metadata unit's
-  8-beat bursts take their write addresses between the parity unit's four
-  256-beat bursts, and because the buffer's write channel carries the data
-  in address order, the parity data waits 32 beats in all. Each wait fills
-  the parity unit's four-word queue, so the write-through falls behind the
-  XOR datapath, reads quarters 2 and 3 back from the slot, and ends about
-  25 cycles late. The other stripes of the run meet no such writes.
-  Closing the gap needs the parity write-through to keep its four bursts
-  together on the write channel (for example by sending a quarter's write
-  address before the burst ahead of it ends, which holds the other units'
-  writes for up to 1,024 cycles), or the summary copy to wait for it.
-
 - Completion of every command with one failed die within 150,000 cycles at
   reads of up to 4,000 cycles (interface guide, Performance) is missed by
   ``top_rb_slot_pressure``, 336,885 cycles on seed 1 and up to 406,376 on
@@ -358,6 +326,21 @@ Weaknesses
   gives 15.65 against 15.61 with 15.54 at the ports. The long runs give 15.43
   and 15.44 at the ports against 15.52 and 15.50 for their windows, and the CI
   runs 15.54 and 15.54 against 15.68 and 15.61.
+- A summary copy holds the P2L beats of its stream until it ends (metadata
+  unit guide, Summary copy), and the allocator's issue stage, which takes
+  one page of either stream at a time, waits with the page whose beat is
+  held. A stripe whose last data page arrives during such a copy therefore
+  has its XOR requests sent only after the copy, and the testbench's parity
+  figures, which count from the write's acceptance at the host port, include
+  that wait. A copy of a page of all ones takes about 1,150 cycles, a copy
+  of a full page about 16,000 at a 120-cycle DRAM, and a copy that meets a
+  parity write-through also waits for up to four parity bursts. In
+  ``top_parity_edge_proof`` the last 16 KiB write arrives 14 cycles before
+  the copy of superblock 0's summary ends, and its parity program (1,182
+  cycles) includes about 11 cycles of that wait. The stripes that the tests
+  measure meet the target, but a last page that arrives early in a long copy
+  would not. Holding only the beats whose staging addresses the copy has not
+  yet read would remove most of the wait. This is not built.
 - With the write queue the port takes every write of ``top_rb_parity_held``
   by cycle 9,950, before the data die fails, where it took the last one at
   cycle 96,265 without the queue. The last writes then complete about
