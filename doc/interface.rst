@@ -433,12 +433,13 @@ either order can be seen and both are correct. Every test named here runs in
    * - Read of an LBA and a later write of it, in flight together
      - Order free. The read returns the data from before the write or the
        data of the write.
-     - ``top_overwrite``, ``top_rand_rw``
+     - ``top_overwrite``, ``top_rand_rw``, ``top_pr_overwrite_spread``
    * - Two writes of one LBA
      - The later one's data stays, also while both are in the write window
        or wait in the write queue. A read accepted after both is answered
        with the later one's handle.
-     - ``top_overwrite``, ``top_pr_queue_same_lba``
+     - ``top_overwrite``, ``top_pr_queue_same_lba``,
+       ``top_pr_overwrite_spread``
    * - Read of an LBA and a later trim of it
      - The read returns the data from before the trim, also when it is
        still on NAND as the trim is taken. Later reads return unmapped.
@@ -450,7 +451,8 @@ either order can be seen and both are correct. Every test named here runs in
        the window waits at the front end, and the host stream pads its open
        page so that the wait ends.
      - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``,
-       ``top_pr_queue_same_lba``
+       ``top_pr_queue_same_lba``, ``top_pr_trim_pad``,
+       ``top_pr_trim_pending_program``
    * - Read of an LBA and an earlier trim of it that waits in the write
        queue behind a write
      - The read completes unmapped (loc 3) without waiting for the write,
@@ -478,7 +480,8 @@ either order can be seen and both are correct. Every test named here runs in
        accepted later, up to the completion of the reads that the writes
        reported before it wait for, but it never holds a read's completion,
        so every command completes with 256 tags in flight.
-     - ``tr_fwd_handle``, ``top_pr_completion_stall``
+     - ``tr_fwd_handle``, ``top_pr_completion_stall``,
+       ``top_pr_write_waits_read``
    * - Flush and the writes accepted before it
      - The flush completes after all of them and after the parity of the
        stripe that holds the last of them. Writes accepted after the flush
@@ -513,7 +516,7 @@ either order can be seen and both are correct. Every test named here runs in
    * - Failure declaration of a die and commands queued on it
      - Its reads are rebuilt from their stripes, and its programs fail and
        are placed again on other dies. Every command completes.
-     - ``top_die_fail``, ``top_rb_degraded_read``
+     - ``top_die_fail``, ``top_rb_degraded_read``, ``top_pr_declare_queued``
    * - Parity program failure while a slot is already held
      - The first stripe keeps its slot and logs error 11. The second is
        marked unprotected and logs error 9, and its slot is freed.
@@ -524,7 +527,7 @@ either order can be seen and both are correct. Every test named here runs in
        on the die has its slot freed without a hold, and nothing is logged
        for it, as for any open stripe whose parity die fails. Every command
        completes.
-     - ``top_rb_parity_held_early``
+     - ``top_rb_parity_held_early``, ``top_pr_held_declare_logs``
    * - Read looked up at a victim and the erase of the victim
      - The erase waits until the read has completed.
      - ``top_gc_erase_fence``
@@ -533,7 +536,7 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_gc_late_release``
    * - Release of a handle that no loc 2 completion named
      - Ignored, and logged as error 14 with the handle.
-     - ``top_pr_reset_first_cycle``, ``gc_stray``
+     - ``top_pr_reset_first_cycle``, ``top_pr_stray_release``, ``gc_stray``
    * - Two streams and one free superblock
      - The superblock opens in one stream only.
      - ``top_gc_fill``
@@ -545,7 +548,8 @@ either order can be seen and both are correct. Every test named here runs in
    * - ``CTRL.ENABLE`` cleared with commands in flight
      - The command port closes at once. Commands already accepted, GC and
        rebuild go on and complete. Setting ``ENABLE`` again opens the port.
-     - ``top_pr_config_live``
+     - ``top_pr_config_live``, ``top_pr_disable_gc``,
+       ``top_pr_disable_rebuild``
    * - Table command while ``STATUS.TABLE_BUSY`` is set
      - Ignored. ``TABLE_READY`` is kept.
      - ``top_pr_table_commands``
@@ -554,10 +558,10 @@ either order can be seen and both are correct. Every test named here runs in
      - ``top_pr_table_commands``
    * - ``MAP_CLEAN`` in the same write as a table command, or while one runs
      - Both run. The end of each sets its own interrupt status bit.
-     - ``top_pr_table_commands``
+     - ``top_pr_table_commands``, ``top_pr_clean_busy``
    * - ``MAP_CLEAN`` while ``STATUS.CLEAN_BUSY`` is set
      - Ignored.
-     - ``regs_default`` (unit test of the registers)
+     - ``top_pr_clean_busy``, ``regs_default``
    * - ``TABLE_SAVE`` or ``MAP_CLEAN`` while commands run
      - The commands are not affected. The image and the L2P table in DRAM
        are consistent only after the stop sequence of `Start-up sequence`_.
@@ -567,7 +571,8 @@ either order can be seen and both are correct. Every test named here runs in
        in the same write, and ``TABLE_READY`` is kept. A ``MAP_CLEAN`` in
        the same write runs. Commands, GC, the rebuild and the map cache go
        on unaffected.
-     - ``top_pr_table_live``, ``top_pr_table_commands``, ``regs_default``
+     - ``top_pr_table_live``, ``top_pr_table_commands``,
+       ``top_pr_disable_rebuild``, ``regs_default``
    * - ``TABLE_INIT`` or ``TABLE_LOAD`` with ``CTRL.ENABLE`` clear while
        commands, victims or rebuild jobs are still in flight
      - Forbidden. The command runs and rewrites the superblock table under
@@ -615,7 +620,7 @@ either order can be seen and both are correct. Every test named here runs in
        rises. A new victim is picked only while host writes accepted before
        the quiesce wait for credits or a free superblock, or a rebuild job
        waits at a free count of 2 or less.
-     - ``top_gc_quiesce``, ``gc_quiesce``
+     - ``top_gc_quiesce``, ``top_pr_quiesce_victim``, ``gc_quiesce``
    * - ``CTRL.QUIESCE`` and a running rebuild
      - ``STATUS.IDLE`` rises with ``REBUILD_STATUS.BUSY`` still set. No
        rebuild job starts and the checkpoint stays. The rebuild resumes when
@@ -668,13 +673,14 @@ either order can be seen and both are correct. Every test named here runs in
        reconstruction
      - The read returns the record as written at open, however late the
        write response comes, so the sector is rebuilt.
-     - ``top_pr_record_order``
+     - ``top_pr_record_order``, ``top_pr_record_open_late``
    * - Superblock record write at close and the read of that record for a
        GC victim or a rebuild job
      - The read returns the record as written at close, however late the
        write response comes, so every valid sector of the superblock is
        relocated.
-     - ``top_gc_record_race``, ``gc_random``, ``gc_rebuild``
+     - ``top_gc_record_race``, ``top_pr_record_close_late``, ``gc_random``,
+       ``gc_rebuild``
    * - Parity slots lent to degraded reads and needed by a stream
      - The stream waits for at most one reconstruction. A slot freed while
        reconstructions wait for quarters becomes the lending slot when the

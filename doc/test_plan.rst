@@ -693,6 +693,90 @@ Tests                             What they cover
                                   ``+pad_idle`` change the input
 ================================= ===========================================
 
+Requests that meet, further cases
+---------------------------------
+
+These tests check outcomes of the table in the interface guide (Requests
+that meet) that the tests above leave open. Each fails when its stimulus
+does not bring the two requests together.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_pr_trim_pad``               ``PAD_IDLE`` 60,000. A trim of a unit
+                                  whose write is in the window, then a trim
+                                  inside a write of three units. The trim
+                                  and the write must each complete within
+                                  15,000 cycles, which only a pad on demand
+                                  allows, and the trimmed units read
+                                  unmapped
+``top_pr_trim_pending_program``   Programs of 4,000 cycles. Reads of a
+                                  trimmed unit while the trim waits, once it
+                                  has completed and while the program of
+                                  its write still runs must read unmapped
+``top_pr_overwrite_spread``       240 random writes, reads, trims and
+                                  flushes of LBAs 0 to 15 with programs of
+                                  100 to 8,000 cycles, so that older pages
+                                  report after newer ones. Every read is
+                                  checked against the model, and the map
+                                  at the end
+``top_pr_write_waits_read``       A read of a die with 9,000-cycle reads,
+                                  accepted while the program of a write of
+                                  other LBAs runs on another die. The write
+                                  must not complete before the read
+``top_pr_clean_busy``             A second ``MAP_CLEAN`` written while a
+                                  clean of 32 dirty lines runs, with DRAM
+                                  write responses of 3,000 to 4,000 cycles,
+                                  must not answer with ``pslverr``, and no
+                                  clean may run after the first or set
+                                  ``CLEAN_DONE`` again. A ``MAP_CLEAN``
+                                  written while a save runs must run, set
+                                  ``CLEAN_DONE`` beside ``TABLE_DONE`` and
+                                  leave the save whole
+``top_pr_quiesce_victim``         ``CTRL.QUIESCE`` while a flagged victim
+                                  with 40 valid units relocates. Its erases
+                                  must have reported when ``STATUS.IDLE`` is
+                                  first read set, no victim may be picked
+                                  after the quiesce, and the table saved
+                                  then must hold it free with erase count 1
+``top_pr_disable_gc``             ``CTRL.ENABLE`` cleared while that victim
+                                  relocates, with a read offered at the port.
+                                  The victim must be relocated and erased
+                                  with the port closed, and the read must be
+                                  taken once ``ENABLE`` is set again
+``top_pr_disable_rebuild``        ``TABLE_LOAD`` with ``MAP_CLEAN`` and
+                                  ``TABLE_INIT`` written during a rebuild
+                                  must be refused with ``TABLE_READY`` kept.
+                                  ``CTRL.ENABLE`` is then cleared, and the
+                                  rebuild must complete with the port closed
+``top_pr_declare_queued``         ``DECLARE_FAILED`` of a die with eight of
+                                  its reads outstanding (2,000-cycle reads)
+                                  and twelve writes in flight. Every read
+                                  must be rebuilt (loc 0) and every command
+                                  complete with its data
+``top_pr_held_declare_logs``      ``top_rb_parity_held_early`` and then its
+                                  log and channels. The die declared failed
+                                  must have had a stripe waiting for its
+                                  parity, the log must hold one error 11 and
+                                  no error 9, and no parity program may go
+                                  to the die after the declaration
+``top_pr_record_open_late``       DRAM write responses of 12,000 cycles.
+                                  Superblock 0 opens, and a read of a sector
+                                  that NAND cannot correct comes while its
+                                  record write is unanswered. The sector
+                                  must be rebuilt
+``top_pr_record_close_late``      The last row of a flagged superblock 0 is
+                                  written with DRAM write responses of
+                                  12,000 cycles, so its record write at
+                                  close is answered late. GC must relocate
+                                  all 84 units, and every LBA reads back
+``top_pr_stray_release``          Releases of two GC handles, a host handle
+                                  and handle 0xFFFFF, none named by a loc 2
+                                  completion. Each must be taken and logged
+                                  once as error 14 with its handle, and
+                                  random traffic then runs as usual
+================================= ===========================================
+
 Regression cases
 ----------------
 
