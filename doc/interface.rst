@@ -604,7 +604,8 @@ either order can be seen and both are correct. Every test named here runs in
        die that is in the mask has its programs completed as failures and
        placed again and its reads rebuilt, and the rebuild closes the
        superblock early when its walk reaches it.
-     - ``top_pr_open_die_mask``, ``top_rb_queued_open``
+     - ``top_pr_open_die_mask``, ``top_rb_queued_open``,
+       ``top_pr_late_clear``
    * - Read of a page in a stripe whose parity was not programmed before a
        reset without quiesce
      - The read goes to NAND as usual and returns the data (loc 0) while

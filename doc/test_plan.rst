@@ -775,6 +775,13 @@ Tests                             What they cover
                                   completion. Each must be taken and logged
                                   once as error 14 with its handle, and
                                   random traffic then runs as usual
+``top_pr_late_clear``             A failed program excludes its die, and the
+                                  next superblock must open without it.
+                                  ``CLEAR_EXCLUSION`` written after that open
+                                  must clear ``DIE_STATUS.EXCLUDED``, leave
+                                  that superblock's mask alone and bring the
+                                  die into the mask of the next open. Every
+                                  LBA reads back
 ================================= ===========================================
 
 Regression cases

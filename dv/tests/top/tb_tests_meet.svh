@@ -942,6 +942,97 @@ task automatic test_pr_stray_release();
   checkpoint(cfg.capacity);
 endtask
 
+// CLEAR_EXCLUSION written after the host stream has opened a superblock without
+// the excluded die: that superblock keeps its mask, and the next open holds
+// the die again. The checkpoint's mask check knows no clears, so the test
+// reads every LBA back instead.
+task automatic test_pr_late_clear();
+  int unsigned die;
+  int unsigned lba;
+  int unsigned seen;
+  int first_open;
+  int next_open;
+  logic [31:0] value;
+  sb_record_t record;
+  new_world(small_capacity());
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  die = data_die_of_first_superblock(1);
+  flash.program_fail_at[mdn_tb_nand::key(die, 0, 0)] = 1'b1;
+
+  // The failure excludes the die, and the stream opens a superblock without it
+  seen = meta_record_reads.size();
+  write_range(0, 16);
+  u_host.flush();
+  drain();
+  first_open = -1;
+  lba = 16;
+  while (first_open < 0 && lba < 120) begin
+    write_range(lba, 8);
+    lba += 8;
+    drain();
+    for (int unsigned index = seen; index < meta_record_reads.size(); index++) begin
+      if (meta_record_reads[index].sb != 0 && first_open < 0) begin
+        first_open = meta_record_reads[index].sb;
+      end
+    end
+  end
+  read_die_status(die, value);
+  if (flash.program_failures != 1 || first_open < 0) begin
+    pair_not_reached("the program failure did not lead to a new superblock");
+    drain();
+    return;
+  end
+  record = bench_check.read_record(first_open);
+  $display("tb: die %0d failed a program, DIE_STATUS %08h, superblock %0d opened with members %h",
+           die, value, first_open, record.member[NumDies-1:0]);
+  if (!(value & DieStatusExcluded) || record.member[die]) begin
+    pair_not_reached("the die was not left out of the superblock opened after its failure");
+  end
+
+  // A late clear lets the die back in from the next open on
+  u_fw.write_reg(RegDieSelect, die);
+  u_fw.write_reg(RegDieCommand, DieCommandClearExclusion);
+  read_die_status(die, value);
+  if (value & DieStatusExcluded) begin
+    report_error($sformatf("tb: DIE_STATUS %08h of die %0d still excluded after CLEAR_EXCLUSION",
+                           value, die));
+  end
+  seen = meta_record_reads.size();
+  next_open = -1;
+  while (next_open < 0 && lba < 240) begin
+    write_range(lba, 8);
+    lba += 8;
+    for (int unsigned index = seen; index < meta_record_reads.size(); index++) begin
+      if (meta_record_reads[index].sb != first_open && next_open < 0) begin
+        next_open = meta_record_reads[index].sb;
+      end
+    end
+  end
+  drain();
+  if (next_open < 0) begin
+    report_error($sformatf("tb: no superblock opened after superblock %0d up to LBA %0d", first_open,
+                           lba));
+  end else begin
+    repeat (200) step();
+    record = bench_check.read_record(first_open);
+    if (record.member[die]) begin
+      report_error($sformatf("tb: superblock %0d took die %0d into its mask after its open",
+                             first_open, die));
+    end
+    record = bench_check.read_record(next_open);
+    $display("tb: superblock %0d opened after the clear with members %h", next_open,
+             record.member[NumDies-1:0]);
+    if (!record.member[die]) begin
+      report_error($sformatf("tb: superblock %0d, opened after CLEAR_EXCLUSION, leaves die %0d out",
+                             next_open, die));
+    end
+  end
+  u_host.flush();
+  drain();
+  read_all(lba);
+endtask
+
 // One process for each test, after every other process of the bench
 `define MDN_TB_MEET_TEST(NAME) \
   initial begin \
@@ -966,5 +1057,6 @@ endtask
 `MDN_TB_MEET_TEST(pr_trim_pending_program)
 `MDN_TB_MEET_TEST(pr_overwrite_spread)
 `MDN_TB_MEET_TEST(pr_stray_release)
+`MDN_TB_MEET_TEST(pr_late_clear)
 
 `undef MDN_TB_MEET_TEST
