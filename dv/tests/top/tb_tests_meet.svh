@@ -714,14 +714,18 @@ task automatic test_pr_held_declare_logs();
     sb_record_t record;
     mdn_ref_layout stripe_layout;
     int unsigned block;
+    int unsigned group;
+    int parity_die;
     block = int'(stripe >> 32);
+    group = int'(stripe[7:0]);
     if (parity_seen.exists(stripe)) begin
       continue;
     end
     record = bench_check.read_record(block);
     stripe_layout = new();
     stripe_layout.build(record.member, record.rotation);
-    if (stripe_layout.parity_of_group[int'(stripe & 8'hFF)] == data_die) begin
+    parity_die = stripe_layout.parity_of_group[group];
+    if (parity_die == int'(data_die)) begin
       waiting++;
     end
   end
