@@ -552,7 +552,7 @@ either order can be seen and both are correct. Every test named here runs in
        ``top_pr_disable_rebuild``
    * - Table command while ``STATUS.TABLE_BUSY`` is set
      - Ignored. ``TABLE_READY`` is kept.
-     - ``top_pr_table_commands``
+     - ``top_pr_table_commands``, ``top_pr_table_busy_disabled``
    * - Several table bits in one write
      - Only the lowest one runs (load before save).
      - ``top_pr_table_commands``

@@ -782,6 +782,14 @@ Tests                             What they cover
                                   that superblock's mask alone and bring the
                                   die into the mask of the next open. Every
                                   LBA reads back
+``top_pr_table_busy_disabled``    With the block disabled, ``TABLE_LOAD``
+                                  and ``TABLE_INIT`` written while a save
+                                  runs (DRAM write responses of 3,000 to
+                                  4,000 cycles). Neither may answer with
+                                  ``pslverr``, read an image beat or clear
+                                  ``TABLE_READY``, no table command may run
+                                  after the save, and the drive goes on from
+                                  its table
 ================================= ===========================================
 
 Regression cases

@@ -1037,6 +1037,86 @@ task automatic test_pr_late_clear();
   read_all(lba);
 endtask
 
+// TABLE_LOAD and TABLE_INIT written while a save runs with the block disabled
+// are ignored: no image beat is read, TABLE_READY stays set, and no table
+// command runs after the save
+task automatic test_pr_table_busy_disabled();
+  logic [31:0] value;
+  logic [31:0] unused;
+  int unsigned save_beats;
+  bit slverr;
+  bit ok;
+  new_world(small_capacity());
+  bring_up();
+  write_range(0, 64);
+  u_host.flush();
+  drain();
+  quiesce_and_save();
+  bench_check.check_checkpoint(cfg.capacity);
+  u_fw.write_reg(RegCtrl, 32'h0);
+  quiesced = 1'b0;
+  enable_allowed = 1'b0;
+
+  // A lone save gives the size of the image
+  pair_table_reads  = 0;
+  pair_table_writes = 0;
+  u_fw.table_save();
+  save_beats = pair_table_writes;
+
+  // A load and an init written while a save runs, which slow write responses keep long
+  pair_table_reads  = 0;
+  pair_table_writes = 0;
+  dram_knobs.latency(4, 16, 3000, 4000);
+  u_fw.write_reg(RegIntStatus, IntTableDone);
+  u_fw.write_reg(RegCommand, CommandTableSave);
+  u_fw.access(1'b1, RegCommand, CommandTableLoad, unused, slverr);
+  if (slverr) begin
+    report_error("tb: TABLE_LOAD written during a save with the block disabled was answered with pslverr");
+  end
+  u_fw.access(1'b1, RegCommand, CommandTableInit, unused, slverr);
+  if (slverr) begin
+    report_error("tb: TABLE_INIT written during a save with the block disabled was answered with pslverr");
+  end
+  u_fw.read_reg(RegStatus, value);
+  if (!(value & StatusTableBusy)) begin
+    pair_not_reached($sformatf("STATUS %08h shows no TABLE_BUSY after the load and init writes",
+                               value));
+  end
+  if (!(value & StatusTableReady)) begin
+    report_error($sformatf("tb: STATUS %08h lost TABLE_READY to a command written during a save",
+                           value));
+  end
+  wait_table_idle("table save done");
+  dram_knobs.latency(4, 16, 2, 12);
+
+  // Nothing runs after the save
+  for (int unsigned poll = 0; poll < 50; poll++) begin
+    repeat (40) step();
+    u_fw.read_reg(RegStatus, value);
+    if ((value & StatusTableBusy) || !(value & StatusTableReady)) begin
+      report_error($sformatf("tb: cycle %0d, STATUS %08h, a table command ran after the save",
+                             mdn_tb_pkg::cycle, value));
+      break;
+    end
+  end
+  $display("tb: save with a load and an init written under it wrote %0d beats and read %0d, a lone save wrote %0d",
+           pair_table_writes, pair_table_reads, save_beats);
+  if (pair_table_reads != 0 || pair_table_writes != save_beats) begin
+    report_error($sformatf("tb: %0d image beats read and %0d written, expected none read and %0d written",
+                           pair_table_reads, pair_table_writes, save_beats));
+  end
+
+  // The drive goes on from its table
+  enable_allowed = 1'b1;
+  u_fw.enable();
+  u_host.write(100, 8);
+  read_all(64);
+  u_host.flush();
+  drain();
+  read_all(112);
+  checkpoint(cfg.capacity);
+endtask
+
 // One process for each test, after every other process of the bench
 `define MDN_TB_MEET_TEST(NAME) \
   initial begin \
@@ -1062,5 +1142,6 @@ endtask
 `MDN_TB_MEET_TEST(pr_overwrite_spread)
 `MDN_TB_MEET_TEST(pr_stray_release)
 `MDN_TB_MEET_TEST(pr_late_clear)
+`MDN_TB_MEET_TEST(pr_table_busy_disabled)
 
 `undef MDN_TB_MEET_TEST
