@@ -448,8 +448,12 @@ either order can be seen and both are correct. Every test named here runs in
      - Acceptance order. A trim of an LBA that a write in the write queue
        covers waits behind that write in the queue, also while the write
        waits for the allocator. A trim that meets an older write or trim in
-       the window waits at the front end, and the host stream pads its open
-       page so that the wait ends.
+       the window waits at the front end until that entry leaves the
+       window. A write's entry leaves when the map cache takes its update,
+       which the allocator sends once the scheduler has accepted the page's
+       program, and a trim's entry when the map cache takes the trim. The
+       host stream pads its open page at once so that the wait ends, so
+       neither the trim nor the write waits for ``PAD_IDLE``.
      - ``top_trim``, ``top_pr_read_trim``, ``tr_trims_behind_write``,
        ``top_pr_queue_same_lba``, ``top_pr_trim_pad``,
        ``top_pr_trim_pending_program``
