@@ -626,6 +626,7 @@ module tb;
   // leave the random streams of the earlier tests as they were
   `include "tb_tests_ports.svh"
   `include "tb_tests_l2p_order.svh"
+  `include "tb_tests_guide.svh"
 
   `include "tb_cover_probes.svh"
 

@@ -1,0 +1,417 @@
+// Register and port rules of the interface guide, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// Rising edge of clk_i, counted from rst_ni rising, at which STATUS.IDLE rises
+// after reset (Control and status)
+localparam int unsigned GuideIdleRiseEdge = 19;
+
+// Cycles an APB access started in the first cycle after reset may wait (APB)
+localparam int unsigned GuideFirstAccessWaits = 2;
+
+// Cycles the last completion of a multi-unit read or trim can leave after it
+// stops counting, with host_cpl_ready_i high (Host command port)
+localparam int unsigned GuideReadTrail = 33;
+localparam int unsigned GuideTrimTrail = 17;
+localparam int unsigned GuideMultiUnitLimit = 32;
+
+// Last completed APB read of STATUS as seen at the port, with its edge
+// counted from the rise of rst_ni
+int unsigned guide_edge;
+int guide_status_edge;
+logic [31:0] guide_status_data;
+
+// Read STATUS at once and note the edge at which the access completed
+task automatic guide_read_status(output logic [31:0] value, output int edge_seen);
+  guide_status_edge = -1;
+  u_fw.read_reg(RegStatus, value);
+  edge_seen = guide_status_edge;
+  if (guide_status_data !== value) begin
+    report_error($sformatf("tb: STATUS at the port %08h, firmware model got %08h",
+                           guide_status_data, value));
+  end
+endtask
+
+// STATUS after reset: zero, IDLE alone from the edge after the 19th, and a
+// read in the first cycle after reset answered within two wait cycles
+task automatic test_status_reset();
+  logic [31:0] value;
+  int edge_seen;
+  bit seen[int unsigned];
+  bit stop;
+  new_world(small_capacity());
+  fork
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        guide_edge = 0;
+      end else begin
+        guide_edge++;
+      end
+      if (rst_n && apb_psel && apb_penable && apb_pready === 1'b1 && !apb_pwrite &&
+          apb_paddr == RegStatus) begin
+        guide_status_edge = guide_edge;
+        guide_status_data = apb_prdata;
+      end
+    end
+  join_none
+
+  // Reset in the middle of traffic, then read STATUS in the first cycle after it
+  bring_up();
+  u_fw.read_reg(RegStatus, value);
+  $display("tb: STATUS %08h while enabled", value);
+  stop = 1'b0;
+  fork
+    begin
+      for (int unsigned index = 0; index < 200 && !stop; index++) begin
+        u_host.write($urandom_range(60), $urandom_range(4, 1));
+      end
+    end
+    begin
+      repeat (NumBlocks > 8 ? 3000 : 1500) step();
+      stop = 1'b1;
+      $display("tb: cycle %0d, reset with %0d commands in flight", mdn_tb_pkg::cycle,
+               u_host.outstanding());
+      u_host.abort();
+      reset_dut(20);
+    end
+  join
+  u_host.resume();
+  new_world(small_capacity());
+
+  // One read started every cycle from the first after reset on, each after a reset of its own
+  for (int unsigned delay = 0; delay <= GuideIdleRiseEdge + 4; delay++) begin
+    if (delay != 0) begin
+      reset_dut();
+    end
+    repeat (delay) step();
+    guide_read_status(value, edge_seen);
+    $display("tb: STATUS read started %0d cycles after reset completes at edge %0d with %08h",
+             delay, edge_seen, value);
+    if (edge_seen < 0) begin
+      report_error("tb: the STATUS read was not seen at the APB port");
+      continue;
+    end
+    seen[edge_seen] = 1'b1;
+    if (delay == 0 && edge_seen - 2 > GuideFirstAccessWaits) begin
+      report_error($sformatf("tb: a STATUS read set up in the first cycle after reset waited %0d cycles",
+                             edge_seen - 2));
+    end
+    if (edge_seen <= GuideIdleRiseEdge) begin
+      expect_reg($sformatf("STATUS read at edge %0d after reset", edge_seen), value, 32'h0);
+    end else begin
+      expect_reg($sformatf("STATUS read at edge %0d after reset", edge_seen), value, StatusIdle);
+    end
+  end
+  if (!seen.exists(GuideIdleRiseEdge) || !seen.exists(GuideIdleRiseEdge + 1)) begin
+    report_error($sformatf("tb: no STATUS read completed at edge %0d or %0d after reset",
+                           GuideIdleRiseEdge, GuideIdleRiseEdge + 1));
+  end
+
+  // The block still starts and works after the last of these resets
+  start_drive();
+  u_host.write(0, 8);
+  u_host.read(0, 16);
+  drain();
+  checkpoint(cfg.capacity);
+endtask
+
+// Host commands accepted so far, read through HOST_COMMANDS
+task automatic guide_check_host_commands();
+  logic [31:0] value;
+  u_fw.read_reg(RegHostCommands, value);
+  $display("tb: HOST_COMMANDS %0d, %0d commands taken at the port (%0d rejected)", value,
+           u_host.sent, model.rejected);
+  expect_reg("HOST_COMMANDS", value, u_host.sent);
+endtask
+
+// Channel commands since a cycle, erases alone or all
+function automatic int unsigned guide_channel_commands(longint unsigned since, bit erases_only);
+  int unsigned found;
+  found = 0;
+  for (int index = chan_events.size() - 1; index >= 0; index--) begin
+    if (chan_events[index].issue_cycle < since) begin
+      break;
+    end
+    if (!erases_only || chan_events[index].cmd.op == CH_ERASE) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+// Poll STATUS until IDLE reads as wanted, within a limit
+task automatic guide_wait_idle(bit want, longint unsigned limit, output bit ok);
+  logic [31:0] status;
+  longint unsigned start;
+  start = mdn_tb_pkg::cycle;
+  ok = 1'b0;
+  while (mdn_tb_pkg::cycle - start < limit) begin
+    u_fw.read_reg(RegStatus, status);
+    if (((status & StatusIdle) != 0) == want) begin
+      ok = 1'b1;
+      return;
+    end
+    repeat (16) step();
+  end
+endtask
+
+// With nothing offered, no channel command and no change of STATUS.IDLE or
+// FREE_COUNT for a while
+task automatic guide_expect_still(string what, longint unsigned cycles);
+  logic [31:0] status;
+  logic [31:0] free_before;
+  logic [31:0] free_after;
+  logic [31:0] erases_before;
+  logic [31:0] erases_after;
+  longint unsigned start;
+  start = mdn_tb_pkg::cycle;
+  u_fw.read_reg(RegFreeCount, free_before);
+  u_fw.read_reg(RegNandErases, erases_before);
+  while (mdn_tb_pkg::cycle - start < cycles) begin
+    u_fw.read_reg(RegStatus, status);
+    if ((status & StatusIdle) == 0) begin
+      report_error($sformatf("tb: %s, STATUS.IDLE fell at cycle %0d (STATUS %08h)", what,
+                             mdn_tb_pkg::cycle, status));
+      break;
+    end
+    repeat (64) step();
+  end
+  u_fw.read_reg(RegFreeCount, free_after);
+  u_fw.read_reg(RegNandErases, erases_after);
+  $display("tb: %s, %0d channel commands in %0d cycles, FREE_COUNT %0d then %0d", what,
+           guide_channel_commands(start, 1'b0), mdn_tb_pkg::cycle - start, free_before,
+           free_after);
+  if (guide_channel_commands(start, 1'b0) != 0 || erases_after != erases_before ||
+      free_after != free_before) begin
+    report_error($sformatf(
+                 "tb: %s, %0d channel commands, NAND_ERASES %0d then %0d, FREE_COUNT %0d then %0d",
+                 what, guide_channel_commands(start, 1'b0), erases_before, erases_after,
+                 free_before, free_after));
+  end
+endtask
+
+// A closed superblock that surely gains space by the reference model, or -1
+function automatic int guide_gaining_closed();
+  longint unsigned first;
+  mdn_ref_gc::bounds_t limit;
+  first = mdn_tb_pkg::cycle > gc_model.window ? mdn_tb_pkg::cycle - gc_model.window : 0;
+  if (!gc_model.limit_bounds(first, limit)) begin
+    return -1;
+  end
+  foreach (gc_model.sbs[sb]) begin
+    mdn_ref_gc::bounds_t valid;
+    int unsigned unused[$];
+    if (!gc_model.closed_throughout(sb, first)) begin
+      continue;
+    end
+    valid = gc_model.valid_bounds(sb, first, mdn_tb_pkg::cycle, unused);
+    if (valid.hi <= limit.lo) begin
+      return sb;
+    end
+  end
+  return -1;
+endfunction
+
+// Closed superblocks by the reference model, closed for the whole window
+function automatic int unsigned guide_closed_count();
+  longint unsigned first;
+  int unsigned count;
+  first = mdn_tb_pkg::cycle > gc_model.window ? mdn_tb_pkg::cycle - gc_model.window : 0;
+  count = 0;
+  foreach (gc_model.sbs[sb]) begin
+    if (gc_model.closed_throughout(sb, first)) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Without host commands and with the free count at or below GC_START, GC
+// goes on while a closed superblock gains space. When it stops, STATUS.IDLE
+// may rise only with GC_NO_SPACE set or nothing closed. IDLE still set from a
+// quiesce counts only once a pass has had time to pick.
+task automatic guide_gc_runs_on(longint unsigned window, output bit stopped);
+  logic [31:0] status;
+  logic [31:0] free_count;
+  longint unsigned start;
+  bit busy_seen;
+  start = mdn_tb_pkg::cycle;
+  stopped = 1'b0;
+  busy_seen = 1'b0;
+  while (!stopped && mdn_tb_pkg::cycle - start < window) begin
+    u_fw.read_reg(RegStatus, status);
+    if ((status & StatusIdle) == 0) begin
+      busy_seen = 1'b1;
+    end else if (busy_seen || mdn_tb_pkg::cycle - start > 2 * gc_model.window) begin
+      int gaining;
+      u_fw.read_reg(RegFreeCount, free_count);
+      gaining = guide_gaining_closed();
+      stopped = 1'b1;
+      $display(
+          "tb: cycle %0d, GC stopped with FREE_COUNT %0d, GC_START %0d, STATUS %08h, %0d closed superblocks",
+          mdn_tb_pkg::cycle, free_count, cfg.gc_start, status, guide_closed_count());
+      if (free_count > cfg.gc_start) begin
+        continue;
+      end
+      if (gaining >= 0) begin
+        report_error($sformatf(
+                     "tb: STATUS.IDLE set at cycle %0d without QUIESCE, FREE_COUNT %0d, GC_START %0d, while closed superblock %0d gains space",
+                     mdn_tb_pkg::cycle, free_count, cfg.gc_start, gaining));
+      end
+      if ((status & StatusGcNoSpace) == 0 && guide_closed_count() != 0) begin
+        report_error($sformatf(
+                     "tb: STATUS.IDLE set at cycle %0d without QUIESCE or GC_NO_SPACE, FREE_COUNT %0d, GC_START %0d, %0d superblocks closed",
+                     mdn_tb_pkg::cycle, free_count, cfg.gc_start, guide_closed_count()));
+      end
+    end
+    repeat (32) step();
+  end
+endtask
+
+// GC_START at the superblock count (the proof build's reset value): GC runs
+// with no host command while a victim gains space, and CTRL.QUIESCE stops it.
+// At the top of its range (the superblock count less 4), with GC_THRESHOLD at
+// GC_START, GC stops once the free count has passed GC_START.
+task automatic test_gc_start_range();
+  localparam int unsigned Capacity = 160;
+  logic [31:0] value;
+  logic [31:0] status;
+  longint unsigned start;
+  int unsigned victims;
+  bit stopped;
+  bit ok;
+  gc_world(Capacity, 0, NumBlocks);
+  reset_dut();
+  u_fw.read_reg(RegGcStart, value);
+  expect_reg("GC_START after reset", value, GcStartReset);
+  if (value != NumBlocks) begin
+    report_error($sformatf("tb: GC_START resets to %0d, the proof build has %0d superblocks",
+                           value, NumBlocks));
+  end
+  u_fw.read_reg(RegGcThreshold, value);
+  expect_reg("GC_THRESHOLD after reset", value, GcThresholdReset);
+  start_drive();
+  u_host.quiet = 1'b1;
+
+  // Fill the drive and overwrite part of it, so that closed superblocks hold stale units
+  write_range(0, Capacity);
+  drain(400_000);
+  for (int unsigned round = 0; round < Capacity; round += 4) begin
+    u_host.write($urandom_range(Capacity - 4), 4);
+  end
+  drain(400_000);
+  u_fw.read_reg(RegFreeCount, value);
+  $display("tb: cycle %0d, host commands done, FREE_COUNT %0d, %0d victims so far",
+           mdn_tb_pkg::cycle, value, gc_model.picks.size());
+
+  // No host command: GC runs while a victim gains space
+  victims = gc_model.picks.size();
+  guide_gc_runs_on(400_000, stopped);
+  $display("tb: %0d victims picked without host commands", gc_model.picks.size() - victims);
+  if (gc_model.picks.size() == victims) begin
+    report_error("tb: GC picked no victim without host commands at GC_START of the superblock count");
+  end
+
+  // Stale units again, and QUIESCE while a victim is in flight: IDLE rises, then nothing moves
+  victims = gc_model.picks.size();
+  for (int unsigned round = 0; round < Capacity; round += 4) begin
+    u_host.write($urandom_range(Capacity - 4), 4);
+  end
+  drain(400_000);
+  start = mdn_tb_pkg::cycle;
+  while (gc_model.victims_erased() == gc_model.picks.size() && mdn_tb_pkg::cycle - start < 100_000) begin
+    step();
+  end
+  if (gc_model.victims_erased() == gc_model.picks.size()) begin
+    report_error("tb: no victim in flight to quiesce");
+  end
+  $display("tb: cycle %0d, quiesce with %0d victims in flight", mdn_tb_pkg::cycle,
+           gc_model.picks.size() - gc_model.victims_erased());
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+  guide_wait_idle(1'b1, 300_000, ok);
+  if (!ok) begin
+    report_error("tb: STATUS.IDLE not set within 300,000 cycles of QUIESCE");
+    return;
+  end
+  if (gc_model.victims_erased() != gc_model.picks.size()) begin
+    report_error($sformatf("tb: STATUS.IDLE set with %0d victims not erased",
+                           gc_model.picks.size() - gc_model.victims_erased()));
+  end
+  guide_expect_still("quiesced at GC_START of the superblock count", 30_000);
+  u_fw.write_reg(RegCtrl, CtrlEnable);
+  quiesced = 1'b0;
+  guide_gc_runs_on(200_000, stopped);
+  read_all(Capacity);
+
+  // Stop, disable and set both thresholds to the top of their ranges
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+  guide_wait_idle(1'b1, 300_000, ok);
+  if (!ok) begin
+    report_error("tb: STATUS.IDLE not set within 300,000 cycles of the second QUIESCE");
+    return;
+  end
+  enable_allowed = 1'b0;
+  u_fw.write_reg(RegCtrl, CtrlQuiesce);
+  cfg.gc_start = NumBlocks - 4;
+  cfg.gc_threshold = NumBlocks - 4;
+  u_fw.write_reg(RegGcStart, cfg.gc_start);
+  u_fw.write_reg(RegGcThreshold, cfg.gc_threshold);
+  u_fw.read_reg(RegGcStart, value);
+  expect_reg("GC_START written while disabled", value, cfg.gc_start);
+  enable_allowed = 1'b1;
+  quiesced = 1'b0;
+  u_fw.enable();
+
+  // Keep 40 LBAs and overwrite them through the credit throttle
+  u_host.trim(40, Capacity - 40);
+  for (int unsigned round = 0; round < 4 * 40; round += 4) begin
+    u_host.write($urandom_range(36), 4);
+  end
+  drain(600_000);
+  read_all(Capacity);
+
+  // GC must stop once the free count is above GC_START
+  start = mdn_tb_pkg::cycle;
+  ok = 1'b0;
+  while (!ok && mdn_tb_pkg::cycle - start < 400_000) begin
+    u_fw.read_reg(RegFreeCount, value);
+    u_fw.read_reg(RegStatus, status);
+    ok = value > cfg.gc_start && (status & StatusIdle) != 0;
+    repeat (64) step();
+  end
+  $display("tb: cycle %0d, FREE_COUNT %0d, STATUS %08h, %0d victims in all", mdn_tb_pkg::cycle,
+           value, status, gc_model.picks.size());
+  if (!ok) begin
+    report_error($sformatf(
+                 "tb: with 40 LBAs stored the free count did not pass GC_START %0d with the block idle",
+                 cfg.gc_start));
+    return;
+  end
+  guide_expect_still("FREE_COUNT above GC_START", 40_000);
+  guide_check_host_commands();
+  gc_checkpoint(Capacity);
+endtask
+
+// Processes of these tests, after those of the other tests so that their
+// random streams stay as they were
+`define MDN_TB_GUIDE_TEST(NAME) \
+  initial begin \
+    wait (test_chosen); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+`MDN_TB_GUIDE_TEST(status_reset)
+`MDN_TB_GUIDE_TEST(gc_start_range)
+
+`undef MDN_TB_GUIDE_TEST
