@@ -399,6 +399,221 @@ task automatic test_gc_start_range();
   gc_checkpoint(Capacity);
 endtask
 
+// Reads and trims of more than one unit, which hold one of the 32 counters
+function automatic bit guide_is_multi(host_cmd_t cmd);
+  return (cmd.op == HOST_READ || cmd.op == HOST_TRIM) && cmd.count > 1;
+endfunction
+
+// Cycles the last completion of a command may trail its stop of counting
+function automatic longint unsigned guide_trail(host_cmd_t cmd);
+  return cmd.op == HOST_READ ? GuideReadTrail : GuideTrimTrail;
+endfunction
+
+// Accepted multi-unit commands whose counter is surely held at a cycle: taken
+// before it, and completed too late for a stop before it. Rejected commands
+// are left out, because the guide does not say whether they hold a counter.
+function automatic int unsigned guide_surely_counting(longint unsigned at, mdn_ref_cmd except);
+  int unsigned count;
+  count = 0;
+  foreach (model.commands[index]) begin
+    mdn_ref_cmd entry;
+    entry = model.commands[index];
+    if (entry == except || entry.rejected || !guide_is_multi(entry.cmd) ||
+        entry.accept_cycle >= at) begin
+      continue;
+    end
+    if (!entry.completed || entry.complete_cycle > at + guide_trail(entry.cmd) + 1) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Multi-unit commands held at the port: first cycle offered and cycle taken
+typedef struct {
+  longint unsigned offered;
+  longint unsigned taken;
+} guide_hold_t;
+
+guide_hold_t guide_holds[$];
+
+task automatic guide_watch_holds();
+  fork
+    begin
+      longint unsigned offered;
+      bit waiting;
+      waiting = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (!rst_n || !host_cmd_valid || !guide_is_multi(host_cmd)) begin
+          waiting = 1'b0;
+        end else if (host_cmd_ready) begin
+          if (waiting && mdn_tb_pkg::cycle - offered > 1) begin
+            guide_holds.push_back('{offered: offered, taken: mdn_tb_pkg::cycle});
+          end
+          waiting = 1'b0;
+        end else if (!waiting) begin
+          waiting = 1'b1;
+          offered = mdn_tb_pkg::cycle;
+        end
+      end
+    end
+  join_none
+endtask
+
+// Every multi-unit command was taken with a counter that could be free. A
+// hold can also come from the write queue or window, which the guide lets
+// hold later commands, so only the directed case checks when a hold ends.
+task automatic guide_check_counters(output int unsigned long_holds);
+  int unsigned worst;
+  long_holds = 0;
+  worst = 0;
+  foreach (model.commands[index]) begin
+    mdn_ref_cmd entry;
+    int unsigned counting;
+    entry = model.commands[index];
+    if (!guide_is_multi(entry.cmd)) begin
+      continue;
+    end
+    counting = guide_surely_counting(entry.accept_cycle, entry);
+    if (counting > worst) begin
+      worst = counting;
+    end
+    if (counting >= GuideMultiUnitLimit) begin
+      report_error($sformatf(
+                   "tb: %s taken at cycle %0d while %0d multi-unit commands surely still counted",
+                   entry.describe(), entry.accept_cycle, counting));
+    end
+  end
+  foreach (guide_holds[index]) begin
+    if (guide_holds[index].taken - guide_holds[index].offered >= 100) begin
+      long_holds++;
+    end
+  end
+  $display("tb: %0d multi-unit commands held at the port, %0d of them for 100 cycles or more, at most %0d surely counting at an acceptance",
+           guide_holds.size(), long_holds, worst);
+endtask
+
+// 32 slow multi-unit reads hold every counter: single-unit commands, writes
+// and flushes still pass, a 33rd multi-unit read waits until one stops, and
+// random traffic never has a command taken while 32 surely count
+task automatic test_multi_unit_limit();
+  localparam int unsigned Mapped = 128;
+  mdn_ref_cmd held[$];
+  mdn_ref_cmd entry;
+  longint unsigned start;
+  longint unsigned first_done;
+  int unsigned long_holds;
+  new_world(small_capacity());
+  bring_up();
+  guide_watch_holds();
+  write_range(0, Mapped);
+  u_host.flush();
+  drain();
+  u_host.quiet = 1'b1;
+
+  // Slow NAND reads keep 32 two-unit reads counting
+  chan_knobs.latency(6000, 6000, 60, 200);
+  for (int unsigned index = 0; index < GuideMultiUnitLimit; index++) begin
+    u_host.issue(HOST_READ, index * 4, 2, entry);
+    held.push_back(entry);
+  end
+  $display("tb: cycle %0d, %0d two-unit reads in flight", mdn_tb_pkg::cycle, held.size());
+
+  // Commands that need no counter pass at once
+  begin
+    mdn_ref_cmd passing[$];
+    u_host.issue(HOST_READ, 200, 1, entry);
+    passing.push_back(entry);
+    u_host.issue(HOST_WRITE, 140, 8, entry);
+    passing.push_back(entry);
+    u_host.issue(HOST_FLUSH, 0, 0, entry);
+    passing.push_back(entry);
+    u_host.issue(HOST_TRIM, 150, 1, entry);
+    passing.push_back(entry);
+    start = mdn_tb_pkg::cycle;
+    u_host.issue(HOST_READ, 160, 2, entry);
+    $display("tb: cycle %0d, the 33rd two-unit read was taken after %0d cycles",
+             mdn_tb_pkg::cycle, mdn_tb_pkg::cycle - start);
+    drain(400_000);
+    first_done = '1;
+    foreach (held[index]) begin
+      if (held[index].complete_cycle < first_done) begin
+        first_done = held[index].complete_cycle;
+      end
+    end
+    foreach (passing[index]) begin
+      $display("tb: %s taken at cycle %0d with %0d multi-unit commands surely counting",
+               passing[index].describe(), passing[index].accept_cycle,
+               guide_surely_counting(passing[index].accept_cycle, null));
+      if (guide_surely_counting(passing[index].accept_cycle, null) != GuideMultiUnitLimit) begin
+        report_error($sformatf("tb: %s was not offered while all 32 counters were surely held",
+                               passing[index].describe()));
+      end
+      if (passing[index].accept_cycle > held[$].accept_cycle + 40 * (index + 1)) begin
+        report_error($sformatf("tb: %s waited at the port while 32 multi-unit reads counted",
+                               passing[index].describe()));
+      end
+    end
+    $display("tb: 33rd read taken at cycle %0d, first of the 32 completed at %0d",
+             entry.accept_cycle, first_done);
+
+    // It stopped counting at least one cycle before its completion left, and the free
+    // counters are a register in front of the port, so the 33rd is taken no later
+    // than that completion (front end unit guide)
+    if (entry.accept_cycle < first_done - GuideReadTrail) begin
+      report_error($sformatf("tb: the 33rd multi-unit read was taken at cycle %0d, %0d cycles before the first of the 32 completed",
+                             entry.accept_cycle, first_done - entry.accept_cycle));
+    end
+    if (entry.accept_cycle > first_done) begin
+      report_error($sformatf("tb: the 33rd multi-unit read was taken at cycle %0d, after the first of the 32 completed at %0d",
+                             entry.accept_cycle, first_done));
+    end
+  end
+
+  // Random traffic with slow reads and trims behind slow writes, and rejections
+  chan_knobs.latency(1000, 2000, 600, 1200);
+  for (int unsigned index = 0; index < 150; index++) begin
+    int unsigned pick;
+    int unsigned count;
+    int unsigned lba;
+    pick = $urandom_range(99);
+    count = $urandom_range(4, 2);
+    if (pick < 45) begin
+      u_host.read($urandom_range(Mapped - count), count);
+    end else if (pick < 55) begin
+      lba = Mapped + $urandom_range(Mapped - 4);
+      u_host.write(lba, 4);
+      u_host.trim(lba + $urandom_range(1), $urandom_range(3, 2));
+    end else if (pick < 63) begin
+      u_host.read($urandom_range(cfg.capacity - 1), 1);
+    end else if (pick < 73) begin
+      u_host.write(Mapped + $urandom_range(Mapped - count), count);
+    end else if (pick < 75) begin
+      u_host.flush();
+    end else if (pick < 85) begin
+      u_host.issue(pick < 80 ? HOST_READ : HOST_TRIM, cfg.capacity - 1, count, entry, -1,
+                   20'h0_2000);
+    end else begin
+      u_host.read(Mapped + $urandom_range(Mapped - count), count);
+    end
+    if (index % 50 == 49) begin
+      $display("tb: cycle %0d, %0d random commands sent, %0d outstanding", mdn_tb_pkg::cycle,
+               index + 1, u_host.outstanding());
+    end
+  end
+  drain(600_000);
+  guide_check_counters(long_holds);
+  if (long_holds < 5) begin
+    report_error($sformatf("tb: only %0d multi-unit commands waited 100 cycles at the port, the limit was hardly reached",
+                           long_holds));
+  end
+  guide_check_host_commands();
+  chan_knobs.latency(20, 60, 60, 200);
+  read_all(cfg.capacity);
+  checkpoint(cfg.capacity);
+endtask
+
 // Processes of these tests, after those of the other tests so that their
 // random streams stay as they were
 `define MDN_TB_GUIDE_TEST(NAME) \
@@ -413,5 +628,6 @@ endtask
 
 `MDN_TB_GUIDE_TEST(status_reset)
 `MDN_TB_GUIDE_TEST(gc_start_range)
+`MDN_TB_GUIDE_TEST(multi_unit_limit)
 
 `undef MDN_TB_GUIDE_TEST
