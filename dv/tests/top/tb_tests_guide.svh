@@ -614,6 +614,214 @@ task automatic test_multi_unit_limit();
   checkpoint(cfg.capacity);
 endtask
 
+// Information word of a page address: die in [29:22], block in [21:10] and
+// page in [9:0] (Error log)
+function automatic logic [31:0] guide_page_info(int unsigned die, int unsigned block,
+                                               int unsigned page);
+  return (32'(die) << 22) | (32'(block) << 10) | 32'(page);
+endfunction
+
+// Expected entries of one source and code, taken off one by one as the log shows them
+typedef struct {
+  logic [3:0]  src;
+  logic [3:0]  code;
+  logic [31:0] info;
+  string       what;
+} guide_entry_t;
+
+// Match the log against the expected entries: each entry once, and nothing else
+function automatic void guide_match_log(guide_entry_t expected[$]);
+  bit used[int unsigned];
+  foreach (u_fw.log_entries[index]) begin
+    bit found;
+    found = 1'b0;
+    foreach (expected[position]) begin
+      if (!used.exists(position) && expected[position].src == u_fw.log_entries[index].src &&
+          expected[position].code == u_fw.log_entries[index].code &&
+          expected[position].info == u_fw.log_entries[index].info) begin
+        used[position] = 1'b1;
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      report_error($sformatf("tb: error-log entry source %0d code %0d info %08h matches no event",
+                             u_fw.log_entries[index].src, u_fw.log_entries[index].code,
+                             u_fw.log_entries[index].info));
+    end
+  end
+  foreach (expected[position]) begin
+    if (!used.exists(position)) begin
+      report_error($sformatf("tb: no error-log entry source %0d code %0d info %08h for %s",
+                             expected[position].src, expected[position].code,
+                             expected[position].info, expected[position].what));
+    end
+  end
+  $display("tb: %0d error-log entries checked against %0d expected", u_fw.log_entries.size(),
+           expected.size());
+endfunction
+
+// Wait for a number of channel commands of one kind with one status since a point
+task automatic guide_wait_events(int unsigned first_event, mdn_pkg::chan_op_e op,
+                                 mdn_pkg::chan_status_e status, int unsigned count,
+                                 longint unsigned limit, string what);
+  longint unsigned start;
+  int unsigned found;
+  start = mdn_tb_pkg::cycle;
+  do begin
+    found = 0;
+    for (int unsigned index = first_event; index < chan_events.size(); index++) begin
+      if (chan_events[index].done && chan_events[index].cmd.op == op &&
+          chan_events[index].status == status) begin
+        found++;
+      end
+    end
+    if (found >= count) begin
+      return;
+    end
+    repeat (16) step();
+  end while (mdn_tb_pkg::cycle - start < limit);
+  report_error($sformatf("tb: %0d of %0d %s within %0d cycles", found, count, what, limit));
+endtask
+
+// Error-log information words of the codes that the ports can provoke: a
+// data program failure, an erase failure, a parity program failure with and
+// without a held slot, uncorrectable reads with and without a rebuild, and a
+// completion on an idle way
+task automatic test_error_info();
+  guide_entry_t expected[$];
+  mdn_tb_nand::location_t where;
+  mdn_tb_nand::location_t other;
+  int unsigned first_event;
+  int unsigned parity_failures;
+  int unsigned lost_lba;
+  int unsigned read_lba;
+  gc_world(256, 0, 0);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Superblock 0 full and superblock 1 begun
+  write_range(0, 100);
+  u_host.flush();
+  drain();
+
+  // A data program on die 2 of superblock 1 fails, and the erase of die 3 of the
+  // flagged superblock fails
+  first_event = chan_events.size();
+  flash.program_fails_on_die[2] = 1;
+  flash.erase_fail_at[mdn_tb_nand::key(3, 1, 0)] = 1'b1;
+  write_range(100, 24);
+  u_host.flush();
+  drain();
+  guide_wait_events(first_event, CH_PROGRAM, CST_PROG_FAIL, 1, 100_000, "failed programs");
+  guide_wait_events(first_event, CH_ERASE, CST_ERASE_FAIL, 1, 200_000, "failed erases");
+  repeat (2000) step();
+  u_fw.read_log();
+
+  // Two parity programs fail. Slow reads keep GC from erasing the superblock of the
+  // first before the second, so the first holds its slot.
+  chan_knobs.latency(20_000, 20_000, 60, 200);
+  chan_knobs.parity_program_fails = 2;
+  write_range(124, 36);
+  u_host.flush();
+  guide_wait_events(first_event, CH_PROGRAM, CST_PROG_FAIL, 3, 200_000, "failed programs");
+  chan_knobs.latency(20, 60, 60, 200);
+  drain(400_000);
+  u_fw.read_log();
+
+  // One uncorrectable sector that its stripe rebuilds, then a read whose stripe has
+  // a second uncorrectable member
+  read_lba = 5;
+  void'(lba_where(read_lba, where));
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'b1 << where.sector;
+  u_host.read(read_lba, 1);
+  drain();
+  flash.read_uncorr_at.delete();
+  lost_lba = 0;
+  for (int unsigned lba = 0; lba < 100 && lost_lba == 0; lba++) begin
+    if (!lba_where(lba, other)) begin
+      continue;
+    end
+    if (other.block == where.block && other.page == where.page && other.die != where.die) begin
+      lost_lba = lba;
+    end
+  end
+  if (lost_lba == 0) begin
+    report_error("tb: no LBA in another member of the stripe of LBA 5");
+  end else begin
+    flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] = 4'hF;
+    flash.read_uncorr_at[mdn_tb_nand::key(other.die, other.block, other.page)] = 4'hF;
+    model.unreadable[lost_lba] = 1'b1;
+    u_host.read(lost_lba, 1);
+    drain();
+    flash.read_uncorr_at.delete();
+    model.unreadable.delete();
+    expected.push_back('{src: ERR_SRC_RECON, code: ERR_UNCORR,
+                         info: guide_page_info(other.die, other.block, other.page),
+                         what: $sformatf("the failed reconstruction of lba %0d", lost_lba)});
+  end
+  u_fw.read_log();
+
+`ifndef MDN_GATES
+  // A completion on idle way 1 of channel 1
+  $assertoff(0, u_dut.u_sched.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+  chan_knobs.spurious_way = 1;
+  chan_knobs.spurious_channel = 1;
+  while (chan_knobs.spurious_sent == 0) begin
+    step();
+  end
+  repeat (20) step();
+  $asserton(0, u_dut.u_sched.u_core.u_issue.mdn_sched_issue_no_spurious_cpl);
+  expected.push_back('{src: ERR_SRC_SCHED, code: ERR_SPURIOUS_CPL, info: 32'h11,
+                       what: "the completion on idle way 1 of channel 1"});
+`endif
+  repeat (200) step();
+  u_fw.read_log();
+
+  // Entries expected from the channel commands
+  parity_failures = 0;
+  for (int unsigned index = first_event; index < chan_events.size(); index++) begin
+    mdn_tb_chan_event event_entry;
+    logic [31:0] page_info;
+    event_entry = chan_events[index];
+    page_info = guide_page_info(event_entry.die, event_entry.cmd.block, event_entry.cmd.page);
+    if (event_entry.cmd.op == CH_PROGRAM && event_entry.status == CST_PROG_FAIL) begin
+      expected.push_back('{src: ERR_SRC_SCHED, code: ERR_PROG_FAIL, info: page_info,
+                           what: event_entry.describe()});
+      if (event_entry.kind != mdn_tb_chan_event::KIND_PARITY) begin
+        expected.push_back('{src: ERR_SRC_ALLOC, code: ERR_PROG_FAIL, info: page_info,
+                             what: event_entry.describe()});
+      end else if (parity_failures++ == 0) begin
+        expected.push_back('{src: ERR_SRC_ALLOC, code: ERR_PARITY_FAIL, info: page_info,
+                             what: event_entry.describe()});
+      end else begin
+        expected.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: page_info,
+                             what: {"the second parity failure, ", event_entry.describe()}});
+      end
+    end
+    if (event_entry.cmd.op == CH_ERASE && event_entry.status == CST_ERASE_FAIL) begin
+      expected.push_back('{src: ERR_SRC_SCHED, code: ERR_ERASE_FAIL,
+                           info: (32'(event_entry.die) << 12) | 32'(event_entry.cmd.block),
+                           what: event_entry.describe()});
+
+      // The metadata unit logs it too, as it retires the block (metadata unit guide)
+      expected.push_back('{src: ERR_SRC_META, code: ERR_ERASE_FAIL,
+                           info: (32'(event_entry.die) << 12) | 32'(event_entry.cmd.block),
+                           what: {"the retirement after ", event_entry.describe()}});
+    end
+    if (event_entry.cmd.op == CH_READ && event_entry.status == CST_UNCORR) begin
+      expected.push_back('{src: ERR_SRC_SCHED, code: ERR_UNCORR, info: page_info,
+                           what: event_entry.describe()});
+    end
+  end
+  if (parity_failures != 2) begin
+    report_error($sformatf("tb: %0d parity programs failed, the test needs 2", parity_failures));
+  end
+  guide_match_log(expected);
+  read_all(160);
+  gc_checkpoint(160);
+endtask
+
 // Processes of these tests, after those of the other tests so that their
 // random streams stay as they were
 `define MDN_TB_GUIDE_TEST(NAME) \
@@ -629,5 +837,6 @@ endtask
 `MDN_TB_GUIDE_TEST(status_reset)
 `MDN_TB_GUIDE_TEST(gc_start_range)
 `MDN_TB_GUIDE_TEST(multi_unit_limit)
+`MDN_TB_GUIDE_TEST(error_info)
 
 `undef MDN_TB_GUIDE_TEST
