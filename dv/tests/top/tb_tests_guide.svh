@@ -822,6 +822,127 @@ task automatic test_error_info();
   gc_checkpoint(160);
 endtask
 
+// Read INT_STATUS and the interrupt with only DIE_FAILED enabled
+task automatic guide_die_failed_bit(output bit status_bit, output bit line);
+  logic [31:0] value;
+  u_fw.read_reg(RegIntStatus, value);
+  status_bit = (value & IntDieFailed) != 0;
+  line = irq;
+endtask
+
+// INT_STATUS.DIE_FAILED stays clear when firmware declares a die failed, and
+// is set with error 8 (die in [7:0]) when the failure threshold fails one
+task automatic test_die_failed_irq();
+  int unsigned die;
+  int unsigned on_die[$];
+  int unsigned first_event;
+  logic [31:0] value;
+  logic [31:0] checkpoint_value;
+  logic [31:0] progress;
+  longint unsigned start;
+  bit status_bit;
+  bit line;
+  bit ok;
+  guide_entry_t expected[$];
+
+  // Declared by firmware: no interrupt cause and no log entry, through the rebuild
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  u_fw.write_reg(RegIntStatus, 32'hFF);
+  u_fw.write_reg(RegIntEnable, IntDieFailed);
+  declare_failed(die);
+  predict_reads(rebuild_lbas(), 1'b0);
+  read_die_status(die, value);
+  if ((value & DieStatusFailed) == 0) begin
+    report_error($sformatf("tb: DIE_STATUS of die %0d is %08h after DECLARE_FAILED", die, value));
+  end
+  // Watch the bit while the rebuild runs, then reset in the middle of it
+  start = mdn_tb_pkg::cycle;
+  while (mdn_tb_pkg::cycle - start < 30_000) begin
+    guide_die_failed_bit(status_bit, line);
+    if (status_bit || line) begin
+      report_error($sformatf(
+                   "tb: INT_STATUS.DIE_FAILED %0d and irq %0d at cycle %0d after DECLARE_FAILED",
+                   status_bit, line, mdn_tb_pkg::cycle));
+      break;
+    end
+    repeat (200) step();
+  end
+  read_rebuild(value, checkpoint_value, progress);
+  $display("tb: cycle %0d, REBUILD_STATUS %08h, walk at %0d", mdn_tb_pkg::cycle, value, progress);
+  if ((value & 32'h1) == 0 || value[15:8] != die) begin
+    report_error($sformatf("tb: REBUILD_STATUS %08h, expected the rebuild of die %0d running",
+                           value, die));
+  end
+  u_fw.read_log();
+  if (u_fw.count_log(ERR_DIE_FAILED) != 0) begin
+    report_error($sformatf("tb: %0d entries of error 8 for a die that firmware declared failed",
+                           u_fw.count_log(ERR_DIE_FAILED)));
+  end
+
+  // Failed by the threshold: reads of a dead die fail one by one
+  u_host.abort();
+  reset_dut();
+  u_host.resume();
+  rebuild_world(small_capacity());
+  fill_and_pick_die(die);
+  die = data_die_of_first_superblock(2);
+  u_fw.read_log();
+  u_fw.log_entries.delete();
+  u_fw.write_reg(RegIntStatus, 32'hFF);
+  u_fw.write_reg(RegIntEnable, IntDieFailed);
+  recon_model.lbas_on_die(die, rebuild_lbas(), on_die);
+  first_event = chan_events.size();
+  flash.die_dead[die] = 1'b1;
+  recon_model.die_failed(die, mdn_tb_pkg::cycle);
+  predict_reads(rebuild_lbas(), 1'b0);
+  $display("tb: die %0d is dead, FAIL_THRESHOLD %0d, %0d LBAs on it", die, cfg.fail_threshold,
+           on_die.size());
+  for (int unsigned index = 0; index < cfg.fail_threshold; index++) begin
+    guide_die_failed_bit(status_bit, line);
+    read_die_status(die, value);
+    if (status_bit || line || (value & DieStatusFailed) != 0 || value[15:8] != index) begin
+      report_error($sformatf(
+                   "tb: after %0d failed reads of die %0d, DIE_STATUS %08h, INT_STATUS.DIE_FAILED %0d, irq %0d",
+                   index, die, value, status_bit, line));
+    end
+    rebuild_issue(HOST_READ, on_die[index * 8 % on_die.size()], 1);
+    drain();
+  end
+  repeat (20) step();
+  guide_die_failed_bit(status_bit, line);
+  read_die_status(die, value);
+  $display("tb: after %0d failed reads, DIE_STATUS %08h, INT_STATUS.DIE_FAILED %0d, irq %0d",
+           cfg.fail_threshold, value, status_bit, line);
+  if (!status_bit || !line || (value & DieStatusFailed) == 0) begin
+    report_error($sformatf(
+                 "tb: die %0d not failed by the threshold: DIE_STATUS %08h, INT_STATUS.DIE_FAILED %0d, irq %0d",
+                 die, value, status_bit, line));
+  end
+  u_fw.write_reg(RegIntStatus, IntDieFailed);
+  step();
+  if (irq !== 1'b0) begin
+    report_error("tb: irq high after INT_STATUS.DIE_FAILED was cleared");
+  end
+  wait_rebuilds(1, rebuild_limit(), ok);
+  u_fw.read_log();
+
+  // Error 8 names the die, and each failed read of it is error 7 with its page
+  expected.push_back('{src: ERR_SRC_SCHED, code: ERR_DIE_FAILED, info: 32'(die),
+                       what: "the die failed by the threshold"});
+  for (int unsigned index = first_event; index < chan_events.size(); index++) begin
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].status == CST_UNCORR) begin
+      expected.push_back('{src: ERR_SRC_SCHED, code: ERR_UNCORR,
+                           info: guide_page_info(chan_events[index].die,
+                                                 chan_events[index].cmd.block,
+                                                 chan_events[index].cmd.page),
+                           what: chan_events[index].describe()});
+    end
+  end
+  guide_match_log(expected);
+  rebuild_final_check(rebuild_lbas(), ok);
+endtask
+
 // Processes of these tests, after those of the other tests so that their
 // random streams stay as they were
 `define MDN_TB_GUIDE_TEST(NAME) \
@@ -838,5 +959,6 @@ endtask
 `MDN_TB_GUIDE_TEST(gc_start_range)
 `MDN_TB_GUIDE_TEST(multi_unit_limit)
 `MDN_TB_GUIDE_TEST(error_info)
+`MDN_TB_GUIDE_TEST(die_failed_irq)
 
 `undef MDN_TB_GUIDE_TEST
