@@ -943,6 +943,152 @@ task automatic test_die_failed_irq();
   rebuild_final_check(rebuild_lbas(), ok);
 endtask
 
+// Stripes that received a page other than parity on the channel ports, each
+// use of a superblock apart, and the programs among them that are data pages
+// filled out with pad units
+task automatic guide_count_stripes(output int unsigned stripes, output int unsigned parity,
+                                   output int unsigned padded);
+  int unsigned erases[int unsigned];
+  bit seen[string];
+  stripes = 0;
+  parity = 0;
+  padded = 0;
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event event_entry;
+    int unsigned block_use;
+    string key;
+    bit any_pad;
+    bit any_other;
+    event_entry = chan_events[index];
+    if (event_entry.cmd.op == CH_ERASE) begin
+      erases[event_entry.cmd.block] = erases.exists(event_entry.cmd.block) ?
+          erases[event_entry.cmd.block] + 1 : 1;
+      continue;
+    end
+    if (event_entry.cmd.op != CH_PROGRAM) begin
+      continue;
+    end
+    if (event_entry.kind == mdn_tb_chan_event::KIND_PARITY) begin
+      parity++;
+      continue;
+    end
+    block_use = erases.exists(event_entry.cmd.block) ? erases[event_entry.cmd.block] : 0;
+    key = $sformatf("%0d.%0d.%0d.%0d", event_entry.cmd.block, block_use, event_entry.cmd.page,
+                    event_entry.die / GroupWidth);
+    if (!seen.exists(key)) begin
+      seen[key] = 1'b1;
+      stripes++;
+    end
+    any_pad = 1'b0;
+    any_other = 1'b0;
+    for (int unsigned sector = 0; sector < SectorsPerPage; sector++) begin
+      if (event_entry.cmd.handle[sector] == cfg.pad_handle) begin
+        any_pad = 1'b1;
+      end else begin
+        any_other = 1'b1;
+      end
+    end
+    if (any_pad && any_other && event_entry.kind != mdn_tb_chan_event::KIND_SUMMARY) begin
+      padded++;
+    end
+  end
+endtask
+
+// Quiesce, so that every open stripe is padded and its parity issued
+task automatic guide_quiesce();
+  bit ok;
+  u_fw.write_reg(RegCtrl, CtrlEnable | CtrlQuiesce);
+  repeat (2) step();
+  quiesced = 1'b1;
+  guide_wait_idle(1'b1, 400_000, ok);
+  if (!ok) begin
+    report_error("tb: STATUS.IDLE not set within 400,000 cycles of QUIESCE");
+  end
+endtask
+
+// STRIPES_CLOSED counts the parity programs the allocator issues, one per
+// stripe, also those that fail or go to a failed die, and PAD_PAGES the data
+// pages filled out with pad units, not pages of pad units alone
+task automatic test_event_counters();
+  int unsigned stripes;
+  int unsigned parity;
+  int unsigned padded;
+  int unsigned parity_die;
+  int unsigned last_block;
+  logic [31:0] closed_count;
+  logic [31:0] pad_count;
+  bit ok;
+  rebuild_world(small_capacity());
+  cfg.pad_idle = 16'd512;
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Flushes and the idle pad leave partly filled pages, and one parity program fails
+  chan_knobs.parity_program_fails = 1;
+  for (int unsigned round = 0; round < 12; round++) begin
+    u_host.write(round * 9, $urandom_range(7, 1));
+    if (round % 3 == 2) begin
+      u_host.flush();
+    end else if (round % 3 == 1) begin
+      drain();
+      repeat (1500) step();
+    end
+  end
+  drain();
+  guide_quiesce();
+  guide_count_stripes(stripes, parity, padded);
+  u_fw.read_reg(RegStripesClosed, closed_count);
+  u_fw.read_reg(RegPadPages, pad_count);
+  $display("tb: STRIPES_CLOSED %0d, PAD_PAGES %0d; on the channels %0d stripes, %0d parity programs (%0d failed), %0d data pages with pad units",
+           closed_count, pad_count, stripes, parity, flash.program_failures, padded);
+  expect_reg("STRIPES_CLOSED without a failed die", closed_count, stripes);
+  expect_reg("PAD_PAGES", pad_count, padded);
+  if (flash.program_failures != 1 || padded == 0) begin
+    report_error($sformatf("tb: %0d failed programs and %0d padded data pages, the test needs 1 and some",
+                           flash.program_failures, padded));
+  end
+  u_fw.write_reg(RegCtrl, CtrlEnable);
+  quiesced = 1'b0;
+
+  // Open a stripe, then fail the die that holds its parity
+  u_host.write(130, 5);
+  drain();
+  last_block = 0;
+  parity_die = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_PROGRAM) begin
+      last_block = chan_events[index].cmd.block;
+    end
+  end
+  begin
+    mdn_tb_nand::location_t where;
+    mdn_ref_layout layout;
+    sb_record_t record;
+    record = bench_check.read_record(last_block);
+    layout = new();
+    layout.build(record.member, record.rotation);
+    parity_die = layout.parity_of_group[0];
+  end
+  $display("tb: superblock %0d is open with its parity on die %0d", last_block, parity_die);
+  declare_failed(parity_die);
+  predict_reads(small_capacity(), 1'b0);
+  u_host.write(140, 3);
+  drain();
+  wait_rebuilds(1, rebuild_limit(), ok);
+  guide_quiesce();
+  guide_count_stripes(stripes, parity, padded);
+  u_fw.read_reg(RegStripesClosed, closed_count);
+  $display("tb: STRIPES_CLOSED %0d; on the channels %0d stripes, %0d parity programs",
+           closed_count, stripes, parity);
+  expect_reg("STRIPES_CLOSED with a failed parity die", closed_count, stripes);
+  if (stripes == parity) begin
+    report_error("tb: every stripe had its parity programmed, none went to the failed die");
+  end
+  u_fw.write_reg(RegCtrl, CtrlEnable);
+  quiesced = 1'b0;
+  rebuild_final_check(small_capacity(), ok);
+endtask
+
 // Processes of these tests, after those of the other tests so that their
 // random streams stay as they were
 `define MDN_TB_GUIDE_TEST(NAME) \
@@ -960,5 +1106,6 @@ endtask
 `MDN_TB_GUIDE_TEST(multi_unit_limit)
 `MDN_TB_GUIDE_TEST(error_info)
 `MDN_TB_GUIDE_TEST(die_failed_irq)
+`MDN_TB_GUIDE_TEST(event_counters)
 
 `undef MDN_TB_GUIDE_TEST
