@@ -1089,6 +1089,243 @@ task automatic test_event_counters();
   rebuild_final_check(small_capacity(), ok);
 endtask
 
+// Superblock record bits as the bytes in DRAM hold them: bit n of the record
+// is bit n mod 8 of byte n div 8 (DRAM layout)
+function automatic logic [1023:0] guide_record_bits(int unsigned sb);
+  logic [1023:0] bits;
+  for (int unsigned byte_index = 0; byte_index < 128; byte_index++) begin
+    logic [127:0] beat;
+    beat = dram.read_beat(cfg.record_base + 40'(sb * 128 + byte_index));
+    bits[byte_index*8+:8] = beat[(byte_index%16)*8+:8];
+  end
+  return bits;
+endfunction
+
+// Set one bit of a record in DRAM through its byte, as firmware would
+function automatic void guide_set_record_bit(int unsigned sb, int unsigned bit_index);
+  logic [39:0] addr;
+  logic [127:0] beat;
+  addr = cfg.record_base + 40'(sb * 128 + bit_index / 8);
+  beat = dram.read_beat(addr);
+  beat[(addr%16)*8+bit_index%8] = 1'b1;
+  dram.write_beat(addr, beat, 16'(1) << (addr % 16));
+endfunction
+
+// Fields of a used superblock against its programs on the channel ports
+function automatic void guide_check_record(int unsigned sb, longint unsigned since,
+                                           logic [MaxDies-1:0] preset_retired,
+                                           output int rotation);
+  logic [1023:0] bits;
+  logic [MaxDies-1:0] programmed;
+  int unsigned summary_row;
+  int unsigned data_pages;
+  int parity_die[int unsigned];
+  mdn_ref_layout layout;
+  bits = guide_record_bits(sb);
+  programmed = '0;
+  summary_row = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle < since || chan_events[index].cmd.op != CH_PROGRAM ||
+        chan_events[index].cmd.block != sb) begin
+      continue;
+    end
+    programmed[chan_events[index].die] = 1'b1;
+    if (chan_events[index].cmd.page > summary_row) begin
+      summary_row = chan_events[index].cmd.page;
+    end
+    if (chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY) begin
+      parity_die[chan_events[index].die / GroupWidth] = chan_events[index].die;
+    end
+  end
+  data_pages = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle >= since && chan_events[index].cmd.op == CH_PROGRAM &&
+        chan_events[index].cmd.block == sb && chan_events[index].cmd.page < summary_row &&
+        chan_events[index].kind != mdn_tb_chan_event::KIND_PARITY) begin
+      data_pages++;
+    end
+  end
+  rotation = bits[511:507];
+  $display("tb: record %0d: member %h, retired %h, rotation %0d, summary row %0d, data pages %0d, flags %02h, count %0d",
+           sb, bits[768+:NumDies], bits[512+:MaxDies], bits[511:507], bits[506:497], bits[496:477],
+           bits[476:469], bits[15:0]);
+  if (bits[1023:768] != 256'(programmed)) begin
+    report_error($sformatf("tb: record %0d member bits %h, dies programmed %h", sb,
+                           bits[1023:768], programmed));
+  end
+  if (bits[767:512] != 256'(preset_retired)) begin
+    report_error($sformatf("tb: record %0d retired bits %h, preset %h", sb, bits[767:512],
+                           preset_retired));
+  end
+  if (bits[506:497] != summary_row) begin
+    report_error($sformatf("tb: record %0d summary row %0d, last row programmed %0d", sb,
+                           bits[506:497], summary_row));
+  end
+  if (bits[496:477] != data_pages) begin
+    report_error($sformatf("tb: record %0d data pages %0d, %0d placed before its summary row", sb,
+                           bits[496:477], data_pages));
+  end
+  if (bits[476:469] != 0 || bits[468:384] != 0 || bits[15:0] != 0) begin
+    report_error($sformatf("tb: record %0d flags %02h, spare %h, unprotected count %0d, expected zero",
+                           sb, bits[476:469], bits[468:384], bits[15:0]));
+  end
+  layout = new();
+  layout.build(MaxDies'(programmed), rotation);
+  foreach (parity_die[group]) begin
+    if (layout.parity_of_group[group] != parity_die[group]) begin
+      report_error($sformatf("tb: record %0d rotation %0d places the parity of group %0d on die %0d, it went to die %0d",
+                             sb, rotation, group, layout.parity_of_group[group], parity_die[group]));
+    end
+  end
+endfunction
+
+// Superblock records against the fields of DRAM layout, read from the bytes
+// in DRAM after TABLE_SAVE, factory bad blocks preset in the retired masks
+// before TABLE_INIT and before TABLE_LOAD, and an unprotected stripe in the
+// flags and the list
+task automatic test_sb_record_layout();
+  localparam int unsigned Capacity = 256;
+  int rotation;
+  int last_rotation;
+  longint unsigned start;
+  longint unsigned load_cycle;
+  logic [1023:0] bits;
+  int found;
+  int unsigned parity_fails;
+  int unsigned bad_sb;
+  mdn_tb_chan_event second;
+  gc_world(Capacity, 0, 0);
+  reset_dut();
+  step();
+  u_fw.configure();
+
+  // A new drive with die 1 of the last superblock this test opens and die 200
+  // (not in the build) of superblock 1 marked bad in the records
+  bad_sb = NumBlocks > 8 ? 0 : 2;
+  dram.fill(cfg.l2p_base, longint'(cfg.capacity) * 4, '1);
+  dram.fill(cfg.record_base, NumBlocks * 128, '0);
+  guide_set_record_bit(bad_sb, 512 + 1);
+  guide_set_record_bit(1, 512 + 200);
+  retired[bad_sb] = MaxDies'(1) << 1;
+  retired[1] = MaxDies'(1) << 200;
+  bench_check.retired = retired;
+  u_fw.table_init();
+  enable_allowed = 1'b1;
+  u_fw.enable();
+  check_pad_zeroed();
+  u_host.quiet = 1'b1;
+
+  // Two superblocks full and a third begun, closed by the quiesce of the checkpoint. A
+  // superblock of the larger builds holds far more, so there the first is begun and closed.
+  write_range(0, 200);
+  checkpoint(Capacity);
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.block == bad_sb && chan_events[index].die == 1) begin
+      report_error($sformatf("tb: command on the bad block of die 1: %s",
+                             chan_events[index].describe()));
+    end
+  end
+  if (NumBlocks > 8) begin
+    guide_check_record(0, 0, retired[0], rotation);
+    guide_check_record(1, 0, retired[1], rotation);
+    return;
+  end
+  last_rotation = -1;
+  for (int unsigned sb = 0; sb < 3; sb++) begin
+    guide_check_record(sb, 0, retired.exists(sb) ? retired[sb] : '0, rotation);
+    if (last_rotation >= 0 && rotation != (last_rotation + 1) % GroupWidth) begin
+      report_error($sformatf("tb: record %0d rotation %0d after %0d at the open before", sb,
+                             rotation, last_rotation));
+    end
+    last_rotation = rotation;
+  end
+
+  // Reset, mark die 2 of superblock 4 bad, load the saved table and write again
+  reset_dut();
+  step();
+  u_fw.configure();
+  guide_set_record_bit(4, 512 + 2);
+  retired[4] = MaxDies'(1) << 2;
+  bench_check.retired = retired;
+  load_cycle = mdn_tb_pkg::cycle;
+  u_fw.table_load();
+  enable_allowed = 1'b1;
+  u_fw.enable();
+  write_range(0, 100);
+  u_host.flush();
+  drain();
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle > load_cycle && chan_events[index].cmd.block == 4 &&
+        chan_events[index].die == 2) begin
+      report_error($sformatf("tb: command on the bad block of die 2 after the load: %s",
+                             chan_events[index].describe()));
+    end
+  end
+  bits = guide_record_bits(4);
+  if (bits[768+2] || !bits[512+2] || bits[768+:NumDies] == '0) begin
+    report_error($sformatf("tb: record 4 after the load has member bits %h and retired bits %h",
+                           bits[768+:NumDies], bits[512+:NumDies]));
+  end
+  bits = guide_record_bits(1);
+  if (!bits[512+200]) begin
+    report_error("tb: the retired bit of die 200 in record 1 was not kept");
+  end
+
+  // Two parity programs fail, the second while the first holds its slot, so its stripe
+  // is listed unprotected in its record
+  chan_knobs.latency(20_000, 20_000, 60, 200);
+  chan_knobs.parity_program_fails = 2;
+  start = mdn_tb_pkg::cycle;
+  found = -1;
+  fork
+    begin
+      write_range(100, 40);
+      u_host.flush();
+    end
+    begin
+      while (found < 0 && mdn_tb_pkg::cycle - start < 300_000) begin
+        for (int unsigned sb = 0; sb < NumBlocks && found < 0; sb++) begin
+          bits = guide_record_bits(sb);
+          if (bits[15:0] != 0) begin
+            found = sb;
+          end
+        end
+        repeat (8) step();
+      end
+    end
+  join
+  parity_fails = 0;
+  second = null;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle > start && chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
+        chan_events[index].status == CST_PROG_FAIL && chan_events[index].done) begin
+      parity_fails++;
+      if (parity_fails == 2) begin
+        second = chan_events[index];
+      end
+    end
+  end
+  if (found < 0 || second == null) begin
+    report_error($sformatf("tb: %0d parity programs failed and no record listed an unprotected stripe",
+                           parity_fails));
+  end else begin
+    $display("tb: record %0d lists %0d unprotected stripes, flags %02h, entry 0 %04h; second parity failure %s",
+             found, bits[15:0], bits[476:469], bits[31:16], second.describe());
+    if (found != second.cmd.block || bits[15:0] != 1 || bits[476:469] != 8'h01 ||
+        bits[31:16] != {6'(second.die / GroupWidth), 10'(second.cmd.page)} ||
+        bits[468:384] != 0) begin
+      report_error($sformatf(
+                   "tb: record %0d has count %0d, flags %02h, entry 0 %04h, spare %h; expected superblock %0d, count 1, flags 01, group %0d row %0d",
+                   found, bits[15:0], bits[476:469], bits[31:16], bits[468:384], second.cmd.block,
+                   second.die / GroupWidth, second.cmd.page));
+    end
+  end
+  chan_knobs.latency(20, 60, 60, 200);
+  drain(400_000);
+  read_all(Capacity);
+  gc_checkpoint(Capacity);
+endtask
+
 // Processes of these tests, after those of the other tests so that their
 // random streams stay as they were
 `define MDN_TB_GUIDE_TEST(NAME) \
@@ -1107,5 +1344,6 @@ endtask
 `MDN_TB_GUIDE_TEST(error_info)
 `MDN_TB_GUIDE_TEST(die_failed_irq)
 `MDN_TB_GUIDE_TEST(event_counters)
+`MDN_TB_GUIDE_TEST(sb_record_layout)
 
 `undef MDN_TB_GUIDE_TEST
