@@ -693,6 +693,88 @@ Tests                             What they cover
                                   ``+pad_idle`` change the input
 ================================= ===========================================
 
+Register and port rules
+-----------------------
+
+These tests check statements of the interface guide and the register tables
+at the ports and registers. Expected values come from those statements, the
+channel commands and the reference model, and each test ends with a
+checkpoint.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_status_reset*``             A reset in mid-traffic, then 24 resets,
+                                  each followed by a read of ``STATUS``
+                                  started 0 to 23 cycles after ``rst_ni``
+                                  rises. Each read is matched to the edge at
+                                  which it completed: 0 up to the 19th edge,
+                                  ``IDLE`` alone from the 20th, and the read
+                                  set up in the first cycle waits at most two
+                                  cycles
+``top_gc_start_range``            ``GC_START`` at its proof-build reset value,
+                                  the superblock count. Without host
+                                  commands, ``STATUS.IDLE`` may rise only
+                                  with ``GC_NO_SPACE`` set and no closed
+                                  superblock that the reference model shows
+                                  gaining space. A quiesce with a victim in
+                                  flight must reach ``IDLE`` with every
+                                  victim erased, after which no channel
+                                  command comes for 30,000 cycles. Then both
+                                  thresholds at the superblock count less 4,
+                                  40 LBAs kept and overwritten, and no
+                                  channel command once ``FREE_COUNT`` is
+                                  above ``GC_START``
+``top_multi_unit_limit``          32 two-unit reads held by 6,000-cycle NAND
+                                  reads: a one-unit read, an eight-unit
+                                  write, a flush and a one-unit trim must be
+                                  taken at once, and a 33rd two-unit read no
+                                  earlier than 33 cycles before the first of
+                                  the 32 completes and no later than that
+                                  completion. Then 150 random commands with
+                                  trims behind slow writes and rejected
+                                  multi-unit commands: no multi-unit command
+                                  may be taken while 32 others surely count,
+                                  taking each read or trim as counting until
+                                  33 or 17 cycles before its completion.
+                                  ``HOST_COMMANDS`` must equal every command
+                                  taken, rejected ones included
+``top_error_info``                A data program failure, an erase failure,
+                                  two parity program failures (error 11,
+                                  then error 9 with the parity die), an
+                                  uncorrectable read that its stripe
+                                  rebuilds, one that it cannot (error 7 from
+                                  reconstruction) and a completion on an
+                                  idle way. Every log entry must match one
+                                  channel event in all 32 bits of its
+                                  information word, and every event its
+                                  entries
+``top_die_failed_irq``            ``DIE_COMMAND.DECLARE_FAILED`` leaves
+                                  ``INT_STATUS.DIE_FAILED`` and the interrupt
+                                  clear and logs no error 8. After a reset,
+                                  reads of a dead die reach
+                                  ``FAIL_THRESHOLD`` one by one: the bit, the
+                                  interrupt and ``DIE_STATUS.FAILED`` rise
+                                  only at the fourth, with error 8 naming the
+                                  die and error 7 for each failed read
+``top_event_counters``            ``STRIPES_CLOSED`` and ``PAD_PAGES`` after
+                                  flushes, idle pads and a failed parity
+                                  program, against the stripes and padded
+                                  data pages on the channel ports, and
+                                  ``STRIPES_CLOSED`` again after the parity
+                                  die of an open stripe is declared failed
+``top_sb_record_layout*``         Superblock records read from the bytes in
+                                  DRAM after ``TABLE_SAVE``: member and
+                                  retired masks, rotation, summary row, data
+                                  page count, flags, spare bits and the
+                                  unprotected list against the channel
+                                  commands. Bad blocks preset in the retired
+                                  masks before ``TABLE_INIT`` and before
+                                  ``TABLE_LOAD`` receive no command, and the
+                                  retired bit of a die outside the build is
+                                  kept
+================================= ===========================================
+
 Regression cases
 ----------------
 
