@@ -696,6 +696,10 @@ task automatic test_error_info();
   int unsigned parity_failures;
   int unsigned lost_lba;
   int unsigned read_lba;
+  int unsigned given_up_handle;
+  int unsigned axi_entries;
+  longint unsigned given_up_at;
+  mdn_tb_chan_event given_up;
   gc_world(256, 0, 0);
   bring_up();
   u_host.quiet = 1'b1;
@@ -728,6 +732,44 @@ task automatic test_error_info();
   chan_knobs.latency(20, 60, 60, 200);
   drain(400_000);
   u_fw.read_log();
+
+  // Every parity read of the first beat of the next host handle fails, four attempts in
+  // all, so its stripe is left without parity and error 9 has no die
+  stripes.skip_unprotected = 1'b1;
+  foreach (gc_model.sbs[sb]) begin
+    gc_model.sbs[sb].flag_maybe = 1'b1;
+  end
+  given_up_handle = u_host.handle_base + u_host.handle_cursor;
+  buf_knobs.read_error_count_at[buffer.addr_of(given_up_handle, 0)] = 4;
+  given_up_at = mdn_tb_pkg::cycle;
+  begin
+    mdn_ref_cmd entry;
+    u_host.issue(HOST_WRITE, 160, 1, entry);
+    if (entry == null || entry.cmd.handle != given_up_handle) begin
+      report_error($sformatf("tb: the write took handle %05h, not %05h",
+                             entry == null ? 0 : entry.cmd.handle, given_up_handle));
+    end
+  end
+  write_range(161, 11);
+  u_host.flush();
+  drain();
+  repeat (2000) step();
+  u_fw.read_log();
+  given_up = null;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].issue_cycle >= given_up_at && chan_events[index].kind == mdn_tb_chan_event::KIND_DATA &&
+        chan_events[index].cmd.handle[0] == given_up_handle) begin
+      given_up = chan_events[index];
+    end
+  end
+  if (given_up == null || buf_knobs.read_error_count_at.num() != 0) begin
+    report_error($sformatf("tb: the write of handle %05h was not programmed, or %0d parity read faults are left",
+                           given_up_handle, buf_knobs.read_error_count_at.num()));
+  end else begin
+    expected.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED,
+                         info: guide_page_info(0, given_up.cmd.block, given_up.cmd.page),
+                         what: $sformatf("the parity transfer given up for handle %05h", given_up_handle)});
+  end
 
   // One uncorrectable sector that its stripe rebuilds, then a read whose stripe has
   // a second uncorrectable member
@@ -797,6 +839,9 @@ task automatic test_error_info();
       end else begin
         expected.push_back('{src: ERR_SRC_ALLOC, code: ERR_UNPROTECTED, info: page_info,
                              what: {"the second parity failure, ", event_entry.describe()}});
+        if (event_entry.die == 0) begin
+          report_error("tb: the second parity failure is on die 0, so bits 29:22 of error 9 are not checked");
+        end
       end
     end
     if (event_entry.cmd.op == CH_ERASE && event_entry.status == CST_ERASE_FAIL) begin
@@ -817,9 +862,27 @@ task automatic test_error_info();
   if (parity_failures != 2) begin
     report_error($sformatf("tb: %0d parity programs failed, the test needs 2", parity_failures));
   end
+
+  // The parity unit logs its failed reads with the handle (error 4, source 3). It may drop
+  // entries while one waits, so their number is free.
+  axi_entries = 0;
+  for (int index = u_fw.log_entries.size() - 1; index >= 0; index--) begin
+    if (u_fw.log_entries[index].src == ERR_SRC_PARITY && u_fw.log_entries[index].code == ERR_AXI) begin
+      if (u_fw.log_entries[index].info[31] || u_fw.log_entries[index].info[29:20] != 0 ||
+          u_fw.log_entries[index].info[19:0] != given_up_handle) begin
+        report_error($sformatf("tb: parity AXI entry %08h, expected a read of handle %05h",
+                               u_fw.log_entries[index].info, given_up_handle));
+      end
+      axi_entries++;
+      u_fw.log_entries.delete(index);
+    end
+  end
+  if (axi_entries == 0 || axi_entries > 4) begin
+    report_error($sformatf("tb: %0d parity AXI entries for four failed reads", axi_entries));
+  end
   guide_match_log(expected);
-  read_all(160);
-  gc_checkpoint(160);
+  read_all(180);
+  gc_checkpoint(180);
 endtask
 
 // Read INT_STATUS and the interrupt with only DIE_FAILED enabled
