@@ -741,14 +741,15 @@ Tests                             What they cover
                                   taken, rejected ones included
 ``top_error_info``                A data program failure, an erase failure,
                                   two parity program failures (error 11,
-                                  then error 9 with the parity die), an
-                                  uncorrectable read that its stripe
-                                  rebuilds, one that it cannot (error 7 from
-                                  reconstruction) and a completion on an
-                                  idle way. Every log entry must match one
-                                  channel event in all 32 bits of its
-                                  information word, and every event its
-                                  entries
+                                  then error 9 with the parity die), a
+                                  parity read given up after four failures
+                                  (error 9 with no die), an uncorrectable
+                                  read that its stripe rebuilds, one that it
+                                  cannot (error 7 from reconstruction) and a
+                                  completion on an idle way. Every log entry
+                                  must match one channel event in all 32
+                                  bits of its information word, and every
+                                  event its entries
 ``top_die_failed_irq``            ``DIE_COMMAND.DECLARE_FAILED`` leaves
                                   ``INT_STATUS.DIE_FAILED`` and the interrupt
                                   clear and logs no error 8. After a reset,
