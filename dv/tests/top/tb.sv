@@ -627,6 +627,7 @@ module tb;
   `include "tb_tests_ports.svh"
   `include "tb_tests_l2p_order.svh"
   `include "tb_tests_meet.svh"
+  `include "tb_tests_guide.svh"
 
   `include "tb_cover_probes.svh"
 
