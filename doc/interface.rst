@@ -991,13 +991,17 @@ superblock with the lowest erase count (wear leveling), except while host
 writes wait for credits. Because the table may change between a pass and
 the pick, a prediction of the victim holds within the window of one pass.
 
-GC does not stop while the free count cannot rise above ``GC_START``. The
-free count is at most the number of superblocks less the two that the
-streams keep open and less every closed or held superblock. While it cannot
-pass ``GC_START``, GC picks, relocates and erases for good without any host
-command, because each relocation ends with a pad and the superblocks that
-GC fills become victims in turn. ``STATUS.IDLE`` then rises only once
-``CTRL.QUIESCE`` is set. Once data is stored, GC can therefore stop only
+GC does not stop while the free count cannot rise above ``GC_START`` and a
+closed superblock is flagged, within the gain limit (see below) or due for
+wear leveling. The free count is at most the number of superblocks less the
+two that the streams keep open and less every closed or held superblock.
+While it cannot pass ``GC_START``, GC picks, relocates and erases without
+any host command, because each relocation ends with a pad and the
+superblocks that GC fills become victims in turn. ``STATUS.IDLE`` then rises
+only once ``CTRL.QUIESCE`` is set, or once no closed superblock can be
+picked, which sets ``STATUS.GC_NO_SPACE``. An ``IDLE`` that a quiesce let
+rise stays set after ``QUIESCE`` is cleared until the next pass picks a
+victim. Once data is stored, GC can therefore stop only
 with ``GC_START`` at most the superblock count less 4, and less still the
 more superblocks the data fills. Keep ``GC_START`` at 2 or more too, because
 the host stream never takes one of the last two free superblocks, and with
@@ -1289,7 +1293,10 @@ Error log
 Each entry has a source, a code and 32 bits of information. A program
 failure is logged twice, once by the scheduler, which saw the channel
 status, and once by the allocator, which rewrites the page or holds the
-parity slot.
+parity slot. An erase failure is also logged twice, by the scheduler and by
+the metadata unit (source 5), which retires the block. An erase of a failed
+die's block that the scheduler drains without a channel command is logged
+by the metadata unit alone.
 
 A page address in an information word holds the die in bits [29:22], the
 block in bits [21:10] and the page in bits [9:0], which is the L2P entry

@@ -383,10 +383,10 @@ The proof-build fill and wear tests use a ``GC_START`` of 3 and a
 hot LBAs. Their valid data then fits in two closed superblocks beside the
 two open ones, so the compacted drive keeps four superblocks free, above
 ``GC_START``.
-GC picks a victim at or below ``GC_START`` even when every unit of it is
-valid, so a drive that compacts to ``GC_START`` free superblocks relocates
-for ever and never comes to rest. The wear test fails when no host write
-waited for credits.
+GC picks a victim at or below ``GC_START`` whenever one is within the gain
+limit, so a drive that compacts to ``GC_START`` free superblocks keeps
+relocating until no closed superblock gains space. The wear test fails when
+no host write waited for credits.
 
 ``top_gc_uncorr_source`` and ``top_gc_uncorr_many`` run with ``+recon``,
 because the block now holds the reconstruction unit, and expect the sectors
