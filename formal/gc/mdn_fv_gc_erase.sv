@@ -29,7 +29,9 @@ module mdn_fv_gc_erase
     input logic                              watch_read_i,
     input logic                              watch_done_i,
     input logic                              data_drop_i,
-    input logic                              data_fill_i
+    input logic                              data_fill_i,
+    input logic                              pass_start_i,
+    input logic                              pass_end_i
 );
 
   localparam logic [$clog2(SbWords)-1:0] LastWord = ($clog2(SbWords))'(SbWords - 1);
@@ -247,6 +249,44 @@ module mdn_fv_gc_erase
   end
 
   // ---------------------------------------------------------------------------
+  // Map-cache clean passes, asked for or not, and the lines that the tracked superblock's
+  // last updates left dirty
+  // ---------------------------------------------------------------------------
+
+  logic pass_run_q;
+  logic pass_start;
+  logic pass_end;
+  logic dirty_q;
+  logic cleaning_q;
+  logic clean_pass_req;
+
+  assign pass_start = pass_start_i && !pass_run_q && !first_q;
+  assign pass_end = pass_end_i && pass_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_run_q <= 1'b0;
+      dirty_q <= 1'b0;
+      cleaning_q <= 1'b0;
+    end else begin
+      if (pass_start) begin
+        pass_run_q <= 1'b1;
+        cleaning_q <= dirty_q;
+      end
+      if (pass_end) begin
+        pass_run_q <= 1'b0;
+        cleaning_q <= 1'b0;
+        if (cleaning_q) begin
+          dirty_q <= 1'b0;
+        end
+      end
+      if (data_drop_i && has_data_q) begin
+        dirty_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Units under proof: the scan view and the erase stage of the GC unit
   // ---------------------------------------------------------------------------
 
@@ -283,6 +323,9 @@ module mdn_fv_gc_erase
       .view_count_i     (view_count),
       .stamp_next_i     (next_q),
       .stamp_oldest_i   (oldest_q),
+      .clean_pass_req_o (clean_pass_req),
+      .clean_pass_start_i(pass_start),
+      .clean_pass_end_i (pass_end),
       .erase_valid_o    (erase_valid),
       .erase_ready_i    (erase_ready_i),
       .erase_o          (erase_req),
@@ -301,13 +344,15 @@ module mdn_fv_gc_erase
   );
 
   // ---------------------------------------------------------------------------
-  // Property: no erase while the superblock holds data or a read may still reach it
+  // Property: no erase while the superblock holds data, a read may still reach it, or the map
+  // cache may still hold a dirty line whose update moved data out of it
   // ---------------------------------------------------------------------------
 
   always_comb begin
     if (!first_q && erase_valid && erase_req.block == watch_block) begin
       assert (!has_data_q);
       assert (!watch_out_q);
+      assert (!dirty_q);
     end
   end
 
@@ -319,8 +364,9 @@ module mdn_fv_gc_erase
   localparam logic [2:0] StWaitPass = 3'd1;
   localparam logic [2:0] StPass = 3'd2;
   localparam logic [2:0] StFence = 3'd3;
-  localparam logic [2:0] StErase = 3'd4;
-  localparam logic [2:0] StDrain = 3'd5;
+  localparam logic [2:0] StClean = 3'd4;
+  localparam logic [2:0] StErase = 3'd5;
+  localparam logic [2:0] StDrain = 3'd6;
 
   logic [BlockW-1:0] e1_base_q;
   logic [NumEraseSlots-1:0] holds;
@@ -434,6 +480,9 @@ module mdn_fv_gc_erase
             assert (u_erase.issued_q[slot] == '0);
             assert (u_erase.completed_q[slot] == '0);
           end
+          if (u_erase.state_q[slot] == StClean) begin
+            assert (!watch_out_q);
+          end
           if (u_erase.state_q[slot] == StFence && watch_out_q) begin
             assert ((watch_stamp_q - oldest_q) < (u_erase.stamp_q[slot] - oldest_q));
           end
@@ -444,6 +493,31 @@ module mdn_fv_gc_erase
           end
         end
       end
+      // Clean passes
+      if (cleaning_q) begin
+        assert (pass_run_q);
+      end
+      assert (u_erase.pass_run_q == pass_run_q);
+      for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
+        if (u_erase.pass_ask_q[slot] || u_erase.pass_wait_q[slot]) begin
+          assert (u_erase.state_q[slot] == StFence || u_erase.state_q[slot] == StClean);
+        end
+        assert (!(u_erase.pass_ask_q[slot] && u_erase.pass_wait_q[slot]));
+        if (u_erase.pass_wait_q[slot]) begin
+          assert (pass_run_q);
+        end
+        if (holds[slot] && u_erase.pass_wait_q[slot] && dirty_q) begin
+          assert (cleaning_q);
+        end
+        if (holds[slot] && u_erase.state_q[slot] >= StFence && !u_erase.pass_ask_q[slot] &&
+            !u_erase.pass_wait_q[slot]) begin
+          assert (!dirty_q);
+        end
+        if (u_erase.state_q[slot] >= StErase) begin
+          assert (!u_erase.pass_ask_q[slot] && !u_erase.pass_wait_q[slot]);
+        end
+      end
+
       if (holds_late == '0) begin
         assert (out_q[watch_sb_q] == '0);
         assert (!cpl_pending);

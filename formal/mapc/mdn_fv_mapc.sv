@@ -12,6 +12,7 @@ module mdn_fv_mapc
     input logic     [         1:0] port_rsp_ready_i,
     input logic                    vc_ready_i,
     input logic                    clean_i,
+    input logic                    clean_pass_req_i,
     input logic                    err_ready_i,
     input logic                    ar_ready_i,
     input logic                    r_valid_i,
@@ -141,6 +142,8 @@ module mdn_fv_mapc
   logic vc_valid;
   vc_change_t vc;
   logic clean_busy;
+  logic clean_pass_start;
+  logic clean_pass_end;
   logic ar_valid;
   axi_req_t ar;
   logic r_valid;
@@ -222,6 +225,9 @@ module mdn_fv_mapc
       .vc_o        (vc),
       .clean_i     (clean_i),
       .clean_busy_o(clean_busy),
+      .clean_pass_req_i(clean_pass_req_i),
+      .clean_pass_start_o(clean_pass_start),
+      .clean_pass_end_o(clean_pass_end),
       .ar_valid_o  (ar_valid),
       .ar_ready_i  (ar_ready_i && ar_room),
       .ar_o        (ar),

@@ -93,6 +93,11 @@ module mdn_gc
     input logic [StampW-1:0] stamp_next_i,
     input logic [StampW-1:0] stamp_oldest_i,
 
+    // Map-cache clean passes that erases wait for
+    output logic clean_pass_req_o,
+    input  logic clean_pass_start_i,
+    input  logic clean_pass_end_i,
+
     // DRAM read port and record writes of the metadata unit
     input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
@@ -515,6 +520,9 @@ module mdn_gc
       .view_count_i  (view_count),
       .stamp_next_i,
       .stamp_oldest_i,
+      .clean_pass_req_o,
+      .clean_pass_start_i,
+      .clean_pass_end_i,
       .erase_valid_o,
       .erase_ready_i,
       .erase_o,

@@ -25,6 +25,11 @@ module mdn_gc_erase
     input logic [StampW-1:0] stamp_next_i,
     input logic [StampW-1:0] stamp_oldest_i,
 
+    // Map-cache clean passes
+    output logic clean_pass_req_o,
+    input  logic clean_pass_start_i,
+    input  logic clean_pass_end_i,
+
     // Erases and their results
     output logic       erase_valid_o,
     input  logic       erase_ready_i,
@@ -54,6 +59,7 @@ module mdn_gc_erase
     ES_WAIT_PASS,
     ES_PASS,
     ES_FENCE,
+    ES_CLEAN,
     ES_ERASE,
     ES_DRAIN
   } erase_state_e;
@@ -66,6 +72,9 @@ module mdn_gc_erase
   logic zero_q[NumEraseSlots];
   logic [PassTriesW-1:0] tries_q[NumEraseSlots];
   logic [StampW-1:0] stamp_q[NumEraseSlots];
+  logic pass_ask_q[NumEraseSlots];
+  logic pass_wait_q[NumEraseSlots];
+  logic pass_run_q;
   logic [IssueW-1:0] issued_q[NumEraseSlots];
   logic [IssueW-1:0] completed_q[NumEraseSlots];
 
@@ -267,6 +276,8 @@ module mdn_gc_erase
         zero_q[slot] <= 1'b0;
         tries_q[slot] <= '0;
         stamp_q[slot] <= '0;
+        pass_ask_q[slot] <= 1'b0;
+        pass_wait_q[slot] <= 1'b0;
         issued_q[slot] <= '0;
         completed_q[slot] <= '0;
       end
@@ -306,6 +317,7 @@ module mdn_gc_erase
           if (seen && zero) begin
             state_q[slot] <= ES_FENCE;
             stamp_q[slot] <= stamp_next_i;
+            pass_ask_q[slot] <= 1'b1;
           end else if (drop_valid && (drop_slot == EraseIdxW'(slot))) begin
             state_q[slot] <= ES_FREE;
           end else begin
@@ -316,12 +328,23 @@ module mdn_gc_erase
             end
           end
         end
+        // Wait also for a map-cache clean pass that starts after the count was seen at zero
+        if (pass_ask_q[slot] && clean_pass_start_i) begin
+          pass_ask_q[slot]  <= 1'b0;
+          pass_wait_q[slot] <= 1'b1;
+        end
+        if (pass_wait_q[slot] && clean_pass_end_i) begin
+          pass_wait_q[slot] <= 1'b0;
+        end
         if (state_q[slot] == ES_FENCE) begin
           logic [StampW-1:0] gap;
           gap = stamp_oldest_i - stamp_q[slot];
           if (!gap[StampW-1]) begin
-            state_q[slot] <= ES_ERASE;
+            state_q[slot] <= ES_CLEAN;
           end
+        end
+        if ((state_q[slot] == ES_CLEAN) && !pass_ask_q[slot] && !pass_wait_q[slot]) begin
+          state_q[slot] <= ES_ERASE;
         end
       end
 
@@ -356,6 +379,24 @@ module mdn_gc_erase
     end
   end
 
+  // Follow the passes of the map cache for the checks below
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_run_q <= 1'b0;
+    end else if (clean_pass_start_i) begin
+      pass_run_q <= 1'b1;
+    end else if (clean_pass_end_i) begin
+      pass_run_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    clean_pass_req_o = 1'b0;
+    for (int unsigned slot = 0; slot < NumEraseSlots; slot++) begin
+      clean_pass_req_o = clean_pass_req_o || pass_ask_q[slot];
+    end
+  end
+
   assign erase_valid_o = erase_valid_q;
   assign erase_o = erase_q;
   assign evt_erase_o = erase_valid_q && erase_ready_i;
@@ -378,5 +419,16 @@ module mdn_gc_erase
   `MDN_ASSERT(mdn_gc_erase_cpl_known_block, erase_cpl_valid_i |-> cpl_hit)
   `MDN_ASSERT(mdn_gc_erase_push_room, push_valid |-> push_ready)
   `MDN_ASSERT(mdn_gc_erase_issue_bound, er_active_q |-> issued_q[er_slot_q] <= IssueW'(NumDies))
+  `MDN_ASSERT(mdn_gc_erase_pass_start, clean_pass_start_i |-> !pass_run_q && !clean_pass_end_i)
+  `MDN_ASSERT(mdn_gc_erase_pass_end, clean_pass_end_i |-> pass_run_q)
+  `MDN_ASSERT(mdn_gc_erase_pass_asked, $fell(clean_pass_req_o) |-> $past(clean_pass_start_i))
+  for (genvar slot = 0; slot < NumEraseSlots; slot++) begin : gen_pass_check
+    `MDN_ASSERT(mdn_gc_erase_pass_fence,
+                pass_ask_q[slot] || pass_wait_q[slot] |->
+                state_q[slot] == ES_FENCE || state_q[slot] == ES_CLEAN)
+    `MDN_ASSERT(mdn_gc_erase_pass_one, !(pass_ask_q[slot] && pass_wait_q[slot]))
+    `MDN_ASSERT(mdn_gc_erase_pass_running, pass_wait_q[slot] |-> pass_run_q)
+  end
+  `MDN_COVER(mdn_gc_erase_cover_pass_shared, clean_pass_start_i && pass_ask_q[0] && pass_ask_q[1])
 
 endmodule

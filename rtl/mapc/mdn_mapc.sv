@@ -27,9 +27,12 @@ module mdn_mapc
     input  logic       vc_ready_i,
     output vc_change_t vc_o,
 
-    // Clean command
+    // Clean command, and clean passes that erases wait for
     input  logic clean_i,
     output logic clean_busy_o,
+    input  logic clean_pass_req_i,
+    output logic clean_pass_start_o,
+    output logic clean_pass_end_o,
 
     // DRAM port
     output logic     ar_valid_o,
@@ -159,7 +162,8 @@ module mdn_mapc
   logic [LineW-1:0] wb_rd_data;
   logic [WbCountW-1:0] wb_free_count;
   logic [NumWb-1:0] wb_done;
-  logic wb_busy;
+  logic wb_snap;
+  logic wb_owed;
   logic wb_pin_set;
   logic wb_error;
   logic [LineAddrW-1:0] wb_error_line;
@@ -216,6 +220,8 @@ module mdn_mapc
   // Clean walk and errors
   logic clean_walk;
   logic [SetIdxW-1:0] clean_set;
+  logic [WayIdxW-1:0] clean_way;
+  logic clean_urgent;
 
   logic rd_error;
   logic unused_cfg;
@@ -287,6 +293,7 @@ module mdn_mapc
       .replay_key_i     (replay_key),
       .clean_walk_i     (clean_walk),
       .clean_set_i      (clean_set),
+      .clean_urgent_i   (clean_urgent),
       .mshr_line_i      (mshr_line),
       .mshr_way_i       (mshr_way),
       .mshr_state_i     (mshr_state),
@@ -417,6 +424,7 @@ module mdn_mapc
       .tags_i      (s2_tags_q),
       .mshr_match_i(s2_mshr_match_q),
       .wb_match_i  (s2_wb_match_q),
+      .clean_way_i (clean_way),
       .mshr_state_i(mshr_state),
       .mshr_line_i (mshr_line),
       .mshr_way_i  (mshr_way),
@@ -656,7 +664,8 @@ module mdn_mapc
       .rd_data_o       (wb_rd_data),
       .free_count_o    (wb_free_count),
       .done_o          (wb_done),
-      .busy_o          (wb_busy),
+      .snap_i          (wb_snap),
+      .owed_o          (wb_owed),
       .aw_valid_o      (aw_valid_o),
       .aw_ready_i      (aw_ready_i),
       .aw_o            (aw_o),
@@ -711,20 +720,27 @@ module mdn_mapc
       .rst_ni         (rst_ni),
       .clean_i        (clean_i),
       .clean_busy_o   (clean_busy_o),
+      .pass_req_i     (clean_pass_req_i),
+      .pass_start_o   (clean_pass_start_o),
+      .pass_end_o     (clean_pass_end_o),
       .clean_walk_o   (clean_walk),
       .clean_set_o    (clean_set),
+      .clean_way_o    (clean_way),
+      .clean_urgent_o (clean_urgent),
       .s1_valid_i     (s1_valid_q),
       .s1_kind_i      (s1_q.kind),
       .s2_valid_i     (s2_valid_q),
       .s2_kind_i      (s2_q.kind),
       .s2_line_i      (s2_q.line),
+      .s2_way_i       (s2_way),
       .s2_more_dirty_i(s2_more_dirty),
       .s2_miss_i      (s2_merge || s2_need_mshr),
       .s3_valid_i     (s3_valid_q),
       .s3_kind_i      (s3_q.kind),
       .s4_valid_i     (s4_valid_q),
       .s4_kind_i      (s4_q.kind),
-      .wb_busy_i      (wb_busy),
+      .wb_snap_o      (wb_snap),
+      .wb_owed_i      (wb_owed),
       .rd_error_i     (rd_error),
       .wb_error_i     (wb_error),
       .wb_error_line_i(wb_error_line),
@@ -754,7 +770,8 @@ module mdn_mapc
   `MDN_ASSERT(mdn_mapc_replay_way,
               s2_act == ACT_HIT && s2_q.kind == OPK_REPLAY |-> s2_hit_way == mshr_way[s2_q.mshr])
   `MDN_ASSERT_KNOWN(mdn_mapc_valid_known, {req_ready_o, rsp_valid_o, vc_valid_o, ar_valid_o,
-                                           aw_valid_o, w_valid_o, err_valid_o, clean_busy_o})
+                                           aw_valid_o, w_valid_o, err_valid_o, clean_busy_o,
+                                           clean_pass_start_o, clean_pass_end_o})
   `MDN_ASSERT(
       mdn_mapc_wbfill_key,
       issue_valid && issue_op.kind == OPK_FILL && issue_op.fill_wb |-> wbfill_key == rq_head_key[wbfill_mshr])

@@ -41,6 +41,7 @@ module mdn_mapc_issue
     input replay_key_t                replay_key_i,
     input logic                       clean_walk_i,
     input logic        [ SetIdxW-1:0] clean_set_i,
+    input logic                       clean_urgent_i,
 
     // Resources
     input logic        [           LineAddrW-1:0] mshr_line_i      [Mshrs],
@@ -242,7 +243,8 @@ module mdn_mapc_issue
   assign req_room = rsp_room && ar_room && (req_op_i == MAP_LOOKUP || vc_room) &&
       ((MshrIdxW + 1)'(req_inflight) < mshr_free_count_i + (MshrIdxW + 1)'(!park_valid_i)) &&
       ((ReplayIdxW + 1)'(req_inflight) < rq_free_count_i);
-  assign req_ok = req_valid_i && !req_busy && req_room;
+  // Keep new requests out while the walk is urgent, so only fills and replays go ahead of it
+  assign req_ok = req_valid_i && !req_busy && req_room && !clean_urgent_i;
   assign clean_ok = clean_walk_i && !clean_busy_pipe && !clean_set_busy && wb_room;
 
   // Fills first, then replays, then new requests, then the clean walk
@@ -330,5 +332,7 @@ module mdn_mapc_issue
   `MDN_ASSERT(mdn_mapc_issue_not_in_init, init_i |-> !issue_valid_o)
   `MDN_ASSERT(mdn_mapc_issue_retry_quiet, issue_op.error |-> !issue_op.rsp && !issue_op.wb_resv)
   `MDN_ASSERT_KNOWN(mdn_mapc_issue_known, {issue_valid_o, issue_req_o})
+  `MDN_ASSERT(mdn_mapc_issue_urgent_walk, clean_urgent_i |-> clean_walk_i && !issue_req)
+  `MDN_COVER(mdn_mapc_issue_cover_urgent, clean_urgent_i && req_valid_i && !req_busy && req_room)
 
 endmodule

@@ -9,25 +9,32 @@ module mdn_mapc_status
     input logic clk_i,
     input logic rst_ni,
 
-    // Clean command
+    // Clean command and clean passes for erases
     input  logic               clean_i,
     output logic               clean_busy_o,
+    input  logic               pass_req_i,
+    output logic               pass_start_o,
+    output logic               pass_end_o,
     output logic               clean_walk_o,
     output logic [SetIdxW-1:0] clean_set_o,
+    output logic [WayIdxW-1:0] clean_way_o,
+    output logic               clean_urgent_o,
 
     // Pipeline view
-    input logic                     s1_valid_i,
-    input op_kind_e                 s1_kind_i,
-    input logic                     s2_valid_i,
-    input op_kind_e                 s2_kind_i,
-    input logic     [LineAddrW-1:0] s2_line_i,
-    input logic                     s2_more_dirty_i,
-    input logic                     s2_miss_i,
-    input logic                     s3_valid_i,
-    input op_kind_e                 s3_kind_i,
-    input logic                     s4_valid_i,
-    input op_kind_e                 s4_kind_i,
-    input logic                     wb_busy_i,
+    input  logic                     s1_valid_i,
+    input  op_kind_e                 s1_kind_i,
+    input  logic                     s2_valid_i,
+    input  op_kind_e                 s2_kind_i,
+    input  logic     [LineAddrW-1:0] s2_line_i,
+    input  logic     [  WayIdxW-1:0] s2_way_i,
+    input  logic                     s2_more_dirty_i,
+    input  logic                     s2_miss_i,
+    input  logic                     s3_valid_i,
+    input  op_kind_e                 s3_kind_i,
+    input  logic                     s4_valid_i,
+    input  op_kind_e                 s4_kind_i,
+    output logic                     wb_snap_o,
+    input  logic                     wb_owed_i,
 
     // DRAM errors
     input logic                 rd_error_i,
@@ -43,11 +50,22 @@ module mdn_mapc_status
 );
 
   localparam logic [SetIdxW-1:0] LastSet = SetIdxW'(NumSets - 1);
+  localparam int unsigned PatienceW = 4;
 
   logic clean_active_q;
   logic clean_walk_q;
+  logic clean_drain_q;
   logic [SetIdxW-1:0] clean_set_q;
+  logic [WayIdxW-1:0] clean_way_q;
+  logic [PatienceW-1:0] clean_wait_q;
+  logic fw_pending_q;
+  logic fw_pass_q;
+  logic pass_req_q;
+  logic pass_start;
+  logic pass_end;
+  logic walk_done;
   logic clean_in_pipe;
+  logic clean_step;
   logic err_valid_q;
   err_entry_t err_q;
   logic err_dropped_q;
@@ -59,37 +77,84 @@ module mdn_mapc_status
                       || (s2_valid_i && s2_kind_i == OPK_CLEAN)
                       || (s3_valid_i && s3_kind_i == OPK_CLEAN)
                       || (s4_valid_i && s4_kind_i == OPK_CLEAN);
+  assign clean_step = s2_valid_i && s2_kind_i == OPK_CLEAN;
+
+  // One walk serves the firmware clean and every erase that asked before it began
+  assign pass_start = !clean_active_q && (fw_pending_q || pass_req_q);
+  assign walk_done = clean_active_q && !clean_walk_q && !clean_drain_q && !clean_in_pipe;
+  assign pass_end = clean_drain_q && !wb_owed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clean_active_q <= 1'b0;
       clean_walk_q <= 1'b0;
+      clean_drain_q <= 1'b0;
       clean_set_q <= '0;
+      clean_way_q <= '0;
+      fw_pending_q <= 1'b0;
+      fw_pass_q <= 1'b0;
+      pass_req_q <= 1'b0;
     end else begin
-      if (clean_i && !clean_active_q) begin
+      pass_req_q <= pass_req_i;
+      if (pass_start) begin
         clean_active_q <= 1'b1;
         clean_walk_q <= 1'b1;
         clean_set_q <= '0;
+        clean_way_q <= '0;
+        fw_pass_q <= fw_pending_q;
+        fw_pending_q <= 1'b0;
       end
 
-      // Stay on a set until its last dirty way has left
-      if (s2_valid_i && s2_kind_i == OPK_CLEAN && !s2_more_dirty_i) begin
-        if (clean_set_q == LastSet) begin
-          clean_walk_q <= 1'b0;
+      // A clean written as a pass starts waits for the next one
+      if (clean_i && !clean_busy_o) begin
+        fw_pending_q <= 1'b1;
+      end
+
+      // Visit each way of a set once, so updates behind the walk cannot hold it on the set
+      if (clean_step) begin
+        if (!s2_more_dirty_i) begin
+          clean_way_q <= '0;
+          if (clean_set_q == LastSet) begin
+            clean_walk_q <= 1'b0;
+          end else begin
+            clean_set_q <= clean_set_q + 1'b1;
+          end
         end else begin
-          clean_set_q <= clean_set_q + 1'b1;
+          clean_way_q <= s2_way_i + 1'b1;
         end
       end
 
-      if (clean_active_q && !clean_walk_q && !clean_in_pipe && !wb_busy_i) begin
+      // Wait only for the lines that left the cache before the walk ended
+      if (walk_done) begin
+        clean_drain_q <= 1'b1;
+      end
+      if (pass_end) begin
         clean_active_q <= 1'b0;
+        clean_drain_q <= 1'b0;
+        fw_pass_q <= 1'b0;
       end
     end
   end
 
-  assign clean_busy_o = clean_active_q;
+  // Hold new requests back once the walk has waited 15 cycles for an issue slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_wait_q <= '0;
+    end else if (!clean_walk_q || (s1_valid_i && s1_kind_i == OPK_CLEAN)) begin
+      clean_wait_q <= '0;
+    end else if (clean_wait_q != '1) begin
+      clean_wait_q <= clean_wait_q + 1'b1;
+    end
+  end
+
+  assign clean_busy_o = fw_pending_q || fw_pass_q;
   assign clean_walk_o = clean_walk_q;
-  assign clean_set_o  = clean_set_q;
+  assign clean_set_o = clean_set_q;
+  assign clean_way_o = clean_way_q;
+  assign clean_urgent_o = clean_walk_q && (clean_wait_q == '1);
+  assign pass_start_o = pass_start;
+  assign pass_end_o = pass_end;
+  assign wb_snap_o = walk_done;
 
   // Keep one entry and flag what the port could not take
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,6 +205,13 @@ module mdn_mapc_status
 
   // Assertions
   `MDN_ASSERT_HANDSHAKE(mdn_mapc_status_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT(mdn_mapc_status_pass_one, pass_start_o |-> !clean_active_q && !pass_end_o)
+  `MDN_ASSERT(mdn_mapc_status_pass_end, pass_end_o |-> clean_active_q && !clean_walk_q)
+  `MDN_ASSERT(mdn_mapc_status_walk_in_pass, clean_walk_q || clean_drain_q |-> clean_active_q)
+  `MDN_ASSERT(mdn_mapc_status_step_in_walk, clean_step |-> clean_walk_q)
+  `MDN_ASSERT(mdn_mapc_status_way_in_set, clean_step && s2_more_dirty_i |-> s2_way_i != '1)
+  `MDN_ASSERT(mdn_mapc_status_fw_pass, fw_pass_q |-> clean_active_q)
+  `MDN_COVER(mdn_mapc_status_cover_shared, pass_start_o && fw_pending_q && pass_req_q)
   `MDN_COVER(mdn_mapc_status_cover_err_drop, rd_error_i && err_valid_q && !err_ready_i)
 
 endmodule

@@ -19,6 +19,7 @@ module mdn_mapc_tag
     input tag_word_t                 tags_i,
     input logic      [    Mshrs-1:0] mshr_match_i,
     input logic      [    NumWb-1:0] wb_match_i,
+    input logic      [  WayIdxW-1:0] clean_way_i,
 
     // MSHR table, for the ways held by replays
     input mshr_state_e                 mshr_state_i[Mshrs],
@@ -50,6 +51,7 @@ module mdn_mapc_tag
   logic wb_hit;
   logic [WbIdxW-1:0] wb_idx;
   logic [WayIdxW-1:0] victim;
+  logic [NumWays-1:0] clean_vec;
   logic [WayIdxW-1:0] first_dirty;
   logic more_dirty;
   act_e act;
@@ -73,16 +75,20 @@ module mdn_mapc_tag
       hit_vec[way]   = tags_i[way].valid && (tags_i[way].tag == tag_of(line_i));
       dirty_vec[way] = tags_i[way].valid && tags_i[way].dirty;
     end
+    // A clean step looks only at the ways from the walk's cursor on
+    for (int way = 0; way < NumWays; way++) begin
+      clean_vec[way] = dirty_vec[way] && (WayIdxW'(way) >= clean_way_i);
+    end
     for (int way = NumWays - 1; way >= 0; way--) begin
       if (hit_vec[way]) begin
         hit = 1'b1;
         hit_way = WayIdxW'(way);
       end
-      if (dirty_vec[way]) begin
+      if (clean_vec[way]) begin
         first_dirty = WayIdxW'(way);
       end
     end
-    more_dirty = (dirty_vec & (dirty_vec - 1'b1)) != '0;
+    more_dirty = (clean_vec & (clean_vec - 1'b1)) != '0;
   end
 
   always_comb begin
@@ -171,7 +177,7 @@ module mdn_mapc_tag
         chosen_way = victim;
       end
       default: begin
-        act = (dirty_vec != '0) ? ACT_CLEAN : ACT_NONE;
+        act = (clean_vec != '0) ? ACT_CLEAN : ACT_NONE;
         chosen_way = first_dirty;
       end
     endcase

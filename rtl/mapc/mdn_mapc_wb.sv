@@ -33,7 +33,10 @@ module mdn_mapc_wb
     // Occupancy
     output logic [WbCountW-1:0] free_count_o,
     output logic [   NumWb-1:0] done_o,
-    output logic                busy_o,
+
+    // Lines owed to DRAM at the end of a clean walk
+    input  logic snap_i,
+    output logic owed_o,
 
     // DRAM write port
     output logic     aw_valid_o,
@@ -58,6 +61,8 @@ module mdn_mapc_wb
   logic [LineW-1:0] data_q[NumWb];
   logic again_q[NumWb];
   logic pinned_q[NumWb];
+  logic owed_q[NumWb];
+  logic armed_q[NumWb];
 
   logic active_q;
   logic [NumWb-1:0] push_match;
@@ -111,7 +116,6 @@ module mdn_mapc_wb
     push_idx = '0;
     push_merge = 1'b0;
     free_count_o = '0;
-    busy_o = 1'b0;
     for (int entry = NumWb - 1; entry >= 0; entry--) begin
       if (free_vec[entry]) begin
         first_free = WbIdxW'(entry);
@@ -126,9 +130,6 @@ module mdn_mapc_wb
     end
     for (int entry = 0; entry < NumWb; entry++) begin
       free_count_o = free_count_o + WbCountW'(free_vec[entry]);
-      if (state_q[entry] != WB_FREE && state_q[entry] != WB_DONE) begin
-        busy_o = 1'b1;
-      end
     end
     if (!push_merge) begin
       push_idx = push_reuse_i ? push_reuse_idx_i : first_free;
@@ -271,6 +272,48 @@ module mdn_mapc_wb
     end
   end
 
+  // An entry owed at the snapshot is paid by the first good response to a burst that carries
+  // its data then. A burst already in flight does so only if nothing merged since it started,
+  // otherwise the next burst does. Later merges do not hold the pass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        owed_q[entry]  <= 1'b0;
+        armed_q[entry] <= 1'b0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        logic owed;
+        logic armed;
+        owed  = owed_q[entry];
+        armed = armed_q[entry];
+        if (snap_i) begin
+          owed = (state_q[entry] != WB_FREE) && (state_q[entry] != WB_DONE);
+          armed = ((state_q[entry] == WB_WRITING) || (state_q[entry] == WB_WAIT_B)) &&
+              !again_q[entry];
+        end
+        if (eng_start && (first_send == WbIdxW'(entry))) begin
+          armed = 1'b1;
+        end
+        if (b_fire && (border_idx == WbIdxW'(entry))) begin
+          if (armed && !b_error) begin
+            owed = 1'b0;
+          end
+          armed = 1'b0;
+        end
+        owed_q[entry]  <= owed;
+        armed_q[entry] <= armed && owed;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_o = 1'b0;
+    for (int entry = 0; entry < NumWb; entry++) begin
+      owed_o = owed_o || owed_q[entry];
+    end
+  end
+
   // Line data
   always_ff @(posedge clk_i) begin
     if (push_valid_i) begin
@@ -290,6 +333,11 @@ module mdn_mapc_wb
   `MDN_ASSERT(mdn_mapc_wb_pin_busy, pin_set_i |-> state_q[pin_set_idx_i] != WB_FREE)
   `MDN_ASSERT(mdn_mapc_wb_one_line,
               !(state_q[0] != WB_FREE && state_q[1] != WB_FREE && line_q[0] == line_q[1]))
-  `MDN_ASSERT_KNOWN(mdn_mapc_wb_valid_known, {aw_valid_o, w_valid_o, b_ready_o})
+  `MDN_ASSERT_KNOWN(mdn_mapc_wb_valid_known, {aw_valid_o, w_valid_o, b_ready_o, owed_o})
+  for (genvar entry = 0; entry < NumWb; entry++) begin : gen_owed_check
+    `MDN_ASSERT(mdn_mapc_wb_owed_held, owed_q[entry] |-> state_q[entry] != WB_FREE)
+    `MDN_ASSERT(mdn_mapc_wb_owed_paid, state_q[entry] == WB_DONE |-> !owed_q[entry])
+    `MDN_ASSERT(mdn_mapc_wb_armed_owed, armed_q[entry] |-> owed_q[entry])
+  end
 
 endmodule

@@ -251,6 +251,9 @@ module mdn_ftl
   logic                                     table_done;
   logic                                     clean;
   logic                                     clean_busy;
+  logic                                     clean_pass_req;
+  logic                                     clean_pass_start;
+  logic                                     clean_pass_end;
 
   // Scheduler status
   logic          [NumDies-1:0]              die_failed_mask;
@@ -552,6 +555,9 @@ module mdn_ftl
       .vc_o        (vc),
       .clean_i     (clean),
       .clean_busy_o(clean_busy),
+      .clean_pass_req_i(clean_pass_req),
+      .clean_pass_start_o(clean_pass_start),
+      .clean_pass_end_o(clean_pass_end),
       .ar_valid_o  (dram_ar_valid[DRAM_PORT_MAPC]),
       .ar_ready_i  (dram_ar_ready[DRAM_PORT_MAPC]),
       .ar_o        (dram_ar[DRAM_PORT_MAPC]),
@@ -1125,6 +1131,9 @@ module mdn_ftl
       .rel_i            (host_rel_i),
       .stamp_next_i     (stamp_lookup),
       .stamp_oldest_i   (stamp_oldest),
+      .clean_pass_req_o (clean_pass_req),
+      .clean_pass_start_i(clean_pass_start),
+      .clean_pass_end_i (clean_pass_end),
       .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
       .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),

@@ -146,6 +146,9 @@ module tb;
   host_release_t rel;
   logic [StampW-1:0] stamp_next;
   logic [StampW-1:0] stamp_oldest;
+  logic clean_pass_req;
+  logic clean_pass_start;
+  logic clean_pass_end;
   logic dram_ar_valid;
   logic dram_ar_ready;
   axi_req_t dram_ar;
@@ -230,6 +233,9 @@ module tb;
       .rel_i            (rel),
       .stamp_next_i     (stamp_next),
       .stamp_oldest_i   (stamp_oldest),
+      .clean_pass_req_o (clean_pass_req),
+      .clean_pass_start_i(clean_pass_start),
+      .clean_pass_end_i (clean_pass_end),
       .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid),
       .dram_ar_ready_i  (dram_ar_ready),
@@ -277,6 +283,13 @@ module tb;
   bit sb_victim[NumBlocks];
   bit sb_fenced[NumBlocks];
   logic [StampW-1:0] sb_fence[NumBlocks];
+  longint unsigned sb_zero_cycle[NumBlocks];
+  longint unsigned clean_run_start;
+  longint unsigned clean_done_start;
+  longint unsigned clean_due;
+  int unsigned clean_passes_done;
+  bit clean_running;
+  logic clean_req_seen;
   bit relocated[logic [EntryW-1:0]];
   bit lost_source[logic [EntryW-1:0]];
   int lost_expected;
@@ -595,6 +608,7 @@ module tb;
                 sb_clean_cycle[sb] != 0 && pass_now.start_cycle + ScanLead > sb_clean_cycle[sb]) begin
               sb_fenced[sb] = 1'b1;
               sb_fence[sb]  = stamp_next;
+              sb_zero_cycle[sb] = cycle;
             end
           end
           passes.push_back(pass_now);
@@ -1421,7 +1435,54 @@ module tb;
       if (gap[StampW-1]) fail($sformatf("erase of %0d before the read stamp fence", sb));
     end
     if (!found) fail($sformatf("erase of %0d without a full pass after its commit", sb));
+    if (sb_fenced[sb] && !(clean_passes_done > 0 && clean_done_start > sb_zero_cycle[sb])) begin
+      fail($sformatf("erase of %0d before a map-cache clean pass that started after cycle %0d",
+                     sb, sb_zero_cycle[sb]));
+    end
   endfunction
+
+  // Map-cache clean passes: each starts some cycles after a request, or now and then unasked as
+  // a firmware clean does, and lasts up to 300 cycles, or now and then up to 3,000, which is
+  // longer than most read stamp fences. Only a pass that started after a victim's
+  // count was seen at zero and has ended lets its erase go.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_pass_start <= 1'b0;
+      clean_pass_end <= 1'b0;
+      clean_running = 1'b0;
+      clean_due = 0;
+      clean_passes_done = 0;
+      clean_done_start = 0;
+    end else begin
+      clean_pass_start <= 1'b0;
+      clean_pass_end <= 1'b0;
+      if (clean_running && cycle >= clean_due && !clean_pass_end) begin
+        clean_pass_end <= 1'b1;
+        clean_running = 1'b0;
+        clean_done_start = clean_run_start;
+        clean_passes_done++;
+        clean_due = cycle + 1 + $urandom % 20;
+      end else if (!clean_running && !clean_pass_end && cycle >= clean_due &&
+                   (clean_pass_req || chance(1))) begin
+        clean_pass_start <= 1'b1;
+        clean_running = 1'b1;
+        clean_run_start = cycle + 1;
+        clean_due = cycle + 2 + (chance(20) ? $urandom % 3000 : $urandom % 300);
+      end
+    end
+  end
+
+  // The request stays up from the first ask until a pass starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_req_seen <= 1'b0;
+    end else begin
+      if (clean_req_seen && !clean_pass_req && !clean_pass_start) begin
+        fail("clean pass request withdrawn before a pass started");
+      end
+      clean_req_seen <= clean_pass_req && !clean_pass_start;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -56,6 +56,9 @@ module tb;
   vc_change_t vc;
   logic clean;
   logic clean_busy;
+  logic clean_pass_req;
+  logic clean_pass_start;
+  logic clean_pass_end;
   logic ar_valid;
   logic ar_ready;
   axi_req_t ar;
@@ -109,6 +112,9 @@ module tb;
       .vc_o        (vc),
       .clean_i     (clean),
       .clean_busy_o(clean_busy),
+      .clean_pass_req_i(clean_pass_req),
+      .clean_pass_start_o(clean_pass_start),
+      .clean_pass_end_o(clean_pass_end),
       .ar_valid_o  (ar_valid),
       .ar_ready_i  (ar_ready),
       .ar_o        (ar),
@@ -483,6 +489,149 @@ module tb;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Clean passes asked for as erases do
+  // ---------------------------------------------------------------------------
+
+  // An ask keeps the model as it was then. When the first pass that started after the ask has
+  // ended, every entry in DRAM must hold that value or one the entry took after the ask.
+  typedef struct {
+    int unsigned     id;
+    longint unsigned ask_cycle;
+    longint unsigned first_seq;
+    logic            started;
+    longint unsigned start_cycle;
+  } pass_ask_t;
+
+  typedef struct {
+    longint unsigned seq;
+    longint unsigned lba;
+    logic [31:0]     value;
+  } update_note_t;
+
+  int unsigned pass_gap;
+  int unsigned pass_bound;
+  pass_ask_t pass_asks[$];
+  logic [31:0] pass_snaps[int unsigned][longint unsigned];
+  int unsigned pass_ask_id;
+  update_note_t update_log[$];
+  longint unsigned update_seq;
+  int unsigned n_pass_checks;
+  int unsigned n_pass_entries;
+  longint unsigned pass_started_at;
+  longint unsigned pass_longest;
+  logic pass_running;
+
+  function automatic void note_update(longint unsigned lba, logic [31:0] value);
+    update_note_t note;
+    update_seq++;
+    if (pass_asks.size() == 0) begin
+      return;
+    end
+    note.seq = update_seq;
+    note.lba = lba;
+    note.value = value;
+    update_log.push_back(note);
+  endfunction
+
+  function automatic void check_pass(pass_ask_t ask);
+    logic [31:0] later[longint unsigned][$];
+    int mismatches;
+    foreach (update_log[idx]) begin
+      if (update_log[idx].seq > ask.first_seq) begin
+        later[update_log[idx].lba].push_back(update_log[idx].value);
+      end
+    end
+    mismatches = 0;
+    foreach (pass_snaps[ask.id][lba]) begin
+      logic [31:0] stored;
+      logic found;
+      stored = dram_entry(lba);
+      found = (stored == pass_snaps[ask.id][lba]);
+      if (!found && later.exists(lba)) begin
+        foreach (later[lba][idx]) begin
+          found = found || (stored == later[lba][idx]);
+        end
+      end
+      if (!found) begin
+        if (mismatches < 10) begin
+          $error("clean pass of cycle %0d asked at %0d: DRAM lba %0h holds %h, expected %h",
+                 ask.start_cycle, ask.ask_cycle, lba, stored, pass_snaps[ask.id][lba]);
+        end
+        mismatches++;
+      end
+      n_pass_entries++;
+    end
+    errors += mismatches;
+    n_pass_checks++;
+    pass_snaps.delete(ask.id);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_asks.delete();
+      pass_snaps.delete();
+      update_log.delete();
+      clean_pass_req <= 1'b0;
+      pass_running = 1'b0;
+    end else begin
+      if (clean_pass_end) begin
+        if (!pass_running) begin
+          $error("clean pass ended without a start");
+          errors++;
+        end
+        pass_running = 1'b0;
+        if (cycle - pass_started_at > pass_longest) begin
+          pass_longest = cycle - pass_started_at;
+        end
+        if (pass_bound != 0 && cycle - pass_started_at > pass_bound) begin
+          $error("clean pass took %0d cycles, over its bound of %0d", cycle - pass_started_at,
+                 pass_bound);
+          errors++;
+        end
+        while (pass_asks.size() > 0 && pass_asks[0].started) begin
+          check_pass(pass_asks.pop_front());
+        end
+        if (pass_asks.size() == 0) begin
+          update_log.delete();
+        end
+      end
+      if (clean_pass_start) begin
+        if (pass_running || (!clean_pass_req && !clean_busy)) begin
+          $error("clean pass started while one runs, or unasked");
+          errors++;
+        end
+        pass_running = 1'b1;
+        pass_started_at = cycle;
+        foreach (pass_asks[idx]) begin
+          if (!pass_asks[idx].started) begin
+            pass_asks[idx].started = 1'b1;
+            pass_asks[idx].start_cycle = cycle;
+          end
+        end
+      end
+      if (pass_gap != 0 && ($urandom % pass_gap) == 0 && pass_asks.size() < 4) begin
+        pass_ask_t ask;
+        pass_ask_id++;
+        ask.id = pass_ask_id;
+        ask.ask_cycle = cycle;
+        ask.first_seq = update_seq;
+        ask.started = 1'b0;
+        ask.start_cycle = 0;
+        foreach (ref_map[lba]) begin
+          pass_snaps[ask.id][lba] = ref_map[lba];
+        end
+        pass_asks.push_back(ask);
+      end
+      clean_pass_req <= 1'b0;
+      foreach (pass_asks[idx]) begin
+        if (!pass_asks[idx].started) begin
+          clean_pass_req <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Check one request against the model in acceptance order of its line
   function automatic void evaluate(rec_t rec);
     logic [31:0] current;
@@ -509,6 +658,7 @@ module tb;
     end
     if (applied) begin
       n_applied++;
+      note_update(rec.lba, rec.new_entry);
       ref_map[rec.lba] = rec.new_entry;
       if (current != rec.new_entry) begin
         vc_expect(64'(change_of(current, rec.new_entry)));
@@ -1238,6 +1388,19 @@ module tb;
   // Random traffic
   // ---------------------------------------------------------------------------
 
+  // The bound of the unit guide for a pass, with each DRAM latency doubled for the random
+  // backpressure. Failed writes are written again without limit, so no bound holds with them.
+  function automatic void set_pass_bound();
+    int unsigned read_time;
+    int unsigned write_time;
+    read_time = 2 * lat_max;
+    write_time = 2 * wlat_max;
+    pass_bound = 0;
+    if (wr_err_pct == 0 && rd_err_pct == 0) begin
+      pass_bound = CacheLines * (216 + read_time + 2 * write_time) + 2 * write_time;
+    end
+  endfunction
+
   task automatic run_random(int unsigned length);
     lat_min  = 5;
     lat_max  = 160;
@@ -1247,6 +1410,7 @@ module tb;
     void'($value$plusargs("wr_err_pct=%d", wr_err_pct));
     bp_pct = 25;
     src_idle_pct = 30;
+    set_pass_bound();
     hot_sets = 6;
     hot_tags = 10;
     far_pct = 10;
@@ -1283,6 +1447,7 @@ module tb;
     warmup = 256;
     window = 4096;
     set_quiet_dram(120);
+    set_pass_bound();
     src_idle_pct = 0;
     far_pct = 100;
     lookups_only = 1'b1;
@@ -1461,6 +1626,14 @@ module tb;
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("cycles=%d", length));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    pass_gap = 0;
+    pass_bound = 0;
+    pass_ask_id = 0;
+    update_seq = 0;
+    n_pass_checks = 0;
+    n_pass_entries = 0;
+    pass_longest = 0;
+    void'($value$plusargs("pass_gap=%d", pass_gap));
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -1511,6 +1684,14 @@ module tb;
              hits_dirty_victim, hits_wb_reuse, hits_drain);
     $display("[%0d] corners: %0d fills beside held ways, %0d write-back merges", cycle, hits_lock,
              hits_wb_merge);
+    if (pass_gap != 0) begin
+      $display("[%0d] clean passes: %0d asks checked over %0d entries, longest pass %0d cycles",
+               cycle, n_pass_checks, n_pass_entries, pass_longest);
+      if (n_pass_checks == 0) begin
+        $error("no clean pass was checked");
+        errors++;
+      end
+    end
     foreach (retry_due[line]) begin
       if (retry_due[line]) begin
         $error("failed read of line %0h was never read again", line);
