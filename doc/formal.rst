@@ -82,7 +82,7 @@ Proof                 Unit                         Method                     Re
                       ``mdn_meta_table``           bitwuzla
 ``alloc_issue``       ``mdn_alloc_issue``          k-induction, depth 2,      proved       8 s
                                                    bitwuzla
-``gc_erase``          ``mdn_gc_scan`` and          k-induction, depth 4,      proved       18 s
+``gc_erase``          ``mdn_gc_scan`` and          k-induction, depth 4,      proved       24 s
                       ``mdn_gc_erase``             bitwuzla
 ``map_race``          ``mdn_mapc_out``             k-induction, depth 2,      proved       6 s
                                                    bitwuzla
@@ -217,7 +217,8 @@ fewer than any shipped build, so that the tag clear takes two cycles and the
 solver carries less state. The MSHR count is a parameter of ``mdn_mapc``
 that defaults to the package value. The 32 LBAs fall in four lines, two to
 a set, so no line is evicted for want of a way, and write-backs come only
-from clean commands. With two MSHRs a third missing line waits for a free
+from clean commands and the clean passes that the solver asks for, as GC
+does before an erase. With two MSHRs a third missing line waits for a free
 one.
 
 BMC with ABC's ``bmc3`` checks 18 cycles (steps 0 to 17) and finds no
@@ -332,9 +333,10 @@ The rule that no superblock is erased while it holds valid data is proved on
 the scan module (``mdn_gc_scan``), which registers the table beats for the
 erase stage, and on the erase stage (``mdn_gc_erase``). For a tracked
 superblock the proof shows that no erase of it is offered to the scheduler
-while an LBA is mapped into it, or while a host read is outstanding that was
-stamped while an LBA was mapped into it. It is proved by k-induction, so it
-holds at any depth.
+while an LBA is mapped into it, while a host read is outstanding that was
+stamped while an LBA was mapped into it, or while the map cache may still
+hold a dirty line whose update moved an LBA out of it. It is proved by
+k-induction, so it holds at any depth.
 
 The harness assumes these rules of the neighbours:
 
@@ -357,6 +359,12 @@ The harness assumes these rules of the neighbours:
 - The scheduler completes every erase it has taken exactly once, with any
   status and after any delay, and the metadata unit takes erase results
   whenever the solver chooses.
+- The map cache starts a clean pass whenever the solver chooses while none
+  runs, asked for or not, and ends it whenever the solver chooses. A pass
+  writes back every line that was dirty when it started (the map cache's
+  rule, checked in its unit testbench), so the harness takes the tracked
+  superblock's dirty lines as written once a pass that started after the
+  last LBA left the superblock has ended.
 
 Supporting invariants (the tracked count in the scan and erase stage
 registers, the beat offsets of the slots, the slot states and fence stamps,

@@ -1064,9 +1064,17 @@ entry still holds the old address, so a host write or trim of the same LBA
 always wins, in whichever order the two meet. A sector that cannot be read
 or reconstructed becomes lost (reads return uncorrectable) and error 10 is
 logged. A victim is erased once its data is on NAND in stripes whose parity
-is programmed, its valid count is zero, and every host read that had been
-looked up by that point has completed. A read accepted but not yet looked up
-finds the new addresses, so it does not hold the erase. A failed erase retires that die's block in the
+is programmed, its valid count is zero, every host read that had been
+looked up by that point has completed, and a write-back pass of the map
+cache that started after the count was seen at zero has ended. A read
+accepted but not yet looked up finds the new addresses, so it does not hold
+the erase. The pass writes to DRAM every map-cache line that was dirty when
+it started, so the L2P table in DRAM names no page of a superblock by the
+time the superblock is erased, and a reset without quiesce cannot leave an
+LBA mapped to an erased page. A pass that runs when a victim asks does not
+count for it, and victims that ask before a pass starts share it. A pass
+ends within the bound given in the map cache's unit guide, whatever the map
+traffic, and ``MAP_CLEAN`` uses the same walk (see `Registers`_). A failed erase retires that die's block in the
 superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 

@@ -59,7 +59,7 @@ top_reset_reload                Seeds 2 to 4 fail. Seed 1 passes since the bench
                                 55 and 15 may also read the data of writes in flight, or
                                 unmapped for LBA 15. LBA 76 fails the same way on a host
                                 page issued at cycle 112,873, after the clean began.
-                                Seeds 2 to 4 read 12, 11 and 8 LBAs erased in the same
+                                Seeds 2 to 4 read 8, 9 and 4 LBAs erased in the same
                                 way, and in seed 3 three of them are on a host page
                                 whose program had not reached the channel port by the
                                 reset. See the reset without quiesce under Weaknesses.
@@ -71,14 +71,6 @@ top_l2p_evict_pending           Seeds 1 and 2, wrong data: after a clean and a s
                                 0 page 2) into DRAM, and after the reset and the load
                                 the four LBAs read the erased page with good status. See
                                 the reset without quiesce under Weaknesses.
-top_l2p_victim_erased           Seeds 1 and 2, wrong data: after a clean and a save at
-                                rest, overwrites of LBAs 0 to 111 leave superblock 0
-                                with no valid unit, and GC erases it. The reset follows
-                                with nothing in flight. The L2P table in DRAM still
-                                names superblock 0 for LBAs 0 to 83, whose lines stayed
-                                in the map cache since the clean, so after the load they
-                                read the erased superblock with good status. See the
-                                reset without quiesce under Weaknesses.
 top_rb_slot_pressure            Seed 1, proof build: the slowest command with a failed die
                                 takes 336,885 cycles, against the completion bound of
                                 150,000 cycles at its reads of up to 4,000 cycles. Parity
@@ -629,8 +621,10 @@ Weaknesses
   entry (``top_l2p_evict_pending``). A host write in flight leaves its LBAs
   reading an erased page instead of their old data in the same way, and the
   map can also name a page whose program had not reached the channel port
-  by the reset (``top_reset_reload``, seeds 1 to 4). The quiesce
-  sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
+  by the reset (``top_reset_reload``, seeds 1 to 4). The write-back pass
+  that GC runs before each erase writes dirty lines to DRAM between the
+  clean and the reset, as evictions do, so it can carry such entries too.
+  The quiesce sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
   for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
   NAND across the clean and the reset and shows it at seeds 1 to 6. At seed
   1 it also does so with the GC pad held back while a sector waits for
@@ -640,15 +634,6 @@ Weaknesses
   runs the same case with quiesce and passes. A fix needs the L2P table in
   DRAM to take no entry before its program has reported, which touches the
   allocator, the scheduler and the map cache, and is not made.
-- After a reset without quiesce, an LBA can also read an erased page when
-  a superblock was erased after the last map-cache clean. Nothing orders an
-  erase after the write-back of the lines whose updates moved LBAs out of
-  the superblock, so the L2P table in DRAM can still name it. This needs no
-  program in flight: in ``top_l2p_victim_erased`` host overwrites empty
-  superblock 0 after the clean, GC erases it, and after the reset and the
-  load LBAs 0 to 83 read the erased pages. A fix needs each erase to wait
-  for a write-back of the map cache that starts after the superblock's last
-  map update.
 - One such fix was built and is not in the design. It kept a line that a
   map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
   until the programs that were open at the update had completed, counted in
@@ -664,9 +649,8 @@ Weaknesses
   does not break that loop, because the scheduler gives a die no new
   command until its completion has been taken. The review also showed that
   a failed program counted as completed lets its line reach DRAM naming the
-  failed page, that ``MAP_CLEAN`` under steady updates of one set never
-  ends, and that a victim erased after the last clean can still be named in
-  DRAM.
+  failed page, and that ``MAP_CLEAN`` under steady updates of one set never
+  ends.
 - Making map updates only once the program has reported does not fit the
   limits. At 6 GB/s (11.26 bytes per cycle) and 120 us programs (64,000
   cycles) about 176 units lie between the acceptance of a program and its
@@ -688,7 +672,8 @@ Weaknesses
   refused reservation pads the open page and tries again, the release reads
   the page's LBAs back from the P2L staging, ``MAP_CLEAN`` waits for each
   pinned line it meets, and an erase waits for a write-back pass that began
-  after its superblock's count was seen at zero. With it
+  after its superblock's count was seen at zero, as erases now do in the
+  design (without the pins, so the pass cannot be held). With it
   ``top_l2p_evict_pending``, ``top_l2p_victim_erased`` and seeds 1 to 3 of
   ``top_reset_reload`` passed, but these stayed open. The counts must tell
   reserved units from accepted programs, or host units waiting for a

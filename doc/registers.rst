@@ -92,6 +92,11 @@ they finish without an error. The end of each table command sets
 ``INT_STATUS.TABLE_DONE``, and the end of a clean sets
 ``INT_STATUS.CLEAN_DONE``.
 
+``MAP_CLEAN`` runs the map cache's write-back pass, which GC also runs
+before each erase. When a pass for GC is already running, the clean starts
+with the next one. ``CLEAN_BUSY`` is set from the write until the clean's
+own pass has ended. A pass that runs only for GC leaves it clear.
+
 Configuration
 ~~~~~~~~~~~~~
 

@@ -89,7 +89,9 @@ Tests        What they cover
              fence, completions, errors, reset
 ``mapc_*``   Lookups and updates against a flat L2P model, protocol cases T1
              to T10, out-of-order DRAM, errors, clean, translation rate,
-             pseudo-LRU eviction order, the clean walk beside traffic
+             pseudo-LRU eviction order, the clean walk beside traffic, the
+             clean passes asked for by GC under traffic, checked against the
+             model and their bound
 ``alloc_*``  Placement against a model of the walk, holes, pads, flush,
              summary row, failures and rewrites, credits, early close, XOR
              retirement before completion

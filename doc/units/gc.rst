@@ -60,6 +60,8 @@ Port group                                   Connects to
 ``gc_fwd_valid_i``, ``gc_fwd_handle_i``      scheduler forwards (valid only)
 ``rel_*`` (``host_release_t``)               host release port of the block
 ``stamp_next_i``, ``stamp_oldest_i``         front end read stamps
+``clean_pass_req_o``,                        map cache clean passes (level and
+``clean_pass_start_i``, ``clean_pass_end_i`` pulses)
 ``dram_ar_*``, ``dram_r_*``                  DRAM read port ``DRAM_PORT_GC``
 ``rec_write_busy_i``                         metadata unit: a record write has no
                                              response yet
@@ -410,7 +412,26 @@ A victim is erased when all of these hold:
 * every host read that had reached its lookup when that pass ended has
   completed (``stamp_oldest_i`` has passed the value of ``stamp_next_i``, the
   front end's lookup stamp, noted at the
-  end of the pass).
+  end of the pass), and
+* a clean pass of the map cache that started after that scan pass ended has
+  ended too.
+
+The clean pass writes back every map-cache line that was dirty when it
+started, so the lines dirtied by the updates that moved the victim's LBAs
+elsewhere are in DRAM before the erase, and a reset without quiesce finds
+no L2P entry in DRAM that names the erased superblock. A slot asks for a
+pass (``clean_pass_req_o``, the OR of its asks) in the cycle after the scan
+pass that sees its count at zero. The first ``clean_pass_start_i`` after that
+turns the ask into a wait, and the next ``clean_pass_end_i`` ends the wait,
+so a pass already running when the slot asks does not count, and every slot
+that asked before a pass starts shares it. The pass runs beside the read
+stamp fence. The slot leaves the fence when the stamps have passed and then
+waits for the pass, if it has not ended yet, so the stamp compare is made
+only while the noted stamp is fresh and cannot wrap. The map cache's unit guide gives the bound of a pass. It
+depends only on the map cache's issue slots and DRAM writes, never on an
+erase, so the wait cannot close a loop through host writes that wait for a
+free superblock, GC units that wait for the erase, or lookups that wait for
+DRAM.
 
 Valid-count changes reach the table through the combining buffer of the
 metadata unit, so a count read in the first pass after the commit can still
@@ -538,6 +559,9 @@ Port                         Dir    Type                         Connects to
 ``rel_i``                    in     ``host_release_t``
 ``stamp_next_i``             in     ``logic [StampW-1:0]``       front end ``stamp_lookup_o``
 ``stamp_oldest_i``           in     ``logic [StampW-1:0]``       front end ``stamp_oldest_o``
+``clean_pass_req_o``         out    ``logic``                    map cache ``clean_pass_req_i``
+``clean_pass_start_i``       in     ``logic``                    map cache ``clean_pass_start_o``
+``clean_pass_end_i``         in     ``logic``                    map cache ``clean_pass_end_o``
 ``rec_write_busy_i``         in     ``logic``                    metadata ``rec_write_busy_o``
 ``dram_ar_valid_o``          out    ``logic``                    DRAM read arbiter port
 ``dram_ar_ready_i``          in     ``logic``                    ``DRAM_PORT_GC``
@@ -591,7 +615,11 @@ plain minimum search over the snapshot of the pass it follows, the credit
 of each victim, that every valid sector is handed over exactly once with
 its LBA and a handle that holds its data, that a handle is never taken
 while a unit or a forwarded read still uses it, the erase fence, and the
-erase results. The handle of a lost sector counts as free once the unit has
+erase results. Its map-cache model starts a clean pass a few cycles after
+``clean_pass_req_o`` rises, and now and then unasked as firmware does, and
+ends it after up to 300 cycles. The erase of a victim must follow the end of
+a pass that started after the scan pass that saw its count at zero, and the
+request must stay up until a pass starts. The handle of a lost sector counts as free once the unit has
 taken its failed reconstruction result. With ``+hold_commit``
 (``gc_early_return``, ``gc_early_wide``) the victims' data rows are full of
 valid units, and nothing commits until the unit has handed over more units

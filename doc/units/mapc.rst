@@ -31,7 +31,8 @@ Module               Job
 ``mdn_mapc_fill``    DRAM read data into fill lines
 ``mdn_mapc_out``     Entry update of the last stage, response and valid-count
                      queues
-``mdn_mapc_status``  Clean walk, error log and lookup and miss events
+``mdn_mapc_status``  Clean passes and their walk, error log and lookup and
+                     miss events
 ``mdn_mapc_pkg``     Internal types
 ==================== =========================================================
 
@@ -96,6 +97,61 @@ once more after the response, so two writes of one line are never
 outstanding together. An entry is released on a good write response unless a
 miss is still being filled from it.
 
+Clean passes
+------------
+
+A clean pass walks the sets in order and copies each line that is dirty when
+the walk reaches its way into the write-back buffer, leaving the line in its
+way, now clean. Firmware asks for a pass with ``clean_i`` (``MAP_CLEAN``),
+and the GC unit asks with ``clean_pass_req_i`` before each erase (see the GC
+unit guide, Erase). One pass runs at a time, and one pass serves every
+request made before it started. ``clean_pass_start_o`` pulses in the cycle
+in which a pass starts, and ``clean_pass_end_o`` in the cycle in which it
+ends, never in the same cycle. A ``clean_i`` taken while a pass runs waits
+for the next pass. ``clean_busy_o`` is high from the cycle after
+``clean_i`` until the end of that pass, and stays low through passes that
+only GC asked for.
+
+A pass guarantees that every line that was dirty when it started has been
+written to DRAM, with the entries it held then or newer ones, and the
+write acknowledged, by the time it ends. The walk takes the lines that are
+still dirty, and a line that was evicted before the walk reached it sits in
+the write-back buffer or is already in DRAM.
+
+The walk visits each way of a set once. A step cleans the lowest dirty way
+at or above the walk's way cursor, found in S2, and the walk moves to the
+next set when no dirty way is left above the cleaned one. A set therefore
+takes at most four steps, and a pass at most ``CacheLines``, however often
+the traffic dirties lines behind the walk. A step has the lowest issue
+priority. When the walk has waited 15 cycles without issuing a step it
+becomes urgent, and new requests wait until its step issues. Fills and
+replays still go ahead of the step, but no new miss is made while it waits.
+
+When the last step has left S4, each write-back entry that holds a line not
+yet acknowledged is marked as owed. An owed entry is paid by the first good
+write response to a burst that carried its data at that moment, and the
+pass ends when no entry is owed. Lines that leave the cache later do not
+hold the pass.
+
+With no DRAM error and with ``rsp`` and ``vc`` taken within a few cycles,
+a pass ends within
+
+``T = CacheLines * (216 + T_R + 2 * T_W) + 2 * T_W``
+
+cycles of its start, where ``T_R`` and ``T_W`` are the longest DRAM read and
+write response times, counted from the address handshake. Each step waits
+at most 15 cycles before it becomes urgent, then for the fills and replays
+already admitted (at most 16 fills and 32 replays, four cycles apart when
+they share a set, and the slowest line read still outstanding), for its set
+to leave S1 to S3, and for a free write-back entry (two write responses).
+The owed entries then take at most two more write responses. With 120-cycle
+reads and writes the default build's bound is 295,152 cycles. A failed
+write is written again, so write errors lengthen a pass without limit.
+
+Note that a pass reads no DRAM and holds no way, MSHR or fill. Its progress
+depends only on the issue slots, the write-back entries and the DRAM write
+responses, none of which waits for an erase.
+
 Storage
 -------
 
@@ -117,8 +173,9 @@ A replay record holds the source, context, new entry and expected entry
 flops beside the list links, which is what lets the record fit two
 ``fakeregfile_32x46``. Everything else is flops: the MSHR table, the list
 heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
-buffer (2 x 256 bits), the fill queue (2 lines, each with its MSHR's set
-and the key of its first request), and the response
+buffer (2 x 256 bits) with its owed flags, the pass state (set and way
+cursor, a 4-bit wait count and six flags), the fill queue (2 lines, each
+with its MSHR's set and the key of its first request), and the response
 (8 x 62 bits), valid-count (8 x 26 bits) and read-address (4 x 52 bits)
 queues. No flop array exceeds 1 Kbit.
 
@@ -136,6 +193,8 @@ Lookups hitting different sets                 one per cycle
 Updates hitting different sets                 one per two cycles
 Requests to one set                            one per four cycles
 Lookups missing, 120-cycle DRAM, no stalls     one per 7.75 cycles (measured)
+The same with a clean pass asked for every     one per 7.75 cycles (measured)
+400 cycles on average
 ============================================== =============================
 
 An operation that writes the tag or data array blocks the issue slot three
@@ -158,6 +217,8 @@ Nothing is lost when a resource runs out. These are the cases in which the
 request input stalls, from the most to the least common.
 
 * All 16 MSHRs are busy and a miss is already parked.
+* A clean pass has waited 15 cycles for an issue slot, and its step has not
+  issued yet.
 * The 32-entry replay queue cannot take every request that might still miss
   in S1 and S2.
 * The response queue or, for an update, the valid-count queue cannot take
@@ -208,11 +269,15 @@ These rules complete the interface specification for this unit.
 * DRAM must not interleave the beats of two read bursts. The block checks
   this with an assertion.
 * ``clean_i`` is a one-cycle pulse and is ignored while ``clean_busy_o`` is
-  high. The clean walk visits every set once and writes back every line that
-  is dirty when the walk reaches it. Stop map traffic and wait for every
-  response before you pulse ``clean_i``, because a line made dirty behind
-  the walk stays dirty. ``clean_busy_o`` falls when the walk has finished and every
-  write has been acknowledged.
+  high. It runs a clean pass (see Clean passes), which writes back every line
+  that is dirty when the walk reaches its way. Stop map traffic and wait for
+  every response before you pulse ``clean_i``, because a line made dirty
+  behind the walk stays dirty. ``clean_busy_o`` falls when the pass has ended,
+  which with traffic stopped means that every write has been acknowledged.
+* ``clean_pass_req_i`` stays high from the request until a pass starts
+  (``clean_pass_start_o``). Every entry that an update answered before the
+  request rose is in DRAM, with that value or a later one, when that pass
+  ends (``clean_pass_end_o``).
 * ``evt_lookup_o`` pulses once for every accepted request (of any kind) and
   ``evt_miss_o`` once for every accepted request that did not find its line
   in the cache.
@@ -246,8 +311,16 @@ time, so that every eviction writes back a dirty line. A three-bit
 pseudo-LRU tree over four ways never evicts either of the two lines used
 last, whatever ways the lines occupy, so the test fails an eviction of one of
 them. ``mapc_clean_load`` dirties 64 lines and cleans while a hit arrives
-every other cycle. The walk has the lowest issue priority, but half of the
-issue slots are free, so it must finish within 20,000 cycles.
+every other cycle. Half of the issue slots are free, so the walk must finish
+within 20,000 cycles.
+
+With ``+pass_gap=N`` the testbench asks for clean passes as GC does, on
+average every N cycles, with up to four asks waiting. Each ask keeps a copy
+of the model, and when the first pass that started after the ask has ended,
+every entry in the DRAM image must hold its value of the copy or a value it
+took after the ask. Without DRAM errors each pass must also end within the
+bound above, with each DRAM latency doubled for the random backpressure.
+The run prints the number of asks checked and the longest pass.
 
 The directed test contains each counterexample of *Map cache ordering
 protocol*, section Directed tests, that concerns this unit. T11 and T12 need
@@ -293,5 +366,14 @@ Test                      Content
                           over 4,096 lookups after a warm-up of 256 and fails
                           above 8. A read of 120 cycles means that the first
                           beat is taken 120 clock edges after the address.
-``mapc_proof_*``          The directed and random tests in the proof build
+``mapc_pass_random``      Random traffic on hot sets and a wide range with
+                          clean passes asked for every 3,000 cycles, each
+                          checked and bounded. The longest pass of seeds 1
+                          to 3 took 15,296 cycles.
+``mapc_pass_errors``      The same with 2 % read and write errors, checked
+                          but not bounded
+``mapc_pass_measure``     ``mapc_measure`` with clean passes asked for every
+                          400 cycles
+``mapc_proof_*``          The directed and random tests in the proof build,
+                          and the pass test (``mapc_proof_pass``)
 ========================= ===================================================
