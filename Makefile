@@ -42,27 +42,46 @@ UNIT_DIR := $(abspath $(BUILD_DIR)/units)
 include tools/tools.mk
 include tools/layout.mk
 
+# Compile Verilator's runtime library once for all models. It is the same in every model and
+# took 11 of the 45 processor-seconds of a unit bench's model, so ccache keeps it, in the
+# build folder.
+VERILATOR_OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+
 # Verilator model of one testbench, built once and shared by the tests of its file list.
 # Two-state values start random, so a random start needs only the reset option at run time.
-# VERILATOR_JOBS threads verilate and compile each model.
+# VERILATOR_JOBS threads verilate and compile each model, and the argument of verilator_build
+# is the compiler's optimization of the model's fast code.
 VERILATOR_JOBS ?= 2
-VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator_build = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) -f rtl/cfg/{build}.f -f {files} \
-  --top-module {top} -Mdir {dir} -o sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  --top-module {top} -Mdir {dir} -o sim \
+  -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(VERILATOR_OBJCACHE)"
+VERILATOR_BUILD := $(call verilator_build,-O1)
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed}
 VERILATOR_RANDOM_STATE := +verilator+rand+reset+2
 
 # Coverage runs count lines, branches and cover points. A run goes on after an $error, so that a
-# failing run still writes its coverage file, and the log still fails it.
+# failing run still writes its coverage file, and the log still fails it. The runs of make
+# coverage are chosen from the pool (make coverage-pool, then make coverage-select), and the
+# top-level tests in Verilator are always among them.
 COVERAGE_MANIFEST := dv/tests/manifest_coverage.txt
+COVERAGE_POOL := dv/tests/manifest_coverage_pool.txt
+COVERAGE_KEEP := ^vl_
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_POOL_DIR := $(BUILD_DIR)/coverage_pool
 COVERAGE_CONFIG := dv/coverage/verilator.vlt
 COVERAGE_REASONS := dv/coverage/reasons.txt
-VERILATOR_COVERAGE_BUILD := $(VERILATOR_BUILD) --coverage-line --coverage-user $(COVERAGE_CONFIG)
+# Coverage models compile their fast code at -Og. Against -O1 that halved the compile of the
+# top-level and scheduler models, and top-level runs took 12 to 16 % longer, with the same
+# coverage files. At -O0 the scheduler's runs took seven times as long.
+VERILATOR_COVERAGE_BUILD := $(call verilator_build,-Og) --coverage-line \
+  --coverage-user $(COVERAGE_CONFIG)
 VERILATOR_COVERAGE_RUN := $(VERILATOR_RUN) +verilator+error+limit+1000 \
   +verilator+coverage+file+{run}/coverage.dat
 
-.PHONY: all lint elab test test-long coverage mutants model synth formal clean check-tools
+.PHONY: all lint elab test test-long coverage coverage-pool coverage-select coverage-reasons mutants
+.PHONY: model synth formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -98,18 +117,36 @@ test-long:
 
 # Line, branch and functional coverage in Verilator, written to doc/coverage.rst. The table is
 # written even when a run fails, and the target fails then too.
-coverage:
+define coverage_run
 	@status=0; \
-	$(PYTHON) scripts/run_tests.py --manifest $(COVERAGE_MANIFEST) --known $(KNOWN_ISSUES) \
-	  --build-dir $(COVERAGE_DIR) --command '$(SIM_TEST_CMD)' \
+	$(PYTHON) scripts/run_tests.py --manifest $(1) --known $(KNOWN_ISSUES) \
+	  --build-dir $(2) --command '$(SIM_TEST_CMD)' \
 	  --random-state '$(SIM_RANDOM_STATE)' --verilator-build '$(VERILATOR_COVERAGE_BUILD)' \
 	  --verilator-run '$(VERILATOR_COVERAGE_RUN)' \
 	  --verilator-random-state '$(VERILATOR_RANDOM_STATE)' \
 	  $(if $(JOBS),--jobs $(JOBS)) || status=1; \
-	$(PYTHON) scripts/coverage.py --manifest $(COVERAGE_MANIFEST) --runs $(COVERAGE_DIR) \
-	  --reasons $(COVERAGE_REASONS) --merged $(COVERAGE_DIR)/merged.dat \
-	  --annotate $(COVERAGE_DIR)/annotated --out doc/coverage.rst || status=1; \
+	$(PYTHON) scripts/coverage.py --manifest $(1) --runs $(2) \
+	  --reasons $(COVERAGE_REASONS) --merged $(2)/merged.dat \
+	  --annotate $(2)/annotated --out $(3) $(4) || status=1; \
 	exit $$status
+endef
+
+coverage:
+	$(call coverage_run,$(COVERAGE_MANIFEST),$(COVERAGE_DIR),doc/coverage.rst, \
+	  --pool $(COVERAGE_POOL))
+
+# Every candidate run, with its table in the build folder
+coverage-pool:
+	$(call coverage_run,$(COVERAGE_POOL),$(COVERAGE_POOL_DIR),$(COVERAGE_POOL_DIR)/coverage.rst)
+
+# Move the reasons whose text is now on one other line of its file, after an RTL change
+coverage-reasons:
+	$(PYTHON) scripts/coverage.py --reasons $(COVERAGE_REASONS) --move-reasons
+
+# Choose the runs of make coverage from those of make coverage-pool
+coverage-select:
+	$(PYTHON) scripts/coverage_select.py --pool $(COVERAGE_POOL) --runs $(COVERAGE_POOL_DIR) \
+	  --keep '$(COVERAGE_KEEP)' --out $(COVERAGE_MANIFEST)
 
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:

@@ -402,9 +402,17 @@ Weaknesses
   minutes of processor time (user plus system, children included). Its
   steps took, in processor-minutes: lint 0.7, elab 0.1, mutants 9.1 (138
   rows), test 52.7 (460 runs passed, the known ones listed above) and formal
-  4.3 (15 proofs). That is within the fifteen minutes aimed at on eight
-  cores and within the 110 processor-minutes that a two-core machine allows
-  in an hour. A two-core machine was not tried.
+  4.3 (15 proofs). That run had no coverage step, and its test step still
+  held the five top-level tests in Verilator, whose model build and runs
+  took 7.4 processor-minutes when measured alone. The coverage step that
+  runs them now (``make coverage VERILATOR_JOBS=1``, four jobs) took 15.7
+  processor-minutes, 9.1 in its 13 model builds and 6.6 in its 40 runs, and
+  8 minutes 42 seconds. Both were measured on the eight-core machine under
+  the load of other work, where the whole pool took 42.3 processor-minutes
+  against 37.2 in an earlier, quieter run. On these figures the CI comes to
+  about 75 processor-minutes, within the 110 that a two-core machine allows
+  in an hour. No CI run with the coverage step has been made, and a
+  two-core machine was not tried.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
@@ -729,19 +737,18 @@ Weaknesses
   nearly the same text. Every unit laid out alone meets the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- ``make coverage`` is not a step of ``.ci/run``, because it does not fit
-  the CI's budget of about 110 processor-minutes. On the RTL now in the
-  tree, ``make coverage JOBS=4 VERILATOR_JOBS=1`` took 13 minutes and 37.2
-  processor-minutes, of which 16.2 went to the 20 model builds and 21.0 to
-  the 160 runs, and two runs were added afterwards. With the 66.9
-  processor-minutes of the CI that comes to about 104, which leaves no
-  margin for a machine under load, where the runs were seen to take 1.4 to
-  1.8 times the processor time that they take on a quiet machine.
-- ``top_rb_parity_held`` runs in ``make coverage`` with a limit of 2,700 s
-  of its own. It took 54 to 75 processor-seconds in the last runs, well below the
+- The coverage step runs the 40 runs that ``make coverage-select`` chose
+  from the 161 of the pool, so ``doc/coverage.rst`` gives what those 40
+  measured. When they were chosen they reached every line, branch and cover
+  point that the whole pool reached. After a change to the RTL or the tests,
+  a line that only a left-out run reaches shows up as uncovered and fails
+  the step until the runs are chosen again (``make coverage-pool``, then
+  ``make coverage-select``).
+- ``top_rb_parity_held`` runs in ``make coverage-pool`` with a limit of
+  2,700 s of its own. It took 54 to 75 processor-seconds in the last runs, well below the
   runner's 900 s, and the limit guards it on a loaded machine.
 - Three top-level runs fail in Verilator and pass in the simulator (the
-  ``vl_`` rows of Failing tests). They stay out of the coverage manifest.
+  ``vl_`` rows of Failing tests). They stay out of the coverage pool.
 - In Verilator, ``$assertoff`` also stops the cover points.
   ``top_cv_spurious_cpl`` therefore turns the scheduler's assertion on again
   as soon as the completion has left the issue stage, before its error entry

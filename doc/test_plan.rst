@@ -20,7 +20,8 @@ summary line, and it writes the processor time of every run to
 Runs outside CI
 ---------------
 
-CI runs ``dv/tests/manifest.txt``. The runs in
+CI runs ``dv/tests/manifest.txt``, and ``dv/tests/manifest_coverage.txt``
+in ``make coverage`` (see Coverage). The runs in
 ``dv/tests/manifest_long.txt`` are left out of CI, and you run them with
 ``make test-long``. A run moves from the first manifest to the second when
 it took more than 20 s of processor time and its test keeps a run in CI,
@@ -61,8 +62,9 @@ Runs in the long manifest                Reason
                                          the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
-runs of the unit benches                 about 20 processor-minutes, which
-                                         ``make coverage`` builds again
+runs of the unit benches                 about 20 processor-minutes.
+                                         ``make coverage`` builds most of
+                                         these benches with coverage
 ======================================== ==================================
 
 Twenty-seven runs of the CI manifest took more than 20 s in the last
@@ -185,8 +187,9 @@ Tests                          What they cover
                                opened after a program failure excluded a die
 ``tr_*``                       One test for each design-review finding the
                                main path can show
-``vl_*``                       Five top-level tests in Verilator, and each
-                               unit bench in ``make test-long``
+``vl_*``                       Five top-level tests in Verilator, in
+                               ``make coverage``, and each unit bench in
+                               ``make test-long``
 ============================== =============================================
 
 Builds
@@ -208,11 +211,11 @@ first, so they overlap the simulator's tests. A random start
 (``random=MODULE``) in Verilator starts every flop and variable of the model
 from a random value, not only those of the named module.
 
-The top-level bench builds in Verilator in the proof build, and the test
-manifest runs five of its tests there (``vl_top_*``). The Verilator runs of
-the unit benches (``vl_front``, ``vl_sched`` and the rest) are in the long
-manifest, because their fourteen model builds take about 20 minutes of
-processor time, and ``make coverage`` builds the same benches again. Verilator inlines every
+The top-level bench builds in Verilator in the proof build, and five of its
+tests run there in ``make coverage`` (``vl_top_*``), in the model built with
+coverage, which passes or fails each of them as ``make test`` does. The
+Verilator runs of the unit benches without coverage (``vl_front``,
+``vl_sched`` and the rest) are in the long manifest. Verilator inlines every
 task into its caller, so each test has a process of its own in ``tb.sv`` and
 the firmware model keeps its register sequences in a class
 (``mdn_tb_fw_pkg``). A test that calls many module tasks from one process
@@ -224,9 +227,10 @@ Coverage
 ``make coverage`` runs ``dv/tests/manifest_coverage.txt`` in Verilator with
 line and branch coverage and counts the cover properties, then writes
 ``doc/coverage.rst`` with ``scripts/coverage.py``. The runs keep the names of
-their tests in the test manifest. A run goes on after an error, so that it
-still leaves its coverage file, but it fails as usual. The testbench and the
-SRAM macro models are not counted (``dv/coverage/verilator.vlt``).
+their tests in the test manifest, and the top-level tests in Verilator are
+named ``vl_top_*``. A run goes on after an error, so that it still leaves its
+coverage file, but it fails as usual. The testbench and the SRAM macro models
+are not counted (``dv/coverage/verilator.vlt``).
 
 The functional cover points are in ``dv/tb/mdn_tb_cover.sv``. Some of them
 watch signals inside the units (the map cache's second stage, the parity
@@ -237,20 +241,34 @@ Every line or cover point that no run reaches gets a reason in
 ``dv/coverage/reasons.txt``: unreachable in this build, defensive (both left
 out of the totals), or a missing test. An entry names the file, the lines
 and a piece of the first line's text, and the script refuses an entry whose
-text has moved. The target fails when a unit is below 90 % of its lines or
-branches, or an uncovered line has no reason.
+text has moved, and one that matches nothing uncovered. ``make
+coverage-reasons`` moves an entry whose text is now on exactly one other line
+of its file, and leaves the rest to be moved by hand. The target fails when
+a unit is below 90 % of its lines or branches, or an uncovered line has no
+reason.
 
-The coverage manifest holds one seed of most unit tests and proof-build
-top-level tests of the CI manifest, and default-build runs of the
-allocator, GC, metadata and rebuild benches, because the proof build has
-no group after the first. The top-level tests run in the proof build only,
-so that one top-level model is built. The long runs
+The pool ``dv/tests/manifest_coverage_pool.txt`` holds one seed of most unit
+tests and proof-build top-level tests of the CI manifest, and default-build
+runs of the allocator, GC, metadata and rebuild benches, because the proof
+build has no group after the first. The top-level tests run in the proof
+build only, so that one top-level model is built. The long runs
 ``top_rb_slot_pressure``, ``top_hz_held_slot_rebuild`` and
 ``top_sp_seq_write_degraded``, the known failure
 ``top_rb_reset_gc_in_flight`` and the three tests that fail in Verilator
 (see the known issues) are left out. ``top_rb_parity_held`` keeps
-its reads at 20,000 cycles, so its coverage run has a limit of 2,700 s
+its reads at 20,000 cycles, so its run has a limit of 2,700 s
 (``timeout=2700``) in place of the runner's 900 s.
+
+``make coverage-pool`` runs the whole pool, and ``make coverage-select``
+(``scripts/coverage_select.py``) then writes the coverage manifest. It keeps
+the ``vl_top_*`` runs, adds runs by the number of points that each adds for
+its processor time, counting a model's build with its first run, drops any
+run that the others make redundant, and tries to leave out each model in
+turn. The chosen runs must have every line, branch and cover point that the
+pool's models have, and reach every one that the pool reaches, so the
+totals of ``doc/coverage.rst`` are those of the pool. Run both again after
+a change that could move what the runs reach, because ``make coverage``
+checks the chosen runs alone.
 
 The tests below drive error and corner paths that the other tests leave
 unreached. Each checks every read against the reference model and ends

@@ -70,9 +70,13 @@ def unit_of(path):
     return UNIT_OF_FOLDER.get(parts[1], parts[1])
 
 
-def parse_reasons(path, sources):
-    """Read the reasons file: file | lines | text of the first line | class | reason."""
+def parse_reasons(path, sources, move=False):
+    """Read the reasons file: file | lines | text of the first line | class | reason. An entry
+    whose text has left its first line stops the script, unless move is set and the text is
+    on exactly one line of the file now, in which case the entry is moved there."""
     entries = []
+    errors = []
+    moved = {}
     for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
         if not raw.strip() or raw.lstrip().startswith("#"):
             continue
@@ -101,9 +105,29 @@ def parse_reasons(path, sources):
                 sys.exit(f"{path}:{number}: {where} is missing")
             # The quoted text guards against line numbers that moved
             if first > len(source) or text not in source[first - 1]:
-                sys.exit(f"{path}:{number}: line {first} of {where} no longer reads '{text}'")
+                found = [index + 1 for index, line in enumerate(source) if text in line]
+                if move and len(found) == 1:
+                    shift = found[0] - first
+                    first, last = first + shift, last + shift
+                    span = f"{first}" if first == last else f"{first}-{last}"
+                    moved[number] = raw.replace(f"| {lines} |", f"| {span} |", 1)
+                    print(f"{path}:{number}: {where} {lines} moved to {span}", flush=True)
+                else:
+                    where_now = ", ".join(str(line) for line in found) or "no line"
+                    errors.append(f"{path}:{number}: line {first} of {where} no longer reads "
+                                  f"'{text}' (found on {where_now})")
             entry["lines"] = set(range(first, last + 1))
         entries.append(entry)
+    if moved:
+        text = Path(path).read_text().splitlines()
+        for number, raw in moved.items():
+            if raw == text[number - 1]:
+                errors.append(f"{path}:{number}: could not rewrite the line range")
+            text[number - 1] = raw
+        Path(path).write_text("\n".join(text) + "\n")
+    if errors:
+        print("\n".join(errors), flush=True)
+        sys.exit(f"{len(errors)} reasons no longer match their lines")
     return entries
 
 
@@ -148,14 +172,25 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--manifest", required=True)
-    parser.add_argument("--runs", required=True, help="folder of the runs, one folder a run")
+    parser.add_argument("--manifest")
+    parser.add_argument("--runs", help="folder of the runs, one folder a run")
     parser.add_argument("--reasons", required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--merged", required=True)
-    parser.add_argument("--annotate", required=True)
+    parser.add_argument("--out")
+    parser.add_argument("--merged")
+    parser.add_argument("--annotate")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--pool", help="manifest that the runs were chosen from")
+    parser.add_argument("--move-reasons", action="store_true",
+                        help="only move reasons whose text is now on one other line, and stop")
     args = parser.parse_args()
+
+    if args.move_reasons:
+        entries = parse_reasons(args.reasons, {}, move=True)
+        print(f"coverage: {len(entries)} reasons match their lines", flush=True)
+        return 0
+    for name in ("manifest", "runs", "out", "merged", "annotate"):
+        if getattr(args, name) is None:
+            parser.error(f"--{name} is needed")
 
     # Every run of the manifest must have left its coverage file
     tests = parse_manifest(args.manifest)
@@ -391,6 +426,17 @@ def write_document(args, tests, totals, uncovered_rows, bench_hits, reached_by, 
         "column gives their number (lines/branches). You regenerate this page with",
         "``make coverage``.",
         "",
+    ]
+    if args.pool:
+        pool_runs = len(parse_manifest(args.pool))
+        text += [
+            f"The runs were chosen by ``make coverage-select`` from the {pool_runs} runs of",
+            f"``{args.pool}``. When they were chosen, their models held every",
+            "line, branch and cover point of the pool's models, and they reached every",
+            "one that the whole pool reached, so the totals below were those of the pool.",
+            "",
+        ]
+    text += [
         "Lines and branches per unit",
         "---------------------------",
         "",

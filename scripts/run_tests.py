@@ -389,8 +389,15 @@ def main():
                           flush=True)
                 times.append((test.run_name, test.build, test.line, processor, elapsed, result))
 
-    # Add the model builds, which no single test owns
+    # Add the model builds, which no single test owns, and keep their processor time too
     build_processor = sum(future.result()[1] for future in builds.values())
+    if builds:
+        with open(Path(args.build_dir) / "builds.tsv", "w") as table:
+            table.write("build\tfile_list\ttop\tprocessor_s\tresult\n")
+            for (build, file_list, top), future in builds.items():
+                reason, processor = future.result()
+                table.write(f"{build}\t{file_list}\t{top}\t{processor:.1f}\t"
+                            f"{'fail' if reason else 'pass'}\n")
 
     # Keep each run's processor time beside the logs
     times_path = Path(args.build_dir) / "times.tsv"
