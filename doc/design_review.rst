@@ -6,8 +6,9 @@ no part in it and were given only the requirements and the plan. They worked
 concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
 review of the plan added six cases, a third review, of the garbage
-collection, reconstruction and rebuild additions, added ten, and a review of
-the scheduling changes five. Each finding below states the failing case,
+collection, reconstruction and rebuild additions, added ten, a review of
+the scheduling changes five, and a review of the erase, write-channel and
+table changes ten. Each finding below states the failing case,
 its severity, the fix that the design carries, and the test or run that
 shows it. Where that test is on the known-issues list, the row says so.
 
@@ -391,3 +392,156 @@ it. Its findings are below.
        earlier units of their own stripe are summed.
      - ``top_sp_two_streams_close`` and ``top_parity_two_streams`` (top
        level), ``parity_final_hold`` (parity unit)
+
+Review of the erase, write-channel and table changes
+----------------------------------------------------
+
+The plan was changed again. A victim is erased only after a map-cache
+write-back pass that started after its count was seen at zero, the parity
+unit locks the buffer's write address while it writes a slot through,
+``TABLE_SAVE`` tags open superblocks that ``TABLE_LOAD`` marks unprotected
+in their records, and a save ends only once every record write has its
+response. A reviewer who had no part in the change read the requirements
+and the changed plan and tried to break it. Its findings are below. No
+fault was found in the save's wait for record writes or in the sharing of
+the walk by ``MAP_CLEAN`` and GC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A victim with count 0 waits for its pass, and ``MAP_CLEAN`` and
+       ``TABLE_SAVE`` run, so the image holds it relocating. The pass
+       ends, the victim is erased, a stream reopens it and is still
+       writing LBAs into it at the reset, and a later GC pass has written
+       their L2P lines to DRAM. After a
+       reset without quiesce the load makes it closed with count 0, its
+       record shows no data pages, and GC erases it again. The LBAs read
+       erased pages.
+     - Data corruption
+     - The open writes the superblock's erase count into spare bits of the
+       record. ``TABLE_LOAD`` reads the record of every free or relocating
+       entry, and an entry opened after the save (record count equal to
+       the image count for a free entry, above it for a relocating one)
+       is loaded left open and marked as in E3.
+     - No test (``top_pr_save_erase`` does not reopen the victim)
+   * - E2
+     - After ``MAP_CLEAN`` and ``TABLE_SAVE``, GC relocates a victim into a
+       superblock that the GC stream opens after the save. The victim's
+       pass writes L2P entries naming the new superblock to DRAM, and the
+       victim is erased. After a reset and the load that superblock is
+       free, a stream opens it and programs over its pages, and the LBAs
+       read another LBA's data. The interface guide (Garbage collection)
+       states that no LBA is left mapped to an erased page.
+     - Data corruption
+     - The fix of E1, which also finds a superblock opened after the save.
+     - No test
+   * - E3
+     - With the host idle, every stripe of an open superblock has its
+       parity, so ``stripes_open_i`` is low when the save reads its word. A
+       host write is then placed in its next stripe and programmed, a GC
+       pass writes its L2P line to DRAM, and the reset comes before the
+       parity program. After the load the record lists nothing, and a
+       failed NAND read of the LBA is rebuilt from the erased parity page
+       (loc 0, wrong data). The known issues excuse stripes opened after
+       the save because only a write-back after the clean names their
+       pages, which the pass before every erase now makes routine.
+     - Data corruption
+     - Tag every open entry that is not left open, whatever
+       ``stripes_open_i``. The stop sequence closes every stream
+       superblock, so the quiesce case loses nothing. Superblocks opened
+       after the save are marked by the fix of E1.
+     - No test (``top_pr_reset_open_stripe`` opens its stripe before the
+       save)
+   * - E4
+     - ``TABLE_LOAD`` tags a superblock, and the mark's write of beat 0
+       answers ``SLVERR``. The metadata unit retries no write, the
+       response counts, ``TABLE_READY`` rises and the record keeps count 0,
+       so a failed read in the open stripe is rebuilt from erased parity.
+       The guide does not say what a mark does when its read of beat 0
+       fails.
+     - Data corruption
+     - Retry a mark's read and write up to four times, as the P2L query,
+       and after a last failure log error 4 and leave ``TABLE_READY`` low
+       as for an image read error. State it in the metadata unit guide and
+       the interface guide (Reset).
+     - No test
+   * - E5
+     - Single-unit trims of LBAs mapped into a few superblocks, each in
+       another line, keep the 16
+       MSHRs full, and every fill evicts a dirty line, so fills wait for
+       the two write-back entries. An urgent step waits for every admitted
+       fill, because fills go first, which is about eight write responses
+       and the parked miss's read, not the two responses of the bound.
+       With 120-cycle DRAM a step takes about 735 cycles and a pass about
+       376,000, against 295,152. The wait for the DRAM write arbiter before
+       the address handshake is not counted either.
+     - Target miss (stated bound)
+     - While the walk is urgent, give its step the next free write-back
+       entry ahead of fills, which keeps the stated bound, or restate the
+       bound with the write-backs of 17 admitted fills and two reads.
+     - No test (``mapc_pass_random`` checks the bound under traffic that
+       does not build the case)
+   * - E6
+     - Host and GC final pages close one after the other (case C5), so
+       eight write-through jobs queue and the lock stays high. A summary
+       burst starts to wait after the host's second quarter. As written,
+       the four grants in a row while it waits are host 3, host 4, GC 1 and
+       GC 2, so its eight beats go ahead of the GC slot's third quarter,
+       which is the case that measured 1,207 cycles before the lock. The
+       parity unit guide measures 1,188 cycles for a flush beside the other
+       stream, 12 under the target.
+     - Target miss
+     - Let a waiting unit in only after the grant of a slot's fourth
+       quarter, which the parity unit marks, so it still waits for at most
+       four bursts. State whether the 1,200-cycle target holds for a stripe
+       with a repeated buffer transfer, which costs a 256-beat burst and
+       a response.
+     - No test (``lib_axi_wr_arb`` checks the arbiter alone)
+   * - E7
+     - The interface guide (Reset) tags while any stripe waits for its
+       parity program, and the metadata unit guide while any slot holds a
+       stripe with a placed page, sampled at each word's read. A slot held
+       after a parity failure holds a stripe that waits for nothing, so a
+       save at rest with a held slot tags under one text and not the
+       other.
+     - Ambiguous
+     - The fix of E3 removes the condition. Otherwise name the held slot
+       and the sampling in the interface guide.
+     - ``meta_default`` (tags against the unit bench's own input)
+   * - E8
+     - The interface guide states that a pass ends within the bound
+       whatever the map traffic. The map cache's bound holds only with no
+       DRAM error and with responses and valid-count changes taken at
+       once. During a table command the metadata unit applies no change,
+       so the valid-count queue fills and the pass waits for the command.
+     - Ambiguous
+     - Give the bound's conditions in the interface guide and add the
+       time of a table command that runs during the pass.
+     - No test
+   * - E9
+     - The erase proof (``gc_erase``) assumes that a pass writes every line
+       dirty at its start, and the map cache's protocol models leave the
+       clean out, so the walk's way cursor, urgent hold and owed entries
+       are checked only by random simulation.
+     - Minor
+     - Add the walk and one GC ask to the pipeline model, and check that a
+       line dirty at a pass start is in DRAM when the pass ends.
+     - ``mapc_pass_random``, ``mapc_pass_errors`` (simulation only)
+   * - E10
+     - The changes add no SRAM (tags in spare bits 251:246 of the table
+       word, walk state and owed flags in flops). The unit guides still
+       give the superblock table as three ``fakeram7_256x256`` (24 KiB) and
+       the map-cache tags as two ``fakeram7_128x64``, against 22 KiB and
+       eight ``fakeram7_64x25`` in the design guide. Their figures add up
+       to 130.44 KiB.
+     - Minor
+     - Correct the storage tables of the map cache and metadata unit
+       guides to the macros that are built.
+     - ``top_sram_budget``
