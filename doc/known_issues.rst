@@ -96,17 +96,13 @@ top_pr_reset_open_stripe        Seeds 1 and 2, wrong data: one stripe with parit
                                 reconstruction takes the erased parity and data pages of
                                 its stripe as members. See the stripe without parity under
                                 Weaknesses.
-top_rb_slot_pressure            Seed 1, proof build: the slowest command with a failed die
-                                takes 336,885 cycles, against the completion bound of
-                                150,000 cycles at its reads of up to 4,000 cycles. Parity
-                                programs of 20,000 cycles hold the slots, and degraded
-                                reads and the writes behind them wait for them. See the
-                                completion bound under Targets not met.
-top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75, accepted
-                                at cycle 34,090, completes at cycle 373,972, 339,882
+top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71, accepted
+                                at cycle 212,822, completes at cycle 560,201, 347,379
                                 cycles, against the completion bound of 150,000 cycles at
-                                reads of 1,000 to 4,000 cycles. See the degraded reads
-                                that hold back host writes under Weaknesses.
+                                reads of 1,000 to 4,000 cycles. It waits for GC credits
+                                from cycle 258,304 to 512,296. The degraded reads meet
+                                the bound. See the completion bound under Targets not
+                                met.
 =============================== ==========================================================
 
 Seed sweep
@@ -142,20 +138,20 @@ passed.
      - 1 to 10
      - none
 
-``top_rb_slot_pressure`` was left out, because it is listed above and takes
+``top_rb_slot_pressure`` was left out, because it failed then and takes
 longest. The GC and rebuild tests of the other builds (``gc_default``,
 ``gc_wide``, ``gc_measure``, ``gc_early_wide``, ``gc_rebuild_wide``,
 ``top_gc_wide_stripes``, ``top_rb_second_other``, ``top_rb_queued_open``)
 passed on their manifest seeds only, and ``top_rb_read_throughput`` was
 not run.
 
-Against the completion bound of the interface guide (Performance),
-``top_rb_slot_pressure`` fails seeds 1 to 9 on that bound alone, with its
-slowest command at 336,885 to 406,376 cycles, and
-``top_sp_seq_write_degraded`` fails seeds 1 to 3 the same way (339,882,
-424,620 and 468,928 cycles). ``top_rb_read_throughput`` passes seeds 1 to 3,
-with at most 84,824 cycles, and ``top_rb_degraded_read`` passes seeds 1 to 3,
-with at most 113,380 cycles.
+Against the completion bound of the interface guide (Performance), with
+held host reads taken ahead of held GC and rebuild reads,
+``top_rb_slot_pressure`` passes seeds 1 to 9 with its slowest command at
+74,086 to 133,837 cycles, and ``top_rb_degraded_read`` passes seeds 1 to 9
+with 81,684 to 136,486 cycles. ``top_sp_seq_write_degraded`` fails seeds 1
+to 3 on that bound alone (347,379, 293,420 and 289,108 cycles).
+``top_rb_read_throughput`` passes seeds 1 to 3, with at most 84,824 cycles.
 
 The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
 the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
@@ -215,25 +211,36 @@ Targets not met
 
 - Completion of every command with one failed die within 150,000 cycles at
   reads of up to 4,000 cycles (interface guide, Performance) is missed by
-  ``top_rb_slot_pressure``, 336,885 cycles on seed 1 and up to 406,376 on
-  seeds 2 to 9, and by ``top_sp_seq_write_degraded``, 339,882 cycles on seed
-  1 and up to 468,928 on seeds 2 and 3. The other tests that fail a die meet
-  it, the slowest at reads of up to 4,000 cycles being
-  ``top_rb_degraded_read`` (113,380 cycles on seed 3), and
-  ``top_rb_parity_held_early`` takes 564,849 cycles against the 750,000 that
-  its 20,000-cycle reads allow. The figures that make the commands of
-  ``top_rb_slot_pressure`` slow are these. A die with parity programs back
-  to back serves one read per parity program, as the dispatch rule says, so
-  each reconstruction with a member on a parity die of the streams waits
-  about one parity program. A host write waits for the degraded reads in
-  flight when its program reports, so the writes take as long, and the test
-  sends 16 writes in the proof build where it sent 40. In seed 1 the slowest
-  command is a degraded read of LBA 64, accepted at cycle 84,475 and
-  completed at 421,360, and 31 of the 501 host reads and 8 of the 16 writes
-  sent after the failure take more than 150,000 cycles. The worst case B of
-  the interface guide takes every die wait at the read pool limit and every
-  reconstruction round at the slowest member read, so it comes to 58,348,344
-  cycles in that test and does not show the bound.
+  ``top_sp_seq_write_degraded``, 347,379 cycles on seed 1 and 293,420 and
+  289,108 on seeds 2 and 3. The other tests that fail a die meet it, and
+  ``top_rb_parity_held_early`` takes 579,184 cycles against the 750,000 that
+  its 20,000-cycle reads allow. The degraded reads of
+  ``top_sp_seq_write_degraded`` meet it too (117,872, 131,317 and 112,983
+  cycles at most on seeds 1 to 3), and its writes miss it in two ways that
+  the worst case B leaves out. B takes host writes to wait for no credits,
+  and a write to wait only for the reads in flight when its own page
+  reported. From cycle 258,304 to 512,296 of seed 1 the host stream waits
+  for GC credits (``STATUS.CREDIT_WAIT``), so the write accepted at cycle
+  212,822 has its page placed at cycle 527,838. GC grants credits as it
+  relocates its victims, and each of their sectors on the failed die needs a
+  reconstruction, for which a held GC read gets one turn after 16 host reads
+  (see the held reads under Weaknesses). The reconstructed sectors come
+  further apart than ``PAD_IDLE``, so 27 of the GC stream's 66 data pages
+  are padded after a single unit. Earlier, the 16 writes accepted at the die
+  failure report their pages between cycles 61,914 and 137,763, and 14 of
+  them complete together at cycle 212,800, 175,676 to 180,108 cycles after
+  acceptance, once the reads accepted before the last report have completed.
+  The write fence has two generations (see the front end guide), and with
+  degraded reads accepted all the time each write counted raises the stamp
+  of the second one, so every write in it waits for the reads accepted
+  before its last member was counted. The write counted at cycle 71,684
+  would otherwise have completed at cycle 170,313. Meeting the bound needs
+  both waits shortened, for example GC pages that wait for reconstructed
+  sectors instead of being padded after one, and a fence that keeps a write
+  waiting only for reads that can hold its handle, or one with more
+  generations. ``top_rb_slot_pressure`` meets the bound since held host
+  reads go ahead of held GC and rebuild reads (see the scheduler guide,
+  Reads held for reconstruction).
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks the first
@@ -502,33 +509,34 @@ Weaknesses
   (1,048,576 bits in 53 macros, ``make test TESTS=top_sram_budget``), so any
   new array must take its bits from an existing one. The parity slots,
   map cache data and superblock table take 118 KiB of it.
-- With a failed die, degraded reads can hold back host writes for as long
-  as the slowest reconstruction takes, because a write completes only once
+- With a failed die, degraded reads can hold back host writes for as long as
+  the slowest reconstruction takes, because a write completes only once
   every read accepted before its program reported has completed (see the
-  interface guide, Write). In ``top_sp_seq_write_degraded`` (seed 1, proof
-  build, die 2 failed at cycle 32,684, reads of 1,000 to 4,000 cycles,
-  programs of 6,000, 16 degraded reads and up to 16 writes in flight), 13
-  of the 48 writes are still open when the test stops its reads 400,000
-  cycles after the failure. The slowest command is a write that takes
-  339,882 cycles, and the slowest read takes 292,680, so the run misses the
-  completion bound (see Failing tests). The rebuild sends each page of the
-  failed die as four one-sector reconstructions, and each reads the same page
-  of the three other members again, so a page of the failed die takes 12
-  member reads where 3 whole-page reads hold the same data. Sharing member
-  reads between the reconstructions of one page needs a change of the
-  reconstruction handle layout or of the scheduler's read queues and is not
-  made. Serving held host reads ahead of GC and rebuild reads was tried and
-  still left one write open at 400,000 cycles, with no victim erased, so it
-  was not kept.
-- Held reads are taken round the read pool, starting after the one taken
-  last, not in the order they were held, so a held read waits for at most
-  287 others where the earlier linked list kept completion order. In
-  ``top_sp_seq_write_degraded`` the four-sector rebuild reads held at cycle
-  34,200 go to reconstruction between cycles 148,080 and 240,621, and host
-  reads held from cycle 130,303 wait until cycle 343,863. With this
-  rule and the larger pool the worst completion with a failed die is 56,667
-  cycles in ``top_rb_read_throughput`` and 103,824 and 75,579 cycles in
-  ``top_rb_degraded_read`` seeds 1 and 2, within the 150,000-cycle bound.
+  interface guide, Write), and the write fence can make it wait for reads
+  accepted later (see the completion bound under Targets not met). The
+  rebuild sends each page of the failed die as four one-sector
+  reconstructions, and each reads the same page of the three other members
+  again, so a page of the failed die takes 12 member reads where 3
+  whole-page reads hold the same data. Sharing member reads between the
+  reconstructions of one page needs a change of the reconstruction handle
+  layout or of the scheduler's read queues and is not made.
+- Held host reads go ahead of held GC and rebuild reads, and an address
+  entry gets a turn after every 16 host reads. An address entry sends up to
+  four requests, so under a steady load of degraded host reads GC and the
+  rebuild get about one reconstruction in five, and relocation, the credits
+  it grants and the rebuild's progress slow down accordingly. In
+  ``top_sp_seq_write_degraded`` (seed 1) the host stream now waits for
+  credits from cycle 258,304 to 512,296. With held reads taken round the
+  whole pool it waited for none, but its degraded reads took up to 296,362
+  cycles and its slowest command 366,858. Within its class a held read is
+  taken round the entries by index, not in the order it was held, so the
+  last of a burst of degraded host reads can wait for every other one:
+  ``top_rb_degraded_read`` sends 92 reads at once and its slowest takes
+  124,943 cycles on seed 1, against 104,115 when held reads were taken round
+  the whole pool. The earlier order let the GC and rebuild entries held at a
+  die failure go ahead of every host read held after them, and
+  ``top_rb_slot_pressure`` then took 456,276 cycles on seed 1.
+  ``top_rb_read_throughput`` gives 56,667 cycles with either order.
 - The allocator places no page of a new superblock while a data page of an
   older superblock of the same stream still has its program outstanding,
   because a failed data page reads its LBAs back from the staging area that

@@ -357,10 +357,17 @@ While reads are held and the queue has room for the operations in flight,
 the issue stage takes a held read as an operation of its own. It reads the
 entry and the die kept in its link, sends one request per failed sector with
 the same fields the read would have sent at once (``die_failed`` = 1 for a
-drained read), and frees the entry. Held reads are taken round the pool,
-starting after the one taken last, and at most one every second cycle, so a
-held read waits for at most 287 others. A new failed read is held whenever
-any read is held, so it never goes ahead of the held ones.
+drained read), and frees the entry. At most one held read is taken every
+second cycle. Held host reads go first, taken round the host entries starting
+after the one taken last. A held GC or rebuild read is taken round the
+address entries in the same way, once no host read is held or 16 host reads
+have been taken since the last address entry. A held host read therefore
+waits for at most 255 other host reads and 16 address entries, and a held
+address entry for at most 31 others and 16 host reads before each of them.
+Host reads go first because the interface guide bounds their completion
+time, while an address entry can send four requests, each of which takes a
+reconstruction. A new failed read is held whenever any read is held, so it
+never goes ahead of the held-read order.
 
 A held read stays in the read pool, so the pool limits the held reads. The
 member reads of a reconstruction must always find an entry, or the held reads

@@ -23,6 +23,10 @@ package mdn_sched_pkg;
   localparam int unsigned AddrIdxW = $clog2(ReadPoolAddrDepth);
   localparam int unsigned AddrCountW = AddrIdxW + 1;
 
+  // Held host reads taken in a row before a held GC or rebuild read gets its turn
+  localparam int unsigned HeldHostRun = 16;
+  localparam int unsigned HeldRunW = $clog2(HeldHostRun + 1);
+
   // Queue links, five to a register file word. Entry i sits in word i mod 64, lane i div 64.
   localparam int unsigned LinkLanes = 5;
   localparam int unsigned LinkWords = 64;

@@ -164,13 +164,25 @@ module mdn_sched_pools
   logic       [   SectorsPerPage-1:0]                   held_addr_mask_q   [ReadPoolAddrDepth];
   logic       [         RdCountW-1:0]                   hold_count_q;
   logic       [     ReadPoolIdxW-1:0]                   hold_ptr_q;
+  logic       [     ReadPoolIdxW-1:0]                   hold_addr_ptr_q;
+  logic       [         HeldRunW-1:0]                   hold_run_q;
   logic                                                 hold_pick_valid_q;
   logic       [     ReadPoolIdxW-1:0]                   hold_pick_q;
-  logic       [    ReadPoolDepth-1:0]                   held_from_ptr;
-  logic                                                 hold_found_late;
-  logic       [     ReadPoolIdxW-1:0]                   hold_idx_late;
-  logic                                                 hold_found_any;
-  logic       [     ReadPoolIdxW-1:0]                   hold_idx_any;
+  logic       [    ReadPoolDepth-1:0]                   held_host;
+  logic       [    ReadPoolDepth-1:0]                   held_addr;
+  logic       [    ReadPoolDepth-1:0]                   held_host_late;
+  logic       [    ReadPoolDepth-1:0]                   held_addr_late;
+  logic                                                 host_found_late;
+  logic       [     ReadPoolIdxW-1:0]                   host_idx_late;
+  logic                                                 host_found_any;
+  logic       [     ReadPoolIdxW-1:0]                   host_idx_any;
+  logic                                                 addr_found_late;
+  logic       [     ReadPoolIdxW-1:0]                   addr_idx_late;
+  logic                                                 addr_found_any;
+  logic       [     ReadPoolIdxW-1:0]                   addr_idx_any;
+  logic                                                 hold_run_done;
+  logic                                                 hold_take_addr;
+  logic       [     ReadPoolIdxW-1:0]                   hold_idx_next;
 
   logic       [        LinkLaneW-1:0]                   link_rd_lane_q;
   logic       [        LinkWordW-1:0]                   link_rd_word;
@@ -326,14 +338,31 @@ module mdn_sched_pools
     end
   end
 
-  // Pick the next held read at or after the one taken last, round the pool, so that
-  // every held read is taken within one turn
+  // Pick the next held host read at or after the one taken last, round the host entries, and
+  // the next held address read the same way round the address entries
   always_comb begin
     for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
-      held_from_ptr[idx] = held_q[idx] && (ReadPoolIdxW'(idx) >= hold_ptr_q);
+      held_host[idx] = held_q[idx] && (idx < ReadPoolHostDepth);
+      held_addr[idx] = held_q[idx] && (idx >= ReadPoolHostDepth);
+      held_host_late[idx] = held_host[idx] && (ReadPoolIdxW'(idx) >= hold_ptr_q);
+      held_addr_late[idx] = held_addr[idx] && (ReadPoolIdxW'(idx) >= hold_addr_ptr_q);
     end
-    {hold_found_late, hold_idx_late} = first_set(held_from_ptr);
-    {hold_found_any, hold_idx_any}   = first_set(held_q);
+    {host_found_late, host_idx_late} = first_set(held_host_late);
+    {host_found_any, host_idx_any}   = first_set(held_host);
+    {addr_found_late, addr_idx_late} = first_set(held_addr_late);
+    {addr_found_any, addr_idx_any}   = first_set(held_addr);
+  end
+
+  // Take host reads first, because their completion time is bounded, and a GC or rebuild read
+  // after every HeldHostRun host reads, so that relocation keeps going under host reads
+  assign hold_run_done  = (hold_run_q == HeldRunW'(HeldHostRun));
+  assign hold_take_addr = addr_found_any && (!host_found_any || hold_run_done);
+  always_comb begin
+    if (hold_take_addr) begin
+      hold_idx_next = addr_found_late ? addr_idx_late : addr_idx_any;
+    end else begin
+      hold_idx_next = host_found_late ? host_idx_late : host_idx_any;
+    end
   end
 
   assign hold_valid_o = hold_pick_valid_q;
@@ -427,6 +456,8 @@ module mdn_sched_pools
       held_q <= '0;
       hold_count_q <= '0;
       hold_ptr_q <= '0;
+      hold_addr_ptr_q <= ReadPoolIdxW'(ReadPoolHostDepth);
+      hold_run_q <= '0;
       hold_pick_valid_q <= 1'b0;
       hold_pick_q <= '0;
     end else begin
@@ -434,13 +465,24 @@ module mdn_sched_pools
       if (hold_push_i) begin
         held_q[hold_push_rd_i] <= 1'b1;
       end
-      if (hold_pop_i) begin
+
+      // Move the pointer of the taken read's class past it and count the host run
+      if (hold_pop_i && is_addr(hold_pick_q)) begin
         held_q[hold_pick_q] <= 1'b0;
-        hold_ptr_q <= (hold_pick_q == ReadPoolIdxW'(ReadPoolDepth - 1)) ? '0 : hold_pick_q + 1'b1;
+        hold_addr_ptr_q <= (hold_pick_q == ReadPoolIdxW'(ReadPoolDepth - 1)) ?
+            ReadPoolIdxW'(ReadPoolHostDepth) : hold_pick_q + 1'b1;
+        hold_run_q <= '0;
+      end else if (hold_pop_i) begin
+        held_q[hold_pick_q] <= 1'b0;
+        hold_ptr_q <= (32'(hold_pick_q) == ReadPoolHostDepth - 1) ? '0 : hold_pick_q + 1'b1;
+        if (!hold_run_done) begin
+          hold_run_q <= hold_run_q + 1'b1;
+        end
       end
+
       // Pick again a cycle after a pop, once the taken read has left the vector
-      hold_pick_valid_q <= !hold_pop_i && hold_found_any;
-      hold_pick_q <= hold_found_late ? hold_idx_late : hold_idx_any;
+      hold_pick_valid_q <= !hold_pop_i && (host_found_any || addr_found_any);
+      hold_pick_q <= hold_idx_next;
     end
   end
 
@@ -595,6 +637,10 @@ module mdn_sched_pools
   `MDN_ASSERT(mdn_sched_pools_hold_pop_valid,
               hold_pop_i |-> hold_pick_valid_q && held_q[hold_pick_q])
   `MDN_ASSERT(mdn_sched_pools_hold_count, 32'(hold_count_q) <= 32'(rd_count_q))
+  `MDN_ASSERT(mdn_sched_pools_hold_ptr_range, 32'(hold_ptr_q) < ReadPoolHostDepth && is_addr(
+              hold_addr_ptr_q) && 32'(hold_addr_ptr_q) < ReadPoolDepth)
+  `MDN_ASSERT(mdn_sched_pools_hold_run, hold_pop_i && !is_addr(hold_pick_q
+                                        ) && hold_run_done |-> $past(!addr_found_any))
   `MDN_ASSERT(mdn_sched_pools_held_freed, rd_free_i |-> !held_q[rd_free_idx_i])
   `MDN_ASSERT(mdn_sched_pools_link_range,
               link_wr_en_i |-> 32'(link_wr_idx_i) < ReadPoolDepth && 32'(link_wr_lane) < LinkLanes)
