@@ -429,7 +429,8 @@ the walk by ``MAP_CLEAN`` and GC.
        record. ``TABLE_LOAD`` reads the record of every free or relocating
        entry, and an entry opened after the save (record count equal to
        the image count for a free entry, above it for a relocating one)
-       is loaded left open and marked as in E3.
+       is loaded left open and marked as in E3. Not built, and listed in
+       the known issues with the reset without quiesce.
      - No test (``top_pr_save_erase`` does not reopen the victim)
    * - E2
      - After ``MAP_CLEAN`` and ``TABLE_SAVE``, GC relocates a victim into a
@@ -441,6 +442,7 @@ the walk by ``MAP_CLEAN`` and GC.
        states that no LBA is left mapped to an erased page.
      - Data corruption
      - The fix of E1, which also finds a superblock opened after the save.
+       Not built, and listed in the known issues.
      - No test
    * - E3
      - With the host idle, every stripe of an open superblock has its

@@ -593,6 +593,18 @@ Weaknesses
   error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
   which holds no data of the failed die, and does not check the valid
   counts.
+- After a reset without quiesce, the loaded table also knows nothing of a
+  superblock that was erased or opened after the save. A victim saved as
+  relocating can have been erased, reopened and written since, and a
+  superblock saved as free can have been opened by a stream, while a map
+  write-back (the pass before an erase, an eviction or a clean) put L2P
+  entries naming their new pages into DRAM. The load then turns the first
+  back into a closed superblock with no valid sector, which GC erases
+  again, and offers the second as free, so a stream programs over it. The
+  LBAs then read erased pages or another LBA's data. A fix needs the load
+  to find superblocks opened after the save, for example from an erase count
+  that the open writes into the record, and leave them open and marked. It
+  is not built and no test covers it.
 - After a reset without quiesce, the L2P table in DRAM can name a page whose
   program the reset ended, so a read of that LBA returns an erased page with
   good status, which is wrong data. A page's map updates are made once the
