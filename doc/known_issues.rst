@@ -73,6 +73,14 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75,
                                 cycles, against the completion bound of 150,000 cycles at
                                 reads of 1,000 to 4,000 cycles. See the degraded reads
                                 that hold back host writes under Weaknesses.
+top_rb_held_reset               Seeds 1 and 2, wrong data: the parity program of
+                                superblock 0 row 0 fails and leaves its page blank, and
+                                the slot held for the stripe is lost at the reset that
+                                follows the stop sequence. Neither the record nor the
+                                loaded table names the stripe, so the read of LBA 0,
+                                whose NAND read fails, is rebuilt with the blank parity
+                                page and returns data instead of loc 4, and GC relocates
+                                it without error 10. See the held slot under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep

@@ -21,6 +21,7 @@ class mdn_tb_nand;
 
   // Faults at one address or on one die
   bit                    program_fail_at[longint unsigned];
+  bit                    program_fail_blank_at[longint unsigned];
   int unsigned           program_fails_on_die[int unsigned];
   bit                    erase_fail_at[longint unsigned];
   logic            [3:0] read_uncorr_at[longint unsigned];
@@ -109,6 +110,7 @@ class mdn_tb_nand;
     end
     entry = new();
     entry.failed = fail;
+    entry.blank = fail && program_fail_blank_at.exists(page_key);
     entry.program_cycle = cycle;
     for (int unsigned sector = 0; sector < 4; sector++) begin
       entry.sector[sector] = data[sector];
@@ -157,6 +159,12 @@ class mdn_tb_nand;
       erased_reads++;
       for (int unsigned sector = 0; sector < 4; sector++) begin
         data[sector] = mdn_tb_unit_data::erased();
+      end
+      return status;
+    end
+    if (pages[page_key].blank) begin
+      for (int unsigned sector = 0; sector < 4; sector++) begin
+        data[sector] = mask[sector] ? mdn_tb_unit_data::erased() : null;
       end
       return status;
     end

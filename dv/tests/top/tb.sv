@@ -620,13 +620,16 @@ module tb;
   `MDN_TB_TEST(l2p_evict_pending)
   `MDN_TB_TEST(l2p_victim_erased)
 
-`undef MDN_TB_TEST
-
   // Port fault cases and their monitors stand after the other tests' processes, so that they
   // leave the random streams of the earlier tests as they were
   `include "tb_tests_ports.svh"
   `include "tb_tests_l2p_order.svh"
 
   `include "tb_cover_probes.svh"
+
+  // Tests added later stand last for the same reason
+  `MDN_TB_TEST(rb_held_reset)
+
+`undef MDN_TB_TEST
 
 endmodule

@@ -1234,6 +1234,171 @@ task automatic test_rb_held_release();
   report_completion_bound("top_held_release");
 endtask
 
+// Pick an LBA for the held-slot reset case: in row 0 of superblock 0 (kind 0),
+// in a stripe of superblock 0 whose parity programmed (kind 1), or in such a
+// stripe of another superblock (kind 2)
+function automatic int held_reset_pick(int unsigned lba_count, int unsigned kind,
+                                       output mdn_tb_nand::location_t where);
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    sb_record_t record;
+    mdn_ref_layout layout;
+    mdn_tb_nand_page parity_page;
+    if (!lba_where(lba, where)) begin
+      continue;
+    end
+    if (kind == 0) begin
+      if (where.block == 0 && where.page == 0) begin
+        return lba;
+      end
+      continue;
+    end
+    if ((kind == 1) != (where.block == 0)) begin
+      continue;
+    end
+    record = recon_model.read_record(where.block);
+    layout = new();
+    layout.build(record.member, record.rotation);
+    parity_page = flash.get_page(layout.parity_of_group[where.die/GroupWidth], where.block,
+                                 where.page);
+    if (parity_page != null && !parity_page.failed) begin
+      return lba;
+    end
+  end
+  return -1;
+endfunction
+
+// A parity program fails and its slot is held as the stripe's parity. The
+// stop sequence, a reset and TABLE_LOAD follow, so the stripe has neither
+// parity on NAND nor a slot. A read of it that fails on NAND must complete
+// uncorrectable, and GC must lose the sector with error 10, while sectors of
+// stripes whose parity programmed, in that superblock and in the next one, are
+// still rebuilt. The failed parity page reads back blank, as after a program
+// that failed before it changed a cell, so a rebuild that used it would return
+// wrong data. With +parity_unreadable it reads back uncorrectable instead.
+task automatic test_rb_held_reset();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  int unsigned lba_count;
+  int held_lba;
+  int good_lba;
+  int next_lba;
+  mdn_tb_nand::location_t held_where;
+  mdn_tb_nand::location_t good_where;
+  mdn_tb_nand::location_t next_where;
+  sb_entry_t entry;
+  longint unsigned loaded;
+  longint unsigned start;
+  int unsigned issued;
+  int unsigned done;
+  bit lost_logged;
+
+  rebuild_world(small_capacity());
+  // The injected read faults must not declare a die failed here
+  cfg.fail_threshold = 8'd0;
+  lba_count = NumBlocks > 8 ? 960 : 96;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  if (!$test$plusargs("parity_unreadable")) begin
+    flash.program_fail_blank_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  end
+  $display("tb: the parity program of superblock 0 row 0 on die %0d will fail", parity_die);
+  bring_up();
+
+  // Slow parity programs let every write be taken, and the stop begin, before the failure
+  // closes superblock 0 early and flags it for GC
+  chan_knobs.parity_program_latency = 5000;
+  write_lbas(0, lba_count);
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  $display("tb: cycle %0d, all %0d LBAs taken, stop", mdn_tb_pkg::cycle, lba_count);
+  quiesce_and_save();
+  chan_knobs.parity_program_latency = 0;
+  u_fw.read_log();
+  entry = bench_check.read_table_entry(0);
+  $display("tb: cycle %0d, saved; superblock 0 is %s, %0d parity holds logged",
+           mdn_tb_pkg::cycle, entry.state.name(), u_fw.count_log(ERR_PARITY_FAIL));
+  if (u_fw.count_log(ERR_PARITY_FAIL) != 1 || u_fw.count_log(ERR_UNPROTECTED) != 0) begin
+    report_error($sformatf("tb: %0d parity holds and %0d unprotected stripes logged, expected 1 and 0",
+                           u_fw.count_log(ERR_PARITY_FAIL), u_fw.count_log(ERR_UNPROTECTED)));
+    return;
+  end
+  if (entry.state != SB_CLOSED) begin
+    report_error("tb: superblock 0 is not closed in the saved table, so the case is not reached");
+    return;
+  end
+
+  // One sector of the held stripe, one of a stripe of superblock 0 with parity, one of the
+  // next superblock
+  held_lba = held_reset_pick(lba_count, 0, held_where);
+  good_lba = held_reset_pick(lba_count, 1, good_where);
+  next_lba = held_reset_pick(lba_count, 2, next_where);
+  if (held_lba < 0 || good_lba < 0 || next_lba < 0) begin
+    report_error($sformatf("tb: LBAs %0d, %0d and %0d found for the held stripe, a stripe of superblock 0 and one of another superblock",
+                           held_lba, good_lba, next_lba));
+    return;
+  end
+  $display("tb: lba %0d on die %0d block 0 page 0 (held stripe), lba %0d on die %0d block 0 page %0d, lba %0d on die %0d block %0d page %0d",
+           held_lba, held_where.die, good_lba, good_where.die, good_where.page, next_lba,
+           next_where.die, next_where.block, next_where.page);
+
+  // Reset and load
+  reset_dut(20);
+  step();
+  u_fw.configure();
+  u_fw.table_load();
+
+  // Fail the NAND reads of the three sectors. The held stripe has no parity left, so its
+  // sector must complete uncorrectable; the other two are rebuilt.
+  flash.read_uncorr_at[mdn_tb_nand::key(held_where.die, 0, 0)] = 4'(1 << held_where.sector);
+  flash.read_uncorr_at[mdn_tb_nand::key(good_where.die, 0, good_where.page)] =
+      4'(1 << good_where.sector);
+  flash.read_uncorr_at[mdn_tb_nand::key(next_where.die, next_where.block, next_where.page)] =
+      4'(1 << next_where.sector);
+  model.lost[held_lba] = 1'b1;
+  loaded = mdn_tb_pkg::cycle;
+  $display("tb: after the load superblock 0 lists %0d unprotected stripes, superblock %0d (saved %s) lists %0d",
+           recon_model.read_record(0).unprot_count, next_where.block,
+           bench_check.read_table_entry(next_where.block).state.name(),
+           recon_model.read_record(next_where.block).unprot_count);
+  enable_allowed = 1'b1;
+  u_fw.enable();
+  u_host.read(held_lba, 1);
+  u_host.read(good_lba, 1);
+  u_host.read(next_lba, 1);
+  drain();
+
+  // GC takes the flagged superblock 0 again and loses the held stripe's sector
+  start = mdn_tb_pkg::cycle;
+  do begin
+    repeat (64) step();
+    block_erases(0, loaded, issued, done);
+  end while ((issued == 0 || done < issued) && mdn_tb_pkg::cycle - start < 200_000);
+  $display("tb: cycle %0d, %0d erases of superblock 0 after the load", mdn_tb_pkg::cycle, done);
+  if (done == 0) begin
+    report_error("tb: GC did not relocate and erase the flagged superblock 0 after the load");
+  end
+  u_fw.read_log();
+  lost_logged = 1'b0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].src == ERR_SRC_GC && u_fw.log_entries[index].code == ERR_LOST) begin
+      if (u_fw.log_entries[index].info != 32'(held_lba)) begin
+        report_error($sformatf("tb: GC lost lba %0d, expected only lba %0d",
+                               u_fw.log_entries[index].info, held_lba));
+      end
+      lost_logged = 1'b1;
+    end
+  end
+  if (!lost_logged) begin
+    report_error($sformatf("tb: GC logged no error 10 for lba %0d of the held stripe", held_lba));
+  end
+
+  // The lost sector stays uncorrectable, the others read back from their new pages
+  flash.read_uncorr_at.delete();
+  read_all(lba_count);
+  quiesce_and_save();
+endtask
+
 // Every buffer read fails while the first stripe is summed, so the parity
 // unit gives the stripe up as unprotected. The host stream must close that
 // superblock early, and GC must relocate and erase it although free space is
