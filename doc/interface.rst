@@ -397,6 +397,14 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
+  A held stripe is also entered in its superblock record's list of
+  unprotected stripes (see `DRAM layout`_), as for error 9, because the
+  slot is lost at a reset. While the slot is held, it stands for the parity
+  page and takes precedence over the list, so reads and relocations of the
+  stripe are rebuilt from it. After a reset only the list is left, so a
+  read of the stripe that fails on NAND completes with loc 4 and GC loses
+  such a sector with error 10.
+
   No parity program is dispatched to a failed die. A stripe that is still open
   when its parity die fails is padded and closed with its superblock, and
   its parity page is lost with the rest of that die. Its slot is freed
@@ -609,6 +617,12 @@ either order can be seen and both are correct. Every test named here runs in
        sequence`_ avoids the loss, because quiesce pads every open stripe
        and programs its parity.
      - ``top_pr_reset_open_stripe``
+   * - Read of a page in a stripe whose slot was held before a reset
+     - A read whose NAND read fails completes with loc 4, and GC logs error
+       10 for such a sector when it relocates the superblock, because the
+       record lists the stripe (see Same parity slot under `Ordering`_).
+       The other stripes of the superblock are rebuilt as usual.
+     - ``top_rb_held_reset``, ``top_rb_held_reset_uncorr``
    * - ``CTRL.QUIESCE`` and GC victims in flight
      - The victims already picked are finished before ``STATUS.IDLE``
        rises. A new victim is picked only while host writes accepted before
@@ -797,8 +811,14 @@ before ``TABLE_READY`` rises. A read of that superblock that fails on NAND,
 or that meets a die declared failed, then completes with loc 4, also where
 the stripe's parity was programmed. After the stop sequence of `Start-up
 sequence`_ no stripe waits, so nothing is tagged and an open superblock
-keeps its protection. The channel
-sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
+keeps its protection. A stripe whose parity stands only in a held slot is
+entered in its record's list a few DRAM round trips after its parity
+program failed (see Same parity slot under `Ordering`_). ``STATUS.IDLE``
+rises only after that record write has been issued, and ``TABLE_SAVE`` ends
+only after it has its response, so after the stop sequence and a reset the
+stripe is taken as unprotected. Only a reset without quiesce within those
+round trips loses the entry with the slot.
+The channel sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
 a way with no command outstanding is logged and dropped, and the block's
 assertions report it. A late AXI response would be taken as the answer to a
@@ -866,7 +886,8 @@ Bits       Field        Meaning
 ========== ============ ======================================================
 
 The list names each stripe that was left without parity since the
-superblock's open, in the order they were marked. Its count
+superblock's open, and a stripe whose parity stands in a held slot, in the
+order they were marked. Its count
 (``unprot_count``) is bits [15:0] of the record, and entry ``i`` of 23
 (``unprot_list[i]``) is bits [16 * i + 31:16 * i + 16], with the row in the
 low 10 bits and the group (die divided by ``W``, rounded down) in the high 6

@@ -73,14 +73,6 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 72 to 75,
                                 cycles, against the completion bound of 150,000 cycles at
                                 reads of 1,000 to 4,000 cycles. See the degraded reads
                                 that hold back host writes under Weaknesses.
-top_rb_held_reset               Seeds 1 and 2, wrong data: the parity program of
-                                superblock 0 row 0 fails and leaves its page blank, and
-                                the slot held for the stripe is lost at the reset that
-                                follows the stop sequence. Neither the record nor the
-                                loaded table names the stripe, so the read of LBA 0,
-                                whose NAND read fails, is rebuilt with the blank parity
-                                page and returns data instead of loc 4, and GC relocates
-                                it without error 10. See the held slot under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -529,25 +521,18 @@ Weaknesses
   is released at the erase
   (the next parity failure is held again) and that reads of the reopened
   superblock through reconstruction return its new data.
-- A held slot lives only in the parity unit. After any reset, also one that
-  follows the quiesce sequence, its stripe has no parity on NAND, and
-  neither the record's unprotected list nor the loaded table names it. A
-  read of that stripe that fails on NAND before GC relocates the superblock
-  is then rebuilt with the failed parity page and can return wrong data.
-  A fix needs the held stripe entered in its record's list at the save or
-  before the reset, and a read to prefer the held slot over the list while
-  the slot exists. No test covers it.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
   reconstructed.
-- A superblock record lists at most 23 unprotected stripes. Past that every
-  stripe of the superblock is taken as unprotected, so a read that needs
-  reconstruction completes as uncorrectable also in a stripe whose parity
-  programmed. Each listed stripe closes its superblock early, so only stripes
-  already open at the first failure, rewrites and the summary row can still
-  be added, and no test reaches the limit at the top level. The
-  reconstruction unit bench covers a full list (``recon_random``).
+- A superblock record lists at most 23 unprotected stripes, a held stripe
+  included. Past that every stripe of the superblock is taken as
+  unprotected, so a read that needs reconstruction completes as
+  uncorrectable also in a stripe whose parity programmed. Each listed
+  stripe closes its superblock early, so only stripes already open at the
+  first failure, rewrites and the summary row can still be added, and no
+  test reaches the limit at the top level. The reconstruction unit bench
+  covers a full list (``recon_random``).
 - At the top level a parity transfer given up is tested on a member read
   whose first beat fails four times (``top_hz_flag_prompt``) and with every
   buffer read failing while the first stripe is summed
@@ -577,7 +562,8 @@ Weaknesses
   die failure loses its sectors on that die. The tag is per save, not per
   superblock, so an open superblock whose stripes all had parity is marked
   too when another one had an open stripe, and a superblock that closed
-  between the save and the reset is marked as well. Keeping the protected
+  between the save and the reset is marked as well. A held slot counts as a
+  waiting stripe here, although its stripe is already in its record's list. Keeping the protected
   stripes would need the last stripe whose parity was programmed, which only
   a record write at each parity program could give. A stripe opened after
   the save is not covered, which matters only where a map-cache write-back

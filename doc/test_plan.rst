@@ -564,6 +564,20 @@ Tests                             What they cover
                                   the stripe without parity must read its
                                   data. With its NAND read failing, a read of
                                   it must return its data or uncorrectable
+``top_rb_held_reset``,            The parity program of superblock 0 row 0
+``top_rb_held_reset_uncorr``      fails and leaves its page blank (it reads
+                                  as erased with good status), so its slot is
+                                  held. The stop sequence, a save, a reset
+                                  and ``TABLE_LOAD`` follow. With the NAND
+                                  reads of one sector of that stripe, one of
+                                  another stripe of the superblock and one
+                                  of the next superblock failing, the first
+                                  must read uncorrectable and the others
+                                  their data, GC must relocate the
+                                  superblock and log error 10 for the first
+                                  LBA only, and every LBA must read back.
+                                  ``top_rb_held_reset_uncorr`` lets the
+                                  failed page read uncorrectable instead
 ``top_pr_open_die_mask``          Sixteen trials, each failing one data
                                   program of the host stream, which excludes
                                   its die, and writing ``CLEAR_EXCLUSION`` 0

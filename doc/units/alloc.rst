@@ -307,11 +307,17 @@ the completion is accepted:
   after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged with the parity page's
   address in ``info``.
 
-In the second case the record is also read and written back with bit
+In both cases the record is also read and written back with bit
 ``RecFlagUnprotected`` of ``flags`` set and the stripe added to its list of
-unprotected stripes, in the same operation that retires the block. The record engine then reads the record once more. The metadata
-unit answers a read only after every earlier record write has its response,
-so this answer tells the allocator that the flag is in DRAM.
+unprotected stripes, in the same operation that retires the block
+(``retire_o.unprotect``). A held slot is lost at a reset, and the list then
+tells reconstruction that the stripe has no parity, while before it the held
+slot takes precedence over the list. In the second case the record engine
+then reads the record once more. The metadata unit answers a read only
+after every earlier record write has its response, so this answer tells the
+allocator that the flag is in DRAM. A held stripe (``retire_o.held``, the
+first case) gets no such read, because no slot waits for its record, and
+its answer would end the wait of another stripe of the superblock.
 
 The parity unit reports a stripe whose parity it could not make on
 ``unprot_slot_i``, before that stripe's parity program. The completion stage
@@ -488,8 +494,10 @@ stream:
   other from reporting idle.
 
 ``host_idle_o`` also needs the completion stage to be free with an empty
-``wr_done`` queue. ``evt_stripe_close_o`` pulses with each accepted
-``par_desc``. ``evt_pad_page_o`` pulses once per page pad. When both streams
+``wr_done`` queue and the record engine to be ready for a retire
+(``retire_ready``), so that every record update has reached the metadata
+unit, whose table save waits for the responses of the record writes.
+``evt_stripe_close_o`` pulses with each accepted ``par_desc``. ``evt_pad_page_o`` pulses once per page pad. When both streams
 place a page pad in the same cycle, the second pulse follows in the next
 cycle.
 

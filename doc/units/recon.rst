@@ -147,7 +147,8 @@ address, when any of these holds:
 * the stripe's slot shows ``unprotected`` during the slot wait,
 * the record lists the stripe, that is, an entry below ``unprot_count``
   holds the request's row and group, or ``unprot_count`` is above the 23
-  entries of the list,
+  entries of the list, and no held slot matched the stripe at the end of the
+  slot wait,
 * ``addr.die`` is not in the record's member mask,
 * no other die of the group is a member,
 * another member die is set in ``die_failed_mask_i`` when the record has
@@ -248,8 +249,9 @@ decoy slots of other stripes) and failed dies. A given-up stripe shows
 ``unprotected`` in its slot, and its record lists it only at the release,
 in some cases one or two cycles after the slot shows the flag. Every request
 of that stripe must then be answered uncorrectable, while requests of the
-other stripes of its superblock go on and are rebuilt. One superblock in
-eight lists up to 23 stripes, with random entries past the count and a
+other stripes of its superblock go on and are rebuilt. A held slot can match
+a listed stripe, whose requests are then rebuilt from the slot. One
+superblock in eight lists up to 23 stripes, with random entries past the count and a
 random ``RecFlagUnprotected`` bit, and half of its requests aim at a listed
 stripe or at the next row or group. One in sixteen has a count past the
 list, so that every stripe of it is unprotected. Its reference model predicts

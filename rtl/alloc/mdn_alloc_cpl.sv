@@ -232,7 +232,8 @@ module mdn_alloc_cpl
 
         // Parity page: free the slot, or hold it as the stripe's parity if no slot is held now.
         // The parity unit shows a hold from the cycle after its slot_free, and the next
-        // completion cannot be taken before then.
+        // completion cannot be taken before then. A held stripe is listed in its record too,
+        // because the slot is lost at a reset.
         if (is_parity) begin
           slot_free_q <= 1'b1;
           if (fail && !parity_die_gone) begin
@@ -245,7 +246,8 @@ module mdn_alloc_cpl
               err_q.code <= ERR_UNPROTECTED;
             end else begin
               slot_hold_q <= 1'b1;
-              err_q.code  <= ERR_PARITY_FAIL;
+              retire_unprot_q <= 1'b1;
+              err_q.code <= ERR_PARITY_FAIL;
             end
           end
         end
@@ -388,6 +390,7 @@ module mdn_alloc_cpl
   assign retire_o.die = cpl_q.desc.addr.die;
   assign retire_o.block_fail = retire_block_q;
   assign retire_o.unprotect = retire_unprot_q;
+  assign retire_o.held = slot_hold_q;
   assign retire_o.row = cpl_q.desc.addr.page;
   assign retire_o.stripe_die = stripe_die_q;
 
@@ -413,7 +416,9 @@ module mdn_alloc_cpl
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
-  assign idle_o = !busy_q && (wd_count == '0) && (gd_count == '0);
+  // Wait for the record engine too, so that a record update reaches the metadata unit before a
+  // table save
+  assign idle_o = !busy_q && (wd_count == '0) && (gd_count == '0) && retire_ready_i;
 
   logic unused_in;
   assign unused_in = ^{cfg_i, summary_offset, gd_head_map_wait, gd_head_xor_wait,

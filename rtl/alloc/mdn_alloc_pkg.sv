@@ -102,12 +102,14 @@ package mdn_alloc_pkg;
   } alloc_rec_op_e;
 
   // Record update: retire a block, list a stripe as unprotected, or both. The stripe is the row
-  // and the group of stripe_die.
+  // and the group of stripe_die. A held stripe is listed for the time after a reset, and no slot
+  // waits for its record.
   typedef struct packed {
     logic [BlockW-1:0] sb;
     logic [DieW-1:0]   die;
     logic              block_fail;
     logic              unprotect;
+    logic              held;
     logic [PageW-1:0]  row;
     logic [DieW-1:0]   stripe_die;
   } alloc_retire_t;

@@ -74,6 +74,7 @@ module mdn_alloc_rec
   logic [DieW-1:0] die_q;
   logic block_fail_q;
   logic unprotect_q;
+  logic held_q;
   logic check_q;
   alloc_close_t close_q;
   logic [MaxDies-1:0] member_q;
@@ -146,6 +147,7 @@ module mdn_alloc_rec
       die_q <= '0;
       block_fail_q <= 1'b0;
       unprotect_q <= 1'b0;
+      held_q <= 1'b0;
       check_q <= 1'b0;
       close_q <= '0;
       member_q <= '0;
@@ -182,6 +184,7 @@ module mdn_alloc_rec
             die_q <= retire_i.die;
             block_fail_q <= retire_i.block_fail;
             unprotect_q <= retire_i.unprotect;
+            held_q <= retire_i.held;
             unprot_stripe_q.row <= retire_i.row;
             unprot_stripe_q.group <= retire_group;
             state_q <= RecReadReq;
@@ -293,9 +296,10 @@ module mdn_alloc_rec
               ROP_OPEN: state_q <= RecDone;
               ROP_RETIRE: begin
                 // Read an unprotected record back, because a read is answered only after every
-                // earlier record write has its response
-                check_q <= unprotect_q;
-                state_q <= unprotect_q ? RecReadReq : RecIdle;
+                // earlier record write has its response. A held stripe's slot waits for no
+                // record, and its answer would end the wait of another stripe in the superblock.
+                check_q <= unprotect_q && !held_q;
+                state_q <= (unprotect_q && !held_q) ? RecReadReq : RecIdle;
               end
               default: state_q <= RecClaimReq;
             endcase

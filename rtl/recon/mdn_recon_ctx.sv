@@ -230,7 +230,7 @@ module mdn_recon_ctx
 
   assign self_onehot = MaxGroupWidth'(1) << self_pos_q;
   assign others = member_q & ~self_onehot;
-  assign check_bad = listed || !member_q[self_pos_q] || (others == '0) ||
+  assign check_bad = (listed && !use_slot_q) || !member_q[self_pos_q] || (others == '0) ||
                      ((others & failed_q) != '0);
 
   // Compare every slot against the stripe, registered
@@ -495,7 +495,8 @@ module mdn_recon_ctx
         CtxSlot: begin
           // Give up on a stripe its slot shows unprotected, whatever the record says. Pad an open
           // stripe once, then wait until its slot is released or held, and only then read the
-          // record, because a release follows the record's unprotected flag.
+          // record, because a release follows the record's unprotected flag. A held slot stands
+          // in for the parity page even where the record lists the stripe.
           if (unprot_hit != '0) begin
             bad_q   <= 1'b1;
             state_q <= CtxDone;
@@ -576,7 +577,8 @@ module mdn_recon_ctx
   `MDN_ASSERT_INIT(mdn_recon_ctx_count_in_beat, UnprotCountW <= AxiDataW)
 
   `MDN_ASSERT(mdn_recon_ctx_start_free, start_i |-> (state_q == CtxFree))
-  `MDN_ASSERT(mdn_recon_ctx_listed_bad, (state_q == CtxCheck) && listed |=> (bad_q && done_o))
+  `MDN_ASSERT(mdn_recon_ctx_listed_bad,
+              (state_q == CtxCheck) && listed && !use_slot_q |=> (bad_q && done_o))
   `MDN_ASSERT(mdn_recon_ctx_beat_expected, rec_beat_valid_i |-> (state_q == CtxRecData))
   `MDN_ASSERT(mdn_recon_ctx_ar_gnt_wanted, rec_ar_gnt_i |-> rec_ar_want_o)
   `MDN_ASSERT(mdn_recon_ctx_rd_gnt_wanted, rd_gnt_i |-> rd_want_o)

@@ -42,7 +42,9 @@ module mdn_rd_route
   assign recon_cpl_valid_o = sched_cpl_valid_i && to_recon;
   assign gc_cpl_o = sched_cpl_i;
   assign recon_cpl_o = sched_cpl_i;
-  assign sched_cpl_ready_o = to_recon ? recon_cpl_ready_i : gc_cpl_ready_i;
+  // Raise ready while no completion waits. The GC ready looks at the completion's context, which
+  // an empty queue leaves unknown in simulation.
+  assign sched_cpl_ready_o = !sched_cpl_valid_i || (to_recon ? recon_cpl_ready_i : gc_cpl_ready_i);
 
   // Send each reconstruction result to the host path or the relocation engine
   assign to_host = result_valid_i && (result_i.src == RSRC_HOST);

@@ -1584,8 +1584,11 @@ module tb;
               unprot_marked++;
               unprot_count++;
             end else begin
+              // A held stripe is listed too, for the time after a reset
               sf_owed_hold[d.slot] = 1;
               hold_sb[d.slot] = sb;
+              exp_rec_unprot[int'(d.addr.block)] = 1'b1;
+              mark_stripe(sb, d.addr);
             end
 
             // The second failure must meet the hold owed and not yet sent, the third the hold

@@ -452,7 +452,8 @@ module tb;
     int par = parity_die(item.sb, item.group);
     bit held = (held_slot_of(key) >= 0);
     value = 0;
-    if (rec_listed(item.sb, item.page, item.group) || gave_up.exists(key)) return 1;
+    // A held slot stands for the parity page even where the record lists the stripe
+    if ((rec_listed(item.sb, item.page, item.group) || gave_up.exists(key)) && !held) return 1;
     if (!is_member(item.sb, die)) return 3;
     for (int unsigned p = 0; p < group_size(item.group); p++) begin
       int unsigned member = item.group * GroupWidth + p;
