@@ -529,25 +529,28 @@ Weaknesses
   is released at the erase
   (the next parity failure is held again) and that reads of the reopened
   superblock through reconstruction return its new data.
-- A held slot lives only in the parity unit. After any reset, also one that
-  follows the quiesce sequence, its stripe has no parity on NAND, and
-  neither the record's unprotected list nor the loaded table names it. A
-  read of that stripe that fails on NAND before GC relocates the superblock
-  is then rebuilt with the failed parity page and can return wrong data.
-  A fix needs the held stripe entered in its record's list at the save or
-  before the reset, and a read to prefer the held slot over the list while
-  the slot exists. No test covers it.
 - A stripe whose parity transfer fails four times is marked unprotected but
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
   reconstructed.
-- A superblock record lists at most 23 unprotected stripes. Past that every
-  stripe of the superblock is taken as unprotected, so a read that needs
-  reconstruction completes as uncorrectable also in a stripe whose parity
-  programmed. Each listed stripe closes its superblock early, so only stripes
-  already open at the first failure, rewrites and the summary row can still
-  be added, and no test reaches the limit at the top level. The
-  reconstruction unit bench covers a full list (``recon_random``).
+- The slot of an unprotected stripe waits for the read back of its record,
+  but the allocator's commit tracker ends that wait for every unprotected
+  slot of the superblock at the first read back of any record update that
+  lists one. With two unprotected stripes in one superblock, the second
+  stripe's slot can therefore be released before its own list entry is
+  written, and a read of that stripe that fails on NAND in the few DRAM
+  round trips between them would be rebuilt with a parity page that does
+  not match the stripe and could return wrong data. Matching
+  the read back to the slot (or to the row and group) would close it. No
+  test reaches this window.
+- A superblock record lists at most 23 unprotected stripes, a held stripe
+  included. Past that every stripe of the superblock is taken as
+  unprotected, so a read that needs reconstruction completes as
+  uncorrectable also in a stripe whose parity programmed. Each listed
+  stripe closes its superblock early, so only stripes already open at the
+  first failure, rewrites and the summary row can still be added, and no
+  test reaches the limit at the top level. The reconstruction unit bench
+  covers a full list (``recon_random``).
 - At the top level a parity transfer given up is tested on a member read
   whose first beat fails four times (``top_hz_flag_prompt``) and with every
   buffer read failing while the first stripe is summed
@@ -577,7 +580,8 @@ Weaknesses
   die failure loses its sectors on that die. The tag is per save, not per
   superblock, so an open superblock whose stripes all had parity is marked
   too when another one had an open stripe, and a superblock that closed
-  between the save and the reset is marked as well. Keeping the protected
+  between the save and the reset is marked as well. A held slot counts as a
+  waiting stripe here, although its stripe is already in its record's list. Keeping the protected
   stripes would need the last stripe whose parity was programmed, which only
   a record write at each parity program could give. A stripe opened after
   the save is not covered, which matters only where a map-cache write-back
