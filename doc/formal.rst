@@ -79,7 +79,8 @@ Proof                 Unit                         Method                     Re
                                                                                            time
 ===================== ============================ ========================== ============ ============
 ``meta``              ``mdn_meta_vc_buf`` and      k-induction, depth 1,      proved       15 s
-                      ``mdn_meta_table``           bitwuzla
+                      ``mdn_meta_table`` (with     bitwuzla
+                      ``mdn_meta_image``)
 ``alloc_issue``       ``mdn_alloc_issue``          k-induction, depth 2,      proved       8 s
                                                    bitwuzla
 ``gc_erase``          ``mdn_gc_scan`` and          k-induction, depth 4,      proved       18 s

@@ -4,15 +4,16 @@ Metadata unit (mdn_meta)
 ``mdn_meta`` keeps the superblock table, applies the valid-count changes of
 the map cache, grants superblock claims, streams the table to GC, and moves
 superblock records, P2L staging beats, summary pages and the table image
-between DRAM, the buffer and the table. It is built from six modules:
+between DRAM, the buffer and the table. It is built from seven modules:
 
 =================== ==========================================================
 Module              Job
 =================== ==========================================================
 ``mdn_meta``        Wiring, error collection and the error port
 ``mdn_meta_vc_buf`` Combining buffer for valid-count changes
-``mdn_meta_table``  Table RAM, read-modify-write pipeline, scan pointer, free
-                    count, table commands
+``mdn_meta_table``  Table RAM, read-modify-write pipeline, scan pointer
+``mdn_meta_image``  Table commands, image save and load, record marks of
+                    superblocks left open, free count
 ``mdn_meta_scan``   Scan output and the minimum tree of the free candidate
 ``mdn_meta_dram``   DRAM port: P2L beats and queries, records, retired bits
                     and the table image

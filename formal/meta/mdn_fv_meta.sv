@@ -351,7 +351,7 @@ module mdn_fv_meta
   assign stored_count = count_in(stored_word, watch_slot);
 
   // The table holds a count only once the initialization has written it
-  assign held_count = u_table.table_ready_q ? stored_count : '0;
+  assign held_count = u_table.u_image.table_ready_q ? stored_count : '0;
 
   // Count the LBAs mapped into the superblock in a tree of partial sums. Node n (1 to 31) is
   // the sum of nodes 2n and 2n+1, and nodes 32 to 63 are the LBAs. A change moves the nodes on
@@ -586,7 +586,7 @@ module mdn_fv_meta
         assert (u_table.scan_turn_q);
       end
       if (u_table.p1_valid_q || u_table.p2_valid_q) begin
-        assert (u_table.table_ready_q);
+        assert (u_table.u_image.table_ready_q);
       end
     end
   end
@@ -595,14 +595,14 @@ module mdn_fv_meta
   always_comb begin
     if (!first_q) begin
       if (!init_sent_q) begin
-        assert (u_table.tstate_q == T_IDLE && !u_table.table_ready_q);
-      end else if (!u_table.table_ready_q) begin
-        assert (u_table.tstate_q == T_DRAIN || u_table.tstate_q == T_INIT);
-        assert (u_table.cmd_q == TBL_INIT);
+        assert (u_table.u_image.tstate_q == T_IDLE && !u_table.u_image.table_ready_q);
+      end else if (!u_table.u_image.table_ready_q) begin
+        assert (u_table.u_image.tstate_q == T_DRAIN || u_table.u_image.tstate_q == T_INIT);
+        assert (u_table.u_image.cmd_q == TBL_INIT);
       end else begin
-        assert (u_table.tstate_q == T_IDLE);
+        assert (u_table.u_image.tstate_q == T_IDLE);
       end
-      if (u_table.tstate_q == T_INIT && watch_word < u_table.tptr_q) begin
+      if (u_table.u_image.tstate_q == T_INIT && watch_word < u_table.u_image.tptr_q) begin
         assert (stored_count == '0);
       end
     end

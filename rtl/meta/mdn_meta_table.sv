@@ -81,7 +81,6 @@ module mdn_meta_table
   localparam int unsigned SrcVc = 5;
   localparam int unsigned EntryBitsW = SbPerWord * SbEntryW;
   localparam int unsigned PadBitsW = SbWordW - EntryBitsW;
-  localparam int unsigned FreeCountW = BlockW + 1;
   localparam int unsigned RamFlopBits = 1024;
   localparam int unsigned MacroWords = 256;
   localparam int unsigned BulkWords = (SbWords * SbWordW <= RamFlopBits) ? 0 :
@@ -89,17 +88,6 @@ module mdn_meta_table
   localparam int unsigned TailWords = SbWords - BulkWords;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(SbWords - 1);
   localparam logic [EraseCountW-1:0] EraseCountMax = '1;
-  localparam int unsigned StateLsb = 4;
-  localparam int unsigned StateW = $bits(sb_state_e);
-  localparam sb_entry_t LeftOpenMask = '{
-      valid_count: '0,
-      erase_count: '0,
-      state: SB_FREE,
-      refresh: 1'b0,
-      fail_flag: 1'b0,
-      unprotected: 1'b0,
-      left_open: 1'b1
-  };
 
   logic active_q;
 
@@ -175,43 +163,18 @@ module mdn_meta_table
   logic [BlockW-1:0] sp1_base_q;
   logic scan_tree_busy;
 
-  // Free count
-  logic [FreeCountW-1:0] free_count_q;
-
-  // Table commands
-  table_state_e tstate_q;
-  table_cmd_e cmd_q;
-  logic table_ready_q;
-  logic table_done_q;
-  logic [WordIdxW-1:0] tptr_q;
-  logic tptr_last;
-  logic [FreeCountW-1:0] load_free_q;
-  logic [SlotIdxW-1:0] load_word_free;
-  sb_state_e load_state;
-  logic [SbWordW-1:0] load_word;
+  // Table commands and image transfer
+  table_state_e tstate;
+  logic table_ready;
+  logic [WordIdxW-1:0] tptr;
+  logic pipe_busy;
   logic save_rd;
-  logic save_pending_q;
-  logic save_full_q;
-  logic save_all_read_q;
-  logic img_load_start_q;
-  logic img_save_start_q;
-
-  // Save tags and record marks of superblocks left open
-  logic save_stripes_q;
-  logic [SbPerWord-1:0] save_tags;
-  logic [SbPerWord-1:0] load_tags;
-  logic load_open_q;
   logic mark_rd;
-  logic mark_pending_q;
-  logic mark_held_q;
-  logic mark_all_read_q;
-  logic mark_word_done;
-  logic [SbPerWord-1:0] mark_mask_q;
-  logic [BlockW-1:0] mark_base_q;
-  logic [SlotIdxW-1:0] mark_slot;
+  logic [SbWordW-1:0] load_word;
   logic mark_want;
   logic mark_push;
-  logic mark_done;
+  logic [BlockW-1:0] mark_base;
+  logic [SlotIdxW-1:0] mark_slot;
 
   // Hold every ready low until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,7 +258,7 @@ module mdn_meta_table
 
   always_comb begin
     if (mark_push) begin
-      retire_push_data = '{sb: mark_base_q + BlockW'(mark_slot), die: '0, left_open: 1'b1};
+      retire_push_data = '{sb: mark_base + BlockW'(mark_slot), die: '0, left_open: 1'b1};
     end else begin
       retire_push_data = '{sb: erased_i.block, die: erased_i.die, left_open: 1'b0};
     end
@@ -360,9 +323,9 @@ module mdn_meta_table
 
   // Share the port: writes first, then operations and scan in turn. The scan always takes the
   // cycle after an operation read, so two reads of one word never overlap a read-modify-write.
-  assign ops_enabled = table_ready_q && (tstate_q == T_IDLE);
+  assign ops_enabled = table_ready && (tstate == T_IDLE);
   assign op_can = l_valid_q && ops_enabled && !p2_valid_q;
-  assign scan_can = table_ready_q && (tstate_q == T_IDLE) && !p2_valid_q;
+  assign scan_can = table_ready && (tstate == T_IDLE) && !p2_valid_q;
   assign l_issue = op_can && (!scan_can || !scan_turn_q);
   assign scan_issue = scan_can && !l_issue;
 
@@ -504,21 +467,21 @@ module mdn_meta_table
       ram_we = 1'b1;
       ram_addr = p2_word_q;
       ram_wdata = p2_new_word;
-    end else if (tstate_q == T_INIT) begin
+    end else if (tstate == T_INIT) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = tptr_q;
-    end else if (tstate_q == T_LOAD) begin
+      ram_addr = tptr;
+    end else if (tstate == T_LOAD) begin
       ram_req = img_load_valid_i;
       ram_we = 1'b1;
-      ram_addr = tptr_q;
+      ram_addr = tptr;
       ram_wdata = load_word;
     end else if (save_rd) begin
       ram_req  = 1'b1;
-      ram_addr = tptr_q;
+      ram_addr = tptr;
     end else if (mark_rd) begin
       ram_req  = 1'b1;
-      ram_addr = tptr_q;
+      ram_addr = tptr;
     end else if (l_issue) begin
       ram_req  = 1'b1;
       ram_addr = l_word_q;
@@ -592,7 +555,7 @@ module mdn_meta_table
   end
 
   // Advance the scan pointer, restarting after every table command
-  assign scan_restart = (tstate_q == T_DRAIN);
+  assign scan_restart = (tstate == T_DRAIN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -645,267 +608,53 @@ module mdn_meta_table
       .busy_o           (scan_tree_busy)
   );
 
-  // Count free superblocks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_count_q <= '0;
-    end else if ((tstate_q == T_INIT) && tptr_last) begin
-      free_count_q <= FreeCountW'(NumBlocks);
-    end else if ((tstate_q == T_LOAD) && img_done_i) begin
-      free_count_q <= load_free_q;
-    end else if (p2_leaves_free) begin
-      free_count_q <= free_count_q - 1'b1;
-    end else if (p2_enters_free) begin
-      free_count_q <= free_count_q + 1'b1;
-    end
-  end
-
-  assign free_count_o = free_count_q;
-
-  // Settle the entries of a loaded word that a reset left in mid-operation. A relocation lost at
-  // the reset starts again from closed. An open superblock has no stream after the reset and no
-  // summary row, so it is kept open and marked left open.
-  always_comb begin
-    load_word = img_load_word_i;
-    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      sb_entry_t entry;
-      entry = sb_entry_t'(img_load_word_i[slot*SbEntryW+:SbEntryW]);
-      if (entry.state == SB_RELOCATING) begin
-        entry.state = SB_CLOSED;
-      end
-      if (entry.state == SB_OPEN) begin
-        entry.left_open = 1'b1;
-      end
-      load_word[slot*SbEntryW+:SbEntryW] = entry;
-    end
-    load_word[SbWordW-1:EntryBitsW] = PadBitsW'(load_tags);
-  end
-
-  // Count the free entries of a loaded word
-  always_comb begin
-    load_word_free = '0;
-    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      load_state = sb_state_e'(img_load_word_i[slot*SbEntryW+StateLsb+:$bits(sb_state_e)]);
-      if (((slot < LastWordSlots) || (tptr_q != LastWord)) && (load_state == SB_FREE)) begin
-        load_word_free = load_word_free + 1'b1;
-      end
-    end
-  end
-
-  // Tag the open entries of each saved word while a stripe waits for its parity, in the spare
-  // bits of the word. A superblock left open by an earlier load gets no new pages, so its tag
-  // was settled by that load.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      save_stripes_q <= 1'b0;
-    end else if (save_pending_q) begin
-      save_stripes_q <= stripes_open_i;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      save_tags[slot] = save_stripes_q &&
-          (sb_state_e'(ram_rdata[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
-          ((ram_rdata[slot*SbEntryW+:SbEntryW] & LeftOpenMask) == '0);
-    end
-  end
-
-  assign img_save_word_o = {PadBitsW'(save_tags), ram_rdata[EntryBitsW-1:0]};
-
-  // Keep the tags of a loaded word's open entries, leaving out the unused slots of the last word
-  always_comb begin
-    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      load_tags[slot] = img_load_word_i[EntryBitsW+slot] &&
-          (sb_state_e'(img_load_word_i[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
-          ((slot < LastWordSlots) || !tptr_last);
-    end
-  end
-
-  // Note whether a load has tagged entries, so that only then are records marked
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_open_q <= 1'b0;
-    end else if (tstate_q == T_DRAIN) begin
-      load_open_q <= 1'b0;
-    end else if ((tstate_q == T_LOAD) && img_load_valid_i && (load_tags != '0)) begin
-      load_open_q <= 1'b1;
-    end
-  end
-
-  // Mark the record of every tagged superblock, one table word at a time. The record's count goes
-  // above the list size, so that reconstruction takes each stripe as unprotected, because a
-  // stripe that was open at the reset has no parity on NAND.
-  assign mark_rd = (tstate_q == T_MARK) && !mark_held_q && !mark_all_read_q;
-  assign mark_want = (mark_mask_q != '0);
-  assign mark_push = mark_want && retire_push_ready;
-  assign mark_word_done = mark_held_q && !mark_pending_q && !mark_want;
-  assign mark_done = (tstate_q == T_MARK) && mark_all_read_q && !retire_valid_o &&
-                     !rec_write_busy_i;
-
-  always_comb begin
-    mark_slot = '0;
-    for (int slot = SbPerWord - 1; slot >= 0; slot--) begin
-      if (mark_mask_q[slot]) begin
-        mark_slot = SlotIdxW'(slot);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_pending_q <= 1'b0;
-      mark_held_q <= 1'b0;
-      mark_all_read_q <= 1'b0;
-      mark_mask_q <= '0;
-      mark_base_q <= '0;
-    end else begin
-      mark_pending_q <= mark_rd;
-      if (tstate_q != T_MARK) begin
-        mark_held_q <= 1'b0;
-        mark_all_read_q <= 1'b0;
-        mark_base_q <= '0;
-      end else if (mark_rd) begin
-        mark_held_q <= 1'b1;
-      end else if (mark_word_done) begin
-        mark_held_q <= 1'b0;
-        mark_all_read_q <= tptr_last;
-        mark_base_q <= mark_base_q + BlockW'(SbPerWord);
-      end
-      if (mark_pending_q) begin
-        mark_mask_q <= ram_rdata[EntryBitsW+:SbPerWord];
-      end else if (mark_push) begin
-        mark_mask_q <= mark_mask_q & ~(SbPerWord'(1) << mark_slot);
-      end
-    end
-  end
-
   // Run table commands once the scan pipeline is empty, so no old pass publishes afterwards
   assign scan_busy = sp1_valid_q || scan_tree_busy;
-  assign tptr_last = (tptr_q == LastWord);
-  assign save_rd   = (tstate_q == T_SAVE) && !save_all_read_q && !save_pending_q && !save_full_q;
+  assign pipe_busy = p1_valid_q || p2_valid_q || scan_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tstate_q <= T_IDLE;
-      cmd_q <= TBL_INIT;
-      table_ready_q <= 1'b0;
-      table_done_q <= 1'b0;
-      tptr_q <= '0;
-      load_free_q <= '0;
-      save_pending_q <= 1'b0;
-      save_full_q <= 1'b0;
-      save_all_read_q <= 1'b0;
-      img_load_start_q <= 1'b0;
-      img_save_start_q <= 1'b0;
-    end else begin
-      table_done_q <= 1'b0;
-      img_load_start_q <= 1'b0;
-      img_save_start_q <= 1'b0;
-      save_pending_q <= save_rd;
-      if (save_pending_q) begin
-        save_full_q <= 1'b1;
-      end else if (img_save_ready_i) begin
-        save_full_q <= 1'b0;
-      end
-      unique case (tstate_q)
-        T_IDLE: begin
-          if (table_cmd_valid_i) begin
-            cmd_q <= table_cmd_i;
-            tstate_q <= T_DRAIN;
-          end
-        end
-        T_DRAIN: begin
-          if (!p1_valid_q && !p2_valid_q && !scan_busy) begin
-            tptr_q <= '0;
-            load_free_q <= '0;
-            save_all_read_q <= 1'b0;
-            unique case (cmd_q)
-              TBL_INIT: begin
-                table_ready_q <= 1'b0;
-                tstate_q <= T_INIT;
-              end
-              TBL_LOAD: begin
-                table_ready_q <= 1'b0;
-                img_load_start_q <= 1'b1;
-                tstate_q <= T_LOAD;
-              end
-              TBL_SAVE: begin
-                img_save_start_q <= 1'b1;
-                tstate_q <= T_SAVE;
-              end
-              default: begin
-                table_done_q <= 1'b1;
-                tstate_q <= T_IDLE;
-              end
-            endcase
-          end
-        end
-        T_INIT: begin
-          tptr_q <= tptr_q + 1'b1;
-          if (tptr_last) begin
-            table_ready_q <= 1'b1;
-            table_done_q <= 1'b1;
-            tstate_q <= T_IDLE;
-          end
-        end
-        T_LOAD: begin
-          if (img_load_valid_i) begin
-            tptr_q <= tptr_q + 1'b1;
-            load_free_q <= load_free_q + FreeCountW'(load_word_free);
-          end
-          if (img_done_i && !img_error_i && load_open_q) begin
-            tptr_q   <= '0;
-            tstate_q <= T_MARK;
-          end else if (img_done_i) begin
-            table_ready_q <= !img_error_i;
-            table_done_q <= 1'b1;
-            tstate_q <= T_IDLE;
-          end
-        end
-        T_MARK: begin
-          if (mark_word_done) begin
-            tptr_q <= tptr_q + 1'b1;
-          end
-          if (mark_done) begin
-            table_ready_q <= 1'b1;
-            table_done_q <= 1'b1;
-            tstate_q <= T_IDLE;
-          end
-        end
-        T_SAVE: begin
-          if (save_rd) begin
-            tptr_q <= tptr_q + 1'b1;
-            save_all_read_q <= tptr_last;
-          end
-          if (img_done_i) begin
-            table_done_q <= 1'b1;
-            tstate_q <= T_IDLE;
-          end
-        end
-        default: begin
-          tstate_q <= T_IDLE;
-        end
-      endcase
-    end
-  end
+  // Table commands, image transfer, record marks and free count
+  mdn_meta_image u_image (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .table_cmd_valid_i  (table_cmd_valid_i),
+      .table_cmd_i        (table_cmd_i),
+      .table_busy_o       (table_busy_o),
+      .table_ready_o      (table_ready),
+      .table_done_o       (table_done_o),
+      .tstate_o           (tstate),
+      .tptr_o             (tptr),
+      .pipe_busy_i        (pipe_busy),
+      .save_rd_o          (save_rd),
+      .mark_rd_o          (mark_rd),
+      .load_word_o        (load_word),
+      .ram_rdata_i        (ram_rdata),
+      .mark_want_o        (mark_want),
+      .mark_push_o        (mark_push),
+      .mark_base_o        (mark_base),
+      .mark_slot_o        (mark_slot),
+      .retire_push_ready_i(retire_push_ready),
+      .retire_valid_i     (retire_valid_o),
+      .rec_write_busy_i   (rec_write_busy_i),
+      .stripes_open_i     (stripes_open_i),
+      .leaves_free_i      (p2_leaves_free),
+      .enters_free_i      (p2_enters_free),
+      .free_count_o       (free_count_o),
+      .img_load_start_o   (img_load_start_o),
+      .img_save_start_o   (img_save_start_o),
+      .img_load_valid_i   (img_load_valid_i),
+      .img_load_word_i    (img_load_word_i),
+      .img_save_valid_o   (img_save_valid_o),
+      .img_save_ready_i   (img_save_ready_i),
+      .img_save_word_o    (img_save_word_o),
+      .img_done_i         (img_done_i),
+      .img_error_i        (img_error_i)
+  );
 
-  // The RAM holds its read data until the next read, and none comes until the word is taken
-  assign img_save_valid_o = save_full_q;
-
-  assign img_load_start_o = img_load_start_q;
-  assign img_save_start_o = img_save_start_q;
-
-  assign table_busy_o = (tstate_q != T_IDLE);
-  assign table_ready_o = table_ready_q;
-  assign table_done_o = table_done_q;
+  assign table_ready_o = table_ready;
 
   `MDN_ASSERT_INIT(mdn_meta_table_fits, EntryBitsW <= SbWordW)
-  `MDN_ASSERT_INIT(mdn_meta_table_tag_room, PadBitsW >= SbPerWord)
   `MDN_ASSERT_INIT(mdn_meta_table_last_slots, LastWordSlots >= 1 && LastWordSlots <= SbPerWord)
   `MDN_ASSERT_INIT(mdn_meta_table_locate_range, NumBlocks <= 4096)
-  `MDN_ASSERT_INIT(mdn_meta_table_state_lsb, StateLsb == $bits(sb_entry_t)
-                   - ValidCountW - EraseCountW - $bits(sb_state_e))
 
   for (genvar port = 0; port < 2; port++) begin : gen_port_assert
     `MDN_ASSERT_HANDSHAKE(mdn_meta_claim_rsp, rsp_valid_vec[port], rsp_ready_vec[port],
@@ -918,21 +667,17 @@ module mdn_meta_table
 
   `MDN_ASSERT(mdn_meta_erased_range,
               erased_valid_i |-> {1'b0, erased_i.block} < (BlockW + 1)'(NumBlocks))
-  `MDN_ASSERT_HANDSHAKE(mdn_meta_img_save, img_save_valid_o, img_save_ready_i, img_save_word_o)
   `MDN_ASSERT(mdn_meta_no_rmw_overlap, l_issue |-> !p1_valid_q && !p2_valid_q)
   `MDN_ASSERT(mdn_meta_slot_range, p1_valid_q |-> p1_slot_q < SlotIdxW'(SbPerWord))
   `MDN_ASSERT(
       mdn_meta_locate_exact,
       l_valid_q |-> (l_word_first <= {1'b0, l_op_q.sb}) && ({1'b0, l_op_q.sb} < l_word_first + (BlockW + 1)'(SbPerWord)))
-  `MDN_ASSERT(mdn_meta_free_count_range, free_count_q <= FreeCountW'(NumBlocks))
   `MDN_ASSERT(mdn_meta_ops_idle_when_busy,
-              table_busy_o && (tstate_q != T_DRAIN) |-> !p1_valid_q && !p2_valid_q)
+              table_busy_o && (tstate != T_DRAIN) |-> !p1_valid_q && !p2_valid_q)
   `MDN_ASSERT_KNOWN(mdn_meta_free_known, {free_cand_valid_o, free_count_o, table_busy_o})
   `MDN_COVER(mdn_meta_cover_claim_refused, p2_valid_q && (p2_op_q.kind == OP_CLAIM) && !p2_granted)
-  `MDN_ASSERT(mdn_meta_mark_in_pass, mark_push |-> (tstate_q == T_MARK) && !erase_fail_accept)
+  `MDN_ASSERT(mdn_meta_mark_in_pass, mark_push |-> (tstate == T_MARK) && !erase_fail_accept)
   `MDN_ASSERT(mdn_meta_mark_range,
               mark_push |-> {1'b0, retire_push_data.sb} < (BlockW + 1)'(NumBlocks))
-  `MDN_ASSERT(mdn_meta_mark_not_ready, (tstate_q == T_MARK) |-> !table_ready_q)
-  `MDN_COVER(mdn_meta_cover_mark, mark_push)
 
 endmodule
