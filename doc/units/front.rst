@@ -23,7 +23,10 @@ File                      Contents
 ``mdn_front_lookups``     Lookups in flight, answers, host reads
 ``mdn_front_tagpipe``     Tag table, read unit completions, write counts
 ``mdn_front_cpl``         Write fence, completion queues and the port
-``mdn_front``             Read splitter, window search, routing, write completions
+``mdn_front_route``       Stage C routing, the hit, map and write queues, and
+                          the stamps of reads not yet looked up
+``mdn_front_done``        Write completions, one event for each tag of a page
+``mdn_front``             Read splitter, window search, wiring and error log
 ========================= =================================================
 
 Operation

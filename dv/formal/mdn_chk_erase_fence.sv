@@ -105,8 +105,9 @@ bind mdn_ftl mdn_chk_erase_fence u_chk_erase_fence (
     .table_cmd_valid_i(table_cmd_valid),
     .table_cmd_i(table_cmd),
     .table_done_i(u_meta.table_done_o),
-    .read_take_i(u_front.first_read_fire),
-    .stamp_next_i(u_front.lookup_stamp_valid ? u_front.lookup_stamp_head : stamp_next),
+    .read_take_i(u_front.u_route.first_read_fire),
+    .stamp_next_i(u_front.u_route.lookup_stamp_valid ? u_front.u_route.lookup_stamp_head :
+                                                       stamp_next),
     .stamp_oldest_i(stamp_oldest),
     .erase_fire_i(erase_valid && erase_ready),
     .erase_i(erase)

@@ -9,4 +9,6 @@ rtl/front/mdn_front_lookups.sv
 rtl/front/mdn_front_tagpipe.sv
 rtl/front/mdn_front_fence.sv
 rtl/front/mdn_front_cpl.sv
+rtl/front/mdn_front_route.sv
+rtl/front/mdn_front_done.sv
 rtl/front/mdn_front.sv

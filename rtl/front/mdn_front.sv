@@ -68,10 +68,6 @@ module mdn_front
     output err_entry_t err_o
 );
 
-  localparam int unsigned MapCountW = $clog2(MapQueueDepth + 1);
-  localparam int unsigned LookupStampDepth = 8;
-  localparam int unsigned WrCountW = $clog2(WrQueueDepth + 1);
-  localparam int unsigned HitCountW = $clog2(HitQueueDepth + 1);
 
   logic active_q;
 
@@ -111,12 +107,6 @@ module mdn_front
   logic read_accept;
   logic read_path_push;
   logic write_overlap;
-  logic lookup_stamp_ready;
-  logic lookup_stamp_valid;
-  logic [StampW-1:0] lookup_stamp_head;
-  logic [$clog2(LookupStampDepth+1)-1:0] lookup_stamp_count_unused;
-  logic first_read_fire;
-  logic [StampW-1:0] stamp_lookup_q;
   logic intake_empty;
   logic write_cmd_push;
   logic write_cmd_ready;
@@ -301,7 +291,7 @@ module mdn_front
   logic win_empty;
   logic trim_accept;
   logic [WinIdxW-1:0] trim_accept_idx;
-  wr_unit_t wr_queue_head;
+  logic [WinIdxW-1:0] wait_idx;
   logic wr_queue_valid;
 
   assign s_load = !s_valid_q || s_move;
@@ -355,7 +345,7 @@ module mdn_front
       .retire_write_idx_i(win_retire_idx_i),
       .retire_trim_i     (trim_accept),
       .retire_trim_idx_i (trim_accept_idx),
-      .wait_idx_i        (wr_queue_head.win),
+      .wait_idx_i        (wait_idx),
       .wait_o            (win_wait),
       .park_valid_o      (park_valid),
       .park_idx_o        (park_idx),
@@ -370,141 +360,64 @@ module mdn_front
   // Routing of searched units
   // ---------------------------------------------------------------------------
 
-  logic hit_queue_push;
-  logic hit_queue_ready;
-  rd_event_t hit_event;
-  logic map_queue_push;
-  logic map_queue_ready;
-  map_entry_t map_queue_entry;
-  logic c_map_ok;
-  map_entry_t c_map_entry;
-  logic wr_queue_push;
-  logic wr_queue_ready;
-  wr_unit_t wr_queue_entry;
-  logic c_wants_hit;
-  logic c_wants_map;
-  logic c_wants_wr;
-  logic c_lookup;
-  logic c_room;
   logic lookup_free;
-  logic c_hit;
-  logic [HandleW-1:0] write_queue_hit_handle;
+  logic lookup_alloc;
+  logic [TagW-1:0] trim_tag;
+  logic trim_cpl_ready;
+  logic map_queue_valid;
+  logic hit_queue_valid;
+  logic hit_queue_pop;
+  rd_event_t hit_queue_head;
 
-  // A hit in the write queue is younger than any hit in the window
-  assign c_hit = win_hit || write_queue_hit;
-  assign c_wants_hit = (c_q.kind == UK_READ) && c_hit;
-  assign c_lookup = (c_q.kind == UK_READ) && !c_hit;
-  assign c_wants_map = c_lookup || ((c_q.kind == UK_TRIM) && !win_blocked);
-  assign c_wants_wr = (c_q.kind == UK_WRITE) || (c_q.kind == UK_FLUSH);
-
-  // Released trims take the map queue ahead of the search stage
-  assign park_take = park_valid && map_queue_ready;
-  assign c_map_ok = map_queue_ready && !park_valid;
-
-  // Decide on the unit kind alone, so the window pick stays off the stall path
-  always_comb begin
-    case (c_q.kind)
-      UK_READ: c_room = hit_queue_ready && c_map_ok && lookup_free;
-      UK_TRIM: c_room = c_map_ok;
-      default: c_room = wr_queue_ready;
-    endcase
-  end
-
-  assign c_fire = c_valid_q && c_room;
-
-  // Stamps of reads accepted but not yet through stage C
-  // The erase fence waits only for reads that may have looked up an address, so a read held in
-  // stage C behind a write that waits for the allocator cannot hold an erase that frees space.
-  assign first_read_fire = c_fire && (c_q.kind == UK_READ) && (c_q.unit == '0);
-
-  mdn_fifo #(
-      .Width(StampW),
-      .Depth(LookupStampDepth)
-  ) u_lookup_stamps (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(read_accept),
-      .push_ready_o(lookup_stamp_ready),
-      .push_data_i (stamp_next_o),
-      .pop_valid_o (lookup_stamp_valid),
-      .pop_ready_i (first_read_fire),
-      .pop_data_o  (lookup_stamp_head),
-      .count_o     (lookup_stamp_count_unused)
+  mdn_front_route u_route (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .s_valid_i             (s_valid_q),
+      .s_kind_i              (s_q.kind),
+      .c_valid_i             (c_valid_q),
+      .c_i                   (c_q),
+      .c_fire_o              (c_fire),
+      .win_hit_i             (win_hit),
+      .win_hit_trim_i        (win_hit_trim),
+      .win_hit_handle_i      (win_hit_handle),
+      .win_blocked_i         (win_blocked),
+      .write_queue_hit_i     (write_queue_hit),
+      .write_queue_hit_trim_i(write_queue_hit_trim),
+      .write_queue_hit_base_i(write_queue_hit_base),
+      .park_valid_i          (park_valid),
+      .park_idx_i            (park_idx),
+      .park_lba_i            (park_lba),
+      .park_tag_i            (park_tag),
+      .park_take_o           (park_take),
+      .read_accept_i         (read_accept),
+      .stamp_next_i          (stamp_next_o),
+      .stamp_lookup_o        (stamp_lookup_o),
+      .hit_queue_valid_o     (hit_queue_valid),
+      .hit_queue_pop_i       (hit_queue_pop),
+      .hit_queue_head_o      (hit_queue_head),
+      .lookup_free_i         (lookup_free),
+      .lookup_alloc_o        (lookup_alloc),
+      .map_req_valid_o       (map_req_valid_o),
+      .map_req_ready_i       (map_req_ready_i),
+      .map_req_o             (map_req_o),
+      .trim_cpl_ready_i      (trim_cpl_ready),
+      .trim_accept_o         (trim_accept),
+      .trim_accept_idx_o     (trim_accept_idx),
+      .trim_tag_o            (trim_tag),
+      .map_queue_valid_o     (map_queue_valid),
+      .wr_unit_valid_o       (wr_unit_valid_o),
+      .wr_unit_ready_i       (wr_unit_ready_i),
+      .wr_unit_o             (wr_unit_o),
+      .win_wait_i            (win_wait),
+      .wait_idx_o            (wait_idx),
+      .wr_queue_valid_o      (wr_queue_valid),
+      .wr_credit_o           (wr_credit)
   );
-
-  // Publish the oldest read not yet looked up, or the next stamp when every read has been
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stamp_lookup_q <= '0;
-    end else begin
-      stamp_lookup_q <= lookup_stamp_valid ? lookup_stamp_head : stamp_next_o;
-    end
-  end
-
-  assign stamp_lookup_o = stamp_lookup_q;
-
-  // Form the handle of a queued write from its first handle less its first LBA
-  assign write_queue_hit_handle = write_queue_hit_base + c_q.lba[HandleW-1:0];
-
-  always_comb begin
-    hit_event = '0;
-    hit_event.tag = c_q.tag;
-    hit_event.unit = c_q.unit;
-    if (write_queue_hit) begin
-      hit_event.loc = write_queue_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
-      hit_event.handle = write_queue_hit_trim ? '0 : write_queue_hit_handle;
-    end else begin
-      hit_event.loc = win_hit_trim ? LOC_UNMAPPED : LOC_WRITE;
-      hit_event.handle = win_hit_trim ? '0 : win_hit_handle;
-    end
-  end
-
-  always_comb begin
-    c_map_entry.trim = (c_q.kind == UK_TRIM);
-    c_map_entry.lba  = c_q.lba;
-    if (c_q.kind == UK_TRIM) begin
-      c_map_entry.ctx = {c_q.tag, TrimCtxPadW'(0), c_q.win};
-    end else begin
-      c_map_entry.ctx = {c_q.tag, c_q.unit};
-    end
-  end
-
-  always_comb begin
-    map_queue_entry = c_map_entry;
-    if (park_take) begin
-      map_queue_entry.trim = 1'b1;
-      map_queue_entry.lba  = park_lba;
-      map_queue_entry.ctx  = {park_tag, TrimCtxPadW'(0), park_idx};
-    end
-  end
-
-  assign map_queue_push = park_take || (c_fire && c_wants_map);
-  assign hit_queue_push = c_fire && c_wants_hit;
-
-  always_comb begin
-    wr_queue_entry = '0;
-    wr_queue_entry.tag = c_q.tag;
-    if (c_q.kind == UK_FLUSH) begin
-      wr_queue_entry.kind = WU_FLUSH;
-    end else begin
-      wr_queue_entry.kind = WU_DATA;
-      wr_queue_entry.lba = c_q.lba;
-      wr_queue_entry.handle = c_q.handle;
-      wr_queue_entry.win = c_q.win;
-    end
-  end
-
-  assign wr_queue_push = c_fire && c_wants_wr;
 
   // ---------------------------------------------------------------------------
   // Map cache requests and answers
   // ---------------------------------------------------------------------------
 
-  logic map_queue_valid;
-  map_entry_t map_queue_head;
-  logic [MapCountW-1:0] map_queue_count_unused;
-  logic map_accept;
-  logic trim_cpl_ready;
   logic trim_cpl_push;
   logic lookup_cpl_valid;
   logic lookup_cpl_ready;
@@ -513,38 +426,6 @@ module mdn_front
   logic [30:0] lookup_info;
   logic lookups_empty;
 
-  mdn_fifo #(
-      .Width($bits(map_entry_t)),
-      .Depth(MapQueueDepth)
-  ) u_map_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(map_queue_push),
-      .push_ready_o(map_queue_ready),
-      .push_data_i (map_queue_entry),
-      .pop_valid_o (map_queue_valid),
-      .pop_ready_i (map_accept),
-      .pop_data_o  (map_queue_head),
-      .count_o     (map_queue_count_unused)
-  );
-
-  // A trim is offered only while its completion has room
-  assign map_req_valid_o = map_queue_valid && (!map_queue_head.trim || trim_cpl_ready);
-
-  always_comb begin
-    map_req_o = '0;
-    map_req_o.op = map_queue_head.trim ? MAP_UPDATE : MAP_LOOKUP;
-    map_req_o.src = MSRC_FRONT;
-    map_req_o.ctx = map_queue_head.ctx;
-    map_req_o.lba = map_queue_head.lba;
-    map_req_o.new_entry = map_queue_head.trim ? L2pUnmapped : '0;
-  end
-  assign map_accept = map_req_valid_o && map_req_ready_i;
-
-  // A trim unit leaves the window when its update is accepted
-  assign trim_accept = map_accept && map_queue_head.trim;
-  assign trim_accept_idx = map_queue_head.ctx[WinIdxW-1:0];
-
   // Every lookup holds an entry until its answer is used, so answers are always taken
   assign map_rsp_ready_o = active_q;
 
@@ -552,7 +433,7 @@ module mdn_front
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .free_valid_o  (lookup_free),
-      .alloc_i       (c_fire && c_lookup),
+      .alloc_i       (lookup_alloc),
       .alloc_tag_i   (c_q.tag),
       .alloc_unit_i  (c_q.unit),
       .alloc_handle_i(c_q.handle),
@@ -574,10 +455,6 @@ module mdn_front
   // Read unit completions and unit counters
   // ---------------------------------------------------------------------------
 
-  logic hit_queue_valid;
-  logic hit_queue_pop;
-  rd_event_t hit_queue_head;
-  logic [HitCountW-1:0] hit_queue_count_unused;
   logic rd_valid;
   logic rd_pop;
   rd_cpl_entry_t rd_head;
@@ -597,20 +474,6 @@ module mdn_front
   logic fence_flush;
   logic [TagW-1:0] fence_tag;
 
-  mdn_fifo #(
-      .Width($bits(rd_event_t)),
-      .Depth(HitQueueDepth)
-  ) u_hit_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(hit_queue_push),
-      .push_ready_o(hit_queue_ready),
-      .push_data_i (hit_event),
-      .pop_valid_o (hit_queue_valid),
-      .pop_ready_i (hit_queue_pop),
-      .pop_data_o  (hit_queue_head),
-      .count_o     (hit_queue_count_unused)
-  );
 
   mdn_front_tagpipe u_tagpipe (
       .clk_i            (clk_i),
@@ -652,7 +515,7 @@ module mdn_front
 
   // Trim units count when the map cache takes their update
   assign slot_done[SlotPortTrim] = trim_accept;
-  assign slot_tag[SlotPortTrim] = map_queue_head.ctx[MapCtxW-1-:TagW];
+  assign slot_tag[SlotPortTrim] = trim_tag;
   assign slot_uncorr[SlotPortTrim] = 1'b0;
   assign trim_cpl_push = trim_accept && (!slot_found[SlotPortTrim] || slot_last[SlotPortTrim]);
   assign slot_unused_uncorr = slot_prev_uncorr[SlotPortTrim];
@@ -674,108 +537,23 @@ module mdn_front
   );
 
   // ---------------------------------------------------------------------------
-  // Write units to the allocator
-  // ---------------------------------------------------------------------------
-
-  logic [WrCountW-1:0] wr_queue_count;
-  logic [1:0] wr_units_ahead;
-
-  // Count write units and flush markers in stages S and C
-  assign wr_units_ahead = 2'(s_valid_q && ((s_q.kind == UK_WRITE) || (s_q.kind == UK_FLUSH))) +
-      2'(c_valid_q && c_wants_wr);
-  assign wr_credit = (32'(wr_queue_count) + 32'(wr_units_ahead)) < WrQueueDepth;
-
-  mdn_fifo #(
-      .Width($bits(wr_unit_t)),
-      .Depth(WrQueueDepth)
-  ) u_wr_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wr_queue_push),
-      .push_ready_o(wr_queue_ready),
-      .push_data_i (wr_queue_entry),
-      .pop_valid_o (wr_queue_valid),
-      .pop_ready_i (wr_unit_valid_o && wr_unit_ready_i),
-      .pop_data_o  (wr_queue_head),
-      .count_o     (wr_queue_count)
-  );
-
-  // A write that follows an older trim of its LBA waits for the trim to leave
-  assign wr_unit_valid_o = wr_queue_valid && ((wr_queue_head.kind == WU_FLUSH) || !win_wait);
-  assign wr_unit_o = wr_queue_head;
-
-  // ---------------------------------------------------------------------------
   // Write completions
   // ---------------------------------------------------------------------------
 
-  logic done_valid_q;
-  wr_done_kind_e done_kind_q;
-  logic [SectorsPerPage-1:0][TagW-1:0] done_tags_q;
-  logic [SectorsPerPage-1:0] done_left_q;
-  logic [SectorsPerPage-1:0] done_left_next;
-  logic [SectorW-1:0] done_sector;
-  logic [SectorsPerPage-1:0] done_group;
-  logic [PageUnitsW-1:0] done_units;
-  logic [TagW-1:0] done_tag;
-  logic done_fire;
+  logic done_busy;
 
-  assign wr_done_ready_o = active_q && !done_valid_q;
-
-  // Find the lowest sector not yet counted
-  always_comb begin
-    done_sector = '0;
-    for (int s = SectorsPerPage - 1; s >= 0; s--) begin
-      if (done_left_q[s]) begin
-        done_sector = SectorW'(s);
-      end
-    end
-  end
-
-  // Count every sector of its tag in one event
-  assign done_tag = done_tags_q[done_sector];
-
-  always_comb begin
-    done_units = '0;
-    for (int s = 0; s < SectorsPerPage; s++) begin
-      done_group[s] = done_left_q[s] && (done_tags_q[s] == done_tag);
-      done_units = done_units + PageUnitsW'(done_group[s]);
-    end
-  end
-
-  assign done_left_next = done_left_q & ~done_group;
-  assign done_fire = done_valid_q && wr_event_ready;
-
-  assign wr_event_valid = done_valid_q;
-  assign wr_event.flush = (done_kind_q == WD_FLUSH);
-  assign wr_event.tag = done_tag;
-  assign wr_event.unit_count = done_units;
-
-  // A flush marker comes back with its tag in sector 0
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_kind_q  <= WD_UNITS;
-      done_tags_q  <= '0;
-      done_left_q  <= '0;
-    end else begin
-      if (wr_done_valid_i && wr_done_ready_o) begin
-        done_kind_q <= wr_done_i.kind;
-        done_tags_q <= wr_done_i.tag;
-        if (wr_done_i.kind == WD_FLUSH) begin
-          done_valid_q <= 1'b1;
-          done_left_q  <= SectorsPerPage'(1);
-        end else begin
-          done_valid_q <= (wr_done_i.mask != '0);
-          done_left_q  <= wr_done_i.mask;
-        end
-      end else if (done_fire) begin
-        done_left_q <= done_left_next;
-        if (done_left_next == '0) begin
-          done_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
+  mdn_front_done u_done (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active_q),
+      .wr_done_valid_i(wr_done_valid_i),
+      .wr_done_ready_o(wr_done_ready_o),
+      .wr_done_i      (wr_done_i),
+      .event_valid_o  (wr_event_valid),
+      .event_ready_i  (wr_event_ready),
+      .event_o        (wr_event),
+      .busy_o         (done_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Completion port
@@ -796,7 +574,7 @@ module mdn_front
       .stamp_oldest_i  (stamp_oldest_o),
       .trim_push_i     (trim_cpl_push),
       .trim_ready_o    (trim_cpl_ready),
-      .trim_tag_i      (map_queue_head.ctx[MapCtxW-1-:TagW]),
+      .trim_tag_i      (trim_tag),
       .err_push_i      (intake_log),
       .err_ready_o     (err_cpl_ready),
       .err_i           (err_cpl),
@@ -871,7 +649,7 @@ module mdn_front
 
   assign idle_d = intake_empty && !split_active && write_queue_empty && !s_valid_q && !c_valid_q && win_empty &&
       !map_queue_valid && lookups_empty && !wr_queue_valid && !hit_queue_valid && tagpipe_empty && cpl_empty &&
-      !done_valid_q && slots_empty;
+      !done_busy && slots_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -897,28 +675,17 @@ module mdn_front
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MDN_ASSERT_HANDSHAKE(mdn_front_map_req, map_req_valid_o, map_req_ready_i, map_req_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_front_wr_unit, wr_unit_valid_o, wr_unit_ready_i, wr_unit_o)
-  `MDN_ASSERT(mdn_front_lookup_stamp_room, read_accept |-> lookup_stamp_ready)
-  `MDN_ASSERT(mdn_front_lookup_stamp_known, first_read_fire |-> lookup_stamp_valid)
   `MDN_ASSERT_HANDSHAKE(mdn_front_err, err_valid_o, err_ready_i, err_o)
   `MDN_ASSERT_KNOWN(mdn_front_map_rsp_valid_known, map_rsp_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_wr_done_valid_known, wr_done_valid_i)
   `MDN_ASSERT_KNOWN(mdn_front_retire_known, win_retire_valid_i)
   `MDN_ASSERT(mdn_front_log_one, !(intake_log && lookup_log))
-  `MDN_ASSERT(mdn_front_wr_credit, c_valid_q && c_wants_wr |-> wr_queue_ready)
   `MDN_ASSERT(mdn_front_read_ahead_write, read_fire |-> !write_queue_fire)
   `MDN_ASSERT(mdn_front_read_queue_op,
               cmd_valid |-> (cmd_head.op == HOST_READ) || (cmd_head.op == HOST_TRIM))
   `MDN_COVER(mdn_front_window_stall,
              write_queue_unit_valid && write_queue_needs_win && !win_free_valid)
   `MDN_COVER(mdn_front_read_past_write, read_fire && write_queue_unit_valid && !write_queue_ready)
-  `MDN_COVER(mdn_front_queue_hit_write,
-             c_fire && c_wants_hit && write_queue_hit && !write_queue_hit_trim)
-  `MDN_COVER(mdn_front_queue_hit_trim,
-             c_fire && c_wants_hit && write_queue_hit && write_queue_hit_trim)
-  `MDN_COVER(mdn_front_trim_parked, park_take)
   `MDN_COVER(mdn_front_log_drop, log_new && !log_take)
-  `MDN_COVER(mdn_front_page_one_tag, done_fire && (done_units == PageUnitsW'(SectorsPerPage)))
 
 endmodule
