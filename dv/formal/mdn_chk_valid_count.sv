@@ -317,6 +317,6 @@ bind mdn_ftl mdn_chk_valid_count u_chk_valid_count (
     .p2_word_i(u_meta.u_table.p2_word_q),
     .p2_slot_i(u_meta.u_table.p2_slot_q),
     .p2_old_i(u_meta.u_table.p2_old),
-    .table_ready_i(u_meta.u_table.table_ready_q),
+    .table_ready_i(u_meta.u_table.u_image.table_ready_q),
     .scan_turn_i(u_meta.u_table.scan_turn_q)
 );
