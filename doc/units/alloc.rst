@@ -12,11 +12,16 @@ goes through one record engine.
 ========================= ====================================================
 Module                    Job
 ========================= ====================================================
-``mdn_alloc``             Port mapping, credits, slot, query and summary port
-                          sharing, error entry holding register
+``mdn_alloc``             Credits, shared stages, error entry holding
+                          register
+``mdn_alloc_streams``     The two streams, port mapping, pad requests, slot,
+                          query and summary port sharing
 ``mdn_alloc_stream``      Stream state, page buffer, pad triggers, summary
-                          row, rewrite queue with staged LBAs,
-                          per-superblock program counts
+                          row
+``mdn_alloc_rewrite``     Rewrite queue of a stream with the staged LBAs of
+                          its entries
+``mdn_alloc_close``       Per-superblock program counts of a stream, its
+                          closing entries and their closes
 ``mdn_alloc_walk``        Member scan at open and the walk over data positions
 ``mdn_alloc_rec``         Claims, record reads and writes, rotation counter
 ``mdn_alloc_issue``       Shared issue stage, XOR sequence numbers and the

@@ -157,17 +157,6 @@ module mdn_alloc
 
   logic active_q;
 
-  // Stream inputs
-  alloc_unit_t host_unit;
-  alloc_unit_t gc_unit;
-  logic host_unit_ready;
-  logic gc_unit_ready;
-  logic host_allow;
-  logic gc_pad_q;
-  logic gc_pad_pulse;
-  logic [1:0] stripe_pad_q;
-  logic [1:0] stripe_pad_pulse;
-
   // Slot release through commit tracking
   logic cpl_free_valid;
   logic cpl_free_ready;
@@ -181,47 +170,21 @@ module mdn_alloc
   logic [NumStreams-1:0] open_done;
   logic [BlockW-1:0] rec_open_sb;
   logic [NumDies-1:0] rec_open_member;
-  logic [1:0][NumDies-1:0] open_member;
   logic [GroupPosW-1:0] rec_open_rotation;
   logic [NumStreams-1:0] close_req;
   alloc_close_t [NumStreams-1:0] close_info;
   logic [NumStreams-1:0] close_done;
-  logic [NumStreams-1:0] want_slot;
-  logic [NumStreams-1:0] slot_grant;
-  logic [NumStreams-1:0] slot_asks;
+  stream_e slot_take_stream;
   logic gc_order_full;
   logic host_sb_wait;
-  logic slot_prio_q;
   logic [NumStreams-1:0] page_valid;
   logic [NumStreams-1:0] page_ready;
   alloc_page_t [NumStreams-1:0] page;
   logic [NumStreams-1:0] rewrite_valid;
   logic [NumStreams-1:0] rewrite_ready;
   alloc_rewrite_t rewrite;
-  logic [NumStreams-1:0] query_valid;
-  logic [NumStreams-1:0] query_ready;
-  logic [NumStreams-1:0][PageSeqW-1:0] query_seq;
-  logic [NumStreams-1:0] answer_valid;
-  logic [NumStreams-1:0] sum_valid;
-  logic [NumStreams-1:0] sum_ready;
-  summary_req_t [NumStreams-1:0] sum;
-  logic [NumStreams-1:0] sum_done;
-  logic [NumStreams-1:0] done_valid;
-  logic [NumStreams-1:0] clear_acc;
   logic [NumStreams-1:0] stream_idle;
-  logic [NumStreams-1:0] unit_waiting;
-  logic [NumStreams-1:0] pad_page_evt;
-  logic pad_evt_extra_q;
 
-  // Shared query and summary ports, one request in flight each
-  logic query_lock_q;
-  logic query_wait_q;
-  logic query_sel_q;
-  logic query_sel;
-  logic sum_lock_q;
-  logic sum_wait_q;
-  logic sum_sel_q;
-  logic sum_sel;
 
   // Completion and issue signals
   logic done_any;
@@ -257,12 +220,11 @@ module mdn_alloc
 
   // Credits
   logic throttle;
+  logic host_allow;
   logic [CreditW-1:0] credit_q;
   logic credit_use;
 
   // Outputs and inputs with no use here
-  logic unused_gc_flush_valid;
-  logic [TagW-1:0] unused_gc_flush_tag;
   logic unused_claim_rsp_ready;
   logic unused_rec_rsp_ready;
   logic unused_in;
@@ -288,22 +250,6 @@ module mdn_alloc
     end
   end
 
-  // Map the port units onto stream units
-  always_comb begin
-    host_unit = '0;
-    host_unit.lba = wr_unit_i.lba;
-    host_unit.handle = wr_unit_i.handle;
-    host_unit.tag = wr_unit_i.tag;
-    host_unit.aux = EntryW'(wr_unit_i.win);
-    gc_unit = '0;
-    gc_unit.lba = gc_unit_i.lba;
-    gc_unit.handle = gc_unit_i.handle;
-    gc_unit.aux = gc_unit_i.source;
-    gc_unit.lost = gc_unit_i.lost;
-  end
-
-  assign wr_unit_ready_o = active_q && host_unit_ready;
-  assign gc_unit_ready_o = active_q && gc_unit_ready;
 
   // Consume one credit per host unit while free space is low
   assign throttle = (free_count_i <= cfg_i.gc_threshold);
@@ -324,233 +270,83 @@ module mdn_alloc
                          (wr_unit_i.kind == WU_DATA);
   assign sb_wait_o = active_q && host_sb_wait;
 
-  // Take the pad requests on their rising edges
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gc_pad_q <= 1'b0;
-      stripe_pad_q <= '0;
-    end else begin
-      gc_pad_q <= gc_pad_req_i;
-      stripe_pad_q <= stripe_pad_req_i;
-    end
-  end
-
-  assign gc_pad_pulse = gc_pad_req_i && !gc_pad_q;
-  assign stripe_pad_pulse = stripe_pad_req_i & ~stripe_pad_q;
-  assign close_req_ready_o = active_q;
-
-  mdn_alloc_stream #(
-      .Stream(STREAM_HOST)
-  ) u_host (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .unit_valid_i      (wr_unit_valid_i && active_q),
-      .unit_ready_o      (host_unit_ready),
-      .unit_i            (host_unit),
-      .unit_flush_i      (wr_unit_i.kind == WU_FLUSH),
-      .unit_allow_i      (host_allow),
-      .pad_req_i         (pad_req_i),
-      .stripe_pad_i      (stripe_pad_pulse[STREAM_HOST]),
-      .quiesce_hold_i    (1'b0),
-      .flush_done_valid_o(flush_done_valid),
-      .flush_done_ready_i(flush_done_ready),
-      .flush_tag_o       (flush_tag),
-      .close_die_valid_i (close_req_valid_i && close_req_ready_o),
-      .close_die_i       (close_req_die_i),
-      .member_failed_i   (open_failed_o[STREAM_HOST]),
-      .unprot_close_i    (unprot_close[STREAM_HOST]),
-      .unprot_sb_i       (unprot_stripe.sb),
-      .open_req_o        (open_req[STREAM_HOST]),
-      .open_done_i       (open_done[STREAM_HOST]),
-      .open_sb_i         (rec_open_sb),
-      .open_member_i     (rec_open_member),
-      .open_rotation_i   (rec_open_rotation),
-      .close_req_o       (close_req[STREAM_HOST]),
-      .close_o           (close_info[STREAM_HOST]),
-      .close_done_i      (close_done[STREAM_HOST]),
-      .slot_want_o       (want_slot[STREAM_HOST]),
-      .slot_grant_i      (slot_grant[STREAM_HOST]),
-      .slot_i            (slot_i),
-      .page_valid_o      (page_valid[STREAM_HOST]),
-      .page_ready_i      (page_ready[STREAM_HOST]),
-      .page_o            (page[STREAM_HOST]),
-      .rewrite_valid_i   (rewrite_valid[STREAM_HOST]),
-      .rewrite_ready_o   (rewrite_ready[STREAM_HOST]),
-      .rewrite_i         (rewrite),
-      .query_valid_o     (query_valid[STREAM_HOST]),
-      .query_ready_i     (query_ready[STREAM_HOST]),
-      .query_seq_o       (query_seq[STREAM_HOST]),
-      .answer_valid_i    (answer_valid[STREAM_HOST]),
-      .answer_i          (p2l_answer_i),
-      .sum_valid_o       (sum_valid[STREAM_HOST]),
-      .sum_ready_i       (sum_ready[STREAM_HOST]),
-      .sum_o             (sum[STREAM_HOST]),
-      .sum_done_i        (sum_done[STREAM_HOST]),
-      .done_valid_i      (done_valid[STREAM_HOST]),
-      .done_sb_i         (done_sb),
-      .done_kind_i       (done_kind),
-      .done_fail_i       (done_fail),
-      .done_set_i        (done_set),
-      .done_seq_i        (done_seq),
-      .clear_acc_i       (clear_acc[STREAM_HOST]),
-      .clear_sb_i        (clear_sb),
-      .open_valid_o      (open_valid_o[STREAM_HOST]),
-      .open_sb_o         (open_sb_o[STREAM_HOST]),
-      .open_member_o     (open_member[STREAM_HOST]),
-      .idle_o            (stream_idle[STREAM_HOST]),
-      .unit_waiting_o    (unit_waiting[STREAM_HOST]),
-      .evt_pad_page_o    (pad_page_evt[STREAM_HOST])
+  // Streams, their inputs and the ports they share
+  mdn_alloc_streams #(
+      .NumStreams(NumStreams)
+  ) u_streams (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .active_i           (active_q),
+      .wr_unit_valid_i    (wr_unit_valid_i),
+      .wr_unit_ready_o    (wr_unit_ready_o),
+      .wr_unit_i          (wr_unit_i),
+      .host_allow_i       (host_allow),
+      .pad_req_i          (pad_req_i),
+      .gc_unit_valid_i    (gc_unit_valid_i),
+      .gc_unit_ready_o    (gc_unit_ready_o),
+      .gc_unit_i          (gc_unit_i),
+      .gc_pad_req_i       (gc_pad_req_i),
+      .gc_feed_idle_i     (gc_feed_idle_i),
+      .stripe_pad_req_i   (stripe_pad_req_i),
+      .close_req_valid_i  (close_req_valid_i),
+      .close_req_ready_o  (close_req_ready_o),
+      .close_req_die_i    (close_req_die_i),
+      .die_failed_mask_i  (die_failed_mask_i),
+      .unprot_close_i     (unprot_close),
+      .unprot_sb_i        (unprot_stripe.sb),
+      .open_req_o         (open_req),
+      .open_done_i        (open_done),
+      .rec_open_sb_i      (rec_open_sb),
+      .rec_open_member_i  (rec_open_member),
+      .rec_open_rotation_i(rec_open_rotation),
+      .close_req_o        (close_req),
+      .close_o            (close_info),
+      .close_done_i       (close_done),
+      .slot_want_o        (slot_want_o),
+      .slot_valid_i       (slot_valid_i),
+      .slot_i             (slot_i),
+      .slot_take_o        (slot_take_o),
+      .slot_take_stream_o (slot_take_stream),
+      .gc_order_full_i    (gc_order_full),
+      .page_valid_o       (page_valid),
+      .page_ready_i       (page_ready),
+      .page_o             (page),
+      .rewrite_valid_i    (rewrite_valid),
+      .rewrite_ready_o    (rewrite_ready),
+      .rewrite_i          (rewrite),
+      .p2l_query_valid_o  (p2l_query_valid_o),
+      .p2l_query_ready_i  (p2l_query_ready_i),
+      .p2l_query_o        (p2l_query_o),
+      .p2l_answer_valid_i (p2l_answer_valid_i),
+      .p2l_answer_ready_o (p2l_answer_ready_o),
+      .p2l_answer_i       (p2l_answer_i),
+      .p2l_pending_i      (p2l_pending),
+      .sum_req_valid_o    (sum_req_valid_o),
+      .sum_req_ready_i    (sum_req_ready_i),
+      .sum_req_o          (sum_req_o),
+      .sum_done_valid_i   (sum_done_valid_i),
+      .sum_done_ready_o   (sum_done_ready_o),
+      .done_any_i         (done_any),
+      .done_stream_i      (done_stream),
+      .done_sb_i          (done_sb),
+      .done_kind_i        (done_kind),
+      .done_fail_i        (done_fail),
+      .done_set_i         (done_set),
+      .done_seq_i         (done_seq),
+      .clear_any_i        (clear_any),
+      .clear_stream_i     (clear_stream),
+      .clear_sb_i         (clear_sb),
+      .flush_done_valid_o (flush_done_valid),
+      .flush_done_ready_i (flush_done_ready),
+      .flush_tag_o        (flush_tag),
+      .open_valid_o       (open_valid_o),
+      .open_sb_o          (open_sb_o),
+      .open_failed_o      (open_failed_o),
+      .stream_idle_o      (stream_idle),
+      .evt_pad_page_o     (evt_pad_page_o)
   );
 
-  mdn_alloc_stream #(
-      .Stream(STREAM_GC)
-  ) u_gc (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .unit_valid_i      (gc_unit_valid_i && active_q),
-      .unit_ready_o      (gc_unit_ready),
-      .unit_i            (gc_unit),
-      .unit_flush_i      (1'b0),
-      .unit_allow_i      (1'b1),
-      .pad_req_i         (1'b0),
-      .stripe_pad_i      (gc_pad_pulse || stripe_pad_pulse[STREAM_GC]),
-      .quiesce_hold_i    (!gc_feed_idle_i),
-      .flush_done_valid_o(unused_gc_flush_valid),
-      .flush_done_ready_i(1'b0),
-      .flush_tag_o       (unused_gc_flush_tag),
-      .close_die_valid_i (close_req_valid_i && close_req_ready_o),
-      .close_die_i       (close_req_die_i),
-      .member_failed_i   (open_failed_o[STREAM_GC]),
-      .unprot_close_i    (unprot_close[STREAM_GC]),
-      .unprot_sb_i       (unprot_stripe.sb),
-      .open_req_o        (open_req[STREAM_GC]),
-      .open_done_i       (open_done[STREAM_GC]),
-      .open_sb_i         (rec_open_sb),
-      .open_member_i     (rec_open_member),
-      .open_rotation_i   (rec_open_rotation),
-      .close_req_o       (close_req[STREAM_GC]),
-      .close_o           (close_info[STREAM_GC]),
-      .close_done_i      (close_done[STREAM_GC]),
-      .slot_want_o       (want_slot[STREAM_GC]),
-      .slot_grant_i      (slot_grant[STREAM_GC]),
-      .slot_i            (slot_i),
-      .page_valid_o      (page_valid[STREAM_GC]),
-      .page_ready_i      (page_ready[STREAM_GC]),
-      .page_o            (page[STREAM_GC]),
-      .rewrite_valid_i   (rewrite_valid[STREAM_GC]),
-      .rewrite_ready_o   (rewrite_ready[STREAM_GC]),
-      .rewrite_i         (rewrite),
-      .query_valid_o     (query_valid[STREAM_GC]),
-      .query_ready_i     (query_ready[STREAM_GC]),
-      .query_seq_o       (query_seq[STREAM_GC]),
-      .answer_valid_i    (answer_valid[STREAM_GC]),
-      .answer_i          (p2l_answer_i),
-      .sum_valid_o       (sum_valid[STREAM_GC]),
-      .sum_ready_i       (sum_ready[STREAM_GC]),
-      .sum_o             (sum[STREAM_GC]),
-      .sum_done_i        (sum_done[STREAM_GC]),
-      .done_valid_i      (done_valid[STREAM_GC]),
-      .done_sb_i         (done_sb),
-      .done_kind_i       (done_kind),
-      .done_fail_i       (done_fail),
-      .done_set_i        (done_set),
-      .done_seq_i        (done_seq),
-      .clear_acc_i       (clear_acc[STREAM_GC]),
-      .clear_sb_i        (clear_sb),
-      .open_valid_o      (open_valid_o[STREAM_GC]),
-      .open_sb_o         (open_sb_o[STREAM_GC]),
-      .open_member_o     (open_member[STREAM_GC]),
-      .idle_o            (stream_idle[STREAM_GC]),
-      .unit_waiting_o    (unit_waiting[STREAM_GC]),
-      .evt_pad_page_o    (pad_page_evt[STREAM_GC])
-  );
-
-  // Offer free slots to the streams in turn
-  assign slot_asks[STREAM_HOST] = want_slot[STREAM_HOST];
-  assign slot_asks[STREAM_GC] = want_slot[STREAM_GC] && !gc_order_full;
-  assign slot_want_o = (slot_asks != '0);
-  always_comb begin
-    slot_grant = '0;
-    if (slot_valid_i) begin
-      if (slot_asks == 2'b11) begin
-        slot_grant[slot_prio_q] = 1'b1;
-      end else begin
-        slot_grant = slot_asks;
-      end
-    end
-  end
-  assign slot_take_o = (slot_grant != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_prio_q <= 1'b0;
-    end else if (slot_take_o) begin
-      slot_prio_q <= !slot_grant[1];
-    end
-  end
-
-  // Share the P2L query port, one query in flight. A new query waits for the beat in the
-  // issue stage, which may belong to the failed page itself.
-  assign query_sel = query_lock_q ? query_sel_q : !query_valid[STREAM_HOST];
-  assign p2l_query_valid_o = !query_wait_q && query_valid[query_sel] &&
-                             (query_lock_q || !p2l_pending);
-  assign p2l_query_o.stream = stream_e'(query_sel);
-  assign p2l_query_o.page_seq = query_seq[query_sel];
-  assign query_ready[STREAM_HOST] = p2l_query_valid_o && p2l_query_ready_i && !query_sel;
-  assign query_ready[STREAM_GC] = p2l_query_valid_o && p2l_query_ready_i && query_sel;
-  assign p2l_answer_ready_o = active_q;
-  assign answer_valid[STREAM_HOST] = p2l_answer_valid_i && active_q && query_wait_q && !query_sel_q;
-  assign answer_valid[STREAM_GC] = p2l_answer_valid_i && active_q && query_wait_q && query_sel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_lock_q <= 1'b0;
-      query_wait_q <= 1'b0;
-      query_sel_q  <= 1'b0;
-    end else begin
-      if (p2l_query_valid_o) begin
-        query_sel_q  <= query_sel;
-        query_lock_q <= !p2l_query_ready_i;
-        if (p2l_query_ready_i) begin
-          query_wait_q <= 1'b1;
-        end
-      end
-      if (p2l_answer_valid_i && query_wait_q) begin
-        query_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  // Share the summary port, one copy in flight
-  assign sum_sel = sum_lock_q ? sum_sel_q : !sum_valid[STREAM_HOST];
-  assign sum_req_valid_o = !sum_wait_q && sum_valid[sum_sel];
-  assign sum_req_o = sum[sum_sel];
-  assign sum_ready[STREAM_HOST] = !sum_wait_q && sum_req_ready_i && !sum_sel;
-  assign sum_ready[STREAM_GC] = !sum_wait_q && sum_req_ready_i && sum_sel;
-  assign sum_done_ready_o = active_q;
-  assign sum_done[STREAM_HOST] = sum_done_valid_i && active_q && sum_wait_q && !sum_sel_q;
-  assign sum_done[STREAM_GC] = sum_done_valid_i && active_q && sum_wait_q && sum_sel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_lock_q <= 1'b0;
-      sum_wait_q <= 1'b0;
-      sum_sel_q  <= 1'b0;
-    end else begin
-      if (sum_req_valid_o) begin
-        sum_sel_q  <= sum_sel;
-        sum_lock_q <= !sum_req_ready_i;
-        if (sum_req_ready_i) begin
-          sum_wait_q <= 1'b1;
-        end
-      end
-      if (sum_done_valid_i && sum_wait_q) begin
-        sum_wait_q <= 1'b0;
-      end
-    end
-  end
 
   mdn_alloc_rec u_rec (
       .clk_i            (clk_i),
@@ -633,8 +429,6 @@ module mdn_alloc
       .lost_info_o       (lost_err_info)
   );
 
-  assign clear_acc[STREAM_HOST] = clear_any && (clear_stream == STREAM_HOST);
-  assign clear_acc[STREAM_GC] = clear_any && (clear_stream == STREAM_GC);
   assign map_rsp_ready_o = active_q;
 
   mdn_alloc_cpl u_cpl (
@@ -719,7 +513,7 @@ module mdn_alloc
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .take_i        (slot_take_o),
-      .take_stream_i (slot_grant[STREAM_GC] ? STREAM_GC : STREAM_HOST),
+      .take_stream_i (slot_take_stream),
       .take_slot_i   (slot_i),
       .issue_i       (prog_valid_o && prog_ready_i),
       .issue_desc_i  (prog_o),
@@ -746,8 +540,6 @@ module mdn_alloc
       .gc_committed_o(gc_committed_o),
       .gc_order_full_o(gc_order_full)
   );
-  assign done_valid[STREAM_HOST] = done_any && (done_stream == STREAM_HOST);
-  assign done_valid[STREAM_GC] = done_any && (done_stream == STREAM_GC);
 
   // Take a lost rewrite only in a cycle that nothing else logs, because its source waits
   assign lost_err_ready = !rec_err_valid && !cpl_err_valid && (!err_valid_q || err_ready_i);
@@ -780,8 +572,7 @@ module mdn_alloc
   assign err_o = err_q;
 
   // Map responses carry nothing the streams need, so they are taken and dropped
-  assign unused_in = ^{unused_gc_flush_valid, unused_gc_flush_tag, unused_claim_rsp_ready,
-                       unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i, unit_waiting,
+  assign unused_in = ^{unused_claim_rsp_ready, unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i,
                        erased_i.die, erased_i.ok};
 
   // Status and events
@@ -801,33 +592,10 @@ module mdn_alloc
   assign opened_valid_o = |open_done;
   assign opened_member_o = rec_open_member;
 
-  // Flag placing superblocks whose members hold a failed die
-  assign open_failed_o[STREAM_HOST] = (open_member[STREAM_HOST] & die_failed_mask_i) != '0;
-  assign open_failed_o[STREAM_GC] = (open_member[STREAM_GC] & die_failed_mask_i) != '0;
-
-  // Carry the second of two same-cycle pad events to the next cycle, because the event port
-  // counts one per cycle. A stream places at most every second cycle, so one extra is enough.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pad_evt_extra_q <= 1'b0;
-    end else begin
-      pad_evt_extra_q <= (pad_page_evt == 2'b11) || (pad_evt_extra_q && pad_page_evt != '0);
-    end
-  end
-
-  assign evt_pad_page_o = (pad_page_evt != '0) || pad_evt_extra_q;
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_err, err_valid_o, err_ready_i, err_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_alloc_query, p2l_query_valid_o, p2l_query_ready_i, p2l_query_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_alloc_sum, sum_req_valid_o, sum_req_ready_i, sum_req_o)
-  `MDN_ASSERT(mdn_alloc_slot_take_offered, slot_take_o |-> slot_valid_i)
-  `MDN_ASSERT(mdn_alloc_answer_expected, p2l_answer_valid_i |-> query_wait_q)
-  `MDN_ASSERT(mdn_alloc_sum_done_expected, sum_done_valid_i |-> sum_wait_q)
-  `MDN_ASSERT(mdn_alloc_open_distinct, open_valid_o == 2'b11 |-> open_sb_o[0] != open_sb_o[1])
-  `MDN_ASSERT(mdn_alloc_no_ready_in_reset_unit, !active_q |-> !wr_unit_ready_o && !gc_unit_ready_o)
   `MDN_ASSERT(mdn_alloc_xor_window_host, xor_ahead[STREAM_HOST] <= XorWindow)
   `MDN_ASSERT(mdn_alloc_xor_window_gc, xor_ahead[STREAM_GC] <= XorWindow)
-  `MDN_ASSERT(mdn_alloc_pad_evt_room, !(pad_evt_extra_q && pad_page_evt == 2'b11))
 
   // Keep a slot waiting for its record flag only when the completion stage writes that flag
   for (genvar s = 0; s < NumSlots; s++) begin : g_unprot_logged
@@ -836,7 +604,6 @@ module mdn_alloc
   end
 
   `MDN_COVER(mdn_alloc_cover_err_overflow, err_overflow_q)
-  `MDN_COVER(mdn_alloc_cover_pad_evt_both, pad_page_evt == 2'b11)
   `MDN_ASSERT_KNOWN(mdn_alloc_wr_unit_valid_known, wr_unit_valid_i)
   `MDN_ASSERT_KNOWN(mdn_alloc_gc_unit_valid_known, gc_unit_valid_i)
 

@@ -96,8 +96,6 @@ module mdn_alloc_stream
   localparam logic [PageW-1:0] LastRowIdx = PageW'(LastRow);
   localparam logic [HandleW-1:0] StreamHandleOffset = HandleW'(Stream * SummarySetHandles);
   localparam int unsigned FillW = 3;
-  localparam int unsigned RewriteIdxW = $clog2(RewriteQueueDepth);
-  localparam int unsigned RewriteCountW = $clog2(RewriteQueueDepth + 1);
 
   stream_state_e state_q;
   logic [BlockW-1:0] sb_q;
@@ -136,33 +134,20 @@ module mdn_alloc_stream
   alloc_page_t out_q;
 
   // Outstanding work of the open and the closing superblock
-  logic [OutCountW-1:0] cur_out_q;
-  logic [OutCountW-1:0] cur_data_q;
-  logic [OutCountW-1:0] old_data_q;
-  logic [StagingGuardSeqs-1:0] cur_low_q;
-  logic [StagingGuardSeqs-1:0][OldLowW-1:0] old_low_q;
-  logic [OutCountW-1:0] cur_rw_q;
-  logic [ClosingSlots-1:0] cls_valid_q;
-  alloc_close_t [ClosingSlots-1:0] cls_q;
-  logic [ClosingSlots-1:0][OutCountW-1:0] cls_out_q;
-  logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw_q;
-  logic close_active_q;
-  logic close_sel_q;
-  logic cur_held_q;
-  logic held_hit;
+  logic [OutCountW-1:0] cur_out;
+  logic [OutCountW-1:0] cur_rw;
+  logic [ClosingSlots-1:0][OutCountW-1:0] cls_out;
+  logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw;
+  logic [ClosingSlots-1:0] cls_valid;
+  logic [OutCountW-1:0] old_data;
+  logic [StagingGuardSeqs-1:0][OldLowW-1:0] old_low;
   logic [BlockW-1:0] held_sb;
-  logic [ClosingSlots-1:0] cls_held_hit;
 
-  // Rewrite queue with the staged LBAs of its entries
-  alloc_rewrite_t [RewriteQueueDepth-1:0] rw_entry_q;
-  logic [RewriteQueueDepth-1:0][SectorsPerPage-1:0][LbaW-1:0] rw_lba_q;
-  logic [RewriteQueueDepth-1:0] rw_unknown_q;
-  logic answer_blank;
-  logic [RewriteIdxW-1:0] rw_head_q;
-  logic [RewriteIdxW-1:0] rw_tail_q;
-  logic [RewriteCountW-1:0] rw_count_q;
-  logic [RewriteCountW-1:0] rw_fetched_q;
-  logic query_sent_q;
+  // Rewrite queue head
+  alloc_rewrite_t rw_head;
+  logic [SectorsPerPage-1:0][LbaW-1:0] rw_head_lba;
+  logic rw_head_unknown;
+  logic rw_fetching;
 
   logic walk_ready;
   logic [NumDies-1:0] walk_member;
@@ -182,7 +167,6 @@ module mdn_alloc_stream
   logic rw_valid;
   logic rw_lba_valid;
   logic rw_pop;
-  logic [RewriteIdxW-1:0] rw_fetch_idx;
   logic rw_push;
   logic rw_pending;
   logic rw_pending_old;
@@ -216,29 +200,6 @@ module mdn_alloc_stream
   logic rw_any;
   logic [SectorsPerPage-1:0] fill_mask;
   alloc_page_t page_next;
-  logic [1:0] cur_inc;
-  logic cur_dec;
-  logic data_inc;
-  logic data_dec;
-  logic cur_data_dec;
-  logic old_data_dec;
-  logic [StagingGuardSeqs-1:0] issue_low;
-  logic [StagingGuardSeqs-1:0] done_low;
-  logic [StagingGuardSeqs-1:0] push_low;
-  logic [StagingGuardSeqs-1:0] cur_low_next;
-  logic [ClosingSlots-1:0] cls_dec;
-  logic [ClosingSlots-1:0] cls_ready;
-  logic cls_free;
-  logic cls_free_idx;
-  logic cur_rw_inc;
-  logic [ClosingSlots-1:0] cls_rw_inc;
-  logic cur_rw_dec;
-  logic [ClosingSlots-1:0] cls_rw_dec;
-  logic [OutCountW-1:0] cur_out_next;
-  logic [OutCountW-1:0] cur_data_next;
-  logic [OutCountW-1:0] cur_rw_next;
-  logic [ClosingSlots-1:0][OutCountW-1:0] cls_out_next;
-  logic [ClosingSlots-1:0][OutCountW-1:0] cls_rw_next;
   logic close_hit;
   logic fail_hit;
   logic unprot_hit;
@@ -265,61 +226,31 @@ module mdn_alloc_stream
       .jump_i       (walk_jump)
   );
 
-  // Queue failed pages in order. Entries from the head up to the fetch index have their LBAs.
-  assign rewrite_ready_o = (rw_count_q != RewriteCountW'(RewriteQueueDepth));
-  assign rw_push = rewrite_valid_i && rewrite_ready_o;
-  assign rw_valid = (rw_count_q != '0);
-  assign rw_lba_valid = (rw_fetched_q != '0);
-  assign rw_fetch_idx = rw_head_q + RewriteIdxW'(rw_fetched_q);
+  // Queue failed pages in order and fetch their staged LBAs
+  mdn_alloc_rewrite u_rewrite (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rewrite_valid_i(rewrite_valid_i),
+      .rewrite_ready_o(rewrite_ready_o),
+      .rewrite_i      (rewrite_i),
+      .query_valid_o  (query_valid_o),
+      .query_ready_i  (query_ready_i),
+      .query_seq_o    (query_seq_o),
+      .answer_valid_i (answer_valid_i),
+      .answer_i       (answer_i),
+      .push_o         (rw_push),
+      .pop_i          (rw_pop),
+      .valid_o        (rw_valid),
+      .lba_valid_o    (rw_lba_valid),
+      .fetching_o     (rw_fetching),
+      .head_o         (rw_head),
+      .head_lba_o     (rw_head_lba),
+      .head_unknown_o (rw_head_unknown),
+      .held_sb_o      (held_sb)
+  );
+
   assign rw_any = rw_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rw_entry_q <= '0;
-      rw_lba_q <= '0;
-      rw_unknown_q <= '0;
-      rw_head_q <= '0;
-      rw_tail_q <= '0;
-      rw_count_q <= '0;
-      rw_fetched_q <= '0;
-      query_sent_q <= 1'b0;
-    end else begin
-      if (rw_push) begin
-        rw_entry_q[rw_tail_q] <= rewrite_i;
-        rw_tail_q <= rw_tail_q + 1'b1;
-      end
-      if (rw_pop) begin
-        rw_head_q <= rw_head_q + 1'b1;
-      end
-      rw_count_q <= rw_count_q + RewriteCountW'(rw_push) - RewriteCountW'(rw_pop);
-
-      // Fetch the staged LBAs of each entry as soon as it arrives
-      if (query_valid_o && query_ready_i) begin
-        query_sent_q <= 1'b1;
-      end
-      // Keep no LBA of a beat that could not be read, so nothing maps a wrong one
-      if (answer_valid_i) begin
-        query_sent_q <= 1'b0;
-        rw_lba_q[rw_fetch_idx] <= answer_i.error ? '1 : answer_i.lba;
-        rw_unknown_q[rw_fetch_idx] <= answer_i.error || answer_blank;
-      end
-      rw_fetched_q <= rw_fetched_q + RewriteCountW'(answer_valid_i) - RewriteCountW'(rw_pop);
-    end
-  end
-
-  // Treat a real unit staged as all ones as unknown. Only an unmapped rewrite stages one, and
-  // it may fail again.
-  always_comb begin
-    answer_blank = 1'b0;
-    for (int s = 0; s < SectorsPerPage; s++) begin
-      if (rw_entry_q[rw_fetch_idx].unit_mask[s] && (answer_i.lba[s] == '1)) begin
-        answer_blank = 1'b1;
-      end
-    end
-  end
-
-  assign query_valid_o = (rw_fetched_q != rw_count_q) && !query_sent_q;
-  assign query_seq_o = rw_entry_q[rw_fetch_idx].page_seq;
 
   // Staging is one area per stream indexed by page_seq, so a new superblock would overwrite
   // the beats of an older one. Place no page that writes a beat while an older superblock
@@ -336,9 +267,9 @@ module mdn_alloc_stream
   assign rw_pending = rewrite_valid_i && !rw_push;
   assign rw_pending_old = rw_pending && !(cur_active && rewrite_i.addr.block == sb_q);
   assign staging_low = (page_seq_q < PageSeqW'(StagingGuardSeqs));
-  assign old_data_hit = staging_low ? (old_low_q[page_seq_q[StagingGuardW-1:0]] != '0) :
-                                      (old_data_q != OutCountW'(rw_pending_old));
-  assign staging_busy = old_data_hit || (rw_fetched_q != rw_count_q) ||
+  assign old_data_hit = staging_low ? (old_low[page_seq_q[StagingGuardW-1:0]] != '0) :
+                                      (old_data != OutCountW'(rw_pending_old));
+  assign staging_busy = old_data_hit || rw_fetching ||
                         (rw_pending && rewrite_i.page_seq == page_seq_q);
   assign cur_active = (state_q == StScan) || (state_q == StRun) || (state_q == StHandoff);
 
@@ -422,14 +353,14 @@ module mdn_alloc_stream
     end else if (cand_rewrite) begin
       page_next.kind = PK_DATA;
       page_next.rewrite = 1'b1;
-      page_next.unmapped = rw_unknown_q[rw_head_q];
-      page_next.pool_idx = rw_entry_q[rw_head_q].pool_idx;
-      page_next.fail_addr = rw_entry_q[rw_head_q].addr;
+      page_next.unmapped = rw_head_unknown;
+      page_next.pool_idx = rw_head.pool_idx;
+      page_next.fail_addr = rw_head.addr;
       page_next.p2l_en = 1'b1;
-      page_next.unit_mask = rw_entry_q[rw_head_q].unit_mask;
-      page_next.handle = rw_entry_q[rw_head_q].handle;
-      page_next.tag = rw_entry_q[rw_head_q].tag;
-      page_next.lba = rw_lba_q[rw_head_q];
+      page_next.unit_mask = rw_head.unit_mask;
+      page_next.handle = rw_head.handle;
+      page_next.tag = rw_head.tag;
+      page_next.lba = rw_head_lba;
     end else if (cand_data) begin
       page_next.kind = PK_DATA;
       page_next.p2l_en = 1'b1;
@@ -618,8 +549,8 @@ module mdn_alloc_stream
 
   // Hold the flush completion once reached, because the summary row may start behind it
   assign flush_reached = flush_q && !stripe_pad_q && count_q == '0 && !rw_any &&
-                         !out_valid_q && cur_out_q == '0 && cur_rw_q == '0 &&
-                         cls_out_q == '0 && cls_rw_q == '0;
+                         !out_valid_q && cur_out == '0 && cur_rw == '0 &&
+                         cls_out == '0 && cls_rw == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -669,131 +600,43 @@ module mdn_alloc_stream
   assign sum_o.handle_base = cfg_i.summary_handle_base + StreamHandleOffset +
                              HandleW'({sum_idx_q[0], 2'b00});
 
-  // Count programs and rewrites per superblock, and the data programs of older ones
-  assign cur_inc = (page_valid_o && page_ready_i) ? 2'd1 + 2'(out_q.final_page) : 2'd0;
-  assign cur_dec = done_valid_i && cur_active && done_sb_i == sb_q;
-  // A failed data page leaves the data counts when its rewrite is queued, which comes before
-  // its completion is reported
-  assign data_inc = page_valid_o && page_ready_i && (out_q.kind == PK_DATA);
-  assign data_dec = done_valid_i && (done_kind_i == PK_DATA) && !done_fail_i;
-  assign cur_data_dec = (data_dec && cur_dec) || cur_rw_inc;
-  assign old_data_dec = (data_dec && !cur_dec) || (rw_push && !cur_rw_inc);
-  assign cur_rw_inc = rw_push && cur_active && rewrite_i.addr.block == sb_q;
-  assign cur_rw_dec = clear_acc_i && cur_active && clear_sb_i == sb_q;
-  assign cur_out_next = cur_out_q + OutCountW'(cur_inc) - OutCountW'(cur_dec);
-  assign cur_data_next = cur_data_q + OutCountW'(data_inc) - OutCountW'(cur_data_dec);
-
-  // Track the data pages at the lowest page_seq values one by one
-  always_comb begin
-    for (int s = 0; s < StagingGuardSeqs; s++) begin
-      issue_low[s] = data_inc && (out_q.page_seq == PageSeqW'(s));
-      done_low[s] = data_dec && (done_seq_i == PageSeqW'(s));
-      push_low[s] = rw_push && (rewrite_i.page_seq == PageSeqW'(s));
-      cur_low_next[s] = (cur_low_q[s] || issue_low[s]) &&
-                        !((done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc));
-    end
-  end
-  assign cur_rw_next = cur_rw_q + OutCountW'(cur_rw_inc) - OutCountW'(cur_rw_dec);
-
-  always_comb begin
-    cls_free = 1'b0;
-    cls_free_idx = 1'b0;
-    for (int c = ClosingSlots - 1; c >= 0; c--) begin
-      cls_dec[c] = done_valid_i && cls_valid_q[c] && done_sb_i == cls_q[c].sb && !cur_dec;
-      cls_rw_inc[c] = rw_push && cls_valid_q[c] && rewrite_i.addr.block == cls_q[c].sb &&
-                      !cur_rw_inc;
-      cls_rw_dec[c] = clear_acc_i && cls_valid_q[c] && clear_sb_i == cls_q[c].sb && !cur_rw_dec;
-      cls_out_next[c] = cls_out_q[c] - OutCountW'(cls_dec[c]);
-      cls_rw_next[c] = cls_rw_q[c] + OutCountW'(cls_rw_inc[c]) - OutCountW'(cls_rw_dec[c]);
-      cls_ready[c] = cls_valid_q[c] && cls_out_q[c] == '0 && cls_rw_q[c] == '0;
-      if (!cls_valid_q[c]) begin
-        cls_free = 1'b1;
-        cls_free_idx = 1'(c);
-      end
-    end
-  end
-
-  assign handoff  = (state_q == StHandoff) && cls_free;
-
-  // A failed page whose staged beat could not be read keeps its units mapped to it, so its
-  // superblock closes held and GC never relocates or erases it
-  assign held_hit = answer_valid_i && answer_i.error;
-  assign held_sb  = rw_entry_q[rw_fetch_idx].addr.block;
-  always_comb begin
-    for (int c = 0; c < ClosingSlots; c++) begin
-      cls_held_hit[c] = held_hit && cls_valid_q[c] && cls_q[c].sb == held_sb;
-    end
-  end
-
   // Move a finished superblock to a closing entry, which closes once its work is done
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_out_q <= '0;
-      cur_data_q <= '0;
-      old_data_q <= '0;
-      cur_low_q <= '0;
-      old_low_q <= '0;
-      cur_rw_q <= '0;
-      cls_valid_q <= '0;
-      cls_q <= '0;
-      cls_out_q <= '0;
-      cls_rw_q <= '0;
-      close_active_q <= 1'b0;
-      close_sel_q <= 1'b0;
-      cur_held_q <= 1'b0;
-    end else begin
-      if (held_hit && cur_active && held_sb == sb_q) begin
-        cur_held_q <= 1'b1;
-      end
-      for (int c = 0; c < ClosingSlots; c++) begin
-        if (cls_held_hit[c]) begin
-          cls_q[c].held <= 1'b1;
-        end
-      end
-      cur_out_q  <= cur_out_next;
-      cur_data_q <= cur_data_next;
-      old_data_q <= old_data_q - OutCountW'(old_data_dec);
-      cur_low_q  <= cur_low_next;
-      for (int s = 0; s < StagingGuardSeqs; s++) begin
-        old_low_q[s] <= old_low_q[s] -
-            OldLowW'((done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc));
-      end
-      cur_rw_q  <= cur_rw_next;
-      cls_out_q <= cls_out_next;
-      cls_rw_q  <= cls_rw_next;
-      if (handoff) begin
-        cls_valid_q[cls_free_idx] <= 1'b1;
-        cls_q[cls_free_idx].sb <= sb_q;
-        cls_q[cls_free_idx].summary_row <= sum_row_q;
-        cls_q[cls_free_idx].data_pages <= data_pages_q;
-        cls_q[cls_free_idx].held <= cur_held_q || (held_hit && held_sb == sb_q);
-        cur_held_q <= 1'b0;
-        cls_out_q[cls_free_idx] <= cur_out_next;
-        cls_rw_q[cls_free_idx] <= cur_rw_next;
-        cur_out_q <= '0;
-        cur_data_q <= '0;
-        old_data_q <= old_data_q + cur_data_next - OutCountW'(old_data_dec);
-        cur_low_q <= '0;
-        for (int s = 0; s < StagingGuardSeqs; s++) begin
-          old_low_q[s] <= old_low_q[s] + OldLowW'(cur_low_next[s]) -
-              OldLowW'((done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc));
-        end
-        cur_rw_q <= '0;
-      end
-      if (close_active_q) begin
-        if (close_done_i) begin
-          close_active_q <= 1'b0;
-          cls_valid_q[close_sel_q] <= 1'b0;
-        end
-      end else if (cls_ready != '0) begin
-        close_active_q <= 1'b1;
-        close_sel_q <= !cls_ready[0];
-      end
-    end
-  end
+  mdn_alloc_close u_close (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cur_active_i  (cur_active),
+      .open_sb_i     (sb_q),
+      .sum_row_i     (sum_row_q),
+      .data_pages_i  (data_pages_q),
+      .handoff_wait_i(state_q == StHandoff),
+      .handoff_o     (handoff),
+      .page_valid_i  (page_valid_o),
+      .page_ready_i  (page_ready_i),
+      .page_i        (out_q),
+      .rw_push_i     (rw_push),
+      .rewrite_i     (rewrite_i),
+      .answer_valid_i(answer_valid_i),
+      .answer_i      (answer_i),
+      .held_sb_i     (held_sb),
+      .done_valid_i  (done_valid_i),
+      .done_sb_i     (done_sb_i),
+      .done_kind_i   (done_kind_i),
+      .done_fail_i   (done_fail_i),
+      .done_seq_i    (done_seq_i),
+      .clear_acc_i   (clear_acc_i),
+      .clear_sb_i    (clear_sb_i),
+      .close_req_o   (close_req_o),
+      .close_o       (close_o),
+      .close_done_i  (close_done_i),
+      .cur_out_o     (cur_out),
+      .cur_rw_o      (cur_rw),
+      .cls_out_o     (cls_out),
+      .cls_rw_o      (cls_rw),
+      .cls_valid_o   (cls_valid),
+      .old_data_o    (old_data),
+      .old_low_o     (old_low)
+  );
 
-  assign close_req_o = close_active_q;
-  assign close_o = cls_q[close_sel_q];
   assign open_req_o = (state_q == StOpen);
 
   // Status
@@ -803,48 +646,20 @@ module mdn_alloc_stream
   assign open_sb_o = sb_q;
   assign open_member_o = walk_member;
   assign unit_waiting_o = (count_q != '0);
-  assign idle_o = (count_q == '0) && !rw_any && !out_valid_q && cur_out_q == '0 &&
-                  cur_rw_q == '0 && cls_out_q == '0 && cls_rw_q == '0 && !flush_q &&
+  assign idle_o = (count_q == '0) && !rw_any && !out_valid_q && cur_out == '0 &&
+                  cur_rw == '0 && cls_out == '0 && cls_rw == '0 && !flush_q &&
                   !stripe_pad_q && !close_early_q && !sum_mode_q && (state_q != StHandoff) &&
-                  (cls_valid_q == '0);
+                  (cls_valid == '0);
   assign evt_pad_page_o = place && cand_data && !cand_summary && !cand_rewrite && !page_full;
 
-  assign unused_in = ^{cfg_i, close_die_i};
+  assign unused_in = ^{cfg_i, close_die_i, rw_head};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_page, page_valid_o, page_ready_i, page_o)
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_sum, sum_valid_o, sum_ready_i, sum_o)
-  `MDN_ASSERT_HANDSHAKE(mdn_alloc_stream_query, query_valid_o, query_ready_i, query_seq_o)
-  `MDN_ASSERT(mdn_alloc_stream_done_matches, done_valid_i |-> cur_dec || cls_dec != '0)
-  `MDN_ASSERT(mdn_alloc_stream_clear_matches, clear_acc_i |-> cur_rw_dec || cls_rw_dec != '0)
-  `MDN_ASSERT(mdn_alloc_stream_rewrite_matches, rw_push |-> cur_rw_inc || cls_rw_inc != '0)
-  `MDN_ASSERT(mdn_alloc_stream_one_closing_match, $onehot0(cls_dec) && $onehot0(cls_rw_dec))
-  `MDN_ASSERT(mdn_alloc_stream_no_underflow, !(cur_dec && cur_out_q == '0 && cur_inc == '0))
-  `MDN_ASSERT(mdn_alloc_stream_data_within, cur_data_q <= cur_out_q)
-  `MDN_ASSERT(mdn_alloc_stream_old_data_no_underflow, !(old_data_dec && old_data_q == '0))
-  `MDN_ASSERT(mdn_alloc_stream_cur_data_no_underflow,
-              !(cur_data_dec && cur_data_q == '0 && !data_inc))
-  `MDN_ASSERT(mdn_alloc_stream_pending_counted, rw_pending_old |-> old_data_q != '0)
-  `MDN_ASSERT(mdn_alloc_stream_low_within_old, old_low_q != '0 |-> old_data_q != '0)
-  for (genvar s = 0; s < StagingGuardSeqs; s++) begin : g_low_checks
-    `MDN_ASSERT(mdn_alloc_stream_low_issue_once, issue_low[s] |-> !cur_low_q[s])
-    `MDN_ASSERT(
-        mdn_alloc_stream_low_cur_counted,
-        (done_low[s] && cur_dec) || (push_low[s] && cur_rw_inc) |-> cur_low_q[s] || issue_low[s])
-    `MDN_ASSERT(mdn_alloc_stream_low_old_counted,
-                (done_low[s] && !cur_dec) || (push_low[s] && !cur_rw_inc) |-> old_low_q[s] != '0)
-    `MDN_ASSERT(mdn_alloc_stream_low_old_range, old_low_q[s] <= OldLowW'(ClosingSlots))
-  end
-  `MDN_COVER(mdn_alloc_stream_cover_low_place, place && !cand_summary && old_data_q != '0)
-  `MDN_ASSERT(mdn_alloc_stream_old_data_closing, old_data_q != '0 |-> cls_valid_q != '0)
+  `MDN_ASSERT(mdn_alloc_stream_pending_counted, rw_pending_old |-> old_data != '0)
+  `MDN_COVER(mdn_alloc_stream_cover_low_place, place && !cand_summary && old_data != '0)
   `MDN_ASSERT(mdn_alloc_stream_grant_wanted, slot_grant_i |-> slot_want_o)
   `MDN_ASSERT(mdn_alloc_stream_sum_done_expected, sum_done_i |-> sum_pend_q)
-  `MDN_ASSERT(mdn_alloc_stream_answer_expected, answer_valid_i |-> query_sent_q)
-  `MDN_ASSERT(mdn_alloc_stream_rewrite_fetched, rw_pop |-> rw_lba_valid)
-  `MDN_ASSERT(mdn_alloc_stream_held_matches,
-              held_hit |-> (cur_active && held_sb == sb_q) || cls_held_hit != '0)
-  `MDN_ASSERT(mdn_alloc_stream_fetch_range, rw_fetched_q <= rw_count_q)
-  `MDN_ASSERT(mdn_alloc_stream_rewrite_pointers,
-              RewriteIdxW'(rw_tail_q - rw_head_q) == RewriteIdxW'(rw_count_q))
   `MDN_ASSERT(mdn_alloc_stream_staging_kept, place && !cand_summary |-> !staging_busy)
   `MDN_ASSERT(mdn_alloc_stream_sum_fits, place && in_sum_row && sum_page |-> sum_have_q)
 
@@ -852,14 +667,11 @@ module mdn_alloc_stream
   `MDN_COVER(mdn_alloc_stream_cover_pad_page, place && cand_pad && !cand_data && !cand_rewrite)
   `MDN_COVER(mdn_alloc_stream_cover_sum_normal, enter_sum_normal)
   `MDN_COVER(mdn_alloc_stream_cover_sum_early, enter_sum_early && row_touched)
-  `MDN_COVER(mdn_alloc_stream_cover_two_closing, cls_valid_q == '1)
   `MDN_COVER(mdn_alloc_stream_cover_dead_end, dead_end)
   `MDN_COVER(mdn_alloc_stream_cover_staging_wait, run_free && staging_busy && cand_data)
-  `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out_q != '0)
+  `MDN_COVER(mdn_alloc_stream_cover_place_past_closing, place && !cand_summary && cls_out != '0)
   `MDN_COVER(mdn_alloc_stream_cover_unmapped_rewrite,
-             place && cand_rewrite && !cand_summary && rw_unknown_q[rw_head_q])
-  `MDN_COVER(mdn_alloc_stream_cover_two_fetched, rw_fetched_q > RewriteCountW'(1))
-  `MDN_COVER(mdn_alloc_stream_cover_held_closing, cls_held_hit != '0)
+             place && cand_rewrite && !cand_summary && rw_head_unknown)
 
   `MDN_ASSERT(mdn_alloc_stream_sealed_pads, place && sealed_q |-> cand_pad && !cand_data)
   `MDN_ASSERT(mdn_alloc_stream_sealed_in_pad, sealed_q |-> stripe_pad_q && !sum_mode_q)

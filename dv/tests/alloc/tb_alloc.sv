@@ -2535,20 +2535,25 @@ module tb;
                gc_acc.size(), gc_idle, failed.size(), exp_map.size());
       $display(
           "  host stream: state %0d count %0d out %0d rw %0d cls %0b/%0d/%0d sp %0b ce %0b flush %0b sum %0b",
-          u_dut.u_host.state_q, u_dut.u_host.count_q, u_dut.u_host.cur_out_q,
-          u_dut.u_host.cur_rw_q, u_dut.u_host.cls_valid_q, u_dut.u_host.cls_out_q,
-          u_dut.u_host.cls_rw_q, u_dut.u_host.stripe_pad_q, u_dut.u_host.close_early_q,
-          u_dut.u_host.flush_q, u_dut.u_host.sum_mode_q);
+          u_dut.u_streams.u_host.state_q, u_dut.u_streams.u_host.count_q,
+          u_dut.u_streams.u_host.u_close.cur_out_q, u_dut.u_streams.u_host.u_close.cur_rw_q,
+          u_dut.u_streams.u_host.u_close.cls_valid_q, u_dut.u_streams.u_host.u_close.cls_out_q,
+          u_dut.u_streams.u_host.u_close.cls_rw_q, u_dut.u_streams.u_host.stripe_pad_q,
+          u_dut.u_streams.u_host.close_early_q, u_dut.u_streams.u_host.flush_q,
+          u_dut.u_streams.u_host.sum_mode_q);
       $display(
           "  host walk: slot %0b first %0b row %0d exh %0b stripe_slot %0b want %0b busy %p out_valid %0b issue busy %0b",
-          u_dut.u_host.slot_valid, u_dut.u_host.slot_first, u_dut.u_host.slot_row,
-          u_dut.u_host.exhausted, u_dut.u_host.stripe_slot_valid_q, slot_want, slot_busy,
-          u_dut.u_host.out_valid_q, u_dut.u_issue.busy_q);
+          u_dut.u_streams.u_host.slot_valid, u_dut.u_streams.u_host.slot_first,
+          u_dut.u_streams.u_host.slot_row, u_dut.u_streams.u_host.exhausted,
+          u_dut.u_streams.u_host.stripe_slot_valid_q, slot_want, slot_busy,
+          u_dut.u_streams.u_host.out_valid_q, u_dut.u_issue.busy_q);
       $display(
           "  gc stream: state %0d count %0d out %0d rw %0d cls %0b/%0d/%0d sp %0b ce %0b sum %0b",
-          u_dut.u_gc.state_q, u_dut.u_gc.count_q, u_dut.u_gc.cur_out_q, u_dut.u_gc.cur_rw_q,
-          u_dut.u_gc.cls_valid_q, u_dut.u_gc.cls_out_q, u_dut.u_gc.cls_rw_q,
-          u_dut.u_gc.stripe_pad_q, u_dut.u_gc.close_early_q, u_dut.u_gc.sum_mode_q);
+          u_dut.u_streams.u_gc.state_q, u_dut.u_streams.u_gc.count_q,
+          u_dut.u_streams.u_gc.u_close.cur_out_q, u_dut.u_streams.u_gc.u_close.cur_rw_q,
+          u_dut.u_streams.u_gc.u_close.cls_valid_q, u_dut.u_streams.u_gc.u_close.cls_out_q,
+          u_dut.u_streams.u_gc.u_close.cls_rw_q, u_dut.u_streams.u_gc.stripe_pad_q,
+          u_dut.u_streams.u_gc.close_early_q, u_dut.u_streams.u_gc.sum_mode_q);
       $display("TEST FAILED (watchdog)");
       $finish;
     end
