@@ -453,12 +453,18 @@ the walk by ``MAP_CLEAN`` and GC.
        the save because only a write-back after the clean names their
        pages, which the pass before every erase now makes routine.
      - Data corruption
-     - Tag every open entry that is not left open, whatever
-       ``stripes_open_i``. The stop sequence closes every stream
-       superblock, so the quiesce case loses nothing. Superblocks opened
-       after the save are marked by the fix of E1.
-     - No test (``top_pr_reset_open_stripe`` opens its stripe before the
-       save)
+     - ``TABLE_SAVE`` tags every open entry that is not left open, and the
+       parity slots no longer take part. On quiesce the allocator closes a
+       stream's superblock early once no unit waits at its input, and
+       ``STATUS.IDLE`` waits for the close, so the quiesce case loses
+       nothing. The saves after the stop sequence in 13 top-level tests
+       (``top_rb_reset_quiesce`` and ``top_pr_table_commands`` among them)
+       held no open entry other than one left open by an earlier load. A
+       superblock opened after the save has read its word stays untagged
+       until E1 is fixed.
+     - ``top_pr_reset_late_stripe`` (top level, read rebuilt
+       from the erased parity page before the fix), ``meta_default`` (tags
+       of a save with no input from the parity slots)
    * - E4
      - ``TABLE_LOAD`` tags a superblock, and the mark's write of beat 0
        answers ``SLVERR``. The metadata unit retries no write, the
@@ -467,11 +473,15 @@ the walk by ``MAP_CLEAN`` and GC.
        The guide does not say what a mark does when its read of beat 0
        fails.
      - Data corruption
-     - Retry a mark's read and write up to four times, as the P2L query,
-       and after a last failure log error 4 and leave ``TABLE_READY`` low
-       as for an image read error. State it in the metadata unit guide and
-       the interface guide (Reset).
-     - No test
+     - A mark's read and its write are each tried up to four times, and
+       the mark leaves the queue only after a good write response. Each
+       failed attempt logs error 4, and a mark that fails four times ends
+       the load with ``TABLE_READY`` low, as an image read error does. The
+       metadata unit guide (Records) and the interface guide (Reset) state
+       it.
+     - ``meta_default``, ``meta_proof``, ``meta_wide`` (reads that fail
+       three and four times with wrong data, writes that fail three and
+       four times)
    * - E5
      - Single-unit trims of LBAs mapped into a few superblocks, each in
        another line, keep the 16
@@ -512,9 +522,10 @@ the walk by ``MAP_CLEAN`` and GC.
        save at rest with a held slot tags under one text and not the
        other.
      - Ambiguous
-     - The fix of E3 removes the condition. Otherwise name the held slot
-       and the sampling in the interface guide.
-     - ``meta_default`` (tags against the unit bench's own input)
+     - The fix of E3 removes the condition. The interface guide (Reset)
+       and the metadata unit guide both tag every open superblock that an
+       earlier load did not leave open, whatever the parity slots hold.
+     - ``meta_default`` (tags against the unit bench's model)
    * - E8
      - The interface guide states that a pass ends within the bound
        whatever the map traffic. The map cache's bound holds only with no

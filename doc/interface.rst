@@ -615,10 +615,12 @@ either order can be seen and both are correct. Every test named here runs in
      - The read goes to NAND as usual and returns the data (loc 0) while
        its NAND read succeeds. A read whose NAND read fails completes with
        loc 4, because ``TABLE_LOAD`` marks every stripe of the superblock
-       unprotected (see `Reset`_). The stop sequence of `Start-up
-       sequence`_ avoids the loss, because quiesce pads every open stripe
-       and programs its parity.
-     - ``top_pr_reset_open_stripe``
+       unprotected (see `Reset`_), also for a stripe that the superblock
+       opened after the save. The stop sequence of `Start-up sequence`_ avoids the loss, because
+       quiesce pads every open stripe, programs its parity and closes the
+       superblock.
+     - ``top_pr_reset_open_stripe``,
+       ``top_pr_reset_late_stripe``
    * - ``CTRL.QUIESCE`` and GC victims in flight
      - The victims already picked are finished before ``STATUS.IDLE``
        rises. A new victim is picked only while host writes accepted before
@@ -801,14 +803,19 @@ resumed rebuild take it again from the start. An open superblock stays open
 for good, because it has no summary row, and a resumed rebuild passes it.
 Its data is read from NAND as usual. A stripe that was open at the reset
 has no parity on NAND, and the image cannot say which stripe that is, so
-``TABLE_SAVE`` tags every open superblock in the image while any stripe of
-the block waits for its parity program. ``TABLE_LOAD`` marks every stripe
-of a tagged superblock unprotected in its record (see `DRAM layout`_)
-before ``TABLE_READY`` rises. A read of that superblock that fails on NAND,
-or that meets a die declared failed, then completes with loc 4, also where
-the stripe's parity was programmed. After the stop sequence of `Start-up
-sequence`_ no stripe waits, so nothing is tagged and an open superblock
-keeps its protection. The channel
+``TABLE_SAVE`` tags every superblock that is open in the image, except one
+that an earlier load left open, whatever the parity slots hold at the save.
+``TABLE_LOAD`` marks every stripe of a tagged superblock unprotected in its
+record (see `DRAM layout`_) before ``TABLE_READY`` rises. A read of that
+superblock that fails on NAND, or that meets a die declared failed, then
+completes with loc 4, also where the stripe's parity was programmed. The
+stop sequence of `Start-up sequence`_ closes the open superblock of each
+stream before ``STATUS.IDLE`` rises, so its save tags nothing and no
+protection is lost. A mark reads and writes beat 0 of the record, and each
+of the two is tried up to four times when DRAM answers with an error. Each
+failed attempt is logged as error 4. When a mark fails four times the load
+ends with ``TABLE_READY`` low, as after an image read error, and you can
+write ``TABLE_LOAD`` again. The channel
 sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
 a way with no command outstanding is logged and dropped, and the block's

@@ -568,21 +568,33 @@ Weaknesses
   erases (``top_pr_save_erase``).
 - After a reset without quiesce, the stripe that was open in a superblock
   left open has data pages on NAND but no parity page, and the table image
-  does not tell which stripe that is. A save taken while any stripe of the
-  block waits for its parity tags every open superblock, and the load marks
-  every stripe of a tagged superblock unprotected in its record, so a read
-  that fails on NAND, or a read of the die after it fails, completes as
-  uncorrectable (``top_pr_reset_open_stripe``), also in the stripes whose
-  parity was programmed. Since the rebuild walk passes the superblock, a
-  die failure loses its sectors on that die. The tag is per save, not per
-  superblock, so an open superblock whose stripes all had parity is marked
-  too when another one had an open stripe, and a superblock that closed
-  between the save and the reset is marked as well. Keeping the protected
-  stripes would need the last stripe whose parity was programmed, which only
-  a record write at each parity program could give. A stripe opened after
-  the save is not covered, which matters only where a map-cache write-back
-  after the clean names its pages (see the erased pages below). The quiesce
-  sequence avoids the loss, because no stripe waits at its save.
+  does not tell which stripe that is. A save tags every open superblock that
+  is not already left open, and the load marks every stripe of a tagged
+  superblock unprotected in its record, so a read that fails on NAND, or a
+  read of the die after it fails, completes as uncorrectable
+  (``top_pr_reset_open_stripe``, ``top_pr_reset_late_stripe``),
+  also in the stripes whose parity was programmed. Since the rebuild walk
+  passes the superblock, a die failure loses its sectors on that die. A
+  superblock that closed between the save and the reset is loaded open and
+  marked as well. Keeping the protected stripes would need the last stripe
+  whose parity was programmed, which only a record write at each parity
+  program could give. The quiesce sequence loses nothing, because quiesce
+  closes the open superblock of each stream before ``STATUS.IDLE`` rises, so
+  its save finds no open superblock to tag.
+- A superblock that a stream opens after the save has read its table word
+  is not tagged, because the image holds it free (or relocating, before its
+  erase). The load leaves it free, so a read that fails on NAND in its open
+  stripe is rebuilt from an erased parity page, and a stream can open it
+  again and program over its pages. This matters only where a map-cache
+  write-back after the clean names its pages (see the erased pages below),
+  which the write-back pass before each erase makes likely. Finding such a
+  superblock needs a mark at the open that the load can compare with the
+  image, for example the erase count written into the record, and is not
+  built. No test covers it.
+- The read and write of an erase failure's retired bit are not retried, as
+  a mark's are. A read that returns an error still has its beat written
+  back, with the data of the failed read and the retired bit set, and a
+  write whose response is an error leaves the bit unset. Both log error 4.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
   space is lost until the table is initialized again. The valid counts of

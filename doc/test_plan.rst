@@ -583,6 +583,10 @@ Tests                             What they cover
                                   the stripe without parity must read its
                                   data. With its NAND read failing, a read of
                                   it must return its data or uncorrectable
+``top_pr_reset_late_stripe``      The same with the save taken after the
+                                  first stripe's parity program and the page
+                                  of the next stripe written after the save,
+                                  with a second clean before the reset
 ``top_pr_open_die_mask``          Sixteen trials, each failing one data
                                   program of the host stream, which excludes
                                   its die, and writing ``CLEAR_EXCLUSION`` 0

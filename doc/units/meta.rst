@@ -149,7 +149,8 @@ TBL_INIT     Writes zero (free, zero counts, no flags) to every word, one word a
 TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
              settles each word (see below), writes it, counts the free
              entries, marks the records of the tagged superblocks, then
-             sets ``table_ready_o`` unless a read returned an error
+             sets ``table_ready_o`` unless an image read returned an error
+             or a mark failed four times
 TBL_SAVE     Reads each word, tags its open entries (see below) and writes it
              to the image in bursts of eight beats. Done follows the last
              image write response, once no record or retired-bit write waits
@@ -175,20 +176,22 @@ lost. A load settles them as it writes each word:
 Every other entry is written as it was saved.
 
 A stripe that was open at the reset has no parity on NAND, and the image
-cannot say which stripe that is. The save therefore tags an open entry that
-is not left open when ``stripes_open_i`` is high in the cycle its word is
-read. The top level drives it high while any parity slot holds a stripe with
-a placed page, so after the quiesce sequence of the interface guide nothing
-is tagged. An entry left open by an earlier load is never tagged, because it
-gets no new pages. The load keeps the tags of the open entries in the spare
-bits of their words, and when it has kept any it reads the table once more
-after its last word and queues a mark of each tagged superblock behind the
-erase failures (see Records). The mark sets ``unprot_count`` of the record
-to 24, one above the list size, so that the reconstruction unit takes every
-stripe of the superblock as unprotected and answers its failed reads as
+cannot say which stripe that is. The save therefore tags every open entry
+that is not left open, whatever the parity slots hold. A stream can place a
+page in the superblock after its word is read, and the reset can come
+before that stripe's parity program. The quiesce sequence of the interface
+guide closes the superblock of each stream, so its save tags nothing. An
+entry left open by an earlier load is never tagged, because it gets no new
+pages. The load keeps the tags of the open entries in the spare bits of
+their words, and when it has kept any it reads the table once more after
+its last word and queues a mark of each tagged superblock behind the erase
+failures (see Records). The mark sets ``unprot_count`` of the record to 24,
+one above the list size, so that the reconstruction unit takes every stripe
+of the superblock as unprotected and answers its failed reads as
 uncorrectable. The pass takes three cycles a word, a mark waits for room in
 the two-entry queue, and an erase result waits while a mark is pending.
-``table_ready_o`` rises once every mark has its write response.
+``table_ready_o`` rises once every mark has ended, and stays low if a mark
+failed (see Records).
 
 DRAM traffic
 ------------
@@ -246,6 +249,17 @@ retired bit (bit ``512 + die`` of the record), sets the bit and writes the beat
 back. A mark of a superblock left open reads beat 0 and writes it back with
 ``unprot_count`` (bits 15:0) set to 24, leaving the list entries in it as
 they were. These read-modify-writes go ahead of waiting record requests.
+
+A mark's read that returns an error is sent again, and so is its write when
+its response is an error, each up to four attempts. The data of a failed
+read is never written back. The mark leaves the queue only once its write
+has a good response or its fourth read or write has failed, so the load
+waits for it. No other record write is outstanding during a mark, because
+its read waits for every earlier response, so the next record response is
+the mark's own. A mark that fails four times raises the image error, so the
+load ends with ``table_ready_o`` low, as for an image read error. Each
+failed attempt is logged as ``ERR_AXI``. An erase failure's read and write
+are not retried.
 
 ``rec_write_busy_o`` is high from the cycle a record or retired-bit write is
 picked until every record write has its response. The reconstruction unit
@@ -350,4 +364,10 @@ page in the same cycle. The testbench orders every beat offered when a request
 is accepted ahead of the copy, whether or not the beat is taken in that
 cycle. Another holds back the response of a record write and then saves the
 table, and checks that the save does not end before that response and that
-the record is in DRAM when it does.
+the record is in DRAM when it does. The last one opens three superblocks,
+saves the table and checks that each is tagged, then loads the image while
+the mark reads of one superblock fail three times with wrong data and the
+mark writes of another fail three times, and checks that every record is
+marked and that the table is ready. Loads in which the read or the write of
+one mark fails four times must leave the record as it was and the table not
+ready, and a load without errors then marks it.

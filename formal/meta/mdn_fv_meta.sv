@@ -250,7 +250,6 @@ module mdn_fv_meta
       .retire_ready_i   (1'b1),
       .retire_o         (retire),
       .rec_write_busy_i (1'b0),
-      .stripes_open_i   (1'b0),
       .err_valid_o      (event_valid),
       .err_o            (event_entry),
       .free_cand_valid_o(free_cand_valid),

@@ -76,9 +76,6 @@ module mdn_meta
     // Record writes not yet answered by DRAM
     output logic rec_write_busy_o,
 
-    // A stripe of the block waits for its parity program
-    input logic stripes_open_i,
-
     // DRAM port
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -210,7 +207,6 @@ module mdn_meta
       .retire_ready_i   (retire_ready),
       .retire_o         (retire),
       .rec_write_busy_i (rec_write_busy_o),
-      .stripes_open_i   (stripes_open_i),
       .err_valid_o      (event_valid[0]),
       .err_o            (event_entry[0]),
       .free_cand_valid_o(free_cand_valid_o),

@@ -121,6 +121,12 @@ module mdn_meta_dram
   logic [RetireIdxW-BeatBitW-1:0] retire_beat;
   logic [AxiDataW-1:0] retire_beat_q;
   logic rec_ar_want;
+  logic [MarkTryW-1:0] mark_try_q;
+  logic mark_try_last;
+  logic mark_rd_fail;
+  logic mark_wr_fail;
+  logic mark_end;
+  logic mark_failed;
 
   // Image
   img_mode_e img_mode_q;
@@ -288,7 +294,21 @@ module mdn_meta_dram
   assign rec_req_ready_o = active_q &&
       (((rstate_q == R_RD_WAIT) && ar_rec) ||
        ((rstate_q == R_WR) && w_fire && w_last && (wsrc_q == W_REC)));
-  assign retire_ready_o = (rstate_q == R_RET_WR) && w_fire && w_last && (wsrc_q == W_RET);
+
+  // A mark of a superblock left open reads and writes its beat up to four times each, and leaves
+  // the queue only once its write is answered, so the load waits for the outcome. No other record
+  // write is out while a mark runs, because its read waited for every response, so the next
+  // record response is the mark's own.
+  assign mark_try_last = (mark_try_q == MarkTryW'(MarkTries - 1));
+  assign mark_rd_fail = (rstate_q == R_RET_DATA) && retire_q.left_open && r_fire &&
+                        (dram_r_i.id == RidRecord) && r_error;
+  assign mark_wr_fail = (rstate_q == R_RET_RESP) && b_fire && (dram_b_i.id == WidRecord) && b_error;
+  assign mark_end = (mark_rd_fail && mark_try_last) ||
+                    ((rstate_q == R_RET_RESP) && b_fire && (dram_b_i.id == WidRecord) &&
+                     (!b_error || mark_try_last));
+  assign mark_failed = (mark_rd_fail || mark_wr_fail) && mark_try_last;
+  assign retire_ready_o = mark_end ||
+      ((rstate_q == R_RET_WR) && !retire_q.left_open && w_fire && w_last && (wsrc_q == W_RET));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,10 +317,12 @@ module mdn_meta_dram
       rec_rsp_q <= '0;
       retire_q <= '0;
       retire_beat_q <= '0;
+      mark_try_q <= '0;
     end else begin
       unique case (rstate_q)
         R_IDLE: begin
           rec_beat_q <= '0;
+          mark_try_q <= '0;
           if (active_q && retire_valid_i) begin
             retire_q <= retire_i;
             rstate_q <= R_RET_WAIT;
@@ -341,17 +363,31 @@ module mdn_meta_dram
           end
         end
         R_RET_DATA: begin
-          if (r_fire && (dram_r_i.id == RidRecord)) begin
+          if (mark_rd_fail && !mark_try_last) begin
+            mark_try_q <= mark_try_q + 1'b1;
+            rstate_q   <= R_RET_WAIT;
+          end else if (mark_rd_fail) begin
+            rstate_q <= R_IDLE;
+          end else if (r_fire && (dram_r_i.id == RidRecord)) begin
             if (retire_q.left_open) begin
               retire_beat_q <= {dram_r_i.data[AxiDataW-1:UnprotCountW], UnprotCountAll};
             end else begin
               retire_beat_q <= dram_r_i.data | (AxiDataW'(1) << retire_idx[BeatBitW-1:0]);
             end
-            rstate_q <= R_RET_WR;
+            mark_try_q <= '0;
+            rstate_q   <= R_RET_WR;
           end
         end
         R_RET_WR: begin
           if (w_fire && w_last && (wsrc_q == W_RET)) begin
+            rstate_q <= retire_q.left_open ? R_RET_RESP : R_IDLE;
+          end
+        end
+        R_RET_RESP: begin
+          if (mark_wr_fail && !mark_try_last) begin
+            mark_try_q <= mark_try_q + 1'b1;
+            rstate_q   <= R_RET_WR;
+          end else if (b_fire && (dram_b_i.id == WidRecord)) begin
             rstate_q <= R_IDLE;
           end
         end
@@ -396,7 +432,8 @@ module mdn_meta_dram
                        (b_fire && (dram_b_i.id == WidImage) &&
                         (img_b_q == ImageBurstCount - 1'b1));
   assign rec_write_open = rec_write_busy_o || (rstate_q == R_WR) || (rstate_q == R_RET_WAIT) ||
-                          (rstate_q == R_RET_DATA) || (rstate_q == R_RET_WR);
+                          (rstate_q == R_RET_DATA) || (rstate_q == R_RET_WR) ||
+                          (rstate_q == R_RET_RESP);
   assign img_save_end = (img_mode_q == I_SAVE) && img_written && !rec_write_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,6 +479,10 @@ module mdn_meta_dram
         if (b_fire && (dram_b_i.id == WidImage)) begin
           img_b_q <= img_b_q + 1'b1;
           img_error_q <= img_error_q || b_error;
+        end
+        // Fail the load for a mark that never got through, as for an image read error
+        if (mark_failed) begin
+          img_error_q <= 1'b1;
         end
         if (img_save_end) begin
           img_last_q <= 1'b1;
@@ -713,6 +754,11 @@ module mdn_meta_dram
   `MDN_ASSERT(mdn_meta_answer_clean,
               p2l_answer_valid_o && p2l_answer_o.error |-> p2l_answer_o.lba == '0)
   `MDN_COVER(mdn_meta_cover_query_retry, (qstate_q == Q_WAIT) && (query_try_q != '0))
+  `MDN_ASSERT(mdn_meta_mark_own_response, (rstate_q == R_RET_RESP) |-> (rec_out_q == RecOutW'(1)))
+  `MDN_ASSERT(mdn_meta_mark_tries_left_open, (mark_try_q != '0) |-> retire_q.left_open)
+  `MDN_COVER(mdn_meta_cover_mark_read_retry, (rstate_q == R_RET_WAIT) && (mark_try_q != '0))
+  `MDN_COVER(mdn_meta_cover_mark_write_retry, (rstate_q == R_RET_WR) && (mark_try_q != '0))
+  `MDN_COVER(mdn_meta_cover_mark_failed, mark_failed)
   `MDN_ASSERT(mdn_meta_retire_last,
               (rstate_q == R_RET_DATA) && r_fire && (dram_r_i.id == RidRecord) |-> dram_r_i.last)
 

@@ -24,6 +24,10 @@ package mdn_meta_pkg;
   localparam int unsigned QueryTries = 4;
   localparam int unsigned QueryTryW = $clog2(QueryTries);
 
+  // Attempts of a record mark's read, and of its write, before the load fails
+  localparam int unsigned MarkTries = 4;
+  localparam int unsigned MarkTryW = $clog2(MarkTries);
+
   // Table image in DRAM: two beats a word, bursts of eight beats
   localparam int unsigned ImageBeats = SbWords * 2;
   localparam int unsigned ImageBurstBeats = 8;
@@ -116,15 +120,16 @@ package mdn_meta_pkg;
   } query_state_e;
 
   // Record sequence
-  typedef enum logic [2:0] {
-    R_IDLE     = 3'd0,
-    R_RD_WAIT  = 3'd1,
-    R_RD_DATA  = 3'd2,
-    R_RSP      = 3'd3,
-    R_WR       = 3'd4,
-    R_RET_WAIT = 3'd5,
-    R_RET_DATA = 3'd6,
-    R_RET_WR   = 3'd7
+  typedef enum logic [3:0] {
+    R_IDLE     = 4'd0,
+    R_RD_WAIT  = 4'd1,
+    R_RD_DATA  = 4'd2,
+    R_RSP      = 4'd3,
+    R_WR       = 4'd4,
+    R_RET_WAIT = 4'd5,
+    R_RET_DATA = 4'd6,
+    R_RET_WR   = 4'd7,
+    R_RET_RESP = 4'd8
   } rec_state_e;
 
   // Source of the current DRAM write

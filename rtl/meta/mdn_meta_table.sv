@@ -39,9 +39,6 @@ module mdn_meta_table
     output meta_retire_t retire_o,
     input  logic         rec_write_busy_i,
 
-    // A stripe of the block waits for its parity program
-    input logic stripes_open_i,
-
     // Erase failure event for the log
     output logic       err_valid_o,
     output err_entry_t err_o,
@@ -197,7 +194,6 @@ module mdn_meta_table
   logic img_save_start_q;
 
   // Save tags and record marks of superblocks left open
-  logic save_stripes_q;
   logic [SbPerWord-1:0] save_tags;
   logic [SbPerWord-1:0] load_tags;
   logic load_open_q;
@@ -692,21 +688,13 @@ module mdn_meta_table
     end
   end
 
-  // Tag the open entries of each saved word while a stripe waits for its parity, in the spare
-  // bits of the word. A superblock left open by an earlier load gets no new pages, so its tag
-  // was settled by that load.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      save_stripes_q <= 1'b0;
-    end else if (save_pending_q) begin
-      save_stripes_q <= stripes_open_i;
-    end
-  end
-
+  // Tag every open entry of each saved word in the spare bits of the word. A stream can place a
+  // page after the word is read and the reset can come before that stripe's parity, so no state
+  // of the parity slots at the save clears the tag. A superblock left open by an earlier load
+  // gets no new pages, so its tag was settled by that load.
   always_comb begin
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      save_tags[slot] = save_stripes_q &&
-          (sb_state_e'(ram_rdata[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
+      save_tags[slot] = (sb_state_e'(ram_rdata[slot*SbEntryW+StateLsb+:StateW]) == SB_OPEN) &&
           ((ram_rdata[slot*SbEntryW+:SbEntryW] & LeftOpenMask) == '0);
     end
   end
@@ -868,7 +856,7 @@ module mdn_meta_table
             tptr_q <= tptr_q + 1'b1;
           end
           if (mark_done) begin
-            table_ready_q <= 1'b1;
+            table_ready_q <= !img_error_i;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end

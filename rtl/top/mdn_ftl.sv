@@ -356,7 +356,6 @@ module mdn_ftl
   slot_stripe_t                             slot_stripe_unpacked[NumSlots];
   logic                                     recon_idle;
   logic                                     rec_write_busy;
-  logic                                     stripes_open;
   logic                                     evt_recon;
   logic                                     close_req_valid;
   logic                                     close_req_ready;
@@ -893,7 +892,6 @@ module mdn_ftl
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
-      .stripes_open_i    (stripes_open),
       .dram_ar_valid_o   (dram_ar_valid[DRAM_PORT_META]),
       .dram_ar_ready_i   (dram_ar_ready[DRAM_PORT_META]),
       .dram_ar_o         (dram_ar[DRAM_PORT_META]),
@@ -979,14 +977,6 @@ module mdn_ftl
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stripe
     assign slot_stripe_unpacked[s] = slot_stripe[s];
-  end
-
-  // Note any stripe that waits for its parity, for the table save
-  always_comb begin
-    stripes_open = 1'b0;
-    for (int s = 0; s < NumSlots; s++) begin
-      stripes_open = stripes_open || slot_stripe[s].valid;
-    end
   end
 
   // Reconstruction only reads DRAM and reaches the buffer through the parity unit

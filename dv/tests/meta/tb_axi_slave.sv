@@ -66,6 +66,10 @@ module tb_axi_slave
 
   // Failures still to give at an address, on top of the random ones
   int unsigned rd_fail_next[logic [AxiAddrW-1:0]];
+  int unsigned wr_fail_next[logic [AxiAddrW-1:0]];
+
+  // Return the inverted contents with a read error, as a DRAM may return any data then
+  bit rd_err_poison = 1'b0;
 
   // Contents and bookkeeping
   logic [AxiDataW-1:0] mem[longint unsigned];
@@ -220,6 +224,7 @@ module tb_axi_slave
           rbeat_t item;
           item.id   = ar_i.id;
           item.data = peek(ar_i.addr + AxiAddrW'(beat * 16));
+          if (err && rd_err_poison) item.data = ~item.data;
           item.resp = err ? AxiRespSlvErr : AxiRespOkay;
           item.last = (beat == int'(ar_i.len));
           item.due  = due + longint'(beat);
@@ -253,6 +258,10 @@ module tb_axi_slave
         item.addr = aw_i.addr;
         item.len  = aw_i.len;
         item.err  = ($urandom_range(99) < wr_err_pct);
+        if (wr_fail_next.exists(aw_i.addr) && (wr_fail_next[aw_i.addr] != 0)) begin
+          wr_fail_next[aw_i.addr]--;
+          item.err = 1'b1;
+        end
         awq.push_back(item);
         wr_bursts++;
       end

@@ -99,7 +99,6 @@ module tb;
   logic                       table_ready;
   logic                       table_done;
   logic                       rec_write_busy;
-  logic                       stripes_open = 1'b0;
   logic                       dram_ar_valid;
   logic                       dram_ar_ready;
   axi_req_t                   dram_ar;
@@ -184,7 +183,6 @@ module tb;
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
-      .stripes_open_i    (stripes_open),
       .dram_ar_valid_o   (dram_ar_valid),
       .dram_ar_ready_i   (dram_ar_ready),
       .dram_ar_o         (dram_ar),
@@ -1010,13 +1008,12 @@ module tb;
     end
   endtask
 
-  // The save tags each open entry not yet left open while a stripe waits for its parity
-  task automatic check_save(input string what, input logic stripes);
+  // The save tags every open entry not yet left open
+  task automatic check_save(input string what);
     int mismatches;
     int tag_count;
     mismatches = 0;
     tag_count = 0;
-    stripes_open = stripes;
     table_command(TBL_SAVE);
     for (int word = 0; word < int'(SbWords); word++) begin
       logic [SbWordW-1:0] image;
@@ -1039,9 +1036,9 @@ module tb;
           mismatches++;
         end
         if ((sb < NumBlocks) && (image[SbPerWord*EntryBits+slot] !=
-            (stripes_open && (ref_tab[sb].state == SB_OPEN) && !ref_tab[sb].left_open))) begin
-          fail($sformatf("%s: saved sb %0d with tag %0d, stripes open %0d", what, sb,
-                         image[SbPerWord*EntryBits+slot], stripes_open));
+            ((ref_tab[sb].state == SB_OPEN) && !ref_tab[sb].left_open))) begin
+          fail($sformatf("%s: saved sb %0d %s with tag %0d", what, sb, ref_tab[sb].state.name(),
+                         image[SbPerWord*EntryBits+slot]));
         end
         tag_count += int'(image[SbPerWord*EntryBits+slot]);
       end
@@ -1049,8 +1046,7 @@ module tb;
         fail($sformatf("%s: saved word %0d has spare bits set", what, word));
       end
     end
-    $display("[%0d] %s: stripes open %0d, %0d entries tagged", cycle, what, stripes_open,
-             tag_count);
+    $display("[%0d] %s: %0d entries tagged", cycle, what, tag_count);
   endtask
 
   task automatic check_all(input string what);
@@ -1643,6 +1639,94 @@ module tb;
     ref_reset_table();
   endtask
 
+  // Set the unprotected count in beat 0 of a record in DRAM and in the model
+  task automatic set_record_count(input int sb, input int count);
+    logic [AxiDataW-1:0] beat;
+    beat = u_dram.peek(record_addr(sb, 0));
+    beat[UnprotCountW-1:0] = UnprotCountW'(count);
+    u_dram.poke(record_addr(sb, 0), beat);
+    ref_rec[sb] = dram_record(sb);
+  endtask
+
+  // Load the saved image and compare readiness, records and the log with the model
+  task automatic load_with_marks(input string what, input bit expect_ready);
+    table_command(TBL_LOAD);
+    if (table_ready != expect_ready) begin
+      fail($sformatf("%s: table ready %0d after the load, expected %0d", what, table_ready,
+                     expect_ready));
+    end
+    if (expect_ready) check_scan(what, 1'b1);
+    check_records(what);
+    wait_cycles(200);
+    check_errors(what);
+    $display("[%0d] %s: table ready %0d, records checked", cycle, what, table_ready);
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
+  // Superblocks open at a save are tagged whatever the parity slots hold, and a load marks each
+  // one. A mark's read and write that fail are retried up to four times each, and a mark that
+  // still fails leaves the table not ready.
+  task automatic directed_open_marks();
+    claim_pair_t job;
+    err_entry_t axi_err;
+    int open_sb[3];
+    $display("[%0d] directed: open superblocks at a save, and marks that fail", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    table_command(TBL_INIT);
+    ref_reset_table();
+    open_sb = '{1, 2, NumBlocks - 1};
+    foreach (open_sb[index]) begin
+      job = '0;
+      job.use0 = 1'b1;
+      job.claim0 = '{sb: BlockW'(open_sb[index]), from_state: SB_FREE, to_state: SB_OPEN};
+      claim_jobs.push_back(job);
+    end
+    drain("claims before the save");
+    check_save("save with open superblocks");
+
+    // Loaded entries stay open and are marked left open
+    foreach (open_sb[index]) ref_tab[open_sb[index]].left_open = 1'b1;
+
+    // Reads of one mark and writes of another fail three times, then succeed
+    u_dram.rd_err_poison = 1'b1;
+    u_dram.rd_fail_next[record_addr(open_sb[0], 0)] = 3;
+    u_dram.wr_fail_next[record_addr(open_sb[1], 0)] = 3;
+    for (int index = 0; index < 6; index++) err_exp.push_back(axi_err);
+    foreach (open_sb[index]) set_record_count(open_sb[index], 0);
+    foreach (open_sb[index]) begin
+      logic [SbRecordBytes*8-1:0] value;
+      value = ref_rec[open_sb[index]];
+      value[UnprotCountW-1:0] = UnprotCountW'(UnprotListMax + 1);
+      ref_rec[open_sb[index]] = value;
+    end
+    load_with_marks("marks retried", 1'b1);
+
+    // Four failed writes, then four failed reads, leave the record as it was
+    set_record_count(open_sb[0], 0);
+    u_dram.wr_fail_next[record_addr(open_sb[0], 0)] = 4;
+    for (int index = 0; index < 4; index++) err_exp.push_back(axi_err);
+    load_with_marks("mark write failed", 1'b0);
+    u_dram.rd_fail_next[record_addr(open_sb[0], 0)] = 4;
+    for (int index = 0; index < 4; index++) err_exp.push_back(axi_err);
+    load_with_marks("mark read failed", 1'b0);
+
+    // A load without errors then marks it
+    begin
+      logic [SbRecordBytes*8-1:0] value;
+      value = ref_rec[open_sb[0]];
+      value[UnprotCountW-1:0] = UnprotCountW'(UnprotListMax + 1);
+      ref_rec[open_sb[0]] = value;
+    end
+    load_with_marks("load after failed marks", 1'b1);
+    u_dram.rd_err_poison = 1'b0;
+    u_dram.rd_fail_next.delete();
+    u_dram.wr_fail_next.delete();
+    u_dram.rd_err_addr.delete();
+    u_dram.rd_err_id.delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -1711,9 +1795,9 @@ module tb;
     check_scan("after command 3", 1'b1);
 
     $display("[%0d] directed: save and load round trip", cycle);
-    check_save("save after directed", 1'b1);
+    check_save("save after directed");
     load_random_image("random image");
-    check_save("save after load", 1'b1);
+    check_save("save after load");
 
     for (int phase = 0; phase < phases; phase++) begin
       u_dram.ready_pct = 30 + $urandom_range(60);
@@ -1729,7 +1813,7 @@ module tb;
           cycle, phase, claims_granted, claims_refused, copies_checked, queries_checked,
           records_checked);
     end
-    check_save("save after random traffic", 1'(cycle));
+    check_save("save after random traffic");
 
     $display("[%0d] reset in the middle of traffic", cycle);
     random_phase("traffic cut by reset", ops);
@@ -1761,6 +1845,7 @@ module tb;
     check_all("after errors");
     directed_save_waits_record();
     check_all("after a save behind a record write");
+    directed_open_marks();
 
     $display(
         "claims granted %0d, refused %0d, races %0d, copies %0d, queries %0d, records %0d, errors logged %0d, candidates %0d",

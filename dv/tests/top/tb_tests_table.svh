@@ -274,12 +274,39 @@ task automatic test_pr_reset_open_stripe();
   logic [63:0] seed;
   longint unsigned clean_cycle;
   int unsigned parity_programs;
+  int unsigned stripe_lbas;
+  bit after_save;
+  after_save = $test$plusargs("after_save");
+  stripe_lbas = (GroupWidth - 1) * SectorsPerPage;
   new_world(small_capacity());
   bring_up();
   u_host.quiet = 1'b1;
 
-  // One full stripe with parity, then one page of the next stripe
-  write_range(0, (GroupWidth - 1) * SectorsPerPage + SectorsPerPage);
+  // One full stripe with parity, then one page of the next stripe. With +after_save that page
+  // is written after a save at rest, in which no stripe waits for its parity, and a second
+  // clean puts its map entry in DRAM.
+  if (after_save) begin
+    write_range(0, stripe_lbas);
+    drain();
+    for (int unsigned poll = 0; poll < 20_000; poll++) begin
+      if (count_programs(mdn_tb_chan_event::KIND_PARITY, 1'b0) == 1 &&
+          count_programs(mdn_tb_chan_event::KIND_PARITY, 1'b1) == 0) begin
+        break;
+      end
+      step();
+    end
+    if (count_programs(mdn_tb_chan_event::KIND_PARITY, 1'b1) != 0) begin
+      pair_not_reached("the first stripe's parity is still being programmed at the save");
+    end
+    repeat (200) step();
+    u_fw.map_clean();
+    u_fw.table_save();
+    $display("tb: cycle %0d, table saved with every stripe's parity programmed",
+             mdn_tb_pkg::cycle);
+    write_range(stripe_lbas, SectorsPerPage);
+  end else begin
+    write_range(0, stripe_lbas + SectorsPerPage);
+  end
   drain();
   parity_programs = count_programs(mdn_tb_chan_event::KIND_PARITY, 1'b0);
   $display("tb: cycle %0d, %0d parity programs before the reset", mdn_tb_pkg::cycle,
@@ -291,7 +318,9 @@ task automatic test_pr_reset_open_stripe();
   // Clean, save and reset without quiesce
   clean_cycle = mdn_tb_pkg::cycle;
   u_fw.map_clean();
-  u_fw.table_save();
+  if (!after_save) begin
+    u_fw.table_save();
+  end
   reset_dut(20);
   model.reset_without_quiesce(clean_cycle);
   step();
