@@ -39,9 +39,6 @@ module mdn_meta_table
     output meta_retire_t retire_o,
     input  logic         rec_write_busy_i,
 
-    // A stripe of the block waits for its parity program
-    input logic stripes_open_i,
-
     // Erase failure event for the log
     output logic       err_valid_o,
     output err_entry_t err_o,
@@ -635,7 +632,6 @@ module mdn_meta_table
       .retire_push_ready_i(retire_push_ready),
       .retire_valid_i     (retire_valid_o),
       .rec_write_busy_i   (rec_write_busy_i),
-      .stripes_open_i     (stripes_open_i),
       .leaves_free_i      (p2_leaves_free),
       .enters_free_i      (p2_enters_free),
       .free_count_o       (free_count_o),
