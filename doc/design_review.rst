@@ -483,11 +483,20 @@ the walk by ``MAP_CLEAN`` and GC.
        376,000, against 295,152. The wait for the DRAM write arbiter before
        the address handshake is not counted either.
      - Target miss (stated bound)
-     - While the walk is urgent, give its step the next free write-back
-       entry ahead of fills, which keeps the stated bound, or restate the
-       bound with the write-backs of 17 admitted fills and two reads.
-     - No test (``mapc_pass_random`` checks the bound under traffic that
-       does not build the case)
+     - While the walk is urgent, a fill that needs a write-back entry
+       issues only when a second one stays free, so the step takes the
+       first entry that frees and the stated bound holds. An entry held
+       for a miss is released by that miss's fill, which reuses it, so the
+       fills and the step never wait on each other. The write response
+       time of the bound counts from the map cache's address valid, so the
+       wait for the write arbiter is in it. Without the rule the same
+       traffic gave passes of up to 218,622 cycles with 120-cycle DRAM,
+       within the bound, but steps that waited up to 1,167 cycles after
+       they became urgent (581 allowed), and with 20-cycle reads and
+       300-cycle writes passes of 591,498 cycles against a bound of
+       431,196.
+     - ``mapc_pass_trim``, ``mapc_pass_trim_slow_write`` (pass and step
+       bounds), assertion ``mdn_mapc_issue_urgent_entry``
    * - E6
      - Host and GC final pages close one after the other (case C5), so
        eight write-through jobs queue and the lock stays high. A summary

@@ -127,6 +127,17 @@ priority. When the walk has waited 15 cycles without issuing a step it
 becomes urgent, and new requests wait until its step issues. Fills and
 replays still go ahead of the step, but no new miss is made while it waits.
 
+While the walk is urgent, a fill that needs a write-back entry (a fill from
+DRAM, or a fill from the buffer that does not reuse its own entry) issues
+only when a second entry stays free. The step therefore takes the first
+entry that frees, and it does not wait for the write-backs of the fills
+already admitted, which under misses that each evict a dirty line would
+cost several write responses a step. The fills wait for the step in turn,
+but the step needs nothing from them. An entry frees on a write response,
+and an entry held for a miss is released by that miss's fill, which reuses
+the entry once its write has been answered and needs no other. The two
+cannot wait on each other.
+
 When the last step has left S4, each write-back entry that holds a line not
 yet acknowledged is marked as owed. An owed entry is paid by the first good
 write response to a burst that carried its data at that moment, and the
@@ -138,10 +149,13 @@ a pass ends within
 
 ``T = CacheLines * (216 + T_R + 2 * T_W) + 2 * T_W``
 
-cycles of its start, where ``T_R`` and ``T_W`` are the longest DRAM read and
-write response times, counted from the address handshake. Each step waits
-at most 15 cycles before it becomes urgent, then for the fills and replays
-already admitted (at most 16 fills and 32 replays, four cycles apart when
+cycles of its start. ``T_R`` is the longest DRAM read response time, from
+the address handshake to the last beat. ``T_W`` is the longest write
+response time, from the cycle in which the map cache raises ``aw_valid_o``
+to the response, so a wait for ``awready`` or for the block's DRAM write
+arbiter counts in it. Each step waits at most 15 cycles before it becomes
+urgent, then for the fills and replays already admitted that need no new
+write-back entry (at most 16 fills and 32 replays, four cycles apart when
 they share a set, and the slowest line read still outstanding), for its set
 to leave S1 to S3, and for a free write-back entry (two write responses).
 The owed entries then take at most two more write responses. With 120-cycle
@@ -230,8 +244,8 @@ request input stalls, from the most to the least common.
   misses in S1 and S2 and the parked miss might push, which happens only
   while DRAM holds ``arready`` low.
 * A fill cannot issue while both write-back entries are busy (it might evict
-  a dirty line), or while all four ways of its set are locked by lines that
-  still replay.
+  a dirty line), while only one is free and the clean walk is urgent, or
+  while all four ways of its set are locked by lines that still replay.
 
 After reset the tag array is cleared one set per cycle, so ``req_ready_o``
 stays low for ``CacheLines / 4`` cycles (128 in the default build).
@@ -322,6 +336,25 @@ took after the ask. Without DRAM errors each pass must also end within the
 bound above, with each DRAM latency doubled for the random backpressure.
 The run prints the number of asks checked and the longest pass.
 
+The ``pass_trim`` mode builds the worst case of the write-back entries. The
+four requesters send single-entry updates to unmapped, each to a line not
+used before, and the DRAM has fixed latencies and no backpressure. Once the
+cache is full of dirty lines, the test checks that the MSHRs overflow into
+the park register and that at least 90 % of the fills evict a dirty line.
+It then asks for passes as GC does and runs three of them back to back. The
+bound is taken with the model's read latency and the longest write response
+time seen, each pass must end within it, and no step may stay urgent longer
+than one step's share of it (``216 + T_R + 2 * T_W``). The DRAM image is
+compared with the model at the end.
+
+================================ ============ =========== =============
+Test, seeds 1 and 2              Bound        Longest     Longest urgent
+                                              pass        wait
+================================ ============ =========== =============
+``mapc_pass_trim``               297,716      37,445      122
+``mapc_pass_trim_slow_write``    431,196      88,772      295
+================================ ============ =========== =============
+
 The directed test contains each counterexample of *Map cache ordering
 protocol*, section Directed tests, that concerns this unit. T11 and T12 need
 the front end and are top-level tests.
@@ -346,34 +379,39 @@ T9    Four requests on a line whose first read fails
 T10   An evicted dirty line whose first write fails
 ===== ===================================================================
 
-========================= ===================================================
-Test                      Content
-========================= ===================================================
-``mapc_directed``         Protocol cases T1 to T10, miss then hit,
-                          back-to-back updates of one entry and one line,
-                          merged misses, a thrashed set with dirty victims,
-                          every way held by replays, full MSHRs and replay
-                          queue, replays ahead of a newer request, a line
-                          evicted again while its write is in flight, clean,
-                          reset with an access right after it
-``mapc_random``           Three phases of random traffic with 2 % read and
-                          write errors (hot sets, a reset in mid-traffic,
-                          then a wide range), started from random flop and
-                          RAM contents
-``mapc_measure``          Uniform random lookups over the 32-bit LBA range
-                          with fixed 120-cycle reads and no backpressure. It
-                          prints ``MEASURE translation_cycles_per_lookup``
-                          over 4,096 lookups after a warm-up of 256 and fails
-                          above 8. A read of 120 cycles means that the first
-                          beat is taken 120 clock edges after the address.
-``mapc_pass_random``      Random traffic on hot sets and a wide range with
-                          clean passes asked for every 3,000 cycles, each
-                          checked and bounded. The longest pass of seeds 1
-                          to 3 took 15,296 cycles.
-``mapc_pass_errors``      The same with 2 % read and write errors, checked
-                          but not bounded
-``mapc_pass_measure``     ``mapc_measure`` with clean passes asked for every
-                          400 cycles
-``mapc_proof_*``          The directed and random tests in the proof build,
-                          and the pass test (``mapc_proof_pass``)
-========================= ===================================================
+============================= ===================================================
+Test                          Content
+============================= ===================================================
+``mapc_directed``             Protocol cases T1 to T10, miss then hit,
+                              back-to-back updates of one entry and one line,
+                              merged misses, a thrashed set with dirty victims,
+                              every way held by replays, full MSHRs and replay
+                              queue, replays ahead of a newer request, a line
+                              evicted again while its write is in flight, clean,
+                              reset with an access right after it
+``mapc_random``               Three phases of random traffic with 2 % read and
+                              write errors (hot sets, a reset in mid-traffic,
+                              then a wide range), started from random flop and
+                              RAM contents
+``mapc_measure``              Uniform random lookups over the 32-bit LBA range
+                              with fixed 120-cycle reads and no backpressure. It
+                              prints ``MEASURE translation_cycles_per_lookup``
+                              over 4,096 lookups after a warm-up of 256 and fails
+                              above 8. A read of 120 cycles means that the first
+                              beat is taken 120 clock edges after the address.
+``mapc_pass_random``          Random traffic on hot sets and a wide range with
+                              clean passes asked for every 3,000 cycles, each
+                              checked and bounded. The longest pass of seeds 1
+                              to 3 took 10,651 cycles.
+``mapc_pass_errors``          The same with 2 % read and write errors, checked
+                              but not bounded
+``mapc_pass_measure``         ``mapc_measure`` with clean passes asked for every
+                              400 cycles
+``mapc_pass_trim``            Misses that each evict a dirty line while passes
+                              run back to back, with 120-cycle reads and
+                              writes (see below)
+``mapc_pass_trim_slow_write`` The same with 20-cycle reads and 300-cycle
+                              writes
+``mapc_proof_*``              The directed and random tests in the proof build,
+                              and the pass test (``mapc_proof_pass``)
+============================= ===================================================

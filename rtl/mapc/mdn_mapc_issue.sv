@@ -106,6 +106,7 @@ module mdn_mapc_issue
   logic rsp_room;
   logic vc_room;
   logic wb_room;
+  logic fill_wb_room;
   logic fifo_fill_busy;
   logic clean_busy_pipe;
   logic [LineAddrW-1:0] fill_line;
@@ -174,6 +175,10 @@ module mdn_mapc_issue
   assign ar_room = (3'(ar_count_i) + ar_inflight) < 3'(ArDepth);
   assign wb_room = 3'(wb_free_count_i) > resv_inflight;
 
+  // While the walk is urgent a fill leaves the last free write-back entry to its step, so the
+  // step waits for one write response and not for the write-backs of every admitted fill
+  assign fill_wb_room = 3'(wb_free_count_i) > resv_inflight + 3'(clean_urgent_i);
+
   assign fifo_fill_busy = (stage_valid_i[0] && stage_i[0].kind == OPK_FILL && !stage_i[0].fill_wb)
                        || (stage_valid_i[1] && stage_i[1].kind == OPK_FILL && !stage_i[1].fill_wb)
                        || (stage_valid_i[2] && stage_i[2].kind == OPK_FILL && !stage_i[2].fill_wb)
@@ -233,10 +238,10 @@ module mdn_mapc_issue
 
   // A failed line read only goes back to DRAM, so it needs a read address slot alone
   assign fill_room = fill_error_i ? ar_room : (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) &&
-                                               wb_room && fill_lock != '1);
+                                               fill_wb_room && fill_lock != '1);
   assign fill_ok = fill_valid_i && !fifo_fill_busy && !fill_busy && fill_room;
   assign wbfill_ok = wbfill_valid_i && !wbfill_busy && rsp_room &&
-      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || wb_room) &&
+      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || fill_wb_room) &&
       wbfill_lock != '1;
   assign replay_ok = replay_valid_i && !replay_busy && rsp_room &&
       (replay_key.op == MAP_LOOKUP || vc_room);
@@ -334,5 +339,17 @@ module mdn_mapc_issue
   `MDN_ASSERT_KNOWN(mdn_mapc_issue_known, {issue_valid_o, issue_req_o})
   `MDN_ASSERT(mdn_mapc_issue_urgent_walk, clean_urgent_i |-> clean_walk_i && !issue_req)
   `MDN_COVER(mdn_mapc_issue_cover_urgent, clean_urgent_i && req_valid_i && !req_busy && req_room)
+
+`ifdef MDN_ASSERTIONS_ON
+  // Leave an urgent step the last free write-back entry
+  logic issue_takes_entry;
+
+  assign issue_takes_entry = (issue_fill && !fill_error_i) || (issue_wbfill && !wbfill_reuse);
+
+  `MDN_ASSERT(mdn_mapc_issue_urgent_entry,
+              clean_urgent_i && issue_takes_entry |-> 3'(wb_free_count_i) > resv_inflight + 3'd1)
+  `MDN_COVER(mdn_mapc_issue_cover_entry_kept,
+             clean_urgent_i && fill_valid_i && !fill_error_i && wb_room && !fill_wb_room)
+`endif
 
 endmodule

@@ -1436,6 +1436,124 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Clean passes beside trims that evict dirty lines
+  // ---------------------------------------------------------------------------
+
+  // Single-unit trims of mapped LBAs, each in a line not used before, keep every MSHR busy,
+  // and once the cache is full every fill evicts a dirty line, so the fills and the walk's
+  // steps compete for the two write-back entries. Each pass must end within the bound of the
+  // unit guide, taken with the model's read latency and the longest write response seen.
+  longint unsigned trim_lines;
+  longint unsigned write_sent_at[$];
+  logic aw_offered;
+  longint unsigned aw_offered_at;
+  int unsigned read_time_max;
+  int unsigned write_time_max;
+  int unsigned urgent_run;
+  int unsigned urgent_longest;
+
+  function automatic longint unsigned trim_lba();
+    longint unsigned line;
+    longint unsigned lba;
+    line = (trim_lines * 64'h9E37_79B1) % (64'd1 << (LbaW - 3));
+    trim_lines++;
+    lba = line * 8 + longint'($urandom % 8);
+    while (init_entry(lba) == L2pUnmapped) begin
+      lba = line * 8 + (lba + 1) % 8;
+    end
+    return lba;
+  endfunction
+
+  task automatic feed_trims();
+    for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+      if (script[src_idx].size() < 2) begin
+        send(src_idx, MAP_UPDATE, trim_lba(), L2pUnmapped);
+      end
+    end
+  endtask
+
+  task automatic run_pass_trim(int unsigned passes);
+    int unsigned ends;
+    int unsigned bound;
+    int unsigned step_bound;
+    int unsigned reads_start;
+    int unsigned dirty_start;
+    int unsigned park_start;
+    int unsigned fills;
+    int unsigned dirty;
+    set_quiet_dram(120);
+    void'($value$plusargs("read_latency=%d", lat_max));
+    void'($value$plusargs("write_latency=%d", wlat_max));
+    lat_min = lat_max;
+    wlat_min = wlat_max;
+    trim_lines = 0;
+    pass_gap = 0;
+    pass_bound = 0;
+
+    // Fill the cache with dirty lines until evictions write back
+    $display("[%0d] pass trim: filling the cache with trimmed lines", cycle);
+    while (n_writes < CacheLines) begin
+      feed_trims();
+      @(posedge clk);
+    end
+
+    // Check that the traffic alone keeps the MSHRs full and evicts dirty lines
+    reads_start = n_reads;
+    dirty_start = hits_dirty_victim;
+    park_start = hits_park;
+    while (n_writes < 2 * CacheLines) begin
+      feed_trims();
+      @(posedge clk);
+    end
+    fills = n_reads - reads_start;
+    dirty = hits_dirty_victim - dirty_start;
+    $display("[%0d] pass trim: %0d fills, %0d with a dirty victim, %0d parked misses", cycle,
+             fills, dirty, hits_park - park_start);
+    if (hits_park == park_start || dirty * 10 < fills * 9) begin
+      $error("pass trim: traffic did not fill the MSHRs with dirty evictions");
+      errors++;
+    end
+
+    // Ask for passes as GC does and let them run back to back
+    $display("[%0d] pass trim: asking for clean passes", cycle);
+    pass_longest = 0;
+    urgent_longest = 0;
+    pass_gap = 500;
+    ends = 0;
+    while (ends < passes) begin
+      feed_trims();
+      @(posedge clk);
+      if (clean_pass_end) begin
+        ends++;
+        $display("[%0d] pass trim: pass %0d of %0d ended after %0d cycles, %0d fills so far",
+                 cycle, ends, passes, cycle - pass_started_at, n_reads);
+      end
+    end
+    pass_gap = 0;
+
+    // Take the bound with the response times of this run. A read that the map cache holds
+    // back on the read data channel is not DRAM time, so the read time is the model's latency
+    // to the first beat and one cycle for the second.
+    read_time_max = lat_max + 1;
+    step_bound = 216 + read_time_max + 2 * write_time_max;
+    bound = CacheLines * step_bound + 2 * write_time_max;
+    $display("[%0d] pass trim: longest read %0d and write %0d cycles, bound %0d cycles", cycle,
+             read_time_max, write_time_max, bound);
+    $display("MEASURE pass_trim_longest_pass_cycles=%0d", pass_longest);
+    $display("MEASURE pass_trim_longest_urgent_cycles=%0d", urgent_longest);
+    if (pass_longest > bound) begin
+      $error("pass trim: longest pass %0d cycles is over the bound of %0d", pass_longest, bound);
+      errors++;
+    end
+    if (urgent_longest > step_bound) begin
+      $error("pass trim: a step waited %0d cycles after it became urgent, over %0d",
+             urgent_longest, step_bound);
+      errors++;
+    end
+    clean_and_check("pass trim");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Translation rate
   // ---------------------------------------------------------------------------
 
@@ -1633,6 +1751,9 @@ module tb;
     n_pass_checks = 0;
     n_pass_entries = 0;
     pass_longest = 0;
+    read_time_max = 0;
+    write_time_max = 0;
+    urgent_longest = 0;
     void'($value$plusargs("pass_gap=%d", pass_gap));
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1671,6 +1792,7 @@ module tb;
       "measure": run_measure();
       "plru": run_plru(length);
       "clean_load": run_clean_load();
+      "pass_trim": run_pass_trim(length);
       default: run_random(length);
     endcase
 
@@ -1708,6 +1830,36 @@ module tb;
       $display("TEST FAILED (%0d errors)", errors);
     end
     $finish;
+  end
+
+  // Measure the longest write response time from the cycle the address is offered, and the
+  // longest time the walk holds new requests back, read from the design for the step bound
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_sent_at.delete();
+      aw_offered = 1'b0;
+      urgent_run = 0;
+    end else begin
+      urgent_run = u_dut.clean_urgent ? urgent_run + 1 : 0;
+      if (urgent_run > urgent_longest) begin
+        urgent_longest = urgent_run;
+      end
+      if (aw_valid && !aw_offered) begin
+        aw_offered = 1'b1;
+        aw_offered_at = cycle;
+      end
+      if (aw_valid && aw_ready) begin
+        write_sent_at.push_back(aw_offered_at);
+        aw_offered = 1'b0;
+      end
+      if (b_valid && b_ready) begin
+        longint unsigned sent;
+        sent = write_sent_at.pop_front();
+        if (cycle - sent > write_time_max) begin
+          write_time_max = int'(cycle - sent);
+        end
+      end
+    end
   end
 
 endmodule
