@@ -531,9 +531,12 @@ the walk by ``MAP_CLEAN`` and GC.
        once. During a table command the metadata unit applies no change,
        so the valid-count queue fills and the pass waits for the command.
      - Ambiguous
-     - Give the bound's conditions in the interface guide and add the
-       time of a table command that runs during the pass.
-     - No test
+     - The interface guide (Garbage collection) states the bound's
+       conditions (no failed DRAM access of the map cache, responses and
+       valid-count changes taken within a few cycles), adds the time of
+       every table command that runs during the pass, and counts the write
+       response time from the map cache's address valid.
+     - No test (documentation)
    * - E9
      - The erase proof (``gc_erase``) assumes that a pass writes every line
        dirty at its start, and the map cache's protocol models leave the

@@ -1092,9 +1092,25 @@ the erase. The pass writes to DRAM every map-cache line that was dirty when
 it started, so the L2P table in DRAM names no page of a superblock by the
 time the superblock is erased, and a reset without quiesce cannot leave an
 LBA mapped to an erased page. A pass that runs when a victim asks does not
-count for it, and victims that ask before a pass starts share it. A pass
-ends within the bound given in the map cache's unit guide, whatever the map
-traffic, and ``MAP_CLEAN`` uses the same walk (see `Registers`_). A failed erase retires that die's block in the
+count for it, and victims that ask before a pass starts share it.
+``MAP_CLEAN`` uses the same walk (see `Registers`_).
+
+A pass ends within the bound given in the map cache's unit guide (Clean
+passes), whatever the map traffic, provided that no DRAM read or write of
+the map cache fails and that its responses and valid-count changes are
+taken within a few cycles. A failed write is written again until DRAM
+accepts it, so DRAM errors lengthen a pass without limit. The requesters
+take their responses at once, and the metadata unit takes valid-count
+changes at once except while a table command (``TABLE_INIT``,
+``TABLE_LOAD`` or ``TABLE_SAVE``) runs. During a command it applies no
+change, so the map cache's valid-count queue can fill, and a fill served
+from a write-back entry then holds that entry until the command ends. Add
+the time of every table command that runs during a pass to the bound. The
+write response time in the bound counts from the cycle in which the map
+cache offers the address, so the wait for the DRAM write port, which the
+map cache shares with other units, is part of it.
+
+A failed erase retires that die's block in the
 superblock record. The superblock still becomes free with its erase count
 raised by one, and it is opened later without that die.
 
