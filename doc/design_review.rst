@@ -554,6 +554,10 @@ the walk by ``MAP_CLEAN`` and GC.
        eight ``fakeram7_64x25`` in the design guide. Their figures add up
        to 130.44 KiB.
      - Minor
-     - Correct the storage tables of the map cache and metadata unit
-       guides to the macros that are built.
-     - ``top_sram_budget``
+     - The storage tables of the map cache and metadata unit guides give
+       the macros that are built: eight ``fakeram7_64x25`` for the map
+       tags (12 macros, 17.92 KiB for the map cache), and two
+       ``fakeram7_256x256`` and three ``fakeram7_64x256`` for the
+       superblock table (22 KiB), which with the other arrays make the
+       128.00 KiB of the design guide.
+     - ``top_sram_budget``, macro count of ``make synth``

@@ -173,14 +173,17 @@ Storage
 Array           Bits         Default build
 =============== ============ ===============================
 Data            lines x 256  2 x ``fakeram7_256x256``
-Tags            sets x 96    2 x ``fakeram7_128x64``
+Tags            sets x 96    8 x ``fakeram7_64x25``
 Replay records  32 x 90      2 x ``fakeregfile_32x46``
 =============== ============ ===============================
 
 A tag word holds ``{valid, dirty, tag}`` for each of the four ways, way 0 in
-the low bits. The default build uses six macros (18.4 KiB). The proof build (64 lines)
-uses one ``fakeram7_64x256`` for the data, one ``fakeram7_64x256`` for the
-16 x 108 tag words and the same two register files.
+the low bits. The RAM wrapper builds the 128 x 96 tag array from two rows of
+four ``fakeram7_64x25``, which leave fewer bits unused than two
+``fakeram7_128x64``. The default build uses twelve macros (17.92 KiB). The
+proof build (64 lines) uses one ``fakeram7_64x256`` for the data, five
+``fakeram7_64x25`` for the 16 x 108 tag words and the same two register
+files.
 
 A replay record holds the source, context, new entry and expected entry
 (90 bits). The operation code and the entry index within the line stay in

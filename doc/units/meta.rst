@@ -25,16 +25,19 @@ Superblock table
 Each superblock has one 41-bit ``sb_entry_t``. Six entries share a 256-bit
 word, with superblock ``6w + j`` in bits ``[41j+40:41j]`` of word ``w``. Bit
 ``246 + j`` holds the tag of entry ``j`` (see Table commands), and bits 255:252
-are unused. The table sits in one ``mdn_ram_sp``. Above 1 Kbit its
-depth is rounded up to whole 256-word macros (768 words in the default build),
-because the wrapper would otherwise build 683 words from eleven 64-word macros
-at about twice the area.
+are unused. Above 1 Kbit the table is split into two ``mdn_ram_sp``: a
+bulk part of whole 256-word blocks and a tail with the remaining words,
+which the wrapper builds from the macro that leaves the fewest bits unused.
+A single wrapper of 683 words would be built from eleven 64-word macros at
+about twice the area. Each word index selects one of the two parts.
 
 =========== ====================== ========================================
 Build       Superblocks, words     Storage
 =========== ====================== ========================================
-default     4,096, 683             3 x fakeram7_256x256 (24 KiB)
-wide        4,096, 683             3 x fakeram7_256x256
+default     4,096, 683             2 x fakeram7_256x256 (512 words) and
+                                   3 x fakeram7_64x256 (171 of 192 words),
+                                   22 KiB
+wide        4,096, 683             as the default build
 proof       8, 2                   512 bits of flops
 =========== ====================== ========================================
 
