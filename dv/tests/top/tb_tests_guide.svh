@@ -1256,6 +1256,7 @@ task automatic test_sb_record_layout();
   int found;
   int unsigned parity_fails;
   int unsigned bad_sb;
+  mdn_tb_chan_event first;
   mdn_tb_chan_event second;
   gc_world(Capacity, 0, 0);
   reset_dut();
@@ -1334,8 +1335,8 @@ task automatic test_sb_record_layout();
     report_error("tb: the retired bit of die 200 in record 1 was not kept");
   end
 
-  // Two parity programs fail, the second while the first holds its slot, so its stripe
-  // is listed unprotected in its record
+  // Two parity programs fail, the second while the first holds its slot. The held stripe and
+  // the second one are both listed unprotected in their record, in that order.
   chan_knobs.latency(20_000, 20_000, 60, 200);
   chan_knobs.parity_program_fails = 2;
   start = mdn_tb_pkg::cycle;
@@ -1349,7 +1350,7 @@ task automatic test_sb_record_layout();
       while (found < 0 && mdn_tb_pkg::cycle - start < 300_000) begin
         for (int unsigned sb = 0; sb < NumBlocks && found < 0; sb++) begin
           bits = guide_record_bits(sb);
-          if (bits[15:0] != 0) begin
+          if (bits[15:0] >= 2) begin
             found = sb;
           end
         end
@@ -1358,28 +1359,35 @@ task automatic test_sb_record_layout();
     end
   join
   parity_fails = 0;
+  first = null;
   second = null;
   foreach (chan_events[index]) begin
     if (chan_events[index].issue_cycle > start && chan_events[index].kind == mdn_tb_chan_event::KIND_PARITY &&
         chan_events[index].status == CST_PROG_FAIL && chan_events[index].done) begin
       parity_fails++;
+      if (parity_fails == 1) begin
+        first = chan_events[index];
+      end
       if (parity_fails == 2) begin
         second = chan_events[index];
       end
     end
   end
-  if (found < 0 || second == null) begin
+  if (found < 0 || first == null || second == null) begin
     report_error($sformatf("tb: %0d parity programs failed and no record listed an unprotected stripe",
                            parity_fails));
   end else begin
     $display("tb: record %0d lists %0d unprotected stripes, flags %02h, entry 0 %04h; second parity failure %s",
              found, bits[15:0], bits[476:469], bits[31:16], second.describe());
-    if (found != second.cmd.block || bits[15:0] != 1 || bits[476:469] != 8'h01 ||
-        bits[31:16] != {6'(second.die / GroupWidth), 10'(second.cmd.page)} ||
+    if (found != second.cmd.block || first.cmd.block != second.cmd.block ||
+        bits[15:0] != 2 || bits[476:469] != 8'h01 ||
+        bits[31:16] != {6'(first.die / GroupWidth), 10'(first.cmd.page)} ||
+        bits[47:32] != {6'(second.die / GroupWidth), 10'(second.cmd.page)} ||
         bits[468:384] != 0) begin
       report_error($sformatf(
-                   "tb: record %0d has count %0d, flags %02h, entry 0 %04h, spare %h; expected superblock %0d, count 1, flags 01, group %0d row %0d",
-                   found, bits[15:0], bits[476:469], bits[31:16], bits[468:384], second.cmd.block,
+                   "tb: record %0d has count %0d, flags %02h, entries %04h %04h, spare %h; expected superblock %0d, count 2, flags 01, group %0d row %0d then group %0d row %0d",
+                   found, bits[15:0], bits[476:469], bits[31:16], bits[47:32], bits[468:384],
+                   second.cmd.block, first.die / GroupWidth, first.cmd.page,
                    second.die / GroupWidth, second.cmd.page));
     end
   end
