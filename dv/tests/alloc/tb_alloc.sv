@@ -418,8 +418,11 @@ module tb;
   // Unprotected slots, their record flag answers and held slots freed by an erase
   bit exp_unprot[NumSlots];
   int unprot_sb[NumSlots];
+  rec_stripe_t unprot_stripe[NumSlots];
   int hold_sb[NumSlots];
   bit rec_unprot_answered[int];
+  // Stripes of each superblock that a record read answer has listed, keyed by row and group
+  bit rec_listed[int][int];
   int unprot_marked;
   int unprot_released;
   bit erase_test;
@@ -440,12 +443,33 @@ module tb;
   rec_stripe_t list_marked[int][$];
   rec_stripe_t list_owed[int][$];
 
-  function automatic void mark_stripe(int sb, page_addr_t where);
+  function automatic rec_stripe_t stripe_of(page_addr_t where);
     rec_stripe_t stripe;
     stripe.row = where.page;
     stripe.group = RecGroupW'(where.die / GroupWidth);
-    list_marked[sb].push_back(stripe);
-    list_owed[sb].push_back(stripe);
+    return stripe;
+  endfunction
+
+  function automatic void mark_stripe(int sb, page_addr_t where);
+    list_marked[sb].push_back(stripe_of(where));
+    list_owed[sb].push_back(stripe_of(where));
+  endfunction
+
+  // Note the stripes a record read answer lists. A count past the list stands for every stripe.
+  function automatic void note_listed(sb_rec_rsp_t rsp);
+    int unsigned listed;
+    int sb;
+    sb = int'(rsp.sb);
+    listed = (rsp.record.unprot_count < UnprotListMax) ? rsp.record.unprot_count : UnprotListMax;
+    for (int unsigned i = 0; i < listed; i++) begin
+      rec_listed[sb][int'(rsp.record.unprot_list[i])] = 1;
+    end
+    if (rsp.record.unprot_count > UnprotListMax) rec_listed[sb][-1] = 1;
+  endfunction
+
+  function automatic bit stripe_listed(int sb, rec_stripe_t stripe);
+    if (!rec_listed.exists(sb)) return 0;
+    return rec_listed[sb].exists(int'(stripe)) || rec_listed[sb].exists(-1);
   endfunction
 
   // Each listed stripe was marked, and a write lists the stripes owed
@@ -560,6 +584,18 @@ module tb;
   logic [SlotW-1:0] second_slot;
   int owed_hits;
   int shown_hits;
+  // Two stripes of one superblock reported unprotected. The first one's read back is held until
+  // the second report has been taken, and the superblock's record reads answer late, so the
+  // second slot owes nothing but its own record for a while.
+  bit pair_test;
+  int pair_count;
+  int pair_sb;
+  int pair_slot[2];
+  int pair_taken_at;
+  bit pair_held;
+  bit pair_hold;
+  int pair_hold_at;
+  bit pair_window;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -567,6 +603,18 @@ module tb;
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
+  endfunction
+
+  // Pick the first host stripe and the next one of its superblock for an unprotected report
+  function automatic bit pair_pick(prog_desc_t d);
+    if (!pair_test || pair_count == 2 || d.stream != STREAM_HOST) return 0;
+    if (pair_count == 1 && int'(d.addr.block) != pair_sb) return 0;
+    pair_sb = int'(d.addr.block);
+    pair_slot[pair_count] = int'(d.slot);
+    pair_count++;
+    $display("[%0d] stripe row %0d of superblock %0d in slot %0d to be reported unprotected",
+             cycle, d.addr.page, pair_sb, d.slot);
+    return 1;
   endfunction
 
   // Take the next free program pool entry in turn, or -1 when every entry is in use
@@ -1311,6 +1359,8 @@ module tb;
         mark_stripe(int'(nd.addr.block), nd.addr);
         exp_unprot[nd.slot] = 1;
         unprot_sb[nd.slot] = int'(nd.addr.block);
+        unprot_stripe[nd.slot] = stripe_of(nd.addr);
+        if (pair_count == 2 && int'(nd.slot) == pair_slot[1]) pair_taken_at = cycle;
         unprot_marked++;
         pend.push_back('{desc: nd, due: cycle + 1 + $urandom_range(cpl_delay_max)});
         unprot_valid <= 1'b0;
@@ -1324,6 +1374,8 @@ module tb;
         rx_par.push_back('{desc: par_desc, cycle: cycle});
         // The parity unit reports a stripe it could not protect before its parity program
         if (unprot_pct != 0 && chance(unprot_pct)) begin
+          notice_desc.push_back(par_desc);
+        end else if (pair_pick(par_desc)) begin
           notice_desc.push_back(par_desc);
         end else begin
           pend.push_back('{desc: par_desc, due: cycle + 1 + $urandom_range(cpl_delay_max)});
@@ -1490,6 +1542,12 @@ module tb;
             if (!rec_unprot_answered.exists(unprot_sb[slot_free.slot])) begin
               fail($sformatf("slot %0d released before the unprotected flag of superblock %0d",
                              slot_free.slot, unprot_sb[slot_free.slot]));
+            end else if (!stripe_listed(unprot_sb[slot_free.slot], unprot_stripe[slot_free.slot]))
+            begin
+              fail($sformatf(
+                   "slot %0d released before a record read of superblock %0d lists row %0d group %0d",
+                   slot_free.slot, unprot_sb[slot_free.slot], unprot_stripe[slot_free.slot].row,
+                   unprot_stripe[slot_free.slot].group));
             end
             exp_unprot[slot_free.slot] = 0;
             unprot_released++;
@@ -1581,6 +1639,7 @@ module tb;
               mark_stripe(sb, d.addr);
               exp_unprot[d.slot] = 1;
               unprot_sb[d.slot] = sb;
+              unprot_stripe[d.slot] = stripe_of(d.addr);
               unprot_marked++;
               unprot_count++;
             end else begin
@@ -1688,6 +1747,7 @@ module tb;
       if (rec_rsp_valid && rec_rsp.record.flags[RecFlagUnprotected]) begin
         rec_unprot_answered[int'(rec_rsp.sb)] = 1;
       end
+      if (rec_rsp_valid) note_listed(rec_rsp);
       rec_rsp_valid <= 1'b0;
       if (rec_req_valid && rec_req_ready) begin
         int sb;
@@ -1708,6 +1768,7 @@ module tb;
             records[sb].unprot_count = '0;
             build_template(sb, member, rotation_exp);
             rec_unprot_answered.delete(sb);
+            rec_listed.delete(sb);
             sb_fresh[sb] = 1;
             sb_member[sb] = member;
             closed_at.delete(sb);
@@ -1730,9 +1791,30 @@ module tb;
           rec_pending = 1;
           rec_due = cycle + 2 + $urandom_range(10);
           rec_rsp_hold = '{sb: rec_req.sb, record: records[sb], error: 1'b0};
+          if (pair_test && pair_count != 0 && sb == pair_sb) begin
+            rec_due += 100;
+            // The first read after the list write is the first stripe's read back
+            if (!pair_held && records[sb].unprot_count != '0) begin
+              pair_held = 1;
+              pair_hold = 1;
+              pair_hold_at = cycle;
+              $display("[%0d] holding the read back of superblock %0d", cycle, sb);
+            end
+          end
         end
       end
-      if (rec_pending && cycle >= rec_due) begin
+      if (pair_hold && ((pair_taken_at >= 0 && cycle >= pair_taken_at + 100) ||
+                        cycle >= pair_hold_at + 50000)) begin
+        $display("[%0d] answering the held read back", cycle);
+        pair_hold = 0;
+      end
+      if (pair_count == 2 && exp_unprot[pair_slot[1]] && sf_owed[pair_slot[1]] &&
+          slot_pages[pair_slot[1]] == 0 && !pair_window &&
+          !stripe_listed(pair_sb, unprot_stripe[pair_slot[1]])) begin
+        $display("[%0d] slot %0d owes only its record", cycle, pair_slot[1]);
+        pair_window = 1;
+      end
+      if (rec_pending && cycle >= rec_due && !pair_hold) begin
         rec_rsp_valid <= 1'b1;
         rec_rsp <= rec_rsp_hold;
         rec_pending = 0;
@@ -2128,6 +2210,13 @@ module tb;
     second_step = 0;
     owed_hits = 0;
     shown_hits = 0;
+    pair_test = 0;
+    pair_count = 0;
+    pair_sb = -1;
+    pair_taken_at = -1;
+    pair_held = 0;
+    pair_hold = 0;
+    pair_window = 0;
     sum_hold = 0;
     late_armed = 0;
     late_released = 0;
@@ -2209,6 +2298,10 @@ module tb;
       "parsecond": begin
         host_total = 600;
         second_test = 1;
+      end
+      "unprotpair": begin
+        host_total = 300;
+        pair_test = 1;
       end
       "helderase": begin
         host_total = 500;
@@ -2499,6 +2592,9 @@ module tb;
              unprot_marked, unprot_released);
     if ((unprot_pct != 0 || unprot_count != 0) && unprot_released == 0) begin
       fail("no unprotected slot was released, so the flag order went unchecked");
+    end
+    if (pair_test && (!pair_window || unprot_released < 2)) begin
+      fail("unprotpair: the second slot never owed only its record, or a slot was not released");
     end
     if (test_name == "helderase" && held_erased == 0) begin
       fail("no held slot was freed by an erase result");
