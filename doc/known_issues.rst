@@ -533,16 +533,6 @@ Weaknesses
   keeps its data. Its superblock is closed early and picked by GC at the
   next pass, and until its relocation a second loss in that stripe cannot be
   reconstructed.
-- The slot of an unprotected stripe waits for the read back of its record,
-  but the allocator's commit tracker ends that wait for every unprotected
-  slot of the superblock at the first read back of any record update that
-  lists one. With two unprotected stripes in one superblock, the second
-  stripe's slot can therefore be released before its own list entry is
-  written, and a read of that stripe that fails on NAND in the few DRAM
-  round trips between them would be rebuilt with a parity page that does
-  not match the stripe and could return wrong data. Matching
-  the read back to the slot (or to the row and group) would close it. No
-  test reaches this window.
 - A superblock record lists at most 23 unprotected stripes, a held stripe
   included. Past that every stripe of the superblock is taken as
   unprotected, so a read that needs reconstruction completes as

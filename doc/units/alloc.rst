@@ -317,7 +317,7 @@ then reads the record once more. The metadata unit answers a read only
 after every earlier record write has its response, so this answer tells the
 allocator that the flag is in DRAM. A held stripe (``retire_o.held``, the
 first case) gets no such read, because no slot waits for its record, and
-its answer would end the wait of another stripe of the superblock.
+its answer would be matched to another slot.
 
 The parity unit reports a stripe whose parity it could not make on
 ``unprot_slot_i``, before that stripe's parity program. The completion stage
@@ -437,10 +437,15 @@ program of the slot is taken while a slot is held. It stays set until the
 slot's release. A parity program whose die has failed (see Failures) does
 not set it, because no record flag is written for that stripe and the slot
 would wait for one forever. A slot with the flag set is released only after
-the record engine has read back a record of the superblock with ``RecFlagUnprotected`` set. The
+the read back of the record update that lists its own stripe has been
+answered. The record engine serves the retires in the order the completion
+stage took them, and that stage takes no report before it has handed over
+its last retire, so the commit tracker matches each read back to the oldest
+slot still waiting for one. A slot marked while a read back is pending waits
+for the next one (``alloc_unprot_pair``, ``top_parity_unprot_pair``). The
 reconstruction unit reads records on its own DRAM port, so this order
-makes sure that once the slot is gone, every record read it sends sees the
-flag.
+makes sure that once the slot is gone, every record read it sends lists
+the stripe.
 
 A held slot stays taken, with the held flag, until the metadata unit takes
 an erase result (``erased_valid_i``, ``erased_i``) whose ``block`` is the
@@ -559,7 +564,8 @@ Rules for verification
 * ``slot_free`` has ``hold = 1`` only for a failed parity program whose
   completion was accepted while ``held_valid_i`` was low.
 * ``slot_free`` of a slot that shows ``unprotected`` comes after a record
-  read response of its superblock with ``RecFlagUnprotected`` set.
+  read response of its superblock with ``RecFlagUnprotected`` set that
+  lists the slot's stripe, or whose list has overflowed.
 * Each record write lists only stripes marked unprotected since the
   superblock's open, every marked stripe is listed by the end of the run,
   and ``unprot_count`` never falls except at an open.

@@ -64,6 +64,7 @@ module mdn_alloc_commit
     logic              hold_owed;
     logic              unprot;
     logic              flag_owed;
+    logic              flag_behind;
     stream_e           stream;
     logic [BlockW-1:0] sb;
     logic [PageW-1:0]  row;
@@ -102,6 +103,11 @@ module mdn_alloc_commit
   logic release_gc;
   logic pop;
   logic unprot_slot_open;
+  logic flag_set;
+  logic [NumSlots-1:0] flag_wait;
+  logic [NumSlots-1:0] flag_front;
+  logic [NumSlots-1:0] flag_behind;
+  logic [BlockW-1:0] flag_answer_sb;
 
   // Find the group base of the issued page's die
   always_comb begin
@@ -191,6 +197,33 @@ module mdn_alloc_commit
     end
   end
 
+  // Match each record read back to its slot by order. The record engine serves the retires in
+  // the order the reports were taken, and the completion stage takes a report only after handing
+  // over the last retire, so at most one slot waits behind the read back in flight.
+  assign flag_set = unprot_i || cpl_unprot;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      flag_wait[s]   = state_q[s].flag_owed;
+      flag_front[s]  = state_q[s].flag_owed && !state_q[s].flag_behind;
+      flag_behind[s] = state_q[s].flag_behind;
+    end
+  end
+
+  // Find the superblock of the record update in flight, for the checks below
+  always_comb begin
+    flag_answer_sb = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (flag_behind[s]) begin
+        flag_answer_sb = state_q[s].sb;
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (flag_front[s]) begin
+        flag_answer_sb = state_q[s].sb;
+      end
+    end
+  end
+
   // Track each slot's stripe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +238,7 @@ module mdn_alloc_commit
           state_q[s].held <= 1'b0;
           state_q[s].unprot <= 1'b0;
           state_q[s].flag_owed <= 1'b0;
+          state_q[s].flag_behind <= 1'b0;
           state_q[s].stream <= take_stream_i;
           state_q[s].pages_out <= '0;
         end else begin
@@ -225,16 +259,20 @@ module mdn_alloc_commit
           state_q[s].hold_owed <= free_i.hold;
         end
 
+        // End the flag wait of the slot that a read back answers, and move the one behind up
+        if (unprot_done_i && flag_front[s]) begin
+          state_q[s].flag_owed <= 1'b0;
+        end
+        if (unprot_done_i) begin
+          state_q[s].flag_behind <= 1'b0;
+        end
+
         // Mark an unprotected stripe until its release
         if ((unprot_i && unprot_slot_i == SlotW'(s)) ||
             (cpl_unprot && cpl_desc_i.desc.slot == SlotW'(s))) begin
           state_q[s].unprot <= 1'b1;
           state_q[s].flag_owed <= 1'b1;
-        end
-
-        // Clear the flag wait once any unprotected write of the superblock has been answered
-        if (unprot_done_i && state_q[s].taken && state_q[s].sb == unprot_done_sb_i) begin
-          state_q[s].flag_owed <= 1'b0;
+          state_q[s].flag_behind <= (flag_front != '0) && !unprot_done_i;
         end
 
         // Free a held slot once its superblock has been relocated and erased
@@ -250,6 +288,7 @@ module mdn_alloc_commit
           state_q[s].taken <= free_o.hold;
           state_q[s].unprot <= 1'b0;
           state_q[s].flag_owed <= 1'b0;
+          state_q[s].flag_behind <= 1'b0;
         end
       end
     end
@@ -350,8 +389,17 @@ module mdn_alloc_commit
   `MDN_ASSERT(mdn_alloc_commit_commit_behind,
               GcUnitSeqW'(accepted_q - committed_q) <= GcUnitSeqW'(1 << (GcUnitSeqW - 1)))
   `MDN_ASSERT(mdn_alloc_commit_unprot_open, unprot_i |-> unprot_slot_open)
+  `MDN_ASSERT(mdn_alloc_commit_flag_one_front, $onehot0(flag_front))
+  `MDN_ASSERT(mdn_alloc_commit_flag_one_behind, $onehot0(flag_behind))
+  `MDN_ASSERT(mdn_alloc_commit_flag_behind_owed, (flag_behind & ~flag_wait) == '0)
+  `MDN_ASSERT(mdn_alloc_commit_flag_two_owed, flag_set |-> flag_behind == '0)
+  `MDN_ASSERT(mdn_alloc_commit_flag_answer_owed,
+              unprot_done_i |-> (flag_front != '0) || (flag_behind != '0))
+  `MDN_ASSERT(mdn_alloc_commit_flag_answer_sb, unprot_done_i |-> flag_answer_sb == unprot_done_sb_i)
   `MDN_COVER(mdn_alloc_commit_cover_flag_wait,
              state_q[0].free_owed && state_q[0].pages_out == '0 && state_q[0].flag_owed)
+  `MDN_COVER(mdn_alloc_commit_cover_flag_behind,
+             unprot_done_i && flag_behind != '0 && flag_front != '0)
   `MDN_COVER(mdn_alloc_commit_cover_held_erased,
              erased_i && state_q[0].held && state_q[0].sb == erased_sb_i)
   `MDN_COVER(mdn_alloc_commit_cover_late_page,

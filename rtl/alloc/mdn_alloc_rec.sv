@@ -297,7 +297,7 @@ module mdn_alloc_rec
               ROP_RETIRE: begin
                 // Read an unprotected record back, because a read is answered only after every
                 // earlier record write has its response. A held stripe's slot waits for no
-                // record, and its answer would end the wait of another stripe in the superblock.
+                // record, and the commit tracker would match its answer to another slot.
                 check_q <= unprotect_q && !held_q;
                 state_q <= (unprotect_q && !held_q) ? RecReadReq : RecIdle;
               end
