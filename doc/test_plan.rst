@@ -96,7 +96,9 @@ Tests        What they cover
              model and their bound
 ``alloc_*``  Placement against a model of the walk, holes, pads, flush,
              summary row, failures and rewrites, credits, early close, XOR
-             retirement before completion
+             retirement before completion, and the release of an unprotected
+             slot only after the read back that lists its stripe, with one
+             read back held (``alloc_unprot_pair``)
 ``parity_*`` XOR contents against a model, slot hold, lending and read
              turns, retire pointer, latency and XOR-rate measurements
 ``sched_*``  Dispatch order, records and forwarding, address reads that
@@ -664,6 +666,18 @@ Tests                             What they cover
                                   reads uncorrectable must be rebuilt from
                                   their stripes (loc 0). LBA 24 in the
                                   unprotected row 2 may read uncorrectable
+``top_parity_unprot_pair``        The parity programs of superblock 0 rows
+                                  0 to 2 fail, so row 0 holds its slot and
+                                  rows 1 and 2 become unprotected one after
+                                  the other. Row 2's failed parity page
+                                  reads back blank and DRAM reads take 1,500
+                                  cycles. LBA 24 (row 2) with its NAND reads
+                                  uncorrectable is read every 200 cycles
+                                  until row 2 is listed in the record, and
+                                  every read must complete uncorrectable.
+                                  Some of its NAND reads must finish in the
+                                  second half of the time between the list
+                                  entries of rows 1 and 2
 ``top_gc_record_race``            GC at its reset thresholds (``GC_START``
                                   8, ``GC_THRESHOLD`` 4) with random reads,
                                   writes, trims and flushes of 1 to 8 units

@@ -631,6 +631,7 @@ module tb;
 
   // Tests added later stand last for the same reason
   `MDN_TB_TEST(rb_held_reset)
+  `MDN_TB_TEST(parity_unprot_pair)
 
 `undef MDN_TB_TEST
 

@@ -458,6 +458,123 @@ task automatic test_parity_stripe_loss();
   read_all(48);
 endtask
 
+// Row of a superblock's record list, whether it names a row of group 0
+function automatic bit ports_row_listed(int unsigned block, int unsigned row);
+  sb_record_t record;
+  record = recon_model.read_record(block);
+  for (int unsigned index = 0; index < UnprotListMax; index++) begin
+    if (record.unprot_count > index && record.unprot_list[index].row == PageW'(row) &&
+        record.unprot_list[index].group == '0) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Parity programs of superblock 0 rows 0 to 2 fail as in the stripe loss
+// case, so rows 1 and 2 become unprotected one after the other. DRAM reads
+// take 1,500 cycles, so row 2's failure is taken while row 1's record update
+// is still being read back, and row 2's own record read takes as long. A row
+// 2 sector whose NAND read fails is read every 200 cycles until row 2 is
+// listed in the record. Row 2's failed parity page reads back blank, so a read
+// rebuilt from it would return wrong data. Every read must complete
+// uncorrectable, and some NAND reads must finish in the second half of the
+// time between the list entries of rows 1 and 2, which holds row 2's record
+// read.
+task automatic test_parity_unprot_pair();
+  mdn_ref_layout layout;
+  int unsigned parity_die;
+  int unsigned lba;
+  mdn_tb_nand::location_t where;
+  mdn_ref_cmd entry;
+  longint unsigned start;
+  longint unsigned row1_listed;
+  longint unsigned row2_listed;
+  longint unsigned next_read;
+  longint unsigned half;
+  int unsigned issued;
+  int unsigned in_window;
+  new_world(small_capacity());
+  // The injected read faults must not declare a die failed here
+  cfg.fail_threshold = 8'd0;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  for (int unsigned row = 0; row < 3; row++) begin
+    flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, row)] = 1'b1;
+  end
+  flash.program_fail_blank_at[mdn_tb_nand::key(parity_die, 0, 2)] = 1'b1;
+  bring_up();
+  u_host.quiet = 1'b1;
+  dram_knobs.latency(1500, 1500, 2, 12);
+  write_range(0, 48);
+  lba = 24;
+  start = mdn_tb_pkg::cycle;
+  while (!lba_where(lba, where) && mdn_tb_pkg::cycle - start < 100_000) begin
+    step();
+  end
+  if (!lba_where(lba, where) || where.block != 0 || where.page != 2) begin
+    report_error($sformatf("tb: LBA %0d is not in superblock 0 row 2, so the case is not reached",
+                           lba));
+    return;
+  end
+  $display("tb: cycle %0d, parity die %0d, LBA %0d on die %0d sector %0d of row 2",
+           mdn_tb_pkg::cycle, parity_die, lba, where.die, where.sector);
+
+  // Fail the sector's NAND reads and read it until row 2 is listed
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, 0, 2)] = 4'(1 << where.sector);
+  model.lost[lba] = 1'b1;
+  row1_listed = 0;
+  row2_listed = 0;
+  issued = 0;
+  start = mdn_tb_pkg::cycle;
+  next_read = start;
+  while (row2_listed == 0 && mdn_tb_pkg::cycle - start < 100_000) begin
+    if (mdn_tb_pkg::cycle >= next_read) begin
+      u_host.issue(HOST_READ, lba, 1, entry);
+      issued++;
+      next_read = mdn_tb_pkg::cycle + 200;
+      // Empty the error log as it fills, because each read logs an entry
+      u_fw.read_log();
+    end
+    step();
+    if (row1_listed == 0 && ports_row_listed(0, 1)) begin
+      row1_listed = mdn_tb_pkg::cycle;
+    end
+    if (ports_row_listed(0, 2)) begin
+      row2_listed = mdn_tb_pkg::cycle;
+    end
+  end
+  drain();
+  flash.read_uncorr_at.delete();
+  model.lost.delete(lba);
+  model.unreadable[lba] = 1'b1;
+
+  // Count the NAND reads of the sector's page that finished in the window
+  in_window = 0;
+  half = row1_listed + (row2_listed - row1_listed) / 2;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == where.die &&
+        chan_events[index].cmd.block == 0 && chan_events[index].cmd.page == 2 &&
+        chan_events[index].done && chan_events[index].done_cycle > half &&
+        chan_events[index].done_cycle < row2_listed) begin
+      in_window++;
+    end
+  end
+  u_fw.read_log();
+  $display("tb: row 1 listed at cycle %0d, row 2 at %0d, %0d reads issued, %0d NAND reads after cycle %0d",
+           row1_listed, row2_listed, issued, in_window, half);
+  if (u_fw.count_log(ERR_PARITY_FAIL) != 1 || u_fw.count_log(ERR_UNPROTECTED) != 2) begin
+    report_error($sformatf("tb: %0d errors 11 and %0d errors 9, expected one and two",
+                           u_fw.count_log(ERR_PARITY_FAIL), u_fw.count_log(ERR_UNPROTECTED)));
+  end
+  if (row1_listed == 0 || row2_listed == 0 || in_window == 0) begin
+    report_error("tb: no NAND read of row 2 finished before its list entry, so the case is not reached");
+  end
+  dram_knobs.latency(4, 16, 2, 12);
+  read_all(48);
+endtask
+
 // Sequential writes that run into GC_NO_SPACE with the write queue full of
 // writes waiting for credits, then a read and trims that must be taken
 task automatic test_no_space_trims();
