@@ -49,9 +49,11 @@ Library
 The library in ``rtl/lib`` holds the FIFO, the single-port and two-port RAM
 wrappers, the round-robin arbiter, the reset synchronizer, the AXI read and
 write arbiters of the two masters, and the assertion macros. A port of the
-write arbiter can lock the address channel, and it is then granted alone for
-up to ``LockGrants`` grants in a row while another port waits. Only the
-parity unit locks the buffer's write channel. A RAM of up to 1,024 bits is
+write arbiter can lock the address channel, and it is then granted alone. A
+port that waits goes next after the locking port's address that is marked as
+the end of its group, or after ``LockGrants`` grants in a row to the locking
+port. Only the parity unit locks the buffer's write channel, and it marks the
+last write-through of each slot. A RAM of up to 1,024 bits is
 kept in flops. A larger one is built from the ASAP7 platform macros
 (fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32,
 fakeram7_64x25, fakeram7_256x34, fakeregfile_128x64, fakeregfile_64x64,

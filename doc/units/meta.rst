@@ -287,8 +287,8 @@ trip, so with a 120-cycle DRAM a full page needs 128 round trips (about
 16,000 cycles). A page that is all ones needs no reads and is written in
 about 1,150 cycles, nine a burst, plus the last write response. While the
 parity unit writes a slot through, the buffer's write arbiter holds the
-copy's bursts back for up to four parity bursts (see the parity unit
-guide, Write-through).
+copy's bursts back until the slot's last quarter has its address, for up to
+four parity bursts (see the parity unit guide, Write-through).
 
 Timing and area
 ---------------

@@ -144,10 +144,15 @@ job read words back from the macro while the datapath still uses it. To
 avoid this, ``aw_lock_o`` is high, one cycle late, while the job at the queue
 head is a stream job that can start or is under way (one unit or none
 pending in its quarter). The write arbiter of the top level then grants the
-buffer's write address to the parity unit alone, for up to four grants in a
-row while another unit waits, so a summary burst waits for at most four
-parity bursts, the write-through of one slot. A repeated job and the
-pad-handle fill take no lock.
+buffer's write address to the parity unit alone. ``aw_lock_end_o`` marks the
+address of a slot's last write-through, the job whose final member closed
+the last open quarter of the slot. A unit that waits is granted right after
+the marked address, or after four parity grants in a row if no mark comes
+first. A summary burst therefore waits for at most four parity bursts and
+never goes between two quarters of one slot, even while the jobs of the
+other stream's slot follow at once. A repeated job and the pad-handle fill
+take no lock and carry no mark, so a burst of another unit can go before or
+after a repeat.
 
 A slot's parity descriptor leaves on ``prog_o`` when its descriptor has
 arrived on ``par_desc_i`` and all four write responses of the slot have
@@ -281,6 +286,10 @@ Signal                           Rule
 ``aw_lock_o``                    Registered. Asks the write arbiter to
                                  grant the buffer's write address to this
                                  unit alone (see Write-through).
+``aw_lock_end_o``                Registered with ``aw_o``. High on the
+                                 first attempt of a slot's last
+                                 write-through, which ends the slot's
+                                 locked bursts.
 ``unprot_valid_o``               Registered. One report per unprotected
                                  stripe, before its parity program.
 ``idle_o``                       High when no unit, recon request,
@@ -418,6 +427,10 @@ data units start their reads only once the earlier units of their stripe are
 summed, so a stream that keeps the datapath busy leaves it idle for about
 one read latency at the end of each stripe. That costs about 0.1 bytes a
 cycle in ``parity_xor_rate``.
+
+The figures hold for stripes whose buffer transfers succeed at the first
+attempt. A repeated transfer adds at least a 256-beat burst and a response,
+so its stripe misses the target (see the known issues, Targets not met).
 
 When the 128 cycles are split differently between read and write-response
 latency, the figures do not change for read latencies from 40 to 120

@@ -83,6 +83,7 @@ module mdn_fv_parity
   logic aw_valid;
   axi_req_t aw;
   logic aw_lock;
+  logic aw_lock_end;
   logic w_valid;
   axi_w_t w;
   logic b_ready;
@@ -138,6 +139,7 @@ module mdn_fv_parity
       .aw_ready_i       (aw_ready_i),
       .aw_o             (aw),
       .aw_lock_o        (aw_lock),
+      .aw_lock_end_o    (aw_lock_end),
       .w_valid_o        (w_valid),
       .w_ready_i        (w_ready_i),
       .w_o              (w),

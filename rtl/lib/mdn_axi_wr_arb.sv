@@ -8,7 +8,7 @@ module mdn_axi_wr_arb
     parameter int unsigned NumPorts   = 4,
     // Address grants whose data has not yet finished
     parameter int unsigned OrderDepth = 4,
-    // Grants to a locking port in a row while another port waits
+    // Most grants to a locking port in a row while another port waits
     parameter int unsigned LockGrants = 4
 ) (
     input logic clk_i,
@@ -19,6 +19,7 @@ module mdn_axi_wr_arb
     output logic     port_aw_ready_o[NumPorts],
     input  axi_req_t port_aw_i      [NumPorts],
     input  logic     port_aw_lock_i [NumPorts],
+    input  logic     port_aw_end_i  [NumPorts],
     input  logic     port_w_valid_i [NumPorts],
     output logic     port_w_ready_o [NumPorts],
     input  axi_w_t   port_w_i       [NumPorts],
@@ -49,11 +50,13 @@ module mdn_axi_wr_arb
   logic active_q;
   logic [NumPorts-1:0] aw_valid;
   logic [NumPorts-1:0] aw_lock;
+  logic [NumPorts-1:0] aw_end;
   logic aw_locked;
   logic aw_waiting;
   logic lock_spent;
   logic lock_on;
   logic lock_gnt;
+  logic lock_end_gnt;
   logic other_gnt;
   logic [LockCountW-1:0] lock_grants_q;
   logic [NumPorts-1:0] aw_req;
@@ -91,21 +94,25 @@ module mdn_axi_wr_arb
     end
   end
 
-  // Grant a locking port alone, so that its bursts stay together on the write channel. After
-  // LockGrants grants to it in a row while another port waits, grant only the other ports until
-  // one of them has been granted.
-  assign aw_locked  = (aw_lock != '0);
-  assign aw_waiting = ((aw_valid & ~aw_lock) != '0);
-  assign lock_spent = (lock_grants_q == LockCountW'(LockGrants));
-  assign lock_on    = aw_locked && !lock_spent;
-  assign lock_gnt   = aw_accept && ((aw_gnt & aw_lock) != '0);
-  assign other_gnt  = aw_accept && ((aw_gnt & ~aw_lock) != '0);
+  // Grant a locking port alone, so that its bursts stay together on the write channel. While
+  // another port waits, the lock is spent by a grant that the locking port marks as the end of
+  // its group, or at the latest by LockGrants grants in a row. Then only the other ports are
+  // granted until one of them has been.
+  assign aw_locked    = (aw_lock != '0);
+  assign aw_waiting   = ((aw_valid & ~aw_lock) != '0);
+  assign lock_spent   = (lock_grants_q == LockCountW'(LockGrants));
+  assign lock_on      = aw_locked && !lock_spent;
+  assign lock_gnt     = aw_accept && ((aw_gnt & aw_lock) != '0);
+  assign lock_end_gnt = aw_accept && ((aw_gnt & aw_lock & aw_end) != '0);
+  assign other_gnt    = aw_accept && ((aw_gnt & ~aw_lock) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_grants_q <= '0;
     end else if (!aw_waiting || other_gnt) begin
       lock_grants_q <= '0;
+    end else if (lock_end_gnt) begin
+      lock_grants_q <= LockCountW'(LockGrants);
     end else if (lock_gnt) begin
       lock_grants_q <= lock_grants_q + 1'b1;
     end
@@ -115,6 +122,7 @@ module mdn_axi_wr_arb
   for (genvar port = 0; port < NumPorts; port++) begin : gen_aw_req
     assign aw_valid[port] = port_aw_valid_i[port];
     assign aw_lock[port] = port_aw_lock_i[port];
+    assign aw_end[port] = port_aw_end_i[port];
     assign aw_req[port] = aw_valid[port] && (!aw_locked || (aw_lock[port] != lock_spent));
     assign aw_ready[port] = aw_take && aw_gnt[port];
     assign aw_payload[port] = port_aw_i[port];
@@ -245,16 +253,19 @@ module mdn_axi_wr_arb
   `MDN_ASSERT(mdn_axi_wr_arb_aw_gnt_onehot, $onehot0(aw_gnt))
   `MDN_ASSERT_INIT(mdn_axi_wr_arb_lock_grants_check, LockGrants >= 1)
   `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_lock_known, aw_lock)
+  `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_end_known, aw_end)
   `MDN_ASSERT(mdn_axi_wr_arb_lock_onehot, $onehot0(aw_lock))
   `MDN_ASSERT(mdn_axi_wr_arb_lock_alone, lock_on |-> (aw_gnt & ~aw_lock) == '0)
   `MDN_ASSERT(mdn_axi_wr_arb_lock_count, lock_grants_q <= LockCountW'(LockGrants))
   `MDN_COVER(mdn_axi_wr_arb_cover_lock_wait, lock_on && aw_waiting)
   `MDN_COVER(mdn_axi_wr_arb_cover_lock_spent, aw_locked && lock_spent)
+  `MDN_COVER(mdn_axi_wr_arb_cover_lock_end, lock_end_gnt && aw_waiting)
   `MDN_ASSERT(mdn_axi_wr_arb_w_hit_onehot, $onehot0(w_hit))
   `MDN_ASSERT(mdn_axi_wr_arb_order_range, order_count <= OrderCountW'(OrderDepth))
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
-    `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_aw, aw_valid[port], aw_ready[port], aw_payload[port])
+    `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_aw, aw_valid[port], aw_ready[port], {
+                          aw_payload[port], aw_end[port]})
     `MDN_ASSERT_HANDSHAKE(mdn_axi_wr_arb_port_w, w_valid[port], w_ready[port], w_payload[port])
     `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_port_aw_valid_known, aw_valid[port])
     `MDN_ASSERT_KNOWN(mdn_axi_wr_arb_port_w_valid_known, w_valid[port])
@@ -286,6 +297,37 @@ module mdn_axi_wr_arb
   for (genvar port = 0; port < NumPorts; port++) begin : gen_wait_checks
     `MDN_ASSERT(mdn_axi_wr_arb_wait_bounded, wait_grants_q[port] <= WaitCountW'(WaitBound))
   end
+
+  // Count the grants to a locking port in a row while another port waits, and note a locked
+  // group that has begun and not ended
+  logic [LockCountW-1:0] row_grants_q;
+  logic group_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_grants_q <= '0;
+    end else if (!aw_waiting || other_gnt) begin
+      row_grants_q <= '0;
+    end else if (lock_gnt && row_grants_q != '1) begin
+      row_grants_q <= row_grants_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_open_q <= 1'b0;
+    end else if (lock_gnt) begin
+      group_open_q <= !lock_end_gnt;
+    end else if (!aw_locked) begin
+      group_open_q <= 1'b0;
+    end
+  end
+
+  // Another port goes between the bursts of a locked group only after LockGrants of them in a
+  // row, and right after a group's end when it waits
+  `MDN_ASSERT(mdn_axi_wr_arb_group_whole,
+              other_gnt && aw_locked && group_open_q |-> row_grants_q == LockCountW'(LockGrants))
+  `MDN_ASSERT(mdn_axi_wr_arb_end_lets_in, lock_end_gnt && aw_waiting |=> !lock_gnt)
 `endif
 
 endmodule

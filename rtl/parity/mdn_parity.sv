@@ -70,6 +70,7 @@ module mdn_parity
     input  logic     aw_ready_i,
     output axi_req_t aw_o,
     output logic     aw_lock_o,
+    output logic     aw_lock_end_o,
     output logic     w_valid_o,
     input  logic     w_ready_i,
     output axi_w_t   w_o,
@@ -118,6 +119,7 @@ module mdn_parity
   logic [NumSlots-1:0] summing_gc;
   stream_e [NumSlots-1:0] final_stream_q;
   logic final_hold;
+  logic xor_slot_end;
 
   // Datapath links
   logic member_room;
@@ -318,6 +320,18 @@ module mdn_parity
     end
   end
 
+  // Find the final member that closes the last open quarter of its slot
+  always_comb begin
+    xor_slot_end = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        if (xor_i.slot == SlotW'(s) && xor_i.sector != QuarterW'(q) && !closed_q[s][q]) begin
+          xor_slot_end = 1'b0;
+        end
+      end
+    end
+  end
+
   // Look up the quarters of the queue heads, the selected unit and the job head
   always_comb begin
     head_busy = '0;
@@ -477,6 +491,7 @@ module mdn_parity
       .cfg_i             (cfg_i),
       .xor_take_i        (xor_take),
       .xor_i             (xor_i),
+      .xor_slot_end_i    (xor_slot_end),
       .job_accept_ready_o(job_accept_ready),
       .rx_take_i         (rx_take),
       .rx_i              (rx_i),
@@ -500,6 +515,7 @@ module mdn_parity
       .aw_valid_o        (aw_valid_o),
       .aw_ready_i        (aw_ready_i),
       .aw_o              (aw_o),
+      .aw_end_o          (aw_lock_end_o),
       .b_valid_i         (b_valid_i),
       .b_ready_o         (b_ready_o),
       .b_i               (b_i),
@@ -518,8 +534,8 @@ module mdn_parity
   // Lock the buffer's write address while a write-through job can start or is under way. A
   // summary burst granted between two quarters would send its beats ahead of the next quarter,
   // and the write-through would fall behind stage B. A repeat and the pad-handle fill take no
-  // lock, and the write arbiter honours it for at most one slot's four bursts while another
-  // unit waits.
+  // lock. The address of a slot's last quarter is marked, and a unit that waits is let in after
+  // it, so it waits for at most one slot's four bursts and never splits a slot.
   assign aw_lock_d = job_valid && (job_head.tries == '0) && !job_head.fill && (job_none || job_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,6 +612,7 @@ module mdn_parity
   `MDN_ASSERT(mdn_parity_rx_slot_range, rx_valid_i |-> {1'b0, rx_i.qtr.slot} < (SlotW + 1)'(NumSlots))
   `MDN_ASSERT(mdn_parity_rx_write_waits, rjob_start |-> rjob_ready)
   `MDN_ASSERT(mdn_parity_job_start_queued, job_start |-> job_valid)
+  `MDN_ASSERT(mdn_parity_aw_end_locked, aw_valid_o && aw_lock_end_o |-> aw_lock_o)
   `MDN_ASSERT(mdn_parity_rjob_start_queued, rjob_start |-> rjob_valid)
 
 `ifdef MDN_ASSERTIONS_ON

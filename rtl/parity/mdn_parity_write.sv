@@ -13,6 +13,7 @@ module mdn_parity_write
     // Accepted XOR requests and reconstruction XORs
     input  logic       xor_take_i,
     input  xor_req_t   xor_i,
+    input  logic       xor_slot_end_i,
     output logic       job_accept_ready_o,
     input  logic       rx_take_i,
     input  recon_xor_t rx_i,
@@ -42,6 +43,7 @@ module mdn_parity_write
     output logic     aw_valid_o,
     input  logic     aw_ready_i,
     output axi_req_t aw_o,
+    output logic     aw_end_o,
     input  logic     b_valid_i,
     output logic     b_ready_o,
     input  axi_b_t   b_i,
@@ -102,6 +104,7 @@ module mdn_parity_write
   logic start_ok;
   logic aw_valid_q;
   axi_req_t aw_q;
+  logic aw_end_q;
   wr_job_t bp_push_data;
   logic bp_push_ready;
   logic bp_valid;
@@ -166,7 +169,8 @@ module mdn_parity_write
   assign rjob_head_o = rjob_head;
   assign rstart_ok_o = rstart_ok;
 
-  // Queue a job as each final member arrives, and the pad-handle fill at enable
+  // Queue a job as each final member arrives, and the pad-handle fill at enable. A stream job
+  // is marked last when its member closes the last open quarter of its slot.
   assign fill_go  = active_q && fill_req_q && job_push_ready;
   assign job_push = fill_go || (xor_take && xor_i.final_member);
 
@@ -174,7 +178,7 @@ module mdn_parity_write
     job_push_data.tries = '0;
     job_push_data.fill  = fill_go;
     job_push_data.recon = 1'b0;
-    job_push_data.last  = 1'b1;
+    job_push_data.last  = !fill_go && xor_slot_end_i;
     if (fill_go) begin
       job_push_data.stream = STREAM_HOST;
       job_push_data.slot = '0;
@@ -278,26 +282,31 @@ module mdn_parity_write
     end
   end
 
+  // Mark the first attempt of a slot's last write-through as the end of the slot's bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
+      aw_end_q <= 1'b0;
     end else if (job_start) begin
       aw_valid_q <= 1'b1;
       aw_q.id <= WriteId;
       aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({job_head.handle, 12'h000});
       aw_q.len <= UnitLen;
+      aw_end_q <= job_head.last && (job_head.tries == '0);
     end else if (rjob_start) begin
       aw_valid_q <= 1'b1;
       aw_q.id <= WriteId;
       aw_q.addr <= cfg_i.buffer_base + AxiAddrW'({rjob_head.handle, rjob_word, 5'h00});
       aw_q.len <= ReconWriteLen;
+      aw_end_q <= 1'b0;
     end else if (aw_ready_i) begin
       aw_valid_q <= 1'b0;
     end
   end
 
   assign aw_valid_o = aw_valid_q;
+  assign aw_end_o = aw_end_q;
   assign aw_o = aw_q;
 
   // Wait for the response of each job started
@@ -460,7 +469,7 @@ module mdn_parity_write
   assign unused_fields = ^{cfg_i, xor_i, job_count, bp_count, rjob_count, rx_done_count,
                            bp_head.stream, rx_i.handle, wretry_count};
 
-  `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, aw_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_parity_aw, aw_valid_o, aw_ready_i, {aw_o, aw_end_o})
   `MDN_ASSERT(mdn_parity_job_push_room, job_push |-> job_push_ready)
   `MDN_ASSERT(mdn_parity_job_start_room, job_start |-> start_ok)
   `MDN_ASSERT(mdn_parity_response_expected, b_valid_i |-> bp_valid && b_i.id == WriteId)
@@ -478,5 +487,26 @@ module mdn_parity_write
   `MDN_ASSERT_KNOWN(mdn_parity_aw_ready_known, aw_ready_i)
   `MDN_ASSERT_KNOWN(mdn_parity_b_valid_known, b_valid_i)
   `MDN_ASSERT_KNOWN(mdn_parity_rx_done_ready_known, rx_done_ready_i)
+
+`ifdef MDN_ASSERTIONS_ON
+  // Count the first attempts of each slot's write-through jobs
+  logic wt_first;
+  logic wt_fourth;
+  logic [NumSlots-1:0][QuarterW-1:0] wt_starts_q;
+
+  assign wt_first  = job_start && !job_head.fill && (job_head.tries == '0);
+  assign wt_fourth = (wt_starts_q[job_head.slot] == QuarterW'(QuartersPerSlot - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_starts_q <= '0;
+    end else if (wt_first) begin
+      wt_starts_q[job_head.slot] <= wt_starts_q[job_head.slot] + 1'b1;
+    end
+  end
+
+  // The fourth first attempt of a slot, and only that one, is marked as its last
+  `MDN_ASSERT(mdn_parity_slot_end_fourth, wt_first |-> job_head.last == wt_fourth)
+`endif
 
 endmodule

@@ -391,6 +391,7 @@ module mdn_ftl
   logic                                     dram_aw_ready     [         4];
   axi_req_t                                 dram_aw           [         4];
   logic                                     dram_aw_lock      [         4];
+  logic                                     dram_aw_end       [         4];
   logic                                     dram_w_valid      [         4];
   logic                                     dram_w_ready      [         4];
   axi_w_t                                   dram_w            [         4];
@@ -407,6 +408,7 @@ module mdn_ftl
   logic                                     buf_aw_ready      [         4];
   axi_req_t                                 buf_aw            [         4];
   logic                                     buf_aw_lock       [         4];
+  logic                                     buf_aw_end        [         4];
   logic                                     buf_w_valid       [         4];
   logic                                     buf_w_ready       [         4];
   axi_w_t                                   buf_w             [         4];
@@ -752,6 +754,7 @@ module mdn_ftl
       .aw_ready_i       (buf_aw_ready[BUF_PORT_PARITY]),
       .aw_o             (buf_aw[BUF_PORT_PARITY]),
       .aw_lock_o        (buf_aw_lock[BUF_PORT_PARITY]),
+      .aw_lock_end_o    (buf_aw_end[BUF_PORT_PARITY]),
       .w_valid_o        (buf_w_valid[BUF_PORT_PARITY]),
       .w_ready_i        (buf_w_ready[BUF_PORT_PARITY]),
       .w_o              (buf_w[BUF_PORT_PARITY]),
@@ -1225,11 +1228,15 @@ module mdn_ftl
   // Only the parity unit locks a write address channel
   for (genvar port = 0; port < 4; port++) begin : g_dram_aw_lock
     assign dram_aw_lock[port] = 1'b0;
+    assign dram_aw_end[port]  = 1'b0;
   end
 
   assign buf_aw_lock[BUF_PORT_META] = 1'b0;
   assign buf_aw_lock[BUF_PORT_RECON] = 1'b0;
   assign buf_aw_lock[BUF_PORT_GC] = 1'b0;
+  assign buf_aw_end[BUF_PORT_META] = 1'b0;
+  assign buf_aw_end[BUF_PORT_RECON] = 1'b0;
+  assign buf_aw_end[BUF_PORT_GC] = 1'b0;
 
   mdn_axi_wr_arb #(
       .NumPorts(4)
@@ -1240,6 +1247,7 @@ module mdn_ftl
       .port_aw_ready_o(dram_aw_ready),
       .port_aw_i      (dram_aw),
       .port_aw_lock_i (dram_aw_lock),
+      .port_aw_end_i  (dram_aw_end),
       .port_w_valid_i (dram_w_valid),
       .port_w_ready_o (dram_w_ready),
       .port_w_i       (dram_w),
@@ -1296,6 +1304,7 @@ module mdn_ftl
       .port_aw_ready_o(buf_aw_ready),
       .port_aw_i      (buf_aw),
       .port_aw_lock_i (buf_aw_lock),
+      .port_aw_end_i  (buf_aw_end),
       .port_w_valid_i (buf_w_valid),
       .port_w_ready_o (buf_w_ready),
       .port_w_i       (buf_w),

@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned SeqW = 14;
   localparam int unsigned MaxLockCycles = 200;
   localparam int unsigned LockGrants = 4;
+  localparam int unsigned MaxGroup = LockGrants + 2;
 
   typedef struct packed {
     logic [AxiIdW-1:0]   id;
@@ -31,6 +32,7 @@ module tb;
   logic port_aw_ready[NumPorts];
   axi_req_t port_aw[NumPorts];
   logic port_aw_lock[NumPorts];
+  logic port_aw_end[NumPorts];
   logic port_w_valid[NumPorts];
   logic port_w_ready[NumPorts];
   axi_w_t port_w[NumPorts];
@@ -65,6 +67,13 @@ module tb;
   bit b_taken;
   bit issue_now[NumPorts];
 
+  // Groups of bursts: the size of each port's current group, the bursts of it offered and
+  // granted, and the size of the group of the burst on offer
+  int unsigned group_size[NumPorts];
+  int unsigned group_offered[NumPorts];
+  int unsigned group_granted[NumPorts];
+  int unsigned offer_size[NumPorts];
+
   // Lock state: the holder and the cycles it keeps the lock
   int unsigned lock_port;
   int unsigned lock_left;
@@ -75,6 +84,18 @@ module tb;
   bit lock_held;
   bit other_waiting;
   bit other_taken;
+  bit lock_end_seen;
+
+  // Locks that rise and fall only between the holder's groups, and the group of the holder
+  // that must not be split: one of at most LockGrants bursts, wholly under such a lock, that
+  // starts with no grant to the holder in a row or right after a whole group under it
+  bit lock_aligned;
+  bit group_checked;
+  bit group_after_whole;
+  int unsigned checked_groups;
+  int unsigned waited_groups;
+  int unsigned end_entries;
+  bit checked_waited;
 
   // Slave model state
   burst_t slave_aw_q[$];
@@ -99,6 +120,7 @@ module tb;
       .port_aw_ready_o(port_aw_ready),
       .port_aw_i      (port_aw),
       .port_aw_lock_i (port_aw_lock),
+      .port_aw_end_i  (port_aw_end),
       .port_w_valid_i (port_w_valid),
       .port_w_ready_o (port_w_ready),
       .port_w_i       (port_w),
@@ -161,12 +183,22 @@ module tb;
       aw_taken[port] = 1'b0;
       w_taken[port] = 1'b0;
       issue_now[port] = 1'b1;
+      group_size[port] = 0;
+      group_offered[port] = 0;
+      group_granted[port] = 0;
+      offer_size[port] = 0;
     end
     b_taken = 1'b0;
     lock_left = 0;
     lock_row = 0;
+    lock_end_seen = 1'b0;
+    lock_aligned = 1'b0;
+    group_checked = 1'b0;
+    group_after_whole = 1'b0;
+    checked_waited = 1'b0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_aw_lock[port] = 1'b0;
+      port_aw_end[port] = 1'b0;
     end
     slave_aw_q.delete();
     slave_w_q.delete();
@@ -213,6 +245,9 @@ module tb;
     locked_grants = 0;
     lock_waits = 0;
     lock_spent_grants = 0;
+    checked_groups = 0;
+    waited_groups = 0;
+    end_entries = 0;
     m_aw_ready = 1'b0;
     m_w_ready = 1'b0;
     m_b_valid = 1'b0;
@@ -245,8 +280,9 @@ module tb;
       end
       clear_models();
     end else begin
-      // Transfers at the ports. A port that holds the lock is granted alone, for up to
-      // LockGrants grants in a row while another port waits, and then the waiting ports go first.
+      // Transfers at the ports. A port that holds the lock is granted alone. While another port
+      // waits, the lock is spent by a grant of the end of the holder's group or by LockGrants
+      // grants in a row, and then the waiting ports go first.
       lock_held = (lock_left != 0);
       other_waiting = 1'b0;
       other_taken = 1'b0;
@@ -255,8 +291,9 @@ module tb;
         if (lock_held && port == lock_port) begin
           if (aw_taken[port]) begin
             locked_grants++;
-            if (lock_row == LockGrants) begin
-              $error("port %0d granted a lock after %0d grants in a row", port, lock_row);
+            if (lock_row == LockGrants || lock_end_seen) begin
+              $error("port %0d granted a lock after %0d grants in a row%s", port, lock_row,
+                     lock_end_seen ? " and the end of its group" : "");
               errors++;
             end
           end
@@ -265,10 +302,18 @@ module tb;
           other_taken |= aw_taken[port];
           if (lock_held && port_aw_valid[port]) begin
             lock_waits++;
+            checked_waited |= group_checked;
           end
           if (lock_held && aw_taken[port]) begin
+            if (group_checked && group_granted[lock_port] != 0) begin
+              $error("port %0d granted after %0d of the %0d bursts of a group of lock holder %0d",
+                     port, group_granted[lock_port], group_size[lock_port], lock_port);
+              errors++;
+            end
             if (lock_row == LockGrants) begin
               lock_spent_grants++;
+            end else if (lock_end_seen) begin
+              end_entries++;
             end else begin
               $error("port %0d granted while port %0d holds the lock", port, lock_port);
               errors++;
@@ -308,10 +353,41 @@ module tb;
         end
       end
 
+      // Follow the groups of every port and the checked group of the holder
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (aw_taken[port]) begin
+          automatic bit group_end = port_aw_end[port];
+          automatic bit under_lock = lock_held && port == lock_port;
+          if (under_lock && group_granted[port] == 0) begin
+            group_checked = lock_aligned && offer_size[port] <= LockGrants &&
+                (lock_row == 0 || group_after_whole);
+            checked_waited = other_waiting;
+          end
+          group_granted[port]++;
+          if (group_end) begin
+            if (under_lock && group_checked) begin
+              checked_groups++;
+              if (checked_waited) begin
+                waited_groups++;
+              end
+            end
+            if (port == lock_port) begin
+              group_after_whole = under_lock && lock_aligned;
+            end
+            group_granted[port] = 0;
+            if (under_lock) begin
+              group_checked = 1'b0;
+            end
+          end
+        end
+      end
+
       if (!other_waiting || other_taken) begin
         lock_row = 0;
+        lock_end_seen = 1'b0;
       end else if (lock_held && aw_taken[lock_port]) begin
         lock_row++;
+        lock_end_seen = port_aw_end[lock_port];
       end
 
       // Transfers at the slave
@@ -346,15 +422,26 @@ module tb;
         port_b_ready[port]  = 1'b0;
       end
     end else begin
-      // Take or keep the lock for a while, one port at a time
-      if (lock_left != 0) begin
+      // Take or keep the lock for a while, one port at a time. Half the locks rise and fall
+      // only between groups of the holder, as a unit's lock does that covers whole groups.
+      if (lock_left > 1 || (lock_left == 1 && (!lock_aligned || draining ||
+                                                group_granted[lock_port] == 0))) begin
         lock_left--;
-      end else if (!draining && $urandom_range(99) < 2) begin
+      end else if (lock_left == 0 && !draining && $urandom_range(99) < 2) begin
         lock_port = $urandom_range(NumPorts - 1);
-        lock_left = $urandom_range(MaxLockCycles, 1);
+        lock_aligned = $urandom_range(1);
+        if (!lock_aligned || group_granted[lock_port] == 0) begin
+          lock_left = $urandom_range(MaxLockCycles, 1);
+          group_checked = 1'b0;
+          group_after_whole = 1'b0;
+        end
       end
       for (int unsigned port = 0; port < NumPorts; port++) begin
         port_aw_lock[port] = (lock_left != 0) && (port == lock_port);
+      end
+      if (lock_left == 0) begin
+        group_checked = 1'b0;
+        group_after_whole = 1'b0;
       end
 
       for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -374,8 +461,15 @@ module tb;
               SeqW'(sequence_number[port]),
               (AxiAddrW - AxiPortW - AxiUidW - SeqW)'($urandom)
             };
+            if (group_offered[port] == group_size[port]) begin
+              group_size[port] = $urandom_range(MaxGroup, 1);
+              group_offered[port] = 0;
+            end
+            group_offered[port]++;
+            offer_size[port] = group_size[port];
             port_aw_valid[port] = 1'b1;
             port_aw[port] = '{id: uid, addr: burst.addr, len: burst.len};
+            port_aw_end[port] = (group_offered[port] == group_size[port]);
             data_q[port].push_back(burst);
             sequence_number[port]++;
             outstanding[port]++;
@@ -457,8 +551,14 @@ module tb;
     $display("%0d data beats reached the slave ahead of their address", early_beats);
     $display("%0d grants to the lock holder, %0d port-cycles waiting for a lock, %0d grants past one",
              locked_grants, lock_waits, lock_spent_grants);
+    $display("%0d grants after the end of a group, %0d whole groups checked, %0d of them with a port waiting",
+             end_entries, checked_groups, waited_groups);
     if (locked_grants == 0 || lock_waits == 0 || lock_spent_grants == 0) begin
       $error("no grant under a lock, no port waiting for one or none granted past one");
+      errors++;
+    end
+    if (end_entries == 0 || waited_groups == 0) begin
+      $error("no port let in at the end of a group, or no checked group with a port waiting");
       errors++;
     end
     foreach (bursts_done[port]) begin

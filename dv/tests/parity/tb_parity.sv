@@ -111,6 +111,7 @@ module tb;
   logic aw_ready;
   axi_req_t aw;
   logic aw_lock;
+  logic aw_lock_end;
   logic w_valid;
   logic w_ready;
   axi_w_t w;
@@ -170,6 +171,7 @@ module tb;
     .aw_ready_i       (aw_ready),
     .aw_o             (aw),
     .aw_lock_o        (aw_lock),
+    .aw_lock_end_o    (aw_lock_end),
     .w_valid_o        (w_valid),
     .w_ready_i        (w_ready),
     .w_o              (w),
