@@ -498,12 +498,18 @@ the walk by ``MAP_CLEAN`` and GC.
        parity unit guide measures 1,188 cycles for a flush beside the other
        stream, 12 under the target.
      - Target miss
-     - Let a waiting unit in only after the grant of a slot's fourth
-       quarter, which the parity unit marks, so it still waits for at most
-       four bursts. State whether the 1,200-cycle target holds for a stripe
-       with a repeated buffer transfer, which costs a 256-beat burst and
-       a response.
-     - No test (``lib_axi_wr_arb`` checks the arbiter alone)
+     - The parity unit marks the address of a slot's last write-through
+       (``aw_lock_end_o``), and the write arbiter lets a waiting unit in
+       right after that grant, or after four grants in a row if no mark
+       comes first. A waiting unit still waits for at most four bursts and
+       never goes between two quarters of a slot. The target is not held
+       for a stripe with a repeated buffer transfer (parity unit guide,
+       Rates and measured latency).
+     - ``top_parity_summary_wait`` (a summary burst that begins to wait in
+       the GC stream's row-6 slot goes between that slot and the host's
+       row-6 slot that follows, and no longer between two quarters of the
+       host's slot, which took the host stripe to 1,158 cycles, now 1,116),
+       ``lib_axi_wr_arb`` (no grant between the bursts of a locked group)
    * - E7
      - The interface guide (Reset) tags while any stripe waits for its
        parity program, and the metadata unit guide while any slot holds a

@@ -85,6 +85,8 @@ Tests        What they cover
 ============ ==============================================================
 ``lib_*``    FIFO, RAM wrappers and AXI arbiters against models, with
              backpressure, reset in mid-traffic and write-address locks
+             (no other grant between the bursts of a locked group of up
+             to ``LockGrants``)
 ``front_*``  Intake rate, split, write window, write queue (reads inside
              writes that wait for the allocator, the port stopping when the
              queue is full), trims that wait, read stamps and the write
@@ -383,6 +385,13 @@ Tests                          What they cover
                                XOR port together: each parity program
                                measured from its stripe's last unit at the
                                port
+``top_parity_summary_wait``    Host and GC stripes close back to back while
+                               summary copies run: no summary burst between
+                               two quarters of one slot, at most four parity
+                               bursts ahead of a waiting one, a burst that
+                               began to wait in mid-slot, and each data
+                               stripe's parity program within 1,200 cycles
+                               of its last unit at the XOR port
 ``top_parity_gc_host_padded``  The stimulus of ``top_parity_gc_host_latency``
                                with the stripes that end in pad units
                                counted too, each timed from the last buffer

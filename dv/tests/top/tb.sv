@@ -630,5 +630,6 @@ module tb;
   `include "tb_tests_guide.svh"
 
   `include "tb_cover_probes.svh"
+  `include "tb_tests_slots.svh"
 
 endmodule
