@@ -134,10 +134,10 @@ Targets not met
   after its response, which adds a 256-beat burst and a write response to
   its stripe, and a retried final-page read adds up to a 256-beat burst and
   a read round trip. A repeat takes no lock, so a summary burst can also go
-  before it. A trial under the conditions of ``top_parity_latency`` with
-  one write-through of slot 0 and one of slot 1 answered with an error
-  measured 1,411 and 1,355 cycles for their stripes, against 1,115 to 1,141
-  for the others.
+  before it. A trial of ``top_parity_latency`` in which the buffer model
+  answered the first write-through of slot 0's fourth quarter and of slot
+  1's second quarter with an error measured 1,411 and 1,355 cycles for their
+  stripes, against 1,115 to 1,141 for the others.
 
 - An earlier hold of final pages, built in the allocator's issue stage, made
   ``top_rb_prog_fail_last`` stop with its rebuild job of superblock 4
