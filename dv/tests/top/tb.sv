@@ -628,6 +628,7 @@ module tb;
   `include "tb_tests_guide.svh"
 
   `include "tb_cover_probes.svh"
+  `include "tb_tests_slots.svh"
 
   // Tests added later stand last for the same reason
   `MDN_TB_TEST(rb_held_reset)
