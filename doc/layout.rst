@@ -68,7 +68,8 @@ Macro timing           The macros' Liberty files are read at both corners
 
 The RAM wrapper can also map an array to ``fakeregfile_64x64``, but no
 array of the default build takes it, so the layout does not read that
-macro.
+macro. No array of the default build takes ``fakeram7_128x64`` either, but
+the layout still reads it.
 
 The layout constraints match those of synthesis for the clock and the ports.
 
@@ -151,9 +152,9 @@ unit alone.
 Results
 -------
 
-The runs below were made with ``make pnr`` (two threads a unit, three
-units at once) on a machine with little other load, where a unit took 1 to
-3 minutes, from the RTL in this tree. Slack, power and area come from
+The runs below were made with ``make pnr`` (two threads a unit, two units
+at once) while other runs shared the machine, where a unit took 1 to 4
+minutes, from the RTL in this tree. Slack, power and area come from
 the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
@@ -165,14 +166,14 @@ is 0 wherever the worst slack is not negative, so it is left out.
 Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
                  (synth.)  (target)  (target)                     (worst)   (worst)
 ===============  ========  ========  ========  =======  ========  ========  =======
-``mdn_gc``       47,630    +56       +0.0      +0.0     +601      +619      +38
-``mdn_sched``    59,763    +130      +13       +61      +880      +435      +51
-``mdn_front``    49,588    +213      +18       +71      +875      +623      +82
-``mdn_alloc``    35,946    +57       +18       +68      +647      +518      +51
-``mdn_parity``   28,055    +81       +20       +65      +745      +657      +80
-``mdn_mapc``     26,676    +53       +17       +53      +827      +673      +55
-``mdn_meta``     19,886    +80       +19       +68      +792      +722      +37
-``mdn_recon``    9,274     +224      +16       +61      +901      +975      +31
+``mdn_gc``       47,355    +18       +0.0      +0.0     +628      +555      +37
+``mdn_sched``    60,029    +144      +16       +57      +899      +571      +59
+``mdn_front``    49,588    +259      +19       +75      +895      +556      +73
+``mdn_alloc``    35,883    +71       +23       +71      +633      +576      +41
+``mdn_parity``   28,369    +45       +22       +64      +767      +419      +66
+``mdn_mapc``     27,484    +25       +19       +50      +782      +792      +53
+``mdn_meta``     19,916    +58       +19       +70      +598      +564      +46
+``mdn_recon``    9,258     +85       +14       +64      +820      +912      +37
 ``mdn_regs``     5,874     +283      +21       +69      +774      +874      +33
 ``mdn_rebuild``  2,488     +591      +12       +42      +1,248    +1,040    +23
 ``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,333    +19
@@ -187,14 +188,14 @@ checks. Utilisation counts cells and macros over the core.
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
-``mdn_gc``       13,062  8,379   102 (1)      64.9 %  12.9 mW   19.1 mW   62,555  0         0    0
-``mdn_sched``    21,606  10,575  3,176 (24)   63.6 %  83.2 mW   92.0 mW   80,913  0         0    0
-``mdn_front``    14,126  8,089   351 (1)      59.8 %  14.0 mW   22.0 mW   56,601  0         0    0
-``mdn_alloc``    10,828  7,804   none         72.1 %  9.78 mW   15.9 mW   57,552  0         0    0
-``mdn_parity``   58,330  5,423   27,930 (10)  57.2 %  23.1 mW   27.7 mW   43,908  0         0    0
-``mdn_mapc``     18,828  4,672   6,420 (12)   58.9 %  28.0 mW   31.8 mW   35,016  0         0    0
-``mdn_meta``     24,237  4,240   10,254 (5)   59.8 %  14.0 mW   17.8 mW   35,154  0         0    0
-``mdn_recon``    2,533   1,717   none         67.8 %  2.21 mW   3.61 mW   13,740  0         0    0
+``mdn_gc``       13,062  8,332   102 (1)      64.6 %  13.2 mW   19.7 mW   61,773  0         0    0
+``mdn_sched``    21,677  10,758  3,176 (24)   64.3 %  84.9 mW   94.9 mW   82,571  0         0    0
+``mdn_front``    14,126  8,067   351 (1)      59.6 %  14.0 mW   21.8 mW   56,276  0         0    0
+``mdn_alloc``    10,817  7,796   none         72.1 %  10.2 mW   16.6 mW   57,996  0         0    0
+``mdn_parity``   58,342  5,438   27,930 (10)  57.2 %  23.9 mW   29.0 mW   44,168  0         0    0
+``mdn_mapc``     18,909  4,725   6,420 (12)   58.9 %  27.8 mW   31.6 mW   35,649  0         0    0
+``mdn_meta``     24,287  4,424   10,254 (5)   60.4 %  14.2 mW   18.2 mW   37,261  0         0    0
+``mdn_recon``    2,530   1,698   none         67.1 %  2.23 mW   3.65 mW   13,490  0         0    0
 ``mdn_regs``     1,651   1,095   none         66.3 %  1.50 mW   2.45 mW   8,701   0         0    0
 ``mdn_rebuild``  652     483     none         74.0 %  0.583 mW  0.953 mW  4,025   0         0    0
 ``mdn_map_arb``  331     243     none         73.5 %  0.651 mW  1.08 mW   2,692   0         0    0
@@ -251,17 +252,17 @@ values, so every job let the netlist take any value there.
 ===============  ==========  =============  ====================================
 Unit             Result      Wall time      Boxes compared at their pins
 ===============  ==========  =============  ====================================
-``mdn_gc``       proved      15 s           1
-``mdn_sched``    proved      20 s           24
-``mdn_front``    proved      15 s           1
-``mdn_alloc``    proved      13 s           none
-``mdn_parity``   proved      9 s            10
-``mdn_mapc``     proved      7 s            12
-``mdn_meta``     proved      5 s            5
+``mdn_gc``       proved      17 s           1
+``mdn_sched``    proved      19 s           24
+``mdn_front``    proved      16 s           1
+``mdn_alloc``    proved      12 s           none
+``mdn_parity``   proved      10 s           10
+``mdn_mapc``     proved      8 s            12
+``mdn_meta``     proved      7 s            5
 ``mdn_recon``    proved      3 s            none
 ``mdn_regs``     proved      2 s            none
-``mdn_rebuild``  proved      1 s            none
-``mdn_map_arb``  proved      1 s            none
+``mdn_rebuild``  proved      2 s            none
+``mdn_map_arb``  proved      2 s            none
 ===============  ==========  =============  ====================================
 
 ``make eqcheck-whole`` compares the netlist of ``make synth`` with the RTL
