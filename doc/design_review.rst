@@ -7,8 +7,9 @@ concrete cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. A second
 review of the plan added six cases, a third review, of the garbage
 collection, reconstruction and rebuild additions, added ten, a review of
-the scheduling changes five, and a review of the erase, write-channel and
-table changes ten. Each finding below states the failing case,
+the scheduling changes five, a review of the erase, write-channel and
+table changes ten, and a review of the held-read order and the
+unprotected-stripe changes nine. Each finding below states the failing case,
 its severity, the fix that the design carries, and the test or run that
 shows it. Where that test is on the known-issues list, the row says so.
 
@@ -580,3 +581,169 @@ the walk by ``MAP_CLEAN`` and GC.
        superblock table (22 KiB), which with the other arrays make the
        128.00 KiB of the design guide.
      - ``top_sram_budget``, macro count of ``make synth``
+
+Review of the held-read order and the unprotected-stripe changes
+----------------------------------------------------------------
+
+The plan was changed again. Held host reads go to reconstruction ahead of
+held GC and rebuild reads, a stripe whose slot is held after a parity
+program failure is also listed in its superblock record while the slot
+takes precedence over the list, the slot of an unprotected stripe waits for
+the read back that lists its own stripe, and ``TABLE_SAVE`` tags every open
+superblock, whose records ``TABLE_LOAD`` marks with retried reads and
+writes. A reviewer who had no part in the change read the requirements and
+the changed plan and tried to break it. Its findings are below. No fault
+was found in the order in which read backs are matched to slots or in the
+retries of a mark. None of the fixes is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A write-through of a stripe is given up, so the stripe is listed and
+       error 9 is logged, and its parity page is programmed from the
+       incomplete slot. That program fails while no slot is held, and
+       nothing in the allocator guide (Failures) keeps the slot from being
+       held (error 11). The slot's ``unprotected`` flag lasts only until
+       the slot's release, and the held slot takes precedence over the
+       list (interface guide, Same parity slot), so a read of the stripe
+       that fails on NAND is rebuilt from the incomplete parity handle
+       (loc 0, wrong data). With a slot already held, the stripe is listed
+       a second time instead.
+     - Data corruption
+     - A failed parity program of a slot that shows ``unprotected`` frees
+       it with ``hold = 0``, logs error 11 and adds no list entry, and the
+       reconstruction unit answers uncorrectable for a held slot that shows
+       ``unprotected``. The hold then stays free for a stripe whose parity
+       is good. Not built.
+     - No test
+   * - H2
+     - A stripe is marked unprotected and DRAM answers its record write
+       with ``SLVERR``. Record writes are not retried (metadata unit guide,
+       Errors), the read back returns the record without the entry, and
+       the allocator guide (Failures) releases the slot once the read back
+       is answered, so a failed NAND read of the stripe is rebuilt from its
+       bad parity page. Its rule for verification wants a read back that
+       lists the stripe, which never comes, and the slot is then lost. A
+       held stripe's write has no read back, so after the stop sequence and
+       a reset it is not listed. What a retire does with a record read
+       answered ``error = 1`` is not stated. Taken as zeros, as at an open,
+       its write clears the member mask and the earlier entries.
+     - Data corruption
+     - The record engine repeats an update (read, write, read back) until
+       the read back lists the stripe or shows a count above 23, and keeps
+       the slot until then, as the map cache repeats its writes. A held
+       stripe's update gets the same read back, and a retire never writes
+       back a record whose read failed. Not built.
+     - No test
+   * - H3
+     - The parity program of the last stripe of a closing superblock fails
+       with no slot held. The record engine serves closes before retired
+       blocks (allocator guide, Opening a superblock), so the superblock is
+       claimed closed while its list update still waits. A ``TABLE_SAVE``
+       without quiesce reads it closed, tags nothing, ends after the
+       close's write response, and the reset comes before the update is
+       written. After ``TABLE_LOAD`` no slot, tag or entry names the
+       stripe, and a failed NAND read of it is rebuilt from the failed
+       parity page (wrong data when that page reads back blank). The
+       interface guide (Reset) accepts this window without saying so, and
+       the known issues do not list it. A stripe of error 9 has the same
+       window.
+     - Data corruption
+     - Serve retired blocks before closes, or let a close wait for the
+       retires of its superblock. A save that reads the superblock closed
+       then also waits for the list write, and one that reads it open tags
+       it. Not built.
+     - No test (``top_rb_held_reset`` runs the stop sequence)
+   * - H4
+     - Proof build with one die failed, so a new GC superblock holds 14
+       data pages and the gain limit is 48. Degraded host reads keep 16 or
+       more held, so held GC entries get their turns at least 16 host
+       reconstructions (over 12,000 cycles) apart. The allocator pads a GC
+       page ``PAD_IDLE`` (1,024) cycles after its first unit, so a victim
+       of 48 units whose 7 pages on the failed die hold one valid unit each
+       takes 7 pages of one unit and 11 pages for its other 41 units, 18 in
+       all, while the pick counts one superblock. At ``GC_START`` 2 with
+       host writes waiting, each victim fills more than it frees, and the
+       fourth finds the free count at 0 with units still to place, so no
+       erase frees a superblock again. Shown by arithmetic, not run.
+     - Hang
+     - Pad a GC page only on the GC unit's pad request, which it already
+       holds back while a sector waits for reconstruction, as the register
+       guide gives ``PAD_IDLE`` for host pages only. Not built.
+     - No test (``top_sp_seq_write_degraded`` shows GC pages padded after
+       one unit, not the free count at 0)
+   * - H5
+     - Recomputed with the new order, a held host read waits for at most
+       16 address entries, 64 GC and rebuild sectors against the 4 A = 120
+       of B_D, so B still holds. A held GC or rebuild entry waits for at
+       most 29 other entries (the scheduler guide says 31) and 16 host
+       reads before each of 30 turns, about 600 reconstructions or 150
+       T_C (3.5 million cycles with the T_C of the proof-build example).
+       GC reads do not starve, but its credits come that late, so host
+       writes wait with ``STATUS.CREDIT_WAIT``, which B leaves out and
+       the 150,000-cycle target of the Performance section does not.
+     - Target miss
+     - The known issues (Targets not met) list the miss. Give held GC
+       entries every second turn while host writes wait for credits. Not
+       built.
+     - ``top_sp_seq_write_degraded`` (on the known-issues list)
+   * - H6
+     - A held GC read with four failed sectors meets a reconstruction
+       queue of two entries. The scheduler guide (Reads held for
+       reconstruction) takes a held read while the queue has room for the
+       operations in flight and has it send every request and free its
+       entry, but not how four requests pass two entries. If the issue
+       stage waits for room for all four the entry is never taken, and if
+       the rest is held again the guide does not say where the entry then
+       stands, on which its stated wait depends.
+     - Ambiguous
+     - State that an entry sends what the queue takes and keeps its turn
+       until its last sector has gone, and give the wait of a held address
+       entry as 29 other entries. Not built.
+     - ``sched_held_many``, ``sched_default`` (unit)
+   * - H7
+     - An image burst of ``TABLE_LOAD`` is answered with ``SLVERR``. The
+       metadata unit guide (Table commands) still marks the tagged
+       superblocks before the load ends with ``TABLE_READY`` low, and does
+       not say whether the words of the failed burst are written and their
+       tags kept. A closed superblock marked from such a word keeps count
+       24 after a good load, because only an open clears it, so its failed
+       NAND reads complete with loc 4 and a die failure loses its sectors
+       on that die.
+     - Ambiguous
+     - A load with an image read error writes no word of the failed burst
+       and queues no mark. The next load marks the tagged superblocks. Not
+       built.
+     - No test
+   * - H8
+     - A parity program fails and its slot is held, and the parity die
+       fails afterwards. A read of a data member of the held stripe fails
+       on NAND. The interface guide (Same parity slot) rebuilds it from the
+       held slot, while the reconstruction unit guide (Second erasure)
+       answers uncorrectable because another member die has failed, so the
+       reference model cannot choose between loc 0 and loc 4.
+     - Ambiguous
+     - State one rule in both guides. Rebuilding from the slot loses
+       nothing, because the slot stands for the failed die's page. Not
+       built.
+     - No test
+   * - H9
+     - A data page of a superblock fails and its staged LBAs cannot be
+       read, so the superblock closes held (``SB_HELD``). A parity program
+       of the same superblock fails with no slot held, and its slot waits
+       for an erase result of that superblock, which never comes because
+       GC never picks a held superblock. One of the five slots is lost
+       until a reset, and every later parity failure leaves its stripe
+       unprotected.
+     - Minor
+     - Free the hold when the superblock closes held, since the stripe is
+       listed in its record, or list the loss in the known issues. Not
+       built.
+     - No test
