@@ -699,22 +699,20 @@ Weaknesses
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+54 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 2,282 of 73,849 endpoints below
+  estimate of the layout (+16 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,515 of 73,928 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the scheduler's burst register to the await flags of its page pool
-    (``u_sched``): -417 ps, 36 cells;
-  - the reconstruction unit's DRAM read address from ``dram_arready_i``
-    (``u_recon``): -309 ps, 32 cells;
-  - the write fence's pick of its next tag among 256 flags (``u_front``):
-    -239 ps, 39 cells;
-  - the GC pool's free map to the relocation engine's read request
-    (``u_gc``): -216 ps, 34 cells;
-  - the valid-count buffer's stage to its deltas (``u_meta``): -139 ps,
-    30 cells;
+  - the scheduler's completion info to its state stage register
+    (``u_sched``): -224 ps, 41 cells;
   - the parity unit's read response ID to a retire entry's part count
-    (``u_parity``): -115 ps, 20 cells.
+    (``u_parity``): -145 ps, 21 cells;
+  - the reconstruction unit's DRAM read address from ``dram_arready_i``
+    (``u_recon``): -121 ps, 33 cells;
+  - the write window's valid flags to its dependence list (``u_front``):
+    -103 ps, 20 cells;
+  - the metadata unit's image burst count to its DRAM read address
+    (``u_meta``): -50 ps, 34 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after

@@ -2,7 +2,7 @@ Layout
 ======
 
 The default build of ``mdn_ftl`` is laid out unit by unit in the ASAP7 PDK
-by the stock OpenROAD flow. The whole block has about 294,000 cells and 49
+by the stock OpenROAD flow. The whole block has about 289,000 cells and 53
 SRAM macros, far past the 40,000 cells up to which a block is laid out
 whole, and a reduced build does not bring it near that size (``make synth
 SYNTH_BUILD=proof`` gives 259,000 cells and the narrow build 265,000),
@@ -212,7 +212,7 @@ then allowed on every track (``PLACE_PINS_ARGS``).
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+54 ps). The logic of the top level outside
+by its estimate of the layout (+16 ps). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -220,13 +220,13 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build, with every change above but the last
-one to the parity unit's slot pool, gives 293,506 cells, 67,709 of them
-registers, and 49 macros (127.85 KiB), and meets the clock at the slow
-corner by its estimate of the layout with 15 ps to spare. The path reports
-of the netlist before repair show 1,693 of 76,311 endpoints below zero, the
-worst at -305 ps (the parity unit's read response ID to a retire entry's
-part count). No flop array is over the limit, and the target passes.
+``make synth`` on the default build of the RTL in this tree gives 288,716
+cells, 65,212 of them registers, and 53 macros (128.00 KiB), and meets the
+clock at the slow corner by its estimate of the layout with 16 ps to spare.
+The path reports of the netlist before repair show 1,515 of 73,928
+endpoints below zero, the worst at -224 ps (the scheduler's completion info
+to its state stage register). No flop array is over the limit, and the
+target passes.
 
 ``make pnr-whole`` was not run in this round. The one earlier run of the
 whole block placed it with no negative slack by the placement estimate and
@@ -290,6 +290,6 @@ Test (seed 1)   Cycles     Result    Checks
 ==============  =========  ========  ===========================================
 ``smoke``       3,622      pass      every read against the reference model,
                                      control outputs known after reset
-``rand_rw``     21,351     pass      69,925 checkpoint checks with no error,
+``rand_rw``     21,301     pass      69,925 checkpoint checks with no error,
                                      control outputs known after reset
 ==============  =========  ========  ===========================================

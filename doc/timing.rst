@@ -63,18 +63,18 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       289,222
-Registers                                     65,133
-Area, all cells                               90,388.9 um²
+Cells (macros included)                       288,716
+Registers                                     65,212
+Area, all cells                               90,389.1 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +54 ps (met)
-Worst slack, path reports of the netlist      -417 ps
-Endpoints below zero, path reports            2,282 of 73,849
+Worst slack, estimate of the layout           +16 ps (met)
+Worst slack, path reports of the netlist      -224 ps
+Endpoints below zero, path reports            1,515 of 73,928
 ============================================  =================================
 
 These figures come from ``make synth`` on the RTL in this tree. The latest
-path by the estimate runs inside the scheduler's state stage, from
-``u_sched/u_core.c_valid_q`` to ``u_sched/u_core.b_q``. No flop array holds
+path by the estimate runs inside the front end's write fence, from
+``u_front/u_cpl.u_fence.head_q`` to ``u_front/u_cpl.u_fence.pick_tag_q``. No flop array holds
 more than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
@@ -89,25 +89,25 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_gc/u_fetch.job_q[50]``                   ``u_dram_rd_arb.ar_addr_q[39]``              145         31
-u_regs      ``u_front/err_valid_q``                      ``u_regs/u_log.storage_q[8][0]``             178         18
-u_front     ``u_front/u_cpl.u_fence.pick_tag_q[0]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -239        39
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             378         24
-u_mapc      ``u_mapc/u_wb.state_q[1][0]``                ``u_mapc/u_wb.aw_q[46]``                     36          34
-u_alloc     ``u_front/u_wr_queue.rd_ptr_q[0]``           ``u_alloc/credit_q[23]``                     44          34
-u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -115        20
-                                                         ``.u_retire.parts_q[30][4]``
-u_sched     ``u_sched/u_core.burst_wr_q``                ``u_sched/u_core.u_pools.pg_await_q[34]``    -417        36
-u_meta      ``u_meta/u_vc_buf.stage_old_q[2]``           ``u_meta/u_vc_buf.delta_q[1][19]``           -139        30
-u_gc        ``u_gc/u_pool.u_free_map.free_q[123]``       ``u_gc/u_reloc.rd_q[39]``                    -216        34
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[46]``                         -309        32
-u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[80]``             47          20
+top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              178         30
+u_regs      ``apb_paddr_i[1]``                           ``u_regs/table_base_q[0]``                   218         14
+u_front     ``u_front/u_window.valid_q[28]``             ``u_front/u_window.dep_q[22][2]``            -103        20
+u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[2]``  ``u_map_arb/u_queue.storage_q[0][14]``       480         16
+u_mapc      ``u_mapc/u_wb.state_q[0][1]``                ``u_mapc/u_wb.aw_q[47]``                     -3          34
+u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     -32         35
+u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -145        21
+                                                         ``.u_retire.parts_q[57][4]``
+u_sched     ``u_sched/u_core.c_info_q[63]``              ``u_sched/u_core.b_q[0]``                    -224        41
+u_meta      ``u_meta/u_dram.img_burst_q[4]``             ``u_meta/u_dram.ar_q[42]``                   -50         34
+u_gc        ``u_gc/u_pool.pin_report_q[126]``            ``u_gc/u_pool.pin_report_q[127]``            -17         50
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[47]``                         -121        33
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                285         24
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the scheduler (955), the front end (823),
-the parity unit (356), the GC unit (113), the reconstruction unit (23) and
-the metadata unit (12). Most of the front end's are the write fence's pick
-of its next tag among 256 flags. Every unit meets its clock once laid out
+The endpoints below zero sit in the scheduler (947), the parity unit (399),
+the front end (120), the reconstruction unit (27), the GC unit (11), the
+metadata unit (8), the allocator (2) and the map cache (1). Every unit
+meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 
 The paths below zero are listed in Known issues. These paths were shortened
