@@ -399,8 +399,14 @@ task automatic test_pr_disable_gc();
   step();
   enable_allowed = 1'b0;
   waiting = null;
+  // Copy the entry out of a local, because Verilator drops a task's output to a variable of
+  // this task from fork...join_none
   fork
-    u_host.issue(HOST_READ, 2, 2, waiting);
+    begin
+      mdn_ref_cmd entry;
+      u_host.issue(HOST_READ, 2, 2, entry);
+      waiting = entry;
+    end
   join_none
   ready_cycles = 0;
   ok = 1'b0;

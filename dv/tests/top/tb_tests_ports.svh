@@ -495,6 +495,7 @@ task automatic test_parity_unprot_pair();
   int unsigned issued;
   int unsigned in_window;
   new_world(small_capacity());
+  recon_model = new(model);
   // The injected read faults must not declare a die failed here
   cfg.fail_threshold = 8'd0;
   layout = new();
