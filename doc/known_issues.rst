@@ -718,8 +718,8 @@ Weaknesses
   nearly the same text. Every unit laid out alone meets the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- The coverage step runs the 40 runs that ``make coverage-select`` chose
-  from the 161 of the pool, so ``doc/coverage.rst`` gives what those 40
+- The coverage step runs the 39 runs that ``make coverage-select`` chose
+  from the 196 of the pool, so ``doc/coverage.rst`` gives what those 39
   measured. When they were chosen they reached every line, branch and cover
   point that the whole pool reached. After a change to the RTL or the tests,
   a line that only a left-out run reaches shows up as uncovered and fails
