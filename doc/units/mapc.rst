@@ -328,8 +328,11 @@ time, so that every eviction writes back a dirty line. A three-bit
 pseudo-LRU tree over four ways never evicts either of the two lines used
 last, whatever ways the lines occupy, so the test fails an eviction of one of
 them. ``mapc_clean_load`` dirties 64 lines and cleans while a hit arrives
-every other cycle. Half of the issue slots are free, so the walk must finish
-within 20,000 cycles.
+every other cycle. Half of the issue slots are free, so the walk must take
+them and finish within one step a set of at most five cycles (a free slot
+and its set leaving S1 to S3) plus the 64 write-backs through the two
+entries at 30 cycles each, 1,600 cycles in the default build. A walk that
+passes up free slots takes longer.
 
 With ``+pass_gap=N`` the testbench asks for clean passes as GC does, on
 average every N cycles, with up to four asks waiting. Each ask keeps a copy

@@ -1694,12 +1694,23 @@ module tb;
   // 20,000 cycles for it.
   localparam int unsigned CleanLoadLimit = 20000;
 
+  // Time the walk against what its rules allow beside these hits. The walk takes one step a
+  // set, and each step waits at most two cycles for a free issue slot and three for its set to
+  // leave S1 to S3.
+  // Each of the 64 write-backs holds one of the two write-back entries for a 20-cycle write
+  // response and at most ten cycles of pipeline and bursts. A walk that passes up free slots
+  // takes longer.
+  localparam int unsigned CleanLoadDirty = 64;
+  localparam int unsigned CleanLoadSteps = (CacheLines / CacheWays) * (2 + 3);
+  localparam int unsigned CleanLoadWrites = CleanLoadDirty * (20 + 10) / 2;
+  localparam int unsigned CleanLoadBound = CleanLoadSteps + CleanLoadWrites;
+
   task automatic run_clean_load();
     longint unsigned start;
     int unsigned sent;
     set_quiet_dram(20);
     $display("[%0d] clean load: dirty 64 lines and make 4 lines resident", cycle);
-    for (int set_idx = 0; set_idx < 64; set_idx++) begin
+    for (int set_idx = 0; set_idx < CleanLoadDirty; set_idx++) begin
       send(set_idx % 4, MAP_UPDATE, lba_of(40, set_idx, set_idx % 8), 32'h5000_0000 + set_idx);
     end
     for (int line_idx = 0; line_idx < 4; line_idx++) begin
@@ -1725,6 +1736,10 @@ module tb;
     $display("[%0d] clean load: walk took %0d cycles beside %0d hits", cycle, cycle - start, sent);
     if (clean_busy) begin
       $error("clean walk still busy after %0d cycles beside traffic", CleanLoadLimit);
+      errors++;
+    end else if (cycle - start > CleanLoadBound) begin
+      $error("clean walk took %0d cycles beside hits in every other cycle, over %0d",
+             cycle - start, CleanLoadBound);
       errors++;
     end
     clean_and_check("clean load");
