@@ -622,7 +622,7 @@ retries of a mark. None of the fixes is built.
        reconstruction unit answers uncorrectable for a held slot that shows
        ``unprotected``. The hold then stays free for a stripe whose parity
        is good. Not built.
-     - No test
+     - ``top_held_given_up`` (fails, listed in the known issues)
    * - H2
      - A stripe is marked unprotected and DRAM answers its record write
        with ``SLVERR``. Record writes are not retried (metadata unit guide,
@@ -656,11 +656,18 @@ retries of a mark. None of the fixes is built.
        the known issues do not list it. A stripe of error 9 has the same
        window.
      - Data corruption
-     - Serve retired blocks before closes, or let a close wait for the
-       retires of its superblock. A save that reads the superblock closed
-       then also waits for the list write, and one that reads it open tags
-       it. Not built.
-     - No test (``top_rb_held_reset`` runs the stop sequence)
+     - No change is needed, because the design avoids the case. When the
+       list update and the close of the superblock wait for the record
+       engine together (the next open holds it with DRAM reads of 16,000
+       cycles), the list update's record read and write are seen at the
+       DRAM port first, and the close's record write that follows already
+       holds the entry. A ``TABLE_SAVE`` written as soon as the close is in
+       DRAM, and a reset after it, leave the stripe listed, and its failed
+       read after ``TABLE_LOAD`` completes uncorrectable. The ports cannot
+       tell whether the close was not yet due in the engine or the order of
+       the allocator guide (Opening a superblock), closes first, does not
+       hold.
+     - ``top_held_close_reset``, ``top_held_close_reset_slow``
    * - H4
      - Proof build with one die failed, so a new GC superblock holds 14
        data pages and the gain limit is 48. Degraded host reads keep 16 or
@@ -674,11 +681,18 @@ retries of a mark. None of the fixes is built.
        fourth finds the free count at 0 with units still to place, so no
        erase frees a superblock again. Shown by arithmetic, not run.
      - Hang
-     - Pad a GC page only on the GC unit's pad request, which it already
-       holds back while a sector waits for reconstruction, as the register
-       guide gives ``PAD_IDLE`` for host pages only. Not built.
-     - No test (``top_sp_seq_write_degraded`` shows GC pages padded after
-       one unit, not the free count at 0)
+     - No change is needed, because the design avoids the case in the
+       runs and the block does not stop. At the ports part of the
+       arithmetic holds: a GC superblock opened after the failure takes 14
+       data pages, 10 to 19 GC pages go out with one unit, and one run
+       wrote 16 GC data pages per erased superblock. The hang does not
+       follow. ``FREE_COUNT`` stays at 1 or more over 120,000 cycles of
+       traffic on seeds 1 and 2. With ``+traffic_cycles=800000`` it reads 0
+       for at most 13,416 cycles before an erase, every command completes,
+       and the rebuild ends, after which the reads of the failed die are no
+       longer degraded. The runs do not build the row's exact victim of 48
+       units with one unit on each page of the failed die.
+     - ``top_gc_pad_degraded``
    * - H5
      - Recomputed with the new order, a held host read waits for at most
        16 address entries, 64 GC and rebuild sectors against the 4 A = 120
@@ -746,4 +760,4 @@ retries of a mark. None of the fixes is built.
      - Free the hold when the superblock closes held, since the stripe is
        listed in its record, or list the loss in the known issues. Not
        built.
-     - No test
+     - ``top_held_superblock_slot`` (fails, listed in the known issues)

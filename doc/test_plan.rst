@@ -941,6 +941,72 @@ Tests                             What they cover
                                   kept
 ================================= ===========================================
 
+Held slots, unprotected stripes and GC progress
+-----------------------------------------------
+
+These tests take cases of the design review (rows H1, H3, H4 and H9) to the
+ports. Each fails when its stimulus does not reach the case, and the known
+issues list those that fail now.
+
+================================= ===========================================
+Tests                             What they cover
+================================= ===========================================
+``top_held_given_up``             ``FAIL_THRESHOLD`` 0. The parity unit's
+                                  buffer read of LBA 0, the first unit of
+                                  superblock 0 row 0, fails four times, so
+                                  the stripe is left unprotected (error 9),
+                                  and the row's parity program then fails
+                                  with no slot held. A read of LBA 0 with
+                                  its NAND read uncorrectable, issued as
+                                  soon as the parity program has failed,
+                                  must read the page and complete
+                                  uncorrectable (loc 4), never with data
+                                  rebuilt from the incomplete slot
+``top_held_close_reset``,         Parity programs of 4,000 cycles, and the
+``top_held_close_reset_slow``     one of superblock 0's last data row fails
+                                  and leaves its page blank. LBAs 0 to 83
+                                  are written and cleaned. Shortly before
+                                  the failure DRAM reads start to take
+                                  16,000 cycles (with ``+slow_writes`` write
+                                  responses 3,000) and one write opens
+                                  superblock 1, so the list update and the
+                                  close of superblock 0 wait for the record
+                                  engine together, which the test checks
+                                  from the record reads at the DRAM port.
+                                  ``TABLE_SAVE`` follows as soon as the
+                                  close is in DRAM, then a reset without
+                                  quiesce and ``TABLE_LOAD``. A read of the
+                                  held stripe with its NAND read
+                                  uncorrectable must complete uncorrectable
+``top_held_superblock_slot``      ``FAIL_THRESHOLD`` 255. Superblock 0 row
+                                  0's parity program fails with no slot held
+                                  and a data page of row 1 fails with every
+                                  read of its staged beat, so superblock 0
+                                  closes held. Sequential writes with parity
+                                  programs of 14,000 cycles must use all
+                                  five slots, the held one included, and
+                                  keep five stripes live, and the next
+                                  parity failure must be held (error 11).
+                                  ``MEASURE`` lines give the live stripes,
+                                  the slots used and the wait of the fifth
+                                  stripe's first page
+``top_gc_pad_degraded``           ``GC_START`` 2, ``GC_THRESHOLD`` 2, LBAs 0
+                                  to 119 written and a data die of
+                                  superblock 0 declared failed. For 120,000
+                                  cycles (``+traffic_cycles``) 16 degraded
+                                  reads of the failed die stay in flight,
+                                  beside writes of one to four LBAs off it
+                                  (at most 16 open). Every command must
+                                  complete, no 100,000 cycles may pass in
+                                  which no port moves or in which
+                                  ``FREE_COUNT`` reads 0 with no erase, and
+                                  GC pages with one unit and an erase must
+                                  be seen. The run reports the GC pages by
+                                  units, the GC data pages of each
+                                  superblock, the lowest free count and the
+                                  status waits
+================================= ===========================================
+
 Regression cases
 ----------------
 

@@ -634,6 +634,15 @@ module tb;
   `MDN_TB_TEST(rb_held_reset)
   `MDN_TB_TEST(parity_unprot_pair)
 
+  // Held slots, unprotected stripes and GC progress, standing last so that the random streams
+  // of the tests above stay as they were
+  `include "tb_tests_held.svh"
+
+  `MDN_TB_TEST(held_given_up)
+  `MDN_TB_TEST(held_close_reset)
+  `MDN_TB_TEST(held_superblock_slot)
+  `MDN_TB_TEST(gc_pad_degraded)
+
 `undef MDN_TB_TEST
 
 endmodule
