@@ -269,6 +269,16 @@ mutant reason
 Weaknesses
 ----------
 
+- The review of the held-read order and the unprotected-stripe changes
+  (design review, rows H1 to H9) found faults that are not mended. H1 and
+  H9 fail at the ports (``top_held_given_up``, ``top_held_superblock_slot``
+  above). A record write that DRAM answers with an error is not written
+  again, so the slot of the stripe it lists can be freed without the entry
+  (H2). After an image read error ``TABLE_LOAD`` can still mark superblocks
+  from the failed burst's data (H7). The interface guide rebuilds a held
+  stripe from its slot when the stripe's parity die fails later, while the
+  reconstruction unit guide answers such a read as uncorrectable (H8). No
+  test covers H2, H7 or H8.
 - The reset pins of the top-level logic outside the units (the AXI
   arbiters and the read router) are timed by no layout, because that logic
   is not laid out. The reset tree harness times the release from the
