@@ -409,22 +409,17 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- ``bash .ci/run`` on a clean clone of the final RTL took 12 minutes 5
-  seconds on the eight-core machine, with little other load, and 66.9
+- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 19
+  minutes on the eight-core machine with little other load, and 97.0
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 0.7, elab 0.1, mutants 9.1 (138
-  rows), test 52.7 (460 runs passed, the known ones listed above) and formal
-  4.3 (15 proofs). That run had no coverage step, and its test step still
-  held the five top-level tests in Verilator, whose model build and runs
-  took 7.4 processor-minutes when measured alone. The coverage step that
-  runs them now (``make coverage VERILATOR_JOBS=1``, four jobs) took 15.7
-  processor-minutes, 9.1 in its 13 model builds and 6.6 in its 40 runs, and
-  8 minutes 42 seconds. Both were measured on the eight-core machine under
-  the load of other work, where the whole pool took 42.3 processor-minutes
-  against 37.2 in an earlier, quieter run. On these figures the CI comes to
-  about 75 processor-minutes, within the 110 that a two-core machine allows
-  in an hour. No CI run with the coverage step has been made, and a
-  two-core machine was not tried.
+  steps took, in processor-minutes: lint 1.1, elab 0.0, mutants 9.7 (138
+  rows), test 66.0 (525 runs passed and 12 known ones), coverage 15.9 (39
+  runs, among them the five top-level tests in Verilator) and formal 4.3
+  (15 proofs). That is more than the fifteen minutes aimed at on eight
+  cores, and close to the 110 processor-minutes that a two-core machine
+  allows in an hour, which was not tried. The top-level model build of the
+  coverage step alone takes 199 processor-seconds on one core, and the test
+  step's runs grew with the tests of this round.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim

@@ -645,8 +645,8 @@ in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
 ========================================== ======== ===============
-Scan, superblocks per cycle                5.85     4
-Relocation, units per cycle, no            0.413
+Scan, superblocks per cycle                5.90     4
+Relocation, units per cycle, no            0.442
 backpressure and short latencies
 ========================================== ======== ===============
 
