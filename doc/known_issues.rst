@@ -419,7 +419,7 @@ Weaknesses
   cores, and close to the 110 processor-minutes that a two-core machine
   allows in an hour, which was not tried. The top-level model build of the
   coverage step alone takes 199 processor-seconds on one core, and the test
-  step's runs grew with the tests of this round.
+  step holds 537 runs.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
