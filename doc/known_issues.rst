@@ -61,16 +61,6 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71,
                                 from cycle 258,304 to 512,296. The degraded reads meet
                                 the bound. See the completion bound under Targets not
                                 met.
-top_held_given_up               Seeds 1 and 2, wrong data: the parity unit's buffer read
-                                of LBA 0, the first unit of superblock 0 row 0, fails
-                                four times, so the stripe is logged unprotected (error 9)
-                                and listed in its record. Its parity program then fails
-                                with no slot held. A read of the stripe that needs
-                                reconstruction must complete uncorrectable (interface
-                                guide, DRAM and buffer AXI4 masters). The slot is held
-                                instead (error 11), and a read of LBA 0 whose NAND read
-                                fails completes with loc 0 from the incomplete slot, its
-                                first beat zero.
 top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 0 row 0
                                 fails with no slot held (error 11, slot 0 held), and a
                                 data page of row 1 fails with its staged beat unreadable,

@@ -163,6 +163,7 @@ module mdn_alloc
   slot_free_t cpl_free;
   logic hold_pending;
   logic parity_die_gone;
+  logic cpl_given_up;
   logic gc_drained;
 
   // Stream to shared stages
@@ -457,6 +458,7 @@ module mdn_alloc
       .flush_done_ready_o(flush_done_ready),
       .flush_tag_i       (flush_tag),
       .held_valid_i      (held_valid_i || hold_pending),
+      .given_up_i        (cpl_given_up),
       .die_failed_mask_i (die_failed_mask_i),
       .parity_die_gone_o (parity_die_gone),
       .unprot_valid_i    (unprot_valid_i && active_q),
@@ -528,6 +530,7 @@ module mdn_alloc
       .hold_pending_o(hold_pending),
       .held_valid_i  (held_valid_i),
       .parity_die_gone_i(parity_die_gone),
+      .cpl_given_up_o(cpl_given_up),
       .unprot_i      (unprot_valid_i && unprot_ready_o),
       .unprot_slot_i (unprot_slot_i),
       .unprot_done_i (unprot_done),

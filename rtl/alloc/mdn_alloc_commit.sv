@@ -32,6 +32,7 @@ module mdn_alloc_commit
     output logic       hold_pending_o,
     input  logic       held_valid_i,
     input  logic       parity_die_gone_i,
+    output logic       cpl_given_up_o,
 
     // Unprotected stripes and their record flag writes
     input logic             unprot_i,
@@ -96,6 +97,7 @@ module mdn_alloc_commit
   logic cpl_counts;
   logic cpl_gc_fail;
   logic cpl_unprot;
+  logic cpl_given_up;
   logic [DieW-1:0] issue_group_base;
   logic [SlotW-1:0] release_slot;
   logic release_any;
@@ -127,11 +129,23 @@ module mdn_alloc_commit
   assign cpl_gc_fail = cpl_i && (cpl_desc_i.desc.kind == PK_DATA) &&
                        (cpl_desc_i.desc.stream == STREAM_GC) && (cpl_desc_i.status != PS_OK);
 
+  // Find whether the parity unit gave up the stripe of the reporting page's slot
+  always_comb begin
+    cpl_given_up = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (cpl_desc_i.desc.slot == SlotW'(s)) begin
+        cpl_given_up = state_q[s].unprot;
+      end
+    end
+  end
+  assign cpl_given_up_o = cpl_given_up;
+
   // Flag a failed parity page as unprotected when a slot is already held, as the completion
   // stage does in the same cycle. A parity page lost with its die is freed with no record flag,
-  // so waiting for one would keep the slot for good. The completion stage decides that case.
+  // so waiting for one would keep the slot for good. The completion stage decides that case. A
+  // stripe given up is listed already, so its failed parity page needs no second entry.
   assign cpl_unprot = cpl_i && (cpl_desc_i.desc.kind == PK_PARITY) &&
-                      (cpl_desc_i.status != PS_OK) && !parity_die_gone_i &&
+                      (cpl_desc_i.status != PS_OK) && !parity_die_gone_i && !cpl_given_up &&
                       (held_valid_i || hold_pending_o);
 
   // Release the lowest slot whose parity has reported and whose pages have all reported, and
@@ -384,6 +398,8 @@ module mdn_alloc_commit
   `MDN_ASSERT(mdn_alloc_commit_take_free,
               take_i |-> !state_q[take_slot_i].taken || state_q[take_slot_i].held)
   `MDN_ASSERT(mdn_alloc_commit_owed_once, free_valid_i |-> !state_q[free_i.slot].free_owed)
+  `MDN_ASSERT(mdn_alloc_commit_hold_complete,
+              release_fire && free_o.hold |-> !state_q[release_slot].unprot)
   `MDN_ASSERT(mdn_alloc_commit_cpl_taken,
               cpl_counts |-> state_q[cpl_desc_i.desc.slot].pages_out != '0)
   `MDN_ASSERT(mdn_alloc_commit_commit_behind,

@@ -44,6 +44,7 @@ module mdn_alloc_cpl
 
     // Slots, flags and retired blocks
     input  logic               held_valid_i,
+    input  logic               given_up_i,
     input  logic [NumDies-1:0] die_failed_mask_i,
     output logic               parity_die_gone_o,
 
@@ -233,14 +234,17 @@ module mdn_alloc_cpl
         // Parity page: free the slot, or hold it as the stripe's parity if no slot is held now.
         // The parity unit shows a hold from the cycle after its slot_free, and the next
         // completion cannot be taken before then. A held stripe is listed in its record too,
-        // because the slot is lost at a reset.
+        // because the slot is lost at a reset. The slot of a stripe given up lacks a unit, so
+        // it is freed and never held, and the entry already in the record stands.
         if (is_parity) begin
           slot_free_q <= 1'b1;
           if (fail && !parity_die_gone) begin
             retire_q <= 1'b1;
             flag_q <= 1'b1;
             err_valid_q <= 1'b1;
-            if (held_valid_i) begin
+            if (given_up_i) begin
+              err_q.code <= ERR_PARITY_FAIL;
+            end else if (held_valid_i) begin
               flag_unprot_q <= 1'b1;
               retire_unprot_q <= 1'b1;
               err_q.code <= ERR_UNPROTECTED;

@@ -425,6 +425,8 @@ module tb;
   bit rec_listed[int][int];
   int unprot_marked;
   int unprot_released;
+  int given_up_fails;
+  bit given_up_picked;
   bit erase_test;
   int erase_at = -1;
   int held_sb;
@@ -1628,12 +1630,15 @@ module tb;
           if (prog_cpl.status != PS_OK) begin
             exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
             exp_retired[sb][d.addr.die] = 1'b1;
-            // The rule follows the held slot as the DUT sees it in this cycle
+            // The rule follows the held slot as the DUT sees it in this cycle. A stripe the
+            // parity unit gave up is listed already and its slot lacks a unit, so it is freed.
             exp_err.push_back('{src: ERR_SRC_ALLOC,
-                              code: (held_valid || hold_pend_now) ? ERR_UNPROTECTED
-                                                                  : ERR_PARITY_FAIL,
+                              code: (!exp_unprot[d.slot] && (held_valid || hold_pend_now)) ?
+                                  ERR_UNPROTECTED : ERR_PARITY_FAIL,
                               info: 32'(d.addr)});
-            if (held_valid || hold_pend_now) begin
+            if (exp_unprot[d.slot]) begin
+              given_up_fails++;
+            end else if (held_valid || hold_pend_now) begin
               exp_flag.push_back('{sb: d.addr.block, flag: SF_UNPROTECTED});
               exp_rec_unprot[int'(d.addr.block)] = 1'b1;
               mark_stripe(sb, d.addr);
@@ -1982,6 +1987,12 @@ module tb;
       int n;
       n = parity_cpl_count++;
       foreach (parity_fail_list[i]) if (parity_fail_list[i] == n) return PS_FAIL;
+      // Fail the parity program of the first stripe given up, so its slot must be freed
+      if (test_name == "parfail" && unprot_pct != 0 && !given_up_picked && exp_unprot[d.slot])
+      begin
+        given_up_picked = 1;
+        return PS_FAIL;
+      end
       if (second_test) begin
         if (second_step == 3 && d.slot == second_slot) begin
           second_step = 4;
@@ -2224,6 +2235,8 @@ module tb;
     parity_acc = 0;
     hold_count = 0;
     unprot_count = 0;
+    given_up_fails = 0;
+    given_up_picked = 0;
     host_sent = 0;
     gc_sent = 0;
     close_count = 0;
@@ -2590,6 +2603,10 @@ module tb;
     end
     $display("[%0d] %0d slots marked unprotected, %0d released after their record flag", cycle,
              unprot_marked, unprot_released);
+    $display("[%0d] %0d failed parity programs of stripes given up", cycle, given_up_fails);
+    if (test_name == "parfail" && unprot_pct != 0 && given_up_fails == 0) begin
+      fail("no parity program of a stripe given up failed, so its release went unchecked");
+    end
     if ((unprot_pct != 0 || unprot_count != 0) && unprot_released == 0) begin
       fail("no unprotected slot was released, so the flag order went unchecked");
     end

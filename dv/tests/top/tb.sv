@@ -642,6 +642,7 @@ module tb;
   `MDN_TB_TEST(held_close_reset)
   `MDN_TB_TEST(held_superblock_slot)
   `MDN_TB_TEST(gc_pad_degraded)
+  `MDN_TB_TEST(held_given_up_gc)
 
 `undef MDN_TB_TEST
 

@@ -126,7 +126,7 @@ task automatic test_held_given_up();
   model.unreadable.delete();
 
   u_fw.read_log();
-  $display("tb: %0d unprotected stripes and %0d parity holds logged",
+  $display("tb: %0d unprotected stripes and %0d parity program failures logged",
            u_fw.count_log(ERR_UNPROTECTED), u_fw.count_log(ERR_PARITY_FAIL));
   if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
     pair_not_reached("no stripe was logged unprotected, so the transfer was not given up");
@@ -713,4 +713,121 @@ task automatic test_gc_pad_degraded();
   predict_reads(lba_count, 1'b0);
   read_all(lba_count);
   drain();
+endtask
+
+// Reads of a page issued at or after a cycle
+function automatic int unsigned held_page_reads(mdn_tb_nand::location_t where,
+                                                longint unsigned since);
+  int unsigned count;
+  count = 0;
+  foreach (chan_events[index]) begin
+    if (chan_events[index].cmd.op == CH_READ && chan_events[index].die == where.die &&
+        chan_events[index].cmd.block == where.block && chan_events[index].cmd.page == where.page &&
+        chan_events[index].issue_cycle >= since) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// As above, the buffer read of the first unit of superblock 0 row 0 is given up and the
+// stripe's parity program fails while no slot is held. No host read follows. GC relocates the
+// flagged superblock, and its read of LBA 0 fails on NAND. The sector must be lost with error
+// 10, as for any stripe left without parity, and never be relocated from the incomplete slot.
+task automatic test_held_given_up_gc();
+  mdn_ref_layout layout;
+  mdn_tb_nand::location_t where;
+  mdn_tb_chan_event parity;
+  int unsigned parity_die;
+  int unsigned given_up_handle;
+  int unsigned issued;
+  int unsigned done;
+  longint unsigned armed;
+  longint unsigned start;
+  mdn_ref_cmd entry;
+  bit lost_logged;
+  new_world(small_capacity());
+  // The injected read fault must not declare a die failed here
+  cfg.fail_threshold = 8'd0;
+  layout = new();
+  layout.build({MaxDies{1'b1}} >> (MaxDies - NumDies), 0);
+  parity_die = layout.parity_of_group[0];
+  flash.program_fail_at[mdn_tb_nand::key(parity_die, 0, 0)] = 1'b1;
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Fail every parity read of the first beat of the first write's handle
+  given_up_handle = u_host.handle_base + u_host.handle_cursor;
+  buf_knobs.read_error_count_at[buffer.addr_of(given_up_handle, 0)] = 4;
+  u_host.issue(HOST_WRITE, 0, SectorsPerPage, entry);
+  write_range(SectorsPerPage, layout.data_per_row * SectorsPerPage - SectorsPerPage);
+  $display("tb: cycle %0d, row 0 written, parity die %0d, the parity read of handle %05h fails four times",
+           mdn_tb_pkg::cycle, parity_die, given_up_handle);
+
+  // Wait for the failed parity program, then fail the NAND read of LBA 0's sector
+  start = mdn_tb_pkg::cycle;
+  do begin
+    step();
+    parity = held_program(mdn_tb_chan_event::KIND_PARITY, parity_die, 0, 0, 0);
+  end while ((parity == null || !parity.done) && mdn_tb_pkg::cycle - start < 100_000);
+  if (parity == null || !parity.done || parity.status != CST_PROG_FAIL) begin
+    pair_not_reached("the parity program of row 0 did not fail");
+    return;
+  end
+  if (!lba_where(0, where) || where.block != 0 || where.page != 0) begin
+    pair_not_reached("lba 0 is not in row 0 of superblock 0");
+    return;
+  end
+  flash.read_uncorr_at[mdn_tb_nand::key(where.die, where.block, where.page)] =
+      4'(1 << where.sector);
+  model.lost[0] = 1'b1;
+  armed = mdn_tb_pkg::cycle;
+  $display("tb: cycle %0d, parity program of row 0 failed at cycle %0d, NAND reads of lba 0 (die %0d page %0d sector %0d) fail from now on",
+           armed, parity.done_cycle, where.die, where.page, where.sector);
+  if (held_page_reads(where, 0) != 0) begin
+    pair_not_reached("the page of lba 0 was read before its parity program failed");
+  end
+
+  // GC relocates and erases the flagged superblock 0
+  start = mdn_tb_pkg::cycle;
+  do begin
+    repeat (64) step();
+    block_erases(0, armed, issued, done);
+  end while ((issued == 0 || done < issued) && mdn_tb_pkg::cycle - start < 300_000);
+  flash.read_uncorr_at.delete();
+  $display("tb: cycle %0d, %0d reads of lba 0's page, %0d erases of superblock 0", mdn_tb_pkg::cycle,
+           held_page_reads(where, armed), done);
+  if (done == 0) begin
+    pair_not_reached("GC did not relocate and erase the flagged superblock 0");
+  end
+  if (held_page_reads(where, armed) == 0) begin
+    pair_not_reached("GC did not read the page of lba 0");
+  end
+
+  // GC must lose LBA 0 and nothing else
+  u_fw.read_log();
+  lost_logged = 1'b0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].src == ERR_SRC_GC && u_fw.log_entries[index].code == ERR_LOST) begin
+      if (u_fw.log_entries[index].info != 32'(0)) begin
+        report_error($sformatf("tb: GC lost lba %0d, expected only lba 0",
+                               u_fw.log_entries[index].info));
+      end
+      lost_logged = 1'b1;
+    end
+  end
+  $display("tb: %0d unprotected stripes and %0d parity program failures logged, GC loss %s",
+           u_fw.count_log(ERR_UNPROTECTED), u_fw.count_log(ERR_PARITY_FAIL),
+           lost_logged ? "logged" : "not logged");
+  if (u_fw.count_log(ERR_UNPROTECTED) == 0) begin
+    pair_not_reached("no stripe was logged unprotected, so the transfer was not given up");
+  end
+  if (!lost_logged) begin
+    report_error("tb: GC logged no error 10 for lba 0 of the stripe given up");
+  end
+
+  // LBA 0 reads uncorrectable, the rest of the row from its new pages
+  u_host.flush();
+  drain();
+  read_all(layout.data_per_row * SectorsPerPage);
 endtask
