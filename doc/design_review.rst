@@ -594,7 +594,7 @@ superblock, whose records ``TABLE_LOAD`` marks with retried reads and
 writes. A reviewer who had no part in the change read the requirements and
 the changed plan and tried to break it. Its findings are below. No fault
 was found in the order in which read backs are matched to slots or in the
-retries of a mark. None of the fixes is built.
+retries of a mark. Only the fix of H1 is built.
 
 .. list-table::
    :header-rows: 1
@@ -617,12 +617,15 @@ retries of a mark. None of the fixes is built.
        (loc 0, wrong data). With a slot already held, the stripe is listed
        a second time instead.
      - Data corruption
-     - A failed parity program of a slot that shows ``unprotected`` frees
-       it with ``hold = 0``, logs error 11 and adds no list entry, and the
-       reconstruction unit answers uncorrectable for a held slot that shows
-       ``unprotected``. The hold then stays free for a stripe whose parity
-       is good. Not built.
-     - ``top_held_given_up`` (fails, listed in the known issues)
+     - A slot whose sum lacks a unit is never held. A failed parity program
+       of a slot that shows ``unprotected`` frees it with ``hold = 0``,
+       logs error 11 and adds no list entry, so the record's entry alone
+       decides and every reconstruction of the stripe (host read, GC
+       relocation, rebuild) answers uncorrectable. The hold stays free for
+       a stripe whose parity is good, and an assertion checks that no slot
+       showing ``unprotected`` is held. Built.
+     - ``top_held_given_up``, ``top_held_given_up_gc``,
+       ``alloc_unprot_parfail``
    * - H2
      - A stripe is marked unprotected and DRAM answers its record write
        with ``SLVERR``. Record writes are not retried (metadata unit guide,

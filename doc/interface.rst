@@ -193,7 +193,10 @@ superblock is flagged ``SF_UNPROTECTED``, the stripe is added to the list of
 unprotected stripes in the superblock record, bit 0 of the record's
 ``flags`` is set, and ``ERR_UNPROTECTED`` (code 9) is logged by the
 allocator. A read of that stripe that needs reconstruction completes as
-uncorrectable. The other stripes of the superblock keep their parity and
+uncorrectable, and GC loses such a sector with error 10. A slot whose sum
+lacks a unit is never held or used for reconstruction, also when the
+stripe's parity program fails afterwards (see Same parity slot under
+`Ordering`_). The other stripes of the superblock keep their parity and
 are rebuilt as usual, unless the record lists more than 23 stripes, in
 which case every stripe of the superblock is taken as unprotected (see
 `DRAM layout`_). A reconstruction whose transfer fails four times completes
@@ -397,6 +400,14 @@ Same parity slot
   is freed when GC's erase result for its superblock is taken, because
   every sector of that superblock has been relocated by then.
 
+  A slot whose sum lacks a unit is never held or used for reconstruction.
+  When the parity program of a stripe whose buffer transfer was given up
+  fails, its slot is freed, error 11 is logged, and the stripe keeps the
+  one list entry it already has. Reads and relocations of that stripe that
+  need reconstruction then complete with loc 4 or lose the sector with
+  error 10, as for any stripe given up. Every held slot therefore holds a
+  complete sum.
+
   A held stripe is also entered in its superblock record's list of
   unprotected stripes (see `DRAM layout`_), as for error 9, because the
   slot is lost at a reset. While the slot is held, it stands for the parity
@@ -533,6 +544,12 @@ either order can be seen and both are correct. Every test named here runs in
      - The first stripe keeps its slot and logs error 11. The second is
        marked unprotected and logs error 9, and its slot is freed.
      - ``top_rb_parity_second``, ``top_rb_held_release``
+   * - Parity program failure of a stripe whose buffer transfer was given
+       up
+     - The slot is freed, not held, and error 11 is logged with no second
+       list entry. A read of the stripe that fails on NAND completes with
+       loc 4, and GC loses such a sector with error 10.
+     - ``top_held_given_up``, ``top_held_given_up_gc``
    * - Failure declaration of a die while a slot is held and parity programs
        to that die are queued
      - The held slot stays held. Each stripe whose parity program was queued
@@ -1345,8 +1362,8 @@ Error log
 
 Each entry has a source, a code and 32 bits of information. A program
 failure is logged twice, once by the scheduler, which saw the channel
-status, and once by the allocator, which rewrites the page or holds the
-parity slot. An erase failure is also logged twice, by the scheduler and by
+status, and once by the allocator, which rewrites the page or holds or
+frees the parity slot. An erase failure is also logged twice, by the scheduler and by
 the metadata unit (source 5), which retires the block. An erase of a failed
 die's block that the scheduler drains without a channel command is logged
 by the metadata unit alone.

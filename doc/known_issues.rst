@@ -260,9 +260,8 @@ Weaknesses
 ----------
 
 - The review of the held-read order and the unprotected-stripe changes
-  (design review, rows H1 to H9) found faults that are not mended. H1 and
-  H9 fail at the ports (``top_held_given_up``, ``top_held_superblock_slot``
-  above). A record write that DRAM answers with an error is not written
+  (design review, rows H2 to H9) found faults that are not mended. H9 fails
+  at the ports (``top_held_superblock_slot`` above). A record write that DRAM answers with an error is not written
   again, so the slot of the stripe it lists can be freed without the entry
   (H2). After an image read error ``TABLE_LOAD`` can still mark superblocks
   from the failed burst's data (H7). The interface guide rebuilds a held
@@ -569,9 +568,10 @@ Weaknesses
   test reaches the limit at the top level. The reconstruction unit bench
   covers a full list (``recon_random``).
 - At the top level a parity transfer given up is tested on a member read
-  whose first beat fails four times (``top_hz_flag_prompt``) and with every
-  buffer read failing while the first stripe is summed
-  (``top_rb_unprot_relocate``). A write-through given up is tested in the
+  whose first beat fails four times (``top_hz_flag_prompt``), on one
+  whose parity program then fails (``top_held_given_up``,
+  ``top_held_given_up_gc``) and with every buffer read failing while the
+  first stripe is summed (``top_rb_unprot_relocate``). A write-through given up is tested in the
   parity and allocator unit benches only (``parity_errors``,
   ``parity_proof_random``, ``alloc_unprot``, ``alloc_unprot_parfail``).
 - ``TABLE_INIT`` and ``TABLE_LOAD`` are refused only while

@@ -962,6 +962,13 @@ Tests                             What they cover
                                   must read the page and complete
                                   uncorrectable (loc 4), never with data
                                   rebuilt from the incomplete slot
+``top_held_given_up_gc``          The same stripe and parity failure with
+                                  no host read. Once the parity program has
+                                  failed, the NAND read of LBA 0's sector
+                                  fails, and GC relocates and erases the
+                                  flagged superblock. GC must log error 10
+                                  for LBA 0 and for no other LBA, and LBA 0
+                                  must then read uncorrectable
 ``top_held_close_reset``,         Parity programs of 4,000 cycles, and the
 ``top_held_close_reset_slow``     one of superblock 0's last data row fails
                                   and leaves its page blank. LBAs 0 to 83

@@ -303,26 +303,32 @@ it.
 
 Any other ``PK_PARITY`` completion that is not ``PS_OK`` retires the block,
 flags ``SF_FAIL`` and closes the superblock early if the stream still places
-into it. What happens to the slot depends on ``held_valid_i`` in the cycle
-the completion is accepted:
+into it. What happens to the slot depends on the slot's ``unprotected`` flag
+in ``slot_stripe_o`` and on ``held_valid_i`` in the cycle the completion is
+accepted:
 
-* Low (no slot is held in the parity unit): the slot is freed with
-  ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
-* High: the slot is freed with ``hold = 0``, ``SF_UNPROTECTED`` is flagged
-  after ``SF_FAIL`` and ``ERR_UNPROTECTED`` is logged with the parity page's
-  address in ``info``.
+* Flag set (the parity unit gave the stripe up): the slot is freed with
+  ``hold = 0`` and ``ERR_PARITY_FAIL`` is logged. The slot's sum lacks a
+  unit, so it must never stand for the parity page, and the stripe is
+  listed in its record already, so no entry is added.
+* Flag clear and ``held_valid_i`` low (no slot is held in the parity unit):
+  the slot is freed with ``hold = 1`` and ``ERR_PARITY_FAIL`` is logged.
+* Flag clear and ``held_valid_i`` high: the slot is freed with
+  ``hold = 0``, ``SF_UNPROTECTED`` is flagged after ``SF_FAIL`` and
+  ``ERR_UNPROTECTED`` is logged with the parity page's address in ``info``.
 
-In both cases the record is also read and written back with bit
+In the last two cases the record is also read and written back with bit
 ``RecFlagUnprotected`` of ``flags`` set and the stripe added to its list of
 unprotected stripes, in the same operation that retires the block
 (``retire_o.unprotect``). A held slot is lost at a reset, and the list then
 tells reconstruction that the stripe has no parity, while before it the held
-slot takes precedence over the list. In the second case the record engine
+slot takes precedence over the list. In the third case the record engine
 then reads the record once more. The metadata unit answers a read only
 after every earlier record write has its response, so this answer tells the
 allocator that the flag is in DRAM. A held stripe (``retire_o.held``, the
-first case) gets no such read, because no slot waits for its record, and
-its answer would be matched to another slot.
+second case) gets no such read, because no slot waits for its record, and
+its answer would be matched to another slot. In the first case the retire
+carries the failed block alone.
 
 The parity unit reports a stripe whose parity it could not make on
 ``unprot_slot_i``, before that stripe's parity program. The completion stage
@@ -435,13 +441,16 @@ tell a stripe whose parity is not on NAND yet.
 ``alloc_parsecond`` holds back a data page of the first failing stripe, so
 that the second parity failure is accepted while the hold is owed and not
 yet sent, and fails a third parity program once the parity unit shows the
-hold. Both must be logged unprotected.
+hold. Both must be logged unprotected. ``alloc_unprot_parfail`` fails the
+parity program of the first stripe given up, whose slot must then be freed
+with ``hold = 0`` and no second list entry.
 The ``unprotected`` flag of ``slot_stripe_o[s]`` is set in the cycle after
 an unprotected report of slot ``s`` is taken, or after a failed parity
 program of the slot is taken while a slot is held. It stays set until the
 slot's release. A parity program whose die has failed (see Failures) does
 not set it, because no record flag is written for that stripe and the slot
-would wait for one forever. A slot with the flag set is released only after
+would wait for one forever. A slot with the flag set is never held, which
+an assertion checks at each release, and it is released only after
 the read back of the record update that lists its own stripe has been
 answered. The record engine serves the retires in the order the completion
 stage took them, and that stage takes no report before it has handed over

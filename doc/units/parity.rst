@@ -350,7 +350,9 @@ zeros in the slot and the work goes on.
   the slot's descriptor and write responses are in, the unit reports the
   slot on ``unprot_slot_o`` and sends the parity program only after
   ``unprot_ready_i`` has taken the report. The parity page is still
-  programmed, so that the block's pages stay in order.
+  programmed, so that the block's pages stay in order. The slot's sum lacks
+  the unit, so the allocator frees the slot with ``hold = 0`` also when
+  that parity program fails, and the slot is never held.
 - A recon read or write-out given up sets ``error`` in the answer of its
   quarter.
 - A pad-handle fill given up still raises ``pad_ready_o``.

@@ -168,6 +168,15 @@ position, which no read uses) into itself, with ``last`` set and
 written, and the quarter is returned only after its chain has been
 answered. A second erasure never yields data.
 
+A held slot stands for the parity page even where the record lists the
+stripe, because every held stripe is listed for the time after a reset.
+This relies on a held slot holding a complete sum. The allocator never holds
+the slot of a stripe whose buffer transfer was given up, and frees it
+instead when its parity program fails (see the allocator unit guide,
+Failures), so such a stripe is decided by its slot's ``unprotected`` flag
+while the slot is taken and by the list once it is freed. Host reads, GC
+relocation and the rebuild all reach this unit, so the rule holds for each.
+
 Completions
 -----------
 
