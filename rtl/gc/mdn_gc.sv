@@ -185,6 +185,8 @@ module mdn_gc
   logic fetch_err_valid;
   gc_err_t fetch_err;
   logic fetch_idle;
+  logic fetch_clean_req;
+  logic engine_drained;
 
   // Relocation
   logic reloc_rd_valid;
@@ -225,6 +227,7 @@ module mdn_gc
   logic erase_err_valid;
   gc_err_t erase_err;
   logic erase_idle;
+  logic erase_clean_req;
 
   // Read port
   logic rd_owner_q;
@@ -389,6 +392,10 @@ module mdn_gc
       .page_valid_o     (page_valid),
       .page_ready_i     (page_ready),
       .page_o           (page),
+      .engine_drained_i (engine_drained),
+      .clean_pass_req_o (fetch_clean_req),
+      .clean_pass_start_i,
+      .clean_pass_end_i,
       .rec_write_busy_i,
       .dram_ar_valid_o,
       .dram_ar_ready_i,
@@ -456,6 +463,7 @@ module mdn_gc
       .err_o            (reloc_err),
       .err_room_i       (!err_hold_q[ErrReloc]),
       .evt_reloc_o,
+      .drained_o        (engine_drained),
       .idle_o           (reloc_idle)
   );
 
@@ -520,7 +528,7 @@ module mdn_gc
       .view_count_i  (view_count),
       .stamp_next_i,
       .stamp_oldest_i,
-      .clean_pass_req_o,
+      .clean_pass_req_o  (erase_clean_req),
       .clean_pass_start_i,
       .clean_pass_end_i,
       .erase_valid_o,
@@ -539,6 +547,9 @@ module mdn_gc
       .evt_erase_o,
       .idle_o        (erase_idle)
   );
+
+  // Erases and L2P walks share the clean passes of the map cache
+  assign clean_pass_req_o = erase_clean_req || fetch_clean_req;
 
   // ---------------------------------------------------------------------------
   // Address read port

@@ -47,7 +47,14 @@ module mdn_gc_fetch
     input  logic     page_ready_i,
     output gc_page_t page_o,
 
-    // DRAM record reads, held while the metadata unit has a record write in flight
+    // Relocation engine drained, and map-cache clean passes before an L2P walk
+    input  logic engine_drained_i,
+    output logic clean_pass_req_o,
+    input  logic clean_pass_start_i,
+    input  logic clean_pass_end_i,
+
+    // DRAM record reads, held while the metadata unit has a record write in flight, and L2P
+    // walk reads
     input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -79,12 +86,15 @@ module mdn_gc_fetch
   localparam int unsigned MemberLsb = SbRecordBytes * 8 - MaxDies;
   localparam int unsigned BurstIdxW = $clog2(BurstBeats);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FJ_IDLE,
     FJ_RECORD,
     FJ_OPEN,
     FJ_SETUP,
     FJ_STREAM,
+    FJ_DRAIN,
+    FJ_CLEAN,
+    FJ_MAP,
     FJ_END
   } fetch_state_e;
 
@@ -120,6 +130,21 @@ module mdn_gc_fetch
   logic [ValidCountW-1:0] credit_q;
   logic walk_started_q;
   logic filter_miss_q;
+
+  // Summary beats lost, and the L2P walk that stands in for them
+  logic sum_lost_q;
+  logic sum_lost_beat;
+  logic clean_ask_q;
+  logic clean_wait_q;
+  logic map_start;
+  logic map_busy;
+  logic map_ar_valid;
+  axi_req_t map_ar;
+  logic map_err_last;
+  logic map_page_valid;
+  logic map_page_ready;
+  gc_page_t map_page;
+  logic dram_r_take;
 
   // Summary slots
   sum_state_e sum_state_q[NumSumSlots];
@@ -215,19 +240,22 @@ module mdn_gc_fetch
   // ---------------------------------------------------------------------------
 
   assign job_ready_o = (state_q == FJ_IDLE);
-  assign dram_ar_valid_o = rec_ar_valid_q;
-  assign dram_ar_o = '{
+  assign dram_ar_valid_o = rec_ar_valid_q || map_ar_valid;
+  assign dram_ar_o = map_ar_valid ? map_ar : '{
           id: RecordId,
           addr: cfg_i.record_base + AxiAddrW'({job_q.job.sb, 7'd0}),
           len: AxiLenW'(RecordBeats - 1)
       };
 
-  // Hold the last beat of a failed record burst until the error log has room
+  // Hold the last beat of a failed record or walk burst until the error log has room
   assign rec_beat_error = dram_r_i.resp[1];
-  assign rec_err_last = dram_r_valid_i && dram_r_i.last && (rec_err_q || rec_beat_error);
+  assign rec_err_last = (dram_r_valid_i && (dram_r_i.id == RecordId) && dram_r_i.last &&
+                         (rec_err_q || rec_beat_error)) || map_err_last;
   assign dram_r_ready_o = !rec_err_last || err_room_i;
-  assign rec_beat_take = dram_r_valid_i && dram_r_ready_o && (state_q == FJ_RECORD) && ar_sent_q;
-  assign axi_err_dram = rec_beat_take && rec_err_last;
+  assign dram_r_take = dram_r_valid_i && dram_r_ready_o;
+  assign rec_beat_take = dram_r_take && (dram_r_i.id == RecordId) && (state_q == FJ_RECORD) &&
+      ar_sent_q;
+  assign axi_err_dram = dram_r_take && rec_err_last;
 
   // Look up the filtered die in the member mask
   always_comb begin
@@ -341,6 +369,27 @@ module mdn_gc_fetch
 
         FJ_STREAM: begin
           if (cons_take && (cons_done_q + 1'b1 == data_pages_q)) begin
+            state_q <= (sum_lost_q || sum_lost_beat) ? FJ_DRAIN : FJ_END;
+          end
+        end
+
+        // Let the units already handed over commit, so that no lookup of the walk meets a
+        // conditional update still on its way
+        FJ_DRAIN: begin
+          if (engine_drained_i && !page_valid_q) begin
+            state_q <= FJ_CLEAN;
+          end
+        end
+
+        // Write back the map cache, so that DRAM holds every entry that names the superblock
+        FJ_CLEAN: begin
+          if (!clean_ask_q && !clean_wait_q) begin
+            state_q <= FJ_MAP;
+          end
+        end
+
+        FJ_MAP: begin
+          if (!map_start && !map_busy) begin
             state_q <= FJ_END;
           end
         end
@@ -355,6 +404,65 @@ module mdn_gc_fetch
       endcase
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // L2P walk for lost summary beats
+  // ---------------------------------------------------------------------------
+
+  // A summary beat that can neither be read nor rebuilt leaves its data page unnamed. The
+  // superblock's LBAs are then found by walking the L2P table after a clean pass.
+  assign sum_lost_beat = cons_take && sum_bad_q[cons_sum_slot][cons_sector];
+  assign map_start = (state_q == FJ_CLEAN) && !clean_ask_q && !clean_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_lost_q   <= 1'b0;
+      clean_ask_q  <= 1'b0;
+      clean_wait_q <= 1'b0;
+    end else begin
+      if (state_q == FJ_OPEN) begin
+        sum_lost_q <= 1'b0;
+      end else if (sum_lost_beat) begin
+        sum_lost_q <= 1'b1;
+      end
+
+      // Only a pass that starts after the ask counts
+      if ((state_q == FJ_DRAIN) && engine_drained_i && !page_valid_q) begin
+        clean_ask_q <= 1'b1;
+      end
+      if (clean_ask_q && clean_pass_start_i) begin
+        clean_ask_q  <= 1'b0;
+        clean_wait_q <= 1'b1;
+      end
+      if (clean_wait_q && clean_pass_end_i) begin
+        clean_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign clean_pass_req_o = clean_ask_q;
+
+  mdn_gc_l2p_walk u_l2p_walk (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .start_i     (map_start),
+      .job_i       (job_q.job),
+      .slot_i      (slot_q),
+      .busy_o      (map_busy),
+      .ar_valid_o  (map_ar_valid),
+      .ar_ready_i  (dram_ar_ready_i),
+      .ar_o        (map_ar),
+      .r_valid_i   (dram_r_valid_i),
+      .r_take_i    (dram_r_take),
+      .r_i         (dram_r_i),
+      .r_err_last_o(map_err_last),
+      .page_valid_o(map_page_valid),
+      .page_ready_i(map_page_ready),
+      .page_o      (map_page)
+  );
+
+  assign map_page_ready = (state_q == FJ_MAP) && out_free;
 
   assign job_open_valid_o = walk_setup;
   assign job_open_o = '{
@@ -667,6 +775,10 @@ module mdn_gc_fetch
           };
         end
       end
+      if (map_page_valid && map_page_ready) begin
+        page_valid_q <= 1'b1;
+        page_q <= map_page;
+      end
       if ((state_q == FJ_END) && out_free) begin
         page_valid_q <= 1'b1;
         page_q <= '{marker: 1'b1, job: slot_q, die: '0, row: '0, lba: '0};
@@ -710,10 +822,14 @@ module mdn_gc_fetch
   `MDN_ASSERT_HANDSHAKE(mdn_gc_fetch_page, page_valid_o, page_ready_i, page_o)
   `MDN_ASSERT_HANDSHAKE(mdn_gc_fetch_free, free_valid_o, free_ready_i, free_o)
   `MDN_ASSERT(mdn_gc_fetch_r_expected, buf_r_valid_i |-> burst_state_q[r_slot] == BS_WAIT)
-  `MDN_ASSERT(mdn_gc_fetch_dram_r_expected, dram_r_valid_i |-> (state_q == FJ_RECORD) && ar_sent_q)
+  `MDN_ASSERT(mdn_gc_fetch_dram_r_expected,
+              dram_r_valid_i && (dram_r_i.id == RecordId) |-> (state_q == FJ_RECORD) && ar_sent_q)
   `MDN_ASSERT(mdn_gc_fetch_rec_after_write,
-              !dram_ar_valid_o && rec_write_busy_i |=> !dram_ar_valid_o)
-  `MDN_ASSERT(mdn_gc_fetch_rec_in_state, dram_ar_valid_o |-> (state_q == FJ_RECORD) && !ar_sent_q)
+              !rec_ar_valid_q && rec_write_busy_i |=> !rec_ar_valid_q)
+  `MDN_ASSERT(mdn_gc_fetch_rec_in_state, rec_ar_valid_q |-> (state_q == FJ_RECORD) && !ar_sent_q)
+  `MDN_ASSERT(mdn_gc_fetch_map_in_state, map_ar_valid |-> (state_q == FJ_MAP) && !rec_ar_valid_q)
+  `MDN_ASSERT(mdn_gc_fetch_map_page_in_state, map_page_valid |-> state_q == FJ_MAP)
+  `MDN_ASSERT(mdn_gc_fetch_clean_ask_held, clean_ask_q && !clean_pass_start_i |=> clean_ask_q)
   `MDN_ASSERT(mdn_gc_fetch_cpl_expected,
               rd_cpl_valid_i |-> sum_state_q[rd_cpl_i.ctx[0]] == SS_READING)
   `MDN_ASSERT(mdn_gc_fetch_recon_expected,

@@ -31,6 +31,7 @@ package mdn_gc_pkg;
 
   // AXI ids of the unit
   localparam logic [AxiUidW-1:0] RecordId = 4'd0;
+  localparam logic [AxiUidW-1:0] L2pWalkId = 4'd1;
 
   typedef logic [SectorsPerPage-1:0][LbaW-1:0] lba_quad_t;
 

@@ -66,6 +66,7 @@ module mdn_gc_reloc
     output gc_err_t err_o,
     input  logic    err_room_i,
     output logic    evt_reloc_o,
+    output logic    drained_o,
     output logic    idle_o
 );
 
@@ -854,6 +855,10 @@ module mdn_gc_reloc
   assign unused_in = ^{cfg_i, map_rsp_i.src, map_rsp_i.op, map_rsp_i.applied, rd_cpl_i, recon_cpl_i,
                        unused_lookup_count, unused_read_ready, unused_handover_ready,
                        unused_read_count, unused_handover_count, gu_q.lba};
+
+  // No page in a context and every unit handed over has committed
+  assign drained_o = (ctx_free_count == ($clog2(NumCtx + 1))'(NumCtx)) && !ctx_filling &&
+      (hand_count_q == gc_committed_i) && !gu_valid_q && !lost_free_valid_q;
 
   assign idle_o = !job_used_q[job_head_q] && (ctx_free_count == ($clog2(
       NumCtx + 1
