@@ -315,6 +315,19 @@ Third review
        ``top_rb_reset_abrupt`` (top level), and
        ``top_hz_rb_resume_two_dies`` with a second failed die queued at the
        reset
+   * - R11
+     - A summary program fails and is not placed again, and its stripe has
+       also lost its parity. The victim's summary page can neither be read
+       nor rebuilt, so GC relocates none of its data pages, logs error 15
+       and leaves the superblock relocating for good with its LBAs still
+       mapped into it. Two such superblocks leave the free count at 3 with
+       ``STATUS.GC_NO_SPACE`` set, and a host write waits for good.
+     - Hang
+     - The fetch notes the lost summary beats. At the end of the job's
+       stream it waits until the engine has drained, waits for a map-cache
+       clean pass, walks the L2P table in DRAM over ``[0, CAPACITY)`` and
+       relocates every LBA whose entry names the superblock.
+     - ``top_summary_fail_unprot`` (top level)
 
 Review of the scheduling changes
 --------------------------------

@@ -1112,7 +1112,26 @@ of the last two free superblocks). Its new L2P entry is written only if the
 entry still holds the old address, so a host write or trim of the same LBA
 always wins, in whichever order the two meet. A sector that cannot be read
 or reconstructed becomes lost (reads return uncorrectable) and error 10 is
-logged. A victim is erased once its data is on NAND in stripes whose parity
+logged.
+
+GC finds the LBAs of a victim in its summary pages. A summary page whose
+program fails is not placed again, so GC reads it back through
+reconstruction of its stripe, and a summary read that fails on NAND logs
+error 7 as any read does. If that stripe has lost its parity as well
+(error 9), the summary page cannot be rebuilt, and GC
+finds the victim's LBAs in the L2P table instead. It waits until the units
+it has already relocated have their map updates, waits for a write-back
+pass of the map cache, and then reads the L2P table in DRAM from
+``L2P_BASE`` over ``[0, CAPACITY)``, four entries a beat in bursts of up to
+16 beats, and relocates every LBA whose entry names the victim. Every
+readable sector of the victim is therefore relocated and the victim is
+erased as usual. The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
+533 MHz for the 2,011,299,840 data units of the default build, and longer
+while the DRAM read latency is above 128 cycles. No other victim or rebuild
+job starts during it. A host write or trim that meets the walk wins as
+above.
+
+A victim is erased once its data is on NAND in stripes whose parity
 is programmed, its valid count is zero, every host read that had been
 looked up by that point has completed, and a write-back pass of the map
 cache that started after the count was seen at zero has ended. A read

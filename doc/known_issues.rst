@@ -279,6 +279,14 @@ Weaknesses
   stripe from its slot when the stripe's parity die fails later, while the
   reconstruction unit guide answers such a read as uncorrectable (H8). No
   test covers H2, H7 or H8.
+- A victim or rebuild job whose summary beats can neither be read nor
+  rebuilt is relocated by a walk over the whole L2P table (GC unit guide,
+  L2P walk). The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
+  the default build's full capacity, and the fetch takes no other job
+  meanwhile, so every victim and rebuild job behind it waits, and host
+  writes held for credits or a superblock wait with them. The GC unit's
+  testbench never loses a summary beat, so only the top-level test
+  ``top_summary_fail_unprot`` runs the walk, in the proof build.
 - The reset pins of the top-level logic outside the units (the AXI
   arbiters and the read router) are timed by no layout, because that logic
   is not laid out. The reset tree harness times the release from the

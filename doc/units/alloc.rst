@@ -355,8 +355,11 @@ sends a second hold. The held slot is freed, with ``hold = 0``, when the
 metadata unit takes an erase result of the held stripe's superblock
 (``erased_valid_i``). Every sector of that superblock has been relocated by
 then, so nothing reads the held parity again. The next parity failure then
-holds its slot again. A failed ``PK_PAD`` or ``PK_SUMMARY``
-program needs nothing more.
+holds its slot again. A failed ``PK_PAD`` program needs nothing
+more. A failed ``PK_SUMMARY`` program is not placed again either. GC reads
+the summary page back through reconstruction of its stripe, and where that
+stripe has lost its parity too, it finds the superblock's LBAs by walking
+the L2P table (GC unit guide, L2P walk).
 
 Completions
 -----------

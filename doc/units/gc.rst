@@ -19,6 +19,8 @@ Module                       Job
                              the pairing of summary beats with data positions
 ``mdn_gc_walk``              Walk over data positions, one die a cycle (two
                              instances, summary row and data rows)
+``mdn_gc_l2p_walk``          Walk over the L2P table in DRAM for a job whose
+                             summary beats are lost
 ``mdn_gc_reloc``             Relocation engine: page contexts, lookups, source
                              reads, hand-over, commit order and jobs
 ``mdn_gc_pool``              GC handle pool and forward counts
@@ -321,6 +323,52 @@ with ``lost`` set and the pad handle, so its entry becomes lost
 (0xFFFF_FFFE) if it still holds the source, and error 10 (lost) is logged
 with the LBA as information.
 
+L2P walk
+~~~~~~~~
+
+A failed summary program is not placed again (see the allocator unit guide,
+Failures), so the summary page is read back through reconstruction of its
+stripe. When that stripe has lost its parity too, a sector of the summary
+page can be neither read nor rebuilt, and its 256 beats name no LBA. The
+fetch notes every such beat in the job's range. At the end of the job's
+stream it then finds the LBAs of the whole job in the L2P table instead, in
+three steps:
+
+#. Wait until the engine is drained: no page in a context and every unit
+   handed over committed. A lookup of the walk then never meets a
+   conditional update of the stream still on its way, so no sector is
+   handed over twice.
+#. Ask for a map-cache clean pass on ``clean_pass_req_o`` and wait for the
+   end of the first pass that starts after the ask, as the erase stage does.
+   DRAM then holds every entry that names the superblock.
+#. Read the L2P table from ``L2P_BASE`` over ``[0, CAPACITY)`` in bursts of
+   up to 16 beats (four entries a beat, never crossing a 256-byte block)
+   with id 1, up to eight bursts in flight. An entry that names the job's
+   superblock, within its rows and die filter, is a hit. The hits of a beat
+   go to the lookups as data pages, the hits on one page together, and from
+   there on they are relocated like the stream's pages.
+
+The lookup of each hit goes through the map cache, so a host write or trim
+that overwrote the LBA after the clean pass wins, and the conditional update
+covers the race after the lookup. A rebuild job walks in the same way, with
+its die filter. The walk keeps no state over a reset. A table load turns a
+relocating superblock back into a closed one, and its next relocation walks
+again.
+
+The read data is never held back, because the DRAM read channel is shared
+with the map cache that the lookups of earlier hits wait for. A beat with
+hits that finds the four-beat hit queue full, or a beat with an error
+response, is dropped with every beat after it. Once the bursts in flight
+have ended, the walk reads again from the dropped beat. A failed burst logs
+error 4 as a record read does.
+
+At four entries a cycle a walk takes at least ``CAPACITY / 4`` cycles, and
+longer while the DRAM read latency is above 128 cycles, the beats that eight
+bursts hold. The default build filled to its 2,011,299,840 data units (4,096
+superblocks of 491,040) takes at least 502,824,960 cycles, 0.94 s at
+533 MHz. The fetch takes no other job meanwhile, so victims and rebuild jobs
+behind it wait.
+
 A job ends when every unit it handed over has committed (see below). The
 engine then reports the job on ``job_done_o`` to the rebuild unit, or
 passes a victim to the erase stage. Rebuild jobs are reported in the order
@@ -420,7 +468,8 @@ The clean pass writes back every map-cache line that was dirty when it
 started, so the lines dirtied by the updates that moved the victim's LBAs
 elsewhere are in DRAM before the erase, and a reset without quiesce finds
 no L2P entry in DRAM that names the erased superblock. A slot asks for a
-pass (``clean_pass_req_o``, the OR of its asks) in the cycle after the scan
+pass (``clean_pass_req_o``, the OR of its asks and the L2P walk's ask) in
+the cycle after the scan
 pass that sees its count at zero. The first ``clean_pass_start_i`` after that
 turns the ask into a wait, and the next ``clean_pass_end_i`` ends the wait,
 so a pass already running when the slot asks does not count, and every slot
@@ -586,8 +635,8 @@ Port                         Dir    Type                         Connects to
 ``err_o``                    out    ``err_entry_t``
 ============================ ====== ============================ ==========================
 
-The unit has no write channels. It reads records with id 0 on the DRAM port
-and summary bursts of 4 beats with ids 0 and 1 on the buffer port, keeps
+The unit has no write channels. It reads records with id 0 and L2P bursts
+with id 1 on the DRAM port, and summary bursts of 4 beats with ids 0 and 1 on the buffer port, keeps
 ``dram_r_ready_o`` and ``buf_r_ready_o`` high outside reset, and sends a
 record read or a burst again after an error response. Every ready output is
 low in reset and in the first cycle after it.
@@ -672,7 +721,9 @@ granted victim claim in the next cycle, and no event may come without a
 granted claim response just before it. ``idle_o`` must be low while a
 granted victim has no erase result yet and while an error waits on the log
 port, and the unit must be idle after the last victim, which needs every GC
-handle back in the pool. ``gc_lost`` reads 40 % of the source pages with
+handle back in the pool. Summary reconstructions always succeed in the testbench, so the L2P walk
+is exercised only by the top-level test ``top_summary_fail_unprot``.
+``gc_lost`` reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
 
