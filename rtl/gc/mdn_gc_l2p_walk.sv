@@ -329,5 +329,9 @@ module mdn_gc_l2p_walk
   `MDN_ASSERT(mdn_gc_l2p_walk_start_idle, start_i |-> !busy_q && (out_q == '0) && !hit_valid)
   `MDN_ASSERT(mdn_gc_l2p_walk_page_mapped, page_valid_o |-> page_pick != '0)
   `MDN_ASSERT(mdn_gc_l2p_walk_in_table, ar_valid_o |-> busy_q)
+  `MDN_COVER(mdn_gc_l2p_walk_cover_queue_full, rewind_now && !s1_error_q)
+  `MDN_COVER(mdn_gc_l2p_walk_cover_error, rewind_now && s1_error_q)
+  `MDN_COVER(mdn_gc_l2p_walk_cover_page_shared, page_take && (page_pick != '0) &&
+                                                ((page_pick & (page_pick - 1'b1)) != '0))
 
 endmodule
