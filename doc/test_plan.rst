@@ -312,11 +312,12 @@ Tests                          What they cover
                                rewrites find their lines evicted or being
                                fetched. The test fails unless one of them
                                misses or merges
-``top_cv_gc_not_empty``        The summary row of the victim reads
-                               uncorrectable on every die, so GC relocates
-                               nothing. Error 15 must name the victim,
-                               which the checkpoint then accepts as
-                               relocating
+``top_cv_gc_not_empty``        The summary row of a full victim reads
+                               uncorrectable on every die, and the walk's
+                               first L2P burst fails once. GC must
+                               relocate the victim through the L2P walk
+                               and erase it, log error 4 once and no
+                               error 15, and every unit must read back
 ``top_cv_fail_repeat``         The next six programs on two data dies fail
                                with the failure threshold off and slow
                                programs. Every write must complete and read

@@ -286,21 +286,32 @@ task automatic test_cv_cond_update_evict();
   checkpoint(64);
 endtask
 
-// Every summary page of the victim reads uncorrectable on every die, so its
-// reconstruction fails and GC finds no LBA to relocate. The victim keeps its
-// valid units, error 15 names it once the erase fence gives up, and it is
-// left relocating. Its units still read back from their data pages.
+// Every summary page of a full victim reads uncorrectable on every die, so
+// its reconstruction fails and no summary beat names an LBA. GC finds the
+// victim's LBAs by walking the L2P table instead, relocates them and erases
+// the victim, and no error 15 is logged. Beats of hits come faster than the
+// lookups take them, so the walk reads some again, and the DRAM answers the
+// walk's second beat with an error once, which error 4 reports. Every unit
+// reads back from its new page.
 task automatic test_cv_gc_not_empty();
   int unsigned keep[$];
   int unsigned per_sb;
   longint unsigned start;
+  int pick;
+  bit erased;
   gc_world(256, 0, 0);
   // Every read of the summary row fails, which must not declare a die failed here
   cfg.fail_threshold = 8'd0;
   bring_up();
   per_sb = units_per_superblock();
-  keep = '{12, 13, 45};
+  for (int unsigned lba = 0; lba < per_sb; lba++) begin
+    keep.push_back(lba);
+  end
   victim_with(keep);
+
+  // Fail the beat of LBAs 4 to 7. Their line stays in the map cache from here on, because
+  // the drive's 32 lines fit, so only the walk reads it.
+  dram_knobs.read_error_at[cfg.l2p_base+40'(16)] = 1'b1;
 
   // Spoil the last row of superblock 0 on every die
   for (int unsigned die = 0; die < NumDies; die++) begin
@@ -309,28 +320,33 @@ task automatic test_cv_gc_not_empty();
   start = mdn_tb_pkg::cycle;
   flag_by_read(45);
 
-  // Wait for the report of the victim left relocating. The log is read often, because the
-  // failed summary reads fill its 16 entries within a few hundred cycles.
-  while (count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY) == 0 &&
-         mdn_tb_pkg::cycle - start < 400_000) begin
-    repeat (64) step();
+  // Wait for the erase of the victim, and clear the fault at once so that the block's next
+  // use reads well. The log is read often, because the failed summary reads fill its 16
+  // entries within a few hundred cycles.
+  erased = 1'b0;
+  while (!erased && mdn_tb_pkg::cycle - start < 400_000) begin
+    repeat (16) step();
     u_fw.read_log();
-  end
-  $display("tb: cycle %0d, %0d entries with error 15", mdn_tb_pkg::cycle,
-           count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY));
-  if (count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY) == 0) begin
-    report_error("tb: no error 15 for the victim whose summary cannot be read");
-  end
-  foreach (u_fw.log_entries[index]) begin
-    if (u_fw.log_entries[index].code == ERR_NOT_EMPTY) begin
-      bench_check.left_relocating[u_fw.log_entries[index].info] = 1'b1;
-      if (u_fw.log_entries[index].info != 0) begin
-        report_error($sformatf("tb: error 15 names superblock %0d, expected 0",
-                               u_fw.log_entries[index].info));
-      end
-    end
+    pick = pick_of(0, start);
+    erased = pick >= 0 && gc_model.picks[pick].erase_done_cycle != 0;
   end
   flash.read_uncorr_at.delete();
+  $display("tb: cycle %0d, victim %s, %0d failed summary reconstructions, %0d GC AXI errors, %0d entries with error 15",
+           mdn_tb_pkg::cycle, erased ? "erased" : "not erased",
+           count_log_from(ERR_SRC_RECON, ERR_UNCORR), count_log_from(ERR_SRC_GC, ERR_AXI),
+           count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY));
+  if (!erased) begin
+    report_error("tb: the victim whose summary cannot be read was not erased");
+  end
+  if (count_log_from(ERR_SRC_RECON, ERR_UNCORR) == 0) begin
+    report_error("tb: no summary reconstruction failed");
+  end
+  if (count_log_from(ERR_SRC_GC, ERR_NOT_EMPTY) != 0) begin
+    report_error("tb: error 15 logged for the victim whose summary cannot be read");
+  end
+  if (count_log_from(ERR_SRC_GC, ERR_AXI) != 1) begin
+    report_error("tb: the failed L2P read of the walk was not logged once as error 4");
+  end
   read_all(per_sb);
   checkpoint(per_sb);
 endtask
