@@ -284,9 +284,11 @@ Weaknesses
   L2P walk). The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
   the default build's full capacity, and the fetch takes no other job
   meanwhile, so every victim and rebuild job behind it waits, and host
-  writes held for credits or a superblock wait with them. The GC unit's
-  testbench never loses a summary beat, so only the top-level test
-  ``top_summary_fail_unprot`` runs the walk, in the proof build.
+  writes held for credits or a superblock wait with them. Its up to 128
+  beats in flight also share the DRAM read channel with the map cache's
+  fills, which then take longer. The GC unit's testbench never loses a
+  summary beat, so only the top-level tests ``top_summary_fail_unprot`` and
+  ``top_cv_gc_not_empty`` run the walk, in the proof build.
 - The reset pins of the top-level logic outside the units (the AXI
   arbiters and the read router) are timed by no layout, because that logic
   is not laid out. The reset tree harness times the release from the
