@@ -643,6 +643,12 @@ module tb;
   `MDN_TB_TEST(held_superblock_slot)
   `MDN_TB_TEST(gc_pad_degraded)
 
+  // Parity programs behind slow dies, commands that make space and a lost summary page,
+  // standing last so that the random streams of the tests above stay as they were
+  `include "tb_tests_progress.svh"
+
+  `MDN_TB_TEST(parity_prog_wait)
+
 `undef MDN_TB_TEST
 
 endmodule
