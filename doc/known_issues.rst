@@ -94,6 +94,15 @@ top_parity_prog_wait            Seeds 1 to 3, proof build, NAND programs of 2,00
                                 program input is in order, so a program for a die with
                                 both pending-program records in use holds the parity
                                 programs of idle dies behind it.
+top_summary_lost_parity         Seeds 1 and 2, proof build: every parity program of
+                                superblock 0 fails, and so does the first program of its
+                                summary page (die 1 page 2). GC picks superblock 0, its
+                                summary read fails on NAND, the rebuild of that page
+                                fails for want of parity (error 7), and error 15 is
+                                logged for superblock 0, which is never erased although
+                                every data sector of it can be read. The free count
+                                stays at 4 with ``STATUS.GC_NO_SPACE``, and from cycle
+                                27,821 (seed 1) no host write is taken or completed.
 =============================== ==========================================================
 
 Seed sweep

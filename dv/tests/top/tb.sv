@@ -648,6 +648,7 @@ module tb;
   `include "tb_tests_progress.svh"
 
   `MDN_TB_TEST(parity_prog_wait)
+  `MDN_TB_TEST(summary_lost_parity)
 
 `undef MDN_TB_TEST
 

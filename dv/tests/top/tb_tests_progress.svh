@@ -164,3 +164,144 @@ task automatic test_parity_prog_wait();
   end
   read_all(96);
 endtask
+
+// Program failures injected on superblock 0 until its first erase: every parity program, and
+// the first program of a summary page
+bit progress_fail_armed;
+int unsigned progress_parity_failed;
+int unsigned progress_summary_failed;
+
+task automatic progress_fail_block0();
+  fork
+    begin
+      int unsigned seen;
+      bit summary_done;
+      seen = 0;
+      summary_done = 1'b0;
+      while (progress_fail_armed) begin
+        while (seen < chan_events.size()) begin
+          mdn_tb_chan_event entry;
+          entry = chan_events[seen];
+          seen++;
+          if (entry.cmd.block != 0) begin
+            continue;
+          end
+          if (entry.cmd.op == CH_ERASE) begin
+            $display("tb: cycle %0d, first erase of superblock 0, program failures stop",
+                     entry.issue_cycle);
+            progress_fail_armed = 1'b0;
+            break;
+          end
+          if (entry.kind == mdn_tb_chan_event::KIND_PARITY ||
+              (entry.kind == mdn_tb_chan_event::KIND_SUMMARY && !summary_done)) begin
+            flash.program_fail_at[mdn_tb_nand::key(entry.die, 0, entry.cmd.page)] = 1'b1;
+            if (entry.kind == mdn_tb_chan_event::KIND_SUMMARY) begin
+              summary_done = 1'b1;
+              progress_summary_failed++;
+            end else begin
+              progress_parity_failed++;
+            end
+            $display("tb: cycle %0d, %s program of die %0d page %0d of superblock 0 will fail",
+                     mdn_tb_pkg::cycle,
+                     entry.kind == mdn_tb_chan_event::KIND_PARITY ? "parity" : "summary",
+                     entry.die, entry.cmd.page);
+          end
+        end
+        step();
+      end
+    end
+  join_none
+endtask
+
+// Superblock 0 loses the parity of its stripes and the first program of its summary page.
+// Every sector of it can still be read, so GC must relocate its valid data and erase it
+// (interface guide, Garbage collection), and error 15 is not for it. The host keeps writing and
+// overwriting until GC picks superblock 0, and its writes never wait for good.
+task automatic test_summary_lost_parity();
+  sb_entry_t entry;
+  logic [31:0] free_count;
+  longint unsigned start;
+  int unsigned lba_count;
+  int unsigned not_empty;
+  int pick;
+  bit ok;
+  if (NumBlocks > 8) begin
+    report_error("tb: summary_lost_parity runs in the proof build only");
+    return;
+  end
+  lba_count = 128;
+  gc_world(lba_count, 4, 4);
+  cfg.fail_threshold = 8'd100;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  progress_parity_failed = 0;
+  progress_summary_failed = 0;
+  progress_fail_armed = 1'b1;
+  progress_fail_block0();
+  ports_watch_stall(300_000);
+
+  // Writes of four units to LBAs 0 to 23, then a flush
+  write_range(0, 24);
+  u_host.flush();
+  drain(400_000);
+  u_fw.read_log();
+  $display("tb: cycle %0d, LBAs 0 to 23 written and flushed, %0d parity and %0d summary programs of superblock 0 failed, %0d errors 9 and %0d errors 11",
+           mdn_tb_pkg::cycle, progress_parity_failed, progress_summary_failed,
+           u_fw.count_log(ERR_UNPROTECTED), u_fw.count_log(ERR_PARITY_FAIL));
+
+  // More writes and overwrites until GC picks superblock 0
+  start = mdn_tb_pkg::cycle;
+  for (int unsigned round = 0; round < 8 && pick_of(0) < 0; round++) begin
+    write_range(24, lba_count - 24);
+    for (int unsigned index = 0; index < 24; index++) begin
+      int unsigned lba;
+      lba = $urandom_range(lba_count - 4);
+      u_host.write(lba, 4);
+    end
+    u_fw.read_reg(RegFreeCount, free_count);
+    $display("tb: cycle %0d, round %0d of writes sent, FREE_COUNT %0d, %0d victims picked",
+             mdn_tb_pkg::cycle, round, free_count, gc_model.picks.size());
+  end
+  drain(600_000);
+  if (progress_summary_failed == 0 || progress_parity_failed < 2) begin
+    pair_not_reached($sformatf("%0d summary and %0d parity programs of superblock 0 failed",
+                               progress_summary_failed, progress_parity_failed));
+  end
+  wait_pick(0, 0, 400_000, ok);
+  if (ok) begin
+    wait_erased(0, 0, 600_000, ok);
+  end
+  pick = pick_of(0);
+  $display("tb: cycle %0d, superblock 0 %s", mdn_tb_pkg::cycle,
+           pick < 0 ? "not picked" :
+           ok ? $sformatf("picked at cycle %0d and erased at %0d", gc_model.picks[pick].cycle,
+                          gc_model.picks[pick].erase_done_cycle) :
+           $sformatf("picked at cycle %0d and not erased", gc_model.picks[pick].cycle));
+
+  // Error 15 must not name superblock 0
+  u_fw.read_log();
+  not_empty = 0;
+  foreach (u_fw.log_entries[index]) begin
+    if (u_fw.log_entries[index].code == ERR_NOT_EMPTY &&
+        u_fw.log_entries[index].info[11:0] == 12'd0) begin
+      not_empty++;
+    end
+  end
+  if (not_empty != 0) begin
+    report_error($sformatf("tb: error 15 logged %0d times for superblock 0, whose every sector can be read",
+                           not_empty));
+  end
+
+  // Every LBA against the model, then the table image
+  read_all(lba_count);
+  gc_checkpoint(lba_count);
+  entry = bench_check.read_table_entry(0);
+  u_fw.read_reg(RegFreeCount, free_count);
+  $display("tb: table image: superblock 0 %s, erase count %0d, valid count %0d; FREE_COUNT %0d",
+           entry.state.name(), entry.erase_count, entry.valid_count, free_count);
+  if (entry.erase_count == 0 || entry.state == SB_RELOCATING) begin
+    report_error($sformatf("tb: superblock 0 is %s with erase count %0d in the saved table, so it was never erased",
+                           entry.state.name(), entry.erase_count));
+  end
+endtask
