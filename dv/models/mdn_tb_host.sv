@@ -40,6 +40,9 @@ module mdn_tb_host
   mdn_ref_cmd      forwarded_reads     [longint unsigned][$];
   int unsigned     releases            [$ ];
 
+  // Writes and flushes that completed as refused for want of space
+  mdn_ref_cmd      no_space_refusals   [$ ];
+
   // GC handles of loc 2 completions, released once due, and the data each
   // held when its read completed
   typedef struct {
@@ -717,6 +720,22 @@ module mdn_tb_host
     end
     model.complete(entry);
     if (entry.rejected) begin
+      return;
+    end
+
+    // A write or flush refused for want of space changes nothing, and the test sends it again
+    if (cpl.status == host_status_e'(NoSpaceStatus)) begin
+      no_space_refusals.push_back(entry);
+      if (entry.cmd.op == HOST_WRITE) begin
+        model.withdraw(entry);
+        for (int unsigned unit = 0; unit < entry.cmd.count; unit++) begin
+          if (write_of_handle.exists(entry.cmd.handle + unit) &&
+              write_of_handle[entry.cmd.handle+unit] == entry) begin
+            write_of_handle.delete(entry.cmd.handle + unit);
+          end
+        end
+        give_handles(entry.cmd.handle, entry.cmd.count);
+      end
       return;
     end
     case (entry.cmd.op)

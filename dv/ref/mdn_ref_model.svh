@@ -62,6 +62,9 @@ class mdn_ref_model;
   longint unsigned serial_cycle[longint unsigned];
   longint unsigned flush_serials                  [$];
 
+  // Writes and flushes may complete as refused for want of space while the test sets this
+  bit              no_space_allowed;
+
   longint unsigned accepted;
   longint unsigned host_units_written;
   longint unsigned host_units_read;
@@ -148,6 +151,9 @@ class mdn_ref_model;
       return entry;
     end
     entry.statuses[mdn_pkg::HST_OK] = 1'b1;
+    if (no_space_allowed && cmd.op inside {mdn_pkg::HOST_WRITE, mdn_pkg::HOST_FLUSH}) begin
+      entry.statuses[NoSpaceStatus] = 1'b1;
+    end
     in_flight[cmd.tag] = entry;
     case (cmd.op)
       mdn_pkg::HOST_READ: begin
@@ -221,6 +227,46 @@ class mdn_ref_model;
   function void complete(mdn_ref_cmd entry);
     if (in_flight.exists(entry.cmd.tag) && in_flight[entry.cmd.tag] == entry) begin
       in_flight.delete(entry.cmd.tag);
+    end
+  endfunction
+
+  // Undo a write that completed as refused for want of space. Its LBAs go back to what the
+  // write before it in acceptance order left, so no command may touch them in between.
+  function void withdraw(mdn_ref_cmd entry);
+    for (int index = 0; index < writes.size(); index++) begin
+      if (writes[index] == entry) begin
+        writes.delete(index);
+        break;
+      end
+    end
+    by_serial.delete(entry.serial);
+    host_units_written -= entry.cmd.count;
+    for (int unsigned unit = 0; unit < entry.cmd.count; unit++) begin
+      int unsigned lba;
+      lba = entry.cmd.lba + unit;
+      seed_lba.delete(entry.seeds[unit]);
+      seed_serial.delete(entry.seeds[unit]);
+      for (int index = history[lba].size() - 1; index >= 0; index--) begin
+        if (history[lba][index].serial == entry.serial) begin
+          history[lba].delete(index);
+          break;
+        end
+      end
+      if (lbas.exists(lba) && lbas[lba].serial != entry.serial) begin
+        $error("ref: %s withdrawn after a later command of lba %0d", entry.describe(), lba);
+      end
+      if (history[lba].size() == 0) begin
+        lbas.delete(lba);
+      end else begin
+        lba_event_t last;
+        mdn_ref_cmd writer;
+        last = history[lba][$];
+        lbas[lba] = '{trimmed: last.trimmed, seed: last.seed, handle: 0, serial: last.serial};
+        if (!last.trimmed && by_serial.exists(last.serial)) begin
+          writer = by_serial[last.serial];
+          lbas[lba].handle = writer.cmd.handle + (lba - writer.cmd.lba);
+        end
+      end
     end
   endfunction
 

@@ -9,6 +9,9 @@ package mdn_ref_pkg;
   import mdn_pkg::*;
   import mdn_tb_pkg::*;
 
+  // Command status of a write or flush refused for want of space
+  localparam int unsigned NoSpaceStatus = 6;
+
   `include "mdn_ref_cmd.svh"
   `include "mdn_ref_model.svh"
   `include "mdn_ref_layout.svh"

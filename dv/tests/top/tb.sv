@@ -649,6 +649,7 @@ module tb;
 
   `MDN_TB_TEST(parity_prog_wait)
   `MDN_TB_TEST(summary_lost_parity)
+  `MDN_TB_TEST(port_no_space_trims)
 
 `undef MDN_TB_TEST
 

@@ -305,3 +305,264 @@ task automatic test_summary_lost_parity();
                            entry.state.name(), entry.erase_count));
   end
 endtask
+
+// STATUS reads of a test that polls it, with their cycles
+typedef struct {
+  longint unsigned cycle;
+  logic [31:0]     value;
+} progress_status_t;
+
+progress_status_t progress_status_reads[$];
+bit progress_polling;
+
+task automatic progress_poll_status(int unsigned gap);
+  progress_polling = 1'b1;
+  fork
+    begin
+      while (progress_polling) begin
+        logic [31:0] value;
+        u_fw.read_reg(RegStatus, value);
+        progress_status_reads.push_back('{cycle: mdn_tb_pkg::cycle, value: value});
+        repeat (gap) step();
+      end
+    end
+  join_none
+endtask
+
+// Whether a STATUS read within a window showed GC_NO_SPACE
+function automatic bit progress_no_space_between(longint unsigned first, longint unsigned last);
+  foreach (progress_status_reads[index]) begin
+    if (progress_status_reads[index].cycle >= first && progress_status_reads[index].cycle <= last &&
+        (progress_status_reads[index].value & StatusGcNoSpace) != 0) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// End the test once the host ports stay silent for the given cycles while a command is
+// outstanding or offered
+task automatic progress_watch_hang(longint unsigned limit);
+  fork
+    forever begin
+      step();
+      if ((u_host.outstanding() != 0 || host_cmd_valid) &&
+          mdn_tb_pkg::cycle - ports_last_move > limit) begin
+        logic [31:0] status;
+        logic [31:0] free_count;
+        u_fw.read_reg(RegStatus, status);
+        u_fw.read_reg(RegFreeCount, free_count);
+        report_error($sformatf(
+                     "tb: hang, no command taken or completed at the host ports for %0d cycles (since cycle %0d), %0d commands outstanding, %0d waiting to be offered, STATUS %08h, FREE_COUNT %0d, %s",
+                     limit, ports_last_move, u_host.outstanding(), u_host.requests.size(), status,
+                     free_count,
+                     host_cmd_valid ? $sformatf("%s of LBA %0d offered and not taken",
+                                                host_cmd.op.name(), host_cmd.lba) :
+                                      "no command offered"));
+        finish_test();
+      end
+    end
+  join_none
+endtask
+
+// Cycles within which a command refused for want of space completes
+localparam longint unsigned ProgressRefuseCycles = 2000;
+
+// Sequential writes run into STATUS.GC_NO_SPACE with ten writes waiting for credits in the
+// write queue. Once no write has been taken for 30,000 cycles, or one is refused for want of
+// space, the host offers nothing new beyond the command it already offers and queues trims
+// of LBAs 0 to 199 behind it. The port must take that command, refusing it with status 6 when
+// it cannot be queued, and then the trims, so that GC makes space. Every queued write must
+// complete ok, and each refused write is sent again until it completes ok.
+task automatic test_port_no_space_trims();
+  mdn_ref_cmd queued[$];
+  mdn_ref_cmd trims[$];
+  logic [31:0] status;
+  logic [31:0] free_count;
+  longint unsigned start;
+  longint unsigned stop_cycle;
+  longint unsigned clear_cycle;
+  int unsigned lba_end;
+  int unsigned resent;
+  int unsigned logged;
+  bit stop_writes;
+  bit writer_done;
+  bit trims_taken;
+  bit dropped;
+  if (NumBlocks > 8) begin
+    report_error("tb: port_no_space_trims runs in the proof build only");
+    return;
+  end
+  gc_world(600, 4, 4);
+  cfg.pad_idle = 16'd60000;
+  bring_up();
+  u_host.quiet = 1'b1;
+  model.no_space_allowed = 1'b1;
+  progress_status_reads.delete();
+  progress_poll_status(500);
+  progress_watch_hang(300_000);
+
+  // Sequential writes of four units, at most 16 outstanding
+  lba_end = 0;
+  stop_writes = 1'b0;
+  writer_done = 1'b0;
+  fork
+    begin
+      while (!stop_writes && lba_end + 4 <= 600) begin
+        mdn_ref_cmd entry;
+        ports_wait_below(16);
+        if (stop_writes) begin
+          break;
+        end
+        lba_end += 4;
+        u_host.issue(HOST_WRITE, lba_end - 4, 4, entry);
+        queued.push_back(entry);
+      end
+      writer_done = 1'b1;
+    end
+  join_none
+  start = mdn_tb_pkg::cycle;
+  while (!writer_done && !stop_writes) begin
+    repeat (100) step();
+    if (u_host.no_space_refusals.size() != 0 ||
+        mdn_tb_pkg::cycle - u_host.last_accept_cycle > 30_000) begin
+      stop_writes = 1'b1;
+    end
+  end
+  stop_cycle = mdn_tb_pkg::cycle;
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegFreeCount, free_count);
+  $display("tb: cycle %0d, writes stop: last write taken at cycle %0d, %0d writes taken, LBAs up to %0d sent, %0d refused, %0d outstanding, STATUS %08h, FREE_COUNT %0d",
+           stop_cycle, u_host.last_accept_cycle, queued.size(), lba_end - 1,
+           u_host.no_space_refusals.size(), u_host.outstanding(), status, free_count);
+  if (!progress_no_space_between(0, stop_cycle)) begin
+    pair_not_reached("STATUS.GC_NO_SPACE was never set while the host wrote");
+  end
+
+  // Trims of LBAs 0 to 199 behind the command already offered
+  trims_taken = 1'b0;
+  fork
+    begin
+      for (int unsigned lba = 0; lba < 200; lba += 8) begin
+        mdn_ref_cmd entry;
+        u_host.issue(HOST_TRIM, lba, 8, entry);
+        trims.push_back(entry);
+      end
+      trims_taken = 1'b1;
+    end
+  join_none
+  while (!trims_taken || !writer_done) begin
+    step();
+  end
+  $display("tb: cycle %0d, the 25 trims taken", mdn_tb_pkg::cycle);
+  start = mdn_tb_pkg::cycle;
+  while (mdn_tb_pkg::cycle - start < 600_000) begin
+    bit done;
+    done = 1'b1;
+    foreach (trims[index]) begin
+      done &= trims[index].completed;
+    end
+    if (done) begin
+      break;
+    end
+    repeat (16) step();
+  end
+  foreach (trims[index]) begin
+    if (!trims[index].completed) begin
+      report_error($sformatf("tb: %s taken at cycle %0d has not completed",
+                             trims[index].describe(), trims[index].accept_cycle));
+    end
+  end
+  $display("tb: cycle %0d, every trim completed", mdn_tb_pkg::cycle);
+
+  // Send every refused command again until it completes ok
+  resent = 0;
+  start = mdn_tb_pkg::cycle;
+  for (int index = 0; index < u_host.no_space_refusals.size(); index++) begin
+    mdn_ref_cmd refused;
+    mdn_ref_cmd again;
+    refused = u_host.no_space_refusals[index];
+    if (refused.complete_cycle - refused.accept_cycle > ProgressRefuseCycles) begin
+      report_error($sformatf("tb: %s taken at cycle %0d was refused for want of space at cycle %0d, not at once",
+                             refused.describe(), refused.accept_cycle, refused.complete_cycle));
+    end
+    if (!progress_no_space_between(refused.accept_cycle - 1000, refused.complete_cycle + 1000)) begin
+      report_error($sformatf("tb: %s was refused for want of space at cycle %0d, and no STATUS read near it shows GC_NO_SPACE",
+                             refused.describe(), refused.complete_cycle));
+    end
+    if (mdn_tb_pkg::cycle - start > 1_000_000) begin
+      report_error($sformatf("tb: %s still refused after %0d cycles of sending it again",
+                             refused.describe(), mdn_tb_pkg::cycle - start));
+      break;
+    end
+    repeat (10_000) step();
+    u_host.issue(refused.cmd.op, refused.cmd.lba, refused.cmd.count, again);
+    resent++;
+    while (!again.completed) begin
+      step();
+    end
+    $display("tb: cycle %0d, %s sent again, completed at cycle %0d%s", mdn_tb_pkg::cycle,
+             refused.describe(), again.complete_cycle,
+             u_host.no_space_refusals[$] == again ? " refused again" : "");
+  end
+  drain(600_000);
+  foreach (queued[index]) begin
+    if (!queued[index].completed) begin
+      report_error($sformatf("tb: %s taken at cycle %0d has not completed",
+                             queued[index].describe(), queued[index].accept_cycle));
+    end
+  end
+
+  // Each refusal is logged with its command, as the other refusals are
+  u_fw.read_log();
+  logged = 0;
+  dropped = 1'b0;
+  foreach (u_host.no_space_refusals[index]) begin
+    mdn_ref_cmd refused;
+    bit found;
+    refused = u_host.no_space_refusals[index];
+    found = 1'b0;
+    foreach (u_fw.log_entries[position]) begin
+      logic [31:0] info;
+      info = u_fw.log_entries[position].info;
+      dropped |= info[31];
+      if (u_fw.log_entries[position].src == ERR_SRC_FRONT && info[26:24] == refused.cmd.op &&
+          info[23:16] == refused.cmd.tag && info[15:0] == refused.cmd.count) begin
+        found = 1'b1;
+      end
+    end
+    logged += found;
+  end
+  $display("tb: %0d commands refused for want of space, %0d of them found in the error log, %0d sent again",
+           u_host.no_space_refusals.size(), logged, resent);
+  if (logged != u_host.no_space_refusals.size() && !dropped) begin
+    report_error($sformatf("tb: %0d of %0d refusals for want of space are not in the error log",
+                           u_host.no_space_refusals.size() - logged,
+                           u_host.no_space_refusals.size()));
+  end
+
+  // STATUS.GC_NO_SPACE clears once space is made
+  start = mdn_tb_pkg::cycle;
+  clear_cycle = 0;
+  while (clear_cycle == 0 && mdn_tb_pkg::cycle - start < 400_000) begin
+    u_fw.read_reg(RegStatus, status);
+    if ((status & StatusGcNoSpace) == 0) begin
+      clear_cycle = mdn_tb_pkg::cycle;
+    end
+    repeat (500) step();
+  end
+  progress_polling = 1'b0;
+  u_fw.read_reg(RegFreeCount, free_count);
+  if (clear_cycle == 0) begin
+    report_error($sformatf("tb: STATUS.GC_NO_SPACE still set %0d cycles after the trims completed, FREE_COUNT %0d",
+                           mdn_tb_pkg::cycle - start, free_count));
+  end else begin
+    $display("tb: cycle %0d, STATUS.GC_NO_SPACE clear, FREE_COUNT %0d, %0d victims picked",
+             clear_cycle, free_count, gc_model.picks.size());
+  end
+
+  // Every LBA against the model
+  model.no_space_allowed = 1'b0;
+  read_all(lba_end > 300 ? lba_end : 300);
+  gc_checkpoint(lba_end > 300 ? lba_end : 300);
+endtask
