@@ -100,9 +100,10 @@ top_summary_lost_parity         Seeds 1 and 2, proof build: every parity program
                                 summary read fails on NAND, the rebuild of that page
                                 fails for want of parity (error 7), and error 15 is
                                 logged for superblock 0, which is never erased although
-                                every data sector of it can be read. The free count
-                                stays at 4 with ``STATUS.GC_NO_SPACE``, and from cycle
-                                27,821 (seed 1) no host write is taken or completed.
+                                every data sector of it can be read. It stays
+                                relocating, the free count falls to 4 with
+                                ``STATUS.GC_NO_SPACE``, and from cycle 80,968 (seed 1)
+                                five host writes wait and none completes.
 top_port_no_space_trims         Seeds 1 and 2, proof build, hang: sequential writes of 4
                                 units run into ``STATUS.GC_NO_SPACE`` with ten writes
                                 waiting for credits (STATUS 0x563, FREE_COUNT 4). The

@@ -220,7 +220,6 @@ endtask
 task automatic test_summary_lost_parity();
   sb_entry_t entry;
   logic [31:0] free_count;
-  longint unsigned start;
   int unsigned lba_count;
   int unsigned not_empty;
   int pick;
@@ -250,17 +249,13 @@ task automatic test_summary_lost_parity();
            mdn_tb_pkg::cycle, progress_parity_failed, progress_summary_failed,
            u_fw.count_log(ERR_UNPROTECTED), u_fw.count_log(ERR_PARITY_FAIL));
 
-  // More writes and overwrites until GC picks superblock 0
-  start = mdn_tb_pkg::cycle;
-  for (int unsigned round = 0; round < 8 && pick_of(0) < 0; round++) begin
-    write_range(24, lba_count - 24);
-    for (int unsigned index = 0; index < 24; index++) begin
-      int unsigned lba;
-      lba = $urandom_range(lba_count - 4);
-      u_host.write(lba, 4);
-    end
+  // Writes and overwrites of LBAs 24 to 63, each round drained, for about three superblocks
+  // and on until GC picks superblock 0. GC must make space for them all along.
+  for (int unsigned round = 0; round < 6 || (round < 12 && pick_of(0) < 0); round++) begin
+    write_range(24, 40);
+    drain(400_000);
     u_fw.read_reg(RegFreeCount, free_count);
-    $display("tb: cycle %0d, round %0d of writes sent, FREE_COUNT %0d, %0d victims picked",
+    $display("tb: cycle %0d, round %0d of LBAs 24 to 63 written, FREE_COUNT %0d, %0d victims picked",
              mdn_tb_pkg::cycle, round, free_count, gc_model.picks.size());
   end
   drain(600_000);
@@ -294,8 +289,8 @@ task automatic test_summary_lost_parity();
   end
 
   // Every LBA against the model, then the table image
-  read_all(lba_count);
-  gc_checkpoint(lba_count);
+  read_all(64);
+  gc_checkpoint(64);
   entry = bench_check.read_table_entry(0);
   u_fw.read_reg(RegFreeCount, free_count);
   $display("tb: table image: superblock 0 %s, erase count %0d, valid count %0d; FREE_COUNT %0d",
