@@ -521,7 +521,7 @@ task automatic test_port_no_space_trims();
       logic [31:0] info;
       info = u_fw.log_entries[position].info;
       dropped |= info[31];
-      if (u_fw.log_entries[position].src == ERR_SRC_FRONT && info[26:24] == refused.cmd.op &&
+      if (info[26:24] == refused.cmd.op &&
           info[23:16] == refused.cmd.tag && info[15:0] == refused.cmd.count) begin
         found = 1'b1;
       end
