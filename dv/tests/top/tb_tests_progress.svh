@@ -301,7 +301,8 @@ task automatic test_summary_lost_parity();
   end
 endtask
 
-// STATUS reads of a test that polls it, with their cycles
+// Values of STATUS read back to back while a test polls it, each kept with the cycle of the
+// first read that returned it
 typedef struct {
   longint unsigned cycle;
   logic [31:0]     value;
@@ -310,25 +311,36 @@ typedef struct {
 progress_status_t progress_status_reads[$];
 bit progress_polling;
 
-task automatic progress_poll_status(int unsigned gap);
+task automatic progress_poll_status();
   progress_polling = 1'b1;
   fork
     begin
       while (progress_polling) begin
         logic [31:0] value;
         u_fw.read_reg(RegStatus, value);
-        progress_status_reads.push_back('{cycle: mdn_tb_pkg::cycle, value: value});
-        repeat (gap) step();
+        if (progress_status_reads.size() == 0 || progress_status_reads[$].value != value) begin
+          progress_status_reads.push_back('{cycle: mdn_tb_pkg::cycle, value: value});
+        end
       end
     end
   join_none
 endtask
 
-// Whether a STATUS read within a window showed GC_NO_SPACE
+// Whether STATUS showed GC_NO_SPACE with host writes waiting for credits or a superblock at a
+// read within a window, or at the last read before it
 function automatic bit progress_no_space_between(longint unsigned first, longint unsigned last);
   foreach (progress_status_reads[index]) begin
-    if (progress_status_reads[index].cycle >= first && progress_status_reads[index].cycle <= last &&
-        (progress_status_reads[index].value & StatusGcNoSpace) != 0) begin
+    progress_status_t entry;
+    entry = progress_status_reads[index];
+    if (entry.cycle > last) begin
+      break;
+    end
+    if (entry.cycle < first && index + 1 < progress_status_reads.size() &&
+        progress_status_reads[index+1].cycle <= first) begin
+      continue;
+    end
+    if ((entry.value & StatusGcNoSpace) != 0 &&
+        (entry.value & (StatusCreditWait | StatusSbWait)) != 0) begin
       return 1'b1;
     end
   end
@@ -366,9 +378,10 @@ localparam longint unsigned ProgressRefuseCycles = 2000;
 // Sequential writes run into STATUS.GC_NO_SPACE with ten writes waiting for credits in the
 // write queue. Once no write has been taken for 30,000 cycles, or one is refused for want of
 // space, the host offers nothing new beyond the command it already offers and queues trims
-// of LBAs 0 to 199 behind it. The port must take that command, refusing it with status 6 when
-// it cannot be queued, and then the trims, so that GC makes space. Every queued write must
-// complete ok, and each refused write is sent again until it completes ok.
+// of LBAs 0 to 199 behind it. The port must take that command, refusing it at once with status
+// 6 when it finds no room in the write queue while GC_NO_SPACE is set and writes wait, and then
+// the trims, so that GC makes space. Every queued write must complete ok, and each refused write
+// is sent again until it completes ok.
 task automatic test_port_no_space_trims();
   mdn_ref_cmd queued[$];
   mdn_ref_cmd trims[$];
@@ -380,6 +393,7 @@ task automatic test_port_no_space_trims();
   int unsigned lba_end;
   int unsigned resent;
   int unsigned logged;
+  logic [31:0] log_count;
   bit stop_writes;
   bit writer_done;
   bit trims_taken;
@@ -394,7 +408,7 @@ task automatic test_port_no_space_trims();
   u_host.quiet = 1'b1;
   model.no_space_allowed = 1'b1;
   progress_status_reads.delete();
-  progress_poll_status(500);
+  progress_poll_status();
   progress_watch_hang(300_000);
 
   // Sequential writes of four units, at most 16 outstanding
@@ -418,7 +432,7 @@ task automatic test_port_no_space_trims();
   join_none
   start = mdn_tb_pkg::cycle;
   while (!writer_done && !stop_writes) begin
-    repeat (100) step();
+    step();
     if (u_host.no_space_refusals.size() != 0 ||
         mdn_tb_pkg::cycle - u_host.last_accept_cycle > 30_000) begin
       stop_writes = 1'b1;
@@ -470,48 +484,84 @@ task automatic test_port_no_space_trims();
   end
   $display("tb: cycle %0d, every trim completed", mdn_tb_pkg::cycle);
 
-  // Send every refused command again until it completes ok
-  resent = 0;
-  start = mdn_tb_pkg::cycle;
-  for (int index = 0; index < u_host.no_space_refusals.size(); index++) begin
+  // Each refusal comes at once, while GC_NO_SPACE is set and writes wait
+  foreach (u_host.no_space_refusals[index]) begin
     mdn_ref_cmd refused;
-    mdn_ref_cmd again;
     refused = u_host.no_space_refusals[index];
     if (refused.complete_cycle - refused.accept_cycle > ProgressRefuseCycles) begin
       report_error($sformatf("tb: %s taken at cycle %0d was refused for want of space at cycle %0d, not at once",
                              refused.describe(), refused.accept_cycle, refused.complete_cycle));
     end
-    if (!progress_no_space_between(refused.accept_cycle - 1000, refused.complete_cycle + 1000)) begin
-      report_error($sformatf("tb: %s was refused for want of space at cycle %0d, and no STATUS read near it shows GC_NO_SPACE",
-                             refused.describe(), refused.complete_cycle));
+    if (!progress_no_space_between(refused.accept_cycle - 16, refused.complete_cycle + 64)) begin
+      report_error($sformatf("tb: %s taken at cycle %0d was refused for want of space at cycle %0d, and STATUS did not show GC_NO_SPACE with writes waiting then",
+                             refused.describe(), refused.accept_cycle, refused.complete_cycle));
     end
-    if (mdn_tb_pkg::cycle - start > 1_000_000) begin
-      report_error($sformatf("tb: %s still refused after %0d cycles of sending it again",
-                             refused.describe(), mdn_tb_pkg::cycle - start));
-      break;
-    end
-    repeat (10_000) step();
-    u_host.issue(refused.cmd.op, refused.cmd.lba, refused.cmd.count, again);
-    resent++;
-    while (!again.completed) begin
-      step();
-    end
-    $display("tb: cycle %0d, %s sent again, completed at cycle %0d%s", mdn_tb_pkg::cycle,
-             refused.describe(), again.complete_cycle,
-             u_host.no_space_refusals[$] == again ? " refused again" : "");
   end
-  drain(600_000);
+
+  // STATUS.GC_NO_SPACE clears once the trims have made space
+  start = mdn_tb_pkg::cycle;
+  clear_cycle = 0;
+  while (clear_cycle == 0 && mdn_tb_pkg::cycle - start < 400_000) begin
+    u_fw.read_reg(RegStatus, status);
+    if ((status & StatusGcNoSpace) == 0) begin
+      clear_cycle = mdn_tb_pkg::cycle;
+    end
+    repeat (100) step();
+  end
+  u_fw.read_reg(RegFreeCount, free_count);
+  if (clear_cycle == 0) begin
+    report_error($sformatf("tb: STATUS.GC_NO_SPACE still set %0d cycles after the trims completed, FREE_COUNT %0d",
+                           mdn_tb_pkg::cycle - start, free_count));
+  end else begin
+    $display("tb: cycle %0d, STATUS.GC_NO_SPACE clear, FREE_COUNT %0d, %0d victims picked",
+             clear_cycle, free_count, gc_model.picks.size());
+  end
+
+  // Send the refused commands again, at most 16 outstanding, until none is refused
+  resent = 0;
+  for (int round = 0; round < 20 && resent < u_host.no_space_refusals.size(); round++) begin
+    int unsigned first;
+    int unsigned last;
+    first = resent;
+    last = u_host.no_space_refusals.size();
+    for (int unsigned index = first; index < last; index++) begin
+      mdn_ref_cmd refused;
+      refused = u_host.no_space_refusals[index];
+      ports_wait_below(16);
+      if (refused.cmd.op == HOST_WRITE) begin
+        u_host.write(refused.cmd.lba, refused.cmd.count);
+      end else begin
+        u_host.flush();
+      end
+    end
+    resent = last;
+    drain(600_000);
+    $display("tb: cycle %0d, round %0d: %0d refused commands sent again, %0d refused again",
+             mdn_tb_pkg::cycle, round, last - first, u_host.no_space_refusals.size() - last);
+    if (u_host.no_space_refusals.size() != last) begin
+      repeat (20_000) step();
+    end
+  end
+  if (resent != u_host.no_space_refusals.size()) begin
+    report_error($sformatf("tb: %0d commands still refused for want of space after 20 rounds of sending them again",
+                           u_host.no_space_refusals.size() - resent));
+  end
   foreach (queued[index]) begin
     if (!queued[index].completed) begin
       report_error($sformatf("tb: %s taken at cycle %0d has not completed",
                              queued[index].describe(), queued[index].accept_cycle));
     end
   end
+  progress_polling = 1'b0;
 
-  // Each refusal is logged with its command, as the other refusals are
+  // Each refusal is logged with its command, as the other refusals are, unless the log was full
   u_fw.read_log();
+  u_fw.read_reg(RegErrLogCount, log_count);
   logged = 0;
-  dropped = 1'b0;
+  dropped = log_count[31:16] != 0;
+  foreach (u_fw.log_entries[position]) begin
+    dropped |= u_fw.log_entries[position].info[31];
+  end
   foreach (u_host.no_space_refusals[index]) begin
     mdn_ref_cmd refused;
     bit found;
@@ -520,40 +570,20 @@ task automatic test_port_no_space_trims();
     foreach (u_fw.log_entries[position]) begin
       logic [31:0] info;
       info = u_fw.log_entries[position].info;
-      dropped |= info[31];
-      if (info[26:24] == refused.cmd.op &&
-          info[23:16] == refused.cmd.tag && info[15:0] == refused.cmd.count) begin
+      if (info[26:24] == refused.cmd.op && info[23:16] == refused.cmd.tag &&
+          info[15:0] == refused.cmd.count) begin
         found = 1'b1;
       end
     end
     logged += found;
   end
-  $display("tb: %0d commands refused for want of space, %0d of them found in the error log, %0d sent again",
-           u_host.no_space_refusals.size(), logged, resent);
-  if (logged != u_host.no_space_refusals.size() && !dropped) begin
+  $display("tb: %0d commands refused for want of space, %0d of them found in the error log (%0d entries dropped), %0d sent again",
+           u_host.no_space_refusals.size(), logged, log_count[31:16], resent);
+  if (logged == 0 && u_host.no_space_refusals.size() != 0 ||
+      logged != u_host.no_space_refusals.size() && !dropped) begin
     report_error($sformatf("tb: %0d of %0d refusals for want of space are not in the error log",
                            u_host.no_space_refusals.size() - logged,
                            u_host.no_space_refusals.size()));
-  end
-
-  // STATUS.GC_NO_SPACE clears once space is made
-  start = mdn_tb_pkg::cycle;
-  clear_cycle = 0;
-  while (clear_cycle == 0 && mdn_tb_pkg::cycle - start < 400_000) begin
-    u_fw.read_reg(RegStatus, status);
-    if ((status & StatusGcNoSpace) == 0) begin
-      clear_cycle = mdn_tb_pkg::cycle;
-    end
-    repeat (500) step();
-  end
-  progress_polling = 1'b0;
-  u_fw.read_reg(RegFreeCount, free_count);
-  if (clear_cycle == 0) begin
-    report_error($sformatf("tb: STATUS.GC_NO_SPACE still set %0d cycles after the trims completed, FREE_COUNT %0d",
-                           mdn_tb_pkg::cycle - start, free_count));
-  end else begin
-    $display("tb: cycle %0d, STATUS.GC_NO_SPACE clear, FREE_COUNT %0d, %0d victims picked",
-             clear_cycle, free_count, gc_model.picks.size());
   end
 
   // Every LBA against the model
