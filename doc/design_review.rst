@@ -327,7 +327,7 @@ Third review
        stream it waits until the engine has drained, waits for a map-cache
        clean pass, walks the L2P table in DRAM over ``[0, CAPACITY)`` and
        relocates every LBA whose entry names the superblock.
-     - ``top_summary_fail_unprot`` (top level)
+     - ``top_summary_lost_parity`` (top level)
 
 Review of the scheduling changes
 --------------------------------

@@ -94,16 +94,6 @@ top_parity_prog_wait            Seeds 1 to 3, proof build, NAND programs of 2,00
                                 program input is in order, so a program for a die with
                                 both pending-program records in use holds the parity
                                 programs of idle dies behind it.
-top_summary_lost_parity         Seeds 1 and 2, proof build: every parity program of
-                                superblock 0 fails, and so does the first program of its
-                                summary page (die 1 page 2). GC picks superblock 0, its
-                                summary read fails on NAND, the rebuild of that page
-                                fails for want of parity (error 7), and error 15 is
-                                logged for superblock 0, which is never erased although
-                                every data sector of it can be read. It stays
-                                relocating, the free count falls to 4 with
-                                ``STATUS.GC_NO_SPACE``, and from cycle 80,968 (seed 1)
-                                five host writes wait and none completes.
 top_port_no_space_trims         Seeds 1 and 2, proof build, hang: sequential writes of 4
                                 units run into ``STATUS.GC_NO_SPACE`` with ten writes
                                 waiting for credits (STATUS 0x563, FREE_COUNT 4). The
@@ -317,7 +307,7 @@ Weaknesses
   writes held for credits or a superblock wait with them. Its up to 128
   beats in flight also share the DRAM read channel with the map cache's
   fills, which then take longer. The GC unit's testbench never loses a
-  summary beat, so only the top-level tests ``top_summary_fail_unprot`` and
+  summary beat, so only the top-level tests ``top_summary_lost_parity`` and
   ``top_cv_gc_not_empty`` run the walk, in the proof build.
 - The reset pins of the top-level logic outside the units (the AXI
   arbiters and the read router) are timed by no layout, because that logic

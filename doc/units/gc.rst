@@ -721,10 +721,9 @@ granted victim claim in the next cycle, and no event may come without a
 granted claim response just before it. ``idle_o`` must be low while a
 granted victim has no erase result yet and while an error waits on the log
 port, and the unit must be idle after the last victim, which needs every GC
-handle back in the pool. Summary reconstructions always succeed in the testbench, so the L2P walk
-is exercised only by the top-level tests ``top_summary_fail_unprot`` and
-``top_cv_gc_not_empty``.
-``gc_lost`` reads 40 % of the source pages with
+handle back in the pool. Summary reconstructions always succeed in the
+testbench, so only the top-level tests ``top_summary_lost_parity`` and
+``top_cv_gc_not_empty`` run the L2P walk. ``gc_lost`` reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
 
