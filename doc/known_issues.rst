@@ -73,6 +73,26 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
+top_parity_prog_wait            Seeds 1 to 3, proof build, NAND programs of 2,000 to
+                                6,000 cycles: parity programs are issued up to 2,849
+                                cycles after the XOR port takes their stripe's last
+                                unit, less the parity die's busy time, against the
+                                target of 1,200 cycles (interface guide, Performance).
+                                Seed 2, superblock 5 row 3: the last unit is taken at
+                                cycle 188,872 and the parity program to die 1, which is
+                                idle throughout, is issued at 191,721. The scheduler's
+                                program input is in order, so a program for a die with
+                                both pending-program records in use holds the parity
+                                programs of idle dies behind it.
+top_port_no_space_trims         Seeds 1 and 2, proof build, hang: sequential writes of 4
+                                units run into ``STATUS.GC_NO_SPACE`` with ten writes
+                                waiting for credits (STATUS 0x563, FREE_COUNT 4). The
+                                write of LBA 300 is offered and never taken, so the trims
+                                of LBAs 0 to 199 queued behind it never reach the port,
+                                and no command is taken or completed after cycle 69,764
+                                (seed 1). The port must take that write and complete it
+                                at once with status 6 (interface guide, Rejected
+                                commands).
 =============================== ==========================================================
 
 Seed sweep
@@ -268,6 +288,16 @@ Weaknesses
   stripe from its slot when the stripe's parity die fails later, while the
   reconstruction unit guide answers such a read as uncorrectable (H8). No
   test covers H2, H7 or H8.
+- A victim or rebuild job whose summary beats can neither be read nor
+  rebuilt is relocated by a walk over the whole L2P table (GC unit guide,
+  L2P walk). The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
+  the default build's full capacity, and the fetch takes no other job
+  meanwhile, so every victim and rebuild job behind it waits, and host
+  writes held for credits or a superblock wait with them. Its up to 128
+  beats in flight also share the DRAM read channel with the map cache's
+  fills, which then take longer. The GC unit's testbench never loses a
+  summary beat, so only the top-level tests ``top_summary_lost_parity`` and
+  ``top_cv_gc_not_empty`` run the walk, in the proof build.
 - The reset pins of the top-level logic outside the units (the AXI
   arbiters and the read router) are timed by no layout, because that logic
   is not laid out. The reset tree harness times the release from the
