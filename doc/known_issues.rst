@@ -83,8 +83,8 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
-top_parity_prog_wait            Seeds 1 to 3, proof build, NAND programs of 2,000 to
-                                6,000 cycles: parity programs are issued up to 2,849
+top_parity_prog_wait            Seeds 1, 2, 3 and 5, proof build, NAND programs of 2,000
+                                to 6,000 cycles: parity programs are issued up to 2,849
                                 cycles after the XOR port takes their stripe's last
                                 unit, less the parity die's busy time, against the
                                 target of 1,200 cycles (interface guide, Performance).
