@@ -29,7 +29,8 @@ end
 
 // Parity program of every stripe, timed as the interface guide (Performance, Buffer use) counts
 // it: from the XOR port's take of the stripe's last unit to the program's issue at the channel
-// port, less the cycles in which the parity die is busy with other commands. The buffer's read
+// port, less the cycles in which the parity die is busy with other commands. A pad unit of the
+// final page counts as a unit here, so a padded stripe is timed from its pad. The buffer's read
 // latency plus write-response latency stays within 128 cycles, and NAND programs much more
 // slowly than the host writes, so programs queue at every die.
 task automatic test_parity_prog_wait();
