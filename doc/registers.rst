@@ -175,8 +175,8 @@ Error log registers
 Offset Register       Access Reset Bits   Meaning
 ====== ============== ====== ===== ====== ===========================================
 0x090  ERR_LOG_HEAD   RO     0     31     VALID, the log holds at least one entry
-                                   7:4    Source of the oldest entry
-                                   3:0    Code of the oldest entry
+                                   11:8   Source of the oldest entry
+                                   4:0    Code of the oldest entry
 0x094  ERR_LOG_INFO   RO     0     31:0   Information word of the oldest entry
 0x098  ERR_LOG_POP    WO     \-    31:0   Any write drops the oldest entry
 0x09C  ERR_LOG_COUNT  RO     0     7:0    Entries in the log (0 to 16)

@@ -132,9 +132,9 @@
 
 /* ERR_LOG_HEAD */
 #define MDN_ERR_LOG_HEAD_VALID          0x80000000u
-#define MDN_ERR_LOG_HEAD_SOURCE_MASK    0x000000F0u
-#define MDN_ERR_LOG_HEAD_SOURCE_SHIFT   4u
-#define MDN_ERR_LOG_HEAD_CODE_MASK      0x0000000Fu
+#define MDN_ERR_LOG_HEAD_SOURCE_MASK    0x00000F00u
+#define MDN_ERR_LOG_HEAD_SOURCE_SHIFT   8u
+#define MDN_ERR_LOG_HEAD_CODE_MASK      0x0000001Fu
 #define MDN_ERR_LOG_HEAD_CODE_SHIFT     0u
 
 /* ERR_LOG_COUNT */
@@ -172,6 +172,7 @@
 #define MDN_ERR_REWRITE_FULL            13u
 #define MDN_ERR_GC_PINNED               14u
 #define MDN_ERR_NOT_EMPTY               15u
+#define MDN_ERR_HOST_NO_SPACE           16u
 
 /* ERR_LOG_INFO of MDN_ERR_GC_PINNED: set for a handle index kept out for good */
 #define MDN_ERR_INFO_GC_PINNED_KEPT     0x80000000u

@@ -168,8 +168,8 @@ module mdn_tb_fw
         return;
       end
       read_reg(RegErrLogInfo, info);
-      log_entries.push_back('{src: head[7:4], code: head[3:0], info: info});
-      $display("fw: error log source %0d code %0d info %08h", head[7:4], head[3:0], info);
+      log_entries.push_back('{src: head[11:8], code: head[4:0], info: info});
+      $display("fw: error log source %0d code %0d info %08h", head[11:8], head[4:0], info);
       write_reg(RegErrLogPop, 32'h1);
     end
   endtask

@@ -108,7 +108,7 @@ package mdn_tb_regs_pkg;
   // One entry of the error log as firmware reads it
   typedef struct packed {
     logic [3:0]  src;
-    logic [3:0]  code;
+    logic [4:0]  code;
     logic [31:0] info;
   } log_entry_t;
 

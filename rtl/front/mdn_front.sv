@@ -10,6 +10,9 @@ module mdn_front
     input logic rst_ni,
     input cfg_t cfg_i,
 
+    // Host writes wait for credits or a superblock while GC has no victim that gains space
+    input logic no_space_i,
+
     // Host command port
     input  logic      host_cmd_valid_i,
     output logic      host_cmd_ready_o,
@@ -120,6 +123,7 @@ module mdn_front
       .rst_ni           (rst_ni),
       .enable_i         (cfg_i.enable && !cfg_i.quiesce),
       .capacity_i       (cfg_i.capacity),
+      .no_space_i       (no_space_i),
       .host_cmd_valid_i (host_cmd_valid_i),
       .host_cmd_ready_o (host_cmd_ready_o),
       .host_cmd_i       (host_cmd_i),

@@ -11,6 +11,9 @@ module mdn_front_intake
     input logic            enable_i,
     input logic [LbaW-1:0] capacity_i,
 
+    // Host writes that wait while GC has no victim that gains space
+    input logic no_space_i,
+
     // Host command port
     input  logic      host_cmd_valid_i,
     output logic      host_cmd_ready_o,
@@ -71,9 +74,12 @@ module mdn_front_intake
   localparam logic [2:0] LastOp = 3'(HOST_FLUSH);
 
   logic active_q;
+  logic no_space_q;
   logic a_valid_q;
+  logic a_no_space_q;
   host_cmd_t a_cmd_q;
   logic b_valid_q;
+  logic b_no_space_q;
   host_cmd_t b_cmd_q;
   logic [SumW-1:0] b_sum_q;
   logic [NumTags-1:0] inflight_q;
@@ -102,6 +108,8 @@ module mdn_front_intake
   logic queue_room;
   logic write_room;
   logic offer_queued;
+  logic offer_fits;
+  logic offer_reject;
   logic span_full;
   logic settled;
   logic [StampIdxW-1:0] stamp_take;
@@ -109,9 +117,11 @@ module mdn_front_intake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
+      active_q   <= 1'b0;
+      no_space_q <= 1'b0;
     end else begin
-      active_q <= 1'b1;
+      active_q   <= 1'b1;
+      no_space_q <= no_space_i;
     end
   end
 
@@ -124,42 +134,53 @@ module mdn_front_intake
   // command in B that may be on its way there, so that neither waits in B in front of a read.
   // Reads and trims are taken whatever the queue holds. A trim that must join a full queue
   // waits in B, which the entries kept from writes make rare.
-  assign queue_room = (32'(write_cmd_count_i) + 32'(b_valid_q && b_queued)) < WrCmdDepth;
-  assign write_room = (32'(queued_writes_i) + 32'(b_valid_q && b_write)) < WrCmdWrites;
+  assign queue_room = (32'(write_cmd_count_i) + 32'(b_valid_q && b_queued && !b_no_space_q)) <
+      WrCmdDepth;
+  assign write_room = (32'(queued_writes_i) + 32'(b_valid_q && b_write && !b_no_space_q)) <
+      WrCmdWrites;
   assign offer_queued = (host_cmd_i.op == HOST_WRITE) || (host_cmd_i.op == HOST_FLUSH);
+  assign offer_fits = (!offer_queued || queue_room) && ((host_cmd_i.op != HOST_WRITE) || write_room);
+
+  // Take a write or flush that finds no room while host writes wait for space that GC cannot
+  // make, and reject it in B. Holding it would also hold the trims behind it that make space.
+  assign offer_reject = offer_queued && !offer_fits;
 
   // Take at most one command every second cycle
   assign host_cmd_ready_o = active_q && enable_i && !a_valid_q && (!offer_need_slot || slot_room) &&
-      (!offer_queued || queue_room) && ((host_cmd_i.op != HOST_WRITE) || write_room);
+      (offer_fits || no_space_q);
   assign cmd_accept = host_cmd_valid_i && host_cmd_ready_o;
   assign a_move = a_valid_q && (!b_valid_q || b_fire);
 
   // Add the count in A, check in B
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_cmd_q   <= '0;
-      b_valid_q <= 1'b0;
-      b_cmd_q   <= '0;
-      b_sum_q   <= '0;
+      a_valid_q    <= 1'b0;
+      a_no_space_q <= 1'b0;
+      a_cmd_q      <= '0;
+      b_valid_q    <= 1'b0;
+      b_no_space_q <= 1'b0;
+      b_cmd_q      <= '0;
+      b_sum_q      <= '0;
     end else begin
       if (cmd_accept) begin
-        a_valid_q <= 1'b1;
-        a_cmd_q   <= host_cmd_i;
+        a_valid_q    <= 1'b1;
+        a_no_space_q <= offer_reject;
+        a_cmd_q      <= host_cmd_i;
       end else if (a_move) begin
         a_valid_q <= 1'b0;
       end
       if (a_move) begin
-        b_valid_q <= 1'b1;
-        b_cmd_q   <= a_cmd_q;
-        b_sum_q   <= SumW'(a_cmd_q.lba) + SumW'(a_cmd_q.count);
+        b_valid_q    <= 1'b1;
+        b_no_space_q <= a_no_space_q;
+        b_cmd_q      <= a_cmd_q;
+        b_sum_q      <= SumW'(a_cmd_q.lba) + SumW'(a_cmd_q.count);
       end else if (b_fire) begin
         b_valid_q <= 1'b0;
       end
     end
   end
 
-  // Check in priority order: op, tag, count, range
+  // Check in priority order: op, tag, count, range, space
   assign b_units = (b_cmd_q.op == HOST_READ) || (b_cmd_q.op == HOST_WRITE) ||
       (b_cmd_q.op == HOST_TRIM);
   assign b_read = (b_cmd_q.op == HOST_READ);
@@ -183,6 +204,8 @@ module mdn_front_intake
       b_status = HST_ZERO_COUNT;
     end else if (b_units && (b_sum_q > SumW'(capacity_i))) begin
       b_status = HST_RANGE;
+    end else if (b_no_space_q) begin
+      b_status = HST_NO_SPACE;
     end else begin
       b_status = HST_OK;
     end
@@ -226,6 +249,7 @@ module mdn_front_intake
       HST_RANGE: err_code_o = ERR_HOST_RANGE;
       HST_ZERO_COUNT: err_code_o = ERR_HOST_COUNT;
       HST_TAG_BUSY: err_code_o = ERR_HOST_TAG;
+      HST_NO_SPACE: err_code_o = ERR_HOST_NO_SPACE;
       default: err_code_o = ERR_HOST_OP;
     endcase
   end
@@ -301,6 +325,11 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_slot_ready, b_valid_q && b_need_slot |-> slot_free_count_i != '0)
   `MDN_ASSERT(mdn_front_intake_table_free, table_we_o |-> !table_busy_i)
   `MDN_ASSERT(mdn_front_intake_write_push, write_cmd_push_o |-> write_cmd_ready_i)
+  `MDN_ASSERT(mdn_front_intake_no_space_taken, cmd_accept && offer_reject |-> no_space_q)
+  `MDN_ASSERT(
+      mdn_front_intake_no_space_kind,
+      b_valid_q && b_no_space_q |-> (b_cmd_q.op == HOST_WRITE) || (b_cmd_q.op == HOST_FLUSH))
+  `MDN_ASSERT(mdn_front_intake_no_space_rejected, b_fire && b_no_space_q |-> b_error)
   `MDN_COVER(mdn_front_intake_write_full, host_cmd_valid_i && !a_valid_q && !queue_room)
   `MDN_COVER(mdn_front_intake_writes_held,
              host_cmd_valid_i && !a_valid_q && queue_room && !write_room)
@@ -311,6 +340,10 @@ module mdn_front_intake
              cmd_accept && !offer_need_slot && (slot_free_count_i == '0))
   `MDN_COVER(mdn_front_intake_span_full, b_valid_q && b_read && span_full)
   `MDN_COVER(mdn_front_intake_reject, err_push_o)
+  `MDN_COVER(mdn_front_intake_no_space_write,
+             cmd_accept && offer_reject && (host_cmd_i.op == HOST_WRITE))
+  `MDN_COVER(mdn_front_intake_no_space_flush,
+             cmd_accept && offer_reject && (host_cmd_i.op == HOST_FLUSH))
   `MDN_COVER(mdn_front_intake_table_busy, b_valid_q && b_table && table_busy_i)
 
 endmodule

@@ -170,7 +170,8 @@ package mdn_pkg;
     HST_RANGE         = 3'd2,
     HST_ZERO_COUNT    = 3'd3,
     HST_TAG_BUSY      = 3'd4,
-    HST_BAD_OP        = 3'd5
+    HST_BAD_OP        = 3'd5,
+    HST_NO_SPACE      = 3'd6
   } host_status_e;
 
   typedef enum logic {
@@ -729,23 +730,24 @@ package mdn_pkg;
     ERR_SRC_REBUILD = 4'd8
   } err_src_e;
 
-  typedef enum logic [3:0] {
-    ERR_HOST_RANGE   = 4'd0,
-    ERR_HOST_COUNT   = 4'd1,
-    ERR_HOST_TAG     = 4'd2,
-    ERR_HOST_OP      = 4'd3,
-    ERR_AXI          = 4'd4,
-    ERR_PROG_FAIL    = 4'd5,
-    ERR_ERASE_FAIL   = 4'd6,
-    ERR_UNCORR       = 4'd7,
-    ERR_DIE_FAILED   = 4'd8,
-    ERR_UNPROTECTED  = 4'd9,
-    ERR_LOST         = 4'd10,
-    ERR_PARITY_FAIL  = 4'd11,
-    ERR_SPURIOUS_CPL = 4'd12,
-    ERR_REWRITE_FULL = 4'd13,
-    ERR_GC_PINNED    = 4'd14,
-    ERR_NOT_EMPTY    = 4'd15
+  typedef enum logic [4:0] {
+    ERR_HOST_RANGE    = 5'd0,
+    ERR_HOST_COUNT    = 5'd1,
+    ERR_HOST_TAG      = 5'd2,
+    ERR_HOST_OP       = 5'd3,
+    ERR_AXI           = 5'd4,
+    ERR_PROG_FAIL     = 5'd5,
+    ERR_ERASE_FAIL    = 5'd6,
+    ERR_UNCORR        = 5'd7,
+    ERR_DIE_FAILED    = 5'd8,
+    ERR_UNPROTECTED   = 5'd9,
+    ERR_LOST          = 5'd10,
+    ERR_PARITY_FAIL   = 5'd11,
+    ERR_SPURIOUS_CPL  = 5'd12,
+    ERR_REWRITE_FULL  = 5'd13,
+    ERR_GC_PINNED     = 5'd14,
+    ERR_NOT_EMPTY     = 5'd15,
+    ERR_HOST_NO_SPACE = 5'd16
   } err_code_e;
 
   typedef struct packed {

@@ -596,7 +596,7 @@ module mdn_regs
       AddrFreeCount: rdata = ApbDataW'(free_count_i);
       AddrIntStatus: rdata = ApbDataW'(int_status_q);
       AddrIntEnable: rdata = ApbDataW'(int_enable_q);
-      AddrErrLogHead: rdata = {log_valid, 23'd0, log_head.src, log_head.code};
+      AddrErrLogHead: rdata = {log_valid, 19'd0, log_head.src, 3'd0, log_head.code};
       AddrErrLogInfo: rdata = log_head.info;
       AddrErrLogCount: rdata = {overflow_count_q, 8'd0, 8'(log_count)};
       AddrDieSelect: rdata = ApbDataW'(die_select_q);

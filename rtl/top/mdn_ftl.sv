@@ -483,6 +483,7 @@ module mdn_ftl
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
+      .no_space_i        (gc_no_space && (credit_wait || host_sb_wait)),
       .host_cmd_valid_i  (host_cmd_valid_i),
       .host_cmd_ready_o  (host_cmd_ready_o),
       .host_cmd_i        (host_cmd_i),

@@ -46,6 +46,8 @@ module tb;
   int done_lat_max = 60;
   bit map_block_trims = 1'b0;
   bit alloc_block = 1'b0;
+  // Host writes wait for space, and writes and flushes taken now are rejected
+  bit no_space = 1'b0;
   bit alloc_no_idle = 1'b0;
   bit alloc_no_retire = 1'b0;
   bit alloc_hold_done = 1'b0;
@@ -111,6 +113,7 @@ module tb;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
+      .no_space_i        (no_space),
       .host_cmd_valid_i  (host_cmd_valid),
       .host_cmd_ready_o  (host_cmd_ready),
       .host_cmd_i        (host_cmd),
@@ -433,6 +436,9 @@ module tb;
     cmd_c cmd;
     tag = int'(c.tag);
     st  = verdict(c);
+    if (st == HST_OK && no_space && (c.op == HOST_WRITE || c.op == HOST_FLUSH)) begin
+      st = HST_NO_SPACE;
+    end
     accepted_count++;
     if (accepted_count == 1) first_accept_cycle = cyc;
     last_accept_cycle = cyc;
@@ -444,6 +450,7 @@ module tb;
         HST_RANGE: code = ERR_HOST_RANGE;
         HST_ZERO_COUNT: code = ERR_HOST_COUNT;
         HST_TAG_BUSY: code = ERR_HOST_TAG;
+        HST_NO_SPACE: code = ERR_HOST_NO_SPACE;
         default: code = ERR_HOST_OP;
       endcase
       err_log_expect.push_back(log_key(int'(code), tag, 0));
@@ -1611,6 +1618,34 @@ module tb;
     end
     if (n != 0) fail($sformatf("port ready for %0d cycles for a write with the queue full", n));
     $display("[%0d] queue: %0d writes taken, %0d commands at the port", cyc, taken, gen_q.size());
+
+    // Writes that wait for space make the port take and reject the held writes
+    $display("[%0d] queue: held writes rejected while writes wait for space", cyc);
+    no_space = 1'b1;
+    wait_cycles(120);
+    n = 0;
+    for (int i = 0; i < 22; i++) n += inflight.exists(20 + i);
+    if (n != taken) fail($sformatf("%0d writes in flight after the rejects, %0d before", n, taken));
+    if (gen_q.size() != 0) fail($sformatf("%0d commands still held at the port", gen_q.size()));
+    if (inflight.exists(61) || err_expect.size() != 0) begin
+      fail("the read behind the rejected writes or a rejected write did not complete");
+    end
+
+    // A flush finds the queue full once a trim of a queued LBA and a flush have joined it
+    no_space = 1'b0;
+    send(HOST_TRIM, 62, 70, 1);
+    send(HOST_FLUSH, 63, 0, 0);
+    send(HOST_FLUSH, 64, 0, 0);
+    send(HOST_TRIM, 65, 90, 1);
+    wait_cycles(60);
+    if (!inflight.exists(62) || !inflight.exists(63)) fail("a trim or flush did not join the queue");
+    if (gen_q.size() != 2) fail("a flush was taken into a full queue");
+    no_space = 1'b1;
+    wait_cycles(60);
+    if (inflight.exists(64) || inflight.exists(65) || err_expect.size() != 0) begin
+      fail("a flush at a full queue or the trim behind it did not complete");
+    end
+    no_space = 1'b0;
     alloc_block = 1'b0;
     drain("queue full", 5000);
 

@@ -306,7 +306,8 @@ module tb;
       'h0B8: value = 32'(rebuild_progress);
       'h084: value = 32'(model_int_status);
       'h090:
-      value = (model_log.size() > 0) ? {1'b1, 23'd0, model_log[0].src, model_log[0].code} : '0;
+      value = (model_log.size() > 0) ?
+          {1'b1, 19'd0, model_log[0].src, 3'd0, model_log[0].code} : '0;
       'h094: value = (model_log.size() > 0) ? model_log[0].info : '0;
       'h09C: value = {16'(model_overflow), 8'd0, 8'(model_log.size())};
       'h0A4: begin
@@ -858,7 +859,7 @@ module tb;
     $display("[%0d] counters, interrupts and the error log under random traffic", cycle);
     for (int src = 0; src < NumErrSrcs; src++) begin
       for (int index = 0; index < 6; index++) begin
-        err_jobs[src].push_back('{src: err_src_e'(src), code: err_code_e'($urandom_range(11)),
+        err_jobs[src].push_back('{src: err_src_e'(src), code: err_code_e'($urandom_range(16)),
                                 info: $urandom});
       end
     end

@@ -1279,7 +1279,7 @@ task automatic test_pr_error_log();
     logic [31:0] info;
     u_fw.read_reg(RegErrLogHead, head);
     u_fw.read_reg(RegErrLogInfo, info);
-    if (!head[31] || head[3:0] != ERR_HOST_OP || info[30:0] != {4'h0, rejected[index].cmd.op,
+    if (!head[31] || head[4:0] != ERR_HOST_OP || info[30:0] != {4'h0, rejected[index].cmd.op,
                                                                 rejected[index].cmd.tag,
                                                                 rejected[index].cmd.count}) begin
       report_error($sformatf("tb: log entry %0d reads head %08h info %08h, expected the entry of %s",
