@@ -174,7 +174,7 @@ module mdn_tb_fw
     end
   endtask
 
-  function automatic int unsigned count_log(logic [3:0] code);
+  function automatic int unsigned count_log(logic [4:0] code);
     int unsigned found;
     found = 0;
     foreach (log_entries[index]) begin

@@ -1,7 +1,7 @@
 // Tests for error paths the other tests leave unreached
 
 // Count the logged entries of one source and code
-function automatic int unsigned count_log_from(logic [3:0] source, logic [3:0] code);
+function automatic int unsigned count_log_from(logic [3:0] source, logic [4:0] code);
   int unsigned found;
   found = 0;
   foreach (u_fw.log_entries[index]) begin
@@ -12,7 +12,7 @@ function automatic int unsigned count_log_from(logic [3:0] source, logic [3:0] c
   return found;
 endfunction
 
-task automatic expect_logged_from(logic [3:0] source, logic [3:0] code, string what);
+task automatic expect_logged_from(logic [3:0] source, logic [4:0] code, string what);
   u_fw.read_log();
   if (count_log_from(source, code) == 0) begin
     report_error($sformatf("tb: no error-log entry from source %0d with code %0d (%s)", source,

@@ -17,7 +17,7 @@ function automatic int unsigned data_die_of_first_superblock(int unsigned skip);
 endfunction
 
 // Expect at least one error-log entry with this code
-task automatic expect_logged(logic [3:0] code, string what);
+task automatic expect_logged(logic [4:0] code, string what);
   u_fw.read_log();
   if (u_fw.count_log(code) == 0) begin
     report_error($sformatf("tb: no error-log entry with code %0d (%s)", code, what));

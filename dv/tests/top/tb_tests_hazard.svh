@@ -205,7 +205,7 @@ task automatic clear_exclusion_checked(int unsigned die);
 endtask
 
 // Error-log entries of one source and code seen so far
-function automatic int unsigned count_logged(logic [3:0] source, logic [3:0] code);
+function automatic int unsigned count_logged(logic [3:0] source, logic [4:0] code);
   int unsigned found;
   found = 0;
   foreach (u_fw.log_entries[index]) begin

@@ -913,7 +913,7 @@ always @(posedge clk or negedge rst_n) begin
   end
 end
 
-function automatic int unsigned pair_log_count(logic [3:0] code, logic [31:0] info);
+function automatic int unsigned pair_log_count(logic [4:0] code, logic [31:0] info);
   int unsigned found;
   found = 0;
   foreach (u_fw.log_entries[index]) begin

@@ -122,7 +122,7 @@ function automatic longint unsigned spec_first_unit_read(int unsigned handle,
 endfunction
 
 // Error-log entries of one source and code with a page address in the info word
-function automatic int unsigned spec_logged_at(logic [3:0] source, logic [3:0] code,
+function automatic int unsigned spec_logged_at(logic [3:0] source, logic [4:0] code,
                                                page_addr_t where);
   int unsigned found;
   found = 0;
