@@ -106,18 +106,29 @@ takes a window entry, so while the window is full a trim waits, and the reads
 accepted after it wait with it.
 
 Writes take at most 10 of the queue's entries, and the other two are kept
-for flushes and for trims that join the queue. The port is not ready for a
-write while 10 writes are in the queue, and not ready for a write or a flush
-while all 12 entries are taken. It takes reads and trims whatever the queue
-holds, so while writes wait for credits or a superblock you can still read
-and trim to make space. A trim that joins a full queue is taken but waits
-until an entry frees, and the commands accepted after it wait with it. Since
-the port is in order, a write held at the port also holds every command you
-send after it, so while ``STATUS.CREDIT_WAIT`` or ``STATUS.SB_WAIT`` is set
-and 10 or more of your writes are outstanding, send the trims that give
-space before the next write, and keep at most two flushes and trims of LBAs
-that an outstanding write covers waiting behind them. Within these limits
-every command completes.
+for flushes and for trims that join the queue. A write finds no room while
+10 writes are in the queue, and a write or a flush finds none while all 12
+entries are taken. The port is then not ready for it until an entry frees,
+which GC brings about on its own by granting credits and freeing
+superblocks. The port takes reads and trims whatever the queue holds, so
+while writes wait for credits or a superblock you can still read and trim
+to make space.
+
+When GC has no victim that gains space (``STATUS.GC_NO_SPACE``) while host
+writes wait for credits or a superblock (``STATUS.CREDIT_WAIT`` or
+``STATUS.SB_WAIT``), the queue frees no entry until you make space. The port
+then takes a write or flush that finds no room and completes it at once
+with status no space (see `Rejected commands`_), so the commands you send
+after it, the trims that make space among them, are taken as usual. The
+port goes by the state of these conditions in the cycle before. The writes
+already in the queue stay there and complete once space is made. Send a
+rejected write or flush again once space has been made, for example once
+``STATUS.GC_NO_SPACE`` has cleared.
+
+A trim that joins a full queue is taken but waits until an entry frees, and
+the commands accepted after it wait with it, so keep at most two flushes
+and trims of LBAs that an outstanding write covers waiting behind your
+writes. Within this limit every command completes.
 
 Host completion port
 ~~~~~~~~~~~~~~~~~~~~
@@ -132,7 +143,7 @@ kind    1      0 unit completion (reads only), 1 command completion
 tag     8      Command tag
 status  3      Command status (command completions): 0 ok,
                1 uncorrectable, 2 range, 3 zero count, 4 tag busy,
-               5 bad op
+               5 bad op, 6 no space
 unit    16     Unit index within the command (unit completions)
 loc     3      Where the unit's data is (unit completions): 0 own handle,
                1 forwarded write handle, 2 forwarded GC handle,
@@ -325,10 +336,12 @@ Condition                                 Status       Logged code
 ``count`` zero (read, write, trim)        zero count   ``HOST_COUNT``
 tag already in flight                     tag busy     ``HOST_TAG``
 op code 4 to 7                            bad op       ``HOST_OP``
+write or flush without room in the write  no space     ``HOST_NO_SPACE``
+queue while GC has no space to give
 ========================================= ============ ====================
 
 When several conditions apply, the status is the first of bad op, tag busy,
-zero count and range. A rejected command changes nothing. A rejected command whose tag is in
+zero count, range and no space. A rejected command changes nothing. A rejected command whose tag is in
 flight does not disturb the command already holding the tag.
 
 Ordering
@@ -478,7 +491,11 @@ either order can be seen and both are correct. Every test named here runs in
        Reads and other trims accepted behind them go on, but a trim waits
        for a window entry while the window is full. The port holds a write
        while 10 writes are queued and a write or flush while the queue's 12
-       entries are taken, and takes reads and trims throughout.
+       entries are taken, and takes reads and trims throughout. While
+       ``STATUS.GC_NO_SPACE`` is set and host writes wait for credits or a
+       superblock, it takes such a write or flush instead and completes it
+       with status no space, and the queued writes complete once space is
+       made.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
        ``top_sp_wait_superblock``, ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
@@ -1076,9 +1093,15 @@ It is cleared at the end of a pass at which one of these does not hold, when
 a victim is granted, and while ``CTRL.ENABLE`` is 0. Each rise of the bit
 sets ``INT_STATUS.GC_NO_SPACE``. The block then makes no more space on its
 own. Host writes go on while the credits and free superblocks last, and a
-rebuild job that waits at a free count of 2 or less stays held. To make
-space, trim or overwrite data, or lower ``GC_START`` while the block is
-disabled.
+rebuild job that waits at a free count of 2 or less stays held. Once host
+writes wait for credits or a superblock, the command port completes each
+write or flush that finds no room in the write queue with status no space,
+and takes the commands behind it (see `Host command port`_). The writes in
+the queue wait until space is made. To make space, trim data, or overwrite
+it once the queue has room, or lower ``GC_START`` while the block is
+disabled. Once a trim lets a closed superblock gain space, GC picks it and
+clears ``STATUS.GC_NO_SPACE`` as stated above, and the victim's credits let
+the queued writes go on. Then send the rejected writes and flushes again.
 
 The relocation engine also runs the rebuild's jobs, one job at a time with
 the victims. While the free count is at or below ``GC_START`` a victim pick
@@ -1390,9 +1413,11 @@ Code  Meaning                                          Information word
                                                        [6:0] and bit 31 set when it is
                                                        kept out for good
 15    Victim not empty after its relocation            Superblock in [11:0]
+16    Host write or flush without space (status no     Host command
+      space)
 ===== ================================================ ==================================
 
-For the host codes 0 to 3 the information word holds the op in bits
+For the host codes 0 to 3 and 16 the information word holds the op in bits
 [26:24], the tag in bits [23:16] and the count in bits [15:0], and bit 31
 is set when the front end had to drop an earlier entry because the log was
 busy.

@@ -284,16 +284,6 @@ Weaknesses
   is not laid out. The reset tree harness times the release from the
   synchronizer to every unit's ``rst_ni`` only (see the layout guide, Reset
   tree).
-- The host command port is in order, so a write that the port holds also
-  holds every command behind it. The port holds a write while 10 writes are
-  in the write queue, so a host with more than 10 writes outstanding while
-  they wait for credits or a superblock cannot send the trims that would
-  give space until one of them leaves, and if none can leave the block
-  waits for good. Sequential writes with 16 outstanding followed by trims,
-  with CAPACITY 600, stop this way. The interface guide (Host command port)
-  asks you to send the trims first in that state, and ``top_no_space_trims``
-  keeps to that rule. A queue deep enough for every tag would take a RAM,
-  and the SRAM budget is full.
 - A failed data page whose rewrite queue is full still holds
   ``prog_cpl_ready`` low, and the stream can need later completions to
   place the queued rewrites: a parity slot freed by a parity program, a

@@ -89,8 +89,10 @@ Tests        What they cover
              to ``LockGrants``)
 ``front_*``  Intake rate, split, write window, write queue (reads inside
              writes that wait for the allocator, the port stopping when the
-             queue is full), trims that wait, read stamps and the write
-             fence, completions, errors, reset
+             queue is full, and writes and flushes rejected with status no
+             space when the queue is full while writes wait for space),
+             trims that wait, read stamps and the write fence,
+             completions, errors, reset
 ``mapc_*``   Lookups and updates against a flat L2P model, protocol cases T1
              to T10, out-of-order DRAM, errors, clean, translation rate,
              pseudo-LRU eviction order, the clean walk beside traffic, the

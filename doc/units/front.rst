@@ -54,9 +54,10 @@ op code 4 to 7                    ``HST_BAD_OP``       ``ERR_HOST_OP``
 tag in flight                     ``HST_TAG_BUSY``     ``ERR_HOST_TAG``
 count zero (read, write, trim)    ``HST_ZERO_COUNT``   ``ERR_HOST_COUNT``
 ``lba + count`` above capacity    ``HST_RANGE``        ``ERR_HOST_RANGE``
+taken without room (see below)    ``HST_NO_SPACE``     ``ERR_HOST_NO_SPACE``
 ================================= ==================== ====================
 
-Flush skips the last two checks. A rejected command does not mark its tag,
+Flush skips the count and range checks. A rejected command does not mark its tag,
 so it never disturbs a command that holds the tag. Every read command takes
 the next read stamp in stage B, rejected ones included, and holds it until
 the host takes its command completion.
@@ -120,7 +121,19 @@ The command port decides by op. It holds a write while the queue's writes
 and a write in stage B add up to 10, and a write or flush while the queue's
 entries and a write, trim or flush in stage B add up to 12. It takes reads
 and trims whatever the queue holds, because whether a trim joins the queue
-is known only in stage B. The two entries kept from writes let a flush or a
+is known only in stage B.
+
+The writes in a full queue can wait for space that only the host's trims
+make, and the port is in order, so a held write would then hold those
+trims for good. The top level drives ``no_space_i`` with
+``STATUS.GC_NO_SPACE`` (GC's ``no_space_o``, a register) and the
+allocator's ``credit_wait_o`` or ``sb_wait_o``, and the intake registers
+it. While the register is set, the port takes a write or flush that finds
+no room, and stage A marks it. Stage B rejects a marked command with
+``HST_NO_SPACE`` unless an earlier check fails, so it never enters the
+queue and changes nothing. A marked command in stage B does not count
+against the room of the command at the port. The port path gains only the
+register and an OR gate. The two entries kept from writes let a flush or a
 trim that joins the queue in while the writes wait for credits or a
 superblock. Only a trim that joins a queue already holding two such
 commands behind 10 writes waits in stage B, and the reads behind it wait
@@ -382,6 +395,10 @@ These rules fill in what the interface description leaves to the unit.
   in the window. A write accepted after a read can still be seen by it when
   the allocator's map update reaches the map cache before the read's lookup,
   which the front end cannot prevent.
+- A write or flush offered while the queue has no room for it is taken
+  only while ``no_space_i`` was high in the cycle before, and then completes
+  with ``HST_NO_SPACE`` and log code ``ERR_HOST_NO_SPACE`` (or an earlier
+  check's status). Otherwise it waits at the port, not ready.
 - Log entries carry ``info = {dropped, 4'b0, op, tag, count}`` for rejected
   commands and ``info = {dropped, tag, 7'b0, unit}`` for failed lookups.
   The unit keeps one entry. When the log port is busy, a new entry is dropped
@@ -422,9 +439,11 @@ Test               Content
                    that never answer it, trims that pass waiting writes of
                    other LBAs while a trim of a waiting write's LBAs waits,
                    the port stopping with 12 single-unit writes taken (8
-                   queued and 4 units on their way), a reset with
-                   the queue full, and random traffic while the allocator
-                   stops and starts
+                   queued and 4 units on their way), the held writes, and
+                   a flush at a full queue, rejected with ``HST_NO_SPACE``
+                   once ``no_space_i`` rises while the read and trim behind
+                   them are taken, a reset with the queue full, and random
+                   traffic while the allocator stops and starts
 ``front_measure``  The rates above
 ``front_proof``    All of these in the proof build
 ``front_wide``     All of these in the wide build

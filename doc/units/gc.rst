@@ -157,7 +157,10 @@ itself adds no compare.
 No space
 ~~~~~~~~
 
-``no_space_o`` drives ``STATUS.GC_NO_SPACE``. It is decided only at a pass
+``no_space_o`` drives ``STATUS.GC_NO_SPACE``. The front end also takes it,
+with the allocator's credit and superblock waits, to reject writes and
+flushes that find no room in its write queue. It comes from a register and
+is decided only at a pass
 end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
 victim claim or job waiting), because a victim in flight still frees a
 superblock. There it is set when the policy wants a victim (as for a normal
@@ -577,7 +580,7 @@ Port                         Dir    Type                         Connects to
 ``buf_r_i``                  in     ``axi_r_t``
 ``idle_o``                   out    ``logic``                    status
 ``feed_idle_o``              out    ``logic``                    allocator: nothing more to place, so the GC stream may close on quiesce
-``no_space_o``               out    ``logic``                    registers ``STATUS.GC_NO_SPACE``
+``no_space_o``               out    ``logic``                    registers ``STATUS.GC_NO_SPACE``, front end
 ``evt_victim_o``             out    ``logic``                    event counters
 ``evt_reloc_o``              out    ``logic``
 ``evt_erase_o``              out    ``logic``
