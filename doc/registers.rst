@@ -67,8 +67,8 @@ Offset Register    Access Reset Bits  Field         Meaning
 ``CREDIT_WAIT`` is set while a host write unit is held at the allocator
 because the free count is at or below ``GC_THRESHOLD`` and no credit is left.
 ``SB_WAIT`` is set while the host stream has units to place and needs a new
-superblock, but the free count is 2 or less, so the free superblocks are kept
-for GC. Both can be set at once. Each shows the state of the cycle before the
+superblock, but cannot start to open one because the free count is 2 or less,
+so the free superblocks are kept for GC. Both can be set at once. Each shows the state of the cycle before the
 read. ``GC_NO_SPACE`` also shows the cycle before the read, and the interface
 guide (Garbage collection) gives when GC sets and clears it. ``CREDIT_HELD`` and ``SB_HELD`` read 1 only if their wait was set in
 every cycle since the previous read of ``STATUS``, up to and including the

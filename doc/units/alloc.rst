@@ -473,7 +473,9 @@ to the number of units accepted.
 edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
 a host data unit waits at the port for want of credits. ``sb_wait_o`` is high
 while the host stream has units to place and asks for a superblock with the
-free count at 2 or less, which it may not take.
+free count at 2 or less, which it may not take. It stays low while an open
+of the host stream is under way, whose claim has already lowered the free
+count.
 
 Credits, close requests and status
 ----------------------------------

@@ -94,6 +94,7 @@ module mdn_alloc_rec
 
   logic cand_usable;
   logic host_open_ok;
+  logic host_opening;
   logic gc_open_ok;
   logic [NumDies-1:0] strict_member;
   logic [NumDies-1:0] loose_member;
@@ -106,7 +107,12 @@ module mdn_alloc_rec
   assign host_open_ok = open_req_i[STREAM_HOST] && cand_usable &&
                         (free_count_i > (BlockW + 1)'(HostReserve));
   assign gc_open_ok = open_req_i[STREAM_GC] && cand_usable && (free_count_i != '0);
-  assign host_sb_wait_o = open_req_i[STREAM_HOST] && (free_count_i <= (BlockW + 1)'(HostReserve));
+
+  // Report a host wait only while no open of the host stream is under way. The claim of an open
+  // lowers the free count before the open is done, which is no wait.
+  assign host_opening = (state_q != RecIdle) && (op_q == ROP_OPEN) && !stream_q;
+  assign host_sb_wait_o = open_req_i[STREAM_HOST] && !host_opening &&
+                          (free_count_i <= (BlockW + 1)'(HostReserve));
   assign rsp_record = rec_rsp_i.error ? '0 : rec_rsp_i.record;
 
   // Check that the excluded dies leave a group of two members. A group with more than one
