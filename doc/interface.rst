@@ -120,10 +120,11 @@ writes wait for credits or a superblock (``STATUS.CREDIT_WAIT`` or
 then takes a write or flush that finds no room and completes it at once
 with status no space (see `Rejected commands`_), so the commands you send
 after it, the trims that make space among them, are taken as usual. The
-port goes by the state of these conditions in the cycle before. The writes
-already in the queue stay there and complete once space is made. Send a
-rejected write or flush again once space has been made, for example once
-``STATUS.GC_NO_SPACE`` has cleared.
+port does so only once both conditions have held for 64 cycles in a row,
+so that a superblock that an erase frees at that moment is not missed. The
+writes already in the queue stay there and complete once space is made.
+Send a rejected write or flush again once space has been made, for example
+once ``STATUS.GC_NO_SPACE`` has cleared.
 
 A trim that joins a full queue is taken but waits until an entry frees, and
 the commands accepted after it wait with it, so keep at most two flushes

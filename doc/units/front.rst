@@ -127,9 +127,13 @@ The writes in a full queue can wait for space that only the host's trims
 make, and the port is in order, so a held write would then hold those
 trims for good. The top level drives ``no_space_i`` with
 ``STATUS.GC_NO_SPACE`` (GC's ``no_space_o``, a register) and the
-allocator's ``credit_wait_o`` or ``sb_wait_o``, and the intake registers
-it. While the register is set, the port takes a write or flush that finds
-no room, and stage A marks it. Stage B rejects a marked command with
+allocator's ``credit_wait_o`` or ``sb_wait_o``. The intake sets its
+register once ``no_space_i`` has been high for 64 cycles in a row and
+clears it in the cycle after ``no_space_i`` falls. GC can set
+``no_space_o`` one cycle before an erase raises the free count, and the
+hold keeps such a pulse from rejecting a write that would have found room.
+While the register is set, the port takes a write or flush that finds no
+room, and stage A marks it. Stage B rejects a marked command with
 ``HST_NO_SPACE`` unless an earlier check fails, so it never enters the
 queue and changes nothing. A marked command in stage B does not count
 against the room of the command at the port. The port path gains only the
@@ -396,7 +400,8 @@ These rules fill in what the interface description leaves to the unit.
   the allocator's map update reaches the map cache before the read's lookup,
   which the front end cannot prevent.
 - A write or flush offered while the queue has no room for it is taken
-  only while ``no_space_i`` was high in the cycle before, and then completes
+  only once ``no_space_i`` has been high in each of the 64 cycles before,
+  and then completes
   with ``HST_NO_SPACE`` and log code ``ERR_HOST_NO_SPACE`` (or an earlier
   check's status). Otherwise it waits at the port, not ready.
 - Log entries carry ``info = {dropped, 4'b0, op, tag, count}`` for rejected

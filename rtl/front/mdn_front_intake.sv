@@ -72,9 +72,12 @@ module mdn_front_intake
   localparam int unsigned InflightW = $clog2(NumTags + 1);
   localparam int unsigned CmdCountW = $clog2(CmdQueueDepth + 1);
   localparam logic [2:0] LastOp = 3'(HOST_FLUSH);
+  localparam int unsigned NoSpaceHold = 64;
+  localparam int unsigned NoSpaceHoldW = $clog2(NoSpaceHold);
 
   logic active_q;
   logic no_space_q;
+  logic [NoSpaceHoldW-1:0] no_space_hold_q;
   logic a_valid_q;
   logic a_no_space_q;
   host_cmd_t a_cmd_q;
@@ -117,11 +120,26 @@ module mdn_front_intake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= 1'b0;
-      no_space_q <= 1'b0;
+      active_q <= 1'b0;
     end else begin
-      active_q   <= 1'b1;
-      no_space_q <= no_space_i;
+      active_q <= 1'b1;
+    end
+  end
+
+  // Take the want of space only once it has held for NoSpaceHold cycles in a row. GC can flag
+  // it in the cycle before an erase raises the free count, and a write rejected then would
+  // have found room.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      no_space_q <= 1'b0;
+      no_space_hold_q <= '0;
+    end else if (!no_space_i) begin
+      no_space_q <= 1'b0;
+      no_space_hold_q <= '0;
+    end else if (no_space_hold_q == NoSpaceHoldW'(NoSpaceHold - 1)) begin
+      no_space_q <= 1'b1;
+    end else begin
+      no_space_hold_q <= no_space_hold_q + 1'b1;
     end
   end
 
@@ -326,6 +344,9 @@ module mdn_front_intake
   `MDN_ASSERT(mdn_front_intake_table_free, table_we_o |-> !table_busy_i)
   `MDN_ASSERT(mdn_front_intake_write_push, write_cmd_push_o |-> write_cmd_ready_i)
   `MDN_ASSERT(mdn_front_intake_no_space_taken, cmd_accept && offer_reject |-> no_space_q)
+  `MDN_ASSERT(mdn_front_intake_no_space_held,
+              no_space_q |-> $past(no_space_i)
+              && (no_space_hold_q == NoSpaceHoldW'(NoSpaceHold - 1)))
   `MDN_ASSERT(
       mdn_front_intake_no_space_kind,
       b_valid_q && b_no_space_q |-> (b_cmd_q.op == HOST_WRITE) || (b_cmd_q.op == HOST_FLUSH))

@@ -1622,7 +1622,7 @@ module tb;
     // Writes that wait for space make the port take and reject the held writes
     $display("[%0d] queue: held writes rejected while writes wait for space", cyc);
     no_space = 1'b1;
-    wait_cycles(120);
+    wait_cycles(200);
     n = 0;
     for (int i = 0; i < 22; i++) n += inflight.exists(20 + i);
     if (n != taken) fail($sformatf("%0d writes in flight after the rejects, %0d before", n, taken));
@@ -1641,6 +1641,8 @@ module tb;
     if (!inflight.exists(62) || !inflight.exists(63)) fail("a trim or flush did not join the queue");
     if (gen_q.size() != 2) fail("a flush was taken into a full queue");
     no_space = 1'b1;
+    wait_cycles(60);
+    if (gen_q.size() != 2) fail("a flush was rejected before the want of space had held");
     wait_cycles(60);
     if (inflight.exists(64) || inflight.exists(65) || err_expect.size() != 0) begin
       fail("a flush at a full queue or the trim behind it did not complete");
