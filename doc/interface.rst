@@ -498,7 +498,8 @@ either order can be seen and both are correct. Every test named here runs in
        with status no space, and the queued writes complete once space is
        made.
      - ``tr_trims_behind_write``, ``top_sp_reads_past_credit_wait``,
-       ``top_sp_wait_superblock``, ``front_queue``
+       ``top_sp_wait_superblock``, ``top_port_no_space_trims``,
+       ``front_queue``
    * - Two reads of one LBA, on NAND, in a sector that needs reconstruction,
        in the window or with the program pending
      - Each read returns the data on its own. The order of their

@@ -104,15 +104,6 @@ top_summary_lost_parity         Seeds 1 and 2, proof build: every parity program
                                 relocating, the free count falls to 4 with
                                 ``STATUS.GC_NO_SPACE``, and from cycle 80,968 (seed 1)
                                 five host writes wait and none completes.
-top_port_no_space_trims         Seeds 1 and 2, proof build, hang: sequential writes of 4
-                                units run into ``STATUS.GC_NO_SPACE`` with ten writes
-                                waiting for credits (STATUS 0x563, FREE_COUNT 4). The
-                                write of LBA 300 is offered and never taken, so the trims
-                                of LBAs 0 to 199 queued behind it never reach the port,
-                                and no command is taken or completed after cycle 69,764
-                                (seed 1). The port must take that write and complete it
-                                at once with status 6 (interface guide, Rejected
-                                commands).
 =============================== ==========================================================
 
 Seed sweep

@@ -672,6 +672,19 @@ Tests                             What they cover
                                   LBAs 0 to 199 must be taken and let GC
                                   grant credits, after which every command
                                   completes
+``top_port_no_space_trims``       ``GC_START`` 4, ``GC_THRESHOLD`` 4,
+                                  ``CAPACITY`` 600 and ``PAD_IDLE`` 60,000.
+                                  Sequential writes of four units (at most
+                                  16 outstanding) until one is rejected
+                                  with status no space or none is taken for
+                                  30,000 cycles, then trims of LBAs 0 to
+                                  199 behind the command already offered.
+                                  Every trim and queued write completes,
+                                  each rejection comes at once with
+                                  ``GC_NO_SPACE`` set and is logged, each
+                                  rejected write sent again completes,
+                                  ``GC_NO_SPACE`` clears, and every LBA
+                                  reads as the reference model says
 ``top_parity_stripe_loss``        ``FAIL_THRESHOLD`` 100, LBAs 0 to 47
                                   written and flushed, and the second and
                                   third parity programs of superblock 0 fail
