@@ -84,15 +84,6 @@ top_parity_prog_wait            Seeds 1, 2, 3 and 5, proof build, NAND programs 
                                 program input is in order, so a program for a die with
                                 both pending-program records in use holds the parity
                                 programs of idle dies behind it.
-top_port_no_space_trims         Seeds 1 and 2, proof build, hang: sequential writes of 4
-                                units run into ``STATUS.GC_NO_SPACE`` with ten writes
-                                waiting for credits (STATUS 0x563, FREE_COUNT 4). The
-                                write of LBA 300 is offered and never taken, so the trims
-                                of LBAs 0 to 199 queued behind it never reach the port,
-                                and no command is taken or completed after cycle 69,764
-                                (seed 1). The port must take that write and complete it
-                                at once with status 6 (interface guide, Rejected
-                                commands).
 =============================== ==========================================================
 
 Seed sweep
@@ -303,16 +294,6 @@ Weaknesses
   is not laid out. The reset tree harness times the release from the
   synchronizer to every unit's ``rst_ni`` only (see the layout guide, Reset
   tree).
-- The host command port is in order, so a write that the port holds also
-  holds every command behind it. The port holds a write while 10 writes are
-  in the write queue, so a host with more than 10 writes outstanding while
-  they wait for credits or a superblock cannot send the trims that would
-  give space until one of them leaves, and if none can leave the block
-  waits for good. Sequential writes with 16 outstanding followed by trims,
-  with CAPACITY 600, stop this way. The interface guide (Host command port)
-  asks you to send the trims first in that state, and ``top_no_space_trims``
-  keeps to that rule. A queue deep enough for every tag would take a RAM,
-  and the SRAM budget is full.
 - A failed data page whose rewrite queue is full still holds
   ``prog_cpl_ready`` low, and the stream can need later completions to
   place the queued rewrites: a parity slot freed by a parity program, a

@@ -89,8 +89,10 @@ Tests        What they cover
              to ``LockGrants``)
 ``front_*``  Intake rate, split, write window, write queue (reads inside
              writes that wait for the allocator, the port stopping when the
-             queue is full), trims that wait, read stamps and the write
-             fence, completions, errors, reset
+             queue is full, and writes and flushes rejected with status no
+             space when the queue is full while writes wait for space),
+             trims that wait, read stamps and the write fence,
+             completions, errors, reset
 ``mapc_*``   Lookups and updates against a flat L2P model, protocol cases T1
              to T10, out-of-order DRAM, errors, clean, translation rate,
              pseudo-LRU eviction order, the clean walk beside traffic, the
@@ -671,6 +673,19 @@ Tests                             What they cover
                                   LBAs 0 to 199 must be taken and let GC
                                   grant credits, after which every command
                                   completes
+``top_port_no_space_trims``       ``GC_START`` 4, ``GC_THRESHOLD`` 4,
+                                  ``CAPACITY`` 600 and ``PAD_IDLE`` 60,000.
+                                  Sequential writes of four units (at most
+                                  16 outstanding) until one is rejected
+                                  with status no space or none is taken for
+                                  30,000 cycles, then trims of LBAs 0 to
+                                  199 behind the command already offered.
+                                  Every trim and queued write completes,
+                                  each rejection comes at once with
+                                  ``GC_NO_SPACE`` set and is logged, each
+                                  rejected write sent again completes,
+                                  ``GC_NO_SPACE`` clears, and every LBA
+                                  reads as the reference model says
 ``top_parity_stripe_loss``        ``FAIL_THRESHOLD`` 100, LBAs 0 to 47
                                   written and flushed, and the second and
                                   third parity programs of superblock 0 fail
