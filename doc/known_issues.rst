@@ -83,6 +83,35 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
+top_reset_clean_traffic         Seeds 1 to 3, wrong data: the clean and the save run while
+                                host writes, trims and GC relocations go on, and the reset
+                                comes up to 3,000 cycles after the save. After the load,
+                                LBAs read an erased page with loc 0 and good status (seed
+                                1: LBAs 30, 34, 119 and 120 on die 0 block 5 page 4, a GC
+                                page issued at cycle 104,185 and cut by the reset at
+                                104,309, and LBAs 20, 21, 50 and 117 on die 2 block 5 page
+                                4, which was never programmed). Seed 4 passes. See the
+                                reset without quiesce under Weaknesses.
+top_reset_after_open            Seeds 1 to 4, wrong data and a hang: after a save at rest,
+                                writes of LBAs 0 to 63 open a superblock that is free in
+                                the image (seed 1: superblock 6), and a second clean puts
+                                L2P entries that name its pages into DRAM. After the reset
+                                and the load the superblock is free again, and a stream
+                                programs it again without an erase. In seed 4 LBAs 0 to 63
+                                then read erased pages. In seeds 1 to 3 GC also logs error
+                                15 for the closed superblocks whose valid counts in the
+                                image are higher than what the L2P table names, and the
+                                writes stop until the watchdog. See the reset without
+                                quiesce under Weaknesses.
+top_reset_after_erase           Seeds 1 to 4, wrong data: after a save at rest GC
+                                relocates and erases a superblock closed in the image
+                                (seed 1: superblock 2), then a second clean and the reset
+                                follow. After the load the streams program a superblock
+                                opened after the save again without an erase, and LBAs
+                                read erased pages or zeros (seed 1: LBAs 65, 66 and 83).
+                                In seeds 1 to 3 GC also logs error 15 for six superblocks
+                                and the writes stop until the watchdog. See the reset
+                                without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep

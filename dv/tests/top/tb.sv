@@ -643,6 +643,14 @@ module tb;
   `MDN_TB_TEST(held_superblock_slot)
   `MDN_TB_TEST(gc_pad_degraded)
 
+  // Reset without quiesce after a clean and a save, standing last so that the random streams of
+  // the tests above stay as they were
+  `include "tb_tests_save_reset.svh"
+
+  `MDN_TB_TEST(reset_clean_traffic)
+  `MDN_TB_TEST(reset_after_open)
+  `MDN_TB_TEST(reset_after_erase)
+
 `undef MDN_TB_TEST
 
 endmodule
