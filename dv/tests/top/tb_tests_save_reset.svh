@@ -56,6 +56,55 @@ task automatic save_reset_halt();
   end
 endtask
 
+// Fail at once when commands are in flight and none completes for a long time, instead of at
+// the watchdog
+localparam int unsigned SaveResetStallCycles = 300_000;
+
+bit save_reset_watching;
+
+task automatic save_reset_watch();
+  int unsigned last_completed;
+  longint unsigned since;
+  last_completed = u_host.completed;
+  since = mdn_tb_pkg::cycle;
+  while (save_reset_watching) begin
+    repeat (1_000) step();
+    if (u_host.completed != last_completed || u_host.outstanding() == 0) begin
+      last_completed = u_host.completed;
+      since = mdn_tb_pkg::cycle;
+    end else if (mdn_tb_pkg::cycle - since > SaveResetStallCycles) begin
+      report_error($sformatf(
+                   "tb: cycle %0d, %0d commands in flight and none completed since cycle %0d",
+                   mdn_tb_pkg::cycle, u_host.outstanding(), since));
+      u_host.report_stuck();
+      finish_test();
+    end
+  end
+endtask
+
+task automatic save_reset_watch_start();
+  save_reset_watching = 1'b1;
+  fork
+    save_reset_watch();
+  join_none
+endtask
+
+// LBAs whose L2P entry in DRAM names one of the given superblocks
+function automatic int unsigned lbas_mapped_into(bit blocks[int unsigned], int unsigned lba_count);
+  int unsigned total;
+  total = 0;
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    logic [31:0] entry;
+    l2p_entry_t where;
+    entry = bench_check.l2p_entry(lba);
+    where = l2p_entry_t'(entry);
+    if (entry != L2pUnmapped && entry != L2pLost && blocks.exists(where.block)) begin
+      total++;
+    end
+  end
+  return total;
+endfunction
+
 // Wait until GC has programmed a data page
 task automatic save_reset_wait_gc();
   longint unsigned start;
@@ -178,6 +227,9 @@ task automatic save_reset_reload(longint unsigned clean_cycle);
   u_fw.table_load();
   enable_allowed = 1'b1;
   u_fw.enable();
+  if (!save_reset_watching) begin
+    save_reset_watch_start();
+  end
 endtask
 
 // Print the LBAs whose loaded L2P entry names a page that holds no host data
@@ -287,6 +339,7 @@ task automatic test_reset_after_open();
   int unsigned target;
   int unsigned written;
   int unsigned delay;
+  int unsigned mapped;
   save_reset_bring_up(SaveResetLbas);
 
   // Traffic until GC has relocated, then a save at rest
@@ -315,6 +368,12 @@ task automatic test_reset_after_open();
   // Second clean, without a save, then the reset
   $display("tb: cycle %0d, second clean", mdn_tb_pkg::cycle);
   u_fw.map_clean();
+  mapped = lbas_mapped_into(free_saved, SaveResetLbas);
+  $display("tb: cycle %0d, %0d L2P entries in DRAM name superblocks free in the image",
+           mdn_tb_pkg::cycle, mapped);
+  if (mapped == 0) begin
+    pair_not_reached("no L2P entry in DRAM names a superblock free in the image");
+  end
   delay = $urandom_range(3_000);
   repeat (delay) step();
   save_reset_reload(clean_cycle);
