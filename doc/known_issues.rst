@@ -92,17 +92,17 @@ top_reset_clean_traffic         Seeds 1 to 3, wrong data: the clean and the save
                                 104,309, and LBAs 20, 21, 50 and 117 on die 2 block 5 page
                                 4, which was never programmed). Seed 4 passes. See the
                                 reset without quiesce under Weaknesses.
-top_reset_after_open            Seeds 1 to 4, wrong data and a hang: after a save at rest,
-                                writes of LBAs 0 to 63 open a superblock that is free in
-                                the image (seed 1: superblock 6), and a second clean puts
-                                L2P entries that name its pages into DRAM. After the reset
-                                and the load the superblock is free again, and a stream
-                                programs it again without an erase. In seed 4 LBAs 0 to 63
-                                then read erased pages. In seeds 1 to 3 GC also logs error
-                                15 for the closed superblocks whose valid counts in the
-                                image are higher than what the L2P table names, and the
-                                writes stop until the watchdog. See the reset without
-                                quiesce under Weaknesses.
+top_reset_after_open            Seeds 1 to 4, wrong data and a stall: after a save at
+                                rest, writes of LBAs 0 to 63 open a superblock that is
+                                free in the image (seed 1: superblock 6), and a second
+                                clean puts L2P entries that name its pages into DRAM.
+                                After the reset and the load the superblock is free again,
+                                and a stream programs it again without an erase. In seed 4
+                                LBAs 0 to 63 then read erased pages. In seeds 1 to 3 GC
+                                also logs error 15 for the closed superblocks whose valid
+                                counts in the image are higher than what the L2P table
+                                names, and no command completes for 300,000 cycles. See
+                                the reset without quiesce under Weaknesses.
 top_reset_after_erase           Seeds 1 to 4, wrong data: after a save at rest GC
                                 relocates and erases a superblock closed in the image
                                 (seed 1: superblock 2), then a second clean and the reset
@@ -110,8 +110,16 @@ top_reset_after_erase           Seeds 1 to 4, wrong data: after a save at rest G
                                 opened after the save again without an erase, and LBAs
                                 read erased pages or zeros (seed 1: LBAs 65, 66 and 83).
                                 In seeds 1 to 3 GC also logs error 15 for six superblocks
-                                and the writes stop until the watchdog. See the reset
+                                and no command completes for 300,000 cycles. See the reset
                                 without quiesce under Weaknesses.
+top_reset_after_reopen          Seeds 1 to 4: as top_reset_after_erase, and a stream
+                                programs the erased victim again before the second clean.
+                                Every seed logs error 15 after the load (two to five
+                                superblocks), and seeds 1, 3 and 4 then complete no
+                                command for 300,000 cycles. Seeds 1 and 4 program pages
+                                again without an erase, and seed 4 reads LBA 86 as data
+                                that no allowed write left. See the reset without quiesce
+                                under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep

@@ -401,10 +401,11 @@ endtask
 
 // A save at rest, then traffic until GC relocates and erases a victim that is
 // closed in the saved image, and on for a while so that a stream may open it
-// again. A second clean without a save, the reset and the load follow, then
-// traffic until GC takes superblocks again. Every LBA must read a value the
-// table of Requests that meet allows, no victim may be left not empty (error
-// 15), and the block must keep taking writes with the free count back.
+// again (with +reopen, until one has). A second clean without a save, the
+// reset and the load follow, then traffic until GC takes superblocks again.
+// Every LBA must read a value the table of Requests that meet allows, no
+// victim may be left not empty (error 15), and the block must keep taking
+// writes with the free count back.
 task automatic test_reset_after_erase();
   longint unsigned clean_cycle;
   longint unsigned save_end;
@@ -416,6 +417,8 @@ task automatic test_reset_after_erase();
   int unsigned erased;
   logic [31:0] free_count;
   logic [31:0] status;
+  bit reopen;
+  reopen = $test$plusargs("reopen");
   save_reset_bring_up(SaveResetErasedLbas);
 
   // Traffic until GC has relocated, then a save at rest
@@ -439,6 +442,18 @@ task automatic test_reset_after_erase();
   delay = $urandom_range(30_000);
   $display("tb: cycle %0d, superblock %0d closed in the image has been erased, clean in %0d cycles",
            mdn_tb_pkg::cycle, victim, delay);
+
+  // With +reopen, on until a stream has programmed the erased victim
+  if (reopen && victim >= 0) begin
+    start = mdn_tb_pkg::cycle;
+    while (!superblock_programmed_since(victim, save_end) &&
+           mdn_tb_pkg::cycle - start < 800_000) begin
+      repeat (256) step();
+    end
+    if (!superblock_programmed_since(victim, save_end)) begin
+      pair_not_reached($sformatf("no stream opened superblock %0d again after its erase", victim));
+    end
+  end
   repeat (delay) step();
   if (victim >= 0) begin
     $display("tb: cycle %0d, superblock %0d %s opened again since the save", mdn_tb_pkg::cycle,
