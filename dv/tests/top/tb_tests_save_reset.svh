@@ -73,9 +73,13 @@ task automatic save_reset_watch();
       last_completed = u_host.completed;
       since = mdn_tb_pkg::cycle;
     end else if (mdn_tb_pkg::cycle - since > SaveResetStallCycles) begin
+      logic [31:0] status;
+      logic [31:0] free_count;
+      u_fw.read_reg(RegStatus, status);
+      u_fw.read_reg(RegFreeCount, free_count);
       report_error($sformatf(
-                   "tb: cycle %0d, %0d commands in flight and none completed since cycle %0d",
-                   mdn_tb_pkg::cycle, u_host.outstanding(), since));
+                   "tb: cycle %0d, %0d commands in flight and none completed since cycle %0d (STATUS %08h, FREE_COUNT %0d)",
+                   mdn_tb_pkg::cycle, u_host.outstanding(), since, status, free_count));
       u_host.report_stuck();
       finish_test();
     end
