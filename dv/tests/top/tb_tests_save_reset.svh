@@ -220,6 +220,7 @@ task automatic save_reset_reload(longint unsigned clean_cycle);
            count_programs(mdn_tb_chan_event::KIND_GC_DATA, 1'b1), clean_cycle);
   show_pending_programs();
   reset_dut(20);
+  save_reset_show_table(cfg.capacity);
   while (save_reset_running) begin
     step();
   end
@@ -235,6 +236,28 @@ task automatic save_reset_reload(longint unsigned clean_cycle);
     save_reset_watch_start();
   end
 endtask
+
+// Print each superblock's entry in the table image beside the number of LBAs whose L2P entry
+// in DRAM names it
+function automatic void save_reset_show_table(int unsigned lba_count);
+  int unsigned named[int unsigned];
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    logic [31:0] entry;
+    l2p_entry_t where;
+    entry = bench_check.l2p_entry(lba);
+    where = l2p_entry_t'(entry);
+    if (entry != L2pUnmapped && entry != L2pLost) begin
+      named[where.block] = named.exists(where.block) ? named[where.block] + 1 : 1;
+    end
+  end
+  for (int unsigned sb = 0; sb < NumBlocks; sb++) begin
+    sb_entry_t image;
+    image = bench_check.read_table_entry(sb);
+    $display("tb: image at the reset: superblock %0d %s, valid count %0d, erase count %0d, %0d LBAs named in DRAM",
+             sb, image.state.name(), image.valid_count, image.erase_count,
+             named.exists(sb) ? named[sb] : 0);
+  end
+endfunction
 
 // Print the LBAs whose loaded L2P entry names a page that holds no host data
 function automatic void save_reset_show_map(int unsigned lba_count);
