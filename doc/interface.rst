@@ -606,7 +606,8 @@ either order can be seen and both are correct. Every test named here runs in
        victim's relocation, GC finds no valid sector in it and erases it,
        raising the erase count by one. If the erase had already run on NAND
        when the reset came, the block is erased twice and counted once.
-     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``
+     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``,
+       ``top_reset_after_erase``, ``top_reset_after_reopen``
    * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
        stream opens a superblock
      - Order free. The member mask holds the die if the clear took effect
@@ -671,7 +672,9 @@ either order can be seen and both are correct. Every test named here runs in
        at its new page. No LBA reads an erased page or another LBA's data,
        because a read never returns wrong data.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
-       ``top_l2p_victim_erased``
+       ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
+       ``top_reset_after_open``, ``top_reset_after_erase``,
+       ``top_reset_after_reopen``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
