@@ -178,6 +178,34 @@ Tests                          What they cover
                                without quiesce follows the erase, and every
                                LBA is read after the load against the
                                reference model
+``top_reset_clean_traffic``    A clean and a save while random writes, trims
+                               and reads run with GC relocating, and a reset
+                               without quiesce 0 to 3,000 cycles after the
+                               save has ended. After the load every LBA is
+                               read against the values the reference model
+                               allows, and again once the streams have
+                               opened superblocks after the load, and the
+                               L2P table is checked after a stop
+``top_reset_after_open``       After a save at rest, writes of the lower
+                               half of the LBAs open a superblock that is
+                               free in the image, and a second clean without
+                               a save puts their L2P entries into DRAM.
+                               After the reset and the load, writes of the
+                               upper half fill every superblock once more,
+                               and every LBA is read against the reference
+                               model
+``top_reset_after_erase``      After a save at rest, GC relocates and erases
+                               a superblock that is closed in the image,
+                               then a second clean and a reset without
+                               quiesce follow. After the load, traffic runs
+                               until GC erases again, every LBA is read
+                               against the reference model, no error 15 may
+                               be logged, further writes must complete and
+                               ``FREE_COUNT`` must come back to
+                               ``GC_THRESHOLD``
+``top_reset_after_reopen``     As ``top_reset_after_erase``, with a stream
+                               programming the erased superblock again
+                               before the second clean
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs
