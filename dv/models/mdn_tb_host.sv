@@ -631,8 +631,8 @@ module mdn_tb_host
         gc_forwards++;
       end
       default: begin
-        fail($sformatf("lba %0d of %s after a reset: loc %0d, expected one of %s", lba,
-                       entry.describe(), cpl.loc, allowed));
+        fail($sformatf("lba %0d of %s after a reset: loc %0d handle %05h, expected one of %s", lba,
+                       entry.describe(), cpl.loc, cpl.handle, allowed));
         return;
       end
     endcase

@@ -483,8 +483,10 @@ task automatic test_reset_after_erase();
   end
   repeat (delay) step();
   if (victim >= 0) begin
+    string verb;
+    verb = superblock_programmed_since(victim, save_end) ? "was" : "was not";
     $display("tb: cycle %0d, superblock %0d %s opened again since the save", mdn_tb_pkg::cycle,
-             victim, superblock_programmed_since(victim, save_end) ? "was" : "was not");
+             victim, verb);
   end
 
   // Second clean, without a save, then the reset
