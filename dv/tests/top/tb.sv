@@ -652,6 +652,14 @@ module tb;
   `MDN_TB_TEST(summary_lost_parity)
   `MDN_TB_TEST(port_no_space_trims)
 
+  // Reset without quiesce after a clean and a save, standing last so that the random streams of
+  // the tests above stay as they were
+  `include "tb_tests_save_reset.svh"
+
+  `MDN_TB_TEST(reset_clean_traffic)
+  `MDN_TB_TEST(reset_after_open)
+  `MDN_TB_TEST(reset_after_erase)
+
 `undef MDN_TB_TEST
 
 endmodule
