@@ -201,6 +201,7 @@ module mdn_fv_alloc_issue
   mdn_alloc_issue u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .die_room_i        ('1),
       .page_valid_i      (page_valid_q),
       .page_ready_o      (page_ready),
       .page_i            (page_q),

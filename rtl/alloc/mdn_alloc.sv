@@ -120,6 +120,9 @@ module mdn_alloc
     input logic [NumDies-1:0] die_excl_mask_i,
     input logic [NumDies-1:0] die_failed_mask_i,
 
+    // Dies whose next program the scheduler can take at once
+    input logic [NumDies-1:0] die_room_i,
+
     // Host credits granted by GC victims
     input  logic                   credit_valid_i,
     input  logic [ValidCountW-1:0] credit_i,
@@ -392,6 +395,7 @@ module mdn_alloc
   mdn_alloc_issue u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .die_room_i        (die_room_i),
       .page_valid_i      (page_valid),
       .page_ready_o      (page_ready),
       .page_i            (page),

@@ -9,6 +9,9 @@ module mdn_alloc_issue
     input logic clk_i,
     input logic rst_ni,
 
+    // Dies whose next program the scheduler can take at once
+    input logic [NumDies-1:0] die_room_i,
+
     // Placed pages from the two streams
     input  logic        [1:0] page_valid_i,
     output logic        [1:0] page_ready_o,
@@ -77,6 +80,8 @@ module mdn_alloc_issue
 
   logic [$clog2(MapQueueDepth+1)-1:0] unused_map_count;
   logic [1:0] page_ok;
+  logic [1:0] page_room;
+  logic [DieSpan-1:0] die_room_span;
   logic pick_gc;
   logic load;
   logic [1:0][SectorsPerPage-1:0] load_pad;
@@ -106,8 +111,16 @@ module mdn_alloc_issue
 
   // Take a stream's page only once its XOR register is empty, and alternate between streams.
   // The page's XOR requests and parity descriptor wait there, so a final page that the parity
-  // unit holds at its port keeps only its own stream waiting.
-  assign page_ok = page_valid_i & ~xq_valid_q;
+  // unit holds at its port keeps only its own stream waiting. A page whose die has no free
+  // record waits in its stream too, before its units are summed, so that it holds neither the
+  // other stream nor the parity program of a stripe whose units are all summed.
+  assign die_room_span = DieSpan'(die_room_i);
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      page_room[t] = die_room_span[DieIdxW'(page_i[t].addr.die)];
+    end
+  end
+  assign page_ok = page_valid_i & ~xq_valid_q & page_room;
 
   always_comb begin
     if (page_ok == 2'b11) begin

@@ -95,7 +95,10 @@ module mdn_sched
     output logic       idle_o,
     output logic       err_valid_o,
     input  logic       err_ready_i,
-    output err_entry_t err_o
+    output err_entry_t err_o,
+
+    // Dies whose next program can be taken at once
+    output logic [NumDies-1:0] prog_room_o
 );
 
   logic                            hrd_valid;
@@ -122,16 +125,17 @@ module mdn_sched
   logic       [               1:0] hrd_count;
   logic       [               1:0] ard_count;
   logic       [               1:0] rrd_count;
-  logic       [               1:0] prog_count;
-  logic       [               1:0] par_count;
+  logic                            prog_empty;
+  logic       [       NumDies-1:0] rec_full;
+  logic       [       NumDies-1:0] prog_waiting;
+  logic       [       NumDies-1:0] prog_room_q;
+  logic                            par_empty;
+  logic       [       NumDies-1:0] par_waiting;
+  logic                            par_hrd_unused;
+  logic                            par_ard_unused;
   logic       [               1:0] erase_count;
   logic       [               1:0] clear_count;
 
-  // Pages of the programs in the program input queue, which hold no record yet
-  page_addr_t                      wait_addr_q    [2];
-  logic       [               1:0] wait_valid_q;
-  logic                            wait_head_q;
-  logic                            wait_tail_q;
   logic                            hrd_waits;
   logic                            ard_waits;
 
@@ -207,67 +211,63 @@ module mdn_sched
       .count_o     (rrd_count)
   );
 
-  mdn_fifo #(
-      .Width($bits(prog_desc_t)),
-      .Depth(2)
-  ) u_prog_fifo (
+  // Take programs into an intake that lets a program whose die has a free record pass those
+  // that wait for one. Reads of a page still waiting here wait with it, because the allocator
+  // sends the page's map updates once the intake has taken its descriptor.
+  mdn_sched_intake #(
+      .Depth(ProgIntakeDepth)
+  ) u_prog_intake (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(prog_valid_i),
       .push_ready_o(prog_ready_o),
-      .push_data_i (prog_i),
+      .push_i      (prog_i),
+      .rec_full_i  (rec_full),
       .pop_valid_o (prog_valid),
+      .pop_o       (prog),
       .pop_ready_i (prog_pop),
-      .pop_data_o  (prog),
-      .count_o     (prog_count)
+      .hrd_addr_i  (hrd.addr),
+      .hrd_wait_o  (hrd_waits),
+      .ard_addr_i  (ard.addr),
+      .ard_wait_o  (ard_waits),
+      .die_wait_o  (prog_waiting),
+      .empty_o     (prog_empty)
   );
 
-  // Keep the pages of the queued programs beside the queue. The allocator sends a page's map
-  // updates once the queue has taken its descriptor, but the program takes its die's record only
-  // when it leaves the queue, which can take a program time while both records are in use. A
-  // read of such a page would find no record and read the erased page, so it waits instead.
+  // Show a die as free for programs while it has a free record and no program or parity program
+  // waits for it. The register is a cycle late, and the intake takes a program that arrives anyway.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_addr_q <= '{default: '0};
-      wait_valid_q <= '0;
-      wait_head_q <= 1'b0;
-      wait_tail_q <= 1'b0;
+      prog_room_q <= '0;
     end else begin
-      if (prog_pop) begin
-        wait_valid_q[wait_head_q] <= 1'b0;
-        wait_head_q <= !wait_head_q;
-      end
-      if (prog_valid_i && prog_ready_o) begin
-        wait_addr_q[wait_tail_q] <= prog_i.addr;
-        wait_valid_q[wait_tail_q] <= 1'b1;
-        wait_tail_q <= !wait_tail_q;
-      end
+      prog_room_q <= ~rec_full & ~prog_waiting & ~par_waiting;
     end
   end
 
-  // Hold a host or address read at the head of its queue while its page is queued
-  always_comb begin
-    hrd_waits = 1'b0;
-    ard_waits = 1'b0;
-    for (int e = 0; e < 2; e++) begin
-      hrd_waits = hrd_waits || (wait_valid_q[e] && (wait_addr_q[e] == hrd.addr));
-      ard_waits = ard_waits || (wait_valid_q[e] && (wait_addr_q[e] == ard.addr));
-    end
-  end
+  assign prog_room_o = prog_room_q;
 
-  mdn_fifo #(
-      .Width($bits(prog_desc_t)),
-      .Depth(2)
-  ) u_par_fifo (
+  // Take every parity program at once, one entry for each parity slot, so that a parity program
+  // that waits for a record of its die holds back none for other dies. Reads never wait here,
+  // because no LBA maps to a parity page and a stripe's own slot stands for its parity page
+  // until the program reports.
+  mdn_sched_intake #(
+      .Depth(ParIntakeDepth)
+  ) u_par_intake (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(par_prog_valid_i),
       .push_ready_o(par_prog_ready_o),
-      .push_data_i (par_prog_i),
+      .push_i      (par_prog_i),
+      .rec_full_i  (rec_full),
       .pop_valid_o (par_valid),
+      .pop_o       (par),
       .pop_ready_i (par_pop),
-      .pop_data_o  (par),
-      .count_o     (par_count)
+      .hrd_addr_i  (hrd.addr),
+      .hrd_wait_o  (par_hrd_unused),
+      .ard_addr_i  (ard.addr),
+      .ard_wait_o  (par_ard_unused),
+      .die_wait_o  (par_waiting),
+      .empty_o     (par_empty)
   );
 
   mdn_fifo #(
@@ -381,7 +381,8 @@ module mdn_sched
       .die_excl_mask_o    (die_excl_mask_o),
       .die_sel_i          (die_sel_i),
       .die_fail_count_o   (die_fail_count_o),
-      .idle_o             (core_idle)
+      .idle_o             (core_idle),
+      .rec_full_o         (rec_full)
   );
 
   // ---------------------------------------------------------------------------
@@ -441,6 +442,10 @@ module mdn_sched
       .idle_o            (out_idle)
   );
 
+  // Parity pages are never read before their programs report
+  logic unused_par;
+  assign unused_par = ^{par_hrd_unused, par_ard_unused};
+
   // Only the dispatch and failure settings are used here
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.quiesce, cfg_i.capacity, cfg_i.l2p_base,
@@ -452,7 +457,7 @@ module mdn_sched
 
   assign idle_o = core_idle && out_idle && (hrd_count == '0) && (ard_count == '0)
       && (rrd_count == '0) && (cpl_empty == '1)
-      && (prog_count == '0) && (par_count == '0) && (erase_count == '0) && (clear_count == '0);
+      && prog_empty && par_empty && (erase_count == '0) && (clear_count == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -479,8 +484,5 @@ module mdn_sched
   `MDN_ASSERT(mdn_sched_no_ready_in_reset,
               !rst_ni ##1 !rst_ni |-> !host_rd_ready_o && !prog_ready_o, clk_i, 1'b1)
   `MDN_ASSERT_KNOWN(mdn_sched_idle_known, idle_o)
-  `MDN_ASSERT(mdn_sched_wait_mirror, 2'(wait_valid_q[0]) + 2'(wait_valid_q[1]) == prog_count)
-  `MDN_ASSERT(mdn_sched_wait_head, prog_valid |-> wait_valid_q[wait_head_q] &&
-                                   (wait_addr_q[wait_head_q] == prog.addr))
 
 endmodule

@@ -70,7 +70,8 @@ module mdn_sched_core
     output logic [NumDies-1:0] die_excl_mask_o,
     input  logic [   DieW-1:0] die_sel_i,
     output logic [        7:0] die_fail_count_o,
-    output logic               idle_o
+    output logic               idle_o,
+    output logic [NumDies-1:0] rec_full_o
 );
 
   // ---------------------------------------------------------------------------
@@ -853,6 +854,11 @@ module mdn_sched_core
   assign die_fail_count_o = sample_b_q ? st_fail_count : fail_count_q;
   assign idle_o = (rd_count == '0) && (pg_live == '0) && (busy_q == '0) && !c_valid_q
       && !c_rewrite_q && (!b_valid_q || b_q.op == OP_SAMPLE);
+  always_comb begin
+    for (int unsigned die = 0; die < NumDies; die++) begin
+      rec_full_o[die] = &rec_valid_q[die];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

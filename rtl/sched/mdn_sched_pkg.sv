@@ -17,6 +17,11 @@ package mdn_sched_pkg;
   localparam int unsigned ParkDepth = 4;
   localparam int unsigned ParkIdxW = $clog2(ParkDepth);
 
+  // Programs taken from the streams that wait for a record of their die
+  localparam int unsigned ProgIntakeDepth = 4;
+  // Parity programs, one for each parity slot
+  localparam int unsigned ParIntakeDepth = NumSlots;
+
   // Address entries that GC and rebuild reads may hold, the rest kept for reconstruction reads
   localparam int unsigned ReadAddrOtherMax = ReadPoolAddrDepth - ReadPoolReconKeep;
   localparam int unsigned HostIdxW = $clog2(ReadPoolHostDepth);

@@ -257,6 +257,7 @@ module mdn_ftl
 
   // Scheduler status
   logic          [NumDies-1:0]              die_failed_mask;
+  logic          [NumDies-1:0]              die_prog_room;
   logic          [NumDies-1:0]              die_excl_mask;
   logic                                     die_fail_evt;
   logic          [   DieW-1:0]              die_fail_evt_die;
@@ -682,6 +683,7 @@ module mdn_ftl
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
       .die_failed_mask_i (die_failed_mask),
+      .die_room_i        (die_prog_room),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),
@@ -838,7 +840,8 @@ module mdn_ftl
       .idle_o             (sched_idle),
       .err_valid_o        (err_valid[ERR_SRC_SCHED]),
       .err_ready_i        (err_ready[ERR_SRC_SCHED]),
-      .err_o              (err[ERR_SRC_SCHED])
+      .err_o              (err[ERR_SRC_SCHED]),
+      .prog_room_o        (die_prog_room)
   );
 
   // ---------------------------------------------------------------------------

@@ -258,6 +258,7 @@ module tb;
       .free_count_i      (free_count),
       .die_excl_mask_i   (die_excl_mask),
       .die_failed_mask_i (die_failed_mask),
+      .die_room_i        ('1),
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .credit_wait_o     (credit_wait),

@@ -1116,10 +1116,22 @@ module tb;
       for (int port = 0; port < NumPorts; port++) begin
         if (pop[port]) begin
           automatic int id;
-          if (acc_q[port].size() == 0) begin
-            fail($sformatf("pop on port %0d with nothing accepted", port));
+          automatic int at = 0;
+          automatic page_addr_t popped;
+          // A program or parity program may pass those of other dies, never one of its own
+          popped = (port == PortPar) ? dut.u_core.par_i.addr : dut.u_core.prog_i.addr;
+          if (port == PortProg || port == PortPar) begin
+            while (at < acc_q[port].size() && req[acc_q[port][at]].die != int'(popped.die)) at++;
+          end
+          if (at >= acc_q[port].size()) begin
+            fail($sformatf("pop on port %0d with nothing accepted for it", port));
           end else begin
-            id = acc_q[port].pop_front();
+            id = acc_q[port][at];
+            acc_q[port].delete(at);
+            if ((port == PortProg || port == PortPar) && (req[id].block != int'(popped.block) ||
+                                                           req[id].page != int'(popped.page))) begin
+              fail($sformatf("program of die %0d popped out of its order", req[id].die));
+            end
             req[id].t_pop = cycle;
             if (req[id].kind == K_CLEAR) begin
               req[req[id].orig].t_clear = cycle;
