@@ -128,6 +128,8 @@ module mdn_sched
   logic                            prog_empty;
   logic       [       NumDies-1:0] rec_full;
   logic       [       NumDies-1:0] prog_waiting;
+  logic                            prog_spare;
+  logic                            par_spare_unused;
   logic       [       NumDies-1:0] prog_room_q;
   logic                            par_empty;
   logic       [       NumDies-1:0] par_waiting;
@@ -231,16 +233,19 @@ module mdn_sched
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (ard_waits),
       .die_wait_o  (prog_waiting),
+      .spare_o     (prog_spare),
       .empty_o     (prog_empty)
   );
 
-  // Show a die as free for programs while it has a free record and no program or parity program
-  // waits for it. The register is a cycle late, and the intake takes a program that arrives anyway.
+  // Show every die as free for programs while the intake has two free entries, and then only
+  // the dies with a free record and no program or parity program waiting for one. The last entry
+  // is thus kept for a program that leaves at once. The register is a cycle late, and the intake
+  // takes a program that arrives anyway.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prog_room_q <= '0;
     end else begin
-      prog_room_q <= ~rec_full & ~prog_waiting & ~par_waiting;
+      prog_room_q <= prog_spare ? '1 : (~rec_full & ~prog_waiting & ~par_waiting);
     end
   end
 
@@ -267,6 +272,7 @@ module mdn_sched
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (par_ard_unused),
       .die_wait_o  (par_waiting),
+      .spare_o     (par_spare_unused),
       .empty_o     (par_empty)
   );
 
@@ -444,7 +450,7 @@ module mdn_sched
 
   // Parity pages are never read before their programs report
   logic unused_par;
-  assign unused_par = ^{par_hrd_unused, par_ard_unused};
+  assign unused_par = ^{par_hrd_unused, par_ard_unused, par_spare_unused};
 
   // Only the dispatch and failure settings are used here
   logic unused_cfg;

@@ -32,6 +32,7 @@ module mdn_sched_intake
 
     // Dies with a program here
     output logic [NumDies-1:0] die_wait_o,
+    output logic               spare_o,
     output logic               empty_o
 );
 
@@ -174,6 +175,16 @@ module mdn_sched_intake
     for (int e = 0; e < Depth; e++) begin
       if (valid_q[e] && (32'(entry_q[e].addr.die) < NumDies)) begin
         die_wait_o[DieIdxW'(entry_q[e].addr.die)] = 1'b1;
+      end
+    end
+  end
+
+  // Keep one entry for programs whose die has a free record
+  always_comb begin
+    spare_o = 1'b0;
+    for (int e = 0; e < Depth; e++) begin
+      for (int o = e + 1; o < Depth; o++) begin
+        spare_o = spare_o || (free[e] && free[o]);
       end
     end
   end
