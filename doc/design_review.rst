@@ -9,7 +9,8 @@ review of the plan added six cases, a third review, of the garbage
 collection, reconstruction and rebuild additions, added ten, a review of
 the scheduling changes five, a review of the erase, write-channel and
 table changes ten, and a review of the held-read order and the
-unprotected-stripe changes nine. Each finding below states the failing case,
+unprotected-stripe changes nine. Faults seen later at the block's ports are
+listed in the same form at the end. Each finding below states the failing case,
 its severity, the fix that the design carries, and the test or run that
 shows it. Where that test is on the known-issues list, the row says so.
 
@@ -761,3 +762,33 @@ retries of a mark. None of the fixes is built.
        listed in its record, or list the loss in the known issues. Not
        built.
      - ``top_held_superblock_slot`` (fails, listed in the known issues)
+
+Faults seen at the ports
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - NAND programs more slowly than the host writes (proof build, programs
+       of 2,000 to 6,000 cycles, random host writes while GC relocates). A
+       program for a die whose two records are in use waits at the head of
+       the scheduler's in-order program input, and the last data page of a
+       stripe and its parity program wait behind it, so the parity program
+       of an idle die is issued thousands of cycles after the stripe's last
+       data unit was taken.
+     - Target miss
+     - Programs and parity programs enter intakes of four and five entries,
+       from which the oldest program of each die with a free record is
+       taken, so a waiting program holds back none of another die. The
+       allocator places a page for a die without a free record only while
+       two program entries are free.
+     - ``sched_*`` (unit, per-die order of the taken programs), the
+       top-level parity latency tests
+

@@ -372,7 +372,13 @@ Same die
   A program, parity programs included, is taken only while a record is free,
   and it waits from then on. A parity program that arrives while two programs
   of its die are pending is taken when one of them completes, and reads
-  dispatched before that do not count against it. Parity programs of one die
+  dispatched before that do not count against it. A program or parity
+  program that waits for a record of its die holds back no program of
+  another die. The scheduler keeps up to four programs and five parity
+  programs (one for each parity slot) waiting for records, and takes them in
+  arrival order on each die. While three of the four program places are in
+  use, a stream places its next page only on a die with a free record, so
+  that page waits in its stream before its units reach the XOR port. Parity programs of one die
   go in the order they were taken. Any other program or erase goes after at
   most ``READ_BURST`` dispatches of reads and parity programs, counted since
   the die's last program or erase that is not parity (or since the first one
@@ -960,7 +966,10 @@ than the datapath takes them, one unit every 256 cycles (about 8.5 GB/s at
 port, so the time from a write's acceptance at the host port to its parity
 program grows with that queue although the figure holds. Writes must also
 stay within the program-pool bound under Performance, because a data page
-that waits for a pool entry waits at the allocator.
+that waits for a pool entry waits at the allocator. Once the XOR port has
+taken a stripe's last data unit, the stripe's parity program waits for no
+die but its own, because neither its last data page nor the parity program
+waits behind the programs of other dies.
 
 Unmapped rewrites
 -----------------

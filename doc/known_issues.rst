@@ -534,14 +534,15 @@ Weaknesses
   the new superblock reuses. This costs up to one program time at each
   superblock change.
 - A host or address read of a page whose program still waits in the
-  scheduler's program input queue is held at the head of its own input
+  scheduler's program intake is held at the head of its own input
   queue until that program takes its record, which can be a program time.
   The reads of other dies behind it wait too. This happens only for a read
   of a page written a moment before, while the die's two records are in
   use (``top_pr_read_queued_program``). Not measured.
-- A program for a die whose two pending-program records are both in use
-  waits at the scheduler's program input, and the programs behind it on that
-  input wait too.
+- While three of the four entries of the scheduler's program intake hold
+  programs that wait for a record, a stream whose next page goes to a die
+  with both records in use waits for that die before the page's units are
+  summed, and the other stream's pages for such dies wait too. Not measured.
 - The allocator keeps two closing superblocks per stream. If both wait on
   rewrites while the stream fills a third superblock, the stream stalls
   until one closes.

@@ -17,6 +17,9 @@ Module                  Job
 ======================= ======================================================
 ``mdn_sched``           Input queues (two entries per port), channel
                         completion queues and wiring
+``mdn_sched_intake``    Program and parity-program intakes, which let a
+                        program pass those of other dies that wait for a
+                        record
 ``mdn_sched_issue``     Chooses the operation of the cycle and checks room
 ``mdn_sched_pick``      Round-robin die choice per channel, channel choice,
                         completing channel choice
@@ -113,6 +116,8 @@ Per-die flags               11 bits    flops (busy, failed, excluded, read
                                        parity waiting bits, the older parity
                                        record, read since the last parity)
 Rewrite queue               8 x 36     flops
+Program intake              4 x 180    flops, with the age order
+Parity-program intake       5 x 180    flops, with the age order
 Parked address reads        4 x 22     flops
 Completion queues           2 x 11     flops, one queue per channel
 =========================== ========== ====================================
@@ -159,11 +164,32 @@ Parked address reads                    4
 Rewrite queue                           8
 ======================================= =====================================
 
-A request that finds its limit reached waits at the head of its input queue,
-and the requests behind it on the same port wait too. In particular, a
-program, parity program or rewrite for a die whose two records are in use
-waits until one of that die's programs completes. Programs for other dies on
-the same port wait behind it.
+A read, erase or ``fail_clear`` that finds its limit reached waits at the
+head of its input queue, and the requests behind it on the same port wait
+too. Programs and parity programs do not wait that way.
+
+Programs and rewrites enter a four-entry intake, and parity programs a
+five-entry intake, one entry for each parity slot. The issue stage is offered
+the oldest entry whose die has a free record and has no older entry of its
+own die, so the programs of one die keep their order, and a program whose die
+has both records in use waits in its entry while programs of other dies pass
+it. The choice is registered, and the issue stage checks the record room
+again, so a program leaves the intake two cycles after it arrives at the
+earliest. Because at most five parity programs are outstanding, the
+parity-program intake never fills, and a parity program waits only for a
+record of its own die.
+
+``prog_room_o`` shows, a cycle late, the dies whose next program the intake
+can take without filling with waiting programs. While two or more entries of
+the program intake are free it shows every die, and otherwise only the dies
+with a free record and no program or parity program in an intake. The
+allocator loads a page into its issue stage only while its die is shown, so
+the last entry is kept for a program that leaves at once, and a page whose
+die has no record to give waits in its stream before its units are summed.
+A page loaded before a data unit of its stripe reaches the XOR port thus
+always finds an entry, and the stripe's parity program waits behind no
+program of another die. A full program intake would hold the program port
+until one of its programs takes a record.
 
 Dispatch rules
 --------------
@@ -213,7 +239,7 @@ Records and forwarding
 ----------------------
 
 Every program (data, parity, pad, summary and rewrite) takes one of its die's
-two records when its descriptor leaves the input queue, and frees it when its
+two records when its descriptor leaves its intake, and frees it when its
 completion is processed, whatever the status. The record holds the block and
 page. Host and address reads compare their page against the die's records in
 the state stage, so a read sees a record from the cycle after the program's
@@ -229,15 +255,15 @@ own state stage.
   completion is processed, and then joins the tail of the die's read queue.
   Address reads ignore the rewrite queue.
 
-The allocator sends a page's map updates as soon as the program input queue
-has taken its descriptor, but the program takes its record only when it
-leaves that queue, which can be a whole program time later while both of
-the die's records are in use. The scheduler keeps the pages of the two
-queued descriptors beside the queue, and a host or address read at the head
-of its input queue whose page matches one of them is not issued until that
-program has left the queue. Its record is then in place, so the read is
-forwarded or parked as above instead of reading the erased page. The reads
-behind it on the same input queue wait too (``top_pr_read_queued_program``).
+The allocator sends a page's map updates as soon as the program intake has
+taken its descriptor, but the program takes its record only when it leaves
+the intake, which can be a whole program time later while both of the die's
+records are in use. An intake entry therefore serves as the page's record
+until then. A host or address read at the head of its input queue whose page
+matches a program in the intake is not issued until that program has left
+it. Its record is then in place, so the read is forwarded or parked as above
+instead of reading the erased page. The reads behind it on the same input
+queue wait too (``top_pr_read_queued_program``).
 
 Failed pages and rewrites
 -------------------------
@@ -415,7 +441,7 @@ arrives every 266.5 cycles and takes three operations, so the pipeline is
 busy about 1 % of the time, and dispatch and completion need no paths of
 their own.
 
-``idle_o`` is high when the input queues, pools, parked and held reads,
+``idle_o`` is high when the input queues, intakes, pools, parked and held reads,
 outputs and channel queues are empty and no die has a command outstanding. Entries held
 for a rewrite do not keep it low.
 
@@ -423,7 +449,7 @@ Reset
 -----
 
 Every control flop is reset. Queued and outstanding work is lost, and the
-RAM contents are ignored until written. The input queues are not ready
+RAM contents are ignored until written. The input queues and intakes are not ready
 during reset or in the first cycle after it.
 
 Verification
@@ -457,8 +483,9 @@ the read pool with failing host reads, sends 48 failing GC and rebuild reads
 with ``recon_ready_i`` low, and checks that 16 reconstruction reads sent after
 them complete while the port stays low.
 The bench watches the pops of the input queues
-inside the unit, because the queue rules apply from the cycle a request
-leaves its input queue. The test manifest lists the runs in the
+and intakes inside the unit, because the queue rules apply from the cycle a
+request leaves them. A popped program or parity program must be the oldest
+one the bench sent for its die. The test manifest lists the runs in the
 default, proof and wide builds, some from a random start state.
 ``sched_parity_stream`` keeps two host reads and one parity program waiting
 on one die and queues a GC data program there 8 times for each
