@@ -789,6 +789,6 @@ Faults seen at the ports
        taken, so a waiting program holds back none of another die. The
        allocator places a page for a die without a free record only while
        two program entries are free.
-     - ``sched_*`` (unit, per-die order of the taken programs), the
-       top-level parity latency tests
+     - ``top_parity_prog_wait`` (top level), ``sched_*`` (unit, per-die
+       order of the taken programs)
 

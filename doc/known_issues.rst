@@ -83,17 +83,6 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
-top_parity_prog_wait            Seeds 1, 2, 3 and 5, proof build, NAND programs of 2,000
-                                to 6,000 cycles: parity programs are issued up to 2,849
-                                cycles after the XOR port takes their stripe's last
-                                unit, less the parity die's busy time, against the
-                                target of 1,200 cycles (interface guide, Performance).
-                                Seed 2, superblock 5 row 3: the last unit is taken at
-                                cycle 188,872 and the parity program to die 1, which is
-                                idle throughout, is issued at 191,721. The scheduler's
-                                program input is in order, so a program for a die with
-                                both pending-program records in use holds the parity
-                                programs of idle dies behind it.
 top_summary_lost_parity         Seeds 1 and 2, proof build: every parity program of
                                 superblock 0 fails, and so does the first program of its
                                 summary page (die 1 page 2). GC picks superblock 0, its
