@@ -94,7 +94,9 @@ streams want a slot, the grant alternates. The stripe keeps that slot until
 its last data page has been placed.
 
 The issue stage holds one page at a time and alternates between the streams
-when both offer one. For a page it sends, in parallel:
+when both offer one. It takes a page only while the scheduler shows the
+page's die in ``die_room_i``, so a page whose die cannot take its program at
+once waits in its stream before its units reach the XOR port. For a page it sends, in parallel:
 
 * the program descriptor (``PK_DATA``, ``PK_PAD`` or ``PK_SUMMARY``),
 * four XOR requests in sector order, numbered per stream,
