@@ -73,17 +73,6 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
-top_parity_prog_wait            Seeds 1, 2, 3 and 5, proof build, NAND programs of 2,000
-                                to 6,000 cycles: parity programs are issued up to 2,849
-                                cycles after the XOR port takes their stripe's last
-                                unit, less the parity die's busy time, against the
-                                target of 1,200 cycles (interface guide, Performance).
-                                Seed 2, superblock 5 row 3: the last unit is taken at
-                                cycle 188,872 and the parity program to die 1, which is
-                                idle throughout, is issued at 191,721. The scheduler's
-                                program input is in order, so a program for a die with
-                                both pending-program records in use holds the parity
-                                programs of idle dies behind it.
 top_reset_clean_traffic         Seeds 1 to 3, wrong data: the clean and the save run while
                                 host writes, trims and GC relocations go on, and the reset
                                 comes up to 3,000 cycles after the save. After the load,
@@ -571,14 +560,15 @@ Weaknesses
   the new superblock reuses. This costs up to one program time at each
   superblock change.
 - A host or address read of a page whose program still waits in the
-  scheduler's program input queue is held at the head of its own input
+  scheduler's program intake is held at the head of its own input
   queue until that program takes its record, which can be a program time.
   The reads of other dies behind it wait too. This happens only for a read
   of a page written a moment before, while the die's two records are in
   use (``top_pr_read_queued_program``). Not measured.
-- A program for a die whose two pending-program records are both in use
-  waits at the scheduler's program input, and the programs behind it on that
-  input wait too.
+- While three of the four entries of the scheduler's program intake hold
+  programs that wait for a record, a stream whose next page goes to a die
+  with both records in use waits for that die before the page's units are
+  summed, and the other stream's pages for such dies wait too. Not measured.
 - The allocator keeps two closing superblocks per stream. If both wait on
   rewrites while the stream fills a third superblock, the stream stalls
   until one closes.
