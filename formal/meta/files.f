@@ -7,6 +7,7 @@ rtl/meta/mdn_meta_pkg.sv
 rtl/meta/mdn_meta_vc_buf.sv
 rtl/meta/mdn_meta_scan.sv
 rtl/meta/mdn_meta_image.sv
+rtl/meta/mdn_meta_sync.sv
 rtl/meta/mdn_meta_table.sv
 formal/lib/mdn_fv_sram.sv
 formal/lib/fakeram7_64x256.sv

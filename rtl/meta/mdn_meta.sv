@@ -76,6 +76,9 @@ module mdn_meta
     // Record writes not yet answered by DRAM
     output logic rec_write_busy_o,
 
+    // Table words not yet written through to the image
+    output logic image_sync_busy_o,
+
     // DRAM port
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -127,6 +130,12 @@ module mdn_meta
   logic         [    AxiAddrW-1:0] table_base_q;
   logic         [    AxiAddrW-1:0] buffer_base_q;
   logic                            vc_pop_valid;
+  logic                            sync_valid;
+  logic         [    WordIdxW-1:0] sync_word_idx;
+  logic         [     SbWordW-1:0] sync_word;
+  logic                            sync_sent;
+  logic                            sync_b_valid;
+  logic                            sync_b_error;
   logic                            vc_pop_ready;
   logic         [      BlockW-1:0] vc_pop_sb;
   logic signed  [      DeltaW-1:0] vc_pop_delta;
@@ -227,7 +236,14 @@ module mdn_meta
       .img_save_ready_i (img_save_ready),
       .img_save_word_o  (img_save_word),
       .img_done_i       (img_done),
-      .img_error_i      (img_error)
+      .img_error_i      (img_error),
+      .sync_valid_o     (sync_valid),
+      .sync_word_idx_o  (sync_word_idx),
+      .sync_word_o      (sync_word),
+      .sync_sent_i      (sync_sent),
+      .sync_b_valid_i   (sync_b_valid),
+      .sync_b_error_i   (sync_b_error),
+      .sync_busy_o      (image_sync_busy_o)
   );
 
   // Register the DRAM and buffer bases. The units' address adds are 40 bits wide and must start
@@ -287,6 +303,12 @@ module mdn_meta
       .img_save_word_i   (img_save_word),
       .img_done_o        (img_done),
       .img_error_o       (img_error),
+      .sync_valid_i      (sync_valid),
+      .sync_word_idx_i   (sync_word_idx),
+      .sync_word_i       (sync_word),
+      .sync_sent_o       (sync_sent),
+      .sync_b_valid_o    (sync_b_valid),
+      .sync_b_error_o    (sync_b_error),
       .sum_ar_valid_i    (sum_ar_valid),
       .sum_ar_ready_o    (sum_ar_ready),
       .sum_ar_i          (sum_ar),

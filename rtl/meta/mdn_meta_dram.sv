@@ -43,6 +43,14 @@ module mdn_meta_dram
     output logic               img_done_o,
     output logic               img_error_o,
 
+    // Table words written through to the image
+    input  logic                sync_valid_i,
+    input  logic [WordIdxW-1:0] sync_word_idx_i,
+    input  logic [ SbWordW-1:0] sync_word_i,
+    output logic                sync_sent_o,
+    output logic                sync_b_valid_o,
+    output logic                sync_b_error_o,
+
     // Staging reads of the summary copy
     input  logic                    sum_ar_valid_i,
     output logic                    sum_ar_ready_o,
@@ -83,6 +91,7 @@ module mdn_meta_dram
   localparam int unsigned RecOutW = 4;
   localparam logic [RecOutW-1:0] RecOutMax = '1;
   localparam logic [AxiLenW-1:0] RecordLen = AxiLenW'(RecordBeats - 1);
+  localparam logic [AxiLenW-1:0] SyncLen = AxiLenW'(1);
   localparam logic [AxiLenW-1:0] ImageLen = AxiLenW'(ImageBurstBeats - 1);
   localparam logic [AxiLenW-1:0] ImageLastLen =
       AxiLenW'(ImageBeats - (ImageBursts - 1) * ImageBurstBeats - 1);
@@ -579,7 +588,7 @@ module mdn_meta_dram
   // Write address and data channels
   // ---------------------------------------------------------------------------
 
-  // Pick the next write: image, retired bit, record, then staged P2L beat
+  // Pick the next write: image, retired bit, record, image word, then staged P2L beat
   always_comb begin
     wsrc_pick = W_NONE;
     if (img_aw_want) begin
@@ -588,6 +597,8 @@ module mdn_meta_dram
       wsrc_pick = W_RET;
     end else if ((rstate_q == R_WR) && rec_req_valid_i && (rec_out_q != RecOutMax)) begin
       wsrc_pick = W_REC;
+    end else if (sync_valid_i) begin
+      wsrc_pick = W_SYNC;
     end else if (p2l_held_q) begin
       wsrc_pick = W_P2L;
     end
@@ -631,6 +642,14 @@ module mdn_meta_dram
                 len: RecordLen
             };
             w_len_q <= RecordLen;
+          end
+          W_SYNC: begin
+            aw_q <= '{
+                id: WidSync,
+                addr: cfg_i.table_base + AxiAddrW'({sync_word_idx_i, 5'd0}),
+                len: SyncLen
+            };
+            w_len_q <= SyncLen;
           end
           default: begin
             aw_q <= '{
@@ -684,6 +703,11 @@ module mdn_meta_dram
           dram_w_o.data = w_beat_q[0] ? img_save_word_i[SbWordW-1-:AxiDataW] :
                                          img_save_word_i[AxiDataW-1:0];
         end
+        W_SYNC: begin
+          dram_w_valid_o = 1'b1;
+          dram_w_o.data = w_beat_q[0] ? sync_word_i[SbWordW-1-:AxiDataW] :
+                                         sync_word_i[AxiDataW-1:0];
+        end
         default: ;
       endcase
     end
@@ -691,6 +715,7 @@ module mdn_meta_dram
 
   assign w_fire = dram_w_valid_o && dram_w_ready_i;
   assign img_save_ready_o = w_fire && (wsrc_q == W_IMG) && w_beat_q[0];
+  assign sync_sent_o = w_fire && w_last && (wsrc_q == W_SYNC);
 
   // ---------------------------------------------------------------------------
   // Write responses and errors
@@ -699,6 +724,8 @@ module mdn_meta_dram
   assign dram_b_ready_o = active_q;
   assign b_fire = dram_b_valid_i && dram_b_ready_o;
   assign b_error = dram_b_i.resp[1];
+  assign sync_b_valid_o = b_fire && (dram_b_i.id == WidSync);
+  assign sync_b_error_o = b_error;
 
   // Log a read error once per burst, on its last beat
   assign r_burst_error = r_error || r_err_seen_q[dram_r_i.id];
@@ -759,6 +786,7 @@ module mdn_meta_dram
   `MDN_COVER(mdn_meta_cover_mark_read_retry, (rstate_q == R_RET_WAIT) && (mark_try_q != '0))
   `MDN_COVER(mdn_meta_cover_mark_write_retry, (rstate_q == R_RET_WR) && (mark_try_q != '0))
   `MDN_COVER(mdn_meta_cover_mark_failed, mark_failed)
+  `MDN_ASSERT(mdn_meta_sync_word_held, (wsrc_q == W_SYNC) && aw_done_q |-> sync_valid_i)
   `MDN_ASSERT(mdn_meta_retire_last,
               (rstate_q == R_RET_DATA) && r_fire && (dram_r_i.id == RidRecord) |-> dram_r_i.last)
 

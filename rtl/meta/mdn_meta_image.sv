@@ -20,6 +20,7 @@ module mdn_meta_image
     output table_state_e                tstate_o,
     output logic         [WordIdxW-1:0] tptr_o,
     input  logic                        pipe_busy_i,
+    output logic                        image_live_o,
 
     // Table RAM reads and loaded words
     output logic               save_rd_o,
@@ -89,6 +90,7 @@ module mdn_meta_image
   logic save_all_read_q;
   logic img_load_start_q;
   logic img_save_start_q;
+  logic image_live_q;
 
   // Save tags and record marks of superblocks left open
   logic [SbPerWord-1:0] save_tags;
@@ -250,6 +252,7 @@ module mdn_meta_image
       save_all_read_q <= 1'b0;
       img_load_start_q <= 1'b0;
       img_save_start_q <= 1'b0;
+      image_live_q <= 1'b0;
     end else begin
       table_done_q <= 1'b0;
       img_load_start_q <= 1'b0;
@@ -275,10 +278,12 @@ module mdn_meta_image
             unique case (cmd_q)
               TBL_INIT: begin
                 table_ready_q <= 1'b0;
+                image_live_q <= 1'b0;
                 tstate_q <= T_INIT;
               end
               TBL_LOAD: begin
                 table_ready_q <= 1'b0;
+                image_live_q <= 1'b0;
                 img_load_start_q <= 1'b1;
                 tstate_q <= T_LOAD;
               end
@@ -311,6 +316,7 @@ module mdn_meta_image
             tstate_q <= T_MARK;
           end else if (img_done_i) begin
             table_ready_q <= !img_error_i;
+            image_live_q <= !img_error_i;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end
@@ -321,6 +327,7 @@ module mdn_meta_image
           end
           if (mark_done) begin
             table_ready_q <= !img_error_i;
+            image_live_q <= !img_error_i;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end
@@ -331,6 +338,7 @@ module mdn_meta_image
             save_all_read_q <= tptr_last;
           end
           if (img_done_i) begin
+            image_live_q <= 1'b1;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end
@@ -354,6 +362,7 @@ module mdn_meta_image
 
   assign tstate_o = tstate_q;
   assign tptr_o = tptr_q;
+  assign image_live_o = image_live_q;
   assign save_rd_o = save_rd;
   assign mark_rd_o = mark_rd;
   assign load_word_o = load_word;

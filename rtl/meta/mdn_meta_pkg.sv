@@ -61,6 +61,7 @@ package mdn_meta_pkg;
   localparam logic [AxiUidW-1:0] WidP2lGc = 4'd1;
   localparam logic [AxiUidW-1:0] WidRecord = 4'd2;
   localparam logic [AxiUidW-1:0] WidImage = 4'd3;
+  localparam logic [AxiUidW-1:0] WidSync = 4'd4;
 
   // Write id on the buffer port
   localparam logic [AxiUidW-1:0] WidSummary = 4'd0;
@@ -93,6 +94,14 @@ package mdn_meta_pkg;
     logic [DieW-1:0]   die;
     logic              left_open;
   } meta_retire_t;
+
+  // Table word written through to the image, and the claim port whose response waits for it
+  typedef struct packed {
+    logic [WordIdxW-1:0] word_idx;
+    logic [SbWordW-1:0]  word;
+    logic                hold;
+    logic                port;
+  } meta_sync_t;
 
   // Free candidate while it moves through the minimum tree
   typedef struct packed {
@@ -138,7 +147,8 @@ package mdn_meta_pkg;
     W_P2L  = 3'd1,
     W_REC  = 3'd2,
     W_RET  = 3'd3,
-    W_IMG  = 3'd4
+    W_IMG  = 3'd4,
+    W_SYNC = 3'd5
   } wr_src_e;
 
   // Table image transfer

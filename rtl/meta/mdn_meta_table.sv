@@ -66,7 +66,16 @@ module mdn_meta_table
     input  logic               img_save_ready_i,
     output logic [SbWordW-1:0] img_save_word_o,
     input  logic               img_done_i,
-    input  logic               img_error_i
+    input  logic               img_error_i,
+
+    // Image write-through
+    output logic                sync_valid_o,
+    output logic [WordIdxW-1:0] sync_word_idx_o,
+    output logic [ SbWordW-1:0] sync_word_o,
+    input  logic                sync_sent_i,
+    input  logic                sync_b_valid_i,
+    input  logic                sync_b_error_i,
+    output logic                sync_busy_o
 );
 
   localparam int unsigned NumSources = 6;
@@ -130,6 +139,16 @@ module mdn_meta_table
   logic [SbWordW-1:0] p2_new_word;
   logic p2_leaves_free;
   logic p2_enters_free;
+
+  // Image write-through
+  logic image_live;
+  logic sync_room;
+  logic sync_busy;
+  logic sync_push;
+  meta_sync_t sync_push_data;
+  logic [1:0] sync_release;
+  logic [SbPerWord-1:0] sync_tags;
+  logic claim_hold_q[2];
 
   // Claim responses
   logic claim_rsp_valid_q[2];
@@ -243,7 +262,7 @@ module mdn_meta_table
         claim_busy_q[port] <= 1'b0;
       end else if (claim_valid_i[port] && claim_ready_o[port]) begin
         claim_busy_q[port] <= 1'b1;
-      end else if (claim_rsp_valid_q[port] && claim_rsp_ready_i[port]) begin
+      end else if (claim_rsp_valid_o[port] && claim_rsp_ready_i[port]) begin
         claim_busy_q[port] <= 1'b0;
       end
     end
@@ -321,7 +340,7 @@ module mdn_meta_table
   // Share the port: writes first, then operations and scan in turn. The scan always takes the
   // cycle after an operation read, so two reads of one word never overlap a read-modify-write.
   assign ops_enabled = table_ready && (tstate == T_IDLE);
-  assign op_can = l_valid_q && ops_enabled && !p2_valid_q;
+  assign op_can = l_valid_q && ops_enabled && !p2_valid_q && sync_room;
   assign scan_can = table_ready && (tstate == T_IDLE) && !p2_valid_q;
   assign l_issue = op_can && (!scan_can || !scan_turn_q);
   assign scan_issue = scan_can && !l_issue;
@@ -432,6 +451,60 @@ module mdn_meta_table
   assign p2_leaves_free = p2_valid_q && (p2_old.state == SB_FREE) && (p2_new.state != SB_FREE);
   assign p2_enters_free = p2_valid_q && (p2_old.state != SB_FREE) && (p2_new.state == SB_FREE);
 
+  // Write a word through to the image once a save or load has made one. A state or flag change
+  // goes through, and so does a victim's count reaching zero, because GC erases the victim only
+  // once that count is in DRAM, so a reset after its erase cannot load it closed with a stale
+  // count. An open answers its claim only once the word is in DRAM, because the open's pages
+  // can be named in the L2P table in DRAM as soon as they report.
+  always_comb begin
+    sync_push = 1'b0;
+    if (p2_valid_q && image_live) begin
+      unique case (p2_op_q.kind)
+        OP_CLAIM: sync_push = p2_granted && (p2_op_q.from_state != p2_op_q.to_state);
+        OP_FLAG: sync_push = (p2_new != p2_old);
+        OP_ERASE_OK: sync_push = 1'b1;
+        OP_VC: begin
+          sync_push = (p2_old.state == SB_RELOCATING) && (p2_new.valid_count == '0) &&
+                      (p2_old.valid_count != '0);
+        end
+        default: sync_push = 1'b0;
+      endcase
+    end
+  end
+
+  // Tag the open entries of the word as a save does
+  always_comb begin
+    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
+      sync_tags[slot] = (p2_new_entries[slot].state == SB_OPEN) && !p2_new_entries[slot].left_open;
+    end
+  end
+
+  assign sync_push_data = '{
+          word_idx: p2_word_q,
+          word: {PadBitsW'(sync_tags), p2_new_entries},
+          hold: (p2_op_q.kind == OP_CLAIM) && (p2_op_q.from_state == SB_FREE) &&
+                (p2_op_q.to_state == SB_OPEN),
+          port: p2_op_q.port
+      };
+
+  mdn_meta_sync u_sync (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (sync_push),
+      .push_ready_o   (sync_room),
+      .push_i         (sync_push_data),
+      .sync_valid_o   (sync_valid_o),
+      .sync_word_idx_o(sync_word_idx_o),
+      .sync_word_o    (sync_word_o),
+      .sync_sent_i    (sync_sent_i),
+      .sync_b_valid_i (sync_b_valid_i),
+      .sync_b_error_i (sync_b_error_i),
+      .release_o      (sync_release),
+      .busy_o         (sync_busy)
+  );
+
+  assign sync_busy_o = sync_busy;
+
   // Answer claims
   for (genvar port = 0; port < 2; port++) begin : gen_claim_rsp
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,14 +514,25 @@ module mdn_meta_table
       end else if (p2_valid_q && (p2_op_q.kind == OP_CLAIM) && (p2_op_q.port == 1'(port))) begin
         claim_rsp_valid_q[port] <= 1'b1;
         claim_rsp_q[port] <= '{sb: p2_op_q.sb, granted: p2_granted};
-      end else if (claim_rsp_ready_i[port]) begin
+      end else if (claim_rsp_ready_i[port] && !claim_hold_q[port]) begin
         claim_rsp_valid_q[port] <= 1'b0;
       end
     end
 
-    assign claim_rsp_valid_o[port] = claim_rsp_valid_q[port];
+    // Hold the response of an open until its word is in the image
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        claim_hold_q[port] <= 1'b0;
+      end else if (sync_push && sync_push_data.hold && (p2_op_q.port == 1'(port))) begin
+        claim_hold_q[port] <= 1'b1;
+      end else if (sync_release[port]) begin
+        claim_hold_q[port] <= 1'b0;
+      end
+    end
+
+    assign claim_rsp_valid_o[port] = claim_rsp_valid_q[port] && !claim_hold_q[port];
     assign claim_rsp_o[port] = claim_rsp_q[port];
-    assign rsp_valid_vec[port] = claim_rsp_valid_q[port];
+    assign rsp_valid_vec[port] = claim_rsp_valid_o[port];
     assign rsp_ready_vec[port] = claim_rsp_ready_i[port];
     assign rsp_vec[port] = claim_rsp_q[port];
   end
@@ -607,7 +691,7 @@ module mdn_meta_table
 
   // Run table commands once the scan pipeline is empty, so no old pass publishes afterwards
   assign scan_busy = sp1_valid_q || scan_tree_busy;
-  assign pipe_busy = p1_valid_q || p2_valid_q || scan_busy;
+  assign pipe_busy = p1_valid_q || p2_valid_q || scan_busy || sync_busy;
 
   // Table commands, image transfer, record marks and free count
   mdn_meta_image u_image (
@@ -621,6 +705,7 @@ module mdn_meta_table
       .tstate_o           (tstate),
       .tptr_o             (tptr),
       .pipe_busy_i        (pipe_busy),
+      .image_live_o       (image_live),
       .save_rd_o          (save_rd),
       .mark_rd_o          (mark_rd),
       .load_word_o        (load_word),
@@ -672,6 +757,10 @@ module mdn_meta_table
               table_busy_o && (tstate != T_DRAIN) |-> !p1_valid_q && !p2_valid_q)
   `MDN_ASSERT_KNOWN(mdn_meta_free_known, {free_cand_valid_o, free_count_o, table_busy_o})
   `MDN_COVER(mdn_meta_cover_claim_refused, p2_valid_q && (p2_op_q.kind == OP_CLAIM) && !p2_granted)
+  `MDN_ASSERT(mdn_meta_sync_room, sync_push |-> sync_room)
+  for (genvar port = 0; port < 2; port++) begin : gen_hold_assert
+    `MDN_ASSERT(mdn_meta_claim_hold_valid, claim_hold_q[port] |-> claim_rsp_valid_q[port])
+  end
   `MDN_ASSERT(mdn_meta_mark_in_pass, mark_push |-> (tstate == T_MARK) && !erase_fail_accept)
   `MDN_ASSERT(mdn_meta_mark_range,
               mark_push |-> {1'b0, retire_push_data.sb} < (BlockW + 1)'(NumBlocks))

@@ -99,6 +99,7 @@ module tb;
   logic                       table_ready;
   logic                       table_done;
   logic                       rec_write_busy;
+  logic                       image_sync_busy;
   logic                       dram_ar_valid;
   logic                       dram_ar_ready;
   axi_req_t                   dram_ar;
@@ -183,6 +184,7 @@ module tb;
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
+      .image_sync_busy_o (image_sync_busy),
       .dram_ar_valid_o   (dram_ar_valid),
       .dram_ar_ready_i   (dram_ar_ready),
       .dram_ar_o         (dram_ar),
@@ -672,9 +674,10 @@ module tb;
       rsp_seen[0] = 1'b0;
       rsp_seen[1] = 1'b0;
     end else begin
-      // Claims are checked when their answer first shows, which is the order of application
+      // Claims are checked when they are applied, which is when their answer is registered. The
+      // answer of an open shows at the port only once its word is written through to the image.
       for (int port = 0; port < 2; port++) begin
-        if (claim_rsp_valid[port] && !rsp_seen[port]) begin
+        if (dut.u_table.claim_rsp_valid_q[port] && !rsp_seen[port]) begin
           sb_claim_t req;
           bit expect_grant;
           rsp_seen[port] = 1'b1;
@@ -1047,6 +1050,45 @@ module tb;
       end
     end
     $display("[%0d] %s: %0d entries tagged", cycle, what, tag_count);
+  endtask
+
+  // Once a save or a load has made an image, every change of an entry other than its valid
+  // count is written through to it, and the open entries are tagged as a save tags them
+  task automatic check_live_image(input string what);
+    longint unsigned start;
+    int mismatches;
+    start = cycle;
+    while (image_sync_busy) begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        fail($sformatf("%s: image writes did not drain", what));
+        return;
+      end
+    end
+    mismatches = 0;
+    for (int word = 0; word < int'(SbWords); word++) begin
+      logic [SbWordW-1:0] image;
+      image[127:0]   = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32);
+      image[255:128] = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32 + 16);
+      for (int slot = 0; slot < SbPerWord; slot++) begin
+        int sb;
+        sb_entry_t entry;
+        sb_entry_t expect_entry;
+        sb = word * SbPerWord + slot;
+        if (sb >= NumBlocks) continue;
+        entry = sb_entry_t'(image[slot*EntryBits+:EntryBits]);
+        expect_entry = ref_tab[sb];
+        expect_entry.valid_count = entry.valid_count;
+        if ((entry != expect_entry) || (image[SbPerWord*EntryBits+slot] !=
+            ((ref_tab[sb].state == SB_OPEN) && !ref_tab[sb].left_open))) begin
+          if (mismatches < 4) begin
+            fail($sformatf("%s: image holds sb %0d as %p with tag %0d, table %p", what, sb, entry,
+                           image[SbPerWord*EntryBits+slot], ref_tab[sb]));
+          end
+          mismatches++;
+        end
+      end
+    end
   endtask
 
   task automatic check_all(input string what);
@@ -1807,6 +1849,7 @@ module tb;
       in_rate = 30 + $urandom_range(70);
       random_phase($sformatf("phase %0d", phase), ops);
       check_all($sformatf("phase %0d", phase));
+      check_live_image($sformatf("image after phase %0d", phase));
       copy_race($sformatf("copy race %0d", phase));
       $display(
           "[%0d] phase %0d checked: %0d claims granted, %0d refused, %0d copies, %0d queries, %0d records",
