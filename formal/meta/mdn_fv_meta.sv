@@ -207,7 +207,7 @@ module mdn_fv_meta
   logic sync_valid;
   logic [WordIdxW-1:0] sync_word_idx;
   logic [SbWordW-1:0] sync_word;
-  logic sync_busy;
+  logic count_start;
   logic erased_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,13 +275,14 @@ module mdn_fv_meta
       .img_save_word_o  (img_save_word),
       .img_done_i       (1'b0),
       .img_error_i      (1'b0),
+      .count_start_o    (count_start),
+      .count_idle_i     (1'b1),
       .sync_valid_o     (sync_valid),
       .sync_word_idx_o  (sync_word_idx),
       .sync_word_o      (sync_word),
       .sync_sent_i      (1'b0),
       .sync_b_valid_i   (1'b0),
-      .sync_b_error_i   (1'b0),
-      .sync_busy_o      (sync_busy)
+      .sync_b_error_i   (1'b0)
   );
 
   // ---------------------------------------------------------------------------

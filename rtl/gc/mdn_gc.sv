@@ -98,9 +98,6 @@ module mdn_gc
     input  logic clean_pass_start_i,
     input  logic clean_pass_end_i,
 
-    // Table words not yet written through to the image
-    input logic image_sync_busy_i,
-
     // DRAM read port and record writes of the metadata unit
     input  logic     rec_write_busy_i,
     output logic     dram_ar_valid_o,
@@ -526,7 +523,6 @@ module mdn_gc
       .clean_pass_req_o,
       .clean_pass_start_i,
       .clean_pass_end_i,
-      .image_sync_busy_i,
       .erase_valid_o,
       .erase_ready_i,
       .erase_o,

@@ -29,7 +29,6 @@ module mdn_gc_erase
     output logic clean_pass_req_o,
     input  logic clean_pass_start_i,
     input  logic clean_pass_end_i,
-    input  logic image_sync_busy_i,
 
     // Erases and their results
     output logic       erase_valid_o,
@@ -344,10 +343,7 @@ module mdn_gc_erase
             state_q[slot] <= ES_CLEAN;
           end
         end
-        // Wait also until the zero count is in the table image, so that a reset after the erase
-        // never loads the victim with the count it had before its relocation
-        if ((state_q[slot] == ES_CLEAN) && !pass_ask_q[slot] && !pass_wait_q[slot] &&
-            !image_sync_busy_i) begin
+        if ((state_q[slot] == ES_CLEAN) && !pass_ask_q[slot] && !pass_wait_q[slot]) begin
           state_q[slot] <= ES_ERASE;
         end
       end

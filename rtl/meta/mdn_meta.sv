@@ -76,9 +76,6 @@ module mdn_meta
     // Record writes not yet answered by DRAM
     output logic rec_write_busy_o,
 
-    // Table words not yet written through to the image
-    output logic image_sync_busy_o,
-
     // DRAM port
     output logic     dram_ar_valid_o,
     input  logic     dram_ar_ready_i,
@@ -131,6 +128,13 @@ module mdn_meta
   logic         [    AxiAddrW-1:0] buffer_base_q;
   logic                            vc_pop_valid;
   logic                            sync_valid;
+  logic                            count_start;
+  logic                            count_busy;
+  logic                            count_vc_valid;
+  vc_change_t                      count_vc;
+  logic                            buf_vc_valid;
+  logic                            buf_vc_ready;
+  vc_change_t                      buf_vc;
   logic         [    WordIdxW-1:0] sync_word_idx;
   logic         [     SbWordW-1:0] sync_word;
   logic                            sync_sent;
@@ -173,8 +177,13 @@ module mdn_meta
   err_entry_t                      err_push_entry;
   logic         [NumErrEvents-1:0] event_pick;
   logic         [  DropCountW-1:0] drop_count_q;
-  logic         [             3:0] unused_vc_used;
+  logic         [             3:0] vc_used;
   logic         [             2:0] unused_err_count;
+
+  // Take the increments of a load's count ahead of the map cache, which is idle then
+  assign buf_vc_valid = count_busy ? count_vc_valid : vc_valid_i;
+  assign buf_vc = count_busy ? count_vc : vc_i;
+  assign vc_ready_o = buf_vc_ready && !count_busy;
 
   // Combine valid-count changes
   mdn_meta_vc_buf #(
@@ -182,14 +191,14 @@ module mdn_meta
   ) u_vc_buf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .vc_valid_i (vc_valid_i),
-      .vc_ready_o (vc_ready_o),
-      .vc_i       (vc_i),
+      .vc_valid_i (buf_vc_valid),
+      .vc_ready_o (buf_vc_ready),
+      .vc_i       (buf_vc),
       .pop_valid_o(vc_pop_valid),
       .pop_ready_i(vc_pop_ready),
       .pop_sb_o   (vc_pop_sb),
       .pop_delta_o(vc_pop_delta),
-      .used_o     (unused_vc_used)
+      .used_o     (vc_used)
   );
 
   // Superblock table
@@ -237,13 +246,14 @@ module mdn_meta
       .img_save_word_o  (img_save_word),
       .img_done_i       (img_done),
       .img_error_i      (img_error),
+      .count_start_o    (count_start),
+      .count_idle_i     (!count_busy && (vc_used == '0)),
       .sync_valid_o     (sync_valid),
       .sync_word_idx_o  (sync_word_idx),
       .sync_word_o      (sync_word),
       .sync_sent_i      (sync_sent),
       .sync_b_valid_i   (sync_b_valid),
-      .sync_b_error_i   (sync_b_error),
-      .sync_busy_o      (image_sync_busy_o)
+      .sync_b_error_i   (sync_b_error)
   );
 
   // Register the DRAM and buffer bases. The units' address adds are 40 bits wide and must start
@@ -303,6 +313,11 @@ module mdn_meta
       .img_save_word_i   (img_save_word),
       .img_done_o        (img_done),
       .img_error_o       (img_error),
+      .count_start_i     (count_start),
+      .count_busy_o      (count_busy),
+      .count_vc_valid_o  (count_vc_valid),
+      .count_vc_ready_i  (buf_vc_ready),
+      .count_vc_o        (count_vc),
       .sync_valid_i      (sync_valid),
       .sync_word_idx_i   (sync_word_idx),
       .sync_word_i       (sync_word),

@@ -43,6 +43,13 @@ module mdn_meta_dram
     output logic               img_done_o,
     output logic               img_error_o,
 
+    // Valid counts of a load, from the L2P table
+    input  logic       count_start_i,
+    output logic       count_busy_o,
+    output logic       count_vc_valid_o,
+    input  logic       count_vc_ready_i,
+    output vc_change_t count_vc_o,
+
     // Table words written through to the image
     input  logic                sync_valid_i,
     input  logic [WordIdxW-1:0] sync_word_idx_i,
@@ -150,6 +157,13 @@ module mdn_meta_dram
   logic img_error_q;
   logic img_ar_want;
   logic img_aw_want;
+
+  // Count of a load
+  logic count_busy;
+  logic count_ar_want;
+  axi_req_t count_ar;
+  logic ar_count;
+  logic count_r_valid;
 
   // Address channels
   logic ar_valid_q;
@@ -471,7 +485,9 @@ module mdn_meta_dram
         if (ar_img || (dram_aw_valid_o && dram_aw_ready_i && (aw_q.id == WidImage))) begin
           img_burst_q <= img_burst_q + 1'b1;
         end
-        if (r_fire && (dram_r_i.id == RidImage)) begin
+        if (count_r_valid) begin
+          img_error_q <= img_error_q || r_error;
+        end else if (r_fire && (dram_r_i.id == RidImage)) begin
           img_beat_q  <= img_beat_q + 1'b1;
           img_error_q <= img_error_q || r_error;
           if (!img_beat_q[0]) begin
@@ -501,6 +517,28 @@ module mdn_meta_dram
     end
   end
 
+  // Read the L2P table after the image of a load, so the counts agree with the map after a reset
+  assign count_r_valid = r_fire && (dram_r_i.id == RidImage) && count_busy;
+
+  mdn_meta_count u_count (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .l2p_base_i(cfg_i.l2p_base),
+      .capacity_i(cfg_i.capacity),
+      .start_i   (count_start_i),
+      .busy_o    (count_busy),
+      .ar_want_o (count_ar_want),
+      .ar_o      (count_ar),
+      .ar_taken_i(ar_count),
+      .r_valid_i (count_r_valid),
+      .r_i       (dram_r_i),
+      .vc_valid_o(count_vc_valid_o),
+      .vc_ready_i(count_vc_ready_i),
+      .vc_o      (count_vc_o)
+  );
+
+  assign count_busy_o = count_busy;
+
   assign img_load_valid_o = img_load_valid_q;
   assign img_load_word_o = img_load_word_q;
   assign img_done_o = img_done_q;
@@ -513,15 +551,18 @@ module mdn_meta_dram
   // Serve the image first, then records, queries and the summary copy
   assign ar_free = !ar_valid_q || dram_ar_ready_i;
   assign ar_img = active_q && ar_free && img_ar_want;
-  assign ar_rec = active_q && ar_free && !img_ar_want && rec_ar_want;
-  assign ar_query = active_q && ar_free && !img_ar_want && !rec_ar_want && query_ar_want;
-  assign ar_sum = active_q && ar_free && !img_ar_want && !rec_ar_want && !query_ar_want &&
-                  sum_ar_valid_i;
+  assign ar_count = active_q && ar_free && !img_ar_want && count_ar_want;
+  assign ar_rec = active_q && ar_free && !img_ar_want && !count_ar_want && rec_ar_want;
+  assign ar_query = active_q && ar_free && !img_ar_want && !count_ar_want && !rec_ar_want &&
+                    query_ar_want;
+  assign ar_sum = active_q && ar_free && !img_ar_want && !count_ar_want && !rec_ar_want &&
+                  !query_ar_want && sum_ar_valid_i;
   assign sum_ar_ready_o = ar_sum;
 
   // Pick the next request without the ready, which then only loads the register, to keep the
   // port's ready off the address sums
-  assign ar_want = active_q && (img_ar_want || rec_ar_want || query_ar_want || sum_ar_valid_i);
+  assign ar_want = active_q && (img_ar_want || count_ar_want || rec_ar_want || query_ar_want ||
+                                sum_ar_valid_i);
 
   always_comb begin
     if (img_ar_want) begin
@@ -530,6 +571,8 @@ module mdn_meta_dram
           addr: cfg_i.table_base + AxiAddrW'({img_burst_q, 7'd0}),
           len: (img_burst_q == ImageBurstCount - 1'b1) ? ImageLastLen : ImageLen
       };
+    end else if (count_ar_want) begin
+      ar_next = count_ar;
     end else if (rec_ar_want && (rstate_q == R_RET_WAIT)) begin
       ar_next = '{
           id: RidRecord,
@@ -770,7 +813,7 @@ module mdn_meta_dram
               rec_req_valid_i |-> {1'b0, rec_req_i.sb} < (BlockW + 1)'(NumBlocks))
   `MDN_ASSERT(
       mdn_meta_r_expected,
-      r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && (img_mode_q == I_LOAD)))
+      r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && ((img_mode_q == I_LOAD) || count_busy)))
   `MDN_ASSERT(mdn_meta_save_after_records, img_save_end |-> rec_out_q == '0)
   `MDN_ASSERT(mdn_meta_image_b_expected,
               b_fire && (dram_b_i.id == WidImage) |-> (img_mode_q == I_SAVE) &&

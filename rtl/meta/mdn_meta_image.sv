@@ -21,6 +21,8 @@ module mdn_meta_image
     output logic         [WordIdxW-1:0] tptr_o,
     input  logic                        pipe_busy_i,
     output logic                        image_live_o,
+    output logic                        count_start_o,
+    input  logic                        count_end_i,
 
     // Table RAM reads and loaded words
     output logic               save_rd_o,
@@ -91,6 +93,7 @@ module mdn_meta_image
   logic img_load_start_q;
   logic img_save_start_q;
   logic image_live_q;
+  logic count_start_q;
 
   // Save tags and record marks of superblocks left open
   logic [SbPerWord-1:0] save_tags;
@@ -127,12 +130,15 @@ module mdn_meta_image
 
   // Settle the entries of a loaded word that a reset left in mid-operation. A relocation lost at
   // the reset starts again from closed. An open superblock has no stream after the reset and no
-  // summary row, so it is kept open and marked left open.
+  // summary row, so it is kept open and marked left open. Every count starts at zero and is
+  // counted again from the L2P table, because the image's counts include map updates that the
+  // reset took from the L2P table in DRAM.
   always_comb begin
     load_word = img_load_word_i;
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
       sb_entry_t entry;
       entry = sb_entry_t'(img_load_word_i[slot*SbEntryW+:SbEntryW]);
+      entry.valid_count = '0;
       if (entry.state == SB_RELOCATING) begin
         entry.state = SB_CLOSED;
       end
@@ -253,8 +259,10 @@ module mdn_meta_image
       img_load_start_q <= 1'b0;
       img_save_start_q <= 1'b0;
       image_live_q <= 1'b0;
+      count_start_q <= 1'b0;
     end else begin
       table_done_q <= 1'b0;
+      count_start_q <= 1'b0;
       img_load_start_q <= 1'b0;
       img_save_start_q <= 1'b0;
       save_pending_q <= save_rd;
@@ -311,10 +319,19 @@ module mdn_meta_image
             tptr_q <= tptr_q + 1'b1;
             load_free_q <= load_free_q + FreeCountW'(load_word_free);
           end
-          if (img_done_i && !img_error_i && load_open_q) begin
+          if (img_done_i && !img_error_i) begin
+            count_start_q <= 1'b1;
+            tstate_q <= T_COUNT;
+          end else if (img_done_i) begin
+            table_done_q <= 1'b1;
+            tstate_q <= T_IDLE;
+          end
+        end
+        T_COUNT: begin
+          if (count_end_i && !count_start_q && !img_error_i && load_open_q) begin
             tptr_q   <= '0;
             tstate_q <= T_MARK;
-          end else if (img_done_i) begin
+          end else if (count_end_i && !count_start_q) begin
             table_ready_q <= !img_error_i;
             image_live_q <= !img_error_i;
             table_done_q <= 1'b1;
@@ -363,6 +380,7 @@ module mdn_meta_image
   assign tstate_o = tstate_q;
   assign tptr_o = tptr_q;
   assign image_live_o = image_live_q;
+  assign count_start_o = count_start_q;
   assign save_rd_o = save_rd;
   assign mark_rd_o = mark_rd;
   assign load_word_o = load_word;

@@ -117,7 +117,8 @@ package mdn_meta_pkg;
     T_INIT  = 3'd2,
     T_LOAD  = 3'd3,
     T_SAVE  = 3'd4,
-    T_MARK  = 3'd5
+    T_MARK  = 3'd5,
+    T_COUNT = 3'd6
   } table_state_e;
 
   // P2L query sequence

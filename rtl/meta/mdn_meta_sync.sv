@@ -10,9 +10,9 @@ module mdn_meta_sync
     input logic rst_ni,
 
     // Words of the table whose entries changed state
-    input  logic                push_valid_i,
-    output logic                push_ready_o,
-    input  meta_sync_t          push_i,
+    input  logic       push_valid_i,
+    output logic       push_ready_o,
+    input  meta_sync_t push_i,
 
     // Write of the oldest word to the image in DRAM
     output logic                sync_valid_o,

@@ -68,14 +68,17 @@ module mdn_meta_table
     input  logic               img_done_i,
     input  logic               img_error_i,
 
+    // Valid counts of a load from the L2P table
+    output logic count_start_o,
+    input  logic count_idle_i,
+
     // Image write-through
     output logic                sync_valid_o,
     output logic [WordIdxW-1:0] sync_word_idx_o,
     output logic [ SbWordW-1:0] sync_word_o,
     input  logic                sync_sent_i,
     input  logic                sync_b_valid_i,
-    input  logic                sync_b_error_i,
-    output logic                sync_busy_o
+    input  logic                sync_b_error_i
 );
 
   localparam int unsigned NumSources = 6;
@@ -145,6 +148,7 @@ module mdn_meta_table
   logic sync_room;
   logic sync_busy;
   logic sync_push;
+  logic sync_open;
   meta_sync_t sync_push_data;
   logic [1:0] sync_release;
   logic [SbPerWord-1:0] sync_tags;
@@ -339,8 +343,8 @@ module mdn_meta_table
 
   // Share the port: writes first, then operations and scan in turn. The scan always takes the
   // cycle after an operation read, so two reads of one word never overlap a read-modify-write.
-  assign ops_enabled = table_ready && (tstate == T_IDLE);
-  assign op_can = l_valid_q && ops_enabled && !p2_valid_q && sync_room;
+  assign ops_enabled = (table_ready && (tstate == T_IDLE)) || (tstate == T_COUNT);
+  assign op_can = l_valid_q && ops_enabled && !p1_valid_q && !p2_valid_q && sync_room;
   assign scan_can = table_ready && (tstate == T_IDLE) && !p2_valid_q;
   assign l_issue = op_can && (!scan_can || !scan_turn_q);
   assign scan_issue = scan_can && !l_issue;
@@ -451,10 +455,8 @@ module mdn_meta_table
   assign p2_leaves_free = p2_valid_q && (p2_old.state == SB_FREE) && (p2_new.state != SB_FREE);
   assign p2_enters_free = p2_valid_q && (p2_old.state != SB_FREE) && (p2_new.state == SB_FREE);
 
-  // Write a word through to the image once a save or load has made one. A state or flag change
-  // goes through, and so does a victim's count reaching zero, because GC erases the victim only
-  // once that count is in DRAM, so a reset after its erase cannot load it closed with a stale
-  // count. An open answers its claim only once the word is in DRAM, because the open's pages
+  // Write a word through to the image once a save or load has made one, for every state or flag
+  // change. An open answers its claim only once the word is in DRAM, because the open's pages
   // can be named in the L2P table in DRAM as soon as they report.
   always_comb begin
     sync_push = 1'b0;
@@ -463,10 +465,6 @@ module mdn_meta_table
         OP_CLAIM: sync_push = p2_granted && (p2_op_q.from_state != p2_op_q.to_state);
         OP_FLAG: sync_push = (p2_new != p2_old);
         OP_ERASE_OK: sync_push = 1'b1;
-        OP_VC: begin
-          sync_push = (p2_old.state == SB_RELOCATING) && (p2_new.valid_count == '0) &&
-                      (p2_old.valid_count != '0);
-        end
         default: sync_push = 1'b0;
       endcase
     end
@@ -479,11 +477,12 @@ module mdn_meta_table
     end
   end
 
+  assign sync_open = (p2_op_q.kind == OP_CLAIM) && (p2_op_q.from_state == SB_FREE) &&
+                     (p2_op_q.to_state == SB_OPEN);
   assign sync_push_data = '{
           word_idx: p2_word_q,
           word: {PadBitsW'(sync_tags), p2_new_entries},
-          hold: (p2_op_q.kind == OP_CLAIM) && (p2_op_q.from_state == SB_FREE) &&
-                (p2_op_q.to_state == SB_OPEN),
+          hold: sync_open,
           port: p2_op_q.port
       };
 
@@ -502,8 +501,6 @@ module mdn_meta_table
       .release_o      (sync_release),
       .busy_o         (sync_busy)
   );
-
-  assign sync_busy_o = sync_busy;
 
   // Answer claims
   for (genvar port = 0; port < 2; port++) begin : gen_claim_rsp
@@ -706,6 +703,8 @@ module mdn_meta_table
       .tptr_o             (tptr),
       .pipe_busy_i        (pipe_busy),
       .image_live_o       (image_live),
+      .count_start_o      (count_start_o),
+      .count_end_i        (count_idle_i && !a_valid_q && !l_valid_q && !p1_valid_q && !p2_valid_q),
       .save_rd_o          (save_rd),
       .mark_rd_o          (mark_rd),
       .load_word_o        (load_word),
@@ -753,8 +752,9 @@ module mdn_meta_table
   `MDN_ASSERT(
       mdn_meta_locate_exact,
       l_valid_q |-> (l_word_first <= {1'b0, l_op_q.sb}) && ({1'b0, l_op_q.sb} < l_word_first + (BlockW + 1)'(SbPerWord)))
-  `MDN_ASSERT(mdn_meta_ops_idle_when_busy,
-              table_busy_o && (tstate != T_DRAIN) |-> !p1_valid_q && !p2_valid_q)
+  `MDN_ASSERT(
+      mdn_meta_ops_idle_when_busy,
+      table_busy_o && (tstate != T_DRAIN) && (tstate != T_COUNT) |-> !p1_valid_q && !p2_valid_q)
   `MDN_ASSERT_KNOWN(mdn_meta_free_known, {free_cand_valid_o, free_count_o, table_busy_o})
   `MDN_COVER(mdn_meta_cover_claim_refused, p2_valid_q && (p2_op_q.kind == OP_CLAIM) && !p2_granted)
   `MDN_ASSERT(mdn_meta_sync_room, sync_push |-> sync_room)

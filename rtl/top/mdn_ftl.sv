@@ -356,7 +356,6 @@ module mdn_ftl
   slot_stripe_t                             slot_stripe_unpacked[NumSlots];
   logic                                     recon_idle;
   logic                                     rec_write_busy;
-  logic                                     image_sync_busy;
   logic                                     evt_recon;
   logic                                     close_req_valid;
   logic                                     close_req_ready;
@@ -896,7 +895,6 @@ module mdn_ftl
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
-      .image_sync_busy_o (image_sync_busy),
       .dram_ar_valid_o   (dram_ar_valid[DRAM_PORT_META]),
       .dram_ar_ready_i   (dram_ar_ready[DRAM_PORT_META]),
       .dram_ar_o         (dram_ar[DRAM_PORT_META]),
@@ -1132,7 +1130,6 @@ module mdn_ftl
       .clean_pass_req_o (clean_pass_req),
       .clean_pass_start_i(clean_pass_start),
       .clean_pass_end_i (clean_pass_end),
-      .image_sync_busy_i(image_sync_busy),
       .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid[DRAM_PORT_GC]),
       .dram_ar_ready_i  (dram_ar_ready[DRAM_PORT_GC]),

@@ -236,7 +236,6 @@ module tb;
       .clean_pass_req_o (clean_pass_req),
       .clean_pass_start_i(clean_pass_start),
       .clean_pass_end_i (clean_pass_end),
-      .image_sync_busy_i(1'b0),
       .rec_write_busy_i (rec_write_busy),
       .dram_ar_valid_o  (dram_ar_valid),
       .dram_ar_ready_i  (dram_ar_ready),

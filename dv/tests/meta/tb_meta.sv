@@ -10,6 +10,7 @@ module tb;
   localparam logic [AxiAddrW-1:0] StagingBase = 40'h02_0000_0000;
   localparam logic [AxiAddrW-1:0] TableBase = 40'h03_0000_0000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h04_0000_0000;
+  localparam logic [AxiAddrW-1:0] L2pBase = 40'h05_0000_0000;
   localparam int unsigned StageSeqSpan = 4096;
   localparam int unsigned ImageBurstsTb = (SbWords * 2 + 7) / 8;
   localparam logic [AxiUidW-1:0] RecordWriteId = 4'd2;
@@ -99,7 +100,6 @@ module tb;
   logic                       table_ready;
   logic                       table_done;
   logic                       rec_write_busy;
-  logic                       image_sync_busy;
   logic                       dram_ar_valid;
   logic                       dram_ar_ready;
   axi_req_t                   dram_ar;
@@ -184,7 +184,6 @@ module tb;
       .table_ready_o     (table_ready),
       .table_done_o      (table_done),
       .rec_write_busy_o  (rec_write_busy),
-      .image_sync_busy_o (image_sync_busy),
       .dram_ar_valid_o   (dram_ar_valid),
       .dram_ar_ready_i   (dram_ar_ready),
       .dram_ar_o         (dram_ar),
@@ -869,7 +868,8 @@ module tb;
 
   // The change buffer only stalls when it cannot take two new superblocks
   always @(posedge clk) begin
-    if (rst_n && dut.u_vc_buf.active_q && !vc_ready && (dut.u_vc_buf.used_o < 7)) begin
+    if (rst_n && dut.u_vc_buf.active_q && !vc_ready && (dut.u_vc_buf.used_o < 7) &&
+        !dut.count_busy) begin
       fail($sformatf("vc_ready low with %0d buffer entries", dut.u_vc_buf.used_o));
     end
   end
@@ -1058,7 +1058,7 @@ module tb;
     longint unsigned start;
     int mismatches;
     start = cycle;
-    while (image_sync_busy) begin
+    while (dut.u_table.sync_busy) begin
       @(posedge clk);
       if (cycle - start > 100000) begin
         fail($sformatf("%s: image writes did not drain", what));
@@ -1097,6 +1097,42 @@ module tb;
     check_free(what);
     check_records(what);
     check_errors(what);
+  endtask
+
+  // Entries of the L2P table in DRAM that name each superblock, which a load counts
+  int l2p_count[NumBlocks];
+
+  // Fill an L2P table of random capacity with entries that are unmapped, lost or name random
+  // superblocks, and count them per superblock
+  task automatic write_random_l2p();
+    int capacity;
+    capacity = 1 + $urandom_range(300);
+    cfg.capacity = LbaW'(capacity);
+    cfg.l2p_base = L2pBase + (AxiAddrW'($urandom_range(15)) << 16);
+    foreach (l2p_count[sb]) l2p_count[sb] = 0;
+    for (int beat = 0; beat < (capacity + 3) / 4 + 1; beat++) begin
+      logic [AxiDataW-1:0] data;
+      for (int lane = 0; lane < 4; lane++) begin
+        l2p_entry_t entry;
+        int sb;
+        int kind;
+        sb = $urandom_range(NumBlocks - 1);
+        kind = $urandom_range(9);
+        entry = (kind == 0) ? L2pUnmapped : (kind == 1) ? L2pLost : random_entry(sb);
+        data[lane*EntryW+:EntryW] = entry;
+        if ((kind > 1) && (beat * 4 + lane < capacity)) l2p_count[sb]++;
+      end
+      u_dram.poke(cfg.l2p_base + AxiAddrW'(beat) * 16, data);
+    end
+    $display("[%0d] L2P table of %0d entries at %h", cycle, capacity, cfg.l2p_base);
+  endtask
+
+  // A load takes each valid count from the L2P table, not from the image
+  task automatic expect_counted();
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      ref_tab[sb].valid_count = ValidCountW'(l2p_count[sb]);
+      vc_shadow[sb] = l2p_count[sb];
+    end
   endtask
 
   // Build one random image, load it and compare
@@ -1152,8 +1188,10 @@ module tb;
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32, image[127:0]);
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32 + 16, image[255:128]);
     end
+    write_random_l2p();
     table_command(TBL_LOAD);
     if (!table_ready) fail($sformatf("%s: table not ready after a load", what));
+    expect_counted();
     check_scan(what, 1'b1);
     check_free(what);
     check_records(what);
@@ -1697,7 +1735,10 @@ module tb;
       fail($sformatf("%s: table ready %0d after the load, expected %0d", what, table_ready,
                      expect_ready));
     end
-    if (expect_ready) check_scan(what, 1'b1);
+    if (expect_ready) begin
+      expect_counted();
+      check_scan(what, 1'b1);
+    end
     check_records(what);
     wait_cycles(200);
     check_errors(what);
