@@ -426,13 +426,18 @@ the walk by ``MAP_CLEAN`` and GC.
        record shows no data pages, and GC erases it again. The LBAs read
        erased pages.
      - Data corruption
-     - The open writes the superblock's erase count into spare bits of the
-       record. ``TABLE_LOAD`` reads the record of every free or relocating
-       entry, and an entry opened after the save (record count equal to
-       the image count for a free entry, above it for a relocating one)
-       is loaded left open and marked as in E3. Not built, and listed in
-       the known issues with the reset without quiesce.
-     - No test (``top_pr_save_erase`` does not reopen the victim)
+     - Fixed. After a save or a load the metadata unit rewrites the image
+       word of every entry whose state or flags change, and answers an
+       open's claim only once its word has its write response, so the image
+       names the superblock open before any page of it can report. The load
+       leaves it open and marks it as in E3. ``TABLE_LOAD`` also counts the
+       valid sectors of every superblock from the L2P table instead of
+       taking the image's counts, so a victim's count reaches zero after
+       its relocation and GC logs no error 15 for it.
+     - ``top_reset_after_erase``, ``top_reset_after_reopen`` (top level,
+       erased pages read or error 15 before the fix), ``meta_default``
+       (image compared with the table after each phase, counts of a load
+       from a random L2P table)
    * - E2
      - After ``MAP_CLEAN`` and ``TABLE_SAVE``, GC relocates a victim into a
        superblock that the GC stream opens after the save. The victim's
@@ -442,9 +447,10 @@ the walk by ``MAP_CLEAN`` and GC.
        read another LBA's data. The interface guide (Garbage collection)
        states that no LBA is left mapped to an erased page.
      - Data corruption
-     - The fix of E1, which also finds a superblock opened after the save.
-       Not built, and listed in the known issues.
-     - No test
+     - Fixed by the fix of E1, which also finds a superblock opened after
+       the save.
+     - ``top_reset_after_open`` (top level, the superblock programmed again
+       without an erase before the fix)
    * - E3
      - With the host idle, every stripe of an open superblock has its
        parity, so ``stripes_open_i`` is low when the save reads its word. A
@@ -463,8 +469,8 @@ the walk by ``MAP_CLEAN`` and GC.
        nothing. The saves after the stop sequence in 13 top-level tests
        (``top_rb_reset_quiesce`` and ``top_pr_table_commands`` among them)
        held no open entry other than one left open by an earlier load. A
-       superblock opened after the save has read its word stays untagged
-       until E1 is fixed.
+       superblock opened after the save is tagged when its open rewrites
+       its image word (E1).
      - ``top_pr_reset_late_stripe`` (top level, read rebuilt
        from the erased parity page before the fix), ``meta_default`` (tags
        of a save with no input from the parity slots)

@@ -600,13 +600,17 @@ either order can be seen and both are correct. Every test named here runs in
        the image holds the victim relocating, with valid count 0 and its
        erase count unchanged, while its erase is queued or running, also
        after a member's erase has failed, and free with its erase count
-       raised by one once every member's erase has reported. ``TABLE_LOAD`` makes a relocating victim closed and keeps
-       its counts and flags, and GC takes it again like any closed
-       superblock. When the map-cache clean before the save came after the
-       victim's relocation, GC finds no valid sector in it and erases it,
-       raising the erase count by one. If the erase had already run on NAND
-       when the reset came, the block is erased twice and counted once.
-     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``
+       raised by one once every member's erase has reported. After the save
+       the erase result rewrites the victim's image word as free.
+       ``TABLE_LOAD`` makes a relocating victim closed, keeps its erase count
+       and flags and counts its valid sectors from the L2P table, and GC
+       takes it again like any closed superblock. A victim whose relocation
+       was written back before the reset has no L2P entry left, so GC erases
+       it, raising the erase count by one. If the erase had already run on
+       NAND when the reset came, before its word was rewritten, the block is
+       erased twice and counted once.
+     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``,
+       ``top_reset_after_erase``, ``top_reset_after_reopen``
    * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
        stream opens a superblock
      - Order free. The member mask holds the die if the clear took effect
@@ -669,9 +673,15 @@ either order can be seen and both are correct. Every test named here runs in
        trim accepted after that one left it (the write's data, or unmapped
        for a trim). A relocation in flight leaves the data where it was or
        at its new page. No LBA reads an erased page or another LBA's data,
-       because a read never returns wrong data.
+       because a read never returns wrong data. A superblock that a stream
+       opened after the save stays open for good and is marked as one open
+       at the save is, and one that GC erased after the save is free, also
+       where the L2P table in DRAM names its new pages. GC logs no error 15
+       for a superblock whose count the image holds from before the reset.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
-       ``top_l2p_victim_erased``
+       ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
+       ``top_reset_after_open``, ``top_reset_after_erase``,
+       ``top_reset_after_reopen``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
@@ -810,17 +820,24 @@ Do not fetch from such a handle after the reset, and send no release for
 it, because after the reset the block can write that handle again (a GC
 read into a GC handle, for example) while you would still be reading it.
 
-Work in flight at a reset is lost. A table image saved without quiesce can
-hold superblocks that were relocating or open at the reset. ``TABLE_LOAD``
-turns a relocating superblock back into a closed one, so that GC and a
-resumed rebuild take it again from the start. An open superblock stays open
+Work in flight at a reset is lost. From ``TABLE_SAVE`` on, and after a
+``TABLE_LOAD`` that sets ``TABLE_READY``, the block keeps the state of every
+superblock in the table image current: each open, close, erase result, GC
+claim and flag rewrites the image word of that superblock (see `DRAM
+layout`_). A stream gets a superblock only once its open is in the image, so
+the image names every superblock that a stream can have programmed. A table
+image can therefore hold superblocks that were relocating or open at the
+reset. ``TABLE_LOAD`` turns a relocating superblock back into a closed one,
+so that GC and a resumed rebuild take it again from the start. An open superblock stays open
 for good, because it has no summary row, and a resumed rebuild passes it.
 Its data is read from NAND as usual. A stripe that was open at the reset
 has no parity on NAND, and the image cannot say which stripe that is, so
 ``TABLE_SAVE`` tags every superblock that is open in the image, except one
 that an earlier load left open, whatever the parity slots hold at the save.
 ``TABLE_LOAD`` marks every stripe of a tagged superblock unprotected in its
-record (see `DRAM layout`_) before ``TABLE_READY`` rises. A read of that
+record (see `DRAM layout`_) before ``TABLE_READY`` rises. A superblock opened
+after the save is tagged in the same way, because its word is rewritten with
+the tag. A read of that
 superblock that fails on NAND, or that meets a die declared failed, then
 completes with loc 4, also where the stripe's parity was programmed. The
 stop sequence of `Start-up sequence`_ closes the open superblock of each
@@ -836,6 +853,15 @@ rises only after that record write has been issued, and ``TABLE_SAVE`` ends
 only after it has its response, so after the stop sequence and a reset the
 stripe is taken as unprotected. Only a reset without quiesce within those
 round trips loses the entry with the slot.
+
+``TABLE_LOAD`` takes no valid count from the image. It reads the L2P table
+(``CAPACITY`` entries at ``L2P_BASE``) after the image and counts, for every
+superblock, the entries that name it, so write ``CAPACITY`` and
+``L2P_BASE`` before the load. The counts then agree with the L2P table in
+DRAM, also after map updates that the reset took away, so GC logs no error
+15 for a victim whose count the image held too high. The count takes about one DRAM round trip for every 32
+LBAs. An error response on one of its reads ends the load with
+``TABLE_READY`` low, as an image read error does.
 The channel
 sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
 response after the reset to a request issued before it. A late completion on
@@ -923,8 +949,10 @@ use, set their retired bits where step 2 of `Start-up sequence`_ clears the
 masks.
 
 The table image is written by ``TABLE_SAVE`` and read back by
-``TABLE_LOAD``. Firmware only keeps it between the two and need not read or
-change it.
+``TABLE_LOAD``. After a save, and after a load that sets ``TABLE_READY``, the
+block also writes the 32-byte word of a superblock whose state or flags
+change, until ``TABLE_INIT`` or the next ``TABLE_LOAD``. Firmware keeps the
+image in place between the commands and need not read or change it.
 
 Buffer use
 ----------

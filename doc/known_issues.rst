@@ -87,39 +87,23 @@ top_reset_clean_traffic         Seeds 1 to 3, wrong data: the clean and the save
                                 host writes, trims and GC relocations go on, and the reset
                                 comes up to 3,000 cycles after the save. After the load,
                                 LBAs read an erased page with loc 0 and good status (seed
-                                1: LBAs 30, 34, 119 and 120 on die 0 block 5 page 4, a GC
-                                page issued at cycle 104,185 and cut by the reset at
-                                104,309, and LBAs 20, 21, 50 and 117 on die 2 block 5 page
-                                4, which was never programmed). Seed 4 passes. See the
+                                1: LBAs 30 and 34 on die 0 block 5 page 4, a GC page cut
+                                by the reset, and LBAs 20 and 21 on die 2 block 5 page 4,
+                                which was never programmed). The L2P table in DRAM names
+                                pages whose programs never reported. Seed 4 passes. See the
                                 reset without quiesce under Weaknesses.
-top_reset_after_open            Seeds 1 to 4, wrong data and a stall: after a save at
-                                rest, writes of LBAs 0 to 63 open a superblock that is
-                                free in the image (seed 1: superblock 6), and a second
-                                clean puts L2P entries that name its pages into DRAM.
-                                After the reset and the load the superblock is free again,
-                                and a stream programs it again without an erase. In seed 4
-                                LBAs 0 to 63 then read erased pages. In seeds 1 to 3 GC
-                                also logs error 15 for the closed superblocks whose valid
-                                counts in the image are higher than what the L2P table
-                                names, and no command completes for 300,000 cycles. See
-                                the reset without quiesce under Weaknesses.
-top_reset_after_erase           Seeds 1 to 4, wrong data: after a save at rest GC
-                                relocates and erases a superblock closed in the image
-                                (seed 1: superblock 2), then a second clean and the reset
-                                follow. After the load the streams program a superblock
-                                opened after the save again without an erase, and LBAs
-                                read erased pages or zeros (seed 1: LBAs 65, 66 and 83).
-                                In seeds 1 to 3 GC also logs error 15 for six superblocks
-                                and no command completes for 300,000 cycles. See the reset
-                                without quiesce under Weaknesses.
-top_reset_after_reopen          Seeds 1 to 4: as top_reset_after_erase, and a stream
-                                programs the erased victim again before the second clean.
-                                Every seed logs error 15 after the load (two to five
-                                superblocks), and seeds 1, 3 and 4 then complete no
-                                command for 300,000 cycles. Seeds 1 and 4 program pages
-                                again without an erase, and seed 4 reads LBA 86 as data
-                                that no allowed write left. See the reset without quiesce
-                                under Weaknesses.
+top_reset_after_erase           Seed 1, wrong data: the traffic runs on through the second
+                                clean and the reset, and after the load LBAs 34, 35, 45
+                                and others read erased pages of superblock 0, which a
+                                stream had opened again after the save. The L2P table in
+                                DRAM names its page 1 on dies 2 and 3, whose programs had
+                                not reported by the reset. Seeds 2 and 3 pass. See the
+                                reset without quiesce under Weaknesses.
+top_reset_after_reopen          Seed 1, wrong data: as top_reset_after_erase seed 1, on
+                                superblock 6, opened again after its erase (LBAs 49 and
+                                52 among others read erased pages of page 1 whose programs
+                                had not reported or were cut by the reset). Seeds 2 and 3
+                                pass. See the reset without quiesce under Weaknesses.
 =============================== ==========================================================
 
 Seed sweep
@@ -629,10 +613,11 @@ Weaknesses
   while ``STATUS.IDLE`` is low was not done, because ``STATUS.IDLE`` does not
   cover the metadata unit or the map cache and a paused rebuild leaves it
   high.
-- A victim's erase that runs on NAND after a ``TABLE_SAVE`` and before a
-  reset is not in the saved image. The load makes the victim closed again,
-  GC erases it a second time, and its erase count rises by one for the two
-  erases (``top_pr_save_erase``).
+- A victim's erase result rewrites its word of the table image a few DRAM
+  round trips after the erase has run on NAND. A reset without quiesce
+  within that time leaves the victim relocating in the image. The load makes
+  it closed again with no valid sector, GC erases it a second time, and its
+  erase count rises by one for the two erases (``top_pr_save_erase``).
 - After a reset without quiesce, the stripe that was open in a superblock
   left open has data pages on NAND but no parity page, and the table image
   does not tell which stripe that is. A save tags every open superblock that
@@ -642,40 +627,29 @@ Weaknesses
   (``top_pr_reset_open_stripe``, ``top_pr_reset_late_stripe``),
   also in the stripes whose parity was programmed. Since the rebuild walk
   passes the superblock, a die failure loses its sectors on that die. A
-  superblock that closed between the save and the reset is loaded open and
-  marked as well. Keeping the protected stripes would need the last stripe
+  superblock opened after the save is loaded open and marked in the same
+  way, because its open rewrites its image word with the tag. One that
+  closed after the save is loaded closed, because its close rewrites the
+  word, unless the reset came before that write had its response. Keeping the protected stripes would need the last stripe
   whose parity was programmed, which only a record write at each parity
   program could give. The quiesce sequence loses nothing, because quiesce
   closes the open superblock of each stream before ``STATUS.IDLE`` rises, so
   its save finds no open superblock to tag.
+- ``TABLE_LOAD`` counts the valid sectors from the L2P table one burst of
+  eight beats (32 LBAs) per DRAM round trip, because the burst waits for an
+  empty eight-beat buffer. With a 120-cycle DRAM and 2^24 LBAs that is about
+  66 million cycles. A second buffer would halve it and was not built. The
+  top-level tests load tables of at most a few hundred LBAs, and no test
+  measures the time.
 - The read and write of an erase failure's retired bit are not retried, as
   a mark's are. A read that returns an error still has its beat written
   back, with the data of the failed read and the retired bit set, and a
   write whose response is an error leaves the bit unset. Both log error 4.
 - After a reset without quiesce, a superblock that was open stays open for
   good, because it has no summary row to close or relocate it from, and its
-  space is lost until the table is initialized again. The valid counts of
-  the saved table can also disagree with the L2P table, because map updates
-  made after the map-cache clean are counted in the table but lost from the
-  L2P table. A superblock whose relocation is then taken again can have its
-  count taken below its true value, so a victim can be left relocating with
-  error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
-  which holds no data of the failed die, and does not check the valid
-  counts.
-- After a reset without quiesce, the loaded table also knows nothing of a
-  superblock that was erased or opened after the save. A victim saved as
-  relocating can have been erased, reopened and written since, and a
-  superblock saved as free can have been opened by a stream, while a map
-  write-back (the pass before an erase, an eviction or a clean) put L2P
-  entries naming their new pages into DRAM. The load then turns the first
-  back into a closed superblock with no valid sector, which GC erases
-  again, and offers the second as free, so a stream programs over it. The
-  LBAs then read erased pages or another LBA's data. Such a superblock is
-  not tagged either, so a read that fails on NAND in its open stripe is
-  rebuilt from an erased parity page. A fix needs the load to find
-  superblocks opened after the save, for example from an erase count that
-  the open writes into the record, and leave them open and marked. It is
-  not built and no test covers it.
+  space is lost until the table is initialized again. ``top_rb_reset_abrupt``
+  leaves one superblock open this way, which holds no data of the failed
+  die.
 - After a reset without quiesce, the L2P table in DRAM can name a page whose
   program the reset ended, so a read of that LBA returns an erased page with
   good status, which is wrong data. A page's map updates are made once the

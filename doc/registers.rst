@@ -88,8 +88,9 @@ answered with ``pslverr`` and starts no table command, because the block is
 running on its table. A ``MAP_CLEAN`` in the same write still runs. When a write sets
 more than one table bit, only the lowest one runs. ``TABLE_INIT`` and
 ``TABLE_LOAD`` clear ``TABLE_READY`` when they start, and set it again when
-they finish without an error. A load fails on an image read error or on a
-record mark that fails four times (see the interface guide, Reset). The end of each table command sets
+they finish without an error. A load fails on an image or L2P table read
+error or on a record mark that fails four times (see the interface guide,
+Reset). The end of each table command sets
 ``INT_STATUS.TABLE_DONE``, and the end of a clean sets
 ``INT_STATUS.CLEAN_DONE``.
 

@@ -4,7 +4,7 @@ Metadata unit (mdn_meta)
 ``mdn_meta`` keeps the superblock table, applies the valid-count changes of
 the map cache, grants superblock claims, streams the table to GC, and moves
 superblock records, P2L staging beats, summary pages and the table image
-between DRAM, the buffer and the table. It is built from seven modules:
+between DRAM, the buffer and the table. It is built from nine modules:
 
 =================== ==========================================================
 Module              Job
@@ -14,6 +14,8 @@ Module              Job
 ``mdn_meta_table``  Table RAM, read-modify-write pipeline, scan pointer
 ``mdn_meta_image``  Table commands, image save and load, record marks of
                     superblocks left open, free count
+``mdn_meta_sync``   Queue of table words written through to the image
+``mdn_meta_count``  Valid counts of a load, read from the L2P table
 ``mdn_meta_scan``   Scan output and the minimum tree of the free candidate
 ``mdn_meta_dram``   DRAM port: P2L beats and queries, records, retired bits
                     and the table image
@@ -86,7 +88,8 @@ valid count is zero.
 A claim port takes its next claim only after its response has been taken, so
 each port has at most one claim in flight. Claims are applied in the order of
 the accept stage, and each response appears the cycle after its claim is
-applied. When both ports claim the same superblock from the same state, the
+applied, except that a granted claim from free to open is answered only once
+its word has been written through to the image (see Image write-through). When both ports claim the same superblock from the same state, the
 one accepted first is granted and the other is refused.
 
 Valid-count changes
@@ -152,9 +155,10 @@ TBL_INIT     Writes zero (free, zero counts, no flags) to every word, one word a
              cycle, then sets ``table_ready_o``
 TBL_LOAD     Reads the image at ``table_base + 32w`` in bursts of eight beats,
              settles each word (see below), writes it, counts the free
-             entries, marks the records of the tagged superblocks, then
-             sets ``table_ready_o`` unless an image read returned an error
-             or a mark failed four times
+             entries, counts the valid sectors of every superblock from the
+             L2P table, marks the records of the tagged superblocks, then
+             sets ``table_ready_o`` unless an image or L2P read returned an
+             error or a mark failed four times
 TBL_SAVE     Reads each word, tags its open entries (see below) and writes it
              to the image in bursts of eight beats. Done follows the last
              image write response, once no record or retired-bit write waits
@@ -176,8 +180,10 @@ lost. A load settles them as it writes each word:
   it after the reset, and it has no summary row, so it can be neither closed
   nor relocated. The rebuild walk passes it (see the rebuild unit guide), and
   it stays out of use until firmware initializes the table again.
+* Every valid count is set to zero and counted again (see Valid counts of a
+  load).
 
-Every other entry is written as it was saved.
+Every other field is written as it was saved.
 
 A stripe that was open at the reset has no parity on NAND, and the image
 cannot say which stripe that is. The save therefore tags every open entry
@@ -197,6 +203,49 @@ the two-entry queue, and an erase result waits while a mark is pending.
 ``table_ready_o`` rises once every mark has ended, and stays low if a mark
 failed (see Records).
 
+Image write-through
+-------------------
+
+Once a save, or a load that ends with ``table_ready_o`` high, has made an
+image, the unit keeps the state of every entry in that image current. An
+initialization stops it, and so does the start of a load. Each operation
+that changes an entry's state (a granted claim whose two states differ, or
+an erase result with ``ok = 1``) or sets one of its flags queues its new
+table word, with the open entries that are not left open tagged as a save
+tags them. The queue holds two words, and the operation pipeline stops
+issuing while it is full. The oldest word is written to ``table_base + 32w``
+(two beats, write id 4), and the next only once that write has its
+response. A write answered with an error is sent again, up to four attempts,
+and each failed attempt is logged as ``ERR_AXI``. Valid-count changes alone
+are not written through.
+
+A granted claim from free to open is answered only once its word has its
+last response. The allocator hands the superblock to a stream only after
+that answer, so the image in DRAM names a superblock open before any of its
+pages can be programmed, and a load after a reset without quiesce leaves it
+open and marked instead of offering it as free. An erase writes the word of
+the now free superblock, and a later open writes the same word again, so the
+image never holds an erased superblock closed with the counts of its old
+data once the superblock has been opened again. Every table command first
+waits until the queue is empty, so a save or load never meets a word write.
+
+Valid counts of a load
+----------------------
+
+After the last image word, the load reads the L2P table at ``l2p_base``,
+``ceil(capacity / 4)`` beats of four entries, in bursts of up to eight beats
+(read id 3). Each entry below ``capacity`` that is neither unmapped
+(``0xFFFF_FFFF``) nor lost (``0xFFFF_FFFE``) adds one to the count of the
+superblock it names, through the change buffer and the operation pipeline.
+A burst is sent only when the eight-beat buffer is empty, so the pass takes
+about one DRAM round trip for every 32 LBAs. The counts then equal what the
+L2P table in DRAM names, also where the reset took map updates that the
+image counted, so a victim's count reaches zero once GC has relocated what
+the L2P table names in it. A read
+that returns an error fails the load, as an image read error does. The map
+cache sends no changes before the block is enabled, and its input stays not
+ready during the pass.
+
 DRAM traffic
 ------------
 
@@ -211,7 +260,10 @@ Id   Read                                  Write
      or count beat (one beat)
 2    Summary staging (up to eight beats)   Record (eight beats), retired-mask
                                            or count beat (one beat)
-3    Table image (eight beats)             Table image (eight beats)
+3    Table image (eight beats), L2P table  Table image (eight beats)
+     of a load (up to eight beats)
+4    None                                  Table word written through (two
+                                           beats)
 ==== ===================================== ======================================
 
 Every read has room reserved for its data before its address is sent, so
@@ -357,9 +409,13 @@ checks claims as they are answered, every record read, every query answer and
 every summary page. After each phase of random traffic it compares a whole
 scan pass, the free count and candidate, the records in DRAM and the error
 log, and at times a saved image with its tags. It also runs the directed
-cases, a load of a random image with tagged and untagged open entries, after
-which it checks the records, a reset in the middle of traffic and error
-responses on every path.
+cases, a load of a random image with tagged and untagged open entries and a
+random L2P table, after which it checks the records and that every count
+equals the L2P entries naming the superblock, a reset in the middle of
+traffic and error responses on every path. After each phase of random
+traffic it also compares every entry of the image in DRAM, all fields but
+the valid count, and its tag with the model's table. Claims are checked in
+the cycle they are applied, because an open's answer waits for its word.
 Another fails the read of a query one to four times and checks that
 the answer carries the staged beat until the fourth failure, and zeros with
 ``error = 1`` after it. One directed case stalls the DRAM, so that the last beat of a page waits
