@@ -355,7 +355,7 @@ module mdn_meta_image
             save_all_read_q <= tptr_last;
           end
           if (img_done_i) begin
-            image_live_q <= 1'b1;
+            image_live_q <= !img_error_i;
             table_done_q <= 1'b1;
             tstate_q <= T_IDLE;
           end

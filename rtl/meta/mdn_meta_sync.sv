@@ -34,8 +34,7 @@ module mdn_meta_sync
   meta_sync_t head;
   logic pop;
   logic sent_q;
-  logic [MarkTryW-1:0] try_q;
-  logic try_last;
+  logic retry_q;
   logic [$clog2(Depth+1)-1:0] unused_count;
 
   mdn_fifo #(
@@ -53,15 +52,15 @@ module mdn_meta_sync
       .count_o     (unused_count)
   );
 
-  // Send the head, then wait for its response. A failed write is sent again, up to four
-  // attempts, and the head leaves the queue only with its last response.
-  assign try_last = (try_q == MarkTryW'(MarkTries - 1));
-  assign pop = sync_b_valid_i && (!sync_b_error_i || try_last);
+  // Send the head, then wait for its response. A failed write is sent again until DRAM takes
+  // it, because a claim released on a word that DRAM never took leaves a superblock open that a
+  // load would find free.
+  assign pop = sync_b_valid_i && !sync_b_error_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= 1'b0;
-      try_q  <= '0;
+      sent_q  <= 1'b0;
+      retry_q <= 1'b0;
     end else begin
       if (sync_sent_i) begin
         sent_q <= 1'b1;
@@ -69,9 +68,9 @@ module mdn_meta_sync
         sent_q <= 1'b0;
       end
       if (pop) begin
-        try_q <= '0;
+        retry_q <= 1'b0;
       end else if (sync_b_valid_i) begin
-        try_q <= try_q + 1'b1;
+        retry_q <= 1'b1;
       end
     end
   end
@@ -80,7 +79,7 @@ module mdn_meta_sync
   assign sync_word_idx_o = head.word_idx;
   assign sync_word_o = head.word;
 
-  // Release a held claim response once its word has a good response, or the last attempt failed
+  // Release a held claim response once its word has a good response
   always_comb begin
     release_o = '0;
     if (pop && head.hold) begin
@@ -94,6 +93,10 @@ module mdn_meta_sync
   `MDN_ASSERT(mdn_meta_sync_b_expected, sync_b_valid_i |-> head_valid && sent_q)
   `MDN_ASSERT(mdn_meta_sync_b_after_send, sync_b_valid_i |-> !sync_sent_i)
   `MDN_COVER(mdn_meta_sync_cover_full, !push_ready_o)
-  `MDN_COVER(mdn_meta_sync_cover_retry, sync_valid_o && (try_q != '0))
+  `MDN_ASSERT(mdn_meta_sync_release_good,
+              (release_o != '0) |-> sync_b_valid_i && !sync_b_error_i)
+  `MDN_ASSERT(mdn_meta_sync_failed_kept,
+              sync_b_valid_i && sync_b_error_i |=> head_valid && $stable(head))
+  `MDN_COVER(mdn_meta_sync_cover_retry, sync_valid_o && retry_q)
 
 endmodule

@@ -1719,6 +1719,59 @@ module tb;
     ref_reset_table();
   endtask
 
+  // The write-through of an open is sent again until DRAM takes it, with each failure logged,
+  // and the claim's answer waits for the good response
+  task automatic directed_sync_retry();
+    claim_pair_t job;
+    err_entry_t axi_err;
+    logic [AxiAddrW-1:0] word_addr;
+    logic [SbWordW-1:0] image;
+    int sb;
+    int failures;
+    longint unsigned start;
+    $display("[%0d] directed: an image write-through that fails six times", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    table_command(TBL_INIT);
+    ref_reset_table();
+    check_save("save before a failing write-through");
+    sb = int'(NumBlocks) - 2;
+    failures = 6;
+    word_addr = cfg.table_base + AxiAddrW'(sb / SbPerWord) * 32;
+    u_dram.wr_fail_next[word_addr] = failures;
+    for (int index = 0; index < failures; index++) err_exp.push_back(axi_err);
+    job = '0;
+    job.use0 = 1'b1;
+    job.claim0 = '{sb: BlockW'(sb), from_state: SB_FREE, to_state: SB_OPEN};
+    claim_jobs.push_back(job);
+    start = cycle;
+    while (!claim_rsp_valid[0]) begin
+      @(posedge clk);
+      if (cycle - start > 50000) begin
+        fail("write-through: no claim answer after the failures");
+        break;
+      end
+    end
+    if (u_dram.wr_fail_next[word_addr] != 0) begin
+      fail($sformatf("write-through: claim answered with %0d failures still to come",
+                     u_dram.wr_fail_next[word_addr]));
+    end
+    image[127:0]   = u_dram.peek(word_addr);
+    image[255:128] = u_dram.peek(word_addr + 16);
+    if (sb_entry_t'(image[(sb%SbPerWord)*EntryBits+:EntryBits]).state != SB_OPEN) begin
+      fail("write-through: claim answered before the image showed the superblock open");
+    end
+    drain("failing write-through");
+    check_live_image("image after a failing write-through");
+    wait_cycles(200);
+    check_errors("failing write-through");
+    $display("[%0d] write-through failed %0d times, then held the open until DRAM took it",
+             cycle, failures);
+    u_dram.wr_fail_next.delete();
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
   // Set the unprotected count in beat 0 of a record in DRAM and in the model
   task automatic set_record_count(input int sb, input int count);
     logic [AxiDataW-1:0] beat;
@@ -1929,6 +1982,8 @@ module tb;
     check_all("after errors");
     directed_save_waits_record();
     check_all("after a save behind a record write");
+    directed_sync_retry();
+    check_all("after a failing write-through");
     directed_open_marks();
 
     $display(
