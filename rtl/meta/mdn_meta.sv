@@ -131,10 +131,14 @@ module mdn_meta
   logic                            count_start;
   logic                            count_busy;
   logic                            count_vc_valid;
-  vc_change_t                      count_vc;
-  logic                            buf_vc_valid;
+  logic                            count_vc_ready;
+  logic         [      BlockW-1:0] count_vc_sb;
+  logic signed  [      DeltaW-1:0] count_vc_delta;
   logic                            buf_vc_ready;
-  vc_change_t                      buf_vc;
+  logic                            buf_pop_valid;
+  logic                            buf_pop_ready;
+  logic         [      BlockW-1:0] buf_pop_sb;
+  logic signed  [      DeltaW-1:0] buf_pop_delta;
   logic         [    WordIdxW-1:0] sync_word_idx;
   logic         [     SbWordW-1:0] sync_word;
   logic                            sync_sent;
@@ -180,26 +184,30 @@ module mdn_meta
   logic         [             3:0] vc_used;
   logic         [             2:0] unused_err_count;
 
-  // Take the increments of a load's count ahead of the map cache, which is idle then
-  assign buf_vc_valid = count_busy ? count_vc_valid : vc_valid_i;
-  assign buf_vc = count_busy ? count_vc : vc_i;
-  assign vc_ready_o = buf_vc_ready && !count_busy;
-
   // Combine valid-count changes
   mdn_meta_vc_buf #(
       .Entries(8)
   ) u_vc_buf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .vc_valid_i (buf_vc_valid),
+      .vc_valid_i (vc_valid_i && !count_busy),
       .vc_ready_o (buf_vc_ready),
-      .vc_i       (buf_vc),
-      .pop_valid_o(vc_pop_valid),
-      .pop_ready_i(vc_pop_ready),
-      .pop_sb_o   (vc_pop_sb),
-      .pop_delta_o(vc_pop_delta),
+      .vc_i       (vc_i),
+      .pop_valid_o(buf_pop_valid),
+      .pop_ready_i(buf_pop_ready),
+      .pop_sb_o   (buf_pop_sb),
+      .pop_delta_o(buf_pop_delta),
       .used_o     (vc_used)
   );
+
+  assign vc_ready_o = buf_vc_ready && !count_busy;
+
+  // Give the sums of a load's count to the table ahead of the map cache, which is idle then
+  assign vc_pop_valid = count_busy ? count_vc_valid : buf_pop_valid;
+  assign vc_pop_sb = count_busy ? count_vc_sb : buf_pop_sb;
+  assign vc_pop_delta = count_busy ? count_vc_delta : buf_pop_delta;
+  assign count_vc_ready = count_busy && vc_pop_ready;
+  assign buf_pop_ready = !count_busy && vc_pop_ready;
 
   // Superblock table
   mdn_meta_table u_table (
@@ -316,8 +324,9 @@ module mdn_meta
       .count_start_i     (count_start),
       .count_busy_o      (count_busy),
       .count_vc_valid_o  (count_vc_valid),
-      .count_vc_ready_i  (buf_vc_ready),
-      .count_vc_o        (count_vc),
+      .count_vc_ready_i  (count_vc_ready),
+      .count_vc_sb_o     (count_vc_sb),
+      .count_vc_delta_o  (count_vc_delta),
       .sync_valid_i      (sync_valid),
       .sync_word_idx_i   (sync_word_idx),
       .sync_word_i       (sync_word),
@@ -445,6 +454,7 @@ module mdn_meta
                                            err_valid_o, free_cand_valid_o, scan_valid_o})
   `MDN_ASSERT(mdn_meta_sum_behind_beat, sum_req_valid_i && sum_req_ready_o |-> !p2l_waiting)
   `MDN_ASSERT(mdn_meta_query_behind_beat, p2l_query_valid_i && p2l_query_ready_o |-> !p2l_waiting)
+  `MDN_ASSERT(mdn_meta_count_alone, count_busy |-> !buf_pop_valid)
   `MDN_COVER(mdn_meta_cover_err_drop, (event_valid & ~event_pick) != '0)
   `MDN_COVER(mdn_meta_cover_sum_beat_wait, sum_req_valid_i && p2l_waiting)
 

@@ -46,9 +46,10 @@ module mdn_meta_dram
     // Valid counts of a load, from the L2P table
     input  logic       count_start_i,
     output logic       count_busy_o,
-    output logic       count_vc_valid_o,
-    input  logic       count_vc_ready_i,
-    output vc_change_t count_vc_o,
+    output logic                     count_vc_valid_o,
+    input  logic                     count_vc_ready_i,
+    output logic        [BlockW-1:0] count_vc_sb_o,
+    output logic signed [DeltaW-1:0] count_vc_delta_o,
 
     // Table words written through to the image
     input  logic                sync_valid_i,
@@ -163,6 +164,7 @@ module mdn_meta_dram
   logic count_ar_want;
   axi_req_t count_ar;
   logic ar_count;
+  logic count_r_ready;
   logic count_r_valid;
 
   // Address channels
@@ -530,11 +532,13 @@ module mdn_meta_dram
       .ar_want_o (count_ar_want),
       .ar_o      (count_ar),
       .ar_taken_i(ar_count),
+      .r_ready_o (count_r_ready),
       .r_valid_i (count_r_valid),
       .r_i       (dram_r_i),
       .vc_valid_o(count_vc_valid_o),
       .vc_ready_i(count_vc_ready_i),
-      .vc_o      (count_vc_o)
+      .vc_sb_o   (count_vc_sb_o),
+      .vc_delta_o(count_vc_delta_o)
   );
 
   assign count_busy_o = count_busy;
@@ -621,7 +625,8 @@ module mdn_meta_dram
   // Read data, always accepted because every read has its room reserved
   // ---------------------------------------------------------------------------
 
-  assign dram_r_ready_o = active_q;
+  // Only the count reads while it runs, so its full beat buffer may hold the read data
+  assign dram_r_ready_o = active_q && (!count_busy || count_r_ready);
   assign r_fire = dram_r_valid_i && dram_r_ready_o;
   assign r_error = dram_r_i.resp[1];
   assign sum_r_valid_o = r_fire && (dram_r_i.id == RidSummary);

@@ -1772,6 +1772,79 @@ module tb;
     drop_base = int'(dut.drop_count_q);
   endtask
 
+  // Fill an L2P table whose entries name superblocks in runs of 1 to max_run entries, as a
+  // table written in order looks, and count them per superblock
+  task automatic write_run_l2p(input int capacity, input int max_run);
+    int sb;
+    int run_left;
+    cfg.capacity = LbaW'(capacity);
+    cfg.l2p_base = L2pBase;
+    foreach (l2p_count[index]) l2p_count[index] = 0;
+    run_left = 0;
+    sb = 0;
+    for (int beat = 0; beat < (capacity + 3) / 4; beat++) begin
+      logic [AxiDataW-1:0] data;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (run_left == 0) begin
+          sb = $urandom_range(NumBlocks - 1);
+          run_left = 1 + $urandom_range(max_run - 1);
+        end
+        run_left--;
+        if ($urandom_range(99) == 0) begin
+          data[lane*EntryW+:EntryW] = L2pUnmapped;
+        end else begin
+          data[lane*EntryW+:EntryW] = random_entry(sb);
+          if (beat * 4 + lane < capacity) l2p_count[sb]++;
+        end
+      end
+      u_dram.poke(cfg.l2p_base + AxiAddrW'(beat) * 16, data);
+    end
+  endtask
+
+  longint unsigned count_begin;
+  longint unsigned count_end;
+
+  always @(posedge clk) begin
+    if (dut.count_start) count_begin <= cycle;
+    if (dut.count_busy) count_end <= cycle + 1;
+  end
+
+  // Time the count of a load at a fixed DRAM latency of 120 cycles, with the L2P table in runs
+  // and in single entries
+  task automatic directed_count_rate();
+    int capacity;
+    int max_run[2];
+    string label[2];
+    real per_entry;
+    $display("[%0d] directed: the rate of the count of a load", cycle);
+    capacity = 32768;
+    max_run = '{512, 1};
+    label = '{"runs", "single"};
+    u_dram.ready_pct = 100;
+    u_dram.valid_pct = 100;
+    u_dram.min_latency = 120;
+    u_dram.max_latency = 120;
+    for (int pass = 0; pass < 2; pass++) begin
+      table_command(TBL_INIT);
+      ref_reset_table();
+      check_save($sformatf("save before a timed load, %s", label[pass]));
+      write_run_l2p(capacity, max_run[pass]);
+      table_command(TBL_LOAD);
+      if (!table_ready) fail($sformatf("timed load, %s: table not ready", label[pass]));
+      expect_counted();
+      check_scan($sformatf("timed load, %s", label[pass]), 1'b1);
+      per_entry = real'(count_end - count_begin) / real'(capacity);
+      $display("MEASURE meta_load_count_cycles_per_entry_%s=%0.3f", label[pass], per_entry);
+      if ((pass == 0) && (per_entry > 0.3)) begin
+        fail($sformatf("count of a table in runs took %0.3f cycles an entry", per_entry));
+      end
+    end
+    u_dram.min_latency = 2;
+    u_dram.max_latency = 40;
+    table_command(TBL_INIT);
+    ref_reset_table();
+  endtask
+
   // Set the unprotected count in beat 0 of a record in DRAM and in the model
   task automatic set_record_count(input int sb, input int count);
     logic [AxiDataW-1:0] beat;
@@ -1984,6 +2057,8 @@ module tb;
     check_all("after a save behind a record write");
     directed_sync_retry();
     check_all("after a failing write-through");
+    directed_count_rate();
+    check_all("after timed loads");
     directed_open_marks();
 
     $display(
