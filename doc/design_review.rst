@@ -433,7 +433,12 @@ the walk by ``MAP_CLEAN`` and GC.
        leaves it open and marks it as in E3. ``TABLE_LOAD`` also counts the
        valid sectors of every superblock from the L2P table instead of
        taking the image's counts, so a victim's count reaches zero after
-       its relocation and GC logs no error 15 for it.
+       its relocation and GC logs no error 15 for it. GC does not wait for
+       a victim's zero count to reach the image before the erase. The clean
+       pass that the erase already waits for puts every L2P line that moved
+       the victim's LBAs in DRAM, so a load counts zero for the victim even
+       where the reset came before its erase result rewrote the word, loads
+       it closed and GC erases it again.
      - ``top_reset_after_erase``, ``top_reset_after_reopen`` (top level,
        erased pages read or error 15 before the fix), ``meta_default``
        (image compared with the table after each phase, counts of a load
@@ -587,6 +592,28 @@ the walk by ``MAP_CLEAN`` and GC.
        superblock table (22 KiB), which with the other arrays make the
        128.00 KiB of the design guide.
      - ``top_sram_budget``, macro count of ``make synth``
+   * - E11
+     - After ``TABLE_SAVE`` a stream claims a free superblock, and the write
+       of its image word is answered with ``SLVERR`` four times. The
+       metadata unit gave the word up and answered the claim, so the stream
+       programmed the superblock while the image held it free. After a
+       reset without quiesce and ``TABLE_LOAD`` a stream programs it again
+       without an erase.
+     - Data corruption
+     - A failed write of an image word is sent again until DRAM answers
+       ``OKAY``, each failure logged as ``ERR_AXI``, and the claim is
+       answered only then, as the map cache treats its failed L2P writes.
+       An assertion checks that a held claim is released only with a good
+       response.
+     - ``meta_default`` (an open whose word write fails six times)
+   * - E12
+     - A ``TABLE_SAVE`` that ends with an image write error made the image
+       live, so later words were written through into a partly written
+       image.
+     - Minor
+     - The save makes the image live only without an image error, as a
+       load does.
+     - Not covered by a test
 
 Review of the held-read order and the unprotected-stripe changes
 ----------------------------------------------------------------

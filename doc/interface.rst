@@ -824,8 +824,12 @@ Work in flight at a reset is lost. From ``TABLE_SAVE`` on, and after a
 ``TABLE_LOAD`` that sets ``TABLE_READY``, the block keeps the state of every
 superblock in the table image current: each open, close, erase result, GC
 claim and flag rewrites the image word of that superblock (see `DRAM
-layout`_). A stream gets a superblock only once its open is in the image, so
-the image names every superblock that a stream can have programmed. A table
+layout`_). A stream gets a superblock only once DRAM has answered the write of
+its open with ``OKAY``. A failed write is sent again until it succeeds (code 4,
+source 5), so the image names every superblock that a stream can have
+programmed. After a ``TABLE_SAVE`` that ends with an image write error the
+block keeps no image current, so save again before you rely on a later
+``TABLE_LOAD``. A table
 image can therefore hold superblocks that were relocating or open at the
 reset. ``TABLE_LOAD`` turns a relocating superblock back into a closed one,
 so that GC and a resumed rebuild take it again from the start. An open superblock stays open
@@ -859,8 +863,14 @@ round trips loses the entry with the slot.
 superblock, the entries that name it, so write ``CAPACITY`` and
 ``L2P_BASE`` before the load. The counts then agree with the L2P table in
 DRAM, also after map updates that the reset took away, so GC logs no error
-15 for a victim whose count the image held too high. The count takes about one DRAM round trip for every 32
-LBAs. An error response on one of its reads ends the load with
+15 for a victim whose count the image held too high. The count keeps up to
+sixteen 8-beat reads in flight and adds up to four entries a cycle that name
+the same superblock. At a DRAM latency of 120 cycles the metadata unit test
+(``make test TESTS=meta_default``) measures 0.258 cycles an entry for an L2P
+table written in runs and 2.972 for one whose every entry names a random
+superblock, which for the default build's 2,011,299,840 units is about
+1.0 s and at most about 11 s at 533 MHz. While the count runs, the block may
+hold ``dram_rready_o`` low. An error response on one of its reads ends the load with
 ``TABLE_READY`` low, as an image read error does.
 The channel
 sequencers, the DRAM and the buffer must be reset together with the block, and none of them may return a
@@ -1447,3 +1457,10 @@ Source Information word of code 4
 
 Sources are 0 front end, 1 map cache, 2 allocator, 3 parity, 4 scheduler,
 5 metadata, 6 GC, 7 reconstruction and 8 rebuild.
+
+A failed write of a table word to the image (source 5, write ID 4) is sent
+again until DRAM answers ``OKAY``, and each failed attempt is logged. The
+open, close, erase result or flag behind it waits meanwhile, and a stream
+gets a newly opened superblock only after the good response, so a DRAM that
+keeps failing these writes stalls the allocation of superblocks but never
+leaves the image behind the table (see `Reset`_).

@@ -635,12 +635,16 @@ Weaknesses
   program could give. The quiesce sequence loses nothing, because quiesce
   closes the open superblock of each stream before ``STATUS.IDLE`` rises, so
   its save finds no open superblock to tag.
-- ``TABLE_LOAD`` counts the valid sectors from the L2P table one burst of
-  eight beats (32 LBAs) per DRAM round trip, because the burst waits for an
-  empty eight-beat buffer. With a 120-cycle DRAM and 2^24 LBAs that is about
-  66 million cycles. A second buffer would halve it and was not built. The
-  top-level tests load tables of at most a few hundred LBAs, and no test
-  measures the time.
+- ``TABLE_LOAD`` counts the valid sectors from the L2P table at up to four
+  entries a cycle only where consecutive entries name the same superblock.
+  Where every entry names another superblock than the one before it, the
+  operation pipeline takes one sum every two to three cycles (2.972 cycles
+  an entry in ``meta_default``), which for the default build's capacity is
+  about 11 s at 533 MHz. The top-level tests load tables of at most a few
+  hundred LBAs, and only the metadata unit test measures the rate.
+- A DRAM that keeps failing the writes of image words stalls every
+  superblock open, close and erase result behind them, because a failed
+  write is sent again until it succeeds.
 - The read and write of an erase failure's retired bit are not retried, as
   a mark's are. A read that returns an error still has its beat written
   back, with the data of the failed read and the retired bit set, and a

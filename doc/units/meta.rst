@@ -215,12 +215,14 @@ table word, with the open entries that are not left open tagged as a save
 tags them. The queue holds two words, and the operation pipeline stops
 issuing while it is full. The oldest word is written to ``table_base + 32w``
 (two beats, write id 4), and the next only once that write has its
-response. A write answered with an error is sent again, up to four attempts,
-and each failed attempt is logged as ``ERR_AXI``. Valid-count changes alone
-are not written through.
+response. A write answered with an error is sent again until DRAM answers
+``OKAY``, and each failed attempt is logged as ``ERR_AXI``. A DRAM that keeps
+failing therefore stalls the claims and erase results behind the word, as a
+failed L2P write stalls the map cache, but the image is never left behind
+the table. Valid-count changes alone are not written through.
 
-A granted claim from free to open is answered only once its word has its
-last response. The allocator hands the superblock to a stream only after
+A granted claim from free to open is answered only once its word has an
+``OKAY`` response. The allocator hands the superblock to a stream only after
 that answer, so the image in DRAM names a superblock open before any of its
 pages can be programmed, and a load after a reset without quiesce leaves it
 open and marked instead of offering it as free. An erase writes the word of
@@ -234,11 +236,32 @@ Valid counts of a load
 
 After the last image word, the load reads the L2P table at ``l2p_base``,
 ``ceil(capacity / 4)`` beats of four entries, in bursts of up to eight beats
-(read id 3). Each entry below ``capacity`` that is neither unmapped
-(``0xFFFF_FFFF``) nor lost (``0xFFFF_FFFE``) adds one to the count of the
-superblock it names, through the change buffer and the operation pipeline.
-A burst is sent only when the eight-beat buffer is empty, so the pass takes
-about one DRAM round trip for every 32 LBAs. The counts then equal what the
+(read id 3) with up to sixteen bursts in flight. Each entry below
+``capacity`` that is neither unmapped (``0xFFFF_FFFF``) nor lost
+(``0xFFFF_FFFE``) adds one to the count of the superblock it names. A beat
+is reduced to its four superblock numbers as it arrives and placed in an
+eight-beat buffer. While that buffer is full the unit holds
+``dram_r_ready_o`` low, which only the count's reads can meet. The entries
+that name the superblock being summed are added in one step, up to four a
+cycle, and an entry that names another superblock hands the sum on to the
+operation pipeline as one delta, ahead of the change buffer, and starts the
+next sum.
+
+The rate therefore depends on how the L2P table is laid out. The metadata
+unit test measures it at a fixed DRAM latency of 120 cycles with 32,768
+entries (``make test TESTS=meta_default``, default build):
+
+=========================================== =====================
+L2P table                                   Cycles per entry
+=========================================== =====================
+Runs of 1 to 512 entries per superblock     0.258
+Every entry names a random superblock       2.972
+=========================================== =====================
+
+For the default build's capacity of 2,011,299,840 units this is about
+5.2 x 10^8 cycles (about 1.0 s at 533 MHz) for a table written in runs, and
+up to about 6.0 x 10^9 cycles (11 s) when every entry names another
+superblock than the one before it. The counts then equal what the
 L2P table in DRAM names, also where the reset took map updates that the
 image counted, so a victim's count reaches zero once GC has relocated what
 the L2P table names in it. A read
@@ -266,8 +289,9 @@ Id   Read                                  Write
                                            beats)
 ==== ===================================== ======================================
 
-Every read has room reserved for its data before its address is sent, so
-``dram_r_ready_o`` and ``dram_b_ready_o`` stay high. Every write carries full
+Every read other than the count of a load has room reserved for its data
+before its address is sent, so ``dram_r_ready_o`` stays high outside that
+count and ``dram_b_ready_o`` always stays high. Every write carries full
 strobes and sends its data only after its address has been accepted.
 
 P2L staging
@@ -431,3 +455,11 @@ mark writes of another fail three times, and checks that every record is
 marked and that the table is ready. Loads in which the read or the write of
 one mark fails four times must leave the record as it was and the table not
 ready, and a load without errors then marks it.
+
+Two more directed cases follow the save tests. In one, the write-through of
+an open fails six times, and the testbench checks that the claim is answered
+only after the good response, with the image word showing the superblock
+open, and that six ``ERR_AXI`` entries are logged. The other times two loads
+as described in Valid counts of a load, prints each rate as a ``MEASURE``
+line and fails if a table written in runs takes more than 0.3 cycles an
+entry.
