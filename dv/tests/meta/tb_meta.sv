@@ -1726,6 +1726,7 @@ module tb;
     err_entry_t axi_err;
     logic [AxiAddrW-1:0] word_addr;
     logic [SbWordW-1:0] image;
+    sb_entry_t opened;
     int sb;
     int failures;
     longint unsigned start;
@@ -1757,7 +1758,8 @@ module tb;
     end
     image[127:0]   = u_dram.peek(word_addr);
     image[255:128] = u_dram.peek(word_addr + 16);
-    if (sb_entry_t'(image[(sb%SbPerWord)*EntryBits+:EntryBits]).state != SB_OPEN) begin
+    opened = sb_entry_t'(image[(sb%SbPerWord)*EntryBits+:EntryBits]);
+    if (opened.state != SB_OPEN) begin
       fail("write-through: claim answered before the image showed the superblock open");
     end
     drain("failing write-through");
