@@ -180,9 +180,9 @@ signals. IDs carry the requesting unit in bits [5:4]. Responses with
 different IDs can return in any order. Responses with the same ID must return
 in request order, and writes with the same ID must take effect in order.
 The beats of one read burst must not be interleaved with beats of another
-burst. The DRAM master holds ``dram_rready_o`` low only for a beat of the
-L2P table that ``TABLE_LOAD`` reads while its count buffer is full, and the
-count empties that buffer without waiting for any other response.
+burst. The DRAM master holds ``dram_rready_o`` low only while ``TABLE_LOAD``
+counts the L2P table and the count's beat buffer is full, and the count
+empties that buffer without waiting for any other response.
 ``SLVERR`` and ``DECERR`` are logged and never used as data. The map
 cache issues a failed L2P read or write again until it succeeds, because an
 update it has already accepted must not be lost, so a DRAM that keeps failing
