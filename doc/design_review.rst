@@ -613,7 +613,8 @@ the walk by ``MAP_CLEAN`` and GC.
      - Minor
      - The save makes the image live only without an image error, as a
        load does.
-     - Not covered by a test
+     - ``meta_default`` (a claim after a save whose first image write
+       failed writes nothing)
 
 Review of the held-read order and the unprotected-stripe changes
 ----------------------------------------------------------------

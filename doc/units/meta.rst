@@ -456,10 +456,11 @@ marked and that the table is ready. Loads in which the read or the write of
 one mark fails four times must leave the record as it was and the table not
 ready, and a load without errors then marks it.
 
-Two more directed cases follow the save tests. In one, the write-through of
+Three more directed cases follow the save tests. In one, the write-through of
 an open fails six times, and the testbench checks that the claim is answered
 only after the good response, with the image word showing the superblock
 open, and that six ``ERR_AXI`` entries are logged. The other times two loads
 as described in Valid counts of a load, prints each rate as a ``MEASURE``
 line and fails if a table written in runs takes more than 0.3 cycles an
-entry.
+entry. A third fails the first image write of a save and checks that a
+claim from free to open after that save writes nothing to DRAM.

@@ -1847,6 +1847,35 @@ module tb;
     ref_reset_table();
   endtask
 
+  // A save that ends with an image write error leaves no image to write through to
+  task automatic directed_failed_save();
+    claim_pair_t job;
+    err_entry_t axi_err;
+    int unsigned bursts;
+    $display("[%0d] directed: no write-through after a save with an image write error", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    table_command(TBL_INIT);
+    ref_reset_table();
+    u_dram.wr_fail_next[cfg.table_base] = 1;
+    err_exp.push_back(axi_err);
+    table_command(TBL_SAVE);
+    bursts = u_dram.wr_bursts;
+    job = '0;
+    job.use0 = 1'b1;
+    job.claim0 = '{sb: BlockW'(NumBlocks - 3), from_state: SB_FREE, to_state: SB_OPEN};
+    claim_jobs.push_back(job);
+    drain("claim after a failed save");
+    wait_cycles(200);
+    if (u_dram.wr_bursts != bursts) begin
+      fail($sformatf("%0d writes after a save that failed", u_dram.wr_bursts - bursts));
+    end
+    check_errors("claim after a failed save");
+    u_dram.wr_fail_next.delete();
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
   // Set the unprotected count in beat 0 of a record in DRAM and in the model
   task automatic set_record_count(input int sb, input int count);
     logic [AxiDataW-1:0] beat;
@@ -2061,6 +2090,8 @@ module tb;
     check_all("after a failing write-through");
     directed_count_rate();
     check_all("after timed loads");
+    directed_failed_save();
+    check_all("after a failed save");
     directed_open_marks();
 
     $display(
