@@ -44,8 +44,8 @@ module mdn_meta_dram
     output logic               img_error_o,
 
     // Valid counts of a load, from the L2P table
-    input  logic       count_start_i,
-    output logic       count_busy_o,
+    input  logic                     count_start_i,
+    output logic                     count_busy_o,
     output logic                     count_vc_valid_o,
     input  logic                     count_vc_ready_i,
     output logic        [BlockW-1:0] count_vc_sb_o,
