@@ -127,6 +127,23 @@ module mdn_meta
   logic         [    AxiAddrW-1:0] table_base_q;
   logic         [    AxiAddrW-1:0] buffer_base_q;
   logic                            vc_pop_valid;
+  logic                            sync_valid;
+  logic                            count_start;
+  logic                            count_busy;
+  logic                            count_vc_valid;
+  logic                            count_vc_ready;
+  logic         [      BlockW-1:0] count_vc_sb;
+  logic signed  [      DeltaW-1:0] count_vc_delta;
+  logic                            buf_vc_ready;
+  logic                            buf_pop_valid;
+  logic                            buf_pop_ready;
+  logic         [      BlockW-1:0] buf_pop_sb;
+  logic signed  [      DeltaW-1:0] buf_pop_delta;
+  logic         [    WordIdxW-1:0] sync_word_idx;
+  logic         [     SbWordW-1:0] sync_word;
+  logic                            sync_sent;
+  logic                            sync_b_valid;
+  logic                            sync_b_error;
   logic                            vc_pop_ready;
   logic         [      BlockW-1:0] vc_pop_sb;
   logic signed  [      DeltaW-1:0] vc_pop_delta;
@@ -164,7 +181,7 @@ module mdn_meta
   err_entry_t                      err_push_entry;
   logic         [NumErrEvents-1:0] event_pick;
   logic         [  DropCountW-1:0] drop_count_q;
-  logic         [             3:0] unused_vc_used;
+  logic         [             3:0] vc_used;
   logic         [             2:0] unused_err_count;
 
   // Combine valid-count changes
@@ -173,15 +190,24 @@ module mdn_meta
   ) u_vc_buf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .vc_valid_i (vc_valid_i),
-      .vc_ready_o (vc_ready_o),
+      .vc_valid_i (vc_valid_i && !count_busy),
+      .vc_ready_o (buf_vc_ready),
       .vc_i       (vc_i),
-      .pop_valid_o(vc_pop_valid),
-      .pop_ready_i(vc_pop_ready),
-      .pop_sb_o   (vc_pop_sb),
-      .pop_delta_o(vc_pop_delta),
-      .used_o     (unused_vc_used)
+      .pop_valid_o(buf_pop_valid),
+      .pop_ready_i(buf_pop_ready),
+      .pop_sb_o   (buf_pop_sb),
+      .pop_delta_o(buf_pop_delta),
+      .used_o     (vc_used)
   );
+
+  assign vc_ready_o = buf_vc_ready && !count_busy;
+
+  // Give the sums of a load's count to the table ahead of the map cache, which is idle then
+  assign vc_pop_valid = count_busy ? count_vc_valid : buf_pop_valid;
+  assign vc_pop_sb = count_busy ? count_vc_sb : buf_pop_sb;
+  assign vc_pop_delta = count_busy ? count_vc_delta : buf_pop_delta;
+  assign count_vc_ready = count_busy && vc_pop_ready;
+  assign buf_pop_ready = !count_busy && vc_pop_ready;
 
   // Superblock table
   mdn_meta_table u_table (
@@ -227,7 +253,15 @@ module mdn_meta
       .img_save_ready_i (img_save_ready),
       .img_save_word_o  (img_save_word),
       .img_done_i       (img_done),
-      .img_error_i      (img_error)
+      .img_error_i      (img_error),
+      .count_start_o    (count_start),
+      .count_idle_i     (!count_busy && (vc_used == '0)),
+      .sync_valid_o     (sync_valid),
+      .sync_word_idx_o  (sync_word_idx),
+      .sync_word_o      (sync_word),
+      .sync_sent_i      (sync_sent),
+      .sync_b_valid_i   (sync_b_valid),
+      .sync_b_error_i   (sync_b_error)
   );
 
   // Register the DRAM and buffer bases. The units' address adds are 40 bits wide and must start
@@ -287,6 +321,18 @@ module mdn_meta
       .img_save_word_i   (img_save_word),
       .img_done_o        (img_done),
       .img_error_o       (img_error),
+      .count_start_i     (count_start),
+      .count_busy_o      (count_busy),
+      .count_vc_valid_o  (count_vc_valid),
+      .count_vc_ready_i  (count_vc_ready),
+      .count_vc_sb_o     (count_vc_sb),
+      .count_vc_delta_o  (count_vc_delta),
+      .sync_valid_i      (sync_valid),
+      .sync_word_idx_i   (sync_word_idx),
+      .sync_word_i       (sync_word),
+      .sync_sent_o       (sync_sent),
+      .sync_b_valid_o    (sync_b_valid),
+      .sync_b_error_o    (sync_b_error),
       .sum_ar_valid_i    (sum_ar_valid),
       .sum_ar_ready_o    (sum_ar_ready),
       .sum_ar_i          (sum_ar),
@@ -408,6 +454,7 @@ module mdn_meta
                                            err_valid_o, free_cand_valid_o, scan_valid_o})
   `MDN_ASSERT(mdn_meta_sum_behind_beat, sum_req_valid_i && sum_req_ready_o |-> !p2l_waiting)
   `MDN_ASSERT(mdn_meta_query_behind_beat, p2l_query_valid_i && p2l_query_ready_o |-> !p2l_waiting)
+  `MDN_ASSERT(mdn_meta_count_alone, count_busy |-> !buf_pop_valid)
   `MDN_COVER(mdn_meta_cover_err_drop, (event_valid & ~event_pick) != '0)
   `MDN_COVER(mdn_meta_cover_sum_beat_wait, sum_req_valid_i && p2l_waiting)
 

@@ -43,6 +43,22 @@ module mdn_meta_dram
     output logic               img_done_o,
     output logic               img_error_o,
 
+    // Valid counts of a load, from the L2P table
+    input  logic                     count_start_i,
+    output logic                     count_busy_o,
+    output logic                     count_vc_valid_o,
+    input  logic                     count_vc_ready_i,
+    output logic        [BlockW-1:0] count_vc_sb_o,
+    output logic signed [DeltaW-1:0] count_vc_delta_o,
+
+    // Table words written through to the image
+    input  logic                sync_valid_i,
+    input  logic [WordIdxW-1:0] sync_word_idx_i,
+    input  logic [ SbWordW-1:0] sync_word_i,
+    output logic                sync_sent_o,
+    output logic                sync_b_valid_o,
+    output logic                sync_b_error_o,
+
     // Staging reads of the summary copy
     input  logic                    sum_ar_valid_i,
     output logic                    sum_ar_ready_o,
@@ -83,6 +99,7 @@ module mdn_meta_dram
   localparam int unsigned RecOutW = 4;
   localparam logic [RecOutW-1:0] RecOutMax = '1;
   localparam logic [AxiLenW-1:0] RecordLen = AxiLenW'(RecordBeats - 1);
+  localparam logic [AxiLenW-1:0] SyncLen = AxiLenW'(1);
   localparam logic [AxiLenW-1:0] ImageLen = AxiLenW'(ImageBurstBeats - 1);
   localparam logic [AxiLenW-1:0] ImageLastLen =
       AxiLenW'(ImageBeats - (ImageBursts - 1) * ImageBurstBeats - 1);
@@ -141,6 +158,14 @@ module mdn_meta_dram
   logic img_error_q;
   logic img_ar_want;
   logic img_aw_want;
+
+  // Count of a load
+  logic count_busy;
+  logic count_ar_want;
+  axi_req_t count_ar;
+  logic ar_count;
+  logic count_r_ready;
+  logic count_r_valid;
 
   // Address channels
   logic ar_valid_q;
@@ -462,7 +487,9 @@ module mdn_meta_dram
         if (ar_img || (dram_aw_valid_o && dram_aw_ready_i && (aw_q.id == WidImage))) begin
           img_burst_q <= img_burst_q + 1'b1;
         end
-        if (r_fire && (dram_r_i.id == RidImage)) begin
+        if (count_r_valid) begin
+          img_error_q <= img_error_q || r_error;
+        end else if (r_fire && (dram_r_i.id == RidImage)) begin
           img_beat_q  <= img_beat_q + 1'b1;
           img_error_q <= img_error_q || r_error;
           if (!img_beat_q[0]) begin
@@ -492,6 +519,30 @@ module mdn_meta_dram
     end
   end
 
+  // Read the L2P table after the image of a load, so the counts agree with the map after a reset
+  assign count_r_valid = r_fire && (dram_r_i.id == RidImage) && count_busy;
+
+  mdn_meta_count u_count (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .l2p_base_i(cfg_i.l2p_base),
+      .capacity_i(cfg_i.capacity),
+      .start_i   (count_start_i),
+      .busy_o    (count_busy),
+      .ar_want_o (count_ar_want),
+      .ar_o      (count_ar),
+      .ar_taken_i(ar_count),
+      .r_ready_o (count_r_ready),
+      .r_valid_i (count_r_valid),
+      .r_i       (dram_r_i),
+      .vc_valid_o(count_vc_valid_o),
+      .vc_ready_i(count_vc_ready_i),
+      .vc_sb_o   (count_vc_sb_o),
+      .vc_delta_o(count_vc_delta_o)
+  );
+
+  assign count_busy_o = count_busy;
+
   assign img_load_valid_o = img_load_valid_q;
   assign img_load_word_o = img_load_word_q;
   assign img_done_o = img_done_q;
@@ -504,15 +555,18 @@ module mdn_meta_dram
   // Serve the image first, then records, queries and the summary copy
   assign ar_free = !ar_valid_q || dram_ar_ready_i;
   assign ar_img = active_q && ar_free && img_ar_want;
-  assign ar_rec = active_q && ar_free && !img_ar_want && rec_ar_want;
-  assign ar_query = active_q && ar_free && !img_ar_want && !rec_ar_want && query_ar_want;
-  assign ar_sum = active_q && ar_free && !img_ar_want && !rec_ar_want && !query_ar_want &&
-                  sum_ar_valid_i;
+  assign ar_count = active_q && ar_free && !img_ar_want && count_ar_want;
+  assign ar_rec = active_q && ar_free && !img_ar_want && !count_ar_want && rec_ar_want;
+  assign ar_query = active_q && ar_free && !img_ar_want && !count_ar_want && !rec_ar_want &&
+                    query_ar_want;
+  assign ar_sum = active_q && ar_free && !img_ar_want && !count_ar_want && !rec_ar_want &&
+                  !query_ar_want && sum_ar_valid_i;
   assign sum_ar_ready_o = ar_sum;
 
   // Pick the next request without the ready, which then only loads the register, to keep the
   // port's ready off the address sums
-  assign ar_want = active_q && (img_ar_want || rec_ar_want || query_ar_want || sum_ar_valid_i);
+  assign ar_want = active_q && (img_ar_want || count_ar_want || rec_ar_want || query_ar_want ||
+                                sum_ar_valid_i);
 
   always_comb begin
     if (img_ar_want) begin
@@ -521,6 +575,8 @@ module mdn_meta_dram
           addr: cfg_i.table_base + AxiAddrW'({img_burst_q, 7'd0}),
           len: (img_burst_q == ImageBurstCount - 1'b1) ? ImageLastLen : ImageLen
       };
+    end else if (count_ar_want) begin
+      ar_next = count_ar;
     end else if (rec_ar_want && (rstate_q == R_RET_WAIT)) begin
       ar_next = '{
           id: RidRecord,
@@ -569,7 +625,8 @@ module mdn_meta_dram
   // Read data, always accepted because every read has its room reserved
   // ---------------------------------------------------------------------------
 
-  assign dram_r_ready_o = active_q;
+  // Only the count reads while it runs, so its full beat buffer may hold the read data
+  assign dram_r_ready_o = active_q && (!count_busy || count_r_ready);
   assign r_fire = dram_r_valid_i && dram_r_ready_o;
   assign r_error = dram_r_i.resp[1];
   assign sum_r_valid_o = r_fire && (dram_r_i.id == RidSummary);
@@ -579,7 +636,7 @@ module mdn_meta_dram
   // Write address and data channels
   // ---------------------------------------------------------------------------
 
-  // Pick the next write: image, retired bit, record, then staged P2L beat
+  // Pick the next write: image, retired bit, record, image word, then staged P2L beat
   always_comb begin
     wsrc_pick = W_NONE;
     if (img_aw_want) begin
@@ -588,6 +645,8 @@ module mdn_meta_dram
       wsrc_pick = W_RET;
     end else if ((rstate_q == R_WR) && rec_req_valid_i && (rec_out_q != RecOutMax)) begin
       wsrc_pick = W_REC;
+    end else if (sync_valid_i) begin
+      wsrc_pick = W_SYNC;
     end else if (p2l_held_q) begin
       wsrc_pick = W_P2L;
     end
@@ -631,6 +690,14 @@ module mdn_meta_dram
                 len: RecordLen
             };
             w_len_q <= RecordLen;
+          end
+          W_SYNC: begin
+            aw_q <= '{
+                id: WidSync,
+                addr: cfg_i.table_base + AxiAddrW'({sync_word_idx_i, 5'd0}),
+                len: SyncLen
+            };
+            w_len_q <= SyncLen;
           end
           default: begin
             aw_q <= '{
@@ -684,6 +751,11 @@ module mdn_meta_dram
           dram_w_o.data = w_beat_q[0] ? img_save_word_i[SbWordW-1-:AxiDataW] :
                                          img_save_word_i[AxiDataW-1:0];
         end
+        W_SYNC: begin
+          dram_w_valid_o = 1'b1;
+          dram_w_o.data = w_beat_q[0] ? sync_word_i[SbWordW-1-:AxiDataW] :
+                                         sync_word_i[AxiDataW-1:0];
+        end
         default: ;
       endcase
     end
@@ -691,6 +763,7 @@ module mdn_meta_dram
 
   assign w_fire = dram_w_valid_o && dram_w_ready_i;
   assign img_save_ready_o = w_fire && (wsrc_q == W_IMG) && w_beat_q[0];
+  assign sync_sent_o = w_fire && w_last && (wsrc_q == W_SYNC);
 
   // ---------------------------------------------------------------------------
   // Write responses and errors
@@ -699,6 +772,8 @@ module mdn_meta_dram
   assign dram_b_ready_o = active_q;
   assign b_fire = dram_b_valid_i && dram_b_ready_o;
   assign b_error = dram_b_i.resp[1];
+  assign sync_b_valid_o = b_fire && (dram_b_i.id == WidSync);
+  assign sync_b_error_o = b_error;
 
   // Log a read error once per burst, on its last beat
   assign r_burst_error = r_error || r_err_seen_q[dram_r_i.id];
@@ -743,7 +818,7 @@ module mdn_meta_dram
               rec_req_valid_i |-> {1'b0, rec_req_i.sb} < (BlockW + 1)'(NumBlocks))
   `MDN_ASSERT(
       mdn_meta_r_expected,
-      r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && (img_mode_q == I_LOAD)))
+      r_fire |-> ((dram_r_i.id == RidP2l) && (qstate_q == Q_DATA)) || ((dram_r_i.id == RidRecord) && ((rstate_q == R_RD_DATA) || (rstate_q == R_RET_DATA))) || (dram_r_i.id == RidSummary) || ((dram_r_i.id == RidImage) && ((img_mode_q == I_LOAD) || count_busy)))
   `MDN_ASSERT(mdn_meta_save_after_records, img_save_end |-> rec_out_q == '0)
   `MDN_ASSERT(mdn_meta_image_b_expected,
               b_fire && (dram_b_i.id == WidImage) |-> (img_mode_q == I_SAVE) &&
@@ -759,6 +834,7 @@ module mdn_meta_dram
   `MDN_COVER(mdn_meta_cover_mark_read_retry, (rstate_q == R_RET_WAIT) && (mark_try_q != '0))
   `MDN_COVER(mdn_meta_cover_mark_write_retry, (rstate_q == R_RET_WR) && (mark_try_q != '0))
   `MDN_COVER(mdn_meta_cover_mark_failed, mark_failed)
+  `MDN_ASSERT(mdn_meta_sync_word_held, (wsrc_q == W_SYNC) && aw_done_q |-> sync_valid_i)
   `MDN_ASSERT(mdn_meta_retire_last,
               (rstate_q == R_RET_DATA) && r_fire && (dram_r_i.id == RidRecord) |-> dram_r_i.last)
 

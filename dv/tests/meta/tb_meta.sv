@@ -10,6 +10,7 @@ module tb;
   localparam logic [AxiAddrW-1:0] StagingBase = 40'h02_0000_0000;
   localparam logic [AxiAddrW-1:0] TableBase = 40'h03_0000_0000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h04_0000_0000;
+  localparam logic [AxiAddrW-1:0] L2pBase = 40'h05_0000_0000;
   localparam int unsigned StageSeqSpan = 4096;
   localparam int unsigned ImageBurstsTb = (SbWords * 2 + 7) / 8;
   localparam logic [AxiUidW-1:0] RecordWriteId = 4'd2;
@@ -672,9 +673,10 @@ module tb;
       rsp_seen[0] = 1'b0;
       rsp_seen[1] = 1'b0;
     end else begin
-      // Claims are checked when their answer first shows, which is the order of application
+      // Claims are checked when they are applied, which is when their answer is registered. The
+      // answer of an open shows at the port only once its word is written through to the image.
       for (int port = 0; port < 2; port++) begin
-        if (claim_rsp_valid[port] && !rsp_seen[port]) begin
+        if (dut.u_table.claim_rsp_valid_q[port] && !rsp_seen[port]) begin
           sb_claim_t req;
           bit expect_grant;
           rsp_seen[port] = 1'b1;
@@ -866,7 +868,8 @@ module tb;
 
   // The change buffer only stalls when it cannot take two new superblocks
   always @(posedge clk) begin
-    if (rst_n && dut.u_vc_buf.active_q && !vc_ready && (dut.u_vc_buf.used_o < 7)) begin
+    if (rst_n && dut.u_vc_buf.active_q && !vc_ready && (dut.u_vc_buf.used_o < 7) &&
+        !dut.count_busy) begin
       fail($sformatf("vc_ready low with %0d buffer entries", dut.u_vc_buf.used_o));
     end
   end
@@ -1049,12 +1052,87 @@ module tb;
     $display("[%0d] %s: %0d entries tagged", cycle, what, tag_count);
   endtask
 
+  // Once a save or a load has made an image, every change of an entry other than its valid
+  // count is written through to it, and the open entries are tagged as a save tags them
+  task automatic check_live_image(input string what);
+    longint unsigned start;
+    int mismatches;
+    start = cycle;
+    while (dut.u_table.sync_busy) begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        fail($sformatf("%s: image writes did not drain", what));
+        return;
+      end
+    end
+    mismatches = 0;
+    for (int word = 0; word < int'(SbWords); word++) begin
+      logic [SbWordW-1:0] image;
+      image[127:0]   = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32);
+      image[255:128] = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32 + 16);
+      for (int slot = 0; slot < SbPerWord; slot++) begin
+        int sb;
+        sb_entry_t entry;
+        sb_entry_t expect_entry;
+        sb = word * SbPerWord + slot;
+        if (sb >= NumBlocks) continue;
+        entry = sb_entry_t'(image[slot*EntryBits+:EntryBits]);
+        expect_entry = ref_tab[sb];
+        expect_entry.valid_count = entry.valid_count;
+        if ((entry != expect_entry) || (image[SbPerWord*EntryBits+slot] !=
+            ((ref_tab[sb].state == SB_OPEN) && !ref_tab[sb].left_open))) begin
+          if (mismatches < 4) begin
+            fail($sformatf("%s: image holds sb %0d as %p with tag %0d, table %p", what, sb, entry,
+                           image[SbPerWord*EntryBits+slot], ref_tab[sb]));
+          end
+          mismatches++;
+        end
+      end
+    end
+  endtask
+
   task automatic check_all(input string what);
     drain(what);
     check_scan(what, 1'b1);
     check_free(what);
     check_records(what);
     check_errors(what);
+  endtask
+
+  // Entries of the L2P table in DRAM that name each superblock, which a load counts
+  int l2p_count[NumBlocks];
+
+  // Fill an L2P table of random capacity with entries that are unmapped, lost or name random
+  // superblocks, and count them per superblock
+  task automatic write_random_l2p();
+    int capacity;
+    capacity = 1 + $urandom_range(300);
+    cfg.capacity = LbaW'(capacity);
+    cfg.l2p_base = L2pBase + (AxiAddrW'($urandom_range(15)) << 16);
+    foreach (l2p_count[sb]) l2p_count[sb] = 0;
+    for (int beat = 0; beat < (capacity + 3) / 4 + 1; beat++) begin
+      logic [AxiDataW-1:0] data;
+      for (int lane = 0; lane < 4; lane++) begin
+        l2p_entry_t entry;
+        int sb;
+        int kind;
+        sb = $urandom_range(NumBlocks - 1);
+        kind = $urandom_range(9);
+        entry = (kind == 0) ? L2pUnmapped : (kind == 1) ? L2pLost : random_entry(sb);
+        data[lane*EntryW+:EntryW] = entry;
+        if ((kind > 1) && (beat * 4 + lane < capacity)) l2p_count[sb]++;
+      end
+      u_dram.poke(cfg.l2p_base + AxiAddrW'(beat) * 16, data);
+    end
+    $display("[%0d] L2P table of %0d entries at %h", cycle, capacity, cfg.l2p_base);
+  endtask
+
+  // A load takes each valid count from the L2P table, not from the image
+  task automatic expect_counted();
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      ref_tab[sb].valid_count = ValidCountW'(l2p_count[sb]);
+      vc_shadow[sb] = l2p_count[sb];
+    end
   endtask
 
   // Build one random image, load it and compare
@@ -1110,8 +1188,10 @@ module tb;
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32, image[127:0]);
       u_dram.poke(cfg.table_base + AxiAddrW'(word) * 32 + 16, image[255:128]);
     end
+    write_random_l2p();
     table_command(TBL_LOAD);
     if (!table_ready) fail($sformatf("%s: table not ready after a load", what));
+    expect_counted();
     check_scan(what, 1'b1);
     check_free(what);
     check_records(what);
@@ -1639,6 +1719,163 @@ module tb;
     ref_reset_table();
   endtask
 
+  // The write-through of an open is sent again until DRAM takes it, with each failure logged,
+  // and the claim's answer waits for the good response
+  task automatic directed_sync_retry();
+    claim_pair_t job;
+    err_entry_t axi_err;
+    logic [AxiAddrW-1:0] word_addr;
+    logic [SbWordW-1:0] image;
+    sb_entry_t opened;
+    int sb;
+    int failures;
+    longint unsigned start;
+    $display("[%0d] directed: an image write-through that fails six times", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    table_command(TBL_INIT);
+    ref_reset_table();
+    check_save("save before a failing write-through");
+    sb = int'(NumBlocks) - 2;
+    failures = 6;
+    word_addr = cfg.table_base + AxiAddrW'(sb / SbPerWord) * 32;
+    u_dram.wr_fail_next[word_addr] = failures;
+    for (int index = 0; index < failures; index++) err_exp.push_back(axi_err);
+    job = '0;
+    job.use0 = 1'b1;
+    job.claim0 = '{sb: BlockW'(sb), from_state: SB_FREE, to_state: SB_OPEN};
+    claim_jobs.push_back(job);
+    start = cycle;
+    while (!claim_rsp_valid[0]) begin
+      @(posedge clk);
+      if (cycle - start > 50000) begin
+        fail("write-through: no claim answer after the failures");
+        break;
+      end
+    end
+    if (u_dram.wr_fail_next[word_addr] != 0) begin
+      fail($sformatf("write-through: claim answered with %0d failures still to come",
+                     u_dram.wr_fail_next[word_addr]));
+    end
+    image[127:0]   = u_dram.peek(word_addr);
+    image[255:128] = u_dram.peek(word_addr + 16);
+    opened = sb_entry_t'(image[(sb%SbPerWord)*EntryBits+:EntryBits]);
+    if (opened.state != SB_OPEN) begin
+      fail("write-through: claim answered before the image showed the superblock open");
+    end
+    drain("failing write-through");
+    check_live_image("image after a failing write-through");
+    wait_cycles(200);
+    check_errors("failing write-through");
+    $display("[%0d] write-through failed %0d times, then held the open until DRAM took it",
+             cycle, failures);
+    u_dram.wr_fail_next.delete();
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
+  // Fill an L2P table whose entries name superblocks in runs of 1 to max_run entries, as a
+  // table written in order looks, and count them per superblock
+  task automatic write_run_l2p(input int capacity, input int max_run);
+    int sb;
+    int run_left;
+    cfg.capacity = LbaW'(capacity);
+    cfg.l2p_base = L2pBase;
+    foreach (l2p_count[index]) l2p_count[index] = 0;
+    run_left = 0;
+    sb = 0;
+    for (int beat = 0; beat < (capacity + 3) / 4; beat++) begin
+      logic [AxiDataW-1:0] data;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (run_left == 0) begin
+          sb = $urandom_range(NumBlocks - 1);
+          run_left = 1 + $urandom_range(max_run - 1);
+        end
+        run_left--;
+        if ($urandom_range(99) == 0) begin
+          data[lane*EntryW+:EntryW] = L2pUnmapped;
+        end else begin
+          data[lane*EntryW+:EntryW] = random_entry(sb);
+          if (beat * 4 + lane < capacity) l2p_count[sb]++;
+        end
+      end
+      u_dram.poke(cfg.l2p_base + AxiAddrW'(beat) * 16, data);
+    end
+  endtask
+
+  longint unsigned count_begin;
+  longint unsigned count_end;
+
+  always @(posedge clk) begin
+    if (dut.count_start) count_begin <= cycle;
+    if (dut.count_busy) count_end <= cycle + 1;
+  end
+
+  // Time the count of a load at a fixed DRAM latency of 120 cycles, with the L2P table in runs
+  // and in single entries
+  task automatic directed_count_rate();
+    int capacity;
+    int max_run[2];
+    string label[2];
+    real per_entry;
+    $display("[%0d] directed: the rate of the count of a load", cycle);
+    capacity = 32768;
+    max_run = '{512, 1};
+    label = '{"runs", "single"};
+    u_dram.ready_pct = 100;
+    u_dram.valid_pct = 100;
+    u_dram.min_latency = 120;
+    u_dram.max_latency = 120;
+    for (int pass = 0; pass < 2; pass++) begin
+      table_command(TBL_INIT);
+      ref_reset_table();
+      check_save($sformatf("save before a timed load, %s", label[pass]));
+      write_run_l2p(capacity, max_run[pass]);
+      table_command(TBL_LOAD);
+      if (!table_ready) fail($sformatf("timed load, %s: table not ready", label[pass]));
+      expect_counted();
+      check_scan($sformatf("timed load, %s", label[pass]), 1'b1);
+      per_entry = real'(count_end - count_begin) / real'(capacity);
+      $display("MEASURE meta_load_count_cycles_per_entry_%s=%0.3f", label[pass], per_entry);
+      if ((pass == 0) && (per_entry > 0.3)) begin
+        fail($sformatf("count of a table in runs took %0.3f cycles an entry", per_entry));
+      end
+    end
+    u_dram.min_latency = 2;
+    u_dram.max_latency = 40;
+    table_command(TBL_INIT);
+    ref_reset_table();
+  endtask
+
+  // A save that ends with an image write error leaves no image to write through to
+  task automatic directed_failed_save();
+    claim_pair_t job;
+    err_entry_t axi_err;
+    int unsigned bursts;
+    $display("[%0d] directed: no write-through after a save with an image write error", cycle);
+    axi_err = '{src: ERR_SRC_META, code: ERR_AXI, info: '0};
+    table_command(TBL_INIT);
+    ref_reset_table();
+    u_dram.wr_fail_next[cfg.table_base] = 1;
+    err_exp.push_back(axi_err);
+    table_command(TBL_SAVE);
+    bursts = u_dram.wr_bursts;
+    job = '0;
+    job.use0 = 1'b1;
+    job.claim0 = '{sb: BlockW'(NumBlocks - 3), from_state: SB_FREE, to_state: SB_OPEN};
+    claim_jobs.push_back(job);
+    drain("claim after a failed save");
+    wait_cycles(200);
+    if (u_dram.wr_bursts != bursts) begin
+      fail($sformatf("%0d writes after a save that failed", u_dram.wr_bursts - bursts));
+    end
+    check_errors("claim after a failed save");
+    u_dram.wr_fail_next.delete();
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
   // Set the unprotected count in beat 0 of a record in DRAM and in the model
   task automatic set_record_count(input int sb, input int count);
     logic [AxiDataW-1:0] beat;
@@ -1655,7 +1892,10 @@ module tb;
       fail($sformatf("%s: table ready %0d after the load, expected %0d", what, table_ready,
                      expect_ready));
     end
-    if (expect_ready) check_scan(what, 1'b1);
+    if (expect_ready) begin
+      expect_counted();
+      check_scan(what, 1'b1);
+    end
     check_records(what);
     wait_cycles(200);
     check_errors(what);
@@ -1807,6 +2047,7 @@ module tb;
       in_rate = 30 + $urandom_range(70);
       random_phase($sformatf("phase %0d", phase), ops);
       check_all($sformatf("phase %0d", phase));
+      check_live_image($sformatf("image after phase %0d", phase));
       copy_race($sformatf("copy race %0d", phase));
       $display(
           "[%0d] phase %0d checked: %0d claims granted, %0d refused, %0d copies, %0d queries, %0d records",
@@ -1845,6 +2086,12 @@ module tb;
     check_all("after errors");
     directed_save_waits_record();
     check_all("after a save behind a record write");
+    directed_sync_retry();
+    check_all("after a failing write-through");
+    directed_count_rate();
+    check_all("after timed loads");
+    directed_failed_save();
+    check_all("after a failed save");
     directed_open_marks();
 
     $display(
