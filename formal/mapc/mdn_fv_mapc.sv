@@ -208,6 +208,14 @@ module mdn_fv_mapc
   end
 
   // Build the cache with two MSHRs, which the four lines of the proof's LBAs can fill
+  // Pending-program lookups: every page has reported
+  logic pend_req_valid;
+  logic pend_rsp_valid;
+
+  always_ff @(posedge clk_i) begin
+    pend_rsp_valid <= rst_ni && pend_req_valid;
+  end
+
   mdn_mapc #(
       .Mshrs(ProofMshrs)
   ) u_mapc (
@@ -243,6 +251,11 @@ module mdn_fv_mapc
       .b_valid_i   (b_valid),
       .b_ready_o   (b_ready),
       .b_i         (b),
+      .pend_req_valid_o(pend_req_valid),
+      .pend_req_ready_i(1'b1),
+      .pend_req_o(),
+      .pend_rsp_valid_i(pend_rsp_valid),
+      .pend_rsp_pending_i(1'b0),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),

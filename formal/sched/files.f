@@ -11,6 +11,7 @@ rtl/sched/mdn_sched_pools.sv
 rtl/sched/mdn_sched_out.sv
 rtl/sched/mdn_sched_state.sv
 rtl/sched/mdn_sched_core.sv
+rtl/sched/mdn_sched_pend.sv
 rtl/sched/mdn_sched.sv
 formal/lib/fakeregfile_128x64.sv
 formal/lib/fakeregfile_64x64.sv

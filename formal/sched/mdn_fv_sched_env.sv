@@ -180,7 +180,15 @@ module mdn_fv_sched_env
       .die_excl_mask_o    (die_excl_mask),
       .die_sel_i          (die_sel),
       .die_fail_count_o   (die_fail_count),
-      .idle_o             (idle)
+      .idle_o             (idle),
+      .pend_port_free_o   (),
+      .pend_rd_i          (1'b0),
+      .pend_rd_die_i      ('0),
+      .pend_cmp_die_i     ('0),
+      .pend_cmp_addr_i    ('0),
+      .pend_rec_o         (),
+      .pend_rec_valid_o   (),
+      .pend_rw_hit_o      ()
   );
 
   // Dispatch in the state stage, with the queue it takes

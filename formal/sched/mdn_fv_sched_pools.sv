@@ -180,6 +180,8 @@ module mdn_fv_sched_pools
       .rw_clear_hit_o    (rw_clear_hit),
       .rw_clear_idx_o    (rw_clear_idx),
       .rw_ref_other_o    (rw_ref_other),
+      .rw_look_addr_i    ('0),
+      .rw_look_hit_o     (),
       .park_push_i       (park_push_i),
       .park_push_rd_i    (park_push_rd_i),
       .park_push_die_i   (park_push_die_i),

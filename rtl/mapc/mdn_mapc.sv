@@ -51,6 +51,13 @@ module mdn_mapc
     output logic     b_ready_o,
     input  axi_b_t   b_i,
 
+    // Lookups of pages whose program has not reported ok
+    output logic       pend_req_valid_o,
+    input  logic       pend_req_ready_i,
+    output page_addr_t pend_req_o,
+    input  logic       pend_rsp_valid_i,
+    input  logic       pend_rsp_pending_i,
+
     // Events and error log
     output logic       evt_lookup_o,
     output logic       evt_miss_o,
@@ -167,6 +174,11 @@ module mdn_mapc
   logic wb_pin_set;
   logic wb_error;
   logic [LineAddrW-1:0] wb_error_line;
+  logic wb_blocked;
+
+  // Ways that a fill can take without a write-back, one word per set beside the tags
+  logic [NumWays-1:0] spare_q[NumSets];
+  tag_word_t spare_word;
 
   logic fill_valid;
   fill_t fill_head;
@@ -237,7 +249,7 @@ module mdn_mapc
   logic unused_token;
 
   assign unused_token = ^{s5_q.kind, s5_q.mshr, s5_q.last, s5_q.error, s5_q.fill_wb, s5_q.wb_idx,
-                          s5_q.wb_reuse, s5_q.wb_resv};
+                          s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce};
 
   // ---------------------------------------------------------------------------
   // Tag initialization after reset
@@ -294,6 +306,9 @@ module mdn_mapc
       .clean_walk_i     (clean_walk),
       .clean_set_i      (clean_set),
       .clean_urgent_i   (clean_urgent),
+      .wb_blocked_i     (wb_blocked),
+      .fill_spare_i     (spare_q[fill_head.set]),
+      .wbfill_spare_i   (spare_q[wbfill_set]),
       .mshr_line_i      (mshr_line),
       .mshr_way_i       (mshr_way),
       .mshr_state_i     (mshr_state),
@@ -420,6 +435,7 @@ module mdn_mapc
       .valid_i     (s2_valid_q),
       .kind_i      (s2_q.kind),
       .error_i     (s2_q.error),
+      .keep_dirty_i(s2_q.keep_dirty),
       .line_i      (s2_q.line),
       .tags_i      (s2_tags_q),
       .mshr_match_i(s2_mshr_match_q),
@@ -550,6 +566,21 @@ module mdn_mapc
   assign tag_addr = init_q ? init_set_q : (tag_we ? set_of(s3_q.line) : set_of(issue_op.line));
   assign tag_wdata = init_q ? '0 : s3_tag_wdata_q;
 
+  // Follow every tag write in the spare-way flags
+  assign spare_word = tag_word_t'(tag_wdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < NumSets; set++) begin
+        spare_q[set] <= '1;
+      end
+    end else if (tag_we) begin
+      for (int way = 0; way < NumWays; way++) begin
+        spare_q[tag_addr][way] <= !(spare_word[way].valid && spare_word[way].dirty);
+      end
+    end
+  end
+
   mdn_ram_sp #(
       .Words(NumSets),
       .Width(TagWordW)
@@ -645,38 +676,44 @@ module mdn_mapc
   );
 
   mdn_mapc_wb u_wb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .l2p_base_i      (cfg_i.l2p_base),
-      .cmp_line_i      (s1_q.line),
-      .cmp_match_o     (wb_match),
-      .hold_i          (wb_hold),
-      .push_valid_i    (wb_push),
-      .push_line_i     (s4_victim_q),
-      .push_data_i     (data_rdata),
-      .push_reuse_i    (s4_q.wb_reuse),
-      .push_reuse_idx_i(s4_q.wb_idx),
-      .pin_set_i       (wb_pin_set),
-      .pin_set_idx_i   (s2_wb_idx),
-      .pin_clr_i       (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb),
-      .pin_clr_idx_i   (s4_q.wb_idx),
-      .rd_idx_i        (s4_q.wb_idx),
-      .rd_data_o       (wb_rd_data),
-      .free_count_o    (wb_free_count),
-      .done_o          (wb_done),
-      .snap_i          (wb_snap),
-      .owed_o          (wb_owed),
-      .aw_valid_o      (aw_valid_o),
-      .aw_ready_i      (aw_ready_i),
-      .aw_o            (aw_o),
-      .w_valid_o       (w_valid_o),
-      .w_ready_i       (w_ready_i),
-      .w_o             (w_o),
-      .b_valid_i       (b_valid_i),
-      .b_ready_o       (b_ready_o),
-      .b_i             (b_i),
-      .wr_error_o      (wb_error),
-      .wr_error_line_o (wb_error_line)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .l2p_base_i        (cfg_i.l2p_base),
+      .cmp_line_i        (s1_q.line),
+      .cmp_match_o       (wb_match),
+      .hold_i            (wb_hold),
+      .push_valid_i      (wb_push),
+      .push_line_i       (s4_victim_q),
+      .push_data_i       (data_rdata),
+      .push_reuse_i      (s4_q.wb_reuse),
+      .push_reuse_idx_i  (s4_q.wb_idx),
+      .pin_set_i         (wb_pin_set),
+      .pin_set_idx_i     (s2_wb_idx),
+      .pin_clr_i         (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb),
+      .pin_clr_idx_i     (s4_q.wb_idx),
+      .rd_idx_i          (s4_q.wb_idx),
+      .rd_data_o         (wb_rd_data),
+      .free_count_o      (wb_free_count),
+      .done_o            (wb_done),
+      .snap_i            (wb_snap),
+      .owed_o            (wb_owed),
+      .aw_valid_o        (aw_valid_o),
+      .aw_ready_i        (aw_ready_i),
+      .aw_o              (aw_o),
+      .w_valid_o         (w_valid_o),
+      .w_ready_i         (w_ready_i),
+      .w_o               (w_o),
+      .b_valid_i         (b_valid_i),
+      .b_ready_o         (b_ready_o),
+      .b_i               (b_i),
+      .wr_error_o        (wb_error),
+      .wr_error_line_o   (wb_error_line),
+      .pend_req_valid_o  (pend_req_valid_o),
+      .pend_req_ready_i  (pend_req_ready_i),
+      .pend_req_o        (pend_req_o),
+      .pend_rsp_valid_i  (pend_rsp_valid_i),
+      .pend_rsp_pending_i(pend_rsp_pending_i),
+      .blocked_o         (wb_blocked)
   );
 
   mdn_mapc_fill u_fill (
@@ -741,7 +778,7 @@ module mdn_mapc
       .s4_kind_i      (s4_q.kind),
       .wb_snap_o      (wb_snap),
       .wb_owed_i      (wb_owed),
-      .rd_error_i     (rd_error),
+      .rd_error_i     (rd_error && !s2_q.bounce),
       .wb_error_i     (wb_error),
       .wb_error_line_i(wb_error_line),
       .evt_lookup_o   (evt_lookup_o),
@@ -778,6 +815,8 @@ module mdn_mapc
   `MDN_ASSERT(mdn_mapc_replay_key,
               issue_replay |-> replay_key == rq_head_key[replay_mshr] && replay_set == set_of(
               mshr_line[replay_mshr]))
+  `MDN_ASSERT(mdn_mapc_spare_tags,
+              s2_valid_q && s2_q.keep_dirty && s2_act == ACT_INSTALL |-> !s2_dirty_vec[s2_victim])
   `MDN_COVER(mdn_mapc_cover_park, s2_park)
   `MDN_COVER(mdn_mapc_cover_merge, s2_merge)
   `MDN_COVER(mdn_mapc_cover_wb_serve, s2_need_mshr && s2_wb_hit)

@@ -42,6 +42,11 @@ module mdn_mapc_issue
     input logic                       clean_walk_i,
     input logic        [ SetIdxW-1:0] clean_set_i,
     input logic                       clean_urgent_i,
+    // Write-back entries held by pages still being programmed, and the ways that a fill of
+    // each candidate's set can take without a write-back
+    input logic                       wb_blocked_i,
+    input logic        [ NumWays-1:0] fill_spare_i,
+    input logic        [ NumWays-1:0] wbfill_spare_i,
 
     // Resources
     input logic        [           LineAddrW-1:0] mshr_line_i      [Mshrs],
@@ -88,6 +93,10 @@ module mdn_mapc_issue
   endfunction
 
   logic issue_allowed;
+  logic urgent;
+  logic fill_keep;
+  logic fill_bounce;
+  logic wbfill_keep;
   logic [2:0][SetIdxW-1:0] busy_sets;
   logic park_blocks_req;
   logic fill_busy;
@@ -175,9 +184,13 @@ module mdn_mapc_issue
   assign ar_room = (3'(ar_count_i) + ar_inflight) < 3'(ArDepth);
   assign wb_room = 3'(wb_free_count_i) > resv_inflight;
 
+  // An entry that waits for a program to report is freed only by that report, so the walk is
+  // not urgent meanwhile and new requests still go ahead of it
+  assign urgent = clean_urgent_i && !wb_blocked_i;
+
   // While the walk is urgent a fill leaves the last free write-back entry to its step, so the
   // step waits for one write response and not for the write-backs of every admitted fill
-  assign fill_wb_room = 3'(wb_free_count_i) > resv_inflight + 3'(clean_urgent_i);
+  assign fill_wb_room = 3'(wb_free_count_i) > resv_inflight + 3'(urgent);
 
   assign fifo_fill_busy = (stage_valid_i[0] && stage_i[0].kind == OPK_FILL && !stage_i[0].fill_wb)
                        || (stage_valid_i[1] && stage_i[1].kind == OPK_FILL && !stage_i[1].fill_wb)
@@ -236,12 +249,21 @@ module mdn_mapc_issue
   assign wbfill_last = (rq_count_i[wbfill_mshr_i] == ReplayCountW'(1));
   assign replay_last = (rq_count_i[replay_mshr_i] == ReplayCountW'(1));
 
+  // While an entry is held by a program, a fill with no entry of its own takes a way that needs
+  // no write-back. With none in its set, the line goes back to DRAM and is read again, so that
+  // no fill waits at the head of the fill queue, which would stop the shared read channel.
+  assign fill_keep = wb_blocked_i && !fill_wb_room && ((fill_spare_i & ~fill_lock) != '0);
+  assign fill_bounce = !fill_error_i && wb_blocked_i && !fill_wb_room && !fill_keep;
+  assign wbfill_keep = wb_blocked_i && !wbfill_reuse && !fill_wb_room &&
+      ((wbfill_spare_i & ~wbfill_lock) != '0);
+
   // A failed line read only goes back to DRAM, so it needs a read address slot alone
-  assign fill_room = fill_error_i ? ar_room : (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) &&
-                                               fill_wb_room && fill_lock != '1);
+  assign fill_room = (fill_error_i || fill_bounce) ? ar_room :
+      (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) && (fill_wb_room || fill_keep) &&
+       fill_lock != '1);
   assign fill_ok = fill_valid_i && !fifo_fill_busy && !fill_busy && fill_room;
   assign wbfill_ok = wbfill_valid_i && !wbfill_busy && rsp_room &&
-      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || fill_wb_room) &&
+      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || fill_wb_room || wbfill_keep) &&
       wbfill_lock != '1;
   assign replay_ok = replay_valid_i && !replay_busy && rsp_room &&
       (replay_key.op == MAP_LOOKUP || vc_room);
@@ -249,7 +271,7 @@ module mdn_mapc_issue
       ((MshrIdxW + 1)'(req_inflight) < mshr_free_count_i + (MshrIdxW + 1)'(!park_valid_i)) &&
       ((ReplayIdxW + 1)'(req_inflight) < rq_free_count_i);
   // Keep new requests out while the walk is urgent, so only fills and replays go ahead of it
-  assign req_ok = req_valid_i && !req_busy && req_room && !clean_urgent_i;
+  assign req_ok = req_valid_i && !req_busy && req_room && !urgent;
   assign clean_ok = clean_walk_i && !clean_busy_pipe && !clean_set_busy && wb_room;
 
   // Fills first, then replays, then new requests, then the clean walk
@@ -275,7 +297,7 @@ module mdn_mapc_issue
   end
 
   assign issue_valid_o = issue_fill || issue_wbfill || issue_replay || issue_req || issue_clean;
-  assign issue_fill_o = (issue_fill && !fill_error_i) || issue_wbfill;
+  assign issue_fill_o = (issue_fill && !fill_error_i && !fill_bounce) || issue_wbfill;
   assign issue_replay_o = issue_replay;
   assign issue_req_o = issue_req;
   assign issue_mshr_o = issue_mshr;
@@ -291,9 +313,11 @@ module mdn_mapc_issue
       issue_op.op = fill_key.op;
       issue_op.line = fill_line;
       issue_op.entry_idx = fill_key.entry_idx;
-      issue_op.error = fill_error_i;
-      issue_op.wb_resv = !fill_error_i;
-      issue_op.rsp = !fill_error_i;
+      issue_op.error = fill_error_i || fill_bounce;
+      issue_op.bounce = fill_bounce;
+      issue_op.keep_dirty = fill_keep && !fill_error_i;
+      issue_op.wb_resv = !fill_error_i && !fill_bounce && !fill_keep;
+      issue_op.rsp = !fill_error_i && !fill_bounce;
     end else if (issue_wbfill) begin
       issue_mshr = wbfill_mshr_i;
       issue_op.kind = OPK_FILL;
@@ -303,7 +327,8 @@ module mdn_mapc_issue
       issue_op.fill_wb = 1'b1;
       issue_op.wb_idx = wbfill_wb_idx_i;
       issue_op.wb_reuse = wbfill_reuse;
-      issue_op.wb_resv = !wbfill_reuse;
+      issue_op.keep_dirty = wbfill_keep;
+      issue_op.wb_resv = !wbfill_reuse && !wbfill_keep;
       issue_op.rsp = 1'b1;
     end else if (issue_replay) begin
       issue_mshr = replay_mshr_i;
@@ -337,17 +362,20 @@ module mdn_mapc_issue
   `MDN_ASSERT(mdn_mapc_issue_not_in_init, init_i |-> !issue_valid_o)
   `MDN_ASSERT(mdn_mapc_issue_retry_quiet, issue_op.error |-> !issue_op.rsp && !issue_op.wb_resv)
   `MDN_ASSERT_KNOWN(mdn_mapc_issue_known, {issue_valid_o, issue_req_o})
-  `MDN_ASSERT(mdn_mapc_issue_urgent_walk, clean_urgent_i |-> clean_walk_i && !issue_req)
+  `MDN_ASSERT(mdn_mapc_issue_urgent_walk, urgent |-> clean_walk_i && !issue_req)
+  `MDN_ASSERT(mdn_mapc_issue_bounce_blocked, issue_op.bounce |-> wb_blocked_i)
+  `MDN_COVER(mdn_mapc_issue_cover_keep, issue_valid_o && issue_op.keep_dirty)
+  `MDN_COVER(mdn_mapc_issue_cover_bounce, issue_valid_o && issue_op.bounce)
   `MDN_COVER(mdn_mapc_issue_cover_urgent, clean_urgent_i && req_valid_i && !req_busy && req_room)
 
 `ifdef MDN_ASSERTIONS_ON
   // Leave an urgent step the last free write-back entry
   logic issue_takes_entry;
 
-  assign issue_takes_entry = (issue_fill && !fill_error_i) || (issue_wbfill && !wbfill_reuse);
+  assign issue_takes_entry = issue_valid_o && issue_op.kind == OPK_FILL && issue_op.wb_resv;
 
   `MDN_ASSERT(mdn_mapc_issue_urgent_entry,
-              clean_urgent_i && issue_takes_entry |-> 3'(wb_free_count_i) > resv_inflight + 3'd1)
+              urgent && issue_takes_entry |-> 3'(wb_free_count_i) > resv_inflight + 3'd1)
   `MDN_COVER(mdn_mapc_issue_cover_entry_kept,
              clean_urgent_i && fill_valid_i && !fill_error_i && wb_room && !fill_wb_room)
 `endif

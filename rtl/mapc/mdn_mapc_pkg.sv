@@ -99,6 +99,8 @@ package mdn_mapc_pkg;
     logic [WbIdxW-1:0]    wb_idx;
     logic                 wb_reuse;
     logic                 wb_resv;
+    logic                 keep_dirty;
+    logic                 bounce;
     logic                 rsp;
     logic                 vc;
   } op_t;

@@ -15,6 +15,7 @@ module mdn_mapc_tag
     input logic                      valid_i,
     input op_kind_e                  kind_i,
     input logic                      error_i,
+    input logic                      keep_dirty_i,
     input logic      [LineAddrW-1:0] line_i,
     input tag_word_t                 tags_i,
     input logic      [    Mshrs-1:0] mshr_match_i,
@@ -127,11 +128,12 @@ module mdn_mapc_tag
     end
   end
 
-  // Choose the victim: an unlocked invalid way, the pseudo-LRU way, or any unlocked way
+  // Choose the victim: an unlocked invalid way, the pseudo-LRU way, or any unlocked way. A fill
+  // that took no write-back entry keeps the dirty lines.
   assign lock_vec = locked_ways(set_of(line_i), lock_state, lock_line, lock_way);
   assign plru = plru_q[set_of(line_i)];
   assign plru_victim = plru[0] ? (plru[2] ? 2'd3 : 2'd2) : (plru[1] ? 2'd1 : 2'd0);
-  assign allowed = ~lock_vec;
+  assign allowed = ~lock_vec & ~(keep_dirty_i ? dirty_vec : '0);
 
   always_comb begin
     victim = plru_victim;
@@ -221,6 +223,7 @@ module mdn_mapc_tag
   assign wb_idx_o = wb_idx;
 
   `MDN_ASSERT(mdn_mapc_tag_victim_free, act == ACT_INSTALL |-> allowed[victim])
+  `MDN_ASSERT(mdn_mapc_tag_keep_dirty, act == ACT_INSTALL && keep_dirty_i |-> !dirty_vec[victim])
   `MDN_ASSERT(mdn_mapc_tag_one_hit, $onehot0(hit_vec))
   `MDN_ASSERT(mdn_mapc_tag_one_mshr, !valid_i || $onehot0(mshr_match_i))
   `MDN_ASSERT(mdn_mapc_tag_fill_misses, valid_i && kind_i == OPK_FILL |-> !hit)

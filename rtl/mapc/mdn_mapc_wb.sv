@@ -51,10 +51,20 @@ module mdn_mapc_wb
 
     // Failed write, written again
     output logic                 wr_error_o,
-    output logic [LineAddrW-1:0] wr_error_line_o
+    output logic [LineAddrW-1:0] wr_error_line_o,
+
+    // Lookups of the pages that an entry's line names, and an entry that waits for one
+    output logic       pend_req_valid_o,
+    input  logic       pend_req_ready_i,
+    output page_addr_t pend_req_o,
+    input  logic       pend_rsp_valid_i,
+    input  logic       pend_rsp_pending_i,
+    output logic       blocked_o
 );
 
   localparam int unsigned HalfW = LineW / 2;
+  localparam int unsigned PosW = EntryIdxW + 1;
+  localparam int unsigned RetryW = 6;
 
   wb_state_e state_q[NumWb];
   logic [LineAddrW-1:0] line_q[NumWb];
@@ -70,6 +80,10 @@ module mdn_mapc_wb
   logic push_merge;
   logic [NumWb-1:0] free_vec;
   logic [NumWb-1:0] send_vec;
+  logic [NumWb-1:0] check_vec;
+  logic [NumWb-1:0] clear_q;
+  logic [NumWb-1:0] waits_q;
+  logic [RetryW-1:0] retry_q[NumWb];
   logic [WbIdxW-1:0] first_free;
   logic [WbIdxW-1:0] first_send;
 
@@ -80,6 +94,7 @@ module mdn_mapc_wb
   logic w_valid_q;
   axi_w_t w_q;
   logic w_beat_q;
+  logic [HalfW-1:0] w_high_q;
   logic eng_start;
   logic eng_finish;
   logic aw_fire;
@@ -91,6 +106,22 @@ module mdn_mapc_wb
   logic [$clog2(NumWb + 1)-1:0] border_count;
   logic b_fire;
   logic b_error;
+
+  logic check_busy_q;
+  logic [WbIdxW-1:0] check_idx_q;
+  logic [PosW-1:0] check_pos_q;
+  logic [PosW-1:0] check_left_q;
+  logic check_found_q;
+  logic check_stale_q;
+  logic req_valid_q;
+  page_addr_t req_q;
+  logic check_start;
+  logic [WbIdxW-1:0] check_pick;
+  logic check_step;
+  logic check_done;
+  l2p_entry_t check_word;
+  logic check_mapped;
+  logic req_fire;
 
   // Hold ready low until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,7 +137,10 @@ module mdn_mapc_wb
     assign cmp_match_o[entry] = (state_q[entry] != WB_FREE) && (line_q[entry] == cmp_line_i);
     assign push_match[entry] = (state_q[entry] != WB_FREE) && (line_q[entry] == push_line_i);
     assign free_vec[entry] = (state_q[entry] == WB_FREE);
-    assign send_vec[entry] = (state_q[entry] == WB_SEND);
+    // An entry is sent only once no entry of its line names a page still being programmed
+    assign send_vec[entry] = (state_q[entry] == WB_SEND) && clear_q[entry];
+    assign check_vec[entry] = (state_q[entry] == WB_SEND) && !clear_q[entry] &&
+        (retry_q[entry] == '0);
     assign done_o[entry] = (state_q[entry] == WB_DONE);
   end
 
@@ -173,7 +207,7 @@ module mdn_mapc_wb
           aw_valid_q <= 1'b0;
         end
         if (w_fire && !w_beat_q) begin
-          w_q.data <= data_q[eng_idx_q][LineW-1:HalfW];
+          w_q.data <= w_high_q;
           w_q.last <= 1'b1;
           w_beat_q <= 1'b1;
         end else if (w_fire) begin
@@ -183,6 +217,13 @@ module mdn_mapc_wb
           eng_busy_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // Keep the second beat as checked, because a merge may rewrite the entry under the burst
+  always_ff @(posedge clk_i) begin
+    if (eng_start) begin
+      w_high_q <= data_q[first_send][LineW-1:HalfW];
     end
   end
 
@@ -272,6 +313,111 @@ module mdn_mapc_wb
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Pending-program check of an entry's line
+  // ---------------------------------------------------------------------------
+
+  // Check one entry at a time, the lowest that is due
+  always_comb begin
+    check_pick = '0;
+    for (int entry = NumWb - 1; entry >= 0; entry--) begin
+      if (check_vec[entry]) begin
+        check_pick = WbIdxW'(entry);
+      end
+    end
+  end
+
+  assign check_start = active_q && !check_busy_q && (check_vec != '0);
+  assign check_word = l2p_entry_t'(data_q[check_idx_q][EntryW*int'(check_pos_q[EntryIdxW-1:0])+:EntryW]);
+  assign check_mapped = (check_word != L2pUnmapped) && (check_word != L2pLost) &&
+      (32'(check_word.die) < NumDies);
+  assign req_fire = req_valid_q && pend_req_ready_i;
+  assign check_step = check_busy_q && (check_pos_q != PosW'(LineEntries)) &&
+      (!req_valid_q || pend_req_ready_i);
+  assign check_done = check_busy_q && (check_pos_q == PosW'(LineEntries)) && !req_valid_q &&
+      (check_left_q == '0);
+
+  // Step the check: one entry a cycle, a lookup for each mapped one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_busy_q <= 1'b0;
+      check_idx_q <= '0;
+      check_pos_q <= '0;
+      check_left_q <= '0;
+      check_found_q <= 1'b0;
+      check_stale_q <= 1'b0;
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+    end else begin
+      if (check_start) begin
+        check_busy_q  <= 1'b1;
+        check_idx_q   <= check_pick;
+        check_pos_q   <= '0;
+        check_found_q <= 1'b0;
+        check_stale_q <= 1'b0;
+      end
+      if (req_fire && !check_step) begin
+        req_valid_q <= 1'b0;
+      end
+      if (check_step) begin
+        check_pos_q <= check_pos_q + 1'b1;
+        req_valid_q <= check_mapped;
+        req_q <= '{die: check_word.die, block: check_word.block, page: check_word.page};
+      end
+      check_left_q <= check_left_q + PosW'(check_step && check_mapped) - PosW'(pend_rsp_valid_i);
+      if (pend_rsp_valid_i && pend_rsp_pending_i) begin
+        check_found_q <= 1'b1;
+      end
+      if (push_valid_i && check_busy_q && push_idx == check_idx_q) begin
+        check_stale_q <= 1'b1;
+      end
+      if (check_done) begin
+        check_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pend_req_valid_o = req_valid_q;
+  assign pend_req_o = req_q;
+
+  // Clear an entry whose lookups all missed, and wait a while before checking a blocked one again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+      waits_q <= '0;
+      for (int entry = 0; entry < NumWb; entry++) begin
+        retry_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        if (retry_q[entry] != '0) begin
+          retry_q[entry] <= retry_q[entry] - 1'b1;
+        end
+        if (state_q[entry] == WB_FREE) begin
+          clear_q[entry] <= 1'b0;
+          waits_q[entry] <= 1'b0;
+        end
+      end
+      if (check_done && !check_stale_q && !(push_valid_i && push_idx == check_idx_q)) begin
+        clear_q[check_idx_q] <= !check_found_q;
+        waits_q[check_idx_q] <= check_found_q;
+        if (check_found_q) begin
+          retry_q[check_idx_q] <= '1;
+        end
+      end
+      if (push_valid_i) begin
+        clear_q[push_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    blocked_o = 1'b0;
+    for (int entry = 0; entry < NumWb; entry++) begin
+      blocked_o = blocked_o || (waits_q[entry] && (state_q[entry] != WB_FREE));
+    end
+  end
+
   // An entry owed at the snapshot is paid by the first good response to a burst that carries
   // its data then. A burst already in flight does so only if nothing merged since it started,
   // otherwise the next burst does. Later merges do not hold the pass.
@@ -333,7 +479,12 @@ module mdn_mapc_wb
   `MDN_ASSERT(mdn_mapc_wb_pin_busy, pin_set_i |-> state_q[pin_set_idx_i] != WB_FREE)
   `MDN_ASSERT(mdn_mapc_wb_one_line,
               !(state_q[0] != WB_FREE && state_q[1] != WB_FREE && line_q[0] == line_q[1]))
-  `MDN_ASSERT_KNOWN(mdn_mapc_wb_valid_known, {aw_valid_o, w_valid_o, b_ready_o, owed_o})
+  `MDN_ASSERT_KNOWN(mdn_mapc_wb_valid_known, {aw_valid_o, w_valid_o, b_ready_o, owed_o,
+                                              pend_req_valid_o, blocked_o})
+  `MDN_ASSERT_HANDSHAKE(mdn_mapc_wb_pend_req, pend_req_valid_o, pend_req_ready_i, pend_req_o)
+  `MDN_ASSERT(mdn_mapc_wb_pend_rsp, pend_rsp_valid_i |-> check_left_q != '0)
+  `MDN_ASSERT(mdn_mapc_wb_send_checked, eng_start |-> clear_q[first_send])
+  `MDN_COVER(mdn_mapc_wb_cover_blocked, blocked_o)
   for (genvar entry = 0; entry < NumWb; entry++) begin : gen_owed_check
     `MDN_ASSERT(mdn_mapc_wb_owed_held, owed_q[entry] |-> state_q[entry] != WB_FREE)
     `MDN_ASSERT(mdn_mapc_wb_owed_paid, state_q[entry] == WB_DONE |-> !owed_q[entry])

@@ -51,6 +51,13 @@ module mdn_sched
     output logic       fail_clear_ready_o,
     input  page_addr_t fail_clear_i,
 
+    // Lookups of pages whose program has not reported ok
+    input  logic       pend_req_valid_i,
+    output logic       pend_req_ready_o,
+    input  page_addr_t pend_req_i,
+    output logic       pend_rsp_valid_o,
+    output logic       pend_rsp_pending_o,
+
     // Erases
     input  logic       erase_valid_i,
     output logic       erase_ready_o,
@@ -157,6 +164,14 @@ module mdn_sched
   logic                            hold_push_failed;
   logic                            hold_valid;
   logic                            out_idle;
+  logic                            pend_port_free;
+  logic                            pend_rd;
+  logic       [       DieIdxW-1:0] pend_rd_die;
+  logic       [       DieIdxW-1:0] pend_cmp_die;
+  page_addr_t                      pend_cmp_addr;
+  rec_addr_t                       pend_rec;
+  logic       [ RecordsPerDie-1:0] pend_rec_valid;
+  logic                            pend_rw_hit;
 
   // ---------------------------------------------------------------------------
   // Input queues
@@ -381,7 +396,39 @@ module mdn_sched
       .die_excl_mask_o    (die_excl_mask_o),
       .die_sel_i          (die_sel_i),
       .die_fail_count_o   (die_fail_count_o),
-      .idle_o             (core_idle)
+      .idle_o             (core_idle),
+      .pend_port_free_o   (pend_port_free),
+      .pend_rd_i          (pend_rd),
+      .pend_rd_die_i      (pend_rd_die),
+      .pend_cmp_die_i     (pend_cmp_die),
+      .pend_cmp_addr_i    (pend_cmp_addr),
+      .pend_rec_o         (pend_rec),
+      .pend_rec_valid_o   (pend_rec_valid),
+      .pend_rw_hit_o      (pend_rw_hit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pending-program lookups
+  // ---------------------------------------------------------------------------
+
+  mdn_sched_pend u_pend (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (pend_req_valid_i),
+      .req_ready_o  (pend_req_ready_o),
+      .req_i        (pend_req_i),
+      .rsp_valid_o  (pend_rsp_valid_o),
+      .rsp_pending_o(pend_rsp_pending_o),
+      .wait_valid_i (wait_valid_q),
+      .wait_addr_i  (wait_addr_q),
+      .port_free_i  (pend_port_free),
+      .rd_o         (pend_rd),
+      .rd_die_o     (pend_rd_die),
+      .cmp_die_o    (pend_cmp_die),
+      .cmp_addr_o   (pend_cmp_addr),
+      .rec_i        (pend_rec),
+      .rec_valid_i  (pend_rec_valid),
+      .rw_hit_i     (pend_rw_hit)
   );
 
   // ---------------------------------------------------------------------------

@@ -70,7 +70,17 @@ module mdn_sched_core
     output logic [NumDies-1:0] die_excl_mask_o,
     input  logic [   DieW-1:0] die_sel_i,
     output logic [        7:0] die_fail_count_o,
-    output logic               idle_o
+    output logic               idle_o,
+
+    // Pending-program lookups on the record read port, in cycles the issue stage leaves free
+    output logic                           pend_port_free_o,
+    input  logic                           pend_rd_i,
+    input  logic       [      DieIdxW-1:0] pend_rd_die_i,
+    input  logic       [      DieIdxW-1:0] pend_cmp_die_i,
+    input  page_addr_t                     pend_cmp_addr_i,
+    output rec_addr_t                      pend_rec_o,
+    output logic       [RecordsPerDie-1:0] pend_rec_valid_o,
+    output logic                           pend_rw_hit_o
 );
 
   // ---------------------------------------------------------------------------
@@ -315,6 +325,9 @@ module mdn_sched_core
       .rd_data_o(state_rdata)
   );
 
+  // Lend the record read port to a pending-program lookup when no operation issues
+  assign pend_port_free_o = !a_valid;
+
   mdn_ram_2p #(
       .Words(DieWords),
       .Width($bits(rec_addr_t))
@@ -324,10 +337,11 @@ module mdn_sched_core
       .wr_addr_i($clog2(DieWords)'(state_wr_die)),
       .wr_data_i(rec_wr_data),
       .wr_mask_i('1),
-      .rd_en_i  (state_rd_en),
-      .rd_addr_i($clog2(DieWords)'(a_op.die)),
+      .rd_en_i  (state_rd_en || pend_rd_i),
+      .rd_addr_i($clog2(DieWords)'(state_rd_en ? a_op.die : pend_rd_die_i)),
       .rd_data_o(rec_rdata)
   );
+
 
   // Read the head's link at a dispatch, or the die kept in the link of a held read. A
   // pushed read is linked behind the tail, and a popped head keeps its die.
@@ -482,6 +496,10 @@ module mdn_sched_core
   assign rd_nonempty_span = DieSpan'(rd_nonempty_q);
   assign pg_nonempty_span = DieSpan'(pg_nonempty_q);
   assign rec_valid_span = (DieSpan * RecordsPerDie)'(rec_valid_q);
+
+  // Take the word written in the cycle of the lookup's read, as the state stage does
+  assign pend_rec_o = (wr_valid_q && wr_die_q == pend_cmp_die_i) ? wr_rec_q : rec_rdata;
+  assign pend_rec_valid_o = rec_valid_span[pend_cmp_die_i];
   assign burst_span = (DieSpan * BurstW)'(burst_q);
   assign par_span = (DieSpan * $bits(par_wait_t))'(par_q);
 
@@ -737,6 +755,8 @@ module mdn_sched_core
       .rw_clear_hit_o    (rw_clear_hit),
       .rw_clear_idx_o    (rw_clear_idx),
       .rw_ref_other_o    (rw_ref_other),
+      .rw_look_addr_i    (pend_cmp_addr_i),
+      .rw_look_hit_o     (pend_rw_hit_o),
       .park_push_i       (park_push),
       .park_push_rd_i    (b_q.rd_idx),
       .park_push_die_i   (b_q.die),
@@ -880,6 +900,8 @@ module mdn_sched_core
   `MDN_ASSERT_KNOWN(mdn_sched_core_a_valid_known, a_valid)
   `MDN_COVER(mdn_sched_core_cover_forward, c_valid_q && c_info_q.kind == OUT_FORWARD)
   `MDN_COVER(mdn_sched_core_cover_park, park_push)
+  `MDN_ASSERT(mdn_sched_core_pend_port, pend_rd_i |-> !a_valid)
+  `MDN_ASSERT(mdn_sched_core_pend_die, pend_rd_i |-> 32'(pend_rd_die_i) < NumDies)
   `MDN_COVER(mdn_sched_core_cover_bypass, b_valid_q && wr_valid_q && wr_die_q == b_q.die)
 
 endmodule

@@ -81,6 +81,8 @@ module mdn_sched_pools
     output logic                          rw_clear_hit_o,
     output logic       [ProgPoolIdxW-1:0] rw_clear_idx_o,
     output logic                          rw_ref_other_o,
+    input  page_addr_t                    rw_look_addr_i,
+    output logic                          rw_look_hit_o,
 
     // Parked address reads
     input  logic                    park_push_i,
@@ -268,6 +270,16 @@ module mdn_sched_pools
       if (pg_group_free[group]) begin
         pg_free_valid_o = 1'b1;
         pg_free_idx_o   = ProgPoolIdxW'(group * FreeGroupW + int'(pg_group_idx[group]));
+      end
+    end
+  end
+
+  // Match a pending-program lookup against the failed pages awaiting rewrite
+  always_comb begin
+    rw_look_hit_o = 1'b0;
+    for (int unsigned entry = 0; entry < RewriteDepth; entry++) begin
+      if (rw_valid_q[entry] && rw_addr_q[entry] == rw_look_addr_i) begin
+        rw_look_hit_o = 1'b1;
       end
     end
   end

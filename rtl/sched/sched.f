@@ -5,4 +5,5 @@ rtl/sched/mdn_sched_pools.sv
 rtl/sched/mdn_sched_out.sv
 rtl/sched/mdn_sched_state.sv
 rtl/sched/mdn_sched_core.sv
+rtl/sched/mdn_sched_pend.sv
 rtl/sched/mdn_sched.sv

@@ -543,6 +543,13 @@ module mdn_ftl
       .rsp_i          (map_rsp)
   );
 
+  // Lookups of the map cache's write-backs into the scheduler's pending programs
+  logic       pend_req_valid;
+  logic       pend_req_ready;
+  page_addr_t pend_req;
+  logic       pend_rsp_valid;
+  logic       pend_rsp_pending;
+
   mdn_mapc u_mapc (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -576,6 +583,11 @@ module mdn_ftl
       .b_valid_i   (dram_b_valid[DRAM_PORT_MAPC]),
       .b_ready_o   (dram_b_ready[DRAM_PORT_MAPC]),
       .b_i         (dram_b[DRAM_PORT_MAPC]),
+      .pend_req_valid_o(pend_req_valid),
+      .pend_req_ready_i(pend_req_ready),
+      .pend_req_o(pend_req),
+      .pend_rsp_valid_i(pend_rsp_valid),
+      .pend_rsp_pending_i(pend_rsp_pending),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid[ERR_SRC_MAPC]),
@@ -805,6 +817,11 @@ module mdn_ftl
       .fail_clear_valid_i (fail_clear_valid),
       .fail_clear_ready_o (fail_clear_ready),
       .fail_clear_i       (fail_clear),
+      .pend_req_valid_i   (pend_req_valid),
+      .pend_req_ready_o   (pend_req_ready),
+      .pend_req_i         (pend_req),
+      .pend_rsp_valid_o   (pend_rsp_valid),
+      .pend_rsp_pending_o (pend_rsp_pending),
       .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
       .erase_i            (erase),

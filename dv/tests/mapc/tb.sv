@@ -97,6 +97,22 @@ module tb;
       .rsp_i          (rsp)
   );
 
+  // Pending-program lookups: every page has reported
+  logic pend_req_valid;
+  page_addr_t pend_req;
+  logic pend_rsp_valid;
+  logic unused_pend;
+
+  assign unused_pend = ^pend_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_rsp_valid <= 1'b0;
+    end else begin
+      pend_rsp_valid <= pend_req_valid;
+    end
+  end
+
   mdn_mapc u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -130,6 +146,11 @@ module tb;
       .b_valid_i   (b_valid),
       .b_ready_o   (b_ready),
       .b_i         (b),
+      .pend_req_valid_o(pend_req_valid),
+      .pend_req_ready_i(1'b1),
+      .pend_req_o(pend_req),
+      .pend_rsp_valid_i(pend_rsp_valid),
+      .pend_rsp_pending_i(1'b0),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),

@@ -1706,7 +1706,7 @@ task automatic test_rb_reset_resume();
     report_error("tb: no rebuild with a finished job to reset in");
   end
 
-  // Hold GC data programs on NAND across the clean and the reset
+  // Hold a GC data program on NAND, with its map updates made, while the clean runs
   if ($value$plusargs("program_latency=%d", program_latency)) begin
     chan_knobs.program_latency_min = program_latency;
     chan_knobs.program_latency_max = program_latency;
@@ -1716,18 +1716,19 @@ task automatic test_rb_reset_resume();
   if (abrupt) begin
     u_fw.read_reg(RegRebuildCheckpoint, saved);
     u_fw.map_clean();
+
+    // The clean may not put the entries of a page still being programmed into DRAM, so it ends
+    // only after the held program has reported
+    if (in_flight != null && !in_flight.done) begin
+      report_error($sformatf("tb: the map clean ended with the GC program of die %0d block %0d page %0d still running",
+                             in_flight.die, in_flight.cmd.block, in_flight.cmd.page));
+    end
     u_fw.table_save();
   end else begin
     quiesce_and_save();
     u_fw.read_reg(RegRebuildCheckpoint, saved);
   end
   $display("tb: cycle %0d, checkpoint %0d saved, reset", mdn_tb_pkg::cycle, saved);
-
-  // Check that the reset meets the GC program still running
-  if (abrupt && in_flight != null && in_flight.done) begin
-    report_error($sformatf("tb: the GC program of die %0d block %0d page %0d ended before the reset",
-                           in_flight.die, in_flight.cmd.block, in_flight.cmd.page));
-  end
 
   reset_dut(20);
   quiesced = 1'b0;
