@@ -111,6 +111,7 @@ module mdn_fv_replay
       .replay_mshr_i  (replay_mshr),
       .replay_last_i  (replay_last),
       .head_key_i     (head_key),
+      .wb_waits_i     ('0),
       .wbfill_valid_o (wbfill_valid),
       .wbfill_mshr_o  (wbfill_mshr),
       .wbfill_set_o   (wbfill_set),

@@ -175,6 +175,7 @@ module mdn_mapc
   logic wb_error;
   logic [LineAddrW-1:0] wb_error_line;
   logic wb_blocked;
+  logic [NumWb-1:0] wb_waits;
 
   // Ways that a fill can take without a write-back, one word per set beside the tags
   logic [NumWays-1:0] spare_q[NumSets];
@@ -307,6 +308,7 @@ module mdn_mapc
       .clean_set_i      (clean_set),
       .clean_urgent_i   (clean_urgent),
       .wb_blocked_i     (wb_blocked),
+      .wb_waits_i       (wb_waits),
       .fill_spare_i     (spare_q[fill_head.set]),
       .wbfill_spare_i   (spare_q[wbfill_set]),
       .mshr_line_i      (mshr_line),
@@ -637,6 +639,7 @@ module mdn_mapc
       .replay_valid_i (issue_replay),
       .replay_mshr_i  (issue_mshr),
       .replay_last_i  (issue_op.last),
+      .wb_waits_i     (wb_waits),
       .wbfill_valid_o (wbfill_valid),
       .head_key_i     (rq_head_key),
       .wbfill_mshr_o  (wbfill_mshr),
@@ -713,6 +716,7 @@ module mdn_mapc
       .pend_req_o        (pend_req_o),
       .pend_rsp_valid_i  (pend_rsp_valid_i),
       .pend_rsp_pending_i(pend_rsp_pending_i),
+      .waits_o           (wb_waits),
       .blocked_o         (wb_blocked)
   );
 

@@ -45,6 +45,7 @@ module mdn_mapc_issue
     // Write-back entries held by pages still being programmed, and the ways that a fill of
     // each candidate's set can take without a write-back
     input logic                       wb_blocked_i,
+    input logic        [   NumWb-1:0] wb_waits_i,
     input logic        [ NumWays-1:0] fill_spare_i,
     input logic        [ NumWays-1:0] wbfill_spare_i,
 
@@ -262,7 +263,9 @@ module mdn_mapc_issue
       (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) && (fill_wb_room || fill_keep) &&
        fill_lock != '1);
   assign fill_ok = fill_valid_i && !fifo_fill_busy && !fill_busy && fill_room;
-  assign wbfill_ok = wbfill_valid_i && !wbfill_busy && rsp_room &&
+  // A miss whose line waits in an entry for a report waits too, with the requests behind it on its
+  // list, so that no newer entry joins the line before it has been written
+  assign wbfill_ok = wbfill_valid_i && !wb_waits_i[wbfill_wb_idx_i] && !wbfill_busy && rsp_room &&
       (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || fill_wb_room || wbfill_keep) &&
       wbfill_lock != '1;
   assign replay_ok = replay_valid_i && !replay_busy && rsp_room &&

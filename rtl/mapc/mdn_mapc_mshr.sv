@@ -44,6 +44,7 @@ module mdn_mapc_mshr
     input replay_key_t head_key_i[Mshrs],
 
     // Candidates for the issue stage
+    input  logic        [   NumWb-1:0] wb_waits_i,
     output logic                       wbfill_valid_o,
     output logic        [MshrIdxW-1:0] wbfill_mshr_o,
     output logic        [ SetIdxW-1:0] wbfill_set_o,
@@ -122,7 +123,8 @@ module mdn_mapc_mshr
     replay_found = 1'b0;
     replay_pick  = '0;
     for (int mshr = Mshrs - 1; mshr >= 0; mshr--) begin
-      if (state_q[mshr] == MSHR_WB_DATA) begin
+      // Pass over a line held in an entry that waits for a report
+      if (state_q[mshr] == MSHR_WB_DATA && !wb_waits_i[wb_idx_q[mshr]]) begin
         wbfill_found = 1'b1;
         wbfill_pick  = MshrIdxW'(mshr);
       end

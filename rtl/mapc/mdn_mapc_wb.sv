@@ -54,12 +54,13 @@ module mdn_mapc_wb
     output logic [LineAddrW-1:0] wr_error_line_o,
 
     // Lookups of the pages that an entry's line names, and an entry that waits for one
-    output logic       pend_req_valid_o,
-    input  logic       pend_req_ready_i,
-    output page_addr_t pend_req_o,
-    input  logic       pend_rsp_valid_i,
-    input  logic       pend_rsp_pending_i,
-    output logic       blocked_o
+    output logic                   pend_req_valid_o,
+    input  logic                   pend_req_ready_i,
+    output page_addr_t             pend_req_o,
+    input  logic                   pend_rsp_valid_i,
+    input  logic                   pend_rsp_pending_i,
+    output logic       [NumWb-1:0] waits_o,
+    output logic                   blocked_o
 );
 
   localparam int unsigned HalfW = LineW / 2;
@@ -411,12 +412,11 @@ module mdn_mapc_wb
     end
   end
 
-  always_comb begin
-    blocked_o = 1'b0;
-    for (int entry = 0; entry < NumWb; entry++) begin
-      blocked_o = blocked_o || (waits_q[entry] && (state_q[entry] != WB_FREE));
-    end
+  for (genvar entry = 0; entry < NumWb; entry++) begin : gen_waits
+    assign waits_o[entry] = waits_q[entry] && (state_q[entry] != WB_FREE);
   end
+
+  assign blocked_o = (waits_o != '0);
 
   // An entry owed at the snapshot is paid by the first good response to a burst that carries
   // its data then. A burst already in flight does so only if nothing merged since it started,

@@ -97,19 +97,29 @@ module tb;
       .rsp_i          (rsp)
   );
 
-  // Pending-program lookups: every page has reported
+  // Pending-program lookups. With +pend_pct=N a lookup is answered pending N times in a hundred,
+  // which holds write-backs back without a bound, otherwise every page has reported.
   logic pend_req_valid;
   page_addr_t pend_req;
   logic pend_rsp_valid;
+  logic pend_rsp_pending;
+  int unsigned pend_pct;
   logic unused_pend;
 
   assign unused_pend = ^pend_req;
 
+  initial begin
+    pend_pct = 0;
+    void'($value$plusargs("pend_pct=%d", pend_pct));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_rsp_valid <= 1'b0;
+      pend_rsp_pending <= 1'b0;
     end else begin
       pend_rsp_valid <= pend_req_valid;
+      pend_rsp_pending <= pend_req_valid && ($urandom_range(99) < pend_pct);
     end
   end
 
@@ -150,7 +160,7 @@ module tb;
       .pend_req_ready_i(1'b1),
       .pend_req_o(pend_req),
       .pend_rsp_valid_i(pend_rsp_valid),
-      .pend_rsp_pending_i(1'b0),
+      .pend_rsp_pending_i(pend_rsp_pending),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),
