@@ -761,3 +761,117 @@ retries of a mark. None of the fixes is built.
        listed in its record, or list the loss in the known issues. Not
        built.
      - ``top_held_superblock_slot`` (fails, listed in the known issues)
+
+Cases of the pending-program check
+----------------------------------
+
+A map-cache write-back now carries no entry that names a page whose program
+has not reported ok. Map updates are still made as soon as the scheduler
+holds the program, because reads of the LBAs in flight would otherwise have
+to be answered from the front end's write window. At 6 GB/s (11.26 bytes
+per cycle) and 120 us programs about 176 units lie between the acceptance
+of a program and its report, and the 32 entries of the window would cap
+sequential writes at 2.05 bytes per cycle. The cases below were worked
+through against the change, with the same columns as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - ``MAP_CLEAN``, an eviction or GC's pass before an erase writes a
+       dirty line whose entry names a page still being programmed. A reset
+       ends the program, and after ``TABLE_LOAD`` the LBA reads the erased
+       page with loc 0.
+     - Data corruption
+     - A write-back entry looks up each mapped entry of its line in the
+       scheduler (the die's records, the program input queue and the
+       rewrite queue) and sends its burst only when none is pending. A
+       blocked entry is checked again after 64 cycles.
+     - ``top_reset_reload`` and ``top_reset_clean_traffic`` (seeds 1 to
+       12 read every LBA as allowed after the load, and seeds 6 and 7 of
+       the first and 10 of the second then stop with error 15, see the
+       known issues), ``top_l2p_evict_pending``,
+       ``top_rb_reset_gc_in_flight`` (seeds 1 to 6). Each read erased pages
+       before the change on at least one of its manifest seeds.
+   * - P2
+     - A program leaves the program input queue in one cycle and its state
+       stage writes its record in the next. A lookup that reads the record
+       array in that cycle gets the old word from the register file and
+       finds neither the queued page nor the record.
+     - Data corruption
+     - A lookup reads only in cycles in which the issue stage issues
+       nothing, so no program leaves the queue then, and it takes the word
+       written in its read cycle, as the state stage does.
+     - Assertions ``mdn_sched_core_pend_port`` and ``mdn_sched_pend_port``,
+       the top-level tests of P1
+   * - P3
+     - A merge into a write-back entry while its burst is on the bus puts
+       the new line into the second beat, which was never looked up.
+     - Data corruption
+     - A burst keeps its second beat from its start, and a merge starts
+       the check again.
+     - Assertion ``mdn_mapc_wb_send_checked``, ``mapc_random`` with
+       ``+pend_pct`` (map cache guide, Testbench)
+   * - P4
+     - Both write-back entries wait for reports, and the clean walk becomes
+       urgent and holds new requests until an entry frees. The allocator's
+       map updates stop, its ``wr_done`` queue fills, it takes no program
+       completion, and the scheduler processes no completion, so the
+       report never comes.
+     - Hang
+     - The walk is not urgent while an entry waits for a program.
+     - ``top_reset_clean_traffic`` (the clean under traffic ends in seeds
+       1 to 12), assertion ``mdn_mapc_issue_urgent_walk``
+   * - P5
+     - Both entries wait for reports, and a fill that would evict a dirty
+       line waits at the head of the fill queue. The map cache stops
+       taking read data, which stops the DRAM read channel that it shares
+       with the metadata unit, GC and reconstruction, so record reads of
+       the allocator's completion stage stop too.
+     - Hang
+     - A fill without a free entry takes a way that needs no write-back,
+       found from a flag word per set beside the tags, or its line is read
+       again as after a read error, with no log entry.
+     - ``mapc_random`` with ``+pend_pct``, cover points
+       ``mdn_mapc_issue_cover_keep`` and ``mdn_mapc_issue_cover_bounce``,
+       assertion ``mdn_mapc_spare_tags``
+   * - P6
+     - Steady overwrites of one line: the line is filled back from its
+       waiting entry, updated and evicted again, and each merge brings a
+       newer pending page and starts the check again, so the entry, the
+       clean and the erases behind GC's pass wait for good.
+     - Hang
+     - A miss on a line whose entry waits is not filled from it until the
+       entry has been written, and the requests to the line wait on the
+       miss's replay list, so the entry waits only for the programs it
+       names.
+     - ``top_reset_clean_traffic``, ``mapc_random`` with ``+pend_pct``
+   * - P7
+     - The map cache's input still stops when all 16 MSHRs hold misses
+       that wait for an entry or a way, or the replay queue is full. The
+       scheduler processes a completion only with room in every output
+       queue, which the allocator (``wr_done`` waits for map updates), GC
+       and the front end give only while map traffic moves, so the
+       reports that the entries wait for may not come.
+     - Hang
+     - Not built, and listed in the known issues. A scheduler that
+       processes program completions without output room, with a list of
+       reported programs through its program pool, removes the loop.
+     - No test
+   * - P8
+     - A write-back entry copied its line before a rewrite's map update and
+       is looked up after the rewrite was mapped and ``fail_clear`` took
+       the failed page out of the rewrite queue, or the failed page found
+       the rewrite queue full (error 13). The entry then writes the failed
+       page to DRAM until the line is written again.
+     - Data corruption
+     - Not built, and listed in the known issues. After a reset the read
+       fails on NAND and is rebuilt from its stripe, or completes with
+       loc 4 in a stripe open at the reset.
+     - No test

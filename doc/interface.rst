@@ -669,9 +669,14 @@ either order can be seen and both are correct. Every test named here runs in
        trim accepted after that one left it (the write's data, or unmapped
        for a trim). A relocation in flight leaves the data where it was or
        at its new page. No LBA reads an erased page or another LBA's data,
-       because a read never returns wrong data.
+       because a read never returns wrong data. No map-cache write-back
+       (``MAP_CLEAN``, an eviction or GC's pass before an erase) puts an
+       L2P entry into DRAM that names a page whose program has not reported
+       ok, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
+       pages that the dirty lines name have reported.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
-       ``top_l2p_victim_erased``
+       ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
+       ``top_rb_reset_gc_in_flight``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
@@ -1124,11 +1129,19 @@ LBA mapped to an erased page. A pass that runs when a victim asks does not
 count for it, and victims that ask before a pass starts share it.
 ``MAP_CLEAN`` uses the same walk (see `Registers`_).
 
+A line is written to DRAM only when none of its entries names a page whose
+program has not reported ok, counting a failed data page until its rewrite
+has been mapped. A pass therefore also waits for the programs that the
+lines it writes name. Add to the bound below the longest time from the
+acceptance of a program to its report, which is the program time plus the
+time the program waits in its die queue.
+
 A pass ends within the bound given in the map cache's unit guide (Clean
-passes), whatever the map traffic, provided that no DRAM read or write of
-the map cache fails and that its responses and valid-count changes are
-taken within a few cycles. A failed write is written again until DRAM
-accepts it, so DRAM errors lengthen a pass without limit. The requesters
+passes) and the program wait above, whatever the map traffic, provided
+that no DRAM read or write of the map cache fails and that its responses
+and valid-count changes are taken within a few cycles. A failed write is
+written again until DRAM accepts it, so DRAM errors lengthen a pass without
+limit. The requesters
 take their responses at once, and the metadata unit takes valid-count
 changes at once except while a table command (``TABLE_INIT``,
 ``TABLE_LOAD`` or ``TABLE_SAVE``) runs. During a command it applies no

@@ -12,48 +12,6 @@ Failing tests
 =============================== ==========================================================
 test                            reason
 =============================== ==========================================================
-top_rb_reset_gc_in_flight       Seed 1, wrong data: programs take 3,000 cycles from the
-                                first finished rebuild job on, and the map-cache clean,
-                                table save and reset run while a GC data page is still
-                                being programmed. The clean writes the new L2P entries of
-                                that page to DRAM, the reset ends its program, and after
-                                the resume its LBAs read an erased page (LBA 88 on die 0
-                                block 5 page 6, cleaned at cycle 91,786 and reset at
-                                91,854). With the GC pad held back while a sector waits
-                                for reconstruction, LBAs 89 and 90 on die 1 block 4 page 1
-                                fail the same way, so the fault does not depend on the pad
-                                timing. Seeds 2 to 6 read wrong data too, and at seed 5
-                                the resumed walk also stops at superblock 4 after error 15
-                                for superblock 3, so the run ends at the watchdog (not
-                                analysed). See the reset without quiesce under Weaknesses.
-top_reset_reload                Seeds 2 to 4 fail. Seed 1 passes since the bench's random
-                                streams moved, and the cycles below are from an earlier
-                                run of it. Seed 1, wrong data: programs take 400 to
-                                3,000 cycles and the host writes, trims and reads at random with GC
-                                relocating. A GC data page (die 3 block 5 page 3, LBAs
-                                33, 60, 61 and 62) is issued at cycle 112,230 and a host
-                                data page (die 1 block 4 page 5, LBAs 55 and 15) at
-                                110,955. ``MAP_CLEAN`` is written at cycle 112,817 and
-                                ``TABLE_SAVE`` follows, and the reset at cycle 113,035
-                                ends both programs. After ``TABLE_LOAD`` the L2P table
-                                maps the six LBAs to those pages, so they read an erased
-                                page with good status. LBAs 33, 60, 61 and 62 had one
-                                allowed value each, data written before the clean. LBAs
-                                55 and 15 may also read the data of writes in flight, or
-                                unmapped for LBA 15. LBA 76 fails the same way on a host
-                                page issued at cycle 112,873, after the clean began.
-                                Seeds 2 to 4 read 8, 9 and 4 LBAs erased in the same
-                                way, and in seed 3 three of them are on a host page
-                                whose program had not reached the channel port by the
-                                reset. See the reset without quiesce under Weaknesses.
-top_l2p_evict_pending           Seeds 1 and 2, wrong data: after a clean and a save at
-                                rest, LBAs 0 to 3 are written again with a program of
-                                150,000 cycles, and reads of four other lines of their
-                                map-cache set evict line 0. Its write-back puts entries
-                                that name the page still being programmed (die 1 block
-                                0 page 2) into DRAM, and after the reset and the load
-                                the four LBAs read the erased page with good status. See
-                                the reset without quiesce under Weaknesses.
 top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71, accepted
                                 at cycle 212,822, completes at cycle 560,201, 347,379
                                 cycles, against the completion bound of 150,000 cycles at
@@ -83,15 +41,6 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
-top_reset_clean_traffic         Seeds 1 to 3, wrong data: the clean and the save run while
-                                host writes, trims and GC relocations go on, and the reset
-                                comes up to 3,000 cycles after the save. After the load,
-                                LBAs read an erased page with loc 0 and good status (seed
-                                1: LBAs 30, 34, 119 and 120 on die 0 block 5 page 4, a GC
-                                page issued at cycle 104,185 and cut by the reset at
-                                104,309, and LBAs 20, 21, 50 and 117 on die 2 block 5 page
-                                4, which was never programmed). Seed 4 passes. See the
-                                reset without quiesce under Weaknesses.
 top_reset_after_open            Seeds 1 to 4, wrong data and a stall: after a save at
                                 rest, writes of LBAs 0 to 63 open a superblock that is
                                 free in the image (seed 1: superblock 6), and a second
@@ -170,12 +119,9 @@ with 81,684 to 136,486 cycles. ``top_sp_seq_write_degraded`` fails seeds 1
 to 3 on that bound alone (347,379, 293,420 and 289,108 cycles).
 ``top_rb_read_throughput`` passes seeds 1 to 3, with at most 84,824 cycles.
 
-The four tests of a reset in mid-rebuild were also run on seeds 1 to 6 on
-the RTL before the relocation pad fix. ``top_rb_reset_quiesce`` and
-``top_rb_reset_quiesce_in_flight`` passed on all of them,
-``top_rb_reset_abrupt`` read wrong data on seeds 1 and 4, and
-``top_rb_reset_gc_in_flight`` read wrong data on all six. With the pad fix
-``top_rb_reset_gc_in_flight`` still reads wrong data on seeds 1 and 2.
+The four tests of a reset in mid-rebuild pass seeds 1 to 6
+(``top_rb_reset_quiesce``, ``top_rb_reset_quiesce_in_flight``,
+``top_rb_reset_abrupt`` and ``top_rb_reset_gc_in_flight``).
 
 Targets not met
 ---------------
@@ -661,7 +607,15 @@ Weaknesses
   count taken below its true value, so a victim can be left relocating with
   error 15. ``top_rb_reset_abrupt`` leaves one superblock open this way,
   which holds no data of the failed die, and does not check the valid
-  counts.
+  counts. A clean under write traffic also holds back the entries of pages
+  still being programmed, while the table counts their updates, so a
+  superblock can be loaded with a count above the number of L2P entries
+  that name it. GC then relocates every
+  sector that the L2P table names, logs error 15 and leaves the victim
+  relocating. In the proof build, with 8 superblocks, host writes then wait
+  for space for good (``top_reset_reload`` seeds 6 and 7 and
+  ``top_reset_clean_traffic`` seed 10, which are not manifest seeds, read
+  every LBA right after the load and then stop with error 15).
 - After a reset without quiesce, the loaded table also knows nothing of a
   superblock that was erased or opened after the save. A victim saved as
   relocating can have been erased, reopened and written since, and a
@@ -676,92 +630,44 @@ Weaknesses
   superblocks opened after the save, for example from an erase count that
   the open writes into the record, and leave them open and marked. It is
   not built and no test covers it.
-- After a reset without quiesce, the L2P table in DRAM can name a page whose
-  program the reset ended, so a read of that LBA returns an erased page with
-  good status, which is wrong data. A page's map updates are made once the
-  scheduler has accepted its program, before the program reports, and a
-  map-cache clean started at any point before the report writes them to
-  DRAM. The reset then ends the program, because the channel sequencers are
-  reset with the block. For a relocation during a rebuild the source still
-  holds the data and the load turns its superblock back into a closed one,
-  but the resumed walk relocates only sectors whose L2P entry still names
-  the failed die, so it passes the LBA. In the runs seen, the destination
-  was the GC stream's open superblock, which the load leaves open. By the
-  same reasoning a dirty line written back on eviction carries such an
-  entry (``top_l2p_evict_pending``). A host write in flight leaves its LBAs
-  reading an erased page instead of their old data in the same way, and the
-  map can also name a page whose program had not reached the channel port
-  by the reset (``top_reset_reload``, seeds 1 to 4). The write-back pass
-  that GC runs before each erase writes dirty lines to DRAM between the
-  clean and the reset, as evictions do, so it can carry such entries too.
-  The quiesce sequence of the interface guide avoids it, because ``STATUS.IDLE`` waits
-  for every program. ``top_rb_reset_gc_in_flight`` holds a GC program on
-  NAND across the clean and the reset and shows it at seeds 1 to 6. At seed
-  1 it also does so with the GC pad held back while a sector waits for
-  reconstruction. ``top_rb_reset_abrupt`` shows it whenever its reset falls
-  in such a window (seeds 1 and 4 while the relocation engine padded a GC
-  page after every reconstructed sector). ``top_rb_reset_quiesce_in_flight``
-  runs the same case with quiesce and passes. A fix needs the L2P table in
-  DRAM to take no entry before its program has reported, which touches the
-  allocator, the scheduler and the map cache, and is not made.
-- One such fix was built and is not in the design. It kept a line that a
-  map update had dirtied out of DRAM, on eviction and in ``MAP_CLEAN``,
-  until the programs that were open at the update had completed, counted in
-  two epochs from the scheduler's program pool. With it
-  ``top_rb_reset_gc_in_flight`` passed on seeds 1 to 6. A review of the
-  change, worked through case by case, showed that it can stop the whole
-  block, and a test then did so on every seed it ran: host writes whose
-  lines fill the four ways of one set hold that set, misses into the set
-  wait for a way and keep the fill queue full, which stops the shared DRAM
-  read channel, the allocator stops taking completions because its host
-  pages wait for map updates behind the stalled misses, and the epoch that
-  would free the set never ends. Counting completions at the channel ports
-  does not break that loop, because the scheduler gives a die no new
-  command until its completion has been taken. The review also showed that
-  a failed program counted as completed lets its line reach DRAM naming the
-  failed page, and that ``MAP_CLEAN`` under steady updates of one set never
-  ends.
-- Making map updates only once the program has reported does not fit the
-  limits. At 6 GB/s (11.26 bytes per cycle) and 120 us programs (64,000
-  cycles) about 176 units lie between the acceptance of a program and its
-  report. Reads of those LBAs would have to be answered from the front
-  end's write window, whose 32 entries would cap sequential writes at
-  32 x 4,096 / 64,000 = 2.05 bytes per cycle. A window of 192 entries needs
-  about 11 Kbit of LBAs, handles and dependences and an 18,336-bit age
-  matrix in flops, and it is searched by LBA, so it cannot move to SRAM. The
-  pending-program records of the scheduler are found by NAND address, which
-  a read learns only from the map. Reports also arrive out of order across
-  dies, so two pending writes of one LBA would need an order key.
-- Holding lines in the map cache instead was built as a trial and is not
-  in the design. A pin count per map-cache line is raised by a reservation
-  for every host and GC unit before its program is accepted and lowered at
-  the program's good report, and a pinned line is never written back or
-  evicted. The counts do not fit the tag macros (the default build's tag
-  array has 4 spare bits a set, and wider words give 128.44 KiB, over the
-  SRAM budget), so the trial kept them in a flop table of 32 lines. A
-  refused reservation pads the open page and tries again, the release reads
-  the page's LBAs back from the P2L staging, ``MAP_CLEAN`` waits for each
-  pinned line it meets, and an erase waits for a write-back pass that began
-  after its superblock's count was seen at zero, as erases now do in the
-  design (without the pins, so the pass cannot be held). With it
-  ``top_l2p_evict_pending``, ``top_l2p_victim_erased`` and seeds 1 to 3 of
-  ``top_reset_reload`` passed, but these stayed open. The counts must tell
-  reserved units from accepted programs, or host units waiting for a
-  superblock hold the pass that holds the erase that would free one. GC
-  must never be refused on account of host reservations, so the host needs
-  its own limits per set. A failed page whose rewrite needs a new
-  superblock while two or fewer are free closes a loop through the erase
-  wait, and a rewrite whose staged LBAs cannot be read leaves its line
-  pinned for good, so that ``MAP_CLEAN`` never ends. Seed 4 of
-  ``top_reset_reload`` then met the valid counts of the saved table
-  disagreeing with the L2P table (error 15 after the load), and
-  ``top_pr_l2p_writeback`` failed. The reservation stage took one unit at
-  a time, and sequential writes fell to 11.90 and 12.48 bytes per cycle,
-  just above the 11.26 of the target.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
+- The waits of the map cache's pending-program check end when programs
+  report, and a program reports only once the scheduler has processed its
+  channel completion. The scheduler processes a completion only while each
+  of its output queues has room, and the allocator (whose ``wr_done`` queue
+  waits for map updates), GC and the front end empty those queues only
+  while map traffic moves. The map cache keeps its request input open while
+  write-back entries wait: the clean walk is not urgent then, a fill with
+  no free entry takes a way that needs no write-back or reads its line
+  again, and a miss on a held line waits on its own replay list. The input
+  still stops once all 16 MSHRs hold misses that wait in this way, or once
+  the 32-entry replay queue is full. If that happens while the scheduler
+  waits for output room for a completion that the waiting entries need,
+  the block stops. No run has shown it and no proof bounds it. A scheduler
+  that processes program completions without waiting for output room, for
+  example with a list of reported programs through its program pool, would
+  remove the loop.
+- A failed data page can still reach DRAM through a write-back entry. An
+  entry that copied its line before the rewrite's map update, and that
+  waits for another entry of the line, is checked again after the rewrite
+  has been mapped and ``fail_clear`` has taken the page out of the
+  scheduler's rewrite queue. That lookup misses, and the entry is written
+  with the failed page until the line is written again with the rewrite's
+  page. The same holds for a failed page that found the rewrite queue full
+  (error 13), which the scheduler does not keep. A reset in that window
+  leaves the LBA on the failed page, whose read fails on NAND and is
+  rebuilt from its stripe, or completes with loc 4 when the stripe was open
+  at the reset. No test builds either case.
+- While both write-back entries wait for reports, a fill that finds no way
+  of its set free of dirty lines sends its line read again at once, so such
+  a miss reads DRAM once per read round trip until an entry is written. A
+  lookup uses the scheduler's record read port only in cycles in which the
+  scheduler issues no operation, so a scheduler that issues in every cycle
+  holds write-backs back. At NAND latencies it is busy about 1 % of the time
+  (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
   estimate of the layout (+16 ps, ``make synth``), but the path reports of
   the netlist before layout repair show 1,515 of 73,928 endpoints below

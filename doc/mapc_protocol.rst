@@ -331,7 +331,9 @@ The message model leaves out:
   each kind in a run, and retry limits;
 * runs that combine GC with evictions, or errors with the clean command
   (each profile leaves the others' stimulus out to stay within five
-  minutes).
+  minutes);
+* the pending-program check, which delays a write-back but changes no
+  order rule above (map cache unit guide, Pending programs).
 
 The pipeline model leaves out:
 

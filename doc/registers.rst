@@ -96,7 +96,10 @@ record mark that fails four times (see the interface guide, Reset). The end of e
 ``MAP_CLEAN`` runs the map cache's write-back pass, which GC also runs
 before each erase. When a pass for GC is already running, the clean starts
 with the next one. ``CLEAN_BUSY`` is set from the write until the clean's
-own pass has ended. A pass that runs only for GC leaves it clear.
+own pass has ended. A pass that runs only for GC leaves it clear. A pass
+writes no line while one of its entries names a page whose program has not
+reported, so under write traffic ``CLEAN_BUSY`` can stay set for a program
+time.
 
 Configuration
 ~~~~~~~~~~~~~

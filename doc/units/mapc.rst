@@ -14,7 +14,8 @@ has ``CacheLines`` lines in four ways, so ``CacheLines / 4`` sets. The set of
 an LBA is ``lba[SetIdxW+2:3]`` and its tag is the rest of ``lba[31:3]``.
 Replacement is a three-bit pseudo-LRU tree per set. The cache is write-back.
 An update marks its line dirty, and a dirty line reaches DRAM only when it is
-evicted or cleaned.
+evicted or cleaned, and then only once none of its entries names a page
+whose program is still pending (see `Pending programs`_).
 
 ==================== =========================================================
 Module               Job
@@ -27,7 +28,8 @@ Module               Job
                      stage
 ``mdn_mapc_mshr``    Miss status registers
 ``mdn_mapc_replay``  Replay lists of the requests waiting on a miss
-``mdn_mapc_wb``      Write-back buffer and DRAM writes
+``mdn_mapc_wb``      Write-back buffer, pending-program check and DRAM
+                     writes
 ``mdn_mapc_fill``    DRAM read data into fill lines
 ``mdn_mapc_out``     Entry update of the last stage, response and valid-count
                      queues
@@ -97,6 +99,46 @@ once more after the response, so two writes of one line are never
 outstanding together. An entry is released on a good write response unless a
 miss is still being filled from it.
 
+Pending programs
+----------------
+
+The L2P table in DRAM may only name pages whose program has reported ok,
+because a reset ends the programs in flight and the table is loaded again
+after it. A page's map updates are made as soon as the scheduler holds its
+program, so a dirty line can name a page that is still being programmed.
+Every write-back therefore passes a check before its burst.
+
+When a line enters a write-back entry, the entry looks up each of the
+line's eight entries that is mapped (not unmapped, not lost, die within the
+build) on ``pend_req`` and counts the answers on ``pend_rsp``. The
+scheduler answers pending for a page that holds one of its die's two
+records, waits in the program input queue, or failed and waits in the
+rewrite queue for its rewrite to be mapped (see the scheduler guide,
+Pending-program lookups). One entry is checked at a time, one lookup a
+cycle. An entry whose lookups all missed is cleared and may send its burst.
+An entry that met a pending page waits and is checked again after 64
+cycles. A merge into an entry starts its check again, and a burst carries
+both beats as they were when it started, because a merge may rewrite the
+entry under the burst.
+
+A write-back entry that waits is freed only by a program report, so while
+one waits these rules keep the cache from waiting on it:
+
+* The clean walk does not become urgent, so new requests still go ahead of
+  its steps.
+* A fill from DRAM or from another entry that finds no free entry takes a
+  way of its set that needs no write-back (invalid or clean, and not locked
+  by a replay). A flag per way beside the tag array, written with every tag
+  word, tells the issue stage which ways these are.
+* A fill from DRAM whose set has no such way is sent back to DRAM and its
+  line is read again, as after a read error but with no log entry, so that
+  no fill waits at the head of the fill queue, which would stop the DRAM
+  read channel that the map cache shares with other units.
+* A miss whose line sits in a waiting entry is not filled from it. The
+  miss and the requests behind it on its replay list wait until the entry
+  has been written, so no newer entry joins the line and the entry waits
+  only for the programs it names, also under steady overwrites of the line.
+
 Clean passes
 ------------
 
@@ -144,12 +186,14 @@ write response to a burst that carried its data at that moment, and the
 pass ends when no entry is owed. Lines that leave the cache later do not
 hold the pass.
 
-With no DRAM error and with ``rsp`` and ``vc`` taken within a few cycles,
-a pass ends within
+With no DRAM error, with ``rsp`` and ``vc`` taken within a few cycles and
+no entry waiting for a program, a pass ends within
 
 ``T = CacheLines * (216 + T_R + 2 * T_W) + 2 * T_W``
 
-cycles of its start. ``T_R`` is the longest DRAM read response time, from
+cycles of its start. Each line that names a pending page adds at most the
+time until that page's program reports, and the waits of the two entries
+overlap. ``T_R`` is the longest DRAM read response time, from
 the address handshake to the last beat. ``T_W`` is the longest write
 response time, from the cycle in which the map cache raises ``aw_valid_o``
 to the response, so a wait for ``awready`` or for the block's DRAM write
@@ -163,8 +207,8 @@ reads and writes the default build's bound is 295,152 cycles. A failed
 write is written again, so write errors lengthen a pass without limit.
 
 Note that a pass reads no DRAM and holds no way, MSHR or fill. Its progress
-depends only on the issue slots, the write-back entries and the DRAM write
-responses, none of which waits for an erase.
+depends only on the issue slots, the write-back entries, the program
+reports and the DRAM write responses, none of which waits for an erase.
 
 Storage
 -------
@@ -194,7 +238,11 @@ buffer (2 x 256 bits) with its owed flags, the pass state (set and way
 cursor, a 4-bit wait count and six flags), the fill queue (2 lines, each
 with its MSHR's set and the key of its first request), and the response
 (8 x 62 bits), valid-count (8 x 26 bits) and read-address (4 x 52 bits)
-queues. No flop array exceeds 1 Kbit.
+queues, the flags of the ways that need no write-back (``CacheLines``
+bits), the second beat of the burst in flight (128 bits) and the
+pending-program check (the entry, its position, the answers owed, one
+lookup register and a 6-bit wait count per entry). No flop array exceeds
+1 Kbit.
 
 A trial synthesis of the default build at the slow corner, before layout,
 gives about 27,500 cells, 5,900 of them flops, and meets a 1,600 ps clock by
@@ -249,6 +297,9 @@ request input stalls, from the most to the least common.
 * A fill cannot issue while both write-back entries are busy (it might evict
   a dirty line), while only one is free and the clean walk is urgent, or
   while all four ways of its set are locked by lines that still replay.
+  While an entry waits for a program, a fill takes a way that needs no
+  write-back instead, or its line is read again (see `Pending programs`_).
+* A fill from a write-back entry that waits for a program waits with it.
 
 After reset the tag array is cleared one set per cycle, so ``req_ready_o``
 stays low for ``CacheLines / 4`` cycles (128 in the default build).
@@ -300,6 +351,10 @@ These rules complete the interface specification for this unit.
   in the cache.
 * A reset drops everything in flight. The DRAM must drop its outstanding
   responses with it.
+* No write burst carries an entry whose lookup on ``pend_req`` was last
+  answered pending, and every burst carries the line as it was when its
+  lookups were answered. ``pend_rsp`` answers the lookups in order, one
+  answer for each, with no backpressure.
 
 Testbench
 ---------
@@ -333,6 +388,16 @@ them and finish within one step a set of at most five cycles (a free slot
 and its set leaving S1 to S3) plus the 64 write-backs through the two
 entries at 30 cycles each, 1,600 cycles in the default build. A walk that
 passes up free slots takes longer.
+
+The testbench answers the pending-program lookups two cycles after they
+are taken. With ``+pend_pct=N`` each answer is pending N times in a
+hundred, which holds write-backs back, fills lines that keep their dirty
+ways and reads lines again, and the DRAM image must still equal the model
+after each clean. Without it every page has reported. The manifest runs
+leave it at 0, because a held write-back has no bound. ``mapc_random``
+passed seeds 1 to 3 with ``+pend_pct=10`` and seeds 1 and 2 with
+``+pend_pct=40``, and ``mapc_proof_random`` seeds 1 to 3 with
+``+pend_pct=30``, with most line reads of the wide-range phase sent again.
 
 With ``+pass_gap=N`` the testbench asks for clean passes as GC does, on
 average every N cycles, with up to four asks waiting. Each ask keeps a copy

@@ -27,6 +27,7 @@ Module                  Job
 ``mdn_sched_pools``     Pool bookkeeping, queue links, rewrite queue, parked
                         address reads
 ``mdn_sched_out``       Builds the outputs and holds the output queues
+``mdn_sched_pend``      Pending-program lookups of the map cache
 ``mdn_sched_pkg``       Internal types
 ======================= ======================================================
 
@@ -238,6 +239,28 @@ of its input queue whose page matches one of them is not issued until that
 program has left the queue. Its record is then in place, so the read is
 forwarded or parked as above instead of reading the erased page. The reads
 behind it on the same input queue wait too (``top_pr_read_queued_program``).
+
+Pending-program lookups
+-----------------------
+
+The map cache writes an L2P line to DRAM only when none of its entries
+names a page whose program has not reported ok. It asks on ``pend_req``
+(a page address) and gets one answer a lookup on ``pend_rsp``, in order and
+with no backpressure. A lookup waits in a two-entry queue and reads its
+die's record word through the record array's read port in a cycle in which
+the issue stage issues nothing. In the next cycle it takes the word written
+in its read cycle, as the state stage does, and compares the page with the
+die's valid records, the two programs in the program input queue and the
+rewrite queue. The answer follows a cycle later, so a lookup that finds the
+port free is answered two cycles after it leaves the queue.
+
+A page is pending from the cycle its descriptor enters the program input
+queue. It holds a record from its state stage, and the queued page is
+dropped only when the program leaves the queue, so the read of a lookup
+never falls between the two. A completion frees the record and, for a
+failed data page, enters the rewrite queue in the same state stage, so a
+failed page stays pending until its ``fail_clear``. A failed page that
+found the rewrite queue full (error 13) is not kept.
 
 Failed pages and rewrites
 -------------------------
