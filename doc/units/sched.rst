@@ -116,6 +116,8 @@ Per-die flags               11 bits    flops (busy, failed, excluded, read
 Rewrite queue               8 x 36     flops
 Parked address reads        4 x 22     flops
 Completion queues           2 x 11     flops, one queue per channel
+Pending-program lookups     2 x 30     flops, the lookup queue, and one
+                                       page in the compare stage
 =========================== ========== ====================================
 
 The die state and record arrays have one entry per die rounded up to a power
