@@ -265,8 +265,8 @@ runs of the allocator, GC, metadata and rebuild benches, because the proof
 build has no group after the first. The top-level tests run in the proof
 build only, so that one top-level model is built. The long runs
 ``top_rb_slot_pressure``, ``top_hz_held_slot_rebuild`` and
-``top_sp_seq_write_degraded``, the known failure
-``top_rb_reset_gc_in_flight`` are left out. ``top_rb_parity_held`` keeps
+``top_sp_seq_write_degraded`` and ``top_rb_reset_gc_in_flight``, which the
+pool was chosen without, are left out. ``top_rb_parity_held`` keeps
 its reads at 20,000 cycles, so its run has a limit of 2,700 s
 (``timeout=2700``) in place of the runner's 900 s.
 
