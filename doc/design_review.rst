@@ -847,11 +847,23 @@ through against the change, with the same columns as above.
        newer pending page and starts the check again, so the entry, the
        clean and the erases behind GC's pass wait for good.
      - Hang
-     - A miss on a line whose entry waits is not filled from it until the
-       entry has been written, and the requests to the line wait on the
-       miss's replay list, so the entry waits only for the programs it
-       names.
+     - A miss on a line whose entry waits for a program is not filled from
+       it until the entry has been written, and the requests to the line
+       wait on the miss's replay list, so the entry waits only for the
+       programs it names.
      - ``top_reset_clean_traffic``, ``mapc_random`` with ``+pend_pct``
+   * - P9
+     - The hold of P6 also holds a line whose entry waits only for a failed
+       page. The rewrite's conditional update is accepted behind a host
+       read's lookup of the line, ``fail_clear`` takes the page out of the
+       rewrite queue, and the lookup, answered only after the entry has
+       been written, sends the read to the failed page, which completes
+       uncorrectable.
+     - Data corruption
+     - Only an entry that a record or a queued program holds is held. The
+       scheduler marks such answers apart from rewrite-queue ones.
+     - ``top_cv_cond_update_evict`` (failed with the hold on every
+       waiting entry)
    * - P7
      - The map cache's input still stops when all 16 MSHRs hold misses
        that wait for an entry or a way, or the replay queue is full. The

@@ -134,10 +134,16 @@ one waits these rules keep the cache from waiting on it:
   line is read again, as after a read error but with no log entry, so that
   no fill waits at the head of the fill queue, which would stop the DRAM
   read channel that the map cache shares with other units.
-* A miss whose line sits in a waiting entry is not filled from it. The
-  miss and the requests behind it on its replay list wait until the entry
-  has been written, so no newer entry joins the line and the entry waits
-  only for the programs it names, also under steady overwrites of the line.
+* A miss whose line sits in an entry that waits for a program holding a
+  record or queued in the scheduler is not filled from it. The miss and
+  the requests behind it on its replay list wait until the entry has been
+  written, so no newer entry joins the line and the entry waits only for
+  the programs it names, also under steady overwrites of the line. An
+  entry that waits only for a failed page is not held this way, because
+  the scheduler drops the failed page once the rewrite's map update has
+  been accepted, and a lookup accepted before that update must still find
+  the page in the rewrite queue when its read arrives. The scheduler marks
+  the answers that a program gives (``pend_rsp_program``).
 
 Clean passes
 ------------

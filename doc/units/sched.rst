@@ -254,7 +254,9 @@ the issue stage issues nothing. In the next cycle it takes the word written
 in its read cycle, as the state stage does, and compares the page with the
 die's valid records, the two programs in the program input queue and the
 rewrite queue. The answer follows a cycle later, so a lookup that finds the
-port free is answered two cycles after it leaves the queue.
+port free is answered two cycles after it leaves the queue. An answer that
+a record or a queued program gives also sets ``pend_rsp_program``, and the
+map cache holds a line only for those.
 
 A page is pending from the cycle its descriptor enters the program input
 queue. It holds a record from its state stage, and the queued page is

@@ -256,6 +256,7 @@ module mdn_fv_mapc
       .pend_req_o(),
       .pend_rsp_valid_i(pend_rsp_valid),
       .pend_rsp_pending_i(1'b0),
+      .pend_rsp_program_i(1'b0),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),

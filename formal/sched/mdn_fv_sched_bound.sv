@@ -186,6 +186,7 @@ module mdn_fv_sched_bound
       .pend_req_i         ('0),
       .pend_rsp_valid_o   (),
       .pend_rsp_pending_o (),
+      .pend_rsp_program_o (),
       .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
       .erase_i            (erase),

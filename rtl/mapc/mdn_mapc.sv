@@ -57,6 +57,7 @@ module mdn_mapc
     output page_addr_t pend_req_o,
     input  logic       pend_rsp_valid_i,
     input  logic       pend_rsp_pending_i,
+    input  logic       pend_rsp_program_i,
 
     // Events and error log
     output logic       evt_lookup_o,
@@ -716,6 +717,7 @@ module mdn_mapc
       .pend_req_o        (pend_req_o),
       .pend_rsp_valid_i  (pend_rsp_valid_i),
       .pend_rsp_pending_i(pend_rsp_pending_i),
+      .pend_rsp_program_i(pend_rsp_program_i),
       .waits_o           (wb_waits),
       .blocked_o         (wb_blocked)
   );

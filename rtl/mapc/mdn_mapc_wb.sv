@@ -59,6 +59,7 @@ module mdn_mapc_wb
     output page_addr_t             pend_req_o,
     input  logic                   pend_rsp_valid_i,
     input  logic                   pend_rsp_pending_i,
+    input  logic                   pend_rsp_program_i,
     output logic       [NumWb-1:0] waits_o,
     output logic                   blocked_o
 );
@@ -84,6 +85,8 @@ module mdn_mapc_wb
   logic [NumWb-1:0] check_vec;
   logic [NumWb-1:0] clear_q;
   logic [NumWb-1:0] waits_q;
+  logic [NumWb-1:0] holds_q;
+  logic [NumWb-1:0] blocked_vec;
   logic [RetryW-1:0] retry_q[NumWb];
   logic [WbIdxW-1:0] first_free;
   logic [WbIdxW-1:0] first_send;
@@ -113,6 +116,7 @@ module mdn_mapc_wb
   logic [PosW-1:0] check_pos_q;
   logic [PosW-1:0] check_left_q;
   logic check_found_q;
+  logic check_program_q;
   logic check_stale_q;
   logic req_valid_q;
   page_addr_t req_q;
@@ -346,15 +350,17 @@ module mdn_mapc_wb
       check_pos_q <= '0;
       check_left_q <= '0;
       check_found_q <= 1'b0;
+      check_program_q <= 1'b0;
       check_stale_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_q <= '0;
     end else begin
       if (check_start) begin
-        check_busy_q  <= 1'b1;
-        check_idx_q   <= check_pick;
-        check_pos_q   <= '0;
+        check_busy_q <= 1'b1;
+        check_idx_q <= check_pick;
+        check_pos_q <= '0;
         check_found_q <= 1'b0;
+        check_program_q <= 1'b0;
         check_stale_q <= 1'b0;
       end
       if (req_fire && !check_step) begin
@@ -368,6 +374,9 @@ module mdn_mapc_wb
       check_left_q <= check_left_q + PosW'(check_step && check_mapped) - PosW'(pend_rsp_valid_i);
       if (pend_rsp_valid_i && pend_rsp_pending_i) begin
         check_found_q <= 1'b1;
+      end
+      if (pend_rsp_valid_i && pend_rsp_program_i) begin
+        check_program_q <= 1'b1;
       end
       if (push_valid_i && check_busy_q && push_idx == check_idx_q) begin
         check_stale_q <= 1'b1;
@@ -386,6 +395,7 @@ module mdn_mapc_wb
     if (!rst_ni) begin
       clear_q <= '0;
       waits_q <= '0;
+      holds_q <= '0;
       for (int entry = 0; entry < NumWb; entry++) begin
         retry_q[entry] <= '0;
       end
@@ -397,11 +407,13 @@ module mdn_mapc_wb
         if (state_q[entry] == WB_FREE) begin
           clear_q[entry] <= 1'b0;
           waits_q[entry] <= 1'b0;
+          holds_q[entry] <= 1'b0;
         end
       end
       if (check_done && !check_stale_q && !(push_valid_i && push_idx == check_idx_q)) begin
         clear_q[check_idx_q] <= !check_found_q;
         waits_q[check_idx_q] <= check_found_q;
+        holds_q[check_idx_q] <= check_program_q;
         if (check_found_q) begin
           retry_q[check_idx_q] <= '1;
         end
@@ -413,10 +425,11 @@ module mdn_mapc_wb
   end
 
   for (genvar entry = 0; entry < NumWb; entry++) begin : gen_waits
-    assign waits_o[entry] = waits_q[entry] && (state_q[entry] != WB_FREE);
+    assign waits_o[entry] = holds_q[entry] && (state_q[entry] != WB_FREE);
+    assign blocked_vec[entry] = waits_q[entry] && (state_q[entry] != WB_FREE);
   end
 
-  assign blocked_o = (waits_o != '0);
+  assign blocked_o = (blocked_vec != '0);
 
   // An entry owed at the snapshot is paid by the first good response to a burst that carries
   // its data then. A burst already in flight does so only if nothing merged since it started,
@@ -483,6 +496,7 @@ module mdn_mapc_wb
                                               pend_req_valid_o, blocked_o})
   `MDN_ASSERT_HANDSHAKE(mdn_mapc_wb_pend_req, pend_req_valid_o, pend_req_ready_i, pend_req_o)
   `MDN_ASSERT(mdn_mapc_wb_pend_rsp, pend_rsp_valid_i |-> check_left_q != '0)
+  `MDN_ASSERT(mdn_mapc_wb_program_pending, pend_rsp_program_i |-> pend_rsp_pending_i)
   `MDN_ASSERT(mdn_mapc_wb_send_checked, eng_start |-> clear_q[first_send])
   `MDN_COVER(mdn_mapc_wb_cover_blocked, blocked_o)
   for (genvar entry = 0; entry < NumWb; entry++) begin : gen_owed_check

@@ -57,6 +57,7 @@ module mdn_sched
     input  page_addr_t pend_req_i,
     output logic       pend_rsp_valid_o,
     output logic       pend_rsp_pending_o,
+    output logic       pend_rsp_program_o,
 
     // Erases
     input  logic       erase_valid_i,
@@ -419,6 +420,7 @@ module mdn_sched
       .req_i        (pend_req_i),
       .rsp_valid_o  (pend_rsp_valid_o),
       .rsp_pending_o(pend_rsp_pending_o),
+      .rsp_program_o(pend_rsp_program_o),
       .wait_valid_i (wait_valid_q),
       .wait_addr_i  (wait_addr_q),
       .port_free_i  (pend_port_free),

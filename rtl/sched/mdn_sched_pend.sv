@@ -15,6 +15,7 @@ module mdn_sched_pend
     input  page_addr_t req_i,
     output logic       rsp_valid_o,
     output logic       rsp_pending_o,
+    output logic       rsp_program_o,
 
     // Programs in the input queue, which hold no record yet
     input logic       [1:0] wait_valid_i,
@@ -36,8 +37,10 @@ module mdn_sched_pend
   logic             cmp_valid_q;
   page_addr_t       cmp_q;
   logic             cmp_pending;
+  logic             cmp_program;
   logic             rsp_valid_q;
   logic             rsp_pending_q;
+  logic             rsp_program_q;
   logic       [1:0] queue_count;
 
   // Queue the lookups
@@ -66,6 +69,7 @@ module mdn_sched_pend
       cmp_q <= '0;
       rsp_valid_q <= 1'b0;
       rsp_pending_q <= 1'b0;
+      rsp_program_q <= 1'b0;
     end else begin
       cmp_valid_q <= rd_o;
       if (rd_o) begin
@@ -73,6 +77,7 @@ module mdn_sched_pend
       end
       rsp_valid_q   <= cmp_valid_q;
       rsp_pending_q <= cmp_valid_q && cmp_pending;
+      rsp_program_q <= cmp_valid_q && cmp_program;
     end
   end
 
@@ -81,21 +86,23 @@ module mdn_sched_pend
   assign cmp_addr_o = cmp_q;
 
   always_comb begin
-    cmp_pending = rw_hit_i;
+    cmp_program = 1'b0;
     for (int unsigned slot = 0; slot < RecordsPerDie; slot++) begin
       if (rec_valid_i[slot] && rec_i[slot] == {cmp_q.block, cmp_q.page}) begin
-        cmp_pending = 1'b1;
+        cmp_program = 1'b1;
       end
     end
     for (int unsigned entry = 0; entry < 2; entry++) begin
       if (wait_valid_i[entry] && wait_addr_i[entry] == cmp_q) begin
-        cmp_pending = 1'b1;
+        cmp_program = 1'b1;
       end
     end
+    cmp_pending = cmp_program || rw_hit_i;
   end
 
   assign rsp_valid_o   = rsp_valid_q;
   assign rsp_pending_o = rsp_pending_q;
+  assign rsp_program_o = rsp_program_q;
 
   logic unused_count;
   assign unused_count = ^queue_count;

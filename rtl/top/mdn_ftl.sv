@@ -549,6 +549,7 @@ module mdn_ftl
   page_addr_t pend_req;
   logic       pend_rsp_valid;
   logic       pend_rsp_pending;
+  logic       pend_rsp_program;
 
   mdn_mapc u_mapc (
       .clk_i       (clk_i),
@@ -588,6 +589,7 @@ module mdn_ftl
       .pend_req_o(pend_req),
       .pend_rsp_valid_i(pend_rsp_valid),
       .pend_rsp_pending_i(pend_rsp_pending),
+      .pend_rsp_program_i(pend_rsp_program),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid[ERR_SRC_MAPC]),
@@ -822,6 +824,7 @@ module mdn_ftl
       .pend_req_i         (pend_req),
       .pend_rsp_valid_o   (pend_rsp_valid),
       .pend_rsp_pending_o (pend_rsp_pending),
+      .pend_rsp_program_o (pend_rsp_program),
       .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
       .erase_i            (erase),

@@ -161,6 +161,7 @@ module tb;
       .pend_req_o(pend_req),
       .pend_rsp_valid_i(pend_rsp_valid),
       .pend_rsp_pending_i(pend_rsp_pending),
+      .pend_rsp_program_i(pend_rsp_pending),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),
