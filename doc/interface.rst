@@ -606,7 +606,8 @@ either order can be seen and both are correct. Every test named here runs in
        victim's relocation, GC finds no valid sector in it and erases it,
        raising the erase count by one. If the erase had already run on NAND
        when the reset came, the block is erased twice and counted once.
-     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``
+     - ``top_pr_save_erase``, ``top_pr_save_erase_fail``,
+       ``top_reset_after_erase``, ``top_reset_after_reopen``
    * - ``DIE_COMMAND.CLEAR_EXCLUSION`` or ``DECLARE_FAILED`` of a die while a
        stream opens a superblock
      - Order free. The member mask holds the die if the clear took effect
@@ -676,7 +677,8 @@ either order can be seen and both are correct. Every test named here runs in
        pages that the dirty lines name have reported.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
        ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
-       ``top_rb_reset_gc_in_flight``
+       ``top_reset_after_open``, ``top_reset_after_erase``,
+       ``top_reset_after_reopen``, ``top_rb_reset_gc_in_flight``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
