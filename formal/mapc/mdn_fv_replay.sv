@@ -104,6 +104,7 @@ module mdn_fv_replay
       .fill_valid_i   (fill),
       .fill_mshr_i    (fill_mshr_i),
       .fill_last_i    (fill_last),
+      .fill_peek_i    (1'b0),
       .install_valid_i(install_valid_i),
       .install_mshr_i (install_mshr_i),
       .install_way_i  (install_way_i),

@@ -251,7 +251,7 @@ module mdn_mapc
   logic unused_token;
 
   assign unused_token = ^{s5_q.kind, s5_q.mshr, s5_q.last, s5_q.error, s5_q.fill_wb, s5_q.wb_idx,
-                          s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce};
+                          s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce, s5_q.peek};
 
   // ---------------------------------------------------------------------------
   // Tag initialization after reset
@@ -420,7 +420,7 @@ module mdn_mapc
     end
     s3_victim_q <= {s2_tags_q[s2_way].tag, set_of(s2_q.line)};
     s4_victim_q <= s3_victim_q;
-    s5_line_q <= (s4_act_q == ACT_INSTALL)
+    s5_line_q <= (s4_act_q == ACT_INSTALL || s4_act_q == ACT_PEEK)
                ? (s4_q.fill_wb ? wb_rd_data : fill_head.data) : data_rdata;
     s6_data_addr_q <= {set_of(s5_q.line), s5_way_q};
     s6_data_wdata_q <= s5_new_line;
@@ -439,6 +439,7 @@ module mdn_mapc
       .kind_i      (s2_q.kind),
       .error_i     (s2_q.error),
       .keep_dirty_i(s2_q.keep_dirty),
+      .peek_i      (s2_q.peek),
       .line_i      (s2_q.line),
       .tags_i      (s2_tags_q),
       .mshr_match_i(s2_mshr_match_q),
@@ -634,6 +635,7 @@ module mdn_mapc
       .fill_valid_i   (issue_fill),
       .fill_mshr_i    (issue_mshr),
       .fill_last_i    (issue_op.last),
+      .fill_peek_i    (issue_op.peek),
       .install_valid_i(mshr_install_valid),
       .install_mshr_i (s2_q.mshr),
       .install_way_i  (s2_victim),
@@ -693,7 +695,8 @@ module mdn_mapc
       .push_reuse_idx_i  (s4_q.wb_idx),
       .pin_set_i         (wb_pin_set),
       .pin_set_idx_i     (s2_wb_idx),
-      .pin_clr_i         (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb),
+      .pin_clr_i         (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb &&
+                          (!s4_q.peek || s4_q.last)),
       .pin_clr_idx_i     (s4_q.wb_idx),
       .rd_idx_i          (s4_q.wb_idx),
       .rd_data_o         (wb_rd_data),
@@ -826,6 +829,8 @@ module mdn_mapc
   `MDN_COVER(mdn_mapc_cover_park, s2_park)
   `MDN_COVER(mdn_mapc_cover_merge, s2_merge)
   `MDN_COVER(mdn_mapc_cover_wb_serve, s2_need_mshr && s2_wb_hit)
+  `MDN_ASSERT(mdn_mapc_peek_quiet, s2_valid_q && s2_act == ACT_PEEK |-> s2_q.op == MAP_LOOKUP &&
+                                   !s2_hit && !s2_need_mshr && !s2_merge)
   `MDN_COVER(mdn_mapc_cover_dirty_victim, s2_act == ACT_INSTALL && s2_dirty_vec[s2_victim])
 
 endmodule

@@ -132,6 +132,7 @@ module mdn_mapc_issue
   logic req_ok;
   logic clean_ok;
   logic wbfill_reuse;
+  logic wbfill_peek;
   logic fill_last;
   logic wbfill_last;
   logic replay_last;
@@ -263,11 +264,13 @@ module mdn_mapc_issue
       (rsp_room && (fill_key.op == MAP_LOOKUP || vc_room) && (fill_wb_room || fill_keep) &&
        fill_lock != '1);
   assign fill_ok = fill_valid_i && !fifo_fill_busy && !fill_busy && fill_room;
-  // A miss whose line waits in an entry for a report waits too, with the requests behind it on its
-  // list, so that no newer entry joins the line before it has been written
-  assign wbfill_ok = wbfill_valid_i && !wb_waits_i[wbfill_wb_idx_i] && !wbfill_busy && rsp_room &&
-      (wbfill_key.op == MAP_LOOKUP || vc_room) && (wbfill_reuse || fill_wb_room || wbfill_keep) &&
-      wbfill_lock != '1;
+  // A line that waits in an entry for a report is not installed, so that no newer entry joins it
+  // before it has been written. A lookup at the head of its list is answered from the entry, and
+  // an update waits there with the requests behind it.
+  assign wbfill_peek = wb_waits_i[wbfill_wb_idx_i];
+  assign wbfill_ok = wbfill_valid_i && !wbfill_busy && rsp_room && (wbfill_peek ?
+      wbfill_key.op == MAP_LOOKUP : ((wbfill_key.op == MAP_LOOKUP || vc_room) &&
+      (wbfill_reuse || fill_wb_room || wbfill_keep) && wbfill_lock != '1));
   assign replay_ok = replay_valid_i && !replay_busy && rsp_room &&
       (replay_key.op == MAP_LOOKUP || vc_room);
   assign req_room = rsp_room && ar_room && (req_op_i == MAP_LOOKUP || vc_room) &&
@@ -329,9 +332,10 @@ module mdn_mapc_issue
       issue_op.entry_idx = wbfill_key.entry_idx;
       issue_op.fill_wb = 1'b1;
       issue_op.wb_idx = wbfill_wb_idx_i;
-      issue_op.wb_reuse = wbfill_reuse;
-      issue_op.keep_dirty = wbfill_keep;
-      issue_op.wb_resv = !wbfill_reuse && !wbfill_keep;
+      issue_op.wb_reuse = wbfill_reuse && !wbfill_peek;
+      issue_op.keep_dirty = wbfill_keep && !wbfill_peek;
+      issue_op.wb_resv = !wbfill_reuse && !wbfill_keep && !wbfill_peek;
+      issue_op.peek = wbfill_peek;
       issue_op.rsp = 1'b1;
     end else if (issue_replay) begin
       issue_mshr = replay_mshr_i;
@@ -367,6 +371,9 @@ module mdn_mapc_issue
   `MDN_ASSERT_KNOWN(mdn_mapc_issue_known, {issue_valid_o, issue_req_o})
   `MDN_ASSERT(mdn_mapc_issue_urgent_walk, urgent |-> clean_walk_i && !issue_req)
   `MDN_ASSERT(mdn_mapc_issue_bounce_blocked, issue_op.bounce |-> wb_blocked_i)
+  `MDN_ASSERT(mdn_mapc_issue_peek_lookup, issue_valid_o && issue_op.peek |-> issue_op.op == MAP_LOOKUP
+                                          && issue_op.kind == OPK_FILL && issue_op.fill_wb)
+  `MDN_COVER(mdn_mapc_issue_cover_peek, issue_valid_o && issue_op.peek && !issue_op.last)
   `MDN_COVER(mdn_mapc_issue_cover_keep, issue_valid_o && issue_op.keep_dirty)
   `MDN_COVER(mdn_mapc_issue_cover_bounce, issue_valid_o && issue_op.bounce)
   `MDN_COVER(mdn_mapc_issue_cover_urgent, clean_urgent_i && req_valid_i && !req_busy && req_room)

@@ -29,6 +29,7 @@ module mdn_mapc_mshr
     input logic                fill_valid_i,
     input logic [MshrIdxW-1:0] fill_mshr_i,
     input logic                fill_last_i,
+    input logic                fill_peek_i,
 
     // Line installed with requests left to replay
     input logic                install_valid_i,
@@ -123,8 +124,9 @@ module mdn_mapc_mshr
     replay_found = 1'b0;
     replay_pick  = '0;
     for (int mshr = Mshrs - 1; mshr >= 0; mshr--) begin
-      // Pass over a line held in an entry that waits for a report
-      if (state_q[mshr] == MSHR_WB_DATA && !wb_waits_i[wb_idx_q[mshr]]) begin
+      // Pass over a line held in an entry that waits for a report, unless a lookup heads its list
+      if (state_q[mshr] == MSHR_WB_DATA &&
+          (!wb_waits_i[wb_idx_q[mshr]] || head_key_i[mshr].op == MAP_LOOKUP)) begin
         wbfill_found = 1'b1;
         wbfill_pick  = MshrIdxW'(mshr);
       end
@@ -185,7 +187,7 @@ module mdn_mapc_mshr
       if (fill_valid_i) begin
         if (fill_last_i) begin
           state_q[fill_mshr_i] <= MSHR_FREE;
-        end else begin
+        end else if (!fill_peek_i) begin
           state_q[fill_mshr_i] <= MSHR_FILLING;
         end
       end
@@ -219,6 +221,8 @@ module mdn_mapc_mshr
   `MDN_ASSERT(
       mdn_mapc_mshr_fill_state,
       fill_valid_i |-> (state_q[fill_mshr_i] == MSHR_READ || state_q[fill_mshr_i] == MSHR_WB_DATA))
+  `MDN_ASSERT(mdn_mapc_mshr_peek_state, fill_valid_i && fill_peek_i |-> state_q[fill_mshr_i] ==
+                                        MSHR_WB_DATA)
   `MDN_ASSERT(mdn_mapc_mshr_install_state,
               install_valid_i |-> state_q[install_mshr_i] == MSHR_FILLING)
   `MDN_ASSERT(mdn_mapc_mshr_replay_state, replay_valid_i |-> state_q[replay_mshr_i] == MSHR_REPLAY)

@@ -101,6 +101,7 @@ package mdn_mapc_pkg;
     logic                 wb_resv;
     logic                 keep_dirty;
     logic                 bounce;
+    logic                 peek;
     logic                 rsp;
     logic                 vc;
   } op_t;
@@ -111,7 +112,8 @@ package mdn_mapc_pkg;
     ACT_HIT     = 3'd1,
     ACT_INSTALL = 3'd2,
     ACT_CLEAN   = 3'd3,
-    ACT_RETRY   = 3'd4
+    ACT_RETRY   = 3'd4,
+    ACT_PEEK    = 3'd5
   } act_e;
 
   // Parked miss waiting for a free MSHR

@@ -16,6 +16,7 @@ module mdn_mapc_tag
     input op_kind_e                  kind_i,
     input logic                      error_i,
     input logic                      keep_dirty_i,
+    input logic                      peek_i,
     input logic      [LineAddrW-1:0] line_i,
     input tag_word_t                 tags_i,
     input logic      [    Mshrs-1:0] mshr_match_i,
@@ -175,8 +176,12 @@ module mdn_mapc_tag
         act = ACT_HIT;
       end
       OPK_FILL: begin
-        act = error_i ? ACT_RETRY : ACT_INSTALL;
-        chosen_way = victim;
+        if (peek_i) begin
+          act = ACT_PEEK;
+        end else begin
+          act = error_i ? ACT_RETRY : ACT_INSTALL;
+          chosen_way = victim;
+        end
       end
       default: begin
         act = (clean_vec != '0) ? ACT_CLEAN : ACT_NONE;

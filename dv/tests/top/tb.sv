@@ -651,6 +651,11 @@ module tb;
   `MDN_TB_TEST(reset_after_open)
   `MDN_TB_TEST(reset_after_erase)
 
+  // Host reads while a line waits for a program report
+  `include "tb_tests_read_held.svh"
+
+  `MDN_TB_TEST(read_after_write_held)
+
 `undef MDN_TB_TEST
 
 endmodule
