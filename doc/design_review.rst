@@ -848,9 +848,9 @@ through against the change, with the same columns as above.
        clean and the erases behind GC's pass wait for good.
      - Hang
      - A miss on a line whose entry waits for a program is not filled from
-       it until the entry has been written, and the requests to the line
+       it until the entry has been written, and the updates to the line
        wait on the miss's replay list, so the entry waits only for the
-       programs it names.
+       programs it names. Lookups go ahead (P10).
      - ``top_reset_clean_traffic``, ``mapc_random`` with ``+pend_pct``
    * - P9
      - The hold of P6 also holds a line whose entry waits only for a failed
@@ -864,13 +864,28 @@ through against the change, with the same columns as above.
        scheduler marks such answers apart from rewrite-queue ones.
      - ``top_cv_cond_update_evict`` (failed with the hold on every
        waiting entry)
+   * - P10
+     - The hold of P6 also held lookups. Every host read of a held line
+       kept one of the front end's 20 lookups until the program reported,
+       so 20 reads of recently written LBAs stopped all host translation
+       for a program time.
+     - Major
+     - A lookup at the head of a held line's replay list is answered from
+       the write-back entry's copy of the line, and the line is not
+       installed. Only an update at the head waits.
+     - ``top_read_after_write_held`` (about 146,000 cycles before the
+       change, 200 after), assertions ``mdn_mapc_issue_peek_lookup``,
+       ``mdn_mapc_mshr_peek_state``, ``mdn_mapc_peek_quiet``
    * - P7
-     - The map cache's input still stops when all 16 MSHRs hold misses
-       that wait for an entry or a way, or the replay queue is full. The
-       scheduler processes a completion only with room in every output
-       queue, which the allocator (``wr_done`` waits for map updates), GC
-       and the front end give only while map traffic moves, so the
-       reports that the entries wait for may not come.
+     - With P10 no lookup and no fill waits for a report, and each held
+       line keeps one MSHR, so at most two MSHRs wait (one per write-back
+       entry). Updates still wait on a held line's replay list. Steady
+       overwrites of the LBAs of a held line can fill the 32-entry replay
+       queue, which stops the map cache's input. The scheduler processes a
+       completion only with room in every output queue, which the
+       allocator (``wr_done`` waits for map updates), GC and the front end
+       give only while map traffic moves, so the report that the entry
+       waits for may not come. The argument does not close.
      - Hang
      - Not built, and listed in the known issues. A scheduler that
        processes program completions without output room, with a list of

@@ -1134,9 +1134,16 @@ count for it, and victims that ask before a pass starts share it.
 A line is written to DRAM only when none of its entries names a page whose
 program has not reported ok, counting a failed data page until its rewrite
 has been mapped. A pass therefore also waits for the programs that the
-lines it writes name. Add to the bound below the longest time from the
-acceptance of a program to its report, which is the program time plus the
-time the program waits in its die queue.
+lines it writes name. Each line that names such a page holds one of the
+map cache's two write-back entries until the program reports, and the walk
+stops while both are held. Add to the bound below the longest time from the
+acceptance of a program to its report (the program time plus the time the
+program waits in its die queue) once for every two lines that the pass
+writes while they name a pending page. Under random host writes during the
+pass most sets can hold such a line, so a pass can take up to about one
+eighth of the map cache lines of these times (64 in the default build).
+Host reads are not held by these waits, because a lookup of a held line is
+answered from its write-back entry.
 
 A pass ends within the bound given in the map cache's unit guide (Clean
 passes) and the program wait above, whatever the map traffic, provided

@@ -642,14 +642,15 @@ Weaknesses
   while map traffic moves. The map cache keeps its request input open while
   write-back entries wait: the clean walk is not urgent then, a fill with
   no free entry takes a way that needs no write-back or reads its line
-  again, and a miss on a held line waits on its own replay list. The input
-  still stops once all 16 MSHRs hold misses that wait in this way, or once
-  the 32-entry replay queue is full. If that happens while the scheduler
-  waits for output room for a completion that the waiting entries need,
-  the block stops. No run has shown it and no proof bounds it. A scheduler
-  that processes program completions without waiting for output room, for
-  example with a list of reported programs through its program pool, would
-  remove the loop.
+  again, and a lookup of a held line is answered from its entry. Only
+  updates wait, on the replay list of the held line's miss. The input
+  still stops once the 32-entry replay queue is full, which steady
+  overwrites of the LBAs of a held line can bring about. If that happens
+  while the scheduler waits for output room for a completion that the
+  waiting entries need, the block stops. No run has shown it and no proof
+  bounds it. A scheduler that processes program completions without waiting
+  for output room, for example with a list of reported programs through its
+  program pool, would remove the loop.
 - A failed data page can still reach DRAM through a write-back entry. An
   entry that copied its line before the rewrite's map update, and that
   waits for another entry of the line, is checked again after the rewrite

@@ -206,6 +206,14 @@ Tests                          What they cover
 ``top_reset_after_reopen``     As ``top_reset_after_erase``, with a stream
                                programming the erased superblock again
                                before the second clean
+``top_read_after_write_held``  LBAs 0 to 3 are overwritten with a program
+                               that runs 150,000 cycles, and misses into
+                               their set evict the line into a write-back
+                               entry that waits for it. After 20 reads of
+                               LBAs 4 to 7, 15 reads of unmapped LBAs in
+                               other lines must complete within 2,000
+                               cycles, and every read and the L2P table are
+                               checked against the reference model
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs

@@ -135,10 +135,14 @@ one waits these rules keep the cache from waiting on it:
   no fill waits at the head of the fill queue, which would stop the DRAM
   read channel that the map cache shares with other units.
 * A miss whose line sits in an entry that waits for a program holding a
-  record or queued in the scheduler is not filled from it. The miss and
-  the requests behind it on its replay list wait until the entry has been
-  written, so no newer entry joins the line and the entry waits only for
-  the programs it names, also under steady overwrites of the line. An
+  record or queued in the scheduler is not filled from it, so no newer
+  entry joins the line and the entry waits only for the programs it names,
+  also under steady overwrites of the line. While a lookup heads the
+  miss's replay list it is answered from the entry's copy of the line
+  (``ACT_PEEK`` in S2, the line taken from the entry in S4), and the next
+  request moves up. An update at the head waits until the entry has been
+  written, with the requests behind it. Host reads of a held line
+  therefore keep no lookup of the front end waiting for a program. An
   entry that waits only for a failed page is not held this way, because
   the scheduler drops the failed page once the rewrite's map update has
   been accepted, and a lookup accepted before that update must still find
@@ -197,10 +201,12 @@ no entry waiting for a program, a pass ends within
 
 ``T = CacheLines * (216 + T_R + 2 * T_W) + 2 * T_W``
 
-cycles of its start. Each line that names a pending page adds at most the
-time until that page's program reports, and the waits of the two entries
-overlap. ``T_R`` is the longest DRAM read response time, from
-the address handshake to the last beat. ``T_W`` is the longest write
+cycles of its start. Each line that names a pending page holds its entry
+until that page's program reports, and the walk stops while both entries
+are held, so every two such lines add at most the longest time from the
+acceptance of a program to its report. Under random host writes during a
+pass most sets can hold such a line. ``T_R`` is the longest DRAM read
+response time, from the address handshake to the last beat. ``T_W`` is the longest write
 response time, from the cycle in which the map cache raises ``aw_valid_o``
 to the response, so a wait for ``awready`` or for the block's DRAM write
 arbiter counts in it. Each step waits at most 15 cycles before it becomes
@@ -305,7 +311,8 @@ request input stalls, from the most to the least common.
   while all four ways of its set are locked by lines that still replay.
   While an entry waits for a program, a fill takes a way that needs no
   write-back instead, or its line is read again (see `Pending programs`_).
-* A fill from a write-back entry that waits for a program waits with it.
+* A fill from a write-back entry that waits for a program waits with it,
+  unless a lookup heads its list, which is answered from the entry.
 
 After reset the tag array is cleared one set per cycle, so ``req_ready_o``
 stays low for ``CacheLines / 4`` cycles (128 in the default build).
