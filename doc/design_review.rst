@@ -825,7 +825,7 @@ Faults seen at the ports
      - Severity
      - Fix
      - Covered by
-   * - P1
+   * - F1
      - NAND programs more slowly than the host writes (proof build, programs
        of 2,000 to 6,000 cycles, random host writes while GC relocates). A
        program for a die whose two records are in use waits at the head of
@@ -842,3 +842,143 @@ Faults seen at the ports
      - ``top_parity_prog_wait`` (top level), ``sched_*`` (unit, per-die
        order of the taken programs)
 
+Cases of the pending-program check
+----------------------------------
+
+A map-cache write-back now carries no entry that names a page whose program
+has not reported ok. Map updates are still made as soon as the scheduler
+holds the program, because reads of the LBAs in flight would otherwise have
+to be answered from the front end's write window. At 6 GB/s (11.26 bytes
+per cycle) and 120 us programs about 176 units lie between the acceptance
+of a program and its report, and the 32 entries of the window would cap
+sequential writes at 2.05 bytes per cycle. The cases below were worked
+through against the change, with the same columns as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - ``MAP_CLEAN``, an eviction or GC's pass before an erase writes a
+       dirty line whose entry names a page still being programmed. A reset
+       ends the program, and after ``TABLE_LOAD`` the LBA reads the erased
+       page with loc 0.
+     - Data corruption
+     - A write-back entry looks up each mapped entry of its line in the
+       scheduler (the die's records, the program input queue and the
+       rewrite queue) and sends its burst only when none is pending. A
+       blocked entry is checked again after 64 cycles.
+     - ``top_reset_reload`` and ``top_reset_clean_traffic`` (seeds 1 to
+       12 read every LBA as allowed after the load, and seeds 6 and 7 of
+       the first and 10 of the second then stop with error 15, see the
+       known issues), ``top_l2p_evict_pending``,
+       ``top_rb_reset_gc_in_flight`` (seeds 1 to 6). Each read erased pages
+       before the change on at least one of its manifest seeds.
+   * - P2
+     - A program leaves the program input queue in one cycle and its state
+       stage writes its record in the next. A lookup that reads the record
+       array in that cycle gets the old word from the register file and
+       finds neither the queued page nor the record.
+     - Data corruption
+     - A lookup reads only in cycles in which the issue stage issues
+       nothing, so no program leaves the queue then, and it takes the word
+       written in its read cycle, as the state stage does.
+     - Assertions ``mdn_sched_core_pend_port`` and ``mdn_sched_pend_port``,
+       the top-level tests of P1
+   * - P3
+     - A merge into a write-back entry while its burst is on the bus puts
+       the new line into the second beat, which was never looked up.
+     - Data corruption
+     - A burst keeps its second beat from its start, and a merge starts
+       the check again.
+     - Assertion ``mdn_mapc_wb_send_checked``, ``mapc_random`` with
+       ``+pend_pct`` (map cache guide, Testbench)
+   * - P4
+     - Both write-back entries wait for reports, and the clean walk becomes
+       urgent and holds new requests until an entry frees. The allocator's
+       map updates stop, its ``wr_done`` queue fills, it takes no program
+       completion, and the scheduler processes no completion, so the
+       report never comes.
+     - Hang
+     - The walk is not urgent while an entry waits for a program.
+     - ``top_reset_clean_traffic`` (the clean under traffic ends in seeds
+       1 to 12), assertion ``mdn_mapc_issue_urgent_walk``
+   * - P5
+     - Both entries wait for reports, and a fill that would evict a dirty
+       line waits at the head of the fill queue. The map cache stops
+       taking read data, which stops the DRAM read channel that it shares
+       with the metadata unit, GC and reconstruction, so record reads of
+       the allocator's completion stage stop too.
+     - Hang
+     - A fill without a free entry takes a way that needs no write-back,
+       found from a flag word per set beside the tags, or its line is read
+       again as after a read error, with no log entry.
+     - ``mapc_random`` with ``+pend_pct``, cover points
+       ``mdn_mapc_issue_cover_keep`` and ``mdn_mapc_issue_cover_bounce``,
+       assertion ``mdn_mapc_spare_tags``
+   * - P6
+     - Steady overwrites of one line: the line is filled back from its
+       waiting entry, updated and evicted again, and each merge brings a
+       newer pending page and starts the check again, so the entry, the
+       clean and the erases behind GC's pass wait for good.
+     - Hang
+     - A miss on a line whose entry waits for a program is not filled from
+       it until the entry has been written, and the updates to the line
+       wait on the miss's replay list, so the entry waits only for the
+       programs it names. Lookups go ahead (P10).
+     - ``top_reset_clean_traffic``, ``mapc_random`` with ``+pend_pct``
+   * - P9
+     - The hold of P6 also holds a line whose entry waits only for a failed
+       page. The rewrite's conditional update is accepted behind a host
+       read's lookup of the line, ``fail_clear`` takes the page out of the
+       rewrite queue, and the lookup, answered only after the entry has
+       been written, sends the read to the failed page, which completes
+       uncorrectable.
+     - Data corruption
+     - Only an entry that a record or a queued program holds is held. The
+       scheduler marks such answers apart from rewrite-queue ones.
+     - ``top_cv_cond_update_evict`` (failed with the hold on every
+       waiting entry)
+   * - P10
+     - The hold of P6 also held lookups. Every host read of a held line
+       kept one of the front end's 20 lookups until the program reported,
+       so 20 reads of recently written LBAs stopped all host translation
+       for a program time.
+     - Major
+     - A lookup at the head of a held line's replay list is answered from
+       the write-back entry's copy of the line, and the line is not
+       installed. Only an update at the head waits.
+     - ``top_read_after_write_held`` (about 146,000 cycles before the
+       change, 200 after), assertions ``mdn_mapc_issue_peek_lookup``,
+       ``mdn_mapc_mshr_peek_state``, ``mdn_mapc_peek_quiet``
+   * - P7
+     - With P10 no lookup and no fill waits for a report, and each held
+       line keeps one MSHR, so at most two MSHRs wait (one per write-back
+       entry). Updates still wait on a held line's replay list. Steady
+       overwrites of the LBAs of a held line can fill the 32-entry replay
+       queue, which stops the map cache's input. The scheduler processes a
+       completion only with room in every output queue, which the
+       allocator (``wr_done`` waits for map updates), GC and the front end
+       give only while map traffic moves, so the report that the entry
+       waits for may not come. The argument does not close.
+     - Hang
+     - Not built, and listed in the known issues. A scheduler that
+       processes program completions without output room, with a list of
+       reported programs through its program pool, removes the loop.
+     - No test
+   * - P8
+     - A write-back entry copied its line before a rewrite's map update and
+       is looked up after the rewrite was mapped and ``fail_clear`` took
+       the failed page out of the rewrite queue, or the failed page found
+       the rewrite queue full (error 13). The entry then writes the failed
+       page to DRAM until the line is written again.
+     - Data corruption
+     - Not built, and listed in the known issues. After a reset the read
+       fails on NAND and is rebuilt from its stripe, or completes with
+       loc 4 in a stripe open at the reset.
+     - No test

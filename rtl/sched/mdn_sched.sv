@@ -51,6 +51,14 @@ module mdn_sched
     output logic       fail_clear_ready_o,
     input  page_addr_t fail_clear_i,
 
+    // Lookups of pages whose program has not reported ok
+    input  logic       pend_req_valid_i,
+    output logic       pend_req_ready_o,
+    input  page_addr_t pend_req_i,
+    output logic       pend_rsp_valid_o,
+    output logic       pend_rsp_pending_o,
+    output logic       pend_rsp_program_o,
+
     // Erases
     input  logic       erase_valid_i,
     output logic       erase_ready_o,
@@ -135,6 +143,8 @@ module mdn_sched
   logic       [       NumDies-1:0] par_waiting;
   logic                            par_hrd_unused;
   logic                            par_ard_unused;
+  logic                            par_lookup_unused;
+  logic                            pend_intake_hit;
   logic       [               1:0] erase_count;
   logic       [               1:0] clear_count;
 
@@ -163,6 +173,14 @@ module mdn_sched
   logic                            hold_push_failed;
   logic                            hold_valid;
   logic                            out_idle;
+  logic                            pend_port_free;
+  logic                            pend_rd;
+  logic       [       DieIdxW-1:0] pend_rd_die;
+  logic       [       DieIdxW-1:0] pend_cmp_die;
+  page_addr_t                      pend_cmp_addr;
+  rec_addr_t                       pend_rec;
+  logic       [ RecordsPerDie-1:0] pend_rec_valid;
+  logic                            pend_rw_hit;
 
   // ---------------------------------------------------------------------------
   // Input queues
@@ -232,6 +250,8 @@ module mdn_sched
       .hrd_wait_o  (hrd_waits),
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (ard_waits),
+      .lookup_addr_i(pend_cmp_addr),
+      .lookup_hit_o(pend_intake_hit),
       .die_wait_o  (prog_waiting),
       .spare_o     (prog_spare),
       .empty_o     (prog_empty)
@@ -271,6 +291,8 @@ module mdn_sched
       .hrd_wait_o  (par_hrd_unused),
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (par_ard_unused),
+      .lookup_addr_i(pend_cmp_addr),
+      .lookup_hit_o(par_lookup_unused),
       .die_wait_o  (par_waiting),
       .spare_o     (par_spare_unused),
       .empty_o     (par_empty)
@@ -388,7 +410,39 @@ module mdn_sched
       .die_sel_i          (die_sel_i),
       .die_fail_count_o   (die_fail_count_o),
       .idle_o             (core_idle),
-      .rec_full_o         (rec_full)
+      .rec_full_o         (rec_full),
+      .pend_port_free_o   (pend_port_free),
+      .pend_rd_i          (pend_rd),
+      .pend_rd_die_i      (pend_rd_die),
+      .pend_cmp_die_i     (pend_cmp_die),
+      .pend_cmp_addr_i    (pend_cmp_addr),
+      .pend_rec_o         (pend_rec),
+      .pend_rec_valid_o   (pend_rec_valid),
+      .pend_rw_hit_o      (pend_rw_hit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pending-program lookups
+  // ---------------------------------------------------------------------------
+
+  mdn_sched_pend u_pend (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (pend_req_valid_i),
+      .req_ready_o  (pend_req_ready_o),
+      .req_i        (pend_req_i),
+      .rsp_valid_o  (pend_rsp_valid_o),
+      .rsp_pending_o(pend_rsp_pending_o),
+      .rsp_program_o(pend_rsp_program_o),
+      .intake_hit_i (pend_intake_hit),
+      .port_free_i  (pend_port_free),
+      .rd_o         (pend_rd),
+      .rd_die_o     (pend_rd_die),
+      .cmp_die_o    (pend_cmp_die),
+      .cmp_addr_o   (pend_cmp_addr),
+      .rec_i        (pend_rec),
+      .rec_valid_i  (pend_rec_valid),
+      .rw_hit_i     (pend_rw_hit)
   );
 
   // ---------------------------------------------------------------------------
@@ -450,7 +504,7 @@ module mdn_sched
 
   // Parity pages are never read before their programs report
   logic unused_par;
-  assign unused_par = ^{par_hrd_unused, par_ard_unused, par_spare_unused};
+  assign unused_par = ^{par_hrd_unused, par_ard_unused, par_lookup_unused, par_spare_unused};
 
   // Only the dispatch and failure settings are used here
   logic unused_cfg;

@@ -30,6 +30,10 @@ module mdn_sched_intake
     input  page_addr_t ard_addr_i,
     output logic       ard_wait_o,
 
+    // Pending-program lookups of the map cache
+    input  page_addr_t lookup_addr_i,
+    output logic       lookup_hit_o,
+
     // Dies with a program here
     output logic [NumDies-1:0] die_wait_o,
     output logic               spare_o,
@@ -164,9 +168,11 @@ module mdn_sched_intake
   always_comb begin
     hrd_wait_o = 1'b0;
     ard_wait_o = 1'b0;
+    lookup_hit_o = 1'b0;
     for (int e = 0; e < Depth; e++) begin
       hrd_wait_o = hrd_wait_o || (valid_q[e] && (entry_q[e].addr == hrd_addr_i));
       ard_wait_o = ard_wait_o || (valid_q[e] && (entry_q[e].addr == ard_addr_i));
+      lookup_hit_o = lookup_hit_o || (valid_q[e] && (entry_q[e].addr == lookup_addr_i));
     end
   end
 

@@ -6,4 +6,5 @@ rtl/sched/mdn_sched_out.sv
 rtl/sched/mdn_sched_state.sv
 rtl/sched/mdn_sched_core.sv
 rtl/sched/mdn_sched_intake.sv
+rtl/sched/mdn_sched_pend.sv
 rtl/sched/mdn_sched.sv

@@ -97,6 +97,32 @@ module tb;
       .rsp_i          (rsp)
   );
 
+  // Pending-program lookups. With +pend_pct=N a lookup is answered pending N times in a hundred,
+  // which holds write-backs back without a bound, otherwise every page has reported.
+  logic pend_req_valid;
+  page_addr_t pend_req;
+  logic pend_rsp_valid;
+  logic pend_rsp_pending;
+  int unsigned pend_pct;
+  logic unused_pend;
+
+  assign unused_pend = ^pend_req;
+
+  initial begin
+    pend_pct = 0;
+    void'($value$plusargs("pend_pct=%d", pend_pct));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_rsp_valid <= 1'b0;
+      pend_rsp_pending <= 1'b0;
+    end else begin
+      pend_rsp_valid <= pend_req_valid;
+      pend_rsp_pending <= pend_req_valid && ($urandom_range(99) < pend_pct);
+    end
+  end
+
   mdn_mapc u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -130,6 +156,12 @@ module tb;
       .b_valid_i   (b_valid),
       .b_ready_o   (b_ready),
       .b_i         (b),
+      .pend_req_valid_o(pend_req_valid),
+      .pend_req_ready_i(1'b1),
+      .pend_req_o(pend_req),
+      .pend_rsp_valid_i(pend_rsp_valid),
+      .pend_rsp_pending_i(pend_rsp_pending),
+      .pend_rsp_program_i(pend_rsp_pending),
       .evt_lookup_o(evt_lookup),
       .evt_miss_o  (evt_miss),
       .err_valid_o (err_valid),
