@@ -53,7 +53,11 @@ Runs in the long manifest                Reason
 ``top_rand_rw_narrow`` seed 2,
 ``top_fail_staging_lost`` seed 2,
 ``top_gc_record_race`` seeds 2 and 3,
-``top_fence_many_tags`` seed 2
+``top_fence_many_tags`` seed 2,
+``top_parity_prog_wait`` seeds 2 and 3,
+``top_reset_after_open``,
+``top_reset_after_erase`` and
+``top_reset_after_reopen`` seeds 2 and 3
 ``top_rand_rw_def``,                     Default build, 23 and 25 s. The
 ``top_backpressure_def``                 proof-build runs stay in CI
 ``top_seq_write_16k_long``,              Four and 4.8 times the writes of the
