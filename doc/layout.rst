@@ -154,7 +154,7 @@ Results
 
 The runs below were made with ``make pnr`` (two threads a unit, two units
 at once) while other runs shared the machine, where a unit took 1 to 4
-minutes, from the RTL in this tree. Slack, power and area come from
+minutes, from the RTL of commit e62fec0 (the RTL has changed since and is not laid out again yet). Slack, power and area come from
 the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
@@ -220,7 +220,7 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build of the RTL in this tree gives 288,716
+``make synth`` on the default build of the RTL of commit e62fec0 gives 288,716
 cells, 65,212 of them registers, and 53 macros (128.00 KiB), and meets the
 clock at the slow corner by its estimate of the layout with 16 ps to spare.
 The path reports of the netlist before repair show 1,515 of 73,928

@@ -72,7 +72,7 @@ Worst slack, path reports of the netlist      -224 ps
 Endpoints below zero, path reports            1,515 of 73,928
 ============================================  =================================
 
-These figures come from ``make synth`` on the RTL in this tree. The latest
+These figures come from ``make synth`` on the RTL of commit e62fec0, before the latest changes to the RTL. The latest
 path by the estimate runs inside the front end's write fence, from
 ``u_front/u_cpl.u_fence.head_q`` to ``u_front/u_cpl.u_fence.pick_tag_q``. No flop array holds
 more than 1,024 bits, so the make target ends without an error.
