@@ -353,6 +353,11 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
+- Seven RTL files hold more than 600 lines of logic (lines that are neither
+  blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,242, the
+  top level's instances and wiring), ``mdn_sched_core.sv`` (797),
+  ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (707), ``mdn_meta_dram.sv``
+  (705), ``mdn_mapc.sv`` (702) and ``mdn_meta_table.sv`` (645).
 - ``bash .ci/run`` on a clean clone of the RTL in this tree took about 19
   minutes on the eight-core machine with little other load, and 97.0
   minutes of processor time (user plus system, children included). Its
