@@ -32,6 +32,12 @@ export SDC_FILE = $(LAYOUT_DIR)/reset_tree/mdn_reset_tree.sdc
 export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 export IO_CONSTRAINTS = $(LAYOUT_DIR)/reset_tree/mdn_reset_tree_pins.tcl
+else ifeq ($(DESIGN_NAME),mdn_sched)
+# The scheduler's intakes and pending-program lookup crowd metal 4 at 55 %, and routing left
+# shorts there, so its core is sized at 45 %.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
