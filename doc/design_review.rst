@@ -870,7 +870,7 @@ through against the change, with the same columns as above.
        page with loc 0.
      - Data corruption
      - A write-back entry looks up each mapped entry of its line in the
-       scheduler (the die's records, the program input queue and the
+       scheduler (the die's records, the program intake and the
        rewrite queue) and sends its burst only when none is pending. A
        blocked entry is checked again after 64 cycles.
      - ``top_reset_reload`` and ``top_reset_clean_traffic`` (seeds 1 to
@@ -880,7 +880,7 @@ through against the change, with the same columns as above.
        ``top_rb_reset_gc_in_flight`` (seeds 1 to 6). Each read erased pages
        before the change on at least one of its manifest seeds.
    * - P2
-     - A program leaves the program input queue in one cycle and its state
+     - A program leaves the program intake in one cycle and its state
        stage writes its record in the next. A lookup that reads the record
        array in that cycle gets the old word from the register file and
        finds neither the queued page nor the record.

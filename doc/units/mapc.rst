@@ -112,7 +112,7 @@ When a line enters a write-back entry, the entry looks up each of the
 line's eight entries that is mapped (not unmapped, not lost, die within the
 build) on ``pend_req`` and counts the answers on ``pend_rsp``. The
 scheduler answers pending for a page that holds one of its die's two
-records, waits in the program input queue, or failed and waits in the
+records, waits in the program intake, or failed and waits in the
 rewrite queue for its rewrite to be mapped (see the scheduler guide,
 Pending-program lookups). One entry is checked at a time, one lookup a
 cycle. An entry whose lookups all missed is cleared and may send its burst.

@@ -278,8 +278,8 @@ with no backpressure. A lookup waits in a two-entry queue and reads its
 die's record word through the record array's read port in a cycle in which
 the issue stage issues nothing. In the next cycle it takes the word written
 in its read cycle, as the state stage does, and compares the page with the
-die's valid records, the two programs in the program input queue and the
-rewrite queue. The answer follows a cycle later, so a lookup that finds the
+die's valid records, the programs waiting in the program intake (through
+the intake's lookup compare) and the rewrite queue. The answer follows a cycle later, so a lookup that finds the
 port free is answered two cycles after it leaves the queue. An answer that
 a record or a queued program gives also sets ``pend_rsp_program``, and the
 map cache holds a line only for those.
