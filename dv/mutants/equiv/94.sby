@@ -20,7 +20,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gold/rtl/pkg -I gold/rtl/lib gold/rtl/pkg/mdn_pkg.sv gold/rtl/lib/mdn_fifo.sv gold/rtl/lib/mdn_rr_arb.sv gold/rtl/meta/mdn_meta_pkg.sv gold/rtl/meta/mdn_meta_dram.sv image_rule.sv --top mdn_meta_dram
+read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gold/rtl/pkg -I gold/rtl/lib gold/rtl/pkg/mdn_pkg.sv gold/rtl/lib/mdn_fifo.sv gold/rtl/lib/mdn_rr_arb.sv gold/rtl/meta/mdn_meta_pkg.sv gold/rtl/meta/mdn_meta_count.sv gold/rtl/meta/mdn_meta_dram.sv image_rule.sv --top mdn_meta_dram
 hierarchy -top mdn_meta_dram
 proc
 flatten
@@ -34,7 +34,7 @@ delete -output o:* @reach %d
 opt_clean
 rename mdn_meta_dram gold
 design -stash gold
-read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gate/rtl/pkg -I gate/rtl/lib gate/rtl/pkg/mdn_pkg.sv gate/rtl/lib/mdn_fifo.sv gate/rtl/lib/mdn_rr_arb.sv gate/rtl/meta/mdn_meta_pkg.sv gate/rtl/meta/mdn_meta_dram.sv image_rule.sv --top mdn_meta_dram
+read_slang --ignore-initial -D SYNTHESIS -D MDN_CHANNELS=2 -D MDN_WAYS=2 -D MDN_GROUP_WIDTH=4 -D MDN_BLOCKS=8 -D MDN_PAGES=8 -D MDN_CACHE_LINES=64 -I gate/rtl/pkg -I gate/rtl/lib gate/rtl/pkg/mdn_pkg.sv gate/rtl/lib/mdn_fifo.sv gate/rtl/lib/mdn_rr_arb.sv gate/rtl/meta/mdn_meta_pkg.sv gate/rtl/meta/mdn_meta_count.sv gate/rtl/meta/mdn_meta_dram.sv image_rule.sv --top mdn_meta_dram
 hierarchy -top mdn_meta_dram
 proc
 flatten
