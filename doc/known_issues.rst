@@ -624,20 +624,20 @@ Weaknesses
   holds write-backs back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+16 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,515 of 73,928 endpoints below
+  estimate of the layout (+12 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,906 of 77,453 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the scheduler's completion info to its state stage register
-    (``u_sched``): -224 ps, 41 cells;
   - the parity unit's read response ID to a retire entry's part count
-    (``u_parity``): -145 ps, 21 cells;
-  - the reconstruction unit's DRAM read address from ``dram_arready_i``
-    (``u_recon``): -121 ps, 33 cells;
-  - the write window's valid flags to its dependence list (``u_front``):
-    -103 ps, 20 cells;
-  - the metadata unit's image burst count to its DRAM read address
-    (``u_meta``): -50 ps, 34 cells.
+    (``u_parity``): -242 ps, 20 cells;
+  - the scheduler's completion info to its state stage register
+    (``u_sched``): -160 ps, 44 cells;
+  - the map cache's fill queue pointer to the per-set flags of ways that
+    need no write-back (``u_mapc``): -150 ps, 30 cells;
+  - the APB address to the error log's count (``u_regs``): -93 ps, 21
+    cells;
+  - the GC unit's L2P walk, from its issued-beat count to the count of
+    entries left (``u_gc``): -91 ps, 33 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after

@@ -63,18 +63,18 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       288,716
-Registers                                     65,212
-Area, all cells                               90,389.1 um²
+Cells (macros included)                       305,106
+Registers                                     68,740
+Area, all cells                               93,012.8 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +16 ps (met)
-Worst slack, path reports of the netlist      -224 ps
-Endpoints below zero, path reports            1,515 of 73,928
+Worst slack, estimate of the layout           +12 ps (met)
+Worst slack, path reports of the netlist      -242 ps
+Endpoints below zero, path reports            1,906 of 77,453
 ============================================  =================================
 
-These figures come from ``make synth`` on the RTL of commit e62fec0, before the latest changes to the RTL. The latest
-path by the estimate runs inside the front end's write fence, from
-``u_front/u_cpl.u_fence.head_q`` to ``u_front/u_cpl.u_fence.pick_tag_q``. No flop array holds
+These figures come from ``make synth`` on the RTL in this tree. The latest
+path by the estimate runs inside the GC unit's L2P walk, from
+``u_gc/u_fetch.u_l2p_walk.issue_beat_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
 more than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
@@ -89,24 +89,26 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              178         30
-u_regs      ``apb_paddr_i[1]``                           ``u_regs/table_base_q[0]``                   218         14
-u_front     ``u_front/u_window.valid_q[28]``             ``u_front/u_window.dep_q[22][2]``            -103        20
-u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[2]``  ``u_map_arb/u_queue.storage_q[0][14]``       480         16
-u_mapc      ``u_mapc/u_wb.state_q[0][1]``                ``u_mapc/u_wb.aw_q[47]``                     -3          34
-u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     -32         35
-u_parity    ``buf_rid_i[1]``                             ``u_parity/u_dispatch.gen_stream[0]``        -145        21
-                                                         ``.u_retire.parts_q[57][4]``
-u_sched     ``u_sched/u_core.c_info_q[63]``              ``u_sched/u_core.b_q[0]``                    -224        41
-u_meta      ``u_meta/u_dram.img_burst_q[4]``             ``u_meta/u_dram.ar_q[42]``                   -50         34
-u_gc        ``u_gc/u_pool.pin_report_q[126]``            ``u_gc/u_pool.pin_report_q[127]``            -17         50
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[47]``                         -121        33
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                285         24
+top level   ``apb_paddr_i[3]``                           ``apb_pslverr_o``                            158         16
+u_regs      ``apb_paddr_i[3]``                           ``u_regs/u_log.count_q[4]``                  -93         21
+u_front     ``u_front/u_cpl.u_fence.pick_tag_q[7]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -67         39
+u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             325         25
+u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/spare_q[107][0]``                   -150        30
+u_alloc     ``u_alloc/u_streams.u_host.out_q[466]``      ``u_alloc/u_streams.u_host.u_close``         -71         30
+                                                         ``.old_data_q[6]``
+u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -242        20
+                                                         ``.u_retire.parts_q[31][4]``
+u_sched     ``u_sched/u_core.c_info_q[62]``              ``u_sched/u_core.b_q[0]``                    -160        44
+u_meta      ``u_meta/u_dram.query_q[20]``                ``u_meta/u_dram.ar_q[46]``                   -21         34
+u_gc        ``u_gc/u_fetch.u_l2p_walk.total_q[0]``       ``u_gc/u_fetch.u_l2p_walk.left_q[29]``       -91         33
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[43]``                         -51         30
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                230         23
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the scheduler (947), the parity unit (399),
-the front end (120), the reconstruction unit (27), the GC unit (11), the
-metadata unit (8), the allocator (2) and the map cache (1). Every unit
+The endpoints below zero sit in the parity unit (1,063), the map cache
+(374), the register unit (249), the scheduler (194), the front end (11), the
+reconstruction unit (5), the GC unit (4), the metadata unit (4) and the
+allocator (2). Every unit
 meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 

@@ -112,7 +112,7 @@ module mdn_meta_dram
 
   // Staged P2L beat
   logic p2l_held_q;
-  logic [AxiAddrW-1:0] p2l_addr_q;
+  logic [AxiAddrW-1:0] p2l_offset_q;
   logic [AxiDataW-1:0] p2l_data_q;
   stream_e p2l_stream_q;
   logic [1:0] stream_blocked;
@@ -230,10 +230,10 @@ module mdn_meta_dram
     end
   end
 
+  // Keep the offset and add the base when the address is sent, off the input port's path
   always_ff @(posedge clk_i) begin
     if (p2l_take) begin
-      p2l_addr_q <= cfg_i.staging_base +
-          AxiAddrW'({p2l_i.stream, p2l_i.page_seq[StagingSeqW-1:0], 4'd0});
+      p2l_offset_q <= AxiAddrW'({p2l_i.stream, p2l_i.page_seq[StagingSeqW-1:0], 4'd0});
       p2l_data_q <= p2l_i.lba;
       p2l_stream_q <= p2l_i.stream;
     end
@@ -702,7 +702,7 @@ module mdn_meta_dram
           default: begin
             aw_q <= '{
                 id: (p2l_stream_q == STREAM_GC) ? WidP2lGc : WidP2lHost,
-                addr: p2l_addr_q,
+                addr: cfg_i.staging_base + p2l_offset_q,
                 len: '0
             };
             w_len_q <= '0;
