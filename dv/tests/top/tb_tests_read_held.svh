@@ -10,6 +10,16 @@ localparam int unsigned HeldReadBound = 2_000;
 localparam int unsigned HeldLineReads = 20;
 localparam int unsigned HeldOtherReads = 15;
 
+// Tell whether a map-cache write-back entry waits for a report. The netlist of the gate-level
+// runs has no such name, and those runs do not run this test.
+function automatic bit read_held_waits();
+`ifndef MDN_GATES
+  return u_dut.u_mapc.wb_waits != '0;
+`else
+  return 1'b0;
+`endif
+endfunction
+
 // Line 0 is overwritten with a long program and then evicted, so its write-back entry waits
 // for the report. Reads of the line's older entries and of unmapped LBAs in other lines must
 // still complete at the rate of a miss, long before the program reports.
@@ -53,11 +63,11 @@ task automatic test_read_after_write_held();
       u_host.read(line * OrderSetStride, 1);
       for (int unsigned wait_cycle = 0; wait_cycle < 300; wait_cycle++) begin
         step();
-        held_seen |= (u_dut.u_mapc.wb_waits != '0);
+        held_seen |= read_held_waits();
       end
     end
   end
-  if (!held_seen || u_dut.u_mapc.wb_waits == '0) begin
+  if (!held_seen || !read_held_waits()) begin
     pair_not_reached("no write-back entry waits for the overwrite's report");
   end
 
