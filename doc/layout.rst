@@ -153,8 +153,9 @@ Results
 -------
 
 The runs below were made with ``make pnr`` (two threads a unit, two units
-at once) while other runs shared the machine, where a unit took 1 to 4
-minutes, from the RTL of commit e62fec0 (the RTL has changed since and is not laid out again yet). Slack, power and area come from
+at once) while other runs shared the machine, where a unit took 1 to 8
+minutes, from the RTL in this tree. The scheduler and the metadata unit
+were laid out again alone at four threads after the changes below. Slack, power and area come from
 the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
@@ -166,21 +167,21 @@ is 0 wherever the worst slack is not negative, so it is left out.
 Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
                  (synth.)  (target)  (target)                     (worst)   (worst)
 ===============  ========  ========  ========  =======  ========  ========  =======
-``mdn_gc``       47,355    +18       +0.0      +0.0     +628      +555      +37
-``mdn_sched``    60,029    +144      +16       +57      +899      +571      +59
-``mdn_front``    49,588    +259      +19       +75      +895      +556      +73
-``mdn_alloc``    35,883    +71       +23       +71      +633      +576      +41
-``mdn_parity``   28,369    +45       +22       +64      +767      +419      +66
-``mdn_mapc``     27,484    +25       +19       +50      +782      +792      +53
-``mdn_meta``     19,916    +58       +19       +70      +598      +564      +46
-``mdn_recon``    9,258     +85       +14       +64      +820      +912      +37
-``mdn_regs``     5,874     +283      +21       +69      +774      +874      +33
+``mdn_gc``       51,290    +41       +7        +58      +647      +463      +62
+``mdn_sched``    66,271    +137      +16       +66      +854      +581      +65
+``mdn_front``    50,466    +186      +11       +74      +881      +724      +67
+``mdn_alloc``    36,179    +113      +17       +66      +666      +344      +51
+``mdn_parity``   28,370    +120      +15       +71      +769      +573      +80
+``mdn_mapc``     29,325    +34       +13       +47      +752      +715      +55
+``mdn_meta``     25,164    +45       +25       +69      +745      +339      +61
+``mdn_recon``    9,259     +110      +16       +69      +833      +960      +35
+``mdn_regs``     5,935     +230      +16       +67      +743      +919      +29
 ``mdn_rebuild``  2,488     +591      +12       +42      +1,248    +1,040    +23
 ``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,333    +19
 ===============  ========  ========  ========  =======  ========  ========  =======
 
-The hold slack of ``mdn_gc`` and ``mdn_map_arb`` is positive but below
-0.1 ps at both corners, because the hold repair stops as soon as it is met.
+The hold slack of ``mdn_map_arb`` is positive but below 0.1 ps at both
+corners, because the hold repair stops as soon as it is met.
 
 The second table holds the area, the power of each corner and the routing
 checks. Utilisation counts cells and macros over the core.
@@ -188,22 +189,26 @@ checks. Utilisation counts cells and macros over the core.
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
-``mdn_gc``       13,062  8,332   102 (1)      64.6 %  13.2 mW   19.7 mW   61,773  0         0    0
-``mdn_sched``    21,677  10,758  3,176 (24)   64.3 %  84.9 mW   94.9 mW   82,571  0         0    0
-``mdn_front``    14,126  8,067   351 (1)      59.6 %  14.0 mW   21.8 mW   56,276  0         0    0
-``mdn_alloc``    10,817  7,796   none         72.1 %  10.2 mW   16.6 mW   57,996  0         0    0
-``mdn_parity``   58,342  5,438   27,930 (10)  57.2 %  23.9 mW   29.0 mW   44,168  0         0    0
-``mdn_mapc``     18,909  4,725   6,420 (12)   58.9 %  27.8 mW   31.6 mW   35,649  0         0    0
-``mdn_meta``     24,287  4,424   10,254 (5)   60.4 %  14.2 mW   18.2 mW   37,261  0         0    0
-``mdn_recon``    2,530   1,698   none         67.1 %  2.23 mW   3.65 mW   13,490  0         0    0
-``mdn_regs``     1,651   1,095   none         66.3 %  1.50 mW   2.45 mW   8,701   0         0    0
+``mdn_gc``       14,190  9,089   102 (1)      64.8 %  13.8 mW   20.5 mW   67,166  0         0    0
+``mdn_sched``    28,504  11,764  3,176 (24)   52.4 %  84.9 mW   94.8 mW   90,530  0         0    0
+``mdn_front``    14,139  8,088   351 (1)      59.7 %  12.8 mW   19.8 mW   57,135  0         0    0
+``mdn_alloc``    10,884  7,817   none         71.8 %  10.3 mW   16.8 mW   57,996  0         0    0
+``mdn_parity``   58,342  5,287   27,930 (10)  56.9 %  23.6 mW   28.5 mW   42,355  0         0    0
+``mdn_mapc``     19,674  5,181   6,420 (12)   59.0 %  28.4 mW   32.5 mW   37,631  0         0    0
+``mdn_meta``     25,428  5,091   10,254 (5)   60.4 %  14.5 mW   18.7 mW   41,932  0         0    0
+``mdn_recon``    2,530   1,715   none         67.8 %  2.27 mW   3.71 mW   13,717  0         0    0
+``mdn_regs``     1,669   1,101   none         66.0 %  1.5 mW    2.46 mW   8,792   0         0    0
 ``mdn_rebuild``  652     483     none         74.0 %  0.583 mW  0.953 mW  4,025   0         0    0
 ``mdn_map_arb``  331     243     none         73.5 %  0.651 mW  1.08 mW   2,692   0         0    0
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 
-Every unit meets every target of the layout. The scheduler, whose
-earlier layouts kept 18 to 21 router DRC violations at the left edge of its
-die state register file, now routes clean.
+Every unit meets every target of the layout. The scheduler, with its
+program intakes and pending-program lookups, left 351 router violations on
+metal 4 (76 of them shorts) with a core sized at 55 %, so its core is sized
+at 45 % (``syn/config.mk``), where it routes clean. The metadata unit first
+missed setup by 5.3 ps on the P2L staging address sum, which the hold repair
+had lengthened on its way from the input port, and the sum now sits after
+the offset register (+45 ps).
 
 The smallest unit (``mdn_map_arb``) first stopped at pin placement, with
 952 port bits and 868 pin places on a core sized by its cells. Pins were
@@ -212,7 +217,7 @@ then allowed on every track (``PLACE_PINS_ARGS``).
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+16 ps). The logic of the top level outside
+by its estimate of the layout (+12 ps). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -220,12 +225,12 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build of the RTL of commit e62fec0 gives 288,716
-cells, 65,212 of them registers, and 53 macros (128.00 KiB), and meets the
-clock at the slow corner by its estimate of the layout with 16 ps to spare.
-The path reports of the netlist before repair show 1,515 of 73,928
-endpoints below zero, the worst at -224 ps (the scheduler's completion info
-to its state stage register). No flop array is over the limit, and the
+``make synth`` on the default build of the RTL in this tree gives 305,106
+cells, 68,740 of them registers, and 53 macros (128.00 KiB), and meets the
+clock at the slow corner by its estimate of the layout with 12 ps to spare.
+The path reports of the netlist before repair show 1,906 of 77,453
+endpoints below zero, the worst at -242 ps (the parity unit's read response
+ID to a retire entry's part count). No flop array is over the limit, and the
 target passes.
 
 ``make pnr-whole`` was not run in this round. The one earlier run of the
