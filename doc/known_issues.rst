@@ -342,7 +342,7 @@ Weaknesses
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
-  only by ``make synth`` (+15 ps by its estimate of the layout). The top
+  only by ``make synth`` (+61 ps by its estimate of the layout). The top
   level's own logic (AXI arbiters, read router, reset synchronizer and port
   logic, about 1,300 cells) is not laid out. The whole block
   (``make pnr-whole``) has not reached routing, and its equivalence check
@@ -624,20 +624,20 @@ Weaknesses
   holds write-backs back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+12 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,906 of 77,453 endpoints below
+  estimate of the layout (+61 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,289 of 77,431 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
+  - the scheduler's completion info to its per-die busy flags
+    (``u_sched``): -178 ps, 31 cells;
+  - the front end's write fence, from its pick to its picked tag
+    (``u_front``): -117 ps, 39 cells;
   - the parity unit's read response ID to a retire entry's part count
-    (``u_parity``): -242 ps, 20 cells;
-  - the scheduler's completion info to its state stage register
-    (``u_sched``): -160 ps, 44 cells;
-  - the map cache's fill queue pointer to the per-set flags of ways that
-    need no write-back (``u_mapc``): -150 ps, 30 cells;
-  - the APB address to the error log's count (``u_regs``): -93 ps, 21
-    cells;
-  - the GC unit's L2P walk, from its issued-beat count to the count of
-    entries left (``u_gc``): -91 ps, 33 cells.
+    (``u_parity``): -105 ps, 17 cells;
+  - the map cache's fill queue pointer to its replay list's free flags
+    (``u_mapc``): -86 ps, 31 cells;
+  - the metadata unit's query to its DRAM read address (``u_meta``):
+    -60 ps, 33 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after

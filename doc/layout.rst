@@ -217,7 +217,7 @@ then allowed on every track (``PLACE_PINS_ARGS``).
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+12 ps). The logic of the top level outside
+by its estimate of the layout (+61 ps). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -225,12 +225,12 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build of the RTL in this tree gives 305,106
-cells, 68,740 of them registers, and 53 macros (128.00 KiB), and meets the
-clock at the slow corner by its estimate of the layout with 12 ps to spare.
-The path reports of the netlist before repair show 1,906 of 77,453
-endpoints below zero, the worst at -242 ps (the parity unit's read response
-ID to a retire entry's part count). No flop array is over the limit, and the
+``make synth`` on the default build of the RTL in this tree gives 307,588
+cells, 68,718 of them registers, and 53 macros (128.00 KiB), and meets the
+clock at the slow corner by its estimate of the layout with 61 ps to spare.
+The path reports of the netlist before repair show 1,289 of 77,431
+endpoints below zero, the worst at -178 ps (the scheduler's completion info
+to its per-die busy flags). No flop array is over the limit, and the
 target passes.
 
 ``make pnr-whole`` was not run in this round. The one earlier run of the
@@ -293,8 +293,8 @@ on the RTL.
 ==============  =========  ========  ===========================================
 Test (seed 1)   Cycles     Result    Checks
 ==============  =========  ========  ===========================================
-``smoke``       3,622      pass      every read against the reference model,
+``smoke``       3,623      pass      every read against the reference model,
                                      control outputs known after reset
-``rand_rw``     21,301     pass      69,925 checkpoint checks with no error,
+``rand_rw``     21,332     pass      69,925 checkpoint checks with no error,
                                      control outputs known after reset
 ==============  =========  ========  ===========================================

@@ -63,13 +63,13 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       305,106
-Registers                                     68,740
-Area, all cells                               93,012.8 um²
+Cells (macros included)                       307,588
+Registers                                     68,718
+Area, all cells                               93,110.9 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +12 ps (met)
-Worst slack, path reports of the netlist      -242 ps
-Endpoints below zero, path reports            1,906 of 77,453
+Worst slack, estimate of the layout           +61 ps (met)
+Worst slack, path reports of the netlist      -178 ps
+Endpoints below zero, path reports            1,289 of 77,431
 ============================================  =================================
 
 These figures come from ``make synth`` on the RTL in this tree. The latest
@@ -89,26 +89,24 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[3]``                           ``apb_pslverr_o``                            158         16
-u_regs      ``apb_paddr_i[3]``                           ``u_regs/u_log.count_q[4]``                  -93         21
-u_front     ``u_front/u_cpl.u_fence.pick_tag_q[7]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -67         39
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             325         25
-u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/spare_q[107][0]``                   -150        30
-u_alloc     ``u_alloc/u_streams.u_host.out_q[466]``      ``u_alloc/u_streams.u_host.u_close``         -71         30
-                                                         ``.old_data_q[6]``
-u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -242        20
-                                                         ``.u_retire.parts_q[31][4]``
-u_sched     ``u_sched/u_core.c_info_q[62]``              ``u_sched/u_core.b_q[0]``                    -160        44
-u_meta      ``u_meta/u_dram.query_q[20]``                ``u_meta/u_dram.ar_q[46]``                   -21         34
-u_gc        ``u_gc/u_fetch.u_l2p_walk.total_q[0]``       ``u_gc/u_fetch.u_l2p_walk.left_q[29]``       -91         33
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[43]``                         -51         30
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                230         23
+top level   ``apb_paddr_i[3]``                           ``apb_prdata_o[9]``                          194         16
+u_regs      ``u_front/err_valid_q``                      ``u_regs/u_log.storage_q[12][0]``            103         20
+u_front     ``u_front/u_cpl.u_fence.pick_valid_q``       ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -117        39
+u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             277         26
+u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.free_q[6]``                -86         31
+u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[22]``                     56          35
+u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -105        17
+                                                         ``.u_retire.parts_q[8][4]``
+u_sched     ``u_sched/u_core.c_info_q[63]``              ``u_sched/u_core.busy_q[109]``               -178        31
+u_meta      ``u_meta/u_dram.query_q[20]``                ``u_meta/u_dram.ar_q[47]``                   -60         33
+u_gc        ``u_regs/buffer_base_q[6]``                  ``u_gc/u_fetch.ar_q[46]``                    -36         38
+u_recon     ``u_recon/gen_ctx[0].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[16]``                         -56         35
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                345         22
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the parity unit (1,063), the map cache
-(374), the register unit (249), the scheduler (194), the front end (11), the
-reconstruction unit (5), the GC unit (4), the metadata unit (4) and the
-allocator (2). Every unit
+The endpoints below zero sit in the scheduler (780), the parity unit (233),
+the map cache (226), the reconstruction unit (20), the front end (13), the
+metadata unit (11) and the GC unit (6). Every unit
 meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 
