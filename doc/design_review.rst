@@ -841,6 +841,18 @@ Faults seen at the ports
        two program entries are free.
      - ``top_parity_prog_wait`` (top level), ``sched_*`` (unit, per-die
        order of the taken programs)
+   * - F2
+     - Writes wait for credits with ``STATUS.GC_NO_SPACE`` set and ten writes
+       in the write queue. The port holds the next write, and since it is
+       in order, the trims sent after that write, which would make space,
+       never reach the block, so nothing moves again.
+     - Hang
+     - While writes wait for credits or a superblock and GC finds no
+       victim that gains space, a write that finds ten writes queued, or a
+       flush that finds the queue full, is taken and completed at once with
+       status 6 (no space), and logged as error 16. The no-space condition
+       must hold for 64 cycles before the port acts on it.
+     - ``top_port_no_space_trims`` (top level), ``front_queue`` (unit)
 
 Cases of the pending-program check
 ----------------------------------
