@@ -358,17 +358,16 @@ Weaknesses
   top level's instances and wiring), ``mdn_sched_core.sv`` (797),
   ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (707), ``mdn_meta_dram.sv``
   (705), ``mdn_mapc.sv`` (702) and ``mdn_meta_table.sv`` (645).
-- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 19
-  minutes on the eight-core machine with little other load, and 97.0
+- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 21
+  minutes on the eight-core machine with little other load, and 107.6
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 1.1, elab 0.0, mutants 9.7 (138
-  rows), test 66.0 (525 runs passed and 12 known ones), coverage 15.9 (39
-  runs, among them the five top-level tests in Verilator) and formal 4.3
-  (15 proofs). That is more than the fifteen minutes aimed at on eight
-  cores, and close to the 110 processor-minutes that a two-core machine
-  allows in an hour, which was not tried. The top-level model build of the
-  coverage step alone takes 199 processor-seconds on one core, and the test
-  step holds 537 runs.
+  steps took, in processor-minutes: lint 1.5, elab 0.1, mutants 11.7 (138
+  rows), test 74.7 (551 runs passed and 3 known ones), coverage 15.6 (41
+  runs, among them the top-level tests in Verilator) and formal 4.0 (15
+  proofs). That is more than the fifteen minutes aimed at on eight cores,
+  and just within the 110 processor-minutes that a two-core machine allows
+  in an hour, which was not tried. The top-level model build of the
+  coverage step alone takes about 200 processor-seconds on one core.
 - Each victim in the engine now reserves the GC superblocks that its valid
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
