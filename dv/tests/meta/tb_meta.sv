@@ -998,6 +998,13 @@ module tb;
     end
   endtask
 
+  // Start the next error expectations from the log as it stands
+  task automatic restart_error_check();
+    err_exp.delete();
+    err_skipped = 0;
+    drop_base = int'(dut.drop_count_q);
+  endtask
+
   task automatic check_errors(input string what);
     int dropped;
     dropped = int'(dut.drop_count_q) - drop_base;
@@ -1610,9 +1617,7 @@ module tb;
       fail("query retry: not every query met its failures");
     end
     check_errors("query retries");
-    err_exp.delete();
-    err_skipped = 0;
-    drop_base = int'(dut.drop_count_q);
+    restart_error_check();
     u_dram.rd_fail_next.delete();
   endtask
 
@@ -1710,9 +1715,7 @@ module tb;
     if (err_logged < 3) fail($sformatf("only %0d AXI errors logged", err_logged));
     ref_stage.delete();
     check_errors("directed errors");
-    err_exp.delete();
-    err_skipped = 0;
-    drop_base   = int'(dut.drop_count_q);
+    restart_error_check();
     u_dram.rd_err_addr.delete();
     u_dram.rd_err_id.delete();
     table_command(TBL_INIT);
@@ -1769,9 +1772,7 @@ module tb;
     $display("[%0d] write-through failed %0d times, then held the open until DRAM took it",
              cycle, failures);
     u_dram.wr_fail_next.delete();
-    err_exp.delete();
-    err_skipped = 0;
-    drop_base = int'(dut.drop_count_q);
+    restart_error_check();
   endtask
 
   // Fill an L2P table whose entries name superblocks in runs of 1 to max_run entries, as a
@@ -1871,9 +1872,7 @@ module tb;
     end
     check_errors("claim after a failed save");
     u_dram.wr_fail_next.delete();
-    err_exp.delete();
-    err_skipped = 0;
-    drop_base = int'(dut.drop_count_q);
+    restart_error_check();
   endtask
 
   // Set the unprotected count in beat 0 of a record in DRAM and in the model
@@ -1900,9 +1899,7 @@ module tb;
     wait_cycles(200);
     check_errors(what);
     $display("[%0d] %s: table ready %0d, records checked", cycle, what, table_ready);
-    err_exp.delete();
-    err_skipped = 0;
-    drop_base = int'(dut.drop_count_q);
+    restart_error_check();
   endtask
 
   // Superblocks open at a save are tagged whatever the parity slots hold, and a load marks each
