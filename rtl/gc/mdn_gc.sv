@@ -372,6 +372,8 @@ module mdn_gc
       .job_slot_i       (job_slot),
       .job_open_valid_o (job_open_valid),
       .job_open_o       (job_open),
+      .space_known_i    (space_known),
+      .capacity_i       (capacity),
       .credit_valid_o,
       .credit_o,
       .rd_valid_o       (fetch_rd_valid),

@@ -19,7 +19,9 @@ module mdn_gc_fetch
     output logic                       job_open_valid_o,
     output gc_job_open_t               job_open_o,
 
-    // Host credits of a victim
+    // Host credits of a victim, and the data units of a destination superblock
+    input  logic                   space_known_i,
+    input  logic [ValidCountW-1:0] capacity_i,
     output logic                   credit_valid_o,
     output logic [ValidCountW-1:0] credit_o,
 
@@ -85,6 +87,11 @@ module mdn_gc_fetch
   localparam int unsigned RetiredLsb = SbRecordBytes * 8 - 2 * MaxDies;
   localparam int unsigned MemberLsb = SbRecordBytes * 8 - MaxDies;
   localparam int unsigned BurstIdxW = $clog2(BurstBeats);
+  localparam int unsigned LastGroupSize = NumDies - (NumGroups - 1) * GroupWidth;
+  localparam int unsigned FullRowData = (NumGroups - 1) * (GroupWidth - 1) +
+      ((LastGroupSize >= 2) ? LastGroupSize - 1 : 0);
+  localparam logic [ValidCountW-1:0] FullUnits =
+      ValidCountW'(FullRowData * SectorsPerPage * (PagesPerBlock - 1));
 
   typedef enum logic [3:0] {
     FJ_IDLE,
@@ -130,6 +137,8 @@ module mdn_gc_fetch
   logic [ValidCountW-1:0] credit_q;
   logic walk_started_q;
   logic filter_miss_q;
+  logic [ValidCountW-1:0] open_units;
+  logic [ValidCountW:0] open_credit;
 
   // Summary beats lost, and the L2P walk that stands in for them
   logic sum_lost_q;
@@ -269,7 +278,13 @@ module mdn_gc_fetch
 
   assign walk_setup = (state_q == FJ_OPEN) && job_room_i;
   assign walk_cmd = (state_q == FJ_SETUP) && !walk_started_q && sum_walk_done && data_walk_done &&
-      !data_walk_no_data && (data_pages_q != '0) && !filter_miss_q;
+      !data_walk_no_data && (data_pages_q != '0) && !filter_miss_q && !job_q.left_open;
+
+  // A superblock left open frees a whole superblock less its valid units. Its record shows no
+  // data pages, because no close wrote it, so its credits are counted from the size of the
+  // destination, or from a superblock of every die before the first open.
+  assign open_units = space_known_i ? capacity_i : FullUnits;
+  assign open_credit = {1'b0, open_units} - {1'b0, job_q.valid_count};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,14 +368,21 @@ module mdn_gc_fetch
             slot_q <= job_slot_i;
             walk_started_q <= 1'b0;
             credit_valid_q <= (job_q.job.kind == JOB_VICTIM);
-            credit_q <= ValidCountW'({data_pages_q, 2'b00}) - job_q.valid_count;
+            if (job_q.left_open) begin
+              credit_q <= open_credit[ValidCountW] ? '0 : open_credit[ValidCountW-1:0];
+            end else begin
+              credit_q <= ValidCountW'({data_pages_q, 2'b00}) - job_q.valid_count;
+            end
           end
         end
 
+        // A superblock left open has no summary row to read, so its LBAs come from the L2P walk
         FJ_SETUP: begin
           if (walk_cmd) begin
             walk_started_q <= 1'b1;
             state_q <= FJ_STREAM;
+          end else if (sum_walk_done && data_walk_done && job_q.left_open && !filter_miss_q) begin
+            state_q <= FJ_DRAIN;
           end else if (sum_walk_done && data_walk_done &&
                        (data_walk_no_data || (data_pages_q == '0) || filter_miss_q)) begin
             state_q <= FJ_END;
@@ -826,6 +848,8 @@ module mdn_gc_fetch
               dram_r_valid_i && (dram_r_i.id == RecordId) |-> (state_q == FJ_RECORD) && ar_sent_q)
   `MDN_ASSERT(mdn_gc_fetch_rec_after_write,
               !rec_ar_valid_q && rec_write_busy_i |=> !rec_ar_valid_q)
+  `MDN_ASSERT(mdn_gc_fetch_left_open_no_summary,
+              (rd_valid_o || (state_q == FJ_STREAM)) |-> !job_q.left_open)
   `MDN_ASSERT(mdn_gc_fetch_rec_in_state, rec_ar_valid_q |-> (state_q == FJ_RECORD) && !ar_sent_q)
   `MDN_ASSERT(mdn_gc_fetch_map_in_state, map_ar_valid |-> (state_q == FJ_MAP) && !rec_ar_valid_q)
   `MDN_ASSERT(mdn_gc_fetch_map_page_in_state, map_page_valid |-> state_q == FJ_MAP)

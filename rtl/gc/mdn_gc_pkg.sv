@@ -40,9 +40,11 @@ package mdn_gc_pkg;
     logic                   normal_valid;
     logic [BlockW-1:0]      normal_sb;
     logic                   normal_flagged;
+    logic                   normal_left_open;
     logic [ValidCountW-1:0] normal_count;
     logic                   wl_valid;
     logic [BlockW-1:0]      wl_sb;
+    logic                   wl_left_open;
     logic [ValidCountW-1:0] wl_count;
     logic                   wear_valid;
     logic [EraseCountW-1:0] wear_max;
@@ -53,16 +55,19 @@ package mdn_gc_pkg;
   typedef struct packed {
     logic                   valid;
     logic                   plain;
+    logic                   left_open;
     logic [ValidCountW-1:0] count;
     logic [EraseCountW-1:0] erase;
     logic [2:0]             slot;
   } gc_cand_t;
 
-  // Job inside the unit
+  // Job inside the unit. A superblock left open by a reset has no summary row, so its job finds
+  // the LBAs in the L2P table.
   typedef struct packed {
     reloc_job_t             job;
     logic [ValidCountW-1:0] valid_count;
     logic                   refused;
+    logic                   left_open;
   } gc_job_t;
 
   // Owner of the claim port

@@ -126,6 +126,7 @@ module mdn_gc_policy
   logic claim_valid_q;
   sb_claim_t claim_q;
   logic claim_wl_q;
+  logic claim_left_open_q;
   logic [ValidCountW-1:0] claim_count_q;
   logic claim_wait_q;
   logic vjob_valid_q;
@@ -242,6 +243,7 @@ module mdn_gc_policy
       claim_valid_q <= 1'b0;
       claim_q <= '0;
       claim_wl_q <= 1'b0;
+      claim_left_open_q <= 1'b0;
       claim_count_q <= '0;
       claim_need_q <= '0;
       claim_wait_q <= 1'b0;
@@ -264,15 +266,25 @@ module mdn_gc_policy
       end else if (can_pick && p2_below_start_q && pick_wl) begin
         claim_kind_q <= CLAIM_VICTIM;
         claim_valid_q <= 1'b1;
-        claim_q <= '{sb: p2_pass_q.wl_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
+        claim_q <= '{
+            sb: p2_pass_q.wl_sb,
+            from_state: p2_pass_q.wl_left_open ? SB_OPEN : SB_CLOSED,
+            to_state: SB_RELOCATING
+        };
         claim_wl_q <= 1'b1;
+        claim_left_open_q <= p2_pass_q.wl_left_open;
         claim_count_q <= p2_pass_q.wl_count;
         claim_need_q <= p2_need_wl_q;
       end else if (can_pick && pick_normal) begin
         claim_kind_q <= CLAIM_VICTIM;
         claim_valid_q <= 1'b1;
-        claim_q <= '{sb: p2_pass_q.normal_sb, from_state: SB_CLOSED, to_state: SB_RELOCATING};
+        claim_q <= '{
+            sb: p2_pass_q.normal_sb,
+            from_state: p2_pass_q.normal_left_open ? SB_OPEN : SB_CLOSED,
+            to_state: SB_RELOCATING
+        };
         claim_wl_q <= 1'b0;
+        claim_left_open_q <= p2_pass_q.normal_left_open;
         claim_count_q <= p2_pass_q.normal_count;
         claim_need_q <= p2_need_normal_q;
       end
@@ -296,7 +308,8 @@ module mdn_gc_policy
                   die_filter: '0
               },
               valid_count: claim_count_q,
-              refused: 1'b0
+              refused: 1'b0,
+              left_open: claim_left_open_q
           };
           evt_victim_q <= 1'b1;
           if (claim_wl_q) begin
@@ -460,7 +473,8 @@ module mdn_gc_policy
   assign fetch_o = vjob_valid_q ? vjob_q : '{
           job: rjob_q,
           valid_count: '0,
-          refused: rjob_refused_q
+          refused: rjob_refused_q,
+          left_open: 1'b0
       };
 
   // Note in job order which rebuild jobs hold their superblock
@@ -516,6 +530,9 @@ module mdn_gc_policy
   `MDN_ASSERT(mdn_gc_need_empty, (need_valid_q == '0) == (need_sum_q == '0))
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, done_valid_i |-> held_count_q != '0)
+  `MDN_ASSERT(mdn_gc_claim_open_left,
+              claim_valid_o && (claim_o.from_state == SB_OPEN) |->
+              (claim_kind_q == CLAIM_VICTIM) && claim_left_open_q)
   `MDN_ASSERT(mdn_gc_return_granted,
               claim_rsp_valid_i && (claim_kind_q == CLAIM_RETURN) |-> claim_rsp_i.granted)
 

@@ -92,7 +92,6 @@ module mdn_gc_scan
   logic take_wl;
   logic take_max;
   logic take_min;
-  logic unused_left_open;
 
   // Victim order: flagged first, then valid count, then erase count
   function automatic logic norm_better(input gc_cand_t b, input gc_cand_t a);
@@ -107,7 +106,7 @@ module mdn_gc_scan
     count_lt = b.count < a.count;
     count_eq = b.count == a.count;
     erase_lt = b.erase < a.erase;
-    unused_slot = ^{b.slot, a.slot};
+    unused_slot = ^{b.slot, a.slot, b.left_open, a.left_open};
     norm_better = b.valid && (!a.valid || plain_lt || (plain_eq && (count_lt || (count_eq && erase_lt))));
   endfunction
 
@@ -143,14 +142,19 @@ module mdn_gc_scan
   end
 
   // Build the leaves
+  // A superblock that a table load left open is a candidate like a closed one. It is still open
+  // in the table, so its claim and its relocation differ.
   always_comb begin
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
       leaf_norm[slot] = '{
-          valid: (s0_entry_q[slot].state == SB_CLOSED),
+          valid:
+          (s0_entry_q[slot].state == SB_CLOSED) ||
+          ((s0_entry_q[slot].state == SB_OPEN) && s0_entry_q[slot].left_open),
           plain:
           !(
           s0_entry_q[slot].refresh || s0_entry_q[slot].fail_flag || s0_entry_q[slot].unprotected
           ),
+          left_open: (s0_entry_q[slot].state == SB_OPEN),
           count: s0_entry_q[slot].valid_count,
           erase: s0_entry_q[slot].erase_count,
           slot: 3'(slot)
@@ -331,21 +335,16 @@ module mdn_gc_scan
           normal_valid: acc_norm_q.valid,
           normal_sb: acc_norm_sb_q,
           normal_flagged: !acc_norm_q.plain,
+          normal_left_open: acc_norm_q.left_open,
           normal_count: acc_norm_q.count,
           wl_valid: acc_wl_q.valid,
           wl_sb: acc_wl_sb_q,
+          wl_left_open: acc_wl_q.left_open,
           wl_count: acc_wl_q.count,
           wear_valid: acc_max_q.valid && acc_min_q.valid,
           wear_max: acc_max_q.erase,
           wear_min: acc_min_q.erase
       };
-
-  always_comb begin
-    unused_left_open = 1'b0;
-    for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
-      unused_left_open = unused_left_open ^ s0_entry_q[slot].left_open;
-    end
-  end
 
   // Beat view for the erase fence
   assign view_valid_o = s1_valid_q;

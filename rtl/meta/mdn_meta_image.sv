@@ -129,10 +129,11 @@ module mdn_meta_image
   assign free_count_o = free_count_q;
 
   // Settle the entries of a loaded word that a reset left in mid-operation. A relocation lost at
-  // the reset starts again from closed. An open superblock has no stream after the reset and no
-  // summary row, so it is kept open and marked left open. Every count starts at zero and is
-  // counted again from the L2P table, because the image's counts include map updates that the
-  // reset took from the L2P table in DRAM.
+  // the reset starts again from closed, or from open for a superblock left open. An open
+  // superblock has no stream after the reset and no summary row, so it is kept open, marked left
+  // open for GC to relocate from the L2P table, and flagged unprotected, because a stripe of it
+  // has no parity. Every count starts at zero and is counted again from the L2P table, because
+  // the image's counts include map updates that the reset took from the L2P table in DRAM.
   always_comb begin
     load_word = img_load_word_i;
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
@@ -140,10 +141,11 @@ module mdn_meta_image
       entry = sb_entry_t'(img_load_word_i[slot*SbEntryW+:SbEntryW]);
       entry.valid_count = '0;
       if (entry.state == SB_RELOCATING) begin
-        entry.state = SB_CLOSED;
+        entry.state = entry.left_open ? SB_OPEN : SB_CLOSED;
       end
       if (entry.state == SB_OPEN) begin
-        entry.left_open = 1'b1;
+        entry.left_open   = 1'b1;
+        entry.unprotected = 1'b1;
       end
       load_word[slot*SbEntryW+:SbEntryW] = entry;
     end

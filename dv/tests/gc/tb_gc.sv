@@ -5,6 +5,9 @@ module tb;
 
   localparam logic [AxiAddrW-1:0] RecordBase = 40'h01_0000_0000;
   localparam logic [AxiAddrW-1:0] BufferBase = 40'h04_0000_0000;
+  localparam logic [AxiAddrW-1:0] L2pBase = 40'h02_0000_0000;
+  localparam logic [AxiUidW-1:0] RecordReadId = '0;
+  localparam logic [AxiUidW-1:0] L2pReadId = AxiUidW'(1);
   localparam logic [HandleW-1:0] GcBase = 20'h00100;
   localparam logic [HandleW-1:0] PadHandle = 20'h00050;
   localparam int unsigned DestSb = NumBlocks - 1;
@@ -41,6 +44,10 @@ module tb;
   bit do_reset;
   bit measure;
   bit directed;
+  bit left_open_mode;
+  bit opened_mode;
+  bit small_open;
+  int left_open_pct;
   longint unsigned limit;
 
   initial begin
@@ -99,6 +106,8 @@ module tb;
   logic [ValidCountW-1:0] credit;
   logic credit_wait;
   logic sb_wait;
+  logic opened_valid;
+  logic [NumDies-1:0] opened_member;
   logic rec_write_busy;
   logic job_valid;
   logic job_ready;
@@ -187,6 +196,8 @@ module tb;
       .credit_o         (credit),
       .credit_wait_i    (credit_wait),
       .sb_wait_i        (sb_wait),
+      .opened_valid_i   (opened_valid),
+      .opened_member_i  (opened_member),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),
@@ -276,6 +287,20 @@ module tb;
   logic [EntryW-1:0] l2p[int unsigned];
   int unsigned next_lba;
   int populated;
+
+  // Superblocks that a table load left open: no summary row, and a record as written at open
+  bit sb_left_open[NumBlocks];
+  bit sb_close_written[NumBlocks];
+  int left_open_made;
+  int left_open_done;
+  int left_open_walks;
+  longint unsigned left_open_claimed[NumBlocks];
+
+  // Size of a destination superblock as the last open gives it, and of one with every die
+  bit space_known_tb;
+  int space_capacity_tb;
+  int space_gain_limit_tb;
+  int full_units_tb;
 
   // Units handed over and not yet seen committed, per superblock
   int sb_open_units[NumBlocks];
@@ -390,6 +415,34 @@ module tb;
     table_q[sb].refresh = chance(5);
     table_q[sb].fail_flag = 1'b0;
     table_q[sb].unprotected = 1'b0;
+    table_q[sb].left_open = 1'b0;
+    sb_left_open[sb] = 1'b0;
+
+    // A superblock left open by a reset, as a table load leaves it: open, left open and flagged
+    // unprotected, with no summary row. Its record is mostly as written at open, but now and then
+    // the reset came after the close's record write and before its claim, so the record names a
+    // summary row that the unit must not read either. Now and then every LBA of it has been
+    // written elsewhere since.
+    sb_close_written[sb] = 1'b0;
+    if (left_open_mode && chance(left_open_pct)) begin
+      sb_close_written[sb] = chance(30);
+      if (chance(15)) begin
+        foreach (l2p[lba]) begin
+          if (l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+              l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
+            l2p[lba] = L2pUnmapped;
+          end
+        end
+        table_q[sb].valid_count = '0;
+      end
+      if (next_lba > cfg.capacity) fail($sformatf("LBA %0d past the capacity", next_lba));
+      table_q[sb].state = SB_OPEN;
+      table_q[sb].left_open = 1'b1;
+      table_q[sb].unprotected = 1'b1;
+      rec_write_until[sb] = 0;
+      sb_left_open[sb] = 1'b1;
+      left_open_made++;
+    end
     sb_open_units[sb] = 0;
     sb_clean_cycle[sb] = 0;
     sb_victim[sb] = 1'b0;
@@ -448,6 +501,7 @@ module tb;
     bit quiesce;
     bit stable;
     bit rebuild_wait;
+    bit gains;
   } pass_t;
 
   pass_t passes[$];
@@ -478,7 +532,9 @@ module tb;
   int claim_delay;
   bit claim_seen;
   int credit_expect[$];
+  int zero_credits;
   int passes_seen;
+  longint unsigned scan_from;
   bit scan_restart;
   int table_loads;
   bit claim_rsp_take;
@@ -521,7 +577,7 @@ module tb;
     emax = -1;
     emin = 1 << 20;
     for (int sb = 0; sb < NumBlocks; sb++) begin
-      if (snap[sb].state == SB_CLOSED) begin
+      if (snap[sb].state == SB_CLOSED || (snap[sb].state == SB_OPEN && snap[sb].left_open)) begin
         if (p.normal < 0 || norm_less(snap[sb], sb, snap[p.normal], p.normal)) p.normal = sb;
         if (p.wl < 0 || snap[sb].erase_count < snap[p.wl].erase_count) p.wl = sb;
       end
@@ -532,10 +588,12 @@ module tb;
     end
     p.wear_valid = (emax >= 0);
     p.spread = emax - emin;
+    p.gains = 1'b1;
     if (p.normal >= 0) begin
       p.normal_flagged = snap[p.normal].refresh || snap[p.normal].fail_flag ||
           snap[p.normal].unprotected;
       p.normal_count = snap[p.normal].valid_count;
+      p.gains = !space_known_tb || (p.normal_count <= space_gain_limit_tb);
     end
     if (p.wl >= 0) p.wl_count = snap[p.wl].valid_count;
   endfunction
@@ -553,14 +611,25 @@ module tb;
     if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
       if (!normals_known) begin
         other = p.wl;
-        return p.normal;
+        return p.gains ? p.normal : -1;
       end
       if (normals >= int'(cfg.wl_ratio)) begin
         wl = 1'b1;
         return p.wl;
       end
     end
-    return p.normal;
+
+    // A normal victim that is not flagged must gain space
+    return p.gains ? p.normal : -1;
+  endfunction
+
+  // Credits of a victim: the data units it frees. A superblock left open frees a whole
+  // superblock, sized from the last open or from every die, and its record has no data pages.
+  function automatic int credit_of(input int sb, input int count);
+    int units;
+    if (!sb_left_open[sb]) return 4 * rec_pages[sb] - count;
+    units = space_known_tb ? space_capacity_tb : full_units_tb;
+    return (units > count) ? units - count : 0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -617,7 +686,7 @@ module tb;
         end
       end
       scan_valid <= 1'b0;
-      if (measure || chance(90)) begin
+      if ((measure || chance(90)) && cycle >= scan_from) begin
         if (scan_restart && word != 0 && chance(30)) load_table();
         scan_valid <= 1'b1;
         scan.word  <= ($clog2(SbWords))'(word);
@@ -665,12 +734,12 @@ module tb;
                    ));
             end
             if (pick == int'(claim.sb)) begin
-              credit_expect.push_back(
-                  4 * rec_pages[claim.sb] - (wl ? passes[i].wl_count : passes[i].normal_count));
+              credit_expect.push_back(credit_of(
+                  claim.sb, wl ? passes[i].wl_count : passes[i].normal_count));
             end else begin
-              credit_expect.push_back(
-                  4 * rec_pages[claim.sb] - ((int'(claim.sb) == passes[i].normal) ?
-                                      passes[i].normal_count : passes[i].wl_count));
+              credit_expect.push_back(credit_of(
+                  claim.sb, (int'(claim.sb) == passes[i].normal) ?
+                  passes[i].normal_count : passes[i].wl_count));
             end
 
             // Note the kind of the claim, counted only once it is granted
@@ -684,8 +753,12 @@ module tb;
           end
         end
         if (!found) fail($sformatf("claim of %0d follows no pass end", claim.sb));
-        if (claim.from_state != SB_CLOSED || claim.to_state != SB_RELOCATING) begin
-          fail("claim with the wrong states");
+
+        // A superblock left open is claimed from open, every other victim from closed
+        if (claim.from_state != (sb_left_open[claim.sb] ? SB_OPEN : SB_CLOSED) ||
+            claim.to_state != SB_RELOCATING) begin
+          fail($sformatf("claim of %0d from %s to %s, left open %0d", claim.sb,
+                         claim.from_state.name(), claim.to_state.name(), sb_left_open[claim.sb]));
         end
       end
 
@@ -698,7 +771,7 @@ module tb;
         claim_rsp.sb <= claim.sb;
         claim_rsp.granted <= (table_q[claim.sb].state == claim.from_state);
         claim_rsp_take = (table_q[claim.sb].state == claim.from_state) &&
-            (claim.from_state == SB_CLOSED) && (claim.to_state == SB_RELOCATING);
+            (claim.from_state inside {SB_CLOSED, SB_OPEN}) && (claim.to_state == SB_RELOCATING);
         claim_rsp_victim = 1'b0;
         if (rb_active && rb_accepted && int'(claim.sb) == rb_sb &&
             (!sb_victim[rb_sb] || rb_victim_took)) begin
@@ -710,9 +783,11 @@ module tb;
           end else begin
             rb_refused = 1'b1;
           end
-        end else if (table_q[claim.sb].state == SB_CLOSED) begin
+        end else if (table_q[claim.sb].state == claim.from_state &&
+                     claim.from_state inside {SB_CLOSED, SB_OPEN}) begin
           table_q[claim.sb].state = SB_RELOCATING;
           sb_victim[claim.sb] = 1'b1;
+          if (sb_left_open[claim.sb]) left_open_claimed[claim.sb] = cycle;
           claim_rsp_victim = 1'b1;
           victim_grants++;
           if (rb_active && int'(claim.sb) == rb_sb) rb_victim_took = 1'b1;
@@ -747,6 +822,7 @@ module tb;
       else begin
         int want;
         want = credit_expect.pop_front();
+        if (want == 0) zero_credits++;
         if (credit != ValidCountW'(want)) fail($sformatf("credit %0d, expected %0d", credit, want));
       end
     end
@@ -771,17 +847,29 @@ module tb;
 
   // A read that meets the close's record write unanswered gets the record as written at open
   function automatic logic [AxiDataW-1:0] record_beat(input int sb, input int beat,
-                                                      input bit stale);
+                                                      input bit stale_read);
+    bit stale;
     sb_record_t record;
     logic [SbRecordBytes*8-1:0] bits;
+    stale = stale_read;
     record = '0;
     record.member = MaxDies'(rec_member[sb]);
     record.retired = MaxDies'(rec_retired[sb]);
     record.rotation = GroupPosW'(rec_rot[sb]);
+    stale = stale || (sb_left_open[sb] && !sb_close_written[sb]);
     record.summary_row = stale ? '0 : PageW'(rec_sum_row[sb]);
     record.data_pages = stale ? '0 : PageSeqW'(rec_pages[sb]);
     bits = record;
     record_beat = bits[beat*AxiDataW+:AxiDataW];
+  endfunction
+
+  // Four entries of the L2P table in DRAM, unmapped where nothing was written
+  function automatic logic [AxiDataW-1:0] l2p_beat(input longint unsigned beat);
+    for (int lane = 0; lane < SectorsPerPage; lane++) begin
+      int unsigned lba;
+      lba = int'(beat) * SectorsPerPage + lane;
+      l2p_beat[lane*EntryW+:EntryW] = l2p.exists(lba) ? l2p[lba] : L2pUnmapped;
+    end
   endfunction
 
   // Record writes of the metadata unit without a response: the close of each superblock that
@@ -794,10 +882,12 @@ module tb;
       busy_prev = 1'b0;
     end else begin
       bit busy;
-      if (dram_ar_valid && !ar_valid_prev && busy_prev) begin
+      bit record_ar;
+      record_ar = dram_ar_valid && (dram_ar.id == RecordReadId);
+      if (record_ar && !ar_valid_prev && busy_prev) begin
         fail("record read sent while a record write was unanswered");
       end
-      ar_valid_prev = dram_ar_valid;
+      ar_valid_prev = record_ar;
       busy_prev = rec_write_busy;
       if (chance(2)) busy_other_until = cycle + 1 + $urandom % 40;
       busy = (cycle < busy_other_until);
@@ -816,11 +906,31 @@ module tb;
       dram_stale.delete();
       dram_beat = 0;
     end else begin
-      if (dram_ar_valid && dram_ar_ready) begin
+      if (dram_ar_valid && dram_ar_ready && dram_ar.id == L2pReadId) begin
+        bit walker;
+        longint unsigned offset;
+
+        // An L2P walk stands in for the summary of a superblock left open, and reads the table
+        // in bursts that stay inside 256-byte blocks
+        walker = 1'b0;
+        for (int sb = 0; sb < NumBlocks; sb++) begin
+          walker |= sb_victim[sb] && sb_left_open[sb] && table_q[sb].state == SB_RELOCATING;
+        end
+        if (!walker) fail("L2P walk read while no superblock left open is relocating");
+        offset = dram_ar.addr - L2pBase;
+        if (dram_ar.addr < L2pBase || offset[3:0] != 0 ||
+            offset + 16 * (dram_ar.len + 1) > longint'(cfg.capacity) * 4 + 12 ||
+            offset[7:4] + dram_ar.len > 15) begin
+          fail($sformatf("L2P walk read at %h, %0d beats", dram_ar.addr, dram_ar.len + 1));
+        end
+        if (offset == 0) left_open_walks++;
+        dram_q.push_back('{due: cycle + 5 + $urandom % 30, req: dram_ar});
+        dram_stale.push_back(1'b0);
+      end else if (dram_ar_valid && dram_ar_ready) begin
         int sb;
         sb = (dram_ar.addr - RecordBase) >> SbRecordShift;
         if (dram_ar.addr != RecordBase + (AxiAddrW'(sb) << SbRecordShift) || dram_ar.len != 7 ||
-            sb >= NumBlocks) begin
+            sb >= NumBlocks || dram_ar.id != RecordReadId) begin
           fail($sformatf("record read at %h", dram_ar.addr));
         end
         if (rb_active && sb == rb_sb && !rb_taken && !rb_refused && !rb_victim_took) begin
@@ -836,13 +946,17 @@ module tb;
               100 - bp
           ))) begin
         int sb;
-        sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
         dram_r_valid <= 1'b1;
         dram_r.id <= dram_q[0].req.id;
-        dram_r.data <= record_beat(sb, dram_beat, dram_stale[0]);
+        if (dram_q[0].req.id == L2pReadId) begin
+          dram_r.data <= l2p_beat(((dram_q[0].req.addr - L2pBase) >> 4) + dram_beat);
+        end else begin
+          sb = (dram_q[0].req.addr - RecordBase) >> SbRecordShift;
+          dram_r.data <= record_beat(sb, dram_beat, dram_stale[0]);
+        end
         dram_r.resp <= chance(err_pct) ? AxiRespSlvErr : AxiRespOkay;
-        dram_r.last <= (dram_beat == 7);
-        if (dram_beat == 7) begin
+        dram_r.last <= (dram_beat == int'(dram_q[0].req.len));
+        if (dram_beat == int'(dram_q[0].req.len)) begin
           dram_beat = 0;
           void'(dram_q.pop_front());
           void'(dram_stale.pop_front());
@@ -1056,7 +1170,10 @@ module tb;
         end else if (!sb_victim[sb]) begin
           fail($sformatf("address read of superblock %0d, not a victim", sb));
         end
-        if (rd.ctx[RdCtxW-1]) begin
+        if (rd.ctx[RdCtxW-1] && sb_left_open[sb]) begin
+          fail($sformatf("summary read at row %0d of %0d, which has no summary row", rd.addr.page,
+                         sb));
+        end else if (rd.ctx[RdCtxW-1]) begin
           if (rd.addr.page != PageW'(rec_sum_row[sb]) || rd.sector_mask != 4'hf) begin
             fail($sformatf("summary read at row %0d of %0d", rd.addr.page, sb));
           end
@@ -1552,6 +1669,14 @@ module tb;
           table_q[sb].valid_count = '0;
           if (table_q[sb].erase_count != '1) table_q[sb].erase_count++;
           table_q[sb].refresh = 1'b0;
+          table_q[sb].unprotected = 1'b0;
+          table_q[sb].left_open = 1'b0;
+          if (sb_left_open[sb]) begin
+            left_open_done++;
+            $display("cycle %0d: superblock %0d left open erased, %0d cycles after its claim",
+                     cycle, sb, cycle - left_open_claimed[sb]);
+          end
+          sb_left_open[sb] = 1'b0;
           erase_sent[sb] = '0;
           sb_victim[sb] = 1'b0;
           victims_done++;
@@ -1759,6 +1884,8 @@ module tb;
     cfg.quiesce = $test$plusargs("quiesce");
     cfg.record_base = RecordBase;
     cfg.buffer_base = BufferBase;
+    cfg.l2p_base = L2pBase;
+    cfg.capacity = (NumDies > 8) ? LbaW'(1 << 16) : LbaW'(1 << 13);
     cfg.pad_handle = PadHandle;
     cfg.gc_handle_base = GcBase;
     cfg.gc_handle_count = measure ? HandleW'(GcHandleMax) : HandleW'(16 + $urandom % 113);
@@ -1772,7 +1899,7 @@ module tb;
   task automatic reset_models();
     for (int sb = 0; sb < NumBlocks; sb++) begin
       if (table_q[sb].state == SB_RELOCATING) begin
-        table_q[sb].state = SB_CLOSED;
+        table_q[sb].state = sb_left_open[sb] ? SB_OPEN : SB_CLOSED;
         sb_victim[sb] = 1'b0;
       end
       sb_open_units[sb] = 0;
@@ -1790,6 +1917,51 @@ module tb;
     lost_source.delete();
     normals = 0;
     normals_known = 1'b1;
+  endtask
+
+  // Data units of a superblock with the given members: four for each data die of a row, in every
+  // row but the summary row, and the largest group's data dies for the pad margin
+  function automatic void size_of(input bit [NumDies-1:0] member, output int units,
+                                  output int widest);
+    int data;
+    data = 0;
+    widest = 0;
+    for (int base = 0; base < NumDies; base += GroupWidth) begin
+      int members;
+      members = 0;
+      for (int die = base; die < base + GroupWidth && die < NumDies; die++) begin
+        members += member[die];
+      end
+      if (members >= 2) begin
+        data += members - 1;
+        if (members - 1 > widest) widest = members - 1;
+      end
+    end
+    units = data * SectorsPerPage * (PagesPerBlock - 1);
+  endfunction
+
+  // Report the open of a superblock of every die but one, whose size the unit then takes for
+  // credits and the gain limit
+  task automatic report_open();
+    bit [NumDies-1:0] member;
+    int widest;
+    member = '1;
+    member[$urandom % NumDies] = 1'b0;
+
+    // With +small_open only two dies of the first group, so that a victim left open can hold
+    // more valid units than the superblock and grants no credit
+    if (small_open) member = NumDies'(3);
+    size_of(member, space_capacity_tb, widest);
+    space_gain_limit_tb = (space_capacity_tb > widest * SectorsPerPage) ?
+        space_capacity_tb - widest * SectorsPerPage : 0;
+    @(negedge clk);
+    opened_valid = 1'b1;
+    opened_member = member;
+    @(negedge clk);
+    opened_valid = 1'b0;
+    space_known_tb = 1'b1;
+    $display("open reported: %0d data units a superblock, gain limit %0d, %0d with every die",
+             space_capacity_tb, space_gain_limit_tb, full_units_tb);
   endtask
 
   // Closed superblock that no victim pass will take, filled afresh
@@ -2001,6 +2173,22 @@ module tb;
     rel_stray = 1'b0;
     hold_phase = $test$plusargs("rebuild_hold");
     stamp_hold = 0;
+    left_open_mode = $test$plusargs("left_open");
+    opened_mode = $test$plusargs("opened");
+    small_open = $test$plusargs("small_open");
+    if (!$value$plusargs("left_open_pct=%d", left_open_pct)) left_open_pct = 40;
+    left_open_made = 0;
+    left_open_done = 0;
+    left_open_walks = 0;
+    zero_credits = 0;
+    space_known_tb = 1'b0;
+    opened_valid = 1'b0;
+    opened_member = '0;
+    scan_from = 0;
+    begin
+      int widest;
+      size_of('1, full_units_tb, widest);
+    end
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
     if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 2;
@@ -2037,7 +2225,14 @@ module tb;
     $display("gc test: %0d superblocks, %0d dies, %0d handles, target %0d victims", NumBlocks,
              NumDies, cfg.gc_handle_count, victims_target);
     repeat (3) @(posedge clk);
+
+    // The scan starts once the unit knows the size of the reported open
+    if (opened_mode) scan_from = cycle + 2 * NumDies + 40;
     rst_n = 1'b1;
+    if (opened_mode) begin
+      repeat (2) @(posedge clk);
+      report_open();
+    end
 
     // Reset in the middle of traffic, then go on
     if (do_reset) begin
@@ -2059,6 +2254,13 @@ module tb;
     if (scan_restart) begin
       $display("%0d table loads restarted the scan", table_loads);
       if (table_loads == 0) fail("no table load restarted the scan");
+    end
+    if (left_open_mode) begin
+      $display("%0d superblocks left open, %0d of them erased, %0d L2P walks", left_open_made,
+               left_open_done, left_open_walks);
+      if (left_open_done == 0) fail("no superblock left open was relocated and erased");
+      if (left_open_walks < left_open_done) fail("a superblock left open was erased unwalked");
+      if (small_open && zero_credits == 0) fail("no victim left open held more than it frees");
     end
 
     // Let the outstanding work drain, then check the end state

@@ -1146,9 +1146,11 @@ module tb;
   task automatic load_random_image(input string what);
     int marked;
     int unmarked;
+    int reopened;
     int open_sb;
     marked = 0;
     unmarked = 0;
+    reopened = 0;
     open_sb = 0;
     for (int word = 0; word < int'(SbWords); word++) begin
       logic [SbWordW-1:0] image;
@@ -1156,6 +1158,7 @@ module tb;
       for (int slot = 0; slot < SbPerWord; slot++) begin
         int sb;
         sb_entry_t entry;
+        bit image_tag;
         sb = word * SbPerWord + slot;
         entry.valid_count = ValidCountW'($urandom_range(5000));
         entry.erase_count = EraseCountW'($urandom_range(3));
@@ -1169,18 +1172,29 @@ module tb;
         entry.refresh = 1'($urandom);
         entry.fail_flag = 1'($urandom);
         entry.unprotected = 1'($urandom);
-        entry.left_open = 1'b0;
+
+        // A relocating superblock was left open by an earlier load when a bit of its count says
+        // so, which draws no random number either
+        entry.left_open = (entry.state == SB_RELOCATING) && entry.valid_count[1];
         image[slot*EntryBits+:EntryBits] = entry;
         image[SbPerWord*EntryBits+slot] = (sb == open_sb) || entry.valid_count[0];
+        image_tag = (entry.state == SB_OPEN) && image[SbPerWord*EntryBits+slot];
 
-        // A load restarts a relocation and marks an open superblock left open. The record of a
-        // tagged open superblock counts more unprotected stripes than its list holds.
-        if (entry.state == SB_RELOCATING) entry.state = SB_CLOSED;
-        if (entry.state == SB_OPEN) entry.left_open = 1'b1;
+        // A load restarts a relocation, from open for a superblock left open, and marks an open
+        // superblock left open and unprotected. The record of a superblock tagged open in the
+        // image counts more unprotected stripes than its list holds.
+        if (entry.state == SB_RELOCATING) begin
+          entry.state = entry.left_open ? SB_OPEN : SB_CLOSED;
+          if (entry.left_open && (sb < NumBlocks)) reopened++;
+        end
+        if (entry.state == SB_OPEN) begin
+          entry.left_open   = 1'b1;
+          entry.unprotected = 1'b1;
+        end
         if (sb < NumBlocks) begin
           ref_tab[sb]   = entry;
           vc_shadow[sb] = int'(entry.valid_count);
-          if (entry.left_open && image[SbPerWord*EntryBits+slot]) begin
+          if (image_tag) begin
             logic [SbRecordBytes*8-1:0] value;
             value = get_ref_rec(sb);
             value[UnprotCountW-1:0] = UnprotCountW'(UnprotListMax + 1);
@@ -1202,9 +1216,13 @@ module tb;
     check_scan(what, 1'b1);
     check_free(what);
     check_records(what);
-    $display("[%0d] %s: %0d tagged and %0d untagged superblocks left open, records checked",
-             cycle, what, marked, unmarked);
+    $display(
+        "[%0d] %s: %0d tagged and %0d untagged superblocks left open, %0d of them relocating, records checked",
+        cycle, what, marked, unmarked, reopened);
     if (marked == 0) fail($sformatf("%s: the image left no tagged superblock open", what));
+    if ((NumBlocks >= 64) && (reopened == 0)) begin
+      fail($sformatf("%s: the image held no relocating superblock left open", what));
+    end
   endtask
 
   function automatic l2p_entry_t random_entry(int sb);
@@ -1923,8 +1941,11 @@ module tb;
     drain("claims before the save");
     check_save("save with open superblocks");
 
-    // Loaded entries stay open and are marked left open
-    foreach (open_sb[index]) ref_tab[open_sb[index]].left_open = 1'b1;
+    // Loaded entries stay open and are marked left open and unprotected
+    foreach (open_sb[index]) begin
+      ref_tab[open_sb[index]].left_open   = 1'b1;
+      ref_tab[open_sb[index]].unprotected = 1'b1;
+    end
 
     // Reads of one mark and writes of another fail three times, then succeed
     u_dram.rd_err_poison = 1'b1;
@@ -1962,6 +1983,40 @@ module tb;
     u_dram.wr_fail_next.delete();
     u_dram.rd_err_addr.delete();
     u_dram.rd_err_id.delete();
+
+    // GC claims a superblock left open from open to relocating, and the image word keeps it
+    // left open and unprotected, without a tag
+    job = '0;
+    job.use1 = 1'b1;
+    job.claim1 = '{sb: BlockW'(open_sb[2]), from_state: SB_OPEN, to_state: SB_RELOCATING};
+    claim_jobs.push_back(job);
+    drain("claim of a superblock left open");
+    if (ref_tab[open_sb[2]].state != SB_RELOCATING) begin
+      fail($sformatf("claim of superblock %0d left open was refused", open_sb[2]));
+    end
+    while (dut.u_table.sync_busy) @(posedge clk);
+    begin
+      logic [SbWordW-1:0] image;
+      sb_entry_t entry;
+      int word;
+      int slot;
+      word = open_sb[2] / SbPerWord;
+      slot = open_sb[2] % SbPerWord;
+      image[127:0] = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32);
+      image[255:128] = u_dram.peek(cfg.table_base + AxiAddrW'(word) * 32 + 16);
+      entry = sb_entry_t'(image[slot*EntryBits+:EntryBits]);
+      if (entry.state != SB_RELOCATING || !entry.left_open || !entry.unprotected ||
+          image[SbPerWord*EntryBits+slot]) begin
+        fail($sformatf("image holds superblock %0d as %p with tag %0d after its claim",
+                       open_sb[2], entry, image[SbPerWord*EntryBits+slot]));
+      end
+    end
+
+    // A reset during its relocation loads it open again, left open and unprotected, and leaves
+    // its record unmarked, because no stream placed into it since the first load
+    set_record_count(open_sb[2], 0);
+    ref_tab[open_sb[2]].state = SB_OPEN;
+    load_with_marks("load of a superblock left open and relocating", 1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
