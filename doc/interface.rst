@@ -637,7 +637,10 @@ either order can be seen and both are correct. Every test named here runs in
        or once ``STATUS.IDLE`` is set and ``REBUILD_STATUS.BUSY`` is clear.
        The map cache keeps its lines across a table command, so without a
        reset the L2P table in DRAM must be the one that the cache was last
-       cleaned to.
+       cleaned to. Without a reset, write ``TABLE_LOAD`` only after the stop
+       sequence of `Start-up sequence`_, because the load takes every
+       superblock that the image holds open as left open by a reset, and GC
+       would relocate and erase one that a stream still places into.
      - Not tested, because it is forbidden
    * - ``TABLE_SAVE`` and the erase of a victim
      - A victim stays relocating in the table until its erase result is
@@ -719,9 +722,10 @@ either order can be seen and both are correct. Every test named here runs in
        for a trim). A relocation in flight leaves the data where it was or
        at its new page. No LBA reads an erased page or another LBA's data,
        because a read never returns wrong data. A superblock that a stream
-       opened after the save stays open for good and is marked as one open
-       at the save is, and one that GC erased after the save is free, also
-       where the L2P table in DRAM names its new pages. GC logs no error 15
+       opened after the save is loaded as one open at the save is: marked
+       unprotected, then relocated from the L2P table and erased by GC (see
+       `Reset`_). One that GC erased after the save is free, also where the
+       L2P table in DRAM names its new pages. GC logs no error 15
        for a superblock whose count the image holds from before the reset.
        No map-cache write-back
        (``MAP_CLEAN``, an eviction or GC's pass before an erase) puts an
@@ -882,10 +886,16 @@ block keeps no image current, so save again before you rely on a later
 ``TABLE_LOAD``. A table
 image can therefore hold superblocks that were relocating or open at the
 reset. ``TABLE_LOAD`` turns a relocating superblock back into a closed one,
-so that GC and a resumed rebuild take it again from the start. An open superblock stays open
-for good, because it has no summary row, and a resumed rebuild passes it.
-Its data is read from NAND as usual. A stripe that was open at the reset
-has no parity on NAND, and the image cannot say which stripe that is, so
+so that GC and a resumed rebuild take it again from the start. An open
+superblock has no stream after the reset and no summary row, so
+``TABLE_LOAD`` keeps it open and marks it as left open by the reset, with
+its ``unprotected`` flag set. GC then picks it as a flagged victim,
+whatever the free count, finds its LBAs in the L2P table in DRAM instead of
+a summary row (see `Garbage collection`_), relocates them and erases it, and
+a resumed rebuild passes it. Its valid count is counted from the L2P table
+as for every superblock (see below), and until the erase its data is read
+from NAND as usual. One that was relocating at the reset is loaded open and
+left open again. A stripe that was open at the reset has no parity on NAND, and the image cannot say which stripe that is, so
 ``TABLE_SAVE`` tags every superblock that is open in the image, except one
 that an earlier load left open, whatever the parity slots hold at the save.
 ``TABLE_LOAD`` marks every stripe of a tagged superblock unprotected in its
@@ -1096,10 +1106,12 @@ The block collects garbage on its own. Firmware sets ``GC_START``,
 ``GC_THRESHOLD``, ``WL_THRESHOLD``, ``WL_RATIO``, ``GC_HANDLE`` and
 ``GC_HANDLE_COUNT`` (16 to 128 handles) before enable.
 
-A victim is a closed superblock. The block looks at the superblock table in
-passes and picks at most one victim per pass, claimed only if it is still
-closed. Among closed superblocks the victim is the first in this order:
-flagged ones first (refresh after a read with a high error count, a failed
+A victim is a closed superblock, or an open one that ``TABLE_LOAD`` left
+open (see `Reset`_), which is flagged and counts as closed in all that
+follows. The block looks at the superblock table in passes and picks at
+most one victim per pass, claimed only if it is still closed, or still open
+for one left open. Among closed superblocks the victim is the first in this
+order: flagged ones first (refresh after a read with a high error count, a failed
 program, a stripe without parity), then the lowest valid count, then the
 lowest erase count, then the lowest index. A flagged superblock is picked
 whatever the free count. A program failure or a stripe left without parity
@@ -1222,11 +1234,15 @@ pass of the map cache, and then reads the L2P table in DRAM from
 ``L2P_BASE`` over ``[0, CAPACITY)``, four entries a beat in bursts of up to
 16 beats, and relocates every LBA whose entry names the victim. Every
 readable sector of the victim is therefore relocated and the victim is
-erased as usual. The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
-533 MHz for the 2,011,299,840 data units of the default build, and longer
-while the DRAM read latency is above 128 cycles. No other victim or rebuild
-job starts during it. A host write or trim that meets the walk wins as
-above.
+erased as usual. A superblock that ``TABLE_LOAD`` left open has no
+summary row, so GC reads none of its summary pages and finds all its LBAs
+in the same way. Because the L2P table in DRAM names only pages whose
+program reported ok, or failed pages that read as failed, GC reads no page
+of it that was not programmed. The walk takes at least ``CAPACITY / 4``
+cycles, 0.94 s at 533 MHz for the 2,011,299,840 data units of the default
+build, and longer while the DRAM read latency is above 128 cycles, once for
+each such victim. No other victim or rebuild job starts during it. A host
+write or trim that meets the walk wins as above.
 
 A victim is erased once its data is on NAND in stripes whose parity
 is programmed, its valid count is zero, every host read that had been
@@ -1295,7 +1311,12 @@ mid-rebuild and ``REBUILD_STATUS.BUSY`` stays high. The rebuild resumes when
 While the free count is at or below ``GC_THRESHOLD``, each host write unit
 spends one credit, and a write waits at the port while no credit is left.
 Each victim grants ``4 * data_pages - valid_count`` credits, the units it
-frees. The credit count starts at zero after reset and adds up every grant,
+frees. A superblock left open by ``TABLE_LOAD`` has no data page count in
+its record and frees a whole superblock, so it grants
+``4 * D * (PAGES - 1) - valid_count``, with ``D`` as for the gain limit, or
+with ``D`` of a superblock of every die until the first open after reset
+(491,040 units in the default build, 84 in the proof build), and none when
+its count is the larger. The credit count starts at zero after reset and adds up every grant,
 also while the free count is above ``GC_THRESHOLD``. Set ``GC_START`` above
 ``GC_THRESHOLD`` so collection runs before writes are throttled. With
 ``GC_THRESHOLD`` above ``GC_START``, host writes can wait for good for credits

@@ -554,8 +554,9 @@ Weaknesses
   superblock unprotected in its record, so a read that fails on NAND, or a
   read of the die after it fails, completes as uncorrectable
   (``top_pr_reset_open_stripe``, ``top_pr_reset_late_stripe``),
-  also in the stripes whose parity was programmed. Since the rebuild walk
-  passes the superblock, a die failure loses its sectors on that die. A
+  also in the stripes whose parity was programmed, until GC has relocated
+  the superblock. Since the rebuild walk passes the superblock, a die
+  failure before that relocation loses its sectors on that die. A
   superblock opened after the save is loaded open and marked in the same
   way, because its open rewrites its image word with the tag. One that
   closed after the save is loaded closed, because its close rewrites the
@@ -578,11 +579,13 @@ Weaknesses
   a mark's are. A read that returns an error still has its beat written
   back, with the data of the failed read and the retired bit set, and a
   write whose response is an error leaves the bit unset. Both log error 4.
-- After a reset without quiesce, a superblock that was open stays open for
-  good, because it has no summary row to close or relocate it from, and its
-  space is lost until the table is initialized again. ``top_rb_reset_abrupt``
-  leaves one superblock open this way, which holds no data of the failed
-  die.
+- After a reset without quiesce, GC finds the LBAs of each superblock that
+  the load left open by walking the whole L2P table, because it has no
+  summary row. In the default build filled to capacity each walk takes at
+  least 0.94 s at 533 MHz, during which no other victim or rebuild job
+  starts, and the load flags every such superblock, so the walks follow one
+  another right after enable. The unit benches (``gc_left_open``,
+  ``gc_left_open_default``) walk tables of at most 65,536 entries.
 - The map cache's clean command writes back the lines that are dirty when
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing

@@ -20,7 +20,7 @@ Module                       Job
 ``mdn_gc_walk``              Walk over data positions, one die a cycle (two
                              instances, summary row and data rows)
 ``mdn_gc_l2p_walk``          Walk over the L2P table in DRAM for a job whose
-                             summary beats are lost
+                             summary beats are lost or that has no summary row
 ``mdn_gc_reloc``             Relocation engine: page contexts, lookups, source
                              reads, hand-over, commit order and jobs
 ``mdn_gc_pool``              GC handle pool and forward counts
@@ -82,14 +82,22 @@ of six entries per cycle, so a pass over the default build's 4,096
 superblocks takes 683 cycles. The scan module reads each entry once, as it
 passes, and keeps over the pass:
 
-* the normal victim, the closed superblock that is lowest in the order
-  (flagged first, then lowest valid count, then lowest erase count, then
-  lowest index), where flagged means ``refresh``, ``fail_flag`` or
-  ``unprotected`` is set;
-* the wear-leveling victim, the closed superblock with the lowest erase count
+* the normal victim, the candidate that is lowest in the order (flagged
+  first, then lowest valid count, then lowest erase count, then lowest
+  index), where flagged means ``refresh``, ``fail_flag`` or ``unprotected``
+  is set;
+* the wear-leveling victim, the candidate with the lowest erase count
   (lowest index on ties);
 * the highest and the lowest erase count over every superblock that is not
   retired.
+
+A candidate is a closed superblock, or an open one with ``left_open`` set.
+A table load sets ``left_open`` on every superblock that it finds open,
+because no stream places into it after the reset, and also sets its
+``unprotected`` flag (see the metadata unit guide), so such a superblock is
+picked as a flagged victim. Each candidate of the pass result carries its
+``left_open`` bit, which decides its claim and its relocation. In the rest
+of this guide a closed superblock includes such a candidate.
 
 A six-input minimum tree of three stages reduces each word, and a fourth
 stage folds the word's result into the pass result. Each stage holds one
@@ -188,8 +196,8 @@ Register             Meaning
 ==================== ============================================================
 
 The pick is claimed from closed to relocating on the second claim port of
-the metadata unit. A refused claim is dropped and the next pass decides
-again. It is not a victim, so it leaves the count of normal victims alone.
+the metadata unit, or from open to relocating for a superblock left open. A
+refused claim is dropped and the next pass decides again. It is not a victim, so it leaves the count of normal victims alone.
 A granted victim becomes a job for the relocation engine.
 
 Victims and rebuild jobs
@@ -257,8 +265,13 @@ spends one credit in the allocator. A victim grants
 ``4 * data_pages - valid_count`` credits, where ``data_pages`` is the data
 page count of its superblock record and ``valid_count`` the count seen by
 the pass that picked it. The grant is sent when the engine has read the
-record. A wear-leveling victim is never picked while the allocator waits
-for credits, so every victim picked then grants the space it frees. Because
+record. The record of a superblock left open holds no data page count,
+because no close wrote it, and its erase frees a whole superblock, so it
+grants ``capacity_o - valid_count`` of ``mdn_gc_space``, or the data units
+of a superblock of every die while no size is known (491,040 in the default
+build, 84 in the proof build), and nothing where the count is the larger.
+A wear-leveling victim is never picked while the allocator waits for
+credits, so every victim picked then grants the space it frees. Because
 ``GC_START`` is at or above ``GC_THRESHOLD`` in any useful setting, GC runs
 before host writes start to spend credits, and a drive held at its
 threshold keeps writing at the rate at which victims free space.
@@ -276,7 +289,8 @@ Relocation engine
 A job is a superblock, a first and last row and an optional die filter.
 A victim's job covers rows 0 to the row before the summary row with no
 filter. The engine works through the job in these steps, each of which
-keeps many requests in flight:
+keeps many requests in flight (a superblock left open skips steps 2 and 3,
+see L2P walk):
 
 #. Read the superblock record from DRAM (eight beats at
    ``RECORD_BASE + sb * 128``) for the member mask, the retired mask, the
@@ -334,8 +348,13 @@ Failures), so the summary page is read back through reconstruction of its
 stripe. When that stripe has lost its parity too, a sector of the summary
 page can be neither read nor rebuilt, and its 256 beats name no LBA. The
 fetch notes every such beat in the job's range. At the end of the job's
-stream it then finds the LBAs of the whole job in the L2P table instead, in
-three steps:
+stream it then finds the LBAs of the whole job in the L2P table instead.
+
+A victim left open (``left_open`` in its job) has no summary row at all,
+and its record can still name one from an earlier use or from a close
+whose claim the reset cut off. The fetch therefore reads no summary page
+of it and goes to the walk as soon as the record is read and the job has
+its slot in the engine. The walk has three steps:
 
 #. Wait until the engine is drained: no page in a context and every unit
    handed over committed. A lookup of the walk then never meets a
@@ -355,8 +374,13 @@ The lookup of each hit goes through the map cache, so a host write or trim
 that overwrote the LBA after the clean pass wins, and the conditional update
 covers the race after the lookup. A rebuild job walks in the same way, with
 its die filter. The walk keeps no state over a reset. A table load turns a
-relocating superblock back into a closed one, and its next relocation walks
-again.
+relocating superblock back into a closed one, or into an open one left open,
+and its next relocation walks again.
+
+An entry in DRAM names only a page whose program reported ok, or a failed
+data page (see the interface guide, Garbage collection), so the walk of a
+superblock left open reads none of its unprogrammed pages. A failed page
+reads as failed, and its sectors are rebuilt or handed over lost.
 
 The read data is never held back, because the DRAM read channel is shared
 with the map cache that the lookups of earlier hits wait for. A beat with
@@ -369,8 +393,8 @@ At four entries a cycle a walk takes at least ``CAPACITY / 4`` cycles, and
 longer while the DRAM read latency is above 128 cycles, the beats that eight
 bursts hold. The default build filled to its 2,011,299,840 data units (4,096
 superblocks of 491,040) takes at least 502,824,960 cycles, 0.94 s at
-533 MHz. The fetch takes no other job meanwhile, so victims and rebuild jobs
-behind it wait.
+533 MHz, and it takes that long for each superblock left open. The fetch
+takes no other job meanwhile, so victims and rebuild jobs behind it wait.
 
 A job ends when every unit it handed over has committed (see below). The
 engine then reports the job on ``job_done_o`` to the rebuild unit, or
@@ -691,8 +715,9 @@ run, so a claim is expected only after a pass that ended while
 raises at random, and the run must still reach its victim count. The tests
 in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
 ``gc_default``, ``gc_wide``, ``gc_measure``, ``gc_early_return``,
-``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst`` and
-``gc_quiesce``.
+``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``,
+``gc_quiesce``, ``gc_left_open``, ``gc_left_open_default`` and
+``gc_left_open_small``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -726,7 +751,8 @@ granted victim has no erase result yet and while an error waits on the log
 port, and the unit must be idle after the last victim, which needs every GC
 handle back in the pool. Summary reconstructions always succeed in the
 testbench, so only the top-level tests ``top_summary_lost_parity`` and
-``top_cv_gc_not_empty`` run the L2P walk. ``gc_lost`` reads 40 % of the source pages with
+``top_cv_gc_not_empty`` run the L2P walk for lost summary beats. ``gc_lost``
+reads 40 % of the source pages with
 uncorrectable sectors, of which 70 % fail reconstruction, so that the
 handles of lost units often return while the pool takes other handles.
 
@@ -745,3 +771,24 @@ three of each other, and loads alternate between low and high counts, so a
 pass that kept a minimum from before the restart shows a spread that the
 pass itself does not have and picks a wear-leveling victim that the
 testbench does not expect.
+
+With ``+left_open`` (``gc_left_open``, ``gc_left_open_default``,
+``gc_left_open_small``) 40 % of the superblocks that the testbench fills
+(``+left_open_pct``) are made as a table load leaves a superblock that was
+open at a reset: open with ``left_open`` and ``unprotected`` set, and a
+record as written at open, or in 30 % of them a record whose close was
+written but whose claim was not. Now and then none of its LBAs is still
+mapped to it. The DRAM slave then also answers L2P reads from the
+testbench's L2P table, with error responses, and checks that every burst
+stays in its 256-byte block and inside ``CAPACITY``, and that the walk runs
+only while such a superblock is relocating. The testbench picks these
+superblocks as candidates in its plain search, expects their claims from
+open, fails any summary read of them, and checks that each is walked,
+relocated and erased with no LBA still mapped to it. It expects the credits
+of such a victim from its own size model: the data units of the reported
+open less the valid count, or of a superblock of every die when no open has
+been reported, and zero when that is negative. With ``+opened`` the
+testbench reports one open before the scan starts, of every die but one, or
+with ``+small_open`` of two dies only, so that a victim can hold more valid
+units than the superblock, and it then checks the gain limit of the normal
+victims too.

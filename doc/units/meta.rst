@@ -174,12 +174,15 @@ never trusted after a reset.
 An image saved without quiesce can hold entries of work that a reset then
 lost. A load settles them as it writes each word:
 
-* A relocating entry becomes closed. Its victim or rebuild job is gone, so GC
-  and the rebuild walk take the superblock again from the start.
-* An open entry stays open and gets ``left_open`` set. No stream places into
-  it after the reset, and it has no summary row, so it can be neither closed
-  nor relocated. The rebuild walk passes it (see the rebuild unit guide), and
-  it stays out of use until firmware initializes the table again.
+* A relocating entry becomes closed, or open if ``left_open`` is set. Its
+  victim or rebuild job is gone, so GC and the rebuild walk take the
+  superblock again from the start.
+* An open entry stays open and gets ``left_open`` and ``unprotected`` set.
+  No stream places into it after the reset and it has no summary row, so it
+  is never closed. GC takes it as a flagged victim, claims it from open to
+  relocating and finds its LBAs in the L2P table (see the GC unit guide,
+  L2P walk), and the erase makes it free. The rebuild walk passes it (see
+  the rebuild unit guide).
 * Every valid count is set to zero and counted again (see Valid counts of a
   load).
 
@@ -440,6 +443,9 @@ traffic and error responses on every path. After each phase of random
 traffic it also compares every entry of the image in DRAM, all fields but
 the valid count, and its tag with the model's table. Claims are checked in
 the cycle they are applied, because an open's answer waits for its word.
+The random image also holds relocating entries with ``left_open`` set,
+which must load open, left open and unprotected, with their records
+unmarked.
 Another fails the read of a query one to four times and checks that
 the answer carries the staged beat until the fourth failure, and zeros with
 ``error = 1`` after it. One directed case stalls the DRAM, so that the last beat of a page waits
@@ -454,7 +460,11 @@ the mark reads of one superblock fail three times with wrong data and the
 mark writes of another fail three times, and checks that every record is
 marked and that the table is ready. Loads in which the read or the write of
 one mark fails four times must leave the record as it was and the table not
-ready, and a load without errors then marks it.
+ready, and a load without errors then marks it. One of the three is then
+claimed from open to relocating on the second port, as GC claims a
+superblock left open, and its image word must hold it relocating, left open
+and unprotected without a tag. A load of that image must make it open again
+and leave its record unmarked.
 
 Three more directed cases follow the save tests. In one, the write-through of
 an open fails six times, and the testbench checks that the claim is answered
