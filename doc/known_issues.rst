@@ -356,7 +356,7 @@ Weaknesses
 - Seven RTL files hold more than 600 lines of logic (lines that are neither
   blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,242, the
   top level's instances and wiring), ``mdn_sched_core.sv`` (797),
-  ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (707), ``mdn_meta_dram.sv``
+  ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (726), ``mdn_meta_dram.sv``
   (705), ``mdn_mapc.sv`` (702) and ``mdn_meta_table.sv`` (645).
 - ``bash .ci/run`` on a clean clone of the RTL in this tree took about 21
   minutes on the eight-core machine with little other load, and 107.6
