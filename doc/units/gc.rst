@@ -789,6 +789,7 @@ of such a victim from its own size model: the data units of the reported
 open less the valid count, or of a superblock of every die when no open has
 been reported, and zero when that is negative. With ``+opened`` the
 testbench reports one open before the scan starts, of every die but one, or
-with ``+small_open`` of two dies only, so that a victim can hold more valid
-units than the superblock, and it then checks the gain limit of the normal
-victims too.
+with ``+small_open`` of two dies only, and it then checks the gain limit of
+the normal victims too. With ``+small_open`` the testbench fills every data
+row with valid units, so that a victim holds more valid units than the
+reported superblock, and at least one victim must grant no credit.

@@ -388,17 +388,20 @@ module tb;
     // Fill every data row with valid units while commits are held back, because then only the
     // victims already in the engine can hand over units, and they must hold more than the pool
     if (hold_commit && PagesPerBlock <= 8) rows = PagesPerBlock - 1;
+
+    // With +small_open every victim is full, so it holds more than the reported open frees
+    if (small_open) rows = PagesPerBlock - 1;
     rec_pages[sb] = (rows - 1) * pos_count[sb] + 1 + ($urandom % pos_count[sb]);
     if (measure) rec_pages[sb] = rows * pos_count[sb];
     rec_sum_row[sb] = (rec_pages[sb] + pos_count[sb] - 1) / pos_count[sb];
     valid = 0;
     for (int seq = 0; seq < rec_pages[sb]; seq++) begin
       for (int sector = 0; sector < SectorsPerPage; sector++) begin
-        if (chance((measure || hold_commit) ? 100 : 85)) begin
+        if (chance((measure || hold_commit || small_open) ? 100 : 85)) begin
           int unsigned lba;
           lba = next_lba++;
           p2l[p2l_key(sb, seq, sector)] = lba;
-          if (chance((measure || hold_commit) ? 100 : 70)) begin
+          if (chance((measure || hold_commit || small_open) ? 100 : 70)) begin
             l2p[lba] = source_of(sb, seq, sector);
             valid++;
           end else if (chance(50)) begin
@@ -2256,8 +2259,8 @@ module tb;
       if (table_loads == 0) fail("no table load restarted the scan");
     end
     if (left_open_mode) begin
-      $display("%0d superblocks left open, %0d of them erased, %0d L2P walks", left_open_made,
-               left_open_done, left_open_walks);
+      $display("%0d superblocks left open, %0d of them erased, %0d L2P walks, %0d grants of no credit",
+               left_open_made, left_open_done, left_open_walks, zero_credits);
       if (left_open_done == 0) fail("no superblock left open was relocated and erased");
       if (left_open_walks < left_open_done) fail("a superblock left open was erased unwalked");
       if (small_open && zero_credits == 0) fail("no victim left open held more than it frees");
