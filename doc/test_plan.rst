@@ -212,6 +212,24 @@ Tests                          What they cover
 ``top_reset_after_reopen``     As ``top_reset_after_erase``, with a stream
                                programming the erased superblock again
                                before the second clean
+``top_reset_open_reclaim``     With ``GC_START`` and ``GC_THRESHOLD`` at 4
+                               and NAND programs of 2,000 to 6,000 cycles,
+                               LBAs 0 to 79 are written, and random writes,
+                               trims and reads run with up to 16 commands in
+                               flight, with a clean and a save under them.
+                               The reset without quiesce waits for a point
+                               where the host stream holds a superblock
+                               opened after the save beside another open
+                               one, preferring a point where the closed and
+                               relocating superblocks of the image would
+                               grant fewer credits after the load than one
+                               superblock holds. After the load every LBA is
+                               read against the reference model, and writes
+                               of LBAs 0 to 79, a flush, and overwrites of
+                               more units than all the superblocks hold must
+                               complete with status ok. When commands wait
+                               and none is taken or completes for 150,000
+                               cycles, the test fails as a hang
 ``top_read_after_write_held``  LBAs 0 to 3 are overwritten with a program
                                that runs 150,000 cycles, and misses into
                                their set evict the line into a write-back

@@ -665,6 +665,11 @@ module tb;
 
   `MDN_TB_TEST(read_after_write_held)
 
+  // Space of superblocks left open by a reset without quiesce
+  `include "tb_tests_open_reclaim.svh"
+
+  `MDN_TB_TEST(reset_open_reclaim)
+
 `undef MDN_TB_TEST
 
 endmodule
