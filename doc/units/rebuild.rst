@@ -189,12 +189,13 @@ Limitations
 -----------
 
 A superblock that a reset without quiesce left open (``left_open`` in its
-table entry) is passed without a job, because no stream will close it and it
-has no summary row to relocate from. If it holds the die, its sectors there
-stay mapped to the failed die, and the rebuild still ends. A read of them
-is rebuilt from its stripe, or answered uncorrectable when the table save
-tagged the superblock, because the load then marks every stripe of it
-unprotected (see the metadata unit guide).
+table entry) is passed without a job, because it has no summary row to
+relocate from. GC relocates it from the L2P table instead (GC unit guide).
+Until then its sectors on the failed die stay mapped there, and a read of
+them completes uncorrectable, because the load marks every stripe of such a
+superblock unprotected (see the metadata unit guide). When GC relocates it,
+those sectors cannot be read or rebuilt, so they become lost and error 10 is
+logged, and the rebuild still ends.
 
 Verification
 ------------
