@@ -63,6 +63,16 @@ module mdn_fv_sched_env
   logic       [SectorsPerPage-1:0] hold_push_mask;
   logic                            hold_push_failed_next;
   logic                            hold_push_failed;
+  logic                            hold_push_cpl_next;
+  logic                            hold_push_cpl;
+  logic                            hold_push_refresh_next;
+  logic                            hold_push_refresh;
+  logic                            hold_push_recon_next;
+  logic                            hold_push_recon;
+  logic                            rep_room_prog_next;
+  logic                            rep_room_prog;
+  logic                            rep_room_erase_next;
+  logic                            rep_room_erase;
   logic                            die_declare_valid_next;
   logic                            die_declare_valid;
   logic       [          DieW-1:0] die_declare_next;
@@ -97,6 +107,11 @@ module mdn_fv_sched_env
     hold_push <= hold_push_next;
     hold_push_mask <= hold_push_mask_next;
     hold_push_failed <= hold_push_failed_next;
+    hold_push_cpl <= hold_push_cpl_next;
+    hold_push_refresh <= hold_push_refresh_next;
+    hold_push_recon <= hold_push_recon_next;
+    rep_room_prog <= rep_room_prog_next;
+    rep_room_erase <= rep_room_erase_next;
     die_declare_valid <= die_declare_valid_next;
     die_declare <= die_declare_next;
     die_clear_valid <= die_clear_valid_next;
@@ -122,6 +137,9 @@ module mdn_fv_sched_env
   handles_t                     c_rd_handle;
   prog_desc_t                   c_pg_desc;
   logic                         hold_valid;
+  logic                         hold_host_cpl;
+  logic                         hold_addr_cpl;
+  logic       [ ProgPoolIdxW:0] pg_np_count;
   logic       [    NumDies-1:0] die_failed_mask;
   logic       [    NumDies-1:0] die_excl_mask;
   logic       [            7:0] die_fail_count;
@@ -161,6 +179,8 @@ module mdn_fv_sched_env
       .c_use_o            (c_use),
       .c_chan_o           (c_chan),
       .space_i            (space),
+      .rep_room_prog_i    (rep_room_prog),
+      .rep_room_erase_i   (rep_room_erase),
       .chan_space_i       (chan_space),
       .c_valid_o          (c_valid),
       .c_info_o           (c_info),
@@ -171,7 +191,12 @@ module mdn_fv_sched_env
       .hold_push_i        (hold_push),
       .hold_push_mask_i   (hold_push_mask),
       .hold_push_failed_i (hold_push_failed),
+      .hold_push_cpl_i    (hold_push_cpl),
+      .hold_push_refresh_i(hold_push_refresh),
+      .hold_push_recon_i  (hold_push_recon),
       .hold_valid_o       (hold_valid),
+      .hold_host_cpl_o    (hold_host_cpl),
+      .hold_addr_cpl_o    (hold_addr_cpl),
       .die_declare_valid_i(die_declare_valid),
       .die_declare_i      (die_declare),
       .die_clear_valid_i  (die_clear_valid),
@@ -181,14 +206,13 @@ module mdn_fv_sched_env
       .die_sel_i          (die_sel),
       .die_fail_count_o   (die_fail_count),
       .idle_o             (idle),
+      .pg_np_count_o      (pg_np_count),
       .pend_port_free_o   (),
       .pend_rd_i          (1'b0),
       .pend_rd_die_i      ('0),
       .pend_cmp_die_i     ('0),
-      .pend_cmp_addr_i    ('0),
       .pend_rec_o         (),
-      .pend_rec_valid_o   (),
-      .pend_rw_hit_o      ()
+      .pend_rec_valid_o   ()
   );
 
   // Dispatch in the state stage, with the queue it takes

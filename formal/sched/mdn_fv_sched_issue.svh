@@ -50,6 +50,18 @@
     input logic       [  ReadPoolIdxW-1:0]                    hold_rd_i,
     input logic       [SectorsPerPage-1:0]                    hold_mask_i,
     input logic                                               hold_failed_i,
+    input logic                                               hold_host_valid_i,
+    input logic       [  ReadPoolIdxW-1:0]                    hold_host_rd_i,
+    input logic                                               hold_host_refresh_i,
+    input logic                                               hold_addr_valid_i,
+    input logic       [  ReadPoolIdxW-1:0]                    hold_addr_rd_i,
+    input logic                                               hold_addr_refresh_i,
+    input logic       [SectorsPerPage-1:0]                    hold_addr_mask_i,
+    input logic                                               hold_addr_recon_i,
+    input logic                                               rep_prog_valid_i,
+    input logic       [  ProgPoolIdxW-1:0]                    rep_prog_idx_i,
+    input logic                                               rep_erase_valid_i,
+    input logic       [  ProgPoolIdxW-1:0]                    rep_erase_idx_i,
 
     // Selection changes, which only the extended harness allows
     input logic               sample_valid_i,
@@ -101,6 +113,10 @@
   logic take_dispatch;
   logic park_pop;
   logic hold_pop;
+  logic hold_host_pop;
+  logic hold_addr_pop;
+  logic rep_prog_pop;
+  logic rep_erase_pop;
   logic hrd_pop;
   logic ard_pop;
   logic rrd_pop;
@@ -165,6 +181,18 @@
       .hold_rd_i         (hold_rd_i),
       .hold_mask_i       (hold_mask_i),
       .hold_failed_i     (hold_failed_i),
+      .hold_host_valid_i (hold_host_valid_i),
+      .hold_host_rd_i    (hold_host_rd_i),
+      .hold_host_refresh_i(hold_host_refresh_i),
+      .hold_addr_valid_i (hold_addr_valid_i),
+      .hold_addr_rd_i    (hold_addr_rd_i),
+      .hold_addr_refresh_i(hold_addr_refresh_i),
+      .hold_addr_mask_i  (hold_addr_mask_i),
+      .hold_addr_recon_i (hold_addr_recon_i),
+      .rep_prog_valid_i  (rep_prog_valid_i),
+      .rep_prog_idx_i    (rep_prog_idx_i),
+      .rep_erase_valid_i (rep_erase_valid_i),
+      .rep_erase_idx_i   (rep_erase_idx_i),
       .space_i           (space_i),
       .chan_space_i      (chan_space_i),
       .sample_valid_i    (sample_valid_i),
@@ -174,7 +202,11 @@
       .take_cpl_o        (take_cpl),
       .take_dispatch_o   (take_dispatch),
       .park_pop_o        (park_pop),
-      .hold_pop_o        (hold_pop)
+      .hold_pop_o        (hold_pop),
+      .hold_host_pop_o   (hold_host_pop),
+      .hold_addr_pop_o   (hold_addr_pop),
+      .rep_prog_pop_o    (rep_prog_pop),
+      .rep_erase_pop_o   (rep_erase_pop)
   );
 
   // Queue work on any die. A die keeps work until a dispatch, which may leave more behind it.

@@ -20,6 +20,10 @@ module mdn_fv_sched_pools
     input logic pg_alloc_erase_i,
     input logic park_pop_i,
     input logic hold_pop_i,
+    input logic hold_host_pop_i,
+    input logic hold_addr_pop_i,
+    input logic rep_prog_pop_i,
+    input logic rep_erase_pop_i,
 
     // Releases and side queue changes of the state and output stages
     input logic                            rd_free_i,
@@ -64,7 +68,14 @@ module mdn_fv_sched_pools
     input logic                            hold_push_i,
     input logic       [  ReadPoolIdxW-1:0] hold_push_rd_i,
     input logic       [SectorsPerPage-1:0] hold_push_mask_i,
-    input logic                            hold_push_failed_i
+    input logic                            hold_push_failed_i,
+    input logic                            hold_push_cpl_i,
+    input logic                            hold_push_refresh_i,
+    input logic                            hold_push_recon_i,
+    input logic                            rep_set_i,
+    input logic       [  ProgPoolIdxW-1:0] rep_set_idx_i,
+    input logic                            rep_set_fail_i,
+    input logic                            rep_set_drain_i
 );
 
   // Reset in the first cycle only
@@ -111,7 +122,26 @@ module mdn_fv_sched_pools
   logic [  ReadPoolIdxW-1:0] hold_rd;
   logic [SectorsPerPage-1:0] hold_mask;
   logic                      hold_failed;
-  logic                      hold_any;
+  logic                      hold_host_valid;
+  logic [  ReadPoolIdxW-1:0] hold_host_rd;
+  logic                      hold_host_refresh;
+  logic                      hold_addr_valid;
+  logic [  ReadPoolIdxW-1:0] hold_addr_rd;
+  logic                      hold_addr_refresh;
+  logic [SectorsPerPage-1:0] hold_addr_mask;
+  logic                      hold_addr_recon;
+  logic                      hold_recon_any;
+  logic                      hold_host_cpl_any;
+  logic                      hold_addr_cpl_any;
+  logic                      rep_prog_valid;
+  logic [  ProgPoolIdxW-1:0] rep_prog_idx;
+  logic                      rep_erase_valid;
+  logic [  ProgPoolIdxW-1:0] rep_erase_idx;
+  logic                      rep_prog_any;
+  logic                      rep_erase_any;
+  logic [ ProgPoolDepth-1:0] rep_owed;
+  logic [ ProgPoolDepth-1:0] rep_fail;
+  logic [ ProgPoolDepth-1:0] rep_drain;
 
   mdn_sched_pools u_pools (
       .clk_i             (clk_i),
@@ -155,6 +185,21 @@ module mdn_fv_sched_pools
       .pg_data_o         (pg_data),
       .pg_live_o         (pg_live),
       .pg_await_o        (pg_await),
+      .rep_set_i         (rep_set_i),
+      .rep_set_idx_i     (rep_set_idx_i),
+      .rep_set_fail_i    (rep_set_fail_i),
+      .rep_set_drain_i   (rep_set_drain_i),
+      .rep_prog_pop_i    (rep_prog_pop_i),
+      .rep_erase_pop_i   (rep_erase_pop_i),
+      .rep_prog_valid_o  (rep_prog_valid),
+      .rep_prog_idx_o    (rep_prog_idx),
+      .rep_erase_valid_o (rep_erase_valid),
+      .rep_erase_idx_o   (rep_erase_idx),
+      .rep_prog_any_o    (rep_prog_any),
+      .rep_erase_any_o   (rep_erase_any),
+      .rep_owed_o        (rep_owed),
+      .rep_fail_o        (rep_fail),
+      .rep_drain_o       (rep_drain),
       .link_rd_en_i      (link_rd_en_i),
       .link_rd_idx_i     (link_rd_idx_i),
       .link_rd_data_o    (link_rdata),
@@ -180,8 +225,6 @@ module mdn_fv_sched_pools
       .rw_clear_hit_o    (rw_clear_hit),
       .rw_clear_idx_o    (rw_clear_idx),
       .rw_ref_other_o    (rw_ref_other),
-      .rw_look_addr_i    ('0),
-      .rw_look_hit_o     (),
       .park_push_i       (park_push_i),
       .park_push_rd_i    (park_push_rd_i),
       .park_push_die_i   (park_push_die_i),
@@ -197,12 +240,27 @@ module mdn_fv_sched_pools
       .hold_push_rd_i    (hold_push_rd_i),
       .hold_push_mask_i  (hold_push_mask_i),
       .hold_push_failed_i(hold_push_failed_i),
+      .hold_push_cpl_i   (hold_push_cpl_i),
+      .hold_push_refresh_i(hold_push_refresh_i),
+      .hold_push_recon_i (hold_push_recon_i),
       .hold_pop_i        (hold_pop_i),
       .hold_valid_o      (hold_valid),
       .hold_rd_o         (hold_rd),
       .hold_mask_o       (hold_mask),
       .hold_failed_o     (hold_failed),
-      .hold_any_o        (hold_any)
+      .hold_host_pop_i   (hold_host_pop_i),
+      .hold_host_valid_o (hold_host_valid),
+      .hold_host_rd_o    (hold_host_rd),
+      .hold_host_refresh_o(hold_host_refresh),
+      .hold_addr_pop_i   (hold_addr_pop_i),
+      .hold_addr_valid_o (hold_addr_valid),
+      .hold_addr_rd_o    (hold_addr_rd),
+      .hold_addr_refresh_o(hold_addr_refresh),
+      .hold_addr_mask_o  (hold_addr_mask),
+      .hold_addr_recon_o (hold_addr_recon),
+      .hold_recon_any_o  (hold_recon_any),
+      .hold_host_cpl_any_o(hold_host_cpl_any),
+      .hold_addr_cpl_any_o(hold_addr_cpl_any)
   );
 
   // ---------------------------------------------------------------------------
@@ -246,6 +304,19 @@ module mdn_fv_sched_pools
     if (hold_pop_i) begin
       assume (hold_valid);
     end
+    if (hold_host_pop_i) begin
+      assume (hold_host_valid);
+    end
+    if (hold_addr_pop_i) begin
+      assume (hold_addr_valid);
+    end
+    assume (32'(hold_pop_i) + 32'(hold_host_pop_i) + 32'(hold_addr_pop_i) <= 1);
+    if (rep_prog_pop_i) begin
+      assume (rep_prog_valid && !rep_erase_pop_i);
+    end
+    if (rep_erase_pop_i) begin
+      assume (rep_erase_valid);
+    end
     if (park_pop_i) begin
       assume (park_pick_valid);
     end
@@ -266,8 +337,13 @@ module mdn_fv_sched_pools
               && !held[hold_push_rd_i]);
       assume (!(rd_free_i && rd_free_idx_i == hold_push_rd_i));
     end
+    if (rep_set_i) begin
+      assume (32'(rep_set_idx_i) < ProgPoolDepth && pg_used[rep_set_idx_i] && !rep_owed[rep_set_idx_i]
+              && !(pg_free_i && pg_free_idx_i == rep_set_idx_i));
+    end
     if (pg_free_i) begin
-      assume (32'(pg_free_idx_i) < ProgPoolDepth && pg_used[pg_free_idx_i]);
+      assume (32'(pg_free_idx_i) < ProgPoolDepth && pg_used[pg_free_idx_i]
+              && !rep_owed[pg_free_idx_i]);
       assume (!(u_pools.pg_free_q && pg_free_idx_i == u_pools.pg_free_idx_q));
     end
     if (rw_push_i) begin
@@ -451,6 +527,9 @@ module mdn_fv_sched_pools
   assign unused_outputs = ^{rd_count, pg_data, pg_live,
                             pg_await, link_rdata, pg_next, rw_hit, rw_pool, rw_ref, rw_clear_hit,
                             rw_clear_idx, rw_ref_other, park_pick_rd, park_pick_die, hold_rd,
-                            hold_mask, hold_failed, hold_any};
+                            hold_mask, hold_failed, hold_host_rd, hold_host_refresh, hold_addr_rd,
+                            hold_addr_refresh, hold_addr_mask, hold_addr_recon, hold_recon_any,
+                            hold_host_cpl_any, hold_addr_cpl_any, rep_prog_idx, rep_erase_idx,
+                            rep_prog_any, rep_erase_any, rep_fail, rep_drain};
 
 endmodule

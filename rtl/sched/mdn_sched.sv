@@ -143,8 +143,16 @@ module mdn_sched
   logic       [       NumDies-1:0] par_waiting;
   logic                            par_hrd_unused;
   logic                            par_ard_unused;
-  logic                            par_lookup_unused;
+  logic                            par_lookup_hit;
+  logic                            prog_lookup_hit;
   logic                            pend_intake_hit;
+  logic       [$clog2(ProgIntakeDepth+1)-1:0] prog_alloc_count;
+  logic       [ $clog2(ParIntakeDepth+1)-1:0] par_alloc_unused;
+  logic       [    ProgPoolIdxW:0] pg_np_count;
+  logic       [  ProgPoolIdxW+1:0] pool_committed;
+  logic                            push_ok_q;
+  logic                            erase_ok_q;
+  logic                            pool_room_q;
   logic       [               1:0] erase_count;
   logic       [               1:0] clear_count;
 
@@ -160,6 +168,8 @@ module mdn_sched
   out_use_t                        c_use;
   logic       [      ChanIdxW-1:0] c_chan;
   out_use_t                        space;
+  logic                            rep_room_prog;
+  logic                            rep_room_erase;
   logic       [   NumChannels-1:0] chan_space;
   logic                            c_valid;
   out_info_t                       c_info;
@@ -171,7 +181,12 @@ module mdn_sched
   logic                            hold_push;
   logic       [SectorsPerPage-1:0] hold_push_mask;
   logic                            hold_push_failed;
+  logic                            hold_push_cpl;
+  logic                            hold_push_refresh;
+  logic                            hold_push_recon;
   logic                            hold_valid;
+  logic                            hold_host_cpl;
+  logic                            hold_addr_cpl;
   logic                            out_idle;
   logic                            pend_port_free;
   logic                            pend_rd;
@@ -180,7 +195,6 @@ module mdn_sched
   page_addr_t                      pend_cmp_addr;
   rec_addr_t                       pend_rec;
   logic       [ RecordsPerDie-1:0] pend_rec_valid;
-  logic                            pend_rw_hit;
 
   // ---------------------------------------------------------------------------
   // Input queues
@@ -242,6 +256,7 @@ module mdn_sched
       .push_valid_i(prog_valid_i),
       .push_ready_o(prog_ready_o),
       .push_i      (prog_i),
+      .push_en_i   (push_ok_q),
       .rec_full_i  (rec_full),
       .pop_valid_o (prog_valid),
       .pop_o       (prog),
@@ -251,10 +266,11 @@ module mdn_sched
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (ard_waits),
       .lookup_addr_i(pend_cmp_addr),
-      .lookup_hit_o(pend_intake_hit),
+      .lookup_hit_o(prog_lookup_hit),
       .die_wait_o  (prog_waiting),
       .spare_o     (prog_spare),
-      .empty_o     (prog_empty)
+      .empty_o     (prog_empty),
+      .alloc_count_o(prog_alloc_count)
   );
 
   // Show every die as free for programs while the intake has two free entries, and then only
@@ -265,7 +281,29 @@ module mdn_sched
     if (!rst_ni) begin
       prog_room_q <= '0;
     end else begin
-      prog_room_q <= prog_spare ? '1 : (~rec_full & ~prog_waiting & ~par_waiting);
+      prog_room_q <= !pool_room_q ? '0
+          : prog_spare ? '1 : (~rec_full & ~prog_waiting & ~par_waiting);
+    end
+  end
+
+  // Commit a program pool entry to every program in the intake, so that an intake program,
+  // whose page the map cache may already name, never waits for a report to free an entry.
+  // Pushes and erases stop short of the limit, and no room is shown close to it, so that the
+  // page the allocator loads on the room it saw is taken at once. An erase that waits near
+  // the limit hides the room until it fits. The registered checks are a cycle late, in which
+  // the count grows by at most two.
+  assign pool_committed = (ProgPoolIdxW + 2)'(pg_np_count) + (ProgPoolIdxW + 2)'(prog_alloc_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_ok_q <= 1'b0;
+      erase_ok_q <= 1'b0;
+      pool_room_q <= 1'b0;
+    end else begin
+      push_ok_q <= 32'(pool_committed) + PoolPushMargin <= ProgNonParityMax;
+      erase_ok_q <= 32'(pool_committed) + PoolEraseMargin <= ProgNonParityMax;
+      pool_room_q <= 32'(pool_committed) + PoolRoomMargin
+          + (erase_valid ? PoolEraseWaitMargin : 0) <= ProgNonParityMax;
     end
   end
 
@@ -283,6 +321,7 @@ module mdn_sched
       .push_valid_i(par_prog_valid_i),
       .push_ready_o(par_prog_ready_o),
       .push_i      (par_prog_i),
+      .push_en_i   (1'b1),
       .rec_full_i  (rec_full),
       .pop_valid_o (par_valid),
       .pop_o       (par),
@@ -292,11 +331,14 @@ module mdn_sched
       .ard_addr_i  (ard.addr),
       .ard_wait_o  (par_ard_unused),
       .lookup_addr_i(pend_cmp_addr),
-      .lookup_hit_o(par_lookup_unused),
+      .lookup_hit_o(par_lookup_hit),
       .die_wait_o  (par_waiting),
       .spare_o     (par_spare_unused),
-      .empty_o     (par_empty)
+      .empty_o     (par_empty),
+      .alloc_count_o(par_alloc_unused)
   );
+
+  assign pend_intake_hit = prog_lookup_hit || par_lookup_hit;
 
   mdn_fifo #(
       .Width($bits(erase_req_t)),
@@ -376,7 +418,7 @@ module mdn_sched
       .par_valid_i        (par_valid),
       .par_i              (par),
       .par_pop_o          (par_pop),
-      .erase_valid_i      (erase_valid),
+      .erase_valid_i      (erase_valid && erase_ok_q),
       .erase_i            (erase),
       .erase_pop_o        (erase_pop),
       .clear_valid_i      (clear_valid),
@@ -390,6 +432,8 @@ module mdn_sched
       .c_use_o            (c_use),
       .c_chan_o           (c_chan),
       .space_i            (space),
+      .rep_room_prog_i    (rep_room_prog),
+      .rep_room_erase_i   (rep_room_erase),
       .chan_space_i       (chan_space),
       .c_valid_o          (c_valid),
       .c_info_o           (c_info),
@@ -400,7 +444,12 @@ module mdn_sched
       .hold_push_i        (hold_push),
       .hold_push_mask_i   (hold_push_mask),
       .hold_push_failed_i (hold_push_failed),
+      .hold_push_cpl_i    (hold_push_cpl),
+      .hold_push_refresh_i(hold_push_refresh),
+      .hold_push_recon_i  (hold_push_recon),
       .hold_valid_o       (hold_valid),
+      .hold_host_cpl_o    (hold_host_cpl),
+      .hold_addr_cpl_o    (hold_addr_cpl),
       .die_declare_valid_i(die_declare_valid_i),
       .die_declare_i      (die_declare_i),
       .die_clear_valid_i  (die_clear_valid_i),
@@ -411,14 +460,13 @@ module mdn_sched
       .die_fail_count_o   (die_fail_count_o),
       .idle_o             (core_idle),
       .rec_full_o         (rec_full),
+      .pg_np_count_o      (pg_np_count),
       .pend_port_free_o   (pend_port_free),
       .pend_rd_i          (pend_rd),
       .pend_rd_die_i      (pend_rd_die),
       .pend_cmp_die_i     (pend_cmp_die),
-      .pend_cmp_addr_i    (pend_cmp_addr),
       .pend_rec_o         (pend_rec),
-      .pend_rec_valid_o   (pend_rec_valid),
-      .pend_rw_hit_o      (pend_rw_hit)
+      .pend_rec_valid_o   (pend_rec_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -441,8 +489,7 @@ module mdn_sched
       .cmp_die_o    (pend_cmp_die),
       .cmp_addr_o   (pend_cmp_addr),
       .rec_i        (pend_rec),
-      .rec_valid_i  (pend_rec_valid),
-      .rw_hit_i     (pend_rw_hit)
+      .rec_valid_i  (pend_rec_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -457,6 +504,8 @@ module mdn_sched
       .c_use_i           (c_use),
       .c_chan_i          (c_chan),
       .space_o           (space),
+      .rep_room_prog_o   (rep_room_prog),
+      .rep_room_erase_o  (rep_room_erase),
       .chan_space_o      (chan_space),
       .c_valid_i         (c_valid),
       .c_info_i          (c_info),
@@ -464,10 +513,15 @@ module mdn_sched
       .c_rd_handle_i     (c_rd_handle),
       .c_pg_desc_i       (c_pg_desc),
       .hold_valid_i      (hold_valid),
+      .hold_host_cpl_i   (hold_host_cpl),
+      .hold_addr_cpl_i   (hold_addr_cpl),
       .rd_late_free_o    (rd_late_free),
       .hold_push_o       (hold_push),
       .hold_push_mask_o  (hold_push_mask),
       .hold_push_failed_o(hold_push_failed),
+      .hold_push_cpl_o   (hold_push_cpl),
+      .hold_push_refresh_o(hold_push_refresh),
+      .hold_push_recon_o (hold_push_recon),
       .host_cpl_valid_o  (host_cpl_valid_o),
       .host_cpl_ready_i  (host_cpl_ready_i),
       .host_cpl_o        (host_cpl_o),
@@ -504,7 +558,7 @@ module mdn_sched
 
   // Parity pages are never read before their programs report
   logic unused_par;
-  assign unused_par = ^{par_hrd_unused, par_ard_unused, par_lookup_unused, par_spare_unused};
+  assign unused_par = ^{par_hrd_unused, par_ard_unused, par_spare_unused, par_alloc_unused};
 
   // Only the dispatch and failure settings are used here
   logic unused_cfg;
@@ -544,5 +598,12 @@ module mdn_sched
   `MDN_ASSERT(mdn_sched_no_ready_in_reset,
               !rst_ni ##1 !rst_ni |-> !host_rd_ready_o && !prog_ready_o, clk_i, 1'b1)
   `MDN_ASSERT_KNOWN(mdn_sched_idle_known, idle_o)
+
+  // Every program in the intake has a pool entry committed to it
+  `MDN_ASSERT(mdn_sched_pool_committed, 32'(pool_committed) <= ProgNonParityMax)
+  `MDN_ASSERT(mdn_sched_pool_push, prog_valid_i && prog_ready_o |-> push_ok_q)
+  `MDN_ASSERT(mdn_sched_pool_erase, erase_pop |-> erase_ok_q)
+  `MDN_COVER(mdn_sched_pool_cover_push_held, prog_valid_i && !push_ok_q)
+  `MDN_COVER(mdn_sched_pool_cover_erase_held, erase_valid && !erase_ok_q)
 
 endmodule

@@ -39,12 +39,14 @@ module mdn_sched_core
     output logic      [NumChannels-1:0] chan_cpl_ready_o,
     input  chan_cpl_t [NumChannels-1:0] chan_cpl_i,
 
-    // Room in the output queues
+    // Room in the output queues, for the issue stage and for the state stage
     output out_use_t                   b_use_o,
     output logic     [   ChanIdxW-1:0] b_chan_o,
     output out_use_t                   c_use_o,
     output logic     [   ChanIdxW-1:0] c_chan_o,
     input  out_use_t                   space_i,
+    input  logic                       rep_room_prog_i,
+    input  logic                       rep_room_erase_i,
     input  logic     [NumChannels-1:0] chan_space_i,
 
     // Operation for the output stage with the descriptor words read for it
@@ -54,12 +56,17 @@ module mdn_sched_core
     output handles_t   c_rd_handle_o,
     output prog_desc_t c_pg_desc_o,
 
-    // Reads the output stage frees or holds for reconstruction
+    // Reads the output stage frees or holds until their queues have room
     input  logic                      rd_late_free_i,
     input  logic                      hold_push_i,
     input  logic [SectorsPerPage-1:0] hold_push_mask_i,
     input  logic                      hold_push_failed_i,
+    input  logic                      hold_push_cpl_i,
+    input  logic                      hold_push_refresh_i,
+    input  logic                      hold_push_recon_i,
     output logic                      hold_valid_o,
+    output logic                      hold_host_cpl_o,
+    output logic                      hold_addr_cpl_o,
 
     // Die failure control and status
     input  logic               die_declare_valid_i,
@@ -72,16 +79,15 @@ module mdn_sched_core
     output logic [        7:0] die_fail_count_o,
     output logic               idle_o,
     output logic [NumDies-1:0] rec_full_o,
+    output logic [ProgPoolIdxW:0] pg_np_count_o,
 
     // Pending-program lookups on the record read port, in cycles the issue stage leaves free
     output logic                           pend_port_free_o,
     input  logic                           pend_rd_i,
     input  logic       [      DieIdxW-1:0] pend_rd_die_i,
     input  logic       [      DieIdxW-1:0] pend_cmp_die_i,
-    input  page_addr_t                     pend_cmp_addr_i,
     output rec_addr_t                      pend_rec_o,
-    output logic       [RecordsPerDie-1:0] pend_rec_valid_o,
-    output logic                           pend_rw_hit_o
+    output logic       [RecordsPerDie-1:0] pend_rec_valid_o
 );
 
   // ---------------------------------------------------------------------------
@@ -134,8 +140,34 @@ module mdn_sched_core
   logic       [  ReadPoolIdxW-1:0]                    hold_rd;
   logic       [SectorsPerPage-1:0]                    hold_mask;
   logic                                               hold_failed;
-  logic                                               hold_any;
   logic                                               hold_pop;
+  logic                                               hold_host_valid;
+  logic       [  ReadPoolIdxW-1:0]                    hold_host_rd;
+  logic                                               hold_host_refresh;
+  logic                                               hold_host_pop;
+  logic                                               hold_addr_valid;
+  logic       [  ReadPoolIdxW-1:0]                    hold_addr_rd;
+  logic                                               hold_addr_refresh;
+  logic       [SectorsPerPage-1:0]                    hold_addr_mask;
+  logic                                               hold_addr_recon;
+  logic                                               hold_addr_pop;
+  logic                                               hold_recon_any;
+  logic                                               hold_host_cpl_any;
+  logic                                               hold_addr_cpl_any;
+  logic                                               rep_prog_valid;
+  logic       [  ProgPoolIdxW-1:0]                    rep_prog_idx;
+  logic                                               rep_prog_pop;
+  logic                                               rep_erase_valid;
+  logic       [  ProgPoolIdxW-1:0]                    rep_erase_idx;
+  logic                                               rep_erase_pop;
+  logic                                               rep_prog_any;
+  logic                                               rep_erase_any;
+  logic       [ ProgPoolDepth-1:0]                    rep_owed;
+  logic       [ ProgPoolDepth-1:0]                    rep_fail;
+  logic       [ ProgPoolDepth-1:0]                    rep_drain;
+  logic                                               rep_set;
+  logic                                               rep_set_fail;
+  logic                                               rep_set_drain;
 
   logic                                               active_q;
   logic                                               b_valid_q;
@@ -227,6 +259,18 @@ module mdn_sched_core
       .hold_rd_i         (hold_rd),
       .hold_mask_i       (hold_mask),
       .hold_failed_i     (hold_failed),
+      .hold_host_valid_i (hold_host_valid),
+      .hold_host_rd_i    (hold_host_rd),
+      .hold_host_refresh_i(hold_host_refresh),
+      .hold_addr_valid_i (hold_addr_valid),
+      .hold_addr_rd_i    (hold_addr_rd),
+      .hold_addr_refresh_i(hold_addr_refresh),
+      .hold_addr_mask_i  (hold_addr_mask),
+      .hold_addr_recon_i (hold_addr_recon),
+      .rep_prog_valid_i  (rep_prog_valid),
+      .rep_prog_idx_i    (rep_prog_idx),
+      .rep_erase_valid_i (rep_erase_valid),
+      .rep_erase_idx_i   (rep_erase_idx),
       .space_i           (space_i),
       .chan_space_i      (chan_space_i),
       .sample_valid_i    (sample_valid),
@@ -236,7 +280,11 @@ module mdn_sched_core
       .take_cpl_o        (take_cpl),
       .take_dispatch_o   (take_dispatch),
       .park_pop_o        (park_pop),
-      .hold_pop_o        (hold_pop)
+      .hold_pop_o        (hold_pop),
+      .hold_host_pop_o   (hold_host_pop),
+      .hold_addr_pop_o   (hold_addr_pop),
+      .rep_prog_pop_o    (rep_prog_pop),
+      .rep_erase_pop_o   (rep_erase_pop)
   );
 
   // ---------------------------------------------------------------------------
@@ -541,6 +589,11 @@ module mdn_sched_core
       .rw_clear_hit_i  (rw_clear_hit),
       .rw_clear_idx_i  (rw_clear_idx),
       .rw_ref_other_i  (rw_ref_other),
+      .rep_owed_i      (rep_owed),
+      .rep_fail_i      (rep_fail),
+      .rep_drain_i     (rep_drain),
+      .rep_direct_prog_i(rep_room_prog_i && !rep_prog_any),
+      .rep_direct_erase_i(rep_room_erase_i && !rep_erase_any),
       .c_rewrite_i     (c_rewrite_q),
       .c_rewrite_idx_i (c_rewrite_idx_q),
       .c_rewrite_desc_i(c_rewrite_desc_q),
@@ -578,6 +631,9 @@ module mdn_sched_core
       .pg_live_set_o   (pg_live_set),
       .pg_live_clr_o   (pg_live_clr),
       .pg_await_set_o  (pg_await_set),
+      .rep_set_o       (rep_set),
+      .rep_set_fail_o  (rep_set_fail),
+      .rep_set_drain_o (rep_set_drain),
       .rw_push_o       (rw_push),
       .rw_push_addr_o  (rw_push_addr),
       .park_push_o     (park_push),
@@ -731,6 +787,21 @@ module mdn_sched_core
       .pg_data_o         (pg_data),
       .pg_live_o         (pg_live),
       .pg_await_o        (pg_await),
+      .rep_set_i         (rep_set),
+      .rep_set_idx_i     (b_pg_idx),
+      .rep_set_fail_i    (rep_set_fail),
+      .rep_set_drain_i   (rep_set_drain),
+      .rep_prog_pop_i    (rep_prog_pop),
+      .rep_erase_pop_i   (rep_erase_pop),
+      .rep_prog_valid_o  (rep_prog_valid),
+      .rep_prog_idx_o    (rep_prog_idx),
+      .rep_erase_valid_o (rep_erase_valid),
+      .rep_erase_idx_o   (rep_erase_idx),
+      .rep_prog_any_o    (rep_prog_any),
+      .rep_erase_any_o   (rep_erase_any),
+      .rep_owed_o        (rep_owed),
+      .rep_fail_o        (rep_fail),
+      .rep_drain_o       (rep_drain),
       .link_rd_en_i      (link_rd_en),
       .link_rd_idx_i     (link_rd_idx),
       .link_rd_data_o    (link_rdata),
@@ -756,8 +827,6 @@ module mdn_sched_core
       .rw_clear_hit_o    (rw_clear_hit),
       .rw_clear_idx_o    (rw_clear_idx),
       .rw_ref_other_o    (rw_ref_other),
-      .rw_look_addr_i    (pend_cmp_addr_i),
-      .rw_look_hit_o     (pend_rw_hit_o),
       .park_push_i       (park_push),
       .park_push_rd_i    (b_q.rd_idx),
       .park_push_die_i   (b_q.die),
@@ -773,12 +842,27 @@ module mdn_sched_core
       .hold_push_rd_i    (c_info_q.rd_idx),
       .hold_push_mask_i  (hold_push_mask_i),
       .hold_push_failed_i(hold_push_failed_i),
+      .hold_push_cpl_i   (hold_push_cpl_i),
+      .hold_push_refresh_i(hold_push_refresh_i),
+      .hold_push_recon_i (hold_push_recon_i),
       .hold_pop_i        (hold_pop),
       .hold_valid_o      (hold_valid),
       .hold_rd_o         (hold_rd),
       .hold_mask_o       (hold_mask),
       .hold_failed_o     (hold_failed),
-      .hold_any_o        (hold_any)
+      .hold_host_pop_i   (hold_host_pop),
+      .hold_host_valid_o (hold_host_valid),
+      .hold_host_rd_o    (hold_host_rd),
+      .hold_host_refresh_o(hold_host_refresh),
+      .hold_addr_pop_i   (hold_addr_pop),
+      .hold_addr_valid_o (hold_addr_valid),
+      .hold_addr_rd_o    (hold_addr_rd),
+      .hold_addr_refresh_o(hold_addr_refresh),
+      .hold_addr_mask_o  (hold_addr_mask),
+      .hold_addr_recon_o (hold_addr_recon),
+      .hold_recon_any_o  (hold_recon_any),
+      .hold_host_cpl_any_o(hold_host_cpl_any),
+      .hold_addr_cpl_any_o(hold_addr_cpl_any)
   );
 
   // Pipeline registers
@@ -842,19 +926,24 @@ module mdn_sched_core
   always_comb begin
     c_use_o = '0;
     if (c_valid_q) begin
-      c_use_o.host = (c_info_q.kind == OUT_FORWARD) || (c_info_q.kind == OUT_RD_DONE);
-      c_use_o.addr = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN);
+      c_use_o.host = (c_info_q.kind == OUT_FORWARD) || (c_info_q.kind == OUT_RD_DONE)
+          || (c_info_q.kind == OUT_HELD_CPL);
+      c_use_o.addr = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN)
+          || (c_info_q.kind == OUT_HELD_CPL);
       c_use_o.recon = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_RD_DRAIN)
           || (c_info_q.kind == OUT_RECON);
       c_use_o.prog = (c_info_q.kind == OUT_PG_DONE) || (c_info_q.kind == OUT_PG_DRAIN);
       c_use_o.erase = (c_info_q.kind == OUT_ER_DONE) || (c_info_q.kind == OUT_ER_DRAIN);
-      c_use_o.refresh = (c_info_q.kind == OUT_RD_DONE);
+      c_use_o.refresh = (c_info_q.kind == OUT_RD_DONE) || (c_info_q.kind == OUT_HELD_CPL);
       c_use_o.chan = (c_info_q.kind == OUT_CHAN_RD) || (c_info_q.kind == OUT_CHAN_PG)
           || (c_info_q.kind == OUT_CHAN_ER);
     end
   end
 
-  assign hold_valid_o = hold_any;
+  assign hold_valid_o = hold_recon_any;
+  assign hold_host_cpl_o = hold_host_cpl_any;
+  assign hold_addr_cpl_o = hold_addr_cpl_any;
+  assign pg_np_count_o = pg_np_count;
   assign c_valid_o = c_valid_q;
   // A held host read is reconstructed in its own sector
   always_comb begin
@@ -872,7 +961,7 @@ module mdn_sched_core
   // Show the count read for a new selection in its state stage, a cycle before
   // the register has it
   assign die_fail_count_o = sample_b_q ? st_fail_count : fail_count_q;
-  assign idle_o = (rd_count == '0) && (pg_live == '0) && (busy_q == '0) && !c_valid_q
+  assign idle_o = (rd_count == '0) && (pg_live == '0) && (rep_owed == '0) && (busy_q == '0) && !c_valid_q
       && !c_rewrite_q && (!b_valid_q || b_q.op == OP_SAMPLE);
   always_comb begin
     for (int unsigned die = 0; die < NumDies; die++) begin
@@ -906,6 +995,13 @@ module mdn_sched_core
   `MDN_ASSERT_KNOWN(mdn_sched_core_a_valid_known, a_valid)
   `MDN_COVER(mdn_sched_core_cover_forward, c_valid_q && c_info_q.kind == OUT_FORWARD)
   `MDN_COVER(mdn_sched_core_cover_park, park_push)
+  `MDN_ASSERT(mdn_sched_core_rewrite_reported,
+              b_valid_q && b_q.op == OP_REWRITE |-> !rep_owed[b_q.pg_idx])
+  `MDN_ASSERT(mdn_sched_core_report_drained,
+              b_valid_q && b_q.op == OP_REPORT |-> !pg_live[b_q.pg_idx] && pg_used[b_q.pg_idx])
+  `MDN_COVER(mdn_sched_core_cover_report_owed, rep_set)
+  `MDN_COVER(mdn_sched_core_cover_report_late, b_valid_q && b_q.op == OP_REPORT)
+  `MDN_COVER(mdn_sched_core_cover_held_cpl, b_valid_q && b_q.op == OP_HELD_CPL)
   `MDN_ASSERT(mdn_sched_core_pend_port, pend_rd_i |-> !a_valid)
   `MDN_ASSERT(mdn_sched_core_pend_die, pend_rd_i |-> 32'(pend_rd_die_i) < NumDies)
   `MDN_COVER(mdn_sched_core_cover_bypass, b_valid_q && wr_valid_q && wr_die_q == b_q.die)

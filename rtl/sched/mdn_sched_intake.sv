@@ -11,10 +11,11 @@ module mdn_sched_intake
     input logic clk_i,
     input logic rst_ni,
 
-    // Programs from the streams
+    // Programs from the streams, taken only while push_en_i is high
     input  logic       push_valid_i,
     output logic       push_ready_o,
     input  prog_desc_t push_i,
+    input  logic       push_en_i,
 
     // Dies whose records are both in use
     input logic [NumDies-1:0] rec_full_i,
@@ -34,10 +35,11 @@ module mdn_sched_intake
     input  page_addr_t lookup_addr_i,
     output logic       lookup_hit_o,
 
-    // Dies with a program here
+    // Dies with a program here, and the programs here that will take a pool entry
     output logic [NumDies-1:0] die_wait_o,
     output logic               spare_o,
-    output logic               empty_o
+    output logic               empty_o,
+    output logic [$clog2(Depth+1)-1:0] alloc_count_o
 );
 
   localparam int unsigned IdxW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -82,7 +84,7 @@ module mdn_sched_intake
     end
   end
 
-  assign push_ready_o = active_q && (free != '0);
+  assign push_ready_o = active_q && push_en_i && (free != '0);
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
 
@@ -196,6 +198,14 @@ module mdn_sched_intake
   end
 
   assign empty_o = (valid_q == '0);
+
+  // Count the entries that are not rewrites, which reuse the entry of their failed page
+  always_comb begin
+    alloc_count_o = '0;
+    for (int e = 0; e < Depth; e++) begin
+      alloc_count_o = alloc_count_o + $bits(alloc_count_o)'(valid_q[e] && !entry_q[e].rewrite);
+    end
+  end
 
   `MDN_ASSERT_INIT(mdn_sched_intake_size, Depth * $bits(prog_desc_t) <= MaxFlopBits)
   `MDN_ASSERT_INIT(mdn_sched_intake_depth, Depth >= 2)

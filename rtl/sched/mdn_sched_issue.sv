@@ -69,6 +69,22 @@ module mdn_sched_issue
     input logic [SectorsPerPage-1:0] hold_mask_i,
     input logic                      hold_failed_i,
 
+    // Heads of the reads that owe their completion, host and address entries
+    input logic                      hold_host_valid_i,
+    input logic [  ReadPoolIdxW-1:0] hold_host_rd_i,
+    input logic                      hold_host_refresh_i,
+    input logic                      hold_addr_valid_i,
+    input logic [  ReadPoolIdxW-1:0] hold_addr_rd_i,
+    input logic                      hold_addr_refresh_i,
+    input logic [SectorsPerPage-1:0] hold_addr_mask_i,
+    input logic                      hold_addr_recon_i,
+
+    // Heads of the owed program and erase reports
+    input logic                    rep_prog_valid_i,
+    input logic [ProgPoolIdxW-1:0] rep_prog_idx_i,
+    input logic                    rep_erase_valid_i,
+    input logic [ProgPoolIdxW-1:0] rep_erase_idx_i,
+
     // Output queue room
     input out_use_t                   space_i,
     input logic     [NumChannels-1:0] chan_space_i,
@@ -83,7 +99,11 @@ module mdn_sched_issue
     output logic take_cpl_o,
     output logic take_dispatch_o,
     output logic park_pop_o,
-    output logic hold_pop_o
+    output logic hold_pop_o,
+    output logic hold_host_pop_o,
+    output logic hold_addr_pop_o,
+    output logic rep_prog_pop_o,
+    output logic rep_erase_pop_o
 );
 
   localparam out_use_t CplUse = '{
@@ -95,17 +115,8 @@ module mdn_sched_issue
       refresh: 1'b1,
       chan: 1'b0
   };
-  // A completion reserves a reconstruction slot but never waits for one,
-  // because a read that finds the queue full is held instead
-  localparam out_use_t CplNeed = '{
-      host: 1'b1,
-      addr: 1'b1,
-      recon: 1'b0,
-      prog: 1'b1,
-      erase: 1'b1,
-      refresh: 1'b1,
-      chan: 1'b0
-  };
+  // A completion or a drain reserves the queues it may push but waits for none of them,
+  // because an output that finds no room is kept in the read or program pool entry
   localparam out_use_t DrainUse = '{
       host: 1'b0,
       addr: 1'b1,
@@ -133,6 +144,24 @@ module mdn_sched_issue
       refresh: 1'b0,
       chan: 1'b0
   };
+  localparam out_use_t ProgUse = '{
+      host: 1'b0,
+      addr: 1'b0,
+      recon: 1'b0,
+      prog: 1'b1,
+      erase: 1'b0,
+      refresh: 1'b0,
+      chan: 1'b0
+  };
+  localparam out_use_t EraseUse = '{
+      host: 1'b0,
+      addr: 1'b0,
+      recon: 1'b0,
+      prog: 1'b0,
+      erase: 1'b1,
+      refresh: 1'b0,
+      chan: 1'b0
+  };
   localparam out_use_t ChanUse = '{
       host: 1'b0,
       addr: 1'b0,
@@ -150,7 +179,11 @@ module mdn_sched_issue
   logic                                        cpl_pick_valid;
   logic      [ChanIdxW-1:0]                    cpl_pick_chan;
   logic      [ NumDies-1:0]                    die_ready;
-  logic                                        drain_space;
+  logic      [                 2:0]            held_ok;
+  logic      [                 1:0]            held_class;
+  logic      [                 1:0]            held_turn_q;
+  out_use_t                                    host_cpl_use;
+  out_use_t                                    addr_cpl_use;
   logic                                        addr_room;
   logic                                        park_room;
   logic                                        cpl_way_ok;
@@ -168,18 +201,49 @@ module mdn_sched_issue
   logic      [ DieSpan-1:0]                    failed_span;
   logic      [ DieSpan-1:0][RecordsPerDie-1:0] rec_valid_span;
 
-  assign drain_space = space_i.addr && space_i.prog && space_i.erase;
-
   // Keep address entries for reconstruction reads, which every held read waits for
   assign addr_room   = addr_free_valid_i && (addr_other_count_i < AddrCountW'(ReadAddrOtherMax));
 
   assign park_room   = park_free_count_i > (b_parks ? 1 : 0);
 
-  // Dies with work that are neither busy nor blocked by their output queue
+  // Dies with work that are neither busy nor blocked by their channel queue. A drain waits
+  // for no output queue.
   always_comb begin
     for (int unsigned die = 0; die < NumDies; die++) begin
       die_ready[die] = active_i && (rd_nonempty_i[die] || pg_nonempty_i[die]) && !busy_i[die]
-          && (failed_i[die] ? drain_space : chan_space_i[die%NumChannels]);
+          && (failed_i[die] || chan_space_i[die%NumChannels]);
+    end
+  end
+
+  // Queues a held completion pushes
+  always_comb begin
+    host_cpl_use = '0;
+    host_cpl_use.host = 1'b1;
+    host_cpl_use.refresh = hold_host_refresh_i;
+    addr_cpl_use = '0;
+    addr_cpl_use.addr = 1'b1;
+    addr_cpl_use.refresh = hold_addr_refresh_i;
+  end
+
+  // Held reads that can leave now: reconstruction, host completion, address completion. They
+  // take turns, because each head is picked again only a cycle after it leaves.
+  assign held_ok[0] = hold_valid_i && space_i.recon;
+  assign held_ok[1] = hold_host_valid_i && space_i.host && (!hold_host_refresh_i || space_i.refresh);
+  assign held_ok[2] = hold_addr_valid_i && space_i.addr && (!hold_addr_refresh_i || space_i.refresh);
+
+  always_comb begin
+    unique case (held_turn_q)
+      2'd1: held_class = held_ok[1] ? 2'd1 : held_ok[2] ? 2'd2 : 2'd0;
+      2'd2: held_class = held_ok[2] ? 2'd2 : held_ok[0] ? 2'd0 : 2'd1;
+      default: held_class = held_ok[0] ? 2'd0 : held_ok[1] ? 2'd1 : 2'd2;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_turn_q <= '0;
+    end else if (hold_pop_o || hold_host_pop_o || hold_addr_pop_o) begin
+      held_turn_q <= (held_class == 2'd2) ? 2'd0 : held_class + 1'b1;
     end
   end
 
@@ -238,6 +302,10 @@ module mdn_sched_issue
     take_dispatch_o = 1'b0;
     park_pop_o = 1'b0;
     hold_pop_o = 1'b0;
+    hold_host_pop_o = 1'b0;
+    hold_addr_pop_o = 1'b0;
+    rep_prog_pop_o = 1'b0;
+    rep_erase_pop_o = 1'b0;
     hrd_pop_o = 1'b0;
     ard_pop_o = 1'b0;
     rrd_pop_o = 1'b0;
@@ -264,7 +332,7 @@ module mdn_sched_issue
       a_op_o.chan = cpl_pick_chan;
       a_op_o.way  = cpl_pick.way;
       a_op_o.die  = cpl_die;
-    end else if (!after_dispatch && cpl_pick_valid && ((space_i & CplNeed) == CplNeed)) begin
+    end else if (!after_dispatch && cpl_pick_valid) begin
       a_valid_o = 1'b1;
       take_cpl_o = 1'b1;
       a_op_o.op = OP_COMPLETE;
@@ -290,20 +358,54 @@ module mdn_sched_issue
       clear_pop_o = 1'b1;
       a_op_o.op = OP_FAIL_CLEAR;
       a_op_o.prog.addr = clear_i;
+    end else if (rep_prog_valid_i && space_i.prog) begin
+      a_valid_o = 1'b1;
+      rep_prog_pop_o = 1'b1;
+      a_op_o.op = OP_REPORT;
+      a_op_o.pg_idx = rep_prog_idx_i;
+      a_op_o.use_out = ProgUse;
+    end else if (rep_erase_valid_i && space_i.erase) begin
+      a_valid_o = 1'b1;
+      rep_erase_pop_o = 1'b1;
+      a_op_o.op = OP_REPORT;
+      a_op_o.pg_idx = rep_erase_idx_i;
+      a_op_o.use_out = EraseUse;
     end else if (park_pick_valid_i) begin
       a_valid_o = 1'b1;
       park_pop_o = 1'b1;
       a_op_o.op = OP_REQUEUE;
       a_op_o.die = park_pick_die_i;
       a_op_o.rd_idx = park_pick_rd_i;
-    end else if (hold_valid_i && space_i.recon) begin
+    end else if (held_ok != '0) begin
       a_valid_o = 1'b1;
-      hold_pop_o = 1'b1;
-      a_op_o.op = OP_RECON;
-      a_op_o.rd_idx = hold_rd_i;
-      a_op_o.uncorr_mask = hold_mask_i;
-      a_op_o.drain = hold_failed_i;
-      a_op_o.use_out = ReconUse;
+      unique case (held_class)
+        2'd1: begin
+          // The completion of a good host read, with its refresh flag
+          hold_host_pop_o = 1'b1;
+          a_op_o.op = OP_HELD_CPL;
+          a_op_o.rd_idx = hold_host_rd_i;
+          a_op_o.status = hold_host_refresh_i ? CST_CORR_HIGH : CST_OK;
+          a_op_o.use_out = host_cpl_use;
+        end
+        2'd2: begin
+          // The completion of an address read, and whether its requests remain
+          hold_addr_pop_o = 1'b1;
+          a_op_o.op = OP_HELD_CPL;
+          a_op_o.rd_idx = hold_addr_rd_i;
+          a_op_o.uncorr_mask = hold_addr_mask_i;
+          a_op_o.status = hold_addr_refresh_i ? CST_CORR_HIGH : CST_OK;
+          a_op_o.drain = hold_addr_recon_i;
+          a_op_o.use_out = addr_cpl_use;
+        end
+        default: begin
+          hold_pop_o = 1'b1;
+          a_op_o.op = OP_RECON;
+          a_op_o.rd_idx = hold_rd_i;
+          a_op_o.uncorr_mask = hold_mask_i;
+          a_op_o.drain = hold_failed_i;
+          a_op_o.use_out = ReconUse;
+        end
+      endcase
     end else if (par_valid_i && pg_free_valid_i && par_room) begin
       a_valid_o = 1'b1;
       par_pop_o = 1'b1;
@@ -361,13 +463,28 @@ module mdn_sched_issue
 
   assign chan_cpl_ready_o = take_cpl_o ? (NumChannels'(1) << cpl_pick_chan) : '0;
 
+  // Channel queue room comes per channel
+  logic unused_space;
+  assign unused_space = space_i.chan;
+
   `MDN_ASSERT(mdn_sched_issue_no_spurious_cpl, !(a_valid_o && a_op_o.op == OP_SPURIOUS))
   `MDN_ASSERT(mdn_sched_issue_one_outstanding, take_dispatch_o |-> !busy_i[pick_die])
   `MDN_ASSERT(mdn_sched_issue_die_in_range,
               a_valid_o && a_op_o.op != OP_SPURIOUS |-> 32'(a_op_o.die) < NumDies)
   `MDN_ASSERT(mdn_sched_issue_one_pop, $onehot0({hrd_pop_o, ard_pop_o, rrd_pop_o, prog_pop_o,
                                                  par_pop_o, erase_pop_o, clear_pop_o, park_pop_o,
-                                                 hold_pop_o, take_cpl_o, take_dispatch_o}))
+                                                 hold_pop_o, hold_host_pop_o, hold_addr_pop_o,
+                                                 rep_prog_pop_o, rep_erase_pop_o, take_cpl_o,
+                                                 take_dispatch_o}))
+  `MDN_ASSERT(mdn_sched_issue_held_turn, held_turn_q != 2'd3)
+  `MDN_ASSERT(mdn_sched_issue_held_room,
+              (!hold_pop_o || space_i.recon) && (!hold_host_pop_o || space_i.host)
+              && (!hold_addr_pop_o || space_i.addr))
+  `MDN_ASSERT(mdn_sched_issue_report_room,
+              (!rep_prog_pop_o || space_i.prog) && (!rep_erase_pop_o || space_i.erase))
+  `MDN_COVER(mdn_sched_issue_cover_cpl_full, take_cpl_o && !space_i.prog && !space_i.host)
+  `MDN_COVER(mdn_sched_issue_cover_drain_full,
+             take_dispatch_o && failed_span[pick_die] && !space_i.addr && !space_i.prog)
   `MDN_ASSERT_KNOWN(mdn_sched_issue_valid_known, a_valid_o)
 
 `ifdef MDN_ASSERTIONS_ON

@@ -15,6 +15,8 @@ module mdn_sched_out
     input  out_use_t                   c_use_i,
     input  logic     [   ChanIdxW-1:0] c_chan_i,
     output out_use_t                   space_o,
+    output logic                       rep_room_prog_o,
+    output logic                       rep_room_erase_o,
     output logic     [NumChannels-1:0] chan_space_o,
 
     // Operation and the descriptor words read for it
@@ -24,12 +26,18 @@ module mdn_sched_out
     input handles_t   c_rd_handle_i,
     input prog_desc_t c_pg_desc_i,
 
-    // Reads freed here or held until the reconstruction queue has room
+    // Reads freed here or held until their queues have room, and the queues that held reads
+    // still owe
     input  logic                      hold_valid_i,
+    input  logic                      hold_host_cpl_i,
+    input  logic                      hold_addr_cpl_i,
     output logic                      rd_late_free_o,
     output logic                      hold_push_o,
     output logic [SectorsPerPage-1:0] hold_push_mask_o,
     output logic                      hold_push_failed_o,
+    output logic                      hold_push_cpl_o,
+    output logic                      hold_push_refresh_o,
+    output logic                      hold_push_recon_o,
 
     // Ports
     output logic                         host_cpl_valid_o,
@@ -134,6 +142,9 @@ module mdn_sched_out
     space_o.refresh = room(32'(refresh_count), b_use_i.refresh, c_use_i.refresh, SideDepth);
     space_o.recon = room(32'(recon_count), b_use_i.recon, c_use_i.recon, SideDepth);
     space_o.chan = 1'b1;
+    // Room for a report in the state stage, behind the operation in the output stage only
+    rep_room_prog_o = room(32'(prog_count), 1'b0, c_use_i.prog, CplDepth);
+    rep_room_erase_o = room(32'(erase_count), 1'b0, c_use_i.erase, SideDepth);
     for (int unsigned ch = 0; ch < NumChannels; ch++) begin
       chan_space_o[ch] = room(
         32'(chan_count[ch]),
@@ -153,23 +164,44 @@ module mdn_sched_out
   logic                            status_ok;
   page_addr_t                      rd_page;
   logic                            rd_end;
+  logic                            rd_host;
+  logic                            cpl_need;
+  logic                            refresh_need;
+  logic                            cpl_direct;
+  logic                            cpl_owed;
   logic                            recon_need;
   logic                            recon_direct;
+  logic                            held_host;
 
   assign rd_mask = c_rd_desc_i.sector_mask;
   assign status_ok = (c_info_i.status == CST_OK) || (c_info_i.status == CST_CORR_HIGH);
   assign rd_page = '{die: c_info_i.die, block: c_rd_desc_i.block, page: c_rd_desc_i.page};
 
-  // Send failed sectors straight to the queue only behind every held read, so
-  // that no held read waits forever
+  // A read's completion (with its refresh flag) and then its reconstruction requests go at
+  // once only when their queues have room and no held read owes the same queue, so that no
+  // held read waits forever. What cannot go is kept in the read's pool entry, and the
+  // completion or drain never waits for a queue.
   assign rd_end = c_valid_i && (c_info_i.kind == OUT_RD_DONE || c_info_i.kind == OUT_RD_DRAIN);
+  assign rd_host = (c_rd_desc_i.src == RSRC_HOST);
+  assign cpl_need = rd_end && (!rd_host || (bad_mask == '0));
+  assign refresh_need = cpl_need && (bad_mask == '0) && (c_info_i.status == CST_CORR_HIGH);
+  assign cpl_direct = cpl_need
+      && (rd_host ? (host_push_ready && !hold_host_cpl_i) : (addr_push_ready && !hold_addr_cpl_i))
+      && (!refresh_need || refresh_push_ready);
+  assign cpl_owed = cpl_need && !cpl_direct;
   assign recon_need = rd_end && (bad_mask != '0) && (c_rd_desc_i.src != RSRC_RECON);
-  assign recon_direct = recon_need && !hold_valid_i && recon_push_ready;
+  assign recon_direct = recon_need && !cpl_owed && !hold_valid_i && recon_push_ready;
 
-  assign hold_push_o = recon_need && !recon_direct;
+  assign hold_push_o = cpl_owed || (recon_need && !recon_direct);
   assign hold_push_mask_o = bad_mask;
   assign hold_push_failed_o = (c_info_i.kind == OUT_RD_DRAIN);
+  assign hold_push_cpl_o = cpl_owed;
+  assign hold_push_refresh_o = refresh_need && cpl_owed;
+  assign hold_push_recon_o = recon_need && !recon_direct;
   assign rd_late_free_o = rd_end && c_info_i.rd_late_free && !hold_push_o;
+
+  // A held completion of the host class, by its pool index
+  assign held_host = 32'(c_info_i.rd_idx) < ReadPoolHostDepth;
 
   always_comb begin
     unique case (c_info_i.status)
@@ -267,18 +299,24 @@ module mdn_sched_out
         end
 
         OUT_RD_DONE, OUT_RD_DRAIN: begin
-          if (bad_mask != '0) begin
-            // Failed sectors go to reconstruction, except the reconstruction's own reads
-            recon_push = recon_direct;
-            addr_push = (c_rd_desc_i.src != RSRC_HOST);
-            err_primary = (c_info_i.kind == OUT_RD_DONE);
-            err_primary_data = '{src: ERR_SRC_SCHED, code: ERR_UNCORR, info: 32'(rd_page)};
-          end else begin
-            host_push = (c_rd_desc_i.src == RSRC_HOST);
-            addr_push = (c_rd_desc_i.src != RSRC_HOST);
-            refresh_push = (c_info_i.status == CST_CORR_HIGH);
-            refresh_data = '{sb: c_rd_desc_i.block, flag: SF_REFRESH};
-          end
+          // Failed sectors go to reconstruction, except the reconstruction's own reads
+          recon_push = recon_direct;
+          host_push = cpl_direct && rd_host;
+          addr_push = cpl_direct && !rd_host;
+          refresh_push = cpl_direct && refresh_need;
+          refresh_data = '{sb: c_rd_desc_i.block, flag: SF_REFRESH};
+          err_primary = (bad_mask != '0) && (c_info_i.kind == OUT_RD_DONE);
+          err_primary_data = '{src: ERR_SRC_SCHED, code: ERR_UNCORR, info: 32'(rd_page)};
+        end
+
+        OUT_HELD_CPL: begin
+          // The completion a held read owes, with the failed sectors it kept
+          host_push = held_host;
+          addr_push = !held_host;
+          addr_data.status = (c_info_i.uncorr_mask != '0) ? RD_UNCORR : RD_OK;
+          addr_data.uncorr_mask = c_info_i.uncorr_mask;
+          refresh_push = (c_info_i.status == CST_CORR_HIGH);
+          refresh_data = '{sb: c_rd_desc_i.block, flag: SF_REFRESH};
         end
 
         OUT_RECON: begin
@@ -288,9 +326,10 @@ module mdn_sched_out
         end
 
         OUT_PG_DONE: begin
-          prog_push = 1'b1;
+          // A completion logs its errors, and its report leaves now or later from the pool
+          prog_push = !c_info_i.report_owed;
           prog_data.status = status_ok ? PS_OK : PS_FAIL;
-          err_primary = !status_ok || c_info_i.rewrite_full;
+          err_primary = (!status_ok || c_info_i.rewrite_full) && !c_info_i.report_late;
           err_primary_data = '{
               src: ERR_SRC_SCHED,
               code: c_info_i.rewrite_full ? ErrRewriteFull : ERR_PROG_FAIL,
@@ -299,9 +338,9 @@ module mdn_sched_out
         end
 
         OUT_PG_DRAIN: begin
-          prog_push = 1'b1;
+          prog_push = !c_info_i.report_owed;
           prog_data.status = PS_DIE_FAIL;
-          err_primary = c_info_i.rewrite_full;
+          err_primary = c_info_i.rewrite_full && !c_info_i.report_late;
           err_primary_data = '{
               src: ERR_SRC_SCHED,
               code: ErrRewriteFull,
@@ -310,9 +349,9 @@ module mdn_sched_out
         end
 
         OUT_ER_DONE, OUT_ER_DRAIN: begin
-          erase_push = 1'b1;
+          erase_push = !c_info_i.report_owed;
           erase_data.ok = (c_info_i.kind == OUT_ER_DONE) && status_ok;
-          err_primary = (c_info_i.kind == OUT_ER_DONE) && !status_ok;
+          err_primary = (c_info_i.kind == OUT_ER_DONE) && !status_ok && !c_info_i.report_late;
           err_primary_data = '{
               src: ERR_SRC_SCHED,
               code: ERR_ERASE_FAIL,
@@ -553,7 +592,7 @@ module mdn_sched_out
   );
 
   logic unused_out;
-  assign unused_out = ^{c_rd_desc_i.spare, c_info_i.rd_idx, err_count};
+  assign unused_out = ^{c_rd_desc_i.spare, err_count};
 
   assign idle_o = !host_cpl_valid_o && !addr_cpl_valid_o && !prog_cpl_valid_o
       && !erase_cpl_valid_o && !refresh_valid_o && !recon_head_valid && (chan_cmd_valid_o == '0);
@@ -569,8 +608,17 @@ module mdn_sched_out
   `MDN_ASSERT(mdn_sched_out_refresh_room, refresh_push |-> refresh_push_ready)
   `MDN_ASSERT(mdn_sched_out_recon_room, recon_push |-> recon_push_ready)
   `MDN_ASSERT(mdn_sched_out_recon_mask, recon_push |-> recon_data.mask != '0)
-  `MDN_ASSERT(mdn_sched_out_hold_mask, hold_push_o |-> hold_push_mask_o != '0)
+  `MDN_ASSERT(mdn_sched_out_hold_mask, hold_push_recon_o |-> hold_push_mask_o != '0)
   `MDN_ASSERT(mdn_sched_out_hold_kept, hold_push_o |-> c_info_i.rd_late_free)
+  `MDN_ASSERT(mdn_sched_out_hold_what, hold_push_o |-> hold_push_cpl_o || hold_push_recon_o)
+  `MDN_ASSERT(mdn_sched_out_hold_order, recon_push && rd_end |-> !cpl_owed)
+  `MDN_ASSERT(mdn_sched_out_host_once, !(hold_push_cpl_o && hold_push_recon_o && rd_host))
+  `MDN_ASSERT(mdn_sched_out_report_one_way,
+              c_valid_i |-> !(c_info_i.report_owed && c_info_i.report_late))
+  `MDN_ASSERT(mdn_sched_out_report_kind, c_valid_i && (c_info_i.report_owed || c_info_i.report_late)
+              |-> c_info_i.kind inside {OUT_PG_DONE, OUT_PG_DRAIN, OUT_ER_DONE, OUT_ER_DRAIN})
+  `MDN_COVER(mdn_sched_out_cover_cpl_owed, cpl_owed)
+  `MDN_COVER(mdn_sched_out_cover_cpl_and_recon_owed, cpl_owed && recon_need)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_recon, recon_valid_o, recon_ready_i, recon_o)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_host, host_cpl_valid_o, host_cpl_ready_i, host_cpl_o)
   `MDN_ASSERT_HANDSHAKE(mdn_sched_out_addr, addr_cpl_valid_o, addr_cpl_ready_i, addr_cpl_o)

@@ -17,7 +17,7 @@ module mdn_sched_pend
     output logic       rsp_pending_o,
     output logic       rsp_program_o,
 
-    // Programs in the intake, which hold no record yet, compared with the address below
+    // Programs in the intakes, which hold no record yet, compared with the address below
     input logic intake_hit_i,
 
     // Record read port of the die state pipeline
@@ -27,18 +27,15 @@ module mdn_sched_pend
     output logic       [      DieIdxW-1:0] cmp_die_o,
     output page_addr_t                     cmp_addr_o,
     input  rec_addr_t                      rec_i,
-    input  logic       [RecordsPerDie-1:0] rec_valid_i,
-    input  logic                           rw_hit_i
+    input  logic       [RecordsPerDie-1:0] rec_valid_i
 );
 
   logic             head_valid;
   page_addr_t       head;
   logic             cmp_valid_q;
   page_addr_t       cmp_q;
-  logic             cmp_pending;
   logic             cmp_program;
   logic             rsp_valid_q;
-  logic             rsp_pending_q;
   logic             rsp_program_q;
   logic       [1:0] queue_count;
 
@@ -67,7 +64,6 @@ module mdn_sched_pend
       cmp_valid_q <= 1'b0;
       cmp_q <= '0;
       rsp_valid_q <= 1'b0;
-      rsp_pending_q <= 1'b0;
       rsp_program_q <= 1'b0;
     end else begin
       cmp_valid_q <= rd_o;
@@ -75,12 +71,13 @@ module mdn_sched_pend
         cmp_q <= head;
       end
       rsp_valid_q   <= cmp_valid_q;
-      rsp_pending_q <= cmp_valid_q && cmp_pending;
       rsp_program_q <= cmp_valid_q && cmp_program;
     end
   end
 
-  // Compare with the records, the queued programs and the failed pages awaiting rewrite
+  // Compare with the records and the programs in the intakes. The rewrite queue is left out,
+  // because a failed page must not hold a write-back until its rewrite, which may wait for a
+  // free superblock.
   assign cmp_die_o  = DieIdxW'(cmp_q.die);
   assign cmp_addr_o = cmp_q;
 
@@ -94,11 +91,11 @@ module mdn_sched_pend
     if (intake_hit_i) begin
       cmp_program = 1'b1;
     end
-    cmp_pending = cmp_program || rw_hit_i;
   end
 
   assign rsp_valid_o   = rsp_valid_q;
-  assign rsp_pending_o = rsp_pending_q;
+  // Every pending answer comes from a record or an intake
+  assign rsp_pending_o = rsp_program_q;
   assign rsp_program_o = rsp_program_q;
 
   logic unused_count;
@@ -108,5 +105,6 @@ module mdn_sched_pend
   `MDN_ASSERT(mdn_sched_pend_die, req_valid_i |-> 32'(req_i.die) < NumDies)
   `MDN_ASSERT(mdn_sched_pend_port, rd_o |-> port_free_i)
   `MDN_COVER(mdn_sched_pend_cover_pending, rsp_valid_o && rsp_pending_o)
+  `MDN_COVER(mdn_sched_pend_cover_free, rsp_valid_o && !rsp_pending_o)
 
 endmodule

@@ -22,6 +22,15 @@ package mdn_sched_pkg;
   // Parity programs, one for each parity slot
   localparam int unsigned ParIntakeDepth = NumSlots;
 
+  // Program pool entries that the program intake and the erases may commit. An intake program
+  // holds its entry from its push, so that it never waits for a report to be taken. The
+  // margins cover the cycle of the registered checks and the page that the allocator loads
+  // while prog_room_o still shows room.
+  localparam int unsigned PoolPushMargin = 3;
+  localparam int unsigned PoolEraseMargin = 4;
+  localparam int unsigned PoolRoomMargin = 4;
+  localparam int unsigned PoolEraseWaitMargin = 2;
+
   // Address entries that GC and rebuild reads may hold, the rest kept for reconstruction reads
   localparam int unsigned ReadAddrOtherMax = ReadPoolAddrDepth - ReadPoolReconKeep;
   localparam int unsigned HostIdxW = $clog2(ReadPoolHostDepth);
@@ -125,7 +134,9 @@ package mdn_sched_pkg;
     OP_REWRITE    = 4'd10,
     OP_ERASE      = 4'd11,
     OP_SAMPLE     = 4'd12,
-    OP_RECON      = 4'd13
+    OP_RECON      = 4'd13,
+    OP_REPORT     = 4'd14,
+    OP_HELD_CPL   = 4'd15
   } sched_op_e;
 
   // What the output stage does with the descriptor it reads
@@ -143,7 +154,8 @@ package mdn_sched_pkg;
     OUT_SPURIOUS = 4'd10,
     OUT_CHAN_ER  = 4'd11,
     OUT_ER_DRAIN = 4'd12,
-    OUT_RECON    = 4'd13
+    OUT_RECON    = 4'd13,
+    OUT_HELD_CPL = 4'd14
   } out_kind_e;
 
   // Operation leaving the state stage for the output stage
@@ -161,6 +173,8 @@ package mdn_sched_pkg;
     logic [ReadPoolIdxW-1:0]   rd_idx;
     logic                      rd_late_free;
     logic                      recon_failed;
+    logic                      report_owed;
+    logic                      report_late;
   } out_info_t;
 
   // Output queues an operation may push

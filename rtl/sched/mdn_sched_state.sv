@@ -45,6 +45,13 @@ module mdn_sched_state
     input logic [ ProgPoolIdxW-1:0] rw_clear_idx_i,
     input logic                     rw_ref_other_i,
 
+    // Owed reports, and whether a report can leave at once
+    input logic [ProgPoolDepth-1:0] rep_owed_i,
+    input logic [ProgPoolDepth-1:0] rep_fail_i,
+    input logic [ProgPoolDepth-1:0] rep_drain_i,
+    input logic                     rep_direct_prog_i,
+    input logic                     rep_direct_erase_i,
+
     // Rewrite write-back of the output cycle
     input logic                          c_rewrite_i,
     input logic       [ProgPoolIdxW-1:0] c_rewrite_idx_i,
@@ -89,6 +96,9 @@ module mdn_sched_state
     output logic                          pg_live_set_o,
     output logic                          pg_live_clr_o,
     output logic                          pg_await_set_o,
+    output logic                          rep_set_o,
+    output logic                          rep_set_fail_o,
+    output logic                          rep_set_drain_o,
     output logic                          rw_push_o,
     output page_addr_t                    rw_push_addr_o,
     output logic                          park_push_o,
@@ -114,6 +124,10 @@ module mdn_sched_state
   logic       [ ProgPoolSpan-1:0] pg_data_span;
   logic       [ ProgPoolSpan-1:0] pg_live_span;
   logic       [ ProgPoolSpan-1:0] pg_await_span;
+  logic       [ ProgPoolSpan-1:0] rep_owed_span;
+  logic       [ ProgPoolSpan-1:0] rep_fail_span;
+  logic       [ ProgPoolSpan-1:0] rep_drain_span;
+  logic                           rep_direct;
   rec_addr_t                      ra;
   logic       [     RecAddrW-1:0] b_rd_addr;
   logic       [RecordsPerDie-1:0] rec_match;
@@ -164,6 +178,9 @@ module mdn_sched_state
   logic                           pg_live_set;
   logic                           pg_live_clr;
   logic                           pg_await_set;
+  logic                           rep_set;
+  logic                           rep_set_fail;
+  logic                           rep_set_drain;
   logic                           rw_push;
   page_addr_t                     rw_push_addr;
   logic                           park_push;
@@ -197,6 +214,12 @@ module mdn_sched_state
   assign pg_data_span = ProgPoolSpan'(pg_data_i);
   assign pg_live_span = ProgPoolSpan'(pg_live_i);
   assign pg_await_span = ProgPoolSpan'(pg_await_i);
+  assign rep_owed_span = ProgPoolSpan'(rep_owed_i);
+  assign rep_fail_span = ProgPoolSpan'(rep_fail_i);
+  assign rep_drain_span = ProgPoolSpan'(rep_drain_i);
+
+  // A report leaves at once only when its queue has room and no report of its kind is owed
+  assign rep_direct = pg_erase_span[b_pg_idx] ? rep_direct_erase_i : rep_direct_prog_i;
 
   assign b_rd_addr = {b_i.rd.addr.block, b_i.rd.addr.page};
 
@@ -281,6 +304,9 @@ module mdn_sched_state
     pg_live_set = 1'b0;
     pg_live_clr = 1'b0;
     pg_await_set = 1'b0;
+    rep_set = 1'b0;
+    rep_set_fail = 1'b0;
+    rep_set_drain = 1'b0;
     rw_push = 1'b0;
     rw_push_addr = rec_page;
     park_push = 1'b0;
@@ -422,8 +448,14 @@ module mdn_sched_state
                 rw_push = 1'b1;
               end else if (pg_data_span[b_pg_idx] && !pg_erase_span[b_pg_idx]) begin
                 c_info_d.rewrite_full = 1'b1;
-              end else if (!rw_ref_i) begin
+              end else if (!rw_ref_i && rep_direct) begin
                 pg_free_b = 1'b1;
+              end
+              // Keep the report in the entry when its queue has no room
+              if (!rep_direct) begin
+                c_info_d.report_owed = 1'b1;
+                rep_set = 1'b1;
+                rep_set_drain = 1'b1;
               end
             end else begin
               c_info_d.kind = pg_erase_span[b_pg_idx] ? OUT_CHAN_ER : OUT_CHAN_PG;
@@ -462,7 +494,7 @@ module mdn_sched_state
             pg_live_clr = 1'b1;
             if (pg_erase_span[b_pg_idx]) begin
               c_info_d.kind = OUT_ER_DONE;
-              pg_free_b = 1'b1;
+              pg_free_b = rep_direct;
             end else begin
               c_info_d.kind = OUT_PG_DONE;
               rec_clr = rec_free_mask;
@@ -473,14 +505,21 @@ module mdn_sched_state
                 rw_push = 1'b1;
               end else if (failure && pg_data_span[b_pg_idx]) begin
                 c_info_d.rewrite_full = 1'b1;
-              end else if (!rw_ref_i) begin
+              end else if (!rw_ref_i && rep_direct) begin
                 pg_free_b = 1'b1;
               end
             end
+            // The record is free and the page no longer pending either way. A report that
+            // finds no room waits in the entry, so a completion never waits for the queue.
+            if (!rep_direct) begin
+              c_info_d.report_owed = 1'b1;
+              rep_set = 1'b1;
+              rep_set_fail = read_failed;
+            end
           end else begin
+            // The output stage frees the entry or keeps it for the outputs that find no room
             rd_desc_re = 1'b1;
-            rd_free_b = !read_failed;
-            c_info_d.rd_late_free = read_failed;
+            c_info_d.rd_late_free = 1'b1;
             c_info_d.kind = OUT_RD_DONE;
           end
         end
@@ -493,6 +532,30 @@ module mdn_sched_state
           c_info_d.recon_failed = b_i.drain;
         end
 
+        OP_HELD_CPL: begin
+          // Free the read unless its reconstruction requests are still to go
+          rd_desc_re = 1'b1;
+          rd_free_b = !b_i.drain;
+          c_valid_d = 1'b1;
+          c_info_d.kind = OUT_HELD_CPL;
+        end
+
+        OP_REPORT: begin
+          // Send an owed report, and free the entry as its completion would have
+          pg_req = 1'b1;
+          c_valid_d = 1'b1;
+          c_info_d.report_late = 1'b1;
+          if (pg_erase_span[b_pg_idx]) begin
+            c_info_d.kind = rep_drain_span[b_pg_idx] ? OUT_ER_DRAIN : OUT_ER_DONE;
+            c_info_d.status = rep_fail_span[b_pg_idx] ? CST_ERASE_FAIL : CST_OK;
+            pg_free_b = 1'b1;
+          end else begin
+            c_info_d.kind = rep_drain_span[b_pg_idx] ? OUT_PG_DRAIN : OUT_PG_DONE;
+            c_info_d.status = rep_fail_span[b_pg_idx] ? CST_PROG_FAIL : CST_OK;
+            pg_free_b = !pg_await_span[b_pg_idx] && !rw_ref_i;
+          end
+        end
+
         OP_SPURIOUS: begin
           c_valid_d = 1'b1;
           c_info_d.kind = OUT_SPURIOUS;
@@ -502,7 +565,7 @@ module mdn_sched_state
           // Free only after the rewrite has run, because a fail_clear may overtake a
           // rewrite still waiting in the program input queue
           if (rw_clear_hit_i && !rw_ref_other_i && !pg_live_span[rw_clear_idx_i]
-              && !pg_await_span[rw_clear_idx_i]) begin
+              && !pg_await_span[rw_clear_idx_i] && !rep_owed_span[rw_clear_idx_i]) begin
             pg_free_b = 1'b1;
             pg_free_b_idx = rw_clear_idx_i;
           end
@@ -593,6 +656,9 @@ module mdn_sched_state
   assign pg_live_set_o = pg_live_set;
   assign pg_live_clr_o = pg_live_clr;
   assign pg_await_set_o = pg_await_set;
+  assign rep_set_o = rep_set;
+  assign rep_set_fail_o = rep_set_fail;
+  assign rep_set_drain_o = rep_set_drain;
   assign rw_push_o = rw_push;
   assign rw_push_addr_o = rw_push_addr;
   assign park_push_o = park_push;
@@ -622,6 +688,11 @@ module mdn_sched_state
   `MDN_ASSERT(mdn_sched_state_parity_record, b_valid_i |-> (b_par_i.waiting & ~b_rec_valid_i) == '0)
   `MDN_ASSERT(mdn_sched_state_parity_slot_free,
               b_valid_i && b_i.op == OP_PARITY |-> !b_par_i.waiting[new_slot])
+  `MDN_ASSERT(mdn_sched_state_report_owed,
+              b_valid_i && b_i.op == OP_REPORT |-> !rep_owed_span[b_pg_idx] && !pg_live_span[b_pg_idx])
+  `MDN_ASSERT(mdn_sched_state_report_kind, rep_set |-> c_valid_d && (c_info_d.kind == OUT_PG_DONE
+              || c_info_d.kind == OUT_PG_DRAIN || c_info_d.kind == OUT_ER_DONE
+              || c_info_d.kind == OUT_ER_DRAIN) && !pg_free_b)
   `MDN_ASSERT(mdn_sched_state_parity_marked,
               b_valid_i && b_i.op == OP_DISPATCH && choose_prog |-> pg_parity_span[b_pg_idx] == pick_parity)
 
