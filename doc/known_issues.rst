@@ -587,34 +587,26 @@ Weaknesses
   its walk reaches them, so map traffic must be stopped first, as the
   quiesce sequence in the interface guide does. A DRAM that keeps failing
   stalls translation, because failed L2P reads and writes are issued again.
-- The waits of the map cache's pending-program check end when programs
-  report, and a program reports only once the scheduler has processed its
-  channel completion. The scheduler processes a completion only while each
-  of its output queues has room, and the allocator (whose ``wr_done`` queue
-  waits for map updates), GC and the front end empty those queues only
-  while map traffic moves. The map cache keeps its request input open while
+- The waits of the map cache's pending-program check end when the scheduler
+  processes the channel completions of the programs they name, which waits
+  for no output queue, a report, an erase or a free superblock (scheduler
+  guide, Owed reports). The map cache keeps its request input open while
   write-back entries wait: the clean walk is not urgent then, a fill with
   no free entry takes a way that needs no write-back or reads its line
   again, and a lookup of a held line is answered from its entry. Only
   updates wait, on the replay list of the held line's miss. The input
   still stops once the 32-entry replay queue is full, which steady
-  overwrites of the LBAs of a held line can bring about. If that happens
-  while the scheduler waits for output room for a completion that the
-  waiting entries need, the block stops. No run has shown it and no proof
-  bounds it. A scheduler that processes program completions without waiting
-  for output room, for example with a list of reported programs through its
-  program pool, would remove the loop.
-- A failed data page can still reach DRAM through a write-back entry. An
-  entry that copied its line before the rewrite's map update, and that
-  waits for another entry of the line, is checked again after the rewrite
-  has been mapped and ``fail_clear`` has taken the page out of the
-  scheduler's rewrite queue. That lookup misses, and the entry is written
-  with the failed page until the line is written again with the rewrite's
-  page. The same holds for a failed page that found the rewrite queue full
-  (error 13), which the scheduler does not keep. A reset in that window
-  leaves the LBA on the failed page, whose read fails on NAND and is
-  rebuilt from its stripe, or completes with loc 4 when the stripe was open
-  at the reset. No test builds either case.
+  overwrites of the LBAs of a held line can bring about, until those
+  programs complete on NAND. No run has shown it.
+- A write-back writes a failed data page to DRAM whenever its line is
+  written after the page's program failed and before the rewrite's map
+  update, because the scheduler answers a failed page not pending once its
+  completion is processed, so that no write-back waits for a rewrite that
+  may need a free superblock. The same holds for a failed page that found
+  the rewrite queue full (error 13). A reset in that window leaves the LBA
+  on the failed page, whose read fails on NAND and is rebuilt from its
+  stripe, or completes uncorrectable (loc 4) when the stripe was open at
+  the reset. No test builds either case.
 - While both write-back entries wait for reports, a fill that finds no way
   of its set free of dirty lines sends its line read again at once, so such
   a miss reads DRAM once per read round trip until an entry is written. A

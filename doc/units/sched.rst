@@ -6,7 +6,9 @@ every die, dispatches commands to the channel ports with at most one command
 outstanding per die, and turns channel completions into read, program and
 erase completions. It also holds a pending-program record for every accepted
 program, forwards host reads that hit one, counts consecutive failures per die
-and drains the queues of a failed die.
+and drains the queues of a failed die. A channel completion never waits for
+room in an output queue: an output that cannot leave at once is kept in the
+pool entry of its read or program and sent later.
 
 Every request, dispatch and completion is one operation in a three-stage
 pipeline that owns the die state. One operation enters per cycle, and only
@@ -28,7 +30,7 @@ Module                  Job
 ``mdn_sched_state``     State stage: applies an operation to its die's state
                         word and chooses the pool and output changes
 ``mdn_sched_pools``     Pool bookkeeping, queue links, rewrite queue, parked
-                        address reads
+                        address reads, held reads and owed reports
 ``mdn_sched_out``       Builds the outputs and holds the output queues
 ``mdn_sched_pend``      Pending-program lookups of the map cache
 ``mdn_sched_pkg``       Internal types
@@ -39,18 +41,21 @@ Pipeline
 
 Issue
    One operation is chosen per cycle in this order: a new ``die_sel_i``,
-   channel completion, dispatch, ``fail_clear``, parked address read, held
-   read, parity program, reconstruction read, host read, address read,
-   program or rewrite, erase. In the cycle
+   channel completion, dispatch, ``fail_clear``, owed program report, owed
+   erase report, parked address read, held read, parity program,
+   reconstruction read, host read, address read, program or rewrite, erase.
+   In the cycle
    that ``die_sel_i`` changes to a die of the build, the stage reads that
    die's state word and nothing else. The issue stage takes the request from
    its input queue, allocates its pool entry and reads the die state word.
    Nothing is issued in the cycle after a rewrite, and only a dispatch in
-   the cycle after a dispatch. It issues an operation only when every output
-   queue it may push has room for it and for the operations already in the
-   pipeline, so the later stages never stall. The reconstruction queue is
-   the exception: a completion or a drain does not wait for it (see Reads
-   held for reconstruction).
+   the cycle after a dispatch. A forwarded host read, a held read and an
+   owed report are issued only when every output queue they push has room
+   for them and for the operations already in the pipeline, so the later
+   stages never stall. A channel completion and a drain wait for no output
+   queue. They reserve room for their outputs like the others, and an
+   output that finds no room in the output stage is kept (see Owed
+   reports and Held reads).
 
 State
    The die state word arrives, with a bypass of the word written in the
@@ -76,7 +81,7 @@ and a channel can still pass one completion per cycle.
 A die is chosen for dispatch in two registered steps. Each channel picks one
 ready way round-robin, and one of the channels with a candidate is then picked
 round-robin. A die is ready when it has work, is not busy and its channel
-queue has room (or, for a failed die, when the drain outputs have room).
+queue has room, or, for a failed die, when it has work.
 
 A picked die keeps its turn until it issues. A channel's candidate stays the
 same while it is ready, and the round-robin pointer moves past it only when
@@ -106,9 +111,16 @@ Address read entries        32 x 132   3 ``fakeregfile_32x46``
 Read queue links            288 x 9    2 ``fakeregfile_32x46`` (64 words of
                                        five links, written under a mask)
 Program and erase pool      96 x 180   12 ``fakeregfile_32x46``
-Read pool flags             288 x 3    flops (in use, held, drained), one
+Read pool flags             288 x 5    flops (in use, held, drained,
+                                       completion owed, refresh owed), one
                                        array each
-Held read sector masks      32 x 4     flops (address entries only)
+Held address read flags     32 x 5     flops (sector mask, and requests
+                                       owed after the completion)
+Program report flags        96 x 3     flops (owed, failed, drained), one
+                                       array each
+Held-read and report picks  2 x 19,    flops (valid, index and pointer of
+                            2 x 15     the two completion heads and the two
+                                       report heads)
 Program queue links         96 x 7     flops (672 bits)
 Read-burst counters         128 x 8    flops (1,024 bits)
 Per-die flags               11 bits    flops (busy, failed, excluded, read
@@ -162,6 +174,13 @@ Program pool                            96 entries
 Program pool entries kept for parity    5, so other programs, erases and held
                                         entries use at most 91
 Erases in the program pool              16
+Entries committed to programs and       91 in all. The intake takes a
+erases                                  program while at most 88 are
+                                        committed, an erase leaves its input
+                                        queue while at most 87 are, and
+                                        ``prog_room_o`` shows room while at
+                                        most 87 are, or 85 while an erase
+                                        waits
 Records per die                         2
 Parked address reads                    4
 Rewrite queue                           8
@@ -172,7 +191,15 @@ head of its input queue, and the requests behind it on the same port wait
 too. Programs and parity programs do not wait that way.
 
 Programs and rewrites enter a four-entry intake, and parity programs a
-five-entry intake, one entry for each parity slot. The issue stage is offered
+five-entry intake, one entry for each parity slot. Every program in the
+intake, a rewrite excepted, has a program pool entry committed to it: the
+committed count is the pool's entries in use that are not parity, owed
+reports and entries held for a rewrite included, plus the intake's programs.
+The limits of the table above are checked a cycle late, in which the count
+grows by at most two, so an intake program always finds an entry when its
+record is free. Its page may already be named by a dirty L2P line, and its
+map updates may already be queued behind a report, so it must never wait for
+a report to free an entry. The issue stage is offered
 the oldest entry whose die has a free record and has no older entry of its
 own die, so the programs of one die keep their order, and a program whose die
 has both records in use waits in its entry while programs of other dies pass
@@ -183,9 +210,12 @@ parity-program intake never fills, and a parity program waits only for a
 record of its own die.
 
 ``prog_room_o`` shows, a cycle late, the dies whose next program the intake
-can take without filling with waiting programs. While two or more entries of
-the program intake are free it shows every die, and otherwise only the dies
+can take without filling with waiting programs. It shows no die while the
+committed count is above its limit. Otherwise, while two or more entries of
+the program intake are free it shows every die, and else only the dies
 with a free record and no program or parity program in an intake. The
+allocator sends a loaded page in the cycle after it loads it, and the limit
+leaves room for that page and for an erase in the same cycles. The
 allocator loads a page into its issue stage only while its die is shown, so
 the last entry is kept for a program that leaves at once, and a page whose
 die has no record to give waits in its stream before its units are summed.
@@ -272,25 +302,29 @@ Pending-program lookups
 -----------------------
 
 The map cache writes an L2P line to DRAM only when none of its entries
-names a page whose program has not reported ok. It asks on ``pend_req``
+names a page whose program is still pending. It asks on ``pend_req``
 (a page address) and gets one answer a lookup on ``pend_rsp``, in order and
 with no backpressure. A lookup waits in a two-entry queue and reads its
 die's record word through the record array's read port in a cycle in which
 the issue stage issues nothing. In the next cycle it takes the word written
 in its read cycle, as the state stage does, and compares the page with the
-die's valid records, the programs waiting in the program intake (through
-the intake's lookup compare) and the rewrite queue. The answer follows a cycle later, so a lookup that finds the
-port free is answered two cycles after it leaves the queue. An answer that
-a record or a queued program gives also sets ``pend_rsp_program``, and the
-map cache holds a line only for those.
+die's valid records and the programs waiting in the program and
+parity-program intakes (through the intakes' lookup compares). The answer
+follows a cycle later, so a lookup that finds the port free is answered two
+cycles after it leaves the queue. Every pending answer comes from a record
+or an intake, so ``pend_rsp_program`` is set with every one of them.
 
-A page is pending from the cycle its descriptor enters the program input
-queue. It holds a record from its state stage, and the queued page is
-dropped only when the program leaves the queue, so the read of a lookup
-never falls between the two. A completion frees the record and, for a
-failed data page, enters the rewrite queue in the same state stage, so a
-failed page stays pending until its ``fail_clear``. A failed page that
-found the rewrite queue full (error 13) is not kept.
+A page is pending from the cycle its descriptor enters an intake until the
+state stage of its completion or drain, whatever the status and whether or
+not its report has left. It holds a record from its state stage, and the
+intake entry is dropped only when the program leaves the intake, so the
+read of a lookup never falls between the two. The completion frees the
+record. A failed data page enters the rewrite queue in the same state stage
+and waits there until its ``fail_clear``, and host reads of it are still
+forwarded from there, but it is not pending. A write-back therefore never
+waits for a rewrite, which may need a free superblock, and it writes the
+failed page to DRAM when the line is written before the rewrite's map
+update.
 
 Failed pages and rewrites
 -------------------------
@@ -299,15 +333,15 @@ A ``PK_DATA`` program that completes with ``PS_FAIL``, or is drained from a
 failed die with ``PS_DIE_FAIL``, keeps its pool entry and enters the rewrite
 queue with its address. If the queue is full the entry is still kept, the
 error ``13`` is logged and reads of the page are not forwarded. Other kinds
-free their entry at completion.
+free their entry once their report has left.
 
 A rewrite descriptor (``rewrite = 1``) re-queues its pool entry at the new
 address with a new record. It takes ``kind``, ``stream``, ``addr``, ``slot``
 and ``page_seq`` from the descriptor and keeps the handles, tags and unit mask
 of the pool word. A ``fail_clear`` removes every rewrite queue entry with its
-address. The pool entry is freed when its rewrite has completed ``PS_OK`` and
-no rewrite queue entry refers to it, in either order, so a ``fail_clear`` may
-overtake its rewrite in the input queues.
+address. The pool entry is freed when its rewrite has completed ``PS_OK``, its
+report has left and no rewrite queue entry refers to it, in any order, so a
+``fail_clear`` may overtake its rewrite in the input queues.
 
 Every ``prog_cpl_o`` carries the stored descriptor: ``pool_idx`` is the
 entry's index, ``rewrite`` is 1 for a rewrite and 0 otherwise.
@@ -339,6 +373,31 @@ Program             program fail              ``prog_cpl_o`` ``PS_FAIL``,
 Erase               ok or erase fail          ``erase_cpl_o``, ``ok`` = status
                                               ok, error 6 on failure
 =================== ========================= =================================
+
+Owed reports
+~~~~~~~~~~~~
+
+A program or erase completion, and a drained program or erase, is processed
+in full in its state stage: the record is freed, parked reads wake, the
+failed page enters the rewrite queue, the die is excluded and the error
+entry is written. Its report (``prog_cpl_o`` or ``erase_cpl_o``) leaves at
+once only when the report's queue has room behind the operation in the
+output stage and no report of the same kind is owed. Otherwise the report is
+owed: the pool entry stays in use, marked owed, with flags for a failed
+status and a drain. The allocator takes reports only while its map updates
+move, and the map cache's write-backs wait for the pending pages that the
+records and intakes hold, so a completion that waited for the report queue
+would keep its record and close the loop.
+
+The owed program reports and the owed erase reports are each taken round the
+pool, starting after the one taken last, by an operation of their own that
+waits for room in its queue. A head is picked again a cycle after it leaves,
+so each kind leaves at most every second cycle, and the two kinds never wait
+for each other. The operation reads the pool word and sends the report that
+the completion would have sent, with no second error entry, and frees the
+entry as the completion would have. While any report of a kind is owed, new
+reports of that kind are owed too, so an owed report waits for at most 95
+others.
 
 The failed sectors of a read are ``uncorr_mask`` and the read's sector mask.
 An uncorrectable status whose mask covers none of the read's sectors gives
@@ -390,37 +449,50 @@ Erase               ``erase_cpl_o`` with ``ok = 0``
 A host read of a failed die that matches a record or rewrite entry is still
 forwarded.
 
-Reads held for reconstruction
------------------------------
+Held reads
+----------
 
 The reconstruction unit takes a request only while one of its contexts is
 free, and a context is freed only when the member reads it sent through this
 unit complete. A completion or drain that waited for room in the two-entry
-reconstruction queue would therefore block those member reads. Instead, no
-operation waits for that queue.
+reconstruction queue would therefore block those member reads. The front
+end and GC take read completions only while their map traffic moves, and a
+completion that waited for them would keep its die busy, with the programs
+queued behind the read and the records they hold. No completion or drain
+waits for any of these queues.
 
-When the output stage has failed sectors to send and the queue is full, or
-other reads are already held, the read keeps its read-pool entry and is
-marked held, with a flag for a drained read. An address entry also keeps its
-failed sectors. A host entry reads one sector, which is the failed one. The
-other outputs of the completion or drain (the address completion and the
-error entry) leave at once.
+The output stage sends a read's completion (``host_cpl_o`` or
+``addr_cpl_o``, with ``refresh_o`` for a corrected-high read) and then its
+reconstruction requests. Each goes at once only when its queue has room and
+no held read owes the same queue (host completions, address completions or
+reconstruction requests). What cannot go is kept: the read keeps its
+read-pool entry and is marked held, with flags for an owed completion, an
+owed refresh and a drained read. An address entry also keeps its failed
+sectors and whether requests remain after its completion. A host entry reads
+one sector, which is the failed one, and owes either its completion or its
+request. The error entry always leaves at once.
 
-While reads are held and the queue has room for the operations in flight,
-the issue stage takes a held read as an operation of its own. It reads the
-entry and the die kept in its link, sends one request per failed sector with
-the same fields the read would have sent at once (``die_failed`` = 1 for a
-drained read), and frees the entry. At most one held read is taken every
-second cycle. Held host reads go first, taken round the host entries starting
+The issue stage takes a held read as an operation of its own, from one of
+three heads, which take turns: the next held host completion, taken round
+the host entries, the next held address completion, taken round the address
+entries, and the next held read whose completion has left and whose
+requests remain. Each head is taken only when its queues have room for the
+operations in flight, and is picked again a cycle after it leaves. A
+completion operation reads the entry and sends the completion that the read
+would have sent at once, and frees the entry unless requests remain. A
+request operation reads the entry and the die kept in its link, sends one
+request per failed sector with the same fields the read would have sent at
+once (``die_failed`` = 1 for a drained read), and frees the entry. Held host
+reads go first among the requests, taken round the host entries starting
 after the one taken last. A held GC or rebuild read is taken round the
-address entries in the same way, once no host read is held or 16 host reads
-have been taken since the last address entry. A held host read therefore
-waits for at most 255 other host reads and 16 address entries, and a held
-address entry for at most 31 others and 16 host reads before each of them.
-Host reads go first because the interface guide bounds their completion
-time, while an address entry can send four requests, each of which takes a
-reconstruction. A new failed read is held whenever any read is held, so it
-never goes ahead of the held-read order.
+address entries in the same way, once no host read waits for its request or
+16 host reads have been taken since the last address entry. A held host read
+therefore waits for at most 255 other host reads and 16 address entries, and
+a held address entry for at most 31 others and 16 host reads before each of
+them. Host reads go first because the interface guide bounds their
+completion time, while an address entry can send four requests, each of
+which takes a reconstruction. A new read is held whenever a held read owes
+the same queue, so it never goes ahead of a held one.
 
 A held read stays in the read pool, so the pool limits the held reads. The
 member reads of a reconstruction must always find an entry, or the held reads
@@ -431,9 +503,9 @@ would never leave:
 * Host reads have entries of their own, so they never take an entry that a
   member read needs.
 * GC and rebuild reads hold at most 30 of the 32 address entries, so the
-  last 2 are only ever taken by member reads. A member read is never held,
-  because a failed member read sends no reconstruction request, so the
-  entries it takes come back within a NAND read.
+  last 2 are only ever taken by member reads. A failed member read sends no
+  reconstruction request, so a member read is held only for its address
+  completion, which waits for the address completion queue alone.
 
 ``die_fail_count_o`` shows the failure count of the die that ``die_sel_i``
 named in the previous cycle, so a register read in the access phase after a
@@ -469,8 +541,8 @@ busy about 1 % of the time, and dispatch and completion need no paths of
 their own.
 
 ``idle_o`` is high when the input queues, intakes, pools, parked and held reads,
-outputs and channel queues are empty and no die has a command outstanding. Entries held
-for a rewrite do not keep it low.
+owed reports, outputs and channel queues are empty and no die has a command
+outstanding. Entries held for a rewrite do not keep it low.
 
 Reset
 -----
@@ -490,7 +562,14 @@ whole-die faults. Its reference model checks that every request is
 dispatched or answered exactly once, the dispatch order rules above per die,
 forwarding and parking against the records' lifetimes, completion routing,
 failure counting, the masks, ``idle_o`` and, in every cycle, the failure count
-of the die selected in the cycle before. The run has directed cases, random
+of the die selected in the cycle before. It sends pending-program lookups in
+a fifth of the cycles, mostly of recently programmed pages, and checks each
+answer against the model: a page whose program was taken at its port by the
+cycle of the lookup and whose completion was not yet taken from its channel
+queue when the answer came must be pending, and a page whose every program
+completed by the cycle of the lookup must not be, whatever the status and
+whether or not the report has left. ``pend_rsp_program`` must equal
+``pend_rsp_pending``. The run has directed cases, random
 traffic, a reset in mid-traffic with requests waiting in the first cycle
 after it, a phase with long NAND latency that fills every pool limit, and the
 dispatch-rate measurement. One directed case fails a pad program, checks that
@@ -526,6 +605,22 @@ program still waiting after 98 read and parity dispatches.
 while the rewrites are held, and checks that exactly one error 13 is logged,
 that the reads of the queued pages are forwarded and that the read of the
 last page is not. ``sched_prog_queue_full`` keeps the program completion port
-ready in one cycle of ten while 96 programs complete close together. The
-bench fails a run in which requests are open and no output transfer has been
-made for 20,000 cycles, well before its 2,000,000-cycle limit.
+ready in one cycle of ten while 96 programs complete close together.
+``sched_pend`` fails four data pages while the allocator model holds their
+rewrites, and looks each up three times while two other programs stay on
+NAND. Every lookup of a failed page must be answered not pending, every
+lookup of the two programs pending, and host reads of the failed pages must
+still be forwarded from the rewrite queue. It then holds the program
+report, host completion, address completion and erase completion ports
+while a read, then two programs, completes on each of up to 24 dies, and
+four erases complete. A die's programs reach NAND only after its read's
+completion has been processed, so every program completes only if no
+completion waits for a held port. Every completion must be taken from its
+channel queue within 5,000 cycles with the ports held, no report may leave,
+and a lookup of every program's page must be answered not pending. After the
+release every report and completion must come out exactly once with its
+fields. In the default build with seed 1, 48 programs completed with the
+ports held and 50 lookups of completed programs were answered not pending
+before their reports. The bench fails a run in which requests are open and
+no output transfer has been made for 20,000 cycles, well before its
+2,000,000-cycle limit.

@@ -46,8 +46,11 @@ module tb;
     logic [3:0][HandleW-1:0] handle;
     prog_desc_t              desc;
     int                      t_pop;
+    int                      t_acc;
     int                      t_cpl;
+    int                      t_rep;
     int                      t_clear;
+    bit                      drained;
     state_e                  state;
     int                      pending;
     int                      orig;
@@ -69,6 +72,14 @@ module tb;
     logic [HandleW-1:0] handle;
     bit                 die_failed;
   } exp_recon_t;
+
+  // Pending-program lookup in flight
+  typedef struct {
+    int die;
+    int block;
+    int page;
+    int t_req;
+  } look_t;
 
   logic clk;
   logic rst_n;
@@ -137,6 +148,9 @@ module tb;
   logic evt_read, evt_program, evt_erase, idle;
   logic err_valid, err_ready;
   err_entry_t err;
+  logic pend_req_valid, pend_req_ready;
+  page_addr_t pend_req;
+  logic pend_rsp_valid, pend_rsp_pending, pend_rsp_program;
 
   mdn_sched dut (
       .clk_i              (clk),
@@ -172,12 +186,12 @@ module tb;
       .fail_clear_valid_i (clear_valid),
       .fail_clear_ready_o (clear_ready),
       .fail_clear_i       (clear),
-      .pend_req_valid_i   (1'b0),
-      .pend_req_ready_o   (),
-      .pend_req_i         ('0),
-      .pend_rsp_valid_o   (),
-      .pend_rsp_pending_o (),
-      .pend_rsp_program_o (),
+      .pend_req_valid_i   (pend_req_valid),
+      .pend_req_ready_o   (pend_req_ready),
+      .pend_req_i         (pend_req),
+      .pend_rsp_valid_o   (pend_rsp_valid),
+      .pend_rsp_pending_o (pend_rsp_pending),
+      .pend_rsp_program_o (pend_rsp_program),
       .erase_valid_i      (erase_valid),
       .erase_ready_o      (erase_ready),
       .erase_i            (erase),
@@ -315,6 +329,20 @@ module tb;
   int                 measure_first;
   int                 measure_last;
 
+  // Pending-program lookups: the share of cycles that start one, the lookups in flight, the
+  // pages to look up next, and what the checks saw
+  int                 p_pend;
+  look_t              look_q           [          $];
+  look_t              look_send_q      [          $];
+  int                 n_pend_busy;
+  int                 n_pend_free;
+  int                 n_pend_failed_free;
+  int                 n_pend_owed_free;
+  int                 n_pend_any;
+  bit                 host_hold;
+  bit                 addr_hold;
+  bit                 erase_hold;
+
   function automatic int die_of(int way, int ch);
     return way * NumChannels + ch;
   endfunction
@@ -361,8 +389,11 @@ module tb;
     r.handle[sector] = HandleW'(id);
     r.state = S_SEND;
     r.t_pop = Never;
+    r.t_acc = Never;
     r.t_cpl = Never;
+    r.t_rep = Never;
     r.t_clear = Never;
+    r.drained = 0;
     r.orig = -1;
     req[id] = r;
     ctx_id[id] = id;
@@ -382,8 +413,11 @@ module tb;
     r.handle = handles_for(id);
     r.state = S_SEND;
     r.t_pop = Never;
+    r.t_acc = Never;
     r.t_cpl = Never;
+    r.t_rep = Never;
     r.t_clear = Never;
+    r.drained = 0;
     r.orig = -1;
     req[id] = r;
     ctx_id[id] = id;
@@ -413,8 +447,11 @@ module tb;
     r.desc.pool_idx = ProgPoolIdxW'($urandom);
     r.state = S_SEND;
     r.t_pop = Never;
+    r.t_acc = Never;
     r.t_cpl = Never;
+    r.t_rep = Never;
     r.t_clear = Never;
+    r.drained = 0;
     r.orig = -1;
     req[id] = r;
     seq_id[id] = id;
@@ -440,8 +477,11 @@ module tb;
     r.desc.pool_idx = ProgPoolIdxW'(pool_idx);
     r.state = S_SEND;
     r.t_pop = Never;
+    r.t_acc = Never;
     r.t_cpl = Never;
+    r.t_rep = Never;
     r.t_clear = Never;
+    r.drained = 0;
     r.orig = orig;
     r.rw_entry = 0;
     r.failed_data = 0;
@@ -463,8 +503,11 @@ module tb;
     r.page = 0;
     r.state = S_SEND;
     r.t_pop = Never;
+    r.t_acc = Never;
     r.t_cpl = Never;
+    r.t_rep = Never;
     r.t_clear = Never;
+    r.drained = 0;
     r.orig = -1;
     req[id] = r;
     erase_id[die*NumBlocks+block] = id;
@@ -986,6 +1029,8 @@ module tb;
       return;
     end
     want = req[id].desc;
+    req[id].t_rep = cycle;
+    req[id].drained = (c.status == PS_DIE_FAIL);
     if (c.status == PS_DIE_FAIL) begin
       if (req[id].state != S_QUEUED || !m_failed[req[id].die]) begin
         fail($sformatf(
@@ -1043,6 +1088,92 @@ module tb;
     req[id].state = S_DONE;
     in_dut--;
     n_done++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pending-program lookups
+  // ---------------------------------------------------------------------------
+
+  // A program's page is pending from the cycle its descriptor is taken at its port until its
+  // completion is taken from the channel, whatever the status and whether or not the report
+  // has left. A drained program ends some time between its die's failure and its report, and
+  // a program lost in a reset ends at the reset. Give the earliest and latest end.
+  function automatic void pend_end(int id, output int end_min, output int end_max);
+    req_t p = req[id];
+    if (p.drained) begin
+      end_min = m_failed_at[p.die] - 1;
+      end_max = p.t_rep;
+    end else if (p.t_cpl != Never) begin
+      end_min = p.t_cpl;
+      end_max = p.t_cpl;
+    end else if (m_failed[p.die]) begin
+      end_min = m_failed_at[p.die] - 1;
+      end_max = Never;
+    end else begin
+      end_min = Never;
+      end_max = Never;
+    end
+  endfunction
+
+  // The lookup compares in the cycle before its answer. A program taken by the cycle of the
+  // request and not ended before the answer is surely pending. One taken after the compare
+  // or ended by the request surely is not.
+  function automatic void check_pend(look_t l, bit pending, bit from_record);
+    int  key = addr_key(l.die, l.block, l.page);
+    bit  busy = 0;
+    bit  free = 1;
+    bit  failed_waiting = 0;
+    bit  report_waiting = 0;
+    n_pend_any++;
+    if (progs_at.exists(key)) begin
+      foreach (progs_at[key][i]) begin
+        int   pid = progs_at[key][i];
+        req_t p = req[pid];
+        int   end_min;
+        int   end_max;
+        if (p.t_acc == Never || p.t_acc >= cycle) continue;
+        pend_end(pid, end_min, end_max);
+        if (p.t_acc <= l.t_req && end_min >= cycle) busy = 1;
+        if (!(end_max <= l.t_req)) free = 0;
+        if (end_max <= l.t_req && p.failed_data && !p.drained && p.t_clear > cycle) begin
+          failed_waiting = 1;
+        end
+        if (end_max <= l.t_req && !p.drained && p.t_rep > cycle) report_waiting = 1;
+      end
+    end
+    if (from_record != pending) begin
+      fail($sformatf("lookup of die %0d block %0d page %0d: program flag %0d with pending %0d",
+                     l.die, l.block, l.page, from_record, pending));
+    end
+    if (busy && !pending) begin
+      fail($sformatf("lookup of die %0d block %0d page %0d requested at %0d answered not pending",
+                     l.die, l.block, l.page, l.t_req));
+    end
+    if (free && pending) begin
+      fail($sformatf("lookup of die %0d block %0d page %0d requested at %0d answered pending%s%s",
+                     l.die, l.block, l.page, l.t_req,
+                     failed_waiting ? " for a failed page awaiting its rewrite" : "",
+                     report_waiting ? " for a processed program whose report waits" : ""));
+    end
+    if (busy) n_pend_busy++;
+    if (free) n_pend_free++;
+    if (free && failed_waiting) n_pend_failed_free++;
+    if (free && report_waiting) n_pend_owed_free++;
+  endfunction
+
+  // Look up the page of a recent program, the page of a failed program, or any page
+  function automatic look_t pick_lookup();
+    look_t l;
+    int    die;
+    int    block;
+    int    page;
+    if (look_send_q.size() != 0) return look_send_q.pop_front();
+    pick_read_addr(die, block, page);
+    l.die   = die;
+    l.block = block;
+    l.page  = page;
+    l.t_req = Never;
+    return l;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1152,6 +1283,7 @@ module tb;
         if (in_valid[port] && in_ready[port]) begin
           automatic int id = send_q[port].pop_front();
           req[id].state = S_ACCEPTED;
+          req[id].t_acc = cycle;
           if (req[id].kind != K_CLEAR) in_dut++;
           acc_q[port].push_back(id);
           if (req[id].orig >= 0 && req[id].kind == K_PROG) begin
@@ -1220,6 +1352,23 @@ module tb;
         last_err = err;
         n_err++;
         if (err.code == err_code_e'(4'd13)) n_err_full++;
+      end
+
+      // Pending-program lookups, answered in order
+      if (pend_rsp_valid) begin
+        if (look_q.size() == 0) begin
+          fail("pending-program answer with no lookup in flight");
+        end else begin
+          check_pend(look_q.pop_front(), pend_rsp_pending, pend_rsp_program);
+        end
+      end
+      if (pend_req_valid && pend_req_ready) begin
+        automatic look_t l;
+        l.die = int'(pend_req.die);
+        l.block = int'(pend_req.block);
+        l.page = int'(pend_req.page);
+        l.t_req = cycle;
+        look_q.push_back(l);
       end
 
       // Failure and exclusion masks once they have settled
@@ -1293,6 +1442,19 @@ module tb;
       end
     end
 
+    // Drive lookups, holding each until it is taken
+    if (!rst_n) begin
+      pend_req_valid <= 1'b0;
+    end else if (!(pend_req_valid && !pend_req_ready)) begin
+      if (look_send_q.size() != 0 || rnd(0, 99) < p_pend) begin
+        automatic look_t l = pick_lookup();
+        pend_req_valid <= 1'b1;
+        pend_req <= '{die: DieW'(l.die), block: BlockW'(l.block), page: PageW'(l.page)};
+      end else begin
+        pend_req_valid <= 1'b0;
+      end
+    end
+
     // Drive channel models and output readiness
     for (int ch = 0; ch < NumChannels; ch++) begin
       automatic bit keep = rst_n && chan_cpl_valid[ch] && !chan_cpl_ready[ch];
@@ -1333,11 +1495,11 @@ module tb;
         end
       end
     end
-    host_cpl_ready <= rnd(0, 99) >= bp_out;
-    addr_cpl_ready <= rnd(0, 99) >= bp_out;
+    host_cpl_ready <= !host_hold && (rnd(0, 99) >= bp_out);
+    addr_cpl_ready <= !addr_hold && (rnd(0, 99) >= bp_out);
     recon_ready <= !recon_hold && (rnd(0, 99) >= bp_out);
     prog_cpl_ready <= rnd(0, 99) >= ((bp_prog_cpl >= 0) ? bp_prog_cpl : bp_out);
-    erase_cpl_ready <= rnd(0, 99) >= bp_out;
+    erase_cpl_ready <= !erase_hold && (rnd(0, 99) >= bp_out);
     refresh_ready <= rnd(0, 99) >= bp_out;
     err_ready <= rnd(0, 99) >= bp_out;
 
@@ -1585,6 +1747,8 @@ module tb;
     clear_at.delete();
     clear_id.delete();
     gc_fwd_log.delete();
+    look_q.delete();
+    look_send_q.delete();
     rw_live = 0;
     in_dut  = 0;
   endtask
@@ -2076,6 +2240,163 @@ module tb;
     drain("rewrite queue full");
   endtask
 
+  // Queue lookups of the pages of the given programs and give them time to be answered
+  task automatic look_up_pages(int ids[$]);
+    int start;
+    foreach (ids[i]) begin
+      look_send_q.push_back('{die: req[ids[i]].die, block: req[ids[i]].block,
+                              page: req[ids[i]].page, t_req: Never});
+    end
+    start = cycle;
+    while (look_send_q.size() != 0 && cycle < start + 2000) @(posedge clk);
+    wait_cycles(40);
+    if (look_send_q.size() != 0) fail("pending-program lookups were never taken");
+  endtask
+
+  // Fail data pages while the allocator model holds their rewrites, and look the pages up.
+  // Each waits in the rewrite queue and must be answered not pending, while a program that
+  // has not completed must be answered pending, and host reads of the failed pages must
+  // still be forwarded from the rewrite queue.
+  task automatic failed_page_lookups();
+    int failed[$];
+    int live[$];
+    int start;
+    int failed_before;
+    int busy_before;
+    int fwd_before;
+    $display("[%0d] lookups of failed pages that wait for their rewrites", cycle);
+    rewrite_hold = 1;
+    bp_out = 20;
+    lat_min = 100;
+    lat_max = 100;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_efail = 0;
+    p_pfail = 100;
+    for (int i = 0; i < 4; i++) failed.push_back(add_prog(i % NumDies, 2, i, PK_DATA, STREAM_HOST));
+    start = cycle;
+    while (cycle < start + 5000) begin
+      automatic int open = 0;
+      foreach (failed[i]) open += (req[failed[i]].t_rep == Never);
+      if (open == 0) break;
+      @(posedge clk);
+    end
+    foreach (failed[i]) begin
+      if (!req[failed[i]].failed_data) fail($sformatf("program %0d did not fail", failed[i]));
+    end
+    p_pfail = 0;
+
+    // Programs that stay on NAND while the lookups run
+    lat_min = 3000;
+    lat_max = 3000;
+    for (int i = 0; i < 2; i++) live.push_back(add_prog((i + 1) % NumDies, 3, i, PK_DATA,
+                                                        STREAM_HOST));
+    wait_cycles(200);
+    failed_before = n_pend_failed_free;
+    busy_before = n_pend_busy;
+    for (int round = 0; round < 3; round++) begin
+      look_up_pages(failed);
+      look_up_pages(live);
+    end
+    $display("[%0d] %0d lookups of failed pages answered not pending, %0d of live programs pending",
+             cycle, n_pend_failed_free - failed_before, n_pend_busy - busy_before);
+    if (n_pend_failed_free - failed_before < 3 * failed.size()) begin
+      fail("too few lookups of failed pages were checked");
+    end
+    if (n_pend_busy - busy_before < 3 * live.size()) begin
+      fail("too few lookups of live programs were checked");
+    end
+
+    // Reads of the failed pages are still answered from the rewrite queue
+    fwd_before = n_forward_rw;
+    foreach (failed[i]) void'(add_host(req[failed[i]].die, 2, i, rnd(0, 3)));
+    wait_cycles(200);
+    if (n_forward_rw < fwd_before + failed.size()) begin
+      fail("reads of failed pages were not forwarded from the rewrite queue");
+    end
+    lat_min = 5;
+    lat_max = 60;
+    rewrite_hold = 0;
+    drain("failed page lookups");
+  endtask
+
+  // Hold the report, host completion, address completion and erase completion ports while
+  // reads, programs and erases complete. A die's programs are queued behind its read, so they
+  // reach NAND only once the read's completion has been processed, with its output port held.
+  // Every completion must be processed, every completed program's page answered not pending
+  // before its report has left, and every report must come out once the ports are released.
+  task automatic held_reports();
+    int reads[$];
+    int progs[$];
+    int erases[$];
+    int count;
+    int start;
+    int owed_before;
+    int open;
+    $display("[%0d] completions while the report and completion ports are held", cycle);
+    bp_out = 0;
+    bp_chan = 0;
+    gap = 0;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    lat_min = 40;
+    lat_max = 40;
+    bp_prog_cpl = 100;
+    host_hold = 1;
+    addr_hold = 1;
+    erase_hold = 1;
+    count = (NumDies < 24) ? NumDies : 24;
+    for (int die = 0; die < count; die++) begin
+      if (die % 2 == 0) reads.push_back(add_host(die, 0, die % PagesPerBlock, die % 4));
+      else reads.push_back(add_addr(die, 0, die % PagesPerBlock, RSRC_GC, 4'b0011));
+    end
+    wait_cycles(20);
+    for (int round = 0; round < 2; round++) begin
+      for (int die = 0; die < count; die++) begin
+        progs.push_back(add_prog(die, 1 + round, die % PagesPerBlock, PK_DATA, STREAM_HOST));
+      end
+    end
+    for (int die = 0; die < count && die < 4; die++) erases.push_back(add_erase(die, 3));
+
+    // Every completion is processed with the ports held
+    start = cycle;
+    do begin
+      @(posedge clk);
+      open = 0;
+      foreach (reads[i]) open += (req[reads[i]].t_cpl == Never);
+      foreach (progs[i]) open += (req[progs[i]].t_cpl == Never);
+      foreach (erases[i]) open += (req[erases[i]].t_cpl == Never);
+    end while (open != 0 && cycle < start + 5000);
+    if (open != 0) fail($sformatf("%0d completions not processed while the ports were held", open));
+    foreach (progs[i]) begin
+      if (req[progs[i]].t_rep != Never) fail($sformatf("report of program %0d left a held port",
+                                                       progs[i]));
+    end
+    $display("[%0d] %0d reads, %0d programs and %0d erases completed with the ports held",
+             cycle, reads.size(), progs.size(), erases.size());
+
+    // Their pages are not pending, though no report has left
+    owed_before = n_pend_owed_free;
+    look_up_pages(progs);
+    $display("[%0d] %0d lookups of completed programs answered not pending before their reports",
+             cycle, n_pend_owed_free - owed_before);
+    if (n_pend_owed_free - owed_before < progs.size()) begin
+      fail("too few lookups of completed programs with held reports were checked");
+    end
+
+    // Release the ports, and every report and completion comes out once
+    bp_prog_cpl = -1;
+    host_hold = 0;
+    addr_hold = 0;
+    erase_hold = 0;
+    drain("held reports");
+    lat_min = 5;
+    lat_max = 60;
+    gap = 2;
+  endtask
+
   // Hold the program completion port mostly low while many programs complete
   // back to back, so that the output queue is full whenever a completion is
   // in flight behind another
@@ -2204,6 +2525,7 @@ module tb;
     int only_rewrite_full;
     int only_prog_full;
     int only_parity_stream;
+    int only_pend;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -2215,6 +2537,11 @@ module tb;
     if (!$value$plusargs("rewrite_full=%d", only_rewrite_full)) only_rewrite_full = 0;
     if (!$value$plusargs("prog_queue_full=%d", only_prog_full)) only_prog_full = 0;
     if (!$value$plusargs("parity_stream=%d", only_parity_stream)) only_parity_stream = 0;
+    if (!$value$plusargs("pend_directed=%d", only_pend)) only_pend = 0;
+    if (!$value$plusargs("pend=%d", p_pend)) p_pend = 20;
+    host_hold = 0;
+    addr_hold = 0;
+    erase_hold = 0;
     rewrite_hold = 0;
     bp_prog_cpl = -1;
     n_err_full = 0;
@@ -2260,6 +2587,8 @@ module tb;
     die_clear_valid = 0;
     die_clear = '0;
     die_sel = '0;
+    pend_req_valid = 0;
+    pend_req = '0;
     host_cpl_ready = 0;
     addr_cpl_ready = 0;
     recon_ready = 0;
@@ -2285,11 +2614,18 @@ module tb;
       $finish;
     end
 
-    // The full-queue and parity-stream cases run alone when asked for
-    if (only_rewrite_full != 0 || only_prog_full != 0 || only_parity_stream != 0) begin
+    // The full-queue, parity-stream and lookup cases run alone when asked for
+    if (only_rewrite_full != 0 || only_prog_full != 0 || only_parity_stream != 0
+        || only_pend != 0) begin
       if (only_rewrite_full != 0) rewrite_full();
       if (only_prog_full != 0) prog_queue_full();
       if (only_parity_stream != 0) parity_stream();
+      if (only_pend != 0) begin
+        failed_page_lookups();
+        held_reports();
+      end
+      $display("lookups: %0d checked, %0d pending, %0d not pending, %0d of failed pages, %0d before the report",
+               n_pend_any, n_pend_busy, n_pend_free, n_pend_failed_free, n_pend_owed_free);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
@@ -2363,6 +2699,11 @@ module tb;
     $display(
         "summary: %0d requests, %0d dispatches, %0d forwards, %0d die failure events, %0d drains",
         next_id, n_dispatch, n_forward, n_die_fail, n_drain);
+    $display("lookups: %0d checked, %0d pending, %0d not pending, %0d of failed pages, %0d before the report",
+             n_pend_any, n_pend_busy, n_pend_free, n_pend_failed_free, n_pend_owed_free);
+    if (p_pend != 0 && (n_pend_busy == 0 || n_pend_free == 0)) begin
+      fail("the lookups met no pending or no free page");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
