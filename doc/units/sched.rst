@@ -175,12 +175,12 @@ Program pool entries kept for parity    5, so other programs, erases and held
                                         entries use at most 91
 Erases in the program pool              16
 Entries committed to programs and       91 in all. The intake takes a
-erases                                  program while at most 88 are
-                                        committed, an erase leaves its input
-                                        queue while at most 87 are, and
-                                        ``prog_room_o`` shows room while at
-                                        most 87 are, or 85 while an erase
-                                        waits
+erases                                  program other than a rewrite while
+                                        at most 88 are committed, an erase
+                                        leaves its input queue while at
+                                        most 87 are, and ``prog_room_o``
+                                        shows room while at most 87 are,
+                                        or 85 while an erase waits
 Records per die                         2
 Parked address reads                    4
 Rewrite queue                           8
@@ -193,13 +193,15 @@ too. Programs and parity programs do not wait that way.
 Programs and rewrites enter a four-entry intake, and parity programs a
 five-entry intake, one entry for each parity slot. Every program in the
 intake, a rewrite excepted, has a program pool entry committed to it: the
-committed count is the pool's entries in use that are not parity, owed
-reports and entries held for a rewrite included, plus the intake's programs.
-The limits of the table above are checked a cycle late, in which the count
-grows by at most two, so an intake program always finds an entry when its
-record is free. Its page may already be named by a dirty L2P line, and its
-map updates may already be queued behind a report, so it must never wait for
-a report to free an entry. The issue stage is offered
+committed count is the pool's entries in use by programs and erases, owed
+reports and entries held for a rewrite included, plus the intake's programs
+that are not rewrites. The limits of the table above are checked a cycle
+late, in which the count grows by at most two, so an intake program always
+finds an entry when its record is free. Its page may already be named by a
+dirty L2P line, and its map updates may already be queued behind a report,
+so it must never wait for a report to free an entry. A rewrite reuses the
+entry of its failed page and is taken whatever the count, because the
+allocator may have to place it before it takes reports again. The issue stage is offered
 the oldest entry whose die has a free record and has no older entry of its
 own die, so the programs of one die keep their order, and a program whose die
 has both records in use waits in its entry while programs of other dies pass

@@ -256,7 +256,7 @@ module mdn_sched
       .push_valid_i(prog_valid_i),
       .push_ready_o(prog_ready_o),
       .push_i      (prog_i),
-      .push_en_i   (push_ok_q),
+      .push_en_i   (push_ok_q || prog_i.rewrite),
       .rec_full_i  (rec_full),
       .pop_valid_o (prog_valid),
       .pop_o       (prog),
@@ -291,7 +291,8 @@ module mdn_sched
   // Pushes and erases stop short of the limit, and no room is shown close to it, so that the
   // page the allocator loads on the room it saw is taken at once. An erase that waits near
   // the limit hides the room until it fits. The registered checks are a cycle late, in which
-  // the count grows by at most two.
+  // the count grows by at most two. A rewrite reuses the entry of its failed page and is
+  // always taken, because the allocator may need it placed before it takes reports again.
   assign pool_committed = (ProgPoolIdxW + 2)'(pg_np_count) + (ProgPoolIdxW + 2)'(prog_alloc_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +602,7 @@ module mdn_sched
 
   // Every program in the intake has a pool entry committed to it
   `MDN_ASSERT(mdn_sched_pool_committed, 32'(pool_committed) <= ProgNonParityMax)
-  `MDN_ASSERT(mdn_sched_pool_push, prog_valid_i && prog_ready_o |-> push_ok_q)
+  `MDN_ASSERT(mdn_sched_pool_push, prog_valid_i && prog_ready_o |-> push_ok_q || prog_i.rewrite)
   `MDN_ASSERT(mdn_sched_pool_erase, erase_pop |-> erase_ok_q)
   `MDN_COVER(mdn_sched_pool_cover_push_held, prog_valid_i && !push_ok_q)
   `MDN_COVER(mdn_sched_pool_cover_erase_held, erase_valid && !erase_ok_q)
