@@ -803,6 +803,26 @@ Tests                             What they cover
                                   superblocks) with ``GC_THRESHOLD`` 0, so
                                   that the last write waits for a free
                                   superblock (``STATUS.SB_WAIT``)
+``top_gc_failed_last_row``        ``CAPACITY`` 600, ``GC_START`` 4,
+                                  ``GC_THRESHOLD`` 0, ``PAD_IDLE`` 60,000
+                                  and ``FAIL_THRESHOLD`` 100. Sequential
+                                  writes of four units (at most 12
+                                  outstanding) of LBAs 0 to 503 open
+                                  superblock 5 with two superblocks left
+                                  free. The programs of its last data row
+                                  (page 6) fail on its first and last data
+                                  die, which the earlier rows show at the
+                                  channel ports. Once only the writes of
+                                  the failed pages are outstanding, their
+                                  LBAs are read, and trims of LBAs 0 to
+                                  251 leave superblocks 0 to 2 without
+                                  valid data. GC must erase those three on
+                                  every die, the rewrites must take
+                                  another superblock, both writes must
+                                  complete ok, and every LBA and stripe is
+                                  then checked. The test fails with each
+                                  outstanding command named once no host
+                                  port has moved for 100,000 cycles
 ``top_parity_padded_latency``     The input of ``top_parity_gc_host_latency``
                                   with every stripe timed, summary rows
                                   included. A stripe with pad units is timed

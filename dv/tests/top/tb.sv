@@ -665,6 +665,11 @@ module tb;
 
   `MDN_TB_TEST(read_after_write_held)
 
+  // Rewrites of a failed last data row that wait for GC to erase emptied superblocks
+  `include "tb_tests_last_row.svh"
+
+  `MDN_TB_TEST(gc_failed_last_row)
+
 `undef MDN_TB_TEST
 
 endmodule
