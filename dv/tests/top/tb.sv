@@ -670,6 +670,11 @@ module tb;
 
   `MDN_TB_TEST(reset_open_reclaim)
 
+  // Rewrites of a failed last data row that wait for GC to erase emptied superblocks
+  `include "tb_tests_last_row.svh"
+
+  `MDN_TB_TEST(gc_failed_last_row)
+
 `undef MDN_TB_TEST
 
 endmodule
