@@ -17,6 +17,10 @@ module mdn_mapc
     output logic     req_ready_o,
     input  map_req_t req_i,
 
+    // Write-back entries for copies during a clean pass, with the arbiter
+    output map_copy_t copy_o,
+    input  map_ask_t  ask_i,
+
     // Responses, one per request
     output logic     rsp_valid_o,
     input  logic     rsp_ready_i,
@@ -173,10 +177,36 @@ module mdn_mapc
   logic wb_snap;
   logic wb_owed;
   logic wb_pin_set;
+  logic [WbIdxW-1:0] wb_pin_idx;
+  logic [NumWb-1:0] park_match;
+  logic park_from_wb;
+  logic [WbIdxW-1:0] park_wb_idx;
   logic wb_error;
   logic [LineAddrW-1:0] wb_error_line;
   logic wb_blocked;
   logic [NumWb-1:0] wb_waits;
+  logic [WbCountW-1:0] wb_blocked_count;
+  logic wb_late_busy;
+  logic [NumWays-1:0] fill_guard;
+  logic [NumWays-1:0] wbfill_guard;
+
+  // Clean pass: visited flags and copies
+  logic pass_walking;
+  logic [NumWays-1:0] s2_visited;
+  logic [NumWays-1:0] fill_visited;
+  logic [NumWays-1:0] wbfill_visited;
+  logic s2_copy;
+  logic s2_visit;
+  logic s2_late;
+  logic replay_prior;
+  logic copy_room;
+  logic issue_redirect;
+  logic s2_in_pass;
+  logic s2_change_unvisited;
+  logic s3_change_unvisited_q;
+  logic s4_change_unvisited_q;
+  logic s3_pushed_visited_q;
+  logic s4_pushed_visited_q;
 
   // Ways that a fill can take without a write-back, one word per set beside the tags
   logic [NumWays-1:0] spare_q[NumSets];
@@ -251,7 +281,8 @@ module mdn_mapc
   logic unused_token;
 
   assign unused_token = ^{s5_q.kind, s5_q.mshr, s5_q.last, s5_q.error, s5_q.fill_wb, s5_q.wb_idx,
-                          s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce, s5_q.peek};
+                          s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce, s5_q.peek,
+                          s5_q.in_pass, s5_q.epoch, s5_q.late, s5_q.allowed};
 
   // ---------------------------------------------------------------------------
   // Tag initialization after reset
@@ -312,6 +343,22 @@ module mdn_mapc
       .wb_waits_i       (wb_waits),
       .fill_spare_i     (spare_q[fill_head.set]),
       .wbfill_spare_i   (spare_q[wbfill_set]),
+      .walking_i        (pass_walking),
+      .fill_visited_i   (fill_visited),
+      .wbfill_visited_i (wbfill_visited),
+      .fill_guard_i     (fill_guard),
+      .wbfill_guard_i   (wbfill_guard),
+      .late_busy_i      (wb_late_busy),
+      .blocked_count_i  (wb_blocked_count),
+      .replay_prior_i   (replay_prior),
+      .req_resv_i       (ask_i.resv),
+      .req_in_pass_i    (ask_i.in_pass),
+      .req_epoch_i      (ask_i.epoch),
+      .epoch_i          (copy_o.epoch),
+      .ask_take_i       (ask_i.take),
+      .ask_waiting_i    (ask_i.waiting),
+      .copy_offer_o     (copy_o.offer),
+      .copy_room_o      (copy_room),
       .mshr_line_i      (mshr_line),
       .mshr_way_i       (mshr_way),
       .mshr_state_i     (mshr_state),
@@ -327,6 +374,7 @@ module mdn_mapc
       .issue_fill_o     (issue_fill),
       .issue_replay_o   (issue_replay),
       .issue_req_o      (issue_req),
+      .issue_redirect_o (issue_redirect),
       .issue_mshr_o     (issue_mshr),
       .issue_op_o       (issue_op)
   );
@@ -379,7 +427,7 @@ module mdn_mapc
                    || (s2_act == ACT_INSTALL && s2_dirty_vec[s2_way]));
       s3_data_wr_q <= s2_valid_q && (s2_act == ACT_INSTALL
                    || (s2_act == ACT_HIT && s2_q.op != MAP_LOOKUP));
-      s3_push_q <= s2_valid_q && (s2_act == ACT_CLEAN
+      s3_push_q <= s2_valid_q && (s2_act == ACT_CLEAN || (s2_act == ACT_HIT && s2_copy)
                 || (s2_act == ACT_INSTALL && s2_dirty_vec[s2_way]));
       s4_push_q <= s3_valid_q && s3_push_q;
       s6_data_we_q <= s5_valid_q && ((s5_act_q == ACT_HIT && s5_applied)
@@ -440,11 +488,16 @@ module mdn_mapc
       .error_i     (s2_q.error),
       .keep_dirty_i(s2_q.keep_dirty),
       .peek_i      (s2_q.peek),
+      .op_i        (s2_q.op),
+      .in_pass_i   (s2_in_pass),
+      .allowed_i   (s2_q.allowed),
       .line_i      (s2_q.line),
       .tags_i      (s2_tags_q),
       .mshr_match_i(s2_mshr_match_q),
       .wb_match_i  (s2_wb_match_q),
       .clean_way_i (clean_way),
+      .walking_i   (pass_walking),
+      .visited_i   (s2_visited),
       .mshr_state_i(mshr_state),
       .mshr_line_i (mshr_line),
       .mshr_way_i  (mshr_way),
@@ -455,6 +508,9 @@ module mdn_mapc
       .dirty_vec_o (s2_dirty_vec),
       .victim_o    (s2_victim),
       .more_dirty_o(s2_more_dirty),
+      .copy_o      (s2_copy),
+      .visit_o     (s2_visit),
+      .late_o      (s2_late),
       .merge_o     (s2_merge),
       .mshr_idx_o  (s2_mshr_idx),
       .need_mshr_o (s2_need_mshr),
@@ -471,6 +527,9 @@ module mdn_mapc
   assign s2_alloc = s2_need_mshr && !park_valid_q && mshr_avail;
   assign s2_park = s2_need_mshr && !s2_alloc;
 
+  // A request of an earlier pass is from before this one
+  assign s2_in_pass = s2_q.in_pass && (s2_q.epoch == copy_o.epoch);
+
   // Token for the data stages
   always_comb begin
     s3_d = s2_q;
@@ -483,6 +542,14 @@ module mdn_mapc
     end
     if (s2_q.kind == OPK_CLEAN && s2_act == ACT_NONE) begin
       s3_d.wb_resv = 1'b0;
+    end
+    // A request or replay keeps its entry only for a copy
+    if ((s2_q.kind == OPK_REQ || s2_q.kind == OPK_REPLAY) && !(s2_act == ACT_HIT && s2_copy)) begin
+      s3_d.wb_resv = 1'b0;
+    end
+    // From here on a fill's flag tells whether its victim is pushed after its visit
+    if (s2_q.kind == OPK_FILL) begin
+      s3_d.late = s2_late;
     end
   end
 
@@ -497,11 +564,9 @@ module mdn_mapc
       end
       if (s2_park) begin
         park_valid_q <= 1'b1;
-        park_q.line <= s2_q.line;
-        park_q.slot <= rq_alloc_idx;
-        park_q.from_wb <= s2_wb_hit;
-        park_q.wb_idx <= s2_wb_idx;
-        park_q.addr <= s2_addr_q;
+        park_q.line  <= s2_q.line;
+        park_q.slot  <= rq_alloc_idx;
+        park_q.addr  <= s2_addr_q;
       end
     end
   end
@@ -509,8 +574,22 @@ module mdn_mapc
   // MSHR, replay list and read request of a new miss
   assign mshr_alloc_valid = park_alloc || s2_alloc;
   assign mshr_alloc_line = park_alloc ? park_q.line : s2_q.line;
-  assign mshr_alloc_from_wb = park_alloc ? park_q.from_wb : s2_wb_hit;
-  assign mshr_alloc_wb_idx = park_alloc ? park_q.wb_idx : s2_wb_idx;
+  assign mshr_alloc_from_wb = park_alloc ? park_from_wb : s2_wb_hit;
+  assign mshr_alloc_wb_idx = park_alloc ? park_wb_idx : s2_wb_idx;
+
+  // A parked miss pins no entry, so that no entry waits for an MSHR. It takes the line from an
+  // entry that has not been written yet, which cannot free in that cycle, and from DRAM
+  // otherwise, because a written entry's line is in DRAM.
+  always_comb begin
+    park_from_wb = 1'b0;
+    park_wb_idx  = '0;
+    for (int entry = 0; entry < NumWb; entry++) begin
+      if (park_match[entry]) begin
+        park_from_wb = 1'b1;
+        park_wb_idx  = WbIdxW'(entry);
+      end
+    end
+  end
   assign mshr_install_valid = (s2_act == ACT_INSTALL) && !s2_q.last;
 
   assign rq_alloc_valid = s2_merge || s2_need_mshr;
@@ -525,7 +604,8 @@ module mdn_mapc
   assign ar_push_data.addr = park_alloc ? park_q.addr : s2_addr_q;
   assign ar_push_data.len = AxiLenW'(1);
 
-  assign wb_pin_set = s2_need_mshr && s2_wb_hit;
+  assign wb_pin_set = (s2_alloc && s2_wb_hit) || (park_alloc && park_from_wb);
+  assign wb_pin_idx = park_alloc ? park_wb_idx : s2_wb_idx;
 
   // Keep write-back entries that the tag stage still relies on
   assign wb_hold = ((s1_valid_q && s1_q.kind == OPK_REQ) ? wb_match : '0)
@@ -642,6 +722,12 @@ module mdn_mapc
       .replay_valid_i (issue_replay),
       .replay_mshr_i  (issue_mshr),
       .replay_last_i  (issue_op.last),
+      .replay_modify_i(issue_op.op != MAP_LOOKUP),
+      .redirect_i     (issue_redirect),
+      .redirect_mshr_i(issue_mshr),
+      .pass_start_i   (clean_pass_start_o),
+      .walking_i      (pass_walking),
+      .copy_room_i    (copy_room),
       .wb_waits_i     (wb_waits),
       .wbfill_valid_o (wbfill_valid),
       .head_key_i     (rq_head_key),
@@ -653,6 +739,7 @@ module mdn_mapc
       .replay_mshr_o  (replay_mshr),
       .replay_set_o   (replay_set),
       .replay_key_o   (replay_key),
+      .replay_prior_o (replay_prior),
       .line_o         (mshr_line),
       .way_o          (mshr_way),
       .state_o        (mshr_state)
@@ -688,13 +775,31 @@ module mdn_mapc
       .cmp_line_i        (s1_q.line),
       .cmp_match_o       (wb_match),
       .hold_i            (wb_hold),
+      .park_line_i       (park_q.line),
+      .park_match_o      (park_match),
       .push_valid_i      (wb_push),
       .push_line_i       (s4_victim_q),
       .push_data_i       (data_rdata),
       .push_reuse_i      (s4_q.wb_reuse),
       .push_reuse_idx_i  (s4_q.wb_idx),
+      .push_late_i       (s4_q.kind == OPK_FILL && s4_q.late),
+      .push_resident_i   (s4_q.kind != OPK_FILL),
+      .push_way_i        (s4_way_q),
+      .install_valid_i   (s2_act == ACT_INSTALL),
+      .install_set_i     (set_of(s2_q.line)),
+      .install_way_i     (s2_way),
+      .install_wb_i      (s2_q.fill_wb),
+      .install_wb_idx_i  (s2_q.wb_idx),
+      .pass_start_i      (clean_pass_start_o),
+      .walking_i         (pass_walking),
+      .fill_set_i        (fill_head.set),
+      .fill_guard_o      (fill_guard),
+      .wbfill_set_i      (wbfill_set),
+      .wbfill_guard_o    (wbfill_guard),
+      .late_busy_o       (wb_late_busy),
+      .blocked_count_o   (wb_blocked_count),
       .pin_set_i         (wb_pin_set),
-      .pin_set_idx_i     (s2_wb_idx),
+      .pin_set_idx_i     (wb_pin_idx),
       .pin_clr_i         (s4_valid_q && s4_q.kind == OPK_FILL && s4_q.fill_wb &&
                           (!s4_q.peek || s4_q.last)),
       .pin_clr_idx_i     (s4_q.wb_idx),
@@ -756,6 +861,30 @@ module mdn_mapc
   assign ar_o = axi_req_t'(ar_pop_data);
 
   // ---------------------------------------------------------------------------
+  // Visited flags of a clean pass
+  // ---------------------------------------------------------------------------
+
+  mdn_mapc_copy u_copy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pass_start_i    (clean_pass_start_o),
+      .pass_walking_i  (pass_walking),
+      .spare_i         (spare_q),
+      .s2_set_i        (set_of(s2_q.line)),
+      .s2_visited_o    (s2_visited),
+      .visit_valid_i   (s2_valid_q && s2_visit),
+      .visit_way_i     (s2_way),
+      .fill_set_i      (fill_head.set),
+      .fill_visited_o  (fill_visited),
+      .wbfill_set_i    (wbfill_set),
+      .wbfill_visited_o(wbfill_visited),
+      .copy_sets_o     (copy_o.sets),
+      .epoch_o         (copy_o.epoch)
+  );
+
+  assign copy_o.walking = pass_walking;
+
+  // ---------------------------------------------------------------------------
   // Clean walk, error log and events
   // ---------------------------------------------------------------------------
 
@@ -770,6 +899,7 @@ module mdn_mapc
       .pass_start_o   (clean_pass_start_o),
       .pass_end_o     (clean_pass_end_o),
       .clean_walk_o   (clean_walk),
+      .pass_walking_o (pass_walking),
       .clean_set_o    (clean_set),
       .clean_way_o    (clean_way),
       .clean_urgent_o (clean_urgent),
@@ -832,5 +962,32 @@ module mdn_mapc
   `MDN_ASSERT(mdn_mapc_peek_quiet, s2_valid_q && s2_act == ACT_PEEK |-> s2_q.op == MAP_LOOKUP &&
                                    !s2_hit && !s2_need_mshr && !s2_merge)
   `MDN_COVER(mdn_mapc_cover_dirty_victim, s2_act == ACT_INSTALL && s2_dirty_vec[s2_victim])
+
+  // A copy has the entry that its request or replay took at issue
+  `MDN_ASSERT(mdn_mapc_copy_has_entry, s2_valid_q && s2_act == ACT_HIT && s2_copy |-> s2_q.wb_resv)
+
+  // Follow each change of a dirty way that the walk has not visited, and each push of a walk
+  // step or copy, to the stage that moves the line into the write-back buffer
+  assign s2_change_unvisited = s2_valid_q && s2_act == ACT_HIT && s2_q.op != MAP_LOOKUP &&
+      pass_walking && s2_in_pass && s2_dirty_vec[s2_way] && !s2_visited[s2_way];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_change_unvisited_q <= 1'b0;
+      s4_change_unvisited_q <= 1'b0;
+      s3_pushed_visited_q   <= 1'b0;
+      s4_pushed_visited_q   <= 1'b0;
+    end else begin
+      s3_change_unvisited_q <= s2_change_unvisited;
+      s4_change_unvisited_q <= s3_valid_q && s3_change_unvisited_q;
+      s3_pushed_visited_q   <= s2_valid_q && s2_q.kind != OPK_FILL && s2_visited[s2_way];
+      s4_pushed_visited_q   <= s3_valid_q && s3_pushed_visited_q;
+    end
+  end
+
+  `MDN_ASSERT(mdn_mapc_change_copied, s4_valid_q && s4_change_unvisited_q |-> wb_push)
+  `MDN_ASSERT(mdn_mapc_push_unvisited, wb_push && s4_q.kind != OPK_FILL |-> !s4_pushed_visited_q)
+  `MDN_COVER(mdn_mapc_cover_copy_push, wb_push && s4_q.kind == OPK_REQ)
+  `MDN_COVER(mdn_mapc_cover_replay_copy_push, wb_push && s4_q.kind == OPK_REPLAY)
 
 endmodule

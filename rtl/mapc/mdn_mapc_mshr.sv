@@ -40,6 +40,17 @@ module mdn_mapc_mshr
     input logic                replay_valid_i,
     input logic [MshrIdxW-1:0] replay_mshr_i,
     input logic                replay_last_i,
+    input logic                replay_modify_i,
+
+    // Fill from a written entry sent to DRAM instead
+    input logic                redirect_i,
+    input logic [MshrIdxW-1:0] redirect_mshr_i,
+
+    // Clean pass: lines installed before it started may need a copy, for which a replay needs a
+    // write-back entry
+    input logic pass_start_i,
+    input logic walking_i,
+    input logic copy_room_i,
 
     // First request of each list, kept with the candidates
     input replay_key_t head_key_i[Mshrs],
@@ -55,6 +66,7 @@ module mdn_mapc_mshr
     output logic        [MshrIdxW-1:0] replay_mshr_o,
     output logic        [ SetIdxW-1:0] replay_set_o,
     output replay_key_t                replay_key_o,
+    output logic                       replay_prior_o,
 
     // Table contents
     output logic        [LineAddrW-1:0] line_o [Mshrs],
@@ -67,6 +79,8 @@ module mdn_mapc_mshr
   logic [WayIdxW-1:0] way_q[Mshrs];
   logic [WbIdxW-1:0] wb_idx_q[Mshrs];
   logic [MshrIdxW:0] free_count_q;
+  logic [Mshrs-1:0] prior_q;
+  logic [Mshrs-1:0] replay_hold;
   logic [MshrIdxW-1:0] free_idx;
   logic freed;
   logic freed_q;
@@ -113,6 +127,13 @@ module mdn_mapc_mshr
                 !(freed && freed_idx == MshrIdxW'(mshr)) |-> line_q[mshr] != alloc_line_i)
   end
 
+  // Pass over a line from before the pass whose next request may need a copy while no entry
+  // can be had, so that it holds no other line's replays
+  for (genvar mshr = 0; mshr < Mshrs; mshr++) begin : gen_hold
+    assign replay_hold[mshr] = walking_i && prior_q[mshr] && !copy_room_i &&
+        (head_key_i[mshr].op != MAP_LOOKUP);
+  end
+
   // Pick the lowest entries waiting for a fill from the write-back buffer and for replay.
   // The choice is registered with the set and the first request of its entry to keep the
   // search and the selects out of the issue path, and the issue stage checks that the entry
@@ -130,7 +151,7 @@ module mdn_mapc_mshr
         wbfill_found = 1'b1;
         wbfill_pick  = MshrIdxW'(mshr);
       end
-      if (state_q[mshr] == MSHR_REPLAY) begin
+      if (state_q[mshr] == MSHR_REPLAY && !replay_hold[mshr]) begin
         replay_found = 1'b1;
         replay_pick  = MshrIdxW'(mshr);
       end
@@ -168,6 +189,7 @@ module mdn_mapc_mshr
   assign replay_mshr_o = replay_idx_q;
   assign replay_set_o = replay_set_q;
   assign replay_key_o = replay_key_q;
+  assign replay_prior_o = prior_q[replay_idx_q];
 
   assign freed = (fill_valid_i && fill_last_i) || (replay_valid_i && replay_last_i);
   assign freed_idx = fill_valid_i ? fill_mshr_i : replay_mshr_i;
@@ -198,6 +220,9 @@ module mdn_mapc_mshr
       if (replay_valid_i && replay_last_i) begin
         state_q[replay_mshr_i] <= MSHR_FREE;
       end
+      if (redirect_i) begin
+        state_q[redirect_mshr_i] <= MSHR_READ;
+      end
 
       // An entry freed by this cycle's issue is taken again from the next cycle
       if (alloc_valid_i) begin
@@ -217,12 +242,33 @@ module mdn_mapc_mshr
     end
   end
 
+  // Mark the lines that are installed, or about to be, as a pass starts. A modifying replay
+  // issued while the walk is on visits its way, so the next ones need no copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_q <= '0;
+    end else begin
+      for (int mshr = 0; mshr < Mshrs; mshr++) begin
+        if ((walking_i && replay_valid_i && replay_modify_i && replay_mshr_i == MshrIdxW'(mshr)) ||
+            (alloc_valid_i && alloc_idx_i == MshrIdxW'(mshr))) begin
+          prior_q[mshr] <= 1'b0;
+        end
+        if (pass_start_i) begin
+          prior_q[mshr] <= (state_q[mshr] == MSHR_FILLING) || (state_q[mshr] == MSHR_REPLAY);
+        end
+      end
+    end
+  end
+
   `MDN_ASSERT(mdn_mapc_mshr_alloc_free, alloc_valid_i |-> state_q[alloc_idx_i] == MSHR_FREE)
+  `MDN_ASSERT(mdn_mapc_mshr_redirect_state, redirect_i |-> state_q[redirect_mshr_i] == MSHR_WB_DATA)
+  `MDN_ASSERT(mdn_mapc_mshr_redirect_alone, redirect_i |-> !fill_valid_i && !replay_valid_i)
+  `MDN_COVER(mdn_mapc_mshr_cover_hold, replay_hold != '0)
   `MDN_ASSERT(
       mdn_mapc_mshr_fill_state,
       fill_valid_i |-> (state_q[fill_mshr_i] == MSHR_READ || state_q[fill_mshr_i] == MSHR_WB_DATA))
-  `MDN_ASSERT(mdn_mapc_mshr_peek_state, fill_valid_i && fill_peek_i |-> state_q[fill_mshr_i] ==
-                                        MSHR_WB_DATA)
+  `MDN_ASSERT(mdn_mapc_mshr_peek_state,
+              fill_valid_i && fill_peek_i |-> state_q[fill_mshr_i] == MSHR_WB_DATA)
   `MDN_ASSERT(mdn_mapc_mshr_install_state,
               install_valid_i |-> state_q[install_mshr_i] == MSHR_FILLING)
   `MDN_ASSERT(mdn_mapc_mshr_replay_state, replay_valid_i |-> state_q[replay_mshr_i] == MSHR_REPLAY)

@@ -102,6 +102,10 @@ package mdn_mapc_pkg;
     logic                 keep_dirty;
     logic                 bounce;
     logic                 peek;
+    logic                 in_pass;
+    logic                 epoch;
+    logic                 late;
+    logic [NumWays-1:0]   allowed;
     logic                 rsp;
     logic                 vc;
   } op_t;
@@ -116,12 +120,31 @@ package mdn_mapc_pkg;
     ACT_PEEK    = 3'd5
   } act_e;
 
+  // Copy offer of the map cache to the arbiter: the pass walks, the pass number's low bit, a
+  // modifying request may be granted one write-back entry, and the sets where a modifying
+  // request may need a copy
+  typedef struct packed {
+    logic               walking;
+    logic               epoch;
+    logic               offer;
+    logic [NumSets-1:0] sets;
+  } map_copy_t;
+
+  // Arbiter side: the offer was taken, a request waits for one, and the flags of the request
+  // at the head of the arbiter's queue: it holds an entry, and the walk of which pass was on
+  // when it was granted
+  typedef struct packed {
+    logic take;
+    logic waiting;
+    logic resv;
+    logic in_pass;
+    logic epoch;
+  } map_ask_t;
+
   // Parked miss waiting for a free MSHR
   typedef struct packed {
     logic [LineAddrW-1:0]  line;
     logic [ReplayIdxW-1:0] slot;
-    logic                  from_wb;
-    logic [WbIdxW-1:0]     wb_idx;
     logic [AxiAddrW-1:0]   addr;
   } park_t;
 

@@ -16,6 +16,7 @@ module mdn_mapc_status
     output logic               pass_start_o,
     output logic               pass_end_o,
     output logic               clean_walk_o,
+    output logic               pass_walking_o,
     output logic [SetIdxW-1:0] clean_set_o,
     output logic [WayIdxW-1:0] clean_way_o,
     output logic               clean_urgent_o,
@@ -149,6 +150,7 @@ module mdn_mapc_status
 
   assign clean_busy_o = fw_pending_q || fw_pass_q;
   assign clean_walk_o = clean_walk_q;
+  assign pass_walking_o = clean_active_q && !clean_drain_q;
   assign clean_set_o = clean_set_q;
   assign clean_way_o = clean_way_q;
   assign clean_urgent_o = clean_walk_q && (clean_wait_q == '1);

@@ -17,11 +17,18 @@ module mdn_mapc_tag
     input logic                      error_i,
     input logic                      keep_dirty_i,
     input logic                      peek_i,
+    input map_op_e                   op_i,
+    input logic                      in_pass_i,
+    input logic      [  NumWays-1:0] allowed_i,
     input logic      [LineAddrW-1:0] line_i,
     input tag_word_t                 tags_i,
     input logic      [    Mshrs-1:0] mshr_match_i,
     input logic      [    NumWb-1:0] wb_match_i,
     input logic      [  WayIdxW-1:0] clean_way_i,
+
+    // Clean pass: the walk is on, and the ways of the set that it has visited
+    input logic               walking_i,
+    input logic [NumWays-1:0] visited_i,
 
     // MSHR table, for the ways held by replays
     input mshr_state_e                 mshr_state_i[Mshrs],
@@ -36,6 +43,9 @@ module mdn_mapc_tag
     output logic [ NumWays-1:0] dirty_vec_o,
     output logic [ WayIdxW-1:0] victim_o,
     output logic                more_dirty_o,
+    output logic                copy_o,
+    output logic                visit_o,
+    output logic                late_o,
     output logic                merge_o,
     output logic [MshrIdxW-1:0] mshr_idx_o,
     output logic                need_mshr_o,
@@ -77,9 +87,9 @@ module mdn_mapc_tag
       hit_vec[way]   = tags_i[way].valid && (tags_i[way].tag == tag_of(line_i));
       dirty_vec[way] = tags_i[way].valid && tags_i[way].dirty;
     end
-    // A clean step looks only at the ways from the walk's cursor on
+    // A clean step looks only at the dirty ways not yet visited, from the walk's cursor on
     for (int way = 0; way < NumWays; way++) begin
-      clean_vec[way] = dirty_vec[way] && (WayIdxW'(way) >= clean_way_i);
+      clean_vec[way] = dirty_vec[way] && !visited_i[way] && (WayIdxW'(way) >= clean_way_i);
     end
     for (int way = NumWays - 1; way >= 0; way--) begin
       if (hit_vec[way]) begin
@@ -130,11 +140,12 @@ module mdn_mapc_tag
   end
 
   // Choose the victim: an unlocked invalid way, the pseudo-LRU way, or any unlocked way. A fill
-  // that took no write-back entry keeps the dirty lines.
+  // that took no write-back entry keeps the dirty lines, and the issue stage may leave out
+  // more of them for the clean pass.
   assign lock_vec = locked_ways(set_of(line_i), lock_state, lock_line, lock_way);
   assign plru = plru_q[set_of(line_i)];
   assign plru_victim = plru[0] ? (plru[2] ? 2'd3 : 2'd2) : (plru[1] ? 2'd1 : 2'd0);
-  assign allowed = ~lock_vec & ~(keep_dirty_i ? dirty_vec : '0);
+  assign allowed = ~lock_vec & ~(keep_dirty_i ? dirty_vec : '0) & allowed_i;
 
   always_comb begin
     victim = plru_victim;
@@ -197,6 +208,27 @@ module mdn_mapc_tag
 
   assign touch = (act == ACT_HIT) || (act == ACT_INSTALL);
 
+  // While the walk is on, a modifying request of the pass copies a dirty way that the walk has
+  // not visited yet before it changes it. Every change marks its way visited, except one of a
+  // request from before the pass to a dirty way, which the walk copies later. A new line is
+  // visited, and so is a way that the walk cleans.
+  always_comb begin
+    copy_o  = 1'b0;
+    visit_o = 1'b0;
+    late_o  = 1'b0;
+    if (act == ACT_HIT && op_i != MAP_LOOKUP && walking_i) begin
+      copy_o  = in_pass_i && dirty_vec[chosen_way] && !visited_i[chosen_way];
+      visit_o = in_pass_i || !dirty_vec[chosen_way];
+    end
+    if (act == ACT_INSTALL || act == ACT_CLEAN) begin
+      visit_o = 1'b1;
+    end
+    // The victim of a fill is owed to the pass unless the walk has visited it
+    if (act == ACT_INSTALL) begin
+      late_o = walking_i && dirty_vec[chosen_way] && visited_i[chosen_way];
+    end
+  end
+
   // Update the pseudo-LRU bits of the touched way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,6 +260,12 @@ module mdn_mapc_tag
   assign wb_idx_o = wb_idx;
 
   `MDN_ASSERT(mdn_mapc_tag_victim_free, act == ACT_INSTALL |-> allowed[victim])
+  `MDN_ASSERT(mdn_mapc_tag_clean_unvisited, act == ACT_CLEAN |-> !visited_i[chosen_way])
+  `MDN_ASSERT(mdn_mapc_tag_copy_hit, copy_o |-> hit && kind_i != OPK_FILL)
+  `MDN_COVER(mdn_mapc_tag_cover_copy, copy_o)
+  `MDN_COVER(
+      mdn_mapc_tag_cover_early_change,
+      act == ACT_HIT && op_i != MAP_LOOKUP && walking_i && !in_pass_i && dirty_vec[chosen_way] && !visited_i[chosen_way])
   `MDN_ASSERT(mdn_mapc_tag_keep_dirty, act == ACT_INSTALL && keep_dirty_i |-> !dirty_vec[victim])
   `MDN_ASSERT(mdn_mapc_tag_one_hit, $onehot0(hit_vec))
   `MDN_ASSERT(mdn_mapc_tag_one_mshr, !valid_i || $onehot0(mshr_match_i))

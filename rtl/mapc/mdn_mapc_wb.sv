@@ -15,12 +15,38 @@ module mdn_mapc_wb
     output logic [    NumWb-1:0] cmp_match_o,
     input  logic [    NumWb-1:0] hold_i,
 
+    // Entries not yet written that hold the line of the parked miss
+    input  logic [LineAddrW-1:0] park_line_i,
+    output logic [    NumWb-1:0] park_match_o,
+
     // Dirty line leaving the cache
     input logic                 push_valid_i,
     input logic [LineAddrW-1:0] push_line_i,
     input logic [    LineW-1:0] push_data_i,
     input logic                 push_reuse_i,
     input logic [   WbIdxW-1:0] push_reuse_idx_i,
+    // The line may name a page accepted after the pass started, or stays in its way
+    input logic                 push_late_i,
+    input logic                 push_resident_i,
+    input logic [  WayIdxW-1:0] push_way_i,
+
+    // Lines installed by the tag stage, and the entry that a fill copied from
+    input logic               install_valid_i,
+    input logic [SetIdxW-1:0] install_set_i,
+    input logic [WayIdxW-1:0] install_way_i,
+    input logic               install_wb_i,
+    input logic [ WbIdxW-1:0] install_wb_idx_i,
+
+    // Clean pass, and the ways of the fill candidates' sets that must not be evicted into an
+    // entry the pass relies on
+    input  logic                pass_start_i,
+    input  logic                walking_i,
+    input  logic [ SetIdxW-1:0] fill_set_i,
+    output logic [ NumWays-1:0] fill_guard_o,
+    input  logic [ SetIdxW-1:0] wbfill_set_i,
+    output logic [ NumWays-1:0] wbfill_guard_o,
+    output logic                late_busy_o,
+    output logic [WbCountW-1:0] blocked_count_o,
 
     // Entries serving a miss
     input  logic              pin_set_i,
@@ -75,6 +101,11 @@ module mdn_mapc_wb
   logic pinned_q[NumWb];
   logic owed_q[NumWb];
   logic armed_q[NumWb];
+  logic late_q[NumWb];
+  logic res_valid_q[NumWb];
+  logic [WayIdxW-1:0] res_way_q[NumWb];
+  logic [NumWb-1:0] busy_vec;
+  logic [NumWb-1:0] guard_vec;
 
   logic active_q;
   logic [NumWb-1:0] push_match;
@@ -147,6 +178,8 @@ module mdn_mapc_wb
     assign check_vec[entry] = (state_q[entry] == WB_SEND) && !clear_q[entry] &&
         (retry_q[entry] == '0);
     assign done_o[entry] = (state_q[entry] == WB_DONE);
+    assign busy_vec[entry] = (state_q[entry] != WB_FREE) && (state_q[entry] != WB_DONE);
+    assign park_match_o[entry] = busy_vec[entry] && (line_q[entry] == park_line_i);
   end
 
   always_comb begin
@@ -447,7 +480,7 @@ module mdn_mapc_wb
         owed  = owed_q[entry];
         armed = armed_q[entry];
         if (snap_i) begin
-          owed = (state_q[entry] != WB_FREE) && (state_q[entry] != WB_DONE);
+          owed = busy_vec[entry] && !late_q[entry];
           armed = ((state_q[entry] == WB_WRITING) || (state_q[entry] == WB_WAIT_B)) &&
               !again_q[entry];
         end
@@ -470,6 +503,84 @@ module mdn_mapc_wb
     owed_o = 1'b0;
     for (int entry = 0; entry < NumWb; entry++) begin
       owed_o = owed_o || owed_q[entry];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lines of a clean pass
+  // ---------------------------------------------------------------------------
+
+  // Flag an entry whose line was pushed during the walk after the walk visited it, which can
+  // name pages accepted after the pass started. The pass does not wait for such an entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        late_q[entry] <= 1'b0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        if (pass_start_i || state_q[entry] == WB_FREE) begin
+          late_q[entry] <= 1'b0;
+        end
+      end
+      if (push_valid_i && !pass_start_i) begin
+        late_q[push_idx] <= push_late_i;
+      end
+    end
+  end
+
+  // Follow the way that holds the line of each entry. A line that is in an entry comes back
+  // into the cache only by a fill from that entry, and leaves it only by an install over it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        res_valid_q[entry] <= 1'b0;
+        res_way_q[entry]   <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumWb; entry++) begin
+        if (install_valid_i && set_of(
+                line_q[entry]
+            ) == install_set_i && res_way_q[entry] == install_way_i) begin
+          res_valid_q[entry] <= 1'b0;
+        end
+        if (state_q[entry] == WB_FREE) begin
+          res_valid_q[entry] <= 1'b0;
+        end
+      end
+      if (install_valid_i && install_wb_i) begin
+        res_valid_q[install_wb_idx_i] <= 1'b1;
+        res_way_q[install_wb_idx_i]   <= install_way_i;
+      end
+      if (push_valid_i) begin
+        res_valid_q[push_idx] <= push_resident_i;
+        res_way_q[push_idx]   <= push_way_i;
+      end
+    end
+  end
+
+  // Keep in the cache a dirty line whose eviction would put newer entries into an entry that
+  // the pass relies on: one holding the line as the pass needs it, while the walk goes on, or
+  // one owed to the pass whose burst has not started yet
+  for (genvar entry = 0; entry < NumWb; entry++) begin : gen_guard
+    assign guard_vec[entry] = busy_vec[entry] && res_valid_q[entry] &&
+        ((walking_i && !late_q[entry]) || (owed_q[entry] && !armed_q[entry]));
+  end
+
+  always_comb begin
+    fill_guard_o = '0;
+    wbfill_guard_o = '0;
+    late_busy_o = 1'b0;
+    blocked_count_o = '0;
+    for (int entry = 0; entry < NumWb; entry++) begin
+      if (guard_vec[entry] && set_of(line_q[entry]) == fill_set_i) begin
+        fill_guard_o[res_way_q[entry]] = 1'b1;
+      end
+      if (guard_vec[entry] && set_of(line_q[entry]) == wbfill_set_i) begin
+        wbfill_guard_o[res_way_q[entry]] = 1'b1;
+      end
+      late_busy_o = late_busy_o || (busy_vec[entry] && late_q[entry]);
+      blocked_count_o = blocked_count_o + WbCountW'(blocked_vec[entry]);
     end
   end
 
@@ -499,10 +610,13 @@ module mdn_mapc_wb
   `MDN_ASSERT(mdn_mapc_wb_program_pending, pend_rsp_program_i |-> pend_rsp_pending_i)
   `MDN_ASSERT(mdn_mapc_wb_send_checked, eng_start |-> clear_q[first_send])
   `MDN_COVER(mdn_mapc_wb_cover_blocked, blocked_o)
+  `MDN_COVER(mdn_mapc_wb_cover_guard, guard_vec != '0)
+  `MDN_COVER(mdn_mapc_wb_cover_late, late_busy_o && walking_i)
   for (genvar entry = 0; entry < NumWb; entry++) begin : gen_owed_check
     `MDN_ASSERT(mdn_mapc_wb_owed_held, owed_q[entry] |-> state_q[entry] != WB_FREE)
     `MDN_ASSERT(mdn_mapc_wb_owed_paid, state_q[entry] == WB_DONE |-> !owed_q[entry])
     `MDN_ASSERT(mdn_mapc_wb_armed_owed, armed_q[entry] |-> owed_q[entry])
+    `MDN_ASSERT(mdn_mapc_wb_owed_early, owed_q[entry] && !armed_q[entry] |-> !late_q[entry])
   end
 
 endmodule

@@ -80,6 +80,9 @@ module tb;
   logic err_ready;
   err_entry_t err;
 
+  mdn_mapc_pkg::map_copy_t copy;
+  mdn_mapc_pkg::map_ask_t ask;
+
   mdn_map_arb u_arb (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -94,7 +97,9 @@ module tb;
       .req_o          (req),
       .rsp_valid_i    (rsp_valid),
       .rsp_ready_o    (rsp_ready),
-      .rsp_i          (rsp)
+      .rsp_i          (rsp),
+      .copy_i         (copy),
+      .ask_o          (ask)
   );
 
   // Pending-program lookups. With +pend_pct=N a lookup is answered pending N times in a hundred,
@@ -130,6 +135,8 @@ module tb;
       .req_valid_i (req_valid),
       .req_ready_o (req_ready),
       .req_i       (req),
+      .copy_o      (copy),
+      .ask_i       (ask),
       .rsp_valid_o (rsp_valid),
       .rsp_ready_i (rsp_ready),
       .rsp_o       (rsp),
