@@ -183,6 +183,9 @@ module mdn_fv_mapc
   l2p_entry_t written_entry_q;
   logic watch_write;
 
+  mdn_mapc_pkg::map_copy_t copy;
+  mdn_mapc_pkg::map_ask_t ask;
+
   mdn_map_arb u_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -197,7 +200,9 @@ module mdn_fv_mapc
       .req_o          (arb_req),
       .rsp_valid_i    (cache_rsp_valid),
       .rsp_ready_o    (arb_rsp_ready),
-      .rsp_i          (cache_rsp)
+      .rsp_i          (cache_rsp),
+      .copy_i         (copy),
+      .ask_o          (ask)
   );
 
   // Mark requests of the tracked LBA with their acceptance number
@@ -225,6 +230,8 @@ module mdn_fv_mapc
       .req_valid_i (arb_req_valid),
       .req_ready_o (cache_req_ready),
       .req_i       (cache_req),
+      .copy_o      (copy),
+      .ask_i       (ask),
       .rsp_valid_o (cache_rsp_valid),
       .rsp_ready_i (arb_rsp_ready),
       .rsp_o       (cache_rsp),

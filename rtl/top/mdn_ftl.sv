@@ -528,6 +528,10 @@ module mdn_ftl
   // Map cache
   // ---------------------------------------------------------------------------
 
+  // Write-back entries that the map cache offers to modifying requests during a clean pass
+  mdn_mapc_pkg::map_copy_t map_copy;
+  mdn_mapc_pkg::map_ask_t  map_ask;
+
   mdn_map_arb u_map_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -542,7 +546,9 @@ module mdn_ftl
       .req_o          (map_req),
       .rsp_valid_i    (map_rsp_valid),
       .rsp_ready_o    (map_rsp_ready),
-      .rsp_i          (map_rsp)
+      .rsp_i          (map_rsp),
+      .copy_i         (map_copy),
+      .ask_o          (map_ask)
   );
 
   // Lookups of the map cache's write-backs into the scheduler's pending programs
@@ -560,6 +566,8 @@ module mdn_ftl
       .req_valid_i (map_req_valid),
       .req_ready_o (map_req_ready),
       .req_i       (map_req),
+      .copy_o      (map_copy),
+      .ask_i       (map_ask),
       .rsp_valid_o (map_rsp_valid),
       .rsp_ready_i (map_rsp_ready),
       .rsp_o       (map_rsp),
