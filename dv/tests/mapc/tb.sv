@@ -103,20 +103,44 @@ module tb;
   );
 
   // Pending-program lookups. With +pend_pct=N a lookup is answered pending N times in a hundred,
-  // which holds write-backs back without a bound, otherwise every page has reported.
+  // which holds write-backs back without a bound. With +prog_time=N the tests that name new
+  // pages give each page a program that reports within N cycles of the page's first use, and a
+  // lookup is answered pending until then. Otherwise every page has reported.
   logic pend_req_valid;
   page_addr_t pend_req;
   logic pend_rsp_valid;
   logic pend_rsp_pending;
   int unsigned pend_pct;
-  logic unused_pend;
-
-  assign unused_pend = ^pend_req;
+  int unsigned prog_time;
+  longint unsigned page_report[logic [29:0]];
+  int unsigned page_count;
+  int unsigned n_pend_hits;
 
   initial begin
     pend_pct = 0;
+    prog_time = 0;
     void'($value$plusargs("pend_pct=%d", pend_pct));
+    void'($value$plusargs("prog_time=%d", prog_time));
   end
+
+  function automatic logic page_pending(logic [29:0] page);
+    return page_report.exists(page) && page_report[page] > cycle;
+  endfunction
+
+  // Name a page not used before, of a die of the build, whose program has just been accepted
+  function automatic logic [31:0] fresh_entry();
+    l2p_entry_t entry;
+    logic [29:0] page;
+    page_count++;
+    entry = '0;
+    entry.die = DieW'(page_count % NumDies);
+    entry.block = BlockW'((page_count / NumDies) >> PageW);
+    entry.page = PageW'(page_count / NumDies);
+    entry.sector = SectorW'($urandom % 4);
+    page = {entry.die, entry.block, entry.page};
+    page_report[page] = cycle + prog_time / 2 + longint'($urandom % (prog_time / 2 + 1));
+    return entry;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +148,11 @@ module tb;
       pend_rsp_pending <= 1'b0;
     end else begin
       pend_rsp_valid <= pend_req_valid;
-      pend_rsp_pending <= pend_req_valid && ($urandom_range(99) < pend_pct);
+      pend_rsp_pending <= pend_req_valid && (($urandom_range(99) < pend_pct) ||
+                                             page_pending(pend_req));
+      if (pend_req_valid && page_pending(pend_req)) begin
+        n_pend_hits++;
+      end
     end
   end
 
@@ -425,6 +453,17 @@ module tb;
           errors++;
         end
         wr_pending[job.line] = 1;
+        // No burst may carry a page whose program has not reported
+        for (int entry = 0; entry < 8; entry++) begin
+          l2p_entry_t word;
+          word = l2p_entry_t'(job.data[entry*32+:32]);
+          if (word != L2pUnmapped && word != L2pLost && 32'(word.die) < NumDies &&
+              page_pending({word.die, word.block, word.page})) begin
+            $error("write of line %0h carries page %h, whose program has not reported", job.line,
+                   {word.die, word.block, word.page});
+            errors++;
+          end
+        end
         wr_jobs.push_back(job);
         n_writes++;
         line_writes[job.line] = line_writes.exists(job.line) ? line_writes[job.line] + 1 : 1;
@@ -606,6 +645,21 @@ module tb;
     pass_snaps.delete(ask.id);
   endfunction
 
+  // Keep the model as it is now and ask for a pass
+  function automatic void ask_pass();
+    pass_ask_t ask;
+    pass_ask_id++;
+    ask.id = pass_ask_id;
+    ask.ask_cycle = cycle;
+    ask.first_seq = update_seq;
+    ask.started = 1'b0;
+    ask.start_cycle = 0;
+    foreach (ref_map[lba]) begin
+      pass_snaps[ask.id][lba] = ref_map[lba];
+    end
+    pass_asks.push_back(ask);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_asks.delete();
@@ -650,17 +704,7 @@ module tb;
         end
       end
       if (pass_gap != 0 && ($urandom % pass_gap) == 0 && pass_asks.size() < 4) begin
-        pass_ask_t ask;
-        pass_ask_id++;
-        ask.id = pass_ask_id;
-        ask.ask_cycle = cycle;
-        ask.first_seq = update_seq;
-        ask.started = 1'b0;
-        ask.start_cycle = 0;
-        foreach (ref_map[lba]) begin
-          pass_snaps[ask.id][lba] = ref_map[lba];
-        end
-        pass_asks.push_back(ask);
+        ask_pass();
       end
       clean_pass_req <= 1'b0;
       foreach (pass_asks[idx]) begin
@@ -825,6 +869,7 @@ module tb;
   int unsigned hits_drain;
   int unsigned hits_lock;
   int unsigned hits_wb_merge;
+  int unsigned hits_copy;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -836,6 +881,7 @@ module tb;
       hits_drain += int'(u_dut.rd_error);
       hits_lock += int'(u_dut.s2_act == 3'd2 && u_dut.u_tag.lock_vec != '0);
       hits_wb_merge += int'(u_dut.u_wb.push_valid_i && u_dut.u_wb.push_merge);
+      hits_copy += int'(u_dut.wb_push && (u_dut.s4_q.kind == 2'd0 || u_dut.s4_q.kind == 2'd1));
     end
   end
 
@@ -849,6 +895,7 @@ module tb;
     logic [31:0]     new_entry;
     logic [31:0]     expect_entry;
     logic            expect_current;
+    logic            fresh;
   } script_t;
 
   script_t script[NumMapSrcs][$];
@@ -881,7 +928,7 @@ module tb;
     value.src = map_src_e'($urandom % 4);
     value.ctx = {2'(src_idx), sent_count[src_idx]};
     value.lba = 32'(item.lba);
-    value.new_entry = item.new_entry;
+    value.new_entry = item.fresh ? fresh_entry() : item.new_entry;
     value.expect_entry = item.expect_current ? model_get(item.lba) : item.expect_entry;
     return value;
   endfunction
@@ -896,10 +943,12 @@ module tb;
     item.new_entry = pick_value();
     item.expect_entry = pick_value();
     item.expect_current = chance(60);
+    item.fresh = (item.op != MAP_LOOKUP) && chance(fresh_pct);
     return item;
   endfunction
 
   logic lookups_only;
+  int unsigned fresh_pct;
   logic vc_hold;
   logic err_hold;
 
@@ -1036,6 +1085,7 @@ module tb;
     item.new_entry = value;
     item.expect_entry = expect_value;
     item.expect_current = expect_current;
+    item.fresh = 1'b0;
     script[src_idx].push_back(item);
   endtask
 
@@ -1429,14 +1479,16 @@ module tb;
 
   // The bound of the unit guide for a pass, with each DRAM latency doubled for the random
   // backpressure. Failed writes are written again without limit, so no bound holds with them.
+  // The bound of a pass in the unit guide: T, one program report time and the checks of the
+  // entries that met a page of such a program
+  function automatic int unsigned pass_limit(int unsigned read_time, int unsigned write_time);
+    return CacheLines * (216 + read_time + 2 * write_time) + 2 * write_time + prog_time + 128;
+  endfunction
+
   function automatic void set_pass_bound();
-    int unsigned read_time;
-    int unsigned write_time;
-    read_time = 2 * lat_max;
-    write_time = 2 * wlat_max;
     pass_bound = 0;
-    if (wr_err_pct == 0 && rd_err_pct == 0) begin
-      pass_bound = CacheLines * (216 + read_time + 2 * write_time) + 2 * write_time;
+    if (wr_err_pct == 0 && rd_err_pct == 0 && pend_pct == 0) begin
+      pass_bound = pass_limit(2 * lat_max, 2 * wlat_max);
     end
   endfunction
 
@@ -1447,6 +1499,7 @@ module tb;
     wlat_max = 120;
     void'($value$plusargs("rd_err_pct=%d", rd_err_pct));
     void'($value$plusargs("wr_err_pct=%d", wr_err_pct));
+    void'($value$plusargs("fresh_pct=%d", fresh_pct));
     bp_pct = 25;
     src_idle_pct = 30;
     set_pass_bound();
@@ -1590,6 +1643,146 @@ module tb;
       errors++;
     end
     clean_and_check("pass trim");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clean passes beside changes of the lines they write
+  // ---------------------------------------------------------------------------
+
+  // Send an update that names a new page to a line of the given ones
+  task automatic send_fresh(int src_idx, longint unsigned lba);
+    script_t item;
+    item.op = MAP_UPDATE;
+    item.lba = lba;
+    item.new_entry = '0;
+    item.expect_entry = '0;
+    item.expect_current = 1'b0;
+    item.fresh = 1'b1;
+    script[src_idx].push_back(item);
+  endtask
+
+  // Wait for the end of the pass that has started or will start next
+  task automatic wait_pass_end();
+    while (!clean_pass_end) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  // Check the longest pass against the bound of the unit guide, taken with the model's read
+  // latency and the longest write response time seen
+  task automatic check_pass_bound(string what);
+    int unsigned bound;
+    read_time_max = lat_max + 1;
+    bound = pass_limit(read_time_max, write_time_max);
+    $display("[%0d] %s: longest read %0d and write %0d cycles, programs %0d cycles, bound %0d",
+             cycle, what, read_time_max, write_time_max, prog_time, bound);
+    $display("MEASURE %s_longest_pass_cycles=%0d", what, pass_longest);
+    if (pass_longest > bound) begin
+      $error("%s: longest pass %0d cycles is over the bound of %0d", what, pass_longest, bound);
+      errors++;
+    end
+  endtask
+
+  // Dirty lines with pages still being programmed, ask for a pass a quarter of a program time
+  // later, and change the same lines while its walk runs. Every line must reach DRAM with the
+  // entries it held when the pass was asked for, or newer ones, and no write may carry a page
+  // whose program has not reported.
+  localparam int unsigned CopyLines = 32;
+
+  task automatic run_pass_copy(int unsigned passes);
+    int unsigned copies_start;
+    set_quiet_dram(40);
+    if (prog_time == 0) begin
+      prog_time = 4000;
+    end
+    pass_gap = 0;
+    pass_bound = 0;
+    pass_longest = 0;
+    copies_start = hits_copy;
+    for (int unsigned round = 0; round < passes; round++) begin
+      $display("[%0d] pass copy %0d: dirty %0d lines with pages being programmed", cycle, round,
+               CopyLines);
+      for (int line = 0; line < CopyLines; line++) begin
+        send_fresh(line % 4, lba_of(60 + round, line, 0));
+        send_fresh((line + 1) % 4, lba_of(60 + round, line, 5));
+      end
+      quiesce("pass copy setup");
+      wait_cycles(prog_time / 4);
+
+      // Ask as GC does and change every line while the walk runs
+      ask_pass();
+      while (!clean_pass_start) begin
+        @(posedge clk);
+      end
+      while (!clean_pass_end) begin
+        for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+          if (script[src_idx].size() == 0 && !chance(40)) begin
+            if (src_idx == 0) begin
+              send(0, MAP_LOOKUP, lba_of(60 + round, $urandom % CopyLines, $urandom % 8), '0);
+            end else begin
+              send_fresh(src_idx, lba_of(60 + round, $urandom % CopyLines, $urandom % 8));
+            end
+          end
+        end
+        @(posedge clk);
+      end
+      $display("[%0d] pass copy %0d: pass ended after %0d cycles, %0d copies so far", cycle,
+               round, cycle - pass_started_at, hits_copy - copies_start);
+      quiesce("pass copy traffic");
+    end
+    if (hits_copy == copies_start || n_pend_hits == 0) begin
+      $error("pass copy: no line was copied, or no write-back met a page being programmed");
+      errors++;
+    end
+    check_pass_bound("pass_copy");
+    clean_and_check("pass copy");
+  endtask
+
+  // Updates naming new pages and lookups over the first LBAs, steady while passes are asked for
+  // one after another, each after a random pause. Each pass must end within the bound.
+  task automatic run_pass_steady(int unsigned passes);
+    int unsigned lba_range;
+    int unsigned ends;
+    lat_min = 60;
+    lat_max = 80;
+    wlat_min = 40;
+    wlat_max = 60;
+    rd_err_pct = 0;
+    wr_err_pct = 0;
+    bp_pct = 0;
+    lba_range = 400;
+    void'($value$plusargs("lba_range=%d", lba_range));
+    if (prog_time == 0) begin
+      prog_time = 4000;
+    end
+    pass_gap = 0;
+    pass_bound = 0;
+    $display("[%0d] pass steady: updates over %0d LBAs with programs of up to %0d cycles", cycle,
+             lba_range, prog_time);
+    ends = 0;
+    while (ends < passes) begin
+      for (int src_idx = 0; src_idx < NumMapSrcs; src_idx++) begin
+        if (script[src_idx].size() == 0 && chance(30)) begin
+          if (chance(70)) begin
+            send_fresh(src_idx, longint'($urandom % lba_range));
+          end else begin
+            send(src_idx, MAP_LOOKUP, longint'($urandom % lba_range), '0);
+          end
+        end
+      end
+      if (cycle > 3 * prog_time && pass_asks.size() == 0 && !pass_running && chance(1)) begin
+        ask_pass();
+      end
+      @(posedge clk);
+      if (clean_pass_end) begin
+        ends++;
+        $display("[%0d] pass steady: pass %0d of %0d ended after %0d cycles", cycle, ends,
+                 passes, cycle - pass_started_at);
+      end
+    end
+    check_pass_bound("pass_steady");
+    clean_and_check("pass steady");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1808,6 +2001,9 @@ module tb;
     read_time_max = 0;
     write_time_max = 0;
     urgent_longest = 0;
+    fresh_pct = 0;
+    page_count = 0;
+    n_pend_hits = 0;
     void'($value$plusargs("pass_gap=%d", pass_gap));
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1847,6 +2043,8 @@ module tb;
       "plru": run_plru(length);
       "clean_load": run_clean_load();
       "pass_trim": run_pass_trim(length);
+      "pass_copy": run_pass_copy(length);
+      "pass_steady": run_pass_steady(length);
       default: run_random(length);
     endcase
 
@@ -1860,6 +2058,8 @@ module tb;
              hits_dirty_victim, hits_wb_reuse, hits_drain);
     $display("[%0d] corners: %0d fills beside held ways, %0d write-back merges", cycle, hits_lock,
              hits_wb_merge);
+    $display("[%0d] clean passes: %0d lines copied before a change, %0d lookups of pages being programmed",
+             cycle, hits_copy, n_pend_hits);
     if (pass_gap != 0) begin
       $display("[%0d] clean passes: %0d asks checked over %0d entries, longest pass %0d cycles",
                cycle, n_pass_checks, n_pass_entries, pass_longest);
