@@ -727,7 +727,8 @@ either order can be seen and both are correct. Every test named here runs in
        (``MAP_CLEAN``, an eviction or GC's pass before an erase) puts an
        L2P entry into DRAM that names a page whose program has not reported
        ok, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
-       pages that the dirty lines name have reported.
+       pages that the lines dirty at the start of the pass name have
+       reported.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
        ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
        ``top_reset_after_open``, ``top_reset_after_erase``,
@@ -1242,22 +1243,22 @@ count for it, and victims that ask before a pass starts share it.
 
 A line is written to DRAM only when none of its entries names a page whose
 program has not reported ok, counting a failed data page until its rewrite
-has been mapped. A pass therefore also waits for the programs that the
-lines it writes name. Each line that names such a page holds one of the
-map cache's two write-back entries until the program reports, and the walk
-stops while both are held. Add to the bound below the longest time from the
-acceptance of a program to its report (the program time plus the time the
-program waits in its die queue) once for every two lines that the pass
-writes while they name a pending page. Under random host writes during the
-pass most sets can hold such a line, so a pass can take up to about one
-eighth of the map cache lines of these times (64 in the default build).
-Host reads are not held by these waits, because a lookup of a held line is
-answered from its write-back entry.
+has been mapped. A pass writes each line that was dirty when it started
+with the entries it held then, or newer ones, because a map update of a line
+that the pass has not reached yet first moves the line as it was to a
+write-back entry. The pass therefore waits only for programs accepted before
+it started, and these waits overlap, so together they add at most the
+longest time from the acceptance of a program to its report (the program
+time plus the time the program waits in its die queue). Host reads are not
+held by these waits, because a lookup of a held line is answered from its
+write-back entry. A map update that must move its line first can wait at
+the map cache's arbiter for a write-back entry, at most until those programs
+have reported, while lookups and the other requesters go on.
 
 A pass ends within the bound given in the map cache's unit guide (Clean
-passes) and the program wait above, whatever the map traffic, provided
-that no DRAM read or write of the map cache fails and that its responses
-and valid-count changes are taken within a few cycles. A failed write is
+passes), which includes that program wait, whatever the map traffic,
+provided that no DRAM read or write of the map cache fails and that its
+responses and valid-count changes are taken within a few cycles. A failed write is
 written again until DRAM accepts it, so DRAM errors lengthen a pass without
 limit. The requesters
 take their responses at once, and the metadata unit takes valid-count

@@ -354,10 +354,11 @@ Weaknesses
   power of the layout guide, and the whole block would not need most of
   them.
 - Seven RTL files hold more than 600 lines of logic (lines that are neither
-  blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,242, the
-  top level's instances and wiring), ``mdn_sched_core.sv`` (797),
-  ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (707), ``mdn_meta_dram.sv``
-  (705), ``mdn_mapc.sv`` (702) and ``mdn_meta_table.sv`` (645).
+  blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,248, the
+  top level's instances and wiring), ``mdn_mapc.sv`` (834),
+  ``mdn_sched_core.sv`` (797), ``mdn_gc_reloc.sv`` (757),
+  ``mdn_gc_fetch.sv`` (707), ``mdn_meta_dram.sv`` (705) and
+  ``mdn_meta_table.sv`` (645).
 - ``bash .ci/run`` on a clean clone of the RTL in this tree took about 21
   minutes on the eight-core machine with little other load, and 107.6
   minutes of processor time (user plus system, children included). Its
@@ -583,27 +584,30 @@ Weaknesses
   space is lost until the table is initialized again. ``top_rb_reset_abrupt``
   leaves one superblock open this way, which holds no data of the failed
   die.
-- The map cache's clean command writes back the lines that are dirty when
-  its walk reaches them, so map traffic must be stopped first, as the
-  quiesce sequence in the interface guide does. A DRAM that keeps failing
-  stalls translation, because failed L2P reads and writes are issued again.
+- A DRAM that keeps failing stalls the map cache's translation, because
+  failed L2P reads and writes are issued again.
 - The waits of the map cache's pending-program check end when programs
   report, and a program reports only once the scheduler has processed its
   channel completion. The scheduler processes a completion only while each
   of its output queues has room, and the allocator (whose ``wr_done`` queue
   waits for map updates), GC and the front end empty those queues only
   while map traffic moves. The map cache keeps its request input open while
-  write-back entries wait: the clean walk is not urgent then, a fill with
-  no free entry takes a way that needs no write-back or reads its line
-  again, and a lookup of a held line is answered from its entry. Only
-  updates wait, on the replay list of the held line's miss. The input
-  still stops once the 32-entry replay queue is full, which steady
-  overwrites of the LBAs of a held line can bring about. If that happens
-  while the scheduler waits for output room for a completion that the
-  waiting entries need, the block stops. No run has shown it and no proof
-  bounds it. A scheduler that processes program completions without waiting
-  for output room, for example with a list of reported programs through its
-  program pool, would remove the loop.
+  write-back entries wait: the clean walk is not urgent while both entries
+  wait, a fill with no free entry takes a way that needs no write-back or
+  reads its line again, and a lookup of a held line is answered from its
+  entry. Only updates wait, on the replay list of the held line's miss, and
+  during a clean pass at the arbiter, until the map cache can offer them a
+  write-back entry to copy their line into. Under write traffic the latter
+  happens at the start of every pass, while the entries wait for the
+  programs that the first lines of the pass name, so the allocator's map
+  updates then wait for program reports. The input still stops once the
+  32-entry replay queue is full, which steady overwrites of the LBAs of a
+  held line can bring about. If updates wait so while the scheduler waits
+  for output room for a completion that the waiting entries need, the block
+  stops. No run has shown it and no proof bounds it. A scheduler that
+  processes program completions without waiting for output room, for
+  example with a list of reported programs through its program pool, would
+  remove the loop.
 - A failed data page can still reach DRAM through a write-back entry. An
   entry that copied its line before the rewrite's map update, and that
   waits for another entry of the line, is checked again after the rewrite

@@ -97,10 +97,11 @@ Reset). The end of each table command sets
 ``MAP_CLEAN`` runs the map cache's write-back pass, which GC also runs
 before each erase. When a pass for GC is already running, the clean starts
 with the next one. ``CLEAN_BUSY`` is set from the write until the clean's
-own pass has ended. A pass that runs only for GC leaves it clear. A pass
-writes no line while one of its entries names a page whose program has not
-reported, so under write traffic ``CLEAN_BUSY`` can stay set for a program
-time.
+own pass has ended. A pass that runs only for GC leaves it clear. The pass
+writes every line that was dirty when it started, with its entries of then
+or newer ones, also while map traffic goes on. It writes no line while one
+of its entries names a page whose program has not reported, so under write
+traffic ``CLEAN_BUSY`` can stay set for a program time longer.
 
 Configuration
 ~~~~~~~~~~~~~

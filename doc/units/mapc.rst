@@ -7,7 +7,9 @@ the allocator, garbage collection and rebuild. The four requesters reach it
 through ``mdn_map_arb``, which grants one request per cycle round robin,
 writes the port index into ``req.src`` and routes each response back by
 ``rsp.src``. The order in which the arbiter grants requests is the order in
-which the map cache applies them to a line.
+which the map cache applies them to a line. During a clean pass the arbiter
+passes over a modifying request that must wait for a write-back entry (see
+`Clean passes`_).
 
 A line is 32 bytes and holds the entries of eight consecutive LBAs. The cache
 has ``CacheLines`` lines in four ways, so ``CacheLines / 4`` sets. The set of
@@ -20,7 +22,8 @@ whose program is still pending (see `Pending programs`_).
 ==================== =========================================================
 Module               Job
 ==================== =========================================================
-``mdn_map_arb``      Round-robin arbiter of the four requesters
+``mdn_map_arb``      Round-robin arbiter of the four requesters, which holds
+                     back a modifying request until it can copy its line
 ``mdn_mapc``         Pipeline registers, tag and data arrays, miss parking
                      and the DRAM read queue
 ``mdn_mapc_issue``   Chooses the operation of the cycle
@@ -33,6 +36,8 @@ Module               Job
 ``mdn_mapc_fill``    DRAM read data into fill lines
 ``mdn_mapc_out``     Entry update of the last stage, response and valid-count
                      queues
+``mdn_mapc_copy``    Visited flags of a clean pass, and the sets in which a
+                     change may need a copy
 ``mdn_mapc_status``  Clean passes and their walk, error log and lookup and
                      miss events
 ``mdn_mapc_pkg``     Internal types
@@ -51,13 +56,13 @@ S0    Choose one operation, read the tag word of its set, and for a fill or
       a replay read the head of its replay list.
 S1    Register the tag word. Compare the line with the 16 MSHR lines and
       the two write-back lines. Add the line offset to ``L2P_BASE``.
-S2    Compare the four tags. Decide hit, merge, new miss, fill victim or
-      clean way. Allocate an MSHR and push the DRAM read. Update the
-      pseudo-LRU bits.
+S2    Compare the four tags. Decide hit, merge, new miss, fill victim,
+      clean way or copy. Allocate an MSHR and push the DRAM read. Update the
+      pseudo-LRU bits and the visited flags.
 S3    Write the tag word (new line, dirty bit set or cleared). Read the data
       word of the hit way or of a dirty victim.
-S4    Register the data word, or the fill data. Move a dirty victim or a
-      cleaned line into the write-back buffer.
+S4    Register the data word, or the fill data. Move a dirty victim, a
+      cleaned line or a copied line into the write-back buffer.
 S5    Select the entry, compare it with the expected value, build the new
       line, and push the response and the valid-count change.
 S6    Write the data word.
@@ -85,7 +90,9 @@ replay operations, one per issue, and the last one releases the MSHR.
 When every MSHR is busy, a new miss waits in a one-entry park register with
 its decision and its replay entry already made, and it takes the first MSHR
 that is released, in the cycle after the release. The request input stalls
-while the park register is full and the MSHRs are all in use.
+while the park register is full and the MSHRs are all in use. A parked miss
+holds no write-back entry. When it takes its MSHR, it copies its line from
+an entry that has not been written yet, and reads DRAM otherwise.
 
 Write-back buffer
 -----------------
@@ -124,8 +131,8 @@ entry under the burst.
 A write-back entry that waits is freed only by a program report, so while
 one waits these rules keep the cache from waiting on it:
 
-* The clean walk does not become urgent, so new requests still go ahead of
-  its steps.
+* The clean walk is not urgent while every entry waits so, so new requests
+  still go ahead of its steps.
 * A fill from DRAM or from another entry that finds no free entry takes a
   way of its set that needs no write-back (invalid or clean, and not locked
   by a replay). A flag per way beside the tag array, written with every tag
@@ -152,32 +159,83 @@ one waits these rules keep the cache from waiting on it:
 Clean passes
 ------------
 
-A clean pass walks the sets in order and copies each line that is dirty when
-the walk reaches its way into the write-back buffer, leaving the line in its
-way, now clean. Firmware asks for a pass with ``clean_i`` (``MAP_CLEAN``),
-and the GC unit asks with ``clean_pass_req_i`` before each erase (see the GC
-unit guide, Erase). One pass runs at a time, and one pass serves every
-request made before it started. ``clean_pass_start_o`` pulses in the cycle
-in which a pass starts, and ``clean_pass_end_o`` in the cycle in which it
-ends, never in the same cycle. A ``clean_i`` taken while a pass runs waits
-for the next pass. ``clean_busy_o`` is high from the cycle after
-``clean_i`` until the end of that pass, and stays low through passes that
-only GC asked for.
+A clean pass writes to DRAM every line that is dirty when the pass starts,
+with the entries it held then or newer ones, while map traffic goes on.
+Firmware asks for a pass with ``clean_i`` (``MAP_CLEAN``), and the GC unit
+asks with ``clean_pass_req_i`` before each erase (see the GC unit guide,
+Erase). One pass runs at a time, and one pass serves every request made
+before it started. ``clean_pass_start_o`` pulses in the cycle in which a
+pass starts, and ``clean_pass_end_o`` in the cycle in which it ends, never
+in the same cycle. A ``clean_i`` taken while a pass runs waits for the next
+pass. ``clean_busy_o`` is high from the cycle after ``clean_i`` until the
+end of that pass, and stays low through passes that only GC asked for.
 
-A pass guarantees that every line that was dirty when it started has been
-written to DRAM, with the entries it held then or newer ones, and the
-write acknowledged, by the time it ends. The walk takes the lines that are
-still dirty, and a line that was evicted before the walk reached it sits in
-the write-back buffer or is already in DRAM.
+Each way has a visited flag, and every flag is cleared in the cycle in
+which a pass starts. The walk goes through the sets in order and copies
+each way that is dirty and not visited into the write-back buffer, leaving
+the line in its way, now clean and visited. While the walk is on, from the
+start of the pass until its last step has left S4, the tag stage marks the
+ways that the operations change or install:
 
-The walk visits each way of a set once. A step cleans the lowest dirty way
-at or above the walk's way cursor, found in S2, and the walk moves to the
-next set when no dirty way is left above the cleaned one. A set therefore
+* A modifying request (an update, or a conditional update whatever its
+  compare gives) that hits a dirty way not yet visited first moves the line
+  as it was into a write-back entry, exactly as a walk step does, and then
+  changes it. The way stays dirty and is visited.
+* A modifying request that hits a clean way marks it visited, because DRAM,
+  or a write-back entry that the pass waits for, holds its entries of the
+  start.
+* A line installed from DRAM or from a write-back entry is visited.
+* A dirty way not yet visited that a fill evicts goes into a write-back
+  entry as before.
+
+A request carries the pass whose walk was on when the arbiter granted it. A
+request granted before the walk began changes a dirty way without a copy
+and leaves it to the walk, because its pages were accepted before the pass
+started. Every line that the pass writes therefore holds only entries of
+before the start, and it waits only for programs accepted before then.
+
+A copy needs a write-back entry. The map cache tells the arbiter the sets
+that hold a dirty way not yet visited (every set for two cycles after the
+start, while the dirty bits of earlier operations settle), and the arbiter
+passes over a modifying request to such a set until the map cache offers
+it an entry. One entry is offered at a time, ahead of fills and walk steps,
+and the request that takes it carries it to the tag stage, which gives it
+back if no copy was needed. Lookups, requests to other sets and the other
+requesters go ahead meanwhile, and the requests of one requester keep their
+order. A modifying replay of a line installed before the pass started takes
+an entry when it issues, and its MSHR holds back no other replays while no
+entry can be had.
+
+While the walk is on, the pass also keeps the entries free of lines that
+could make it wait for later programs:
+
+* At most one entry takes a dirty line that the walk has visited, whose
+  entries can name pages accepted after the start. While one does, or such
+  a fill is in flight, other fills take a way that needs no such write-back,
+  a fill from DRAM with no such way reads its line again, a fill from an
+  entry not yet written waits, and a fill from a written entry reads its
+  line from DRAM instead, which frees the entry.
+* A fill does not evict a dirty line whose entry still holds the line as the
+  pass needs it, so that no newer entries join that entry.
+
+An entry that took a visited line is not owed to the pass. When the last
+step has left S4, each other write-back entry that holds a line not yet
+acknowledged is marked as owed. An owed entry is paid by the first good
+write response to a burst that carried its data at that moment, and the
+pass ends when no entry is owed. Until an owed entry's burst has started, no
+fill evicts a dirty line into it. Lines that leave the cache later do not
+hold the pass.
+
+The walk visits each way of a set once. A step copies the lowest dirty way
+not yet visited at or above the walk's way cursor, found in S2, and the walk
+moves to the next set when no such way is left above it. A set therefore
 takes at most four steps, and a pass at most ``CacheLines``, however often
 the traffic dirties lines behind the walk. A step has the lowest issue
 priority. When the walk has waited 15 cycles without issuing a step it
 becomes urgent, and new requests wait until its step issues. Fills and
 replays still go ahead of the step, but no new miss is made while it waits.
+The walk is not urgent while an entry is offered to a copy or held for one,
+because that request may wait behind the new requests.
 
 While the walk is urgent, a fill that needs a write-back entry (a fill from
 DRAM, or a fill from the buffer that does not reuse its own entry) issues
@@ -190,37 +248,50 @@ and an entry held for a miss is released by that miss's fill, which reuses
 the entry once its write has been answered and needs no other. The two
 cannot wait on each other.
 
-When the last step has left S4, each write-back entry that holds a line not
-yet acknowledged is marked as owed. An owed entry is paid by the first good
-write response to a burst that carried its data at that moment, and the
-pass ends when no entry is owed. Lines that leave the cache later do not
-hold the pass.
-
 With no DRAM error, with ``rsp`` and ``vc`` taken within a few cycles and
 no entry waiting for a program, a pass ends within
 
 ``T = CacheLines * (216 + T_R + 2 * T_W) + 2 * T_W``
 
-cycles of its start. Each line that names a pending page holds its entry
-until that page's program reports, and the walk stops while both entries
-are held, so every two such lines add at most the longest time from the
-acceptance of a program to its report. Under random host writes during a
-pass most sets can hold such a line. ``T_R`` is the longest DRAM read
-response time, from the address handshake to the last beat. ``T_W`` is the longest write
-response time, from the cycle in which the map cache raises ``aw_valid_o``
-to the response, so a wait for ``awready`` or for the block's DRAM write
-arbiter counts in it. Each step waits at most 15 cycles before it becomes
-urgent, then for the fills and replays already admitted that need no new
-write-back entry (at most 16 fills and 32 replays, four cycles apart when
-they share a set, and the slowest line read still outstanding), for its set
-to leave S1 to S3, and for a free write-back entry (two write responses).
-The owed entries then take at most two more write responses. With 120-cycle
-reads and writes the default build's bound is 295,152 cycles. A failed
-write is written again, so write errors lengthen a pass without limit.
+cycles of its start. ``T_R`` is the longest DRAM read response time, from the address
+handshake to the last beat. ``T_W`` is the longest write response time,
+from the cycle in which the map cache raises ``aw_valid_o`` to the
+response, so a wait for ``awready`` or for the block's DRAM write arbiter
+counts in it. Each step waits at most 15 cycles before it becomes urgent,
+then for the fills and replays already admitted that need no new write-back
+entry (at most 16 fills and 32 replays, four cycles apart when they share a
+set, and the slowest line read still outstanding), for its set to leave S1
+to S3, and for a free write-back entry (two write responses, each after a
+check of at most 16 cycles, which is taken to be shorter than a write
+response). The owed entries then take at most two more write responses.
+With 120-cycle reads and writes ``T`` is 295,152 cycles in the default build
+and 37,104 in the proof build.
+
+With each pending-program lookup answered within four cycles, a pass ends
+within
+
+``T_pass = T + T_P + 128``
+
+cycles of its start, whatever the map traffic. ``T_P`` is the longest time
+from the scheduler's acceptance of a program to its report (the program
+time plus the time the program waits in its die queue). Every line that the
+pass writes names only pages of programs accepted before the start, so all
+its program waits end by ``T_P`` after the start, together. An entry that
+met such a page is checked again 64 cycles after its check, and a check
+takes at most 16 cycles, so 128 cycles after the last of those reports
+every entry of the pass has been checked clear, also when a check in
+progress at the report and the other entry's check come first. From then on
+no entry that the pass relies on waits for a program. At most one entry
+holds a visited line, which may wait for a later program, and the other
+entry serves the steps, copies and evictions owed to the pass. These are at
+most four a set, and each holds the entry for one check and one write
+response, as a step of ``T`` does, so the rest of the pass takes at most
+``T``.
 
 Note that a pass reads no DRAM and holds no way, MSHR or fill. Its progress
-depends only on the issue slots, the write-back entries, the program
-reports and the DRAM write responses, none of which waits for an erase.
+depends only on the issue slots, the write-back entries, the program reports
+and the DRAM write responses, none of which waits for an erase. A failed
+write is written again, so write errors lengthen a pass without limit.
 
 Storage
 -------
@@ -253,12 +324,17 @@ with its MSHR's set and the key of its first request), and the response
 queues, the flags of the ways that need no write-back (``CacheLines``
 bits), the second beat of the burst in flight (128 bits) and the
 pending-program check (the entry, its position, the answers owed, one
-lookup register and a 6-bit wait count per entry). No flop array exceeds
-1 Kbit.
+lookup register and a 6-bit wait count per entry). For the pass there are
+the visited flags (``CacheLines`` bits), a flag and the way of its line for
+each write-back entry, a flag for each MSHR whose line was installed before
+the pass, the pass number's low bit and the copy offer. No flop array
+exceeds 1 Kbit.
 
-A trial synthesis of the default build at the slow corner, before layout,
-gives about 27,500 cells, 5,900 of them flops, and meets a 1,600 ps clock by
-the synthesis estimate of wires and clock tree. The macros are not counted.
+A trial synthesis of the map cache alone in the default build at the slow
+corner, before layout, gives about 32,900 cells, 6,900 of them flops, and
+meets the 1,876 ps clock with 15 ps to spare by the synthesis estimate of
+the layout. The arbiter alone gives 1,900 cells and meets it with 10 ps to
+spare. The macros are not counted.
 
 Rates
 -----
@@ -296,6 +372,9 @@ request input stalls, from the most to the least common.
 * All 16 MSHRs are busy and a miss is already parked.
 * A clean pass has waited 15 cycles for an issue slot, and its step has not
   issued yet.
+* During a pass the arbiter passes over a modifying request to a set that
+  may need a copy until an entry is offered to it. The request input does
+  not stall for it.
 * The 32-entry replay queue cannot take every request that might still miss
   in S1 and S2.
 * The response queue or, for an update, the valid-count queue cannot take
@@ -350,11 +429,16 @@ These rules complete the interface specification for this unit.
 * DRAM must not interleave the beats of two read bursts. The block checks
   this with an assertion.
 * ``clean_i`` is a one-cycle pulse and is ignored while ``clean_busy_o`` is
-  high. It runs a clean pass (see Clean passes), which writes back every line
-  that is dirty when the walk reaches its way. Stop map traffic and wait for
-  every response before you pulse ``clean_i``, because a line made dirty
-  behind the walk stays dirty. ``clean_busy_o`` falls when the pass has ended,
-  which with traffic stopped means that every write has been acknowledged.
+  high. It runs a clean pass (see Clean passes). When ``clean_busy_o`` falls,
+  every entry that an update answered before the pass started is in DRAM,
+  with that value or a later one, and its write has been acknowledged. Map
+  traffic may go on meanwhile. Lines that it makes dirty during the pass may
+  stay dirty, so stop map traffic first for a table in DRAM that is current
+  at the end.
+* During a pass a modifying request can wait at its arbiter port for a
+  write-back entry until an entry of the pass has been written, which can
+  take until the programs accepted before the pass have reported. The
+  arbiter still takes the requests of the other ports.
 * ``clean_pass_req_i`` stays high from the request until a pass starts
   (``clean_pass_start_o``). Every entry that an update answered before the
   request rose is in DRAM, with that value or a later one, when that pass
@@ -407,7 +491,13 @@ are taken. With ``+pend_pct=N`` each answer is pending N times in a
 hundred, which holds write-backs back, fills lines that keep their dirty
 ways and reads lines again, and the DRAM image must still equal the model
 after each clean. Without it every page has reported. The manifest runs
-leave it at 0, because a held write-back has no bound. ``mapc_random``
+leave it at 0, because a held write-back has no bound. With
+``+prog_time=N`` the tests that name new pages give each of them a program
+that reports between N/2 and N cycles after the request that names it was
+made, and the lookups are answered pending until then. Every write burst is
+checked against this model, and one that carries a page whose program has
+not reported fails the test. ``+fresh_pct=N`` lets N in a hundred of the
+random updates name new pages. ``mapc_random``
 passed seeds 1 to 3 with ``+pend_pct=10`` and seeds 1 and 2 with
 ``+pend_pct=40``, and ``mapc_proof_random`` seeds 1 to 3 with
 ``+pend_pct=30``, with most line reads of the wide-range phase sent again.
@@ -416,9 +506,31 @@ With ``+pass_gap=N`` the testbench asks for clean passes as GC does, on
 average every N cycles, with up to four asks waiting. Each ask keeps a copy
 of the model, and when the first pass that started after the ask has ended,
 every entry in the DRAM image must hold its value of the copy or a value it
-took after the ask. Without DRAM errors each pass must also end within the
-bound above, with each DRAM latency doubled for the random backpressure.
-The run prints the number of asks checked and the longest pass.
+took after the ask. Without DRAM errors and random pending answers each
+pass must also end within ``T_pass``, with each DRAM latency doubled for the
+random backpressure and ``T_P`` equal to the program time of the model. The
+run prints the number of asks checked and the longest pass.
+
+Two modes build the case that a pass exists for, map traffic that keeps
+changing the lines the pass must write. ``pass_copy`` dirties 32 lines with
+pages being programmed, asks for a pass a quarter of a program time later
+and, while its walk runs, keeps updating the same lines with new pages and
+looking them up. ``pass_steady`` sends updates of new pages (70 %) and
+lookups over LBAs 0 to 399 from all four requesters while passes are asked
+for one after another. Both check each pass as above and against
+``T_pass``, taken with the model's read latency, the longest write response
+time seen and the program time, and ``pass_copy`` also fails if no line was
+copied or no write-back met a page being programmed.
+
+============================= ======= ========= ======== ===============
+Test, seed 1                  Lines   Program   Bound    Longest pass
+============================= ======= ========= ======== ===============
+``mapc_proof_pass_copy``      64      4,000     26,036   3,614
+``mapc_pass_copy``            512     4,000     178,804  5,671
+``mapc_proof_pass_steady``    64      4,000     31,196   5,502
+``mapc_pass_steady``          512     4,000     219,804  7,115
+============================= ======= ========= ======== ===============
+
 
 The ``pass_trim`` mode builds the worst case of the write-back entries. The
 four requesters send single-entry updates to unmapped, each to a line not
@@ -496,6 +608,16 @@ Test                          Content
                               writes (see below)
 ``mapc_pass_trim_slow_write`` The same with 20-cycle reads and 300-cycle
                               writes
+``mapc_pass_programs``        ``mapc_pass_random`` with half of the updates
+                              naming pages that are programmed for up to
+                              2,000 cycles
+``mapc_pass_copy``            Passes beside changes of the lines they write
+                              (see above)
+``mapc_pass_steady``          Passes one after another beside steady updates
+                              (see above)
 ``mapc_proof_*``              The directed and random tests in the proof build,
-                              and the pass test (``mapc_proof_pass``)
+                              and the pass tests (``mapc_proof_pass``,
+                              ``mapc_proof_pass_programs``,
+                              ``mapc_proof_pass_copy`` and
+                              ``mapc_proof_pass_steady``)
 ============================= ===================================================
