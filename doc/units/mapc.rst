@@ -547,8 +547,8 @@ compared with the model at the end.
 Test, seeds 1 and 2              Bound        Longest     Longest urgent
                                               pass        wait
 ================================ ============ =========== =============
-``mapc_pass_trim``               297,716      37,445      122
-``mapc_pass_trim_slow_write``    431,196      88,772      295
+``mapc_pass_trim``               297,716      36,239      133
+``mapc_pass_trim_slow_write``    431,196      82,538      313
 ================================ ============ =========== =============
 
 The directed test contains each counterexample of *Map cache ordering
@@ -598,7 +598,7 @@ Test                          Content
 ``mapc_pass_random``          Random traffic on hot sets and a wide range with
                               clean passes asked for every 3,000 cycles, each
                               checked and bounded. The longest pass of seeds 1
-                              to 3 took 10,651 cycles.
+                              to 3 took 14,624 cycles.
 ``mapc_pass_errors``          The same with 2 % read and write errors, checked
                               but not bounded
 ``mapc_pass_measure``         ``mapc_measure`` with clean passes asked for every
