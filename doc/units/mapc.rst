@@ -354,8 +354,8 @@ An operation that writes the tag or data array blocks the issue slot three
 cycles after its own, because its tag write and data write fall on the tag
 read and data read of the operation in that slot. An operation of the same
 set issues at the earliest four cycles after the one before it, which lets it
-see that operation's tag write, data write and list changes without a
-bypass.
+see that operation's tag write, data write, visited flags and list changes
+without a bypass.
 
 The miss rate is bounded by the MSHR loop, shared by 16 MSHRs. It takes
 124 cycles from one read address handshake of an MSHR to the next: 120 to the
