@@ -604,10 +604,13 @@ Weaknesses
   32-entry replay queue is full, which steady overwrites of the LBAs of a
   held line can bring about. If updates wait so while the scheduler waits
   for output room for a completion that the waiting entries need, the block
-  stops. No run has shown it and no proof bounds it. A scheduler that
-  processes program completions without waiting for output room, for
-  example with a list of reported programs through its program pool, would
-  remove the loop.
+  stops. ``top_parity_prog_wait`` stops so with seeds 1 and 5: during a GC
+  pass both write-back entries wait for programs, the allocator's
+  ``wr_done`` queue is full with its head waiting for a map update, and that
+  update waits at the arbiter for a copy entry. No proof bounds it. A
+  scheduler that processes program completions without waiting for output
+  room, for example with a list of reported programs through its program
+  pool, would remove the loop.
 - A failed data page can still reach DRAM through a write-back entry. An
   entry that copied its line before the rewrite's map update, and that
   waits for another entry of the line, is checked again after the rewrite
