@@ -354,10 +354,11 @@ Weaknesses
   power of the layout guide, and the whole block would not need most of
   them.
 - Seven RTL files hold more than 600 lines of logic (lines that are neither
-  blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,242, the
-  top level's instances and wiring), ``mdn_sched_core.sv`` (797),
-  ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv`` (726), ``mdn_meta_dram.sv``
-  (705), ``mdn_mapc.sv`` (702) and ``mdn_meta_table.sv`` (645).
+  blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,248, the
+  top level's instances and wiring), ``mdn_mapc.sv`` (834),
+  ``mdn_sched_core.sv`` (797), ``mdn_gc_reloc.sv`` (757),
+  ``mdn_gc_fetch.sv`` (726), ``mdn_meta_dram.sv`` (705) and
+  ``mdn_meta_table.sv`` (645).
 - ``bash .ci/run`` on a clean clone of the RTL in this tree took about 21
   minutes on the eight-core machine with little other load, and 107.6
   minutes of processor time (user plus system, children included). Its
@@ -586,10 +587,8 @@ Weaknesses
   starts, and the load flags every such superblock, so the walks follow one
   another right after enable. The unit benches (``gc_left_open``,
   ``gc_left_open_default``) walk tables of at most 65,536 entries.
-- The map cache's clean command writes back the lines that are dirty when
-  its walk reaches them, so map traffic must be stopped first, as the
-  quiesce sequence in the interface guide does. A DRAM that keeps failing
-  stalls translation, because failed L2P reads and writes are issued again.
+- A DRAM that keeps failing stalls the map cache's translation, because
+  failed L2P reads and writes are issued again.
 - The waits of the map cache's pending-program check end when the scheduler
   processes the channel completions of the programs they name, which waits
   for no output queue, a report, an erase or a free superblock (scheduler
