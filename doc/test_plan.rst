@@ -220,6 +220,40 @@ Tests                          What they cover
                                other lines must complete within 2,000
                                cycles, and every read and the L2P table are
                                checked against the reference model
+``top_clean_pass_bound``       Random host writes (70 %) and reads of 1 to
+                               8 units over 400 LBAs, at most 24 in flight,
+                               with NAND programs of 2,000 to 6,000 cycles,
+                               DRAM reads of up to 70 cycles and writes of
+                               up to 50. After 40,000 cycles ``MAP_CLEAN``
+                               is written four times under the traffic, and
+                               ``STATUS.CLEAN_BUSY`` must read clear within
+                               37,104 cycles of each write, the map cache's
+                               pass bound for 64 lines at 120-cycle reads
+                               and writes. The tuning registers keep their
+                               reset values except ``GC_START`` (4) and
+                               ``GC_THRESHOLD`` (3), which the interface
+                               guide asks you to lower in the proof build.
+                               Throughout the test every mapped entry of an
+                               L2P line written to DRAM must name a sector
+                               whose program reported ok on the channel
+                               ports before the data beat was taken, and
+                               which holds data of that LBA. Each clean
+                               prints the map cache's passes in its window
+``top_clean_snapshot``         Random writes, trims and reads over 256 LBAs
+                               with GC relocating and the same NAND and DRAM
+                               timing, and five ``MAP_CLEAN`` writes at
+                               random points under the traffic. When
+                               ``CLEAN_BUSY`` reads clear, every LBA's entry
+                               in the L2P table in DRAM must be one that the
+                               reference model allows, the state that the
+                               newest write or trim completed before the
+                               write of ``MAP_CLEAN`` left or one that a
+                               later write or trim left, and a mapped entry
+                               must name a sector holding that write's
+                               data. The test fails if no clean had to
+                               replace an entry that DRAM held before it.
+                               The L2P write check of
+                               ``top_clean_pass_bound`` runs as well
 ``top_parity_edge*``           Parity latency at the edge of the buffer
                                latency bound: buffer reads of 4 to 8 cycles,
                                write responses of 120 to 124, NAND programs

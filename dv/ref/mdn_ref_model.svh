@@ -295,6 +295,40 @@ class mdn_ref_model;
     return mdn_tb_nand::premapped_seed(where.die, where.block, where.page, where.sector);
   endfunction
 
+  // Values the L2P table may hold for an LBA once a map-cache clean written at clean_cycle has
+  // ended: the newest write or trim that completed before the clean was written, or any write or
+  // trim accepted after that one. Returns the number of values, the seeds and unmapped.
+  function int unsigned clean_values(int unsigned lba, longint unsigned clean_cycle,
+                                     ref logic [63:0] seeds[$], output bit unmapped);
+    int base;
+    seeds.delete();
+    unmapped = lba >= premapped;
+    if (!history.exists(lba)) begin
+      if (!unmapped) begin
+        seeds.push_back(premapped_seed(lba));
+      end
+      return 1;
+    end
+    base = -1;
+    for (int index = 0; index < history[lba].size(); index++) begin
+      if (done_cycle(history[lba][index].serial) < clean_cycle) begin
+        base = index;
+      end
+    end
+    unmapped = base < 0 && lba >= premapped;
+    if (base < 0 && lba < premapped) begin
+      seeds.push_back(premapped_seed(lba));
+    end
+    for (int index = base < 0 ? 0 : base; index < history[lba].size(); index++) begin
+      if (history[lba][index].trimmed) begin
+        unmapped = 1'b1;
+      end else begin
+        seeds.push_back(history[lba][index].seed);
+      end
+    end
+    return seeds.size() + (unmapped ? 1 : 0);
+  endfunction
+
   // A reset without quiesce after a map-cache clean started at clean_cycle.
   // An LBA may read the newest write or trim that completed before the clean
   // began, or any write or trim accepted after that one, because those were
@@ -303,27 +337,9 @@ class mdn_ref_model;
     in_flight.delete();
     writes.delete();
     foreach (history[lba]) begin
-      int base;
       logic [63:0] seeds[$];
       bit unmapped;
-      base = -1;
-      for (int index = 0; index < history[lba].size(); index++) begin
-        if (done_cycle(history[lba][index].serial) < clean_cycle) begin
-          base = index;
-        end
-      end
-      unmapped = base < 0 && lba >= premapped;
-      if (base < 0 && lba < premapped) begin
-        seeds.push_back(premapped_seed(lba));
-      end
-      for (int index = base < 0 ? 0 : base; index < history[lba].size(); index++) begin
-        if (history[lba][index].trimmed) begin
-          unmapped = 1'b1;
-        end else begin
-          seeds.push_back(history[lba][index].seed);
-        end
-      end
-      if (seeds.size() + (unmapped ? 1 : 0) > 1) begin
+      if (clean_values(lba, clean_cycle, seeds, unmapped) > 1) begin
         reset_seeds[lba] = seeds;
         reset_unmapped[lba] = unmapped;
       end

@@ -665,6 +665,12 @@ module tb;
 
   `MDN_TB_TEST(read_after_write_held)
 
+  // Clean passes under map traffic
+  `include "tb_tests_clean.svh"
+
+  `MDN_TB_TEST(clean_pass_bound)
+  `MDN_TB_TEST(clean_snapshot)
+
 `undef MDN_TB_TEST
 
 endmodule
