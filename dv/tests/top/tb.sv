@@ -675,6 +675,12 @@ module tb;
 
   `MDN_TB_TEST(gc_failed_last_row)
 
+  // Clean passes under map traffic
+  `include "tb_tests_clean.svh"
+
+  `MDN_TB_TEST(clean_pass_bound)
+  `MDN_TB_TEST(clean_snapshot)
+
 `undef MDN_TB_TEST
 
 endmodule
