@@ -875,6 +875,27 @@ Tests                             What they cover
                                   then checked. The test fails with each
                                   outstanding command named once no host
                                   port has moved for 100,000 cycles
+``top_gc_failed_mid_row``         The input of ``top_gc_failed_last_row``
+                                  with the two failed programs on page 4
+                                  of superblock 5, which closes early and
+                                  becomes a flagged victim of 64 valid
+                                  units. The new superblocks leave the two
+                                  failed dies out, so they hold 28 units
+                                  each. No trim is sent until every write
+                                  has completed or been refused with
+                                  status no space, or ``STATUS`` has shown
+                                  ``GC_NO_SPACE`` with host writes waiting
+                                  for 80,000 cycles. Trims of LBAs 0 to 251
+                                  follow, and then the refused writes and
+                                  overwrites of the failed pages' LBAs.
+                                  Every write must complete, each refusal
+                                  must come at once with ``GC_NO_SPACE``
+                                  set, superblock 5 must be picked and
+                                  erased, and every LBA and stripe is
+                                  checked. The test fails with each
+                                  outstanding command, ``STATUS``,
+                                  ``FREE_COUNT`` and the picks named once
+                                  no host port has moved for 200,000 cycles
 ``top_parity_padded_latency``     The input of ``top_parity_gc_host_latency``
                                   with every stripe timed, summary rows
                                   included. A stripe with pad units is timed

@@ -670,10 +670,12 @@ module tb;
 
   `MDN_TB_TEST(reset_open_reclaim)
 
-  // Rewrites of a failed last data row that wait for GC to erase emptied superblocks
+  // Rewrites of a failed last data row that wait for GC to erase emptied superblocks, and writes
+  // behind a failed middle row
   `include "tb_tests_last_row.svh"
 
   `MDN_TB_TEST(gc_failed_last_row)
+  `MDN_TB_TEST(gc_failed_mid_row)
 
   // Clean passes under map traffic
   `include "tb_tests_clean.svh"

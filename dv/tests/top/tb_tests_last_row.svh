@@ -1,5 +1,5 @@
-// Failed pages of a last data row and the superblocks that GC frees for their rewrites, included
-// in the bench module after every other test's processes
+// Failed pages of a data row of the host stream's last superblock and the space that GC frees
+// for the writes behind them, included in the bench module after every other test's processes
 
 // Bench arithmetic mixes widths freely, so width lint is off
 // verilator lint_off WIDTHEXPAND
@@ -18,6 +18,26 @@ bit last_row_armed;
 // Superblocks that must be erased, for the hang report
 int unsigned last_row_erase_first;
 int unsigned last_row_erase_count;
+
+// Named STATUS bits of the waits and of GC, for the reports
+function automatic string last_row_status_text(logic [31:0] status);
+  string text;
+  text = (status & StatusIdle) != 0 ? "IDLE " : "";
+  if ((status & StatusCreditWait) != 0) begin
+    text = {text, "CREDIT_WAIT "};
+  end
+  if ((status & StatusSbWait) != 0) begin
+    text = {text, "SB_WAIT "};
+  end
+  if ((status & StatusCreditHeld) != 0) begin
+    text = {text, "CREDIT_HELD "};
+  end
+  if ((status & StatusSbHeld) != 0) begin
+    text = {text, "SB_HELD "};
+  end
+  text = {text, (status & StatusGcNoSpace) != 0 ? "GC_NO_SPACE" : "GC_NO_SPACE clear"};
+  return $sformatf("%08h (%s)", status, text);
+endfunction
 
 // Erases of one block reported ok on the channel ports since a cycle
 function automatic int unsigned last_row_erases(int unsigned block, longint unsigned since);
@@ -146,9 +166,10 @@ task automatic last_row_watch_hang(longint unsigned limit);
         end
         foreach (u_host.active[tag]) begin
           report_error($sformatf(
-                       "tb: cycle %0d, hang, %s taken at cycle %0d never completed: no command taken or completed at the host ports for %0d cycles (since cycle %0d), STATUS %08h, FREE_COUNT %0d, erased %s",
+                       "tb: cycle %0d, hang, %s taken at cycle %0d never completed: no command taken or completed at the host ports for %0d cycles (since cycle %0d), STATUS %s, FREE_COUNT %0d, erased %s",
                        mdn_tb_pkg::cycle, u_host.active[tag].describe(),
-                       u_host.active[tag].accept_cycle, limit, since, status, free_count,
+                       u_host.active[tag].accept_cycle, limit, since,
+                       last_row_status_text(status), free_count,
                        erased == "" ? "none" : erased));
         end
         finish_test();
@@ -348,4 +369,264 @@ task automatic test_gc_failed_last_row();
   // Check every LBA against the model and every stripe against its parity
   read_all(cfg.capacity);
   gc_checkpoint(cfg.capacity);
+endtask
+
+// Cycles for which STATUS must show GC_NO_SPACE with host writes waiting before the writes left
+// are taken as waiting for space. The bit can also be set while the failed superblock still
+// closes, before GC may pick it, and a page can wait PAD_IDLE for its pad before that close, so
+// the window lies above the PAD_IDLE of the test. The hang limit lies above the window.
+localparam longint unsigned MidRowSpaceCycles = 80_000;
+localparam longint unsigned MidRowHangCycles = 200_000;
+
+// Cycles within which the commands after the trims complete
+localparam longint unsigned MidRowWriteCycles = 400_000;
+
+// Whether every STATUS read of the poll in the last given cycles has shown GC_NO_SPACE with host
+// writes waiting for a superblock or credits
+function automatic bit mid_row_space_wanted(longint unsigned cycles);
+  longint unsigned since;
+  since = mdn_tb_pkg::cycle;
+  for (int index = progress_status_reads.size() - 1; index >= 0; index--) begin
+    logic [31:0] value;
+    value = progress_status_reads[index].value;
+    if ((value & StatusGcNoSpace) == 0 || (value & (StatusCreditWait | StatusSbWait)) == 0) begin
+      break;
+    end
+    since = progress_status_reads[index].cycle;
+  end
+  return mdn_tb_pkg::cycle - since >= cycles;
+endfunction
+
+// Commands of a list that have not completed
+function automatic int unsigned mid_row_open(ref mdn_ref_cmd commands[$]);
+  int unsigned count;
+  count = 0;
+  foreach (commands[index]) begin
+    count += !commands[index].completed;
+  end
+  return count;
+endfunction
+
+// Wait until every command of a list has completed, or the given cycles have passed
+task automatic mid_row_wait(ref mdn_ref_cmd commands[$], input longint unsigned limit);
+  longint unsigned start;
+  start = mdn_tb_pkg::cycle;
+  while (mid_row_open(commands) != 0 && mdn_tb_pkg::cycle - start < limit) begin
+    repeat (16) step();
+  end
+endtask
+
+// Sequential writes open the last superblock that the host stream may take, and two host data
+// programs of a middle data row fail. The superblock closes early with its rewrites and is a
+// flagged victim, whose valid units fill more than two of the superblocks that leave the failed
+// dies out, and the writes behind the failure need a new superblock. Every accepted write must
+// complete, and the port may hold queued writes only while STATUS.GC_NO_SPACE tells you to make
+// space, refusing with status no space a write that finds no room (interface guide, Host command
+// port). GC_NO_SPACE stays clear while a victim is relocated or erased (Garbage collection), so
+// such a victim must end. No trim is sent until the writes have completed or wait for space in
+// this way. Trims of the first three superblocks' LBAs then make space, and the writes still
+// waiting, the refused writes sent again and overwrites of the failed pages' LBAs must complete.
+task automatic test_gc_failed_mid_row();
+  mdn_ref_cmd writes[$];
+  mdn_ref_cmd trims[$];
+  mdn_ref_cmd later[$];
+  logic [31:0] status;
+  logic [31:0] free_count;
+  int unsigned per_superblock;
+  int unsigned lba_end;
+  int unsigned trim_end;
+  int unsigned fail_block;
+  int unsigned fail_page;
+  int unsigned waiting;
+  int unsigned refused;
+  int pick;
+  if (NumBlocks > 8) begin
+    report_error("tb: gc_failed_mid_row runs in the proof build only");
+    return;
+  end
+  gc_world(600, 0, 4);
+  cfg.pad_idle = 16'd60000;
+  cfg.fail_threshold = 8'd100;
+  bench_check.ordered_units = 1'b0;
+  bring_up();
+  u_host.quiet = 1'b1;
+  model.no_space_allowed = 1'b1;
+  progress_status_reads.delete();
+  progress_poll_status();
+
+  // The host stream's last superblock is the third from the end, and the failed row leaves two
+  // data rows after it
+  per_superblock = units_per_superblock();
+  lba_end = (NumBlocks - 2) * per_superblock;
+  trim_end = 3 * per_superblock;
+  fail_block = NumBlocks - 3;
+  fail_page = PagesPerBlock - 4;
+  last_row_erase_first = 0;
+  last_row_erase_count = fail_block + 1;
+  $display("tb: %0d units a superblock, writes of LBAs 0 to %0d, host data programs of superblock %0d page %0d fail on two dies",
+           per_superblock, lba_end - 1, fail_block, fail_page);
+  last_row_fail_watch(fail_block, fail_page);
+  last_row_watch_hang(MidRowHangCycles);
+
+  // Write LBAs in order, four units a command and at most 12 outstanding
+  for (int unsigned lba = 0; lba < lba_end; lba += 4) begin
+    mdn_ref_cmd entry;
+    ports_wait_below(12);
+    u_host.issue(HOST_WRITE, lba, 4, entry);
+    writes.push_back(entry);
+    if (lba % per_superblock == per_superblock - 4) begin
+      u_fw.read_reg(RegFreeCount, free_count);
+      $display("tb: cycle %0d, LBAs up to %0d taken, %0d outstanding, %0d refused, FREE_COUNT %0d",
+               mdn_tb_pkg::cycle, lba + 3, u_host.outstanding(),
+               u_host.no_space_refusals.size(), free_count);
+    end
+  end
+
+  // Wait until every write has completed or been refused, or the writes left wait for space
+  // with GC_NO_SPACE set. The hang watch ends the test on any other wait.
+  while (mid_row_open(writes) != 0 && !mid_row_space_wanted(MidRowSpaceCycles)) begin
+    step();
+  end
+  last_row_armed = 1'b0;
+  waiting = mid_row_open(writes);
+  refused = u_host.no_space_refusals.size();
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegFreeCount, free_count);
+  pick = pick_of(fail_block);
+  $display("tb: cycle %0d, %0d programs chosen to fail, %0d writes waiting, %0d refused, STATUS %s, FREE_COUNT %0d, superblock %0d %s",
+           mdn_tb_pkg::cycle, last_row_failed.size(), waiting, refused,
+           last_row_status_text(status), free_count, fail_block,
+           pick < 0 ? "not picked" : $sformatf("picked at cycle %0d", gc_model.picks[pick].cycle));
+  foreach (writes[index]) begin
+    if (!writes[index].completed) begin
+      $display("tb: %s taken at cycle %0d waits for space", writes[index].describe(),
+               writes[index].accept_cycle);
+    end
+  end
+  foreach (last_row_writes[index]) begin
+    $display("tb: %s carries units of a failed page%s", last_row_writes[index].describe(),
+             last_row_writes[index].completed ? " and has completed" : "");
+  end
+  if (last_row_failed.size() < 2 || last_row_writes.size() == 0) begin
+    pair_not_reached($sformatf("%0d host data programs of superblock %0d page %0d were seen",
+                               last_row_failed.size(), fail_block, fail_page));
+    progress_polling = 1'b0;
+    model.no_space_allowed = 1'b0;
+    read_all(cfg.capacity);
+    gc_checkpoint(cfg.capacity);
+    return;
+  end
+
+  // Trim the first three superblocks' worth of LBAs, which leaves them without valid data
+  for (int unsigned lba = 0; lba < trim_end; lba += 4) begin
+    mdn_ref_cmd entry;
+    u_host.issue(HOST_TRIM, lba, 4, entry);
+    trims.push_back(entry);
+  end
+  mid_row_wait(trims, MidRowWriteCycles);
+  u_fw.read_reg(RegFreeCount, free_count);
+  $display("tb: cycle %0d, %0d of the %0d trims of LBAs 0 to %0d completed, FREE_COUNT %0d",
+           mdn_tb_pkg::cycle, trims.size() - mid_row_open(trims), trims.size(), trim_end - 1,
+           free_count);
+  foreach (trims[index]) begin
+    if (!trims[index].completed) begin
+      report_error($sformatf("tb: %s taken at cycle %0d did not complete within %0d cycles",
+                             trims[index].describe(), trims[index].accept_cycle,
+                             MidRowWriteCycles));
+    end
+  end
+
+  // The writes that waited complete once the trims have made space
+  mid_row_wait(writes, MidRowWriteCycles);
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegFreeCount, free_count);
+  foreach (writes[index]) begin
+    if (!writes[index].completed) begin
+      report_error($sformatf("tb: %s taken at cycle %0d did not complete within %0d cycles of the trims that made space, STATUS %s, FREE_COUNT %0d",
+                             writes[index].describe(), writes[index].accept_cycle,
+                             MidRowWriteCycles, last_row_status_text(status), free_count));
+    end
+  end
+  $display("tb: cycle %0d, %0d of the %0d waiting writes completed after the trims, STATUS %s, FREE_COUNT %0d",
+           mdn_tb_pkg::cycle, waiting - mid_row_open(writes), waiting,
+           last_row_status_text(status), free_count);
+
+  // Each refusal comes at once, while GC_NO_SPACE is set and writes wait
+  foreach (u_host.no_space_refusals[index]) begin
+    mdn_ref_cmd entry;
+    entry = u_host.no_space_refusals[index];
+    if (entry.complete_cycle - entry.accept_cycle > ProgressRefuseCycles) begin
+      report_error($sformatf("tb: %s taken at cycle %0d was refused for want of space at cycle %0d, not at once",
+                             entry.describe(), entry.accept_cycle, entry.complete_cycle));
+    end
+    if (!progress_no_space_between(entry.accept_cycle - 16, entry.complete_cycle + 64)) begin
+      report_error($sformatf("tb: %s taken at cycle %0d was refused for want of space at cycle %0d, and STATUS did not show GC_NO_SPACE with writes waiting then",
+                             entry.describe(), entry.accept_cycle, entry.complete_cycle));
+    end
+  end
+
+  // Send the refused writes of LBAs that were not trimmed again, then overwrite the failed
+  // pages' LBAs. At most eight outstanding leave room in the write queue, so none of them may be
+  // refused, and the space left after the trims holds them all.
+  model.no_space_allowed = 1'b0;
+  refused = u_host.no_space_refusals.size();
+  for (int unsigned index = 0; index < refused; index++) begin
+    mdn_ref_cmd entry;
+    if (u_host.no_space_refusals[index].cmd.lba < trim_end) begin
+      continue;
+    end
+    ports_wait_below(8);
+    u_host.issue(HOST_WRITE, u_host.no_space_refusals[index].cmd.lba,
+                 u_host.no_space_refusals[index].cmd.count, entry);
+    later.push_back(entry);
+  end
+  foreach (last_row_writes[index]) begin
+    mdn_ref_cmd entry;
+    ports_wait_below(8);
+    u_host.issue(HOST_WRITE, last_row_writes[index].cmd.lba, last_row_writes[index].cmd.count,
+                 entry);
+    later.push_back(entry);
+  end
+  mid_row_wait(later, MidRowWriteCycles);
+  u_fw.read_reg(RegStatus, status);
+  u_fw.read_reg(RegFreeCount, free_count);
+  foreach (later[index]) begin
+    if (!later[index].completed) begin
+      report_error($sformatf("tb: %s taken at cycle %0d after the trims did not complete within %0d cycles, STATUS %s, FREE_COUNT %0d",
+                             later[index].describe(), later[index].accept_cycle,
+                             MidRowWriteCycles, last_row_status_text(status), free_count));
+    end
+  end
+  $display("tb: cycle %0d, %0d of %0d writes after the trims completed (%0d sent again after a refusal), STATUS %s, FREE_COUNT %0d",
+           mdn_tb_pkg::cycle, later.size() - mid_row_open(later), later.size(),
+           later.size() - last_row_writes.size(), last_row_status_text(status), free_count);
+  progress_polling = 1'b0;
+
+  // The failed programs report a program failure and nothing else fails
+  foreach (last_row_failed[index]) begin
+    if (!last_row_failed[index].done || last_row_failed[index].status != CST_PROG_FAIL) begin
+      report_error($sformatf("tb: %s did not report a program failure",
+                             last_row_failed[index].describe()));
+    end
+  end
+  if (flash.program_failures != 2) begin
+    report_error($sformatf("tb: %0d program failures, expected the two injected",
+                           flash.program_failures));
+  end
+
+  // Check every LBA against the model and every stripe against its parity, then the flagged
+  // superblock, which GC must have picked and erased
+  read_all(cfg.capacity);
+  gc_checkpoint(cfg.capacity);
+  pick = pick_of(fail_block);
+  if (pick < 0) begin
+    report_error($sformatf("tb: superblock %0d, flagged by its failed programs, was never picked",
+                           fail_block));
+  end else if (gc_model.picks[pick].erase_done_cycle == 0) begin
+    report_error($sformatf("tb: superblock %0d, picked at cycle %0d, was never erased",
+                           fail_block, gc_model.picks[pick].cycle));
+  end else begin
+    $display("tb: superblock %0d picked at cycle %0d and erased at cycle %0d", fail_block,
+             gc_model.picks[pick].cycle, gc_model.picks[pick].erase_done_cycle);
+  end
 endtask
