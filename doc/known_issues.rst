@@ -31,6 +31,18 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
+top_gc_failed_mid_row           Seeds 1 to 3: two host data programs of page 4 of the
+                                host stream's superblock 5 fail, and superblock 5 closes
+                                and is picked with 64 valid units. The new superblocks
+                                leave the two failed dies out, so each holds 28 units, and
+                                GC needs a third one after filling superblocks 6 and 7.
+                                FREE_COUNT reads 0, STATUS 0x2A3 with GC_NO_SPACE clear,
+                                superblock 5 is never erased, and the writes of LBAs 484
+                                to 503 never complete (every accepted command completes,
+                                interface guide, Host command port). GC counts a victim's
+                                superblock need with the data pages per row of the last
+                                superblock opened, not with the member mask that the
+                                exclusions give the next ones.
 =============================== ==========================================================
 
 Seed sweep
