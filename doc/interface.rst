@@ -1447,9 +1447,10 @@ program reports, and the window can take in writes whose pages reported
 before it.
 
 The scheduler's program pool gives a looser limit: it holds
-every data page from its descriptor until its program reports, and 91 of its
-96 entries are open to data pages, which at 6 GB/s allows a program time of
-at most about 132,000 cycles (248 us).
+every data page from its descriptor until its program reports, and the
+allocator is shown room for a page while at most 87 of its 96 entries are
+committed, so 88 hold data pages at most, which at 6 GB/s allows a program
+time of at most about 128,000 cycles (240 us).
 
 A die serves one read at a time, so random reads are bounded by the dies kept
 busy divided by the read time. With reads spread at random, some dies queue

@@ -55,7 +55,7 @@ Issue
    stages never stall. A channel completion and a drain wait for no output
    queue. They reserve room for their outputs like the others, and an
    output that finds no room in the output stage is kept (see Owed
-   reports and Held reads).
+   reports and Reads held for reconstruction).
 
 State
    The die state word arrives, with a bypass of the word written in the
@@ -176,11 +176,12 @@ Program pool entries kept for parity    5, so other programs, erases and held
 Erases in the program pool              16
 Entries committed to programs and       91 in all. The intake takes a
 erases                                  program other than a rewrite while
-                                        at most 88 are committed, an erase
-                                        leaves its input queue while at
-                                        most 87 are, and ``prog_room_o``
-                                        shows room while at most 87 are,
-                                        or 85 while an erase waits
+                                        at most 88 were committed in the
+                                        cycle before, an erase leaves its
+                                        input queue while at most 87 were,
+                                        and ``prog_room_o`` shows room
+                                        while at most 87 were, or 85 while
+                                        an erase waits
 Records per die                         2
 Parked address reads                    4
 Rewrite queue                           8
@@ -191,17 +192,7 @@ head of its input queue, and the requests behind it on the same port wait
 too. Programs and parity programs do not wait that way.
 
 Programs and rewrites enter a four-entry intake, and parity programs a
-five-entry intake, one entry for each parity slot. Every program in the
-intake, a rewrite excepted, has a program pool entry committed to it: the
-committed count is the pool's entries in use by programs and erases, owed
-reports and entries held for a rewrite included, plus the intake's programs
-that are not rewrites. The limits of the table above are checked a cycle
-late, in which the count grows by at most two, so an intake program always
-finds an entry when its record is free. Its page may already be named by a
-dirty L2P line, and its map updates may already be queued behind a report,
-so it must never wait for a report to free an entry. A rewrite reuses the
-entry of its failed page and is taken whatever the count, because the
-allocator may have to place it before it takes reports again. The issue stage is offered
+five-entry intake, one entry for each parity slot. The issue stage is offered
 the oldest entry whose die has a free record and has no older entry of its
 own die, so the programs of one die keep their order, and a program whose die
 has both records in use waits in its entry while programs of other dies pass
@@ -210,6 +201,18 @@ again, so a program leaves the intake two cycles after it arrives at the
 earliest. Because at most five parity programs are outstanding, the
 parity-program intake never fills, and a parity program waits only for a
 record of its own die.
+
+Every program in the intake, a rewrite excepted, has a program pool entry
+committed to it: the committed count is the pool's entries in use by
+programs and erases, owed reports and entries held for a rewrite included,
+plus the intake's programs that are not rewrites. The limits of the table
+above are checked a cycle late, in which the count grows by at most two, so
+an intake program always finds an entry when its record is free. Its page
+may already be named by a dirty L2P line, and its map updates may already be
+queued behind a report, so it must never wait for a report to free an
+entry. A rewrite reuses the entry of its failed page and is taken whatever
+the count, because the allocator may have to place it before it takes
+reports again.
 
 ``prog_room_o`` shows, a cycle late, the dies whose next program the intake
 can take without filling with waiting programs. It shows no die while the
@@ -451,8 +454,8 @@ Erase               ``erase_cpl_o`` with ``ok = 0``
 A host read of a failed die that matches a record or rewrite entry is still
 forwarded.
 
-Held reads
-----------
+Reads held for reconstruction
+-----------------------------
 
 The reconstruction unit takes a request only while one of its contexts is
 free, and a context is freed only when the member reads it sent through this
