@@ -30,7 +30,9 @@ Module                  Job
 ``mdn_sched_state``     State stage: applies an operation to its die's state
                         word and chooses the pool and output changes
 ``mdn_sched_pools``     Pool bookkeeping, queue links, rewrite queue, parked
-                        address reads, held reads and owed reports
+                        address reads, reads held for reconstruction
+``mdn_sched_owed``      Owed reports and owed read completions, with their
+                        heads
 ``mdn_sched_out``       Builds the outputs and holds the output queues
 ``mdn_sched_pend``      Pending-program lookups of the map cache
 ``mdn_sched_pkg``       Internal types

@@ -6,6 +6,7 @@ formal/sched/free/mdn_ram_sp.sv
 rtl/sched/mdn_sched_pkg.sv
 rtl/sched/mdn_sched_pick.sv
 rtl/sched/mdn_sched_issue.sv
+rtl/sched/mdn_sched_owed.sv
 rtl/sched/mdn_sched_pools.sv
 rtl/sched/mdn_sched_state.sv
 rtl/sched/mdn_sched_core.sv

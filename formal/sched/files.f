@@ -7,6 +7,7 @@ rtl/lib/mdn_rr_arb.sv
 rtl/sched/mdn_sched_pkg.sv
 rtl/sched/mdn_sched_pick.sv
 rtl/sched/mdn_sched_issue.sv
+rtl/sched/mdn_sched_owed.sv
 rtl/sched/mdn_sched_pools.sv
 rtl/sched/mdn_sched_out.sv
 rtl/sched/mdn_sched_state.sv

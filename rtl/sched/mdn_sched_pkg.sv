@@ -117,6 +117,60 @@ package mdn_sched_pkg;
     return sector;
   endfunction
 
+  // Lowest set bit of a read pool or program pool vector, with a found flag above the index.
+  // The search runs per group of SearchGroupW entries and then over the groups, because one
+  // chain over the read pool is too deep for the clock.
+  localparam int unsigned SearchGroupW = 16;
+  localparam int unsigned SearchGroupIdxW = $clog2(SearchGroupW);
+  localparam int unsigned RdSearchGroups = (ReadPoolDepth + SearchGroupW - 1) / SearchGroupW;
+  localparam int unsigned PgSearchGroups = (ProgPoolDepth + SearchGroupW - 1) / SearchGroupW;
+
+  function automatic logic [ReadPoolIdxW:0] first_set_rd(logic [ReadPoolDepth-1:0] vec);
+    logic [RdSearchGroups-1:0] group_any;
+    logic [SearchGroupIdxW-1:0] group_idx[RdSearchGroups];
+    logic [ReadPoolIdxW:0] result;
+    group_any = '0;
+    for (int group = 0; group < RdSearchGroups; group++) begin
+      group_idx[group] = '0;
+      for (int idx = SearchGroupW - 1; idx >= 0; idx--) begin
+        if (group * SearchGroupW + idx < ReadPoolDepth && vec[group*SearchGroupW+idx]) begin
+          group_any[group] = 1'b1;
+          group_idx[group] = SearchGroupIdxW'(idx);
+        end
+      end
+    end
+    result = '0;
+    for (int group = RdSearchGroups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        result = {1'b1, ReadPoolIdxW'(group * SearchGroupW + int'(group_idx[group]))};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ProgPoolIdxW:0] first_set_pg(logic [ProgPoolDepth-1:0] vec);
+    logic [PgSearchGroups-1:0] group_any;
+    logic [SearchGroupIdxW-1:0] group_idx[PgSearchGroups];
+    logic [ProgPoolIdxW:0] result;
+    group_any = '0;
+    for (int group = 0; group < PgSearchGroups; group++) begin
+      group_idx[group] = '0;
+      for (int idx = SearchGroupW - 1; idx >= 0; idx--) begin
+        if (group * SearchGroupW + idx < ProgPoolDepth && vec[group*SearchGroupW+idx]) begin
+          group_any[group] = 1'b1;
+          group_idx[group] = SearchGroupIdxW'(idx);
+        end
+      end
+    end
+    result = '0;
+    for (int group = PgSearchGroups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        result = {1'b1, ProgPoolIdxW'(group * SearchGroupW + int'(group_idx[group]))};
+      end
+    end
+    return result;
+  endfunction
+
   // Program pool word
   localparam int unsigned PgWordW = $bits(prog_desc_t);
 

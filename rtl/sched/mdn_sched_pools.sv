@@ -148,7 +148,6 @@ module mdn_sched_pools
   localparam int unsigned PgCountW = ProgPoolIdxW + 1;
   localparam int unsigned FreeGroupW = 16;
   localparam int unsigned FreeGroupIdxW = $clog2(FreeGroupW);
-  localparam int unsigned RdGroups = (ReadPoolDepth + FreeGroupW - 1) / FreeGroupW;
   localparam int unsigned PgFreeGroups = (ProgPoolDepth + FreeGroupW - 1) / FreeGroupW;
   // Read pool flags and link lanes padded to a power of two, so that no index passes their end
   localparam int unsigned ReadPoolSpan = 1 << ReadPoolIdxW;
@@ -194,52 +193,11 @@ module mdn_sched_pools
   logic       [         ParkIdxW-1:0]                   park_pick;
   logic       [         ParkIdxW-1:0]                   park_slot;
 
-  logic       [    ProgPoolDepth-1:0]                   rep_owed_q;
-  logic       [    ProgPoolDepth-1:0]                   rep_fail_q;
-  logic       [    ProgPoolDepth-1:0]                   rep_drain_q;
-  logic       [    ProgPoolDepth-1:0]                   rep_prog_vec;
-  logic       [    ProgPoolDepth-1:0]                   rep_erase_vec;
-  logic       [    ProgPoolDepth-1:0]                   rep_prog_late;
-  logic       [    ProgPoolDepth-1:0]                   rep_erase_late;
-  logic                                                 rep_prog_found_late;
-  logic       [     ProgPoolIdxW-1:0]                   rep_prog_idx_late;
-  logic                                                 rep_prog_found_any;
-  logic       [     ProgPoolIdxW-1:0]                   rep_prog_idx_any;
-  logic                                                 rep_erase_found_late;
-  logic       [     ProgPoolIdxW-1:0]                   rep_erase_idx_late;
-  logic                                                 rep_erase_found_any;
-  logic       [     ProgPoolIdxW-1:0]                   rep_erase_idx_any;
-  logic                                                 rep_prog_valid_q;
-  logic       [     ProgPoolIdxW-1:0]                   rep_prog_idx_q;
-  logic       [     ProgPoolIdxW-1:0]                   rep_prog_ptr_q;
-  logic                                                 rep_erase_valid_q;
-  logic       [     ProgPoolIdxW-1:0]                   rep_erase_idx_q;
-  logic       [     ProgPoolIdxW-1:0]                   rep_erase_ptr_q;
 
   logic       [    ReadPoolDepth-1:0]                   held_q;
-  logic       [    ReadPoolDepth-1:0]                   held_cpl_q;
-  logic       [    ReadPoolDepth-1:0]                   held_refresh_q;
-  logic       [ReadPoolAddrDepth-1:0]                   held_addr_recon_q;
+  logic       [    ReadPoolDepth-1:0]                   held_cpl;
+  logic                                                 hold_recon_later;
   logic       [    ReadPoolDepth-1:0]                   held_recon;
-  logic       [    ReadPoolDepth-1:0]                   held_cpl_host;
-  logic       [    ReadPoolDepth-1:0]                   held_cpl_addr;
-  logic       [    ReadPoolDepth-1:0]                   held_cpl_host_late;
-  logic       [    ReadPoolDepth-1:0]                   held_cpl_addr_late;
-  logic                                                 cpl_host_found_late;
-  logic       [     ReadPoolIdxW-1:0]                   cpl_host_idx_late;
-  logic                                                 cpl_host_found_any;
-  logic       [     ReadPoolIdxW-1:0]                   cpl_host_idx_any;
-  logic                                                 cpl_addr_found_late;
-  logic       [     ReadPoolIdxW-1:0]                   cpl_addr_idx_late;
-  logic                                                 cpl_addr_found_any;
-  logic       [     ReadPoolIdxW-1:0]                   cpl_addr_idx_any;
-  logic                                                 hcpl_valid_q;
-  logic       [     ReadPoolIdxW-1:0]                   hcpl_q;
-  logic       [     ReadPoolIdxW-1:0]                   hcpl_ptr_q;
-  logic                                                 acpl_valid_q;
-  logic       [     ReadPoolIdxW-1:0]                   acpl_q;
-  logic       [     ReadPoolIdxW-1:0]                   acpl_ptr_q;
-  logic       [     ReadPoolSpan-1:0]                   held_refresh_span;
   logic                                                 held_drop;
   logic       [    ReadPoolDepth-1:0]                   held_failed_q;
   logic       [   SectorsPerPage-1:0]                   held_addr_mask_q   [ReadPoolAddrDepth];
@@ -294,63 +252,14 @@ module mdn_sched_pools
   // Lookups
   // ---------------------------------------------------------------------------
 
-  // Lowest set bit of a read pool vector. The search runs per group of FreeGroupW entries
-  // and then over the groups, because one chain over the read pool is too deep for the clock.
-  function automatic logic [ReadPoolIdxW:0] first_set(logic [ReadPoolDepth-1:0] vec);
-    logic [RdGroups-1:0] group_any;
-    logic [FreeGroupIdxW-1:0] group_idx[RdGroups];
-    logic [ReadPoolIdxW:0] result;
-    group_any = '0;
-    for (int group = 0; group < RdGroups; group++) begin
-      group_idx[group] = '0;
-      for (int idx = FreeGroupW - 1; idx >= 0; idx--) begin
-        if (group * FreeGroupW + idx < ReadPoolDepth && vec[group*FreeGroupW+idx]) begin
-          group_any[group] = 1'b1;
-          group_idx[group] = FreeGroupIdxW'(idx);
-        end
-      end
-    end
-    result = '0;
-    for (int group = RdGroups - 1; group >= 0; group--) begin
-      if (group_any[group]) begin
-        result = {1'b1, ReadPoolIdxW'(group * FreeGroupW + int'(group_idx[group]))};
-      end
-    end
-    return result;
-  endfunction
-
-  // Lowest set bit of a program pool vector, searched per group like the read pool
-  function automatic logic [ProgPoolIdxW:0] first_set_pg(logic [ProgPoolDepth-1:0] vec);
-    logic [PgFreeGroups-1:0] group_any;
-    logic [FreeGroupIdxW-1:0] group_idx[PgFreeGroups];
-    logic [ProgPoolIdxW:0] result;
-    group_any = '0;
-    for (int group = 0; group < PgFreeGroups; group++) begin
-      group_idx[group] = '0;
-      for (int idx = FreeGroupW - 1; idx >= 0; idx--) begin
-        if (group * FreeGroupW + idx < ProgPoolDepth && vec[group*FreeGroupW+idx]) begin
-          group_any[group] = 1'b1;
-          group_idx[group] = FreeGroupIdxW'(idx);
-        end
-      end
-    end
-    result = '0;
-    for (int group = PgFreeGroups - 1; group >= 0; group--) begin
-      if (group_any[group]) begin
-        result = {1'b1, ProgPoolIdxW'(group * FreeGroupW + int'(group_idx[group]))};
-      end
-    end
-    return result;
-  endfunction
-
   // Find a free host entry and a free address entry
   always_comb begin
     for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
       host_free_vec[idx] = !rd_used_q[idx] && (idx < ReadPoolHostDepth);
       addr_free_vec[idx] = !rd_used_q[idx] && (idx >= ReadPoolHostDepth);
     end
-    {host_free_valid_o, host_free_idx_o} = first_set(host_free_vec);
-    {addr_free_valid_o, addr_free_idx_o} = first_set(addr_free_vec);
+    {host_free_valid_o, host_free_idx_o} = first_set_rd(host_free_vec);
+    {addr_free_valid_o, addr_free_idx_o} = first_set_rd(addr_free_vec);
   end
 
   assign rd_alloc = rd_alloc_host_i || rd_alloc_addr_i || rd_alloc_recon_i;
@@ -446,7 +355,7 @@ module mdn_sched_pools
   // Pick the next read held for reconstruction at or after the one taken last, round the host
   // entries, and the next held address read the same way round the address entries. A read
   // that still owes its completion sends that first.
-  assign held_recon = held_q & ~held_cpl_q;
+  assign held_recon = held_q & ~held_cpl;
 
   always_comb begin
     for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
@@ -455,10 +364,10 @@ module mdn_sched_pools
       held_host_late[idx] = held_host[idx] && (ReadPoolIdxW'(idx) >= hold_ptr_q);
       held_addr_late[idx] = held_addr[idx] && (ReadPoolIdxW'(idx) >= hold_addr_ptr_q);
     end
-    {host_found_late, host_idx_late} = first_set(held_host_late);
-    {host_found_any, host_idx_any}   = first_set(held_host);
-    {addr_found_late, addr_idx_late} = first_set(held_addr_late);
-    {addr_found_any, addr_idx_any}   = first_set(held_addr);
+    {host_found_late, host_idx_late} = first_set_rd(held_host_late);
+    {host_found_any, host_idx_any}   = first_set_rd(held_host);
+    {addr_found_late, addr_idx_late} = first_set_rd(held_addr_late);
+    {addr_found_any, addr_idx_any}   = first_set_rd(held_addr);
   end
 
   // Take host reads first, because their completion time is bounded, and a GC or rebuild read
@@ -479,66 +388,54 @@ module mdn_sched_pools
   assign held_failed_span = ReadPoolSpan'(held_failed_q);
   assign hold_failed_o = held_failed_span[hold_pick_q];
 
-  // Pick the next read that owes its completion, one round the host entries and one round the
-  // address entries, because they wait for different queues
-  always_comb begin
-    for (int unsigned idx = 0; idx < ReadPoolDepth; idx++) begin
-      held_cpl_host[idx] = held_cpl_q[idx] && (idx < ReadPoolHostDepth);
-      held_cpl_addr[idx] = held_cpl_q[idx] && (idx >= ReadPoolHostDepth);
-      held_cpl_host_late[idx] = held_cpl_host[idx] && (ReadPoolIdxW'(idx) >= hcpl_ptr_q);
-      held_cpl_addr_late[idx] = held_cpl_addr[idx] && (ReadPoolIdxW'(idx) >= acpl_ptr_q);
-    end
-    {cpl_host_found_late, cpl_host_idx_late} = first_set(held_cpl_host_late);
-    {cpl_host_found_any, cpl_host_idx_any}   = first_set(held_cpl_host);
-    {cpl_addr_found_late, cpl_addr_idx_late} = first_set(held_cpl_addr_late);
-    {cpl_addr_found_any, cpl_addr_idx_any}   = first_set(held_cpl_addr);
-  end
+  // Heads of the held completions and the owed reports
+  mdn_sched_owed u_owed (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .hold_push_i        (hold_push_i),
+      .hold_push_rd_i     (hold_push_rd_i),
+      .hold_push_cpl_i    (hold_push_cpl_i),
+      .hold_push_refresh_i(hold_push_refresh_i),
+      .hold_push_recon_i  (hold_push_recon_i),
+      .held_i             (held_q),
+      .hold_host_pop_i    (hold_host_pop_i),
+      .hold_host_valid_o  (hold_host_valid_o),
+      .hold_host_rd_o     (hold_host_rd_o),
+      .hold_host_refresh_o(hold_host_refresh_o),
+      .hold_addr_pop_i    (hold_addr_pop_i),
+      .hold_addr_valid_o  (hold_addr_valid_o),
+      .hold_addr_rd_o     (hold_addr_rd_o),
+      .hold_addr_refresh_o(hold_addr_refresh_o),
+      .hold_addr_recon_o  (hold_addr_recon_o),
+      .held_cpl_o         (held_cpl),
+      .hold_recon_later_o (hold_recon_later),
+      .hold_host_cpl_any_o(hold_host_cpl_any_o),
+      .hold_addr_cpl_any_o(hold_addr_cpl_any_o),
+      .pg_used_i          (pg_used_q),
+      .pg_erase_i         (pg_erase_q),
+      .pg_live_i          (pg_live_q),
+      .pg_free_i          (pg_free_i),
+      .pg_free_idx_i      (pg_free_idx_i),
+      .rep_set_i          (rep_set_i),
+      .rep_set_idx_i      (rep_set_idx_i),
+      .rep_set_fail_i     (rep_set_fail_i),
+      .rep_set_drain_i    (rep_set_drain_i),
+      .rep_prog_pop_i     (rep_prog_pop_i),
+      .rep_erase_pop_i    (rep_erase_pop_i),
+      .rep_prog_valid_o   (rep_prog_valid_o),
+      .rep_prog_idx_o     (rep_prog_idx_o),
+      .rep_erase_valid_o  (rep_erase_valid_o),
+      .rep_erase_idx_o    (rep_erase_idx_o),
+      .rep_prog_any_o     (rep_prog_any_o),
+      .rep_erase_any_o    (rep_erase_any_o),
+      .rep_owed_o         (rep_owed_o),
+      .rep_fail_o         (rep_fail_o),
+      .rep_drain_o        (rep_drain_o)
+  );
 
-  assign held_refresh_span = ReadPoolSpan'(held_refresh_q);
-  assign hold_host_valid_o = hcpl_valid_q;
-  assign hold_host_rd_o = hcpl_q;
-  assign hold_host_refresh_o = held_refresh_span[hcpl_q];
-  assign hold_addr_valid_o = acpl_valid_q;
-  assign hold_addr_rd_o = acpl_q;
-  assign hold_addr_refresh_o = held_refresh_span[acpl_q];
-  assign hold_addr_mask_o = held_addr_mask_q[addr_slot(acpl_q)];
-  assign hold_addr_recon_o = held_addr_recon_q[addr_slot(acpl_q)];
-
-  // Queues that held reads still owe, so that a new read never goes ahead of them
-  always_comb begin
-    hold_recon_any_o = (held_recon != '0);
-    for (int unsigned slot = 0; slot < ReadPoolAddrDepth; slot++) begin
-      if (held_cpl_q[ReadPoolHostDepth+slot] && held_addr_recon_q[slot]) begin
-        hold_recon_any_o = 1'b1;
-      end
-    end
-    hold_host_cpl_any_o = (held_cpl_host != '0);
-    hold_addr_cpl_any_o = (held_cpl_addr != '0);
-  end
-
-  // Pick the next owed program report and the next owed erase report round the pool
-  always_comb begin
-    rep_prog_vec  = rep_owed_q & ~pg_erase_q;
-    rep_erase_vec = rep_owed_q & pg_erase_q;
-    for (int unsigned idx = 0; idx < ProgPoolDepth; idx++) begin
-      rep_prog_late[idx]  = rep_prog_vec[idx] && (ProgPoolIdxW'(idx) >= rep_prog_ptr_q);
-      rep_erase_late[idx] = rep_erase_vec[idx] && (ProgPoolIdxW'(idx) >= rep_erase_ptr_q);
-    end
-    {rep_prog_found_late, rep_prog_idx_late}   = first_set_pg(rep_prog_late);
-    {rep_prog_found_any, rep_prog_idx_any}     = first_set_pg(rep_prog_vec);
-    {rep_erase_found_late, rep_erase_idx_late} = first_set_pg(rep_erase_late);
-    {rep_erase_found_any, rep_erase_idx_any}   = first_set_pg(rep_erase_vec);
-  end
-
-  assign rep_prog_valid_o = rep_prog_valid_q;
-  assign rep_prog_idx_o = rep_prog_idx_q;
-  assign rep_erase_valid_o = rep_erase_valid_q;
-  assign rep_erase_idx_o = rep_erase_idx_q;
-  assign rep_prog_any_o = (rep_prog_vec != '0);
-  assign rep_erase_any_o = (rep_erase_vec != '0);
-  assign rep_owed_o = rep_owed_q;
-  assign rep_fail_o = rep_fail_q;
-  assign rep_drain_o = rep_drain_q;
+  // The mask of an owed address completion, and whether any held read still owes requests
+  assign hold_addr_mask_o = held_addr_mask_q[addr_slot(hold_addr_rd_o)];
+  assign hold_recon_any_o = (held_recon != '0) || hold_recon_later;
 
   // Read the link word, and keep the lane for the next cycle
   assign link_rd_span = (LinkLaneSpan * ReadPoolIdxW)'(link_rd_word);
@@ -619,36 +516,21 @@ module mdn_sched_pools
   end
 
   // Held reads
-  assign held_drop = hold_pop_i || hold_host_pop_i
-      || (hold_addr_pop_i && !held_addr_recon_q[addr_slot(acpl_q)]);
+  assign held_drop = hold_pop_i || hold_host_pop_i || (hold_addr_pop_i && !hold_addr_recon_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-      held_cpl_q <= '0;
-      held_refresh_q <= '0;
-      held_addr_recon_q <= '0;
       hold_count_q <= '0;
       hold_ptr_q <= '0;
       hold_addr_ptr_q <= ReadPoolIdxW'(ReadPoolHostDepth);
       hold_run_q <= '0;
       hold_pick_valid_q <= 1'b0;
       hold_pick_q <= '0;
-      hcpl_valid_q <= 1'b0;
-      hcpl_q <= '0;
-      hcpl_ptr_q <= '0;
-      acpl_valid_q <= 1'b0;
-      acpl_q <= ReadPoolIdxW'(ReadPoolHostDepth);
-      acpl_ptr_q <= ReadPoolIdxW'(ReadPoolHostDepth);
     end else begin
       hold_count_q <= hold_count_q + RdCountW'(hold_push_i) - RdCountW'(held_drop);
       if (hold_push_i) begin
         held_q[hold_push_rd_i] <= 1'b1;
-        held_cpl_q[hold_push_rd_i] <= hold_push_cpl_i;
-        held_refresh_q[hold_push_rd_i] <= hold_push_refresh_i;
-        if (is_addr(hold_push_rd_i)) begin
-          held_addr_recon_q[addr_slot(hold_push_rd_i)] <= hold_push_recon_i;
-        end
       end
 
       // Move the pointer of the taken read's class past it and count the host run
@@ -665,28 +547,14 @@ module mdn_sched_pools
         end
       end
 
-      // Take an owed completion, and release the read unless reconstruction requests remain
-      if (hold_host_pop_i) begin
-        held_q[hcpl_q] <= 1'b0;
-        held_cpl_q[hcpl_q] <= 1'b0;
-        hcpl_ptr_q <= (32'(hcpl_q) == ReadPoolHostDepth - 1) ? '0 : hcpl_q + 1'b1;
-      end
-      if (hold_addr_pop_i) begin
-        held_cpl_q[acpl_q] <= 1'b0;
-        if (!held_addr_recon_q[addr_slot(acpl_q)]) begin
-          held_q[acpl_q] <= 1'b0;
-        end
-        acpl_ptr_q <= (acpl_q == ReadPoolIdxW'(ReadPoolDepth - 1)) ?
-            ReadPoolIdxW'(ReadPoolHostDepth) : acpl_q + 1'b1;
+      // Release a read whose owed completion is taken, unless its requests remain
+      if (hold_host_pop_i || (hold_addr_pop_i && !hold_addr_recon_o)) begin
+        held_q[hold_host_pop_i ? hold_host_rd_o : hold_addr_rd_o] <= 1'b0;
       end
 
       // Pick again a cycle after a pop, once the taken read has left the vector
       hold_pick_valid_q <= !hold_pop_i && (host_found_any || addr_found_any);
       hold_pick_q <= hold_idx_next;
-      hcpl_valid_q <= !hold_host_pop_i && cpl_host_found_any;
-      hcpl_q <= cpl_host_found_late ? cpl_host_idx_late : cpl_host_idx_any;
-      acpl_valid_q <= !hold_addr_pop_i && cpl_addr_found_any;
-      acpl_q <= cpl_addr_found_late ? cpl_addr_idx_late : cpl_addr_idx_any;
     end
   end
 
@@ -758,43 +626,6 @@ module mdn_sched_pools
           - PgCountW'(pg_free_q && !pg_parity_span[pg_free_idx_q]);
       pg_er_count_q <= pg_er_count_q + PgCountW'(pg_alloc_i && pg_alloc_erase_i)
           - PgCountW'(pg_free_q && pg_erase_span[pg_free_idx_q]);
-    end
-  end
-
-  // Owed reports and their picks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rep_owed_q <= '0;
-      rep_fail_q <= '0;
-      rep_drain_q <= '0;
-      rep_prog_valid_q <= 1'b0;
-      rep_prog_idx_q <= '0;
-      rep_prog_ptr_q <= '0;
-      rep_erase_valid_q <= 1'b0;
-      rep_erase_idx_q <= '0;
-      rep_erase_ptr_q <= '0;
-    end else begin
-      if (rep_set_i) begin
-        rep_owed_q[rep_set_idx_i]  <= 1'b1;
-        rep_fail_q[rep_set_idx_i]  <= rep_set_fail_i;
-        rep_drain_q[rep_set_idx_i] <= rep_set_drain_i;
-      end
-      if (rep_prog_pop_i) begin
-        rep_owed_q[rep_prog_idx_q] <= 1'b0;
-        rep_prog_ptr_q <= (rep_prog_idx_q == ProgPoolIdxW'(ProgPoolDepth - 1)) ? '0
-            : rep_prog_idx_q + 1'b1;
-      end
-      if (rep_erase_pop_i) begin
-        rep_owed_q[rep_erase_idx_q] <= 1'b0;
-        rep_erase_ptr_q <= (rep_erase_idx_q == ProgPoolIdxW'(ProgPoolDepth - 1)) ? '0
-            : rep_erase_idx_q + 1'b1;
-      end
-
-      // Pick again a cycle after a pop, once the taken report has left the list
-      rep_prog_valid_q <= !rep_prog_pop_i && rep_prog_found_any;
-      rep_prog_idx_q <= rep_prog_found_late ? rep_prog_idx_late : rep_prog_idx_any;
-      rep_erase_valid_q <= !rep_erase_pop_i && rep_erase_found_any;
-      rep_erase_idx_q <= rep_erase_found_late ? rep_erase_idx_late : rep_erase_idx_any;
     end
   end
 
@@ -886,29 +717,7 @@ module mdn_sched_pools
   `MDN_ASSERT(mdn_sched_pools_link_range,
               link_wr_en_i |-> 32'(link_wr_idx_i) < ReadPoolDepth && 32'(link_wr_lane) < LinkLanes)
   `MDN_ASSERT(mdn_sched_pools_hold_one_pop, $onehot0({hold_pop_i, hold_host_pop_i, hold_addr_pop_i}))
-  `MDN_ASSERT(mdn_sched_pools_hold_host_pop_valid,
-              hold_host_pop_i |-> hcpl_valid_q && held_cpl_q[hcpl_q] && held_q[hcpl_q] && !is_addr(hcpl_q))
-  `MDN_ASSERT(mdn_sched_pools_hold_addr_pop_valid,
-              hold_addr_pop_i |-> acpl_valid_q && held_cpl_q[acpl_q] && held_q[acpl_q] && is_addr(acpl_q))
-  `MDN_ASSERT(mdn_sched_pools_hold_cpl_held, (held_cpl_q & ~held_q) == '0)
-  `MDN_ASSERT(mdn_sched_pools_hold_recon_pick, hold_pick_valid_q |-> !held_cpl_q[hold_pick_q])
-  `MDN_ASSERT(mdn_sched_pools_hold_cpl_ptr_range, 32'(hcpl_ptr_q) < ReadPoolHostDepth && is_addr(
-              acpl_ptr_q) && 32'(acpl_ptr_q) < ReadPoolDepth)
-  `MDN_ASSERT(mdn_sched_pools_rep_used, (rep_owed_q & ~pg_used_q) == '0)
-  `MDN_ASSERT(mdn_sched_pools_rep_idle, (rep_owed_q & pg_live_q) == '0)
-  `MDN_ASSERT(mdn_sched_pools_rep_set_new, rep_set_i |-> !rep_owed_q[rep_set_idx_i])
-  `MDN_ASSERT(mdn_sched_pools_rep_prog_pop_valid, rep_prog_pop_i |-> rep_prog_valid_q
-              && rep_owed_q[rep_prog_idx_q] && !pg_erase_q[rep_prog_idx_q])
-  `MDN_ASSERT(mdn_sched_pools_rep_erase_pop_valid, rep_erase_pop_i |-> rep_erase_valid_q
-              && rep_owed_q[rep_erase_idx_q] && pg_erase_q[rep_erase_idx_q])
-  `MDN_ASSERT(mdn_sched_pools_rep_one_pop, !(rep_prog_pop_i && rep_erase_pop_i))
-  `MDN_ASSERT(mdn_sched_pools_rep_not_freed, pg_free_i |-> !rep_owed_q[pg_free_idx_i])
-  `MDN_ASSERT(mdn_sched_pools_rep_ptr_range, 32'(rep_prog_ptr_q) < ProgPoolDepth
-                                             && 32'(rep_erase_ptr_q) < ProgPoolDepth)
-  `MDN_COVER(mdn_sched_pools_cover_rep_many, $countones(rep_owed_q) > 8)
-  `MDN_COVER(mdn_sched_pools_cover_hold_cpl, held_cpl_q != '0)
-  `MDN_COVER(mdn_sched_pools_cover_hold_cpl_recon,
-             (held_cpl_q[ReadPoolDepth-1:ReadPoolHostDepth] & held_addr_recon_q) != '0)
+  `MDN_ASSERT(mdn_sched_pools_hold_recon_pick, hold_pick_valid_q |-> !held_cpl[hold_pick_q])
   `MDN_COVER(mdn_sched_pools_cover_hold_many, 32'(hold_count_q) > 16)
   `MDN_COVER(mdn_sched_pools_cover_host_full, !host_free_valid_o)
   `MDN_COVER(mdn_sched_pools_cover_rw_full, rw_valid_q == '1)
