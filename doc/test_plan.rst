@@ -114,8 +114,12 @@ Tests        What they cover
              reconstruction reads behind a pool full of held reads
              (``sched_held_many``), a full rewrite queue and a full program
              completion queue, a GC program on a die that always has a read
-             and a parity program waiting (``sched_parity_stream``), and a
-             progress watchdog
+             and a parity program waiting (``sched_parity_stream``),
+             pending-program lookups of failed pages and of completed
+             programs whose reports are held, with completions that never
+             wait for a held output port (``sched_pend``), the channel
+             turn when two channels get room in the same cycle
+             (``sched_chan_turns``), and a progress watchdog
 ``meta_*``   Valid counts, claims, free candidate, records, P2L staging,
              summary copy order, table image
 ``regs_*``   Every register's reset value and access, error log, interrupt

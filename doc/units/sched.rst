@@ -628,6 +628,11 @@ and a lookup of every program's page must be answered not pending. After the
 release every report and completion must come out exactly once with its
 fields. In the default build with seed 1, 48 programs completed with the
 ports held and 50 lookups of completed programs were answered not pending
-before their reports. The bench fails a run in which requests are open and
+before their reports. ``sched_chan_turns`` fills the command queues of two
+channels while they take no command, the second channel last, and queues a
+read on a third die of each. Both dies become ready in the cycle that both
+channels take a command again, after cycles with no die ready, and the read
+of the channel that was not dispatched last must reach its channel first.
+The bench fails a run in which requests are open and
 no output transfer has been made for 20,000 cycles, well before its
 2,000,000-cycle limit.

@@ -342,6 +342,7 @@ module tb;
   bit                 host_hold;
   bit                 addr_hold;
   bit                 erase_hold;
+  bit [NumChannels-1:0] chan_hold;
 
   function automatic int die_of(int way, int ch);
     return way * NumChannels + ch;
@@ -1469,7 +1470,7 @@ module tb;
         end
         continue;
       end
-      chan_cmd_ready[ch] <= rnd(0, 99) >= bp_chan;
+      chan_cmd_ready[ch] <= (rnd(0, 99) >= bp_chan) && !chan_hold[ch];
       if (keep) begin
         chan_cpl_valid[ch] <= 1'b1;
       end else begin
@@ -2514,6 +2515,89 @@ module tb;
     cfg.read_burst = 4;
   endtask
 
+  // Channel that round-robin order gives after the last one, among the given channels
+  function automatic int rr_next(int last, bit [NumChannels-1:0] want);
+    for (int step = 1; step <= NumChannels; step++) begin
+      if (want[(last + step) % NumChannels]) return (last + step) % NumChannels;
+    end
+    return -1;
+  endfunction
+
+  // Fill the command queues of two channels, the second one last, and queue a third read on
+  // each while neither has room. Both dies become ready in the cycle that both channels take a
+  // command, after cycles with no die ready, so the channel choice starts from the channel
+  // dispatched last, and the other channel must go first.
+  task automatic chan_turns();
+    int pairs[6][2] = '{'{1, 0}, '{0, 1}, '{NumChannels - 1, 0}, '{0, NumChannels - 1},
+                        '{2, 3}, '{3, 2}};
+    $display("[%0d] channel turns after cycles with no die ready", cycle);
+    if (NumChannels < 4 || WaysPerChannel < 3) begin
+      fail("the channel turn case needs 4 channels of 3 ways");
+      return;
+    end
+    bp_out = 0;
+    bp_chan = 0;
+    gap = 0;
+    lat_min = 40;
+    lat_max = 40;
+    p_uncorr = 0;
+    p_corr = 0;
+    p_pfail = 0;
+    p_efail = 0;
+    foreach (pairs[round]) begin
+      int first_ch = pairs[round][0];
+      int last_ch = pairs[round][1];
+      int late_die[2];
+      int start;
+      int expect_ch;
+      int fired[2];
+      late_die[0] = die_of(2, first_ch);
+      late_die[1] = die_of(2, last_ch);
+      chan_hold[first_ch] = 1;
+      chan_hold[last_ch] = 1;
+      @(posedge clk);
+
+      // Fill the first channel's queue, then the last channel's
+      for (int way = 0; way < 2; way++) void'(add_host(die_of(way, first_ch), 0, round, 0));
+      wait_cycles(100);
+      for (int way = 0; way < 2; way++) void'(add_host(die_of(way, last_ch), 0, round, 0));
+      wait_cycles(100);
+      if (!chan_cmd_valid[first_ch] || !chan_cmd_valid[last_ch]) begin
+        fail($sformatf("channels %0d and %0d hold no command before the release", first_ch,
+                       last_ch));
+      end
+
+      // Queue a read on a third way of each, which waits for room
+      foreach (late_die[i]) rp_fire_cycle[late_die[i]].delete();
+      foreach (late_die[i]) void'(add_host(late_die[i], 0, round, 0));
+      wait_cycles(100);
+
+      // Release both channels in the same cycle
+      chan_hold[first_ch] = 0;
+      chan_hold[last_ch] = 0;
+      start = cycle;
+      while ((rp_fire_cycle[late_die[0]].size() == 0 || rp_fire_cycle[late_die[1]].size() == 0)
+             && cycle < start + 2000) begin
+        @(posedge clk);
+      end
+      if (rp_fire_cycle[late_die[0]].size() == 0 || rp_fire_cycle[late_die[1]].size() == 0) begin
+        fail($sformatf("channels %0d and %0d: a waiting read never reached its channel",
+                       first_ch, last_ch));
+      end else begin
+        fired[0] = rp_fire_cycle[late_die[0]][0];
+        fired[1] = rp_fire_cycle[late_die[1]][0];
+        expect_ch = rr_next(last_ch, (NumChannels'(1) << first_ch) | (NumChannels'(1) << last_ch));
+        $display("[%0d] channel %0d dispatched last: channel %0d read at %0d, channel %0d read at %0d",
+                 cycle, last_ch, first_ch, fired[0], last_ch, fired[1]);
+        if ((expect_ch == first_ch) ? (fired[0] > fired[1]) : (fired[1] > fired[0])) begin
+          fail($sformatf("channel %0d dispatched last, yet channel %0d did not go first",
+                         last_ch, expect_ch));
+        end
+      end
+      drain("channel turns");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2526,6 +2610,7 @@ module tb;
     int only_prog_full;
     int only_parity_stream;
     int only_pend;
+    int only_chan_turns;
     // Reseed only on request, else the simulator seed stands
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = -1;
@@ -2538,10 +2623,12 @@ module tb;
     if (!$value$plusargs("prog_queue_full=%d", only_prog_full)) only_prog_full = 0;
     if (!$value$plusargs("parity_stream=%d", only_parity_stream)) only_parity_stream = 0;
     if (!$value$plusargs("pend_directed=%d", only_pend)) only_pend = 0;
+    if (!$value$plusargs("chan_turns=%d", only_chan_turns)) only_chan_turns = 0;
     if (!$value$plusargs("pend=%d", p_pend)) p_pend = 20;
     host_hold = 0;
     addr_hold = 0;
     erase_hold = 0;
+    chan_hold = '0;
     rewrite_hold = 0;
     bp_prog_cpl = -1;
     n_err_full = 0;
@@ -2614,9 +2701,9 @@ module tb;
       $finish;
     end
 
-    // The full-queue, parity-stream and lookup cases run alone when asked for
+    // The full-queue, parity-stream, lookup and channel-turn cases run alone when asked for
     if (only_rewrite_full != 0 || only_prog_full != 0 || only_parity_stream != 0
-        || only_pend != 0) begin
+        || only_pend != 0 || only_chan_turns != 0) begin
       if (only_rewrite_full != 0) rewrite_full();
       if (only_prog_full != 0) prog_queue_full();
       if (only_parity_stream != 0) parity_stream();
@@ -2624,6 +2711,7 @@ module tb;
         failed_page_lookups();
         held_reports();
       end
+      if (only_chan_turns != 0) chan_turns();
       $display("lookups: %0d checked, %0d pending, %0d not pending, %0d of failed pages, %0d before the report",
                n_pend_any, n_pend_busy, n_pend_free, n_pend_failed_free, n_pend_owed_free);
       if (errors == 0) $display("TEST PASSED");
