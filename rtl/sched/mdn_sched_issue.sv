@@ -106,11 +106,13 @@ module mdn_sched_issue
     output logic rep_erase_pop_o
 );
 
+  // A program completion pushes its report only while none is owed, and an owed report is sent
+  // only while one is, so the two never need the report queue in the same cycle
   localparam out_use_t CplUse = '{
       host: 1'b1,
       addr: 1'b1,
       recon: 1'b1,
-      prog: 1'b1,
+      prog: 1'b0,
       erase: 1'b1,
       refresh: 1'b1,
       chan: 1'b0
