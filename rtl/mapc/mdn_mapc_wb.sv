@@ -116,7 +116,6 @@ module mdn_mapc_wb
   logic [NumWb-1:0] check_vec;
   logic [NumWb-1:0] clear_q;
   logic [NumWb-1:0] waits_q;
-  logic [NumWb-1:0] holds_q;
   logic [NumWb-1:0] blocked_vec;
   logic [RetryW-1:0] retry_q[NumWb];
   logic [WbIdxW-1:0] first_free;
@@ -147,7 +146,6 @@ module mdn_mapc_wb
   logic [PosW-1:0] check_pos_q;
   logic [PosW-1:0] check_left_q;
   logic check_found_q;
-  logic check_program_q;
   logic check_stale_q;
   logic req_valid_q;
   page_addr_t req_q;
@@ -383,7 +381,6 @@ module mdn_mapc_wb
       check_pos_q <= '0;
       check_left_q <= '0;
       check_found_q <= 1'b0;
-      check_program_q <= 1'b0;
       check_stale_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_q <= '0;
@@ -393,7 +390,6 @@ module mdn_mapc_wb
         check_idx_q <= check_pick;
         check_pos_q <= '0;
         check_found_q <= 1'b0;
-        check_program_q <= 1'b0;
         check_stale_q <= 1'b0;
       end
       if (req_fire && !check_step) begin
@@ -407,9 +403,6 @@ module mdn_mapc_wb
       check_left_q <= check_left_q + PosW'(check_step && check_mapped) - PosW'(pend_rsp_valid_i);
       if (pend_rsp_valid_i && pend_rsp_pending_i) begin
         check_found_q <= 1'b1;
-      end
-      if (pend_rsp_valid_i && pend_rsp_program_i) begin
-        check_program_q <= 1'b1;
       end
       if (push_valid_i && check_busy_q && push_idx == check_idx_q) begin
         check_stale_q <= 1'b1;
@@ -428,7 +421,6 @@ module mdn_mapc_wb
     if (!rst_ni) begin
       clear_q <= '0;
       waits_q <= '0;
-      holds_q <= '0;
       for (int entry = 0; entry < NumWb; entry++) begin
         retry_q[entry] <= '0;
       end
@@ -440,13 +432,11 @@ module mdn_mapc_wb
         if (state_q[entry] == WB_FREE) begin
           clear_q[entry] <= 1'b0;
           waits_q[entry] <= 1'b0;
-          holds_q[entry] <= 1'b0;
         end
       end
       if (check_done && !check_stale_q && !(push_valid_i && push_idx == check_idx_q)) begin
         clear_q[check_idx_q] <= !check_found_q;
         waits_q[check_idx_q] <= check_found_q;
-        holds_q[check_idx_q] <= check_program_q;
         if (check_found_q) begin
           retry_q[check_idx_q] <= '1;
         end
@@ -458,11 +448,18 @@ module mdn_mapc_wb
   end
 
   for (genvar entry = 0; entry < NumWb; entry++) begin : gen_waits
-    assign waits_o[entry] = holds_q[entry] && (state_q[entry] != WB_FREE);
     assign blocked_vec[entry] = waits_q[entry] && (state_q[entry] != WB_FREE);
   end
 
+  assign waits_o = blocked_vec;
+
   assign blocked_o = (blocked_vec != '0);
+
+  // Every waiting entry holds its line, which is safe only while no failed page that waits for
+  // its rewrite is answered pending, so the program flag is only checked
+  logic unused_program;
+
+  assign unused_program = pend_rsp_program_i;
 
   // An entry owed at the snapshot is paid by the first good response to a burst that carries
   // its data then. A burst already in flight does so only if nothing merged since it started,
@@ -607,7 +604,8 @@ module mdn_mapc_wb
                                               pend_req_valid_o, blocked_o})
   `MDN_ASSERT_HANDSHAKE(mdn_mapc_wb_pend_req, pend_req_valid_o, pend_req_ready_i, pend_req_o)
   `MDN_ASSERT(mdn_mapc_wb_pend_rsp, pend_rsp_valid_i |-> check_left_q != '0)
-  `MDN_ASSERT(mdn_mapc_wb_program_pending, pend_rsp_program_i |-> pend_rsp_pending_i)
+  `MDN_ASSERT(mdn_mapc_wb_program_pending,
+              pend_rsp_valid_i |-> pend_rsp_program_i == pend_rsp_pending_i)
   `MDN_ASSERT(mdn_mapc_wb_send_checked, eng_start |-> clear_q[first_send])
   `MDN_COVER(mdn_mapc_wb_cover_blocked, blocked_o)
   `MDN_COVER(mdn_mapc_wb_cover_guard, guard_vec != '0)
