@@ -222,12 +222,13 @@ module mdn_mapc_issue
                      + 3'(park_valid_i);
   assign ar_room = (3'(ar_count_i) + ar_inflight) < 3'(ArDepth);
 
-  // An entry that waits for a program to report is freed only by that report, so the walk is
-  // urgent only while an entry is not waiting so, and new requests still go ahead of it
-  // otherwise. Every other entry frees without a report or a new fill. An entry held for a
-  // copy belongs to a request that may wait behind others, so the walk is not urgent then.
-  assign urgent = clean_urgent_i && (32'(blocked_count_i) < NumWb) && !offer_q &&
-      (fifo_resv_q == '0);
+  // An entry that waits for a program to report is freed only by that report, and an entry
+  // offered or held for a copy only once its request issues, which may wait behind new
+  // requests. The walk is urgent only while some entry is neither, so that its step never
+  // holds new requests for a report, and new requests still go ahead of it otherwise. Every
+  // other entry frees without a report or a new fill.
+  assign urgent = clean_urgent_i &&
+      ((3'(blocked_count_i) + 3'(offer_q) + 3'(fifo_resv_q)) < 3'(NumWb));
 
   // Offer an entry to a modifying request that waits in the arbiter, one at a time and ahead
   // of the fills and clean steps. The request may be held in the arbiter's queue while the
