@@ -88,8 +88,9 @@ module mdn_map_arb
     end
   end
 
-  // Queue in acceptance order, each request with its entry and the walk that was on then
-  assign push_data = {take, copy_i.walking, copy_i.epoch, winner};
+  // Queue in acceptance order, each request with its entry, the walk that was on then and its
+  // generation
+  assign push_data = {take, copy_i.walking, copy_i.gen, winner};
 
   mdn_fifo #(
       .Width(QueueW),
@@ -107,11 +108,12 @@ module mdn_map_arb
   );
 
   assign req_o = map_req_t'(pop_data[ReqW-1:0]);
+  assign ask_o.grant = accept && (winner.op != MAP_LOOKUP);
   assign ask_o.take = take;
   assign ask_o.waiting = copy_wait_q;
   assign ask_o.resv = pop_data[ReqW+2];
   assign ask_o.in_pass = pop_data[ReqW+1];
-  assign ask_o.epoch = pop_data[ReqW];
+  assign ask_o.gen = pop_data[ReqW];
 
   // Route each response to its source
   for (genvar src = 0; src < NumMapSrcs; src++) begin : gen_rsp

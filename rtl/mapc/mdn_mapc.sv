@@ -201,7 +201,7 @@ module mdn_mapc
   logic replay_prior;
   logic copy_room;
   logic issue_redirect;
-  logic s2_in_pass;
+  logic s2_apply;
   logic s2_change_unvisited;
   logic s3_change_unvisited_q;
   logic s4_change_unvisited_q;
@@ -282,7 +282,7 @@ module mdn_mapc
 
   assign unused_token = ^{s5_q.kind, s5_q.mshr, s5_q.last, s5_q.error, s5_q.fill_wb, s5_q.wb_idx,
                           s5_q.wb_reuse, s5_q.wb_resv, s5_q.keep_dirty, s5_q.bounce, s5_q.peek,
-                          s5_q.in_pass, s5_q.epoch, s5_q.late, s5_q.allowed};
+                          s5_q.in_pass, s5_q.gen, s5_q.late, s5_q.allowed};
 
   // ---------------------------------------------------------------------------
   // Tag initialization after reset
@@ -353,8 +353,7 @@ module mdn_mapc
       .replay_prior_i   (replay_prior),
       .req_resv_i       (ask_i.resv),
       .req_in_pass_i    (ask_i.in_pass),
-      .req_epoch_i      (ask_i.epoch),
-      .epoch_i          (copy_o.epoch),
+      .req_gen_i        (ask_i.gen),
       .ask_take_i       (ask_i.take),
       .ask_waiting_i    (ask_i.waiting),
       .copy_offer_o     (copy_o.offer),
@@ -489,7 +488,7 @@ module mdn_mapc
       .keep_dirty_i(s2_q.keep_dirty),
       .peek_i      (s2_q.peek),
       .op_i        (s2_q.op),
-      .in_pass_i   (s2_in_pass),
+      .in_pass_i   (s2_q.in_pass),
       .allowed_i   (s2_q.allowed),
       .line_i      (s2_q.line),
       .tags_i      (s2_tags_q),
@@ -526,9 +525,6 @@ module mdn_mapc
   assign park_alloc = park_valid_q && mshr_avail && !rd_error;
   assign s2_alloc = s2_need_mshr && !park_valid_q && mshr_avail;
   assign s2_park = s2_need_mshr && !s2_alloc;
-
-  // A request of an earlier pass is from before this one
-  assign s2_in_pass = s2_q.in_pass && (s2_q.epoch == copy_o.epoch);
 
   // Token for the data stages
   always_comb begin
@@ -751,7 +747,7 @@ module mdn_mapc
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (rq_alloc_valid),
-      .alloc_key_i   ('{op: s2_q.op, entry_idx: s2_q.entry_idx}),
+      .alloc_key_i   ('{op: s2_q.op, entry_idx: s2_q.entry_idx, gen: s2_q.gen}),
       .alloc_rec_i   (s2_rec_q),
       .alloc_idx_o   (rq_alloc_idx),
       .free_count_o  (rq_free_count),
@@ -878,8 +874,7 @@ module mdn_mapc
       .fill_visited_o  (fill_visited),
       .wbfill_set_i    (wbfill_set),
       .wbfill_visited_o(wbfill_visited),
-      .copy_sets_o     (copy_o.sets),
-      .epoch_o         (copy_o.epoch)
+      .copy_sets_o     (copy_o.sets)
   );
 
   assign copy_o.walking = pass_walking;
@@ -889,6 +884,11 @@ module mdn_mapc
   // ---------------------------------------------------------------------------
 
   assign rd_error = (s2_act == ACT_RETRY);
+
+  // A modifying request reaches its line in the tag stage, as a hit, a replay or the first
+  // request of a fill
+  assign s2_apply = s2_valid_q && (s2_act == ACT_HIT || s2_act == ACT_INSTALL) &&
+      (s2_q.op != MAP_LOOKUP);
 
   mdn_mapc_status u_status (
       .clk_i          (clk_i),
@@ -903,6 +903,10 @@ module mdn_mapc
       .clean_set_o    (clean_set),
       .clean_way_o    (clean_way),
       .clean_urgent_o (clean_urgent),
+      .grant_i        (ask_i.grant),
+      .apply_i        (s2_apply),
+      .apply_gen_i    (s2_q.gen),
+      .gen_o          (copy_o.gen),
       .s1_valid_i     (s1_valid_q),
       .s1_kind_i      (s1_q.kind),
       .s2_valid_i     (s2_valid_q),
@@ -969,7 +973,7 @@ module mdn_mapc
   // Follow each change of a dirty way that the walk has not visited, and each push of a walk
   // step or copy, to the stage that moves the line into the write-back buffer
   assign s2_change_unvisited = s2_valid_q && s2_act == ACT_HIT && s2_q.op != MAP_LOOKUP &&
-      pass_walking && s2_in_pass && s2_dirty_vec[s2_way] && !s2_visited[s2_way];
+      pass_walking && s2_q.in_pass && s2_dirty_vec[s2_way] && !s2_visited[s2_way];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -28,16 +28,14 @@ module mdn_mapc_copy
     input  logic [SetIdxW-1:0] wbfill_set_i,
     output logic [NumWays-1:0] wbfill_visited_o,
 
-    // Sets in which a modifying request may need a copy, and the low bit of the pass number
-    output logic [NumSets-1:0] copy_sets_o,
-    output logic               epoch_o
+    // Sets in which a modifying request may need a copy
+    output logic [NumSets-1:0] copy_sets_o
 );
 
   localparam int unsigned SettleCycles = 2;
 
   logic [NumWays-1:0] visited_q[NumSets];
   logic [SettleCycles-1:0] settle_q;
-  logic epoch_q;
 
   // Clear every flag as a pass starts, else set the way that the tag stage visits. The same set
   // is never in the tag stage and at issue together, so the flags need no bypass.
@@ -65,16 +63,10 @@ module mdn_mapc_copy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-      epoch_q  <= 1'b0;
     end else begin
       settle_q <= {settle_q[SettleCycles-2:0], pass_start_i};
-      epoch_q  <= epoch_q ^ pass_start_i;
     end
   end
-
-  // A request can wait in the arbiter's queue from one pass into the next, so it is tagged
-  // with the pass whose walk was on when it was granted
-  assign epoch_o = epoch_q;
 
   // Mark the sets that hold a dirty way not yet visited
   for (genvar set = 0; set < NumSets; set++) begin : gen_sets

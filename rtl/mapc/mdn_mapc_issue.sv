@@ -65,8 +65,7 @@ module mdn_mapc_issue
     // new request
     input  logic req_resv_i,
     input  logic req_in_pass_i,
-    input  logic req_epoch_i,
-    input  logic epoch_i,
+    input  logic req_gen_i,
     input  logic ask_take_i,
     input  logic ask_waiting_i,
     output logic copy_offer_o,
@@ -409,6 +408,7 @@ module mdn_mapc_issue
       issue_op.op = fill_key.op;
       issue_op.line = fill_line;
       issue_op.entry_idx = fill_key.entry_idx;
+      issue_op.gen = fill_key.gen;
       issue_op.error = fill_error_i || fill_bounce;
       issue_op.bounce = fill_bounce;
       issue_op.keep_dirty = fill_keep && !fill_error_i;
@@ -422,6 +422,7 @@ module mdn_mapc_issue
       issue_op.op = wbfill_key.op;
       issue_op.line = wbfill_line;
       issue_op.entry_idx = wbfill_key.entry_idx;
+      issue_op.gen = wbfill_key.gen;
       issue_op.fill_wb = 1'b1;
       issue_op.wb_idx = wbfill_wb_idx_i;
       if (wbfill_redirect) begin
@@ -442,9 +443,9 @@ module mdn_mapc_issue
       issue_op.op = replay_key.op;
       issue_op.line = replay_line;
       issue_op.entry_idx = replay_key.entry_idx;
+      issue_op.gen = replay_key.gen;
       issue_op.wb_resv = replay_copy;
       issue_op.in_pass = walking_i;
-      issue_op.epoch = epoch_i;
       issue_op.rsp = 1'b1;
     end else if (issue_req) begin
       issue_op.kind = OPK_REQ;
@@ -453,7 +454,7 @@ module mdn_mapc_issue
       issue_op.entry_idx = req_lba_i[EntryIdxW-1:0];
       issue_op.wb_resv = req_resv_i;
       issue_op.in_pass = req_in_pass_i;
-      issue_op.epoch = req_epoch_i;
+      issue_op.gen = req_gen_i;
       issue_op.rsp = 1'b1;
     end else begin
       issue_op.kind = OPK_CLEAN;

@@ -27,6 +27,10 @@ package mdn_mapc_pkg;
   localparam int unsigned WbCountW = 2;
   localparam logic [AxiUidW-1:0] WriteId = '0;
 
+  // Modifying requests between their grant and the tag stage: two in the arbiter's queue, two
+  // in S1 and S2 and one for each slot of the replay queue
+  localparam int unsigned GenCountW = 6;
+
   // Output queues
   localparam int unsigned RspDepth = 8;
   localparam int unsigned VcDepth = 8;
@@ -49,9 +53,11 @@ package mdn_mapc_pkg;
     l2p_entry_t         expect_entry;
   } replay_rec_t;
 
+  // The generation is the one of the pass asks that was current when the request was granted
   typedef struct packed {
     map_op_e              op;
     logic [EntryIdxW-1:0] entry_idx;
+    logic                 gen;
   } replay_key_t;
 
   typedef enum logic [1:0] {
@@ -103,7 +109,7 @@ package mdn_mapc_pkg;
     logic                 bounce;
     logic                 peek;
     logic                 in_pass;
-    logic                 epoch;
+    logic                 gen;
     logic                 late;
     logic [NumWays-1:0]   allowed;
     logic                 rsp;
@@ -120,25 +126,26 @@ package mdn_mapc_pkg;
     ACT_PEEK    = 3'd5
   } act_e;
 
-  // Copy offer of the map cache to the arbiter: the pass walks, the pass number's low bit, a
-  // modifying request may be granted one write-back entry, and the sets where a modifying
-  // request may need a copy
+  // Copy offer of the map cache to the arbiter: the pass walks, the generation of pass asks
+  // that a request granted now belongs to, a modifying request may be granted one write-back
+  // entry, and the sets where a modifying request may need a copy
   typedef struct packed {
     logic               walking;
-    logic               epoch;
+    logic               gen;
     logic               offer;
     logic [NumSets-1:0] sets;
   } map_copy_t;
 
-  // Arbiter side: the offer was taken, a request waits for one, and the flags of the request
-  // at the head of the arbiter's queue: it holds an entry, and the walk of which pass was on
-  // when it was granted
+  // Arbiter side: a modifying request was granted, the offer was taken, a request waits for
+  // one, and the flags of the request at the head of the arbiter's queue: it holds an entry,
+  // it was granted while the walk was on, and its generation
   typedef struct packed {
+    logic grant;
     logic take;
     logic waiting;
     logic resv;
     logic in_pass;
-    logic epoch;
+    logic gen;
   } map_ask_t;
 
   // Parked miss waiting for a free MSHR

@@ -21,6 +21,13 @@ module mdn_mapc_status
     output logic [WayIdxW-1:0] clean_way_o,
     output logic               clean_urgent_o,
 
+    // Modifying requests granted by the arbiter and applied in the tag stage, each of a
+    // generation of pass asks, and the generation of requests granted now
+    input  logic grant_i,
+    input  logic apply_i,
+    input  logic apply_gen_i,
+    output logic gen_o,
+
     // Pipeline view
     input  logic                     s1_valid_i,
     input  op_kind_e                 s1_kind_i,
@@ -54,6 +61,11 @@ module mdn_mapc_status
   localparam int unsigned PatienceW = 4;
 
   logic clean_active_q;
+  logic gather_q;
+  logic gen_q;
+  logic [GenCountW-1:0] gen_count_q[2];
+  logic gather_start;
+  logic gen_now;
   logic clean_walk_q;
   logic clean_drain_q;
   logic [SetIdxW-1:0] clean_set_q;
@@ -80,14 +92,21 @@ module mdn_mapc_status
                       || (s4_valid_i && s4_kind_i == OPK_CLEAN);
   assign clean_step = s2_valid_i && s2_kind_i == OPK_CLEAN;
 
-  // One walk serves the firmware clean and every erase that asked before it began
-  assign pass_start = !clean_active_q && (fw_pending_q || pass_req_q);
+  // Take up the asks that wait when no pass runs, and start the next generation of requests
+  // in that cycle. The pass starts once every modifying request of the generation before has
+  // been applied, so the lines that it finds dirty hold all of them, at once if none is left.
+  // One pass serves the firmware clean and every erase that asked before it started.
+  assign gather_start = !clean_active_q && !gather_q && (fw_pending_q || pass_req_q);
+  assign gen_now = gen_q ^ gather_start;
+  assign pass_start = (gather_q || gather_start) && (gen_count_q[!gen_now] == '0);
   assign walk_done = clean_active_q && !clean_walk_q && !clean_drain_q && !clean_in_pipe;
   assign pass_end = clean_drain_q && !wb_owed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clean_active_q <= 1'b0;
+      gather_q <= 1'b0;
+      gen_q <= 1'b0;
       clean_walk_q <= 1'b0;
       clean_drain_q <= 1'b0;
       clean_set_q <= '0;
@@ -97,16 +116,21 @@ module mdn_mapc_status
       pass_req_q <= 1'b0;
     end else begin
       pass_req_q <= pass_req_i;
+      if (gather_start) begin
+        gather_q <= 1'b1;
+        gen_q <= gen_now;
+        fw_pass_q <= fw_pending_q;
+        fw_pending_q <= 1'b0;
+      end
       if (pass_start) begin
+        gather_q <= 1'b0;
         clean_active_q <= 1'b1;
         clean_walk_q <= 1'b1;
         clean_set_q <= '0;
         clean_way_q <= '0;
-        fw_pass_q <= fw_pending_q;
-        fw_pending_q <= 1'b0;
       end
 
-      // A clean written as a pass starts waits for the next one
+      // A clean written once the asks are taken up waits for the next pass
       if (clean_i && !clean_busy_o) begin
         fw_pending_q <= 1'b1;
       end
@@ -136,6 +160,21 @@ module mdn_mapc_status
       end
     end
   end
+
+  // Count the modifying requests of each generation from their grant to their tag stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_count_q[0] <= '0;
+      gen_count_q[1] <= '0;
+    end else begin
+      for (int gen = 0; gen < 2; gen++) begin
+        gen_count_q[gen] <= gen_count_q[gen] + GenCountW'(grant_i && gen_now == 1'(gen))
+                          - GenCountW'(apply_i && apply_gen_i == 1'(gen));
+      end
+    end
+  end
+
+  assign gen_o = gen_now;
 
   // Hold new requests back once the walk has waited 15 cycles for an issue slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +251,13 @@ module mdn_mapc_status
   `MDN_ASSERT(mdn_mapc_status_walk_in_pass, clean_walk_q || clean_drain_q |-> clean_active_q)
   `MDN_ASSERT(mdn_mapc_status_step_in_walk, clean_step |-> clean_walk_q)
   `MDN_ASSERT(mdn_mapc_status_way_in_set, clean_step && s2_more_dirty_i |-> s2_way_i != '1)
-  `MDN_ASSERT(mdn_mapc_status_fw_pass, fw_pass_q |-> clean_active_q)
+  `MDN_ASSERT(mdn_mapc_status_fw_pass, fw_pass_q |-> clean_active_q || gather_q)
+  `MDN_ASSERT(mdn_mapc_status_gather_idle, gather_q |-> !clean_active_q)
+  `MDN_ASSERT(mdn_mapc_status_gen_apply, apply_i |-> gen_count_q[apply_gen_i] != '0)
+  `MDN_ASSERT(mdn_mapc_status_gen_room, grant_i |-> gen_count_q[gen_now] != '1)
+  `MDN_ASSERT(mdn_mapc_status_gen_drained, !gather_q |-> gen_count_q[!gen_q] == '0)
+  `MDN_ASSERT(mdn_mapc_status_gen_walk, pass_walking_o && apply_i |-> apply_gen_i == gen_q)
+  `MDN_COVER(mdn_mapc_status_cover_gather, gather_q && (gen_count_q[!gen_q] != '0))
   `MDN_COVER(mdn_mapc_status_cover_shared, pass_start_o && fw_pending_q && pass_req_q)
   `MDN_COVER(mdn_mapc_status_cover_err_drop, rd_error_i && err_valid_q && !err_ready_i)
 
