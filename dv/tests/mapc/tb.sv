@@ -256,6 +256,7 @@ module tb;
   int unsigned err_lines[longint unsigned];
   logic force_err[longint unsigned];
   logic force_werr[longint unsigned];
+  int unsigned slow_read[longint unsigned];
   longint unsigned fill_seen[longint unsigned];
   rd_job_t rd_jobs[$];
   wr_job_t wr_jobs[$];
@@ -339,6 +340,11 @@ module tb;
         // The first beat is taken lat clock edges after the address
         job.due = cycle + lat_min - 1
                 + ((lat_max > lat_min) ? longint'($urandom % (lat_max - lat_min + 1)) : 0);
+        // A line given its own latency keeps it for one read
+        if (slow_read.exists(job.line)) begin
+          job.due = cycle + slow_read[job.line] - 1;
+          slow_read.delete(job.line);
+        end
         job.error = chance(rd_err_pct) || (force_err.exists(job.line) && force_err[job.line]);
         if (force_err.exists(job.line)) begin
           force_err.delete(job.line);
@@ -508,6 +514,7 @@ module tb;
   } rec_t;
 
   logic [31:0] ref_map[longint unsigned];
+  logic [31:0] acc_map[longint unsigned];
   rec_t pending[$];
   int unsigned vc_expected[longint unsigned];
   int unsigned vc_seen[longint unsigned];
@@ -577,6 +584,8 @@ module tb;
     int unsigned     id;
     longint unsigned ask_cycle;
     longint unsigned first_seq;
+    longint unsigned first_grant;
+    logic            granted;
     logic            started;
     longint unsigned start_cycle;
   } pass_ask_t;
@@ -594,10 +603,15 @@ module tb;
   int unsigned pass_ask_id;
   update_note_t update_log[$];
   longint unsigned update_seq;
+  update_note_t grant_log[$];
+  longint unsigned grant_seq;
   int unsigned n_pass_checks;
+  int unsigned n_pass_granted;
   int unsigned n_pass_entries;
   longint unsigned pass_started_at;
   longint unsigned pass_longest;
+  longint unsigned pass_wait_longest;
+  longint unsigned pass_ended_at;
   logic pass_running;
 
   function automatic void note_update(longint unsigned lba, logic [31:0] value);
@@ -612,12 +626,48 @@ module tb;
     update_log.push_back(note);
   endfunction
 
+  // The model in arbiter grant order, which is the order in which the map cache applies the
+  // requests of a line
+  function automatic logic [31:0] granted_get(longint unsigned lba);
+    if (acc_map.exists(lba)) begin
+      return acc_map[lba];
+    end
+    return model_get(lba);
+  endfunction
+
+  function automatic void note_grant(map_req_t granted);
+    update_note_t note;
+    longint unsigned lba;
+    lba = longint'(granted.lba);
+    if (granted.op == MAP_LOOKUP ||
+        (granted.op == MAP_COND_UPDATE && granted_get(lba) != granted.expect_entry)) begin
+      return;
+    end
+    acc_map[lba] = granted.new_entry;
+    grant_seq++;
+    if (pass_asks.size() == 0) begin
+      return;
+    end
+    note.seq = grant_seq;
+    note.lba = lba;
+    note.value = granted.new_entry;
+    grant_log.push_back(note);
+  endfunction
+
   function automatic void check_pass(pass_ask_t ask);
     logic [31:0] later[longint unsigned][$];
     int mismatches;
-    foreach (update_log[idx]) begin
-      if (update_log[idx].seq > ask.first_seq) begin
-        later[update_log[idx].lba].push_back(update_log[idx].value);
+    if (ask.granted) begin
+      foreach (grant_log[idx]) begin
+        if (grant_log[idx].seq > ask.first_grant) begin
+          later[grant_log[idx].lba].push_back(grant_log[idx].value);
+        end
+      end
+    end else begin
+      foreach (update_log[idx]) begin
+        if (update_log[idx].seq > ask.first_seq) begin
+          later[update_log[idx].lba].push_back(update_log[idx].value);
+        end
       end
     end
     mismatches = 0;
@@ -633,8 +683,9 @@ module tb;
       end
       if (!found) begin
         if (mismatches < 10) begin
-          $error("clean pass of cycle %0d asked at %0d: DRAM lba %0h holds %h, expected %h",
-                 ask.start_cycle, ask.ask_cycle, lba, stored, pass_snaps[ask.id][lba]);
+          $error("clean pass of cycle %0d asked at %0d: DRAM lba %0h holds %h, expected %h (%0s)",
+                 ask.start_cycle, ask.ask_cycle, lba, stored, pass_snaps[ask.id][lba],
+                 ask.granted ? "granted before the ask" : "answered before the ask");
         end
         mismatches++;
       end
@@ -642,20 +693,36 @@ module tb;
     end
     errors += mismatches;
     n_pass_checks++;
+    n_pass_granted += int'(ask.granted);
     pass_snaps.delete(ask.id);
   endfunction
 
-  // Keep the model as it is now and ask for a pass
+  // Keep the model as it is now and ask for a pass. An ask made while a pass runs, or while no
+  // other ask waits for a pass to start, is served by a pass that first applies every update
+  // granted before it, so it keeps the model in grant order. One made while another waits may
+  // share a pass that began that wait before it, so it keeps the answered values.
   function automatic void ask_pass();
     pass_ask_t ask;
+    logic waiting;
+    waiting = clean || (clean_busy && !pass_running);
+    foreach (pass_asks[idx]) begin
+      waiting = waiting || !pass_asks[idx].started;
+    end
     pass_ask_id++;
     ask.id = pass_ask_id;
     ask.ask_cycle = cycle;
     ask.first_seq = update_seq;
+    ask.first_grant = grant_seq;
+    ask.granted = pass_running || !waiting;
     ask.started = 1'b0;
     ask.start_cycle = 0;
     foreach (ref_map[lba]) begin
       pass_snaps[ask.id][lba] = ref_map[lba];
+    end
+    if (ask.granted) begin
+      foreach (acc_map[lba]) begin
+        pass_snaps[ask.id][lba] = acc_map[lba];
+      end
     end
     pass_asks.push_back(ask);
   endfunction
@@ -665,6 +732,7 @@ module tb;
       pass_asks.delete();
       pass_snaps.delete();
       update_log.delete();
+      grant_log.delete();
       clean_pass_req <= 1'b0;
       pass_running = 1'b0;
     end else begin
@@ -674,6 +742,7 @@ module tb;
           errors++;
         end
         pass_running = 1'b0;
+        pass_ended_at = cycle;
         if (cycle - pass_started_at > pass_longest) begin
           pass_longest = cycle - pass_started_at;
         end
@@ -687,6 +756,7 @@ module tb;
         end
         if (pass_asks.size() == 0) begin
           update_log.delete();
+          grant_log.delete();
         end
       end
       if (clean_pass_start) begin
@@ -700,6 +770,13 @@ module tb;
           if (!pass_asks[idx].started) begin
             pass_asks[idx].started = 1'b1;
             pass_asks[idx].start_cycle = cycle;
+            if (cycle - pass_asks[idx].ask_cycle > pass_wait_longest &&
+                pass_asks[idx].ask_cycle >= pass_ended_at) begin
+              pass_wait_longest = cycle - pass_asks[idx].ask_cycle;
+            end else if (cycle - pass_ended_at > pass_wait_longest &&
+                         pass_asks[idx].ask_cycle < pass_ended_at) begin
+              pass_wait_longest = cycle - pass_ended_at;
+            end
           end
         end
       end
@@ -771,6 +848,7 @@ module tb;
     n_lost += pending.size();
     pending.delete();
     ref_map.delete();
+    acc_map.delete();
     vc_expected.delete();
     vc_seen.delete();
   endfunction
@@ -970,6 +1048,7 @@ module tb;
         busy = src_req_valid[src_idx] && !src_req_ready[src_idx];
         if (src_req_valid[src_idx] && src_req_ready[src_idx]) begin
           sent_count[src_idx] = sent_count[src_idx] + 1;
+          note_grant(src_req[src_idx]);
         end
         if (!busy) begin
           if (script[src_idx].size() > 0) begin
@@ -1633,6 +1712,7 @@ module tb;
              read_time_max, write_time_max, bound);
     $display("MEASURE pass_trim_longest_pass_cycles=%0d", pass_longest);
     $display("MEASURE pass_trim_longest_urgent_cycles=%0d", urgent_longest);
+    $display("MEASURE pass_trim_longest_start_wait_cycles=%0d", pass_wait_longest);
     if (pass_longest > bound) begin
       $error("pass trim: longest pass %0d cycles is over the bound of %0d", pass_longest, bound);
       errors++;
@@ -1678,6 +1758,7 @@ module tb;
     $display("[%0d] %s: longest read %0d and write %0d cycles, programs %0d cycles, bound %0d",
              cycle, what, read_time_max, write_time_max, prog_time, bound);
     $display("MEASURE %s_longest_pass_cycles=%0d", what, pass_longest);
+    $display("MEASURE %s_longest_start_wait_cycles=%0d", what, pass_wait_longest);
     if (pass_longest > bound) begin
       $error("%s: longest pass %0d cycles is over the bound of %0d", what, pass_longest, bound);
       errors++;
@@ -1783,6 +1864,157 @@ module tb;
     end
     check_pass_bound("pass_steady");
     clean_and_check("pass steady");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Updates granted before a pass and applied after it was asked for
+  // ---------------------------------------------------------------------------
+
+  // An update is granted and misses on a line whose read is slow, and the pass is asked for
+  // while the miss waits. Dirty lines with slow write responses keep the walk of a pass that
+  // started at once busy past the read. When the clean ends, DRAM must hold the update. The
+  // update is the first request of its miss, or follows a lookup on its replay list, or its
+  // miss waits in the park register behind full MSHRs, and the last round asks as GC does.
+  localparam int unsigned GrantedDirty = 32;
+  localparam int unsigned GrantedWrite = 300;
+  localparam int unsigned GrantedRead = 1500;
+  localparam int unsigned GrantedHeld = 1200;
+  localparam int unsigned GrantedParkRead = 600;
+
+  logic [31:0] granted_snap[longint unsigned];
+
+  // Keep the model in grant order, for a clean that ends with no traffic after it
+  function automatic void granted_keep();
+    granted_snap.delete();
+    foreach (ref_map[lba]) begin
+      granted_snap[lba] = ref_map[lba];
+    end
+    foreach (acc_map[lba]) begin
+      granted_snap[lba] = acc_map[lba];
+    end
+  endfunction
+
+  function automatic int unsigned granted_check(string what);
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (granted_snap[lba]) begin
+      if (dram_entry(lba) != granted_snap[lba]) begin
+        if (mismatches < 10) begin
+          $error("%s: DRAM lba %0h holds %h after the clean, granted before it %h", what, lba,
+                 dram_entry(lba), granted_snap[lba]);
+        end
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+    return mismatches;
+  endfunction
+
+  task automatic run_pass_granted(int unsigned rounds);
+    int unsigned variant;
+    longint unsigned lba;
+    longint unsigned line;
+    longint unsigned asked;
+    longint unsigned started;
+    longint unsigned ended;
+    logic [31:0] value;
+    int unsigned accepted;
+    int unsigned checks;
+    int unsigned gc_asks;
+    pass_gap = 0;
+    pass_bound = 0;
+    checks = 0;
+    gc_asks = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      variant = round % 4;
+      set_quiet_dram(20);
+      $display("[%0d] pass granted %0d: dirty %0d lines", cycle, round, GrantedDirty);
+      for (int unsigned index = 0; index < GrantedDirty; index++) begin
+        send(index % 4, MAP_UPDATE, lba_of(500 + round * 64 + index, 2 * index + 1, index % 8),
+             32'hA000_0000 + round * 256 + index);
+      end
+      quiesce("pass granted setup");
+      wlat_min = GrantedWrite;
+      wlat_max = GrantedWrite;
+
+      // Grant the update and let its miss wait
+      lba = lba_of(800 + round, 2, 3);
+      line = lba / 8;
+      value = 32'hB000_0000 + round;
+      slow_read[line] = (variant == 2) ? GrantedParkRead : GrantedRead;
+      accepted = n_accepted;
+      if (variant == 2) begin
+        for (int unsigned index = 0; index < NumMshrs; index++) begin
+          longint unsigned held;
+          held = lba_of(900 + round * 32 + index, 4 + 2 * (index % 6), 0) / 8;
+          slow_read[held] = GrantedHeld;
+          send(index % 4, MAP_LOOKUP, held * 8, '0);
+        end
+        while (n_accepted < accepted + NumMshrs) begin
+          @(posedge clk);
+        end
+        accepted = n_accepted;
+      end
+      if (variant == 1) begin
+        send(0, MAP_LOOKUP, lba, '0);
+        accepted++;
+      end
+      send(0, MAP_UPDATE, lba, value);
+      while (n_accepted < accepted + 1) begin
+        @(posedge clk);
+      end
+      wait_cycles(10);
+      if (fill_seen.exists(line)) begin
+        $error("pass granted %0d: the line was read before the pass was asked for", round);
+        errors++;
+      end
+
+      // Ask, as firmware does or as GC does, and wait for the end
+      granted_keep();
+      asked = cycle;
+      if (variant == 3) begin
+        ask_pass();
+        gc_asks++;
+      end else begin
+        clean <= 1'b1;
+        @(posedge clk);
+        clean <= 1'b0;
+      end
+      started = 0;
+      while (started == 0 || !clean_pass_end) begin
+        if (clean_pass_start) begin
+          started = cycle;
+        end
+        @(posedge clk);
+      end
+      ended = cycle;
+      @(posedge clk);
+      if (!fill_seen.exists(line)) begin
+        $error("pass granted %0d: the pass ended before the update's line was read", round);
+        errors++;
+      end else begin
+        $display("[%0d] pass granted %0d: asked at %0d, line filled at %0d, pass from %0d to %0d",
+                 cycle, round, asked, fill_seen[line], started, ended);
+      end
+      if (variant != 3) begin
+        while (clean_busy) begin
+          @(posedge clk);
+        end
+        if (granted_check($sformatf("pass granted %0d", round)) == 0) begin
+          checks++;
+        end
+      end
+      quiesce("pass granted");
+      clean_and_check("pass granted");
+    end
+    $display("[%0d] pass granted: %0d cleans held every update granted before them, %0d asks checked",
+             cycle, checks, n_pass_checks);
+    if (n_pass_checks != gc_asks || n_pass_granted != gc_asks) begin
+      $error("pass granted: %0d GC asks checked, %0d against grant order, expected %0d",
+             n_pass_checks, n_pass_granted, gc_asks);
+      errors++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1996,8 +2228,12 @@ module tb;
     pass_ask_id = 0;
     update_seq = 0;
     n_pass_checks = 0;
+    n_pass_granted = 0;
+    grant_seq = 0;
     n_pass_entries = 0;
     pass_longest = 0;
+    pass_wait_longest = 0;
+    pass_ended_at = 0;
     read_time_max = 0;
     write_time_max = 0;
     urgent_longest = 0;
@@ -2045,6 +2281,7 @@ module tb;
       "pass_trim": run_pass_trim(length);
       "pass_copy": run_pass_copy(length);
       "pass_steady": run_pass_steady(length);
+      "pass_granted": run_pass_granted(length);
       default: run_random(length);
     endcase
 
@@ -2061,8 +2298,9 @@ module tb;
     $display("[%0d] clean passes: %0d lines copied before a change, %0d lookups of pages being programmed",
              cycle, hits_copy, n_pend_hits);
     if (pass_gap != 0) begin
-      $display("[%0d] clean passes: %0d asks checked over %0d entries, longest pass %0d cycles",
-               cycle, n_pass_checks, n_pass_entries, pass_longest);
+      $display("[%0d] clean passes: %0d asks checked over %0d entries (%0d against grant order), longest pass %0d cycles, longest start after the ask or the pass before %0d cycles",
+               cycle, n_pass_checks, n_pass_entries, n_pass_granted, pass_longest,
+               pass_wait_longest);
       if (n_pass_checks == 0) begin
         $error("no clean pass was checked");
         errors++;
