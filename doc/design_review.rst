@@ -952,10 +952,14 @@ through against the change, with the same columns as above.
        been written, sends the read to the failed page, which completes
        uncorrectable.
      - Data corruption
-     - Only an entry that a record or a queued program holds is held. The
-       scheduler marks such answers apart from rewrite-queue ones.
-     - ``top_cv_cond_update_evict`` (failed with the hold on every
-       waiting entry)
+     - The scheduler answers a failed page not pending once it has
+       processed the failure, so every pending answer comes from a record
+       or a queued program, and the map cache holds every waiting entry.
+       It checks that the scheduler's ``pend_rsp_program`` flag is set with
+       every pending answer.
+     - ``top_cv_cond_update_evict`` (failed while the scheduler still
+       answered failed pages pending), assertion
+       ``mdn_mapc_wb_program_pending``
    * - P10
      - The hold of P6 also held lookups. Every host read of a held line
        kept one of the front end's 20 lookups until the program reported,

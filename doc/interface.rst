@@ -729,10 +729,10 @@ either order can be seen and both are correct. Every test named here runs in
        for a superblock whose count the image holds from before the reset.
        No map-cache write-back
        (``MAP_CLEAN``, an eviction or GC's pass before an erase) puts an
-       L2P entry into DRAM that names a page whose program has not reported
-       ok, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
+       L2P entry into DRAM that names a page whose program is still in
+       flight, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
        pages that the lines dirty at the start of the pass name have
-       reported.
+       completed.
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
        ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
        ``top_reset_after_open``, ``top_reset_after_erase``,
@@ -1258,12 +1258,20 @@ count for it, and victims that ask before a pass starts share it.
 ``MAP_CLEAN`` uses the same walk (see `Registers`_).
 
 A line is written to DRAM only when none of its entries names a page whose
-program has not reported ok, counting a failed data page until its rewrite
-has been mapped. A pass writes each line that was dirty when it started
-with the entries it held then, or newer ones, because a map update of a line
-that the pass has not reached yet first moves the line as it was to a
-write-back entry. The pass therefore waits only for programs accepted before
-it started, and these waits overlap, so together they add at most the
+program the scheduler has not completed yet. A failed data page counts as
+completed once the scheduler has processed its failure, so a line written
+before the rewrite's map update names the failed page, and a reset in that
+window leaves the LBA on it, whose reads fail on NAND and are rebuilt from
+the stripe (see Known issues). A pass starts only once every map update
+granted before the map cache took up its asks has reached its line in the
+map cache, also one whose miss still waited for its line read. The map
+cache takes up the asks that wait whenever no pass runs, so the pass of a
+``MAP_CLEAN`` covers every map update granted before the write. The pass
+then writes each line that was dirty when it started with the entries it
+held then, or newer ones, because a map update of a line that the pass has
+not reached yet first moves the line as it was to a write-back entry. The
+pass therefore waits only for programs accepted before it started, and
+these waits overlap, so together they add at most the
 longest time from the acceptance of a program to its report (the program
 time plus the time the program waits in its die queue). Host reads are not
 held by these waits, because a lookup of a held line is answered from its
@@ -1274,7 +1282,11 @@ have reported, while lookups and the other requesters go on.
 A pass ends within the bound given in the map cache's unit guide (Clean
 passes), which includes that program wait, whatever the map traffic,
 provided that no DRAM read or write of the map cache fails and that its
-responses and valid-count changes are taken within a few cycles. A failed write is
+responses and valid-count changes are taken within a few cycles. The bound
+counts from the start of the pass. The wait before the start lasts as long
+as the slowest of the map updates that the pass covers takes to reach its
+line, one line read or several while write-back entries wait for programs,
+and it never waits for an erase. A failed write is
 written again until DRAM accepts it, so DRAM errors lengthen a pass without
 limit. The requesters
 take their responses at once, and the metadata unit takes valid-count

@@ -612,9 +612,11 @@ Weaknesses
 - While both write-back entries wait for reports, a fill that finds no way
   of its set free of dirty lines sends its line read again at once, so such
   a miss reads DRAM once per read round trip until an entry is written. A
-  lookup uses the scheduler's record read port only in cycles in which the
-  scheduler issues no operation, so a scheduler that issues in every cycle
-  holds write-backs back. At NAND latencies it is busy about 1 % of the time
+  clean pass asked for meanwhile starts only once such a miss of an update
+  granted before the ask has been filled. A lookup uses the scheduler's
+  record read port only in cycles in which the scheduler issues no
+  operation, so a scheduler that issues in every cycle holds write-backs
+  back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
   estimate of the layout (+61 ps, ``make synth``), but the path reports of

@@ -95,13 +95,15 @@ Reset). The end of each table command sets
 ``INT_STATUS.CLEAN_DONE``.
 
 ``MAP_CLEAN`` runs the map cache's write-back pass, which GC also runs
-before each erase. When a pass for GC is already running, the clean starts
-with the next one. ``CLEAN_BUSY`` is set from the write until the clean's
-own pass has ended. A pass that runs only for GC leaves it clear. The pass
-writes every line that was dirty when it started, with its entries of then
-or newer ones, also while map traffic goes on. It writes no line while one
-of its entries names a page whose program has not reported, so under write
-traffic ``CLEAN_BUSY`` can stay set for a program time longer.
+before each erase. When a pass for GC is already running or waits to start,
+the clean starts with the next one. ``CLEAN_BUSY`` is set from the write
+until the clean's own pass has ended. A pass that runs only for GC leaves it
+clear. The pass starts once every map update granted before the write has
+reached its line, and writes every line that was dirty when it started,
+with its entries of then or newer ones, also while map traffic goes on. It
+writes no line while one of its entries names a page whose program has not
+completed, so under write traffic ``CLEAN_BUSY`` can stay set for a program
+time longer.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -109,19 +109,22 @@ miss is still being filled from it.
 Pending programs
 ----------------
 
-The L2P table in DRAM may only name pages whose program has reported ok,
-because a reset ends the programs in flight and the table is loaded again
-after it. A page's map updates are made as soon as the scheduler holds its
-program, so a dirty line can name a page that is still being programmed.
-Every write-back therefore passes a check before its burst.
+The L2P table in DRAM may name only pages whose program the scheduler has
+completed, because a reset ends the programs in flight and the table is
+loaded again after it. A page's map updates are made as soon as the
+scheduler holds its program, so a dirty line can name a page that is still
+being programmed. Every write-back therefore passes a check before its
+burst.
 
 When a line enters a write-back entry, the entry looks up each of the
 line's eight entries that is mapped (not unmapped, not lost, die within the
 build) on ``pend_req`` and counts the answers on ``pend_rsp``. The
 scheduler answers pending for a page that holds one of its die's two
-records, waits in the program intake, or failed and waits in the
-rewrite queue for its rewrite to be mapped (see the scheduler guide,
-Pending-program lookups). One entry is checked at a time, one lookup a
+records or waits in a program intake (see the scheduler guide,
+Pending-program lookups). A failed data page is answered not pending once
+the scheduler has processed its failure, so a line written before the
+rewrite's map update names the failed page, and no entry waits for a
+rewrite. One entry is checked at a time, one lookup a
 cycle. An entry whose lookups all missed is cleared and may send its burst.
 An entry that met a pending page waits and is checked again after 64
 cycles. A merge into an entry starts its check again, and a burst carries
@@ -131,8 +134,8 @@ entry under the burst.
 A write-back entry that waits is freed only by a program report, so while
 one waits these rules keep the cache from waiting on it:
 
-* The clean walk is not urgent while every entry waits so, so new requests
-  still go ahead of its steps.
+* The clean walk is not urgent while every entry waits so or is held for a
+  copy (see `Clean passes`_), so new requests still go ahead of its steps.
 * A fill from DRAM or from another entry that finds no free entry takes a
   way of its set that needs no write-back (invalid or clean, and not locked
   by a replay). A flag per way beside the tag array, written with every tag
@@ -141,20 +144,22 @@ one waits these rules keep the cache from waiting on it:
   line is read again, as after a read error but with no log entry, so that
   no fill waits at the head of the fill queue, which would stop the DRAM
   read channel that the map cache shares with other units.
-* A miss whose line sits in an entry that waits for a program holding a
-  record or queued in the scheduler is not filled from it, so no newer
-  entry joins the line and the entry waits only for the programs it names,
-  also under steady overwrites of the line. While a lookup heads the
-  miss's replay list it is answered from the entry's copy of the line
+* A miss whose line sits in an entry that waits is not filled from it, so
+  no newer entry joins the line and the entry waits only for the programs
+  it names, also under steady overwrites of the line. While a lookup heads
+  the miss's replay list it is answered from the entry's copy of the line
   (``ACT_PEEK`` in S2, the line taken from the entry in S4), and the next
   request moves up. An update at the head waits until the entry has been
   written, with the requests behind it. Host reads of a held line
-  therefore keep no lookup of the front end waiting for a program. An
-  entry that waits only for a failed page is not held this way, because
-  the scheduler drops the failed page once the rewrite's map update has
-  been accepted, and a lookup accepted before that update must still find
-  the page in the rewrite queue when its read arrives. The scheduler marks
-  the answers that a program gives (``pend_rsp_program``).
+  therefore keep no lookup of the front end waiting for a program.
+
+The hold is safe only because every pending answer comes from a program in
+flight. Were a failed page that waits for its rewrite answered pending, the
+rewrite's conditional update could queue behind a lookup of the held line,
+and the lookup, answered from the entry after the scheduler had dropped the
+failed page, would send a host read to it. The scheduler marks the answers
+that a program gives with ``pend_rsp_program``, and the map cache only
+checks with an assertion that the flag equals ``pend_rsp_pending``.
 
 Clean passes
 ------------
@@ -163,12 +168,32 @@ A clean pass writes to DRAM every line that is dirty when the pass starts,
 with the entries it held then or newer ones, while map traffic goes on.
 Firmware asks for a pass with ``clean_i`` (``MAP_CLEAN``), and the GC unit
 asks with ``clean_pass_req_i`` before each erase (see the GC unit guide,
-Erase). One pass runs at a time, and one pass serves every request made
-before it started. ``clean_pass_start_o`` pulses in the cycle in which a
-pass starts, and ``clean_pass_end_o`` in the cycle in which it ends, never
-in the same cycle. A ``clean_i`` taken while a pass runs waits for the next
-pass. ``clean_busy_o`` is high from the cycle after ``clean_i`` until the
-end of that pass, and stays low through passes that only GC asked for.
+Erase). One pass runs at a time. While none runs, the map cache takes up the
+asks that wait, and the pass starts once every modifying request that the
+arbiter granted until then has reached its line. One pass serves every ask
+taken up before it started. ``clean_pass_start_o`` pulses in the cycle in
+which a pass starts, and ``clean_pass_end_o`` in the cycle in which it ends,
+never in the same cycle. A ``clean_i`` taken after the asks were taken up
+waits for the next pass. ``clean_busy_o`` is high from the cycle after
+``clean_i`` until the end of that pass, and stays low through passes that
+only GC asked for.
+
+The arbiter stamps every request with a generation bit, which the map cache
+flips in the cycle in which it takes up the asks, and the request keeps the
+bit in the pipeline and on its replay list. The map cache counts the
+modifying requests of each generation from their grant until the tag stage
+applies them to their line, as a hit, a replay or the first request of a
+fill. The pass starts when the count of the generation before is zero, in
+the same cycle if it already is. Every modifying request granted up to the
+cycle in which the asks were taken up has then changed its line in the
+cache, also one whose miss was waiting for a line read, an MSHR or the park
+register, and the walk, a copy or an eviction of the rules below writes
+that line. The wait lasts as long as the slowest of those requests takes to
+reach its line: one line read, or several while write-back entries wait for
+programs and its fill finds no way (see `Pending programs`_). It holds no
+request back and is not part of the bound below. The count of the
+generation before only drains, and the asks are taken up again only after
+the pass has started, so one bit tells the generations apart.
 
 Each way has a visited flag, and every flag is cleared in the cycle in
 which a pass starts. The walk goes through the sets in order and copies
@@ -184,15 +209,21 @@ ways that the operations change or install:
 * A modifying request that hits a clean way marks it visited, because DRAM,
   or a write-back entry that the pass waits for, holds its entries of the
   start.
-* A line installed from DRAM or from a write-back entry is visited.
+* A line installed from DRAM or from a write-back entry is visited,
+  because no request from before the start is left to change it.
 * A dirty way not yet visited that a fill evicts goes into a write-back
   entry as before.
 
-A request carries the pass whose walk was on when the arbiter granted it. A
-request granted before the walk began changes a dirty way without a copy
+A request carries a flag that is set when the walk was on as the arbiter
+granted it. A request granted before the walk began, which can only be one
+granted while the pass waited to start, changes a dirty way without a copy
 and leaves it to the walk, because its pages were accepted before the pass
-started. Every line that the pass writes therefore holds only entries of
-before the start, and it waits only for programs accepted before then.
+started. A request granted during the walk of an earlier pass reached its
+line before this pass started, so the flag needs no pass number, and a
+modifying request with the flag set that reaches its line during a walk
+belongs to that walk's pass. Every line that the pass writes therefore
+holds only entries of before the start, and it waits only for programs
+accepted before then.
 
 A copy needs a write-back entry. The map cache tells the arbiter the sets
 that hold a dirty way not yet visited (every set for two cycles after the
@@ -234,8 +265,10 @@ the traffic dirties lines behind the walk. A step has the lowest issue
 priority. When the walk has waited 15 cycles without issuing a step it
 becomes urgent, and new requests wait until its step issues. Fills and
 replays still go ahead of the step, but no new miss is made while it waits.
-The walk is not urgent while an entry is offered to a copy or held for one,
-because that request may wait behind the new requests.
+The walk is urgent only while some write-back entry neither waits for a
+program nor is offered to a copy or held for one. A held entry frees only
+once its request issues, which may wait behind the new requests, so the
+step takes the other entry.
 
 While the walk is urgent, a fill that needs a write-back entry (a fill from
 DRAM, or a fill from the buffer that does not reuse its own entry) issues
@@ -290,8 +323,10 @@ response, as a step of ``T`` does, so the rest of the pass takes at most
 
 Note that a pass reads no DRAM and holds no way, MSHR or fill. Its progress
 depends only on the issue slots, the write-back entries, the program reports
-and the DRAM write responses, none of which waits for an erase. A failed
-write is written again, so write errors lengthen a pass without limit.
+and the DRAM write responses, none of which waits for an erase. The wait
+before its start depends on the line reads of the requests it covers as
+well, which wait for no erase either. A failed write is written again, so
+write errors lengthen a pass without limit.
 
 Storage
 -------
@@ -313,8 +348,9 @@ proof build (64 lines) uses one ``fakeram7_64x256`` for the data, five
 files.
 
 A replay record holds the source, context, new entry and expected entry
-(90 bits). The operation code and the entry index within the line stay in
-flops beside the list links, which is what lets the record fit two
+(90 bits). The operation code, the entry index within the line and the
+generation bit stay in flops beside the list links, which is what lets the
+record fit two
 ``fakeregfile_32x46``. Everything else is flops: the MSHR table, the list
 heads, tails and links, the pseudo-LRU bits (3 bits per set), the write-back
 buffer (2 x 256 bits) with its owed flags, the pass state (set and way
@@ -327,8 +363,8 @@ pending-program check (the entry, its position, the answers owed, one
 lookup register and a 6-bit wait count per entry). For the pass there are
 the visited flags (``CacheLines`` bits), a flag and the way of its line for
 each write-back entry, a flag for each MSHR whose line was installed before
-the pass, the pass number's low bit and the copy offer. No flop array
-exceeds 1 Kbit.
+the pass, the generation bit with a 6-bit count of modifying requests for
+each generation, and the copy offer. No flop array exceeds 1 Kbit.
 
 A trial synthesis of the map cache alone in the default build at the slow
 corner, before layout, gives about 32,900 cells, 6,900 of them flops, and
@@ -430,19 +466,22 @@ These rules complete the interface specification for this unit.
   this with an assertion.
 * ``clean_i`` is a one-cycle pulse and is ignored while ``clean_busy_o`` is
   high. It runs a clean pass (see Clean passes). When ``clean_busy_o`` falls,
-  every entry that an update answered before the pass started is in DRAM,
-  with that value or a later one, and its write has been acknowledged. Map
-  traffic may go on meanwhile. Lines that it makes dirty during the pass may
-  stay dirty, so stop map traffic first for a table in DRAM that is current
-  at the end.
+  every entry that a modifying request granted by the arbiter no later than
+  the cycle of ``clean_i`` left, or that an update answered before the pass
+  started left, is in DRAM, with that value or a later one, and its write
+  has been acknowledged. Map traffic may go on meanwhile. Lines that it
+  makes dirty during the pass may stay dirty, so stop map traffic first for
+  a table in DRAM that is current at the end.
 * During a pass a modifying request can wait at its arbiter port for a
   write-back entry until an entry of the pass has been written, which can
   take until the programs accepted before the pass have reported. The
   arbiter still takes the requests of the other ports.
 * ``clean_pass_req_i`` stays high from the request until a pass starts
   (``clean_pass_start_o``). Every entry that an update answered before the
-  request rose is in DRAM, with that value or a later one, when that pass
-  ends (``clean_pass_end_o``).
+  request rose left is in DRAM, with that value or a later one, when that
+  pass ends (``clean_pass_end_o``). If no other ask was waiting for a pass
+  to start when it rose, the same holds for every modifying request
+  granted no later than the cycle in which it rose.
 * ``evt_lookup_o`` pulses once for every accepted request (of any kind) and
   ``evt_miss_o`` once for every accepted request that did not find its line
   in the cache.
@@ -506,10 +545,15 @@ With ``+pass_gap=N`` the testbench asks for clean passes as GC does, on
 average every N cycles, with up to four asks waiting. Each ask keeps a copy
 of the model, and when the first pass that started after the ask has ended,
 every entry in the DRAM image must hold its value of the copy or a value it
-took after the ask. Without DRAM errors and random pending answers each
-pass must also end within ``T_pass``, with each DRAM latency doubled for the
-random backpressure and ``T_P`` equal to the program time of the model. The
-run prints the number of asks checked and the longest pass.
+took after the ask. An ask made while a pass runs, or while no other ask
+waits, keeps the model in grant order, with every update granted before it
+applied, and a value it took after the ask is one granted after it. An ask
+made while another waits keeps the answered values. Without DRAM errors
+and random pending answers each pass must also end within ``T_pass``, with
+each DRAM latency doubled for the random backpressure and ``T_P`` equal to
+the program time of the model. The run prints the number of asks checked,
+how many of them in grant order, the longest pass and the longest wait of
+a start after its ask or after the pass before.
 
 Two modes build the case that a pass exists for, map traffic that keeps
 changing the lines the pass must write. ``pass_copy`` dirties 32 lines with
@@ -522,15 +566,15 @@ for one after another. Both check each pass as above and against
 time seen and the program time, and ``pass_copy`` also fails if no line was
 copied or no write-back met a page being programmed.
 
-============================= ======= ========= ======== ===============
-Test, seed 1                  Lines   Program   Bound    Longest pass
-============================= ======= ========= ======== ===============
-``mapc_proof_pass_copy``      64      4,000     26,036   3,614
-``mapc_pass_copy``            512     4,000     178,804  5,671
-``mapc_proof_pass_steady``    64      4,000     31,196   5,502
-``mapc_pass_steady``          512     4,000     219,804  7,115
-============================= ======= ========= ======== ===============
-
+============================= ======= ========= ======== ======== ==========
+Test, seed 1                  Lines   Program   Bound    Longest  Longest
+                                                         pass     start wait
+============================= ======= ========= ======== ======== ==========
+``mapc_proof_pass_copy``      64      4,000     26,036   3,614    2
+``mapc_pass_copy``            512     4,000     178,804  5,697    2
+``mapc_proof_pass_steady``    64      4,000     31,196   5,596    9
+``mapc_pass_steady``          512     4,000     219,804  7,125    8
+============================= ======= ========= ======== ======== ==========
 
 The ``pass_trim`` mode builds the worst case of the write-back entries. The
 four requesters send single-entry updates to unmapped, each to a line not
@@ -543,13 +587,36 @@ time seen, each pass must end within it, and no step may stay urgent longer
 than one step's share of it (``216 + T_R + 2 * T_W``). The DRAM image is
 compared with the model at the end.
 
-================================ ============ =========== =============
-Test, seeds 1 and 2              Bound        Longest     Longest urgent
-                                              pass        wait
-================================ ============ =========== =============
-``mapc_pass_trim``               297,716      36,239      133
-``mapc_pass_trim_slow_write``    431,196      82,538      313
-================================ ============ =========== =============
+================================ ========= ========= ========= ==========
+Test, seeds 1 and 2              Bound     Longest   Longest   Longest
+                                           pass      urgent    start wait
+                                                     wait
+================================ ========= ========= ========= ==========
+``mapc_pass_trim``               297,716   69,486    127       3,977
+``mapc_pass_trim_slow_write``    431,196   143,478   307       8,381
+================================ ========= ========= ========= ==========
+
+The start waits of this mode are those of misses that each wait for an MSHR
+and a write-back entry. A pass of this mode can run with one write-back
+entry for most of its walk: an update waiting at the arbiter holds the
+offered entry while the request input is stopped by full MSHRs, and the
+fills that would free them find no second entry.
+
+The ``pass_granted`` mode builds the case of a pass asked for while
+modifying requests granted before the ask still wait for their lines. It
+dirties 32 lines in odd sets and holds write responses for 300 cycles, so a
+walk that started at once would take about 5,000 cycles. It then sends an
+update to a line of an even set whose read takes 1,500 cycles, and asks for
+the pass once the update has been granted. In the second of every four
+rounds a lookup of the line goes first and the update replays behind it. In
+the third, 16 lookups of lines with 1,200-cycle reads hold every MSHR, so
+the update's miss waits in the park register and its read takes 600
+cycles. The fourth round asks as GC does, the others with ``clean_i``. When
+the clean ends, every entry in DRAM must hold its value in grant order at
+the ask, and the run fails if the line was read before the ask or not by
+the end of the pass. A pass that started at once would install the line
+during its walk, and DRAM would keep the entry of before the update in
+every round.
 
 The directed test contains each counterexample of *Map cache ordering
 protocol*, section Directed tests, that concerns this unit. T11 and T12 need
@@ -598,7 +665,8 @@ Test                          Content
 ``mapc_pass_random``          Random traffic on hot sets and a wide range with
                               clean passes asked for every 3,000 cycles, each
                               checked and bounded. The longest pass of seeds 1
-                              to 3 took 14,624 cycles.
+                              to 3 took 15,049 cycles, and the longest start
+                              wait 2,137 cycles.
 ``mapc_pass_errors``          The same with 2 % read and write errors, checked
                               but not bounded
 ``mapc_pass_measure``         ``mapc_measure`` with clean passes asked for every
@@ -615,9 +683,12 @@ Test                          Content
                               (see above)
 ``mapc_pass_steady``          Passes one after another beside steady updates
                               (see above)
+``mapc_pass_granted``         Passes asked for while updates granted before
+                              them wait for their lines (see above)
 ``mapc_proof_*``              The directed and random tests in the proof build,
                               and the pass tests (``mapc_proof_pass``,
                               ``mapc_proof_pass_programs``,
-                              ``mapc_proof_pass_copy`` and
-                              ``mapc_proof_pass_steady``)
+                              ``mapc_proof_pass_copy``,
+                              ``mapc_proof_pass_steady`` and
+                              ``mapc_proof_pass_granted``)
 ============================= ===================================================
