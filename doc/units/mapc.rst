@@ -181,10 +181,11 @@ only GC asked for.
 The arbiter stamps every request with a generation bit, which the map cache
 flips in the cycle in which it takes up the asks, and the request keeps the
 bit in the pipeline and on its replay list. The map cache counts the
-modifying requests of each generation from their grant until the tag stage
-applies them to their line, as a hit, a replay or the first request of a
-fill. The pass starts when the count of the generation before is zero, in
-the same cycle if it already is. Every modifying request granted up to the
+modifying requests of each generation from their grant, which it registers
+first, until the tag stage applies them to their line, as a hit, a replay
+or the first request of a fill. The pass starts when the count of the
+generation before is zero and no grant of it waits to be counted, in the
+same cycle if that holds already. Every modifying request granted up to the
 cycle in which the asks were taken up has then changed its line in the
 cache, also one whose miss was waiting for a line read, an MSHR or the park
 register, and the walk, a copy or an eviction of the rules below writes
@@ -364,11 +365,11 @@ lookup register and a 6-bit wait count per entry). For the pass there are
 the visited flags (``CacheLines`` bits), a flag and the way of its line for
 each write-back entry, a flag for each MSHR whose line was installed before
 the pass, the generation bit with a 6-bit count of modifying requests for
-each generation, and the copy offer. No flop array exceeds 1 Kbit.
+each generation and the registered grant, and the copy offer. No flop array exceeds 1 Kbit.
 
 A trial synthesis of the map cache alone in the default build at the slow
-corner, before layout, gives about 32,900 cells, 6,900 of them flops, and
-meets the 1,876 ps clock with 15 ps to spare by the synthesis estimate of
+corner, before layout, gives about 33,400 cells, 7,000 of them flops, and
+meets the 1,876 ps clock with 19 ps to spare by the synthesis estimate of
 the layout. The arbiter alone gives 1,900 cells and meets it with 10 ps to
 spare. The macros are not counted.
 

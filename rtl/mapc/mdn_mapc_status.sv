@@ -66,6 +66,8 @@ module mdn_mapc_status
   logic [GenCountW-1:0] gen_count_q[2];
   logic gather_start;
   logic gen_now;
+  logic grant_q;
+  logic grant_gen_q;
   logic clean_walk_q;
   logic clean_drain_q;
   logic [SetIdxW-1:0] clean_set_q;
@@ -95,10 +97,12 @@ module mdn_mapc_status
   // Take up the asks that wait when no pass runs, and start the next generation of requests
   // in that cycle. The pass starts once every modifying request of the generation before has
   // been applied, so the lines that it finds dirty hold all of them, at once if none is left.
-  // One pass serves the firmware clean and every erase that asked before it started.
+  // A grant is counted a cycle late, so the one of the last cycle is looked at as well. One
+  // pass serves the firmware clean and every erase that asked before it started.
   assign gather_start = !clean_active_q && !gather_q && (fw_pending_q || pass_req_q);
   assign gen_now = gen_q ^ gather_start;
-  assign pass_start = (gather_q || gather_start) && (gen_count_q[!gen_now] == '0);
+  assign pass_start = (gather_q || gather_start) && (gen_count_q[!gen_now] == '0) &&
+      !(grant_q && grant_gen_q != gen_now);
   assign walk_done = clean_active_q && !clean_walk_q && !clean_drain_q && !clean_in_pipe;
   assign pass_end = clean_drain_q && !wb_owed_i;
 
@@ -161,14 +165,19 @@ module mdn_mapc_status
     end
   end
 
-  // Count the modifying requests of each generation from their grant to their tag stage
+  // Count the modifying requests of each generation from their grant to their tag stage. The
+  // grant is registered first, which keeps the arbiter's choice off the counts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_gen_q <= 1'b0;
       gen_count_q[0] <= '0;
       gen_count_q[1] <= '0;
     end else begin
+      grant_q <= grant_i;
+      grant_gen_q <= gen_now;
       for (int gen = 0; gen < 2; gen++) begin
-        gen_count_q[gen] <= gen_count_q[gen] + GenCountW'(grant_i && gen_now == 1'(gen))
+        gen_count_q[gen] <= gen_count_q[gen] + GenCountW'(grant_q && grant_gen_q == 1'(gen))
                           - GenCountW'(apply_i && apply_gen_i == 1'(gen));
       end
     end
@@ -254,8 +263,9 @@ module mdn_mapc_status
   `MDN_ASSERT(mdn_mapc_status_fw_pass, fw_pass_q |-> clean_active_q || gather_q)
   `MDN_ASSERT(mdn_mapc_status_gather_idle, gather_q |-> !clean_active_q)
   `MDN_ASSERT(mdn_mapc_status_gen_apply, apply_i |-> gen_count_q[apply_gen_i] != '0)
-  `MDN_ASSERT(mdn_mapc_status_gen_room, grant_i |-> gen_count_q[gen_now] != '1)
-  `MDN_ASSERT(mdn_mapc_status_gen_drained, !gather_q |-> gen_count_q[!gen_q] == '0)
+  `MDN_ASSERT(mdn_mapc_status_gen_room, grant_q |-> gen_count_q[grant_gen_q] != '1)
+  `MDN_ASSERT(mdn_mapc_status_gen_drained,
+              !gather_q |-> gen_count_q[!gen_q] == '0 && !(grant_q && grant_gen_q != gen_q))
   `MDN_ASSERT(mdn_mapc_status_gen_walk, pass_walking_o && apply_i |-> apply_gen_i == gen_q)
   `MDN_COVER(mdn_mapc_status_cover_gather, gather_q && (gen_count_q[!gen_q] != '0))
   `MDN_COVER(mdn_mapc_status_cover_shared, pass_start_o && fw_pending_q && pass_req_q)
