@@ -65,8 +65,7 @@ module mdn_mapc_issue
     // new request
     input  logic req_resv_i,
     input  logic req_in_pass_i,
-    input  logic req_epoch_i,
-    input  logic epoch_i,
+    input  logic req_gen_i,
     input  logic ask_take_i,
     input  logic ask_waiting_i,
     output logic copy_offer_o,
@@ -222,12 +221,13 @@ module mdn_mapc_issue
                      + 3'(park_valid_i);
   assign ar_room = (3'(ar_count_i) + ar_inflight) < 3'(ArDepth);
 
-  // An entry that waits for a program to report is freed only by that report, so the walk is
-  // urgent only while an entry is not waiting so, and new requests still go ahead of it
-  // otherwise. Every other entry frees without a report or a new fill. An entry held for a
-  // copy belongs to a request that may wait behind others, so the walk is not urgent then.
-  assign urgent = clean_urgent_i && (32'(blocked_count_i) < NumWb) && !offer_q &&
-      (fifo_resv_q == '0);
+  // An entry that waits for a program to report is freed only by that report, and an entry
+  // offered or held for a copy only once its request issues, which may wait behind new
+  // requests. The walk is urgent only while some entry is neither, so that its step never
+  // holds new requests for a report, and new requests still go ahead of it otherwise. Every
+  // other entry frees without a report or a new fill.
+  assign urgent = clean_urgent_i &&
+      ((3'(blocked_count_i) + 3'(offer_q) + 3'(fifo_resv_q)) < 3'(NumWb));
 
   // Offer an entry to a modifying request that waits in the arbiter, one at a time and ahead
   // of the fills and clean steps. The request may be held in the arbiter's queue while the
@@ -408,6 +408,7 @@ module mdn_mapc_issue
       issue_op.op = fill_key.op;
       issue_op.line = fill_line;
       issue_op.entry_idx = fill_key.entry_idx;
+      issue_op.gen = fill_key.gen;
       issue_op.error = fill_error_i || fill_bounce;
       issue_op.bounce = fill_bounce;
       issue_op.keep_dirty = fill_keep && !fill_error_i;
@@ -421,6 +422,7 @@ module mdn_mapc_issue
       issue_op.op = wbfill_key.op;
       issue_op.line = wbfill_line;
       issue_op.entry_idx = wbfill_key.entry_idx;
+      issue_op.gen = wbfill_key.gen;
       issue_op.fill_wb = 1'b1;
       issue_op.wb_idx = wbfill_wb_idx_i;
       if (wbfill_redirect) begin
@@ -441,9 +443,9 @@ module mdn_mapc_issue
       issue_op.op = replay_key.op;
       issue_op.line = replay_line;
       issue_op.entry_idx = replay_key.entry_idx;
+      issue_op.gen = replay_key.gen;
       issue_op.wb_resv = replay_copy;
       issue_op.in_pass = walking_i;
-      issue_op.epoch = epoch_i;
       issue_op.rsp = 1'b1;
     end else if (issue_req) begin
       issue_op.kind = OPK_REQ;
@@ -452,7 +454,7 @@ module mdn_mapc_issue
       issue_op.entry_idx = req_lba_i[EntryIdxW-1:0];
       issue_op.wb_resv = req_resv_i;
       issue_op.in_pass = req_in_pass_i;
-      issue_op.epoch = req_epoch_i;
+      issue_op.gen = req_gen_i;
       issue_op.rsp = 1'b1;
     end else begin
       issue_op.kind = OPK_CLEAN;
