@@ -10,7 +10,8 @@ collection, reconstruction and rebuild additions, added ten, a review of
 the scheduling changes five, a review of the erase, write-channel and
 table changes ten, and a review of the held-read order and the
 unprotected-stripe changes nine. Faults seen later at the block's ports are
-listed in the same form at the end. Each finding below states the failing case,
+listed in the same form at the end, and so are the seven cases that a review
+of the pass copies, the owed reports and the reclaim after a reset added. Each finding below states the failing case,
 its severity, the fix that the design carries, and the test or run that
 shows it. Where that test is on the known-issues list, the row says so.
 
@@ -882,9 +883,9 @@ through against the change, with the same columns as above.
        page with loc 0.
      - Data corruption
      - A write-back entry looks up each mapped entry of its line in the
-       scheduler (the die's records, the program intake and the
-       rewrite queue) and sends its burst only when none is pending. A
-       blocked entry is checked again after 64 cycles.
+       scheduler (the die's records and the program and parity intakes)
+       and sends its burst only when none is pending. A blocked entry is
+       checked again after 64 cycles. A failed page is not pending (F3).
      - ``top_reset_reload`` and ``top_reset_clean_traffic`` (seeds 1 to
        12 read every LBA as allowed after the load, and seeds 6 and 7 of
        the first and 10 of the second then stop with error 15, see the
@@ -983,10 +984,12 @@ through against the change, with the same columns as above.
        give only while map traffic moves, so the report that the entry
        waits for may not come. The argument does not close.
      - Hang
-     - Not built, and listed in the known issues. A scheduler that
-       processes program completions without output room, with a list of
-       reported programs through its program pool, removes the loop.
-     - No test
+     - The scheduler processes every completion without waiting for
+       output room and keeps a report that finds none in its pool entry,
+       so no program report waits on map traffic (scheduler guide).
+     - ``sched_pend`` (completions processed with every output port held),
+       ``top_parity_prog_wait``, which stopped this way on seeds 1 and 5
+       while map updates waited at the arbiter for a copy entry (F5)
    * - P8
      - A write-back entry copied its line before a rewrite's map update and
        is looked up after the rewrite was mapped and ``fail_clear`` took
@@ -994,7 +997,129 @@ through against the change, with the same columns as above.
        the rewrite queue full (error 13). The entry then writes the failed
        page to DRAM until the line is written again.
      - Data corruption
-     - Not built, and listed in the known issues. After a reset the read
-       fails on NAND and is rebuilt from its stripe, or completes with
-       loc 4 in a stripe open at the reset.
+     - Superseded by F3, under which a write-back writes a failed page
+       whenever its line is written before the rewrite is mapped. After a
+       reset the read fails on NAND and is rebuilt from its stripe, or
+       completes with loc 4 in a stripe open at the reset (R5, known
+       issues).
      - No test
+
+Review of the pass copies, the owed reports and the reclaim after a reset
+-------------------------------------------------------------------------
+
+Three faults seen at the ports changed the plan again (F3 to F5 below). A
+clean pass now copies a line before a change that would overwrite the
+values it held at the pass start, so the lines it writes wait only for
+programs accepted before the start. The scheduler processes every
+completion without waiting for output room and keeps a report or a read
+output that finds no room in its pool entry, and it answers a failed data
+page not pending once it has processed the failure. The load makes every
+superblock it finds open a GC candidate, which GC relocates from the L2P
+table. A review of these changes worked cases through them with the same
+columns as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F3
+     - Two host data pages of the last data row of the host stream's
+       superblock fail at the GC reserve. Each write-back entry waits on a
+       line that names a failed page until its rewrite is mapped, the
+       rewrite needs a new superblock, the erase of the emptied victims
+       waits for a write-back pass, and the pass waits for the entries.
+     - Hang
+     - The scheduler answers a failed data page not pending once it has
+       processed the failure, so a write-back writes it (known issues).
+     - ``top_gc_failed_last_row`` (hung before the change)
+   * - F4
+     - A reset without quiesce leaves the host stream's superblocks open.
+       No stream writes them again and GC never picks them, so in the
+       proof build host writes wait for credits with no closed superblock
+       and ``GC_NO_SPACE`` clear.
+     - Hang
+     - The load marks every superblock it finds open as left open and
+       unprotected, and GC picks it like a closed one, skips its summary
+       row and relocates it from the L2P table.
+     - ``top_reset_open_reclaim`` (hung on seeds 1, 3 and 4 before the
+       change), ``gc_left_open``, ``gc_left_open_default``,
+       ``gc_left_open_small``
+   * - F5
+     - A clean pass under host writes: every line that names a pending
+       page holds a write-back entry until the program reports, the walk
+       stops while both entries are held, and the lines it reaches later
+       name newer pending pages, so the waits add up to 20,604 to 74,970
+       cycles in the proof build.
+     - Wrong bound
+     - Copy before change during the walk (map cache guide, Clean passes).
+       A pass ends within ``T + T_P + 128`` cycles of its start.
+     - ``top_clean_pass_bound``, ``top_clean_snapshot``,
+       ``mapc_pass_copy``, ``mapc_pass_steady``, ``mapc_pass_programs``
+   * - R1
+     - Fills take the write-back entries ahead of the walk. An entry that
+       takes a line the walk has visited waits for a program accepted after
+       the start, and under steady misses every freed entry goes to such a
+       line, so the walk waits line after line again.
+     - Wrong bound
+     - While the walk is on, at most one entry takes a visited line, and
+       a fill does not evict a dirty line into an entry that the pass still
+       needs. Entries that hold visited lines are not owed to the pass.
+     - ``mapc_pass_steady``, ``mapc_proof_pass_steady``
+   * - R2
+     - A change waiting for a copy entry after it was accepted retires the
+       front end's window entry of its LBA, and a later lookup of another
+       requester passes it on the same line and reads the old page.
+     - Data corruption
+     - A change that needs a copy waits at the arbiter, before it is
+       granted, so nothing retires and the front end still answers the
+       LBA from its window.
+     - ``mapc_pass_copy``, ``top_clean_snapshot``
+   * - R3
+     - An update granted before a pass misses, its line is installed during
+       the walk and marked visited, and the update is then applied, so the
+       walk skips a value that a write completed before ``MAP_CLEAN``
+       needs.
+     - Data corruption
+     - A pass starts once every change granted before it has reached its
+       line.
+     - ``mapc_pass_granted``, ``mapc_proof_pass_granted`` (failed in every
+       round before the change)
+   * - R4
+     - With the host stream waiting for a superblock, a die failure drains
+       five host data pages. Four fill the allocator's rewrite queue, the
+       fifth holds its completion stage, and GC's program reports behind it
+       are never taken, so no erase frees a superblock.
+     - Hang
+     - Not built. The scheduler no longer waits on it, but the allocator
+       still takes reports in order (known issues).
+     - No test
+   * - R5
+     - A write-back writes a failed page, and a save and a reset follow
+       before the rewrite's entry reaches DRAM. Its superblock is open
+       while the rewrite is pending, so the load marks every stripe of it
+       unprotected and the LBA reads uncorrectable even where the parity
+       was programmed.
+     - Data loss
+     - Not built, and listed in the known issues. Leaving DRAM's older
+       entry instead could name an erased superblock.
+     - No test
+   * - R6
+     - An open superblock's record has no data pages and no summary row,
+       so GC's fetch ends a left-open victim at once and its credit
+       wraps.
+     - Hang
+     - A left-open victim goes straight to the drain, the clean pass and
+       the L2P walk, and its credit comes from the size of the last
+       superblock opened, never below zero.
+     - ``gc_left_open``, ``top_reset_open_reclaim``
+   * - R7
+     - Each superblock left open costs one walk of the whole L2P table,
+       during which no other victim starts.
+     - Minor
+     - Listed in the known issues.
+     - ``gc_left_open_default``
