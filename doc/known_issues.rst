@@ -250,6 +250,11 @@ Weaknesses
   is not laid out. The reset tree harness times the release from the
   synchronizer to every unit's ``rst_ni`` only (see the layout guide, Reset
   tree).
+- The allocator takes program reports in order. With the host stream
+  waiting for a superblock, a die failure can drain five host data pages of
+  the stream; four fill its rewrite queue, the fifth holds the allocator's
+  completion stage, and GC's program reports behind it are not taken, so
+  GC's commits stop and no erase frees a superblock. No run has shown it.
 - A failed data page whose rewrite queue is full still holds
   ``prog_cpl_ready`` low, and the stream can need later completions to
   place the queued rewrites: a parity slot freed by a parity program, a
@@ -599,6 +604,11 @@ Weaknesses
   starts, and the load flags every such superblock, so the walks follow one
   another right after enable. The unit benches (``gc_left_open``,
   ``gc_left_open_default``) walk tables of at most 65,536 entries.
+- If a reset without quiesce comes after an open has written its
+  superblock's image word but before its record write has reached DRAM,
+  the record still holds the member mask of the superblock's previous use.
+  GC then erases the left-open superblock only on the dies of that mask,
+  and a page programmed on another die in that window stays unerased.
 - A DRAM that keeps failing stalls the map cache's translation, because
   failed L2P reads and writes are issued again.
 - The waits of the map cache's pending-program check end when the scheduler
@@ -608,19 +618,25 @@ Weaknesses
   write-back entries wait: the clean walk is not urgent then, a fill with
   no free entry takes a way that needs no write-back or reads its line
   again, and a lookup of a held line is answered from its entry. Only
-  updates wait, on the replay list of the held line's miss. The input
-  still stops once the 32-entry replay queue is full, which steady
-  overwrites of the LBAs of a held line can bring about, until those
-  programs complete on NAND. No run has shown it.
+  updates wait, on the replay list of the held line's miss, and during a
+  clean pass a change to a line that the pass has not written yet waits
+  at the arbiter until an entry is free for its copy, which can take up to
+  one program report time after the pass starts (map cache guide, Clean
+  passes). The input still stops once the 32-entry replay queue is full,
+  which steady overwrites of the LBAs of a held line can bring about, until
+  those programs complete on NAND. No run has shown it.
 - A write-back writes a failed data page to DRAM whenever its line is
   written after the page's program failed and before the rewrite's map
   update, because the scheduler answers a failed page not pending once its
   completion is processed, so that no write-back waits for a rewrite that
   may need a free superblock. The same holds for a failed page that found
   the rewrite queue full (error 13). A reset in that window leaves the LBA
-  on the failed page, whose read fails on NAND and is rebuilt from its
-  stripe, or completes uncorrectable (loc 4) when the stripe was open at
-  the reset. No test builds either case.
+  on the failed page. Its superblock stays open until the rewrite is
+  placed, and the load marks every stripe of a superblock it finds open
+  unprotected, so the read fails on NAND and completes uncorrectable
+  (loc 4), also where the stripe's parity was programmed. The failed write
+  had not completed, but the older write of the LBA, which had, is lost
+  too. No test builds this case.
 - While both write-back entries wait for reports, a fill that finds no way
   of its set free of dirty lines sends its line read again at once, so such
   a miss reads DRAM once per read round trip until an entry is written. A
