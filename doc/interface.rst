@@ -732,11 +732,14 @@ either order can be seen and both are correct. Every test named here runs in
        L2P entry into DRAM that names a page whose program is still in
        flight, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
        pages that the lines dirty at the start of the pass name have
-       completed.
+       completed. A failed data page is the exception: a write-back may
+       write it before its rewrite is mapped, and an LBA left on it reads
+       as uncorrectable after the load (loc 4).
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
        ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
        ``top_reset_after_open``, ``top_reset_after_erase``,
-       ``top_reset_after_reopen``, ``top_rb_reset_gc_in_flight``
+       ``top_reset_after_reopen``, ``top_rb_reset_gc_in_flight``,
+       ``top_reset_open_reclaim``, ``top_clean_snapshot``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
