@@ -33,9 +33,9 @@ export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 export IO_CONSTRAINTS = $(LAYOUT_DIR)/reset_tree/mdn_reset_tree_pins.tcl
 else ifeq ($(DESIGN_NAME),mdn_sched)
-# The scheduler's intakes and pending-program lookup crowd metal 4 at 55 %, and routing left
-# shorts there, so its core is sized at 45 %.
-export CORE_UTILIZATION = 45
+# The scheduler's intakes, pending-program lookup and owed outputs crowd metal 4, and routing
+# left shorts there at 55 % and at 45 %, so its core is sized at 40 %.
+export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 else
