@@ -154,8 +154,10 @@ Results
 
 The runs below were made with ``make pnr`` (two threads a unit, two units
 at once) while other runs shared the machine, where a unit took 1 to 8
-minutes, from the RTL in this tree. The scheduler and the metadata unit
-were laid out again alone at four threads after the changes below. Slack, power and area come from
+minutes, from the RTL in this tree. GC and the metadata unit were laid out
+again at two threads a unit and three units at once, the map cache and its
+arbiter at one thread each, and the scheduler alone at four threads, after
+the changes below. Slack, power and area come from
 the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
@@ -167,17 +169,17 @@ is 0 wherever the worst slack is not negative, so it is left out.
 Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
                  (synth.)  (target)  (target)                     (worst)   (worst)
 ===============  ========  ========  ========  =======  ========  ========  =======
-``mdn_gc``       51,290    +41       +7        +58      +647      +463      +62
-``mdn_sched``    66,271    +137      +16       +66      +854      +581      +65
+``mdn_gc``       51,023    +38       +7        +69      +640      +647      +48
+``mdn_sched``    74,279    +77       +15       +62      +839      +436      +69
 ``mdn_front``    50,466    +186      +11       +74      +881      +724      +67
 ``mdn_alloc``    36,179    +113      +17       +66      +666      +344      +51
 ``mdn_parity``   28,370    +120      +15       +71      +769      +573      +80
-``mdn_mapc``     29,325    +34       +13       +47      +752      +715      +55
-``mdn_meta``     25,164    +45       +25       +69      +745      +339      +61
+``mdn_mapc``     33,385    +71       +16       +50      +719      +669      +84
+``mdn_meta``     25,085    +4        +21       +64      +786      +584      +30
 ``mdn_recon``    9,259     +110      +16       +69      +833      +960      +35
 ``mdn_regs``     5,935     +230      +16       +67      +743      +919      +29
 ``mdn_rebuild``  2,488     +591      +12       +42      +1,248    +1,040    +23
-``mdn_map_arb``  1,434     +642      +0.0      +0.0     +894      +1,333    +19
+``mdn_map_arb``  1,881     +301      +0.0      +0.0     +727      +1,327    +21
 ===============  ========  ========  ========  =======  ========  ========  =======
 
 The hold slack of ``mdn_map_arb`` is positive but below 0.1 ps at both
@@ -189,23 +191,24 @@ checks. Utilisation counts cells and macros over the core.
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
-``mdn_gc``       14,190  9,089   102 (1)      64.8 %  13.8 mW   20.5 mW   67,166  0         0    0
-``mdn_sched``    28,504  11,764  3,176 (24)   52.4 %  84.9 mW   94.8 mW   90,530  0         0    0
+``mdn_gc``       14,152  9,068   102 (1)      64.8 %  13.6 mW   20.3 mW   67,057  0         0    0
+``mdn_sched``    34,427  12,866  3,176 (24)   46.6 %  85.5 mW   95.8 mW   99,762  0         0    0
 ``mdn_front``    14,139  8,088   351 (1)      59.7 %  12.8 mW   19.8 mW   57,135  0         0    0
 ``mdn_alloc``    10,884  7,817   none         71.8 %  10.3 mW   16.8 mW   57,996  0         0    0
 ``mdn_parity``   58,342  5,287   27,930 (10)  56.9 %  23.6 mW   28.5 mW   42,355  0         0    0
-``mdn_mapc``     19,674  5,181   6,420 (12)   59.0 %  28.4 mW   32.5 mW   37,631  0         0    0
-``mdn_meta``     25,428  5,091   10,254 (5)   60.4 %  14.5 mW   18.7 mW   41,932  0         0    0
+``mdn_mapc``     20,757  5,887   6,420 (12)   59.3 %  30.3 mW   35.7 mW   42,871  0         0    0
+``mdn_meta``     25,428  5,162   10,254 (5)   60.6 %  14.6 mW   18.8 mW   42,267  0         0    0
 ``mdn_recon``    2,530   1,715   none         67.8 %  2.27 mW   3.71 mW   13,717  0         0    0
 ``mdn_regs``     1,669   1,101   none         66.0 %  1.5 mW    2.46 mW   8,792   0         0    0
 ``mdn_rebuild``  652     483     none         74.0 %  0.583 mW  0.953 mW  4,025   0         0    0
-``mdn_map_arb``  331     243     none         73.5 %  0.651 mW  1.08 mW   2,692   0         0    0
+``mdn_map_arb``  427     310     none         72.7 %  0.651 mW  1.08 mW   3,429   0         0    0
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 
 Every unit meets every target of the layout. The scheduler, with its
-program intakes and pending-program lookups, left 351 router violations on
-metal 4 (76 of them shorts) with a core sized at 55 %, so its core is sized
-at 45 % (``syn/config.mk``), where it routes clean. The metadata unit first
+program intakes, pending-program lookups and owed outputs, left 351 router
+violations on metal 4 (76 of them shorts) with a core sized at 55 % and 289
+(77 shorts) at 45 %, so its core is sized at 40 % (``syn/config.mk``), where
+it routes clean. The metadata unit first
 missed setup by 5.3 ps on the P2L staging address sum, which the hold repair
 had lengthened on its way from the input port, and the sum now sits after
 the offset register (+45 ps).
@@ -257,17 +260,17 @@ values, so every job let the netlist take any value there.
 ===============  ==========  =============  ====================================
 Unit             Result      Wall time      Boxes compared at their pins
 ===============  ==========  =============  ====================================
-``mdn_gc``       proved      17 s           1
-``mdn_sched``    proved      19 s           24
+``mdn_gc``       proved      64 s           1
+``mdn_sched``    proved      22 s           24
 ``mdn_front``    proved      16 s           1
 ``mdn_alloc``    proved      12 s           none
 ``mdn_parity``   proved      10 s           10
-``mdn_mapc``     proved      8 s            12
-``mdn_meta``     proved      7 s            5
+``mdn_mapc``     proved      10 s           12
+``mdn_meta``     proved      39 s           5
 ``mdn_recon``    proved      3 s            none
 ``mdn_regs``     proved      2 s            none
 ``mdn_rebuild``  proved      2 s            none
-``mdn_map_arb``  proved      2 s            none
+``mdn_map_arb``  proved      1 s            none
 ===============  ==========  =============  ====================================
 
 ``make eqcheck-whole`` compares the netlist of ``make synth`` with the RTL
