@@ -522,6 +522,7 @@ task automatic test_clean_pass_bound();
   end
   $display("tb: longest clean %0d cycles, %0d of %0d over the bound of %0d", worst, over,
            CleanBoundPasses, CleanPassBound);
+  $display("MEASURE top_clean_pass_longest_cycles=%0d", worst);
 
   // Drain, then the monitor's totals and a checkpoint
   clean_traffic_halt();
