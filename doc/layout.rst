@@ -211,7 +211,8 @@ violations on metal 4 (76 of them shorts) with a core sized at 55 % and 289
 it routes clean. The metadata unit first
 missed setup by 5.3 ps on the P2L staging address sum, which the hold repair
 had lengthened on its way from the input port, and the sum now sits after
-the offset register (+45 ps).
+the offset register. Its worst setup slack is now +4 ps. Every layout
+comes from the flow alone, with no ECO script or metal patch.
 
 The smallest unit (``mdn_map_arb``) first stopped at pin placement, with
 952 port bits and 868 pin places on a core sized by its cells. Pins were
