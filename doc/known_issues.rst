@@ -359,7 +359,7 @@ Weaknesses
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
-  only by ``make synth`` (+61 ps by its estimate of the layout). The top
+  only by ``make synth`` (+56 ps by its estimate of the layout). The top
   level's own logic (AXI arbiters, read router, reset synchronizer and port
   logic, about 1,300 cells) is not laid out. The whole block
   (``make pnr-whole``) has not reached routing, and its equivalence check
@@ -647,20 +647,20 @@ Weaknesses
   back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+61 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,289 of 77,431 endpoints below
+  estimate of the layout (+56 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 2,003 of 79,021 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the scheduler's completion info to its per-die busy flags
-    (``u_sched``): -178 ps, 31 cells;
+  - the parity unit's stream queue pointer to its buffer read address
+    (``u_parity``): -293 ps, 37 cells;
   - the front end's write fence, from its pick to its picked tag
-    (``u_front``): -117 ps, 39 cells;
-  - the parity unit's read response ID to a retire entry's part count
-    (``u_parity``): -105 ps, 17 cells;
-  - the map cache's fill queue pointer to its replay list's free flags
-    (``u_mapc``): -86 ps, 31 cells;
-  - the metadata unit's query to its DRAM read address (``u_meta``):
-    -60 ps, 33 cells.
+    (``u_front``): -274 ps, 41 cells;
+  - the scheduler's state-stage word to its read pop flag (``u_sched``):
+    -137 ps, 32 cells;
+  - GC's free map of handles, one flag to another (``u_gc``): -119 ps,
+    48 cells;
+  - the metadata unit's read state to its DRAM read address (``u_meta``):
+    -44 ps, 36 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after

@@ -63,18 +63,18 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       307,588
-Registers                                     68,718
-Area, all cells                               93,110.9 um²
+Cells (macros included)                       320,098
+Registers                                     70,308
+Area, all cells                               94,749.6 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +61 ps (met)
-Worst slack, path reports of the netlist      -178 ps
-Endpoints below zero, path reports            1,289 of 77,431
+Worst slack, estimate of the layout           +56 ps (met)
+Worst slack, path reports of the netlist      -293 ps
+Endpoints below zero, path reports            2,003 of 79,021
 ============================================  =================================
 
 These figures come from ``make synth`` on the RTL in this tree. The latest
 path by the estimate runs inside the GC unit's L2P walk, from
-``u_gc/u_fetch.u_l2p_walk.issue_beat_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
+``u_gc/u_fetch.u_l2p_walk.total_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
 more than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
@@ -89,24 +89,24 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[3]``                           ``apb_prdata_o[9]``                          194         16
-u_regs      ``u_front/err_valid_q``                      ``u_regs/u_log.storage_q[12][0]``            103         20
-u_front     ``u_front/u_cpl.u_fence.pick_valid_q``       ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -117        39
-u_map_arb   ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_map_arb/u_queue.count_q[1]``             277         26
-u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.free_q[6]``                -86         31
-u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[22]``                     56          35
-u_parity    ``buf_rid_i[3]``                             ``u_parity/u_dispatch.gen_stream[0]``        -105        17
-                                                         ``.u_retire.parts_q[8][4]``
-u_sched     ``u_sched/u_core.c_info_q[63]``              ``u_sched/u_core.busy_q[109]``               -178        31
-u_meta      ``u_meta/u_dram.query_q[20]``                ``u_meta/u_dram.ar_q[47]``                   -60         33
-u_gc        ``u_regs/buffer_base_q[6]``                  ``u_gc/u_fetch.ar_q[46]``                    -36         38
-u_recon     ``u_recon/gen_ctx[0].u_ctx.n_sent_q[0]``     ``u_recon/rx_q[16]``                         -56         35
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_sb_q[0]``                345         22
+top level   ``u_gc/u_fetch.job_q[51]``                   ``u_dram_rd_arb.ar_addr_q[39]``              127         29
+u_regs      ``apb_paddr_i[3]``                           ``u_regs/capacity_q[2]``                     8           17
+u_front     ``u_front/u_cpl.u_fence.pick_tag_q[5]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -274        41
+u_map_arb   ``u_mapc/u_status.clean_active_q``           ``u_map_arb/u_queue.count_q[1]``             356         25
+u_mapc      ``u_mapc/u_status.clean_active_q``           ``u_mapc/u_replay.free_q[7]``                -39         32
+u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     -30         37
+u_parity    ``u_parity/u_dispatch.gen_stream[1]``        ``u_parity/u_dispatch.ar_q[23]``             -293        37
+            ``.u_queue.rd_ptr_q[0]``
+u_sched     ``u_sched/u_core.b_q[362]``                  ``u_sched/u_core.pop_next_q``                -137        32
+u_meta      ``u_meta/u_dram.rstate_q[3]``                ``u_meta/u_dram.ar_q[47]``                   -44         36
+u_gc        ``u_gc/u_pool.u_free_map.free_q[126]``       ``u_gc/u_pool.u_free_map.free_q[77]``        -119        48
+u_recon     ``u_front/u_intake.b_cmd_q[43]``             ``u_recon/err_q[4]``                         -50         36
+u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[100]``            116         20
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the scheduler (780), the parity unit (233),
-the map cache (226), the reconstruction unit (20), the front end (13), the
-metadata unit (11) and the GC unit (6). Every unit
+The endpoints below zero sit in the parity unit (1,086), the scheduler
+(546), the front end (180), the GC unit (106), the map cache (54), the
+metadata unit (16), the reconstruction unit (11) and the allocator (4). Every unit
 meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 
