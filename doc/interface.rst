@@ -1264,8 +1264,9 @@ A line is written to DRAM only when none of its entries names a page whose
 program the scheduler has not completed yet. A failed data page counts as
 completed once the scheduler has processed its failure, so a line written
 before the rewrite's map update names the failed page, and a reset in that
-window leaves the LBA on it, whose reads fail on NAND and are rebuilt from
-the stripe (see Known issues). A pass starts only once every map update
+window leaves the LBA on it. Its superblock is still open, so the load marks
+every stripe of it unprotected, and the reads fail on NAND and complete
+uncorrectable (see Known issues). A pass starts only once every map update
 granted before the map cache took up its asks has reached its line in the
 map cache, also one whose miss still waited for its line read. The map
 cache takes up the asks that wait whenever no pass runs, so the pass of a

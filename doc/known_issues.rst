@@ -390,8 +390,9 @@ Weaknesses
   units fill, counted up to three, and a pick waits while the free count
   cannot take them all. The gain limit already keeps every normal victim
   within one GC superblock, so only flagged and wear-leveling victims picked
-  after dies have failed can need more, and no test picks one (the rule was
-  not seen to act). ``top_gc_failed_die`` runs the rebuild of a failed die
+  after dies have failed can need more. ``top_gc_failed_mid_row`` picks
+  such a victim and stops (see Failing tests), because the count uses the
+  data pages per row of the last superblock opened. ``top_gc_failed_die`` runs the rebuild of a failed die
   with ``GC_START`` at 2, the setting of the trial that stopped at a free
   count of 0, and passes on seed 1 with and without the rule, and also
   with the RTL before the gain limit, so it does not reproduce that trial.
