@@ -376,11 +376,11 @@ Weaknesses
   ``mdn_sched_core.sv`` (797), ``mdn_gc_reloc.sv`` (757),
   ``mdn_gc_fetch.sv`` (726), ``mdn_meta_dram.sv`` (705) and
   ``mdn_meta_table.sv`` (645).
-- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 21
-  minutes on the eight-core machine with little other load, and 107.6
+- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 20
+  minutes on the eight-core machine with little other load, and 105.0
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 1.5, elab 0.1, mutants 11.7 (138
-  rows), test 74.7 (551 runs passed and 3 known ones), coverage 15.6 (41
+  steps took, in processor-minutes: lint 1.4, elab 0.1, mutants 12.7 (137
+  rows), test 71.0 (586 runs passed and 6 known ones), coverage 15.8 (43
   runs, among them the top-level tests in Verilator) and formal 4.0 (15
   proofs). That is more than the fifteen minutes aimed at on eight cores,
   and just within the 110 processor-minutes that a two-core machine allows
