@@ -370,12 +370,12 @@ Weaknesses
   buffers in ``mdn_mapc``). These buffers are part of the cell areas and
   power of the layout guide, and the whole block would not need most of
   them.
-- Seven RTL files hold more than 600 lines of logic (lines that are neither
+- Nine RTL files hold more than 600 lines of logic (lines that are neither
   blank nor comments) and are not split yet: ``mdn_ftl.sv`` (1,248, the
-  top level's instances and wiring), ``mdn_mapc.sv`` (834),
-  ``mdn_sched_core.sv`` (797), ``mdn_gc_reloc.sv`` (757),
-  ``mdn_gc_fetch.sv`` (726), ``mdn_meta_dram.sv`` (705) and
-  ``mdn_meta_table.sv`` (645).
+  top level's instances and wiring), ``mdn_sched_core.sv`` (893),
+  ``mdn_mapc.sv`` (837), ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv``
+  (726), ``mdn_meta_dram.sv`` (704), ``mdn_meta_table.sv`` (645),
+  ``mdn_sched_pools.sv`` (623) and ``mdn_sched_state.sv`` (616).
 - ``bash .ci/run`` on a clean clone of the RTL in this tree took about 20
   minutes on the eight-core machine with little other load, and 105.0
   minutes of processor time (user plus system, children included). Its
