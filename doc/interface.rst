@@ -421,7 +421,12 @@ Same parity slot
   that stripe in place of error 11. The slot of an unprotected stripe
   is freed only after the record that lists it is in DRAM. A held slot
   is freed when GC's erase result for its superblock is taken, because
-  every sector of that superblock has been relocated by then.
+  every sector of that superblock has been relocated by then. It is also
+  freed when its superblock closes held (see `Unmapped rewrites`_), because
+  GC never erases such a superblock. The close ends only after the record
+  that lists the held stripe is in DRAM, and the stripe is then unprotected
+  as after a reset (see below). Nothing more is logged for it, because
+  error 11 and the list entry already name it.
 
   A slot whose sum lacks a unit is never held or used for reconstruction.
   When the parity program of a stripe whose buffer transfer was given up
@@ -435,9 +440,9 @@ Same parity slot
   unprotected stripes (see `DRAM layout`_), as for error 9, because the
   slot is lost at a reset. While the slot is held, it stands for the parity
   page and takes precedence over the list, so reads and relocations of the
-  stripe are rebuilt from it. After a reset only the list is left, so a
-  read of the stripe that fails on NAND completes with loc 4 and GC loses
-  such a sector with error 10.
+  stripe are rebuilt from it. After a reset, or once the slot is freed at
+  a held close, only the list is left, so a read of the stripe that fails
+  on NAND completes with loc 4 and GC loses such a sector with error 10.
 
   No parity program is dispatched to a failed die. A stripe that is still open
   when its parity die fails is padded and closed with its superblock, and
@@ -578,6 +583,11 @@ either order can be seen and both are correct. Every test named here runs in
        list entry. A read of the stripe that fails on NAND completes with
        loc 4, and GC loses such a sector with error 10.
      - ``top_held_given_up``, ``top_held_given_up_gc``
+   * - Held slot and the close of its superblock in the held state
+     - The slot returns to the pool when the close ends, and the next
+       parity failure holds a slot again with error 11. A read of the held
+       stripe that fails on NAND then completes with loc 4.
+     - ``top_held_superblock_slot``
    * - Failure declaration of a die while a slot is held and parity programs
        to that die are queued
      - The held slot stays held. Each stripe whose parity program was queued

@@ -362,8 +362,10 @@ completion two cycles after that ``slot_free`` at the earliest, so it never
 sends a second hold. The held slot is freed, with ``hold = 0``, when the
 metadata unit takes an erase result of the held stripe's superblock
 (``erased_valid_i``). Every sector of that superblock has been relocated by
-then, so nothing reads the held parity again. The next parity failure then
-holds its slot again. A failed ``PK_PAD`` program needs nothing
+then, so nothing reads the held parity again. A superblock that closes held
+is never erased, so its held slot is freed at the close instead (see Stripe
+commits and slot release). The next parity failure then holds its slot
+again. A failed ``PK_PAD`` program needs nothing
 more. A failed ``PK_SUMMARY`` program is not placed again either. GC reads
 the summary page back through reconstruction of its stripe, and where that
 stripe has lost its parity too, it finds the superblock's LBAs by walking
@@ -471,6 +473,18 @@ an erase result (``erased_valid_i``, ``erased_i``) whose ``block`` is the
 held stripe's superblock. The slot is then released with ``hold = 0``,
 whatever the result's die and status. A hold counts as the stripe's release
 for ``gc_committed_o``.
+
+The slot is also released with ``hold = 0`` when the record engine ends the
+close of the held stripe's superblock to ``SB_HELD`` (``held_close``, in the
+cycle the claim is answered). The held stripe's retire went to the record
+engine before the completion that lets the superblock close, and the
+close's record read is answered only after that retire's write, so the list
+entry is in DRAM when the slot goes. The stripe is then decided by the list
+alone, as after a reset, and nothing is logged. A close that finds the hold
+still owed marks the slot, which is released in the cycle after the parity
+unit has taken the hold. Reconstructions that were rebuilding from the slot
+see it stop matching and complete uncorrectable (reconstruction unit guide,
+Second erasure).
 
 The GC stream's stripes are kept in the order they took their slots, each
 with the number of GC units placed up to its last data page. GC units are
@@ -591,7 +605,8 @@ Rules for verification
   superblock's open, every marked stripe is listed by the end of the run,
   and ``unprot_count`` never falls except at an open.
 * ``slot_free`` of a held slot has ``hold = 0`` and follows an erase result
-  of its superblock taken by the metadata unit.
+  of its superblock taken by the metadata unit, or the close of its
+  superblock to ``SB_HELD``.
 * A rewrite carries the LBAs with which the failed page was written,
   unless it is unmapped (see Failures).
 * An unmapped rewrite sends no map update, stages all ones, clears its
