@@ -220,6 +220,8 @@ module mdn_alloc
   logic retire_ready;
   logic unprot_done;
   logic [BlockW-1:0] unprot_done_sb;
+  logic held_close;
+  logic [BlockW-1:0] held_close_sb;
   alloc_retire_t retire;
 
   // Credits
@@ -371,6 +373,8 @@ module mdn_alloc
       .close_req_i      (close_req),
       .close_i          (close_info),
       .close_done_o     (close_done),
+      .held_close_o     (held_close),
+      .held_close_sb_o  (held_close_sb),
       .unprot_done_o    (unprot_done),
       .unprot_done_sb_o (unprot_done_sb),
       .claim_valid_o    (claim_valid_o),
@@ -541,6 +545,8 @@ module mdn_alloc
       .unprot_done_sb_i(unprot_done_sb),
       .erased_i      (erased_valid_i),
       .erased_sb_i   (erased_i.block),
+      .held_close_i  (held_close),
+      .held_close_sb_i(held_close_sb),
       .gc_accept_i   (gc_unit_valid_i && gc_unit_ready_o),
       .gc_drained_i  (gc_drained),
       .slot_stripe_o (slot_stripe_o),

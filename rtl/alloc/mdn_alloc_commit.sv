@@ -44,6 +44,10 @@ module mdn_alloc_commit
     input logic              erased_i,
     input logic [BlockW-1:0] erased_sb_i,
 
+    // Superblocks closed held, which are never erased
+    input logic              held_close_i,
+    input logic [BlockW-1:0] held_close_sb_i,
+
     // GC units accepted and the GC stream drained
     input logic gc_accept_i,
     input logic gc_drained_i,
@@ -61,6 +65,7 @@ module mdn_alloc_commit
     logic              taken;
     logic              known;
     logic              held;
+    logic              sb_held;
     logic              free_owed;
     logic              hold_owed;
     logic              unprot;
@@ -110,6 +115,7 @@ module mdn_alloc_commit
   logic [NumSlots-1:0] flag_front;
   logic [NumSlots-1:0] flag_behind;
   logic [BlockW-1:0] flag_answer_sb;
+  logic [NumSlots-1:0] held_close_hit;
 
   // Find the group base of the issued page's die
   always_comb begin
@@ -238,6 +244,15 @@ module mdn_alloc_commit
     end
   end
 
+  // Find the held stripe, or the one whose hold is owed, of a superblock closing held
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      held_close_hit[s] = state_q[s].taken && state_q[s].known &&
+                          state_q[s].sb == held_close_sb_i &&
+                          (state_q[s].held || (state_q[s].free_owed && state_q[s].hold_owed));
+    end
+  end
+
   // Track each slot's stripe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,6 +265,7 @@ module mdn_alloc_commit
           state_q[s].taken <= 1'b1;
           state_q[s].known <= 1'b0;
           state_q[s].held <= 1'b0;
+          state_q[s].sb_held <= 1'b0;
           state_q[s].unprot <= 1'b0;
           state_q[s].flag_owed <= 1'b0;
           state_q[s].flag_behind <= 1'b0;
@@ -289,8 +305,12 @@ module mdn_alloc_commit
           state_q[s].flag_behind <= (flag_front != '0) && !unprot_done_i;
         end
 
-        // Free a held slot once its superblock has been relocated and erased
-        if (erased_i && state_q[s].held && state_q[s].taken && state_q[s].sb == erased_sb_i) begin
+        // Free a held slot once its superblock has been relocated and erased, or has closed held.
+        // The close of a held superblock can come while its hold is still owed, so the close is
+        // kept and the slot freed once the parity unit has taken the hold.
+        if (state_q[s].held && state_q[s].taken &&
+            ((erased_i && state_q[s].sb == erased_sb_i) ||
+             (state_q[s].sb_held && !state_q[s].free_owed))) begin
           state_q[s].free_owed <= 1'b1;
           state_q[s].hold_owed <= 1'b0;
         end
@@ -299,10 +319,16 @@ module mdn_alloc_commit
           state_q[s].free_owed <= 1'b0;
           state_q[s].hold_owed <= 1'b0;
           state_q[s].held <= free_o.hold;
+          state_q[s].sb_held <= free_o.hold && state_q[s].sb_held;
           state_q[s].taken <= free_o.hold;
           state_q[s].unprot <= 1'b0;
           state_q[s].flag_owed <= 1'b0;
           state_q[s].flag_behind <= 1'b0;
+        end
+
+        // Mark a held stripe whose superblock closes held
+        if (held_close_i && held_close_hit[s]) begin
+          state_q[s].sb_held <= 1'b1;
         end
       end
     end
@@ -416,6 +442,8 @@ module mdn_alloc_commit
              state_q[0].free_owed && state_q[0].pages_out == '0 && state_q[0].flag_owed)
   `MDN_COVER(mdn_alloc_commit_cover_flag_behind,
              unprot_done_i && flag_behind != '0 && flag_front != '0)
+  `MDN_ASSERT(mdn_alloc_commit_held_close_one, held_close_i |-> $onehot0(held_close_hit))
+  `MDN_COVER(mdn_alloc_commit_cover_held_close, held_close_i && held_close_hit != '0)
   `MDN_COVER(mdn_alloc_commit_cover_held_erased,
              erased_i && state_q[0].held && state_q[0].sb == erased_sb_i)
   `MDN_COVER(mdn_alloc_commit_cover_late_page,

@@ -28,6 +28,8 @@ module mdn_alloc_rec
     input  logic          [1:0] close_req_i,
     input  alloc_close_t  [1:0] close_i,
     output logic          [1:0] close_done_o,
+    output logic                held_close_o,
+    output logic   [BlockW-1:0] held_close_sb_o,
     output logic                unprot_done_o,
     output logic   [BlockW-1:0] unprot_done_sb_o,
 
@@ -347,6 +349,8 @@ module mdn_alloc_rec
   assign open_done_o[1] = (state_q == RecDone) && (op_q == ROP_OPEN) && stream_q;
   assign close_done_o[0] = (state_q == RecDone) && (op_q == ROP_CLOSE) && !stream_q;
   assign close_done_o[1] = (state_q == RecDone) && (op_q == ROP_CLOSE) && stream_q;
+  assign held_close_o = (state_q == RecDone) && (op_q == ROP_CLOSE) && close_q.held;
+  assign held_close_sb_o = sb_q;
   assign open_sb_o = sb_q;
   assign open_member_o = member_q[NumDies-1:0];
   assign open_rotation_o = rec_rotation_q;
