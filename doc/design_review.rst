@@ -809,10 +809,13 @@ retries of a mark. Only the fix of H1 is built.
        until a reset, and every later parity failure leaves its stripe
        unprotected.
      - Minor
-     - Free the hold when the superblock closes held, since the stripe is
-       listed in its record, or list the loss in the known issues. Not
-       built.
-     - ``top_held_superblock_slot`` (fails, listed in the known issues)
+     - Built. The allocator frees the held slot with ``hold = 0`` when the
+       close of its superblock to ``SB_HELD`` ends. The close's record
+       read is answered only after the held stripe's list entry is in
+       DRAM, and a hold still owed is sent to the parity unit first. The stripe is then decided by the list
+       as after a reset, and nothing more is logged (interface guide, Same
+       parity slot).
+     - ``top_held_superblock_slot``
 
 Faults seen at the ports
 ------------------------

@@ -19,18 +19,6 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71,
                                 from cycle 258,304 to 512,296. The degraded reads meet
                                 the bound. See the completion bound under Targets not
                                 met.
-top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 0 row 0
-                                fails with no slot held (error 11, slot 0 held), and a
-                                data page of row 1 fails with its staged beat unreadable,
-                                so superblock 0 closes held. The held slot must return to
-                                the pool of five slots (requirements, interface guide,
-                                Same parity slot). Slot 0 is never used again: with
-                                parity programs of 14,000 cycles at most four stripes are
-                                live, the fifth stripe's first page waits 14,033 cycles
-                                for a slot, and the next parity failure is left
-                                unprotected (error 9) instead of held. The interface
-                                guide frees a held slot only at its superblock's erase,
-                                which a held superblock never gets.
 top_gc_failed_mid_row           Seeds 1 to 3: two host data programs of page 4 of the
                                 host stream's superblock 5 fail, and superblock 5 closes
                                 and is picked with 64 valid units. The new superblocks
@@ -227,14 +215,16 @@ Weaknesses
 ----------
 
 - The review of the held-read order and the unprotected-stripe changes
-  (design review, rows H2 to H9) found faults that are not mended. H9 fails
-  at the ports (``top_held_superblock_slot`` above). A record write that DRAM answers with an error is not written
-  again, so the slot of the stripe it lists can be freed without the entry
-  (H2). After an image read error ``TABLE_LOAD`` can still mark superblocks
-  from the failed burst's data (H7). The interface guide rebuilds a held
+  (design review, rows H2 to H9) found faults of which only H9 is mended.
+  A record write that DRAM answers with an error is not written again, so
+  the slot of the stripe it lists can be freed without the entry (H2),
+  also a held slot at the held close of its superblock. After an image
+  read error ``TABLE_LOAD`` can still mark superblocks from the failed
+  burst's data (H7). The interface guide rebuilds a held
   stripe from its slot when the stripe's parity die fails later, while the
   reconstruction unit guide answers such a read as uncorrectable (H8). No
-  test covers H2, H7 or H8.
+  test covers H2, H7 or H8, and no test reads a held stripe after its slot
+  has been freed at the held close of its superblock.
 - A victim or rebuild job whose summary beats can neither be read nor
   rebuilt is relocated by a walk over the whole L2P table (GC unit guide,
   L2P walk). The walk takes at least ``CAPACITY / 4`` cycles, 0.94 s at
