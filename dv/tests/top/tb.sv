@@ -683,6 +683,12 @@ module tb;
   `MDN_TB_TEST(clean_pass_bound)
   `MDN_TB_TEST(clean_snapshot)
 
+  // Victims written before a die failure or exclusion and relocated into narrower superblocks
+  `include "tb_tests_narrow.svh"
+
+  `MDN_TB_TEST(gc_narrow_declared)
+  `MDN_TB_TEST(gc_narrow_excluded)
+
 `undef MDN_TB_TEST
 
 endmodule
