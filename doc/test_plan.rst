@@ -1171,6 +1171,87 @@ Tests                             What they cover
                                   status waits
 ================================= ===========================================
 
+Victims that need narrower superblocks
+--------------------------------------
+
+A die declared failed, or dies excluded after program failures, leave the
+superblocks opened afterwards smaller than those written before. These tests
+make GC relocate a victim of such an older superblock whose valid units fill
+more than one of the new ones. Each checks that every accepted command
+completes, that every read returns the reference model's data, and that the
+port refuses a write or flush for want of space only at once and only while
+``STATUS`` shows ``GC_NO_SPACE`` with host writes waiting. The host then
+trims a quarter of the LBAs to make space, and at the end sends the refused
+writes again. A test fails when its stimulus does not reach the case, and
+once no host port has moved for 200,000 cycles with a command outstanding,
+naming ``STATUS``, ``FREE_COUNT``, the GC unit's record reads, the GC data
+pages of each superblock and the erases since the failure.
+
+==================================== ========================================
+Tests                                What they cover
+==================================== ========================================
+``top_gc_narrow_declared``           ``GC_START`` 3 and ``GC_THRESHOLD`` 2,
+                                     with ``CAPACITY`` 9/14 of four
+                                     superblocks that leave one die out (144
+                                     in the proof build). The LBAs are
+                                     written in order, and those past the
+                                     first superblock's are overwritten at
+                                     random twice their count
+                                     (``+rounds``). The parity die of the
+                                     fullest closed superblock (superblock 0,
+                                     84 valid units) is declared failed, and
+                                     a corrected read flags the superblock,
+                                     whose units fill more than one
+                                     superblock without that die (56 units).
+                                     Random writes of three times the LBA
+                                     count (``+volume``), one command in five
+                                     a read, follow with the rebuild running.
+                                     The flagged superblock must be erased,
+                                     GC must place more than one new
+                                     superblock's worth of units without the
+                                     failed die, and after the rebuild every
+                                     LBA, its L2P entry and every stripe are
+                                     checked
+``top_gc_narrow_declared_narrow``    The same in the narrow build on its
+                                     first eight superblocks (``CAPACITY``
+                                     1,944, superblock 0 of 1,008 valid
+                                     units, 756 units without the die), with
+                                     one overwrite round and writes of one
+                                     LBA count
+``top_gc_narrow_excluded``           ``GC_START`` 3 and ``GC_THRESHOLD`` 2,
+                                     with ``CAPACITY`` 6/7 of four
+                                     superblocks that leave two data dies of
+                                     group 0 out (96 in the proof build, 28
+                                     units a superblock). The LBAs are
+                                     written in order and then at random for
+                                     one LBA count, until the host stream
+                                     places early in a superblock. The host
+                                     data programs of that superblock's last
+                                     data row but one fail on its first two
+                                     data dies. Both dies must show
+                                     ``DIE_STATUS.EXCLUDED`` and not
+                                     ``FAILED``, the superblock must be
+                                     picked with more valid units than a new
+                                     superblock holds and then erased, and
+                                     random writes of three times the LBA
+                                     count follow. Every LBA, the L2P table,
+                                     the table image and every stripe are
+                                     then checked
+``top_gc_narrow_excluded_early``     The same with the programs failing
+                                     right after the fill, at the middle row
+                                     of the host stream's second superblock,
+                                     which the host reaches by overwriting
+                                     the LBAs in order (``+early``)
+``top_gc_narrow_excluded_full``      The same with ``CAPACITY`` 108 of the
+                                     112 units that four such superblocks
+                                     hold
+``top_gc_narrow_excluded_narrow``    ``+early`` in the narrow build on its
+                                     first eight superblocks (``CAPACITY``
+                                     1,728, 504 units a superblock without
+                                     the two dies), with writes of one LBA
+                                     count
+==================================== ========================================
+
 Regression cases
 ----------------
 
