@@ -13,9 +13,12 @@
 # come from the response queue, which is fed by the job heads and by the
 # reconstruction write-outs. These four queues of the write unit and the held
 # write-out (rjob_again_data_q) are kept, and every other flip-flop is cut
-# into a shared input and output. The flag is cut at its reader
-# (u_xor.job_none_i), so the rest of the module sees the same value in both
-# copies. The miter compares the flag and the kept flip-flops, and the second
+# into a shared input and output. The flag itself is brought out as an
+# output, and every other output is dropped, because the rest of the module
+# is the same logic in both copies. The flag is not cut at its reader
+# (u_xor.job_none_i), because after flattening both copies' output of that
+# cut was the shared input, and the flag's logic dropped out of the miter.
+# The miter compares the flag and the kept flip-flops, and the second
 # file below asserts in each copy that every entry of the four queues and the
 # held write-out names a slot below NumSlots. Together these are inductive,
 # so k-induction at depth 2 proves them. PDR on the flag alone had no answer
@@ -48,8 +51,8 @@ dffunmap
 autoname
 select -set keep t:$dff c:*u_write.u_jobs.* c:*u_write.u_write_retries.* c:*u_write.u_responses.* c:*u_write.u_recon_jobs.* c:*rjob_again_data_q* %u %u %u %u %i
 expose -evert-dff t:$dff @keep %d
-expose -cut w:u_xor.job_none_i
-delete -output o:* w:u_xor.job_none_i %d
+expose w:job_none
+delete -output o:* w:job_none %d
 select -set keep_q @keep %co:+[Q] @keep %d
 expose @keep_q
 opt_clean
@@ -71,8 +74,8 @@ dffunmap
 autoname
 select -set keep t:$dff c:*u_write.u_jobs.* c:*u_write.u_write_retries.* c:*u_write.u_responses.* c:*u_write.u_recon_jobs.* c:*rjob_again_data_q* %u %u %u %u %i
 expose -evert-dff t:$dff @keep %d
-expose -cut w:u_xor.job_none_i
-delete -output o:* w:u_xor.job_none_i %d
+expose w:job_none
+delete -output o:* w:job_none %d
 select -set keep_q @keep %co:+[Q] @keep %d
 expose @keep_q
 opt_clean
