@@ -3,9 +3,11 @@
 # start clears it before the first image read address is sent.
 #
 # The proof assumes the read channel rule that the module asserts in
-# simulation (the image case of mdn_meta_r_expected): an image beat comes
-# only in the load state, because DRAM answers only the reads it was sent.
-# The file below binds the rule into both copies as an immediate assumption.
+# simulation (the image case of mdn_meta_r_expected): a beat with the image
+# read ID comes only in the load state or while the load's count pass runs,
+# because DRAM answers only the reads it was sent. The count pass takes its
+# own beats, which do not move the beat count. The file below binds the rule
+# into both copies as an immediate assumption.
 #
 # Every flip-flop but the beat count and the image state is cut into an input
 # (its value) and an output (its next value), shared by both copies. The
@@ -66,11 +68,12 @@ module mdn_meta_image_rule
     input logic      dram_r_valid_i,
     input logic      dram_r_ready_o,
     input axi_r_t    dram_r_i,
-    input img_mode_e img_mode_q
+    input img_mode_e img_mode_q,
+    input logic      count_busy
 );
   always_comb begin
     if (dram_r_valid_i && dram_r_ready_o && dram_r_i.id == RidImage) begin
-      assume (img_mode_q == I_LOAD);
+      assume ((img_mode_q == I_LOAD) || count_busy);
     end
   end
 endmodule
