@@ -81,7 +81,7 @@ VERILATOR_COVERAGE_RUN := $(VERILATOR_RUN) +verilator+error+limit+1000 \
   +verilator+coverage+file+{run}/coverage.dat
 
 .PHONY: all lint elab test test-long coverage coverage-pool coverage-select coverage-reasons mutants
-.PHONY: model synth formal clean check-tools
+.PHONY: equiv-controls model synth formal clean check-tools
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -151,6 +151,11 @@ coverage-select:
 # Mutants of the units whose own tests pass (deliberate test bugs on a copy)
 mutants:
 	$(PYTHON) scripts/mutants.py run --command '$(SIM_TEST_CMD)' --elab-command '$(SIM_ELAB_CMD)' \
+	  $(if $(JOBS),--jobs $(JOBS))
+
+# Negative controls of the mutant equivalence proofs, outside CI
+equiv-controls:
+	$(PYTHON) scripts/equiv_controls.py --build-dir $(BUILD_DIR)/equiv-controls \
 	  $(if $(JOBS),--jobs $(JOBS))
 
 # Protocol models, outside CI

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Check that the mutant equivalence proofs can fail, with the controls of dv/mutants/equiv/controls.tsv."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+CONTROLS = ROOT / "dv" / "mutants" / "equiv" / "controls.tsv"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
+
+
+def read_controls(path):
+    lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def run_timed(command, cwd, log_path, timeout):
+    """Run a command into a log; return its exit code (None after a time-out) and the
+    processor time (user plus system) of the command and its children, in seconds."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, usage.ru_utime + usage.ru_stime
+
+
+def patch_line(path, number, old, new):
+    """Replace one line, found by its number or, failing that, as the one line with its text."""
+    text = path.read_text().splitlines(keepends=True)
+    index = None
+    if number != "-" and int(number) <= len(text) and text[int(number) - 1].strip() == old:
+        index = int(number) - 1
+    else:
+        matches = [i for i, line in enumerate(text) if line.strip() == old]
+        if len(matches) != 1:
+            raise ValueError(f"{path.name}: '{old}' found {len(matches)} times")
+        index = matches[0]
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + new + "\n"
+    path.write_text("".join(text))
+    return index + 1
+
+
+def verdict(run, proof_id, code):
+    """Read the verdict of an sby or eqy run: pass, counterexample, fail or error."""
+    if code is None:
+        return "time-out"
+    work = run / proof_id
+    log_name = "sby.log" if (run / f"{proof_id}.sby").exists() else "eqy.log"
+    log = (run / log_name).read_text(errors="replace") if (run / log_name).exists() else ""
+    if code == 0 and (work / "PASS").exists():
+        return "pass"
+    if (work / "FAIL").exists() or "DONE (FAIL" in log:
+        traced = ("counterexample trace" in log or "failed assertion" in log
+                  or "Assert failed" in log or any(work.glob("strategies/*/*/trace.vcd")))
+        return "counterexample" if traced else "fail"
+    if "DONE (UNKNOWN" in log and "returned FAIL for induction" in log:
+        return "induction fails"
+    return "error"
+
+
+def run_proof(run, proof_id, timeout):
+    """Run the proof file that run.sh copied into a run folder."""
+    if (run / f"{proof_id}.sby").exists():
+        command = ["sby", "-f", f"{proof_id}.sby"]
+        log = run / "sby.log"
+    else:
+        command = ["eqy", "-f", "-j", "2", f"{proof_id}.eqy"]
+        log = run / "eqy.log"
+    shutil.rmtree(run / proof_id, ignore_errors=True)
+    code, seconds = run_timed(command, run, log, timeout)
+    return verdict(run, proof_id, code), seconds
+
+
+def check_proof(proof_id, controls, build, timeout):
+    """Run the real mutant proof, then each control on a copy of its run folder."""
+    results = []
+    log = build / f"m{proof_id}.run.log"
+    print(f"mutant {proof_id}: running the proof", flush=True)
+    code, seconds = run_timed(["bash", str(EQUIV / "run.sh"), proof_id, str(build)], ROOT, log,
+                              timeout)
+    real = build / f"m{proof_id}"
+    result = verdict(real, proof_id, code) if code is not None else "time-out"
+    results.append((proof_id, "mutant as in the table", "pass", result, seconds))
+    print(f"mutant {proof_id}: {result} ({seconds:.1f} s)", flush=True)
+
+    # Rows of one id with the same change text make one control
+    changes = list(dict.fromkeys(row["change"] for row in controls))
+    for number, change in enumerate(changes, start=1):
+        edits = [row for row in controls if row["change"] == change]
+        control = edits[0]
+        run = build / f"c{proof_id}_{number}"
+        shutil.rmtree(run, ignore_errors=True)
+        try:
+            if not (real / "gate").is_dir():
+                raise ValueError("run.sh prepared no run folder")
+            shutil.copytree(real, run, symlinks=True,
+                            ignore=lambda folder, names: [proof_id] if Path(folder) == real else [])
+            for edit in edits:
+                if edit["file"].startswith("dv/mutants/equiv/"):
+                    target = run / Path(edit["file"]).name
+                else:
+                    target = run / "gate" / edit["file"]
+                patch_line(target, edit["line"], edit["old"], edit["new"])
+        except (OSError, ValueError) as error:
+            print(f"mutant {proof_id} control {number}: not applied ({error})", flush=True)
+            results.append((proof_id, control["change"], control["expect"], "error", 0.0))
+            continue
+        result, seconds = run_proof(run, proof_id, timeout)
+        print(f"mutant {proof_id} control {number} ({control['change']}): {result} "
+              f"({seconds:.1f} s)", flush=True)
+        results.append((proof_id, control["change"], control["expect"], result, seconds))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutant ids (all of controls.tsv if none)")
+    parser.add_argument("--build-dir", default="build/equiv-controls")
+    parser.add_argument("--jobs", type=int, default=2, help="proofs at a time (at most 4)")
+    parser.add_argument("--timeout", type=float, default=900, help="seconds per proof run")
+    args = parser.parse_args()
+
+    controls = read_controls(CONTROLS)
+    ids = args.ids or list(dict.fromkeys(row["id"] for row in controls))
+    build = Path(args.build_dir).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Every proof file present needs a control
+    missing = [i for i in ids if not any(row["id"] == i for row in controls)]
+    for proof_id in missing:
+        print(f"mutant {proof_id}: no control in {CONTROLS.name}")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, 4))) as pool:
+        futures = [pool.submit(check_proof, i, [r for r in controls if r["id"] == i], build,
+                               args.timeout) for i in ids if i not in missing]
+        for future in futures:
+            results.extend(future.result())
+
+    # A fail control passes only with a counterexample, a pass control only with a pass
+    bad = len(missing)
+    print(f"\n{'row':>4}  {'result':<15} {'CPU s':>7}  change")
+    for proof_id, change, expect, result, seconds in results:
+        wanted = {"fail": ("counterexample",), "pass": ("pass",),
+                  "unproved": ("counterexample", "induction fails")}[expect]
+        good = result in wanted
+        bad += not good
+        mark = "" if good else f"   <-- expected {' or '.join(wanted)}"
+        print(f"{proof_id:>4}  {result:<15} {seconds:7.1f}  {change}{mark}")
+    print(f"\n{len(results) - bad} of {len(results)} runs as expected")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
