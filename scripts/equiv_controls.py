@@ -16,6 +16,10 @@ ROOT = Path(__file__).resolve().parent.parent
 CONTROLS = ROOT / "dv" / "mutants" / "equiv" / "controls.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 
+# Results that meet each expectation of controls.tsv
+WANTED = {"fail": ("counterexample",), "pass": ("pass",),
+          "unproved": ("counterexample", "induction fails")}
+
 
 def read_controls(path):
     lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
@@ -104,7 +108,7 @@ def check_proof(proof_id, controls, build, timeout):
                               timeout)
     real = build / f"m{proof_id}"
     result = verdict(real, proof_id, code) if code is not None else "time-out"
-    results.append((proof_id, "mutant as in the table", "pass", result, seconds))
+    results.append((proof_id, "mutant as in the table", "pass", result, seconds, real))
     print(f"mutant {proof_id}: {result} ({seconds:.1f} s)", flush=True)
 
     # Rows of one id with the same change text make one control
@@ -127,12 +131,12 @@ def check_proof(proof_id, controls, build, timeout):
                 patch_line(target, edit["line"], edit["old"], edit["new"])
         except (OSError, ValueError) as error:
             print(f"mutant {proof_id} control {number}: not applied ({error})", flush=True)
-            results.append((proof_id, control["change"], control["expect"], "error", 0.0))
+            results.append((proof_id, control["change"], control["expect"], "error", 0.0, run))
             continue
         result, seconds = run_proof(run, proof_id, timeout)
         print(f"mutant {proof_id} control {number} ({control['change']}): {result} "
               f"({seconds:.1f} s)", flush=True)
-        results.append((proof_id, control["change"], control["expect"], result, seconds))
+        results.append((proof_id, control["change"], control["expect"], result, seconds, run))
     return results
 
 
@@ -142,10 +146,14 @@ def main():
     parser.add_argument("--build-dir", default="build/equiv-controls")
     parser.add_argument("--jobs", type=int, default=2, help="proofs at a time (at most 4)")
     parser.add_argument("--timeout", type=float, default=900, help="seconds per proof run")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep the run folders of the runs that came out as expected")
     args = parser.parse_args()
 
     controls = read_controls(CONTROLS)
-    ids = args.ids or list(dict.fromkeys(row["id"] for row in controls))
+    proofs = sorted({path.stem for path in EQUIV.glob("*.sby")} |
+                    {path.stem for path in EQUIV.glob("*.eqy")}, key=int)
+    ids = args.ids or proofs
     build = Path(args.build_dir).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
@@ -164,13 +172,23 @@ def main():
     # A fail control passes only with a counterexample, a pass control only with a pass
     bad = len(missing)
     print(f"\n{'row':>4}  {'result':<15} {'CPU s':>7}  change")
-    for proof_id, change, expect, result, seconds in results:
-        wanted = {"fail": ("counterexample",), "pass": ("pass",),
-                  "unproved": ("counterexample", "induction fails")}[expect]
+    for proof_id, change, expect, result, seconds, run in results:
+        wanted = WANTED[expect]
         good = result in wanted
         bad += not good
         mark = "" if good else f"   <-- expected {' or '.join(wanted)}"
         print(f"{proof_id:>4}  {result:<15} {seconds:7.1f}  {change}{mark}")
+        if not good:
+            print(f"      run folder {run}")
+
+    # Remove the run folders of the runs that came out as expected, once every control has run
+    if not args.keep:
+        expected = {}
+        for proof_id, change, expect, result, seconds, run in results:
+            expected[proof_id] = expected.get(proof_id, True) and result in WANTED[expect]
+        for proof_id, change, expect, result, seconds, run in results:
+            if expected[proof_id]:
+                shutil.rmtree(run, ignore_errors=True)
     print(f"\n{len(results) - bad} of {len(results)} runs as expected")
     return 1 if bad else 0
 
