@@ -301,6 +301,7 @@ module mdn_fv_gc_erase
       .rst_ni      (rst_ni),
       .scan_valid_i(scan_valid),
       .scan_i      (scan),
+      .flags_first_i(1'b1),
       .view_valid_o(view_valid),
       .view_first_o(view_first),
       .view_last_o (view_last),

@@ -7,6 +7,7 @@ rtl/gc/mdn_gc_fetch.sv
 rtl/gc/mdn_gc_reloc.sv
 rtl/gc/mdn_gc_pool.sv
 rtl/gc/mdn_gc_space.sv
+rtl/gc/mdn_gc_next_member.sv
 rtl/gc/mdn_gc_erase.sv
 rtl/gc/mdn_gc_policy.sv
 rtl/gc/mdn_gc.sv

@@ -33,6 +33,10 @@ module mdn_gc
     input logic               opened_valid_i,
     input logic [NumDies-1:0] opened_member_i,
 
+    // Dies left out of newly opened superblocks, and failed dies
+    input logic [NumDies-1:0] die_excl_mask_i,
+    input logic [NumDies-1:0] die_failed_mask_i,
+
     // Rebuild jobs
     input  logic        job_valid_i,
     output logic        job_ready_o,
@@ -151,6 +155,12 @@ module mdn_gc
   logic space_known;
   logic [ValidCountW-1:0] gain_limit;
   logic [ValidCountW-1:0] capacity;
+  logic next_valid;
+  logic [NumDies-1:0] next_member;
+  logic next_known;
+  logic [ValidCountW-1:0] next_capacity;
+  logic [ValidCountW-1:0] unused_next_limit;
+  logic flags_first;
   logic [VictimCountW-1:0] erase_free_slots;
   logic engine_done_valid;
   logic engine_done_ready;
@@ -288,6 +298,7 @@ module mdn_gc
       .rst_ni,
       .scan_valid_i,
       .scan_i,
+      .flags_first_i(flags_first),
       .view_valid_o(view_valid),
       .view_first_o(view_first),
       .view_last_o (view_last),
@@ -311,6 +322,28 @@ module mdn_gc
       .gain_limit_o(gain_limit)
   );
 
+  // Size the superblocks that the next opens will give, which the victims' needs count
+  // The failures since the last open can leave dies out of them, and a victim written before
+  // then can fill more than one.
+  mdn_gc_next_member u_next_member (
+      .clk_i,
+      .rst_ni,
+      .die_excl_mask_i,
+      .die_failed_mask_i,
+      .next_valid_o (next_valid),
+      .next_member_o(next_member)
+  );
+
+  mdn_gc_space u_next_space (
+      .clk_i,
+      .rst_ni,
+      .opened_valid_i (next_valid),
+      .opened_member_i(next_member),
+      .known_o        (next_known),
+      .capacity_o     (next_capacity),
+      .gain_limit_o   (unused_next_limit)
+  );
+
   // Pick victims and hand rebuild jobs to the fetch stage
   assign claim_rsp_ready_o = active_q;
 
@@ -323,8 +356,10 @@ module mdn_gc
       .pass_i            (pass),
       .free_count_i,
       .space_known_i     (space_known),
-      .capacity_i        (capacity),
       .gain_limit_i      (gain_limit),
+      .next_known_i      (next_known),
+      .next_capacity_i   (next_capacity),
+      .flags_first_o     (flags_first),
       .credit_wait_i,
       .sb_wait_i,
       .claim_valid_o,
@@ -667,7 +702,7 @@ module mdn_gc
   // Status
   // ---------------------------------------------------------------------------
 
-  assign unused_err = ^unused_err_count;
+  assign unused_err = ^{unused_err_count, unused_next_limit};
 
   // Nothing left to hand to the GC stream, so it may close on quiesce
   assign feed_idle_o = fetch_idle && reloc_idle && policy_feed_idle;

@@ -16,10 +16,14 @@ module mdn_gc_policy
     input gc_pass_t            pass_i,
     input logic     [BlockW:0] free_count_i,
 
-    // Destination size
+    // Gain limit from the last open, and data units of the next superblock opened
     input logic                   space_known_i,
-    input logic [ValidCountW-1:0] capacity_i,
     input logic [ValidCountW-1:0] gain_limit_i,
+    input logic                   next_known_i,
+    input logic [ValidCountW-1:0] next_capacity_i,
+
+    // Flagged superblocks first in the order of the next pass
+    output logic flags_first_o,
 
     // Host writes waiting at the allocator for credits or a free superblock
     input logic credit_wait_i,
@@ -103,7 +107,11 @@ module mdn_gc_policy
   logic [NeedW-1:0] p2_need_wl_q;
   logic p2_space_normal_q;
   logic p2_space_wl_q;
+  logic p2_engine_empty_q;
+  logic space_normal;
+  logic space_wl;
   logic space_ok;
+  logic flag_skip_q;
   logic [NeedW-1:0] claim_need_q;
   logic [NeedSumW-1:0] need_sum_q;
   logic [NumEraseSlots-1:0] need_valid_q;
@@ -115,6 +123,7 @@ module mdn_gc_policy
   logic [EraseIdxW-1:0] need_free_slot;
   logic wl_due;
   logic normal_ok;
+  logic wl_ok;
   logic pick_want;
   logic no_space_check;
   logic no_space_seen_q;
@@ -169,6 +178,14 @@ module mdn_gc_policy
     end
   endfunction
 
+  // Check the free superblocks against the needs of the engine's victims and the candidate
+  // A victim of one superblock is also taken into an empty engine, because the GC stream's open
+  // superblock can still hold it.
+  assign space_normal = ((need_sum_q == '0) && (p1_need_normal_q == NeedW'(1))) ||
+      ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_normal_q)) <= free_count_i);
+  assign space_wl = ((need_sum_q == '0) && (p1_need_wl_q == NeedW'(1))) ||
+      ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_wl_q)) <= free_count_i);
+
   // Spread of the erase counts and space for the candidates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,6 +198,7 @@ module mdn_gc_policy
       p2_need_wl_q <= '0;
       p2_space_normal_q <= 1'b0;
       p2_space_wl_q <= 1'b0;
+      p2_engine_empty_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p2_pass_q <= '0;
       p2_spread_over_q <= 1'b0;
@@ -192,8 +210,8 @@ module mdn_gc_policy
       if (pass_valid_i) begin
         p1_pass_q <= pass_i;
         p1_spread_q <= pass_i.wear_max - pass_i.wear_min;
-        p1_need_normal_q <= need_of(pass_i.normal_count, space_known_i, capacity_i);
-        p1_need_wl_q <= need_of(pass_i.wl_count, space_known_i, capacity_i);
+        p1_need_normal_q <= need_of(pass_i.normal_count, next_known_i, next_capacity_i);
+        p1_need_wl_q <= need_of(pass_i.wl_count, next_known_i, next_capacity_i);
       end
       p2_valid_q <= p1_valid_q;
       if (p1_valid_q) begin
@@ -205,10 +223,9 @@ module mdn_gc_policy
         p2_gains_q <= !space_known_i || (p1_pass_q.normal_count <= gain_limit_i);
         p2_need_normal_q <= p1_need_normal_q;
         p2_need_wl_q <= p1_need_wl_q;
-        p2_space_normal_q <= (need_sum_q == '0) ||
-            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_normal_q)) <= free_count_i);
-        p2_space_wl_q <= (need_sum_q == '0) ||
-            ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_wl_q)) <= free_count_i);
+        p2_space_normal_q <= space_normal;
+        p2_space_wl_q <= space_wl;
+        p2_engine_empty_q <= (need_sum_q == '0);
       end
     end
   end
@@ -227,6 +244,21 @@ module mdn_gc_policy
   assign pick_normal = p2_pass_q.normal_valid &&
       (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl && p2_gains_q));
   assign space_ok = pick_wl ? p2_space_wl_q : p2_space_normal_q;
+
+  // Order the next pass without flags after a flagged victim that the free superblocks cannot
+  // take while the engine holds no victim
+  // Such a victim would be first in every pass, and only other victims can free the space it
+  // needs. A pass without the flag order sees no flagged victim, so the passes alternate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_skip_q <= 1'b0;
+    end else if (p2_valid_q) begin
+      flag_skip_q <= p2_pass_q.normal_valid && p2_pass_q.normal_flagged && p2_engine_empty_q &&
+          !p2_space_normal_q;
+    end
+  end
+
+  assign flags_first_o = !flag_skip_q;
 
   assign claim_valid_o = claim_valid_q;
   assign claim_o = claim_q;
@@ -374,7 +406,8 @@ module mdn_gc_policy
   // The flag changes only at a pass end with no victim in the unit, because a victim in flight
   // still frees a superblock, and it is set only after two such passes in a row, so that a free
   // count not yet raised by the last erase does not set it.
-  assign normal_ok = p2_pass_q.normal_flagged || p2_gains_q;
+  assign normal_ok = (p2_pass_q.normal_flagged || p2_gains_q) && p2_space_normal_q;
+  assign wl_ok = wl_due && p2_space_wl_q;
   assign pick_want = p2_below_start_q && pick_open;
   assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle_i && !claim_valid_q &&
       !claim_wait_q && !vjob_valid_q;
@@ -387,8 +420,8 @@ module mdn_gc_policy
       no_space_seen_q <= 1'b0;
       no_space_q <= 1'b0;
     end else if (no_space_check) begin
-      no_space_seen_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due;
-      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_due && no_space_seen_q;
+      no_space_seen_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_ok;
+      no_space_q <= pick_want && p2_pass_q.normal_valid && !normal_ok && !wl_ok && no_space_seen_q;
     end
   end
 

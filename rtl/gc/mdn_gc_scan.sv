@@ -13,6 +13,9 @@ module mdn_gc_scan
     input logic          scan_valid_i,
     input sb_scan_beat_t scan_i,
 
+    // Flagged superblocks first in the order of the next pass
+    input logic flags_first_i,
+
     // Registered beat for the erase fence
     output logic                                  view_valid_o,
     output logic                                  view_first_o,
@@ -32,6 +35,7 @@ module mdn_gc_scan
   logic s0_first_q;
   logic s0_last_q;
   logic [WordIdxW-1:0] s0_word_q;
+  logic s0_flags_first_q;
   sb_entry_t [SbPerWord-1:0] s0_entry_q;
 
   // Stage 1: first tree level
@@ -127,11 +131,17 @@ module mdn_gc_scan
       s0_first_q <= 1'b0;
       s0_last_q  <= 1'b0;
       s0_word_q  <= '0;
+      s0_flags_first_q <= 1'b1;
     end else begin
       s0_valid_q <= scan_valid_i;
       s0_first_q <= scan_valid_i && (scan_i.word == '0);
       s0_last_q  <= scan_valid_i && (scan_i.word == LastWord);
       s0_word_q  <= scan_i.word;
+
+      // Keep the order of a pass from its first word on
+      if (scan_valid_i && (scan_i.word == '0)) begin
+        s0_flags_first_q <= flags_first_i;
+      end
     end
   end
 
@@ -143,7 +153,8 @@ module mdn_gc_scan
 
   // Build the leaves
   // A superblock that a table load left open is a candidate like a closed one. It is still open
-  // in the table, so its claim and its relocation differ.
+  // in the table, so its claim and its relocation differ. A pass without the flag order counts
+  // every candidate as plain.
   always_comb begin
     for (int unsigned slot = 0; slot < SbPerWord; slot++) begin
       leaf_norm[slot] = '{
@@ -151,9 +162,9 @@ module mdn_gc_scan
           (s0_entry_q[slot].state == SB_CLOSED) ||
           ((s0_entry_q[slot].state == SB_OPEN) && s0_entry_q[slot].left_open),
           plain:
-          !(
+          !(s0_flags_first_q && (
           s0_entry_q[slot].refresh || s0_entry_q[slot].fail_flag || s0_entry_q[slot].unprotected
-          ),
+          )),
           left_open: (s0_entry_q[slot].state == SB_OPEN),
           count: s0_entry_q[slot].valid_count,
           erase: s0_entry_q[slot].erase_count,

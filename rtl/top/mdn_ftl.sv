@@ -1113,6 +1113,8 @@ module mdn_ftl
       .sb_wait_i        (host_sb_wait),
       .opened_valid_i   (opened_valid),
       .opened_member_i  (opened_member),
+      .die_excl_mask_i  (die_excl_mask),
+      .die_failed_mask_i(die_failed_mask),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),

@@ -108,6 +108,8 @@ module tb;
   logic sb_wait;
   logic opened_valid;
   logic [NumDies-1:0] opened_member;
+  logic [NumDies-1:0] die_excl_mask;
+  logic [NumDies-1:0] die_failed_mask;
   logic rec_write_busy;
   logic job_valid;
   logic job_ready;
@@ -198,6 +200,8 @@ module tb;
       .sb_wait_i        (sb_wait),
       .opened_valid_i   (opened_valid),
       .opened_member_i  (opened_member),
+      .die_excl_mask_i  (die_excl_mask),
+      .die_failed_mask_i(die_failed_mask),
       .job_valid_i      (job_valid),
       .job_ready_o      (job_ready),
       .job_i            (job),
@@ -2187,6 +2191,8 @@ module tb;
     space_known_tb = 1'b0;
     opened_valid = 1'b0;
     opened_member = '0;
+    die_excl_mask = '0;
+    die_failed_mask = '0;
     scan_from = 0;
     begin
       int widest;
