@@ -589,6 +589,20 @@ class mdn_ref_gc;
     return highest - lowest;
   endfunction
 
+  // Whether the free superblocks surely take a flagged superblock's valid
+  // units. GC passes over a flagged superblock that needs more superblocks
+  // than are free while no victim is relocated, and orders the next pass
+  // without flags. A superblock of one data die is the narrowest that the
+  // next opens can give, so its need is counted with that one. A need of one
+  // superblock always fits.
+  function bit flag_fits(bounds_t valid, int free_count);
+    int unsigned narrowest;
+    int need;
+    narrowest = (PagesPerBlock - 1) * SectorsPerPage;
+    need = valid.hi <= narrowest ? 1 : valid.hi <= 2 * narrowest ? 2 : 3;
+    return need == 1 || need <= free_count;
+  endfunction
+
   // One superblock surely before another in the normal order
   function bit surely_before(int unsigned better, bounds_t better_valid, bit better_flag,
                              bit better_flag_maybe, int unsigned worse, bounds_t worse_valid,
@@ -646,6 +660,7 @@ class mdn_ref_gc;
     pick.flagged = victim_flag_maybe;
 
     // Normal order: no closed superblock surely ahead of the victim
+    free_count = free_low(first);
     pick.normal_ok = 1'b1;
     pick.wear_ok = erase_spread() > cfg.wl_threshold;
     better = "";
@@ -665,7 +680,8 @@ class mdn_ref_gc;
         continue;
       end
       other_valid = valid_bounds(other, first, now, unused);
-      other_flag = sbs[other].flag_cycle != 0 && sbs[other].flag_cycle < first;
+      other_flag = sbs[other].flag_cycle != 0 && sbs[other].flag_cycle < first &&
+          flag_fits(other_valid, free_count);
       other_flag_maybe = sbs[other].flag_cycle != 0 || sbs[other].flag_maybe;
       if (surely_before(other, other_valid, other_flag, other_flag_maybe, sb, pick.valid,
                         victim_flag, victim_flag_maybe)) begin
@@ -684,7 +700,6 @@ class mdn_ref_gc;
     end
 
     // Without a flag a victim needs the free count at GC_START or below
-    free_count = free_low(first);
     if (!victim_flag_maybe && free_count > int'(cfg.gc_start)) begin
       pick.normal_ok = 1'b0;
       pick.wear_ok = 1'b0;
