@@ -239,7 +239,8 @@ module mdn_gc_policy
       p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
       !vjob_valid_q && fetch_ready_i && (victims_q < erase_free_slots_i) && space_ok;
   assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
-  assign pick_wl = wl_due && p2_below_start_q && !rebuild_turn &&
+  // A wear-leveling victim that the free superblocks cannot take leaves the pick to the normal one
+  assign pick_wl = wl_due && p2_space_wl_q && p2_below_start_q && !rebuild_turn &&
       !(p2_pass_q.normal_valid && p2_pass_q.normal_flagged);
   assign pick_normal = p2_pass_q.normal_valid &&
       (p2_pass_q.normal_flagged || (p2_below_start_q && !rebuild_turn && !pick_wl && p2_gains_q));

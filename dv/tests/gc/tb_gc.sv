@@ -47,6 +47,9 @@ module tb;
   bit left_open_mode;
   bit opened_mode;
   bit small_open;
+  bit need_mode;
+  bit need_running;
+  int fill_rows;
   int left_open_pct;
   longint unsigned limit;
 
@@ -174,6 +177,7 @@ module tb;
   axi_r_t buf_r;
   axi_r_t buf_r_dut;
   logic idle;
+  logic no_space;
   logic evt_victim;
   logic evt_reloc;
   logic evt_erase;
@@ -266,6 +270,7 @@ module tb;
       .buf_r_i          (buf_r_dut),
       .idle_o           (idle),
       .feed_idle_o      (),
+      .no_space_o       (no_space),
       .evt_victim_o     (evt_victim),
       .evt_reloc_o      (evt_reloc),
       .evt_erase_o      (evt_erase),
@@ -305,6 +310,9 @@ module tb;
   int space_capacity_tb;
   int space_gain_limit_tb;
   int full_units_tb;
+
+  // Data units of a superblock that the next open gives, from the excluded dies
+  int next_capacity_tb;
 
   // Units handed over and not yet seen committed, per superblock
   int sb_open_units[NumBlocks];
@@ -381,12 +389,14 @@ module tb;
     int valid;
     do begin
       rec_member[sb] = '0;
-      for (int die = 0; die < NumDies; die++) rec_member[sb][die] = chance(85);
+      for (int die = 0; die < NumDies; die++) rec_member[sb][die] = (fill_rows > 0) || chance(85);
       rec_rot[sb] = $urandom % GroupWidth;
       place(sb);
     end while (pos_count[sb] == 0);
     rec_retired[sb] = '0;
-    for (int die = 0; die < NumDies; die++) rec_retired[sb][die] = rec_member[sb][die] && chance(5);
+    for (int die = 0; die < NumDies; die++) begin
+      rec_retired[sb][die] = rec_member[sb][die] && (fill_rows == 0) && chance(5);
+    end
     rows = 1 + ($urandom % ((PagesPerBlock > 8) ? 3 : PagesPerBlock - 1));
 
     // Fill every data row with valid units while commits are held back, because then only the
@@ -395,17 +405,20 @@ module tb;
 
     // With +small_open every victim is full, so it holds more than the reported open frees
     if (small_open) rows = PagesPerBlock - 1;
+
+    // A directed fill sets the rows, and every unit of them is valid
+    if (fill_rows > 0) rows = fill_rows;
     rec_pages[sb] = (rows - 1) * pos_count[sb] + 1 + ($urandom % pos_count[sb]);
     if (measure) rec_pages[sb] = rows * pos_count[sb];
     rec_sum_row[sb] = (rec_pages[sb] + pos_count[sb] - 1) / pos_count[sb];
     valid = 0;
     for (int seq = 0; seq < rec_pages[sb]; seq++) begin
       for (int sector = 0; sector < SectorsPerPage; sector++) begin
-        if (chance((measure || hold_commit || small_open) ? 100 : 85)) begin
+        if (chance((measure || hold_commit || small_open || fill_rows > 0) ? 100 : 85)) begin
           int unsigned lba;
           lba = next_lba++;
           p2l[p2l_key(sb, seq, sector)] = lba;
-          if (chance((measure || hold_commit || small_open) ? 100 : 70)) begin
+          if (chance((measure || hold_commit || small_open || fill_rows > 0) ? 100 : 70)) begin
             l2p[lba] = source_of(sb, seq, sector);
             valid++;
           end else if (chance(50)) begin
@@ -497,6 +510,8 @@ module tb;
     int normal;
     bit normal_flagged;
     int normal_count;
+    int plain;
+    int plain_count;
     int wl;
     int wl_count;
     int spread;
@@ -564,11 +579,11 @@ module tb;
   endfunction
 
   function automatic bit norm_less(input sb_entry_t b, input int bi, input sb_entry_t a,
-                                   input int ai);
+                                   input int ai, input bit flags = 1'b1);
     bit bf;
     bit af;
-    bf = b.refresh || b.fail_flag || b.unprotected;
-    af = a.refresh || a.fail_flag || a.unprotected;
+    bf = flags && (b.refresh || b.fail_flag || b.unprotected);
+    af = flags && (a.refresh || a.fail_flag || a.unprotected);
     if (bf != af) return bf;
     if (b.valid_count != a.valid_count) return b.valid_count < a.valid_count;
     if (b.erase_count != a.erase_count) return b.erase_count < a.erase_count;
@@ -580,12 +595,14 @@ module tb;
     int emax;
     int emin;
     p.normal = -1;
+    p.plain = -1;
     p.wl = -1;
     emax = -1;
     emin = 1 << 20;
     for (int sb = 0; sb < NumBlocks; sb++) begin
       if (snap[sb].state == SB_CLOSED || (snap[sb].state == SB_OPEN && snap[sb].left_open)) begin
         if (p.normal < 0 || norm_less(snap[sb], sb, snap[p.normal], p.normal)) p.normal = sb;
+        if (p.plain < 0 || norm_less(snap[sb], sb, snap[p.plain], p.plain, 1'b0)) p.plain = sb;
         if (p.wl < 0 || snap[sb].erase_count < snap[p.wl].erase_count) p.wl = sb;
       end
       if (snap[sb].state != SB_RETIRED) begin
@@ -603,31 +620,62 @@ module tb;
       p.gains = !space_known_tb || (p.normal_count <= space_gain_limit_tb);
     end
     if (p.wl >= 0) p.wl_count = snap[p.wl].valid_count;
+    if (p.plain >= 0) p.plain_count = snap[p.plain].valid_count;
+  endfunction
+
+  // GC superblocks that a victim's valid units fill, counted up to three
+  function automatic int need_tb(input int count);
+    if (count <= next_capacity_tb) return 1;
+    if (count <= 2 * next_capacity_tb) return 2;
+    return 3;
+  endfunction
+
+  // The free superblocks take a victim of one superblock into an empty engine, and a larger one
+  // only when they hold all it needs
+  function automatic bit fits_tb(input int count, input int free);
+    return need_tb(count) == 1 || need_tb(count) <= free;
   endfunction
 
   // Expected claim of a pass, -1 for none; wl tells a wear-leveling pick, and other names a
   // second claim that is also right while the normal count is unknown
   function automatic int expect_pick(input pass_t p, output bit wl, output int other);
+    int blocked;
+    int normal;
     wl = 1'b0;
     other = -1;
+    blocked = -1;
     if (p.quiesce && !p.credit_wait && !p.sb_wait && !(p.rebuild_wait && p.free_count <= 2)) begin
       return -1;
     end
-    if (p.normal >= 0 && p.normal_flagged) return p.normal;
+
+    // A flagged victim that the free superblocks cannot take is passed over, and a pass ordered
+    // without flags can pick the first victim of that order instead
+    if (p.normal >= 0 && p.normal_flagged) begin
+      if (fits_tb(p.normal_count, p.free_count)) return p.normal;
+      blocked = p.normal;
+      p.normal = p.plain;
+      p.normal_flagged = 1'b0;
+      p.normal_count = p.plain_count;
+      p.gains = !space_known_tb || (p.plain_count <= space_gain_limit_tb);
+    end
     if (p.free_count > p.gc_start && !(p.rebuild_wait && p.free_count <= 2)) return -1;
-    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait) begin
+
+    // A normal victim that is not flagged must gain space
+    normal = (p.gains && p.normal != blocked) ? p.normal : -1;
+    if (p.wl >= 0 && p.wear_valid && p.spread > int'(cfg.wl_threshold) && !p.credit_wait &&
+        fits_tb(p.wl_count, p.free_count)) begin
       if (!normals_known) begin
         other = p.wl;
-        return p.gains ? p.normal : -1;
+        return normal;
       end
       if (normals >= int'(cfg.wl_ratio)) begin
+        // A victims' need in the engine can still leave the pick to the normal victim
         wl = 1'b1;
+        if (need_tb(p.wl_count) > 1) other = normal;
         return p.wl;
       end
     end
-
-    // A normal victim that is not flagged must gain space
-    return p.gains ? p.normal : -1;
+    return normal;
   endfunction
 
   // Credits of a victim: the data units it frees. A superblock left open frees a whole
@@ -740,17 +788,20 @@ module tb;
                    passes[i].normal_flagged
                    ));
             end
-            if (pick == int'(claim.sb)) begin
+            if (pick == int'(claim.sb) && int'(claim.sb) != passes[i].plain) begin
               credit_expect.push_back(credit_of(
                   claim.sb, wl ? passes[i].wl_count : passes[i].normal_count));
             end else begin
               credit_expect.push_back(credit_of(
-                  claim.sb, (int'(claim.sb) == passes[i].normal) ?
-                  passes[i].normal_count : passes[i].wl_count));
+                  claim.sb, (int'(claim.sb) == passes[i].normal) ? passes[i].normal_count :
+                  (int'(claim.sb) == passes[i].wl) ? passes[i].wl_count : passes[i].plain_count));
             end
 
-            // Note the kind of the claim, counted only once it is granted
-            if (int'(claim.sb) == passes[i].wl && int'(claim.sb) != passes[i].normal) begin
+            // Note the kind of the claim, counted only once it is granted. The first victim of
+            // the order without flags is a normal one, unless it is also the wear-leveling one.
+            if (int'(claim.sb) == passes[i].plain && int'(claim.sb) != passes[i].normal) begin
+              claim_kind = (int'(claim.sb) == passes[i].wl) ? KIND_EITHER : KIND_NORMAL;
+            end else if (int'(claim.sb) == passes[i].wl && int'(claim.sb) != passes[i].normal) begin
               claim_kind = KIND_WL;
             end else if (int'(claim.sb) == passes[i].normal && int'(claim.sb) != passes[i].wl) begin
               claim_kind = KIND_NORMAL;
@@ -1687,7 +1738,7 @@ module tb;
           erase_sent[sb] = '0;
           sb_victim[sb] = 1'b0;
           victims_done++;
-          if (populated < victims_target + 4) populate(sb);
+          if (populated < victims_target + 4 && !need_running) populate(sb);
         end
       end
       erased_ready <= chance(100 - bp);
@@ -2143,6 +2194,127 @@ module tb;
     end
   endtask
 
+  // Wait for a number of pass ends of the bench's scan
+  task automatic wait_passes(input int count);
+    int last;
+    last = passes_seen + count;
+    while (passes_seen < last) @(posedge clk);
+  endtask
+
+  // Wait for a superblock to be claimed, or give up after the given cycles
+  task automatic wait_victim(input int sb, input longint unsigned cycles, output bit seen);
+    longint unsigned last;
+    last = cycle + cycles;
+    while (!sb_victim[sb] && cycle < last) @(posedge clk);
+    seen = sb_victim[sb];
+  endtask
+
+  // Change the free count now, and take the passes that ended just before out of the claim check,
+  // because the unit decides a few cycles after the bench sees a pass end
+  task automatic need_knob(input int free);
+    free_force = free;
+    knob_cycle = cycle;
+    foreach (passes[i]) begin
+      if (passes[i].end_cycle + 50 > cycle) passes[i].stable = 1'b0;
+    end
+  endtask
+
+  // Exclude every die but the first two, so that the next superblocks hold one data die, and
+  // hold the free count at two. A full flagged victim then needs three superblocks and must be
+  // passed over with GC_NO_SPACE raised, a light victim made afterwards must be picked ahead of
+  // it, and the flagged one must be picked once three superblocks are free.
+  task automatic need_phase();
+    bit [NumDies-1:0] member;
+    int widest;
+    int flagged;
+    int light;
+    int done_before;
+    longint unsigned deadline;
+    bit seen;
+    need_running = 1'b1;
+    deadline = cycle + 400000;
+    member = NumDies'(3);
+    die_excl_mask = ~member;
+    size_of(member, next_capacity_tb, widest);
+    cfg.wl_threshold = '1;
+    cfg.gc_start = (BlockW + 1)'(NumBlocks);
+    need_knob(2);
+
+    // Trim the data of every other candidate and take it out of use
+    for (int sb = 0; sb < NumBlocks; sb++) begin
+      if (table_q[sb].state == SB_CLOSED || (table_q[sb].state == SB_OPEN && sb_left_open[sb])) begin
+        foreach (l2p[lba]) begin
+          if (l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+              l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
+            l2p[lba] = L2pUnmapped;
+          end
+        end
+        table_q[sb].state = SB_FREE;
+        table_q[sb].left_open = 1'b0;
+        sb_left_open[sb] = 1'b0;
+      end
+    end
+    repeat (4 * NumDies + 200) @(posedge clk);
+
+    // Make the flagged victim
+    flagged = -1;
+    for (int sb = NumBlocks - 1; sb >= 0; sb--) begin
+      if (table_q[sb].state == SB_FREE) flagged = sb;
+    end
+    fill_rows = PagesPerBlock - 1;
+    populate(flagged);
+    fill_rows = 0;
+    table_q[flagged].refresh = 1'b1;
+    $display("need phase: %0d data units a next superblock, flagged victim %0d of %0d valid units needs %0d",
+             next_capacity_tb, flagged, table_q[flagged].valid_count,
+             need_tb(table_q[flagged].valid_count));
+    if (need_tb(table_q[flagged].valid_count) < 3) begin
+      fail("the flagged victim of the need phase needs fewer than three superblocks");
+    end
+    wait_passes(40);
+    if (sb_victim[flagged]) fail("flagged victim picked while two superblocks are free");
+    if (!no_space) fail("GC_NO_SPACE not raised while the only victim needs three superblocks");
+
+    // A light victim fits and is picked first
+    light = -1;
+    for (int sb = NumBlocks - 1; sb >= 0; sb--) begin
+      if (table_q[sb].state == SB_FREE) light = sb;
+    end
+    fill_rows = 1;
+    populate(light);
+    fill_rows = 0;
+    table_q[light].refresh = 1'b0;
+    $display("need phase: light victim %0d of %0d valid units", light,
+             table_q[light].valid_count);
+    done_before = victims_done;
+    wait_victim(light, 40000, seen);
+    if (!seen) fail("light victim not picked beside a flagged victim that does not fit");
+    if (sb_victim[flagged]) fail("flagged victim picked while two superblocks are free");
+    repeat (20) @(posedge clk);
+    if (no_space) fail("GC_NO_SPACE still raised after a victim was granted");
+    while (victims_done == done_before && cycle < deadline) @(posedge clk);
+    wait_passes(20);
+    if (sb_victim[flagged]) fail("flagged victim picked while two superblocks are free");
+
+    // Three free superblocks take the flagged victim
+    need_knob(3);
+    wait_victim(flagged, 40000, seen);
+    if (!seen) fail("flagged victim not picked once three superblocks are free");
+    while (victims_done < done_before + 2 && cycle < deadline) @(posedge clk);
+    if (victims_done < done_before + 2) fail("flagged victim of the need phase not erased");
+    $display("need phase: flagged victim %0d erased at cycle %0d", flagged, cycle);
+
+    // Go back to every die
+    die_excl_mask = '0;
+    next_capacity_tb = full_units_tb;
+    cfg.gc_start = '0;
+    need_knob(-1);
+    need_running = 1'b0;
+    repeat (4 * NumDies + 200) @(posedge clk);
+    wait (idle || cycle > deadline);
+    if (!idle) fail("the unit is not idle after the need phase");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2183,6 +2355,9 @@ module tb;
     left_open_mode = $test$plusargs("left_open");
     opened_mode = $test$plusargs("opened");
     small_open = $test$plusargs("small_open");
+    need_mode = $test$plusargs("need");
+    need_running = 1'b0;
+    fill_rows = 0;
     if (!$value$plusargs("left_open_pct=%d", left_open_pct)) left_open_pct = 40;
     left_open_made = 0;
     left_open_done = 0;
@@ -2198,6 +2373,7 @@ module tb;
       int widest;
       size_of('1, full_units_tb, widest);
     end
+    next_capacity_tb = full_units_tb;
     if (!$value$plusargs("victims=%d", victims_target)) victims_target = 24;
     if (!$value$plusargs("bp=%d", bp)) bp = 30;
     if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 2;
@@ -2282,6 +2458,7 @@ module tb;
     strays_stopped = 1'b1;
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
+    if (need_mode) need_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
     if ($test$plusargs("rebuild") && refusals_seen == 0) fail("no rebuild claim was refused");
     if (stray_mode) begin
