@@ -854,6 +854,23 @@ Faults seen at the ports
        status 6 (no space), and logged as error 16. The no-space condition
        must hold for 64 cycles before the port acts on it.
      - ``top_port_no_space_trims`` (top level), ``front_queue`` (unit)
+   * - F6
+     - Two host data programs of a middle row of the host stream's last
+       superblock fail (proof build). The superblock closes early and is
+       a flagged victim of 64 units, and the new superblocks leave both
+       dies out, so they hold 28 units each. GC counted the victim's need
+       with the last open's 84 units, picked it with two superblocks free
+       and stopped after filling them, with ``GC_NO_SPACE`` clear and host
+       writes waiting for good.
+     - Hang
+     - The need is counted with the members that the failed and excluded
+       dies give the next superblock opened. A victim that needs more
+       than one superblock waits for the free count even when no other
+       victim is in the engine. A flagged victim that does not fit makes
+       every other pass ignore the flags, so victims that gain space can
+       free superblocks, and ``GC_NO_SPACE`` is set while nothing fits.
+     - ``top_gc_failed_mid_row`` (hung before the change), ``gc_need``
+       (unit)
 
 Cases of the pending-program check
 ----------------------------------

@@ -1118,7 +1118,8 @@ for one left open. Among closed superblocks the victim is the first in this
 order: flagged ones first (refresh after a read with a high error count, a failed
 program, a stripe without parity), then the lowest valid count, then the
 lowest erase count, then the lowest index. A flagged superblock is picked
-whatever the free count. A program failure or a stripe left without parity
+whatever the free count, once the free superblocks can take it (see below).
+A program failure or a stripe left without parity
 also closes the stream's superblock early, so that it can be picked at once. Otherwise a victim is picked only while the free
 count is at or below ``GC_START``. When the spread between the highest and
 lowest erase counts of superblocks that are not retired is greater than
@@ -1164,10 +1165,22 @@ is picked that pass, and the count of normal victims between two
 wear-leveling victims does not advance.
 
 A pick of any kind also waits while the free count is below the superblocks
-that the victims being relocated and the new one need, unless no victim is
-being relocated. A victim needs 1 superblock if its valid count is at most
-``4 * D * (PAGES - 1)``, 2 if it is at most twice that, and 3 otherwise, and
-1 until the first open after a reset.
+that the victims being relocated and the new one need. A victim needs 1
+superblock if its valid count is at most ``4 * D' * (PAGES - 1)``, 2 if it is
+at most twice that, and 3 otherwise. Here ``D'`` is the number of data pages
+in a row of a superblock opened now, whose members follow the failed and
+excluded dies as `Placement`_ states, with no block counted as retired. A
+victim written before dies failed can therefore need more superblocks than
+it filled. A victim that needs 1 superblock is also picked while no victim
+is being relocated, whatever the free count.
+
+A flagged superblock that the free superblocks cannot take while no victim
+is being relocated is passed over. GC then orders every other pass without
+flags, as if no superblock were flagged, so that victims that gain space
+can free the superblocks it needs, for example ones whose data you have
+trimmed. It is picked at the first pass with the flag order at which it
+fits. A wear-leveling victim that the free superblocks cannot take is passed
+over in the same way, and the normal victim is picked instead.
 
 ``STATUS.GC_NO_SPACE`` tells you that GC wants a victim but none can give
 space. It is set at the end of a table pass when all of these hold, and they
@@ -1176,8 +1189,10 @@ also held at the end of the pass before:
 * the free count is at or below ``GC_START`` (or 2 or less while a rebuild
   job waits, see below), and ``CTRL.QUIESCE`` does not stop the pick,
 * no victim is being claimed, relocated or erased,
-* at least one superblock is closed, none is flagged or within the gain
-  limit, and no wear-leveling victim is due.
+* at least one superblock is closed, and no victim can be picked: the
+  victim of the pass's order is neither flagged nor within the gain limit,
+  or the free superblocks cannot take it, and no wear-leveling victim is due
+  that they can take.
 
 It is cleared at the end of a pass at which one of these does not hold, when
 a victim is granted, and while ``CTRL.ENABLE`` is 0. Each rise of the bit

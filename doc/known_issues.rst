@@ -31,18 +31,6 @@ top_held_superblock_slot        Seeds 1 and 2: the parity program of superblock 
                                 unprotected (error 9) instead of held. The interface
                                 guide frees a held slot only at its superblock's erase,
                                 which a held superblock never gets.
-top_gc_failed_mid_row           Seeds 1 to 3: two host data programs of page 4 of the
-                                host stream's superblock 5 fail, and superblock 5 closes
-                                and is picked with 64 valid units. The new superblocks
-                                leave the two failed dies out, so each holds 28 units, and
-                                GC needs a third one after filling superblocks 6 and 7.
-                                FREE_COUNT reads 0, STATUS 0x2A3 with GC_NO_SPACE clear,
-                                superblock 5 is never erased, and the writes of LBAs 484
-                                to 503 never complete (every accepted command completes,
-                                interface guide, Host command port). GC counts a victim's
-                                superblock need with the data pages per row of the last
-                                superblock opened, not with the member mask that the
-                                exclusions give the next ones.
 =============================== ==========================================================
 
 Seed sweep
@@ -386,19 +374,23 @@ Weaknesses
   and just within the 110 processor-minutes that a two-core machine allows
   in an hour, which was not tried. The top-level model build of the
   coverage step alone takes about 200 processor-seconds on one core.
-- Each victim in the engine now reserves the GC superblocks that its valid
-  units fill, counted up to three, and a pick waits while the free count
-  cannot take them all. The gain limit already keeps every normal victim
-  within one GC superblock, so only flagged and wear-leveling victims picked
-  after dies have failed can need more. ``top_gc_failed_mid_row`` picks
-  such a victim and stops (see Failing tests), because the count uses the
-  data pages per row of the last superblock opened. ``top_gc_failed_die`` runs the rebuild of a failed die
+- Each victim in the engine reserves the GC superblocks that its valid
+  units fill, counted up to three with the members that the failed and
+  excluded dies give the next superblock opened, and a pick waits while the
+  free count cannot take them all. The count takes no block of the next
+  superblock as retired, so a retired block there can still leave a victim
+  short of one superblock. ``top_gc_failed_mid_row`` picks a flagged victim
+  of 64 units written before two dies failed, which needs three superblocks
+  of 28 units. It now waits with ``GC_NO_SPACE`` set until trims let the
+  passes without the flag order free three superblocks. ``top_gc_failed_die`` runs the rebuild of a failed die
   with ``GC_START`` at 2, the setting of the trial that stopped at a free
   count of 0, and passes on seed 1 with and without the rule, and also
   with the RTL before the gain limit, so it does not reproduce that trial.
-  A pick with no victim in the engine is always allowed, so one victim that
-  needs more superblocks than are free can still stop the GC stream, and
-  the room left in the GC stream's open superblock is not counted.
+  A victim that needs one superblock is still picked into an empty engine at
+  a free count of 0, so it can stop the GC stream when the GC stream's open
+  superblock has too little room left. That room is not counted otherwise
+  either, so a victim that would fit in it and the free superblocks can wait
+  for one more free superblock.
 - When no closed superblock gains space, GC picks no victim and sets
   ``STATUS.GC_NO_SPACE``, and a rebuild job held at a free count of 2 or less
   then waits until firmware trims or overwrites data. The block does not

@@ -14,7 +14,10 @@ Module                       Job
 ``mdn_gc_policy``            Victim policy, claims, space reserve and rebuild
                              jobs
 ``mdn_gc_scan``              Minimum trees over the table scan
-``mdn_gc_space``             Gain limit from the members of the last open
+``mdn_gc_space``             Data units and gain limit of a superblock from its
+                             members (two instances, last open and next open)
+``mdn_gc_next_member``       Members that the excluded and failed dies give the
+                             next superblock opened
 ``mdn_gc_fetch``             Record read, summary page reads, buffer bursts and
                              the pairing of summary beats with data positions
 ``mdn_gc_walk``              Walk over data positions, one die a cycle (two
@@ -46,6 +49,8 @@ Port group                                   Connects to
                                              free superblock
 ``opened_valid_i``, ``opened_member_i``      allocator: members of each superblock
                                              opened (valid only)
+``die_excl_mask_i``, ``die_failed_mask_i``   scheduler: dies left out of new
+                                             superblocks, and failed dies
 ``job_*`` (``reloc_job_t``),                 rebuild unit
 ``job_done_*`` (``reloc_done_t``)
 ``map_req_*``, ``map_rsp_*``                 map arbiter, source ``MSRC_GC``
@@ -116,22 +121,35 @@ rebuild jobs). Such work holds the unit's idle and ``STATUS.IDLE`` low, so
 without a pick the stop sequence would never end. It picks only while the
 relocation
 engine can take a job, the erase stage has room for the victim, and the
-free superblocks can take the victims already in the engine and the new one
-(or there are none in the engine). A victim is erased only once all its
-units are placed, so victims that together need more space than is free
-would stop the GC stream for good. Each victim needs one GC superblock if
-its valid count is at most the data units of a superblock sized as for the
-gain limit below (``capacity_o`` of ``mdn_gc_space``), two if it is at most
-twice that, and three otherwise, and one while no size is known. The needs
-of the candidates are found in the first policy stage and checked against
-the free count, less the needs of the victims in the engine
-(``need_sum_q``), in the second, so the rule acts one cycle late. The needs
-leave in grant order when the victims pass to the erase stage, which an
-assertion checks against the superblock. A victim written before dies
-failed can need two or three superblocks of the narrower GC stream. The
-picks are then:
+free superblocks can take the victims already in the engine and the new one.
+A victim is erased only once all its units are placed, so victims that
+together need more space than is free would stop the GC stream for good.
 
-#. A flagged closed superblock is picked whatever the free count.
+Each victim needs one GC superblock if its valid count is at most the data
+units of the next superblock opened, two if it is at most twice that, and
+three otherwise, and one while no size is known. The next superblock is
+sized from the member mask that the allocator would give a superblock opened
+now, and not from the last open, because a failure since then can have left
+dies out of every new superblock. ``mdn_gc_next_member`` registers
+``die_excl_mask_i`` and ``die_failed_mask_i``, leaves the excluded dies out
+while a group of two members remains and otherwise the failed dies only, as
+the allocator does, and shows the mask again at every change. A second
+``mdn_gc_space`` counts it one die a cycle into ``next_capacity_i`` of the
+policy. Retired blocks of the superblock that will be opened are not
+known, so they are not counted. In the proof build a superblock that leaves
+two failed dies out holds 28 units, so a victim of 64 units written before
+the failures needs three.
+
+The needs of the candidates are found in the first policy stage and checked
+against the free count, less the needs of the victims in the engine
+(``need_sum_q``), in the second, so the rule acts one cycle late. A victim
+that needs one superblock is also picked into an empty engine whatever the
+free count, because the GC stream's open superblock can still hold it. The
+needs leave in grant order when the victims pass to the erase stage, which
+an assertion checks against the superblock. The picks are then:
+
+#. A flagged closed superblock is picked whatever the free count, once the
+   free superblocks can take it.
 #. Otherwise, while ``free_count <= cfg.gc_start``, or ``free_count <= 2``
    while a rebuild job waits, a victim is picked, except while the
    rebuild's turn is set above a free count of 2 (see Victims and rebuild
@@ -139,9 +157,22 @@ picks are then:
    It is the wear-leveling victim when the spread (highest minus lowest
    erase count) is greater than ``cfg.wl_threshold``, at least
    ``cfg.wl_ratio`` normal victims have been granted since the last
-   wear-leveling victim, and the allocator is not holding host units for
-   want of credits (``credit_wait_i`` low). In every other case it is the
-   normal victim, and only if its valid count is at most the gain limit.
+   wear-leveling victim, the allocator is not holding host units for
+   want of credits (``credit_wait_i`` low), and the free superblocks can
+   take the wear-leveling victim. In every other case it is the normal
+   victim, and only if its valid count is at most the gain limit.
+
+A flagged superblock is first in the order of every pass, so one that the
+free superblocks cannot take would keep every other victim out while
+nothing else frees space. When the flagged normal victim of a pass does not
+fit and the engine holds no victim, the policy sets ``flag_skip_q``, and the
+scan orders the next pass without flags (``flags_first_i`` low, taken at
+word 0 and kept for the pass). That pass treats every candidate as plain,
+so its normal victim is the one with the lowest valid count, picked under
+the rules for a victim that is not flagged. A pass without the flag order
+clears ``flag_skip_q``, so the two orders alternate until the flagged victim
+fits. The victims picked meanwhile free superblocks, for example ones whose
+data firmware has trimmed.
 
 Gain limit
 ~~~~~~~~~~
@@ -175,25 +206,29 @@ end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
 victim claim or job waiting), because a victim in flight still frees a
 superblock. There it is set when the policy wants a victim (as for a normal
 pick, including the quiesce rule), the pass found a normal victim that is
-neither flagged nor within the gain limit, and no wear-leveling victim is
-due. A pass without any closed superblock leaves it clear. The want must be
+neither flagged nor within the gain limit or that the free superblocks
+cannot take, and no wear-leveling victim is due that they can take. A
+flagged victim that needs more superblocks than are free therefore sets it,
+in the passes of either order. A pass without any closed superblock leaves it clear. The want must be
 seen at two such pass ends in a row, so that a free count that the metadata
 unit has not yet raised after the last erase does not set it. It clears at a
 pass end that does not see the want, at every granted victim and while the
 unit is disabled.
 
-==================== ============================================================
-Register             Meaning
-==================== ============================================================
-``p2_gains_q``       The pass's normal victim is within the gain limit, or no
-                     limit is known yet
-``no_space_seen_q``  The last decided pass end saw a want of space with no
-                     victim
-``no_space_q``       ``no_space_o``
-``need_sum_q``       GC superblocks needed by the victims in the engine
-``need_q``,          Need and superblock of each victim in the engine, in grant
-``need_sb_q``        order
-==================== ============================================================
+====================== ============================================================
+Register               Meaning
+====================== ============================================================
+``p2_gains_q``         The pass's normal victim is within the gain limit, or no
+                       limit is known yet
+``no_space_seen_q``    The last decided pass end saw a want of space with no
+                       victim
+``no_space_q``         ``no_space_o``
+``need_sum_q``         GC superblocks needed by the victims in the engine
+``p2_engine_empty_q``  No victim in the engine held a need at the pass end
+``flag_skip_q``        The next pass is ordered without flags
+``need_q``,            Need and superblock of each victim in the engine, in grant
+``need_sb_q``          order
+====================== ============================================================
 
 The pick is claimed from closed to relocating on the second claim port of
 the metadata unit, or from open to relocating for a superblock left open. A
@@ -589,6 +624,8 @@ Port                         Dir    Type                         Connects to
 ``sb_wait_i``                in     ``logic``                    allocator ``sb_wait_o``
 ``opened_valid_i``           in     ``logic``                    allocator ``opened_valid_o``
 ``opened_member_i``          in     ``logic [NumDies-1:0]``      allocator ``opened_member_o``
+``die_excl_mask_i``          in     ``logic [NumDies-1:0]``      scheduler ``die_excl_mask_o``
+``die_failed_mask_i``        in     ``logic [NumDies-1:0]``      scheduler ``die_failed_mask_o``
 ``job_valid_i``              in     ``logic``                    rebuild unit
 ``job_ready_o``              out    ``logic``
 ``job_i``                    in     ``reloc_job_t``
@@ -716,8 +753,8 @@ raises at random, and the run must still reach its victim count. The tests
 in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
 ``gc_default``, ``gc_wide``, ``gc_measure``, ``gc_early_return``,
 ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``,
-``gc_quiesce``, ``gc_left_open``, ``gc_left_open_default`` and
-``gc_left_open_small``.
+``gc_quiesce``, ``gc_left_open``, ``gc_left_open_default``,
+``gc_left_open_small`` and ``gc_need``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -793,3 +830,18 @@ with ``+small_open`` of two dies only, and it then checks the gain limit of
 the normal victims too. With ``+small_open`` the testbench fills every data
 row with valid units, so that a victim holds more valid units than the
 reported superblock, and at least one victim must grant no credit.
+
+The plain search also follows the needs. It sizes the next superblock from
+the dies it excludes, and a flagged victim that needs two or three
+superblocks, more than the free count of its pass, is replaced by the first
+candidate of the order without flags, which must then fit and gain like any
+victim that is not flagged. A wear-leveling victim that does not fit is not
+expected, and one that needs more than one superblock also lets the normal
+victim through. With ``+need`` (``gc_need``) the testbench, after the random
+run, excludes every die but the first two, so that the next superblocks hold
+one data die, holds the free count at 2, trims every candidate and fills one
+flagged superblock of every die with valid units, which then needs three
+superblocks. Over 40 passes it must not be picked and ``no_space_o`` must
+rise. A small superblock filled next must be picked ahead of it, which clears
+``no_space_o``, and the flagged one must be picked and erased once the free
+count is 3.
