@@ -299,13 +299,13 @@ module mdn_gc
       .scan_valid_i,
       .scan_i,
       .flags_first_i(flags_first),
-      .view_valid_o(view_valid),
-      .view_first_o(view_first),
-      .view_last_o (view_last),
-      .view_base_o (view_base),
-      .view_count_o(view_count),
-      .pass_valid_o(pass_valid),
-      .pass_o      (pass)
+      .view_valid_o (view_valid),
+      .view_first_o (view_first),
+      .view_last_o  (view_last),
+      .view_base_o  (view_base),
+      .view_count_o (view_count),
+      .pass_valid_o (pass_valid),
+      .pass_o       (pass)
   );
 
   // Size a destination superblock from the allocator's last open
