@@ -57,7 +57,8 @@ Runs in the long manifest                Reason
 ``top_parity_prog_wait`` seeds 2 and 3,
 ``top_reset_after_open``,
 ``top_reset_after_erase`` and
-``top_reset_after_reopen`` seeds 2 and 3,
+``top_reset_after_reopen`` seeds 2
+and 3,
 ``top_parity_gc_host_padded`` seed 9,    Later seeds over 20 s (20 to 33 s
 ``top_pr_declare_queued`` seed 1,        each). Seeds 2 and 6, seed 2 and
 ``top_reset_open_reclaim`` seeds 1, 3    seed 2 stay in CI
