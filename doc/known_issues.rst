@@ -19,6 +19,16 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71,
                                 from cycle 258,304 to 512,296. The degraded reads meet
                                 the bound. See the completion bound under Targets not
                                 met.
+top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks: die 0 is declared
+                                failed while superblock 0 is full (1,008 valid units), and
+                                superblocks without die 0 hold 756. After superblock 0 is
+                                flagged, no host port moves from cycle 1,048,845, with 11
+                                commands outstanding, STATUS 0x163 (CREDIT_WAIT and
+                                CREDIT_HELD, GC_NO_SPACE clear), FREE_COUNT 1 and the
+                                rebuild of die 0 running. GC fills superblock 5 and stops
+                                after 10 pages of superblock 6, and no superblock is
+                                erased (every accepted command completes, interface
+                                guide, Host command port).
 =============================== ==========================================================
 
 Seed sweep
