@@ -204,9 +204,18 @@ mutant reason
        ``rec_valid_q``, and ``mdn_sched_state`` reads a die's state as zero
        until ``state_init_q`` is set (``if (!b_state_init_i) st = '0;``)
        and compares a record slot only while its ``rec_valid_q`` bit is
-       set, so no test can see the writes. A miter has not been built,
-       because it would have to keep both register files and the die busy
-       rules that keep a read of a die away from its pending late write.
+       set, so no test can see the writes. The change is seen at the
+       ports of ``mdn_sched_core``, whose ``pend_rec_o`` for die 0 reads
+       zeros in the second cycle after reset, and only ``mdn_sched_pend``
+       hides it, because it reads a slot only while ``cmp_valid_q`` and
+       the slot's valid bit are set. A miter of ``mdn_sched_core`` that
+       keeps both register files, compares a state word or record slot
+       only where it can be read and asserts the supporting invariants in
+       each copy passed its base case and failed the induction at depths
+       2 and 4 (3 to 9 minutes each), and PDR gave no answer in 10
+       minutes. It would also need the read rule of ``mdn_sched_pend`` as
+       an assumption, and at about 100,000 cells a copy it is far over
+       the time a CI proof may take, so the row stays waived.
 ====== ==================================================================
 
 Weaknesses
