@@ -70,6 +70,11 @@ and 4
                                          the write queue are at most 5 % of
                                          the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
+``top_gc_narrow_declared`` and           Later seeds and variants over 20 s
+``top_gc_narrow_excluded`` seeds 2 and   (25 to 30 s each, the narrow-build
+3, ``top_gc_narrow_excluded_narrow``,    run 87 s). Seed 1 of both lines,
+``top_gc_narrow_excluded_early``         the full variant and the failing
+                                         narrow-build run stay in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes.
                                          ``make coverage`` builds most of
