@@ -19,16 +19,22 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71,
                                 from cycle 258,304 to 512,296. The degraded reads meet
                                 the bound. See the completion bound under Targets not
                                 met.
-top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks: die 0 is declared
-                                failed while superblock 0 is full (1,008 valid units), and
-                                superblocks without die 0 hold 756. After superblock 0 is
-                                flagged, no host port moves from cycle 1,048,845, with 11
-                                commands outstanding, STATUS 0x163 (CREDIT_WAIT and
-                                CREDIT_HELD, GC_NO_SPACE clear), FREE_COUNT 1 and the
-                                rebuild of die 0 running. GC fills superblock 5 and stops
-                                after 10 pages of superblock 6, and no superblock is
-                                erased (every accepted command completes, interface
-                                guide, Host command port).
+top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks, die 0 declared
+                                failed: no host port moves from cycle 1,048,845 to
+                                1,320,663 (271,818 cycles, against the test's 200,000).
+                                The flagged victim, superblock 0, is claimed at cycle
+                                1,027,109 with 997 valid units and a need of two
+                                superblocks at a free count of 2. Its record grants 11
+                                credits, which the host has spent by cycle 1,048,845, and
+                                no second victim fits beside it until it passes to the
+                                erase stage at cycle 1,320,623. The next victim then
+                                grants 914 credits. The relocation runs at the build's
+                                program rate of about one GC page per 1,050 cycles,
+                                limited by the parity unit's final-page hold. With a
+                                longer hang limit the test passes. A reserve counted in
+                                units, with the room left in the GC stream's open
+                                superblock, would let a small victim run beside the
+                                flagged one.
 =============================== ==========================================================
 
 Seed sweep
