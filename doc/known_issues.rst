@@ -362,7 +362,7 @@ Weaknesses
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
-  only by ``make synth`` (+56 ps by its estimate of the layout). The top
+  only by ``make synth`` (+18 ps by its estimate of the layout). The top
   level's own logic (AXI arbiters, read router, reset synchronizer and port
   logic, about 1,300 cells) is not laid out. The whole block
   (``make pnr-whole``) has not reached routing, and its equivalence check
@@ -655,27 +655,27 @@ Weaknesses
   back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
 - The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+56 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 2,003 of 79,021 endpoints below
+  estimate of the layout (+18 ps, ``make synth``), but the path reports of
+  the netlist before layout repair show 1,436 of 79,719 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the parity unit's stream queue pointer to its buffer read address
-    (``u_parity``): -293 ps, 37 cells;
-  - the front end's write fence, from its pick to its picked tag
-    (``u_front``): -274 ps, 41 cells;
-  - the scheduler's state-stage word to its read pop flag (``u_sched``):
-    -137 ps, 32 cells;
-  - GC's free map of handles, one flag to another (``u_gc``): -119 ps,
-    48 cells;
-  - the metadata unit's read state to its DRAM read address (``u_meta``):
-    -44 ps, 36 cells.
+  - the reconstruction unit's DRAM read address, from the port's
+    ``dram_arready_i`` (``u_recon``): -331 ps, 33 cells;
+  - the map cache's fill queue pointer to the replay free list
+    (``u_mapc``): -301 ps, 34 cells;
+  - the parity unit's reconstruction job pointer to its buffer write
+    address (``u_parity``): -185 ps, 39 cells;
+  - the scheduler's state-stage word to a program pool flag
+    (``u_sched``): -117 ps, 35 cells;
+  - the front end's write queue head to the window's write dependence
+    (``u_front``): -114 ps, 19 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after
   routing (see ``doc/layout.rst``), but a path between two units is timed
   whole only by synthesis.
-- The coverage step runs the 39 runs that ``make coverage-select`` chose
-  from the 196 of the pool, so ``doc/coverage.rst`` gives what those 39
+- The coverage step runs the 43 runs that ``make coverage-select`` chose
+  from the 223 of the pool, so ``doc/coverage.rst`` gives what those 43
   measured. When they were chosen they reached every line, branch and cover
   point that the whole pool reached. After a change to the RTL or the tests,
   a line that only a left-out run reaches shows up as uncovered and fails

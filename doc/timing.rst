@@ -63,18 +63,18 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       320,098
-Registers                                     70,308
-Area, all cells                               94,749.6 um²
+Cells (macros included)                       323,126
+Registers                                     71,007
+Area, all cells                               95,255.6 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +56 ps (met)
-Worst slack, path reports of the netlist      -293 ps
-Endpoints below zero, path reports            2,003 of 79,021
+Worst slack, estimate of the layout           +18 ps (met)
+Worst slack, path reports of the netlist      -331 ps
+Endpoints below zero, path reports            1,436 of 79,719
 ============================================  =================================
 
 These figures come from ``make synth`` on the RTL in this tree. The latest
 path by the estimate runs inside the GC unit's L2P walk, from
-``u_gc/u_fetch.u_l2p_walk.total_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
+``u_gc/u_fetch.u_l2p_walk.issue_beat_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
 more than 1,024 bits, so the make target ends without an error.
 
 Worst path of each unit
@@ -89,24 +89,24 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``u_gc/u_fetch.job_q[51]``                   ``u_dram_rd_arb.ar_addr_q[39]``              127         29
-u_regs      ``apb_paddr_i[3]``                           ``u_regs/capacity_q[2]``                     8           17
-u_front     ``u_front/u_cpl.u_fence.pick_tag_q[5]``      ``u_front/u_cpl.u_fence.pick_tag_q[2]``      -274        41
-u_map_arb   ``u_mapc/u_status.clean_active_q``           ``u_map_arb/u_queue.count_q[1]``             356         25
-u_mapc      ``u_mapc/u_status.clean_active_q``           ``u_mapc/u_replay.free_q[7]``                -39         32
-u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     -30         37
-u_parity    ``u_parity/u_dispatch.gen_stream[1]``        ``u_parity/u_dispatch.ar_q[23]``             -293        37
-            ``.u_queue.rd_ptr_q[0]``
-u_sched     ``u_sched/u_core.b_q[362]``                  ``u_sched/u_core.pop_next_q``                -137        32
-u_meta      ``u_meta/u_dram.rstate_q[3]``                ``u_meta/u_dram.ar_q[47]``                   -44         36
-u_gc        ``u_gc/u_pool.u_free_map.free_q[126]``       ``u_gc/u_pool.u_free_map.free_q[77]``        -119        48
-u_recon     ``u_front/u_intake.b_cmd_q[43]``             ``u_recon/err_q[4]``                         -50         36
-u_rebuild   ``u_rebuild/u_queue.group_q[0]``             ``u_rebuild/u_queue.pend_q[100]``            116         20
+top level   ``apb_paddr_i[6]``                           ``apb_prdata_o[26]``                         253         9
+u_regs      ``u_alloc/u_streams.u_host.page_seq_q[1]``   ``u_regs/counter_q[7][31]``                  245         25
+u_front     ``u_front/u_write_queue.head_q[0]``          ``u_front/u_window.dep_write_q[21]``         -114        19
+u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[0]``  ``u_map_arb/u_queue.storage_q[0][37]``       143         23
+u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.free_q[8]``                -301        34
+u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     52          35
+u_parity    ``u_parity/u_write.u_recon_jobs``            ``u_parity/u_write.aw_q[44]``                -185        39
+            ``.rd_ptr_q[0]``
+u_sched     ``u_sched/u_core.b_q[359]``                  ``u_sched/u_core.u_pools.pg_await_q[0]``     -117        35
+u_meta      ``u_meta/u_dram.qstate_q[0]``                ``u_meta/u_dram.ar_q[36]``                   2           34
+u_gc        ``u_gc/u_fetch.u_l2p_walk.issue_beat_q[0]``  ``u_gc/u_fetch.u_l2p_walk.left_q[29]``       -40         32
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[46]``                         -331        33
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_valid_q``                115         26
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the parity unit (1,086), the scheduler
-(546), the front end (180), the GC unit (106), the map cache (54), the
-metadata unit (16), the reconstruction unit (11) and the allocator (4). Every unit
+The endpoints below zero sit in the parity unit (469), the map cache
+(444), the scheduler (383), the front end (101), the reconstruction unit
+(21) and the GC unit (18). Every unit
 meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 
