@@ -4,17 +4,17 @@
 import argparse
 import concurrent.futures
 import csv
-import os
 import shutil
-import signal
-import subprocess
 import sys
-import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 CONTROLS = ROOT / "dv" / "mutants" / "equiv" / "controls.tsv"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+
+# Timed runs come from the mutant runner
+sys.path.insert(0, str(ROOT / "scripts"))
+from mutants import run_timed  # noqa: E402
 
 # Results that meet each expectation of controls.tsv
 WANTED = {"fail": ("counterexample",), "pass": ("pass",),
@@ -24,31 +24,6 @@ WANTED = {"fail": ("counterexample",), "pass": ("pass",),
 def read_controls(path):
     lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
-
-
-def run_timed(command, cwd, log_path, timeout):
-    """Run a command into a log; return its exit code (None after a time-out) and the
-    processor time (user plus system) of the command and its children, in seconds."""
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
-        expired = threading.Event()
-
-        def stop():
-            expired.set()
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-
-        timer = threading.Timer(timeout, stop)
-        timer.start()
-        try:
-            _, status, usage = os.wait4(process.pid, 0)
-        finally:
-            timer.cancel()
-    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
-    return code, usage.ru_utime + usage.ru_stime
 
 
 def patch_line(path, number, old, new):
@@ -95,7 +70,7 @@ def run_proof(run, proof_id, timeout):
         command = ["eqy", "-f", "-j", "2", f"{proof_id}.eqy"]
         log = run / "eqy.log"
     shutil.rmtree(run / proof_id, ignore_errors=True)
-    code, seconds = run_timed(command, run, log, timeout)
+    code, _, seconds = run_timed(command, run, log, timeout)
     return verdict(run, proof_id, code), seconds
 
 
@@ -104,7 +79,7 @@ def check_proof(proof_id, controls, build, timeout):
     results = []
     log = build / f"m{proof_id}.run.log"
     print(f"mutant {proof_id}: running the proof", flush=True)
-    code, seconds = run_timed(["bash", str(EQUIV / "run.sh"), proof_id, str(build)], ROOT, log,
+    code, _, seconds = run_timed(["bash", str(EQUIV / "run.sh"), proof_id, str(build)], ROOT, log,
                               timeout)
     real = build / f"m{proof_id}"
     result = verdict(real, proof_id, code) if code is not None else "time-out"
