@@ -71,10 +71,19 @@ and 4
                                          the writes counted (72 and 99 s).
                                          The shorter runs stay in CI
 ``top_gc_narrow_declared`` and           Later seeds and variants over 20 s
-``top_gc_narrow_excluded`` seeds 2 and   (25 to 30 s each, the narrow-build
-3, ``top_gc_narrow_excluded_narrow``,    run 87 s). Seed 1 of both lines,
-``top_gc_narrow_excluded_early``         the full variant and the failing
-                                         narrow-build run stay in CI
+``top_gc_narrow_excluded`` seeds 2 and   (25 to 37 s each, the narrow-build
+3, ``top_gc_narrow_excluded_narrow``,    run 87 s). Seed 1 of both lines
+``top_gc_narrow_excluded_early``,        and the failing narrow-build run
+``top_gc_narrow_excluded_full``          stay in CI
+``top_reset_reload`` seed 3,             Later seeds over 20 s (20 to 24 s
+``top_pr_open_die_mask``,                each). The first seed of each line
+``top_quiesce_credit_wait``,             stays in CI
+``top_quiesce_superblock_trim``,
+``top_pr_overwrite_spread`` and
+``top_multi_unit_limit`` seed 2,
+``top_parity_padded_latency`` seed 8,
+``top_reset_clean_traffic`` seeds 2
+and 3
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes.
                                          ``make coverage`` builds most of
