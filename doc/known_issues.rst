@@ -379,16 +379,20 @@ Weaknesses
   ``mdn_mapc.sv`` (837), ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv``
   (726), ``mdn_meta_dram.sv`` (704), ``mdn_meta_table.sv`` (645),
   ``mdn_sched_pools.sv`` (623) and ``mdn_sched_state.sv`` (616).
-- ``bash .ci/run`` on a clean clone of the RTL in this tree took about 20
-  minutes on the eight-core machine with little other load, and 105.0
+- ``bash .ci/run`` on a clean clone of the RTL in this tree took 23 minutes
+  40 seconds on the eight-core machine with little other load, and 125.2
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 1.4, elab 0.1, mutants 12.7 (137
-  rows), test 71.0 (586 runs passed and 6 known ones), coverage 15.8 (43
-  runs, among them the top-level tests in Verilator) and formal 4.0 (15
-  proofs). That is more than the fifteen minutes aimed at on eight cores,
-  and just within the 110 processor-minutes that a two-core machine allows
-  in an hour, which was not tried. The top-level model build of the
-  coverage step alone takes about 200 processor-seconds on one core.
+  steps took, in processor-minutes: lint 1.5, elab 0.1, mutants 11.5 (143
+  rows), test 88.1 (587 runs passed and 2 known ones), coverage 19.8 (43
+  runs, among them the top-level tests in Verilator) and formal 4.2 (15
+  proofs). That misses both the fifteen minutes aimed at on eight cores and
+  the 110 processor-minutes that a two-core machine allows in an hour, which
+  was not tried. The steps whose work did not change took 7 to 21 % more
+  processor time than in the run before (formal 4.2 against 4.0, lint 1.5
+  against 1.4), and the tests added since, after their later seeds moved
+  out of CI, take about 4 minutes. The test step needs about 15
+  processor-minutes less to meet the budget. The top-level model build of
+  the coverage step alone takes about 200 processor-seconds on one core.
 - Each victim in the engine reserves the GC superblocks that its valid
   units fill, counted up to three with the members that the failed and
   excluded dies give the next superblock opened, and a pick waits while the
