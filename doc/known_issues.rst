@@ -18,7 +18,10 @@ top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71,
                                 reads of 1,000 to 4,000 cycles. It waits for GC credits
                                 from cycle 258,304 to 512,296. The degraded reads meet
                                 the bound. See the completion bound under Targets not
-                                met.
+                                met. The cycle figures come from an earlier tree. On
+                                this tree seed 1 reports a command of 356,451 cycles,
+                                and also that GC erased no victim while the writes ran
+                                (case not reached), which was not traced.
 top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks, die 0 declared
                                 failed: no host port moves from cycle 1,048,845 to
                                 1,320,663 (271,818 cycles, against the test's 200,000).
