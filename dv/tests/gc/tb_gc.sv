@@ -352,6 +352,21 @@ module tb;
   int buf_seen;
   int map_seen;
 
+  // Whether an L2P entry maps into a superblock
+  function automatic bit maps_into(input logic [EntryW-1:0] entry, input int sb);
+    maps_into = entry != L2pUnmapped && entry != L2pLost &&
+        entry[PageW+SectorW+:BlockW] == BlockW'(sb);
+  endfunction
+
+  // Unmap every LBA of a superblock
+  function automatic void unmap_superblock(input int sb);
+    foreach (l2p[lba]) begin
+      if (maps_into(l2p[lba], sb)) begin
+        l2p[lba] = L2pUnmapped;
+      end
+    end
+  endfunction
+
   function automatic longint unsigned p2l_key(input int sb, input int seq, input int sector);
     p2l_key = (longint'(sb) << 24) | (longint'(seq) << 2) | longint'(sector);
   endfunction
@@ -447,12 +462,7 @@ module tb;
     if (left_open_mode && chance(left_open_pct)) begin
       sb_close_written[sb] = chance(30);
       if (chance(15)) begin
-        foreach (l2p[lba]) begin
-          if (l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
-              l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
-            l2p[lba] = L2pUnmapped;
-          end
-        end
+        unmap_superblock(sb);
         table_q[sb].valid_count = '0;
       end
       if (next_lba > cfg.capacity) fail($sformatf("LBA %0d past the capacity", next_lba));
@@ -1716,10 +1726,7 @@ module tb;
             end
           end
           for (int unsigned lba = 0; lba < next_lba; lba++) begin
-            if (l2p.exists(
-                    lba
-                ) && l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
-                    l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
+            if (l2p.exists(lba) && maps_into(l2p[lba], sb)) begin
               fail($sformatf("LBA %0d still maps into erased superblock %0d", lba, sb));
             end
           end
@@ -2243,12 +2250,7 @@ module tb;
     // Trim the data of every other candidate and take it out of use
     for (int sb = 0; sb < NumBlocks; sb++) begin
       if (table_q[sb].state == SB_CLOSED || (table_q[sb].state == SB_OPEN && sb_left_open[sb])) begin
-        foreach (l2p[lba]) begin
-          if (l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
-              l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb)) begin
-            l2p[lba] = L2pUnmapped;
-          end
-        end
+        unmap_superblock(sb);
         table_q[sb].state = SB_FREE;
         table_q[sb].left_open = 1'b0;
         sb_left_open[sb] = 1'b0;
