@@ -689,6 +689,11 @@ module tb;
   `MDN_TB_TEST(gc_narrow_declared)
   `MDN_TB_TEST(gc_narrow_excluded)
 
+  // Overwrites whose programs fail before a reset without quiesce
+  `include "tb_tests_failed_overwrite.svh"
+
+  `MDN_TB_TEST(reset_failed_overwrite)
+
 `undef MDN_TB_TEST
 
 endmodule
