@@ -32,6 +32,14 @@ class mdn_tb_axi_knobs;
   bit          read_error_at[logic  [39:0]];
   bit          write_error_at[logic [39:0]];
 
+  // Bursts that the rates above can hit: those that start in [lo, hi), or
+  // every burst while hi is zero
+  logic [39:0] error_window_lo = '0;
+  logic [39:0] error_window_hi = '0;
+
+  // Response of a failed burst, or SLVERR and DECERR at random while OKAY
+  logic [1:0]  error_resp = 2'b00;
+
   // Read bursts that touch the address fail this many more times
   int unsigned read_error_count_at[logic [39:0]];
 

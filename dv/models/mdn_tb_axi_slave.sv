@@ -117,6 +117,21 @@ module mdn_tb_axi_slave
     return ppm != 0 && $urandom_range(999_999) < ppm;
   endfunction
 
+  function automatic bit in_error_window(logic [39:0] addr);
+    mdn_tb_axi_knobs k;
+    k = knobs();
+    return k.error_window_hi == '0 || (addr >= k.error_window_lo && addr < k.error_window_hi);
+  endfunction
+
+  function automatic logic [1:0] error_response();
+    mdn_tb_axi_knobs k;
+    k = knobs();
+    if (k.error_resp != AxiRespOkay) begin
+      return k.error_resp;
+    end
+    return $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
+  endfunction
+
   // Read bursts over an address that fails a given number of times
   function automatic bit hit_repeated_error(logic [39:0] addr, int unsigned len);
     mdn_tb_axi_knobs k;
@@ -222,6 +237,7 @@ module mdn_tb_axi_slave
       // Take a read address and sample the memory now
       if (arvalid_i && arready_o) begin
         mdn_tb_axi_burst burst;
+        int unsigned error_ppm;
         check_burst("read", araddr_i, arlen_i, arsize_i, arburst_i);
         burst = new();
         burst.id = arid_i;
@@ -234,9 +250,10 @@ module mdn_tb_axi_slave
         burst.due = cycle + $urandom_range(k.read_latency_max, k.read_latency_min) - 1;
         burst.data = new[burst.len + 1];
         burst.resp = AxiRespOkay;
-        if (hit_error(k.read_error_at, burst.addr, burst.len, k.read_error_ppm) ||
+        error_ppm = in_error_window(burst.addr) ? k.read_error_ppm : 0;
+        if (hit_error(k.read_error_at, burst.addr, burst.len, error_ppm) ||
             hit_repeated_error(burst.addr, burst.len)) begin
-          burst.resp = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
+          burst.resp = error_response();
           read_errors++;
         end
         burst.beat_resp = new[burst.len + 1];
@@ -351,6 +368,7 @@ module mdn_tb_axi_slave
       // Pair each address with the next complete data burst
       while (write_addrs.size() != 0 && write_lengths.size() != 0) begin
         int unsigned beats;
+        int unsigned error_ppm;
         mdn_tb_axi_burst burst;
         beats = write_lengths.pop_front();
         burst = write_addrs.pop_front();
@@ -373,8 +391,9 @@ module mdn_tb_axi_slave
         burst.start = cycle;
         burst.due   = cycle + $urandom_range(k.write_latency_max, k.write_latency_min) - 1;
         burst.resp  = AxiRespOkay;
-        if (hit_error(k.write_error_at, burst.addr, burst.len, k.write_error_ppm)) begin
-          burst.resp = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
+        error_ppm = in_error_window(burst.addr) ? k.write_error_ppm : 0;
+        if (hit_error(k.write_error_at, burst.addr, burst.len, error_ppm)) begin
+          burst.resp = error_response();
           write_errors++;
         end
         writes.push_back(burst);

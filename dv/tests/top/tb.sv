@@ -689,6 +689,11 @@ module tb;
   `MDN_TB_TEST(gc_narrow_declared)
   `MDN_TB_TEST(gc_narrow_excluded)
 
+  // GC victims under DRAM and buffer error responses
+  `include "tb_tests_dram_err.svh"
+
+  `MDN_TB_TEST(gc_dram_err_commit)
+
 `undef MDN_TB_TEST
 
 endmodule
