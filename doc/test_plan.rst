@@ -84,6 +84,9 @@ and 4
 ``top_parity_padded_latency`` seed 8,
 ``top_reset_clean_traffic`` seeds 2
 and 3
+``top_gc_degraded_pad`` and              Later seeds of the GC stream pad
+``top_gc_degraded_pad_latency`` seeds    tests (13 to 51 s each). Seed 1 of
+2 and 3                                  each line stays in CI
 ``vl_lib_*`` and the other ``vl_``       Fourteen Verilator model builds,
 runs of the unit benches                 about 20 processor-minutes.
                                          ``make coverage`` builds most of
@@ -1184,6 +1187,34 @@ Tests                             What they cover
                                   units, the GC data pages of each
                                   superblock, the lowest free count and the
                                   status waits
+``top_gc_degraded_pad``           ``CAPACITY`` 308, ``GC_START`` 3,
+                                  ``GC_THRESHOLD`` 2 and 32 GC handles. LBAs
+                                  0 to 299 are written in order (at most 12
+                                  open) and die 0 is declared failed. With
+                                  NAND reads of 1,000 to 4,000 cycles and
+                                  programs of 6,000, 16 single-unit reads of
+                                  die 0 stay in flight for 420,000 cycles
+                                  (``+traffic_cycles``), beside writes of
+                                  one to four LBAs off it (at most 16 open),
+                                  and four LBAs are trimmed whenever
+                                  ``STATUS.GC_NO_SPACE`` reads 1. No port
+                                  may stand still for 150,000 cycles with a
+                                  command open, which names ``FREE_COUNT``,
+                                  ``STATUS`` and ``REBUILD_STATUS`` and
+                                  also fails a stop at or below
+                                  ``GC_START`` with ``GC_NO_SPACE`` clear.
+                                  The rebuild must end and every LBA must
+                                  read back as the model predicts. From the
+                                  NAND model, the GC stream's pad units
+                                  since the failure must stay within one
+                                  stripe less one unit for each relocation
+                                  job and two early closes, and its part
+                                  filled data pages within one for each
+``top_gc_degraded_pad_latency``   The same with 200 LBAs (``CAPACITY`` 208,
+                                  ``+lbas``), and every command accepted
+                                  with the failed die within the completion
+                                  bound of 150,000 cycles
+                                  (``+check_latency``)
 ================================= ===========================================
 
 Victims that need narrower superblocks

@@ -689,6 +689,11 @@ module tb;
   `MDN_TB_TEST(gc_narrow_declared)
   `MDN_TB_TEST(gc_narrow_excluded)
 
+  // GC stream pads and free superblocks under degraded reads
+  `include "tb_tests_gc_degraded.svh"
+
+  `MDN_TB_TEST(gc_degraded_pad)
+
 `undef MDN_TB_TEST
 
 endmodule

@@ -1,0 +1,355 @@
+// GC stream pads and free superblocks with a failed die, included in the bench module
+
+// Bench arithmetic mixes widths freely, so width lint is off
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// Pad units of the GC stream since a cycle, from the NAND model. A data page is the GC
+// stream's when it holds a GC handle, and a page of pad alone is counted with the stream
+// that last placed data into its block since the block's erase.
+function automatic void gc_stream_pads(longint unsigned since, output int unsigned data_pages,
+                                       output int unsigned partial_pages,
+                                       output int unsigned one_unit_pages,
+                                       output int unsigned data_units,
+                                       output int unsigned pad_units);
+  bit gc_owner[int unsigned];
+  data_pages = 0;
+  partial_pages = 0;
+  one_unit_pages = 0;
+  data_units = 0;
+  pad_units = 0;
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event current;
+    current = chan_events[index];
+    if (current.cmd.op == CH_ERASE) begin
+      gc_owner.delete(current.cmd.block);
+      continue;
+    end
+    if (current.kind == mdn_tb_chan_event::KIND_DATA) begin
+      gc_owner[current.cmd.block] = 1'b0;
+      continue;
+    end
+    if (current.kind == mdn_tb_chan_event::KIND_GC_DATA) begin
+      int unsigned units;
+      gc_owner[current.cmd.block] = 1'b1;
+      if (current.issue_cycle < since) begin
+        continue;
+      end
+      units = held_page_units(current);
+      data_pages++;
+      data_units += units;
+      pad_units += SectorsPerPage - units;
+      partial_pages += units < SectorsPerPage;
+      one_unit_pages += units == 1;
+      continue;
+    end
+    if (current.kind == mdn_tb_chan_event::KIND_PAD && current.issue_cycle >= since &&
+        gc_owner.exists(current.cmd.block) && gc_owner[current.cmd.block]) begin
+      pad_units += SectorsPerPage;
+    end
+  end
+endfunction
+
+// Relocation jobs since a cycle: the superblock records that the GC unit reads, one at the
+// start of each victim's or rebuild job's relocation
+function automatic int unsigned relocations_since(longint unsigned since);
+  int unsigned jobs;
+  jobs = 0;
+  foreach (rebuild_record_reads[index]) begin
+    jobs += rebuild_record_reads[index].cycle >= since;
+  end
+  return jobs;
+endfunction
+
+// Only the pad that ends a relocation may waste GC stream space, at most one stripe less one
+// unit (interface guide, Garbage collection). Two more pads are allowed for the early closes
+// of GC superblocks that hold the failed die, at the rebuild's start and when its walk reaches
+// a superblock that was being opened.
+function automatic void check_gc_stream_pads(string label, longint unsigned since);
+  int unsigned data_pages;
+  int unsigned partial_pages;
+  int unsigned one_unit_pages;
+  int unsigned data_units;
+  int unsigned pad_units;
+  int unsigned jobs;
+  int unsigned stripe_units;
+  int unsigned pad_allowed;
+  gc_stream_pads(since, data_pages, partial_pages, one_unit_pages, data_units, pad_units);
+  jobs = relocations_since(since);
+  stripe_units = (GroupWidth - 1) * SectorsPerPage;
+  pad_allowed = (jobs + 2) * (stripe_units - 1);
+  $display("tb: cycle %0d, GC stream since cycle %0d: %0d data pages, %0d data units, %0d pad units, %0d partial pages (%0d with one unit), %0d relocation jobs",
+           mdn_tb_pkg::cycle, since, data_pages, data_units, pad_units, partial_pages,
+           one_unit_pages, jobs);
+  $display("MEASURE %s_gc_pad_units=%0d", label, pad_units);
+  $display("MEASURE %s_gc_one_unit_pages=%0d", label, one_unit_pages);
+  if (pad_units > pad_allowed) begin
+    report_error($sformatf(
+                 "tb: the GC stream wasted %0d pad units over %0d relocation jobs, expected at most %0d, one stripe less one unit (%0d) for each relocation's closing pad and two early closes (interface guide, Garbage collection)",
+                 pad_units, jobs, pad_allowed, stripe_units - 1));
+  end
+  if (partial_pages > jobs + 2) begin
+    report_error($sformatf(
+                 "tb: %0d GC data pages went out part filled (%0d with one unit) over %0d relocation jobs, expected at most %0d, one closing pad a relocation and two early closes; PAD_IDLE is the wait of a host page (register table)",
+                 partial_pages, one_unit_pages, jobs, jobs + 2));
+  end
+endfunction
+
+// Every command accepted with the failed die within the interface guide's bound (Performance:
+// completion of any command with one failed die within 150,000 cycles at NAND reads of 4,000
+// cycles or less, scaled above that). The guide gives no other bound for writes that wait for
+// credits.
+function automatic void check_degraded_completion(string label, longint unsigned since);
+  int unsigned counted;
+  int unsigned over;
+  longint unsigned worst;
+  counted = 0;
+  over = 0;
+  worst = 0;
+  foreach (model.commands[index]) begin
+    mdn_ref_cmd entry;
+    longint unsigned took;
+    longint unsigned bound;
+    entry = model.commands[index];
+    if (entry.accept_cycle < since || entry.rejected ||
+        (entry.cmd.op != HOST_FLUSH && entry.cmd.count > 8)) begin
+      continue;
+    end
+    took = entry.completed ? entry.complete_cycle - entry.accept_cycle :
+                             mdn_tb_pkg::cycle - entry.accept_cycle;
+    bound = completion_bound(entry.accept_cycle, entry.accept_cycle + took);
+    counted++;
+    if (took > worst) begin
+      worst = took;
+    end
+    if (took > bound) begin
+      over++;
+      if (over <= 5) begin
+        report_error($sformatf(
+                     "tb: %s accepted at cycle %0d %s after %0d cycles, expected within %0d with one failed die (interface guide, Performance: completion of any command with one failed die)",
+                     entry.describe(), entry.accept_cycle,
+                     entry.completed ? $sformatf("completed at cycle %0d", entry.complete_cycle) :
+                                       "still open", took, bound));
+      end
+    end
+  end
+  $display("tb: %0d commands accepted with the failed die, %0d over the completion bound, worst %0d cycles",
+           counted, over, worst);
+  $display("MEASURE %s_worst_completion_cycles=%0d", label, worst);
+  if (counted == 0) begin
+    report_error("tb: no command ran with a failed die");
+  end
+  if (over > 5) begin
+    report_error($sformatf("tb: %0d more commands over the completion bound", over - 5));
+  end
+endfunction
+
+// Proof build, CAPACITY = LBAs + 8, GC_START 3, GC_THRESHOLD 2 and 32 GC handles. The drive is
+// written in order, die 0 is declared failed, and then 16 single-unit reads of die 0 stay in
+// flight with writes of one to four units off die 0 beside them, on slow NAND. Every command
+// must complete, the block must never stop at FREE_COUNT 0 with GC_NO_SPACE clear, the
+// rebuild must end and every LBA must read back as the model predicts. Only the pad that ends
+// a relocation may waste GC stream space. With +check_latency every command accepted with the
+// failed die is also held to the completion bound.
+task automatic test_gc_degraded_pad();
+  localparam int unsigned FailedDie = 0;
+  longint unsigned stall_limit;
+  longint unsigned traffic_cycles;
+  int unsigned lba_count;
+  int unsigned on_die[$];
+  int unsigned off_die[$];
+  bit on_die_mark[int unsigned];
+  mdn_ref_cmd writes[$];
+  mdn_ref_cmd reads[$];
+  longint unsigned phase_start;
+  longint unsigned deadline;
+  int unsigned units_written;
+  int unsigned trims;
+  int unsigned no_space_polls;
+  int unsigned free_min;
+  bit stop;
+  bit check_latency;
+  bit ok;
+  string label;
+  if (!$value$plusargs("lbas=%d", lba_count)) begin
+    lba_count = 300;
+  end
+  if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) begin
+    traffic_cycles = 420_000;
+  end
+  // Wait for a port to move as long as the completion bound, which any command in flight
+  // would pass meanwhile
+  if (!$value$plusargs("stall_cycles=%d", stall_limit)) begin
+    stall_limit = FailedDieCompletionBound;
+  end
+  check_latency = $test$plusargs("check_latency");
+  label = check_latency ? "top_gc_degraded_pad_latency" : "top_gc_degraded_pad";
+  rebuild_world(lba_count + 8);
+  cfg.gc_start = 3;
+  cfg.gc_threshold = 2;
+  $display("tb: CAPACITY %0d, %0d LBAs, GC_START %0d, GC_THRESHOLD %0d, PAD_IDLE %0d, %0d GC handles",
+           cfg.capacity, lba_count, cfg.gc_start, cfg.gc_threshold, cfg.pad_idle,
+           cfg.gc_handle_count);
+  bring_up();
+  u_host.quiet = 1'b1;
+
+  // Fill in order, four units a write and at most 12 open
+  for (int unsigned lba = 0; lba < lba_count; lba += 4) begin
+    mdn_ref_cmd entry;
+    while (open_commands(writes) >= 12) begin
+      step();
+    end
+    u_host.issue(HOST_WRITE, lba, lba_count - lba < 4 ? lba_count - lba : 4, entry);
+    writes.push_back(entry);
+    rebuild_commands.push_back(entry);
+  end
+  rebuild_issue(HOST_FLUSH, 0, 0);
+  drain();
+  writes.delete();
+
+  // Fail die 0 and slow the NAND down
+  recon_model.lbas_on_die(FailedDie, lba_count, on_die);
+  foreach (on_die[index]) begin
+    on_die_mark[on_die[index]] = 1'b1;
+  end
+  for (int unsigned lba = 0; lba < lba_count; lba++) begin
+    if (!on_die_mark.exists(lba)) begin
+      off_die.push_back(lba);
+    end
+  end
+  $display("tb: %0d of %0d LBAs on die %0d", on_die.size(), lba_count, FailedDie);
+  if (on_die.size() == 0) begin
+    pair_not_reached("no LBA on the failed die");
+    return;
+  end
+  declare_failed(FailedDie);
+  predict_reads(lba_count, 1'b0);
+  chan_knobs.latency(1000, 4000, 6000, 6000);
+
+  phase_start = mdn_tb_pkg::cycle;
+  deadline = phase_start + traffic_cycles;
+  units_written = 0;
+  trims = 0;
+  no_space_polls = 0;
+  free_min = NumBlocks;
+  stop = 1'b0;
+  fork
+    // Writes of one to four LBAs off the failed die, at most 16 open
+    begin
+      while (mdn_tb_pkg::cycle < deadline && !stop) begin
+        mdn_ref_cmd entry;
+        int unsigned first;
+        int unsigned count;
+        int unsigned want;
+        first = off_die[$urandom_range(off_die.size() - 1)];
+        want = $urandom_range(4, 1);
+        count = 1;
+        while (count < want && first + count < lba_count && !on_die_mark.exists(first + count)) begin
+          count++;
+        end
+        while (open_commands(writes) >= 16 && mdn_tb_pkg::cycle < deadline && !stop) begin
+          step();
+        end
+        if (mdn_tb_pkg::cycle >= deadline || stop) begin
+          break;
+        end
+        u_host.issue(HOST_WRITE, first, count, entry);
+        writes.push_back(entry);
+        rebuild_commands.push_back(entry);
+        units_written += count;
+      end
+    end
+
+    // Sixteen single-unit reads of the failed die in flight
+    begin
+      while (mdn_tb_pkg::cycle < deadline && !stop) begin
+        if (open_commands(reads) < 16) begin
+          mdn_ref_cmd entry;
+          u_host.issue(HOST_READ, on_die[$urandom_range(on_die.size() - 1)], 1, entry);
+          reads.push_back(entry);
+          rebuild_commands.push_back(entry);
+        end else begin
+          step();
+        end
+      end
+    end
+
+    // Trim off the failed die while GC_NO_SPACE is set, as the guide asks of firmware
+    begin
+      longint unsigned next_report;
+      next_report = phase_start;
+      while (mdn_tb_pkg::cycle < deadline && !stop) begin
+        logic [31:0] status;
+        logic [31:0] free_count;
+        u_fw.read_reg(RegStatus, status);
+        u_fw.read_reg(RegFreeCount, free_count);
+        if (free_count < free_min) begin
+          free_min = free_count;
+        end
+        if (mdn_tb_pkg::cycle >= next_report) begin
+          $display("tb: cycle %0d, FREE_COUNT %0d, STATUS %08h, %0d writes (%0d units) and %0d reads sent, %0d and %0d open",
+                   mdn_tb_pkg::cycle, free_count, status, writes.size(), units_written,
+                   reads.size(), open_commands(writes), open_commands(reads));
+          next_report += 50_000;
+        end
+        if ((status & StatusGcNoSpace) != 0) begin
+          no_space_polls++;
+          for (int unsigned trim = 0; trim < 4; trim++) begin
+            rebuild_issue(HOST_TRIM, off_die[$urandom_range(off_die.size() - 1)], 1);
+            trims++;
+          end
+          repeat (4096) step();
+        end
+        repeat (512) step();
+      end
+    end
+
+    // No command taken or completed for a long window while commands are open
+    begin
+      while (!stop) begin
+        repeat (256) step();
+        if (u_host.outstanding() != 0 && mdn_tb_pkg::cycle - ports_last_move > stall_limit) begin
+          logic [31:0] status;
+          logic [31:0] free_count;
+          logic [31:0] rebuild_status;
+          u_fw.read_reg(RegStatus, status);
+          u_fw.read_reg(RegFreeCount, free_count);
+          u_fw.read_reg(RegRebuildStatus, rebuild_status);
+          report_error($sformatf(
+                       "tb: every accepted command must complete (interface guide, Host command port), but no command was taken or completed since cycle %0d with %0d outstanding: FREE_COUNT %0d, STATUS %08h (GC_NO_SPACE %0d), REBUILD_STATUS %08h, %s",
+                       ports_last_move, u_host.outstanding(), free_count, status,
+                       (status & StatusGcNoSpace) != 0, rebuild_status,
+                       host_cmd_valid ? $sformatf("%s of LBA %0d offered and not taken",
+                                                  host_cmd.op.name(), host_cmd.lba) :
+                                        "no command offered"));
+          if (free_count <= cfg.gc_start && (status & StatusGcNoSpace) == 0) begin
+            report_error($sformatf(
+                         "tb: the block stopped at FREE_COUNT %0d, at or below GC_START %0d, with GC_NO_SPACE clear, expected GC to make space or to set GC_NO_SPACE (interface guide, Garbage collection)",
+                         free_count, cfg.gc_start));
+          end
+          check_gc_stream_pads(label, phase_start);
+          if (check_latency) begin
+            check_degraded_completion(label, phase_start);
+          end
+          finish_test();
+        end
+      end
+    end
+  join_any
+  while (mdn_tb_pkg::cycle < deadline) begin
+    step();
+  end
+  $display("tb: cycle %0d, traffic stopped: %0d writes (%0d units), %0d degraded reads, %0d trims after GC_NO_SPACE, FREE_COUNT at least %0d",
+           mdn_tb_pkg::cycle, writes.size(), units_written, reads.size(), trims, free_min);
+  drain(stall_limit * 4);
+  stop = 1'b1;
+
+  // Restore fast NAND once every command has drained, to shorten the rest of the rebuild
+  chan_knobs.latency(20, 60, 60, 200);
+  wait_rebuilds(1, rebuild_limit(), ok);
+  check_gc_stream_pads(label, phase_start);
+  if (check_latency) begin
+    check_degraded_completion(label, phase_start);
+  end
+  rebuild_final_check(lba_count, ok);
+endtask
