@@ -4,24 +4,53 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 
+// Row of a block between two erases, as a key
+function automatic string gc_row_key(mdn_tb_chan_event current, int unsigned erases);
+  return $sformatf("%0d.%0d.%0d", current.cmd.block, current.cmd.page, erases);
+endfunction
+
 // Pad units of the GC stream since a cycle, from the NAND model. A data page is the GC
 // stream's when it holds a GC handle, and a page of pad alone is counted with the stream
-// that last placed data into its block since the block's erase.
+// that last placed data into its block since the block's erase. The pad pages of a summary
+// row are left out, because a superblock's data space leaves that row out.
 function automatic void gc_stream_pads(longint unsigned since, output int unsigned data_pages,
                                        output int unsigned partial_pages,
                                        output int unsigned one_unit_pages,
                                        output int unsigned data_units,
                                        output int unsigned pad_units);
   bit gc_owner[int unsigned];
+  int unsigned erases[int unsigned];
+  bit summary_rows[string];
   data_pages = 0;
   partial_pages = 0;
   one_unit_pages = 0;
   data_units = 0;
   pad_units = 0;
+
+  // Find the summary rows
   foreach (chan_events[index]) begin
     mdn_tb_chan_event current;
     current = chan_events[index];
+    if (!erases.exists(current.cmd.block)) begin
+      erases[current.cmd.block] = 0;
+    end
     if (current.cmd.op == CH_ERASE) begin
+      erases[current.cmd.block]++;
+    end else if (current.kind == mdn_tb_chan_event::KIND_SUMMARY) begin
+      summary_rows[gc_row_key(current, erases[current.cmd.block])] = 1'b1;
+    end
+  end
+
+  // Count data and pad units
+  erases.delete();
+  foreach (chan_events[index]) begin
+    mdn_tb_chan_event current;
+    current = chan_events[index];
+    if (!erases.exists(current.cmd.block)) begin
+      erases[current.cmd.block] = 0;
+    end
+    if (current.cmd.op == CH_ERASE) begin
+      erases[current.cmd.block]++;
       gc_owner.delete(current.cmd.block);
       continue;
     end
@@ -44,7 +73,8 @@ function automatic void gc_stream_pads(longint unsigned since, output int unsign
       continue;
     end
     if (current.kind == mdn_tb_chan_event::KIND_PAD && current.issue_cycle >= since &&
-        gc_owner.exists(current.cmd.block) && gc_owner[current.cmd.block]) begin
+        gc_owner.exists(current.cmd.block) && gc_owner[current.cmd.block] &&
+        !summary_rows.exists(gc_row_key(current, erases[current.cmd.block]))) begin
       pad_units += SectorsPerPage;
     end
   end
