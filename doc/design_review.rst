@@ -874,6 +874,19 @@ Faults seen at the ports
        free superblocks, and ``GC_NO_SPACE`` is set while nothing fits.
      - ``top_gc_failed_mid_row`` (hung before the change), ``gc_need``
        (unit)
+   * - F7
+     - Overwrites of LBAs whose older writes have completed fail to
+       program in the last data row of the host stream's superblock at
+       the host reserve. ``MAP_CLEAN`` writes the failed pages' entries to
+       DRAM while the writes wait for their rewrites, and after a reset
+       without quiesce the LBAs read uncorrectable, so completed data is
+       lost.
+     - Data loss
+     - None yet. The replaced entry exists only in the map response to the
+       allocator, and keeping it for every unit until its program reports,
+       writing it in place of the failed page, and keeping its data from
+       being erased needs the design given under Known issues.
+     - ``top_reset_failed_overwrite`` (fails, known issues)
 
 Cases of the pending-program check
 ----------------------------------

@@ -742,14 +742,15 @@ either order can be seen and both are correct. Every test named here runs in
        L2P entry into DRAM that names a page whose program is still in
        flight, so ``STATUS.CLEAN_BUSY`` stays set until the programs of the
        pages that the lines dirty at the start of the pass name have
-       completed. A failed data page is the exception: a write-back may
-       write it before its rewrite is mapped, and an LBA left on it reads
-       as uncorrectable after the load (loc 4).
+       completed. No write-back puts an entry into DRAM that names a
+       failed data page whose rewrite is not yet mapped. The block breaks
+       this rule today (see Known issues).
      - ``top_reset_reload``, ``top_l2p_evict_pending``,
        ``top_l2p_victim_erased``, ``top_reset_clean_traffic``,
        ``top_reset_after_open``, ``top_reset_after_erase``,
        ``top_reset_after_reopen``, ``top_rb_reset_gc_in_flight``,
-       ``top_reset_open_reclaim``, ``top_clean_snapshot``
+       ``top_reset_open_reclaim``, ``top_clean_snapshot``,
+       ``top_reset_failed_overwrite``
    * - Reset and an access in the first cycle after it
      - An APB access waits at most two cycles. The release port is not
        ready in that cycle. The command port stays closed until enable.
@@ -1287,11 +1288,8 @@ count for it, and victims that ask before a pass starts share it.
 
 A line is written to DRAM only when none of its entries names a page whose
 program the scheduler has not completed yet. A failed data page counts as
-completed once the scheduler has processed its failure, so a line written
-before the rewrite's map update names the failed page, and a reset in that
-window leaves the LBA on it. Its superblock is still open, so the load marks
-every stripe of it unprotected, and the reads fail on NAND and complete
-uncorrectable (see Known issues). A pass starts only once every map update
+completed once the scheduler has processed its failure, so that no pass
+waits for a rewrite that may need a free superblock. A pass starts only once every map update
 granted before the map cache took up its asks has reached its line in the
 map cache, also one whose miss still waited for its line read. The map
 cache takes up the asks that wait whenever no pass runs, so the pass of a

@@ -9,36 +9,46 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-=============================== ==========================================================
-test                            reason
-=============================== ==========================================================
-top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71, accepted
-                                at cycle 212,822, completes at cycle 560,201, 347,379
-                                cycles, against the completion bound of 150,000 cycles at
-                                reads of 1,000 to 4,000 cycles. It waits for GC credits
-                                from cycle 258,304 to 512,296. The degraded reads meet
-                                the bound. See the completion bound under Targets not
-                                met. The cycle figures come from an earlier tree. On
-                                this tree seed 1 reports a command of 356,451 cycles,
-                                and also that GC erased no victim while the writes ran
-                                (case not reached), which was not traced.
-top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks, die 0 declared
-                                failed: no host port moves from cycle 1,048,845 to
-                                1,320,663 (271,818 cycles, against the test's 200,000).
-                                The flagged victim, superblock 0, is claimed at cycle
-                                1,027,109 with 997 valid units and a need of two
-                                superblocks at a free count of 2. Its record grants 11
-                                credits, which the host has spent by cycle 1,048,845, and
-                                no second victim fits beside it until it passes to the
-                                erase stage at cycle 1,320,623. The next victim then
-                                grants 914 credits. The relocation runs at the build's
-                                program rate of about one GC page per 1,050 cycles,
-                                limited by the parity unit's final-page hold. With a
-                                longer hang limit the test passes. A reserve counted in
-                                units, with the room left in the GC stream's open
-                                superblock, would let a small victim run beside the
-                                flagged one.
-=============================== ==========================================================
+================================== ==========================================================
+test                               reason
+================================== ==========================================================
+top_sp_seq_write_degraded          Seed 1, proof build: the write of LBAs 68 to 71, accepted
+                                   at cycle 212,822, completes at cycle 560,201, 347,379
+                                   cycles, against the completion bound of 150,000 cycles at
+                                   reads of 1,000 to 4,000 cycles. It waits for GC credits
+                                   from cycle 258,304 to 512,296. The degraded reads meet
+                                   the bound. See the completion bound under Targets not
+                                   met. The cycle figures come from an earlier tree. On
+                                   this tree seed 1 reports a command of 356,451 cycles,
+                                   and also that GC erased no victim while the writes ran
+                                   (case not reached), which was not traced.
+top_reset_failed_overwrite         Seeds 1 to 3, proof build: after two host data pages of
+                                   overwrites fail and ``MAP_CLEAN``, ``TABLE_SAVE`` and a
+                                   reset without quiesce follow while their writes wait
+                                   for rewrites, every LBA of the failed pages reads
+                                   uncorrectable (loc 4) instead of its older, completed
+                                   write. A write-back wrote the failed pages' entries to
+                                   DRAM (see the write-back of a failed data page below).
+top_reset_failed_overwrite_random  Seeds 4 to 6, the same with random overwritten LBAs and
+                                   failed pages. The older data in closed superblocks is
+                                   lost in the same way.
+top_gc_narrow_declared_narrow      Seed 1, narrow build on 8 superblocks, die 0 declared
+                                   failed: no host port moves from cycle 1,048,845 to
+                                   1,320,663 (271,818 cycles, against the test's 200,000).
+                                   The flagged victim, superblock 0, is claimed at cycle
+                                   1,027,109 with 997 valid units and a need of two
+                                   superblocks at a free count of 2. Its record grants 11
+                                   credits, which the host has spent by cycle 1,048,845, and
+                                   no second victim fits beside it until it passes to the
+                                   erase stage at cycle 1,320,623. The next victim then
+                                   grants 914 credits. The relocation runs at the build's
+                                   program rate of about one GC page per 1,050 cycles,
+                                   limited by the parity unit's final-page hold. With a
+                                   longer hang limit the test passes. A reserve counted in
+                                   units, with the room left in the GC stream's open
+                                   superblock, would let a small victim run beside the
+                                   flagged one.
+================================== ==========================================================
 
 Seed sweep
 ----------
@@ -646,12 +656,22 @@ Weaknesses
   completion is processed, so that no write-back waits for a rewrite that
   may need a free superblock. The same holds for a failed page that found
   the rewrite queue full (error 13). A reset in that window leaves the LBA
-  on the failed page. Its superblock stays open until the rewrite is
-  placed, and the load marks every stripe of a superblock it finds open
-  unprotected, so the read fails on NAND and completes uncorrectable
-  (loc 4), also where the stripe's parity was programmed. The failed write
-  had not completed, but the older write of the LBA, which had, is lost
-  too. No test builds this case.
+  on the failed page, and the read completes uncorrectable (loc 4), so the
+  older write of the LBA, which had completed before ``MAP_CLEAN``, is
+  lost. This breaks the rule for a reset without quiesce (interface guide,
+  Requests that meet), and ``top_reset_failed_overwrite`` shows it. The
+  entry that the failed write replaced is held only in the map response
+  to the allocator, which drops it. A mend must keep that entry for every
+  unit from its map response until the program reports (a DRAM staging
+  row, because the SRAM budget is spent), write it in place of the failed
+  page at every write-back, put the failed page back at every fill of the
+  line from DRAM so that reads stay forwarded and the rewrite's
+  conditional update still applies, and let GC relocate the older data
+  that it names instead of erasing it, because that superblock's count no
+  longer holds the LBA and holding its erase can stop the block at the
+  host reserve. A failed overwrite of a failed write, and a late map
+  response that meets a page slot the stream has reused, are not designed
+  yet. None of it is built.
 - While both write-back entries wait for reports, a fill that finds no way
   of its set free of dirty lines sends its line read again at once, so such
   a miss reads DRAM once per read round trip until an entry is written. A
