@@ -146,8 +146,12 @@ Map updates are ``MAP_UPDATE`` with ``ctx`` = window index for host units and
 ``MAP_COND_UPDATE`` with ``expect_entry = gc_unit.source`` for GC units. A GC
 unit with ``lost`` set is placed like any unit, but its map update writes
 0xFFFF_FFFE and its P2L sector is all ones. ``win_retire_valid_o`` pulses in
-the cycle the arbiter accepts a host unit's update. Map responses are
-accepted and dropped.
+the cycle the arbiter accepts a host unit's update. Every update of the GC
+stream, those of rewrites included, has bit ``MapCtxW - 1`` of ``ctx`` set
+and the commit tag of its stripe in the low ``CommitTagW`` bits (see Stripe
+commits and slot release). ``map_rsp_ready_o`` is high outside reset, so a map
+response is never held back. Responses with that ``ctx`` bit set are counted
+for the GC commit, and the others are dropped.
 
 With no backpressure, ``par_desc`` is accepted 13 cycles after the fourth
 unit of a stripe's last page is accepted, and the issue stage places one page
@@ -487,15 +491,34 @@ see it stop matching and complete uncorrectable (reconstruction unit guide,
 Second erasure).
 
 The GC stream's stripes are kept in the order they took their slots, each
-with the number of GC units placed up to its last data page. GC units are
-counted from reset in the order the port accepts them. When the oldest
-stripe has been released, ``gc_committed_o`` takes its end count, so the
-output is the number of GC units whose stripes are all on NAND. A stripe
-released ahead of the oldest keeps its place until the oldest is released,
-so the GC stream takes no slot while five GC stripes are kept. A failed GC
-data page moves its units to a later stripe, so after one the count stops
-until the GC stream has drained (idle with no stripe open), and then jumps
-to the number of units accepted.
+with the number of GC units placed up to its last data page, a commit tag
+and the number of its map updates still unanswered. GC units are counted
+from reset in the order the port accepts them. The tag counts the GC
+stream's slot takes modulo ``2^CommitTagW``, at least ``NumSlots``, so the
+stripes kept have different tags. When a GC data page's descriptor is
+accepted, its map updates are added to its stripe's count, before the page
+can complete and so before the stripe can be released. A response whose
+``ctx`` names the tag takes one off the count in the cycle after it. The map
+cache answers updates to different lines in any order, so the responses
+are counted per stripe and not matched by order.
+
+When the oldest stripe has been released and its count is zero,
+``gc_committed_o`` takes its end count, so the output is the number of GC
+units whose stripes are all on NAND and whose conditional map updates have
+all been answered. A stripe released ahead of the oldest keeps its place
+until the oldest leaves, so the GC stream takes no slot while five GC
+stripes are kept. A failed GC data page moves its units to a later stripe,
+so after one the count stops until the GC stream has drained (idle with no
+stripe kept, so with every map update of the stream answered), and then
+jumps to the number of units accepted.
+
+No map response waits for a commit. The map cache answers an update once
+it has reached its line, which waits at most for the line's read, and the
+arbiter holds a modifying request back only during a clean pass, until a
+write-back entry is offered to it. Line reads, passes and write-back
+entries wait for DRAM and program reports, never for an erase (map cache
+guide, Clean passes), so a commit can be late by a whole pass but always
+follows.
 
 ``stripe_pad_req_i[stream]`` starts a stripe pad of that stream on its rising
 edge, like ``gc_pad_req_i`` for the GC stream. ``credit_wait_o`` is high while
@@ -607,6 +630,9 @@ Rules for verification
 * ``slot_free`` of a held slot has ``hold = 0`` and follows an erase result
   of its superblock taken by the metadata unit, or the close of its
   superblock to ``SB_HELD``.
+* ``gc_committed_o`` counts no GC unit before every conditional map update
+  sent for it, those of its rewrites included, has been answered on
+  ``map_rsp``, and none that a failed page still owes a rewrite.
 * A rewrite carries the LBAs with which the failed page was written,
   unless it is unmapped (see Failures).
 * An unmapped rewrite sends no map update, stages all ones, clears its

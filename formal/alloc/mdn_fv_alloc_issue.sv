@@ -226,6 +226,8 @@ module mdn_fv_alloc_issue
       .fail_clear_valid_o(fail_clear_valid),
       .fail_clear_ready_i(fail_clear_ready_i),
       .fail_clear_o      (fail_clear),
+      .gc_tag_i          ('0),
+      .gc_map_owed_o     (),
       .clear_acc_o       (clear_acc),
       .clear_stream_o    (clear_stream),
       .clear_sb_o        (clear_sb),

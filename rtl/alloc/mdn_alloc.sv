@@ -203,6 +203,9 @@ module mdn_alloc
   logic [BlockW-1:0] clear_sb;
   logic [MapPendW-1:0] map_pending;
   logic map_acc;
+  logic [CommitTagW-1:0] gc_tag;
+  logic [2:0] gc_map_owed;
+  logic gc_map_rsp;
   logic p2l_pending;
   logic issue_busy;
   logic [NumStreams-1:0][XorSeqW-1:0] xor_end;
@@ -425,6 +428,8 @@ module mdn_alloc
       .fail_clear_valid_o(fail_clear_valid_o),
       .fail_clear_ready_i(fail_clear_ready_i),
       .fail_clear_o      (fail_clear_o),
+      .gc_tag_i          (gc_tag),
+      .gc_map_owed_o     (gc_map_owed),
       .clear_acc_o       (clear_any),
       .clear_stream_o    (clear_stream),
       .clear_sb_o        (clear_sb),
@@ -438,7 +443,10 @@ module mdn_alloc
       .lost_info_o       (lost_err_info)
   );
 
+  // Take every map response at once. Only those of the GC stream's updates are used, by the
+  // commit count.
   assign map_rsp_ready_o = active_q;
+  assign gc_map_rsp = map_rsp_valid_i && map_rsp_ready_o && map_rsp_i.ctx[MapCtxGcBit];
 
   mdn_alloc_cpl u_cpl (
       .clk_i             (clk_i),
@@ -529,6 +537,10 @@ module mdn_alloc
       .issue_desc_i  (prog_o),
       .cpl_i         (prog_cpl_valid_i && prog_cpl_ready_o),
       .cpl_desc_i    (prog_cpl_i),
+      .issue_map_owed_i(gc_map_owed),
+      .issue_tag_o   (gc_tag),
+      .map_rsp_i     (gc_map_rsp),
+      .map_rsp_tag_i (map_rsp_i.ctx[CommitTagW-1:0]),
       .free_valid_i  (cpl_free_valid),
       .free_ready_o  (cpl_free_ready),
       .free_i        (cpl_free),
@@ -584,9 +596,9 @@ module mdn_alloc
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
-  // Map responses carry nothing the streams need, so they are taken and dropped
-  assign unused_in = ^{unused_claim_rsp_ready, unused_rec_rsp_ready, map_rsp_valid_i, map_rsp_i,
-                       erased_i.die, erased_i.ok};
+  assign unused_in = ^{unused_claim_rsp_ready, unused_rec_rsp_ready, map_rsp_i.src,
+                       map_rsp_i.ctx[MapCtxGcBit-1:CommitTagW], map_rsp_i.op, map_rsp_i.old_entry,
+                       map_rsp_i.applied, map_rsp_i.error, erased_i.die, erased_i.ok};
 
   // Status and events
   assign xor_drained[STREAM_HOST] = (xor_retired_i[STREAM_HOST] == xor_end[STREAM_HOST]);
@@ -607,6 +619,11 @@ module mdn_alloc
 
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_err, err_valid_o, err_ready_i, err_o)
+  `MDN_ASSERT_HANDSHAKE(mdn_alloc_map_rsp, map_rsp_valid_i, map_rsp_ready_o, map_rsp_i)
+  `MDN_ASSERT(mdn_alloc_map_rsp_src, map_rsp_valid_i |-> map_rsp_i.src == MSRC_ALLOC)
+  `MDN_ASSERT(mdn_alloc_map_rsp_gc_cond,
+              gc_map_rsp |-> map_rsp_i.op == MAP_COND_UPDATE)
+  `MDN_ASSERT_KNOWN(mdn_alloc_map_rsp_valid_known, map_rsp_valid_i)
   `MDN_ASSERT(mdn_alloc_xor_window_host, xor_ahead[STREAM_HOST] <= XorWindow)
   `MDN_ASSERT(mdn_alloc_xor_window_gc, xor_ahead[STREAM_GC] <= XorWindow)
 

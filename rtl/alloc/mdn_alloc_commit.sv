@@ -20,6 +20,12 @@ module mdn_alloc_commit
     input logic       cpl_i,
     input prog_cpl_t  cpl_desc_i,
 
+    // GC map updates owed by an issued page, and the answers to them
+    input  logic [           2:0] issue_map_owed_i,
+    output logic [CommitTagW-1:0] issue_tag_o,
+    input  logic                  map_rsp_i,
+    input  logic [CommitTagW-1:0] map_rsp_tag_i,
+
     // Slot release owed after a parity program report
     input  logic       free_valid_i,
     output logic       free_ready_o,
@@ -80,8 +86,10 @@ module mdn_alloc_commit
 
   typedef struct packed {
     logic [SlotW-1:0]      slot;
+    logic [CommitTagW-1:0] tag;
     logic [GcUnitSeqW-1:0] end_seq;
     logic                  released;
+    logic [MapOwedW-1:0]   owed;
   } gc_stripe_t;
 
   slot_state_t [NumSlots-1:0] state_q;
@@ -91,6 +99,9 @@ module mdn_alloc_commit
   logic [GcUnitSeqW-1:0] accepted_q;
   logic [GcUnitSeqW-1:0] issued_q;
   logic [GcUnitSeqW-1:0] committed_q;
+  logic [CommitTagW-1:0] tag_q;
+  logic rsp_valid_q;
+  logic [CommitTagW-1:0] rsp_tag_q;
   logic frozen_q;
   logic hold_sent_q;
   logic lock_q;
@@ -116,6 +127,9 @@ module mdn_alloc_commit
   logic [NumSlots-1:0] flag_behind;
   logic [BlockW-1:0] flag_answer_sb;
   logic [NumSlots-1:0] held_close_hit;
+  logic issue_gc_maps;
+  logic [NumSlots-1:0] owed_add;
+  logic [NumSlots-1:0] owed_answer;
 
   // Find the group base of the issued page's die
   always_comb begin
@@ -346,10 +360,38 @@ module mdn_alloc_commit
     end
   end
 
-  // Keep the GC stream's stripes in open order and commit them from the oldest
-  assign pop = (order_count_q != '0) && order_q[0].released;
+  // Keep the GC stream's stripes in open order and commit them from the oldest, once its
+  // stripe is released and every map update of its pages has been answered
+  assign pop = (order_count_q != '0) && order_q[0].released && (order_q[0].owed == '0);
 
-  // Mark end points and releases in place, before any shift
+  // Register the answers to the GC stream's map updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_tag_q <= '0;
+    end else begin
+      rsp_valid_q <= map_rsp_i;
+      rsp_tag_q <= map_rsp_tag_i;
+    end
+  end
+
+  // Find the entry of an issued GC page's stripe, and the entry an answer names
+  assign issue_gc_maps = issue_i && (issue_desc_i.kind == PK_DATA) &&
+                         (issue_desc_i.stream == STREAM_GC);
+  always_comb begin
+    issue_tag_o = '0;
+    for (int e = 0; e < NumSlots; e++) begin
+      owed_add[e] = OrderIdxW'(e) < order_count_q && !order_q[e].released &&
+                    order_q[e].slot == issue_desc_i.slot;
+      owed_answer[e] = rsp_valid_q && OrderIdxW'(e) < order_count_q &&
+                       order_q[e].tag == rsp_tag_q;
+      if (owed_add[e]) begin
+        issue_tag_o = order_q[e].tag;
+      end
+    end
+  end
+
+  // Mark end points, releases and map updates owed in place, before any shift
   always_comb begin
     order_next = order_q;
     for (int e = 0; e < NumSlots; e++) begin
@@ -361,6 +403,9 @@ module mdn_alloc_commit
           order_next[e].released = 1'b1;
         end
       end
+      order_next[e].owed = order_q[e].owed +
+          ((issue_gc_maps && owed_add[e]) ? MapOwedW'(issue_map_owed_i) : '0) -
+          MapOwedW'(owed_answer[e]);
     end
   end
 
@@ -371,6 +416,7 @@ module mdn_alloc_commit
       accepted_q <= '0;
       issued_q <= '0;
       committed_q <= '0;
+      tag_q <= '0;
       frozen_q <= 1'b0;
     end else begin
       accepted_q <= accepted_q + GcUnitSeqW'(gc_accept_i);
@@ -391,8 +437,11 @@ module mdn_alloc_commit
       end
       if (take_i && take_stream_i == STREAM_GC) begin
         order_q[pop ? order_count_q - 1'b1 : order_count_q].slot <= take_slot_i;
+        order_q[pop ? order_count_q - 1'b1 : order_count_q].tag <= tag_q;
         order_q[pop ? order_count_q - 1'b1 : order_count_q].end_seq <= issued_q;
         order_q[pop ? order_count_q - 1'b1 : order_count_q].released <= 1'b0;
+        order_q[pop ? order_count_q - 1'b1 : order_count_q].owed <= '0;
+        tag_q <= tag_q + 1'b1;
       end
       order_count_q <= order_count_q + OrderIdxW'(take_i && take_stream_i == STREAM_GC) -
                        OrderIdxW'(pop);
@@ -417,6 +466,16 @@ module mdn_alloc_commit
   assign unused_desc = ^{issue_desc_i, cpl_desc_i};
 
   `MDN_ASSERT_HANDSHAKE(mdn_alloc_commit_free, free_valid_o, free_ready_i, free_o)
+  `MDN_ASSERT(mdn_alloc_commit_owed_entry,
+              issue_gc_maps && issue_map_owed_i != '0 |-> $onehot(owed_add))
+  `MDN_ASSERT(mdn_alloc_commit_answer_entry, rsp_valid_q |-> $onehot(owed_answer))
+  for (genvar e = 0; e < NumSlots; e++) begin : g_owed
+    `MDN_ASSERT(mdn_alloc_commit_answer_owed, owed_answer[e] |-> order_q[e].owed != '0)
+    `MDN_ASSERT(mdn_alloc_commit_owed_range,
+                order_q[e].owed <= MapOwedW'((GroupWidth - 1) * SectorsPerPage))
+  end
+  `MDN_COVER(mdn_alloc_commit_cover_owed_released,
+             order_count_q != '0 && order_q[0].released && order_q[0].owed != '0)
   `MDN_ASSERT(mdn_alloc_commit_order_room,
               take_i && take_stream_i == STREAM_GC |-> order_count_q < OrderIdxW'(NumSlots) || pop)
   `MDN_ASSERT(mdn_alloc_commit_lock_owed,

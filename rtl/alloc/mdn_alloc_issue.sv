@@ -42,6 +42,10 @@ module mdn_alloc_issue
     input  logic                     fail_clear_ready_i,
     output page_addr_t               fail_clear_o,
 
+    // Commit entry of the descriptor's stripe and the GC map updates the descriptor owes
+    input  logic [CommitTagW-1:0] gc_tag_i,
+    output logic [           2:0] gc_map_owed_o,
+
     // Cleared failures and map updates still owed
     output logic                   clear_acc_o,
     output stream_e                clear_stream_o,
@@ -63,6 +67,7 @@ module mdn_alloc_issue
   logic desc_done_q;
   logic p2l_done_q;
   logic [2:0] map_count_q;
+  logic [CommitTagW-1:0] gc_tag_q;
   logic last_pick_q;
   logic clear_valid_q;
   page_addr_t clear_addr_q;
@@ -150,6 +155,7 @@ module mdn_alloc_issue
       desc_done_q <= 1'b0;
       p2l_done_q <= 1'b0;
       map_count_q <= '0;
+      gc_tag_q <= '0;
       last_pick_q <= 1'b0;
     end else begin
       if (load) begin
@@ -165,6 +171,7 @@ module mdn_alloc_issue
         end
         if (prog_valid_o && prog_ready_i) begin
           desc_done_q <= 1'b1;
+          gc_tag_q <= gc_tag_i;
         end
         if (p2l_valid_o && p2l_ready_i) begin
           p2l_done_q <= 1'b1;
@@ -383,6 +390,10 @@ module mdn_alloc_issue
       map_push.req.ctx = MapCtxW'(page_q.aux[map_sector][WinIdxW-1:0]);
       map_push.retire  = 1'b1;
     end
+    if (page_q.stream == STREAM_GC) begin
+      map_push.req.ctx = MapCtxW'(gc_tag_q);
+      map_push.req.ctx[MapCtxGcBit] = 1'b1;
+    end
   end
 
   mdn_fifo #(
@@ -442,6 +453,7 @@ module mdn_alloc_issue
   end
 
   assign map_pending_o = map_pending_q;
+  assign gc_map_owed_o = (page_q.stream == STREAM_GC) ? real_count : '0;
   assign map_acc_o = map_accept;
   assign p2l_pending_o = p2l_valid_o;
   assign busy_o = busy_q || (xq_valid_q != '0);

@@ -26,6 +26,12 @@ package mdn_alloc_pkg;
   localparam int unsigned GcDoneCountW = $clog2(GcDoneDepth + 1);
   localparam int unsigned GcPagesOutW = ProgPoolIdxW + 1;
 
+  // Map updates of the GC stream carry a marker bit and the tag of their stripe's commit entry
+  // in ctx, so the commit tracker counts their responses per stripe
+  localparam int unsigned CommitTagW = $clog2(NumSlots);
+  localparam int unsigned MapCtxGcBit = MapCtxW - 1;
+  localparam int unsigned MapOwedW = $clog2((GroupWidth - 1) * SectorsPerPage + 1);
+
   // XOR requests of one stream that the parity unit may hold unretired
   localparam int unsigned XorOutstandingMax = 64;
 
