@@ -50,6 +50,8 @@ module tb;
   int                                          handoff_test;
   int                                          sum_hold;
   int                                          second_test;
+  int                                          map_hold;
+  int                                          commit_test;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -288,6 +290,7 @@ module tb;
     logic [EntryW-1:0]  source;
     logic               lost;
     int                 cycle;
+    int                 seq;
   } tb_unit_t;
 
   typedef struct packed {
@@ -304,6 +307,7 @@ module tb;
     logic               retire;
     logic               clear;
     int                 page_id;
+    int                 unit_seq;
   } tb_map_t;
 
   typedef struct packed {
@@ -537,7 +541,21 @@ module tb;
   int claim_due;
   bit claim_pending;
   sb_claim_rsp_t claim_rsp_hold;
-  int map_rsp_count;
+  // Map responses owed, each with the GC unit it answers (-1 for none). With map_hold they are
+  // held for up to that many cycles and answered out of order.
+  map_rsp_t rsp_q[$];
+  int rsp_due[$];
+  int rsp_unit[$];
+  int rsp_unit_out;
+  // GC units by acceptance number since reset: updates still unanswered (or a rewrite still
+  // owed), whether the unit was placed, and the commit count seen so far, not wrapped
+  int gc_acc_count;
+  int unit_owed[int];
+  bit unit_placed[int];
+  int page_seqs[int][SectorsPerPage];
+  int commit_seen;
+  int commit_checked;
+  int commit_waits;
   int err_count;
   err_entry_t exp_err[$];
 
@@ -890,13 +908,25 @@ module tb;
           mapped_rewrites++;
         end
         page_lba[{d.addr.die, d.addr.block, d.addr.page}] = lbas;
+        // A GC rewrite carries the units of the failed page, which owe its map updates now
+        if (f.stream == STREAM_GC) begin
+          page_seqs[{d.addr.die, d.addr.block, d.addr.page}] =
+              page_seqs[{f.addr.die, f.addr.block, f.addr.page}];
+        end
         for (int q = 0; q < SectorsPerPage; q++) begin
+          int useq;
+          useq = -1;
+          if (f.stream == STREAM_GC && d.unit_mask[q]) begin
+            useq = page_seqs[{f.addr.die, f.addr.block, f.addr.page}][q];
+            unit_owed[useq]--;
+          end
           pad_x[q] = !d.unit_mask[q];
           if (d.unit_mask[q] && !unmapped) begin
             exp_map.push_back('{op: MAP_COND_UPDATE, lba: lbas[q],
                               new_entry: entry_of(d.addr, q), expect_entry: entry_of(f.addr, q),
                               ctx: '0, retire: 0, clear: (d.unit_mask >> (q + 1)) == '0,
-                              page_id: page_id});
+                              page_id: page_id, unit_seq: useq});
+            if (useq >= 0) unit_owed[useq]++;
           end
         end
         map_left[page_id] = unmapped ? 0 : popcount4(d.unit_mask);
@@ -950,13 +980,16 @@ module tb;
               exp_map.push_back('{op: MAP_UPDATE, lba: page_units[q].lba,
                                 new_entry: entry_of(d.addr, q), expect_entry: '0,
                                 ctx: MapCtxW'(page_units[q].win), retire: 1, clear: 0,
-                                page_id: page_id});
+                                page_id: page_id, unit_seq: -1});
             end else begin
               exp_map.push_back(
                   '{op: MAP_COND_UPDATE, lba: page_units[q].lba,
                   new_entry: page_units[q].lost ? l2p_entry_t'(L2pLost) : entry_of(d.addr, q),
                   expect_entry: page_units[q].source, ctx: '0, retire: 0, clear: 0,
-                  page_id: page_id});
+                  page_id: page_id, unit_seq: page_units[q].seq});
+              page_seqs[{d.addr.die, d.addr.block, d.addr.page}][q] = page_units[q].seq;
+              unit_owed[page_units[q].seq]++;
+              unit_placed[page_units[q].seq] = 1;
             end
           end else if (d.handle[q] != PadHandle || d.tag[q] != '0) begin
             fail("pad unit handle or tag");
@@ -1095,7 +1128,15 @@ module tb;
     host_units_done = 0;
     flush_sent = 0;
     flush_done = 0;
-    map_rsp_count = 0;
+    rsp_q = {};
+    rsp_due = {};
+    rsp_unit = {};
+    rsp_unit_out = -1;
+    gc_acc_count = 0;
+    unit_owed.delete();
+    unit_placed.delete();
+    page_seqs.delete();
+    commit_seen = 0;
     exp_err = {};
     pad_events = 0;
     pad_pages = 0;
@@ -1121,7 +1162,7 @@ module tb;
           flush_sent++;
         end else begin
           host_acc.push_back('{lba: wr_unit.lba, handle: wr_unit.handle, tag: wr_unit.tag,
-                             win: wr_unit.win, source: '0, lost: 0, cycle: cycle});
+                             win: wr_unit.win, source: '0, lost: 0, cycle: cycle, seq: -1});
           host_units_acc++;
           if (last_close_cycle >= 0 && cycle > last_close_cycle + 1) units_after_close++;
         end
@@ -1139,7 +1180,9 @@ module tb;
       // Relocated units
       if (gc_unit_valid && gc_unit_ready) begin
         gc_acc.push_back('{lba: gc_unit.lba, handle: gc_unit.handle, tag: '0, win: '0,
-                         source: gc_unit.source, lost: gc_unit.lost, cycle: cycle});
+                         source: gc_unit.source, lost: gc_unit.lost, cycle: cycle,
+                         seq: gc_acc_count});
+        gc_acc_count++;
         if (last_close_cycle >= 0 && cycle > last_close_cycle + 1) units_after_close++;
         void'(gc_todo.pop_front());
         gc_unit_valid <= 1'b0;
@@ -1428,6 +1471,7 @@ module tb;
         tb_map_t e;
         if (exp_map.size() == 0) begin
           fail("map update with no accepted descriptor");
+          rsp_unit.push_back(-1);
         end else begin
           e = exp_map.pop_front();
           if (map_req.op != e.op || map_req.lba != e.lba || map_req.new_entry != e.new_entry ||
@@ -1440,21 +1484,66 @@ module tb;
           end
           map_left[e.page_id]--;
           if (e.clear) exp_clear.push_back(e.expect_entry[EntryW-1:SectorW]);
+          rsp_unit.push_back(e.unit_seq);
         end
-        map_rsp <= '{
+        rsp_q.push_back('{
             src: MSRC_ALLOC,
             ctx: map_req.ctx,
             op: map_req.op,
             old_entry: L2pUnmapped,
             applied: 1'b1,
             error: 1'b0
-        };
-        map_rsp_count++;
+        });
+        rsp_due.push_back(cycle + (map_hold > 0 ? $urandom_range(map_hold) : 0));
       end else if (win_retire_valid) begin
         fail("window retire without a map update");
       end
-      if (map_rsp_valid && map_rsp_ready) map_rsp_count--;
-      map_rsp_valid <= (map_rsp_count > 0) && chance(70);
+
+      // Map responses, in order unless held, and the GC units they answer
+      if (map_rsp_valid && map_rsp_ready && rsp_unit_out >= 0) begin
+        unit_owed[rsp_unit_out]--;
+      end
+      if (!map_rsp_valid || map_rsp_ready) begin
+        int pick;
+        pick = -1;
+        if (map_hold > 0) begin
+          int due_at[$];
+          due_at = {};
+          foreach (rsp_due[i]) if (rsp_due[i] <= cycle) due_at.push_back(i);
+          if (due_at.size() > 0) pick = due_at[$urandom_range(due_at.size() - 1)];
+        end else if (rsp_q.size() > 0) begin
+          pick = 0;
+        end
+        map_rsp_valid <= 1'b0;
+        if (pick >= 0 && chance(70)) begin
+          map_rsp_valid <= 1'b1;
+          map_rsp <= rsp_q[pick];
+          rsp_unit_out = rsp_unit[pick];
+          rsp_q.delete(pick);
+          rsp_due.delete(pick);
+          rsp_unit.delete(pick);
+        end
+      end
+
+      // A GC unit counts as committed only once every map update of it has been answered
+      if (GcUnitSeqW'(gc_committed - GcUnitSeqW'(commit_seen)) != '0) begin
+        int upto;
+        upto = commit_seen + int'(GcUnitSeqW'(gc_committed - GcUnitSeqW'(commit_seen)));
+        if (upto > gc_acc_count) begin
+          fail($sformatf("commit count %0d passes the %0d GC units accepted", upto, gc_acc_count));
+        end
+        for (int k = commit_seen; k < upto; k++) begin
+          if (!unit_placed.exists(k)) begin
+            fail($sformatf("GC unit %0d committed before it was placed", k));
+          end else if (unit_owed[k] != 0) begin
+            fail($sformatf("GC unit %0d committed with %0d map updates unanswered", k,
+                           unit_owed[k]));
+          end
+          commit_checked++;
+        end
+        commit_seen = upto;
+      end
+      if (unit_placed.exists(commit_seen) && unit_owed[commit_seen] != 0) commit_waits++;
 
       if (fail_clear_valid && fail_clear_ready) begin
         int unmapped_at;
@@ -1616,6 +1705,11 @@ module tb;
           end
         end else if (d.kind == PK_DATA) begin
           failed[int'(d.pool_idx)] = d;
+          if (d.stream == STREAM_GC) begin
+            for (int q = 0; q < SectorsPerPage; q++) begin
+              if (d.unit_mask[q]) unit_owed[page_seqs[{d.addr.die, d.addr.block, d.addr.page}][q]]++;
+            end
+          end
           exp_err.push_back('{src: ERR_SRC_ALLOC, code: ERR_PROG_FAIL, info: 32'(d.addr)});
           exp_flag.push_back('{sb: d.addr.block, flag: SF_FAIL});
           exp_retired[sb][d.addr.die] = 1'b1;
@@ -2220,6 +2314,10 @@ module tb;
     handoff_test = 0;
     second_test = 0;
     second_step = 0;
+    map_hold = 0;
+    commit_test = 0;
+    commit_checked = 0;
+    commit_waits = 0;
     owed_hits = 0;
     shown_hits = 0;
     pair_test = 0;
@@ -2361,6 +2459,13 @@ module tb;
         gc_total = 400;
         early_close_test = 1;
       end
+      "commit": begin
+        host_total = 100;
+        gc_total = 600;
+        map_hold = 1500;
+        lost_pct = 5;
+        commit_test = 1;
+      end
       "gcpad": begin
         host_total = 0;
         gc_total = 30;
@@ -2407,6 +2512,8 @@ module tb;
       end
     endcase
     void'($value$plusargs("bp=%d", bp_pct));
+    void'($value$plusargs("map_hold=%d", map_hold));
+    void'($value$plusargs("data_fail=%d", data_fail_pct));
     void'($value$plusargs("xor_lat=%d", xor_lat_max));
     $display("[0] test %s: %0d host units, %0d GC units, backpressure %0d%%", test_name,
              host_total, gc_total, bp_pct);
@@ -2450,7 +2557,7 @@ module tb;
       pad_req = 1'b1;
     end
 
-    if (gc_pad_at > 0) begin
+    if (gc_pad_at > 0 || commit_test) begin
       while (gc_todo.size() > 0) @(posedge clk);
       wait_cycles(20);
       $display("[%0d] GC pad request", cycle);
@@ -2537,6 +2644,18 @@ module tb;
     drain(test_name);
     final_checks();
 
+    // With every response given, the padded GC stream commits every unit it took
+    if (commit_test) begin
+      while (rsp_q.size() != 0 || map_rsp_valid) @(posedge clk);
+      wait_cycles(50);
+      $display("[%0d] %0d GC units accepted, %0d committed, %0d cycles with the oldest waiting",
+               cycle, gc_acc_count, commit_seen, commit_waits);
+      if (commit_seen != gc_acc_count) begin
+        fail($sformatf("%0d of %0d GC units committed after every response", commit_seen,
+                       gc_acc_count));
+      end
+    end
+
     if (early_close_test) begin
       $display("[%0d] %0d early closes by request, %0d units accepted after a close", cycle,
                early_hits, units_after_close);
@@ -2584,6 +2703,7 @@ module tb;
     end
     $display("[%0d] %0d pages, %0d data pages, %0d error entries", cycle, page_count, data_count,
              err_count);
+    $display("[%0d] %0d GC units checked at their commit", cycle, commit_checked);
     $display("[%0d] %0d host pages completed before their XOR requests retired", cycle,
              early_cpl_count);
     $display("[%0d] %0d GC pages reported, %0d programmed before their XOR requests retired",
