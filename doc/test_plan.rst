@@ -1215,6 +1215,32 @@ Tests                             What they cover
                                   with the failed die within the completion
                                   bound of 150,000 cycles
                                   (``+check_latency``)
+``top_gc_dram_err_commit``        ``CAPACITY`` 2,048, ``GC_START`` 4 and
+                                  ``GC_THRESHOLD`` 4, NAND programs of 1,000
+                                  to 6,000 cycles. In each of 30 rounds
+                                  (``+rounds``) on a new drive, 15 % of the
+                                  DRAM bursts inside the L2P table answer
+                                  SLVERR or DECERR and 30 % of the buffer
+                                  reads of host handles answer SLVERR, while
+                                  200 single-unit commands (40 % writes)
+                                  over 100 LBAs one map line apart run with
+                                  at most 24 open. No error 15 may be
+                                  logged, no log entry may be dropped, and
+                                  every superblock that GC picked must be
+                                  erased
+``top_reset_failed_overwrite``,   LBAs 0 to 491 written, then three 4-unit
+``top_reset_failed_overwrite_``   overwrites whose host data pages fail in
+``random``                        the last data row of the host stream's
+                                  superblock at the host reserve (with
+                                  ``+fail_random`` and ``+lba_random`` a
+                                  random set of pages and LBAs).
+                                  ``MAP_CLEAN``, ``TABLE_SAVE`` and a reset
+                                  without quiesce follow while the writes
+                                  wait for their rewrites. After
+                                  ``TABLE_LOAD`` each LBA of a failed page
+                                  must read its older, completed write or
+                                  the failed write's data, also after GC has
+                                  erased that superblock
 ================================= ===========================================
 
 Victims that need narrower superblocks
