@@ -87,7 +87,7 @@ and 3
 ``top_gc_degraded_pad`` and              Later seeds of the GC stream pad
 ``top_gc_degraded_pad_latency`` seeds    tests (13 to 51 s each). Seed 1 of
 2 and 3                                  each line stays in CI
-``top_gc_dram_err_commit`` seeds 1     Seeds of the GC commit test under
+``top_gc_dram_err_commit`` seeds 1       Seeds of the GC commit test under
 and 3, ``top_gc_dram_err_commit_long``   DRAM errors (60 to 160 s each, 150
                                          rounds in the long line). Seed 2,
                                          which gave error 15 before the
