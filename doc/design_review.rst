@@ -887,6 +887,22 @@ Faults seen at the ports
        writing it in place of the failed page, and keeping its data from
        being erased needs the design given under Known issues.
      - ``top_reset_failed_overwrite`` (fails, known issues)
+   * - F8
+     - DRAM error responses stretch a clean pass while the map cache's
+       arbiter holds a GC relocation's conditional map update for a copy
+       entry. The allocator commits the GC unit on its stripe's release
+       alone, the erase stage finds a valid count above zero in its four
+       scan passes, drops the victim with error 15, and the superblock
+       stays relocating.
+     - Space lost
+     - A GC stripe's entry in the commit order counts the conditional
+       map updates of its pages from the descriptor's issue and is
+       committed only when they have all been answered (allocator
+       guide). Map responses are always taken, so nothing waits on the
+       commit.
+     - ``top_gc_dram_err_commit`` (error 15 on seed 2 before the change),
+       ``alloc_commit``, ``alloc_commit_proof``, ``alloc_commit_fail``
+       (unit)
 
 Cases of the pending-program check
 ----------------------------------
