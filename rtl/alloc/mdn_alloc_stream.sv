@@ -96,6 +96,10 @@ module mdn_alloc_stream
   localparam logic [PageW-1:0] LastRowIdx = PageW'(LastRow);
   localparam logic [HandleW-1:0] StreamHandleOffset = HandleW'(Stream * SummarySetHandles);
   localparam int unsigned FillW = 3;
+  // Pad the GC page only on request. Its units come as source reads and reconstructions
+  // complete, often further apart than PAD_IDLE, and a page padded early wastes GC space that
+  // the victims' reserve does not count.
+  localparam bit IdlePad = (Stream == STREAM_HOST);
 
   stream_state_e state_q;
   logic [BlockW-1:0] sb_q;
@@ -492,7 +496,7 @@ module mdn_alloc_stream
         end
         if (count_q != '0 && !pad_fill_q) begin
           idle_timer_q <= idle_timer_q + 1'b1;
-          if (idle_timer_q >= cfg_i.pad_idle || pad_req_i || stripe_pad_q) begin
+          if ((IdlePad && idle_timer_q >= cfg_i.pad_idle) || pad_req_i || stripe_pad_q) begin
             pad_fill_q <= 1'b1;
           end
         end

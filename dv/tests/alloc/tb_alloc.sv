@@ -50,6 +50,9 @@ module tb;
   int                                          handoff_test;
   int                                          sum_hold;
   int                                          second_test;
+  int                                          gc_gap_cycles;
+  int                                          gc_next_at;
+  int                                          gc_short_early;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -72,6 +75,9 @@ module tb;
   logic                                        gc_unit_ready;
   gc_unit_t                                    gc_unit;
   logic                                        gc_pad_req;
+  logic                                        gc_pad_model;
+  logic          [ GcUnitSeqW-1:0]             gc_taken;
+  int                                          gc_stall_count;
   logic                                        gc_idle;
   logic [GcUnitSeqW-1:0]                       gc_committed;
   logic                                        gc_done_valid;
@@ -179,7 +185,7 @@ module tb;
       .gc_unit_valid_i   (gc_unit_valid),
       .gc_unit_ready_o   (gc_unit_ready),
       .gc_unit_i         (gc_unit),
-      .gc_pad_req_i      (gc_pad_req),
+      .gc_pad_req_i      (gc_pad_req || gc_pad_model),
       .gc_feed_idle_i    (1'b1),
       .gc_idle_o         (gc_idle),
       .gc_committed_o    (gc_committed),
@@ -734,6 +740,10 @@ module tb;
     s = int'(d.stream);
     sb = int'(d.addr.block);
     page_id = page_count++;
+    if (d.kind == PK_DATA && d.stream == STREAM_GC && !d.rewrite && d.unit_mask != '1 &&
+        (gc_todo.size() > 0 || gc_unit_valid)) begin
+      gc_short_early++;
+    end
     last_page_of[{d.addr.die, d.addr.block, d.addr.page}] = page_id;
 
     if (d.kind == PK_PARITY) begin
@@ -1143,13 +1153,34 @@ module tb;
         if (last_close_cycle >= 0 && cycle > last_close_cycle + 1) units_after_close++;
         void'(gc_todo.pop_front());
         gc_unit_valid <= 1'b0;
-        if (gc_todo.size() > 0 && !chance(gap_pct)) begin
+        gc_next_at = cycle + gc_gap_cycles;
+        if (gc_todo.size() > 0 && !chance(gap_pct) && gc_gap_cycles == 0) begin
           gc_unit_valid <= 1'b1;
           gc_unit <= gc_todo[0];
         end
-      end else if (!gc_unit_valid && gc_todo.size() > 0 && !chance(gap_pct)) begin
+      end else if (!gc_unit_valid && gc_todo.size() > 0 && !chance(gap_pct) &&
+                   cycle >= gc_next_at) begin
         gc_unit_valid <= 1'b1;
         gc_unit <= gc_todo[0];
+      end
+    end
+  end
+
+  // Ask for a GC pad as the relocation engine does: units wait for their commit, no more are
+  // coming and no GC page is owed, for 32 cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gc_taken <= '0;
+      gc_stall_count <= 0;
+      gc_pad_model <= 1'b0;
+    end else begin
+      if (gc_unit_valid && gc_unit_ready) gc_taken <= gc_taken + 1'b1;
+      if (gc_todo.size() == 0 && !gc_unit_valid && gc_taken != gc_committed && !gc_pages_out) begin
+        if (gc_stall_count < 32) gc_stall_count <= gc_stall_count + 1;
+        else gc_pad_model <= 1'b1;
+      end else begin
+        gc_stall_count <= 0;
+        gc_pad_model <= 1'b0;
       end
     end
   end
@@ -2193,6 +2224,9 @@ module tb;
     last_close_cycle = -1;
     units_after_close = 0;
     gc_pad_at = 0;
+    gc_gap_cycles = 0;
+    gc_next_at = 0;
+    gc_short_early = 0;
     cpl_delay_max = 40;
     gap_pct = 20;
     lost_pct = 0;
@@ -2365,6 +2399,13 @@ module tb;
         host_total = 0;
         gc_total = 30;
         gc_pad_at = 1;
+        final_flush = 0;
+      end
+      "gcslow": begin
+        // GC units further apart than the idle pad, as reads held behind host reads give them
+        host_total = 8;
+        gc_total = 48;
+        gc_gap_cycles = 3 * 64;
         final_flush = 0;
       end
       "quiesce": begin
@@ -2568,6 +2609,11 @@ module tb;
     end
     if (test_name == "gcpad" && gc_acc.size() == 0 && data_count == 0)
       fail("GC stream wrote nothing");
+    if (gc_gap_cycles > 0) begin
+      $display("[%0d] %0d GC data pages placed short while units were still coming", cycle,
+               gc_short_early);
+      if (gc_short_early != 0) fail("GC page padded before the pad request");
+    end
     if (test_name == "summary") begin
       int closes;
       closes = close_count;
