@@ -77,6 +77,7 @@ module mdn_gc_policy
   localparam int unsigned RebuildIdxW = $clog2(RebuildSlots);
   localparam int unsigned NeedW = 2;
   localparam int unsigned NeedSumW = $clog2(3 * NumEraseSlots + 1);
+  localparam int unsigned ReserveW = $clog2(3 * (NumEraseSlots + RebuildSlots) + 1);
 
   // Inputs gated after reset
   logic job_in_valid;
@@ -114,6 +115,7 @@ module mdn_gc_policy
   logic flag_skip_q;
   logic [NeedW-1:0] claim_need_q;
   logic [NeedSumW-1:0] need_sum_q;
+  logic [ReserveW-1:0] reserve_q;
   logic [NumEraseSlots-1:0] need_valid_q;
   logic [NumEraseSlots-1:0][BlockW-1:0] need_sb_q;
   logic [NumEraseSlots-1:0][NeedW-1:0] need_q;
@@ -156,6 +158,13 @@ module mdn_gc_policy
   logic return_sent_q;
   logic return_done_q;
   logic [RebuildSlots-1:0] held_q;
+  logic [RebuildSlots-1:0][NeedW-1:0] held_need_q;
+  logic [ValidCountW-1:0] rjob_units_q;
+  logic [NeedW-1:0] rjob_need_q;
+  logic rjob_fits_q;
+  logic rjob_all_rows;
+  logic rjob_entered_q;
+  logic pick_now;
   logic [RebuildSlotW-1:0] held_count_q;
   logic held_push;
   logic held_pop;
@@ -178,13 +187,13 @@ module mdn_gc_policy
     end
   endfunction
 
-  // Check the free superblocks against the needs of the engine's victims and the candidate
+  // Check the free superblocks against the reserve of the engine's jobs and the candidate
   // A victim of one superblock is also taken into an empty engine, because the GC stream's open
   // superblock can still hold it.
-  assign space_normal = ((need_sum_q == '0) && (p1_need_normal_q == NeedW'(1))) ||
-      ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_normal_q)) <= free_count_i);
-  assign space_wl = ((need_sum_q == '0) && (p1_need_wl_q == NeedW'(1))) ||
-      ((BlockW + 1)'(need_sum_q + NeedSumW'(p1_need_wl_q)) <= free_count_i);
+  assign space_normal = ((reserve_q == '0) && (p1_need_normal_q == NeedW'(1))) ||
+      ((BlockW + 1)'(reserve_q + ReserveW'(p1_need_normal_q)) <= free_count_i);
+  assign space_wl = ((reserve_q == '0) && (p1_need_wl_q == NeedW'(1))) ||
+      ((BlockW + 1)'(reserve_q + ReserveW'(p1_need_wl_q)) <= free_count_i);
 
   // Spread of the erase counts and space for the candidates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +234,7 @@ module mdn_gc_policy
         p2_need_wl_q <= p1_need_wl_q;
         p2_space_normal_q <= space_normal;
         p2_space_wl_q <= space_wl;
-        p2_engine_empty_q <= (need_sum_q == '0);
+        p2_engine_empty_q <= (reserve_q == '0);
       end
     end
   end
@@ -237,7 +246,8 @@ module mdn_gc_policy
   assign pick_open = !cfg_i.quiesce || host_wait_q || (rebuild_wait_q && free_low_q);
   assign can_pick = cfg_i.enable && pick_open &&
       p2_valid_q && !claim_valid_q && !claim_wait_q && !return_load &&
-      !vjob_valid_q && fetch_ready_i && (victims_q < erase_free_slots_i) && space_ok;
+      !vjob_valid_q && fetch_ready_i && (victims_q < erase_free_slots_i) && space_ok &&
+      !rjob_entered_q;
   assign wl_due = p2_pass_q.wl_valid && p2_spread_over_q && p2_ratio_met_q && !credit_wait_i;
   // A wear-leveling victim that the free superblocks cannot take leaves the pick to the normal one
   assign pick_wl = wl_due && p2_space_wl_q && p2_below_start_q && !rebuild_turn &&
@@ -268,8 +278,9 @@ module mdn_gc_policy
   // Return a finished rebuild job's superblock first, then pick, then take a rebuild job
   assign return_load = !claim_valid_q && !claim_wait_q && done_valid_i && held_q[0] &&
       !return_sent_q;
-  assign take_load = !claim_valid_q && !claim_wait_q && !return_load && !(can_pick && (pick_wl ||
-      pick_normal)) && rjob_valid_q && !rjob_claimed_q && !rjob_refused_q;
+  assign pick_now = can_pick && (pick_wl || pick_normal);
+  assign take_load = !claim_valid_q && !claim_wait_q && !return_load && !pick_now &&
+      rjob_valid_q && !rjob_claimed_q && !rjob_refused_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -403,6 +414,21 @@ module mdn_gc_policy
     end
   end
 
+  // Add the rebuild jobs in the engine to the reserve
+  // A rebuild job's units go through the GC stream too, and it frees no superblock, so it must
+  // not take what the victims ahead of it were granted. Its need is counted from the rows and
+  // dies it may relocate, and it leaves in job order when the job is reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_q <= '0;
+    end else begin
+      reserve_q <= reserve_q + (granted ? ReserveW'(claim_need_q) : '0) +
+          (rjob_enter ? ReserveW'(rjob_need_q) : '0) -
+          (victim_exit ? ReserveW'(exit_need) : '0) -
+          (held_pop ? ReserveW'(held_need_q[0]) : '0);
+    end
+  end
+
   // Flag a want of space that no victim can give
   // The flag changes only at a pass end with no victim in the unit, because a victim in flight
   // still frees a superblock, and it is set only after two such passes in a row, so that a free
@@ -411,7 +437,7 @@ module mdn_gc_policy
   assign wl_ok = wl_due && p2_space_wl_q;
   assign pick_want = p2_below_start_q && pick_open;
   assign no_space_check = p2_valid_q && (victims_q == '0) && erase_idle_i && !claim_valid_q &&
-      !claim_wait_q && !vjob_valid_q;
+      !claim_wait_q && !vjob_valid_q && (reserve_q == ReserveW'(need_sum_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,7 +503,44 @@ module mdn_gc_policy
   // reading no summary page, so that it ends in order with the rebuild jobs ahead of it.
   assign job_ready_o = !rjob_valid_q && !rebuild_hold && active_i;
   assign rjob_enter = rjob_valid_q && (rjob_claimed_q || rjob_refused_q) && !vjob_valid_q &&
-      !rebuild_hold && fetch_ready_i && (held_count_q < RebuildSlotW'(RebuildSlots));
+      !rebuild_hold && fetch_ready_i && (held_count_q < RebuildSlotW'(RebuildSlots)) &&
+      rjob_fits_q && !claim_valid_q && !claim_wait_q && !pick_now;
+
+  // A job over every row leaves out the summary row, which holds no data unit of the die
+  assign rjob_all_rows = (job_i.row_first == '0) && (job_i.row_last == PageW'(PagesPerBlock - 1));
+
+  // Size the buffered rebuild job, then check its need against the free superblocks
+  // The units are counted in the cycle the job is taken, the need against the next superblock in
+  // the next, and the fit in the one after, which a victim granted meanwhile holds back through
+  // its claim. A refused job relocates nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rjob_units_q <= '0;
+      rjob_need_q <= '0;
+      rjob_fits_q <= 1'b0;
+      rjob_entered_q <= 1'b0;
+    end else begin
+      if (job_in_valid && job_ready_o) begin
+        if (rjob_all_rows) begin
+          rjob_units_q <= ValidCountW'({job_i.row_last, 2'b00});
+        end else begin
+          rjob_units_q <= ValidCountW'({
+            ((PageW + 1)'(job_i.row_last) - (PageW + 1)'(job_i.row_first)) + 1'b1, 2'b00
+          });
+        end
+      end
+      if (rjob_refused_q) begin
+        rjob_need_q <= '0;
+      end else if (rjob_q.die_filter_en) begin
+        rjob_need_q <= need_of(rjob_units_q, next_known_i, next_capacity_i);
+      end else begin
+        rjob_need_q <= NeedW'(3);
+      end
+      rjob_fits_q <= rjob_valid_q && !(job_in_valid && job_ready_o) &&
+          ((BlockW + 1)'(reserve_q + ReserveW'(rjob_need_q)) <= free_count_i);
+      rjob_entered_q <= rjob_enter;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,15 +581,18 @@ module mdn_gc_policy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      held_need_q <= '0;
       held_count_q <= '0;
       return_sent_q <= 1'b0;
       return_done_q <= 1'b0;
     end else begin
       if (held_pop) begin
         held_q <= held_q >> 1;
+        held_need_q <= held_need_q >> NeedW;
       end
       if (held_push) begin
         held_q[RebuildIdxW'(held_count_q-RebuildSlotW'(held_pop))] <= rjob_claimed_q;
+        held_need_q[RebuildIdxW'(held_count_q-RebuildSlotW'(held_pop))] <= rjob_need_q;
       end
       held_count_q <= held_count_q + RebuildSlotW'(held_push) - RebuildSlotW'(held_pop);
       if (return_load) begin
@@ -562,6 +628,8 @@ module mdn_gc_policy
   `MDN_ASSERT(mdn_gc_need_exit, victim_valid_i |-> $onehot(exit_hit))
   `MDN_ASSERT(mdn_gc_need_room, granted |-> !need_valid_q[need_free_slot])
   `MDN_ASSERT(mdn_gc_need_empty, (need_valid_q == '0) == (need_sum_q == '0))
+  `MDN_ASSERT(mdn_gc_reserve_covers, reserve_q >= ReserveW'(need_sum_q))
+  `MDN_ASSERT(mdn_gc_reserve_empty, (held_count_q == '0) |-> reserve_q == ReserveW'(need_sum_q))
   `MDN_ASSERT(mdn_gc_held_bound, held_count_q <= RebuildSlotW'(RebuildSlots))
   `MDN_ASSERT(mdn_gc_held_done, done_valid_i |-> held_count_q != '0)
   `MDN_ASSERT(mdn_gc_claim_open_left,
