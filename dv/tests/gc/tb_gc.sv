@@ -49,6 +49,7 @@ module tb;
   bit small_open;
   bit need_mode;
   bit need_running;
+  bit commit_stop;
   int fill_rows;
   int left_open_pct;
   longint unsigned limit;
@@ -1543,7 +1544,7 @@ module tb;
         n = (alloc_q.size() >= 8) ? 8 : alloc_q.size();
         all_programmed = 1'b1;
         for (int i = 0; i < n; i++) all_programmed &= seq_programmed.exists(alloc_q[i].seq);
-        if (!all_programmed || holding) n = 0;
+        if (!all_programmed || holding || commit_stop) n = 0;
         for (int i = 0; i < n; i++) commit_unit(alloc_q.pop_front().unit);
         commit_count += n;
         committed <= GcUnitSeqW'(commit_count);
@@ -2201,6 +2202,111 @@ module tb;
     end
   endtask
 
+  // Keep a rebuild job in the engine with nothing committing, then flag a light closed
+  // superblock. The job's reserve and the victim's need take two superblocks, so the victim must
+  // wait at a free count of 1 and be picked at 2.
+  // Valid sectors of one die in a superblock, as a rebuild job of that die finds them
+  function automatic int valid_on_die(input int sb, input int die);
+    int count;
+    count = 0;
+    for (int seq = 0; seq < rec_pages[sb]; seq++) begin
+      if (pos_die[sb][seq%pos_count[sb]] == die) begin
+        for (int sector = 0; sector < SectorsPerPage; sector++) begin
+          logic [LbaW-1:0] lba;
+          lba = p2l[p2l_key(sb, seq, sector)];
+          if (lba != L2pUnmapped && l2p.exists(lba) && l2p[lba] == source_of(sb, seq, sector)) begin
+            count++;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic reserve_phase();
+    int sb;
+    int die;
+    int best;
+    int flagged;
+    int grants;
+    bit seen;
+    for (int index = 0; index < NumBlocks; index++) table_q[index].refresh = 1'b0;
+
+    // Take the closed superblock and die with the most valid sectors, so that the job hands over
+    // units to hold, filling free superblocks until one has some
+    sb = -1;
+    die = -1;
+    best = 0;
+    for (int pass = 0; pass < 2 && sb < 0; pass++) begin
+      for (int index = 0; index < NumBlocks; index++) begin
+        if (pass == 1 && table_q[index].state == SB_FREE && sb < 0) begin
+          populate(index);
+          table_q[index].refresh = 1'b0;
+        end
+        if (table_q[index].state == SB_CLOSED && !sb_victim[index]) begin
+          for (int d = 0; d < NumDies; d++) begin
+            if (rec_member[index][d] && valid_on_die(index, d) > best) begin
+              best = valid_on_die(index, d);
+              sb = index;
+              die = d;
+            end
+          end
+        end
+      end
+    end
+    flagged = -1;
+    for (int index = 0; index < NumBlocks && flagged < 0; index++) begin
+      if (index != sb && table_q[index].state == SB_CLOSED && !sb_victim[index] &&
+          need_tb(int'(table_q[index].valid_count)) == 1) begin
+        flagged = index;
+      end
+    end
+    for (int index = 0; index < NumBlocks && flagged < 0; index++) begin
+      if (table_q[index].state == SB_FREE) begin
+        populate(index);
+        table_q[index].refresh = 1'b0;
+        if (need_tb(int'(table_q[index].valid_count)) == 1) flagged = index;
+      end
+    end
+    if (sb < 0 || flagged < 0) begin
+      fail("no closed superblocks for the reserve phase");
+      return;
+    end
+    $display("reserve phase: rebuild job of superblock %0d die %0d, victim %0d of %0d units", sb,
+             die, flagged, table_q[flagged].valid_count);
+
+    // Start the job at a free count of 3 and hold its commit
+    need_knob(3);
+    commit_stop = 1'b1;
+    fork
+      rebuild_job(sb, die);
+    join_none
+    wait (rb_taken);
+    repeat (1000) @(posedge clk);
+
+    // Only the job's reserve is in the engine; a free count of 1 cannot take the victim too
+    need_knob(1);
+    grants = victim_grants;
+    table_q[flagged].refresh = 1'b1;
+    wait_passes(8);
+    if (victim_grants != grants || sb_victim[flagged]) begin
+      fail("victim picked beside a rebuild job's reserve at a free count of 1");
+    end
+
+    // A second free superblock covers both
+    need_knob(2);
+    wait_victim(flagged, 40000, seen);
+    if (!seen) fail("victim not picked once the free count covered the rebuild job's reserve");
+    else $display("reserve phase: victim %0d picked at a free count of 2", flagged);
+    commit_stop = 1'b0;
+    wait (!rb_active || cycle > limit);
+    if (rb_active) fail("rebuild job of the reserve phase never ended");
+    free_force = -1;
+    knob_cycle = cycle;
+    wait (idle || cycle > limit);
+    if (!idle) fail("the unit is not idle after the reserve phase");
+  endtask
+
   // Wait for a number of pass ends of the bench's scan
   task automatic wait_passes(input int count);
     int last;
@@ -2359,6 +2465,7 @@ module tb;
     small_open = $test$plusargs("small_open");
     need_mode = $test$plusargs("need");
     need_running = 1'b0;
+    commit_stop = 1'b0;
     fill_rows = 0;
     if (!$value$plusargs("left_open_pct=%d", left_open_pct)) left_open_pct = 40;
     left_open_made = 0;
@@ -2461,6 +2568,7 @@ module tb;
     repeat (3000) @(posedge clk);
     if ($test$plusargs("rebuild")) rebuild_phase();
     if (need_mode) need_phase();
+    if ($test$plusargs("rebuild_reserve")) reserve_phase();
     if (hold_phase && holds_seen == 0) fail("no rebuild job was held at a low free count");
     if ($test$plusargs("rebuild") && refusals_seen == 0) fail("no rebuild claim was refused");
     if (stray_mode) begin
