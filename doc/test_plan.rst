@@ -1178,10 +1178,13 @@ Tests                             What they cover
                                   (at most 16 open). Every command must
                                   complete, no 100,000 cycles may pass in
                                   which no port moves or in which
-                                  ``FREE_COUNT`` reads 0 with no erase, and
-                                  GC pages with one unit and an erase must
-                                  be seen. The run reports the GC pages by
-                                  units, the GC data pages of each
+                                  ``FREE_COUNT`` reads 0 with no erase, GC
+                                  data pages and an erase must be seen, and
+                                  no more GC pages may go out with one unit
+                                  than victims erased and superblocks
+                                  written before the failure (one rebuild
+                                  job each). The run reports the GC
+                                  pages by units, the GC data pages of each
                                   superblock, the lowest free count and the
                                   status waits
 ================================= ===========================================

@@ -525,9 +525,9 @@ endfunction
 
 // Proof build at GC_START 2 with one die failed. Sixteen degraded host reads are kept in
 // flight, so GC and rebuild sectors of the failed die wait behind host reconstructions for
-// longer than PAD_IDLE, and GC pages go out padded after one unit. Host writes off the failed
-// die go on meanwhile. Every command must complete, and the free count must not stay at 0
-// while nothing is erased (interface guide, Garbage collection and Performance).
+// longer than PAD_IDLE. Host writes off the failed die go on meanwhile. Every command must
+// complete, the free count must not stay at 0 while nothing is erased, and GC pages are padded
+// only where a relocation ends (interface guide, Garbage collection and Performance).
 task automatic test_gc_pad_degraded();
   localparam longint unsigned StallLimit = 100_000;
   longint unsigned traffic_cycles;
@@ -550,6 +550,7 @@ task automatic test_gc_pad_degraded();
   int unsigned victims;
   int unsigned gc_blocks[int unsigned];
   bit erased_blocks[int unsigned];
+  bit written_blocks[int unsigned];
   bit stop;
   int unsigned credit_waits;
   int unsigned superblock_waits;
@@ -676,6 +677,9 @@ task automatic test_gc_pad_degraded();
   gc_pages = 0;
   foreach (chan_events[index]) begin
     if (chan_events[index].issue_cycle < phase_start) begin
+      if (chan_events[index].kind == mdn_tb_chan_event::KIND_DATA) begin
+        written_blocks[chan_events[index].cmd.block] = 1'b1;
+      end
       continue;
     end
     if (chan_events[index].kind == mdn_tb_chan_event::KIND_GC_DATA) begin
@@ -703,8 +707,14 @@ task automatic test_gc_pad_degraded();
            polls, credit_waits, superblock_waits, rebuild_status);
   $display("MEASURE top_gc_pad_degraded_one_unit_pages=%0d", pages_by_units[1]);
   $display("MEASURE top_gc_pad_degraded_free_min=%0d", free_min);
-  if (pages_by_units[1] == 0) begin
-    pair_not_reached("no GC page went out with one unit");
+  // Each relocation that ends can leave one short page: one per victim, and one per superblock
+  // that held data at the failure, which the rebuild gives one job
+  if (pages_by_units[1] > victims + written_blocks.num()) begin
+    report_error($sformatf("tb: %0d GC pages went out with one unit, %0d victims erased, %0d superblocks written before the failure",
+                           pages_by_units[1], victims, written_blocks.num()));
+  end
+  if (gc_pages == 0) begin
+    pair_not_reached("no GC data page was written while the degraded reads ran");
   end
   if (victims == 0) begin
     pair_not_reached("no superblock was erased while the degraded reads ran");
