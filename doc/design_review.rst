@@ -733,18 +733,15 @@ retries of a mark. Only the fix of H1 is built.
        fourth finds the free count at 0 with units still to place, so no
        erase frees a superblock again. Shown by arithmetic, not run.
      - Hang
-     - No change is needed, because the design avoids the case in the
-       runs and the block does not stop. At the ports part of the
-       arithmetic holds: a GC superblock opened after the failure takes 14
-       data pages, 10 to 19 GC pages go out with one unit, and one run
-       wrote 16 GC data pages per erased superblock. The hang does not
-       follow. ``FREE_COUNT`` stays at 1 or more over 120,000 cycles of
-       traffic on seeds 1 and 2. With ``+traffic_cycles=800000`` it reads 0
-       for at most 13,416 cycles before an erase, every command completes,
-       and the rebuild ends, after which the reads of the failed die are no
-       longer degraded. The runs do not build the row's exact victim of 48
-       units with one unit on each page of the failed die.
-     - ``top_gc_pad_degraded``
+     - The GC stream has no idle pad. Its page waits for its units
+       however far apart they come, and it is padded only when the
+       relocation engine has no sector in flight (the pad that ends a
+       relocation), on a close and on quiesce, so a victim of 48 units
+       fills 12 pages and the pad wastes at most one stripe after it.
+       Rebuild jobs in the engine reserve GC superblocks as victims do,
+       and a job or victim enters only where the free count covers the
+       whole reserve (GC unit guide, Victims and rebuild jobs).
+     - ``alloc_gcslow``, ``gc_rebuild_reserve``, ``top_gc_pad_degraded``
    * - H5
      - Recomputed with the new order, a held host read waits for at most
        16 address entries, 64 GC and rebuild sectors against the 4 A = 120

@@ -1175,14 +1175,16 @@ is picked that pass, and the count of normal victims between two
 wear-leveling victims does not advance.
 
 A pick of any kind also waits while the free count is below the superblocks
-that the victims being relocated and the new one need. A victim needs 1
-superblock if its valid count is at most ``4 * D' * (PAGES - 1)``, 2 if it is
-at most twice that, and 3 otherwise. Here ``D'`` is the number of data pages
+that the victims and rebuild jobs being relocated and the new one need. A
+victim needs 1 superblock if its valid count is at most
+``4 * D' * (PAGES - 1)``, 2 if it is at most twice that, and 3 otherwise. A
+rebuild job needs as many as a victim of ``4 * (PAGES - 1)`` units, four for
+each data row of its die. Here ``D'`` is the number of data pages
 in a row of a superblock opened now, whose members follow the failed and
 excluded dies as `Placement`_ states, with no block counted as retired. A
 victim written before dies failed can therefore need more superblocks than
 it filled. A victim that needs 1 superblock is also picked while no victim
-is being relocated, whatever the free count.
+or rebuild job is being relocated, whatever the free count.
 
 A flagged superblock that the free superblocks cannot take while no victim
 is being relocated is passed over. GC then orders every other pass without
@@ -1198,7 +1200,8 @@ also held at the end of the pass before:
 
 * the free count is at or below ``GC_START`` (or 2 or less while a rebuild
   job waits, see below), and ``CTRL.QUIESCE`` does not stop the pick,
-* no victim is being claimed, relocated or erased,
+* no victim is being claimed, relocated or erased, and no rebuild job is
+  being relocated,
 * at least one superblock is closed, and no victim can be picked: the
   victim of the pass's order is neither flagged nor within the gain limit,
   or the free superblocks cannot take it, and no wear-leveling victim is due
@@ -1222,7 +1225,8 @@ The relocation engine also runs the rebuild's jobs, one job at a time with
 the victims. While the free count is at or below ``GC_START`` a victim pick
 goes ahead of a waiting rebuild job, and at a free count of 2 or less no
 rebuild job starts, so the rebuild slows down until victims have freed
-space.
+space. A rebuild job also starts only once the free count covers its need
+and the needs of the victims and jobs being relocated.
 
 A rebuild must make progress whatever ``GC_START`` is set to, because it is
 the block's own recovery and not a firmware policy. While a rebuild job
@@ -1251,6 +1255,12 @@ entry still holds the old address, so a host write or trim of the same LBA
 always wins, in whichever order the two meet. A sector that cannot be read
 or reconstructed becomes lost (reads return uncorrectable) and error 10 is
 logged.
+
+The GC stream waits for its sectors however far apart they come, also while
+held GC reads get their turns only between host reads. It pads its open page
+and stripe only once the relocation engine has had no sector in flight for
+32 cycles, which ends each relocation, and on a close or quiesce. ``PAD_IDLE`` applies to the
+host stream only.
 
 GC finds the LBAs of a victim in its summary pages. A summary page whose
 program fails is not placed again, so GC reads it back through

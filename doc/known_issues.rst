@@ -12,30 +12,23 @@ Failing tests
 =============================== ==========================================================
 test                            reason
 =============================== ==========================================================
-top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 68 to 71, accepted
-                                at cycle 212,822, completes at cycle 560,201, 347,379
+top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 92 to 95, accepted
+                                at cycle 36,991, completes at cycle 299,909, 262,918
                                 cycles, against the completion bound of 150,000 cycles at
-                                reads of 1,000 to 4,000 cycles. It waits for GC credits
-                                from cycle 258,304 to 512,296. The degraded reads meet
+                                reads of 1,000 to 4,000 cycles. The degraded reads meet
                                 the bound. See the completion bound under Targets not
-                                met. The cycle figures come from an earlier tree. On
-                                this tree seed 1 reports a command of 356,451 cycles,
-                                and also that GC erased no victim while the writes ran
-                                (case not reached), which was not traced.
-top_gc_narrow_declared_narrow   Seed 1, narrow build on 8 superblocks, die 0 declared
-                                failed: no host port moves from cycle 1,048,845 to
-                                1,320,663 (271,818 cycles, against the test's 200,000).
-                                The flagged victim, superblock 0, is claimed at cycle
-                                1,027,109 with 997 valid units and a need of two
-                                superblocks at a free count of 2. Its record grants 11
-                                credits, which the host has spent by cycle 1,048,845, and
-                                no second victim fits beside it until it passes to the
-                                erase stage at cycle 1,320,623. The next victim then
-                                grants 914 credits. The relocation runs at the build's
-                                program rate of about one GC page per 1,050 cycles,
-                                limited by the parity unit's final-page hold. With a
-                                longer hang limit the test passes. A reserve counted in
-                                units, with the room left in the GC stream's open
+                                met.
+top_gc_narrow_declared_narrow   Seed 1, narrow build, die 0 declared failed at cycle
+                                1,012,927: no host port moves from cycle 1,062,863 for
+                                the test's 200,000 cycles, with ``FREE_COUNT`` 1 and
+                                ``STATUS.CREDIT_WAIT`` set. The flagged victim,
+                                superblock 0, holds 1,008 valid units and needs two
+                                superblocks. Its relocation writes 202 GC data pages by
+                                cycle 1,262,891, about one every 1,240 cycles, limited
+                                by the parity unit's final-page hold, and no second
+                                victim fits beside it until it passes to the erase
+                                stage, so the host waits for credits. A reserve counted
+                                in units, with the room left in the GC stream's open
                                 superblock, would let a small victim run beside the
                                 flagged one.
 =============================== ==========================================================
@@ -126,36 +119,30 @@ Targets not met
 
 - Completion of every command with one failed die within 150,000 cycles at
   reads of up to 4,000 cycles (interface guide, Performance) is missed by
-  ``top_sp_seq_write_degraded``, 347,379 cycles on seed 1 and 293,420 and
-  289,108 on seeds 2 and 3. The other tests that fail a die meet it, and
+  ``top_sp_seq_write_degraded``, 262,918 cycles on seed 1 and 269,205 and
+  320,049 on seeds 2 and 3. The other tests that fail a die meet it, and
   ``top_rb_parity_held_early`` takes 579,184 cycles against the 750,000 that
   its 20,000-cycle reads allow. The degraded reads of
-  ``top_sp_seq_write_degraded`` meet it too (117,872, 131,317 and 112,983
-  cycles at most on seeds 1 to 3), and its writes miss it in two ways that
-  the worst case B leaves out. B takes host writes to wait for no credits,
-  and a write to wait only for the reads in flight when its own page
-  reported. From cycle 258,304 to 512,296 of seed 1 the host stream waits
-  for GC credits (``STATUS.CREDIT_WAIT``), so the write accepted at cycle
-  212,822 has its page placed at cycle 527,838. GC grants credits as it
-  relocates its victims, and each of their sectors on the failed die needs a
+  ``top_sp_seq_write_degraded`` meet it too (122,008, 115,980 and 109,287
+  cycles at most on seeds 1 to 3), and its writes miss it. The slowest are
+  the write accepted at cycle 36,991 of seed 1, shortly after the die
+  failure, and writes accepted at cycles 251,614 and 199,464 of seeds 2 and
+  3 that complete at cycles 520,819 and 519,513. The worst case B leaves out
+  two waits. It takes host writes to wait for no credits, but the host
+  stream waits for GC credits (``STATUS.CREDIT_WAIT``) while GC relocates its
+  victims, and each of their sectors on the failed die needs a
   reconstruction, for which a held GC read gets one turn after 16 host reads
-  (see the held reads under Weaknesses). The reconstructed sectors come
-  further apart than ``PAD_IDLE``, so 27 of the GC stream's 66 data pages
-  are padded after a single unit. Earlier, the 16 writes accepted at the die
-  failure report their pages between cycles 61,914 and 137,763, and 14 of
-  them complete together at cycle 212,800, 175,676 to 180,108 cycles after
-  acceptance, once the reads accepted before the last report have completed.
-  The write fence has two generations (see the front end guide), and with
-  degraded reads accepted all the time each write counted raises the stamp
-  of the second one, so every write in it waits for the reads accepted
-  before its last member was counted. The write counted at cycle 71,684
-  would otherwise have completed at cycle 170,313. Meeting the bound needs
-  both waits shortened, for example GC pages that wait for reconstructed
-  sectors instead of being padded after one, and a fence that keeps a write
-  waiting only for reads that can hold its handle, or one with more
-  generations. ``top_rb_slot_pressure`` meets the bound since held host
-  reads go ahead of held GC and rebuild reads (see the scheduler guide,
-  Reads held for reconstruction).
+  (see the held reads under Weaknesses). It also takes a write to wait only
+  for the reads in flight when its own page reported, but the write fence
+  has two generations (see the front end guide), and with degraded reads
+  accepted all the time each write counted raises the stamp of the second
+  one, so every write in it waits for the reads accepted before its last
+  member was counted. Meeting the bound needs both waits shortened, for
+  example more turns for held GC reads while host writes wait for credits,
+  and a fence that keeps a write waiting only for reads that can hold its
+  handle, or one with more generations. ``top_rb_slot_pressure`` meets the
+  bound since held host reads go ahead of held GC and rebuild reads (see the
+  scheduler guide, Reads held for reconstruction).
 
 - The map cache proof (``mapc`` in ``make formal``) is bounded at 18 cycles
   on a build of the cache with 8 lines and 2 MSHRs. It checks the first
@@ -396,10 +383,10 @@ Weaknesses
   out of CI, take about 4 minutes. The test step needs about 15
   processor-minutes less to meet the budget. The top-level model build of
   the coverage step alone takes about 200 processor-seconds on one core.
-- Each victim in the engine reserves the GC superblocks that its valid
-  units fill, counted up to three with the members that the failed and
-  excluded dies give the next superblock opened, and a pick waits while the
-  free count cannot take them all. The count takes no block of the next
+- Each victim and rebuild job in the engine reserves the GC superblocks
+  that its units fill, counted up to three with the members that the failed
+  and excluded dies give the next superblock opened, and a pick or a job
+  waits while the free count cannot take them all. The count takes no block of the next
   superblock as retired, so a retired block there can still leave a victim
   short of one superblock. ``top_gc_failed_mid_row`` picks a flagged victim
   of 64 units written before two dies failed, which needs three superblocks
@@ -408,8 +395,8 @@ Weaknesses
   with ``GC_START`` at 2, the setting of the trial that stopped at a free
   count of 0, and passes on seed 1 with and without the rule, and also
   with the RTL before the gain limit, so it does not reproduce that trial.
-  A victim that needs one superblock is still picked into an empty engine at
-  a free count of 0, so it can stop the GC stream when the GC stream's open
+  A victim that needs one superblock is still picked into an empty engine
+  (no victim or rebuild job in it) at a free count of 0, so it can stop the GC stream when the GC stream's open
   superblock has too little room left. That room is not counted otherwise
   either, so a victim that would fit in it and the free superblocks can wait
   for one more free superblock.

@@ -159,10 +159,15 @@ stage.
 Pads
 ----
 
-A page pad fills the rest of the page buffer with pad units. It starts when
-the page has held a unit for ``cfg.pad_idle`` cycles (counted from the first
-unit of the page), when ``pad_req_i`` is high with a unit in the page, or when
-a stripe pad starts. ``evt_pad_page_o`` pulses when such a page is placed.
+A page pad fills the rest of the page buffer with pad units. In the host
+stream it starts when the page has held a unit for ``cfg.pad_idle`` cycles
+(counted from the first unit of the page), when ``pad_req_i`` is high with a
+unit in the page, or when a stripe pad starts. The GC stream has no idle
+timer, and its page is padded only by a stripe pad. GC units come as source
+reads and reconstructions complete, which under host reads is often further
+apart than ``cfg.pad_idle``, and the GC unit asks for the pad when it has no
+more units to give (``gc_pad_req_i``). ``evt_pad_page_o`` pulses when such a
+page is placed.
 
 A stripe pad pads the page, then places ``PK_PAD`` pages until the stripe's
 last data page has been placed, so the parity follows. It starts on a flush
@@ -593,6 +598,11 @@ Rules for verification
   the two streams' descriptors in either order.
 * ``seq`` counts the accepted XOR requests of each stream from 0 after reset,
   modulo 256, with no gap.
+* A GC data page holds four units unless ``gc_pad_req_i``, a close or
+  quiesce padded it, however far apart its units come (``alloc_gcslow``
+  feeds them three idle times apart). The testbench raises ``gc_pad_req_i``
+  as the GC unit does, once GC units wait for their commit, none is offered
+  and no GC page is owed for 32 cycles.
 * When ``wr_done`` (``WD_UNITS``) is accepted, every XOR request of the
   page's units has retired. When ``WD_FLUSH`` is accepted, every host XOR
   request of the data rows placed before the flush has retired.

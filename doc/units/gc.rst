@@ -140,13 +140,24 @@ known, so they are not counted. In the proof build a superblock that leaves
 two failed dies out holds 28 units, so a victim of 64 units written before
 the failures needs three.
 
+A rebuild job in the engine reserves superblocks too, because its units go
+through the GC stream and it frees none. Its need is counted in the same way
+from four units on each of its rows (one die, as the die filter gives), less
+the summary row for a job of every row, so such a job needs one superblock. A job whose claim was refused
+relocates nothing and needs none. The job's units are counted in the cycle
+it is taken into the buffer, its need in the next cycle and again whenever
+the next superblock changes, and its fit against the free count in the
+cycle after that.
+
 The needs of the candidates are found in the first policy stage and checked
-against the free count, less the needs of the victims in the engine
-(``need_sum_q``), in the second, so the rule acts one cycle late. A victim
-that needs one superblock is also picked into an empty engine whatever the
-free count, because the GC stream's open superblock can still hold it. The
-needs leave in grant order when the victims pass to the erase stage, which
-an assertion checks against the superblock. The picks are then:
+against the free count, less the reserve of the engine (``reserve_q``, the
+needs of its victims and rebuild jobs), in the second, so the rule acts one
+cycle late. A victim that needs one superblock is also picked into an empty
+engine whatever the free count, because the GC stream's open superblock can
+still hold it. The victims' needs leave in grant order when the victims pass
+to the erase stage, which an assertion checks against the superblock, and
+the rebuild jobs' needs leave in job order when the jobs are reported. The
+picks are then:
 
 #. A flagged closed superblock is picked whatever the free count, once the
    free superblocks can take it.
@@ -203,8 +214,9 @@ with the allocator's credit and superblock waits, to reject writes and
 flushes that find no room in its write queue. It comes from a register and
 is decided only at a pass
 end with no victim in the unit (``victims_q`` zero, the erase stage idle, no
-victim claim or job waiting), because a victim in flight still frees a
-superblock. There it is set when the policy wants a victim (as for a normal
+victim claim or job waiting) and no rebuild job in the engine, because a
+victim in flight still frees a superblock and a rebuild job's end returns
+its reserve. There it is set when the policy wants a victim (as for a normal
 pick, including the quiesce rule), the pass found a normal victim that is
 neither flagged nor within the gain limit or that the free superblocks
 cannot take, and no wear-leveling victim is due that they can take. A
@@ -224,7 +236,10 @@ Register               Meaning
                        victim
 ``no_space_q``         ``no_space_o``
 ``need_sum_q``         GC superblocks needed by the victims in the engine
-``p2_engine_empty_q``  No victim in the engine held a need at the pass end
+``reserve_q``          ``need_sum_q`` and the needs of the rebuild jobs in the
+                       engine
+``p2_engine_empty_q``  No victim or rebuild job in the engine held a need at
+                       the pass end
 ``flag_skip_q``        The next pass is ordered without flags
 ``need_q``,            Need and superblock of each victim in the engine, in grant
 ``need_sb_q``          order
@@ -267,7 +282,12 @@ through reconstruction, so the rebuild counts the superblock as handled.
 
 A rebuild job is held whatever the other settings while the free count is
 2 or less, because the GC stream keeps the last two free superblocks for
-its own opens and a victim must be able to finish in them. Both free-count
+its own opens and a victim must be able to finish in them. It also waits
+until the free count covers the engine's reserve and its own need
+(``rjob_fits_q``), and it does not enter while a victim claim is launched,
+sent or answered, so that a victim and a job never both count the same free
+superblock. A pass end in the cycle after a job entered picks nothing,
+because its space compare did not see the job's need. All these free-count
 compares are registered, so they act one cycle late.
 
 A held rebuild job must not wait for a victim that firmware's ``GC_START``
@@ -290,6 +310,9 @@ Register             Meaning
                      late)
 ``rebuild_turn_q``   A victim was granted while a rebuild job waited, so the job
                      goes before the next victim that is not flagged
+``rjob_need_q``      GC superblocks that the buffered rebuild job needs
+``rjob_fits_q``      The free count covers ``reserve_q`` and ``rjob_need_q``
+``held_need_q``      Need of each rebuild job in the engine, in job order
 ==================== ============================================================
 
 Credits
@@ -449,8 +472,10 @@ waits for reconstruction must hold the pad back, because during a rebuild
 the sectors of a page are handed over one reconstruction at a time, and a
 pad between them would give each sector a stripe of its own. The pad covers
 the end of a job and an engine that waits for handles held by units in the
-open page. Without it the last units of a
-victim would wait for later relocations that may never come. The pad is
+open page, and it is the only pad of a GC page that is not a close or a
+quiesce, because the allocator's GC stream has no idle timer. Without it
+the last units of a victim would wait for later relocations that may never
+come. The pad is
 not requested while GC pages are owed, because their handles come back
 without one.
 
@@ -754,7 +779,7 @@ in the manifest are ``gc_random``, ``gc_reset``, ``gc_backpressure``,
 ``gc_default``, ``gc_wide``, ``gc_measure``, ``gc_early_return``,
 ``gc_early_wide``, ``gc_scan_restart``, ``gc_lost``, ``gc_err_burst``,
 ``gc_quiesce``, ``gc_left_open``, ``gc_left_open_default``,
-``gc_left_open_small`` and ``gc_need``.
+``gc_left_open_small``, ``gc_need`` and ``gc_rebuild_reserve``.
 
 ========================================== ======== ===============
 Measurement (gc_measure)                   Result   Target
@@ -845,3 +870,13 @@ superblocks. Over 40 passes it must not be picked and ``no_space_o`` must
 rise. A small superblock filled next must be picked ahead of it, which clears
 ``no_space_o``, and the flagged one must be picked and erased once the free
 count is 3.
+
+With ``+rebuild_reserve`` (``gc_rebuild_reserve``) the testbench, after the
+random run, sends a rebuild job at a free count of 3 for the die with the
+most valid sectors of a closed superblock and commits nothing, so the job
+stays in the engine with its reserve. It then flags a closed superblock of
+one superblock's need and holds the free count at 1 for eight passes, in
+which the victim must not be claimed, because the job's reserve and the
+victim's need take two superblocks. At a free count of 2 the victim must be
+claimed, and once commits go on again the job must end and the unit must
+become idle.
