@@ -689,6 +689,21 @@ module tb;
   `MDN_TB_TEST(gc_narrow_declared)
   `MDN_TB_TEST(gc_narrow_excluded)
 
+  // Overwrites whose programs fail before a reset without quiesce
+  `include "tb_tests_failed_overwrite.svh"
+
+  `MDN_TB_TEST(reset_failed_overwrite)
+
+  // GC victims under DRAM and buffer error responses
+  `include "tb_tests_dram_err.svh"
+
+  `MDN_TB_TEST(gc_dram_err_commit)
+
+  // GC stream pads and free superblocks under degraded reads
+  `include "tb_tests_gc_degraded.svh"
+
+  `MDN_TB_TEST(gc_degraded_pad)
+
 `undef MDN_TB_TEST
 
 endmodule
