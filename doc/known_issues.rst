@@ -9,29 +9,39 @@ as known, so they run in every CI pass without failing it.
 Failing tests
 -------------
 
-=============================== ==========================================================
-test                            reason
-=============================== ==========================================================
-top_sp_seq_write_degraded       Seed 1, proof build: the write of LBAs 92 to 95, accepted
-                                at cycle 36,991, completes at cycle 299,909, 262,918
-                                cycles, against the completion bound of 150,000 cycles at
-                                reads of 1,000 to 4,000 cycles. The degraded reads meet
-                                the bound. See the completion bound under Targets not
-                                met.
-top_gc_narrow_declared_narrow   Seed 1, narrow build, die 0 declared failed at cycle
-                                1,012,927: no host port moves from cycle 1,062,863 for
-                                the test's 200,000 cycles, with ``FREE_COUNT`` 1 and
-                                ``STATUS.CREDIT_WAIT`` set. The flagged victim,
-                                superblock 0, holds 1,008 valid units and needs two
-                                superblocks. Its relocation writes 202 GC data pages by
-                                cycle 1,262,891, about one every 1,240 cycles, limited
-                                by the parity unit's final-page hold, and no second
-                                victim fits beside it until it passes to the erase
-                                stage, so the host waits for credits. A reserve counted
-                                in units, with the room left in the GC stream's open
-                                superblock, would let a small victim run beside the
-                                flagged one.
-=============================== ==========================================================
+================================== ==========================================================
+test                               reason
+================================== ==========================================================
+top_sp_seq_write_degraded          Seed 1, proof build: the write of LBAs 92 to 95, accepted
+                                   at cycle 36,991, completes at cycle 299,909, 262,918
+                                   cycles, against the completion bound of 150,000 cycles at
+                                   reads of 1,000 to 4,000 cycles. The degraded reads meet
+                                   the bound. See the completion bound under Targets not
+                                   met.
+top_reset_failed_overwrite         Seeds 1 to 3, proof build: after two host data pages of
+                                   overwrites fail and ``MAP_CLEAN``, ``TABLE_SAVE`` and a
+                                   reset without quiesce follow while their writes wait
+                                   for rewrites, every LBA of the failed pages reads
+                                   uncorrectable (loc 4) instead of its older, completed
+                                   write. A write-back wrote the failed pages' entries to
+                                   DRAM (see the write-back of a failed data page below).
+top_reset_failed_overwrite_random  Seeds 4 to 6, the same with random overwritten LBAs and
+                                   failed pages. The older data in closed superblocks is
+                                   lost in the same way.
+top_gc_narrow_declared_narrow      Seed 1, narrow build, die 0 declared failed at cycle
+                                   1,012,927: no host port moves from cycle 1,062,863 for
+                                   the test's 200,000 cycles, with ``FREE_COUNT`` 1 and
+                                   ``STATUS.CREDIT_WAIT`` set. The flagged victim,
+                                   superblock 0, holds 1,008 valid units and needs two
+                                   superblocks. Its relocation writes 202 GC data pages by
+                                   cycle 1,262,891, about one every 1,240 cycles, limited
+                                   by the parity unit's final-page hold, and no second
+                                   victim fits beside it until it passes to the erase
+                                   stage, so the host waits for credits. A reserve counted
+                                   in units, with the room left in the GC stream's open
+                                   superblock, would let a small victim run beside the
+                                   flagged one.
+================================== ==========================================================
 
 Seed sweep
 ----------
@@ -640,12 +650,22 @@ Weaknesses
   completion is processed, so that no write-back waits for a rewrite that
   may need a free superblock. The same holds for a failed page that found
   the rewrite queue full (error 13). A reset in that window leaves the LBA
-  on the failed page. Its superblock stays open until the rewrite is
-  placed, and the load marks every stripe of a superblock it finds open
-  unprotected, so the read fails on NAND and completes uncorrectable
-  (loc 4), also where the stripe's parity was programmed. The failed write
-  had not completed, but the older write of the LBA, which had, is lost
-  too. No test builds this case.
+  on the failed page, and the read completes uncorrectable (loc 4), so the
+  older write of the LBA, which had completed before ``MAP_CLEAN``, is
+  lost. This breaks the rule for a reset without quiesce (interface guide,
+  Requests that meet), and ``top_reset_failed_overwrite`` shows it. The
+  entry that the failed write replaced is held only in the map response
+  to the allocator, which drops it. A mend must keep that entry for every
+  unit from its map response until the program reports (a DRAM staging
+  row, because the SRAM budget is spent), write it in place of the failed
+  page at every write-back, put the failed page back at every fill of the
+  line from DRAM so that reads stay forwarded and the rewrite's
+  conditional update still applies, and let GC relocate the older data
+  that it names instead of erasing it, because that superblock's count no
+  longer holds the LBA and holding its erase can stop the block at the
+  host reserve. A failed overwrite of a failed write, and a late map
+  response that meets a page slot the stream has reused, are not designed
+  yet. None of it is built.
 - While both write-back entries wait for reports, a fill that finds no way
   of its set free of dirty lines sends its line read again at once, so such
   a miss reads DRAM once per read round trip until an entry is written. A
