@@ -1203,27 +1203,39 @@ Tests                             What they cover
                                   NAND reads of 1,000 to 4,000 cycles and
                                   programs of 6,000, 16 single-unit reads of
                                   die 0 stay in flight for 420,000 cycles
-                                  (``+traffic_cycles``), beside writes of
-                                  one to four LBAs off it (at most 16 open),
-                                  and four LBAs are trimmed whenever
-                                  ``STATUS.GC_NO_SPACE`` reads 1. No port
-                                  may stand still for 150,000 cycles with a
-                                  command open, which names ``FREE_COUNT``,
-                                  ``STATUS`` and ``REBUILD_STATUS`` and
-                                  also fails a stop at or below
-                                  ``GC_START`` with ``GC_NO_SPACE`` clear.
-                                  The rebuild must end and every LBA must
-                                  read back as the model predicts. From the
-                                  NAND model, the GC stream's pad units
+                                  (``+traffic_cycles``), beside writes of one
+                                  to four LBAs off it (at most 16 open).
+                                  Until the rebuild ends, also after the
+                                  traffic, the bench acts as firmware and
+                                  trims four LBAs off die 0 that no open
+                                  write covers whenever
+                                  ``STATUS.GC_NO_SPACE`` reads 1. Every
+                                  command must complete and the rebuild must
+                                  make progress, so the block must not stop,
+                                  which is 200,000 cycles (``+hang_cycles``)
+                                  with a command open or the rebuild busy, no
+                                  port moving and no NAND program or erase. A
+                                  stop names ``FREE_COUNT``, ``STATUS`` and
+                                  ``REBUILD_STATUS``, and one at or below
+                                  ``GC_START`` must show ``GC_NO_SPACE``. A
+                                  ``FREE_COUNT`` of 0 while GC works is
+                                  allowed, because the GC stream takes the
+                                  two superblocks that the host stream
+                                  leaves. The rebuild must end and every LBA
+                                  must read back as the model predicts. From
+                                  the NAND model, the GC stream's pad units
                                   since the failure must stay within one
                                   stripe less one unit for each relocation
                                   job and two early closes, and its part
-                                  filled data pages within one for each
+                                  filled data pages within one for each. The
+                                  run reports the longest window with no port
+                                  move and no NAND program or erase, and the
+                                  worst completion time, which only the next
+                                  test holds to the bound
 ``top_gc_degraded_pad_latency``   The same with 200 LBAs (``CAPACITY`` 208,
-                                  ``+lbas``), and every command accepted
-                                  with the failed die within the completion
-                                  bound of 150,000 cycles
-                                  (``+check_latency``)
+                                  ``+lbas``), and every command accepted with
+                                  the failed die within the completion bound
+                                  of 150,000 cycles (``+check_latency``)
 ``top_gc_dram_err_commit``        ``CAPACITY`` 2,048, ``GC_START`` 4 and
                                   ``GC_THRESHOLD`` 4, NAND programs of 1,000
                                   to 6,000 cycles. In each of 30 rounds

@@ -128,8 +128,9 @@ endfunction
 // Every command accepted with the failed die within the interface guide's bound (Performance:
 // completion of any command with one failed die within 150,000 cycles at NAND reads of 4,000
 // cycles or less, scaled above that). The guide gives no other bound for writes that wait for
-// credits.
-function automatic void check_degraded_completion(string label, longint unsigned since);
+// credits. Without enforce the worst time is only reported.
+function automatic void check_degraded_completion(string label, longint unsigned since,
+                                                  bit enforce = 1'b1);
   int unsigned counted;
   int unsigned over;
   longint unsigned worst;
@@ -154,7 +155,7 @@ function automatic void check_degraded_completion(string label, longint unsigned
     end
     if (took > bound) begin
       over++;
-      if (over <= 5) begin
+      if (enforce && over <= 5) begin
         report_error($sformatf(
                      "tb: %s accepted at cycle %0d %s after %0d cycles, expected within %0d with one failed die (interface guide, Performance: completion of any command with one failed die)",
                      entry.describe(), entry.accept_cycle,
@@ -169,21 +170,53 @@ function automatic void check_degraded_completion(string label, longint unsigned
   if (counted == 0) begin
     report_error("tb: no command ran with a failed die");
   end
+  if (!enforce) begin
+    return;
+  end
   if (over > 5) begin
     report_error($sformatf("tb: %0d more commands over the completion bound", over - 5));
   end
 endfunction
 
+// Hang window of the GC stream pad tests. The interface guide gives no time for a hang, so a
+// stop is a window with no host command taken or completed and no NAND program or erase, which
+// is over 30 programs of 6,000 cycles. A slow relocation programs meanwhile and is no stop. The
+// completion bound is checked apart, with +check_latency.
+localparam longint unsigned GcDegradedHangCycles = 200_000;
+
+// Last cycle at which a NAND program or erase was issued, or 0
+function automatic longint unsigned last_nand_work();
+  for (int index = chan_events.size() - 1; index >= 0; index--) begin
+    if (chan_events[index].cmd.op != CH_READ) begin
+      return chan_events[index].issue_cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// True when an outstanding write covers an LBA
+function automatic bit write_covers(ref mdn_ref_cmd writes[$], input int unsigned lba);
+  foreach (writes[index]) begin
+    if (!writes[index].completed && lba >= writes[index].cmd.lba &&
+        lba < writes[index].cmd.lba + writes[index].cmd.count) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 // Proof build, CAPACITY = LBAs + 8, GC_START 3, GC_THRESHOLD 2 and 32 GC handles. The drive is
 // written in order, die 0 is declared failed, and then 16 single-unit reads of die 0 stay in
-// flight with writes of one to four units off die 0 beside them, on slow NAND. Every command
-// must complete, the block must never stop at FREE_COUNT 0 with GC_NO_SPACE clear, the
-// rebuild must end and every LBA must read back as the model predicts. Only the pad that ends
-// a relocation may waste GC stream space. With +check_latency every command accepted with the
-// failed die is also held to the completion bound.
+// flight with writes of one to four units off die 0 beside them, on slow NAND. The bench acts
+// as firmware until the rebuild ends and trims LBAs off die 0 while GC_NO_SPACE is set. Every
+// command must complete and the rebuild must progress, so the block must never stop, and a
+// stop at or below GC_START must show GC_NO_SPACE. The rebuild must end and every LBA must
+// read back as the model predicts. Only the pad that ends a relocation may waste GC stream
+// space. With +check_latency every command accepted with the failed die is also held to the
+// completion bound.
 task automatic test_gc_degraded_pad();
   localparam int unsigned FailedDie = 0;
-  longint unsigned stall_limit;
+  longint unsigned hang_limit;
   longint unsigned traffic_cycles;
   int unsigned lba_count;
   int unsigned on_die[$];
@@ -193,10 +226,13 @@ task automatic test_gc_degraded_pad();
   mdn_ref_cmd reads[$];
   longint unsigned phase_start;
   longint unsigned deadline;
+  longint unsigned quiet_worst;
   int unsigned units_written;
   int unsigned trims;
+  int unsigned trim_cursor;
   int unsigned no_space_polls;
   int unsigned free_min;
+  bit rebuild_busy;
   bit stop;
   bit check_latency;
   bit ok;
@@ -207,19 +243,17 @@ task automatic test_gc_degraded_pad();
   if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) begin
     traffic_cycles = 420_000;
   end
-  // Wait for a port to move as long as the completion bound, which any command in flight
-  // would pass meanwhile
-  if (!$value$plusargs("stall_cycles=%d", stall_limit)) begin
-    stall_limit = FailedDieCompletionBound;
+  if (!$value$plusargs("hang_cycles=%d", hang_limit)) begin
+    hang_limit = GcDegradedHangCycles;
   end
   check_latency = $test$plusargs("check_latency");
   label = check_latency ? "top_gc_degraded_pad_latency" : "top_gc_degraded_pad";
   rebuild_world(lba_count + 8);
   cfg.gc_start = 3;
   cfg.gc_threshold = 2;
-  $display("tb: CAPACITY %0d, %0d LBAs, GC_START %0d, GC_THRESHOLD %0d, PAD_IDLE %0d, %0d GC handles",
+  $display("tb: CAPACITY %0d, %0d LBAs, GC_START %0d, GC_THRESHOLD %0d, PAD_IDLE %0d, %0d GC handles, hang window %0d cycles",
            cfg.capacity, lba_count, cfg.gc_start, cfg.gc_threshold, cfg.pad_idle,
-           cfg.gc_handle_count);
+           cfg.gc_handle_count, hang_limit);
   bring_up();
   u_host.quiet = 1'b1;
 
@@ -258,10 +292,13 @@ task automatic test_gc_degraded_pad();
 
   phase_start = mdn_tb_pkg::cycle;
   deadline = phase_start + traffic_cycles;
+  quiet_worst = 0;
   units_written = 0;
   trims = 0;
+  trim_cursor = 0;
   no_space_polls = 0;
   free_min = NumBlocks;
+  rebuild_busy = 1'b1;
   stop = 1'b0;
   fork
     // Writes of one to four LBAs off the failed die, at most 16 open
@@ -304,29 +341,45 @@ task automatic test_gc_degraded_pad();
       end
     end
 
-    // Trim off the failed die while GC_NO_SPACE is set, as the guide asks of firmware
+    // Act as firmware until the rebuild ends: while GC_NO_SPACE is set, trim LBAs off the
+    // failed die to make space (interface guide, Garbage collection)
     begin
       longint unsigned next_report;
       next_report = phase_start;
-      while (mdn_tb_pkg::cycle < deadline && !stop) begin
+      while (!stop) begin
         logic [31:0] status;
         logic [31:0] free_count;
+        logic [31:0] rebuild_status;
         u_fw.read_reg(RegStatus, status);
         u_fw.read_reg(RegFreeCount, free_count);
+        u_fw.read_reg(RegRebuildStatus, rebuild_status);
+        rebuild_busy = rebuild_status[0];
         if (free_count < free_min) begin
           free_min = free_count;
         end
         if (mdn_tb_pkg::cycle >= next_report) begin
-          $display("tb: cycle %0d, FREE_COUNT %0d, STATUS %08h, %0d writes (%0d units) and %0d reads sent, %0d and %0d open",
-                   mdn_tb_pkg::cycle, free_count, status, writes.size(), units_written,
-                   reads.size(), open_commands(writes), open_commands(reads));
+          $display("tb: cycle %0d, FREE_COUNT %0d, STATUS %08h, REBUILD_STATUS %08h, %0d writes (%0d units), %0d reads and %0d trims sent, %0d and %0d open",
+                   mdn_tb_pkg::cycle, free_count, status, rebuild_status, writes.size(),
+                   units_written, reads.size(), trims, open_commands(writes),
+                   open_commands(reads));
           next_report += 50_000;
         end
+
+        // Trim no LBA that an outstanding write covers, because such a trim joins the write
+        // queue and holds the commands behind it (interface guide, Host command port)
         if ((status & StatusGcNoSpace) != 0) begin
+          int unsigned sent;
           no_space_polls++;
-          for (int unsigned trim = 0; trim < 4; trim++) begin
-            rebuild_issue(HOST_TRIM, off_die[$urandom_range(off_die.size() - 1)], 1);
-            trims++;
+          sent = 0;
+          for (int unsigned tried = 0; tried < off_die.size() && sent < 4; tried++) begin
+            int unsigned lba;
+            lba = off_die[trim_cursor];
+            trim_cursor = (trim_cursor + 1) % off_die.size();
+            if (!write_covers(writes, lba)) begin
+              rebuild_issue(HOST_TRIM, lba, 1);
+              trims++;
+              sent++;
+            end
           end
           repeat (4096) step();
         end
@@ -334,11 +387,18 @@ task automatic test_gc_degraded_pad();
       end
     end
 
-    // No command taken or completed for a long window while commands are open
+    // Hang watch: a command open or the rebuild busy, with no port move and no NAND program
+    // or erase for the hang window
     begin
       while (!stop) begin
+        longint unsigned last_move;
         repeat (256) step();
-        if (u_host.outstanding() != 0 && mdn_tb_pkg::cycle - ports_last_move > stall_limit) begin
+        last_move = last_nand_work() > ports_last_move ? last_nand_work() : ports_last_move;
+        if (mdn_tb_pkg::cycle - last_move > quiet_worst) begin
+          quiet_worst = mdn_tb_pkg::cycle - last_move;
+        end
+        if ((u_host.outstanding() != 0 || rebuild_busy) && !stop &&
+            mdn_tb_pkg::cycle - last_move > hang_limit) begin
           logic [31:0] status;
           logic [31:0] free_count;
           logic [31:0] rebuild_status;
@@ -346,15 +406,17 @@ task automatic test_gc_degraded_pad();
           u_fw.read_reg(RegFreeCount, free_count);
           u_fw.read_reg(RegRebuildStatus, rebuild_status);
           report_error($sformatf(
-                       "tb: every accepted command must complete (interface guide, Host command port), but no command was taken or completed since cycle %0d with %0d outstanding: FREE_COUNT %0d, STATUS %08h (GC_NO_SPACE %0d), REBUILD_STATUS %08h, %s",
-                       ports_last_move, u_host.outstanding(), free_count, status,
-                       (status & StatusGcNoSpace) != 0, rebuild_status,
+                       "tb: hang, every accepted command must complete (interface guide, Host command port) and a rebuild must make progress (interface guide, Garbage collection), but for %0d cycles no command was taken or completed (last at cycle %0d) and no NAND program or erase was issued, expected a move within %0d, with %0d commands outstanding: FREE_COUNT %0d, STATUS %08h (GC_NO_SPACE %0d), REBUILD_STATUS %08h, %0d trims sent, %s",
+                       mdn_tb_pkg::cycle - last_move, ports_last_move, hang_limit,
+                       u_host.outstanding(),
+                       free_count, status, (status & StatusGcNoSpace) != 0, rebuild_status,
+                       trims,
                        host_cmd_valid ? $sformatf("%s of LBA %0d offered and not taken",
                                                   host_cmd.op.name(), host_cmd.lba) :
                                         "no command offered"));
           if (free_count <= cfg.gc_start && (status & StatusGcNoSpace) == 0) begin
             report_error($sformatf(
-                         "tb: the block stopped at FREE_COUNT %0d, at or below GC_START %0d, with GC_NO_SPACE clear, expected GC to make space or to set GC_NO_SPACE (interface guide, Garbage collection)",
+                         "tb: the block stopped at FREE_COUNT %0d, at or below GC_START %0d, with GC_NO_SPACE clear, expected GC to make space or to set GC_NO_SPACE so that firmware can (interface guide, Garbage collection)",
                          free_count, cfg.gc_start));
           end
           check_gc_stream_pads(label, phase_start);
@@ -365,21 +427,25 @@ task automatic test_gc_degraded_pad();
         end
       end
     end
-  join_any
+  join_none
   while (mdn_tb_pkg::cycle < deadline) begin
     step();
   end
   $display("tb: cycle %0d, traffic stopped: %0d writes (%0d units), %0d degraded reads, %0d trims after GC_NO_SPACE, FREE_COUNT at least %0d",
            mdn_tb_pkg::cycle, writes.size(), units_written, reads.size(), trims, free_min);
-  drain(stall_limit * 4);
-  stop = 1'b1;
+
+  // Every accepted command must complete. The hang watch fails a stop, and this limit a
+  // block that keeps NAND busy without ever completing them.
+  drain(rebuild_limit());
 
   // Restore fast NAND once every command has drained, to shorten the rest of the rebuild
   chan_knobs.latency(20, 60, 60, 200);
   wait_rebuilds(1, rebuild_limit(), ok);
+  stop = 1'b1;
+  $display("tb: cycle %0d, %0d trims after GC_NO_SPACE in all, FREE_COUNT at least %0d, longest window without a port move or NAND program or erase %0d cycles",
+           mdn_tb_pkg::cycle, trims, free_min, quiet_worst);
+  $display("MEASURE %s_longest_quiet_cycles=%0d", label, quiet_worst);
   check_gc_stream_pads(label, phase_start);
-  if (check_latency) begin
-    check_degraded_completion(label, phase_start);
-  end
+  check_degraded_completion(label, phase_start, check_latency);
   rebuild_final_check(lba_count, ok);
 endtask
