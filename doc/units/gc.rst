@@ -462,22 +462,31 @@ have committed, also ahead of an older rebuild job, because that job can be
 waiting for a GC superblock that only the victim's erase frees. At most 512
 units handed over may wait
 for their commit, which keeps the modular compares of the commit count
-valid. When units wait for their commit and nothing else moves in the
-engine for 32 cycles, it raises ``gc_pad_req_o`` so the allocator pads and
-commits the GC stream's open page and stripe. Nothing moves when no lookup
-or source read is outstanding, no sector waits for reconstruction, no unit
-waits for hand-over and the allocator owes no GC page report
-(``gc_pages_out_i`` low), or when the 512 units are reached. A sector that
-waits for reconstruction must hold the pad back, because during a rebuild
-the sectors of a page are handed over one reconstruction at a time, and a
-pad between them would give each sector a stripe of its own. The pad covers
-the end of a job and an engine that waits for handles held by units in the
-open page, and it is the only pad of a GC page that is not a close or a
-quiesce, because the allocator's GC stream has no idle timer. Without it
-the last units of a victim would wait for later relocations that may never
-come. The pad is
-not requested while GC pages are owed, because their handles come back
-without one.
+valid.
+
+The engine raises ``gc_pad_req_o``, so that the allocator pads and commits
+the GC stream's open page and stripe, only where no more units can fill
+them. Units must wait for their commit, no lookup or source read may be
+outstanding, and the condition must hold for 32 cycles. The engine then
+pads once the 512 units are reached, also while sectors wait for
+hand-over, because the hand-over waits for the commit. Otherwise no sector
+may wait for reconstruction or hand-over, and one of these must hold:
+
+* the job of the last unit handed over has ended (its end marker has come
+  from the fetch and none of its pages is left in the engine),
+* the fetch waits for the engine to drain before an L2P walk, or
+* a source read waits for a handle while the allocator owes no GC page
+  report (``gc_pages_out_i`` low), because the handles of the open page
+  return only once it is programmed.
+
+A slow summary read, L2P walk, source read, reconstruction or map answer
+in the middle of a job therefore never pads, and each job wastes at most
+the one stripe less one unit that its superblock need counts. When the next
+job hands over units within the 32 cycles, they fill the page, and the pad
+waits for the end of that job. The pad is the only pad of a GC page that is
+not a close or a quiesce, because the allocator's GC stream has no idle
+timer. Without it the last units of a job would wait for later relocations
+that may never come.
 
 Commit
 ------

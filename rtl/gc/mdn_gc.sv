@@ -197,6 +197,7 @@ module mdn_gc
   logic fetch_idle;
   logic fetch_clean_req;
   logic engine_drained;
+  logic fetch_drain_wait;
 
   // Relocation
   logic reloc_rd_valid;
@@ -430,6 +431,7 @@ module mdn_gc
       .page_ready_i     (page_ready),
       .page_o           (page),
       .engine_drained_i (engine_drained),
+      .drain_wait_o     (fetch_drain_wait),
       .clean_pass_req_o (fetch_clean_req),
       .clean_pass_start_i,
       .clean_pass_end_i,
@@ -490,6 +492,7 @@ module mdn_gc
       .gc_pad_req_o,
       .gc_committed_i,
       .gc_pages_out_i,
+      .drain_wait_i     (fetch_drain_wait),
       .victim_valid_o   (victim_valid),
       .victim_ready_i   (victim_ready),
       .victim_o         (victim),

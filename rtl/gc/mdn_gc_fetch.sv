@@ -51,6 +51,7 @@ module mdn_gc_fetch
 
     // Relocation engine drained, and map-cache clean passes before an L2P walk
     input  logic engine_drained_i,
+    output logic drain_wait_o,
     output logic clean_pass_req_o,
     input  logic clean_pass_start_i,
     input  logic clean_pass_end_i,
@@ -463,6 +464,7 @@ module mdn_gc_fetch
   end
 
   assign clean_pass_req_o = clean_ask_q;
+  assign drain_wait_o = (state_q == FJ_DRAIN);
 
   mdn_gc_l2p_walk u_l2p_walk (
       .clk_i,

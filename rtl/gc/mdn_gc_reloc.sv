@@ -54,6 +54,9 @@ module mdn_gc_reloc
     input  logic     [GcUnitSeqW-1:0] gc_committed_i,
     input  logic                      gc_pages_out_i,
 
+    // Fetch waits for the engine to drain before an L2P walk
+    input logic drain_wait_i,
+
     // Finished jobs
     output logic        victim_valid_o,
     input  logic        victim_ready_i,
@@ -214,8 +217,13 @@ module mdn_gc_reloc
 
   // Pad request
   logic stall;
+  logic in_flight;
+  logic moving;
+  logic job_end;
+  logic handle_wait;
   logic recon_busy;
   logic recon_busy_q;
+  logic [JobIdxW-1:0] last_job_q;
   logic [PadDelayW-1:0] stall_count_q;
   logic pad_req_q;
 
@@ -797,16 +805,20 @@ module mdn_gc_reloc
       };
 
   // ---------------------------------------------------------------------------
-  // Pad request: units wait for commit and nothing else moves
+  // Pad request: a job has ended, or the engine cannot go on without a commit
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_out_q <= '0;
-      rd_out_q <= '0;
+      lk_out_q   <= '0;
+      rd_out_q   <= '0;
+      last_job_q <= '0;
     end else begin
       lk_out_q <= lk_out_q + OutCountW'(map_req_valid_o && map_req_ready_i) - OutCountW'(r1_valid_q);
       rd_out_q <= rd_out_q + OutCountW'(rd_valid_q && rd_ready_i) - OutCountW'(cpl_take);
+      if (gu_take) begin
+        last_job_q <= gu_job_q;
+      end
     end
   end
 
@@ -826,13 +838,25 @@ module mdn_gc_reloc
     end
   end
 
-  // Handles of GC pages already issued come back without a pad, so only the stream's open page
-  // and stripe, or a full count of uncommitted units, need one. A reconstruction counts as a read
-  // in flight. Without it the stream padded a stripe after every sector handed over between two
-  // reconstructions and ran out of superblocks during a rebuild.
-  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q &&
-      ((!hv_busy_q && !hq_valid && !gc_pages_out_i && !recon_busy_q) || !commit_room_q) &&
-      (lk_out_q == '0) && !map_req_valid_o && (rd_out_q == '0) && !rd_valid_q;
+  // Lookups and source reads in flight, and sectors on their way to hand-over
+  assign in_flight = (lk_out_q != '0) || map_req_valid_o || (rd_out_q != '0) || rd_valid_q;
+  assign moving = hv_busy_q || hq_valid || recon_busy_q;
+
+  // The job of the last unit handed over has streamed its end marker and has no page left, so no
+  // more of its units can come. A slow summary read, walk, source read, reconstruction or map
+  // answer of the job keeps this low, because a pad there would waste GC space that the job's
+  // need does not count.
+  assign job_end = job_end_known_q[last_job_q];
+
+  // Source reads wait for handles that only the open page's program returns. Handles of GC pages
+  // already issued come back without a pad.
+  assign handle_wait = ri_busy_q && (ri_need_q != '0) && !pop_valid_i && !gc_pages_out_i;
+
+  // Pad only at the end of a job, or where the open page must commit for the engine to go on: the
+  // fetch waits for the drain, source reads wait for handles, or the commit room is used up. The
+  // last holds units in hand-over, so it does not wait for them.
+  assign stall = (hand_count_q != gc_committed_i) && !gu_valid_q && !in_flight &&
+      ((!moving && (job_end || handle_wait || drain_wait_i)) || !commit_room_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -908,6 +932,15 @@ module mdn_gc_reloc
               recon_cpl_valid_i |-> (ctx_wait_q[recon_idx] & recon_cpl_i.uncorr_mask) != '0)
   `MDN_ASSERT(mdn_gc_reloc_open_room, job_open_valid_i |-> job_room_o)
   `MDN_ASSERT(mdn_gc_reloc_commit_order, uncommitted <= GcUnitSeqW'(UncommittedMax))
+  `MDN_ASSERT(
+      mdn_gc_reloc_pad_job_streamed,
+      stall && !handle_wait && !drain_wait_i && commit_room_q |-> job_streamed_q[last_job_q] && (job_pages_q[last_job_q] == '0))
+  `MDN_COVER(mdn_gc_reloc_cover_pad_job_end, pad_req_q && job_end)
+  `MDN_COVER(mdn_gc_reloc_cover_pad_handles, pad_req_q && handle_wait && !job_end)
+  `MDN_COVER(mdn_gc_reloc_cover_pad_drain, pad_req_q && drain_wait_i && !job_end)
+  `MDN_COVER(
+      mdn_gc_reloc_cover_hold_mid_job,
+      stall_count_q == '0 && !job_end && !moving && !in_flight && !gu_valid_q && (hand_count_q != gc_committed_i))
   `MDN_ASSERT(mdn_gc_reloc_context_count, ctx_take |-> ctx_free_count != '0)
   `MDN_ASSERT(mdn_gc_reloc_page_mapped, ctx_take |-> lk_push.mapped != '0)
   `MDN_ASSERT(
