@@ -49,6 +49,7 @@ module tb;
   bit small_open;
   bit need_mode;
   bit need_running;
+  bit slow_fetch;
   bit commit_stop;
   int fill_rows;
   int left_open_pct;
@@ -1083,7 +1084,8 @@ module tb;
         if (!buf_kind.exists(handle) || buf_kind[handle] != BK_SUMMARY) begin
           fail($sformatf("buffer read of handle %0h that holds no summary", handle));
         end
-        buf_q.push_back('{due: cycle + 3 + $urandom % 40, req: buf_ar});
+        buf_q.push_back('{due: cycle + (slow_fetch ? 200 + $urandom % 600 : 3 + $urandom % 40),
+                          req: buf_ar});
       end
       buf_ar_ready <= measure || chance(100 - bp);
       if (buf_r_valid && buf_r_ready) buf_r_valid <= 1'b0;
@@ -1266,6 +1268,7 @@ module tb;
           end
         end
         item.due = cycle + 4 + $urandom % (measure ? 8 : 80);
+        if (slow_fetch && rd.ctx[RdCtxW-1]) item.due = cycle + 1000 + $urandom % 3000;
         item.req = rd;
         item.bad = '0;
         if (chance(uncorr_pct)) item.bad = rd.sector_mask & SectorsPerPage'($urandom);
@@ -1385,6 +1388,22 @@ module tb;
   int strays_logged;
   int pad_count;
 
+  // Pads requested while the job of the last unit taken still had units to come
+  int mid_job_pads;
+  int filled_pads;
+  int last_unit_sb;
+
+  // A source of the superblock that the map still holds and no unit has carried yet
+  function automatic bit units_to_come(input int sb);
+    foreach (l2p[lba]) begin
+      if (l2p[lba] != L2pUnmapped && l2p[lba] != L2pLost &&
+          l2p[lba][PageW+SectorW+:BlockW] == BlockW'(sb) && !relocated.exists(l2p[lba])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void commit_unit(input gc_unit_t u);
     int sb;
     sb = u.source.block;
@@ -1472,6 +1491,7 @@ module tb;
           end
         end
         sb_open_units[sb]++;
+        last_unit_sb = sb;
         alloc_q.push_back('{unit: unit, taken: cycle, seq: next_seq});
         open_page.units.push_back(unit);
         open_page.seqs.push_back(next_seq);
@@ -1496,6 +1516,14 @@ module tb;
       if (pad_req && !pad_last) begin
         pad_seen = 1'b1;
         pad_count++;
+        if (last_unit_sb >= 0 && sb_victim[last_unit_sb] && units_to_come(last_unit_sb)) begin
+          mid_job_pads++;
+          if (slow_fetch) begin
+            $display("cycle %0d: pad request with units of superblock %0d still to come", cycle,
+                     last_unit_sb);
+          end
+        end
+        if (open_page.units.size() != 0) filled_pads++;
         if (open_page.units.size() != 0) issue_page();
       end
 
@@ -2438,6 +2466,10 @@ module tb;
     units_total = 0;
     units_measured = 0;
     pad_count = 0;
+    mid_job_pads = 0;
+    filled_pads = 0;
+    last_unit_sb = -1;
+    slow_fetch = $test$plusargs("slow_fetch");
     passes_seen = 0;
     dut_passes = 0;
     knob_cycle = 0;
@@ -2493,6 +2525,7 @@ module tb;
     if (!$value$plusargs("fwd_pct=%d", fwd_pct)) fwd_pct = 30;
     do_reset = $test$plusargs("reset");
     measure  = $test$plusargs("measure");
+    if (slow_fetch) fwd_pct = 0;
     if (measure) begin
       bp = 0;
       log_bp = 0;
@@ -2545,6 +2578,15 @@ module tb;
     $display("%0d victims erased, %0d units relocated, %0d lost, %0d pad requests", victims_done,
              units_total, lost_expected, pad_count);
     $display("%0d victim events, %0d victim claims granted", evt_count, victim_grants);
+    $display("%0d pad requests with units of the last job still to come, %0d pads of a page with units",
+             mid_job_pads, filled_pads);
+    if (slow_fetch) begin
+      if (mid_job_pads != 0) fail($sformatf("%0d pad requests in the middle of a job", mid_job_pads));
+      if (filled_pads == 0) fail("no pad request ended a job");
+      if (filled_pads > victim_grants) begin
+        fail($sformatf("%0d pages padded for %0d jobs", filled_pads, victim_grants));
+      end
+    end
     if (scan_restart) begin
       $display("%0d table loads restarted the scan", table_loads);
       if (table_loads == 0) fail("no table load restarted the scan");
