@@ -1259,10 +1259,10 @@ logged.
 
 The GC stream waits for its sectors however far apart they come, also while
 held GC reads get their turns only between host reads. It pads its open page
-and stripe at the end of each relocation, once no sector of it has been in
-flight for 32 cycles, where the relocation cannot go on until the open page
-commits, and on a close or quiesce. A slow read in the middle of a
-relocation never pads. ``PAD_IDLE`` applies to the host stream only.
+and stripe at the end of each relocation job, once no sector of the job has
+been in flight for 32 cycles, where a relocation cannot go on until the open
+page commits, and on a close or quiesce. A slow read in the middle of a
+relocation never pads it. ``PAD_IDLE`` applies to the host stream only.
 
 GC finds the LBAs of a victim in its summary pages. A summary page whose
 program fails is not placed again, so GC reads it back through

@@ -480,13 +480,14 @@ may wait for reconstruction or hand-over, and one of these must hold:
   return only once it is programmed.
 
 A slow summary read, L2P walk, source read, reconstruction or map answer
-in the middle of a job therefore never pads, and each job wastes at most
-the one stripe less one unit that its superblock need counts. When the next
-job hands over units within the 32 cycles, they fill the page, and the pad
-waits for the end of that job. The pad is the only pad of a GC page that is
-not a close or a quiesce, because the allocator's GC stream has no idle
-timer. Without it the last units of a job would wait for later relocations
-that may never come.
+in the middle of a job therefore never pads. Apart from the pads of a
+blocked engine (the drain, the handles and the 512 units), each job wastes
+at most the one stripe less one unit that its superblock need counts. When
+the next job hands over units within the 32 cycles, they fill the page, and
+the pad waits for the end of that job. The pad is the only pad of a GC page
+that is not a close or a quiesce, because the allocator's GC stream has no
+idle timer. Without it the last units of a job would wait for later
+relocations that may never come.
 
 Commit
 ------
