@@ -18,24 +18,24 @@ top_sp_seq_write_degraded          Seed 1, proof build: the write of LBAs 92 to 
                                    reads of 1,000 to 4,000 cycles. The degraded reads meet
                                    the bound. See the completion bound under Targets not
                                    met.
-top_gc_degraded_pad                Seed 1, proof build: every GC page goes out full (0 pad
-                                   units over 3 relocation jobs), but from cycle 370,309
-                                   the writes wait for GC credits (``STATUS.CREDIT_WAIT``)
-                                   while victim superblock 3 relocates, its sectors on the
-                                   failed die rebuilt through reconstruction, so no port
-                                   moves for the test's 150,000 cycles. ``FREE_COUNT``
-                                   reads 0 then, because at cycle 497,235 the GC stream
-                                   opened the second of the two superblocks reserved for
-                                   the victim and a rebuild job. With
-                                   ``+stall_cycles=1000000`` the victim passes to the erase
-                                   stage at cycle 538,561 and every write completes. At
-                                   cycle 681,911, with no victim that gains space,
+top_gc_degraded_pad                Seed 1, proof build: one GC page is padded, at a job's
+                                   end (2 pad units over 3 relocation jobs), but from cycle
+                                   370,309 the writes wait for GC credits
+                                   (``STATUS.CREDIT_WAIT``) while victim superblock 3
+                                   relocates, its sectors on the failed die rebuilt through
+                                   reconstruction, so no port moves for the test's 150,000
+                                   cycles. ``FREE_COUNT`` reads 0 then, because at cycle
+                                   497,235 the GC stream opened the second of the two
+                                   superblocks reserved for the victim and a rebuild job.
+                                   With ``+stall_cycles=1000000`` the victim passes to the
+                                   erase stage at cycle 538,561 and every write completes.
+                                   At cycle 681,911, with no victim that gains space,
                                    ``STATUS.GC_NO_SPACE`` rises and the rebuild waits for
                                    trims, which the test does not send, so it reports the
                                    rebuild unfinished.
 top_gc_degraded_pad_latency        Seed 1, proof build, 200 LBAs: 26 commands accepted with
                                    the failed die complete after more than 150,000 cycles,
-                                   the worst after 280,732. See the completion bound under
+                                   the worst after 279,630. See the completion bound under
                                    Targets not met.
 top_reset_failed_overwrite         Seeds 1 to 3, proof build: after two host data pages of
                                    overwrites fail and ``MAP_CLEAN``, ``TABLE_SAVE`` and a
