@@ -20,7 +20,7 @@ top_sp_seq_write_degraded          Seed 1, proof build: the write of LBAs 92 to 
                                    met.
 top_gc_degraded_pad_latency        Seed 1, proof build, 200 LBAs: 26 commands accepted with
                                    the failed die complete after more than 150,000 cycles,
-                                   the worst after 280,732. See the completion bound under
+                                   the worst after 279,630. See the completion bound under
                                    Targets not met.
 top_reset_failed_overwrite         Seeds 1 to 3, proof build: after two host data pages of
                                    overwrites fail and ``MAP_CLEAN``, ``TABLE_SAVE`` and a
