@@ -900,6 +900,27 @@ Faults seen at the ports
      - ``top_gc_dram_err_commit`` (error 15 on seed 2 before the change),
        ``alloc_commit``, ``alloc_commit_proof``, ``alloc_commit_fail``
        (unit)
+   * - F9
+     - A die is declared failed with 16 degraded reads always in flight.
+       GC source reads get a turn only after 16 host reads, so GC units
+       reach the GC stream further apart than ``PAD_IDLE`` and most GC
+       pages are padded after one unit. The relocation engine also asked
+       for a pad whenever a slow summary read left nothing moving for 32
+       cycles. The victim's need counts full pages, and a rebuild job in
+       the engine reserved nothing, so the GC stream took every free
+       superblock with its victim unfinished, and the block stopped at
+       ``FREE_COUNT`` 0 with ``GC_NO_SPACE`` clear.
+     - Hang
+     - The GC stream pads only on a pad request, never on the idle timer.
+       The engine asks for a pad only at a job's end, when its commit room
+       or its handles run out, or when the fetch waits for the engine to
+       drain. A rebuild job in the engine reserves the superblocks its
+       units fill, as a victim does, and ``GC_NO_SPACE`` is decided only
+       while no job holds a reserve.
+     - ``top_gc_degraded_pad`` (stopped on seeds 1 to 3 before the
+       change), ``top_gc_degraded_pad_latency`` (fails the completion
+       bound, known issues), ``alloc_gcslow``, ``gc_rebuild_reserve``,
+       ``gc_slow_fetch`` (unit)
 
 Cases of the pending-program check
 ----------------------------------

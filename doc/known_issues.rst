@@ -400,16 +400,17 @@ Weaknesses
 - Each victim and rebuild job in the engine reserves the GC superblocks
   that its units fill, counted up to three with the members that the failed
   and excluded dies give the next superblock opened, and a pick or a job
-  waits while the free count cannot take them all. The count takes no block of the next
-  superblock as retired, so a retired block there can still leave a victim
-  short of one superblock. Nor does it count the room that an early close
-  of the GC stream's superblock (a failed GC program, a stripe left without
-  parity or a die failure) leaves unused, the pages that rewrites of failed
-  GC programs take, or a pad that the relocation engine asks for in the
-  middle of a relocation, when no lookup, read or reconstruction is in
-  flight for 32 cycles while the fetch still reads the victim's summary.
-  Any of these can make the GC stream wait for a free superblock that no
-  victim frees, with ``GC_NO_SPACE`` clear. ``top_gc_failed_mid_row`` picks a flagged victim
+  waits while the free count cannot take them all. The count takes no
+  block of the next superblock as retired, so a retired block there can
+  still leave a victim short of one superblock. Nor does it count the room
+  that an early close of the GC stream's superblock (a failed GC program, a
+  stripe left without parity or a die failure) leaves unused, the pages
+  that rewrites of failed GC programs take, or a pad that the relocation
+  engine asks for when its commit room or its handles run out in the
+  middle of a job. Any of these can make the GC stream wait for a free
+  superblock that no victim frees, with ``GC_NO_SPACE`` clear. They were
+  found by reading the RTL, and no test builds them.
+  ``top_gc_failed_mid_row`` picks a flagged victim
   of 64 units written before two dies failed, which needs three superblocks
   of 28 units. It now waits with ``GC_NO_SPACE`` set until trims let the
   passes without the flag order free three superblocks. ``top_gc_failed_die`` runs the rebuild of a failed die
