@@ -157,10 +157,11 @@ at once) while other runs shared the machine, where a unit took 1 to 8
 minutes, from the RTL in this tree. The metadata unit was laid out again
 at two threads a unit and three units at once, the map cache and its
 arbiter at one thread each, and the scheduler alone at four threads, after
-the changes below. The allocator, after the release of a held slot at the
-held close of its superblock, and GC, after the superblock need counted
-from the next superblock's members, were laid out last, one at a time at
-three and four threads. Slack, power and area come from
+the changes below. The allocator, after its GC commit began to wait for the
+answers to the GC stream's map updates and the GC stream stopped padding on
+the idle timer, and GC, after rebuild jobs began to reserve superblocks and
+the relocation engine's pad rule changed, were laid out last, one at a time
+at three threads. Slack, power and area come from
 the final report after routing and filling, and the power is taken with the
 default switching activity. The setup slack at WC and the hold slack at BC
 are the targets. Times are in picoseconds, areas in um².
@@ -172,10 +173,10 @@ is 0 wherever the worst slack is not negative, so it is left out.
 Unit             Cells     WC setup  BC hold   WC hold  BC setup  Recovery  Removal
                  (synth.)  (target)  (target)                     (worst)   (worst)
 ===============  ========  ========  ========  =======  ========  ========  =======
-``mdn_gc``       53,054    +26       +15       +69      +624      +637      +132
+``mdn_gc``       53,294    +85       +14       +67      +634      +340      +100
 ``mdn_sched``    74,279    +77       +15       +62      +839      +436      +69
 ``mdn_front``    50,466    +186      +11       +74      +881      +724      +67
-``mdn_alloc``    36,398    +29       +27       +68      +635      +398      +124
+``mdn_alloc``    37,324    +91       +23       +71      +638      +513      +137
 ``mdn_parity``   28,370    +120      +15       +71      +769      +573      +80
 ``mdn_mapc``     33,385    +71       +16       +50      +719      +669      +84
 ``mdn_meta``     25,085    +4        +21       +64      +786      +584      +30
@@ -194,10 +195,10 @@ checks. Utilisation counts cells and macros over the core.
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
 Unit             Core    Cells   Macros       Util.   Power WC  Power BC  Nets    Unrouted  DRC  Antenna
 ===============  ======  ======  ===========  ======  ========  ========  ======  ========  ===  =======
-``mdn_gc``       14,861  9,787   102 (1)      66.5 %  14.2 mW   21.2 mW   72,638  0         0    0
+``mdn_gc``       14,920  9,744   102 (1)      66.0 %  14.9 mW   22.5 mW   72,315  0         0    0
 ``mdn_sched``    34,427  12,866  3,176 (24)   46.6 %  85.5 mW   95.8 mW   99,762  0         0    0
 ``mdn_front``    14,139  8,088   351 (1)      59.7 %  12.8 mW   19.8 mW   57,135  0         0    0
-``mdn_alloc``    10,896  7,886   none         72.4 %  11.4 mW   18.5 mW   58,698  0         0    0
+``mdn_alloc``    11,048  7,885   none         71.4 %  10.8 mW   17.6 mW   59,077  0         0    0
 ``mdn_parity``   58,342  5,287   27,930 (10)  56.9 %  23.6 mW   28.5 mW   42,355  0         0    0
 ``mdn_mapc``     20,757  5,887   6,420 (12)   59.3 %  30.3 mW   35.7 mW   42,871  0         0    0
 ``mdn_meta``     25,428  5,162   10,254 (5)   60.6 %  14.6 mW   18.8 mW   42,267  0         0    0
@@ -267,7 +268,7 @@ Unit             Result      Wall time      Boxes compared at their pins
 ``mdn_gc``       proved      34 s           1
 ``mdn_sched``    proved      22 s           24
 ``mdn_front``    proved      16 s           1
-``mdn_alloc``    proved      28 s           none
+``mdn_alloc``    proved      13 s           none
 ``mdn_parity``   proved      10 s           10
 ``mdn_mapc``     proved      10 s           12
 ``mdn_meta``     proved      39 s           5
