@@ -366,7 +366,7 @@ Weaknesses
 - The layout is made unit by unit (``make pnr``), so it does not show
   that the units fit together. Each unit gets a fifth of the period for its
   ports on each side, and a path from one unit to another is timed whole
-  only by ``make synth`` (+18 ps by its estimate of the layout). The top
+  only by ``make synth`` (-21 ps by its estimate of the layout). The top
   level's own logic (AXI arbiters, read router, reset synchronizer and port
   logic, about 1,300 cells) is not laid out. The whole block
   (``make pnr-whole``) has not reached routing, and its equivalence check
@@ -680,21 +680,25 @@ Weaknesses
   operation, so a scheduler that issues in every cycle holds write-backs
   back. At NAND latencies it is busy about 1 % of the time
   (scheduler guide, Rates).
-- The whole block meets the clock at the slow corner by the synthesis
-  estimate of the layout (+18 ps, ``make synth``), but the path reports of
-  the netlist before layout repair show 1,436 of 79,719 endpoints below
+- The whole block misses the clock at the slow corner by the synthesis
+  estimate of the layout by 21 ps (``make synth``), on the GC unit's L2P
+  walk, where the count of beats left (``left_q``) is a 30-bit subtraction
+  of two registers that synthesis built as a ripple of full adders. The
+  estimate of the run before, on the same text of that module, met it by
+  18 ps, and the GC unit laid out alone meets it by 85 ps. The path reports
+  of the netlist before layout repair show 1,957 of 79,788 endpoints below
   zero. The worst of them have real depth and are not shortened yet:
 
-  - the reconstruction unit's DRAM read address, from the port's
-    ``dram_arready_i`` (``u_recon``): -331 ps, 33 cells;
-  - the map cache's fill queue pointer to the replay free list
-    (``u_mapc``): -301 ps, 34 cells;
-  - the parity unit's reconstruction job pointer to its buffer write
-    address (``u_parity``): -185 ps, 39 cells;
+  - the parity unit's dispatch queue pointer to its buffer read address
+    (``u_parity``): -367 ps, 37 cells;
   - the scheduler's state-stage word to a program pool flag
-    (``u_sched``): -117 ps, 35 cells;
-  - the front end's write queue head to the window's write dependence
-    (``u_front``): -114 ps, 19 cells.
+    (``u_sched``): -186 ps, 37 cells;
+  - the front end's write queue head to the splitter's handle
+    (``u_front``): -67 ps, 34 cells;
+  - the reconstruction unit's DRAM read address, from the port's
+    ``dram_arready_i`` (``u_recon``): -57 ps, 29 cells;
+  - the metadata unit's DRAM queue state to its read address
+    (``u_meta``): -40 ps, 37 cells.
 
   Slack in the path reports moves by 100 ps or more between builds of
   nearly the same text. Every unit laid out alone meets the clock after

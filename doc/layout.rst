@@ -225,7 +225,7 @@ then allowed on every track (``PLACE_PINS_ARGS``).
 Note that the port budgets of a unit (a fifth of the period on each side)
 are not proved to add up across the units. A path that leaves one unit and
 enters another is timed whole only by ``make synth``, which meets the clock
-by its estimate of the layout (+18 ps). The logic of the top level outside
+by its estimate of the layout (-21 ps, missed). The logic of the top level outside
 the units (the four AXI arbiters, the read router, the reset synchronizer
 and about 1,000 cells of port logic, some 1,300 cells in all) is not laid out
 on its own.
@@ -233,12 +233,12 @@ on its own.
 Whole block
 -----------
 
-``make synth`` on the default build of the RTL in this tree gives 323,126
-cells, 71,007 of them registers, and 53 macros (128.00 KiB), and meets the
-clock at the slow corner by its estimate of the layout with 18 ps to spare.
-The path reports of the netlist before repair show 1,436 of 79,719
-endpoints below zero, the worst at -331 ps (the reconstruction unit's DRAM
-read address, from the port's ready). No flop array is over the limit, and the
+``make synth`` on the default build of the RTL in this tree gives 322,104
+cells, 71,076 of them registers, and 53 macros (128.00 KiB), and misses the
+clock at the slow corner by its estimate of the layout by 21 ps, on the GC
+unit's L2P walk (see Known issues). The path reports of the netlist before
+repair show 1,957 of 79,788 endpoints below zero, the worst at -367 ps (the
+parity unit's dispatch queue pointer to its buffer read address). No flop array is over the limit, and the
 target passes.
 
 ``make pnr-whole`` was not run in this round. The one earlier run of the

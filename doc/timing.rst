@@ -63,19 +63,22 @@ Every figure below was measured by ``make synth``.
 ============================================  =================================
 Result                                        Value
 ============================================  =================================
-Cells (macros included)                       323,126
-Registers                                     71,007
-Area, all cells                               95,255.6 um²
+Cells (macros included)                       322,104
+Registers                                     71,076
+Area, all cells                               95,244.2 um²
 Area of the 53 macros                         46,944.1 um²
-Worst slack, estimate of the layout           +18 ps (met)
-Worst slack, path reports of the netlist      -331 ps
-Endpoints below zero, path reports            1,436 of 79,719
+Worst slack, estimate of the layout           -21 ps (missed)
+Worst slack, path reports of the netlist      -367 ps
+Endpoints below zero, path reports            1,957 of 79,788
 ============================================  =================================
 
 These figures come from ``make synth`` on the RTL in this tree. The latest
 path by the estimate runs inside the GC unit's L2P walk, from
-``u_gc/u_fetch.u_l2p_walk.issue_beat_q`` to ``u_gc/u_fetch.u_l2p_walk.left_q``. No flop array holds
-more than 1,024 bits, so the make target ends without an error.
+``u_gc/u_fetch.u_l2p_walk.issue_beat_q`` to
+``u_gc/u_fetch.u_l2p_walk.left_q``, a 30-bit subtraction that synthesis
+built as a ripple of full adders, and it misses the clock by 21 ps (see
+Known issues). No flop array holds more than 1,024 bits, so the make target
+ends without an error.
 
 Worst path of each unit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -89,24 +92,26 @@ netlist, without the register cell suffix.
 ==========  ===========================================  ===========================================  ==========  =====
 Unit        Start                                        End                                          Slack (ps)  Depth
 ==========  ===========================================  ===========================================  ==========  =====
-top level   ``apb_paddr_i[6]``                           ``apb_prdata_o[26]``                         253         9
-u_regs      ``u_alloc/u_streams.u_host.page_seq_q[1]``   ``u_regs/counter_q[7][31]``                  245         25
-u_front     ``u_front/u_write_queue.head_q[0]``          ``u_front/u_window.dep_write_q[21]``         -114        19
-u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[0]``  ``u_map_arb/u_queue.storage_q[0][37]``       143         23
-u_mapc      ``u_mapc/u_fill.u_queue.rd_ptr_q``           ``u_mapc/u_replay.free_q[8]``                -301        34
-u_alloc     ``u_front/u_route.u_wr_queue.rd_ptr_q[0]``   ``u_alloc/credit_q[23]``                     52          35
-u_parity    ``u_parity/u_write.u_recon_jobs``            ``u_parity/u_write.aw_q[44]``                -185        39
-            ``.rd_ptr_q[0]``
-u_sched     ``u_sched/u_core.b_q[359]``                  ``u_sched/u_core.u_pools.pg_await_q[0]``     -117        35
-u_meta      ``u_meta/u_dram.qstate_q[0]``                ``u_meta/u_dram.ar_q[36]``                   2           34
-u_gc        ``u_gc/u_fetch.u_l2p_walk.issue_beat_q[0]``  ``u_gc/u_fetch.u_l2p_walk.left_q[29]``       -40         32
-u_recon     ``dram_arready_i``                           ``u_recon/ar_q[46]``                         -331        33
-u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/reclose_valid_q``                115         26
+top level   ``u_regs/record_base_q[7]``                  ``u_dram_rd_arb.ar_addr_q[39]``              186         29
+u_regs      ``u_front/err_valid_q``                      ``u_regs/u_log.storage_q[14][0]``            161         21
+u_front     ``u_front/u_write_queue.head_q[0]``          ``u_front/u_write_queue.u_splitter``         -67         34
+                                                         ``.handle_q[19]``
+u_map_arb   ``u_alloc/u_issue.u_map_queue.rd_ptr_q[2]``  ``u_map_arb/u_queue.storage_q[1][33]``       210         25
+u_mapc      ``u_mapc/s2_q[29]``                          ``u_mapc/u_tag.plru_q[109][2]``              21          26
+u_alloc     ``u_sched/u_out.u_prog_fifo.rd_ptr_q[1]``    ``u_alloc/u_cpl.u_wr_done_queue``            -31         19
+                                                         ``.gen_map_wait.map_left_q[7]``
+u_parity    ``u_parity/u_dispatch.gen_stream[1]``        ``u_parity/u_dispatch.ar_q[40]``             -367        37
+            ``.u_queue.rd_ptr_q[1]``
+u_sched     ``u_sched/u_core.b_q[360]``                  ``u_sched/u_core.u_pools.pg_await_q[3]``     -186        37
+u_meta      ``u_meta/u_dram.qstate_q[0]``                ``u_meta/u_dram.ar_q[46]``                   -40         37
+u_gc        ``u_alloc/u_cpl.u_gc_done_queue.head_q[0]``  ``u_gc/u_pool.page_mask_q[2]``               -25         36
+u_recon     ``dram_arready_i``                           ``u_recon/ar_q[46]``                         -57         29
+u_rebuild   ``u_rebuild/walk_base_q[1]``                 ``u_rebuild/close_valid_q``                  207         22
 ==========  ===========================================  ===========================================  ==========  =====
 
-The endpoints below zero sit in the parity unit (469), the map cache
-(444), the scheduler (383), the front end (101), the reconstruction unit
-(21) and the GC unit (18). Every unit
+The endpoints below zero sit in the parity unit (1,140), the scheduler
+(791), the reconstruction unit (8), the allocator (6), the metadata unit
+(5), the front end (5) and the GC unit (2). Every unit
 meets its clock once laid out
 (see the layout guide, Results), where the repair shortens these paths.
 
