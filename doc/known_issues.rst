@@ -134,7 +134,12 @@ Targets not met
 - Completion of every command with one failed die within 150,000 cycles at
   reads of up to 4,000 cycles (interface guide, Performance) is missed by
   ``top_sp_seq_write_degraded``, 262,918 cycles on seed 1 and 269,205 and
-  320,049 on seeds 2 and 3. The other tests that fail a die meet it, and
+  320,049 on seeds 2 and 3, by ``top_gc_degraded_pad_latency``, 279,630
+  cycles on seed 1, and by ``top_gc_degraded_pad``, which reports 360,357
+  cycles on seed 1 and checks only that every command completes. In both
+  tests of the GC stream's pads the slowest are host writes that wait for
+  GC credits while a victim's sectors on the failed die are rebuilt. The
+  other tests that fail a die meet it, and
   ``top_rb_parity_held_early`` takes 579,184 cycles against the 750,000 that
   its 20,000-cycle reads allow. The degraded reads of
   ``top_sp_seq_write_degraded`` meet it too (122,008, 115,980 and 109,287
