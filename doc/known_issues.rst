@@ -388,20 +388,21 @@ Weaknesses
   ``mdn_mapc.sv`` (837), ``mdn_gc_reloc.sv`` (757), ``mdn_gc_fetch.sv``
   (726), ``mdn_meta_dram.sv`` (704), ``mdn_meta_table.sv`` (645),
   ``mdn_sched_pools.sv`` (623) and ``mdn_sched_state.sv`` (616).
-- ``bash .ci/run`` on a clean clone of the RTL in this tree took 23 minutes
-  40 seconds on the eight-core machine with little other load, and 125.2
+- ``bash .ci/run`` on a clean clone of the RTL in this tree took 32 minutes
+  36 seconds on the eight-core machine with little other load, and 135.0
   minutes of processor time (user plus system, children included). Its
-  steps took, in processor-minutes: lint 1.5, elab 0.1, mutants 11.5 (143
-  rows), test 88.1 (587 runs passed and 2 known ones), coverage 19.8 (43
-  runs, among them the top-level tests in Verilator) and formal 4.2 (15
+  steps took, in processor-minutes: lint 1.6, elab 0.1, mutants 11.5 (143
+  rows), test 90.7 (606 runs passed and 9 known ones), coverage 26.6 (45
+  runs, among them the top-level tests in Verilator) and formal 4.5 (15
   proofs). That misses both the fifteen minutes aimed at on eight cores and
   the 110 processor-minutes that a two-core machine allows in an hour, which
-  was not tried. The steps whose work did not change took 7 to 21 % more
-  processor time than in the run before (formal 4.2 against 4.0, lint 1.5
-  against 1.4), and the tests added since, after their later seeds moved
-  out of CI, take about 4 minutes. The test step needs about 15
-  processor-minutes less to meet the budget. The top-level model build of
-  the coverage step alone takes about 200 processor-seconds on one core.
+  was not tried. The coverage step's Verilator run of
+  ``top_gc_dram_err_commit`` alone takes about 620 processor-seconds and
+  sets the step's wall time, because with 6 or 14 rounds instead of 30 it
+  no longer reaches the erase stage's retry lines. The test step needs
+  about 15 processor-minutes less and the coverage step about 10 to meet
+  the budget. The top-level model build of the coverage step alone takes
+  about 250 processor-seconds on one core.
 - Each victim and rebuild job in the engine reserves the GC superblocks
   that its units fill, counted up to three with the members that the failed
   and excluded dies give the next superblock opened, and a pick or a job
